@@ -1,0 +1,137 @@
+Inter-unit interfaces
+=====================
+
+This page fixes what passes between the units. The types are in ``rtl/pkg/od_pkg.sv``. Every
+module takes ``parameter od_pkg::od_cfg_t Cfg``; clocks are ``clk_i``, resets ``rst_ni``
+(active low, asynchronous assert, released through ``od_rst_sync`` in ``od_dsp_top``).
+
+Pipeline control
+----------------
+
+The pipeline is in order and lockstep: both slots of a stage advance together. ``od_core``
+produces one set of stage controls that every unit with pipeline state follows:
+
+=================  =================================================================================
+signal             meaning (all computed in ``od_core``; each is registered-state based where noted)
+=================  =================================================================================
+``issue``          D hands the bundle (0, 1 or 2 instructions) to E1 at the end of this cycle
+``e1_adv``         the instructions in E1 move to E2 at the end of this cycle
+``e2_adv``         the instructions in E2 move to W at the end of this cycle
+``w_adv``          the instructions in W leave (commit or trap) at the end of this cycle
+``kill_e1``        the instructions in E1 are discarded at the end of this cycle (mispredict of an
+                   older instruction, trap, interrupt)
+``kill_e2``        the instructions in E2 are discarded (trap or interrupt at W)
+``commit[s]``      slot ``s`` in W commits architecturally this cycle (valid, not trapping, not
+                   killed; predicated-off instructions "commit" nothing but still retire)
+=================  =================================================================================
+
+Stall sources and their timing:
+
+* D interlock (load-in-use, define-in-use, flag-in-use, serialization, slot conflicts): from the
+  scoreboard, which holds registered per-register "ready at" state; inserts a bubble into E1.
+* E1 hold: divider busy (registered), LSU forced-slot stall (registered in the TCM arbiter one
+  cycle ahead), store buffer full for a store in E1 (registered count). Holds D and E1.
+* E2 hold: a load or store waiting on the BIU or the core-local region, or a data-side ITCM access
+  waiting for its bank. Holds D, E1 and E2; W receives a bubble.
+
+Front end to decode
+-------------------
+
+``od_align`` presents an ``od_bundle_t`` (``inst[0]`` is the older, RVC already expanded). Decode
+answers in the same cycle with ``consume`` (0, 1 or 2, oldest first). ``consume`` is the known
+critical path of the front end: it is computed from the bundle's predecoded class bits and the
+registered scoreboard state, and the align unit uses it only to select between three precomputed
+read-pointer values.
+
+Redirects (``od_redirect_t``) reach F1 in the cycle after they are decided (registered at the
+source): the E1 mispredict redirect, and the trap unit's trap/return/FENCE.I redirect, which has
+priority. A redirect flushes the fetch queue and the align unit in the same cycle.
+``od_bp_update_t`` comes from E1 with the resolution of every control-flow instruction.
+
+``pred_taken``/``pred_target`` travel with the instruction; the branch unit compares the
+resolved next PC against ``pred_target`` (or ``pc + len`` when not predicted taken) and raises
+a mispredict on any difference. ``loop_end`` marks an instruction after which fetch took a
+hardware-loop back edge.
+
+Line-request interface (fetch to AXI)
+-------------------------------------
+
+``od_line_req_t`` (valid/ready) and ``od_line_rsp_t`` (valid only, in order). The requester issues
+a request only when it has room for the response (the fetch queue reserves a line per outstanding
+request), so responses never wait. A redirect does not cancel requests in flight: the requester
+drops their responses by counting. The BIU serves it now; the instruction cache of the next
+release will sit behind the same interface.
+
+ITCM fetch port
+---------------
+
+``od_itcm_fetch_req_t`` in F1 and ``od_itcm_fetch_rsp_t``: ``gnt`` depends only on registered
+arbiter state (a data-side ITCM access reserved one cycle ahead takes the bank); ``rdata`` is valid
+the cycle after a granted request. A loop-buffer hit lowers ``req`` in F1 (the ITCM read is
+suppressed).
+
+Load-store unit
+---------------
+
+``od_lsu_req_t`` is presented by ``od_core`` for the slot-0 instruction in E1, with operand values
+after forwarding. In the same cycle the LSU computes the address (``od_agu``; pointer values are
+forwarded inside the AGU from its own E2/W pipeline so back-to-back post-modify on one register
+issues every cycle), decodes the region and starts the DTCM read (the core port has the highest
+priority of the bank, so it needs no grant). Signals beside the request:
+
+* ``e1_pred_off_i``: the E1 instruction is predicated off (may arrive late in the cycle; the LSU
+  only registers it). A predicated-off access updates no pointer, buffers no store, and its
+  pointer result is not forwarded.
+* ``e1_hold_o``: registered-state based; the LSU cannot take the E1 access this cycle.
+* ``e2_hold_o``: the E2 access waits (AXI, core-local region, data-side ITCM access).
+* ``od_lsu_rsp_t`` in E2: load data (both halves for the dual load), the precise fault (misaligned,
+  access fault, dual load not split X/Y), the access addresses and the pointer updates for the
+  retire record.
+* ``commit_i``: the LSU instruction in W commits: its store becomes committed in the store buffer
+  and its pointer updates become architectural. ``kill_e1``/``kill_e2`` discard speculative state.
+
+Store-buffer drain, AXI-slave and debug requesters reach each TCM bank through ``od_tcm_arb``
+(priority: core, drain, slave, debug; drain first when the buffer is full; starvation counter for
+the slave). Their request/grant structs are internal to ``rtl/tcm`` and ``rtl/lsu`` and described
+in their microarchitecture sections.
+
+Execute units
+-------------
+
+* ``od_alu``: combinational, ``op_i`` (``od_alu_op_e``), ``a_i``, ``b_i`` -> ``result_o``,
+  ``cmp_o`` (compare result bit), ``sat_o`` (V). Fits in E1 with the forwarding muxes in front.
+* ``od_mul``: two stages; operands captured at the end of E1 when ``e1_adv``; ``result_o`` valid
+  during E2 (to be registered into W).
+* ``od_div``: ``start_i`` in the first E1 cycle, fixed latency: ``done_o`` in the
+  ``od_pkg::DIV_CYCLES``-th cycle, when the instruction leaves E1; ``busy_o`` registered;
+  ``cancel_i`` (``kill_e1``) stops it at any iteration.
+* ``od_branch_unit``: E1; resolves conditional branches, BRF, JAL, JALR; produces the redirect
+  (registered) and ``od_bp_update_t``.
+* ``od_branch_file``: committed static flags and per-GPR dynamic flags, written at W; read ports
+  for D; predicate evaluation from the pipeline's forwarded flags.
+
+CSR bus and trap unit
+---------------------
+
+``od_csr_rd_req_t``/``od_csr_rd_rsp_t`` in E1 and ``od_csr_wr_t`` at W (see od_pkg). ``od_csr``
+owns the standard CSRs and decodes legality for every number; units that own custom CSRs answer
+with ``hit``. ``od_trap`` takes ``od_trap_req_t`` from W and produces the trap redirect
+(``mtvec`` base) and the return redirect (``mepc``), both registered.
+
+Retire interface
+----------------
+
+``od_retire_bundle_t`` leaves ``od_core`` and ``od_dsp_top`` (port ``retire_o``): one record per
+slot per cycle, ``rec[0]`` always the older, each describing an instruction leaving W (committed,
+predicated off or trapping) with every state write and memory access. It is the input of the
+scoreboard and, in the next release, of the trace encoder; fields are commented in od_pkg.
+
+Top-level structure and names
+-----------------------------
+
+``od_dsp_top`` instantiates ``u_core`` (``od_core``), the TCM banks as generate arrays
+``g_itcm[b].u_bank``, ``g_xdtcm[b].u_bank``, ``g_ydtcm[b].u_bank`` (``od_tcm_bank``, b = 0, 1), each
+with its RAM wrapper ``u_ram`` (``od_ram_1p``), the bank arbiters, and the reset synchronizers.
+ITCM bank ``b`` holds the 64-bit lines whose line address bit 0 equals ``b``; X/Y DTCM bank ``b``
+holds the 32-bit words whose word address bit 0 equals ``b``; the RAM index is the remaining
+address bits within the region.

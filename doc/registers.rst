@@ -1,0 +1,96 @@
+Registers
+=========
+
+CSR numbers are constants in ``rtl/pkg/od_isa_pkg.sv``. Access rules follow the RISC-V privileged
+architecture: a CSR whose number encodes machine level (bits [9:8] = 11) is illegal in user mode;
+writing a read-only CSR (bits [11:10] = 11) is illegal; an unimplemented CSR number is illegal.
+Illegal CSR accesses raise illegal instruction with the instruction bits in mtval.
+
+Standard CSRs
+-------------
+
+=====================  ======  =========================================================================
+CSR                    access  implementation
+=====================  ======  =========================================================================
+mstatus (0x300)        MRW     MIE [3], MPIE [7], MPP [12:11] (00 U, 11 M; writing 01/10 gives 00);
+                               other bits read 0. mstatush (0x310) reads 0.
+misa (0x301)           MRW     reads MXL = 1, I, M, C, U and X (and F when the FPU is present);
+                               writes ignored
+mie (0x304)            MRW     MSIE [3], MTIE [7], MEIE [11]
+mip (0x344)            MRO     MSIP [3], MTIP [7], MEIP [11] (from the interrupt controller)
+mtvec (0x305)          MRW     BASE [31:2]; MODE [1:0] reads 0 (direct). Exceptions enter at BASE.
+                               Interrupts enter through the vector table of the interrupt controller.
+mscratch (0x340)       MRW     32 bits
+mepc (0x341)           MRW     bit 0 reads 0
+mcause (0x342)         MRW     interrupt [31], code [5:0]; other bits read 0
+mtval (0x343)          MRW     32 bits; faulting address, or instruction bits for illegal
+                               instruction (16-bit RVC bits zero-extended), else 0
+mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..9 [9:3]; user reads of cycle/instret/hpm
+                               counters are illegal when the bit is 0
+mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..9 [9:3]
+mcycle, minstret       MRW     64-bit counters (low at 0xB00/0xB02, high at 0xB80/0xB82)
+mhpmcounter3..9        MRW     64-bit event counters, events fixed (below); mhpmevent3..9 read as
+                               3..9 and ignore writes; mhpmcounter10..31 and events read 0
+cycle, instret, hpm    URO     shadows 0xC00.., 0xC80..; time/timeh (0xC01/0xC81) are illegal
+mvendorid, marchid,    MRO     0, 0, 0, the hart ID sampled at reset, 0
+mimpid, mhartid,
+mconfigptr
+fflags, frm, fcsr      URW     with the FPU only; illegal before
+=====================  ======  =========================================================================
+
+``instret`` counts instructions that retire, committed or predicated off; trapping instructions do
+not count. Event counters: 3 ITCM reads, 4 loop-buffer hits, 5 cycles in which two instructions
+issued, 6 mispredicted branches and jumps, 7 bank conflicts (a requester lost a TCM bank to a
+higher priority one), 8 stolen slots (forced AXI-slave slots), 9 interlock stall cycles.
+Reads of cycle, mcycle and the event counters are not predictable by the reference model; the
+scoreboard takes the value the design read.
+
+Custom user CSRs (DSP programmer's state)
+-----------------------------------------
+
+All user read/write (0x800 to 0x8FF). They are serializing like every CSR access.
+
+===========  ===============  ===================================================================
+number       name             content
+===========  ===============  ===================================================================
+0x800        odflags          [7:0] static flags f7..f0; [11:8] V flags of acc3..acc0
+0x801        odgprsat         bit i: V flag of x[i]; bit 0 reads 0 and ignores writes
+0x802..0x804 lp0start/end/cnt loop 0 start, end (exclusive), count; bit 0 of start/end reads 0
+0x805..0x807 lp1start/end/cnt loop 1
+0x808        odarmode         [7:0] bit-reversed update enable of a7..a0
+0x809        odlbctl          [0] loop-buffer lock mode (RW); writing 1 to [1] unlocks all lines,
+                              writing 1 to [2] invalidates all lines; [2:1] read 0
+0x810..0x817 a0..a7           address registers
+0x818..0x81F m0..m7           modifiers
+0x820..0x827 b0..b7           modulo bases
+0x828..0x82F l0..l7           modulo lengths (0: linear)
+0x830+2i     acc{i}l          accumulator i bits [31:0]
+0x831+2i     acc{i}h          accumulator i bits [39:32], sign-extended on read; a write takes
+                              [7:0] and keeps the low bits
+===========  ===============  ===================================================================
+
+Writing an accumulator, GPR-saturation or flag CSR changes only the named bits: a write of
+acc{i}l keeps bits [39:32], and the accumulator's dynamic flags follow the new value (V = 0).
+
+Custom machine CSRs
+-------------------
+
+===========  ==========  ======================================================================
+number       name        content
+===========  ==========  ======================================================================
+0x7C0        odcfg       [0] static branch prediction: backward taken, forward not taken, the
+                         BTB still gives targets (for worst-case timing analysis)
+0x7C1        odlevel     current interrupt level (interrupt controller; reserved until built)
+0x7C2        odthresh    interrupt threshold (reserved until built)
+0x7C3        odssctl     shadow-stack status and spill window (reserved until built)
+===========  ==========  ======================================================================
+
+Reserved custom CSR numbers are illegal until their unit is built.
+
+Core-local memory-mapped registers
+----------------------------------
+
+The core-local region starts at ``periph_base`` (0x0004_0000 in both shipped configurations, 64 KB).
+It holds the interrupt controller, the machine timer, the software interrupt and the bus-error
+capture registers. None of these units is built yet: every access to the region raises a load or
+store access fault until they are.
