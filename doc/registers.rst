@@ -17,7 +17,8 @@ mstatus (0x300)        MRW     MIE [3], MPIE [7], MPP [12:11] (00 U, 11 M; writi
 misa (0x301)           MRW     reads MXL = 1, I, M, C, U and X (and F when the FPU is present);
                                writes ignored
 mie (0x304)            MRW     MSIE [3], MTIE [7], MEIE [11]
-mip (0x344)            MRO     MSIP [3], MTIP [7], MEIP [11] (from the interrupt controller)
+mip (0x344)            MRW     MSIP [3], MTIP [7], MEIP [11] (from the interrupt controller);
+                               writes are legal and ignored
 mtvec (0x305)          MRW     BASE [31:2]; MODE [1:0] reads 0 (direct). Exceptions enter at BASE.
                                Interrupts enter through the vector table of the interrupt controller.
 mscratch (0x340)       MRW     32 bits
@@ -37,6 +38,10 @@ mimpid, mhartid,
 mconfigptr
 fflags, frm, fcsr      URW     with the FPU only; illegal before
 =====================  ======  =========================================================================
+
+Reset state: machine mode; ``mstatus`` MPP = 11 (M), MIE = MPIE = 0; every other CSR 0 except
+``misa`` and the ID registers. ``mhartid`` takes ``hart_id_i`` in the first cycle after reset.
+A CSR write to a counter half takes precedence over that cycle's increment.
 
 ``instret`` counts instructions that retire, committed or predicated off; trapping instructions do
 not count. Event counters: 3 ITCM reads, 4 loop-buffer hits, 5 cycles in which two instructions
@@ -68,6 +73,9 @@ number       name             content
 0x831+2i     acc{i}h          accumulator i bits [39:32], sign-extended on read; a write takes
                               [7:0] and keeps the low bits
 ===========  ===============  ===================================================================
+
+A CSR instruction that writes ``odgprsat`` or ``odflags`` applies the CSR write after its own GPR
+write: ``csrrw x5, odgprsat, x6`` leaves the V flag of x5 equal to bit 5 of x6.
 
 Writing an accumulator, GPR-saturation or flag CSR changes only the named bits: a write of
 acc{i}l keeps bits [39:32], and the accumulator's dynamic flags follow the new value (V = 0).

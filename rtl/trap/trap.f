@@ -1,0 +1,2 @@
+rtl/trap/od_csr.sv
+rtl/trap/od_trap.sv
