@@ -1,0 +1,321 @@
+Reference model
+===============
+
+The block has one transaction-level reference model, a C++17 instruction-set model of one
+Omaha-DSP hart. It is written from the specification only (``doc/isa.rst``,
+``doc/registers.rst``, the configuration, memory map and retire record of
+``rtl/pkg/od_pkg.sv``, and the RISC-V unprivileged and privileged architecture documents),
+never from the RTL. The top-level scoreboard steps it over DPI-C once for every instruction
+the design retires and compares the returned retire record field by field.
+
+Scope
+-----
+
+* RV32IMC with Zicsr and Zifencei, machine and user modes, precise exceptions (``mepc``,
+  ``mcause``, ``mtval``, ``mstatus`` MIE/MPIE/MPP), ``mtvec`` direct mode, ECALL, EBREAK, MRET,
+  WFI, FENCE, FENCE.I.
+* Every RVC form of RV32C. C.FLW, C.FSW, C.FLWSP and C.FSWSP decode as F loads and stores.
+* F is a constructor option (``Config::has_fpu``, default off). With it off, ``misa.F`` reads 0,
+  ``fflags``/``frm``/``fcsr`` and all F encodings (including the RVC forms) are illegal. With it
+  on, the FPR file, ``fcsr`` and FLW/FSW (and their RVC forms) are modelled; F arithmetic
+  (OP-FP and the fused multiply-add opcodes) is not modelled yet and stays illegal. It is to be
+  added in ``dv/ref/od_ref_fp.cc``, beside the FPR file and ``fcsr`` it uses.
+* The whole Omaha-DSP extension: predicates, static and dynamic flags, SIMD ALU operations,
+  compares, flag logic, BRF, dual X/Y load, address registers with every mode and update rule,
+  address-register control, LBCTL, MAC operations, accumulator extraction and moves, hardware
+  loops, and every CSR of ``doc/registers.rst``.
+* Interrupts are not modelled: there is no interrupt entry, ``mip`` reads 0, WFI retires as a
+  no-op, and ``intr_before`` is always 0. The interrupt controller, shadow stack and the
+  scoreboard's handling of asynchronous events come with the interrupt unit.
+* No timing: cycle counts, the loop buffer, the store buffer and branch prediction are not
+  architectural and are not modelled.
+
+Files
+-----
+
+All in ``dv/ref/``:
+
+=====================  ========================================================================
+file                   content
+=====================  ========================================================================
+od_ref.h               public C++ API: ``Config``, ``Retire``, ``Memory``, ``Model``
+od_ref_defs.h          internal field extractors, opcodes, exception codes, CSR numbers
+od_ref.cc              reset, ``step()``, trap entry, commit, hardware-loop end rule,
+                       register-write and retire helpers, predicate evaluation
+od_ref_mem.cc          sparse memory, region decode, access rules
+od_ref_rvc.cc          RVC expansion
+od_ref_base.cc         RV32IM, loads, stores, branches, FENCE, ECALL/EBREAK/MRET/WFI
+od_ref_fp.cc           F loads and stores
+od_ref_csr.cc          CSR file and Zicsr instructions
+od_ref_simd.cc         custom-0 SIMD ALU operations
+od_ref_agu.cc          pointer update rule, dual load, AR loads and stores, AR control
+od_ref_ctrl.cc         custom-3 dispatch, compare, flag logic, BRF, loop setup
+od_ref_mac.cc          MAC operations and accumulator operations
+od_ref_dpi.cc          DPI-C functions (C linkage, scalar arguments)
+od_ref_pkg.sv          ``import "DPI-C"`` declarations; includes od_ref_model.svh
+od_ref_model.svh       SystemVerilog class ``od_ref_model``
+test/                  unit tests (``run.sh``), see `Tests`_
+=====================  ========================================================================
+
+Execution model
+---------------
+
+``Model::step(dut_csr_rdata)`` executes exactly one instruction in program order:
+
+1. Fetch at ``pc``: the first halfword, and for a 32-bit instruction the second. A halfword
+   outside the ITCM (or outside ITCM and AXI space when ``Config::axi_fetch`` is set) raises
+   instruction access fault with ``mtval`` = the address of that halfword and ``mepc`` = ``pc``;
+   ``raw`` then holds the halfwords fetched so far (0 when the first one faulted).
+2. Decode. Every reserved encoding, reserved field value, nonzero "0" field, reserved predicate
+   and dynamic predicate on an instruction without a predicate register raises illegal
+   instruction with ``mtval`` = the instruction bits (16-bit instructions zero-extended). RVC
+   instructions are expanded to their 32-bit form and execute through the same code; links and
+   fall-through use length 2.
+3. Predicate (extension instructions only). A false predicate retires the instruction
+   predicated off: nothing written, no memory access, no exception, ``next_pc`` = ``pc + 4``.
+   BRF uses its predicate as the branch condition and is never predicated off.
+4. Access checks (misaligned, then region), then all state writes. An instruction that traps
+   writes no state at all.
+5. Commit: ``minstret`` advances (see `Counters`_), then the hardware-loop end rule is applied
+   and ``pc`` becomes ``next_pc``.
+
+A trap sets ``mepc`` = ``pc``, ``mcause``, ``mtval``, ``MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` =
+the privilege of the trapping instruction, switches to machine mode and continues at
+``mtvec & ~3``. ``mtval`` is the faulting address for address-misaligned and access faults,
+the instruction bits for illegal instruction, ``pc`` for EBREAK and 0 for ECALL.
+
+Hardware loops follow ``doc/isa.rst``: a loop ``i`` is active while its count is nonzero; when
+an instruction that is not a taken control transfer and did not trap commits and its address plus
+length equals the end of an active loop, the loop takes its back edge (count decremented,
+``next_pc`` = start) or, at count 1, falls through; loop 0 is checked first and a fall-through
+of loop 0 lets loop 1 be checked in the same commit. Predicated-off instructions count. Taken
+transfers are taken branches, JAL, JALR, taken BRF, MRET and an LPSETUP/LPSETUPI whose count is
+zero (it skips to the end). The rule is evaluated on the state after the instruction's own
+writes (a CSR write of a loop register by the last instruction of a body is seen by the check).
+
+Memory
+------
+
+A sparse byte memory covers the whole 32-bit space: flat arrays for the ITCM and the X and Y
+DTCM, 4 KiB pages elsewhere; unwritten bytes read 0. The test bench loads programs and data with
+``write_byte``. Regions decode as ``od_pkg::addr_region()``. Data accesses:
+
+* ITCM, X DTCM, Y DTCM: allowed (loads and stores, RV and address-register forms);
+* core-local peripheral region: load or store access fault on every access (none of its units
+  is built yet);
+* AXI space (everything else): access fault unless ``Config::axi_data`` is set (for when the BIU
+  is built), in which case the sparse memory serves it;
+* the dual load: X pointer in X DTCM and Y pointer in Y DTCM only, else load access fault.
+
+Misaligned loads and stores raise address-misaligned (checked before the region). The model's
+fetch always sees the current memory contents (FENCE.I has no effect in the model).
+
+Retire record
+-------------
+
+``Retire`` mirrors ``od_pkg::od_retire_t`` and is filled as follows.
+
+* ``valid`` = 1, ``pc``, ``raw`` (16-bit instructions in [15:0]), ``rvc``.
+* ``pred_off``: predicated off (never for BRF).
+* ``trap``, ``trap_cause`` (``mcause`` code), ``trap_tval``: for a trapping instruction, which has
+  no write fields and no memory accesses set, ``csr_we`` = 0 (the trap's CSR updates are
+  implicit) and ``next_pc`` = ``mtvec`` base. ECALL and EBREAK are traps.
+* ``gpr_we/gpr_waddr/gpr_wdata``: the GPR write; not set for ``rd`` = x0. ``gpr2_*``: the Y half
+  of the dual load (``gpr_*`` is always the X half).
+* ``fpr_*``: FLW and its RVC forms.
+* ``acc_we`` mask and ``acc_wdata``: ``acc_wdata[0]`` is the lower written index, ``[1]`` the upper
+  (dual MAC operations); 40-bit values.
+* ``ar_we/ar_idx/ar_wdata``: pointer updates by AR loads and stores (update modes, also when
+  the value does not change), ARADDI, ARWR of ``a``, and the dual load (``[0]`` X, ``[1]`` Y).
+  ARWR of ``m``, ``b`` or ``l`` has no record field.
+* ``sflag_we/sflag_wdata``: compares and flag logic; the whole flag set after the write.
+* ``csr_we/csr_addr/csr_wdata``: every CSR instruction that writes (CSRRW/CSRRWI always,
+  CSRRS/CSRRC with ``rs1`` != x0, CSRRSI/CSRRCI with a nonzero immediate), also when the write
+  is ignored; ``csr_wdata`` is the value read back after the write. CSR instructions report only
+  ``csr_*`` and ``gpr_*``, also when the CSR holds flags, pointers or accumulators.
+* ``mem[0]``: the load or store (``size`` = log2 bytes, ``wdata`` aligned to bit 0, ``rdata`` after
+  extension); ``mem[1]``: the Y half of the dual load.
+* ``next_pc``: the next instruction in program order, including hardware-loop back edges.
+* ``intr_before`` = 0.
+
+Loop registers written by LPSETUP and LBCTL's lock mode have no record field; they show in
+``next_pc`` and in CSR reads.
+
+Counters
+--------
+
+Reads of ``cycle``, ``cycleh``, ``mcycle``, ``mcycleh`` and of the event counters 3 to 9 (either
+half, machine or user number) return the ``dut_csr_rdata`` argument of ``step()``: they are not
+predictable and the scoreboard passes the value the design read. Event counters 10 to 31 read
+0 (hard-wired, so not taken from the design). Writes are kept as the model's own value and
+reported in ``csr_wdata``.
+
+``minstret`` is exact: it counts every instruction that retires, committed or predicated off;
+trapping instructions (including ECALL and EBREAK) do not count. Following the privileged
+architecture ("any CSR write takes effect after the writing instruction has otherwise
+completed"), an instruction that writes ``mcountinhibit`` is counted according to the old value,
+and a write of ``minstret`` or ``minstreth`` replaces the half it writes after the writing
+instruction's own count, so the next instruction reads the written value.
+
+Reset state
+-----------
+
+As ``doc/registers.rst`` specifies: ``pc`` = ``boot_pc``, machine mode, ``mstatus`` MPP = 11 (M)
+with MIE = MPIE = 0, ``mhartid`` = ``hart_id``, ``misa`` as configured, every other CSR 0
+(including the DSP state: loops inactive, address registers, accumulators, flags). GPRs and
+FPRs, which have no specified reset value, start at 0 in the model; test programs initialise
+the registers they use, or the test bench sets them with ``set_gpr``.
+
+C++ API
+-------
+
+``od_ref::Model`` (``dv/ref/od_ref.h``):
+
+* ``Model(const Config&)``; ``Config`` holds the memory map (``itcm_base``,
+  ``itcm_bytes``, ``xdtcm_base``, ``xdtcm_bytes``, ``ydtcm_base``, ``ydtcm_bytes``,
+  ``periph_base``, ``periph_bytes``), ``boot_pc``, ``hart_id`` and the options ``has_fpu``,
+  ``axi_data``, ``axi_fetch``; defaults are the npu-control map. ``config_ok(cfg)`` checks it
+  against the rules of ``od_cfg_check()``.
+* ``const Retire& step(uint32_t dut_csr_rdata = 0)``; ``last()`` returns the last record.
+* ``write_byte``, ``read_byte``; ``pc()``, ``priv()``, ``gpr(i)``, ``fpr(i)``, ``acc(i)`` (40 bits),
+  ``csr(addr)`` (machine-mode read without side effects; counters give the model's value; 0 for
+  unimplemented numbers).
+* ``set_gpr(i, v)``, ``set_fpr(i, v)``, ``set_csr(addr, v)`` (write semantics of the CSR, no access
+  check, false for unimplemented numbers): initial state for tests; nothing is retired.
+
+DPI-C functions
+---------------
+
+C linkage, scalar arguments only: ``chandle`` is ``void*``, ``int unsigned`` is ``unsigned int``.
+Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wdata[i]`` (0 or 1).
+
+.. code-block:: systemverilog
+
+  // construction and memory
+  function chandle od_ref_new(int unsigned itcm_base, int unsigned itcm_bytes,
+      int unsigned xdtcm_base, int unsigned xdtcm_bytes, int unsigned ydtcm_base,
+      int unsigned ydtcm_bytes, int unsigned periph_base, int unsigned periph_bytes,
+      int unsigned boot_pc, int unsigned hart_id);          // null if the map is invalid
+  function chandle od_ref_new_opt(<same ten arguments>, int unsigned has_fpu,
+      int unsigned axi_data, int unsigned axi_fetch);
+  function void od_ref_free(chandle h);
+  function void od_ref_write_byte(chandle h, int unsigned addr, int unsigned data);
+  function int unsigned od_ref_read_byte(chandle h, int unsigned addr);
+  // one instruction; then read its record
+  function void od_ref_step(chandle h, int unsigned dut_csr_rdata);
+  function int unsigned od_ref_get_pc(chandle h);        // also: raw, rvc, pred_off, trap,
+  function int unsigned od_ref_get_trap_cause(chandle h); // trap_tval, gpr_we, gpr_waddr,
+  // gpr_wdata, gpr2_we, gpr2_waddr, gpr2_wdata, fpr_we, fpr_waddr, fpr_wdata, acc_we,
+  // ar_we, sflag_we, sflag_wdata, csr_we, csr_addr, csr_wdata, next_pc: od_ref_get_<field>(h)
+  function int unsigned od_ref_get_acc_wdata_lo(chandle h, int unsigned i);  // bits [31:0]
+  function int unsigned od_ref_get_acc_wdata_hi(chandle h, int unsigned i);  // bits [39:32]
+  function int unsigned od_ref_get_ar_idx(chandle h, int unsigned i);
+  function int unsigned od_ref_get_ar_wdata(chandle h, int unsigned i);
+  function int unsigned od_ref_get_mem_kind(chandle h, int unsigned i);  // also mem_addr,
+  // mem_size, mem_wdata, mem_rdata: od_ref_get_mem_<field>(h, i)
+  // architectural state
+  function int unsigned od_ref_get_gpr(chandle h, int unsigned i);
+  function int unsigned od_ref_get_fpr(chandle h, int unsigned i);
+  function int unsigned od_ref_get_acc_lo(chandle h, int unsigned i);
+  function int unsigned od_ref_get_acc_hi(chandle h, int unsigned i);
+  function int unsigned od_ref_get_csr(chandle h, int unsigned addr);
+  function int unsigned od_ref_get_cur_pc(chandle h);
+  function int unsigned od_ref_get_priv(chandle h);      // 3 machine, 0 user
+  function void od_ref_set_gpr(chandle h, int unsigned i, int unsigned v);
+  function int unsigned od_ref_set_csr(chandle h, int unsigned addr, int unsigned v);
+
+SystemVerilog class
+-------------------
+
+``od_ref_pkg::od_ref_model`` wraps a handle:
+
+.. code-block:: systemverilog
+
+  class od_ref_model;
+    function new(od_pkg::od_cfg_t cfg, logic [31:0] boot_pc, logic [31:0] hart_id,
+                 bit has_fpu = 1'b0, bit axi_data = 1'b0, bit axi_fetch = 1'b0);
+    function void free();
+    function void write_byte(logic [31:0] addr, logic [7:0] data);
+    function logic [7:0] read_byte(logic [31:0] addr);
+    function void write_word(logic [31:0] addr, logic [31:0] data);  // little-endian
+    function od_pkg::od_retire_t step(input int unsigned dut_csr_rdata);
+    function logic [31:0] get_gpr(int unsigned i);
+    function logic [31:0] get_fpr(int unsigned i);
+    function od_pkg::acc_t get_acc(int unsigned i);
+    function logic [31:0] get_csr(logic [11:0] addr);
+    function logic [31:0] get_pc();     // next instruction the model executes
+    function logic [1:0] get_priv();
+    function void set_gpr(int unsigned i, logic [31:0] v);
+    function bit set_csr(logic [11:0] addr, logic [31:0] v);
+  endclass
+
+Compile ``rtl/pkg/od_pkg.sv`` before ``dv/ref/od_ref_pkg.sv``, add ``dv/ref`` to the include path
+(the package includes ``od_ref_model.svh``) and pass the ``dv/ref/*.cc`` files to Verilator,
+for example::
+
+  verilator --binary -Idv/ref -CFLAGS -std=c++17 rtl/pkg/od_pkg.sv dv/ref/od_ref_pkg.sv \
+      <testbench files> dv/ref/*.cc
+
+Interpretations of the specification
+------------------------------------
+
+Where the specification is silent or could be read two ways, the model does the following.
+
+* EBREAK (and C.EBREAK) writes ``mtval`` = ``pc``, the address of the breakpoint, as the
+  privileged architecture describes for breakpoints; ``doc/registers.rst`` lists only faulting
+  addresses and instruction bits.
+* ``mip`` reads 0 (no interrupt sources are modelled); its writes are ignored as specified.
+* PMP CSRs have numbers in ``od_isa_pkg`` but are not in ``doc/registers.rst``: they are illegal.
+* GPRs and FPRs have no specified reset value: the model starts them at 0.
+* Dual-load exception order: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM.
+* Dual MAC operations set each accumulator's V from its own lane (its saturation or its
+  ``-1 x -1`` product).
+* The hardware-loop end rule sees the instruction's own writes; an LPSETUP with count zero and
+  MRET are taken transfers (no loop-end action).
+* CSR instructions report only ``csr_*`` (and ``gpr_*``) in the retire record, not ``sflag_*``,
+  ``ar_*`` or ``acc_*``, even for the DSP CSRs.
+* Fields that ``doc/isa.rst`` neither uses nor marks "0" are ignored: ``rt`` of a statically
+  predicated BRF, ``fs1``/``fs2`` of SET and CLR, ``fs2`` of MOV, and [19:15] of ACCCLR and
+  [19:17] of ACCMV.
+* FENCE and FENCE.I ignore their reserved fields as the base ISA requires (not illegal).
+* ``dut_csr_rdata`` is used for cycle and event counters 3 to 9 only; counters 10 to 31 read 0.
+* An instruction writing ``mcountinhibit``, ``minstret`` or ``minstreth``: see `Counters`_.
+* A 32-bit instruction whose second halfword is outside the fetchable space: instruction access
+  fault with ``mtval`` = ``pc + 2``, ``mepc`` = ``pc``, ``raw`` = the first halfword.
+* WFI in user mode is legal (``mstatus.TW`` reads 0).
+* With the FPU option, ``mstatus.FS`` does not exist (other bits read 0), so F instructions are
+  never disabled.
+* The dynamic flags of x0 as a predicate register: Z = 1, S = 0, V = 0.
+* Data loads and stores may target the ITCM; fetch from the DTCMs faults.
+
+Tests
+-----
+
+``dv/ref/test/run.sh`` builds the C++ unit-test program with
+``g++ -std=c++17 -O2 -Wall -Werror`` into ``build/ref`` (or ``$OD_REF_BUILD``), runs it, then
+builds and runs ``od_ref_dpi_tb`` under Verilator (``-Wall``), which drives the DPI-C layer and
+the SystemVerilog class through a short program. It prints ``N passed, M failed`` (every C++
+case and the DPI check count one each) and exits nonzero on any failure or on a test that could
+not run. Expected values in the tests are worked out by hand from the specification text or
+computed by formulas written in the tests independently of the model (for example the random
+SIMD comparison and the bit-reversed index order); RVC encodings are taken from the GNU
+assembler.
+
+Coverage of the C++ cases: every SIMD operation with saturation corners and V; every MAC
+operation in integer and fractional mode including ``-1 x -1`` and 40-bit saturation at both
+limits; the three extraction roundings at the half-way points, positive and negative, with and
+without saturation, EXTRH/EXTRP and the 41-bit rounding carry; accumulator moves and CSRs;
+every address-register mode for loads and stores; modulo wrap forward and backward, steps of
+the buffer length and beyond, odd lengths and unaligned bases, the single-correction rule
+outside its limits; bit-reversed order for N = 8 words and N = 16 halfwords; the dual load with
+each exception; address-register control and LBCTL; loops (single, count zero and one, nested,
+shared end address, loop 0 before loop 1, taken branch or trap as last instruction,
+predicated-off and RVC last instruction, CSR-programmed); static and dynamic predicates;
+compares, flag logic, BRF; RV32IM results, loads and stores, RVC forms and reserved RVC
+encodings, illegal encodings, traps and user-mode restrictions, CSR access and write
+semantics, counters, fetch faults, the FPU and AXI options, the sensor-hub memory map; and a
+throughput check (at least two million instructions per second; the model runs at about 25
+million on the development machine).
+
+During development the RV32IMC part was also compared with QEMU user mode (``qemu-riscv32``)
+on randomly generated straight-line programs; that comparison is not part of ``run.sh``.

@@ -1,0 +1,280 @@
+// Omaha-DSP transaction-level reference model.
+//
+// One Model object is one hart: RV32IMC (F loads and stores behind a constructor flag), Zicsr,
+// Zifencei, machine and user modes, precise exceptions and the whole Omaha-DSP extension
+// (doc/isa.rst, doc/registers.rst). step() executes exactly one instruction in program order and
+// returns a Retire record whose fields mirror od_pkg::od_retire_t. Interrupts are not modelled.
+// The model is written from the specification only; doc/refmodel.rst describes it.
+#ifndef OD_REF_H
+#define OD_REF_H
+
+#include <cstdint>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+namespace od_ref {
+
+// Configuration: the memory map of od_pkg::od_cfg_t plus reset inputs and model options.
+struct Config {
+  uint32_t itcm_base = 0x00000000u;
+  uint32_t itcm_bytes = 65536;
+  uint32_t xdtcm_base = 0x00020000u;
+  uint32_t xdtcm_bytes = 65536;
+  uint32_t ydtcm_base = 0x00030000u;
+  uint32_t ydtcm_bytes = 65536;
+  uint32_t periph_base = 0x00040000u;
+  uint32_t periph_bytes = 65536;
+  uint32_t boot_pc = 0x00000000u;
+  uint32_t hart_id = 0;
+  bool has_fpu = false;    // F present: misa.F, FPRs, fcsr, FLW/FSW and their RVC forms
+  bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
+  bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
+};
+
+// True when the memory map obeys od_pkg::od_cfg_check(): power-of-two region sizes, each base
+// aligned to its size. The model assumes it.
+inline bool config_ok(const Config& c) {
+  const uint32_t sz[4] = {c.itcm_bytes, c.xdtcm_bytes, c.ydtcm_bytes, c.periph_bytes};
+  const uint32_t ba[4] = {c.itcm_base, c.xdtcm_base, c.ydtcm_base, c.periph_base};
+  for (unsigned i = 0; i < 4; ++i) {
+    if (sz[i] == 0 || (sz[i] & (sz[i] - 1u)) != 0 || (ba[i] & (sz[i] - 1u)) != 0) return false;
+  }
+  return true;
+}
+
+// Memory regions, in the decode order of od_pkg::addr_region().
+enum Region : uint8_t { REGION_ITCM = 0, REGION_XDTCM, REGION_YDTCM, REGION_PERIPH, REGION_AXI };
+
+enum MemKind : uint8_t { MEMK_NONE = 0, MEMK_LOAD = 1, MEMK_STORE = 2 };
+
+struct RetireMem {
+  uint8_t kind;    // MemKind
+  uint32_t addr;
+  uint8_t size;    // log2 bytes
+  uint32_t wdata;  // store data aligned to bit 0
+  uint32_t rdata;  // load data after extension
+};
+
+// Mirror of od_pkg::od_retire_t (field comments there are normative).
+struct Retire {
+  bool valid;
+  uint32_t pc;
+  uint32_t raw;  // 16-bit instructions in [15:0]
+  bool rvc;
+  bool pred_off;
+  bool trap;
+  uint8_t trap_cause;
+  uint32_t trap_tval;
+  bool intr_before;  // always 0: interrupts are not modelled
+  bool gpr_we;
+  uint8_t gpr_waddr;
+  uint32_t gpr_wdata;
+  bool gpr2_we;
+  uint8_t gpr2_waddr;
+  uint32_t gpr2_wdata;
+  bool fpr_we;
+  uint8_t fpr_waddr;
+  uint32_t fpr_wdata;
+  uint8_t acc_we;         // mask over the four accumulators
+  uint64_t acc_wdata[2];  // 40-bit values; [0] lower written index, [1] upper
+  uint8_t ar_we;          // bit i: ar_idx[i]/ar_wdata[i] valid
+  uint8_t ar_idx[2];
+  uint32_t ar_wdata[2];
+  bool sflag_we;
+  uint8_t sflag_wdata;  // whole static flag set after the write
+  bool csr_we;
+  uint16_t csr_addr;
+  uint32_t csr_wdata;  // value read back after the write
+  RetireMem mem[2];    // [1] only for the Y half of the dual load
+  uint32_t next_pc;
+};
+
+// Sparse byte memory: flat arrays for the three TCMs, 4 KiB pages for every other address.
+// Unwritten bytes read 0.
+class Memory {
+ public:
+  explicit Memory(const Config& cfg);
+  Region region(uint32_t addr) const;
+  uint8_t read8(uint32_t addr) const;
+  void write8(uint32_t addr, uint8_t data);
+  // Naturally aligned accesses of 1, 2 or 4 bytes (never cross a region or page).
+  uint32_t read(uint32_t addr, unsigned bytes) const;
+  void write(uint32_t addr, unsigned bytes, uint32_t data);
+
+ private:
+  static constexpr unsigned kPageBits = 12;
+  struct Flat {
+    uint32_t base;
+    uint32_t mask;  // ~(bytes - 1)
+    std::vector<uint8_t> data;
+  };
+  const uint8_t* ptr(uint32_t addr) const;  // nullptr: unwritten page
+  uint8_t* wptr(uint32_t addr);
+  Flat tcm_[3];
+  uint32_t periph_base_;
+  uint32_t periph_mask_;
+  std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> pages_;
+};
+
+class Model {
+ public:
+  enum Priv : uint8_t { PRIV_U = 0, PRIV_M = 3 };
+
+  explicit Model(const Config& cfg);
+
+  // Test-bench access to memory (program and data loading, end-of-test dumps).
+  void write_byte(uint32_t addr, uint8_t data) { mem_.write8(addr, data); }
+  uint8_t read_byte(uint32_t addr) const { return mem_.read8(addr); }
+
+  // Executes one instruction. dut_csr_rdata is the value the design read when the instruction
+  // reads cycle, mcycle or an event counter (low or high half); it is ignored otherwise.
+  const Retire& step(uint32_t dut_csr_rdata = 0);
+  const Retire& last() const { return r_; }
+
+  // State inspection for end-of-test dumps and tests.
+  uint32_t pc() const { return pc_; }
+  Priv priv() const { return priv_; }
+  uint32_t gpr(unsigned i) const { return x_[i & 31]; }
+  uint32_t fpr(unsigned i) const { return f_[i & 31]; }
+  uint64_t acc(unsigned i) const { return static_cast<uint64_t>(acc_[i & 3]) & kAccMask; }
+  // CSR value as a CSR read in machine mode returns it, without side effects; counters give
+  // the model's own value; unimplemented numbers give 0.
+  uint32_t csr(uint16_t addr) const;
+
+  // Direct state writes for test benches (initial state); they do not retire anything.
+  void set_gpr(unsigned i, uint32_t v);
+  void set_fpr(unsigned i, uint32_t v) { f_[i & 31] = v; }
+  // CSR write with the CSR's write semantics and no access check; false if unimplemented.
+  bool set_csr(uint16_t addr, uint32_t v);
+
+  static constexpr uint64_t kAccMask = (1ull << 40) - 1;
+
+ private:
+  // Predicate register classes of doc/isa.rst: none (static predicates only), GPR, accumulator.
+  enum PredReg : uint8_t { PRED_STATIC_ONLY, PRED_GPR, PRED_ACC };
+
+  // od_ref.cc: step, traps, loops, retire helpers
+  void execute(uint32_t insn, unsigned len);
+  void raise(uint8_t cause, uint32_t tval);
+  void illegal() { raise(2, raw_); }
+  void enter_trap();
+  void commit();
+  void loop_end_check();
+  void wr_gpr(unsigned rd, uint32_t v, bool sat);
+  void wr_gpr2(unsigned rd, uint32_t v, bool sat);
+  void wr_acc(unsigned idx, int64_t v, bool sat);
+  void wr_ar(unsigned slot, unsigned idx, uint32_t v);
+  void rec_mem(unsigned slot, MemKind k, uint32_t addr, unsigned bytes, uint32_t wdata,
+               uint32_t rdata);
+  void jump(uint32_t target);
+  // Returns true when the instruction executes; false when it is illegal (trap raised) or
+  // predicated off (recorded). Must be called after every field check of the instruction.
+  bool predicate(uint32_t insn, PredReg kind, unsigned reg);
+  int eval_pred(uint32_t insn, PredReg kind, unsigned reg);  // 1, 0, or -1 (illegal)
+
+  // od_ref_mem.cc: data access checks
+  int data_fault(uint32_t addr, unsigned bytes, bool store) const;  // -1 or exception code
+  bool fetch16(uint32_t addr, uint32_t& half) const;
+
+  // od_ref_rvc.cc: RVC expansion (0: reserved or not implemented)
+  uint32_t expand_rvc(uint32_t c) const;
+
+  // od_ref_base.cc: RV32IM and system
+  void exec_op_imm(uint32_t in);
+  void exec_op(uint32_t in);
+  void exec_load(uint32_t in);
+  void exec_store(uint32_t in);
+  void exec_branch(uint32_t in);
+  void exec_misc_mem(uint32_t in);
+  void exec_system(uint32_t in);
+
+  // od_ref_fp.cc: F loads and stores
+  void exec_load_fp(uint32_t in);
+  void exec_store_fp(uint32_t in);
+
+  // od_ref_csr.cc
+  void exec_csr(uint32_t in);
+  bool csr_exists(uint16_t a) const;
+  bool csr_counter_blocked(uint16_t a) const;  // user-mode read denied by mcounteren
+  bool csr_takes_dut_value(uint16_t a) const;
+  uint32_t csr_write(uint16_t a, uint32_t v);  // returns the value read back after the write
+
+  // od_ref_simd.cc: custom-0
+  void exec_simd(uint32_t in);
+
+  // od_ref_agu.cc: address registers, custom-1, custom-2, address-register control
+  uint32_t upd(unsigned ar, uint32_t a, uint32_t step) const;
+  void exec_dual_load(uint32_t in);
+  void exec_ar_mem(uint32_t in);
+  void exec_ar_ctl(uint32_t in);
+
+  // od_ref_ctrl.cc: custom-3 dispatch, compare, flag logic, BRF, loop setup
+  void exec_custom3(uint32_t in);
+  void exec_cmp(uint32_t in);
+  void exec_flog(uint32_t in);
+  void exec_brf(uint32_t in);
+  void exec_lpsetup(uint32_t in, bool imm_form);
+
+  // od_ref_mac.cc: MAC and accumulator operations
+  void exec_mac(uint32_t in);
+  void exec_acc(uint32_t in);
+
+  Config cfg_;
+  Memory mem_;
+
+  // Architectural state
+  uint32_t pc_;
+  Priv priv_;
+  uint32_t x_[32];
+  uint32_t gprsat_;  // bit i: V flag of x[i]
+  uint32_t f_[32];
+  uint32_t fflags_;
+  uint32_t frm_;
+  int64_t acc_[4];   // 40-bit two's-complement values kept sign-extended
+  uint32_t accsat_;  // bit i: V flag of acc i
+  uint32_t sflags_;  // f7..f0
+  uint32_t ar_a_[8];
+  uint32_t ar_m_[8];
+  uint32_t ar_b_[8];
+  uint32_t ar_l_[8];
+  uint32_t armode_;  // bit i: bit-reversed update of a[i]
+  uint32_t lb_lock_;
+  uint32_t lp_start_[2];
+  uint32_t lp_end_[2];
+  uint32_t lp_count_[2];
+  uint32_t mstatus_;
+  uint32_t mie_;
+  uint32_t mtvec_;
+  uint32_t mscratch_;
+  uint32_t mepc_;
+  uint32_t mcause_;
+  uint32_t mtval_;
+  uint32_t mcounteren_;
+  uint32_t mcountinhibit_;
+  uint32_t odcfg_;
+  uint64_t mcycle_;
+  uint64_t minstret_;
+  uint64_t mhpm_[7];  // mhpmcounter3..9
+
+  // Per-step working state
+  Retire r_;
+  uint32_t raw_;
+  uint32_t len_;
+  uint32_t next_pc_;
+  uint32_t dut_csr_rdata_;
+  bool trap_;
+  bool taken_;       // taken control transfer (no loop-end action)
+  uint8_t cause_;
+  uint32_t tval_;
+  bool inhibit_ir_;          // mcountinhibit.IR before the instruction
+  uint64_t instret_start_;   // minstret before the instruction
+  bool instret_wr_lo_;
+  bool instret_wr_hi_;
+  uint32_t instret_wval_lo_;
+  uint32_t instret_wval_hi_;
+};
+
+}  // namespace od_ref
+
+#endif  // OD_REF_H

@@ -1,0 +1,136 @@
+// Internal definitions of the reference model: field extraction, encodings and CSR numbers.
+// The values repeat those of rtl/pkg/od_isa_pkg.sv; doc/isa.rst is normative.
+#ifndef OD_REF_DEFS_H
+#define OD_REF_DEFS_H
+
+#include <cstdint>
+
+namespace od_ref {
+
+// Bits [hi:lo] of x.
+constexpr uint32_t bits(uint32_t x, unsigned hi, unsigned lo) {
+  return (x >> lo) & ((hi - lo == 31) ? 0xFFFFFFFFu : ((1u << (hi - lo + 1)) - 1u));
+}
+constexpr uint32_t bit(uint32_t x, unsigned b) { return (x >> b) & 1u; }
+// Sign-extends the low n bits of x.
+constexpr int32_t sext(uint32_t x, unsigned n) {
+  return static_cast<int32_t>(x << (32 - n)) >> (32 - n);
+}
+constexpr int64_t sext64(uint64_t x, unsigned n) {
+  return static_cast<int64_t>(x << (64 - n)) >> (64 - n);
+}
+
+constexpr unsigned f_rd(uint32_t i) { return bits(i, 11, 7); }
+constexpr unsigned f_rs1(uint32_t i) { return bits(i, 19, 15); }
+constexpr unsigned f_rs2(uint32_t i) { return bits(i, 24, 20); }
+constexpr unsigned f_funct3(uint32_t i) { return bits(i, 14, 12); }
+constexpr unsigned f_funct2(uint32_t i) { return bits(i, 26, 25); }
+constexpr unsigned f_funct7(uint32_t i) { return bits(i, 31, 25); }
+constexpr unsigned f_pred(uint32_t i) { return bits(i, 31, 27); }
+
+// Major opcodes
+enum : uint32_t {
+  OPC_LOAD = 0x03,
+  OPC_LOAD_FP = 0x07,
+  OPC_CUSTOM0 = 0x0B,
+  OPC_MISC_MEM = 0x0F,
+  OPC_OP_IMM = 0x13,
+  OPC_AUIPC = 0x17,
+  OPC_STORE = 0x23,
+  OPC_STORE_FP = 0x27,
+  OPC_CUSTOM1 = 0x2B,
+  OPC_OP = 0x33,
+  OPC_LUI = 0x37,
+  OPC_CUSTOM2 = 0x5B,
+  OPC_BRANCH = 0x63,
+  OPC_JALR = 0x67,
+  OPC_JAL = 0x6F,
+  OPC_SYSTEM = 0x73,
+  OPC_CUSTOM3 = 0x7B
+};
+
+// Exception codes
+enum : uint8_t {
+  EXC_INSTR_ACCESS = 1,
+  EXC_ILLEGAL = 2,
+  EXC_BREAKPOINT = 3,
+  EXC_LOAD_MISALIGNED = 4,
+  EXC_LOAD_ACCESS = 5,
+  EXC_STORE_MISALIGNED = 6,
+  EXC_STORE_ACCESS = 7,
+  EXC_ECALL_U = 8,
+  EXC_ECALL_M = 11
+};
+
+// CSR numbers
+enum : uint16_t {
+  CSR_FFLAGS = 0x001,
+  CSR_FRM = 0x002,
+  CSR_FCSR = 0x003,
+  CSR_ODCFG = 0x7C0,
+  CSR_MSTATUS = 0x300,
+  CSR_MISA = 0x301,
+  CSR_MIE = 0x304,
+  CSR_MTVEC = 0x305,
+  CSR_MCOUNTEREN = 0x306,
+  CSR_MSTATUSH = 0x310,
+  CSR_MCOUNTINHIBIT = 0x320,
+  CSR_MHPMEVENT3 = 0x323,
+  CSR_MHPMEVENT31 = 0x33F,
+  CSR_MSCRATCH = 0x340,
+  CSR_MEPC = 0x341,
+  CSR_MCAUSE = 0x342,
+  CSR_MTVAL = 0x343,
+  CSR_MIP = 0x344,
+  CSR_ODFLAGS = 0x800,
+  CSR_ODGPRSAT = 0x801,
+  CSR_LP0START = 0x802,
+  CSR_LP1COUNT = 0x807,
+  CSR_ODARMODE = 0x808,
+  CSR_ODLBCTL = 0x809,
+  CSR_AR_A0 = 0x810,
+  CSR_AR_M0 = 0x818,
+  CSR_AR_B0 = 0x820,
+  CSR_AR_L0 = 0x828,
+  CSR_ACC0L = 0x830,
+  CSR_ACC3H = 0x837,
+  CSR_MCYCLE = 0xB00,
+  CSR_MINSTRET = 0xB02,
+  CSR_MHPMCOUNTER3 = 0xB03,
+  CSR_MHPMCOUNTER31 = 0xB1F,
+  CSR_MCYCLEH = 0xB80,
+  CSR_MINSTRETH = 0xB82,
+  CSR_MHPMCOUNTER3H = 0xB83,
+  CSR_MHPMCOUNTER31H = 0xB9F,
+  CSR_CYCLE = 0xC00,
+  CSR_TIME = 0xC01,
+  CSR_INSTRET = 0xC02,
+  CSR_HPMCOUNTER31 = 0xC1F,
+  CSR_CYCLEH = 0xC80,
+  CSR_TIMEH = 0xC81,
+  CSR_HPMCOUNTER31H = 0xC9F,
+  CSR_MVENDORID = 0xF11,
+  CSR_MARCHID = 0xF12,
+  CSR_MIMPID = 0xF13,
+  CSR_MHARTID = 0xF14,
+  CSR_MCONFIGPTR = 0xF15
+};
+
+// mstatus fields implemented
+enum : uint32_t {
+  MSTATUS_MIE = 1u << 3,
+  MSTATUS_MPIE = 1u << 7,
+  MSTATUS_MPP_SHIFT = 11,
+  MSTATUS_MPP = 3u << 11
+};
+
+constexpr uint32_t MIE_MASK = 0x888u;          // MSIE, MTIE, MEIE
+constexpr uint32_t COUNTER_MASK = 0x3FDu;      // CY, IR, HPM3..9 (mcounteren, mcountinhibit)
+constexpr unsigned NUM_HPM = 7;                // mhpmcounter3..9 implemented
+
+constexpr int64_t ACC_MAX = (1ll << 39) - 1;
+constexpr int64_t ACC_MIN = -(1ll << 39);
+
+}  // namespace od_ref
+
+#endif  // OD_REF_DEFS_H

@@ -1,0 +1,127 @@
+// DPI-C layer of the reference model for the SystemVerilog scoreboard (dv/ref/od_ref_pkg.sv).
+// All arguments are scalars: chandle <-> void*, int unsigned <-> unsigned int. od_ref_step()
+// executes one instruction; the od_ref_get_* functions then read fields of its retire record
+// (index arguments select mem[i], acc_wdata[i], ar_idx[i]/ar_wdata[i]). od_ref_new and
+// od_ref_new_opt return a null handle for a memory map that violates od_cfg_check().
+#include "od_ref.h"
+
+using od_ref::Model;
+using od_ref::Retire;
+
+namespace {
+
+Model* m(void* h) { return static_cast<Model*>(h); }
+const Retire& r(void* h) { return static_cast<Model*>(h)->last(); }
+unsigned idx2(unsigned i) { return i & 1u; }
+
+}  // namespace
+
+extern "C" {
+
+void* od_ref_new(unsigned itcm_base, unsigned itcm_bytes, unsigned xdtcm_base,
+                 unsigned xdtcm_bytes, unsigned ydtcm_base, unsigned ydtcm_bytes,
+                 unsigned periph_base, unsigned periph_bytes, unsigned boot_pc,
+                 unsigned hart_id) {
+  od_ref::Config c;
+  c.itcm_base = itcm_base;
+  c.itcm_bytes = itcm_bytes;
+  c.xdtcm_base = xdtcm_base;
+  c.xdtcm_bytes = xdtcm_bytes;
+  c.ydtcm_base = ydtcm_base;
+  c.ydtcm_bytes = ydtcm_bytes;
+  c.periph_base = periph_base;
+  c.periph_bytes = periph_bytes;
+  c.boot_pc = boot_pc;
+  c.hart_id = hart_id;
+  return od_ref::config_ok(c) ? new Model(c) : nullptr;
+}
+
+// Same as od_ref_new with the model options: has_fpu, axi_data, axi_fetch (0 or 1).
+void* od_ref_new_opt(unsigned itcm_base, unsigned itcm_bytes, unsigned xdtcm_base,
+                     unsigned xdtcm_bytes, unsigned ydtcm_base, unsigned ydtcm_bytes,
+                     unsigned periph_base, unsigned periph_bytes, unsigned boot_pc,
+                     unsigned hart_id, unsigned has_fpu, unsigned axi_data,
+                     unsigned axi_fetch) {
+  od_ref::Config c;
+  c.itcm_base = itcm_base;
+  c.itcm_bytes = itcm_bytes;
+  c.xdtcm_base = xdtcm_base;
+  c.xdtcm_bytes = xdtcm_bytes;
+  c.ydtcm_base = ydtcm_base;
+  c.ydtcm_bytes = ydtcm_bytes;
+  c.periph_base = periph_base;
+  c.periph_bytes = periph_bytes;
+  c.boot_pc = boot_pc;
+  c.hart_id = hart_id;
+  c.has_fpu = has_fpu != 0;
+  c.axi_data = axi_data != 0;
+  c.axi_fetch = axi_fetch != 0;
+  return od_ref::config_ok(c) ? new Model(c) : nullptr;
+}
+
+void od_ref_free(void* h) { delete m(h); }  // null is allowed
+
+void od_ref_write_byte(void* h, unsigned addr, unsigned data) {
+  m(h)->write_byte(addr, static_cast<uint8_t>(data));
+}
+unsigned od_ref_read_byte(void* h, unsigned addr) { return m(h)->read_byte(addr); }
+
+void od_ref_step(void* h, unsigned dut_csr_rdata) { m(h)->step(dut_csr_rdata); }
+
+// Retire record of the last step
+unsigned od_ref_get_pc(void* h) { return r(h).pc; }
+unsigned od_ref_get_raw(void* h) { return r(h).raw; }
+unsigned od_ref_get_rvc(void* h) { return r(h).rvc; }
+unsigned od_ref_get_pred_off(void* h) { return r(h).pred_off; }
+unsigned od_ref_get_trap(void* h) { return r(h).trap; }
+unsigned od_ref_get_trap_cause(void* h) { return r(h).trap_cause; }
+unsigned od_ref_get_trap_tval(void* h) { return r(h).trap_tval; }
+unsigned od_ref_get_gpr_we(void* h) { return r(h).gpr_we; }
+unsigned od_ref_get_gpr_waddr(void* h) { return r(h).gpr_waddr; }
+unsigned od_ref_get_gpr_wdata(void* h) { return r(h).gpr_wdata; }
+unsigned od_ref_get_gpr2_we(void* h) { return r(h).gpr2_we; }
+unsigned od_ref_get_gpr2_waddr(void* h) { return r(h).gpr2_waddr; }
+unsigned od_ref_get_gpr2_wdata(void* h) { return r(h).gpr2_wdata; }
+unsigned od_ref_get_fpr_we(void* h) { return r(h).fpr_we; }
+unsigned od_ref_get_fpr_waddr(void* h) { return r(h).fpr_waddr; }
+unsigned od_ref_get_fpr_wdata(void* h) { return r(h).fpr_wdata; }
+unsigned od_ref_get_acc_we(void* h) { return r(h).acc_we; }
+unsigned od_ref_get_acc_wdata_lo(void* h, unsigned i) {
+  return static_cast<unsigned>(r(h).acc_wdata[idx2(i)]);
+}
+unsigned od_ref_get_acc_wdata_hi(void* h, unsigned i) {
+  return static_cast<unsigned>(r(h).acc_wdata[idx2(i)] >> 32) & 0xFFu;
+}
+unsigned od_ref_get_ar_we(void* h) { return r(h).ar_we; }
+unsigned od_ref_get_ar_idx(void* h, unsigned i) { return r(h).ar_idx[idx2(i)]; }
+unsigned od_ref_get_ar_wdata(void* h, unsigned i) { return r(h).ar_wdata[idx2(i)]; }
+unsigned od_ref_get_sflag_we(void* h) { return r(h).sflag_we; }
+unsigned od_ref_get_sflag_wdata(void* h) { return r(h).sflag_wdata; }
+unsigned od_ref_get_csr_we(void* h) { return r(h).csr_we; }
+unsigned od_ref_get_csr_addr(void* h) { return r(h).csr_addr; }
+unsigned od_ref_get_csr_wdata(void* h) { return r(h).csr_wdata; }
+unsigned od_ref_get_mem_kind(void* h, unsigned i) { return r(h).mem[idx2(i)].kind; }
+unsigned od_ref_get_mem_addr(void* h, unsigned i) { return r(h).mem[idx2(i)].addr; }
+unsigned od_ref_get_mem_size(void* h, unsigned i) { return r(h).mem[idx2(i)].size; }
+unsigned od_ref_get_mem_wdata(void* h, unsigned i) { return r(h).mem[idx2(i)].wdata; }
+unsigned od_ref_get_mem_rdata(void* h, unsigned i) { return r(h).mem[idx2(i)].rdata; }
+unsigned od_ref_get_next_pc(void* h) { return r(h).next_pc; }
+
+// Architectural state (end-of-test dumps, initial state)
+unsigned od_ref_get_gpr(void* h, unsigned i) { return m(h)->gpr(i); }
+unsigned od_ref_get_fpr(void* h, unsigned i) { return m(h)->fpr(i); }
+unsigned od_ref_get_acc_lo(void* h, unsigned i) { return static_cast<unsigned>(m(h)->acc(i)); }
+unsigned od_ref_get_acc_hi(void* h, unsigned i) {
+  return static_cast<unsigned>(m(h)->acc(i) >> 32) & 0xFFu;
+}
+unsigned od_ref_get_csr(void* h, unsigned addr) {
+  return m(h)->csr(static_cast<uint16_t>(addr & 0xFFFu));
+}
+unsigned od_ref_get_cur_pc(void* h) { return m(h)->pc(); }
+unsigned od_ref_get_priv(void* h) { return m(h)->priv(); }
+void od_ref_set_gpr(void* h, unsigned i, unsigned v) { m(h)->set_gpr(i, v); }
+unsigned od_ref_set_csr(void* h, unsigned addr, unsigned v) {
+  return m(h)->set_csr(static_cast<uint16_t>(addr & 0xFFFu), v) ? 1u : 0u;
+}
+
+}  // extern "C"

@@ -1,0 +1,149 @@
+// od_ref_model: handle on one C++ reference-model hart (included by od_ref_pkg).
+// step() executes the next instruction in program order and returns its od_pkg::od_retire_t
+// record, filled per the field comments of od_pkg; intr_before is always 0 (no interrupt model).
+// The remaining methods load memory, read state for end-of-test dumps and set initial state.
+class od_ref_model;
+  local chandle h;
+
+  // Memory map from the configuration; boot_pc and hart_id as sampled at reset. has_fpu
+  // enables F state and FLW/FSW; axi_data / axi_fetch let loads/stores / fetch reach AXI
+  // space (access faults otherwise).
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the memory-map fields of the configuration describe architectural state.
+  function new(od_pkg::od_cfg_t cfg, logic [31:0] boot_pc, logic [31:0] hart_id, bit has_fpu = 1'b0,
+               bit axi_data = 1'b0, bit axi_fetch = 1'b0);
+    int unsigned opt_fpu;
+    int unsigned opt_axi_data;
+    int unsigned opt_axi_fetch;
+    opt_fpu = 32'(has_fpu);
+    opt_axi_data = 32'(axi_data);
+    opt_axi_fetch = 32'(axi_fetch);
+    h = od_ref_new_opt(
+        cfg.itcm_base,
+        cfg.itcm_bytes,
+        cfg.xdtcm_base,
+        cfg.xdtcm_bytes,
+        cfg.ydtcm_base,
+        cfg.ydtcm_bytes,
+        cfg.periph_base,
+        cfg.periph_bytes,
+        boot_pc,
+        hart_id,
+        opt_fpu,
+        opt_axi_data,
+        opt_axi_fetch
+    );
+    if (h == null) begin
+      $fatal(1, "od_ref_model: memory map violates od_cfg_check()");
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Releases the C++ object; the handle must not be used afterwards.
+  function void free();
+    od_ref_free(h);
+    h = null;
+  endfunction
+
+  function void write_byte(logic [31:0] addr, logic [7:0] data);
+    od_ref_write_byte(h, addr, {24'd0, data});
+  endfunction
+
+  function logic [7:0] read_byte(logic [31:0] addr);
+    return 8'(od_ref_read_byte(h, addr));
+  endfunction
+
+  // Little-endian word write (program and data loading).
+  function void write_word(logic [31:0] addr, logic [31:0] data);
+    for (int unsigned i = 0; i < 4; i++) begin
+      od_ref_write_byte(h, addr + i, {24'd0, data[8*i+:8]});
+    end
+  endfunction
+
+  // Executes the next instruction in program order and returns its retire record.
+  // dut_csr_rdata: the value the design read if the instruction reads cycle, mcycle or an
+  // event counter (either half); ignored otherwise.
+  function od_pkg::od_retire_t step(input int unsigned dut_csr_rdata);
+    od_pkg::od_retire_t r;
+    od_ref_step(h, dut_csr_rdata);
+    r = '0;
+    r.valid = 1'b1;
+    r.pc = od_ref_get_pc(h);
+    r.raw = od_ref_get_raw(h);
+    r.rvc = 1'(od_ref_get_rvc(h));
+    r.pred_off = 1'(od_ref_get_pred_off(h));
+    r.trap = 1'(od_ref_get_trap(h));
+    r.trap_cause = 6'(od_ref_get_trap_cause(h));
+    r.trap_tval = od_ref_get_trap_tval(h);
+    r.intr_before = 1'b0;
+    r.gpr_we = 1'(od_ref_get_gpr_we(h));
+    r.gpr_waddr = od_pkg::reg_idx_t'(od_ref_get_gpr_waddr(h));
+    r.gpr_wdata = od_ref_get_gpr_wdata(h);
+    r.gpr2_we = 1'(od_ref_get_gpr2_we(h));
+    r.gpr2_waddr = od_pkg::reg_idx_t'(od_ref_get_gpr2_waddr(h));
+    r.gpr2_wdata = od_ref_get_gpr2_wdata(h);
+    r.fpr_we = 1'(od_ref_get_fpr_we(h));
+    r.fpr_waddr = od_pkg::reg_idx_t'(od_ref_get_fpr_waddr(h));
+    r.fpr_wdata = od_ref_get_fpr_wdata(h);
+    r.acc_we = od_pkg::NUM_ACC'(od_ref_get_acc_we(h));
+    for (int unsigned i = 0; i < 2; i++) begin
+      r.acc_wdata[i] = {8'(od_ref_get_acc_wdata_hi(h, i)), od_ref_get_acc_wdata_lo(h, i)};
+    end
+    r.ar_we = 2'(od_ref_get_ar_we(h));
+    for (int unsigned i = 0; i < 2; i++) begin
+      r.ar_idx[i]   = od_pkg::ar_idx_t'(od_ref_get_ar_idx(h, i));
+      r.ar_wdata[i] = od_ref_get_ar_wdata(h, i);
+    end
+    r.sflag_we = 1'(od_ref_get_sflag_we(h));
+    r.sflag_wdata = od_pkg::NUM_SFLAG'(od_ref_get_sflag_wdata(h));
+    r.csr_we = 1'(od_ref_get_csr_we(h));
+    r.csr_addr = 12'(od_ref_get_csr_addr(h));
+    r.csr_wdata = od_ref_get_csr_wdata(h);
+    for (int unsigned i = 0; i < 2; i++) begin
+      r.mem[i].kind  = od_pkg::od_mem_kind_e'(2'(od_ref_get_mem_kind(h, i)));
+      r.mem[i].addr  = od_ref_get_mem_addr(h, i);
+      r.mem[i].size  = 2'(od_ref_get_mem_size(h, i));
+      r.mem[i].wdata = od_ref_get_mem_wdata(h, i);
+      r.mem[i].rdata = od_ref_get_mem_rdata(h, i);
+    end
+    r.next_pc = od_ref_get_next_pc(h);
+    return r;
+  endfunction
+
+  // State access for end-of-test dumps and initial state.
+  function logic [31:0] get_gpr(int unsigned i);
+    return od_ref_get_gpr(h, i);
+  endfunction
+
+  function logic [31:0] get_fpr(int unsigned i);
+    return od_ref_get_fpr(h, i);
+  endfunction
+
+  function od_pkg::acc_t get_acc(int unsigned i);
+    return {8'(od_ref_get_acc_hi(h, i)), od_ref_get_acc_lo(h, i)};
+  endfunction
+
+  // CSR value as a machine-mode read returns it (no side effects); 0 if unimplemented.
+  // Counters give the model's own value (cycle and event counters are not predicted).
+  function logic [31:0] get_csr(logic [11:0] addr);
+    return od_ref_get_csr(h, {20'd0, addr});
+  endfunction
+
+  // PC of the next instruction the model will execute, and its privilege (3 M, 0 U).
+  function logic [31:0] get_pc();
+    return od_ref_get_cur_pc(h);
+  endfunction
+
+  function logic [1:0] get_priv();
+    return 2'(od_ref_get_priv(h));
+  endfunction
+
+  function void set_gpr(int unsigned i, logic [31:0] v);
+    od_ref_set_gpr(h, i, v);
+  endfunction
+
+  // CSR write with the CSR's write semantics and no access check; 0 if unimplemented.
+  function bit set_csr(logic [11:0] addr, logic [31:0] v);
+    return 1'(od_ref_set_csr(h, {20'd0, addr}, v));
+  endfunction
+endclass

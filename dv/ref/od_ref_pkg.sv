@@ -1,0 +1,158 @@
+// od_ref_pkg: SystemVerilog view of the C++ transaction-level reference model
+// (dv/ref/od_ref.h) over DPI-C, and the class od_ref_model (od_ref_model.svh) used by the
+// scoreboard.
+// od_ref_model::step() executes one instruction in program order and returns its
+// od_pkg::od_retire_t record, filled per the field comments of od_pkg. The model has no notion
+// of time: the scoreboard calls step() once per instruction the design retires, passing the
+// value the design read when that instruction reads cycle, mcycle or an event counter.
+// Interrupts are not modelled (intr_before is always 0). Compile after od_pkg and link
+// od_ref*.cc (see doc/refmodel.rst).
+package od_ref_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // DPI-C imports (dv/ref/od_ref_dpi.cc)
+  // ---------------------------------------------------------------------------------------------
+  import "DPI-C" function chandle od_ref_new(
+    input int unsigned itcm_base,
+    input int unsigned itcm_bytes,
+    input int unsigned xdtcm_base,
+    input int unsigned xdtcm_bytes,
+    input int unsigned ydtcm_base,
+    input int unsigned ydtcm_bytes,
+    input int unsigned periph_base,
+    input int unsigned periph_bytes,
+    input int unsigned boot_pc,
+    input int unsigned hart_id
+  );
+  import "DPI-C" function chandle od_ref_new_opt(
+    input int unsigned itcm_base,
+    input int unsigned itcm_bytes,
+    input int unsigned xdtcm_base,
+    input int unsigned xdtcm_bytes,
+    input int unsigned ydtcm_base,
+    input int unsigned ydtcm_bytes,
+    input int unsigned periph_base,
+    input int unsigned periph_bytes,
+    input int unsigned boot_pc,
+    input int unsigned hart_id,
+    input int unsigned has_fpu,
+    input int unsigned axi_data,
+    input int unsigned axi_fetch
+  );
+  import "DPI-C" function void od_ref_free(input chandle h);
+  import "DPI-C" function void od_ref_write_byte(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned data
+  );
+  import "DPI-C" function int unsigned od_ref_read_byte(
+    input chandle h,
+    input int unsigned addr
+  );
+  import "DPI-C" function void od_ref_step(
+    input chandle h,
+    input int unsigned dut_csr_rdata
+  );
+
+  // retire record of the last step
+  import "DPI-C" function int unsigned od_ref_get_pc(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_raw(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_rvc(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_pred_off(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_trap(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_trap_cause(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_trap_tval(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_gpr_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_gpr_waddr(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_gpr_wdata(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_gpr2_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_gpr2_waddr(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_gpr2_wdata(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_fpr_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_fpr_waddr(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_fpr_wdata(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_acc_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_acc_wdata_lo(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_acc_wdata_hi(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_ar_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_ar_idx(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_ar_wdata(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_sflag_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_sflag_wdata(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_csr_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_csr_addr(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_csr_wdata(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_mem_kind(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_mem_addr(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_mem_size(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_mem_wdata(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_mem_rdata(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_next_pc(input chandle h);
+
+  // architectural state
+  import "DPI-C" function int unsigned od_ref_get_gpr(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_fpr(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_acc_lo(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_acc_hi(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_csr(
+    input chandle h,
+    input int unsigned addr
+  );
+  import "DPI-C" function int unsigned od_ref_get_cur_pc(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_priv(input chandle h);
+  import "DPI-C" function void od_ref_set_gpr(
+    input chandle h,
+    input int unsigned i,
+    input int unsigned v
+  );
+  import "DPI-C" function int unsigned od_ref_set_csr(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned v
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Model handle class
+  // ---------------------------------------------------------------------------------------------
+  `include "od_ref_model.svh"
+
+endpackage
