@@ -17,9 +17,9 @@ package od_apb_pkg;
   } apb_req_t;
 
   typedef struct packed {
-    logic                    pready;
-    logic [APB_DATA_W-1:0]   prdata;
-    logic                    pslverr;
+    logic                  pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pslverr;
   } apb_rsp_t;
 
 endpackage

@@ -6,11 +6,11 @@
 
 package od_axi_pkg;
 
-  localparam int unsigned AXI_ADDR_W  = 32;
-  localparam int unsigned AXI_DATA_W  = 64;
-  localparam int unsigned AXI_STRB_W  = AXI_DATA_W / 8;
-  localparam int unsigned MST_ID_W    = 4;    // master port: fetch and data use distinct IDs
-  localparam int unsigned SLV_ID_W    = 4;    // slave port default ID width
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned MST_ID_W = 4;  // master port: fetch and data use distinct IDs
+  localparam int unsigned SLV_ID_W = 4;  // slave port default ID width
 
   typedef enum logic [1:0] {
     BURST_FIXED = 2'b00,

@@ -8,107 +8,107 @@ package od_pkg;
   // ---------------------------------------------------------------------------------------------
   // Architectural widths
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned XLEN         = 32;
-  localparam int unsigned FETCH_W      = 64;   // fetch line width in bits
-  localparam int unsigned FETCH_HW     = 4;    // halfwords per fetch line
-  localparam int unsigned NUM_GPR      = 32;
-  localparam int unsigned NUM_FPR      = 32;
-  localparam int unsigned NUM_ACC      = 4;
-  localparam int unsigned ACC_W        = 40;   // 8 guard bits over Q31
-  localparam int unsigned NUM_AR       = 8;    // address registers (each with m, b, l)
-  localparam int unsigned NUM_SFLAG    = 8;    // static flags of the branch file
-  localparam int unsigned NUM_HWLOOP   = 2;
-  localparam int unsigned NUM_SLOT     = 2;
-  localparam int unsigned DIV_CYCLES   = 34;   // fixed E1 occupancy of DIV/DIVU/REM/REMU
+  localparam int unsigned XLEN = 32;
+  localparam int unsigned FETCH_W = 64;  // fetch line width in bits
+  localparam int unsigned FETCH_HW = 4;  // halfwords per fetch line
+  localparam int unsigned NUM_GPR = 32;
+  localparam int unsigned NUM_FPR = 32;
+  localparam int unsigned NUM_ACC = 4;
+  localparam int unsigned ACC_W = 40;  // 8 guard bits over Q31
+  localparam int unsigned NUM_AR = 8;  // address registers (each with m, b, l)
+  localparam int unsigned NUM_SFLAG = 8;  // static flags of the branch file
+  localparam int unsigned NUM_HWLOOP = 2;
+  localparam int unsigned NUM_SLOT = 2;
+  localparam int unsigned DIV_CYCLES = 34;  // fixed E1 occupancy of DIV/DIVU/REM/REMU
 
-  typedef logic [XLEN-1:0]    word_t;
-  typedef logic [ACC_W-1:0]   acc_t;
-  typedef logic [4:0]         reg_idx_t;
-  typedef logic [1:0]         acc_idx_t;
-  typedef logic [2:0]         ar_idx_t;
-  typedef logic [2:0]         sflag_idx_t;
-  typedef logic [31:3]        line_addr_t;  // address of an aligned 64-bit fetch line
+  typedef logic [XLEN-1:0] word_t;
+  typedef logic [ACC_W-1:0] acc_t;
+  typedef logic [4:0] reg_idx_t;
+  typedef logic [1:0] acc_idx_t;
+  typedef logic [2:0] ar_idx_t;
+  typedef logic [2:0] sflag_idx_t;
+  typedef logic [31:3] line_addr_t;  // address of an aligned 64-bit fetch line
 
   // ---------------------------------------------------------------------------------------------
   // Configuration struct. All sizes in bytes or entries. Fields are checked at elaboration by
   // od_cfg_check() (called from od_dsp_top) and by each unit for the fields it uses.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    int unsigned itcm_bytes;        // ITCM size, two 64-bit banks interleaved on the line address
-    int unsigned xdtcm_bytes;       // X DTCM size, two 32-bit banks interleaved on the word address
-    int unsigned ydtcm_bytes;       // Y DTCM size, two 32-bit banks interleaved on the word address
-    logic [31:0] itcm_base;         // each base aligned to its region size
+    int unsigned itcm_bytes;  // ITCM size, two 64-bit banks interleaved on the line address
+    int unsigned xdtcm_bytes;  // X DTCM size, two 32-bit banks interleaved on the word address
+    int unsigned ydtcm_bytes;  // Y DTCM size, two 32-bit banks interleaved on the word address
+    logic [31:0] itcm_base;  // each base aligned to its region size
     logic [31:0] xdtcm_base;
     logic [31:0] ydtcm_base;
-    logic [31:0] periph_base;       // core-local peripheral region
+    logic [31:0] periph_base;  // core-local peripheral region
     int unsigned periph_bytes;
-    int unsigned lb_lines;          // loop buffer lines (one 64-bit fetch line each)
-    int unsigned lb_ways;           // loop buffer associativity
+    int unsigned lb_lines;  // loop buffer lines (one 64-bit fetch line each)
+    int unsigned lb_ways;  // loop buffer associativity
     int unsigned btb_entries;
-    int unsigned bht_entries;       // bimodal 2-bit counters
-    int unsigned ras_entries;       // return stack
-    int unsigned irq_sources;       // external interrupt sources
-    int unsigned shadow_depth;      // hardware shadow-stack entries
+    int unsigned bht_entries;  // bimodal 2-bit counters
+    int unsigned ras_entries;  // return stack
+    int unsigned irq_sources;  // external interrupt sources
+    int unsigned shadow_depth;  // hardware shadow-stack entries
     int unsigned pmp_regions;
     int unsigned num_breakpoints;
     int unsigned num_watchpoints;
     int unsigned axim_rd_outstanding;
     int unsigned axim_wr_outstanding;
     int unsigned axis_outstanding;  // AXI slave transactions outstanding
-    int unsigned fq_lines;          // fetch-queue lines
-    int unsigned sb_entries;        // store-buffer entries
+    int unsigned fq_lines;  // fetch-queue lines
+    int unsigned sb_entries;  // store-buffer entries
   } od_cfg_t;
 
   localparam od_cfg_t OD_CFG_NPU_CONTROL = '{
-    itcm_bytes:          32'd65536,
-    xdtcm_bytes:         32'd65536,
-    ydtcm_bytes:         32'd65536,
-    itcm_base:           32'h0000_0000,
-    xdtcm_base:          32'h0002_0000,
-    ydtcm_base:          32'h0003_0000,
-    periph_base:         32'h0004_0000,
-    periph_bytes:        32'd65536,
-    lb_lines:            32'd32,
-    lb_ways:             32'd4,
-    btb_entries:         32'd64,
-    bht_entries:         32'd512,
-    ras_entries:         32'd4,
-    irq_sources:         32'd64,
-    shadow_depth:        32'd4,
-    pmp_regions:         32'd8,
-    num_breakpoints:     32'd4,
-    num_watchpoints:     32'd2,
-    axim_rd_outstanding: 32'd4,
-    axim_wr_outstanding: 32'd4,
-    axis_outstanding:    32'd4,
-    fq_lines:            32'd4,
-    sb_entries:          32'd4
+      itcm_bytes: 32'd65536,
+      xdtcm_bytes: 32'd65536,
+      ydtcm_bytes: 32'd65536,
+      itcm_base: 32'h0000_0000,
+      xdtcm_base: 32'h0002_0000,
+      ydtcm_base: 32'h0003_0000,
+      periph_base: 32'h0004_0000,
+      periph_bytes: 32'd65536,
+      lb_lines: 32'd32,
+      lb_ways: 32'd4,
+      btb_entries: 32'd64,
+      bht_entries: 32'd512,
+      ras_entries: 32'd4,
+      irq_sources: 32'd64,
+      shadow_depth: 32'd4,
+      pmp_regions: 32'd8,
+      num_breakpoints: 32'd4,
+      num_watchpoints: 32'd2,
+      axim_rd_outstanding: 32'd4,
+      axim_wr_outstanding: 32'd4,
+      axis_outstanding: 32'd4,
+      fq_lines: 32'd4,
+      sb_entries: 32'd4
   };
 
   localparam od_cfg_t OD_CFG_SENSOR_HUB = '{
-    itcm_bytes:          32'd8192,
-    xdtcm_bytes:         32'd4096,
-    ydtcm_bytes:         32'd4096,
-    itcm_base:           32'h0000_0000,
-    xdtcm_base:          32'h0002_0000,
-    ydtcm_base:          32'h0003_0000,
-    periph_base:         32'h0004_0000,
-    periph_bytes:        32'd65536,
-    lb_lines:            32'd8,
-    lb_ways:             32'd2,
-    btb_entries:         32'd8,
-    bht_entries:         32'd64,
-    ras_entries:         32'd2,
-    irq_sources:         32'd16,
-    shadow_depth:        32'd2,
-    pmp_regions:         32'd4,
-    num_breakpoints:     32'd2,
-    num_watchpoints:     32'd1,
-    axim_rd_outstanding: 32'd2,
-    axim_wr_outstanding: 32'd2,
-    axis_outstanding:    32'd2,
-    fq_lines:            32'd4,
-    sb_entries:          32'd4
+      itcm_bytes: 32'd8192,
+      xdtcm_bytes: 32'd4096,
+      ydtcm_bytes: 32'd4096,
+      itcm_base: 32'h0000_0000,
+      xdtcm_base: 32'h0002_0000,
+      ydtcm_base: 32'h0003_0000,
+      periph_base: 32'h0004_0000,
+      periph_bytes: 32'd65536,
+      lb_lines: 32'd8,
+      lb_ways: 32'd2,
+      btb_entries: 32'd8,
+      bht_entries: 32'd64,
+      ras_entries: 32'd2,
+      irq_sources: 32'd16,
+      shadow_depth: 32'd2,
+      pmp_regions: 32'd4,
+      num_breakpoints: 32'd2,
+      num_watchpoints: 32'd1,
+      axim_rd_outstanding: 32'd2,
+      axim_wr_outstanding: 32'd2,
+      axis_outstanding: 32'd2,
+      fq_lines: 32'd4,
+      sb_entries: 32'd4
   };
 
   function automatic bit is_pow2(int unsigned v);
@@ -180,7 +180,7 @@ package od_pkg;
   typedef struct packed {
     logic               valid;
     logic [FETCH_W-1:0] data;
-    logic               err;     // bus error: instruction access fault if an instruction commits
+    logic               err;    // bus error: instruction access fault if an instruction commits
   } od_line_rsp_t;
 
   // ITCM fetch port (fetch to TCM arbiter). req in F1 with the line address; gnt is a function of
@@ -201,18 +201,18 @@ package od_pkg;
   // first) in the same cycle.
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    FETCH_OK        = 2'd0,
-    FETCH_ACCESS    = 2'd1,   // instruction access fault (bus error or PMP)
-    FETCH_MISALIGN  = 2'd2    // reserved: with C, targets are always halfword aligned
+    FETCH_OK       = 2'd0,
+    FETCH_ACCESS   = 2'd1,  // instruction access fault (bus error or PMP)
+    FETCH_MISALIGN = 2'd2   // reserved: with C, targets are always halfword aligned
   } od_fetch_fault_e;
 
   typedef enum logic [2:0] {
     CF_NONE   = 3'd0,
-    CF_BRANCH = 3'd1,   // conditional (RV branch or branch on flag)
-    CF_JAL    = 3'd2,   // direct jump, no link
-    CF_JALR   = 3'd3,   // indirect jump, no link
-    CF_CALL   = 3'd4,   // jal/jalr with rd = x1 or x5
-    CF_RET    = 3'd5    // jalr x0, 0(x1 or x5)
+    CF_BRANCH = 3'd1,  // conditional (RV branch or branch on flag)
+    CF_JAL    = 3'd2,  // direct jump, no link
+    CF_JALR   = 3'd3,  // indirect jump, no link
+    CF_CALL   = 3'd4,  // jal/jalr with rd = x1 or x5
+    CF_RET    = 3'd5   // jalr x0, 0(x1 or x5)
   } od_cf_kind_e;
 
   typedef struct packed {
@@ -234,12 +234,12 @@ package od_pkg;
   // Redirect and branch-prediction update (E1 and trap unit to fetch)
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    REDIR_MISPREDICT = 3'd0,   // E1 branch resolution
-    REDIR_TRAP       = 3'd1,   // exception or interrupt entry
-    REDIR_XRET       = 3'd2,   // MRET or interrupt return
-    REDIR_FENCEI     = 3'd3,   // FENCE.I and other refetch after serialization
+    REDIR_MISPREDICT = 3'd0,  // E1 branch resolution
+    REDIR_TRAP       = 3'd1,  // exception or interrupt entry
+    REDIR_XRET       = 3'd2,  // MRET or interrupt return
+    REDIR_FENCEI     = 3'd3,  // FENCE.I and other refetch after serialization
     REDIR_DEBUG      = 3'd4,
-    REDIR_LOOP       = 3'd5    // loop setup with count zero skips the body
+    REDIR_LOOP       = 3'd5   // loop setup with count zero skips the body
   } od_redir_cause_e;
 
   typedef struct packed {
@@ -262,20 +262,60 @@ package od_pkg;
   // Execute-unit operations (decode to the integer pipes)
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [5:0] {
-    ALU_ADD, ALU_SUB, ALU_SLL, ALU_SLT, ALU_SLTU, ALU_XOR, ALU_SRL, ALU_SRA, ALU_OR, ALU_AND,
-    ALU_PASSB,                                    // LUI, moves
+    ALU_ADD,
+    ALU_SUB,
+    ALU_SLL,
+    ALU_SLT,
+    ALU_SLTU,
+    ALU_XOR,
+    ALU_SRL,
+    ALU_SRA,
+    ALU_OR,
+    ALU_AND,
+    ALU_PASSB,    // LUI, moves
     // packed SIMD (doc/isa.rst, SIMD ALU operations)
-    ALU_ADD16, ALU_SUB16, ALU_ADDS16, ALU_SUBS16,
-    ALU_ADD8, ALU_SUB8, ALU_ADDS8, ALU_SUBS8,
-    ALU_MIN16, ALU_MAX16, ALU_MIN8, ALU_MAX8,
-    ALU_PKLL16, ALU_PKHH16, ALU_SRAR16, ALU_SRAR,
-    ALU_BFEXT, ALU_BFEXTU, ALU_BFINS,
-    ALU_ABS16, ALU_ABS8, ALU_ABS, ALU_CLS, ALU_CLS16,
-    ALU_UNPKL8, ALU_UNPKH8, ALU_UNPKL8U, ALU_UNPKH8U, ALU_SWAP16,
-    ALU_SLL16, ALU_SRA16,
-    ALU_CLIP, ALU_CLIPU, ALU_QNT8, ALU_QNT16,
+    ALU_ADD16,
+    ALU_SUB16,
+    ALU_ADDS16,
+    ALU_SUBS16,
+    ALU_ADD8,
+    ALU_SUB8,
+    ALU_ADDS8,
+    ALU_SUBS8,
+    ALU_MIN16,
+    ALU_MAX16,
+    ALU_MIN8,
+    ALU_MAX8,
+    ALU_PKLL16,
+    ALU_PKHH16,
+    ALU_SRAR16,
+    ALU_SRAR,
+    ALU_BFEXT,
+    ALU_BFEXTU,
+    ALU_BFINS,
+    ALU_ABS16,
+    ALU_ABS8,
+    ALU_ABS,
+    ALU_CLS,
+    ALU_CLS16,
+    ALU_UNPKL8,
+    ALU_UNPKH8,
+    ALU_UNPKL8U,
+    ALU_UNPKH8U,
+    ALU_SWAP16,
+    ALU_SLL16,
+    ALU_SRA16,
+    ALU_CLIP,
+    ALU_CLIPU,
+    ALU_QNT8,
+    ALU_QNT16,
     // compares writing a static flag (result bit 0)
-    ALU_CMPEQ, ALU_CMPNE, ALU_CMPLT, ALU_CMPGE, ALU_CMPLTU, ALU_CMPGEU
+    ALU_CMPEQ,
+    ALU_CMPNE,
+    ALU_CMPLT,
+    ALU_CMPGE,
+    ALU_CMPLTU,
+    ALU_CMPGEU
   } od_alu_op_e;
 
   typedef enum logic [1:0] {
@@ -293,9 +333,15 @@ package od_pkg;
   } od_div_op_e;
 
   typedef enum logic [3:0] {
-    BR_BEQ, BR_BNE, BR_BLT, BR_BGE, BR_BLTU, BR_BGEU,
-    BR_JAL, BR_JALR,
-    BR_BRF                                        // branch on predicate (doc/isa.rst, BRF)
+    BR_BEQ,
+    BR_BNE,
+    BR_BLT,
+    BR_BGE,
+    BR_BLTU,
+    BR_BGEU,
+    BR_JAL,
+    BR_JALR,
+    BR_BRF    // branch on predicate (doc/isa.rst, BRF)
   } od_br_op_e;
 
   typedef enum logic [2:0] {
@@ -311,9 +357,9 @@ package od_pkg;
 
   // Dynamic flags latched with every GPR and accumulator write
   typedef struct packed {
-    logic z;   // value is zero
-    logic s;   // sign bit of the value
-    logic v;   // the write saturated (any lane)
+    logic z;  // value is zero
+    logic s;  // sign bit of the value
+    logic v;  // the write saturated (any lane)
   } od_dflags_t;
 
 
@@ -325,44 +371,44 @@ package od_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [3:0] {
     LSU_NONE   = 4'd0,
-    LSU_LOAD   = 4'd1,    // RV load (base + imm) or AR load (ar_form)
-    LSU_STORE  = 4'd2,    // RV store or AR store
-    LSU_DUAL   = 4'd3,    // dual X/Y load
-    LSU_ARWR   = 4'd4,    // write a, m, b or l of an address register from base
-    LSU_ARRD   = 4'd5,    // read a, m, b or l of an address register
-    LSU_ARADDI = 4'd6,    // a <- upd(a, offset)
-    LSU_FENCE  = 4'd7     // FENCE / FENCE.I: drain the store buffer
+    LSU_LOAD   = 4'd1,  // RV load (base + imm) or AR load (ar_form)
+    LSU_STORE  = 4'd2,  // RV store or AR store
+    LSU_DUAL   = 4'd3,  // dual X/Y load
+    LSU_ARWR   = 4'd4,  // write a, m, b or l of an address register from base
+    LSU_ARRD   = 4'd5,  // read a, m, b or l of an address register
+    LSU_ARADDI = 4'd6,  // a <- upd(a, offset)
+    LSU_FENCE  = 4'd7   // FENCE / FENCE.I: drain the store buffer
   } od_lsu_op_e;
 
   typedef struct packed {
-    logic        valid;     // slot 0 in E1 holds an LSU instruction (not a bubble)
-    od_lsu_op_e  op;
-    logic [1:0]  size;      // log2 bytes
-    logic        uns;       // zero-extend loads
-    logic        fp;        // FLW/FSW (data from/to the FPR file)
-    logic        ar_form;   // addressing through an address register
-    logic [2:0]  amode;     // od_isa_pkg::od_amode_e for ar_form accesses
-    ar_idx_t     ar;        // address register (ar_x of the dual load)
-    ar_idx_t     ar_y;      // ar_y of the dual load
-    logic [1:0]  ar_sel;    // a, m, b, l for ARWR/ARRD
-    word_t       base;      // x[rs1] for RV forms, ARWR source value
-    word_t       offset;    // byte offset: sext imm (RV), off * size (AR forms), ARADDI imm
-    word_t       index;     // x[idx] for the GPR-indexed mode
-    word_t       wdata;     // store data
+    logic       valid;    // slot 0 in E1 holds an LSU instruction (not a bubble)
+    od_lsu_op_e op;
+    logic [1:0] size;     // log2 bytes
+    logic       uns;      // zero-extend loads
+    logic       fp;       // FLW/FSW (data from/to the FPR file)
+    logic       ar_form;  // addressing through an address register
+    logic [2:0] amode;    // od_isa_pkg::od_amode_e for ar_form accesses
+    ar_idx_t    ar;       // address register (ar_x of the dual load)
+    ar_idx_t    ar_y;     // ar_y of the dual load
+    logic [1:0] ar_sel;   // a, m, b, l for ARWR/ARRD
+    word_t      base;     // x[rs1] for RV forms, ARWR source value
+    word_t      offset;   // byte offset: sext imm (RV), off * size (AR forms), ARADDI imm
+    word_t      index;    // x[idx] for the GPR-indexed mode
+    word_t      wdata;    // store data
   } od_lsu_req_t;
 
   typedef struct packed {
-    logic        valid;     // E2 holds an LSU instruction; fields below describe it
-    word_t       rdata;     // load data after extension (X half of the dual load)
-    word_t       rdata_y;   // Y half of the dual load
-    logic        fault;     // precise exception raised in E2
-    logic [5:0]  cause;     // exception code
-    word_t       tval;
-    word_t       addr;      // access address (retire record)
-    word_t       addr_y;
-    logic [1:0]  ar_we;     // pointer updates this instruction makes at commit
+    logic          valid;     // E2 holds an LSU instruction; fields below describe it
+    word_t         rdata;     // load data after extension (X half of the dual load)
+    word_t         rdata_y;   // Y half of the dual load
+    logic          fault;     // precise exception raised in E2
+    logic [5:0]    cause;     // exception code
+    word_t         tval;
+    word_t         addr;      // access address (retire record)
+    word_t         addr_y;
+    logic [1:0]    ar_we;     // pointer updates this instruction makes at commit
     ar_idx_t [1:0] ar_idx;
-    word_t [1:0] ar_wdata;
+    word_t [1:0]   ar_wdata;
   } od_lsu_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -371,29 +417,29 @@ package od_pkg;
   // (address registers, loops, branch file, MAC) decode their own numbers and answer reads.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic        re;        // read strobe (E1)
+    logic        re;    // read strobe (E1)
     logic [11:0] addr;
   } od_csr_rd_req_t;
 
   typedef struct packed {
-    logic        hit;       // this unit owns the number
-    word_t       rdata;
+    logic  hit;    // this unit owns the number
+    word_t rdata;
   } od_csr_rd_rsp_t;
 
   typedef struct packed {
-    logic        we;        // commit of a CSR write (W)
+    logic        we;     // commit of a CSR write (W)
     logic [11:0] addr;
     word_t       wdata;
   } od_csr_wr_t;
 
   // Exception or return reported by W to the trap unit
   typedef struct packed {
-    logic        exc;       // the older instruction in W takes an exception
-    logic [5:0]  cause;
-    word_t       tval;
-    word_t       pc;        // its PC (mepc)
-    logic        mret;      // an MRET leaves W
-    logic        wfi;       // a WFI is in W
+    logic       exc;    // the older instruction in W takes an exception
+    logic [5:0] cause;
+    word_t      tval;
+    word_t      pc;     // its PC (mepc)
+    logic       mret;   // an MRET leaves W
+    logic       wfi;    // a WFI is in W
   } od_trap_req_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -410,49 +456,49 @@ package od_pkg;
   typedef struct packed {
     od_mem_kind_e kind;
     logic [31:0]  addr;
-    logic [1:0]   size;    // log2 bytes
-    logic [31:0]  wdata;   // store data, aligned to bit 0
-    logic [31:0]  rdata;   // load data after extension
+    logic [1:0]   size;   // log2 bytes
+    logic [31:0]  wdata;  // store data, aligned to bit 0
+    logic [31:0]  rdata;  // load data after extension
   } od_retire_mem_t;
 
   typedef struct packed {
-    logic            valid;
-    logic [31:0]     pc;
-    logic [31:0]     raw;            // instruction bits as fetched (16-bit in [15:0] for RVC)
-    logic            rvc;
-    logic            pred_off;       // predicated off: wrote nothing, accessed no memory
-    logic            trap;           // instruction took an exception (it did not commit)
-    logic [5:0]      trap_cause;     // mcause exception code
-    logic [31:0]     trap_tval;
-    logic            intr_before;    // an interrupt was taken before this instruction (rare)
+    logic                 valid;
+    logic [31:0]          pc;
+    logic [31:0]          raw;          // instruction bits as fetched (16-bit in [15:0] for RVC)
+    logic                 rvc;
+    logic                 pred_off;     // predicated off: wrote nothing, accessed no memory
+    logic                 trap;         // instruction took an exception (it did not commit)
+    logic [5:0]           trap_cause;   // mcause exception code
+    logic [31:0]          trap_tval;
+    logic                 intr_before;  // an interrupt was taken before this instruction (rare)
     // integer register writes (second write is the Y half of the dual load)
-    logic            gpr_we;
-    reg_idx_t        gpr_waddr;
-    word_t           gpr_wdata;
-    logic            gpr2_we;
-    reg_idx_t        gpr2_waddr;
-    word_t           gpr2_wdata;
+    logic                 gpr_we;
+    reg_idx_t             gpr_waddr;
+    word_t                gpr_wdata;
+    logic                 gpr2_we;
+    reg_idx_t             gpr2_waddr;
+    word_t                gpr2_wdata;
     // floating-point register write
-    logic            fpr_we;
-    reg_idx_t        fpr_waddr;
-    word_t           fpr_wdata;
+    logic                 fpr_we;
+    reg_idx_t             fpr_waddr;
+    word_t                fpr_wdata;
     // accumulator write (dual MAC writes two: acc_we is a mask)
-    logic [NUM_ACC-1:0] acc_we;
-    acc_t [1:0]      acc_wdata;      // [0] for the lower written index, [1] for the upper
+    logic [NUM_ACC-1:0]   acc_we;
+    acc_t [1:0]           acc_wdata;    // [0] for the lower written index, [1] for the upper
     // address-register pointer updates (the dual load updates two)
-    logic [1:0]      ar_we;
-    ar_idx_t [1:0]   ar_idx;
-    word_t [1:0]     ar_wdata;
+    logic [1:0]           ar_we;
+    ar_idx_t [1:0]        ar_idx;
+    word_t [1:0]          ar_wdata;
     // branch file static flags (whole set after the write)
-    logic            sflag_we;
+    logic                 sflag_we;
     logic [NUM_SFLAG-1:0] sflag_wdata;
     // CSR write (value after the write)
-    logic            csr_we;
-    logic [11:0]     csr_addr;
-    word_t           csr_wdata;
+    logic                 csr_we;
+    logic [11:0]          csr_addr;
+    word_t                csr_wdata;
     // memory accesses ([1] only for the Y half of the dual load)
     od_retire_mem_t [1:0] mem;
-    logic [31:0]     next_pc;        // PC of the next instruction in program order
+    logic [31:0]          next_pc;      // PC of the next instruction in program order
   } od_retire_t;
 
   typedef od_retire_t [NUM_SLOT-1:0] od_retire_bundle_t;

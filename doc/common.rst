@@ -1,0 +1,378 @@
+Common cells
+============
+
+``rtl/common`` holds the technology wrappers and the small shared cells of the core complex:
+synchronizers, the reset synchronizer, the handshake clock-domain crossing, the FIFO, the two
+arbiters, the leading-zero count, the clock gate and the two RAM wrappers. Every clock or reset
+crossing, every RAM and every clock gate of the design goes through these cells, so the technology
+mapping and the crossing rules live in one place. ``rtl/common/common.f`` lists the files in
+dependency order.
+
+Conventions shared by all cells:
+
+* Clocks are ``clk_i`` (``clk_src_i``/``clk_dst_i`` for the crossing), resets are active low and
+  asynchronous (``rst_ni``); control state is reset, storage and data registers are written with
+  an enable and are not reset.
+* Valid/ready handshakes: a word moves in a cycle where valid and ready are both set. A producer
+  keeps a presented word, unchanged, until it is taken; the cells assert this on the words they
+  present and, where the rule is part of the protocol, on the words they receive.
+* The cells are generic: they take no ``Cfg`` parameter. Parameters are checked at elaboration
+  (generate ``$error``). Concurrent assertions sit at the end of each module under
+  ``ifndef SYNTHESIS``; the combinational cells (``od_lzc``, ``od_arb_fixed``) use deferred
+  immediate assertions (``assert final``) because they have no clock.
+* No cell uses ``/`` or ``%`` on signals, and no cell searches an array: priority selection is a
+  log-depth prefix tree.
+
+Synchronizer: od_sync
+---------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``              destination clock
+``rst_ni``             destination reset
+``d_i[Width]``         asynchronous input
+``q_o[Width]``         synchronized output
+=====================  =====================================================================
+
+Parameters: ``Stages`` (at least 2, default 2), ``Width`` (default 1), ``ResetValue`` (value of
+every stage in reset). Each bit passes through ``Stages`` flops named ``sync_q``; ``q_o`` is the
+last. Latency is ``Stages`` cycles, plus up to one cycle of sampling uncertainty in silicon. Bits
+are synchronized independently, so a multi-bit ``d_i`` is only safe for Gray-coded or toggle
+signals, or for values held stable for ``Stages`` cycles. Interrupt inputs use one ``od_sync`` bit
+per source; edge detection follows it.
+
+Assertions: out of reset for ``Stages`` edges, ``q_o`` equals ``d_i`` of ``Stages`` cycles
+earlier (a counter of edges since the last reset enables the check, so a reset pulse shorter than
+a cycle is handled); during reset ``q_o`` is ``ResetValue``.
+
+Reset synchronizer: od_rst_sync
+-------------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``              clock of the domain that receives the reset
+``rst_ni``             asynchronous reset request
+``test_mode_i``        scan test: ``rst_no`` follows ``rst_ni`` directly
+``rst_no``             reset of the domain
+=====================  =====================================================================
+
+Parameter: ``Stages`` (at least 2, default 2). A chain of ``Stages`` flops is cleared
+asynchronously by ``rst_ni`` and fills with ones from a constant 1 input. ``rst_no`` therefore
+falls as soon as ``rst_ni`` falls (no clock needed) and rises on the ``Stages``-th rising edge
+after ``rst_ni`` rose, so every flop of the domain leaves reset in the same cycle and the release
+meets recovery and removal timing. Only the release is asynchronous to ``clk_i``. In test mode a
+2:1 mux passes ``rst_ni`` straight through so the tester controls the reset.
+
+Assertions: ``rst_no`` is low after ``rst_ni`` fell and while it stays low; ``rst_no`` equals
+"``Stages`` edges seen since the last reset request" (a counter, which also catches a reset
+pulse shorter than a cycle); in test mode ``rst_no`` equals ``rst_ni``.
+
+Handshake crossing: od_cdc_handshake
+------------------------------------
+
+=================================  =========================================================
+port                               meaning
+=================================  =========================================================
+``clk_src_i``, ``rst_src_ni``      source clock and reset
+``src_valid_i``                    source word valid
+``src_ready_o``                    the crossing takes the source word
+``src_data_i`` (``T``)             source word
+``clk_dst_i``, ``rst_dst_ni``      destination clock and reset
+``dst_valid_o``                    destination word valid
+``dst_ready_i``                    the destination takes the word
+``dst_data_o`` (``T``)             destination word
+=================================  =========================================================
+
+Parameters: ``T`` (type of the word, default ``logic [31:0]``), ``SyncStages`` (at least 2,
+default 2).
+
+Protocol: two-phase (toggle). A source handshake loads ``src_data_i`` into the source register
+``src_data_q`` and toggles the request flop ``src_req_q``. The toggle reaches the destination
+through ``od_sync``; ``dst_valid_o`` is set while the synchronized request differs from the
+destination acknowledge flop ``dst_ack_q``. A destination handshake toggles ``dst_ack_q``, which
+returns through a second ``od_sync``; ``src_ready_o`` is set while the request equals the
+synchronized acknowledge. Two-phase needs two synchronizer passes per word where four-phase needs
+four, and both ready and valid come from flops only (no combinational path across the crossing).
+
+Only the two toggles pass through synchronizers. The word is held in ``src_data_q`` from the
+source handshake until the acknowledge has returned and is used by the destination only after the
+request has been synchronized, so ``dst_data_o`` is ``src_data_q`` without a destination
+register. The SDC treats the path from ``src_data_q`` of each instance as a crossing: a max delay
+(datapath only) of one destination clock period to the destination flops, and the inputs of the
+two ``sync_q[0]`` flops as asynchronous.
+
+Timing: ``SyncStages`` destination cycles from the source handshake to ``dst_valid_o``; one
+destination cycle plus ``SyncStages`` source cycles from the destination handshake to
+``src_ready_o``. One word is in flight at a time; with both sides always ready a word takes at
+most ``SyncStages + 2`` cycles of each clock (measured: 30.0 ns per word between 100 MHz and
+400 MHz in either direction, 17.4 ns between 3.3 ns and 3.7 ns clocks). The debug port is the
+only user; its APB transfer waits with PREADY low meanwhile.
+
+Reset: both domains are reset together (each released by its own ``od_rst_sync``). A reset of one
+side alone can lose or repeat a word, so the top level resets both sides from one source.
+
+Assertions: source word held until taken; ``src_data_q`` stable while the crossing is busy;
+destination word held until taken; after a destination handshake ``dst_valid_o`` drops (each word
+is delivered once).
+
+FIFO: od_fifo
+-------------
+
+=======================  ===================================================================
+port                     meaning
+=======================  ===================================================================
+``clk_i``, ``rst_ni``    clock and reset
+``flush_i``              discard all entries
+``in_valid_i``           input word valid
+``in_ready_o``           the FIFO takes the input word (not full)
+``in_data_i`` (``T``)    input word
+``out_valid_o``          output word valid
+``out_ready_i``          the consumer takes the output word
+``out_data_o`` (``T``)   oldest word
+``count_o``              stored words, ``$clog2(Depth+1)`` bits
+=======================  ===================================================================
+
+Parameters: ``Depth`` (at least 1, any value), ``T`` (default ``logic [31:0]``), ``FallThrough``
+(default 0).
+
+Storage is ``Depth`` registers of ``T`` written with an enable (no reset) at the write pointer;
+the output is a mux at the read pointer. Pointers increment with a compare against ``Depth-1``
+(wrap to 0), so ``Depth`` need not be a power of two; a count register gives full and empty.
+``in_ready_o`` is "count below ``Depth``", a function of registers only: a full FIFO does not take
+a word in the cycle it pops, which keeps ``out_ready_i`` out of the ``in_ready_o`` path.
+
+* ``FallThrough = 0``: ``out_valid_o`` is "count above 0"; a pushed word is visible in the next
+  cycle. Full throughput (one word per cycle) needs ``Depth >= 2``; ``Depth = 1`` alternates fill
+  and drain (one word every two cycles).
+* ``FallThrough = 1``: an empty FIFO presents ``in_data_i`` and ``in_valid_i`` combinationally;
+  a word taken on both sides in the same cycle is not stored. If the consumer does not take it,
+  the word is stored (the FIFO was empty, so there is room) and stays presented.
+
+``flush_i`` clears pointers and count at the end of the cycle: a word pushed in that cycle is
+discarded, a word popped in that cycle is delivered. ``count_o`` counts stored words; the
+fall-through word is not counted.
+
+Assertions: count within ``Depth``, pointers in range, count consistent with the pointers, no push
+when full, no pop from empty storage, output word held until taken or flushed, empty after flush.
+
+Fixed-priority arbiter: od_arb_fixed
+------------------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``req_i[N]``           requests
+``gnt_o[N]``           one-hot grant of the lowest-indexed request, zero without request
+``idx_o``              index of the grant, ``$clog2(N)`` bits (1 for N = 1); all ones without
+                       request
+``any_o``              some request is set
+=====================  =====================================================================
+
+Combinational. ``gnt_o = req_i & ~lower`` where ``lower[i]`` is the OR of ``req_i[i-1:0]``,
+computed in ``$clog2(N)`` doubling steps (``p |= p << s`` for ``s`` = 1, 2, 4 ...). ``idx_o`` and
+``any_o`` come in parallel from a trailing-zero ``od_lzc`` of the requests, so both outputs are
+log-depth in N.
+
+Round-robin arbiter: od_arb_rr
+------------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``, ``rst_ni``  clock and reset
+``req_i[N]``           requests
+``ready_i``            the current grant is accepted this cycle
+``gnt_o[N]``           one-hot grant, zero without request
+``idx_o``              index of the grant (valid with a grant)
+=====================  =====================================================================
+
+A thermometer mask register ``prio_q`` marks the high-priority group: the requests at or above the
+pointer. Two ``od_arb_fixed`` instances arbitrate the masked requests and all requests in
+parallel; the masked result wins when the high group has a request. This is the double-width
+search of a round-robin arbiter done as two parallel priority trees and a 2:1 mux. When ``ready_i``
+is set in a cycle with a grant to index k, the mask becomes k+1 .. N-1; after k = N-1 the mask is
+empty and the next round starts at index 0. Reset sets the mask to all ones.
+
+``gnt_o`` depends on ``req_i`` and registers only; ``ready_i`` only moves the pointer. With requests
+held and ``ready_i`` low the grant is stable. A request that stays set is granted after at most
+N-1 accepted grants to other requesters.
+
+Assertions: one-hot grant, grant implies request, a request gets a grant, ``idx_o`` matches the
+grant, grant stable without an accepted grant, mask is a thermometer code.
+
+Leading-zero count: od_lzc
+--------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``in_i[Width]``        operand
+``cnt_o``              zero count, ``$clog2(Width)`` bits (1 for Width = 1); all ones when empty
+``empty_o``            ``in_i`` is zero
+=====================  =====================================================================
+
+Parameters: ``Width`` (at least 1), ``Trailing`` (0: leading zeros, 1: trailing zeros, which is
+also the index of the lowest set bit). The operand is reversed for leading mode, padded with zeros
+to the next power of two and reduced by a binary tree: each node holds a valid bit and the count
+inside its half and takes the lower half when that half has a set bit (one OR and one 2:1 mux per
+level, ``$clog2(Width)`` levels). For Width a power of two the all-ones count of an empty input is
+Width-1; ``od_alu`` relies on that for the sign counts.
+
+Clock gate: od_clk_gate
+-----------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``              free-running clock
+``en_i``               functional enable (clk_i domain)
+``test_en_i``          scan enable: clock on
+``clk_o``              gated clock
+=====================  =====================================================================
+
+Behavioural latch-and-AND model of an integrated clock gate: the enable latch ``icg_en_latch`` is
+transparent while ``clk_i`` is low and holds while it is high, and ``clk_o = clk_i & icg_en_latch``.
+An enable change during the high phase cannot cut or extend a pulse. The enable must settle before
+the rising edge; an enable set in a cycle lets the rising edge that ends the cycle through.
+
+This is the only intended latch of the design. Yosys ``read_slang`` flattens the hierarchy, so
+the latch is recognised by the attribute ``od_intended_latch`` on ``icg_en_latch`` rather than by
+module name. The elaboration check whitelists exactly those latches with::
+
+  select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u a:od_intended_latch %ci1 %d
+
+(``%ci1`` adds the cell driving each marked wire, ``%d`` removes it from the latches found).
+
+RAM wrappers: od_ram_1p and od_ram_1r1w
+---------------------------------------
+
+``od_ram_1p`` (one port, no write mask):
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``              clock
+``req_i``              access this cycle
+``we_i``               write (with ``req_i``); read otherwise
+``addr_i``             word address, ``$clog2(Depth)`` bits, below ``Depth``
+``wdata_i[Width]``     write data
+``rdata_o[Width]``     read data
+=====================  =====================================================================
+
+``od_ram_1r1w`` (one read and one write port, write mask of ``MaskW`` lanes; lane l covers bits
+``[l*Width/MaskW +: Width/MaskW]``, so ``MaskW = Width`` is a bit mask and ``MaskW = Width/8`` a
+byte mask):
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``              clock
+``rd_req_i``           read this cycle
+``rd_addr_i``          read address
+``rdata_o[Width]``     read data
+``wr_req_i``           write this cycle
+``wr_addr_i``          write address
+``wr_data_i[Width]``   write data
+``wr_mask_i[MaskW]``   lanes to write
+=====================  =====================================================================
+
+Both: ``Depth`` at least 2 (any value), ``Width`` at least 1; ``od_ram_1r1w`` checks that
+``MaskW`` divides ``Width``. Reads are synchronous: ``rdata_o`` shows the addressed word from the
+cycle after the read request and holds it through write and idle cycles until the next read; it
+is undefined before the first read. A write is visible to a read in the next cycle. In
+``od_ram_1r1w`` a read and a write of the same address in one cycle return the old word.
+
+Behavioural build (default): an array named ``mem``, indexed ``[0:Depth-1]``, and a read register.
+Arrays of at most 4,096 bits stay in flops in every build; larger arrays are for simulation unless
+the macros are enabled (the flow refuses memories above that size).
+
+Macro build (``OD_ASAP7_MACROS`` defined): arrays above 4,096 bits are tiled onto ASAP7 macros.
+``od_ram_1p`` uses the fakeram family (ports ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``,
+``rd_out``), ``od_ram_1r1w`` the fakeregfile family (``rclk``, ``ren_in``, ``raddr_in``,
+``rdata_out``, ``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``; both clocks on
+``clk_i``, a mask bit set writes the bit). At elaboration the wrapper computes, for every macro of
+its family, the number of tiles (rows of ``ceil(Depth/macro depth)`` by columns of
+``ceil(Width/macro width)``) times the macro footprint widened by the 2 um placement halo on each
+side, and takes the smallest:
+
+=======================  ======================  ==================================
+macro                    footprint (um)          family
+=======================  ======================  ==================================
+fakeram7_2048x39         20.33 x 166.6           one port
+fakeram7_256x32          8.36 x 42.0             one port
+fakeram7_256x34          8.93 x 42.0             one port
+fakeram7_128x64          16.72 x 21.6            one port
+fakeram7_64x21           5.51 x 11.2             one port
+fakeram7_64x25           13.11 x 6.0             one port
+fakeram7_64x28           14.63 x 6.0             one port
+fakeram7_256x256         33.25 x 84.0            one port
+fakeram7_64x256          33.25 x 46.8            one port
+fakeregfile_128x64       8.36 x 33.6             1R1W, bit mask
+fakeregfile_64x64        8.36 x 28.0             1R1W, bit mask
+fakeregfile_32x46        6.08 x 16.8             1R1W, bit mask
+=======================  ======================  ==================================
+
+Resulting tilings of the TCM bank shapes (words x bits, data and data plus check bits):
+
+==================================  =================  ==========================
+bank                                shape              macros
+==================================  =================  ==========================
+npu-control ITCM                    4096 x 64 / 72     4 x fakeram7_2048x39 (2x2)
+npu-control X/Y DTCM                8192 x 32 / 39     4 x fakeram7_2048x39 (4x1)
+sensor-hub ITCM                     512 x 64           4 x fakeram7_128x64 (4x1)
+sensor-hub ITCM with check bits     512 x 72           6 x fakeram7_256x32 (2x3)
+sensor-hub X/Y DTCM                 512 x 32           2 x fakeram7_256x32 (2x1)
+sensor-hub X/Y DTCM with check      512 x 39           4 x fakeram7_128x64 (4x1)
+==================================  =================  ==========================
+
+Tile structure: the address bits above the macro address select the row; only the addressed row
+gets its chip or read enable, all columns of a row share it, and the data bits above ``Width`` in
+the last column are written low (masked off in the register file) and never read. Because a macro
+that is not read may drive anything, the wrapper registers the row of each read and a flag "read
+in the previous cycle"; ``rdata_o`` is the registered row's output when the flag is set and a hold
+register otherwise. The output path is the macro clock-to-output, a row mux and one 2:1 mux. The
+row register, flag and hold register follow the request every cycle and have no reset: before the
+first read the data is undefined anyway, and the flag is defined after the first clock edge.
+
+Simulation of the macro build: the platform ships no behavioural models, so in a build with
+``OD_ASAP7_MACROS`` but without ``SYNTHESIS`` each tile row is modelled on ``mem`` inside the
+wrapper with the macro's cycle behaviour (enabled row reads or writes, an undefined output word
+from a row that is not read). The enables, row select and hold logic are therefore simulated; the
+macro instances themselves are only elaborated with ``SYNTHESIS`` defined, where Yosys takes the
+cells from the platform liberty files.
+
+Simulation access (``ifndef SYNTHESIS``, both wrappers, every simulation build): the functions
+``sim_write(int unsigned addr, logic [Width-1:0] data)`` and ``sim_read(int unsigned addr)`` load
+and read words through hierarchical calls (``u_ram.sim_write(a, d)``); in every simulation build
+the array is also reachable as ``u_ram.mem``.
+
+Assertions: address below ``Depth`` (where the address can exceed it), no unknown request, write
+enable or address.
+
+Verification
+------------
+
+Unit tests (``dv/unit/common/run.sh``): one self-checking Verilator testbench per cell, with
+assertions on, random initial state (``--x-assign unique``, ``--x-initial unique``,
+``+verilator+rand+reset+2``) and fixed seeds; the expected values come from models in the
+testbenches written from this page (queue model for the FIFO, pointer model for the round-robin
+arbiter, scan models for the fixed arbiter and the zero count, array models for the RAMs, a
+scoreboard across two unrelated clocks for the crossing, edge counting for the synchronizers and
+the clock gate). They cover backpressure, flushes, reset under traffic, several parameter sets,
+both RAM builds and the throughput figures above. The FIFO and arbiter testbenches also run the
+property modules of ``dv/formal/common`` as concurrent assertions.
+
+Formal (``dv/formal/common/run.sh``, SymbiYosys, ``abc pdr``, unbounded proofs): ``od_fifo`` for
+Depth 1 to 5 in both modes (no overflow or underflow, count equal to a reference count, a tracked
+word leaves in order with its value, fall-through word equals the input, output held until taken)
+and both arbiters for N from 1 to 8 (one-hot grant, grant implies request, work conservation,
+index, fixed priority, and for round robin at most N-1 accepted grants to others while a request
+waits). The property modules hold each property once as an expression and assert it as an
+immediate assertion under ``FORMAL`` and as concurrent SVA otherwise.
+
+Not verified here: the macro instance connections (only elaborated against the platform liberty
+files), the behaviour of the real macros for a read during a write of the same register-file
+address and the polarity of the register-file mask (taken from the pin names), and metastability
+(simulation samples exactly).

@@ -1,0 +1,10 @@
+rtl/common/od_sync.sv
+rtl/common/od_rst_sync.sv
+rtl/common/od_cdc_handshake.sv
+rtl/common/od_lzc.sv
+rtl/common/od_arb_fixed.sv
+rtl/common/od_arb_rr.sv
+rtl/common/od_fifo.sv
+rtl/common/od_clk_gate.sv
+rtl/common/od_ram_1p.sv
+rtl/common/od_ram_1r1w.sv

@@ -1,0 +1,11 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/fetch/fetch.f
+-f rtl/align/align.f
+-f rtl/decode/decode.f
+-f rtl/exec/exec.f
+-f rtl/trap/trap.f
+-f rtl/lsu/lsu.f
+-f rtl/tcm/tcm.f
+-f rtl/core/core.f
+-f rtl/top/top.f
