@@ -34,9 +34,11 @@ lint-verilator-%:
 	  lint/od_lint_$*.sv --top-module od_lint_$*
 
 lint-slang: $(addprefix lint-slang-,$(CONFIGS))
+# slang: its extra warning group, as errors. A unique case with a default item is the house
+# style for X-safety of incomplete one-hot decodes, so that one warning is off.
+SLANG_FLAGS := --quiet -Wextra -Wno-case-redundant-default -Werror
 lint-slang-%:
-	$(SLANG) --quiet -Weverything -Wno-unused-def -DSYNTHESIS -f $(RTL_F) lint/od_lint_$*.sv \
-	  --top od_lint_$*
+	$(SLANG) $(SLANG_FLAGS) -DSYNTHESIS -f $(RTL_F) lint/od_lint_$*.sv --top od_lint_$*
 
 VERIBLE_FLAGS := --flagfile=lint/verible-format.flags
 lint-format:

@@ -115,7 +115,7 @@ module od_mul
       end
       row          = neg ? ~mag : mag;
       row[PpW-1]   = ~row[PpW-1];
-      pp[i]        = ProdW'({{(ProdW - PpW) {1'b0}}, row} << (2 * i));
+      pp[i]        = {{(ProdW - PpW) {1'b0}}, row} << (2 * i);
       neg_row[2*i] = neg;
     end
     pp[Digits]   = neg_row;
