@@ -46,7 +46,17 @@ read-pointer values.
 Redirects (``od_redirect_t``) reach F1 in the cycle after they are decided (registered at the
 source): the E1 mispredict redirect, and the trap unit's trap/return/FENCE.I redirect, which has
 priority. A redirect flushes the fetch queue and the align unit in the same cycle.
-``od_bp_update_t`` comes from E1 with the resolution of every control-flow instruction.
+``od_bp_update_t`` comes from E1 with the resolution of every control-flow instruction: valid for
+one cycle per resolved instruction (in its E1 cycle or with its redirect), and only for
+instructions that are not discarded. An instruction that was predicted taken but is not a
+control-flow instruction mispredicts to ``pc + len`` and reports ``kind = CF_NONE`` with
+``mispredict = 1``. The align unit is flushed by either redirect
+(``flush = redirect_trap.valid | redirect_br.valid``).
+
+Mispredict penalty: three bubbles. The static exception, as in the reference's align unit: when
+the target is a 32-bit instruction that straddles two fetch lines (it starts in the last
+halfword of a line), the second line costs one more cycle. A data-side ITCM access that holds
+the bank also delays fetch; both depend only on the program.
 
 ``pred_taken``/``pred_target`` travel with the instruction; the branch unit compares the
 resolved next PC against ``pred_target`` (or ``pc + len`` when not predicted taken) and raises
@@ -59,7 +69,8 @@ Line-request interface (fetch to AXI)
 ``od_line_req_t`` (valid/ready) and ``od_line_rsp_t`` (valid only, in order). The requester issues
 a request only when it has room for the response (the fetch queue reserves a line per outstanding
 request), so responses never wait. A redirect does not cancel requests in flight: the requester
-drops their responses by counting. The BIU serves it now; the instruction cache of the next
+drops their responses by counting. ``line_req`` may change or drop while it is not accepted;
+the BIU samples it only on valid and ready. The BIU serves it now; the instruction cache of the next
 release will sit behind the same interface.
 
 ITCM fetch port
@@ -100,11 +111,13 @@ Execute units
 
 * ``od_alu``: combinational, ``op_i`` (``od_alu_op_e``), ``a_i``, ``b_i`` -> ``result_o``,
   ``cmp_o`` (compare result bit), ``sat_o`` (V). Fits in E1 with the forwarding muxes in front.
-* ``od_mul``: two stages; operands captured at the end of E1 when ``e1_adv``; ``result_o`` valid
-  during E2 (to be registered into W).
-* ``od_div``: ``start_i`` in the first E1 cycle, fixed latency: ``done_o`` in the
-  ``od_pkg::DIV_CYCLES``-th cycle, when the instruction leaves E1; ``busy_o`` registered;
-  ``cancel_i`` (``kill_e1``) stops it at any iteration.
+* ``od_mul``: two stages; operands captured at the end of E1 when ``e1_adv``; ``result_o`` and
+  ``valid_o`` during E2 (to be registered into W); ``e2_adv_i`` and ``kill_e2_i`` control the
+  second stage.
+* ``od_div``: ``start_i`` is a level, sampled while the divider is idle; fixed latency:
+  ``done_o`` rises in the ``od_pkg::DIV_CYCLES``-th cycle and holds until ``e1_adv_i``;
+  ``busy_o`` registered; ``cancel_i`` (the kill of the slot holding the divide) stops it at any
+  iteration and a new start is accepted in the next cycle.
 * ``od_branch_unit``: E1; resolves conditional branches, BRF, JAL, JALR; produces the redirect
   (registered) and ``od_bp_update_t``.
 * ``od_branch_file``: committed static flags and per-GPR dynamic flags, written at W; read ports
@@ -115,7 +128,9 @@ CSR bus and trap unit
 
 ``od_csr_rd_req_t``/``od_csr_rd_rsp_t`` in E1 and ``od_csr_wr_t`` at W (see od_pkg). ``od_csr``
 owns the standard CSRs and decodes legality for every number; units that own custom CSRs answer
-with ``hit``. ``od_trap`` takes ``od_trap_req_t`` from W and produces the trap redirect
+with ``hit``; a number is legal only when ``od_csr`` or a connected unit claims it, so the numbers
+of units not built yet are illegal. ``od_csr`` also takes the write intent of the E1 access
+(``rd_we_i``) for the read-only check and returns ``illegal_o``. ``od_trap`` takes ``od_trap_req_t`` from W and produces the trap redirect
 (``mtvec`` base) and the return redirect (``mepc``), both registered.
 
 Retire interface

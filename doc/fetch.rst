@@ -1,0 +1,298 @@
+Fetch unit
+==========
+
+This page is the specification and microarchitecture of ``rtl/fetch``: the F1 and F2 stages
+(``od_fetch``) with the branch target buffer (``od_btb``), the bimodal table (``od_bht``) and the
+return stack (``od_ras``). ``rtl/fetch/fetch.f`` lists the files. The align unit, which receives the
+lines, is described in the align page; types are in ``rtl/pkg/od_pkg.sv``.
+
+Summary
+-------
+
+* F1 selects the next fetch address and requests one aligned 64-bit line per cycle from the ITCM
+  (``od_itcm_fetch_req_t``), or from the AXI master through the line-request interface
+  (``od_line_req_t``, several outstanding, in order).
+* F2 receives the ITCM line and writes it into the fetch queue of the align unit; AXI lines are
+  written when their responses arrive, in request order.
+* A predicted-taken branch found by the BTB lookup in F1 steers F1 from F2: the target line is
+  requested in the cycle after the branch line, so a correctly predicted taken branch loses no
+  fetch cycle (at most one bubble in D, from target alignment or a full fetch queue).
+* An E1 mispredict redirect arrives registered and is used by F1 in the same cycle: exactly three
+  bubbles between the branch in E1 and the target in E1.
+* Static prediction mode (``odcfg[0]``): conditional branches backward taken, forward not taken;
+  the BTB still gives targets and kinds.
+
+Ports of od_fetch
+-----------------
+
+Parameters: ``Cfg`` (``od_pkg::od_cfg_t``, default ``OD_CFG_NPU_CONTROL``; uses ``btb_entries``,
+``bht_entries``, ``ras_entries``, ``axim_rd_outstanding``, ``fq_lines`` and the memory map) and the
+type parameters ``itcm_req_t`` (default ``od_pkg::od_itcm_fetch_req_t``), ``itcm_rsp_t``
+(``od_itcm_fetch_rsp_t``), ``line_req_t`` (``od_line_req_t``), ``line_rsp_t`` (``od_line_rsp_t``).
+
+=====================  ====  =========================  ==========================================
+port                   dir   type                       meaning
+=====================  ====  =========================  ==========================================
+``clk_i``              in    ``logic``                  core clock
+``rst_ni``             in    ``logic``                  asynchronous reset, active low
+*boot*
+``boot_addr_i``        in    ``logic [31:0]``           first fetch address after reset (stable
+                                                        while out of reset; bit 0 ignored)
+*redirects*
+``redirect_trap_i``    in    ``od_redirect_t``          trap, return, FENCE.I, debug, loop skip
+``redirect_br_i``      in    ``od_redirect_t``          E1 mispredict
+*prediction*
+``bp_update_i``        in    ``od_bp_update_t``         resolution of a control-flow instruction in
+                                                        E1 (one cycle per instruction)
+``static_pred_i``      in    ``logic``                  ``odcfg[0]``: static prediction mode
+*ITCM fetch port*
+``itcm_req_o``         out   ``itcm_req_t``             F1 line request (``req``, ``addr``)
+``itcm_rsp_i``         in    ``itcm_rsp_t``             ``gnt`` (registered arbiter state) and
+                                                        ``rdata`` (cycle after a granted request)
+*line requests*
+``line_req_o``         out   ``line_req_t``             F1 line request (``valid``, ``addr``)
+``line_req_ready_i``   in    ``logic``                  the BIU takes the request
+``line_rsp_i``         in    ``line_rsp_t``             response (``valid``, ``data``, ``err``),
+                                                        in request order
+*line write*
+``fl_valid_o``         out   ``logic``                  a line is written to the fetch queue
+``fl_addr_o``          out   ``od_pkg::line_addr_t``    line address
+``fl_start_o``         out   ``logic [1:0]``            first valid halfword
+``fl_end_o``           out   ``logic [1:0]``            last valid halfword
+``fl_data_o``          out   ``logic [63:0]``           line data (zero with ``fl_fault_o``)
+``fl_fault_o``         out   ``logic``                  instruction access fault on this line
+``fl_taken_o``         out   ``logic``                  the instruction ending the line is
+                                                        predicted taken
+``fl_target_o``        out   ``logic [31:0]``           predicted target (zero when not taken)
+``fl_loop_end_o``      out   ``logic [1:0]``            loop back edge marks (zero until the
+                                                        hardware-loop unit is connected)
+``fq_count_i``         in    ``logic [2:0]``            lines in the fetch queue (registered)
+*events*
+``itcm_read_o``        out   ``logic``                  one pulse per ITCM line read (req & gnt)
+=====================  ====  =========================  ==========================================
+
+``od_core`` connects ``fl_*`` to od_align's ``fl_*_i`` and ``fq_count_o`` to ``fq_count_i``; the
+align unit's ``flush_i`` is ``redirect_trap_i.valid | redirect_br_i.valid``.
+
+F1: next fetch address
+----------------------
+
+The F1 address ``f1_addr`` is chosen in this priority order; every source is a register:
+
+1. the boot address, in the first cycle after reset;
+2. ``redirect_trap_i`` (trap, return, FENCE.I refetch, debug, loop skip);
+3. ``redirect_br_i`` (E1 mispredict);
+4. the refetch after an inconsistent prediction (F2 below; internal, registered);
+5. the hardware-loop back edge (planned, see the end of this page);
+6. the predicted target of the line in F2;
+7. the held or sequential address ``f1_pc_q``.
+
+``f1_pc_q`` is loaded every cycle: with the next line address (``f1_addr[31:3] + 1``, offset 0)
+when F1 *fires*, else with ``f1_addr`` itself, so a redirect or a prediction that F1 cannot take at
+once is kept until it can. The halfword offset ``f1_addr[2:1]`` is the first valid halfword of the
+line.
+
+Source of the line, by ``od_pkg::addr_region`` of ``f1_addr``:
+
+* ITCM: ``itcm_req_o.req``; F1 fires when ``gnt`` is 1. ``gnt`` depends only on registered arbiter
+  state, so F1 can use it within the cycle.
+* AXI (any address outside the TCMs and the core-local region): ``line_req_o.valid``; F1 fires
+  when ``line_req_ready_i`` is 1.
+* X DTCM, Y DTCM and the core-local region are not executable: F1 fires without a request and the
+  line becomes a fault line (zero data, ``fl_fault_o``) in F2.
+
+Conditions, all from registers: room in the fetch queue,
+``fq_count_i + (line in F2) + (live AXI requests) < Cfg.fq_lines``; for an AXI request, fewer
+than ``Cfg.axim_rd_outstanding`` requests outstanding (live and to be dropped); for an ITCM or
+fault line, no live AXI request, so that queue writes stay in program order. In a redirect or
+refetch cycle everything that is discarded counts as free. A request whose
+handshake does not complete may change or disappear in the next cycle (the BIU and the arbiter
+sample a request only when it is accepted).
+
+F2: prediction and queue write
+------------------------------
+
+The BTB and the bimodal row (and, once the hardware-loop unit is built, the loop-end match) are
+looked up on ``f1_addr`` in F1 and registered into F2 when F1 fires. In F2:
+
+* *Taken decision* (registered inputs only): BTB hit, and for a conditional branch the counter of
+  the branch's halfword (its bit 1), or in static mode the entry's backward bit. Jumps, calls and
+  returns are taken on a hit. The target is the return-stack top for a return when the stack is
+  not empty, else the BTB target.
+* A taken decision steers F1 in the same cycle (source 6), pushes the return address
+  (``{line, pos} + 2``, the halfword after the call's last parcel) on a call and pops on a return.
+* The line goes to the queue with ``fl_start`` = F1 offset, ``fl_end`` = the branch position when
+  taken, else 3.
+* ITCM and fault lines are written at the end of F2. For an AXI line the F2 fields are queued in a
+  small FIFO (``od_fifo``, ``Cfg.axim_rd_outstanding`` entries, fall-through) and the line is
+  written when its response arrives; ``line_rsp_i.err`` gives a fault line (data forced to zero).
+
+Consistency check. At the queue write the fetch unit parses the line's valid halfwords for
+instruction boundaries, starting from a carry bit that says whether the first valid halfword is the
+second parcel of a 32-bit instruction (the previous line in the stream ended with a first parcel).
+If a predicted position is the *first* parcel of a 32-bit instruction (possible only when code is
+entered at two different parcel alignments or after code changed), the prediction is inconsistent:
+the line is written truncated at the position with ``fl_taken_o = 0``, the BTB entry is invalidated
+(an E1 invalidation in the same cycle takes the port first; the entry then causes one more refetch
+later), and in the next cycle a refetch (source 4) fetches from the following halfword, kills F2,
+drops in-flight AXI responses and restores the return stack from its resolved copy; the fetch queue
+is kept. The 32-bit instruction then takes its second parcel from the refetched line, which is the
+sequential continuation. The carry restarts at 0 after a redirect and after a consistent taken line.
+
+Line-request interface
+----------------------
+
+``outstanding`` counts accepted requests without a response (at most ``Cfg.axim_rd_outstanding``).
+On a redirect or refetch, ``drop`` becomes the number of requests outstanding that are not
+answered in that cycle; the next ``drop`` responses are discarded, and the F2 FIFO is emptied.
+``live = outstanding - drop`` holds queue room. A response never waits (the requester has room for
+it by construction) and arrives at least one cycle after its request.
+
+Branch target buffer (od_btb)
+-----------------------------
+
+``Cfg.btb_entries`` entries (64 npu-control, 8 sensor-hub), direct mapped on the low bits of the
+line address, in flops. Entry: valid, full tag (remaining line-address bits), position (halfword
+index of the branch's last parcel in its line), kind (``CF_BRANCH``, ``CF_JAL``, ``CF_JALR``,
+``CF_CALL``, ``CF_RET``), target ``[31:1]`` and a backward bit (target below the branch PC). The
+entry belongs to the line that holds the last parcel, so a 32-bit branch that straddles two lines
+is predicted when the second line is fetched. Lookup (F1, combinational): hit when valid, the tag
+matches and the position is at or after the F1 offset. One branch per line is predicted; two taken
+branches in one line share the entry.
+
+Bimodal table (od_bht)
+----------------------
+
+``Cfg.bht_entries`` 2-bit saturating counters (512 / 64) in flops, reset to weakly not taken
+(``01``). Counter index: the halfword address of the branch's last parcel; the table is organised
+as rows of four (one per halfword of a line) so that F1 reads the row of the line and F2 selects
+the counter at the BTB position.
+
+Return stack (od_ras)
+---------------------
+
+``Cfg.ras_entries`` entries (4 / 2), circular (a push on a full stack overwrites the oldest
+entry; a pop on an empty one returns nothing and the BTB target is used). Two copies: the
+speculative stack, pushed and popped in F2 by predictions, and the resolved stack, pushed and
+popped by ``bp_update_i`` in program order, in the cycle the update arrives (its valid and kind
+come from E1 pipeline registers, so this path is short). On every redirect and refetch the
+speculative stack (entries, pointer and count) is loaded from the resolved stack including the
+update of that cycle, which repairs it after a mispredict whether the branch unit presents the
+update in the cycle before its redirect or in the same cycle.
+
+Prediction update
+-----------------
+
+``bp_update_i`` is valid for one cycle per control-flow instruction resolved in E1 (the cycle
+before its ``redirect_br_i``, or the same cycle), only for instructions that are not discarded,
+and for a non-control-flow instruction that was predicted taken (``kind = CF_NONE``,
+``mispredict = 1``, which the branch unit must treat as a mispredict to ``pc + len``). The return
+stack takes it at once; for the BTB and the bimodal table it is registered and applied the next
+cycle:
+
+* taken with any kind but ``CF_NONE``: the BTB entry of the last parcel's line is written
+  (position, kind, target, backward bit ``target < pc``);
+* ``CF_BRANCH``: the counter is incremented when taken, decremented when not;
+* ``CF_NONE`` with ``mispredict``: the BTB entry of that line is invalidated if its tag matches;
+* ``CF_CALL``: push ``pc + 2`` (RVC) or ``pc + 4`` on the resolved stack; ``CF_RET``: pop.
+
+Kinds as decode must classify them (RISC-V link-register hints, link = x1 or x5):
+
+=========================================  ===========================================
+instruction                                kind
+=========================================  ===========================================
+BEQ..BGEU, C.BEQZ, C.BNEZ, BRF             ``CF_BRANCH``
+JAL, C.J with rd not a link register       ``CF_JAL``
+JAL rd = link, C.JAL                       ``CF_CALL``
+JALR rd = link, C.JALR                     ``CF_CALL`` (also when rs1 is the other link)
+JALR rd = x0 and rs1 = link, C.JR rs1 =    ``CF_RET``
+link
+other JALR, C.JR                           ``CF_JALR``
+=========================================  ===========================================
+
+Cycle diagrams
+--------------
+
+Predicted-taken branch ``B`` in line ``A`` (BTB hit), target ``T``::
+
+   cycle       1      2      3      4      5
+   F1          A      T      T+8    T+16
+   F2                 A*     T      T+8
+   D                         ..B    T..    T+8..
+
+   * BTB hit registered in cycle 1; in cycle 2 F2 steers F1 to T.
+
+No fetch cycle is lost. D loses one cycle in two cases only, both fixed by the code layout:
+
+* the first instruction at ``T`` is a 32-bit instruction at halfword 3 (it needs ``T+8``) and the
+  queue has nothing older to decode; a target at halfword 3 also gives a bundle of one
+  instruction;
+* the fetch queue had no room when ``T`` would have been requested (fetch ran ahead of decode, for
+  example through lines with few valid halfwords). When ``B`` is in D, at most the line before
+  ``A`` and ``A`` itself are held, so ``T`` is requested at the latest in that cycle and the loss
+  is never more than one cycle.
+
+The rule is the same for every kind of target, with or without the loop buffer.
+
+E1 mispredict of branch ``B``, correct path ``T``::
+
+   cycle          1      2      3      4      5
+   E1             B      -      -      -      T
+   D              x      -      -      T
+   F2             x      -      T
+   F1             x      T      T+8
+   redirect_br_i         valid
+
+   x: wrong path, discarded. Cycle 2: F1 fetches T; the queue and the bundle are flushed.
+
+Exactly three bubbles in E1 (cycles 2 to 4), provided the ITCM grants the request in cycle 2 (a
+data-side ITCM access reserved one cycle ahead takes the bank and delays F1 by its length). The
+target alignment rule above adds the same one cycle when the first instruction at ``T``
+straddles into ``T+8``. A trap or return redirect has the same timing from the cycle it arrives.
+In the redirect cycle the room check counts the fetch queue, F2 and live AXI requests as empty,
+since all of them are discarded, so F1 always has room then.
+
+Timing
+------
+
+The F1 address multiplexer has registered selects (boot, the two redirects, refetch, F2 taken
+decision from registered BTB, counter, static-mode and stack state). ``f1_addr`` then feeds the
+ITCM address, the region decode (compare with constants), the BTB read (``btb_entries``:1
+multiplexer and tag compare), the bimodal row read and the line incrementer, all ending in
+registers. The ITCM ``gnt`` and the BIU ``ready`` only enable registers. The consistency check
+(two bits per halfword, four halfwords) follows the ITCM data in F2 and ends in the queue
+registers and the refetch register. No path has more than one 29-bit incrementer or one tag
+compare.
+
+Assertions
+----------
+
+Redirect PCs are halfword aligned; no response without an outstanding request; outstanding and
+drop counts within range; at most one queue write per cycle and never into a full queue; ITCM and
+AXI queue writes never coincide; the F1 source select is one-hot; return-stack push and pop never
+coincide.
+
+Hardware-loop interface (planned)
+---------------------------------
+
+The hardware-loop unit (``od_hwloop``) is built later; fetch is built so that it adds a source
+to the F1 priority (item 5) without changing the rest.
+
+* From od_hwloop, registered, per loop ``i`` in {0, 1}: ``hwl_arm[i]`` (the fetch-side count says
+  the next arrival at the end takes the back edge), ``hwl_last[i]`` (address of the last parcel
+  of the body, ``end - 2``, bits [31:1]) and ``hwl_start[i]``.
+* F1: the F1 line address is compared with ``hwl_last[i][31:3]``, and the offset with the
+  position ``hwl_last[i][2:1]`` (at or after the F1 offset); the match is registered into F2 with
+  the BTB result.
+* F2: a matching armed loop (loop 0 before loop 1; when loop 0 is not armed at a shared end, loop
+  1 is checked in the same cycle) steers F1 to its start in the same cycle, above the BTB
+  prediction, and the line is written with ``fl_end`` = the end position, ``fl_taken`` = 1,
+  ``fl_target`` = start and ``fl_loop_end`` set for that loop; ``hwl_edge_o[i]`` tells od_hwloop
+  to decrement the fetch-side count. The back edge costs no cycle, and a one-line body runs from
+  one fetch per cycle.
+* Rebuild: on any redirect od_hwloop reloads the fetch-side count from the committed count minus
+  the back edges (``loop_end`` marks) of instructions in E2 and W, which will commit; back edges
+  in D and E1 are discarded with their instructions.
+
+Loop-buffer lookup in F1 and data in F2 use the ports listed on the align page. PMP checks of
+fetch (``od_pmp``, planned) take the F1 address and turn the line into a fault line in F2.

@@ -1,0 +1,3 @@
+rtl/align/od_rvc_expand.sv
+rtl/align/od_fetch_queue.sv
+rtl/align/od_align.sv

@@ -1,0 +1,4 @@
+rtl/fetch/od_btb.sv
+rtl/fetch/od_bht.sv
+rtl/fetch/od_ras.sv
+rtl/fetch/od_fetch.sv

@@ -1,0 +1,594 @@
+// od_fetch: F1 and F2 of the front end: next fetch address, branch prediction, ITCM and AXI line
+// requests, and the line write into the align unit's fetch queue. Specification: doc/fetch.rst.
+// F1: next-PC priority boot > trap/return/debug redirect > E1 mispredict > refetch > F2 predicted
+// target > held/sequential; BTB and bimodal lookup; one line request per cycle (ITCM fetch port,
+// or the line-request interface outside the TCMs) when the fetch queue has room reserved.
+// F2: taken decision from registered BTB/bimodal/return-stack state steers F1 in the same cycle
+// (no fetch cycle lost); ITCM lines are written at the end of F2, AXI lines when their in-order
+// responses arrive. A prediction that splits a 32-bit instruction is undone by a refetch.
+// Latency: a redirect valid in cycle t is fetched in F1 in cycle t; the line is written at the
+// end of t+1 (ITCM). Handshakes: ITCM req/gnt (gnt from registered arbiter state, rdata one cycle
+// after), line request valid/ready (may change while not accepted), line response valid only;
+// responses of requests made before a redirect are dropped by counting.
+module od_fetch #(
+    parameter od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type             itcm_req_t = od_pkg::od_itcm_fetch_req_t,
+    parameter type             itcm_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
+    parameter type             line_req_t = od_pkg::od_line_req_t,
+    parameter type             line_rsp_t = od_pkg::od_line_rsp_t
+) (
+    // Clock and reset
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset, active low
+    // Fetch addresses are halfword aligned and every redirect cause is handled alike, so bit 0 of
+    // the boot address and the redirect causes are not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Boot
+    input logic [31:0] boot_addr_i,  // first fetch address after reset
+    // Redirects (registered at their source)
+    input od_pkg::od_redirect_t redirect_trap_i,  // trap, return, FENCE.I, debug, loop skip
+    input od_pkg::od_redirect_t redirect_br_i,  // E1 mispredict
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Prediction
+    input od_pkg::od_bp_update_t bp_update_i,  // E1 resolution, one cycle per instruction
+    input logic static_pred_i,  // odcfg[0]: static prediction mode
+    // ITCM fetch port
+    output itcm_req_t itcm_req_o,  // F1 line request
+    input itcm_rsp_t itcm_rsp_i,  // grant (F1) and data (F2)
+    // Line-request interface to the BIU
+    output line_req_t line_req_o,  // F1 line request
+    input logic line_req_ready_i,  // the request is taken
+    input line_rsp_t line_rsp_i,  // in-order response
+    // Line write to od_align
+    output logic fl_valid_o,  // a line is written to the fetch queue
+    output od_pkg::line_addr_t fl_addr_o,  // line address
+    output logic [1:0] fl_start_o,  // first valid halfword
+    output logic [1:0] fl_end_o,  // last valid halfword
+    output logic [63:0] fl_data_o,  // line data (zero with a fault)
+    output logic fl_fault_o,  // instruction access fault
+    output logic fl_taken_o,  // the instruction ending the line is taken
+    output logic [31:0] fl_target_o,  // its predicted target
+    output logic [1:0] fl_loop_end_o,  // loop back edge marks (no loop unit yet)
+    input logic [2:0] fq_count_i,  // lines in the fetch queue (registered)
+    // Events
+    output logic itcm_read_o  // one pulse per ITCM line read
+);
+
+  import od_pkg::*;
+
+  localparam int unsigned FqLines = Cfg.fq_lines;
+  localparam int unsigned MaxOut = Cfg.axim_rd_outstanding;
+  localparam int unsigned OutW = $clog2(MaxOut + 1);
+  localparam int unsigned RoomW = OutW + 2;
+
+  localparam int unsigned BhtRowW = $clog2(Cfg.bht_entries / 4);
+
+  localparam logic [OutW-1:0] OutMax = OutW'(MaxOut);
+  localparam logic [RoomW-1:0] RoomFull = RoomW'(FqLines);
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -----------------------------------------------------------------------------------------------
+  if (!od_cfg_check(Cfg)) begin : g_check_cfg
+    $error("od_fetch: illegal configuration");
+  end
+  if (FqLines != 4) begin : g_check_fq
+    $error("od_fetch: Cfg.fq_lines must be 4");
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Types
+  // -----------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SRC_ITCM  = 2'd0,  // ITCM fetch port, data in F2
+    SRC_AXI   = 2'd1,  // line-request interface, data with the response
+    SRC_FAULT = 2'd2   // not executable: fault line without a request
+  } fetch_src_e;
+
+  // What the queue write needs about a line besides its data
+  typedef struct packed {
+    line_addr_t  addr;
+    logic [1:0]  start;   // first valid halfword
+    logic        taken;   // predicted taken at pos
+    logic [1:0]  pos;     // halfword index of the predicted branch's last parcel
+    logic [31:1] target;  // predicted target
+  } line_meta_t;
+
+  // -----------------------------------------------------------------------------------------------
+  // Redirect and kill conditions (all registered at their source)
+  // -----------------------------------------------------------------------------------------------
+  logic boot_q;  // first cycle after reset
+  logic refetch_q;  // an inconsistent prediction was written last cycle
+  logic flush_ext;  // external redirect: the fetch queue is flushed as well
+  logic kill_f2;  // F2 and in-flight AXI responses are discarded
+
+  assign flush_ext = redirect_trap_i.valid || redirect_br_i.valid;
+  assign kill_f2   = flush_ext || refetch_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // F2 registers (loaded when F1 fires)
+  // -----------------------------------------------------------------------------------------------
+  logic                    f2_valid_q;
+  logic        [31:1]      f2_pc_q;
+  fetch_src_e              f2_src_q;
+  logic                    f2_hit_q;
+  logic        [ 1:0]      f2_pos_q;
+  od_cf_kind_e             f2_kind_q;
+  logic        [31:1]      f2_btb_target_q;
+  logic                    f2_bwd_q;
+  logic        [ 3:0][1:0] f2_ctr_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // F2 taken decision (registered inputs only) and return stack
+  // -----------------------------------------------------------------------------------------------
+  logic                    ras_valid;
+  logic        [31:1]      ras_top;
+  logic                    f2_live;  // F2 holds a line that is kept
+  logic                    f2_cond_taken;
+  logic                    f2_taken;  // the line in F2 is predicted taken at f2_pos_q
+  logic        [31:1]      f2_target;
+
+  assign f2_live       = f2_valid_q && !kill_f2;
+  assign f2_cond_taken = static_pred_i ? f2_bwd_q : f2_ctr_q[f2_pos_q][1];
+  assign f2_taken      = f2_valid_q && f2_hit_q && ((f2_kind_q != CF_BRANCH) || f2_cond_taken);
+  assign f2_target     = ((f2_kind_q == CF_RET) && ras_valid) ? ras_top : f2_btb_target_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // F1 address select (one-hot priority over registered sources)
+  // -----------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    F1_BOOT,
+    F1_TRAP,
+    F1_BR,
+    F1_REFETCH,
+    F1_PRED,
+    F1_SEQ
+  } f1_sel_e;
+
+  localparam int unsigned NumF1Src = 6;
+
+  logic [        31:1] f1_pc_q;  // held or sequential address
+  logic [        31:1] refetch_pc_q;  // halfword after the inconsistent position
+  logic [NumF1Src-1:0] f1_sel;
+  logic [        31:1] f1_addr;
+
+  always_comb begin
+    f1_sel = '0;
+    if (boot_q) begin
+      f1_sel[F1_BOOT] = 1'b1;
+    end else if (redirect_trap_i.valid) begin
+      f1_sel[F1_TRAP] = 1'b1;
+    end else if (redirect_br_i.valid) begin
+      f1_sel[F1_BR] = 1'b1;
+    end else if (refetch_q) begin
+      f1_sel[F1_REFETCH] = 1'b1;
+    end else if (f2_taken) begin
+      f1_sel[F1_PRED] = 1'b1;
+    end else begin
+      f1_sel[F1_SEQ] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    f1_addr = f1_pc_q;
+    unique case (1'b1)
+      f1_sel[F1_BOOT]:    f1_addr = boot_addr_i[31:1];
+      f1_sel[F1_TRAP]:    f1_addr = redirect_trap_i.pc[31:1];
+      f1_sel[F1_BR]:      f1_addr = redirect_br_i.pc[31:1];
+      f1_sel[F1_REFETCH]: f1_addr = refetch_pc_q;
+      f1_sel[F1_PRED]:    f1_addr = f2_target;
+      f1_sel[F1_SEQ]:     f1_addr = f1_pc_q;
+    endcase
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // F1 source and room (registered counts; a redirect frees everything it discards)
+  // -----------------------------------------------------------------------------------------------
+  logic       [ OutW-1:0] out_q;  // accepted AXI requests without a response
+  logic       [ OutW-1:0] drop_q;  // responses still to be discarded
+  logic       [ OutW-1:0] live;  // AXI requests that will write the queue
+  logic       [ OutW-1:0] meta_count;  // AXI lines accepted, kept and past F2
+  logic       [ OutW-1:0] live_eff;
+  logic                   f2_line_eff;
+  logic       [      2:0] fq_eff;
+  logic       [RoomW-1:0] reserved;
+  logic                   room;
+  od_region_e             f1_region;
+  fetch_src_e             f1_src;
+
+  // Live AXI lines: in F2 or waiting in the FIFO for their response (equals out_q - drop_q).
+  assign live        = meta_count + OutW'(f2_valid_q && (f2_src_q == SRC_AXI));
+  assign live_eff    = kill_f2 ? '0 : live;
+  assign f2_line_eff = f2_valid_q && (f2_src_q != SRC_AXI) && !kill_f2;
+  assign fq_eff      = flush_ext ? 3'd0 : fq_count_i;
+  assign reserved    = RoomW'(fq_eff) + RoomW'(f2_line_eff) + RoomW'(live_eff);
+  assign room        = (reserved < RoomFull);
+
+  assign f1_region   = addr_region(Cfg, {f1_addr, 1'b0});
+
+  always_comb begin
+    case (f1_region)
+      REGION_ITCM:                               f1_src = SRC_ITCM;
+      REGION_AXI:                                f1_src = SRC_AXI;
+      REGION_XDTCM, REGION_YDTCM, REGION_PERIPH: f1_src = SRC_FAULT;
+      default:                                   f1_src = SRC_FAULT;
+    endcase
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // F1 requests and fire. ITCM and fault lines wait until no live AXI request remains, so queue
+  // writes stay in program order; an AXI response never arrives in the cycle of its request.
+  // -----------------------------------------------------------------------------------------------
+  logic itcm_req;
+  logic axi_req;
+  logic meta_ready;  // the AXI line FIFO has room (always, by the outstanding limit)
+  logic fault_fire;
+  logic axi_accept;
+  logic f1_fire;
+
+  assign itcm_req   = room && (f1_src == SRC_ITCM) && (live_eff == '0);
+  assign axi_req    = room && (f1_src == SRC_AXI) && (out_q != OutMax) && meta_ready;
+  assign fault_fire = room && (f1_src == SRC_FAULT) && (live_eff == '0);
+  assign axi_accept = axi_req && line_req_ready_i;
+  assign f1_fire    = (itcm_req && itcm_rsp_i.gnt) || axi_accept || fault_fire;
+
+  always_comb begin
+    itcm_req_o       = '0;
+    itcm_req_o.req   = itcm_req;
+    itcm_req_o.addr  = f1_addr[31:3];
+    line_req_o       = '0;
+    line_req_o.valid = axi_req;
+    line_req_o.addr  = f1_addr[31:3];
+  end
+
+  assign itcm_read_o = itcm_req && itcm_rsp_i.gnt;
+
+  // -----------------------------------------------------------------------------------------------
+  // BTB and bimodal lookup on the F1 address
+  // -----------------------------------------------------------------------------------------------
+  logic                    btb_hit;
+  logic        [ 1:0]      btb_pos;
+  od_cf_kind_e             btb_kind;
+  logic        [31:1]      btb_target;
+  logic                    btb_bwd;
+  logic        [ 3:0][1:0] bht_ctr;
+
+  // Prediction update signals (registered resolution, below)
+  logic                    btb_wr;
+  line_addr_t              upd_line;
+  logic        [ 1:0]      upd_pos;
+  logic        [31:1]      upd_lp_hw;  // halfword address of the resolved instruction's last parcel
+  logic                    upd_bwd;
+  logic                    btb_inv;
+  line_addr_t              btb_inv_line;
+  logic                    bht_upd;
+  logic                    bp_valid_q;  // registered E1 resolution
+  logic        [31:1]      bp_pc_q;
+  logic                    bp_rvc_q;
+  od_cf_kind_e             bp_kind_q;
+  logic                    bp_taken_q;
+  logic        [31:1]      bp_target_q;
+  logic                    bp_mispredict_q;
+
+  od_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lookup_pc_i (f1_addr),
+      .hit_o       (btb_hit),
+      .hit_pos_o   (btb_pos),
+      .hit_kind_o  (btb_kind),
+      .hit_target_o(btb_target),
+      .hit_bwd_o   (btb_bwd),
+      .wr_valid_i  (btb_wr),
+      .wr_line_i   (upd_line),
+      .wr_pos_i    (upd_pos),
+      .wr_kind_i   (bp_kind_q),
+      .wr_target_i (bp_target_q),
+      .wr_bwd_i    (upd_bwd),
+      .inv_valid_i (btb_inv),
+      .inv_line_i  (btb_inv_line)
+  );
+
+  od_bht #(
+      .Cfg(Cfg)
+  ) u_bht (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lookup_row_i(f1_addr[BhtRowW+2:3]),
+      .lookup_ctr_o(bht_ctr),
+      .upd_valid_i (bht_upd),
+      .upd_idx_i   (upd_lp_hw[BhtRowW+2:1]),
+      .upd_taken_i (bp_taken_q)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // F1 and F2 registers
+  // -----------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q     <= 1'b1;
+      f1_pc_q    <= '0;
+      f2_valid_q <= 1'b0;
+    end else begin
+      boot_q     <= 1'b0;
+      f1_pc_q    <= f1_fire ? {f1_addr[31:3] + 29'd1, 2'b00} : f1_addr;
+      f2_valid_q <= f1_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f1_fire) begin
+      f2_pc_q         <= f1_addr;
+      f2_src_q        <= f1_src;
+      f2_hit_q        <= btb_hit;
+      f2_pos_q        <= btb_pos;
+      f2_kind_q       <= btb_kind;
+      f2_btb_target_q <= btb_target;
+      f2_bwd_q        <= btb_bwd;
+      f2_ctr_q        <= bht_ctr;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // AXI lines: F2 fields wait in a FIFO for the response (fall-through when the response comes
+  // in the F2 cycle itself); responses of discarded requests are dropped by counting.
+  // -----------------------------------------------------------------------------------------------
+  line_meta_t            f2_meta;
+  line_meta_t            axi_meta;
+  logic                  meta_push;
+  logic                  axi_meta_valid;  // an AXI line's fields are waiting (FIFO or F2)
+  logic                  rsp_drop;
+  logic                  rsp_write;
+  logic       [OutW-1:0] out_d;
+  logic       [OutW-1:0] drop_d;
+
+  assign f2_meta.addr   = f2_pc_q[31:3];
+  assign f2_meta.start  = f2_pc_q[2:1];
+  assign f2_meta.taken  = f2_taken;
+  assign f2_meta.pos    = f2_pos_q;
+  assign f2_meta.target = f2_target;
+
+  assign meta_push      = f2_live && (f2_src_q == SRC_AXI);
+  assign rsp_drop       = line_rsp_i.valid && ((drop_q != '0) || kill_f2);
+  assign rsp_write      = line_rsp_i.valid && !rsp_drop;
+
+  od_fifo #(
+      .Depth      (MaxOut),
+      .T          (line_meta_t),
+      .FallThrough(1'b1)
+  ) u_axi_meta (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (kill_f2),
+      .in_valid_i (meta_push),
+      .in_ready_o (meta_ready),
+      .in_data_i  (f2_meta),
+      .out_valid_o(axi_meta_valid),
+      .out_ready_i(rsp_write),
+      .out_data_o (axi_meta),
+      .count_o    (meta_count)
+  );
+
+  always_comb begin
+    out_d = out_q + OutW'(axi_accept) - OutW'(line_rsp_i.valid);
+    if (kill_f2) begin
+      drop_d = out_q - OutW'(line_rsp_i.valid);
+    end else begin
+      drop_d = drop_q - OutW'(line_rsp_i.valid && (drop_q != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q  <= '0;
+      drop_q <= '0;
+    end else begin
+      out_q  <= out_d;
+      drop_q <= drop_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Queue write: ITCM or fault line at the end of F2, or an AXI response
+  // -----------------------------------------------------------------------------------------------
+  logic              wr_f2;  // ITCM or fault line from F2
+  line_meta_t        wr_meta;
+  logic       [63:0] wr_data;
+  logic              wr_fault;
+
+  assign wr_f2 = f2_live && (f2_src_q != SRC_AXI);
+
+  // The data select is the FIFO's valid flag (registered state or F2): ITCM and fault lines are
+  // fetched only while no AXI line is live, so the two never wait at the same time.
+  always_comb begin
+    if (axi_meta_valid) begin
+      wr_meta  = axi_meta;
+      wr_data  = line_rsp_i.err ? 64'd0 : line_rsp_i.data;
+      wr_fault = line_rsp_i.err;
+    end else begin
+      wr_meta  = f2_meta;
+      wr_data  = (f2_src_q == SRC_ITCM) ? itcm_rsp_i.rdata : 64'd0;
+      wr_fault = (f2_src_q == SRC_FAULT);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Consistency of the prediction with the instruction boundaries of the stream. carry_q: the
+  // first valid halfword of the next line is the second parcel of a 32-bit instruction.
+  // -----------------------------------------------------------------------------------------------
+  logic       carry_q;
+  logic [3:0] hw_first32;  // halfword starts a 32-bit instruction
+  logic [3:0] hw_second;  // halfword is the second parcel of a 32-bit instruction
+  logic       consistent;
+  logic [1:0] wr_end;
+  logic       wr_taken;
+
+  // Four halfwords in order: a fixed chain of four small steps, not a search.
+  always_comb begin
+    logic prev_first32;
+    prev_first32 = 1'b0;
+    for (int unsigned h = 0; h < 4; h++) begin
+      if (2'(h) < wr_meta.start) begin
+        hw_second[h]  = 1'b0;
+        hw_first32[h] = 1'b0;
+      end else begin
+        hw_second[h]  = (2'(h) == wr_meta.start) ? carry_q : prev_first32;
+        hw_first32[h] = !hw_second[h] && (wr_data[16*h+:2] == 2'b11);
+      end
+      prev_first32 = hw_first32[h];
+    end
+  end
+
+  assign consistent    = !hw_first32[wr_meta.pos];
+  assign wr_end        = wr_meta.taken ? wr_meta.pos : 2'd3;
+  assign wr_taken      = wr_meta.taken && consistent;
+
+  assign fl_valid_o    = wr_f2 || rsp_write;
+  assign fl_addr_o     = wr_meta.addr;
+  assign fl_start_o    = wr_meta.start;
+  assign fl_end_o      = wr_end;
+  assign fl_data_o     = wr_data;
+  assign fl_fault_o    = wr_fault;
+  assign fl_taken_o    = wr_taken;
+  assign fl_target_o   = wr_taken ? {wr_meta.target, 1'b0} : 32'd0;
+  assign fl_loop_end_o = 2'b00;
+
+  // -----------------------------------------------------------------------------------------------
+  // Carry and refetch state
+  // -----------------------------------------------------------------------------------------------
+  logic       refetch_d;
+  line_addr_t refetch_line_q;  // line whose BTB entry gave the inconsistent prediction
+
+  assign refetch_d = fl_valid_o && wr_meta.taken && !consistent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q   <= 1'b0;
+      refetch_q <= 1'b0;
+    end else begin
+      refetch_q <= refetch_d;
+      if (flush_ext) begin
+        carry_q <= 1'b0;
+      end else if (fl_valid_o) begin
+        carry_q <= !wr_taken && hw_first32[wr_end];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (refetch_d) begin
+      refetch_pc_q   <= {wr_meta.addr, wr_meta.pos} + 31'd1;
+      refetch_line_q <= wr_meta.addr;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Prediction update. The BTB and the bimodal table take the registered E1 resolution. The
+  // resolved return stack takes it unregistered (valid and kind come from E1 pipeline registers),
+  // so a restore sees the update whether it arrives in the cycle before the redirect or with it.
+  // -----------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bp_valid_q <= 1'b0;
+    end else begin
+      bp_valid_q <= bp_update_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bp_update_i.valid) begin
+      bp_pc_q         <= bp_update_i.pc[31:1];
+      bp_rvc_q        <= bp_update_i.rvc;
+      bp_kind_q       <= bp_update_i.kind;
+      bp_taken_q      <= bp_update_i.taken;
+      bp_target_q     <= bp_update_i.target[31:1];
+      bp_mispredict_q <= bp_update_i.mispredict;
+    end
+  end
+
+  logic bp_inv;  // a non-control-flow instruction was predicted taken
+
+  assign upd_lp_hw    = bp_pc_q + (bp_rvc_q ? 31'd0 : 31'd1);
+  assign upd_line     = upd_lp_hw[31:3];
+  assign upd_pos      = upd_lp_hw[2:1];
+  assign upd_bwd      = (bp_target_q < bp_pc_q);
+  assign btb_wr       = bp_valid_q && bp_taken_q && (bp_kind_q != CF_NONE);
+  assign bp_inv       = bp_valid_q && (bp_kind_q == CF_NONE) && bp_mispredict_q;
+  assign btb_inv      = bp_inv || refetch_q;
+  assign btb_inv_line = bp_inv ? upd_line : refetch_line_q;
+  assign bht_upd      = bp_valid_q && (bp_kind_q == CF_BRANCH);
+
+  od_ras #(
+      .Cfg(Cfg)
+  ) u_ras (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .spec_push_i     (f2_live && f2_taken && (f2_kind_q == CF_CALL)),
+      .spec_pop_i      (f2_live && f2_taken && (f2_kind_q == CF_RET)),
+      .spec_push_addr_i({f2_pc_q[31:3], f2_pos_q} + 31'd1),
+      .spec_valid_o    (ras_valid),
+      .spec_top_o      (ras_top),
+      .res_push_i      (bp_update_i.valid && (bp_update_i.kind == CF_CALL)),
+      .res_pop_i       (bp_update_i.valid && (bp_update_i.kind == CF_RET)),
+      .res_push_addr_i (bp_update_i.pc[31:1] + (bp_update_i.rvc ? 31'd1 : 31'd2)),
+      .restore_i       (kill_f2)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_f1_sel_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(f1_sel))
+  else $error("od_fetch: F1 source select not one-hot");
+
+  a_redirect_aligned :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (!redirect_trap_i.valid || !redirect_trap_i.pc[0]) &&
+    (!redirect_br_i.valid || !redirect_br_i.pc[0])
+  )
+  else $error("od_fetch: redirect to an odd address");
+
+  a_rsp_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_rsp_i.valid |-> (out_q != '0))
+  else $error("od_fetch: line response without an outstanding request");
+
+  a_out_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q <= OutMax) && (drop_q <= out_q))
+  else $error("od_fetch: outstanding or drop count out of range");
+
+  a_meta_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) meta_push |-> meta_ready)
+  else $error("od_fetch: AXI line FIFO overflow");
+
+  a_meta_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_write |-> axi_meta_valid)
+  else $error("od_fetch: AXI response without its F2 fields");
+
+  a_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_f2 |-> !axi_meta_valid)
+  else $error("od_fetch: ITCM line written while an AXI line waits");
+
+  a_live_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live == (out_q - drop_q))
+  else $error("od_fetch: live AXI lines differ from outstanding minus dropped");
+
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fl_valid_o |-> (fq_count_i < 3'd4))
+  else $error("od_fetch: line written into a full fetch queue");
+
+  a_taken_in_range :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    fl_valid_o && wr_meta.taken |-> (wr_meta.pos >= wr_meta.start)
+  )
+  else $error("od_fetch: predicted position before the first fetched halfword");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
