@@ -30,7 +30,9 @@ Stall sources and their timing:
 * D interlock (load-in-use, define-in-use, flag-in-use, serialization, slot conflicts): from the
   scoreboard, which holds registered per-register "ready at" state; inserts a bubble into E1.
 * E1 hold: divider busy (registered), LSU forced-slot stall (registered in the TCM arbiter one
-  cycle ahead), store buffer full for a store in E1 (registered count). Holds D and E1.
+  cycle ahead), a load or dual load while the store buffer is full (the drain gets the bank
+  first), a store in E1 that the buffer could not take at commit (registered count), a FENCE
+  until the store buffer has drained. Holds D and E1.
 * E2 hold: a load or store waiting on the BIU or the core-local region, or a data-side ITCM access
   waiting for its bank. Holds D, E1 and E2; W receives a bubble.
 

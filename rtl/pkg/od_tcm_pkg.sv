@@ -98,6 +98,7 @@ package od_tcm_pkg;
     endcase
   endfunction
 
+  // Base address of a TCM region
   function automatic logic [31:0] tcm_base(od_pkg::od_cfg_t c, od_tcm_e t);
     case (t)
       TCM_ITCM:  return c.itcm_base;

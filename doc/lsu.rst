@@ -1,0 +1,250 @@
+Load-store unit and address generation
+======================================
+
+This page is the microarchitecture of ``rtl/lsu``: the load-store unit ``od_lsu``, its address
+generation unit ``od_agu`` (address registers, pointer forwarding, address arithmetic), the
+pointer-update adder ``od_agu_upd`` and the store buffer ``od_store_buffer``. Instruction
+semantics are those of the instruction-set page (address registers and update rules,
+address-register loads and stores, dual X/Y load); the pipeline signals are those of the
+inter-unit interfaces page; the TCM protocol is the TCM page.
+``rtl/lsu/lsu.f`` lists the files of the folder.
+
+Stage summary
+-------------
+
+====  =========================================================================================
+E1    operand and pointer forwarding, AGU (address and pointer updates), region decode,
+      alignment and region checks, store data and byte-enable formation, DTCM read issue
+      (directly from the AGU address, no grant), stall decisions from registered state
+E2    DTCM read data (X and Y), data-side ITCM access, store-to-load forwarding from the store
+      in W and the store buffer, byte merge, load alignment and extension, precise fault
+W     pointer updates and the store commit with ``commit_i``; the store enters the buffer
+====  =========================================================================================
+
+Loads read the TCMs speculatively in E1; nothing architectural happens before commit: pointer
+updates, address-register writes and stores take effect only when the instruction leaves W with
+``commit_i``. A killed or predicated-off instruction has no effect and its results are never
+forwarded.
+
+od_lsu ports
+------------
+
+Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_lsu_req_t``),
+``lsu_rsp_t`` (``od_lsu_rsp_t``), ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t`` (``od_pkg``),
+``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``) and
+``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``).
+
+========================  ===  ================  ============================================
+port                      dir  type              meaning
+========================  ===  ================  ============================================
+``clk_i``                 in   ``logic``         clock
+``rst_ni``                in   ``logic``         asynchronous reset, active low
+*pipeline control*
+``e1_adv_i``              in   ``logic``         E1 moves to E2 at the end of the cycle
+``e2_adv_i``              in   ``logic``         E2 moves to W
+``w_adv_i``               in   ``logic``         W leaves (commit or trap)
+``kill_e1_i``             in   ``logic``         discard E1
+``kill_e2_i``             in   ``logic``         discard E2
+``commit_i``              in   ``logic``         the slot-0 instruction in W commits (with w_adv)
+``e1_pred_off_i``         in   ``logic``         E1 slot-0 instruction predicated off (late;
+                                                 only registered)
+``e1_hold_o``             out  ``logic``         registered state: the LSU cannot take the E1
+                                                 instruction this cycle
+``e2_hold_o``             out  ``logic``         registered state: the E2 access waits
+*request and response*
+``req_i``                 in   ``lsu_req_t``     slot-0 LSU instruction in E1, forwarded operands
+``rsp_o``                 out  ``lsu_rsp_t``     E2 result: load data, fault, addresses, pointer
+                                                 updates for the retire record
+*CSR bus*
+``csr_rd_req_i``          in   ``csr_rd_req_t``  CSR read in E1 (odarmode, a/m/b/l)
+``csr_rd_rsp_o``          out  ``csr_rd_rsp_t``  ``hit`` and read data
+``csr_wr_i``              in   ``csr_wr_t``      CSR write at W
+*X DTCM*
+``xdtcm_core_req_o``      out  ``dtcm_req_t``    E1 load read (to ``u_xdtcm_arb.core_req_i``)
+``xdtcm_core_gnt_i``      in   ``logic``         ``core_gnt_o`` (registered state)
+``xdtcm_core_rsp_i``      in   ``dtcm_rsp_t``    read data in E2
+``xdtcm_drain_req_o``     out  ``dtcm_req_t``    store-buffer head for the X DTCM
+``xdtcm_drain_gnt_i``     in   ``logic``         drain accepted
+*Y DTCM*
+``ydtcm_core_req_o``      out  ``dtcm_req_t``    as X
+``ydtcm_core_gnt_i``      in   ``logic``
+``ydtcm_core_rsp_i``      in   ``dtcm_rsp_t``
+``ydtcm_drain_req_o``     out  ``dtcm_req_t``
+``ydtcm_drain_gnt_i``     in   ``logic``
+*ITCM data side*
+``itcm_core_req_o``       out  ``itcm_req_t``    data-side ITCM load, from E2 registers
+``itcm_core_gnt_i``       in   ``logic``         ``u_itcm_arb.core_gnt_o``
+``itcm_core_rsp_i``       in   ``itcm_rsp_t``    read data the cycle after the grant
+``itcm_drain_req_o``      out  ``itcm_req_t``    store-buffer head for the ITCM
+``itcm_drain_gnt_i``      in   ``logic``
+*arbitration state*
+``sb_full_o``             out  ``logic``         registered: store buffer full (``drain_first_i``
+                                                 of all three arbiters)
+``tcm_force_i``           in   ``logic``         registered: forced slave slot this cycle
+                                                 (``force_o`` of the arbiters)
+========================  ===  ================  ============================================
+
+Stalls
+------
+
+``e1_hold_o`` is the OR of, each computed from flops only (the E1 pipeline register of
+``od_core``, which holds ``req_i``'s ``valid`` and ``op``, and the LSU's own state):
+
+* a load or dual load in E1 and ``tcm_force_i`` (the arbiters give the cycle to the AXI slave);
+* a load or dual load in E1 and the store buffer full (the drain gets the bank first);
+* a store in E1 and ``count + stores in E2 + store in W >= Cfg.sb_entries`` (the buffer could
+  not take the store when it commits; the count is registered, the E2/W stores are the LSU's
+  stage registers);
+* a FENCE in E1 and the store buffer not empty (FENCE and FENCE.I are serializing, so every
+  older store is already in the buffer; they wait until it has drained).
+
+The E1 hold is conservative: it uses the instruction class, not the address, so every term is a
+few gates from flops. While ``e1_hold_o`` or ``e2_hold_o`` is set, the LSU issues no TCM read.
+
+``e2_hold_o``: a data-side ITCM load in E2 whose read has not yet returned (below). It is the
+plug-in point of the BIU and the core-local units: their loads and stores will hold E2 in the
+same way until their response.
+
+Regions and faults
+------------------
+
+The region of each access address is decoded in E1 with ``od_pkg::addr_region``. Faults are
+decided in E1, registered, and raised in E2 (``rsp_o.fault``, ``cause``, ``tval`` = faulting
+address); a predicated-off instruction raises none. Priority: misaligned, then access fault; for
+the dual load the X half is checked first, then the Y half.
+
+=================  ==============================================================================
+access             result
+=================  ==============================================================================
+misaligned         load/store address misaligned (halfword at an odd address, word not aligned)
+X or Y DTCM        E1 read of the bank, data in E2; stores through the store buffer
+ITCM               loads: data-side ITCM access in E2 (below); stores through the store buffer
+core-local region  load/store access fault (its units are not built yet)
+AXI space          load/store access fault until the BIU exists (one separated decision in
+                   ``od_lsu``: the BIU path will hold the access in E2 until its response)
+dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in Y DTCM
+=================  ==============================================================================
+
+A faulting access updates no pointer and buffers no store.
+
+Data-side ITCM loads
+--------------------
+
+An ITCM load does not read in E1. When it enters E2 its request is presented to
+``u_itcm_arb.core_req_i`` from E2 registers (registered state, so the fetch grant, which the
+arbiter refuses while a data-side request is presented, stays a function of registered state:
+the reservation is made one cycle ahead, at the end of E1). ``e2_hold_o`` is set until the cycle
+after the grant; the line returns on ``itcm_core_rsp_i`` and the word is selected by address
+bit 2. Cost: one E2 hold cycle when granted at once (forced slots and a full-buffer ITCM drain
+delay the grant).
+
+Store buffer
+------------
+
+``Cfg.sb_entries`` (4) entries, a FIFO of committed stores. Each entry holds the TCM, the word
+offset, four byte enables and the 32-bit data in its byte lanes. Stores enter at W: a store
+instruction leaves W with ``commit_i`` and enters the buffer in that cycle's clock edge; every
+entry is therefore committed, and a flush or an interrupt entry (which never waits for the
+buffer) discards nothing in it. Stores still in E2 or W are speculative and die on
+``kill_e2_i`` or a trap at W like every other instruction.
+
+Drain: the head entry is presented on the drain port of its TCM (ITCM stores are placed in their
+half of the 64-bit line with eight byte enables) and leaves the buffer when granted. The drain
+uses bank cycles the core leaves free; when the buffer is full ``sb_full_o`` makes it first at its
+bank (the LSU holds its E1 loads in that cycle). Sub-word stores are read-modify-writes in the
+bank controller. The drain never delays a core access (the core port has priority and the
+read-modify-write yields to core reads), and the occupancy of the buffer is a function of the
+instruction stream and its bank use, so the stalls above are reproducible cycle for cycle; the
+AXI slave's forced slots are the only outside influence.
+
+Store-to-load forwarding, in E2 for each loaded word (X and Y of the dual load separately):
+sources are the store in W (youngest), then the buffer entries from youngest to oldest. For each
+byte lane the youngest source whose TCM, word offset and byte enable match supplies the byte;
+lanes without a match take the RAM data. This merges partial overlaps byte by byte. The compares
+use registered addresses only (E2 load address, W store, buffer entries), so the only late input
+of the merge is the RAM data through a 2:1 byte mux. A load's merged word is computed in the
+cycle its read data arrives and kept in a register while E2 is held, so drains and commits that
+happen later cannot change it.
+
+Why this is complete: a load reads the RAM in E1 (cycle ``t``). A store older than the load is,
+at ``t+1``, in W or in the buffer, or was written to the RAM before ``t`` (the core port owns the
+bank at ``t``, so no drain to that bank happens at ``t``). Entries drained at ``t+1`` are still in
+the buffer in that cycle. Partial writes are visible through the bank bypass.
+
+Address generation (od_agu)
+---------------------------
+
+State: ``a``, ``m``, ``b``, ``l`` for eight address registers, the per-register end value
+``e = b + l`` (recomputed whenever ``b`` or ``l`` is written) and the bit-reverse enables of
+``odarmode``. All are reset to zero. These are the committed values, written at W
+(pointer updates and ARWR with ``commit_i``, CSR writes from ``csr_wr_i``).
+
+Pointer forwarding: E2 and W each hold up to two address-register writes (the dual load updates
+``ar_x`` and ``ar_y``; ARWR writes one of a, m, b, l; pointer-updating accesses and ARADDI write
+``a``), each with its index, field, value, and the new end value when ``b`` or ``l`` is
+written. The E1 operand of each field is the youngest of E2, W and the committed value,
+selected by index compares on flops. A write is forwarded only when its instruction is valid,
+not predicated off (registered from ``e1_pred_off_i``) and not faulting, so predicated-off,
+faulting and killed updates never reach a younger instruction. Back-to-back accesses through one
+pointer issue every cycle. CSR writes need no forwarding (CSR instructions are serializing).
+
+Pointer update ``upd(a, s)`` (``od_agu_upd``, two instances: X/single and Y):
+
+* ``n = a + s``, with its carry ``c``;
+* ``n - l``, ``n + l`` (3:2 carry-save then one adder each);
+* ``n >= e``: ``y = a + s + ~e + 1`` (34 bits); ``n >= e`` is ``c ? y[33] : y[32]``;
+* ``n >= b``: the same with ``b``;
+* result: bit-reverse enabled: ``rev(rev(a) + rev(s))``; else ``s >= 0`` and ``n >= e``:
+  ``n - l``; ``s < 0`` and ``n < b``: ``n + l``; else ``n``. For ``l = 0`` (linear) both
+  corrections add or subtract zero, so the result is ``n`` without a separate test of ``l``.
+
+All five sums and the reverse-carry sum are computed in parallel from the forwarded operands; the
+result is a 4:1 AND-OR mux selected by the bit-reverse enable, the sign of ``s`` and the two
+compare bits. This is the exact single-correction rule of the instruction-set page for any base
+alignment and any length (sums modulo 2^32, unsigned compares).
+
+Access address: RV forms ``base + offset``; POSTM/POSTI and the dual load ``a``; PREM/PREI
+``upd(a, s)``; IDXR ``a + x[idx]``; IDXI ``a + off``. The linear sum ``n`` of the X instance
+serves the RV and indexed forms (its ``a`` operand is then ``base`` or ``a``), so the address is
+one 4:1 mux of ``a``, ``n`` and the update result.
+
+Critical path (pre-modify with modulo into the DTCM address), at about 1.1 ns per 32-bit add:
+forwarding mux 5:1 on registered selects (0.2 ns), carry-save stage (0.1 ns), 34-bit add
+(1.15 ns), correction select and address mux (0.2 ns), region decode done in parallel on each
+candidate and selected with the same mux (0.05 ns after the select), bank-select mux in the
+arbiter (0.15 ns), RAM address setup: about 1.9 ns of 2.5 ns. ``e = b + l`` is never on this
+path: it is precomputed when ``b`` or ``l`` is written (an add in E1 for ARWR, into the E2
+register, or in the W cycle of a CSR write, into the register file).
+
+Sub-unit ports
+--------------
+
+``od_agu`` (parameters ``Cfg``, ``lsu_req_t``, ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t``):
+``clk_i``, ``rst_ni``; the stage controls ``e1_adv_i``, ``e2_adv_i``, ``w_adv_i``, ``kill_e1_i``,
+``kill_e2_i``, ``commit_i``; ``req_i``, ``e1_pred_off_i``, ``e1_fault_i`` (the E1 access faults:
+its writes are dropped); outputs ``addr_x_o``/``region_x_o`` (X half or single access),
+``addr_y_o``/``region_y_o`` (Y half), ``rd_value_o`` (ARRD), ``e2_ar_we_o``, ``e2_ar_idx_o``,
+``e2_ar_wdata_o`` (pointer updates of the E2 instruction for the retire record); the CSR bus
+``csr_rd_req_i``, ``csr_rd_rsp_o``, ``csr_wr_i``.
+
+``od_agu_upd`` (parameter ``Cfg``; combinational): ``a_i``, ``s_i``, ``b_i``, ``l_i``, ``e_i``,
+``brev_i``; outputs ``cand_o[4]`` (``n``, ``n - l``, ``n + l``, reverse-carry sum) and the one-hot
+``sel_o``.
+
+``od_store_buffer`` (parameters ``Cfg``, ``itcm_req_t``, ``dtcm_req_t``): ``push_i`` with
+``push_entry_i`` (``od_tcm_pkg::od_sb_entry_t``), registered ``count_o``, ``full_o``, ``empty_o``;
+two lookup ports ``lkup_tcm_i``/``lkup_addr_i`` returning ``lkup_be_o``/``lkup_data_o``; the three
+drain ports ``{itcm,xdtcm,ydtcm}_drain_req_o`` with their grants.
+
+Verification
+------------
+
+``dv/unit/agu`` is a self-checking test of ``od_agu`` against a sequential model written from the
+instruction-set page (``dv/unit/agu/run.sh``: both shipped configurations, three seeds, 20 000
+instructions each). The model computes the reverse-carry add bit-serially and the modulo rule with
+64-bit compares, independently of the carry-save formulation above. The stream covers every mode,
+the dual load, ARWR/ARRD/ARADDI, modulo buffers at any alignment and length (including buffers
+that wrap at 2^32 and steps larger than the buffer), a directed FFT-order walk, predicated-off and
+faulting accesses, traps at W with replay, E2 stalls, and serialized CSR reads and writes.
+The load-store unit as a whole is verified at the top level; the TCM arbitration has its own
+testbench written from the TCM page.

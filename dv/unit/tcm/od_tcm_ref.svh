@@ -1,0 +1,260 @@
+// od_tcm_ref: reference of one TCM (od_tcm_arb with its two od_tcm_bank) written from the TCM
+// page: per-bank priority, grants, starvation counters and forced slot, bank busy state of
+// partial writes, read responses one cycle after the grant, and the reference memory. A write
+// is visible to every read granted after it (the memory is updated at the grant; a partial
+// write merges into the word as it is at its grant). eval() computes the outputs of the current
+// cycle from the inputs and the registered state; commit() applies the rising edge.
+// Reset keeps the RAM; a merged partial-write word not yet written when reset comes may be lost,
+// so that word becomes "old or new" until a read or a full write settles it.
+class od_tcm_ref;
+  typedef enum int {
+    SelNone,
+    SelCore,
+    SelFetch,
+    SelDrain,
+    SelSlv,
+    SelDbg
+  } sel_e;
+
+  typedef enum int {
+    BankIdle,
+    BankMerge,
+    BankHold
+  } bank_e;
+
+  // Response ports
+  typedef enum int {
+    PortCore,
+    PortFetch,
+    PortSlv0,
+    PortSlv1,
+    PortDbg
+  } port_e;
+  localparam int unsigned NumPorts = 5;
+
+  typedef struct {
+    bit          valid;
+    int unsigned bank;
+    int unsigned idx;
+    word_t       data;
+  } rsp_exp_t;
+
+  // Inputs of a cycle
+  req_t                          core;
+  od_pkg::od_itcm_fetch_req_t    fetch;
+  req_t                          drain;
+  bit                            drain_first;
+  req_t                          slv[NB];
+  req_t                          dbg;
+  od_tcm_pkg::od_tcm_limit_wr_t  limit_wr;
+  bit                            ext_force;
+
+  // Registered state
+  int unsigned                   limit_q;
+  int unsigned                   wait_q[NB];
+  int unsigned                   gap_q;
+  bit                            force_q;
+  bank_e                         bstate[NB];
+  int unsigned                   bidx[NB];
+  word_t                         bold[NB];   // word before the pending partial write
+  rsp_exp_t                      rsp[NumPorts];
+
+  // Reference memory; alt: second candidate of a word after a reset; unknown: any value
+  word_t                         mem[NB][Words];
+  word_t                         alt[NB][int unsigned];
+  bit                            unknown[NB][int unsigned];
+
+  // Outputs of the current cycle (eval)
+  bit                            o_core_gnt;
+  bit                            o_fetch_gnt;
+  bit                            o_core_granted;
+  bit                            o_fetch_granted;
+  bit                            o_drain_gnt;
+  bit                            o_slv_gnt[NB];
+  bit                            o_dbg_gnt;
+  bit                            o_starve;
+  bit                            o_force_i;
+  bit                            o_conflict;
+  sel_e                          o_sel[NB];
+
+  function new();
+    reset_regs();
+  endfunction
+
+  function void reset_regs();
+    limit_q = 32'(od_tcm_pkg::STARVE_LIMIT_RST);
+    gap_q   = 255;
+    force_q = 1'b0;
+    for (int b = 0; b < NB; b++) begin
+      wait_q[b] = 0;
+      bstate[b] = BankIdle;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      rsp[p].valid = 1'b0;
+    end
+  endfunction
+
+  function bit busy(int b);
+    return bstate[b] != BankIdle;
+  endfunction
+
+  // Reset asserted: control state to reset values; a pending merged word may be lost
+  function void reset();
+    int unsigned i;
+    for (int b = 0; b < NB; b++) begin
+      if (bstate[b] != BankIdle) begin
+        i = bidx[b];
+        if (alt[b].exists(i) || unknown[b].exists(i)) begin
+          unknown[b][i] = 1'b1;
+          alt[b].delete(i);
+        end else if (bold[b] !== mem[b][i]) begin
+          alt[b][i] = bold[b];
+        end
+      end
+    end
+    reset_regs();
+  endfunction
+
+  function void eval();
+    bit          dfirst;
+    bit          c;
+    bit          f;
+    bit          d;
+    bit          s;
+    bit          g;
+    bit          starving;
+    int unsigned fb;
+    dfirst          = drain_first && drain.valid;
+    o_core_gnt      = !force_q && !dfirst;
+    o_fetch_gnt     = IsItcm && !force_q && !core.valid && !dfirst;
+    o_core_granted  = core.valid && o_core_gnt;
+    o_fetch_granted = fetch.req && o_fetch_gnt;
+    fb              = bank_of(fetch_offset(fetch.addr));
+    for (int b = 0; b < NB; b++) begin
+      c        = o_core_granted && bank_of(core.addr) == b;
+      f        = o_fetch_granted && fb == b;
+      d        = drain.valid && bank_of(drain.addr) == b;
+      s        = slv[b].valid;
+      g        = dbg.valid && bank_of(dbg.addr) == b;
+      starving = limit_q != 0 && wait_q[b] >= limit_q;
+      if (c) o_sel[b] = SelCore;
+      else if (f) o_sel[b] = SelFetch;
+      else if (busy(b)) o_sel[b] = SelNone;
+      else if (force_q && s) o_sel[b] = SelSlv;
+      else if (drain_first && d) o_sel[b] = SelDrain;
+      else if (starving && s) o_sel[b] = SelSlv;
+      else if (d) o_sel[b] = SelDrain;
+      else if (s) o_sel[b] = SelSlv;
+      else if (g) o_sel[b] = SelDbg;
+      else o_sel[b] = SelNone;
+    end
+    o_drain_gnt = drain.valid && o_sel[bank_of(drain.addr)] == SelDrain;
+    o_dbg_gnt   = dbg.valid && o_sel[bank_of(dbg.addr)] == SelDbg;
+    o_starve    = 1'b0;
+    o_conflict  = (core.valid && !o_core_granted) || (fetch.req && !o_fetch_granted) ||
+                  (drain.valid && !o_drain_gnt) || (dbg.valid && !o_dbg_gnt);
+    for (int b = 0; b < NB; b++) begin
+      o_slv_gnt[b] = o_sel[b] == SelSlv;
+      if (limit_q != 0 && slv[b].valid && !o_slv_gnt[b] && wait_q[b] + 1 >= limit_q) begin
+        o_starve = 1'b1;
+      end
+      if (slv[b].valid && !o_slv_gnt[b]) o_conflict = 1'b1;
+    end
+    o_force_i = o_starve || ext_force;
+  endfunction
+
+  // The request granted at bank b
+  function req_t sel_req(int b);
+    req_t r;
+    r = '0;
+    case (o_sel[b])
+      SelCore:  r = core;
+      SelFetch: begin
+        r.valid = 1'b1;
+        r.we    = 1'b0;
+        r.addr  = fetch_offset(fetch.addr);
+      end
+      SelDrain: r = drain;
+      SelSlv:   r = slv[b];
+      SelDbg:   r = dbg;
+      default:  r = '0;
+    endcase
+    return r;
+  endfunction
+
+  function port_e port_of(int b);
+    case (o_sel[b])
+      SelCore:  return PortCore;
+      SelFetch: return PortFetch;
+      SelSlv:   return (b == 0) ? PortSlv0 : PortSlv1;
+      default:  return PortDbg;
+    endcase
+  endfunction
+
+  function void commit();
+    req_t        r;
+    int unsigned i;
+    bit          force_d;
+    for (int p = 0; p < NumPorts; p++) begin
+      rsp[p].valid = 1'b0;
+    end
+    for (int b = 0; b < NB; b++) begin
+      r = sel_req(b);
+      i = idx_of(r.addr);
+      // Bank state: a busy bank writes its merged word in the first cycle without a read
+      if (busy(b)) begin
+        bstate[b] = (o_sel[b] == SelCore || o_sel[b] == SelFetch) ? BankHold : BankIdle;
+      end
+      if (o_sel[b] == SelNone) continue;
+      if (!r.we) begin
+        rsp[port_of(b)] = '{valid: 1'b1, bank: b, idx: i, data: mem[b][i]};
+      end else if (r.be == '1) begin
+        mem[b][i] = r.wdata;
+        alt[b].delete(i);
+        unknown[b].delete(i);
+      end else begin
+        bold[b]   = mem[b][i];
+        mem[b][i] = merge(mem[b][i], r.be, r.wdata);
+        if (alt[b].exists(i)) alt[b][i] = merge(alt[b][i], r.be, r.wdata);
+        bstate[b] = BankMerge;
+        bidx[b]   = i;
+      end
+    end
+    force_d = o_force_i && !force_q && limit_q != 0 && gap_q + 1 >= limit_q;
+    gap_q   = force_q ? 0 : ((gap_q + 1 > 255) ? 255 : gap_q + 1);
+    force_q = force_d;
+    for (int b = 0; b < NB; b++) begin
+      if (!slv[b].valid || o_slv_gnt[b]) begin
+        wait_q[b] = 0;
+      end else begin
+        wait_q[b] = (wait_q[b] + 1 > limit_q) ? limit_q : wait_q[b] + 1;
+      end
+    end
+    if (limit_wr.we) limit_q = 32'(limit_wr.limit);
+  endfunction
+
+  // Is v a legal content of word i of bank b? Settles an ambiguous word to v when it is.
+  function bit settle(int unsigned b, int unsigned i, word_t v);
+    if (unknown[b].exists(i)) begin
+      unknown[b].delete(i);
+      mem[b][i] = v;
+      return 1'b1;
+    end
+    if (v === mem[b][i]) begin
+      alt[b].delete(i);
+      return 1'b1;
+    end
+    if (alt[b].exists(i) && v === alt[b][i]) begin
+      mem[b][i] = v;
+      alt[b].delete(i);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function string candidates(int unsigned b, int unsigned i);
+    if (unknown[b].exists(i)) return "any";
+    if (alt[b].exists(i)) return $sformatf("%0h or %0h", mem[b][i], alt[b][i]);
+    return $sformatf("%0h", mem[b][i]);
+  endfunction
+endclass

@@ -1,0 +1,158 @@
+// od_tcm_tb: unit testbench top of the TCM bank arbitration: one od_tcm_arb and its two
+// od_tcm_bank, connected as in od_dsp_top (bank_req_o[b] to the bank, busy_o and rsp_o back),
+// with force_i = starve_o OR a stand-in for the other two arbiters' starve_o. The variant (X or
+// Y DTCM, or the ITCM with its fetch port) and the configuration are chosen at build time (see
+// od_tcm_tb_types_pkg). +test=NAME selects a named seed of od_tcm_cfg (+list prints them).
+// The RAM is preloaded with random words through the wrapper's simulation backdoor and compared
+// word by word with the reference memory at the end. Prints "RESULT: PASS" or "RESULT: FAIL".
+module od_tcm_tb;
+  import od_tcm_tb_types_pkg::*;
+  import od_tcm_tb_pkg::*;
+
+  logic clk;
+  rsp_t [NB-1:0] bank_rsp;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  od_tcm_if u_if (.clk_i(clk));
+
+  od_tcm_arb #(
+    .Cfg  (Cfg),
+    .Tcm  (Tcm),
+    .req_t(req_t),
+    .rsp_t(rsp_t)
+  ) u_arb (
+    .clk_i         (clk),
+    .rst_ni        (u_if.rst_ni),
+    .core_req_i    (u_if.core_req_i),
+    .core_gnt_o    (u_if.core_gnt_o),
+    .core_rsp_o    (u_if.core_rsp_o),
+    .fetch_req_i   (u_if.fetch_req_i),
+    .fetch_rsp_o   (u_if.fetch_rsp_o),
+    .drain_req_i   (u_if.drain_req_i),
+    .drain_first_i (u_if.drain_first_i),
+    .drain_gnt_o   (u_if.drain_gnt_o),
+    .slv_req_i     (u_if.slv_req_i),
+    .slv_gnt_o     (u_if.slv_gnt_o),
+    .slv_rsp_o     (u_if.slv_rsp_o),
+    .dbg_req_i     (u_if.dbg_req_i),
+    .dbg_gnt_o     (u_if.dbg_gnt_o),
+    .dbg_rsp_o     (u_if.dbg_rsp_o),
+    .bank_req_o    (u_if.bank_req_o),
+    .bank_busy_i   (u_if.bank_busy),
+    .bank_rsp_i    (bank_rsp),
+    .starve_o      (u_if.starve_o),
+    .force_i       (u_if.starve_o | u_if.ext_force),
+    .force_o       (u_if.force_o),
+    .limit_wr_i    (u_if.limit_wr_i),
+    .limit_o       (u_if.limit_o),
+    .evt_conflict_o(u_if.evt_conflict_o),
+    .evt_stolen_o  (u_if.evt_stolen_o)
+  );
+
+  for (genvar b = 0; b < NB; b++) begin : g_bank
+    od_tcm_bank #(
+      .Cfg  (Cfg),
+      .Tcm  (Tcm),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+    ) u_bank (
+      .clk_i (clk),
+      .rst_ni(u_if.rst_ni),
+      .req_i (u_if.bank_req_o[b]),
+      .busy_o(u_if.bank_busy[b]),
+      .rsp_o (bank_rsp[b])
+    );
+  end
+
+  // RAM backdoor of the wrapper inside each bank (simulation only)
+  function automatic void ram_write(int unsigned b, int unsigned i, ram_word_t w);
+    if (b == 0) g_bank[0].u_bank.u_ram.sim_write(i, w);
+    else g_bank[1].u_bank.u_ram.sim_write(i, w);
+  endfunction
+
+  function automatic ram_word_t ram_read(int unsigned b, int unsigned i);
+    if (b == 0) return g_bank[0].u_bank.u_ram.sim_read(i);
+    return g_bank[1].u_bank.u_ram.sim_read(i);
+  endfunction
+
+  initial begin
+    string      name;
+    od_tcm_cfg  cfg;
+    od_tcm_test test;
+    bit         ok;
+    string      names[$];
+    ok = 1'b0;
+    // +list: the seeds of this variant, one per line
+    if ($test$plusargs("list")) begin
+      od_tcm_cfg::names(names);
+      foreach (names[i]) $display("TEST %s", names[i]);
+      $finish;
+    end
+    if (!$value$plusargs("test=%s", name)) name = "";
+    cfg = od_tcm_cfg::by_name(name);
+    if (cfg == null) begin
+      $display("FAIL unknown test '%s' for %s", name, Variant);
+    end else begin
+      test = new(u_if, cfg);
+      // A reset edge before the preload: the bank state is random until reset is applied, and a
+      // reset that is low from time zero without an edge takes effect only at the first clock
+      // edge, which would act on that random state
+      u_if.rst_ni = 1'b1;
+      #1;
+      u_if.rst_ni = 1'b0;
+      #1;
+      for (int b = 0; b < NB; b++) begin
+        for (int i = 0; i < Words; i++) begin
+          ram_write(b, i, {CW'(0), test.ref_m.mem[b][i]});
+        end
+      end
+      test.run();
+      for (int b = 0; b < NB && !test.failed; b++) begin
+        for (int i = 0; i < Words && !test.failed; i++) begin
+          test.check_ram(b, i, ram_read(b, i));
+        end
+      end
+      ok = test.report();
+    end
+    $display("RESULT: %s %s/%s", ok ? "PASS" : "FAIL", Variant, name);
+    $finish;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Port-level properties (TCM page: requesters and priority, starvation counter)
+  // -----------------------------------------------------------------------------------------------
+  // A granted read returns rvalid on its own port in the next cycle
+  a_core_rvalid: assert property (
+    @(posedge clk) disable iff (!u_if.rst_ni)
+    u_if.core_req_i.valid && u_if.core_gnt_o |=> u_if.core_rsp_o.rvalid
+  ) else $error("core read granted without rvalid in the next cycle");
+
+  // DTCM: the core request is never refused
+  if (!IsItcm) begin : g_dtcm_core
+    a_core_never_refused: assert property (
+      @(posedge clk) disable iff (!u_if.rst_ni)
+      u_if.core_req_i.valid |-> u_if.core_gnt_o
+    ) else $error("DTCM core request without core_gnt_o");
+  end
+
+  // Forced slots are announced by starve_o one cycle ahead and never adjacent
+  a_force_announced: assert property (
+    @(posedge clk) disable iff (!u_if.rst_ni)
+    !(u_if.starve_o || u_if.ext_force) |=> !u_if.force_o
+  ) else $error("forced cycle not announced");
+
+  a_force_not_adjacent: assert property (
+    @(posedge clk) disable iff (!u_if.rst_ni)
+    u_if.force_o |=> !u_if.force_o
+  ) else $error("adjacent forced cycles");
+
+  // Nothing but a core-class read reaches a busy bank
+  for (genvar b = 0; b < NB; b++) begin : g_busy
+    a_busy_read_only: assert property (
+      @(posedge clk) disable iff (!u_if.rst_ni)
+      u_if.bank_busy[b] && u_if.bank_req_o[b].valid |-> !u_if.bank_req_o[b].we
+    ) else $error("write presented to a busy bank");
+  end
+endmodule
