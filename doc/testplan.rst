@@ -1,0 +1,206 @@
+Test plan
+=========
+
+Features of the specification (doc/isa.rst, doc/registers.rst, doc/architecture.rst) mapped to
+the top-level tests of ``dv/tests/tests.list`` and to the cover points of ``od_coverage``
+(doc/verification.rst). Every test runs from random initial state with a fixed seed and is
+checked instruction by instruction against the reference model; tests marked (Q) are also
+compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point names are
+``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
+
+The units still to be built (MAC, hardware loops and loop buffer, FPU, interrupts and shadow
+stack, AXI master and slave, debug, PMP) have no top-level test yet; the generator profiles
+``mac_mix``, ``hwloop_mix`` and ``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover
+their instructions, and their rows are added with their agents.
+
+Base ISA and pipeline
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - RV32I register and immediate ALU operations, LUI, AUIPC, x0
+     - rv32i_alu (Q), rand_alu_dense_1/2 (Q)
+     - N S
+     - ``cg_class.cp_class_slot.alu_*``
+   * - conditional branches in both directions, taken and not taken, counted and nested loops
+     - rv32i_branch (Q), rand_branch_loops_1/2 (Q)
+     - N S
+     - ``cg_branch.cp_branch.branch_*``
+   * - JAL/JALR, calls and returns through x1 and x5, call depth 6 (return stack overflow and
+       underflow), return to an address never pushed, indirect jumps, odd JALR target
+     - rv32i_jump_call (Q), rand_branch_loops_1/2 (Q)
+     - N S
+     - ``cg_branch.cp_branch.jal_*``, ``jalr_*``
+   * - loads and stores of every width and extension to ITCM, X DTCM and Y DTCM, both banks,
+       negative offsets, FENCE, FENCE.I
+     - rv32i_ldst (Q), rand_mem_alias_1/2 (Q)
+     - N S
+     - ``cg_class.cp_class_slot.load_*``, ``store_*``, ``fence_alone``
+   * - M extension, division by zero, signed overflow, divider occupancy, multiply and divide paired
+       with ALU work
+     - rv32m (Q)
+     - N S
+     - ``cg_class.cp_class_slot.mul_*``, ``div_*``
+   * - compressed code mixed with 32-bit code, 32-bit instructions straddling fetch lines, targets
+       at every halfword offset
+     - rvc_mixed (Q), every random stream
+     - N S
+     - (all tests: the assembler compresses eligible instructions)
+   * - forwarding at distance 1, 2 and 3, load-use, multiply-use, dependent pairs split from one
+       bundle
+     - hazards_fwd (Q), rand_alu_dense_1/2 (Q)
+     - N S
+     - ``cg_hazard.x_kind_dist.*``, ``cg_hazard.x_kind_adjacent.*``
+   * - dual issue in both slot orders
+     - perf_dual_issue, every random stream
+     - N S
+     - ``cg_pair.cp_pair.*``, ``cg_class.cp_class_slot.*_slot0``, ``*_slot1``
+
+CSRs, modes and exceptions
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - CSR instructions, WARL fields, identification CSRs, hart ID sampled at reset, instret, cycle
+       counters, event-counter rules, custom user and machine CSRs
+     - csr_basic (hart ID 0x2a checked through result)
+     - N S
+     - ``cg_class.cp_class_slot.csr_alone``
+   * - illegal instruction: reserved encodings, unimplemented and read-only CSRs, reserved extension
+       fields and predicates
+     - exceptions, rand_exc_mix_1/2
+     - N S
+     - ``cg_trap.cp_cause.illegal``
+   * - ECALL from M, EBREAK, C.EBREAK
+     - exceptions, rand_exc_mix_1/2
+     - N S
+     - ``cg_trap.cp_cause.ecall_m``, ``breakpoint``
+   * - misaligned loads and stores (RV, AR, dual), no register or pointer written
+     - exceptions, dsp_dual_load, rand_exc_mix_1/2
+     - N S
+     - ``cg_trap.cp_cause.load_misaligned``, ``store_misaligned``
+   * - access faults: core-local region, dual load outside X/Y
+     - exceptions, dsp_dual_load, rand_exc_mix_1/2
+     - N S
+     - ``cg_trap.cp_cause.load_access``, ``store_access``
+   * - MRET to user mode, user execution, ECALL from U, machine CSRs and disabled counters from U,
+       MRET in U
+     - umode
+     - N S
+     - ``cg_trap.cp_cause.ecall_u``
+   * - reset asserted under traffic, program rerun from the boot address
+     - reset_mid_branch, reset_mid_stbuf
+     - N S
+     - (the test passes only when the program completes after the reset)
+
+DSP extension
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - SIMD ALU operations, saturation and V flags, rounding shifts, bit fields, unary operations,
+       clip and quantize
+     - dsp_simd, rand_dsp_mix_1/2
+     - N S
+     - ``cg_class.cp_class_slot.simd_*``
+   * - compares, flag logic, odflags
+     - dsp_cmp_pred, rand_dsp_mix_1/2
+     - N S
+     - ``cg_class.cp_class_slot.cmp_*``, ``flog_*``
+   * - static predication, true and false
+     - dsp_cmp_pred, dsp_ar_stores, rand_dsp_mix_1/2
+     - N S
+     - ``cg_pred.x_kind_truth.*``
+   * - dynamic predication on Z, S, V, P, plain and inverted, true and false; a predicated-off
+       instruction writes nothing
+     - dsp_cmp_pred, dsp_dual_load, rand_dsp_mix_1/2
+     - N S
+     - ``cg_pred.x_cond_truth.*``, ``cg_pred.cp_inv.*``
+   * - BRF taken and not taken, static and dynamic, forward and backward, always
+     - dsp_cmp_pred, rand_dsp_mix_1/2
+     - N S
+     - ``cg_branch.cp_branch.brf_*``
+   * - AR loads and stores in every mode and width, back-to-back post-modify on one pointer
+     - dsp_ar_loads, dsp_ar_stores, rand_dsp_mem_1/2
+     - N S
+     - ``cg_amode.cp_mode_dir.*``
+   * - modulo addressing with unaligned bases and odd lengths, wrapping forward and backward, a step
+       beyond the end, ARADDI
+     - dsp_ar_loads, dsp_ar_stores, rand_dsp_mem_1/2
+     - N S
+     - ``cg_update.cp_update.modulo``, ``wrap_fwd``, ``wrap_bwd``
+   * - bit-reversed (FFT order) walks over words and halfwords
+     - dsp_ar_loads, rand_dsp_mem_1/2
+     - N S
+     - ``cg_update.cp_update.bitrev``
+   * - dual X/Y load back to back, with modulo, after stores to the same words, predicated, faulting
+       and illegal forms
+     - dsp_dual_load, rand_dsp_mem_1/2
+     - N S
+     - ``cg_amode.cp_mode_dir.dual_load``
+   * - sub-word stores then loads (bank read-modify-write), store-to-load forwarding with partial
+       overlap, youngest store wins, full store buffer, stores then AR and dual loads
+     - dsp_stbuf, rand_mem_alias_1/2 (Q)
+     - N S
+     - ``cg_hazard.x_kind_dist.load_*``, ``cg_class.cp_class_slot.store_*``
+
+Performance (npu-control)
+-------------------------
+
+Measured by the programs with mcycle and checked by the test bench against the specification's
+figure (``+resultK_min`` / ``+resultK_max`` in the test list); results in hundredths of a cycle
+or of an instruction per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - figure (specification)
+     - test
+     - limit
+   * - predicted-taken branch and jump: at most one bubble
+     - perf_taken_branch
+     - both figures <= 100
+   * - mispredicted branch: exactly three cycles
+     - perf_mispredict
+     - figure 0 = 300; figure 1 (mhpmcounter6 events over 16 mispredicts) = 16
+   * - dual issue of independent pairs in both slot orders (ALU;ALU, load;ALU, ALU;load, MUL;ALU,
+       ALU;MUL, store;ALU, ALU;branch)
+     - perf_dual_issue
+     - every figure >= 190
+
+Independent comparison
+----------------------
+
+``make dv-qemu`` compares the commit log of every (Q) test (design and model) with QEMU's
+per-instruction state log: PCs and GPR writes (doc/verification.rst lists what is and is not
+compared). ``make dv-ref-run`` runs every program on the model alone; the directed programs also
+check their results against values worked out from the specification, so a model error and a
+design error that agree are still caught.
+
+Corner cases of the requirements
+--------------------------------
+
+The five corner cases named by the requirements (interrupt on the last instruction of a loop
+body during a loop-buffer refill, dual load and AXI burst on one bank at a modulo wrap, MAC in E2
+feeding a predicated instruction with an interrupt between, shadow-stack overflow while
+morphing raises a pending source, single step across a loop end) need the loop, MAC, interrupt,
+AXI slave and debug units and their agents; they are not tested yet.

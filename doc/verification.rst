@@ -1,0 +1,218 @@
+Verification environment
+========================
+
+The top level of the core complex is verified by a class-based SystemVerilog test bench run in
+Verilator 5.052, which checks every retired instruction against the C++ reference model
+(doc/refmodel.rst) over DPI, and by a second, independent comparison of base-ISA programs with
+QEMU. Test programs are assembled with ``gcc-riscv64-unknown-elf``; extension instructions are
+written through ``.insn``. The test plan (doc/testplan.rst) maps features to tests and cover
+points. Unit test benches of the hardest units are described in doc/unit_tb.rst.
+
+Everything builds into ``build/dv`` through ``dv/dv.mk``, included by the top Makefile.
+
+Layout
+------
+
+=====================  =========================================================================
+folder                 content
+=====================  =========================================================================
+``dv/sw``              ``crt0.S``, linker scripts (``od_npu.ld``, ``od_sensor.ld`` around the
+                       common ``od_sections.ld``), ``od_dsp_asm.h`` (macros for every extension
+                       instruction, CSR numbers), ``od_test.h`` (test macros), ``od_dsp.h`` (C
+                       view), ``elf2img.py`` (ELF to per-region memory images)
+``dv/tb``              ``tb_top`` (clocks, resets, design, idle bus ports), the interfaces
+                       ``od_tb_if`` and ``od_tb_backdoor_if``, ``tb_ref_only`` (model alone)
+``dv/env``             the environment package ``od_env_pkg``, one class per file
+``dv/tests``           test classes (``od_test_pkg``), ``tests.list``, the programs in
+                       ``cases/``
+``dv/gen``             ``od_gen.py``, the constrained-random instruction-stream generator
+``dv/scripts``         suite rules from the test list, test runner, summary, QEMU comparison,
+                       coverage report
+``dv/ref``             the reference model (its own document)
+=====================  =========================================================================
+
+Environment architecture
+------------------------
+
+::
+
+   tb_top
+     clk (400 MHz), dbg_clk (100 MHz, 10.002 ns, drifting phase), rst_ni, dbg_rst_ni
+     od_dsp_top dut  <-- AXI master/slave and APB held idle, irq_i = 0
+     od_tb_if  (clocks, resets, boot address, hart ID, retire_o, status outputs)
+     od_tb_backdoor_if  (hierarchical access to the TCM bank RAM arrays)
+     test = od_test_factory::create(+test=...)           od_test_program / od_test_reset
+       od_env
+         od_mem_image --------> design TCMs (od_tb_backdoor over od_tb_backdoor_if)
+                     \--------> od_ref_adapter --> od_ref_pkg::od_ref_model (C++ over DPI)
+         od_retire_monitor (samples retire_o every falling clock edge)
+            |-- od_scoreboard  steps the model per record, compares, reports mismatches
+            |-- od_coverage    covergroups sampled from the records
+            |-- od_eot         tohost (end of test) and result (measured figures)
+            \-- od_commit_log  per-instruction log for the QEMU comparison
+         od_watchdog  (no retirement for +stall_cycles cycles, or past +max_cycles)
+         od_test_status  (verdict shared by all components)
+
+Plain classes with constructors and explicit handles connect the components; the monitor calls
+its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once
+per cycle after the group. No UVM-style factory, phases or configuration database are used.
+
+The bus agents (AXI master and slave, APB) and the interrupt agent are added when those ports
+are built; until then the ports are tied idle in ``tb_top`` and a program that touches AXI space
+hangs and is stopped by the watchdog.
+
+Program flow
+------------
+
+* ``crt0.S`` runs from the boot address: it clears all GPRs (the register file has no reset; the
+  model and QEMU start from zero), sets ``sp`` to the top of X DTCM, clears ``.bss`` and
+  ``.ybss``, calls ``main`` and passes its return value to ``od_finish``. It accesses no CSR.
+* Memory map of the programs: text, read-only data and ``.idata`` (writable data) in ITCM from
+  0x0, ``.tohost`` (the words ``tohost`` and ``result``), data, bss and stack (top of X DTCM) in
+  X DTCM at 0x20000, ``.ydata``/``.ybss`` in Y DTCM at 0x30000. ``od_sensor.ld`` gives the
+  sensor-hub sizes (8 KB, 4 KB, 4 KB); every program of the suite links in both.
+* Programs that use the extension call ``OD_DSP_INIT`` first: the design does not reset datapath
+  state (flags, GPR saturation flags, address registers), the model starts at zero.
+  ``OD_MAC_INIT`` and ``OD_LOOP_INIT`` do the same for the accumulators and loop registers.
+* ``elf2img.py`` writes ``PREFIX.itcm.hex``, ``PREFIX.xdtcm.hex`` and ``PREFIX.ydtcm.hex``
+  (``$readmemh`` words relative to the region base); ``riscv64-unknown-elf-nm`` gives the
+  addresses of ``tohost`` and ``result``, passed as ``+tohost=`` and ``+result=``.
+* The test bench loads the same image into the design memories and into the model over the
+  whole of every TCM (zero where the image is empty), so both start from identical memory. The
+  design RAMs are written by hierarchical reference to the behavioural arrays of ``od_ram_1p``
+  (``dut.g_itcm[b].u_bank.u_ram.mem`` and the X/Y equivalents; the bank and index mapping is
+  commented in ``od_tb_backdoor_if.sv``, the only file that names design instances) and read
+  back before the run.
+
+End-of-test convention
+----------------------
+
+A program ends by storing ``(code << 1) | 1`` to ``tohost``: 1 is a pass, anything else a
+failure with ``code`` (``OD_PASS`` / ``OD_FAIL(code)`` in ``od_test.h``, or main returning the
+code). The test bench watches committed stores to that address in the retire records and ends
+the test when one retires; the records of the same cycle are still compared. Every store to
+``result`` is a measured figure: printed as ``RESULT name cfg #k = value`` and checked against
+``+result_min``/``+result_max`` (all figures) or ``+resultK_min``/``+resultK_max`` (figure k).
+A test with limits that stores fewer figures fails. After the tohost store, ``od_finish`` makes
+the exit system call, which ends QEMU user-mode runs.
+
+A test passes only when the simulator exits with 0 and prints ``TEST name cfg PASSED``: a crash,
+an assertion, a missing file, a watchdog expiry, a scoreboard mismatch, a figure outside its
+limits or a program failure code all fail it.
+
+Comparison with the reference model
+-----------------------------------
+
+For every retired record the scoreboard calls ``od_ref_model::step()`` once and compares:
+
+* always: ``pc``, ``raw`` (16-bit instructions in [15:0]), ``rvc``, ``pred_off``, ``trap``,
+  ``intr_before``, every write enable (``gpr_we``, ``gpr2_we``, ``fpr_we``, the ``acc_we``
+  mask, the ``ar_we`` bits, ``sflag_we``, ``csr_we``), both memory access kinds and ``next_pc``;
+* under their enable: ``trap_cause`` and ``trap_tval`` (when either side traps), register
+  indices and data, accumulator data (one or two values), address-register index and value,
+  the static flag set, CSR number and value, memory address and size, store data masked to the
+  access size, load data after extension.
+
+A write to x0 counts as no write on both sides. Reads of cycle, mcycle and the event counters
+(and their high halves) are not predictable: the scoreboard passes the value the design wrote to
+the destination register as ``dut_csr_rdata``, and the model uses it only for those reads.
+A mismatch prints every differing field, both records in full, and the eight instructions
+retired before; the test stops at the first mismatch (``+max_errors=N`` to go on).
+
+Interrupts, debug halts and imprecise bus errors are not modelled yet (``intr_before`` is always
+0 in the model); they are handed to the model when the interrupt and debug agents exist.
+
+Random initial state, reset and watchdog
+----------------------------------------
+
+The test bench is built with ``--x-assign unique --x-initial unique`` and every run uses
+``+verilator+rand+reset+2`` with a seed fixed per test and configuration (CRC-32 of the names),
+so every flop and RAM word starts random but each run is reproducible. The resets start inactive
+and fall at 0.5 ns, before the first clock edge, so every asynchronously reset flop sees a
+falling edge; they are held for 10 core cycles and released on a falling clock edge.
+
+``od_test_reset`` asserts both resets in the middle of a cycle after ``+reset_at`` cycles while
+instructions are in flight, reloads the memories, replaces the model and runs the program again
+from the boot address to its end; it fails if the program had already finished.
+
+The watchdog fails a test when no instruction retires for ``+stall_cycles`` (2000) cycles or
+when it runs past ``+max_cycles`` (from the test list).
+
+Assertions of the design are compiled in (``--assert``) and stop the simulation when they fail.
+
+Coverage
+--------
+
+``od_coverage`` samples covergroups from the retire records (built with ``--coverage-user``;
+each run writes ``NAME.cov.dat``): instruction class per slot (the slot inferred from the
+steering rules), dual-issue pairings by unit group in both orders, register hazards by producer
+(ALU, load, multiply or extract) and distance in retire groups (1, 2, 3) and for adjacent
+instructions, address-register modes by direction and the dual load, pointer updates (linear,
+modulo without wrap, wrap forward, wrap backward, bit-reversed), predication (static/dynamic,
+each dynamic condition, true/false), control transfers (kind, taken, direction) and exception
+causes. Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
+``get_coverage()`` returns 0, so the test prints its own bin counts and
+``dv/scripts/cov_report.py`` adds up the coverage files of a run.
+
+Tests and the suite
+-------------------
+
+``dv/tests/tests.list`` lists every test: name, program (``cases/NAME.S`` or ``gen:SEED``),
+configurations, cycle limit, flags and plusargs. ``dv_tests.py`` turns it into make rules; each
+test writes ``build/dv/run/CFG/NAME.log`` and ``NAME.result``, and ``summary.py`` prints the
+final line ``N passed, N failed``.
+
+=====================  =========================================================================
+target                 action
+=====================  =========================================================================
+``dv-sw``              build every program for both configurations
+``dv-build CFG=``      verilate the test bench with the design (``rtl/*.f`` or ``RTL_FILES``)
+``dv-test``            both test benches, every test of the list in parallel (``make -j``)
+``dv-qemu``            QEMU comparison of the design's and the model's commit logs
+``dv-qemu-ref``        the same for the model alone (needs no design)
+``dv-ref-run``         every program on the model alone, which must reach its pass
+``dv-cov``             covergroup bins hit over the coverage files of the last suite run
+=====================  =========================================================================
+
+Random instruction streams
+--------------------------
+
+``dv/gen/od_gen.py`` writes an assembly program for a seed name ``PROFILE_N``: the profile
+selects the mix and the whole name fixes the seed. Profiles: ``alu_dense``, ``mem_alias``,
+``branch_loops`` (user level, also compared with QEMU), ``dsp_mix``, ``dsp_mem``, ``exc_mix``,
+and ``mac_mix``, ``hwloop_mix``, ``fp_mix`` for the units still to come. Streams are dense in
+register dependencies; loads and stores hit small windows of X DTCM, Y DTCM and ITCM so that
+they alias; branches go forward over short runs, loops are counted (two deep) and always end;
+address registers run inside modulo windows so that every mode, wrap included, stays inside its
+buffer; exceptions are resumed after the faulting instruction by ``od_skip_handler``.
+
+QEMU comparison
+---------------
+
+Spike is not served by the package registries reachable here; QEMU is (Debian ``qemu-user``),
+and is used as the independent instruction-set simulator. This QEMU (10.0) ships no TCG plugins;
+the per-instruction log comes from user mode: ``qemu-riscv32 -B 0x10000000 -one-insn-per-tb -d
+nochain,cpu``, which prints the PC and all GPRs before every instruction (``-B`` moves the guest
+base so that the program can sit at address 0). The programs run unchanged: crt0 uses no CSR
+and ``od_finish`` ends with the exit system call.
+
+Compared by ``dv/scripts/qemu_cmp.py``, from the first instruction to the tohost store:
+
+* the PC of every instruction (same sequence);
+* every GPR write in the commit log: QEMU's state after the instruction holds the same value;
+* every GPR whose value QEMU saw change: the commit log wrote it.
+
+Not compared: memory contents and store data (user mode logs none), CSRs, anything after the
+tohost store, and the initial ``sp`` (QEMU starts with its own stack pointer; crt0 overwrites
+it). Only user-level base-ISA programs take part (flag ``qemu`` in the test list): QEMU user mode
+has no machine mode, no custom instructions or CSRs, and handles misaligned accesses instead of
+trapping. The F extension joins when the FPU is built (``qemu-riscv32 -cpu`` with F).
+
+What was run
+------------
+
+The programs, the generator, ``dv-ref-run`` (every program on the model alone), ``dv-qemu``
+(design and model against QEMU) and ``dv-test`` (the whole suite in both configurations against
+the design in the tree) were run on the build machine with the targets above. The suite's own
+summary line and the per-test logs in ``build/dv/run`` are the record of a run; tests that fail
+stay in the suite and are listed in the README's known issues with their first mismatch.

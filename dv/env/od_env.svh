@@ -1,0 +1,167 @@
+// od_env: builds and connects the environment of one top-level test: program image, reference
+// model, retire monitor with its listeners (scoreboard, coverage, end of test, commit log) and
+// watchdog. Loads the program into the design memories through the backdoor interface and into
+// the model, drives the resets, and runs until the test has a verdict.
+class od_env;
+
+  od_tb_cfg                   cfg;
+  virtual od_tb_if            vif;
+  od_backdoor                 bd;
+  od_test_status              st;
+  od_mem_image                img;
+  od_ref_adapter              ref_m;
+  od_retire_monitor           mon;
+  od_scoreboard               sb;
+  od_coverage                 cov;
+  od_eot                      eot;
+  od_commit_log               clog;
+  od_watchdog                 wd;
+  longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
+  longint unsigned            run_retired;
+
+  function new(od_tb_cfg c, virtual od_tb_if v, od_backdoor b);
+    cfg = c;
+    vif = v;
+    bd = b;
+    st = new();
+    img = new(c.dut_cfg);
+    run_cycles = 0;
+    run_retired = 0;
+  endfunction
+
+  // Returns 0 (and fails the test) when the image cannot be read
+  function bit build();
+    string why;
+    if (!cfg.valid(why)) begin
+      st.fail("env", why);
+      return 1'b0;
+    end
+    if (!img.load(cfg.prog, why)) begin
+      st.fail("env", why);
+      return 1'b0;
+    end
+    ref_m = new(cfg.dut_cfg, cfg.boot_addr, cfg.hart_id);
+    mon = new(vif, cfg, st);
+    sb = new(cfg, st, ref_m);
+    cov = new(ref_m);
+    eot = new(cfg, st);
+    wd = new(vif, cfg, st, mon);
+    mon.add(sb);
+    mon.add(cov);
+    mon.add(eot);
+    if (cfg.commit_log != "") begin
+      clog = new(cfg.commit_log);
+      mon.add(clog);
+    end
+    return 1'b1;
+  endfunction
+
+  // Program image into every design TCM (whole regions) and into the model
+  function void load_memories();
+    od_pkg::od_cfg_t c;
+    c = cfg.dut_cfg;
+    for (int unsigned l = 0; l < c.itcm_bytes / 8; l++) begin
+      bd.itcm_write_line(l, {img.itcm[2 * l + 1], img.itcm[2 * l]});
+    end
+    for (int unsigned w = 0; w < c.xdtcm_bytes / 4; w++) bd.xdtcm_write_word(w, img.xdtcm[w]);
+    for (int unsigned w = 0; w < c.ydtcm_bytes / 4; w++) bd.ydtcm_write_word(w, img.ydtcm[w]);
+    ref_m.load(img);
+  endfunction
+
+  // Checks that the backdoor reaches the design memories: reads back every loaded word
+  function bit check_memories();
+    od_pkg::od_cfg_t c;
+    c = cfg.dut_cfg;
+    for (int unsigned l = 0; l < c.itcm_bytes / 8; l++) begin
+      if (bd.itcm_read_line(l) != {img.itcm[2 * l + 1], img.itcm[2 * l]}) begin
+        st.fail("env", $sformatf("ITCM backdoor read-back differs at line %0d", l));
+        return 1'b0;
+      end
+    end
+    for (int unsigned w = 0; w < c.xdtcm_bytes / 4; w++) begin
+      if (bd.xdtcm_read_word(w) != img.xdtcm[w]) begin
+        st.fail("env", $sformatf("X DTCM backdoor read-back differs at word %0d", w));
+        return 1'b0;
+      end
+    end
+    for (int unsigned w = 0; w < c.ydtcm_bytes / 4; w++) begin
+      if (bd.ydtcm_read_word(w) != img.ydtcm[w]) begin
+        st.fail("env", $sformatf("Y DTCM backdoor read-back differs at word %0d", w));
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Both resets asserted for `cycles` core cycles; released on a falling edge (the design
+  // synchronizes the release)
+  task reset(int cycles);
+    vif.rst_n = 1'b0;
+    vif.dbg_rst_n = 1'b0;
+    repeat (cycles) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    vif.dbg_rst_n = 1'b1;
+  endtask
+
+  // Reset under traffic: assert rst_ni between clock edges, reload memories, start a new model
+  // and rerun the program from the boot address
+  task reset_and_restart(int cycles);
+    mon.enabled = 1'b0;
+    #(0.7ns);
+    vif.rst_n = 1'b0;
+    vif.dbg_rst_n = 1'b0;
+    run_cycles += mon.cycle;
+    run_retired += mon.retired;
+    $display("[%0t] reset asserted after %0d cycles, %0d instructions retired", $time,
+             mon.cycle, mon.retired);
+    ref_m.free();
+    ref_m = new(cfg.dut_cfg, cfg.boot_addr, cfg.hart_id);
+    sb.set_model(ref_m);
+    cov.set_model(ref_m);
+    eot.clear();
+    load_memories();
+    mon.clear();
+    repeat (cycles) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    vif.dbg_rst_n = 1'b1;
+    mon.enabled = 1'b1;
+  endtask
+
+  task start();
+    fork
+      mon.run();
+      wd.run();
+    join_none
+  endtask
+
+  task wait_done();
+    wait (st.done);
+    // let the younger record of the final group reach the listeners
+    @(posedge vif.clk);
+  endtask
+
+  function void report();
+    longint unsigned cyc;
+    longint unsigned ret;
+    // a test whose environment could not be built has no monitor: it only prints its verdict
+    if (mon != null) begin
+      cyc = run_cycles + mon.cycle;
+      ret = run_retired + mon.retired;
+      cov.report();
+      if (clog != null) clog.close();
+      $display({"SUMMARY %s %s: %0d instructions in %0d cycles (IPC %0.3f), ",
+                "%0d dual-issue groups, %0d checked, %0d mismatches"},
+               cfg.test_name, cfg.cfg_name, ret, cyc,
+               (cyc == 0) ? 0.0 : real'(ret) / real'(cyc), mon.pairs, sb.checked,
+               sb.mismatches);
+    end
+    if (st.passed && st.errors == 0) begin
+      $display("TEST %s %s PASSED (%s)", cfg.test_name, cfg.cfg_name, st.reason);
+    end else begin
+      $display("TEST %s %s FAILED (%s)", cfg.test_name, cfg.cfg_name, st.reason);
+    end
+  endfunction
+
+endclass

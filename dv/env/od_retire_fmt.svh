@@ -1,0 +1,41 @@
+// od_retire_fmt: text forms of retire records for reports, traces and the commit log.
+class od_retire_fmt;
+
+  static function string mem_str(od_pkg::od_retire_mem_t m);
+    case (m.kind)
+      od_pkg::MEMK_LOAD:
+        return $sformatf("ld%0d[%08h]=%08h", 1 << m.size, m.addr, m.rdata);
+      od_pkg::MEMK_STORE:
+        return $sformatf("st%0d[%08h]=%08h", 1 << m.size, m.addr, m.wdata);
+      default: return "";
+    endcase
+  endfunction
+
+  // One line: pc, raw, flags and every write
+  static function string line(od_pkg::od_retire_t r);
+    string s;
+    s = $sformatf("pc=%08h raw=%s", r.pc,
+                  r.rvc ? $sformatf("    %04h", r.raw[15:0]) : $sformatf("%08h", r.raw));
+    if (r.pred_off) s = {s, " pred_off"};
+    if (r.trap) s = {s, $sformatf(" TRAP cause=%0d tval=%08h", r.trap_cause, r.trap_tval)};
+    if (r.intr_before) s = {s, " intr_before"};
+    if (r.gpr_we) s = {s, $sformatf(" x%0d=%08h", r.gpr_waddr, r.gpr_wdata)};
+    if (r.gpr2_we) s = {s, $sformatf(" x%0d=%08h", r.gpr2_waddr, r.gpr2_wdata)};
+    if (r.fpr_we) s = {s, $sformatf(" f%0d=%08h", r.fpr_waddr, r.fpr_wdata)};
+    if (r.acc_we != '0) begin
+      s = {s, $sformatf(" acc_we=%04b acc=%010h", r.acc_we, r.acc_wdata[0])};
+      if ($countones(r.acc_we) > 1) s = {s, $sformatf(",%010h", r.acc_wdata[1])};
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (r.ar_we[i]) s = {s, $sformatf(" a%0d=%08h", r.ar_idx[i], r.ar_wdata[i])};
+    end
+    if (r.sflag_we) s = {s, $sformatf(" flags=%08b", r.sflag_wdata)};
+    if (r.csr_we) s = {s, $sformatf(" csr[%03h]=%08h", r.csr_addr, r.csr_wdata)};
+    for (int i = 0; i < 2; i++) begin
+      if (r.mem[i].kind != od_pkg::MEMK_NONE) s = {s, " ", mem_str(r.mem[i])};
+    end
+    s = {s, $sformatf(" next=%08h", r.next_pc)};
+    return s;
+  endfunction
+
+endclass

@@ -1,0 +1,567 @@
+#!/usr/bin/env python3
+"""od_gen.py: constrained-random instruction streams for the Omaha-DSP top-level tests.
+
+A stream is named by a readable seed name PROFILE_N (for example alu_dense_1): the profile
+selects the instruction mix, the whole name fixes the random seed (CRC-32 of the name), so a
+name always gives the same program. Output is an assembly file for dv/sw/crt0.S (it defines
+main, ends with OD_PASS) using the macros of dv/sw/od_dsp_asm.h and od_test.h.
+
+What the streams contain:
+  * RV32IM(C) ALU, multiply and divide with dense register dependencies (sources drawn mostly
+    from the last few destinations), so that both slot orders and every forwarding distance
+    occur; the assembler compresses eligible instructions, mixing 16- and 32-bit code;
+  * loads and stores of every width to small windows in X DTCM, Y DTCM and ITCM (aliasing,
+    store-to-load forwarding, both banks);
+  * forward branches and jumps over short runs, counted loops (backward branches, nested two
+    deep, always terminating), calls to leaf functions, indirect jumps;
+  * DSP profiles: SIMD ALU, compares, flag logic, static and dynamic predication, BRF,
+    address-register loads and stores in every mode (pointers kept inside modulo windows so
+    they never leave their buffer), bit-reversed walks, dual X/Y loads, CSR reads of DSP state;
+  * exception profiles: illegal encodings, ECALL/EBREAK, misaligned and access-fault loads and
+    stores, faulting dual loads, all resumed by od_skip_handler;
+  * MAC, hardware-loop and FP instructions when the profile asks for them (not used by the
+    suite until those units exist).
+Profiles marked user-level use no CSR, no extension and no exception: they also run under QEMU.
+
+Usage: od_gen.py --seed-name alu_dense_1 --cfg npu|sensor -o out.S
+       od_gen.py --list   (profiles)
+"""
+import argparse
+import random
+import sys
+import zlib
+
+# Registers the random instructions may write. Reserved: x0, sp, gp, s5 (peripheral base in
+# exception profiles), s6 (index register of IDXR), s7/s8/s9 (ITCM/X/Y window bases), s10/s11
+# (loop counters), t5/t6 (check macros and the trap handler).
+POOL = ['ra', 'tp', 't0', 't1', 't2', 's0', 's1', 'a0', 'a1', 'a2', 'a3', 'a4', 'a5', 'a6',
+        'a7', 's2', 's3', 's4', 't3', 't4']
+
+PROFILES = {
+    # name: (user-level, weights)
+    'alu_dense':    (True,  {'alu': 50, 'alui': 25, 'mul': 10, 'div': 3, 'mem': 6, 'br': 4,
+                             'loop': 1, 'call': 1}),
+    'mem_alias':    (True,  {'alu': 15, 'alui': 10, 'mul': 2, 'mem': 60, 'br': 6, 'loop': 2,
+                             'call': 1}),
+    'branch_loops': (True,  {'alu': 25, 'alui': 20, 'mul': 3, 'div': 1, 'mem': 10, 'br': 22,
+                             'jal': 4, 'loop': 6, 'call': 4, 'ijmp': 2}),
+    'dsp_mix':      (False, {'alu': 12, 'alui': 8, 'mul': 3, 'mem': 8, 'br': 4, 'loop': 2,
+                             'simd': 22, 'cmp': 8, 'flog': 4, 'pred': 10, 'brf': 4, 'arls': 10,
+                             'dld': 4, 'araddi': 2, 'csr': 2}),
+    'dsp_mem':      (False, {'alu': 10, 'alui': 6, 'mem': 16, 'br': 3, 'loop': 2, 'simd': 8,
+                             'cmp': 4, 'pred': 6, 'arls': 28, 'dld': 12, 'araddi': 4,
+                             'bitrev': 3}),
+    'exc_mix':      (False, {'alu': 20, 'alui': 12, 'mul': 3, 'mem': 14, 'br': 4, 'simd': 8,
+                             'cmp': 3, 'pred': 4, 'arls': 8, 'dld': 4, 'exc': 10}),
+    # for the units still to come
+    'mac_mix':      (False, {'alu': 15, 'alui': 10, 'mem': 8, 'simd': 8, 'arls': 10, 'dld': 8,
+                             'mac': 25, 'acc': 10, 'pred': 4}),
+    'hwloop_mix':   (False, {'alu': 20, 'alui': 10, 'mem': 10, 'simd': 10, 'arls': 6,
+                             'hwloop': 3, 'br': 2}),
+    'fp_mix':       (False, {'alu': 15, 'alui': 10, 'mem': 8, 'fp': 40, 'fpmem': 10}),
+}
+
+ALU_RR = ['add', 'sub', 'sll', 'slt', 'sltu', 'xor', 'srl', 'sra', 'or', 'and']
+ALU_RI = ['addi', 'slti', 'sltiu', 'xori', 'ori', 'andi']
+SHIFT_RI = ['slli', 'srli', 'srai']
+MUL = ['mul', 'mulh', 'mulhsu', 'mulhu']
+DIV = ['div', 'divu', 'rem', 'remu']
+BRANCH = ['beq', 'bne', 'blt', 'bge', 'bltu', 'bgeu']
+SIMD_RR = ['add16', 'sub16', 'adds16', 'subs16', 'add8', 'sub8', 'adds8', 'subs8', 'min16',
+           'max16', 'min8', 'max8', 'pkll16', 'pkhh16', 'srar16', 'srar', 'bfext', 'bfextu',
+           'bfins']
+SIMD_UN = ['abs16', 'abs8', 'abs', 'cls', 'cls16', 'unpkl8', 'unpkh8', 'unpkl8u', 'unpkh8u',
+           'swap16']
+SIMD_SH = ['slli16', 'srai16', 'srari16']
+SIMD_IMM = ['srari', 'clipi', 'clipui', 'qnt8', 'qnt16']
+CMP_RR = ['cmpeq', 'cmpne', 'cmplt', 'cmpge', 'cmpltu', 'cmpgeu']
+CMP_RI = ['cmpeqi', 'cmpnei', 'cmplti', 'cmpgei', 'cmpltui', 'cmpgeui']
+FLOG2 = ['fland', 'flor', 'flxor', 'flandn', 'florn']
+MAC = ['macd', 'msud', 'muld', 'macs', 'msus', 'muls', 'macxs', 'macl', 'dotss', 'dotuu',
+       'dotsu']
+DYN_PRED = ['PRED_Z', 'PRED_NZ', 'PRED_S', 'PRED_NS', 'PRED_V', 'PRED_NV', 'PRED_P', 'PRED_NP']
+AR_LD = {'arlb': 1, 'arlbu': 1, 'arlh': 2, 'arlhu': 2, 'arlw': 4}
+AR_ST = {'arsb': 1, 'arsh': 2, 'arsw': 4}
+RV_LD = {'lb': 1, 'lbu': 1, 'lh': 2, 'lhu': 2, 'lw': 4}
+RV_ST = {'sb': 1, 'sh': 2, 'sw': 4}
+
+# Data windows (bytes) and the modulo buffers inside them (offset, length) that keep address
+# registers within the window whatever the update.
+WIN = 256
+MOD_OFF = 64
+MOD_LEN = {'npu': [128, 96, 64], 'sensor': [96, 64, 40]}
+# AR roles: 0, 2, 4 in X; 1, 3, 5 in Y; 6 in ITCM; 7 bit-reversed in X
+AR_REGION = {0: 'x', 1: 'y', 2: 'x', 3: 'y', 4: 'x', 5: 'y', 6: 'i', 7: 'x'}
+BITREV_OFF = 0          # 16 words at the start of the X window, aligned to 64
+N_INSTR = {'npu': 2500, 'sensor': 900}
+
+
+class Gen:
+    def __init__(self, name, cfg):
+        self.name = name
+        self.cfg = cfg
+        prof = name.rsplit('_', 1)[0]
+        if prof not in PROFILES:
+            sys.exit(f'unknown profile {prof} (from seed name {name}); see --list')
+        self.prof = prof
+        self.user, weights = PROFILES[prof]
+        self.kinds = list(weights)
+        self.weights = [weights[k] for k in self.kinds]
+        self.rng = random.Random(zlib.crc32(name.encode()))
+        self.out = []
+        self.recent = []
+        self.label_n = 0
+        self.pending = []          # (label, instructions left before it is placed)
+        self.loop_depth = 0
+        self.leaves = 0
+        self.dsp = not self.user
+        self.exc = 'exc' in weights
+        self.lens = MOD_LEN[cfg]
+
+    # ---- helpers ---------------------------------------------------------------------------
+    def emit(self, s):
+        self.out.append('  ' + s)
+        self.tick()
+
+    def raw(self, s):
+        self.out.append(s)
+
+    def label(self):
+        self.label_n += 1
+        return f'.Lg{self.label_n}'
+
+    def tick(self):
+        keep = []
+        for lab, n in self.pending:
+            if n <= 1:
+                self.out.append(f'{lab}:')
+            else:
+                keep.append((lab, n - 1))
+        self.pending = keep
+
+    def flush_labels(self):
+        for lab, _ in self.pending:
+            self.out.append(f'{lab}:')
+        self.pending = []
+
+    def dst(self):
+        r = self.rng.choice(POOL)
+        self.recent.append(r)
+        self.recent = self.recent[-4:]
+        return r
+
+    def src(self):
+        # dense dependencies: mostly one of the last few destinations
+        if self.recent and self.rng.random() < 0.65:
+            return self.rng.choice(self.recent)
+        if self.rng.random() < 0.05:
+            return 'zero'
+        return self.rng.choice(POOL)
+
+    def imm12(self):
+        return self.rng.choice([0, 1, -1, 2047, -2048, self.rng.randint(-2048, 2047)])
+
+    def value(self):
+        return self.rng.choice([0, 1, -1, 0x7fffffff, 0x80000000, 0x7fff, 0x8000, 0xffff,
+                                0x7f7f7f7f, 0x80808080, self.rng.getrandbits(32),
+                                self.rng.getrandbits(32), self.rng.randint(-300, 300)])
+
+    # ---- instruction kinds -----------------------------------------------------------------
+    def g_alu(self):
+        self.emit(f'{self.rng.choice(ALU_RR)} {self.dst()}, {self.src()}, {self.src()}')
+
+    def g_alui(self):
+        r = self.rng.random()
+        if r < 0.55:
+            self.emit(f'{self.rng.choice(ALU_RI)} {self.dst()}, {self.src()}, {self.imm12()}')
+        elif r < 0.8:
+            self.emit(f'{self.rng.choice(SHIFT_RI)} {self.dst()}, {self.src()}, '
+                      f'{self.rng.randint(0, 31)}')
+        elif r < 0.9:
+            self.emit(f'lui {self.dst()}, {self.rng.getrandbits(20)}')
+        elif r < 0.95:
+            self.emit(f'auipc {self.dst()}, {self.rng.getrandbits(8)}')
+        else:
+            self.emit(f'li {self.dst()}, {self.value()}')
+
+    def g_mul(self):
+        self.emit(f'{self.rng.choice(MUL)} {self.dst()}, {self.src()}, {self.src()}')
+
+    def g_div(self):
+        self.emit(f'{self.rng.choice(DIV)} {self.dst()}, {self.src()}, {self.src()}')
+
+    def mem_addr(self, size, misalign=False):
+        base = self.rng.choice(['s8', 's8', 's9', 's9', 's7'])
+        span = 64 if self.rng.random() < 0.7 else WIN   # small span: aliasing
+        off = self.rng.randrange(0, span - 4 + 1, size)
+        if misalign and size > 1:
+            off += self.rng.randrange(1, size)
+        return off, base
+
+    def g_mem(self):
+        if self.rng.random() < 0.5:
+            op = self.rng.choice(list(RV_LD))
+            off, base = self.mem_addr(RV_LD[op])
+            self.emit(f'{op} {self.dst()}, {off}({base})')
+        else:
+            op = self.rng.choice(list(RV_ST))
+            off, base = self.mem_addr(RV_ST[op])
+            self.emit(f'{op} {self.src()}, {off}({base})')
+
+    def g_br(self):
+        lab = self.label()
+        op = self.rng.choice(BRANCH)
+        self.emit(f'{op} {self.src()}, {self.src()}, {lab}')
+        self.pending.append((lab, self.rng.randint(1, 4)))
+
+    def g_jal(self):
+        lab = self.label()
+        self.emit(f'j {lab}')
+        self.pending.append((lab, self.rng.randint(1, 3)))
+
+    def g_call(self):
+        self.leaves += 1
+        self.emit(f'call .Lleaf{self.rng.randrange(4)}')
+
+    def g_ijmp(self):
+        # one unit: no branch target may fall between the address and the jump
+        r = self.rng.choice(['t0', 't1', 't2'])
+        self.emit(f'la {r}, .Lleaf{self.rng.randrange(4)}\n  jalr ra, 0({r})')
+
+    def g_loop(self):
+        if self.loop_depth >= 2 or self.pending:
+            self.g_alu()
+            return
+        cnt = 's10' if self.loop_depth == 0 else 's11'
+        lab = self.label()
+        self.loop_depth += 1
+        self.emit(f'li {cnt}, {self.rng.randint(2, 5 if self.loop_depth == 1 else 3)}')
+        self.raw(f'{lab}:')
+        for _ in range(self.rng.randint(3, 14)):
+            self.one()
+        self.flush_labels()
+        self.emit(f'addi {cnt}, {cnt}, -1')
+        self.emit(f'bnez {cnt}, {lab}')
+        self.loop_depth -= 1
+
+    # ---- DSP extension -----------------------------------------------------------------------
+    def pred(self, dyn_ok=True):
+        r = self.rng.random()
+        if r < 0.55:
+            return ''
+        if r < 0.8 or not dyn_ok:
+            f = self.rng.randrange(8)
+            return f', {self.rng.choice(["PRED_F", "PRED_NF"])}({f})'
+        return f', {self.rng.choice(DYN_PRED)}'
+
+    def g_simd(self):
+        r = self.rng.random()
+        d = self.dst()
+        if r < 0.6:
+            self.emit(f'{self.rng.choice(SIMD_RR)} {d}, {self.src()}, {self.src()}')
+        elif r < 0.8:
+            self.emit(f'{self.rng.choice(SIMD_UN)} {d}, {self.src()}')
+        elif r < 0.9:
+            self.emit(f'{self.rng.choice(SIMD_SH)} {d}, {self.src()}, {self.rng.randint(0, 15)}')
+        else:
+            self.emit(f'{self.rng.choice(SIMD_IMM)} {d}, {self.src()}, {self.rng.randint(0, 31)}')
+
+    def g_cmp(self):
+        f = self.rng.randrange(8)
+        if self.rng.random() < 0.6:
+            self.emit(f'{self.rng.choice(CMP_RR)} {f}, {self.src()}, {self.src()}'
+                      f'{self.pred(False)}')
+        else:
+            self.emit(f'{self.rng.choice(CMP_RI)} {f}, {self.src()}, {self.rng.randint(-16, 15)}'
+                      f'{self.pred(False)}')
+
+    def g_flog(self):
+        r = self.rng.random()
+        fd = self.rng.randrange(8)
+        if r < 0.7:
+            self.emit(f'{self.rng.choice(FLOG2)} {fd}, {self.rng.randrange(8)}, '
+                      f'{self.rng.randrange(8)}')
+        elif r < 0.8:
+            self.emit(f'flset {fd}')
+        elif r < 0.9:
+            self.emit(f'flclr {fd}')
+        else:
+            self.emit(f'flmov {fd}, {self.rng.randrange(8)}')
+
+    def g_pred(self):
+        # a predicated SIMD or RV-style operation, often right after the compare that sets it
+        if self.rng.random() < 0.4:
+            self.g_cmp()
+        d = self.dst()
+        p = self.pred()
+        if not p:
+            p = f', PRED_F({self.rng.randrange(8)})'
+        self.emit(f'{self.rng.choice(SIMD_RR)} {d}, {self.src()}, {self.src()}{p}')
+
+    def g_brf(self):
+        lab = self.label()
+        rt = self.src()
+        p = self.pred()
+        self.emit(f'brf {rt}, {lab}{p}')
+        self.pending.append((lab, self.rng.randint(1, 4)))
+
+    def ar_pick(self, dual=False):
+        return self.rng.choice([0, 1, 2, 3, 4, 5, 6, 7] if not dual else [0, 1, 2, 3, 4, 5])
+
+    def g_arls(self):
+        ar = self.rng.choice([0, 1, 2, 3, 4, 5, 6])
+        load = self.rng.random() < 0.6
+        op = self.rng.choice(list(AR_LD if load else AR_ST))
+        size = (AR_LD if load else AR_ST)[op]
+        mode = self.rng.choice(['AM_POSTM', 'AM_POSTI', 'AM_PREM', 'AM_PREI', 'AM_IDXR',
+                                'AM_IDXI'])
+        reg = self.dst() if load else self.src()
+        p = self.pred(dyn_ok=load)
+        if mode == 'AM_IDXR':
+            self.emit(f'{op}.x {reg}, {ar}, s6{p}')
+            return
+        if mode in ('AM_POSTM', 'AM_PREM'):
+            off = 0
+        elif mode == 'AM_IDXI':
+            off = self.rng.randrange(max(-32, -60 // size), min(31, 60 // size) + 1)
+        else:
+            # pointer steps stay multiples of 4 so word accesses remain aligned
+            lim = min(31, 32 // size)
+            step = 4 // size
+            off = self.rng.randrange(-lim, lim + 1)
+            off -= off % step
+        self.emit(f'{op} {reg}, {ar}, {mode}, {off}{p}')
+
+    def g_dld(self):
+        x = self.rng.choice([0, 2, 4])
+        y = self.rng.choice([1, 3, 5])
+        rx = self.dst()
+        ry = self.dst()
+        while ry == rx:
+            ry = self.rng.choice(POOL)
+        p = self.pred()
+        self.emit(f'dld {rx}, {ry}, {x}, {y}{p}')
+
+    def g_araddi(self):
+        ar = self.rng.choice([0, 1, 2, 3, 4, 5, 6])
+        self.emit(f'araddi {ar}, {self.rng.randrange(-10, 11) * 4}')
+
+    def g_bitrev(self):
+        # a short bit-reversed walk from the buffer start, emitted as one unit: fewer than N
+        # steps, so the reverse carry never runs into the bits below the word size
+        seq = ['arwr 7, ARSEL_A, s8']
+        for _ in range(self.rng.randint(1, 6)):
+            op = self.rng.choice(['arlw', 'arlw', 'arsw'])
+            reg = self.dst() if op == 'arlw' else self.src()
+            seq.append(f'{op} {reg}, 7, AM_POSTM')
+        self.emit('\n  '.join(seq))
+
+    def g_csr(self):
+        c = self.rng.choice(['CSR_ODFLAGS', 'CSR_ODGPRSAT', 'CSR_AR_A(0)', 'CSR_AR_A(3)',
+                             'CSR_ODARMODE', 'minstret', 'mcycle', 'CSR_MHPMCOUNTER3 + 2'])
+        self.emit(f'csrr {self.dst()}, {c}')
+
+    def g_idx(self):
+        self.emit(f'li s6, {self.rng.randrange(-32, 33, 4)}')
+
+    # ---- exceptions --------------------------------------------------------------------------
+    def g_exc(self):
+        k = self.rng.randrange(9)
+        if k == 6:
+            # misaligned IDXR access, as one unit with the index set around it
+            self.emit(f'li s6, 2\n  arlw.x {self.dst()}, {self.rng.choice([0, 1])}, s6\n'
+                      f'  li s6, {self.rng.randrange(-32, 33, 4)}')
+            return
+        if k == 0:
+            self.emit(self.rng.choice(['.word 0xffffffff', '.word 0x06c5c50b',
+                                       '.word 0x40c5850b', '.word 0x00f5d50b', '.half 0x0000',
+                                       'csrr t3, 0x7ff', 'csrw mhartid, zero']))
+        elif k == 1:
+            self.emit(self.rng.choice(['ecall', 'ebreak', 'c.ebreak']))
+        elif k in (2, 3):
+            op = self.rng.choice(['lh', 'lhu', 'lw', 'sh', 'sw'])
+            size = {'lh': 2, 'lhu': 2, 'lw': 4, 'sh': 2, 'sw': 4}[op]
+            off, base = self.mem_addr(size, misalign=True)
+            r = self.dst() if op[0] == 'l' else self.src()
+            self.emit(f'{op} {r}, {off}({base})')
+        elif k == 4:
+            op = self.rng.choice(['lw', 'lbu', 'sw', 'sb'])
+            r = self.dst() if op[0] == 'l' else self.src()
+            self.emit(f'{op} {r}, {self.rng.randrange(0, 256, 4)}(s5)')
+        elif k == 5:
+            # dual load with the X and Y pointers swapped: access fault
+            self.emit(f'dld {self.dst()}, {self.dst()}, 1, 0')
+        elif k == 7:
+            self.emit(f'cmpeq {self.rng.randrange(8)}, {self.src()}, {self.src()}, PRED_Z')
+        else:
+            self.emit(f'dld {self.dst()}, {self.dst()}, 2, 2')
+
+    # ---- units still to come (MAC, hardware loops, FP) ---------------------------------------
+    def g_mac(self):
+        op = self.rng.choice(MAC)
+        acc = self.rng.choice([0, 2]) if op in ('macd', 'msud', 'muld') else self.rng.randrange(4)
+        frac = '.f' if op[:3] != 'dot' and self.rng.random() < 0.4 else ''
+        self.emit(f'{op}{frac} {acc}, {self.src()}, {self.src()}{self.pred()}')
+
+    def g_acc(self):
+        r = self.rng.random()
+        s = self.rng.randrange(4)
+        if r < 0.4:
+            self.emit(f'extr {self.dst()}, {s}, {self.rng.randint(0, 31)}, '
+                      f'{self.rng.randrange(3)}, {self.rng.randrange(2)}')
+        elif r < 0.55:
+            self.emit(f'extrh {self.dst()}, {s}, 16, {self.rng.randrange(3)}, 1')
+        elif r < 0.65:
+            self.emit(f'extrp {self.dst()}, {self.rng.choice([0, 2])}, 16, 1, 1')
+        elif r < 0.8:
+            self.emit(f'accwl {s}, {self.src()}')
+        elif r < 0.9:
+            self.emit(f'accclr {s}')
+        else:
+            self.emit(f'accmv {s}, {self.rng.randrange(4)}')
+
+    def g_hwloop(self):
+        if self.loop_depth >= 2 or self.pending:
+            self.g_alu()
+            return
+        # LPSETUPI for short bodies is used by directed tests; here LPSETUP takes the count from
+        # a register, and its end offset reaches 4094 bytes whatever the body becomes
+        lid = 1 - self.loop_depth
+        cnt = 's10' if self.loop_depth == 0 else 's11'
+        end = self.label()
+        self.loop_depth += 1
+        self.emit(f'li {cnt}, {self.rng.randint(0, 6)}\n  lpsetup {lid}, {cnt}, {end}')
+        for _ in range(self.rng.randint(2, 10)):
+            k = self.rng.choice(['alu', 'alui', 'simd', 'mem', 'hwloop'])
+            getattr(self, 'g_' + k)()
+        self.flush_labels()
+        self.emit('nop')
+        self.raw(f'{end}:')
+        self.loop_depth -= 1
+
+    def g_fp(self):
+        f = [f'f{self.rng.randrange(32)}' for _ in range(4)]
+        op = self.rng.choice(['fadd.s', 'fsub.s', 'fmul.s', 'fmin.s', 'fmax.s', 'fsgnj.s',
+                              'fmadd.s', 'fdiv.s', 'fsqrt.s', 'fcvt.w.s', 'fcvt.s.w',
+                              'fmv.x.w', 'fmv.w.x', 'feq.s', 'flt.s'])
+        if op in ('fmadd.s',):
+            self.emit(f'{op} {f[0]}, {f[1]}, {f[2]}, {f[3]}')
+        elif op == 'fsqrt.s':
+            self.emit(f'{op} {f[0]}, {f[1]}')
+        elif op in ('fcvt.w.s', 'fmv.x.w'):
+            self.emit(f'{op} {self.dst()}, {f[1]}')
+        elif op in ('fcvt.s.w', 'fmv.w.x'):
+            self.emit(f'{op} {f[0]}, {self.src()}')
+        elif op in ('feq.s', 'flt.s'):
+            self.emit(f'{op} {self.dst()}, {f[1]}, {f[2]}')
+        else:
+            self.emit(f'{op} {f[0]}, {f[1]}, {f[2]}')
+
+    def g_fpmem(self):
+        off = self.rng.randrange(0, 64, 4)
+        base = self.rng.choice(['s8', 's9'])
+        if self.rng.random() < 0.5:
+            self.emit(f'flw f{self.rng.randrange(32)}, {off}({base})')
+        else:
+            self.emit(f'fsw f{self.rng.randrange(32)}, {off}({base})')
+
+    # ---- program ------------------------------------------------------------------------------
+    def one(self):
+        k = self.rng.choices(self.kinds, self.weights)[0]
+        if k in ('loop', 'hwloop') and self.loop_depth >= 2:
+            k = 'alu'
+        getattr(self, 'g_' + k)()
+
+    def prologue(self):
+        ar_lines = []
+        if self.dsp:
+            ar_lines.append('  OD_DSP_INIT')
+            if 'mac' in self.kinds:
+                ar_lines.append('  OD_MAC_INIT')
+            if 'hwloop' in self.kinds:
+                ar_lines.append('  OD_LOOP_INIT')
+            for ar, reg in AR_REGION.items():
+                base = {'x': 'gx', 'y': 'gy', 'i': 'gi'}[reg]
+                if ar == 7:
+                    ar_lines += [f'  la t0, {base} + {BITREV_OFF}', f'  arwr 7, ARSEL_A, t0',
+                                 '  li t0, 32', '  arwr 7, ARSEL_M, t0', '  li t0, 0x80',
+                                 '  csrw CSR_ODARMODE, t0']
+                    continue
+                ln = self.rng.choice(self.lens) if reg != 'i' else 40
+                start = self.rng.randrange(0, ln, 4)
+                step = self.rng.choice([4, 8, -4, 12, -8])
+                ar_lines += [f'  la t0, {base} + {MOD_OFF}', f'  arwr {ar}, ARSEL_B, t0',
+                             f'  la t0, {base} + {MOD_OFF + start}', f'  arwr {ar}, ARSEL_A, t0',
+                             f'  li t0, {ln}', f'  arwr {ar}, ARSEL_L, t0',
+                             f'  li t0, {step}', f'  arwr {ar}, ARSEL_M, t0']
+        lines = [
+            f'/* generated by dv/gen/od_gen.py --seed-name {self.name} --cfg {self.cfg}; */',
+            f'/* profile {self.prof}: regenerate rather than edit */',
+            '#include "od_test.h"',
+            '  .text',
+            '  .globl main',
+            'main:',
+        ]
+        if self.exc:
+            lines.append('  OD_TRAP_INIT od_skip_handler')
+            lines.append('  li s5, 0x00040000')
+        lines += ['  la s7, gi', '  la s8, gx', '  la s9, gy', '  li s6, 0'] + ar_lines
+        for r in POOL:
+            lines.append(f'  li {r}, {self.value()}')
+        return lines
+
+    def epilogue(self):
+        self.flush_labels()
+        lines = ['  OD_PASS', '']
+        # leaf functions: no ra/sp writes, return through ra
+        for k in range(4):
+            lines.append(f'.Lleaf{k}:')
+            for _ in range(self.rng.randint(1, 4)):
+                d = self.rng.choice([r for r in POOL if r != 'ra'])
+                s1 = self.rng.choice(POOL)
+                lines.append(f'  {self.rng.choice(ALU_RR)} {d}, {s1}, {self.rng.choice(POOL)}')
+            lines.append('  ret')
+        if self.exc:
+            lines.append('  OD_SKIP_HANDLER')
+        fill = lambda: ', '.join(f'0x{self.rng.getrandbits(32):08x}' for _ in range(8))
+        lines += ['', '  .data', '  .balign 64', 'gx:']
+        lines += [f'  .word {fill()}' for _ in range(WIN // 32)]
+        lines += ['', '  .section .ydata, "aw", @progbits', '  .balign 64', 'gy:']
+        lines += [f'  .word {fill()}' for _ in range(WIN // 32)]
+        lines += ['', '  .section .idata, "aw", @progbits', '  .balign 64', 'gi:']
+        lines += [f'  .word {fill()}' for _ in range(WIN // 32)]
+        return lines
+
+    def generate(self):
+        head = self.prologue()
+        for _ in range(N_INSTR[self.cfg]):
+            self.one()
+            if self.dsp and self.rng.random() < 0.01:
+                self.g_idx()
+        tail = self.epilogue()
+        text = '\n'.join(head + self.out + tail) + '\n'
+        if self.prof == 'fp_mix':
+            text = text.replace('  .text\n', '  .text\n  .option arch, +f\n', 1)
+        return text
+
+
+def main():
+    ap = argparse.ArgumentParser(description='Omaha-DSP random instruction streams')
+    ap.add_argument('--seed-name', help='PROFILE_N, e.g. alu_dense_1')
+    ap.add_argument('--cfg', choices=('npu', 'sensor'), default='npu')
+    ap.add_argument('-o', '--output')
+    ap.add_argument('--list', action='store_true', help='list the profiles')
+    args = ap.parse_args()
+    if args.list:
+        for p, (user, w) in PROFILES.items():
+            print(f'{p:14} {"user-level" if user else "machine   "} {" ".join(w)}')
+        return
+    if not args.seed_name or not args.output:
+        ap.error('--seed-name and -o are required')
+    text = Gen(args.seed_name, args.cfg).generate()
+    with open(args.output, 'w') as f:
+        f.write(text)
+
+
+if __name__ == '__main__':
+    main()

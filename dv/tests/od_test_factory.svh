@@ -1,0 +1,26 @@
+// od_test_factory: creates the test named by +test= (test classes are listed here by name).
+class od_test_factory;
+
+  static function od_test_base create(od_env_pkg::od_tb_cfg c, virtual od_tb_if v,
+                                      od_env_pkg::od_backdoor b);
+    case (c.test_class)
+      "reset": begin
+        od_test_reset t;
+        t = new(c, v, b);
+        return t;
+      end
+      "program": begin
+        od_test_program t;
+        t = new(c, v, b);
+        return t;
+      end
+      default: begin
+        od_test_program t;
+        c.config_error = {"unknown test class ", c.test_class};
+        t = new(c, v, b);
+        return t;
+      end
+    endcase
+  endfunction
+
+endclass

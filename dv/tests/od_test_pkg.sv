@@ -1,0 +1,9 @@
+// od_test_pkg: the top-level test classes (one per file) and the factory that selects one.
+package od_test_pkg;
+
+  `include "od_test_base.svh"
+  `include "od_test_program.svh"
+  `include "od_test_reset.svh"
+  `include "od_test_factory.svh"
+
+endpackage
