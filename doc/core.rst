@@ -1,0 +1,422 @@
+Pipeline core: decode, issue, scoreboard, forwarding and commit
+================================================================
+
+This page is the microarchitecture of ``od_core`` (``rtl/core``), the D stage units of
+``rtl/decode`` (``od_decode``, ``od_issue``, ``od_scoreboard``, ``od_sb_track``,
+``od_regfile``) and the branch unit ``od_branch_unit`` (``rtl/exec``). The pipeline, issue rules
+and latency table are those of the architecture page; the instruction encodings are the
+instruction-set page; the inter-unit signals are the interfaces page. ``rtl/decode/decode.f``
+and ``rtl/core/core.f`` list the files; the shared types of this page are in
+``rtl/decode/od_dec_pkg.sv`` (decoded instruction, forwarding select) and
+``rtl/core/od_core_pkg.sv`` (stage records, forwarding multiplexer).
+
+Structure
+---------
+
+::
+
+   od_fetch -lines-> od_align -bundle-> od_core_id ------------> od_core_ex ------> od_core_wb
+   (F1, F2)         (queue, RVC) consume 2 x od_decode  D/E1 reg  E1: 2 x od_alu     E2: results
+                                         od_issue                 od_branch_unit     E2/W reg
+                                         od_scoreboard            od_mul, od_div     W: commit,
+                                         od_regfile (W writes)    LSU request, CSR   retire, trap
+                                                                  E1/E2 reg
+        shared: od_lsu (E1..W), od_branch_file (flags), od_csr, od_trap
+
+``od_core`` holds no logic but the stage-control equations and the event registers; every
+stage module owns the pipeline register at its input side: ``od_core_ex`` the D/E1 and E1/E2
+registers, ``od_core_wb`` the E2/W register. Each stage has one record per slot; each record
+carries the ``older`` flag that says whether it is the older instruction of its bundle (an
+instruction that issues alone is the older one). Valid bits are control state (reset); the
+records are datapath registers loaded with their stage's advance.
+
+Decode
+------
+
+``od_decode`` is combinational, one instance per bundle position, and fills ``od_dec_t``:
+
+* steering: ``slot0_ok``, ``slot1_ok``, ``serial`` (serializing), ``no_pair`` (issues without a
+  partner);
+* operands: ``opa_sel`` (register, PC, zero, immediate), ``opb_sel`` (register, immediate), the
+  two GPR read ports ``ra``/``rb`` with enables, the immediate (ALU immediate, branch offset,
+  LSU byte offset, CSR ``uimm``);
+* results: ``rd``/``rd_we`` (cleared for x0), ``rd2`` (``rd_y`` of the dual load), ``late`` (the
+  result is known at the end of E2: loads, MUL, ARRD, accumulator extracts);
+* unit and operation: ``od_unit_e`` (ALU, flag logic, branch/link, MUL, DIV, LSU, CSR, MAC,
+  FPU), the ALU, MUL, DIV and branch operations, the control-flow kind for the predictor;
+* the LSU request fields of ``od_lsu_req_t``; the CSR number, operation and write flag; MRET,
+  WFI, FENCE.I;
+* the predicate (``pred``, dynamic flag, predicate register ``[11:7]`` or accumulator), the
+  static flag written (``sf_we``, ``sf_idx``), the flag-logic sources and the set of static
+  flags read; the address registers and accumulators read and written.
+
+Register sources sit in the rs1/rs2 fields except for the address-register loads and stores: the
+index register of IDXR is read on port A (``[24:20]`` for loads, ``[11:7]`` for stores) and store
+data on port B. The AR byte offset ``sext(off) << size`` is formed in D.
+
+Legality. Every encoding of the instruction-set page is checked field by field: reserved
+opcodes, ``funct3``/``funct7`` values, every "0" field of the extension formats, the reserved
+addressing modes, the offset fields of POSTM/PREM and ``[26]`` of IDXR, ``ar_x = ar_y`` and
+``rd_x = rd_y != x0`` of the dual load, reserved compare and unary codes, ``imm[4]`` of the
+16-bit immediate shifts, the reserved predicates (``01000``, ``0n101`` to ``0n111``), a
+dynamic predicate on an instruction without a predicate register (stores, compares, flag
+logic, loop setup, ARWR, ARADDI, LBCTL), ``end <= start`` of the loop setups, odd accumulators
+of the dual MAC operations, fractional dot products, the reserved rounding code, the
+accumulator-move operations and their zero fields, and the F encodings (formats, rounding
+modes, ``rs2`` fields). An RVC parcel the align unit could not expand arrives as the all-zero
+word (bits ``[1:0]`` not ``11``). Illegal instruction takes ``mtval`` = the instruction bits
+(the 16 raw bits, zero-extended, for RVC). FENCE and FENCE.I ignore their reserved fields, as
+the base ISA requires. MRET in user mode is illegal (``umode_i`` from ``od_csr.priv_o``).
+
+Class enables. ``od_dec_pkg`` has one enable per instruction class whose unit is not connected:
+``DEC_EN_MAC`` (MAC and accumulator operations), ``DEC_EN_LOOP`` (LPSETUP, LPSETUPI),
+``DEC_EN_LBCTL`` (LBCTL) and ``DEC_EN_FP`` (the F extension including FLW/FSW). The class is
+decoded completely (fields, slot, sources, destinations, accumulator sets); while its enable is
+0 the instruction is illegal. Setting the enable and connecting the unit's E1/E2 ports in
+``od_core_ex``/``od_core_wb`` is all a new unit needs from decode; accumulators and FPRs add an
+``od_sb_track`` instance to the scoreboard.
+
+Exceptions found in D (instruction access fault, illegal instruction, ECALL, EBREAK) turn the
+record into a serializing slot-0 instruction without any side effect that traps at W. Priority:
+access fault (``mtval`` = pc, or pc + 2 when only the second parcel's line faulted), illegal,
+ECALL (code 8 or 11 by the privilege; ``od_trap`` applies the same rule), EBREAK (``mtval`` =
+pc). Because it is serializing, a faulting instruction issues only when every older instruction
+has left W, so a fetch fault on a discarded path never traps.
+
+Predicted-taken non-branches. When fetch predicts an instruction taken that is neither a
+control transfer nor a hardware-loop end (a stale BTB entry), decode marks it ``badpred``: it
+executes normally in whatever slot it uses, and at W it commits and then refetches its
+sequential successor through ``od_trap``'s refetch (everything younger is flushed); the same
+cycle sends ``od_bp_update_t`` with kind ``CF_NONE`` and ``mispredict`` so fetch invalidates the
+entry.
+
+Issue and steering
+------------------
+
+``od_issue`` decides, from the two decoded records and registered state only:
+
+* the older instruction issues when it is valid, its sources are ready (scoreboard), E1 can take
+  a bundle (no E1 hold), no serializing instruction is in E1, E2 or W, and, when it is
+  serializing itself, E1, E2 and W are empty;
+* it goes to its only slot, or, when it can use both, to slot 0 unless the younger instruction
+  can only use slot 0 (so "ALU; branch" and "branch; ALU", "MAC; dual load" and "dual load; MAC"
+  all pair);
+* the younger instruction issues with it when it fits the other slot, its own sources are ready,
+  neither is serializing nor ``no_pair``, and it does not depend on the older one: it reads (A,
+  B or the dynamic predicate register) or writes a GPR the older writes (rd or rd_y); it reads or
+  writes the static flag the older writes; it touches an address register the older writes, or
+  writes one the older reads; accumulators likewise, including an accumulator predicate;
+* ``consume`` is 0, 1 or 2; an instruction that does not issue is the older of the next bundle.
+
+Writes of one register by both instructions of a bundle are treated as a dependency: no stage
+ever holds two writers of one register, which keeps every forwarding select one-hot and every
+write port of the register and branch files free of collisions.
+
+Serializing instructions: CSR accesses, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP,
+LPSETUPI, LBCTL and every instruction with a D-stage exception. They issue alone into slot 0
+when E1, E2 and W are empty, and nothing issues while one is in E1, E2 or W; the next
+instruction issues in the cycle after it has left W. DIV and REM are ``no_pair``: the divide
+occupies E1 for ``DIV_CYCLES`` and holds everything behind it, so it issues without a partner
+(the younger instruction of its bundle becomes the older of the next).
+
+Events (registered in ``od_core`` before ``od_csr``): ``HPM_DUAL_ISSUE`` counts cycles in which
+two instructions enter E1; ``HPM_INTERLOCK`` counts cycles in which D holds a valid instruction,
+E1 could take it, and it does not issue (scoreboard interlock or serialization wait).
+
+Scoreboard
+----------
+
+``od_scoreboard`` uses one ``od_sb_track`` over the 32 GPRs with three writer ports: slot 0
+``rd``, slot 1 ``rd``, slot 0 ``rd_y``. Its registered per-register state:
+
+=================  =============================================================================
+state              meaning
+=================  =============================================================================
+``e1_wr_q[p]``     one-hot mask of the register the E1 instruction of port ``p`` writes
+``e1_v_q[p]``      port ``p`` of E1 is live (issued, not flushed)
+``e1_late_q[p]``   its result is known only at the end of E2 (load, MUL, ARRD, extract)
+``e2_wr_q[p]``     one-hot mask of the register the E2 instruction of port ``p`` writes
+``e2_v_q[p]``      port ``p`` of E2 is live and writes (predicate true, not killed in E1)
+=================  =============================================================================
+
+The masks are loaded with their stage (E1 from the issued records, E2 from E1); the per-port
+valid bits carry the flush, the mispredict kill and the predicate outcome, so the late E1
+signals drive six flops rather than every mask bit; the E1 hits that feed the forwarding
+selects are gated with the predicate outcome only, since a kill of E1 also discards the bundle
+that would use them. Sources checked per bundle position: operand
+A, operand B and the dynamic predicate register (whose flags travel with its value).
+
+* Interlock (load-in-use, define-in-use, one cycle): a source matches a live late E1 writer.
+  This uses registered state only (it ignores the E1 predicate), so the stall decision is early
+  and deterministic: a consumer of a load waits one cycle whether or not the load is predicated
+  off.
+* Forwarding select of each register operand, one-hot (``od_fwd_sel_t``), registered with the
+  instruction into D/E1: ``e2s0``/``e2s1`` when the youngest writer is in E1 now and will write
+  (its ALU-class result is in the E2 result register next cycle); ``ws0``/``ws1``/``wy`` when it is
+  in E2 now (the W result register next cycle: any result, loads and products included);
+  ``opnd`` otherwise: the value read in D from the register file, whose write-through returns the
+  W write of the same cycle. A writer that is predicated off in E1 is not selected: the E1 hit is
+  gated with ``e1_wr_ok`` (late, feeding only the select flops), and E2 ports are live only for
+  instructions that write.
+
+Static flags and address registers need no interlock: every static-flag producer (compare, flag
+logic) has latency 1 and is seen by E1 through the flag overlay below, and address-register
+values are forwarded inside the LSU (pointer updates and ARWR from E2 and W into the AGU);
+within a bundle, the dependency rules above apply. Accumulators, FPRs and the FP flags join as
+further ``od_sb_track`` instances with their units (the MAC's own E2-to-E2 accumulator
+forwarding makes back-to-back MACs free; extracts are ``late``).
+
+Forwarding and the E1 hold
+--------------------------
+
+Forwarding sources of E1 are registers only: the E2 result registers of both slots (ALU, link,
+CSR read data, divide result), the W result registers of both slots and the W ``rd_y`` register
+of the dual load. The E1 operand is an AND-OR of these with the registered one-hot select (two
+gate levels, ``od_core_pkg::fwd_mux``), so the E1 path is: forwarding mux, ALU adder, result
+multiplexer, E2 register.
+
+While E1 is held (LSU E1 hold, unfinished divide, held E2) its producers move on: a result in
+the E2 register goes to W, one in W to the register file. Each held cycle therefore writes the
+forwarded operands back into the D/E1 register and sets both selects to ``opnd``; because the
+scoreboard admits an instruction to E1 only when all its sources are available, the forwarded
+value is always the final one.
+
+Flags as seen by E1. The static flags of E1 are the committed flags of ``od_branch_file``
+overlaid by the static-flag writes of W and then of E2; the dynamic flags of each slot's
+predicate register are the committed flags (branch-file read port indexed with the E1 record's
+predicate register), overlaid by a W write of that register and then an E2 write. Z and S of a
+forwarded register come from its value (zero detect on the result registers, in parallel with
+the index compares), V from the record. The overlays use registered state only; an E1 writer is
+never needed because a reader does not pair with the writer of its bundle. ``od_branch_file``
+evaluates the predicates and the flag logic on these vectors.
+
+E1
+--
+
+* Slot 0 and slot 1: ``od_alu`` on the forwarded operands, predicate evaluation, flag logic.
+* Slot 0: ``od_branch_unit`` (below), the LSU request ``od_lsu_req_t`` (``valid`` and ``op``
+  straight from the D/E1 register, as the LSU's hold logic requires; base, index and store data
+  forwarded; ``e1_pred_off_i`` late), the CSR read (``re`` for every CSR instruction,
+  ``rd_we`` when it writes) and the new CSR value (write, set or clear of the read data).
+* Slot 1: ``od_mul`` (its E1 partial products, result in E2) and ``od_div`` (``start_i`` while
+  the divide is in E1, ``done_o`` registered; E1 is held until ``done_o``; ``cancel_i`` is the
+  flush).
+
+Predicated off: the instruction keeps its slot and retires, but its write enables (GPR, rd_y,
+static flag) are cleared when it enters E2, the LSU gets ``e1_pred_off_i``, and BRF, whose
+predicate is its branch condition, is never predicated off.
+
+od_branch_unit
+--------------
+
+Resolution of BEQ..BGEU, BRF, JAL and JALR in slot 0, in the cycle the instruction leaves E1
+(``resolve_i``: E1 advances and is not flushed), so a held branch redirects once.
+
+=====================  ====  ==================  =================================================
+port                   dir   type                meaning
+=====================  ====  ==================  =================================================
+``clk_i``, ``rst_ni``  in    ``logic``           clock, asynchronous reset
+``valid_i``            in    ``logic``           E1 slot 0 holds a control-flow instruction
+``resolve_i``          in    ``logic``           it leaves E1 this cycle, not killed
+``op_i``               in    ``od_br_op_e``      operation
+``kind_i``             in    ``od_cf_kind_e``    kind for the predictor
+``pc_i``, ``rvc_i``    in    ``word_t``, logic   address and length
+``imm_i``              in    ``word_t``          JALR offset
+``target_i``           in    ``word_t``          pc + offset (added in D)
+``seq_pc_i``           in    ``word_t``          pc + length (added in D)
+``pred_taken_i``       in    ``logic``           fetch predicted taken
+``pred_target_i``      in    ``word_t``          predicted next PC
+``loop_edge_i``        in    ``logic``           fetch took a loop back edge after it
+``a_i``, ``b_i``       in    ``word_t``          forwarded rs1, rs2
+``cond_i``             in    ``logic``           BRF: the predicate holds
+``next_pc_o``          out   ``word_t``          resolved next PC (retire record)
+``mispredict_o``       out   ``logic``           the prediction was wrong
+``redirect_o``         out   ``od_redirect_t``   registered redirect (``REDIR_MISPREDICT``)
+``bp_update_o``        out   ``od_bp_update_t``  resolution, valid with ``resolve_i``
+=====================  ====  ==================  =================================================
+
+Resolved next PC: taken: ``target_i``, or ``(rs1 + imm) & ~1`` for JALR; not taken:
+``seq_pc_i``, or ``pred_target_i`` (the loop start) when fetch took a loop back edge after the
+instruction. Predicted next PC: ``pred_target_i`` when predicted taken, else ``seq_pc_i``. A
+mispredict is any difference of the two, so a taken branch to its own fall-through is not a
+mispredict. The compares of the registered PCs (``target_i`` and the fall-through against the
+prediction) run in parallel with the condition; only JALR adds after the forwarding mux before
+its compare. ``bp_update_o`` is combinational (fetch registers it); the redirect is registered
+and reaches F1 in the next cycle. A resolved mispredict discards the bundle issuing from D in the
+same cycle and a younger slot-1 instruction of the branch's bundle, and the registered redirect
+empties the align unit in the next cycle: exactly three bubbles between the branch and its
+correct successor in E1.
+
+E2 and W
+--------
+
+E2 completes slot 0 with the LSU response (load or ARRD data, ``rd_y`` data, precise fault with
+cause and ``mtval``, access addresses and pointer updates for the retire record; a fault is
+ignored for a predicated-off or already trapping instruction) and slot 1 with the multiplier
+result, and registers the records into W. The LSU's E2 hold keeps E2 and sends W a bubble.
+
+W commits in program order (``older`` flag):
+
+* the older instruction commits unless it traps; if it traps, or is an MRET, FENCE.I or
+  ``badpred`` instruction, the younger one does not leave W (``od_trap`` flushes it with
+  everything younger);
+* the younger instruction commits unless it traps or the older one stops it; if it traps, the
+  older one commits in the same cycle and the younger's exception goes to ``od_trap``;
+* ``od_trap_req_t`` carries the oldest exception (cause, ``mtval``, pc), MRET and the WFI level;
+  ``refetch_i`` the FENCE.I or ``badpred`` refetch with the sequential next PC. ``od_trap``
+  answers with the flush of everything younger (combinational from W registers) and the
+  registered redirect. These requests are not gated with the W hold: only a WFI holds W, and a
+  WFI is alone in W, so this keeps ``od_trap``'s WFI stall out of a loop;
+* commits write the register file (ports slot 0 rd, slot 1 rd, slot 0 rd_y), the branch file
+  (static flags and dynamic flags in age order, the dual load's two writes adjacent; Z and S
+  from the value, V from the record, 0 for loads), broadcast ``od_csr_wr_t``, and give the LSU
+  ``commit_i`` for slot 0;
+* ``instret`` counts committed and predicated-off instructions, registered for ``od_csr``; an
+  instruction that writes ``minstret``/``minstreth`` itself is not counted (its write wins over
+  its own increment).
+
+Retire records (``retire_o``, ``rec[0]`` older): pc, raw bits, RVC, predicated-off, trap with
+cause and ``mtval``, every GPR write (x0 writes are not reported), the dual load's second write,
+pointer updates, the static flags after the write, the CSR write, both memory accesses (load
+data after extension, store data masked to its size) and the next PC in program order
+(resolved branch target, loop start after a loop back edge, the trap entry ``{mtvec[31:2],
+00}`` for a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after
+the instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is
+read back through the E1 read port, and the record carries the value after the write as its
+owner stored it (read-only bits and WARL fields applied).
+
+Stage control
+-------------
+
+==============  ==============================================================================
+signal          equation and timing
+==============  ==============================================================================
+``stall_w``     ``od_trap.wfi_stall_o`` (a WFI waiting for an interrupt)
+``stall_e2``    ``stall_w | lsu.e2_hold_o``
+``stall_e1``    ``stall_e2 | lsu.e1_hold_o | div_wait`` (divide in E1, ``done_o`` not yet set)
+``issue``       D issues only when ``!stall_e1``, so every producer moves exactly one stage when
+                its consumer enters E1 (the forwarding selects assume it)
+``flush``       ``od_trap.flush_o``: discards D, E1, E2 and the younger W instruction
+``mispredict``  E1 resolution: discards the D bundle and the younger E1 slot
+==============  ==============================================================================
+
+All holds come from registers: the LSU holds are registered-state based, ``done_o`` of the
+divider is a register, the WFI stall depends on W registers and the interrupt-pending state.
+LSU E1 holds only occur with an LSU instruction in slot 0 (the unit computes them from the E1
+register), and a divide or WFI is alone in its stage, so no unit other than the LSU ever sees
+its E1 access held by another unit. The fetch unit's ``flush_i`` of the align unit is the OR of
+the two registered redirects, and ``od_align`` masks the bundle in that cycle.
+
+Timing
+------
+
+Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of this page:
+
+* E1 ALU path: forwarding AND-OR on registered one-hot selects (about 0.2 ns), 32-bit add in
+  ``od_alu`` (about 1.1 ns), result multiplexer by the registered unit field (0.1 ns), E2 result
+  register: about 1.5 ns.
+* E1 branch path: forwarding, JALR add (1.1 ns), 32-bit compare with the predicted PC
+  (0.3 ns), mispredict, then the kill fan-out: the redirect valid bit, the two E1 and two E2
+  valid bits (through the issue kill) and the scoreboard's E2 port valids. Conditional branches
+  are shorter: their taken and fall-through PCs are compared with the prediction from registers
+  in parallel with the condition. Keeping the kill away from the record and mask registers is
+  what holds this path: records and masks load unconditionally, the redirect PC loads with every
+  resolution, only valid bits take the kill, and the forwarding selects of the issuing bundle use
+  the predicate outcome alone (a killed E1 also kills that bundle).
+* Predicate path: flag overlays from registers (index compares and zero detect in parallel),
+  the branch file's evaluator, then the predicated-off signal into a few write-enable flops, the
+  scoreboard port valids and the LSU's registered ``e1_pred_off_i``; BRF continues into the
+  mispredict above with a shorter front part than JALR.
+* D issue path into the align read pointer (the front end's critical path): the bundle comes
+  from align registers; decode of the class bits and of the illegal checks (an exception makes
+  the instruction serializing), the one-hot decode of the source fields ANDed with the
+  registered late masks, the 5-bit intra-bundle compares, and the issue equations, about 14 gate
+  levels, into ``consume`` which only selects among three precomputed align states.
+* D operand path: register-file read (32:1 multiplexer with the W write-through compare on
+  registered W addresses), operand multiplexer, D/E1 register; the D adders (pc + offset, pc +
+  length) run beside it.
+* W path: commit decision from W registers, write enables into the register file and the
+  write-through multiplexer of the D read.
+
+Measured after synthesis (ORFS, ASAP7 slow corner, ideal clocks and wires, ``od_core`` as the
+top with registered ports, syn/od_unit.sdc), worst setup slack against 2.5 ns per path group:
+
+=============================================================  ==============  ==============
+path                                                           npu-control     sensor-hub
+=============================================================  ==============  ==============
+whole ``od_core`` (the LSU's AGU into its E2 registers)        294 ps          537 ps
+W result register, forwarding, ALU, E2 result register         314 ps          751 ps
+D/E1 register, forwarding, ALU, E2 record                      324 ps          \-
+forwarding into the multiplier's E1 registers                  438 ps          \-
+align bundle, decode, D/E1 register                            487 ps          904 ps
+mispredict kill into the scoreboard port valids and E2 valid   620 ps          \-
+align bundle, decode, issue, ``consume``, align position       715 ps          858 ps
+mispredict redirect PC register                                800 ps          \-
+=============================================================  ==============  ==============
+
+(``\-``: not in the reported worst paths of that run, so above the last one listed.) Placement
+and wires will take part of these margins; the E1 ALU path is the one to watch.
+
+Assertions
+----------
+
+Each module ends with its concurrent assertions (``ifndef SYNTHESIS``): one-hot forwarding selects
+(scoreboard output and D/E1 register), forwarding never from a late result in E2, no issue into a
+held E1, exactly one older instruction per issued, E1 and W bundle, serializing instructions
+alone and only into an empty pipeline, instructions only in slots that can execute them, one
+writer per register and stage, x0 never tracked, younger commits only with or after the older,
+no retire record of a younger instruction without the older one, no commit while W is held, a
+committed W slot emptied, one exception at a time, the CSR read-back alone, mispredict redirects
+halfword aligned and never in two consecutive cycles, and the consume count within the valid
+instructions. ``od_decode`` and ``od_issue`` are combinational and use deferred immediate
+assertions (slot constraints, serializing instructions in slot 0, side-effect-free exceptions).
+
+od_core ports
+-------------
+
+Parameters: ``Cfg`` (``od_pkg::od_cfg_t``); type parameters ``itcm_fetch_req_t``,
+``itcm_fetch_rsp_t``, ``line_req_t``, ``line_rsp_t`` (od_pkg), ``dtcm_req_t``, ``dtcm_rsp_t``,
+``itcm_req_t``, ``itcm_rsp_t`` (od_tcm_pkg) and ``retire_t`` (``od_retire_bundle_t``).
+
+=========================  ====  =========================  =====================================
+port                       dir   type                       meaning
+=========================  ====  =========================  =====================================
+``clk_i``                  in    ``logic``                  core clock
+``rst_ni``                 in    ``logic``                  asynchronous reset, active low
+``boot_addr_i``            in    ``logic [31:0]``           first fetch address
+``hart_id_i``              in    ``logic [31:0]``           mhartid, sampled after reset
+``itcm_fetch_req_o``       out   ``itcm_fetch_req_t``       F1 line request to the ITCM arbiter
+``itcm_fetch_rsp_i``       in    ``itcm_fetch_rsp_t``       grant and line data
+``line_req_o``             out   ``line_req_t``             fetch line request to the BIU
+``line_req_ready_i``       in    ``logic``                  request taken
+``line_rsp_i``             in    ``line_rsp_t``             in-order line response
+``xdtcm_core_req_o``       out   ``dtcm_req_t``             LSU E1 read of the X DTCM
+``xdtcm_core_gnt_i``       in    ``logic``                  core grant
+``xdtcm_core_rsp_i``       in    ``dtcm_rsp_t``             read data in E2
+``xdtcm_drain_req_o``      out   ``dtcm_req_t``             store-buffer drain
+``xdtcm_drain_gnt_i``      in    ``logic``                  drain accepted
+``ydtcm_*``                       as X                       Y DTCM, same five ports
+``itcm_core_req_o``        out   ``itcm_req_t``             data-side ITCM load (from E2)
+``itcm_core_gnt_i``        in    ``logic``                  grant
+``itcm_core_rsp_i``        in    ``itcm_rsp_t``             line the cycle after the grant
+``itcm_drain_req_o``       out   ``itcm_req_t``             store-buffer drain to the ITCM
+``itcm_drain_gnt_i``       in    ``logic``                  drain accepted
+``sb_full_o``              out   ``logic``                  store buffer full (drain first)
+``tcm_force_i``            in    ``logic``                  forced AXI-slave slot this cycle
+``evt_bank_conflict_i``    in    ``logic``                  a TCM requester lost its bank
+``evt_stolen_slot_i``      in    ``logic``                  forced slave slot (event counter)
+``sleep_o``                out   ``logic``                  sleeping in WFI (registered)
+``retire_o``               out   ``retire_t``               instructions leaving W, rec[0] older
+=========================  ====  =========================  =====================================
+
+Not yet present: interrupt inputs (interrupt controller), the BIU data port of the LSU (the LSU
+has none yet), the hardware-loop, loop-buffer, MAC and FPU connections, debug.
+
+Verification status
+-------------------
+
+The top-level suite and the constrained-random streams of ``dv`` run against the reference
+model. Known differences, not design errors of this page: programs that write the loop or
+accumulator CSRs trap (their units are not built, so the numbers are illegal, as the registers
+page requires), and MAC, loop-setup, LBCTL and F instructions trap while their class enables are
+0, where the reference model already executes them.

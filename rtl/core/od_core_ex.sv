@@ -1,0 +1,524 @@
+// od_core_ex: E1 stage of od_core with the D/E1 and E1/E2 pipeline registers.
+// Function: per slot the forwarding muxes (registered one-hot selects over the D operand, the E2
+// and the W result registers), od_alu, predicate evaluation (through od_branch_file) on the
+// static flags and the predicate register's dynamic flags as seen by E1, and the E1 result;
+// slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1 od_mul and od_div.
+// Flags as seen by E1: the committed flags overlaid by the writes of W and then of E2 (both from
+// registers, so the overlay is early); an E1 writer is never needed because a reader does not
+// pair with the writer of its bundle. Z and S of a forwarded GPR come from its value.
+// Hold: while E1 is held, the D/E1 register captures the forwarded operands and switches its
+// selects to the captured value, because the producers move on (E2 to W, W to the register
+// file). A held E1 sends a bubble to E2.
+// Kill: flush_i discards E1; a mispredict of the slot-0 branch (resolved when E1 advances)
+// discards the younger slot-1 instruction and the bundle issuing from D (mispredict_o).
+// Latency: one cycle per register. Handshakes: none (stage controls from od_core).
+module od_core_ex
+  import od_pkg::*;
+  import od_core_pkg::*;
+#(
+    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
+) (
+    // Clock and reset
+    input  logic                                clk_i,           // clock
+    input  logic                                rst_ni,          // reset, active low
+    // D/E1 records from od_core_id
+    input  logic           [ NUM_SLOT-1:0]      d_valid_i,       // slot issues
+    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec_i,         // record per slot
+    // Stage control
+    input  logic                                stall_e1_i,      // E1 is held
+    input  logic                                stall_e2_i,      // E2 is held
+    input  logic                                flush_i,         // trap flush from W
+    // W register (forwarding and flag overlay)
+    input  logic           [ NUM_SLOT-1:0]      w_valid_i,       // W slot valid
+    input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,         // W records
+    // Branch file
+    input  logic           [NUM_SFLAG-1:0]      sflags_i,        // committed flags
+    output reg_idx_t       [ NUM_SLOT-1:0]      pr_idx_o,        // predicate register
+    input  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags_i,     // its committed flags
+    output logic           [ NUM_SLOT-1:0][4:0] pe_pred_o,       // predicate field
+    output logic           [NUM_SFLAG-1:0]      e1_sflags_o,     // flags seen by E1
+    output od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags_o,     // forwarded flags
+    input  logic           [ NUM_SLOT-1:0]      pe_true_i,       // predicate holds
+    output od_flog_op_e    [ NUM_SLOT-1:0]      fl_op_o,         // flag logic op
+    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1_o,        // first source
+    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2_o,        // second source
+    input  logic           [ NUM_SLOT-1:0]      fl_result_i,     // flag logic result
+    // CSR read (slot 0) and the read-back of a committed write (od_core_wb)
+    input  od_csr_rd_req_t                      csr_rb_i,        // read-back request
+    output od_csr_rd_req_t                      csr_rd_req_o,    // read request
+    output logic                                csr_rd_we_o,     // it also writes
+    input  word_t                               csr_rdata_i,     // merged read data
+    input  logic                                csr_illegal_i,   // illegal access
+    // Load-store unit (slot 0)
+    output od_lsu_req_t                         lsu_req_o,       // E1 request
+    output logic                                lsu_pred_off_o,  // predicated off
+    // Multiplier result in E2 (slot 1)
+    output logic                                mul_valid_o,     // E2 holds a multiply
+    output word_t                               mul_result_o,    // its result
+    // Status
+    output logic                                div_wait_o,      // divide not finished
+    output logic           [ NUM_SLOT-1:0]      e1_valid_o,      // E1 slot valid
+    output logic                                e1_serial_o,     // serializing in E1
+    output logic           [ NUM_SLOT-1:0]      e1_wr_ok_o,      // E1 slot writes
+    output logic           [ NUM_SLOT-1:0]      e1_kill_o,       // E1 slot killed
+    output logic                                mispredict_o,    // kill D and younger
+    // Fetch
+    output od_redirect_t                        redirect_br_o,   // registered redirect
+    output od_bp_update_t                       bp_update_o,     // resolution
+    // E1/E2 register
+    output logic           [ NUM_SLOT-1:0]      e2_valid_o,      // E2 slot valid
+    output od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec_o         // E2 records
+);
+
+  import od_isa_pkg::*;
+  import od_dec_pkg::*;
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -----------------------------------------------------------------------------------------------
+  if (NUM_SLOT != 2) begin : g_check_slots
+    $error("od_core_ex: built for two slots");
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // D/E1 register
+  // -----------------------------------------------------------------------------------------------
+  logic       [NUM_SLOT-1:0] e1_valid_q;
+  od_e1_rec_t [NUM_SLOT-1:0] e1_q;
+  word_t      [NUM_SLOT-1:0] fwd_a;
+  word_t      [NUM_SLOT-1:0] fwd_b;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_e1_valid
+    if (!rst_ni) begin
+      e1_valid_q <= '0;
+    end else if (flush_i) begin
+      e1_valid_q <= '0;
+    end else if (!stall_e1_i) begin
+      e1_valid_q <= d_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_e1_data
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (!stall_e1_i) begin
+        e1_q[s] <= d_rec_i[s];
+      end else begin
+        // producers move on while E1 waits: keep the forwarded values
+        e1_q[s].opa   <= fwd_a[s];
+        e1_q[s].opb   <= fwd_b[s];
+        e1_q[s].sel_a <= FWD_OPND;
+        e1_q[s].sel_b <= FWD_OPND;
+      end
+    end
+  end
+
+  assign e1_valid_o = e1_valid_q;
+  assign e1_serial_o = (e1_valid_q[0] && e1_q[0].dec.serial) ||
+                       (e1_valid_q[1] && e1_q[1].dec.serial);
+
+  // -----------------------------------------------------------------------------------------------
+  // E1/E2 register (declared here: its results are forwarding sources)
+  // -----------------------------------------------------------------------------------------------
+  logic       [NUM_SLOT-1:0] e2_valid_q;
+  od_e2_rec_t [NUM_SLOT-1:0] e2_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // Forwarding
+  // -----------------------------------------------------------------------------------------------
+  always_comb begin : p_fwd
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      fwd_a[s] = fwd_mux(
+        e1_q[s].sel_a,
+        e1_q[s].opa,
+        e2_q[0].result,
+        e2_q[1].result,
+        w_rec_i[0].ins.result,
+        w_rec_i[1].ins.result,
+        w_rec_i[0].rd2_data
+      );
+      fwd_b[s] = fwd_mux(
+        e1_q[s].sel_b,
+        e1_q[s].opb,
+        e2_q[0].result,
+        e2_q[1].result,
+        w_rec_i[0].ins.result,
+        w_rec_i[1].ins.result,
+        w_rec_i[0].rd2_data
+      );
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Flags as seen by E1: committed, then W writes, then E2 writes (younger wins)
+  // -----------------------------------------------------------------------------------------------
+  od_dflags_t [NUM_SLOT-1:0] e2_df;  // dynamic flags of the E2 results
+  od_dflags_t [NUM_SLOT-1:0] w_df;  // dynamic flags of the W results
+  od_dflags_t                wy_df;  // dynamic flags of the dual load's rd_y
+
+  always_comb begin : p_result_flags
+    for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+      e2_df[p] = '{z: (e2_q[p].result == '0), s: e2_q[p].result[XLEN-1], v: e2_q[p].res_v};
+      w_df[p] = '{
+          z: (w_rec_i[p].ins.result == '0),
+          s: w_rec_i[p].ins.result[XLEN-1],
+          v: w_rec_i[p].ins.res_v
+      };
+    end
+    wy_df = '{z: (w_rec_i[0].rd2_data == '0), s: w_rec_i[0].rd2_data[XLEN-1], v: 1'b0};
+  end
+
+  always_comb begin : p_sflags
+    e1_sflags_o = sflags_i;
+    for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+      if (w_valid_i[p] && w_rec_i[p].ins.sf_we) begin
+        e1_sflags_o[w_rec_i[p].ins.sf_idx] = w_rec_i[p].ins.sf_val;
+      end
+    end
+    for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+      if (e2_valid_q[p] && e2_q[p].sf_we) begin
+        e1_sflags_o[e2_q[p].sf_idx] = e2_q[p].sf_val;
+      end
+    end
+  end
+
+  always_comb begin : p_dflags
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      pr_idx_o[s]    = e1_q[s].dec.pred_reg;
+      pe_dflags_o[s] = pr_dflags_i[s];
+      for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+        if (w_valid_i[p] && w_rec_i[p].ins.rd_we && (w_rec_i[p].ins.rd == e1_q[s].dec.pred_reg))
+        begin
+          pe_dflags_o[s] = w_df[p];
+        end
+      end
+      if (w_valid_i[0] && w_rec_i[0].ins.rd2_we && (w_rec_i[0].ins.rd2 == e1_q[s].dec.pred_reg))
+      begin
+        pe_dflags_o[s] = wy_df;
+      end
+      for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+        if (e2_valid_q[p] && e2_q[p].rd_we && (e2_q[p].rd == e1_q[s].dec.pred_reg)) begin
+          pe_dflags_o[s] = e2_df[p];
+        end
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Predicate and flag logic
+  // -----------------------------------------------------------------------------------------------
+  logic [NUM_SLOT-1:0] is_brf;
+  logic [NUM_SLOT-1:0] pred_off;
+
+  always_comb begin : p_pred
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      pe_pred_o[s] = e1_q[s].dec.pred;
+      fl_op_o[s] = e1_q[s].dec.flog_op;
+      fl_fs1_o[s] = e1_q[s].dec.fs1;
+      fl_fs2_o[s] = e1_q[s].dec.fs2;
+      is_brf[s] = e1_q[s].dec.cf && (e1_q[s].dec.br_op == BR_BRF);
+      // BRF uses its predicate as the branch condition and is never predicated off
+      pred_off[s]  = e1_valid_q[s] && (e1_q[s].dec.pred != PRED_ALWAYS) && !pe_true_i[s] &&
+                     !is_brf[s];
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // ALUs
+  // -----------------------------------------------------------------------------------------------
+  word_t [NUM_SLOT-1:0] alu_result;
+  logic  [NUM_SLOT-1:0] alu_cmp;
+  logic  [NUM_SLOT-1:0] alu_sat;
+
+  for (genvar s = 0; s < NUM_SLOT; s++) begin : g_alu
+    od_alu #(
+        .Cfg(Cfg)
+    ) u_alu (
+        .op_i    (e1_q[s].dec.alu_op),
+        .a_i     (fwd_a[s]),
+        .b_i     (fwd_b[s]),
+        .result_o(alu_result[s]),
+        .cmp_o   (alu_cmp[s]),
+        .sat_o   (alu_sat[s])
+    );
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot 0: branch unit
+  // -----------------------------------------------------------------------------------------------
+  logic                 br_valid;
+  logic                 br_resolve;
+  word_t                br_next_pc;
+  logic                 br_mispredict;
+  logic                 mispredict_kill;
+  logic  [NUM_SLOT-1:0] kill;
+
+  assign br_valid   = e1_valid_q[0] && e1_q[0].dec.cf;
+  assign br_resolve = !stall_e1_i && !flush_i;
+
+  od_branch_unit #(
+      .Cfg(Cfg)
+  ) u_branch_unit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (br_valid),
+      .resolve_i    (br_resolve),
+      .op_i         (e1_q[0].dec.br_op),
+      .kind_i       (e1_q[0].dec.cf_kind),
+      .pc_i         (e1_q[0].pc),
+      .rvc_i        (e1_q[0].rvc),
+      .imm_i        (e1_q[0].dec.imm),
+      .target_i     (e1_q[0].target),
+      .seq_pc_i     (e1_q[0].seq_pc),
+      .pred_taken_i (e1_q[0].pred_taken),
+      .pred_target_i(e1_q[0].pred_target),
+      .loop_edge_i  (e1_q[0].loop_end != 2'b00),
+      .a_i          (fwd_a[0]),
+      .b_i          (fwd_b[0]),
+      .cond_i       (pe_true_i[0]),
+      .next_pc_o    (br_next_pc),
+      .mispredict_o (br_mispredict),
+      .redirect_o   (redirect_br_o),
+      .bp_update_o  (bp_update_o)
+  );
+
+  // a resolved mispredict discards the bundle in D and a younger slot-1 instruction
+  assign mispredict_kill = br_resolve && br_mispredict;
+  assign mispredict_o    = mispredict_kill;
+  assign kill[0]         = flush_i;
+  assign kill[1]         = flush_i || (mispredict_kill && e1_q[0].older);
+  assign e1_kill_o       = kill;
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot 0: CSR read and LSU request
+  // -----------------------------------------------------------------------------------------------
+  logic  csr_access;
+  word_t csr_new;
+
+  assign csr_access = e1_valid_q[0] && (e1_q[0].dec.unit == UNIT_CSR);
+
+  always_comb begin : p_csr
+    csr_rd_req_o.re   = csr_access;
+    csr_rd_req_o.addr = e1_q[0].dec.csr_addr;
+    csr_rd_we_o       = e1_q[0].dec.csr_we;
+    // the read-back comes in the cycle after a CSR instruction left W, when E1 is empty
+    if (csr_rb_i.re) begin
+      csr_rd_req_o = csr_rb_i;
+      csr_rd_we_o  = 1'b0;
+    end
+    case (e1_q[0].dec.csr_op)
+      CSROP_RS: csr_new = csr_rdata_i | fwd_a[0];
+      CSROP_RC: csr_new = csr_rdata_i & ~fwd_a[0];
+      CSROP_RW: csr_new = fwd_a[0];
+      default:  csr_new = fwd_a[0];
+    endcase
+  end
+
+  always_comb begin : p_lsu_req
+    // valid and op come straight from the D/E1 register (the LSU's hold uses them)
+    lsu_req_o.valid   = e1_valid_q[0] && (e1_q[0].dec.lsu_op != LSU_NONE);
+    lsu_req_o.op      = e1_q[0].dec.lsu_op;
+    lsu_req_o.size    = e1_q[0].dec.lsu_size;
+    lsu_req_o.uns     = e1_q[0].dec.lsu_uns;
+    lsu_req_o.fp      = e1_q[0].dec.lsu_fp;
+    lsu_req_o.ar_form = e1_q[0].dec.lsu_ar_form;
+    lsu_req_o.amode   = e1_q[0].dec.lsu_amode;
+    lsu_req_o.ar      = e1_q[0].dec.lsu_ar;
+    lsu_req_o.ar_y    = e1_q[0].dec.lsu_ar_y;
+    lsu_req_o.ar_sel  = e1_q[0].dec.lsu_ar_sel;
+    lsu_req_o.base    = fwd_a[0];
+    lsu_req_o.offset  = e1_q[0].dec.imm;
+    lsu_req_o.index   = fwd_a[0];
+    lsu_req_o.wdata   = fwd_b[0];
+  end
+
+  assign lsu_pred_off_o = pred_off[0];
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot 1: multiplier and divider
+  // -----------------------------------------------------------------------------------------------
+  logic  div_start;
+  logic  div_done;
+  word_t div_result;
+
+  od_mul #(
+      .Cfg(Cfg)
+  ) u_mul (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_MUL) && !kill[1]),
+      .op_i     (e1_q[1].dec.mul_op),
+      .a_i      (fwd_a[1]),
+      .b_i      (fwd_b[1]),
+      .e1_adv_i (!stall_e1_i),
+      .e2_adv_i (!stall_e2_i),
+      .kill_e2_i(flush_i),
+      .valid_o  (mul_valid_o),
+      .result_o (mul_result_o)
+  );
+
+  assign div_start = e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_DIV);
+
+  od_div #(
+      .Cfg(Cfg)
+  ) u_div (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (div_start),
+      .op_i    (e1_q[1].dec.div_op),
+      .a_i     (fwd_a[1]),
+      .b_i     (fwd_b[1]),
+      .e1_adv_i(!stall_e1_i),
+      .cancel_i(flush_i),
+      // the E1 hold uses done_o; busy is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .busy_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .done_o  (div_done),
+      .result_o(div_result)
+  );
+
+  // the divide holds E1 until its fixed latency has elapsed (registered done)
+  assign div_wait_o = div_start && !div_done;
+
+  // -----------------------------------------------------------------------------------------------
+  // E1 results and the E2 records
+  // -----------------------------------------------------------------------------------------------
+  od_e2_rec_t [NUM_SLOT-1:0] e2_d;
+
+  function automatic word_t store_data(word_t d, logic [1:0] size);
+    case (size)
+      2'd0:    return {24'b0, d[7:0]};
+      2'd1:    return {16'b0, d[15:0]};
+      default: return d;
+    endcase
+  endfunction
+
+  always_comb begin : p_e2_rec
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      e2_d[s].older = e1_q[s].older;
+      e2_d[s].pc = e1_q[s].pc;
+      e2_d[s].raw = e1_q[s].raw;
+      e2_d[s].rvc = e1_q[s].rvc;
+      e2_d[s].pred_off = pred_off[s];
+      e2_d[s].serial = e1_q[s].dec.serial;
+      e2_d[s].unit = e1_q[s].dec.unit;
+      e2_d[s].exc = e1_q[s].dec.exc;
+      e2_d[s].cause = e1_q[s].dec.exc_cause;
+      e2_d[s].tval = e1_q[s].dec.exc_tval;
+      // a fetch-side loop back edge after a non-branch continues at the loop start
+      e2_d[s].next_pc   = ((e1_q[s].loop_end != 2'b00) && e1_q[s].pred_taken) ?
+                          e1_q[s].pred_target : e1_q[s].seq_pc;
+      // the link address of JAL/JALR; every other E1 result but CSR and DIV is the ALU's
+      e2_d[s].result = (e1_q[s].dec.unit == UNIT_BR) ? e1_q[s].seq_pc : alu_result[s];
+      e2_d[s].res_v = (e1_q[s].dec.unit == UNIT_ALU) && alu_sat[s];
+      e2_d[s].rd_we = e1_q[s].dec.rd_we && !pred_off[s];
+      e2_d[s].rd = e1_q[s].dec.rd;
+      e2_d[s].rd2_we = e1_q[s].dec.rd2_we && !pred_off[s];
+      e2_d[s].rd2 = e1_q[s].dec.rd2;
+      e2_d[s].sf_we = e1_q[s].dec.sf_we && !pred_off[s];
+      e2_d[s].sf_idx = e1_q[s].dec.sf_idx;
+      e2_d[s].sf_val = (e1_q[s].dec.unit == UNIT_FLOG) ? fl_result_i[s] : alu_cmp[s];
+      e2_d[s].csr_we = 1'b0;
+      e2_d[s].csr_addr = e1_q[s].dec.csr_addr;
+      e2_d[s].csr_wdata = '0;
+      e2_d[s].mret = e1_q[s].dec.mret;
+      e2_d[s].wfi = e1_q[s].dec.wfi;
+      e2_d[s].fencei = e1_q[s].dec.fencei;
+      e2_d[s].badpred = e1_q[s].dec.badpred;
+      e2_d[s].lsu_op = e1_q[s].dec.lsu_op;
+      e2_d[s].lsu_size = e1_q[s].dec.lsu_size;
+      e2_d[s].st_data = store_data(fwd_b[s], e1_q[s].dec.lsu_size);
+    end
+    // slot 0: control transfer, CSR access
+    if (e1_q[0].dec.cf) begin
+      e2_d[0].next_pc = br_next_pc;
+    end
+    if (e1_q[0].dec.unit == UNIT_CSR) begin
+      e2_d[0].result    = csr_rdata_i;
+      e2_d[0].csr_we    = e1_q[0].dec.csr_we && !csr_illegal_i;
+      e2_d[0].csr_wdata = csr_new;
+      if (csr_illegal_i) begin
+        e2_d[0].exc   = 1'b1;
+        e2_d[0].cause = EXC_ILLEGAL;
+        e2_d[0].tval  = e1_q[0].rvc ? {16'b0, e1_q[0].raw[15:0]} : e1_q[0].raw;
+        e2_d[0].rd_we = 1'b0;
+      end
+    end
+    // slot 1: divide result when it leaves E1
+    if (e1_q[1].dec.unit == UNIT_DIV) begin
+      e2_d[1].result = div_result;
+    end
+  end
+
+  always_comb begin : p_wr_ok
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      // the predicate outcome only: kills also discard the bundle in D, so the forwarding
+      // selects never need them, and the scoreboard applies them to its valid bits
+      e1_wr_ok_o[s] = e1_valid_q[s] && !pred_off[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_e2_valid
+    if (!rst_ni) begin
+      e2_valid_q <= '0;
+    end else if (flush_i) begin
+      e2_valid_q <= '0;
+    end else if (!stall_e2_i) begin
+      e2_valid_q <= stall_e1_i ? '0 : (e1_valid_q & ~kill);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_e2_data
+    if (!stall_e2_i && !stall_e1_i) begin
+      e2_q <= e2_d;
+    end
+  end
+
+  assign e2_valid_o = e2_valid_q;
+  assign e2_rec_o   = e2_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar s = 0; s < NUM_SLOT; s++) begin : g_assert
+    a_sel_a_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> $onehot(
+        e1_q[s].sel_a
+    ))
+    else $error("od_core_ex: operand A forwarding select not one-hot");
+    a_sel_b_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> $onehot(
+        e1_q[s].sel_b
+    ))
+    else $error("od_core_ex: operand B forwarding select not one-hot");
+    // a forwarding source in E2 holds an E1 result (late results interlock in D)
+    a_fwd_e2_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (e1_valid_q[s] && ((e1_q[s].sel_a.e2s0 || e1_q[s].sel_b.e2s0) && e2_valid_q[0])) |->
+      ((e2_q[0].unit != UNIT_LSU) && (e2_q[0].unit != UNIT_MUL)))
+    else $error("od_core_ex: forwarding from a late result in E2");
+  end
+  a_slot_classes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(e1_valid_q[0] && (e1_q[0].dec.unit inside {UNIT_MUL, UNIT_DIV, UNIT_MAC, UNIT_FPU}))) &&
+    (!(e1_valid_q[1] && ((e1_q[1].dec.unit inside {UNIT_LSU, UNIT_BR, UNIT_CSR}) ||
+                          e1_q[1].dec.cf || (e1_q[1].dec.lsu_op != LSU_NONE)))))
+  else $error("od_core_ex: instruction in a slot that cannot execute it");
+  a_one_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (e1_valid_q != '0) |-> $onehot(
+      e1_valid_q & {e1_q[1].older, e1_q[0].older}
+  ))
+  else $error("od_core_ex: E1 bundle without exactly one older instruction");
+  a_rb_e1_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_rb_i.re |-> (e1_valid_q == '0))
+  else $error("od_core_ex: CSR read-back while E1 holds an instruction");
+  a_serial_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e1_serial_o |-> $onehot(e1_valid_q))
+  else $error("od_core_ex: serializing instruction paired");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

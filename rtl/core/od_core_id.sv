@@ -1,0 +1,211 @@
+// od_core_id: D stage of od_core.
+// Function: decodes both instructions of the align bundle (two od_decode), reads the register
+// file (od_regfile: ports 0/1 for position 0, 2/3 for position 1, write-through from W), decides
+// the issue (od_issue) with the interlocks and forwarding selects of od_scoreboard, and forms
+// the D/E1 record of each slot: the instruction of the position steered to it, operands
+// captured in D (register, PC, zero or immediate), pc + length, pc + immediate and the
+// registered forwarding selects. The D/E1 register itself is in od_core_ex.
+// consume_o goes to the align unit in the same cycle; it does not depend on the late kill of
+// the bundle (mispredict, trap): a kill empties the align unit in the next cycle anyway.
+// Latency: combinational to the D/E1 register; the scoreboard and the register file are
+// updated at the clock edge. Handshakes: consume_o (align unit).
+module od_core_id
+  import od_pkg::*;
+  import od_core_pkg::*;
+#(
+    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
+) (
+    // Clock and reset
+    input  logic                      clk_i,          // clock
+    input  logic                      rst_ni,         // reset, active low
+    // Bundle from the align unit
+    input  od_bundle_t                bundle_i,       // [0] older
+    output logic       [         1:0] consume_o,      // instructions taken
+    // Processor state
+    input  logic                      umode_i,        // user mode
+    // Pipeline state and control
+    input  logic                      e1_hold_i,      // E1 keeps its contents
+    input  logic                      e2_hold_i,      // E2 keeps its contents
+    input  logic                      flush_i,        // trap flush from W
+    input  logic                      iss_kill_i,     // the bundle issuing
+                                                      // now is discarded
+    input  logic                      pipe_empty_i,   // E1, E2, W are empty
+    input  logic                      serial_busy_i,  // serializing in flight
+    input  logic       [NUM_SLOT-1:0] e1_wr_ok_i,     // E1 slot writes (late)
+    input  logic       [NUM_SLOT-1:0] e1_kill_i,      // E1 slot is discarded
+    // Register file write ports (W)
+    input  logic       [         2:0] rf_we_i,        // slot 0, slot 1, rd_y
+    input  reg_idx_t   [         2:0] rf_waddr_i,     // register
+    input  word_t      [         2:0] rf_wdata_i,     // value
+    // D/E1 records
+    output logic       [NUM_SLOT-1:0] d_valid_o,      // slot issues (not killed)
+    output od_e1_rec_t [NUM_SLOT-1:0] d_rec_o,        // record per slot
+    // Events
+    output logic                      ev_dual_o,      // two instructions issue
+    output logic                      ev_stall_o      // D interlock cycle
+);
+
+  import od_dec_pkg::*;
+
+  // -----------------------------------------------------------------------------------------------
+  // Decode
+  // -----------------------------------------------------------------------------------------------
+  od_dec_t [NUM_SLOT-1:0] dec;
+
+  for (genvar p = 0; p < NUM_SLOT; p++) begin : g_dec
+    od_decode #(
+        .Cfg(Cfg)
+    ) u_decode (
+        .inst_i (bundle_i[p]),
+        .umode_i(umode_i),
+        .dec_o  (dec[p])
+    );
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Register file reads: ports 2p and 2p+1 serve bundle position p
+  // -----------------------------------------------------------------------------------------------
+  reg_idx_t [2*NUM_SLOT-1:0] rf_raddr;
+  word_t    [2*NUM_SLOT-1:0] rf_rdata;
+
+  always_comb begin : p_raddr
+    for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+      rf_raddr[2*p]   = dec[p].ra;
+      rf_raddr[2*p+1] = dec[p].rb;
+    end
+  end
+
+  od_regfile #(
+      .Cfg  (Cfg),
+      .NumRd(2 * NUM_SLOT),
+      .NumWr(3)
+  ) u_regfile (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .raddr_i(rf_raddr),
+      .rdata_o(rf_rdata),
+      .we_i   (rf_we_i),
+      .waddr_i(rf_waddr_i),
+      .wdata_i(rf_wdata_i)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Scoreboard and issue
+  // -----------------------------------------------------------------------------------------------
+  logic        [NUM_SLOT-1:0] d_stall;
+  od_fwd_sel_t [NUM_SLOT-1:0] d_sel_a;
+  od_fwd_sel_t [NUM_SLOT-1:0] d_sel_b;
+  logic        [NUM_SLOT-1:0] slot_valid;
+  logic        [NUM_SLOT-1:0] slot_older;
+  logic                       swap;
+  od_dec_t     [NUM_SLOT-1:0] slot_dec;
+  logic        [NUM_SLOT-1:0] iss_valid;
+
+  od_issue #(
+      .Cfg(Cfg)
+  ) u_issue (
+      .d_dec_i      (dec),
+      .d_stall_i    (d_stall),
+      .e1_free_i    (!e1_hold_i),
+      .pipe_empty_i (pipe_empty_i),
+      .serial_busy_i(serial_busy_i),
+      .consume_o    (consume_o),
+      .slot_valid_o (slot_valid),
+      .swap_o       (swap),
+      .slot_older_o (slot_older),
+      .ev_dual_o    (ev_dual_o),
+      .ev_stall_o   (ev_stall_o)
+  );
+
+  always_comb begin : p_slot_dec
+    slot_dec[0] = swap ? dec[1] : dec[0];
+    slot_dec[1] = swap ? dec[0] : dec[1];
+    iss_valid   = slot_valid & {NUM_SLOT{!iss_kill_i}};
+  end
+
+  od_scoreboard #(
+      .Cfg(Cfg)
+  ) u_scoreboard (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .d_dec_i    (dec),
+      .d_stall_o  (d_stall),
+      .d_sel_a_o  (d_sel_a),
+      .d_sel_b_o  (d_sel_b),
+      .iss_valid_i(iss_valid),
+      .iss_dec_i  (slot_dec),
+      .e1_wr_ok_i (e1_wr_ok_i),
+      .e1_kill_i  (e1_kill_i),
+      .e1_hold_i  (e1_hold_i),
+      .e2_hold_i  (e2_hold_i),
+      .flush_i    (flush_i)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Position records: operands captured in D, sequential and target PCs
+  // -----------------------------------------------------------------------------------------------
+  od_e1_rec_t [NUM_SLOT-1:0] pos_rec;
+
+  always_comb begin : p_pos_rec
+    for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+      pos_rec[p].older       = 1'b0;
+      pos_rec[p].pc          = bundle_i[p].pc;
+      pos_rec[p].raw         = bundle_i[p].raw;
+      pos_rec[p].rvc         = bundle_i[p].rvc;
+      pos_rec[p].pred_taken  = bundle_i[p].pred_taken;
+      pos_rec[p].pred_target = bundle_i[p].pred_target;
+      pos_rec[p].loop_end    = bundle_i[p].loop_end;
+      pos_rec[p].seq_pc      = bundle_i[p].pc + (bundle_i[p].rvc ? 32'd2 : 32'd4);
+      pos_rec[p].target      = bundle_i[p].pc + dec[p].imm;
+      pos_rec[p].dec         = dec[p];
+      case (dec[p].opa_sel)
+        OPA_RS:   pos_rec[p].opa = rf_rdata[2*p];
+        OPA_PC:   pos_rec[p].opa = bundle_i[p].pc;
+        OPA_ZERO: pos_rec[p].opa = '0;
+        OPA_IMM:  pos_rec[p].opa = dec[p].imm;
+        default:  pos_rec[p].opa = dec[p].imm;
+      endcase
+      pos_rec[p].opb   = (dec[p].opb_sel == OPB_IMM) ? dec[p].imm : rf_rdata[2*p+1];
+      // forwarding applies to register operands only
+      pos_rec[p].sel_a = (dec[p].opa_sel == OPA_RS) ? d_sel_a[p] : FWD_OPND;
+      pos_rec[p].sel_b = (dec[p].opb_sel == OPB_RS) ? d_sel_b[p] : FWD_OPND;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot records
+  // -----------------------------------------------------------------------------------------------
+  always_comb begin : p_slot_rec
+    d_rec_o[0]       = swap ? pos_rec[1] : pos_rec[0];
+    d_rec_o[1]       = swap ? pos_rec[0] : pos_rec[1];
+    d_rec_o[0].older = slot_older[0];
+    d_rec_o[1].older = slot_older[1];
+    d_valid_o        = iss_valid;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_bundle_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bundle_i[1].valid |-> bundle_i[0].valid)
+  else $error("od_core_id: younger instruction valid without an older one");
+  a_consume_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((consume_o == 2'd0) || bundle_i[0].valid) && ((consume_o != 2'd2) || bundle_i[1].valid) &&
+    (consume_o != 2'd3))
+  else $error("od_core_id: consume exceeds the valid instructions");
+  a_issue_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_valid != '0) |-> !e1_hold_i)
+  else $error("od_core_id: issue into an occupied E1");
+  a_one_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_valid != '0) |-> $onehot(
+      slot_older & slot_valid
+  ))
+  else $error("od_core_id: issued bundle without exactly one older instruction");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

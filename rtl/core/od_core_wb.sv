@@ -1,0 +1,481 @@
+// od_core_wb: E2 result selection, the E2/W register and the W stage of od_core.
+// Function: E2 completes each slot record with the LSU response (load data, both halves of the
+// dual load, precise fault, access addresses, pointer updates) or the multiplier result and
+// registers it into W. W commits both slots in program order using the records' older flag:
+// the older one commits unless it traps; the younger one commits unless it traps or the older
+// one traps or refetches (FENCE.I, MRET, a non-branch predicted taken). The oldest exception is
+// reported to od_trap with the younger's fate decided here; refetches go to od_trap as well.
+// Commits write the register file (slot 0 rd, slot 1 rd, rd_y) and the branch file (in age
+// order), broadcast the CSR write, commit the LSU instruction, and produce the retire records
+// (rec[0] older) with every write and memory access. The retired-instruction count is
+// registered for od_csr. The record of a committed CSR write leaves one cycle later: the CSR
+// is read back through the (then idle) E1 read port, so the record carries the value after the
+// write as the CSR's owner stored it (read-only and WARL fields applied).
+// Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
+module od_core_wb
+  import od_pkg::*;
+  import od_core_pkg::*;
+#(
+    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
+) (
+    // Clock and reset
+    input  logic                              clk_i,          // clock
+    input  logic                              rst_ni,         // reset, active low
+    // E2 records
+    input  logic              [ NUM_SLOT-1:0] e2_valid_i,     // E2 slot valid
+    input  od_e2_rec_t        [ NUM_SLOT-1:0] e2_rec_i,       // E2 records
+    // E2 results
+    input  od_lsu_rsp_t                       lsu_rsp_i,      // slot-0 LSU response
+    input  logic                              mul_valid_i,    // slot-1 multiply
+    input  word_t                             mul_result_i,   // its result
+    // Stage control
+    input  logic                              stall_e2_i,     // E2 is held
+    input  logic                              stall_w_i,      // W is held (WFI)
+    input  logic                              flush_i,        // trap flush from W
+    // W register
+    output logic              [ NUM_SLOT-1:0] w_valid_o,      // W slot valid
+    output od_w_rec_t         [ NUM_SLOT-1:0] w_rec_o,        // W records
+    output logic                              w_serial_o,     // serializing in W
+    // Register file writes: slot 0 rd, slot 1 rd, slot 0 rd_y
+    output logic              [          2:0] rf_we_o,        // write enable
+    output reg_idx_t          [          2:0] rf_waddr_o,     // register
+    output word_t             [          2:0] rf_wdata_o,     // value
+    // Branch file writes, in program order
+    output logic              [ NUM_SLOT-1:0] sf_we_o,        // static flag write
+    output sflag_idx_t        [ NUM_SLOT-1:0] sf_idx_o,       // flag index
+    output logic              [ NUM_SLOT-1:0] sf_val_o,       // flag value
+    output logic              [          2:0] df_we_o,        // GPR flag write
+    output reg_idx_t          [          2:0] df_waddr_o,     // its register
+    output od_dflags_t        [          2:0] df_flags_o,     // its flags
+    input  logic              [NUM_SFLAG-1:0] sflags_i,       // committed flags
+    // CSR write and trap interface
+    output od_csr_wr_t                        csr_wr_o,       // committed CSR write
+    output od_trap_req_t                      trap_req_o,     // to od_trap
+    output logic                              refetch_o,      // refetch after commit
+    output word_t                             refetch_pc_o,   // refetch address
+    input  word_t                             trap_pc_i,      // exception entry
+    input  word_t                             mepc_i,         // return address
+    // Load-store unit
+    output logic                              lsu_commit_o,   // slot 0 commits
+    // Predictor update of a refetched non-branch
+    output od_bp_update_t                     bp_update_o,    // kind CF_NONE
+    // CSR read-back of a committed CSR write (value after the write, for the retire record)
+    output od_csr_rd_req_t                    csr_rb_o,       // read in the next cycle
+    input  word_t                             csr_rdata_i,    // its read data
+    // Counters and retire
+    output logic              [          1:0] instret_inc_o,  // registered count
+    output od_retire_bundle_t                 retire_o        // rec[0] older
+);
+
+  import od_isa_pkg::*;
+  import od_dec_pkg::*;
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -----------------------------------------------------------------------------------------------
+  if (NUM_SLOT != 2) begin : g_check_slots
+    $error("od_core_wb: built for two slots");
+  end
+  if (Cfg.fq_lines != 32'd4) begin : g_check_cfg
+    $error("od_core_wb: unsupported configuration");
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // E2: final results, LSU fault and memory access of the retire record
+  // -----------------------------------------------------------------------------------------------
+  od_w_rec_t    [NUM_SLOT-1:0] w_d;
+  logic                        lsu_fault;
+  logic                        lsu_acc;  // the slot-0 access really happens
+  od_mem_kind_e                lsu_kind;
+  logic                        lsu_dual;
+
+  assign lsu_fault = lsu_rsp_i.valid && lsu_rsp_i.fault && !e2_rec_i[0].pred_off &&
+                     !e2_rec_i[0].exc;
+  assign lsu_acc = !e2_rec_i[0].pred_off && !lsu_fault && !e2_rec_i[0].exc;
+  assign lsu_dual = (e2_rec_i[0].lsu_op == LSU_DUAL);
+
+  always_comb begin : p_lsu_kind
+    case (e2_rec_i[0].lsu_op)
+      LSU_LOAD, LSU_DUAL:                                  lsu_kind = MEMK_LOAD;
+      LSU_STORE:                                           lsu_kind = MEMK_STORE;
+      LSU_NONE, LSU_ARWR, LSU_ARRD, LSU_ARADDI, LSU_FENCE: lsu_kind = MEMK_NONE;
+      default:                                             lsu_kind = MEMK_NONE;
+    endcase
+  end
+
+  always_comb begin : p_w_rec
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      w_d[s]     = '0;
+      w_d[s].ins = e2_rec_i[s];
+    end
+    // slot 0: load data, fault, memory access, pointer updates
+    if (e2_rec_i[0].unit == UNIT_LSU) begin
+      w_d[0].ins.result = lsu_rsp_i.rdata;
+    end
+    w_d[0].rd2_data = lsu_rsp_i.rdata_y;
+    if (lsu_fault) begin
+      w_d[0].ins.exc   = 1'b1;
+      w_d[0].ins.cause = lsu_rsp_i.cause;
+      w_d[0].ins.tval  = lsu_rsp_i.tval;
+    end
+    if (lsu_acc && (lsu_kind != MEMK_NONE)) begin
+      w_d[0].mem[0].kind  = lsu_kind;
+      w_d[0].mem[0].addr  = lsu_rsp_i.addr;
+      w_d[0].mem[0].size  = e2_rec_i[0].lsu_size;
+      w_d[0].mem[0].wdata = (lsu_kind == MEMK_STORE) ? e2_rec_i[0].st_data : '0;
+      w_d[0].mem[0].rdata = (lsu_kind == MEMK_LOAD) ? lsu_rsp_i.rdata : '0;
+      if (lsu_dual) begin
+        w_d[0].mem[1].kind  = MEMK_LOAD;
+        w_d[0].mem[1].addr  = lsu_rsp_i.addr_y;
+        w_d[0].mem[1].size  = 2'd2;
+        w_d[0].mem[1].rdata = lsu_rsp_i.rdata_y;
+      end
+    end
+    if (lsu_acc && lsu_rsp_i.valid) begin
+      w_d[0].ar_we    = lsu_rsp_i.ar_we;
+      w_d[0].ar_idx   = lsu_rsp_i.ar_idx;
+      w_d[0].ar_wdata = lsu_rsp_i.ar_wdata;
+    end
+    // slot 1: multiplier
+    if ((e2_rec_i[1].unit == UNIT_MUL) && mul_valid_i) begin
+      w_d[1].ins.result = mul_result_i;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // E2/W register
+  // -----------------------------------------------------------------------------------------------
+  logic      [NUM_SLOT-1:0] w_valid_q;
+  od_w_rec_t [NUM_SLOT-1:0] w_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_w_valid
+    if (!rst_ni) begin
+      w_valid_q <= '0;
+    end else if (!stall_w_i) begin
+      w_valid_q <= (stall_e2_i || flush_i) ? '0 : e2_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_w_data
+    if (!stall_w_i && !stall_e2_i) begin
+      w_q <= w_d;
+    end
+  end
+
+  assign w_valid_o  = w_valid_q;
+  assign w_rec_o    = w_q;
+  assign w_serial_o = (w_valid_q[0] && w_q[0].ins.serial) || (w_valid_q[1] && w_q[1].ins.serial);
+
+  // -----------------------------------------------------------------------------------------------
+  // Commit in program order
+  // -----------------------------------------------------------------------------------------------
+  logic                     old_s;  // slot of the older instruction
+  od_w_rec_t                wo;  // older record
+  od_w_rec_t                wy;  // younger record
+  logic                     ov;  // older valid
+  logic                     yv;  // younger valid
+  logic                     leave;  // W advances
+  logic                     o_kills_y;  // the older traps or refetches: the younger does not leave
+  logic                     o_commit;
+  logic                     y_live;  // the younger leaves W (commits or traps)
+  logic                     y_commit;
+  logic      [NUM_SLOT-1:0] commit;
+
+  assign old_s     = w_valid_q[1] && w_q[1].ins.older;
+  assign wo        = w_q[old_s];
+  assign wy        = w_q[!old_s];
+  assign ov        = w_valid_q[old_s];
+  assign yv        = w_valid_q[!old_s];
+  assign leave     = !stall_w_i;
+  assign o_kills_y = ov && (wo.ins.exc || wo.ins.mret || wo.ins.fencei || wo.ins.badpred);
+  assign o_commit  = ov && leave && !wo.ins.exc;
+  assign y_live    = yv && !o_kills_y;
+  assign y_commit  = y_live && leave && !wy.ins.exc;
+
+  always_comb begin : p_commit
+    commit         = '0;
+    commit[old_s]  = o_commit;
+    commit[!old_s] = y_commit;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Trap unit requests
+  // -----------------------------------------------------------------------------------------------
+  // Not gated with leave: only a WFI holds W, and it is alone in W (serializing), so these events
+  // never coincide with a hold; keeping them free of the hold keeps od_trap's WFI stall, which
+  // depends on trap_req_o, out of a combinational loop.
+  logic o_done;  // the older instruction completes without trapping
+  logic y_done;  // the younger instruction completes without trapping
+
+  assign o_done = ov && !wo.ins.exc;
+  assign y_done = y_live && !wy.ins.exc;
+
+  always_comb begin : p_trap
+    trap_req_o = '0;
+    if (ov && wo.ins.exc) begin
+      trap_req_o.exc   = 1'b1;
+      trap_req_o.cause = wo.ins.cause;
+      trap_req_o.tval  = wo.ins.tval;
+      trap_req_o.pc    = wo.ins.pc;
+    end else if (y_live && wy.ins.exc) begin
+      trap_req_o.exc   = 1'b1;
+      trap_req_o.cause = wy.ins.cause;
+      trap_req_o.tval  = wy.ins.tval;
+      trap_req_o.pc    = wy.ins.pc;
+    end
+    trap_req_o.mret = o_done && wo.ins.mret;
+    trap_req_o.wfi  = o_done && wo.ins.wfi;
+    refetch_o       = 1'b0;
+    refetch_pc_o    = wo.ins.next_pc;
+    if (o_done && (wo.ins.fencei || wo.ins.badpred)) begin
+      refetch_o = 1'b1;
+    end else if (y_done && (wy.ins.fencei || wy.ins.badpred)) begin
+      refetch_o    = 1'b1;
+      refetch_pc_o = wy.ins.next_pc;
+    end
+  end
+
+  // the predictor forgets the entry that predicted a non-branch taken
+  always_comb begin : p_bp_update
+    bp_update_o            = '0;
+    bp_update_o.kind       = CF_NONE;
+    bp_update_o.mispredict = 1'b1;
+    if (o_commit && wo.ins.badpred) begin
+      bp_update_o.valid = 1'b1;
+      bp_update_o.pc    = wo.ins.pc;
+      bp_update_o.rvc   = wo.ins.rvc;
+    end else if (y_commit && wy.ins.badpred) begin
+      bp_update_o.valid = 1'b1;
+      bp_update_o.pc    = wy.ins.pc;
+      bp_update_o.rvc   = wy.ins.rvc;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Architectural writes
+  // -----------------------------------------------------------------------------------------------
+  function automatic od_dflags_t flags_of(word_t v, logic sat);
+    return '{z: (v == '0), s: v[XLEN-1], v: sat};
+  endfunction
+
+  always_comb begin : p_rf_write
+    rf_we_o[0]    = commit[0] && w_q[0].ins.rd_we;
+    rf_waddr_o[0] = w_q[0].ins.rd;
+    rf_wdata_o[0] = w_q[0].ins.result;
+    rf_we_o[1]    = commit[1] && w_q[1].ins.rd_we;
+    rf_waddr_o[1] = w_q[1].ins.rd;
+    rf_wdata_o[1] = w_q[1].ins.result;
+    rf_we_o[2]    = commit[0] && w_q[0].ins.rd2_we;
+    rf_waddr_o[2] = w_q[0].ins.rd2;
+    rf_wdata_o[2] = w_q[0].rd2_data;
+  end
+
+  // branch file ports in program order; the dual load's writes are adjacent (rd_x, rd_y)
+  logic       [2:0] df_we_s;
+  reg_idx_t   [2:0] df_addr_s;
+  od_dflags_t [2:0] df_flags_s;
+
+  always_comb begin : p_df_write
+    // by slot: 0 = slot 0 rd, 1 = slot 0 rd_y, 2 = slot 1 rd
+    df_we_s[0]    = rf_we_o[0];
+    df_addr_s[0]  = rf_waddr_o[0];
+    df_flags_s[0] = flags_of(rf_wdata_o[0], w_q[0].ins.res_v);
+    df_we_s[1]    = rf_we_o[2];
+    df_addr_s[1]  = rf_waddr_o[2];
+    df_flags_s[1] = flags_of(rf_wdata_o[2], 1'b0);
+    df_we_s[2]    = rf_we_o[1];
+    df_addr_s[2]  = rf_waddr_o[1];
+    df_flags_s[2] = flags_of(rf_wdata_o[1], w_q[1].ins.res_v);
+    if (old_s) begin
+      df_we_o    = {df_we_s[1], df_we_s[0], df_we_s[2]};
+      df_waddr_o = {df_addr_s[1], df_addr_s[0], df_addr_s[2]};
+      df_flags_o = {df_flags_s[1], df_flags_s[0], df_flags_s[2]};
+    end else begin
+      df_we_o    = df_we_s;
+      df_waddr_o = df_addr_s;
+      df_flags_o = df_flags_s;
+    end
+  end
+
+  always_comb begin : p_sf_write
+    sf_we_o[0]  = o_commit && wo.ins.sf_we;
+    sf_idx_o[0] = wo.ins.sf_idx;
+    sf_val_o[0] = wo.ins.sf_val;
+    sf_we_o[1]  = y_commit && wy.ins.sf_we;
+    sf_idx_o[1] = wy.ins.sf_idx;
+    sf_val_o[1] = wy.ins.sf_val;
+  end
+
+  always_comb begin : p_csr_write
+    csr_wr_o.we    = o_commit && wo.ins.csr_we;
+    csr_wr_o.addr  = wo.ins.csr_addr;
+    csr_wr_o.wdata = wo.ins.csr_wdata;
+  end
+
+  assign lsu_commit_o = commit[0];
+
+  // -----------------------------------------------------------------------------------------------
+  // Retired-instruction count (registered for od_csr). An instruction that writes minstret
+  // itself is not counted: its write wins over its own increment.
+  // -----------------------------------------------------------------------------------------------
+  logic       csr_instret_wr;
+  logic [1:0] instret_d;
+  logic [1:0] instret_q;
+
+  assign csr_instret_wr = csr_wr_o.we &&
+                          ((csr_wr_o.addr == CSR_MINSTRET) || (csr_wr_o.addr == CSR_MINSTRETH));
+  assign instret_d = 2'(o_commit && !csr_instret_wr) + 2'(y_commit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_instret
+    if (!rst_ni) begin
+      instret_q <= '0;
+    end else begin
+      instret_q <= instret_d;
+    end
+  end
+
+  assign instret_inc_o = instret_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // Retire records
+  // -----------------------------------------------------------------------------------------------
+  logic [NUM_SFLAG-1:0] sf_after_o;
+  logic [NUM_SFLAG-1:0] sf_after_y;
+
+  always_comb begin : p_sf_after
+    sf_after_o = sflags_i;
+    if (sf_we_o[0]) begin
+      sf_after_o[sf_idx_o[0]] = sf_val_o[0];
+    end
+    sf_after_y = sf_after_o;
+    if (sf_we_o[1]) begin
+      sf_after_y[sf_idx_o[1]] = sf_val_o[1];
+    end
+  end
+
+  function automatic od_retire_t retire_rec(od_w_rec_t w, logic valid, logic cmt,
+                                            logic [NUM_SFLAG-1:0] sf_after, word_t trap_pc,
+                                            word_t ret_pc);
+    od_retire_t r;
+    r             = '0;
+    r.valid       = valid;
+    r.pc          = w.ins.pc;
+    r.raw         = w.ins.raw;
+    r.rvc         = w.ins.rvc;
+    r.pred_off    = w.ins.pred_off && !w.ins.exc;
+    r.trap        = w.ins.exc;
+    r.trap_cause  = w.ins.exc ? w.ins.cause : '0;
+    r.trap_tval   = w.ins.exc ? w.ins.tval : '0;
+    r.gpr_we      = cmt && w.ins.rd_we;
+    r.gpr_waddr   = w.ins.rd;
+    r.gpr_wdata   = w.ins.result;
+    r.gpr2_we     = cmt && w.ins.rd2_we;
+    r.gpr2_waddr  = w.ins.rd2;
+    r.gpr2_wdata  = w.rd2_data;
+    r.ar_we       = cmt ? w.ar_we : 2'b00;
+    r.ar_idx      = w.ar_idx;
+    r.ar_wdata    = w.ar_wdata;
+    r.sflag_we    = cmt && w.ins.sf_we;
+    r.sflag_wdata = sf_after;
+    r.csr_we      = cmt && w.ins.csr_we;
+    r.csr_addr    = w.ins.csr_addr;
+    r.csr_wdata   = w.ins.csr_wdata;
+    if (cmt) begin
+      r.mem = w.mem;
+    end
+    r.next_pc = w.ins.exc ? trap_pc : (w.ins.mret ? ret_pc : w.ins.next_pc);
+    return r;
+  endfunction
+
+  od_retire_t [NUM_SLOT-1:0] rec;
+  logic                      rb_set;  // rec[0] is a committed CSR write
+  logic                      rb_valid_q;
+  od_retire_t                rb_rec_q;
+
+  always_comb begin : p_rec
+    rec[0] = retire_rec(wo, ov && leave, o_commit, sf_after_o, trap_pc_i, mepc_i);
+    rec[1] = retire_rec(wy, y_live && leave, y_commit, sf_after_y, trap_pc_i, mepc_i);
+    if (!ov) begin
+      rec[0].valid = 1'b0;
+    end
+    rb_set = rec[0].valid && rec[0].csr_we;
+  end
+
+  // A CSR instruction is serializing: in the cycle after it leaves W, W and E1 are empty, so
+  // the record can take rec[0] and the read-back can use the E1 read port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rb_valid
+    if (!rst_ni) begin
+      rb_valid_q <= 1'b0;
+    end else begin
+      rb_valid_q <= rb_set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_rb_rec
+    if (rb_set) begin
+      rb_rec_q <= rec[0];
+    end
+  end
+
+  always_comb begin : p_retire
+    retire_o = rec;
+    if (rb_set) begin
+      retire_o[0].valid = 1'b0;
+    end
+    if (rb_valid_q) begin
+      retire_o[0]           = rb_rec_q;
+      retire_o[0].csr_wdata = csr_rdata_i;
+    end
+    csr_rb_o.re   = rb_valid_q;
+    csr_rb_o.addr = rb_rec_q.csr_addr;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_valid_q != '0) |-> $onehot(
+      w_valid_q & {w_q[1].ins.older, w_q[0].ins.older}
+  ))
+  else $error("od_core_wb: W bundle without exactly one older instruction");
+  // the younger commits only together with the older (or alone)
+  a_commit_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) y_commit |-> (o_commit || !ov))
+  else $error("od_core_wb: younger instruction commits before the older one");
+  a_retire_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o[1].valid |-> retire_o[0].valid)
+  else $error("od_core_wb: younger retire record without the older one");
+  // an instruction leaves W once: a committed slot is replaced or emptied at the clock edge
+  a_no_double_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit != '0) |-> !stall_w_i)
+  else $error("od_core_wb: commit while W is held");
+  a_left_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((commit != '0) && stall_e2_i) |=> (w_valid_q == '0))
+  else $error("od_core_wb: committed instruction still in W");
+  a_mul_e2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_i[1] && (e2_rec_i[1].unit == UNIT_MUL)) |-> mul_valid_i)
+  else $error("od_core_wb: multiply in E2 without a multiplier result");
+  a_hold_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stall_w_i |-> !(trap_req_o.exc || trap_req_o.mret || refetch_o))
+  else $error("od_core_wb: W held together with a trap, MRET or refetch");
+  a_one_exception :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(trap_req_o.exc && (trap_req_o.mret || refetch_o)))
+  else $error("od_core_wb: exception together with MRET or refetch");
+  a_rb_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rb_valid_q |-> !rec[0].valid && !rec[1].valid)
+  else $error("od_core_wb: retire in the cycle of a CSR read-back");
+  a_csr_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_wr_o.we |-> !(yv && y_commit))
+  else $error("od_core_wb: CSR write with a second instruction in W");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,386 @@
+// od_dsp_top: Omaha-DSP core complex top level.
+// Function: instantiates the pipeline (od_core), the ITCM and the X and Y DTCM (two banks each,
+// one od_tcm_arb per TCM), and the reset synchronizers of both clock domains. The AXI4 master
+// (BIU), AXI4 slave, interrupt controller and debug unit are not built yet: their ports are held
+// in the protocol's idle state (AXI valids and readies low; APB answers every access with
+// PREADY high and PSLVERR set), instruction fetches outside the ITCM get an error response, and
+// interrupt inputs are not used. doc/integration.rst lists ports, clocks, resets and memory map.
+// Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
+// Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
+module od_dsp_top
+  import od_pkg::*;
+#(
+    parameter od_cfg_t Cfg        = OD_CFG_NPU_CONTROL,
+    parameter type     axim_req_t = od_axi_pkg::mst_req_t,
+    parameter type     axim_rsp_t = od_axi_pkg::mst_rsp_t,
+    parameter type     axis_req_t = od_axi_pkg::slv_req_t,
+    parameter type     axis_rsp_t = od_axi_pkg::slv_rsp_t,
+    parameter type     apb_req_t  = od_apb_pkg::apb_req_t,
+    parameter type     apb_rsp_t  = od_apb_pkg::apb_rsp_t
+) (
+    // Core and AXI clock domain
+    input logic clk_i,  // core and AXI clock (400 MHz)
+    input logic rst_ni,  // asynchronous reset, active low
+    // Debug clock domain
+    input logic dbg_clk_i,  // debug clock (100 MHz)
+    input logic dbg_rst_ni,  // asynchronous reset, active low
+    // Test
+    input logic test_mode_i,  // scan test: bypass reset synchronizers
+    // Boot configuration, sampled when reset is released
+    input logic [31:0] boot_addr_i,  // first instruction address
+    input logic [31:0] hart_id_i,  // mhartid value
+    // AXI4 master (instruction and data accesses outside the TCMs)
+    output axim_req_t axim_req_o,
+    input axim_rsp_t axim_rsp_i,
+    // AXI4 slave (system access to the TCMs)
+    input axis_req_t axis_req_i,
+    output axis_rsp_t axis_rsp_o,
+    // APB debug port (debug clock domain)
+    input apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    // Interrupt sources (asynchronous, level or edge)
+    input logic [Cfg.irq_sources-1:0] irq_i,
+    // Status
+    output logic sleep_o,  // core waits in WFI
+    output logic halted_o,  // core halted by debug
+    output logic bus_err_o,  // imprecise bus error pending
+    // Retire trace (verification and the trace encoder of the next release)
+    output od_retire_bundle_t retire_o
+);
+
+  // ---------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------------
+  if (!od_cfg_check(Cfg)) begin : g_cfg_error
+    $error("od_dsp_top: illegal configuration (see od_pkg::od_cfg_check)");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets: asynchronous assert, synchronous release per domain
+  // ---------------------------------------------------------------------------------------------
+  logic rst_core_n;
+  logic rst_dbg_n;
+
+  od_rst_sync u_rst_sync_core (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rst_core_n)
+  );
+
+  od_rst_sync u_rst_sync_dbg (
+      .clk_i      (dbg_clk_i),
+      .rst_ni     (dbg_rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rst_dbg_n)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Core
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NB = od_tcm_pkg::TCM_NUM_BANKS;
+
+  typedef od_tcm_pkg::od_itcm_req_t itcm_req_t;
+  typedef od_tcm_pkg::od_itcm_rsp_t itcm_rsp_t;
+  typedef od_tcm_pkg::od_dtcm_req_t dtcm_req_t;
+  typedef od_tcm_pkg::od_dtcm_rsp_t dtcm_rsp_t;
+
+  od_itcm_fetch_req_t fetch_req;
+  od_itcm_fetch_rsp_t fetch_rsp;
+  od_line_req_t       line_req;
+  logic               line_req_ready;
+  od_line_rsp_t       line_rsp;
+
+  dtcm_req_t          x_core_req;
+  logic               x_core_gnt;
+  dtcm_rsp_t          x_core_rsp;
+  dtcm_req_t          x_drain_req;
+  logic               x_drain_gnt;
+  dtcm_req_t          y_core_req;
+  logic               y_core_gnt;
+  dtcm_rsp_t          y_core_rsp;
+  dtcm_req_t          y_drain_req;
+  logic               y_drain_gnt;
+  itcm_req_t          i_core_req;
+  logic               i_core_gnt;
+  itcm_rsp_t          i_core_rsp;
+  itcm_req_t          i_drain_req;
+  logic               i_drain_gnt;
+  logic               sb_full;
+  logic               tcm_force;
+  logic               core_sleep;
+  logic               evt_conflict;
+  logic               evt_stolen;
+  logic               itcm_conflict;
+  logic               xdtcm_conflict;
+  logic               ydtcm_conflict;
+
+  od_core #(
+      .Cfg(Cfg)
+  ) u_core (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_core_n),
+      .boot_addr_i        (boot_addr_i),
+      .hart_id_i          (hart_id_i),
+      .itcm_fetch_req_o   (fetch_req),
+      .itcm_fetch_rsp_i   (fetch_rsp),
+      .line_req_o         (line_req),
+      .line_req_ready_i   (line_req_ready),
+      .line_rsp_i         (line_rsp),
+      .xdtcm_core_req_o   (x_core_req),
+      .xdtcm_core_gnt_i   (x_core_gnt),
+      .xdtcm_core_rsp_i   (x_core_rsp),
+      .xdtcm_drain_req_o  (x_drain_req),
+      .xdtcm_drain_gnt_i  (x_drain_gnt),
+      .ydtcm_core_req_o   (y_core_req),
+      .ydtcm_core_gnt_i   (y_core_gnt),
+      .ydtcm_core_rsp_i   (y_core_rsp),
+      .ydtcm_drain_req_o  (y_drain_req),
+      .ydtcm_drain_gnt_i  (y_drain_gnt),
+      .itcm_core_req_o    (i_core_req),
+      .itcm_core_gnt_i    (i_core_gnt),
+      .itcm_core_rsp_i    (i_core_rsp),
+      .itcm_drain_req_o   (i_drain_req),
+      .itcm_drain_gnt_i   (i_drain_gnt),
+      .sb_full_o          (sb_full),
+      .tcm_force_i        (tcm_force),
+      .evt_bank_conflict_i(evt_conflict),
+      .evt_stolen_slot_i  (evt_stolen),
+      .sleep_o            (core_sleep),
+      .retire_o           (retire_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Instruction fetch outside the ITCM. The line-request port will be served by the BIU; until
+  // it exists every request is answered, in order, one cycle later with an error, which the
+  // pipeline raises as an instruction access fault if the instruction would commit.
+  // ---------------------------------------------------------------------------------------------
+  logic line_err_valid_q;
+
+  assign line_req_ready = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      line_err_valid_q <= 1'b0;
+    end else begin
+      line_err_valid_q <= line_req.valid;
+    end
+  end
+
+  always_comb begin
+    line_rsp       = '0;
+    line_rsp.valid = line_err_valid_q;
+    line_rsp.err   = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // TCM arbiters and banks
+  // ---------------------------------------------------------------------------------------------
+  od_tcm_pkg::od_tcm_limit_wr_t limit_wr;
+  logic                         itcm_starve;
+  logic                         xdtcm_starve;
+  logic                         ydtcm_starve;
+  logic                         tcm_force_any;
+
+  // The starvation limit keeps its reset value until a configuration register drives it.
+  assign limit_wr      = '0;
+  assign tcm_force_any = itcm_starve | xdtcm_starve | ydtcm_starve;
+  assign evt_conflict  = itcm_conflict | xdtcm_conflict | ydtcm_conflict;
+
+  itcm_req_t [NB-1:0] itcm_bank_req;
+  logic      [NB-1:0] itcm_bank_busy;
+  itcm_rsp_t [NB-1:0] itcm_bank_rsp;
+  dtcm_req_t [NB-1:0] xdtcm_bank_req;
+  logic      [NB-1:0] xdtcm_bank_busy;
+  dtcm_rsp_t [NB-1:0] xdtcm_bank_rsp;
+  dtcm_req_t [NB-1:0] ydtcm_bank_req;
+  logic      [NB-1:0] ydtcm_bank_busy;
+  dtcm_rsp_t [NB-1:0] ydtcm_bank_rsp;
+
+  // AXI-slave and debug requester ports: tied off until those units exist.
+  itcm_req_t [NB-1:0] itcm_slv_req;
+  dtcm_req_t [NB-1:0] dtcm_slv_req;
+  itcm_req_t          itcm_dbg_req;
+  dtcm_req_t          dtcm_dbg_req;
+
+  assign itcm_slv_req = '0;
+  assign dtcm_slv_req = '0;
+  assign itcm_dbg_req = '0;
+  assign dtcm_dbg_req = '0;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Outputs left open: slave/debug grants and responses (no slave or debug unit yet), the
+  // limit read-back (no configuration register yet), and the ITCM and Y DTCM copies of the
+  // forced-slot state and stolen-slot event (equal to the X DTCM ones, which are used).
+  od_tcm_arb #(
+      .Cfg  (Cfg),
+      .Tcm  (od_tcm_pkg::TCM_ITCM),
+      .req_t(itcm_req_t),
+      .rsp_t(itcm_rsp_t)
+  ) u_itcm_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .core_req_i    (i_core_req),
+      .core_gnt_o    (i_core_gnt),
+      .core_rsp_o    (i_core_rsp),
+      .fetch_req_i   (fetch_req),
+      .fetch_rsp_o   (fetch_rsp),
+      .drain_req_i   (i_drain_req),
+      .drain_first_i (sb_full),
+      .drain_gnt_o   (i_drain_gnt),
+      .slv_req_i     (itcm_slv_req),
+      .slv_gnt_o     (),
+      .slv_rsp_o     (),
+      .dbg_req_i     (itcm_dbg_req),
+      .dbg_gnt_o     (),
+      .dbg_rsp_o     (),
+      .bank_req_o    (itcm_bank_req),
+      .bank_busy_i   (itcm_bank_busy),
+      .bank_rsp_i    (itcm_bank_rsp),
+      .starve_o      (itcm_starve),
+      .force_i       (tcm_force_any),
+      .force_o       (),
+      .limit_wr_i    (limit_wr),
+      .limit_o       (),
+      .evt_conflict_o(itcm_conflict),
+      .evt_stolen_o  ()
+  );
+
+  od_tcm_arb #(
+      .Cfg  (Cfg),
+      .Tcm  (od_tcm_pkg::TCM_XDTCM),
+      .req_t(dtcm_req_t),
+      .rsp_t(dtcm_rsp_t)
+  ) u_xdtcm_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .core_req_i    (x_core_req),
+      .core_gnt_o    (x_core_gnt),
+      .core_rsp_o    (x_core_rsp),
+      .fetch_req_i   ('0),
+      .fetch_rsp_o   (),
+      .drain_req_i   (x_drain_req),
+      .drain_first_i (sb_full),
+      .drain_gnt_o   (x_drain_gnt),
+      .slv_req_i     (dtcm_slv_req),
+      .slv_gnt_o     (),
+      .slv_rsp_o     (),
+      .dbg_req_i     (dtcm_dbg_req),
+      .dbg_gnt_o     (),
+      .dbg_rsp_o     (),
+      .bank_req_o    (xdtcm_bank_req),
+      .bank_busy_i   (xdtcm_bank_busy),
+      .bank_rsp_i    (xdtcm_bank_rsp),
+      .starve_o      (xdtcm_starve),
+      .force_i       (tcm_force_any),
+      .force_o       (tcm_force),
+      .limit_wr_i    (limit_wr),
+      .limit_o       (),
+      .evt_conflict_o(xdtcm_conflict),
+      .evt_stolen_o  (evt_stolen)
+  );
+
+  od_tcm_arb #(
+      .Cfg  (Cfg),
+      .Tcm  (od_tcm_pkg::TCM_YDTCM),
+      .req_t(dtcm_req_t),
+      .rsp_t(dtcm_rsp_t)
+  ) u_ydtcm_arb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .core_req_i    (y_core_req),
+      .core_gnt_o    (y_core_gnt),
+      .core_rsp_o    (y_core_rsp),
+      .fetch_req_i   ('0),
+      .fetch_rsp_o   (),
+      .drain_req_i   (y_drain_req),
+      .drain_first_i (sb_full),
+      .drain_gnt_o   (y_drain_gnt),
+      .slv_req_i     (dtcm_slv_req),
+      .slv_gnt_o     (),
+      .slv_rsp_o     (),
+      .dbg_req_i     (dtcm_dbg_req),
+      .dbg_gnt_o     (),
+      .dbg_rsp_o     (),
+      .bank_req_o    (ydtcm_bank_req),
+      .bank_busy_i   (ydtcm_bank_busy),
+      .bank_rsp_i    (ydtcm_bank_rsp),
+      .starve_o      (ydtcm_starve),
+      .force_i       (tcm_force_any),
+      .force_o       (),
+      .limit_wr_i    (limit_wr),
+      .limit_o       (),
+      .evt_conflict_o(ydtcm_conflict),
+      .evt_stolen_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  for (genvar b = 0; b < NB; b++) begin : g_itcm
+    od_tcm_bank #(
+        .Cfg  (Cfg),
+        .Tcm  (od_tcm_pkg::TCM_ITCM),
+        .req_t(itcm_req_t),
+        .rsp_t(itcm_rsp_t)
+    ) u_bank (
+        .clk_i (clk_i),
+        .rst_ni(rst_core_n),
+        .req_i (itcm_bank_req[b]),
+        .busy_o(itcm_bank_busy[b]),
+        .rsp_o (itcm_bank_rsp[b])
+    );
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_xdtcm
+    od_tcm_bank #(
+        .Cfg  (Cfg),
+        .Tcm  (od_tcm_pkg::TCM_XDTCM),
+        .req_t(dtcm_req_t),
+        .rsp_t(dtcm_rsp_t)
+    ) u_bank (
+        .clk_i (clk_i),
+        .rst_ni(rst_core_n),
+        .req_i (xdtcm_bank_req[b]),
+        .busy_o(xdtcm_bank_busy[b]),
+        .rsp_o (xdtcm_bank_rsp[b])
+    );
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_ydtcm
+    od_tcm_bank #(
+        .Cfg  (Cfg),
+        .Tcm  (od_tcm_pkg::TCM_YDTCM),
+        .req_t(dtcm_req_t),
+        .rsp_t(dtcm_rsp_t)
+    ) u_bank (
+        .clk_i (clk_i),
+        .rst_ni(rst_core_n),
+        .req_i (ydtcm_bank_req[b]),
+        .busy_o(ydtcm_bank_busy[b]),
+        .rsp_o (ydtcm_bank_rsp[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Ports of units not built yet: AXI master and slave idle, APB answers with an error
+  // ---------------------------------------------------------------------------------------------
+  assign axim_req_o = '0;
+  assign axis_rsp_o = '0;
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = 1'b1;
+    apb_rsp_o.pslverr = 1'b1;
+  end
+
+  // No debug unit: the core is never halted. No BIU: no imprecise bus error can occur.
+  assign halted_o  = 1'b0;
+  assign bus_err_o = 1'b0;
+  assign sleep_o   = core_sleep;
+
+  // Inputs of the units not built yet (AXI responses, AXI slave requests, APB requests,
+  // interrupt sources), the debug-domain reset and the line-request address (every line
+  // request is answered with an error) are collected here to make their non-use explicit.
+  logic unused_inputs;
+  assign unused_inputs = ^{axim_rsp_i, axis_req_i, apb_req_i, irq_i, rst_dbg_n, line_req.addr};
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/od_dsp_top.sv
