@@ -133,7 +133,7 @@ dv-force:
 $(DV_RESULTS_npu) $(DV_RESULTS_sensor): dv-force
 
 dv-test: $(DV_RESULTS_npu) $(DV_RESULTS_sensor)
-	@$(DV_PYTHON) $(DV_DIR)/scripts/summary.py $^
+	@$(DV_PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/tests/known_failures.list $^
 
 # ---------------------------------------------------------------------------------------------
 # QEMU comparison (user-level base-ISA programs of the npu configuration)

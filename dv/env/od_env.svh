@@ -95,6 +95,16 @@ class od_env;
 
   // Both resets asserted for `cycles` core cycles; released on a falling edge (the design
   // synchronizes the release)
+  // Holds both resets low for the given number of core clock edges. The simulator starts every
+  // flop at a random value and applies an asynchronous reset only on a falling edge; a reset that
+  // powers up low has none, so the first clock edges of reset must pass before the memories are
+  // loaded, or a RAM request built from power-up state could overwrite the image.
+  task hold_reset(int cycles);
+    vif.rst_n = 1'b0;
+    vif.dbg_rst_n = 1'b0;
+    repeat (cycles) @(posedge vif.clk);
+  endtask
+
   task reset(int cycles);
     vif.rst_n = 1'b0;
     vif.dbg_rst_n = 1'b0;

@@ -27,8 +27,9 @@ virtual class od_test_base;
     return env.st.passed && env.st.errors == 0;
   endfunction
 
-  // Common start: load the program during reset, check the backdoor, release reset
+  // Common start: clock the design in reset, load the program, check the backdoor, release reset
   task load_and_start();
+    env.hold_reset(4);
     env.load_memories();
     if (!env.check_memories()) return;
     env.start();
