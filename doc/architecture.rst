@@ -72,6 +72,10 @@ Issue rules
 * Serializing instructions (CSR access, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP,
   LPSETUPI, LBCTL) issue alone when no older instruction is in E1, E2 or W, and no younger
   instruction issues until they have left W.
+* DIV and REM issue without a partner: they hold E1 for ``DIV_CYCLES``, and a partner would
+  only wait there with them.
+* An instruction that already carries an exception from fetch or decode (access fault, illegal
+  instruction) is handled as serializing, so it traps only if it would commit.
 * The slot records carry an age bit, so W commits, traps and retires in program order.
 
 Latencies
