@@ -467,9 +467,13 @@ module od_alu
   // Leading sign counts: leading zeros of the bits below the sign XORed with the sign
   // -----------------------------------------------------------------------------------------------
   logic  [   ShW-1:0]            cls32_cnt;
-  logic                          cls32_empty;
   logic  [Halves-1:0][Sh16W-1:0] cls16_cnt;
+  // An all-equal input counts Width (31 or 15), which is already the CLS result: the empty
+  // outputs are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          cls32_empty;
   logic  [Halves-1:0]            cls16_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
   word_t                         cls32;
   word_t                         cls16;
 
