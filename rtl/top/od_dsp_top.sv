@@ -1,10 +1,11 @@
 // od_dsp_top: Omaha-DSP core complex top level.
 // Function: instantiates the pipeline (od_core), the ITCM and the X and Y DTCM (two banks each,
-// one od_tcm_arb per TCM), and the reset synchronizers of both clock domains. The AXI4 master
-// (BIU), AXI4 slave, interrupt controller and debug unit are not built yet: their ports are held
-// in the protocol's idle state (AXI valids and readies low; APB answers every access with
-// PREADY high and PSLVERR set), instruction fetches outside the ITCM get an error response, and
-// interrupt inputs are not used. doc/integration.rst lists ports, clocks, resets and memory map.
+// one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave) and the reset synchronizers of both
+// clock domains. The AXI4 master (BIU), interrupt controller and debug unit are not built yet:
+// their ports are held in the protocol's idle state (AXI master valids and readies low; APB
+// answers every access with PREADY high and PSLVERR set), instruction fetches outside the ITCM
+// get an error response, and interrupt inputs are not used. doc/integration.rst lists ports,
+// clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
 module od_dsp_top
@@ -197,19 +198,53 @@ module od_dsp_top
   logic      [NB-1:0] ydtcm_bank_busy;
   dtcm_rsp_t [NB-1:0] ydtcm_bank_rsp;
 
-  // AXI-slave and debug requester ports: tied off until those units exist.
+  // AXI-slave requester ports, one per bank of each TCM
   itcm_req_t [NB-1:0] itcm_slv_req;
-  dtcm_req_t [NB-1:0] dtcm_slv_req;
+  logic      [NB-1:0] itcm_slv_gnt;
+  itcm_rsp_t [NB-1:0] itcm_slv_rsp;
+  dtcm_req_t [NB-1:0] xdtcm_slv_req;
+  logic      [NB-1:0] xdtcm_slv_gnt;
+  dtcm_rsp_t [NB-1:0] xdtcm_slv_rsp;
+  dtcm_req_t [NB-1:0] ydtcm_slv_req;
+  logic      [NB-1:0] ydtcm_slv_gnt;
+  dtcm_rsp_t [NB-1:0] ydtcm_slv_rsp;
+
+  // Debug requester ports: tied off until the debug unit exists.
   itcm_req_t          itcm_dbg_req;
   dtcm_req_t          dtcm_dbg_req;
 
-  assign itcm_slv_req = '0;
-  assign dtcm_slv_req = '0;
   assign itcm_dbg_req = '0;
   assign dtcm_dbg_req = '0;
 
+  // ---------------------------------------------------------------------------------------------
+  // AXI4 slave: system access to the three TCMs through the arbiters' slave ports
+  // ---------------------------------------------------------------------------------------------
+  od_axi_slave #(
+      .Cfg       (Cfg),
+      .axi_req_t (axis_req_t),
+      .axi_rsp_t (axis_rsp_t),
+      .itcm_req_t(itcm_req_t),
+      .itcm_rsp_t(itcm_rsp_t),
+      .dtcm_req_t(dtcm_req_t),
+      .dtcm_rsp_t(dtcm_rsp_t)
+  ) u_axi_slave (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_core_n),
+      .axi_req_i  (axis_req_i),
+      .axi_rsp_o  (axis_rsp_o),
+      .itcm_req_o (itcm_slv_req),
+      .itcm_gnt_i (itcm_slv_gnt),
+      .itcm_rsp_i (itcm_slv_rsp),
+      .xdtcm_req_o(xdtcm_slv_req),
+      .xdtcm_gnt_i(xdtcm_slv_gnt),
+      .xdtcm_rsp_i(xdtcm_slv_rsp),
+      .ydtcm_req_o(ydtcm_slv_req),
+      .ydtcm_gnt_i(ydtcm_slv_gnt),
+      .ydtcm_rsp_i(ydtcm_slv_rsp)
+  );
+
   /* verilator lint_off PINCONNECTEMPTY */
-  // Outputs left open: slave/debug grants and responses (no slave or debug unit yet), the
+  // Outputs left open: debug grants and responses (no debug unit yet), the
   // limit read-back (no configuration register yet), and the ITCM and Y DTCM copies of the
   // forced-slot state and stolen-slot event (equal to the X DTCM ones, which are used).
   od_tcm_arb #(
@@ -229,8 +264,8 @@ module od_dsp_top
       .drain_first_i (sb_full),
       .drain_gnt_o   (i_drain_gnt),
       .slv_req_i     (itcm_slv_req),
-      .slv_gnt_o     (),
-      .slv_rsp_o     (),
+      .slv_gnt_o     (itcm_slv_gnt),
+      .slv_rsp_o     (itcm_slv_rsp),
       .dbg_req_i     (itcm_dbg_req),
       .dbg_gnt_o     (),
       .dbg_rsp_o     (),
@@ -262,9 +297,9 @@ module od_dsp_top
       .drain_req_i   (x_drain_req),
       .drain_first_i (sb_full),
       .drain_gnt_o   (x_drain_gnt),
-      .slv_req_i     (dtcm_slv_req),
-      .slv_gnt_o     (),
-      .slv_rsp_o     (),
+      .slv_req_i     (xdtcm_slv_req),
+      .slv_gnt_o     (xdtcm_slv_gnt),
+      .slv_rsp_o     (xdtcm_slv_rsp),
       .dbg_req_i     (dtcm_dbg_req),
       .dbg_gnt_o     (),
       .dbg_rsp_o     (),
@@ -296,9 +331,9 @@ module od_dsp_top
       .drain_req_i   (y_drain_req),
       .drain_first_i (sb_full),
       .drain_gnt_o   (y_drain_gnt),
-      .slv_req_i     (dtcm_slv_req),
-      .slv_gnt_o     (),
-      .slv_rsp_o     (),
+      .slv_req_i     (ydtcm_slv_req),
+      .slv_gnt_o     (ydtcm_slv_gnt),
+      .slv_rsp_o     (ydtcm_slv_rsp),
       .dbg_req_i     (dtcm_dbg_req),
       .dbg_gnt_o     (),
       .dbg_rsp_o     (),
@@ -364,7 +399,6 @@ module od_dsp_top
   // Ports of units not built yet: AXI master and slave idle, APB answers with an error
   // ---------------------------------------------------------------------------------------------
   assign axim_req_o = '0;
-  assign axis_rsp_o = '0;
 
   always_comb begin
     apb_rsp_o         = '0;
@@ -377,10 +411,10 @@ module od_dsp_top
   assign bus_err_o = 1'b0;
   assign sleep_o   = core_sleep;
 
-  // Inputs of the units not built yet (AXI responses, AXI slave requests, APB requests,
+  // Inputs of the units not built yet (AXI master responses, APB requests,
   // interrupt sources), the debug-domain reset and the line-request address (every line
   // request is answered with an error) are collected here to make their non-use explicit.
   logic unused_inputs;
-  assign unused_inputs = ^{axim_rsp_i, axis_req_i, apb_req_i, irq_i, rst_dbg_n, line_req.addr};
+  assign unused_inputs = ^{axim_rsp_i, apb_req_i, irq_i, rst_dbg_n, line_req.addr};
 
 endmodule
