@@ -22,14 +22,14 @@ Block diagram
                       |  |                     |  slot 0                 | slot 1        |  |
                       |  |                     v                         v               |  |
                       |  |   E1/E2  od_alu, od_branch_unit, od_lsu     od_alu, od_mul,   |  |
-                      |  |          (od_agu, od_store_buffer)          od_div, od_mac*,  |  |
+                      |  |          (od_agu, od_store_buffer)          od_div, od_mac,   |  |
                       |  |                                             od_fpu*           |  |
                       |  |   W      commit, od_csr / od_trap, retire_o                   |  |
                       |  +-----+-----------------+-------------------+-------------------+  |
                       |        | fetch           | X, Y loads/stores | AXI space          |
                       |  +-----v----+  +---------v----------+  +-----v-----+             |
    AXI4 slave ------> |  | ITCM 2 bk|  | X DTCM 2 bk,Y 2 bk |  | od_biu*   | -----------> AXI4 master
-   (od_axi_slave*)    |  +----------+  +--------------------+  +-----------+             |
+   (od_axi_slave)     |  +----------+  +--------------------+  +-----------+             |
                       |   od_tcm_arb per bank: core > drain > AXI slave > debug          |
    APB (dbg_clk) ---> | od_dbg_apb* --cdc--> od_dbg_core*                                |
                       +---------------------------------------------------------------------+

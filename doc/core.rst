@@ -3,7 +3,8 @@ Pipeline core: decode, issue, scoreboard, forwarding and commit
 
 This page is the microarchitecture of ``od_core`` (``rtl/core``), the D stage units of
 ``rtl/decode`` (``od_decode``, ``od_issue``, ``od_scoreboard``, ``od_sb_track``,
-``od_regfile``) and the branch unit ``od_branch_unit`` (``rtl/exec``). The pipeline, issue rules
+``od_regfile``), the branch unit ``od_branch_unit`` (``rtl/exec``) and the connection of the MAC
+unit ``od_mac`` (its own microarchitecture is the MAC unit page). The pipeline, issue rules
 and latency table are those of the architecture page; the instruction encodings are the
 instruction-set page; the inter-unit signals are the interfaces page. ``rtl/decode/decode.f``
 and ``rtl/core/core.f`` list the files; the shared types of this page are in
@@ -19,9 +20,10 @@ Structure
    (F1, F2)         (queue, RVC) consume 2 x od_decode  D/E1 reg  E1: 2 x od_alu     E2: results
                                          od_issue                 od_branch_unit     E2/W reg
                                          od_scoreboard            od_mul, od_div     W: commit,
-                                         od_regfile (W writes)    LSU request, CSR   retire, trap
-                                                                  E1/E2 reg
-        shared: od_lsu (E1..W), od_branch_file (flags), od_csr, od_trap
+                                         od_regfile (W writes)    LSU, MAC requests  retire, trap
+                                                                  CSR, E1/E2 reg
+        shared: od_lsu (slot 0, E1..W), od_mac (slot 1, E1..W, accumulators),
+                od_branch_file (flags), od_csr, od_trap
 
 ``od_core`` holds no logic but the stage-control equations and the event registers; every
 stage module owns the pipeline register at its input side: ``od_core_ex`` the D/E1 and E1/E2
@@ -68,13 +70,14 @@ word (bits ``[1:0]`` not ``11``). Illegal instruction takes ``mtval`` = the inst
 (the 16 raw bits, zero-extended, for RVC). FENCE and FENCE.I ignore their reserved fields, as
 the base ISA requires. MRET in user mode is illegal (``umode_i`` from ``od_csr.priv_o``).
 
-Class enables. ``od_dec_pkg`` has one enable per instruction class whose unit is not connected:
-``DEC_EN_MAC`` (MAC and accumulator operations), ``DEC_EN_LOOP`` (LPSETUP, LPSETUPI),
-``DEC_EN_LBCTL`` (LBCTL) and ``DEC_EN_FP`` (the F extension including FLW/FSW). The class is
-decoded completely (fields, slot, sources, destinations, accumulator sets); while its enable is
-0 the instruction is illegal. Setting the enable and connecting the unit's E1/E2 ports in
-``od_core_ex``/``od_core_wb`` is all a new unit needs from decode; accumulators and FPRs add an
-``od_sb_track`` instance to the scoreboard.
+Class enables. ``od_dec_pkg`` has one enable per instruction class with a unit of its own:
+``DEC_EN_MAC`` (MAC and accumulator operations; set, ``od_mac`` is connected), ``DEC_EN_LOOP``
+(LPSETUP, LPSETUPI), ``DEC_EN_LBCTL`` (LBCTL) and ``DEC_EN_FP`` (the F extension including
+FLW/FSW). The class is decoded completely (fields, slot, sources, destinations, accumulator
+sets); while its enable is 0 the instruction is illegal. Setting the enable and connecting the
+unit's E1/E2 ports in ``od_core_ex``/``od_core_wb`` is all a new unit needs from decode; FPRs
+add an ``od_sb_track`` instance to the scoreboard (accumulators need only the predicate rule of
+the scoreboard section).
 
 Exceptions found in D (instruction access fault, illegal instruction, ECALL, EBREAK) turn the
 record into a serializing slot-0 instruction without any side effect that traps at W. Priority:
@@ -162,9 +165,21 @@ A, operand B and the dynamic predicate register (whose flags travel with its val
 Static flags and address registers need no interlock: every static-flag producer (compare, flag
 logic) has latency 1 and is seen by E1 through the flag overlay below, and address-register
 values are forwarded inside the LSU (pointer updates and ARWR from E2 and W into the AGU);
-within a bundle, the dependency rules above apply. Accumulators, FPRs and the FP flags join as
-further ``od_sb_track`` instances with their units (the MAC's own E2-to-E2 accumulator
-forwarding makes back-to-back MACs free; extracts are ``late``).
+within a bundle, the dependency rules above apply. FPRs and the FP flags will join as further
+``od_sb_track`` instances with the FPU.
+
+Accumulators. Their values need no interlock and no tracker: every MAC-class instruction reads
+its accumulators in E2, where ``od_mac`` forwards the W result of the previous slot-1 instruction
+(the MAC unit page, accumulator operand read), so MACs into one accumulator, and MAC followed by
+an extract, ACCMV, ACCWH or ACCRL/ACCRH, issue back to back; MAC-class instructions run in slot 1
+only, so a bundle never holds two of them. The GPR results of the extracts and of ACCRL/ACCRH are
+``late`` writers of the GPR tracker (latency 2, forwarded from W like loads). The one accumulator
+interlock is the predicate: an instruction whose dynamic predicate tests ``acc[k]`` reads the
+flags in E1 from ``od_mac``'s predicate port, which shows the W value or the committed one, so it
+does not issue while E1 holds an instruction that writes ``acc[k]`` (one cycle). The scoreboard
+keeps the accumulators written by E1 as a registered 4-bit mask (``e1_acc_wr_q``, loaded from the
+decoded ``acc_wr`` of the issuing bundle, held with E1, cleared by a flush); like the GPR
+interlock it ignores the E1 predicate, so the stall is decided from registered state only.
 
 Forwarding and the E1 hold
 --------------------------
@@ -181,11 +196,13 @@ forwarded operands back into the D/E1 register and sets both selects to ``opnd``
 scoreboard admits an instruction to E1 only when all its sources are available, the forwarded
 value is always the final one.
 
-Flags as seen by E1. The static flags of E1 are the committed flags of ``od_branch_file``
-overlaid by the static-flag writes of W and then of E2; the dynamic flags of each slot's
-predicate register are the committed flags (branch-file read port indexed with the E1 record's
-predicate register), overlaid by a W write of that register and then an E2 write. Z and S of a
-forwarded register come from its value (zero detect on the result registers, in parallel with
+Flags as seen by E1. The static flags of E1 are the committed flags of ``od_branch_file`` overlaid
+by the static-flag writes of W and then of E2; the dynamic flags of each slot's predicate register
+are the committed flags (branch-file read port indexed with the E1 record's predicate register),
+overlaid by a W write of that register and then an E2 write. When the predicate register is an
+accumulator (``pred_acc``, slot 1 only) the flags are ``od_mac``'s ``pr_dflags_o`` for
+``pred_reg[1:0]`` instead (W value, else committed; Z and S from the 40-bit value, V stored). Z and
+S of a forwarded register come from its value (zero detect on the result registers, in parallel with
 the index compares), V from the record. The overlays use registered state only; an E1 writer is
 never needed because a reader does not pair with the writer of its bundle. ``od_branch_file``
 evaluates the predicates and the flag logic on these vectors.
@@ -198,13 +215,53 @@ E1
   straight from the D/E1 register, as the LSU's hold logic requires; base, index and store data
   forwarded; ``e1_pred_off_i`` late), the CSR read (``re`` for every CSR instruction,
   ``rd_we`` when it writes) and the new CSR value (write, set or clear of the read data).
-* Slot 1: ``od_mul`` (its E1 partial products, result in E2) and ``od_div`` (``start_i`` while
+* Slot 1: ``od_mul`` (its E1 partial products, result in E2), ``od_div`` (``start_i`` while
   the divide is in E1, ``done_o`` registered; E1 is held until ``done_o``; ``cancel_i`` is the
-  flush).
+  kill of slot 1: the flush, or a mispredict of an older slot-0 branch, which cannot pair with a
+  divide today) and the ``od_mac`` request (below).
 
 Predicated off: the instruction keeps its slot and retires, but its write enables (GPR, rd_y,
-static flag) are cleared when it enters E2, the LSU gets ``e1_pred_off_i``, and BRF, whose
-predicate is its branch condition, is never predicated off.
+static flag) are cleared when it enters E2, the LSU and the MAC unit get ``e1_pred_off_i``, and
+BRF, whose predicate is its branch condition, is never predicated off.
+
+MAC unit
+--------
+
+``od_mac`` (``u_mac``) sits in ``od_core`` beside the LSU; ``od_core_ex`` builds its request and
+``od_core_wb`` takes its results. Connections (the MAC unit page, integration):
+
+=====================  ===========================================================================
+port                   source
+=====================  ===========================================================================
+``req_i``              ``od_mac_pkg::mac_req_from_instr(e1_valid_q[1] && unit == UNIT_MAC,
+                       e1_q[1].raw, fwd_a[1], fwd_b[1])``: the slot-1 E1 record with its
+                       forwarded operands, not masked with the kills
+``e1_adv_i``           ``!stall_e1``; ``e2_adv_i``: ``!stall_e2``; ``w_adv_i``: ``!stall_w``
+``kill_e1_i``          ``kill[1]`` of ``od_core_ex`` (flush, or mispredict of an older branch)
+``kill_e2_i``          ``flush`` (a trap, MRET or refetch at W)
+``commit_i``           ``commit[1]`` of ``od_core_wb`` (``mac_commit_o``)
+``e1_pred_off_i``      ``pred_off[1]`` (late; the unit only registers it)
+``pr_idx_i``           ``pred_reg[1:0]`` of the slot-1 E1 record (``pr_idx[1]``)
+``csr_*``              the CSR bus; the answer is ``unit_rsp_i[2]`` of ``od_csr`` (``NumRsp`` = 3)
+``acc_v_o``            ``acc_v_i`` of ``od_branch_file`` (``odflags`` [11:8])
+``test_en_i``          ``test_mode_i`` of ``od_core``
+``ss_restore_i``       0, and ``ss_acc_i``, ``ss_v_i`` 0: the shadow stack is not built
+=====================  ===========================================================================
+
+Unused outputs: ``acc_wr_e1_o`` and ``acc_wr_e2_o`` (the predicate interlock uses the decoded
+``acc_wr`` of the E1 record, registered in the scoreboard, which keeps the unit's combinational
+decode out of the issue path), ``busy_o`` and ``ss_acc_o`` (for the shadow stack).
+
+The unit never holds the pipeline. Its stage occupancy follows the core's: E2 takes the E1
+request when E1 advances and it is not killed, empties when E1 is held and E2 advances, and
+holds with a held E2; W takes E2 when E2 advances. A slot-1 W instruction that leaves without
+committing (the older instruction of its bundle traps, refetches or is an MRET) always comes with
+the flush, which is ``kill_e2_i``. In E2 the slot-1 result is ``e2_result_o`` with
+``res_v = e2_dflags_o.v`` when the unit is ``UNIT_MAC`` (Z and S are formed from the value at W
+like every GPR result's); extracts and ACCRL/ACCRH are ``late``, so no E1 consumer ever
+forwards from the slot-1 E2 register while it holds a MAC result. The retire record of the slot-1
+instruction (``rec[0]`` or ``rec[1]``, by age) carries ``acc_we = commit[1] ? w_acc_we_o : 0``
+and ``acc_wdata = w_acc_wdata_o`` (``[0]`` the lower written index).
 
 od_branch_unit
 --------------
@@ -251,8 +308,8 @@ E2 and W
 --------
 
 E2 completes slot 0 with the LSU response (load or ARRD data, ``rd_y`` data, precise fault with
-cause and ``mtval``, access addresses and pointer updates for the retire record; a fault is
-ignored for a predicated-off or already trapping instruction) and slot 1 with the multiplier
+cause and ``mtval``, access addresses and pointer updates for the retire record; a fault is ignored
+for a predicated-off or already trapping instruction) and slot 1 with the multiplier or the MAC GPR
 result, and registers the records into W. The LSU's E2 hold keeps E2 and sends W a bubble.
 
 W commits in program order (``older`` flag):
@@ -269,21 +326,22 @@ W commits in program order (``older`` flag):
   WFI is alone in W, so this keeps ``od_trap``'s WFI stall out of a loop;
 * commits write the register file (ports slot 0 rd, slot 1 rd, slot 0 rd_y), the branch file
   (static flags and dynamic flags in age order, the dual load's two writes adjacent; Z and S
-  from the value, V from the record, 0 for loads), broadcast ``od_csr_wr_t``, and give the LSU
-  ``commit_i`` for slot 0;
+  from the value, V from the record, 0 for loads), broadcast ``od_csr_wr_t``, give the LSU
+  ``commit_i`` for slot 0 and the MAC unit ``commit_i`` for slot 1 (its accumulator writes and
+  V flags become architectural);
 * ``instret`` counts committed and predicated-off instructions, registered for ``od_csr``; an
   instruction that writes ``minstret``/``minstreth`` itself is not counted (its write wins over
   its own increment).
 
-Retire records (``retire_o``, ``rec[0]`` older): pc, raw bits, RVC, predicated-off, trap with
-cause and ``mtval``, every GPR write (x0 writes are not reported), the dual load's second write,
-pointer updates, the static flags after the write, the CSR write, both memory accesses (load
-data after extension, store data masked to its size) and the next PC in program order
-(resolved branch target, loop start after a loop back edge, the trap entry ``{mtvec[31:2],
-00}`` for a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after
-the instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is
-read back through the E1 read port, and the record carries the value after the write as its
-owner stored it (read-only bits and WARL fields applied).
+Retire records (``retire_o``, ``rec[0]`` older): pc, raw bits, RVC, predicated-off, trap with cause
+and ``mtval``, every GPR write (x0 writes are not reported), the dual load's second write, pointer
+updates, the accumulator writes, the static flags after the write, the CSR write, both memory
+accesses (load data after extension, store data masked to its size) and the next PC in program order
+(resolved branch target, loop start after a loop back edge, the trap entry ``{mtvec[31:2], 00}`` for
+a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after the
+instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is read back
+through the E1 read port, and the record carries the value after the write as its owner stored it
+(read-only bits and WARL fields applied).
 
 Stage control
 -------------
@@ -300,12 +358,14 @@ signal          equation and timing
 ``mispredict``  E1 resolution: discards the D bundle and the younger E1 slot
 ==============  ==============================================================================
 
-All holds come from registers: the LSU holds are registered-state based, ``done_o`` of the
-divider is a register, the WFI stall depends on W registers and the interrupt-pending state.
-LSU E1 holds only occur with an LSU instruction in slot 0 (the unit computes them from the E1
-register), and a divide or WFI is alone in its stage, so no unit other than the LSU ever sees
-its E1 access held by another unit. The fetch unit's ``flush_i`` of the align unit is the OR of
-the two registered redirects, and ``od_align`` masks the bundle in that cycle.
+All holds come from registers: the LSU holds are registered-state based, ``done_o`` of the divider
+is a register, the WFI stall depends on W registers and the interrupt-pending state. LSU E1 holds
+only occur with an LSU instruction in slot 0 (the unit computes them from the E1 register), and a
+divide or WFI is alone in its stage, so no unit other than the LSU ever sees its E1 access held by
+another unit. The MAC unit has no hold; a MAC in E1 beside a held LSU access waits with it (its
+request stays valid, it captures nothing until E1 advances). The fetch unit's ``flush_i`` of the
+align unit is the OR of the two registered redirects, and ``od_align`` masks the bundle in that
+cycle.
 
 Timing
 ------
@@ -325,8 +385,17 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
   the predicate outcome alone (a killed E1 also kills that bundle).
 * Predicate path: flag overlays from registers (index compares and zero detect in parallel),
   the branch file's evaluator, then the predicated-off signal into a few write-enable flops, the
-  scoreboard port valids and the LSU's registered ``e1_pred_off_i``; BRF continues into the
-  mispredict above with a shorter front part than JALR.
+  scoreboard port valids and the registered ``e1_pred_off_i`` of the LSU and the MAC unit; BRF
+  continues into the mispredict above with a shorter front part than JALR. The accumulator
+  predicate flags come from ``od_mac`` registers (index compare, 40-bit zero detect, about
+  0.5 ns) in parallel with the GPR overlays and are selected by the registered ``pred_acc``.
+* E1 MAC path: forwarding AND-OR (0.2 ns) into the MAC unit's E1 (operand crossbar, Booth
+  multipliers, compressors, about 1.4 ns by the MAC unit page) into its E1/E2 register. The
+  extract result leaves ``od_mac`` at about 1.5 ns and takes one 2:1 multiplexer (the unit
+  field) into the slot-1 W result register.
+* D issue path: the accumulator predicate interlock adds a 4:1 select of registered bits by the
+  decoded predicate register and an AND with the decoded ``pred_dyn``/``pred_acc``, beside the
+  GPR late-writer match.
 * D issue path into the align read pointer (the front end's critical path): the bundle comes
   from align registers; decode of the class bits and of the illegal checks (an exception makes
   the instruction serializing), the one-hot decode of the source fields ANDed with the
@@ -339,7 +408,9 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
   write-through multiplexer of the D read.
 
 Measured after synthesis (ORFS, ASAP7 slow corner, ideal clocks and wires, ``od_core`` as the
-top with registered ports, syn/od_unit.sdc), worst setup slack against 2.5 ns per path group:
+top with registered ports, syn/od_unit.sdc), worst setup slack against 2.5 ns per path group,
+before the MAC unit was connected (``od_core`` has not been synthesized with it yet; ``od_mac``
+alone met timing, see the MAC unit page):
 
 =============================================================  ==============  ==============
 path                                                           npu-control     sensor-hub
@@ -362,14 +433,17 @@ Assertions
 
 Each module ends with its concurrent assertions (``ifndef SYNTHESIS``): one-hot forwarding selects
 (scoreboard output and D/E1 register), forwarding never from a late result in E2, no issue into a
-held E1, exactly one older instruction per issued, E1 and W bundle, serializing instructions
-alone and only into an empty pipeline, instructions only in slots that can execute them, one
-writer per register and stage, x0 never tracked, younger commits only with or after the older,
-no retire record of a younger instruction without the older one, no commit while W is held, a
-committed W slot emptied, one exception at a time, the CSR read-back alone, mispredict redirects
-halfword aligned and never in two consecutive cycles, and the consume count within the valid
-instructions. ``od_decode`` and ``od_issue`` are combinational and use deferred immediate
-assertions (slot constraints, serializing instructions in slot 0, side-effect-free exceptions).
+held E1, exactly one older instruction per issued, E1 and W bundle, serializing instructions alone
+and only into an empty pipeline, instructions only in slots that can execute them, one writer per
+register and stage, x0 never tracked, younger commits only with or after the older, no retire record
+of a younger instruction without the older one, no commit while W is held, a committed W slot
+emptied, one exception at a time, the CSR read-back alone, mispredict redirects halfword aligned and
+never in two consecutive cycles, the consume count within the valid instructions, accumulator
+predicates only in slot 1, a MAC-class instruction in E2 always with the unit's result, and
+accumulator writes in a retire record only from a MAC-class instruction in W slot 1 (``od_mac`` adds
+its own lockstep, kill and commit assertions). ``od_decode`` and ``od_issue`` are combinational and
+use deferred immediate assertions (slot constraints, serializing instructions in slot 0,
+side-effect-free exceptions).
 
 od_core ports
 -------------
@@ -383,6 +457,7 @@ port                       dir   type                       meaning
 =========================  ====  =========================  =====================================
 ``clk_i``                  in    ``logic``                  core clock
 ``rst_ni``                 in    ``logic``                  asynchronous reset, active low
+``test_mode_i``            in    ``logic``                  scan test: clock gates on
 ``boot_addr_i``            in    ``logic [31:0]``           first fetch address
 ``hart_id_i``              in    ``logic [31:0]``           mhartid, sampled after reset
 ``itcm_fetch_req_o``       out   ``itcm_fetch_req_t``       F1 line request to the ITCM arbiter
@@ -410,13 +485,20 @@ port                       dir   type                       meaning
 =========================  ====  =========================  =====================================
 
 Not yet present: interrupt inputs (interrupt controller), the BIU data port of the LSU (the LSU
-has none yet), the hardware-loop, loop-buffer, MAC and FPU connections, debug.
+has none yet), the hardware-loop, loop-buffer and FPU connections, the shadow stack, debug.
 
 Verification status
 -------------------
 
 The top-level suite and the constrained-random streams of ``dv`` run against the reference
-model. Known differences, not design errors of this page: programs that write the loop or
-accumulator CSRs trap (their units are not built, so the numbers are illegal, as the registers
-page requires), and MAC, loop-setup, LBCTL and F instructions trap while their class enables are
-0, where the reference model already executes them.
+model, the MAC programs among them: ``dsp_mac`` (every MAC and accumulator operation, saturation,
+rounding, the CSRs, back-to-back MACs with every reader behind them, accumulator predicates, MAC
+and dual load paired in both orders, MACs around an E2 hold, beside a trapping load and a
+mispredicted branch, illegal encodings; both configurations), ``dsp_mac_perf`` and the random
+``mac_mix`` streams on two seeds. ``dsp_mac_perf`` measured, on npu-control, 0.50 cycles per tap
+and 2.00 instructions per cycle in the inner loop of its 64-tap Q15 FIR (dual load and MACD
+pairs), and 0.72 cycles per tap for the whole filter with its per-output overhead (no hardware
+loop). Known differences, not design errors of this page: programs that write the loop CSRs
+trap (the hardware-loop unit is not connected, so the numbers are illegal, as the registers page
+requires), and loop-setup, LBCTL and F instructions trap while their class enables are 0, where
+the reference model already executes them.

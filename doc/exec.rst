@@ -181,48 +181,52 @@ Architectural state of the branch file, all written when instructions leave W:
 * the eight static flags ``f0``..``f7``;
 * per GPR the dynamic flags ``od_dflags_t`` (``z``, ``s``, ``v``), x0 reads ``z = 1, s = 0,
   v = 0`` and is never written;
-* the CSRs ``odflags`` [7:0] (static flags) and ``odgprsat`` (V flags of x1..x31).
+* the CSRs ``odflags`` [7:0] (static flags) and ``odgprsat`` (V flags of x1..x31); it answers
+  the reads of ``odflags`` as a whole, bits [11:8] being the accumulator V flags of ``od_mac``
+  (``acc_v_i``).
 
 Parameters: ``Cfg``; ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t`` (type parameters, defaults
 the od_pkg CSR bus structs).
 
 Ports:
 
-====================  ====  ==============================  =====================================
-port                  dir   type                            meaning
-====================  ====  ==============================  =====================================
-``clk_i``             in    ``logic``                       clock
-``rst_ni``            in    ``logic``                       reset: all flags 0 (x registers:
-                                                            ``z`` 1)
-**static flag writes (W)**
-``sf_we_i``           in    ``logic [NUM_SLOT-1:0]``        write of a compare or flag-logic
-                                                            result that commits this cycle
-``sf_idx_i``          in    ``sflag_idx_t [NUM_SLOT-1:0]``  flag index ``fd``
-``sf_val_i``          in    ``logic [NUM_SLOT-1:0]``        value
-**dynamic flag writes (W)**
-``gpr_we_i``          in    ``logic [2:0]``                 a GPR write commits this cycle
-``gpr_waddr_i``       in    ``reg_idx_t [2:0]``             its register (x0 ignored)
-``gpr_dflags_i``      in    ``od_dflags_t [2:0]``           its flags (z, s of the value, v)
+====================  ====  ================================  =====================================
+port                  dir   type                              meaning
+====================  ====  ================================  =====================================
+``clk_i``             in    ``logic``                         clock
+``rst_ni``            in    ``logic``                         reset: all flags 0 (x registers:
+                                                              ``z`` 1)
+**static flags (W)**
+``sf_we_i``           in    ``logic [NUM_SLOT-1:0]``          write of a compare or flag-logic
+                                                              result that commits this cycle
+``sf_idx_i``          in    ``sflag_idx_t [NUM_SLOT-1:0]``    flag index ``fd``
+``sf_val_i``          in    ``logic [NUM_SLOT-1:0]``          value
+**GPR flags (W)**
+``gpr_we_i``          in    ``logic [2:0]``                   a GPR write commits this cycle
+``gpr_waddr_i``       in    ``reg_idx_t [2:0]``               its register (x0 ignored)
+``gpr_dflags_i``      in    ``od_dflags_t [2:0]``             its flags (z, s of the value, v)
 **CSR bus**
-``csr_rd_req_i``      in    ``csr_rd_req_t``                E1 read request
-``csr_rd_rsp_o``      out   ``csr_rd_rsp_t``                hit for 0x800 and 0x801, read data
-``csr_wr_i``          in    ``csr_wr_t``                    W write broadcast
+``csr_rd_req_i``      in    ``csr_rd_req_t``                  E1 read request
+``csr_rd_rsp_o``      out   ``csr_rd_rsp_t``                  hit for 0x800 and 0x801, read data
+``csr_wr_i``          in    ``csr_wr_t``                      W write broadcast
+``acc_v_i``           in    ``logic [NUM_ACC-1:0]``           committed accumulator V flags from
+                                                              ``od_mac`` (``odflags`` [11:8])
 **read ports (D)**
-``sflags_o``          out   ``logic [NUM_SFLAG-1:0]``       committed static flags
-``pr_idx_i``          in    ``reg_idx_t [NUM_SLOT-1:0]``    predicate register of each D slot
-``pr_dflags_o``       out   ``od_dflags_t [NUM_SLOT-1:0]``  its committed dynamic flags
-**predicate evaluator (E1, combinational)**
-``pe_pred_i``         in    ``logic [NUM_SLOT-1:0][4:0]``   predicate field of each E1 slot
-``e1_sflags_i``       in    ``logic [NUM_SFLAG-1:0]``       static flags as seen by E1 (forwarded)
-``pe_dflags_i``       in    ``od_dflags_t [NUM_SLOT-1:0]``  forwarded dynamic flags of each slot's
-                                                            predicate register
-``pe_true_o``         out   ``logic [NUM_SLOT-1:0]``        the predicate holds
-**flag-logic evaluator (E1, combinational)**
-``fl_op_i``           in    ``od_flog_op_e [NUM_SLOT-1:0]`` operation
-``fl_fs1_i``          in    ``sflag_idx_t [NUM_SLOT-1:0]``  first source flag
-``fl_fs2_i``          in    ``sflag_idx_t [NUM_SLOT-1:0]``  second source flag
-``fl_result_o``       out   ``logic [NUM_SLOT-1:0]``        result bit (uses ``e1_sflags_i``)
-====================  ====  ==============================  =====================================
+``sflags_o``          out   ``logic [NUM_SFLAG-1:0]``         committed static flags
+``pr_idx_i``          in    ``reg_idx_t [NUM_SLOT-1:0]``      predicate register of each D slot
+``pr_dflags_o``       out   ``od_dflags_t [NUM_SLOT-1:0]``    its committed dynamic flags
+**predicates (E1)**
+``pe_pred_i``         in    ``logic [NUM_SLOT-1:0][4:0]``     predicate field of each E1 slot
+``e1_sflags_i``       in    ``logic [NUM_SFLAG-1:0]``         static flags as seen by E1 (forwarded)
+``pe_dflags_i``       in    ``od_dflags_t [NUM_SLOT-1:0]``    forwarded dynamic flags of each slot's
+                                                              predicate register
+``pe_true_o``         out   ``logic [NUM_SLOT-1:0]``          the predicate holds
+**flag logic (E1)**
+``fl_op_i``           in    ``od_flog_op_e [NUM_SLOT-1:0]``   operation
+``fl_fs1_i``          in    ``sflag_idx_t [NUM_SLOT-1:0]``    first source flag
+``fl_fs2_i``          in    ``sflag_idx_t [NUM_SLOT-1:0]``    second source flag
+``fl_result_o``       out   ``logic [NUM_SLOT-1:0]``          result bit (uses ``e1_sflags_i``)
+====================  ====  ================================  =====================================
 
 Write ordering. Ports of each write group are in program order: a higher port index is younger
 and wins when two ports write the same flag or register in one cycle. For GPR dynamic flags
@@ -248,15 +252,17 @@ Predicate evaluation, per slot, with ``p = pe_pred_i``:
 Flag logic: AND ``f[fs1] & f[fs2]``, OR, XOR, ANDN ``f[fs1] & ~f[fs2]``, ORN
 ``f[fs1] | ~f[fs2]``, SET 1, CLR 0, MOV ``f[fs1]``, over ``e1_sflags_i``.
 
-CSR access. ``odflags`` reads ``{20'b0, accV[3:0], f[7:0]}``; a write takes [7:0]. The accumulator
-V flags [11:8] read 0 and ignore writes until the MAC unit is built; they then join the branch
-file together with the accumulator dynamic flags (an accumulator flag write port beside the GPR
-ports, and the accumulator predicate registers on the read ports). ``odgprsat`` reads the V flags
-of x31..x1 with bit 0 zero; a write sets the V flags of x1..x31 and leaves Z and S unchanged.
+CSR access. ``odflags`` reads ``{20'b0, acc_v_i[3:0], f[7:0]}``; a write takes [7:0] here, and
+``od_mac``, which holds the accumulator V flags, takes [11:8] from the same write broadcast (one
+responder per CSR number, so the read is merged here). The accumulator dynamic flags are not
+branch-file state: Z and S are functions of the 40-bit values and V is stored in ``od_mac``,
+whose predicate port gives ``od_core`` the flags of an accumulator predicate register in E1.
+``odgprsat`` reads the V flags of x31..x1 with bit 0 zero; a write sets the V flags of x1..x31
+and leaves Z and S unchanged.
 
-Interrupt hooks: the shadow stack saves and restores the static flags (and, with the MAC, the
-accumulator flags); its restore will be a further write port of the branch file with the lowest
-priority, applied at the return point when W is empty.
+Interrupt hooks: the shadow stack saves and restores the static flags (the accumulator V flags
+through ``od_mac``'s own hooks); its restore will be a further write port of the branch file
+with the lowest priority, applied at the return point when W is empty.
 
 Verification
 ------------

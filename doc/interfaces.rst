@@ -118,8 +118,18 @@ Execute units
   second stage.
 * ``od_div``: ``start_i`` is a level, sampled while the divider is idle; fixed latency:
   ``done_o`` rises in the ``od_pkg::DIV_CYCLES``-th cycle and holds until ``e1_adv_i``;
-  ``busy_o`` registered; ``cancel_i`` (the kill of the slot holding the divide) stops it at any
-  iteration and a new start is accepted in the next cycle.
+  ``busy_o`` registered; ``cancel_i`` (the kill of the slot holding the divide, ``kill_e1`` of
+  slot 1) stops it at any iteration and a new start is accepted in the next cycle.
+* ``od_mac``: slot 1, E1, E2 and a speculative W stage; never holds the pipeline. ``req_i``
+  (``od_mac_req_t``) is the slot-1 E1 instruction with its forwarded operands, captured at
+  ``e1_adv``; ``kill_e1_i`` is the slot-1 ``kill_e1``, ``kill_e2_i`` the flush,
+  ``e1_pred_off_i`` late (registered only), ``commit_i`` the slot-1 commit. The GPR result
+  (extracts, ACCRL, ACCRH) and its V flag come in E2 (``e2_result_o``, ``e2_dflags_o``) and are
+  registered into W by ``od_core``; the W accumulator writes (``w_acc_we_o``,
+  ``w_acc_wdata_o``) go into the retire record with the commit. ``pr_dflags_o`` gives the flags
+  of the accumulator a slot-1 E1 predicate tests (combinational from registers). The unit answers
+  the CSRs 0x830 to 0x837 on the CSR bus and provides the ``odflags`` [11:8] V flags to the
+  branch file (``acc_v_o``).
 * ``od_branch_unit``: E1; resolves conditional branches, BRF, JAL, JALR; produces the redirect
   (registered) and ``od_bp_update_t``.
 * ``od_branch_file``: committed static flags and per-GPR dynamic flags, written at W; read ports

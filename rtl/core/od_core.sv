@@ -1,15 +1,17 @@
 // od_core: the Omaha-DSP pipeline F1, F2, D, E1, E2, W with two lockstep slots, without memories.
 // Function: od_fetch (F1/F2) and od_align feed bundles of two instructions to the D stage
 // (od_core_id: decode, issue, scoreboard, register file); od_core_ex runs E1 (ALUs, branch unit,
-// multiplier, divider, LSU request, CSR read, predicates); od_core_wb completes E2 and commits
-// at W; od_lsu, od_csr, od_trap and od_branch_file are the shared units. The TCM ports of the
-// fetch unit and of the LSU are ports of od_core; the TCM banks and arbiters sit in od_dsp_top.
+// multiplier, divider, LSU and MAC requests, CSR read, predicates); od_core_wb completes E2 and
+// commits at W; od_lsu (slot 0), od_mac (slot 1, accumulators), od_csr, od_trap and
+// od_branch_file are the shared units. The TCM ports of the fetch unit and of the LSU are ports
+// of od_core; the TCM banks and arbiters sit in od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
 // (data-side ITCM load) or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2;
 // D issues only into an E1 that advances. Every hold is registered-state based. A trap,
 // MRET or refetch at W flushes everything younger (od_trap); a mispredict in E1 flushes the
 // younger slot and D; the registered redirects empty the align unit in the next cycle.
-// Latency: a mispredict costs three cycles, a load or multiply consumer one interlock cycle.
+// Latency: a mispredict costs three cycles, a load, multiply or extract consumer one interlock
+// cycle; MACs into one accumulator issue back to back.
 // Handshakes: TCM and line-request ports as documented in doc/tcm.rst and doc/fetch.rst.
 module od_core #(
     parameter od_pkg::od_cfg_t Cfg              = od_pkg::OD_CFG_NPU_CONTROL,
@@ -26,6 +28,7 @@ module od_core #(
     // Clock and reset
     input  logic                   clk_i,                // core clock
     input  logic                   rst_ni,               // asynchronous reset, active low
+    input  logic                   test_mode_i,          // scan test: clock gates on
     // Static configuration, sampled at reset
     input  logic            [31:0] boot_addr_i,          // first fetch address
     input  logic            [31:0] hart_id_i,            // mhartid
@@ -68,6 +71,7 @@ module od_core #(
   import od_pkg::*;
   import od_isa_pkg::*;
   import od_core_pkg::*;
+  import od_mac_pkg::od_mac_req_t;
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
@@ -143,7 +147,7 @@ module od_core #(
   logic                                csr_rd_we;
   word_t                               csr_rdata;
   logic                                csr_illegal;
-  od_csr_rd_rsp_t [          1:0]      csr_unit_rsp;  // [0] branch file, [1] LSU
+  od_csr_rd_rsp_t [          2:0]      csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC
   od_csr_wr_t                          csr_wr;
   od_csr_rd_req_t                      csr_rb;
   logic           [          1:0]      priv;
@@ -169,6 +173,21 @@ module od_core #(
   logic                                lsu_e1_hold;
   logic                                lsu_e2_hold;
   logic                                lsu_commit;
+  // MAC unit
+  od_mac_req_t                         mac_req;
+  logic                                mac_pred_off;
+  od_dflags_t                          mac_pr_dflags;
+  logic                                mac_e2_valid;
+  word_t                               mac_result;
+  // z and s of the MAC GPR result are derived from the W value like every GPR result's flags;
+  // only v comes from the unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  od_dflags_t                          mac_dflags;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [  NUM_ACC-1:0]      mac_acc_we;
+  acc_t           [          1:0]      mac_acc_wdata;
+  logic                                mac_commit;
+  logic           [  NUM_ACC-1:0]      acc_v;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
@@ -280,45 +299,48 @@ module od_core #(
   od_core_ex #(
       .Cfg(Cfg)
   ) u_ex (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .d_valid_i     (d_valid),
-      .d_rec_i       (d_rec),
-      .stall_e1_i    (stall_e1),
-      .stall_e2_i    (stall_e2),
-      .flush_i       (flush),
-      .w_valid_i     (w_valid),
-      .w_rec_i       (w_rec),
-      .sflags_i      (sflags),
-      .pr_idx_o      (pr_idx),
-      .pr_dflags_i   (pr_dflags),
-      .pe_pred_o     (pe_pred),
-      .e1_sflags_o   (e1_sflags),
-      .pe_dflags_o   (pe_dflags),
-      .pe_true_i     (pe_true),
-      .fl_op_o       (fl_op),
-      .fl_fs1_o      (fl_fs1),
-      .fl_fs2_o      (fl_fs2),
-      .fl_result_i   (fl_result),
-      .csr_rb_i      (csr_rb),
-      .csr_rd_req_o  (csr_rd_req),
-      .csr_rd_we_o   (csr_rd_we),
-      .csr_rdata_i   (csr_rdata),
-      .csr_illegal_i (csr_illegal),
-      .lsu_req_o     (lsu_req),
-      .lsu_pred_off_o(lsu_pred_off),
-      .mul_valid_o   (mul_valid),
-      .mul_result_o  (mul_result),
-      .div_wait_o    (div_wait),
-      .e1_valid_o    (e1_valid),
-      .e1_serial_o   (e1_serial),
-      .e1_wr_ok_o    (e1_wr_ok),
-      .e1_kill_o     (e1_kill),
-      .mispredict_o  (mispredict),
-      .redirect_br_o (redirect_br),
-      .bp_update_o   (bp_update_br),
-      .e2_valid_o    (e2_valid),
-      .e2_rec_o      (e2_rec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .d_valid_i      (d_valid),
+      .d_rec_i        (d_rec),
+      .stall_e1_i     (stall_e1),
+      .stall_e2_i     (stall_e2),
+      .flush_i        (flush),
+      .w_valid_i      (w_valid),
+      .w_rec_i        (w_rec),
+      .sflags_i       (sflags),
+      .pr_idx_o       (pr_idx),
+      .pr_dflags_i    (pr_dflags),
+      .pe_pred_o      (pe_pred),
+      .e1_sflags_o    (e1_sflags),
+      .pe_dflags_o    (pe_dflags),
+      .pe_true_i      (pe_true),
+      .fl_op_o        (fl_op),
+      .fl_fs1_o       (fl_fs1),
+      .fl_fs2_o       (fl_fs2),
+      .fl_result_i    (fl_result),
+      .csr_rb_i       (csr_rb),
+      .csr_rd_req_o   (csr_rd_req),
+      .csr_rd_we_o    (csr_rd_we),
+      .csr_rdata_i    (csr_rdata),
+      .csr_illegal_i  (csr_illegal),
+      .lsu_req_o      (lsu_req),
+      .lsu_pred_off_o (lsu_pred_off),
+      .mul_valid_o    (mul_valid),
+      .mul_result_o   (mul_result),
+      .mac_req_o      (mac_req),
+      .mac_pred_off_o (mac_pred_off),
+      .mac_pr_dflags_i(mac_pr_dflags),
+      .div_wait_o     (div_wait),
+      .e1_valid_o     (e1_valid),
+      .e1_serial_o    (e1_serial),
+      .e1_wr_ok_o     (e1_wr_ok),
+      .e1_kill_o      (e1_kill),
+      .mispredict_o   (mispredict),
+      .redirect_br_o  (redirect_br),
+      .bp_update_o    (bp_update_br),
+      .e2_valid_o     (e2_valid),
+      .e2_rec_o       (e2_rec)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -327,41 +349,47 @@ module od_core #(
   od_core_wb #(
       .Cfg(Cfg)
   ) u_wb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .e2_valid_i   (e2_valid),
-      .e2_rec_i     (e2_rec),
-      .lsu_rsp_i    (lsu_rsp),
-      .mul_valid_i  (mul_valid),
-      .mul_result_i (mul_result),
-      .stall_e2_i   (stall_e2),
-      .stall_w_i    (stall_w),
-      .flush_i      (flush),
-      .w_valid_o    (w_valid),
-      .w_rec_o      (w_rec),
-      .w_serial_o   (w_serial),
-      .rf_we_o      (rf_we),
-      .rf_waddr_o   (rf_waddr),
-      .rf_wdata_o   (rf_wdata),
-      .sf_we_o      (sf_we),
-      .sf_idx_o     (sf_idx),
-      .sf_val_o     (sf_val),
-      .df_we_o      (df_we),
-      .df_waddr_o   (df_waddr),
-      .df_flags_o   (df_flags),
-      .sflags_i     (sflags),
-      .csr_wr_o     (csr_wr),
-      .trap_req_o   (trap_req),
-      .refetch_o    (refetch),
-      .refetch_pc_o (refetch_pc),
-      .trap_pc_i    ({mtvec[31:2], 2'b00}),
-      .mepc_i       (mepc),
-      .lsu_commit_o (lsu_commit),
-      .bp_update_o  (bp_update_w),
-      .csr_rb_o     (csr_rb),
-      .csr_rdata_i  (csr_rdata),
-      .instret_inc_o(instret_inc),
-      .retire_o     (retire_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .e2_valid_i     (e2_valid),
+      .e2_rec_i       (e2_rec),
+      .lsu_rsp_i      (lsu_rsp),
+      .mul_valid_i    (mul_valid),
+      .mul_result_i   (mul_result),
+      .mac_valid_i    (mac_e2_valid),
+      .mac_result_i   (mac_result),
+      .mac_v_i        (mac_dflags.v),
+      .mac_acc_we_i   (mac_acc_we),
+      .mac_acc_wdata_i(mac_acc_wdata),
+      .stall_e2_i     (stall_e2),
+      .stall_w_i      (stall_w),
+      .flush_i        (flush),
+      .w_valid_o      (w_valid),
+      .w_rec_o        (w_rec),
+      .w_serial_o     (w_serial),
+      .rf_we_o        (rf_we),
+      .rf_waddr_o     (rf_waddr),
+      .rf_wdata_o     (rf_wdata),
+      .sf_we_o        (sf_we),
+      .sf_idx_o       (sf_idx),
+      .sf_val_o       (sf_val),
+      .df_we_o        (df_we),
+      .df_waddr_o     (df_waddr),
+      .df_flags_o     (df_flags),
+      .sflags_i       (sflags),
+      .csr_wr_o       (csr_wr),
+      .trap_req_o     (trap_req),
+      .refetch_o      (refetch),
+      .refetch_pc_o   (refetch_pc),
+      .trap_pc_i      ({mtvec[31:2], 2'b00}),
+      .mepc_i         (mepc),
+      .lsu_commit_o   (lsu_commit),
+      .mac_commit_o   (mac_commit),
+      .bp_update_o    (bp_update_w),
+      .csr_rb_o       (csr_rb),
+      .csr_rdata_i    (csr_rdata),
+      .instret_inc_o  (instret_inc),
+      .retire_o       (retire_o)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -381,6 +409,7 @@ module od_core #(
       .csr_rd_req_i(csr_rd_req),
       .csr_rd_rsp_o(csr_unit_rsp[0]),
       .csr_wr_i    (csr_wr),
+      .acc_v_i     (acc_v),
       .sflags_o    (sflags),
       .pr_idx_i    (pr_idx),
       .pr_dflags_o (pr_dflags),
@@ -440,6 +469,55 @@ module od_core #(
   );
 
   // -----------------------------------------------------------------------------------------------
+  // MAC unit (slot 1): accumulators, their CSRs and V flags, the accumulator predicate port
+  // -----------------------------------------------------------------------------------------------
+  // The in-flight write masks serve nothing here: the predicate interlock uses the decoded
+  // accumulator writes of the E1 record (registered in the scoreboard), and no accumulator data
+  // hazard stalls. busy_o and ss_acc_o are for the shadow stack, not built yet; until then its
+  // restore is tied off.
+  od_mac #(
+      .Cfg(Cfg)
+  ) u_mac (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_en_i    (test_mode_i),
+      .e1_adv_i     (!stall_e1),
+      .e2_adv_i     (!stall_e2),
+      .w_adv_i      (!stall_w),
+      .kill_e1_i    (e1_kill[1]),
+      .kill_e2_i    (flush),
+      .commit_i     (mac_commit),
+      .e1_pred_off_i(mac_pred_off),
+      .req_i        (mac_req),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .acc_wr_e1_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .e2_valid_o   (mac_e2_valid),
+      .e2_result_o  (mac_result),
+      .e2_dflags_o  (mac_dflags),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .acc_wr_e2_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .w_acc_we_o   (mac_acc_we),
+      .w_acc_wdata_o(mac_acc_wdata),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .busy_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pr_idx_i     (pr_idx[1][1:0]),
+      .pr_dflags_o  (mac_pr_dflags),
+      .csr_rd_req_i (csr_rd_req),
+      .csr_rd_rsp_o (csr_unit_rsp[2]),
+      .csr_wr_i     (csr_wr),
+      .acc_v_o      (acc_v),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .ss_acc_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .ss_restore_i (1'b0),
+      .ss_acc_i     ('0),
+      .ss_v_i       ('0)
+  );
+
+  // -----------------------------------------------------------------------------------------------
   // CSRs and trap unit
   // -----------------------------------------------------------------------------------------------
   logic [NUM_HPM-1:0] hpm_d;
@@ -467,7 +545,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(2)
+      .NumRsp(3)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

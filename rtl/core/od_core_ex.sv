@@ -2,72 +2,80 @@
 // Function: per slot the forwarding muxes (registered one-hot selects over the D operand, the E2
 // and the W result registers), od_alu, predicate evaluation (through od_branch_file) on the
 // static flags and the predicate register's dynamic flags as seen by E1, and the E1 result;
-// slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1 od_mul and od_div.
+// slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1 od_mul, od_div and the
+// od_mac request (the MAC unit itself sits in od_core, beside the LSU).
 // Flags as seen by E1: the committed flags overlaid by the writes of W and then of E2 (both from
 // registers, so the overlay is early); an E1 writer is never needed because a reader does not
-// pair with the writer of its bundle. Z and S of a forwarded GPR come from its value.
+// pair with the writer of its bundle. Z and S of a forwarded GPR come from its value. An
+// accumulator predicate register (slot 1) takes od_mac's predicate port instead.
 // Hold: while E1 is held, the D/E1 register captures the forwarded operands and switches its
 // selects to the captured value, because the producers move on (E2 to W, W to the register
 // file). A held E1 sends a bubble to E2.
 // Kill: flush_i discards E1; a mispredict of the slot-0 branch (resolved when E1 advances)
-// discards the younger slot-1 instruction and the bundle issuing from D (mispredict_o).
+// discards the younger slot-1 instruction (also cancelling its divide) and the bundle issuing
+// from D (mispredict_o).
 // Latency: one cycle per register. Handshakes: none (stage controls from od_core).
 module od_core_ex
   import od_pkg::*;
   import od_core_pkg::*;
+  import od_mac_pkg::od_mac_req_t;
 #(
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                                clk_i,           // clock
-    input  logic                                rst_ni,          // reset, active low
+    input  logic                                clk_i,            // clock
+    input  logic                                rst_ni,           // reset, active low
     // D/E1 records from od_core_id
-    input  logic           [ NUM_SLOT-1:0]      d_valid_i,       // slot issues
-    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec_i,         // record per slot
+    input  logic           [ NUM_SLOT-1:0]      d_valid_i,        // slot issues
+    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec_i,          // record per slot
     // Stage control
-    input  logic                                stall_e1_i,      // E1 is held
-    input  logic                                stall_e2_i,      // E2 is held
-    input  logic                                flush_i,         // trap flush from W
+    input  logic                                stall_e1_i,       // E1 is held
+    input  logic                                stall_e2_i,       // E2 is held
+    input  logic                                flush_i,          // trap flush from W
     // W register (forwarding and flag overlay)
-    input  logic           [ NUM_SLOT-1:0]      w_valid_i,       // W slot valid
-    input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,         // W records
+    input  logic           [ NUM_SLOT-1:0]      w_valid_i,        // W slot valid
+    input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,          // W records
     // Branch file
-    input  logic           [NUM_SFLAG-1:0]      sflags_i,        // committed flags
-    output reg_idx_t       [ NUM_SLOT-1:0]      pr_idx_o,        // predicate register
-    input  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags_i,     // its committed flags
-    output logic           [ NUM_SLOT-1:0][4:0] pe_pred_o,       // predicate field
-    output logic           [NUM_SFLAG-1:0]      e1_sflags_o,     // flags seen by E1
-    output od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags_o,     // forwarded flags
-    input  logic           [ NUM_SLOT-1:0]      pe_true_i,       // predicate holds
-    output od_flog_op_e    [ NUM_SLOT-1:0]      fl_op_o,         // flag logic op
-    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1_o,        // first source
-    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2_o,        // second source
-    input  logic           [ NUM_SLOT-1:0]      fl_result_i,     // flag logic result
+    input  logic           [NUM_SFLAG-1:0]      sflags_i,         // committed flags
+    output reg_idx_t       [ NUM_SLOT-1:0]      pr_idx_o,         // predicate register
+    input  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags_i,      // its committed flags
+    output logic           [ NUM_SLOT-1:0][4:0] pe_pred_o,        // predicate field
+    output logic           [NUM_SFLAG-1:0]      e1_sflags_o,      // flags seen by E1
+    output od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags_o,      // forwarded flags
+    input  logic           [ NUM_SLOT-1:0]      pe_true_i,        // predicate holds
+    output od_flog_op_e    [ NUM_SLOT-1:0]      fl_op_o,          // flag logic op
+    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1_o,         // first source
+    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2_o,         // second source
+    input  logic           [ NUM_SLOT-1:0]      fl_result_i,      // flag logic result
     // CSR read (slot 0) and the read-back of a committed write (od_core_wb)
-    input  od_csr_rd_req_t                      csr_rb_i,        // read-back request
-    output od_csr_rd_req_t                      csr_rd_req_o,    // read request
-    output logic                                csr_rd_we_o,     // it also writes
-    input  word_t                               csr_rdata_i,     // merged read data
-    input  logic                                csr_illegal_i,   // illegal access
+    input  od_csr_rd_req_t                      csr_rb_i,         // read-back request
+    output od_csr_rd_req_t                      csr_rd_req_o,     // read request
+    output logic                                csr_rd_we_o,      // it also writes
+    input  word_t                               csr_rdata_i,      // merged read data
+    input  logic                                csr_illegal_i,    // illegal access
     // Load-store unit (slot 0)
-    output od_lsu_req_t                         lsu_req_o,       // E1 request
-    output logic                                lsu_pred_off_o,  // predicated off
+    output od_lsu_req_t                         lsu_req_o,        // E1 request
+    output logic                                lsu_pred_off_o,   // predicated off
     // Multiplier result in E2 (slot 1)
-    output logic                                mul_valid_o,     // E2 holds a multiply
-    output word_t                               mul_result_o,    // its result
+    output logic                                mul_valid_o,      // E2 holds a multiply
+    output word_t                               mul_result_o,     // its result
+    // MAC unit (slot 1)
+    output od_mac_req_t                         mac_req_o,        // E1 request
+    output logic                                mac_pred_off_o,   // predicated off (late)
+    input  od_dflags_t                          mac_pr_dflags_i,  // accumulator predicate flags
     // Status
-    output logic                                div_wait_o,      // divide not finished
-    output logic           [ NUM_SLOT-1:0]      e1_valid_o,      // E1 slot valid
-    output logic                                e1_serial_o,     // serializing in E1
-    output logic           [ NUM_SLOT-1:0]      e1_wr_ok_o,      // E1 slot writes
-    output logic           [ NUM_SLOT-1:0]      e1_kill_o,       // E1 slot killed
-    output logic                                mispredict_o,    // kill D and younger
+    output logic                                div_wait_o,       // divide not finished
+    output logic           [ NUM_SLOT-1:0]      e1_valid_o,       // E1 slot valid
+    output logic                                e1_serial_o,      // serializing in E1
+    output logic           [ NUM_SLOT-1:0]      e1_wr_ok_o,       // E1 slot writes
+    output logic           [ NUM_SLOT-1:0]      e1_kill_o,        // E1 slot killed
+    output logic                                mispredict_o,     // kill D and younger
     // Fetch
-    output od_redirect_t                        redirect_br_o,   // registered redirect
-    output od_bp_update_t                       bp_update_o,     // resolution
+    output od_redirect_t                        redirect_br_o,    // registered redirect
+    output od_bp_update_t                       bp_update_o,      // resolution
     // E1/E2 register
-    output logic           [ NUM_SLOT-1:0]      e2_valid_o,      // E2 slot valid
-    output od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec_o         // E2 records
+    output logic           [ NUM_SLOT-1:0]      e2_valid_o,       // E2 slot valid
+    output od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec_o          // E2 records
 );
 
   import od_isa_pkg::*;
@@ -200,6 +208,11 @@ module od_core_ex
           pe_dflags_o[s] = e2_df[p];
         end
       end
+    end
+    // An accumulator predicate (MAC class, slot 1 only): od_mac's port shows the W result or the
+    // committed value; the scoreboard keeps a writer of that accumulator out of E2 meanwhile.
+    if (e1_q[1].dec.pred_acc) begin
+      pe_dflags_o[1] = mac_pr_dflags_i;
     end
   end
 
@@ -334,7 +347,7 @@ module od_core_ex
   assign lsu_pred_off_o = pred_off[0];
 
   // -----------------------------------------------------------------------------------------------
-  // Slot 1: multiplier and divider
+  // Slot 1: multiplier, divider and the MAC request
   // -----------------------------------------------------------------------------------------------
   logic  div_start;
   logic  div_done;
@@ -368,7 +381,8 @@ module od_core_ex
       .a_i     (fwd_a[1]),
       .b_i     (fwd_b[1]),
       .e1_adv_i(!stall_e1_i),
-      .cancel_i(flush_i),
+      // the kill of its own slot: a flush, or a mispredict of an older branch in slot 0
+      .cancel_i(kill[1]),
       // the E1 hold uses done_o; busy is not needed
       /* verilator lint_off PINCONNECTEMPTY */
       .busy_o  (),
@@ -379,6 +393,13 @@ module od_core_ex
 
   // the divide holds E1 until its fixed latency has elapsed (registered done)
   assign div_wait_o = div_start && !div_done;
+
+  // The MAC request is not masked with the kills (od_mac takes kill_e1 separately); the
+  // predicate outcome only reaches its E2 register.
+  assign mac_req_o = od_mac_pkg::mac_req_from_instr(
+      e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_MAC), e1_q[1].raw, fwd_a[1], fwd_b[1]
+  );
+  assign mac_pred_off_o = pred_off[1];
 
   // -----------------------------------------------------------------------------------------------
   // E1 results and the E2 records
@@ -494,12 +515,18 @@ module od_core_ex
         e1_q[s].sel_b
     ))
     else $error("od_core_ex: operand B forwarding select not one-hot");
-    // a forwarding source in E2 holds an E1 result (late results interlock in D)
-    a_fwd_e2_ready :
+    // a forwarding source in E2 holds an E1 result (late results interlock in D): loads and
+    // ARRD in slot 0, multiplies and MAC extracts in slot 1
+    a_fwd_e2s0_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (e1_valid_q[s] && ((e1_q[s].sel_a.e2s0 || e1_q[s].sel_b.e2s0) && e2_valid_q[0])) |->
-      ((e2_q[0].unit != UNIT_LSU) && (e2_q[0].unit != UNIT_MUL)))
-    else $error("od_core_ex: forwarding from a late result in E2");
+      (e2_q[0].unit != UNIT_LSU))
+    else $error("od_core_ex: forwarding from a late slot-0 result in E2");
+    a_fwd_e2s1_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (e1_valid_q[s] && ((e1_q[s].sel_a.e2s1 || e1_q[s].sel_b.e2s1) && e2_valid_q[1])) |->
+      ((e2_q[1].unit != UNIT_MUL) && (e2_q[1].unit != UNIT_MAC)))
+    else $error("od_core_ex: forwarding from a late slot-1 result in E2");
   end
   a_slot_classes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -518,6 +545,10 @@ module od_core_ex
   a_serial_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) e1_serial_o |-> $onehot(e1_valid_q))
   else $error("od_core_ex: serializing instruction paired");
+  // accumulator predicates exist only on MAC-class instructions, which run in slot 1
+  a_pred_acc_slot1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(e1_valid_q[0] && e1_q[0].dec.pred_acc))
+  else $error("od_core_ex: accumulator predicate in slot 0");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,16 +1,17 @@
 // od_core_wb: E2 result selection, the E2/W register and the W stage of od_core.
 // Function: E2 completes each slot record with the LSU response (load data, both halves of the
-// dual load, precise fault, access addresses, pointer updates) or the multiplier result and
-// registers it into W. W commits both slots in program order using the records' older flag:
-// the older one commits unless it traps; the younger one commits unless it traps or the older
-// one traps or refetches (FENCE.I, MRET, a non-branch predicted taken). The oldest exception is
-// reported to od_trap with the younger's fate decided here; refetches go to od_trap as well.
-// Commits write the register file (slot 0 rd, slot 1 rd, rd_y) and the branch file (in age
-// order), broadcast the CSR write, commit the LSU instruction, and produce the retire records
-// (rec[0] older) with every write and memory access. The retired-instruction count is
-// registered for od_csr. The record of a committed CSR write leaves one cycle later: the CSR
-// is read back through the (then idle) E1 read port, so the record carries the value after the
-// write as the CSR's owner stored it (read-only and WARL fields applied).
+// dual load, precise fault, access addresses, pointer updates), the multiplier or the MAC GPR
+// result and registers it into W. W commits both slots in program order using the records'
+// older flag: the older one commits unless it traps; the younger one commits unless it traps or
+// the older one traps or refetches (FENCE.I, MRET, a non-branch predicted taken). The oldest
+// exception is reported to od_trap with the younger's fate decided here; refetches go to
+// od_trap as well. Commits write the register file (slot 0 rd, slot 1 rd, rd_y) and the branch
+// file (in age order), broadcast the CSR write, commit the LSU and MAC instructions, and produce
+// the retire records (rec[0] older) with every write and memory access (accumulator writes from
+// od_mac's W stage). The retired-instruction count is registered for od_csr. The record of a
+// committed CSR write leaves one cycle later: the CSR is read back through the (then idle) E1
+// read port, so the record carries the value after the write as the CSR's owner stored it
+// (read-only and WARL fields applied).
 // Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
 module od_core_wb
   import od_pkg::*;
@@ -19,52 +20,59 @@ module od_core_wb
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                              clk_i,          // clock
-    input  logic                              rst_ni,         // reset, active low
+    input  logic                              clk_i,            // clock
+    input  logic                              rst_ni,           // reset, active low
     // E2 records
-    input  logic              [ NUM_SLOT-1:0] e2_valid_i,     // E2 slot valid
-    input  od_e2_rec_t        [ NUM_SLOT-1:0] e2_rec_i,       // E2 records
+    input  logic              [ NUM_SLOT-1:0] e2_valid_i,       // E2 slot valid
+    input  od_e2_rec_t        [ NUM_SLOT-1:0] e2_rec_i,         // E2 records
     // E2 results
-    input  od_lsu_rsp_t                       lsu_rsp_i,      // slot-0 LSU response
-    input  logic                              mul_valid_i,    // slot-1 multiply
-    input  word_t                             mul_result_i,   // its result
+    input  od_lsu_rsp_t                       lsu_rsp_i,        // slot-0 LSU response
+    input  logic                              mul_valid_i,      // slot-1 multiply
+    input  word_t                             mul_result_i,     // its result
+    input  logic                              mac_valid_i,      // slot-1 MAC-class instruction
+    input  word_t                             mac_result_i,     // its GPR result
+    input  logic                              mac_v_i,          // its V flag
+    // MAC W stage (accumulator writes in flight, for the retire record)
+    input  logic              [  NUM_ACC-1:0] mac_acc_we_i,     // accumulators written
+    input  acc_t              [          1:0] mac_acc_wdata_i,  // [0] lower, [1] upper index
     // Stage control
-    input  logic                              stall_e2_i,     // E2 is held
-    input  logic                              stall_w_i,      // W is held (WFI)
-    input  logic                              flush_i,        // trap flush from W
+    input  logic                              stall_e2_i,       // E2 is held
+    input  logic                              stall_w_i,        // W is held (WFI)
+    input  logic                              flush_i,          // trap flush from W
     // W register
-    output logic              [ NUM_SLOT-1:0] w_valid_o,      // W slot valid
-    output od_w_rec_t         [ NUM_SLOT-1:0] w_rec_o,        // W records
-    output logic                              w_serial_o,     // serializing in W
+    output logic              [ NUM_SLOT-1:0] w_valid_o,        // W slot valid
+    output od_w_rec_t         [ NUM_SLOT-1:0] w_rec_o,          // W records
+    output logic                              w_serial_o,       // serializing in W
     // Register file writes: slot 0 rd, slot 1 rd, slot 0 rd_y
-    output logic              [          2:0] rf_we_o,        // write enable
-    output reg_idx_t          [          2:0] rf_waddr_o,     // register
-    output word_t             [          2:0] rf_wdata_o,     // value
+    output logic              [          2:0] rf_we_o,          // write enable
+    output reg_idx_t          [          2:0] rf_waddr_o,       // register
+    output word_t             [          2:0] rf_wdata_o,       // value
     // Branch file writes, in program order
-    output logic              [ NUM_SLOT-1:0] sf_we_o,        // static flag write
-    output sflag_idx_t        [ NUM_SLOT-1:0] sf_idx_o,       // flag index
-    output logic              [ NUM_SLOT-1:0] sf_val_o,       // flag value
-    output logic              [          2:0] df_we_o,        // GPR flag write
-    output reg_idx_t          [          2:0] df_waddr_o,     // its register
-    output od_dflags_t        [          2:0] df_flags_o,     // its flags
-    input  logic              [NUM_SFLAG-1:0] sflags_i,       // committed flags
+    output logic              [ NUM_SLOT-1:0] sf_we_o,          // static flag write
+    output sflag_idx_t        [ NUM_SLOT-1:0] sf_idx_o,         // flag index
+    output logic              [ NUM_SLOT-1:0] sf_val_o,         // flag value
+    output logic              [          2:0] df_we_o,          // GPR flag write
+    output reg_idx_t          [          2:0] df_waddr_o,       // its register
+    output od_dflags_t        [          2:0] df_flags_o,       // its flags
+    input  logic              [NUM_SFLAG-1:0] sflags_i,         // committed flags
     // CSR write and trap interface
-    output od_csr_wr_t                        csr_wr_o,       // committed CSR write
-    output od_trap_req_t                      trap_req_o,     // to od_trap
-    output logic                              refetch_o,      // refetch after commit
-    output word_t                             refetch_pc_o,   // refetch address
-    input  word_t                             trap_pc_i,      // exception entry
-    input  word_t                             mepc_i,         // return address
-    // Load-store unit
-    output logic                              lsu_commit_o,   // slot 0 commits
+    output od_csr_wr_t                        csr_wr_o,         // committed CSR write
+    output od_trap_req_t                      trap_req_o,       // to od_trap
+    output logic                              refetch_o,        // refetch after commit
+    output word_t                             refetch_pc_o,     // refetch address
+    input  word_t                             trap_pc_i,        // exception entry
+    input  word_t                             mepc_i,           // return address
+    // Load-store unit and MAC unit
+    output logic                              lsu_commit_o,     // slot 0 commits
+    output logic                              mac_commit_o,     // slot 1 commits
     // Predictor update of a refetched non-branch
-    output od_bp_update_t                     bp_update_o,    // kind CF_NONE
+    output od_bp_update_t                     bp_update_o,      // kind CF_NONE
     // CSR read-back of a committed CSR write (value after the write, for the retire record)
-    output od_csr_rd_req_t                    csr_rb_o,       // read in the next cycle
-    input  word_t                             csr_rdata_i,    // its read data
+    output od_csr_rd_req_t                    csr_rb_o,         // read in the next cycle
+    input  word_t                             csr_rdata_i,      // its read data
     // Counters and retire
-    output logic              [          1:0] instret_inc_o,  // registered count
-    output od_retire_bundle_t                 retire_o        // rec[0] older
+    output logic              [          1:0] instret_inc_o,    // registered count
+    output od_retire_bundle_t                 retire_o          // rec[0] older
 );
 
   import od_isa_pkg::*;
@@ -136,9 +144,13 @@ module od_core_wb
       w_d[0].ar_idx   = lsu_rsp_i.ar_idx;
       w_d[0].ar_wdata = lsu_rsp_i.ar_wdata;
     end
-    // slot 1: multiplier
+    // slot 1: multiplier, MAC (extracts and accumulator reads; flags z and s from the value)
     if ((e2_rec_i[1].unit == UNIT_MUL) && mul_valid_i) begin
       w_d[1].ins.result = mul_result_i;
+    end
+    if ((e2_rec_i[1].unit == UNIT_MAC) && mac_valid_i) begin
+      w_d[1].ins.result = mac_result_i;
+      w_d[1].ins.res_v  = mac_v_i;
     end
   end
 
@@ -313,6 +325,7 @@ module od_core_wb
   end
 
   assign lsu_commit_o = commit[0];
+  assign mac_commit_o = commit[1];
 
   // -----------------------------------------------------------------------------------------------
   // Retired-instruction count (registered for od_csr). An instruction that writes minstret
@@ -395,6 +408,10 @@ module od_core_wb
   always_comb begin : p_rec
     rec[0] = retire_rec(wo, ov && leave, o_commit, sf_after_o, trap_pc_i, mepc_i);
     rec[1] = retire_rec(wy, y_live && leave, y_commit, sf_after_y, trap_pc_i, mepc_i);
+    // accumulator writes of the slot-1 instruction (od_mac's W stage; 0 unless it is MAC class
+    // and not predicated off)
+    rec[!old_s].acc_we = commit[1] ? mac_acc_we_i : '0;
+    rec[!old_s].acc_wdata = mac_acc_wdata_i;
     if (!ov) begin
       rec[0].valid = 1'b0;
     end
@@ -460,6 +477,14 @@ module od_core_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (e2_valid_i[1] && (e2_rec_i[1].unit == UNIT_MUL)) |-> mul_valid_i)
   else $error("od_core_wb: multiply in E2 without a multiplier result");
+  a_mac_e2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_i[1] && (e2_rec_i[1].unit == UNIT_MAC)) |-> mac_valid_i)
+  else $error("od_core_wb: MAC-class instruction in E2 without a MAC result");
+  a_mac_acc_slot1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mac_acc_we_i != '0) |-> (w_valid_q[1] && (w_q[1].ins.unit == UNIT_MAC)))
+  else $error("od_core_wb: accumulator write without a MAC-class instruction in W slot 1");
   a_hold_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stall_w_i |-> !(trap_req_o.exc || trap_req_o.mret || refetch_o))

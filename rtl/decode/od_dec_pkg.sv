@@ -12,7 +12,7 @@ package od_dec_pkg;
   // ---------------------------------------------------------------------------------------------
   // Per-class decode enables (1: the class executes, 0: it raises illegal instruction)
   // ---------------------------------------------------------------------------------------------
-  localparam bit DEC_EN_MAC = 1'b0;  // MAC and accumulator operations (od_mac)
+  localparam bit DEC_EN_MAC = 1'b1;  // MAC and accumulator operations (od_mac)
   localparam bit DEC_EN_LOOP = 1'b0;  // LPSETUP, LPSETUPI (od_hwloop)
   localparam bit DEC_EN_LBCTL = 1'b0;  // LBCTL (loop buffer in od_align)
   localparam bit DEC_EN_FP = 1'b0;  // F extension incl. FLW/FSW (od_fpu)
@@ -42,7 +42,7 @@ package od_dec_pkg;
     UNIT_DIV  = 4'd5,  // od_div, result when it leaves E1
     UNIT_LSU  = 4'd6,  // od_lsu, load data in E2
     UNIT_CSR  = 4'd7,  // CSR read in E1
-    UNIT_MAC  = 4'd8,  // od_mac (not built)
+    UNIT_MAC  = 4'd8,  // od_mac, GPR results (extracts, ACCRL, ACCRH) in E2
     UNIT_FPU  = 4'd9   // od_fpu (not built)
   } od_unit_e;
 
@@ -99,7 +99,7 @@ package od_dec_pkg;
     reg_idx_t rd;
     logic rd2_we;  // second write: rd_y of the dual load
     reg_idx_t rd2;
-    logic late;  // result is known at the end of E2 (load, MUL, ARRD)
+    logic late;  // result is known at the end of E2 (load, MUL, ARRD, MAC extracts)
     // units and operations
     od_unit_e unit;
     od_alu_op_e alu_op;
@@ -143,7 +143,7 @@ package od_dec_pkg;
     // address registers touched (for intra-bundle ordering and the AR scoreboard)
     logic [NUM_AR-1:0] ar_rd;
     logic [NUM_AR-1:0] ar_wr;
-    // accumulators (MAC class; zero while DEC_EN_MAC is clear)
+    // accumulators (MAC class)
     logic [NUM_ACC-1:0] acc_rd;
     logic [NUM_ACC-1:0] acc_wr;
     logic [3:0] mac_op;  // op4 of the MAC group

@@ -1,10 +1,10 @@
-// od_sb_track: per-register scoreboard state of one register class (GPRs now; accumulators and
-// FPRs use further instances when their units land).
+// od_sb_track: per-register scoreboard state of one register class (GPRs now; the FPRs use a
+// further instance when the FPU lands; accumulators need only od_scoreboard's predicate rule).
 // Function: holds, as registered one-hot masks over the NumRegs registers, which registers the
 // instructions in E1 and in E2 write, per writer port, and which E1 writers produce their result
-// only at the end of E2 (late: loads, MUL, ARRD). For each source of the D bundle it returns
-// late_o (a late E1 writer: the source is not ready for the next E1, one interlock cycle), and
-// the E1 and E2 writer hits that od_scoreboard turns into forwarding selects.
+// only at the end of E2 (late: loads, MUL, ARRD, MAC extracts). For each source of the D bundle
+// it returns late_o (a late E1 writer: the source is not ready for the next E1, one interlock
+// cycle), and the E1 and E2 writer hits that od_scoreboard turns into forwarding selects.
 // All outputs are an AND-OR of the registered masks with the decoded source index; the E1 hits
 // are gated with e1_wr_ok_i (predicate outcome of the E1 writer, late in the cycle), which only
 // feeds the forwarding-select registers; kills of E1 (e1_kill_i, flush_i) only clear port valid

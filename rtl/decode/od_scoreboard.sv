@@ -10,8 +10,12 @@
 // Other register classes need no interlock: static flags and address registers have latency 1
 // (compare and flag results are forwarded into E1 from E2 and W; pointer and AR writes are
 // forwarded inside the LSU), and an instruction that reads a flag or AR written by the older
-// one of its bundle does not pair (od_issue). Accumulators and FPRs add od_sb_track instances
-// with their units.
+// one of its bundle does not pair (od_issue). Accumulator values need no interlock either: every
+// MAC-class reader reads its accumulators in E2, where od_mac forwards the W result. The one
+// accumulator interlock is the predicate: a dynamic predicate on acc[k] reads the flags in E1
+// from od_mac's predicate port, which shows W and committed values only, so the instruction waits
+// one cycle while E1 holds a writer of acc[k] (registered E1 write mask, any predicate outcome).
+// The extracts and accumulator reads to a GPR are late writers of the GPR tracker.
 // Latency: combinational from the bundle and registered state. Handshakes: none.
 module od_scoreboard
   import od_pkg::*;
@@ -44,12 +48,16 @@ module od_scoreboard
   localparam int unsigned WrS0 = 0;
   localparam int unsigned WrS1 = 1;
   localparam int unsigned WrY = 2;
+  localparam int unsigned AccIdxW = $clog2(NUM_ACC);
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
   // -----------------------------------------------------------------------------------------------
   if (NUM_SLOT != 2) begin : g_check_slots
     $error("od_scoreboard: built for two slots");
+  end
+  if (NUM_ACC != 4) begin : g_check_acc
+    $error("od_scoreboard: built for four accumulators (predicate register bits [1:0])");
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -120,6 +128,41 @@ module od_scoreboard
   );
 
   // -----------------------------------------------------------------------------------------------
+  // Accumulator predicate interlock: accumulators written by the instructions in E1. Control
+  // state (reset); it follows E1 like the GPR port valid bits and ignores the E1 predicate, so
+  // the stall depends on registered state only.
+  // -----------------------------------------------------------------------------------------------
+  logic [ NUM_ACC-1:0] e1_acc_wr_q;
+  logic [ NUM_ACC-1:0] iss_acc_wr;
+  logic [NUM_SLOT-1:0] acc_pr_stall;
+
+  always_comb begin : p_acc_iss
+    iss_acc_wr = '0;
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      if (iss_valid_i[s]) begin
+        iss_acc_wr = iss_acc_wr | iss_dec_i[s].acc_wr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_acc_wr
+    if (!rst_ni) begin
+      e1_acc_wr_q <= '0;
+    end else if (flush_i) begin
+      e1_acc_wr_q <= '0;
+    end else if (!e1_hold_i) begin
+      e1_acc_wr_q <= iss_acc_wr;
+    end
+  end
+
+  always_comb begin : p_acc_pr
+    for (int unsigned p = 0; p < NUM_SLOT; p++) begin
+      acc_pr_stall[p] = d_dec_i[p].pred_dyn && d_dec_i[p].pred_acc &&
+                        e1_acc_wr_q[d_dec_i[p].pred_reg[AccIdxW-1:0]];
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Interlock and forwarding selects
   // -----------------------------------------------------------------------------------------------
   // The youngest writer wins: an E1 writer (its result is in E2 next cycle) hides an E2 writer.
@@ -139,7 +182,7 @@ module od_scoreboard
 
   always_comb begin : p_select
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-      d_stall_o[p] = src_late[3*p] || src_late[3*p+1] || src_late[3*p+2];
+      d_stall_o[p] = src_late[3*p] || src_late[3*p+1] || src_late[3*p+2] || acc_pr_stall[p];
       d_sel_a_o[p] = fwd_sel(src_e1_hit[3*p], src_e2_hit[3*p]);
       d_sel_b_o[p] = fwd_sel(src_e1_hit[3*p+1], src_e2_hit[3*p+1]);
     end

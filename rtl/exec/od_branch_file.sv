@@ -8,7 +8,8 @@
 // Latency: writes take effect at the clock edge ending W; the D read ports show committed state
 // (od_core forwards E1/E2/W flags itself). The CSR read answers combinationally in E1. The
 // predicate and flag-logic evaluators are combinational for E1 on forwarded flags.
-// The accumulator V flags of odflags [11:8] read 0 until the MAC unit adds its flag port.
+// odflags [11:8] are the accumulator V flags, owned by od_mac (acc_v_i): the branch file places
+// them into its read data (one responder per CSR number) and od_mac takes their writes.
 module od_branch_file
   import od_pkg::*;
 #(
@@ -35,6 +36,7 @@ module od_branch_file
     /* verilator lint_on UNUSEDSIGNAL */
     output csr_rd_rsp_t                       csr_rd_rsp_o,  // hit and data for odflags/odgprsat
     input  csr_wr_t                           csr_wr_i,      // W write broadcast
+    input  logic        [   NUM_ACC-1:0]      acc_v_i,       // od_mac V flags, odflags [11:8]
     // Read ports (D)
     output logic        [ NUM_SFLAG-1:0]      sflags_o,      // committed static flags
     input  reg_idx_t    [  NUM_SLOT-1:0]      pr_idx_i,      // predicate register per slot
@@ -177,7 +179,7 @@ module od_branch_file
     unique case (csr_rd_req_i.addr)
       od_isa_pkg::CSR_ODFLAGS: begin
         csr_rd_rsp_o.hit   = 1'b1;
-        csr_rd_rsp_o.rdata = {{(XLEN - OdflagsAccLsb - NUM_ACC) {1'b0}}, {NUM_ACC{1'b0}}, sflag_q};
+        csr_rd_rsp_o.rdata = {{(XLEN - OdflagsAccLsb - NUM_ACC) {1'b0}}, acc_v_i, sflag_q};
       end
       od_isa_pkg::CSR_ODGPRSAT: begin
         csr_rd_rsp_o.hit   = 1'b1;

@@ -121,6 +121,7 @@ module od_dsp_top
   ) u_core (
       .clk_i              (clk_i),
       .rst_ni             (rst_core_n),
+      .test_mode_i        (test_mode_i),
       .boot_addr_i        (boot_addr_i),
       .hart_id_i          (hart_id_i),
       .itcm_fetch_req_o   (fetch_req),
