@@ -1,0 +1,96 @@
+Known issues
+============
+
+One list of every failing test, missed or unmeasured target, unbuilt feature and known weakness,
+a line and a reason each. Work lands with these open; a release has every feature and no known
+data corruption or hang.
+
+Features not built
+------------------
+
+=====================================  ========================================================
+feature                                state and reason
+=====================================  ========================================================
+BIU (AXI4 master)                      not built: instruction fetches outside the ITCM get an
+                                       error response (instruction access fault); loads and
+                                       stores to AXI space raise access faults;
+                                       ``axim_req_o`` is idle, ``bus_err_o`` is 0
+interrupt controller, machine timer,   not integrated: no interrupt is ever taken; ``irq_i`` is
+software interrupt                     unused; the core-local region faults on every access
+shadow stack, interrupt entry and      not built (depend on the interrupt controller)
+return timing, tail-chaining,
+priority morphing at the top
+hardware loops and loop buffer         built as units with unit testbenches
+                                       (``dv/unit/hwloop``), not in the pipeline: LPSETUP,
+                                       LPSETUPI, LBCTL and the loop CSRs raise illegal
+                                       instruction
+FPU (F extension)                      not built: F instructions are illegal and ``misa`` has
+                                       no F; the reference model has no F arithmetic
+PMP                                    not built: ``pmpcfg``/``pmpaddr`` are illegal
+debug unit (APB)                       not built: APB answers every access with PSLVERR;
+                                       ``halted_o`` is 0
+starvation-limit register              the TCM arbiters keep the reset limit (10); no CSR or
+                                       memory-mapped register writes it yet
+=====================================  ========================================================
+
+Failing tests
+-------------
+
+They run in every ``make test`` and are reported as known failures
+(``dv/tests/known_failures.list``); they do not fail CI.
+
+==================  =======  ===============================================================
+test                config   reason
+==================  =======  ===============================================================
+``csr_basic``       npu      writes the loop-register CSRs, which trap while the hardware-loop
+                             unit is not in the pipeline (the reference model implements them)
+``csr_basic``       sensor   same
+==================  =======  ===============================================================
+
+Targets not met or not measured
+-------------------------------
+
+=================================================  ===========================================
+target (requirements)                              state
+=================================================  ===========================================
+64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     not measured: needs the hardware loops and
+inner loop, no ITCM reads after the first          the loop buffer in the pipeline
+iteration
+interrupt entry <= 12 cycles, return <= 8          not measured: no interrupt controller in
+                                                   the pipeline
+table-driven control code IPC >= 1.1               not measured: no such program yet
+AXI slave during the FIR: >= 0.5 beats per cycle,  measured only in the unit testbench
+core slowed <= 10 %                                (``dv/unit/axi_slave``: 0.5 beats per
+                                                   cycle, no core cycle lost)
+400 MHz at the ASAP7 slow corner                   synthesis figures per unit in
+                                                   doc/timing.rst; no layout run (``make pnr``)
+coverage, formal, mutants in CI                    not in CI: they join once every unit runs
+                                                   at the top level (the FIFO and arbiter
+                                                   proofs exist in ``dv/formal/common``)
+=================================================  ===========================================
+
+Known weaknesses
+----------------
+
+* A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
+  fetch line costs four cycles instead of three (the second line needs one more fetch); a static,
+  documented rule. A data-side ITCM access that holds the bank also delays fetch.
+* The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
+  an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
+* DIV and REM issue without a partner.
+* The AXI slave returns responses in order per direction across all IDs (legal, not the most
+  concurrent choice).
+* An AXI-slave request to a bank that is finishing a partial write in a forced cycle waits past
+  the eleventh cycle; the debug requester has no starvation guarantee.
+* The retire record has no field for ARWR writes of the modifier, base and length registers,
+  for LPSETUP's loop registers or for LBCTL; the scoreboard does not check those writes directly
+  (later reads of the state do).
+* Reads of ``mcycle`` and the event counters are taken from the design by the scoreboard, not
+  predicted by the reference model.
+* The QEMU comparison covers user-level base-ISA programs only (PCs and GPR writes); Spike is not
+  served by any registry reachable here.
+* The RAM wrappers' macro connections are elaborated but not simulated; the fakeregfile
+  write-mask polarity and read-during-write behaviour are taken from the pin names.
+* The test bench holds reset for four clock edges before loading the memories: the simulator
+  starts flops at random values and applies an asynchronous reset only on a falling edge.
+* The test bench itself is not lint-clean under Verilator ``-Wall`` (class-member warnings).

@@ -1,0 +1,105 @@
+# Omaha-DSP
+
+An in-order, dual-issue RV32IMC core complex with a fixed-point DSP extension, tightly coupled
+memories and deterministic timing, written in SystemVerilog for 400 MHz on ASAP7. This release
+holds the main path: fetch with prediction, the align unit, dual issue, the integer pipes, the
+branch file with predication, the MAC unit, the address-generation and load-store units, the TCMs
+with their bank arbitration, the AXI4 slave, CSRs and precise exceptions. The units listed in
+doc/known_issues.rst are specified and not built, or built and not yet in the pipeline.
+
+```
+                   +------------------------------ od_dsp_top ------------------------------+
+                   |  +--------------------------- od_core ------------------------------+  |
+                   |  | F1/F2 od_fetch (BTB, bimodal, RAS) -> od_align (queue, RVC)     |  |
+                   |  |   ^ redirect                          | bundle of two           |  |
+                   |  |   +------------ D  od_decode / od_issue / od_scoreboard        |  |
+                   |  |                 |  slot 0                 | slot 1            |  |
+                   |  |  E1/E2  od_alu, od_branch_unit, od_lsu    od_alu, od_mul,     |  |
+                   |  |         (od_agu, od_store_buffer)         od_div, od_mac      |  |
+                   |  |  W      commit, od_csr, od_trap, od_branch_file, retire_o     |  |
+                   |  +------+-------------------+---------------------------------- +  |
+                   |         | fetch              | X/Y loads, stores                   |
+                   |   +-----v------+   +---------v-----------+                         |
+                   |   | ITCM 2 bk  |   | X DTCM 2 bk, Y 2 bk |   od_tcm_arb per TCM    |
+                   |   +-----^------+   +---------^-----------+                         |
+                   |         +---------- od_axi_slave <-------------------------------- AXI4 slave
+                   +------------------------------------------------------------------------+
+```
+
+## Features that work
+
+- Six-stage pipeline F1, F2, D, E1, E2, W with two lockstep slots and commit at W.
+- Fetch of one 64-bit line per cycle from the ITCM; BTB, bimodal table and return stack;
+  static-prediction mode (CSR `odcfg`); line-request interface for fetches outside the ITCM.
+- Align unit: four-line fetch queue, 16/32-bit realignment at every halfword, RVC expansion.
+- Decode of RV32IMC, Zicsr, Zifencei and the DSP extension classes of the built units;
+  steering by type with both slot orders pairing; scoreboard, load-use and define-use
+  interlocks, forwarding from E1, E2 and W.
+- Two ALUs with the packed 2x16 and 4x8 SIMD operations, a two-stage multiplier, an iterative
+  divider with fixed latency that can be cancelled.
+- MAC unit: dual 16x16 MAC/MSU into two accumulators or summed into one, 4x8 dot products,
+  Q15/Q31 fractional mode, four 40-bit accumulators with saturation, extraction with
+  truncation, two's-complement or convergent rounding and 16/32-bit saturation; back-to-back
+  MACs on one accumulator every cycle.
+- Branch file: eight static flags, per-register zero/sign/saturation flags, predication of every
+  extension instruction, branches on predicates.
+- Address registers with pre/post-modify, indexed, modulo (any base, any length) and
+  bit-reversed modes; dual X/Y load at one per cycle; four-entry store buffer with forwarding.
+- ITCM, X and Y DTCM, two banks each, read-modify-write for partial writes, per-bank
+  arbitration with a starvation counter for the AXI-slave port.
+- AXI4 64-bit slave into the TCMs: INCR/WRAP/FIXED bursts, narrow transfers, strobes, several
+  transactions outstanding, SLVERR for out-of-range and illegal bursts.
+- Machine and user modes, the standard machine CSRs, counters and event counters, precise
+  exceptions.
+
+## Configurations
+
+| field | npu-control | sensor-hub |
+|---|---|---|
+| ITCM / X DTCM / Y DTCM | 64 KB / 64 KB / 64 KB | 8 KB / 4 KB / 4 KB |
+| BTB / bimodal / return stack | 64 / 512 / 4 | 8 / 64 / 2 |
+| loop buffer (not built yet) | 32 lines, 4 ways | 8 lines, 2 ways |
+| interrupt sources / shadow stack (not built yet) | 64 / 4 | 16 / 2 |
+
+`od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
+one configuration struct; doc/integration.rst lists ports, clocks, resets and the memory map.
+
+## How to run
+
+```
+make ci        # lint, test and elab: the command CI runs (.ci/run installs the packages first)
+make lint      # Verilator -Wall and slang on both configurations, Verible format check
+make test      # unit testbenches, reference-model tests, top-level suite, QEMU comparison
+make elab      # Yosys elaboration of both configurations: no latch, loop, undriven net
+```
+
+Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, `gcc-riscv64-unknown-elf`,
+`qemu-user`. Spike, which the requirements name for the commit-log comparison, is not served by
+any registry reachable here; QEMU user mode (`qemu-riscv32`) is used instead
+(doc/verification.rst says what is compared).
+
+## Measured results
+
+Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
+
+| figure | target | measured |
+|---|---|---|
+| mispredicted branch penalty | 3 cycles | 3 cycles |
+| predicted-taken branch | at most 1 bubble | 0 bubbles |
+| dual-issue rate, pairable ALU/load/branch mixes | | 2.0 instructions per cycle |
+| Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
+
+Measured by the AXI-slave unit testbench (`make test`, `dv/unit/axi_slave`): 0.5 beats per
+cycle into Y DTCM beside a core stream reading Y DTCM on alternating banks, with no core cycle
+lost (target at least 0.5 beats per cycle, at most 10 % slowdown; the top-level measurement with
+the FIR is not done yet).
+
+## Documentation
+
+doc/architecture.rst, doc/isa.rst, doc/registers.rst, doc/interfaces.rst, doc/integration.rst,
+one page per unit (fetch, align, core, exec, trap, lsu, tcm, common), doc/refmodel.rst,
+doc/verification.rst, doc/testplan.rst, doc/unit_tb.rst.
+
+## Known issues
+
+See doc/known_issues.rst.
