@@ -1,0 +1,76 @@
+// od_irq_tb: top of the interrupt-controller unit testbench (doc/irq.rst, Unit testbench).
+// od_irq_ctrl in the npu-control configuration, or sensor-hub with +define+OD_CFG_SENSOR,
+// connected to od_irq_if; +list prints the test names, +test=<name> runs one.
+module od_irq_tb;
+  import od_pkg::*;
+  import od_irq_pkg::*;
+  import od_irq_tb_pkg::*;
+
+`ifdef OD_CFG_SENSOR
+  localparam od_cfg_t Cfg = OD_CFG_SENSOR_HUB;
+  localparam string CfgName = "sensor";
+`else
+  localparam od_cfg_t Cfg = OD_CFG_NPU_CONTROL;
+  localparam string CfgName = "npu";
+`endif
+
+  logic clk;
+
+  od_irq_if ifc (.clk(clk));
+
+  od_irq_ctrl #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (ifc.rst_n),
+      .irq_i         (ifc.irq[Cfg.irq_sources-1:0]),
+      .bus_err_i     (ifc.bus_err),
+      .bus_err_addr_i(ifc.bus_err_addr),
+      .bus_err_o     (ifc.bus_err_o),
+      .reg_req_i     (ifc.reg_req),
+      .reg_rsp_o     (ifc.reg_rsp),
+      .level_i       (ifc.level),
+      .thresh_i      (ifc.thresh),
+      .msie_i        (ifc.msie),
+      .mtie_i        (ifc.mtie),
+      .meie_i        (ifc.meie),
+      .cand_valid_o  (ifc.cand_valid),
+      .cand_id_o     (ifc.cand_id),
+      .cand_prio_o   (ifc.cand_prio),
+      .irq_req_o     (ifc.irq_req),
+      .claim_i       (ifc.claim),
+      .claim_id_i    (ifc.claim_id),
+      .complete_i    (ifc.complete),
+      .complete_id_i (ifc.complete_id),
+      .msip_o        (ifc.msip),
+      .mtip_o        (ifc.mtip),
+      .meip_o        (ifc.meip)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    od_irq_cfg  cfg;
+    od_irq_test test;
+    string      name;
+    if ($test$plusargs("list")) begin
+      for (int unsigned i = 0; od_irq_cfg::list(i) != ""; i++) begin
+        $display("TEST %s", od_irq_cfg::list(i));
+      end
+      $finish;
+    end
+    if (!$value$plusargs("test=%s", name)) name = "mixed";
+    cfg = new();
+    if (!cfg.set(name)) begin
+      $display("TEST FAILED: unknown test %s", name);
+      $finish;
+    end
+    test = new(ifc, cfg, CfgName, Cfg.irq_sources, Cfg.shadow_depth, Cfg.periph_base,
+               Cfg.periph_bytes);
+    test.run();
+    $finish;
+  end
+endmodule
