@@ -15,8 +15,10 @@ BIU (AXI4 master)                      not built: instruction fetches outside th
                                        error response (instruction access fault); loads and
                                        stores to AXI space raise access faults;
                                        ``axim_req_o`` is idle, ``bus_err_o`` is 0
-interrupt controller, machine timer,   not integrated: no interrupt is ever taken; ``irq_i`` is
-software interrupt                     unused; the core-local region faults on every access
+interrupt controller, machine timer,   built as units with a unit testbench (``dv/unit/irq``),
+software interrupt                     not at the top level: no interrupt is ever taken,
+                                       ``irq_i`` is unused, the core-local region faults on
+                                       every access
 shadow stack, interrupt entry and      not built (depend on the interrupt controller)
 return timing, tail-chaining,
 priority morphing at the top
