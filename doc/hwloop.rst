@@ -1,0 +1,316 @@
+Hardware-loop unit
+==================
+
+This page is the specification and microarchitecture of ``od_hwloop`` (``rtl/hwloop``; the file
+list is ``rtl/hwloop/hwloop.f``): the two nested zero-overhead loops of the instruction-set page
+(``LPSETUP``, ``LPSETUPI``, loop semantics, ``LBCTL``), the loop CSRs ``lp0start`` to ``lp1cnt``
+and ``odlbctl`` of the registers page, the fetch-side state that lets fetch take the back edge
+with no bubble, and the commit-side state that decrements the counts. The loop handling follows
+the zero-overhead loops of the thesis "Scalable DSP Core Architecture Addressing Compiler
+Requirements" (its sections on hardware loops and on loop handling in the align unit). The
+fetch unit that takes the back edges is the fetch page; the loop buffer that keeps loop bodies
+is the loop-buffer page.
+
+Summary
+-------
+
+* Architectural state per loop ``i`` (0, 1): ``start``, ``end`` (exclusive), ``count``, written at
+  commit only (``LPSETUP``/``LPSETUPI``, CSR writes, loop-end decrements).
+* Fetch-side state: per loop the number of back edges fetch has taken that have not left W
+  (``infl``); fetch sees ``arm = (count - infl > 1)``, ``start`` and ``last = end - 2``, all
+  registered. Fetch compares the F1 line with ``last`` (one equality per loop) and takes the
+  back edge from F2 with no bubble.
+* Commit side (W): the loop-end check of the instruction-set page for both instructions of the
+  bundle, in age order; the count decrements there.
+* Any difference between what fetch did and what the architecture says (a missed back edge, a
+  back edge that should not have been taken) is corrected by a refetch from W
+  (``cm_redirect_o``); so is every change of loop or loop-buffer state (loop setup, loop CSR
+  write, ``LBCTL``, ``odlbctl`` write), after which fetch restarts with consistent state.
+* On every redirect the fetch-side state is rebuilt from the committed state and the back edges
+  still in flight in E2 and W.
+* Owner of ``odlbctl``: lock mode, unlock all and invalidate all for the loop buffer.
+
+Ports
+-----
+
+Parameters: ``Cfg`` (``od_pkg::od_cfg_t``; checked with ``od_cfg_check``) and the type parameters
+``csr_rd_req_t`` (default ``od_pkg::od_csr_rd_req_t``), ``csr_rd_rsp_t`` (``od_csr_rd_rsp_t``),
+``csr_wr_t`` (``od_csr_wr_t``), ``redirect_t`` (``od_redirect_t``). "Age order" means index 0 is
+the older instruction of the stage (the ``older`` flag of ``od_core``), index 1 the younger.
+
+======================  ====  =========================  ==========================================
+port                    dir   type                       meaning
+======================  ====  =========================  ==========================================
+``clk_i``               in    ``logic``                  core clock
+``rst_ni``              in    ``logic``                  asynchronous reset, active low
+*fetch side (to od_fetch and od_loop_buffer; registers)*
+``hwl_arm_o``           out   ``logic [1:0]``            the next arrival of fetch at the end of
+                                                         loop ``i`` takes the back edge
+``hwl_start_o``         out   ``logic [1:0][31:1]``      loop start
+``hwl_last_o``          out   ``logic [1:0][31:1]``      last parcel of the body, ``end - 2``
+*from od_fetch*
+``hwl_edge_i``          in    ``logic [1:0]``            F2 takes the back edge of loop ``i`` for
+                                                         a line it keeps (at most one bit)
+``hwl_undo_i``          in    ``logic [1:0]``            fetch's refetch in this cycle discards
+                                                         the back edge of loop ``i`` that the
+                                                         inconsistent line took last cycle
+*rebuild (from od_core)*
+``rb_valid_i``          in    ``logic``                  a redirect reaches F1 this cycle
+                                                         (``redirect_trap.valid`` or
+                                                         ``redirect_br.valid``)
+``rb_marks_i``          in    ``logic [3:0][1:0]``       loop marks of the surviving in-flight
+                                                         instructions: E2 older, E2 younger,
+                                                         W older, W younger (below)
+*E2 (from od_core, age order)*
+``e2_end_pc_i``         in    ``word_t [1:0]``           ``pc + length`` of the E2 instructions
+``w_load_i``            in    ``logic``                  the E2/W register loads this cycle
+*W (from od_core, age order)*
+``w_commit_i``          in    ``logic [1:0]``            the instruction leaves W committed or
+                                                         predicated off this cycle
+``w_taken_i``           in    ``logic [1:0]``            it is a taken control transfer (taken
+                                                         branch or jump, MRET)
+``w_mark_i``            in    ``logic [1:0][1:0]``       its ``loop_end`` mark (L1, L0) from fetch
+``w_lp_valid_i``        in    ``logic``                  the older W instruction is an
+                                                         ``LPSETUP``/``LPSETUPI`` that commits and
+                                                         is not predicated off
+``w_lp_lid_i``          in    ``logic``                  its loop (``[7]``)
+``w_lp_end_i``          in    ``word_t``                 its ``end`` (``pc + offset``)
+``w_lp_count_i``        in    ``word_t``                 its count (``x[rs1]`` or the immediate)
+``w_lbctl_valid_i``     in    ``logic``                  the older W instruction is an ``LBCTL``
+                                                         that commits and is not predicated off
+``w_lbctl_op_i``        in    ``logic [1:0]``            its operation (``[21:20]``)
+*CSR bus*
+``csr_rd_req_i``        in    ``csr_rd_req_t``           read in E1
+``csr_rd_rsp_o``        out   ``csr_rd_rsp_t``           ``hit`` and ``rdata`` (combinational)
+``csr_wr_i``            in    ``csr_wr_t``               write at W
+*commit results (to od_core and od_trap, combinational from W)*
+``cm_edge_o``           out   ``logic [1:0]``            the instruction takes a back edge
+``cm_next_pc_o``        out   ``word_t [1:0]``           its architectural next PC unless it is a
+                                                         taken control transfer
+``cm_kill_young_o``     out   ``logic``                  the older instruction refetches: the
+                                                         younger must not leave W
+``cm_redirect_o``       out   ``redirect_t``             refetch request (``REDIR_LOOP``)
+*loop-buffer control (to od_loop_buffer)*
+``lb_lock_mode_o``      out   ``logic``                  ``odlbctl[0]`` (register)
+``lb_unlock_all_o``     out   ``logic``                  clear every lock bit this cycle
+``lb_inval_all_o``      out   ``logic``                  invalidate every line this cycle
+======================  ====  =========================  ==========================================
+
+``w_commit_i[1]`` may depend on ``cm_kill_young_o`` but not on ``cm_redirect_o`` (which depends
+on ``w_commit_i[1]``). A ``csr_wr_i`` write is the commit of the older W instruction.
+
+Architectural state and CSRs
+----------------------------
+
+==================  ========================  ==============================================
+register            reset                     written by
+==================  ========================  ==============================================
+``start[i][31:1]``  0                         ``LPSETUP`` (``pc + 4``), CSR
+``end[i][31:1]``    0                         ``LPSETUP``, CSR
+``last[i][31:1]``   all ones (``end - 2``)    with ``end``
+``count[i]``        0 (inactive)              ``LPSETUP``, CSR, loop-end decrement
+``lock``            0                         ``LBCTL`` 00/01, ``odlbctl[0]``
+==================  ========================  ==============================================
+
+CSR numbers (``od_isa_pkg``): ``lp0start`` 0x802, ``lp0end`` 0x803, ``lp0cnt`` 0x804, ``lp1start``
+0x805, ``lp1end`` 0x806, ``lp1cnt`` 0x807, ``odlbctl`` 0x809. ``csr_rd_rsp_o.hit`` is
+``csr_rd_req_i.re`` and one of these numbers; ``rdata`` is ``{start, 0}``, ``{end, 0}``,
+``count``, or ``{29'b0, 0, 0, lock}``. A write of a start or end stores ``wdata[31:1]``; of a
+count, ``wdata``; of ``odlbctl``, ``lock = wdata[0]``, and ``wdata[1]`` unlocks all lines,
+``wdata[2]`` invalidates all lines (both read 0). ``LBCTL`` operations: 00 lock off, 01 lock on,
+10 unlock all, 11 invalidate all. ``lb_unlock_all_o`` and ``lb_inval_all_o`` are combinational
+from the W inputs, so the loop buffer applies them at the end of the commit cycle.
+
+``LPSETUP``/``LPSETUPI`` of loop ``l``: ``start = pc + 4`` (which is ``e2_end_pc_i[0]`` of the
+instruction, registered into W with it), ``end = w_lp_end_i``, ``count = w_lp_count_i``.
+
+Commit-side loop-end check
+--------------------------
+
+Per W instruction ``j`` (0 older, then 1) and loop ``i``, following the loop semantics of the
+instruction-set page:
+
+* ``match[j][i]``: ``pc + length == end[i]``. It is computed in E2 from ``e2_end_pc_i[j]`` and the
+  current ``end`` and registered with ``w_load_i``, so W only uses registered flags. This is
+  exact because ``end`` changes only at the commit of a serializing instruction, which is alone
+  in the pipeline (E2 holds a bubble while it is in W).
+* Own writes of the older instruction: a CSR write of ``lpXend`` replaces ``match[0][X]`` by
+  ``pc + length == wdata`` (compared in W; this only happens for a CSR instruction, alone in W);
+  a write of ``lpXcount`` replaces the count the check uses by ``wdata``; a write of
+  ``lpXstart`` replaces the start that a back edge goes to. An ``LPSETUP`` of loop ``l`` cannot
+  end its own new body (``end > pc + 4``), so ``match[0][l]`` is 0 for it.
+* ``elig[j]``: committed or predicated off (``w_commit_i``), and not a taken control transfer
+  (``w_taken_i``, or an ``LPSETUP`` with count zero).
+* Loop 0: ``reach[j][0] = elig[j] & count0 != 0 & match[j][0]``; back edge when also
+  ``count0 > 1``. Loop 1 is checked only if loop 0 took no back edge:
+  ``reach[j][1] = elig[j] & count1 != 0 & match[j][1] & !edge[j][0]``, back edge when
+  ``count1 > 1``. Every ``reach`` decrements its count by one (to 0 on the last pass). For the
+  younger instruction the counts are those after the older one's decrement; the flags
+  ``count != 0``, ``> 1``, ``> 2`` are decoded from the count register, so no adder precedes the
+  decision.
+* ``cm_edge_o[j]`` = a back edge of either loop. ``cm_next_pc_o[j]``: the start of that loop
+  after a back edge; ``end`` after an ``LPSETUP`` with count zero (the skip); else
+  ``pc + length``.
+* Mismatch: ``elig[j]`` and the back-edge vector ``{edge[j][1], edge[j][0]}`` differs from
+  ``w_mark_i[j]``. Fetch then followed a wrong path after ``j`` (a missed or a wrong back edge),
+  and ``j`` refetches ``cm_next_pc_o[j]``.
+* State change: the older instruction is an ``LPSETUP``, an ``LBCTL``, or writes a loop CSR or
+  ``odlbctl``: it refetches ``cm_next_pc_o[0]``.
+
+``cm_kill_young_o`` = the older instruction refetches. ``cm_redirect_o`` is valid when the older
+refetches (pc ``cm_next_pc_o[0]``) or, otherwise, the younger refetches (pc
+``cm_next_pc_o[1]``); cause ``REDIR_LOOP``. od_core hands it to ``od_trap`` as a refetch: the
+instruction commits, everything younger is flushed, and the registered redirect reaches F1 in
+the next cycle.
+
+A taken control transfer with a mark is not a mismatch: the branch unit already compared its
+target with the predicted one (the loop start) in E1 and redirected if they differ. A trapping
+instruction is not checked: the trap redirects.
+
+Fetch-side state
+----------------
+
+``infl[i]`` (4 bits) counts the back edges of loop ``i`` taken by fetch whose instructions have
+not yet left W. Fetch's remaining count is ``count - infl``: the back edge at the next arrival
+is taken when it is above 1, i.e. ``hwl_arm_o[i] = count[i] > infl[i] + 1`` (registered). Each
+cycle, in this order:
+
+* on ``rb_valid_i``: ``infl[i]`` = the number of ``rb_marks_i`` entries with bit ``i`` set
+  (back edges of instructions that will still commit; everything younger is discarded by the
+  redirect);
+* else ``infl[i] + hwl_edge_i[i] - hwl_undo_i[i]`` minus the number of W instructions with mark
+  bit ``i`` that leave W (``w_commit_i``);
+* an ``LPSETUP`` of loop ``l`` or a write of ``lp{l}cnt`` sets ``infl[l] = 0`` (a new loop
+  instance; the refetch that follows rebuilds it to 0 as well).
+
+``hwl_arm_o[i]`` is computed from the count and ``infl`` after these updates. ``hwl_start_o`` and
+``hwl_last_o`` are the architectural ``start`` and ``last``: they change only at commit, and the
+refetch that follows every change reaches F1 in the next cycle, so fetch never combines an F1
+end match against an old ``last`` with a new ``arm`` (the F2 line of that cycle is killed).
+
+``rb_marks_i`` (od_core): at a redirect, bit ``i`` of a position is set when the stage holds a
+valid instruction with mark ``i`` that is not discarded in this cycle and does not leave W in
+this cycle. Marks of taken control transfers count too: every mark is subtracted again when its
+instruction leaves W, so ``count - infl`` stays the architectural count minus the back edges
+fetch has taken beyond it. After an E1 mispredict these are the E2 instructions (the branch and
+its older partner); after a refetch or trap from W the pipeline behind is empty and all marks
+are 0. A W refetch in the same cycle as the redirect may still discard E2; the rebuild of the
+next cycle corrects ``infl``.
+
+Invariants: the number of back edges fetch will still take is ``count - infl - 1`` when that is
+not negative; in flight there are at most 11 marked instructions (four queue lines, two
+instructions each in E1, E2 and W, one F2 line), within the 4-bit counter. When fetch and the
+architecture disagree (code that jumps to the loop start with a taken branch at the end, a BTB
+prediction past the end, a refetch that drops AXI lines with back edges), the first committed
+instruction where they differ refetches and the rebuild makes them agree again; the cost is a
+refetch, never a wrong result.
+
+Why loop setup refetches. ``LPSETUP`` is serializing, so when it commits the instructions
+behind it are only in D, the fetch queue and F1/F2, fetched without the new loop. Refetching
+``start`` (or ``end`` for count zero) makes fetch start the body with the new state, so the
+first back edge is taken by fetch like every other one. The cost is fixed: two cycles more than
+the serialization alone (the next instruction issues three cycles after ``LPSETUP`` leaves W
+instead of one), independent of loop-buffer contents and of the body. Without it, a body whose
+end was already fetched would take a refetch at the end of its first iteration (five cycles).
+
+Interrupts, exceptions, debug
+-----------------------------
+
+The next PC after an instruction ``j`` that takes a back edge is the loop start: ``od_core`` uses
+``cm_next_pc_o[j]`` for the retire record, for the refetch PC of any W refetch of ``j``
+(``FENCE.I``, a stale BTB prediction) and as ``mepc`` when an interrupt or debug halt is taken
+after ``j``. An instruction that traps does not decrement. A single step across a loop end
+takes the back edge and decrements once, because the decrement is part of the commit.
+
+Shadow-stack hooks (for the trap unit; the ports are added with the shadow stack):
+
+* ``hwl_state_o``: ``start``, ``end``, ``count`` of both loops after this cycle's commits, for the
+  push at interrupt entry (the push happens after the last instruction before the interrupt
+  point has committed, so it contains its decrement).
+* ``hwl_clear_i``: at interrupt entry both counts become 0, so the handler starts with both
+  loops inactive; ``hwl_restore_i`` (valid and the saved values) loads the registers at return.
+  Both are followed by the entry or return redirect, which rebuilds the fetch side
+  (``infl = 0``).
+
+Until then the loops stay active across a handler, which is correct as long as the handler does
+not set up loops itself.
+
+Timing
+------
+
+* W outputs: from W registers (commit, taken and mark bits of od_core, the registered match
+  flags, count flags decoded from the count register, the CSR address decode) about 8 gate
+  levels to ``cm_kill_young_o`` and ``cm_redirect_o.valid``, ahead of od_core's younger-commit
+  and register-file write enables. The only W compare, ``pc + length == wdata`` for a CSR write
+  of an end register, is muxed in for that instruction alone.
+* E2: two 32-bit equality compares per loop, ending in four flops.
+* State update: ``count - dec`` (``dec`` 0 to 2) and ``infl`` (4 bits), then
+  ``count > infl + 1``: a 32-bit decrement and a zero detect of the upper 27 bits with a 5-bit
+  compare, ending in the arm flops (about 20 levels from W registers).
+* Fetch: ``hwl_*`` are registers. The F1 end detection in fetch is one 29-bit equality per loop
+  between ``f1_addr[31:3]`` and ``hwl_last_o[i][31:3]`` plus a 2-bit position compare, ending in
+  the F2 register; the back-edge decision in F2 uses registered match and arm bits only.
+
+Measured (``make -f syn/syn.mk synth-unit UNIT=od_hwloop CFG=npu``, ORFS synthesis, slow corner,
+ports timed as registered): 3,224 cells, worst slack 1,373 ps (CSR write data into ``last``);
+the W outputs arrive about 0.75 ns after the clock edge (register-to-output slack 1,667 ps).
+
+Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
+``rb_valid_i``; ``w_mark_i`` entries are one-hot or zero; the younger does not leave W when
+``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every loop-state write is
+followed by ``rb_valid_i`` in the next cycle; ``LPSETUP``, ``LBCTL`` and CSR writes are never
+accompanied by a younger committing instruction.
+
+Fetch requirements (od_fetch)
+-----------------------------
+
+* F1 source 5 (loop back edge): the start of the loop taken in F2. It is also a candidate of the
+  loop-buffer lookup.
+* F1: ``endm[i] = (f1_addr[31:3] == hwl_last_o[i][31:3]) & (hwl_last_o[i][2:1] >= f1_addr[2:1])``,
+  registered into F2 with the BTB result.
+* F2: among the loops with ``endm & hwl_arm_o``, the one whose end position ``hwl_last_o[2:1]``
+  is lower wins (loop 0 on equal positions). The loop edge is not taken when the BTB predicts a
+  taken branch at a position at or before that end position (the branch comes first in program
+  order, or it is the last instruction of the body and leaves the counts unchanged). Otherwise
+  the edge steers F1 to the start above the BTB prediction; the line is written with
+  ``fl_end`` = the end position, ``fl_taken = 1``, ``fl_target`` = start and ``fl_loop_end[i]``;
+  ``hwl_edge_i[i]`` is ``f2_live`` and the edge, for ITCM and AXI lines alike.
+* The consistency check applies to loop ends as to predictions: an end position at the first
+  parcel of a 32-bit instruction writes the line truncated without the mark and refetches from
+  the next halfword; in the refetch cycle fetch raises ``hwl_undo_i[i]``.
+
+Verification
+------------
+
+``dv/unit/hwloop/run.sh`` builds ``od_hwloop_tb`` with Verilator (assertions on, random initial
+state) and runs seven named seeds of 40,000 cycles each; it ends with ``N passed, N failed``.
+The testbench (one class per file: ``od_hwloop_rng``, ``od_hwloop_prog``, ``od_hwloop_iss``,
+and the module ``od_hwloop_tb``) generates programs of nested loops (both loop ids, counts 0 to
+6, one-instruction bodies, inner and outer loops with a shared end, a loop setup as the last
+instruction of a body, bodies that write their own count or end register), forward jumps,
+``LBCTL`` and CSR writes, and models around the design the front end and pipeline the ports
+above describe: fetch following ``hwl_*`` and predicting jumps taken or not, a four-entry
+queue, issue with serialization and random stalls, E1 jump resolution with the mispredict
+redirect, E2 holds, commit of up to two instructions in age order, and the rebuild on every
+redirect. Expected values come from ``od_hwloop_iss``, an architectural model written from the
+instruction-set and registers pages: every committed instruction must be the model's next
+instruction, with its back edge, next PC, refetch request, loop-buffer pulses; every cycle a CSR
+read and the lock mode must show the model's state, and outside redirect cycles ``hwl_arm_o``
+must equal ``count > (marked instructions in flight) + 1``, ``hwl_start_o``/``hwl_last_o`` the
+model's start and end - 2. Seeds ``plain_a`` to ``plain_c`` run the fetch model as specified
+(no refetch for a mismatch ever occurs: the fetch side is exact); ``miss_edges``,
+``bogus_edges`` and ``miss_bogus`` make fetch miss armed ends or take back edges at unarmed
+ends, which the commit side must repair; ``reset_traffic`` resets at random cycles. Each seed
+fails if one of the events it was written for did not occur (back edges of both loops, skips,
+mispredicts, rebuilds with surviving marks, dual commits, two instructions ending the same loop
+in one cycle, own-count writes, CSR writes, ``LBCTL``).
+
+Ten single-line faults were run against two seeds: seven were caught; the three that survive
+are the W-stage positions of ``rb_marks_i`` (the model's W never holds an instruction over a
+redirect), the end used for the E2 compare (equivalent under serialization) and the
+adjustment of ``count != 0`` for the younger instruction, which only ``bogus_edges`` catches
+(it needs a shared end, a one-instruction body and both passes in one bundle).
+
+Not covered by this testbench: ``hwl_undo_i`` (the fetch model is instruction-granular and never
+produces an inconsistent loop end), a W stage held across a redirect, the timing of the real
+fetch unit (lines, F1/F2 split) and od_core's generation of the port values.

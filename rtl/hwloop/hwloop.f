@@ -1,0 +1,1 @@
+rtl/hwloop/od_hwloop.sv
