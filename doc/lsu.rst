@@ -6,7 +6,8 @@ generation unit ``od_agu`` (address registers, pointer forwarding, address arith
 pointer-update adder ``od_agu_upd`` and the store buffer ``od_store_buffer``. Instruction
 semantics are those of the instruction-set page (address registers and update rules,
 address-register loads and stores, dual X/Y load); the pipeline signals are those of the
-inter-unit interfaces page; the TCM protocol is the TCM page.
+inter-unit interfaces page; the TCM protocol is the TCM page; loads and stores to AXI space go
+through the bus interface unit (BIU page).
 ``rtl/lsu/lsu.f`` lists the files of the folder.
 
 Stage summary
@@ -16,8 +17,9 @@ Stage summary
 E1    operand and pointer forwarding, AGU (address and pointer updates), region decode,
       alignment and region checks, store data and byte-enable formation, DTCM read issue
       (directly from the AGU address, no grant), stall decisions from registered state
-E2    DTCM read data (X and Y), data-side ITCM access, store-to-load forwarding from the store
-      in W and the store buffer, byte merge, load alignment and extension, precise fault
+E2    DTCM read data (X and Y), data-side ITCM access, AXI load through the BIU,
+      store-to-load forwarding from the store in W and the store buffer, byte merge, load
+      alignment and extension, precise fault
 W     pointer updates and the store commit with ``commit_i``; the store enters the buffer
 ====  =========================================================================================
 
@@ -31,8 +33,10 @@ od_lsu ports
 
 Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_lsu_req_t``),
 ``lsu_rsp_t`` (``od_lsu_rsp_t``), ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t`` (``od_pkg``),
-``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``) and
-``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``).
+``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``),
+``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``) and
+``biu_ld_req_t``, ``biu_ld_rsp_t``, ``biu_st_req_t`` (``od_biu_pkg::od_biu_ld_req_t``,
+``od_biu_ld_rsp_t``, ``od_biu_st_req_t``).
 
 ========================  ===  ================  ============================================
 port                      dir  type              meaning
@@ -82,6 +86,17 @@ port                      dir  type              meaning
                                                  of all three arbiters)
 ``tcm_force_i``           in   ``logic``         registered: forced slave slot this cycle
                                                  (``force_o`` of the arbiters)
+*BIU data side*
+``biu_ld_req_o``          out  ``biu_ld_req_t``  AXI load from E2 registers (``valid``,
+                                                 ``addr``, ``size``), to ``u_biu.ld_req_i``
+``biu_ld_gnt_i``          in   ``logic``         ``ld_gnt_o``: the BIU takes the load
+``biu_ld_rsp_i``          in   ``biu_ld_rsp_t``  ``ld_rsp_o``: the 64-bit beat or a bus error
+``biu_ld_overlap_i``      in   ``logic``         ``ld_overlap_o``: a write in flight writes a
+                                                 byte of ``biu_ld_req_o``
+``biu_st_req_o``          out  ``biu_st_req_t``  store-buffer head for AXI space
+                                                 (``u_biu.st_req_i``)
+``biu_st_gnt_i``          in   ``logic``         ``st_gnt_o``: the store is taken (posted)
+``biu_wr_idle_i``         in   ``logic``         ``wr_idle_o``: no AXI write in flight
 ========================  ===  ================  ============================================
 
 Stalls
@@ -95,15 +110,17 @@ Stalls
 * a store in E1 and ``count + stores in E2 + store in W >= Cfg.sb_entries`` (the buffer could
   not take the store when it commits; the count is registered, the E2/W stores are the LSU's
   stage registers);
-* a FENCE in E1 and the store buffer not empty (FENCE and FENCE.I are serializing, so every
-  older store is already in the buffer; they wait until it has drained).
+* a FENCE in E1 and the store buffer not empty, or an AXI write not yet answered
+  (``biu_wr_idle_i`` low; FENCE and FENCE.I are serializing, so every older store is already in
+  the buffer; they wait until it has drained and every AXI store has its B response).
 
 The E1 hold is conservative: it uses the instruction class, not the address, so every term is a
 few gates from flops. While ``e1_hold_o`` or ``e2_hold_o`` is set, the LSU issues no TCM read.
 
-``e2_hold_o``: a data-side ITCM load in E2 whose read has not yet returned (below). It is the
-plug-in point of the BIU and the core-local units: their loads and stores will hold E2 in the
-same way until their response.
+``e2_hold_o``: a data-side ITCM load in E2 whose read has not yet returned, or an AXI load in
+E2 whose BIU response has not arrived (both below). Both are functions of flops: the E2 register,
+the LSU's request state and the BIU's registered response valid. The core-local units will plug
+in the same way.
 
 Regions and faults
 ------------------
@@ -120,8 +137,9 @@ misaligned         load/store address misaligned (halfword at an odd address, wo
 X or Y DTCM        E1 read of the bank, data in E2; stores through the store buffer
 ITCM               loads: data-side ITCM access in E2 (below); stores through the store buffer
 core-local region  load/store access fault (its units are not built yet)
-AXI space          load/store access fault until the BIU exists (one separated decision in
-                   ``od_lsu``: the BIU path will hold the access in E2 until its response)
+AXI space          loads: through the BIU, holding E2 until the response (below); a bus error
+                   is a load access fault with ``tval`` = the load address; stores through the
+                   store buffer, drained to the BIU as posted writes
 dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in Y DTCM
 =================  ==============================================================================
 
@@ -138,28 +156,65 @@ after the grant; the line returns on ``itcm_core_rsp_i`` and the word is selecte
 bit 2. Cost: one E2 hold cycle when granted at once (forced slots and a full-buffer ITCM drain
 delay the grant).
 
+AXI loads
+---------
+
+A load (not the dual load, which is DTCM only) whose address is in AXI space reads no TCM. It
+goes to E2 without a fault and holds E2 (``e2_hold_o``) until its BIU response:
+
+* First E2 cycle: the overlap decision. The load waits while an older AXI store writes one of its
+  bytes: the committing store in W (compare of the W register), a buffer entry (the buffer's
+  lookup, which matches AXI entries by their full address) or a write the BIU has in flight
+  (``biu_ld_overlap_i``). When none does, the request register ``ax_req`` is set at the end of the
+  cycle. An older store can only move on (from W into the buffer, from the buffer to the BIU, out
+  of the BIU with its B response) and no store enters while E2 is held, so the registered "no
+  overlap" stays true; an overlapping load waits until the store's B response has been taken,
+  since AXI orders nothing between reads and writes.
+* From the second cycle: ``biu_ld_req_o.valid`` (from ``ax_req``, with the E2 address and size),
+  held until ``biu_ld_gnt_i``. By then every older instruction has left W (E2 was held, so W holds
+  a bubble), so no flush can discard the load: the read is never speculative, which matters for
+  devices whose reads have side effects. A flush in the first cycle clears the decision.
+* Response (``biu_ld_rsp_i.valid``): the word is selected by address bit 2 from the beat, aligned
+  and extended as any load, and E2 advances in that cycle; if W is held, the result and the error
+  bit are captured like a TCM load's. ``err`` makes it a load access fault (``cause`` load access
+  fault, ``tval`` the address).
+
+With a slave that answers ``L`` cycles after the AR handshake, an AXI load stays ``L + 4`` cycles
+in E2 when it does not wait for a store or a read credit.
+
+AXI stores enter the buffer at commit like TCM stores (a faulting or predicated-off store does
+not) and leave it when the BIU grants the head entry (the write is posted); their bus errors are
+imprecise and are reported by the BIU, not by the LSU.
+
 Store buffer
 ------------
 
 ``Cfg.sb_entries`` (4) entries, a FIFO of committed stores. Each entry holds the TCM, the word
-offset, four byte enables and the 32-bit data in its byte lanes. Stores enter at W: a store
-instruction leaves W with ``commit_i`` and enters the buffer in that cycle's clock edge; every
+offset, four byte enables and the 32-bit data in its byte lanes; an AXI-space entry is marked
+and keeps the low 17 address bits in the offset field and bits 31 to 17 beside it. Stores
+enter at W: a store instruction leaves W with ``commit_i`` and enters the buffer in that cycle's
+clock edge; every
 entry is therefore committed, and a flush or an interrupt entry (which never waits for the
 buffer) discards nothing in it. Stores still in E2 or W are speculative and die on
 ``kill_e2_i`` or a trap at W like every other instruction.
 
 Drain: the head entry is presented on the drain port of its TCM (ITCM stores are placed in their
-half of the 64-bit line with eight byte enables) and leaves the buffer when granted. The drain
+half of the 64-bit line with eight byte enables), or for AXI space on ``biu_st_req_o``, and
+leaves the buffer when granted. The buffer drains in order: an AXI store waiting for a write
+credit holds the TCM stores behind it. The drain
 uses bank cycles the core leaves free; when the buffer is full ``sb_full_o`` makes it first at its
 bank (the LSU holds its E1 loads in that cycle). Sub-word stores are read-modify-writes in the
 bank controller. The drain never delays a core access (the core port has priority and the
 read-modify-write yields to core reads), and the occupancy of the buffer is a function of the
 instruction stream and its bank use, so the stalls above are reproducible cycle for cycle; the
-AXI slave's forced slots are the only outside influence.
+AXI slave's forced slots, and for programs that store to AXI space the master port's write
+latency, are the only outside influences.
 
 Store-to-load forwarding, in E2 for each loaded word (X and Y of the dual load separately):
 sources are the store in W (youngest), then the buffer entries from youngest to oldest. For each
-byte lane the youngest source whose TCM, word offset and byte enable match supplies the byte;
+byte lane the youngest source whose TCM, word offset and byte enable match supplies the byte
+(TCM loads match only TCM entries; the same lookup with an AXI address finds the AXI entries
+that make an AXI load wait);
 lanes without a match take the RAM data. This merges partial overlaps byte by byte. The compares
 use registered addresses only (E2 load address, W store, buffer entries), so the only late input
 of the merge is the RAM data through a 2:1 byte mux. A load's merged word is computed in the
@@ -231,10 +286,12 @@ its writes are dropped); outputs ``addr_x_o``/``region_x_o`` (X half or single a
 ``brev_i``; outputs ``cand_o[4]`` (``n``, ``n - l``, ``n + l``, reverse-carry sum) and the one-hot
 ``sel_o``.
 
-``od_store_buffer`` (parameters ``Cfg``, ``itcm_req_t``, ``dtcm_req_t``): ``push_i`` with
-``push_entry_i`` (``od_tcm_pkg::od_sb_entry_t``), registered ``count_o``, ``full_o``, ``empty_o``;
-two lookup ports ``lkup_tcm_i``/``lkup_addr_i`` returning ``lkup_be_o``/``lkup_data_o``; the three
-drain ports ``{itcm,xdtcm,ydtcm}_drain_req_o`` with their grants.
+``od_store_buffer`` (parameters ``Cfg``, ``itcm_req_t``, ``dtcm_req_t``, ``biu_st_req_t``):
+``push_i`` with ``push_entry_i`` (``od_tcm_pkg::od_sb_entry_t``), ``push_ext_i`` (AXI space) and
+``push_addr_hi_i`` (address bits 31 to 17), registered ``count_o``, ``full_o``, ``empty_o``; two
+lookup ports ``lkup_tcm_i``/``lkup_addr_i``/``lkup_ext_i``/``lkup_addr_hi_i`` returning
+``lkup_be_o``/``lkup_data_o``; the three drain ports ``{itcm,xdtcm,ydtcm}_drain_req_o`` and the
+AXI drain port ``axi_drain_req_o`` with their grants.
 
 Verification
 ------------
@@ -246,5 +303,6 @@ instructions each). The model computes the reverse-carry add bit-serially and th
 the dual load, ARWR/ARRD/ARADDI, modulo buffers at any alignment and length (including buffers
 that wrap at 2^32 and steps larger than the buffer), a directed FFT-order walk, predicated-off and
 faulting accesses, traps at W with replay, E2 stalls, and serialized CSR reads and writes.
-The load-store unit as a whole is verified at the top level; the TCM arbitration has its own
-testbench written from the TCM page.
+The load-store unit as a whole is verified at the top level (AXI loads and stores once the test
+bench's AXI slave agent answers the master port and the reference model's AXI data option is on);
+the TCM arbitration and the BIU have their own testbenches, written from the TCM and BIU pages.

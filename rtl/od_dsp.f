@@ -6,6 +6,7 @@
 -f rtl/decode/decode.f
 -f rtl/exec/exec.f
 -f rtl/trap/trap.f
+-f rtl/biu/biu.f
 -f rtl/lsu/lsu.f
 -f rtl/tcm/tcm.f
 -f rtl/core/core.f

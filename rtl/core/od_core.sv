@@ -23,7 +23,10 @@ module od_core #(
     parameter type             dtcm_rsp_t       = od_tcm_pkg::od_dtcm_rsp_t,
     parameter type             itcm_req_t       = od_tcm_pkg::od_itcm_req_t,
     parameter type             itcm_rsp_t       = od_tcm_pkg::od_itcm_rsp_t,
-    parameter type             retire_t         = od_pkg::od_retire_bundle_t
+    parameter type             retire_t         = od_pkg::od_retire_bundle_t,
+    parameter type             biu_ld_req_t     = od_biu_pkg::od_biu_ld_req_t,
+    parameter type             biu_ld_rsp_t     = od_biu_pkg::od_biu_ld_rsp_t,
+    parameter type             biu_st_req_t     = od_biu_pkg::od_biu_st_req_t
 ) (
     // Clock and reset
     input  logic                   clk_i,                // core clock
@@ -62,6 +65,14 @@ module od_core #(
     input  logic                   tcm_force_i,          // forced AXI-slave slot this cycle
     input  logic                   evt_bank_conflict_i,  // a TCM request lost its bank this cycle
     input  logic                   evt_stolen_slot_i,    // a forced slave slot this cycle
+    // BIU data side (load-store unit, AXI space)
+    output biu_ld_req_t            biu_ld_req_o,         // AXI load from E2
+    input  logic                   biu_ld_gnt_i,         // load taken
+    input  biu_ld_rsp_t            biu_ld_rsp_i,         // load beat or bus error
+    input  logic                   biu_ld_overlap_i,     // a write in flight overlaps the load
+    output biu_st_req_t            biu_st_req_o,         // store-buffer head for AXI space
+    input  logic                   biu_st_gnt_i,         // store taken (posted)
+    input  logic                   biu_wr_idle_i,        // no AXI write in flight
     // Status
     output logic                   sleep_o,              // waiting in WFI (registered)
     // Retire interface
@@ -427,11 +438,14 @@ module od_core #(
   // Load-store unit
   // -----------------------------------------------------------------------------------------------
   od_lsu #(
-      .Cfg       (Cfg),
-      .dtcm_req_t(dtcm_req_t),
-      .dtcm_rsp_t(dtcm_rsp_t),
-      .itcm_req_t(itcm_req_t),
-      .itcm_rsp_t(itcm_rsp_t)
+      .Cfg         (Cfg),
+      .dtcm_req_t  (dtcm_req_t),
+      .dtcm_rsp_t  (dtcm_rsp_t),
+      .itcm_req_t  (itcm_req_t),
+      .itcm_rsp_t  (itcm_rsp_t),
+      .biu_ld_req_t(biu_ld_req_t),
+      .biu_ld_rsp_t(biu_ld_rsp_t),
+      .biu_st_req_t(biu_st_req_t)
   ) u_lsu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -465,7 +479,14 @@ module od_core #(
       .itcm_drain_req_o (itcm_drain_req_o),
       .itcm_drain_gnt_i (itcm_drain_gnt_i),
       .sb_full_o        (sb_full_o),
-      .tcm_force_i      (tcm_force_i)
+      .tcm_force_i      (tcm_force_i),
+      .biu_ld_req_o     (biu_ld_req_o),
+      .biu_ld_gnt_i     (biu_ld_gnt_i),
+      .biu_ld_rsp_i     (biu_ld_rsp_i),
+      .biu_ld_overlap_i (biu_ld_overlap_i),
+      .biu_st_req_o     (biu_st_req_o),
+      .biu_st_gnt_i     (biu_st_gnt_i),
+      .biu_wr_idle_i    (biu_wr_idle_i)
   );
 
   // -----------------------------------------------------------------------------------------------

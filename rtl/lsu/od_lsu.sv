@@ -5,11 +5,13 @@
 // Latency: a TCM load returns its data in E2 (load-to-use two cycles); a data-side ITCM load
 // holds E2 until the cycle after its grant (one cycle when granted at once). The dual X/Y load
 // reads one X and one Y word in the same E1 cycle and sustains one per cycle.
-// Handshakes: e1_hold_o and e2_hold_o depend on registered state only (the E1 instruction class
-// and the LSU's own stage and buffer state). Pointer updates and stores take effect with
-// commit_i; killed and predicated-off instructions have no effect.
-// Accesses to the core-local region and to AXI space take an access fault until their units
-// exist; that decision is one separated block (external accesses) where the BIU plugs in.
+// Handshakes: e1_hold_o and e2_hold_o depend on registered state only (the E1 instruction class,
+// the LSU's own stage and buffer state, the BIU's registered response and write-idle bits).
+// Pointer updates and stores take effect with commit_i; killed and predicated-off instructions
+// have no effect. Loads and stores to AXI space go through the BIU (od_biu): a load is requested
+// from its second E2 cycle and holds E2 until its response (L + 4 cycles in E2 for a slave
+// latency L; a bus error is a precise load access fault); a store enters the buffer like a TCM
+// store and drains to the BIU as a posted write. The core-local region faults for now.
 // The rvalid bits of the TCM responses are known from the LSU's own state (DTCM data comes in
 // the first E2 cycle, the ITCM line the cycle after the grant); they are read by the assertions
 // only: the waiver covers the port list.
@@ -28,7 +30,10 @@ module od_lsu
     parameter type             dtcm_req_t   = od_tcm_pkg::od_dtcm_req_t,
     parameter type             dtcm_rsp_t   = od_tcm_pkg::od_dtcm_rsp_t,
     parameter type             itcm_req_t   = od_tcm_pkg::od_itcm_req_t,
-    parameter type             itcm_rsp_t   = od_tcm_pkg::od_itcm_rsp_t
+    parameter type             itcm_rsp_t   = od_tcm_pkg::od_itcm_rsp_t,
+    parameter type             biu_ld_req_t = od_biu_pkg::od_biu_ld_req_t,
+    parameter type             biu_ld_rsp_t = od_biu_pkg::od_biu_ld_rsp_t,
+    parameter type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t
 ) (
     // Clock and reset
     input  logic        clk_i,              // clock
@@ -70,7 +75,15 @@ module od_lsu
     input  logic        itcm_drain_gnt_i,   // drain accepted
     // Arbitration state
     output logic        sb_full_o,          // store buffer full (drain first at the banks)
-    input  logic        tcm_force_i         // forced slave slot this cycle (registered)
+    input  logic        tcm_force_i,        // forced slave slot this cycle (registered)
+    // BIU data side (AXI space)
+    output biu_ld_req_t biu_ld_req_o,       // AXI load from E2 registers
+    input  logic        biu_ld_gnt_i,       // the BIU takes the load
+    input  biu_ld_rsp_t biu_ld_rsp_i,       // load beat or bus error
+    input  logic        biu_ld_overlap_i,   // a write in flight overlaps biu_ld_req_o
+    output biu_st_req_t biu_st_req_o,       // store-buffer head for AXI space
+    input  logic        biu_st_gnt_i,       // the BIU takes the store (posted)
+    input  logic        biu_wr_idle_i       // no AXI write in flight (registered)
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -85,10 +98,17 @@ module od_lsu
   localparam int unsigned SbN = Cfg.sb_entries;
   localparam int unsigned SbCntW = $clog2(SbN + 1);
   localparam int unsigned LineW = ITCM_W;
+  localparam int unsigned HiW = XLEN - TCM_AW;  // address bits above a TCM offset
 
   // Byte offset of an address inside its TCM
   function automatic tcm_addr_t tcm_off(word_t a, od_tcm_e t);
     return tcm_addr_t'(a & (tcm_bytes(Cfg, t) - 1));
+  endfunction
+
+  // Offset field of a store-buffer entry or lookup: the TCM offset, or for AXI space the low
+  // address bits (the bits above go into the entry's upper-address field)
+  function automatic tcm_addr_t sb_off(word_t a, od_region_e r);
+    return (r == REGION_AXI) ? a[TCM_AW-1:0] : tcm_off(a, region_tcm(r));
   endfunction
 
   function automatic od_tcm_e region_tcm(od_region_e r);
@@ -169,8 +189,10 @@ module od_lsu
   } e2_t;
 
   typedef struct packed {
-    logic         st;     // a store that commits with commit_i (not predicated off or faulting)
-    od_sb_entry_t entry;
+    logic           st;       // a store that commits with commit_i (not predicated off, no fault)
+    od_sb_entry_t   entry;
+    logic           ext;      // the store is to AXI space
+    logic [HiW-1:0] addr_hi;  // its address bits above the offset
   } w_t;
 
   logic  e2_valid_q;
@@ -203,31 +225,38 @@ module od_lsu
   // -----------------------------------------------------------------------------------------------
   // Store buffer
   // -----------------------------------------------------------------------------------------------
-  logic                        sb_push;
-  logic      [SbCntW-1:0]      sb_count;
-  logic                        sb_full;
-  logic                        sb_empty;
-  od_tcm_e   [       1:0]      lkup_tcm;
-  tcm_addr_t [       1:0]      lkup_addr;
-  logic      [       1:0][3:0] lkup_be;
-  word_t     [       1:0]      lkup_data;
+  logic                            sb_push;
+  logic      [SbCntW-1:0]          sb_count;
+  logic                            sb_full;
+  logic                            sb_empty;
+  od_tcm_e   [       1:0]          lkup_tcm;
+  tcm_addr_t [       1:0]          lkup_addr;
+  logic      [       1:0][    3:0] lkup_be;
+  word_t     [       1:0]          lkup_data;
+  logic      [       1:0]          lkup_ext;
+  logic      [       1:0][HiW-1:0] lkup_addr_hi;
 
   assign sb_push = commit_i & w_valid_q & w_q.st;
 
   od_store_buffer #(
-      .Cfg       (Cfg),
-      .itcm_req_t(itcm_req_t),
-      .dtcm_req_t(dtcm_req_t)
+      .Cfg         (Cfg),
+      .itcm_req_t  (itcm_req_t),
+      .dtcm_req_t  (dtcm_req_t),
+      .biu_st_req_t(biu_st_req_t)
   ) u_sb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .push_i           (sb_push),
       .push_entry_i     (w_q.entry),
+      .push_ext_i       (w_q.ext),
+      .push_addr_hi_i   (w_q.addr_hi),
       .count_o          (sb_count),
       .full_o           (sb_full),
       .empty_o          (sb_empty),
       .lkup_tcm_i       (lkup_tcm),
       .lkup_addr_i      (lkup_addr),
+      .lkup_ext_i       (lkup_ext),
+      .lkup_addr_hi_i   (lkup_addr_hi),
       .lkup_be_o        (lkup_be),
       .lkup_data_o      (lkup_data),
       .itcm_drain_req_o (itcm_drain_req_o),
@@ -235,7 +264,9 @@ module od_lsu
       .xdtcm_drain_req_o(xdtcm_drain_req_o),
       .xdtcm_drain_gnt_i(xdtcm_drain_gnt_i),
       .ydtcm_drain_req_o(ydtcm_drain_req_o),
-      .ydtcm_drain_gnt_i(ydtcm_drain_gnt_i)
+      .ydtcm_drain_gnt_i(ydtcm_drain_gnt_i),
+      .axi_drain_req_o  (biu_st_req_o),
+      .axi_drain_gnt_i  (biu_st_gnt_i)
   );
 
   assign sb_full_o = sb_full;
@@ -254,9 +285,10 @@ module od_lsu
   assign sb_short = (sb_claimed >= (SbCntW + 1)'(SbN));
 
   // Loads yield the cycle to a forced slave slot and to the drain of a full buffer; a store waits
-  // for its entry; FENCE waits for the buffer to drain (older stores are all in it).
+  // for its entry; FENCE waits for the buffer to drain (older stores are all in it) and for every
+  // AXI write to be answered.
   assign e1_hold_o = (e1_ldlike & (tcm_force_i | sb_full)) | (e1_store & sb_short) |
-                     (e1_fence & (~sb_empty | e2_st | w_st));
+                     (e1_fence & (~sb_empty | e2_st | w_st | ~biu_wr_idle_i));
 
   // -----------------------------------------------------------------------------------------------
   // Address generation
@@ -305,16 +337,13 @@ module od_lsu
   );
 
   // -----------------------------------------------------------------------------------------------
-  // External accesses: the core-local region and AXI space. Their units are not built, so an
-  // access there takes an access fault. The BIU and the core-local units plug in here: such an
-  // access then goes to E2 without a fault and holds E2 (e2_hold_o) until its response; a load
-  // to AXI space that overlaps a buffered store first waits for the buffer to drain.
+  // External accesses. AXI space goes through the BIU (E2 section below; stores through the
+  // buffer). The core-local region's units are not built, so an access there takes an access
+  // fault; they will plug in here like the BIU, holding E2 until their response.
   // -----------------------------------------------------------------------------------------------
-  logic e1_ext;  // access outside the TCMs
-  logic e1_ext_fault;  // ... refused
+  logic e1_ext_fault;  // access refused
 
-  assign e1_ext       = (region_x == REGION_PERIPH) || (region_x == REGION_AXI);
-  assign e1_ext_fault = e1_ext;
+  assign e1_ext_fault = (region_x == REGION_PERIPH);
 
   // -----------------------------------------------------------------------------------------------
   // E1 faults: misaligned first, then access; the dual load checks its X half first
@@ -441,12 +470,70 @@ module od_lsu
   assign e2_itcm   = e2_valid_q & e2_q.load & ~e2_q.dual & (e2_q.region_x == REGION_ITCM) &
                      ~e2_q.pred_off & ~e2_q.fault;
   assign itcm_wait = e2_itcm & ~itcm_gnt_q & ~e2_done_q;
-  assign e2_hold_o = itcm_wait;
 
   always_comb begin
     itcm_core_req_o       = '0;
     itcm_core_req_o.valid = itcm_wait;
     itcm_core_req_o.addr  = tcm_off({e2_q.addr_x[XLEN-1:3], 3'b000}, TCM_ITCM);
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // AXI load: requested from E2 registers through the BIU, holds E2 until its response
+  // -----------------------------------------------------------------------------------------------
+  // The request is raised from the second E2 cycle on. In the first cycle an older instruction
+  // may still be in W and trap, and its flush would discard the load; after that cycle W holds a
+  // bubble (E2 is held), so the read is never speculative. The first cycle decides the overlap
+  // with older AXI stores: the store in W (it enters the buffer at the end of that cycle), the
+  // buffer entries and the writes the BIU has in flight. An older store can only move on from
+  // there (buffer, BIU, answered) and no store can enter while E2 is held, so a registered "no
+  // overlap" stays true, and an overlapping load waits until the store's B response.
+  logic       e2_axi;  // E2 holds an AXI load that accesses memory
+  logic       ax_req_q;  // the request is presented to the BIU
+  logic       ax_sent_q;  // the BIU took it; its response is awaited
+  logic       ax_rsp;  // the response is on biu_ld_rsp_i
+  logic [3:0] ax_be;  // bytes of the loaded word
+  logic       ax_w_hit;  // the committing store in W writes one of them
+  logic       ax_overlap;  // an older AXI store writes one of them
+  logic       ax_raise;  // raise the request at the end of this cycle
+  logic       ax_wait;  // E2 waits for the response
+
+  assign e2_axi     = e2_valid_q & e2_q.load & ~e2_q.dual & (e2_q.region_x == REGION_AXI) &
+                      ~e2_q.pred_off & ~e2_q.fault;
+  assign ax_rsp = ax_sent_q & biu_ld_rsp_i.valid;
+  assign ax_be = store_be(e2_q.size, e2_q.addr_x[1:0]);
+  assign ax_w_hit   = w_st & w_q.ext & (w_q.addr_hi == e2_q.addr_x[XLEN-1:TCM_AW]) &
+                      (w_q.entry.addr[TCM_AW-1:2] == e2_q.addr_x[TCM_AW-1:2]) &
+                      ((w_q.entry.be & ax_be) != '0);
+  assign ax_overlap = ax_w_hit | ((lkup_be[0] & ax_be) != '0) | biu_ld_overlap_i;
+  assign ax_raise = e2_axi & ~ax_req_q & ~ax_sent_q & ~e2_done_q & ~ax_overlap & ~kill_e2_i;
+  assign ax_wait = e2_axi & ~e2_done_q & ~ax_rsp;
+  assign e2_hold_o = itcm_wait | ax_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ax_req_q  <= 1'b0;
+      ax_sent_q <= 1'b0;
+    end else if (e2_load || e2_clr) begin
+      ax_req_q  <= 1'b0;
+      ax_sent_q <= 1'b0;
+    end else begin
+      if (ax_req_q && biu_ld_gnt_i) begin
+        ax_req_q  <= 1'b0;
+        ax_sent_q <= 1'b1;
+      end else if (ax_raise) begin
+        ax_req_q <= 1'b1;
+      end
+      if (ax_rsp) begin
+        ax_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    biu_ld_req_o       = '0;
+    biu_ld_req_o.valid = ax_req_q;
+    biu_ld_req_o.addr  = e2_q.addr_x;
+    biu_ld_req_o.size  = e2_q.size;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -461,7 +548,8 @@ module od_lsu
   word_t            res_x;
   word_t            res_y;
 
-  assign data_now = e2_valid_q & e2_q.load & ~e2_done_q & (e2_itcm ? itcm_gnt_q : e2_first_q);
+  assign data_now = e2_valid_q & e2_q.load & ~e2_done_q &
+                    (e2_itcm ? itcm_gnt_q : (e2_axi ? ax_rsp : e2_first_q));
 
   always_comb begin
     case (e2_q.region_x)
@@ -470,20 +558,24 @@ module od_lsu
       REGION_YDTCM: x_raw = ydtcm_core_rsp_i.rdata;
       REGION_XDTCM: x_raw = xdtcm_core_rsp_i.rdata;
       REGION_PERIPH: x_raw = xdtcm_core_rsp_i.rdata;  // faulting access: data unused
-      REGION_AXI: x_raw = xdtcm_core_rsp_i.rdata;
+      REGION_AXI: x_raw = e2_q.addr_x[2] ? biu_ld_rsp_i.data[63:32] : biu_ld_rsp_i.data[31:0];
       default: x_raw = xdtcm_core_rsp_i.rdata;
     endcase
   end
 
-  assign y_raw        = ydtcm_core_rsp_i.rdata;
-  assign lkup_tcm[0]  = region_tcm(e2_q.region_x);
-  assign lkup_addr[0] = tcm_off(e2_q.addr_x, region_tcm(e2_q.region_x));
-  assign lkup_tcm[1]  = TCM_YDTCM;
-  assign lkup_addr[1] = tcm_off(e2_q.addr_y, TCM_YDTCM);
+  assign y_raw           = ydtcm_core_rsp_i.rdata;
+  assign lkup_tcm[0]     = region_tcm(e2_q.region_x);
+  assign lkup_addr[0]    = sb_off(e2_q.addr_x, e2_q.region_x);
+  assign lkup_ext[0]     = (e2_q.region_x == REGION_AXI);
+  assign lkup_addr_hi[0] = e2_q.addr_x[XLEN-1:TCM_AW];
+  assign lkup_tcm[1]     = TCM_YDTCM;
+  assign lkup_addr[1]    = tcm_off(e2_q.addr_y, TCM_YDTCM);
+  assign lkup_ext[1]     = 1'b0;
+  assign lkup_addr_hi[1] = '0;
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      w_match[p]  = w_st & (w_q.entry.tcm == lkup_tcm[p]) &
+      w_match[p]  = w_st & ~w_q.ext & (w_q.entry.tcm == lkup_tcm[p]) &
                     (w_q.entry.addr[TCM_AW-1:2] == lkup_addr[p][TCM_AW-1:2]);
       fwd_be[p] = lkup_be[p] | (w_match[p] ? w_q.entry.be : 4'b0000);
       fwd_data[p] = merge_bytes(lkup_data[p], w_match[p] ? w_q.entry.be : 4'b0000, w_q.entry.data);
@@ -496,7 +588,14 @@ module od_lsu
   assign res_y = merge_bytes(y_raw, fwd_be[1], fwd_data[1]);
 
   // The result is captured in its data cycle when E2 does not advance, so later drains, commits
-  // or reads of other requesters cannot change it.
+  // or reads of other requesters cannot change it. An AXI bus error is captured with it.
+  logic ax_err_now;  // the AXI response of this cycle is an error
+  logic hold_err_q;
+  logic ax_err;  // the E2 load takes a load access fault from the bus
+
+  assign ax_err_now = ax_rsp & biu_ld_rsp_i.err;
+  assign ax_err     = e2_axi & (e2_done_q ? hold_err_q : ax_err_now);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_done_q  <= 1'b0;
@@ -518,8 +617,9 @@ module od_lsu
 
   always_ff @(posedge clk_i) begin
     if (data_now && !e2_adv_i) begin
-      hold_x_q <= res_x;
-      hold_y_q <= res_y;
+      hold_x_q   <= res_x;
+      hold_y_q   <= res_y;
+      hold_err_q <= ax_err_now;
     end
   end
 
@@ -530,9 +630,9 @@ module od_lsu
     rsp_o.valid    = e2_valid_q;
     rsp_o.rdata    = e2_q.arrd ? e2_q.arrd_value : (e2_done_q ? hold_x_q : res_x);
     rsp_o.rdata_y  = e2_done_q ? hold_y_q : res_y;
-    rsp_o.fault    = e2_valid_q & e2_q.fault & ~e2_q.pred_off;
-    rsp_o.cause    = e2_q.cause;
-    rsp_o.tval     = e2_q.tval;
+    rsp_o.fault    = e2_valid_q & (e2_q.fault | ax_err) & ~e2_q.pred_off;
+    rsp_o.cause    = e2_q.fault ? e2_q.cause : EXC_LOAD_ACCESS;
+    rsp_o.tval     = e2_q.fault ? e2_q.tval : e2_q.addr_x;
     rsp_o.addr     = e2_q.addr_x;
     rsp_o.addr_y   = e2_q.addr_y;
     rsp_o.ar_we    = e2_ar_we;
@@ -553,9 +653,11 @@ module od_lsu
   always_comb begin
     w_d.st         = e2_st;
     w_d.entry.tcm  = region_tcm(e2_q.region_x);
-    w_d.entry.addr = tcm_off({e2_q.addr_x[XLEN-1:2], 2'b00}, region_tcm(e2_q.region_x));
+    w_d.entry.addr = sb_off({e2_q.addr_x[XLEN-1:2], 2'b00}, e2_q.region_x);
     w_d.entry.be   = e2_q.be;
     w_d.entry.data = e2_q.wdata;
+    w_d.ext        = (e2_q.region_x == REGION_AXI);
+    w_d.addr_hi    = e2_q.addr_x[XLEN-1:TCM_AW];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -627,6 +729,21 @@ module od_lsu
     itcm_wait && !itcm_core_gnt_i && !kill_e2_i |=> itcm_wait
   )
   else $error("od_lsu: data-side ITCM request withdrawn");
+
+  // An AXI load is requested only when no flush can discard it (see the AXI load section), so
+  // the request is never withdrawn and every response belongs to the load waiting in E2.
+  a_axi_no_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ax_req_q || ax_sent_q) |-> !kill_e2_i)
+  else $error("od_lsu: AXI load discarded after its request");
+
+  a_axi_rsp_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) biu_ld_rsp_i.valid |-> ax_sent_q)
+  else $error("od_lsu: BIU load response without a waiting load");
+
+  // Only AXI loads use the BIU read port.
+  a_axi_req_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ax_req_q |-> e2_axi)
+  else $error("od_lsu: BIU load request for an access that is not an AXI load");
 
   // Commit comes with W advancing.
   a_commit_adv :

@@ -1,11 +1,10 @@
 // od_dsp_top: Omaha-DSP core complex top level.
 // Function: instantiates the pipeline (od_core), the ITCM and the X and Y DTCM (two banks each,
-// one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave) and the reset synchronizers of both
-// clock domains. The AXI4 master (BIU), interrupt controller and debug unit are not built yet:
-// their ports are held in the protocol's idle state (AXI master valids and readies low; APB
-// answers every access with PREADY high and PSLVERR set), instruction fetches outside the ITCM
-// get an error response, and interrupt inputs are not used. doc/integration.rst lists ports,
-// clocks, resets and the memory map.
+// one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave), the AXI4 master (od_biu, fetches and
+// data accesses outside the TCMs) and the reset synchronizers of both clock domains. The
+// interrupt controller and the debug unit are not at the top level yet: APB answers every access
+// with PREADY high and PSLVERR set, and the interrupt inputs are not used. doc/integration.rst
+// lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
 module od_dsp_top
@@ -86,35 +85,43 @@ module od_dsp_top
   typedef od_tcm_pkg::od_dtcm_req_t dtcm_req_t;
   typedef od_tcm_pkg::od_dtcm_rsp_t dtcm_rsp_t;
 
-  od_itcm_fetch_req_t fetch_req;
-  od_itcm_fetch_rsp_t fetch_rsp;
-  od_line_req_t       line_req;
-  logic               line_req_ready;
-  od_line_rsp_t       line_rsp;
+  od_itcm_fetch_req_t         fetch_req;
+  od_itcm_fetch_rsp_t         fetch_rsp;
+  od_line_req_t               line_req;
+  logic                       line_req_ready;
+  od_line_rsp_t               line_rsp;
 
-  dtcm_req_t          x_core_req;
-  logic               x_core_gnt;
-  dtcm_rsp_t          x_core_rsp;
-  dtcm_req_t          x_drain_req;
-  logic               x_drain_gnt;
-  dtcm_req_t          y_core_req;
-  logic               y_core_gnt;
-  dtcm_rsp_t          y_core_rsp;
-  dtcm_req_t          y_drain_req;
-  logic               y_drain_gnt;
-  itcm_req_t          i_core_req;
-  logic               i_core_gnt;
-  itcm_rsp_t          i_core_rsp;
-  itcm_req_t          i_drain_req;
-  logic               i_drain_gnt;
-  logic               sb_full;
-  logic               tcm_force;
-  logic               core_sleep;
-  logic               evt_conflict;
-  logic               evt_stolen;
-  logic               itcm_conflict;
-  logic               xdtcm_conflict;
-  logic               ydtcm_conflict;
+  dtcm_req_t                  x_core_req;
+  logic                       x_core_gnt;
+  dtcm_rsp_t                  x_core_rsp;
+  dtcm_req_t                  x_drain_req;
+  logic                       x_drain_gnt;
+  dtcm_req_t                  y_core_req;
+  logic                       y_core_gnt;
+  dtcm_rsp_t                  y_core_rsp;
+  dtcm_req_t                  y_drain_req;
+  logic                       y_drain_gnt;
+  itcm_req_t                  i_core_req;
+  logic                       i_core_gnt;
+  itcm_rsp_t                  i_core_rsp;
+  itcm_req_t                  i_drain_req;
+  logic                       i_drain_gnt;
+  logic                       sb_full;
+  logic                       tcm_force;
+  logic                       core_sleep;
+  logic                       evt_conflict;
+  logic                       evt_stolen;
+  logic                       itcm_conflict;
+  logic                       xdtcm_conflict;
+  logic                       ydtcm_conflict;
+
+  od_biu_pkg::od_biu_ld_req_t biu_ld_req;
+  logic                       biu_ld_gnt;
+  od_biu_pkg::od_biu_ld_rsp_t biu_ld_rsp;
+  logic                       biu_ld_overlap;
+  od_biu_pkg::od_biu_st_req_t biu_st_req;
+  logic                       biu_st_gnt;
+  logic                       biu_wr_idle;
 
   od_core #(
       .Cfg(Cfg)
@@ -148,32 +155,52 @@ module od_dsp_top
       .tcm_force_i        (tcm_force),
       .evt_bank_conflict_i(evt_conflict),
       .evt_stolen_slot_i  (evt_stolen),
+      .biu_ld_req_o       (biu_ld_req),
+      .biu_ld_gnt_i       (biu_ld_gnt),
+      .biu_ld_rsp_i       (biu_ld_rsp),
+      .biu_ld_overlap_i   (biu_ld_overlap),
+      .biu_st_req_o       (biu_st_req),
+      .biu_st_gnt_i       (biu_st_gnt),
+      .biu_wr_idle_i      (biu_wr_idle),
       .sleep_o            (core_sleep),
       .retire_o           (retire_o)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Instruction fetch outside the ITCM. The line-request port will be served by the BIU; until
-  // it exists every request is answered, in order, one cycle later with an error, which the
-  // pipeline raises as an instruction access fault if the instruction would commit.
+  // BIU: AXI4 master for fetch, loads and stores outside the TCMs and the core-local region
   // ---------------------------------------------------------------------------------------------
-  logic line_err_valid_q;
+  logic        biu_bus_err;
+  logic        biu_bus_err_ovf;
+  logic [31:0] biu_bus_err_addr;
+  logic        biu_wr_err;
+  logic [31:0] biu_wr_err_addr;
 
-  assign line_req_ready = 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      line_err_valid_q <= 1'b0;
-    end else begin
-      line_err_valid_q <= line_req.valid;
-    end
-  end
-
-  always_comb begin
-    line_rsp       = '0;
-    line_rsp.valid = line_err_valid_q;
-    line_rsp.err   = 1'b1;
-  end
+  od_biu #(
+      .Cfg      (Cfg),
+      .axi_req_t(axim_req_t),
+      .axi_rsp_t(axim_rsp_t)
+  ) u_biu (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .line_req_i      (line_req),
+      .line_req_ready_o(line_req_ready),
+      .line_rsp_o      (line_rsp),
+      .ld_req_i        (biu_ld_req),
+      .ld_gnt_o        (biu_ld_gnt),
+      .ld_rsp_o        (biu_ld_rsp),
+      .ld_overlap_o    (biu_ld_overlap),
+      .st_req_i        (biu_st_req),
+      .st_gnt_o        (biu_st_gnt),
+      .wr_idle_o       (biu_wr_idle),
+      .err_clr_i       ('0),
+      .bus_err_o       (biu_bus_err),
+      .bus_err_ovf_o   (biu_bus_err_ovf),
+      .bus_err_addr_o  (biu_bus_err_addr),
+      .wr_err_o        (biu_wr_err),
+      .wr_err_addr_o   (biu_wr_err_addr),
+      .axi_req_o       (axim_req_o),
+      .axi_rsp_i       (axim_rsp_i)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // TCM arbiters and banks
@@ -397,9 +424,8 @@ module od_dsp_top
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Ports of units not built yet: AXI master and slave idle, APB answers with an error
+  // Ports of units not built yet: APB answers with an error
   // ---------------------------------------------------------------------------------------------
-  assign axim_req_o = '0;
 
   always_comb begin
     apb_rsp_o         = '0;
@@ -407,15 +433,16 @@ module od_dsp_top
     apb_rsp_o.pslverr = 1'b1;
   end
 
-  // No debug unit: the core is never halted. No BIU: no imprecise bus error can occur.
+  // No debug unit: the core is never halted. The imprecise bus error is the BIU's sticky status.
   assign halted_o  = 1'b0;
-  assign bus_err_o = 1'b0;
+  assign bus_err_o = biu_bus_err;
   assign sleep_o   = core_sleep;
 
-  // Inputs of the units not built yet (AXI master responses, APB requests,
-  // interrupt sources), the debug-domain reset and the line-request address (every line
-  // request is answered with an error) are collected here to make their non-use explicit.
+  // Inputs of the units not built yet (APB requests, interrupt sources), the debug-domain reset
+  // and the BIU's error capture and per-error report (for the core-local status register and the
+  // interrupt controller) are collected here to make their non-use explicit.
   logic unused_inputs;
-  assign unused_inputs = ^{axim_rsp_i, apb_req_i, irq_i, rst_dbg_n, line_req.addr};
+  assign unused_inputs = ^{apb_req_i, irq_i, rst_dbg_n, biu_bus_err_ovf, biu_bus_err_addr,
+                           biu_wr_err, biu_wr_err_addr};
 
 endmodule

@@ -1,0 +1,163 @@
+// od_biu: bus interface unit, the AXI4 master (64-bit data, 32-bit address) of the core complex
+// for instruction fetch, loads and stores outside the TCMs and the core-local region.
+// Function: od_biu_rd serves fetch line reads (single 64-bit beats, up to the read credits) and
+// data loads (single beats of the access size, one at a time) on AR with separate IDs, a load
+// winning over a fetch request of the same cycle; od_biu_wr turns the store-buffer head into a
+// posted AW + W single-beat write, keeps the addresses of the writes in flight (write credits)
+// for the overlap check of a waiting load, for FENCE (wr_idle_o) and for the imprecise
+// write-error capture (bus_err_o, sticky, cleared through err_clr_i). Read errors are returned
+// with their response (instruction or load access fault, precise).
+// Latency: request accepted in cycle t -> AR/AW/W from t+1; R/B in cycle t -> response, credit
+// and error report in t+1. One read and one write accepted per cycle.
+// Handshakes: AXI4. Every AXI valid and payload comes from a register (two-entry channel FIFOs);
+// r_ready and b_ready are constant 1; line_req_ready_o, ld_gnt_o and st_gnt_o depend on
+// registered state only. doc/biu.rst is the specification.
+module od_biu
+  import od_biu_pkg::*;
+#(
+    parameter od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type             axi_req_t  = od_axi_pkg::mst_req_t,
+    parameter type             axi_rsp_t  = od_axi_pkg::mst_rsp_t,
+    parameter type             line_req_t = od_pkg::od_line_req_t,
+    parameter type             line_rsp_t = od_pkg::od_line_rsp_t,
+    parameter type             ld_req_t   = od_biu_pkg::od_biu_ld_req_t,
+    parameter type             ld_rsp_t   = od_biu_pkg::od_biu_ld_rsp_t,
+    parameter type             st_req_t   = od_biu_pkg::od_biu_st_req_t
+) (
+    // Clock and reset
+    input  logic                          clk_i,             // core and AXI clock
+    input  logic                          rst_ni,            // asynchronous reset, low
+    // Fetch line-request interface (od_fetch)
+    input  line_req_t                     line_req_i,        // line address with valid
+    output logic                          line_req_ready_o,  // request taken
+    output line_rsp_t                     line_rsp_o,        // in request order
+    // Data loads (od_lsu, E2)
+    input  ld_req_t                       ld_req_i,          // AXI load, held until gnt
+    output logic                          ld_gnt_o,          // load taken
+    output ld_rsp_t                       ld_rsp_o,          // load beat or error
+    output logic                          ld_overlap_o,      // an AXI write in flight overlaps it
+    // Stores (od_store_buffer head for AXI space)
+    input  st_req_t                       st_req_i,          // store, held until gnt
+    output logic                          st_gnt_o,          // store taken (posted)
+    output logic                          wr_idle_o,         // no write in flight
+    // Imprecise write errors
+    input  logic      [BIU_ERR_CLR_W-1:0] err_clr_i,         // write one to clear
+    output logic                          bus_err_o,         // error pending (sticky)
+    output logic                          bus_err_ovf_o,     // another error while pending
+    output logic      [             31:0] bus_err_addr_o,    // first pending error address
+    output logic                          wr_err_o,          // one pulse per error
+    output logic      [             31:0] wr_err_addr_o,     // its address
+    // AXI4 master
+    output axi_req_t                      axi_req_o,         // AW, W, AR, b/r ready
+    input  axi_rsp_t                      axi_rsp_i          // readies, B, R
+);
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks (the sub-modules check the fields they use)
+  // -----------------------------------------------------------------------------------------------
+  if (!od_pkg::od_cfg_check(Cfg)) begin : g_check_cfg
+    $error("od_biu: illegal configuration");
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Read and write sides
+  // -----------------------------------------------------------------------------------------------
+  axi_req_t rd_req;
+  axi_req_t wr_req;
+
+  od_biu_rd #(
+      .Cfg       (Cfg),
+      .axi_req_t (axi_req_t),
+      .axi_rsp_t (axi_rsp_t),
+      .line_req_t(line_req_t),
+      .line_rsp_t(line_rsp_t),
+      .ld_req_t  (ld_req_t),
+      .ld_rsp_t  (ld_rsp_t)
+  ) u_rd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .line_req_i      (line_req_i),
+      .line_req_ready_o(line_req_ready_o),
+      .line_rsp_o      (line_rsp_o),
+      .ld_req_i        (ld_req_i),
+      .ld_gnt_o        (ld_gnt_o),
+      .ld_rsp_o        (ld_rsp_o),
+      .axi_req_o       (rd_req),
+      .axi_rsp_i       (axi_rsp_i)
+  );
+
+  od_biu_wr #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .ld_req_t (ld_req_t),
+      .st_req_t (st_req_t)
+  ) u_wr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .st_req_i      (st_req_i),
+      .st_gnt_o      (st_gnt_o),
+      .wr_idle_o     (wr_idle_o),
+      .ld_req_i      (ld_req_i),
+      .ld_overlap_o  (ld_overlap_o),
+      .err_clr_i     (err_clr_i),
+      .bus_err_o     (bus_err_o),
+      .bus_err_ovf_o (bus_err_ovf_o),
+      .bus_err_addr_o(bus_err_addr_o),
+      .wr_err_o      (wr_err_o),
+      .wr_err_addr_o (wr_err_addr_o),
+      .axi_req_o     (wr_req),
+      .axi_rsp_i     (axi_rsp_i)
+  );
+
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.aw       = wr_req.aw;
+    axi_req_o.aw_valid = wr_req.aw_valid;
+    axi_req_o.w        = wr_req.w;
+    axi_req_o.w_valid  = wr_req.w_valid;
+    axi_req_o.b_ready  = wr_req.b_ready;
+    axi_req_o.ar       = rd_req.ar;
+    axi_req_o.ar_valid = rd_req.ar_valid;
+    axi_req_o.r_ready  = rd_req.r_ready;
+  end
+
+  // Each side drives only its own channels of its request struct
+  logic unused_req;
+  assign unused_req = ^{rd_req.aw, rd_req.aw_valid, rd_req.w, rd_req.w_valid, rd_req.b_ready,
+                        wr_req.ar, wr_req.ar_valid, wr_req.r_ready};
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions: the AXI rule that a valid, once raised, stays until its handshake, on the port
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_ar_valid_hold :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid
+  )
+  else $error("od_biu: ar_valid dropped before ar_ready");
+
+  a_aw_valid_hold :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid
+  )
+  else $error("od_biu: aw_valid dropped before aw_ready");
+
+  a_w_valid_hold :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid
+  )
+  else $error("od_biu: w_valid dropped before w_ready");
+
+  a_ready_const :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.r_ready && axi_req_o.b_ready)
+  else $error("od_biu: r_ready or b_ready low");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

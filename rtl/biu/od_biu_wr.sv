@@ -1,0 +1,401 @@
+// od_biu_wr: write side of the bus interface unit: posted single-beat writes of the store-buffer
+// head, the write credit counter with the addresses of the writes in flight, the overlap lookup
+// of a waiting load, and the imprecise write-error capture.
+// Function: a granted store becomes one AW (ID BIU_ID_STORE, size and byte address from its byte
+// enables) and one W beat (the word in both halves, strobes in its half); AW and W each go through
+// a two-entry FIFO, so they are accepted independently and one store per cycle can be taken while
+// every AXI handshake side comes from registers. The write is posted: the store leaves the store
+// buffer when it is granted. Its word address and byte enables stay in an in-order table of
+// Cfg.axim_wr_outstanding entries (the credits) until its B response; the single write ID makes
+// B responses arrive in that order, so the table head is the address of every B. A B with
+// SLVERR or DECERR raises wr_err_o for one cycle with that address and sets the sticky capture
+// (pending, overflow, first address since the pending bit was cleared; a new error wins over a
+// clear in the same cycle). b_ready is always set.
+// Latency: a store granted in cycle t is on AW and W from t+1; a B in cycle t frees its credit
+// and its table entry from t+1 and pulses wr_err_o in t+1; bus_err_o follows in t+2.
+// Handshakes: store request valid held until st_gnt_o (gnt depends on registered state only);
+// wr_idle_o and ld_overlap_o are functions of registers and of the load request's address.
+module od_biu_wr
+  import od_biu_pkg::*;
+#(
+    parameter od_pkg::od_cfg_t Cfg       = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type             axi_req_t = od_axi_pkg::mst_req_t,
+    parameter type             axi_rsp_t = od_axi_pkg::mst_rsp_t,
+    parameter type             ld_req_t  = od_biu_pkg::od_biu_ld_req_t,
+    parameter type             st_req_t  = od_biu_pkg::od_biu_st_req_t
+) (
+    // Clock and reset
+    input  logic                         clk_i,           // clock
+    input  logic                         rst_ni,          // asynchronous reset, active low
+    // Stores (store-buffer head for AXI space)
+    input  st_req_t                      st_req_i,        // word address, byte enables, data
+    output logic                         st_gnt_o,        // the store is taken this cycle
+    output logic                         wr_idle_o,       // no write granted and unanswered
+    // Overlap lookup of a waiting load
+    input  ld_req_t                      ld_req_i,        // address and size (valid not used)
+    output logic                         ld_overlap_o,    // a write in flight writes a loaded byte
+    // Write errors
+    input  logic     [BIU_ERR_CLR_W-1:0] err_clr_i,       // write one to clear: [0] pend, [1] ovf
+    output logic                         bus_err_o,       // sticky: a write error is pending
+    output logic                         bus_err_ovf_o,   // sticky: another error while pending
+    output logic     [             31:0] bus_err_addr_o,  // address of the first pending error
+    output logic                         wr_err_o,        // one cycle per write error response
+    output logic     [             31:0] wr_err_addr_o,   // its address (valid with wr_err_o)
+    // AXI4 master write channels (AW, W and b_ready driven; other fields zero)
+    output axi_req_t                     axi_req_o,       // AW, W, b_ready
+    input  axi_rsp_t                     axi_rsp_i        // aw_ready, w_ready, B
+);
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -----------------------------------------------------------------------------------------------
+  if (!od_pkg::od_cfg_check(Cfg)) begin : g_check_cfg
+    $error("od_biu_wr: illegal configuration");
+  end
+  if ((Cfg.axim_wr_outstanding < 1) || (Cfg.axim_wr_outstanding > 8)) begin : g_check_out
+    $error("od_biu_wr: axim_wr_outstanding must be 1 to 8");
+  end
+  if (($bits(axi_req_o.w.data) != 64) || ($bits(axi_req_o.aw.addr) != 32)) begin : g_check_axi
+    $error("od_biu_wr: the AXI port must have 64-bit data and 32-bit addresses");
+  end
+  if ((1 << $bits(axi_req_o.aw.id)) <= BIU_ID_STORE) begin : g_check_id
+    $error("od_biu_wr: AXI ID too narrow for the write ID");
+  end
+
+  localparam int unsigned WrMax = Cfg.axim_wr_outstanding;
+  localparam int unsigned CntW = $clog2(WrMax + 1);
+  localparam int unsigned PtrW = (WrMax > 1) ? $clog2(WrMax) : 1;
+  localparam int unsigned IdW = $bits(axi_req_o.aw.id);
+  localparam logic [IdW-1:0] IdStore = IdW'(BIU_ID_STORE);
+  localparam logic [CntW-1:0] CntMax = CntW'(WrMax);
+  localparam logic [PtrW-1:0] PtrLast = PtrW'(WrMax - 1);
+
+  typedef logic [PtrW-1:0] ptr_t;
+
+  typedef struct packed {
+    logic [31:0] addr;  // byte address of the first written byte
+    logic [2:0]  size;
+  } aw_ent_t;
+
+  typedef struct packed {
+    logic [31:0] data;  // the word, driven in both halves of the beat
+    logic [7:0]  strb;
+  } w_ent_t;
+
+  // Byte enables of a store are one byte, an aligned halfword or the word: the AXI size and
+  // the offset of the first byte follow from them.
+  function automatic logic [2:0] be_size(logic [3:0] be);
+    case (be)
+      4'b1111:          return 3'd2;
+      4'b0011, 4'b1100: return 3'd1;
+      default:          return 3'd0;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] be_offset(logic [3:0] be);
+    case (be)
+      4'b0010:          return 2'd1;
+      4'b0100, 4'b1100: return 2'd2;
+      4'b1000:          return 2'd3;
+      default:          return 2'd0;
+    endcase
+  endfunction
+
+  // Bytes of the word that a load of the given size reads
+  function automatic logic [3:0] load_be(logic [1:0] off, logic [1:0] size);
+    case (size)
+      2'd0:    return 4'b0001 << off;
+      2'd1:    return 4'b0011 << off;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  function automatic ptr_t ptr_inc(ptr_t p);
+    return (p == PtrLast) ? '0 : p + 1'b1;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Store acceptance: a credit and room in both channel FIFOs (all registered)
+  // -----------------------------------------------------------------------------------------------
+  logic    [CntW-1:0] cnt_q;  // writes granted and not answered (credits in use)
+  logic               credit;
+  logic               aw_room;
+  logic               w_room;
+  logic               push;
+  aw_ent_t            aw_in;
+  w_ent_t             w_in;
+
+  assign credit   = (cnt_q != CntMax);
+  assign st_gnt_o = st_req_i.valid & credit & aw_room & w_room;
+  assign push     = st_gnt_o;
+
+  always_comb begin
+    aw_in.addr = {st_req_i.addr, be_offset(st_req_i.be)};
+    aw_in.size = be_size(st_req_i.be);
+    w_in.data  = st_req_i.data;
+    w_in.strb  = st_req_i.addr[2] ? {st_req_i.be, 4'b0000} : {4'b0000, st_req_i.be};
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // AW and W stages
+  // -----------------------------------------------------------------------------------------------
+  logic    aw_valid;
+  aw_ent_t aw_out;
+  logic    w_valid;
+  w_ent_t  w_out;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // the occupancy counts of the FIFOs are not needed: in_ready_o gives room
+  od_fifo #(
+      .Depth      (2),
+      .T          (aw_ent_t),
+      .FallThrough(1'b0)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (aw_room),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_valid),
+      .out_ready_i(axi_rsp_i.aw_ready),
+      .out_data_o (aw_out),
+      .count_o    ()
+  );
+
+  od_fifo #(
+      .Depth      (2),
+      .T          (w_ent_t),
+      .FallThrough(1'b0)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (w_room),
+      .in_data_i  (w_in),
+      .out_valid_o(w_valid),
+      .out_ready_i(axi_rsp_i.w_ready),
+      .out_data_o (w_out),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.aw.id    = IdStore;
+    axi_req_o.aw.addr  = aw_out.addr;
+    axi_req_o.aw.len   = 8'd0;
+    axi_req_o.aw.size  = aw_out.size;
+    axi_req_o.aw.burst = od_axi_pkg::BURST_INCR;
+    axi_req_o.aw.lock  = 1'b0;
+    axi_req_o.aw.cache = BIU_CACHE_DATA;
+    axi_req_o.aw.prot  = BIU_PROT_DATA;
+    axi_req_o.aw.qos   = 4'd0;
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.w.data   = {w_out.data, w_out.data};
+    axi_req_o.w.strb   = w_out.strb;
+    axi_req_o.w.last   = 1'b1;
+    axi_req_o.b_ready  = 1'b1;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Table of writes in flight, in issue order (B order): credit count and overlap lookup
+  // -----------------------------------------------------------------------------------------------
+  logic [WrMax-1:0][31:2] trk_addr_q;  // word addresses, written with an enable, not reset
+  logic [WrMax-1:0][ 3:0] trk_be_q;
+  logic [WrMax-1:0]       trk_valid_q;
+  ptr_t                   head_q;  // oldest write (the next B)
+  ptr_t                   tail_q;  // next free entry
+  logic                   b_hs;  // a B response is taken
+  logic                   b_err;  // ... with SLVERR or DECERR
+  logic [     31:0]       head_addr;  // byte address of the oldest write
+
+  assign b_hs      = axi_rsp_i.b_valid;  // b_ready is constant 1
+  assign b_err     = axi_rsp_i.b.resp[1];
+  assign head_addr = {trk_addr_q[head_q], be_offset(trk_be_q[head_q])};
+  assign wr_idle_o = (cnt_q == '0);
+
+  always_comb begin
+    logic [3:0] lbe;
+    lbe          = load_be(ld_req_i.addr[1:0], ld_req_i.size);
+    ld_overlap_o = 1'b0;
+    for (int unsigned j = 0; j < WrMax; j++) begin
+      if (trk_valid_q[j] && (trk_addr_q[j] == ld_req_i.addr[31:2]) && ((trk_be_q[j] & lbe) != '0))
+      begin
+        ld_overlap_o = 1'b1;
+      end
+    end
+  end
+
+  logic [CntW-1:0] cnt_d;
+
+  always_comb begin
+    cnt_d = cnt_q;
+    if (push && !b_hs) begin
+      cnt_d = cnt_q + 1'b1;
+    end else if (b_hs && !push) begin
+      cnt_d = cnt_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q       <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      trk_valid_q <= '0;
+    end else begin
+      cnt_q <= cnt_d;
+      if (push) begin
+        tail_q              <= ptr_inc(tail_q);
+        trk_valid_q[tail_q] <= 1'b1;
+      end
+      if (b_hs) begin
+        head_q              <= ptr_inc(head_q);
+        // a push in the same cycle writes another entry: with a credit free, tail differs
+        trk_valid_q[head_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      trk_addr_q[tail_q] <= st_req_i.addr;
+      trk_be_q[tail_q]   <= st_req_i.be;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Write errors: one-cycle report, then the sticky capture
+  // -----------------------------------------------------------------------------------------------
+  logic        err_q;
+  logic [31:0] err_addr_q;
+  logic        pend_q;
+  logic        pend_d;
+  logic        ovf_q;
+  logic        ovf_d;
+  logic [31:0] cap_addr_q;
+  logic        clr_pend;
+  logic        clr_ovf;
+  logic        capture;
+
+  assign clr_pend = err_clr_i[BIU_ERR_CLR_PEND];
+  assign clr_ovf  = err_clr_i[BIU_ERR_CLR_OVF];
+  assign capture  = err_q & (~pend_q | clr_pend);
+  assign pend_d   = err_q | (pend_q & ~clr_pend);
+  assign ovf_d    = (err_q & pend_q & ~clr_pend) | (ovf_q & ~clr_ovf);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= 1'b0;
+    end else begin
+      err_q <= b_hs & b_err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_hs) begin
+      err_addr_q <= head_addr;
+    end
+  end
+
+  // The captured address is status read by software: reset for a known read value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q     <= 1'b0;
+      ovf_q      <= 1'b0;
+      cap_addr_q <= '0;
+    end else begin
+      pend_q <= pend_d;
+      ovf_q  <= ovf_d;
+      if (capture) begin
+        cap_addr_q <= err_addr_q;
+      end
+    end
+  end
+
+  assign wr_err_o       = err_q;
+  assign wr_err_addr_o  = err_addr_q;
+  assign bus_err_o      = pend_q;
+  assign bus_err_ovf_o  = ovf_q;
+  assign bus_err_addr_o = cap_addr_q;
+
+  // Fields of the response and request structs that the write side does not use
+  logic unused_wr;
+  assign unused_wr = ^{axi_rsp_i.b.resp[0], axi_rsp_i.b.id, axi_rsp_i.ar_ready,
+                       axi_rsp_i.r_valid, axi_rsp_i.r, ld_req_i.valid};
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  if ((1 << CntW) - 1 > WrMax) begin : g_cnt_range
+    a_wr_credit_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_q <= CntMax)
+    else $error("od_biu_wr: more writes outstanding than credits");
+  end
+
+  // Credits, table pointers and valid bits agree.
+  a_wr_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(
+      trk_valid_q
+  ) == 32'(cnt_q)) && ((cnt_q == '0) || trk_valid_q[head_q]) &&
+      ((cnt_q == CntMax) || !trk_valid_q[tail_q]))
+  else $error("od_biu_wr: write table out of step with the credit count");
+
+  a_wr_no_accept_without_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> (cnt_q != CntMax))
+  else $error("od_biu_wr: write accepted without a credit");
+
+  // AXI: presented AW and W stay, unchanged, until taken.
+  a_aw_stable :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
+      axi_req_o.aw
+  ))
+  else $error("od_biu_wr: AW withdrawn or changed before it was taken");
+
+  a_w_stable :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
+      axi_req_o.w
+  ))
+  else $error("od_biu_wr: W withdrawn or changed before it was taken");
+
+  // B: only for writes in flight, with the write ID.
+  a_b_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> (cnt_q != '0))
+  else $error("od_biu_wr: B response without an outstanding write");
+
+  a_b_id :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> (axi_rsp_i.b.id == IdStore)
+  )
+  else $error("od_biu_wr: B response with an ID the BIU never issued");
+
+  // Store requests: legal byte enables, held unchanged until granted.
+  a_st_be :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    st_req_i.valid |-> (st_req_i.be inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011,
+                                            4'b1100, 4'b1111})
+  )
+  else $error("od_biu_wr: store byte enables are not a byte, halfword or word");
+
+  a_st_req_hold :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    st_req_i.valid && !st_gnt_o |=> st_req_i.valid && $stable(
+      st_req_i
+  ))
+  else $error("od_biu_wr: store request withdrawn or changed before it was granted");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
