@@ -63,7 +63,7 @@ elab-%:
 # ------------------------------------------------------------------------------------------------
 UNIT_TESTS := $(sort $(wildcard dv/unit/*/run.sh)) dv/ref/test/run.sh
 
-test: unit-test dv-test
+test: unit-test dv-test dv-qemu
 
 unit-test:
 	@mkdir -p $(BUILD)/unit

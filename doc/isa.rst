@@ -368,3 +368,22 @@ control                    0       branches, JAL, JALR, BRF
 address-register control   0       ARWR, ARRD, ARADDI
 serializing                0 alone CSR*, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP(I), LBCTL
 =========================  ======  ==================================================================
+
+Further rules
+-------------
+
+* Fields that an instruction does not use and that its format does not mark "0" are ignored
+  (for example ``rt`` of a ``BRF`` with a static predicate, ``fs1``/``fs2`` of SET and CLR, ``fs2``
+  of MOV). The reserved fields of FENCE and FENCE.I are ignored as the base ISA requires.
+* A dynamic predicate on ``x0`` sees Z = 1, S = 0, V = 0.
+* Dual load exception order: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM.
+* Dual MAC operations (MACD, MSUD, MULD) set the V flag of each accumulator from its own lane:
+  its accumulate saturated or its fractional ``-1 x -1`` product saturated.
+* The loop-end check uses the state after the instruction's own writes (a CSR write to a loop
+  register by the last instruction of a body is seen). MRET and an ``LPSETUP``/``LPSETUPI`` with
+  count zero are taken control transfers for this rule.
+* ``WFI`` is legal in user mode (mstatus.TW reads 0).
+* Data loads and stores to the ITCM are allowed; instruction fetch from the DTCMs or the
+  core-local region raises instruction access fault. A 32-bit instruction whose second half
+  faults raises instruction access fault with ``mtval = pc + 2``.
+* GPR, address-register and accumulator values are not reset; software initialises them.

@@ -25,7 +25,8 @@ mscratch (0x340)       MRW     32 bits
 mepc (0x341)           MRW     bit 0 reads 0
 mcause (0x342)         MRW     interrupt [31], code [5:0]; other bits read 0
 mtval (0x343)          MRW     32 bits; faulting address, or instruction bits for illegal
-                               instruction (16-bit RVC bits zero-extended), else 0
+                               instruction (16-bit RVC bits zero-extended), the PC for EBREAK,
+                               else 0
 mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..9 [9:3]; user reads of cycle/instret/hpm
                                counters are illegal when the bit is 0
 mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..9 [9:3]
@@ -37,6 +38,7 @@ mvendorid, marchid,    MRO     0, 0, 0, the hart ID sampled at reset, 0
 mimpid, mhartid,
 mconfigptr
 fflags, frm, fcsr      URW     with the FPU only; illegal before
+pmpcfg*, pmpaddr*      MRW     with the PMP only; illegal before
 =====================  ======  =========================================================================
 
 Reset state: machine mode; ``mstatus`` MPP = 11 (M), MIE = MPIE = 0; every other CSR 0 except
