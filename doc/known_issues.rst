@@ -11,10 +11,11 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-BIU (AXI4 master)                      not built: instruction fetches outside the ITCM get an
-                                       error response (instruction access fault); loads and
-                                       stores to AXI space raise access faults;
-                                       ``axim_req_o`` is idle, ``bus_err_o`` is 0
+BIU (AXI4 master)                      built and at the top level, tested in its unit
+                                       testbench (``dv/unit/biu``); no top-level program
+                                       exercises AXI-space fetches, loads or stores yet; the
+                                       write-error capture register is not memory-mapped
+                                       (the core-local decoder is not built)
 interrupt controller, machine timer,   built as units with a unit testbench (``dv/unit/irq``),
 software interrupt                     not at the top level: no interrupt is ever taken,
                                        ``irq_i`` is unused, the core-local region faults on
