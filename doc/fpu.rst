@@ -1,0 +1,525 @@
+Floating-point unit
+===================
+
+This page is the microarchitecture of ``rtl/fpu``: the floating-point unit ``od_fpu`` of slot 1,
+which executes the RV32F arithmetic, compare, classify, convert and move instructions in IEEE 754
+binary32, and owns the ``fflags``, ``frm`` and ``fcsr`` CSRs. FLW and FSW are slot-0 loads and
+stores of the load-store unit; they only read or write the FPR file. The instruction semantics are
+those of the RISC-V unprivileged specification, chapter "F" Standard Extension for
+Single-Precision Floating-Point (version 2.2, with the IEEE 754-2019 minimumNumber and
+maximumNumber semantics of FMIN and FMAX); the numerical rules are IEEE 754-2019. ``od_fpu_pkg``
+(``rtl/fpu/od_fpu_pkg.sv``) holds the types, the latency constants and the request builder;
+``rtl/fpu/fpu.f`` lists the files of the folder in dependency order.
+
+This page is the specification the FPU unit testbench is written from: the port list, the request
+encoding, the stage occupancy rules, the latencies, the CSR behaviour and the arithmetic rules
+below are normative for ``od_fpu``.
+
+Files
+-----
+
+=========================  =========================================================================
+file                       content
+=========================  =========================================================================
+``od_fpu_pkg.sv``          operation and rounding-mode encodings, request struct, latency
+                           constants, request builder and decode helpers, carry-save functions
+``od_fpu.sv``              top: request decode, operand substitution, stage valid bits and records,
+                           result multiplexers, fflags/frm/fcsr, clock gates
+``od_fpu_classify.sv``     class of one operand (zero, subnormal, normal, infinity, NaN kinds) and
+                           its unpacked significand and exponent
+``od_fpu_csa_tree.sv``     carry-save reduction tree of N rows to two (3:2 compressors)
+``od_fma.sv``              fused multiply-add front part: E1 product tree and addend alignment,
+                           E2 addition; the window handed to the rounder
+``od_fpu_round.sv``        W normalization (leading-zero count, limited left shift) and FW
+                           rounding, overflow, tininess and flags
+``od_fdivsqrt.sv``         iterative divide and square root (radix-2 digit recurrence)
+``od_fpu_cmp.sv``          FEQ, FLT, FLE, FMIN, FMAX
+``od_fpu_cvt.sv``          FCVT.W.S / FCVT.WU.S (E1 shift, E2 rounding and saturation) and the
+                           integer operand of FCVT.S.W / FCVT.S.WU
+=========================  =========================================================================
+
+Stages and latencies
+--------------------
+
+The FPU follows the core stages E1, E2 and W and adds one stage after W, called FW (floating-point
+write), which every instruction with an FPR destination passes through one cycle after it
+committed at W. FW is not held by any stall: an instruction in FW always leaves it at the end of
+the cycle. Because FP instructions raise no exception, an instruction that committed at W always
+completes in FW; later completion stays precise.
+
+==========  ========================================================================================
+stage       work (estimated depth at the ASAP7 slow corner, 2.5 ns cycle)
+==========  ========================================================================================
+E1          operand unpack (class, hidden bit, effective exponent) behind the core's forwarding
+            multiplexer (0.2 ns + 0.3 ns). FMA: 24 x 24 AND array of 24 partial products
+            reduced by a 3:2 carry-save tree (seven levels) to two 48-bit rows (1.1 ns); in
+            parallel the alignment distance ``ea + eb - ec - 100`` (0.4 ns), its clamp, and the
+            right shift of the addend significand into the 76-bit window with the sticky bit of
+            the bits shifted out (0.7 ns); operand specials (NaN, infinity, invalid). FCVT.S.W(U):
+            absolute value of the integer (0.9 ns). FCVT.W(U).S: right shift of the significand to
+            the integer position with guard and sticky (0.7 ns). Compares, min/max, sign injection,
+            classify, moves: complete (0.8 ns for the magnitude compare). FDIV/FSQRT: the
+            iterative unit holds E1 (below).
+E2          FMA: one 3:2 compressor of the two product rows and the (inverted for an effective
+            subtraction) aligned addend, then one 77-bit compound adder that gives ``sum`` and
+            ``sum + 1`` (1.4 ns) and the selection of the magnitude and the sign (0.2 ns).
+            FCVT.W(U).S: rounding increment with the conditional negation folded in, saturation
+            (1.2 ns). GPR results leave here.
+W           normalization: 76-bit leading-zero count (0.6 ns), the shift amount limited so that the
+            exponent does not drop below the minimum (0.3 ns), 76-bit left shift (0.7 ns); the
+            exponent before rounding.
+FW          sticky OR of the bits below the guard bit (0.3 ns), rounding decision (0.2 ns), one
+            31-bit increment of the packed exponent and fraction (0.9 ns), overflow and special
+            results, flags, the tininess check after rounding (0.3 ns). The FPR file is written at
+            the end of FW.
+==========  ========================================================================================
+
+Latency is counted as the issue distance: a dependent instruction may enter E1 ``L`` cycles after
+its producer entered E1 (``L = 1`` is back to back). The constants are in ``od_fpu_pkg``.
+
+===============  ========================  =========================================================
+result           latency ``L``             operations
+===============  ========================  =========================================================
+FPR              ``FPU_LAT_FPR`` = 4       FADD.S, FSUB.S, FMUL.S, FMADD.S, FMSUB.S, FNMSUB.S,
+                                           FNMADD.S, FCVT.S.W, FCVT.S.WU, FSGNJ.S, FSGNJN.S,
+                                           FSGNJX.S, FMIN.S, FMAX.S, FMV.W.X: written at the end of
+                                           FW, forwarded from ``fpr_fwd_*`` (FW + 1)
+GPR              ``FPU_LAT_GPR`` = 2       FEQ.S, FLT.S, FLE.S, FCLASS.S, FMV.X.W, FCVT.W.S,
+                                           FCVT.WU.S: result at the end of E2 (a ``late`` writer,
+                                           like MUL)
+FPR, iterative   E1 occupancy              FDIV.S, FSQRT.S: like the FPR class once the unit is done
+                 ``FPU_DS_CYCLES`` = 30,
+                 then 4 from the last E1
+                 cycle
+===============  ========================  =========================================================
+
+So an FMA-class instruction entering E1 in cycle ``t`` is in E2 in ``t+1``, W in ``t+2`` (it
+commits), FW in ``t+3`` (FPR write at the end of the cycle) and its consumer may be in E1 in
+``t+4``. All instructions with an FPR destination have the same latency, so FP results are
+written in program order through one port and two FP instructions never write out of order. The
+latency of every operation is fixed and independent of the operands: subnormal operands and
+results, NaNs, infinities and zeros take the same cycles. The throughput of the pipelined
+operations is one per cycle; a new FDIV or FSQRT can start in the cycle after the previous one
+left E1.
+
+Ordering with FLW: an FLW is in W in the same cycle as an FP instruction issued one cycle before
+it is in FW. If both write the same FPR in that cycle, the FLW is the younger one and its write
+wins (FPR file port priority: FW write lowest). No other FPR write-after-write overlap exists.
+
+Architectural state
+-------------------
+
+The unit owns ``fflags`` (0x001, bits [4:0] = NV, DZ, OF, UF, NX from bit 4 down to bit 0),
+``frm`` (0x002, bits [2:0]) and ``fcsr`` (0x003, bits [7:5] = frm, [4:0] = fflags). Other bits read
+0 and ignore writes. ``frm`` holds any 3-bit value written; the reserved values 5 and 6 and 7 are
+stored as written, and an instruction with a dynamic rounding mode while ``frm`` holds one of
+them is an illegal instruction (decided by decode with ``frm_o``). Both reset to 0. The FPRs
+themselves are in ``od_core`` (the register file of the FP side); FPR values are not reset.
+
+fflags accumulation: every FP operation has a flag set of its own (table of the arithmetic
+section). It is ORed into ``fflags`` when the instruction completes architecturally:
+
+* GPR-destination operations (FEQ, FLT, FLE, FCLASS, FMV.X.W, FCVT.W(U).S): when the instruction
+  leaves W committing (``w_adv_i & commit_i``);
+* FPR-destination operations (including FDIV and FSQRT): at the end of their FW cycle; an
+  instruction is in FW only if it committed at W.
+
+Flags of an instruction that is killed, or that leaves W without committing, are never
+accumulated. A CSR write of ``fflags`` or ``fcsr`` (serializing: E1, E2 and W were empty when it
+issued, and nothing younger has issued) never coincides with an accumulation; if both happened in
+one cycle the CSR write would win (asserted not to happen). The flags stay set until software
+clears them; the FPU never clears a flag.
+
+Arithmetic
+----------
+
+Formats and special values:
+
+* binary32 only; there is no D extension, so there is no NaN boxing: every FPR holds 32 bits and
+  every operand is taken as it is.
+* Canonical NaN ``0x7FC0_0000``: every operation that produces a NaN from arithmetic (FADD to
+  FSQRT, FMIN/FMAX with two NaN operands) returns it; input NaN payloads are never propagated.
+  FSGNJ*, FMV.X.W and FMV.W.X move bits and never change a NaN.
+* A signaling NaN has exponent 0xFF, a nonzero fraction and fraction bit 22 clear; a quiet NaN
+  has fraction bit 22 set.
+* Subnormal operands and results are handled in hardware with the full precision; there is no
+  flush-to-zero mode and no extra cycle.
+
+Rounding modes (``od_fpu_rm_e``, the instruction's ``rm`` field): RNE (000, to nearest, ties to
+even), RTZ (001, toward zero), RDN (010, toward minus infinity), RUP (011, toward plus infinity),
+RMM (100, to nearest, ties away from zero); DYN (111) takes ``frm``. The request always carries a
+resolved mode 0 to 4: ``od_core`` resolves DYN from ``frm_o`` (``fpu_req_from_instr`` does it).
+Operations without rounding ignore ``rm`` (the request builder sets it to 0 for them).
+
+Rounding: the exact result is rounded once to 24 significant bits (FMADD family: one rounding of
+the exact ``a*b+c``), with the exponent range of binary32:
+
+* overflow (rounded magnitude with unbounded exponent above the largest finite value): OF and NX;
+  the result is infinity for RNE and RMM, for RUP when positive and for RDN when negative, else
+  the largest finite value ``0x7F7F_FFFF`` with the result's sign;
+* tininess is detected after rounding, as RISC-V specifies: the result is tiny when its nonzero
+  value rounded to 24 bits with an unbounded exponent range is below ``2^-126`` in magnitude.
+  UF is set when the result is tiny and inexact (so a value just below ``2^-126`` that rounds to
+  ``2^-126`` at 24 bits sets no UF, even though the subnormal-precision rounding gives the
+  same number); an exact tiny result sets no flag;
+* NX when the rounded result differs from the exact one (including overflow);
+* an exact zero sum ``x + (-x)`` (and ``0 + (-0)``) is +0 in every mode except RDN, where it is
+  -0; the sum of two zeros of the same sign keeps that sign; a nonzero result that rounds to zero
+  keeps the sign of the exact result.
+
+Per operation (``a`` = rs1, ``b`` = rs2, ``c`` = rs3; "NaN" means the canonical NaN):
+
+=======================  ===========================================================================
+operation                result and flags
+=======================  ===========================================================================
+FADD, FSUB               ``a + b``, ``a - b``. NV (NaN) for an sNaN operand or the sum of
+                         infinities of opposite sign; a NaN operand gives NaN. OF, UF, NX.
+FMUL                     ``a * b``. NV (NaN) for an sNaN or ``0 * inf``. OF, UF, NX.
+FMADD, FMSUB,            ``a*b + c``, ``a*b - c``, ``-(a*b) + c``, ``-(a*b) - c``, one rounding. NV
+FNMSUB, FNMADD           (NaN) for an sNaN, for ``0 * inf`` even when ``c`` is a quiet NaN, and for
+                         an infinite product plus an infinite addend of opposite effective sign.
+                         OF, UF, NX.
+FDIV                     ``a / b``. NV (NaN) for an sNaN, ``0/0``, ``inf/inf``; DZ (infinity, sign
+                         ``sa ^ sb``) for a finite nonzero ``a`` over zero; ``inf / x`` infinity,
+                         ``x / inf`` and ``0 / x`` zero, exact and without flags. OF, UF, NX.
+FSQRT                    ``sqrt(a)``. NV (NaN) for an sNaN and for any ``a < 0`` other than -0
+                         (including -inf); ``sqrt(-0) = -0``, ``sqrt(+inf) = +inf``. NX (the result
+                         is never tiny and never overflows).
+FSGNJ, FSGNJN, FSGNJX    ``{b[31], a[30:0]}``, ``{~b[31], a[30:0]}``, ``{a[31]^b[31], a[30:0]}``. No
+                         flags, NaNs unchanged.
+FMIN, FMAX               the smaller / larger operand, ``-0 < +0``; one NaN operand: the other
+                         operand; two NaN operands: NaN. NV when either operand is an sNaN. No
+                         other flag.
+FEQ                      1 when ``a = b`` (``+0 = -0``), else 0; 0 when either is NaN. NV only
+                         for an sNaN operand (quiet compare).
+FLT, FLE                 1 when ``a < b`` / ``a <= b``; 0 when either is NaN. NV for any NaN
+                         operand (signaling compare).
+FCLASS                   one-hot 10-bit mask in bits [9:0], bits [31:10] zero: 0 -inf, 1 negative
+                         normal, 2 negative subnormal, 3 -0, 4 +0, 5 positive subnormal,
+                         6 positive normal, 7 +inf, 8 sNaN, 9 qNaN. No flags.
+FCVT.W.S, FCVT.WU.S      ``a`` rounded to an integer by ``rm``; saturation table below.
+FCVT.S.W, FCVT.S.WU      the signed / unsigned integer ``x[rs1]`` rounded to binary32; NX when
+                         inexact; ``0`` gives +0.
+FMV.X.W                  ``x[rd] = f[rs1]`` bit for bit. No flags.
+FMV.W.X                  ``f[rd] = x[rs1]`` bit for bit. No flags.
+=======================  ===========================================================================
+
+FCVT.W.S and FCVT.WU.S (``r`` = ``a`` rounded to an integer by ``rm``, unbounded):
+
+=============================  ==================  ==================  ==========================
+input                          FCVT.W.S            FCVT.WU.S           flags
+=============================  ==================  ==================  ==========================
+``r`` in range                 ``r``               ``r``               NX when ``a`` not integral
+NaN (either kind)              ``0x7FFF_FFFF``     ``0xFFFF_FFFF``     NV
++inf, or ``r`` above range     ``0x7FFF_FFFF``     ``0xFFFF_FFFF``     NV
+-inf, or ``r`` below range     ``0x8000_0000``     ``0x0000_0000``     NV
+=============================  ==================  ==================  ==========================
+
+The range is ``[-2^31, 2^31 - 1]`` for W and ``[0, 2^32 - 1]`` for WU; it is tested on the
+rounded value, so FCVT.WU.S of -0.3 with RNE gives 0 with NX only, and of -0.7 gives 0 with NV.
+NX is never set together with NV.
+
+Datapath
+--------
+
+Operand substitution (E1, by the registered operation): FADD computes ``a * 1.0 + b``, FSUB
+``a * 1.0 + (-b)``, FMUL ``a * b + z`` where ``z`` is a zero with the product's sign (so a zero
+product keeps its sign in every rounding mode). FMSUB, FNMSUB and FNMADD invert the addend sign,
+the product sign, or both.
+
+Fused multiply-add window. The significands are the 24-bit integers ``m`` (hidden bit
+``exp != 0``) with the effective exponents ``e = max(exp, 1)``. The product ``ma * mb`` stays in
+carry-save form (two rows whose sum is the product exactly: every partial product is
+non-negative, so the rows never wrap). The sum is formed in a 76-bit window ``[75:0]``: the
+product occupies ``[49:2]``; the addend's significand sits at ``[75:52]`` for an alignment
+distance ``sh = ea + eb - ec - 100`` of 0 and moves right by ``sh`` (clamped to 76; the bits that
+leave the window form the addend sticky bit). When ``sh < 0``, or the product is zero, the addend
+stays at ``[75:52]`` and the product is replaced by its sticky value (bit 0 set when the product is
+nonzero): it is then smaller than a quarter of the addend's last bit. The two bits below the
+product and the two-bit gap above it keep the guard bit inside the window in every case, including
+one subnormal multiplicand (both subnormal always gives ``sh < 0``). An effective subtraction adds
+the inverted addend with a carry-in of 1 unless the addend sticky bit is set; the compound adder's
+``sum`` and ``sum + 1`` give the magnitude (``~sum`` when the result is negative) without a second
+carry chain. The biased exponent of window bit 0 is ``ea + eb - 175`` (or ``ec - 75`` in the
+``sh < 0`` case).
+
+Normalization and rounding (shared by the FMA class, FCVT.S.W(U), FDIV and FSQRT, which all hand a
+window, the exponent of its bit 0, a sticky bit and a sign to E2): the leading-zero count ``lz``
+of the window is compared with the limit ``Eb + 74`` (the shift that gives the minimum exponent,
+never negative by construction), and the window is shifted left by the smaller. Bit 75 is then
+the hidden bit (0 for a subnormal or zero result), ``[74:52]`` the fraction, bit 51 the guard
+bit and bits ``[50:0]`` with the sticky bit the rest. The rounding increment is added to the
+packed ``{exponent, fraction}`` so that a carry moves a subnormal to the minimum normal and the
+largest normal to overflow. The tininess test repeats the rounding decision one bit lower
+(``[74:51]``, guard bit 50).
+
+FCVT.S.W(U) places ``|x|`` at window ``[75:44]`` (bit 44 has the exponent 127). FDIV and FSQRT
+place a 27-bit quotient or root with its leading one at bit 26 or 25 at ``[26:0]``.
+
+Divide and square root (``od_fdivsqrt``): iterative, one result bit per cycle, a fixed
+``FPU_DS_CYCLES`` = 30 cycles in E1 for every operand:
+
+* cycle 1: the accepted start (``req_i.valid``, a divide or square root, the unit idle, no
+  ``kill_e1_i``) captures the operands, the operation and the special cases;
+* cycle 2: both significands are normalized (leading-zero count and left shift of subnormals,
+  exponent adjusted), the result exponent and sign are formed;
+* cycles 3 to 29: 27 iterations of the restoring recurrence: FDIV produces the quotient bits of
+  ``ma / mb`` with weights ``2^0`` to ``2^-26`` (a 26-bit trial subtraction per cycle); FSQRT
+  the root bits of the significand (doubled for an odd exponent) with weights ``2^0`` to
+  ``2^-26`` (a 30-bit trial subtraction per cycle); the remainder being nonzero is the sticky bit;
+* cycle 30: ``ds_done_o`` is 1 and the window is presented; the instruction leaves E1 with the
+  next ``e1_adv_i`` and is rounded in W and FW like an FMA.
+
+Special operands (NaN, zero, infinity, negative square root) run the same 30 cycles; their result
+is selected in FW.
+
+Ports
+-----
+
+Parameters: ``Cfg`` (``od_pkg::od_cfg_t``, checked with ``od_cfg_check``); type parameters
+``fpu_req_t`` (default ``od_fpu_pkg::od_fpu_req_t``), ``csr_rd_req_t``, ``csr_rd_rsp_t`` and
+``csr_wr_t`` (defaults the ``od_pkg`` CSR bus structs). Each type parameter must have the width of
+its default (checked at elaboration).
+
+=====================  ===  =====================  =================================================
+port                   dir  type                   meaning
+=====================  ===  =====================  =================================================
+``clk_i``              in   ``logic``              clock
+``rst_ni``             in   ``logic``              asynchronous reset, active low
+``test_en_i``          in   ``logic``              scan enable: the unit's clock gates stay on
+*pipeline control*
+``e1_adv_i``           in   ``logic``              E1 moves to E2 at the end of the cycle
+``e2_adv_i``           in   ``logic``              E2 moves to W
+``w_adv_i``            in   ``logic``              W leaves (commit or trap)
+``kill_e1_i``          in   ``logic``              the slot-1 instruction in E1 is discarded; also
+                                                   cancels a divide or square root in any cycle
+``kill_e2_i``          in   ``logic``              the slot-1 instruction in E2 is discarded
+``commit_i``           in   ``logic``              the slot-1 instruction in W commits (with
+                                                   ``w_adv_i``)
+*E1 request*
+``req_i``              in   ``fpu_req_t``          slot-1 FP instruction in E1 with its operands
+                                                   after forwarding (not masked with the kills)
+``e1_hold_o``          out  ``logic``              E1 must not advance: ``req_i`` is an FDIV or
+                                                   FSQRT whose result is not ready
+                                                   (``req_i.valid`` and the op, and not
+                                                   ``ds_done_o``; registered-state based)
+``ds_busy_o``          out  ``logic``              registered: a divide or square root is accepted
+                                                   and has not left E1 (cycle 2 onward)
+``ds_done_o``          out  ``logic``              registered: its result is ready (cycle 30 until
+                                                   ``e1_adv_i`` or ``kill_e1_i``)
+*E2 GPR result*
+``e2_valid_o``         out  ``logic``              registered: E2 holds an FP instruction
+``e2_gpr_o``           out  ``logic``              registered: it has a GPR destination
+``e2_result_o``        out  ``word_t``             its GPR result (0 when ``e2_gpr_o`` is 0)
+``e2_fflags_o``        out  ``logic [4:0]``        its flags (0 when ``e2_gpr_o`` is 0)
+*FW FPR result*
+``fpr_we_o``           out  ``logic``              registered: FW holds a committed FP instruction
+                                                   with an FPR destination; the FPR file writes at
+                                                   the end of the cycle
+``fpr_waddr_o``        out  ``reg_idx_t``          registered: its destination FPR
+``fpr_wdata_o``        out  ``word_t``             its result (late in the cycle: not for the D
+                                                   read write-through)
+``fpr_fflags_o``       out  ``logic [4:0]``        its flags (0 when ``fpr_we_o`` is 0)
+``fpr_fwd_we_o``       out  ``logic``              registered copy of ``fpr_we_o`` of the previous
+                                                   cycle: E1 forwarding source
+``fpr_fwd_idx_o``      out  ``reg_idx_t``          its FPR
+``fpr_fwd_data_o``     out  ``word_t``             its value
+*status*
+``busy_o``             out  ``logic``              registered: E2, W or FW holds an FP instruction
+                                                   or a divide or square root is running
+``frm_o``              out  ``logic [2:0]``        committed ``frm`` (dynamic rounding mode)
+``fflags_o``           out  ``logic [4:0]``        committed ``fflags``
+*CSR bus*
+``csr_rd_req_i``       in   ``csr_rd_req_t``       CSR read in E1 (``hit`` decoded from the number,
+                                                   independent of ``re``)
+``csr_rd_rsp_o``       out  ``csr_rd_rsp_t``       ``hit`` and data for 0x001, 0x002, 0x003
+``csr_wr_i``           in   ``csr_wr_t``           CSR write at W (the value after the CSR
+                                                   operation, computed by ``od_core``)
+=====================  ===  =====================  =================================================
+
+Every output is a function of registered state except ``e1_hold_o`` (from ``req_i``, itself the
+core's D/E1 register, and ``ds_done_o``), ``csr_rd_rsp_o`` (from ``csr_rd_req_i``) and the late
+``e2_result_o``, ``e2_fflags_o``, ``fpr_wdata_o`` and ``fpr_fflags_o`` (combinational from the
+E2 and FW registers); none depends on ``kill_e1_i``, ``kill_e2_i`` or ``commit_i``.
+
+Request struct
+--------------
+
+``od_fpu_pkg::od_fpu_req_t`` (packed, in this order):
+
+==========  ===================  ==========================================================
+field       type                 meaning
+==========  ===================  ==========================================================
+``valid``   ``logic``            slot 1 in E1 holds an FP instruction (FLW/FSW excluded)
+``op``      ``od_fpu_op_e``      operation (table below)
+``rm``      ``od_fpu_rm_e``      resolved rounding mode, RNE to RMM (never DYN)
+``rd``      ``reg_idx_t``        destination register (FPR for FPR-destination operations;
+                                 carried to ``fpr_waddr_o``)
+``a``       ``word_t``           ``f[rs1]``, or ``x[rs1]`` for FCVT.S.W, FCVT.S.WU, FMV.W.X
+``b``       ``word_t``           ``f[rs2]`` (unused operands are don't care)
+``c``       ``word_t``           ``f[rs3]`` (FMADD family)
+==========  ===================  ==========================================================
+
+Operation encoding ``od_fpu_op_e`` (5 bits) and destination kind (``fpu_dst_gpr(op)``):
+
+======  ==================  ================  ======  ==================  ================
+value   name                destination       value   name                destination
+======  ==================  ================  ======  ==================  ================
+0x00    ``FOP_ADD``         FPR               0x0C    ``FOP_MIN``         FPR
+0x01    ``FOP_SUB``         FPR               0x0D    ``FOP_MAX``         FPR
+0x02    ``FOP_MUL``         FPR               0x0E    ``FOP_EQ``          GPR
+0x03    ``FOP_MADD``        FPR               0x0F    ``FOP_LT``          GPR
+0x04    ``FOP_MSUB``        FPR               0x10    ``FOP_LE``          GPR
+0x05    ``FOP_NMSUB``       FPR               0x11    ``FOP_CLASS``       GPR
+0x06    ``FOP_NMADD``       FPR               0x12    ``FOP_CVT_W_S``     GPR
+0x07    ``FOP_DIV``         FPR               0x13    ``FOP_CVT_WU_S``    GPR
+0x08    ``FOP_SQRT``        FPR               0x14    ``FOP_CVT_S_W``     FPR
+0x09    ``FOP_SGNJ``        FPR               0x15    ``FOP_CVT_S_WU``    FPR
+0x0A    ``FOP_SGNJN``       FPR               0x16    ``FOP_MV_X_W``      GPR
+0x0B    ``FOP_SGNJX``       FPR               0x17    ``FOP_MV_W_X``      FPR
+======  ==================  ================  ======  ==================  ================
+
+Values 0x18 to 0x1F are never presented (asserted). Helpers in ``od_fpu_pkg`` for decode and
+``od_core``:
+
+* ``fpu_req_from_instr(valid, instr, frm, rs1, rs2, rs3)``: the whole request from the 32-bit
+  instruction (OP-FP, MADD, MSUB, NMSUB, NMADD), the committed ``frm`` and the forwarded operand
+  values; legality is decode's;
+* ``fpu_op_from_instr(instr)``; ``fpu_dst_gpr(op)`` (GPR destination); ``fpu_src_gpr(op)``
+  (operand ``a`` is a GPR: FCVT.S.W, FCVT.S.WU, FMV.W.X); ``fpu_reads_b(op)``, ``fpu_reads_c(op)``
+  (FPR operands read); ``fpu_is_ds(op)`` (FDIV, FSQRT); ``fpu_uses_rm(op)`` (the instruction's rm
+  field is a rounding mode, so DYN with a reserved ``frm`` is illegal); ``fpu_latency(op)``.
+
+Pipeline behaviour
+------------------
+
+Stage occupancy. The unit holds at most one instruction per stage (E2, W, FW) plus the divide or
+square root in E1. The valid bits are reset to 0. At each rising clock edge:
+
+* ``E2.valid <= e1_adv_i ? (req_i.valid & ~kill_e1_i & ~kill_e2_i) : (e2_adv_i | kill_e2_i) ? 0 :
+  E2.valid``; on ``e1_adv_i`` with ``req_i.valid`` the E2 records capture the E1 computation;
+* ``W.valid <= w_adv_i ? (e2_adv_i & E2.valid & ~kill_e2_i) : W.valid``; on ``e2_adv_i`` the W
+  records capture the E2 results;
+* ``FW.valid <= w_adv_i & W.valid & commit_i & (W has an FPR destination)``; FW is valid for
+  exactly one cycle; ``fpr_we_o`` is ``FW.valid``;
+* ``fflags`` accumulates as described above.
+
+Controls the unit relies on (``od_core`` guarantees them; assertions check them):
+
+* lockstep: ``e1_adv_i`` with a valid E2 implies ``e2_adv_i`` or ``kill_e2_i``; ``e2_adv_i`` with a
+  valid W implies ``w_adv_i``; ``commit_i`` implies ``w_adv_i``;
+* ``kill_e2_i`` implies ``kill_e1_i``;
+* ``e1_adv_i`` never while ``e1_hold_o`` is 1;
+* a W instruction that leaves without committing comes with ``kill_e2_i`` (nothing younger
+  survives it; FP instructions themselves never trap);
+* CSR writes of 0x001 to 0x003 only while E2, W and FW are empty and no divide or square root
+  runs (CSR instructions are serializing).
+
+Divide and square root protocol (the integer divider's protocol, with the start implied by the
+request):
+
+* start: ``req_i.valid`` with ``op`` FDIV or FSQRT is a level, sampled while the unit is idle;
+  the cycle it is sampled without ``kill_e1_i`` is cycle 1;
+* ``e1_hold_o`` is 1 from cycle 1 to cycle 29; ``ds_done_o`` is 1 from cycle 30 and stays until
+  the instruction leaves E1 (``e1_adv_i``) or is killed; the result waits in the unit while E1 is
+  held by another cause;
+* cancel: ``kill_e1_i`` in any cycle (cycle 1 to the done cycle included) returns the unit to idle
+  at the end of that cycle and has priority over the start; a start in the next cycle is
+  accepted. An interrupt flushes E1, which cancels the operation; after the handler the
+  instruction is fetched again and restarts from cycle 1 (replay). Nothing of a cancelled
+  operation reaches E2 or the flags;
+* a new start is accepted in the cycle after the previous one left E1.
+
+Cycle table of back-to-back dependent FMADDs (``M1`` writes ``f1``, ``M2`` reads ``f1``):
+
+=====  =====  =====  =====  =====  ==================================================
+cycle  E1     E2     W      FW     note
+=====  =====  =====  =====  =====  ==================================================
+1      M1
+2             M1                   ``M2`` waits in D (scoreboard)
+3                    M1
+4                           M1     FPR ``f1`` written at the end of the cycle
+5      M2                          operand from ``fpr_fwd_data_o`` (registered FW value)
+=====  =====  =====  =====  =====  ==================================================
+
+Timing
+------
+
+Measured after synthesis (``make -f syn/syn.mk synth-unit UNIT=od_fpu``: ORFS, ASAP7 slow corner,
+ideal clocks and wires, ``od_fpu`` as the top with registered ports, ``syn/od_unit.sdc``),
+npu-control (the unit does not depend on the configuration): 11,211 cells, worst setup slack
+767 ps against 2.5 ns. Worst slack per stage:
+
+===============================================================  ============
+path                                                             slack
+===============================================================  ============
+E1: request, classify, product tree / addend shift, E2 record    1,226 ps
+E2: compressor, compound adder, magnitude, W window              1,118 ps
+W: leading-zero count, limited shift, FW record                  1,163 ps
+FW: rounding, result into the forwarding register                1,417 ps
+FDIV/FSQRT recurrence step (remainder to remainder)              1,391 ps
+FDIV/FSQRT set-up (cycle 2: normalize, exponent, limit)          1,414 ps
+E2: FCVT.W(U).S rounding to ``e2_result_o``                      1,376 ps
+request valid into the clock-gate enables                        767 ps
+===============================================================  ============
+
+The E1 figure does not include the core's forwarding multiplexer in front of ``req_i`` (about
+0.2 ns on the core page). Placement and wires will take part of these margins.
+
+Clock gating
+------------
+
+Every group of datapath registers sits behind its own ``od_clk_gate``, enabled exactly with its
+load enable: in ``od_fpu`` the E2, W and FW records (``e1_adv_i & req_i.valid``,
+``e2_adv_i & E2.valid``, ``w_adv_i & W.valid``) and the forwarding copy (FW valid); in ``od_fma``
+its E2 and W records (the same enables as ``od_fpu``'s); in ``od_fpu_round`` the FW record; in
+``od_fpu_cvt`` its E2 record; in ``od_fdivsqrt`` its datapath (start accepted, set-up and
+iteration cycles). The registers keep their load enables, so gating never changes function or
+timing: an idle FPU, or one holding a finished divide while E1 is held, has every datapath clock
+stopped. Valid bits, the divider control state and the CSRs are on the free-running clock.
+``test_en_i`` keeps the gates open.
+
+Assertions
+----------
+
+At the end of the modules (``ifndef SYNTHESIS``): the lockstep and kill rules above, no
+``e1_adv_i`` while ``e1_hold_o``, legal operation and resolved rounding mode with every valid
+request, the divide and square root fixed latency (``ds_done_o`` exactly in cycle 30 without a
+cancel, never earlier), a cancel always leaving the unit idle, the unit state legal, FW valid for
+one cycle only and only after a commit, no CSR write while an FP instruction is in flight, and
+one-hot class decode of each operand.
+
+Integration
+-----------
+
+``od_core`` (slot 1, beside ``od_mac``):
+
+* ``req_i`` = ``fpu_req_from_instr(e1_valid_q[1] && unit == UNIT_FPU, e1_q[1].raw, frm_o,
+  fwd_a[1], fwd_b[1], fwd_c[1])``: operand ``a`` is the forwarded FPR ``rs1`` or, when
+  ``fpu_src_gpr``, the forwarded GPR ``rs1``; ``c`` needs a third FPR read port (rs3) in D;
+* ``e1_adv_i`` = ``!stall_e1``, ``e2_adv_i`` = ``!stall_e2``, ``w_adv_i`` = ``!stall_w``;
+  ``kill_e1_i`` = ``kill[1]``; ``kill_e2_i`` = ``flush``; ``commit_i`` = ``commit[1]``;
+* ``stall_e1`` adds ``e1_hold_o``; FDIV and FSQRT are ``no_pair`` like DIV;
+* GPR results: ``e2_result_o`` is the slot-1 E2 result when the unit is ``UNIT_FPU`` and
+  ``e2_gpr_o``; these operations are ``late`` (latency 2, forwarded from W like MUL);
+* FPR file: 32 x 32 bits with write ports for slot 0 (FLW at W) and for ``fpr_we_o`` /
+  ``fpr_waddr_o`` / ``fpr_wdata_o`` (lower priority, no write-through into the D read); FPR
+  forwarding into E1 from the slot-0 W result (FLW, latency 2) and from ``fpr_fwd_*``;
+  FSW store data and FMV.X.W/FCVT/compare sources use the same FPR forwarding;
+* scoreboard: an FPR tracker whose writers are FLW (late, like a load) and the FP instructions
+  with an FPR destination (ready for E1 four cycles after entering E1: in E1, E2, W and FW they
+  block readers; ``fpr_we_o``/``fpr_waddr_o`` identify the FW writer from registers);
+* CSR bus: the unit is one more ``unit_rsp_i`` of ``od_csr`` (``NumRsp`` + 1); ``od_csr`` then
+  reports F in ``misa`` and a nonzero ``mstatus.FS`` (the F extension requires FS not Off for FP
+  instructions to be legal; the simplest legal choice is FS reading Dirty);
+* retire record: the FPR value of an FP instruction is known in FW, one cycle after it leaves W;
+  the record of such an instruction takes ``fpr_wdata_o`` in that cycle (for example with the
+  retire bundle registered once more, or a late-write record), and ``fflags`` changes need no
+  record of their own (they are read back through the CSR).
+
+Decode (``od_decode``, class enable ``DEC_EN_FP``): fill for every F instruction the FPR sources
+(rs1, rs2, rs3 with enables; rs1 from the GPR file for FCVT.S.W(U) and FMV.W.X), the destination
+(FPR ``rd``, or GPR ``rd`` for ``fpu_dst_gpr``), ``late`` for the GPR-destination operations,
+``no_pair`` for FDIV and FSQRT, FLW's FPR destination and FSW's FPR store-data source, and the
+illegal case of a dynamic rounding mode (``rm = 111`` where ``fpu_uses_rm``) while ``frm_o`` is 5,
+6 or 7.
