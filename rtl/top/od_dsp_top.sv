@@ -6,6 +6,7 @@
 // with PREADY high and PSLVERR set, and the interrupt inputs are not used. doc/integration.rst
 // lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
+// retire_o leaves one cycle after the instructions leave W (registered trace port).
 // Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
 module od_dsp_top
   import od_pkg::*;
@@ -109,6 +110,7 @@ module od_dsp_top
   logic                       sb_full;
   logic                       tcm_force;
   logic                       core_sleep;
+  od_retire_bundle_t          core_retire;
   logic                       evt_conflict;
   logic                       evt_stolen;
   logic                       itcm_conflict;
@@ -163,7 +165,7 @@ module od_dsp_top
       .biu_st_gnt_i       (biu_st_gnt),
       .biu_wr_idle_i      (biu_wr_idle),
       .sleep_o            (core_sleep),
-      .retire_o           (retire_o)
+      .retire_o           (core_retire)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -422,6 +424,42 @@ module od_dsp_top
         .rsp_o (ydtcm_bank_rsp[b])
     );
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Retire trace port: registered, so the port sees a flop output and the SoC gets the full cycle
+  // (the W-stage age select that orders the two records fans out to every field). The valid bits
+  // are reset; the record payloads load only with their valid.
+  // ---------------------------------------------------------------------------------------------
+  od_retire_bundle_t                retire_q;
+  logic              [NUM_SLOT-1:0] retire_valid_q;
+  od_retire_bundle_t                retire_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      retire_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        retire_valid_q[s] <= core_retire[s].valid;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOT; s++) begin : g_retire_q
+    always_ff @(posedge clk_i) begin
+      if (core_retire[s].valid) begin
+        retire_data_q[s] <= core_retire[s];
+      end
+    end
+  end
+
+  always_comb begin
+    retire_q = retire_data_q;
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      retire_q[s].valid = retire_valid_q[s];
+    end
+  end
+
+  assign retire_o = retire_q;
 
   // ---------------------------------------------------------------------------------------------
   // Ports of units not built yet: APB answers with an error
