@@ -17,9 +17,9 @@ Scope
 * Every RVC form of RV32C. C.FLW, C.FSW, C.FLWSP and C.FSWSP decode as F loads and stores.
 * F is a constructor option (``Config::has_fpu``, default off). With it off, ``misa.F`` reads 0,
   ``fflags``/``frm``/``fcsr`` and all F encodings (including the RVC forms) are illegal. With it
-  on, the FPR file, ``fcsr`` and FLW/FSW (and their RVC forms) are modelled; F arithmetic
-  (OP-FP and the fused multiply-add opcodes) is not modelled yet and stays illegal. It is to be
-  added in ``dv/ref/od_ref_fp.cc``, beside the FPR file and ``fcsr`` it uses.
+  on, every RV32F instruction is modelled: FLW/FSW and their RVC forms, OP-FP and the fused
+  multiply-add opcodes, with a bit-exact software implementation of the arithmetic (see
+  `F extension`_).
 * The whole Omaha-DSP extension: predicates, static and dynamic flags, SIMD ALU operations,
   compares, flag logic, BRF, dual X/Y load, address registers with every mode and update rule,
   address-register control, LBCTL, MAC operations, accumulator extraction and moves, hardware
@@ -45,7 +45,8 @@ od_ref.cc              reset, ``step()``, trap entry, commit, hardware-loop end 
 od_ref_mem.cc          sparse memory, region decode, access rules
 od_ref_rvc.cc          RVC expansion
 od_ref_base.cc         RV32IM, loads, stores, branches, FENCE, ECALL/EBREAK/MRET/WFI
-od_ref_fp.cc           F loads and stores
+od_ref_fp.cc           F extension: single-precision arithmetic (``od_ref::fp``), F loads and
+                       stores, OP-FP, fused multiply-add, rounding-mode field
 od_ref_csr.cc          CSR file and Zicsr instructions
 od_ref_simd.cc         custom-0 SIMD ALU operations
 od_ref_agu.cc          pointer update rule, dual load, AR loads and stores, AR control
@@ -122,7 +123,13 @@ Retire record
   implicit) and ``next_pc`` = ``mtvec`` base. ECALL and EBREAK are traps.
 * ``gpr_we/gpr_waddr/gpr_wdata``: the GPR write; not set for ``rd`` = x0. ``gpr2_*``: the Y half
   of the dual load (``gpr_*`` is always the X half).
-* ``fpr_*``: FLW and its RVC forms.
+* ``fpr_*``: F instructions with an FPR destination (FLW and its RVC forms, arithmetic, fused
+  multiply-add, sign injection, FMIN/FMAX, FCVT.S.W[U], FMV.W.X). F instructions with an
+  integer destination (FEQ/FLT/FLE, FCLASS, FCVT.W[U].S, FMV.X.W) use ``gpr_*`` (not set for
+  ``rd`` = x0) and clear the V flag of that register like every other GPR write.
+* The exception flags an F instruction accrues into ``fflags`` have no record field: F
+  instructions never set ``csr_*``. The accrued flags are seen by later reads of ``fflags`` or
+  ``fcsr``; CSR instructions on ``fflags``, ``frm`` and ``fcsr`` report ``csr_*`` as below.
 * ``acc_we`` mask and ``acc_wdata``: ``acc_wdata[0]`` is the lower written index, ``[1]`` the upper
   (dual MAC operations); 40-bit values.
 * ``ar_we/ar_idx/ar_wdata``: pointer updates by AR loads and stores (update modes, also when
@@ -182,6 +189,11 @@ C++ API
   unimplemented numbers).
 * ``set_gpr(i, v)``, ``set_fpr(i, v)``, ``set_csr(addr, v)`` (write semantics of the CSR, no access
   check, false for unimplemented numbers): initial state for tests; nothing is retired.
+* ``od_ref::fp::compute(op, a, b, c, rm)``: one single-precision operation without a model
+  (``fp::Op``: add, sub, mul, div, sqrt, the four fused forms, sign injection, min/max,
+  compares, classify, the four integer conversions; ``rm`` 0..4), returning the result bits and
+  the flags it raises (``fp::FLAG_*``, ``fflags`` bit order). The F instructions use it; unit
+  testbenches may too.
 
 DPI-C functions
 ---------------
@@ -222,7 +234,14 @@ Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wd
   function int unsigned od_ref_get_cur_pc(chandle h);
   function int unsigned od_ref_get_priv(chandle h);      // 3 machine, 0 user
   function void od_ref_set_gpr(chandle h, int unsigned i, int unsigned v);
+  function void od_ref_set_fpr(chandle h, int unsigned i, int unsigned v);
   function int unsigned od_ref_set_csr(chandle h, int unsigned addr, int unsigned v);
+  // single-precision arithmetic without a handle: op is od_ref_pkg::od_ref_fp_op_e (the
+  // numbering of od_ref::fp::Op), rm 0..4; another op or rm gives 0 and 32'hFFFF_FFFF
+  function int unsigned od_ref_fp_result(int unsigned op, int unsigned a, int unsigned b,
+      int unsigned c, int unsigned rm);
+  function int unsigned od_ref_fp_flags(int unsigned op, int unsigned a, int unsigned b,
+      int unsigned c, int unsigned rm);
 
 SystemVerilog class
 -------------------
@@ -246,6 +265,7 @@ SystemVerilog class
     function logic [31:0] get_pc();     // next instruction the model executes
     function logic [1:0] get_priv();
     function void set_gpr(int unsigned i, logic [31:0] v);
+    function void set_fpr(int unsigned i, logic [31:0] v);
     function bit set_csr(logic [11:0] addr, logic [31:0] v);
   endclass
 
@@ -255,6 +275,45 @@ for example::
 
   verilator --binary -Idv/ref -CFLAGS -std=c++17 rtl/pkg/od_pkg.sv dv/ref/od_ref_pkg.sv \
       <testbench files> dv/ref/*.cc
+
+F extension
+-----------
+
+The arithmetic of ``dv/ref/od_ref_fp.cc`` uses integer operations only, so the model does not
+depend on the host's floating-point unit or its rounding, flush-to-zero or exception settings.
+Each operation unpacks its operands (subnormals normalized), forms the exact result, or an
+exact truncated significand with a sticky bit, in 64- or 128-bit integers (the product of two
+significands is exact; an aligned addend is shifted with its lost bits or'ed into a sticky bit
+only when the operands are so far apart that at most one leading bit can cancel; the quotient
+has 40 bits plus the remainder as sticky; the square root comes from an exact integer square
+root of a 62- or 63-bit radicand), then rounds once and packs. The rules, from the RISC-V F
+specification and IEEE 754:
+
+* Rounding: RNE, RTZ, RDN, RUP and RMM (ties away from zero); ``rm`` = 7 takes ``frm``.
+* NaN: every NaN result is the canonical NaN ``0x7FC00000``; a signaling NaN operand raises NV.
+  FSGNJ*, FMV.X.W, FMV.W.X, FLW and FSW move bits unchanged (payloads kept); FMIN/FMAX return
+  the non-NaN operand when only one is NaN.
+* Invalid (NV): inf - inf, 0 x inf (in the fused forms also when the addend is a quiet NaN),
+  0 / 0, inf / inf, the square root of a negative nonzero value (``sqrt(-0)`` is -0), signaling
+  NaN operands, FLT/FLE with any NaN, FEQ and FMIN/FMAX with a signaling NaN, and conversions
+  to integer that do not fit.
+* Divide by zero (DZ): a finite nonzero value divided by +-0 (result +-inf).
+* Overflow (OF, always with NX): the result rounded with an unbounded exponent exceeds the
+  largest finite value; the result is +-inf or +-``0x7F7FFFFF`` as the rounding direction says.
+* Underflow (UF, always with NX): tininess is detected after rounding, as the F specification
+  requires: the result rounded to 24 bits with an unbounded exponent is below 2^-126 in
+  magnitude; UF is raised only when the result is also inexact. Subnormal results are kept
+  (no flush to zero); an exact tiny result raises nothing.
+* Zero signs: an exact zero sum of operands of opposite sign (or ``x - x``) is +0, or -0 in
+  RDN; in the fused forms this applies to the exact product plus the addend.
+* FMIN/FMAX are the IEEE 754-2019 minimumNumber/maximumNumber (-0 < +0).
+* FCVT.W.S and FCVT.WU.S round to an integer per ``rm``; a NaN or a rounded value above the
+  range gives ``0x7FFFFFFF`` or ``0xFFFFFFFF``, a rounded value below it (including -inf)
+  ``0x80000000`` or 0, with NV and without NX. A negative value that rounds to 0 converts to 0
+  with NX only (FCVT.WU.S of -0.5 in RNE, for example).
+* FCVT.S.W and FCVT.S.WU round, with NX when the integer is not exactly representable (more
+  than 24 significant bits); 0 converts to +0.
+* Exception flags accrue (are or'ed) into ``fflags``; a trapping F instruction accrues nothing.
 
 Interpretations of the specification
 ------------------------------------
@@ -283,8 +342,15 @@ Where the specification is silent or could be read two ways, the model does the 
 * A 32-bit instruction whose second halfword is outside the fetchable space: instruction access
   fault with ``mtval`` = ``pc + 2``, ``mepc`` = ``pc``, ``raw`` = the first halfword.
 * WFI in user mode is legal (``mstatus.TW`` reads 0).
-* With the FPU option, ``mstatus.FS`` does not exist (other bits read 0), so F instructions are
-  never disabled.
+* With the FPU option, ``mstatus.FS`` does not exist: ``doc/registers.rst`` does not list it, so
+  it reads 0 like the other unlisted bits, writes to it are ignored, and F instructions and the
+  F CSRs are never disabled (no illegal-instruction trap for FS = Off, no Dirty tracking).
+* A reserved rounding mode (``rm`` 5 or 6, or ``rm`` = 7 with ``frm`` 5, 6 or 7) on an
+  instruction with an ``rm`` field raises illegal instruction; the F specification calls these
+  encodings reserved, and illegal instruction is the behaviour it names as compatible.
+  Instructions without an ``rm`` field (sign injection, FMIN/FMAX, compares, FCLASS, moves) are
+  legal whatever ``frm`` holds.
+* F instructions report the flags they accrue in no retire-record field (see `Retire record`_).
 * The dynamic flags of x0 as a predicate register: Z = 1, S = 0, V = 0.
 * Data loads and stores may target the ITCM; fetch from the DTCMs faults.
 
@@ -316,6 +382,47 @@ encodings, illegal encodings, traps and user-mode restrictions, CSR access and w
 semantics, counters, fetch faults, the FPU and AXI options, the sensor-hub memory map; and a
 throughput check (at least two million instructions per second; the model runs at about 25
 million on the development machine).
+
+F extension cases (``od_ref_test_fp.cc``, ``od_ref_test_fp_host.cc``):
+
+* Corner values worked out by hand from the F specification and IEEE 754, each checked through
+  ``fp::compute`` and through the instruction with a static ``rm`` and with ``rm`` = 7 and
+  ``frm``: signed zeros of sums, products and fused results in RNE and RDN; infinities and
+  every invalid operation; NaN propagation (canonical results, NV for signaling operands only,
+  quiet FEQ, signaling FLT/FLE, FMIN/FMAX with one or two NaNs, sign injection keeping
+  payloads); halfway cases in every rounding mode for add, subtract, integer-to-float
+  conversion and float-to-integer conversion; the overflow threshold (largest finite value
+  plus half and a quarter of an ulp, in every mode and both signs); subnormal results, ties at
+  2^-150, and both sides of the tininess-after-rounding rule ((2^24 - 1) x 2^-150 rounds to
+  2^-126 with UF, (2^25 - 1) x 2^-151 rounds to 2^-126 without UF in RNE, RUP and RMM);
+  single rounding of the fused forms (2 x max - max, (1 + 2^-12)^2 - 1); FCLASS of every
+  class; FCVT saturation at 2^31, -2^31, 2^32, -1, +-inf and NaN.
+* Decoding: the retire record of each destination kind, FMV payloads, ``rd`` = x0; reserved
+  encodings (other formats, nonzero ``rs2`` of one-operand forms, unused ``funct3``/``funct5``
+  values, RV64-only conversions); ``rm`` 5 and 6 and ``frm`` 5 to 7 illegal for every
+  rounding instruction; flag accrual and the ``fflags``/``frm``/``fcsr`` CSRs (write masks,
+  user access, ``csr_*`` only for CSR instructions); ``mstatus.FS`` absent; every F encoding
+  illegal without the FPU; the DPI-C functions ``od_ref_fp_result``, ``od_ref_fp_flags`` and
+  ``od_ref_set_fpr``; a throughput check with F instructions (16 to 25 million per second on the
+  development machine).
+* Random cross-check against the host's IEEE 754 single-precision arithmetic, an independent
+  implementation: add, subtract, multiply, divide, square root, the four fused forms and the
+  four conversions, 200,000 samples per operation and rounding mode (13 million in all,
+  fixed seeds), results and flags compared; compares, FMIN/FMAX, FCLASS and sign injection
+  get 1.8 million more. The host computes on volatile floats under
+  ``fesetround`` (RNE, RTZ, RDN, RUP) with ``std::fma`` and ``std::sqrt``; RMM, which the host
+  lacks, is RNE except on an exact tie, detected exactly in double arithmetic from the
+  midpoint of the RTZ and away-from-zero results; float-to-integer conversions use
+  ``floor``/``ceil``/``trunc``/``round`` and the range table of the F specification; the
+  non-rounding operations use host comparisons and ``copysign``. Operands are
+  biased to special values, subnormals, the overflow and underflow ranges, near-equal operands
+  (cancellation), addends near the product, short significands (exact results and ties) and
+  integers beyond 24 bits. Each run must hit every flag it can raise, RMM ties, subnormal
+  results and inexact results of magnitude 2^-126 at least 100 times, or it fails. A further
+  200,000 random instructions run through ``Model::step`` with static and dynamic rounding
+  modes against the same oracle. A probe case first checks, on hand-worked values, that the
+  host rounds as asked, keeps subnormals, detects tininess after rounding and fuses the
+  multiply-add; on a host that does not, the probe and every cross-check case fail.
 
 During development the RV32IMC part was also compared with QEMU user mode (``qemu-riscv32``)
 on randomly generated straight-line programs; that comparison is not part of ``run.sh``.

@@ -177,6 +177,15 @@ void Model::execute(uint32_t in, unsigned len) {
     case OPC_STORE_FP:
       exec_store_fp(in);
       break;
+    case OPC_OP_FP:
+      exec_op_fp(in);
+      break;
+    case OPC_MADD:
+    case OPC_MSUB:
+    case OPC_NMSUB:
+    case OPC_NMADD:
+      exec_fma(in);
+      break;
     case OPC_CUSTOM0:
       exec_simd(in);
       break;
@@ -190,7 +199,6 @@ void Model::execute(uint32_t in, unsigned len) {
       exec_custom3(in);
       break;
     default:
-      // F arithmetic (OP-FP, fused multiply-add) is not modelled yet: illegal.
       illegal();
       break;
   }

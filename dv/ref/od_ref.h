@@ -1,8 +1,8 @@
 // Omaha-DSP transaction-level reference model.
 //
-// One Model object is one hart: RV32IMC (F loads and stores behind a constructor flag), Zicsr,
-// Zifencei, machine and user modes, precise exceptions and the whole Omaha-DSP extension
-// (doc/isa.rst, doc/registers.rst). step() executes exactly one instruction in program order and
+// One Model object is one hart: RV32IMC (RV32F behind a constructor flag), Zicsr, Zifencei,
+// machine and user modes, precise exceptions and the whole Omaha-DSP extension (doc/isa.rst,
+// doc/registers.rst). step() executes exactly one instruction in program order and
 // returns a Retire record whose fields mirror od_pkg::od_retire_t. Interrupts are not modelled.
 // The model is written from the specification only; doc/refmodel.rst describes it.
 #ifndef OD_REF_H
@@ -27,7 +27,7 @@ struct Config {
   uint32_t periph_bytes = 65536;
   uint32_t boot_pc = 0x00000000u;
   uint32_t hart_id = 0;
-  bool has_fpu = false;    // F present: misa.F, FPRs, fcsr, FLW/FSW and their RVC forms
+  bool has_fpu = false;    // F present: misa.F, FPRs, fcsr and every RV32F instruction
   bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
   bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
 };
@@ -117,6 +117,58 @@ class Memory {
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> pages_;
 };
 
+// Single-precision arithmetic of the F extension, bit-exact and computed with integer
+// arithmetic only (independent of the host's floating-point unit and its settings). Values are
+// IEEE 754 binary32 bit patterns; NaN results are the canonical NaN. Used by the F instructions
+// of Model and available to unit testbenches.
+namespace fp {
+
+// Operations (a, b, c are rs1, rs2, rs3; integer operands and results are 32-bit patterns).
+// The numbering is shared with od_ref_pkg::od_ref_fp_op_e (DPI-C).
+enum Op : uint8_t {
+  OP_ADD = 0,        // a + b
+  OP_SUB = 1,        // a - b
+  OP_MUL = 2,        // a * b
+  OP_DIV = 3,        // a / b
+  OP_SQRT = 4,       // sqrt(a)
+  OP_MADD = 5,       // a * b + c, one rounding
+  OP_MSUB = 6,       // a * b - c
+  OP_NMSUB = 7,      // -(a * b) + c
+  OP_NMADD = 8,      // -(a * b) - c
+  OP_SGNJ = 9,       // sign injection: sign of b
+  OP_SGNJN = 10,     // inverted sign of b
+  OP_SGNJX = 11,     // sign of a xor sign of b
+  OP_MIN = 12,       // minimumNumber (-0 < +0)
+  OP_MAX = 13,       // maximumNumber
+  OP_EQ = 14,        // quiet compare: 1 or 0
+  OP_LT = 15,        // signaling compare
+  OP_LE = 16,        // signaling compare
+  OP_CLASS = 17,     // 10-bit class mask
+  OP_CVT_W_S = 18,   // float to int32, saturating
+  OP_CVT_WU_S = 19,  // float to uint32, saturating
+  OP_CVT_S_W = 20,   // int32 to float
+  OP_CVT_S_WU = 21,  // uint32 to float
+  NUM_OPS
+};
+
+// Rounding modes (the rm encoding; 5..7 are not rounding modes).
+enum : uint8_t { RM_RNE = 0, RM_RTZ = 1, RM_RDN = 2, RM_RUP = 3, RM_RMM = 4 };
+
+// Accrued exception flags in fflags bit order.
+enum : uint8_t { FLAG_NX = 1, FLAG_UF = 2, FLAG_OF = 4, FLAG_DZ = 8, FLAG_NV = 16 };
+
+constexpr uint32_t kCanonicalNaN = 0x7FC00000u;
+
+struct Result {
+  uint32_t value;
+  uint8_t flags;  // FLAG_* raised by this operation
+};
+
+// rm must be RM_RNE..RM_RMM (it is ignored by the operations that do not round).
+Result compute(Op op, uint32_t a, uint32_t b, uint32_t c, unsigned rm);
+
+}  // namespace fp
+
 class Model {
  public:
   enum Priv : uint8_t { PRIV_U = 0, PRIV_M = 3 };
@@ -189,9 +241,13 @@ class Model {
   void exec_misc_mem(uint32_t in);
   void exec_system(uint32_t in);
 
-  // od_ref_fp.cc: F loads and stores
+  // od_ref_fp.cc: F loads and stores, OP-FP, fused multiply-add
   void exec_load_fp(uint32_t in);
   void exec_store_fp(uint32_t in);
+  void exec_op_fp(uint32_t in);
+  void exec_fma(uint32_t in);
+  int fp_rm(uint32_t in) const;  // rounding mode of the rm field (dynamic: frm), -1 reserved
+  void wr_fpr(unsigned rd, uint32_t v);
 
   // od_ref_csr.cc
   void exec_csr(uint32_t in);

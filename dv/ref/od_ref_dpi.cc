@@ -3,6 +3,8 @@
 // executes one instruction; the od_ref_get_* functions then read fields of its retire record
 // (index arguments select mem[i], acc_wdata[i], ar_idx[i]/ar_wdata[i]). od_ref_new and
 // od_ref_new_opt return a null handle for a memory map that violates od_cfg_check().
+// od_ref_fp_result/od_ref_fp_flags give one single-precision operation of od_ref::fp without
+// a model handle, for unit testbenches.
 #include "od_ref.h"
 
 using od_ref::Model;
@@ -13,6 +15,9 @@ namespace {
 Model* m(void* h) { return static_cast<Model*>(h); }
 const Retire& r(void* h) { return static_cast<Model*>(h)->last(); }
 unsigned idx2(unsigned i) { return i & 1u; }
+
+// od_ref_pkg::od_ref_fp_op_e repeats the numbering of od_ref::fp::Op.
+static_assert(od_ref::fp::NUM_OPS == 22, "od_ref_fp_op_e in od_ref_pkg.sv must match fp::Op");
 
 }  // namespace
 
@@ -120,8 +125,20 @@ unsigned od_ref_get_csr(void* h, unsigned addr) {
 unsigned od_ref_get_cur_pc(void* h) { return m(h)->pc(); }
 unsigned od_ref_get_priv(void* h) { return m(h)->priv(); }
 void od_ref_set_gpr(void* h, unsigned i, unsigned v) { m(h)->set_gpr(i, v); }
+void od_ref_set_fpr(void* h, unsigned i, unsigned v) { m(h)->set_fpr(i, v); }
 unsigned od_ref_set_csr(void* h, unsigned addr, unsigned v) {
   return m(h)->set_csr(static_cast<uint16_t>(addr & 0xFFFu), v) ? 1u : 0u;
+}
+
+// Single-precision operation: op is an od_ref::fp::Op code, rm 0..4. Another op or rm gives
+// result 0 and flags 0xFFFFFFFF (no valid flag set has bits above 4).
+unsigned od_ref_fp_result(unsigned op, unsigned a, unsigned b, unsigned c, unsigned rm) {
+  if (op >= od_ref::fp::NUM_OPS || rm > od_ref::fp::RM_RMM) return 0;
+  return od_ref::fp::compute(static_cast<od_ref::fp::Op>(op), a, b, c, rm).value;
+}
+unsigned od_ref_fp_flags(unsigned op, unsigned a, unsigned b, unsigned c, unsigned rm) {
+  if (op >= od_ref::fp::NUM_OPS || rm > od_ref::fp::RM_RMM) return 0xFFFFFFFFu;
+  return od_ref::fp::compute(static_cast<od_ref::fp::Op>(op), a, b, c, rm).flags;
 }
 
 }  // extern "C"

@@ -1,11 +1,482 @@
-// F extension part of the model: FLW and FSW (and through RVC expansion C.FLW, C.FSW, C.FLWSP,
-// C.FSWSP) when the FPU is configured; illegal otherwise. FP arithmetic (OP-FP and the fused
-// multiply-add opcodes) is not modelled yet and is illegal in Model::execute; it belongs in
-// this file, beside the FPR file and fcsr (fflags_, frm_) it uses.
+// F extension part of the model: the single-precision arithmetic of namespace fp (integer
+// arithmetic only: operands are unpacked, the exact result or an exact significand with a sticky
+// bit is formed in wide integers, then rounded once by round_pack) and the F instructions:
+// FLW/FSW (and through RVC expansion C.FLW, C.FSW, C.FLWSP, C.FSWSP), OP-FP and the fused
+// multiply-add opcodes. Without the FPU every F encoding is illegal.
+//
+// Rules of the F extension modelled here: canonical NaN results, sNaN operands raise NV,
+// subnormal operands and results without flush to zero, tininess detected after rounding, UF
+// only with an inexact tiny result, FMIN/FMAX as minimumNumber/maximumNumber (-0 < +0), FEQ
+// quiet and FLT/FLE signaling, inf x 0 in a fused operation raises NV also with a quiet NaN
+// addend, float-to-integer conversions saturate with NV (and no NX).
+#include <utility>
+
 #include "od_ref.h"
 #include "od_ref_defs.h"
 
 namespace od_ref {
+
+namespace fp {
+
+namespace {
+
+__extension__ typedef unsigned __int128 u128;
+
+constexpr uint32_t kSign = 0x80000000u;
+constexpr uint32_t kMag = 0x7FFFFFFFu;
+constexpr uint32_t kInf = 0x7F800000u;
+constexpr uint32_t kQuiet = 0x00400000u;
+constexpr uint32_t kMaxFinite = 0x7F7FFFFFu;
+constexpr uint32_t kHidden = 0x00800000u;  // the implicit leading significand bit
+constexpr uint32_t kFracMask = 0x007FFFFFu;
+constexpr int kEmin = -126;                 // exponent of the smallest normal
+constexpr int kEmax = 127;
+constexpr int kLsbSub = -149;               // weight of the subnormal LSB
+
+bool is_nan(uint32_t x) { return (x & kMag) > kInf; }
+bool is_snan(uint32_t x) { return is_nan(x) && (x & kQuiet) == 0; }
+bool is_inf(uint32_t x) { return (x & kMag) == kInf; }
+bool is_zero(uint32_t x) { return (x & kMag) == 0; }
+bool sign_of(uint32_t x) { return (x & kSign) != 0; }
+uint32_t signed_zero(bool neg) { return neg ? kSign : 0u; }
+
+unsigned clz64(uint64_t v) { return static_cast<unsigned>(__builtin_clzll(v)); }  // v != 0
+
+unsigned clz128(u128 v) {  // v != 0
+  const uint64_t hi = static_cast<uint64_t>(v >> 64);
+  return hi != 0 ? clz64(hi) : 64u + clz64(static_cast<uint64_t>(v));
+}
+
+// A finite nonzero operand as sig * 2^exp with sig in [2^23, 2^24) (subnormals normalized).
+struct Unpacked {
+  uint32_t sig;
+  int exp;  // weight of the significand LSB
+};
+
+Unpacked unpack(uint32_t x) {
+  const uint32_t e = bits(x, 30, 23);
+  const uint32_t f = x & kFracMask;
+  if (e != 0) return {kHidden | f, static_cast<int>(e) - 150};
+  const unsigned sh = clz64(f) - 40u;  // moves the leading one to bit 23
+  return {f << sh, kLsbSub - static_cast<int>(sh)};
+}
+
+// Rounding increment for the kept magnitude with its LSB, round bit and sticky bit.
+bool round_up(unsigned rm, bool neg, bool lsb, bool rnd, bool sticky) {
+  switch (rm) {
+    case RM_RNE: return rnd && (sticky || lsb);
+    case RM_RTZ: return false;
+    case RM_RDN: return neg && (rnd || sticky);
+    case RM_RUP: return !neg && (rnd || sticky);
+    default: return rnd;  // RM_RMM
+  }
+}
+
+// Splits sig at bit position `shift` (kept = sig >> shift) into the kept part, the round bit
+// (bit shift - 1) and the sticky bit (everything below, or'ed with sticky_in). shift >= 1.
+struct Split {
+  uint64_t kept;
+  bool rnd;
+  bool sticky;
+};
+
+Split split(uint64_t sig, unsigned shift, bool sticky_in) {
+  if (shift > 64) return {0, false, sig != 0 || sticky_in};
+  if (shift == 64) return {0, (sig >> 63) != 0, (sig << 1) != 0 || sticky_in};
+  const uint64_t below = sig & ((1ull << (shift - 1)) - 1u);
+  return {sig >> shift, ((sig >> (shift - 1)) & 1u) != 0, below != 0 || sticky_in};
+}
+
+// Rounds the nonzero value (sig + sticky) * 2^exp to single precision with the sign neg:
+// `sticky` says that the exact value lies strictly above sig * 2^exp by less than 2^exp.
+// Overflow follows the rounding direction (inf or the largest finite value), tininess is detected
+// after rounding (on the value rounded to 24 bits with an unbounded exponent), and UF is raised
+// for a tiny result that is also inexact.
+uint32_t round_pack(bool neg, int exp, uint64_t sig, bool sticky, unsigned rm, uint8_t& fl) {
+  const unsigned lz = clz64(sig);
+  sig <<= lz;
+  const int e_top = exp + 63 - static_cast<int>(lz);  // weight of the leading one (bit 63)
+  const uint32_t s = neg ? kSign : 0u;
+  if (e_top >= kEmin) {
+    const Split p = split(sig, 40, sticky);  // 24 kept bits
+    uint64_t kept = p.kept;
+    int e = e_top;
+    if (round_up(rm, neg, (kept & 1u) != 0, p.rnd, p.sticky)) {
+      ++kept;
+      if ((kept >> 24) != 0) {
+        kept >>= 1;
+        ++e;
+      }
+    }
+    if (e > kEmax) {
+      fl |= FLAG_OF | FLAG_NX;
+      const bool to_inf = rm == RM_RNE || rm == RM_RMM || (rm == RM_RUP && !neg) ||
+                          (rm == RM_RDN && neg);
+      return s | (to_inf ? kInf : kMaxFinite);
+    }
+    if (p.rnd || p.sticky) fl |= FLAG_NX;
+    return s | (static_cast<uint32_t>(e + 127) << 23) | (static_cast<uint32_t>(kept) & kFracMask);
+  }
+  // Below the normal range before rounding. Only a value whose leading one has weight 2^-127
+  // can round (at 24-bit precision) up to 2^-126, which is then not tiny.
+  bool tiny = true;
+  if (e_top == kEmin - 1) {
+    const Split p = split(sig, 40, sticky);
+    if (round_up(rm, neg, (p.kept & 1u) != 0, p.rnd, p.sticky) && p.kept == 0xFFFFFFu) {
+      tiny = false;
+    }
+  }
+  // Subnormal rounding: LSB weight 2^-149. A carry into bit 23 gives the smallest normal,
+  // whose encoding is the same integer.
+  const Split p = split(sig, static_cast<unsigned>(40 + (kEmin - e_top)), sticky);
+  uint64_t kept = p.kept;
+  if (round_up(rm, neg, (kept & 1u) != 0, p.rnd, p.sticky)) ++kept;
+  if (p.rnd || p.sticky) {
+    fl |= FLAG_NX;
+    if (tiny) fl |= FLAG_UF;
+  }
+  return s | static_cast<uint32_t>(kept);
+}
+
+// NaN result of an operation with a NaN operand: canonical; NV for a signaling operand.
+uint32_t nan_result(uint32_t a, uint32_t b, uint32_t c, uint8_t& fl) {
+  if (is_snan(a) || is_snan(b) || is_snan(c)) fl |= FLAG_NV;
+  return kCanonicalNaN;
+}
+
+uint32_t invalid(uint8_t& fl) {
+  fl |= FLAG_NV;
+  return kCanonicalNaN;
+}
+
+// Shifts right by d, or'ing the bits shifted out into the LSB.
+uint64_t shr_jam64(uint64_t v, unsigned d) {
+  if (d == 0) return v;
+  if (d >= 64) return v != 0 ? 1u : 0u;
+  return (v >> d) | ((v << (64 - d)) != 0 ? 1u : 0u);
+}
+
+u128 shr_jam128(u128 v, unsigned d) {
+  if (d == 0) return v;
+  if (d >= 128) return v != 0 ? 1u : 0u;
+  return (v >> d) | ((v << (128 - d)) != 0 ? 1u : 0u);
+}
+
+// Sum of two signed magnitudes aligned to the same LSB weight in a wide integer. The operand
+// that was shifted right for the alignment may be jammed (its shifted-out bits or'ed into the
+// LSB); that only happens when the operands are so far apart that at most one leading bit can
+// cancel, so the jammed bit stays below the round bit and the rounding is that of the exact
+// sum. Returns false for an exact zero sum.
+template <typename W>
+bool add_mag(bool nx, W mx, bool ny, W my, bool& neg, W& sum) {
+  if (nx == ny) {
+    neg = nx;
+    sum = mx + my;
+    return true;
+  }
+  if (mx == my) return false;
+  neg = (mx > my) ? nx : ny;
+  sum = (mx > my) ? mx - my : my - mx;
+  return true;
+}
+
+uint32_t op_add(uint32_t a, uint32_t b, unsigned rm, uint8_t& fl) {
+  if (is_nan(a) || is_nan(b)) return nan_result(a, b, 0, fl);
+  if (is_inf(a)) {
+    if (is_inf(b) && sign_of(a) != sign_of(b)) return invalid(fl);
+    return a;
+  }
+  if (is_inf(b)) return b;
+  if (is_zero(a) && is_zero(b)) {
+    // Exact zero sum: +0 unless both are -0, or -0 when rounding down.
+    return (sign_of(a) == sign_of(b)) ? a : signed_zero(rm == RM_RDN);
+  }
+  if (is_zero(a)) return b;  // exact
+  if (is_zero(b)) return a;
+  Unpacked x = unpack(a);
+  Unpacked y = unpack(b);
+  bool nx = sign_of(a);
+  bool ny = sign_of(b);
+  if (x.exp < y.exp) {
+    std::swap(x, y);
+    std::swap(nx, ny);
+  }
+  // 38 guard bits below the larger operand's LSB; bit 63 stays free for the carry.
+  const uint64_t mx = static_cast<uint64_t>(x.sig) << 38;
+  const uint64_t my = shr_jam64(static_cast<uint64_t>(y.sig) << 38,
+                                static_cast<unsigned>(x.exp - y.exp));
+  bool neg = false;
+  uint64_t sum = 0;
+  if (!add_mag<uint64_t>(nx, mx, ny, my, neg, sum)) return signed_zero(rm == RM_RDN);
+  return round_pack(neg, x.exp - 38, sum, false, rm, fl);
+}
+
+uint32_t op_mul(uint32_t a, uint32_t b, unsigned rm, uint8_t& fl) {
+  const bool neg = sign_of(a) != sign_of(b);
+  if (is_nan(a) || is_nan(b)) return nan_result(a, b, 0, fl);
+  if (is_inf(a) || is_inf(b)) {
+    if (is_zero(a) || is_zero(b)) return invalid(fl);
+    return (neg ? kSign : 0u) | kInf;
+  }
+  if (is_zero(a) || is_zero(b)) return signed_zero(neg);
+  const Unpacked x = unpack(a);
+  const Unpacked y = unpack(b);
+  const uint64_t p = static_cast<uint64_t>(x.sig) * y.sig;  // exact, 47 or 48 bits
+  return round_pack(neg, x.exp + y.exp, p, false, rm, fl);
+}
+
+// (a * b) negated by neg_prod, plus c negated by neg_add, rounded once.
+uint32_t op_fma(uint32_t a, uint32_t b, uint32_t c, bool neg_prod, bool neg_add, unsigned rm,
+                uint8_t& fl) {
+  const bool inf_times_zero = (is_inf(a) && is_zero(b)) || (is_zero(a) && is_inf(b));
+  if (inf_times_zero) {
+    // NV even with a quiet NaN addend (the F extension requires it).
+    return invalid(fl);
+  }
+  if (is_nan(a) || is_nan(b) || is_nan(c)) return nan_result(a, b, c, fl);
+  const bool np = (sign_of(a) != sign_of(b)) != neg_prod;
+  const bool nc = sign_of(c) != neg_add;
+  if (is_inf(a) || is_inf(b)) {
+    if (is_inf(c) && nc != np) return invalid(fl);
+    return (np ? kSign : 0u) | kInf;
+  }
+  if (is_inf(c)) return (nc ? kSign : 0u) | kInf;
+  const bool prod_zero = is_zero(a) || is_zero(b);
+  if (prod_zero && is_zero(c)) return (np == nc) ? signed_zero(np) : signed_zero(rm == RM_RDN);
+  if (prod_zero) return (c & kMag) | (nc ? kSign : 0u);  // exact
+  const Unpacked x = unpack(a);
+  const Unpacked y = unpack(b);
+  const uint64_t p = static_cast<uint64_t>(x.sig) * y.sig;
+  const int ep = x.exp + y.exp;
+  if (is_zero(c)) return round_pack(np, ep, p, false, rm, fl);  // nonzero exact result
+  const Unpacked z = unpack(c);
+  // Both in a 128-bit frame with the leading one at bit 124 or 125: product << 78 (47/48
+  // bits), addend << 102 (24 bits). The operand of the smaller frame exponent is aligned.
+  u128 mp = static_cast<u128>(p) << 78;
+  u128 mc = static_cast<u128>(z.sig) << 102;
+  const int fp_exp = ep - 78;
+  const int fc_exp = z.exp - 102;
+  int f_exp;
+  if (fp_exp >= fc_exp) {
+    mc = shr_jam128(mc, static_cast<unsigned>(fp_exp - fc_exp));
+    f_exp = fp_exp;
+  } else {
+    mp = shr_jam128(mp, static_cast<unsigned>(fc_exp - fp_exp));
+    f_exp = fc_exp;
+  }
+  bool neg = false;
+  u128 sum = 0;
+  if (!add_mag<u128>(np, mp, nc, mc, neg, sum)) return signed_zero(rm == RM_RDN);
+  const unsigned lz = clz128(sum);
+  sum <<= lz;
+  const uint64_t top = static_cast<uint64_t>(sum >> 64);
+  const bool sticky = static_cast<uint64_t>(sum) != 0;
+  return round_pack(neg, f_exp - static_cast<int>(lz) + 64, top, sticky, rm, fl);
+}
+
+uint32_t op_div(uint32_t a, uint32_t b, unsigned rm, uint8_t& fl) {
+  const bool neg = sign_of(a) != sign_of(b);
+  if (is_nan(a) || is_nan(b)) return nan_result(a, b, 0, fl);
+  if (is_inf(a)) {
+    if (is_inf(b)) return invalid(fl);
+    return (neg ? kSign : 0u) | kInf;
+  }
+  if (is_inf(b)) return signed_zero(neg);
+  if (is_zero(b)) {
+    if (is_zero(a)) return invalid(fl);
+    fl |= FLAG_DZ;
+    return (neg ? kSign : 0u) | kInf;
+  }
+  if (is_zero(a)) return signed_zero(neg);
+  const Unpacked x = unpack(a);
+  const Unpacked y = unpack(b);
+  // 40 or 41 quotient bits; the remainder gives the sticky bit.
+  const uint64_t n = static_cast<uint64_t>(x.sig) << 40;
+  const uint64_t q = n / y.sig;
+  const bool rem = (n % y.sig) != 0;
+  return round_pack(neg, x.exp - y.exp - 40, q, rem, rm, fl);
+}
+
+// Integer square root: floor(sqrt(n)), and whether n is not a perfect square.
+uint64_t isqrt(uint64_t n, bool& inexact) {
+  uint64_t root = 0;
+  uint64_t bit = 1ull << 62;
+  while (bit > n) bit >>= 2;
+  while (bit != 0) {
+    if (n >= root + bit) {
+      n -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  inexact = n != 0;
+  return root;
+}
+
+uint32_t op_sqrt(uint32_t a, unsigned rm, uint8_t& fl) {
+  if (is_nan(a)) return nan_result(a, 0, 0, fl);
+  if (is_zero(a)) return a;  // sqrt(-0) = -0
+  if (sign_of(a)) return invalid(fl);
+  if (is_inf(a)) return a;
+  const Unpacked x = unpack(a);
+  // sig * 2^exp = (sig << sh) * 2^(exp - sh) with exp - sh even; sig << sh < 2^63, and the
+  // root has at least 31 bits.
+  const unsigned sh = ((x.exp & 1) != 0) ? 39u : 38u;
+  bool inexact = false;
+  const uint64_t r = isqrt(static_cast<uint64_t>(x.sig) << sh, inexact);
+  return round_pack(false, (x.exp - static_cast<int>(sh)) / 2, r, inexact, rm, fl);
+}
+
+uint32_t sgnj(uint32_t a, uint32_t b, Op op) {
+  uint32_t s = b & kSign;
+  if (op == OP_SGNJN) s ^= kSign;
+  if (op == OP_SGNJX) s = (a ^ b) & kSign;
+  return (a & kMag) | s;
+}
+
+// a < b on non-NaN values with -0 ordered below +0.
+bool less_signed_zero(uint32_t a, uint32_t b) {
+  if (sign_of(a) != sign_of(b)) return sign_of(a);
+  return sign_of(a) ? (a > b) : (a < b);
+}
+
+uint32_t minmax(uint32_t a, uint32_t b, bool is_max, uint8_t& fl) {
+  if (is_snan(a) || is_snan(b)) fl |= FLAG_NV;
+  if (is_nan(a) && is_nan(b)) return kCanonicalNaN;
+  if (is_nan(a)) return b;
+  if (is_nan(b)) return a;
+  const bool lt = less_signed_zero(a, b);
+  return (lt != is_max) ? a : b;
+}
+
+uint32_t compare(uint32_t a, uint32_t b, Op op, uint8_t& fl) {
+  if (is_nan(a) || is_nan(b)) {
+    // FEQ is quiet (NV for a signaling NaN only); FLT and FLE signal on any NaN.
+    if (op != OP_EQ || is_snan(a) || is_snan(b)) fl |= FLAG_NV;
+    return 0;
+  }
+  const bool eq = (a == b) || (is_zero(a) && is_zero(b));
+  const bool lt = !eq && less_signed_zero(a, b);
+  switch (op) {
+    case OP_EQ: return eq ? 1u : 0u;
+    case OP_LT: return lt ? 1u : 0u;
+    default: return (lt || eq) ? 1u : 0u;
+  }
+}
+
+uint32_t classify(uint32_t a) {
+  const bool neg = sign_of(a);
+  const uint32_t e = bits(a, 30, 23);
+  if (is_nan(a)) return is_snan(a) ? (1u << 8) : (1u << 9);
+  if (is_inf(a)) return neg ? (1u << 0) : (1u << 7);
+  if (is_zero(a)) return neg ? (1u << 3) : (1u << 4);
+  if (e == 0) return neg ? (1u << 2) : (1u << 5);
+  return neg ? (1u << 1) : (1u << 6);
+}
+
+// Float to integer: rounds to an integer per rm, then saturates. An out-of-range rounded value,
+// inf or NaN raises NV (and not NX): NaN and +inf give the maximum, -inf the minimum.
+uint32_t cvt_to_int(uint32_t a, bool is_signed, unsigned rm, uint8_t& fl) {
+  const uint32_t max_v = is_signed ? 0x7FFFFFFFu : 0xFFFFFFFFu;
+  const uint32_t min_v = is_signed ? 0x80000000u : 0u;
+  if (is_nan(a)) {
+    fl |= FLAG_NV;
+    return max_v;
+  }
+  const bool neg = sign_of(a);
+  if (is_inf(a)) {
+    fl |= FLAG_NV;
+    return neg ? min_v : max_v;
+  }
+  if (is_zero(a)) return 0;
+  const Unpacked x = unpack(a);
+  uint64_t mag;
+  bool inexact = false;
+  if (x.exp >= 0) {
+    if (x.exp > 32) {
+      fl |= FLAG_NV;  // at least 2^55
+      return neg ? min_v : max_v;
+    }
+    mag = static_cast<uint64_t>(x.sig) << x.exp;
+  } else {
+    const Split p = split(x.sig, static_cast<unsigned>(-x.exp), false);
+    mag = p.kept;
+    if (round_up(rm, neg, (mag & 1u) != 0, p.rnd, p.sticky)) ++mag;
+    inexact = p.rnd || p.sticky;
+  }
+  bool in_range;
+  if (is_signed) {
+    in_range = neg ? (mag <= 0x80000000ull) : (mag <= 0x7FFFFFFFull);
+  } else {
+    in_range = neg ? (mag == 0) : (mag <= 0xFFFFFFFFull);
+  }
+  if (!in_range) {
+    fl |= FLAG_NV;
+    return neg ? min_v : max_v;
+  }
+  if (inexact) fl |= FLAG_NX;
+  const uint32_t m32 = static_cast<uint32_t>(mag);
+  return neg ? (0u - m32) : m32;
+}
+
+uint32_t cvt_from_int(uint32_t v, bool is_signed, unsigned rm, uint8_t& fl) {
+  if (v == 0) return 0;  // +0
+  const bool neg = is_signed && (v & kSign) != 0;
+  const uint64_t mag = neg ? (0x100000000ull - v) : v;
+  return round_pack(neg, 0, mag, false, rm, fl);
+}
+
+}  // namespace
+
+Result compute(Op op, uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
+  uint8_t fl = 0;
+  uint32_t v = 0;
+  switch (op) {
+    case OP_ADD: v = op_add(a, b, rm, fl); break;
+    case OP_SUB: v = op_add(a, b ^ kSign, rm, fl); break;
+    case OP_MUL: v = op_mul(a, b, rm, fl); break;
+    case OP_DIV: v = op_div(a, b, rm, fl); break;
+    case OP_SQRT: v = op_sqrt(a, rm, fl); break;
+    case OP_MADD: v = op_fma(a, b, c, false, false, rm, fl); break;
+    case OP_MSUB: v = op_fma(a, b, c, false, true, rm, fl); break;
+    case OP_NMSUB: v = op_fma(a, b, c, true, false, rm, fl); break;
+    case OP_NMADD: v = op_fma(a, b, c, true, true, rm, fl); break;
+    case OP_SGNJ:
+    case OP_SGNJN:
+    case OP_SGNJX: v = sgnj(a, b, op); break;
+    case OP_MIN: v = minmax(a, b, false, fl); break;
+    case OP_MAX: v = minmax(a, b, true, fl); break;
+    case OP_EQ:
+    case OP_LT:
+    case OP_LE: v = compare(a, b, op, fl); break;
+    case OP_CLASS: v = classify(a); break;
+    case OP_CVT_W_S: v = cvt_to_int(a, true, rm, fl); break;
+    case OP_CVT_WU_S: v = cvt_to_int(a, false, rm, fl); break;
+    case OP_CVT_S_W: v = cvt_from_int(a, true, rm, fl); break;
+    case OP_CVT_S_WU: v = cvt_from_int(a, false, rm, fl); break;
+    default: break;
+  }
+  return {v, fl};
+}
+
+}  // namespace fp
+
+// Rounding mode of an instruction's rm field: 0..4 static, 7 takes frm; rm 5 and 6, and 7 with
+// frm 5..7, are reserved (the model raises illegal instruction).
+int Model::fp_rm(uint32_t in) const {
+  unsigned rm = f_funct3(in);
+  if (rm == 7) rm = frm_;
+  return (rm <= fp::RM_RMM) ? static_cast<int>(rm) : -1;
+}
+
+void Model::wr_fpr(unsigned rd, uint32_t v) {
+  f_[rd] = v;
+  r_.fpr_we = true;
+  r_.fpr_waddr = static_cast<uint8_t>(rd);
+  r_.fpr_wdata = v;
+}
 
 void Model::exec_load_fp(uint32_t in) {
   if (!cfg_.has_fpu || f_funct3(in) != 2) {
@@ -20,11 +491,7 @@ void Model::exec_load_fp(uint32_t in) {
   }
   const uint32_t v = mem_.read(addr, 4);
   rec_mem(0, MEMK_LOAD, addr, 4, 0, v);
-  const unsigned rd = f_rd(in);
-  f_[rd] = v;
-  r_.fpr_we = true;
-  r_.fpr_waddr = static_cast<uint8_t>(rd);
-  r_.fpr_wdata = v;
+  wr_fpr(f_rd(in), v);
 }
 
 void Model::exec_store_fp(uint32_t in) {
@@ -42,6 +509,145 @@ void Model::exec_store_fp(uint32_t in) {
   const uint32_t d = f_[f_rs2(in)];
   mem_.write(addr, 4, d);
   rec_mem(0, MEMK_STORE, addr, 4, d, 0);
+}
+
+// OP-FP with fmt = S. funct5 [31:27] selects the operation; rs2 [24:20] is a sub-operation or
+// must be 0 for the one-operand forms; funct3 is rm or a sub-operation. The accrued flags are
+// or'ed into fflags; that update has no retire-record field.
+void Model::exec_op_fp(uint32_t in) {
+  if (!cfg_.has_fpu || f_funct2(in) != 0) {
+    illegal();
+    return;
+  }
+  enum Dest : uint8_t { DEST_FPR, DEST_GPR };
+  const unsigned f5 = bits(in, 31, 27);
+  const unsigned rs2 = f_rs2(in);
+  const unsigned f3 = f_funct3(in);
+  fp::Op op = fp::OP_ADD;
+  Dest dest = DEST_FPR;
+  bool rounds = false;   // rm field in funct3
+  bool unary = false;    // rs2 selects a sub-operation or must be 0
+  switch (f5) {
+    case 0x00: op = fp::OP_ADD; rounds = true; break;
+    case 0x01: op = fp::OP_SUB; rounds = true; break;
+    case 0x02: op = fp::OP_MUL; rounds = true; break;
+    case 0x03: op = fp::OP_DIV; rounds = true; break;
+    case 0x0B:
+      if (rs2 != 0) {
+        illegal();
+        return;
+      }
+      op = fp::OP_SQRT;
+      rounds = true;
+      break;
+    case 0x04:
+      if (f3 > 2) {
+        illegal();
+        return;
+      }
+      op = (f3 == 0) ? fp::OP_SGNJ : ((f3 == 1) ? fp::OP_SGNJN : fp::OP_SGNJX);
+      break;
+    case 0x05:
+      if (f3 > 1) {
+        illegal();
+        return;
+      }
+      op = (f3 == 0) ? fp::OP_MIN : fp::OP_MAX;
+      break;
+    case 0x14:
+      if (f3 > 2) {
+        illegal();
+        return;
+      }
+      op = (f3 == 2) ? fp::OP_EQ : ((f3 == 1) ? fp::OP_LT : fp::OP_LE);
+      dest = DEST_GPR;
+      break;
+    case 0x18:
+      if (rs2 > 1) {
+        illegal();
+        return;
+      }
+      op = (rs2 == 0) ? fp::OP_CVT_W_S : fp::OP_CVT_WU_S;
+      dest = DEST_GPR;
+      rounds = true;
+      unary = true;
+      break;
+    case 0x1A:
+      if (rs2 > 1) {
+        illegal();
+        return;
+      }
+      op = (rs2 == 0) ? fp::OP_CVT_S_W : fp::OP_CVT_S_WU;
+      rounds = true;
+      unary = true;
+      break;
+    case 0x1C:  // FMV.X.W, FCLASS.S
+      if (rs2 != 0 || f3 > 1) {
+        illegal();
+        return;
+      }
+      if (f3 == 0) {
+        wr_gpr(f_rd(in), f_[f_rs1(in)], false);
+        return;
+      }
+      op = fp::OP_CLASS;
+      dest = DEST_GPR;
+      break;
+    case 0x1E:  // FMV.W.X
+      if (rs2 != 0 || f3 != 0) {
+        illegal();
+        return;
+      }
+      wr_fpr(f_rd(in), x_[f_rs1(in)]);
+      return;
+    default:
+      illegal();
+      return;
+  }
+  unsigned rm = 0;
+  if (rounds) {
+    const int m = fp_rm(in);
+    if (m < 0) {
+      illegal();
+      return;
+    }
+    rm = static_cast<unsigned>(m);
+  }
+  // FCVT.S.W[U] reads an integer register; every other operation reads FPRs.
+  const bool int_src = op == fp::OP_CVT_S_W || op == fp::OP_CVT_S_WU;
+  const uint32_t a = int_src ? x_[f_rs1(in)] : f_[f_rs1(in)];
+  const uint32_t b = unary ? 0u : f_[rs2];
+  const fp::Result res = fp::compute(op, a, b, 0, rm);
+  fflags_ |= res.flags;
+  if (dest == DEST_GPR) {
+    wr_gpr(f_rd(in), res.value, false);
+  } else {
+    wr_fpr(f_rd(in), res.value);
+  }
+}
+
+// FMADD.S, FMSUB.S, FNMSUB.S, FNMADD.S (R4 format: rs3 [31:27], fmt [26:25] = S).
+void Model::exec_fma(uint32_t in) {
+  if (!cfg_.has_fpu || f_funct2(in) != 0) {
+    illegal();
+    return;
+  }
+  const int rm = fp_rm(in);
+  if (rm < 0) {
+    illegal();
+    return;
+  }
+  fp::Op op = fp::OP_MADD;
+  switch (in & 0x7Fu) {
+    case OPC_MADD: op = fp::OP_MADD; break;
+    case OPC_MSUB: op = fp::OP_MSUB; break;
+    case OPC_NMSUB: op = fp::OP_NMSUB; break;
+    default: op = fp::OP_NMADD; break;
+  }
+  const fp::Result res = fp::compute(op, f_[f_rs1(in)], f_[f_rs2(in)], f_[bits(in, 31, 27)],
+                                     static_cast<unsigned>(rm));
+  fflags_ |= res.flags;
+  wr_fpr(f_rd(in), res.value);
 }
 
 }  // namespace od_ref

@@ -6,8 +6,8 @@ class od_ref_model;
   local chandle h;
 
   // Memory map from the configuration; boot_pc and hart_id as sampled at reset. has_fpu
-  // enables F state and FLW/FSW; axi_data / axi_fetch let loads/stores / fetch reach AXI
-  // space (access faults otherwise).
+  // enables the F extension; axi_data / axi_fetch let loads/stores / fetch reach AXI space
+  // (access faults otherwise).
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the memory-map fields of the configuration describe architectural state.
   function new(od_pkg::od_cfg_t cfg, logic [31:0] boot_pc, logic [31:0] hart_id, bit has_fpu = 1'b0,
@@ -140,6 +140,10 @@ class od_ref_model;
 
   function void set_gpr(int unsigned i, logic [31:0] v);
     od_ref_set_gpr(h, i, v);
+  endfunction
+
+  function void set_fpr(int unsigned i, logic [31:0] v);
+    od_ref_set_fpr(h, i, v);
   endfunction
 
   // CSR write with the CSR's write semantics and no access check; 0 if unimplemented.

@@ -149,6 +149,52 @@ package od_ref_pkg;
     input int unsigned addr,
     input int unsigned v
   );
+  import "DPI-C" function void od_ref_set_fpr(
+    input chandle h,
+    input int unsigned i,
+    input int unsigned v
+  );
+
+  // single-precision arithmetic without a model (unit testbenches): result and fflags bits of
+  // one operation; an undefined op or an rm above 4 gives 0 and 32'hFFFF_FFFF
+  typedef enum int unsigned {
+    OD_REF_FP_ADD = 0,
+    OD_REF_FP_SUB = 1,
+    OD_REF_FP_MUL = 2,
+    OD_REF_FP_DIV = 3,
+    OD_REF_FP_SQRT = 4,
+    OD_REF_FP_MADD = 5,
+    OD_REF_FP_MSUB = 6,
+    OD_REF_FP_NMSUB = 7,
+    OD_REF_FP_NMADD = 8,
+    OD_REF_FP_SGNJ = 9,
+    OD_REF_FP_SGNJN = 10,
+    OD_REF_FP_SGNJX = 11,
+    OD_REF_FP_MIN = 12,
+    OD_REF_FP_MAX = 13,
+    OD_REF_FP_EQ = 14,
+    OD_REF_FP_LT = 15,
+    OD_REF_FP_LE = 16,
+    OD_REF_FP_CLASS = 17,
+    OD_REF_FP_CVT_W_S = 18,
+    OD_REF_FP_CVT_WU_S = 19,
+    OD_REF_FP_CVT_S_W = 20,
+    OD_REF_FP_CVT_S_WU = 21
+  } od_ref_fp_op_e;
+  import "DPI-C" function int unsigned od_ref_fp_result(
+    input int unsigned op,
+    input int unsigned a,
+    input int unsigned b,
+    input int unsigned c,
+    input int unsigned rm
+  );
+  import "DPI-C" function int unsigned od_ref_fp_flags(
+    input int unsigned op,
+    input int unsigned a,
+    input int unsigned b,
+    input int unsigned c,
+    input int unsigned rm
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Model handle class
