@@ -27,11 +27,14 @@ hardware loops and loop buffer         built as units with unit testbenches
                                        (``dv/unit/hwloop``), not in the pipeline: LPSETUP,
                                        LPSETUPI, LBCTL and the loop CSRs raise illegal
                                        instruction
-FPU (F extension)                      not built: F instructions are illegal and ``misa`` has
-                                       no F; the reference model has no F arithmetic
-PMP                                    not built: ``pmpcfg``/``pmpaddr`` are illegal
-debug unit (APB)                       not built: APB answers every access with PSLVERR;
-                                       ``halted_o`` is 0
+FPU (F extension)                      built as a unit (``rtl/fpu``), not in the pipeline: F
+                                       instructions are illegal and ``misa`` has no F; the
+                                       reference model implements F; ``mstatus.FS`` is not
+                                       implemented in the model (reads 0) while the FPU page
+                                       proposes reading Dirty: to settle at integration
+PMP                                    not in the pipeline: ``pmpcfg``/``pmpaddr`` are illegal
+debug unit (APB)                       not in the pipeline: APB answers every access with
+                                       PSLVERR; ``halted_o`` is 0
 starvation-limit register              the TCM arbiters keep the reset limit (10); no CSR or
                                        memory-mapped register writes it yet
 =====================================  ========================================================
