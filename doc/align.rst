@@ -3,9 +3,9 @@ Align unit
 
 This page is the specification and microarchitecture of ``rtl/align``: the align unit
 (``od_align``), its four-line fetch queue (``od_fetch_queue``) and the RVC expander
-(``od_rvc_expand``). The loop buffer (``od_loop_buffer``) also belongs to this folder; it is not
-built yet, and the interfaces it will use are fixed at the end of this page. ``rtl/align/align.f``
-lists the files. Types are in ``rtl/pkg/od_pkg.sv``. The fetch unit that writes the queue is
+(``od_rvc_expand``). The loop buffer (``od_loop_buffer``) also belongs to this folder; it has a
+page of its own (doc/loop_buffer.rst) and sits beside the fetch unit, not in od_align (end of this
+page). ``rtl/align/align.f`` lists the files. Types are in ``rtl/pkg/od_pkg.sv``. The fetch unit that writes the queue is
 described in the fetch page; decode, which reads the bundles, in the decode page.
 
 The align unit turns the stream of 64-bit fetch lines into bundles of two instructions in the D
@@ -307,31 +307,14 @@ Assertions (``ifndef SYNTHESIS``): no write into a full queue, at most four line
 instructions and never 3, ``inst[1]`` valid implies ``inst[0]`` valid, a held ``inst[0]`` stays
 unchanged, the candidate select is one-hot.
 
-Loop buffer interfaces
-----------------------
+Loop buffer
+-----------
 
 The loop buffer (``od_loop_buffer``, 32 lines 4-way in npu-control, 8 lines 2-way in sensor-hub)
-is the next unit of this folder. Its interfaces are fixed here so that fetch, align, the
-hardware-loop unit and debug are built to them; the unit and these ports are added together.
-
-* Lookup in F1 (from od_fetch): ``lb_lookup_valid``, ``lb_lookup_addr`` (``line_addr_t``, the F1
-  line address). Tags, V, E and L bits are flops; the set index is the low bits of the line
-  address. ``lb_hit`` and ``lb_hit_way`` return in the same cycle. A hit lowers the ITCM
-  ``req`` (the ITCM read is suppressed); the fetch unit still waits for ``gnt`` on a hit, so
-  the cycle count does not depend on hit or miss.
-* Data in F2: ``lb_rdata`` (64 bits) of the way that hit, from a synchronous 1R1W RAM read in F1;
-  od_fetch writes it to the queue in place of the ITCM data.
-* Allocation on a miss, at the end of F2: ``lb_alloc_valid``, ``lb_alloc_addr``,
-  ``lb_alloc_data`` for an ITCM line that missed and has no fault. The buffer writes it into a
-  replaceable way of the set (invalid, or executed and unlocked, chosen by a fixed priority
-  among the ways); when no way is replaceable the line passes through without allocation. A
-  line allocated while the lock mode (``odlbctl[0]``) is on gets L.
-* Executed bits: each queue entry also carries ``lb_valid``/``lb_way`` (the way that hit or was
-  allocated). When od_align frees the entry it reports ``lb_exec_valid``, ``lb_exec_addr``,
-  ``lb_exec_way``; the buffer sets E unless od_hwloop reports ``lb_hold_exec`` for that address
-  (a loop with remaining iterations contains the line; for nested loops the outermost active
-  one), in which case the line is marked when that loop's last iteration frees it.
-* Control from the CSR ``odlbctl`` and ``LBCTL`` at commit: lock mode, unlock all (clear every
-  L), invalidate all (clear every V).
-* Debug read port: ``lb_dbg_req`` (set, way, word select), ``lb_dbg_rsp`` (tag, V, E, L, data)
-  one cycle later, read from a second RAM read port or a free RAM cycle; it changes no state.
+is specified on the loop-buffer page and instantiated in od_core beside od_fetch: fetch drives its
+F1 lookup and F2 allocation and takes its data on a hit (fetch page). od_align is not connected
+to it: the fetch queue holds its own copy of every line, so the executed bits need no report from
+the queue (the buffer updates them at the F2 use, with its own check of the loop ranges), and a
+line reaches the queue in the same cycle with or without a hit. On a hit the ITCM request stays
+and only the bank read is suppressed (``od_itcm_fetch_req_t.lb_hit``), so the arbitration never
+depends on the buffer contents.

@@ -72,8 +72,9 @@ the base ISA requires. MRET in user mode is illegal (``umode_i`` from ``od_csr.p
 
 Class enables. ``od_dec_pkg`` has one enable per instruction class with a unit of its own:
 ``DEC_EN_MAC`` (MAC and accumulator operations; set, ``od_mac`` is connected), ``DEC_EN_LOOP``
-(LPSETUP, LPSETUPI), ``DEC_EN_LBCTL`` (LBCTL) and ``DEC_EN_FP`` (the F extension including
-FLW/FSW). The class is decoded completely (fields, slot, sources, destinations, accumulator
+(LPSETUP, LPSETUPI; set, ``od_hwloop`` is connected), ``DEC_EN_LBCTL`` (LBCTL, decoded with the
+``lbctl`` flag and its operation in ``imm[1:0]``; set) and ``DEC_EN_FP`` (the F extension
+including FLW/FSW; clear). The class is decoded completely (fields, slot, sources, destinations, accumulator
 sets); while its enable is 0 the instruction is illegal. Setting the enable and connecting the
 unit's E1/E2 ports in ``od_core_ex``/``od_core_wb`` is all a new unit needs from decode; FPRs
 add an ``od_sb_track`` instance to the scoreboard (accumulators need only the predicate rule of
@@ -242,7 +243,7 @@ port                   source
 ``commit_i``           ``commit[1]`` of ``od_core_wb`` (``mac_commit_o``)
 ``e1_pred_off_i``      ``pred_off[1]`` (late; the unit only registers it)
 ``pr_idx_i``           ``pred_reg[1:0]`` of the slot-1 E1 record (``pr_idx[1]``)
-``csr_*``              the CSR bus; the answer is ``unit_rsp_i[2]`` of ``od_csr`` (``NumRsp`` = 3)
+``csr_*``              the CSR bus; the answer is ``unit_rsp_i[2]`` of ``od_csr`` (``NumRsp`` = 4)
 ``acc_v_o``            ``acc_v_i`` of ``od_branch_file`` (``odflags`` [11:8])
 ``test_en_i``          ``test_mode_i`` of ``od_core``
 ``ss_restore_i``       0, and ``ss_acc_i``, ``ss_v_i`` 0: the shadow stack is not built
@@ -315,12 +316,13 @@ result, and registers the records into W. The LSU's E2 hold keeps E2 and sends W
 W commits in program order (``older`` flag):
 
 * the older instruction commits unless it traps; if it traps, or is an MRET, FENCE.I or
-  ``badpred`` instruction, the younger one does not leave W (``od_trap`` flushes it with
-  everything younger);
+  ``badpred`` instruction, or od_hwloop makes it refetch (``cm_kill_young_o``), the younger one
+  does not leave W (``od_trap`` flushes it with everything younger);
 * the younger instruction commits unless it traps or the older one stops it; if it traps, the
   older one commits in the same cycle and the younger's exception goes to ``od_trap``;
 * ``od_trap_req_t`` carries the oldest exception (cause, ``mtval``, pc), MRET and the WFI level;
-  ``refetch_i`` the FENCE.I or ``badpred`` refetch with the sequential next PC. ``od_trap``
+  ``refetch_i`` the FENCE.I or ``badpred`` refetch, or od_hwloop's loop refetch
+  (``cm_redirect_o``), with the instruction's next PC. ``od_trap``
   answers with the flush of everything younger (combinational from W registers) and the
   registered redirect. These requests are not gated with the W hold: only a WFI holds W, and a
   WFI is alone in W, so this keeps ``od_trap``'s WFI stall out of a loop;
@@ -333,12 +335,38 @@ W commits in program order (``older`` flag):
   instruction that writes ``minstret``/``minstreth`` itself is not counted (its write wins over
   its own increment).
 
+Hardware loops (``od_hwloop``, doc/hwloop.rst) and the loop buffer (``od_loop_buffer``,
+doc/loop_buffer.rst) are instantiated in od_core; ``test_mode_i`` opens the buffer's array clock
+gate. E1 adds to the E2 record the loop fields of slot 0: ``lp_valid`` (an LPSETUP/LPSETUPI not
+predicated off), ``lp_lid``, ``lp_end`` (``pc + offset``, one adder), ``lp_count`` (the
+forwarded ``x[rs1]`` or the immediate), ``lbctl_valid`` and ``lbctl_op``, ``cf_taken`` (the
+branch unit's taken bit of a control transfer), and for both slots ``seq_pc`` (``pc + length``)
+and the fetch marks ``loop_end``. od_core_wb gives od_hwloop, in age order, the E2 ``seq_pc``
+with the E2/W register enable, and at W the commits, the taken transfers (``cf_taken`` or MRET),
+the marks, the loop setup and LBCTL of the older instruction (valid only when it commits). It
+takes back ``cm_next_pc_o``: the next PC of every instruction that is not a taken transfer (the
+loop start after a back edge, ``end`` after a skipping setup) in the retire record and as the PC
+of every W refetch (FENCE.I, ``badpred``, the loop refetch). The loop refetch (``cm_redirect_o``)
+goes to ``od_trap`` as a refetch; ``w_commit_i[1]`` depends on ``cm_kill_young_o`` only, never on
+the refetch request, and ``od_trap``'s WFI hold depends on the WFI alone (a WFI is alone in W and
+does not trap when it waits), so there is no combinational loop. LPSETUP, LPSETUPI, LBCTL and
+writes of a loop CSR or ``odlbctl`` refetch their successor. Rebuild: ``rb_valid`` is the OR of
+the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
+instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
+od_hwloop is the fourth CSR owner of ``od_csr`` (``NumRsp`` = 4: lp0start to lp1count and
+odlbctl). The loop buffer is invalidated by od_hwloop's ``lb_inval_all_o`` (LBCTL, odlbctl) and by
+a committing FENCE.I, so that its refetch sees the ITCM as the drained stores left it (also code
+written into the ITCM through the AXI slave, once software executes FENCE.I). The loop buffer's
+hit event is ``HPM_LB_HIT`` (``mhpmcounter4``); fetch counts
+``HPM_ITCM_READ`` only for reads without a hit. The buffer's debug read port is tied off until the
+debug module exists.
+
 Retire records (``retire_o``, ``rec[0]`` older): pc, raw bits, RVC, predicated-off, trap with cause
 and ``mtval``, every GPR write (x0 writes are not reported), the dual load's second write, pointer
 updates, the accumulator writes, the static flags after the write, the CSR write, both memory
 accesses (load data after extension, store data masked to its size) and the next PC in program order
-(resolved branch target, loop start after a loop back edge, the trap entry ``{mtvec[31:2], 00}`` for
-a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after the
+(resolved target of a taken transfer, od_hwloop's next PC otherwise, the trap entry
+``{mtvec[31:2], 00}`` for a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after the
 instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is read back
 through the E1 read port, and the record carries the value after the write as its owner stored it
 (read-only bits and WARL fields applied).
@@ -484,8 +512,10 @@ port                       dir   type                       meaning
 ``retire_o``               out   ``retire_t``               instructions leaving W, rec[0] older
 =========================  ====  =========================  =====================================
 
-Not yet present: interrupt inputs (interrupt controller), the BIU data port of the LSU (the LSU
-has none yet), the hardware-loop, loop-buffer and FPU connections, the shadow stack, debug.
+Not yet present: interrupt inputs (interrupt controller; ``mepc`` after an instruction that takes a
+back edge must then be its ``cm_next_pc_o``), the BIU data port of the LSU (the LSU has none yet),
+the FPU connections, the shadow stack and od_hwloop's shadow-stack hooks, debug (the loop buffer's
+debug read port).
 
 Verification status
 -------------------
@@ -498,7 +528,14 @@ mispredicted branch, illegal encodings; both configurations), ``dsp_mac_perf`` a
 ``mac_mix`` streams on two seeds. ``dsp_mac_perf`` measured, on npu-control, 0.50 cycles per tap
 and 2.00 instructions per cycle in the inner loop of its 64-tap Q15 FIR (dual load and MACD
 pairs), and 0.72 cycles per tap for the whole filter with its per-output overhead (no hardware
-loop). Known differences, not design errors of this page: programs that write the loop CSRs
-trap (the hardware-loop unit is not connected, so the numbers are illegal, as the registers page
-requires), and loop-setup, LBCTL and F instructions trap while their class enables are 0, where
-the reference model already executes them.
+loop). The hardware-loop programs: ``loop_basic`` (both configurations: LPSETUP/LPSETUPI, nested
+loops with separate and shared ends, count 0 and 1, bodies of one to five instructions with
+16-bit ones, an end on a 32-bit instruction straddling a line, the loop CSRs, a branch out of a
+body, a predicated-off last instruction, exceptions in a body and as its last instruction, a call
+from a body, an end inside a 32-bit instruction), ``loop_lb`` (loop buffer: a body that fits, lock mode for a while-loop, unlock and
+invalidate through LBCTL and odlbctl, measured with ``mhpmcounter3``/``4``), ``loop_fir`` (the
+64-tap FIR with a zero-overhead inner loop: 2.00 instructions per cycle in the inner loop, no ITCM
+read of the output loop after its first pass, 0.87 cycles per tap for the whole filter, which
+pays a loop setup per output) and the random ``hwloop_mix`` streams on two seeds. Known
+difference: F instructions trap while ``DEC_EN_FP`` is 0, where the reference model already
+executes them.

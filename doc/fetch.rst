@@ -21,6 +21,11 @@ Summary
   bubbles between the branch in E1 and the target in E1.
 * Static prediction mode (``odcfg[0]``): conditional branches backward taken, forward not taken;
   the BTB still gives targets and kinds.
+* Hardware loops (``od_hwloop``): fetch detects the end of an armed loop body in F1 and takes the
+  back edge from F2 like a predicted branch, with no lost cycle.
+* Loop buffer (``od_loop_buffer``): every registered F1 address candidate is looked up in F1; on a
+  hit the ITCM bank read is suppressed (the arbitration is unchanged) and the line comes from the
+  buffer in F2.
 
 Ports of od_fetch
 -----------------
@@ -64,11 +69,36 @@ port                   dir   type                       meaning
 ``fl_taken_o``         out   ``logic``                  the instruction ending the line is
                                                         predicted taken
 ``fl_target_o``        out   ``logic [31:0]``           predicted target (zero when not taken)
-``fl_loop_end_o``      out   ``logic [1:0]``            loop back edge marks (zero until the
-                                                        hardware-loop unit is connected)
+``fl_loop_end_o``      out   ``logic [1:0]``            loop back edge marks (L1, L0) of the
+                                                        instruction ending the line
 ``fq_count_i``         in    ``logic [2:0]``            lines in the fetch queue (registered)
+*hardware loops (od_hwloop)*
+``hwl_arm_i``          in    ``logic [1:0]``            the next arrival at the end of loop ``i``
+                                                        takes the back edge (register)
+``hwl_start_i``        in    ``logic [1:0][31:1]``      loop start (register)
+``hwl_last_i``         in    ``logic [1:0][31:1]``      last parcel of the body, ``end - 2``
+``hwl_edge_o``         out   ``logic [1:0]``            F2 takes the back edge of loop ``i``
+                                                        (``f2_live``; at most one bit)
+``hwl_undo_o``         out   ``logic [1:0]``            the refetch of this cycle discards the
+                                                        back edge of loop ``i`` taken last cycle
+*loop buffer (od_loop_buffer)*
+``lk_cand_o``          out   ``line_addr_t [6]``        F1 candidates: trap redirect, mispredict
+                                                        redirect, refetch, loop start, predicted
+                                                        target, held/sequential (registers or
+                                                        muxes of registers with registered
+                                                        selects)
+``lk_sel_o``           out   ``logic [6]``              which candidate is ``f1_addr`` (one-hot,
+                                                        0 for the boot address)
+``lk_line_o``          out   ``line_addr_t``            ``f1_addr[31:3]``
+``lk_fire_o``          out   ``logic``                  F1 fires
+``lk_hit_i``           in    ``logic``                  the F1 line is in the buffer
+``lb_f2_kill_o``       out   ``logic``                  the F2 line is discarded (``kill_f2``)
+``lb_f2_wdata_o``      out   ``logic [63:0]``           ITCM data of the F2 line (allocation)
+``lb_f2_hit_i``        in    ``logic``                  the F2 line comes from the buffer
+``lb_f2_rdata_i``      in    ``logic [63:0]``           its data
 *events*
-``itcm_read_o``        out   ``logic``                  one pulse per ITCM line read (req & gnt)
+``itcm_read_o``        out   ``logic``                  one pulse per ITCM bank read (req & gnt &
+                                                        no loop-buffer hit)
 =====================  ====  =========================  ==========================================
 
 ``od_core`` connects ``fl_*`` to od_align's ``fl_*_i`` and ``fq_count_o`` to ``fq_count_i``; the
@@ -82,8 +112,8 @@ The F1 address ``f1_addr`` is chosen in this priority order; every source is a r
 1. the boot address, in the first cycle after reset;
 2. ``redirect_trap_i`` (trap, return, FENCE.I refetch, debug, loop skip);
 3. ``redirect_br_i`` (E1 mispredict);
-4. the refetch after an inconsistent prediction (F2 below; internal, registered);
-5. the hardware-loop back edge (planned, see the end of this page);
+4. the refetch after an inconsistent prediction or loop end (F2 below; internal, registered);
+5. the hardware-loop back edge decided in F2 (the loop start, below);
 6. the predicted target of the line in F2;
 7. the held or sequential address ``f1_pc_q``.
 
@@ -95,7 +125,9 @@ line.
 Source of the line, by ``od_pkg::addr_region`` of ``f1_addr``:
 
 * ITCM: ``itcm_req_o.req``; F1 fires when ``gnt`` is 1. ``gnt`` depends only on registered arbiter
-  state, so F1 can use it within the cycle.
+  state, so F1 can use it within the cycle. ``itcm_req_o.lb_hit`` is the loop buffer's
+  ``lk_hit_o``: the arbiter decides as for a read and only the bank read is suppressed, so the
+  grant, the other requesters' cycles and the cycle count never depend on what the buffer holds.
 * AXI (any address outside the TCMs and the core-local region): ``line_req_o.valid``; F1 fires
   when ``line_req_ready_i`` is 1.
 * X DTCM, Y DTCM and the core-local region are not executable: F1 fires without a request and the
@@ -112,8 +144,8 @@ sample a request only when it is accepted).
 F2: prediction and queue write
 ------------------------------
 
-The BTB and the bimodal row (and, once the hardware-loop unit is built, the loop-end match) are
-looked up on ``f1_addr`` in F1 and registered into F2 when F1 fires. In F2:
+The BTB, the bimodal row and the loop-end match are looked up on ``f1_addr`` in F1 and registered
+into F2 when F1 fires. In F2:
 
 * *Taken decision* (registered inputs only): BTB hit, and for a conditional branch the counter of
   the branch's halfword (its bit 1), or in static mode the entry's backward bit. Jumps, calls and
@@ -123,7 +155,8 @@ looked up on ``f1_addr`` in F1 and registered into F2 when F1 fires. In F2:
   (``{line, pos} + 2``, the halfword after the call's last parcel) on a call and pops on a return.
 * The line goes to the queue with ``fl_start`` = F1 offset, ``fl_end`` = the branch position when
   taken, else 3.
-* ITCM and fault lines are written at the end of F2. For an AXI line the F2 fields are queued in a
+* ITCM and fault lines are written at the end of F2; an ITCM line that hit in the loop buffer takes
+  the buffer's ``f2_rdata_o`` instead of the bank data. For an AXI line the F2 fields are queued in a
   small FIFO (``od_fifo``, ``Cfg.axim_rd_outstanding`` entries, fall-through) and the line is
   written when its response arrives; ``line_rsp_i.err`` gives a fault line (data forced to zero).
 
@@ -272,27 +305,42 @@ drop counts within range; at most one queue write per cycle and never into a ful
 AXI queue writes never coincide; the F1 source select is one-hot; return-stack push and pop never
 coincide.
 
-Hardware-loop interface (planned)
----------------------------------
+Hardware loops
+--------------
 
-The hardware-loop unit (``od_hwloop``) is built later; fetch is built so that it adds a source
-to the F1 priority (item 5) without changing the rest.
+The loop registers come from od_hwloop (doc/hwloop.rst), all registered there; they change only
+at commit, and every change is followed by a refetch, so an F1 match against an old ``last`` never
+meets a new ``arm``.
 
-* From od_hwloop, registered, per loop ``i`` in {0, 1}: ``hwl_arm[i]`` (the fetch-side count says
-  the next arrival at the end takes the back edge), ``hwl_last[i]`` (address of the last parcel
-  of the body, ``end - 2``, bits [31:1]) and ``hwl_start[i]``.
-* F1: the F1 line address is compared with ``hwl_last[i][31:3]``, and the offset with the
-  position ``hwl_last[i][2:1]`` (at or after the F1 offset); the match is registered into F2 with
-  the BTB result.
-* F2: a matching armed loop (loop 0 before loop 1; when loop 0 is not armed at a shared end, loop
-  1 is checked in the same cycle) steers F1 to its start in the same cycle, above the BTB
-  prediction, and the line is written with ``fl_end`` = the end position, ``fl_taken`` = 1,
-  ``fl_target`` = start and ``fl_loop_end`` set for that loop; ``hwl_edge_o[i]`` tells od_hwloop
-  to decrement the fetch-side count. The back edge costs no cycle, and a one-line body runs from
-  one fetch per cycle.
-* Rebuild: on any redirect od_hwloop reloads the fetch-side count from the committed count minus
-  the back edges (``loop_end`` marks) of instructions in E2 and W, which will commit; back edges
-  in D and E1 are discarded with their instructions.
+* F1: ``endm[i] = (f1_addr[31:3] == hwl_last_i[i][31:3]) & (hwl_last_i[i][2:1] >= f1_addr[2:1])``,
+  registered into F2 with the BTB result (one 29-bit equality per loop).
+* F2: among the loops with ``endm & hwl_arm_i`` the one whose end position ``hwl_last_i[i][2:1]`` is
+  lower wins, loop 0 on the same position. No back edge is taken when the BTB predicts a taken
+  transfer at or before that position (it comes first in program order, or it is the body's last
+  instruction, whose taken transfer leaves the counts alone). Otherwise the back edge is source 5
+  of F1 (``hwl_start_i`` of the winner), above the BTB prediction, and the line is written with
+  ``fl_end`` = the end position, ``fl_taken`` = 1, ``fl_target`` = start and ``fl_loop_end`` set for
+  that loop. ``hwl_edge_o[i]`` is ``f2_live`` and the back edge, for ITCM and AXI lines alike. A
+  back edge does not push or pop the return stack (a call or return predicted after the end
+  position is not reached).
+* The consistency check applies to loop ends as to predictions: an end position at the first
+  parcel of a 32-bit instruction writes the line truncated without the mark and refetches from the
+  next halfword; the BTB entry is left alone (the transfer was the loop's) and in the refetch cycle
+  ``hwl_undo_o[i]`` tells od_hwloop that the back edge is discarded.
+* A back edge costs no cycle, and a one-line body is fetched once per cycle (from the loop buffer
+  from its second pass). The commit side (od_hwloop) checks every back edge fetch took or missed
+  and refetches on a difference, so a missed or wrong back edge costs a refetch, never a wrong
+  result.
 
-Loop-buffer lookup in F1 and data in F2 use the ports listed on the align page. PMP checks of
-fetch (``od_pmp``, planned) take the F1 address and turn the line into a fault line in F2.
+Loop buffer
+-----------
+
+Fetch drives the lookup of od_loop_buffer (doc/loop_buffer.rst) with the six registered F1
+sources after the boot address as candidates (the buffer is empty after reset) and the one-hot
+part of the F1 select; ``lk_line`` = ``f1_addr[31:3]``, ``lk_fire`` = F1 fires. In F2 it gives the
+kill of the F2 line and the bank data for the allocation, and takes the buffer's data on a hit.
+``f2_fault`` is 0 until the PMP is built. The hit event (F1 fires with a hit) goes to
+``mhpmcounter4``, and ``itcm_read_o`` (``mhpmcounter3``) counts only reads without a hit.
+
+PMP checks of fetch (``od_pmp``, planned) take the F1 address and turn the line into a fault line in
+F2.

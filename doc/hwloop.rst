@@ -314,3 +314,14 @@ adjustment of ``count != 0`` for the younger instruction, which only ``bogus_edg
 Not covered by this testbench: ``hwl_undo_i`` (the fetch model is instruction-granular and never
 produces an inconsistent loop end), a W stage held across a redirect, the timing of the real
 fetch unit (lines, F1/F2 split) and od_core's generation of the port values.
+
+Top-level tests (od_core integration, both configurations, against the reference model):
+``loop_basic`` (setups, nested loops with separate and shared ends, count 0 and 1, bodies of one
+to five instructions with 16-bit ones, an end on a 32-bit instruction straddling a fetch line, the
+loop CSRs, a branch out of a body, a predicated-off last instruction, exceptions in a body and as
+its last instruction, a call from a body, an end in the middle of a 32-bit instruction, which
+makes fetch raise ``hwl_undo_i`` once), ``loop_lb`` (LBCTL and ``odlbctl``), ``loop_fir``
+(nested loops around a zero-overhead FIR inner loop, 2.00 instructions per cycle there) and the
+random ``hwloop_mix`` streams (seeds 1 and 2). In all of them the commit side found no mismatch
+with fetch (no loop refetch other than those of loop-state changes). Still not covered at the top
+level: loop bodies fetched over AXI, and interrupts inside a body (no interrupt inputs yet).

@@ -382,6 +382,9 @@ Further rules
 * The loop-end check uses the state after the instruction's own writes (a CSR write to a loop
   register by the last instruction of a body is seen). MRET and an ``LPSETUP``/``LPSETUPI`` with
   count zero are taken control transfers for this rule.
+* LPSETUP, LPSETUPI, LBCTL and every write of lp0start to lp1count or odlbctl refetch their
+  successor after commit: the next instruction issues three cycles after it leaves W (two more
+  than serialization alone). FENCE.I also invalidates the loop buffer.
 * ``WFI`` is legal in user mode (mstatus.TW reads 0).
 * Data loads and stores to the ITCM are allowed; instruction fetch from the DTCMs or the
   core-local region raises instruction access fault. A 32-bit instruction whose second half

@@ -23,10 +23,6 @@ software interrupt                     not at the top level: no interrupt is eve
 shadow stack, interrupt entry and      not built (depend on the interrupt controller)
 return timing, tail-chaining,
 priority morphing at the top
-hardware loops and loop buffer         built as units with unit testbenches
-                                       (``dv/unit/hwloop``), not in the pipeline: LPSETUP,
-                                       LPSETUPI, LBCTL and the loop CSRs raise illegal
-                                       instruction
 FPU (F extension)                      built as a unit (``rtl/fpu``), not in the pipeline: F
                                        instructions are illegal and ``misa`` has no F; the
                                        reference model implements F; ``mstatus.FS`` is not
@@ -42,16 +38,8 @@ starvation-limit register              the TCM arbiters keep the reset limit (10
 Failing tests
 -------------
 
-They run in every ``make test`` and are reported as known failures
-(``dv/tests/known_failures.list``); they do not fail CI.
-
-==================  =======  ===============================================================
-test                config   reason
-==================  =======  ===============================================================
-``csr_basic``       npu      writes the loop-register CSRs, which trap while the hardware-loop
-                             unit is not in the pipeline (the reference model implements them)
-``csr_basic``       sensor   same
-==================  =======  ===============================================================
+None today. Tests that fail are listed here and in ``dv/tests/known_failures.list``; they run in
+every ``make test``, are reported as known failures and do not fail CI.
 
 Targets not met or not measured
 -------------------------------
@@ -59,9 +47,11 @@ Targets not met or not measured
 =================================================  ===========================================
 target (requirements)                              state
 =================================================  ===========================================
-64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     not measured: needs the hardware loops and
-inner loop, no ITCM reads after the first          the loop buffer in the pipeline
-iteration
+64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     met in ``loop_fir`` (``make test``): 2.0
+inner loop, no ITCM reads after the first          IPC in the inner loop, 0 ITCM reads after
+iteration                                          the first pass; the program reads Q15
+                                                   data from the DTCMs in one configuration
+                                                   (npu-control)
 interrupt entry <= 12 cycles, return <= 8          not measured: no interrupt controller in
                                                    the pipeline
 table-driven control code IPC >= 1.1               not measured: no such program yet
@@ -84,6 +74,13 @@ Known weaknesses
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
 * DIV and REM issue without a partner.
+* Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
+  spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
+* Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
+* Interrupts inside a loop body are not exercised (no interrupt at the top level yet); the
+  loop buffer's debug read port is tied off until the debug unit is integrated.
+* ``od_core`` and ``od_fetch`` are near or past 600 lines (mostly port connections in
+  ``od_core``); splitting them is due.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * An AXI-slave request to a bank that is finishing a partial write in a forced cycle waits past

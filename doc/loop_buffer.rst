@@ -298,3 +298,16 @@ outside the repository (one-line loop with the bypass hit, FIFO victim order, he
 ``E``, lock mode, invalidate, debug reads, data through the gated array clock in Verilator).
 Lint (Verilator ``-Wall``, slang) and the Yosys elaboration check are clean in both
 configurations with the unit instantiated standalone.
+
+Top-level tests (od_core integration): ``loop_lb`` (both configurations) measures with
+``mhpmcounter3`` (ITCM reads) and ``mhpmcounter4`` (hits): a four-line hardware-loop body run 66
+times instead of 2 after an invalidate costs 0 more ITCM reads and gives 256 more hits; a
+while-loop whose every pass calls a 64-line routine costs 507 (npu-control) or 506 (sensor-hub)
+ITCM reads per 8 passes with its lines locked and 528 without (the two while-loop lines are
+evicted by the routine each pass); unlock all brings it back to 525 or 524. ``loop_fir`` (npu-control)
+reads no ITCM line in its output loop after the first pass. Lines fetched on a wrong path while
+lock mode is on are locked as well: the test warms the predictor before its locking pass.
+od_core drives ``inval_all_i`` with od_hwloop's ``lb_inval_all_o`` or a committing FENCE.I (the
+buffer would otherwise keep instructions that a store, or the AXI slave, replaced in the ITCM);
+``loop_lb`` rewrites an instruction of a buffered loop body, executes FENCE.I and checks that the
+new instruction runs (on npu-control it fails without the FENCE.I invalidation).

@@ -9,5 +9,6 @@
 -f rtl/biu/biu.f
 -f rtl/lsu/lsu.f
 -f rtl/tcm/tcm.f
+-f rtl/hwloop/hwloop.f
 -f rtl/core/core.f
 -f rtl/top/top.f

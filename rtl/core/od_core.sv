@@ -3,13 +3,16 @@
 // (od_core_id: decode, issue, scoreboard, register file); od_core_ex runs E1 (ALUs, branch unit,
 // multiplier, divider, LSU and MAC requests, CSR read, predicates); od_core_wb completes E2 and
 // commits at W; od_lsu (slot 0), od_mac (slot 1, accumulators), od_csr, od_trap and
-// od_branch_file are the shared units. The TCM ports of the fetch unit and of the LSU are ports
+// od_branch_file are the shared units; od_hwloop (zero-overhead loops, back edges taken by fetch,
+// counts decremented at W) and od_loop_buffer (fetch lines of loop bodies, ITCM reads suppressed)
+// serve the front end. The TCM ports of the fetch unit and of the LSU are ports
 // of od_core; the TCM banks and arbiters sit in od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
 // (data-side ITCM load) or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2;
 // D issues only into an E1 that advances. Every hold is registered-state based. A trap,
-// MRET or refetch at W flushes everything younger (od_trap); a mispredict in E1 flushes the
-// younger slot and D; the registered redirects empty the align unit in the next cycle.
+// MRET or refetch at W (including od_hwloop's loop refetch) flushes everything younger
+// (od_trap); a mispredict in E1 flushes the younger slot and D; the registered redirects empty
+// the align unit in the next cycle and rebuild od_hwloop's fetch-side state.
 // Latency: a mispredict costs three cycles, a load, multiply or extract consumer one interlock
 // cycle; MACs into one accumulator issue back to back.
 // Handshakes: TCM and line-request ports as documented in doc/tcm.rst and doc/fetch.rst.
@@ -98,107 +101,107 @@ module od_core #(
   // Signals between the stages
   // -----------------------------------------------------------------------------------------------
   // stage control
-  logic                                stall_w;
-  logic                                stall_e2;
-  logic                                stall_e1;
-  logic                                flush;
-  logic                                mispredict;
-  logic                                pipe_empty;
-  logic                                serial_busy;
+  logic stall_w;
+  logic stall_e2;
+  logic stall_e1;
+  logic flush;
+  logic mispredict;
+  logic pipe_empty;
+  logic serial_busy;
   // front end
-  od_redirect_t                        redirect_trap;
-  od_redirect_t                        redirect_br;
-  od_bp_update_t                       bp_update_br;
-  od_bp_update_t                       bp_update_w;
-  od_bundle_t                          bundle;
-  logic           [          1:0]      consume;
-  logic                                itcm_read;
+  od_redirect_t redirect_trap;
+  od_redirect_t redirect_br;
+  od_bp_update_t bp_update_br;
+  od_bp_update_t bp_update_w;
+  od_bundle_t bundle;
+  logic [1:0] consume;
+  logic itcm_read;
   // D/E1
-  logic           [ NUM_SLOT-1:0]      d_valid;
-  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec;
-  logic                                ev_dual;
-  logic                                ev_stall;
+  logic [NUM_SLOT-1:0] d_valid;
+  od_e1_rec_t [NUM_SLOT-1:0] d_rec;
+  logic ev_dual;
+  logic ev_stall;
   // E1
-  logic           [ NUM_SLOT-1:0]      e1_valid;
-  logic                                e1_serial;
-  logic           [ NUM_SLOT-1:0]      e1_wr_ok;
-  logic           [ NUM_SLOT-1:0]      e1_kill;
-  logic                                div_wait;
-  logic                                mul_valid;
-  word_t                               mul_result;
+  logic [NUM_SLOT-1:0] e1_valid;
+  logic e1_serial;
+  logic [NUM_SLOT-1:0] e1_wr_ok;
+  logic [NUM_SLOT-1:0] e1_kill;
+  logic div_wait;
+  logic mul_valid;
+  word_t mul_result;
   // E2 and W
-  logic           [ NUM_SLOT-1:0]      e2_valid;
-  od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec;
-  logic           [ NUM_SLOT-1:0]      w_valid;
-  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec;
-  logic                                w_serial;
-  logic           [          2:0]      rf_we;
-  reg_idx_t       [          2:0]      rf_waddr;
-  word_t          [          2:0]      rf_wdata;
+  logic [NUM_SLOT-1:0] e2_valid;
+  od_e2_rec_t [NUM_SLOT-1:0] e2_rec;
+  logic [NUM_SLOT-1:0] w_valid;
+  od_w_rec_t [NUM_SLOT-1:0] w_rec;
+  logic w_serial;
+  logic [2:0] rf_we;
+  reg_idx_t [2:0] rf_waddr;
+  word_t [2:0] rf_wdata;
   // branch file
-  logic           [ NUM_SLOT-1:0]      sf_we;
-  sflag_idx_t     [ NUM_SLOT-1:0]      sf_idx;
-  logic           [ NUM_SLOT-1:0]      sf_val;
-  logic           [          2:0]      df_we;
-  reg_idx_t       [          2:0]      df_waddr;
-  od_dflags_t     [          2:0]      df_flags;
-  logic           [NUM_SFLAG-1:0]      sflags;
-  reg_idx_t       [ NUM_SLOT-1:0]      pr_idx;
-  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags;
-  logic           [ NUM_SLOT-1:0][4:0] pe_pred;
-  logic           [NUM_SFLAG-1:0]      e1_sflags;
-  od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags;
-  logic           [ NUM_SLOT-1:0]      pe_true;
-  od_flog_op_e    [ NUM_SLOT-1:0]      fl_op;
-  sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1;
-  sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2;
-  logic           [ NUM_SLOT-1:0]      fl_result;
+  logic [NUM_SLOT-1:0] sf_we;
+  sflag_idx_t [NUM_SLOT-1:0] sf_idx;
+  logic [NUM_SLOT-1:0] sf_val;
+  logic [2:0] df_we;
+  reg_idx_t [2:0] df_waddr;
+  od_dflags_t [2:0] df_flags;
+  logic [NUM_SFLAG-1:0] sflags;
+  reg_idx_t [NUM_SLOT-1:0] pr_idx;
+  od_dflags_t [NUM_SLOT-1:0] pr_dflags;
+  logic [NUM_SLOT-1:0][4:0] pe_pred;
+  logic [NUM_SFLAG-1:0] e1_sflags;
+  od_dflags_t [NUM_SLOT-1:0] pe_dflags;
+  logic [NUM_SLOT-1:0] pe_true;
+  od_flog_op_e [NUM_SLOT-1:0] fl_op;
+  sflag_idx_t [NUM_SLOT-1:0] fl_fs1;
+  sflag_idx_t [NUM_SLOT-1:0] fl_fs2;
+  logic [NUM_SLOT-1:0] fl_result;
   // CSR bus
-  od_csr_rd_req_t                      csr_rd_req;
-  logic                                csr_rd_we;
-  word_t                               csr_rdata;
-  logic                                csr_illegal;
-  od_csr_rd_rsp_t [          2:0]      csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC
-  od_csr_wr_t                          csr_wr;
-  od_csr_rd_req_t                      csr_rb;
-  logic           [          1:0]      priv;
-  word_t                               mtvec;
-  word_t                               mepc;
-  logic                                irq_wake;
-  logic                                static_pred;
-  logic           [          1:0]      instret_inc;
+  od_csr_rd_req_t csr_rd_req;
+  logic csr_rd_we;
+  word_t csr_rdata;
+  logic csr_illegal;
+  od_csr_rd_rsp_t [3:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops
+  od_csr_wr_t csr_wr;
+  od_csr_rd_req_t csr_rb;
+  logic [1:0] priv;
+  word_t mtvec;
+  word_t mepc;
+  logic irq_wake;
+  logic static_pred;
+  logic [1:0] instret_inc;
   // trap unit
-  od_trap_req_t                        trap_req;
-  logic                                refetch;
-  word_t                               refetch_pc;
-  logic                                trap_enter;
-  word_t                               trap_mcause;
-  word_t                               trap_mepc;
-  word_t                               trap_mtval;
-  logic                                trap_mret;
-  logic                                wfi_stall;
+  od_trap_req_t trap_req;
+  logic refetch;
+  word_t refetch_pc;
+  logic trap_enter;
+  word_t trap_mcause;
+  word_t trap_mepc;
+  word_t trap_mtval;
+  logic trap_mret;
+  logic wfi_stall;
   // load-store unit
-  od_lsu_req_t                         lsu_req;
-  od_lsu_rsp_t                         lsu_rsp;
-  logic                                lsu_pred_off;
-  logic                                lsu_e1_hold;
-  logic                                lsu_e2_hold;
-  logic                                lsu_commit;
+  od_lsu_req_t lsu_req;
+  od_lsu_rsp_t lsu_rsp;
+  logic lsu_pred_off;
+  logic lsu_e1_hold;
+  logic lsu_e2_hold;
+  logic lsu_commit;
   // MAC unit
-  od_mac_req_t                         mac_req;
-  logic                                mac_pred_off;
-  od_dflags_t                          mac_pr_dflags;
-  logic                                mac_e2_valid;
-  word_t                               mac_result;
+  od_mac_req_t mac_req;
+  logic mac_pred_off;
+  od_dflags_t mac_pr_dflags;
+  logic mac_e2_valid;
+  word_t mac_result;
   // z and s of the MAC GPR result are derived from the W value like every GPR result's flags;
   // only v comes from the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  od_dflags_t                          mac_dflags;
+  od_dflags_t mac_dflags;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [  NUM_ACC-1:0]      mac_acc_we;
-  acc_t           [          1:0]      mac_acc_wdata;
-  logic                                mac_commit;
-  logic           [  NUM_ACC-1:0]      acc_v;
+  logic [NUM_ACC-1:0] mac_acc_we;
+  acc_t [1:0] mac_acc_wdata;
+  logic mac_commit;
+  logic [NUM_ACC-1:0] acc_v;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
@@ -213,16 +216,57 @@ module od_core #(
   // -----------------------------------------------------------------------------------------------
   // Front end: F1, F2 and the align unit
   // -----------------------------------------------------------------------------------------------
-  logic                     fl_valid;
-  line_addr_t               fl_addr;
-  logic       [        1:0] fl_start;
-  logic       [        1:0] fl_end;
-  logic       [FETCH_W-1:0] fl_data;
-  logic                     fl_fault;
-  logic                     fl_taken;
-  logic       [       31:0] fl_target;
-  logic       [        1:0] fl_loop_end;
-  logic       [        2:0] fq_count;
+  logic                                          fl_valid;
+  line_addr_t                                    fl_addr;
+  logic         [           1:0]                 fl_start;
+  logic         [           1:0]                 fl_end;
+  logic         [   FETCH_W-1:0]                 fl_data;
+  logic                                          fl_fault;
+  logic                                          fl_taken;
+  logic         [          31:0]                 fl_target;
+  logic         [           1:0]                 fl_loop_end;
+  logic         [           2:0]                 fq_count;
+  // hardware loops
+  logic         [NUM_HWLOOP-1:0]                 hwl_arm;
+  logic         [NUM_HWLOOP-1:0][          31:1] hwl_start;
+  logic         [NUM_HWLOOP-1:0][          31:1] hwl_last;
+  logic         [NUM_HWLOOP-1:0]                 hwl_edge;
+  logic         [NUM_HWLOOP-1:0]                 hwl_undo;
+  logic                                          rb_valid;
+  logic         [           3:0][NUM_HWLOOP-1:0] rb_marks;
+  word_t        [  NUM_SLOT-1:0]                 hw_e2_end_pc;
+  logic                                          hw_w_load;
+  // The younger's commit depends on od_hwloop's kill, which depends on the older's commit only:
+  // no loop bit by bit (the Yosys elaboration checks it); Verilator sees the vector whole.
+  /* verilator lint_off UNOPTFLAT */
+  logic         [  NUM_SLOT-1:0]                 hw_commit;
+  /* verilator lint_on UNOPTFLAT */
+  logic         [  NUM_SLOT-1:0]                 hw_taken;
+  logic         [  NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
+  logic                                          hw_lp_valid;
+  logic                                          hw_lp_lid;
+  word_t                                         hw_lp_end;
+  word_t                                         hw_lp_count;
+  logic                                          hw_lbctl_valid;
+  logic         [           1:0]                 hw_lbctl_op;
+  word_t        [  NUM_SLOT-1:0]                 hw_next_pc;
+  logic                                          hw_kill_young;
+  od_redirect_t                                  hw_redirect;
+  logic                                          lb_lock_mode;
+  logic                                          lb_unlock_all;
+  logic                                          lb_inval_all;
+  logic                                          lb_inval;
+  // loop buffer
+  line_addr_t   [           5:0]                 lk_cand;
+  logic         [           5:0]                 lk_sel;
+  line_addr_t                                    lk_line;
+  logic                                          lk_fire;
+  logic                                          lk_hit;
+  logic                                          lb_f2_kill;
+  logic         [   FETCH_W-1:0]                 lb_f2_wdata;
+  logic                                          lb_f2_hit;
+  logic         [   FETCH_W-1:0]                 lb_f2_rdata;
+  logic                                          lb_hit_evt;
 
   od_fetch #(
       .Cfg       (Cfg),
@@ -253,7 +297,60 @@ module od_core #(
       .fl_target_o     (fl_target),
       .fl_loop_end_o   (fl_loop_end),
       .fq_count_i      (fq_count),
+      .hwl_arm_i       (hwl_arm),
+      .hwl_start_i     (hwl_start),
+      .hwl_last_i      (hwl_last),
+      .hwl_edge_o      (hwl_edge),
+      .hwl_undo_o      (hwl_undo),
+      .lk_cand_o       (lk_cand),
+      .lk_sel_o        (lk_sel),
+      .lk_line_o       (lk_line),
+      .lk_fire_o       (lk_fire),
+      .lk_hit_i        (lk_hit),
+      .lb_f2_kill_o    (lb_f2_kill),
+      .lb_f2_wdata_o   (lb_f2_wdata),
+      .lb_f2_hit_i     (lb_f2_hit),
+      .lb_f2_rdata_i   (lb_f2_rdata),
       .itcm_read_o     (itcm_read)
+  );
+
+  // Loop buffer: lookup of fetch's F1 candidates, line data in F2. The debug read port waits for
+  // the debug module.
+  od_loop_buffer #(
+      .Cfg      (Cfg),
+      .NumLookup(6)
+  ) u_loop_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .test_en_i   (test_mode_i),
+      .lk_cand_i   (lk_cand),
+      .lk_sel_i    (lk_sel),
+      .lk_line_i   (lk_line),
+      .lk_fire_i   (lk_fire),
+      .lk_hit_o    (lk_hit),
+      .f2_kill_i   (lb_f2_kill),
+      .f2_fault_i  (1'b0),
+      .f2_wdata_i  (lb_f2_wdata),
+      .f2_hit_o    (lb_f2_hit),
+      .f2_rdata_o  (lb_f2_rdata),
+      .hwl_arm_i   (hwl_arm),
+      .hwl_start_i (hwl_start),
+      .hwl_last_i  (hwl_last),
+      .lock_mode_i (lb_lock_mode),
+      .unlock_all_i(lb_unlock_all),
+      .inval_all_i (lb_inval),
+      .dbg_req_i   (1'b0),
+      .dbg_set_i   ('0),
+      .dbg_way_i   ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dbg_valid_o (),
+      .dbg_line_o  (),
+      .dbg_v_o     (),
+      .dbg_e_o     (),
+      .dbg_l_o     (),
+      .dbg_data_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .evt_hit_o   (lb_hit_evt)
   );
 
   od_align #(
@@ -360,47 +457,61 @@ module od_core #(
   od_core_wb #(
       .Cfg(Cfg)
   ) u_wb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .e2_valid_i     (e2_valid),
-      .e2_rec_i       (e2_rec),
-      .lsu_rsp_i      (lsu_rsp),
-      .mul_valid_i    (mul_valid),
-      .mul_result_i   (mul_result),
-      .mac_valid_i    (mac_e2_valid),
-      .mac_result_i   (mac_result),
-      .mac_v_i        (mac_dflags.v),
-      .mac_acc_we_i   (mac_acc_we),
-      .mac_acc_wdata_i(mac_acc_wdata),
-      .stall_e2_i     (stall_e2),
-      .stall_w_i      (stall_w),
-      .flush_i        (flush),
-      .w_valid_o      (w_valid),
-      .w_rec_o        (w_rec),
-      .w_serial_o     (w_serial),
-      .rf_we_o        (rf_we),
-      .rf_waddr_o     (rf_waddr),
-      .rf_wdata_o     (rf_wdata),
-      .sf_we_o        (sf_we),
-      .sf_idx_o       (sf_idx),
-      .sf_val_o       (sf_val),
-      .df_we_o        (df_we),
-      .df_waddr_o     (df_waddr),
-      .df_flags_o     (df_flags),
-      .sflags_i       (sflags),
-      .csr_wr_o       (csr_wr),
-      .trap_req_o     (trap_req),
-      .refetch_o      (refetch),
-      .refetch_pc_o   (refetch_pc),
-      .trap_pc_i      ({mtvec[31:2], 2'b00}),
-      .mepc_i         (mepc),
-      .lsu_commit_o   (lsu_commit),
-      .mac_commit_o   (mac_commit),
-      .bp_update_o    (bp_update_w),
-      .csr_rb_o       (csr_rb),
-      .csr_rdata_i    (csr_rdata),
-      .instret_inc_o  (instret_inc),
-      .retire_o       (retire_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .e2_valid_i      (e2_valid),
+      .e2_rec_i        (e2_rec),
+      .lsu_rsp_i       (lsu_rsp),
+      .mul_valid_i     (mul_valid),
+      .mul_result_i    (mul_result),
+      .mac_valid_i     (mac_e2_valid),
+      .mac_result_i    (mac_result),
+      .mac_v_i         (mac_dflags.v),
+      .mac_acc_we_i    (mac_acc_we),
+      .mac_acc_wdata_i (mac_acc_wdata),
+      .stall_e2_i      (stall_e2),
+      .stall_w_i       (stall_w),
+      .flush_i         (flush),
+      .w_valid_o       (w_valid),
+      .w_rec_o         (w_rec),
+      .w_serial_o      (w_serial),
+      .rf_we_o         (rf_we),
+      .rf_waddr_o      (rf_waddr),
+      .rf_wdata_o      (rf_wdata),
+      .sf_we_o         (sf_we),
+      .sf_idx_o        (sf_idx),
+      .sf_val_o        (sf_val),
+      .df_we_o         (df_we),
+      .df_waddr_o      (df_waddr),
+      .df_flags_o      (df_flags),
+      .sflags_i        (sflags),
+      .csr_wr_o        (csr_wr),
+      .trap_req_o      (trap_req),
+      .refetch_o       (refetch),
+      .refetch_pc_o    (refetch_pc),
+      .trap_pc_i       ({mtvec[31:2], 2'b00}),
+      .mepc_i          (mepc),
+      .hw_e2_end_pc_o  (hw_e2_end_pc),
+      .hw_w_load_o     (hw_w_load),
+      .hw_commit_o     (hw_commit),
+      .hw_taken_o      (hw_taken),
+      .hw_mark_o       (hw_mark),
+      .hw_lp_valid_o   (hw_lp_valid),
+      .hw_lp_lid_o     (hw_lp_lid),
+      .hw_lp_end_o     (hw_lp_end),
+      .hw_lp_count_o   (hw_lp_count),
+      .hw_lbctl_valid_o(hw_lbctl_valid),
+      .hw_lbctl_op_o   (hw_lbctl_op),
+      .hw_next_pc_i    (hw_next_pc),
+      .hw_kill_young_i (hw_kill_young),
+      .hw_redirect_i   (hw_redirect),
+      .lsu_commit_o    (lsu_commit),
+      .mac_commit_o    (mac_commit),
+      .bp_update_o     (bp_update_w),
+      .csr_rb_o        (csr_rb),
+      .csr_rdata_i     (csr_rdata),
+      .instret_inc_o   (instret_inc),
+      .retire_o        (retire_o)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -539,6 +650,68 @@ module od_core #(
   );
 
   // -----------------------------------------------------------------------------------------------
+  // Hardware loops. Rebuild of the fetch-side state when a registered redirect reaches F1: the
+  // marks of the E2 and W instructions that survive this cycle (not flushed from W, and for W not
+  // leaving it; W is only held by a WFI).
+  // -----------------------------------------------------------------------------------------------
+  logic e2_old_s;  // slot of the older E2 instruction
+  logic w_old_s;  // slot of the older W instruction
+
+  assign rb_valid = redirect_trap.valid || redirect_br.valid;
+  assign e2_old_s = e2_valid[1] && e2_rec[1].older;
+  assign w_old_s  = w_valid[1] && w_rec[1].ins.older;
+
+  // The loop buffer is invalidated by LBCTL and odlbctl (od_hwloop) and by a committing FENCE.I
+  // (serializing, so the older W instruction), whose refetch must see the ITCM as the stores
+  // before it left it; the clear takes effect at the end of the commit cycle, before the refetch
+  // reaches F1.
+  assign lb_inval = lb_inval_all || (hw_commit[0] && w_rec[w_old_s].ins.fencei);
+
+  always_comb begin : p_rb_marks
+    rb_marks[0] = (e2_valid[e2_old_s] && !flush) ? e2_rec[e2_old_s].loop_end : '0;
+    rb_marks[1] = (e2_valid[!e2_old_s] && !flush) ? e2_rec[!e2_old_s].loop_end : '0;
+    rb_marks[2] = (w_valid[w_old_s] && !flush && stall_w) ? w_rec[w_old_s].ins.loop_end : '0;
+    rb_marks[3] = (w_valid[!w_old_s] && !flush && stall_w) ? w_rec[!w_old_s].ins.loop_end : '0;
+  end
+
+  od_hwloop #(
+      .Cfg(Cfg)
+  ) u_hwloop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hwl_arm_o      (hwl_arm),
+      .hwl_start_o    (hwl_start),
+      .hwl_last_o     (hwl_last),
+      .hwl_edge_i     (hwl_edge),
+      .hwl_undo_i     (hwl_undo),
+      .rb_valid_i     (rb_valid),
+      .rb_marks_i     (rb_marks),
+      .e2_end_pc_i    (hw_e2_end_pc),
+      .w_load_i       (hw_w_load),
+      .w_commit_i     (hw_commit),
+      .w_taken_i      (hw_taken),
+      .w_mark_i       (hw_mark),
+      .w_lp_valid_i   (hw_lp_valid),
+      .w_lp_lid_i     (hw_lp_lid),
+      .w_lp_end_i     (hw_lp_end),
+      .w_lp_count_i   (hw_lp_count),
+      .w_lbctl_valid_i(hw_lbctl_valid),
+      .w_lbctl_op_i   (hw_lbctl_op),
+      .csr_rd_req_i   (csr_rd_req),
+      .csr_rd_rsp_o   (csr_unit_rsp[3]),
+      .csr_wr_i       (csr_wr),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cm_edge_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .cm_next_pc_o   (hw_next_pc),
+      .cm_kill_young_o(hw_kill_young),
+      .cm_redirect_o  (hw_redirect),
+      .lb_lock_mode_o (lb_lock_mode),
+      .lb_unlock_all_o(lb_unlock_all),
+      .lb_inval_all_o (lb_inval_all)
+  );
+
+  // -----------------------------------------------------------------------------------------------
   // CSRs and trap unit
   // -----------------------------------------------------------------------------------------------
   logic [NUM_HPM-1:0] hpm_d;
@@ -547,7 +720,7 @@ module od_core #(
   always_comb begin : p_hpm
     hpm_d                  = '0;
     hpm_d[HPM_ITCM_READ]   = itcm_read;
-    hpm_d[HPM_LB_HIT]      = 1'b0;  // loop buffer not built
+    hpm_d[HPM_LB_HIT]      = lb_hit_evt;
     hpm_d[HPM_DUAL_ISSUE]  = ev_dual && !flush && !mispredict;
     hpm_d[HPM_MISPREDICT]  = mispredict;
     hpm_d[HPM_BANK_CONFL]  = evt_bank_conflict_i;
@@ -566,7 +739,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(3)
+      .NumRsp(4)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -449,7 +449,23 @@ module od_core_ex
       e2_d[s].lsu_op = e1_q[s].dec.lsu_op;
       e2_d[s].lsu_size = e1_q[s].dec.lsu_size;
       e2_d[s].st_data = store_data(fwd_b[s], e1_q[s].dec.lsu_size);
+      e2_d[s].seq_pc = e1_q[s].seq_pc;
+      e2_d[s].loop_end = e1_q[s].loop_end;
+      e2_d[s].cf_taken = 1'b0;
+      e2_d[s].lp_valid = 1'b0;
+      e2_d[s].lp_lid = e1_q[s].dec.lp_id;
+      e2_d[s].lp_end = '0;
+      e2_d[s].lp_count = '0;
+      e2_d[s].lbctl_valid = 1'b0;
+      e2_d[s].lbctl_op = e1_q[s].dec.imm[1:0];
     end
+    // slot 0: loop setup (serializing, slot 0 only): end = pc + offset, count = x[rs1] or the
+    // immediate; LBCTL
+    e2_d[0].lp_valid    = e1_q[0].dec.lp_setup && !pred_off[0];
+    e2_d[0].lp_end      = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off};
+    e2_d[0].lp_count    = e1_q[0].dec.lp_cnt_imm ? e1_q[0].dec.imm : fwd_a[0];
+    e2_d[0].lbctl_valid = e1_q[0].dec.lbctl && !pred_off[0];
+    e2_d[0].cf_taken    = e1_q[0].dec.cf && bp_update_o.taken;
     // slot 0: control transfer, CSR access
     if (e1_q[0].dec.cf) begin
       e2_d[0].next_pc = br_next_pc;

@@ -36,32 +36,42 @@ package od_core_pkg;
     word_t       pc;
     logic [31:0] raw;
     logic        rvc;
-    word_t       next_pc;    // resolved PC of the next instruction in program order
-    logic        exc;        // exception found in D or E1 (E2 adds the LSU fault)
+    word_t       next_pc;      // resolved PC of the next instruction in program order
+    logic        exc;          // exception found in D or E1 (E2 adds the LSU fault)
     logic [5:0]  cause;
     word_t       tval;
-    logic        pred_off;   // predicated off: writes nothing, accesses no memory
-    logic        serial;     // serializing instruction
-    od_unit_e    unit;       // result producer (LSU and MUL results join in E2)
-    word_t       result;     // E1 result: ALU, link, CSR read data, DIV
-    logic        res_v;      // V flag of the result
+    logic        pred_off;     // predicated off: writes nothing, accesses no memory
+    logic        serial;       // serializing instruction
+    od_unit_e    unit;         // result producer (LSU and MUL results join in E2)
+    word_t       result;       // E1 result: ALU, link, CSR read data, DIV
+    logic        res_v;        // V flag of the result
     logic        rd_we;
     reg_idx_t    rd;
-    logic        rd2_we;     // rd_y of the dual load
+    logic        rd2_we;       // rd_y of the dual load
     reg_idx_t    rd2;
-    logic        sf_we;      // static flag write
+    logic        sf_we;        // static flag write
     sflag_idx_t  sf_idx;
     logic        sf_val;
-    logic        csr_we;     // CSR write at commit
+    logic        csr_we;       // CSR write at commit
     logic [11:0] csr_addr;
-    word_t       csr_wdata;  // new CSR value
+    word_t       csr_wdata;    // new CSR value
     logic        mret;
     logic        wfi;
-    logic        fencei;     // refetch after commit (FENCE.I)
-    logic        badpred;    // refetch after commit (non-control-flow predicted taken)
+    logic        fencei;       // refetch after commit (FENCE.I)
+    logic        badpred;      // refetch after commit (non-control-flow predicted taken)
     od_lsu_op_e  lsu_op;
     logic [1:0]  lsu_size;
-    word_t       st_data;    // store data, aligned to bit 0 and masked to the access size
+    word_t       st_data;      // store data, aligned to bit 0 and masked to the access size
+    // hardware loops
+    word_t       seq_pc;       // pc + length: the loop-end compare
+    logic [1:0]  loop_end;     // fetch's loop back edge marks (L1, L0)
+    logic        cf_taken;     // a taken branch or jump
+    logic        lp_valid;     // LPSETUP/LPSETUPI, not predicated off
+    logic        lp_lid;       // its loop
+    word_t       lp_end;       // its end, pc + offset
+    word_t       lp_count;     // its count, x[rs1] or the immediate
+    logic        lbctl_valid;  // LBCTL, not predicated off
+    logic [1:0]  lbctl_op;     // its operation
   } od_e2_rec_t;
 
   // ---------------------------------------------------------------------------------------------

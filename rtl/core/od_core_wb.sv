@@ -3,7 +3,8 @@
 // dual load, precise fault, access addresses, pointer updates), the multiplier or the MAC GPR
 // result and registers it into W. W commits both slots in program order using the records'
 // older flag: the older one commits unless it traps; the younger one commits unless it traps or
-// the older one traps or refetches (FENCE.I, MRET, a non-branch predicted taken). The oldest
+// the older one traps or refetches (FENCE.I, MRET, a non-branch predicted taken, a hardware-loop
+// refetch of od_hwloop). The oldest
 // exception is reported to od_trap with the younger's fate decided here; refetches go to
 // od_trap as well. Commits write the register file (slot 0 rd, slot 1 rd, rd_y) and the branch
 // file (in age order), broadcast the CSR write, commit the LSU and MAC instructions, and produce
@@ -11,7 +12,10 @@
 // od_mac's W stage). The retired-instruction count is registered for od_csr. The record of a
 // committed CSR write leaves one cycle later: the CSR is read back through the (then idle) E1
 // read port, so the record carries the value after the write as the CSR's owner stored it
-// (read-only and WARL fields applied).
+// (read-only and WARL fields applied). For od_hwloop it gives the E2 end PCs and the W commits,
+// taken transfers, loop marks, loop setup and LBCTL in age order, and takes its architectural
+// next PCs (the retire record and every refetch PC of an instruction that is not a taken
+// transfer) and its refetch request.
 // Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
 module od_core_wb
   import od_pkg::*;
@@ -20,59 +24,77 @@ module od_core_wb
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                              clk_i,            // clock
-    input  logic                              rst_ni,           // reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // reset, active low
     // E2 records
-    input  logic              [ NUM_SLOT-1:0] e2_valid_i,       // E2 slot valid
-    input  od_e2_rec_t        [ NUM_SLOT-1:0] e2_rec_i,         // E2 records
+    input logic [NUM_SLOT-1:0] e2_valid_i,  // E2 slot valid
+    input od_e2_rec_t [NUM_SLOT-1:0] e2_rec_i,  // E2 records
     // E2 results
-    input  od_lsu_rsp_t                       lsu_rsp_i,        // slot-0 LSU response
-    input  logic                              mul_valid_i,      // slot-1 multiply
-    input  word_t                             mul_result_i,     // its result
-    input  logic                              mac_valid_i,      // slot-1 MAC-class instruction
-    input  word_t                             mac_result_i,     // its GPR result
-    input  logic                              mac_v_i,          // its V flag
+    input od_lsu_rsp_t lsu_rsp_i,  // slot-0 LSU response
+    input logic mul_valid_i,  // slot-1 multiply
+    input word_t mul_result_i,  // its result
+    input logic mac_valid_i,  // slot-1 MAC-class instruction
+    input word_t mac_result_i,  // its GPR result
+    input logic mac_v_i,  // its V flag
     // MAC W stage (accumulator writes in flight, for the retire record)
-    input  logic              [  NUM_ACC-1:0] mac_acc_we_i,     // accumulators written
-    input  acc_t              [          1:0] mac_acc_wdata_i,  // [0] lower, [1] upper index
+    input logic [NUM_ACC-1:0] mac_acc_we_i,  // accumulators written
+    input acc_t [1:0] mac_acc_wdata_i,  // [0] lower, [1] upper index
     // Stage control
-    input  logic                              stall_e2_i,       // E2 is held
-    input  logic                              stall_w_i,        // W is held (WFI)
-    input  logic                              flush_i,          // trap flush from W
+    input logic stall_e2_i,  // E2 is held
+    input logic stall_w_i,  // W is held (WFI)
+    input logic flush_i,  // trap flush from W
     // W register
-    output logic              [ NUM_SLOT-1:0] w_valid_o,        // W slot valid
-    output od_w_rec_t         [ NUM_SLOT-1:0] w_rec_o,          // W records
-    output logic                              w_serial_o,       // serializing in W
+    output logic [NUM_SLOT-1:0] w_valid_o,  // W slot valid
+    output od_w_rec_t [NUM_SLOT-1:0] w_rec_o,  // W records
+    output logic w_serial_o,  // serializing in W
     // Register file writes: slot 0 rd, slot 1 rd, slot 0 rd_y
-    output logic              [          2:0] rf_we_o,          // write enable
-    output reg_idx_t          [          2:0] rf_waddr_o,       // register
-    output word_t             [          2:0] rf_wdata_o,       // value
+    output logic [2:0] rf_we_o,  // write enable
+    output reg_idx_t [2:0] rf_waddr_o,  // register
+    output word_t [2:0] rf_wdata_o,  // value
     // Branch file writes, in program order
-    output logic              [ NUM_SLOT-1:0] sf_we_o,          // static flag write
-    output sflag_idx_t        [ NUM_SLOT-1:0] sf_idx_o,         // flag index
-    output logic              [ NUM_SLOT-1:0] sf_val_o,         // flag value
-    output logic              [          2:0] df_we_o,          // GPR flag write
-    output reg_idx_t          [          2:0] df_waddr_o,       // its register
-    output od_dflags_t        [          2:0] df_flags_o,       // its flags
-    input  logic              [NUM_SFLAG-1:0] sflags_i,         // committed flags
+    output logic [NUM_SLOT-1:0] sf_we_o,  // static flag write
+    output sflag_idx_t [NUM_SLOT-1:0] sf_idx_o,  // flag index
+    output logic [NUM_SLOT-1:0] sf_val_o,  // flag value
+    output logic [2:0] df_we_o,  // GPR flag write
+    output reg_idx_t [2:0] df_waddr_o,  // its register
+    output od_dflags_t [2:0] df_flags_o,  // its flags
+    input logic [NUM_SFLAG-1:0] sflags_i,  // committed flags
     // CSR write and trap interface
-    output od_csr_wr_t                        csr_wr_o,         // committed CSR write
-    output od_trap_req_t                      trap_req_o,       // to od_trap
-    output logic                              refetch_o,        // refetch after commit
-    output word_t                             refetch_pc_o,     // refetch address
-    input  word_t                             trap_pc_i,        // exception entry
-    input  word_t                             mepc_i,           // return address
+    output od_csr_wr_t csr_wr_o,  // committed CSR write
+    output od_trap_req_t trap_req_o,  // to od_trap
+    output logic refetch_o,  // refetch after commit
+    output word_t refetch_pc_o,  // refetch address
+    input word_t trap_pc_i,  // exception entry
+    input word_t mepc_i,  // return address
+    // Hardware loops (od_hwloop), age order: [0] older
+    output word_t [NUM_SLOT-1:0] hw_e2_end_pc_o,  // E2 pc + length
+    output logic hw_w_load_o,  // E2/W register loads
+    output logic [NUM_SLOT-1:0] hw_commit_o,  // leaves W committed
+    output logic [NUM_SLOT-1:0] hw_taken_o,  // taken transfer or MRET
+    output logic [NUM_SLOT-1:0][1:0] hw_mark_o,  // loop marks
+    output logic hw_lp_valid_o,  // LPSETUP commits
+    output logic hw_lp_lid_o,  // its loop
+    output word_t hw_lp_end_o,  // its end
+    output word_t hw_lp_count_o,  // its count
+    output logic hw_lbctl_valid_o,  // LBCTL commits
+    output logic [1:0] hw_lbctl_op_o,  // its operation
+    input word_t [NUM_SLOT-1:0] hw_next_pc_i,  // next PC unless taken
+    input logic hw_kill_young_i,  // the older refetches
+    // every refetch goes to od_trap alike: the cause of the loop refetch is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input od_redirect_t hw_redirect_i,  // loop refetch request
+    /* verilator lint_on UNUSEDSIGNAL */
     // Load-store unit and MAC unit
-    output logic                              lsu_commit_o,     // slot 0 commits
-    output logic                              mac_commit_o,     // slot 1 commits
+    output logic lsu_commit_o,  // slot 0 commits
+    output logic mac_commit_o,  // slot 1 commits
     // Predictor update of a refetched non-branch
-    output od_bp_update_t                     bp_update_o,      // kind CF_NONE
+    output od_bp_update_t bp_update_o,  // kind CF_NONE
     // CSR read-back of a committed CSR write (value after the write, for the retire record)
-    output od_csr_rd_req_t                    csr_rb_o,         // read in the next cycle
-    input  word_t                             csr_rdata_i,      // its read data
+    output od_csr_rd_req_t csr_rb_o,  // read in the next cycle
+    input word_t csr_rdata_i,  // its read data
     // Counters and retire
-    output logic              [          1:0] instret_inc_o,    // registered count
-    output od_retire_bundle_t                 retire_o          // rec[0] older
+    output logic [1:0] instret_inc_o,  // registered count
+    output od_retire_bundle_t retire_o  // rec[0] older
 );
 
   import od_isa_pkg::*;
@@ -193,16 +215,17 @@ module od_core_wb
   logic                     y_commit;
   logic      [NUM_SLOT-1:0] commit;
 
-  assign old_s     = w_valid_q[1] && w_q[1].ins.older;
-  assign wo        = w_q[old_s];
-  assign wy        = w_q[!old_s];
-  assign ov        = w_valid_q[old_s];
-  assign yv        = w_valid_q[!old_s];
-  assign leave     = !stall_w_i;
-  assign o_kills_y = ov && (wo.ins.exc || wo.ins.mret || wo.ins.fencei || wo.ins.badpred);
-  assign o_commit  = ov && leave && !wo.ins.exc;
-  assign y_live    = yv && !o_kills_y;
-  assign y_commit  = y_live && leave && !wy.ins.exc;
+  assign old_s = w_valid_q[1] && w_q[1].ins.older;
+  assign wo = w_q[old_s];
+  assign wy = w_q[!old_s];
+  assign ov = w_valid_q[old_s];
+  assign yv = w_valid_q[!old_s];
+  assign leave = !stall_w_i;
+  assign o_kills_y = ov && (wo.ins.exc || wo.ins.mret || wo.ins.fencei || wo.ins.badpred ||
+                           hw_kill_young_i);
+  assign o_commit = ov && leave && !wo.ins.exc;
+  assign y_live = yv && !o_kills_y;
+  assign y_commit = y_live && leave && !wy.ins.exc;
 
   always_comb begin : p_commit
     commit         = '0;
@@ -237,14 +260,44 @@ module od_core_wb
     end
     trap_req_o.mret = o_done && wo.ins.mret;
     trap_req_o.wfi  = o_done && wo.ins.wfi;
-    refetch_o       = 1'b0;
-    refetch_pc_o    = wo.ins.next_pc;
+    // A refetching instruction is no taken transfer: its next PC is od_hwloop's (the loop start
+    // after a back edge). A loop refetch of the older kills the younger, so the younger's own
+    // refetch and the loop refetch name the same instruction.
+    refetch_o       = hw_redirect_i.valid;
+    refetch_pc_o    = hw_redirect_i.pc;
     if (o_done && (wo.ins.fencei || wo.ins.badpred)) begin
-      refetch_o = 1'b1;
+      refetch_o    = 1'b1;
+      refetch_pc_o = hw_next_pc_i[0];
     end else if (y_done && (wy.ins.fencei || wy.ins.badpred)) begin
       refetch_o    = 1'b1;
-      refetch_pc_o = wy.ins.next_pc;
+      refetch_pc_o = hw_next_pc_i[1];
     end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Hardware-loop interface: the commits in age order. od_trap's W hold depends on the WFI
+  // alone, so the loop unit's kill of the younger does not feed back into it.
+  // -----------------------------------------------------------------------------------------------
+  logic e2_old_s;  // slot of the older E2 instruction
+
+  assign e2_old_s = e2_valid_i[1] && e2_rec_i[1].older;
+
+  always_comb begin : p_hwloop
+    hw_e2_end_pc_o[0] = e2_rec_i[e2_old_s].seq_pc;
+    hw_e2_end_pc_o[1] = e2_rec_i[!e2_old_s].seq_pc;
+    hw_w_load_o       = !stall_w_i && !stall_e2_i;
+    hw_commit_o[0]    = o_commit;
+    hw_commit_o[1]    = y_commit;
+    hw_taken_o[0]     = wo.ins.cf_taken || wo.ins.mret;
+    hw_taken_o[1]     = wy.ins.cf_taken || wy.ins.mret;
+    hw_mark_o[0]      = ov ? wo.ins.loop_end : 2'b00;
+    hw_mark_o[1]      = yv ? wy.ins.loop_end : 2'b00;
+    hw_lp_valid_o     = hw_commit_o[0] && wo.ins.lp_valid;
+    hw_lp_lid_o       = wo.ins.lp_lid;
+    hw_lp_end_o       = wo.ins.lp_end;
+    hw_lp_count_o     = wo.ins.lp_count;
+    hw_lbctl_valid_o  = hw_commit_o[0] && wo.ins.lbctl_valid;
+    hw_lbctl_op_o     = wo.ins.lbctl_op;
   end
 
   // the predictor forgets the entry that predicted a non-branch taken
@@ -368,7 +421,7 @@ module od_core_wb
 
   function automatic od_retire_t retire_rec(od_w_rec_t w, logic valid, logic cmt,
                                             logic [NUM_SFLAG-1:0] sf_after, word_t trap_pc,
-                                            word_t ret_pc);
+                                            word_t ret_pc, word_t nxt_pc);
     od_retire_t r;
     r             = '0;
     r.valid       = valid;
@@ -396,7 +449,15 @@ module od_core_wb
     if (cmt) begin
       r.mem = w.mem;
     end
-    r.next_pc = w.ins.exc ? trap_pc : (w.ins.mret ? ret_pc : w.ins.next_pc);
+    if (w.ins.exc) begin
+      r.next_pc = trap_pc;
+    end else if (w.ins.mret) begin
+      r.next_pc = ret_pc;
+    end else if (w.ins.cf_taken) begin
+      r.next_pc = w.ins.next_pc;
+    end else begin
+      r.next_pc = nxt_pc;
+    end
     return r;
   endfunction
 
@@ -406,8 +467,9 @@ module od_core_wb
   od_retire_t                rb_rec_q;
 
   always_comb begin : p_rec
-    rec[0] = retire_rec(wo, ov && leave, o_commit, sf_after_o, trap_pc_i, mepc_i);
-    rec[1] = retire_rec(wy, y_live && leave, y_commit, sf_after_y, trap_pc_i, mepc_i);
+    rec[0] = retire_rec(wo, ov && leave, o_commit, sf_after_o, trap_pc_i, mepc_i, hw_next_pc_i[0]);
+    rec[1] =
+        retire_rec(wy, y_live && leave, y_commit, sf_after_y, trap_pc_i, mepc_i, hw_next_pc_i[1]);
     // accumulator writes of the slot-1 instruction (od_mac's W stage; 0 unless it is MAC class
     // and not predicated off)
     rec[!old_s].acc_we = commit[1] ? mac_acc_we_i : '0;

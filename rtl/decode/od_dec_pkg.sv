@@ -13,8 +13,8 @@ package od_dec_pkg;
   // Per-class decode enables (1: the class executes, 0: it raises illegal instruction)
   // ---------------------------------------------------------------------------------------------
   localparam bit DEC_EN_MAC = 1'b1;  // MAC and accumulator operations (od_mac)
-  localparam bit DEC_EN_LOOP = 1'b0;  // LPSETUP, LPSETUPI (od_hwloop)
-  localparam bit DEC_EN_LBCTL = 1'b0;  // LBCTL (loop buffer in od_align)
+  localparam bit DEC_EN_LOOP = 1'b1;  // LPSETUP, LPSETUPI (od_hwloop)
+  localparam bit DEC_EN_LBCTL = 1'b1;  // LBCTL (loop-buffer control in od_hwloop)
   localparam bit DEC_EN_FP = 1'b0;  // F extension incl. FLW/FSW (od_fpu)
 
   // ---------------------------------------------------------------------------------------------
@@ -155,6 +155,7 @@ package od_dec_pkg;
     logic lp_id;
     logic lp_cnt_imm;  // count from imm (LPSETUPI) instead of rs1
     logic [11:0] lp_end_off;  // end = pc + lp_end_off
+    logic lbctl;  // LBCTL: loop-buffer control at commit, operation in imm[1:0]
     // floating point (zero while DEC_EN_FP is clear)
     logic fp_op;
   } od_dec_t;

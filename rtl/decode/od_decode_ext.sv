@@ -286,6 +286,7 @@ module od_decode_ext
           default: begin  // ARC_LBCTL
             dec_c3.lsu_ar_form = 1'b0;
             dec_c3.serial = 1'b1;
+            dec_c3.lbctl = 1'b1;
             dec_c3.imm = {30'b0, ins[21:20]};
             ill_c3 = (f_rd != 5'd0) || (f_rs1 != 5'd0) || (ins[24:22] != 3'b000) || !DEC_EN_LBCTL;
           end

@@ -1,21 +1,26 @@
 // od_fetch: F1 and F2 of the front end: next fetch address, branch prediction, ITCM and AXI line
 // requests, and the line write into the align unit's fetch queue. Specification: doc/fetch.rst.
-// F1: next-PC priority boot > trap/return/debug redirect > E1 mispredict > refetch > F2 predicted
-// target > held/sequential; BTB and bimodal lookup; one line request per cycle (ITCM fetch port,
-// or the line-request interface outside the TCMs) when the fetch queue has room reserved.
-// F2: taken decision from registered BTB/bimodal/return-stack state steers F1 in the same cycle
-// (no fetch cycle lost); ITCM lines are written at the end of F2, AXI lines when their in-order
-// responses arrive. A prediction that splits a 32-bit instruction is undone by a refetch.
+// F1: next-PC priority boot > trap/return/debug redirect > E1 mispredict > refetch > hardware-loop
+// back edge > F2 predicted target > held/sequential; BTB, bimodal and loop-end lookup; loop-buffer
+// lookup of every registered candidate; one line request per cycle (ITCM fetch port, read
+// suppressed on a loop-buffer hit, or the line-request interface outside the TCMs) when the
+// fetch queue has room reserved.
+// F2: taken decision from registered BTB/bimodal/return-stack/loop state steers F1 in the same
+// cycle (no fetch cycle lost); ITCM lines (from the bank or the loop buffer) are written at the
+// end of F2, AXI lines when their in-order responses arrive. A prediction or loop end that splits
+// a 32-bit instruction is undone by a refetch.
 // Latency: a redirect valid in cycle t is fetched in F1 in cycle t; the line is written at the
 // end of t+1 (ITCM). Handshakes: ITCM req/gnt (gnt from registered arbiter state, rdata one cycle
 // after), line request valid/ready (may change while not accepted), line response valid only;
 // responses of requests made before a redirect are dropped by counting.
 module od_fetch #(
-    parameter od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter type             itcm_req_t = od_pkg::od_itcm_fetch_req_t,
-    parameter type             itcm_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
-    parameter type             line_req_t = od_pkg::od_line_req_t,
-    parameter type             line_rsp_t = od_pkg::od_line_rsp_t
+    parameter  od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter  type             itcm_req_t = od_pkg::od_itcm_fetch_req_t,
+    parameter  type             itcm_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
+    parameter  type             line_req_t = od_pkg::od_line_req_t,
+    parameter  type             line_rsp_t = od_pkg::od_line_rsp_t,
+    // F1 sources looked up in the loop buffer: trap, mispredict, refetch, loop, prediction, held
+    localparam int unsigned     NumLbCand  = 6
 ) (
     // Clock and reset
     input logic clk_i,  // core clock
@@ -48,10 +53,26 @@ module od_fetch #(
     output logic fl_fault_o,  // instruction access fault
     output logic fl_taken_o,  // the instruction ending the line is taken
     output logic [31:0] fl_target_o,  // its predicted target
-    output logic [1:0] fl_loop_end_o,  // loop back edge marks (no loop unit yet)
+    output logic [1:0] fl_loop_end_o,  // loop back edge marks (L1, L0)
     input logic [2:0] fq_count_i,  // lines in the fetch queue (registered)
+    // Hardware loops (od_hwloop; registered there)
+    input logic [od_pkg::NUM_HWLOOP-1:0] hwl_arm_i,  // next end takes the back edge
+    input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_start_i,  // loop start
+    input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_last_i,  // last parcel, end - 2
+    output logic [od_pkg::NUM_HWLOOP-1:0] hwl_edge_o,  // F2 takes a back edge
+    output logic [od_pkg::NUM_HWLOOP-1:0] hwl_undo_o,  // the refetch discards it
+    // Loop buffer lookup (F1) and data (F2)
+    output od_pkg::line_addr_t [NumLbCand-1:0] lk_cand_o,  // registered F1 candidates
+    output logic [NumLbCand-1:0] lk_sel_o,  // candidate in F1 (one-hot or 0)
+    output od_pkg::line_addr_t lk_line_o,  // F1 line address
+    output logic lk_fire_o,  // F1 fires
+    input logic lk_hit_i,  // the F1 line is in the buffer
+    output logic lb_f2_kill_o,  // the F2 line is discarded
+    output logic [od_pkg::FETCH_W-1:0] lb_f2_wdata_o,  // ITCM data of the F2 line
+    input logic lb_f2_hit_i,  // the F2 line comes from the buffer
+    input logic [od_pkg::FETCH_W-1:0] lb_f2_rdata_i,  // its data
     // Events
-    output logic itcm_read_o  // one pulse per ITCM line read
+    output logic itcm_read_o  // one pulse per ITCM line read from the bank
 );
 
   import od_pkg::*;
@@ -92,6 +113,7 @@ module od_fetch #(
     logic        taken;   // predicted taken at pos
     logic [1:0]  pos;     // halfword index of the predicted branch's last parcel
     logic [31:1] target;  // predicted target
+    logic [1:0]  loop;    // the taken transfer at pos is the back edge of loop i
   } line_meta_t;
 
   // -----------------------------------------------------------------------------------------------
@@ -108,25 +130,26 @@ module od_fetch #(
   // -----------------------------------------------------------------------------------------------
   // F2 registers (loaded when F1 fires)
   // -----------------------------------------------------------------------------------------------
-  logic                    f2_valid_q;
-  logic        [31:1]      f2_pc_q;
-  fetch_src_e              f2_src_q;
-  logic                    f2_hit_q;
-  logic        [ 1:0]      f2_pos_q;
-  od_cf_kind_e             f2_kind_q;
-  logic        [31:1]      f2_btb_target_q;
-  logic                    f2_bwd_q;
-  logic        [ 3:0][1:0] f2_ctr_q;
+  logic                              f2_valid_q;
+  logic        [          31:1]      f2_pc_q;
+  fetch_src_e                        f2_src_q;
+  logic                              f2_hit_q;
+  logic        [           1:0]      f2_pos_q;
+  od_cf_kind_e                       f2_kind_q;
+  logic        [          31:1]      f2_btb_target_q;
+  logic                              f2_bwd_q;
+  logic        [           3:0][1:0] f2_ctr_q;
+  logic        [NUM_HWLOOP-1:0]      f2_endm_q;  // the line holds the last parcel of loop i
 
   // -----------------------------------------------------------------------------------------------
   // F2 taken decision (registered inputs only) and return stack
   // -----------------------------------------------------------------------------------------------
-  logic                    ras_valid;
-  logic        [31:1]      ras_top;
-  logic                    f2_live;  // F2 holds a line that is kept
-  logic                    f2_cond_taken;
-  logic                    f2_taken;  // the line in F2 is predicted taken at f2_pos_q
-  logic        [31:1]      f2_target;
+  logic                              ras_valid;
+  logic        [          31:1]      ras_top;
+  logic                              f2_live;  // F2 holds a line that is kept
+  logic                              f2_cond_taken;
+  logic                              f2_taken;  // the line in F2 is predicted taken at f2_pos_q
+  logic        [          31:1]      f2_target;
 
   assign f2_live       = f2_valid_q && !kill_f2;
   assign f2_cond_taken = static_pred_i ? f2_bwd_q : f2_ctr_q[f2_pos_q][1];
@@ -134,18 +157,51 @@ module od_fetch #(
   assign f2_target     = ((f2_kind_q == CF_RET) && ras_valid) ? ras_top : f2_btb_target_q;
 
   // -----------------------------------------------------------------------------------------------
+  // F2 loop back edge (registered end matches, arm bits and loop registers only). Among the armed
+  // loops that end in the line the one ending first wins, loop 0 on the same position. A BTB
+  // prediction at or before that position comes first in program order (or is the last
+  // instruction of the body, whose taken transfer leaves the loops alone): no back edge then.
+  // -----------------------------------------------------------------------------------------------
+  logic [NUM_HWLOOP-1:0] lp_armed;  // armed loop ends in the F2 line
+  logic [NUM_HWLOOP-1:0] lp_win;  // one-hot: the loop whose end comes first
+  logic [           1:0] lp_pos;  // its end position in the line
+  logic                  f2_loop;  // the F2 line takes the back edge of lp_win at lp_pos
+  logic                  f2_pred;  // the F2 line takes the BTB prediction
+  logic [          31:1] lp_target;  // loop start of lp_win
+
+  assign lp_armed = f2_endm_q & hwl_arm_i;
+
+  always_comb begin
+    lp_win = '0;
+    if (lp_armed[0] && (!lp_armed[1] || (hwl_last_i[0][2:1] <= hwl_last_i[1][2:1]))) begin
+      lp_win[0] = 1'b1;
+    end else if (lp_armed[1]) begin
+      lp_win[1] = 1'b1;
+    end
+  end
+
+  assign lp_pos     = lp_win[1] ? hwl_last_i[1][2:1] : hwl_last_i[0][2:1];
+  assign lp_target  = lp_win[1] ? hwl_start_i[1] : hwl_start_i[0];
+  assign f2_loop    = f2_valid_q && (lp_win != '0) && !(f2_taken && (f2_pos_q <= lp_pos));
+  assign f2_pred    = f2_taken && !f2_loop;
+
+  assign hwl_edge_o = (f2_live && f2_loop) ? lp_win : '0;
+
+  // -----------------------------------------------------------------------------------------------
   // F1 address select (one-hot priority over registered sources)
   // -----------------------------------------------------------------------------------------------
+  // The sources after F1_BOOT are, in this order, the loop-buffer lookup candidates.
   typedef enum logic [2:0] {
     F1_BOOT,
     F1_TRAP,
     F1_BR,
     F1_REFETCH,
+    F1_LOOP,
     F1_PRED,
     F1_SEQ
   } f1_sel_e;
 
-  localparam int unsigned NumF1Src = 6;
+  localparam int unsigned NumF1Src = 7;
 
   logic [        31:1] f1_pc_q;  // held or sequential address
   logic [        31:1] refetch_pc_q;  // halfword after the inconsistent position
@@ -162,7 +218,9 @@ module od_fetch #(
       f1_sel[F1_BR] = 1'b1;
     end else if (refetch_q) begin
       f1_sel[F1_REFETCH] = 1'b1;
-    end else if (f2_taken) begin
+    end else if (f2_loop) begin
+      f1_sel[F1_LOOP] = 1'b1;
+    end else if (f2_pred) begin
       f1_sel[F1_PRED] = 1'b1;
     end else begin
       f1_sel[F1_SEQ] = 1'b1;
@@ -176,6 +234,7 @@ module od_fetch #(
       f1_sel[F1_TRAP]:    f1_addr = redirect_trap_i.pc[31:1];
       f1_sel[F1_BR]:      f1_addr = redirect_br_i.pc[31:1];
       f1_sel[F1_REFETCH]: f1_addr = refetch_pc_q;
+      f1_sel[F1_LOOP]:    f1_addr = lp_target;
       f1_sel[F1_PRED]:    f1_addr = f2_target;
       f1_sel[F1_SEQ]:     f1_addr = f1_pc_q;
     endcase
@@ -232,16 +291,44 @@ module od_fetch #(
   assign axi_accept = axi_req && line_req_ready_i;
   assign f1_fire    = (itcm_req && itcm_rsp_i.gnt) || axi_accept || fault_fire;
 
+  // A loop-buffer hit keeps the request (the arbiter decides as for a read) and only suppresses
+  // the bank read.
   always_comb begin
-    itcm_req_o       = '0;
-    itcm_req_o.req   = itcm_req;
-    itcm_req_o.addr  = f1_addr[31:3];
-    line_req_o       = '0;
-    line_req_o.valid = axi_req;
-    line_req_o.addr  = f1_addr[31:3];
+    itcm_req_o        = '0;
+    itcm_req_o.req    = itcm_req;
+    itcm_req_o.addr   = f1_addr[31:3];
+    itcm_req_o.lb_hit = lk_hit_i;
+    line_req_o        = '0;
+    line_req_o.valid  = axi_req;
+    line_req_o.addr   = f1_addr[31:3];
   end
 
-  assign itcm_read_o = itcm_req && itcm_rsp_i.gnt;
+  assign itcm_read_o  = itcm_req && itcm_rsp_i.gnt && !lk_hit_i;
+
+  // -----------------------------------------------------------------------------------------------
+  // Loop-buffer lookup: every registered F1 source but the boot address (the buffer is empty after
+  // reset), with the one-hot source select.
+  // -----------------------------------------------------------------------------------------------
+  assign lk_cand_o[0] = redirect_trap_i.pc[31:3];
+  assign lk_cand_o[1] = redirect_br_i.pc[31:3];
+  assign lk_cand_o[2] = refetch_pc_q[31:3];
+  assign lk_cand_o[3] = lp_target[31:3];
+  assign lk_cand_o[4] = f2_target[31:3];
+  assign lk_cand_o[5] = f1_pc_q[31:3];
+  assign lk_sel_o     = f1_sel[F1_SEQ:F1_TRAP];
+  assign lk_line_o    = f1_addr[31:3];
+  assign lk_fire_o    = f1_fire;
+
+  // -----------------------------------------------------------------------------------------------
+  // Loop-end lookup: the F1 line holds the last parcel of loop i at or after the F1 address
+  // -----------------------------------------------------------------------------------------------
+  logic [NUM_HWLOOP-1:0] f1_endm;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
+      f1_endm[i] = (f1_addr[31:3] == hwl_last_i[i][31:3]) && (hwl_last_i[i][2:1] >= f1_addr[2:1]);
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // BTB and bimodal lookup on the F1 address
@@ -328,6 +415,7 @@ module od_fetch #(
       f2_btb_target_q <= btb_target;
       f2_bwd_q        <= btb_bwd;
       f2_ctr_q        <= bht_ctr;
+      f2_endm_q       <= f1_endm;
     end
   end
 
@@ -346,9 +434,10 @@ module od_fetch #(
 
   assign f2_meta.addr   = f2_pc_q[31:3];
   assign f2_meta.start  = f2_pc_q[2:1];
-  assign f2_meta.taken  = f2_taken;
-  assign f2_meta.pos    = f2_pos_q;
-  assign f2_meta.target = f2_target;
+  assign f2_meta.taken  = f2_pred || f2_loop;
+  assign f2_meta.pos    = f2_loop ? lp_pos : f2_pos_q;
+  assign f2_meta.target = f2_loop ? lp_target : f2_target;
+  assign f2_meta.loop   = f2_loop ? lp_win : '0;
 
   assign meta_push      = f2_live && (f2_src_q == SRC_AXI);
   assign rsp_drop       = line_rsp_i.valid && ((drop_q != '0) || kill_f2);
@@ -409,7 +498,7 @@ module od_fetch #(
       wr_fault = line_rsp_i.err;
     end else begin
       wr_meta  = f2_meta;
-      wr_data  = (f2_src_q == SRC_ITCM) ? itcm_rsp_i.rdata : 64'd0;
+      wr_data  = (f2_src_q != SRC_ITCM) ? 64'd0 : (lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata);
       wr_fault = (f2_src_q == SRC_FAULT);
     end
   end
@@ -453,13 +542,19 @@ module od_fetch #(
   assign fl_fault_o    = wr_fault;
   assign fl_taken_o    = wr_taken;
   assign fl_target_o   = wr_taken ? {wr_meta.target, 1'b0} : 32'd0;
-  assign fl_loop_end_o = 2'b00;
+  assign fl_loop_end_o = wr_taken ? wr_meta.loop : 2'b00;
+
+  // The loop buffer sees the F2 line with fetch's kill; only ITCM lines are allocated there.
+  assign lb_f2_kill_o  = kill_f2;
+  assign lb_f2_wdata_o = itcm_rsp_i.rdata;
 
   // -----------------------------------------------------------------------------------------------
   // Carry and refetch state
   // -----------------------------------------------------------------------------------------------
-  logic       refetch_d;
+  logic refetch_d;
   line_addr_t refetch_line_q;  // line whose BTB entry gave the inconsistent prediction
+  logic refetch_btb_q;  // the inconsistent transfer was the BTB's
+  logic [NUM_HWLOOP-1:0] refetch_loop_q;  // ... or the back edge of loop i
 
   assign refetch_d = fl_valid_o && wr_meta.taken && !consistent;
 
@@ -481,8 +576,13 @@ module od_fetch #(
     if (refetch_d) begin
       refetch_pc_q   <= {wr_meta.addr, wr_meta.pos} + 31'd1;
       refetch_line_q <= wr_meta.addr;
+      refetch_btb_q  <= (wr_meta.loop == '0);
+      refetch_loop_q <= wr_meta.loop;
     end
   end
+
+  // The refetch discards the back edge that the inconsistent line took.
+  assign hwl_undo_o = refetch_q ? refetch_loop_q : '0;
 
   // -----------------------------------------------------------------------------------------------
   // Prediction update. The BTB and the bimodal table take the registered E1 resolution. The
@@ -516,7 +616,7 @@ module od_fetch #(
   assign upd_bwd      = (bp_target_q < bp_pc_q);
   assign btb_wr       = bp_valid_q && bp_taken_q && (bp_kind_q != CF_NONE);
   assign bp_inv       = bp_valid_q && (bp_kind_q == CF_NONE) && bp_mispredict_q;
-  assign btb_inv      = bp_inv || refetch_q;
+  assign btb_inv      = bp_inv || (refetch_q && refetch_btb_q);
   assign btb_inv_line = bp_inv ? upd_line : refetch_line_q;
   assign bht_upd      = bp_valid_q && (bp_kind_q == CF_BRANCH);
 
@@ -525,8 +625,8 @@ module od_fetch #(
   ) u_ras (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .spec_push_i     (f2_live && f2_taken && (f2_kind_q == CF_CALL)),
-      .spec_pop_i      (f2_live && f2_taken && (f2_kind_q == CF_RET)),
+      .spec_push_i     (f2_live && f2_pred && (f2_kind_q == CF_CALL)),
+      .spec_pop_i      (f2_live && f2_pred && (f2_kind_q == CF_RET)),
       .spec_push_addr_i({f2_pc_q[31:3], f2_pos_q} + 31'd1),
       .spec_valid_o    (ras_valid),
       .spec_top_o      (ras_top),
@@ -588,6 +688,14 @@ module od_fetch #(
     fl_valid_o && wr_meta.taken |-> (wr_meta.pos >= wr_meta.start)
   )
   else $error("od_fetch: predicted position before the first fetched halfword");
+
+  a_loop_edge_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hwl_edge_o))
+  else $error("od_fetch: back edges of two loops in one line");
+
+  a_lb_hit_itcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_f2_hit_i |-> (f2_src_q == SRC_ITCM))
+  else $error("od_fetch: loop-buffer data for a line outside the ITCM");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

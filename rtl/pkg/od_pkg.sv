@@ -188,6 +188,7 @@ package od_pkg;
   typedef struct packed {
     logic       req;
     line_addr_t addr;
+    logic       lb_hit;  // the loop buffer holds the line: arbitrate as a read, read no bank
   } od_itcm_fetch_req_t;
 
   typedef struct packed {

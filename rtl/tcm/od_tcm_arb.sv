@@ -118,13 +118,19 @@ module od_tcm_arb
   // -----------------------------------------------------------------------------------------------
   // Fetch request as a TCM read (ITCM); on a DTCM the fetch port is unused
   // -----------------------------------------------------------------------------------------------
+  // A loop-buffer hit arbitrates exactly like a read (the bank stays with fetch, so the drain and
+  // the slave see the same cycles whatever the buffer holds) and only the bank's read is
+  // suppressed: fetch_bank_req is the request the bank sees.
   req_t                 fetch_req;
+  req_t                 fetch_bank_req;
   logic                 fetch_gnt;
 
   always_comb begin
-    fetch_req       = '0;
-    fetch_req.valid = IsItcm & fetch_req_i.req;
-    fetch_req.addr  = tcm_addr_t'({fetch_req_i.addr, 3'b000}) & tcm_addr_t'(Bytes - 1);
+    fetch_req            = '0;
+    fetch_req.valid      = IsItcm & fetch_req_i.req;
+    fetch_req.addr       = tcm_addr_t'({fetch_req_i.addr, 3'b000}) & tcm_addr_t'(Bytes - 1);
+    fetch_bank_req       = fetch_req;
+    fetch_bank_req.valid = fetch_req.valid & ~fetch_req_i.lb_hit;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -218,7 +224,7 @@ module od_tcm_arb
       if (c_req[b]) begin
         bank_req_o[b] = core_req_i;
       end else if (f_req[b]) begin
-        bank_req_o[b] = fetch_req;
+        bank_req_o[b] = fetch_bank_req;
       end else begin
         bank_req_o[b] = other_req[b];
       end

@@ -125,7 +125,10 @@ module od_trap
   // -----------------------------------------------------------------------------------------------
   logic sleep_q;
 
-  assign wfi_stall_o = trap_req_i.wfi & ~trap_req_i.exc & ~irq_wake_i;
+  // trap_req_i.wfi is only set for a WFI that does not trap, and a WFI is alone in W, so no
+  // exception can come with it: the stall does not look at trap_req_i.exc, which depends on the
+  // younger instruction's fate and through it on the W commit that the stall gates.
+  assign wfi_stall_o = trap_req_i.wfi & ~irq_wake_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,6 +163,10 @@ module od_trap
   else $error("od_trap: redirect valid in two consecutive cycles");
 
   // A new trap event needs the flush of the previous one to have emptied the pipeline.
+  a_trap_wfi_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_req_i.wfi |-> !trap_req_i.exc)
+  else $error("od_trap: WFI together with an exception");
+
   a_trap_flush_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o |=> !flush_o)
   else $error("od_trap: flush in two consecutive cycles");
