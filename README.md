@@ -3,8 +3,9 @@
 An in-order, dual-issue RV32IMC core complex with a fixed-point DSP extension, tightly coupled
 memories and deterministic timing, written in SystemVerilog for 400 MHz on ASAP7. This release
 holds the main path: fetch with prediction, the align unit, dual issue, the integer pipes, the
-branch file with predication, the MAC unit, the address-generation and load-store units, the TCMs
-with their bank arbitration, the AXI4 slave, CSRs and precise exceptions. The units listed in
+branch file with predication, the MAC unit, two zero-overhead hardware loops with the loop
+buffer, the address-generation and load-store units, the TCMs with their bank arbitration, the
+AXI4 slave and master ports, CSRs and precise exceptions. The units listed in
 doc/known_issues.rst are specified and not built, or built and not yet in the pipeline.
 
 ```
@@ -32,6 +33,9 @@ doc/known_issues.rst are specified and not built, or built and not yet in the pi
 - Fetch of one 64-bit line per cycle from the ITCM; BTB, bimodal table and return stack;
   static-prediction mode (CSR `odcfg`); line-request interface for fetches outside the ITCM.
 - Align unit: four-line fetch queue, 16/32-bit realignment at every halfword, RVC expansion.
+- Two nested zero-overhead hardware loops: fetch takes the back edge with no bubble, counts
+  decrement at commit; loop buffer (set-associative, executed and lock bits) that supplies loop
+  bodies without ITCM reads; its hit never changes the cycle count.
 - Decode of RV32IMC, Zicsr, Zifencei and the DSP extension classes of the built units;
   steering by type with both slot orders pairing; scoreboard, load-use and define-use
   interlocks, forwarding from E1, E2 and W.
@@ -47,6 +51,8 @@ doc/known_issues.rst are specified and not built, or built and not yet in the pi
   bit-reversed modes; dual X/Y load at one per cycle; four-entry store buffer with forwarding.
 - ITCM, X and Y DTCM, two banks each, read-modify-write for partial writes, per-bank
   arbitration with a starvation counter for the AXI-slave port.
+- AXI4 64-bit master (BIU) for fetches and data accesses outside the TCMs: credit-counted
+  outstanding reads and writes, precise load faults, imprecise write-error capture.
 - AXI4 64-bit slave into the TCMs: INCR/WRAP/FIXED bursts, narrow transfers, strobes, several
   transactions outstanding, SLVERR for out-of-range and illegal bursts.
 - Machine and user modes, the standard machine CSRs, counters and event counters, precise
@@ -58,7 +64,7 @@ doc/known_issues.rst are specified and not built, or built and not yet in the pi
 |---|---|---|
 | ITCM / X DTCM / Y DTCM | 64 KB / 64 KB / 64 KB | 8 KB / 4 KB / 4 KB |
 | BTB / bimodal / return stack | 64 / 512 / 4 | 8 / 64 / 2 |
-| loop buffer (not built yet) | 32 lines, 4 ways | 8 lines, 2 ways |
+| loop buffer | 32 lines, 4 ways | 8 lines, 2 ways |
 | interrupt sources / shadow stack (not built yet) | 64 / 4 | 16 / 2 |
 
 `od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
@@ -88,6 +94,9 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | predicted-taken branch | at most 1 bubble | 0 bubbles |
 | dual-issue rate, pairable ALU/load/branch mixes | | 2.0 instructions per cycle |
 | Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
+| 64-tap Q15 FIR over 256 samples, inner loop (`loop_fir`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle |
+| same, ITCM reads after the first pass (`loop_fir`) | 0 | 0 |
+| same, whole filter (`loop_fir`) | | 0.87 cycles per tap |
 
 Measured by the AXI-slave unit testbench (`make test`, `dv/unit/axi_slave`): 0.5 beats per
 cycle into Y DTCM beside a core stream reading Y DTCM on alternating banks, with no core cycle
