@@ -9,9 +9,10 @@ compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point
 ``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
 
 The units still to be built (MAC, hardware loops and loop buffer, FPU, interrupts and shadow
-stack, AXI master and slave, debug, PMP) have no top-level test yet; the generator profiles
+stack, AXI master port, debug, PMP) have no top-level test yet; the generator profiles
 ``mac_mix``, ``hwloop_mix`` and ``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover
-their instructions, and their rows are added with their agents.
+their instructions, and their rows are added with their agents. The AXI slave port has its
+own section below.
 
 Base ISA and pipeline
 ---------------------
@@ -187,6 +188,106 @@ or of an instruction per cycle.
      - perf_dual_issue
      - every figure >= 190
 
+AXI4 slave port
+---------------
+
+Agents and checks in doc/verification.rst (AXI agents). Every test reads back through the slave
+and compares, at its end, every TCM byte the program never stored to with the scoreboard's
+shadow through the backdoor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 8 32
+
+   * - feature (doc/axi_slave.rst)
+     - tests
+     - cfg
+     - checks
+   * - INCR (1 to 256 beats), WRAP (2, 4, 8, 16), FIXED (1 to 16) bursts, sizes 1 to 8 bytes,
+       unaligned starts, every strobe pattern including none and strobes outside the lanes,
+       random, one and two IDs, exclusives, W before AW, random valid delays and B/R
+       back-pressure, reads of program code and data while the program runs
+     - axi_slave_traffic (warm-up phase), axi_slave_errors (random phase), axi_wrap_corner
+     - N S
+     - R data on every beat's byte lanes against the shadow; OKAY (exclusives too); the final
+       backdoor comparison
+   * - SLVERR on every beat, nothing written, all W beats taken: out of range (after the ITCM,
+       AXI space, top of the address space), core-local region, X DTCM end into Y DTCM, WRAP of
+       1, 3, 6 beats and unaligned, INCR across 4 KB (64-bit, narrow, unaligned), FIXED of 17
+       and 256 beats, sizes 4 and 7, burst type 3; each as a write and a read, with the legal
+       neighbours (INCR ending at 4 KB, 256-beat INCR, 16-beat WRAP and FIXED, exclusive, no
+       strobes)
+     - axi_slave_errors (directed, then 400 random bursts of which 30 % illegal)
+     - N S
+     - BRESP and every RRESP; the bytes of every illegal write read back unchanged; final
+       backdoor comparison
+   * - responses in request order per direction (per ID and across IDs), WLAST/RLAST, B after
+       the last W beat, at most ``Cfg.axis_outstanding`` bursts per direction, handshake rules
+       of both sides, ready and valid of the slave from registers
+     - every AXI test
+     - N S
+     - monitor, checker and agent (fail at the first violation)
+   * - throughput into Y DTCM during dual-load kernels, core slowdown
+     - axi_slave_traffic
+     - N S
+     - figures below
+   * - starvation bound at the reset limit, the partial-write case, core loss
+     - axi_starve
+     - N S
+     - figures below; the bank waits are also checked by the test class itself
+   * - master port: the agent connected, the port idle until the BIU exists
+     - every test
+     - N S
+     - the checker (valids low in reset, no handshake rule broken); the agent's summary line
+       reports the transfers (none today)
+
+Figures (``RESULT`` lines; slowdowns and losses in hundredths of a percent, beats per cycle in
+thousandths; limits in the test list). Measured with the design in the tree, both
+configurations alike unless noted (the random traffic depends on the design's timing, so other
+design versions give slightly different figures):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 18 18
+
+   * - figure
+     - test, index
+     - limit
+     - measured
+   * - stream kernel (one Y read per cycle, alternating banks) slowed by writes / reads / both
+     - axi_slave_traffic #0, #1, #2
+     - <= 1000
+     - 0, 0, 0
+   * - beats per cycle into Y DTCM during the stream kernel: writes / reads / both
+     - axi_slave_traffic #3, #4, #5
+     - >= 500
+     - npu 535, 535, 536; sensor 530, 530, 535
+   * - dot-product kernel slowed by writes and reads together; their beats per cycle
+     - axi_slave_traffic #6, #7
+     - <= 1000; >= 500
+     - 0; 920 (sensor 919)
+   * - core cycles lost, probes / streams / streams with partial strobes, while the core reads
+       one bank every cycle
+     - axi_starve #0, #1, #2
+     - <= 909 (one in 11)
+     - 413, 805, 797
+   * - longest wait of a slave request at the bank (full strobes / with partial writes)
+     - axi_starve #3, #4
+     - <= 11; <= 22
+     - 11; 22
+   * - extra AXI latency of a single-beat probe over its latency with free banks
+     - axi_starve #5
+     - <= 10
+     - 10
+   * - beats per cycle with the bank taken every cycle (forced slots), full strobes
+     - axi_starve #6
+     - >= 90
+     - 143
+   * - slave requests in the partial-write case (the case is reached)
+     - axi_starve #7
+     - >= 1
+     - 91
+
 Independent comparison
 ----------------------
 
@@ -199,8 +300,19 @@ design error that agree are still caught.
 Corner cases of the requirements
 --------------------------------
 
-The five corner cases named by the requirements (interrupt on the last instruction of a loop
+The five corner cases named by the requirements: interrupt on the last instruction of a loop
 body during a loop-buffer refill, dual load and AXI burst on one bank at a modulo wrap, MAC in E2
 feeding a predicated instruction with an interrupt between, shadow-stack overflow while
-morphing raises a pending source, single step across a loop end) need the loop, MAC, interrupt,
-AXI slave and debug units and their agents; they are not tested yet.
+morphing raises a pending source, single step across a loop end.
+
+* Dual load and AXI burst on one bank at a modulo wrap: ``axi_wrap_corner`` (N S). Four modulo
+  walks of the Y pointer (forward over an even and an odd number of words, one bank with a step
+  of two words, backward), eleven runs each with the agent's bursts shifted by one cycle per
+  run; the Y arbiter probe counts the wrap cycles in which the slave requests the same bank, and
+  the forced cycles that held a wrapping dual load. Measured: every walk collided in all eleven
+  runs (of 440, 530, 660 and 451 wrap cycles, npu: 384, 511, 658, 387 with the slave on the same
+  bank; sensor: 373, 490, 652, 375), and the one-bank walk had a forced cycle right before the
+  wrapping dual load 23 (npu) and 24 (sensor) times. Data: every dual load against the model,
+  the program's sums, every AXI read against the scoreboard.
+* The other four need the loop, interrupt and debug units and their agents; they are not tested
+  yet.

@@ -20,8 +20,9 @@ folder                 content
                        common ``od_sections.ld``), ``od_dsp_asm.h`` (macros for every extension
                        instruction, CSR numbers), ``od_test.h`` (test macros), ``od_dsp.h`` (C
                        view), ``elf2img.py`` (ELF to per-region memory images)
-``dv/tb``              ``tb_top`` (clocks, resets, design, idle bus ports), the interfaces
-                       ``od_tb_if`` and ``od_tb_backdoor_if``, ``tb_ref_only`` (model alone)
+``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, idle APB and
+                       interrupt ports), the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``,
+                       ``tb_ref_only`` (model alone)
 ``dv/env``             the environment package ``od_env_pkg``, one class per file
 ``dv/tests``           test classes (``od_test_pkg``), ``tests.list``, the programs in
                        ``cases/``
@@ -38,8 +39,9 @@ Environment architecture
 
    tb_top
      clk (400 MHz), dbg_clk (100 MHz, 10.002 ns, drifting phase), rst_ni, dbg_rst_ni
-     od_dsp_top dut  <-- AXI master/slave and APB held idle, irq_i = 0
-     od_tb_if  (clocks, resets, boot address, hart ID, retire_o, status outputs)
+     od_dsp_top dut  <-- APB held idle, irq_i = 0
+     od_tb_if  (clocks, resets, boot address, hart ID, retire_o, status outputs, both AXI ports,
+                the bus agents' strobe, the Y DTCM arbiter observation)
      od_tb_backdoor_if  (hierarchical access to the TCM bank RAM arrays)
      test = od_test_factory::create(+test=...)           od_test_program / od_test_reset
        od_env
@@ -52,14 +54,18 @@ Environment architecture
             \-- od_commit_log  per-instruction log for the QEMU comparison
          od_watchdog  (no retirement for +stall_cycles cycles, or past +max_cycles)
          od_test_status  (verdict shared by all components)
+         od_axi_mst_agent --> axis_req_i / axis_rsp_o (driver, monitor, checker, scoreboard)
+         od_axi_slv_agent --> axim_req_o / axim_rsp_i (memory model, responder, checker)
+         od_axi_mbox  (program commands through mscratch)   od_axi_bank_probe  (Y arbiter)
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once
 per cycle after the group. No UVM-style factory, phases or configuration database are used.
 
-The bus agents (AXI master and slave, APB) and the interrupt agent are added when those ports
-are built; until then the ports are tied idle in ``tb_top`` and a program that touches AXI space
-hangs and is stopped by the watchdog.
+The AXI agents are described in their own section below; until the BIU exists the design keeps
+its master port idle and the AXI slave agent on it sees no transfer. The APB agent and the
+interrupt agent are added when those ports are built; until then those ports are tied idle in
+``tb_top``.
 
 Program flow
 ------------
@@ -153,6 +159,122 @@ each dynamic condition, true/false), control transfers (kind, taken, direction) 
 causes. Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
 ``get_coverage()`` returns 0, so the test prints its own bin counts and
 ``dv/scripts/cov_report.py`` adds up the coverage files of a run.
+
+AXI agents
+----------
+
+Both AXI4 ports of ``od_dsp_top`` are connected to ``od_tb_if`` in ``tb_top`` (``axis_req`` /
+``axis_rsp`` on the slave port, ``axim_req`` / ``axim_rsp`` on the master port); both agents run
+in every test, and the suite's other tests leave the slave port idle. Every agent runs one
+process per cycle: it drives after the falling clock edge and samples on ``smp``, a strobe
+``tb_top`` raises 0.25 ns before each rising edge, so it sees exactly what the edge captures,
+combinational responses included. Random choices are ``$urandom`` draws (``randomize()`` is too
+slow here), so the fixed simulation seed of each test fixes its traffic.
+
+================================  ==================================================================
+class                             function
+================================  ==================================================================
+``od_axi_txn``                    one burst: AW/AR fields, beats, strobes, timing; beat addresses
+                                  and byte lanes by the AXI4 formulas; legality and the expected
+                                  SLVERR by doc/axi_slave.rst (size above 3, burst type 3, WRAP not
+                                  2/4/8/16 beats or unaligned, FIXED above 16 beats, INCR across 4
+                                  KB, bytes outside the TCMs or in two TCMs)
+``od_axi_traffic``                a traffic profile and its generator: writes only into regions the
+                                  program reserved, reads anywhere in the TCMs; INCR (up to 256
+                                  beats), WRAP, FIXED, sizes 1 to 8 bytes, unaligned starts, strobes
+                                  full, none, partial or outside the lanes, random, one or two IDs,
+                                  exclusives, illegal bursts of eight kinds; valid delays, W ahead
+                                  of AW, B and R back-pressure; a streaming setting (16-beat 64-bit
+                                  INCR back to back, no delays) for throughput
+``od_axi_mst_driver``             AW, W, AR, ``b_ready``, ``r_ready`` of the slave port; valid and
+                                  payload held until ready; random payloads on idle channels
+``od_axi_mst_monitor``            rebuilds bursts from the bus; WLAST and RLAST positions, B and R
+                                  only for outstanding bursts, B after the last W beat, order per ID
+                                  and across IDs (the slave answers in request order), at most
+                                  ``Cfg.axis_outstanding`` bursts per direction; beat counts per TCM
+``od_axi_scoreboard``             byte shadow of the three TCMs (image, committed program stores
+                                  from the retire records, the agent's writes at their B); checks
+                                  every B and R response and the R data on every beat's byte lanes;
+                                  at the end compares every byte the program never stored to with
+                                  the RAMs through the backdoor
+``od_axi_checker``                per port and channel: valid never unknown, low in reset, held with
+                                  an unchanged payload until ready
+``od_axi_mst_agent``              the slave port's agent: issues bursts from the test or a profile;
+                                  a burst waits while a burst of the other direction in flight
+                                  overlaps it; checks that the slave's outputs do not change between
+                                  clock edges (they are functions of registers)
+``od_axi_slv_mem``                the master port's memory: sparse bytes, unwritten bytes a pattern
+                                  of their address, error regions, random SLVERR injection,
+                                  exclusive monitor per ID
+``od_axi_slv_driver``             the master port's responder: random ready, B and R latency, gaps
+                                  between R beats, responses reordered across IDs (order kept per
+                                  ID); checks WLAST
+``od_axi_slv_agent``              the master port's agent (memory, responder, checker)
+``od_axi_mbox``, ``od_axi_cmd``   the program's commands to the test (below)
+``od_axi_bank_probe``             observation of the Y DTCM arbiter: wait of every slave request per
+                                  bank, forced cycles, busy banks, modulo-wrap collisions
+================================  ==================================================================
+
+Expected values. The agent never has a read in flight that overlaps one of its writes in flight,
+so each byte a read returns has one expected value from the agent's side; writes apply in B
+order, which the slave keeps in AW order (checked). A program store reaches its bank from the
+store buffer at a time the ports do not show: a read that starts within 2,000 cycles of a
+program store to one of its bytes may return the value before or after it. The agent writes only
+regions the program reserved for it; the reference model does not see the agent's writes, so a
+program access inside such a region is an error. A reset drops the bursts in flight; the bytes
+of the writes among them are no longer checked until written again.
+
+Program commands. A program talks to its test by writing ``mscratch``: the committed write is in
+the retire record, so no memory address is needed and the model sees an ordinary CSR write.
+``csr_wdata[7:0]`` is the command, ``[31:8]`` the argument: ``0x01`` REGION (a region reserved
+for the agent, 256-byte aligned base), ``0x02`` SIZE (its size), ``0x10`` START / ``0x11`` STOP
+(a traffic phase), ``0x20`` BEGIN / ``0x21`` END (a measured window), ``0x30`` FIGURES,
+``0x40`` PHASE, ``0x41`` MODBASE / ``0x42`` MODCFG (the modulo walk of the Y pointer). Each
+command is recorded with its retire cycle and the monitor's beat counts at that moment, so a
+window's throughput is the difference of two snapshots over the cycles between the two commands.
+The figures a test bench measures take their place in the result list at FIGURES: they are
+numbered after the figures the program stored so far, printed as ``RESULT name cfg #k = value``
+and checked against the same ``+resultK_min`` / ``+resultK_max`` limits.
+
+Reserved regions. The programs put them in ``.ydata`` (2 KB, aligned to 2 KB, so that the region
+ends at a 4 KB boundary in both configurations) and, for the error test, in ``.idata`` (4 KB of
+ITCM from 0x1000); neither is cleared by ``crt0``.
+
+Observation of the Y DTCM arbiter. ``tb_top`` connects the ports of ``u_ydtcm_arb``
+(``core_req_i``, ``core_gnt_o``, ``slv_req_i``, ``slv_gnt_o``, ``bank_busy_i``, ``force_o``) to
+``od_tb_if`` by hierarchical reference, read only; besides the backdoor interface this is the only
+place that names design instances. The probe counts, for every slave request, the cycles it is
+presented up to its grant, and whether a forced cycle found its bank busy with a held partial
+write while it waited (doc/tcm.rst: such a request waits for the next forced cycle).
+
+Tests of the slave port (test classes ``od_test_axi_*``, programs ``cases/axi_*.S``; limits in
+the test list, figures in doc/testplan.rst):
+
+* ``axi_slave_traffic``: two dual-load kernels reading Y DTCM on alternating banks, each timed
+  with ``mcycle`` without and with traffic in one run: a stream at the FIR's rate (one dual load
+  and one ADD16 per cycle, 2,048 dual loads) and a Q15 dot product (PKLL16/PKHH16 and MULH, no
+  MAC instruction). Random traffic during a warm-up; then streaming writes, streaming reads and
+  both. Figures: slowdowns (at most 10 %) and beats per cycle into Y DTCM (at least 0.5).
+* ``axi_wrap_corner``: the requirements' corner case. Dual loads walk four modulo buffers in X
+  and Y DTCM (6 words +4, 5 words +4, 8 words +8 in one bank, 6 words -4); each walk is run eleven
+  times with the agent's bursts into the reserved region starting one cycle later each time. The
+  probe counts the wrap cycles in which the slave requests the bank of the wrapping access and
+  the forced cycles that held a wrapping dual load; the test fails unless every walk had a
+  collision and the one-bank walk a forced cycle at a wrap.
+* ``axi_slave_errors``: every kind of illegal and out-of-range burst as a write and a read, with
+  their legal neighbours, SLVERR on every beat and the bytes of every illegal write read back
+  unchanged; then 400 random bursts, 30 % of them illegal, with random timing.
+* ``axi_starve``: the core reads one Y bank in every cycle; calibrated single-beat probes, then
+  probes, streams with full strobes and streams with partial strobes under the hammering. The
+  longest wait of a slave request must be at most 11 cycles, 22 in the partial-write case; a
+  probe at most 10 cycles slower than with free banks; the core loses at most one cycle in 11.
+
+Not covered yet: the master port (no BIU); resets during AXI traffic (the agents drop their
+bursts and the scoreboard forgets the bytes, but no test asserts a reset under AXI traffic);
+starvation limits other than the reset value (no register writes the limit); exclusive
+responses of the slave agent's memory model are not exercised (the slave port answers exclusives
+OKAY). Verilator is a 2-state simulator, so the unknown-value checks on valid and ready only act
+in a 4-state simulator; the reset check catches a valid driven from an unreset flop.
 
 Tests and the suite
 -------------------

@@ -1,7 +1,9 @@
 // od_env: builds and connects the environment of one top-level test: program image, reference
 // model, retire monitor with its listeners (scoreboard, coverage, end of test, commit log) and
 // watchdog. Loads the program into the design memories through the backdoor interface and into
-// the model, drives the resets, and runs until the test has a verdict.
+// the model, drives the resets, and runs until the test has a verdict. The AXI master agent
+// (with its scoreboard, a retire listener for the program's stores) and the AXI slave agent
+// run in every test; the mailbox listener carries the program's commands to the AXI tests.
 class od_env;
 
   od_tb_cfg                   cfg;
@@ -16,6 +18,10 @@ class od_env;
   od_eot                      eot;
   od_commit_log               clog;
   od_watchdog                 wd;
+  od_axi_mst_agent            axi_mst;      // AXI master agent on the slave port
+  od_axi_slv_agent            axi_slv;      // AXI slave agent on the master port
+  od_axi_mbox                 axi_mbox;     // program commands to the AXI tests
+  od_axi_bank_probe           axi_probe;    // Y DTCM arbiter observation
   longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
   longint unsigned            run_retired;
 
@@ -53,6 +59,13 @@ class od_env;
       clog = new(cfg.commit_log);
       mon.add(clog);
     end
+    axi_mst = new(vif, cfg, st);
+    axi_mst.sb.load(img);
+    axi_slv = new(vif, cfg, st);
+    axi_mbox = new(cfg, st, eot, axi_mst);
+    axi_probe = new(vif, cfg);
+    mon.add(axi_mst.sb);
+    mon.add(axi_mbox);
     return 1'b1;
   endfunction
 
@@ -131,6 +144,8 @@ class od_env;
     cov.set_model(ref_m);
     eot.clear();
     load_memories();
+    axi_mst.sb.load(img);
+    axi_mbox.clear();
     mon.clear();
     repeat (cycles) @(posedge vif.clk);
     @(negedge vif.clk);
@@ -143,6 +158,9 @@ class od_env;
     fork
       mon.run();
       wd.run();
+      axi_mst.run();
+      axi_slv.run();
+      axi_probe.run();
     join_none
   endtask
 
@@ -161,11 +179,14 @@ class od_env;
       ret = run_retired + mon.retired;
       cov.report();
       if (clog != null) clog.close();
-      $display({"SUMMARY %s %s: %0d instructions in %0d cycles (IPC %0.3f), ",
-                "%0d dual-issue groups, %0d checked, %0d mismatches"},
-               cfg.test_name, cfg.cfg_name, ret, cyc,
-               (cyc == 0) ? 0.0 : real'(ret) / real'(cyc), mon.pairs, sb.checked,
-               sb.mismatches);
+      $display("%s", axi_mst.summary());
+      $display("%s", axi_slv.summary());
+      $display("%s", axi_probe.summary());
+      $display("%s", $sformatf({"SUMMARY %s %s: %0d instructions in %0d cycles (IPC %0.3f), ",
+                                "%0d dual-issue groups, %0d checked, %0d mismatches"},
+                               cfg.test_name, cfg.cfg_name, ret, cyc,
+                               (cyc == 0) ? 0.0 : real'(ret) / real'(cyc), mon.pairs,
+                               sb.checked, sb.mismatches));
     end
     if (st.passed && st.errors == 0) begin
       $display("TEST %s %s PASSED (%s)", cfg.test_name, cfg.cfg_name, st.reason);

@@ -1,8 +1,11 @@
 // tb_top: top level of the Omaha-DSP core-complex test bench.
 // Core clock 400 MHz and debug clock 100 MHz, asynchronous to each other (the debug period is
-// 10.002 ns and starts with an offset, so the phase drifts). The AXI and APB ports and the
-// interrupt inputs are held idle. The test named by +test= (dv/tests) drives the resets and
-// runs the program; the simulation exits non-zero when the test fails.
+// 10.002 ns and starts with an offset, so the phase drifts). The AXI4 slave port is driven by
+// the AXI master agent and the AXI4 master port answered by the AXI slave agent, both through
+// od_tb_if (idle until an agent drives them); the APB port and the interrupt inputs are held
+// idle. The ports of the Y DTCM arbiter are observed (read only) for the bank probe of the AXI
+// tests. The test named by +test= (dv/tests) drives the resets and runs the program; the
+// simulation exits non-zero when the test fails.
 module tb_top;
   timeunit 1ns;
   timeprecision 1ps;
@@ -29,17 +32,33 @@ module tb_top;
   );
   od_tb_backdoor_if bd ();
 
-  // Idle bus ports: no master response, no slave request, no APB access, no interrupt
-  od_axi_pkg::mst_req_t       axim_req;
-  od_axi_pkg::mst_rsp_t       axim_rsp;
-  od_axi_pkg::slv_req_t       axis_req;
-  od_axi_pkg::slv_rsp_t       axis_rsp;
+  // Sampling strobe of the bus agents: high from 0.25 ns before each rising clock edge up to
+  // the edge (od_tb_if)
+  initial begin
+    tb_if.smp = 1'b0;
+    forever begin
+      @(negedge clk);
+      #1ns tb_if.smp = 1'b1;
+      @(posedge clk);
+      tb_if.smp = 1'b0;
+    end
+  end
+
+  // Y DTCM arbiter observation (read only, ports of od_tcm_arb)
+  assign tb_if.y_core_valid   = dut.u_ydtcm_arb.core_req_i.valid;
+  assign tb_if.y_core_addr    = 32'(dut.u_ydtcm_arb.core_req_i.addr);
+  assign tb_if.y_core_gnt     = dut.u_ydtcm_arb.core_gnt_o;
+  assign tb_if.y_slv_valid[0] = dut.u_ydtcm_arb.slv_req_i[0].valid;
+  assign tb_if.y_slv_valid[1] = dut.u_ydtcm_arb.slv_req_i[1].valid;
+  assign tb_if.y_slv_gnt      = dut.u_ydtcm_arb.slv_gnt_o;
+  assign tb_if.y_busy         = dut.u_ydtcm_arb.bank_busy_i;
+  assign tb_if.y_force        = dut.u_ydtcm_arb.force_o;
+
+  // Idle ports: no APB access, no interrupt
   od_apb_pkg::apb_req_t       apb_req;
   od_apb_pkg::apb_rsp_t       apb_rsp;
   logic [Cfg.irq_sources-1:0] irq;
 
-  assign axim_rsp = '0;
-  assign axis_req = '0;
   assign apb_req  = '0;
   assign irq      = '0;
 
@@ -53,10 +72,10 @@ module tb_top;
     .test_mode_i(1'b0),
     .boot_addr_i(tb_if.boot_addr),
     .hart_id_i  (tb_if.hart_id),
-    .axim_req_o (axim_req),
-    .axim_rsp_i (axim_rsp),
-    .axis_req_i (axis_req),
-    .axis_rsp_o (axis_rsp),
+    .axim_req_o (tb_if.axim_req),
+    .axim_rsp_i (tb_if.axim_rsp),
+    .axis_req_i (tb_if.axis_req),
+    .axis_rsp_o (tb_if.axis_rsp),
     .apb_req_i  (apb_req),
     .apb_rsp_o  (apb_rsp),
     .irq_i      (irq),

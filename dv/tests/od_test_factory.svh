@@ -14,6 +14,26 @@ class od_test_factory;
         t = new(c, v, b);
         return t;
       end
+      "axi_errors": begin
+        od_test_axi_errors t;
+        t = new(c, v, b);
+        return t;
+      end
+      "axi_traffic": begin
+        od_test_axi_traffic t;
+        t = new(c, v, b);
+        return t;
+      end
+      "axi_starve": begin
+        od_test_axi_starve t;
+        t = new(c, v, b);
+        return t;
+      end
+      "axi_wrap": begin
+        od_test_axi_wrap t;
+        t = new(c, v, b);
+        return t;
+      end
       default: begin
         od_test_program t;
         c.config_error = {"unknown test class ", c.test_class};

@@ -4,6 +4,11 @@ package od_test_pkg;
   `include "od_test_base.svh"
   `include "od_test_program.svh"
   `include "od_test_reset.svh"
+  `include "od_test_axi_base.svh"
+  `include "od_test_axi_errors.svh"
+  `include "od_test_axi_traffic.svh"
+  `include "od_test_axi_starve.svh"
+  `include "od_test_axi_wrap.svh"
   `include "od_test_factory.svh"
 
 endpackage
