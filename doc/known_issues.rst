@@ -11,11 +11,11 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-BIU (AXI4 master)                      built and at the top level, tested in its unit
-                                       testbench (``dv/unit/biu``); no top-level program
-                                       exercises AXI-space fetches, loads or stores yet; the
-                                       write-error capture register is not memory-mapped
-                                       (the core-local decoder is not built)
+BIU write-error capture register      the BIU captures write errors and drives ``bus_err_o``,
+                                       but the capture register is not memory-mapped (the
+                                       core-local decoder is not built) and no top-level test
+                                       injects AXI errors (the reference model has no
+                                       bus-error hook)
 interrupt controller, machine timer,   built as units with a unit testbench (``dv/unit/irq``),
 software interrupt                     not at the top level: no interrupt is ever taken,
                                        ``irq_i`` is unused, the core-local region faults on
