@@ -1,2 +1,4 @@
 rtl/trap/od_csr.sv
 rtl/trap/od_trap.sv
+rtl/trap/od_pmp_pkg.sv
+rtl/trap/od_pmp.sv
