@@ -28,7 +28,11 @@ FPU (F extension)                      built as a unit (``rtl/fpu``), not in the
                                        reference model implements F; ``mstatus.FS`` is not
                                        implemented in the model (reads 0) while the FPU page
                                        proposes reading Dirty: to settle at integration
-PMP                                    not in the pipeline: ``pmpcfg``/``pmpaddr`` are illegal
+PMP                                    built as a unit (``rtl/trap/od_pmp.sv``,
+                                       ``dv/unit/pmp``), not in the pipeline: ``pmpcfg`` and
+                                       ``pmpaddr`` are illegal, no access is checked; its unit
+                                       testbench was written by its designer (the rule asks
+                                       for another engineer)
 debug unit (APB)                       not in the pipeline: APB answers every access with
                                        PSLVERR; ``halted_o`` is 0
 starvation-limit register              the TCM arbiters keep the reset limit (10); no CSR or
