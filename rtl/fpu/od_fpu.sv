@@ -228,6 +228,7 @@ module od_fpu
 
   od_fpu_cvt u_cvt (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .test_en_i   (test_en_i),
       .ld_e2_i     (e2_load),
       .uns_i       (req.op inside {FOP_CVT_WU_S, FOP_CVT_S_WU}),

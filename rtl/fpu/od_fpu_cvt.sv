@@ -13,6 +13,10 @@ module od_fpu_cvt
 (
     // Clock and scan
     input  logic            clk_i,         // clock
+    // Reset: only disables the assertions (the records here are datapath registers, not reset)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            rst_ni,        // asynchronous reset, active low
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            test_en_i,     // scan enable: clock gate on
     // E1 operand
     input  logic            ld_e2_i,       // E1 moves to E2 with an FP operation
@@ -181,7 +185,7 @@ module od_fpu_cvt
 `ifndef SYNTHESIS
   // Values at or above 2^24 have no fraction bits, so they never round.
   a_cvt_no_round_large :
-  assert property (@(posedge clk_i) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       ld_e2_i
   ) && (e2_q.mag >= 32'h0100_0000) |-> !e2_q.guard && !e2_q.sticky)
   else $error("od_fpu_cvt: fraction bits on an integer-valued operand");
