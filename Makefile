@@ -61,18 +61,27 @@ elab-%:
 # ------------------------------------------------------------------------------------------------
 # test
 # ------------------------------------------------------------------------------------------------
-UNIT_TESTS := $(sort $(wildcard dv/unit/*/run.sh)) dv/ref/test/run.sh
+# Unit testbenches (dv/unit/<name>/run.sh) and the reference-model tests (dv/ref/test/run.sh),
+# run in parallel; each writes build/unit/<name>.log and a verdict file, the summary reads them.
+UNIT_NAMES := $(sort $(notdir $(patsubst %/run.sh,%,$(wildcard dv/unit/*/run.sh)))) ref
 
 test: unit-test dv-test dv-qemu
 
-unit-test:
-	@mkdir -p $(BUILD)/unit
-	@pass=0; fail=0; for t in $(UNIT_TESTS); do \
-	  name=$$(basename $$(dirname $$t)); \
-	  if bash $$t > $(BUILD)/unit/$$name.log 2>&1; then pass=$$((pass+1)); echo "PASS unit $$name"; \
-	  else fail=$$((fail+1)); echo "FAIL unit $$name (log: build/unit/$$name.log)"; \
-	       tail -20 $(BUILD)/unit/$$name.log; fi; \
+unit-test: $(addprefix $(BUILD)/unit/,$(addsuffix .verdict,$(UNIT_NAMES)))
+	@pass=0; fail=0; for n in $(UNIT_NAMES); do \
+	  if grep -q '^PASS' $(BUILD)/unit/$$n.verdict 2>/dev/null; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "FAIL unit $$n (log: build/unit/$$n.log)"; \
+	       tail -20 $(BUILD)/unit/$$n.log; fi; \
 	done; echo "unit: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+$(BUILD)/unit/%.verdict: FORCE
+	@mkdir -p $(BUILD)/unit
+	@script=$$(if [ "$*" = ref ]; then echo dv/ref/test/run.sh; else echo dv/unit/$*/run.sh; fi); \
+	if bash $$script > $(BUILD)/unit/$*.log 2>&1; then echo "PASS unit $*" | tee $@; \
+	else echo "FAIL unit $*" | tee $@; fi
+
+.PHONY: FORCE
+FORCE:
 
 include dv/dv.mk
 
