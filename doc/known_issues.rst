@@ -100,4 +100,8 @@ Known weaknesses
   write-mask polarity and read-during-write behaviour are taken from the pin names.
 * The test bench holds reset for four clock edges before loading the memories: the simulator
   starts flops at random values and applies an asynchronous reset only on a falling edge.
+* The unit testbenches of the AXI slave, BIU, interrupt controller, hardware-loop unit, PMP,
+  AGU, execute units and common cells were written by the units' designers (against models
+  written from the units' pages); the rule asks for another engineer. The top-level suite and
+  the align, TCM, MAC, loop-buffer and FPU testbenches are independent.
 * The test bench itself is not lint-clean under Verilator ``-Wall`` (class-member warnings).

@@ -152,3 +152,25 @@ Before the backdoor preload the testbench applies a reset edge. A reset that is 
 zero without an edge acts only at the first clock edge, and in a two-state simulator that
 edge acts on random bank state and can write a random RAM word. Top-level testbenches that
 preload the TCMs need the same order.
+
+Other unit testbenches
+----------------------
+
+=========================  =================================  =====================================
+folder                     page                               written by
+=========================  =================================  =====================================
+``dv/unit/mac``            doc/unit_tb_mac.rst                an engineer other than the designer
+``dv/unit/loop_buffer``    doc/unit_tb_loop_buffer.rst        an engineer other than the designer
+``dv/unit/fpu``            doc/unit_tb_fpu.rst                an engineer other than the designer
+``dv/unit/axi_slave``      doc/axi_slave.rst (verification)   the designer
+``dv/unit/biu``            doc/biu.rst (verification)         the designer
+``dv/unit/irq``            doc/irq.rst (verification)         the designer
+``dv/unit/hwloop``         doc/hwloop.rst (verification)      the designer
+``dv/unit/pmp``            doc/pmp.rst (verification)         the designer
+``dv/unit/agu``            doc/lsu.rst (verification)         the designer
+``dv/unit/exec``           doc/exec.rst (verification)        the designer
+``dv/unit/common``         doc/common.rst (verification)      the designer
+=========================  =================================  =====================================
+
+The designer-written ones check against models written from the unit's page; an independent
+testbench for each of them is still owed (doc/known_issues.rst).
