@@ -1,0 +1,517 @@
+Debug unit
+==========
+
+This page is the specification and microarchitecture of ``rtl/debug``: the APB slave
+``od_dbg_apb`` in the debug clock domain, the core-side debug control ``od_dbg_core`` in the
+core clock domain (with its submodules ``od_dbg_exec``, ``od_dbg_run`` and ``od_dbg_access``),
+and ``od_dbg``, which connects the two through the common crossing cells. It is also the
+register page of the APB debug port. The design is our own; it follows no external debug
+specification. ``rtl/debug/debug.f`` lists the files; types and the register map constants are
+in ``rtl/debug/od_dbg_pkg.sv``.
+
+Summary
+-------
+
+* APB4 slave, 16-bit address, 32-bit data, in its own clock domain (100 MHz).
+* Halt (precise, at an instruction boundary), resume, single step, halt on reset.
+* Register access of a halted core: GPR, FPR, every CSR (which includes the DSP programmer's
+  state: address registers, loops, accumulators, flags) and the debug PC.
+* Memory access through the debug requester of each TCM arbiter (lowest priority, no starvation
+  guarantee) or the BIU for AXI space, while the core runs or is halted; byte, halfword and word,
+  with auto-increment.
+* ``Cfg.num_breakpoints`` instruction breakpoints (4 in npu-control, 2 in sensor-hub) and
+  ``Cfg.num_watchpoints`` data watchpoints (2 and 1) with address, mask and load/store enables.
+* Loop-buffer inspection through the side-effect-free debug read port of the loop buffer.
+* An access that needs a halted core while it runs, an undefined address and every other refused
+  access end with PSLVERR; the ``ERR`` register tells why.
+
+Structure and clock domains
+---------------------------
+
+::
+
+   debug clock (dbg_clk_i)         |  core clock (clk_i)
+                                   |
+   APB --> od_dbg_apb -- request --|-> cdc --> od_dbg_exec --- op ---> od_dbg_access
+           register map            |           (debug reset)           (core or debug reset)
+           local registers         |           CTRL, BP, WP   <- done   GPR, FPR, CSR, DPC,
+               ^  <---- response --|-- cdc <--      |          od_sync  TCM, BIU, loop buffer
+               |  <---- status ----|-- od_sync <- status
+                                   |                v
+                                   |           od_dbg_run (core or debug reset): halt request,
+                                   |           step, breakpoints, watchpoints, cause <-> od_core
+
+The only signals that cross between the clock domains are the two words of the handshake
+crossings (request, response) and the status bits through ``od_sync``. ``od_dbg`` holds only
+these instances; it has no logic of its own.
+
+* ``od_dbg_apb`` decodes every APB access. ``ID``, ``STATUS``, ``ERR``, ``MEM_ADDR`` and
+  ``MEM_CTRL`` live in the debug domain and answer there. Every other register touches
+  core-domain state: the access becomes one ``od_dbg_req_t`` (space, direction, size, address,
+  write data) through the request crossing; the transfer waits with PREADY low until the
+  ``od_dbg_rsp_t`` (error code, read data) returns through the response crossing. One transfer
+  is handled at a time, so one word is in flight per direction.
+* ``od_dbg_exec`` takes the request word, answers the debug registers that it holds itself
+  (``CTRL``, breakpoint and watchpoint registers, the reset flag) and turns every other request
+  into an operation of ``od_dbg_access``. It takes the request word from its crossing in the
+  cycle in which it puts the response word into the other one.
+* ``od_dbg_access`` executes one operation at a time on the core's ports.
+* ``od_dbg_run`` holds the halt request, the step state, the breakpoint and watchpoint compares
+  and the halt cause.
+
+Resets
+------
+
+Three resets, each asserted asynchronously and released through ``od_rst_sync`` (supplied by
+``od_dsp_top``):
+
+=====================  ===============  =====================================================
+reset                  source, clock    resets
+=====================  ===============  =====================================================
+``dbg_rst_ni``         debug pin,       ``od_dbg_apb``, the debug-side ends of both crossings,
+                       ``dbg_clk_i``    the status synchronizer
+``dbg_core_rst_ni``    debug pin,       the core-side ends of both crossings, ``od_dbg_exec``
+                       ``clk_i``        (configuration: ``CTRL``, breakpoints, watchpoints;
+                                        the reset flag), the reset-domain synchronizer
+``rst_ni``             core pin,        the core; ``od_dbg_run`` and ``od_dbg_access`` see the
+                       ``clk_i``        AND of ``rst_ni`` and ``dbg_core_rst_ni``
+=====================  ===============  =====================================================
+
+Both ends of each crossing are reset by the same source (the debug reset), as the handshake
+crossing requires, so no reset ever loses or repeats a crossing word. A core reset does not
+touch the crossings or the configuration: breakpoints, watchpoints and halt on reset survive it,
+as a debugger expects.
+
+What happens when one side is reset alone:
+
+* **Core reset, debug side running.** The core, ``od_dbg_run`` and ``od_dbg_access`` are reset:
+  a halt request or step ends, the core comes out of reset running unless ``CTRL.HALT_ON_RESET``
+  is set, an operation in progress is abandoned (a TCM or BIU request is withdrawn together with
+  the arbiters and the BIU, which are reset too). ``od_dbg_exec`` sees the reset through the
+  reset-domain synchronizer within two cycles and answers the request in progress, and every
+  request that needs the core while it stays in reset, with ``ERR_RESET``; the APB transfer
+  completes with PSLVERR. ``CTRL``, breakpoint and watchpoint accesses keep working during the
+  core reset. ``STATUS.IN_RESET`` is set while the core is in reset and ``STATUS.CORE_RESET``
+  stays set until ``CMD.CLR_RESET`` (after power-on it is set too). The core reset lasts at
+  least two core cycles after its release is requested (``od_rst_sync``), and the flag that
+  shows it to ``od_dbg_exec`` is held low until the first cycle after the release, so a core
+  reset is never missed.
+* **Debug reset, core running.** The APB slave, both crossings, ``od_dbg_exec``, ``od_dbg_run``
+  and ``od_dbg_access`` are reset: the configuration returns to its reset values (breakpoints and
+  watchpoints off, no halt on reset), the halt request drops, so a halted core resumes at its
+  debug PC and runs on; an operation in progress is abandoned. An APB transfer whose access
+  phase continues across the reset is handled as a new access after the reset. A debug write
+  that is in its one write cycle when the reset asserts may or may not take place.
+
+Reset-domain crossing inside the core clock domain: ``od_dbg_exec`` (debug reset) must not
+sample signals that a core reset changes asynchronously. The core-live flag (a register reset
+by ``rst_ni`` alone), ``halted_i``, the halt request and the done flag and tag of
+``od_dbg_access`` reach it through a two-flop ``od_sync`` reset by ``dbg_core_rst_ni``. The
+result of an operation (error code and read data) is a register without reset that holds its
+value while the done flag is seen; it is only read with the synchronized done flag. In the
+other direction ``od_dbg_run`` and ``od_dbg_access`` are reset by both resets, so they may
+sample the configuration and the operation of ``od_dbg_exec`` directly. The core-live flag
+resets to 1 in the synchronizer: right after a debug reset no request can be pending, and the
+core is not taken for one in reset.
+
+Register map
+------------
+
+All registers are 32 bits, word aligned. Access: R read, W write, RW both; *core* marks a
+register whose access crosses into the core domain (PREADY low for the round trip); *halted*
+marks one that needs a halted core (else ``ERR_NOT_HALTED``). A read of a write-only register,
+a write of a read-only one, an address not listed, an address with ``PADDR[1:0] != 0`` and a
+write with ``PSTRB != 4'hF`` end with PSLVERR and ``ERR_DECODE``. ``PPROT`` is ignored. Bits not
+listed read 0 and ignore writes. A refused access changes nothing; its PRDATA is 0.
+
+=================  ==========  ===========  =================================================
+offset             name        access       content
+=================  ==========  ===========  =================================================
+``0x0000``         ID          R            [31:24] 0xD5, [23:20] version 1, [19:16] log2 of
+                                            the loop-buffer ways, [15:8] loop-buffer lines,
+                                            [7:4] watchpoints, [3:0] breakpoints
+``0x0004``         STATUS      R            [0] HALTED, [1] HALT_REQ (a halt is requested or
+                                            held), [2] CORE_RESET (sticky: the core was reset
+                                            since the last CLR_RESET), [3] IN_RESET (the core is
+                                            in reset now); synchronized from the core domain
+``0x0008``         CMD         W, core      [0] HALT, [1] RESUME, [2] STEP, [3] CLR_RESET; at
+                                            most one of [2:0] per write (else ERR_ILLEGAL)
+``0x000C``         CTRL        RW, core     [0] HALT_ON_RESET
+``0x0010``         CAUSE       R, core      [2:0] cause of the last halt (below), [9:8] index
+                                            of the breakpoint or watchpoint
+``0x0014``         ERR         R, W clears  [2:0] code of the last failed access (below); a
+                                            write of any value clears it
+``0x0020``         MEM_ADDR    RW           byte address of the next memory access
+``0x0024``         MEM_CTRL    RW           [1:0] SIZE (0 byte, 1 halfword, 2 word; 3 is
+                                            refused with ERR_ILLEGAL), [4] AUTOINC; reset:
+                                            SIZE 2, AUTOINC 0
+``0x0028``         MEM_DATA    RW, core     a read or write performs the memory access
+``0x0100 + 4n``    BP_ADDR[n]  RW, core     [31:1] instruction address, [0] enable;
+                                            n < ``Cfg.num_breakpoints``
+``0x0200 + 16n``   WP_ADDR[n]  RW, core     watched address; n < ``Cfg.num_watchpoints``
+``0x0204 + 16n``   WP_MASK[n]  RW, core     a 1 excludes that address bit from the compare
+``0x0208 + 16n``   WP_CTRL[n]  RW, core     [0] LOAD, [1] STORE (match enables)
+``0x1000 + 4n``    GPR x[n]    RW, halted   x0 reads 0 and ignores writes
+``0x1080 + 4n``    FPR f[n]    RW, halted   ERR_ILLEGAL while the core has no FPU
+``0x1100``         DPC         RW, halted   PC of the next instruction; a write sets where the
+                                            core resumes (bit 0 set: ERR_ILLEGAL)
+``0x2000 + 16i``   LB[i].TAG   R, core      {line address [31:3], L, E, V} of loop-buffer
+                                            line i (i < ``Cfg.lb_lines``; set i mod sets, way
+                                            i / sets)
+``0x2004 + 16i``   LB[i].LO    R, core      line data [31:0]
+``0x2008 + 16i``   LB[i].HI    R, core      line data [63:32]
+``0x4000 + 4n``    CSR n       RW, halted   CSR number n (0 to 4095), with machine privilege;
+                                            an illegal access gives ERR_ILLEGAL
+=================  ==========  ===========  =================================================
+
+Reset values: every register 0 except ``MEM_CTRL`` (0x2) and ``STATUS.CORE_RESET`` (set when the
+core was in reset after the debug side left reset, which is the case at power-on).
+
+Halt causes (``CAUSE[2:0]``, ``od_dbg_cause_e``): 0 none since reset, 1 HALT command, 2 step, 3
+breakpoint, 4 watchpoint, 5 halt on reset. The cause is recorded when the halt is requested;
+when several requests start the same halt, the priority is watchpoint, breakpoint, step, HALT
+command, reset.
+
+Error codes (``ERR[2:0]``, ``od_dbg_err_e``, also the status of a response word):
+
+=====  ==================  ================================================================
+code   name                meaning
+=====  ==================  ================================================================
+0      ERR_NONE            no error
+1      ERR_NOT_HALTED      GPR, FPR, CSR or DPC access, or STEP, while the core runs
+2      ERR_ILLEGAL         illegal CSR access, FPR without FPU, odd DPC, two run commands in
+                           one CMD write, MEM_CTRL size 3
+3      ERR_ACCESS          memory access to the core-local region, or a bus error of the BIU
+4      ERR_RESET           the core is in reset (or was reset during the access)
+5      ERR_DECODE          undefined address or direction, misaligned PADDR, partial PSTRB
+6      ERR_ALIGN           MEM_ADDR not aligned to the access size
+=====  ==================  ================================================================
+
+Accesses and latency
+--------------------
+
+A local register completes in the second cycle of its access phase (one wait state, PREADY and
+PRDATA from registers). A core access: first access cycle, decode; second, the request enters
+the crossing; ``SyncStages`` (2) core cycles later it is visible to ``od_dbg_exec``, which
+decides it in the next cycle; a debug register of ``od_dbg_exec`` answers in the cycle after
+that; an operation adds its own cycles in ``od_dbg_access`` and two for the synchronized done
+flag; the response crosses in ``SyncStages`` debug cycles, the APB side takes it in the next
+cycle and completes in the one after. Measured in the unit testbench (debug 10 ns, core
+2.502 ns, phase drifting), access phase including the completing cycle:
+
+=======================================  ==================  ==========================
+access                                   debug cycles        time
+=======================================  ==================  ==========================
+local register (STATUS)                  2                   20 ns
+core-side debug register (CTRL, BP, WP)  6 to 7              60 to 70 ns
+GPR of a halted core                     8                   80 ns
+memory read, X DTCM granted at once      8                   80 ns
+=======================================  ==================  ==========================
+
+Each synchronizer can add one cycle of its clock in silicon (sampling uncertainty); the
+testbench bounds (5 to 9 for a debug register, 6 to 11 for a GPR, 6 to 12 for memory) allow
+for it.
+
+Memory accesses: ``MEM_DATA`` performs one access of ``2^SIZE`` bytes at ``MEM_ADDR``; a read
+returns the data zero-extended from bit 0, a write takes it from the low bits of PWDATA. After a
+successful access with ``AUTOINC``, ``MEM_ADDR`` advances by ``2^SIZE``; a refused access leaves
+it. The region of the address (``od_pkg::addr_region``) picks the path:
+
+* ITCM, X DTCM, Y DTCM: the debug requester port of that TCM's arbiter (doc/tcm.rst): the
+  request (byte offset, byte enables, data in its lanes; for the ITCM the word placed in its
+  half of the 64-bit line) is held until granted, read data arrive in the cycle after the grant.
+  Debug has the lowest priority and no starvation guarantee: while the core, the drain and the
+  AXI slave take a bank in every cycle, the APB transfer waits. A partial write is a
+  read-modify-write in the bank controller. One cycle after the grant of an ITCM write,
+  ``lb_inval_o`` invalidates the loop buffer, which may hold the old line.
+* The core-local region: ``ERR_ACCESS`` (the interrupt controller, timer and bus-error capture
+  are reached by the LSU only).
+* Every other address: the BIU debug port (below). A bus error gives ``ERR_ACCESS``.
+
+Memory accesses do not need a halted core. They are not ordered with the core's own accesses;
+a store of the core in its store buffer is not seen until it has drained.
+
+Run control
+-----------
+
+Halt. ``od_dbg_run`` raises ``halt_req_o``; the core issues nothing more from D (halt request
+and ``issue_block_o``), lets the instructions in E1, E2 and W complete (commit or trap) and is
+halted in the first cycle in which a halt is requested and E1, E2 and W are empty; it reports
+``halted_i`` (a register) from the next cycle. The halt is precise: every older instruction has
+left W, none younger has executed, and DPC (``dpc_i``) is the PC of the next instruction in
+program order: the next PC of the last instruction that left W (its retire-record ``next_pc``:
+the target of a taken transfer, the loop start after a taken back edge, the trap entry after an
+exception, ``mepc`` after MRET), or the boot address when none has left W since reset. No
+instruction that reached E1 is discarded, so a halt never repeats a memory access. A WFI in W
+retires when a halt is requested (the halt request counts as a wake-up). While a halt is
+requested or the core is halted, interrupts are not taken (``irq_mask_o``). A halt request that
+meets a load waiting for the AXI master waits for that load.
+
+Resume. ``CMD.RESUME`` lowers the halt request; a halted core redirects fetch to DPC (a debug
+redirect that also rebuilds the fetch-side loop state from the committed loop registers) and
+runs. The RESUME transfer completes when the core has left the halted state, so a STATUS read
+after it never shows the old halt. RESUME of a running core withdraws a pending halt request.
+
+Step. ``CMD.STEP`` (halted core only) resumes with ``step_o`` set: the core issues the older
+instruction of its next bundle alone, ``od_dbg_run`` requests a halt in the cycle after that
+issue, and the core halts once the instruction has left W (cause STEP). Exactly one instruction
+leaves W: it commits, or it traps, and then DPC is the trap entry. A step of the last
+instruction of a hardware-loop body commits it, which decrements the count once, and DPC is the
+loop start when the back edge was taken (the instruction's next PC), the sequential PC on the
+last iteration. Interrupts are masked during a step.
+
+Halt on reset. With ``CTRL.HALT_ON_RESET`` set, ``od_dbg_run`` requests a halt in the first
+cycle after a reset; the core halts before its first instruction issues, DPC is the boot
+address, cause RESET. The setting is kept across core resets (debug reset only).
+
+Breakpoints are compared at D with the PCs of both bundle positions (``d_pc_i[p]`` bits
+[31:1], so 16-bit instructions are matched at any halfword). A matching position and every
+younger one do not issue. When the matching instruction is the oldest in D and E1, E2 and W are
+empty, the breakpoint fires: halt request, cause BP and the lowest matching index. The halt
+therefore happens before the instruction executes, with DPC at it. Because it waits for an empty
+pipeline, an instruction on a path that an older branch or trap discards never fires. The first
+instruction issued after a resume or step ignores a breakpoint at position 0, so execution leaves
+a breakpoint address; the breakpoint fires again on its next pass.
+
+Watchpoints are compared with the slot-0 data access in E2 (``e2_acc_i``: both addresses of
+the dual load): watchpoint n matches when it is enabled for the kind (load or store) and
+``((addr ^ WP_ADDR) & ~(WP_MASK | size_bits)) == 0``, where ``size_bits`` are the low address
+bits inside the access (0, 1 or 3): a watched byte matches every access that covers it.
+``wp_hit_o`` goes with the instruction into W. The halt comes after the access: when the
+instruction commits, the core kills everything younger and refetches its next PC (like the
+refetch of FENCE.I), and reports ``wp_commit_i``; ``od_dbg_run`` requests the halt, cause WP
+with the lowest index. DPC is the PC after the access. A predicated-off or faulting access does
+not match; an instruction that traps does not halt.
+
+od_dbg_core ports
+-----------------
+
+Parameters: ``Cfg``; type parameters ``dbg_req_t``, ``dbg_rsp_t`` (crossing words),
+``rf_req_t``, ``rf_rsp_t``, ``pc_wr_t``, ``acc_t``, ``biu_req_t``, ``biu_rsp_t`` (defaults in
+``od_dbg_pkg``), ``csr_rd_req_t``, ``csr_wr_t`` (od_pkg), ``itcm_req_t``, ``itcm_rsp_t``,
+``dtcm_req_t``, ``dtcm_rsp_t`` (od_tcm_pkg). ``NumWp = max(1, Cfg.num_watchpoints)``;
+``LbIdxPW``, ``LbWayPW`` as the loop buffer's set and way port widths. ``od_dbg`` has the same
+core-side ports plus ``dbg_clk_i``, ``dbg_rst_ni``, ``apb_req_i``, ``apb_rsp_o`` and
+``dbg_core_rst_ni`` (the name of ``dbg_rst_ni`` of ``od_dbg_core``).
+
+======================  ===  ======================  ==========================================
+port                    dir  type                    meaning and timing
+======================  ===  ======================  ==========================================
+``clk_i``               in   ``logic``               core clock
+``rst_ni``              in   ``logic``               core-domain reset
+``dbg_rst_ni``          in   ``logic``               debug reset released in ``clk_i``
+``req_valid_i`` ...     \-   \-                      request crossing (destination side):
+``req_ready_o``,                                     valid, ready, word; response crossing
+``req_i``,                                           (source side): valid, ready, word
+``rsp_valid_o``,
+``rsp_ready_i``,
+``rsp_o``
+``status_o``            out  ``od_dbg_status_t``     halted, halt requested, reset flag, in
+                                                     reset; registers, to ``od_sync``
+**run control**
+``halt_req_o``          out  ``logic``               register-based: stop issue, drain, halt
+``step_o``              out  ``logic``               register: a step is in progress
+``irq_mask_o``          out  ``logic``               take no interrupt (halt requested, halted
+                                                     or stepping)
+``halted_i``            in   ``logic``               core register: halted (E1, E2, W empty,
+                                                     nothing issues)
+``issue_i``             in   ``logic``               D hands at least one instruction to E1 at
+                                                     the end of this cycle (not discarded)
+``pipe_empty_i``        in   ``logic``               E1, E2 and W are empty (registers)
+**breakpoints (D)**
+``d_valid_i[2]``        in   ``logic``               align bundle position valid, [0] older
+``d_pc_i[2]``           in   ``word_t``              its PC (align registers)
+``issue_block_o[2]``    out  ``logic``               combinational: the position may not issue
+                                                     in this cycle
+**watchpoints**
+``e2_acc_i``            in   ``acc_t``               slot-0 access in E2 (E2 registers): valid
+                                                     when performed, store, size, address, dual
+                                                     load and its Y address
+``wp_hit_o[NumWp]``     out  ``logic``               combinational: watchpoint n matches;
+                                                     registered by the core with the W record
+``wp_commit_i[NumWp]``  in   ``logic``               the W instruction with these hits commits
+                                                     in this cycle
+**registers (halted)**
+``gpr_req_o``           out  ``rf_req_t``            one cycle: valid, write, index, data; the
+                                                     core reads or writes the register then
+``gpr_rsp_i``           in   ``rf_rsp_t``            same cycle: ``err`` (0), read value
+``fpr_req_o``           out  ``rf_req_t``            as GPR, for the FPR file
+``fpr_rsp_i``           in   ``rf_rsp_t``            ``err`` set while there is no FPU
+``csr_rd_req_o``        out  ``csr_rd_req_t``        one cycle: ``re`` and number, on the E1
+                                                     read port of the CSR bus
+``csr_rd_we_o``         out  ``logic``               the access writes (read-only check)
+``csr_rdata_i``         in   ``word_t``              same cycle: merged read data
+``csr_illegal_i``       in   ``logic``               same cycle: illegal with machine privilege
+``csr_wr_o``            out  ``csr_wr_t``            one cycle after a legal check: the W write
+                                                     broadcast
+``dpc_i``               in   ``word_t``              the core's next PC (valid while halted)
+``dpc_wr_o``            out  ``pc_wr_t``             one cycle: new next PC
+**memory**
+``itcm_req_o``,         out  ``itcm_req_t``,         debug requesters of the ITCM, X DTCM and Y
+``xdtcm_req_o``,             ``dtcm_req_t``          DTCM arbiters (doc/tcm.rst), from
+``ydtcm_req_o``                                      registers, held until granted, one at a
+                                                     time
+``*_gnt_i``             in   ``logic``               the arbiter's debug grant (late)
+``*_rsp_i``             in   ``*_rsp_t``             read data the cycle after the grant
+``lb_inval_o``          out  ``logic``               register: an ITCM write was granted last
+                                                     cycle; invalidate the loop buffer
+``biu_req_o``           out  ``biu_req_t``           BIU debug request, held until ``gnt``
+``biu_gnt_i``           in   ``logic``               the BIU takes the request
+``biu_rsp_i``           in   ``biu_rsp_t``           one response per granted request
+**loop buffer**
+``lb_req_o``,           out  ``logic``, set, way     one cycle: read line (set, way) through the
+``lb_set_o``,                                        debug read port of ``od_loop_buffer``
+``lb_way_o``
+``lb_valid_i``,         in   as ``od_loop_buffer``   the response of the read of the previous
+``lb_line_i``,                                       cycle
+``lb_v_i``, ``lb_e_i``,
+``lb_l_i``,
+``lb_data_i``
+======================  ===  ======================  ==========================================
+
+BIU debug port (``od_dbg_biu_req_t``, ``od_dbg_biu_rsp_t``): request ``valid``, ``we``, byte
+``addr`` (naturally aligned), ``size`` (log2 bytes), ``be`` (byte enables of the word holding
+the access), ``wdata`` (in its byte lanes); held, unchanged, until ``gnt`` (same cycle). One
+response per granted request, in order: ``valid`` for one cycle, ``err`` for SLVERR or DECERR,
+``rdata`` the 32-bit word holding a read (bytes in their lanes). A write answers when its B
+response has returned, so its error is reported to the debugger (not the imprecise bus-error
+interrupt). The BIU serves it as a third requester of single-beat AXI transactions with its own
+ID, after loads and fetches. Until the BIU has this port, ``od_dsp_top`` answers every request
+in the cycle after it with ``err``, so every non-TCM address outside the core-local region ends
+with ``ERR_ACCESS`` (PSLVERR).
+
+Integration into the core and the top level
+-------------------------------------------
+
+The steps for ``od_core``, ``od_trap``, ``od_csr`` and ``od_dsp_top``; nothing else in the
+pipeline changes.
+
+1. D stage (``od_core_id``): the issue decision of ``od_issue`` sees
+   ``d_stall | issue_block`` for the two bundle positions (the scoreboard is unchanged);
+   ``d_valid_i`` and ``d_pc_i`` are ``bundle[p].valid`` and ``bundle[p].pc``; ``issue_i`` is
+   ``|d_valid`` (the issued, not killed, slots). The interlock event counter should not count
+   cycles blocked by debug.
+2. Halted state and debug PC (``od_trap``): ``halted_q`` is set in the cycle after
+   ``halt_req && pipe_empty`` and cleared in the cycle after ``!halt_req``; in the cycle that
+   clears it, ``od_trap`` issues a registered redirect of cause ``REDIR_DEBUG`` to the next PC,
+   which flushes fetch and the align unit and rebuilds the fetch-side loop state like every trap
+   redirect. The next-PC register takes the ``next_pc`` of the youngest retire record leaving W
+   in every cycle, ``dpc_wr.pc`` on a DPC write, and reads the boot address until the first
+   instruction leaves W after a reset. The WFI stall becomes ``wfi & !exc & !irq_wake &
+   !halt_req``. Interrupt entry (when built) is not started while ``irq_mask_o`` is set, and the
+   halt condition also waits for an interrupt entry in progress to reach its first handler
+   instruction (or the entry updates the next-PC register).
+3. Watchpoints (``od_core_wb``): the E2/W register stores ``wp_hit_o`` with the slot-0 record
+   (only while ``e2_acc_i.valid``); ``e2_acc_i`` is formed from the LSU response and the E2
+   record (``lsu_acc``, the kind, ``lsu_size``, ``addr``, ``addr_y``; size 2 for the dual load).
+   When a slot-0 instruction with hits commits, the younger instruction does not leave W and
+   the commit requests a refetch of its next PC (as for FENCE.I and ``badpred``); in the same
+   cycle ``wp_commit_i`` carries its hits.
+4. Registers: while ``halted``, read port 0 of ``od_regfile`` takes ``gpr_req.idx`` and its
+   value is ``gpr_rsp.rdata`` (``err`` = 0); write port 0 takes a debug write (W is empty), and
+   branch-file dynamic-flag port 0 takes its flags (z and s of the value, v = 0) so that flags
+   and values stay consistent. FPR: ``fpr_rsp = '{err: 1, rdata: 0}`` until the FPU provides the
+   same port on its register file. CSR: while ``halted``, ``od_csr`` and every CSR-owning unit
+   see the debug ``csr_rd_req``/``csr_rd_we`` on the E1 read port and ``csr_wr`` on the write
+   broadcast (multiplexed, not ORed: E1 and W are empty); ``od_csr`` gets an input marking a
+   debug access, which evaluates legality with machine privilege and without the counter-enable
+   check. DPC as in step 2.
+5. Loop buffer: ``od_core`` connects the debug read port of ``u_loop_buffer`` to the ``lb_*``
+   ports (names match one to one) and ORs ``lb_inval_o`` into its ``inval_all_i``.
+6. ``od_dsp_top``: one ``od_dbg`` instance ``u_dbg``; a third reset synchronizer
+   ``u_rst_sync_dbg_core`` (``od_rst_sync`` of ``dbg_rst_ni`` in ``clk_i``) for
+   ``dbg_core_rst_ni``; the APB port to ``apb_req_i``/``apb_rsp_o`` (replacing the PSLVERR tie
+   off); the three TCM debug ports to ``u_itcm_arb``, ``u_xdtcm_arb`` and ``u_ydtcm_arb`` (two
+   separate DTCM requests, no longer one shared tie-off); ``halted_o`` from the core's halted
+   register; the BIU debug port tied as stated above until the BIU has it; ``rtl/od_dsp.f``
+   includes ``rtl/debug/debug.f`` after ``rtl/common/common.f``.
+7. ``syn/od_dsp.sdc``: the ``src_data_q`` registers of ``u_dbg.u_req_cdc`` and
+   ``u_dbg.u_rsp_cdc`` get the crossing max delay of the common-cells page, and the
+   ``sync_q[0]`` inputs of the crossings, the status synchronizer and (same clock, a reset-domain
+   crossing only) the reset-domain synchronizer are asynchronous.
+
+Timing
+------
+
+Targets: 10 ns for ``dbg_clk_i``, 2.5 ns for ``clk_i``, ASAP7 slow corner. Not synthesized
+yet. The core-domain paths:
+
+* ``issue_block_o``: the bundle PCs (align registers) against every breakpoint (31-bit equality,
+  about five gate levels), OR over the breakpoints, AND with registered state: about 0.3 ns, in
+  parallel with decode, into the issue equations (a late input of ``od_issue``, which already
+  ANDs ``d_stall`` at its end).
+* ``wp_hit_o``: E2 address registers, XOR, AND with the mask, 32-input OR, about 0.3 ns, into
+  the W record register of the core.
+* Memory grants are late (they depend on the LSU address): ``od_dbg_access`` uses them only in
+  its state, done and lane registers. TCM read data pass one extract multiplexer into the
+  result register.
+* The CSR read goes from ``od_dbg_access`` registers through ``od_csr``'s decode and merge into
+  its result register: the same path as the E1 CSR read.
+* Everything else is register to register through a few gates; the debug domain has no path
+  longer than a 16-bit compare and a 32-bit multiplexer.
+
+Assertions
+----------
+
+``od_dbg_apb``: the APB access phase held until PREADY, PREADY only in an access phase and for
+one cycle, the crossing request held until taken, a response only for the request in flight.
+``od_dbg_exec``: the response crossing free when a response is presented, the request held
+while it is executed, the operation stable while presented. ``od_dbg_run``: at most one command
+per cycle, STEP only to a halted core, no issue while a halt is requested or the core is halted,
+a halt only after a request, no commit while halted. ``od_dbg_access``: TCM and BIU requests
+held until granted, at most one core port used per cycle, TCM read data and the loop-buffer
+response in the cycle after the request, register ports used only while halted.
+``od_dbg_core``: the core leaves the halted state in the cycle after the release. The crossing
+and synchronizer cells carry their own.
+
+Verification
+------------
+
+Unit testbench ``dv/unit/debug`` (``run.sh``): Verilator with timing and assertions, random
+initial state, both configurations, ten tests, each on a fixed seed per configuration; the last
+line is ``N passed, N failed`` and the script exits nonzero on any failure (about 35 s for the
+two builds and 20 runs on this machine). The debug clock runs at
+10 ns, the core clock at 2.502 ns from a random initial phase, so the phase drifts through every
+relation. The three resets pass ``od_rst_sync`` as at the top level. The models were written from
+this page:
+
+* ``od_dbg_apb_bfm``: APB4 master (setup and access phase, PREADY sampled, hang detection).
+* ``od_dbg_core_model``: the pipeline behaviour the ports describe: a program of one record per
+  halfword (ALU, jump, loop end with a loop count, loads, stores, dual loads, trapping
+  instructions, mispredicted branches) run through D, E1, E2 and W with random holds, bubbles,
+  interlocks and pairing; it obeys ``issue_block_o``, halts on an empty pipeline, resumes at its
+  next PC, kills and refetches after a committed watchpoint hit, keeps the GPR, FPR and CSR files
+  and the next PC, and checks the port rules (register ports only while halted, a CSR write only
+  after a legal check, interrupts masked).
+* ``od_dbg_mem_model``: TCM debug responders (random grants, read data after the grant, write
+  byte enables, requests stable until granted, offsets inside the TCM, the loop-buffer
+  invalidation one cycle after each ITCM write), the BIU responder (random grant and latency,
+  bus errors in a window) and the loop-buffer read port.
+
+Tests: ``regs`` (every register, reset values, every writable bit, the GPR, FPR, CSR, DPC and
+loop-buffer windows against the models), ``err`` (every PSLVERR case with its ERR code,
+including accesses while the core is held in reset), ``cdc`` (round-trip latency of local,
+core-side and operation accesses; 600 back-to-back mixed accesses returning the last value
+written), ``halt`` (halt and resume handshakes with drains of random length, no commit while
+halted, DPC, HALT/RESUME races, halt on reset), ``step`` (one instruction per step through
+straight code, a 16-bit pair, a three-iteration loop end with its count, a jump, a trap, a
+breakpoint), ``bp`` (every index, odd halfword, younger bundle position, disabled, two on one
+PC, the wrong path of a mispredicted branch, skip after resume), ``wp`` (every index, load and
+store enables, byte inside a halfword, masks, the dual load's Y address, disabled, two on one
+access), ``mem`` (all sizes and regions with random grants and latencies, running and halted,
+auto-increment blocks, loop-buffer invalidations), ``reset`` (core reset during a TCM grant wait
+and a BIU response wait, of a halted core, debug reset of a halted core and during a transfer,
+24 random resets of either or both sides under random traffic) and ``random`` (a mixed random
+sequence with every check). Measured figures are in the latency table above. Result: 20 of
+20 runs pass; the 100 runs of every test on five further seeds in both configurations pass too.
+Six one-line faults planted in the RTL (no breakpoint skip after a step, a breakpoint that
+ignores the empty-pipeline condition, a step that lets the younger instruction issue, no size
+bits in the watchpoint compare, a fixed auto-increment of 4, no abort on a core reset) were each
+caught by the test named for the feature; one more (RESUME answering before the core has left
+the halted state) is not observable at these clock ratios, because the response crossing takes
+longer than the core needs to leave the halted state.
+
+The testbench and its models were written by the designer of the unit, from this page; a second
+engineer has not reviewed them. Not covered here: the unit inside ``od_dsp_top`` (not yet
+integrated), the real ``od_tcm_arb`` arbitration with debug requests, the BIU debug port,
+metastability (simulation samples exactly), and synthesis.

@@ -1,0 +1,338 @@
+// od_dbg_core: core-side debug control in the core clock domain (doc/debug.rst). It serves the
+// requests that od_dbg_apb sends through the request crossing and answers through the response
+// crossing, and drives od_core's run-control, breakpoint, watchpoint and register-access ports,
+// the debug requesters of the three TCM arbiters, the BIU debug port and the loop-buffer debug
+// read port.
+// Function: od_dbg_exec (debug reset) executes the requests and holds the configuration;
+// od_dbg_run (core or debug reset) is the run control with the breakpoint and watchpoint
+// compares; od_dbg_access (core or debug reset) performs the operations on the core's ports.
+// Two resets: rst_ni is the core-domain reset, dbg_rst_ni the debug reset released in this
+// clock. The crossings and the configuration see only the debug reset, so a core reset loses no
+// crossing word and keeps breakpoints, watchpoints and halt on reset; the run control and the
+// access port see both. Signals from the core-reset side into od_dbg_exec pass an od_sync
+// (reset-domain crossing); the result data are registers held while the done flag is seen.
+// Latency: see the submodules; halt_req_o follows a halt event by one cycle, issue_block_o and
+// wp_hit_o are combinational from registered core state.
+// Handshakes: crossings valid/ready; core ports as specified in doc/debug.rst.
+module od_dbg_core
+  import od_dbg_pkg::*;
+#(
+    parameter  od_pkg::od_cfg_t Cfg          = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter  type             dbg_req_t    = od_dbg_pkg::od_dbg_req_t,
+    parameter  type             dbg_rsp_t    = od_dbg_pkg::od_dbg_rsp_t,
+    parameter  type             rf_req_t     = od_dbg_pkg::od_dbg_rf_req_t,
+    parameter  type             rf_rsp_t     = od_dbg_pkg::od_dbg_rf_rsp_t,
+    parameter  type             pc_wr_t      = od_dbg_pkg::od_dbg_pc_wr_t,
+    parameter  type             acc_t        = od_dbg_pkg::od_dbg_acc_t,
+    parameter  type             csr_rd_req_t = od_pkg::od_csr_rd_req_t,
+    parameter  type             csr_wr_t     = od_pkg::od_csr_wr_t,
+    parameter  type             itcm_req_t   = od_tcm_pkg::od_itcm_req_t,
+    parameter  type             itcm_rsp_t   = od_tcm_pkg::od_itcm_rsp_t,
+    parameter  type             dtcm_req_t   = od_tcm_pkg::od_dtcm_req_t,
+    parameter  type             dtcm_rsp_t   = od_tcm_pkg::od_dtcm_rsp_t,
+    parameter  type             biu_req_t    = od_dbg_pkg::od_dbg_biu_req_t,
+    parameter  type             biu_rsp_t    = od_dbg_pkg::od_dbg_biu_rsp_t,
+    localparam int unsigned     NumWp        = (Cfg.num_watchpoints > 0) ? Cfg.num_watchpoints : 1,
+    localparam int unsigned     LbSets       = Cfg.lb_lines / Cfg.lb_ways,
+    localparam int unsigned     LbIdxPW      = ($clog2(LbSets) > 0) ? $clog2(LbSets) : 1,
+    localparam int unsigned     LbWayPW      = ($clog2(Cfg.lb_ways) > 0) ? $clog2(Cfg.lb_ways) : 1
+) (
+    // Clock and resets
+    input  logic                             clk_i,          // core clock
+    input  logic                             rst_ni,         // core-domain reset
+    input  logic                             dbg_rst_ni,     // debug reset, released in clk_i
+    // Request crossing (destination side)
+    input  logic                             req_valid_i,    // a request is presented
+    output logic                             req_ready_o,    // the request is taken
+    input  dbg_req_t                         req_i,          // the request
+    // Response crossing (source side)
+    output logic                             rsp_valid_o,    // the response is presented
+    input  logic                             rsp_ready_i,    // the crossing is free
+    output dbg_rsp_t                         rsp_o,          // the response
+    // Status toward the debug clock domain (registered; one od_sync bit each)
+    output od_dbg_status_t                   status_o,       // halted, halt request, reset
+    // Run control (od_core)
+    output logic                             halt_req_o,     // stop issue, drain, halt
+    output logic                             step_o,         // a step is in progress
+    output logic                             irq_mask_o,     // take no interrupt
+    input  logic                             halted_i,       // the core is halted (register)
+    input  logic                             issue_i,        // D issued an instruction
+    input  logic                             pipe_empty_i,   // E1, E2 and W are empty
+    // Breakpoints: D bundle ([0] older)
+    input  logic               [        1:0] d_valid_i,      // bundle position valid
+    input  od_pkg::word_t      [        1:0] d_pc_i,         // its PC
+    output logic               [        1:0] issue_block_o,  // the position may not issue
+    // Watchpoints: slot-0 access in E2 and its commit at W
+    input  acc_t                             e2_acc_i,       // access performed in E2
+    output logic               [  NumWp-1:0] wp_hit_o,       // watchpoint n matches it
+    input  logic               [  NumWp-1:0] wp_commit_i,    // a hit instruction commits
+    // Register access of a halted core
+    output rf_req_t                          gpr_req_o,      // GPR read or write
+    input  rf_rsp_t                          gpr_rsp_i,      // GPR value
+    output rf_req_t                          fpr_req_o,      // FPR read or write
+    input  rf_rsp_t                          fpr_rsp_i,      // FPR value or missing FPU
+    output csr_rd_req_t                      csr_rd_req_o,   // CSR read and legality check
+    output logic                             csr_rd_we_o,    // the access writes
+    input  od_pkg::word_t                    csr_rdata_i,    // CSR value
+    input  logic                             csr_illegal_i,  // the access is illegal
+    output csr_wr_t                          csr_wr_o,       // CSR write broadcast
+    input  od_pkg::word_t                    dpc_i,          // PC of the next instruction
+    output pc_wr_t                           dpc_wr_o,       // new next PC
+    // TCM debug requesters (od_tcm_arb debug ports)
+    output itcm_req_t                        itcm_req_o,     // ITCM request
+    input  logic                             itcm_gnt_i,     // accepted
+    input  itcm_rsp_t                        itcm_rsp_i,     // read data after the grant
+    output dtcm_req_t                        xdtcm_req_o,    // X DTCM request
+    input  logic                             xdtcm_gnt_i,    // accepted
+    input  dtcm_rsp_t                        xdtcm_rsp_i,    // read data after the grant
+    output dtcm_req_t                        ydtcm_req_o,    // Y DTCM request
+    input  logic                             ydtcm_gnt_i,    // accepted
+    input  dtcm_rsp_t                        ydtcm_rsp_i,    // read data after the grant
+    output logic                             lb_inval_o,     // invalidate the loop buffer
+    // BIU debug port
+    output biu_req_t                         biu_req_o,      // request, held until gnt
+    input  logic                             biu_gnt_i,      // accepted
+    input  biu_rsp_t                         biu_rsp_i,      // response
+    // Loop-buffer debug read port (od_loop_buffer)
+    output logic                             lb_req_o,       // read one line
+    output logic               [LbIdxPW-1:0] lb_set_o,       // its set
+    output logic               [LbWayPW-1:0] lb_way_o,       // its way
+    input  logic                             lb_valid_i,     // response of last cycle's read
+    input  od_pkg::line_addr_t               lb_line_i,      // line address held
+    input  logic                             lb_v_i,         // valid bit
+    input  logic                             lb_e_i,         // executed bit
+    input  logic                             lb_l_i,         // lock bit
+    input  logic               [       63:0] lb_data_i       // line data
+);
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -----------------------------------------------------------------------------------------------
+  if (!od_pkg::od_cfg_check(Cfg)) begin : g_check_cfg
+    $error("od_dbg_core: illegal configuration");
+  end
+  localparam int unsigned AccW = $bits(acc_t);
+  localparam int unsigned AccRef = $bits(od_dbg_acc_t);
+
+  if (AccW != AccRef) begin : g_check_acc
+    $error("od_dbg_core: acc_t must have the layout of od_dbg_pkg::od_dbg_acc_t");
+  end
+
+  localparam int unsigned NumBp = (Cfg.num_breakpoints > 0) ? Cfg.num_breakpoints : 1;
+
+  // -----------------------------------------------------------------------------------------------
+  // Resets. The run control and the access port follow both the core and the debug reset: a
+  // core reset ends a halt or step and abandons an operation, a debug reset releases a halted
+  // core. The AND of two resets released in this clock is released in this clock as well.
+  // -----------------------------------------------------------------------------------------------
+  logic rst_port_n;  // core or debug reset
+  logic core_live_q;  // the core is out of reset (core reset only)
+
+  assign rst_port_n = rst_ni && dbg_rst_ni;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_core_live
+    if (!rst_ni) begin
+      core_live_q <= 1'b0;
+    end else begin
+      core_live_q <= 1'b1;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Reset-domain crossing into od_dbg_exec: every control signal that a core reset can change
+  // asynchronously passes two flops reset by the debug reset.
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned RdcW = 5;
+  localparam logic [RdcW-1:0] RdcReset = {1'b1, 4'b0000};  // core_live 1, the others 0
+
+  logic            halt_req;
+  logic            op_done;
+  logic            op_done_tag;
+  logic [RdcW-1:0] rdc_d;
+  logic [RdcW-1:0] rdc_q;
+  logic            core_live_s;
+  logic            halted_s;
+  logic            halt_req_s;
+  logic            op_done_s;
+  logic            op_done_tag_s;
+
+  assign rdc_d = {core_live_q, halted_i, halt_req, op_done, op_done_tag};
+  assign {core_live_s, halted_s, halt_req_s, op_done_s, op_done_tag_s} = rdc_q;
+
+  // core_live resets to 1: right after a debug reset the executor must not take a running core
+  // for one in reset (no request can be pending then, the crossings were reset as well).
+  od_sync #(
+      .Stages    (2),
+      .Width     (RdcW),
+      .ResetValue(RdcReset)
+  ) u_sync_rdc (
+      .clk_i (clk_i),
+      .rst_ni(dbg_rst_ni),
+      .d_i   (rdc_d),
+      .q_o   (rdc_q)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Request executor and configuration
+  // -----------------------------------------------------------------------------------------------
+  logic                          op_start;
+  logic                          op_tag;
+  od_dbg_op_t                    op;
+  od_dbg_err_e                   op_err;
+  logic        [     31:0]       op_rdata;
+  logic                          halt_on_reset;
+  logic        [NumBp-1:0][31:0] bp;
+  logic        [NumWp-1:0][31:0] wp_addr;
+  logic        [NumWp-1:0][31:0] wp_mask;
+  logic        [NumWp-1:0][ 1:0] wp_ctrl;
+
+  od_dbg_exec #(
+      .Cfg      (Cfg),
+      .dbg_req_t(dbg_req_t),
+      .dbg_rsp_t(dbg_rsp_t)
+  ) u_exec (
+      .clk_i          (clk_i),
+      .rst_ni         (dbg_rst_ni),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_i          (req_i),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_ready_i    (rsp_ready_i),
+      .rsp_o          (rsp_o),
+      .core_live_i    (core_live_s),
+      .halted_i       (halted_s),
+      .halt_req_i     (halt_req_s),
+      .op_start_o     (op_start),
+      .op_tag_o       (op_tag),
+      .op_o           (op),
+      .op_done_i      (op_done_s),
+      .op_done_tag_i  (op_done_tag_s),
+      .op_err_i       (op_err),
+      .op_rdata_i     (op_rdata),
+      .halt_on_reset_o(halt_on_reset),
+      .bp_o           (bp),
+      .wp_addr_o      (wp_addr),
+      .wp_mask_o      (wp_mask),
+      .wp_ctrl_o      (wp_ctrl),
+      .status_o       (status_o)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Run control, breakpoints and watchpoints
+  // -----------------------------------------------------------------------------------------------
+  logic        cmd_halt;
+  logic        cmd_resume;
+  logic        cmd_step;
+  logic [31:0] cause;
+
+  od_dbg_run #(
+      .Cfg(Cfg)
+  ) u_run (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_port_n),
+      .cmd_halt_i     (cmd_halt),
+      .cmd_resume_i   (cmd_resume),
+      .cmd_step_i     (cmd_step),
+      .halt_on_reset_i(halt_on_reset),
+      .bp_i           (bp),
+      .wp_addr_i      (wp_addr),
+      .wp_mask_i      (wp_mask),
+      .wp_ctrl_i      (wp_ctrl),
+      .halt_req_o     (halt_req),
+      .step_o         (step_o),
+      .irq_mask_o     (irq_mask_o),
+      .halted_i       (halted_i),
+      .issue_i        (issue_i),
+      .pipe_empty_i   (pipe_empty_i),
+      .d_valid_i      (d_valid_i),
+      .d_pc_i         (d_pc_i),
+      .issue_block_o  (issue_block_o),
+      .e2_acc_i       (od_dbg_acc_t'(e2_acc_i)),
+      .wp_hit_o       (wp_hit_o),
+      .wp_commit_i    (wp_commit_i),
+      .cause_o        (cause)
+  );
+
+  assign halt_req_o = halt_req;
+
+  // -----------------------------------------------------------------------------------------------
+  // Core access port
+  // -----------------------------------------------------------------------------------------------
+  od_dbg_access #(
+      .Cfg         (Cfg),
+      .rf_req_t    (rf_req_t),
+      .rf_rsp_t    (rf_rsp_t),
+      .pc_wr_t     (pc_wr_t),
+      .csr_rd_req_t(csr_rd_req_t),
+      .csr_wr_t    (csr_wr_t),
+      .itcm_req_t  (itcm_req_t),
+      .itcm_rsp_t  (itcm_rsp_t),
+      .dtcm_req_t  (dtcm_req_t),
+      .dtcm_rsp_t  (dtcm_rsp_t),
+      .biu_req_t   (biu_req_t),
+      .biu_rsp_t   (biu_rsp_t)
+  ) u_access (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_port_n),
+      .op_start_i   (op_start),
+      .op_tag_i     (op_tag),
+      .op_i         (op),
+      .op_done_o    (op_done),
+      .op_done_tag_o(op_done_tag),
+      .op_err_o     (op_err),
+      .op_rdata_o   (op_rdata),
+      .cmd_halt_o   (cmd_halt),
+      .cmd_resume_o (cmd_resume),
+      .cmd_step_o   (cmd_step),
+      .cause_i      (cause),
+      .halted_i     (halted_i),
+      .gpr_req_o    (gpr_req_o),
+      .gpr_rsp_i    (gpr_rsp_i),
+      .fpr_req_o    (fpr_req_o),
+      .fpr_rsp_i    (fpr_rsp_i),
+      .csr_rd_req_o (csr_rd_req_o),
+      .csr_rd_we_o  (csr_rd_we_o),
+      .csr_rdata_i  (csr_rdata_i),
+      .csr_illegal_i(csr_illegal_i),
+      .csr_wr_o     (csr_wr_o),
+      .dpc_i        (dpc_i),
+      .dpc_wr_o     (dpc_wr_o),
+      .itcm_req_o   (itcm_req_o),
+      .itcm_gnt_i   (itcm_gnt_i),
+      .itcm_rsp_i   (itcm_rsp_i),
+      .xdtcm_req_o  (xdtcm_req_o),
+      .xdtcm_gnt_i  (xdtcm_gnt_i),
+      .xdtcm_rsp_i  (xdtcm_rsp_i),
+      .ydtcm_req_o  (ydtcm_req_o),
+      .ydtcm_gnt_i  (ydtcm_gnt_i),
+      .ydtcm_rsp_i  (ydtcm_rsp_i),
+      .lb_inval_o   (lb_inval_o),
+      .biu_req_o    (biu_req_o),
+      .biu_gnt_i    (biu_gnt_i),
+      .biu_rsp_i    (biu_rsp_i),
+      .lb_req_o     (lb_req_o),
+      .lb_set_o     (lb_set_o),
+      .lb_way_o     (lb_way_o),
+      .lb_valid_i   (lb_valid_i),
+      .lb_line_i    (lb_line_i),
+      .lb_v_i       (lb_v_i),
+      .lb_e_i       (lb_e_i),
+      .lb_l_i       (lb_l_i),
+      .lb_data_i    (lb_data_i)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  // The core's halted state and the halt request: halted only while requested, except the cycle
+  // in which the core sees the release.
+  a_halted_held :
+  assert property (@(posedge clk_i) disable iff (!rst_port_n) halted_i && !halt_req |=> !halted_i)
+  else $error("od_dbg_core: the core stayed halted after the release");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
