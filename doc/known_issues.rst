@@ -33,8 +33,9 @@ PMP                                    built as a unit (``rtl/trap/od_pmp.sv``,
                                        ``pmpaddr`` are illegal, no access is checked; its unit
                                        testbench was written by its designer (the rule asks
                                        for another engineer)
-debug unit (APB)                       not in the pipeline: APB answers every access with
-                                       PSLVERR; ``halted_o`` is 0
+debug unit (APB)                       built as a unit (``rtl/debug``, ``dv/unit/debug``,
+                                       testbench by its designer), not at the top level: APB
+                                       answers every access with PSLVERR; ``halted_o`` is 0
 starvation-limit register              the TCM arbiters keep the reset limit (10); no CSR or
                                        memory-mapped register writes it yet
 =====================================  ========================================================
@@ -101,7 +102,7 @@ Known weaknesses
 * The test bench holds reset for four clock edges before loading the memories: the simulator
   starts flops at random values and applies an asynchronous reset only on a falling edge.
 * The unit testbenches of the AXI slave, BIU, interrupt controller, hardware-loop unit, PMP,
-  AGU, execute units and common cells were written by the units' designers (against models
+  AGU, execute units, debug unit and common cells were written by the units' designers (against models
   written from the units' pages); the rule asks for another engineer. The top-level suite and
   the align, TCM, MAC, loop-buffer and FPU testbenches are independent.
 * The test bench itself is not lint-clean under Verilator ``-Wall`` (class-member warnings).

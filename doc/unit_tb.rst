@@ -167,6 +167,7 @@ folder                     page                               written by
 ``dv/unit/irq``            doc/irq.rst (verification)         the designer
 ``dv/unit/hwloop``         doc/hwloop.rst (verification)      the designer
 ``dv/unit/pmp``            doc/pmp.rst (verification)         the designer
+``dv/unit/debug``          doc/debug.rst (verification)       the designer
 ``dv/unit/agu``            doc/lsu.rst (verification)         the designer
 ``dv/unit/exec``           doc/exec.rst (verification)        the designer
 ``dv/unit/common``         doc/common.rst (verification)      the designer
