@@ -4,6 +4,7 @@
 #   make elab   Yosys (read_slang) elaboration of both configurations: no latch except the clock
 #               gate cell, no combinational loop, no undriven or multiply driven net
 #   make ci     lint, test and elab (the command CI runs)
+#   make synth  synthesis and slow-corner timing of a configuration (syn/syn.mk, not in CI)
 SHELL     := /bin/bash
 ROOT      := $(CURDIR)
 BUILD     := $(ROOT)/build
@@ -84,6 +85,9 @@ $(BUILD)/unit/%.verdict: FORCE
 FORCE:
 
 include dv/dv.mk
+
+# Synthesis and layout (make synth, make synth-unit, make pnr): not part of CI; doc/timing.rst
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

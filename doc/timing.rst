@@ -1,0 +1,695 @@
+Timing
+======
+
+This page gives the timing targets of Omaha-DSP, the way they are measured, and the measured figures
+for the whole block and each unit. The targets are the requirement's: the core and AXI clock
+``clk_i`` at 400 MHz (2.5 ns) and the debug clock ``dbg_clk_i`` at 100 MHz (10 ns), at the ASAP7
+slow corner. A result never changes a target. A unit that misses its target is listed as missing,
+with its best figure, in the known-issues list of the README.
+
+Targets
+-------
+
+===========================  ==========  =====================================================
+clock                        period      corner and scope
+===========================  ==========  =====================================================
+``clk_i`` (core, AXI)        2.5 ns      ASAP7 WC (SS, 0.63 V, 100 C), every register-to-register
+                                         path; ports with 30 % of the period outside the block
+``dbg_clk_i`` (APB debug)    10 ns       same corner; the two clocks are asynchronous and cross
+                                         only through the common CDC cells
+===========================  ==========  =====================================================
+
+Hold is checked only after clock-tree synthesis (``make pnr``), at both corners (WC and BC).
+
+Make targets
+------------
+
+All targets run from the repository root; ``syn/syn.mk`` holds them and the settings of the
+flow, and every result goes to ``build/syn/``. At most two synthesis jobs should run at a time on
+a shared machine; each uses ``SYN_NUM_CORES`` (2) threads.
+
+``make synth [CFG=npu|sensor]``
+    Synthesizes ``od_dsp_top`` in the configuration (npu-control by default) with the stock
+    OpenROAD-flow-scripts (ORFS) synthesis, then times the netlist at WC against
+    ``syn/od_dsp.sdc``. Writes ``build/syn/<cfg>/timing.rpt`` (worst setup slack, worst path of
+    each kind, the 20 worst paths by end point and by distinct start and end signal, full reports
+    with per-stage delays, cell count and area), ``distinct.rpt``, ``check_setup.rpt`` (registers
+    without a clock, unconstrained end points and ports, combinational loops), ``cell_usage.rpt``,
+    ``synth_stat.txt`` (Yosys) and ``summary.txt``. About 10 minutes for npu-control, 8 for
+    sensor-hub, on two threads. A combinational loop is reported as invalidating the figures.
+    ``SYN_STRICT=1`` makes a negative slack or a loop fail the target. ``SYN_HIER=1`` keeps the
+    unit hierarchy (to locate a path) and ``SYN_ABC_PS`` sets ABC's delay target; both write to
+    folders of their own.
+
+``make synth-unit UNIT=<module> [CFG=npu|sensor]``
+    Synthesizes one module as the top (the configuration struct is applied when the module has
+    the ``Cfg`` parameter; other parameters keep their defaults) and times it at 2.5 ns with
+    ``syn/od_unit.sdc``: every input driven by a flop's clock-to-Q arc, every output captured with
+    a flop's setup time and load. The unit's own logic thus gets the full cycle; a path that only
+    closes at the top (through another unit) is measured by ``make synth``. With
+    ``OD_UNIT_IO_PCT=30`` the ports get the block-boundary budget of ``syn/od_dsp.sdc`` instead.
+    Writes ``build/syn/unit/<module>_<cfg>/`` with the same files as ``make synth``.
+
+``make synth-units [CFG=]``
+    ``synth-unit`` for every module of the unit file lists (``rtl/<unit>/<unit>.f``, packages
+    excluded), one line per unit; ``-j2`` runs two at once.
+
+``make pnr [CFG=sensor] [UNIT=<module>] [SYN_PNR_WHOLE=1]``
+    The release check: ORFS to a routed layout (``finish``), then setup and hold at WC and BC
+    with propagated clocks and extracted parasitics; fails on a router DRC violation or a negative
+    slack. The sensor-hub top synthesizes to about 137,000 cells, past the 40,000 for which the
+    requirement allows a whole-block layout, so by default ``make pnr`` takes the units of
+    ``SYN_PNR_UNITS`` (the units ``od_core`` and ``od_dsp_top`` instantiate) one by one with
+    ``syn/unit/config.mk`` and ``syn/od_unit.sdc`` (a repeated unit once), the ports with the
+    30 % budget of ``syn/od_dsp.sdc``. It runs for hours; it is not part of CI.
+
+Flow settings
+-------------
+
+* ORFS on the ``asap7`` platform, RVT cells, ``SYN_HDL_FRONTEND = slang`` with ``OD_ASAP7_MACROS``
+  defined, so ``od_ram_1p`` tiles arrays above 4,096 bits onto the fakeram7 macros. The macro
+  lists are ``syn/npu/macros.mk`` (24 x ``fakeram7_2048x39``) and ``syn/sensor/macros.mk``
+  (16 x ``fakeram7_128x64``, 8 x ``fakeram7_256x32``); a macro missing from the list stops
+  synthesis.
+* Flat synthesis, ``SYNTH_ARGS = -noabc`` with the flow's Kogge-Stone carry map and no ASAP7
+  adder-cell map, ABC mapping at the slow corner with a 2,500 ps target. The configuration struct
+  is passed as a top-level parameter (``VERILOG_TOP_PARAMS = Cfg od_pkg::OD_CFG_...``).
+* ``syn/od_dsp_flow.sdc`` is the flow's entry constraint file: it supplies
+  ``remove_from_collection``, which OpenSTA lacks, and reads ``syn/od_dsp.sdc``.
+
+What a synthesis figure includes and leaves out:
+
+* Clocks are ideal (no tree, no skew); the 50 ps uncertainty of the SDC is applied.
+* There are no wire parasitics: wires add delay after placement that synthesis does not see, so
+  a small synthesis margin is the first thing to check after ``make pnr``.
+* High-fanout nets carry the buffer chains ABC inserts; placement rebuilds them as trees, which
+  are usually faster.
+* The asynchronous reset is not buffered before placement, so recovery and removal checks are
+  left out until ``make pnr``; only data pins are timed.
+* The fakeram7 macros have one Liberty view (typical, 0.7 V, 25 C) that serves both corners: their
+  218 ps clock-to-output and 50 ps setup are not slow-corner figures.
+
+Results
+-------
+
+Measured on 2026-12-18 on the RTL of that day, with the units that existed then. The whole
+configuration was measured with ``make synth``; each unit with
+``make synth-unit UNIT=<module> CFG=<cfg>``. Slacks are worst setup slacks at WC, after synthesis.
+
+Whole design
+~~~~~~~~~~~~
+
+Measured on 2026-12-19 with ``make synth CFG=npu`` and ``make synth CFG=sensor``. The worst
+slack of every end point is given, then the worst of the flop and macro data pins and output
+ports, as the clock-gate latches borrow time (see below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 14 46
+
+   * - configuration
+     - slack
+     - cells
+     - area (um2)
+     - critical paths
+   * - npu-control
+     - 0 ps (latch, 93 ps borrowed), met; data pins +287 ps
+     - 180,744 cells, 24 macros
+     - 22,370 cells, 81,288 macros
+     - (1) The W record into the enable latch of the MAC accumulator clock gate
+       (``u_core.u_mac.u_cg_acc``): the commit decision reaches it 1,293 ps after the edge,
+       93 ps after the latch opens. (2) The F2 line register through the loop-buffer tag compare
+       into the enable latch of the loop-buffer data clock gate, +125 ps. (3) The W record
+       through the older-slot select to ``retire_o``, +287 ps. (4) The address-register index of
+       the E1 LSU request (``u_core.u_ex.lsu_req_o``, field ``ar``) through the address-register
+       view of ``od_agu``, the pre-modify and modulo update and the bank and row select into the
+       Y DTCM macro write data, +348 ps.
+   * - sensor-hub
+     - 0 ps (latch, 140 ps borrowed), met; data pins +223 ps
+     - 136,928 cells, 24 macros
+     - 16,689 cells, 8,587 macros
+     - (1) The same MAC accumulator clock-gate enable, 140 ps after the latch opens; the MAC E2
+       clock-gate enable follows at +132 ps. (2) The address-register index into the Y DTCM macro
+       address, +223 ps. (3) The W valid to ``retire_o``, +250 ps. (4) The 64-bit counters of
+       ``od_csr``, +307 ps.
+
+The debug clock domain holds only its reset synchronizer and the idle APB response today (the
+debug unit is not built): no ``dbg_clk_i`` path is among the worst paths, and the 10 ns target
+has nothing yet to measure beyond them.
+
+Latch end points: the clock gates (``od_clk_gate``) hold their enable in a latch that is open
+while the clock is low. A path into the latch may arrive after the latch opens and borrow time
+up to the rising edge; the timer then reports 0 ps slack at the latch and passes the borrowed time
+on to the gating cell, where it is harmless while the clock is low. Such a path meets timing,
+but it spends the margin the gate would otherwise keep, and the enable logic is the first to
+restructure.
+
+Reading these figures: ABC maps towards its delay target (the period) and gives up speed for area
+on every path that its own estimate puts inside the target, so in a design of this size the
+slacks gather just above zero and a small margin does not by itself mean deep logic. The buffer
+chains, on the other hand, are real fan-out: a select that drives a thousand inputs stays slow
+after placement too, where it becomes a tree of a few levels plus the wire it spans.
+``SYN_HIER=1`` keeps the unit boundaries and shows where a path runs; ``SYN_ABC_PS`` tightens
+the mapping target to show the margin paths really have.
+
+Units
+~~~~~
+
+A unit figure is the unit's own logic with registered ports (``syn/od_unit.sdc``); a unit that is
+purely combinational (marked comb) uses the cycle for one pass from input to output, which at the
+top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 7 7 8 10 51
+
+   * - unit
+     - npu
+     - sensor
+     - cells (npu)
+     - date
+     - critical path (npu-control)
+   * - ``od_sync``
+     - +2311
+     -
+     - 5
+     - 2026-12-18
+     - first to second synchronizer flop
+   * - ``od_rst_sync``
+     - +2286
+     -
+     - 6
+     - 2026-12-18
+     - last synchronizer flop to ``rst_no``
+   * - ``od_cdc_handshake``
+     - +2154
+     -
+     - 124
+     - 2026-12-18
+     - source request flag into the load enable of the held data register
+   * - ``od_lzc``
+     - +2140
+     -
+     - 65
+     - 2026-12-18
+     - comb: input bit through the 32-bit zero-count tree to ``cnt_o``
+   * - ``od_arb_fixed``
+     - +2311
+     -
+     - 9
+     - 2026-12-18
+     - comb: request to ``any_o``
+   * - ``od_arb_rr``
+     - +2134
+     -
+     - 41
+     - 2026-12-18
+     - round-robin priority register update
+   * - ``od_fifo``
+     - +2134
+     -
+     - 307
+     - 2026-12-18
+     - occupancy count into the storage write enable
+   * - ``od_clk_gate``
+     - +1080
+     -
+     - 3
+     - 2026-12-18
+     - enable latch to the gated clock (a clock-gating check, not a data path)
+   * - ``od_ram_1p``
+     - +2136
+     -
+     - 106
+     - 2026-12-18
+     - defaults (256 x 32 on one macro): macro read data through the row select and hold mux to
+       ``rdata_o``
+   * - ``od_ram_1r1w``
+     - +2064
+     -
+     - 13,186
+     - 2026-12-18
+     - defaults (flop array): read address through the read mux to the read data register
+   * - ``od_btb``
+     - +1789
+     - +1950
+     - 24,672
+     - 2026-12-19
+     - line-invalidate input into the entry valid bits
+   * - ``od_bht``
+     - +2035
+     - +2111
+     - 8,554
+     - 2026-12-19
+     - update index decode into the counter write enables
+   * - ``od_ras``
+     - +2060
+     - +2139
+     - 1,317
+     - 2026-12-18
+     - speculative stack-control register update
+   * - ``od_fetch``
+     - +1377
+     - +1604
+     - 36,082
+     - 2026-12-19
+     - F2 prediction record (``bp_rvc_q``) into the BTB valid bits (allocation and invalidate);
+       next, the return-stack control into the F1 PC
+   * - ``od_rvc_expand``
+     - +2008
+     -
+     - 289
+     - 2026-12-18
+     - comb: 16-bit parcel to the expanded 32-bit instruction
+   * - ``od_fetch_queue``
+     - +2066
+     - +2066
+     - 906
+     - 2026-12-18
+     - head pointer into the entry write enables
+   * - ``od_loop_buffer``
+     - +636
+     - +744
+     - 22,421
+     - 2026-12-19
+     - F2 line register through the tag compare of its set (allocation) into the enable latch
+       of the data clock gate
+   * - ``od_align``
+     - +1179
+     - +1179
+     - 16,468
+     - 2026-12-18
+     - fetch-queue head pointer through the queue read, 16/32-bit realignment and RVC expansion
+       into the D bundle register (``bundle_o``)
+   * - ``od_decode``
+     - +1829
+     - +1802
+     - 1,246
+     - 2026-12-19
+     - comb: instruction bits to the decoded record
+   * - ``od_decode_ext``
+     - +1974
+     -
+     - 743
+     - 2026-12-19
+     - comb: extension instruction bits to the decoded record
+   * - ``od_sb_track``
+     - +2001
+     -
+     - 1,939
+     - 2026-12-18
+     - comb: source index compare to the late-result (load-use) output
+   * - ``od_scoreboard``
+     - +1886
+     - +1886
+     - 1,841
+     - 2026-12-18
+     - E1 write record compare to the D stall output
+   * - ``od_issue``
+     - +2037
+     - +2037
+     - 170
+     - 2026-12-18
+     - comb: decoded records to the consume count
+   * - ``od_regfile``
+     - +1822
+     - +1822
+     - 13,242
+     - 2026-12-18
+     - comb: write address through the write-to-read bypass to the read data
+   * - ``od_alu``
+     - +1512
+     - +1512
+     - 4,527
+     - 2026-12-18
+     - comb: operation select through the ALU to the result (about 0.9 ns)
+   * - ``od_mul``
+     - +1671
+     - +1671
+     - 5,833
+     - 2026-12-18
+     - E2 sum and carry registers through the final add to the product
+   * - ``od_div``
+     - +1661
+     - +1661
+     - 1,118
+     - 2026-12-18
+     - operand into the quotient register (start of the iteration)
+   * - ``od_branch_file``
+     - +2046
+     - +2046
+     - 1,478
+     - 2026-12-18
+     - GPR write address decode into the dynamic flag registers
+   * - ``od_branch_unit``
+     - +1738
+     - +1738
+     - 1,294
+     - 2026-12-18
+     - comb: operand compare to the predictor update
+   * - ``od_mac_mul``
+     - +1825
+     -
+     - 1,356
+     - 2026-12-18
+     - comb: 16 x 16 partial products to the carry-save sum
+   * - ``od_mac_lane``
+     - +1743
+     -
+     - 2,678
+     - 2026-12-18
+     - comb: lane operand to the dot-product sum
+   * - ``od_mac_e1``
+     - +1335
+     -
+     - 6,043
+     - 2026-12-18
+     - comb: request through the E1 multiplier stage to the E2 record
+   * - ``od_mac_acc``
+     - +1591
+     -
+     - 848
+     - 2026-12-18
+     - comb: operand through the accumulate add to the result
+   * - ``od_mac_extract``
+     - +1527
+     -
+     - 829
+     - 2026-12-18
+     - comb: shift amount through the extract shifter to the 16-bit result
+   * - ``od_mac``
+     - +767
+     - +767
+     - 10,319
+     - 2026-12-18
+     - W write enable into the enable latch of the accumulator clock gate (``u_cg_acc``)
+   * - ``od_hwloop``
+     - +1373
+     - +1373
+     - 3,224
+     - 2026-12-18
+     - CSR write data into the loop-end register
+   * - ``od_irq_src``
+     - +1853
+     -
+     - 312
+     - 2026-12-18
+     - morphing interval counter increment
+   * - ``od_irq_arb_tree``
+     - +1472
+     -
+     - 3,340
+     - 2026-12-19
+     - first tree-level index register through the next comparison level to the candidate ID
+   * - ``od_mtimer``
+     - +1765
+     -
+     - 1,104
+     - 2026-12-18
+     - 64-bit ``mtime`` increment
+   * - ``od_irq_regs``
+     - +1966
+     -
+     - 5,934
+     - 2026-12-18
+     - comb: register request decode to the pending-clear output
+   * - ``od_irq_ctrl``
+     - +1346
+     - +1433
+     - 28,279
+     - 2026-12-19
+     - 64-bit ``mtime`` increment; next, the register request into the arbitration candidate
+   * - ``od_agu_upd``
+     - +1642
+     -
+     - 1,715
+     - 2026-12-18
+     - comb: step operand through the carry-save level and adders to the update candidates
+   * - ``od_agu``
+     - +1071
+     - +1216
+     - 21,685
+     - 2026-12-18
+     - E2 pointer-write index (forwarding compare) through the register view, the pre-modify
+       update and the region decode to ``region_x_o``
+   * - ``od_store_buffer``
+     - +1738
+     - +1738
+     - 3,784
+     - 2026-12-19
+     - head pointer to the forwarding lookup data
+   * - ``od_lsu``
+     - +1017
+     - +1022
+     - 27,258
+     - 2026-12-19
+     - W pointer-write record (``u_agu.commit_wr``) through the AGU forwarding, the address
+       update and the region decode into the E2 register
+   * - ``od_tcm_bank``
+     - +1930
+     - +1930
+     - 924
+     - 2026-12-18
+     - macro read data through the read-modify-write merge to the macro write data
+   * - ``od_tcm_arb``
+     - +1869
+     - +1869
+     - 1,106
+     - 2026-12-19
+     - starvation limit register to the bank request
+   * - ``od_axi_slave_burst``
+     - +1971
+     -
+     - 347
+     - 2026-12-18
+     - burst address increment
+   * - ``od_axi_slave_port``
+     - +2129
+     -
+     - 330
+     - 2026-12-18
+     - ownership register to the bank request
+   * - ``od_axi_slave_rd``
+     - +1849
+     -
+     - 4,210
+     - 2026-12-18
+     - burst address update
+   * - ``od_axi_slave_wr``
+     - +1775
+     -
+     - 3,662
+     - 2026-12-18
+     - W FIFO read pointer into the lane FIFO counts
+   * - ``od_axi_slave``
+     - +1818
+     - +1797
+     - 8,451
+     - 2026-12-18
+     - W FIFO read pointer into the B response register
+   * - ``od_biu_rd``
+     - +2067
+     -
+     - 894
+     - 2026-12-19
+     - load-busy flag into the AR FIFO storage
+   * - ``od_biu_wr``
+     - +2009
+     -
+     - 1,951
+     - 2026-12-19
+     - AW FIFO count into the write-tracking valid bits
+   * - ``od_biu``
+     - +2015
+     - +2052
+     - 2,627
+     - 2026-12-19
+     - W FIFO count into the write-tracking valid bits
+   * - ``od_fpu_classify``
+     - +2202
+     -
+     - 75
+     - 2026-12-19
+     - comb: operand to the class mask
+   * - ``od_fpu_cmp``
+     - +1875
+     -
+     - 211
+     - 2026-12-19
+     - comb: operand compare to the min/max result
+   * - ``od_fpu_csa_tree``
+     - +1822
+     -
+     - 3,479
+     - 2026-12-19
+     - comb: partial-product rows through the carry-save tree
+   * - ``od_fpu_cvt``
+     - +1115
+     -
+     - 836
+     - 2026-12-19
+     - E2 load enable into the enable latch of its clock gate
+   * - ``od_fpu_round``
+     - +1035
+     -
+     - 1,584
+     - 2026-12-19
+     - W load enable into the enable latch of its clock gate
+   * - ``od_fma``
+     - +993
+     -
+     - 6,244
+     - 2026-12-19
+     - W load enable into the enable latch of its clock gate; data: E2 register to the W
+       record, +1086 ps
+   * - ``od_fdivsqrt``
+     - +809
+     -
+     - 2,174
+     - 2026-12-19
+     - iteration state into the enable latch of the datapath clock gate
+   * - ``od_fpu``
+     - +767
+     - +767
+     - 11,211
+     - 2026-12-19
+     - request into the enable latch of the divide/square-root datapath clock gate
+   * - ``od_dbg_apb``
+     - +1910
+     -
+     - 840
+     - 2026-12-19
+     - memory-address register update (measured at 2.5 ns; it runs on the 10 ns debug clock)
+   * - ``od_dbg_run``
+     - +2036
+     -
+     - 646
+     - 2026-12-19
+     - D-stage PC compare into the halt-cause register
+   * - ``od_dbg_access``
+     - +1952
+     -
+     - 1,661
+     - 2026-12-19
+     - access queue into the done tag
+   * - ``od_dbg_exec``
+     - +1970
+     -
+     - 1,825
+     - 2026-12-19
+     - state register into the breakpoint outputs
+   * - ``od_dbg_core``
+     - +1893
+     -
+     - 3,785
+     - 2026-12-19
+     - breakpoint registers through the match into the halt cause
+   * - ``od_dbg``
+     - +1931
+     - +1825
+     - 5,022
+     - 2026-12-19
+     - request synchronizer output into the watchpoint registers (core clock 2.5 ns, debug
+       clock 10 ns)
+   * - ``od_pmp``
+     - +1744
+     - +1804
+     - 6,584
+     - 2026-12-19
+     - region configuration through the address match into the match register
+   * - ``od_csr``
+     - +1758
+     - +1758
+     - 6,768
+     - 2026-12-18
+     - 64-bit counter increment
+   * - ``od_trap``
+     - +2229
+     - +2229
+     - 327
+     - 2026-12-19
+     - comb: trap request to ``mcause``
+   * - ``od_core_id``
+     - +1332
+     - +1332
+     - 20,187
+     - 2026-12-19
+     - comb: bundle through decode, issue and scoreboard to the E1 record
+   * - ``od_core_ex``
+     - +1202
+     - +1202
+     - 23,066
+     - 2026-12-19
+     - E1 record (operands after forwarding) into the divider start registers (quotient, state,
+       divisor)
+   * - ``od_core_wb``
+     - +1926
+     - +1926
+     - 10,745
+     - 2026-12-19
+     - W record to the retire record and the CSR write
+   * - ``od_core``
+     - 0 (latch)
+     -
+     - 161,677
+     - 2026-12-19
+     - W valid (the commit decision) into the enable latch of the MAC accumulator clock gate,
+       arriving after the latch opens (0 ps, time borrowed); flop data pins +245 ps: the E1 LSU
+       request address-register index through ``od_agu`` into the E2 register of ``od_lsu``
+
+Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. Not
+measured, because the RTL does not exist yet: the FPU and the debug unit (the interrupt
+controller and the BIU are measured as units but are not yet in the top level). ``make pnr`` has
+not run on the design; it ran on ``od_ras`` (sensor-hub) as a smoke test of the flow: routed in
+3.5 minutes with no router DRC violation, setup slack +1128 ps at WC and +1420 ps at BC, hold
+slack +2 ps, with the 30 % port budget. No other figure on this page includes wires, the clock
+tree or hold.
+
+Paths to fix or watch
+---------------------
+
+None misses 2.5 ns; these have the smallest margins and each has an RTL remedy that keeps the
+cycle behaviour.
+
+* Commit into the accumulator clock-gate enable (both configurations, 93 ps and 140 ps of time
+  borrowed). ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes
+  ``w_commit = w_adv_i && commit_i && w_valid_q``, so the W commit decision of ``od_core_wb``
+  (and the W stall) reaches a clock-gate enable. Remedy: enable the accumulator clock from
+  registered state only (a MAC write pending in W, ``w_valid_q && |w_we_q``, or a CSR or restore
+  write) and keep ``w_commit`` in the per-accumulator load enable under the gated clock.
+* Loop-buffer allocation into the data clock-gate enable (npu-control +125 ps; +636 ps in the
+  unit run). ``alloc = miss_f2 && (repl2 != '0)`` in ``rtl/align/od_loop_buffer.sv`` compares
+  ``f2_line_q`` with the tags of its set in F2 and drives ``u_data_cg``. Remedy: register the
+  F1 lookup result (miss and replaceable ways of the set) with ``f2_line_q``, corrected by the
+  allocation of the cycle before, so ``alloc`` is a gate of flop outputs.
+* W older-slot select into the retire record (npu-control +287 ps, sensor-hub +250 ps; 30 cell
+  levels into a port with the 750 ps output budget). In ``rtl/core/od_core_wb.sv`` the select
+  ``old_s = w_valid_q[1] && w_q[1].ins.older`` picks ``wo``/``wy`` from ``w_q`` for every
+  commit, register-write and retire field, and the commit decision follows it. Remedy: order the
+  two records when they enter W with the ``e2_old_s`` select the unit already computes
+  (``w_q[0]`` always the older), so ``wo``/``wy`` are register outputs and the select sits in
+  the E2-to-W path; or register ``old_s`` itself with the W records, one copy per consumer
+  group.
+* Address-register index into the DTCM address (sensor-hub +223 ps, npu-control +348 ps). The
+  index ``lsu_req_t.ar`` (and ``ar_y``) arrives from the E1 pipeline register and first selects
+  one of eight address registers for five 32-bit fields and compares against the four forwarding
+  records (``view_of`` in ``rtl/lsu/od_agu.sv``); only then do the pre-modify update and the bank
+  select start. ``ar[0]`` and ``ar_y[0]`` each drive 1,295 gate inputs. Remedy: read the
+  committed address-register view in D from the decoded index into the D/E1 register (as a
+  register file is read in D) and apply in E1 only the forwarding from the E2 and W records, with
+  the index compares also made in D and registered as match bits; at least, register a one-hot
+  copy of ``ar`` and ``ar_y`` in the D/E1 register of ``rtl/core/od_core_ex.sv`` so the select
+  fans out from eight flops instead of one.
+* 64-bit counters of ``od_csr`` (sensor-hub +307 ps): the increment ``ctr_q + ctr_inc`` is
+  mapped as one 64-bit carry chain (35 cell levels) ahead of the CSR-write select. Remedy: a
+  registered carry out of the low 32 bits, added into the high half one cycle later, halves the
+  chain; a read of the high half in that cycle adds the pending carry in the read mux of
+  ``rtl/trap/od_csr.sv``.
+
+Constraint file
+---------------
+
+``syn/od_dsp.sdc`` uses ``remove_from_collection``, which OpenSTA (the timer of the flow) does
+not have; ``syn/od_dsp_flow.sdc`` defines it and reads the file. Written with commands the timer
+has, the two port lists would be ``[all_inputs -no_clocks]`` filtered by name, which makes the
+wrapper unnecessary.

@@ -1,0 +1,187 @@
+# Synthesis and timing of Omaha-DSP on ASAP7 with OpenROAD-flow-scripts (ORFS); included by the
+# top Makefile, run from the repository root. doc/timing.rst lists the results.
+#   make synth [CFG=npu|sensor]             od_dsp_top: ORFS synthesis with the fakeram macros,
+#                                           then the slow-corner (WC) report against syn/od_dsp.sdc
+#                                           in build/syn/<cfg>/ (timing.rpt, summary.txt)
+#   make synth-unit UNIT=<module> [CFG=]    one module as the top, ports timed as registered
+#                                           (syn/od_unit.sdc); build/syn/unit/<unit>_<cfg>/
+#   make synth-units [CFG=]                 synth-unit for every module of SYN_UNITS, one line each;
+#                                           at most two at once with -j2
+#   make pnr [CFG=sensor] [UNIT=<module>]   ORFS to a routed layout (unit by unit, see below),
+#                                           then both corners with parasitics (setup and hold);
+#                                           fails on a router DRC or a negative slack. Hours.
+# Options: SYN_NUM_CORES (2), SYN_PATHS (20 paths in the report), SYN_STRICT=1 (synth fails on a
+# negative slack), OD_UNIT_IO_PCT (unit ports get that share of the period as I/O delay),
+# SYN_HIER=1 (hierarchical synthesis, to locate a path in the units), SYN_ABC_PS (ABC target).
+SYN_ROOT      ?= $(CURDIR)
+SYN_BUILD     ?= $(SYN_ROOT)/build/syn
+FLOW_HOME     ?= /opt/orfs/flow
+SYN_NUM_CORES ?= 2
+SYN_PATHS     ?= 20
+SYN_STRICT    ?= 0
+CFG           ?= npu
+SYN_CONFIGS   := npu sensor
+
+# Units measured by synth-units: every module of these folders' file lists except packages.
+SYN_UNIT_DIRS ?= common fetch align decode exec lsu tcm trap core mac fpu hwloop irq biu debug
+SYN_UNIT_LISTS = $(wildcard $(addprefix $(SYN_ROOT)/rtl/,$(join $(SYN_UNIT_DIRS),\
+                   $(patsubst %,/%.f,$(SYN_UNIT_DIRS)))))
+SYN_UNITS     ?= $(filter-out %_pkg,$(basename $(notdir $(shell cat $(SYN_UNIT_LISTS) 2>/dev/null \
+                   | grep '\.sv$$'))))
+
+export TMPDIR := /tmp
+
+# One ORFS call: $(1) design config, $(2) work folder, $(3) target, $(4) extra variables.
+syn_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+             WORK_HOME=$(2) NUM_CORES=$(SYN_NUM_CORES) OD_ROOT=$(SYN_ROOT) $(SYN_HIER_VARS) \
+             $(4) $(3)
+
+# SYN_HIER=1 keeps the module hierarchy through synthesis (modules above the flow's size
+# threshold), so every cell of a reported path names its unit; a diagnostic, written to folders
+# with the suffix _hier, as flat synthesis gives the better timing.
+# SYN_ABC_PS sets the delay target of ABC's mapping (ps); the timing report stays at the SDC's
+# periods. ABC trades delay for area up to its target, so with the target at the period the
+# slacks of a large design gather just above zero; a tighter target shows which paths have real
+# margin. Folders get the suffix _abc<ps> when it differs from 2500.
+SYN_ABC_PS    ?= 2500
+SYN_HIER      ?= 0
+SYN_HIER_VARS  = $(if $(filter 1,$(SYN_HIER)),SYNTH_HIERARCHICAL=1) \
+                 ABC_CLOCK_PERIOD_IN_PS=$(SYN_ABC_PS)
+SYN_ABC_SFX    = $(if $(filter-out 2500,$(SYN_ABC_PS)),_abc$(SYN_ABC_PS))
+SYN_HIER_SFX   = $(if $(filter 1,$(SYN_HIER)),_hier)$(SYN_ABC_SFX)
+
+# The report of one stage; $(1) names the variable set: $(1)_MK config, _WORK work folder,
+# _DIR output folder, _ODB database, _TTL title, _VARS flow variables, _ENV report environment.
+syn_report = OD_ODB=$($(1)_ODB) OD_OUT=$($(1)_DIR) OD_PATHS=$(SYN_PATHS) OD_TITLE="$($(1)_TTL)" \
+             $($(1)_ENV) \
+             $(call syn_orfs,$($(1)_MK),$($(1)_WORK),run,$(SYN_REPORT_RUN) $($(1)_VARS)) \
+             > $($(1)_DIR)/report.log 2>&1 || { tail -20 $($(1)_DIR)/report.log; exit 1; }
+SYN_REPORT_RUN = RUN_SCRIPT=$(SYN_ROOT)/syn/report.tcl
+
+# Front-end diagnostics when synthesis fails (the flow's log hides slang's messages): slang on the
+# file list of rtl/od_dsp.f, top $(1), macros left unknown.
+SLANG ?= slang
+syn_diag = cd $(SYN_ROOT) && $(SLANG) --quiet -DSYNTHESIS -DOD_ASAP7_MACROS \
+             --ignore-unknown-modules -f rtl/od_dsp.f --top $(1) 2>&1 | grep -A3 'error:' | head -24
+
+# Verdict from a summary: fails when SYN_STRICT=1 (or for pnr) and a slack is negative, or on a
+# combinational loop, which makes the figures meaningless.
+syn_verdict = awk -v strict=$(2) \
+  '/^wns_setup_|^wns_hold/ { if ($$2 != "none" && $$2 < 0) bad = 1 } \
+  /^comb_loops/ { if ($$2 > 0) loop = 1 } { print "  " $$0 } \
+  END { if (loop) print "  COMBINATIONAL LOOPS (see check_setup.rpt): timing not valid"; \
+  if (bad) print "  TIMING MISSED (negative slack)"; else if (!loop) print "  timing met"; \
+  exit ((bad || loop) && strict) ? 1 : 0 }' $(1)
+
+.PHONY: synth synth-unit synth-units synth-clean pnr
+
+# ------------------------------------------------------------------------------------------------
+# Whole design, one configuration
+# ------------------------------------------------------------------------------------------------
+SYN_CFG_DIR  = $(SYN_BUILD)/$(CFG)$(SYN_HIER_SFX)
+SYN_CFG_WORK = $(SYN_CFG_DIR)/orfs
+SYN_CFG_MK   = $(SYN_ROOT)/syn/$(CFG)/config.mk
+SYN_CFG_RES  = $(SYN_CFG_WORK)/results/asap7/od_dsp_$(CFG)/base
+SYN_CFG_ODB  = $(SYN_CFG_RES)/1_synth.odb
+SYN_CFG_TTL  = od_dsp_top $(CFG) after synthesis (ideal clocks)
+
+synth:
+	@test -f $(SYN_CFG_MK) || { echo "synth: no configuration '$(CFG)' ($(SYN_CONFIGS))"; exit 1; }
+	@rm -rf $(SYN_CFG_DIR) && mkdir -p $(SYN_CFG_DIR)
+	@echo "synth $(CFG): ORFS synthesis (log: $(SYN_CFG_DIR)/synth.log)"
+	@$(call syn_orfs,$(SYN_CFG_MK),$(SYN_CFG_WORK),synth) > $(SYN_CFG_DIR)/synth.log 2>&1 || \
+	  { grep -E 'ERROR|[Ee]rror:' $(SYN_CFG_DIR)/synth.log | head -20; \
+	    $(call syn_diag,od_dsp_top); echo "synth $(CFG): FAILED"; exit 1; }
+	@cp $(SYN_CFG_WORK)/reports/asap7/od_dsp_$(CFG)/base/synth_stat.txt $(SYN_CFG_DIR)/
+	@$(call syn_report,SYN_CFG)
+	@echo "synth $(CFG): $(SYN_CFG_DIR)/timing.rpt"
+	@$(call syn_verdict,$(SYN_CFG_DIR)/summary.txt,$(SYN_STRICT))
+
+# ------------------------------------------------------------------------------------------------
+# One unit
+# ------------------------------------------------------------------------------------------------
+SYN_UNIT_NAME = $(UNIT)_$(CFG)
+SYN_UNIT_DIR  = $(SYN_BUILD)/unit/$(SYN_UNIT_NAME)$(SYN_HIER_SFX)
+SYN_UNIT_WORK = $(SYN_UNIT_DIR)/orfs
+SYN_UNIT_MK   = $(SYN_ROOT)/syn/unit/config.mk
+SYN_UNIT_VARS = OD_UNIT=$(UNIT) OD_CFG=$(CFG)
+SYN_UNIT_RES  = $(SYN_UNIT_WORK)/results/asap7/$(SYN_UNIT_NAME)/base
+SYN_UNIT_ODB  = $(SYN_UNIT_RES)/1_synth.odb
+SYN_UNIT_TTL  = $(UNIT) $(CFG) unit after synthesis (registered ports)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }
+	@grep -qs '/$(UNIT)\.sv$$' $(SYN_ROOT)/rtl/*/*.f || \
+	  { echo "synth-unit $(UNIT): FAILED (in no rtl/*/*.f file list)"; exit 1; }
+	@rm -rf $(SYN_UNIT_DIR) && mkdir -p $(SYN_UNIT_DIR)
+	@$(call syn_orfs,$(SYN_UNIT_MK),$(SYN_UNIT_WORK),synth,$(SYN_UNIT_VARS)) \
+	  > $(SYN_UNIT_DIR)/synth.log 2>&1 || \
+	  { grep -E 'ERROR|[Ee]rror:' $(SYN_UNIT_DIR)/synth.log | head -20; \
+	    $(call syn_diag,$(UNIT)); \
+	    echo "synth-unit $(UNIT) $(CFG): FAILED (log: $(SYN_UNIT_DIR)/synth.log)"; exit 1; }
+	@$(call syn_report,SYN_UNIT)
+	@rm -rf $(SYN_UNIT_WORK)/objects
+	@awk '$$1 == "wns_setup_WC" { w = $$2 } $$1 == "path1" { $$1 = ""; p = $$0 } \
+	  $$1 == "std_cells" { c = $$2 } END { printf "%-18s %-6s slack %8s ps  cells %7s  %s\n", \
+	  "$(UNIT)", "$(CFG)", w, c, p }' $(SYN_UNIT_DIR)/summary.txt | tee $(SYN_UNIT_DIR)/line.txt
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+	@echo "synth-units $(CFG): $(words $(SYN_UNITS)) units; reports in $(SYN_BUILD)/unit/"
+
+synth-unit-%:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$* CFG=$(CFG)
+
+# ------------------------------------------------------------------------------------------------
+# Place and route (release check; not part of CI)
+# ------------------------------------------------------------------------------------------------
+# The release takes the smallest shipped configuration (sensor) to routed layout, whole or, past
+# 40,000 cells, unit by unit from one config and SDC with a repeated unit once. The sensor top
+# synthesizes to more than 100,000 cells, so make pnr runs the units of SYN_PNR_UNITS (the units
+# od_core and od_dsp_top instantiate; keep the list in step with them), each as the top with
+# syn/unit/config.mk and syn/od_unit.sdc; UNIT=<module> runs one unit, SYN_PNR_WHOLE=1
+# the whole top with syn/<cfg>/config.mk. A unit's ports get SYN_PNR_IO_PCT (30) % of the period
+# as input and output delay, the block-boundary budget of syn/od_dsp.sdc: the registered-port
+# model of synth-unit has no clock insertion delay at its inputs and would show false hold
+# violations once the clock tree exists.
+SYN_PNR_IO_PCT ?= 30
+SYN_PNR_UNITS ?= od_fetch od_loop_buffer od_align od_hwloop od_core_id od_core_ex od_mac \
+                 od_core_wb od_branch_file od_lsu od_csr od_trap od_tcm_arb od_tcm_bank \
+                 od_axi_slave
+SYN_PNR_WHOLE ?= 0
+SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
+SYN_PNR_NAME = $(if $(UNIT),$(UNIT)_$(SYN_PNR_CFG),od_dsp_$(SYN_PNR_CFG))
+SYN_PNR_DIR  = $(SYN_BUILD)/pnr/$(SYN_PNR_NAME)
+SYN_PNR_WORK = $(SYN_PNR_DIR)/orfs
+SYN_PNR_MK   = $(if $(UNIT),$(SYN_UNIT_MK),$(SYN_ROOT)/syn/$(SYN_PNR_CFG)/config.mk)
+SYN_PNR_VARS = $(if $(UNIT),OD_UNIT=$(UNIT) OD_CFG=$(SYN_PNR_CFG) OD_UNIT_IO_PCT=$(SYN_PNR_IO_PCT))
+SYN_PNR_RES  = $(SYN_PNR_WORK)/results/asap7/$(SYN_PNR_NAME)/base
+SYN_PNR_RPT  = $(SYN_PNR_WORK)/reports/asap7/$(SYN_PNR_NAME)/base
+SYN_PNR_ODB  = $(SYN_PNR_RES)/6_final.odb
+SYN_PNR_TTL  = $(SYN_PNR_NAME) routed (propagated clocks, extracted parasitics)
+SYN_PNR_ENV  = OD_CORNERS="WC BC" OD_HOLD=1 OD_PROPAGATED=1 OD_SPEF=$(SYN_PNR_RES)/6_final.spef \
+               OD_SDC=$(SYN_PNR_RES)/6_final.sdc
+SYN_PNR_ONE  = $(UNIT)$(filter 1,$(SYN_PNR_WHOLE))
+SYN_PNR_ALL  = $(if $(SYN_PNR_ONE),pnr-one,$(addprefix pnr-unit-,$(SYN_PNR_UNITS)))
+
+.PHONY: pnr-one
+pnr: $(SYN_PNR_ALL)
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-one UNIT=$* \
+	  CFG=$(SYN_PNR_CFG)
+
+pnr-one:
+	@rm -rf $(SYN_PNR_DIR) && mkdir -p $(SYN_PNR_DIR)
+	@echo "pnr $(SYN_PNR_NAME): ORFS to the final layout (log: $(SYN_PNR_DIR)/flow.log)"
+	@$(call syn_orfs,$(SYN_PNR_MK),$(SYN_PNR_WORK),finish,$(SYN_PNR_VARS)) \
+	  > $(SYN_PNR_DIR)/flow.log 2>&1 || \
+	  { grep -E 'ERROR|[Ee]rror:' $(SYN_PNR_DIR)/flow.log | head -20; \
+	    echo "pnr $(SYN_PNR_NAME): FAILED"; exit 1; }
+	@$(call syn_report,SYN_PNR)
+	@test -f $(SYN_PNR_RPT)/5_route_drc.rpt || { echo "  no router DRC report"; exit 1; }
+	@drc=$$(grep -c 'violation type' $(SYN_PNR_RPT)/5_route_drc.rpt || true); \
+	  echo "  router DRC violations: $$drc"; test "$$drc" -eq 0
+	@$(call syn_verdict,$(SYN_PNR_DIR)/summary.txt,1)
+
+synth-clean:
+	rm -rf $(SYN_BUILD)

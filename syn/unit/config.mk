@@ -1,0 +1,29 @@
+# ORFS design configuration for one unit synthesized as the top (make synth-unit UNIT=<module>).
+# The unit's ports are timed as if registered outside (syn/od_unit.sdc). OD_UNIT and OD_CFG come
+# from syn/syn.mk on the command line; a unit with the configuration parameter gets Cfg set to the
+# configuration's struct, other units elaborate with their parameter defaults.
+OD_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+OD_CFG     ?= npu
+include $(OD_SYN_DIR)/common.mk
+# A unit may instantiate the RAM wrapper with any size: every fakeram7 macro is available.
+OD_MACROS = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib)))
+
+# A unit whose folder list is not yet named in rtl/od_dsp.f brings that list along.
+OD_UNIT_LIST  := $(firstword $(shell grep -l '/$(OD_UNIT)\.sv$$' $(OD_ROOT)/rtl/*/*.f 2>/dev/null))
+OD_UNIT_FILES := $(addprefix $(OD_ROOT)/,$(filter %.sv,$(shell cat $(OD_UNIT_LIST) 2>/dev/null)))
+OD_SV_FILES   += $(filter-out $(OD_SV_FILES),$(OD_UNIT_FILES))
+
+OD_CFG_STRUCT_npu    = od_pkg::OD_CFG_NPU_CONTROL
+OD_CFG_STRUCT_sensor = od_pkg::OD_CFG_SENSOR_HUB
+OD_UNIT_SRC := $(firstword $(filter %/$(OD_UNIT).sv,$(OD_SV_FILES)))
+OD_CFG_PARAM    := parameter +(od_pkg::)?od_cfg_t +Cfg
+OD_UNIT_HAS_CFG := $(shell grep -lE '$(OD_CFG_PARAM)' $(OD_UNIT_SRC) 2>/dev/null)
+
+export DESIGN_NAME        = $(OD_UNIT)
+export DESIGN_NICKNAME    = $(OD_UNIT)_$(OD_CFG)
+export VERILOG_TOP_PARAMS = $(if $(OD_UNIT_HAS_CFG),Cfg $(OD_CFG_STRUCT_$(OD_CFG)))
+export SDC_FILE           = $(OD_SYN_DIR)/od_unit.sdc
+
+# Floorplan for make pnr of one unit.
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.60
