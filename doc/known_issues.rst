@@ -52,19 +52,25 @@ Targets not met or not measured
 =================================================  ===========================================
 target (requirements)                              state
 =================================================  ===========================================
-64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     met in ``loop_fir`` (``make test``): 2.0
-inner loop, no ITCM reads after the first          IPC in the inner loop, 0 ITCM reads after
-iteration                                          the first pass; the program reads Q15
-                                                   data from the DTCMs in one configuration
-                                                   (npu-control)
+64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     met in ``loop_fir`` (``make test``,
+inner loop, no ITCM reads after the first          npu-control): 2.0 IPC in the inner loop,
+iteration                                          0 ITCM reads after the first pass
 interrupt entry <= 12 cycles, return <= 8          not measured: no interrupt controller in
                                                    the pipeline
 table-driven control code IPC >= 1.1               not measured: no such program yet
-AXI slave during the FIR: >= 0.5 beats per cycle,  measured only in the unit testbench
-core slowed <= 10 %                                (``dv/unit/axi_slave``: 0.5 beats per
-                                                   cycle, no core cycle lost)
-400 MHz at the ASAP7 slow corner                   synthesis figures per unit in
-                                                   doc/timing.rst; no layout run (``make pnr``)
+predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
+3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles
+AXI slave during the FIR: >= 0.5 beats per cycle,  met beside a dual-load stream at the FIR's
+core slowed <= 10 %                                rate (``axi_slave_traffic``, ``make
+                                                   test``): 0.535 beats per cycle, no core
+                                                   slowdown; not measured with the MAC FIR
+                                                   program itself
+400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
+                                                   wires; ``make synth``): npu-control met
+                                                   (worst slack 0 ps on a MAC clock-gate
+                                                   enable); sensor-hub -321 ps measured before
+                                                   the retire port was registered, not
+                                                   remeasured; no layout (``make pnr``) run
 coverage, formal, mutants in CI                    not in CI: they join once every unit runs
                                                    at the top level (the FIFO and arbiter
                                                    proofs exist in ``dv/formal/common``)
