@@ -90,6 +90,11 @@ Known weaknesses
 * Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
 * Interrupts inside a loop body are not exercised (no interrupt at the top level yet); the
   loop buffer's debug read port is tied off until the debug unit is integrated.
+* Logic written more than once, to fold into shared cells: the carry-save reduction tree of
+  ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
+  ``od_fdivsqrt``; the macro tiling of ``od_ram_1p`` and ``od_ram_1r1w``; the request queues of
+  ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by the ``duplicates`` tool, not yet
+  reworked).
 * ``od_core`` and ``od_fetch`` are near or past 600 lines (mostly port connections in
   ``od_core``); splitting them is due.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
