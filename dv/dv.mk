@@ -142,7 +142,7 @@ DV_QEMU_CMP := $(DV_PYTHON) $(DV_DIR)/scripts/qemu_cmp.py
 
 $(DV_BUILD)/qemu/%.qemu.log: $(DV_BUILD)/sw/npu/%.elf
 	@mkdir -p $(@D)
-	timeout 60 $(DV_QEMU) -B 0x10000000 -one-insn-per-tb -d nochain,cpu -D $@ $< \
+	@timeout 60 $(DV_QEMU) -B 0x10000000 -one-insn-per-tb -d nochain,cpu -D $@ $< \
 	  || { echo "$<: QEMU run failed"; rm -f $@; exit 1; }
 
 dv-qemu-ref: $(DV_BUILD)/ref_npu/simv \
