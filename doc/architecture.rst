@@ -16,7 +16,7 @@ Block diagram
                       |      |                                                              |
                       |  +---v-------------------------- od_core ------------------------+  |
                       |  | F1/F2 od_fetch (BTB, BHT, RAS) --> od_align (fetch queue, RVC) |  |
-                      |  |   ^ loop buffer*, od_hwloop*        |  bundle of 2            |  |
+                      |  |   ^ loop buffer, od_hwloop          |  bundle of 2            |  |
                       |  |   | redirect                        v                         |  |
                       |  |   +---------------- D  od_decode / od_issue / od_scoreboard   |  |
                       |  |                     |  slot 0                 | slot 1        |  |
@@ -28,13 +28,14 @@ Block diagram
                       |  +-----+-----------------+-------------------+-------------------+  |
                       |        | fetch           | X, Y loads/stores | AXI space          |
                       |  +-----v----+  +---------v----------+  +-----v-----+             |
-   AXI4 slave ------> |  | ITCM 2 bk|  | X DTCM 2 bk,Y 2 bk |  | od_biu*   | -----------> AXI4 master
+   AXI4 slave ------> |  | ITCM 2 bk|  | X DTCM 2 bk,Y 2 bk |  | od_biu    | -----------> AXI4 master
    (od_axi_slave)     |  +----------+  +--------------------+  +-----------+             |
                       |   od_tcm_arb per bank: core > drain > AXI slave > debug          |
    APB (dbg_clk) ---> | od_dbg_apb* --cdc--> od_dbg_core*                                |
                       +---------------------------------------------------------------------+
 
-Units marked ``*`` are specified but not built yet; the README's known-issues list names them.
+Units marked ``*`` are built as units with their own testbenches but not yet at the top level
+(doc/known_issues.rst).
 
 Pipeline
 --------

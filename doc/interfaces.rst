@@ -80,8 +80,9 @@ ITCM fetch port
 
 ``od_itcm_fetch_req_t`` in F1 and ``od_itcm_fetch_rsp_t``: ``gnt`` depends only on registered
 arbiter state (a data-side ITCM access reserved one cycle ahead takes the bank); ``rdata`` is valid
-the cycle after a granted request. A loop-buffer hit lowers ``req`` in F1 (the ITCM read is
-suppressed).
+the cycle after a granted request. On a loop-buffer hit fetch keeps ``req`` and sets ``lb_hit``:
+the arbiter grants as before and only the bank read is suppressed, so the freed cycle never goes
+to another requester and a hit or miss never changes timing (doc/loop_buffer.rst).
 
 Load-store unit
 ---------------
