@@ -52,10 +52,12 @@ port               dir  domain                  meaning
 =================  ===  ======================  ================================================
 
 State of the ports in this release: the AXI slave serves ``axis_req_i``/``axis_rsp_o``
-(doc/axi_slave.rst). The BIU, the interrupt controller and the debug unit are not built:
-``axim_req_o`` stays idle (every valid and ready low), ``apb_rsp_o`` answers every access at once
-with ``PSLVERR``, ``irq_i`` is not used, ``halted_o`` and ``bus_err_o`` are 0. Instruction fetches outside the ITCM get an error response and raise an
-instruction access fault; data accesses outside the TCMs raise access faults.
+(doc/axi_slave.rst); the BIU drives ``axim_req_o``/``axim_rsp_i`` for fetches and data accesses
+outside the TCMs and the core-local region and raises ``bus_err_o`` on a write error
+(doc/biu.rst). The interrupt controller and the debug unit are built as units but not at the
+top level: ``apb_rsp_o`` answers every access at once with ``PSLVERR``, ``irq_i`` is not used,
+``halted_o`` is 0, and every access to the core-local region raises an access fault.
+``retire_o`` is registered: it shows the instructions one cycle after they leave W.
 
 Clocks and resets
 -----------------
