@@ -355,9 +355,9 @@ accumulator into a Q15 result.
 Instruction classes and slots
 -----------------------------
 
-=========================  ======  ==================================================================
+=========================  ======  ================================================================================
 class                      slot    instructions
-=========================  ======  ==================================================================
+=========================  ======  ================================================================================
 ALU                        0 or 1  RV OP/OP-IMM (not M), LUI, AUIPC, SIMD ALU, compare, flag logic
 MUL                        1       MUL, MULH, MULHSU, MULHU
 DIV                        1       DIV, DIVU, REM, REMU (iterative)
@@ -366,8 +366,8 @@ FP                         1       F extension arithmetic (FLW/FSW are loads/sto
 load/store                 0       RV loads/stores, FLW/FSW, AR loads/stores, dual load
 control                    0       branches, JAL, JALR, BRF
 address-register control   0       ARWR, ARRD, ARADDI
-serializing                0 alone CSR*, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP(I), LBCTL
-=========================  ======  ==================================================================
+serializing                0       issued alone: CSR*, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP(I), LBCTL
+=========================  ======  ================================================================================
 
 Further rules
 -------------

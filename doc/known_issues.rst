@@ -11,7 +11,7 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-BIU write-error capture register      the BIU captures write errors and drives ``bus_err_o``,
+BIU write-error capture register       the BIU captures write errors and drives ``bus_err_o``,
                                        but the capture register is not memory-mapped (the
                                        core-local decoder is not built) and no top-level test
                                        injects AXI errors (the reference model has no

@@ -62,15 +62,15 @@ number       name             content
 ===========  ===============  ===================================================================
 0x800        odflags          [7:0] static flags f7..f0; [11:8] V flags of acc3..acc0
 0x801        odgprsat         bit i: V flag of x[i]; bit 0 reads 0 and ignores writes
-0x802..0x804 lp0start/end/cnt loop 0 start, end (exclusive), count; bit 0 of start/end reads 0
-0x805..0x807 lp1start/end/cnt loop 1
+0x802-0x804  lp0start..cnt    loop 0 start, end (exclusive), count; bit 0 of start/end reads 0
+0x805-0x807  lp1start..cnt    loop 1
 0x808        odarmode         [7:0] bit-reversed update enable of a7..a0
 0x809        odlbctl          [0] loop-buffer lock mode (RW); writing 1 to [1] unlocks all lines,
                               writing 1 to [2] invalidates all lines; [2:1] read 0
-0x810..0x817 a0..a7           address registers
-0x818..0x81F m0..m7           modifiers
-0x820..0x827 b0..b7           modulo bases
-0x828..0x82F l0..l7           modulo lengths (0: linear)
+0x810-0x817  a0..a7           address registers
+0x818-0x81F  m0..m7           modifiers
+0x820-0x827  b0..b7           modulo bases
+0x828-0x82F  l0..l7           modulo lengths (0: linear)
 0x830+2i     acc{i}l          accumulator i bits [31:0]
 0x831+2i     acc{i}h          accumulator i bits [39:32], sign-extended on read; a write takes
                               [7:0] and keeps the low bits
