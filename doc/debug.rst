@@ -364,7 +364,8 @@ port                    dir  type                    meaning and timing
 ``lb_way_o``
 ``lb_valid_i``,         in   as ``od_loop_buffer``   the response of the read of the previous
 ``lb_line_i``,                                       cycle
-``lb_v_i``, ``lb_e_i``,
+``lb_v_i``,
+``lb_e_i``,
 ``lb_l_i``,
 ``lb_data_i``
 ======================  ===  ======================  ==========================================

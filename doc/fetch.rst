@@ -73,6 +73,7 @@ port                   dir   type                       meaning
                                                         instruction ending the line
 ``fq_count_i``         in    ``logic [2:0]``            lines in the fetch queue (registered)
 *hardware loops (od_hwloop)*
+--------------------------------------------------------------------------------------------------
 ``hwl_arm_i``          in    ``logic [1:0]``            the next arrival at the end of loop ``i``
                                                         takes the back edge (register)
 ``hwl_start_i``        in    ``logic [1:0][31:1]``      loop start (register)
@@ -82,6 +83,7 @@ port                   dir   type                       meaning
 ``hwl_undo_o``         out   ``logic [1:0]``            the refetch of this cycle discards the
                                                         back edge of loop ``i`` taken last cycle
 *loop buffer (od_loop_buffer)*
+--------------------------------------------------------------------------------------------------
 ``lk_cand_o``          out   ``line_addr_t [6]``        F1 candidates: trap redirect, mispredict
                                                         redirect, refetch, loop start, predicted
                                                         target, held/sequential (registers or

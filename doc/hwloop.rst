@@ -44,6 +44,7 @@ port                    dir   type                       meaning
 ``clk_i``               in    ``logic``                  core clock
 ``rst_ni``              in    ``logic``                  asynchronous reset, active low
 *fetch side (to od_fetch and od_loop_buffer; registers)*
+---------------------------------------------------------------------------------------------------
 ``hwl_arm_o``           out   ``logic [1:0]``            the next arrival of fetch at the end of
                                                          loop ``i`` takes the back edge
 ``hwl_start_o``         out   ``logic [1:0][31:1]``      loop start
@@ -55,6 +56,7 @@ port                    dir   type                       meaning
                                                          the back edge of loop ``i`` that the
                                                          inconsistent line took last cycle
 *rebuild (from od_core)*
+---------------------------------------------------------------------------------------------------
 ``rb_valid_i``          in    ``logic``                  a redirect reaches F1 this cycle
                                                          (``redirect_trap.valid`` or
                                                          ``redirect_br.valid``)
@@ -62,9 +64,11 @@ port                    dir   type                       meaning
                                                          instructions: E2 older, E2 younger,
                                                          W older, W younger (below)
 *E2 (from od_core, age order)*
+---------------------------------------------------------------------------------------------------
 ``e2_end_pc_i``         in    ``word_t [1:0]``           ``pc + length`` of the E2 instructions
 ``w_load_i``            in    ``logic``                  the E2/W register loads this cycle
 *W (from od_core, age order)*
+---------------------------------------------------------------------------------------------------
 ``w_commit_i``          in    ``logic [1:0]``            the instruction leaves W committed or
                                                          predicated off this cycle
 ``w_taken_i``           in    ``logic [1:0]``            it is a taken control transfer (taken
@@ -84,6 +88,7 @@ port                    dir   type                       meaning
 ``csr_rd_rsp_o``        out   ``csr_rd_rsp_t``           ``hit`` and ``rdata`` (combinational)
 ``csr_wr_i``            in    ``csr_wr_t``               write at W
 *commit results (to od_core and od_trap, combinational from W)*
+---------------------------------------------------------------------------------------------------
 ``cm_edge_o``           out   ``logic [1:0]``            the instruction takes a back edge
 ``cm_next_pc_o``        out   ``word_t [1:0]``           its architectural next PC unless it is a
                                                          taken control transfer
@@ -91,6 +96,7 @@ port                    dir   type                       meaning
                                                          younger must not leave W
 ``cm_redirect_o``       out   ``redirect_t``             refetch request (``REDIR_LOOP``)
 *loop-buffer control (to od_loop_buffer)*
+---------------------------------------------------------------------------------------------------
 ``lb_lock_mode_o``      out   ``logic``                  ``odlbctl[0]`` (register)
 ``lb_unlock_all_o``     out   ``logic``                  clear every lock bit this cycle
 ``lb_inval_all_o``      out   ``logic``                  invalidate every line this cycle

@@ -72,9 +72,10 @@ port                   dir   type                        meaning
 ``rst_ni``             in    ``logic``                   asynchronous reset, active low
 ``test_en_i``          in    ``logic``                   scan enable: data-array clock gate open
 *F1 lookup (from od_fetch)*
-``lk_cand_i``          in    ``line_addr_t [NumLookup]`` candidate F1 line addresses, each a
-                                                         register or a mux of registers with a
-                                                         registered select
+--------------------------------------------------------------------------------------------------
+``lk_cand_i``          in    ``line_addr_t[NumLookup]``  candidate F1 line addresses, each
+                                                         a register or a mux of registers with
+                                                         a registered select
 ``lk_sel_i``           in    ``logic [NumLookup]``       which candidate is the F1 address this
                                                          cycle: one-hot, or zero when the F1
                                                          address is none of them
@@ -85,6 +86,7 @@ port                   dir   type                        meaning
 ``lk_hit_o``           out   ``logic``                   the selected candidate hits (comb.);
                                                          fetch lowers the ITCM read with it
 *F2 (from and to od_fetch)*
+--------------------------------------------------------------------------------------------------
 ``f2_kill_i``          in    ``logic``                   the F2 line is discarded this cycle
                                                          (redirect or fetch refetch)
 ``f2_fault_i``         in    ``logic``                   the F2 line becomes a fault line
@@ -94,11 +96,13 @@ port                   dir   type                        meaning
                                                          data
 ``f2_rdata_o``         out   ``logic [63:0]``            data of the F2 line when ``f2_hit_o``
 *hardware loops (from od_hwloop, registered there)*
+--------------------------------------------------------------------------------------------------
 ``hwl_arm_i``          in    ``logic [1:0]``             loop ``i`` has remaining iterations as
                                                          fetch sees them
 ``hwl_start_i``        in    ``logic [1:0][31:1]``       loop start
 ``hwl_last_i``         in    ``logic [1:0][31:1]``       last parcel of the body (``end - 2``)
 *control (from od_hwloop: odlbctl and LBCTL at commit)*
+--------------------------------------------------------------------------------------------------
 ``lock_mode_i``        in    ``logic``                   lock mode (level)
 ``unlock_all_i``       in    ``logic``                   clear every ``L`` at the end of the cycle
 ``inval_all_i``        in    ``logic``                   clear every ``V`` at the end of the cycle

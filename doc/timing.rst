@@ -5,7 +5,7 @@ This page gives the timing targets of Omaha-DSP, the way they are measured, and 
 for the whole block and each unit. The targets are the requirement's: the core and AXI clock
 ``clk_i`` at 400 MHz (2.5 ns) and the debug clock ``dbg_clk_i`` at 100 MHz (10 ns), at the ASAP7
 slow corner. A result never changes a target. A unit that misses its target is listed as missing,
-with its best figure, in the known-issues list of the README.
+with its best figure, in the known-issues list.
 
 Targets
 -------
@@ -92,16 +92,18 @@ What a synthesis figure includes and leaves out:
 Results
 -------
 
-Measured on 2026-12-18 on the RTL of that day, with the units that existed then. The whole
-configuration was measured with ``make synth``; each unit with
-``make synth-unit UNIT=<module> CFG=<cfg>``. Slacks are worst setup slacks at WC, after synthesis.
+Measured on 2026-12-18 and 2026-12-19 on the RTL of those days, while units were still landing;
+each table gives the date of its figures. The whole configuration was measured with
+``make synth``; each unit with ``make synth-unit UNIT=<module> CFG=<cfg>``. Slacks are worst
+setup slacks at WC, after synthesis.
 
 Whole design
 ~~~~~~~~~~~~
 
-Measured on 2026-12-19 with ``make synth CFG=npu`` and ``make synth CFG=sensor``. The worst
-slack of every end point is given, then the worst of the flop and macro data pins and output
-ports, as the clock-gate latches borrow time (see below).
+Measured on 2026-12-19 with ``make synth CFG=npu`` and ``make synth CFG=sensor``, with the units
+the top level instantiated that day (the BIU included; the FPU, the interrupt controller, PMP and
+the debug unit not yet). The worst slack of every end point is given first, then that of the flop
+and macro data pins, as the clock-gate latches borrow time (see below).
 
 .. list-table::
    :header-rows: 1
@@ -113,35 +115,36 @@ ports, as the clock-gate latches borrow time (see below).
      - area (um2)
      - critical paths
    * - npu-control
-     - 0 ps (latch, 93 ps borrowed), met; data pins +287 ps
-     - 180,744 cells, 24 macros
-     - 22,370 cells, 81,288 macros
-     - (1) The W record into the enable latch of the MAC accumulator clock gate
-       (``u_core.u_mac.u_cg_acc``): the commit decision reaches it 1,293 ps after the edge,
-       93 ps after the latch opens. (2) The F2 line register through the loop-buffer tag compare
-       into the enable latch of the loop-buffer data clock gate, +125 ps. (3) The W record
-       through the older-slot select to ``retire_o``, +287 ps. (4) The address-register index of
-       the E1 LSU request (``u_core.u_ex.lsu_req_o``, field ``ar``) through the address-register
-       view of ``od_agu``, the pre-modify and modulo update and the bank and row select into the
-       Y DTCM macro write data, +348 ps.
+     - 0 ps at a latch (207 ps borrowed), met; data pins +324 ps; outputs +1249 ps; inputs
+       +286 ps
+     - 182,417 cells, 24 macros
+     - 22,856 cells, 81,288 macros
+     - (1) W valid (the commit decision) into the enable latch of the MAC accumulator clock gate
+       (``u_core.u_mac.u_cg_acc``), arriving 1,407 ps after the edge, 207 ps after the latch
+       opens. (2) The F2 line register through the loop-buffer tag compare into the enable
+       latch of the loop-buffer data clock gate, +285 ps. (3) The address-register index of the
+       E1 LSU request (``u_core.u_ex.lsu_req_o``, field ``ar``) through the address-register view
+       of ``od_agu``, the pre-modify and modulo update and the bank and row select into the X
+       DTCM macro address, +324 ps. (4) The 64-bit counters of ``od_csr``, +386 ps; the MAC W
+       accumulator index into the accumulator write data, +396 ps.
    * - sensor-hub
-     - 0 ps (latch, 140 ps borrowed), met; data pins +223 ps
-     - 136,928 cells, 24 macros
-     - 16,689 cells, 8,587 macros
-     - (1) The same MAC accumulator clock-gate enable, 140 ps after the latch opens; the MAC E2
-       clock-gate enable follows at +132 ps. (2) The address-register index into the Y DTCM macro
-       address, +223 ps. (3) The W valid to ``retire_o``, +250 ps. (4) The 64-bit counters of
-       ``od_csr``, +307 ps.
+     - 0 ps at a latch (39 ps borrowed), met; data pins +280 ps; outputs +1228 ps; inputs
+       +260 ps
+     - 139,303 cells, 24 macros
+     - 17,258 cells, 8,587 macros
+     - (1) The same MAC accumulator clock-gate enable, 39 ps after the latch opens; the MAC E2
+       clock-gate enable follows at +252 ps. (2) The address-register index into the Y DTCM
+       macro write data, +280 ps, and into the macro addresses from +294 ps.
 
-The debug clock domain holds only its reset synchronizer and the idle APB response today (the
-debug unit is not built): no ``dbg_clk_i`` path is among the worst paths, and the 10 ns target
-has nothing yet to measure beyond them.
+The top level did not yet instantiate the debug unit: its debug clock domain held only the reset
+synchronizer and the idle APB response, and no ``dbg_clk_i`` path is among the worst paths. The
+debug unit alone (``od_dbg``, below) meets both of its clocks.
 
 Latch end points: the clock gates (``od_clk_gate``) hold their enable in a latch that is open
 while the clock is low. A path into the latch may arrive after the latch opens and borrow time
 up to the rising edge; the timer then reports 0 ps slack at the latch and passes the borrowed time
-on to the gating cell, where it is harmless while the clock is low. Such a path meets timing,
-but it spends the margin the gate would otherwise keep, and the enable logic is the first to
+on to the gating cell, whose clock-gating check it also times. Such a path meets timing, but it
+spends the margin the gate would otherwise keep, and the enable logic is the first to
 restructure.
 
 Reading these figures: ABC maps towards its delay target (the period) and gives up speed for area
@@ -637,13 +640,13 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        arriving after the latch opens (0 ps, time borrowed); flop data pins +245 ps: the E1 LSU
        request address-register index through ``od_agu`` into the E2 register of ``od_lsu``
 
-Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. Not
-measured, because the RTL does not exist yet: the FPU and the debug unit (the interrupt
-controller and the BIU are measured as units but are not yet in the top level). ``make pnr`` has
-not run on the design; it ran on ``od_ras`` (sensor-hub) as a smoke test of the flow: routed in
-3.5 minutes with no router DRC violation, setup slack +1128 ps at WC and +1420 ps at BC, hold
-slack +2 ps, with the 30 % port budget. No other figure on this page includes wires, the clock
-tree or hold.
+Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU,
+the interrupt controller, PMP and the debug unit are measured as units only, as the top level
+did not yet instantiate them; the debug unit's own clock domain is timed at 10 ns in its unit
+run. ``make pnr`` has not run on the design; it ran on ``od_ras`` (sensor-hub) as a smoke test
+of the flow: routed in 3.5 minutes with no router DRC violation, setup slack +1128 ps at WC and
++1420 ps at BC, hold slack +2 ps, with the 30 % port budget. No other figure on this page
+includes wires, the clock tree or hold.
 
 Paths to fix or watch
 ---------------------
@@ -651,40 +654,37 @@ Paths to fix or watch
 None misses 2.5 ns; these have the smallest margins and each has an RTL remedy that keeps the
 cycle behaviour.
 
-* Commit into the accumulator clock-gate enable (both configurations, 93 ps and 140 ps of time
+* Commit into the accumulator clock-gate enable (both configurations, 207 ps and 39 ps of time
   borrowed). ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes
   ``w_commit = w_adv_i && commit_i && w_valid_q``, so the W commit decision of ``od_core_wb``
   (and the W stall) reaches a clock-gate enable. Remedy: enable the accumulator clock from
   registered state only (a MAC write pending in W, ``w_valid_q && |w_we_q``, or a CSR or restore
-  write) and keep ``w_commit`` in the per-accumulator load enable under the gated clock.
-* Loop-buffer allocation into the data clock-gate enable (npu-control +125 ps; +636 ps in the
+  write) and keep ``w_commit`` in the per-accumulator load enable under the gated clock. The E2
+  and W clock gates of the MAC (``u_cg_e2``, ``u_cg_w``) take W valid as well, with more margin.
+* Loop-buffer allocation into the data clock-gate enable (npu-control +285 ps; +636 ps in the
   unit run). ``alloc = miss_f2 && (repl2 != '0)`` in ``rtl/align/od_loop_buffer.sv`` compares
   ``f2_line_q`` with the tags of its set in F2 and drives ``u_data_cg``. Remedy: register the
   F1 lookup result (miss and replaceable ways of the set) with ``f2_line_q``, corrected by the
   allocation of the cycle before, so ``alloc`` is a gate of flop outputs.
-* W older-slot select into the retire record (npu-control +287 ps, sensor-hub +250 ps; 30 cell
-  levels into a port with the 750 ps output budget). In ``rtl/core/od_core_wb.sv`` the select
-  ``old_s = w_valid_q[1] && w_q[1].ins.older`` picks ``wo``/``wy`` from ``w_q`` for every
-  commit, register-write and retire field, and the commit decision follows it. Remedy: order the
-  two records when they enter W with the ``e2_old_s`` select the unit already computes
-  (``w_q[0]`` always the older), so ``wo``/``wy`` are register outputs and the select sits in
-  the E2-to-W path; or register ``old_s`` itself with the W records, one copy per consumer
-  group.
-* Address-register index into the DTCM address (sensor-hub +223 ps, npu-control +348 ps). The
+* Address-register index into the DTCM address (sensor-hub +280 ps, npu-control +324 ps). The
   index ``lsu_req_t.ar`` (and ``ar_y``) arrives from the E1 pipeline register and first selects
   one of eight address registers for five 32-bit fields and compares against the four forwarding
   records (``view_of`` in ``rtl/lsu/od_agu.sv``); only then do the pre-modify update and the bank
-  select start. ``ar[0]`` and ``ar_y[0]`` each drive 1,295 gate inputs. Remedy: read the
+  select start. ``ar[0]`` and ``ar_y[0]`` each drive about 1,300 gate inputs. Remedy: read the
   committed address-register view in D from the decoded index into the D/E1 register (as a
   register file is read in D) and apply in E1 only the forwarding from the E2 and W records, with
   the index compares also made in D and registered as match bits; at least, register a one-hot
   copy of ``ar`` and ``ar_y`` in the D/E1 register of ``rtl/core/od_core_ex.sv`` so the select
   fans out from eight flops instead of one.
-* 64-bit counters of ``od_csr`` (sensor-hub +307 ps): the increment ``ctr_q + ctr_inc`` is
-  mapped as one 64-bit carry chain (35 cell levels) ahead of the CSR-write select. Remedy: a
+* 64-bit counters of ``od_csr`` (npu-control +386 ps): the increment ``ctr_q + ctr_inc`` is
+  mapped as one 64-bit carry chain (34 cell levels) ahead of the CSR-write select. Remedy: a
   registered carry out of the low 32 bits, added into the high half one cycle later, halves the
   chain; a read of the high half in that cycle adds the pending carry in the read mux of
   ``rtl/trap/od_csr.sv``.
+* Units not yet in the top level with the smallest unit figures: ``od_fpu`` (+767 ps, a request
+  into the enable latch of the divide and square-root datapath clock gate) and ``od_fma``
+  (+993 ps, the W load enable into its clock-gate latch). Clock-gate enables computed from
+  requests of the same cycle are the pattern to avoid here as in the MAC unit.
 
 Constraint file
 ---------------

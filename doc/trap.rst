@@ -75,6 +75,7 @@ port                   dir   type                                meaning
 **W write**
 ``wr_i``               in    ``csr_wr_t``                        write broadcast
 **trap update (od_trap, W)**
+------------------------------------------------------------------------------------------------
 ``trap_enter_i``       in    ``logic``                           exception entry
 ``trap_mcause_i``      in    ``word_t``                          new mcause
 ``trap_mepc_i``        in    ``word_t``                          new mepc
@@ -84,6 +85,7 @@ port                   dir   type                                meaning
 ``instret_inc_i``      in    ``logic [1:0]``                     instructions retiring (0..2)
 ``hpm_event_i``        in    ``logic [NUM_HPM-1:0]``             event pulses, index HPM_*
 **interrupt pending (interrupt controller)**
+------------------------------------------------------------------------------------------------
 ``irq_software_i``     in    ``logic``                           mip.MSIP
 ``irq_timer_i``        in    ``logic``                           mip.MTIP
 ``irq_external_i``     in    ``logic``                           mip.MEIP
@@ -105,8 +107,8 @@ CSR                    implementation                                           
 =====================  =================================================================  =======
 mstatus                MIE [3], MPIE [7], MPP [12:11]; MPP writes 01/10 become 00          MPP=11
 mstatush               reads 0, writes ignored                                            \-
-misa                   ``0x4090_1104`` (MXL 1, C, I, M, U, X); F joins with the FPU; writes  \-
-                       ignored
+misa                   ``0x4090_1104`` (MXL 1, C, I, M, U, X); F joins with the FPU;      \-
+                       writes ignored
 mie                    MSIE [3], MTIE [7], MEIE [11]                                      0
 mip                    MSIP, MTIP, MEIP from the inputs; writes ignored                   \-
 mtvec                  BASE [31:2], MODE reads 0                                          0
@@ -169,6 +171,7 @@ port                   dir   type                meaning
                                                  ``refetch_pc_i``
 ``refetch_pc_i``       in    ``word_t``          PC of the next instruction
 **CSR state (od_csr)**
+---------------------------------------------------------------------------------------------------
 ``priv_i``             in    ``logic [1:0]``     current privilege
 ``mtvec_i``            in    ``word_t``          exception entry address
 ``mepc_i``             in    ``word_t``          return address
