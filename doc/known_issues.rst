@@ -66,11 +66,13 @@ core slowed <= 10 %                                rate (``axi_slave_traffic``, 
                                                    slowdown; not measured with the MAC FIR
                                                    program itself
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
-                                                   wires; ``make synth``): npu-control met
-                                                   (worst slack 0 ps on a MAC clock-gate
-                                                   enable); sensor-hub -321 ps measured before
-                                                   the retire port was registered, not
-                                                   remeasured; no layout (``make pnr``) run
+                                                   wires; ``make synth``): both configurations
+                                                   meet, with 0 ps at a MAC clock-gate latch
+                                                   (time borrowed) and +324 ps (npu-control),
+                                                   +280 ps (sensor-hub) on data pins; the FPU,
+                                                   interrupt controller, PMP and debug unit are
+                                                   timed only as units; no layout (``make
+                                                   pnr``) of the design run; doc/timing.rst
 coverage, formal, mutants in CI                    not in CI: they join once every unit runs
                                                    at the top level (the FIFO and arbiter
                                                    proofs exist in ``dv/formal/common``)
@@ -90,6 +92,11 @@ Known weaknesses
 * Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
 * Interrupts inside a loop body are not exercised (no interrupt at the top level yet); the
   loop buffer's debug read port is tied off until the debug unit is integrated.
+* Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into
+  the MAC clock-gate enable, the loop-buffer F2 allocation into its clock gate, the
+  address-register index fan-out into the DTCM address, and the 64-bit counter carry chain.
+* The elaboration check flattens the design before the loop check; an earlier version did not
+  and passed a cross-module combinational loop that existed briefly in the work tree.
 * Logic written more than once, to fold into shared cells: the carry-save reduction tree of
   ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
   ``od_fdivsqrt``; the macro tiling of ``od_ram_1p`` and ``od_ram_1r1w``; the request queues of

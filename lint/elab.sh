@@ -14,6 +14,7 @@ yosys -q -l "$log" -p "
   read_slang -DSYNTHESIS -f rtl/od_dsp.f lint/od_lint_$cfg.sv --top od_lint_$cfg
   hierarchy -check -top od_lint_$cfg
   proc
+  flatten
   opt_clean
   check -assert
   scc -select

@@ -10,8 +10,8 @@ export VERILOG_TOP_PARAMS = Cfg od_pkg::OD_CFG_SENSOR_HUB
 export SDC_FILE           = $(OD_SYN_DIR)/od_dsp_flow.sdc
 export OD_DSP_SDC         = $(OD_SYN_DIR)/od_dsp.sdc
 
-# Floorplan and placement for make pnr. The utilization is of all instance area, the 28 macros
-# (about 9,600 um2) included, and leaves room for macro channels, halos and the router.
+# Floorplan and placement for make pnr with SYN_PNR_WHOLE=1. The utilization is of all instance
+# area, the 24 macros (about 8,600 um2) included, and leaves room for channels, halos and routing.
 export CORE_UTILIZATION   ?= 30
 export CORE_ASPECT_RATIO  ?= 1
 export CORE_MARGIN        ?= 2
