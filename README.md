@@ -77,6 +77,7 @@ make ci        # lint, test and elab: the command CI runs (.ci/run installs the 
 make lint      # Verilator -Wall and slang on both configurations, Verible format check
 make test      # unit testbenches, reference-model tests, top-level suite, QEMU comparison
 make elab      # Yosys elaboration of both configurations: no latch, loop, undriven net
+make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, `gcc-riscv64-unknown-elf`,
@@ -103,11 +104,20 @@ cycle into Y DTCM beside a core stream reading Y DTCM on alternating banks, with
 lost (target at least 0.5 beats per cycle, at most 10 % slowdown; the top-level measurement with
 the FIR is not done yet).
 
+Measured by `make synth` (OpenROAD-flow-scripts synthesis, ASAP7 slow corner, ideal clocks and
+no wire parasitics, so not a sign-off figure; no layout of the design has been run):
+
+| configuration | target | worst setup slack |
+|---|---|---|
+| npu-control | 2.5 ns | 0 ps at a clock-gate latch (time borrowed), +324 ps on data pins |
+| sensor-hub | 2.5 ns | 0 ps at a clock-gate latch (time borrowed), +280 ps on data pins |
+
 ## Documentation
 
 doc/architecture.rst, doc/isa.rst, doc/registers.rst, doc/interfaces.rst, doc/integration.rst,
-one page per unit (fetch, align, core, exec, trap, lsu, tcm, common), doc/refmodel.rst,
-doc/verification.rst, doc/testplan.rst, doc/unit_tb.rst.
+one page per unit (fetch, align, loop_buffer, hwloop, core, exec, mac, fpu, trap, pmp, irq, lsu,
+biu, tcm, axi_slave, debug, common), doc/timing.rst, doc/refmodel.rst, doc/verification.rst,
+doc/testplan.rst, doc/unit_tb.rst.
 
 ## Known issues
 
