@@ -6,5 +6,6 @@ rtl/common/od_arb_fixed.sv
 rtl/common/od_arb_rr.sv
 rtl/common/od_fifo.sv
 rtl/common/od_clk_gate.sv
+rtl/common/od_ram_pkg.sv
 rtl/common/od_ram_1p.sv
 rtl/common/od_ram_1r1w.sv

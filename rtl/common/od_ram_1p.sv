@@ -45,7 +45,6 @@ module od_ram_1p #(
   // -----------------------------------------------------------------------------------------------
   // Macro table (ASAP7 fakeram, one port, no mask) and selection by total footprint
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned HaloNm = 2000;  // placement halo on each side, nm
   localparam int unsigned NumMacros = 9;
 
   localparam int unsigned MacroDepthTbl[NumMacros] = '{2048, 256, 256, 128, 64, 64, 64, 256, 64};
@@ -73,12 +72,7 @@ module od_ram_1p #(
       46800
   };
 
-  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  // Macro whose tiling has the smallest footprint, halo included, in nm^2 (64-bit arithmetic at
-  // elaboration only).
+  // Macro whose tiling has the smallest footprint (od_ram_pkg::tile_area)
   function automatic int unsigned pick_macro();
     int unsigned     best;
     longint unsigned best_area;
@@ -86,8 +80,8 @@ module od_ram_1p #(
     best      = 0;
     best_area = '1;
     for (int unsigned i = 0; i < NumMacros; i++) begin
-      area = 64'(ceil_div(Depth, MacroDepthTbl[i])) * 64'(ceil_div(Width, MacroWidthTbl[i])) *
-          (64'(MacroXNmTbl[i]) + 64'(2 * HaloNm)) * (64'(MacroYNmTbl[i]) + 64'(2 * HaloNm));
+      area = od_ram_pkg::tile_area(Depth, Width, MacroDepthTbl[i], MacroWidthTbl[i], MacroXNmTbl[i],
+                                   MacroYNmTbl[i]);
       if (area < best_area) begin
         best      = i;
         best_area = area;
@@ -107,8 +101,8 @@ module od_ram_1p #(
   localparam int unsigned MacroDepth = MacroDepthTbl[MacroSel];
   localparam int unsigned MacroWidth = MacroWidthTbl[MacroSel];
   localparam int unsigned MacroAddrW = unsigned'($clog2(MacroDepth));
-  localparam int unsigned NumRows = ceil_div(Depth, MacroDepth);
-  localparam int unsigned NumCols = ceil_div(Width, MacroWidth);
+  localparam int unsigned NumRows = od_ram_pkg::ceil_div(Depth, MacroDepth);
+  localparam int unsigned NumCols = od_ram_pkg::ceil_div(Width, MacroWidth);
   localparam int unsigned RowW = (NumRows > 1) ? unsigned'($clog2(NumRows)) : 32'd1;
   localparam int unsigned TileW = NumCols * MacroWidth;
 

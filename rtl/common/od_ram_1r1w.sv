@@ -57,7 +57,6 @@ module od_ram_1r1w #(
   // -----------------------------------------------------------------------------------------------
   // Macro table (ASAP7 fakeregfile, 1R1W, per-bit mask) and selection by total footprint
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned HaloNm = 2000;  // placement halo on each side, nm
   localparam int unsigned NumMacros = 3;
 
   localparam int unsigned MacroDepthTbl[NumMacros] = '{128, 64, 32};
@@ -65,12 +64,7 @@ module od_ram_1r1w #(
   localparam int unsigned MacroXNmTbl[NumMacros] = '{8360, 8360, 6080};
   localparam int unsigned MacroYNmTbl[NumMacros] = '{33600, 28000, 16800};
 
-  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  // Macro whose tiling has the smallest footprint, halo included, in nm^2 (64-bit arithmetic at
-  // elaboration only).
+  // Macro whose tiling has the smallest footprint (od_ram_pkg::tile_area)
   function automatic int unsigned pick_macro();
     int unsigned     best;
     longint unsigned best_area;
@@ -78,8 +72,8 @@ module od_ram_1r1w #(
     best      = 0;
     best_area = '1;
     for (int unsigned i = 0; i < NumMacros; i++) begin
-      area = 64'(ceil_div(Depth, MacroDepthTbl[i])) * 64'(ceil_div(Width, MacroWidthTbl[i])) *
-          (64'(MacroXNmTbl[i]) + 64'(2 * HaloNm)) * (64'(MacroYNmTbl[i]) + 64'(2 * HaloNm));
+      area = od_ram_pkg::tile_area(Depth, Width, MacroDepthTbl[i], MacroWidthTbl[i], MacroXNmTbl[i],
+                                   MacroYNmTbl[i]);
       if (area < best_area) begin
         best      = i;
         best_area = area;
@@ -99,8 +93,8 @@ module od_ram_1r1w #(
   localparam int unsigned MacroDepth = MacroDepthTbl[MacroSel];
   localparam int unsigned MacroWidth = MacroWidthTbl[MacroSel];
   localparam int unsigned MacroAddrW = unsigned'($clog2(MacroDepth));
-  localparam int unsigned NumRows = ceil_div(Depth, MacroDepth);
-  localparam int unsigned NumCols = ceil_div(Width, MacroWidth);
+  localparam int unsigned NumRows = od_ram_pkg::ceil_div(Depth, MacroDepth);
+  localparam int unsigned NumCols = od_ram_pkg::ceil_div(Width, MacroWidth);
   localparam int unsigned RowW = (NumRows > 1) ? unsigned'($clog2(NumRows)) : 32'd1;
   localparam int unsigned TileW = NumCols * MacroWidth;
 

@@ -25,8 +25,8 @@ fixed="$rtl/od_lzc.sv $rtl/od_arb_fixed.sv $fv/od_arb_props.sv"
 rr="$rtl/od_lzc.sv $rtl/od_arb_fixed.sv $rtl/od_arb_rr.sv $fv/od_arb_props.sv"
 cdc="$rtl/od_sync.sv $rtl/od_cdc_handshake.sv"
 mac="+define+OD_ASAP7_MACROS"
-ram1="$rtl/od_ram_1p.sv"
-ram2="$rtl/od_ram_1r1w.sv"
+ram1="$rtl/od_ram_pkg.sv $rtl/od_ram_1p.sv"
+ram2="$rtl/od_ram_pkg.sv $rtl/od_ram_1r1w.sv"
 
 # name | top | sources | Verilator options (parameters, defines) | seed
 tests=$(cat <<EOF
