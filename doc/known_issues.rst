@@ -95,11 +95,16 @@ Known weaknesses
 * Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into
   the MAC clock-gate enable, the loop-buffer F2 allocation into its clock gate, the
   address-register index fan-out into the DTCM address, and the 64-bit counter carry chain.
+* Without ``SYNTHESIS`` (assertions compiled), slang's extra warnings flag a redundant cast in
+  an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
+* ``syn/sensor/macros.mk`` describes 8 fakeram7_256x32 instances for the sensor-hub DTCMs, while
+  a Yosys elaboration of the macro build instantiates 12; the comment or the tiling is to be
+  rechecked against the synthesis netlist.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
 * Logic written more than once, to fold into shared cells: the carry-save reduction tree of
   ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
-  ``od_fdivsqrt``; the macro tiling of ``od_ram_1p`` and ``od_ram_1r1w``; the request queues of
+  ``od_fdivsqrt``; the request queues of
   ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by the ``duplicates`` tool, not yet
   reworked).
 * ``od_core`` and ``od_fetch`` are near or past 600 lines (mostly port connections in
