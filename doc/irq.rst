@@ -329,6 +329,9 @@ offset           name        acc   content
 0x2000           MSIP        RW    [0] software interrupt pending
 0x2008, 0x200C   MTIMECMP    RW    compare value, low and high word; reset all ones
 0x2010, 0x2014   MTIME       RW    time, low and high word; +1 every core clock cycle
+0x3000           TCMSTARVE   RW    [7:0] starvation limit of the TCM arbiters (all three take
+                                   the write; reset 10; 0 disables forcing); reads the ITCM
+                                   arbiter's current limit
 ===============  ==========  ====  ============================================================
 
 Every other offset of the region answers with ``err``.

@@ -90,9 +90,13 @@ number       name        content
 ===========  ==========  ======================================================================
 0x7C0        odcfg       [0] static branch prediction: backward taken, forward not taken, the
                          BTB still gives targets (for worst-case timing analysis)
-0x7C1        odlevel     current interrupt level (interrupt controller; reserved until built)
-0x7C2        odthresh    interrupt threshold (reserved until built)
-0x7C3        odssctl     shadow-stack status and spill window (reserved until built)
+0x7C1        odlevel     [3:0] current interrupt level (trap unit; doc/trap.rst, Shadow stack)
+0x7C2        odthresh    [3:0] interrupt threshold
+0x7C3        odssctl     shadow-stack count, depth, spilled count, EXC bit, SPILL and FILL
+                         commands
+0x7C4        odvtab      interrupt vector-table base in the ITCM (512-byte aligned, WARL)
+0x7C5        odssidx     shadow-stack window word index
+0x7C6        odssdata    shadow-stack window data (read: oldest entry; write: staging entry)
 ===========  ==========  ======================================================================
 
 Reserved custom CSR numbers are illegal until their unit is built.
@@ -101,6 +105,9 @@ Core-local memory-mapped registers
 ----------------------------------
 
 The core-local region starts at ``periph_base`` (0x0004_0000 in both shipped configurations, 64 KB).
-It holds the interrupt controller, the machine timer, the software interrupt and the bus-error
-capture registers. None of these units is built yet: every access to the region raises a load or
-store access fault until they are.
+It holds the interrupt controller, the machine timer, the software interrupt, the bus-error
+capture registers and the TCM control register; the register map is on the interrupt-controller
+page (doc/irq.rst, Register map). The LSU reaches it through the controller's register port:
+32-bit, 16-bit and 8-bit loads and stores; an offset outside the map raises a precise load or
+store access fault (mtval the address). Loads have no side effects. A store takes effect in the
+cycle after it leaves W; a later load (in program order) reads the new value.

@@ -114,7 +114,7 @@ mip                    MSIP, MTIP, MEIP from the inputs; writes ignored         
 mtvec                  BASE [31:2], MODE reads 0                                          0
 mscratch               32 bits                                                            0
 mepc                   [31:1], bit 0 reads 0                                              0
-mcause                 [31] and [5:0]                                                     0
+mcause                 [31] and [6:0] (interrupt codes are 16 + ID)                       0
 mtval                  32 bits                                                            0
 mcounteren             CY [0], IR [2], HPM3..9 [9:3]                                      0
 mcountinhibit          CY [0], IR [2], HPM3..9 [9:3]                                      0
@@ -206,19 +206,263 @@ Behaviour in the W cycle (priority exception > MRET > refetch; at most one is ex
   it. When an enabled interrupt becomes pending (globally enabled or not) the WFI retires.
   ``sleep_o`` is the stall registered.
 
-Hooks for the units not built yet:
+The interrupt sequences, the shadow stack and the priority levels are specified in the
+sections below; PMP (``od_pmp``) answers its CSRs through ``unit_rsp_i`` and reports its faults as
+ordinary access-fault exceptions in ``trap_req_i``.
 
-* interrupt entry: the interrupt controller's request is taken at the interrupt point between E2
-  and E1; ``od_trap`` gains an interrupt request input, flushes D and E1 only (not W), writes
-  ``mcause`` with bit 31, ``mepc`` with the PC of the oldest flushed instruction, and redirects to
-  the vector-table fetch;
-* shadow stack (``od_shadow_stack``): pushes when the last instruction before the interrupt point
-  has committed and pops on the return; its overflow and underflow traps enter through the same
-  exception path with causes 24 and 25;
-* priority levels and threshold (``odlevel``, ``odthresh``) join as CSRs of the trap unit with
-  their own ``od_csr_rd_rsp_t`` element;
-* PMP (``od_pmp``): its CSRs answer through ``unit_rsp_i`` and its faults arrive as ordinary
-  access-fault exceptions in ``trap_req_i``.
+Interrupt entry and return
+--------------------------
+
+This section is the specification of the interrupt sequences of the core. The controller's side
+(candidate, ``irq_req_o``, claim, complete) is on the interrupt-controller page; this page fixes
+the core's side, and the reference model, the tests and the RTL follow it.
+
+Architectural rules
+~~~~~~~~~~~~~~~~~~~
+
+* An interrupt is taken between two instructions: every instruction older than the interrupt
+  point has committed and none younger has. The *return PC* is the PC of the next instruction in
+  program order after the last committed one (for a loop-end instruction whose back edge was
+  taken, the loop start).
+* Interrupt entry (source ``ID`` with effective priority ``P``): a shadow-stack entry is pushed
+  holding the return PC, ``mepc``, ``mcause``, ``odlevel``, the privilege, ``mstatus.MPIE`` and
+  ``MPP``, ``odssctl.EXC`` and the DSP context (``od_ss_ctx_t``: both loops' start, end and count,
+  the loop-buffer lock mode, the static flags, the z, s and v flags of x1..x31, the four
+  accumulators and their V flags). Then: ``mepc`` <- return PC; ``mcause`` <- ``{1, 0..0,
+  16 + ID}`` (interrupt bit 31, a 7-bit code ``IRQ_CAUSE_BASE + ID``); ``mstatus.MPP`` <- the
+  privilege; ``mstatus.MPIE`` <- 1; ``mstatus.MIE`` stays 1; privilege <- M; ``odssctl.EXC`` <- 0;
+  ``odlevel`` <- ``P``; both loop counts <- 0 (the handler starts with both hardware loops
+  inactive); loop-buffer lock mode <- 0. Execution continues at the handler address, the word at
+  ``odvtab + 4 * ID``. Accumulators, flags and loop start/end registers keep their values (they
+  are saved, not cleared). Integer and FP registers are not saved: a handler saves those it uses.
+* Legality: an entry is legal only when ``mstatus.MIE`` = 1, the ``mie`` bit of the source's
+  class is 1, ``P > odlevel`` and ``P > odthresh``, all as committed before the interrupt point.
+  Which source is taken and when is the controller's decision (its page); the core adds no rule.
+* Interrupt return: an MRET with ``odssctl.EXC`` = 0 and at least one hardware entry pops the top
+  entry: PC <- its return PC; ``mepc``, ``mcause``, ``odlevel``, privilege, ``mstatus.MPIE``,
+  ``MPP`` and ``odssctl.EXC`` <- the saved values; ``mstatus.MIE`` <- 1; the DSP context <- the
+  saved context; the source of the entry completes (leaves service).
+* Tail-chaining: at an interrupt return, when the controller's candidate is valid, its class is
+  enabled in ``mie`` and its priority ``Q`` is above the saved level of the top entry and above
+  ``odthresh``, the return does not pop: the returning source completes, the candidate ``ID2`` is
+  entered into the same entry (its ID field becomes ``ID2``; everything else it holds stays),
+  ``mcause`` <- ``16 + ID2``, ``odlevel`` <- ``Q``, both loop counts and the lock mode <- 0, and
+  execution continues at the word at ``odvtab + 4 * ID2``. ``mepc``, the privilege, ``MPIE``,
+  ``MPP`` and ``EXC`` are not changed. The chained source is fixed at the MRET (no late arrival
+  in a chain).
+* Exceptions: every exception entry (including causes 24 and 25) sets ``odssctl.EXC``; an MRET
+  with ``EXC`` = 1 is an exception return (standard MRET: PC <- ``mepc``, privilege <- ``MPP``,
+  ``MIE`` <- ``MPIE``, ``MPIE`` <- 1, ``MPP`` <- U) and clears ``EXC``. An MRET with ``EXC`` = 0
+  and no hardware and no spilled entry is a standard MRET (used to start user code).
+* Overflow: an entry that finds the hardware stack full (``Cfg.shadow_depth`` entries) is not
+  made; instead the shadow-stack overflow exception is taken at the same interrupt point: cause
+  24, ``mepc`` <- return PC, ``mtval`` <- ``ID``, the usual exception effects, the source stays
+  pending and unclaimed. Its handler spills the oldest entry (below) and returns with MRET; the
+  interrupt is then taken again.
+* Underflow: an MRET with ``EXC`` = 0, no hardware entry and at least one spilled entry raises
+  the shadow-stack underflow exception instead of returning: cause 25, ``mepc`` <- the PC of the
+  MRET, ``mtval`` <- 0. Its handler fills one entry and returns to the MRET, which then pops.
+* Handlers run in machine mode with ``mstatus.MIE`` = 1: a request above ``odlevel`` preempts
+  (nests) after the handler's first instruction has committed. Software masks preemption by
+  raising ``odthresh`` or ``odlevel``, or by clearing ``mstatus.MIE``.
+* The vector table is in the ITCM: ``odvtab`` keeps only the ITCM offset bits above bit 8 (WARL;
+  the bits above the ITCM size read as the ITCM base, bits [8:0] read 0); reset value the ITCM
+  base. A store to the table is seen by the vector read only after a FENCE (the vector read does
+  not search the store buffer).
+
+Retire record
+~~~~~~~~~~~~~
+
+The entry is reported on the first instruction that leaves W after it (the handler's first,
+committed, predicated off or trapping): ``intr_before`` = 1, ``intr_id``, ``intr_prio`` (the
+priority written to ``odlevel``); for an overflow trap also ``intr_ovf`` = 1 (``intr_id`` and
+``intr_prio`` of the source whose entry was refused; the record's PC is ``mtvec``). A tail chain
+is reported on the MRET itself: ``tail_chain`` = 1 with ``intr_id`` and ``intr_prio`` of the
+chained source; that MRET's ``next_pc`` is the chained handler's address. The reference model
+performs the entry (or the chain) from these fields, checks its legality against its own state,
+and compares every retired instruction as usual.
+
+The trap sequencer (od_trap)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+States: ``IDLE``, ``ENTRY`` (from the take to the push), ``OVF`` (overflow: from the take to the
+exception entry), ``FIRST`` (from the push, the chain or the overflow entry until the first
+instruction after it leaves W). Takes are considered only in ``IDLE``.
+
+Take, cycle ``c``, all of: ``irq_req_i`` (controller), ``mstatus.MIE``, state ``IDLE``, no W
+event this cycle (exception, MRET, refetch: the W-stage decode that forms ``flush_o``), no
+serializing instruction in E2 or W (``serial_e2w_i``, from stage registers; so CSR writes to
+``mie``, ``mstatus``, ``odlevel`` and ``odthresh`` act before any take that follows them, and a
+WFI first retires). In the take cycle ``irq_kill_o`` kills D and E1: D issues nothing, E1's
+instructions do not enter E2, the divider (and the FP divider) is cancelled, E1's mispredict
+redirect and predictor update are suppressed, the LSU's and MAC's E1 requests are dropped. E2
+and W proceed normally. The sequencer latches ``cand_id_i``/``cand_prio_i`` and registers
+either ``REDIR_VECTOR`` to ``{odvtab[31:9], ID, 2'b00}`` (state ``ENTRY``) or, when the stack is
+full, ``REDIR_TRAP`` to ``mtvec`` (state ``OVF``). It also records which of E2 and W hold
+instructions (the *old* instructions); ``old`` tracking follows the stage advance, and the
+*drain* is complete in the first cycle in which neither E2 nor W holds an old instruction.
+
+``ENTRY``:
+
+* late arrival: until fetch reports the vector word read (``vec_done_i``, the F2 cycle of the
+  vector line), a cycle with ``irq_req_i`` and ``cand_prio_i`` above the latched priority
+  re-latches and registers a new ``REDIR_VECTOR`` (``vec_done`` is forgotten);
+* an exception at W (an old instruction faults) cancels the entry: back to ``IDLE``, nothing is
+  pushed or claimed; its ``REDIR_TRAP`` supersedes the vector fetch;
+* push and claim, cycle ``p``: the first cycle with the drain complete and ``vec_done`` seen
+  (registered state only): the entry is written from ``ctx_i`` and the CSR state, the CSR
+  updates of the entry take effect at the end of ``p`` (``mepc``, ``mcause``, ``odlevel``,
+  ``MPP``, ``MPIE``, privilege, ``EXC``), ``ctx_clear_o`` clears the loop counts and the lock
+  mode, ``claim_o`` (a register) claims the latched ID. Then ``FIRST``.
+* ``issue_hold_o`` is 1 from the take to ``p`` inclusive: D issues nothing before the push, so
+  the handler's first instruction is decoded in machine mode and reads the cleared loop state.
+
+``OVF``: at the first cycle with the drain complete the overflow exception is entered (CSR update
+as an exception with cause 24, ``mepc`` = return PC, ``mtval`` = ID); an exception at W before
+cancels it. ``issue_hold_o`` as for ``ENTRY``. Then ``FIRST``.
+
+``FIRST``: the next instruction to leave W is marked in the retire record (``intr_mark_o`` with
+the ID, priority and ``ovf``); back to ``IDLE`` when it leaves W. Preemption is therefore
+possible from the cycle after the handler's first instruction left W.
+
+Return, in the W cycle of an MRET with ``EXC`` = 0 and a hardware entry: the chain test uses
+``cand_*_i``, the top entry's saved level, ``odthresh`` and the ``mie`` bits (all registers).
+Pop: the CSR restore and ``ctx_restore_o`` with the entry's context take effect at the end of the
+cycle, ``REDIR_XRET`` to the return PC, ``complete_o`` (register) with the entry's ID in the next
+cycle. Chain: ``REDIR_VECTOR`` to the chained vector, ``mcause``/``odlevel``/entry ID updated and
+``ctx_clear_o`` at the end of the cycle, ``complete_o`` of the old ID and ``claim_o`` of the new
+ID in the next cycle, state ``FIRST`` once the vector word is read (no late arrival). The
+``retire`` record of the MRET carries ``tail_chain`` (``mret_chain_o`` with the ID and priority,
+combinational in the W cycle). An MRET with ``EXC`` = 0, no hardware entry and a spilled entry
+raises cause 25 at W through the exception path.
+
+Timing: ``irq_kill_o`` is ``irq_req_i`` (a few gates from the controller's flops) ANDed with
+registered state and the W event decode; every other sequencer output is a register or a few
+gates from registers.
+
+Entry and return latency, cycle by cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Entry, from cycle 0, the first cycle in which the synchronized request reaches the controller,
+to the first cycle in which the handler's first instruction is valid in D (the controller's
+cycles 0 to 2 are on its page):
+
+======  ======================================================================================
+cycle   event
+======  ======================================================================================
+0, 1    controller stages A and B
+2       ``irq_req_o``: take, D and E1 killed, ``REDIR_VECTOR`` registered (cycle ``c``)
+3       F1 reads the ITCM line of the vector; E2's old instruction is in W and commits
+4       F2 selects the vector word (``vec_done``) and registers the handler redirect; drain
+        complete (the old instructions left W at the end of cycle 3)
+5       push and claim (``p``); F1 reads the handler's first line
+6       F2: the line enters the fetch queue
+7       the handler's first instruction is valid in D (issues in cycle 7: ``p`` < 7)
+======  ======================================================================================
+
+Seven cycles nominal; the bound is 12. The variations of the worst case: a data-side ITCM load
+in E2 at the take holds the ITCM bank in cycle 3 (+1); store-buffer drains to the ITCM at the
+vector and handler reads (+2 at most); a handler whose first instruction is 32-bit and starts in
+the last halfword of a line (+1 until fetch reads both lines of a redirect); a divide in E1 is
+cancelled (no cycle); a MAC in E2 commits during the drain (no cycle); a loop end in E2 or W
+commits during the drain (no cycle). A drain held by an access to AXI space is outside the bound.
+
+Return, from the cycle the MRET issues (leaves D) to the first cycle in which the instruction at
+the return PC is valid in D: MRET in E1 (1), E2 (2), W with the pop (3), ``REDIR_XRET`` in F1
+(4), F2 (5), D (6). Six cycles nominal; the bound is 8. A tail chain reaches the chained
+handler's first instruction in D in cycle 8 (vector read in 4 and 5).
+
+Shadow stack (od_shadow_stack)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``Cfg.shadow_depth`` entries (4 in npu-control, 2 in sensor-hub) in flops, organised as a
+circular buffer with a top index and a count; push writes above the top, pop reads the top,
+spill removes the oldest (bottom), fill inserts below the bottom. One push, pop, ID update, spill
+or fill per cycle. Each entry holds the 21 words of the window below.
+
+CSRs (machine mode only; all reset 0 except as stated):
+
+==========  ============================================================================
+CSR         content
+==========  ============================================================================
+odlevel     [3:0] current level; written by CSR instructions, entry, chain and return
+odthresh    [3:0] threshold
+odssctl     [3:0] hardware entries in use (RO); [7:4] ``Cfg.shadow_depth`` (RO); [15:8]
+            entries spilled to software (RO, saturating at 255); [16] ``EXC`` (RW: set by
+            every exception entry, cleared by its MRET; software that nests exceptions saves
+            and restores it); [24] write 1: SPILL, remove the oldest hardware entry (ignored
+            when none) and add one to the spilled count; [25] write 1: FILL, insert the
+            staging entry as the oldest (ignored when full) and subtract one from the spilled
+            count (not below 0). [24], [25] read 0. A write with both set does nothing.
+odvtab      vector-table base, WARL as above; reset ``Cfg.itcm_base``
+odssidx     [4:0] window word index (RW)
+odssdata    read: word ``odssidx`` of the oldest hardware entry (0 when there is none or the
+            index is above 20); write: word ``odssidx`` of the staging entry
+==========  ============================================================================
+
+Entry words (``od_isa_pkg::SSW_*``): 0 return PC; 1 ``mepc``; 2 ``mcause``; 3 status: [6:0] ID,
+[11:8] level, [13:12] privilege, [14] ``MPIE``, [16:15] ``MPP``, [17] ``EXC``, [18] lock mode,
+[23:20] accumulator V flags, [31:24] static flags (other bits 0); 4..9 lp0start, lp0end,
+lp0count, lp1start, lp1end, lp1count; 10, 11, 12: the v, z and s flags of x1..x31 (bit ``i``
+for x[i], bit 0 is 0); 13 + 2i, 14 + 2i: accumulator ``i`` bits [31:0] and [39:32] (in [7:0]).
+All the saved values are those of the interrupted context (before the entry's own updates).
+
+Spill (overflow handler, cause 24): for ``i`` in 0..20, write ``odssidx``, read ``odssdata``
+and store the word on a software stack; then write SPILL; MRET. Fill (underflow handler, cause
+25): load the 21 words of the most recently spilled entry, write each through ``odssidx`` and
+``odssdata``, write FILL, MRET. ``sw/`` ships both handlers (``od_ss_spill``/``od_ss_fill``).
+
+Core hooks
+~~~~~~~~~~
+
+Ports added to ``od_trap`` (beside the ones above), all ``od_core`` connections:
+
+=======================  ====  ===================  ===============================================
+port                     dir   type                 meaning
+=======================  ====  ===================  ===============================================
+``irq_req_i``            in    ``logic``            controller request (``irq_req_o``)
+``cand_valid_i``         in    ``logic``            controller candidate (registered)
+``cand_id_i``            in    ``irq_id_t``
+``cand_prio_i``          in    ``irq_prio_t``
+``claim_o``              out   ``logic``            claim of ``claim_id_o`` (register)
+``claim_id_o``           out   ``irq_id_t``
+``complete_o``           out   ``logic``            complete of ``complete_id_o`` (register)
+``complete_id_o``        out   ``irq_id_t``
+``level_o``              out   ``irq_prio_t``       ``odlevel`` (register)
+``thresh_o``             out   ``irq_prio_t``       ``odthresh`` (register)
+``serial_e2w_i``         in    ``logic``            a serializing instruction in E2 or W
+``e2_any_i``             in    ``logic``            E2 holds an instruction (either slot)
+``w_any_i``              in    ``logic``            W holds an instruction
+``e2_adv_i``             in    ``logic``            E2 advances this cycle (not held)
+``w_adv_i``              in    ``logic``            W advances this cycle (not held)
+``w_retire_i``           in    ``logic``            an instruction leaves W (any outcome)
+``w_next_pc_i``          in    ``word_t``           next PC after the youngest leaving W
+``vec_done_i``           in    ``logic``            fetch read the vector word (F2)
+``irq_kill_o``           out   ``logic``            take: kill D and E1 this cycle
+``issue_hold_o``         out   ``logic``            D must not issue
+``intr_mark_o``          out   ``logic``            mark the next record leaving W
+``intr_ovf_o``           out   ``logic``            ... as an overflow trap
+``intr_id_o``            out   ``irq_id_t``         ... with this ID and priority
+``intr_prio_o``          out   ``irq_prio_t``
+``mret_chain_o``         out   ``logic``            the MRET in W chains (record field)
+``ctx_i``                in    ``od_ss_ctx_t``      committed DSP context of the units
+``ctx_restore_o``        out   ``logic``            load ``ctx_o`` at the end of this cycle
+``ctx_o``                out   ``od_ss_ctx_t``      context to restore
+``ctx_clear_o``          out   ``logic``            clear both loop counts and the lock mode
+=======================  ====  ===================  ===============================================
+
+``od_csr`` gains the interrupt entry/return update (``mepc``, ``mcause`` with a 7-bit code,
+``MPP``, ``MPIE``, privilege; ``MIE`` <- 1 on a return), ``odssctl.EXC``, and the ``mie`` bits as
+outputs for the controller; ``od_trap`` owns ``odlevel``, ``odthresh``, ``odvtab``, ``odssctl``,
+``odssidx`` and ``odssdata`` through a ``unit_rsp_i`` element. ``od_hwloop``, ``od_branch_file``
+and ``od_mac`` each give their part of ``od_ss_ctx_t`` (committed state) and take the restore
+(and, for ``od_hwloop``, the clear) at the end of the cycle it is asserted, a cycle in which no
+instruction commits. On ``REDIR_VECTOR`` the fetch-side loop state is disarmed (no back edge is
+taken in the handler before its own loop setup); on ``REDIR_XRET`` it is rebuilt from the
+restored committed state as for any redirect. Fetch handles ``REDIR_VECTOR`` as on the
+interrupt-controller page (vector line read in F1, the word selected in F2 and registered as the
+handler redirect, ``vec_done_o``; the line does not enter the fetch queue); any later registered
+redirect supersedes a vector read in progress.
 
 Verification
 ------------

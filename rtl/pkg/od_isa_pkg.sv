@@ -277,7 +277,42 @@ package od_isa_pkg;
   localparam logic [11:0] CSR_ODCFG = 12'h7C0;  // [0] static branch prediction
   localparam logic [11:0] CSR_ODLEVEL = 12'h7C1;  // current interrupt level (trap unit)
   localparam logic [11:0] CSR_ODTHRESH = 12'h7C2;  // interrupt threshold (trap unit)
-  localparam logic [11:0] CSR_ODSSCTL = 12'h7C3;  // shadow-stack status (trap unit)
+  localparam logic [11:0] CSR_ODSSCTL = 12'h7C3;  // shadow-stack status and commands
+  localparam logic [11:0] CSR_ODVTAB = 12'h7C4;  // vector-table base (ITCM, 512-byte aligned)
+  localparam logic [11:0] CSR_ODSSIDX = 12'h7C5;  // shadow-stack window word index
+  localparam logic [11:0] CSR_ODSSDATA = 12'h7C6;  // shadow-stack window data
+
+  // odssctl fields (doc/trap.rst, Shadow stack)
+  localparam int unsigned SSCTL_COUNT = 0;  // [3:0] hardware entries in use (read only)
+  localparam int unsigned SSCTL_DEPTH = 4;  // [7:4] hardware depth (read only)
+  localparam int unsigned SSCTL_SPILLED = 8;  // [15:8] entries spilled to software (read only)
+  localparam int unsigned SSCTL_EXC = 16;  // [16] in an exception handler (read/write)
+  localparam int unsigned SSCTL_SPILL = 24;  // [24] write 1: drop the oldest entry, spilled + 1
+  localparam int unsigned SSCTL_FILL = 25;  // [25] write 1: staging becomes the oldest entry
+  // Shadow-stack entry words as seen through odssidx/odssdata
+  localparam int unsigned SS_WORDS = 21;
+  localparam logic [4:0] SSW_RET_PC = 5'd0;  // return PC
+  localparam logic [4:0] SSW_MEPC = 5'd1;  // mepc before the entry
+  localparam logic [4:0] SSW_MCAUSE = 5'd2;  // mcause before the entry
+  localparam logic [4:0] SSW_STATUS = 5'd3;  // see SSS_* below
+  localparam logic [4:0] SSW_LP0START = 5'd4;  // lp0start, lp0end, lp0count, lp1start, ...
+  localparam logic [4:0] SSW_GPR_V = 5'd10;  // v flags of x1..x31
+  localparam logic [4:0] SSW_GPR_Z = 5'd11;  // z flags
+  localparam logic [4:0] SSW_GPR_S = 5'd12;  // s flags
+  localparam logic [4:0] SSW_ACC0L = 5'd13;  // acc i low at 13 + 2i, high [7:0] at 14 + 2i
+  // fields of the status word
+  localparam int unsigned SSS_ID = 0;  // [6:0] source ID of the entry
+  localparam int unsigned SSS_LEVEL = 8;  // [11:8] odlevel before the entry
+  localparam int unsigned SSS_PRIV = 12;  // [13:12] privilege before the entry
+  localparam int unsigned SSS_MPIE = 14;  // [14] mstatus.MPIE before the entry
+  localparam int unsigned SSS_MPP = 15;  // [16:15] mstatus.MPP before the entry
+  localparam int unsigned SSS_EXC = 17;  // [17] odssctl.EXC before the entry
+  localparam int unsigned SSS_LOCK = 18;  // [18] loop-buffer lock mode
+  localparam int unsigned SSS_ACCV = 20;  // [23:20] accumulator V flags
+  localparam int unsigned SSS_SFLAGS = 24;  // [31:24] static flags
+
+  // mcause of an interrupt: bit 31 set, code = IRQ_CAUSE_BASE + source ID (7-bit code field)
+  localparam int unsigned IRQ_CAUSE_BASE = 16;
 
   // ---------------------------------------------------------------------------------------------
   // Exception causes (mcause, interrupt bit clear)

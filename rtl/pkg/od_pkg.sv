@@ -240,7 +240,8 @@ package od_pkg;
     REDIR_XRET       = 3'd2,  // MRET or interrupt return
     REDIR_FENCEI     = 3'd3,  // FENCE.I and other refetch after serialization
     REDIR_DEBUG      = 3'd4,
-    REDIR_LOOP       = 3'd5   // loop setup with count zero skips the body
+    REDIR_LOOP       = 3'd5,  // loop setup with count zero skips the body
+    REDIR_VECTOR     = 3'd6   // interrupt entry: pc is the vector-table entry to read
   } od_redir_cause_e;
 
   typedef struct packed {
@@ -413,6 +414,25 @@ package od_pkg;
   } od_lsu_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
+  // DSP context saved by the shadow stack (doc/trap.rst, Shadow stack). Committed state of
+  // od_hwloop (loop registers, loop-buffer lock mode), od_branch_file (static flags, the dynamic
+  // flags of x1..x31) and od_mac (accumulators and their V flags). Bit 0 of each GPR flag vector
+  // is x0 and is always 0.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    word_t [NUM_HWLOOP-1:0] lp_start;  // odlp{i}start (bit 0 is 0)
+    word_t [NUM_HWLOOP-1:0] lp_end;    // odlp{i}end, exclusive (bit 0 is 0)
+    word_t [NUM_HWLOOP-1:0] lp_count;  // remaining iterations (0: inactive)
+    logic                   lb_lock;   // odlbctl[0], loop-buffer lock mode
+    logic [NUM_SFLAG-1:0]   sflags;    // static flags f7..f0
+    logic [NUM_GPR-1:0]     gpr_z;     // z flag of x[i]
+    logic [NUM_GPR-1:0]     gpr_s;     // s flag of x[i]
+    logic [NUM_GPR-1:0]     gpr_v;     // v flag of x[i] (odgprsat)
+    acc_t [NUM_ACC-1:0]     acc;       // accumulators
+    logic [NUM_ACC-1:0]     acc_v;     // accumulator V flags (MAC status, odflags[11:8])
+  } od_ss_ctx_t;
+
+  // ---------------------------------------------------------------------------------------------
   // CSR bus. CSR instructions are serializing: the read is done in E1 when no older instruction
   // is in flight, the write is broadcast when the instruction leaves W. Units that own CSRs
   // (address registers, loops, branch file, MAC) decode their own numbers and answer reads.
@@ -471,7 +491,16 @@ package od_pkg;
     logic                 trap;         // instruction took an exception (it did not commit)
     logic [5:0]           trap_cause;   // mcause exception code
     logic [31:0]          trap_tval;
-    logic                 intr_before;  // an interrupt was taken before this instruction (rare)
+    // Asynchronous events (doc/trap.rst, Interrupt entry and return). intr_before marks the
+    // first instruction that leaves W after an interrupt entry (the handler's first), with the
+    // entered source; with intr_ovf the entry was refused for a full shadow stack and the
+    // shadow-stack overflow trap (cause 24) was taken instead at the same point. tail_chain marks
+    // an MRET that returned into the handler of intr_id without pop and push.
+    logic                 intr_before;  // an interrupt entry precedes this instruction
+    logic                 intr_ovf;     // ... and it was the shadow-stack overflow trap
+    logic                 tail_chain;   // this MRET chained into the handler of intr_id
+    logic [6:0]           intr_id;      // entered (or chained) source ID
+    logic [3:0]           intr_prio;    // its effective priority at the take
     // integer register writes (second write is the Y half of the dual load)
     logic                 gpr_we;
     reg_idx_t             gpr_waddr;
