@@ -258,7 +258,11 @@ Architectural rules
   made; instead the shadow-stack overflow exception is taken at the same interrupt point: cause
   24, ``mepc`` <- return PC, ``mtval`` <- ``ID``, the usual exception effects, the source stays
   pending and unclaimed. Its handler spills the oldest entry (below) and returns with MRET; the
-  interrupt is then taken again.
+  interrupt is then taken again. Like every exception, the overflow trap overwrites ``mepc``,
+  ``mcause``, ``mtval`` and ``mstatus.MPP``/``MPIE`` of the context it interrupts, and the entry
+  taken after the spill saves those overwritten values: a handler that reads its own ``mcause``
+  or ``mepc`` reads them before it can be preempted (before its first instruction that can be
+  interrupted, or with ``odthresh`` raised), since after a nested return it may read cause 24.
 * Underflow: an MRET with ``EXC`` = 0, no hardware entry and at least one spilled entry raises
   the shadow-stack underflow exception instead of returning: cause 25, ``mepc`` <- the PC of the
   MRET, ``mtval`` <- 0. Its handler fills one entry and returns to the MRET, which then pops.
@@ -372,6 +376,12 @@ the return PC is valid in D: MRET in E1 (1), E2 (2), W with the pop (3), ``REDIR
 (4), F2 (5), D (6). Six cycles nominal; the bound is 8. A tail chain reaches the chained
 handler's first instruction in D in cycle 8 (vector read in 4 and 5).
 
+A take is allowed from the cycle after the MRET left W (a source that becomes the candidate too
+late to be chained): it cuts the return, the entry's return PC is the MRET's target, which
+reaches D only after that handler returns; the return bound does not apply to a cut return. A
+request that arrives while an MRET is in E2 or W, or during ``FIRST`` after a chain, waits for
+that sequence (it is a request during another sequence, outside the entry bound).
+
 Shadow stack (od_shadow_stack)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -464,10 +474,150 @@ interrupt-controller page (vector line read in F1, the word selected in F2 and r
 handler redirect, ``vec_done_o``; the line does not enter the fetch queue); any later registered
 redirect supersedes a vector read in progress.
 
+Sequencer implementation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``od_trap`` holds the sequencer, the six CSRs and the architectural next PC; ``od_shadow_stack``
+(instantiated as ``u_ss``) holds the entries. Types are in ``rtl/trap/od_trap_pkg.sv``
+(``od_ss_entry_t``, the word view ``ss_word``/``ss_word_write``).
+
+Ports beside the core hooks above, all ``od_core`` connections:
+
+=======================  ====  ===================  ===============================================
+port                     dir   type                 meaning
+=======================  ====  ===================  ===============================================
+``mstatus_mie_i``        in    ``logic``            ``mstatus.MIE`` (take, late arrival)
+``mstatus_mpie_i``       in    ``logic``            ``mstatus.MPIE`` (saved by the push)
+``mstatus_mpp_i``        in    ``logic [1:0]``      ``mstatus.MPP`` (saved by the push)
+``mcause_i``             in    ``word_t``           ``mcause`` (saved by the push)
+``msie_i``, ``mtie_i``,  in    ``logic``            ``mie`` bits (chain test)
+``meie_i``
+``irq_enter_o``          out   ``logic``            to ``od_csr``: interrupt entry (cycle ``p``)
+``irq_return_o``         out   ``logic``            to ``od_csr``: interrupt return (pop)
+``irq_chain_o``          out   ``logic``            to ``od_csr``: chain (``mcause`` only)
+``irq_mepc_o``           out   ``word_t``           ``mepc`` of the entry or return
+``irq_mcause_o``         out   ``word_t``           ``mcause`` of the entry, return or chain
+``irq_priv_o``,          out   ``logic [1:0]``,     privilege, ``MPIE``, ``MPP`` restored by the
+``irq_mpie_o``,                ``logic``,           return
+``irq_mpp_o``                  ``logic [1:0]``
+``csr_rd_req_i``         in    ``csr_rd_req_t``     E1 read of the six CSRs
+``csr_rd_rsp_o``         out   ``csr_rd_rsp_t``     one more ``unit_rsp_i`` element of ``od_csr``
+``csr_wr_i``             in    ``csr_wr_t``         W write broadcast
+``mret_ufl_o``           out   ``logic``            the MRET in W takes the underflow exception:
+                                                    its record traps with cause 25, ``tval`` 0
+``mret_next_pc_o``       out   ``word_t``           the MRET's next PC: ``mepc``, the popped return
+                                                    PC, or for a chain the vector-table entry
+                                                    address
+=======================  ====  ===================  ===============================================
+
+``od_csr`` ports for them: inputs ``irq_enter_i``, ``irq_return_i``, ``irq_chain_i``,
+``irq_mepc_i``, ``irq_mcause_i``, ``irq_priv_i``, ``irq_mpie_i``, ``irq_mpp_i`` (from the
+``irq_*_o`` above); outputs ``mstatus_mpie_o``, ``mstatus_mpp_o``, ``mcause_o`` (to
+``od_trap``) and ``msie_o``, ``mtie_o``, ``meie_o`` (to the controller and ``od_trap``). Entry:
+``mepc``, ``mcause`` from the inputs, ``MPP`` <- privilege, ``MPIE`` <- 1, ``MIE`` unchanged,
+privilege <- M. Return: ``mepc``, ``mcause``, privilege, ``MPIE``, ``MPP`` from the inputs,
+``MIE`` <- 1. Chain: ``mcause`` only.
+
+``trap_req_i.pc`` must carry the PC of an MRET in W as well (``mepc`` of the underflow
+exception). ``trap_mret_o`` is the standard MRET update only (exception return, or no entry and
+none spilled); a pop, a chain and an underflow raise ``irq_return_o``, ``irq_chain_o`` and
+``trap_enter_o``. ``od_csr`` applies the interrupt updates with the same priority as the trap
+updates (over a CSR write, which never coincides, asserted). ``odssctl.EXC`` is a register of
+``od_trap`` only.
+
+Registers and decisions:
+
+* ``arch_pc``: loaded with ``w_next_pc_i`` whenever an instruction leaves W, with
+  ``refetch_pc_i`` on a refetch, with ``mtvec`` on every exception entry (W, underflow, overflow),
+  with ``mepc`` on a standard MRET and with the return PC on a pop. It is the return PC of a
+  take in any later cycle: after a pop or a standard MRET the pipeline is empty and the next
+  instruction is the MRET's target.
+* Old-instruction flags ``old_e2``/``old_w`` are loaded at the take from ``e2_any_i``,
+  ``w_any_i`` and the advance signals and follow ``e2_adv_i``/``w_adv_i``; the drain is complete
+  when both are 0. ``push_q`` (cycle ``p``) and ``ovf_go_q`` (overflow entry) are computed one
+  cycle ahead from the next-state values, so the push, the claim, the CSR update and
+  ``issue_hold_o`` (state ``ENTRY`` or ``OVF``) are registers; ``p`` is the cycle the table above
+  gives.
+* The MRET classification uses registers only: ``EXC``, the stack count, the spilled count; the
+  chain test adds the candidate (registers of the controller), the top entry's level (a
+  ``shadow_depth``:1 multiplexer of flops), ``odthresh`` and the ``mie`` bits.
+
+Resolutions of points the sections above leave open (the reference model and the tests follow
+them):
+
+* A refetch at W during ``ENTRY`` or ``OVF`` (an old instruction that commits and requests a
+  refetch: loop back edge or bad prediction) does not cancel the entry. The instruction commits,
+  the younger old instructions are flushed (they are re-executed after the return: the return PC
+  is the refetch PC), and the sequencer registers its redirect again (``REDIR_VECTOR``, or
+  ``REDIR_TRAP`` in ``OVF``) in place of ``REDIR_FENCEI``; ``vec_done`` is forgotten.
+* Late arrival needs a different ID as well as a higher priority (as on the interrupt-controller
+  page): a latched source whose priority morphs up during the entry is not re-latched.
+* A tail chain goes to ``FIRST`` at once (no instruction can leave W before the chained
+  handler's first one, so this is the same as waiting for the vector word), and ``FIRST`` after a
+  chain marks nothing: the chain is reported on the MRET's record only.
+* An MRET that is itself the first instruction after an entry or a chain (state ``FIRST``) does
+  not chain: it pops (or returns as the other cases say), and a pending candidate is then taken
+  as a new entry. After an entry its record already carries ``intr_before``, which cannot share
+  the record's ID field with a chain.
+* ``vec_done_i`` is expected only for the latest vector redirect (a redirect in F1 cancels the
+  vector word selection in F2 of the same cycle).
+* SPILL with no hardware entry and FILL with a full stack are ignored entirely (the spilled count
+  does not change either). Handlers issue SPILL and FILL with ``csrs``: a plain write of the
+  command bit alone also writes ``EXC`` = 0, and the handler's MRET would then pop instead of
+  returning from the exception.
+* The redirect of a take or a late arrival may be followed at once by another redirect (a late
+  arrival, an exception of an old instruction), and a take may follow an MRET's redirect at once
+  (the pipeline is empty after it; the return PC is the MRET's target); the later redirect
+  supersedes the earlier in fetch. Redirects of W events are never back to back.
+
+Shadow stack implementation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``od_shadow_stack``: ``shadow_depth`` entries of ``od_ss_entry_t`` in flops (return PC and
+``mepc`` without bit 0, ``mcause`` as the interrupt bit and the 7-bit code, the status fields,
+the ``od_ss_ctx_t`` context: 548 bits), written with per-entry enables (push and fill write the
+whole entry, a chain only the top entry's ID) and without reset; the bottom index, top index,
+count and spilled count are reset registers. Index steps wrap at ``shadow_depth`` with a compare
+(no modulo). Reads: the top entry (pop, chain test, complete ID) and the oldest entry's window
+word (``shadow_depth``:1 then 21:1 multiplexers on registered indices, into the CSR read merge).
+The staging entry has the same layout and takes one word per ``odssdata`` write. Assertions: one
+operation per cycle, no push when full, no pop or ID update when empty, count within the depth,
+top consistent with bottom and count.
+
+Sequencer timing
+~~~~~~~~~~~~~~~~
+
+Measured with ``make -f syn/syn.mk synth-unit UNIT=od_trap`` (``od_trap`` with
+``od_shadow_stack``; ASAP7, slow corner, 2.5 ns, ports timed as registered, after synthesis and
+before placement), npu-control: worst slack +1748 ps (the shadow stack's top index into the
+entry write enables); the ``odssdata`` window read (bottom index, entry and word multiplexers)
+to ``csr_rd_rsp_o`` +1759 ps; the top entry (pop, chain test) into ``odlevel`` +1792 ps and into
+``arch_pc`` +1796 ps; ``irq_req_i`` to ``irq_kill_o`` +1895 ps. 20,274 cells, 2,537 square
+micrometres, 2,877 flops (the four entries of 548 bits and the staging entry are 2,740 of them).
+Sensor-hub (``CFG=sensor``): worst slack +1788 ps, 11,498 cells, 1,776 flops. Placement and
+routing were not run for this unit.
+
 Verification
 ------------
 
 The CSR and trap behaviour is checked at the top level against the reference model (retire
 records of CSR instructions, ECALL, MRET and faults). Each module carries concurrent assertions:
 one responder hit at most, trap update and CSR write exclusive, exception and MRET exclusive,
-redirect valid for one cycle only.
+W-event redirects never back to back; ``od_trap`` adds the sequencer's: state known, take only
+in ``IDLE``, claim and complete one-cycle pulses, issue hold during the push, push and overflow
+entry only with E2 and W empty, no MRET or WFI at W during an entry, one CSR update per cycle
+and none with a CSR write, context restore and chain clear only with the MRET alone in W,
+context clear of the push with no instruction leaving W, ``vec_done_i`` only during a sequence;
+``od_shadow_stack`` one operation per cycle, no push when full, no pop or ID update when empty,
+count within the depth, top consistent with bottom and count.
+
+``dv/unit/trap/run.sh`` is a designer's bench (``od_trap``, ``od_shadow_stack`` and ``od_csr``
+with the pipeline and controller driven by directed sequences; both configurations): entry with
+the drain and the vector read at the cycles of the latency table, pop, tail chain, late arrival,
+cancel by an exception of an old instruction, a refetch during an entry, a take in the cycle
+after a pop, no chain into a disabled class or at the threshold, overflow, spill, underflow and
+fill through the window; and a second ``od_shadow_stack`` under 4,000 random operations (push,
+pop, ID update, spill and fill, ignored ones included, staging writes) against a queue model,
+with the top entry, the counts and every window word compared each cycle (the spilled count's
+saturation at 255 is not reached). The directed checks use values written from this page; the
+bench is not the unit's verification.

@@ -4,7 +4,8 @@
 // CSR-owning units (unit_rsp_i, masked by hit), and illegal_o when nobody implements the number,
 // user mode accesses a non-user number, a read-only number is written, or user mode reads a
 // counter whose mcounteren bit is 0. W write from the wr_i broadcast with the WARL rules of the
-// registers page. Trap entry and MRET updates from od_trap. Counters: mcycle, minstret
+// registers page. Trap entry, MRET and interrupt entry, return and chain updates from od_trap
+// (doc/trap.rst, Interrupt entry and return). Counters: mcycle, minstret
 // (+instret_inc_i) and mhpmcounter3..9 (+hpm_event_i), each stopped by mcountinhibit.
 // Latency: read data and illegal_o combinational in E1; writes, trap updates and counter
 // increments take effect at the clock edge. A counter written by a CSR instruction takes the
@@ -40,6 +41,18 @@ module od_csr
     /* verilator lint_on UNUSEDSIGNAL */
     input  word_t                                 trap_mtval_i,    // new mtval
     input  logic                                  trap_mret_i,     // MRET
+    // Interrupt updates from od_trap: entry (cycle p), return (pop at W), chain (W)
+    input  logic                                  irq_enter_i,     // interrupt entry
+    input  logic                                  irq_return_i,    // interrupt return
+    input  logic                                  irq_chain_i,     // tail chain
+    // mepc bit 0 is always 0 (IALIGN 16): bit 0 of the new value is dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t                                 irq_mepc_i,      // mepc (entry, return)
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  word_t                                 irq_mcause_i,    // mcause (all three)
+    input  logic        [                    1:0] irq_priv_i,      // privilege (return)
+    input  logic                                  irq_mpie_i,      // MPIE (return)
+    input  logic        [                    1:0] irq_mpp_i,       // MPP (return)
     // Counter events (registered at their sources)
     input  logic        [                    1:0] instret_inc_i,   // instructions retiring
     input  logic        [od_isa_pkg::NUM_HPM-1:0] hpm_event_i,     // event pulses, HPM_*
@@ -50,6 +63,12 @@ module od_csr
     // State outputs
     output logic        [                    1:0] priv_o,          // 11 machine, 00 user
     output logic                                  mstatus_mie_o,   // mstatus.MIE
+    output logic                                  mstatus_mpie_o,  // mstatus.MPIE
+    output logic        [                    1:0] mstatus_mpp_o,   // mstatus.MPP
+    output word_t                                 mcause_o,        // mcause
+    output logic                                  msie_o,          // mie.MSIE
+    output logic                                  mtie_o,          // mie.MTIE
+    output logic                                  meie_o,          // mie.MEIE
     output word_t                                 mtvec_o,         // exception entry address
     output word_t                                 mepc_o,          // return address
     output logic                                  irq_wake_o,      // (mip & mie) != 0
@@ -95,7 +114,7 @@ module od_csr
   localparam int unsigned IrqSoft = 3;  // MSIE / MSIP
   localparam int unsigned IrqTimer = 7;  // MTIE / MTIP
   localparam int unsigned IrqExt = 11;  // MEIE / MEIP
-  localparam int unsigned CauseW = 6;  // mcause code bits kept
+  localparam int unsigned CauseW = 7;  // mcause code bits kept (interrupt codes 16 + ID)
 
   // misa: MXL = 1, extensions C, I, M, U, X (F joins with the FPU)
   localparam word_t MisaValue = 32'h4000_0000 | (32'd1 << 2)  // C
@@ -300,6 +319,16 @@ module od_csr
       mie_d    = mpie_q;
       mpie_d   = 1'b1;
       mpp_m_d  = 1'b0;
+    end else if (irq_enter_i) begin
+      // MIE stays 1: handlers run with interrupts enabled (preemption by the level)
+      mpie_d   = 1'b1;
+      mpp_m_d  = priv_m_q;
+      priv_m_d = 1'b1;
+    end else if (irq_return_i) begin
+      priv_m_d = (irq_priv_i == PrivM);
+      mie_d    = 1'b1;
+      mpie_d   = irq_mpie_i;
+      mpp_m_d  = (irq_mpp_i == PrivM);
     end else if (wr_to(wr_we, wa, CSR_MSTATUS)) begin
       mie_d   = wd[MstatusMie];
       mpie_d  = wd[MstatusMpie];
@@ -339,6 +368,13 @@ module od_csr
       mcause_irq_d  = trap_mcause_i[XLEN-1];
       mcause_code_d = trap_mcause_i[CauseW-1:0];
       mtval_d       = trap_mtval_i;
+    end else if (irq_enter_i || irq_return_i) begin
+      mepc_d        = irq_mepc_i[XLEN-1:1];
+      mcause_irq_d  = irq_mcause_i[XLEN-1];
+      mcause_code_d = irq_mcause_i[CauseW-1:0];
+    end else if (irq_chain_i) begin
+      mcause_irq_d  = irq_mcause_i[XLEN-1];
+      mcause_code_d = irq_mcause_i[CauseW-1:0];
     end else begin
       if (wr_to(wr_we, wa, CSR_MEPC)) begin
         mepc_d = wd[XLEN-1:1];
@@ -461,12 +497,18 @@ module od_csr
   // -----------------------------------------------------------------------------------------------
   // Outputs
   // -----------------------------------------------------------------------------------------------
-  assign priv_o        = priv_m_q ? PrivM : PrivU;
-  assign mstatus_mie_o = mie_q;
-  assign mtvec_o       = {mtvec_q, 2'b00};
-  assign mepc_o        = {mepc_q, 1'b0};
-  assign irq_wake_o    = |(irq_en_q &{irq_external_i, irq_timer_i, irq_software_i});
-  assign static_pred_o = odcfg_q;
+  assign priv_o         = priv_m_q ? PrivM : PrivU;
+  assign mstatus_mie_o  = mie_q;
+  assign mstatus_mpie_o = mpie_q;
+  assign mstatus_mpp_o  = {mpp_m_q, mpp_m_q};
+  assign mcause_o       = {mcause_irq_q, {(XLEN - 1 - CauseW) {1'b0}}, mcause_code_q};
+  assign msie_o         = irq_en_q[0];
+  assign mtie_o         = irq_en_q[1];
+  assign meie_o         = irq_en_q[2];
+  assign mtvec_o        = {mtvec_q, 2'b00};
+  assign mepc_o         = {mepc_q, 1'b0};
+  assign irq_wake_o     = |(irq_en_q &{irq_external_i, irq_timer_i, irq_software_i});
+  assign static_pred_o  = odcfg_q;
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -483,13 +525,15 @@ module od_csr
 
   // Exception entry and MRET are exclusive, and neither coincides with a CSR write.
   a_csr_trap_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trap_enter_i && trap_mret_i))
-  else $error("od_csr: trap entry and MRET in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {trap_enter_i, trap_mret_i, irq_enter_i, irq_return_i, irq_chain_i}
+  ))
+  else $error("od_csr: two trap or interrupt updates in one cycle");
 
   a_csr_trap_wr_excl :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    (trap_enter_i || trap_mret_i) |-> !wr_i.we
+    (trap_enter_i || trap_mret_i || irq_enter_i || irq_return_i || irq_chain_i) |-> !wr_i.we
   )
   else $error("od_csr: trap update in the same cycle as a CSR write");
 
