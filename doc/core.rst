@@ -16,16 +16,19 @@ Structure
 
 ::
 
-   od_fetch -lines-> od_align -bundle-> od_core_id ------------> od_core_ex ------> od_core_wb
-   (F1, F2)         (queue, RVC) consume 2 x od_decode  D/E1 reg  E1: 2 x od_alu     E2: results
-                                         od_issue                 od_branch_unit     E2/W reg
-                                         od_scoreboard            od_mul, od_div     W: commit,
-                                         od_regfile (W writes)    LSU, MAC requests  retire, trap
-                                                                  CSR, E1/E2 reg
+   od_core_fe --------bundle-> od_core_id ------------> od_core_ex ------> od_core_wb
+   od_fetch (F1, F2)  consume  2 x od_decode  D/E1 reg  E1: 2 x od_alu     E2: results
+   od_loop_buffer              od_issue                 od_branch_unit     E2/W reg
+   od_align (queue, RVC)       od_scoreboard            od_mul, od_div     W: commit, trap
+   od_hwloop                   od_regfile (W writes)    LSU, MAC requests  od_core_retire:
+                                                        CSR, E1/E2 reg     retire records
         shared: od_lsu (slot 0, E1..W), od_mac (slot 1, E1..W, accumulators),
-                od_branch_file (flags), od_csr, od_trap
+                od_branch_file (flags), od_csr, od_trap (with od_shadow_stack)
 
-``od_core`` holds no logic but the stage-control equations and the event registers; every
+``od_core_fe`` is the front end (fetch, loop buffer, align unit and the hardware loops, whose
+fetch side steers F2); ``od_core_retire`` forms the retire records inside ``od_core_wb``.
+``od_core`` holds no logic but the stage-control equations, the loop-state rebuild marks, the
+occupancy signals for ``od_trap`` and the event registers; every
 stage module owns the pipeline register at its input side: ``od_core_ex`` the D/E1 and E1/E2
 registers, ``od_core_wb`` the E2/W register. Each stage has one record per slot; each record
 carries the ``older`` flag that says whether it is the older instruction of its bundle (an
@@ -336,8 +339,8 @@ W commits in program order (``older`` flag):
   its own increment).
 
 Hardware loops (``od_hwloop``, doc/hwloop.rst) and the loop buffer (``od_loop_buffer``,
-doc/loop_buffer.rst) are instantiated in od_core; ``test_mode_i`` opens the buffer's array clock
-gate. E1 adds to the E2 record the loop fields of slot 0: ``lp_valid`` (an LPSETUP/LPSETUPI not
+doc/loop_buffer.rst) are instantiated in ``od_core_fe``; ``test_mode_i`` opens the buffer's array
+clock gate. E1 adds to the E2 record the loop fields of slot 0: ``lp_valid`` (an LPSETUP/LPSETUPI not
 predicated off), ``lp_lid``, ``lp_end`` (``pc + offset``, one adder), ``lp_count`` (the
 forwarded ``x[rs1]`` or the immediate), ``lbctl_valid`` and ``lbctl_op``, ``cf_taken`` (the
 branch unit's taken bit of a control transfer), and for both slots ``seq_pc`` (``pc + length``)
@@ -353,8 +356,8 @@ does not trap when it waits), so there is no combinational loop. LPSETUP, LPSETU
 writes of a loop CSR or ``odlbctl`` refetch their successor. Rebuild: ``rb_valid`` is the OR of
 the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
-od_hwloop is the fourth CSR owner of ``od_csr`` (``NumRsp`` = 4: lp0start to lp1count and
-odlbctl). The loop buffer is invalidated by od_hwloop's ``lb_inval_all_o`` (LBCTL, odlbctl) and by
+od_hwloop is the fourth CSR owner of ``od_csr`` (lp0start to lp1count and odlbctl), ``od_trap``
+the fifth (``NumRsp`` = 5: odlevel, odthresh, odssctl, odvtab, odssidx, odssdata). The loop buffer is invalidated by od_hwloop's ``lb_inval_all_o`` (LBCTL, odlbctl) and by
 a committing FENCE.I, so that its refetch sees the ITCM as the drained stores left it (also code
 written into the ITCM through the AXI slave, once software executes FENCE.I). The loop buffer's
 hit event is ``HPM_LB_HIT`` (``mhpmcounter4``); fetch counts
@@ -366,10 +369,91 @@ and ``mtval``, every GPR write (x0 writes are not reported), the dual load's sec
 updates, the accumulator writes, the static flags after the write, the CSR write, both memory
 accesses (load data after extension, store data masked to its size) and the next PC in program order
 (resolved target of a taken transfer, od_hwloop's next PC otherwise, the trap entry
-``{mtvec[31:2], 00}`` for a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after the
-instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is read back
-through the E1 read port, and the record carries the value after the write as its owner stored it
-(read-only bits and WARL fields applied).
+``{mtvec[31:2], 00}`` for a trap, ``od_trap``'s ``mret_next_pc_o`` for MRET: ``mepc`` or the popped
+return PC). The record of a committed CSR write leaves one cycle after the instruction: in that
+cycle E1 and W are empty (the instruction is serializing), the CSR is read back through the E1 read
+port, and the record carries the value after the write as its owner stored it (read-only bits and
+WARL fields applied). The interrupt fields are in the next section.
+
+Interrupts
+----------
+
+``od_trap`` sequences interrupt entry and return (trap page, "Interrupt entry and return" and
+"The trap sequencer"); the pipeline side is:
+
+* Take (``irq_kill_o``, cycle ``c``): D issues nothing (``iss_kill``, like a mispredict; the
+  align unit is emptied by the ``REDIR_VECTOR`` or overflow ``REDIR_TRAP`` redirect of the next
+  cycle). ``od_core_ex`` clears the E1 valid bits even while E1 is held (a divide, an LSU E1
+  hold, a held E2), sends bubbles to E2 (``kill`` of both slots), cancels the divider
+  (``cancel_i``; the divide is replayed after the return, from the return PC), and takes the
+  kill into the branch resolution (``resolve``), so neither the mispredict redirect nor the
+  predictor update of the E1 branch happens. The LSU's ``kill_e1_i`` is ``flush | irq_kill``, the
+  MAC unit's the slot-1 kill, so both drop their E1 request; the scoreboard drops the E1 ports
+  (``od_sb_track`` and the accumulator E1 mask clear killed ports while E1 is held). E2 and W
+  proceed; they are the *old* instructions whose commit the push waits for.
+* Issue hold: ``issue_hold_o`` (a register) makes E1 look occupied to ``od_issue``, so nothing
+  issues and nothing is consumed from the align unit from the take to the push cycle ``p``
+  inclusive; the handler's first instruction is decoded in machine mode with the cleared loop
+  state.
+* Occupancy for the drain, from stage registers: ``serial_e2w_i`` (a serializing instruction in
+  E2 or W), ``e2_any_i``, ``w_any_i``, ``e2_adv_i = !stall_e2``, ``w_adv_i = !stall_w``;
+  ``w_retire_i`` (the older W instruction leaves W, whatever its outcome) and ``w_next_pc_i``
+  (the retire record's next PC of the youngest instruction leaving W, od_hwloop's loop start
+  after a back edge), from which ``od_trap`` keeps the return PC.
+* Vector read: ``vec_done_i`` is od_fetch's ``vec_done_o`` (fetch page, "Interrupt vector read").
+* DSP context: ``ctx_i`` is gathered from ``od_hwloop`` (starts, ends, counts, lock mode),
+  ``od_branch_file`` (static flags, z/s/v of x1..x31) and ``od_mac`` (accumulators; their V
+  flags are ``acc_v_o``), all committed registers. ``ctx_o`` with ``ctx_restore_o`` goes to the
+  three units' ``ss_restore_i`` ports, ``ctx_clear_o`` to od_hwloop's ``ss_clear_i``; they act at
+  the end of the cycle, in cycles in which no state of theirs commits (asserted in each unit).
+* CSRs: ``od_csr`` takes ``od_trap``'s entry, return and chain updates (``irq_enter``,
+  ``irq_return``, ``irq_chain`` with mepc, mcause, privilege, MPIE, MPP) and gives it MIE, MPIE,
+  MPP, mcause and the ``mie`` bits; the ``mie`` bits are also the controller's class enables
+  (``irq_msie_o``, ``irq_mtie_o``, ``irq_meie_o``), ``irq_msip_i``/``irq_mtip_i``/``irq_meip_i``
+  are ``od_csr``'s ``mip`` inputs (and so the WFI wake).
+* Retire record (``od_core_retire``): while ``intr_mark_o`` is 1 the older record leaving W (the
+  handler's first instruction, committed, predicated off or trapping; for the overflow trap the
+  first instruction at ``mtvec``) carries ``intr_before``, ``intr_ovf``, ``intr_id`` and
+  ``intr_prio``; a CSR-writing first instruction takes them into its delayed record. A chaining
+  MRET (``mret_chain_o``, combinational in its W cycle; the MRET is alone in W) carries
+  ``tail_chain`` with the chained ID and priority; its record is held in a register until fetch
+  has read the chained vector and leaves in the cycle of the handler redirect with ``next_pc`` =
+  the handler address (the vector word); nothing else retires meanwhile (asserted). An MRET
+  that raises the shadow-stack underflow exception (``mret_ufl_o``) retires as a trap (cause 25,
+  ``mtval`` 0, next PC the trap entry) and is not counted in ``minstret``; the commit signals of
+  the units are left alone for it, since it writes nothing and is no loop end, which keeps
+  ``od_trap``'s decode (which depends on od_hwloop's loop refetch) out of a combinational loop.
+
+Entry latency, with the cycle numbers of the trap page: the take in cycle 2, ``REDIR_VECTOR`` in
+F1 in 3, ``vec_done`` in 4, the handler redirect in F1 in 5 (the push is in 5 when E2 and W were
+drained by the end of 3), the handler line in F2 in 6 and the first handler instruction valid in D
+in 7, issuing in 7. Return: MRET in W with the pop in cycle 3 after its issue, ``REDIR_XRET`` in
+F1 in 4, D in 6. These figures follow from the RTL structure; the interrupt tests of the
+verification page measure them (see Verification status).
+
+Timing of the kill. ``irq_req_i`` is the controller's request, a few gates from its flops (two
+4-bit compares, the class select, an AND); ``od_trap`` ANDs it with registered sequencer state,
+``mstatus.MIE``, the registered ``serial_e2w_i`` and the W event decode (the same decode that
+forms ``flush_o``, which includes od_hwloop's loop refetch from W registers). From there
+``irq_kill`` goes the way ``flush`` goes today plus one OR: the E1 and E2 valid flops, the
+scoreboard port valid flops, the divider cancel into its state flops, the branch unit's
+``resolve`` (redirect valid flop, predictor update into fetch's registered update and the
+resolved return stack), the LSU and MAC E1 kills (valid flops of their E2 registers) and the D
+issue kill (E1 valid and scoreboard). Like ``flush`` it reaches the load enables of the
+multiplier's and the divider's E1 registers (their start is qualified by the slot kill); it
+drives no address and no record register: records and masks load unconditionally as for the
+mispredict kill. The path is therefore the flush path with the controller's compare in front of
+it. Every other interrupt signal into the pipeline is a register or a few gates from registers:
+``issue_hold_o``, ``intr_*``, ``ctx_*`` and the vector read's outputs.
+
+Measured with the interrupt logic (``make synth-unit UNIT=od_core CFG=npu``, the flow and SDC of
+the table below, after synthesis, registered ports): every flop endpoint meets 2.5 ns, worst
++382 ps (``od_mac``'s W accumulator data); the W-decode paths that carry ``flush`` and
+``irq_kill`` end with +448 ps in the speculative return stack, +465 ps in the multiplier's E1
+registers and +483 ps in the divider's; the clock-gate enable latches meet with time borrowing
+(the W commit into ``od_mac``'s accumulator clock gate borrows 136 ps of the half period);
+186,911 cells, 23,076 square micrometres. ``irq_req_i`` is not among the 20 worst paths. The
+sensor-hub configuration was not synthesized with the interrupt logic.
 
 Stage control
 -------------
@@ -384,6 +468,9 @@ signal          equation and timing
                 its consumer enters E1 (the forwarding selects assume it)
 ``flush``       ``od_trap.flush_o``: discards D, E1, E2 and the younger W instruction
 ``mispredict``  E1 resolution: discards the D bundle and the younger E1 slot
+``irq_kill``    ``od_trap.irq_kill_o`` (interrupt take): discards the D bundle and E1, also a held
+                E1; E2 and W continue
+``issue_hold``  ``od_trap.issue_hold_o`` (register): D issues nothing, from the take to the push
 ==============  ==============================================================================
 
 All holds come from registers: the LSU holds are registered-state based, ``done_o`` of the divider
@@ -508,14 +595,32 @@ port                       dir   type                       meaning
 ``tcm_force_i``            in    ``logic``                  forced AXI-slave slot this cycle
 ``evt_bank_conflict_i``    in    ``logic``                  a TCM requester lost its bank
 ``evt_stolen_slot_i``      in    ``logic``                  forced slave slot (event counter)
+``biu_*``                  \-    od_biu_pkg                 LSU data side to the BIU (LSU page)
+``periph_req_o``           out   ``reg_req_t``              core-local register request (LSU)
+``periph_rsp_i``           in    ``reg_rsp_t``              its response, the next cycle
+``irq_req_i``              in    ``logic``                  controller request (``irq_req_o``)
+``irq_cand_valid_i``       in    ``logic``                  candidate valid (registered)
+``irq_cand_id_i``          in    ``irq_id_t``               candidate ID (registered)
+``irq_cand_prio_i``        in    ``irq_prio_t``             candidate priority (registered)
+``irq_msip_i``             in    ``logic``                  ``mip.MSIP`` (registered)
+``irq_mtip_i``             in    ``logic``                  ``mip.MTIP`` (registered)
+``irq_meip_i``             in    ``logic``                  ``mip.MEIP`` (registered)
+``irq_claim_o``            out   ``logic``                  claim of ``irq_claim_id_o`` (register)
+``irq_claim_id_o``         out   ``irq_id_t``               the ID whose handler is entered
+``irq_complete_o``         out   ``logic``                  complete of ``irq_complete_id_o``
+``irq_complete_id_o``      out   ``irq_id_t``               the ID whose handler returns
+``irq_level_o``            out   ``irq_prio_t``             ``odlevel`` (register)
+``irq_thresh_o``           out   ``irq_prio_t``             ``odthresh`` (register)
+``irq_msie_o``             out   ``logic``                  ``mie.MSIE`` (register)
+``irq_mtie_o``             out   ``logic``                  ``mie.MTIE`` (register)
+``irq_meie_o``             out   ``logic``                  ``mie.MEIE`` (register)
 ``sleep_o``                out   ``logic``                  sleeping in WFI (registered)
 ``retire_o``               out   ``retire_t``               instructions leaving W, rec[0] older
 =========================  ====  =========================  =====================================
 
-Not yet present: interrupt inputs (interrupt controller; ``mepc`` after an instruction that takes a
-back edge must then be its ``cm_next_pc_o``), the BIU data port of the LSU (the LSU has none yet),
-the FPU connections, the shadow stack and od_hwloop's shadow-stack hooks, debug (the loop buffer's
-debug read port).
+``irq_id_t`` and ``irq_prio_t`` are ``od_irq_pkg``'s; the type parameters ``reg_req_t`` and
+``reg_rsp_t`` default to ``od_irq_pkg::od_reg_req_t``/``od_reg_rsp_t`` and go to ``od_lsu``.
+Not yet present: the FPU connections and debug (the loop buffer's debug read port).
 
 Verification status
 -------------------
@@ -539,3 +644,12 @@ read of the output loop after its first pass, 0.87 cycles per tap for the whole 
 pays a loop setup per output) and the random ``hwloop_mix`` streams on two seeds. Known
 difference: F instructions trap while ``DEC_EN_FP`` is 0, where the reference model already
 executes them.
+
+Interrupts: the interrupt programs of the suite (``irq_*`` and the ``irq_storm_*`` streams, with
+the interrupt agent and its monitor) were run against the RTL of this page in both
+configurations; the monitor measured 7 cycles from the synchronized request to the handler's first
+instruction in D for an entry into an idle pipeline and 6 cycles for a return (MRET issue to the
+return target in D), 8 for a tail chain, the figures of the cycle table; from the take to the
+handler in D it measured 5 cycles in every vectored entry of the suite (3 for the overflow trap,
+which needs no vector read). The results of the suite and the open findings are on the
+known-issues page.

@@ -260,9 +260,13 @@ whose predicate port gives ``od_core`` the flags of an accumulator predicate reg
 ``odgprsat`` reads the V flags of x31..x1 with bit 0 zero; a write sets the V flags of x1..x31
 and leaves Z and S unchanged.
 
-Interrupt hooks: the shadow stack saves and restores the static flags (the accumulator V flags
-through ``od_mac``'s own hooks); its restore will be a further write port of the branch file
-with the lowest priority, applied at the return point when W is empty.
+Shadow stack: ``ss_sflags_o``, ``ss_gpr_z_o``, ``ss_gpr_s_o``, ``ss_gpr_v_o`` are the committed
+static flags and the z, s, v flags of x1..x31 (bit 0, x0, is 0), the ``sflags``, ``gpr_z``,
+``gpr_s`` and ``gpr_v`` fields of ``od_trap``'s ``ctx_i`` (the accumulator V flags come through
+``od_mac``). ``ss_restore_i`` (``od_trap.ctx_restore_o``, the W cycle of the returning MRET) loads
+them from ``ss_sflags_i`` and the three ``ss_gpr_*_i`` vectors at the end of the cycle; it is
+applied after every other write of the cycle, and no flag write commits beside it (asserted: the
+MRET is alone in W and writes no register or flag). Bit 0 of the restored vectors is ignored.
 
 Verification
 ------------

@@ -26,6 +26,8 @@ Summary
 * Loop buffer (``od_loop_buffer``): every registered F1 address candidate is looked up in F1; on a
   hit the ITCM bank read is suppressed (the arbitration is unchanged) and the line comes from the
   buffer in F2.
+* Interrupt vector read (``REDIR_VECTOR``): F1 reads the ITCM line of the vector word, F2 selects
+  the word and registers it as the handler redirect of the next cycle (section below).
 
 Ports of od_fetch
 -----------------
@@ -98,6 +100,13 @@ port                   dir   type                       meaning
 ``lb_f2_wdata_o``      out   ``logic [63:0]``           ITCM data of the F2 line (allocation)
 ``lb_f2_hit_i``        in    ``logic``                  the F2 line comes from the buffer
 ``lb_f2_rdata_i``      in    ``logic [63:0]``           its data
+*vector read*
+``vec_done_o``         out   ``logic``                  F2 holds the live vector line: the word is
+                                                        read (to ``od_trap``)
+``vec_valid_o``        out   ``logic``                  handler redirect, an F1 source this cycle
+                                                        (register)
+``vec_pc_o``           out   ``logic [31:0]``           handler address: the vector word, bit 0
+                                                        cleared (register)
 *events*
 ``itcm_read_o``        out   ``logic``                  one pulse per ITCM bank read (req & gnt &
                                                         no loop-buffer hit)
@@ -112,7 +121,9 @@ F1: next fetch address
 The F1 address ``f1_addr`` is chosen in this priority order; every source is a register:
 
 1. the boot address, in the first cycle after reset;
-2. ``redirect_trap_i`` (trap, return, FENCE.I refetch, debug, loop skip);
+2. ``redirect_trap_i`` (trap, return, FENCE.I refetch, debug, loop skip, interrupt vector), else
+   the handler redirect of a vector read (``vec_valid_o``; a multiplexer of two registers with
+   the registered ``redirect_trap_i.valid`` as select, one loop-buffer candidate);
 3. ``redirect_br_i`` (E1 mispredict);
 4. the refetch after an inconsistent prediction or loop end (F2 below; internal, registered);
 5. the hardware-loop back edge decided in F2 (the loop start, below);
@@ -343,6 +354,36 @@ part of the F1 select; ``lk_line`` = ``f1_addr[31:3]``, ``lk_fire`` = F1 fires. 
 kill of the F2 line and the bank data for the allocation, and takes the buffer's data on a hit.
 ``f2_fault`` is 0 until the PMP is built. The hit event (F1 fires with a hit) goes to
 ``mhpmcounter4``, and ``itcm_read_o`` (``mhpmcounter3``) counts only reads without a hit.
+
+Interrupt vector read
+---------------------
+
+``od_trap`` registers ``REDIR_VECTOR`` with ``pc`` = ``{odvtab[31:9], ID, 2'b00}`` at an interrupt
+take (and again at a late arrival or a tail chain). Fetch then, with the timing of any redirect:
+
+* cycle ``r`` (the redirect is valid): F1 selects the vector address like a trap redirect and
+  requests its ITCM line; the queue, F2 and live AXI requests are discarded as for any redirect.
+  If the ITCM does not grant, ``vec_pend`` keeps the request a vector read while F1 retries the
+  held address (another registered redirect cancels it).
+* cycle ``r + 1`` (F2 of the vector line, ``f2_vec`` set): address bit 2 selects the word from the
+  bank data, or from the loop buffer on a hit (a hit on the vector line is legal and gives the
+  same data); the word is registered as the handler address and ``vec_done_o`` is 1. The line is
+  not written to the fetch queue, it predicts nothing (no BTB, bimodal, return-stack or loop back
+  edge), and the loop buffer sees it killed (no allocation, no use). F1 does not fire in this
+  cycle (the room check counts it as full), so F2 and the queue are empty in ``r + 2``.
+* cycle ``r + 2``: the handler redirect (``vec_valid_o``, ``vec_pc_o``) is the F1 source at the
+  priority of ``redirect_trap_i``, below it: a trap, return or refetch redirect registered by
+  ``od_trap`` in ``r + 1`` (an old instruction traps and cancels the entry) wins and the handler
+  redirect is dropped. The handler's first line is in F2 in ``r + 3`` and in D in ``r + 4``.
+
+A later registered redirect supersedes a vector read in progress: in ``r + 1`` it kills F2 (no
+``vec_done_o``), in ``r + 2`` it wins over the handler redirect. The align unit is not flushed by
+the handler redirect (it is empty); ``od_hwloop`` is disarmed by the ``REDIR_VECTOR`` rebuild
+(hardware-loop page). With the take in cycle 2 of the entry cycle table (trap page), ``r`` = 3,
+``vec_done_o`` in 4, the handler redirect in 5 and the first handler instruction in D in 7.
+Timing: the word select is a 2:1 multiplexer after the loop-buffer/bank multiplexer of the F2
+data, into a 31-bit register. Assertions: the vector line is in the ITCM, no queue write and no
+F1 fire while the word is read, F2 empty with the handler redirect.
 
 PMP checks of fetch (``od_pmp``, planned) take the F1 address and turn the line into a fault line in
 F2.

@@ -60,6 +60,8 @@ port                    dir   type                       meaning
 ``rb_valid_i``          in    ``logic``                  a redirect reaches F1 this cycle
                                                          (``redirect_trap.valid`` or
                                                          ``redirect_br.valid``)
+``rb_vector_i``         in    ``logic``                  ... and it is ``REDIR_VECTOR``: disarm
+                                                         (interrupt entry, below)
 ``rb_marks_i``          in    ``logic [3:0][1:0]``       loop marks of the surviving in-flight
                                                          instructions: E2 older, E2 younger,
                                                          W older, W younger (below)
@@ -100,6 +102,20 @@ port                    dir   type                       meaning
 ``lb_lock_mode_o``      out   ``logic``                  ``odlbctl[0]`` (register)
 ``lb_unlock_all_o``     out   ``logic``                  clear every lock bit this cycle
 ``lb_inval_all_o``      out   ``logic``                  invalidate every line this cycle
+*shadow stack (od_trap, through od_core)*
+---------------------------------------------------------------------------------------------------
+``ss_start_o``          out   ``word_t [1:0]``           ``{start, 0}`` of both loops (register)
+``ss_end_o``            out   ``word_t [1:0]``           ``{end, 0}`` (register)
+``ss_count_o``          out   ``word_t [1:0]``           ``count`` (register)
+``ss_lock_o``           out   ``logic``                  ``lock`` (register)
+``ss_restore_i``        in    ``logic``                  load the four values below at the end
+                                                         of this cycle (interrupt return)
+``ss_start_i``          in    ``word_t [1:0]``           saved starts
+``ss_end_i``            in    ``word_t [1:0]``           saved ends
+``ss_count_i``          in    ``word_t [1:0]``           saved counts
+``ss_lock_i``           in    ``logic``                  saved lock mode
+``ss_clear_i``          in    ``logic``                  both counts and the lock mode to 0 at the
+                                                         end of this cycle (entry, tail chain)
 ======================  ====  =========================  ==========================================
 
 ``w_commit_i[1]`` may depend on ``cm_kill_young_o`` but not on ``cm_redirect_o`` (which depends
@@ -228,18 +244,28 @@ The next PC after an instruction ``j`` that takes a back edge is the loop start:
 after ``j``. An instruction that traps does not decrement. A single step across a loop end
 takes the back edge and decrements once, because the decrement is part of the commit.
 
-Shadow-stack hooks (for the trap unit; the ports are added with the shadow stack):
+Shadow stack (interrupt entry and return, trap page):
 
-* ``hwl_state_o``: ``start``, ``end``, ``count`` of both loops after this cycle's commits, for the
-  push at interrupt entry (the push happens after the last instruction before the interrupt
-  point has committed, so it contains its decrement).
-* ``hwl_clear_i``: at interrupt entry both counts become 0, so the handler starts with both
-  loops inactive; ``hwl_restore_i`` (valid and the saved values) loads the registers at return.
-  Both are followed by the entry or return redirect, which rebuilds the fetch side
-  (``infl = 0``).
+* ``ss_*_o`` are the committed registers. ``od_trap`` pushes them in the push cycle ``p``, after
+  the last instruction before the interrupt point has left W, so they contain its decrement.
+* ``ss_clear_i`` (cycle ``p`` of an entry, the W cycle of a chaining MRET) and ``ss_restore_i``
+  (the W cycle of a popping MRET) come in cycles in which no loop state commits (asserted: no
+  loop setup, LBCTL, CSR write or loop-end decrement beside them); they replace the next state of
+  ``count`` (and for the restore ``start``, ``end`` and ``last``) and of ``lock``, set
+  ``infl = 0`` and compute ``arm`` from the new counts. The restore takes effect before the
+  ``REDIR_XRET`` redirect reaches F1, whose rebuild then arms fetch from the restored state as
+  for any redirect; the handler therefore starts with both loops inactive and the interrupted
+  loops resume with their saved counts and no lost back edge.
+* Disarm: the rebuild of a ``REDIR_VECTOR`` redirect (``rb_vector_i``) sets ``disarm``, which
+  forces ``arm`` to 0 until the rebuild of any other redirect clears it (the handler's own loop
+  setup refetches, the return redirect rebuilds). Between the take and the push the old
+  instructions still commit and decrement, but fetch takes no back edge on the handler's path;
+  from the push on the counts are 0 anyway. While ``disarm`` is set the loop buffer sees lock
+  mode 0 (``lb_lock_mode_o = lock & !disarm``), so handler lines are not locked with the
+  interrupted program's mode. The ``arm`` flop after the clearing rebuild is valid from the cycle
+  after the redirect, the first one whose F2 line is not discarded.
 
-Until then the loops stay active across a handler, which is correct as long as the handler does
-not set up loops itself.
+Exceptions keep the loops active (an exception handler that sets up loops saves them itself).
 
 Timing
 ------

@@ -46,8 +46,17 @@ registered scoreboard state, and the align unit uses it only to select between t
 read-pointer values.
 
 Redirects (``od_redirect_t``) reach F1 in the cycle after they are decided (registered at the
-source): the E1 mispredict redirect, and the trap unit's trap/return/FENCE.I redirect, which has
-priority. A redirect flushes the fetch queue and the align unit in the same cycle.
+source): the E1 mispredict redirect, and the trap unit's trap/return/FENCE.I/vector redirect, which
+has priority. A redirect flushes the fetch queue and the align unit in the same cycle. A
+``REDIR_VECTOR`` redirect makes fetch read the vector word and register it as the handler
+redirect, a third F1 source below the trap unit's (fetch page, "Interrupt vector read").
+
+Interrupt take (``od_trap.irq_kill_o``): ``kill_e1`` of every unit and the D issue kill, never
+``kill_e2``; E2 and W complete. ``issue_hold_o`` then keeps D from issuing until the push. The
+DSP context of the shadow stack (``od_ss_ctx_t``) is gathered in ``od_core`` from the committed
+registers of ``od_hwloop``, ``od_branch_file`` and ``od_mac`` (their ``ss_*_o`` ports); its restore
+(``ss_restore_i``) and od_hwloop's clear (``ss_clear_i``) act at the end of the cycle in which
+``od_trap`` asserts them (pipeline page, Interrupts).
 ``od_bp_update_t`` comes from E1 with the resolution of every control-flow instruction: valid for
 one cycle per resolved instruction (in its E1 cycle or with its redirect), and only for
 instructions that are not discarded. An instruction that was predicted taken but is not a

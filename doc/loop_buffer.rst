@@ -283,10 +283,13 @@ Interface notes for od_fetch and od_core
 ----------------------------------------
 
 * ``lk_cand_i``/``lk_sel_i``: fetch gives every registered F1 source that can hit (trap
-  redirect, mispredict redirect, refetch, loop start, predicted target, held/sequential) with the
-  one-hot select it already computes; the boot address needs none (the buffer is empty after
-  reset). ``lk_line_i`` is ``f1_addr[31:3]``; ``lk_fire_i`` is fetch's ``f1_fire``.
-* ``f2_kill_i`` is fetch's ``kill_f2``. ``f2_fault_i`` is the F2 fault of a PMP check (0 until
+  redirect, or the handler redirect of an interrupt vector read, mispredict redirect, refetch,
+  loop start, predicted target, held/sequential) with the one-hot select it already computes; the
+  boot address needs none (the buffer is empty after reset). ``lk_line_i`` is ``f1_addr[31:3]``;
+  ``lk_fire_i`` is fetch's ``f1_fire``.
+* ``f2_kill_i`` is fetch's ``kill_f2``, and 1 while F2 holds an interrupt vector line: that line
+  is neither allocated nor used (its executed bit is not touched); a hit on it still delivers the
+  data, from which fetch selects the vector word. ``f2_fault_i`` is the F2 fault of a PMP check (0 until
   the PMP is connected). ``f2_wdata_i`` is ``itcm_rsp_i.rdata``.
 * Fetch writes ``f2_rdata_o`` to the queue instead of the ITCM data when ``f2_hit_o``.
 * For determinism the ITCM arbitration must not see the hit: the arbiter decides with the fetch

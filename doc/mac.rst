@@ -355,13 +355,15 @@ the retire record) sees the new value.
 Shadow-stack hooks
 ------------------
 
-The shadow stack (not built yet) saves "the four accumulators and the MAC status". The push
+The shadow stack (``od_trap``) saves "the four accumulators and the MAC status". The push
 happens when the last instruction before the interrupt point has committed; a MAC that was in
 E2 when the interrupt was taken has then committed (E2 and W are not flushed by an interrupt), and
-E1 was flushed, so the unit holds no uncommitted state (``busy_o`` = 0) and the whole MAC state
-is ``ss_acc_o`` and ``acc_v_o`` (the MAC status is the four V flags). The pop drives
-``ss_restore_i`` for one cycle on an empty pipeline with the saved values; Z and S follow the
-restored values. Until the shadow stack exists ``od_core`` ties ``ss_restore_i`` to 0.
+E1 was killed (``kill_e1_i`` is the slot-1 kill of ``od_core_ex``, which includes the interrupt
+take), so the unit holds no uncommitted state (``busy_o`` = 0) and the whole MAC state is
+``ss_acc_o`` and ``acc_v_o`` (the MAC status is the four V flags): ``od_core`` puts them into the
+``acc`` and ``acc_v`` fields of ``od_ss_ctx_t``. The pop drives ``ss_restore_i`` (``od_trap``'s
+``ctx_restore_o``) for one cycle, in the W cycle of the returning MRET (alone in the pipeline),
+with ``ctx_o.acc`` and ``ctx_o.acc_v``; Z and S follow the restored values.
 
 Arithmetic
 ----------
@@ -496,7 +498,8 @@ port                 source
                      ``unit_rsp_i``
 ``acc_v_o``          the branch file's ``odflags`` [11:8] read data
 ``test_en_i``        the top-level scan enable (``test_mode_i``), 0 until it is routed
-``ss_restore_i``     0 until the shadow stack exists (``ss_acc_i``, ``ss_v_i``: 0)
+``ss_restore_i``     ``od_trap.ctx_restore_o``; ``ss_acc_i``, ``ss_v_i``: ``ctx_o.acc``, ``ctx_o.acc_v``
+``ss_acc_o``         ``od_ss_ctx_t.acc`` of ``od_trap``'s ``ctx_i``
 ===================  ===============================================================================
 
 Decode fields to request fields (what ``mac_req_from_instr`` does; ``ins`` = the instruction):

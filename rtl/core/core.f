@@ -1,5 +1,7 @@
 rtl/core/od_core_pkg.sv
 rtl/core/od_core_id.sv
 rtl/core/od_core_ex.sv
+rtl/core/od_core_retire.sv
 rtl/core/od_core_wb.sv
+rtl/core/od_core_fe.sv
 rtl/core/od_core.sv

@@ -1,20 +1,19 @@
 // od_core: the Omaha-DSP pipeline F1, F2, D, E1, E2, W with two lockstep slots, without memories.
-// Function: od_fetch (F1/F2) and od_align feed bundles of two instructions to the D stage
-// (od_core_id: decode, issue, scoreboard, register file); od_core_ex runs E1 (ALUs, branch unit,
-// multiplier, divider, LSU and MAC requests, CSR read, predicates); od_core_wb completes E2 and
-// commits at W; od_lsu (slot 0), od_mac (slot 1, accumulators), od_csr, od_trap and
-// od_branch_file are the shared units; od_hwloop (zero-overhead loops, back edges taken by fetch,
-// counts decremented at W) and od_loop_buffer (fetch lines of loop bodies, ITCM reads suppressed)
-// serve the front end. The TCM ports of the fetch unit and of the LSU are ports
-// of od_core; the TCM banks and arbiters sit in od_dsp_top.
+// Function: od_core_fe (od_fetch F1/F2, od_loop_buffer, od_hwloop) and od_align feed bundles of
+// two instructions to the D stage (od_core_id: decode, issue, scoreboard, register file);
+// od_core_ex runs E1 (ALUs, branch unit, multiplier, divider, LSU and MAC requests, CSR read,
+// predicates); od_core_wb completes E2, commits at W and forms the retire records; od_lsu
+// (slot 0), od_mac (slot 1), od_branch_file, od_csr and od_trap (traps, interrupt sequences,
+// shadow stack) are the shared units. TCM, BIU, core-local register and interrupt-controller
+// ports are ports of od_core; the memories, arbiters and the controller sit in od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
-// (data-side ITCM load) or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2;
-// D issues only into an E1 that advances. Every hold is registered-state based. A trap,
-// MRET or refetch at W (including od_hwloop's loop refetch) flushes everything younger
-// (od_trap); a mispredict in E1 flushes the younger slot and D; the registered redirects empty
+// or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2; D issues only into an
+// E1 that advances and not during an interrupt entry. Every hold is registered-state based. A
+// trap, MRET or refetch at W flushes everything younger (od_trap); a mispredict in E1 flushes
+// the younger slot and D; an interrupt take kills D and E1 only; the registered redirects empty
 // the align unit in the next cycle and rebuild od_hwloop's fetch-side state.
 // Latency: a mispredict costs three cycles, a load, multiply or extract consumer one interlock
-// cycle; MACs into one accumulator issue back to back.
+// cycle; interrupt entry 7 cycles from the synchronized request to the handler in D, return 6.
 // Handshakes: TCM and line-request ports as documented in doc/tcm.rst and doc/fetch.rst.
 module od_core #(
     parameter od_pkg::od_cfg_t Cfg              = od_pkg::OD_CFG_NPU_CONTROL,
@@ -29,57 +28,81 @@ module od_core #(
     parameter type             retire_t         = od_pkg::od_retire_bundle_t,
     parameter type             biu_ld_req_t     = od_biu_pkg::od_biu_ld_req_t,
     parameter type             biu_ld_rsp_t     = od_biu_pkg::od_biu_ld_rsp_t,
-    parameter type             biu_st_req_t     = od_biu_pkg::od_biu_st_req_t
+    parameter type             biu_st_req_t     = od_biu_pkg::od_biu_st_req_t,
+    parameter type             reg_req_t        = od_irq_pkg::od_reg_req_t,
+    parameter type             reg_rsp_t        = od_irq_pkg::od_reg_rsp_t
 ) (
     // Clock and reset
-    input  logic                   clk_i,                // core clock
-    input  logic                   rst_ni,               // asynchronous reset, active low
-    input  logic                   test_mode_i,          // scan test: clock gates on
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset, active low
+    input logic test_mode_i,  // scan test: clock gates on
     // Static configuration, sampled at reset
-    input  logic            [31:0] boot_addr_i,          // first fetch address
-    input  logic            [31:0] hart_id_i,            // mhartid
+    input logic [31:0] boot_addr_i,  // first fetch address
+    input logic [31:0] hart_id_i,  // mhartid
     // ITCM fetch port (to the ITCM arbiter)
-    output itcm_fetch_req_t        itcm_fetch_req_o,     // F1 line request
-    input  itcm_fetch_rsp_t        itcm_fetch_rsp_i,     // grant and line data
+    output itcm_fetch_req_t itcm_fetch_req_o,  // F1 line request
+    input itcm_fetch_rsp_t itcm_fetch_rsp_i,  // grant and line data
     // Fetch line-request interface (to the BIU)
-    output line_req_t              line_req_o,           // F1 line request
-    input  logic                   line_req_ready_i,     // request taken
-    input  line_rsp_t              line_rsp_i,           // in-order response
+    output line_req_t line_req_o,  // F1 line request
+    input logic line_req_ready_i,  // request taken
+    input line_rsp_t line_rsp_i,  // in-order response
     // X DTCM (load-store unit)
-    output dtcm_req_t              xdtcm_core_req_o,     // E1 load read
-    input  logic                   xdtcm_core_gnt_i,     // core grant
-    input  dtcm_rsp_t              xdtcm_core_rsp_i,     // read data in E2
-    output dtcm_req_t              xdtcm_drain_req_o,    // store-buffer head
-    input  logic                   xdtcm_drain_gnt_i,    // drain accepted
+    output dtcm_req_t xdtcm_core_req_o,  // E1 load read
+    input logic xdtcm_core_gnt_i,  // core grant
+    input dtcm_rsp_t xdtcm_core_rsp_i,  // read data in E2
+    output dtcm_req_t xdtcm_drain_req_o,  // store-buffer head
+    input logic xdtcm_drain_gnt_i,  // drain accepted
     // Y DTCM (load-store unit)
-    output dtcm_req_t              ydtcm_core_req_o,     // E1 load read
-    input  logic                   ydtcm_core_gnt_i,     // core grant
-    input  dtcm_rsp_t              ydtcm_core_rsp_i,     // read data in E2
-    output dtcm_req_t              ydtcm_drain_req_o,    // store-buffer head
-    input  logic                   ydtcm_drain_gnt_i,    // drain accepted
+    output dtcm_req_t ydtcm_core_req_o,  // E1 load read
+    input logic ydtcm_core_gnt_i,  // core grant
+    input dtcm_rsp_t ydtcm_core_rsp_i,  // read data in E2
+    output dtcm_req_t ydtcm_drain_req_o,  // store-buffer head
+    input logic ydtcm_drain_gnt_i,  // drain accepted
     // ITCM data side (load-store unit)
-    output itcm_req_t              itcm_core_req_o,      // data-side load from E2
-    input  logic                   itcm_core_gnt_i,      // core grant
-    input  itcm_rsp_t              itcm_core_rsp_i,      // line the cycle after the grant
-    output itcm_req_t              itcm_drain_req_o,     // store-buffer head
-    input  logic                   itcm_drain_gnt_i,     // drain accepted
+    output itcm_req_t itcm_core_req_o,  // data-side load from E2
+    input logic itcm_core_gnt_i,  // core grant
+    input itcm_rsp_t itcm_core_rsp_i,  // line the cycle after the grant
+    output itcm_req_t itcm_drain_req_o,  // store-buffer head
+    input logic itcm_drain_gnt_i,  // drain accepted
     // TCM arbitration state and events
-    output logic                   sb_full_o,            // store buffer full: drain first
-    input  logic                   tcm_force_i,          // forced AXI-slave slot this cycle
-    input  logic                   evt_bank_conflict_i,  // a TCM request lost its bank this cycle
-    input  logic                   evt_stolen_slot_i,    // a forced slave slot this cycle
+    output logic sb_full_o,  // store buffer full: drain first
+    input logic tcm_force_i,  // forced AXI-slave slot this cycle
+    input logic evt_bank_conflict_i,  // a TCM request lost its bank this cycle
+    input logic evt_stolen_slot_i,  // a forced slave slot this cycle
     // BIU data side (load-store unit, AXI space)
-    output biu_ld_req_t            biu_ld_req_o,         // AXI load from E2
-    input  logic                   biu_ld_gnt_i,         // load taken
-    input  biu_ld_rsp_t            biu_ld_rsp_i,         // load beat or bus error
-    input  logic                   biu_ld_overlap_i,     // a write in flight overlaps the load
-    output biu_st_req_t            biu_st_req_o,         // store-buffer head for AXI space
-    input  logic                   biu_st_gnt_i,         // store taken (posted)
-    input  logic                   biu_wr_idle_i,        // no AXI write in flight
+    output biu_ld_req_t biu_ld_req_o,  // AXI load from E2
+    input logic biu_ld_gnt_i,  // load taken
+    input biu_ld_rsp_t biu_ld_rsp_i,  // load beat or bus error
+    input logic biu_ld_overlap_i,  // a write in flight overlaps the load
+    output biu_st_req_t biu_st_req_o,  // store-buffer head for AXI space
+    input logic biu_st_gnt_i,  // store taken (posted)
+    input logic biu_wr_idle_i,  // no AXI write in flight
+    // Core-local register port (load-store unit, to the interrupt controller)
+    output reg_req_t periph_req_o,  // registered load or store request
+    input reg_rsp_t periph_rsp_i,  // response the cycle after the request
+    // Interrupt controller: candidate and request
+    input logic irq_req_i,  // the candidate is above level/thresh
+    input logic irq_cand_valid_i,  // a candidate is presented (registered)
+    input od_irq_pkg::irq_id_t irq_cand_id_i,  // candidate ID (registered)
+    input od_irq_pkg::irq_prio_t irq_cand_prio_i,  // candidate priority (registered)
+    // Interrupt controller: pending classes (mip)
+    input logic irq_msip_i,  // mip.MSIP (registered)
+    input logic irq_mtip_i,  // mip.MTIP (registered)
+    input logic irq_meip_i,  // mip.MEIP (registered)
+    // Interrupt controller: claim, complete, level, threshold and class enables (registers)
+    output logic irq_claim_o,  // claim of irq_claim_id_o
+    output od_irq_pkg::irq_id_t irq_claim_id_o,  // ID whose handler is entered
+    output logic irq_complete_o,  // complete of irq_complete_id_o
+    output od_irq_pkg::irq_id_t irq_complete_id_o,  // ID whose handler returns
+    output od_irq_pkg::irq_prio_t irq_level_o,  // odlevel
+    output od_irq_pkg::irq_prio_t irq_thresh_o,  // odthresh
+    output logic irq_msie_o,  // mie.MSIE
+    output logic irq_mtie_o,  // mie.MTIE
+    output logic irq_meie_o,  // mie.MEIE
     // Status
-    output logic                   sleep_o,              // waiting in WFI (registered)
+    output logic sleep_o,  // waiting in WFI (registered)
     // Retire interface
-    output retire_t                retire_o              // instructions leaving W, rec[0] older
+    output retire_t retire_o  // instructions leaving W, rec[0] older
 );
 
   import od_pkg::*;
@@ -161,7 +184,7 @@ module od_core #(
   logic csr_rd_we;
   word_t csr_rdata;
   logic csr_illegal;
-  od_csr_rd_rsp_t [3:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops
+  od_csr_rd_rsp_t [4:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap
   od_csr_wr_t csr_wr;
   od_csr_rd_req_t csr_rb;
   logic [1:0] priv;
@@ -180,6 +203,38 @@ module od_core #(
   word_t trap_mtval;
   logic trap_mret;
   logic wfi_stall;
+  // interrupt sequences (od_trap)
+  logic irq_kill;
+  logic issue_hold;
+  logic intr_mark;
+  logic intr_ovf;
+  od_irq_pkg::irq_id_t intr_id;
+  od_irq_pkg::irq_prio_t intr_prio;
+  logic mret_chain;
+  logic mret_ufl;
+  word_t mret_next_pc;
+  logic irq_enter;
+  logic irq_return;
+  logic irq_chain;
+  word_t irq_mepc;
+  word_t irq_mcause;
+  logic [1:0] irq_priv;
+  logic irq_mpie;
+  logic [1:0] irq_mpp;
+  logic mstatus_mie;
+  logic mstatus_mpie;
+  logic [1:0] mstatus_mpp;
+  word_t mcause;
+  logic w_retire;
+  word_t w_next_pc;
+  logic vec_done;
+  logic vec_valid;
+  word_t vec_pc;
+  // DSP context of the shadow stack
+  od_ss_ctx_t ctx;
+  od_ss_ctx_t ctx_rst;
+  logic ctx_restore;
+  logic ctx_clear;
   // load-store unit
   od_lsu_req_t lsu_req;
   od_lsu_rsp_t lsu_rsp;
@@ -214,76 +269,57 @@ module od_core #(
                        (e2_valid[0] && e2_rec[0].serial) || (e2_valid[1] && e2_rec[1].serial);
 
   // -----------------------------------------------------------------------------------------------
-  // Front end: F1, F2 and the align unit
+  // Front end: F1, F2, loop buffer and hardware loops (od_core_fe), align unit
   // -----------------------------------------------------------------------------------------------
-  logic                                          fl_valid;
-  line_addr_t                                    fl_addr;
-  logic         [           1:0]                 fl_start;
-  logic         [           1:0]                 fl_end;
-  logic         [   FETCH_W-1:0]                 fl_data;
-  logic                                          fl_fault;
-  logic                                          fl_taken;
-  logic         [          31:0]                 fl_target;
-  logic         [           1:0]                 fl_loop_end;
-  logic         [           2:0]                 fq_count;
-  // hardware loops
-  logic         [NUM_HWLOOP-1:0]                 hwl_arm;
-  logic         [NUM_HWLOOP-1:0][          31:1] hwl_start;
-  logic         [NUM_HWLOOP-1:0][          31:1] hwl_last;
-  logic         [NUM_HWLOOP-1:0]                 hwl_edge;
-  logic         [NUM_HWLOOP-1:0]                 hwl_undo;
-  logic                                          rb_valid;
-  logic         [           3:0][NUM_HWLOOP-1:0] rb_marks;
-  word_t        [  NUM_SLOT-1:0]                 hw_e2_end_pc;
-  logic                                          hw_w_load;
+  logic                                        fl_valid;
+  line_addr_t                                  fl_addr;
+  logic         [         1:0]                 fl_start;
+  logic         [         1:0]                 fl_end;
+  logic         [ FETCH_W-1:0]                 fl_data;
+  logic                                        fl_fault;
+  logic                                        fl_taken;
+  logic         [        31:0]                 fl_target;
+  logic         [         1:0]                 fl_loop_end;
+  logic         [         2:0]                 fq_count;
+  logic                                        lb_hit_evt;
+  logic         [         3:0][NUM_HWLOOP-1:0] rb_marks;
+  logic                                        fencei_commit;
+  word_t        [NUM_SLOT-1:0]                 hw_e2_end_pc;
+  logic                                        hw_w_load;
   // The younger's commit depends on od_hwloop's kill, which depends on the older's commit only:
   // no loop bit by bit (the Yosys elaboration checks it); Verilator sees the vector whole.
   /* verilator lint_off UNOPTFLAT */
-  logic         [  NUM_SLOT-1:0]                 hw_commit;
+  logic         [NUM_SLOT-1:0]                 hw_commit;
   /* verilator lint_on UNOPTFLAT */
-  logic         [  NUM_SLOT-1:0]                 hw_taken;
-  logic         [  NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
-  logic                                          hw_lp_valid;
-  logic                                          hw_lp_lid;
-  word_t                                         hw_lp_end;
-  word_t                                         hw_lp_count;
-  logic                                          hw_lbctl_valid;
-  logic         [           1:0]                 hw_lbctl_op;
-  word_t        [  NUM_SLOT-1:0]                 hw_next_pc;
-  logic                                          hw_kill_young;
-  od_redirect_t                                  hw_redirect;
-  logic                                          lb_lock_mode;
-  logic                                          lb_unlock_all;
-  logic                                          lb_inval_all;
-  logic                                          lb_inval;
-  // loop buffer
-  line_addr_t   [           5:0]                 lk_cand;
-  logic         [           5:0]                 lk_sel;
-  line_addr_t                                    lk_line;
-  logic                                          lk_fire;
-  logic                                          lk_hit;
-  logic                                          lb_f2_kill;
-  logic         [   FETCH_W-1:0]                 lb_f2_wdata;
-  logic                                          lb_f2_hit;
-  logic         [   FETCH_W-1:0]                 lb_f2_rdata;
-  logic                                          lb_hit_evt;
+  logic         [NUM_SLOT-1:0]                 hw_taken;
+  logic         [NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
+  logic                                        hw_lp_valid;
+  logic                                        hw_lp_lid;
+  word_t                                       hw_lp_end;
+  word_t                                       hw_lp_count;
+  logic                                        hw_lbctl_valid;
+  logic         [         1:0]                 hw_lbctl_op;
+  word_t        [NUM_SLOT-1:0]                 hw_next_pc;
+  logic                                        hw_kill_young;
+  od_redirect_t                                hw_redirect;
 
-  od_fetch #(
-      .Cfg       (Cfg),
-      .itcm_req_t(itcm_fetch_req_t),
-      .itcm_rsp_t(itcm_fetch_rsp_t),
-      .line_req_t(line_req_t),
-      .line_rsp_t(line_rsp_t)
-  ) u_fetch (
+  od_core_fe #(
+      .Cfg             (Cfg),
+      .itcm_fetch_req_t(itcm_fetch_req_t),
+      .itcm_fetch_rsp_t(itcm_fetch_rsp_t),
+      .line_req_t      (line_req_t),
+      .line_rsp_t      (line_rsp_t)
+  ) u_fe (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_mode_i     (test_mode_i),
       .boot_addr_i     (boot_addr_i),
       .redirect_trap_i (redirect_trap),
       .redirect_br_i   (redirect_br),
       .bp_update_i     (bp_update_w.valid ? bp_update_w : bp_update_br),
       .static_pred_i   (static_pred),
-      .itcm_req_o      (itcm_fetch_req_o),
-      .itcm_rsp_i      (itcm_fetch_rsp_i),
+      .itcm_fetch_req_o(itcm_fetch_req_o),
+      .itcm_fetch_rsp_i(itcm_fetch_rsp_i),
       .line_req_o      (line_req_o),
       .line_req_ready_i(line_req_ready_i),
       .line_rsp_i      (line_rsp_i),
@@ -297,62 +333,44 @@ module od_core #(
       .fl_target_o     (fl_target),
       .fl_loop_end_o   (fl_loop_end),
       .fq_count_i      (fq_count),
-      .hwl_arm_i       (hwl_arm),
-      .hwl_start_i     (hwl_start),
-      .hwl_last_i      (hwl_last),
-      .hwl_edge_o      (hwl_edge),
-      .hwl_undo_o      (hwl_undo),
-      .lk_cand_o       (lk_cand),
-      .lk_sel_o        (lk_sel),
-      .lk_line_o       (lk_line),
-      .lk_fire_o       (lk_fire),
-      .lk_hit_i        (lk_hit),
-      .lb_f2_kill_o    (lb_f2_kill),
-      .lb_f2_wdata_o   (lb_f2_wdata),
-      .lb_f2_hit_i     (lb_f2_hit),
-      .lb_f2_rdata_i   (lb_f2_rdata),
-      .itcm_read_o     (itcm_read)
+      .vec_done_o      (vec_done),
+      .vec_valid_o     (vec_valid),
+      .vec_pc_o        (vec_pc),
+      .rb_marks_i      (rb_marks),
+      .fencei_commit_i (fencei_commit),
+      .hw_e2_end_pc_i  (hw_e2_end_pc),
+      .hw_w_load_i     (hw_w_load),
+      .hw_commit_i     (hw_commit),
+      .hw_taken_i      (hw_taken),
+      .hw_mark_i       (hw_mark),
+      .hw_lp_valid_i   (hw_lp_valid),
+      .hw_lp_lid_i     (hw_lp_lid),
+      .hw_lp_end_i     (hw_lp_end),
+      .hw_lp_count_i   (hw_lp_count),
+      .hw_lbctl_valid_i(hw_lbctl_valid),
+      .hw_lbctl_op_i   (hw_lbctl_op),
+      .hw_next_pc_o    (hw_next_pc),
+      .hw_kill_young_o (hw_kill_young),
+      .hw_redirect_o   (hw_redirect),
+      .csr_rd_req_i    (csr_rd_req),
+      .csr_rd_rsp_o    (csr_unit_rsp[3]),
+      .csr_wr_i        (csr_wr),
+      .ss_start_o      (ctx.lp_start),
+      .ss_end_o        (ctx.lp_end),
+      .ss_count_o      (ctx.lp_count),
+      .ss_lock_o       (ctx.lb_lock),
+      .ss_restore_i    (ctx_restore),
+      .ss_start_i      (ctx_rst.lp_start),
+      .ss_end_i        (ctx_rst.lp_end),
+      .ss_count_i      (ctx_rst.lp_count),
+      .ss_lock_i       (ctx_rst.lb_lock),
+      .ss_clear_i      (ctx_clear),
+      .itcm_read_o     (itcm_read),
+      .lb_hit_o        (lb_hit_evt)
   );
 
-  // Loop buffer: lookup of fetch's F1 candidates, line data in F2. The debug read port waits for
-  // the debug module.
-  od_loop_buffer #(
-      .Cfg      (Cfg),
-      .NumLookup(6)
-  ) u_loop_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .test_en_i   (test_mode_i),
-      .lk_cand_i   (lk_cand),
-      .lk_sel_i    (lk_sel),
-      .lk_line_i   (lk_line),
-      .lk_fire_i   (lk_fire),
-      .lk_hit_o    (lk_hit),
-      .f2_kill_i   (lb_f2_kill),
-      .f2_fault_i  (1'b0),
-      .f2_wdata_i  (lb_f2_wdata),
-      .f2_hit_o    (lb_f2_hit),
-      .f2_rdata_o  (lb_f2_rdata),
-      .hwl_arm_i   (hwl_arm),
-      .hwl_start_i (hwl_start),
-      .hwl_last_i  (hwl_last),
-      .lock_mode_i (lb_lock_mode),
-      .unlock_all_i(lb_unlock_all),
-      .inval_all_i (lb_inval),
-      .dbg_req_i   (1'b0),
-      .dbg_set_i   ('0),
-      .dbg_way_i   ('0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .dbg_valid_o (),
-      .dbg_line_o  (),
-      .dbg_v_o     (),
-      .dbg_e_o     (),
-      .dbg_l_o     (),
-      .dbg_data_o  (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .evt_hit_o   (lb_hit_evt)
-  );
-
+  // The align unit is emptied by the registered redirects; the handler redirect of a vector read
+  // finds it empty (the vector line is not written to the queue).
   od_align #(
       .Cfg(Cfg)
   ) u_align (
@@ -373,6 +391,25 @@ module od_core #(
       .consume_i    (consume)
   );
 
+  // Rebuild of the fetch-side loop state when a registered redirect reaches F1: the marks of
+  // the E2 and W instructions that survive this cycle (not flushed from W, and for W not leaving
+  // it; W is only held by a WFI).
+  logic e2_old_s;  // slot of the older E2 instruction
+  logic w_old_s;  // slot of the older W instruction
+
+  assign e2_old_s = e2_valid[1] && e2_rec[1].older;
+  assign w_old_s  = w_valid[1] && w_rec[1].ins.older;
+
+  always_comb begin : p_rb_marks
+    rb_marks[0] = (e2_valid[e2_old_s] && !flush) ? e2_rec[e2_old_s].loop_end : '0;
+    rb_marks[1] = (e2_valid[!e2_old_s] && !flush) ? e2_rec[!e2_old_s].loop_end : '0;
+    rb_marks[2] = (w_valid[w_old_s] && !flush && stall_w) ? w_rec[w_old_s].ins.loop_end : '0;
+    rb_marks[3] = (w_valid[!w_old_s] && !flush && stall_w) ? w_rec[!w_old_s].ins.loop_end : '0;
+  end
+
+  // a committing FENCE.I (serializing, so the older W instruction) invalidates the loop buffer
+  assign fencei_commit = hw_commit[0] && w_rec[w_old_s].ins.fencei;
+
   // -----------------------------------------------------------------------------------------------
   // D stage
   // -----------------------------------------------------------------------------------------------
@@ -387,7 +424,8 @@ module od_core #(
       .e1_hold_i    (stall_e1),
       .e2_hold_i    (stall_e2),
       .flush_i      (flush),
-      .iss_kill_i   (flush || mispredict),
+      .iss_kill_i   (flush || mispredict || irq_kill),
+      .issue_hold_i (issue_hold),
       .pipe_empty_i (pipe_empty),
       .serial_busy_i(serial_busy),
       .e1_wr_ok_i   (e1_wr_ok),
@@ -414,6 +452,7 @@ module od_core #(
       .stall_e1_i     (stall_e1),
       .stall_e2_i     (stall_e2),
       .flush_i        (flush),
+      .irq_kill_i     (irq_kill),
       .w_valid_i      (w_valid),
       .w_rec_i        (w_rec),
       .sflags_i       (sflags),
@@ -490,7 +529,6 @@ module od_core #(
       .refetch_o       (refetch),
       .refetch_pc_o    (refetch_pc),
       .trap_pc_i       ({mtvec[31:2], 2'b00}),
-      .mepc_i          (mepc),
       .hw_e2_end_pc_o  (hw_e2_end_pc),
       .hw_w_load_o     (hw_w_load),
       .hw_commit_o     (hw_commit),
@@ -510,6 +548,17 @@ module od_core #(
       .bp_update_o     (bp_update_w),
       .csr_rb_o        (csr_rb),
       .csr_rdata_i     (csr_rdata),
+      .intr_mark_i     (intr_mark),
+      .intr_ovf_i      (intr_ovf),
+      .intr_id_i       (intr_id),
+      .intr_prio_i     (intr_prio),
+      .mret_chain_i    (mret_chain),
+      .mret_ufl_i      (mret_ufl),
+      .mret_next_pc_i  (mret_next_pc),
+      .vec_valid_i     (vec_valid),
+      .vec_pc_i        (vec_pc),
+      .w_retire_o      (w_retire),
+      .w_next_pc_o     (w_next_pc),
       .instret_inc_o   (instret_inc),
       .retire_o        (retire_o)
   );
@@ -542,7 +591,16 @@ module od_core #(
       .fl_op_i     (fl_op),
       .fl_fs1_i    (fl_fs1),
       .fl_fs2_i    (fl_fs2),
-      .fl_result_o (fl_result)
+      .fl_result_o (fl_result),
+      .ss_sflags_o (ctx.sflags),
+      .ss_gpr_z_o  (ctx.gpr_z),
+      .ss_gpr_s_o  (ctx.gpr_s),
+      .ss_gpr_v_o  (ctx.gpr_v),
+      .ss_restore_i(ctx_restore),
+      .ss_sflags_i (ctx_rst.sflags),
+      .ss_gpr_z_i  (ctx_rst.gpr_z),
+      .ss_gpr_s_i  (ctx_rst.gpr_s),
+      .ss_gpr_v_i  (ctx_rst.gpr_v)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -563,7 +621,7 @@ module od_core #(
       .e1_adv_i         (!stall_e1),
       .e2_adv_i         (!stall_e2),
       .w_adv_i          (!stall_w),
-      .kill_e1_i        (flush),
+      .kill_e1_i        (flush || irq_kill),
       .kill_e2_i        (flush),
       .commit_i         (lsu_commit),
       .e1_pred_off_i    (lsu_pred_off),
@@ -597,7 +655,9 @@ module od_core #(
       .biu_ld_overlap_i (biu_ld_overlap_i),
       .biu_st_req_o     (biu_st_req_o),
       .biu_st_gnt_i     (biu_st_gnt_i),
-      .biu_wr_idle_i    (biu_wr_idle_i)
+      .biu_wr_idle_i    (biu_wr_idle_i),
+      .periph_req_o     (periph_req_o),
+      .periph_rsp_i     (periph_rsp_i)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -605,8 +665,7 @@ module od_core #(
   // -----------------------------------------------------------------------------------------------
   // The in-flight write masks serve nothing here: the predicate interlock uses the decoded
   // accumulator writes of the E1 record (registered in the scoreboard), and no accumulator data
-  // hazard stalls. busy_o and ss_acc_o are for the shadow stack, not built yet; until then its
-  // restore is tied off.
+  // hazard stalls. busy_o is not needed: the interrupt entry drains E2 and W by the stage state.
   od_mac #(
       .Cfg(Cfg)
   ) u_mac (
@@ -641,74 +700,10 @@ module od_core #(
       .csr_rd_rsp_o (csr_unit_rsp[2]),
       .csr_wr_i     (csr_wr),
       .acc_v_o      (acc_v),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .ss_acc_o     (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .ss_restore_i (1'b0),
-      .ss_acc_i     ('0),
-      .ss_v_i       ('0)
-  );
-
-  // -----------------------------------------------------------------------------------------------
-  // Hardware loops. Rebuild of the fetch-side state when a registered redirect reaches F1: the
-  // marks of the E2 and W instructions that survive this cycle (not flushed from W, and for W not
-  // leaving it; W is only held by a WFI).
-  // -----------------------------------------------------------------------------------------------
-  logic e2_old_s;  // slot of the older E2 instruction
-  logic w_old_s;  // slot of the older W instruction
-
-  assign rb_valid = redirect_trap.valid || redirect_br.valid;
-  assign e2_old_s = e2_valid[1] && e2_rec[1].older;
-  assign w_old_s  = w_valid[1] && w_rec[1].ins.older;
-
-  // The loop buffer is invalidated by LBCTL and odlbctl (od_hwloop) and by a committing FENCE.I
-  // (serializing, so the older W instruction), whose refetch must see the ITCM as the stores
-  // before it left it; the clear takes effect at the end of the commit cycle, before the refetch
-  // reaches F1.
-  assign lb_inval = lb_inval_all || (hw_commit[0] && w_rec[w_old_s].ins.fencei);
-
-  always_comb begin : p_rb_marks
-    rb_marks[0] = (e2_valid[e2_old_s] && !flush) ? e2_rec[e2_old_s].loop_end : '0;
-    rb_marks[1] = (e2_valid[!e2_old_s] && !flush) ? e2_rec[!e2_old_s].loop_end : '0;
-    rb_marks[2] = (w_valid[w_old_s] && !flush && stall_w) ? w_rec[w_old_s].ins.loop_end : '0;
-    rb_marks[3] = (w_valid[!w_old_s] && !flush && stall_w) ? w_rec[!w_old_s].ins.loop_end : '0;
-  end
-
-  od_hwloop #(
-      .Cfg(Cfg)
-  ) u_hwloop (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .hwl_arm_o      (hwl_arm),
-      .hwl_start_o    (hwl_start),
-      .hwl_last_o     (hwl_last),
-      .hwl_edge_i     (hwl_edge),
-      .hwl_undo_i     (hwl_undo),
-      .rb_valid_i     (rb_valid),
-      .rb_marks_i     (rb_marks),
-      .e2_end_pc_i    (hw_e2_end_pc),
-      .w_load_i       (hw_w_load),
-      .w_commit_i     (hw_commit),
-      .w_taken_i      (hw_taken),
-      .w_mark_i       (hw_mark),
-      .w_lp_valid_i   (hw_lp_valid),
-      .w_lp_lid_i     (hw_lp_lid),
-      .w_lp_end_i     (hw_lp_end),
-      .w_lp_count_i   (hw_lp_count),
-      .w_lbctl_valid_i(hw_lbctl_valid),
-      .w_lbctl_op_i   (hw_lbctl_op),
-      .csr_rd_req_i   (csr_rd_req),
-      .csr_rd_rsp_o   (csr_unit_rsp[3]),
-      .csr_wr_i       (csr_wr),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .cm_edge_o      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .cm_next_pc_o   (hw_next_pc),
-      .cm_kill_young_o(hw_kill_young),
-      .cm_redirect_o  (hw_redirect),
-      .lb_lock_mode_o (lb_lock_mode),
-      .lb_unlock_all_o(lb_unlock_all),
-      .lb_inval_all_o (lb_inval_all)
+      .ss_acc_o     (ctx.acc),
+      .ss_restore_i (ctx_restore),
+      .ss_acc_i     (ctx_rst.acc),
+      .ss_v_i       (ctx_rst.acc_v)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -721,7 +716,7 @@ module od_core #(
     hpm_d                  = '0;
     hpm_d[HPM_ITCM_READ]   = itcm_read;
     hpm_d[HPM_LB_HIT]      = lb_hit_evt;
-    hpm_d[HPM_DUAL_ISSUE]  = ev_dual && !flush && !mispredict;
+    hpm_d[HPM_DUAL_ISSUE]  = ev_dual && !flush && !mispredict && !irq_kill;
     hpm_d[HPM_MISPREDICT]  = mispredict;
     hpm_d[HPM_BANK_CONFL]  = evt_bank_conflict_i;
     hpm_d[HPM_STOLEN_SLOT] = evt_stolen_slot_i;
@@ -739,7 +734,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(4)
+      .NumRsp(5)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -755,43 +750,112 @@ module od_core #(
       .trap_mepc_i   (trap_mepc),
       .trap_mtval_i  (trap_mtval),
       .trap_mret_i   (trap_mret),
+      .irq_enter_i   (irq_enter),
+      .irq_return_i  (irq_return),
+      .irq_chain_i   (irq_chain),
+      .irq_mepc_i    (irq_mepc),
+      .irq_mcause_i  (irq_mcause),
+      .irq_priv_i    (irq_priv),
+      .irq_mpie_i    (irq_mpie),
+      .irq_mpp_i     (irq_mpp),
       .instret_inc_i (instret_inc),
       .hpm_event_i   (hpm_q),
-      .irq_software_i(1'b0),
-      .irq_timer_i   (1'b0),
-      .irq_external_i(1'b0),
+      .irq_software_i(irq_msip_i),
+      .irq_timer_i   (irq_mtip_i),
+      .irq_external_i(irq_meip_i),
       .priv_o        (priv),
-      // mstatus.MIE is for the interrupt controller, not built yet
-      /* verilator lint_off PINCONNECTEMPTY */
-      .mstatus_mie_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .mstatus_mie_o (mstatus_mie),
+      .mstatus_mpie_o(mstatus_mpie),
+      .mstatus_mpp_o (mstatus_mpp),
+      .mcause_o      (mcause),
+      .msie_o        (irq_msie_o),
+      .mtie_o        (irq_mtie_o),
+      .meie_o        (irq_meie_o),
       .mtvec_o       (mtvec),
       .mepc_o        (mepc),
       .irq_wake_o    (irq_wake),
       .static_pred_o (static_pred)
   );
 
+  // The accumulator V flags of the saved context (od_mac's status, also read by the branch file)
+  assign ctx.acc_v = acc_v;
+
+  // Occupancy of E2 and W for the interrupt drain, from the stage registers
+  logic serial_e2w;
+
+  assign serial_e2w = w_serial || (e2_valid[0] && e2_rec[0].serial) ||
+                      (e2_valid[1] && e2_rec[1].serial);
+
   od_trap #(
       .Cfg(Cfg)
   ) u_trap (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .trap_req_i   (trap_req),
-      .refetch_i    (refetch),
-      .refetch_pc_i (refetch_pc),
-      .priv_i       (priv),
-      .mtvec_i      (mtvec),
-      .mepc_i       (mepc),
-      .irq_wake_i   (irq_wake),
-      .trap_enter_o (trap_enter),
-      .trap_mcause_o(trap_mcause),
-      .trap_mepc_o  (trap_mepc),
-      .trap_mtval_o (trap_mtval),
-      .trap_mret_o  (trap_mret),
-      .flush_o      (flush),
-      .redirect_o   (redirect_trap),
-      .wfi_stall_o  (wfi_stall),
-      .sleep_o      (sleep_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .trap_req_i    (trap_req),
+      .refetch_i     (refetch),
+      .refetch_pc_i  (refetch_pc),
+      .serial_e2w_i  (serial_e2w),
+      .e2_any_i      (e2_valid != '0),
+      .w_any_i       (w_valid != '0),
+      .e2_adv_i      (!stall_e2),
+      .w_adv_i       (!stall_w),
+      .w_retire_i    (w_retire),
+      .w_next_pc_i   (w_next_pc),
+      .vec_done_i    (vec_done),
+      .priv_i        (priv),
+      .mtvec_i       (mtvec),
+      .mepc_i        (mepc),
+      .irq_wake_i    (irq_wake),
+      .mstatus_mie_i (mstatus_mie),
+      .mstatus_mpie_i(mstatus_mpie),
+      .mstatus_mpp_i (mstatus_mpp),
+      .mcause_i      (mcause),
+      .msie_i        (irq_msie_o),
+      .mtie_i        (irq_mtie_o),
+      .meie_i        (irq_meie_o),
+      .trap_enter_o  (trap_enter),
+      .trap_mcause_o (trap_mcause),
+      .trap_mepc_o   (trap_mepc),
+      .trap_mtval_o  (trap_mtval),
+      .trap_mret_o   (trap_mret),
+      .irq_enter_o   (irq_enter),
+      .irq_return_o  (irq_return),
+      .irq_chain_o   (irq_chain),
+      .irq_mepc_o    (irq_mepc),
+      .irq_mcause_o  (irq_mcause),
+      .irq_priv_o    (irq_priv),
+      .irq_mpie_o    (irq_mpie),
+      .irq_mpp_o     (irq_mpp),
+      .csr_rd_req_i  (csr_rd_req),
+      .csr_rd_rsp_o  (csr_unit_rsp[4]),
+      .csr_wr_i      (csr_wr),
+      .irq_req_i     (irq_req_i),
+      .cand_valid_i  (irq_cand_valid_i),
+      .cand_id_i     (irq_cand_id_i),
+      .cand_prio_i   (irq_cand_prio_i),
+      .claim_o       (irq_claim_o),
+      .claim_id_o    (irq_claim_id_o),
+      .complete_o    (irq_complete_o),
+      .complete_id_o (irq_complete_id_o),
+      .level_o       (irq_level_o),
+      .thresh_o      (irq_thresh_o),
+      .flush_o       (flush),
+      .redirect_o    (redirect_trap),
+      .wfi_stall_o   (wfi_stall),
+      .sleep_o       (sleep_o),
+      .irq_kill_o    (irq_kill),
+      .issue_hold_o  (issue_hold),
+      .intr_mark_o   (intr_mark),
+      .intr_ovf_o    (intr_ovf),
+      .intr_id_o     (intr_id),
+      .intr_prio_o   (intr_prio),
+      .mret_chain_o  (mret_chain),
+      .mret_ufl_o    (mret_ufl),
+      .mret_next_pc_o(mret_next_pc),
+      .ctx_i         (ctx),
+      .ctx_restore_o (ctx_restore),
+      .ctx_o         (ctx_rst),
+      .ctx_clear_o   (ctx_clear)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -807,15 +871,18 @@ module od_core #(
   a_issue_only_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (d_valid != '0) |-> !stall_e1)
   else $error("od_core: issue into a held E1");
+  a_redirects_exclusive_d :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (redirect_trap.valid || redirect_br.valid) |-> !bundle[0].valid)
+  else $error("od_core: bundle presented while a redirect is in F1");
+  a_vector_queue_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_valid |-> !bundle[0].valid)
+  else $error("od_core: bundle presented beside the handler redirect of a vector read");
   a_serial_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((d_valid[0] && d_rec[0].dec.serial) || (d_valid[1] && d_rec[1].dec.serial)) |->
     pipe_empty)
   else $error("od_core: serializing instruction issued into a busy pipeline");
-  a_redirects_exclusive_d :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (redirect_trap.valid || redirect_br.valid) |-> !bundle[0].valid)
-  else $error("od_core: bundle presented while a redirect is in F1");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

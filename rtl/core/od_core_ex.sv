@@ -11,9 +11,10 @@
 // Hold: while E1 is held, the D/E1 register captures the forwarded operands and switches its
 // selects to the captured value, because the producers move on (E2 to W, W to the register
 // file). A held E1 sends a bubble to E2.
-// Kill: flush_i discards E1; a mispredict of the slot-0 branch (resolved when E1 advances)
-// discards the younger slot-1 instruction (also cancelling its divide) and the bundle issuing
-// from D (mispredict_o).
+// Kill: flush_i discards E1; the interrupt take (irq_kill_i) discards E1 even while it is held,
+// cancels the divide and suppresses the branch resolution (redirect and predictor update); a
+// mispredict of the slot-0 branch (resolved when E1 advances) discards the younger slot-1
+// instruction (also cancelling its divide) and the bundle issuing from D (mispredict_o).
 // Latency: one cycle per register. Handshakes: none (stage controls from od_core).
 module od_core_ex
   import od_pkg::*;
@@ -32,6 +33,7 @@ module od_core_ex
     input  logic                                stall_e1_i,       // E1 is held
     input  logic                                stall_e2_i,       // E2 is held
     input  logic                                flush_i,          // trap flush from W
+    input  logic                                irq_kill_i,       // interrupt take: kill E1
     // W register (forwarding and flag overlay)
     input  logic           [ NUM_SLOT-1:0]      w_valid_i,        // W slot valid
     input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,          // W records
@@ -99,7 +101,7 @@ module od_core_ex
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_e1_valid
     if (!rst_ni) begin
       e1_valid_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_i || irq_kill_i) begin
       e1_valid_q <= '0;
     end else if (!stall_e1_i) begin
       e1_valid_q <= d_valid_i;
@@ -266,7 +268,7 @@ module od_core_ex
   logic  [NUM_SLOT-1:0] kill;
 
   assign br_valid   = e1_valid_q[0] && e1_q[0].dec.cf;
-  assign br_resolve = !stall_e1_i && !flush_i;
+  assign br_resolve = !stall_e1_i && !flush_i && !irq_kill_i;
 
   od_branch_unit #(
       .Cfg(Cfg)
@@ -297,8 +299,8 @@ module od_core_ex
   // a resolved mispredict discards the bundle in D and a younger slot-1 instruction
   assign mispredict_kill = br_resolve && br_mispredict;
   assign mispredict_o    = mispredict_kill;
-  assign kill[0]         = flush_i;
-  assign kill[1]         = flush_i || (mispredict_kill && e1_q[0].older);
+  assign kill[0]         = flush_i || irq_kill_i;
+  assign kill[1]         = flush_i || irq_kill_i || (mispredict_kill && e1_q[0].older);
   assign e1_kill_o       = kill;
 
   // -----------------------------------------------------------------------------------------------
@@ -381,7 +383,8 @@ module od_core_ex
       .a_i     (fwd_a[1]),
       .b_i     (fwd_b[1]),
       .e1_adv_i(!stall_e1_i),
-      // the kill of its own slot: a flush, or a mispredict of an older branch in slot 0
+      // the kill of its own slot: a flush, an interrupt take, or a mispredict of an older branch
+      // in slot 0
       .cancel_i(kill[1]),
       // the E1 hold uses done_o; busy is not needed
       /* verilator lint_off PINCONNECTEMPTY */

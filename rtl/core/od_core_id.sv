@@ -6,7 +6,9 @@
 // captured in D (register, PC, zero or immediate), pc + length, pc + immediate and the
 // registered forwarding selects. The D/E1 register itself is in od_core_ex.
 // consume_o goes to the align unit in the same cycle; it does not depend on the late kill of
-// the bundle (mispredict, trap): a kill empties the align unit in the next cycle anyway.
+// the bundle (mispredict, trap, interrupt take): every such kill is followed by a registered
+// redirect that empties the align unit in the next cycle. issue_hold_i (a register of the trap
+// unit) keeps the bundle in the align unit while an interrupt entry is in progress.
 // Latency: combinational to the D/E1 register; the scoreboard and the register file are
 // updated at the clock edge. Handshakes: consume_o (align unit).
 module od_core_id
@@ -29,6 +31,7 @@ module od_core_id
     input  logic                      flush_i,        // trap flush from W
     input  logic                      iss_kill_i,     // the bundle issuing
                                                       // now is discarded
+    input  logic                      issue_hold_i,   // interrupt entry: no issue
     input  logic                      pipe_empty_i,   // E1, E2, W are empty
     input  logic                      serial_busy_i,  // serializing in flight
     input  logic       [NUM_SLOT-1:0] e1_wr_ok_i,     // E1 slot writes (late)
@@ -106,7 +109,7 @@ module od_core_id
   ) u_issue (
       .d_dec_i      (dec),
       .d_stall_i    (d_stall),
-      .e1_free_i    (!e1_hold_i),
+      .e1_free_i    (!e1_hold_i && !issue_hold_i),
       .pipe_empty_i (pipe_empty_i),
       .serial_busy_i(serial_busy_i),
       .consume_o    (consume_o),

@@ -4,18 +4,14 @@
 // result and registers it into W. W commits both slots in program order using the records'
 // older flag: the older one commits unless it traps; the younger one commits unless it traps or
 // the older one traps or refetches (FENCE.I, MRET, a non-branch predicted taken, a hardware-loop
-// refetch of od_hwloop). The oldest
-// exception is reported to od_trap with the younger's fate decided here; refetches go to
-// od_trap as well. Commits write the register file (slot 0 rd, slot 1 rd, rd_y) and the branch
-// file (in age order), broadcast the CSR write, commit the LSU and MAC instructions, and produce
-// the retire records (rec[0] older) with every write and memory access (accumulator writes from
-// od_mac's W stage). The retired-instruction count is registered for od_csr. The record of a
-// committed CSR write leaves one cycle later: the CSR is read back through the (then idle) E1
-// read port, so the record carries the value after the write as the CSR's owner stored it
-// (read-only and WARL fields applied). For od_hwloop it gives the E2 end PCs and the W commits,
-// taken transfers, loop marks, loop setup and LBCTL in age order, and takes its architectural
-// next PCs (the retire record and every refetch PC of an instruction that is not a taken
-// transfer) and its refetch request.
+// refetch of od_hwloop). The oldest exception is reported to od_trap with the younger's fate
+// decided here; refetches go to od_trap as well. Commits write the register file (slot 0 rd,
+// slot 1 rd, rd_y) and the branch file (in age order), broadcast the CSR write and commit the
+// LSU and MAC instructions; od_core_retire forms the retire records (rec[0] older) with the
+// interrupt marks. The retired-instruction count is registered for od_csr. For od_hwloop it
+// gives the E2 end PCs and the W commits, taken transfers, loop marks, loop setup and LBCTL in
+// age order, and takes its architectural next PCs (the retire record and every refetch PC of an
+// instruction that is not a taken transfer) and its refetch request.
 // Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
 module od_core_wb
   import od_pkg::*;
@@ -65,7 +61,6 @@ module od_core_wb
     output logic refetch_o,  // refetch after commit
     output word_t refetch_pc_o,  // refetch address
     input word_t trap_pc_i,  // exception entry
-    input word_t mepc_i,  // return address
     // Hardware loops (od_hwloop), age order: [0] older
     output word_t [NUM_SLOT-1:0] hw_e2_end_pc_o,  // E2 pc + length
     output logic hw_w_load_o,  // E2/W register loads
@@ -92,6 +87,18 @@ module od_core_wb
     // CSR read-back of a committed CSR write (value after the write, for the retire record)
     output od_csr_rd_req_t csr_rb_o,  // read in the next cycle
     input word_t csr_rdata_i,  // its read data
+    // Interrupt entry and return (od_trap, od_fetch)
+    input logic intr_mark_i,  // mark the next record leaving W
+    input logic intr_ovf_i,  // ... as an overflow trap
+    input od_irq_pkg::irq_id_t intr_id_i,  // entered or chained source
+    input od_irq_pkg::irq_prio_t intr_prio_i,  // its priority
+    input logic mret_chain_i,  // the MRET in W chains
+    input logic mret_ufl_i,  // the MRET in W raises the underflow exception
+    input word_t mret_next_pc_i,  // next PC of the MRET in W (od_trap)
+    input logic vec_valid_i,  // handler redirect of a vector read (od_fetch)
+    input word_t vec_pc_i,  // its PC, the handler address
+    output logic w_retire_o,  // an instruction leaves W
+    output word_t w_next_pc_o,  // next PC after the youngest leaving W
     // Counters and retire
     output logic [1:0] instret_inc_o,  // registered count
     output od_retire_bundle_t retire_o  // rec[0] older
@@ -211,6 +218,7 @@ module od_core_wb
   logic                     leave;  // W advances
   logic                     o_kills_y;  // the older traps or refetches: the younger does not leave
   logic                     o_commit;
+  logic                     o_retire;  // the older commits and does not trap at its MRET
   logic                     y_live;  // the younger leaves W (commits or traps)
   logic                     y_commit;
   logic      [NUM_SLOT-1:0] commit;
@@ -226,6 +234,10 @@ module od_core_wb
   assign o_commit = ov && leave && !wo.ins.exc;
   assign y_live = yv && !o_kills_y;
   assign y_commit = y_live && leave && !wy.ins.exc;
+  // An MRET that raises the shadow-stack underflow exception (od_trap, from the W decode) does
+  // not count as retired. It writes nothing and is no loop end, so the commit signals of the
+  // units (which od_trap's decode depends on through the loop refetch) need not see it.
+  assign o_retire = o_commit && !mret_ufl_i;
 
   always_comb begin : p_commit
     commit         = '0;
@@ -246,7 +258,9 @@ module od_core_wb
   assign y_done = y_live && !wy.ins.exc;
 
   always_comb begin : p_trap
-    trap_req_o = '0;
+    trap_req_o    = '0;
+    // the PC of the older instruction also for an MRET (mepc of the underflow exception)
+    trap_req_o.pc = wo.ins.pc;
     if (ov && wo.ins.exc) begin
       trap_req_o.exc   = 1'b1;
       trap_req_o.cause = wo.ins.cause;
@@ -390,7 +404,7 @@ module od_core_wb
 
   assign csr_instret_wr = csr_wr_o.we &&
                           ((csr_wr_o.addr == CSR_MINSTRET) || (csr_wr_o.addr == CSR_MINSTRETH));
-  assign instret_d = 2'(o_commit && !csr_instret_wr) + 2'(y_commit);
+  assign instret_d = 2'(o_retire && !csr_instret_wr) + 2'(y_commit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_instret
     if (!rst_ni) begin
@@ -419,95 +433,39 @@ module od_core_wb
     end
   end
 
-  function automatic od_retire_t retire_rec(od_w_rec_t w, logic valid, logic cmt,
-                                            logic [NUM_SFLAG-1:0] sf_after, word_t trap_pc,
-                                            word_t ret_pc, word_t nxt_pc);
-    od_retire_t r;
-    r             = '0;
-    r.valid       = valid;
-    r.pc          = w.ins.pc;
-    r.raw         = w.ins.raw;
-    r.rvc         = w.ins.rvc;
-    r.pred_off    = w.ins.pred_off && !w.ins.exc;
-    r.trap        = w.ins.exc;
-    r.trap_cause  = w.ins.exc ? w.ins.cause : '0;
-    r.trap_tval   = w.ins.exc ? w.ins.tval : '0;
-    r.gpr_we      = cmt && w.ins.rd_we;
-    r.gpr_waddr   = w.ins.rd;
-    r.gpr_wdata   = w.ins.result;
-    r.gpr2_we     = cmt && w.ins.rd2_we;
-    r.gpr2_waddr  = w.ins.rd2;
-    r.gpr2_wdata  = w.rd2_data;
-    r.ar_we       = cmt ? w.ar_we : 2'b00;
-    r.ar_idx      = w.ar_idx;
-    r.ar_wdata    = w.ar_wdata;
-    r.sflag_we    = cmt && w.ins.sf_we;
-    r.sflag_wdata = sf_after;
-    r.csr_we      = cmt && w.ins.csr_we;
-    r.csr_addr    = w.ins.csr_addr;
-    r.csr_wdata   = w.ins.csr_wdata;
-    if (cmt) begin
-      r.mem = w.mem;
-    end
-    if (w.ins.exc) begin
-      r.next_pc = trap_pc;
-    end else if (w.ins.mret) begin
-      r.next_pc = ret_pc;
-    end else if (w.ins.cf_taken) begin
-      r.next_pc = w.ins.next_pc;
-    end else begin
-      r.next_pc = nxt_pc;
-    end
-    return r;
-  endfunction
-
-  od_retire_t [NUM_SLOT-1:0] rec;
-  logic                      rb_set;  // rec[0] is a committed CSR write
-  logic                      rb_valid_q;
-  od_retire_t                rb_rec_q;
-
-  always_comb begin : p_rec
-    rec[0] = retire_rec(wo, ov && leave, o_commit, sf_after_o, trap_pc_i, mepc_i, hw_next_pc_i[0]);
-    rec[1] =
-        retire_rec(wy, y_live && leave, y_commit, sf_after_y, trap_pc_i, mepc_i, hw_next_pc_i[1]);
-    // accumulator writes of the slot-1 instruction (od_mac's W stage; 0 unless it is MAC class
-    // and not predicated off)
-    rec[!old_s].acc_we = commit[1] ? mac_acc_we_i : '0;
-    rec[!old_s].acc_wdata = mac_acc_wdata_i;
-    if (!ov) begin
-      rec[0].valid = 1'b0;
-    end
-    rb_set = rec[0].valid && rec[0].csr_we;
-  end
-
-  // A CSR instruction is serializing: in the cycle after it leaves W, W and E1 are empty, so
-  // the record can take rec[0] and the read-back can use the E1 read port.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rb_valid
-    if (!rst_ni) begin
-      rb_valid_q <= 1'b0;
-    end else begin
-      rb_valid_q <= rb_set;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_rb_rec
-    if (rb_set) begin
-      rb_rec_q <= rec[0];
-    end
-  end
-
-  always_comb begin : p_retire
-    retire_o = rec;
-    if (rb_set) begin
-      retire_o[0].valid = 1'b0;
-    end
-    if (rb_valid_q) begin
-      retire_o[0]           = rb_rec_q;
-      retire_o[0].csr_wdata = csr_rdata_i;
-    end
-    csr_rb_o.re   = rb_valid_q;
-    csr_rb_o.addr = rb_rec_q.csr_addr;
-  end
+  od_core_retire #(
+      .Cfg(Cfg)
+  ) u_retire (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wo_i           (wo),
+      .wy_i           (wy),
+      .old_s_i        (old_s),
+      .o_leave_i      (ov && leave),
+      .y_leave_i      (y_live && leave),
+      .o_commit_i     (o_retire),
+      .y_commit_i     (y_commit),
+      .sf_after_o_i   (sf_after_o),
+      .sf_after_y_i   (sf_after_y),
+      .next_pc_i      (hw_next_pc_i),
+      .trap_pc_i      (trap_pc_i),
+      .mret_pc_i      (mret_next_pc_i),
+      .mac_acc_we_i   (mac_acc_we_i),
+      .mac_acc_wdata_i(mac_acc_wdata_i),
+      .intr_mark_i    (intr_mark_i),
+      .intr_ovf_i     (intr_ovf_i),
+      .intr_id_i      (intr_id_i),
+      .intr_prio_i    (intr_prio_i),
+      .mret_chain_i   (mret_chain_i),
+      .mret_ufl_i     (mret_ufl_i),
+      .vec_valid_i    (vec_valid_i),
+      .vec_pc_i       (vec_pc_i),
+      .w_retire_o     (w_retire_o),
+      .w_next_pc_o    (w_next_pc_o),
+      .csr_rb_o       (csr_rb_o),
+      .csr_rdata_i    (csr_rdata_i),
+      .retire_o       (retire_o)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -524,9 +482,6 @@ module od_core_wb
   a_commit_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) y_commit |-> (o_commit || !ov))
   else $error("od_core_wb: younger instruction commits before the older one");
-  a_retire_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o[1].valid |-> retire_o[0].valid)
-  else $error("od_core_wb: younger retire record without the older one");
   // an instruction leaves W once: a committed slot is replaced or emptied at the clock edge
   a_no_double_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (commit != '0) |-> !stall_w_i)
@@ -555,10 +510,6 @@ module od_core_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(trap_req_o.exc && (trap_req_o.mret || refetch_o)))
   else $error("od_core_wb: exception together with MRET or refetch");
-  a_rb_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rb_valid_q |-> !rec[0].valid && !rec[1].valid)
-  else $error("od_core_wb: retire in the cycle of a CSR read-back");
   a_csr_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) csr_wr_o.we |-> !(yv && y_commit))
   else $error("od_core_wb: CSR write with a second instruction in W");

@@ -91,6 +91,9 @@ module od_sb_track #(
       end else if (!e1_hold_i) begin
         e1_v_q    <= iss_we_i;
         e1_late_q <= iss_late_i;
+      end else begin
+        // an interrupt kill empties a held E1
+        e1_v_q <= e1_v_q & ~e1_kill_i;
       end
       if (flush_i) begin
         e2_v_q <= '0;

@@ -152,6 +152,9 @@ module od_scoreboard
       e1_acc_wr_q <= '0;
     end else if (!e1_hold_i) begin
       e1_acc_wr_q <= iss_acc_wr;
+    end else if (e1_kill_i[1]) begin
+      // an interrupt kill empties a held E1 (accumulator writers run in slot 1)
+      e1_acc_wr_q <= '0;
     end
   end
 

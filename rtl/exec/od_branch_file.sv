@@ -10,6 +10,8 @@
 // predicate and flag-logic evaluators are combinational for E1 on forwarded flags.
 // odflags [11:8] are the accumulator V flags, owned by od_mac (acc_v_i): the branch file places
 // them into its read data (one responder per CSR number) and od_mac takes their writes.
+// Shadow stack: the committed flags are the saved context (ss_*_o); a restore (ss_restore_i)
+// loads them at the end of a cycle in which no flag write commits.
 module od_branch_file
   import od_pkg::*;
 #(
@@ -50,7 +52,20 @@ module od_branch_file
     input  od_flog_op_e [  NUM_SLOT-1:0]      fl_op_i,       // operation
     input  sflag_idx_t  [  NUM_SLOT-1:0]      fl_fs1_i,      // first source flag
     input  sflag_idx_t  [  NUM_SLOT-1:0]      fl_fs2_i,      // second source flag
-    output logic        [  NUM_SLOT-1:0]      fl_result_o    // result bit
+    output logic        [  NUM_SLOT-1:0]      fl_result_o,   // result bit
+    // Shadow stack (od_trap): committed flags, restore at the end of the cycle
+    output logic        [ NUM_SFLAG-1:0]      ss_sflags_o,   // static flags
+    output logic        [   NUM_GPR-1:0]      ss_gpr_z_o,    // z of x[i] (bit 0 is 0)
+    output logic        [   NUM_GPR-1:0]      ss_gpr_s_o,    // s of x[i] (bit 0 is 0)
+    output logic        [   NUM_GPR-1:0]      ss_gpr_v_o,    // v of x[i] (bit 0 is 0)
+    input  logic                              ss_restore_i,  // load the flags below
+    input  logic        [ NUM_SFLAG-1:0]      ss_sflags_i,   // static flags
+    // bit 0 (x0) of the saved vectors is constant and not loaded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [   NUM_GPR-1:0]      ss_gpr_z_i,    // z of x[i]
+    input  logic        [   NUM_GPR-1:0]      ss_gpr_s_i,    // s of x[i]
+    input  logic        [   NUM_GPR-1:0]      ss_gpr_v_i     // v of x[i]
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -107,6 +122,9 @@ module od_branch_file
     if (csr_wr_flags) begin
       sflag_d = csr_wr_i.wdata[NUM_SFLAG-1:0];
     end
+    if (ss_restore_i) begin
+      sflag_d = ss_sflags_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,6 +155,11 @@ module od_branch_file
         dflag_d[r].v = csr_wr_i.wdata[r];
       end
     end
+    if (ss_restore_i) begin
+      for (int unsigned r = 1; r < NUM_GPR; r++) begin
+        dflag_d[r] = '{z: ss_gpr_z_i[r], s: ss_gpr_s_i[r], v: ss_gpr_v_i[r]};
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,6 +182,19 @@ module od_branch_file
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       pr_dflags_o[s] = read_dflags(dflag_q, pr_idx_i[s]);
+    end
+  end
+
+  // Saved context: the committed flags, x0's bits 0
+  always_comb begin
+    ss_sflags_o = sflag_q;
+    ss_gpr_z_o  = '0;
+    ss_gpr_s_o  = '0;
+    ss_gpr_v_o  = '0;
+    for (int unsigned r = 1; r < NUM_GPR; r++) begin
+      ss_gpr_z_o[r] = dflag_q[r].z;
+      ss_gpr_s_o[r] = dflag_q[r].s;
+      ss_gpr_v_o[r] = dflag_q[r].v;
     end
   end
 
@@ -252,6 +288,10 @@ module od_branch_file
   a_bf_csr_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) csr_wr_flags |-> (sf_we_i == '0))
   else $error("od_branch_file: odflags write in the same cycle as a static flag write");
+  a_bf_restore_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ss_restore_i |-> ((sf_we_i == '0) && (gpr_we_i == '0) && !csr_wr_i.we))
+  else $error("od_branch_file: shadow-stack restore beside a flag write");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

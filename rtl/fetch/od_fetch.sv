@@ -9,6 +9,10 @@
 // cycle (no fetch cycle lost); ITCM lines (from the bank or the loop buffer) are written at the
 // end of F2, AXI lines when their in-order responses arrive. A prediction or loop end that splits
 // a 32-bit instruction is undone by a refetch.
+// Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word (bank or loop buffer), F1
+// then waits; F2 selects the word by address bit 2, pulses vec_done_o and registers the word as
+// the handler redirect, an F1 source of the next cycle. The vector line is not written to the
+// queue and predicts nothing; a later registered redirect supersedes a vector read in progress.
 // Latency: a redirect valid in cycle t is fetched in F1 in cycle t; the line is written at the
 // end of t+1 (ITCM). Handshakes: ITCM req/gnt (gnt from registered arbiter state, rdata one cycle
 // after), line request valid/ready (may change while not accepted), line response valid only;
@@ -25,8 +29,8 @@ module od_fetch #(
     // Clock and reset
     input logic clk_i,  // core clock
     input logic rst_ni,  // asynchronous reset, active low
-    // Fetch addresses are halfword aligned and every redirect cause is handled alike, so bit 0 of
-    // the boot address and the redirect causes are not used.
+    // Fetch addresses are halfword aligned and every redirect cause but REDIR_VECTOR is handled
+    // alike, so bit 0 of the boot address, bit 0 of the PCs and the mispredict cause are not used.
     /* verilator lint_off UNUSEDSIGNAL */
     // Boot
     input logic [31:0] boot_addr_i,  // first fetch address after reset
@@ -71,6 +75,10 @@ module od_fetch #(
     output logic [od_pkg::FETCH_W-1:0] lb_f2_wdata_o,  // ITCM data of the F2 line
     input logic lb_f2_hit_i,  // the F2 line comes from the buffer
     input logic [od_pkg::FETCH_W-1:0] lb_f2_rdata_i,  // its data
+    // Interrupt vector read
+    output logic vec_done_o,  // F2 holds the vector line: the word is read
+    output logic vec_valid_o,  // handler redirect valid (an F1 source this cycle)
+    output logic [31:0] vec_pc_o,  // handler address (vector word, bit 0 cleared)
     // Events
     output logic itcm_read_o  // one pulse per ITCM line read from the bank
 );
@@ -157,6 +165,26 @@ module od_fetch #(
   assign f2_target     = ((f2_kind_q == CF_RET) && ras_valid) ? ras_top : f2_btb_target_q;
 
   // -----------------------------------------------------------------------------------------------
+  // Interrupt vector read. vec_pend_q: a REDIR_VECTOR arrived and its line has not been fetched
+  // (F1 retries it from f1_pc_q as the held address); f2_vec_q: the F2 line is the vector line.
+  // While F2 holds the vector line F1 waits (no room), so the handler redirect of the next cycle
+  // finds F2 and the fetch queue empty. Every other registered redirect cancels the read.
+  // -----------------------------------------------------------------------------------------------
+  logic        vec_redir;  // a REDIR_VECTOR redirect is in F1 this cycle
+  logic        vec_f1;  // the F1 line is a vector line
+  logic        f2_vec_q;  // the F2 line is the vector line
+  logic        vec_pend_q;  // the vector line is still to be fetched
+  logic        vec_wait;  // F2 holds a live vector line: F1 does not fire
+  logic        vec_q;  // handler redirect valid (this cycle's F1 source)
+  logic [31:1] vec_pc_q;  // handler address
+  logic [31:1] vec_word;  // vector word selected from the F2 line (bit 0 is ignored)
+  logic [63:0] itcm_f2_data;  // the F2 ITCM line, from the bank or the loop buffer
+
+  assign vec_redir = redirect_trap_i.valid && (redirect_trap_i.cause == REDIR_VECTOR);
+  assign vec_f1    = vec_redir || (vec_pend_q && !flush_ext);
+  assign vec_wait  = f2_valid_q && f2_vec_q && !kill_f2;
+
+  // -----------------------------------------------------------------------------------------------
   // F2 loop back edge (registered end matches, arm bits and loop registers only). Among the armed
   // loops that end in the line the one ending first wins, loop 0 on the same position. A BTB
   // prediction at or before that position comes first in program order (or is the last
@@ -207,12 +235,16 @@ module od_fetch #(
   logic [        31:1] refetch_pc_q;  // halfword after the inconsistent position
   logic [NumF1Src-1:0] f1_sel;
   logic [        31:1] f1_addr;
+  logic [        31:1] trap_pc;  // trap-class redirect: od_trap's, else the handler redirect
+
+  // A mux of registers with a registered select: the handler redirect yields to od_trap's.
+  assign trap_pc = redirect_trap_i.valid ? redirect_trap_i.pc[31:1] : vec_pc_q;
 
   always_comb begin
     f1_sel = '0;
     if (boot_q) begin
       f1_sel[F1_BOOT] = 1'b1;
-    end else if (redirect_trap_i.valid) begin
+    end else if (redirect_trap_i.valid || vec_q) begin
       f1_sel[F1_TRAP] = 1'b1;
     end else if (redirect_br_i.valid) begin
       f1_sel[F1_BR] = 1'b1;
@@ -231,7 +263,7 @@ module od_fetch #(
     f1_addr = f1_pc_q;
     unique case (1'b1)
       f1_sel[F1_BOOT]:    f1_addr = boot_addr_i[31:1];
-      f1_sel[F1_TRAP]:    f1_addr = redirect_trap_i.pc[31:1];
+      f1_sel[F1_TRAP]:    f1_addr = trap_pc;
       f1_sel[F1_BR]:      f1_addr = redirect_br_i.pc[31:1];
       f1_sel[F1_REFETCH]: f1_addr = refetch_pc_q;
       f1_sel[F1_LOOP]:    f1_addr = lp_target;
@@ -261,7 +293,7 @@ module od_fetch #(
   assign f2_line_eff = f2_valid_q && (f2_src_q != SRC_AXI) && !kill_f2;
   assign fq_eff      = flush_ext ? 3'd0 : fq_count_i;
   assign reserved    = RoomW'(fq_eff) + RoomW'(f2_line_eff) + RoomW'(live_eff);
-  assign room        = (reserved < RoomFull);
+  assign room        = (reserved < RoomFull) && !vec_wait;
 
   assign f1_region   = addr_region(Cfg, {f1_addr, 1'b0});
 
@@ -309,7 +341,7 @@ module od_fetch #(
   // Loop-buffer lookup: every registered F1 source but the boot address (the buffer is empty after
   // reset), with the one-hot source select.
   // -----------------------------------------------------------------------------------------------
-  assign lk_cand_o[0] = redirect_trap_i.pc[31:3];
+  assign lk_cand_o[0] = trap_pc[31:3];
   assign lk_cand_o[1] = redirect_br_i.pc[31:3];
   assign lk_cand_o[2] = refetch_pc_q[31:3];
   assign lk_cand_o[3] = lp_target[31:3];
@@ -405,17 +437,46 @@ module od_fetch #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_vec_q   <= 1'b0;
+      vec_pend_q <= 1'b0;
+      vec_q      <= 1'b0;
+    end else begin
+      if (f1_fire) begin
+        f2_vec_q <= vec_f1;
+      end
+      vec_pend_q <= vec_f1 && !f1_fire;
+      vec_q      <= vec_done_o;
+    end
+  end
+
+  // The vector word: address bit 2 of the F2 line selects it, from the bank or the loop buffer.
+  assign vec_word = f2_pc_q[2] ? itcm_f2_data[63:33] : itcm_f2_data[31:1];
+
+  always_ff @(posedge clk_i) begin
+    if (vec_done_o) begin
+      vec_pc_q <= vec_word;
+    end
+  end
+
+  assign vec_done_o  = vec_wait;
+
+  assign vec_valid_o = vec_q && !redirect_trap_i.valid;  // the F1 source unless superseded
+  assign vec_pc_o    = {vec_pc_q, 1'b0};
+
   always_ff @(posedge clk_i) begin
     if (f1_fire) begin
       f2_pc_q         <= f1_addr;
       f2_src_q        <= f1_src;
-      f2_hit_q        <= btb_hit;
+      // a vector line predicts nothing: no BTB hit and no loop end
+      f2_hit_q        <= btb_hit && !vec_f1;
       f2_pos_q        <= btb_pos;
       f2_kind_q       <= btb_kind;
       f2_btb_target_q <= btb_target;
       f2_bwd_q        <= btb_bwd;
       f2_ctr_q        <= bht_ctr;
-      f2_endm_q       <= f1_endm;
+      f2_endm_q       <= vec_f1 ? '0 : f1_endm;
     end
   end
 
@@ -487,7 +548,8 @@ module od_fetch #(
   logic       [63:0] wr_data;
   logic              wr_fault;
 
-  assign wr_f2 = f2_live && (f2_src_q != SRC_AXI);
+  assign wr_f2        = f2_live && !f2_vec_q && (f2_src_q != SRC_AXI);
+  assign itcm_f2_data = lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata;
 
   // The data select is the FIFO's valid flag (registered state or F2): ITCM and fault lines are
   // fetched only while no AXI line is live, so the two never wait at the same time.
@@ -498,7 +560,7 @@ module od_fetch #(
       wr_fault = line_rsp_i.err;
     end else begin
       wr_meta  = f2_meta;
-      wr_data  = (f2_src_q != SRC_ITCM) ? 64'd0 : (lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata);
+      wr_data  = (f2_src_q != SRC_ITCM) ? 64'd0 : itcm_f2_data;
       wr_fault = (f2_src_q == SRC_FAULT);
     end
   end
@@ -545,7 +607,7 @@ module od_fetch #(
   assign fl_loop_end_o = wr_taken ? wr_meta.loop : 2'b00;
 
   // The loop buffer sees the F2 line with fetch's kill; only ITCM lines are allocated there.
-  assign lb_f2_kill_o  = kill_f2;
+  assign lb_f2_kill_o  = kill_f2 || f2_vec_q;
   assign lb_f2_wdata_o = itcm_rsp_i.rdata;
 
   // -----------------------------------------------------------------------------------------------
@@ -692,6 +754,19 @@ module od_fetch #(
   a_loop_edge_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hwl_edge_o))
   else $error("od_fetch: back edges of two loops in one line");
+
+  a_vec_itcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (vec_f1 && f1_fire) |-> (f1_src == SRC_ITCM))
+  else $error("od_fetch: vector line outside the ITCM");
+
+  a_vec_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_wait |-> !fl_valid_o && !f1_fire)
+  else $error("od_fetch: queue write or F1 fetch while the vector word is read");
+
+  // the handler redirect finds F2 empty, so nothing has to be discarded with it
+  a_vec_f2_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_q |-> !f2_valid_q)
+  else $error("od_fetch: handler redirect with a line in F2");
 
   a_lb_hit_itcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_f2_hit_i |-> (f2_src_q == SRC_ITCM))

@@ -7,6 +7,10 @@
 // from the marks of the surviving E2/W instructions. A committed instruction whose back edge
 // differs from fetch's mark, and every change of loop or loop-buffer state, requests a refetch
 // of its architectural next PC (cm_redirect_o, through od_trap).
+// Shadow stack: the committed state is the saved context (ss_*_o); a restore loads it and a
+// clear zeroes both counts and the lock mode at the end of a cycle in which nothing commits. A
+// rebuild for an interrupt vector redirect (rb_vector_i) disarms fetch until the next other
+// redirect, so the handler takes no back edge before its own loop setup.
 // Latency: CSR reads combinational in E1; W outputs combinational from W registers; state and
 // fetch-side outputs change at the end of the commit or redirect cycle. The E2 end compare is
 // registered into W with w_load_i.
@@ -30,6 +34,7 @@ module od_hwloop #(
     input logic [od_pkg::NUM_HWLOOP-1:0] hwl_undo_i,  // refetch undoes it
     // Rebuild (from od_core)
     input logic rb_valid_i,  // redirect in F1
+    input logic rb_vector_i,  // ... and it is REDIR_VECTOR: disarm
     input logic [3:0][od_pkg::NUM_HWLOOP-1:0] rb_marks_i,  // surviving marks
     // E2 (age order)
     input od_pkg::word_t [od_pkg::NUM_SLOT-1:0] e2_end_pc_i,  // pc + length
@@ -59,7 +64,18 @@ module od_hwloop #(
     // Loop-buffer control (to od_loop_buffer)
     output logic lb_lock_mode_o,  // odlbctl[0]
     output logic lb_unlock_all_o,  // clear every L
-    output logic lb_inval_all_o  // clear every V
+    output logic lb_inval_all_o,  // clear every V
+    // Shadow stack (od_trap): committed context, restore and clear at the end of the cycle
+    output od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] ss_start_o,  // loop start (bit 0 is 0)
+    output od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] ss_end_o,  // loop end (bit 0 is 0)
+    output od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] ss_count_o,  // remaining iterations
+    output logic ss_lock_o,  // odlbctl lock mode
+    input logic ss_restore_i,  // load the context below
+    input od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] ss_start_i,  // loop start
+    input od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] ss_end_i,  // loop end
+    input od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] ss_count_i,  // remaining iterations
+    input logic ss_lock_i,  // lock mode
+    input logic ss_clear_i  // both counts and the lock mode to 0
 );
 
   import od_pkg::*;
@@ -103,6 +119,7 @@ module od_hwloop #(
   logic                      lock_q;
   infl_t    [NL-1:0]         infl_q;  // fetch back edges not yet out of W
   logic     [NL-1:0]         arm_q;
+  logic                      disarm_q;  // the fetch side follows an interrupt vector redirect
 
   // W-stage copies, loaded with od_core's E2/W register
   word_t    [NS-1:0]         wend_q;  // pc + length
@@ -252,14 +269,25 @@ module od_hwloop #(
   // -----------------------------------------------------------------------------------------------
   word_t    [NL-1:0] cnt_d;
   hw_addr_t [NL-1:0] start_d;
+  hw_addr_t [NL-1:0] end_d;
   logic              lock_d;
 
+  // A restore or a clear comes in a cycle in which nothing commits (asserted), so it replaces
+  // the commit result instead of merging with it.
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
       logic [1:0] dec;
       dec        = 2'(reach[0][i]) + 2'(reach[1][i]);
       cnt_d[i]   = base_cnt[i] - word_t'(dec);
       start_d[i] = start_eff[i];
+      end_d[i]   = end_new[i];
+      if (ss_restore_i) begin
+        cnt_d[i]   = ss_count_i[i];
+        start_d[i] = ss_start_i[i][31:1];
+        end_d[i]   = ss_end_i[i][31:1];
+      end else if (ss_clear_i) begin
+        cnt_d[i] = '0;
+      end
     end
   end
 
@@ -272,9 +300,15 @@ module od_hwloop #(
     end else if (wr_lbctl) begin
       lock_d = csr_wr_i.wdata[LBCTL_LOCK];
     end
+    if (ss_restore_i) begin
+      lock_d = ss_lock_i;
+    end else if (ss_clear_i) begin
+      lock_d = 1'b0;
+    end
   end
 
-  assign lb_lock_mode_o = lock_q;
+  // From the vector redirect on, the handler's lines are not locked with the interrupted mode.
+  assign lb_lock_mode_o = lock_q && !disarm_q;
   assign lb_unlock_all_o = (w_lbctl_valid_i && (w_lbctl_op_i == LBOP_UNLOCK)) ||
                            (wr_lbctl && csr_wr_i.wdata[LBCTL_UNLOCK]);
   assign lb_inval_all_o  = (w_lbctl_valid_i && (w_lbctl_op_i == LBOP_INVAL)) ||
@@ -289,6 +323,7 @@ module od_hwloop #(
   infl_sum_t [NL-1:0] infl_sum;  // infl + edge - undo - marks leaving W
   logic      [NL-1:0] infl_hold;  // no rebuild or loop-state write: the sum applies
   logic      [NL-1:0] arm_d;
+  logic               disarm_d;
 
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
@@ -299,7 +334,7 @@ module od_hwloop #(
       leave = 2'(w_commit_i[0] && w_mark_i[0][i]) + 2'(w_commit_i[1] && w_mark_i[1][i]);
       infl_sum[i]  = infl_sum_t'(infl_q[i]) + infl_sum_t'(hwl_edge_i[i]) -
                      infl_sum_t'(hwl_undo_i[i]) - infl_sum_t'(leave);
-      infl_hold[i] = !rb_valid_i && !lp_sel[i] && !wr_cnt[i];
+      infl_hold[i] = !rb_valid_i && !lp_sel[i] && !wr_cnt[i] && !ss_restore_i && !ss_clear_i;
       if (rb_valid_i) begin
         infl_d[i] = infl_t'(surv);
       end else if (!infl_hold[i]) begin
@@ -311,32 +346,37 @@ module od_hwloop #(
       end else begin
         infl_d[i] = infl_sum[i][InflW-1:0];
       end
-      arm_d[i] = (cnt_d[i] > (word_t'(infl_d[i]) + word_t'(1)));
+      arm_d[i] = !disarm_d && (cnt_d[i] > (word_t'(infl_d[i]) + word_t'(1)));
     end
   end
+
+  // Disarmed from a vector rebuild until the next rebuild of another redirect
+  assign disarm_d = rb_valid_i ? rb_vector_i : disarm_q;
 
   // -----------------------------------------------------------------------------------------------
   // Registers
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q <= '0;
-      end_q   <= '0;
-      last_q  <= '1;
-      cnt_q   <= '0;
-      lock_q  <= 1'b0;
-      infl_q  <= '0;
-      arm_q   <= '0;
+      start_q  <= '0;
+      end_q    <= '0;
+      last_q   <= '1;
+      cnt_q    <= '0;
+      lock_q   <= 1'b0;
+      infl_q   <= '0;
+      arm_q    <= '0;
+      disarm_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < NL; i++) begin
         start_q[i] <= start_d[i];
-        end_q[i]   <= end_new[i];
-        last_q[i]  <= end_new[i] - hw_addr_t'(1);
+        end_q[i]   <= end_d[i];
+        last_q[i]  <= end_d[i] - hw_addr_t'(1);
       end
-      cnt_q  <= cnt_d;
-      lock_q <= lock_d;
-      infl_q <= infl_d;
-      arm_q  <= arm_d;
+      cnt_q    <= cnt_d;
+      lock_q   <= lock_d;
+      infl_q   <= infl_d;
+      arm_q    <= arm_d;
+      disarm_q <= disarm_d;
     end
   end
 
@@ -347,7 +387,7 @@ module od_hwloop #(
       for (int unsigned j = 0; j < NS; j++) begin
         wend_q[j] <= e2_end_pc_i[j];
         for (int unsigned i = 0; i < NL; i++) begin
-          wmatch_q[j][i] <= (e2_end_pc_i[j][31:1] == end_new[i]);
+          wmatch_q[j][i] <= (e2_end_pc_i[j][31:1] == end_d[i]);
         end
       end
     end
@@ -356,6 +396,15 @@ module od_hwloop #(
   assign hwl_arm_o   = arm_q;
   assign hwl_start_o = start_q;
   assign hwl_last_o  = last_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NL; i++) begin
+      ss_start_o[i] = {start_q[i], 1'b0};
+      ss_end_o[i]   = {end_q[i], 1'b0};
+      ss_count_o[i] = cnt_q[i];
+    end
+    ss_lock_o = lock_q;
+  end
 
   // -----------------------------------------------------------------------------------------------
   // CSR read (E1): CSR instructions are serializing, so the committed state is current.
@@ -420,6 +469,16 @@ module od_hwloop #(
   a_refetch_after_change :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_chg |=> rb_valid_i)
   else $error("od_hwloop: loop-state change not followed by a redirect");
+
+  a_ss_no_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ss_restore_i || ss_clear_i) |-> !(w_lp_valid_i || w_lbctl_valid_i || csr_wr_i.we ||
+                                       (reach != '0)))
+  else $error("od_hwloop: shadow-stack restore or clear beside a loop-state commit");
+
+  a_ss_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ss_restore_i && ss_clear_i))
+  else $error("od_hwloop: shadow-stack restore and clear together");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

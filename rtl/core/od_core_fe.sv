@@ -1,0 +1,275 @@
+// od_core_fe: fetch side of od_core's front end: F1 and F2 (od_fetch), the loop buffer
+// (od_loop_buffer) and the hardware loops (od_hwloop), whose fetch-side state steers F2 and
+// whose commit side sits at W. The align unit (od_align) that takes the lines is in od_core.
+// Function: the registered redirects of od_trap (trap, return, refetch, vector) and of the E1
+// branch unit reach F1; od_hwloop rebuilds its fetch-side state from the loop marks of the E2 and
+// W instructions that survive (rb_marks_i), and a vector redirect disarms it. The loop buffer is
+// invalidated by LBCTL and odlbctl and by a committing FENCE.I, before the refetch reaches F1.
+// The vector read of an interrupt entry (vec_done_o, vec_valid_o/vec_pc_o) is od_fetch's.
+// Latency: a redirect valid in cycle t is fetched in F1 in t and its line written into the
+// fetch queue at the end of t + 1 (ITCM). Handshakes: ITCM req/gnt, line request valid/ready.
+module od_core_fe
+  import od_pkg::*;
+#(
+    parameter od_pkg::od_cfg_t Cfg              = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type             itcm_fetch_req_t = od_pkg::od_itcm_fetch_req_t,
+    parameter type             itcm_fetch_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
+    parameter type             line_req_t       = od_pkg::od_line_req_t,
+    parameter type             line_rsp_t       = od_pkg::od_line_rsp_t
+) (
+    // Clock, reset, scan
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset
+    input logic test_mode_i,  // scan: gates on
+    input logic [31:0] boot_addr_i,  // first fetch address
+    // Redirects and prediction
+    input od_redirect_t redirect_trap_i,  // od_trap (registered)
+    input od_redirect_t redirect_br_i,  // E1 (registered)
+    input od_bp_update_t bp_update_i,  // resolution
+    input logic static_pred_i,  // odcfg[0]
+    // ITCM fetch port and line requests
+    output itcm_fetch_req_t itcm_fetch_req_o,  // F1 line request
+    input itcm_fetch_rsp_t itcm_fetch_rsp_i,  // grant and line data
+    output line_req_t line_req_o,  // F1 line request
+    input logic line_req_ready_i,  // request taken
+    input line_rsp_t line_rsp_i,  // in-order response
+    // Line write into the fetch queue (od_align)
+    output logic fl_valid_o,  // a line is written
+    output line_addr_t fl_addr_o,  // line address
+    output logic [1:0] fl_start_o,  // first halfword
+    output logic [1:0] fl_end_o,  // last halfword
+    output logic [FETCH_W-1:0] fl_data_o,  // line data
+    output logic fl_fault_o,  // access fault
+    output logic fl_taken_o,  // predicted taken
+    output logic [31:0] fl_target_o,  // its target
+    output logic [1:0] fl_loop_end_o,  // back edge marks
+    input logic [2:0] fq_count_i,  // queue lines
+    // Interrupt vector read (od_trap, retire record)
+    output logic vec_done_o,  // vector word read
+    output logic vec_valid_o,  // handler redirect
+    output word_t vec_pc_o,  // handler address
+    // Loop-state rebuild and loop-buffer invalidation (od_core, from stage registers)
+    input logic [3:0][NUM_HWLOOP-1:0] rb_marks_i,  // surviving marks
+    input logic fencei_commit_i,  // FENCE.I commits
+    // Hardware loops, W side (od_core_wb, age order)
+    input word_t [NUM_SLOT-1:0] hw_e2_end_pc_i,  // E2 pc + length
+    input logic hw_w_load_i,  // E2/W register loads
+    input logic [NUM_SLOT-1:0] hw_commit_i,  // leaves W committed
+    input logic [NUM_SLOT-1:0] hw_taken_i,  // taken transfer
+    input logic [NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark_i,  // loop marks
+    input logic hw_lp_valid_i,  // LPSETUP commits
+    input logic hw_lp_lid_i,  // its loop
+    input word_t hw_lp_end_i,  // its end
+    input word_t hw_lp_count_i,  // its count
+    input logic hw_lbctl_valid_i,  // LBCTL commits
+    input logic [1:0] hw_lbctl_op_i,  // its operation
+    output word_t [NUM_SLOT-1:0] hw_next_pc_o,  // next PC unless taken
+    output logic hw_kill_young_o,  // the older refetches
+    output od_redirect_t hw_redirect_o,  // loop refetch
+    // CSR bus (loop registers, odlbctl)
+    input od_csr_rd_req_t csr_rd_req_i,  // E1 read
+    output od_csr_rd_rsp_t csr_rd_rsp_o,  // hit and data
+    input od_csr_wr_t csr_wr_i,  // W write
+    // Shadow stack: the loop part of the DSP context
+    output word_t [NUM_HWLOOP-1:0] ss_start_o,  // loop start
+    output word_t [NUM_HWLOOP-1:0] ss_end_o,  // loop end
+    output word_t [NUM_HWLOOP-1:0] ss_count_o,  // remaining iterations
+    output logic ss_lock_o,  // lock mode
+    input logic ss_restore_i,  // load the context
+    input word_t [NUM_HWLOOP-1:0] ss_start_i,  // loop start
+    input word_t [NUM_HWLOOP-1:0] ss_end_i,  // loop end
+    input word_t [NUM_HWLOOP-1:0] ss_count_i,  // remaining iterations
+    input logic ss_lock_i,  // lock mode
+    input logic ss_clear_i,  // counts, lock to 0
+    // Events
+    output logic itcm_read_o,  // ITCM bank read
+    output logic lb_hit_o  // loop-buffer hit
+);
+
+  // -----------------------------------------------------------------------------------------------
+  // Parameter checks
+  // -----------------------------------------------------------------------------------------------
+  if (!od_cfg_check(Cfg)) begin : g_check_cfg
+    $error("od_core_fe: illegal configuration");
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Signals
+  // -----------------------------------------------------------------------------------------------
+  // hardware loops, fetch side
+  logic       [NUM_HWLOOP-1:0]       hwl_arm;
+  logic       [NUM_HWLOOP-1:0][31:1] hwl_start;
+  logic       [NUM_HWLOOP-1:0][31:1] hwl_last;
+  logic       [NUM_HWLOOP-1:0]       hwl_edge;
+  logic       [NUM_HWLOOP-1:0]       hwl_undo;
+  logic                              rb_valid;
+  logic                              rb_vector;
+  logic                              lb_lock_mode;
+  logic                              lb_unlock_all;
+  logic                              lb_inval_all;
+  logic                              lb_inval;
+  // loop buffer
+  line_addr_t [           5:0]       lk_cand;
+  logic       [           5:0]       lk_sel;
+  line_addr_t                        lk_line;
+  logic                              lk_fire;
+  logic                              lk_hit;
+  logic                              lb_f2_kill;
+  logic       [   FETCH_W-1:0]       lb_f2_wdata;
+  logic                              lb_f2_hit;
+  logic       [   FETCH_W-1:0]       lb_f2_rdata;
+
+  // Every registered redirect rebuilds the loop state; a vector redirect disarms it.
+  assign rb_valid  = redirect_trap_i.valid || redirect_br_i.valid;
+  assign rb_vector = redirect_trap_i.valid && (redirect_trap_i.cause == REDIR_VECTOR);
+
+  // The loop buffer is invalidated by LBCTL and odlbctl (od_hwloop) and by a committing FENCE.I,
+  // whose refetch must see the ITCM as the stores before it left it; the clear takes effect at
+  // the end of the commit cycle, before the refetch reaches F1.
+  assign lb_inval  = lb_inval_all || fencei_commit_i;
+
+  // -----------------------------------------------------------------------------------------------
+  // F1 and F2
+  // -----------------------------------------------------------------------------------------------
+  od_fetch #(
+      .Cfg       (Cfg),
+      .itcm_req_t(itcm_fetch_req_t),
+      .itcm_rsp_t(itcm_fetch_rsp_t),
+      .line_req_t(line_req_t),
+      .line_rsp_t(line_rsp_t)
+  ) u_fetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
+      .redirect_trap_i (redirect_trap_i),
+      .redirect_br_i   (redirect_br_i),
+      .bp_update_i     (bp_update_i),
+      .static_pred_i   (static_pred_i),
+      .itcm_req_o      (itcm_fetch_req_o),
+      .itcm_rsp_i      (itcm_fetch_rsp_i),
+      .line_req_o      (line_req_o),
+      .line_req_ready_i(line_req_ready_i),
+      .line_rsp_i      (line_rsp_i),
+      .fl_valid_o      (fl_valid_o),
+      .fl_addr_o       (fl_addr_o),
+      .fl_start_o      (fl_start_o),
+      .fl_end_o        (fl_end_o),
+      .fl_data_o       (fl_data_o),
+      .fl_fault_o      (fl_fault_o),
+      .fl_taken_o      (fl_taken_o),
+      .fl_target_o     (fl_target_o),
+      .fl_loop_end_o   (fl_loop_end_o),
+      .fq_count_i      (fq_count_i),
+      .hwl_arm_i       (hwl_arm),
+      .hwl_start_i     (hwl_start),
+      .hwl_last_i      (hwl_last),
+      .hwl_edge_o      (hwl_edge),
+      .hwl_undo_o      (hwl_undo),
+      .lk_cand_o       (lk_cand),
+      .lk_sel_o        (lk_sel),
+      .lk_line_o       (lk_line),
+      .lk_fire_o       (lk_fire),
+      .lk_hit_i        (lk_hit),
+      .lb_f2_kill_o    (lb_f2_kill),
+      .lb_f2_wdata_o   (lb_f2_wdata),
+      .lb_f2_hit_i     (lb_f2_hit),
+      .lb_f2_rdata_i   (lb_f2_rdata),
+      .vec_done_o      (vec_done_o),
+      .vec_valid_o     (vec_valid_o),
+      .vec_pc_o        (vec_pc_o),
+      .itcm_read_o     (itcm_read_o)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Loop buffer: lookup of fetch's F1 candidates, line data in F2. The debug read port waits for
+  // the debug module.
+  // -----------------------------------------------------------------------------------------------
+  od_loop_buffer #(
+      .Cfg      (Cfg),
+      .NumLookup(6)
+  ) u_loop_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .test_en_i   (test_mode_i),
+      .lk_cand_i   (lk_cand),
+      .lk_sel_i    (lk_sel),
+      .lk_line_i   (lk_line),
+      .lk_fire_i   (lk_fire),
+      .lk_hit_o    (lk_hit),
+      .f2_kill_i   (lb_f2_kill),
+      .f2_fault_i  (1'b0),
+      .f2_wdata_i  (lb_f2_wdata),
+      .f2_hit_o    (lb_f2_hit),
+      .f2_rdata_o  (lb_f2_rdata),
+      .hwl_arm_i   (hwl_arm),
+      .hwl_start_i (hwl_start),
+      .hwl_last_i  (hwl_last),
+      .lock_mode_i (lb_lock_mode),
+      .unlock_all_i(lb_unlock_all),
+      .inval_all_i (lb_inval),
+      .dbg_req_i   (1'b0),
+      .dbg_set_i   ('0),
+      .dbg_way_i   ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dbg_valid_o (),
+      .dbg_line_o  (),
+      .dbg_v_o     (),
+      .dbg_e_o     (),
+      .dbg_l_o     (),
+      .dbg_data_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .evt_hit_o   (lb_hit_o)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Hardware loops
+  // -----------------------------------------------------------------------------------------------
+  od_hwloop #(
+      .Cfg(Cfg)
+  ) u_hwloop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hwl_arm_o      (hwl_arm),
+      .hwl_start_o    (hwl_start),
+      .hwl_last_o     (hwl_last),
+      .hwl_edge_i     (hwl_edge),
+      .hwl_undo_i     (hwl_undo),
+      .rb_valid_i     (rb_valid),
+      .rb_vector_i    (rb_vector),
+      .rb_marks_i     (rb_marks_i),
+      .e2_end_pc_i    (hw_e2_end_pc_i),
+      .w_load_i       (hw_w_load_i),
+      .w_commit_i     (hw_commit_i),
+      .w_taken_i      (hw_taken_i),
+      .w_mark_i       (hw_mark_i),
+      .w_lp_valid_i   (hw_lp_valid_i),
+      .w_lp_lid_i     (hw_lp_lid_i),
+      .w_lp_end_i     (hw_lp_end_i),
+      .w_lp_count_i   (hw_lp_count_i),
+      .w_lbctl_valid_i(hw_lbctl_valid_i),
+      .w_lbctl_op_i   (hw_lbctl_op_i),
+      .csr_rd_req_i   (csr_rd_req_i),
+      .csr_rd_rsp_o   (csr_rd_rsp_o),
+      .csr_wr_i       (csr_wr_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cm_edge_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .cm_next_pc_o   (hw_next_pc_o),
+      .cm_kill_young_o(hw_kill_young_o),
+      .cm_redirect_o  (hw_redirect_o),
+      .lb_lock_mode_o (lb_lock_mode),
+      .lb_unlock_all_o(lb_unlock_all),
+      .lb_inval_all_o (lb_inval_all),
+      .ss_start_o     (ss_start_o),
+      .ss_end_o       (ss_end_o),
+      .ss_count_o     (ss_count_o),
+      .ss_lock_o      (ss_lock_o),
+      .ss_restore_i   (ss_restore_i),
+      .ss_start_i     (ss_start_i),
+      .ss_end_i       (ss_end_i),
+      .ss_count_i     (ss_count_i),
+      .ss_lock_i      (ss_lock_i),
+      .ss_clear_i     (ss_clear_i)
+  );
+
+endmodule
