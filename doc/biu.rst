@@ -17,8 +17,9 @@ Summary
 * Data loads: single-beat reads of the access size at the access address, one at a time; the
   pipeline holds the load in E2 until its response. A bus error is a precise load access fault.
 * Stores: the store-buffer head for AXI space becomes a posted single-beat write with strobes;
-  up to ``Cfg.axim_wr_outstanding`` writes (4 / 2) in flight. A bus error is imprecise: the
-  address is captured, a sticky status is set and the bus-error source is raised.
+  up to ``Cfg.axim_wr_outstanding`` writes (4 / 2) in flight. A bus error is imprecise: the BIU
+  reports it with its address to the interrupt controller, which captures it (``BERRST``,
+  ``BERRADDR``) and raises the bus-error source.
 * Outstanding counts are credit counters. Every AXI valid and payload comes from a register;
   ``r_ready`` and ``b_ready`` are always set.
 
@@ -129,27 +130,12 @@ load access fault in E2 with ``mtval`` = the load address).
 
 Write errors (``bresp`` SLVERR or DECERR) are imprecise: the store has left the pipeline long
 ago. The BIU reports each one for one cycle on ``wr_err_o`` with ``wr_err_addr_o`` (the write's
-``awaddr``) in the cycle after the B handshake, and keeps a sticky capture:
-
-====================  =========================================================================
-register              behaviour (updated at the end of every cycle)
-====================  =========================================================================
-pending               set by an error; cleared by ``err_clr_i[0]``; an error in the cycle of a
-(``bus_err_o``)       clear wins, because it is a new error
-overflow              set by an error while pending is set and not cleared in that cycle;
-(``bus_err_ovf_o``)   cleared by ``err_clr_i[1]``
-address               the address of the error that set pending from clear (or in the cycle of
-(``bus_err_addr_o``)  a clear of pending): the first error since software cleared it
-====================  =========================================================================
-
-All three are reset to 0. ``err_clr_i`` is the write-one-to-clear port of the status register
-that the core-local region will map: the decoder drives bit ``i`` for one cycle when software
-writes the status word with data bit ``i`` set (bit 0 pending, bit 1 overflow; positions
-``od_biu_pkg::BIU_ERR_CLR_PEND``/``BIU_ERR_CLR_OVF``). The address register is read-only.
-``bus_err_o`` is the top level's status output ``bus_err_o`` and the input of the bus-error
-interrupt source. The interrupt controller page defines the same status register (``BERRST`` and
-``BERRADDR``) with the same rules, fed by a per-error pulse and address: ``wr_err_o`` and
-``wr_err_addr_o`` are that pulse, so whichever block holds the mapped register, the two agree.
+``awaddr``) in the cycle after the B handshake; both are registers. It keeps no sticky state:
+the one capture of the design is the interrupt controller's (``u_irq.bus_err_i`` and
+``bus_err_addr_i`` take the pulse and address; interrupt controller page, Bus-error capture:
+pending, overflow and the first address in ``BERRST``/``BERRADDR``, cleared by software, the
+pending bit being the bus-error source and the top level's ``bus_err_o``). So every error is
+written once, into that capture, and software clears it in one place.
 
 od_biu ports
 ------------
@@ -175,10 +161,6 @@ port                   dir   type              meaning
 ``st_req_i``           in    ``st_req_t``      store-buffer head for AXI space
 ``st_gnt_o``           out   ``logic``         the store is taken and posted (registered state)
 ``wr_idle_o``          out   ``logic``         no write in flight (registered)
-``err_clr_i``          in    ``logic [1:0]``   write one to clear: [0] pending, [1] overflow
-``bus_err_o``          out   ``logic``         sticky: a write error is pending
-``bus_err_ovf_o``      out   ``logic``         sticky: another write error while pending
-``bus_err_addr_o``     out   ``logic [31:0]``  address of the first pending write error
 ``wr_err_o``           out   ``logic``         one cycle per write error response
 ``wr_err_addr_o``      out   ``logic [31:0]``  its address (with ``wr_err_o``)
 ``axi_req_o``          out   ``axi_req_t``     AW, W, AR, ``b_ready``, ``r_ready``
@@ -213,7 +195,7 @@ own channels of an ``axi_req_t`` and the top merges them.
   bit each, head and tail pointers that wrap by compare (the count need not be a power of two)
   and the count. The overlap lookup compares every valid entry with the load in parallel.
 * B: ``b_ready`` = 1; a handshake frees the head; with an error the head's address and a pulse are
-  registered (``wr_err_o``, ``wr_err_addr_o``); the capture registers follow in the next cycle.
+  registered (``wr_err_o``, ``wr_err_addr_o``), to the interrupt controller's capture.
 
 Reset: every valid, pointer, count and status bit is reset; FIFO storage and data registers are
 written with an enable and not reset. In reset every AXI valid is low.
@@ -226,8 +208,8 @@ AW and W handshakes to the B handshake (at least 1).
 
 * Request taken in cycle ``t`` (ready or grant): AR, or AW and W, valid from ``t + 1``.
 * R in cycle ``t``: ``line_rsp_o`` or ``ld_rsp_o`` in ``t + 1``; the credit is free in ``t + 1``.
-* B in cycle ``t``: credit and table entry free in ``t + 1``, ``wr_err_o`` in ``t + 1``, the capture
-  registers in ``t + 2``.
+* B in cycle ``t``: credit and table entry free in ``t + 1``, ``wr_err_o`` in ``t + 1``, the
+  interrupt controller's capture registers (``BERRST``, ``BERRADDR``, ``bus_err_o``) in ``t + 2``.
 * Throughput with a slave that is always ready: ``min(1, credits / (L + 2))`` fetch lines or
   stores per cycle (a credit comes back ``L + 2`` cycles after it was taken): one per cycle in
   npu-control for ``L <= 2``; 2/3 per cycle in sensor-hub for ``L = 1``.
@@ -266,10 +248,10 @@ Integration
 -----------
 
 ``od_dsp_top`` holds ``u_biu`` (``od_biu`` with ``axim_req_t``/``axim_rsp_t``): the line-request
-port to ``od_core``'s ``line_req_o``/``line_req_ready_i``/``line_rsp_i``, the load and store
-ports to ``od_core``'s BIU ports (passed through to ``od_lsu``), the AXI port to ``axim_req_o`` /
-``axim_rsp_i``, and ``bus_err_o`` to the top's ``bus_err_o``. Until the core-local decoder
-exists, ``err_clr_i`` is 0. ``rtl/biu/biu.f`` comes before ``rtl/lsu/lsu.f`` in
+port to ``od_core``'s ``line_req_o``/``line_req_ready_i``/``line_rsp_i``, the load and store ports
+to ``od_core``'s BIU ports (passed through to ``od_lsu``), the AXI port to ``axim_req_o`` /
+``axim_rsp_i``, and ``wr_err_o``/``wr_err_addr_o`` to ``u_irq.bus_err_i``/``bus_err_addr_i`` (the
+top's ``bus_err_o`` is ``u_irq.bus_err_o``). ``rtl/biu/biu.f`` comes before ``rtl/lsu/lsu.f`` in
 ``rtl/od_dsp.f`` (the LSU's type parameters default to the ``od_biu_pkg`` structs).
 
 Verification
@@ -301,8 +283,9 @@ The classes (one per file), written from this page:
   ``ld_overlap_o`` shows an overlap (decided a cycle before its request), and its bytes are
   compared with the reference. Every cycle ``ld_overlap_o`` and ``wr_idle_o`` are compared with
   the exact in-flight rule above, and each AW/W pair with the granted store of the same order.
-* ``od_biu_err_model``: the error report and the capture registers of the Errors section with
-  random clears, compared every cycle.
+* ``od_biu_err_model``: the error report of the Errors section (pulse and address, one cycle
+  after each B with an error), compared every cycle; the capture is the interrupt controller's
+  and is checked by its testbench.
 * ``od_biu_test``: the cycle loop, the read-credit check at the request ports (accepted and not
   answered on R at most ``Cfg.axim_rd_outstanding``), reset pulses under traffic, the drain at the
   end and the measurements.
@@ -313,7 +296,7 @@ cycles each), and the measurements ``perf_fetch``, ``perf_store`` (rate with ``L
 0.01 of ``min(1, credits / 3)``) and ``perf_load`` (every load's latency exactly ``L + 2``). Each
 test names the events it must produce (credits exhausted on both sides, loads waiting on an
 overlap in the buffer and in flight, reordered read responses, W before AW and AW before W, each
-error kind, overflow, a clear in the cycle of a new error, resets) and fails without them.
+error kind, resets) and fails without them; back-to-back write errors are counted.
 
 Not covered here: the LSU side of the protocol (the overlap decision, the E2 hold, the load access
 fault) is verified with the pipeline at the top level, where the AXI slave agent answers the

@@ -45,19 +45,57 @@ port               dir  domain                  meaning
 ``apb_req_i``      in   debug                   APB request (PSEL, PENABLE, PWRITE, ...)
 ``apb_rsp_o``      out  debug                   APB response (PREADY, PRDATA, PSLVERR)
 ``irq_i``          in   async                   interrupt sources, ``Cfg.irq_sources`` bits
+                                                (``u_irq``, through its two-flop synchronizer)
 ``sleep_o``        out  core                    the core waits in WFI
 ``halted_o``       out  core                    the core is halted by debug
 ``bus_err_o``      out  core                    an imprecise AXI write error is pending
+                                                (``BERRST[0]`` of the interrupt controller)
 ``retire_o``       out  core                    retire trace, ``od_pkg::od_retire_bundle_t``
 =================  ===  ======================  ================================================
 
 State of the ports in this release: the AXI slave serves ``axis_req_i``/``axis_rsp_o``
 (doc/axi_slave.rst); the BIU drives ``axim_req_o``/``axim_rsp_i`` for fetches and data accesses
-outside the TCMs and the core-local region and raises ``bus_err_o`` on a write error
-(doc/biu.rst). The interrupt controller and the debug unit are built as units but not at the
-top level: ``apb_rsp_o`` answers every access at once with ``PSLVERR``, ``irq_i`` is not used,
-``halted_o`` is 0, and every access to the core-local region raises an access fault.
+outside the TCMs and the core-local region and reports each write error response (one pulse
+with its address) to the interrupt controller (doc/biu.rst). The interrupt controller ``u_irq``
+(``od_irq_ctrl``, doc/irq.rst) is at the top level: it takes ``irq_i``, serves the core-local
+region through the load-store unit's register port (``od_core`` ``periph_req_o``/``periph_rsp_i``,
+doc/lsu.rst, Core-local accesses), exchanges the interrupt signals with the trap unit through
+``od_core``'s ``irq_*`` ports, holds the only bus-error capture (``BERRST``, ``BERRADDR``; its
+pending bit is ``bus_err_o`` and the bus-error source) and drives the starvation limit of the
+three TCM arbiters (``TCMSTARVE``: the write goes to all three ``limit_wr_i``, the read returns
+``u_itcm_arb.limit_o``). The debug unit is built as a unit but not at the top level:
+``apb_rsp_o`` answers every access at once with ``PSLVERR`` and ``halted_o`` is 0.
 ``retire_o`` is registered: it shows the instructions one cycle after they leave W.
+
+Interrupt controller connections in ``od_dsp_top`` (``irq_*``, ``periph_*``: ports of
+``u_core``):
+
+===========================  ====================================  ==============================
+``u_irq`` port               connected to                          note
+===========================  ====================================  ==============================
+``irq_i``                    ``irq_i``                             asynchronous; ``u_irq.u_sync``
+``bus_err_i``                ``u_biu.wr_err_o``                    one pulse per write error
+``bus_err_addr_i``           ``u_biu.wr_err_addr_o``               its address
+``bus_err_o``                ``bus_err_o``                         BERRST pending bit
+``reg_req_i``                ``periph_req_o``                      from LSU registers
+``reg_rsp_o``                ``periph_rsp_i``                      the cycle after the request
+``level_i``                  ``irq_level_o``                       ``odlevel``
+``thresh_i``                 ``irq_thresh_o``                      ``odthresh``
+``m{s,t,e}ie_i``             ``irq_m{s,t,e}ie_o``                  ``mie`` bits
+``cand_valid_o``             ``irq_cand_valid_i``                  candidate (registered)
+``cand_id_o``                ``irq_cand_id_i``                     its ID
+``cand_prio_o``              ``irq_cand_prio_i``                   its priority
+``irq_req_o``                ``irq_req_i``                         request
+``claim_i``, ``claim_id_i``  ``irq_claim_o``, ``irq_claim_id_o``   trap-unit registers
+``complete_i``, ``_id_i``    ``irq_complete_o``, ``_id_o``         trap-unit registers
+``m{s,t,e}ip_o``             ``irq_m{s,t,e}ip_i``                  ``mip`` bits
+``tcm_limit_wr_o``           ``limit_wr_i`` of the three arbiters  TCMSTARVE write
+``tcm_limit_i``              ``u_itcm_arb.limit_o``                TCMSTARVE read
+===========================  ====================================  ==============================
+
+Every ``u_irq`` input comes from a register of its source (LSU request registers, trap-unit
+registers, the BIU's error register, the arbiter's limit register) except ``irq_i``, which is
+synchronized inside; no new top-level port needs a constraint.
 
 Clocks and resets
 -----------------
@@ -81,7 +119,7 @@ X DTCM           ``0x0002_0000``   64 KB         4 KB          data (X side of t
 Y DTCM           ``0x0003_0000``   64 KB         4 KB          data (Y side of the dual load)
 core-local       ``0x0004_0000``   64 KB         64 KB         interrupt controller, timer,
                                                                software interrupt, bus-error
-                                                               capture (not built yet)
+                                                               capture, TCM starvation limit
 AXI              everything else                               AXI4 master
 ===============  ================  ============  ============  =================================
 

@@ -21,7 +21,9 @@ Summary
   ``irq_req_o``: the candidate is above the current level, above the threshold, and its class is
   enabled in ``mie``. The candidate follows a change of the sources two cycles later.
 * Claim (entry) and complete (return) from the trap unit.
-* A register port with one-cycle read latency for the core-local loads and stores of the LSU.
+* A register port with one-cycle read latency for the core-local loads and stores of the LSU;
+  the register map includes the starvation limit of the TCM arbiters (``TCMSTARVE``), which the
+  controller passes to the arbiters.
 
 Sources and IDs
 ---------------
@@ -220,20 +222,23 @@ and complete, so the trap unit drives the sequences:
    ``cand_prio_o`` and registers a vector redirect to ``vtab + 4 * ID`` (``vtab`` a vector-table
    base CSR, aligned to 512 bytes so the address is ``{vtab[31:9], ID, 2'b00}``). The shadow-stack
    push follows when E2 and W have committed.
-2. Late arrival, cycles ``c+1`` up to the issue of the first handler instruction: when
+2. Late arrival, cycles ``c+1`` until fetch has read the vector word (``vec_done``): when
    ``irq_req_o`` shows a different ID with ``cand_prio_o`` above the latched priority, the trap
    unit re-latches and issues a new vector redirect. The source entered first stays pending.
-3. Claim: the trap unit registers the issue of the first handler instruction and asserts
-   ``claim_i`` with the latched ID in the next cycle, writing ``odlevel`` with the latched
-   priority at the end of the same cycle (and ``mcause``). In the claim cycle ``irq_req_o``
-   still shows the entered source at the old level: the trap unit ignores ``irq_req_o`` until
-   the cycle after the claim. From then on ``irq_req_o`` means preemption (nesting).
+3. Claim: in the push cycle (the first cycle in which the instructions older than the interrupt
+   point have left W and the vector word has been read; doc/trap.rst, The trap sequencer) the
+   trap unit asserts ``claim_i`` with the latched ID from a register, writing ``odlevel`` with
+   the latched priority and ``mcause`` at the end of the same cycle. In the claim cycle
+   ``irq_req_o`` still shows the entered source at the old level: the trap unit considers no
+   take until the handler's first instruction has left W. From then on ``irq_req_o`` means
+   preemption (nesting).
 4. Return: the return pops the shadow stack, restores ``odlevel`` and asserts ``complete_i``
    with the ID of the entry (from the popped entry) from a register.
 5. Tail-chaining: at the return, when ``cand_valid_o`` and ``cand_prio_o`` is above the level
    being returned to and the threshold (and its class is enabled), the trap unit completes the
-   returning ID and enters the candidate directly (vector redirect, no pop and push), then
-   claims it as in 3. The compare is the trap unit's, with the popped level.
+   returning ID and enters the candidate directly (vector redirect, no pop and push) and claims
+   it in the next cycle. The compare is the trap unit's, with the popped level; the chained
+   source is fixed at the return (no late arrival in a chain).
 
 Entry latency budget
 --------------------
@@ -331,7 +336,10 @@ offset           name        acc   content
 0x2010, 0x2014   MTIME       RW    time, low and high word; +1 every core clock cycle
 0x3000           TCMSTARVE   RW    [7:0] starvation limit of the TCM arbiters (all three take
                                    the write; reset 10; 0 disables forcing); reads the ITCM
-                                   arbiter's current limit
+                                   arbiter's current limit. The limit register is the
+                                   arbiters' (``limit_q``): a write with ``be[0]`` drives
+                                   ``tcm_limit_wr_o`` for one cycle, a read returns
+                                   ``tcm_limit_i``
 ===============  ==========  ====  ============================================================
 
 Every other offset of the region answers with ``err``.
@@ -351,17 +359,19 @@ as for any source.
 Bus-error capture
 -----------------
 
-``bus_err_i`` (a one-cycle pulse from the BIU per AXI write error response) with
-``bus_err_addr_i``: the pending bit is set; the address is captured when the pending bit was
-clear (or is cleared in the same cycle); a second error while pending sets the overflow bit. A
-new error wins over a clear of the same cycle. The pending bit is the bus-error source's input
-and the ``bus_err_o`` status output of the top level.
+``bus_err_i`` (a one-cycle pulse from the BIU per AXI write error response, ``u_biu.wr_err_o``) with
+``bus_err_addr_i`` (``wr_err_addr_o``): the pending bit is set; the address is captured when the
+pending bit was clear (or is cleared in the same cycle); a second error while pending sets the
+overflow bit. A new error wins over a clear of the same cycle. The pending bit is the bus-error
+source's input and the ``bus_err_o`` status output of the top level. This is the only capture of
+write errors in the design: the BIU reports each error and keeps no sticky state of its own.
 
 od_irq_ctrl ports
 -----------------
 
 Parameters: ``Cfg`` (uses ``irq_sources``, ``periph_bytes``); ``reg_req_t``, ``reg_rsp_t``
-(defaults ``od_irq_pkg::od_reg_req_t``, ``od_reg_rsp_t``).
+(defaults ``od_irq_pkg::od_reg_req_t``, ``od_reg_rsp_t``); ``limit_wr_t`` (default
+``od_tcm_pkg::od_tcm_limit_wr_t``).
 
 =====================  ====  ================================  ================================
 port                   dir   type                              meaning
@@ -374,12 +384,16 @@ port                   dir   type                              meaning
 ``reg_req_i``          in    ``reg_req_t``                     register request (LSU)
 ``reg_rsp_o``          out   ``reg_rsp_t``                     response, the next cycle
 trap unit ports        \-    \-                                see the table above
+``tcm_limit_wr_o``     out   ``limit_wr_t``                    TCMSTARVE write (``we``,
+                                                               ``limit``) to the limit
+                                                               inputs of the TCM arbiters
+``tcm_limit_i``        in    ``od_tcm_pkg::starve_cnt_t``      the ITCM arbiter's ``limit_o``
 =====================  ====  ================================  ================================
 
 Sub-modules: ``u_sync`` (``od_sync``, ``Width = N``), ``g_src[ID].u_src`` (``od_irq_src``),
-``u_regs`` (``od_irq_regs``: decode, write strobes, read multiplexer, response register,
-bus-error capture), ``u_mtimer`` (``od_mtimer``), ``u_tree`` (``od_irq_arb_tree``, stages A and
-B).
+``u_regs`` (``od_irq_regs``: decode, write strobes, read multiplexer, response register, bus-error
+capture, the TCMSTARVE window), ``u_mtimer`` (``od_mtimer``), ``u_tree`` (``od_irq_arb_tree``,
+stages A and B).
 
 Timing
 ------
@@ -391,15 +405,18 @@ register; writes decode into per-source enables that only load registers. Per so
 incrementer and equality compare (16 bits) end in ``cnt`` and ``eff``. The timer's 64-bit
 incrementer and 64-bit compare each end in a register.
 
-Measured with ``make -f syn/syn.mk synth-unit UNIT=od_irq_ctrl`` (ASAP7, slow corner, 2.5 ns, ports
-timed as registered, after synthesis and before placement), npu-control: worst slack +1346 ps, on
-the 64-bit ``MTIME`` incrementer; stage B (register request decode into the drop, the per-group
-revalidation multiplexers and the choice over the groups into RB) +1356 ps; stage B from the source
-configuration flops +1377 ps; stage A +1471 ps; the morph counter and effective priority +1474 ps;
-the register read path into the response register +1744 ps; ``irq_req_o`` and the other outputs
-more than +2000 ps. 28,279 cells, 3,779 square micrometres, 3,791 flops (the per-source
-configuration, counter and state are 54 flops per source). Sensor-hub: worst slack +1433 ps (the
-same incrementer), 9,124 cells. Placement and routing were not run for this unit.
+Measured with ``make -f syn/syn.mk synth-unit UNIT=od_irq_ctrl`` (ASAP7, slow corner, 2.5 ns,
+ports timed as registered, after synthesis and before placement), npu-control, with the
+``TCMSTARVE`` window: worst slack +1290 ps, stage B from the register request (the offset decode
+of a write into the drop, the per-group revalidation multiplexers and the choice over the groups
+into RB); the 64-bit ``MTIME`` incrementer +1309 ps; stage B from the source configuration flops
+and stage A +1445 to +1525 ps; the morph counter and effective priority +1477 ps; the register
+read path into the response register +1734 ps; ``irq_req_o`` and the other outputs more than
++2000 ps. 28,262 cells, 3,771 square micrometres. Sensor-hub was not rerun after the
+``TCMSTARVE`` change (before it: worst slack +1433 ps, the ``MTIME`` incrementer, 9,124 cells).
+Placement and routing were not run for this unit. At the top level the register request comes
+from the load-store unit's registers; its valid also passes ``kill_e2_i`` (a load's request in
+its first E2 cycle), which the unit figure above times as a register.
 
 Assertions
 ----------
@@ -436,14 +453,18 @@ The neighbours add the following; ``rtl/irq`` needs nothing else.
   killed instruction (or the next fetch PC when D and E1 are empty) for ``mepc``.
 * Fetch: ``REDIR_VECTOR``: F1 reads the vector line (ITCM), F2 selects the word by address bit 2
   and registers it as a redirect of the next cycle (the line is not written to the fetch queue).
-* LSU: core-local accesses through the register port, every request from LSU registers: loads
-  from the E2 registers with one E2 hold cycle (data in the response), stores from a one-entry
-  register loaded when the store leaves W with ``commit_i`` (not through the store buffer) and
-  presented in the next cycle; that store takes the port before a load in E2, which then waits a
-  cycle and so reads the stored value. A precise access fault for unmapped offsets comes from
-  ``irq_reg_mapped`` on the access address (decided in E1 or from the E2 address register).
-* ``od_dsp_top``: ``u_irq`` (``od_irq_ctrl``) with ``irq_i``, ``bus_err_o``, the LSU port and
-  the trap signals; ``rtl/irq/irq.f`` in ``rtl/od_dsp.f`` after ``rtl/common/common.f``.
+* LSU (built; load-store unit page, Core-local accesses): core-local accesses through the
+  register port, every request from LSU registers: loads from the E2 registers with one E2 hold
+  cycle (data in the response), stores from a one-entry register loaded when the store leaves W
+  with ``commit_i`` (not through the store buffer) and presented in the next cycle; that store
+  takes the port before a load in E2, which then waits and so reads the stored value (a load also
+  waits while a core-local store is in W). A precise access fault for unmapped offsets comes from
+  ``irq_reg_mapped`` on the E2 address register.
+* ``od_dsp_top`` (built; integration page): ``u_irq`` (``od_irq_ctrl``) with ``irq_i``,
+  ``bus_err_o``, the LSU port and the trap signals through ``od_core``'s ports, the BIU's
+  ``wr_err_o``/``wr_err_addr_o`` into ``bus_err_i``/``bus_err_addr_i``, ``tcm_limit_wr_o`` to the
+  three TCM arbiters and ``tcm_limit_i`` from ``u_itcm_arb.limit_o``; ``rtl/irq/irq.f`` in
+  ``rtl/od_dsp.f`` after ``rtl/common/common.f`` (it needs ``od_pkg`` and ``od_tcm_pkg``).
 
 Unit testbench
 --------------

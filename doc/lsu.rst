@@ -3,11 +3,13 @@ Load-store unit and address generation
 
 This page is the microarchitecture of ``rtl/lsu``: the load-store unit ``od_lsu``, its address
 generation unit ``od_agu`` (address registers, pointer forwarding, address arithmetic), the
-pointer-update adder ``od_agu_upd`` and the store buffer ``od_store_buffer``. Instruction
+pointer-update adder ``od_agu_upd``, the store buffer ``od_store_buffer`` and the core-local port
+``od_lsu_periph`` (store register and load issue of the register port). Instruction
 semantics are those of the instruction-set page (address registers and update rules,
 address-register loads and stores, dual X/Y load); the pipeline signals are those of the
 inter-unit interfaces page; the TCM protocol is the TCM page; loads and stores to AXI space go
-through the bus interface unit (BIU page).
+through the bus interface unit (BIU page); loads and stores to the core-local region go through
+the register port of the interrupt controller (interrupt controller page, Register port).
 ``rtl/lsu/lsu.f`` lists the files of the folder.
 
 Stage summary
@@ -17,10 +19,12 @@ Stage summary
 E1    operand and pointer forwarding, AGU (address and pointer updates), region decode,
       alignment and region checks, store data and byte-enable formation, DTCM read issue
       (directly from the AGU address, no grant), stall decisions from registered state
-E2    DTCM read data (X and Y), data-side ITCM access, AXI load through the BIU,
-      store-to-load forwarding from the store in W and the store buffer, byte merge, load
-      alignment and extension, precise fault
-W     pointer updates and the store commit with ``commit_i``; the store enters the buffer
+E2    DTCM read data (X and Y), data-side ITCM access, AXI load through the BIU, core-local
+      load through the register port, store-to-load forwarding from the store in W and the
+      store buffer, byte merge, load alignment and extension, precise fault (including the
+      core-local offset decode)
+W     pointer updates and the store commit with ``commit_i``; the store enters the buffer, or
+      for the core-local region the one-entry store register
 ====  =========================================================================================
 
 Loads read the TCMs speculatively in E1; nothing architectural happens before commit: pointer
@@ -36,7 +40,8 @@ Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_
 ``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``),
 ``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``) and
 ``biu_ld_req_t``, ``biu_ld_rsp_t``, ``biu_st_req_t`` (``od_biu_pkg::od_biu_ld_req_t``,
-``od_biu_ld_rsp_t``, ``od_biu_st_req_t``).
+``od_biu_ld_rsp_t``, ``od_biu_st_req_t``) and ``reg_req_t``, ``reg_rsp_t``
+(``od_irq_pkg::od_reg_req_t``, ``od_reg_rsp_t``).
 
 ========================  ===  ================  ============================================
 port                      dir  type              meaning
@@ -97,6 +102,12 @@ port                      dir  type              meaning
                                                  (``u_biu.st_req_i``)
 ``biu_st_gnt_i``          in   ``logic``         ``st_gnt_o``: the store is taken (posted)
 ``biu_wr_idle_i``         in   ``logic``         ``wr_idle_o``: no AXI write in flight
+*core-local port*
+``periph_req_o``          out  ``reg_req_t``     register request from LSU registers (a load
+                                                 from E2, a store from the store register), to
+                                                 ``u_irq.reg_req_i``
+``periph_rsp_i``          in   ``reg_rsp_t``     ``reg_rsp_o``: the response, the cycle after
+                                                 the request
 ========================  ===  ================  ============================================
 
 Stalls
@@ -112,15 +123,17 @@ Stalls
   stage registers);
 * a FENCE in E1 and the store buffer not empty, or an AXI write not yet answered
   (``biu_wr_idle_i`` low; FENCE and FENCE.I are serializing, so every older store is already in
-  the buffer; they wait until it has drained and every AXI store has its B response).
+  the buffer; they wait until it has drained and every AXI store has its B response), or a
+  core-local store in E2, in W or in the store register (not yet presented).
 
 The E1 hold is conservative: it uses the instruction class, not the address, so every term is a
 few gates from flops. While ``e1_hold_o`` or ``e2_hold_o`` is set, the LSU issues no TCM read.
 
-``e2_hold_o``: a data-side ITCM load in E2 whose read has not yet returned, or an AXI load in
-E2 whose BIU response has not arrived (both below). Both are functions of flops: the E2 register,
-the LSU's request state and the BIU's registered response valid. The core-local units will plug
-in the same way.
+``e2_hold_o``: a data-side ITCM load in E2 whose read has not yet returned, an AXI load in
+E2 whose BIU response has not arrived, or a core-local load in E2 before its response cycle (all
+below). All are functions of flops: the E2 register, the LSU's request state and the BIU's
+registered response valid. The core-local hold does not use the offset decode (an unmapped load
+takes the same hold cycle), so the decode is not on the hold path.
 
 Regions and faults
 ------------------
@@ -136,14 +149,64 @@ access             result
 misaligned         load/store address misaligned (halfword at an odd address, word not aligned)
 X or Y DTCM        E1 read of the bank, data in E2; stores through the store buffer
 ITCM               loads: data-side ITCM access in E2 (below); stores through the store buffer
-core-local region  load/store access fault (its units are not built yet)
+core-local region  loads and stores through the register port (below); an offset outside the
+                   register map (``od_irq_pkg::irq_reg_mapped``) is a load or store access
+                   fault with ``tval`` = the address, decided in E2
 AXI space          loads: through the BIU, holding E2 until the response (below); a bus error
                    is a load access fault with ``tval`` = the load address; stores through the
                    store buffer, drained to the BIU as posted writes
 dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in Y DTCM
 =================  ==============================================================================
 
-A faulting access updates no pointer and buffers no store.
+A faulting access updates no pointer and buffers no store. The core-local offset decode is the
+only fault decided in E2: it reads the E2 address register, so it lengthens neither the E1
+address path nor the E2 load-data path; it feeds ``rsp_o.fault`` and the commit state of a store
+only, not the E2 hold nor the register-port request.
+
+Core-local accesses
+-------------------
+
+The core-local region (``Cfg.periph_base``, ``Cfg.periph_bytes``) is served by the interrupt
+controller's register port: one request per cycle, always accepted, the response in the next
+cycle with the register value of the request cycle; a write acts at the end of its request
+cycle. Every request comes from LSU registers; byte and halfword accesses use the byte enables
+and lanes of the store data, and loads extract and extend from the returned word like any load.
+
+* Loads (not the dual load, which faults as for any region other than X/Y DTCM): requested from
+  the E2 registers in the load's *issue cycle*, the first E2 cycle in which no older core-local
+  store is in W or in the store register (both registered state). The issue cycle is the one E2
+  hold cycle; the response arrives in the next cycle, the word is aligned and extended, and E2
+  advances (if W is held the result is captured as for a TCM load). So a core-local load with no
+  older core-local store in flight spends two cycles in E2 (load-to-use three cycles). The request
+  is gated with ``kill_e2_i``: an older instruction in W can still trap in the first E2 cycle, and
+  a killed load never reaches the port. A core-local load forwards nothing from the store buffer.
+* Stores: a core-local store does not enter the store buffer. When it leaves W with
+  ``commit_i`` it loads the one-entry store register (address, byte enables, lane data), which
+  presents the write in the next cycle; one store per cycle can leave W, so the register is
+  always free. The store register takes the port before a load: a load in E2 waits while a
+  core-local store is in W or in the store register, then issues, and so reads the stored value.
+  A store costs no stall; a load directly behind a store waits two cycles (the store's W cycle
+  and its presentation cycle).
+* Predicated-off, misaligned and killed accesses never reach the port, nor does an unmapped
+  store. An unmapped load reads in its issue cycle like a mapped one (reads have no side
+  effects; the answer is ``err``), but its access fault is already decided from the address, so
+  the decode stays off the request path.
+
+What a program sees (ordering):
+
+* Core-local accesses are performed in program order: a core-local load returns the value
+  written by every older core-local store and never a value written by a younger one (younger
+  stores are still in E1, E2 or W when the load issues, and stores reach the port only after
+  commit).
+* Core-local stores are not ordered with TCM or AXI stores still in the store buffer: a
+  core-local store is performed in the cycle after its commit, while an older TCM store may still
+  wait in the buffer for its bank. The core's own loads still see the buffered data (forwarding),
+  so this is visible only to another master (AXI slave, debug) or to a register whose effect
+  depends on memory; FENCE orders them (it waits for the buffer, the AXI write responses and the
+  core-local store register). Likewise ``BERRST`` reports an AXI store's error only after its B
+  response: FENCE before reading it covers every older store.
+* Core-local loads are not ordered with AXI stores in the buffer either (they are independent
+  devices); the register port has no side effects on reads.
 
 Data-side ITCM loads
 --------------------
@@ -282,9 +345,35 @@ its writes are dropped); outputs ``addr_x_o``/``region_x_o`` (X half or single a
 ``e2_ar_wdata_o`` (pointer updates of the E2 instruction for the retire record); the CSR bus
 ``csr_rd_req_i``, ``csr_rd_rsp_o``, ``csr_wr_i``.
 
+Timing: the register-port request comes from flops (the E2 address register and the store
+register, with the valid from E2 state, the W and store-register valid bits and ``kill_e2_i``);
+the offset decode ``irq_reg_mapped`` reads the E2 address register only, and the load data of
+the port enters the existing E2 region multiplexer. Measured with
+``make -f syn/syn.mk synth-unit UNIT=od_lsu`` (npu-control, ASAP7 slow corner, 2.5 ns, ports
+timed as registered, after synthesis): worst slack +956 ps, 27,466 cells, on the AGU's pointer
+forwarding (``u_agu.commit_wr``) through the address into the E2 register; the E1 address into
+the Y and X DTCM core requests +971 and +989 ps; the E2 load data (store-buffer lookup and merge)
+into ``rsp_o`` +1153 ps and into the hold register +1224 ps. No path of the core-local logic
+(``u_periph``, the offset decode) is among the 20 worst. The same target on the LSU without the
+core-local logic gave +1017 ps (27,258 cells; E1 address into the DTCM requests +1042 and +1061
+ps, E2 data into ``rsp_o`` +1197 ps). The core-local logic adds no gate to these paths (the
+decode and the port logic read E2 and W flops; the port data enters the existing region
+multiplexer; a core-local load is kept out of the store-buffer lookup by its lookup key, not by
+a gate on the lookup output), and four builds during this change, with the same E1 logic, gave
++930 to +1024 ps, so the 40 to 60 ps difference is within the variation between synthesis runs;
+the figures do not resolve it more finely.
+
 ``od_agu_upd`` (parameter ``Cfg``; combinational): ``a_i``, ``s_i``, ``b_i``, ``l_i``, ``e_i``,
 ``brev_i``; outputs ``cand_o[4]`` (``n``, ``n - l``, ``n + l``, reverse-carry sum) and the one-hot
 ``sel_o``.
+
+``od_lsu_periph`` (parameter ``reg_req_t``; instance ``u_periph``): ``clk_i``, ``rst_ni``; the
+E2 load ``e2_pl_i`` (a core-local load in E2, not predicated off, no E1 fault), ``e2_done_i``,
+``e2_chg_i`` (E2 takes another instruction or empties), ``kill_e2_i``, ``e2_addr_i``, outputs
+``pl_wait_o`` (the E2 hold term, registered state) and ``pl_rsp_o`` (the response is on the
+port); the W store ``w_pst_i`` (a core-local store in W), ``commit_i``, ``w_addr_i``, ``w_be_i``,
+``w_wdata_i``, output ``busy_o`` (the store register is full, for FENCE); ``req_o`` to
+``periph_req_o``. The response data goes straight into the E2 region multiplexer of ``od_lsu``.
 
 ``od_store_buffer`` (parameters ``Cfg``, ``itcm_req_t``, ``dtcm_req_t``, ``biu_st_req_t``):
 ``push_i`` with ``push_entry_i`` (``od_tcm_pkg::od_sb_entry_t``), ``push_ext_i`` (AXI space) and

@@ -23,7 +23,7 @@ mtvec (0x305)          MRW     BASE [31:2]; MODE [1:0] reads 0 (direct). Excepti
                                Interrupts enter through the vector table of the interrupt controller.
 mscratch (0x340)       MRW     32 bits
 mepc (0x341)           MRW     bit 0 reads 0
-mcause (0x342)         MRW     interrupt [31], code [5:0]; other bits read 0
+mcause (0x342)         MRW     interrupt [31], code [6:0] (interrupts: 16 + source ID); other bits 0
 mtval (0x343)          MRW     32 bits; faulting address, or instruction bits for illegal
                                instruction (16-bit RVC bits zero-extended), the PC for EBREAK,
                                else 0

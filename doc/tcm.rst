@@ -120,42 +120,62 @@ Registered state and grants:
   ahead, so the fetch grant is a function of registered state; the fetch loses the cycle on both
   banks). On a DTCM arbiter the fetch grant output is 0.
 
-Selection for bank ``b``, first match wins (``C``: core request to ``b`` with ``core_gnt_o``;
-``F``: fetch request to ``b`` with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug
-requests to ``b``; ``busy``: ``bank_busy_i[b]``; ``starving``: the slave of bank ``b`` has waited
-its limit, see below):
+The *candidates* of bank ``b`` are its AXI-slave port and the debug port when the debug request
+addresses ``b``: the requesters with a starvation guarantee (below). Selection for bank ``b``,
+first match wins (``C``: core request to ``b`` with ``core_gnt_o``; ``F``: fetch request to ``b``
+with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``b``; ``busy``:
+``bank_busy_i[b]``; ``FW``: the forced winner, ``SW``: the starving winner, and ``D*``, ``S*``,
+``G*``: the requests not held back by the partial-write rule, all defined below):
 
 1. ``C``: core read.
 2. ``F``: fetch read.
-3. ``busy``: nothing is granted; the bank writes its held merged word.
-4. ``force_q && S``: AXI slave.
-5. ``drain_first_i && D``: drain.
-6. ``starving && S``: AXI slave.
-7. ``D``: drain.
-8. ``S``: AXI slave.
-9. ``G``: debug.
+3. ``force_q && FW``: the forced winner (slave or debug).
+4. ``busy``: nothing else is granted; the bank writes its held merged word.
+5. ``drain_first_i && D*``: drain.
+6. ``SW``: the starving winner (slave or debug).
+7. ``D*``: drain.
+8. ``S*``: AXI slave.
+9. ``G*``: debug.
+
+* Forced winner: a candidate is *eligible* for the forced cycle when the bank is not busy, or when
+  every candidate of the bank is a read (a busy bank serves reads, with the bypass of its held
+  word, but must write the held word before it can take a write). Of the eligible candidates the
+  slave wins, unless both are eligible and ``gprio_q[b]`` is set, then debug.
+* Starving winner: a candidate whose wait counter has reached the limit; of two, the slave unless
+  ``gprio_q[b]``.
+* ``gprio_q[b]`` (reset 0): set at the end of a cycle in which both candidates of ``b`` request
+  and the slave is granted, cleared when both request and debug is granted; so a contest of the
+  two alternates.
+* Partial-write rule: a candidate is *near* when it requests, ``L != 0`` and either its wait
+  counter is at least ``L - 1`` or it was refused in a forced cycle (``lost``, below). A partial
+  write (not every byte enable set) of the drain is not granted (``D*`` is 0) while a candidate of
+  its bank is near; a partial write of the slave is held back while debug at that bank is near,
+  and one of debug while the slave of the bank is near. Full writes and reads are never held
+  back. The forced and starving winners are exempt.
 
 ``drain_gnt_o``, ``slv_gnt_o[b]`` and ``dbg_gnt_o`` are set when their request was selected at
 its bank. A core request on a DTCM is never refused: the load-store unit presents it only when
 ``core_gnt_o`` is set (asserted in the arbiter); it holds its E1 load itself in forced cycles and
 while the store buffer is full, so that the drain and the slave get the bank without any
 combinational grant reaching the pipeline. A data-side ITCM request that is not granted stays
-presented (the load waits in E2). Debug has no starvation guarantee: it gets cycles no other
-requester wants.
+presented (the load waits in E2).
 
-Starvation counter and forced slot
-----------------------------------
+Starvation counters and forced slot
+-----------------------------------
 
 ``limit_q`` (``STARVE_W`` = 8 bits, reset ``STARVE_LIMIT_RST`` = 10) is loaded from
-``limit_wr_i.limit`` when ``limit_wr_i.we``; every arbiter receives the same write, so all hold
-the same limit ``L``. ``L = 0`` disables forcing and the starving priority.
+``limit_wr_i.limit`` when ``limit_wr_i.we``; every arbiter receives the same write (the
+``TCMSTARVE`` register of the core-local region, interrupt controller page), so all hold the same
+limit ``L``. ``L = 0`` disables forcing, the starving priority and the partial-write rule.
 
-* Per bank, ``wait_q[b]`` (reset 0): the cycles the slave request of bank ``b`` has waited.
-  Next value: 0 when there is no slave request or it is granted; otherwise
-  ``min(wait_q[b] + 1, L)``.
-* ``starving`` for bank ``b``: ``L != 0 && wait_q[b] >= L``.
-* ``starve_o`` (combinational): ``L != 0`` and, for some bank, the slave requests, is not granted
-  this cycle and ``wait_q[b] + 1 >= L`` (this is at least its ``L``-th lost cycle).
+* Per bank, ``wait_q[b]`` (reset 0): the cycles the slave request of bank ``b`` has waited; and
+  ``dwait_q`` (reset 0) for the debug request. Next value: 0 when there is no request or it is
+  granted; otherwise ``min(wait + 1, L)``.
+* ``lost``: ``slost_q[b]`` and ``dlost_q`` (reset 0): the request was refused in a forced cycle;
+  set at the end of a forced cycle that does not grant the request, kept until the request is
+  granted.
+* ``starve_o`` (combinational): ``L != 0`` and some slave or debug request is not granted this
+  cycle and its ``wait + 1 >= L`` (this is at least its ``L``-th lost cycle).
 * ``force_i``: the OR of ``starve_o`` of all three arbiters, formed in ``od_dsp_top`` (a unit
   testbench of one arbiter connects ``force_i = starve_o``).
 * ``gap_q`` (8 bits, reset 255): cycles since the last forced cycle, saturating at 255. Next
@@ -163,17 +183,52 @@ the same limit ``L``. ``L = 0`` disables forcing and the starving priority.
 * ``force_q`` (reset 0), decided one cycle ahead: next value
   ``force_i && !force_q && L != 0 && gap_q + 1 >= L``.
 
-Consequences (with ``L`` = 10): a slave request that the core or the drain keeps from its bank
-is served at the latest in its eleventh cycle (it is refused ten times, raises ``starve_o`` in
-the tenth, and the eleventh is forced); forced cycles are at least ``L + 1`` cycles apart in all
-three arbiters alike (they share ``force_i``; ``force_q`` and ``gap_q`` evolve identically), so
-the core loses at most one cycle in eleven. In a forced cycle every core-class port is refused (``core_gnt_o`` and the
-fetch grant are 0; the load-store unit holds its E1 load, seen by ``od_core`` as the registered
-``e1_hold``), so every bank with a waiting slave request serves it, ahead of the drain even when
-the buffer is full. Exception: a bank that is ``busy`` writes its held merged word in the forced
-cycle; its slave request keeps waiting with ``starving`` set and is then first among the
-non-core requesters (after a full-buffer drain) in every cycle until granted, and the next forced
-cycle comes no earlier than ``L + 1`` cycles later.
+Core side: forced cycles are at least ``L + 1`` cycles apart in all three arbiters alike (they
+share ``force_i``; ``force_q`` and ``gap_q`` evolve identically), and only a forced cycle refuses
+a core-class port for the sake of another requester (``core_gnt_o`` and the fetch grant are 0;
+the load-store unit holds its E1 load, seen by ``od_core`` as the registered ``e1_hold``). So the
+core loses at most one cycle in ``L + 1`` (one in eleven with ``L`` = 10), whatever the slave and
+debug do.
+
+Requester side. A forced cycle gives every bank one cycle for its candidates: every bank with an
+eligible candidate serves its forced winner, ahead of the drain even when the buffer is full. A
+slave or debug request that the core or the drain keeps from its bank is refused at most ``L``
+times, raises ``starve_o`` in its ``L``-th cycle, and the next cycle is forced (any forced cycle
+during the wait serves it as well). Hence, for every requester other than the core, reads, full
+writes and partial writes alike:
+
+* a request that loses no forced cycle is granted within ``L + 1`` cycles of being presented (at
+  the latest in its eleventh cycle with ``L`` = 10);
+* a request that loses ``k`` forced cycles is granted within ``(k + 1) (L + 1)`` cycles, since the
+  next forced cycle follows ``L + 1`` cycles after a lost one.
+
+A forced cycle is lost only in two cases, both because one bank cycle in ``L + 1`` is all that a
+bank the core reads in every cycle can give:
+
+* the bank holds a merged partial-write word in the forced cycle and a candidate of the bank is a
+  write: the bank writes the held word then. A partial write takes two bank cycles (the read, then
+  the merged write in a cycle without a read, which the core, reading every cycle, leaves only in
+  forced cycles). The partial-write rule keeps other requesters from starting a partial write at the
+  bank once a candidate is near, and a lost request stays near, so the bank is idle at the next
+  forced cycle and the request loses at most one forced cycle this way: within ``2 (L + 1)``. The
+  case arises when the bank accepted a partial write before the request became near (for a stream of
+  partial writes from the slave into a bank that the core reads in every cycle, every request after
+  the first: each needs two of the bank's forced cycles). No arbitration can do better: the
+  sustained rate of partial writes into such a bank is one per two forced cycles, and a faster rate
+  would need a second lost core cycle in ``L + 1``.
+* the slave and debug both wait at the bank and the other one wins the forced cycle: the loser
+  wins the next contest (``gprio_q``), after at most one more forced cycle in which a merged word
+  of the winner's partial write is written; at most three lost forced cycles, within
+  ``4 (L + 1)``.
+
+A slave alone at a bank without partial writes ahead of it (reads, full writes, or a bank that
+the core leaves a free cycle now and then) is therefore always served within ``L + 1``; the
+unit testbench checks the bounds above per request and counts the lost forced cycles. The
+architecture's design-review decision (the slave granted within the limit for every requester
+other than the core, partial writes included, with at most one lost core cycle in ``L + 1``)
+therefore holds except in the two cases above, where one bank cycle per ``L + 1`` cannot carry
+the two bank cycles of a partial write or two requests; meeting it there would need a second
+lost core cycle in ``L + 1``.
 
 Ordering guarantees
 -------------------
@@ -194,8 +249,17 @@ The core request on a DTCM is the end of the AGU path: ``core_req_i.valid`` and 
 select the RAM address and enable through one 2:1 mux level (core versus the registered or
 early non-core requests, whose own priority is resolved in parallel). ``core_gnt_o``, the fetch
 grant, ``force_o`` and ``bank_busy_i`` come from flops. ``starve_o`` and the grants depend on the
-core request and end in flops (the wait counters, ``force_q`` of every arbiter, the requesters'
-queues). Read data passes the bank bypass mux and one bank-select mux before the requester.
+core request and end in flops (the wait counters, the lost and contest bits, ``force_q`` of
+every arbiter, the requesters' queues). The near, starving, eligible and partial-write terms are
+functions of flops and of the held requests (registered in their requesters), so they are
+resolved in parallel with the core request. Read data passes the bank bypass mux and one
+bank-select mux before the requester.
+
+Measured with ``make -f syn/syn.mk synth-unit UNIT=od_tcm_arb`` (X DTCM arbiter, npu-control,
+ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthesis): worst slack +1653 ps, the
+debug wait counter through the near, eligible and priority terms to the bank request; the core
+request to the bank request (in to out) +1897 ps, so the core still passes one multiplexer level;
+1,258 cells. The other two arbiters and sensor-hub were not synthesized separately.
 
 od_tcm_arb
 ----------
@@ -227,7 +291,7 @@ port                dir  type                     meaning
 ``bank_req_o``      out  ``req_t [NB-1:0]``       selected request per bank (to od_tcm_bank)
 ``bank_busy_i``     in   ``logic [NB-1:0]``       bank holds an unwritten merged word
 ``bank_rsp_i``      in   ``rsp_t [NB-1:0]``       bank read data
-``starve_o``        out  ``logic``                a slave request reached its limit
+``starve_o``        out  ``logic``                a slave or debug request reached its limit
 ``force_i``         in   ``logic``                OR of ``starve_o`` of all arbiters
 ``force_o``         out  ``logic``                this cycle is a forced slot (``force_q``)
 ``limit_wr_i``      in   ``od_tcm_limit_wr_t``    write of the starvation limit
@@ -246,8 +310,9 @@ stolen-slot counter) is ``force_q``; the three arbiters show the same value, the
 
 Assertions: one-hot selection per bank; core request is a read; on a DTCM a core request has
 ``core_gnt_o``; drain, slave and debug requests stay stable until granted; slave requests select
-their bank; nothing but a core-class read is granted to a busy bank; forced cycles are never
-adjacent; offsets are inside the region.
+their bank; a busy bank is given reads only, and to a candidate only in a forced cycle; a forced
+cycle serves a candidate at every idle bank that has one; no drain partial write while a
+candidate of its bank is near; forced cycles are never adjacent; offsets are inside the region.
 
 od_tcm_bank
 -----------
@@ -277,7 +342,8 @@ Top-level connection
 ``od_dsp_top`` connects, per TCM: ``g_*[b].u_bank.req_i = bank_req_o[b]``, ``bank_busy_i[b] =
 busy_o``, ``bank_rsp_i[b] = rsp_o``; ``force_i`` of every arbiter is
 ``u_itcm_arb.starve_o | u_xdtcm_arb.starve_o | u_ydtcm_arb.starve_o``; ``limit_wr_i`` is the same
-for all three (tied to ``we = 0`` until a configuration register drives it); the load-store unit's
+for all three (the ``TCMSTARVE`` write of ``u_irq``, which reads back ``u_itcm_arb.limit_o``);
+the load-store unit's
 ``tcm_force_i`` is ``u_xdtcm_arb.force_o`` (all three are equal); ``drain_first_i`` of all three is
-the load-store unit's ``sb_full_o``. Until the AXI slave and the debug unit exist, their request
+the load-store unit's ``sb_full_o``. Until the debug unit is at the top level, the debug request
 ports are tied to ``'0``.

@@ -86,16 +86,19 @@ fetch port (npu-control), and Y DTCM of sensor-hub (smaller banks, so the whole 
 used).
 
 Reference: ``od_tcm_ref`` implements the TCM page. It holds the per-bank priority list,
-``core_gnt_o`` and the fetch grant, ``wait_q``, ``gap_q``, ``force_q``, ``starve_o`` and the
-limit register, and the bank state (idle, merge, hold) with ``busy_o``. It also holds the
+``core_gnt_o`` and the fetch grant, ``wait_q``, ``dwait_q``, the lost and contest bits, the
+near and partial-write rules, ``gap_q``, ``force_q``, ``starve_o`` and the limit register, and the
+bank state (idle, merge, hold) with ``busy_o``. It also holds the
 read responses one cycle after the grant and the reference memory. A write, full or partial,
 is visible to every read granted after it; a partial write merges into the word as it is at its
 grant. Reset keeps the RAM. A merged word that was not yet written when reset came may be lost,
 so that word is accepted as old or new until a read or a full write settles it.
-``od_tcm_bound`` separately checks the guarantees stated under "Consequences":
+``od_tcm_bound`` separately checks the guarantees stated under "Starvation counters and forced
+slot", for each slave port and for debug:
 
-* a slave request is granted within limit + 1 cycles, except for the stated busy-bank exception
-  or a limit change during the wait;
+* a request that loses no forced cycle is granted within limit + 1 cycles, one that loses ``k``
+  within ``(k + 1) (limit + 1)``; it loses at most one, or three when the other candidate of its
+  bank requested during the wait (a limit change during the wait excuses the request);
 * forced cycles are at least limit + 1 apart;
 * a forced cycle follows a cycle with ``starve_o`` and never another forced cycle;
 * core and fetch are refused in forced cycles, and ``core_gnt_o`` is low only in forced cycles
@@ -141,8 +144,8 @@ Seeds per DTCM build: ``mixed``, ``core_heavy``, ``drain_full``, ``partial_rmw``
 ``ext_force``, ``free_bank_wr``, ``free_bank_rd``, ``reset_traffic``, ``no_core``. ITCM build:
 ``itcm_mixed``, ``itcm_fetch_stream``, ``itcm_partial``, ``itcm_starve``, ``itcm_limits``,
 ``itcm_free_bank``, ``itcm_reset``. Most are 20,000 cycles; the free-bank seeds are 6,000.
-With the reset limit of 10, the longest slave wait observed is 11 cycles, served in the
-eleventh cycle as the TCM page states.
+The run prints the longest wait of each slave port and of debug and the most forced cycles a
+request lost (``make``'s log of ``dv/unit/tcm/run.sh``).
 
 Not covered: the AXI slave and debug units themselves (their requests are modelled, not the
 units); three arbiters sharing ``force_i`` (one arbiter with a random stand-in for the other

@@ -5,8 +5,9 @@
 // winning over a fetch request of the same cycle; od_biu_wr turns the store-buffer head into a
 // posted AW + W single-beat write, keeps the addresses of the writes in flight (write credits)
 // for the overlap check of a waiting load, for FENCE (wr_idle_o) and for the imprecise
-// write-error capture (bus_err_o, sticky, cleared through err_clr_i). Read errors are returned
-// with their response (instruction or load access fault, precise).
+// write-error report (wr_err_o, one pulse per error with its address, to the interrupt
+// controller, which holds the sticky capture). Read errors are returned with their response
+// (instruction or load access fault, precise).
 // Latency: request accepted in cycle t -> AR/AW/W from t+1; R/B in cycle t -> response, credit
 // and error report in t+1. One read and one write accepted per cycle.
 // Handshakes: AXI4. Every AXI valid and payload comes from a register (two-entry channel FIFOs);
@@ -25,31 +26,27 @@ module od_biu
     parameter type             st_req_t   = od_biu_pkg::od_biu_st_req_t
 ) (
     // Clock and reset
-    input  logic                          clk_i,             // core and AXI clock
-    input  logic                          rst_ni,            // asynchronous reset, low
+    input  logic             clk_i,             // core and AXI clock
+    input  logic             rst_ni,            // asynchronous reset, low
     // Fetch line-request interface (od_fetch)
-    input  line_req_t                     line_req_i,        // line address with valid
-    output logic                          line_req_ready_o,  // request taken
-    output line_rsp_t                     line_rsp_o,        // in request order
+    input  line_req_t        line_req_i,        // line address with valid
+    output logic             line_req_ready_o,  // request taken
+    output line_rsp_t        line_rsp_o,        // in request order
     // Data loads (od_lsu, E2)
-    input  ld_req_t                       ld_req_i,          // AXI load, held until gnt
-    output logic                          ld_gnt_o,          // load taken
-    output ld_rsp_t                       ld_rsp_o,          // load beat or error
-    output logic                          ld_overlap_o,      // an AXI write in flight overlaps it
+    input  ld_req_t          ld_req_i,          // AXI load, held until gnt
+    output logic             ld_gnt_o,          // load taken
+    output ld_rsp_t          ld_rsp_o,          // load beat or error
+    output logic             ld_overlap_o,      // an AXI write in flight overlaps it
     // Stores (od_store_buffer head for AXI space)
-    input  st_req_t                       st_req_i,          // store, held until gnt
-    output logic                          st_gnt_o,          // store taken (posted)
-    output logic                          wr_idle_o,         // no write in flight
+    input  st_req_t          st_req_i,          // store, held until gnt
+    output logic             st_gnt_o,          // store taken (posted)
+    output logic             wr_idle_o,         // no write in flight
     // Imprecise write errors
-    input  logic      [BIU_ERR_CLR_W-1:0] err_clr_i,         // write one to clear
-    output logic                          bus_err_o,         // error pending (sticky)
-    output logic                          bus_err_ovf_o,     // another error while pending
-    output logic      [             31:0] bus_err_addr_o,    // first pending error address
-    output logic                          wr_err_o,          // one pulse per error
-    output logic      [             31:0] wr_err_addr_o,     // its address
+    output logic             wr_err_o,          // one pulse per error
+    output logic      [31:0] wr_err_addr_o,     // its address
     // AXI4 master
-    output axi_req_t                      axi_req_o,         // AW, W, AR, b/r ready
-    input  axi_rsp_t                      axi_rsp_i          // readies, B, R
+    output axi_req_t         axi_req_o,         // AW, W, AR, b/r ready
+    input  axi_rsp_t         axi_rsp_i          // readies, B, R
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -93,21 +90,17 @@ module od_biu
       .ld_req_t (ld_req_t),
       .st_req_t (st_req_t)
   ) u_wr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .st_req_i      (st_req_i),
-      .st_gnt_o      (st_gnt_o),
-      .wr_idle_o     (wr_idle_o),
-      .ld_req_i      (ld_req_i),
-      .ld_overlap_o  (ld_overlap_o),
-      .err_clr_i     (err_clr_i),
-      .bus_err_o     (bus_err_o),
-      .bus_err_ovf_o (bus_err_ovf_o),
-      .bus_err_addr_o(bus_err_addr_o),
-      .wr_err_o      (wr_err_o),
-      .wr_err_addr_o (wr_err_addr_o),
-      .axi_req_o     (wr_req),
-      .axi_rsp_i     (axi_rsp_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .st_req_i     (st_req_i),
+      .st_gnt_o     (st_gnt_o),
+      .wr_idle_o    (wr_idle_o),
+      .ld_req_i     (ld_req_i),
+      .ld_overlap_o (ld_overlap_o),
+      .wr_err_o     (wr_err_o),
+      .wr_err_addr_o(wr_err_addr_o),
+      .axi_req_o    (wr_req),
+      .axi_rsp_i    (axi_rsp_i)
   );
 
   always_comb begin

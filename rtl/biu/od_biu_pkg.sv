@@ -1,7 +1,7 @@
 // od_biu_pkg: types and constants of the bus interface unit (doc/biu.rst).
 // Function: the data-side request and response structs between the load-store unit and od_biu
-// (AXI load from E2, store-buffer head for AXI space), the AXI IDs and attributes the BIU drives,
-// and the bit positions of the bus-error clear port. No logic.
+// (AXI load from E2, store-buffer head for AXI space), the AXI IDs and attributes the BIU drives.
+// No logic.
 // Handshakes: a load or store request is presented with valid and held, unchanged, until the BIU
 // grants it (gnt in the same cycle); a load response is valid for one cycle.
 package od_biu_pkg;
@@ -24,13 +24,6 @@ package od_biu_pkg;
   localparam logic [2:0] BIU_PROT_DATA = 3'b000;
   localparam logic [2:0] BIU_PROT_FETCH = 3'b100;
   localparam logic [2:0] BIU_SIZE_LINE = 3'd3;  // fetch lines: one 64-bit beat
-
-  // ---------------------------------------------------------------------------------------------
-  // Bus-error clear port (write one to clear, as the status register it will be mapped to)
-  // ---------------------------------------------------------------------------------------------
-  localparam int unsigned BIU_ERR_CLR_PEND = 0;  // clear the pending bit
-  localparam int unsigned BIU_ERR_CLR_OVF = 1;  // clear the overflow bit
-  localparam int unsigned BIU_ERR_CLR_W = 2;
 
   // ---------------------------------------------------------------------------------------------
   // Data side (load-store unit to BIU)

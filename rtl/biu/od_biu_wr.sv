@@ -1,6 +1,6 @@
 // od_biu_wr: write side of the bus interface unit: posted single-beat writes of the store-buffer
 // head, the write credit counter with the addresses of the writes in flight, the overlap lookup
-// of a waiting load, and the imprecise write-error capture.
+// of a waiting load, and the imprecise write-error report.
 // Function: a granted store becomes one AW (ID BIU_ID_STORE, size and byte address from its byte
 // enables) and one W beat (the word in both halves, strobes in its half); AW and W each go through
 // a two-entry FIFO, so they are accepted independently and one store per cycle can be taken while
@@ -8,11 +8,11 @@
 // buffer when it is granted. Its word address and byte enables stay in an in-order table of
 // Cfg.axim_wr_outstanding entries (the credits) until its B response; the single write ID makes
 // B responses arrive in that order, so the table head is the address of every B. A B with
-// SLVERR or DECERR raises wr_err_o for one cycle with that address and sets the sticky capture
-// (pending, overflow, first address since the pending bit was cleared; a new error wins over a
-// clear in the same cycle). b_ready is always set.
+// SLVERR or DECERR raises wr_err_o for one cycle with that address; the sticky capture (BERRST,
+// BERRADDR) is the interrupt controller's (od_irq_regs), the only one in the design. b_ready is
+// always set.
 // Latency: a store granted in cycle t is on AW and W from t+1; a B in cycle t frees its credit
-// and its table entry from t+1 and pulses wr_err_o in t+1; bus_err_o follows in t+2.
+// and its table entry from t+1 and pulses wr_err_o in t+1.
 // Handshakes: store request valid held until st_gnt_o (gnt depends on registered state only);
 // wr_idle_o and ld_overlap_o are functions of registers and of the load request's address.
 module od_biu_wr
@@ -25,25 +25,21 @@ module od_biu_wr
     parameter type             st_req_t  = od_biu_pkg::od_biu_st_req_t
 ) (
     // Clock and reset
-    input  logic                         clk_i,           // clock
-    input  logic                         rst_ni,          // asynchronous reset, active low
+    input  logic            clk_i,          // clock
+    input  logic            rst_ni,         // asynchronous reset, active low
     // Stores (store-buffer head for AXI space)
-    input  st_req_t                      st_req_i,        // word address, byte enables, data
-    output logic                         st_gnt_o,        // the store is taken this cycle
-    output logic                         wr_idle_o,       // no write granted and unanswered
+    input  st_req_t         st_req_i,       // word address, byte enables, data
+    output logic            st_gnt_o,       // the store is taken this cycle
+    output logic            wr_idle_o,      // no write granted and unanswered
     // Overlap lookup of a waiting load
-    input  ld_req_t                      ld_req_i,        // address and size (valid not used)
-    output logic                         ld_overlap_o,    // a write in flight writes a loaded byte
+    input  ld_req_t         ld_req_i,       // address and size (valid not used)
+    output logic            ld_overlap_o,   // a write in flight writes a loaded byte
     // Write errors
-    input  logic     [BIU_ERR_CLR_W-1:0] err_clr_i,       // write one to clear: [0] pend, [1] ovf
-    output logic                         bus_err_o,       // sticky: a write error is pending
-    output logic                         bus_err_ovf_o,   // sticky: another error while pending
-    output logic     [             31:0] bus_err_addr_o,  // address of the first pending error
-    output logic                         wr_err_o,        // one cycle per write error response
-    output logic     [             31:0] wr_err_addr_o,   // its address (valid with wr_err_o)
+    output logic            wr_err_o,       // one cycle per write error response
+    output logic     [31:0] wr_err_addr_o,  // its address (valid with wr_err_o)
     // AXI4 master write channels (AW, W and b_ready driven; other fields zero)
-    output axi_req_t                     axi_req_o,       // AW, W, b_ready
-    input  axi_rsp_t                     axi_rsp_i        // aw_ready, w_ready, B
+    output axi_req_t        axi_req_o,      // AW, W, b_ready
+    input  axi_rsp_t        axi_rsp_i       // aw_ready, w_ready, B
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -268,24 +264,10 @@ module od_biu_wr
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Write errors: one-cycle report, then the sticky capture
+  // Write errors: one-cycle report of each error response with its address
   // -----------------------------------------------------------------------------------------------
   logic        err_q;
   logic [31:0] err_addr_q;
-  logic        pend_q;
-  logic        pend_d;
-  logic        ovf_q;
-  logic        ovf_d;
-  logic [31:0] cap_addr_q;
-  logic        clr_pend;
-  logic        clr_ovf;
-  logic        capture;
-
-  assign clr_pend = err_clr_i[BIU_ERR_CLR_PEND];
-  assign clr_ovf  = err_clr_i[BIU_ERR_CLR_OVF];
-  assign capture  = err_q & (~pend_q | clr_pend);
-  assign pend_d   = err_q | (pend_q & ~clr_pend);
-  assign ovf_d    = (err_q & pend_q & ~clr_pend) | (ovf_q & ~clr_ovf);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,26 +283,8 @@ module od_biu_wr
     end
   end
 
-  // The captured address is status read by software: reset for a known read value.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q     <= 1'b0;
-      ovf_q      <= 1'b0;
-      cap_addr_q <= '0;
-    end else begin
-      pend_q <= pend_d;
-      ovf_q  <= ovf_d;
-      if (capture) begin
-        cap_addr_q <= err_addr_q;
-      end
-    end
-  end
-
-  assign wr_err_o       = err_q;
-  assign wr_err_addr_o  = err_addr_q;
-  assign bus_err_o      = pend_q;
-  assign bus_err_ovf_o  = ovf_q;
-  assign bus_err_addr_o = cap_addr_q;
+  assign wr_err_o      = err_q;
+  assign wr_err_addr_o = err_addr_q;
 
   // Fields of the response and request structs that the write side does not use
   logic unused_wr;

@@ -8,7 +8,8 @@
 //   0x0400+4*ID MINT [15:0] interval (0: 65536)   0x0800+4*w PEND (write 1 sets an edge)
 //   0x0880+4*w PCLR (write 1 clears)   0x0900+4*w INSERV   0x0C00 INFO   0x0C04 CAND
 //   0x1000 BERRST [1] ovf [0] pend (write 1 clears)   0x1004 BERRADDR   0x2000 MSIP
-//   0x2008/0x200C MTIMECMP lo/hi   0x2010/0x2014 MTIME lo/hi; any other offset answers err
+//   0x2008/0x200C MTIMECMP lo/hi   0x2010/0x2014 MTIME lo/hi   0x3000 TCMSTARVE [7:0] limit of
+//   the TCM arbiters (written through tcm_limit_wr_o, read from tcm_limit_i); else err
 // irq_req_o: the candidate is above level_i and thresh_i and its class is enabled in mie.
 // Latency: source input (synchronized) to candidate and irq_req_o 2 cycles; register response
 // the cycle after the request (read data of the request cycle); writes act at its end.
@@ -19,42 +20,46 @@ module od_irq_ctrl
   import od_pkg::*;
   import od_irq_pkg::*;
 #(
-    parameter od_pkg::od_cfg_t Cfg       = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter type             reg_req_t = od_irq_pkg::od_reg_req_t,
-    parameter type             reg_rsp_t = od_irq_pkg::od_reg_rsp_t
+    parameter od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type             reg_req_t  = od_irq_pkg::od_reg_req_t,
+    parameter type             reg_rsp_t  = od_irq_pkg::od_reg_rsp_t,
+    parameter type             limit_wr_t = od_tcm_pkg::od_tcm_limit_wr_t
 ) (
     // Clock and reset
-    input  logic                            clk_i,           // core clock
-    input  logic                            rst_ni,          // asynchronous reset, active low
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset, active low
     // Interrupt sources
-    input  logic      [Cfg.irq_sources-1:0] irq_i,           // external sources, asynchronous
+    input logic [Cfg.irq_sources-1:0] irq_i,  // external sources, asynchronous
     // Imprecise bus error (BIU)
-    input  logic                            bus_err_i,       // AXI write error, one-cycle pulse
-    input  word_t                           bus_err_addr_i,  // its address
-    output logic                            bus_err_o,       // bus error pending (status)
+    input logic bus_err_i,  // AXI write error, one-cycle pulse
+    input word_t bus_err_addr_i,  // its address
+    output logic bus_err_o,  // bus error pending (status)
     // Register port (LSU, core-local region)
-    input  reg_req_t                        reg_req_i,       // request
-    output reg_rsp_t                        reg_rsp_o,       // response, the next cycle
+    input reg_req_t reg_req_i,  // request
+    output reg_rsp_t reg_rsp_o,  // response, the next cycle
     // Trap unit: level, threshold and class enables (registers of the trap unit)
-    input  irq_prio_t                       level_i,         // current level (odlevel)
-    input  irq_prio_t                       thresh_i,        // threshold (odthresh)
-    input  logic                            msie_i,          // mie.MSIE
-    input  logic                            mtie_i,          // mie.MTIE
-    input  logic                            meie_i,          // mie.MEIE
+    input irq_prio_t level_i,  // current level (odlevel)
+    input irq_prio_t thresh_i,  // threshold (odthresh)
+    input logic msie_i,  // mie.MSIE
+    input logic mtie_i,  // mie.MTIE
+    input logic meie_i,  // mie.MEIE
     // Trap unit: candidate and request
-    output logic                            cand_valid_o,    // a candidate is presented
-    output irq_id_t                         cand_id_o,       // its ID
-    output irq_prio_t                       cand_prio_o,     // its effective priority
-    output logic                            irq_req_o,       // the candidate is to be taken
+    output logic cand_valid_o,  // a candidate is presented
+    output irq_id_t cand_id_o,  // its ID
+    output irq_prio_t cand_prio_o,  // its effective priority
+    output logic irq_req_o,  // the candidate is to be taken
     // Trap unit: claim and complete
-    input  logic                            claim_i,         // the handler of claim_id_i entered
-    input  irq_id_t                         claim_id_i,      // claimed ID
-    input  logic                            complete_i,      // the handler of complete_id_i returns
-    input  irq_id_t                         complete_id_i,   // completed ID
+    input logic claim_i,  // the handler of claim_id_i entered
+    input irq_id_t claim_id_i,  // claimed ID
+    input logic complete_i,  // the handler of complete_id_i returns
+    input irq_id_t complete_id_i,  // completed ID
     // Interrupt pending bits for mip
-    output logic                            msip_o,          // mip.MSIP
-    output logic                            mtip_o,          // mip.MTIP
-    output logic                            meip_o           // mip.MEIP
+    output logic msip_o,  // mip.MSIP
+    output logic mtip_o,  // mip.MTIP
+    output logic meip_o,  // mip.MEIP
+    // TCM arbiters: starvation limit (TCMSTARVE)
+    output limit_wr_t tcm_limit_wr_o,  // write, to all three arbiters
+    input od_tcm_pkg::starve_cnt_t tcm_limit_i  // current limit (ITCM arbiter)
 );
 
   localparam int unsigned NExt = Cfg.irq_sources;
@@ -146,9 +151,10 @@ module od_irq_ctrl
   );
 
   od_irq_regs #(
-      .Cfg      (Cfg),
-      .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
+      .Cfg       (Cfg),
+      .reg_req_t (reg_req_t),
+      .reg_rsp_t (reg_rsp_t),
+      .limit_wr_t(limit_wr_t)
   ) u_regs (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -176,7 +182,9 @@ module od_irq_ctrl
       .bus_err_i     (bus_err_i),
       .bus_err_addr_i(bus_err_addr_i),
       .berr_pend_o   (berr_pend),
-      .berr_wr_o     (berr_wr)
+      .berr_wr_o     (berr_wr),
+      .tcm_limit_wr_o(tcm_limit_wr_o),
+      .tcm_limit_i   (tcm_limit_i)
   );
 
   // -----------------------------------------------------------------------------------------------

@@ -1,8 +1,9 @@
 // od_irq_pkg: types, constants and the register map of the interrupt controller (doc/irq.rst).
 // Function: source IDs (external, then bus error, machine timer, software), priority and ID
 // widths, the per-source control word layout with its pack and unpack functions, the offsets of
-// the core-local registers, the register-port request and response structs and the offset decode
-// irq_reg_mapped() that the LSU can use for a precise access fault. No logic.
+// the core-local registers (TCMSTARVE included: the TCM arbiters' limit, mapped here), the
+// register-port request and response structs and the offset decode irq_reg_mapped() that the LSU
+// uses for its precise access fault. No logic.
 package od_irq_pkg;
 
   import od_pkg::*;
@@ -98,6 +99,7 @@ package od_irq_pkg;
   localparam logic [15:0] IRQ_OFF_MTIMECMP_HI = 16'h200C;
   localparam logic [15:0] IRQ_OFF_MTIME_LO = 16'h2010;
   localparam logic [15:0] IRQ_OFF_MTIME_HI = 16'h2014;
+  localparam logic [15:0] IRQ_OFF_TCMSTARVE = 16'h3000;  // TCM arbiters' starvation limit
   localparam int unsigned IRQ_BLOCK_W = 10;  // CTRL and MINT blocks: 1 KB, 256 IDs
   localparam int unsigned IRQ_VEC_W = 7;  // PEND, PCLR, INSERV blocks: 128 bytes, 8 words
 
@@ -155,7 +157,8 @@ package od_irq_pkg;
     end else begin
       hit &= (off == IRQ_OFF_INFO) || (off == IRQ_OFF_CAND) || (off == IRQ_OFF_BERRST) ||
           (off == IRQ_OFF_BERRADDR) || (off == IRQ_OFF_MSIP) || (off == IRQ_OFF_MTIMECMP_LO) ||
-          (off == IRQ_OFF_MTIMECMP_HI) || (off == IRQ_OFF_MTIME_LO) || (off == IRQ_OFF_MTIME_HI);
+          (off == IRQ_OFF_MTIMECMP_HI) || (off == IRQ_OFF_MTIME_LO) || (off == IRQ_OFF_MTIME_HI) ||
+          (off == IRQ_OFF_TCMSTARVE);
     end
     return hit;
   endfunction

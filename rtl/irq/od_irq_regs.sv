@@ -5,6 +5,8 @@
 // broadcast) and updates the bus-error status; a read selects the register (per-source words,
 // pending, in-service, INFO, CAND, bus error, or the od_mtimer block's answer). The response
 // register holds valid, read data and err (unmapped offset) for the cycle after the request.
+// TCMSTARVE: a write with be[0] drives tcm_limit_wr_o (the arbiters hold the limit); a read
+// returns tcm_limit_i (the ITCM arbiter's limit_o).
 // Bus error: bus_err_i sets the pending bit and, when it was clear, captures bus_err_addr_i; a
 // second error while pending sets overflow; a new error wins over a clear of the same cycle.
 // Latency: response one cycle after the request; writes act at the end of the request cycle.
@@ -13,46 +15,50 @@ module od_irq_regs
   import od_pkg::*;
   import od_irq_pkg::*;
 #(
-    parameter  od_pkg::od_cfg_t Cfg       = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter  type             reg_req_t = od_irq_pkg::od_reg_req_t,
-    parameter  type             reg_rsp_t = od_irq_pkg::od_reg_rsp_t,
-    localparam int unsigned     N         = irq_num_src(Cfg),
-    localparam int unsigned     NW        = irq_num_words(Cfg)
+    parameter  od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter  type             reg_req_t  = od_irq_pkg::od_reg_req_t,
+    parameter  type             reg_rsp_t  = od_irq_pkg::od_reg_rsp_t,
+    parameter  type             limit_wr_t = od_tcm_pkg::od_tcm_limit_wr_t,
+    localparam int unsigned     N          = irq_num_src(Cfg),
+    localparam int unsigned     NW         = irq_num_words(Cfg)
 ) (
     // Clock and reset
-    input  logic              clk_i,           // clock
-    input  logic              rst_ni,          // asynchronous reset, active low
+    input logic clk_i,  // clock
+    input logic rst_ni,  // asynchronous reset, active low
     // Register port
-    input  reg_req_t          reg_req_i,       // request
-    output reg_rsp_t          reg_rsp_o,       // response, the cycle after the request
+    input reg_req_t reg_req_i,  // request
+    output reg_rsp_t reg_rsp_o,  // response, the cycle after the request
     // Source state (read)
-    input  irq_ctrl_t [N-1:0] ctrl_i,          // configuration
-    input  irq_mint_t [N-1:0] mint_i,          // morph interval
-    input  logic      [N-1:0] pending_i,       // pending
-    input  logic      [N-1:0] ins_i,           // in service
-    input  logic      [N-1:0] req_i,           // requesting
-    input  irq_prio_t [N-1:0] prio_i,          // effective priority
+    input irq_ctrl_t [N-1:0] ctrl_i,  // configuration
+    input irq_mint_t [N-1:0] mint_i,  // morph interval
+    input logic [N-1:0] pending_i,  // pending
+    input logic [N-1:0] ins_i,  // in service
+    input logic [N-1:0] req_i,  // requesting
+    input irq_prio_t [N-1:0] prio_i,  // effective priority
     // Candidate (read)
-    input  logic              cand_valid_i,    // candidate valid
-    input  irq_id_t           cand_id_i,       // candidate ID
-    input  irq_prio_t         cand_prio_i,     // candidate priority
-    input  logic              irq_req_i,       // request to the trap unit
+    input logic cand_valid_i,  // candidate valid
+    input irq_id_t cand_id_i,  // candidate ID
+    input irq_prio_t cand_prio_i,  // candidate priority
+    input logic irq_req_i,  // request to the trap unit
     // Timer block (od_mtimer) read answer
-    input  logic              tmr_hit_i,       // the request addresses the timer block
-    input  word_t             tmr_data_i,      // its read data
+    input logic tmr_hit_i,  // the request addresses the timer block
+    input word_t tmr_data_i,  // its read data
     // Writes to the sources
-    output logic      [N-1:0] ctrl_we_o,       // control word write
-    output logic      [N-1:0] mint_we_o,       // interval write
-    output logic      [N-1:0] pset_o,          // set the edge latch
-    output logic      [N-1:0] pclr_o,          // clear the edge latch
-    output logic      [N-1:0] pclr_wr_o,       // the PCLR word of the source is written
-    output word_t             wdata_o,         // write data
-    output logic      [  3:0] be_o,            // byte enables
+    output logic [N-1:0] ctrl_we_o,  // control word write
+    output logic [N-1:0] mint_we_o,  // interval write
+    output logic [N-1:0] pset_o,  // set the edge latch
+    output logic [N-1:0] pclr_o,  // clear the edge latch
+    output logic [N-1:0] pclr_wr_o,  // the PCLR word of the source is written
+    output word_t wdata_o,  // write data
+    output logic [3:0] be_o,  // byte enables
     // Bus-error capture
-    input  logic              bus_err_i,       // AXI write error (one-cycle pulse)
-    input  word_t             bus_err_addr_i,  // its address
-    output logic              berr_pend_o,     // bus error pending
-    output logic              berr_wr_o        // BERRST is written this cycle
+    input logic bus_err_i,  // AXI write error (one-cycle pulse)
+    input word_t bus_err_addr_i,  // its address
+    output logic berr_pend_o,  // bus error pending
+    output logic berr_wr_o,  // BERRST is written this cycle
+    // TCM starvation limit (TCMSTARVE)
+    output limit_wr_t tcm_limit_wr_o,  // write of the limit, to all three arbiters
+    input od_tcm_pkg::starve_cnt_t tcm_limit_i  // current limit (ITCM arbiter)
 );
 
   localparam int unsigned IdW = $clog2(N);
@@ -69,6 +75,9 @@ module od_irq_regs
   end
   if (Cfg.periph_bytes < IRQ_REGION_MIN) begin : g_check_region
     $error("od_irq_regs: the core-local region is too small for the register map");
+  end
+  if ($bits(limit_wr_t) != $bits(od_tcm_pkg::od_tcm_limit_wr_t)) begin : g_check_limit
+    $error("od_irq_regs: limit_wr_t must have the layout of od_tcm_limit_wr_t");
   end
   if ((N > (1 << BlkIdxW)) || (NW > (1 << VecIdxW))) begin : g_check_blocks
     $error("od_irq_regs: more sources than the register blocks hold");
@@ -92,6 +101,7 @@ module od_irq_regs
   logic               sel_cand;
   logic               sel_berrst;
   logic               sel_berraddr;
+  logic               sel_starve;
   logic               hit;
 
   assign off = {reg_req_i.addr[OffW-1:2], 2'b00};
@@ -110,9 +120,10 @@ module od_irq_regs
   assign sel_cand = in_map && (off == IRQ_OFF_CAND);
   assign sel_berrst = in_map && (off == IRQ_OFF_BERRST);
   assign sel_berraddr = in_map && (off == IRQ_OFF_BERRADDR);
+  assign sel_starve = in_map && (off == IRQ_OFF_TCMSTARVE);
 
   assign hit = sel_ctrl | sel_mint | sel_pend | sel_pclr | sel_insv | sel_info | sel_cand |
-      sel_berrst | sel_berraddr | tmr_hit_i;
+      sel_berrst | sel_berraddr | sel_starve | tmr_hit_i;
 
   // -----------------------------------------------------------------------------------------------
   // Write strobes to the sources
@@ -171,6 +182,17 @@ module od_irq_regs
   end
 
   assign berr_pend_o = berr_pend_q;
+
+  // -----------------------------------------------------------------------------------------------
+  // TCM starvation limit: the arbiters hold it (reset value there); the field is byte 0
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned LimW = $bits(od_tcm_pkg::starve_cnt_t);
+
+  always_comb begin
+    tcm_limit_wr_o       = '0;
+    tcm_limit_wr_o.we    = wr & sel_starve & reg_req_i.be[0];
+    tcm_limit_wr_o.limit = reg_req_i.wdata[LimW-1:0];
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Read multiplexer
@@ -241,6 +263,7 @@ module od_irq_regs
       sel_cand:     rdata = cand_word;
       sel_berrst:   rdata = {30'd0, berr_ovf_q, berr_pend_q};
       sel_berraddr: rdata = berr_addr_q;
+      sel_starve:   rdata = 32'(tcm_limit_i);
       tmr_hit_i:    rdata = tmr_data_i;
       default:      rdata = '0;
     endcase
@@ -294,6 +317,7 @@ module od_irq_regs
         sel_cand,
         sel_berrst,
         sel_berraddr,
+        sel_starve,
         tmr_hit_i
       }
   ))

@@ -1,4 +1,5 @@
 rtl/lsu/od_agu_upd.sv
 rtl/lsu/od_agu.sv
 rtl/lsu/od_store_buffer.sv
+rtl/lsu/od_lsu_periph.sv
 rtl/lsu/od_lsu.sv

@@ -1,20 +1,20 @@
 // od_lsu: load-store unit of slot 0: address generation (od_agu), region decode and faults, the
 // X/Y DTCM reads issued in E1 straight from the AGU address (the core port of a DTCM arbiter
 // needs no grant), data-side ITCM loads in E2, store-to-load forwarding and load alignment in
-// E2, and the store buffer (od_store_buffer) that stores enter when they commit at W.
+// E2, the store buffer (od_store_buffer) that stores enter at commit, the AXI accesses through
+// the BIU (od_biu) and the core-local register port (periph_*, od_irq_ctrl; od_lsu_periph).
 // Latency: a TCM load returns its data in E2 (load-to-use two cycles); a data-side ITCM load
-// holds E2 until the cycle after its grant (one cycle when granted at once). The dual X/Y load
-// reads one X and one Y word in the same E1 cycle and sustains one per cycle.
-// Handshakes: e1_hold_o and e2_hold_o depend on registered state only (the E1 instruction class,
-// the LSU's own stage and buffer state, the BIU's registered response and write-idle bits).
-// Pointer updates and stores take effect with commit_i; killed and predicated-off instructions
-// have no effect. Loads and stores to AXI space go through the BIU (od_biu): a load is requested
-// from its second E2 cycle and holds E2 until its response (L + 4 cycles in E2 for a slave
-// latency L; a bus error is a precise load access fault); a store enters the buffer like a TCM
-// store and drains to the BIU as a posted write. The core-local region faults for now.
-// The rvalid bits of the TCM responses are known from the LSU's own state (DTCM data comes in
-// the first E2 cycle, the ITCM line the cycle after the grant); they are read by the assertions
-// only: the waiver covers the port list.
+// holds E2 until the cycle after its grant; the dual X/Y load sustains one per cycle. An AXI load
+// is requested from its second E2 cycle and holds E2 until its response (L + 4 cycles for a slave
+// latency L); AXI stores drain from the buffer as posted writes. A core-local load requests from
+// the E2 registers and holds E2 one cycle (data from the response); a core-local store bypasses
+// the buffer: a one-entry register loaded at commit presents it in the next cycle, ahead of an
+// E2 load, which waits. Unmapped core-local offsets take a precise access fault in E2.
+// Handshakes: e1_hold_o and e2_hold_o depend on registered state only. Pointer updates and
+// stores take effect with commit_i; killed and predicated-off instructions have no effect, and
+// a killed access never reaches the BIU or the register port. The rvalid bits of the TCM
+// responses are known from the LSU's own state; they are read by the assertions only: the
+// waiver covers the port list.
 /* verilator lint_off UNUSEDSIGNAL */
 module od_lsu
   import od_pkg::*;
@@ -33,7 +33,9 @@ module od_lsu
     parameter type             itcm_rsp_t   = od_tcm_pkg::od_itcm_rsp_t,
     parameter type             biu_ld_req_t = od_biu_pkg::od_biu_ld_req_t,
     parameter type             biu_ld_rsp_t = od_biu_pkg::od_biu_ld_rsp_t,
-    parameter type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t
+    parameter type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t,
+    parameter type             reg_req_t    = od_irq_pkg::od_reg_req_t,
+    parameter type             reg_rsp_t    = od_irq_pkg::od_reg_rsp_t
 ) (
     // Clock and reset
     input  logic        clk_i,              // clock
@@ -83,7 +85,10 @@ module od_lsu
     input  logic        biu_ld_overlap_i,   // a write in flight overlaps biu_ld_req_o
     output biu_st_req_t biu_st_req_o,       // store-buffer head for AXI space
     input  logic        biu_st_gnt_i,       // the BIU takes the store (posted)
-    input  logic        biu_wr_idle_i       // no AXI write in flight (registered)
+    input  logic        biu_wr_idle_i,      // no AXI write in flight (registered)
+    // Core-local register port (od_irq_ctrl)
+    output reg_req_t    periph_req_o,       // registered load or store request
+    input  reg_rsp_t    periph_rsp_i        // response the cycle after the request
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -105,10 +110,10 @@ module od_lsu
     return tcm_addr_t'(a & (tcm_bytes(Cfg, t) - 1));
   endfunction
 
-  // Offset field of a store-buffer entry or lookup: the TCM offset, or for AXI space the low
-  // address bits (the bits above go into the entry's upper-address field)
+  // Offset field of a store-buffer entry or lookup: the TCM offset, or for AXI space and the
+  // core-local region the low address bits (the bits above go into the upper-address field)
   function automatic tcm_addr_t sb_off(word_t a, od_region_e r);
-    return (r == REGION_AXI) ? a[TCM_AW-1:0] : tcm_off(a, region_tcm(r));
+    return ((r == REGION_AXI) || (r == REGION_PERIPH)) ? a[TCM_AW-1:0] : tcm_off(a, region_tcm(r));
   endfunction
 
   function automatic od_tcm_e region_tcm(od_region_e r);
@@ -189,7 +194,9 @@ module od_lsu
   } e2_t;
 
   typedef struct packed {
-    logic           st;       // a store that commits with commit_i (not predicated off, no fault)
+    logic           st;       // a buffered store that commits with commit_i (not predicated off,
+                              // no fault, not core-local)
+    logic           pst;      // a core-local store that commits with commit_i
     od_sb_entry_t   entry;
     logic           ext;      // the store is to AXI space
     logic [HiW-1:0] addr_hi;  // its address bits above the offset
@@ -274,21 +281,27 @@ module od_lsu
   // -----------------------------------------------------------------------------------------------
   // Stalls: registered state only
   // -----------------------------------------------------------------------------------------------
-  logic            e2_st;  // committing store in E2
-  logic            w_st;  // committing store in W
+  logic            e2_st;  // committing buffered store in E2
+  logic            w_st;  // committing buffered store in W
+  logic            e2_pst;  // committing core-local store in E2
+  logic            w_pst;  // committing core-local store in W
+  logic            preg_valid;  // a committed core-local store waits in the store register
   logic [SbCntW:0] sb_claimed;  // entries held or claimed by older stores
   logic            sb_short;  // no entry left for a store in E1 at its commit
 
-  assign e2_st = e2_valid_q & e2_q.store & ~e2_q.pred_off & ~e2_q.fault;
+  assign e2_st = e2_valid_q & e2_q.store & ~e2_q.pred_off & ~e2_q.fault &
+                 (e2_q.region_x != REGION_PERIPH);
   assign w_st = w_valid_q & w_q.st;
+  assign w_pst = w_valid_q & w_q.pst;
   assign sb_claimed = {1'b0, sb_count} + (SbCntW + 1)'(e2_st) + (SbCntW + 1)'(w_st);
   assign sb_short = (sb_claimed >= (SbCntW + 1)'(SbN));
 
   // Loads yield the cycle to a forced slave slot and to the drain of a full buffer; a store waits
-  // for its entry; FENCE waits for the buffer to drain (older stores are all in it) and for every
-  // AXI write to be answered.
+  // for its entry; FENCE waits for the buffer to drain (older stores are all in it), for every
+  // AXI write to be answered and for older core-local stores to be presented.
   assign e1_hold_o = (e1_ldlike & (tcm_force_i | sb_full)) | (e1_store & sb_short) |
-                     (e1_fence & (~sb_empty | e2_st | w_st | ~biu_wr_idle_i));
+                     (e1_fence & (~sb_empty | e2_st | w_st | ~biu_wr_idle_i |
+                                  e2_pst | w_pst | preg_valid));
 
   // -----------------------------------------------------------------------------------------------
   // Address generation
@@ -337,16 +350,9 @@ module od_lsu
   );
 
   // -----------------------------------------------------------------------------------------------
-  // External accesses. AXI space goes through the BIU (E2 section below; stores through the
-  // buffer). The core-local region's units are not built, so an access there takes an access
-  // fault; they will plug in here like the BIU, holding E2 until their response.
-  // -----------------------------------------------------------------------------------------------
-  logic e1_ext_fault;  // access refused
-
-  assign e1_ext_fault = (region_x == REGION_PERIPH);
-
-  // -----------------------------------------------------------------------------------------------
-  // E1 faults: misaligned first, then access; the dual load checks its X half first
+  // E1 faults: misaligned first, then access; the dual load checks its X half first. The access
+  // fault of an unmapped core-local offset is decided in E2 from the address register (below),
+  // off the AGU path.
   // -----------------------------------------------------------------------------------------------
   logic x_mis;
   logic y_mis;
@@ -362,9 +368,6 @@ module od_lsu
       if (x_mis) begin
         e1_fault = 1'b1;
         e1_cause = e1_store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-      end else if (e1_ext_fault) begin
-        e1_fault = 1'b1;
-        e1_cause = e1_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
       end
     end else if (e1_dual) begin
       if (x_mis) begin
@@ -507,7 +510,6 @@ module od_lsu
   assign ax_overlap = ax_w_hit | ((lkup_be[0] & ax_be) != '0) | biu_ld_overlap_i;
   assign ax_raise = e2_axi & ~ax_req_q & ~ax_sent_q & ~e2_done_q & ~ax_overlap & ~kill_e2_i;
   assign ax_wait = e2_axi & ~e2_done_q & ~ax_rsp;
-  assign e2_hold_o = itcm_wait | ax_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,6 +539,54 @@ module od_lsu
   end
 
   // -----------------------------------------------------------------------------------------------
+  // Core-local accesses through the register port (od_irq_ctrl, u_periph): one request per
+  // cycle, always accepted, response in the next cycle. Every request comes from LSU registers.
+  // -----------------------------------------------------------------------------------------------
+  // Offset decode of the E2 address register: the same function as the controller's decode, so
+  // an unmapped offset is a precise access fault. It reads E2 flops only and feeds the fault and
+  // the store's commit state, not the E2 hold nor the port request (an unmapped load reads,
+  // without side effects, and gets err, which is not used: the fault is already decided; it
+  // takes the same hold cycle as a mapped load).
+  logic e2_periph;  // E2 holds a core-local load or store
+  logic e2_unmapped;  // ... whose offset is not a register: access fault
+  logic e2_pl;  // E2 holds a core-local load (mapped or not)
+  logic pl_rsp;  // the load's response is on periph_rsp_i
+  logic pl_wait;  // E2 waits for the response
+
+  assign e2_periph   = e2_valid_q & (e2_q.load | e2_q.store) & ~e2_q.dual &
+                       (e2_q.region_x == REGION_PERIPH) & ~e2_q.pred_off & ~e2_q.fault;
+  assign e2_unmapped = e2_periph & ~od_irq_pkg::irq_reg_mapped(Cfg, e2_q.addr_x);
+  assign e2_pl = e2_periph & e2_q.load;
+  assign e2_pst = e2_periph & e2_q.store & ~e2_unmapped;
+
+  // Core-local stores bypass the store buffer: u_periph's store register presents a committed
+  // store in the next cycle, ahead of an E2 load, which issues only when no older core-local
+  // store is in W or in the register, and never in a cycle with kill_e2_i.
+  od_lsu_periph #(
+      .reg_req_t(reg_req_t)
+  ) u_periph (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .e2_pl_i  (e2_pl),
+      .e2_done_i(e2_done_q),
+      .e2_chg_i (e2_load | e2_clr),
+      .kill_e2_i(kill_e2_i),
+      .e2_addr_i(e2_q.addr_x),
+      .pl_wait_o(pl_wait),
+      .pl_rsp_o (pl_rsp),
+      .w_pst_i  (w_pst),
+      .commit_i (commit_i),
+      .w_addr_i ({w_q.addr_hi, w_q.entry.addr}),
+      .w_be_i   (w_q.entry.be),
+      .w_wdata_i(w_q.entry.data),
+      .busy_o   (preg_valid),
+      .req_o    (periph_req_o)
+  );
+
+  // E2 waits for a data-side ITCM read, an AXI response or a core-local response
+  assign e2_hold_o = itcm_wait | ax_wait | pl_wait;
+
+  // -----------------------------------------------------------------------------------------------
   // E2 load data: RAM word, forwarding from the W store (youngest) and the buffer, merge, align
   // -----------------------------------------------------------------------------------------------
   logic             data_now;  // the load's read data is on the response ports this cycle
@@ -549,7 +599,7 @@ module od_lsu
   word_t            res_y;
 
   assign data_now = e2_valid_q & e2_q.load & ~e2_done_q &
-                    (e2_itcm ? itcm_gnt_q : (e2_axi ? ax_rsp : e2_first_q));
+                    (e2_itcm ? itcm_gnt_q : (e2_axi ? ax_rsp : (e2_pl ? pl_rsp : e2_first_q)));
 
   always_comb begin
     case (e2_q.region_x)
@@ -557,7 +607,7 @@ module od_lsu
       x_raw = e2_q.addr_x[2] ? itcm_core_rsp_i.rdata[LineW-1:32] : itcm_core_rsp_i.rdata[31:0];
       REGION_YDTCM: x_raw = ydtcm_core_rsp_i.rdata;
       REGION_XDTCM: x_raw = xdtcm_core_rsp_i.rdata;
-      REGION_PERIPH: x_raw = xdtcm_core_rsp_i.rdata;  // faulting access: data unused
+      REGION_PERIPH: x_raw = periph_rsp_i.rdata;
       REGION_AXI: x_raw = e2_q.addr_x[2] ? biu_ld_rsp_i.data[63:32] : biu_ld_rsp_i.data[31:0];
       default: x_raw = xdtcm_core_rsp_i.rdata;
     endcase
@@ -566,17 +616,26 @@ module od_lsu
   assign y_raw           = ydtcm_core_rsp_i.rdata;
   assign lkup_tcm[0]     = region_tcm(e2_q.region_x);
   assign lkup_addr[0]    = sb_off(e2_q.addr_x, e2_q.region_x);
-  assign lkup_ext[0]     = (e2_q.region_x == REGION_AXI);
+  // A core-local load looks up as an AXI-space word with its full address, which no buffer entry
+  // can hold (core-local stores never enter the buffer), so it forwards nothing without a gate on
+  // the lookup output.
+  assign lkup_ext[0]     = (e2_q.region_x == REGION_AXI) | (e2_q.region_x == REGION_PERIPH);
   assign lkup_addr_hi[0] = e2_q.addr_x[XLEN-1:TCM_AW];
   assign lkup_tcm[1]     = TCM_YDTCM;
   assign lkup_addr[1]    = tcm_off(e2_q.addr_y, TCM_YDTCM);
   assign lkup_ext[1]     = 1'b0;
   assign lkup_addr_hi[1] = '0;
 
+  // The W store forwards to a core-local load neither: its lookup TCM and offset could equal an
+  // X DTCM store's (the mask is on registered operands, off the lookup path).
+  logic [1:0] fwd_ok;
+
+  assign fwd_ok = {1'b1, e2_q.region_x != REGION_PERIPH};
+
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       w_match[p]  = w_st & ~w_q.ext & (w_q.entry.tcm == lkup_tcm[p]) &
-                    (w_q.entry.addr[TCM_AW-1:2] == lkup_addr[p][TCM_AW-1:2]);
+                    (w_q.entry.addr[TCM_AW-1:2] == lkup_addr[p][TCM_AW-1:2]) & fwd_ok[p];
       fwd_be[p] = lkup_be[p] | (w_match[p] ? w_q.entry.be : 4'b0000);
       fwd_data[p] = merge_bytes(lkup_data[p], w_match[p] ? w_q.entry.be : 4'b0000, w_q.entry.data);
     end
@@ -630,8 +689,8 @@ module od_lsu
     rsp_o.valid    = e2_valid_q;
     rsp_o.rdata    = e2_q.arrd ? e2_q.arrd_value : (e2_done_q ? hold_x_q : res_x);
     rsp_o.rdata_y  = e2_done_q ? hold_y_q : res_y;
-    rsp_o.fault    = e2_valid_q & (e2_q.fault | ax_err) & ~e2_q.pred_off;
-    rsp_o.cause    = e2_q.fault ? e2_q.cause : EXC_LOAD_ACCESS;
+    rsp_o.fault    = e2_valid_q & (e2_q.fault | ax_err | e2_unmapped) & ~e2_q.pred_off;
+    rsp_o.cause    = e2_q.fault ? e2_q.cause : (e2_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS);
     rsp_o.tval     = e2_q.fault ? e2_q.tval : e2_q.addr_x;
     rsp_o.addr     = e2_q.addr_x;
     rsp_o.addr_y   = e2_q.addr_y;
@@ -652,6 +711,7 @@ module od_lsu
 
   always_comb begin
     w_d.st         = e2_st;
+    w_d.pst        = e2_pst;
     w_d.entry.tcm  = region_tcm(e2_q.region_x);
     w_d.entry.addr = sb_off({e2_q.addr_x[XLEN-1:2], 2'b00}, e2_q.region_x);
     w_d.entry.be   = e2_q.be;
@@ -744,6 +804,27 @@ module od_lsu
   a_axi_req_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ax_req_q |-> e2_axi)
   else $error("od_lsu: BIU load request for an access that is not an AXI load");
+
+  // The register port (the request rules are u_periph's): a store holds a mapped offset only; a
+  // response with err belongs to an unmapped load, which takes its access fault.
+  a_periph_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    periph_req_o.valid && periph_req_o.we |-> od_irq_pkg::irq_reg_mapped(
+      Cfg, periph_req_o.addr
+  ))
+  else $error("od_lsu: core-local store to an unmapped offset");
+
+  a_periph_err_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    periph_rsp_i.valid && periph_rsp_i.err |-> e2_unmapped && rsp_o.fault)
+  else $error("od_lsu: core-local error response without the access fault");
+
+  // A core-local response comes only for the load waiting in E2.
+  a_periph_rsp_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) periph_rsp_i.valid && !pl_rsp |-> $past(
+      periph_req_o.valid && periph_req_o.we
+  ))
+  else $error("od_lsu: core-local read response without its load in E2");
 
   // Commit comes with W advancing.
   a_commit_adv :

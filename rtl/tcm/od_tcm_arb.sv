@@ -1,11 +1,14 @@
-// od_tcm_arb: bank arbiter of one TCM (two banks), with the AXI-slave starvation counter.
-// Function: each bank is arbitrated independently every cycle. Priority per bank: core port and
-// fetch (core-class reads), the pending write of a busy bank, the slave in a forced cycle, the
-// drain when the store buffer is full, a starving slave, the drain, the slave, debug. A busy bank
-// (partial write pending) grants only core-class reads. A slave request refused for limit cycles
-// raises starve_o; the OR of all arbiters' starve_o (force_i) sets force_q for the next cycle,
-// at least limit + 1 cycles after the previous forced cycle. In a forced cycle core_gnt_o and the
-// fetch grant are low, so the core loses at most one cycle in limit + 1.
+// od_tcm_arb: bank arbiter of one TCM (two banks) with the starvation counters of the AXI slave
+// and debug requesters and the forced slot.
+// Function: each bank is arbitrated independently every cycle: core port and fetch (core-class
+// reads) first; a busy bank (held merged word) grants nothing else, except a forced read; then
+// the forced candidate in a forced cycle, the drain when the store buffer is full, a starving
+// candidate, the drain, the slave, debug. The candidates of a bank are its slave port and the
+// debug port; a contest of both alternates. A slave or debug request refused for limit cycles
+// raises starve_o; the OR of all arbiters' starve_o (force_i) sets force_q for the next cycle, at
+// least limit + 1 cycles after the previous forced cycle; a forced cycle refuses core_gnt_o and
+// the fetch grant, so the core loses at most one cycle in limit + 1. A partial write of another
+// requester is not granted at a bank whose candidate is near its limit or lost a forced cycle.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
 // fetch grant depend on registered state only. Drain, slave and debug hold their request until
 // granted.
@@ -112,6 +115,14 @@ module od_tcm_arb
   starve_cnt_t          limit_d;
   starve_cnt_t [NB-1:0] wait_q;  // cycles the slave request of each bank has waited
   starve_cnt_t [NB-1:0] wait_d;
+  starve_cnt_t          dwait_q;  // cycles the debug request has waited
+  starve_cnt_t          dwait_d;
+  logic        [NB-1:0] slost_q;  // the slave request of the bank was refused in a forced cycle
+  logic        [NB-1:0] slost_d;
+  logic                 dlost_q;  // the debug request was refused in a forced cycle
+  logic                 dlost_d;
+  logic        [NB-1:0] gprio_q;  // debug wins the next contest with the slave at the bank
+  logic        [NB-1:0] gprio_d;
   port_sel_t   [NB-1:0] rd_sel_q;  // port whose read each bank did last cycle
   port_sel_t   [NB-1:0] rd_sel_d;
 
@@ -154,16 +165,35 @@ module od_tcm_arb
   logic [NB-1:0] d_req;  // drain to the bank
   logic [NB-1:0] s_req;  // slave request of the bank
   logic [NB-1:0] g_req;  // debug to the bank
-  logic [NB-1:0] starving;  // slave of the bank has waited its limit
+  logic [NB-1:0] s_near;  // slave of the bank near its limit (or it lost a forced cycle)
+  logic [NB-1:0] g_near;  // debug, at its bank, near its limit (or it lost a forced cycle)
+  logic [NB-1:0] s_starv;  // slave of the bank has waited its limit
+  logic [NB-1:0] g_starv;  // debug, at its bank, has waited its limit
+  logic          lim_on;  // forcing enabled (limit not 0)
+  logic          d_part;  // the drain's write is partial (read-modify-write)
+  logic          g_part;  // the debug request is a partial write
+  logic [NB-1:0] s_part;  // the slave request of the bank is a partial write
+
+  function automatic logic is_part(logic we, logic [BeW-1:0] be);
+    return we & (be != '1);
+  endfunction
+
+  assign lim_on = (limit_q != '0);
+  assign d_part = is_part(drain_req_i.we, drain_req_i.be);
+  assign g_part = is_part(dbg_req_i.we, dbg_req_i.be);
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      c_req[b]    = core_req_i.valid & core_gnt_o & on_bank(core_req_i.addr, 1'(b));
-      f_req[b]    = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
-      d_req[b]    = drain_req_i.valid & on_bank(drain_req_i.addr, 1'(b));
-      s_req[b]    = slv_req_i[b].valid;
-      g_req[b]    = dbg_req_i.valid & on_bank(dbg_req_i.addr, 1'(b));
-      starving[b] = (limit_q != '0) & (wait_q[b] >= limit_q);
+      c_req[b]   = core_req_i.valid & core_gnt_o & on_bank(core_req_i.addr, 1'(b));
+      f_req[b]   = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
+      d_req[b]   = drain_req_i.valid & on_bank(drain_req_i.addr, 1'(b));
+      s_req[b]   = slv_req_i[b].valid;
+      g_req[b]   = dbg_req_i.valid & on_bank(dbg_req_i.addr, 1'(b));
+      s_part[b]  = is_part(slv_req_i[b].we, slv_req_i[b].be);
+      s_near[b]  = s_req[b] & lim_on & (({1'b0, wait_q[b]} + 9'd1 >= {1'b0, limit_q}) | slost_q[b]);
+      g_near[b]  = g_req[b] & lim_on & (({1'b0, dwait_q} + 9'd1 >= {1'b0, limit_q}) | dlost_q);
+      s_starv[b] = s_req[b] & lim_on & (wait_q[b] >= limit_q);
+      g_starv[b] = g_req[b] & lim_on & (dwait_q >= limit_q);
     end
   end
 
@@ -171,25 +201,61 @@ module od_tcm_arb
   // Selection per bank. The non-core choice depends on early or registered inputs only; the core
   // request (late, from the AGU) enters last, through one priority level.
   // -----------------------------------------------------------------------------------------------
+  // The forced slot gives each bank one cycle for its candidates (slave port, debug). A partial
+  // write takes two bank cycles (read, then the merged write in a cycle without a read), so
+  // a bank the core reads in every cycle finishes a held merged word only in a forced cycle: the
+  // forced cycle writes it unless every candidate is a read (reads are served while busy). To
+  // keep that case rare, a partial write of another requester is not started at a bank whose
+  // candidate is near its limit or lost a forced cycle (so such a bank is idle at the next
+  // forced cycle), and a contest of slave and debug alternates (gprio_q).
+  logic      [NB-1:0] d_ok;  // drain may be granted at the bank
+  logic      [NB-1:0] s_ok;  // slave may be granted (outside a forced or starving choice)
+  logic      [NB-1:0] g_ok;  // debug may be granted
+  logic      [NB-1:0] s_elig;  // slave may take the forced cycle (bank idle or a read)
+  logic      [NB-1:0] g_elig;  // debug may take the forced cycle
+  logic      [NB-1:0] all_rd;  // every candidate of a busy bank is a read
+  logic      [NB-1:0] fw_s;  // forced winner: slave
+  logic      [NB-1:0] fw_g;  // forced winner: debug
+  logic      [NB-1:0] sw_s;  // starving winner: slave
+  logic      [NB-1:0] sw_g;  // starving winner: debug
   port_sel_t [NB-1:0] other_sel;  // choice among drain, slave and debug
   port_sel_t [NB-1:0] sel;  // final choice
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
+      d_ok[b]   = d_req[b] & ~(d_part & (s_near[b] | g_near[b]));
+      s_ok[b]   = s_req[b] & ~(s_part[b] & g_near[b]);
+      g_ok[b]   = g_req[b] & ~(g_part & s_near[b]);
+      all_rd[b] = ~(s_req[b] & slv_req_i[b].we) & ~(g_req[b] & dbg_req_i.we);
+      s_elig[b] = s_req[b] & (~bank_busy_i[b] | all_rd[b]);
+      g_elig[b] = g_req[b] & (~bank_busy_i[b] | all_rd[b]);
+      fw_s[b]   = s_elig[b] & ~(g_elig[b] & gprio_q[b]);
+      fw_g[b]   = g_elig[b] & ~fw_s[b];
+      sw_s[b]   = s_starv[b] & ~(g_starv[b] & gprio_q[b]);
+      sw_g[b]   = g_starv[b] & ~sw_s[b];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
       other_sel[b] = '0;
-      if (bank_busy_i[b]) begin
+      if (force_q && fw_s[b]) begin
+        other_sel[b][P_SLV] = 1'b1;
+      end else if (force_q && fw_g[b]) begin
+        other_sel[b][P_DBG] = 1'b1;
+      end else if (bank_busy_i[b]) begin
         other_sel[b] = '0;
-      end else if (force_q && s_req[b]) begin
-        other_sel[b][P_SLV] = 1'b1;
-      end else if (drain_first_i && d_req[b]) begin
+      end else if (drain_first_i && d_ok[b]) begin
         other_sel[b][P_DRAIN] = 1'b1;
-      end else if (starving[b] && s_req[b]) begin
+      end else if (sw_s[b]) begin
         other_sel[b][P_SLV] = 1'b1;
-      end else if (d_req[b]) begin
+      end else if (sw_g[b]) begin
+        other_sel[b][P_DBG] = 1'b1;
+      end else if (d_ok[b]) begin
         other_sel[b][P_DRAIN] = 1'b1;
-      end else if (s_req[b]) begin
+      end else if (s_ok[b]) begin
         other_sel[b][P_SLV] = 1'b1;
-      end else if (g_req[b]) begin
+      end else if (g_ok[b]) begin
         other_sel[b][P_DBG] = 1'b1;
       end
     end
@@ -285,6 +351,12 @@ module od_tcm_arb
   // Starvation counters and the forced slot
   // -----------------------------------------------------------------------------------------------
   logic [NB-1:0] starve_bank;  // slave of the bank refused in at least its limit-th cycle
+  logic          starve_dbg;  // debug refused in at least its limit-th cycle
+  logic          dbg_req;  // debug request present
+  logic          dbg_sel;  // debug granted at its bank
+
+  assign dbg_req = dbg_req_i.valid;
+  assign dbg_sel = dbg_gnt_o;
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
@@ -295,12 +367,34 @@ module od_tcm_arb
       end else begin
         wait_d[b] = wait_q[b] + starve_cnt_t'(1);
       end
-      starve_bank[b] = (limit_q != '0) & s_req[b] & ~sel[b][P_SLV] &
+      starve_bank[b] = lim_on & s_req[b] & ~sel[b][P_SLV] &
                        ({1'b0, wait_q[b]} + 9'd1 >= {1'b0, limit_q});
+      // Refused in a forced cycle: near from now on, until granted
+      slost_d[b] = s_req[b] & ~sel[b][P_SLV] & (slost_q[b] | force_q);
+      // A contest decided at the bank hands the next one to the other requester
+      if (s_req[b] && g_req[b] && sel[b][P_SLV]) begin
+        gprio_d[b] = 1'b1;
+      end else if (s_req[b] && g_req[b] && sel[b][P_DBG]) begin
+        gprio_d[b] = 1'b0;
+      end else begin
+        gprio_d[b] = gprio_q[b];
+      end
     end
   end
 
-  assign starve_o = |starve_bank;
+  always_comb begin
+    if (!dbg_req || dbg_sel) begin
+      dwait_d = '0;
+    end else if (dwait_q >= limit_q) begin
+      dwait_d = limit_q;
+    end else begin
+      dwait_d = dwait_q + starve_cnt_t'(1);
+    end
+  end
+
+  assign starve_dbg = lim_on & dbg_req & ~dbg_sel & ({1'b0, dwait_q} + 9'd1 >= {1'b0, limit_q});
+  assign dlost_d = dbg_req & ~dbg_sel & (dlost_q | force_q);
+  assign starve_o = (|starve_bank) | starve_dbg;
 
   // Forced cycles are at least limit + 1 cycles apart: gap_q counts the cycles since the last.
   assign force_d = force_i & ~force_q & (limit_q != '0) & ({1'b0, gap_q} + 9'd1 >= {1'b0, limit_q});
@@ -337,12 +431,20 @@ module od_tcm_arb
       limit_q  <= STARVE_LIMIT_RST;
       wait_q   <= '0;
       rd_sel_q <= '0;
+      dwait_q  <= '0;
+      slost_q  <= '0;
+      dlost_q  <= 1'b0;
+      gprio_q  <= '0;
     end else begin
       force_q  <= force_d;
       gap_q    <= gap_d;
       limit_q  <= limit_d;
       wait_q   <= wait_d;
       rd_sel_q <= rd_sel_d;
+      dwait_q  <= dwait_d;
+      slost_q  <= slost_d;
+      dlost_q  <= dlost_d;
+      gprio_q  <= gprio_d;
     end
   end
 
@@ -356,13 +458,30 @@ module od_tcm_arb
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sel[b]))
     else $error("od_tcm_arb: more than one grant at bank %0d", b);
 
-    // A busy bank serves core-class reads only.
-    a_busy_core_only :
+    // A busy bank serves reads only: core-class reads, and candidate reads in a forced cycle.
+    a_busy_reads_only :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      bank_busy_i[b] |-> !(sel[b][P_DRAIN] || sel[b][P_SLV] || sel[b][P_DBG])
+      bank_busy_i[b] |-> !sel[b][P_DRAIN] &&
+          (force_q || !(sel[b][P_SLV] || sel[b][P_DBG])) && !bank_req_o[b].we
     )
-    else $error("od_tcm_arb: non-core grant at busy bank %0d", b);
+    else $error("od_tcm_arb: write or non-forced non-core grant at busy bank %0d", b);
+
+    // In a forced cycle an idle bank with a candidate serves a candidate.
+    a_force_serves :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      force_q && !bank_busy_i[b] && (s_req[b] || g_req[b]) |-> sel[b][P_SLV] || sel[b][P_DBG]
+    )
+    else $error("od_tcm_arb: forced cycle without a candidate grant at idle bank %0d", b);
+
+    // No partial write of another requester starts while a candidate is near its limit.
+    a_near_no_part :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      sel[b][P_DRAIN] && d_part |-> !s_near[b] && !g_near[b]
+    )
+    else $error("od_tcm_arb: drain partial write while a candidate of bank %0d is near", b);
 
     // A slave port addresses its own bank.
     a_slv_bank :

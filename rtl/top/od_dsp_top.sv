@@ -1,10 +1,11 @@
 // od_dsp_top: Omaha-DSP core complex top level.
 // Function: instantiates the pipeline (od_core), the ITCM and the X and Y DTCM (two banks each,
 // one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave), the AXI4 master (od_biu, fetches and
-// data accesses outside the TCMs) and the reset synchronizers of both clock domains. The
-// interrupt controller and the debug unit are not at the top level yet: APB answers every access
-// with PREADY high and PSLVERR set, and the interrupt inputs are not used. doc/integration.rst
-// lists ports, clocks, resets and the memory map.
+// data accesses outside the TCMs), the core-local interrupt controller (od_irq_ctrl: the LSU's
+// register port, the trap unit's interrupt signals, the BIU's write errors, the TCM arbiters'
+// starvation limit) and the reset synchronizers of both clock domains. The debug unit is not at
+// the top level yet: APB answers every access with PREADY high and PSLVERR set.
+// doc/integration.rst lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // retire_o leaves one cycle after the instructions leave W (registered trace port).
 // Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
@@ -125,6 +126,25 @@ module od_dsp_top
   logic                       biu_st_gnt;
   logic                       biu_wr_idle;
 
+  od_irq_pkg::od_reg_req_t    periph_req;
+  od_irq_pkg::od_reg_rsp_t    periph_rsp;
+  logic                       irq_req;
+  logic                       irq_cand_valid;
+  od_irq_pkg::irq_id_t        irq_cand_id;
+  od_irq_pkg::irq_prio_t      irq_cand_prio;
+  logic                       irq_claim;
+  od_irq_pkg::irq_id_t        irq_claim_id;
+  logic                       irq_complete;
+  od_irq_pkg::irq_id_t        irq_complete_id;
+  od_irq_pkg::irq_prio_t      irq_level;
+  od_irq_pkg::irq_prio_t      irq_thresh;
+  logic                       irq_msie;
+  logic                       irq_mtie;
+  logic                       irq_meie;
+  logic                       irq_msip;
+  logic                       irq_mtip;
+  logic                       irq_meip;
+
   od_core #(
       .Cfg(Cfg)
   ) u_core (
@@ -164,6 +184,24 @@ module od_dsp_top
       .biu_st_req_o       (biu_st_req),
       .biu_st_gnt_i       (biu_st_gnt),
       .biu_wr_idle_i      (biu_wr_idle),
+      .periph_req_o       (periph_req),
+      .periph_rsp_i       (periph_rsp),
+      .irq_req_i          (irq_req),
+      .irq_cand_valid_i   (irq_cand_valid),
+      .irq_cand_id_i      (irq_cand_id),
+      .irq_cand_prio_i    (irq_cand_prio),
+      .irq_msip_i         (irq_msip),
+      .irq_mtip_i         (irq_mtip),
+      .irq_meip_i         (irq_meip),
+      .irq_claim_o        (irq_claim),
+      .irq_claim_id_o     (irq_claim_id),
+      .irq_complete_o     (irq_complete),
+      .irq_complete_id_o  (irq_complete_id),
+      .irq_level_o        (irq_level),
+      .irq_thresh_o       (irq_thresh),
+      .irq_msie_o         (irq_msie),
+      .irq_mtie_o         (irq_mtie),
+      .irq_meie_o         (irq_meie),
       .sleep_o            (core_sleep),
       .retire_o           (core_retire)
   );
@@ -171,9 +209,6 @@ module od_dsp_top
   // ---------------------------------------------------------------------------------------------
   // BIU: AXI4 master for fetch, loads and stores outside the TCMs and the core-local region
   // ---------------------------------------------------------------------------------------------
-  logic        biu_bus_err;
-  logic        biu_bus_err_ovf;
-  logic [31:0] biu_bus_err_addr;
   logic        biu_wr_err;
   logic [31:0] biu_wr_err_addr;
 
@@ -194,10 +229,6 @@ module od_dsp_top
       .st_req_i        (biu_st_req),
       .st_gnt_o        (biu_st_gnt),
       .wr_idle_o       (biu_wr_idle),
-      .err_clr_i       ('0),
-      .bus_err_o       (biu_bus_err),
-      .bus_err_ovf_o   (biu_bus_err_ovf),
-      .bus_err_addr_o  (biu_bus_err_addr),
       .wr_err_o        (biu_wr_err),
       .wr_err_addr_o   (biu_wr_err_addr),
       .axi_req_o       (axim_req_o),
@@ -205,16 +236,51 @@ module od_dsp_top
   );
 
   // ---------------------------------------------------------------------------------------------
-  // TCM arbiters and banks
+  // Core-local interrupt controller: register port of the LSU (core-local region), interrupt
+  // signals of the trap unit, write errors of the BIU, starvation limit of the TCM arbiters
   // ---------------------------------------------------------------------------------------------
   od_tcm_pkg::od_tcm_limit_wr_t limit_wr;
-  logic                         itcm_starve;
-  logic                         xdtcm_starve;
-  logic                         ydtcm_starve;
-  logic                         tcm_force_any;
+  od_tcm_pkg::starve_cnt_t      itcm_limit;
 
-  // The starvation limit keeps its reset value until a configuration register drives it.
-  assign limit_wr      = '0;
+  od_irq_ctrl #(
+      .Cfg(Cfg)
+  ) u_irq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .irq_i         (irq_i),
+      .bus_err_i     (biu_wr_err),
+      .bus_err_addr_i(biu_wr_err_addr),
+      .bus_err_o     (bus_err_o),
+      .reg_req_i     (periph_req),
+      .reg_rsp_o     (periph_rsp),
+      .level_i       (irq_level),
+      .thresh_i      (irq_thresh),
+      .msie_i        (irq_msie),
+      .mtie_i        (irq_mtie),
+      .meie_i        (irq_meie),
+      .cand_valid_o  (irq_cand_valid),
+      .cand_id_o     (irq_cand_id),
+      .cand_prio_o   (irq_cand_prio),
+      .irq_req_o     (irq_req),
+      .claim_i       (irq_claim),
+      .claim_id_i    (irq_claim_id),
+      .complete_i    (irq_complete),
+      .complete_id_i (irq_complete_id),
+      .msip_o        (irq_msip),
+      .mtip_o        (irq_mtip),
+      .meip_o        (irq_meip),
+      .tcm_limit_wr_o(limit_wr),
+      .tcm_limit_i   (itcm_limit)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // TCM arbiters and banks
+  // ---------------------------------------------------------------------------------------------
+  logic itcm_starve;
+  logic xdtcm_starve;
+  logic ydtcm_starve;
+  logic tcm_force_any;
+
   assign tcm_force_any = itcm_starve | xdtcm_starve | ydtcm_starve;
   assign evt_conflict  = itcm_conflict | xdtcm_conflict | ydtcm_conflict;
 
@@ -274,9 +340,10 @@ module od_dsp_top
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Outputs left open: debug grants and responses (no debug unit yet), the
-  // limit read-back (no configuration register yet), and the ITCM and Y DTCM copies of the
-  // forced-slot state and stolen-slot event (equal to the X DTCM ones, which are used).
+  // Outputs left open: debug grants and responses (no debug unit yet), and the X and Y DTCM
+  // copies of the limit and the ITCM and Y DTCM copies of the forced-slot state and stolen-slot
+  // event (all three arbiters take the same limit write and the same force_i, so the copies are
+  // equal to the ones used).
   od_tcm_arb #(
       .Cfg  (Cfg),
       .Tcm  (od_tcm_pkg::TCM_ITCM),
@@ -306,7 +373,7 @@ module od_dsp_top
       .force_i       (tcm_force_any),
       .force_o       (),
       .limit_wr_i    (limit_wr),
-      .limit_o       (),
+      .limit_o       (itcm_limit),
       .evt_conflict_o(itcm_conflict),
       .evt_stolen_o  ()
   );
@@ -471,16 +538,13 @@ module od_dsp_top
     apb_rsp_o.pslverr = 1'b1;
   end
 
-  // No debug unit: the core is never halted. The imprecise bus error is the BIU's sticky status.
-  assign halted_o  = 1'b0;
-  assign bus_err_o = biu_bus_err;
-  assign sleep_o   = core_sleep;
+  // No debug unit: the core is never halted. bus_err_o is the controller's BERRST pending bit.
+  assign halted_o = 1'b0;
+  assign sleep_o  = core_sleep;
 
-  // Inputs of the units not built yet (APB requests, interrupt sources), the debug-domain reset
-  // and the BIU's error capture and per-error report (for the core-local status register and the
-  // interrupt controller) are collected here to make their non-use explicit.
+  // Inputs of the unit not built yet (APB requests) and the debug-domain reset are collected here
+  // to make their non-use explicit.
   logic unused_inputs;
-  assign unused_inputs = ^{apb_req_i, irq_i, rst_dbg_n, biu_bus_err_ovf, biu_bus_err_addr,
-                           biu_wr_err, biu_wr_err_addr};
+  assign unused_inputs = ^{apb_req_i, rst_dbg_n};
 
 endmodule

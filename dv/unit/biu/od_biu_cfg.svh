@@ -24,7 +24,6 @@ class od_biu_cfg;
   int unsigned hot_p = 600;  // the address is one of HotWords words (overlaps)
   int unsigned hot_words = 4;
   int unsigned data_err_p = 30;  // the access is in an error window
-  int unsigned clr_p = 20;  // an error clear (random bits) in a cycle
   // reset pulses under traffic: one in reset_gap cycles on average (0: none)
   int unsigned reset_gap = 0;
   // measurement: 0 none, 1 fetch throughput, 2 store throughput, 3 load latency
@@ -92,9 +91,7 @@ class od_biu_cfg;
         c.wr_err_p    = 200;
         c.data_err_p  = 200;
         c.fetch_err_p = 200;
-        c.clr_p       = 60;
-        c.need = '{"fetch_err", "load_err", "wr_err", "wr_err_ovf", "err_clear",
-                   "err_clear_with_new"};
+        c.need = '{"fetch_err", "load_err", "wr_err"};
       end
       "long_latency": begin
         c.lat_min = 20;
@@ -136,7 +133,6 @@ class od_biu_cfg;
         c.fence_p    = 0;
         c.hot_p      = 0;
         c.data_err_p = 0;
-        c.clr_p      = 0;
         c.perf       = 2;
         c.need       = '{"store_b"};
       end

@@ -18,10 +18,6 @@ interface od_biu_if
   logic        st_gnt;
   logic        wr_idle;
   // write errors
-  logic [ 1:0] err_clr;
-  logic        bus_err;
-  logic        bus_err_ovf;
-  logic [31:0] bus_err_addr;
   logic        wr_err;
   logic [31:0] wr_err_addr;
   // AXI4 master port

@@ -33,7 +33,6 @@ class od_biu_test;
     vif.line_req = '0;
     vif.ld_req   = '0;
     vif.st_req   = '0;
-    vif.err_clr  = '0;
   endfunction
 
   // In reset every valid and every status output is inactive
@@ -42,7 +41,7 @@ class od_biu_test;
       st.error("AXI valid in reset");
     end
     if (vif.line_rsp.valid || vif.ld_rsp.valid || vif.ld_gnt || vif.st_gnt || vif.wr_err ||
-        vif.bus_err || vif.bus_err_ovf || !vif.wr_idle || vif.ld_overlap) begin
+        !vif.wr_idle || vif.ld_overlap) begin
       st.error("request-side output active in reset");
     end
   endfunction

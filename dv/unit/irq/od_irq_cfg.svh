@@ -19,6 +19,7 @@ class od_irq_cfg;
   int unsigned w_msip = 4;
   int unsigned w_timer = 4;
   int unsigned w_berrst = 3;
+  int unsigned w_starve = 2;  // TCMSTARVE writes
   // field mix of control-word writes
   int unsigned p_en = 850;
   int unsigned p_edge = 400;

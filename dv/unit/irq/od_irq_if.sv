@@ -26,4 +26,7 @@ interface od_irq_if (
   logic                    msip;
   logic                    mtip;
   logic                    meip;
+  // TCM starvation limit (TCMSTARVE): the write and the stand-in arbiter's limit register
+  od_tcm_pkg::od_tcm_limit_wr_t limit_wr;
+  od_tcm_pkg::starve_cnt_t      limit;
 endinterface

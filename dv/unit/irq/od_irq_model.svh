@@ -40,6 +40,7 @@ class od_irq_model;
   bit          berr_ovf;
   bit   [31:0] berr_addr;
   bit          meip;
+  bit   [ 7:0] starve;  // TCM arbiters' starvation limit (read back through TCMSTARVE)
   // candidate: group winners of the previous cycle, then the chosen candidate
   bit          gw_valid_q[];
   int unsigned gw_id_q[];
@@ -73,6 +74,7 @@ class od_irq_model;
   int unsigned n_drop;  // candidates dropped by a claim or a write
   int unsigned n_mtip;  // timer compare became true
   int unsigned n_berr;
+  int unsigned n_starve_wr;  // TCMSTARVE writes that reach the arbiters
 
   function new(int unsigned n_ext_i, int unsigned periph_bytes_i);
     n_ext        = n_ext_i;
@@ -134,6 +136,7 @@ class od_irq_model;
     berr_ovf   = 0;
     berr_addr  = 0;
     meip       = 0;
+    starve     = 8'd10;
     for (int unsigned g = 0; g < ngroups; g++) begin
       gw_valid_q[g] = 0;
       gw_id_q[g]    = 0;
@@ -181,7 +184,8 @@ class od_irq_model;
     if (off >= 'h800 && off < 'h820) return ((off - 'h800) / 4) < nw;
     if (off >= 'h880 && off < 'h8A0) return ((off - 'h880) / 4) < nw;
     if (off >= 'h900 && off < 'h920) return ((off - 'h900) / 4) < nw;
-    return off inside {'hC00, 'hC04, 'h1000, 'h1004, 'h2000, 'h2008, 'h200C, 'h2010, 'h2014};
+    return off inside {'hC00, 'hC04, 'h1000, 'h1004, 'h2000, 'h2008, 'h200C, 'h2010, 'h2014,
+                       'h3000};
   endfunction
 
   function bit [31:0] vec_word(int unsigned w, bit pick_ins);
@@ -241,6 +245,7 @@ class od_irq_model;
       'h200C:  return mtimecmp[63:32];
       'h2010:  return mtime[31:0];
       'h2014:  return mtime[63:32];
+      'h3000:  return {24'd0, starve};
       default: return 0;
     endcase
   endfunction
@@ -299,6 +304,8 @@ class od_irq_model;
     o.rsp_valid  = rsp_valid;
     o.rsp_rdata  = rsp_rdata;
     o.rsp_err    = rsp_err;
+    o.limit_we   = in.req_valid && in.req_we && offset(in.req_addr) == 'h3000 && in.req_be[0];
+    o.limit      = in.req_wdata[7:0];
     return o;
   endfunction
 
@@ -457,6 +464,12 @@ class od_irq_model;
       if (in.bus_err && (!berr_pend || clr_pend)) berr_addr = in.bus_err_addr;
       berr_ovf  = (in.bus_err && berr_pend && !clr_pend) || (berr_ovf && !clr_ovf);
       berr_pend = in.bus_err || (berr_pend && !clr_pend);
+    end
+
+    // TCM starvation limit: byte 0 of a TCMSTARVE write
+    if (wr && off == 'h3000 && in.req_be[0]) begin
+      starve = in.req_wdata[7:0];
+      n_starve_wr++;
     end
 
     // register response of the next cycle

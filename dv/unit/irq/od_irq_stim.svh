@@ -123,7 +123,7 @@ class od_irq_stim;
       5:       return 'h880 + 4 * rng.below(nw);
       6:       return 'h900 + 4 * rng.below(nw);
       7:       return rng.chance(500) ? 'hC00 : 'hC04;
-      8:       return rng.chance(500) ? 'h1000 : 'h1004;
+      8:       return rng.chance(300) ? 'h3000 : (rng.chance(500) ? 'h1000 : 'h1004);
       9:       return 'h2000;
       10:      return rng.chance(500) ? 'h2008 : 'h200C;
       default: return rng.chance(500) ? 'h2010 : 'h2014;
@@ -167,7 +167,7 @@ class od_irq_stim;
     int unsigned total;
     int unsigned pick;
     total = cfg.w_ctrl + cfg.w_mint + cfg.w_pend + cfg.w_pclr + cfg.w_read + cfg.w_unmapped +
-        cfg.w_msip + cfg.w_timer + cfg.w_berrst;
+        cfg.w_msip + cfg.w_timer + cfg.w_berrst + cfg.w_starve;
     pick = rng.below(total);
     if (pick < cfg.w_ctrl) begin
       ops.push_back(ctrl_op(rng.below(nsrc)));
@@ -206,6 +206,12 @@ class od_irq_stim;
     pick -= cfg.w_msip;
     if (pick < cfg.w_timer) begin
       timer_ops(m);
+      return;
+    end
+    pick -= cfg.w_timer;
+    if (pick < cfg.w_starve) begin
+      ops.push_back(req(1, 'h3000, 32'(rng.below(24)) | (rng.chance(200) ? rng.next() : 0),
+                        rng.chance(800) ? 4'h1 : rand_be()));
       return;
     end
     ops.push_back(req(1, 'h1000, 32'(rng.below(4)), rng.chance(800) ? 4'h1 : rand_be()));

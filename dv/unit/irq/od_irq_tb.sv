@@ -44,8 +44,19 @@ module od_irq_tb;
       .complete_id_i (ifc.complete_id),
       .msip_o        (ifc.msip),
       .mtip_o        (ifc.mtip),
-      .meip_o        (ifc.meip)
+      .meip_o        (ifc.meip),
+      .tcm_limit_wr_o(ifc.limit_wr),
+      .tcm_limit_i   (ifc.limit)
   );
+
+  // Stand-in for the ITCM arbiter's limit register (doc/tcm.rst: reset 10, loaded by the write)
+  always_ff @(posedge clk or negedge ifc.rst_n) begin
+    if (!ifc.rst_n) begin
+      ifc.limit <= od_tcm_pkg::STARVE_LIMIT_RST;
+    end else if (ifc.limit_wr.we) begin
+      ifc.limit <= ifc.limit_wr.limit;
+    end
+  end
 
   initial begin
     clk = 1'b0;

@@ -36,6 +36,8 @@ package od_irq_tb_pkg;
     bit          rsp_valid;
     bit [31:0]   rsp_rdata;
     bit          rsp_err;
+    bit          limit_we;      // TCMSTARVE write to the arbiters
+    bit [7:0]    limit;         // its value
   } od_irq_out_t;
 
   `include "od_irq_rng.svh"

@@ -79,6 +79,8 @@ class od_irq_test;
     o.rsp_valid  = vif.reg_rsp.valid;
     o.rsp_rdata  = vif.reg_rsp.rdata;
     o.rsp_err    = vif.reg_rsp.err;
+    o.limit_we   = vif.limit_wr.we;
+    o.limit      = vif.limit_wr.limit;
     return o;
   endfunction
 
@@ -105,6 +107,8 @@ class od_irq_test;
     check("mtip", e.mtip, o.mtip);
     check("meip", e.meip, o.meip);
     check("bus_err_o", e.bus_err, o.bus_err);
+    check("tcm_limit_wr.we", e.limit_we, o.limit_we);
+    if (e.limit_we) check("tcm_limit_wr.limit", e.limit, o.limit);
     check("rsp.valid", e.rsp_valid, o.rsp_valid);
     if (e.rsp_valid) begin
       check("rsp.err", e.rsp_err, o.rsp_err);
@@ -204,6 +208,7 @@ class od_irq_test;
       need(cfg.need_tail, agent.n_tail, "tail chain");
       need(cfg.need_full, agent.n_full, "take refused on a full stack");
       need(cfg.need_err, model.n_err, "unmapped access");
+      need(cfg.need_err, model.n_starve_wr, "TCMSTARVE write");
       need(cfg.need_reset, n_resets, "reset under traffic");
       need(cfg.need_internal, model.n_mtip, "timer compare");
       need(cfg.need_internal, model.n_berr, "bus error");

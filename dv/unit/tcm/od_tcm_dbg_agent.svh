@@ -1,5 +1,5 @@
 // od_tcm_dbg_agent: the debug unit's memory access on the TCM: one read or write at a time
-// (byte, halfword or full-word writes), held until granted. Debug has no starvation guarantee.
+// (byte, halfword or full-word writes), held until granted. Debug has the starvation guarantee of the slave.
 class od_tcm_dbg_agent;
   od_tcm_rng   rng;
   od_tcm_cfg   cfg;

@@ -1,5 +1,6 @@
 // od_tcm_ref: reference of one TCM (od_tcm_arb with its two od_tcm_bank) written from the TCM
-// page: per-bank priority, grants, starvation counters and forced slot, bank busy state of
+// page: per-bank priority, grants, the starvation counters of the slave and debug requesters
+// with their near, lost and contest rules, the forced slot, bank busy state of
 // partial writes, read responses one cycle after the grant, and the reference memory. A write
 // is visible to every read granted after it (the memory is updated at the grant; a partial
 // write merges into the word as it is at its grant). eval() computes the outputs of the current
@@ -52,6 +53,10 @@ class od_tcm_ref;
   // Registered state
   int unsigned                   limit_q;
   int unsigned                   wait_q[NB];
+  int unsigned                   dwait_q;
+  bit                            slost_q[NB];
+  bit                            dlost_q;
+  bit                            gprio_q[NB];
   int unsigned                   gap_q;
   bit                            force_q;
   bank_e                         bstate[NB];
@@ -85,9 +90,13 @@ class od_tcm_ref;
     limit_q = 32'(od_tcm_pkg::STARVE_LIMIT_RST);
     gap_q   = 255;
     force_q = 1'b0;
+    dwait_q = 0;
+    dlost_q = 1'b0;
     for (int b = 0; b < NB; b++) begin
-      wait_q[b] = 0;
-      bstate[b] = BankIdle;
+      wait_q[b]  = 0;
+      slost_q[b] = 1'b0;
+      gprio_q[b] = 1'b0;
+      bstate[b]  = BankIdle;
     end
     for (int p = 0; p < NumPorts; p++) begin
       rsp[p].valid = 1'b0;
@@ -115,6 +124,10 @@ class od_tcm_ref;
     reset_regs();
   endfunction
 
+  static function bit part(req_t r);
+    return r.valid && r.we && r.be != '1;
+  endfunction
+
   function void eval();
     bit          dfirst;
     bit          c;
@@ -122,7 +135,21 @@ class od_tcm_ref;
     bit          d;
     bit          s;
     bit          g;
-    bit          starving;
+    bit          lim_on;
+    bit          s_near;
+    bit          g_near;
+    bit          s_starv;
+    bit          g_starv;
+    bit          all_rd;
+    bit          s_elig;
+    bit          g_elig;
+    bit          fw_s;
+    bit          fw_g;
+    bit          sw_s;
+    bit          sw_g;
+    bit          d_ok;
+    bit          s_ok;
+    bit          g_ok;
     int unsigned fb;
     dfirst          = drain_first && drain.valid;
     o_core_gnt      = !force_q && !dfirst;
@@ -130,32 +157,51 @@ class od_tcm_ref;
     o_core_granted  = core.valid && o_core_gnt;
     o_fetch_granted = fetch.req && o_fetch_gnt;
     fb              = bank_of(fetch_offset(fetch.addr));
+    lim_on          = limit_q != 0;
     for (int b = 0; b < NB; b++) begin
-      c        = o_core_granted && bank_of(core.addr) == b;
-      f        = o_fetch_granted && fb == b;
-      d        = drain.valid && bank_of(drain.addr) == b;
-      s        = slv[b].valid;
-      g        = dbg.valid && bank_of(dbg.addr) == b;
-      starving = limit_q != 0 && wait_q[b] >= limit_q;
+      c       = o_core_granted && bank_of(core.addr) == b;
+      f       = o_fetch_granted && fb == b;
+      d       = drain.valid && bank_of(drain.addr) == b;
+      s       = slv[b].valid;
+      g       = dbg.valid && bank_of(dbg.addr) == b;
+      // near: one refusal from the limit, or refused in a forced cycle before
+      s_near  = s && lim_on && (wait_q[b] + 1 >= limit_q || slost_q[b]);
+      g_near  = g && lim_on && (dwait_q + 1 >= limit_q || dlost_q);
+      s_starv = s && lim_on && wait_q[b] >= limit_q;
+      g_starv = g && lim_on && dwait_q >= limit_q;
+      // no partial write of another requester while a candidate is near
+      d_ok    = d && !(part(drain) && (s_near || g_near));
+      s_ok    = s && !(part(slv[b]) && g_near);
+      g_ok    = g && !(part(dbg) && s_near);
+      // forced cycle: a busy bank serves its candidates only when all of them read
+      all_rd  = !(s && slv[b].we) && !(g && dbg.we);
+      s_elig  = s && (!busy(b) || all_rd);
+      g_elig  = g && (!busy(b) || all_rd);
+      fw_s    = s_elig && !(g_elig && gprio_q[b]);
+      fw_g    = g_elig && !fw_s;
+      sw_s    = s_starv && !(g_starv && gprio_q[b]);
+      sw_g    = g_starv && !sw_s;
       if (c) o_sel[b] = SelCore;
       else if (f) o_sel[b] = SelFetch;
+      else if (force_q && fw_s) o_sel[b] = SelSlv;
+      else if (force_q && fw_g) o_sel[b] = SelDbg;
       else if (busy(b)) o_sel[b] = SelNone;
-      else if (force_q && s) o_sel[b] = SelSlv;
-      else if (drain_first && d) o_sel[b] = SelDrain;
-      else if (starving && s) o_sel[b] = SelSlv;
-      else if (d) o_sel[b] = SelDrain;
-      else if (s) o_sel[b] = SelSlv;
-      else if (g) o_sel[b] = SelDbg;
+      else if (drain_first && d_ok) o_sel[b] = SelDrain;
+      else if (sw_s) o_sel[b] = SelSlv;
+      else if (sw_g) o_sel[b] = SelDbg;
+      else if (d_ok) o_sel[b] = SelDrain;
+      else if (s_ok) o_sel[b] = SelSlv;
+      else if (g_ok) o_sel[b] = SelDbg;
       else o_sel[b] = SelNone;
     end
     o_drain_gnt = drain.valid && o_sel[bank_of(drain.addr)] == SelDrain;
     o_dbg_gnt   = dbg.valid && o_sel[bank_of(dbg.addr)] == SelDbg;
-    o_starve    = 1'b0;
+    o_starve    = lim_on && dbg.valid && !o_dbg_gnt && dwait_q + 1 >= limit_q;
     o_conflict  = (core.valid && !o_core_granted) || (fetch.req && !o_fetch_granted) ||
                   (drain.valid && !o_drain_gnt) || (dbg.valid && !o_dbg_gnt);
     for (int b = 0; b < NB; b++) begin
       o_slv_gnt[b] = o_sel[b] == SelSlv;
-      if (limit_q != 0 && slv[b].valid && !o_slv_gnt[b] && wait_q[b] + 1 >= limit_q) begin
+      if (lim_on && slv[b].valid && !o_slv_gnt[b] && wait_q[b] + 1 >= limit_q) begin
         o_starve = 1'b1;
       end
       if (slv[b].valid && !o_slv_gnt[b]) o_conflict = 1'b1;
@@ -195,6 +241,7 @@ class od_tcm_ref;
     req_t        r;
     int unsigned i;
     bit          force_d;
+    bit          force_q_prev;  // force_q of the cycle being committed
     for (int p = 0; p < NumPorts; p++) begin
       rsp[p].valid = 1'b0;
     end
@@ -203,7 +250,7 @@ class od_tcm_ref;
       i = idx_of(r.addr);
       // Bank state: a busy bank writes its merged word in the first cycle without a read
       if (busy(b)) begin
-        bstate[b] = (o_sel[b] == SelCore || o_sel[b] == SelFetch) ? BankHold : BankIdle;
+        bstate[b] = (o_sel[b] != SelNone) ? BankHold : BankIdle;  // only reads while busy
       end
       if (o_sel[b] == SelNone) continue;
       if (!r.we) begin
@@ -220,15 +267,27 @@ class od_tcm_ref;
         bidx[b]   = i;
       end
     end
-    force_d = o_force_i && !force_q && limit_q != 0 && gap_q + 1 >= limit_q;
-    gap_q   = force_q ? 0 : ((gap_q + 1 > 255) ? 255 : gap_q + 1);
-    force_q = force_d;
+    force_d      = o_force_i && !force_q && limit_q != 0 && gap_q + 1 >= limit_q;
+    gap_q        = force_q ? 0 : ((gap_q + 1 > 255) ? 255 : gap_q + 1);
+    force_q_prev = force_q;
+    force_q      = force_d;
     for (int b = 0; b < NB; b++) begin
+      bit g;
+      g = dbg.valid && bank_of(dbg.addr) == b;
+      if (slv[b].valid && g && o_slv_gnt[b]) gprio_q[b] = 1'b1;
+      else if (slv[b].valid && g && o_dbg_gnt) gprio_q[b] = 1'b0;
+      slost_q[b] = slv[b].valid && !o_slv_gnt[b] && (slost_q[b] || force_q_prev);
       if (!slv[b].valid || o_slv_gnt[b]) begin
         wait_q[b] = 0;
       end else begin
         wait_q[b] = (wait_q[b] + 1 > limit_q) ? limit_q : wait_q[b] + 1;
       end
+    end
+    dlost_q = dbg.valid && !o_dbg_gnt && (dlost_q || force_q_prev);
+    if (!dbg.valid || o_dbg_gnt) begin
+      dwait_q = 0;
+    end else begin
+      dwait_q = (dwait_q + 1 > limit_q) ? limit_q : dwait_q + 1;
     end
     if (limit_wr.we) limit_q = 32'(limit_wr.limit);
   endfunction

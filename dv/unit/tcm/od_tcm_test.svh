@@ -323,7 +323,8 @@ class od_tcm_test;
       slv_gnt[b]   = vif.slv_gnt_o[b];
       busy[b]      = vif.bank_busy[b];
     end
-    bound.cycle(cycle, slv_valid, slv_gnt, busy, vif.force_o, vif.starve_o, ref_m.ext_force,
+    bound.cycle(cycle, slv_valid, slv_gnt, ref_m.dbg.valid, bank_of(ref_m.dbg.addr),
+                vif.dbg_gnt_o, vif.force_o, vif.starve_o, ref_m.ext_force,
                 32'(vif.limit_o), vif.core_gnt_o, vif.fetch_rsp_o.gnt,
                 ref_m.drain_first && ref_m.drain.valid);
     foreach (bound.msg[i]) error(bound.msg[i]);
@@ -392,9 +393,10 @@ class od_tcm_test;
     for (int e = 0; e < NumEvents; e++) begin
       s = {s, $sformatf(" %s=%0d", event_e'(e), ev[e])};
     end
-    $display("     %s/%s: %0d cycles, %0d slave words (%0d beats); max slave wait %0d/%0d;%s",
+    $display("     %s/%s: %0d cycles, %0d slave words (%0d beats); max wait slave %0d/%0d debug %0d, %s %0d/%0d/%0d;%s",
              Variant, cfg.name, cycle, slv_words, slave.beats, bound.max_age[0],
-             bound.max_age[1], s);
+             bound.max_age[1], bound.max_age[NB], "lost forced cycles", bound.max_lost[0],
+             bound.max_lost[1], bound.max_lost[NB], s);
     if (cfg.free_bank) begin
       $display("     free bank: %0d checked cycles, slave served in %0d (%0.3f words/cycle)",
                fb_cycles, fb_slave, real'(slv_words) / real'(cycle));
