@@ -314,18 +314,42 @@ fakeregfile_64x64        8.36 x 28.0             1R1W, bit mask
 fakeregfile_32x46        6.08 x 16.8             1R1W, bit mask
 =======================  ======================  ==================================
 
-Resulting tilings of the TCM bank shapes (words x bits, data and data plus check bits):
+The design's only arrays above 4,096 bits are the TCM bank RAMs (``od_tcm_bank``, one
+``od_ram_1p`` per bank, two banks per TCM). A bank word carries the data and the check bits
+reserved for SECDED (8 for a 64-bit ITCM line, 7 for a 32-bit DTCM word). No ``od_ram_1r1w``
+instance of the design is large enough for a macro, so no fakeregfile is instantiated. Mapping per
+configuration (rows x columns of macros per bank):
 
-==================================  =================  ==========================
-bank                                shape              macros
-==================================  =================  ==========================
-npu-control ITCM                    4096 x 64 / 72     4 x fakeram7_2048x39 (2x2)
-npu-control X/Y DTCM                8192 x 32 / 39     4 x fakeram7_2048x39 (4x1)
-sensor-hub ITCM                     512 x 64           4 x fakeram7_128x64 (4x1)
-sensor-hub ITCM with check bits     512 x 72           6 x fakeram7_256x32 (2x3)
-sensor-hub X/Y DTCM                 512 x 32           2 x fakeram7_256x32 (2x1)
-sensor-hub X/Y DTCM with check      512 x 39           4 x fakeram7_128x64 (4x1)
-==================================  =================  ==========================
+=====================  =====  ==========  ==============================  =========
+array                  banks  bank shape  macros per bank                 instances
+=====================  =====  ==========  ==============================  =========
+npu-control ITCM       2      4096 x 72   4 x fakeram7_2048x39 (2 x 2)    8
+npu-control X DTCM     2      8192 x 39   4 x fakeram7_2048x39 (4 x 1)    8
+npu-control Y DTCM     2      8192 x 39   4 x fakeram7_2048x39 (4 x 1)    8
+sensor-hub ITCM        2      512 x 72    6 x fakeram7_256x32 (2 x 3)     12
+sensor-hub X DTCM      2      512 x 39    4 x fakeram7_128x64 (4 x 1)     8
+sensor-hub Y DTCM      2      512 x 39    4 x fakeram7_128x64 (4 x 1)     8
+=====================  =====  ==========  ==============================  =========
+
+In all: npu-control 24 x fakeram7_2048x39; sensor-hub 16 x fakeram7_128x64 and 12 x
+fakeram7_256x32 (28 macros). ``syn/npu/macros.mk`` and ``syn/sensor/macros.mk`` list the macro
+types (``OD_MACROS``, from which the flow takes the LEF and Liberty views) and these counts
+(``OD_MACRO_COUNT``). ``make dv-macro-count`` (part of ``make dv-macro-test``, so of
+``make test``) counts the instances in an elaboration of the macro build and fails when either
+list differs. It runs ``dv/macros/count_macros.sh <cfg> <dir>``, for ``<cfg>`` npu and sensor,
+which is::
+
+  yosys -p "read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/<macro>.lib  (each fakeram7_*
+                                                                    and fakeregfile_* view)
+            read_slang -DSYNTHESIS -DOD_ASAP7_MACROS -f rtl/od_dsp.f lint/od_lint_<cfg>.sv \
+                       --top od_lint_<cfg>
+            hierarchy -check -top od_lint_<cfg>
+            proc; flatten; opt_clean; check -assert
+            stat"
+
+and reads the per-cell counts of ``stat``; ``check -assert`` also fails on an undriven or
+multiply driven net of the macro netlist, macro pins included. The instances are named
+``u_dut.g_<tcm>[<bank>].u_bank.u_ram.g_macro.g_row[<r>].g_col[<c>].g_cell.u_macro``.
 
 Tile structure: the address bits above the macro address select the row; only the addressed row
 gets its chip or read enable, all columns of a row share it, and the data bits above ``Width`` in
@@ -336,17 +360,62 @@ register otherwise. The output path is the macro clock-to-output, a row mux and 
 row register, flag and hold register follow the request every cycle and have no reset: before the
 first read the data is undefined anyway, and the flag is defined after the first clock edge.
 
-Simulation of the macro build: the platform ships no behavioural models, so in a build with
-``OD_ASAP7_MACROS`` but without ``SYNTHESIS`` each tile row is modelled on ``mem`` inside the
-wrapper with the macro's cycle behaviour (enabled row reads or writes, an undefined output word
-from a row that is not read). The enables, row select and hold logic are therefore simulated; the
-macro instances themselves are only elaborated with ``SYNTHESIS`` defined, where Yosys takes the
-cells from the platform liberty files.
+Simulation of the macro build: with ``OD_ASAP7_MACROS`` defined the wrappers instantiate the
+macros in simulation exactly as in synthesis, and the bench compiles simulation models of them
+(``dv/macros``, one module per file, named and pinned as the platform's macros: the nine fakeram7
+and the three fakeregfile macros the wrappers can instantiate; ``dv/macros/macros.f`` lists
+them). The models are written from the platform views in ``$FLOW_HOME/platforms/asap7`` (no
+platform file is copied):
+
+* Pins and widths come from the LEF views (``clk``, ``ce_in``, ``we_in``, ``addr_in``,
+  ``wd_in``, ``rd_out``; ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``,
+  ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``), checked against the buses of the
+  Liberty views. The fakeram macros have no write-mask pin; the fakeregfile macros have a
+  ``wmask_in`` as wide as the word.
+* Behaviour comes from the Liberty views: every input has setup and hold arcs to the rising edge
+  of its clock (50 ps setup), the read data a rising-edge arc from the clock (218 ps), and the
+  ``memory_read`` and ``memory_write`` groups tie ``rd_out``/``rdata_out`` to the read address
+  and ``wd_in``/``wdata_in`` and ``wmask_in`` to the write address, clocked on ``clk``/``wclk``;
+  the internal power of ``wd_in`` is split on ``we_in``. So the models sample every input at the
+  rising edge, write at that edge when ``ce_in`` and ``we_in`` (fakeram) or ``wen_in``
+  (fakeregfile) are set, and show a read word from that edge until the next edge: read data the
+  cycle after the read.
+* What the views leave open, and the models' choice: ``rd_out`` after a write or after an edge
+  without ``ce_in``, and ``rdata_out`` after an edge without ``ren_in``, are an undefined word
+  (X, random under Verilator), so a wrapper that relied on them would read garbage. ``wmask_in``
+  has no ``function`` attribute: a set bit writes (the reading of the pin name, which
+  ``od_ram_1r1w`` assumes). A read and a write of the same fakeregfile word at one edge have no
+  order in the views (the read is on ``rclk``, the write on ``wclk``): the model returns the old
+  word, which ``od_ram_1r1w`` promises. The platform's own Verilog files for the fakeregfile
+  macros carry the fakeram port list, which disagrees with their LEF and Liberty views; the
+  models follow the LEF and Liberty views, as synthesis does.
+* Contents: each model keeps its words in an ``od_macro_pkg::od_macro_array`` object, filled
+  with random words from the simulation seed (no initial value is relied on; the 2-state
+  simulation has no X). The object registers itself under the model's instance name. The
+  wrapper's ``sim_write`` and ``sim_read`` look the tiles' objects up by name at the first
+  backdoor access and split or assemble the word over the columns of the addressed row, so the
+  bench's program loading (``dv/tb/od_tb_backdoor_if.sv``, which calls ``sim_write`` and
+  ``sim_read``) reaches the macro contents without a second copy.
+
+The macro build of the bench (``make dv-macro-test``: ``$(DV_BUILD)/macro_npu`` and
+``macro_sensor``, the bench compiled with ``+define+OD_ASAP7_MACROS`` and the models) runs the
+tests of ``DV_MACRO_TESTS`` (``dv/dv.mk``) in every configuration ``dv/tests/tests.list`` gives
+them, with the programs, limits and checks of the suite: ``rv32i_ldst`` (loads and stores),
+``dsp_stbuf`` (store buffer; partial writes through the bank's read-modify-write),
+``dsp_dual_load`` (X and Y DTCM in one cycle), ``rand_mem_alias_1`` (random aliasing loads and
+stores), ``reset_mid_stbuf`` (reset under traffic), ``loop_fir`` (npu-control only, as in the
+list), ``axi_ldst`` (AXI master port), ``axi_slave_traffic`` and ``axi_wrap_corner`` (AXI slave
+port into every TCM, wrapping bursts): 17 runs. It fails when a run fails or cannot run, when a
+name of ``DV_MACRO_TESTS`` is not in the test list, and when the macro count disagrees;
+``make test`` includes it. The unit tests of the wrappers (``dv/unit/common/run.sh``, the
+``macro`` cases: 4096 x 64 and 3000 x 39 on fakeram, 256 x 64, 100 x 46 and 512 x 32 on
+fakeregfile) run on the same models and check every word against an array model, with several
+rows, padded columns, masks and same-address reads and writes.
 
 Simulation access (``ifndef SYNTHESIS``, both wrappers, every simulation build): the functions
 ``sim_write(int unsigned addr, logic [Width-1:0] data)`` and ``sim_read(int unsigned addr)`` load
-and read words through hierarchical calls (``u_ram.sim_write(a, d)``); in every simulation build
-the array is also reachable as ``u_ram.mem``.
+and read words through hierarchical calls (``u_ram.sim_write(a, d)``), on the flop array
+(``u_ram.g_flop.mem``) or on the macro models' arrays.
 
 Assertions: address below ``Depth`` (where the address can exceed it), no unknown request, write
 enable or address.
@@ -364,6 +433,21 @@ the clock gate). They cover backpressure, flushes, reset under traffic, several 
 both RAM builds and the throughput figures above. The FIFO and arbiter testbenches also run the
 property modules of ``dv/formal/common`` as concurrent assertions.
 
+Macro build (``make dv-macro-test``, run on 2026-12-19 on the RTL of that day): the macro count
+agrees in both configurations (24; 16 + 12) and ``check -assert`` passes on both macro netlists;
+the 17 runs of ``DV_MACRO_TESTS`` pass. The whole test list was also run once on the macro build
+(``make dv-macro-test DV_MACRO_TESTS="<every test name>"``): 145 passed, 0 failed, plus the two
+runs of ``ind_biu_ifault``, which fail in both builds and are listed in
+``dv/tests/known_failures.list``. A planted fault, a fakeram7_2048x39 model that writes without
+``ce_in`` (as a wrapper that did not gate the write enable by row would), fails
+``axi_slave_traffic`` in the npu-control configuration (read bytes differ from the shadow
+memory) and passes ``rv32i_ldst`` and ``loop_fir``, which never read a word of another macro row
+at the in-macro address of a write: the subset's strength against tiling faults rests on the AXI
+slave tests and the random aliasing stream. The
+simulation found no wrong tiling, address or data slice or write enable in the wrappers; it found
+the macro lists of ``syn/sensor/macros.mk`` and ``syn/npu/macros.mk`` described with the wrong
+shapes and, for the sensor hub, the wrong counts (now listed and checked as above).
+
 Formal (``dv/formal/common/run.sh``, SymbiYosys, ``abc pdr``, unbounded proofs): ``od_fifo`` for
 Depth 1 to 5 in both modes (no overflow or underflow, count equal to a reference count, a tracked
 word leaves in order with its value, fall-through word equals the input, output held until taken)
@@ -372,7 +456,9 @@ index, fixed priority, and for round robin at most N-1 accepted grants to others
 waits). The property modules hold each property once as an expression and assert it as an
 immediate assertion under ``FORMAL`` and as concurrent SVA otherwise.
 
-Not verified here: the macro instance connections (only elaborated against the platform liberty
-files), the behaviour of the real macros for a read during a write of the same register-file
-address and the polarity of the register-file mask (taken from the pin names), and metastability
-(simulation samples exactly).
+Not verified here: the behaviour of the real macros where the views leave it open (the
+register-file mask polarity and a same-edge read and write of one register-file word; the design
+instantiates no fakeregfile), the macros' timing (the models are cycle models; doc/timing.rst
+has the timing), the whole suite on the macro build within ``make test`` (the
+``DV_MACRO_TESTS`` subset runs there; the full list was run once by hand, see below), and
+metastability (simulation samples exactly).

@@ -8,15 +8,10 @@
 // macro with the smallest total footprint including the placement halo: in width by columns of
 // macros (unused data bits tied low), in depth by rows selected by the upper address bits (only
 // the addressed row is enabled; the row of a read is registered to select the macro output in
-// the next cycle, and a hold register keeps rdata_o stable when the macros are not read). In
-// simulation the macro tiles are modelled on `mem` (macro outputs undefined when not enabled), so
-// sim_write/sim_read and `mem` work in every simulation build; synthesis instantiates the macros.
+// the next cycle, and a hold register keeps rdata_o stable when the macros are not read). The
+// macros are instantiated in synthesis and in simulation (models in dv/macros); there the
+// backdoor reaches the macro model arrays by instance name (od_macro_pkg).
 // Simulation only: sim_write(addr, data) and sim_read(addr) for testbench preload and checks.
-`ifdef OD_ASAP7_MACROS
-`ifdef SYNTHESIS
-`define OD_RAM_1P_MACRO_NETLIST
-`endif
-`endif
 module od_ram_1p #(
     parameter int unsigned Depth = 256,  // words, at least 2
     parameter int unsigned Width = 32,  // bits per word, at least 1
@@ -104,7 +99,9 @@ module od_ram_1p #(
   localparam int unsigned NumRows = od_ram_pkg::ceil_div(Depth, MacroDepth);
   localparam int unsigned NumCols = od_ram_pkg::ceil_div(Width, MacroWidth);
   localparam int unsigned RowW = (NumRows > 1) ? unsigned'($clog2(NumRows)) : 32'd1;
-  localparam int unsigned TileW = NumCols * MacroWidth;
+`ifdef OD_ASAP7_MACROS
+  localparam int unsigned TileW = NumCols * MacroWidth;  // bits of one row of macros
+`endif
 
   if (UseMacro && (NumRows * NumCols > 64)) begin : g_check_tiles
     $error("od_ram_1p: more than 64 macros for one array");
@@ -112,21 +109,15 @@ module od_ram_1p #(
   if (UseMacro && (NumRows > 1) && (RowW != AddrW - MacroAddrW)) begin : g_check_rows
     $error("od_ram_1p: row index width does not match the address split");
   end
-
-  // -----------------------------------------------------------------------------------------------
-  // Behavioural storage (every build except the macro netlist)
-  // -----------------------------------------------------------------------------------------------
-`ifndef OD_RAM_1P_MACRO_NETLIST
-  logic [Width-1:0] mem[0:Depth-1];
-`endif
+  if (UseMacro && ((MacroDepth & (MacroDepth - 1)) != 0)) begin : g_check_macro_depth
+    $error("od_ram_1p: macro depth must be a power of two");
+  end
 
   if (!UseMacro) begin : g_flop
     // ---------------------------------------------------------------------------------------------
     // Flop array (or behavioural array in simulation)
     // ---------------------------------------------------------------------------------------------
-`ifdef OD_RAM_1P_MACRO_NETLIST
-    logic [Width-1:0] mem[0:Depth-1];
-`endif
+    logic [Width-1:0] mem     [0:Depth-1];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -143,6 +134,8 @@ module od_ram_1p #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
+    // Elaborated only with OD_ASAP7_MACROS (UseMacro is clear without it)
+`ifdef OD_ASAP7_MACROS
     // ---------------------------------------------------------------------------------------------
     // Macro tiles: NumRows x NumCols macros of MacroDepth x MacroWidth
     // ---------------------------------------------------------------------------------------------
@@ -197,12 +190,17 @@ module od_ram_1p #(
 
     assign rdata_o = rd_fresh_q ? rd_word : rd_hold_q;
 
-`ifdef OD_RAM_1P_MACRO_NETLIST
     // ---------------------------------------------------------------------------------------------
     // Macro instances
     // ---------------------------------------------------------------------------------------------
     // Write data; bits above Width in the last column are tied low.
     logic [TileW-1:0] tile_wd;
+`ifndef SYNTHESIS
+    // Backdoor: the arrays of the macro models (od_macro_pkg), index row * NumCols + column,
+    // found by instance name at the first backdoor access
+    od_macro_pkg::od_macro_array_base tile_array                  [NumRows*NumCols];
+    string                            tile_path = $sformatf("%m");
+`endif
 
     if (TileW > Width) begin : g_wd_pad
       assign tile_wd = {{(TileW - Width) {1'b0}}, wdata_i};
@@ -212,7 +210,7 @@ module od_ram_1p #(
 
     for (genvar r = 0; r < NumRows; r++) begin : g_row
       for (genvar c = 0; c < NumCols; c++) begin : g_col
-        if (MacroSel == 0) begin : g_2048x39
+        if (MacroSel == 0) begin : g_cell
           fakeram7_2048x39 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -221,7 +219,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 1) begin : g_256x32
+        end else if (MacroSel == 1) begin : g_cell
           fakeram7_256x32 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -230,7 +228,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 2) begin : g_256x34
+        end else if (MacroSel == 2) begin : g_cell
           fakeram7_256x34 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -239,7 +237,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 3) begin : g_128x64
+        end else if (MacroSel == 3) begin : g_cell
           fakeram7_128x64 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -248,7 +246,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 4) begin : g_64x21
+        end else if (MacroSel == 4) begin : g_cell
           fakeram7_64x21 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -257,7 +255,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 5) begin : g_64x25
+        end else if (MacroSel == 5) begin : g_cell
           fakeram7_64x25 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -266,7 +264,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 6) begin : g_64x28
+        end else if (MacroSel == 6) begin : g_cell
           fakeram7_64x28 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -275,7 +273,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 7) begin : g_256x256
+        end else if (MacroSel == 7) begin : g_cell
           fakeram7_256x256 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -284,7 +282,7 @@ module od_ram_1p #(
               .wd_in  (tile_wd[c*MacroWidth+:MacroWidth]),
               .rd_out (tile_rd[r][c*MacroWidth+:MacroWidth])
           );
-        end else begin : g_64x256
+        end else begin : g_cell
           fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (tile_ce[r]),
@@ -296,28 +294,6 @@ module od_ram_1p #(
         end
       end
     end
-`else
-    // ---------------------------------------------------------------------------------------------
-    // Simulation model of the tiles on `mem`: the enabled row writes or reads its word; a macro
-    // that is not read in a cycle drives an undefined word, so the wrapper must select the row
-    // and hold the output itself.
-    // ---------------------------------------------------------------------------------------------
-    always_ff @(posedge clk_i) begin
-      for (int unsigned r = 0; r < NumRows; r++) begin
-        if (tile_ce[r] && we_i && (r * MacroDepth + 32'(tile_addr) < Depth)) begin
-          mem[r*MacroDepth+32'(tile_addr)] <= wdata_i;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned r = 0; r < NumRows; r++) begin
-        tile_rd[r] <= 'x;
-        if (tile_ce[r] && !we_i && (r * MacroDepth + 32'(tile_addr) < Depth)) begin
-          tile_rd[r][Width-1:0] <= mem[r*MacroDepth+32'(tile_addr)];
-        end
-      end
-    end
 `endif
   end
 
@@ -325,9 +301,66 @@ module od_ram_1p #(
   // Simulation access for testbenches
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Backdoor of the flop array or of the macro tiles: word addr of the wrapper is word
+  // addr & (MacroDepth - 1) of every macro of row addr >> MacroAddrW.
+  if (!UseMacro) begin : g_bd
+    function automatic void write(logic [AddrW-1:0] addr, logic [Width-1:0] data);
+      g_flop.mem[addr] = data;
+    endfunction
+
+    function automatic logic [Width-1:0] read(logic [AddrW-1:0] addr);
+      return g_flop.mem[addr];
+    endfunction
+  end else begin : g_bd
+    // Elaborated only with OD_ASAP7_MACROS (UseMacro is clear without it)
+`ifdef OD_ASAP7_MACROS
+    // Array object of the macro of row r and column c, looked up by name at the first access
+    function automatic od_macro_pkg::od_macro_array_base tile(int unsigned r, int unsigned c);
+      if (g_macro.tile_array[r*NumCols+c] == null) begin
+        g_macro.tile_array[r*NumCols+c] = od_macro_pkg::find(
+            $sformatf("%s.g_row[%0d].g_col[%0d].g_cell.u_macro", g_macro.tile_path, r, c));
+      end
+      return g_macro.tile_array[r*NumCols+c];
+    endfunction
+`endif
+
+    function automatic void write(logic [AddrW-1:0] addr, logic [Width-1:0] data);
+`ifdef OD_ASAP7_MACROS
+      od_macro_pkg::od_macro_array_base             h;
+      logic                             [TileW-1:0] word;
+      word = TileW'(data);
+      for (int unsigned c = 0; c < NumCols; c++) begin
+        h = tile(32'(addr) >> MacroAddrW, c);
+        h.write_word(32'(addr) & (MacroDepth - 1),
+                     od_macro_pkg::word_t'(word[c*MacroWidth+:MacroWidth]));
+      end
+`else
+      $fatal(1, "od_ram_1p: macro backdoor write without OD_ASAP7_MACROS");
+`endif
+    endfunction
+
+    function automatic logic [Width-1:0] read(logic [AddrW-1:0] addr);
+`ifdef OD_ASAP7_MACROS
+      od_macro_pkg::od_macro_array_base             h;
+      // Bits above Width in the last column are not part of the word
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic                             [TileW-1:0] word;
+      /* verilator lint_on UNUSEDSIGNAL */
+      for (int unsigned c = 0; c < NumCols; c++) begin
+        h                              = tile(32'(addr) >> MacroAddrW, c);
+        word[c*MacroWidth+:MacroWidth] = MacroWidth'(h.read_word(32'(addr) & (MacroDepth - 1)));
+      end
+      return word[Width-1:0];
+`else
+      $fatal(1, "od_ram_1p: macro backdoor read without OD_ASAP7_MACROS");
+      return 'x;
+`endif
+    endfunction
+  end
+
   function automatic void sim_write(int unsigned addr, logic [Width-1:0] data);
     if (addr < Depth) begin
-      mem[addr] = data;
+      g_bd.write(AddrW'(addr), data);
     end else begin
       $error("od_ram_1p: sim_write address %0d beyond Depth %0d", addr, Depth);
     end
@@ -335,7 +368,7 @@ module od_ram_1p #(
 
   function automatic logic [Width-1:0] sim_read(int unsigned addr);
     if (addr < Depth) begin
-      return mem[addr];
+      return g_bd.read(AddrW'(addr));
     end
     $error("od_ram_1p: sim_read address %0d beyond Depth %0d", addr, Depth);
     return 'x;
@@ -356,7 +389,3 @@ module od_ram_1p #(
 `endif
 
 endmodule
-
-`ifdef OD_RAM_1P_MACRO_NETLIST
-`undef OD_RAM_1P_MACRO_NETLIST
-`endif

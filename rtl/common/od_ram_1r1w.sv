@@ -11,15 +11,10 @@
 // fakeregfile macro (one read and one write port, per-bit write mask, mask bit set = write) with
 // the smallest total footprint including the placement halo: in width by columns (unused bits
 // masked off), in depth by rows selected by the upper address bits; the row of a read is
-// registered for the output select and a hold register keeps rdata_o stable between reads. In
-// simulation the tiles are modelled on `mem`, so sim_write/sim_read and `mem` work in every
-// simulation build; synthesis instantiates the macros with both clocks on clk_i.
+// registered for the output select and a hold register keeps rdata_o stable between reads. The
+// macros are instantiated in synthesis and in simulation (models in dv/macros; both macro clocks
+// on clk_i); there the backdoor reaches the macro model arrays by instance name (od_macro_pkg).
 // Simulation only: sim_write(addr, data) and sim_read(addr) for testbench preload and checks.
-`ifdef OD_ASAP7_MACROS
-`ifdef SYNTHESIS
-`define OD_RAM_1R1W_MACRO_NETLIST
-`endif
-`endif
 module od_ram_1r1w #(
     parameter int unsigned Depth = 32,  // words, at least 2
     parameter int unsigned Width = 64,  // bits per word, at least 1
@@ -96,7 +91,9 @@ module od_ram_1r1w #(
   localparam int unsigned NumRows = od_ram_pkg::ceil_div(Depth, MacroDepth);
   localparam int unsigned NumCols = od_ram_pkg::ceil_div(Width, MacroWidth);
   localparam int unsigned RowW = (NumRows > 1) ? unsigned'($clog2(NumRows)) : 32'd1;
-  localparam int unsigned TileW = NumCols * MacroWidth;
+`ifdef OD_ASAP7_MACROS
+  localparam int unsigned TileW = NumCols * MacroWidth;  // bits of one row of macros
+`endif
 
   if (UseMacro && (NumRows * NumCols > 64)) begin : g_check_tiles
     $error("od_ram_1r1w: more than 64 macros for one array");
@@ -104,21 +101,15 @@ module od_ram_1r1w #(
   if (UseMacro && (NumRows > 1) && (RowW != AddrW - MacroAddrW)) begin : g_check_rows
     $error("od_ram_1r1w: row index width does not match the address split");
   end
-
-  // -----------------------------------------------------------------------------------------------
-  // Behavioural storage (every build except the macro netlist)
-  // -----------------------------------------------------------------------------------------------
-`ifndef OD_RAM_1R1W_MACRO_NETLIST
-  logic [Width-1:0] mem[0:Depth-1];
-`endif
+  if (UseMacro && ((MacroDepth & (MacroDepth - 1)) != 0)) begin : g_check_macro_depth
+    $error("od_ram_1r1w: macro depth must be a power of two");
+  end
 
   if (!UseMacro) begin : g_flop
     // ---------------------------------------------------------------------------------------------
     // Flop array (or behavioural array in simulation)
     // ---------------------------------------------------------------------------------------------
-`ifdef OD_RAM_1R1W_MACRO_NETLIST
-    logic [Width-1:0] mem[0:Depth-1];
-`endif
+    logic [Width-1:0] mem     [0:Depth-1];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -139,6 +130,8 @@ module od_ram_1r1w #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
+    // Elaborated only with OD_ASAP7_MACROS (UseMacro is clear without it)
+`ifdef OD_ASAP7_MACROS
     // ---------------------------------------------------------------------------------------------
     // Macro tiles: NumRows x NumCols macros of MacroDepth x MacroWidth
     // ---------------------------------------------------------------------------------------------
@@ -208,13 +201,18 @@ module od_ram_1r1w #(
 
     assign rdata_o = rd_fresh_q ? rd_word : rd_hold_q;
 
-`ifdef OD_RAM_1R1W_MACRO_NETLIST
     // ---------------------------------------------------------------------------------------------
     // Macro instances
     // ---------------------------------------------------------------------------------------------
     // Write data and mask; bits above Width in the last column are tied low (not written).
     logic [TileW-1:0] tile_wd;
     logic [TileW-1:0] tile_wmask;
+`ifndef SYNTHESIS
+    // Backdoor: the arrays of the macro models (od_macro_pkg), index row * NumCols + column,
+    // found by instance name at the first backdoor access
+    od_macro_pkg::od_macro_array_base tile_array                  [NumRows*NumCols];
+    string                            tile_path = $sformatf("%m");
+`endif
 
     if (TileW > Width) begin : g_wd_pad
       assign tile_wd    = {{(TileW - Width) {1'b0}}, wr_data_i};
@@ -226,7 +224,7 @@ module od_ram_1r1w #(
 
     for (genvar r = 0; r < NumRows; r++) begin : g_row
       for (genvar c = 0; c < NumCols; c++) begin : g_col
-        if (MacroSel == 0) begin : g_128x64
+        if (MacroSel == 0) begin : g_cell
           fakeregfile_128x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (tile_ren[r]),
@@ -238,7 +236,7 @@ module od_ram_1r1w #(
               .wdata_in (tile_wd[c*MacroWidth+:MacroWidth]),
               .wmask_in (tile_wmask[c*MacroWidth+:MacroWidth])
           );
-        end else if (MacroSel == 1) begin : g_64x64
+        end else if (MacroSel == 1) begin : g_cell
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (tile_ren[r]),
@@ -250,7 +248,7 @@ module od_ram_1r1w #(
               .wdata_in (tile_wd[c*MacroWidth+:MacroWidth]),
               .wmask_in (tile_wmask[c*MacroWidth+:MacroWidth])
           );
-        end else begin : g_32x46
+        end else begin : g_cell
           fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
               .ren_in   (tile_ren[r]),
@@ -265,32 +263,6 @@ module od_ram_1r1w #(
         end
       end
     end
-`else
-    // ---------------------------------------------------------------------------------------------
-    // Simulation model of the tiles on `mem`: the enabled row writes the masked bits; the read
-    // row returns the word before this cycle's write; a row that is not read drives an undefined
-    // word, so the wrapper must select the row and hold the output itself.
-    // ---------------------------------------------------------------------------------------------
-    always_ff @(posedge clk_i) begin
-      for (int unsigned r = 0; r < NumRows; r++) begin
-        if (tile_wen[r] && (r * MacroDepth + 32'(tile_waddr) < Depth)) begin
-          for (int unsigned b = 0; b < Width; b++) begin
-            if (bit_mask[b]) begin
-              mem[r*MacroDepth+32'(tile_waddr)][b] <= wr_data_i[b];
-            end
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      for (int unsigned r = 0; r < NumRows; r++) begin
-        tile_rd[r] <= 'x;
-        if (tile_ren[r] && (r * MacroDepth + 32'(tile_raddr) < Depth)) begin
-          tile_rd[r][Width-1:0] <= mem[r*MacroDepth+32'(tile_raddr)];
-        end
-      end
-    end
 `endif
   end
 
@@ -298,9 +270,66 @@ module od_ram_1r1w #(
   // Simulation access for testbenches
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Backdoor of the flop array or of the macro tiles: wrapper word addr is word
+  // addr & (MacroDepth - 1) of every macro of row addr >> MacroAddrW.
+  if (!UseMacro) begin : g_bd
+    function automatic void write(logic [AddrW-1:0] addr, logic [Width-1:0] data);
+      g_flop.mem[addr] = data;
+    endfunction
+
+    function automatic logic [Width-1:0] read(logic [AddrW-1:0] addr);
+      return g_flop.mem[addr];
+    endfunction
+  end else begin : g_bd
+    // Elaborated only with OD_ASAP7_MACROS (UseMacro is clear without it)
+`ifdef OD_ASAP7_MACROS
+    // Array object of the macro of row r and column c, looked up by name at the first access
+    function automatic od_macro_pkg::od_macro_array_base tile(int unsigned r, int unsigned c);
+      if (g_macro.tile_array[r*NumCols+c] == null) begin
+        g_macro.tile_array[r*NumCols+c] = od_macro_pkg::find(
+            $sformatf("%s.g_row[%0d].g_col[%0d].g_cell.u_macro", g_macro.tile_path, r, c));
+      end
+      return g_macro.tile_array[r*NumCols+c];
+    endfunction
+`endif
+
+    function automatic void write(logic [AddrW-1:0] addr, logic [Width-1:0] data);
+`ifdef OD_ASAP7_MACROS
+      od_macro_pkg::od_macro_array_base             h;
+      logic                             [TileW-1:0] word;
+      word = TileW'(data);
+      for (int unsigned c = 0; c < NumCols; c++) begin
+        h = tile(32'(addr) >> MacroAddrW, c);
+        h.write_word(32'(addr) & (MacroDepth - 1),
+                     od_macro_pkg::word_t'(word[c*MacroWidth+:MacroWidth]));
+      end
+`else
+      $fatal(1, "od_ram_1r1w: macro backdoor write without OD_ASAP7_MACROS");
+`endif
+    endfunction
+
+    function automatic logic [Width-1:0] read(logic [AddrW-1:0] addr);
+`ifdef OD_ASAP7_MACROS
+      od_macro_pkg::od_macro_array_base             h;
+      // Bits above Width in the last column are not part of the word
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic                             [TileW-1:0] word;
+      /* verilator lint_on UNUSEDSIGNAL */
+      for (int unsigned c = 0; c < NumCols; c++) begin
+        h                              = tile(32'(addr) >> MacroAddrW, c);
+        word[c*MacroWidth+:MacroWidth] = MacroWidth'(h.read_word(32'(addr) & (MacroDepth - 1)));
+      end
+      return word[Width-1:0];
+`else
+      $fatal(1, "od_ram_1r1w: macro backdoor read without OD_ASAP7_MACROS");
+      return 'x;
+`endif
+    endfunction
+  end
+
   function automatic void sim_write(int unsigned addr, logic [Width-1:0] data);
     if (addr < Depth) begin
-      mem[addr] = data;
+      g_bd.write(AddrW'(addr), data);
     end else begin
       $error("od_ram_1r1w: sim_write address %0d beyond Depth %0d", addr, Depth);
     end
@@ -308,7 +337,7 @@ module od_ram_1r1w #(
 
   function automatic logic [Width-1:0] sim_read(int unsigned addr);
     if (addr < Depth) begin
-      return mem[addr];
+      return g_bd.read(AddrW'(addr));
     end
     $error("od_ram_1r1w: sim_read address %0d beyond Depth %0d", addr, Depth);
     return 'x;
@@ -339,7 +368,3 @@ module od_ram_1r1w #(
 `endif
 
 endmodule
-
-`ifdef OD_RAM_1R1W_MACRO_NETLIST
-`undef OD_RAM_1R1W_MACRO_NETLIST
-`endif

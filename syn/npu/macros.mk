@@ -1,4 +1,9 @@
 # Fakeram macros of the npu-control configuration, as od_ram_1p tiles its arrays with
-# OD_ASAP7_MACROS: ITCM banks of 4096 x 64 and X/Y DTCM banks of 8192 x 32 on 2048 x 39 macros
-# (24 instances). A macro missing from this list stops synthesis (unknown module).
-OD_MACROS = fakeram7_2048x39
+# OD_ASAP7_MACROS (doc/common.rst, "RAM wrappers"): the two ITCM banks of 4096 x 72 (64 data and
+# 8 check bits) on 2 x 2 fakeram7_2048x39 each (8 instances), the four X/Y DTCM banks of
+# 8192 x 39 (32 data and 7 check bits) on 4 x 1 fakeram7_2048x39 each (16 instances); 24 macros
+# in all, as a Yosys (read_slang) elaboration of the macro build counts them (command in
+# doc/common.rst). A macro missing from OD_MACROS stops synthesis (unknown module);
+# OD_MACRO_COUNT is checked by make dv-macro-count.
+OD_MACROS      = fakeram7_2048x39
+OD_MACRO_COUNT = fakeram7_2048x39:24

@@ -1,5 +1,9 @@
 # Fakeram macros of the sensor-hub configuration, as od_ram_1p tiles its arrays with
-# OD_ASAP7_MACROS: ITCM banks of 512 x 64 on 128 x 64 macros (16 instances) and X/Y DTCM banks
-# of 512 x 32 on 256 x 32 macros (8 instances). A macro missing from this list stops synthesis
-# (unknown module).
-OD_MACROS = fakeram7_128x64 fakeram7_256x32
+# OD_ASAP7_MACROS (doc/common.rst, "RAM wrappers"): the two ITCM banks of 512 x 72 (64 data and 8
+# check bits) on 2 x 3 fakeram7_256x32 each (12 instances), the four X/Y DTCM banks of 512 x 39
+# (32 data and 7 check bits) on 4 x 1 fakeram7_128x64 each (16 instances); 28 macros in all, as
+# a Yosys (read_slang) elaboration of the macro build counts them (command in doc/common.rst).
+# A macro missing from OD_MACROS stops synthesis (unknown module); OD_MACRO_COUNT is checked by
+# make dv-macro-count.
+OD_MACROS      = fakeram7_128x64 fakeram7_256x32
+OD_MACRO_COUNT = fakeram7_128x64:16 fakeram7_256x32:12

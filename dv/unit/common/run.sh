@@ -24,7 +24,8 @@ fifo="$rtl/od_fifo.sv $fv/od_fifo_props.sv"
 fixed="$rtl/od_lzc.sv $rtl/od_arb_fixed.sv $fv/od_arb_props.sv"
 rr="$rtl/od_lzc.sv $rtl/od_arb_fixed.sv $rtl/od_arb_rr.sv $fv/od_arb_props.sv"
 cdc="$rtl/od_sync.sv $rtl/od_cdc_handshake.sv"
-mac="+define+OD_ASAP7_MACROS"
+# Macro builds: the wrapper instantiates the ASAP7 macros, simulated by the models of dv/macros
+mac="+define+OD_ASAP7_MACROS $(sed "s,^,$root/," "$root/dv/macros/macros.f" | tr '\n' ' ')"
 ram1="$rtl/od_ram_pkg.sv $rtl/od_ram_1p.sv"
 ram2="$rtl/od_ram_pkg.sv $rtl/od_ram_1r1w.sv"
 
