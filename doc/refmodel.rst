@@ -3,10 +3,11 @@ Reference model
 
 The block has one transaction-level reference model, a C++17 instruction-set model of one
 Omaha-DSP hart. It is written from the specification only (``doc/isa.rst``,
-``doc/registers.rst``, the configuration, memory map and retire record of
-``rtl/pkg/od_pkg.sv``, and the RISC-V unprivileged and privileged architecture documents),
-never from the RTL. The top-level scoreboard steps it over DPI-C once for every instruction
-the design retires and compares the returned retire record field by field.
+``doc/registers.rst``, the interrupt sections of ``doc/trap.rst``, the register map of
+``doc/irq.rst``, the configuration, memory map and retire record of ``rtl/pkg/od_pkg.sv``, the
+constants of ``rtl/pkg/od_isa_pkg.sv``, and the RISC-V unprivileged and privileged architecture
+documents), never from the RTL. The top-level scoreboard steps it over DPI-C once for every
+instruction the design retires and compares the returned retire record field by field.
 
 Scope
 -----
@@ -24,9 +25,18 @@ Scope
   compares, flag logic, BRF, dual X/Y load, address registers with every mode and update rule,
   address-register control, LBCTL, MAC operations, accumulator extraction and moves, hardware
   loops, and every CSR of ``doc/registers.rst``.
-* Interrupts are not modelled: there is no interrupt entry, ``mip`` reads 0, WFI retires as a
-  no-op, and ``intr_before`` is always 0. The interrupt controller, shadow stack and the
-  scoreboard's handling of asynchronous events come with the interrupt unit.
+* Interrupt entry and return as ``doc/trap.rst`` (Interrupt entry and return) specifies them:
+  the entry with the push of the whole shadow-stack entry, the shadow-stack overflow trap, the
+  exception return, the interrupt return with pop, the tail chain, the underflow trap, the
+  standard MRET; the shadow stack of ``Config::shadow_depth`` entries with the staging entry,
+  SPILL and FILL; the CSRs ``odlevel``, ``odthresh``, ``odssctl``, ``odvtab``, ``odssidx``,
+  ``odssdata``; ``mcause`` with the interrupt bit and a 7-bit code. See `Interrupts`_.
+* The core-local region: loads and stores of 1, 2 and 4 bytes to the registers of the map of
+  ``doc/irq.rst`` (decoded by the model for ``Config::irq_sources``), a precise access fault for
+  every other offset. See `Memory`_.
+* Not modelled: the interrupt controller itself (which source is taken and when, priority
+  morphing, the timer, pending bits): those are the design's decisions, which the model takes
+  from the retire record and checks for legality. WFI retires as a no-op.
 * No timing: cycle counts, the loop buffer, the store buffer and branch prediction are not
   architectural and are not modelled.
 
@@ -51,6 +61,7 @@ od_ref_csr.cc          CSR file and Zicsr instructions
 od_ref_simd.cc         custom-0 SIMD ALU operations
 od_ref_agu.cc          pointer update rule, dual load, AR loads and stores, AR control
 od_ref_ctrl.cc         custom-3 dispatch, compare, flag logic, BRF, loop setup
+od_ref_irq.cc          interrupt entry, the MRET kinds, shadow stack, SPILL/FILL, event checks
 od_ref_mac.cc          MAC operations and accumulator operations
 od_ref_dpi.cc          DPI-C functions (C linkage, scalar arguments)
 od_ref_pkg.sv          ``import "DPI-C"`` declarations; includes od_ref_model.svh
@@ -61,8 +72,13 @@ test/                  unit tests (``run.sh``), see `Tests`_
 Execution model
 ---------------
 
-``Model::step(dut_csr_rdata)`` executes exactly one instruction in program order:
+``Model::step(in)`` executes exactly one instruction in program order. ``in`` (``StepIn``)
+carries what the design's record of the same instruction says that the model cannot predict
+(see `Interrupts`_ and `Counters`_); ``step(dut_csr_rdata)`` is the same without events.
 
+0. Interrupt entry: when ``in.intr_before`` is set, the entry (or the overflow trap) is checked
+   and performed first, between the previous instruction and this one; the instruction is then
+   fetched from the handler address (or ``mtvec``).
 1. Fetch at ``pc``: the first halfword, and for a 32-bit instruction the second. A halfword
    outside the ITCM (or outside ITCM and AXI space when ``Config::axi_fetch`` is set) raises
    instruction access fault with ``mtval`` = the address of that halfword and ``mepc`` = ``pc``;
@@ -81,8 +97,8 @@ Execution model
    and ``pc`` becomes ``next_pc``.
 
 A trap sets ``mepc`` = ``pc``, ``mcause``, ``mtval``, ``MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` =
-the privilege of the trapping instruction, switches to machine mode and continues at
-``mtvec & ~3``. ``mtval`` is the faulting address for address-misaligned and access faults,
+the privilege of the trapping instruction, ``odssctl.EXC`` = 1, switches to machine mode and
+continues at ``mtvec & ~3``. ``mtval`` is the faulting address for address-misaligned and access faults,
 the instruction bits for illegal instruction, ``pc`` for EBREAK and 0 for ECALL.
 
 Hardware loops follow ``doc/isa.rst``: a loop ``i`` is active while its count is nonzero; when
@@ -97,15 +113,36 @@ writes (a CSR write of a loop register by the last instruction of a body is seen
 Memory
 ------
 
-A sparse byte memory covers the whole 32-bit space: flat arrays for the ITCM and the X and Y
-DTCM, 4 KiB pages elsewhere; unwritten bytes read 0. The test bench loads programs and data with
-``write_byte``. Regions decode as ``od_pkg::addr_region()``. Data accesses:
+A sparse byte memory covers the 32-bit space: flat arrays for the ITCM and the X and Y DTCM,
+4 KiB pages elsewhere; unwritten bytes read 0. The core-local region holds device registers and
+no memory: the model drops writes to it (also ``write_byte``) and reads 0 from it. The test bench
+loads programs and data with ``write_byte``. Regions decode as ``od_pkg::addr_region()``. Data
+accesses:
 
 * ITCM, X DTCM, Y DTCM: allowed (loads and stores, RV and address-register forms);
-* core-local peripheral region: load or store access fault on every access (none of its units
-  is built yet);
-* AXI space (everything else): access fault unless ``Config::axi_data`` is set (for when the BIU
-  is built), in which case the sparse memory serves it;
+* core-local region (``periph_base``, ``periph_bytes``): an access whose word offset is a
+  register of the map of ``doc/irq.rst`` (Register map) is allowed, any other raises a precise
+  load or store access fault with ``mtval`` = the address (after the misalignment check). The
+  model decodes the map itself (``Model::periph_mapped``, written from the table, not from the
+  package function): ``CTRL`` and ``MINT`` of every ID below ``NSRC = N + 3``; ``PEND``,
+  ``PCLR`` and ``INSERV`` of every word below ``ceil(NSRC / 32)``; ``INFO``, ``CAND``,
+  ``BERRST``, ``BERRADDR``, ``MSIP``, both halves of ``MTIMECMP`` and ``MTIME``, and
+  ``TCMSTARVE``. A mapped load returns the design's value (``StepIn::load_rdata``, the load data
+  of the design's record): the model takes the low bytes of the access size and applies its own
+  sign or zero extension, so an extension error of the design still shows. Two registers are
+  predicted instead: ``INFO`` (the constant ``NSRC | N << 8 | 16 << 16 | 2 << 24``) and ``MSIP``
+  (bit 0 as the last store to the byte at its offset wrote it; 0 after reset). A mapped store is
+  recorded and compared as a memory access and changes nothing in the model. RV, F and
+  address-register loads and stores take this path; the dual load does not reach the region
+  (X DTCM and Y DTCM only);
+* AXI space (everything else): access fault unless ``Config::axi_data`` is set (the BIU is
+  built), in which case the sparse memory serves it. A read error of the AXI slave is a precise
+  load access fault (``doc/biu.rst``) that only the design sees: when the design's record of a
+  load traps with cause 5 and ``mtval`` equal to the model's access address in AXI space
+  (``StepIn::dut_trap``, ``dut_cause``, ``dut_tval``), the model takes the same fault. A fetch
+  from AXI space (``Config::axi_fetch``) takes an instruction access fault the same way when the
+  design's ``mtval`` is the halfword the model fetches. Write errors are imprecise (the bus-error
+  interrupt): a store never takes the design's trap, and the model keeps the stored bytes;
 * the dual load: X pointer in X DTCM and Y pointer in Y DTCM only, else load access fault.
 
 Misaligned loads and stores raise address-misaligned (checked before the region). The model's
@@ -142,8 +179,11 @@ Retire record
   ``csr_*`` and ``gpr_*``, also when the CSR holds flags, pointers or accumulators.
 * ``mem[0]``: the load or store (``size`` = log2 bytes, ``wdata`` aligned to bit 0, ``rdata`` after
   extension); ``mem[1]``: the Y half of the dual load.
-* ``next_pc``: the next instruction in program order, including hardware-loop back edges.
-* ``intr_before`` = 0.
+* ``next_pc``: the next instruction in program order, including hardware-loop back edges; for a
+  tail-chaining MRET the chained handler's address, for an interrupt return the popped return PC.
+* ``intr_before``, ``intr_ovf``, ``intr_id``, ``intr_prio``: the interrupt entry performed before
+  the instruction (the design's values, after the model checked them); ``tail_chain`` with
+  ``intr_id`` and ``intr_prio``: the chain the MRET performed.
 
 Loop registers written by LPSETUP and LBCTL's lock mode have no record field; they show in
 ``next_pc`` and in CSR reads.
@@ -152,8 +192,11 @@ Counters
 --------
 
 Reads of ``cycle``, ``cycleh``, ``mcycle``, ``mcycleh`` and of the event counters 3 to 9 (either
-half, machine or user number) return the ``dut_csr_rdata`` argument of ``step()``: they are not
-predictable and the scoreboard passes the value the design read. Event counters 10 to 31 read
+half, machine or user number) return ``StepIn::csr_rdata`` (the ``dut_csr_rdata`` argument of
+``step()``): they are not predictable and the scoreboard passes the value the design read. So
+do reads of ``mip``, whose pending bits come from the interrupt controller; the model keeps
+MSIP, MTIP and MEIP of that value and reads every other bit as 0, and a write of ``mip``
+(ignored) reads back the same value. Event counters 10 to 31 read
 0 (hard-wired, so not taken from the design). Writes are kept as the model's own value and
 reported in ``csr_wdata``.
 
@@ -164,12 +207,87 @@ completed"), an instruction that writes ``mcountinhibit`` is counted according t
 and a write of ``minstret`` or ``minstreth`` replaces the half it writes after the writing
 instruction's own count, so the next instruction reads the written value.
 
+Interrupts
+----------
+
+The model implements the core's side of ``doc/trap.rst`` (Interrupt entry and return, Shadow
+stack). Which source is taken and when depends on the controller's timing, so the design's
+retire record drives the asynchronous events (``StepIn``), and the model checks each against its
+own committed state. A broken rule is reported by ``Model::event_error()`` (one text per rule,
+empty when the step was legal); the model then still follows the design, so that a run with
+``+max_errors`` above 1 goes on.
+
+Entry (``intr_before`` without ``intr_ovf``, source ``ID``, priority ``P``). Checked: ``ID`` below
+``N + 3``; ``mstatus.MIE`` = 1; the ``mie`` bit of the class (MEIE for IDs 0 to ``N``, the bus
+error included, MTIE for ``N + 1``, MSIE for ``N + 2``); ``P > odlevel`` and ``P > odthresh``;
+the source not in service (no hardware entry and no spilled entry holds its ID); the hardware
+stack not full. Performed: push of the entry (return PC = the model's next PC, ``mepc``,
+``mcause``, the status word with ID, ``odlevel``, privilege, ``MPIE``, ``MPP``, ``EXC``, lock mode,
+accumulator V flags and static flags, both loops, the V, Z and S flags of x1..x31, the four
+accumulators); then ``mepc`` <- return PC, ``mcause`` <- ``0x8000_0000 | (16 + ID)``, ``MPP`` <-
+privilege, ``MPIE`` <- 1, ``MIE`` unchanged, privilege <- M, ``EXC`` <- 0, ``odlevel`` <- ``P``,
+both loop counts and the lock mode <- 0, and the PC <- the word at ``{odvtab[31:9], ID, 00}`` of
+the model's own memory (bit 0 cleared). The instruction of the record is then executed and
+compared as usual, so its PC must be that handler address.
+
+Overflow trap (``intr_before`` with ``intr_ovf``). Checked: the same legality rules and a full
+hardware stack. Performed: the exception entry with cause 24, ``mepc`` <- return PC, ``mtval`` <-
+``ID``, ``EXC`` <- 1; the record's instruction is the first of the ``mtvec`` handler.
+
+MRET in machine mode, decided by the model from its own state:
+
+* ``EXC`` = 1: exception return (``PC`` <- ``mepc``, privilege <- ``MPP``, ``MIE`` <- ``MPIE``,
+  ``MPIE`` <- 1, ``MPP`` <- U) and ``EXC`` <- 0;
+* ``EXC`` = 0 and a hardware entry, the record without ``tail_chain``: pop; ``mepc``, ``mcause``,
+  ``odlevel``, privilege, ``MPIE``, ``MPP``, ``EXC``, the DSP context and the Z, S and V flags of
+  the GPRs <- the saved values, ``MIE`` <- 1, ``PC`` <- the return PC;
+* the same with ``tail_chain`` (``ID2``, ``Q``): the chain. Checked: ``ID2`` below ``N + 3``, its
+  class enabled in ``mie``, ``Q`` above the top entry's saved level and above ``odthresh``,
+  ``ID2`` not in service. Performed: the top entry's ID <- ``ID2``, ``mcause`` <- ``16 + ID2``
+  with bit 31, ``odlevel`` <- ``Q``, both loop counts and the lock mode <- 0, ``PC`` <- the
+  vector word of ``ID2``; nothing else changes (``MIE`` included);
+* ``EXC`` = 0, no hardware entry, a spilled entry: underflow exception, cause 25, ``mepc`` <- the
+  MRET's PC, ``mtval`` <- 0;
+* otherwise the standard MRET.
+
+A ``tail_chain`` on a record that the model does not execute as an interrupt return (not an
+MRET, an exception return, no hardware entry, a trapping MRET) is an error, and so is a record
+with both ``intr_before`` and ``tail_chain`` (one ID field; ``doc/trap.rst``, Sequencer
+implementation: an MRET that is the first instruction after an entry does not chain).
+
+Shadow-stack CSRs (machine mode): ``odlevel``, ``odthresh`` [3:0]; ``odssctl`` reads the count,
+``Config::shadow_depth``, the spilled count (saturating at 255) and ``EXC``; a write sets ``EXC``
+from bit 16, SPILL (bit 24) removes the oldest entry and adds one to the spilled count, FILL
+(bit 25) inserts the staging entry as the oldest and subtracts one; each is ignored entirely when
+it cannot act, and a write with both bits does neither. ``odvtab`` keeps the ITCM offset bits
+above bit 8 and reads the ITCM base above the ITCM size (reset: the ITCM base). ``odssidx``
+[4:0]; ``odssdata`` reads word ``odssidx`` of the oldest entry (0 without one or above 20) and
+writes word ``odssidx`` of the staging entry; its CSR record reports the value read back (the
+oldest entry's word). Entries keep only the bits of the registers they save: return PC, ``mepc``
+and the loop addresses without bit 0, ``mcause`` as bit 31 and the 7-bit code, the status fields,
+the GPR flag vectors without bit 0, accumulator high words [7:0].
+
+Every exception entry, causes 24 and 25 included, sets ``EXC``.
+
+Scoreboard interface (``dv/env``): ``od_ref_adapter::step_dut(rec)`` passes the design's record
+(``csr_rdata`` the GPR write of a CSR read, or ``csr_wdata`` when ``rd`` = x0; ``load_rdata`` =
+``mem[0].rdata``; the event fields; ``trap``, ``trap_cause`` and ``trap_tval`` for AXI bus
+errors), ``od_ref_adapter::event_error()`` the model's verdict. ``od_ref_adapter::step(v)``, used
+by the model-only bench, has no design record: no events, core-local loads read 0.
+``od_scoreboard`` adds the checks of where the marks may appear: ``intr_ovf`` only with
+``intr_before``; ``intr_before`` never on the younger record of a pair and never for the ID a
+tail chain on the previous record entered (the chain is reported on the MRET only);
+``tail_chain`` only on a committed MRET that retires alone. It compares ``intr_before``,
+``intr_ovf`` and ``tail_chain`` of every record, and ``intr_id`` and ``intr_prio`` under them, and
+counts entries, overflow traps and chains (``entries``, ``ovf_traps``, ``chains``).
+
 Reset state
 -----------
 
 As ``doc/registers.rst`` specifies: ``pc`` = ``boot_pc``, machine mode, ``mstatus`` MPP = 11 (M)
 with MIE = MPIE = 0, ``mhartid`` = ``hart_id``, ``misa`` as configured, every other CSR 0
-(including the DSP state: loops inactive, address registers, accumulators, flags). GPRs and
+(including the DSP state: loops inactive, address registers, accumulators, flags), except
+``odvtab`` = the ITCM base; the shadow stack, staging entry and spilled count are empty. GPRs and
 FPRs, which have no specified reset value, start at 0 in the model; test programs initialise
 the registers they use, or the test bench sets them with ``set_gpr``.
 
@@ -180,10 +298,16 @@ C++ API
 
 * ``Model(const Config&)``; ``Config`` holds the memory map (``itcm_base``,
   ``itcm_bytes``, ``xdtcm_base``, ``xdtcm_bytes``, ``ydtcm_base``, ``ydtcm_bytes``,
-  ``periph_base``, ``periph_bytes``), ``boot_pc``, ``hart_id`` and the options ``has_fpu``,
-  ``axi_data``, ``axi_fetch``; defaults are the npu-control map. ``config_ok(cfg)`` checks it
-  against the rules of ``od_cfg_check()``.
-* ``const Retire& step(uint32_t dut_csr_rdata = 0)``; ``last()`` returns the last record.
+  ``periph_base``, ``periph_bytes``), ``boot_pc``, ``hart_id``, ``irq_sources`` (``N``) and
+  ``shadow_depth``, and the options ``has_fpu``, ``axi_data``, ``axi_fetch``; defaults are
+  npu-control. ``config_ok(cfg)`` checks it against the rules of ``od_cfg_check()`` the model
+  relies on.
+* ``const Retire& step(const StepIn& in)`` (``csr_rdata``, ``load_rdata``, ``intr_before``,
+  ``intr_ovf``, ``tail_chain``, ``intr_id``, ``intr_prio``); ``step(uint32_t dut_csr_rdata = 0)``
+  without events; ``last()`` returns the last record; ``event_error()`` the broken event rules
+  of the last step.
+* ``ss_count()``, ``ss_spilled()``, ``ss_word(k, w)`` (word ``w`` of the entry ``k`` below the
+  top), ``periph_mapped(addr)``.
 * ``write_byte``, ``read_byte``; ``pc()``, ``priv()``, ``gpr(i)``, ``fpr(i)``, ``acc(i)`` (40 bits),
   ``csr(addr)`` (machine-mode read without side effects; counters give the model's value; 0 for
   unimplemented numbers).
@@ -210,13 +334,20 @@ Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wd
       int unsigned boot_pc, int unsigned hart_id);          // null if the map is invalid
   function chandle od_ref_new_opt(<same ten arguments>, int unsigned has_fpu,
       int unsigned axi_data, int unsigned axi_fetch);
+  function chandle od_ref_new_cfg(<same thirteen arguments>, int unsigned irq_sources,
+      int unsigned shadow_depth);
   function void od_ref_free(chandle h);
   function void od_ref_write_byte(chandle h, int unsigned addr, int unsigned data);
   function int unsigned od_ref_read_byte(chandle h, int unsigned addr);
   // one instruction; then read its record
   function void od_ref_step(chandle h, int unsigned dut_csr_rdata);
+  // with the design's view: events bit 0 intr_before, 1 intr_ovf, 2 tail_chain
+  function void od_ref_step_ev(chandle h, int unsigned dut_csr_rdata, int unsigned load_rdata,
+      int unsigned events, int unsigned intr_id, int unsigned intr_prio);
+  function string od_ref_get_event_error(chandle h);    // "" when the events were legal
   function int unsigned od_ref_get_pc(chandle h);        // also: raw, rvc, pred_off, trap,
-  function int unsigned od_ref_get_trap_cause(chandle h); // trap_tval, gpr_we, gpr_waddr,
+  function int unsigned od_ref_get_trap_cause(chandle h); // trap_tval, intr_before, intr_ovf,
+  // tail_chain, intr_id, intr_prio, gpr_we, gpr_waddr,
   // gpr_wdata, gpr2_we, gpr2_waddr, gpr2_wdata, fpr_we, fpr_waddr, fpr_wdata, acc_we,
   // ar_we, sflag_we, sflag_wdata, csr_we, csr_addr, csr_wdata, next_pc: od_ref_get_<field>(h)
   function int unsigned od_ref_get_acc_wdata_lo(chandle h, int unsigned i);  // bits [31:0]
@@ -258,6 +389,10 @@ SystemVerilog class
     function logic [7:0] read_byte(logic [31:0] addr);
     function void write_word(logic [31:0] addr, logic [31:0] data);  // little-endian
     function od_pkg::od_retire_t step(input int unsigned dut_csr_rdata);
+    function od_pkg::od_retire_t step_ev(input int unsigned dut_csr_rdata,
+        input int unsigned load_rdata, input bit intr_before, input bit intr_ovf,
+        input bit tail_chain, input logic [6:0] intr_id, input logic [3:0] intr_prio);
+    function string event_error();
     function logic [31:0] get_gpr(int unsigned i);
     function logic [31:0] get_fpr(int unsigned i);
     function od_pkg::acc_t get_acc(int unsigned i);
@@ -323,7 +458,24 @@ Where the specification is silent or could be read two ways, the model does the 
 * EBREAK (and C.EBREAK) writes ``mtval`` = ``pc``, the address of the breakpoint, as the
   privileged architecture describes for breakpoints; ``doc/registers.rst`` lists only faulting
   addresses and instruction bits.
-* ``mip`` reads 0 (no interrupt sources are modelled); its writes are ignored as specified.
+* ``mip`` reads the design's value (MSIP, MTIP, MEIP only); its writes are ignored as
+  specified.
+* ``mcause`` holds bit 31 and a 7-bit code (``doc/trap.rst``); ``doc/registers.rst`` still says
+  [5:0].
+* Z and S of a GPR are kept as flags latched with every write (they equal the value's zero and
+  sign test except after an interrupt return): the pop restores them with the V flags, as
+  ``doc/trap.rst`` lists them in the saved context, while ``doc/isa.rst`` calls them functions of
+  the value. A handler that changes a GPR without restoring it leaves the restored flags, which
+  the next dynamic predicate on that register reads.
+* Interrupt entry requires ``mstatus.MIE`` = 1 in user mode as well (``doc/trap.rst``, Legality),
+  unlike the privileged architecture's rule for lower privileges.
+* A tail chain changes only what ``doc/trap.rst`` lists; ``mstatus.MIE`` keeps its value.
+* The vector word's bit 0 is dropped (the handler address is halfword aligned).
+* The vector read uses the model's memory, which always holds the latest store; the design's
+  vector read does not search the store buffer, so a program that changes the table must FENCE
+  before an interrupt can use the entry.
+* A write of ``odssctl`` with both SPILL and FILL still writes ``EXC``.
+* An illegal event is still performed, so that the comparison can go on after the error.
 * PMP CSRs have numbers in ``od_isa_pkg`` but are not in ``doc/registers.rst``: they are illegal.
 * GPRs and FPRs have no specified reset value: the model starts them at 0.
 * Dual-load exception order: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM.
@@ -360,7 +512,8 @@ Tests
 ``dv/ref/test/run.sh`` builds the C++ unit-test program with
 ``g++ -std=c++17 -O2 -Wall -Werror`` into ``build/ref`` (or ``$OD_REF_BUILD``), runs it, then
 builds and runs ``od_ref_dpi_tb`` under Verilator (``-Wall``), which drives the DPI-C layer and
-the SystemVerilog class through a short program. It prints ``N passed, M failed`` (every C++
+the SystemVerilog class through a short program (and, in the sensor-hub configuration, an
+interrupt entry, a core-local load and an illegal entry through ``step_ev``). It prints ``N passed, M failed`` (every C++
 case and the DPI check count one each) and exits nonzero on any failure or on a test that could
 not run. Expected values in the tests are worked out by hand from the specification text or
 computed by formulas written in the tests independently of the model (for example the random
@@ -423,6 +576,28 @@ F extension cases (``od_ref_test_fp.cc``, ``od_ref_test_fp_host.cc``):
   modes against the same oracle. A probe case first checks, on hand-worked values, that the
   host rounds as asked, keeps subnormals, detects tininess after rounding and fuses the
   multiply-add; on a host that does not, the probe and every cross-check case fail.
+
+Interrupt cases (``od_ref_test_irq.cc``; events given as the design would report them, every
+expected PC, CSR value, entry word and spilled word worked out by hand): entry with the whole
+saved entry read through the window and the pop restoring it (loops, lock mode, flags,
+accumulators, the latched Z flag of a GPR the handler changed); entry from user mode and from
+each class (bus error, timer, software); eleven illegal entries (``MIE`` 0, each class disabled,
+priority equal to ``odlevel``, below or equal to ``odthresh``, priority 0, no such ID, overflow
+with a free stack) and legal ones at the limits, the same ID in service, a normal entry into a
+full stack; nesting to depth + 2 in both configurations with two overflow traps, spill handlers
+written as instructions, the spilled words in memory, then the returns with two underflow traps
+and fills back to the program; tail chain (below ``odlevel``, above the saved level) with its
+effects and six illegal chains, a chain on a non-MRET, on a standard MRET, with an entry on the
+same record; each MRET kind (exception return with an entry present, standard, underflow after a
+software SPILL, an interrupt in an exception handler with ``EXC`` saved and restored); the
+window CSRs (field masks of every entry word, read-only fields, ignored SPILL and FILL, both
+commands, ``odvtab`` WARL in both ITCM sizes, ``odssdata`` read-back, ``mip``, user-mode
+access); the core-local decode at every boundary of the map in both configurations; core-local
+loads of each size and sign, ``INFO`` and ``MSIP`` predicted in both configurations, stores,
+unmapped and misaligned accesses, address-register loads,
+the dual load, dropped byte writes; the vector read with ``odvtab`` moved; AXI load and fetch
+bus errors taken from the design's trap, and ignored for another address, a TCM load and a
+store. Not covered: the spilled count saturating at 255.
 
 During development the RV32IMC part was also compared with QEMU user mode (``qemu-riscv32``)
 on randomly generated straight-line programs; that comparison is not part of ``run.sh``.

@@ -1,6 +1,13 @@
 // od_ref_adapter: the one place where the environment calls the reference model
 // (od_ref_pkg::od_ref_model, the C++ model over DPI). It builds the model for the test bench's
-// configuration, boot address and hart ID, loads the program image, steps it and reads state.
+// configuration (memory map, interrupt sources, shadow-stack depth), boot address and hart ID,
+// loads the program image, steps it and reads state.
+// step_dut(rec) steps the model with the design's record of the same instruction: the read data
+// the model cannot predict (counters and mip: the value the design read; a core-local load: the
+// design's load data; a bus error of an AXI load or fetch: the design's access fault at that
+// address) and the asynchronous events (interrupt entry, overflow trap, tail chain), which the
+// model checks; event_error() gives the rules those events broke. step(v) is the step
+// without a design record (model-only runs): no events, core-local loads read 0.
 class od_ref_adapter;
 
   od_ref_pkg::od_ref_model model;
@@ -33,6 +40,19 @@ class od_ref_adapter;
 
   function od_pkg::od_retire_t step(bit [31:0] dut_csr_rdata);
     return model.step(dut_csr_rdata);
+  endfunction
+
+  // The value an unpredictable CSR read returned is the destination write, or, for rd = x0,
+  // the CSR value the record reports (a read-only or ignored write reads back the same value).
+  function od_pkg::od_retire_t step_dut(od_pkg::od_retire_t d);
+    bit [31:0] csr_rdata;
+    csr_rdata = (d.gpr_we && d.gpr_waddr != 5'd0) ? d.gpr_wdata : d.csr_wdata;
+    return model.step_ev(csr_rdata, d.mem[0].rdata, d.intr_before, d.intr_ovf, d.tail_chain,
+                         d.intr_id, d.intr_prio, d.trap, d.trap_cause, d.trap_tval);
+  endfunction
+
+  function string event_error();
+    return model.event_error();
   endfunction
 
   function bit [31:0] csr(bit [11:0] addr);

@@ -18,7 +18,13 @@ class od_retire_fmt;
                   r.rvc ? $sformatf("    %04h", r.raw[15:0]) : $sformatf("%08h", r.raw));
     if (r.pred_off) s = {s, " pred_off"};
     if (r.trap) s = {s, $sformatf(" TRAP cause=%0d tval=%08h", r.trap_cause, r.trap_tval)};
-    if (r.intr_before) s = {s, " intr_before"};
+    if (r.intr_before) begin
+      s = {s, $sformatf(" %s id=%0d prio=%0d", r.intr_ovf ? "INTR_OVF" : "INTR", r.intr_id,
+                        r.intr_prio)};
+    end else if (r.intr_ovf) begin
+      s = {s, " intr_ovf"};
+    end
+    if (r.tail_chain) s = {s, $sformatf(" CHAIN id=%0d prio=%0d", r.intr_id, r.intr_prio)};
     if (r.gpr_we) s = {s, $sformatf(" x%0d=%08h", r.gpr_waddr, r.gpr_wdata)};
     if (r.gpr2_we) s = {s, $sformatf(" x%0d=%08h", r.gpr2_waddr, r.gpr2_wdata)};
     if (r.fpr_we) s = {s, $sformatf(" f%0d=%08h", r.fpr_waddr, r.fpr_wdata)};

@@ -1,10 +1,18 @@
 // od_scoreboard: steps the reference model once for every retired instruction, rec[0] before
 // rec[1], and compares the whole record: pc, raw bits, rvc, predicated-off, trap, cause and
-// tval, interrupt marker, every GPR/FPR/accumulator/address-register/flag/CSR write, every
+// tval, the asynchronous-event fields (intr_before, intr_ovf, tail_chain, and intr_id and
+// intr_prio under them), every GPR/FPR/accumulator/address-register/flag/CSR write, every
 // memory access and the next PC. Fields that only have a meaning under an enable (write data
 // under its write enable, store data under its size) are compared under that enable; a write
-// to x0 is no write. The value the design read is passed to the model as dut_csr_rdata, which
-// the model uses only for reads of counters it cannot predict (cycle, mcycle, event counters).
+// to x0 is no write.
+// The design's record drives what the model cannot predict (od_ref_adapter::step_dut): the
+// value read from cycle, mcycle, the event counters and mip, the data of core-local loads, and
+// the interrupt entries, overflow traps and tail chains. The model checks those events against
+// its own state (legality of the entry or chain, full or free shadow stack, the MRET kind), and
+// this class checks their placement in the record stream: an entry is reported on the first
+// instruction after it, so never on the younger record of a pair and never twice for one entry
+// (not on the instruction after a chaining MRET); intr_ovf only with intr_before; tail_chain
+// only on an MRET retiring alone. Every broken rule is a mismatch with its reason.
 class od_scoreboard extends od_retire_listener;
 
   localparam int unsigned HISTORY = 8;
@@ -15,6 +23,11 @@ class od_scoreboard extends od_retire_listener;
   od_retire_txn    history[$];
   longint unsigned checked;
   int              mismatches;
+  longint unsigned entries;        // interrupt entries, overflow traps and tail chains checked
+  longint unsigned ovf_traps;
+  longint unsigned chains;
+  bit              prev_chain;     // the previous record was a chaining MRET
+  logic [6:0]      prev_chain_id;
 
   function new(od_tb_cfg c, od_test_status s, od_ref_adapter m);
     cfg = c;
@@ -22,6 +35,11 @@ class od_scoreboard extends od_retire_listener;
     ref_m = m;
     checked = 0;
     mismatches = 0;
+    entries = 0;
+    ovf_traps = 0;
+    chains = 0;
+    prev_chain = 1'b0;
+    prev_chain_id = '0;
   endfunction
 
   // A new model after a reset: the history and the count of the previous run stay for the
@@ -29,6 +47,7 @@ class od_scoreboard extends od_retire_listener;
   function void set_model(od_ref_adapter m);
     ref_m = m;
     history.delete();
+    prev_chain = 1'b0;
   endfunction
 
   static function bit [31:0] size_mask(bit [1:0] size);
@@ -70,6 +89,12 @@ class od_scoreboard extends od_retire_listener;
       chk(d, "trap_tval", 64'(e.trap_tval), 64'(a.trap_tval), 32);
     end
     chk(d, "intr_before", 64'(e.intr_before), 64'(a.intr_before), 1);
+    chk(d, "intr_ovf", 64'(e.intr_ovf), 64'(a.intr_ovf), 1);
+    chk(d, "tail_chain", 64'(e.tail_chain), 64'(a.tail_chain), 1);
+    if ((e.intr_before || e.tail_chain) && (a.intr_before || a.tail_chain)) begin
+      chk(d, "intr_id", 64'(e.intr_id), 64'(a.intr_id), 7);
+      chk(d, "intr_prio", 64'(e.intr_prio), 64'(a.intr_prio), 4);
+    end
     chk(d, "gpr_we", 64'(e.gpr_we), 64'(a.gpr_we), 1);
     if (e.gpr_we && a.gpr_we) begin
       chk(d, "gpr_waddr", 64'(e.gpr_waddr), 64'(a.gpr_waddr), 5);
@@ -125,13 +150,44 @@ class od_scoreboard extends od_retire_listener;
     chk(d, "next_pc", 64'(e.next_pc), 64'(a.next_pc), 32);
   endfunction
 
+  // Placement of the design's event marks in the record stream
+  function void check_events(od_retire_txn t, ref string d[$]);
+    od_pkg::od_retire_t r;
+    r = t.rec;
+    if (r.intr_ovf && !r.intr_before) d.push_back("event: intr_ovf without intr_before");
+    if (r.intr_before && t.group_size == 2 && t.pos == 1) begin
+      d.push_back({"event: intr_before on the younger record of a pair (an entry is taken ",
+                   "between two retire groups; the older record is the first after it)"});
+    end
+    if (r.intr_before && prev_chain && r.intr_id == prev_chain_id) begin
+      d.push_back($sformatf({"event: intr_before for ID %0d on the instruction after the MRET ",
+                             "that chained into it (a chain is reported on the MRET only)"},
+                            r.intr_id));
+    end
+    if (r.tail_chain && (r.raw != 32'h3020_0073 || r.rvc || r.trap || r.pred_off)) begin
+      d.push_back("event: tail_chain on a record that is not a committed MRET");
+    end
+    if (r.tail_chain && t.group_size != 1) begin
+      d.push_back("event: tail_chain on an MRET that did not retire alone (MRET serializes)");
+    end
+  endfunction
+
   virtual function void write(od_retire_txn t);
     od_pkg::od_retire_t e;
     od_pkg::od_retire_t a;
     string d[$];
+    string why;
     a = norm(t.rec);
-    e = norm(ref_m.step(t.rec.gpr_wdata));
+    check_events(t, d);
+    e = norm(ref_m.step_dut(t.rec));
+    why = ref_m.event_error();
+    if (why != "") d.push_back({"event: ", why});
     diff(e, a, d);
+    if (t.rec.intr_before) entries++;
+    if (t.rec.intr_before && t.rec.intr_ovf) ovf_traps++;
+    if (t.rec.tail_chain) chains++;
+    prev_chain = t.rec.tail_chain;
+    prev_chain_id = t.rec.intr_id;
     checked++;
     if (d.size() != 0) begin
       mismatches++;

@@ -1,5 +1,6 @@
-// Reference model core: reset state, one-instruction step, trap entry, commit (instret,
-// hardware-loop end detection), register-write and retire-record helpers, predicates.
+// Reference model core: reset state, one-instruction step (after the interrupt entry the design
+// reports), trap entry, commit (instret, hardware-loop end detection), register-write and
+// retire-record helpers, predicates.
 #include <cstring>
 
 #include "od_ref.h"
@@ -12,6 +13,8 @@ Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg) {
   priv_ = PRIV_M;
   std::memset(x_, 0, sizeof(x_));
   gprsat_ = 0;
+  gprz_ = 0xFFFFFFFFu;  // every GPR starts at 0
+  gprs_ = 0;
   std::memset(f_, 0, sizeof(f_));
   fflags_ = 0;
   frm_ = 0;
@@ -44,6 +47,14 @@ Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg) {
   mcycle_ = 0;
   minstret_ = 0;
   for (auto& h : mhpm_) h = 0;
+  odlevel_ = 0;
+  odthresh_ = 0;
+  odvtab_ = cfg.itcm_base;  // reset value of odvtab: the ITCM base
+  odssidx_ = 0;
+  exc_ = false;
+  spilled_ = 0;
+  msip_ = 0;
+  std::memset(&staging_, 0, sizeof(staging_));
   std::memset(&r_, 0, sizeof(r_));
   raw_ = 0;
   len_ = 4;
@@ -62,21 +73,47 @@ Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg) {
 }
 
 void Model::set_gpr(unsigned i, uint32_t v) {
-  if ((i & 31) != 0) x_[i & 31] = v;
+  const unsigned r = i & 31;
+  if (r == 0) return;
+  x_[r] = v;
+  gprz_ = (gprz_ & ~(1u << r)) | (static_cast<uint32_t>(v == 0) << r);
+  gprs_ = (gprs_ & ~(1u << r)) | ((v >> 31) << r);
 }
 
-const Retire& Model::step(uint32_t dut_csr_rdata) {
+const Retire& Model::step(const StepIn& in) {
+  in_ = in;
+  err_.clear();
+  // An interrupt entry happens between the previous instruction and this one: it is performed
+  // (after its legality check) before the instruction is fetched from the new PC.
+  if (in.intr_before) interrupt_entry(in);
+  if (in.intr_before && in.tail_chain) {
+    event_fail("the record carries both an interrupt entry and a tail chain (one intr_id field)");
+  }
   std::memset(&r_, 0, sizeof(r_));
   r_.valid = true;
   r_.pc = pc_;
-  dut_csr_rdata_ = dut_csr_rdata;
+  if (in.intr_before) {
+    r_.intr_before = true;
+    r_.intr_ovf = in.intr_ovf;
+    r_.intr_id = in.intr_id;
+    r_.intr_prio = in.intr_prio;
+  }
+  dut_csr_rdata_ = in.csr_rdata;
   trap_ = false;
   taken_ = false;
   instret_wr_lo_ = false;
   instret_wr_hi_ = false;
   inhibit_ir_ = (mcountinhibit_ & 4u) != 0;
   instret_start_ = minstret_;
+  fetch_execute();
+  if (in.tail_chain && !r_.tail_chain) {
+    event_fail("tail_chain on an instruction that is not an interrupt return (an MRET that "
+               "commits with odssctl.EXC = 0 and a hardware entry)");
+  }
+  return r_;
+}
 
+void Model::fetch_execute() {
   // Fetch: a 32-bit instruction whose upper half lies outside the fetchable space faults on
   // the upper half (mtval = pc + 2, mepc = pc), with the lower half reported as raw.
   uint32_t lo = 0;
@@ -84,7 +121,7 @@ const Retire& Model::step(uint32_t dut_csr_rdata) {
   if (!fetch16(pc_, lo)) {
     raise(EXC_INSTR_ACCESS, pc_);
     enter_trap();
-    return r_;
+    return;
   }
   uint32_t insn;
   if ((lo & 3u) != 3u) {
@@ -97,7 +134,7 @@ const Retire& Model::step(uint32_t dut_csr_rdata) {
     if (insn == 0) {
       illegal();
       enter_trap();
-      return r_;
+      return;
     }
   } else {
     uint32_t hi = 0;
@@ -106,7 +143,7 @@ const Retire& Model::step(uint32_t dut_csr_rdata) {
     if (!fetch16(pc_ + 2, hi)) {
       raise(EXC_INSTR_ACCESS, pc_ + 2);
       enter_trap();
-      return r_;
+      return;
     }
     raw_ = lo | (hi << 16);
     r_.raw = raw_;
@@ -120,7 +157,6 @@ const Retire& Model::step(uint32_t dut_csr_rdata) {
   } else {
     commit();
   }
-  return r_;
 }
 
 void Model::execute(uint32_t in, unsigned len) {
@@ -210,16 +246,20 @@ void Model::raise(uint8_t cause, uint32_t tval) {
   tval_ = tval;
 }
 
-// Trap entry: the instruction commits nothing; its record keeps pc/raw/rvc only.
+// Trap entry: the instruction commits nothing; its record keeps pc/raw/rvc and the interrupt
+// entry that preceded it only. Every exception entry sets odssctl.EXC.
 void Model::enter_trap() {
-  uint32_t pc = r_.pc;
-  uint32_t raw = r_.raw;
-  bool rvc = r_.rvc;
+  const Retire keep = r_;
   std::memset(&r_, 0, sizeof(r_));
   r_.valid = true;
-  r_.pc = pc;
-  r_.raw = raw;
-  r_.rvc = rvc;
+  r_.pc = keep.pc;
+  r_.raw = keep.raw;
+  r_.rvc = keep.rvc;
+  r_.intr_before = keep.intr_before;
+  r_.intr_ovf = keep.intr_ovf;
+  r_.intr_id = keep.intr_id;
+  r_.intr_prio = keep.intr_prio;
+  const uint32_t pc = keep.pc;
   r_.trap = true;
   r_.trap_cause = cause_;
   r_.trap_tval = tval_;
@@ -229,6 +269,7 @@ void Model::enter_trap() {
   uint32_t mie = (mstatus_ & MSTATUS_MIE) ? MSTATUS_MPIE : 0u;
   mstatus_ = mie | (static_cast<uint32_t>(priv_) << MSTATUS_MPP_SHIFT);
   priv_ = PRIV_M;
+  exc_ = true;
   pc_ = mtvec_ & ~3u;
   r_.next_pc = pc_;
 }
@@ -271,7 +312,7 @@ void Model::jump(uint32_t target) {
 
 void Model::wr_gpr(unsigned rd, uint32_t v, bool sat) {
   if (rd == 0) return;
-  x_[rd] = v;
+  set_gpr(rd, v);
   gprsat_ = (gprsat_ & ~(1u << rd)) | (static_cast<uint32_t>(sat) << rd);
   r_.gpr_we = true;
   r_.gpr_waddr = static_cast<uint8_t>(rd);
@@ -280,7 +321,7 @@ void Model::wr_gpr(unsigned rd, uint32_t v, bool sat) {
 
 void Model::wr_gpr2(unsigned rd, uint32_t v, bool sat) {
   if (rd == 0) return;
-  x_[rd] = v;
+  set_gpr(rd, v);
   gprsat_ = (gprsat_ & ~(1u << rd)) | (static_cast<uint32_t>(sat) << rd);
   r_.gpr2_we = true;
   r_.gpr2_waddr = static_cast<uint8_t>(rd);
@@ -332,8 +373,10 @@ int Model::eval_pred(uint32_t in, PredReg kind, unsigned reg) {
     bool s;
     bool v;
     if (kind == PRED_GPR) {
-      z = x_[reg] == 0;
-      s = bit(x_[reg], 31) != 0;
+      // Z and S as latched with the last write (restored by an interrupt return); x0 has
+      // Z = 1, S = 0
+      z = bit(gprz_, reg) != 0;
+      s = bit(gprs_, reg) != 0;
       v = bit(gprsat_, reg) != 0;
     } else {
       z = acc_[reg] == 0;

@@ -2,14 +2,20 @@
 //
 // One Model object is one hart: RV32IMC (RV32F behind a constructor flag), Zicsr, Zifencei,
 // machine and user modes, precise exceptions and the whole Omaha-DSP extension (doc/isa.rst,
-// doc/registers.rst). step() executes exactly one instruction in program order and
-// returns a Retire record whose fields mirror od_pkg::od_retire_t. Interrupts are not modelled.
+// doc/registers.rst), the interrupt entry and return sequences with the shadow stack and its CSR
+// window (doc/trap.rst, Interrupt entry and return) and the access rules of the core-local
+// region (doc/irq.rst, Register map). step() executes exactly one instruction in program order
+// and returns a Retire record whose fields mirror od_pkg::od_retire_t. The model has no notion of
+// time: asynchronous events (interrupt entries, tail chains) and unpredictable read data
+// (counters, mip, core-local registers) come from the design's retire record through StepIn, and
+// the model checks the events against its own state (event_error()).
 // The model is written from the specification only; doc/refmodel.rst describes it.
 #ifndef OD_REF_H
 #define OD_REF_H
 
 #include <cstdint>
 #include <memory>
+#include <string>
 #include <unordered_map>
 #include <vector>
 
@@ -27,21 +33,30 @@ struct Config {
   uint32_t periph_bytes = 65536;
   uint32_t boot_pc = 0x00000000u;
   uint32_t hart_id = 0;
+  uint32_t irq_sources = 64;  // external interrupt sources N (IDs 0..N-1; N+3 sources in all)
+  uint32_t shadow_depth = 4;  // hardware shadow-stack entries
   bool has_fpu = false;    // F present: misa.F, FPRs, fcsr and every RV32F instruction
   bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
   bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
 };
 
-// True when the memory map obeys od_pkg::od_cfg_check(): power-of-two region sizes, each base
-// aligned to its size. The model assumes it.
+// True when the configuration obeys the rules of od_pkg::od_cfg_check() that the model depends
+// on: power-of-two region sizes, each base aligned to its size, an ITCM of at least 1 KB (the
+// vector table), a core-local region of at least 16 KB (doc/irq.rst, Register map), 1 to 64
+// interrupt sources and 1 to 8 shadow-stack entries. The model assumes it.
 inline bool config_ok(const Config& c) {
   const uint32_t sz[4] = {c.itcm_bytes, c.xdtcm_bytes, c.ydtcm_bytes, c.periph_bytes};
   const uint32_t ba[4] = {c.itcm_base, c.xdtcm_base, c.ydtcm_base, c.periph_base};
   for (unsigned i = 0; i < 4; ++i) {
     if (sz[i] == 0 || (sz[i] & (sz[i] - 1u)) != 0 || (ba[i] & (sz[i] - 1u)) != 0) return false;
   }
-  return true;
+  if (c.itcm_bytes < 1024 || c.periph_bytes < 16384) return false;
+  if (c.irq_sources < 1 || c.irq_sources > 64) return false;
+  return c.shadow_depth >= 1 && c.shadow_depth <= 8;
 }
+
+// Number of words of a shadow-stack entry (od_isa_pkg::SS_WORDS) and of the entry words.
+constexpr unsigned kSsWords = 21;
 
 // Memory regions, in the decode order of od_pkg::addr_region().
 enum Region : uint8_t { REGION_ITCM = 0, REGION_XDTCM, REGION_YDTCM, REGION_PERIPH, REGION_AXI };
@@ -66,7 +81,11 @@ struct Retire {
   bool trap;
   uint8_t trap_cause;
   uint32_t trap_tval;
-  bool intr_before;  // always 0: interrupts are not modelled
+  bool intr_before;  // an interrupt entry (or the overflow trap) precedes this instruction
+  bool intr_ovf;     // ... and it was the shadow-stack overflow trap (cause 24)
+  bool tail_chain;   // this MRET chained into the handler of intr_id
+  uint8_t intr_id;   // entered (or chained) source ID
+  uint8_t intr_prio; // its priority (written to odlevel)
   bool gpr_we;
   uint8_t gpr_waddr;
   uint32_t gpr_wdata;
@@ -90,8 +109,27 @@ struct Retire {
   uint32_t next_pc;
 };
 
-// Sparse byte memory: flat arrays for the three TCMs, 4 KiB pages for every other address.
-// Unwritten bytes read 0.
+// What the design's retire record tells the model about one step: the events the model cannot
+// predict (their legality is checked) and the read data that depends on time.
+struct StepIn {
+  uint32_t csr_rdata = 0;    // value read from cycle, mcycle, an event counter or mip
+  uint32_t load_rdata = 0;   // load data of a core-local load (the low bytes of the access size)
+  bool intr_before = false;  // an interrupt entry precedes the instruction
+  bool intr_ovf = false;     // ... refused for a full shadow stack: overflow trap instead
+  bool tail_chain = false;   // the instruction is an MRET that chains into intr_id
+  uint8_t intr_id = 0;
+  uint8_t intr_prio = 0;
+  // The design's trap of the instruction: used only where the model cannot predict it, a bus
+  // error on a load from AXI space (load access fault) or on a fetch from AXI space
+  // (instruction access fault), accepted when its tval is the model's access address.
+  bool dut_trap = false;
+  uint8_t dut_cause = 0;
+  uint32_t dut_tval = 0;
+};
+
+// Sparse byte memory: flat arrays for the three TCMs, 4 KiB pages for every other address
+// except the core-local region, which holds device registers and no memory (writes are
+// dropped, reads give 0). Unwritten bytes read 0.
 class Memory {
  public:
   explicit Memory(const Config& cfg);
@@ -109,8 +147,8 @@ class Memory {
     uint32_t mask;  // ~(bytes - 1)
     std::vector<uint8_t> data;
   };
-  const uint8_t* ptr(uint32_t addr) const;  // nullptr: unwritten page
-  uint8_t* wptr(uint32_t addr);
+  const uint8_t* ptr(uint32_t addr) const;  // nullptr: unwritten page or core-local region
+  uint8_t* wptr(uint32_t addr);              // nullptr: core-local region
   Flat tcm_[3];
   uint32_t periph_base_;
   uint32_t periph_mask_;
@@ -179,10 +217,21 @@ class Model {
   void write_byte(uint32_t addr, uint8_t data) { mem_.write8(addr, data); }
   uint8_t read_byte(uint32_t addr) const { return mem_.read8(addr); }
 
-  // Executes one instruction. dut_csr_rdata is the value the design read when the instruction
-  // reads cycle, mcycle or an event counter (low or high half); it is ignored otherwise.
-  const Retire& step(uint32_t dut_csr_rdata = 0);
+  // Executes one instruction, after the interrupt entry that in.intr_before announces. The
+  // fields of `in` are used only where the model cannot predict the value: csr_rdata for reads
+  // of cycle, mcycle, the event counters and mip, load_rdata for core-local loads, the intr_*
+  // and tail_chain fields for the asynchronous events, whose legality is checked, and dut_trap
+  // for bus errors of AXI loads and fetches.
+  const Retire& step(const StepIn& in);
+  // The same without asynchronous events; core-local loads read 0.
+  const Retire& step(uint32_t dut_csr_rdata = 0) {
+    StepIn in;
+    in.csr_rdata = dut_csr_rdata;
+    return step(in);
+  }
   const Retire& last() const { return r_; }
+  // Empty when the events of the last step were legal, else one line per violated rule.
+  const std::string& event_error() const { return err_; }
 
   // State inspection for end-of-test dumps and tests.
   uint32_t pc() const { return pc_; }
@@ -200,6 +249,14 @@ class Model {
   // CSR write with the CSR's write semantics and no access check; false if unimplemented.
   bool set_csr(uint16_t addr, uint32_t v);
 
+  // Shadow stack: hardware entries in use, entries spilled, and word w of the entry k places
+  // below the top (0 the top).
+  unsigned ss_count() const { return static_cast<unsigned>(ss_.size()); }
+  unsigned ss_spilled() const { return spilled_; }
+  uint32_t ss_word(unsigned k, unsigned w) const;
+  // Core-local region: 1 when the word at addr (inside the region) is a register of the map.
+  bool periph_mapped(uint32_t addr) const;
+
   static constexpr uint64_t kAccMask = (1ull << 40) - 1;
 
  private:
@@ -207,6 +264,7 @@ class Model {
   enum PredReg : uint8_t { PRED_STATIC_ONLY, PRED_GPR, PRED_ACC };
 
   // od_ref.cc: step, traps, loops, retire helpers
+  void fetch_execute();
   void execute(uint32_t insn, unsigned len);
   void raise(uint8_t cause, uint32_t tval);
   void illegal() { raise(2, raw_); }
@@ -225,9 +283,28 @@ class Model {
   bool predicate(uint32_t insn, PredReg kind, unsigned reg);
   int eval_pred(uint32_t insn, PredReg kind, unsigned reg);  // 1, 0, or -1 (illegal)
 
-  // od_ref_mem.cc: data access checks
+  // od_ref_mem.cc: data access checks, load data (memory or the design's core-local data)
   int data_fault(uint32_t addr, unsigned bytes, bool store) const;  // -1 or exception code
   bool fetch16(uint32_t addr, uint32_t& half) const;
+  uint32_t load(uint32_t addr, unsigned bytes) const;
+  void store_periph(uint32_t addr, uint32_t data);
+
+  // od_ref_irq.cc: interrupt entry and return, shadow stack, its CSRs
+  struct SsEntry {
+    uint32_t w[kSsWords];
+  };
+  void interrupt_entry(const StepIn& in);
+  void exec_mret();
+  void mret_standard();
+  void ss_pop();
+  void ss_chain();
+  bool class_enabled(unsigned id) const;
+  bool in_service(unsigned id, bool skip_top) const;
+  uint32_t vector(unsigned id) const;
+  void event_fail(const char* fmt, ...);
+  void ss_ctl_write(uint32_t v);
+  static uint32_t ss_mask(unsigned w);
+  uint32_t status_word(unsigned id) const;
 
   // od_ref_rvc.cc: RVC expansion (0: reserved or not implemented)
   uint32_t expand_rvc(uint32_t c) const;
@@ -284,6 +361,8 @@ class Model {
   Priv priv_;
   uint32_t x_[32];
   uint32_t gprsat_;  // bit i: V flag of x[i]
+  uint32_t gprz_;    // bit i: Z flag of x[i], latched with every write (bit 0 is 1)
+  uint32_t gprs_;    // bit i: S flag of x[i], latched with every write (bit 0 is 0)
   uint32_t f_[32];
   uint32_t fflags_;
   uint32_t frm_;
@@ -312,6 +391,17 @@ class Model {
   uint64_t mcycle_;
   uint64_t minstret_;
   uint64_t mhpm_[7];  // mhpmcounter3..9
+  // Interrupt level, threshold, vector table and shadow stack (doc/trap.rst, Shadow stack)
+  uint32_t odlevel_;
+  uint32_t odthresh_;
+  uint32_t odvtab_;
+  uint32_t odssidx_;
+  bool exc_;                          // odssctl.EXC
+  uint32_t spilled_;                  // odssctl spilled count (saturates at 255)
+  std::vector<SsEntry> ss_;           // hardware entries, [0] the oldest
+  SsEntry staging_;                   // written through odssdata, inserted by FILL
+  std::vector<uint8_t> spilled_ids_;  // IDs of the spilled entries, most recent last
+  uint32_t msip_;                     // core-local MSIP [0]
 
   // Per-step working state
   Retire r_;
@@ -319,6 +409,8 @@ class Model {
   uint32_t len_;
   uint32_t next_pc_;
   uint32_t dut_csr_rdata_;
+  StepIn in_;        // the design's view of this step
+  std::string err_;  // violated event rules of this step
   bool trap_;
   bool taken_;       // taken control transfer (no loop-end action)
   uint8_t cause_;

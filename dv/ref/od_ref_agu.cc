@@ -118,9 +118,10 @@ void Model::exec_ar_mem(uint32_t in) {
     uint32_t d = x_[rs2];
     if (bytes < 4) d &= (1u << (8 * bytes)) - 1u;
     mem_.write(addr, bytes, d);
+    store_periph(addr, d);
     rec_mem(0, MEMK_STORE, addr, bytes, d, 0);
   } else {
-    uint32_t v = mem_.read(addr, bytes);
+    uint32_t v = load(addr, bytes);
     if (f3 == 0) v = static_cast<uint32_t>(sext(v, 8));
     if (f3 == 1) v = static_cast<uint32_t>(sext(v, 16));
     rec_mem(0, MEMK_LOAD, addr, bytes, 0, v);

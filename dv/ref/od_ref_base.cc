@@ -121,7 +121,7 @@ void Model::exec_load(uint32_t in) {
     raise(static_cast<uint8_t>(fault), addr);
     return;
   }
-  uint32_t v = mem_.read(addr, bytes);
+  uint32_t v = load(addr, bytes);
   if (f3 == 0) v = static_cast<uint32_t>(sext(v, 8));
   if (f3 == 1) v = static_cast<uint32_t>(sext(v, 16));
   rec_mem(0, MEMK_LOAD, addr, bytes, 0, v);
@@ -145,6 +145,7 @@ void Model::exec_store(uint32_t in) {
   uint32_t d = x_[f_rs2(in)];
   if (bytes < 4) d &= (1u << (8 * bytes)) - 1u;
   mem_.write(addr, bytes, d);
+  store_periph(addr, d);
   rec_mem(0, MEMK_STORE, addr, bytes, d, 0);
 }
 
@@ -195,20 +196,14 @@ void Model::exec_system(uint32_t in) {
     case 0x00100073u:  // EBREAK (mtval = address of the breakpoint)
       raise(EXC_BREAKPOINT, r_.pc);
       return;
-    case 0x30200073u: {  // MRET
+    case 0x30200073u:  // MRET: exception return, interrupt return or tail chain, underflow
       if (priv_ != PRIV_M) {
         illegal();
         return;
       }
-      const uint32_t mpp = bits(mstatus_, 12, 11);
-      const uint32_t mpie = (mstatus_ & MSTATUS_MPIE) ? MSTATUS_MIE : 0u;
-      // MIE <- MPIE, MPIE <- 1, MPP <- U (least-privileged mode)
-      mstatus_ = mpie | MSTATUS_MPIE;
-      priv_ = (mpp == 3) ? PRIV_M : PRIV_U;
-      jump(mepc_ & ~1u);
+      exec_mret();
       return;
-    }
-    case 0x10500073u:  // WFI: no interrupt model, retires as a no-op (TW reads 0)
+    case 0x10500073u:  // WFI: retires as a no-op (TW reads 0); the model has no time
       return;
     default:
       illegal();

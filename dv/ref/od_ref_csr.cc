@@ -40,6 +40,12 @@ bool Model::csr_exists(uint16_t a) const {
     case CSR_MTVAL:
     case CSR_MIP:
     case CSR_ODCFG:
+    case CSR_ODLEVEL:
+    case CSR_ODTHRESH:
+    case CSR_ODSSCTL:
+    case CSR_ODVTAB:
+    case CSR_ODSSIDX:
+    case CSR_ODSSDATA:
     case CSR_MVENDORID:
     case CSR_MARCHID:
     case CSR_MIMPID:
@@ -62,6 +68,7 @@ bool Model::csr_counter_blocked(uint16_t a) const {
 }
 
 bool Model::csr_takes_dut_value(uint16_t a) const {
+  if (a == CSR_MIP) return true;  // pending bits come from the interrupt controller
   if (!is_counter(a)) return false;
   const unsigned idx = a & 0x1Fu;
   return idx == 0 || (idx >= 3 && idx < 3 + NUM_HPM);
@@ -87,8 +94,18 @@ uint32_t Model::csr(uint16_t a) const {
     case CSR_MEPC: return mepc_;
     case CSR_MCAUSE: return mcause_;
     case CSR_MTVAL: return mtval_;
-    case CSR_MIP: return 0;  // no interrupt sources modelled
+    case CSR_MIP: return 0;  // not predictable: CSR instructions read the design's value
     case CSR_ODCFG: return odcfg_;
+    case CSR_ODLEVEL: return odlevel_;
+    case CSR_ODTHRESH: return odthresh_;
+    case CSR_ODSSCTL:
+      return (static_cast<uint32_t>(ss_.size()) << SSCTL_COUNT) |
+             (cfg_.shadow_depth << SSCTL_DEPTH) | (spilled_ << SSCTL_SPILLED) |
+             (static_cast<uint32_t>(exc_) << SSCTL_EXC);
+    case CSR_ODVTAB: return odvtab_;
+    case CSR_ODSSIDX: return odssidx_;
+    case CSR_ODSSDATA:
+      return (ss_.empty() || odssidx_ >= kSsWords) ? 0u : ss_.front().w[odssidx_];
     case CSR_MHARTID: return cfg_.hart_id;
     case CSR_MVENDORID:
     case CSR_MARCHID:
@@ -154,9 +171,21 @@ uint32_t Model::csr_write(uint16_t a, uint32_t v) {
     case CSR_MCOUNTINHIBIT: mcountinhibit_ = v & COUNTER_MASK; return mcountinhibit_;
     case CSR_MSCRATCH: mscratch_ = v; return v;
     case CSR_MEPC: mepc_ = v & ~1u; return mepc_;
-    case CSR_MCAUSE: mcause_ = v & 0x8000003Fu; return mcause_;
+    case CSR_MCAUSE: mcause_ = v & MCAUSE_MASK; return mcause_;
     case CSR_MTVAL: mtval_ = v; return v;
+    case CSR_MIP: return dut_csr_rdata_ & MIE_MASK;  // writes ignored; reads back the design's
     case CSR_ODCFG: odcfg_ = v & 1u; return odcfg_;
+    case CSR_ODLEVEL: odlevel_ = v & 0xFu; return odlevel_;
+    case CSR_ODTHRESH: odthresh_ = v & 0xFu; return odthresh_;
+    case CSR_ODSSCTL: ss_ctl_write(v); return csr(a);
+    case CSR_ODVTAB:
+      // WARL: the ITCM offset bits above bit 8; the bits above the ITCM size read as its base
+      odvtab_ = cfg_.itcm_base | (v & (cfg_.itcm_bytes - 1u) & ~0x1FFu);
+      return odvtab_;
+    case CSR_ODSSIDX: odssidx_ = v & 0x1Fu; return odssidx_;
+    case CSR_ODSSDATA:
+      if (odssidx_ < kSsWords) staging_.w[odssidx_] = v & ss_mask(odssidx_);
+      return csr(a);  // reads the oldest hardware entry, not the staging entry
     default:
       break;
   }
@@ -243,7 +272,8 @@ void Model::exec_csr(uint32_t in) {
     illegal();
     return;
   }
-  const uint32_t old = csr_takes_dut_value(a) ? dut_csr_rdata_ : csr(a);
+  uint32_t old = csr_takes_dut_value(a) ? dut_csr_rdata_ : csr(a);
+  if (a == CSR_MIP) old &= MIE_MASK;  // MSIP, MTIP, MEIP; every other bit reads 0
   // The destination write comes first so that an explicit write of odgprsat takes precedence
   // over the V = 0 the destination write implies.
   wr_gpr(f_rd(in), old, false);

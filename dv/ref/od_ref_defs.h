@@ -64,7 +64,9 @@ enum : uint8_t {
   EXC_STORE_MISALIGNED = 6,
   EXC_STORE_ACCESS = 7,
   EXC_ECALL_U = 8,
-  EXC_ECALL_M = 11
+  EXC_ECALL_M = 11,
+  EXC_SS_OVERFLOW = 24,   // shadow-stack overflow (interrupt entry refused, stack full)
+  EXC_SS_UNDERFLOW = 25   // shadow-stack underflow (MRET with only spilled entries)
 };
 
 // CSR numbers
@@ -73,6 +75,12 @@ enum : uint16_t {
   CSR_FRM = 0x002,
   CSR_FCSR = 0x003,
   CSR_ODCFG = 0x7C0,
+  CSR_ODLEVEL = 0x7C1,
+  CSR_ODTHRESH = 0x7C2,
+  CSR_ODSSCTL = 0x7C3,
+  CSR_ODVTAB = 0x7C4,
+  CSR_ODSSIDX = 0x7C5,
+  CSR_ODSSDATA = 0x7C6,
   CSR_MSTATUS = 0x300,
   CSR_MISA = 0x301,
   CSR_MIE = 0x304,
@@ -130,6 +138,62 @@ enum : uint32_t {
 };
 
 constexpr uint32_t MIE_MASK = 0x888u;          // MSIE, MTIE, MEIE
+constexpr uint32_t MIE_MSIE = 1u << 3;         // software class
+constexpr uint32_t MIE_MTIE = 1u << 7;         // timer class
+constexpr uint32_t MIE_MEIE = 1u << 11;        // external class (bus error included)
+constexpr uint32_t MCAUSE_MASK = 0x8000007Fu;  // interrupt bit and a 7-bit code
+constexpr uint32_t MCAUSE_INTR = 0x80000000u;
+constexpr unsigned IRQ_CAUSE_BASE = 16;        // interrupt code = 16 + source ID
+constexpr unsigned IRQ_NUM_INT = 3;            // bus error N, timer N+1, software N+2
+
+// odssctl fields
+constexpr unsigned SSCTL_COUNT = 0;    // [3:0]
+constexpr unsigned SSCTL_DEPTH = 4;    // [7:4]
+constexpr unsigned SSCTL_SPILLED = 8;  // [15:8]
+constexpr unsigned SSCTL_EXC = 16;
+constexpr unsigned SSCTL_SPILL = 24;
+constexpr unsigned SSCTL_FILL = 25;
+
+// Shadow-stack entry words and the fields of the status word
+enum : unsigned {
+  SSW_RET_PC = 0,
+  SSW_MEPC = 1,
+  SSW_MCAUSE = 2,
+  SSW_STATUS = 3,
+  SSW_LP0START = 4,  // lp0start, lp0end, lp0count, lp1start, lp1end, lp1count
+  SSW_GPR_V = 10,
+  SSW_GPR_Z = 11,
+  SSW_GPR_S = 12,
+  SSW_ACC0L = 13     // acc i bits [31:0] at 13 + 2i, bits [39:32] at 14 + 2i
+};
+constexpr unsigned SSS_ID = 0;       // [6:0]
+constexpr unsigned SSS_LEVEL = 8;    // [11:8]
+constexpr unsigned SSS_PRIV = 12;    // [13:12]
+constexpr unsigned SSS_MPIE = 14;
+constexpr unsigned SSS_MPP = 15;     // [16:15]
+constexpr unsigned SSS_EXC = 17;
+constexpr unsigned SSS_LOCK = 18;
+constexpr unsigned SSS_ACCV = 20;    // [23:20]
+constexpr unsigned SSS_SFLAGS = 24;  // [31:24]
+
+// Core-local register map (doc/irq.rst, Register map): offsets in the region
+enum : uint32_t {
+  PER_CTRL = 0x0000,      // + 4 * ID
+  PER_MINT = 0x0400,      // + 4 * ID
+  PER_PEND = 0x0800,      // + 4 * w
+  PER_PCLR = 0x0880,      // + 4 * w
+  PER_INSERV = 0x0900,    // + 4 * w
+  PER_INFO = 0x0C00,
+  PER_CAND = 0x0C04,
+  PER_BERRST = 0x1000,
+  PER_BERRADDR = 0x1004,
+  PER_MSIP = 0x2000,
+  PER_MTIMECMP_LO = 0x2008,
+  PER_MTIMECMP_HI = 0x200C,
+  PER_MTIME_LO = 0x2010,
+  PER_MTIME_HI = 0x2014,
+  PER_TCMSTARVE = 0x3000
+};
 constexpr uint32_t COUNTER_MASK = 0x3FDu;      // CY, IR, HPM3..9 (mcounteren, mcountinhibit)
 constexpr unsigned NUM_HPM = 7;                // mhpmcounter3..9 implemented
 

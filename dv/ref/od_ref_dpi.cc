@@ -64,6 +64,32 @@ void* od_ref_new_opt(unsigned itcm_base, unsigned itcm_bytes, unsigned xdtcm_bas
   return od_ref::config_ok(c) ? new Model(c) : nullptr;
 }
 
+// Same as od_ref_new_opt with the interrupt configuration: external sources (1 to 64) and
+// shadow-stack depth (1 to 8).
+void* od_ref_new_cfg(unsigned itcm_base, unsigned itcm_bytes, unsigned xdtcm_base,
+                     unsigned xdtcm_bytes, unsigned ydtcm_base, unsigned ydtcm_bytes,
+                     unsigned periph_base, unsigned periph_bytes, unsigned boot_pc,
+                     unsigned hart_id, unsigned has_fpu, unsigned axi_data,
+                     unsigned axi_fetch, unsigned irq_sources, unsigned shadow_depth) {
+  od_ref::Config c;
+  c.itcm_base = itcm_base;
+  c.itcm_bytes = itcm_bytes;
+  c.xdtcm_base = xdtcm_base;
+  c.xdtcm_bytes = xdtcm_bytes;
+  c.ydtcm_base = ydtcm_base;
+  c.ydtcm_bytes = ydtcm_bytes;
+  c.periph_base = periph_base;
+  c.periph_bytes = periph_bytes;
+  c.boot_pc = boot_pc;
+  c.hart_id = hart_id;
+  c.has_fpu = has_fpu != 0;
+  c.axi_data = axi_data != 0;
+  c.axi_fetch = axi_fetch != 0;
+  c.irq_sources = irq_sources;
+  c.shadow_depth = shadow_depth;
+  return od_ref::config_ok(c) ? new Model(c) : nullptr;
+}
+
 void od_ref_free(void* h) { delete m(h); }  // null is allowed
 
 void od_ref_write_byte(void* h, unsigned addr, unsigned data) {
@@ -73,6 +99,30 @@ unsigned od_ref_read_byte(void* h, unsigned addr) { return m(h)->read_byte(addr)
 
 void od_ref_step(void* h, unsigned dut_csr_rdata) { m(h)->step(dut_csr_rdata); }
 
+// One instruction with the design's view: events is a bit set (0 intr_before, 1 intr_ovf,
+// 2 tail_chain) with intr_id and intr_prio; load_rdata is the design's load data of a
+// core-local load; dut_trap is the design's trap (bit 8 set, cause in [5:0]) with dut_tval,
+// for bus errors of AXI loads and fetches.
+void od_ref_step_ev(void* h, unsigned dut_csr_rdata, unsigned load_rdata, unsigned events,
+                    unsigned intr_id, unsigned intr_prio, unsigned dut_trap,
+                    unsigned dut_tval) {
+  od_ref::StepIn in;
+  in.csr_rdata = dut_csr_rdata;
+  in.load_rdata = load_rdata;
+  in.intr_before = (events & 1u) != 0;
+  in.intr_ovf = (events & 2u) != 0;
+  in.tail_chain = (events & 4u) != 0;
+  in.intr_id = static_cast<uint8_t>(intr_id & 0x7Fu);
+  in.intr_prio = static_cast<uint8_t>(intr_prio & 0xFu);
+  in.dut_trap = (dut_trap & 0x100u) != 0;
+  in.dut_cause = static_cast<uint8_t>(dut_trap & 0x3Fu);
+  in.dut_tval = dut_tval;
+  m(h)->step(in);
+}
+
+// Violated event rules of the last step, "" when none. Valid until the next step.
+const char* od_ref_get_event_error(void* h) { return m(h)->event_error().c_str(); }
+
 // Retire record of the last step
 unsigned od_ref_get_pc(void* h) { return r(h).pc; }
 unsigned od_ref_get_raw(void* h) { return r(h).raw; }
@@ -81,6 +131,11 @@ unsigned od_ref_get_pred_off(void* h) { return r(h).pred_off; }
 unsigned od_ref_get_trap(void* h) { return r(h).trap; }
 unsigned od_ref_get_trap_cause(void* h) { return r(h).trap_cause; }
 unsigned od_ref_get_trap_tval(void* h) { return r(h).trap_tval; }
+unsigned od_ref_get_intr_before(void* h) { return r(h).intr_before; }
+unsigned od_ref_get_intr_ovf(void* h) { return r(h).intr_ovf; }
+unsigned od_ref_get_tail_chain(void* h) { return r(h).tail_chain; }
+unsigned od_ref_get_intr_id(void* h) { return r(h).intr_id; }
+unsigned od_ref_get_intr_prio(void* h) { return r(h).intr_prio; }
 unsigned od_ref_get_gpr_we(void* h) { return r(h).gpr_we; }
 unsigned od_ref_get_gpr_waddr(void* h) { return r(h).gpr_waddr; }
 unsigned od_ref_get_gpr_wdata(void* h) { return r(h).gpr_wdata; }

@@ -489,7 +489,7 @@ void Model::exec_load_fp(uint32_t in) {
     raise(static_cast<uint8_t>(fault), addr);
     return;
   }
-  const uint32_t v = mem_.read(addr, 4);
+  const uint32_t v = load(addr, 4);
   rec_mem(0, MEMK_LOAD, addr, 4, 0, v);
   wr_fpr(f_rd(in), v);
 }
@@ -508,6 +508,7 @@ void Model::exec_store_fp(uint32_t in) {
   }
   const uint32_t d = f_[f_rs2(in)];
   mem_.write(addr, 4, d);
+  store_periph(addr, d);
   rec_mem(0, MEMK_STORE, addr, 4, d, 0);
 }
 

@@ -1,6 +1,7 @@
-// Reference model memory: sparse byte store over the whole 32-bit space, region decode of
-// od_pkg::addr_region(), and the access rules (TCMs accessible, core-local region faults,
-// AXI space faults unless enabled, fetch only from the ITCM unless AXI fetch is enabled).
+// Reference model memory: sparse byte store over the 32-bit space without the core-local
+// region, region decode of od_pkg::addr_region(), and the access rules (TCMs accessible,
+// core-local region through its register map (doc/irq.rst, Register map), AXI space faults
+// unless enabled, fetch only from the ITCM unless AXI fetch is enabled).
 #include <cstring>
 
 #include "od_ref.h"
@@ -32,6 +33,7 @@ const uint8_t* Memory::ptr(uint32_t a) const {
   for (const Flat& t : tcm_) {
     if ((a & t.mask) == t.base) return t.data.data() + (a & ~t.mask);
   }
+  if ((a & periph_mask_) == periph_base_) return nullptr;
   auto it = pages_.find(a >> kPageBits);
   if (it == pages_.end()) return nullptr;
   return it->second.get() + (a & ((1u << kPageBits) - 1u));
@@ -41,6 +43,7 @@ uint8_t* Memory::wptr(uint32_t a) {
   for (Flat& t : tcm_) {
     if ((a & t.mask) == t.base) return t.data.data() + (a & ~t.mask);
   }
+  if ((a & periph_mask_) == periph_base_) return nullptr;
   auto& page = pages_[a >> kPageBits];
   if (!page) {
     page.reset(new uint8_t[1u << kPageBits]);
@@ -54,7 +57,10 @@ uint8_t Memory::read8(uint32_t a) const {
   return p ? *p : 0;
 }
 
-void Memory::write8(uint32_t a, uint8_t d) { *wptr(a) = d; }
+void Memory::write8(uint32_t a, uint8_t d) {
+  uint8_t* p = wptr(a);
+  if (p) *p = d;
+}
 
 uint32_t Memory::read(uint32_t a, unsigned bytes) const {
   const uint8_t* p = ptr(a);
@@ -66,6 +72,7 @@ uint32_t Memory::read(uint32_t a, unsigned bytes) const {
 
 void Memory::write(uint32_t a, unsigned bytes, uint32_t d) {
   uint8_t* p = wptr(a);
+  if (!p) return;
   for (unsigned i = 0; i < bytes; ++i) p[i] = static_cast<uint8_t>(d >> (8 * i));
 }
 
@@ -73,14 +80,80 @@ void Memory::write(uint32_t a, unsigned bytes, uint32_t d) {
 int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
   if (addr & (bytes - 1u)) return store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
   Region rg = mem_.region(addr);
-  bool ok = rg <= REGION_YDTCM || (rg == REGION_AXI && cfg_.axi_data);
+  // A bus error of an AXI load is a precise load access fault; only the design knows the
+  // slave's response, so its trap is taken when it names this access.
+  if (!store && rg == REGION_AXI && cfg_.axi_data && in_.dut_trap &&
+      in_.dut_cause == EXC_LOAD_ACCESS && in_.dut_tval == addr) {
+    return EXC_LOAD_ACCESS;
+  }
+  bool ok = rg <= REGION_YDTCM || (rg == REGION_AXI && cfg_.axi_data) ||
+            (rg == REGION_PERIPH && periph_mapped(addr));
   if (ok) return -1;
   return store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+}
+
+// Data of a load that passed data_fault(), before sign extension. A core-local register changes
+// with time: its value is the one the design read (the low bytes of the access size), except for
+// the two registers whose value the model knows: INFO (constant) and MSIP (written by stores
+// only).
+uint32_t Model::load(uint32_t addr, unsigned bytes) const {
+  if (mem_.region(addr) != REGION_PERIPH) return mem_.read(addr, bytes);
+  const uint32_t mask = (bytes == 4) ? 0xFFFFFFFFu : ((1u << (8 * bytes)) - 1u);
+  const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u);
+  const uint32_t nsrc = cfg_.irq_sources + IRQ_NUM_INT;
+  uint32_t word;
+  switch (off & ~3u) {
+    case PER_INFO: word = nsrc | (cfg_.irq_sources << 8) | (16u << 16) | (2u << 24); break;
+    case PER_MSIP: word = msip_; break;
+    default: return in_.load_rdata & mask;
+  }
+  return (word >> (8 * (off & 3u))) & mask;
+}
+
+// Store to the core-local region: the model keeps MSIP [0] (the byte at offset 0 holds it).
+void Model::store_periph(uint32_t addr, uint32_t data) {
+  if (mem_.region(addr) != REGION_PERIPH) return;
+  const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u);
+  if (off == PER_MSIP) msip_ = data & 1u;
+}
+
+// Offset decode of the register map of doc/irq.rst: CTRL and MINT for every ID below
+// NSRC = N + 3, PEND, PCLR and INSERV for every word w below ceil(NSRC / 32), and the single
+// registers. Bits [1:0] of the offset select a byte of the word and are not decoded.
+bool Model::periph_mapped(uint32_t addr) const {
+  const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u) & ~3u;
+  const uint32_t nsrc = cfg_.irq_sources + IRQ_NUM_INT;
+  const uint32_t nw = (nsrc + 31u) / 32u;
+  if (off < PER_MINT) return (off - PER_CTRL) / 4u < nsrc;
+  if (off < PER_PEND) return (off - PER_MINT) / 4u < nsrc;
+  if (off < PER_PCLR) return (off - PER_PEND) / 4u < nw;
+  if (off < PER_INSERV) return (off - PER_PCLR) / 4u < nw;
+  if (off < PER_INSERV + 0x80u) return (off - PER_INSERV) / 4u < nw;
+  switch (off) {
+    case PER_INFO:
+    case PER_CAND:
+    case PER_BERRST:
+    case PER_BERRADDR:
+    case PER_MSIP:
+    case PER_MTIMECMP_LO:
+    case PER_MTIMECMP_HI:
+    case PER_MTIME_LO:
+    case PER_MTIME_HI:
+    case PER_TCMSTARVE:
+      return true;
+    default:
+      return false;
+  }
 }
 
 bool Model::fetch16(uint32_t addr, uint32_t& half) const {
   Region rg = mem_.region(addr);
   if (rg != REGION_ITCM && !(rg == REGION_AXI && cfg_.axi_fetch)) return false;
+  // A bus error of an AXI fetch line: the design's instruction access fault at this halfword
+  if (rg == REGION_AXI && in_.dut_trap && in_.dut_cause == EXC_INSTR_ACCESS &&
+      in_.dut_tval == addr) {
+    return false;
+  }
   half = mem_.read(addr, 2);
   return true;
 }

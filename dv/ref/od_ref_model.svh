@@ -1,15 +1,17 @@
 // od_ref_model: handle on one C++ reference-model hart (included by od_ref_pkg).
-// step() executes the next instruction in program order and returns its od_pkg::od_retire_t
-// record, filled per the field comments of od_pkg; intr_before is always 0 (no interrupt model).
-// The remaining methods load memory, read state for end-of-test dumps and set initial state.
+// step_ev() executes the next instruction in program order, after the interrupt entry the
+// design reports, and returns its od_pkg::od_retire_t record, filled per the field comments of
+// od_pkg; event_error() then names every rule the design's events broke. step() is the same
+// without events. The remaining methods load memory, read state for end-of-test dumps and set
+// initial state.
 class od_ref_model;
   local chandle h;
 
-  // Memory map from the configuration; boot_pc and hart_id as sampled at reset. has_fpu
-  // enables the F extension; axi_data / axi_fetch let loads/stores / fetch reach AXI space
-  // (access faults otherwise).
+  // Memory map, interrupt sources and shadow-stack depth from the configuration; boot_pc and
+  // hart_id as sampled at reset. has_fpu enables the F extension; axi_data / axi_fetch let
+  // loads/stores / fetch reach AXI space (access faults otherwise).
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the memory-map fields of the configuration describe architectural state.
+  // Only the memory-map and interrupt fields of the configuration are architectural.
   function new(od_pkg::od_cfg_t cfg, logic [31:0] boot_pc, logic [31:0] hart_id, bit has_fpu = 1'b0,
                bit axi_data = 1'b0, bit axi_fetch = 1'b0);
     int unsigned opt_fpu;
@@ -18,7 +20,7 @@ class od_ref_model;
     opt_fpu = 32'(has_fpu);
     opt_axi_data = 32'(axi_data);
     opt_axi_fetch = 32'(axi_fetch);
-    h = od_ref_new_opt(
+    h = od_ref_new_cfg(
         cfg.itcm_base,
         cfg.itcm_bytes,
         cfg.xdtcm_base,
@@ -31,10 +33,12 @@ class od_ref_model;
         hart_id,
         opt_fpu,
         opt_axi_data,
-        opt_axi_fetch
+        opt_axi_fetch,
+        cfg.irq_sources,
+        cfg.shadow_depth
     );
     if (h == null) begin
-      $fatal(1, "od_ref_model: memory map violates od_cfg_check()");
+      $fatal(1, "od_ref_model: configuration violates od_cfg_check()");
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -64,8 +68,40 @@ class od_ref_model;
   // dut_csr_rdata: the value the design read if the instruction reads cycle, mcycle or an
   // event counter (either half); ignored otherwise.
   function od_pkg::od_retire_t step(input int unsigned dut_csr_rdata);
-    od_pkg::od_retire_t r;
     od_ref_step(h, dut_csr_rdata);
+    return record();
+  endfunction
+
+  // Executes the next instruction with the design's view of it: dut_csr_rdata as for step();
+  // load_rdata, the design's load data of a core-local load; intr_before/intr_ovf with intr_id
+  // and intr_prio, the interrupt entry (or overflow trap) before the instruction; tail_chain, the
+  // chain of an MRET into intr_id. The events are checked against the model's state. dut_trap
+  // with dut_cause and dut_tval: the design's trap, taken by the model only for a bus error of
+  // a load or fetch in AXI space at that address.
+  function od_pkg::od_retire_t step_ev(input int unsigned dut_csr_rdata,
+                                       input int unsigned load_rdata, input bit intr_before,
+                                       input bit intr_ovf, input bit tail_chain,
+                                       input logic [6:0] intr_id, input logic [3:0] intr_prio,
+                                       input bit dut_trap = 1'b0,
+                                       input logic [5:0] dut_cause = '0,
+                                       input logic [31:0] dut_tval = '0);
+    int unsigned ev;
+    int unsigned tr;
+    ev = {29'd0, tail_chain, intr_ovf, intr_before};
+    tr = {23'd0, dut_trap, 2'd0, dut_cause};
+    od_ref_step_ev(h, dut_csr_rdata, load_rdata, ev, {25'd0, intr_id}, {28'd0, intr_prio}, tr,
+                   dut_tval);
+    return record();
+  endfunction
+
+  // The rules the events of the last step broke, "" when none.
+  function string event_error();
+    return od_ref_get_event_error(h);
+  endfunction
+
+  // Retire record of the last step.
+  local function od_pkg::od_retire_t record();
+    od_pkg::od_retire_t r;
     r = '0;
     r.valid = 1'b1;
     r.pc = od_ref_get_pc(h);
@@ -75,7 +111,11 @@ class od_ref_model;
     r.trap = 1'(od_ref_get_trap(h));
     r.trap_cause = 6'(od_ref_get_trap_cause(h));
     r.trap_tval = od_ref_get_trap_tval(h);
-    r.intr_before = 1'b0;
+    r.intr_before = 1'(od_ref_get_intr_before(h));
+    r.intr_ovf = 1'(od_ref_get_intr_ovf(h));
+    r.tail_chain = 1'(od_ref_get_tail_chain(h));
+    r.intr_id = 7'(od_ref_get_intr_id(h));
+    r.intr_prio = 4'(od_ref_get_intr_prio(h));
     r.gpr_we = 1'(od_ref_get_gpr_we(h));
     r.gpr_waddr = od_pkg::reg_idx_t'(od_ref_get_gpr_waddr(h));
     r.gpr_wdata = od_ref_get_gpr_wdata(h);

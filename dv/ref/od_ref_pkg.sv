@@ -1,12 +1,13 @@
 // od_ref_pkg: SystemVerilog view of the C++ transaction-level reference model
 // (dv/ref/od_ref.h) over DPI-C, and the class od_ref_model (od_ref_model.svh) used by the
 // scoreboard.
-// od_ref_model::step() executes one instruction in program order and returns its
+// od_ref_model::step_ev() executes one instruction in program order and returns its
 // od_pkg::od_retire_t record, filled per the field comments of od_pkg. The model has no notion
-// of time: the scoreboard calls step() once per instruction the design retires, passing the
-// value the design read when that instruction reads cycle, mcycle or an event counter.
-// Interrupts are not modelled (intr_before is always 0). Compile after od_pkg and link
-// od_ref*.cc (see doc/refmodel.rst).
+// of time: the scoreboard calls it once per instruction the design retires, passing what the
+// design's record says that the model cannot predict: the value read from cycle, mcycle, an
+// event counter or mip, the data of a core-local load, and the asynchronous events (interrupt
+// entry, overflow trap, tail chain), whose legality the model checks (event_error()).
+// Compile after od_pkg and link od_ref*.cc (see doc/refmodel.rst).
 package od_ref_pkg;
 
   // ---------------------------------------------------------------------------------------------
@@ -39,6 +40,23 @@ package od_ref_pkg;
     input int unsigned axi_data,
     input int unsigned axi_fetch
   );
+  import "DPI-C" function chandle od_ref_new_cfg(
+    input int unsigned itcm_base,
+    input int unsigned itcm_bytes,
+    input int unsigned xdtcm_base,
+    input int unsigned xdtcm_bytes,
+    input int unsigned ydtcm_base,
+    input int unsigned ydtcm_bytes,
+    input int unsigned periph_base,
+    input int unsigned periph_bytes,
+    input int unsigned boot_pc,
+    input int unsigned hart_id,
+    input int unsigned has_fpu,
+    input int unsigned axi_data,
+    input int unsigned axi_fetch,
+    input int unsigned irq_sources,
+    input int unsigned shadow_depth
+  );
   import "DPI-C" function void od_ref_free(input chandle h);
   import "DPI-C" function void od_ref_write_byte(
     input chandle h,
@@ -53,6 +71,19 @@ package od_ref_pkg;
     input chandle h,
     input int unsigned dut_csr_rdata
   );
+  // events: bit 0 intr_before, bit 1 intr_ovf, bit 2 tail_chain; dut_trap: bit 8 the design's
+  // record traps, [5:0] its cause (used for bus errors of AXI loads and fetches only)
+  import "DPI-C" function void od_ref_step_ev(
+    input chandle h,
+    input int unsigned dut_csr_rdata,
+    input int unsigned load_rdata,
+    input int unsigned events,
+    input int unsigned intr_id,
+    input int unsigned intr_prio,
+    input int unsigned dut_trap,
+    input int unsigned dut_tval
+  );
+  import "DPI-C" function string od_ref_get_event_error(input chandle h);
 
   // retire record of the last step
   import "DPI-C" function int unsigned od_ref_get_pc(input chandle h);
@@ -62,6 +93,11 @@ package od_ref_pkg;
   import "DPI-C" function int unsigned od_ref_get_trap(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_trap_cause(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_trap_tval(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_intr_before(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_intr_ovf(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_tail_chain(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_intr_id(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_intr_prio(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_gpr_we(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_gpr_waddr(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_gpr_wdata(input chandle h);

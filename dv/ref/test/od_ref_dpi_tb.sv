@@ -1,7 +1,9 @@
 // od_ref_dpi_tb: checks the DPI-C layer and od_ref_pkg::od_ref_model end to end in Verilator.
 // Loads a short program (integer, store, MAC, counter read, dual load, compare, ECALL), steps
 // it through the class and compares every retire-record field it touches with values worked
-// out by hand. Prints "dpi: N passed, M failed" and stops with $fatal on any failure.
+// out by hand; then, in the sensor-hub configuration, an interrupt entry, a core-local load and
+// an illegal entry through step_ev() and event_error(). Prints "dpi: N passed, M failed" and
+// stops with $fatal on any failure.
 module od_ref_dpi_tb;
 
   import od_pkg::*;
@@ -47,7 +49,7 @@ module od_ref_dpi_tb;
     check("set_csr a1", {63'd0, m.set_csr(12'h811, 32'h0003_0000)}, 64'd1);
     check("set_csr m1", {63'd0, m.set_csr(12'h819, 32'd4)}, 64'd1);
     check("set_csr mtvec", {63'd0, m.set_csr(12'h305, 32'h0000_0100)}, 64'd1);
-    check("set_csr bad", {63'd0, m.set_csr(12'h7C1, 32'h0)}, 64'd0);
+    check("set_csr bad", {63'd0, m.set_csr(12'h7C7, 32'h0)}, 64'd0);
 
     r = m.step(0);
     check("addi valid", {63'd0, r.valid}, 64'd1);
@@ -105,6 +107,37 @@ module od_ref_dpi_tb;
     check("state priv", {62'd0, m.get_priv()}, 64'd3);
     m.set_gpr(9, 32'hDEAD_BEEF);
     check("set_gpr", {32'd0, m.get_gpr(9)}, 64'hDEAD_BEEF);
+    m.free();
+
+    // Sensor-hub: 16 sources, 2 shadow-stack entries; vector table at the ITCM base (reset)
+    m = new(OD_CFG_SENSOR_HUB, 32'h0000_0100, 32'h0);
+    m.write_word(32'h0000_000C, 32'h0000_0200);  // vector of ID 3
+    m.write_word(32'h0000_0010, 32'h0000_0200);  // vector of ID 4
+    m.write_word(32'h0000_0100, 32'h00500093);   // addi x1, x0, 5
+    m.write_word(32'h0000_0200, 32'h7C3022F3);   // csrr x5, odssctl
+    m.write_word(32'h0000_0204, 32'h4043A303);   // lw x6, 1028(x7): CAND at 0x0004_0C04
+    m.write_word(32'h0000_0208, 32'h7C3022F3);   // csrr x5, odssctl
+    check("irq set mstatus", {63'd0, m.set_csr(12'h300, 32'h0000_1808)}, 64'd1);
+    check("irq set mie", {63'd0, m.set_csr(12'h304, 32'h0000_0800)}, 64'd1);
+    m.set_gpr(7, 32'h0004_0800);
+    r = m.step_ev(0, 0, 1'b1, 1'b0, 1'b0, 7'd3, 4'd5);
+    check("irq entry pc", {32'd0, r.pc}, 64'h200);
+    check("irq entry intr_before", {63'd0, r.intr_before}, 64'd1);
+    check("irq entry intr_id", {57'd0, r.intr_id}, 64'd3);
+    check("irq entry intr_prio", {60'd0, r.intr_prio}, 64'd5);
+    check("irq entry odssctl", {32'd0, r.gpr_wdata}, 64'h21);  // count 1, depth 2
+    check("irq entry legal", {63'd0, m.event_error() == ""}, 64'd1);
+    check("irq mepc", {32'd0, m.get_csr(12'h341)}, 64'h100);
+    check("irq mcause", {32'd0, m.get_csr(12'h342)}, 64'h8000_0013);
+    check("irq odlevel", {32'd0, m.get_csr(12'h7C1)}, 64'd5);
+    r = m.step_ev(0, 32'h0002_1013, 1'b0, 1'b0, 1'b0, 7'd0, 4'd0);
+    check("periph load kind", {62'd0, r.mem[0].kind}, {62'd0, MEMK_LOAD});
+    check("periph load addr", {32'd0, r.mem[0].addr}, 64'h0004_0C04);
+    check("periph load rdata", {32'd0, r.mem[0].rdata}, 64'h0002_1013);
+    check("periph load x6", {32'd0, r.gpr_wdata}, 64'h0002_1013);
+    r = m.step_ev(0, 0, 1'b1, 1'b0, 1'b0, 7'd4, 4'd5);  // priority not above odlevel 5
+    check("irq illegal flagged", {63'd0, m.event_error() != ""}, 64'd1);
+    check("irq illegal pc", {32'd0, r.pc}, 64'h200);
     m.free();
 
     $display("dpi: %0d passed, %0d failed", n_pass, n_fail);

@@ -320,13 +320,13 @@ TEST_CASE(agu_dual_load_faults) {
 
 TEST_CASE(agu_region_faults) {
   Rig t;
-  set_ar(t, 0, 0x00040000u);  // core-local peripheral region
+  set_ar(t, 0, 0x00040F00u);  // core-local region, an offset outside the register map
   set_ar(t, 1, 0x10000000u);  // AXI space
   set_ar(t, 2, 0x00000400u);  // ITCM: data accesses allowed
   t.ops({arld(LW, 5, 0, POSTI, 1), arst(SW, 5, 0, POSTI, 1), arld(LW, 5, 1, POSTI, 1),
          arst(SB, 5, 1, IDXI, 0), arld(LW, 5, 2, POSTI, 1)});
   const uint8_t causes[] = {5, 7, 5, 7};
-  const uint32_t tvals[] = {0x00040000u, 0x00040000u, 0x10000000u, 0x10000000u};
+  const uint32_t tvals[] = {0x00040F00u, 0x00040F00u, 0x10000000u, 0x10000000u};
   for (unsigned k = 0; k < 4; ++k) {
     t.m.set_csr(0x305, 4 * (k + 1));  // handler = next instruction
     const od_ref::Retire& r = t.step();
@@ -335,7 +335,7 @@ TEST_CASE(agu_region_faults) {
     CHECK_EQ(r.trap_tval, tvals[k]);
   }
   CHECK(!t.step().trap);
-  CHECK_EQ(ar(t, 0), 0x00040000u);
+  CHECK_EQ(ar(t, 0), 0x00040F00u);
   CHECK_EQ(ar(t, 2), 0x00000404u);
   // With AXI data access enabled the AXI address works
   od_ref::Config c = npu_cfg();

@@ -404,8 +404,8 @@ TEST_CASE(csr_access_rules) {
       rv::csrrs(0, 0xC00, 1), // cycle is read-only (write attempted)
       rv::csrr(5, 0xC01),     // time: illegal
       rv::csrr(5, 0xC81),
-      rv::csrr(5, 0x7C1),     // reserved custom machine CSRs
-      rv::csrr(5, 0x7C3),
+      rv::csrr(5, 0x7C7),     // reserved custom machine CSRs
+      rv::csrr(5, 0x7CF),
       rv::csrr(5, 0x3A0),     // no PMP CSRs in the register list
       rv::csrr(5, 0x80A),     // reserved custom user CSRs
       rv::csrr(5, 0x838),
@@ -445,7 +445,7 @@ TEST_CASE(csr_write_semantics) {
          rv::csrr(3, 0x323), rv::csrr(4, 0x329), rv::csrr(5, 0x32A), rv::csrw(0x323, 1),
          rv::csrw(0x801, 1), rv::csrw(0x800, 1), rv::csrw(0x808, 1), rv::csrw(0x7C0, 1),
          rv::csrr(6, 0xF14), rv::csrw(0x310, 1)});
-  const uint32_t expect_wdata[] = {0x1888u, 0x0u, 0xFFFFFFFEu, 0x8000003Fu, 0x888u, 0x3FDu,
+  const uint32_t expect_wdata[] = {0x1888u, 0x0u, 0xFFFFFFFEu, 0x8000007Fu, 0x888u, 0x3FDu,
                                    0u, 0x40901104u};
   for (uint32_t e : expect_wdata) {
     const od_ref::Retire& r = t.step();
@@ -541,12 +541,12 @@ TEST_CASE(trap_memory_faults) {
   Rig t;
   t.m.set_csr(0x305, 0x200);
   t.m.set_gpr(1, 0x00020002u);
-  t.m.set_gpr(2, 0x00040010u);
+  t.m.set_gpr(2, 0x00040F10u);  // core-local region outside the register map
   t.m.set_gpr(3, 0x80000000u);
   t.ops({rv::lw(5, 1, 0), rv::sw(5, 1, 1), rv::i(1, 1, 1, 5, 0x03), rv::lw(5, 2, 0),
          rv::sw(5, 2, 0), rv::lw(5, 3, 0), rv::sw(5, 3, 4)});
   const uint8_t causes[] = {4, 6, 4, 5, 7, 5, 7};
-  const uint32_t tvals[] = {0x00020002u, 0x00020003u, 0x00020003u, 0x00040010u, 0x00040010u,
+  const uint32_t tvals[] = {0x00020002u, 0x00020003u, 0x00020003u, 0x00040F10u, 0x00040F10u,
                             0x80000000u, 0x80000004u};
   for (unsigned k = 0; k < 7; ++k) {
     t.m.set_csr(0x341, 0);
