@@ -1,6 +1,7 @@
 # Omaha-DSP build entry points. Run from the repository root.
 #   make lint   Verilator -Wall and slang on both shipped configurations, Verible format check
-#   make test   unit testbenches, reference-model tests and the top-level suite (both configs)
+#   make test   unit testbenches, reference-model tests, the top-level suite (both configs) and
+#               its macro-build subset (dv-macro-test)
 #   make elab   Yosys (read_slang) elaboration of both configurations: no latch except the clock
 #               gate cell, no combinational loop, no undriven or multiply driven net
 #   make ci     lint, test and elab (the command CI runs)
@@ -66,7 +67,7 @@ elab-%:
 # run in parallel; each writes build/unit/<name>.log and a verdict file, the summary reads them.
 UNIT_NAMES := $(sort $(notdir $(patsubst %/run.sh,%,$(wildcard dv/unit/*/run.sh)))) ref
 
-test: unit-test dv-test dv-qemu
+test: unit-test dv-test dv-qemu dv-macro-test
 
 unit-test: $(addprefix $(BUILD)/unit/,$(addsuffix .verdict,$(UNIT_NAMES)))
 	@pass=0; fail=0; for n in $(UNIT_NAMES); do \

@@ -11,40 +11,40 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-BIU write-error capture register       the BIU captures write errors and drives ``bus_err_o``,
-                                       but the capture register is not memory-mapped (the
-                                       core-local decoder is not built) and no top-level test
-                                       injects AXI errors (the reference model has no
-                                       bus-error hook)
-interrupt controller, machine timer,   built as units with a unit testbench (``dv/unit/irq``),
-software interrupt                     not at the top level: no interrupt is ever taken,
-                                       ``irq_i`` is unused, the core-local region faults on
-                                       every access
-shadow stack, interrupt entry and      not built (depend on the interrupt controller)
-return timing, tail-chaining,
-priority morphing at the top
-FPU (F extension)                      built as a unit (``rtl/fpu``), not in the pipeline: F
-                                       instructions are illegal and ``misa`` has no F; the
-                                       reference model implements F; ``mstatus.FS`` is not
-                                       implemented in the model (reads 0) while the FPU page
-                                       proposes reading Dirty: to settle at integration
-PMP                                    built as a unit (``rtl/trap/od_pmp.sv``,
-                                       ``dv/unit/pmp``), not in the pipeline: ``pmpcfg`` and
-                                       ``pmpaddr`` are illegal, no access is checked; its unit
-                                       testbench was written by its designer (the rule asks
-                                       for another engineer)
 debug unit (APB)                       built as a unit (``rtl/debug``, ``dv/unit/debug``,
                                        testbench by its designer), not at the top level: APB
-                                       answers every access with PSLVERR; ``halted_o`` is 0
-starvation-limit register              the TCM arbiters keep the reset limit (10); no CSR or
-                                       memory-mapped register writes it yet
+                                       answers every access with PSLVERR, ``halted_o`` is 0, the
+                                       loop buffer's debug read port is tied off; no APB agent
+                                       at the top; single step across a loop end (a corner case
+                                       of the requirements) is therefore not tested
+interrupt during FDIV/FSQRT            the FPU's divide and square root are cancelled by the
+                                       interrupt kill of E1 like the integer divider (same
+                                       signal), and the interrupt latency sweep replays integer
+                                       divides; no test yet sweeps an interrupt over every cycle
+                                       of an FDIV/FSQRT iteration
+coverage, formal, mutants in CI        not in CI: they join once every unit runs at the top
+                                       level (the debug unit does not yet); the FIFO and arbiter
+                                       proofs exist in ``dv/formal/common``
+layout                                 no ``make pnr`` of the design has been run
 =====================================  ========================================================
 
 Failing tests
 -------------
 
-None today. Tests that fail are listed here and in ``dv/tests/known_failures.list``; they run in
-every ``make test``, are reported as known failures and do not fail CI.
+Listed in ``dv/tests/known_failures.list``; they run in every ``make test``, are reported as known
+failures and do not fail CI.
+
+==================  =======  ==================================================================
+test                config   reason
+==================  =======  ==================================================================
+axi_starve          both     result 4 (AXI-slave partial writes into a bank that the core reads
+                             in every cycle): granted after 22 cycles, the architecture's
+                             guarantee is 11 (limit + 1). A read-modify-write needs two bank
+                             cycles and such a bank has one free cycle in limit + 1; meeting the
+                             guarantee would cost the core a second cycle in limit + 1
+                             (doc/tcm.rst, Starvation counter). The pass limit stays the
+                             architecture's figure.
+==================  =======  ==================================================================
 
 Targets not met or not measured
 -------------------------------
@@ -55,77 +55,115 @@ target (requirements)                              state
 64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     met in ``loop_fir`` (``make test``,
 inner loop, no ITCM reads after the first          npu-control): 2.0 IPC in the inner loop,
 iteration                                          0 ITCM reads after the first pass
-interrupt entry <= 12 cycles, return <= 8          not measured: no interrupt controller in
-                                                   the pipeline
+interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt monitor;
+                                                   ``make dv-irq-latency``): entry 7 nominal,
+                                                   worst 9 over the suite; the worst-case
+                                                   program ``irq_latency`` 7; return worst 7.
+                                                   The bound does not cover a request that
+                                                   arrives while another entry or return
+                                                   sequence is in progress (it waits for
+                                                   it): worst seen 13 cycles, a request
+                                                   arriving one or two cycles before an MRET
+                                                   that tail-chains to an older candidate
+                                                   (no late arrival in a chain). The +1/+2
+                                                   cycle variations the trap page lists
+                                                   (ITCM load or store drains at the vector
+                                                   read) were not observed in any run
 table-driven control code IPC >= 1.1               not measured: no such program yet
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
-3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles
+3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
+                                                   a target straddling two lines costs 4
 AXI slave during the FIR: >= 0.5 beats per cycle,  met beside a dual-load stream at the FIR's
 core slowed <= 10 %                                rate (``axi_slave_traffic``, ``make
                                                    test``): 0.535 beats per cycle, no core
                                                    slowdown; not measured with the MAC FIR
                                                    program itself
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
-                                                   wires; ``make synth``): both configurations
-                                                   meet, with 0 ps at a MAC clock-gate latch
-                                                   (time borrowed) and +324 ps (npu-control),
-                                                   +280 ps (sensor-hub) on data pins; the FPU,
-                                                   interrupt controller, PMP and debug unit are
-                                                   timed only as units; no layout (``make
-                                                   pnr``) of the design run; doc/timing.rst
-coverage, formal, mutants in CI                    not in CI: they join once every unit runs
-                                                   at the top level (the FIFO and arbiter
-                                                   proofs exist in ``dv/formal/common``)
+                                                   wires; doc/timing.rst): met in every run,
+                                                   but no run is of the final merged RTL:
+                                                   sensor-hub with the FPU (``make synth
+                                                   CFG=sensor``, FPU tree) +259 ps on data
+                                                   pins, 0 ps at a clock-gate latch with
+                                                   11 ps borrowed; npu-control with the
+                                                   interrupt path (``make synth``, interrupt
+                                                   tree) +221 ps on data pins; ``od_core`` of
+                                                   npu-control with PMP (``make synth-unit``)
+                                                   +492 ps; no layout
 =================================================  ===========================================
 
 Known weaknesses
 ----------------
 
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
-  fetch line costs four cycles instead of three (the second line needs one more fetch); a static,
-  documented rule. A data-side ITCM access that holds the bank also delays fetch.
+  fetch line costs four cycles instead of three (the second line needs one more fetch); a
+  static, documented rule. The same holds for a handler whose first instruction straddles two
+  lines (+1 on the interrupt entry). A data-side ITCM access that holds the bank also delays
+  fetch.
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
 * DIV and REM issue without a partner.
 * Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
   spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
 * Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
-* Interrupts inside a loop body are not exercised (no interrupt at the top level yet); the
-  loop buffer's debug read port is tied off until the debug unit is integrated.
-* Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into
-  the MAC clock-gate enable, the loop-buffer F2 allocation into its clock gate, the
-  address-register index fan-out into the DTCM address, and the 64-bit counter carry chain.
+* A tail chain is decided at the MRET with the candidate of that cycle; a higher request that
+  arrives during the chain's vector read preempts only after the chained handler's first
+  instruction has committed (see the entry-latency line above).
+* The overflow trap overwrites ``mepc``, ``mcause`` and ``mstatus.MPP/MPIE`` of the interrupted
+  handler like any exception (doc/trap.rst); a handler that reads them after a nested return may
+  read cause 24.
+* The shadow stack's spilled-entry counter saturating at 255 is not tested; the reference model's
+  in-service check assumes software fills in the order it spilled.
+* The retire port shows an instruction two cycles after it leaves W (the FPU results are filled
+  into a registered retire stage); a tail-chaining MRET's record leaves three cycles after the
+  MRET left W, when the vector word is known.
+* ``mstatus.FS`` becomes Dirty on every committed FPU instruction, even one that changes no
+  state (allowed by the privileged architecture); FPRs are not reset (software initialises them).
+* A reader stalls one extra cycle when a younger FLW in E2 and an older FPU instruction in W write
+  the same FPR.
+* PMP: the vector-table read is not checked (the table is in the ITCM and the read is implicit);
+  the loop-buffer case of the PMP tests relies on lock mode to hold the line; the refetch after a
+  PMP CSR write is not observed directly; FLW/FSW under PMP and speculative-path fetch denials
+  are not tested at the top level.
+* Starvation: besides the failing case above, a slave and a debug request waiting at the same
+  bank are granted within 4 (limit + 1) (doc/tcm.rst); the debug requester is not connected yet.
+* Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
+  MAC clock-gate enable (time borrowed at the behavioural clock-gate latch), the address-register
+  index fan-out into the DTCM address, the 64-bit counter carry chain.
+* ``od_clk_gate`` is a behavioural latch and AND; the platform's integrated clock-gate cell is not
+  behind the wrapper yet.
 * Without ``SYNTHESIS`` (assertions compiled), slang's extra warnings flag a redundant cast in
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
-* ``syn/sensor/macros.mk`` describes 8 fakeram7_256x32 instances for the sensor-hub DTCMs, while
-  a Yosys elaboration of the macro build instantiates 12; the comment or the tiling is to be
-  rechecked against the synthesis netlist.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
 * Logic written more than once, to fold into shared cells: the carry-save reduction tree of
   ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
-  ``od_fdivsqrt``; the request queues of
-  ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by the ``duplicates`` tool, not yet
-  reworked).
-* ``od_core`` and ``od_fetch`` are near or past 600 lines (mostly port connections in
-  ``od_core``); splitting them is due.
+  ``od_fdivsqrt``; the request queues of ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by
+  the ``duplicates`` tool, not yet reworked).
+* ``od_core`` is about 900 lines, most of them port connections of its sub-units; ``od_fetch``
+  about 780 (570 without comments): both are due for a further split.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
-* An AXI-slave request to a bank that is finishing a partial write in a forced cycle waits past
-  the eleventh cycle; the debug requester has no starvation guarantee.
 * The retire record has no field for ARWR writes of the modifier, base and length registers,
   for LPSETUP's loop registers or for LBCTL; the scoreboard does not check those writes directly
   (later reads of the state do).
-* Reads of ``mcycle`` and the event counters are taken from the design by the scoreboard, not
-  predicted by the reference model.
-* The QEMU comparison covers user-level base-ISA programs only (PCs and GPR writes); Spike is not
-  served by any registry reachable here.
-* The RAM wrappers' macro connections are elaborated but not simulated; the fakeregfile
-  write-mask polarity and read-during-write behaviour are taken from the pin names.
+* Reads of ``mcycle``, the event counters and the core-local registers other than ``INFO`` and
+  ``MSIP`` are taken from the design by the scoreboard, not predicted by the reference model; the
+  choice and timing of the interrupt source are checked by a cycle model of the controller run in
+  lockstep, not by the reference model.
+* ``make dv-ref-run`` (the model alone, not in CI) fails the ``irq_*`` programs and ``loop_lb``:
+  without the design the model receives no interrupt and reads no event counter.
+* The QEMU comparison covers user-level programs only (PCs, GPR and FPR writes, ``fcsr``); Spike
+  is not served by any registry reachable here.
+* The RAM macro models are cycle models written from the platform views' pins and Liberty
+  functions; the fakeregfile write-mask polarity and read-during-write order are not given by
+  the views (no fakeregfile is instantiated today). ``make test`` runs a subset of the suite on
+  the macro build; the whole list ran once by hand.
 * The test bench holds reset for four clock edges before loading the memories: the simulator
   starts flops at random values and applies an asynchronous reset only on a falling edge.
 * The unit testbenches of the AXI slave, BIU, interrupt controller, hardware-loop unit, PMP,
-  AGU, execute units, debug unit and common cells were written by the units' designers (against models
-  written from the units' pages); the rule asks for another engineer. The top-level suite and
-  the align, TCM, MAC, loop-buffer and FPU testbenches are independent.
-* The test bench itself is not lint-clean under Verilator ``-Wall`` (class-member warnings).
+  AGU, execute units, debug unit, trap unit and common cells were written by the units'
+  designers (against models written from the units' pages). Top-level tests written from the
+  specification by other engineers cover the interrupt path, PMP, the FPU and (``ind_*``) the
+  AXI slave, BIU, hardware loops and AGU.
+* The test bench itself is not lint-clean under Verilator ``-Wall`` (class-member and width
+  warnings); it builds with ``-Wno-fatal``.

@@ -8,11 +8,10 @@ checked instruction by instruction against the reference model; tests marked (Q)
 compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point names are
 ``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
 
-The units still to be built (MAC, hardware loops and loop buffer, FPU, interrupts and shadow
-stack, AXI master port, debug, PMP) have no top-level test yet; the generator profiles
-``mac_mix``, ``hwloop_mix`` and ``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover
-their instructions, and their rows are added with their agents. The AXI slave port has its
-own section below.
+The units still to be built (FPU, debug, PMP) have no top-level test yet; the generator
+profile ``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover their instructions, and
+their rows are added with their agents. The AXI slave port and the interrupts have their own
+sections below.
 
 Base ISA and pipeline
 ---------------------
@@ -288,6 +287,152 @@ design versions give slightly different figures):
      - >= 1
      - 91
 
+Interrupts and the shadow stack
+-------------------------------
+
+Agent and checks in doc/verification.rst (Interrupt agent). Every test below is of class
+``irq``: the controller is checked against its model in every cycle, every retired instruction
+against the reference model, every entry against the bound of 12 cycles and every interrupt
+return and tail chain against the bound of 8 (doc/trap.rst, Entry and return latency); the test
+fails when the events it was written for did not happen (``+irq_min_*``). Programs in
+``dv/tests/cases/irq_*.S`` use the macros of ``dv/sw/od_irq.h`` and the shipped handlers of
+``sw/od_ss_handlers.S`` (``od_ss_trap_vector`` on ``mtvec``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - checks, cover points
+   * - entry and return per source class: external level (held until the handler has it
+       dropped), external edge, machine timer, software interrupt; mcause, odlevel, in-service
+       bit, MPP and MPIE in the handler; an entry from user mode and the return to it
+     - irq_basic
+     - N S
+     - ``cg_irq_entry.cp_class.*``, ``cg_irq_event.cp_kind.from_user``
+   * - bus error: AXI write error (SLVERR from the slave agent) as the imprecise bus-error
+       interrupt, BERRST and BERRADDR read and cleared by the handler, two errors (overflow bit,
+       first address kept); AXI load error as a precise load access fault with mtval
+     - irq_berr
+     - N S
+     - ``cg_irq_entry.cp_class.bus_error``
+   * - masking: mstatus.MIE, mie.MEIE, mie.MTIE, odthresh, odlevel (no entry while masked, the
+       entry when unmasked); WFI with MIE set (the handler runs before the next instruction) and
+       clear (wake without entry, mip.MEIP, the entry when MIE is set)
+     - irq_mask
+     - N S
+     - program checks; controller checker
+   * - a mask (odthresh = 15, mstatus.MIE = 0, mie.MEIE = 0) written while a request arrives,
+       32 phases each: no entry at an interrupt point after the committed mask write
+     - irq_mask_race
+     - N S
+     - handler check of the return PC; the model's legality check of every entry
+   * - preemption for every pair of levels 1 <= L < P <= 15, no preemption for P = L and
+       P = L - 1 (then a tail chain at the return)
+     - irq_preempt
+     - N S
+     - ``cg_irq_pair.cp_pair.*`` (105 bins), ``cg_irq_event.cp_kind.tail_chain``
+   * - late arrival (two pin pulses 1 to 6 cycles apart), tail chain, no chain when the pending
+       source is not above the threshold
+     - irq_chain_late
+     - N S
+     - ``cg_irq_event.cp_kind.late_arrival``, ``tail_chain``
+   * - nesting to depth + 1 and depth + 2: overflow traps, od_ss_spill, retake; underflow,
+       od_ss_fill, pop; the static flags and odlevel of every level after its nested handler
+       returned; both stacks empty at the end
+     - irq_nest
+     - N S
+     - ``cg_irq_event.cp_kind.overflow``, ``underflow``
+   * - priority morphing up (taken when the effective priority passes odlevel, 100 to 160 cycles)
+       and down (CTRL[19:16] seen falling to the limit), base priority after the claim
+     - irq_morph
+     - N S
+     - controller checker (effective priority every cycle)
+   * - core-local registers: INFO, CTRL and MINT of every source, PEND, PCLR, INSERV, byte and
+       halfword accesses, MSIP, MTIME, MTIMECMP (reset value), BERRST and BERRADDR at reset,
+       TCMSTARVE (reset 10, written, restored), unmapped offsets as precise access faults
+     - irq_regs
+     - N S
+     - program checks against the register map; every response against the model
+   * - entry latency in the worst case (divide in flight, MAC in E2, loop end, four stores
+       draining to the ITCM), 48 request phases; return latency
+     - irq_latency
+     - N S
+     - bounds; ``cg_irq_ctx.cp_ctx.*``
+   * - random interrupt storms (edge and level pins, priorities 1 to 7, nesting past the depth)
+       over the random streams dsp_mix_1, mem_alias_1, exc_mix_1, mac_mix_1, hwloop_mix_1
+     - irq_storm_dsp_mix, irq_storm_mem_alias, irq_storm_exc_mix, irq_storm_mac_mix,
+       irq_storm_hwloop
+     - N S
+     - every instruction against the model; bounds
+   * - reset asserted under interrupt traffic, program rerun from the boot address
+     - irq_reset
+     - N S
+     - controller checker through the reset; the program completes
+
+Interrupt latency figures, measured by the interrupt monitor in every test of the list above
+(``make dv-test``, then ``make dv-irq-latency`` prints each test's ``IRQWORST`` line). Entries
+count from the synchronized request to the handler's first instruction in D (bound 12),
+returns and tail chains from the MRET's issue to the target in D (bound 8). Measured with the
+design in the tree, the same in both configurations unless noted:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 13 13 14
+
+   * - test
+     - entries measured (held to the bound), npu / sensor
+     - worst entry
+     - worst return
+     - worst chain
+   * - irq_basic, irq_mask, irq_berr, irq_morph
+     - 5, 7, 2, 2 (all)
+     - 7
+     - 7
+     - \-
+   * - irq_mask_race
+     - 96 (96)
+     - 9
+     - 6
+     - \-
+   * - irq_latency (48 phases: divide, MAC, loop end, ITCM store drain)
+     - 48 (48)
+     - 7
+     - 7
+     - \-
+   * - irq_preempt
+     - 239 (239)
+     - 7
+     - 7
+     - 8
+   * - irq_chain_late
+     - 13 (7; the late arrivals and preemptions wait for the sequence in progress)
+     - 7
+     - 6
+     - 8
+   * - irq_nest
+     - 14 (11) / 10 (7)
+     - 7
+     - 6
+     - \-
+   * - irq_corner_loop, irq_corner_mac, irq_corner_ovf_morph
+     - 64, 40, 6 (5) / 64, 40, 4 (3)
+     - 7
+     - 7
+     - \-
+   * - storms (dsp_mix, mem_alias, exc_mix, mac_mix, hwloop) and irq_reset
+     - 42 to 400 per test (npu), 10 to 145 (sensor)
+     - 9 (sensor: 7 to 9)
+     - 7
+     - 8
+
+The nominal figures of the specification's cycle table are 7 (entry), 6 (return) and 8 (tail
+chain); the worst cases of 9 (storms, irq_mask_race) are entries whose take waited for a
+serializing instruction (a CSR access) in E2 or W, which the take rule of doc/trap.rst requires
+(one storm entry of this kind was traced instruction by instruction).
+
 Independent comparison
 ----------------------
 
@@ -314,5 +459,162 @@ morphing raises a pending source, single step across a loop end.
   bank; sensor: 373, 490, 652, 375), and the one-bank walk had a forced cycle right before the
   wrapping dual load 23 (npu) and 24 (sensor) times. Data: every dual load against the model,
   the program's sums, every AXI read against the scoreboard.
-* The other four need the loop, interrupt and debug units and their agents; they are not tested
-  yet.
+* Interrupt on the last instruction of a loop body while the loop buffer refills after a
+  mispredict inside it: ``irq_corner_loop`` (N S). A 20-iteration hardware loop whose body holds
+  a branch that alternates every iteration; 64 runs with the request 16 + d cycles after a
+  command; the handler counts the entries whose return PC is the loop start (the interrupt point
+  right after the last instruction, back edge taken) and the program fails without one; every
+  run must still do 20 iterations with the right sums. What is not observed: that the loop
+  buffer was refilling at that moment (no probe of the loop buffer); the sweep makes it likely,
+  it is not checked.
+* MAC in E2 feeding a predicated instruction in the paired slot with an interrupt between:
+  ``irq_corner_mac`` (N S). Pairs of MACs on one accumulator, the second predicated on that
+  accumulator's flags (true and false forms), 40 request phases; the handler clears the
+  accumulators, so a predicate after the return that read the cleared value instead of the
+  restored one is caught by the model and by the program's final sums. ``cg_irq_ctx`` counts
+  the entries with a MAC committing during the drain.
+* Shadow-stack overflow while morphing raises a pending source: ``irq_corner_ovf_morph`` (N S).
+  A source morphs up (every 200 cycles) while handlers nest to the full depth; it passes the
+  deepest level with the stack full, takes the overflow trap, is spilled and taken again, runs
+  above the deepest level, and everything unwinds through an underflow and a fill.
+* Single step across a loop end needs the debug unit and the APB agent; not tested yet.
+
+Independent unit tests at the top level
+---------------------------------------
+
+Top-level tests of the AXI4 slave port, the bus interface unit, the hardware loops and the
+address generation, written from the specification pages only (doc/axi_slave.rst,
+doc/biu.rst, doc/hwloop.rst, doc/lsu.rst, doc/isa.rst, doc/tcm.rst, doc/integration.rst),
+without reading the RTL of these units and apart from their own testbenches. Expected values:
+every retired instruction against the reference model (scoreboard), every AXI response and
+read byte of the slave port against the AXI scoreboard, plus the programs' own checks of values
+worked out from the specification (the AGU program carries its own implementation of
+``upd(a, s)``). Programs ``dv/tests/cases/ind_*.S``; classes ``od_test_ind_biu`` and
+``od_test_ind_axi_slave``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - checks
+   * - AXI slave: INCR of 1, 2, 3, 8, 16 beats (aligned and unaligned), WRAP of 2, 4, 8, 16
+       beats from the middle and the end of the wrap block, FIXED of 1, 4, 16 beats (aligned
+       and unaligned), every size 1 to 8 bytes, in the X DTCM, Y DTCM and ITCM regions; narrow
+       INCR writes with every single-byte strobe and random strobes
+     - ind_axi_slave
+     - N S
+     - each write read back with the same burst; R data on the lanes against the shadow; final
+       backdoor comparison
+   * - AXI slave: bursts in flight per direction with R (B) ready held low, a different ID per
+       burst; response order across IDs
+     - ind_axi_slave
+     - N S
+     - exactly ``Cfg.axis_outstanding`` address handshakes (4 N, 2 S), no response while
+       ready is low, R in AR order and B in AW order after ready returns
+   * - AXI slave SLVERR, nothing written: hole after the ITCM, core-local region, AXI space,
+       top of the address space, X DTCM end; WRAP of every length 1 to 16 other than 2, 4, 8,
+       16 (64- and 32-bit), legal WRAP lengths with unaligned starts; INCR across 4 KB (Y and
+       ITCM region ends, 8-, 4- and 1-byte beats); sizes 4 to 7 (INCR, WRAP, FIXED); FIXED of
+       17 beats; burst type 3
+     - ind_axi_slave
+     - N S
+     - SLVERR on B and every R beat; the bytes of each illegal write read back unchanged
+   * - AXI slave: exclusive reads and writes of every size; random traffic with random AW, W
+       and AR valid delays (W also ahead of AW), B and R ready at 40 %, random IDs, 10 %
+       exclusives and 10 % illegal bursts; then two IDs at full rate
+     - ind_axi_slave
+     - N S
+     - OKAY for exclusives; scoreboard, monitor and checker
+   * - AXI slave: reset under traffic (at least two bursts in flight), the program's rerun
+     - ind_axi_slave_reset
+     - N S
+     - no response of a dropped burst; every reserved byte read back after the rerun equals the
+       image; random traffic after the reset
+   * - BIU transaction table: fetch (ID 0, one aligned 64-bit INCR beat, AxCACHE 0010, AxPROT
+       100), load (ID 1, access size, aligned), store (ID 2, 1/2/4 bytes, word in both halves,
+       wstrb exactly the addressed bytes, wlast); lock and qos 0; r_ready and b_ready always
+       set
+     - ind_biu, ind_biu_slow, ind_biu_fast, ind_biu_reset, ind_biu_reset_wr, ind_biu_ifault,
+       ind_hwloop_axi_slow
+     - N S
+     - the test class checks every AR, AW and W on the master port
+   * - BIU reads and writes in flight: never above ``Cfg.axim_rd_outstanding`` /
+       ``axim_wr_outstanding``; both limits reached (fetch over AXI, a run of posted stores)
+     - ind_biu, ind_biu_slow (both limits required), the others (upper limit)
+     - N S
+     - counted at the port from the address handshake to the last R beat or B
+   * - BIU data path: stores and loads of every size and extension, a load right after a store
+       to the same bytes, FENCE after posted stores, loads from AXI space in a loop fetched from
+       AXI space (fetch and load reads in flight together), slave latency 1 to 60 cycles, ready
+       25 to 100 %, R gaps, fetch and load responses reordered by the slave
+     - ind_biu, ind_biu_slow, ind_biu_fast
+     - N S
+     - reference model and the program's values
+   * - BIU read errors: precise load access faults (lw, lh, lbu; SLVERR and DECERR): mcause 5,
+       mtval the address, mepc the load, destination unchanged; fetch errors: a return just
+       before an error line takes no fault, a 32-bit instruction whose second half is in an
+       error line faults with mtval = pc + 2, a jump into an error line faults with mtval = pc
+     - ind_biu (all but the jump), ind_biu_ifault (with the jump)
+     - N S
+     - the program's trap record and the reference model
+   * - BIU write errors (imprecise): BERRST pending after one error, pending and overflow after
+       two (SLVERR then DECERR), BERRADDR the first store's address, cleared by writing 1s;
+       polled, no interrupt taken
+     - ind_biu
+     - N S
+     - the program's values
+   * - BIU reset under traffic (a read in flight, a write in flight), the program's rerun
+     - ind_biu_reset, ind_biu_reset_wr
+     - N S
+     - reference model after the rerun; the port checker (valids low in reset)
+   * - Hardware loops: nesting (loop 1 outer, loop 0 outer), a shared end with loop 0 outer,
+       count 0 (x0, a zero register, LPSETUPI), count 1, counts 1023, 65537 and 0x80000000
+       (left by a branch), bodies of one 32-bit, one 16-bit instruction and of one bundle, a
+       branch out of the body and a jump back into the active body, a taken branch as the last
+       instruction, ends on a 16-bit instruction at the last and at the first halfword of a
+       line and on a 32-bit instruction at a line end, a one-parcel body at a line end, a
+       predicated-off LPSETUPI, a nested loop and a 100-pass loop run from AXI space
+     - ind_hwloop; ind_hwloop_axi_slow (the same with slave latency 20 to 50 cycles and 40 %
+       ready)
+     - N S
+     - reference model; the program's values worked out from the loop semantics; counts read
+       back through the loop CSRs
+   * - AGU: POSTM, POSTI, PREM, PREI linear, modulo and bit-reversed, IDXR and IDXI, loads of
+       every width and stores, on X and Y DTCM; modulo with odd and even bases, lengths that are
+       not a multiple of the step, negative modifiers and immediates, ``|s| = l``; 160 random
+       modulo buffers (length 1 to 255, step -l to l); bit-reversed walks of 2 to 256 elements
+       (X) and 2 to 64 (Y) for bytes, halfwords and words; modulo walks in AXI space; dual
+       loads (modulo X with bit-reversed Y, bit-reversed X with modulo Y, both linear)
+     - ind_agu
+     - N S
+     - after every access the loaded value against an RV load of the address the program's
+       own ``upd(a, s)`` gives, and the pointer (ARRD) against it; stores read back; reference
+       model
+
+Results (``make dv-test`` subset: the ``run/<cfg>/ind_*.result`` targets of
+``DV_BUILD=build/indeptest/dv``, ``DV_JOBS=2``): every test above passes in both
+configurations except ``ind_biu_ifault`` (N S), listed in ``dv/tests/known_failures.list``:
+at an instruction access fault on the first halfword of an AXI fetch the design's retire record
+has ``rvc`` = 1 (the faulting parcel is cut as zeros, a 16-bit encoding, doc/align.rst) and the
+reference model's has ``rvc`` = 0; every other field agrees (cause 1, mtval the address). The
+specification does not say what ``rvc`` of such a record is.
+
+Measured in that run (the test class's ``BIU port`` line and the slave agent's summary):
+reads and writes in flight on the master port reach 4 and 4 (N) and 2 and 2 (S) in
+``ind_biu``, ``ind_biu_slow`` and ``ind_biu_reset``; with the slave at latency 1 and full ready
+(``ind_biu_fast``) at most 3 and 3 (N). The slave agent reordered fetch and load responses in
+``ind_biu`` (5 N, 2 S), ``ind_biu_slow`` (4 N, 1 S) and ``ind_biu_reset`` (3 N, 2 S). On the
+slave port, with R (B) held low, ``ind_axi_slave`` saw exactly 4 (N) and 2 (S) address
+handshakes of 6 (4) bursts of distinct IDs; ``ind_axi_slave_reset`` reset with two bursts in
+flight.
+
+Not covered by these tests: a write burst of the slave cut by a reset (the memories are
+reloaded through the backdoor during the reset, so what it left in the bank is not observed);
+EXOKAY (exclusives are specified as normal accesses); the slave's W channel held back while AW
+is accepted; the bus-error interrupt itself (polled only; the interrupt tests take it); loads
+waiting on a read credit held by fetch (observed only as the upper limit); hardware loops with
+interrupts in the body or with the loop buffer locked; faulting AGU accesses (no pointer
+update) and dual-load exceptions; bit-reversed PREI.

@@ -18,11 +18,13 @@ folder                 content
 =====================  =========================================================================
 ``dv/sw``              ``crt0.S``, linker scripts (``od_npu.ld``, ``od_sensor.ld`` around the
                        common ``od_sections.ld``), ``od_dsp_asm.h`` (macros for every extension
-                       instruction, CSR numbers), ``od_test.h`` (test macros), ``od_dsp.h`` (C
-                       view), ``elf2img.py`` (ELF to per-region memory images)
-``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, idle APB and
-                       interrupt ports), the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``,
-                       ``tb_ref_only`` (model alone)
+                       instruction, CSR numbers), ``od_test.h`` (test macros), ``od_irq.h``
+                       (interrupt test macros: agent commands, core-local registers, vector
+                       table), ``od_dsp.h`` (C view), ``elf2img.py`` (ELF to per-region memory
+                       images); every program also links the shipped ``sw/od_ss_handlers.S``
+``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, idle APB
+                       port), the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``, the
+                       interrupt probes ``od_tb_irq_probe.svh``, ``tb_ref_only`` (model alone)
 ``dv/env``             the environment package ``od_env_pkg``, one class per file
 ``dv/tests``           test classes (``od_test_pkg``), ``tests.list``, the programs in
                        ``cases/``
@@ -39,7 +41,7 @@ Environment architecture
 
    tb_top
      clk (400 MHz), dbg_clk (100 MHz, 10.002 ns, drifting phase), rst_ni, dbg_rst_ni
-     od_dsp_top dut  <-- APB held idle, irq_i = 0
+     od_dsp_top dut  <-- APB held idle, irq_i from the interrupt agent
      od_tb_if  (clocks, resets, boot address, hart ID, retire_o, status outputs, both AXI ports,
                 the bus agents' strobe, the Y DTCM arbiter observation)
      od_tb_backdoor_if  (hierarchical access to the TCM bank RAM arrays)
@@ -57,15 +59,15 @@ Environment architecture
          od_axi_mst_agent --> axis_req_i / axis_rsp_o (driver, monitor, checker, scoreboard)
          od_axi_slv_agent --> axim_req_o / axim_rsp_i (memory model, responder, checker)
          od_axi_mbox  (program commands through mscratch)   od_axi_bank_probe  (Y arbiter)
+         od_irq_agent --> irq_i (driver, storm, od_irq_mbox, controller checker, latency
+                          monitor, interrupt coverage; probes of od_tb_irq_probe.svh)
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once
 per cycle after the group. No UVM-style factory, phases or configuration database are used.
 
-The AXI agents are described in their own section below; until the BIU exists the design keeps
-its master port idle and the AXI slave agent on it sees no transfer. The APB agent and the
-interrupt agent are added when those ports are built; until then those ports are tied idle in
-``tb_top``.
+The AXI agents and the interrupt agent are described in their own sections below. The APB agent
+is added when the debug port is built; until then that port is tied idle in ``tb_top``.
 
 Program flow
 ------------
@@ -87,7 +89,8 @@ Program flow
   whole of every TCM (zero where the image is empty), so both start from identical memory. The
   design RAMs are written by hierarchical reference to the behavioural arrays of ``od_ram_1p``
   (``dut.g_itcm[b].u_bank.u_ram.mem`` and the X/Y equivalents; the bank and index mapping is
-  commented in ``od_tb_backdoor_if.sv``, the only file that names design instances) and read
+  commented in ``od_tb_backdoor_if.sv``; besides it only the Y arbiter observation in ``tb_top``
+  and the interrupt probes of ``od_tb_irq_probe.svh`` name design instances) and read
   back before the run.
 
 End-of-test convention
@@ -125,8 +128,10 @@ the destination register as ``dut_csr_rdata``, and the model uses it only for th
 A mismatch prints every differing field, both records in full, and the eight instructions
 retired before; the test stops at the first mismatch (``+max_errors=N`` to go on).
 
-Interrupts, debug halts and imprecise bus errors are not modelled yet (``intr_before`` is always
-0 in the model); they are handed to the model when the interrupt and debug agents exist.
+Interrupt entries, overflow traps and tail chains are handed to the model from the retire
+record (``intr_before``, ``intr_ovf``, ``tail_chain`` with ``intr_id`` and ``intr_prio``,
+doc/trap.rst, Retire record); the model performs them and compares the instructions that follow
+as usual. Debug halts are not modelled yet.
 
 Random initial state, reset and watchdog
 ----------------------------------------
@@ -276,6 +281,99 @@ responses of the slave agent's memory model are not exercised (the slave port an
 OKAY). Verilator is a 2-state simulator, so the unknown-value checks on valid and ready only act
 in a 4-state simulator; the reset check catches a valid driven from an unreset flop.
 
+Interrupt agent
+---------------
+
+``od_irq_agent`` runs in every test. Its parts (one class per file in ``dv/env``):
+
+================================  ==================================================================
+class                             function
+================================  ==================================================================
+``od_irq_driver``                 drives ``irq_i`` (``od_tb_if.irq``); every change is scheduled
+                                  for an agent cycle and applied 0.05 to 2.15 ns after that cycle's
+                                  rising edge, at a random phase unless the program fixes it, so
+                                  the pins are asynchronous to the core clock; a reset drops the
+                                  schedule and lowers every pin
+``od_irq_event``                  one scheduled pin change
+``od_irq_storm``                  random traffic: pulses of 1 to 4 cycles on the edge pins, levels
+                                  held for a random time (``+irq_hold=MIN:MAX``) on the level pins,
+                                  one event every ``mean`` cycles on average
+``od_irq_mbox``                   the program's commands (below)
+``od_irq_ctrl_checker``           the controller in lockstep with its cycle model
+``od_irq_monitor``                the latency measurement of every entry and return
+``od_irq_coverage``               the interrupt covergroups
+================================  ==================================================================
+
+Probes. ``dv/tb/od_tb_irq_probe.svh`` (included in ``tb_top``) is the one file that names the
+design instances the agent reads, all through ports of their specification pages: the ports of
+``u_irq`` (``od_irq_ctrl``) and the output of its synchronizer ``u_irq.u_sync``; the interrupt
+hooks of ``u_core.u_trap`` (``irq_kill_o``, ``issue_hold_o``, ``intr_mark_o``, ``mret_chain_o``,
+``vec_done_i``, ``trap_req_i``, ``serial_e2w_i``, ``redirect_o``); ``mstatus_mie_o`` and
+``priv_o`` of ``u_core.u_csr``; ``bundle_o`` of ``u_core.u_align`` (the D stage); the store
+buffer's full flag and ITCM drain request in ``od_dsp_top``. ``dv/dv.mk`` compiles them when
+the top level instantiates ``od_irq_ctrl`` and ``od_trap`` has ``irq_kill_o``
+(``DV_IRQ_PROBES`` overrides the detection); without them every probe reads 0 and every test of
+class ``irq`` fails.
+
+Program commands. A program writes ``mscratch`` with the tag 0xA in bits [31:28] and a code
+in [7:0]; other ``mscratch`` values are not commands. Delays count cycles from the cycle in which
+the command's retire record is seen, a fixed distance from its W cycle, so a program places a
+request at a chosen cycle offset from its own instructions (``dv/sw/od_irq.h`` has the macros):
+0x50 RAISE and 0x51 LOWER (pin, delay), 0x52 PULSE (pin, delay; width set by 0x53 WIDTH), 0x54
+PHASE (fixed phase in ps, 0 random), 0x55 STORM (mean interval, 0 stops), 0x56 EMASK and 0x57
+LMASK (the storm's edge and level pins), 0x58 LOWALL, 0x59 EXPECT (at least this many entries by
+the end), 0x5A PAIR (pulses on two pins at a distance of 0 to 63 cycles, for late arrival). A
+directed schedule can also be given as ``+irq_sched=pin:cycle:width,...`` and a storm as
+``+irq_storm=MEAN +irq_edge_mask=HEX +irq_level_mask=HEX``.
+
+Controller checker. ``od_irq_model``, the cycle model of the controller written from
+doc/irq.rst for its unit test bench (``dv/unit/irq``), is reused unchanged (its input and output
+types are declared in ``od_env_pkg`` as in that bench). In every cycle (sampled on the agents'
+strobe) it receives the probed inputs of ``u_irq`` (the pins, the trap unit's level, threshold,
+``mie`` bits, claim and complete, the BIU's bus-error pulse and address, the LSU's register
+request) and every output is compared: candidate valid (ID and priority when valid),
+``irq_req_o``, ``msip_o``, ``mtip_o``, ``meip_o``, ``bus_err_o`` and the register response
+(valid, ``err``, read data; TCMSTARVE included). It also checks the synchronizer (the
+synchronized input of cycle ``t`` is the pin sampled in cycle ``t - 2``) and that nothing is
+active in reset. The first mismatch fails the test with the cycle, the field, both values and
+the inputs.
+
+Latency monitor. End points as doc/trap.rst (Entry and return latency, cycle by cycle):
+
+* entry: cycle 0 is the first cycle in which the entered source's input ``s(t)`` (synchronizer
+  output, bus-error status, ``mtip``, ``msip``) shows the request while the source can be taken
+  (the model's winner over all sources, effective priority above ``odlevel`` and ``odthresh``,
+  class enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it
+  becomes takeable. The end is the first cycle in which the handler's first instruction (the
+  record marked ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector
+  redirect without a take is a late arrival. Entries whose cycle 0 falls inside another interrupt
+  sequence (issue hold, the retire mark, a take, an exception or MRET at W) wait for it by the
+  specification; they are printed ``during a sequence`` and not held to the bound. Every other
+  entry, overflow-trap entries included, must take at most 12 cycles.
+* return: from the last cycle in which the MRET is valid in D before it leaves W (its issue) to
+  the first cycle in which the instruction at the record's ``next_pc`` is valid in D. Interrupt
+  returns (``complete_o`` the cycle after W) and tail chains (record ``tail_chain``) must take at
+  most 8 cycles; exception returns are printed only.
+
+Each measurement is an ``IRQ ENTRY`` or ``IRQ RETURN`` line in the test's log (cycles counted
+from the release of the controller's synchronized reset, one less than the cycle numbers of the
+retire trace of ``+trace``); the end of the
+test prints ``IRQ LATENCY`` summaries and ``IRQWORST name cfg entry=E return=R chain=C`` (the
+worst bounded entry, interrupt return and tail chain of the test). Test class ``od_test_irq``
+(``+test=irq``) requires the probes, optionally declares an AXI error region on the master port
+(``+irq_axi_err=BASE:SIZE``, SLVERR) and fails when fewer events than
+``+irq_min_entries/_late/_chain/_ovf/_unf/_pop`` were measured; ``od_test_irq_reset``
+(``+test=irq_reset``) is the reset test with the agent required.
+
+Interrupt coverage (``od_irq_coverage``, sampled by the monitor): ``cg_irq_entry`` (source class:
+external level, external edge, bus error, timer, software; priority 1 to 15), ``cg_irq_pair``
+(105 bins: interrupted level L and new priority P, 1 <= L < P <= 15), ``cg_irq_event`` (late
+arrival, tail chain, overflow, underflow, entry from user mode, entry from level 0) and
+``cg_irq_ctx`` (a MAC committing during the drain, an interrupt point right after a loop end
+whose back edge was taken, a store draining to the ITCM around the take, a divide at the return
+point). The last bin is an approximation: the probes do not show the divider, so it counts
+returns whose first instruction is a DIV or REM (killed in D or E1 and issued again).
+
 Tests and the suite
 -------------------
 
@@ -294,6 +392,9 @@ target                 action
 ``dv-qemu-ref``        the same for the model alone (needs no design)
 ``dv-ref-run``         every program on the model alone, which must reach its pass
 ``dv-cov``             covergroup bins hit over the coverage files of the last suite run
+``dv-irq-latency``     the ``IRQWORST`` line (worst entry, interrupt return, tail chain) of
+                       every interrupt test's log of the last suite run; fails when a log has
+                       none
 =====================  =========================================================================
 
 Random instruction streams
@@ -306,7 +407,13 @@ and ``mac_mix``, ``hwloop_mix``, ``fp_mix`` for the units still to come. Streams
 register dependencies; loads and stores hit small windows of X DTCM, Y DTCM and ITCM so that
 they alias; branches go forward over short runs, loops are counted (two deep) and always end;
 address registers run inside modulo windows so that every mode, wrap included, stays inside its
-buffer; exceptions are resumed after the faulting instruction by ``od_skip_handler``.
+buffer; exceptions are resumed after the faulting instruction by ``od_skip_handler``. A seed name
+``irq_PROFILE_N`` gives the stream of ``PROFILE_N`` with interrupts on: pins 0 to 3 as edge and 4
+to 7 as level sources with priorities 1 to 7 (drawn from the whole name, so the stream itself is
+unchanged), one handler for every source that saves its temporaries, checks mcause (the source's
+code, or 24 when an overflow trap preempted it before the check) and odlevel and returns,
+``od_ss_trap_vector`` on ``mtvec`` for the spill and fill, and a storm from the interrupt agent
+started by the program's commands.
 
 QEMU comparison
 ---------------
@@ -338,3 +445,25 @@ The programs, the generator, ``dv-ref-run`` (every program on the model alone), 
 the design in the tree) were run on the build machine with the targets above. The suite's own
 summary line and the per-test logs in ``build/dv/run`` are the record of a run; tests that fail
 stay in the suite and are listed in the README's known issues with their first mismatch.
+
+The interrupt tests (``irq_*`` in ``dv/tests/tests.list``, both configurations) were run on the
+build machine against the design in the tree, within the whole suite (``make dv-test``: 125
+passed, 4 failed; the failures are csr_basic and exceptions in both configurations, whose
+expectations predate the interrupt CSRs: mcause with a 6-bit code, odlevel unimplemented):
+every interrupt test passed, with the latency figures of
+doc/testplan.rst (Interrupts and the shadow stack); ``make dv-cov`` over their coverage files
+shows every bin of ``cg_irq_entry``, ``cg_irq_pair``, ``cg_irq_event`` and ``cg_irq_ctx`` hit.
+As a check of the bench, two faults were planted in a copy of the environment: the model given
+``odthresh`` plus one is caught by the controller checker in irq_mask (``irq_req`` differs when
+the threshold test writes 3), and the D-stage history shifted by six cycles is caught by the
+latency monitor in irq_basic.
+Not covered by them: the loop buffer's state at the interrupt point of the loop corner case (no
+probe of the loop buffer; the sweep makes a refill likely, it is not checked); a divide in E1
+at the take (the divider is not probed; the coverage counts returns to a DIV or REM); a forced
+AXI-slave slot or AXI traffic during an entry; interrupts during debug halt and single step (no
+debug unit at the top); a handler whose first instruction straddles two fetch lines; the
+mepc, mcause and mtval of a handler preempted by an overflow trap (the trap writes them and the
+entry taken after the spill saves the written values, so the interrupted handler sees cause 24
+after its nested handler returns; the shipped handlers do not depend on them and the storm
+handler accepts it); pin changes closer to a clock edge than 0.05 ns (the synchronizer's
+metastability is not modelled).

@@ -11,6 +11,13 @@
 #   make dv-qemu-ref            the same for the reference model alone (no design needed)
 #   make dv-ref-run             run every program on the reference model alone
 #   make dv-cov                 functional coverage of the last suite run (covergroup bins)
+#   make dv-irq-latency         worst interrupt entry, return and tail chain of every interrupt
+#                               test of the last suite run (IRQWORST lines of the logs)
+#   make dv-macro-test          the tests of DV_MACRO_TESTS on the macro build of the bench
+#                               (OD_ASAP7_MACROS, macro models of dv/macros), both configurations,
+#                               after dv-macro-count
+#   make dv-macro-count         macro instances of the macro build (Yosys elaboration) against
+#                               syn/<cfg>/macros.mk, both configurations
 #
 # Design files: RTL_FILES (set by the top Makefile) and the file lists DV_RTL_F (rtl/*.f).
 
@@ -34,9 +41,12 @@ DV_CC      := $(RV_PREFIX)gcc
 DV_NM      := $(RV_PREFIX)nm
 DV_CFLAGS  := -march=$(DV_MARCH) -mabi=$(DV_MABI) -nostdlib -nostartfiles -static -g \
               -Wl,--no-warn-rwx-segments \
-              -I$(DV_DIR)/sw -L$(DV_DIR)/sw
+              -I$(DV_DIR)/sw -Isw/include -L$(DV_DIR)/sw
+# Shipped software linked into every program: the shadow-stack spill and fill handlers
+DV_SW_LIB  := sw/od_ss_handlers.S
 DV_SW_DEPS := $(DV_DIR)/sw/crt0.S $(DV_DIR)/sw/od_dsp_asm.h $(DV_DIR)/sw/od_test.h \
-              $(DV_DIR)/sw/od_sections.ld $(DV_DIR)/sw/elf2img.py
+              $(DV_DIR)/sw/od_irq.h $(DV_DIR)/sw/od_sections.ld $(DV_DIR)/sw/elf2img.py \
+              $(DV_SW_LIB) sw/include/od_dsp_regs.h sw/include/od_ss.h
 DV_CASES   := $(patsubst $(DV_DIR)/tests/cases/%.S,%,$(wildcard $(DV_DIR)/tests/cases/*.S))
 
 # Memory regions per configuration (od_pkg::OD_CFG_NPU_CONTROL, OD_CFG_SENSOR_HUB)
@@ -47,14 +57,23 @@ DV_REGIONS_sensor := --region itcm:0x0:8192 --region xdtcm:0x20000:4096 \
 
 DV_VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
              --timescale 1ns/1ps -Wno-fatal --build-jobs $(DV_JOBS) \
-             -Irtl/pkg -I$(DV_DIR)/env -I$(DV_DIR)/tests -I$(DV_DIR)/ref \
+             -Irtl/pkg -I$(DV_DIR)/env -I$(DV_DIR)/tests -I$(DV_DIR)/ref -I$(DV_DIR)/tb \
+             -I$(DV_DIR)/unit/irq \
              -CFLAGS -I$(abspath $(DV_DIR)/ref)
 # The model-only bench has no covergroups (and writes no coverage file)
 DV_VFLAGS_REF := $(filter-out --coverage-user,$(DV_VFLAGS))
 DV_VDEFS_npu    :=
 DV_VDEFS_sensor := +define+OD_CFG_SENSOR
+# Interrupt probes of the test bench (dv/tb/od_tb_irq_probe.svh): compiled when the top level
+# instantiates the interrupt controller and the trap unit has its interrupt hooks; without them
+# the interrupt tests fail. DV_IRQ_PROBES=0 or 1 overrides the detection.
+DV_IRQ_PROBES ?= $(if $(and $(shell grep -lE '^\s*od_irq_ctrl\s*(#|u_)' rtl/top/od_dsp_top.sv \
+                   2>/dev/null),$(shell grep -lE 'output.*irq_kill_o' rtl/trap/od_trap.sv \
+                   2>/dev/null)),1,0)
+DV_VDEFS_IRQ  := $(if $(filter 1,$(DV_IRQ_PROBES)),+define+OD_TB_IRQ_PROBES)
 
-.PHONY: dv-sw dv-build dv-test dv-qemu dv-qemu-ref dv-ref-run dv-cov dv-clean dv-force
+.PHONY: dv-sw dv-build dv-test dv-qemu dv-qemu-ref dv-ref-run dv-cov dv-irq-latency dv-clean \
+        dv-force dv-macro-test dv-macro-count
 
 # ---------------------------------------------------------------------------------------------
 # Suite rules generated from the test list
@@ -71,11 +90,13 @@ $(DV_BUILD)/tests.mk: $(DV_DIR)/tests/tests.list $(DV_DIR)/scripts/dv_tests.py
 define DV_SW_RULES
 $(DV_BUILD)/sw/$(1)/%.elf: $(DV_DIR)/tests/cases/%.S $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
 	@mkdir -p $$(@D)
-	$(DV_CC) $(DV_CFLAGS) -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< -o $$@
+	$(DV_CC) $(DV_CFLAGS) -DOD_CFG_$(1) -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< \
+	  $(DV_SW_LIB) -o $$@
 
 $(DV_BUILD)/sw/$(1)/%.elf: $(DV_BUILD)/gen/$(1)/%.S $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
 	@mkdir -p $$(@D)
-	$(DV_CC) $(DV_CFLAGS) -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< -o $$@
+	$(DV_CC) $(DV_CFLAGS) -DOD_CFG_$(1) -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< \
+	  $(DV_SW_LIB) -o $$@
 
 $(DV_BUILD)/gen/$(1)/%.S: $(DV_DIR)/gen/od_gen.py
 	@mkdir -p $$(@D)
@@ -101,7 +122,8 @@ dv-sw: $(DV_SW_ALL)
 # Test bench builds
 # ---------------------------------------------------------------------------------------------
 DV_TB_FILES := $(shell sed -e 's,//.*,,' $(DV_DIR)/tb/tb.f 2>/dev/null)
-DV_TB_SRCS  := $(DV_TB_FILES) $(wildcard $(DV_DIR)/env/*.svh) $(wildcard $(DV_DIR)/tests/*.svh)
+DV_TB_SRCS  := $(DV_TB_FILES) $(wildcard $(DV_DIR)/env/*.svh) $(wildcard $(DV_DIR)/tests/*.svh) \
+               $(wildcard $(DV_DIR)/tb/*.svh) $(DV_DIR)/unit/irq/od_irq_model.svh
 # The design: RTL_FILES when the top Makefile gives them, else the file lists
 DV_RTL_ARGS := $(if $(strip $(RTL_FILES)),$(RTL_FILES),$(foreach f,$(DV_RTL_F),-f $(f)))
 DV_RTL_SRCS := $(RTL_FILES) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f)
@@ -110,7 +132,8 @@ $(DV_BUILD)/sim_%/simv: $(DV_TB_SRCS) $(DV_REF_DEPS) $(DV_RTL_SRCS) $(DV_RTL_F)
 	@test -n "$(strip $(DV_RTL_F) $(RTL_FILES))" || \
 	  { echo "dv-build: no design files (rtl/*.f or RTL_FILES)"; exit 1; }
 	@mkdir -p $(@D)
-	$(DV_VERILATOR) $(DV_VFLAGS) $(DV_VDEFS_$*) --top-module tb_top -Mdir $(@D) -o simv \
+	$(DV_VERILATOR) $(DV_VFLAGS) $(DV_VDEFS_$*) $(DV_VDEFS_IRQ) --top-module tb_top -Mdir $(@D) \
+	  -o simv \
 	  $(DV_RTL_ARGS) $(DV_REF_FILES) $(DV_TB_FILES) \
 	  > $(@D)/verilate.log 2>&1 || { tail -40 $(@D)/verilate.log; exit 1; }
 
@@ -134,6 +157,49 @@ $(DV_RESULTS_npu) $(DV_RESULTS_sensor): dv-force
 
 dv-test: $(DV_RESULTS_npu) $(DV_RESULTS_sensor)
 	@$(DV_PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/tests/known_failures.list $^
+
+# ---------------------------------------------------------------------------------------------
+# Macro build: the RAM wrappers tile their large arrays onto the ASAP7 macros (OD_ASAP7_MACROS)
+# as in synthesis, simulated by the models of dv/macros. A subset of the suite runs on it: its
+# rules are those of tests.mk with the macro bench (macro_CFG) and the folder macro_run.
+# ---------------------------------------------------------------------------------------------
+DV_MACRO_F     := $(DV_DIR)/macros/macros.f
+DV_MACRO_FILES := $(shell sed -e 's,//.*,,' $(DV_MACRO_F) 2>/dev/null)
+DV_MACRO_TESTS ?= rv32i_ldst dsp_stbuf dsp_dual_load rand_mem_alias_1 reset_mid_stbuf loop_fir \
+                  axi_ldst axi_slave_traffic axi_wrap_corner
+
+$(DV_BUILD)/macro_%/simv: $(DV_TB_SRCS) $(DV_REF_DEPS) $(DV_RTL_SRCS) $(DV_RTL_F) \
+                          $(DV_MACRO_F) $(DV_MACRO_FILES)
+	@test -n "$(strip $(DV_MACRO_FILES))" || \
+	  { echo "dv-macro: no macro models ($(DV_MACRO_F))"; exit 1; }
+	@mkdir -p $(@D)
+	$(DV_VERILATOR) $(DV_VFLAGS) $(DV_VDEFS_$*) $(DV_VDEFS_IRQ) +define+OD_ASAP7_MACROS \
+	  --top-module tb_top -Mdir $(@D) -o simv \
+	  $(DV_RTL_ARGS) $(DV_MACRO_FILES) $(DV_REF_FILES) $(DV_TB_FILES) \
+	  > $(@D)/verilate.log 2>&1 || { tail -40 $(@D)/verilate.log; exit 1; }
+
+$(DV_BUILD)/macro_tests.mk: $(DV_BUILD)/tests.mk
+	sed -n -e '\,^$$(DV_BUILD)/run/,,/^$$/{s,$$(DV_BUILD)/run/,$$(DV_BUILD)/macro_run/,g' \
+	  -e 's,$$(DV_BUILD)/sim_,$$(DV_BUILD)/macro_,g;p}' $< > $@
+
+-include $(DV_BUILD)/macro_tests.mk
+
+DV_MACRO_RESULTS := $(foreach c,npu sensor,$(patsubst $(DV_BUILD)/run/%,$(DV_BUILD)/macro_run/%,\
+                      $(filter $(addprefix $(DV_BUILD)/run/$(c)/,$(addsuffix .result,\
+                      $(DV_MACRO_TESTS))),$(DV_RESULTS_$(c)))))
+
+$(DV_MACRO_RESULTS): dv-force
+
+# The macro count reads the platform views under FLOW_HOME (syn/syn.mk sets it)
+dv-macro-count:
+	@fail=0; for c in npu sensor; do FLOW_HOME=$(FLOW_HOME) $(DV_DIR)/macros/count_macros.sh \
+	  $$c $(DV_BUILD)/macro_count || fail=1; done; test $$fail -eq 0
+
+dv-macro-test: dv-macro-count $(DV_MACRO_RESULTS)
+	@fail=0; for t in $(DV_MACRO_TESTS); do case " $(DV_MACRO_RESULTS) " in *"/$$t.result "*) ;; \
+	  *) echo "FAIL $$t: not in $(DV_DIR)/tests/tests.list"; fail=1;; esac; done; \
+	$(DV_PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/tests/known_failures.list \
+	  $(DV_MACRO_RESULTS) && test $$fail -eq 0
 
 # ---------------------------------------------------------------------------------------------
 # QEMU comparison (user-level base-ISA programs of the npu configuration)
@@ -164,6 +230,14 @@ dv-ref-run: $(DV_BUILD)/ref_npu/simv $(DV_BUILD)/ref_sensor/simv $(DV_SW_ALL)
 
 dv-cov:
 	@$(DV_PYTHON) $(DV_DIR)/scripts/cov_report.py $(wildcard $(DV_BUILD)/run/*/*.cov.dat)
+
+# Latency figures of the interrupt tests (the monitor's IRQWORST line of each log); fails when a
+# log has none (the test did not get to its end)
+dv-irq-latency:
+	@logs="$(wildcard $(DV_BUILD)/run/*/irq_*.log)"; test -n "$$logs" || \
+	  { echo "dv-irq-latency: no interrupt test logs in $(DV_BUILD)/run"; exit 1; }; \
+	fail=0; for f in $$logs; do grep -h '^IRQWORST' $$f || { echo "$$f: no IRQWORST line"; \
+	  fail=1; }; done; test $$fail -eq 0
 
 dv-clean:
 	rm -rf $(DV_BUILD)

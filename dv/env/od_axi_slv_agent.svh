@@ -50,7 +50,10 @@ class od_axi_slv_agent;
       drv.drive();
       @(posedge vif.smp);
       drv.sample(cycle);
-      check_channels(1'b0);
+      // a cycle in which the reset is asserted (asynchronously, after the falling edge) is
+      // not checked: the design's valids already fell, the agent's not yet; the next cycle
+      // is checked as a reset cycle
+      if (vif.rst_n === 1'b1) check_channels(1'b0);
     end
   endtask
 

@@ -3,7 +3,9 @@
 // watchdog. Loads the program into the design memories through the backdoor interface and into
 // the model, drives the resets, and runs until the test has a verdict. The AXI master agent
 // (with its scoreboard, a retire listener for the program's stores) and the AXI slave agent
-// run in every test; the mailbox listener carries the program's commands to the AXI tests.
+// run in every test; the mailbox listener carries the program's commands to the AXI tests. The
+// interrupt agent (pins, command channel, controller checker, latency monitor) runs in every
+// test.
 class od_env;
 
   od_tb_cfg                   cfg;
@@ -22,6 +24,7 @@ class od_env;
   od_axi_slv_agent            axi_slv;      // AXI slave agent on the master port
   od_axi_mbox                 axi_mbox;     // program commands to the AXI tests
   od_axi_bank_probe           axi_probe;    // Y DTCM arbiter observation
+  od_irq_agent                irq;          // interrupt pins, checker and latency monitor
   longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
   longint unsigned            run_retired;
 
@@ -66,6 +69,8 @@ class od_env;
     axi_probe = new(vif, cfg);
     mon.add(axi_mst.sb);
     mon.add(axi_mbox);
+    irq = new(vif, cfg, st);
+    mon.add(irq.mbox);
     return 1'b1;
   endfunction
 
@@ -146,6 +151,7 @@ class od_env;
     load_memories();
     axi_mst.sb.load(img);
     axi_mbox.clear();
+    irq.clear();
     mon.clear();
     repeat (cycles) @(posedge vif.clk);
     @(negedge vif.clk);
@@ -161,6 +167,7 @@ class od_env;
       axi_mst.run();
       axi_slv.run();
       axi_probe.run();
+      irq.run();
     join_none
   endtask
 
@@ -182,6 +189,8 @@ class od_env;
       $display("%s", axi_mst.summary());
       $display("%s", axi_slv.summary());
       $display("%s", axi_probe.summary());
+      irq.final_check();
+      irq.report();
       $display("%s", $sformatf({"SUMMARY %s %s: %0d instructions in %0d cycles (IPC %0.3f), ",
                                 "%0d dual-issue groups, %0d checked, %0d mismatches"},
                                cfg.test_name, cfg.cfg_name, ret, cyc,

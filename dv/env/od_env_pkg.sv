@@ -1,7 +1,46 @@
 // od_env_pkg: the class-based top-level verification environment (one class per file).
 // Depends on od_pkg, od_isa_pkg, od_axi_pkg, od_ref_pkg (reference model over DPI) and the
-// interfaces od_tb_if (dv/tb).
+// interfaces od_tb_if (dv/tb). The interrupt controller's cycle model is the one of its unit
+// test bench (dv/unit/irq/od_irq_model.svh, on the include path), with the per-cycle input and
+// output types it takes declared here as in that bench.
 package od_env_pkg;
+
+  typedef struct {
+    bit          rst;
+    bit [63:0]   irq;
+    bit          req_valid;
+    bit          req_we;
+    bit [31:0]   req_addr;
+    bit [3:0]    req_be;
+    bit [31:0]   req_wdata;
+    int unsigned level;
+    int unsigned thresh;
+    bit          msie;
+    bit          mtie;
+    bit          meie;
+    bit          claim;
+    int unsigned claim_id;
+    bit          complete;
+    int unsigned complete_id;
+    bit          bus_err;
+    bit [31:0]   bus_err_addr;
+  } od_irq_in_t;
+
+  typedef struct {
+    bit          cand_valid;
+    int unsigned cand_id;
+    int unsigned cand_prio;
+    bit          irq_req;
+    bit          msip;
+    bit          mtip;
+    bit          meip;
+    bit          bus_err;
+    bit          rsp_valid;
+    bit [31:0]   rsp_rdata;
+    bit          rsp_err;
+    bit          limit_we;
+    bit [7:0]    limit;
+  } od_irq_out_t;
 
   `include "od_instr_info.svh"
   `include "od_tb_cfg.svh"
@@ -31,6 +70,15 @@ package od_env_pkg;
   `include "od_axi_bank_probe.svh"
   `include "od_axi_cmd.svh"
   `include "od_axi_mbox.svh"
+  `include "od_irq_model.svh"
+  `include "od_irq_event.svh"
+  `include "od_irq_driver.svh"
+  `include "od_irq_storm.svh"
+  `include "od_irq_mbox.svh"
+  `include "od_irq_ctrl_checker.svh"
+  `include "od_irq_coverage.svh"
+  `include "od_irq_monitor.svh"
+  `include "od_irq_agent.svh"
   `include "od_env.svh"
 
 endpackage

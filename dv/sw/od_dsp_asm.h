@@ -111,6 +111,9 @@
 #define CSR_ODLEVEL       0x7C1
 #define CSR_ODTHRESH      0x7C2
 #define CSR_ODSSCTL       0x7C3
+#define CSR_ODVTAB        0x7C4
+#define CSR_ODSSIDX       0x7C5
+#define CSR_ODSSDATA      0x7C6
 
 /* Event counters: mhpmcounter3 + index */
 #define HPM_ITCM_READ   3

@@ -45,4 +45,69 @@ interface od_tb_if (
   logic [1:0]                y_slv_gnt;
   logic [1:0]                y_busy;
   logic                      y_force;
+
+  // Interrupt sources: the pins irq_i of the design, driven by the interrupt agent at a random
+  // phase of the core clock (bits above Cfg.irq_sources are not connected)
+  logic [63:0]               irq = '0;
+  // Interrupt probes (dv/tb/od_tb_irq_probe.svh, read only). irq_probes is 1 when the design
+  // has the interrupt controller at the top and the trap unit's interrupt hooks; else every
+  // probe below is 0 and the interrupt tests fail.
+  logic                      irq_probes;
+  // od_irq_ctrl (u_irq) ports: reset, synchronized external inputs (u_sync), trap side,
+  // mip outputs, bus-error capture and the register port
+  logic                      irq_rst_n;
+  logic [63:0]               irq_sync;
+  logic [3:0]                irq_level;
+  logic [3:0]                irq_thresh;
+  logic                      irq_msie;
+  logic                      irq_mtie;
+  logic                      irq_meie;
+  logic                      irq_cand_valid;
+  logic [6:0]                irq_cand_id;
+  logic [3:0]                irq_cand_prio;
+  logic                      irq_req;
+  logic                      irq_claim;
+  logic [6:0]                irq_claim_id;
+  logic                      irq_complete;
+  logic [6:0]                irq_complete_id;
+  logic                      irq_msip;
+  logic                      irq_mtip;
+  logic                      irq_meip;
+  logic                      irq_berr_in;
+  logic [31:0]               irq_berr_addr;
+  logic                      irq_berr_out;
+  logic                      irq_reg_valid;
+  logic                      irq_reg_we;
+  logic [31:0]               irq_reg_addr;
+  logic [3:0]                irq_reg_be;
+  logic [31:0]               irq_reg_wdata;
+  logic                      irq_rsp_valid;
+  logic [31:0]               irq_rsp_rdata;
+  logic                      irq_rsp_err;
+  // od_trap (u_core.u_trap) ports: take (D and E1 killed), issue hold, retire mark, chain,
+  // vector word read, the W-stage events and the redirect to fetch
+  logic                      trap_kill;
+  logic                      trap_hold;
+  logic                      trap_mark;
+  logic                      trap_mark_ovf;
+  logic                      trap_chain;
+  logic                      trap_vec_done;
+  logic                      trap_exc;
+  logic                      trap_mret;
+  logic                      trap_wfi;
+  logic                      trap_serial;
+  logic                      trap_redir_valid;
+  logic [2:0]                trap_redir_cause;
+  logic [31:0]               trap_redir_pc;
+  // od_csr (u_core.u_csr): mstatus.MIE and the privilege
+  logic                      csr_mie;
+  logic [1:0]                csr_priv;
+  // D stage: the bundle of od_align (u_core.u_align.bundle_o), valid and PC per slot, and the
+  // loop-end marks
+  logic [1:0]                d_valid;
+  logic [1:0][31:0]          d_pc;
+  logic [1:0]                d_loop_end;
+  // store buffer (od_dsp_top): full, and a drain request to the ITCM
+  logic                      sb_full;
+  logic                      sb_itcm_drain;
 endinterface

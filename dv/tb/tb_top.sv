@@ -2,10 +2,12 @@
 // Core clock 400 MHz and debug clock 100 MHz, asynchronous to each other (the debug period is
 // 10.002 ns and starts with an offset, so the phase drifts). The AXI4 slave port is driven by
 // the AXI master agent and the AXI4 master port answered by the AXI slave agent, both through
-// od_tb_if (idle until an agent drives them); the APB port and the interrupt inputs are held
-// idle. The ports of the Y DTCM arbiter are observed (read only) for the bank probe of the AXI
-// tests. The test named by +test= (dv/tests) drives the resets and runs the program; the
-// simulation exits non-zero when the test fails.
+// od_tb_if (idle until an agent drives them); the interrupt inputs are driven by the interrupt
+// agent through od_tb_if, and the APB port is held idle. The ports of the Y DTCM arbiter are
+// observed (read only) for the bank probe of the AXI tests, and the interrupt controller, trap
+// unit and D stage for the interrupt agent (od_tb_irq_probe.svh). The test named by +test=
+// (dv/tests) drives the resets and runs the program; the simulation exits non-zero when the test
+// fails.
 module tb_top;
   timeunit 1ns;
   timeprecision 1ps;
@@ -54,13 +56,16 @@ module tb_top;
   assign tb_if.y_busy         = dut.u_ydtcm_arb.bank_busy_i;
   assign tb_if.y_force        = dut.u_ydtcm_arb.force_o;
 
-  // Idle ports: no APB access, no interrupt
+  // Interrupt probes (one file names the design instances they read)
+`include "od_tb_irq_probe.svh"
+
+  // Idle port: no APB access. The interrupt pins come from the interrupt agent.
   od_apb_pkg::apb_req_t       apb_req;
   od_apb_pkg::apb_rsp_t       apb_rsp;
   logic [Cfg.irq_sources-1:0] irq;
 
   assign apb_req  = '0;
-  assign irq      = '0;
+  assign irq      = tb_if.irq[Cfg.irq_sources-1:0];
 
   od_dsp_top #(
     .Cfg(Cfg)

@@ -34,6 +34,26 @@ class od_test_factory;
         t = new(c, v, b);
         return t;
       end
+      "irq": begin
+        od_test_irq t;
+        t = new(c, v, b);
+        return t;
+      end
+      "irq_reset": begin
+        od_test_irq_reset t;
+        t = new(c, v, b);
+        return t;
+      end
+      "ind_biu": begin
+        od_test_ind_biu t;
+        t = new(c, v, b);
+        return t;
+      end
+      "ind_axi_slave": begin
+        od_test_ind_axi_slave t;
+        t = new(c, v, b);
+        return t;
+      end
       default: begin
         od_test_program t;
         c.config_error = {"unknown test class ", c.test_class};

@@ -9,6 +9,10 @@ package od_test_pkg;
   `include "od_test_axi_traffic.svh"
   `include "od_test_axi_starve.svh"
   `include "od_test_axi_wrap.svh"
+  `include "od_test_irq.svh"
+  `include "od_test_irq_reset.svh"
+  `include "od_test_ind_biu.svh"
+  `include "od_test_ind_axi_slave.svh"
   `include "od_test_factory.svh"
 
 endpackage

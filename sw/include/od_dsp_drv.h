@@ -1,6 +1,9 @@
 /*
  * od_dsp_drv.h: small driver for the Omaha-DSP core complex: CSR access, address-register
- * setup for circular and bit-reversed buffers, static branch prediction, event counters.
+ * setup for circular and bit-reversed buffers, static branch prediction, event counters, the
+ * interrupt controller (sources, morphing, vector table, level and threshold), the machine
+ * timer, the software interrupt, the bus-error capture and the TCM starvation limit. The
+ * shadow-stack spill and fill handlers are in sw/od_ss_handlers.S (sw/include/od_ss.h).
  * Functions are static inline so that a program pays only for what it uses.
  */
 #ifndef OD_DSP_DRV_H
@@ -62,5 +65,85 @@ static inline uint32_t od_cycles(void) { return OD_CSR_READ(0xC00); }
 
 /* Static flags of the branch file. */
 static inline uint32_t od_static_flags(void) { return OD_CSR_READ(OD_CSR_ODFLAGS) & 0xFFu; }
+
+/* ---- Interrupt controller and core-local registers (32-bit accesses) ---------------------- */
+#define OD_PERIPH_REG(off) (*(volatile uint32_t *)(OD_PERIPH_BASE + (off)))
+
+/* Source id: enable, level (edge = 0) or edge (edge = 1) triggered, base priority 0..15. */
+static inline void od_irq_config(unsigned id, unsigned prio, int edge) {
+  OD_PERIPH_REG(OD_IRQ_CTRL(id)) =
+      OD_IRQ_CTRL_EN | OD_IRQ_CTRL_PRIO(prio) | (edge ? OD_IRQ_CTRL_EDGE : 0u);
+}
+
+/* Priority morphing of source id: one level every interval cycles (0: 65536) toward limit;
+   down = 1 lowers the priority. Writing the control word restarts the count. */
+static inline void od_irq_morph(unsigned id, unsigned interval, unsigned limit, int down) {
+  uint32_t c = OD_PERIPH_REG(OD_IRQ_CTRL(id)) & 0xFFu;
+  OD_PERIPH_REG(OD_IRQ_MINT(id)) = interval & 0xFFFFu;
+  OD_PERIPH_REG(OD_IRQ_CTRL(id)) =
+      c | OD_IRQ_CTRL_MEN | (down ? OD_IRQ_CTRL_MDOWN : 0u) | OD_IRQ_CTRL_MLIM(limit);
+}
+
+static inline void od_irq_disable(unsigned id) { OD_PERIPH_REG(OD_IRQ_CTRL(id)) = 0; }
+
+/* Edge latch of an edge source: set (software trigger) or clear. */
+static inline void od_irq_pend_set(unsigned id) {
+  OD_PERIPH_REG(OD_IRQ_PEND(id >> 5)) = 1u << (id & 31u);
+}
+static inline void od_irq_pend_clear(unsigned id) {
+  OD_PERIPH_REG(OD_IRQ_PCLR(id >> 5)) = 1u << (id & 31u);
+}
+static inline int od_irq_in_service(unsigned id) {
+  return (OD_PERIPH_REG(OD_IRQ_INSERV(id >> 5)) >> (id & 31u)) & 1u;
+}
+
+/* Vector table (ITCM, 512-byte aligned: a word per source, the handler's address). A store to
+   the table reaches the vector read only after a FENCE. */
+static inline void od_irq_vtab(const void *table) {
+  __asm__ volatile("fence" ::: "memory");
+  OD_CSR_WRITE(OD_CSR_ODVTAB, (uint32_t)(uintptr_t)table);
+}
+
+static inline void od_irq_level(unsigned level) { OD_CSR_WRITE(OD_CSR_ODLEVEL, level); }
+static inline void od_irq_threshold(unsigned t) { OD_CSR_WRITE(OD_CSR_ODTHRESH, t); }
+
+/* Class enables (OD_MIE_*) and the global enable. */
+static inline void od_irq_enable_classes(uint32_t mie) { OD_CSR_SET(0x304, mie); }
+static inline void od_irq_global_enable(void) { OD_CSR_SET(0x300, OD_MSTATUS_MIE); }
+static inline void od_irq_global_disable(void) { OD_CSR_CLEAR(0x300, OD_MSTATUS_MIE); }
+
+/* Interrupt ID of the running handler (mcause code 16 + ID). */
+static inline unsigned od_irq_current(void) {
+  return (OD_CSR_READ(0x342) & 0x7Fu) - OD_IRQ_CAUSE_BASE;
+}
+
+/* Machine timer: 64-bit time (read high, low, high again) and compare value. */
+static inline uint64_t od_mtime(void) {
+  uint32_t hi;
+  uint32_t lo;
+  do {
+    hi = OD_PERIPH_REG(OD_IRQ_MTIME_HI);
+    lo = OD_PERIPH_REG(OD_IRQ_MTIME_LO);
+  } while (hi != OD_PERIPH_REG(OD_IRQ_MTIME_HI));
+  return ((uint64_t)hi << 32) | lo;
+}
+static inline void od_mtimecmp(uint64_t t) {
+  OD_PERIPH_REG(OD_IRQ_MTIMECMP_HI) = 0xFFFFFFFFu; /* no spurious compare between the halves */
+  OD_PERIPH_REG(OD_IRQ_MTIMECMP_LO) = (uint32_t)t;
+  OD_PERIPH_REG(OD_IRQ_MTIMECMP_HI) = (uint32_t)(t >> 32);
+}
+
+/* Software interrupt. */
+static inline void od_msip(int on) { OD_PERIPH_REG(OD_IRQ_MSIP) = on ? 1u : 0u; }
+
+/* Imprecise bus error: status ([0] pending, [1] overflow), address, clear. */
+static inline uint32_t od_berr_status(void) { return OD_PERIPH_REG(OD_IRQ_BERRST); }
+static inline uint32_t od_berr_addr(void) { return OD_PERIPH_REG(OD_IRQ_BERRADDR); }
+static inline void od_berr_clear(void) { OD_PERIPH_REG(OD_IRQ_BERRST) = 3u; }
+
+/* Starvation limit of the TCM arbiters (AXI-slave slot every limit + 1 cycles; 0 disables). */
+static inline void od_tcm_starve_limit(unsigned limit) {
+  OD_PERIPH_REG(OD_TCMSTARVE) = limit & 0xFFu;
+}
 
 #endif /* OD_DSP_DRV_H */

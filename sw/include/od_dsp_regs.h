@@ -1,8 +1,11 @@
 /*
  * od_dsp_regs.h: register map of the Omaha-DSP core complex as software sees it.
- * CSR numbers, memory map of both shipped configurations, exception codes and the event
- * counter assignment. The normative description is the project's registers page
- * (doc/registers.rst); the hardware constants are in rtl/pkg/od_isa_pkg.sv.
+ * CSR numbers, memory map of both shipped configurations, exception codes, the event counter
+ * assignment, the interrupt and shadow-stack CSRs and the core-local registers (interrupt
+ * controller, machine timer, software interrupt, bus-error capture, TCM starvation limit). The
+ * CSR numbers, fields and offsets carry no type suffix, so assembly sources use them too. The
+ * normative description is the project's registers page (doc/registers.rst) and the interrupt
+ * controller page (doc/irq.rst); the hardware constants are in rtl/pkg/od_isa_pkg.sv.
  */
 #ifndef OD_DSP_REGS_H
 #define OD_DSP_REGS_H
@@ -48,6 +51,90 @@
 /* Custom machine CSRs */
 #define OD_CSR_ODCFG        0x7C0 /* [0] static branch prediction */
 #define OD_ODCFG_STATIC_PRED (1u << 0)
+
+/* Interrupt and shadow-stack CSRs (machine mode) */
+#define OD_CSR_ODLEVEL      0x7C1 /* [3:0] current interrupt level */
+#define OD_CSR_ODTHRESH     0x7C2 /* [3:0] interrupt threshold */
+#define OD_CSR_ODSSCTL      0x7C3 /* shadow-stack status and commands (fields below) */
+#define OD_CSR_ODVTAB       0x7C4 /* vector-table base in the ITCM, 512-byte aligned */
+#define OD_CSR_ODSSIDX      0x7C5 /* [4:0] window word index */
+#define OD_CSR_ODSSDATA     0x7C6 /* read: word of the oldest entry; write: staging entry */
+
+/* odssctl fields. Issue SPILL and FILL with csrs, so that EXC [16] keeps its value. */
+#define OD_SSCTL_COUNT_MASK   0xF         /* [3:0] hardware entries in use */
+#define OD_SSCTL_DEPTH_SHIFT  4           /* [7:4] shadow-stack depth */
+#define OD_SSCTL_SPILLED_SHIFT 8          /* [15:8] entries spilled to software */
+#define OD_SSCTL_EXC          (1 << 16)   /* an exception handler runs (MRET is a standard one) */
+#define OD_SSCTL_SPILL        (1 << 24)   /* write 1: remove the oldest hardware entry */
+#define OD_SSCTL_FILL         (1 << 25)   /* write 1: insert the staging entry as the oldest */
+
+/* Shadow-stack entry words (odssidx): 21 words */
+#define OD_SSW_RET_PC       0
+#define OD_SSW_MEPC         1
+#define OD_SSW_MCAUSE       2
+#define OD_SSW_STATUS       3  /* [6:0] ID, [11:8] level, [13:12] priv, [14] MPIE, [16:15] MPP,
+                                  [17] EXC, [18] lock mode, [23:20] acc V, [31:24] static flags */
+#define OD_SSW_LP0START     4  /* 4..9: lp0start, lp0end, lp0count, lp1start, lp1end, lp1count */
+#define OD_SSW_GPR_V        10
+#define OD_SSW_GPR_Z        11
+#define OD_SSW_GPR_S        12
+#define OD_SSW_ACC0L        13 /* accumulator i: 13 + 2i bits [31:0], 14 + 2i bits [39:32] */
+#define OD_SSW_WORDS        21
+
+/* mcause of an interrupt: bit 31 and code 16 + ID */
+#define OD_MCAUSE_INTR      (1 << 31)
+#define OD_IRQ_CAUSE_BASE   16
+
+/* Shadow-stack exceptions */
+#define OD_EXC_SS_OVERFLOW  24 /* mtval: the ID whose entry was refused */
+#define OD_EXC_SS_UNDERFLOW 25
+
+/* mie / mip bits */
+#define OD_MIE_MSIE         (1 << 3)
+#define OD_MIE_MTIE         (1 << 7)
+#define OD_MIE_MEIE         (1 << 11)
+#define OD_MSTATUS_MIE      (1 << 3)
+#define OD_MSTATUS_MPIE     (1 << 7)
+#define OD_MSTATUS_MPP_SHIFT 11
+
+/* Interrupt sources per configuration: N external inputs 0..N-1, then the bus error (N), the
+   machine timer (N + 1) and the software interrupt (N + 2); shadow-stack depth */
+#define OD_NPU_IRQ_SOURCES  64
+#define OD_SH_IRQ_SOURCES   16
+#define OD_NPU_SS_DEPTH     4
+#define OD_SH_SS_DEPTH      2
+#define OD_IRQ_ID_BERR(n)   (n)
+#define OD_IRQ_ID_TIMER(n)  ((n) + 1)
+#define OD_IRQ_ID_SOFT(n)   ((n) + 2)
+
+/* Core-local registers: offsets from OD_PERIPH_BASE (interrupt controller page, Register map) */
+#define OD_IRQ_CTRL(id)     (0x0000 + 4 * (id)) /* control word of source id */
+#define OD_IRQ_MINT(id)     (0x0400 + 4 * (id)) /* [15:0] morph interval (0: 65536) */
+#define OD_IRQ_PEND(w)      (0x0800 + 4 * (w))  /* pending; write 1 sets an edge latch */
+#define OD_IRQ_PCLR(w)      (0x0880 + 4 * (w))  /* pending; write 1 clears an edge latch */
+#define OD_IRQ_INSERV(w)    (0x0900 + 4 * (w))  /* in service (read only) */
+#define OD_IRQ_INFO         0x0C00
+#define OD_IRQ_CAND         0x0C04
+#define OD_IRQ_BERRST       0x1000 /* [0] bus error pending, [1] overflow; write 1 clears */
+#define OD_IRQ_BERRADDR     0x1004
+#define OD_IRQ_MSIP         0x2000
+#define OD_IRQ_MTIMECMP_LO  0x2008
+#define OD_IRQ_MTIMECMP_HI  0x200C
+#define OD_IRQ_MTIME_LO     0x2010
+#define OD_IRQ_MTIME_HI     0x2014
+#define OD_TCMSTARVE        0x3000 /* [7:0] starvation limit of the TCM arbiters (reset 10) */
+
+/* Control word fields */
+#define OD_IRQ_CTRL_EN        (1 << 0)
+#define OD_IRQ_CTRL_EDGE      (1 << 1)
+#define OD_IRQ_CTRL_PRIO(p)   (((p) & 0xF) << 4)
+#define OD_IRQ_CTRL_MEN       (1 << 8)
+#define OD_IRQ_CTRL_MDOWN     (1 << 9)
+#define OD_IRQ_CTRL_MLIM(p)   (((p) & 0xF) << 12)
+#define OD_IRQ_CTRL_EPRIO_SHIFT 16 /* [19:16] effective priority (read only) */
+#define OD_IRQ_CTRL_PENDING   (1 << 20)
+#define OD_IRQ_CTRL_INSERV    (1 << 21)
+#define OD_IRQ_CTRL_REQ       (1 << 22)
 
 /* Event counters: mhpmcounter3 + index */
 #define OD_HPM_ITCM_READ    3

@@ -70,7 +70,7 @@ main:
   li t0, -1
   csrw mcause, t0
   csrr a0, mcause
-  check_eq a0, 0x8000003f, 19
+  check_eq a0, 0x8000007f, 19
   csrw mtval, t0
   csrr a0, mtval
   check_eq a0, 0xffffffff, 20

@@ -31,8 +31,9 @@ main:
   addi a0, a0, 1
   check_eq a0, 533, 4
 
-  /* load access fault (core-local region), then an unsigned divide */
-  li t1, 0x00040000
+  /* load access fault (core-local region, an offset outside the register map), then an
+     unsigned divide */
+  li t1, 0x00044000
   lw a1, 0(t1)
   divu a0, s4, s5
   check_eq a0, 165191049, 5

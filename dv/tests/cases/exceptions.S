@@ -58,8 +58,8 @@ t_time:
   csrr a0, time
   expect_trap 5, EXC_ILLEGAL, 0xc0102573, t_time, 50
 t_reserved_csr:
-  csrr a0, CSR_ODLEVEL
-  expect_trap 6, EXC_ILLEGAL, 0x7c102573, t_reserved_csr, 60
+  csrr a0, 0x7c7                      /* reserved custom machine CSR number */
+  expect_trap 6, EXC_ILLEGAL, 0x7c702573, t_reserved_csr, 60
 t_simd_reserved:
   od_c0r 4, 3, a0, a1, a2, 0          /* bit-field group, f2 = 3 reserved */
   expect_trap 7, EXC_ILLEGAL, 0x06c5c50b, t_simd_reserved, 70
@@ -126,18 +126,18 @@ t_arlw_mis:
   arrd a3, 1, ARSEL_A
   check_eq_addr a3, buf + 2, 215
 
-  /* access faults in the core-local region (no unit built there yet) */
-  li s2, 0x00040000
+  /* access faults in the core-local region: offsets outside the register map */
+  li s2, 0x00044000
 t_load_fault:
   lw a0, 0(s2)
-  expect_trap 22, EXC_LOAD_ACCESS, 0x00040000, t_load_fault, 220
+  expect_trap 22, EXC_LOAD_ACCESS, 0x00044000, t_load_fault, 220
   bne a0, s1, fail
 t_store_fault:
   sw s1, 8(s2)
-  expect_trap 23, EXC_STORE_ACCESS, 0x00040008, t_store_fault, 230
+  expect_trap 23, EXC_STORE_ACCESS, 0x00044008, t_store_fault, 230
 t_lb_fault:
   lbu a0, 0x7ff(s2)
-  expect_trap 24, EXC_LOAD_ACCESS, 0x000407ff, t_lb_fault, 240
+  expect_trap 24, EXC_LOAD_ACCESS, 0x000447ff, t_lb_fault, 240
 
   /* after the handler's mret the core is back in M with MPP = U (MRET writes the least
      privileged mode); a trap taken in M sets MPP = M again, seen by the handler */

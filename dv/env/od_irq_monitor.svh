@@ -1,0 +1,503 @@
+// od_irq_monitor: measures every interrupt entry and return of the design in cycles, by the end
+// points of doc/trap.rst (Entry and return latency, cycle by cycle), through the probes of
+// od_tb_irq_probe.svh, and checks them against the specification's bounds.
+// * Entry: from cycle 0, the first cycle in which the synchronized request of the entered source
+//   reaches the controller (its input s(t): the synchronizer output, the bus-error status, mtip
+//   or msip) while the source can be taken (the model's winner over all sources, its effective
+//   priority above odlevel and odthresh, its class enabled in mie, mstatus.MIE set; a request
+//   that arrives masked counts from the cycle it becomes takeable), to the first cycle in which
+//   the handler's first instruction is valid in D (od_align bundle_o, either slot, PC equal to
+//   the record marked intr_before). The take is the cycle of irq_kill_o; a later vector redirect
+//   without a take is a late arrival. An entry whose cycle 0 falls while another interrupt
+//   sequence is in progress (issue hold, the FIRST mark, a take, an exception or MRET at W)
+//   waits for it by the specification (preemption after the first handler instruction): it is
+//   measured and printed as "during a sequence" but not held to the bound. Every other entry
+//   must take at most 12 cycles (overflow-trap entries included).
+// * Return: from the cycle in which the MRET leaves D (the last cycle its PC is valid in D before
+//   it leaves W) to the first cycle in which the instruction at the record's next_pc is valid in
+//   D. Interrupt returns (complete_o in the cycle after W) and tail chains (record tail_chain)
+//   must take at most 8 cycles; exception returns are measured and printed.
+// Each measurement is printed as an IRQ line; the worst cases per test are printed at the end.
+class od_irq_monitor;
+
+  localparam int unsigned EntryBound = 12;  // doc/trap.rst, Entry and return latency
+  localparam int unsigned ReturnBound = 8;
+  localparam int unsigned Hist = 512;       // cycles of D-stage history
+  localparam int unsigned Timeout = 400;    // cycles for a return target to reach D
+  localparam int unsigned MaxSrc = 128;
+  localparam bit [31:0] MretRaw = 32'h3020_0073;
+  localparam int KindPop = 0;
+  localparam int KindChain = 1;
+  localparam int KindExc = 2;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned prio;
+    int unsigned level;       // odlevel at the take (the interrupted level)
+    bit [1:0]    priv;        // privilege at the take
+    longint      take;
+    longint      start;
+    longint      rise;
+    bit          late;
+    bit          busy;
+  } take_t;
+
+  typedef struct {
+    bit [31:0]   target;
+    bit [31:0]   pc;
+    longint      issue;
+    longint      w;
+    int          kind;
+    int unsigned id;
+    bit          cut;         // a take or an exception came before the target reached D
+  } ret_t;
+
+  virtual od_tb_if     vif;
+  od_tb_cfg            cfg;
+  od_test_status       st;
+  od_irq_ctrl_checker  chk;
+  od_irq_coverage      cov;
+  int unsigned         n_ext;
+  int unsigned         nsrc;
+  longint              cycle;
+  // D-stage and store-drain history
+  bit                  hv[Hist][2];
+  bit [31:0]           hpc[Hist][2];
+  bit                  hdrain[Hist];
+  // per source: input, last rise, start of the takeable run (-1: none), last four cycles
+  bit                  s_q[MaxSrc];
+  longint              last_rise[MaxSrc];
+  longint              run_start[MaxSrc];
+  longint              run_hist[4][MaxSrc];
+  longint              last_busy;
+  bit                  prev_kill;
+  bit                  prev_chain;
+  int unsigned         prev_cand_id;
+  take_t               takes[$];
+  ret_t                rets[$];
+  // context of the entry in progress: what the old instructions did
+  bit                  ctx_mac;
+  bit                  ctx_loop;
+  bit                  after_pop;    // the next record is the first after an interrupt return
+  int unsigned         last_chain_id;
+  longint              last_chain_w;
+  bit                  chain_first;  // a chain's handler has not retired its first instruction
+  // results
+  int unsigned         n_entry;
+  int unsigned         n_checked;
+  int unsigned         n_deferred;
+  int unsigned         n_late;
+  int unsigned         n_ovf;
+  int unsigned         n_unf;
+  int unsigned         n_pop;
+  int unsigned         n_chain;
+  int unsigned         n_exc_ret;
+  int unsigned         n_chain_marks;
+  int unsigned         worst_entry;
+  longint              worst_entry_at;
+  int unsigned         worst_deferred;
+  int unsigned         worst_pop;
+  int unsigned         worst_chain;
+  int unsigned         worst_exc_ret;
+  int unsigned         n_div_replay;
+  int unsigned         n_cut;
+
+  function new(virtual od_tb_if v, od_tb_cfg c, od_test_status s, od_irq_ctrl_checker k,
+               od_irq_coverage cv);
+    vif = v;
+    cfg = c;
+    st = s;
+    chk = k;
+    cov = cv;
+    n_ext = c.dut_cfg.irq_sources;
+    nsrc = n_ext + 3;
+    n_entry = 0;
+    n_checked = 0;
+    n_deferred = 0;
+    n_late = 0;
+    n_ovf = 0;
+    n_unf = 0;
+    n_pop = 0;
+    n_chain = 0;
+    n_exc_ret = 0;
+    n_chain_marks = 0;
+    worst_entry = 0;
+    worst_entry_at = 0;
+    worst_deferred = 0;
+    worst_pop = 0;
+    worst_chain = 0;
+    worst_exc_ret = 0;
+    n_div_replay = 0;
+    n_cut = 0;
+    clear();
+  endfunction
+
+  function void clear();
+    cycle = 0;
+    last_busy = -1;
+    prev_kill = 1'b0;
+    prev_chain = 1'b0;
+    prev_cand_id = 0;
+    takes.delete();
+    rets.delete();
+    ctx_mac = 1'b0;
+    ctx_loop = 1'b0;
+    after_pop = 1'b0;
+    last_chain_id = '1;
+    last_chain_w = -1;
+    chain_first = 1'b0;
+    for (int unsigned k = 0; k < MaxSrc; k++) begin
+      s_q[k] = 1'b0;
+      last_rise[k] = -1;
+      run_start[k] = -1;
+      for (int h = 0; h < 4; h++) run_hist[h][k] = -1;
+    end
+    for (int unsigned i = 0; i < Hist; i++) begin
+      hv[i][0] = 1'b0;
+      hv[i][1] = 1'b0;
+      hdrain[i] = 1'b0;
+    end
+  endfunction
+
+  local function bit in_d(longint c, bit [31:0] pc);
+    int unsigned i;
+    i = int'(c % longint'(Hist));
+    return (hv[i][0] && hpc[i][0] == pc) || (hv[i][1] && hpc[i][1] == pc);
+  endfunction
+
+  local function bit src_input(int unsigned k);
+    if (k < n_ext) return vif.irq_sync[k];
+    if (k == n_ext) return vif.irq_berr_out;
+    if (k == n_ext + 1) return vif.irq_mtip;
+    return vif.irq_msip;
+  endfunction
+
+  // 0 external level, 1 external edge, 2 bus error, 3 timer, 4 software
+  function int src_class(int unsigned id);
+    if (id == n_ext) return 2;
+    if (id == n_ext + 1) return 3;
+    if (id == n_ext + 2) return 4;
+    return (id < nsrc && chk.model.edge_trig[id]) ? 1 : 0;
+  endfunction
+
+  local function bit is_mac(bit [31:0] raw);
+    return raw[6:0] == 7'h7b && raw[14:12] == 3'd6;
+  endfunction
+
+  local function bit is_div(bit [31:0] raw);
+    return raw[6:0] == 7'h33 && raw[31:25] == 7'h01 && raw[14];
+  endfunction
+
+  local function bit is_ctl(bit [31:0] raw, bit rvc);
+    if (rvc) return raw[1:0] == 2'b01 && raw[15:13] inside {3'b001, 3'b101, 3'b110, 3'b111} ||
+                    raw[1:0] == 2'b10 && raw[15:13] == 3'b100 && raw[6:2] == 5'd0;
+    // branches, jumps, SYSTEM, and the custom-3 BRF and loop setups (not MAC, ACC, AR control)
+    return raw[6:0] inside {7'h63, 7'h6f, 7'h67, 7'h73} ||
+           (raw[6:0] == 7'h7b && !(raw[14:12] inside {3'd5, 3'd6, 3'd7}));
+  endfunction
+
+  local function void entry_seen(od_pkg::od_retire_t r, longint t);
+    int   ti;
+    take_t tk;
+    longint d;
+    int unsigned lat;
+    bit found;
+    string ovf_s;
+    string late_s;
+    string busy_s;
+    ti = -1;
+    for (int i = takes.size() - 1; i >= 0; i--) begin
+      if (takes[i].id == 32'(r.intr_id)) begin
+        ti = i;
+        break;
+      end
+    end
+    if (ti < 0) begin
+      if (last_chain_w >= 0 && 32'(r.intr_id) == last_chain_id) begin
+        // the first instruction of a chained handler (the chain itself is on the MRET)
+        n_chain_marks++;
+        return;
+      end
+      st.fail("irq monitor", $sformatf({"cycle %0d: entry of source %0d reported at pc %08h ",
+                                        "without a take of that source"}, t, r.intr_id, r.pc));
+      return;
+    end
+    tk = takes[ti];
+    for (int i = 0; i <= ti; i++) void'(takes.pop_front());
+    found = 1'b0;
+    d = 0;
+    for (longint c = tk.take + 1; c < t && c > t - longint'(Hist); c++) begin
+      if (in_d(c, r.pc)) begin
+        d = c;
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      st.fail("irq monitor", $sformatf({"cycle %0d: the first handler instruction (pc %08h, ",
+                                        "source %0d) was never valid in D after the take in ",
+                                        "cycle %0d"}, t, r.pc, r.intr_id, tk.take));
+      return;
+    end
+    lat = int'(d - tk.start);
+    n_entry++;
+    if (r.intr_ovf) n_ovf++;
+    if (tk.late) n_late++;
+    ovf_s = r.intr_ovf ? ", overflow trap" : "";
+    late_s = tk.late ? ", late arrival" : "";
+    busy_s = tk.busy ? " (during a sequence, not bounded)" : "";
+    $display("%s", $sformatf({"IRQ ENTRY %s %s #%0d: source %0d prio %0d from level %0d%s%s, ",
+              "request cycle %0d ",
+              "(input rose %0d), take %0d, handler %08h in D %0d: %0d cycles%s"},
+             cfg.test_name, cfg.cfg_name, n_entry, tk.id, tk.prio, tk.level,
+             ovf_s, late_s, tk.start, tk.rise, tk.take, r.pc, d, lat, busy_s));
+    if (tk.busy) begin
+      n_deferred++;
+      if (lat > worst_deferred) worst_deferred = lat;
+    end else begin
+      n_checked++;
+      if (lat > worst_entry) begin
+        worst_entry = lat;
+        worst_entry_at = tk.take;
+      end
+      if (lat > EntryBound) begin
+        st.fail("irq monitor", $sformatf({"entry of source %0d took %0d cycles (request cycle ",
+                                          "%0d, D cycle %0d), above the bound of %0d"}, tk.id,
+                                         lat, tk.start, d, EntryBound));
+      end
+    end
+    if (cov != null) begin
+      bit drain;
+      drain = 1'b0;
+      for (longint c = tk.take - 1; c <= d; c++) begin
+        if (c > 0 && hdrain[int'(c % longint'(Hist))]) drain = 1'b1;
+      end
+      cov.sample_entry(src_class(tk.id), tk.prio, tk.level, tk.late, r.intr_ovf, tk.priv == 2'b00,
+                       ctx_mac, ctx_loop, drain);
+    end
+    ctx_mac = 1'b0;
+    ctx_loop = 1'b0;
+  endfunction
+
+  local function void mret_seen(od_pkg::od_retire_t r, longint t);
+    ret_t rt;
+    bit found;
+    if (r.trap) begin
+      if (r.trap_cause == 6'd25) begin
+        n_unf++;
+        if (cov != null) cov.sample_event("underflow");
+      end
+      return;
+    end
+    rt.w = t - 1;
+    rt.target = r.next_pc;
+    rt.pc = r.pc;
+    rt.id = 32'(r.intr_id);
+    rt.cut = 1'b0;
+    found = 1'b0;
+    rt.issue = 0;
+    for (longint c = rt.w - 1; c > 0 && c > rt.w - longint'(Hist); c--) begin
+      if (in_d(c, r.pc)) begin
+        rt.issue = c;
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      st.fail("irq monitor", $sformatf("cycle %0d: the MRET at %08h was never seen in D", t, r.pc));
+      return;
+    end
+    // the MRET's W cycle is a W event for every take whose request came before it (known from
+    // the record, one cycle after W)
+    if (rt.w > last_busy) last_busy = rt.w;
+    foreach (takes[i]) if (takes[i].start <= rt.w) takes[i].busy = 1'b1;
+    if (r.tail_chain) begin
+      rt.kind = KindChain;
+      last_chain_id = 32'(r.intr_id);
+      last_chain_w = rt.w;
+      chain_first = 1'b1;
+    end else if (vif.irq_complete) begin
+      rt.kind = KindPop;
+    end else begin
+      rt.kind = KindExc;
+    end
+    rets.push_back(rt);
+  endfunction
+
+  local function void resolve_returns(longint t);
+    ret_t keep[$];
+    foreach (rets[i]) begin
+      ret_t rt;
+      int unsigned lat;
+      string kind;
+      string note;
+      rt = rets[i];
+      if (t > rt.w && in_d(t, rt.target)) begin
+        lat = int'(t - rt.issue);
+        kind = (rt.kind == KindPop) ? "interrupt return" :
+               (rt.kind == KindChain) ? "tail chain" : "exception return";
+        note = rt.cut ? " (a new entry came first, not bounded)" : "";
+        $display("IRQ RETURN %s %s: %s %08h to %08h, issue %0d, W %0d, in D %0d: %0d cycles%s",
+                 cfg.test_name, cfg.cfg_name, kind, rt.pc, rt.target, rt.issue, rt.w, t, lat,
+                 note);
+        if (rt.cut) begin
+          n_cut++;
+        end else case (rt.kind)
+          KindPop: begin
+            n_pop++;
+            if (lat > worst_pop) worst_pop = lat;
+            after_pop = 1'b1;
+          end
+          KindChain: begin
+            n_chain++;
+            if (lat > worst_chain) worst_chain = lat;
+            if (cov != null) cov.sample_event("tail_chain");
+          end
+          default: begin
+            n_exc_ret++;
+            if (lat > worst_exc_ret) worst_exc_ret = lat;
+          end
+        endcase
+        if (!rt.cut && rt.kind != KindExc && lat > ReturnBound) begin
+          st.fail("irq monitor", $sformatf({"%s to %08h took %0d cycles (MRET issue %0d), above ",
+                                            "the bound of %0d"}, kind, rt.target, lat, rt.issue,
+                                           ReturnBound));
+        end
+      end else if (t - rt.w > longint'(Timeout)) begin
+        // a return cut by a new entry reaches its target only after that handler: not measured
+        if (rt.cut) n_cut++;
+        else st.fail("irq monitor", $sformatf("MRET of cycle %0d: its target %08h never reached D",
+                                              rt.w, rt.target));
+      end else begin
+        keep.push_back(rt);
+      end
+    end
+    rets = keep;
+  endfunction
+
+  // One cycle, sampled on the agents' strobe, after the checker has evaluated the model
+  function void sample();
+    int unsigned idx;
+    int unsigned w;
+    bit elig;
+    bit busy_now;
+    od_pkg::od_retire_bundle_t b;
+    if (vif.irq_rst_n !== 1'b1) begin
+      if (cycle != 0) clear();
+      return;
+    end
+    cycle++;
+    idx = int'(cycle % longint'(Hist));
+    hv[idx][0] = vif.d_valid[0];
+    hv[idx][1] = vif.d_valid[1];
+    hpc[idx][0] = vif.d_pc[0];
+    hpc[idx][1] = vif.d_pc[1];
+    hdrain[idx] = vif.sb_itcm_drain;
+
+    // source inputs and the takeable run of the model's winner
+    for (int unsigned k = 0; k < nsrc; k++) begin
+      bit s;
+      s = src_input(k);
+      if (s && !s_q[k]) last_rise[k] = cycle;
+      s_q[k] = s;
+    end
+    w = chk.model.win_id;
+    elig = chk.model.win_valid && chk.model.eff[w] > 32'(vif.irq_level) &&
+           chk.model.eff[w] > 32'(vif.irq_thresh) && vif.csr_mie;
+    for (int unsigned k = 0; k < nsrc; k++) begin
+      if (k == w && elig) begin
+        if (run_start[k] < 0) run_start[k] = cycle;
+      end else begin
+        run_start[k] = -1;
+      end
+      run_hist[int'(cycle % 4)][k] = run_start[k];
+    end
+
+    // takes and late arrivals
+    if (vif.trap_kill) begin
+      take_t tk;
+      tk.id = 32'(vif.irq_cand_id);
+      tk.prio = 32'(vif.irq_cand_prio);
+      tk.level = 32'(vif.irq_level);
+      tk.priv = vif.csr_priv;
+      tk.take = cycle;
+      tk.start = (cycle >= 3) ? run_hist[int'((cycle - 2) % 4)][tk.id] : -1;
+      if (tk.start < 0) tk.start = cycle - 2;
+      tk.rise = last_rise[tk.id];
+      tk.late = 1'b0;
+      tk.busy = last_busy >= tk.start;
+      takes.push_back(tk);
+      ctx_mac = 1'b0;
+      ctx_loop = 1'b0;
+    end else if (vif.trap_redir_valid && vif.trap_redir_cause == 3'(od_pkg::REDIR_VECTOR) &&
+                 !prev_kill && !prev_chain) begin
+      take_t tk;
+      tk.id = prev_cand_id;
+      tk.prio = (prev_cand_id < nsrc) ? chk.model.eff[prev_cand_id] : 0;
+      tk.level = 32'(vif.irq_level);
+      tk.priv = vif.csr_priv;
+      tk.take = cycle - 1;
+      tk.start = (cycle >= 4) ? run_hist[int'((cycle - 3) % 4)][tk.id] : -1;
+      if (tk.start < 0) tk.start = cycle - 3;
+      tk.rise = last_rise[tk.id];
+      tk.late = 1'b1;
+      tk.busy = 1'b1;
+      takes.push_back(tk);
+    end
+
+    // retire records (the instructions that left W in the previous cycle)
+    b = vif.retire;
+    for (int s = 0; s < 2; s++) begin
+      od_pkg::od_retire_t r;
+      r = b[s];
+      if (!r.valid) continue;
+      // the first record after a chaining MRET ends the chain's sequence
+      if (chain_first && !(!r.rvc && r.raw == MretRaw && r.tail_chain)) chain_first = 1'b0;
+      if (after_pop) begin
+        if (!r.trap && is_div(r.raw)) begin
+          n_div_replay++;
+          if (cov != null) cov.sample_ctx_div();
+        end
+        after_pop = 1'b0;
+      end
+      if (r.intr_before) entry_seen(r, cycle);
+      if (!r.rvc && r.raw == MretRaw) begin
+        mret_seen(r, cycle);
+      end else if (takes.size() != 0 && !r.trap) begin
+        // old instructions committing during the drain of an entry
+        if (is_mac(r.raw)) ctx_mac = 1'b1;
+        if (!is_ctl(r.raw, r.rvc) && r.next_pc != r.pc + (r.rvc ? 32'd2 : 32'd4)) ctx_loop = 1'b1;
+      end
+    end
+    // a take or an exception before a return target reached D (the MRET of the previous cycle
+    // included, whose record arrived in this one): that return is not bounded
+    if (vif.trap_kill || vif.trap_exc) begin
+      foreach (rets[i]) if (rets[i].w < cycle) rets[i].cut = 1'b1;
+    end
+    resolve_returns(cycle);
+
+    busy_now = vif.trap_hold || vif.trap_mark || vif.trap_exc || vif.trap_mret || vif.trap_kill ||
+               vif.trap_chain || chain_first;
+    if (busy_now) last_busy = cycle;
+    prev_kill = vif.trap_kill;
+    prev_chain = vif.trap_mret && vif.trap_chain;
+    prev_cand_id = 32'(vif.irq_cand_id);
+  endfunction
+
+  function void report();
+    $display("%s", $sformatf({"IRQ LATENCY %s %s: %0d entries, %0d held to the bound of %0d ",
+              "(worst %0d cycles, ",
+              "take in cycle %0d), %0d during another sequence (worst %0d); %0d late arrivals, ",
+              "%0d overflow traps, %0d underflows"}, cfg.test_name, cfg.cfg_name, n_entry,
+             n_checked, EntryBound, worst_entry, worst_entry_at, n_deferred, worst_deferred,
+             n_late, n_ovf, n_unf));
+    $display("%s", $sformatf({"IRQ LATENCY %s %s: %0d interrupt returns (worst %0d cycles), ",
+              "%0d tail chains (worst %0d), bound %0d; %0d exception returns (worst %0d); ",
+              "%0d returns cut by a new entry; %0d divides replayed after a return"},
+             cfg.test_name, cfg.cfg_name, n_pop, worst_pop, n_chain, worst_chain, ReturnBound,
+             n_exc_ret, worst_exc_ret, n_cut, n_div_replay));
+    $display("IRQWORST %s %s entry=%0d return=%0d chain=%0d", cfg.test_name, cfg.cfg_name,
+             worst_entry, worst_pop, worst_chain);
+  endfunction
+
+endclass

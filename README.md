@@ -1,29 +1,36 @@
 # Omaha-DSP
 
-An in-order, dual-issue RV32IMC core complex with a fixed-point DSP extension, tightly coupled
-memories and deterministic timing, written in SystemVerilog for 400 MHz on ASAP7. This release
-holds the main path: fetch with prediction, the align unit, dual issue, the integer pipes, the
-branch file with predication, the MAC unit, two zero-overhead hardware loops with the loop
-buffer, the address-generation and load-store units, the TCMs with their bank arbitration, the
-AXI4 slave and master ports, CSRs and precise exceptions. The units listed in
-doc/known_issues.rst are specified and not built, or built and not yet in the pipeline.
+An in-order, dual-issue RV32IMFC core complex with a fixed-point DSP extension, tightly coupled
+memories, a 64-source interrupt controller with a shadow stack and deterministic timing, written
+in SystemVerilog for 400 MHz on ASAP7. This release holds the main path (fetch with prediction,
+the align unit, dual issue, the integer pipes, the branch file with predication, the MAC unit,
+two zero-overhead hardware loops with the loop buffer, the address-generation and load-store
+units), the FPU, the TCMs with their bank arbitration, the AXI4 slave and master ports, the
+interrupt controller with vectored entry, nesting, tail-chaining and the shadow stack, CSRs,
+machine and user modes, PMP and precise exceptions. The debug unit is built and unit-tested
+but not yet at the top level; doc/known_issues.rst lists it with every other open point.
 
 ```
                    +------------------------------ od_dsp_top ------------------------------+
                    |  +--------------------------- od_core ------------------------------+  |
-                   |  | F1/F2 od_fetch (BTB, bimodal, RAS) -> od_align (queue, RVC)     |  |
-                   |  |   ^ redirect                          | bundle of two           |  |
+                   |  | F1/F2 od_fetch (BTB, bimodal, RAS, vector read) -> od_align     |  |
+                   |  |   ^ redirect       od_loop_buffer, od_hwloop  | bundle of two    |  |
                    |  |   +------------ D  od_decode / od_issue / od_scoreboard        |  |
                    |  |                 |  slot 0                 | slot 1            |  |
                    |  |  E1/E2  od_alu, od_branch_unit, od_lsu    od_alu, od_mul,     |  |
-                   |  |         (od_agu, od_store_buffer)         od_div, od_mac      |  |
-                   |  |  W      commit, od_csr, od_trap, od_branch_file, retire_o     |  |
-                   |  +------+-------------------+---------------------------------- +  |
-                   |         | fetch              | X/Y loads, stores                   |
-                   |   +-----v------+   +---------v-----------+                         |
-                   |   | ITCM 2 bk  |   | X DTCM 2 bk, Y 2 bk |   od_tcm_arb per TCM    |
-                   |   +-----^------+   +---------^-----------+                         |
-                   |         +---------- od_axi_slave <-------------------------------- AXI4 slave
+                   |  |         (od_agu, od_store_buffer, PMP)    od_div, od_mac,     |  |
+                   |  |                                           od_fpu              |  |
+                   |  |  W      commit, od_csr, od_pmp, od_trap (shadow stack),       |  |
+                   |  |         od_branch_file, retire_o                              |  |
+                   |  +------+-------------------+-------------+-------------------+--+  |
+                   |         | fetch              | X/Y loads,  | core-local        ^     |
+                   |         |                    | stores      | registers   claim |     |
+                   |   +-----v------+   +---------v---------+ +-v-------------------+-+  |
+                   |   | ITCM 2 bk  |   | X DTCM, Y DTCM    | | od_irq_ctrl, timer,   |<---- irq_i
+                   |   +-----^------+   | 2 banks each      | | bus-error capture     |  |
+                   |         |          +---------^---------+ +-----------------------+  |
+                   |         +---- od_tcm_arb ----+---- od_axi_slave <------------------- AXI4 slave
+                   |   od_biu (AXI4 master: fetch, loads, stores outside the TCMs) ------> AXI4 master
                    +------------------------------------------------------------------------+
 ```
 
@@ -55,8 +62,22 @@ doc/known_issues.rst are specified and not built, or built and not yet in the pi
   outstanding reads and writes, precise load faults, imprecise write-error capture.
 - AXI4 64-bit slave into the TCMs: INCR/WRAP/FIXED bursts, narrow transfers, strobes, several
   transactions outstanding, SLVERR for out-of-range and illegal bursts.
-- Machine and user modes, the standard machine CSRs, counters and event counters, precise
-  exceptions.
+- FPU: IEEE 754 single precision per the F extension in slot 1, pipelined fused multiply-add
+  at one per cycle, iterative divide and square root with a fixed latency that an exception or
+  an interrupt cancels and replays; FP register file, FP interlocks and forwarding, FLW/FSW
+  through the load-store unit, `fcsr`, `mstatus.FS`.
+- Interrupt controller: 64 (16) external level or edge sources plus bus-error, timer and
+  software sources, 16 priority levels, per-source priority morphing, pipelined arbitration;
+  vectored entry at the interrupt point between E2 and E1, late arrival, preemption by level,
+  tail-chaining, threshold; machine timer and software interrupt.
+- Shadow stack: 4 (2) entries saving the return PC, the trap CSRs, level and privilege, both
+  loops, the loop-buffer lock mode, the branch file and the four accumulators with their flags
+  on entry, restored on return; overflow and underflow traps with a CSR window for the software
+  spill and fill handlers shipped in `sw/`.
+- Core-local region: interrupt controller, timer, bus-error capture and the TCM starvation
+  limit as memory-mapped registers; precise faults for unmapped offsets.
+- Machine and user modes, the standard machine CSRs, counters and event counters, PMP with 8 (4)
+  regions (OFF, TOR, NA4, NAPOT, lock) checked on fetch, loads and stores, precise exceptions.
 
 ## Configurations
 
@@ -65,7 +86,8 @@ doc/known_issues.rst are specified and not built, or built and not yet in the pi
 | ITCM / X DTCM / Y DTCM | 64 KB / 64 KB / 64 KB | 8 KB / 4 KB / 4 KB |
 | BTB / bimodal / return stack | 64 / 512 / 4 | 8 / 64 / 2 |
 | loop buffer | 32 lines, 4 ways | 8 lines, 2 ways |
-| interrupt sources / shadow stack (not built yet) | 64 / 4 | 16 / 2 |
+| interrupt sources / shadow stack | 64 / 4 | 16 / 2 |
+| PMP regions | 8 | 4 |
 
 `od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
 one configuration struct; doc/integration.rst lists ports, clocks, resets and the memory map.
@@ -98,6 +120,11 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | 64-tap Q15 FIR over 256 samples, inner loop (`loop_fir`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle |
 | same, ITCM reads after the first pass (`loop_fir`) | 0 | 0 |
 | same, whole filter (`loop_fir`) | | 0.87 cycles per tap |
+| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; worst 9 over the suite (a take waiting for a CSR instruction in E2 or W); the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end; 48 request phases) 7 |
+| interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
+| tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
+| independent FMA issue rate (`f_perf_fma`) | | 1 per cycle; FP instruction paired with a slot-0 instruction in both orders: 2.0 IPC |
+| FDIV / FSQRT latency (`f_perf_ds`) | fixed (doc/fpu.rst) | 30 cycles issue to issue, 33 dependent, for every operand class |
 
 Measured by the AXI-slave unit testbench (`make test`, `dv/unit/axi_slave`): 0.5 beats per
 cycle into Y DTCM beside a core stream reading Y DTCM on alternating banks, with no core cycle
