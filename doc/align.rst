@@ -256,8 +256,8 @@ quadrant    f3     instruction                         expansion, and the illega
 10          111    C.FSWSP                             ``fsw rs2, uimm(x2)``
 ==========  =====  ==================================  =============================================
 
-Quadrant 11 is not an RVC instruction. Whether C.FLW, C.FSW, C.FLWSP and C.FSWSP are legal
-depends on the FPU being present; that is decided by decode on the expanded FLW/FSW, not here.
+Quadrant 11 is not an RVC instruction. C.FLW, C.FSW, C.FLWSP and C.FSWSP always expand; whether
+they are legal (``mstatus.FS`` not Off) is decided by decode on the expanded FLW/FSW, not here.
 Decode raises illegal instruction for ``instr = 0`` with ``mtval = raw`` (the 16 RVC bits
 zero-extended). A 32-bit instruction is passed unchanged, whatever its bits [4:2] (decode rejects
 longer encodings).

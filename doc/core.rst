@@ -74,10 +74,10 @@ Class enables. ``od_dec_pkg`` has one enable per instruction class with a unit o
 ``DEC_EN_MAC`` (MAC and accumulator operations; set, ``od_mac`` is connected), ``DEC_EN_LOOP``
 (LPSETUP, LPSETUPI; set, ``od_hwloop`` is connected), ``DEC_EN_LBCTL`` (LBCTL, decoded with the
 ``lbctl`` flag and its operation in ``imm[1:0]``; set) and ``DEC_EN_FP`` (the F extension
-including FLW/FSW; clear). The class is decoded completely (fields, slot, sources, destinations, accumulator
+including FLW/FSW; set, ``od_fpu`` is connected through ``od_core_fp``). The class is decoded completely (fields, slot, sources, destinations, accumulator
 sets); while its enable is 0 the instruction is illegal. Setting the enable and connecting the
 unit's E1/E2 ports in ``od_core_ex``/``od_core_wb`` is all a new unit needs from decode; FPRs
-add an ``od_sb_track`` instance to the scoreboard (accumulators need only the predicate rule of
+have a scoreboard of their own, ``od_fp_scoreboard`` (FP side, below; accumulators need only the predicate rule of
 the scoreboard section).
 
 Exceptions found in D (instruction access fault, illegal instruction, ECALL, EBREAK) turn the
@@ -166,8 +166,8 @@ A, operand B and the dynamic predicate register (whose flags travel with its val
 Static flags and address registers need no interlock: every static-flag producer (compare, flag
 logic) has latency 1 and is seen by E1 through the flag overlay below, and address-register
 values are forwarded inside the LSU (pointer updates and ARWR from E2 and W into the AGU);
-within a bundle, the dependency rules above apply. FPRs and the FP flags will join as further
-``od_sb_track`` instances with the FPU.
+within a bundle, the dependency rules above apply. FPRs have their own tracker (FP side,
+below); the FP flags need none (only serializing CSR instructions read them).
 
 Accumulators. Their values need no interlock and no tracker: every MAC-class instruction reads
 its accumulators in E2, where ``od_mac`` forwards the W result of the previous slot-1 instruction
@@ -366,10 +366,65 @@ and ``mtval``, every GPR write (x0 writes are not reported), the dual load's sec
 updates, the accumulator writes, the static flags after the write, the CSR write, both memory
 accesses (load data after extension, store data masked to its size) and the next PC in program order
 (resolved target of a taken transfer, od_hwloop's next PC otherwise, the trap entry
-``{mtvec[31:2], 00}`` for a trap, ``mepc`` for MRET). The record of a committed CSR write leaves one cycle after the
+``{mtvec[31:2], 00}`` for a trap, ``mepc`` for MRET), the FPR write and the fflags after an FPU
+instruction. The record of a committed CSR write leaves one cycle after the
 instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is read back
 through the E1 read port, and the record carries the value after the write as its owner stored it
-(read-only bits and WARL fields applied).
+(read-only bits and WARL fields applied). The bundle is then registered once more (the FPU writes
+its FPR result in FW, one cycle after W): ``retire_o`` leaves one cycle after the instructions left
+W, with the FPU's FW value and flags filled in (Interfaces page, Retire interface).
+
+FP side
+-------
+
+The F extension adds an FPR file, an FPR scoreboard and the FPU (Floating-point unit page) to the
+two slots; FP instructions are never predicated and raise no exception after D (their only
+exceptions are illegal instruction and, for FLW/FSW, the LSU faults).
+
+* Slots: the FPU is in slot 1 (every OP-FP and FMADD-family instruction), FLW and FSW are slot-0
+  loads and stores. An FP instruction pairs with a slot-0 instruction in either order (FSW;FMADD,
+  FMADD;FLW, ALU;FADD, FCVT;branch and so on) unless the younger reads or writes an FPR that the
+  older writes, or a GPR by the rules above; FDIV and FSQRT are ``no_pair``. GPR results of the
+  FPU (FEQ/FLT/FLE, FCLASS, FMV.X.W, FCVT.W(U).S) are ``late`` GPR writers of slot 1 (latency 2,
+  from the W result register, like MUL).
+* FPR file ``od_fpr_file`` (in ``od_core_id``): 32 x 32 flops, not reset. Read ports 0 to 2 read
+  ``rs1``/``rs2``/``rs3`` of the bundle's FPU instruction (the older one when both positions hold
+  one: the younger cannot issue with it), port 3 the FSW's store data; the address of each port is
+  a 2:1 choice between the two positions' decoded fields, so an FMA in slot 1 and an FSW in slot 0
+  read in one cycle. Write port 0: an FLW committing at W, with write-through into the D read.
+  Write port 1: the FPU's FW write (data late in the cycle, no write-through). Port 0 wins when
+  both write one register (the FLW is the younger).
+* Scoreboard ``od_fp_scoreboard`` (in ``od_core_id``): FLW writers in E1, E2, W and FPU FPR
+  writers in E1, E2, W (index registers with valid bits that follow the stage control exactly)
+  and in FW (the FPU's registered ``fpr_we``/``fpr_waddr``). Per bundle position the sources a,
+  b and c: a source stalls D while an FLW that writes it is in E1 (load-in-use, one cycle) or an
+  FPU writer is in E1, E2 or W (define-in-use: FPU FPR results have the issue distance 4). Otherwise
+  its one-hot select ``od_fp_sel_t`` names the youngest writer: ``wl`` (an FLW in E2: the slot-0
+  W result register in the next cycle), ``opnd`` (an FLW in W through the write-through, or no
+  writer), ``ff`` (the FPU writer in FW: the FPU's forwarding register in the next cycle). Stage
+  order is age order, so the youngest writer is the one in the earliest stage. The stall uses
+  registered state and the decoded indices only; it joins the GPR stall into ``od_issue``.
+* E1 (``od_core_fp``): the D/E1 register of the FPR operands (slot 1: a, b, c; slot 0: b, the FSW
+  data), the AND-OR forwarding multiplexers over the value read in D, the W result register of
+  slot 0 and the FPU's forwarding register, and the FPU request (operand a is slot 1's forwarded
+  GPR for FCVT.S.W(U) and FMV.W.X). While E1 is held the forwarded values are captured and the
+  selects switch to ``opnd``, as for the GPRs. The FSW data enters the LSU request's ``wdata``.
+* Kill and cancel: the FPU's E1 kill is slot 1's E1 kill (the flush, the mispredict of an older
+  slot-0 branch), the signal that also cancels the integer divider; a cancelled FDIV/FSQRT is
+  fetched again and restarts (replay). ``kill_e2`` is the flush; the FPU's commit is slot 1's W
+  commit, and an FP instruction that committed completes in FW whatever happens behind it.
+* Structural conflicts: none can arise. Every FPU FPR result has the same latency and one FPU
+  instruction enters E1 per cycle, so FW writes are in order, one per cycle; FLW has its own port;
+  slot-1 GPR results of the FPU use slot 1's W port like MUL. Every FP timing is fixed at issue.
+* W: an FLW commit writes the FPR file; a commit of an FPU instruction or an FLW sets
+  ``mstatus.FS`` to Dirty (``fs_dirty_o`` to ``od_csr``); ``od_csr`` also makes ``fflags``,
+  ``frm``, ``fcsr`` illegal while FS is Off, and decode makes every F instruction illegal then.
+
+Timing of the FP side: the D path gains the 2:1 port-address choice in front of the FPR read
+(about the depth of the GPR read); the issue path gains 5-bit compares of the decoded FPR indices
+with registered indices, beside the GPR late-writer match; the E1 FPR operand path is the AND-OR
+(0.2 ns) in front of the FPU's E1 (Floating-point unit page). The retire register adds no logic
+path but the FW value into its output.
 
 Stage control
 -------------
@@ -379,7 +434,8 @@ signal          equation and timing
 ==============  ==============================================================================
 ``stall_w``     ``od_trap.wfi_stall_o`` (a WFI waiting for an interrupt)
 ``stall_e2``    ``stall_w | lsu.e2_hold_o``
-``stall_e1``    ``stall_e2 | lsu.e1_hold_o | div_wait`` (divide in E1, ``done_o`` not yet set)
+``stall_e1``    ``stall_e2 | lsu.e1_hold_o | div_wait | fpu_hold`` (divide in E1, ``done_o`` not
+                yet set; FDIV/FSQRT in E1, the FPU's ``e1_hold_o``)
 ``issue``       D issues only when ``!stall_e1``, so every producer moves exactly one stage when
                 its consumer enters E1 (the forwarding selects assume it)
 ``flush``       ``od_trap.flush_o``: discards D, E1, E2 and the younger W instruction
@@ -514,7 +570,7 @@ port                       dir   type                       meaning
 
 Not yet present: interrupt inputs (interrupt controller; ``mepc`` after an instruction that takes a
 back edge must then be its ``cm_next_pc_o``), the BIU data port of the LSU (the LSU has none yet),
-the FPU connections, the shadow stack and od_hwloop's shadow-stack hooks, debug (the loop buffer's
+the shadow stack and od_hwloop's shadow-stack hooks, debug (the loop buffer's
 debug read port).
 
 Verification status
@@ -536,6 +592,7 @@ from a body, an end inside a 32-bit instruction), ``loop_lb`` (loop buffer: a bo
 invalidate through LBCTL and odlbctl, measured with ``mhpmcounter3``/``4``), ``loop_fir`` (the
 64-tap FIR with a zero-overhead inner loop: 2.00 instructions per cycle in the inner loop, no ITCM
 read of the output loop after its first pass, 0.87 cycles per tap for the whole filter, which
-pays a loop setup per output) and the random ``hwloop_mix`` streams on two seeds. Known
-difference: F instructions trap while ``DEC_EN_FP`` is 0, where the reference model already
-executes them.
+pays a loop setup per output) and the random ``hwloop_mix`` streams on two seeds. The F
+programs (the ``f_*`` directed programs and the ``rand_fp_*`` streams, listed on the verification
+pages) run the F extension through this pipeline in both configurations against the reference
+model, and the user-level ones against QEMU.

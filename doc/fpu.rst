@@ -114,7 +114,16 @@ The unit owns ``fflags`` (0x001, bits [4:0] = NV, DZ, OF, UF, NX from bit 4 down
 0 and ignore writes. ``frm`` holds any 3-bit value written; the reserved values 5 and 6 and 7 are
 stored as written, and an instruction with a dynamic rounding mode while ``frm`` holds one of
 them is an illegal instruction (decided by decode with ``frm_o``). Both reset to 0. The FPRs
-themselves are in ``od_core`` (the register file of the FP side); FPR values are not reset.
+themselves are in ``od_fpr_file`` (in ``od_core_id``, the register file of the FP side); FPR
+values are not reset.
+
+``mstatus.FS`` and ``SD`` follow the RISC-V privileged specification; ``od_csr`` holds them and the
+Registers page, section Standard CSRs, is normative for them. In short: FS resets to Off (00); all
+four values can be written; while FS is Off every F instruction (FLW, FSW and their compressed
+forms included) and every access of ``fflags``, ``frm`` and ``fcsr`` is an illegal instruction;
+FS becomes Dirty (11) when an FPU instruction (every OP-FP and FMADD-family instruction, GPR
+destination or not), an FLW, or a CSR write of ``fflags``, ``frm`` or ``fcsr`` commits; FSW and CSR
+reads leave it unchanged; ``SD`` (bit 31) reads ``FS == 11``. ``misa`` reports F.
 
 fflags accumulation: every FP operation has a flag set of its own (table of the arithmetic
 section). It is ORed into ``fflags`` when the instruction completes architecturally:
@@ -466,18 +475,42 @@ request valid into the clock-gate enables                        767 ps
 The E1 figure does not include the core's forwarding multiplexer in front of ``req_i`` (about
 0.2 ns on the core page). Placement and wires will take part of these margins.
 
+In the pipeline (``make synth CFG=sensor``, the whole top level with the FPU connected; Timing
+page, "With the FPU in the pipeline"): the first run met 2.5 ns, but its worst end point was an
+FPU clock-gate latch: the slot-0 branch's mispredict kill, which is the FPU's ``kill_e1_i``,
+reached the ``od_fdivsqrt`` datapath clock-gate enable through the divider's cancel and borrowed
+782 ps of the latch's 1,231 ps; the stalls reached the E2 clock gates through ``e1_adv_i``
+(114 ps borrowed). The clock-gate enables are now registered-state supersets of the load enables
+(Clock gating, below), and the FPU operation reaches ``req_i`` registered from D. No datapath path
+of the FPU (normalization, rounding, the multiply-add) was among the 20 worst paths of that run:
+the worst data pin of the design, +258 ps, is the LSU's address-register index into a DTCM macro.
+After that change (``make synth CFG=sensor``, the as-built RTL): timing met, 168,680 cells,
+worst end point the MAC accumulator clock gate (outside the FPU, 11 ps borrowed), worst data pin
++259 ps (the LSU path above); no FPU or FP-side path is among the 20 worst distinct paths, whose
+last has +349 ps. npu-control has not been synthesized with the FPU; the unit does not depend on
+the configuration.
+
 Clock gating
 ------------
 
-Every group of datapath registers sits behind its own ``od_clk_gate``, enabled exactly with its
-load enable: in ``od_fpu`` the E2, W and FW records (``e1_adv_i & req_i.valid``,
-``e2_adv_i & E2.valid``, ``w_adv_i & W.valid``) and the forwarding copy (FW valid); in ``od_fma``
-its E2 and W records (the same enables as ``od_fpu``'s); in ``od_fpu_round`` the FW record; in
-``od_fpu_cvt`` its E2 record; in ``od_fdivsqrt`` its datapath (start accepted, set-up and
-iteration cycles). The registers keep their load enables, so gating never changes function or
-timing: an idle FPU, or one holding a finished divide while E1 is held, has every datapath clock
-stopped. Valid bits, the divider control state and the CSRs are on the free-running clock.
-``test_en_i`` keeps the gates open.
+Every group of datapath registers sits behind its own ``od_clk_gate``. The gate's enable is a
+function of registers only, a superset of the group's load enable, and the registers keep their
+exact load enables inside the gated domain, so gating never changes function or timing; no stall,
+kill or commit decision of the cycle reaches a clock-gate latch (in the pipeline those arrive late:
+a mispredict kill comes after the branch unit's adder and compare). In ``od_fpu`` the E2, W and FW
+records are clocked while E1 holds an FP instruction (``req_i.valid``, except while an FDIV or
+FSQRT iterates: until ``ds_done_o``), while E2 holds one, while
+W holds one, and load with ``e1_adv_i & req_i.valid``, ``e2_adv_i & E2.valid``,
+``w_adv_i & W.valid``; the forwarding copy is clocked and loaded with FW valid. ``od_fma``'s E2
+and W records and ``od_fpu_cvt``'s E2 record use the same clock enables and loads as ``od_fpu``'s.
+``od_fpu_round``'s FW record is clocked while W holds an instruction whose FPR result is rounded
+(not a bypass or special result, whose window is not defined, nor a GPR result) and loads when it
+moves to FW. ``od_fdivsqrt``'s datapath is clocked for a start while idle (the cancel is left out
+of the clock enable; ``accept``, with the cancel, stays the load enable) and in the set-up and
+iteration cycles. A stall therefore pulses the clock of a stage that holds an FP instruction
+without loading it; an idle FPU, or one whose divide or square root iterates, has every datapath
+clock but the divider's stopped. Valid bits, the divider control state and the CSRs are on the
+free-running clock. ``test_en_i`` keeps the gates open.
 
 Assertions
 ----------
@@ -492,34 +525,74 @@ one-hot class decode of each operand.
 Integration
 -----------
 
-``od_core`` (slot 1, beside ``od_mac``):
+The FPU is connected to the pipeline (the Pipeline core page, sections on the FP side). The
+pieces and the rules they follow:
 
-* ``req_i`` = ``fpu_req_from_instr(e1_valid_q[1] && unit == UNIT_FPU, e1_q[1].raw, frm_o,
-  fwd_a[1], fwd_b[1], fwd_c[1])``: operand ``a`` is the forwarded FPR ``rs1`` or, when
-  ``fpu_src_gpr``, the forwarded GPR ``rs1``; ``c`` needs a third FPR read port (rs3) in D;
+* ``od_core_fp`` (``rtl/core``) holds the D/E1 register of the FPR operands, their E1
+  forwarding multiplexers, the request and the ``od_fpu`` instance. ``req_i`` is the request
+  ``fpu_req_from_instr(e1_valid[1] && unit == UNIT_FPU, raw, frm_o, a, b, c)`` would build, with
+  the operation taken from the D/E1 register (``od_dec_t.fpu_op``, decoded in D, asserted equal
+  to ``fpu_op_from_instr(raw)``) instead of being decoded from the bits in E1; ``a`` is the
+  forwarded FPR ``rs1`` or, for ``fpu_src_gpr`` (FCVT.S.W(U), FMV.W.X), the forwarded GPR ``rs1``
+  of slot 1, and ``b``/``c`` the forwarded FPR ``rs2``/``rs3``;
 * ``e1_adv_i`` = ``!stall_e1``, ``e2_adv_i`` = ``!stall_e2``, ``w_adv_i`` = ``!stall_w``;
-  ``kill_e1_i`` = ``kill[1]``; ``kill_e2_i`` = ``flush``; ``commit_i`` = ``commit[1]``;
-* ``stall_e1`` adds ``e1_hold_o``; FDIV and FSQRT are ``no_pair`` like DIV;
-* GPR results: ``e2_result_o`` is the slot-1 E2 result when the unit is ``UNIT_FPU`` and
-  ``e2_gpr_o``; these operations are ``late`` (latency 2, forwarded from W like MUL);
-* FPR file: 32 x 32 bits with write ports for slot 0 (FLW at W) and for ``fpr_we_o`` /
-  ``fpr_waddr_o`` / ``fpr_wdata_o`` (lower priority, no write-through into the D read); FPR
-  forwarding into E1 from the slot-0 W result (FLW, latency 2) and from ``fpr_fwd_*``;
-  FSW store data and FMV.X.W/FCVT/compare sources use the same FPR forwarding;
-* scoreboard: an FPR tracker whose writers are FLW (late, like a load) and the FP instructions
-  with an FPR destination (ready for E1 four cycles after entering E1: in E1, E2, W and FW they
-  block readers; ``fpr_we_o``/``fpr_waddr_o`` identify the FW writer from registers);
-* CSR bus: the unit is one more ``unit_rsp_i`` of ``od_csr`` (``NumRsp`` + 1); ``od_csr`` then
-  reports F in ``misa`` and a nonzero ``mstatus.FS`` (the F extension requires FS not Off for FP
-  instructions to be legal; the simplest legal choice is FS reading Dirty);
+  ``kill_e1_i`` = the slot-1 E1 kill of ``od_core_ex`` (``e1_kill[1]``: the flush, or the
+  mispredict of an older slot-0 branch), the same signal that cancels the integer divider, so
+  any later cause of an E1 kill (the interrupt kill of E1) cancels an FDIV/FSQRT with no further
+  wiring; ``kill_e2_i`` = ``flush``; ``commit_i`` = the slot-1 commit of W;
+* ``stall_e1`` includes ``e1_hold_o``; FDIV and FSQRT are ``no_pair`` like DIV;
+* GPR results: ``e2_result_o`` joins the slot-1 W result register in ``od_core_wb`` when the E2
+  instruction is ``UNIT_FPU`` and ``e2_gpr_o``; these operations are ``late`` GPR writers
+  (latency 2, forwarded from W like MUL);
+* FPR file ``od_fpr_file`` (``rtl/decode``, in ``od_core_id``): 32 x 32 bits, not reset. Four
+  read ports in D: ports 0, 1, 2 read ``rs1``, ``rs2``, ``rs3`` of the FPU operation of the bundle
+  (it can only go to slot 1), port 3 the store data ``rs2`` of the FSW (slot 0 only), so an FMA in
+  slot 1 and an FSW in slot 0 read in one cycle. Write port 0 is the FLW at W commit, with
+  write-through into the D read; write port 1 is ``fpr_we_o``/``fpr_waddr_o``/``fpr_wdata_o``
+  (FW, late data, no write-through); port 0 wins when both write one register;
+* FPR scoreboard ``od_fp_scoreboard`` (``rtl/decode``, in ``od_core_id``): FLW is a late writer
+  (load-in-use: a reader waits while the FLW is in E1; from E2 the reader takes the slot-0 W
+  result register, from W the write-through); an FPU instruction with an FPR destination blocks
+  its readers while it is in E1, E2 or W (define-in-use), and in FW the reader takes
+  ``fpr_fwd_data_o`` in E1 (the FW writer is identified from ``fpr_we_o``/``fpr_waddr_o``, both
+  registers). Every select is one-hot and registered with the instruction; the interlock uses
+  registered state only. Two instructions of one bundle that write one FPR, or where the younger
+  reads an FPR the older writes, do not pair;
+* structural conflicts: every FPR result of the unit has the same latency and a single FPU
+  instruction enters E1 per cycle, so FPU results reach FW in issue order, one per cycle; the FLW
+  writes through its own port. No two writers ever compete for a write port, so no issue rule is
+  needed beyond the FPR dependencies, and every timing is fixed at issue;
+* CSR bus: the unit is ``unit_rsp_i[4]`` of ``od_csr`` (``NumRsp`` = 5); ``od_csr`` reports F in
+  ``misa`` and implements ``mstatus.FS``/``SD`` as stated under Architectural state. FS becomes
+  Dirty at the commit of any FPU instruction or FLW (``od_core_wb``'s ``fs_dirty_o``) and at a
+  CSR write of 0x001 to 0x003;
+* fflags readers: only CSR instructions read ``fflags`` (serializing: they issue when E1, E2 and W
+  are empty and read in E1 one cycle later, after the last FW accumulation), so the flags need no
+  interlock of their own;
 * retire record: the FPR value of an FP instruction is known in FW, one cycle after it leaves W;
-  the record of such an instruction takes ``fpr_wdata_o`` in that cycle (for example with the
-  retire bundle registered once more, or a late-write record), and ``fflags`` changes need no
-  record of their own (they are read back through the CSR).
+  ``od_core_wb`` registers the retire bundle once more and fills ``fpr_wdata`` and
+  ``fflags_wdata`` in that cycle (Interfaces page, Retire interface).
 
-Decode (``od_decode``, class enable ``DEC_EN_FP``): fill for every F instruction the FPR sources
-(rs1, rs2, rs3 with enables; rs1 from the GPR file for FCVT.S.W(U) and FMV.W.X), the destination
-(FPR ``rd``, or GPR ``rd`` for ``fpu_dst_gpr``), ``late`` for the GPR-destination operations,
-``no_pair`` for FDIV and FSQRT, FLW's FPR destination and FSW's FPR store-data source, and the
-illegal case of a dynamic rounding mode (``rm = 111`` where ``fpu_uses_rm``) while ``frm_o`` is 5,
-6 or 7.
+Decode (``od_decode``, class enable ``DEC_EN_FP`` set): every F instruction fills the FPR sources
+(``fa``/``fb``/``fc`` with enables; ``rs1`` from the GPR file for FCVT.S.W(U) and FMV.W.X), the
+destination (FPR ``frd``, or GPR ``rd`` with ``late`` for ``fpu_dst_gpr``), ``no_pair`` for FDIV
+and FSQRT, FLW's FPR destination and FSW's FPR store-data source. It is an illegal instruction
+while ``mstatus.FS`` is Off, and when ``rm = 111`` where ``fpu_uses_rm`` while ``frm_o`` is 5, 6
+or 7.
+
+FP state on interrupts and traps
+--------------------------------
+
+The FPRs, ``fcsr`` and ``mstatus.FS`` are not shadowed or saved by hardware: trap and interrupt
+entry leave them unchanged, and a handler that uses FP registers saves and restores the ones it
+uses. FSW and FLW are slot-0 instructions and never pair with each other, so a handler pays one
+cycle per saved and one per restored register: saving and restoring all 32 FPRs costs 32 FSW + 32
+FLW = 64 issue cycles (a slot-1 instruction, for example the integer work of the handler, can
+pair with each of them), plus ``fcsr`` (two serializing CSR accesses) when the handler's FP code
+may change the flags or the rounding mode. Store-buffer full stalls add to the saves when the
+drain loses its bank (TCM page). ``mstatus.FS`` lets software skip the save: the state is Dirty
+only after an FP write since the last time software set it to Clean. An FDIV or FSQRT in E1 when
+an older instruction traps is cancelled through the slot-1 E1 kill and executes again from its
+first cycle after the handler returns (the replay costs up to ``FPU_DS_CYCLES`` = 30 cycles); the
+interrupt path is not yet connected to ``od_core``, and its kill of E1 cancels the same way once it
+drives that kill. An FP instruction that has committed at W always completes in FW.

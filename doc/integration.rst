@@ -57,7 +57,9 @@ outside the TCMs and the core-local region and raises ``bus_err_o`` on a write e
 (doc/biu.rst). The interrupt controller and the debug unit are built as units but not at the
 top level: ``apb_rsp_o`` answers every access at once with ``PSLVERR``, ``irq_i`` is not used,
 ``halted_o`` is 0, and every access to the core-local region raises an access fault.
-``retire_o`` is registered: it shows the instructions one cycle after they leave W.
+``retire_o`` is registered: it shows the instructions two cycles after they leave W (``od_core``
+registers the records once, to add the FPU results written one cycle after W, and the port once
+more).
 
 Clocks and resets
 -----------------

@@ -29,7 +29,8 @@ Stall sources and their timing:
 
 * D interlock (load-in-use, define-in-use, flag-in-use, serialization, slot conflicts): from the
   scoreboard, which holds registered per-register "ready at" state; inserts a bubble into E1.
-* E1 hold: divider busy (registered), LSU forced-slot stall (registered in the TCM arbiter one
+* E1 hold: divider busy (registered), FDIV/FSQRT of the FPU not finished (its ``e1_hold_o``, a
+  function of the E1 register and the divider's registered state), LSU forced-slot stall (registered in the TCM arbiter one
   cycle ahead), a load or dual load while the store buffer is full (the drain gets the bank
   first), a store in E1 that the buffer could not take at commit (registered count), a FENCE
   until the store buffer has drained. Holds D and E1.
@@ -153,6 +154,24 @@ Retire interface
 slot per cycle, ``rec[0]`` always the older, each describing an instruction leaving W (committed,
 predicated off or trapping) with every state write and memory access. It is the input of the
 scoreboard and, in the next release, of the trace encoder; fields are commented in od_pkg.
+
+Floating-point fields of the record:
+
+* ``fpr_we``, ``fpr_waddr``, ``fpr_wdata``: the FPR write of FLW (C.FLW, C.FLWSP) and of every FPU
+  instruction with an FPR destination (arithmetic, FSGNJ*, FMIN/FMAX, FCVT.S.W(U), FMV.W.X); the
+  FPU's GPR results (compares, FCLASS, FMV.X.W, FCVT.W(U).S) are ``gpr_we``/``gpr_wdata`` writes;
+* ``fflags_we``: set for every committed FPU instruction (OP-FP and the FMADD family, whatever its
+  destination and whether or not it raised a flag); FLW and FSW do not set it;
+* ``fflags_wdata`` (5 bits, NV DZ OF UF NX from bit 4 to bit 0): the whole ``fflags`` after this
+  instruction's flags were ORed in, so the scoreboard compares the accrued state in program order.
+  A CSR write of ``fflags``, ``frm`` or ``fcsr`` is reported as every CSR write, through
+  ``csr_we``/``csr_wdata`` (the value after the write).
+
+The FPU writes an FPR one cycle after the instruction left W (stage FW, Floating-point unit page),
+so ``od_core`` registers the whole bundle once more and fills ``fpr_wdata`` and ``fflags_wdata`` in
+that cycle: ``od_core``'s ``retire_o`` leaves one cycle after the instructions leave W, and
+``od_dsp_top``'s registered port one cycle after that. The order and content of the records are
+unchanged by the delay.
 
 Top-level structure and names
 -----------------------------

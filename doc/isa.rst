@@ -15,7 +15,15 @@ of each instruction; there is no global arithmetic mode.
 Base ISA notes
 --------------
 
-* ``misa`` reports I, M, C, U and X; F is reported when the FPU is present.
+* ``misa`` reports I, M, F, C, U and X.
+* F (single precision, no D, so no NaN boxing): every instruction of the RISC-V unprivileged
+  specification's F chapter, executed by the FPU (Floating-point unit page for the arithmetic,
+  the flags and the latencies). ``mstatus.FS`` follows the privileged specification (Registers
+  page): while it is Off every F instruction (FLW and FSW and their compressed forms included)
+  and every access of ``fflags``, ``frm`` and ``fcsr`` raises illegal instruction; an instruction
+  with the dynamic rounding mode (``rm = 111``) while ``frm`` holds 5, 6 or 7 raises illegal
+  instruction; ``rm`` values 5 and 6 are always illegal. FLW and FSW are word accesses of the
+  load-store unit with the faults of LW and SW (misaligned, access fault, AXI bus error).
 * Misaligned loads and stores raise the address-misaligned exception; they are never split.
 * ``FENCE`` drains the store buffer; ``FENCE.I`` drains it and refetches the next instruction.
 * ``WFI`` stalls at W until an interrupt is pending (globally enabled or not).
@@ -362,7 +370,8 @@ ALU                        0 or 1  RV OP/OP-IMM (not M), LUI, AUIPC, SIMD ALU, c
 MUL                        1       MUL, MULH, MULHSU, MULHU
 DIV                        1       DIV, DIVU, REM, REMU (iterative)
 MAC                        1       MAC and accumulator operations
-FP                         1       F extension arithmetic (FLW/FSW are loads/stores)
+FP                         1       F extension: arithmetic, FMA, FDIV/FSQRT (iterative), compares,
+                                   conversions, moves, FSGNJ*, FMIN/FMAX, FCLASS
 load/store                 0       RV loads/stores, FLW/FSW, AR loads/stores, dual load
 control                    0       branches, JAL, JALR, BRF
 address-register control   0       ARWR, ARRD, ARADDI
@@ -389,4 +398,8 @@ Further rules
 * Data loads and stores to the ITCM are allowed; instruction fetch from the DTCMs or the
   core-local region raises instruction access fault. A 32-bit instruction whose second half
   faults raises instruction access fault with ``mtval = pc + 2``.
-* GPR, address-register and accumulator values are not reset; software initialises them.
+* GPR, address-register, accumulator and FPR values are not reset; software initialises them.
+* Pairing of F instructions: an FP instruction (slot 1) pairs with a slot-0 instruction in
+  either order, FLW and FSW included, unless the younger reads or writes an FPR (or a GPR) that
+  the older writes; FDIV and FSQRT issue without a partner. Two FP instructions, or two
+  loads/stores, never pair.

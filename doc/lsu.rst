@@ -28,6 +28,15 @@ updates, address-register writes and stores take effect only when the instructio
 ``commit_i``. A killed or predicated-off instruction has no effect and its results are never
 forwarded.
 
+FLW and FSW (and C.FLW, C.FSW, C.FLWSP, C.FSWSP) are word loads and stores of this unit like LW
+and SW: the request has ``size`` = word and ``fp`` = 1, which the unit does not otherwise use. They
+take the same paths (X/Y DTCM, data-side ITCM, AXI space through the BIU), the same misaligned,
+access-fault and bus-error exceptions, and store-to-load forwarding in both directions (an FSW's
+data is forwarded to a later LW or FLW, an SW's to a later FLW). The FPR side is the core's:
+``od_core_fp`` forwards the FSW data (FPR ``rs2``) into ``wdata`` of the E1 request, and the FLW
+data leaves through ``rdata`` into the slot-0 W result register, from which ``od_core_wb`` writes
+the FPR file at commit (Pipeline core page, FP side).
+
 od_lsu ports
 ------------
 

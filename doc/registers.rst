@@ -12,10 +12,10 @@ Standard CSRs
 =====================  ======  =========================================================================
 CSR                    access  implementation
 =====================  ======  =========================================================================
-mstatus (0x300)        MRW     MIE [3], MPIE [7], MPP [12:11] (00 U, 11 M; writing 01/10 gives 00);
-                               other bits read 0. mstatush (0x310) reads 0.
-misa (0x301)           MRW     reads MXL = 1, I, M, C, U and X (and F when the FPU is present);
-                               writes ignored
+mstatus (0x300)        MRW     MIE [3], MPIE [7], MPP [12:11] (00 U, 11 M; writing 01/10 gives 00),
+                               FS [14:13] (floating-point state, below), SD [31] (read only,
+                               ``FS == 11``); other bits read 0. mstatush (0x310) reads 0.
+misa (0x301)           MRW     reads MXL = 1, I, M, C, F, U and X; writes ignored
 mie (0x304)            MRW     MSIE [3], MTIE [7], MEIE [11]
 mip (0x344)            MRW     MSIP [3], MTIP [7], MEIP [11] (from the interrupt controller);
                                writes are legal and ignored
@@ -37,12 +37,12 @@ cycle, instret, hpm    URO     shadows 0xC00.., 0xC80..; time/timeh (0xC01/0xC81
 mvendorid, marchid,    MRO     0, 0, 0, the hart ID sampled at reset, 0
 mimpid, mhartid,
 mconfigptr
-fflags, frm, fcsr      URW     with the FPU only; illegal before
+fflags, frm, fcsr      URW     the FPU's CSRs (Floating-point unit page); illegal while FS is Off
 pmpcfg*, pmpaddr*      MRW     with the PMP only; illegal before
 =====================  ======  =========================================================================
 
-Reset state: machine mode; ``mstatus`` MPP = 11 (M), MIE = MPIE = 0; every other CSR 0 except
-``misa`` and the ID registers. ``mhartid`` takes ``hart_id_i`` in the first cycle after reset.
+Reset state: machine mode; ``mstatus`` MPP = 11 (M), MIE = MPIE = 0, FS = 00 (Off); every other
+CSR 0 except ``misa`` and the ID registers. ``mhartid`` takes ``hart_id_i`` in the first cycle after reset.
 A CSR write to a counter half takes precedence over that cycle's increment.
 
 ``instret`` counts instructions that retire, committed or predicated off; trapping instructions do
@@ -51,6 +51,31 @@ issued, 6 mispredicted branches and jumps, 7 bank conflicts (a requester lost a 
 higher priority one), 8 stolen slots (forced AXI-slave slots), 9 interlock stall cycles.
 Reads of cycle, mcycle and the event counters are not predictable by the reference model; the
 scoreboard takes the value the design read.
+
+``mstatus.FS`` (the privileged specification's floating-point context status, field values
+00 Off, 01 Initial, 10 Clean, 11 Dirty):
+
+* the field is read/write with all four values legal; a CSR write of ``mstatus`` stores bits
+  [14:13] as written (that write itself does not set Dirty). It resets to Off. Trap entry and
+  MRET leave it unchanged;
+* while FS is Off every F instruction (OP-FP, FMADD/FMSUB/FNMSUB/FNMADD, FLW, FSW, and the
+  compressed C.FLW, C.FSW, C.FLWSP, C.FSWSP) and every access of ``fflags``, ``frm`` and ``fcsr``
+  (reads included) is an illegal instruction (mtval = the instruction bits);
+* FS becomes Dirty (11) when, with FS not Off, an instruction commits that belongs to one of these
+  groups: every instruction executed by the FPU (all OP-FP and FMADD-family instructions,
+  including those whose result is a GPR and those that set no flag: FEQ/FLT/FLE, FCLASS,
+  FMV.X.W, FCVT.W(U).S), FLW and C.FLW/C.FLWSP, and a CSR instruction that writes ``fflags``,
+  ``frm`` or ``fcsr`` (CSRRW/CSRRWI always; CSRRS/CSRRC only with ``rs1 != x0``,
+  CSRRSI/CSRRCI only with a nonzero immediate). FSW, C.FSW, C.FSWSP and CSR reads leave FS
+  unchanged. An instruction that traps, is killed or is predicated off changes nothing. The
+  setting is the conservative form the privileged specification allows (an FPU instruction that
+  leaves the FP state unchanged still sets Dirty); a software write of Initial or Clean is only
+  changed back to Dirty by such an instruction;
+* ``SD`` (bit 31) reads 1 exactly when FS is Dirty; it is not writable.
+
+The FS change takes effect for the instruction after the one that caused it: changes by a CSR write
+are serializing; the Dirty setting by an FP instruction does not change whether FS is Off, so it
+never changes the legality of an instruction in flight.
 
 Custom user CSRs (DSP programmer's state)
 -----------------------------------------

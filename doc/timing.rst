@@ -155,6 +155,53 @@ after placement too, where it becomes a tree of a few levels plus the wire it sp
 ``SYN_HIER=1`` keeps the unit boundaries and shows where a path runs; ``SYN_ABC_PS`` tightens
 the mapping target to show the margin paths really have.
 
+With the FPU in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured on 2026-12-19 with ``make synth CFG=sensor`` (written to a build folder of its own with
+``SYN_BUILD``), on the top level with the F extension connected (``od_core_fp``, ``od_fpu``, the
+FPR file and FP scoreboard in ``od_core_id``, the registered retire bundle); npu-control was not
+run with the FPU.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 14 46
+
+   * - RTL
+     - slack
+     - cells
+     - area (um2)
+     - critical paths
+   * - first connection (FPU operation decoded in E1 from the instruction bits, clock-gate
+       enables equal to the load enables)
+     - 0 ps at a latch (782 ps borrowed), met; data pins +258 ps; outputs +1260 ps; inputs
+       +280 ps
+     - 167,923 cells, 24 macros
+     - 20,943 cells, 8,587 macros
+     - (1) The slot-0 E1 operands through the JALR adder and the mispredict compare into the
+       slot-1 kill, the divider's cancel and the enable latch of the ``od_fdivsqrt`` datapath
+       clock gate (``u_core.u_fp.u_fpu.u_ds.u_cg_dp``), arriving 1,982 ps after the edge, 782 ps
+       after the latch opens. (2) The MAC accumulator clock-gate enable as before (0 ps at the
+       latch). (3) W valid through the W and E2 stalls into the E2 clock-gate enable of
+       ``od_fpu_cvt``, +116 ps (114 ps borrowed). (4) The address-register index into the Y DTCM
+       macro address, +258 ps (the path of the table above).
+   * - as built (FPU operation decoded in D; FPU clock-gate enables from registers only, the
+       load enables exact)
+     - 0 ps at a latch (11 ps borrowed), met; data pins +259 ps; outputs +1253 ps; inputs
+       +254 ps
+     - 168,680 cells, 24 macros
+     - 20,995 cells, 8,587 macros
+     - (1) The MAC accumulator clock-gate enable (W valid through the commit), 11 ps after the
+       latch opens. (2) The address-register index into the Y and X DTCM macro write data and
+       addresses, from +259 ps. No FPU path and no FP-side core path is among the 20 worst
+       distinct paths (the last at +349 ps); the FPU clock-gate latches no longer appear.
+
+Remedy applied after the first run (``rtl/fpu``): every FPU clock-gate enable is a function of
+registers only, a superset of its load enable (Floating-point unit page, Clock gating); the
+cancel and the stalls reach the load enables only, which are flop data pins with the whole cycle.
+The FPU operation is decoded in D and registered with the instruction, so the E1 request no longer
+decodes the instruction bits.
+
 Units
 ~~~~~
 
@@ -640,9 +687,10 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        arriving after the latch opens (0 ps, time borrowed); flop data pins +245 ps: the E1 LSU
        request address-register index through ``od_agu`` into the E2 register of ``od_lsu``
 
-Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU,
-the interrupt controller, PMP and the debug unit are measured as units only, as the top level
-did not yet instantiate them; the debug unit's own clock domain is timed at 10 ns in its unit
+Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU is
+in the top level of sensor-hub with the figures of "With the FPU in the pipeline"; npu-control
+has not been synthesized with it. The interrupt controller, PMP and the debug unit are measured as
+units only, as the top level did not yet instantiate them; the debug unit's own clock domain is timed at 10 ns in its unit
 run. ``make pnr`` has not run on the design; it ran on ``od_ras`` (sensor-hub) as a smoke test
 of the flow: routed in 3.5 minutes with no router DRC violation, setup slack +1128 ps at WC and
 +1420 ps at BC, hold slack +2 ps, with the 30 % port budget. No other figure on this page
@@ -681,10 +729,13 @@ cycle behaviour.
   registered carry out of the low 32 bits, added into the high half one cycle later, halves the
   chain; a read of the high half in that cycle adds the pending carry in the read mux of
   ``rtl/trap/od_csr.sv``.
-* Units not yet in the top level with the smallest unit figures: ``od_fpu`` (+767 ps, a request
-  into the enable latch of the divide and square-root datapath clock gate) and ``od_fma``
-  (+993 ps, the W load enable into its clock-gate latch). Clock-gate enables computed from
-  requests of the same cycle are the pattern to avoid here as in the MAC unit.
+* FPU clock-gate enables: in the first run with the FPU at the top level, the mispredict kill
+  reached the divider's datapath clock-gate latch through its cancel (782 ps borrowed) and the
+  stalls reached the E2 clock gates through ``e1_adv`` (114 ps borrowed at ``od_fpu_cvt``). The
+  enables are now registered-state supersets of the load enables (Floating-point unit page,
+  Clock gating); the figures of the second run are in "With the FPU in the pipeline". Clock-gate
+  enables computed from requests and stalls of the same cycle are the pattern to avoid, as in
+  the MAC unit.
 
 Constraint file
 ---------------

@@ -2,4 +2,5 @@ rtl/core/od_core_pkg.sv
 rtl/core/od_core_id.sv
 rtl/core/od_core_ex.sv
 rtl/core/od_core_wb.sv
+rtl/core/od_core_fp.sv
 rtl/core/od_core.sv

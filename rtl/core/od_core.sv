@@ -5,11 +5,11 @@
 // commits at W; od_lsu (slot 0), od_mac (slot 1, accumulators), od_csr, od_trap and
 // od_branch_file are the shared units; od_hwloop (zero-overhead loops, back edges taken by fetch,
 // counts decremented at W) and od_loop_buffer (fetch lines of loop bodies, ITCM reads suppressed)
-// serve the front end. The TCM ports of the fetch unit and of the LSU are ports
-// of od_core; the TCM banks and arbiters sit in od_dsp_top.
+// serve the front end; od_core_fp (od_fpu in slot 1) is the FP side. The TCM ports of the fetch
+// unit and of the LSU are ports of od_core; the TCM banks and arbiters sit in od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
-// (data-side ITCM load) or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2;
-// D issues only into an E1 that advances. Every hold is registered-state based. A trap,
+// (data-side ITCM load) or a held W; E1 by the LSU's E1 hold, an unfinished divide, FDIV or FSQRT
+// or a held E2; D issues only into an E1 that advances. Every hold is registered-state based. A trap,
 // MRET or refetch at W (including od_hwloop's loop refetch) flushes everything younger
 // (od_trap); a mispredict in E1 flushes the younger slot and D; the registered redirects empty
 // the align unit in the next cycle and rebuild od_hwloop's fetch-side state.
@@ -161,7 +161,7 @@ module od_core #(
   logic csr_rd_we;
   word_t csr_rdata;
   logic csr_illegal;
-  od_csr_rd_rsp_t [3:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops
+  od_csr_rd_rsp_t [4:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] FPU
   od_csr_wr_t csr_wr;
   od_csr_rd_req_t csr_rb;
   logic [1:0] priv;
@@ -202,13 +202,34 @@ module od_core #(
   acc_t [1:0] mac_acc_wdata;
   logic mac_commit;
   logic [NUM_ACC-1:0] acc_v;
+  // FP side
+  logic fs_off;
+  logic fs_dirty;
+  logic [2:0] frm;
+  logic [4:0] fflags;
+  od_fp_e1_t [NUM_SLOT-1:0] d_fp;
+  word_t fp_st_data;
+  logic fpu_valid;
+  logic [31:0] fpu_instr;
+  od_fpu_pkg::od_fpu_op_e fpu_op;
+  word_t fpu_gpr_a;
+  logic fpu_hold;
+  logic fpu_e2_gpr;
+  word_t fpu_e2_result;
+  logic fpr_we;
+  reg_idx_t fpr_waddr;
+  word_t fpr_wdata;
+  logic [4:0] fpr_fflags;
+  logic fl_we;
+  reg_idx_t fl_waddr;
+  word_t fl_wdata;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
   // -----------------------------------------------------------------------------------------------
   assign stall_w = wfi_stall;
   assign stall_e2 = stall_w || lsu_e2_hold;
-  assign stall_e1 = stall_e2 || lsu_e1_hold || div_wait;
+  assign stall_e1 = stall_e2 || lsu_e1_hold || div_wait || fpu_hold;
   assign pipe_empty = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0);
   assign serial_busy = e1_serial || w_serial ||
                        (e2_valid[0] && e2_rec[0].serial) || (e2_valid[1] && e2_rec[1].serial);
@@ -384,8 +405,11 @@ module od_core #(
       .bundle_i     (bundle),
       .consume_o    (consume),
       .umode_i      (priv == 2'b00),
+      .fs_off_i     (fs_off),
+      .frm_i        (frm),
       .e1_hold_i    (stall_e1),
       .e2_hold_i    (stall_e2),
+      .w_hold_i     (stall_w),
       .flush_i      (flush),
       .iss_kill_i   (flush || mispredict),
       .pipe_empty_i (pipe_empty),
@@ -395,8 +419,15 @@ module od_core #(
       .rf_we_i      (rf_we),
       .rf_waddr_i   (rf_waddr),
       .rf_wdata_i   (rf_wdata),
+      .fl_we_i      (fl_we),
+      .fl_waddr_i   (fl_waddr),
+      .fl_wdata_i   (fl_wdata),
+      .fw_we_i      (fpr_we),
+      .fw_waddr_i   (fpr_waddr),
+      .fw_wdata_i   (fpr_wdata),
       .d_valid_o    (d_valid),
       .d_rec_o      (d_rec),
+      .d_fp_o       (d_fp),
       .ev_dual_o    (ev_dual),
       .ev_stall_o   (ev_stall)
   );
@@ -434,6 +465,11 @@ module od_core #(
       .csr_illegal_i  (csr_illegal),
       .lsu_req_o      (lsu_req),
       .lsu_pred_off_o (lsu_pred_off),
+      .fp_st_data_i   (fp_st_data),
+      .fpu_valid_o    (fpu_valid),
+      .fpu_instr_o    (fpu_instr),
+      .fpu_op_o       (fpu_op),
+      .fpu_gpr_a_o    (fpu_gpr_a),
       .mul_valid_o    (mul_valid),
       .mul_result_o   (mul_result),
       .mac_req_o      (mac_req),
@@ -467,6 +503,8 @@ module od_core #(
       .mac_valid_i     (mac_e2_valid),
       .mac_result_i    (mac_result),
       .mac_v_i         (mac_dflags.v),
+      .fpu_gpr_i       (fpu_e2_gpr),
+      .fpu_result_i    (fpu_e2_result),
       .mac_acc_we_i    (mac_acc_we),
       .mac_acc_wdata_i (mac_acc_wdata),
       .stall_e2_i      (stall_e2),
@@ -485,6 +523,14 @@ module od_core #(
       .df_waddr_o      (df_waddr),
       .df_flags_o      (df_flags),
       .sflags_i        (sflags),
+      .fl_we_o         (fl_we),
+      .fl_waddr_o      (fl_waddr),
+      .fl_wdata_o      (fl_wdata),
+      .fs_dirty_o      (fs_dirty),
+      .fpr_we_i        (fpr_we),
+      .fpr_wdata_i     (fpr_wdata),
+      .fpr_fflags_i    (fpr_fflags),
+      .fflags_i        (fflags),
       .csr_wr_o        (csr_wr),
       .trap_req_o      (trap_req),
       .refetch_o       (refetch),
@@ -650,6 +696,43 @@ module od_core #(
   );
 
   // -----------------------------------------------------------------------------------------------
+  // FP side (slot 1 FPU, slot 0 FSW data): its E1 kill is the slot-1 kill that also cancels the
+  // divider, so every cause that cancels a DIV cancels an FDIV/FSQRT
+  // -----------------------------------------------------------------------------------------------
+  od_core_fp #(
+      .Cfg(Cfg)
+  ) u_fp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .test_en_i   (test_mode_i),
+      .d_fp_i      (d_fp),
+      .stall_e1_i  (stall_e1),
+      .stall_e2_i  (stall_e2),
+      .stall_w_i   (stall_w),
+      .flush_i     (flush),
+      .kill_e1_i   (e1_kill[1]),
+      .commit_i    (mac_commit),
+      .e1_fpu_i    (fpu_valid),
+      .e1_instr_i  (fpu_instr),
+      .e1_op_i     (fpu_op),
+      .e1_gpr_a_i  (fpu_gpr_a),
+      .w_ld_data_i (w_rec[0].ins.result),
+      .st_data_o   (fp_st_data),
+      .e1_hold_o   (fpu_hold),
+      .e2_gpr_o    (fpu_e2_gpr),
+      .e2_result_o (fpu_e2_result),
+      .fpr_we_o    (fpr_we),
+      .fpr_waddr_o (fpr_waddr),
+      .fpr_wdata_o (fpr_wdata),
+      .fpr_fflags_o(fpr_fflags),
+      .frm_o       (frm),
+      .fflags_o    (fflags),
+      .csr_rd_req_i(csr_rd_req),
+      .csr_rd_rsp_o(csr_unit_rsp[4]),
+      .csr_wr_i    (csr_wr)
+  );
+
+  // -----------------------------------------------------------------------------------------------
   // Hardware loops. Rebuild of the fetch-side state when a registered redirect reaches F1: the
   // marks of the E2 and W instructions that survive this cycle (not flushed from W, and for W not
   // leaving it; W is only held by a WFI).
@@ -739,7 +822,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(4)
+      .NumRsp(5)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -757,6 +840,8 @@ module od_core #(
       .trap_mret_i   (trap_mret),
       .instret_inc_i (instret_inc),
       .hpm_event_i   (hpm_q),
+      .fs_dirty_i    (fs_dirty),
+      .fs_off_o      (fs_off),
       .irq_software_i(1'b0),
       .irq_timer_i   (1'b0),
       .irq_external_i(1'b0),

@@ -3,7 +3,9 @@
 // and the W result registers), od_alu, predicate evaluation (through od_branch_file) on the
 // static flags and the predicate register's dynamic flags as seen by E1, and the E1 result;
 // slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1 od_mul, od_div and the
-// od_mac request (the MAC unit itself sits in od_core, beside the LSU).
+// od_mac request (the MAC unit itself sits in od_core, beside the LSU). The FPU request and the
+// FPR operands are od_core_fp's: this stage gives it the slot-1 instruction and its forwarded
+// GPR operand, and takes the FSW store data into the LSU request.
 // Flags as seen by E1: the committed flags overlaid by the writes of W and then of E2 (both from
 // registers, so the overlay is early); an E1 writer is never needed because a reader does not
 // pair with the writer of its bundle. Z and S of a forwarded GPR come from its value. An
@@ -19,6 +21,7 @@ module od_core_ex
   import od_pkg::*;
   import od_core_pkg::*;
   import od_mac_pkg::od_mac_req_t;
+  import od_fpu_pkg::od_fpu_op_e;
 #(
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
@@ -56,6 +59,12 @@ module od_core_ex
     // Load-store unit (slot 0)
     output od_lsu_req_t                         lsu_req_o,        // E1 request
     output logic                                lsu_pred_off_o,   // predicated off
+    input  word_t                               fp_st_data_i,     // FSW data (od_core_fp)
+    // FPU request parts (slot 1, od_core_fp)
+    output logic                                fpu_valid_o,      // E1 holds an FPU operation
+    output logic           [         31:0]      fpu_instr_o,      // its instruction
+    output od_fpu_op_e                          fpu_op_o,         // its operation (from D)
+    output word_t                               fpu_gpr_a_o,      // forwarded GPR rs1
     // Multiplier result in E2 (slot 1)
     output logic                                mul_valid_o,      // E2 holds a multiply
     output word_t                               mul_result_o,     // its result
@@ -341,7 +350,7 @@ module od_core_ex
     lsu_req_o.base    = fwd_a[0];
     lsu_req_o.offset  = e1_q[0].dec.imm;
     lsu_req_o.index   = fwd_a[0];
-    lsu_req_o.wdata   = fwd_b[0];
+    lsu_req_o.wdata   = e1_q[0].dec.lsu_fp ? fp_st_data_i : fwd_b[0];
   end
 
   assign lsu_pred_off_o = pred_off[0];
@@ -401,6 +410,12 @@ module od_core_ex
   );
   assign mac_pred_off_o = pred_off[1];
 
+  // FPU request (not masked with the kills, like the MAC request; od_fpu takes the slot-1 kill)
+  assign fpu_valid_o = e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_FPU);
+  assign fpu_instr_o = e1_q[1].raw;
+  assign fpu_op_o = e1_q[1].dec.fpu_op;
+  assign fpu_gpr_a_o = fwd_a[1];
+
   // -----------------------------------------------------------------------------------------------
   // E1 results and the E2 records
   // -----------------------------------------------------------------------------------------------
@@ -436,6 +451,8 @@ module od_core_ex
       e2_d[s].rd = e1_q[s].dec.rd;
       e2_d[s].rd2_we = e1_q[s].dec.rd2_we && !pred_off[s];
       e2_d[s].rd2 = e1_q[s].dec.rd2;
+      e2_d[s].frd_we = e1_q[s].dec.frd_we && !pred_off[s];
+      e2_d[s].frd = e1_q[s].dec.frd;
       e2_d[s].sf_we = e1_q[s].dec.sf_we && !pred_off[s];
       e2_d[s].sf_idx = e1_q[s].dec.sf_idx;
       e2_d[s].sf_val = (e1_q[s].dec.unit == UNIT_FLOG) ? fl_result_i[s] : alu_cmp[s];
@@ -480,6 +497,10 @@ module od_core_ex
         e2_d[0].tval  = e1_q[0].rvc ? {16'b0, e1_q[0].raw[15:0]} : e1_q[0].raw;
         e2_d[0].rd_we = 1'b0;
       end
+    end
+    // slot 0: FSW store data from the FPR side
+    if (e1_q[0].dec.lsu_fp) begin
+      e2_d[0].st_data = fp_st_data_i;
     end
     // slot 1: divide result when it leaves E1
     if (e1_q[1].dec.unit == UNIT_DIV) begin
@@ -541,7 +562,7 @@ module od_core_ex
     a_fwd_e2s1_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (e1_valid_q[s] && ((e1_q[s].sel_a.e2s1 || e1_q[s].sel_b.e2s1) && e2_valid_q[1])) |->
-      ((e2_q[1].unit != UNIT_MUL) && (e2_q[1].unit != UNIT_MAC)))
+      ((e2_q[1].unit != UNIT_MUL) && (e2_q[1].unit != UNIT_MAC) && (e2_q[1].unit != UNIT_FPU)))
     else $error("od_core_ex: forwarding from a late slot-1 result in E2");
   end
   a_slot_classes :

@@ -5,6 +5,10 @@
 // the D/E1 record of each slot: the instruction of the position steered to it, operands
 // captured in D (register, PC, zero or immediate), pc + length, pc + immediate and the
 // registered forwarding selects. The D/E1 register itself is in od_core_ex.
+// FP side: od_fpr_file (read ports 0..2: rs1, rs2, rs3 of the FPU operation of the bundle, which
+// goes to slot 1; port 3: the store data of the FSW, which goes to slot 0; write ports: FLW at W,
+// FPU at FW) and od_fp_scoreboard (FPR interlocks and selects); their D/E1 part is d_fp_o, whose
+// register is in od_core_fp.
 // consume_o goes to the align unit in the same cycle; it does not depend on the late kill of
 // the bundle (mispredict, trap): a kill empties the align unit in the next cycle anyway.
 // Latency: combinational to the D/E1 register; the scoreboard and the register file are
@@ -23,9 +27,12 @@ module od_core_id
     output logic       [         1:0] consume_o,      // instructions taken
     // Processor state
     input  logic                      umode_i,        // user mode
+    input  logic                      fs_off_i,       // mstatus.FS is Off
+    input  logic       [         2:0] frm_i,          // committed frm
     // Pipeline state and control
     input  logic                      e1_hold_i,      // E1 keeps its contents
     input  logic                      e2_hold_i,      // E2 keeps its contents
+    input  logic                      w_hold_i,       // W keeps its contents
     input  logic                      flush_i,        // trap flush from W
     input  logic                      iss_kill_i,     // the bundle issuing
                                                       // now is discarded
@@ -37,9 +44,17 @@ module od_core_id
     input  logic       [         2:0] rf_we_i,        // slot 0, slot 1, rd_y
     input  reg_idx_t   [         2:0] rf_waddr_i,     // register
     input  word_t      [         2:0] rf_wdata_i,     // value
+    // FPR file write ports: FLW at W, FPU at FW
+    input  logic                      fl_we_i,        // FLW commits
+    input  reg_idx_t                  fl_waddr_i,     // its FPR
+    input  word_t                     fl_wdata_i,     // its data (W register)
+    input  logic                      fw_we_i,        // FPU FW write
+    input  reg_idx_t                  fw_waddr_i,     // its FPR (registered)
+    input  word_t                     fw_wdata_i,     // its value (late)
     // D/E1 records
     output logic       [NUM_SLOT-1:0] d_valid_o,      // slot issues (not killed)
     output od_e1_rec_t [NUM_SLOT-1:0] d_rec_o,        // record per slot
+    output od_fp_e1_t  [NUM_SLOT-1:0] d_fp_o,         // FPR operands per slot
     // Events
     output logic                      ev_dual_o,      // two instructions issue
     output logic                      ev_stall_o      // D interlock cycle
@@ -56,9 +71,11 @@ module od_core_id
     od_decode #(
         .Cfg(Cfg)
     ) u_decode (
-        .inst_i (bundle_i[p]),
-        .umode_i(umode_i),
-        .dec_o  (dec[p])
+        .inst_i  (bundle_i[p]),
+        .umode_i (umode_i),
+        .fs_off_i(fs_off_i),
+        .frm_i   (frm_i),
+        .dec_o   (dec[p])
     );
   end
 
@@ -93,6 +110,8 @@ module od_core_id
   // Scoreboard and issue
   // -----------------------------------------------------------------------------------------------
   logic        [NUM_SLOT-1:0] d_stall;
+  logic        [NUM_SLOT-1:0] gpr_stall;
+  logic        [NUM_SLOT-1:0] fp_stall;
   od_fwd_sel_t [NUM_SLOT-1:0] d_sel_a;
   od_fwd_sel_t [NUM_SLOT-1:0] d_sel_b;
   logic        [NUM_SLOT-1:0] slot_valid;
@@ -117,6 +136,8 @@ module od_core_id
       .ev_stall_o   (ev_stall_o)
   );
 
+  assign d_stall = gpr_stall | fp_stall;
+
   always_comb begin : p_slot_dec
     slot_dec[0] = swap ? dec[1] : dec[0];
     slot_dec[1] = swap ? dec[0] : dec[1];
@@ -129,7 +150,7 @@ module od_core_id
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .d_dec_i    (dec),
-      .d_stall_o  (d_stall),
+      .d_stall_o  (gpr_stall),
       .d_sel_a_o  (d_sel_a),
       .d_sel_b_o  (d_sel_b),
       .iss_valid_i(iss_valid),
@@ -140,6 +161,88 @@ module od_core_id
       .e2_hold_i  (e2_hold_i),
       .flush_i    (flush_i)
   );
+
+  // -----------------------------------------------------------------------------------------------
+  // FPR file and FPR scoreboard. A bundle holds at most one FPU operation that can issue (slot 1
+  // only) and one FSW (slot 0 only); when both positions hold one, the older is the one that can
+  // issue now, so the ports serve the older of them.
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned FpRdPorts = 4;
+
+  logic                            fpu_pos;  // position of the FPU operation
+  logic                            fst_pos;  // position of the FSW
+  reg_idx_t   [FpRdPorts-1:0]      fp_raddr;
+  word_t      [FpRdPorts-1:0]      fp_rdata;
+  od_fp_sel_t [ NUM_SLOT-1:0][2:0] fp_sel;
+
+  // The port addresses come from the opcode and the register fields of the expanded instruction
+  // (not from the decoded record, whose exception override is deep): for an instruction that
+  // turns out illegal the value read is never used.
+  function automatic logic is_fpu_opc(logic [6:0] opc);
+    return opc inside {od_isa_pkg::OPC_OP_FP, od_isa_pkg::OPC_MADD, od_isa_pkg::OPC_MSUB,
+                            od_isa_pkg::OPC_NMSUB, od_isa_pkg::OPC_NMADD};
+  endfunction
+
+  assign fpu_pos = !is_fpu_opc(bundle_i[0].instr[6:0]);
+  assign fst_pos = (bundle_i[0].instr[6:0] != od_isa_pkg::OPC_STORE_FP);
+
+  always_comb begin : p_fp_raddr
+    fp_raddr[0] = bundle_i[fpu_pos].instr[19:15];
+    fp_raddr[1] = bundle_i[fpu_pos].instr[24:20];
+    fp_raddr[2] = bundle_i[fpu_pos].instr[31:27];
+    fp_raddr[3] = bundle_i[fst_pos].instr[24:20];
+  end
+
+  od_fpr_file #(
+      .Cfg  (Cfg),
+      .NumRd(FpRdPorts)
+  ) u_fpr_file (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .raddr_i   (fp_raddr),
+      .rdata_o   (fp_rdata),
+      .ld_we_i   (fl_we_i),
+      .ld_waddr_i(fl_waddr_i),
+      .ld_wdata_i(fl_wdata_i),
+      .fw_we_i   (fw_we_i),
+      .fw_waddr_i(fw_waddr_i),
+      .fw_wdata_i(fw_wdata_i)
+  );
+
+  od_fp_scoreboard #(
+      .Cfg(Cfg)
+  ) u_fp_scoreboard (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .d_dec_i    (dec),
+      .d_stall_o  (fp_stall),
+      .d_sel_o    (fp_sel),
+      .iss_valid_i(iss_valid),
+      .iss_dec_i  (slot_dec),
+      .e1_kill_i  (e1_kill_i),
+      .fw_we_i    (fw_we_i),
+      .fw_idx_i   (fw_waddr_i),
+      .e1_hold_i  (e1_hold_i),
+      .e2_hold_i  (e2_hold_i),
+      .w_hold_i   (w_hold_i),
+      .flush_i    (flush_i)
+  );
+
+  // slot 1 takes the FPU operation's operands, slot 0 the FSW data (operand b)
+  always_comb begin : p_fp_rec
+    d_fp_o[1].a     = fp_rdata[0];
+    d_fp_o[1].b     = fp_rdata[1];
+    d_fp_o[1].c     = fp_rdata[2];
+    d_fp_o[1].sel_a = fp_sel[fpu_pos][0];
+    d_fp_o[1].sel_b = fp_sel[fpu_pos][1];
+    d_fp_o[1].sel_c = fp_sel[fpu_pos][2];
+    d_fp_o[0].a     = '0;
+    d_fp_o[0].b     = fp_rdata[3];
+    d_fp_o[0].c     = '0;
+    d_fp_o[0].sel_a = FPSEL_OPND;
+    d_fp_o[0].sel_b = fp_sel[fst_pos][1];
+    d_fp_o[0].sel_c = FPSEL_OPND;
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Position records: operands captured in D, sequential and target PCs

@@ -29,6 +29,25 @@ package od_core_pkg;
   } od_e1_rec_t;
 
   // ---------------------------------------------------------------------------------------------
+  // D/E1 register of the FPR operands (od_core_fp): slot 1 uses a, b, c (the FPU operation),
+  // slot 0 uses b (the FSW store data). Values captured in D, selects registered from
+  // od_fp_scoreboard.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    word_t      a;
+    word_t      b;
+    word_t      c;
+    od_fp_sel_t sel_a;
+    od_fp_sel_t sel_b;
+    od_fp_sel_t sel_c;
+  } od_fp_e1_t;
+
+  // E1 FPR forwarding multiplexer: AND-OR over the one-hot registered select
+  function automatic word_t fp_fwd_mux(od_fp_sel_t sel, word_t opnd, word_t wl, word_t ff);
+    return ({XLEN{sel.opnd}} & opnd) | ({XLEN{sel.wl}} & wl) | ({XLEN{sel.ff}} & ff);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // E1/E2 register. Write enables are final: a predicated-off or killed instruction has none.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
@@ -49,6 +68,8 @@ package od_core_pkg;
     reg_idx_t    rd;
     logic        rd2_we;       // rd_y of the dual load
     reg_idx_t    rd2;
+    logic        frd_we;       // FPR write: FLW at W, FPU FPR results in FW
+    reg_idx_t    frd;
     logic        sf_we;        // static flag write
     sflag_idx_t  sf_idx;
     logic        sf_val;

@@ -16,6 +16,7 @@
 // taken transfers, loop marks, loop setup and LBCTL in age order, and takes its architectural
 // next PCs (the retire record and every refetch PC of an instruction that is not a taken
 // transfer) and its refetch request.
+// FP: FPU GPR results join slot 1 in E2, an FLW writes the FPR file at W, retire_o is registered.
 // Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
 module od_core_wb
   import od_pkg::*;
@@ -36,6 +37,8 @@ module od_core_wb
     input logic mac_valid_i,  // slot-1 MAC-class instruction
     input word_t mac_result_i,  // its GPR result
     input logic mac_v_i,  // its V flag
+    input logic fpu_gpr_i,  // slot-1 FPU GPR result in E2
+    input word_t fpu_result_i,  // its value
     // MAC W stage (accumulator writes in flight, for the retire record)
     input logic [NUM_ACC-1:0] mac_acc_we_i,  // accumulators written
     input acc_t [1:0] mac_acc_wdata_i,  // [0] lower, [1] upper index
@@ -59,6 +62,15 @@ module od_core_wb
     output reg_idx_t [2:0] df_waddr_o,  // its register
     output od_dflags_t [2:0] df_flags_o,  // its flags
     input logic [NUM_SFLAG-1:0] sflags_i,  // committed flags
+    // FPR writes: FLW at W (FPR file port 0); the FPU's FW write and the fflags for the record
+    output logic fl_we_o,  // FLW commits
+    output reg_idx_t fl_waddr_o,  // its FPR
+    output word_t fl_wdata_o,  // its data
+    output logic fs_dirty_o,  // an FPU instruction or FLW commits
+    input logic fpr_we_i,  // FPU FW write (the slot-1 FPU instruction of the last W)
+    input word_t fpr_wdata_i,  // its value
+    input logic [4:0] fpr_fflags_i,  // its flags
+    input logic [4:0] fflags_i,  // committed fflags
     // CSR write and trap interface
     output od_csr_wr_t csr_wr_o,  // committed CSR write
     output od_trap_req_t trap_req_o,  // to od_trap
@@ -173,6 +185,9 @@ module od_core_wb
     if ((e2_rec_i[1].unit == UNIT_MAC) && mac_valid_i) begin
       w_d[1].ins.result = mac_result_i;
       w_d[1].ins.res_v  = mac_v_i;
+    end
+    if ((e2_rec_i[1].unit == UNIT_FPU) && fpu_gpr_i) begin
+      w_d[1].ins.result = fpu_result_i;
     end
   end
 
@@ -380,6 +395,12 @@ module od_core_wb
   assign lsu_commit_o = commit[0];
   assign mac_commit_o = commit[1];
 
+  // FLW (slot 0): FPR write at commit, data from the W result register
+  assign fl_we_o      = commit[0] && w_q[0].ins.frd_we;
+  assign fl_waddr_o   = w_q[0].ins.frd;
+  assign fl_wdata_o   = w_q[0].ins.result;
+  assign fs_dirty_o   = fl_we_o || (commit[1] && (w_q[1].ins.unit == UNIT_FPU));
+
   // -----------------------------------------------------------------------------------------------
   // Retired-instruction count (registered for od_csr). An instruction that writes minstret
   // itself is not counted: its write wins over its own increment.
@@ -438,6 +459,11 @@ module od_core_wb
     r.gpr2_we     = cmt && w.ins.rd2_we;
     r.gpr2_waddr  = w.ins.rd2;
     r.gpr2_wdata  = w.rd2_data;
+    // FLW data is here; an FPU result is filled in one cycle later (p_retire_fp)
+    r.fpr_we      = cmt && w.ins.frd_we;
+    r.fpr_waddr   = w.ins.frd;
+    r.fpr_wdata   = w.ins.result;
+    r.fflags_we   = cmt && (w.ins.unit == UNIT_FPU);
     r.ar_we       = cmt ? w.ar_we : 2'b00;
     r.ar_idx      = w.ar_idx;
     r.ar_wdata    = w.ar_wdata;
@@ -496,17 +522,70 @@ module od_core_wb
     end
   end
 
+  od_retire_bundle_t retire_w;  // records of the instructions leaving W (and the read-back)
+
   always_comb begin : p_retire
-    retire_o = rec;
+    retire_w = rec;
     if (rb_set) begin
-      retire_o[0].valid = 1'b0;
+      retire_w[0].valid = 1'b0;
     end
     if (rb_valid_q) begin
-      retire_o[0]           = rb_rec_q;
-      retire_o[0].csr_wdata = csr_rdata_i;
+      retire_w[0]           = rb_rec_q;
+      retire_w[0].csr_wdata = csr_rdata_i;
     end
     csr_rb_o.re   = rb_valid_q;
     csr_rb_o.addr = rb_rec_q.csr_addr;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Retire register: one cycle after W, the FW cycle of an FPU instruction that left W. Valid bits
+  // are reset; payloads load with their valid. fp_late_q marks the record of the slot-1 FPU
+  // instruction with an FPR destination, whose value the FPU writes in this cycle.
+  // -----------------------------------------------------------------------------------------------
+  logic              [NUM_SLOT-1:0] ret_valid_q;
+  od_retire_bundle_t                ret_q;
+  logic              [NUM_SLOT-1:0] fp_late_d;
+  logic              [NUM_SLOT-1:0] fp_late_q;
+
+  always_comb begin : p_fp_late
+    for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+      fp_late_d[k] = retire_w[k].fflags_we && retire_w[k].fpr_we;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ret_valid
+    if (!rst_ni) begin
+      ret_valid_q <= '0;
+      fp_late_q   <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+        ret_valid_q[k] <= retire_w[k].valid;
+        fp_late_q[k]   <= retire_w[k].valid && fp_late_d[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_ret_data
+    for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+      if (retire_w[k].valid) begin
+        ret_q[k] <= retire_w[k];
+      end
+    end
+  end
+
+  // fflags after the instruction: the committed flags, which already hold every older FP
+  // instruction's and a GPR-destination instruction's own, plus the FW flags of this cycle,
+  // which belong to this record's instruction when it has an FPR destination
+  always_comb begin : p_retire_fp
+    for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+      retire_o[k] = ret_q[k];
+      retire_o[k].valid = ret_valid_q[k];
+      retire_o[k].fflags_wdata = ret_q[k].fflags_we ? (fflags_i | (fpr_we_i ? fpr_fflags_i : '0)) :
+                                 '0;
+      if (fp_late_q[k]) begin
+        retire_o[k].fpr_wdata = fpr_wdata_i;
+      end
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -559,6 +638,13 @@ module od_core_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rb_valid_q |-> !rec[0].valid && !rec[1].valid)
   else $error("od_core_wb: retire in the cycle of a CSR read-back");
+  a_fp_late_fw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fp_late_q != '0) |-> fpr_we_i)
+  else $error("od_core_wb: FPU record without the FPU's FW write");
+  a_flw_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(w_valid_q[1] && w_q[1].ins.frd_we && (w_q[1].ins.unit != UNIT_FPU)))
+  else $error("od_core_wb: FLW in slot 1");
   a_csr_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) csr_wr_o.we |-> !(yv && y_commit))
   else $error("od_core_wb: CSR write with a second instruction in W");

@@ -5,3 +5,5 @@ rtl/decode/od_sb_track.sv
 rtl/decode/od_scoreboard.sv
 rtl/decode/od_issue.sv
 rtl/decode/od_regfile.sv
+rtl/decode/od_fpr_file.sv
+rtl/decode/od_fp_scoreboard.sv

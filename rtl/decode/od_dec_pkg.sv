@@ -15,7 +15,7 @@ package od_dec_pkg;
   localparam bit DEC_EN_MAC = 1'b1;  // MAC and accumulator operations (od_mac)
   localparam bit DEC_EN_LOOP = 1'b1;  // LPSETUP, LPSETUPI (od_hwloop)
   localparam bit DEC_EN_LBCTL = 1'b1;  // LBCTL (loop-buffer control in od_hwloop)
-  localparam bit DEC_EN_FP = 1'b0;  // F extension incl. FLW/FSW (od_fpu)
+  localparam bit DEC_EN_FP = 1'b1;  // F extension incl. FLW/FSW (od_fpu)
 
   // ---------------------------------------------------------------------------------------------
   // Operand sources captured in D (the E1 operand registers hold the selected value)
@@ -43,7 +43,7 @@ package od_dec_pkg;
     UNIT_LSU  = 4'd6,  // od_lsu, load data in E2
     UNIT_CSR  = 4'd7,  // CSR read in E1
     UNIT_MAC  = 4'd8,  // od_mac, GPR results (extracts, ACCRL, ACCRH) in E2
-    UNIT_FPU  = 4'd9   // od_fpu (not built)
+    UNIT_FPU  = 4'd9   // od_fpu: GPR results in E2, FPR results in FW
   } od_unit_e;
 
   typedef enum logic [1:0] {
@@ -71,6 +71,20 @@ package od_dec_pkg;
   } od_fwd_sel_t;
 
   localparam od_fwd_sel_t FWD_OPND = '{opnd: 1'b1, default: 1'b0};
+
+  // ---------------------------------------------------------------------------------------------
+  // Forwarding select of one FPR operand in E1, one-hot, computed in D and registered.
+  //   opnd : the value read in D (FPR file with the write-through of the FLW write at W)
+  //   wl   : W-stage result register of slot 0 (an FLW that was in E2 when the reader was in D)
+  //   ff   : the FPU's forwarding register (an FPU result that was in FW when the reader was in D)
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic ff;
+    logic wl;
+    logic opnd;
+  } od_fp_sel_t;
+
+  localparam od_fp_sel_t FPSEL_OPND = '{opnd: 1'b1, default: 1'b0};
 
   // ---------------------------------------------------------------------------------------------
   // Decoded instruction. Fields not used by the instruction's class are zero.
@@ -156,8 +170,17 @@ package od_dec_pkg;
     logic lp_cnt_imm;  // count from imm (LPSETUPI) instead of rs1
     logic [11:0] lp_end_off;  // end = pc + lp_end_off
     logic lbctl;  // LBCTL: loop-buffer control at commit, operation in imm[1:0]
-    // floating point (zero while DEC_EN_FP is clear)
-    logic fp_op;
+    // floating point: FPR sources (a = rs1, b = rs2 or FSW store data, c = rs3), FPR destination
+    logic fp_op;  // F instruction (FPU operation, FLW or FSW)
+    od_fpu_pkg::od_fpu_op_e fpu_op;  // FPU operation (UNIT_FPU), decoded in D for the E1 request
+    logic fa_en;
+    reg_idx_t fa;
+    logic fb_en;
+    reg_idx_t fb;
+    logic fc_en;
+    reg_idx_t fc;
+    logic frd_we;  // writes FPR frd (FLW at W, FPU FPR results in FW)
+    reg_idx_t frd;
   } od_dec_t;
 
   // ---------------------------------------------------------------------------------------------

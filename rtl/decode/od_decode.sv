@@ -6,7 +6,10 @@
 // file fields, address-register and accumulator sets. Every encoding not listed in doc/isa.rst,
 // every reserved field value and every nonzero "0" field raises illegal instruction with the
 // instruction bits in mtval (the 16 raw bits for RVC). Classes whose unit is not built decode as
-// illegal through the DEC_EN_* enables of od_dec_pkg.
+// illegal through the DEC_EN_* enables of od_dec_pkg. F instructions (FLW and FSW included) are
+// illegal while mstatus.FS is Off (fs_off_i), and those with a dynamic rounding mode while frm
+// holds a reserved value (frm_i 5 to 7); both inputs are registers changed only by serializing
+// CSR writes.
 // Exceptions found here (instruction access fault, illegal instruction, ECALL, EBREAK) mark the
 // instruction serializing: it issues alone into an empty pipeline and traps at W, so a fetch
 // fault on a path that a mispredict or trap discards never traps.
@@ -19,12 +22,14 @@ module od_decode
 ) (
     // Instruction from the align unit
     /* verilator lint_off UNUSEDSIGNAL */  // pred_target is checked by the branch unit in E1
-    input  od_inst_t inst_i,   // one bundle position (RVC already expanded)
+    input  od_inst_t       inst_i,    // one bundle position (RVC already expanded)
     /* verilator lint_on UNUSEDSIGNAL */
     // Processor state
-    input  logic     umode_i,  // current privilege is user mode
+    input  logic           umode_i,   // current privilege is user mode
+    input  logic           fs_off_i,  // mstatus.FS is Off: F instructions are illegal
+    input  logic     [2:0] frm_i,     // committed frm (dynamic rounding mode)
     // Decoded instruction
-    output od_dec_t  dec_o     // decoded record
+    output od_dec_t        dec_o      // decoded record
 );
 
   import od_isa_pkg::*;
@@ -276,14 +281,44 @@ module od_decode
   );
 
   // -----------------------------------------------------------------------------------------------
-  // F extension: recognised for legality; the class is enabled with the FPU
+  // F extension: legality, FPR sources and destination (od_fpu in slot 1, FLW/FSW in slot 0)
   // -----------------------------------------------------------------------------------------------
-  logic       ill_fp;
-  logic [2:0] fp_rm;
-  logic       fp_rm_ok;
+  logic                         ill_fp;
+  logic                   [2:0] fp_rm;
+  logic                         fp_rm_ok;
+  logic                         fp_dyn_bad;  // DYN rounding mode while frm is reserved
+  od_fpu_pkg::od_fpu_op_e       fp_opn;
+  od_dec_t                      dec_fpu;
 
-  assign fp_rm    = f3;
-  assign fp_rm_ok = (fp_rm <= 3'b100) || (fp_rm == 3'b111);
+  assign fp_rm      = f3;
+  assign fp_rm_ok   = (fp_rm <= 3'b100) || (fp_rm == 3'b111);
+  assign fp_opn     = od_fpu_pkg::fpu_op_from_instr(ins);
+  assign fp_dyn_bad = od_fpu_pkg::fpu_uses_rm(fp_opn) && (fp_rm == 3'b111) && (frm_i > 3'b100);
+
+  // FPU operation: operand a from the GPR file for FCVT.S.W(U) and FMV.W.X, else FPR rs1; GPR
+  // results are late (end of E2, like MUL); FDIV and FSQRT hold E1 and issue without a partner
+  always_comb begin : p_fpu
+    dec_fpu          = '0;
+    dec_fpu.slot1_ok = 1'b1;
+    dec_fpu.unit     = UNIT_FPU;
+    dec_fpu.fp_op    = 1'b1;
+    dec_fpu.fpu_op   = fp_opn;
+    dec_fpu.no_pair  = od_fpu_pkg::fpu_is_ds(fp_opn);
+    dec_fpu.ra_en    = od_fpu_pkg::fpu_src_gpr(fp_opn);
+    dec_fpu.fa_en    = !od_fpu_pkg::fpu_src_gpr(fp_opn);
+    dec_fpu.fa       = f_rs1;
+    dec_fpu.fb_en    = od_fpu_pkg::fpu_reads_b(fp_opn);
+    dec_fpu.fb       = f_rs2;
+    dec_fpu.fc_en    = od_fpu_pkg::fpu_reads_c(fp_opn);
+    dec_fpu.fc       = ins[31:27];
+    if (od_fpu_pkg::fpu_dst_gpr(fp_opn)) begin
+      dec_fpu      = with_rd(dec_fpu, f_rd);
+      dec_fpu.late = 1'b1;
+    end else begin
+      dec_fpu.frd_we = 1'b1;
+      dec_fpu.frd    = f_rd;
+    end
+  end
 
   always_comb begin : p_fp
     ill_fp = 1'b0;
@@ -304,7 +339,10 @@ module od_decode
         endcase
       end
     endcase
-    ill_fp = ill_fp || !DEC_EN_FP;
+    ill_fp = ill_fp || fs_off_i || !DEC_EN_FP;
+    if ((opc != OPC_LOAD_FP) && (opc != OPC_STORE_FP)) begin
+      ill_fp = ill_fp || fp_dyn_bad;
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -343,25 +381,26 @@ module od_decode
         pr_acc  = ext_pr_acc;
       end
       OPC_LOAD_FP, OPC_STORE_FP: begin
-        // FLW/FSW are slot-0 memory accesses; their FPR operand joins with the FPU
+        // FLW/FSW are slot-0 word accesses of the LSU: FLW writes FPR rd at W (a late writer
+        // of the FPR tracker), FSW takes its store data from FPR rs2
         dec_sel          = '0;
         dec_sel.slot0_ok = 1'b1;
         dec_sel.unit     = (opc == OPC_LOAD_FP) ? UNIT_LSU : UNIT_NONE;
-        dec_sel.late     = (opc == OPC_LOAD_FP);
         dec_sel.lsu_op   = (opc == OPC_LOAD_FP) ? LSU_LOAD : LSU_STORE;
         dec_sel.lsu_size = 2'd2;
         dec_sel.lsu_fp   = 1'b1;
         dec_sel.ra_en    = 1'b1;
         dec_sel.imm      = (opc == OPC_LOAD_FP) ? imm_i : imm_s;
         dec_sel.fp_op    = 1'b1;
+        dec_sel.frd_we   = (opc == OPC_LOAD_FP);
+        dec_sel.frd      = f_rd;
+        dec_sel.fb_en    = (opc == OPC_STORE_FP);
+        dec_sel.fb       = f_rs2;
         ill_sel          = ill_fp;
       end
       OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD, OPC_OP_FP: begin
-        dec_sel          = '0;
-        dec_sel.slot1_ok = 1'b1;
-        dec_sel.unit     = UNIT_FPU;
-        dec_sel.fp_op    = 1'b1;
-        ill_sel          = ill_fp;
+        dec_sel = dec_fpu;
+        ill_sel = ill_fp;
       end
       default: ill_sel = 1'b1;
     endcase
@@ -444,7 +483,7 @@ module od_decode
       else $error("od_decode: instruction has no slot");
       assert final (!(dec_o.serial && !dec_o.slot0_ok))
       else $error("od_decode: serializing instruction must run in slot 0");
-      assert final (!(dec_o.exc && (dec_o.rd_we || dec_o.rd2_we || dec_o.sf_we ||
+      assert final (!(dec_o.exc && (dec_o.rd_we || dec_o.rd2_we || dec_o.sf_we || dec_o.frd_we ||
                               (dec_o.lsu_op != LSU_NONE))))
       else $error("od_decode: excepting instruction has side effects");
       assert final (!(dec_o.rd2_we && dec_o.rd_we && (dec_o.rd == dec_o.rd2)))

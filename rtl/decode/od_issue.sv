@@ -6,7 +6,8 @@
 // the younger one can only use slot 0. The younger instruction (position 1) issues with it when
 // it fits the other slot, its own sources are ready, neither is serializing or unpairable, and
 // it does not depend on the older one: GPR read or write of a GPR the older writes, static flag
-// read or write of the flag the older writes, address-register or accumulator overlap. An
+// read or write of the flag the older writes, address-register or accumulator overlap, FPR read
+// (rs1, rs2, rs3, FSW data) or write of an FPR the older writes. An
 // instruction that does not issue stays in the align unit and is the older of the next bundle.
 // consume_o (0, 1 or 2) goes to the align unit; it depends on the bundle's decoded class bits,
 // registered scoreboard masks and registered pipeline state only.
@@ -62,6 +63,7 @@ module od_issue
   endfunction
 
   logic                 dep_gpr;
+  logic                 dep_fpr;
   logic                 dep_sf;
   logic                 dep_ar;
   logic                 dep_acc;
@@ -85,6 +87,16 @@ module od_issue
     dep_gpr |= gpr_match(y.rd_we, y.rd, o.rd2_we, o.rd2);
     dep_gpr |= gpr_match(y.rd2_we, y.rd2, o.rd_we, o.rd);
     dep_gpr |= gpr_match(y.rd2_we, y.rd2, o.rd2_we, o.rd2);
+  end
+
+  // FPRs have no register 0: f0 is an ordinary register
+  function automatic logic fpr_match(logic en_a, reg_idx_t a, logic en_b, reg_idx_t b);
+    return en_a && en_b && (a == b);
+  endfunction
+
+  always_comb begin : p_dep_fpr
+    dep_fpr = fpr_match(y.fa_en, y.fa, o.frd_we, o.frd) || fpr_match(y.fb_en, y.fb, o.frd_we, o.frd)
+        || fpr_match(y.fc_en, y.fc, o.frd_we, o.frd) || fpr_match(y.frd_we, y.frd, o.frd_we, o.frd);
   end
 
   always_comb begin : p_dep_other
@@ -122,7 +134,7 @@ module od_issue
                    !(o.serial && !pipe_empty_i);
   assign y_issue = o_issue && y.valid && y_fits && !d_stall_i[1] &&
                    !o.serial && !y.serial && !o.no_pair && !y.no_pair &&
-                   !dep_gpr && !dep_sf && !dep_ar && !dep_acc;
+                   !dep_gpr && !dep_fpr && !dep_sf && !dep_ar && !dep_acc;
 
   always_comb begin : p_outputs
     consume_o             = {y_issue, o_issue && !y_issue};

@@ -275,7 +275,10 @@ module od_fdivsqrt
   logic           sign_q;
   od_fpu_bypass_t spec_q;
 
-  assign dp_en = accept | (state_q == DS_NORM) | (state_q == DS_RUN);
+  // The clock enable leaves out the cancel (a late E1 kill): a cancelled start pulses the clock
+  // without loading (accept stays the load enable); set-up and steps of a cancelled operation
+  // load values nobody reads
+  assign dp_en = ((state_q == DS_IDLE) & start_i) | (state_q == DS_NORM) | (state_q == DS_RUN);
 
   od_clk_gate u_cg_dp (
       .clk_i    (clk_i),

@@ -16,10 +16,16 @@ module od_fma
 (
     // Clock and scan
     input  logic            clk_i,      // clock
+    // datapath only: the reset disables the assertions after power-up and is not used otherwise
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            rst_ni,     // asynchronous reset, active low
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            test_en_i,  // scan enable: clock gates on
     // Stage loads
     input  logic            ld_e2_i,    // E1 moves to E2 with an FP operation
     input  logic            ld_w_i,     // E2 moves to W with an FP operation
+    input  logic            cg_e2_i,    // E2 clock enable: registered superset of ld_e2_i
+    input  logic            cg_w_i,     // W clock enable: registered superset of ld_w_i
     // E1 operands (classes after operand substitution). The class structs are passed whole;
     // the datapath reads the fields it needs.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -209,7 +215,7 @@ module od_fma
 
   od_clk_gate u_cg_e2 (
       .clk_i    (clk_i),
-      .en_i     (ld_e2_i),
+      .en_i     (cg_e2_i),
       .test_en_i(test_en_i),
       .clk_o    (clk_e2)
   );
@@ -278,7 +284,7 @@ module od_fma
 
   od_clk_gate u_cg_w (
       .clk_i    (clk_i),
-      .en_i     (ld_w_i),
+      .en_i     (cg_w_i),
       .test_en_i(test_en_i),
       .clk_o    (clk_w)
   );
@@ -293,6 +299,8 @@ module od_fma
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
   // The left-shift limit is never negative (doc/fpu.rst): no right shift is ever needed.
   always_comb begin
     a_fma_lim_positive :
@@ -302,8 +310,9 @@ module od_fma
 
   // An effective addition never produces a negative sum.
   a_fma_add_positive :
-  assert property (@(posedge clk_i) $past(ld_e2_i) && !e2_q.eff_sub |-> !neg)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(ld_e2_i) && !e2_q.eff_sub |-> !neg)
   else $error("od_fma: negative sum of an effective addition");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -9,7 +9,8 @@
 // for FPU_DS_CYCLES = 30, then as FPR results. Every latency is operand independent.
 // Handshakes: stage controls from od_core (lockstep, kill, commit; asserted). e1_hold_o holds
 // E1 while an FDIV/FSQRT runs; kill_e1_i cancels it in any cycle (replayed after an interrupt).
-// Clock gating: od_clk_gate on every record group, enabled exactly when it loads.
+// Clock gating: od_clk_gate on every record group, enabled from registered state whenever it may
+// load (the load enables inside stay exact).
 module od_fpu
   import od_pkg::*;
   import od_fpu_pkg::*;
@@ -219,6 +220,9 @@ module od_fpu
   logic            e2_load;  // E1 moves to E2 with an FP instruction
   logic            w_load;  // E2 moves to W with an FP instruction
   logic            fw_load;  // W leaves with an FP instruction
+  logic            cg_e2;  // clock enables of the E2, W and FW records
+  logic            cg_w;
+  logic            cg_fw;
   od_fpu_win_rec_t i2f_rec;
   word_t           f2i_result;
   od_fpu_flags_t   f2i_flags;
@@ -231,6 +235,7 @@ module od_fpu
       .rst_ni      (rst_ni),
       .test_en_i   (test_en_i),
       .ld_e2_i     (e2_load),
+      .cg_e2_i     (cg_e2),
       .uns_i       (req.op inside {FOP_CVT_WU_S, FOP_CVT_S_WU}),
       .rm_i        (req.rm),
       .a_i         (req.a),
@@ -272,9 +277,12 @@ module od_fpu
 
   od_fma u_fma (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
       .ld_e2_i  (e2_load),
       .ld_w_i   (w_load),
+      .cg_e2_i  (cg_e2),
+      .cg_w_i   (cg_w),
       .x_i      (ca),
       .y_i      (fma_y),
       .z_i      (fma_z),
@@ -351,6 +359,13 @@ module od_fpu
   assign e2_load = e1_adv_i & req.valid;
   assign w_load  = e2_adv_i & e2_valid_q;
   assign fw_load = w_adv_i & w_valid_q;
+  // Clock enables of the stage records: registered supersets of the load enables (the stage
+  // holds an FP instruction), so no stall or kill of the cycle reaches a clock-gate latch; the
+  // load enables stay exact, so a held cycle pulses the clock without loading (an iterating
+  // divide or square root, whose hold is known from the divider's registers, keeps it stopped)
+  assign cg_e2   = req.valid & (~op_ds | ds_done_o);  // not while FDIV/FSQRT iterates
+  assign cg_w    = e2_valid_q;
+  assign cg_fw   = w_valid_q;
 
   always_comb begin
     if (e1_adv_i) begin
@@ -421,12 +436,22 @@ module od_fpu
   // -----------------------------------------------------------------------------------------------
   word_t         round_result;
   od_fpu_flags_t round_flags;
+  logic          round_load;  // W moves to FW with a rounded FPR result
+  logic          cg_round;  // its clock enable (registered state only)
+
+  // Special and bypass results (moves, sign injection, min/max, NaN, infinity, exact zero) and
+  // GPR results never use the rounder, whose window is then not defined: its FW record loads
+  // only for a rounded result
+  assign round_load = fw_load & ~w_q.byp.valid & ~w_q.dst_gpr;
+  assign cg_round   = w_valid_q & ~w_q.byp.valid & ~w_q.dst_gpr;
 
   od_fpu_round u_round (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
       .w_rec_i  (w_win),
-      .ld_fw_i  (fw_load),
+      .ld_fw_i  (round_load),
+      .cg_fw_i  (cg_round),
       .result_o (round_result),
       .flags_o  (round_flags)
   );
@@ -441,21 +466,21 @@ module od_fpu
 
   od_clk_gate u_cg_e2 (
       .clk_i    (clk_i),
-      .en_i     (e2_load),
+      .en_i     (cg_e2),
       .test_en_i(test_en_i),
       .clk_o    (clk_e2)
   );
 
   od_clk_gate u_cg_w (
       .clk_i    (clk_i),
-      .en_i     (w_load),
+      .en_i     (cg_w),
       .test_en_i(test_en_i),
       .clk_o    (clk_w)
   );
 
   od_clk_gate u_cg_fw (
       .clk_i    (clk_i),
-      .en_i     (fw_load),
+      .en_i     (cg_fw),
       .test_en_i(test_en_i),
       .clk_o    (clk_fw)
   );

@@ -6,7 +6,8 @@
 // |x| and its window for the shared normalizer and rounder (i2f_rec_o).
 // Latency: f2i: E1 registered into E2 at ld_e2_i, result combinational in E2 (GPR latency 2);
 // i2f_rec_o combinational in E1.
-// Handshakes: none. Clock gating: od_clk_gate on the E2 record, enabled with ld_e2_i.
+// Handshakes: none. Clock gating: od_clk_gate on the E2 record, enabled with cg_e2_i (a registered
+// superset of ld_e2_i, which stays the load enable).
 module od_fpu_cvt
   import od_pkg::*;
   import od_fpu_pkg::*;
@@ -20,6 +21,7 @@ module od_fpu_cvt
     input  logic            test_en_i,     // scan enable: clock gate on
     // E1 operand
     input  logic            ld_e2_i,       // E1 moves to E2 with an FP operation
+    input  logic            cg_e2_i,       // E2 clock enable: registered superset of ld_e2_i
     input  logic            uns_i,         // unsigned integer (FCVT.WU.S, FCVT.S.WU)
     input  od_fpu_rm_e      rm_i,          // rounding mode
     input  word_t           a_i,           // operand: binary32 (f2i) or integer (i2f)
@@ -115,7 +117,7 @@ module od_fpu_cvt
 
   od_clk_gate u_cg_e2 (
       .clk_i    (clk_i),
-      .en_i     (ld_e2_i),
+      .en_i     (cg_e2_i),
       .test_en_i(test_en_i),
       .clk_o    (clk_e2)
   );

@@ -7,17 +7,23 @@
 // decision repeated one bit lower, as with an unbounded exponent) and the OF, UF, NX flags.
 // Latency: the W computation is registered into FW at ld_fw_i; result_o and flags_o are
 // combinational from the FW register.
-// Handshakes: none. Clock gating: od_clk_gate on the FW record, enabled with ld_fw_i.
+// Handshakes: none. Clock gating: od_clk_gate on the FW record, enabled with cg_fw_i (a registered
+// superset of ld_fw_i, which stays the load enable).
 module od_fpu_round
   import od_pkg::*;
   import od_fpu_pkg::*;
 (
     // Clock and scan
     input  logic            clk_i,      // clock
+    // datapath only: the reset disables the assertions after power-up and is not used otherwise
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            rst_ni,     // asynchronous reset, active low
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            test_en_i,  // scan enable: clock gate on
     // W window and FW load
     input  od_fpu_win_rec_t w_rec_i,    // window of the W instruction (registered by od_fma)
     input  logic            ld_fw_i,    // W moves to FW
+    input  logic            cg_fw_i,    // FW clock enable: registered superset of ld_fw_i
     // FW result
     output word_t           result_o,   // rounded binary32 result
     output od_fpu_flags_t   flags_o     // OF, UF, NX (NV, DZ always 0)
@@ -86,7 +92,7 @@ module od_fpu_round
 
   od_clk_gate u_cg_fw (
       .clk_i    (clk_i),
-      .en_i     (ld_fw_i),
+      .en_i     (cg_fw_i),
       .test_en_i(test_en_i),
       .clk_o    (clk_fw)
   );
@@ -175,17 +181,21 @@ module od_fpu_round
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
   // A limited shift leaves exactly the minimum exponent.
   a_round_limited_exp :
-  assert property (
-    @(posedge clk_i) ld_fw_i && !empty && (lz > w_rec_i.lim) |=> (fw_q.exp == fpu_exp_t'(1))
-  )
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ld_fw_i && !empty && (lz > w_rec_i.lim) |=> (fw_q.exp == fpu_exp_t'(1)))
   else $error("od_fpu_round: limited shift does not give the minimum exponent");
 
   // A normalized window never has an exponent below the minimum.
   a_round_exp_min :
-  assert property (@(posedge clk_i) ld_fw_i && !empty |=> ($signed(fw_q.exp) >= 1))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_fw_i && !empty |=> ($signed(
+      fw_q.exp
+  ) >= 1))
   else $error("od_fpu_round: exponent below the minimum");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -485,22 +485,22 @@ package od_pkg;
   typedef struct packed {
     logic                 valid;
     logic [31:0]          pc;
-    logic [31:0]          raw;          // instruction bits as fetched (16-bit in [15:0] for RVC)
+    logic [31:0]          raw;           // instruction bits as fetched (16-bit in [15:0] for RVC)
     logic                 rvc;
-    logic                 pred_off;     // predicated off: wrote nothing, accessed no memory
-    logic                 trap;         // instruction took an exception (it did not commit)
-    logic [5:0]           trap_cause;   // mcause exception code
+    logic                 pred_off;      // predicated off: wrote nothing, accessed no memory
+    logic                 trap;          // instruction took an exception (it did not commit)
+    logic [5:0]           trap_cause;    // mcause exception code
     logic [31:0]          trap_tval;
     // Asynchronous events (doc/trap.rst, Interrupt entry and return). intr_before marks the
     // first instruction that leaves W after an interrupt entry (the handler's first), with the
     // entered source; with intr_ovf the entry was refused for a full shadow stack and the
     // shadow-stack overflow trap (cause 24) was taken instead at the same point. tail_chain marks
     // an MRET that returned into the handler of intr_id without pop and push.
-    logic                 intr_before;  // an interrupt entry precedes this instruction
-    logic                 intr_ovf;     // ... and it was the shadow-stack overflow trap
-    logic                 tail_chain;   // this MRET chained into the handler of intr_id
-    logic [6:0]           intr_id;      // entered (or chained) source ID
-    logic [3:0]           intr_prio;    // its effective priority at the take
+    logic                 intr_before;   // an interrupt entry precedes this instruction
+    logic                 intr_ovf;      // ... and it was the shadow-stack overflow trap
+    logic                 tail_chain;    // this MRET chained into the handler of intr_id
+    logic [6:0]           intr_id;       // entered (or chained) source ID
+    logic [3:0]           intr_prio;     // its effective priority at the take
     // integer register writes (second write is the Y half of the dual load)
     logic                 gpr_we;
     reg_idx_t             gpr_waddr;
@@ -508,13 +508,19 @@ package od_pkg;
     logic                 gpr2_we;
     reg_idx_t             gpr2_waddr;
     word_t                gpr2_wdata;
-    // floating-point register write
+    // floating-point register write (FLW, and every FPU instruction with an FPR destination)
     logic                 fpr_we;
     reg_idx_t             fpr_waddr;
     word_t                fpr_wdata;
+    // fflags accrual: fflags_we is set for every committed FPU instruction (OP-FP and the FMADD
+    // family, GPR destination or not, flags raised or not); fflags_wdata is the whole fflags
+    // (NV DZ OF UF NX in [4:0]) after this instruction's flags were ORed in. CSR writes of
+    // fflags/fcsr are reported through csr_we/csr_wdata instead.
+    logic                 fflags_we;
+    logic [4:0]           fflags_wdata;
     // accumulator write (dual MAC writes two: acc_we is a mask)
     logic [NUM_ACC-1:0]   acc_we;
-    acc_t [1:0]           acc_wdata;    // [0] for the lower written index, [1] for the upper
+    acc_t [1:0]           acc_wdata;     // [0] for the lower written index, [1] for the upper
     // address-register pointer updates (the dual load updates two)
     logic [1:0]           ar_we;
     ar_idx_t [1:0]        ar_idx;
@@ -528,7 +534,7 @@ package od_pkg;
     word_t                csr_wdata;
     // memory accesses ([1] only for the Y half of the dual load)
     od_retire_mem_t [1:0] mem;
-    logic [31:0]          next_pc;      // PC of the next instruction in program order
+    logic [31:0]          next_pc;       // PC of the next instruction in program order
   } od_retire_t;
 
   typedef od_retire_t [NUM_SLOT-1:0] od_retire_bundle_t;

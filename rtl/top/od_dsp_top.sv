@@ -6,7 +6,8 @@
 // with PREADY high and PSLVERR set, and the interrupt inputs are not used. doc/integration.rst
 // lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
-// retire_o leaves one cycle after the instructions leave W (registered trace port).
+// retire_o leaves two cycles after the instructions leave W (od_core registers the records for the
+// FPU results of FW, this registered trace port once more).
 // Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
 module od_dsp_top
   import od_pkg::*;

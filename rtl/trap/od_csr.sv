@@ -10,6 +10,10 @@
 // increments take effect at the clock edge. A counter written by a CSR instruction takes the
 // written half and does not increment in that cycle. The hart ID is sampled in the first cycle
 // after reset.
+// mstatus.FS (privileged specification): written by CSR writes of mstatus, set to Dirty by
+// fs_dirty_i (a committing FPU instruction or FLW) and by CSR writes of fflags, frm or fcsr;
+// while it is Off, accesses of those three CSRs are illegal (F instructions are illegal in decode
+// through fs_off_o); SD reads FS == Dirty.
 module od_csr
   import od_pkg::*;
 #(
@@ -43,6 +47,9 @@ module od_csr
     // Counter events (registered at their sources)
     input  logic        [                    1:0] instret_inc_i,   // instructions retiring
     input  logic        [od_isa_pkg::NUM_HPM-1:0] hpm_event_i,     // event pulses, HPM_*
+    // Floating-point state (mstatus.FS)
+    input  logic                                  fs_dirty_i,      // FP state written at W
+    output logic                                  fs_off_o,        // FS is Off
     // Interrupt pending inputs (interrupt controller)
     input  logic                                  irq_software_i,  // mip.MSIP
     input  logic                                  irq_timer_i,     // mip.MTIP
@@ -92,13 +99,18 @@ module od_csr
   localparam int unsigned MstatusMie = 3;
   localparam int unsigned MstatusMpie = 7;
   localparam int unsigned MstatusMpp = 11;  // [12:11]
+  localparam int unsigned MstatusFs = 13;  // [14:13]
+  localparam int unsigned MstatusSd = 31;
+  localparam logic [1:0] FsOff = 2'b00;
+  localparam logic [1:0] FsDirty = 2'b11;
   localparam int unsigned IrqSoft = 3;  // MSIE / MSIP
   localparam int unsigned IrqTimer = 7;  // MTIE / MTIP
   localparam int unsigned IrqExt = 11;  // MEIE / MEIP
   localparam int unsigned CauseW = 6;  // mcause code bits kept
 
-  // misa: MXL = 1, extensions C, I, M, U, X (F joins with the FPU)
+  // misa: MXL = 1, extensions C, F, I, M, U, X
   localparam word_t MisaValue = 32'h4000_0000 | (32'd1 << 2)  // C
+  | (32'd1 << 5)  // F
   | (32'd1 << 8)  // I
   | (32'd1 << 12)  // M
   | (32'd1 << 20)  // U
@@ -126,6 +138,7 @@ module od_csr
   logic                         mie_q;  // mstatus.MIE
   logic                         mpie_q;  // mstatus.MPIE
   logic                         mpp_m_q;  // mstatus.MPP is M (else U)
+  logic  [       1:0]           fs_q;  // mstatus.FS
   logic  [       2:0]           irq_en_q;  // mie: MEIE, MTIE, MSIE
   logic  [  XLEN-1:2]           mtvec_q;
   word_t                        mscratch_q;
@@ -155,6 +168,11 @@ module od_csr
   endfunction
 
   // Counter group test on a[11:8] (group) and a[6:5] (must be 00); a[7] selects the high half
+  // fflags, frm, fcsr (owned by od_fpu)
+  function automatic logic is_fp_csr(logic [11:0] a);
+    return (a == CSR_FFLAGS) || (a == CSR_FRM) || (a == CSR_FCSR);
+  endfunction
+
   function automatic logic is_ctr_grp(logic [3:0] grp_bits, logic [1:0] zero_bits, logic [3:0] grp);
     return (grp_bits == grp) && (zero_bits == 2'b00);
   endfunction
@@ -178,7 +196,9 @@ module od_csr
 
   assign mstatus_value = word_t'({mpp_m_q, mpp_m_q}) << MstatusMpp
                        | word_t'(mpie_q) << MstatusMpie
-                       | word_t'(mie_q) << MstatusMie;
+                       | word_t'(mie_q) << MstatusMie
+                       | word_t'(fs_q) << MstatusFs
+                       | word_t'(fs_q == FsDirty) << MstatusSd;
   assign mie_value     = word_t'(irq_en_q[2]) << IrqExt
                        | word_t'(irq_en_q[1]) << IrqTimer
                        | word_t'(irq_en_q[0]) << IrqSoft;
@@ -251,6 +271,7 @@ module od_csr
   logic            priv_ok;
   logic            write_ok;
   logic            counter_ok;
+  logic            fp_ok;
   logic [XLEN-1:0] counteren_full;
 
   assign counteren_full = word_t'(mcounteren_q);
@@ -258,7 +279,8 @@ module od_csr
   assign priv_ok        = priv_m_q | (ra[9:8] == PrivU);
   assign write_ok       = ~(rd_we_i & (ra[11:10] == 2'b11));
   assign counter_ok     = priv_m_q | ~ra_ctr_u | counteren_full[ra[CtrIdxW-1:0]];
-  assign illegal_o      = rd_req_i.re & ~(exists & priv_ok & write_ok & counter_ok);
+  assign fp_ok          = (fs_q != FsOff) | ~is_fp_csr(ra);
+  assign illegal_o      = rd_req_i.re & ~(exists & priv_ok & write_ok & counter_ok & fp_ok);
 
   // -----------------------------------------------------------------------------------------------
   // W write decode
@@ -320,6 +342,31 @@ module od_csr
       mpp_m_q  <= mpp_m_d;
     end
   end
+
+  // -----------------------------------------------------------------------------------------------
+  // mstatus.FS: a CSR write of mstatus stores it; a committed FP state write sets Dirty (the two
+  // never coincide: CSR instructions are serializing)
+  // -----------------------------------------------------------------------------------------------
+  logic [1:0] fs_d;
+
+  always_comb begin : p_fs
+    fs_d = fs_q;
+    if (wr_to(wr_we, wa, CSR_MSTATUS)) begin
+      fs_d = wd[MstatusFs+:2];
+    end else if (fs_dirty_i || (wr_we && is_fp_csr(wa))) begin
+      fs_d = FsDirty;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_fs_q
+    if (!rst_ni) begin
+      fs_q <= FsOff;
+    end else begin
+      fs_q <= fs_d;
+    end
+  end
+
+  assign fs_off_o = (fs_q == FsOff);
 
   // -----------------------------------------------------------------------------------------------
   // Trap CSRs: mepc, mcause, mtval (trap entry first, then CSR writes)
