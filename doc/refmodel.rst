@@ -15,11 +15,13 @@ Scope
   ``mcause``, ``mtval``, ``mstatus`` MIE/MPIE/MPP), ``mtvec`` direct mode, ECALL, EBREAK, MRET,
   WFI, FENCE, FENCE.I.
 * Every RVC form of RV32C. C.FLW, C.FSW, C.FLWSP and C.FSWSP decode as F loads and stores.
-* F is a constructor option (``Config::has_fpu``, default off). With it off, ``misa.F`` reads 0,
+* F is a constructor option (``Config::has_fpu``, default off; the test bench turns it on, as
+  both shipped configurations have the FPU). With it off, ``misa.F`` and ``mstatus.FS`` read 0,
   ``fflags``/``frm``/``fcsr`` and all F encodings (including the RVC forms) are illegal. With it
   on, every RV32F instruction is modelled: FLW/FSW and their RVC forms, OP-FP and the fused
   multiply-add opcodes, with a bit-exact software implementation of the arithmetic (see
-  `F extension`_).
+  `F extension`_), and ``mstatus.FS``/``SD`` as ``doc/registers.rst`` specifies them (see
+  `mstatus.FS`_).
 * The whole Omaha-DSP extension: predicates, static and dynamic flags, SIMD ALU operations,
   compares, flag logic, BRF, dual X/Y load, address registers with every mode and update rule,
   address-register control, LBCTL, MAC operations, accumulator extraction and moves, hardware
@@ -127,9 +129,12 @@ Retire record
   multiply-add, sign injection, FMIN/FMAX, FCVT.S.W[U], FMV.W.X). F instructions with an
   integer destination (FEQ/FLT/FLE, FCLASS, FCVT.W[U].S, FMV.X.W) use ``gpr_*`` (not set for
   ``rd`` = x0) and clear the V flag of that register like every other GPR write.
-* The exception flags an F instruction accrues into ``fflags`` have no record field: F
-  instructions never set ``csr_*``. The accrued flags are seen by later reads of ``fflags`` or
-  ``fcsr``; CSR instructions on ``fflags``, ``frm`` and ``fcsr`` report ``csr_*`` as below.
+* ``fflags_we``/``fflags_wdata``: every FPU instruction that executes (OP-FP and the fused
+  multiply-add opcodes, whatever its destination and whether or not it raises a flag, FMV.X.W
+  and FMV.W.X included) sets ``fflags_we`` and reports the whole ``fflags`` after its flags were
+  or'ed in. FLW, FSW, CSR instructions and trapping instructions leave them 0; CSR instructions
+  on ``fflags``, ``frm`` and ``fcsr`` report ``csr_*`` as below. F instructions never set
+  ``csr_*``.
 * ``acc_we`` mask and ``acc_wdata``: ``acc_wdata[0]`` is the lower written index, ``[1]`` the upper
   (dual MAC operations); 40-bit values.
 * ``ar_we/ar_idx/ar_wdata``: pointer updates by AR loads and stores (update modes, also when
@@ -168,10 +173,10 @@ Reset state
 -----------
 
 As ``doc/registers.rst`` specifies: ``pc`` = ``boot_pc``, machine mode, ``mstatus`` MPP = 11 (M)
-with MIE = MPIE = 0, ``mhartid`` = ``hart_id``, ``misa`` as configured, every other CSR 0
-(including the DSP state: loops inactive, address registers, accumulators, flags). GPRs and
-FPRs, which have no specified reset value, start at 0 in the model; test programs initialise
-the registers they use, or the test bench sets them with ``set_gpr``.
+with MIE = MPIE = 0 and FS = 00 (Off), ``mhartid`` = ``hart_id``, ``misa`` as configured, every
+other CSR 0 (including the DSP state: loops inactive, address registers, accumulators, flags).
+GPRs and FPRs, which have no specified reset value, start at 0 in the model; test programs
+initialise the registers they use, or the test bench sets them with ``set_gpr``.
 
 C++ API
 -------
@@ -217,7 +222,8 @@ Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wd
   function void od_ref_step(chandle h, int unsigned dut_csr_rdata);
   function int unsigned od_ref_get_pc(chandle h);        // also: raw, rvc, pred_off, trap,
   function int unsigned od_ref_get_trap_cause(chandle h); // trap_tval, gpr_we, gpr_waddr,
-  // gpr_wdata, gpr2_we, gpr2_waddr, gpr2_wdata, fpr_we, fpr_waddr, fpr_wdata, acc_we,
+  // gpr_wdata, gpr2_we, gpr2_waddr, gpr2_wdata, fpr_we, fpr_waddr, fpr_wdata, fflags_we,
+  // fflags_wdata, acc_we,
   // ar_we, sflag_we, sflag_wdata, csr_we, csr_addr, csr_wdata, next_pc: od_ref_get_<field>(h)
   function int unsigned od_ref_get_acc_wdata_lo(chandle h, int unsigned i);  // bits [31:0]
   function int unsigned od_ref_get_acc_wdata_hi(chandle h, int unsigned i);  // bits [39:32]
@@ -315,6 +321,28 @@ specification and IEEE 754:
   than 24 significant bits); 0 converts to +0.
 * Exception flags accrue (are or'ed) into ``fflags``; a trapping F instruction accrues nothing.
 
+mstatus.FS
+----------
+
+``mstatus.FS`` [14:13] and ``SD`` [31] follow ``doc/registers.rst`` (section Standard CSRs, the
+``mstatus.FS`` list) and the privileged architecture's floating-point context status:
+
+* FS resets to Off (00); a CSR write of ``mstatus`` stores FS as written, all four values; the
+  write itself does not set Dirty; ``SD`` reads 1 exactly when FS is Dirty (11) and ignores
+  writes. Trap entry and MRET leave FS unchanged (the model keeps it apart from MIE, MPIE and
+  MPP).
+* While FS is Off, every F instruction (OP-FP, the fused forms, FLW, FSW and the RVC forms
+  C.FLW, C.FSW, C.FLWSP, C.FSWSP) and every CSR instruction on ``fflags``, ``frm`` or
+  ``fcsr``, reads included, raises illegal instruction (``mtval`` = the instruction bits).
+* FS becomes Dirty when an FPU instruction (any OP-FP or fused form, GPR destinations and
+  flagless operations included), an FLW (or C.FLW, C.FLWSP) or a CSR instruction that writes
+  ``fflags``, ``frm`` or ``fcsr`` (CSRRW/CSRRWI always, CSRRS/CSRRC with ``rs1`` != x0,
+  CSRRSI/CSRRCI with a nonzero immediate) executes without trapping. FSW, C.FSW, C.FSWSP and
+  CSR reads leave FS as it is. The state change has no retire-record field; it is seen by later
+  reads of ``mstatus`` and by the legality of later F instructions.
+* ``Model::csr()`` (inspection) returns the FP CSRs whatever FS holds; ``set_csr(0x300, v)``
+  sets FS like a CSR write. The C++ test rig starts F configurations with FS = Initial.
+
 Interpretations of the specification
 ------------------------------------
 
@@ -342,15 +370,16 @@ Where the specification is silent or could be read two ways, the model does the 
 * A 32-bit instruction whose second halfword is outside the fetchable space: instruction access
   fault with ``mtval`` = ``pc + 2``, ``mepc`` = ``pc``, ``raw`` = the first halfword.
 * WFI in user mode is legal (``mstatus.TW`` reads 0).
-* With the FPU option, ``mstatus.FS`` does not exist: ``doc/registers.rst`` does not list it, so
-  it reads 0 like the other unlisted bits, writes to it are ignored, and F instructions and the
-  F CSRs are never disabled (no illegal-instruction trap for FS = Off, no Dirty tracking).
+* ``mstatus.FS`` is set to Dirty conservatively, as ``doc/registers.rst`` specifies: by every
+  FPU instruction, also one that leaves every FP register and flag unchanged (FEQ, FMV.X.W,
+  FCLASS), and by every CSR write of an FP CSR, also one that writes the value it had.
 * A reserved rounding mode (``rm`` 5 or 6, or ``rm`` = 7 with ``frm`` 5, 6 or 7) on an
   instruction with an ``rm`` field raises illegal instruction; the F specification calls these
   encodings reserved, and illegal instruction is the behaviour it names as compatible.
   Instructions without an ``rm`` field (sign injection, FMIN/FMAX, compares, FCLASS, moves) are
   legal whatever ``frm`` holds.
-* F instructions report the flags they accrue in no retire-record field (see `Retire record`_).
+* ``fflags_wdata`` is the accrued state after the instruction, not the flags it raised: the
+  record then also shows whether earlier flags are still set (see `Retire record`_).
 * The dynamic flags of x0 as a predicate register: Z = 1, S = 0, V = 0.
 * Data loads and stores may target the ITCM; fetch from the DTCMs faults.
 
@@ -401,10 +430,13 @@ F extension cases (``od_ref_test_fp.cc``, ``od_ref_test_fp_host.cc``):
   encodings (other formats, nonzero ``rs2`` of one-operand forms, unused ``funct3``/``funct5``
   values, RV64-only conversions); ``rm`` 5 and 6 and ``frm`` 5 to 7 illegal for every
   rounding instruction; flag accrual and the ``fflags``/``frm``/``fcsr`` CSRs (write masks,
-  user access, ``csr_*`` only for CSR instructions); ``mstatus.FS`` absent; every F encoding
-  illegal without the FPU; the DPI-C functions ``od_ref_fp_result``, ``od_ref_fp_flags`` and
-  ``od_ref_set_fpr``; a throughput check with F instructions (16 to 25 million per second on the
-  development machine).
+  user access, ``csr_*`` only for CSR instructions); ``mstatus.FS``: reset Off, the four values
+  written, SD, every F instruction and FP CSR access (32-bit and RVC, reads included) illegal
+  while Off, Dirty set by every FPU instruction, FLW and FP CSR write from Initial and Clean and
+  kept by FSW, CSR reads, trapping F instructions, a trap and MRET; ``fflags_we`` and
+  ``fflags_wdata`` of each record kind; every F encoding illegal without the FPU; the DPI-C
+  functions ``od_ref_fp_result``, ``od_ref_fp_flags`` and ``od_ref_set_fpr``; a throughput
+  check with F instructions (16 to 25 million per second on the development machine).
 * Random cross-check against the host's IEEE 754 single-precision arithmetic, an independent
   implementation: add, subtract, multiply, divide, square root, the four fused forms and the
   four conversions, 200,000 samples per operation and rounding mode (13 million in all,
@@ -425,4 +457,7 @@ F extension cases (``od_ref_test_fp.cc``, ``od_ref_test_fp_host.cc``):
   multiply-add; on a host that does not, the probe and every cross-check case fail.
 
 During development the RV32IMC part was also compared with QEMU user mode (``qemu-riscv32``)
-on randomly generated straight-line programs; that comparison is not part of ``run.sh``.
+on randomly generated straight-line programs; that comparison is not part of ``run.sh``. The
+model's commit logs of the suite's user-level programs, F programs and F random streams
+included, are compared with QEMU by ``make dv-qemu-ref`` and ``make dv-qemu``
+(doc/verification.rst, QEMU comparison).

@@ -8,11 +8,9 @@ checked instruction by instruction against the reference model; tests marked (Q)
 compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point names are
 ``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
 
-The units still to be built (MAC, hardware loops and loop buffer, FPU, interrupts and shadow
-stack, AXI master port, debug, PMP) have no top-level test yet; the generator profiles
-``mac_mix``, ``hwloop_mix`` and ``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover
-their instructions, and their rows are added with their agents. The AXI slave port has its
-own section below.
+The units still to be built (interrupts and shadow stack, debug, PMP) have no top-level test
+yet; their rows are added with their agents. The AXI slave port and the F extension have their
+own sections below.
 
 Base ISA and pipeline
 ---------------------
@@ -163,6 +161,130 @@ DSP extension
      - N S
      - ``cg_hazard.x_kind_dist.load_*``, ``cg_class.cp_class_slot.store_*``
 
+F extension
+-----------
+
+Directed programs ``f_*`` (``dv/tests/cases``) check every result and every flag against values
+worked by hand from the F specification and IEEE 754-2019 (``ft*`` checks of ``od_test.h``), on
+top of the scoreboard's comparison of every record with the model; the (Q) programs also ran
+on QEMU, whose results agreed with every hand-worked value. Cover points are those of
+``cg_fp``, ``cg_fp_hazard`` and the FP bins of ``cg_class`` and ``cg_pair``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - FADD.S, FSUB.S: ties and near-ties in every static mode, signed zeros of exact sums,
+       infinities, NaN operands (canonical result, NV only for signaling), overflow of max + max
+       and at the threshold (half and a quarter ulp above max) in every mode, subnormal sums
+     - f_arith_add (Q)
+     - N S
+     - ``cg_fp.cp_op.add``, ``sub``, ``cg_fp.cp_rm.*``, ``cg_fp.cp_of.raised``
+   * - FMUL.S, FDIV.S, FSQRT.S: exact and inexact results in every mode, 0 x inf, 0/0, inf/inf,
+       division by zero (DZ, both signs of zero), sqrt of -0, negative values and -inf,
+       subnormal operands and results, 2^-150 ties, both sides of tininess after rounding
+       ((2^24 - 1) x 2^-150 with UF, (2^25 - 1) x 2^-151 without UF in RNE, RUP, RMM)
+     - f_arith_mul (Q)
+     - N S
+     - ``cg_fp.cp_op.mul``, ``div``, ``sqrt``, ``cg_fp.cp_uf.raised``, ``cp_dz.raised``,
+       ``cg_fp.cp_rclass.*subnormal``
+   * - FMADD.S, FMSUB.S, FNMSUB.S, FNMADD.S: one rounding ((1 + 2^-12)^2 - 1,
+       (1 + 2^-23)^2 - (1 + 2^-22)), 2 x max - max, 0 x inf with a quiet NaN addend (NV),
+       inf - inf, exact zero signs in RNE and RDN, tiny addends and products
+     - f_arith_fma (Q)
+     - N S
+     - ``cg_fp.cp_op.fma``
+   * - FMIN.S, FMAX.S (-0 < +0, one or two NaNs, signaling NaN NV), FSGNJ*.S (payloads kept),
+       FEQ.S (quiet), FLT.S and FLE.S (signaling), FCLASS.S of all ten classes
+     - f_arith_cmp (Q)
+     - N S
+     - ``cg_fp.cp_op.minmax``, ``sgnj``, ``cmp``, ``fclass``, ``cg_fp.cp_nv.raised``
+   * - FCVT.W.S, FCVT.WU.S (every mode, ties, saturation at 2^31, -2^31, 2^32, negative values
+       that round to 0, NaN and infinities), FCVT.S.W, FCVT.S.WU (ties at 2^24 + 1 and
+       2^24 + 3 in every mode, the 32-bit limits), FMV.W.X and FMV.X.W of signaling NaNs
+     - f_arith_cvt (Q)
+     - N S
+     - ``cg_fp.cp_op.cvt_w_s``, ``cvt_s_w``, ``mv_x_w``, ``mv_w_x``
+   * - dynamic rounding (DYN under frm 0 to 4, a static mode under another frm), ``fflags``,
+       ``frm``, ``fcsr`` write masks and every CSR form, flags accrued across instructions and
+       never cleared by the FPU, fflags read right after its producers
+     - f_round (Q), f_hazards (Q)
+     - N S
+     - ``cg_fp.cp_rm.dyn``, every ``cg_fp.cp_*.raised``
+   * - compiler-generated F code (gcc -O2, ilp32f): float arguments and results in FPRs,
+       callee-saved FPRs spilled with C.FSWSP/C.FLWSP, constants from .rodata, a float FIR with
+       fused multiply-adds checked against the same FIR in integer arithmetic, a biquad,
+       square roots, division, conversions, fminf/fmaxf/fabsf/copysignf
+     - f_c_kernels (Q)
+     - N S
+     - ``cg_class.cp_class_slot.fp_*``, ``fpmem_*``
+   * - reserved rounding modes (rm 5, 6; DYN with frm 5, 6, 7) on every rounding instruction,
+       the non-rounding instructions legal under frm 7, reserved formats and encodings
+       (fmt D/H/Q, RV64 conversions, nonzero rs2, FLD/FSD): illegal instruction, nothing written
+     - f_illegal
+     - N S
+     - ``cg_trap.cp_cause.illegal``
+   * - ``mstatus.FS``: reset Off, SD, misa.F; every F instruction (32-bit and compressed) and
+       every FP CSR access illegal while Off; the four values written; Dirty set by every FPU
+       instruction, FLW, C.FLW, C.FLWSP and FP CSR write, kept by FSW, C.FSW, C.FSWSP, CSR
+       reads, trapping F instructions, a trap and MRET; in user mode: F and the FP CSRs legal
+       with FS = Initial (Dirty set), illegal with FS = Off
+     - f_fs, f_fs_user
+     - N S
+     - ``cg_trap.cp_cause.illegal``
+   * - FLW/FSW to X DTCM, Y DTCM, ITCM (both banks, negative offsets) and AXI space, payloads
+       kept, store-to-load forwarding between FSW, SW, SB, SH, LW, LB, LHU and FLW, C.FLW,
+       C.FSW, C.FLWSP, C.FSWSP
+     - f_ldst (Q), f_ldst_fault
+     - N S
+     - ``cg_class.cp_class_slot.fpmem_*``
+   * - misaligned FLW/FSW (also in AXI space and compressed): address-misaligned, no FPR or
+       memory written; FLW/FSW to the core-local region: access faults
+     - f_ldst_fault
+     - N S
+     - ``cg_trap.cp_cause.load_misaligned``, ``store_misaligned``, ``load_access``,
+       ``store_access``
+   * - FP define-use at distance 1 to 5, dependent FMA chains back to back and interleaved, FLW
+       load-use into arithmetic, FSW data, FMV.X.W, compares, FCVT; FP results into ALU,
+       branch, load address and store data; GPR results into FMV.W.X and FCVT.S.W; two FPR
+       writers in flight; F instructions paired with slot-0 instructions in both orders
+     - f_hazards (Q), rand_fp_mix_1/2, rand_fp_user_1/2 (Q)
+     - N S
+     - ``cg_fp_hazard.x_kind_dist.*``, ``cg_pair.cp_pair.*_fp``, ``fp_*``,
+       ``cg_class.cp_class_slot.fp_slot1``
+   * - FDIV.S and FSQRT.S cancelled by the exception of an older load (misaligned, access
+       fault, misaligned store) while iterating, and replayed; a handler that changes the
+       operand; pipelined F instructions killed behind a trapping load write no FPR and accrue
+       no flag; an older F instruction commits before the trap
+     - f_cancel
+     - N S
+     - ``cg_trap.cp_cause.*``
+   * - constrained-random F streams with int/FP moves, FLW/FSW and their compressed forms mixed
+       with the integer, memory, SIMD, predication, address-register, dual-load and MAC streams,
+       every rounding mode, frm rewritten, fflags read back and cleared
+     - rand_fp_mix_1/2, rand_fp_user_1/2 (Q)
+     - N S
+     - every ``cg_fp`` point
+   * - random F exceptions resumed by the skip handler: misaligned FLW/FSW, FLW/FSW access
+       faults, reserved static rounding modes, DYN under a reserved frm, a trapping load right
+       before FDIV/FSQRT (cancel and replay), mixed with F and integer streams
+     - rand_fp_exc_1/2
+     - N S
+     - ``cg_trap.cp_cause.*``
+   * - reset asserted while an F stream runs (FS back to Off, fflags and frm to 0, the FPU
+       pipeline and a running divide dropped), program rerun from the boot address
+     - reset_mid_fp
+     - N S
+     - (the test passes only when the program completes after the reset)
+
+Not tested: an interrupt cancelling FDIV/FSQRT (the interrupt controller is not at the top level:
+no test can raise an interrupt; the sweep over every cycle of the iteration comes with the
+interrupt agent); FP state across interrupt entry; a debug halt during an F instruction.
+
 Performance (npu-control)
 -------------------------
 
@@ -187,6 +309,34 @@ or of an instruction per cycle.
        ALU;MUL, store;ALU, ALU;branch)
      - perf_dual_issue
      - every figure >= 190
+   * - independent FMADD.S at one per cycle (Floating-point unit page: throughput one per
+       cycle; slot 1 takes one FP instruction per cycle)
+     - f_perf_fma #0
+     - >= 100
+   * - F instructions paired with slot-0 instructions in both orders (FMADD;ADDI, ADDI;FMADD,
+       FLW;FADD, FADD;FLW, FSW;FMUL, FMUL;FSW)
+     - f_perf_fma #1 to #6
+     - every figure >= 190
+   * - dependent FMADD.S chain: latency ``FPU_LAT_FPR`` = 4 (hundredths of a cycle per
+       instruction)
+     - f_perf_fma #7
+     - = 400
+   * - FDIV.S and FSQRT.S: 30 cycles in E1 whatever the operands; independent ones 30 cycles
+       apart, dependent ones 33 (the consumer enters E1 4 cycles after the last E1 cycle);
+       hundredths of a cycle per instruction
+     - f_perf_ds #0 (FDIV), #1 (dependent FDIV), #2 (FSQRT), #3 (dependent FSQRT), #4 (FDIV of
+       subnormal, infinite and NaN operands)
+     - #0, #2, #4 = 3000; #1, #3 = 3300
+   * - FP interlock latencies (hundredths of a cycle per iteration): FLW into FADD (latency 2,
+       the next FLW pairing with the FADD), FMADD into FSW data (4), FMV.W.X into FMV.X.W and
+       back (4 + 2), FCVT.S.W into FCVT.W.S and back (4 + 2), FLT.S into ADD (2, the next FLT
+       pairing with the ADD)
+     - f_perf_lat #0 to #4
+     - #0 = 200, #1 = 400, #2 = 600, #3 = 600, #4 = 200
+
+Measured by ``make dv-test`` with the design in the tree (npu-control): ``f_perf_fma`` #0 100,
+#1 to #6 200 each, #7 400; ``f_perf_ds`` 3000, 3300, 3000, 3300, 3000; ``f_perf_lat`` 200,
+400, 600, 600, 200: every figure at the specification's value.
 
 AXI4 slave port
 ---------------
@@ -292,10 +442,10 @@ Independent comparison
 ----------------------
 
 ``make dv-qemu`` compares the commit log of every (Q) test (design and model) with QEMU's
-per-instruction state log: PCs and GPR writes (doc/verification.rst lists what is and is not
-compared). ``make dv-ref-run`` runs every program on the model alone; the directed programs also
-check their results against values worked out from the specification, so a model error and a
-design error that agree are still caught.
+per-instruction state log: PCs, GPR writes, FPR writes and ``fcsr`` (doc/verification.rst lists what
+is and is not compared). ``make dv-ref-run`` runs every program on the model alone; the directed
+programs also check their results against values worked out from the specification, so a model error
+and a design error that agree are still caught.
 
 Corner cases of the requirements
 --------------------------------

@@ -3,10 +3,10 @@ Verification environment
 
 The top level of the core complex is verified by a class-based SystemVerilog test bench run in
 Verilator 5.052, which checks every retired instruction against the C++ reference model
-(doc/refmodel.rst) over DPI, and by a second, independent comparison of base-ISA programs with
-QEMU. Test programs are assembled with ``gcc-riscv64-unknown-elf``; extension instructions are
-written through ``.insn``. The test plan (doc/testplan.rst) maps features to tests and cover
-points. Unit test benches of the hardest units are described in doc/unit_tb.rst.
+(doc/refmodel.rst) over DPI, and by a second, independent comparison of the user-level programs
+(base ISA and F) with QEMU. Test programs are assembled with ``gcc-riscv64-unknown-elf``; extension
+instructions are written through ``.insn``. The test plan (doc/testplan.rst) maps features to tests
+and cover points. Unit test benches of the hardest units are described in doc/unit_tb.rst.
 
 Everything builds into ``build/dv`` through ``dv/dv.mk``, included by the top Makefile.
 
@@ -18,8 +18,9 @@ folder                 content
 =====================  =========================================================================
 ``dv/sw``              ``crt0.S``, linker scripts (``od_npu.ld``, ``od_sensor.ld`` around the
                        common ``od_sections.ld``), ``od_dsp_asm.h`` (macros for every extension
-                       instruction, CSR numbers), ``od_test.h`` (test macros), ``od_dsp.h`` (C
-                       view), ``elf2img.py`` (ELF to per-region memory images)
+                       instruction, CSR numbers), ``od_test.h`` (test macros, F checks),
+                       ``od_fp_test.h`` (binary32 special values), ``od_dsp.h`` (C view),
+                       ``elf2img.py`` (ELF to per-region memory images)
 ``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, idle APB and
                        interrupt ports), the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``,
                        ``tb_ref_only`` (model alone)
@@ -80,6 +81,20 @@ Program flow
 * Programs that use the extension call ``OD_DSP_INIT`` first: the design does not reset datapath
   state (flags, GPR saturation flags, address registers), the model starts at zero.
   ``OD_MAC_INIT`` and ``OD_LOOP_INIT`` do the same for the accumulators and loop registers.
+* F programs call ``OD_FP_INIT`` first: ``mstatus.FS`` resets to Off, where every F instruction
+  is illegal, so it sets FS to Initial, then clears ``fcsr`` and every FPR (the FPR file is not
+  reset; the model starts at zero). The QEMU image of a program (``sw/npu-qemu``, built with
+  ``OD_QEMU_USER``) has a 4-byte no-op in place of that ``mstatus`` write: QEMU's user mode
+  cannot write ``mstatus`` and runs with the FP state on; every address of the two images is
+  the same. The F checks of ``od_test.h`` (``ft1``, ``ft2``, ``ft3``, ``ftcmp``, ``ftcvtw``,
+  ``ftcvts``, ``ftcls``, ``check_f``, ``check_fflags``) run one instruction on bit patterns and
+  compare its result and the flags it raised with hand-worked values; ``od_fp_test.h`` names
+  the special values.
+* The programs are assembled with ``-march=rv32imfc_zicsr_zifencei -mabi=ilp32f`` (the
+  product's ISA), so F instructions and their compressed forms assemble in every program. C
+  programs (``cases/NAME.c``) are compiled with ``-O2 -ffreestanding -fno-math-errno`` and no
+  library; their ``main`` is a few lines of file-scope assembly that turn the FP state on and
+  clear the FPRs (as ``OD_FP_INIT``) before the C code runs.
 * ``elf2img.py`` writes ``PREFIX.itcm.hex``, ``PREFIX.xdtcm.hex`` and ``PREFIX.ydtcm.hex``
   (``$readmemh`` words relative to the region base); ``riscv64-unknown-elf-nm`` gives the
   addresses of ``tohost`` and ``result``, passed as ``+tohost=`` and ``+result=``.
@@ -112,12 +127,19 @@ Comparison with the reference model
 For every retired record the scoreboard calls ``od_ref_model::step()`` once and compares:
 
 * always: ``pc``, ``raw`` (16-bit instructions in [15:0]), ``rvc``, ``pred_off``, ``trap``,
-  ``intr_before``, every write enable (``gpr_we``, ``gpr2_we``, ``fpr_we``, the ``acc_we``
-  mask, the ``ar_we`` bits, ``sflag_we``, ``csr_we``), both memory access kinds and ``next_pc``;
+  ``intr_before``, every write enable (``gpr_we``, ``gpr2_we``, ``fpr_we``, ``fflags_we``, the
+  ``acc_we`` mask, the ``ar_we`` bits, ``sflag_we``, ``csr_we``), both memory access kinds and
+  ``next_pc``;
 * under their enable: ``trap_cause`` and ``trap_tval`` (when either side traps), register
-  indices and data, accumulator data (one or two values), address-register index and value,
-  the static flag set, CSR number and value, memory address and size, store data masked to the
-  access size, load data after extension.
+  indices and data (FPR writes of FLW and of every FPU instruction with an FPR destination
+  included), the accrued ``fflags`` after each FPU instruction (``fflags_wdata``), accumulator
+  data (one or two values), address-register index and value, the static flag set, CSR number
+  and value, memory address and size, store data masked to the access size, load data after
+  extension.
+
+``mstatus.FS`` changes have no record field: they are compared through every later read of
+``mstatus`` and through the legality of every later F instruction (an F instruction the model
+finds illegal and the design executes, or the reverse, is a ``trap`` mismatch).
 
 A write to x0 counts as no write on both sides. Reads of cycle, mcycle and the event counters
 (and their high halves) are not predictable: the scoreboard passes the value the design wrote to
@@ -302,7 +324,25 @@ Random instruction streams
 ``dv/gen/od_gen.py`` writes an assembly program for a seed name ``PROFILE_N``: the profile
 selects the mix and the whole name fixes the seed. Profiles: ``alu_dense``, ``mem_alias``,
 ``branch_loops`` (user level, also compared with QEMU), ``dsp_mix``, ``dsp_mem``, ``exc_mix``,
-and ``mac_mix``, ``hwloop_mix``, ``fp_mix`` for the units still to come. Streams are dense in
+``mac_mix``, ``hwloop_mix``, and the F profiles ``fp_mix`` (F mixed with the integer, memory,
+SIMD, predication, address-register, dual-load and MAC streams; machine mode), ``fp_exc`` (F
+and integer streams with F exceptions: misaligned and faulting FLW/FSW, reserved static
+rounding modes, DYN under a reserved ``frm``, a trapping load right before FDIV/FSQRT; machine
+mode) and ``fp_user`` (F with the integer and memory streams; user level, also compared with
+QEMU). The F profiles
+set FS and give every FPR a value from a pool of special values (signed zeros, infinities,
+quiet and signaling NaNs, subnormals, the range limits, values next to 1, integers at the
+conversion limits); the F instructions take their FPR operands mostly from the last four FP
+results (define-use at every distance, FMA chains through every operand), use every static
+rounding mode and DYN, rewrite ``frm`` now and then (``fsrmi`` 0 to 4), clear ``fflags`` now
+and then, and read ``fflags`` and ``fcsr`` into GPRs (so the accrued flags are also compared as
+data). New operands come from the pool or are finite values of moderate magnitude; NaN results
+still make up a third to a half of the FPR writes of a stream (they propagate through the
+dependency chains). FLW/FSW go to the X DTCM,
+Y DTCM and ITCM windows and to a stack window (C.FLWSP, C.FSWSP) and through ``s0``/``s1``
+(C.FLW, C.FSW); int/FP moves and conversions carry values both ways. FDIV and FSQRT are rare
+(weight 1 or 2) because each holds the pipeline for 30 cycles. Only ``fp_exc`` uses reserved
+rounding modes. Streams are dense in
 register dependencies; loads and stores hit small windows of X DTCM, Y DTCM and ITCM so that
 they alias; branches go forward over short runs, loops are counted (two deep) and always end;
 address registers run inside modulo windows so that every mode, wrap included, stays inside its
@@ -311,24 +351,39 @@ buffer; exceptions are resumed after the faulting instruction by ``od_skip_handl
 QEMU comparison
 ---------------
 
-Spike is not served by the package registries reachable here; QEMU is (Debian ``qemu-user``),
-and is used as the independent instruction-set simulator. This QEMU (10.0) ships no TCG plugins;
-the per-instruction log comes from user mode: ``qemu-riscv32 -B 0x10000000 -one-insn-per-tb -d
-nochain,cpu``, which prints the PC and all GPRs before every instruction (``-B`` moves the guest
-base so that the program can sit at address 0). The programs run unchanged: crt0 uses no CSR
-and ``od_finish`` ends with the exit system call.
+Spike is not served by the package registries reachable here; QEMU is (Debian ``qemu-user``), and is
+used as the independent instruction-set simulator. This QEMU (10.0.13) ships no TCG plugins; the
+per-instruction log comes from user mode: ``qemu-riscv32 -B 0x10000000 -one-insn-per-tb -d
+nochain,cpu,fpu``, which prints before every instruction the PC, all GPRs, ``fcsr`` and all FPRs
+(the ``fpu`` item adds the last two; ``-B`` moves the guest base so that the program can sit at
+address 0). QEMU's default CPU model has F (and D: it keeps single-precision values NaN-boxed in 64
+bits and reads an unboxed register as the canonical NaN; ``OD_FP_INIT`` writes every FPR before any
+is read, so no unboxed value is ever read). The programs run unchanged, except that the QEMU image
+of a program that calls ``OD_FP_INIT`` has a no-op of the same size in place of the ``mstatus``
+write (see Program flow): crt0 uses no CSR and ``od_finish`` ends with the exit system call.
 
-Compared by ``dv/scripts/qemu_cmp.py``, from the first instruction to the tohost store:
+The commit log (``od_commit_log``, from the retire records of the design or of the model) gives
+per instruction the GPR writes, the FPR write, and ``fcsr`` after every FPU instruction and
+every CSR write of ``fflags``, ``frm`` or ``fcsr``: the log keeps ``frm`` and ``fflags`` from
+those records (``fflags_wdata``, ``csr_wdata``), from 0 at reset. Compared by
+``dv/scripts/qemu_cmp.py``, from the first instruction to the tohost store:
 
 * the PC of every instruction (same sequence);
 * every GPR write in the commit log: QEMU's state after the instruction holds the same value;
-* every GPR whose value QEMU saw change: the commit log wrote it.
+* every GPR whose value QEMU saw change: the commit log wrote it;
+* every FPR write in the commit log: bits [31:0] of QEMU's FPR after the instruction hold the
+  same value; every FPR whose bits [31:0] QEMU saw change: the commit log wrote it (a write of
+  the value the register already held is checked only in the first direction);
+* ``fcsr``: where the log gives it, QEMU's ``fcsr`` after the instruction is equal; where
+  QEMU's ``fcsr`` changed, the log gives it. This compares the accrued flags of every FPU
+  instruction and the dynamic rounding mode in force.
 
-Not compared: memory contents and store data (user mode logs none), CSRs, anything after the
-tohost store, and the initial ``sp`` (QEMU starts with its own stack pointer; crt0 overwrites
-it). Only user-level base-ISA programs take part (flag ``qemu`` in the test list): QEMU user mode
-has no machine mode, no custom instructions or CSRs, and handles misaligned accesses instead of
-trapping. The F extension joins when the FPU is built (``qemu-riscv32 -cpu`` with F).
+Not compared: memory contents and store data (user mode logs none), other CSRs, the upper half
+of QEMU's FPRs, anything after the tohost store, and the initial ``sp`` (QEMU starts with its
+own stack pointer; crt0 overwrites it). Only user-level programs take part (flag ``qemu`` in the
+test list): QEMU user mode has no machine mode, no custom instructions or CSRs, and handles
+misaligned accesses instead of trapping, so ``mstatus.FS``, the reserved rounding modes, the F
+faults, AXI space and the cycle counters are tested against the model only.
 
 What was run
 ------------
@@ -338,3 +393,14 @@ The programs, the generator, ``dv-ref-run`` (every program on the model alone), 
 the design in the tree) were run on the build machine with the targets above. The suite's own
 summary line and the per-test logs in ``build/dv/run`` are the record of a run; tests that fail
 stay in the suite and are listed in the README's known issues with their first mismatch.
+
+With the F extension in the pipeline, ``make dv-test`` ran the whole list (134 runs over both
+configurations, the F programs, the F random streams and ``reset_mid_fp`` included) with no
+failure; ``make dv-qemu`` compared 24 user-level programs (13 base-ISA programs and streams,
+the eight user-level F programs, ``f_c_kernels`` and the two ``fp_user`` streams), the design's
+and the model's commit logs each (48 comparisons), with no difference; ``make dv-ref-run``
+passed every program except ``loop_lb``, whose checks compare event counters that the model
+alone cannot supply (it passes against the design). The figures of ``f_perf_fma``,
+``f_perf_ds`` and ``f_perf_lat`` are in doc/testplan.rst. Not run at the top level: an
+interrupt during FDIV or FSQRT (no interrupt reaches the core yet), and any F test under a
+debug halt.

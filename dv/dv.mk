@@ -6,8 +6,8 @@
 #   make dv-build CFG=npu|sensor  verilate the test bench with the design
 #   make dv-test                run the suite of dv/tests/tests.list in both configurations
 #                               (use make -j); prints 'N passed, N failed', fails on any failure
-#   make dv-qemu                compare base-ISA programs with QEMU: the design's commit log and
-#                               the reference model's
+#   make dv-qemu                compare user-level programs (base ISA and F) with QEMU: the
+#                               design's commit log and the reference model's
 #   make dv-qemu-ref            the same for the reference model alone (no design needed)
 #   make dv-ref-run             run every program on the reference model alone
 #   make dv-cov                 functional coverage of the last suite run (covergroup bins)
@@ -20,8 +20,8 @@ DV_PYTHON    ?= python3
 DV_VERILATOR ?= verilator
 DV_QEMU      ?= qemu-riscv32
 RV_PREFIX    ?= riscv64-unknown-elf-
-DV_MARCH     ?= rv32imc_zicsr_zifencei
-DV_MABI      ?= ilp32
+DV_MARCH     ?= rv32imfc_zicsr_zifencei
+DV_MABI      ?= ilp32f
 CFG          ?= npu
 DV_RTL_F     ?= $(wildcard rtl/*.f)
 RTL_FILES    ?=
@@ -37,7 +37,10 @@ DV_CFLAGS  := -march=$(DV_MARCH) -mabi=$(DV_MABI) -nostdlib -nostartfiles -stati
               -I$(DV_DIR)/sw -L$(DV_DIR)/sw
 DV_SW_DEPS := $(DV_DIR)/sw/crt0.S $(DV_DIR)/sw/od_dsp_asm.h $(DV_DIR)/sw/od_test.h \
               $(DV_DIR)/sw/od_sections.ld $(DV_DIR)/sw/elf2img.py
-DV_CASES   := $(patsubst $(DV_DIR)/tests/cases/%.S,%,$(wildcard $(DV_DIR)/tests/cases/*.S))
+DV_CASES   := $(patsubst $(DV_DIR)/tests/cases/%.S,%,$(wildcard $(DV_DIR)/tests/cases/*.S)) \
+              $(patsubst $(DV_DIR)/tests/cases/%.c,%,$(wildcard $(DV_DIR)/tests/cases/*.c))
+# C test programs: freestanding, no library; float code inline (F), no math errno
+DV_CCFLAGS := -O2 -ffreestanding -fno-math-errno -Wall -Werror
 
 # Memory regions per configuration (od_pkg::OD_CFG_NPU_CONTROL, OD_CFG_SENSOR_HUB)
 DV_REGIONS_npu    := --region itcm:0x0:65536 --region xdtcm:0x20000:65536 \
@@ -77,9 +80,28 @@ $(DV_BUILD)/sw/$(1)/%.elf: $(DV_BUILD)/gen/$(1)/%.S $(DV_SW_DEPS) $(DV_DIR)/sw/o
 	@mkdir -p $$(@D)
 	$(DV_CC) $(DV_CFLAGS) -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< -o $$@
 
+$(DV_BUILD)/sw/$(1)/%.elf: $(DV_DIR)/tests/cases/%.c $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
+	@mkdir -p $$(@D)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CCFLAGS) -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< -o $$@
+
 $(DV_BUILD)/gen/$(1)/%.S: $(DV_DIR)/gen/od_gen.py
 	@mkdir -p $$(@D)
 	$(DV_PYTHON) $(DV_DIR)/gen/od_gen.py --cfg $(1) --seed-name $$* -o $$@
+
+# The QEMU user-mode build of a program: OD_QEMU_USER replaces the machine-mode write that
+# enables the FP state (OD_FP_INIT, mstatus.FS) by a 4-byte no-op, so every address is the same
+$(DV_BUILD)/sw/$(1)-qemu/%.elf: $(DV_DIR)/tests/cases/%.S $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
+	@mkdir -p $$(@D)
+	$(DV_CC) $(DV_CFLAGS) -DOD_QEMU_USER -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< -o $$@
+
+$(DV_BUILD)/sw/$(1)-qemu/%.elf: $(DV_BUILD)/gen/$(1)/%.S $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
+	@mkdir -p $$(@D)
+	$(DV_CC) $(DV_CFLAGS) -DOD_QEMU_USER -T$(DV_DIR)/sw/od_$(1).ld $(DV_DIR)/sw/crt0.S $$< -o $$@
+
+$(DV_BUILD)/sw/$(1)-qemu/%.elf: $(DV_DIR)/tests/cases/%.c $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
+	@mkdir -p $$(@D)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CCFLAGS) -DOD_QEMU_USER -T$(DV_DIR)/sw/od_$(1).ld \
+	  $(DV_DIR)/sw/crt0.S $$< -o $$@
 
 $(DV_BUILD)/sw/$(1)/%.args: $(DV_BUILD)/sw/$(1)/%.elf
 	$(DV_PYTHON) $(DV_DIR)/sw/elf2img.py $$< $$(basename $$@) $(DV_REGIONS_$(1))
@@ -136,13 +158,14 @@ dv-test: $(DV_RESULTS_npu) $(DV_RESULTS_sensor)
 	@$(DV_PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/tests/known_failures.list $^
 
 # ---------------------------------------------------------------------------------------------
-# QEMU comparison (user-level base-ISA programs of the npu configuration)
+# QEMU comparison (user-level programs of the npu configuration, base ISA and F). The 'fpu'
+# log item adds fcsr and the FPRs to the state QEMU prints before every instruction.
 # ---------------------------------------------------------------------------------------------
 DV_QEMU_CMP := $(DV_PYTHON) $(DV_DIR)/scripts/qemu_cmp.py
 
-$(DV_BUILD)/qemu/%.qemu.log: $(DV_BUILD)/sw/npu/%.elf
+$(DV_BUILD)/qemu/%.qemu.log: $(DV_BUILD)/sw/npu-qemu/%.elf
 	@mkdir -p $(@D)
-	@timeout 60 $(DV_QEMU) -B 0x10000000 -one-insn-per-tb -d nochain,cpu -D $@ $< \
+	@timeout 60 $(DV_QEMU) -B 0x10000000 -one-insn-per-tb -d nochain,cpu,fpu -D $@ $< \
 	  || { echo "$<: QEMU run failed"; rm -f $@; exit 1; }
 
 dv-qemu-ref: $(DV_BUILD)/ref_npu/simv \

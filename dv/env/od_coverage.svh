@@ -1,10 +1,11 @@
 // od_coverage: functional coverage of the main path, sampled from retire records (test plan,
-// doc/testplan.rst): instruction class per slot, dual-issue pairings in both slot orders,
-// register hazards by producer and distance (forwarding distance 1/2/3 in retire groups,
-// load-use, dependent neighbours), address-register modes and pointer updates (linear, modulo
-// wrap in both directions, bit-reversed), predication (static and dynamic, true and false),
-// branches and exceptions. Covergroups go to the coverage file (--coverage-user); the same
-// bins are also counted here by name for the summary printed at the end of the test.
+// doc/testplan.rst): instruction class per slot, dual-issue pairings in both slot orders, register
+// hazards by producer and distance (forwarding distance 1/2/3 in retire groups, load-use, dependent
+// neighbours), address-register modes and pointer updates (linear, modulo wrap in both directions,
+// bit-reversed), predication (static and dynamic, true and false), branches, exceptions, and the F
+// extension (operation, rounding mode, each flag raised, class of each FPR result, FPR dependencies
+// by producer and distance). Covergroups go to the coverage file (--coverage-user); the same bins
+// are also counted here by name for the summary printed at the end of the test.
 class od_coverage extends od_retire_listener;
 
   typedef od_instr_info::iclass_e iclass_e;
@@ -25,6 +26,26 @@ class od_coverage extends od_retire_listener;
   localparam int P_MUL  = 2;
   localparam int P_OTH  = 3;
 
+  // F operations (cg_fp)
+  localparam int F_ADD = 0;
+  localparam int F_SUB = 1;
+  localparam int F_MUL = 2;
+  localparam int F_DIV = 3;
+  localparam int F_SQRT = 4;
+  localparam int F_SGNJ = 5;
+  localparam int F_MINMAX = 6;
+  localparam int F_CMP = 7;
+  localparam int F_CLASS = 8;
+  localparam int F_CVT_W = 9;
+  localparam int F_CVT_S = 10;
+  localparam int F_MV_XW = 11;
+  localparam int F_MV_WX = 12;
+  localparam int F_FMA = 13;
+  localparam int F_OTHER = 14;
+  // FPR producers (FPR hazards)
+  localparam int FP_P_FPU = 0;
+  localparam int FP_P_FLW = 1;
+
   // Pointer update kinds
   localparam int U_LINEAR   = 0;
   localparam int U_MOD      = 1;
@@ -40,6 +61,10 @@ class od_coverage extends od_retire_listener;
   longint          lw_seq[32];
   int              lw_kind[32];
   bit [31:0]       shadow_a[8];
+  bit [4:0]        fflags_seen;  // fflags as the records report it
+  // last writer of every FPR: retire group and producer kind (-1: none)
+  longint          fw_group[32];
+  int              fw_kind[32];
 
   // class x slot: code = iclass * 4 + slot (slot 2 = issued alone), one bin per legal
   // combination (values from the order of od_instr_info::iclass_e); classes of slot 0
@@ -85,6 +110,10 @@ class od_coverage extends od_retire_listener;
       bins csr_alone = {34};
       bins system_alone = {38};
       bins fence_alone = {42};
+      bins fp_slot1 = {93};
+      bins fp_alone = {94};
+      bins fpmem_slot0 = {96};
+      bins fpmem_alone = {98};
     }
   endgroup
 
@@ -105,6 +134,14 @@ class od_coverage extends od_retire_listener;
       bins mul_ctl = {G_MUL * 8 + G_CTL};
       bins arc_mul = {G_ARC * 8 + G_MUL};
       bins mul_arc = {G_MUL * 8 + G_ARC};
+      bins alu_fp = {G_ALU * 8 + G_FP};
+      bins fp_alu = {G_FP * 8 + G_ALU};
+      bins mem_fp = {G_MEM * 8 + G_FP};
+      bins fp_mem = {G_FP * 8 + G_MEM};
+      bins ctl_fp = {G_CTL * 8 + G_FP};
+      bins fp_ctl = {G_FP * 8 + G_CTL};
+      bins arc_fp = {G_ARC * 8 + G_FP};
+      bins fp_arc = {G_FP * 8 + G_ARC};
     }
   endgroup
 
@@ -197,6 +234,67 @@ class od_coverage extends od_retire_listener;
     }
   endgroup
 
+  // F extension: operation; rounding mode of the rounding operations (0..4 static, 7 dynamic);
+  // each flag raised (fflags_wdata of a record whose flags grew); class of the FPR result
+  covergroup cg_fp with function sample(int s_op, int s_rm, bit [4:0] s_new, int s_rclass);
+    cp_op: coverpoint s_op {
+      bins add = {F_ADD};
+      bins sub = {F_SUB};
+      bins mul = {F_MUL};
+      bins div = {F_DIV};
+      bins sqrt = {F_SQRT};
+      bins sgnj = {F_SGNJ};
+      bins minmax = {F_MINMAX};
+      bins cmp = {F_CMP};
+      bins fclass = {F_CLASS};
+      bins cvt_w_s = {F_CVT_W};
+      bins cvt_s_w = {F_CVT_S};
+      bins mv_x_w = {F_MV_XW};
+      bins mv_w_x = {F_MV_WX};
+      bins fma = {F_FMA};
+    }
+    cp_rm: coverpoint s_rm {
+      bins rne = {0};
+      bins rtz = {1};
+      bins rdn = {2};
+      bins rup = {3};
+      bins rmm = {4};
+      bins dyn = {7};
+    }
+    cp_nv: coverpoint s_new[4] {bins raised = {1};}
+    cp_dz: coverpoint s_new[3] {bins raised = {1};}
+    cp_of: coverpoint s_new[2] {bins raised = {1};}
+    cp_uf: coverpoint s_new[1] {bins raised = {1};}
+    cp_nx: coverpoint s_new[0] {bins raised = {1};}
+    cp_rclass: coverpoint s_rclass {
+      bins neg_inf = {0};
+      bins neg_normal = {1};
+      bins neg_subnormal = {2};
+      bins neg_zero = {3};
+      bins pos_zero = {4};
+      bins pos_subnormal = {5};
+      bins pos_normal = {6};
+      bins pos_inf = {7};
+      bins snan = {8};
+      bins qnan = {9};
+    }
+  endgroup
+
+  // FPR read after write: producer (FPU, FLW) x distance in retire groups
+  covergroup cg_fp_hazard with function sample(int s_kind, int s_distance);
+    cp_kind: coverpoint s_kind {
+      bins fpu = {FP_P_FPU};
+      bins flw = {FP_P_FLW};
+    }
+    cp_dist: coverpoint s_distance {
+      bins d1 = {1};
+      bins d2 = {2};
+      bins d3 = {3};
+      bins d4 = {4};
+    }
+    x_kind_dist: cross cp_kind, cp_dist;
+  endgroup
+
   function new(od_ref_adapter m);
     ref_m = m;
     cg_class = new;
@@ -207,6 +305,8 @@ class od_coverage extends od_retire_listener;
     cg_pred = new;
     cg_branch = new;
     cg_trap = new;
+    cg_fp = new;
+    cg_fp_hazard = new;
     restart();
   endfunction
 
@@ -218,6 +318,11 @@ class od_coverage extends od_retire_listener;
       lw_kind[i] = P_OTH;
     end
     for (int i = 0; i < 8; i++) shadow_a[i] = 32'd0;
+    for (int i = 0; i < 32; i++) begin
+      fw_group[i] = -1;
+      fw_kind[i] = FP_P_FPU;
+    end
+    fflags_seen = '0;
     grp.delete();
   endfunction
 
@@ -438,8 +543,131 @@ class od_coverage extends od_retire_listener;
          pick(t.rec.next_pc < t.rec.pc, ".backward", ".forward")});
   endfunction
 
+  // IEEE 754 class of a binary32 value in FCLASS bit order (0 -inf ... 9 quiet NaN)
+  static function int fp_class(bit [31:0] v);
+    bit neg;
+    neg = v[31];
+    if (v[30:23] == 8'hff) begin
+      if (v[22:0] == '0) return neg ? 0 : 7;
+      return v[22] ? 9 : 8;
+    end
+    if (v[30:23] == 8'h00) begin
+      if (v[22:0] == '0) return neg ? 3 : 4;
+      return neg ? 2 : 5;
+    end
+    return neg ? 1 : 6;
+  endfunction
+
+  static function int fp_op(bit [31:0] raw);
+    if (raw[6:0] != 7'b1010011) return F_FMA;
+    case (raw[31:27])
+      5'b00000: return F_ADD;
+      5'b00001: return F_SUB;
+      5'b00010: return F_MUL;
+      5'b00011: return F_DIV;
+      5'b01011: return F_SQRT;
+      5'b00100: return F_SGNJ;
+      5'b00101: return F_MINMAX;
+      5'b10100: return F_CMP;
+      5'b11000: return F_CVT_W;
+      5'b11010: return F_CVT_S;
+      5'b11100: return raw[12] ? F_CLASS : F_MV_XW;
+      5'b11110: return F_MV_WX;
+      default: return F_OTHER;
+    endcase
+  endfunction
+
+  static function string fp_op_name(int op);
+    case (op)
+      F_ADD: return "add";
+      F_SUB: return "sub";
+      F_MUL: return "mul";
+      F_DIV: return "div";
+      F_SQRT: return "sqrt";
+      F_SGNJ: return "sgnj";
+      F_MINMAX: return "minmax";
+      F_CMP: return "cmp";
+      F_CLASS: return "class";
+      F_CVT_W: return "cvt_w_s";
+      F_CVT_S: return "cvt_s_w";
+      F_MV_XW: return "mv_x_w";
+      F_MV_WX: return "mv_w_x";
+      F_FMA: return "fma";
+      default: return "other";
+    endcase
+  endfunction
+
+  local function void sample_fp(od_retire_txn t);
+    od_instr_info i;
+    int op;
+    int rm;
+    bit [4:0] raised;
+    int rclass;
+    i = t.info;
+    if (t.rec.trap) return;
+    // FPR reads: rs1, rs2 (and rs3) of FPU instructions, the store data of FSW
+    if (i.iclass inside {od_instr_info::IC_FP, od_instr_info::IC_FPMEM}) begin
+      bit [4:0] fr[3];
+      int n;
+      n = 0;
+      if (i.iclass == od_instr_info::IC_FP && i.raw[6:0] != 7'b1010011) begin
+        fr[0] = i.raw[19:15];
+        fr[1] = i.raw[24:20];
+        fr[2] = i.raw[31:27];
+        n = 3;
+      end else if (i.iclass == od_instr_info::IC_FP) begin
+        // rs1 is a GPR for FCVT.S.W(U) and FMV.W.X; rs2 is an FPR for the two-operand forms
+        if (!(i.raw[31:27] inside {5'b11010, 5'b11110})) begin
+          fr[n] = i.raw[19:15];
+          n++;
+        end
+        if (i.raw[31:27] inside {5'b00000, 5'b00001, 5'b00010, 5'b00011, 5'b00100, 5'b00101,
+                                 5'b10100}) begin
+          fr[n] = i.raw[24:20];
+          n++;
+        end
+      end else if (!i.rvc && i.raw[6:0] == 7'b0100111) begin
+        fr[0] = i.raw[24:20];
+        n = 1;
+      end
+      for (int k = 0; k < n; k++) begin
+        if (fw_group[fr[k]] >= 0) begin
+          longint dg;
+          dg = longint'(t.group) - fw_group[fr[k]];
+          if (dg >= 1 && dg <= 4) begin
+            cg_fp_hazard.sample(fw_kind[fr[k]], int'(dg));
+            hit($sformatf("fp_hazard.%s.d%0d", pick(fw_kind[fr[k]] == FP_P_FLW, "flw", "fpu"),
+                          dg));
+          end
+        end
+      end
+    end
+    if (t.rec.fpr_we) begin
+      fw_group[t.rec.fpr_waddr] = longint'(t.group);
+      fw_kind[t.rec.fpr_waddr] = (i.iclass == od_instr_info::IC_FPMEM) ? FP_P_FLW : FP_P_FPU;
+    end
+    if (t.rec.csr_we && t.rec.csr_addr inside {12'h001, 12'h003}) begin
+      fflags_seen = t.rec.csr_wdata[4:0];
+    end
+    if (i.iclass != od_instr_info::IC_FP || !t.rec.fflags_we) return;
+    op = fp_op(i.raw);
+    rm = (op inside {F_ADD, F_SUB, F_MUL, F_DIV, F_SQRT, F_CVT_W, F_CVT_S, F_FMA}) ?
+         int'(i.raw[14:12]) : 8;
+    raised = t.rec.fflags_wdata & ~fflags_seen;
+    fflags_seen = t.rec.fflags_wdata;
+    rclass = t.rec.fpr_we ? fp_class(t.rec.fpr_wdata) : 10;
+    cg_fp.sample(op, rm, raised, rclass);
+    hit({"fp.", fp_op_name(op)});
+    if (rm != 8) hit($sformatf("fp.%s.rm%0d", fp_op_name(op), rm));
+    for (int b = 0; b < 5; b++) begin
+      if (raised[b]) hit($sformatf("fp.flag%0d", b));
+    end
+    if (rclass != 10) hit($sformatf("fp.result_class%0d", rclass));
+  endfunction
+
   virtual function void write(od_retire_txn t);
     grp.push_back(t);
+    sample_fp(t);
     sample_hazards(t);
     sample_ar(t);
     sample_pred(t);

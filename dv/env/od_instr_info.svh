@@ -151,7 +151,14 @@ class od_instr_info;
           if (!f3[2]) set_rs1(i[19:15]);
         end
       end
-      7'b1010011, 7'b1000011, 7'b1000111, 7'b1001011, 7'b1001111: iclass = IC_FP;
+      7'b1010011: begin
+        iclass = IC_FP;
+        // GPR source: FCVT.S.W(U), FMV.W.X; GPR destination: compares, FCLASS, FMV.X.W,
+        // FCVT.W(U).S
+        if (i[31:27] inside {5'b11010, 5'b11110}) set_rs1(i[19:15]);
+        if (i[31:27] inside {5'b10100, 5'b11000, 5'b11100}) set_rd(i[11:7]);
+      end
+      7'b1000011, 7'b1000111, 7'b1001011, 7'b1001111: iclass = IC_FP;
       7'b0001011: begin
         iclass = IC_SIMD;
         set_rd(i[11:7]);
@@ -266,7 +273,14 @@ class od_instr_info;
         set_rd(rdp);
         set_rs1({2'b01, c[9:7]});
       end
-      5'b00_011, 5'b00_111, 5'b10_011, 5'b10_111: iclass = IC_FPMEM;
+      5'b00_011, 5'b00_111: begin  // c.flw, c.fsw
+        iclass = IC_FPMEM;
+        set_rs1({2'b01, c[9:7]});
+      end
+      5'b10_011, 5'b10_111: begin  // c.flwsp, c.fswsp
+        iclass = IC_FPMEM;
+        set_rs1(5'd2);
+      end
       5'b00_110: begin  // c.sw
         iclass = IC_STORE;
         set_rs1({2'b01, c[9:7]});

@@ -6,9 +6,10 @@ class od_ref_adapter;
   od_ref_pkg::od_ref_model model;
 
   // The BIU is at the top level: data accesses and fetches outside the TCMs and the core-local
-  // region go to AXI space (the AXI slave agent's memory on the design side). No FPU yet.
+  // region go to AXI space (the AXI slave agent's memory on the design side). The F extension is
+  // part of both shipped configurations (RV32IMFC).
   function new(od_pkg::od_cfg_t c, bit [31:0] boot_addr, bit [31:0] hart_id);
-    model = new(c, boot_addr, hart_id, 1'b0, 1'b1, 1'b1);
+    model = new(c, boot_addr, hart_id, 1'b1, 1'b1, 1'b1);
   endfunction
 
   // Whole TCMs, zero where the image has no contents, exactly as the design memories

@@ -22,6 +22,7 @@ class od_retire_fmt;
     if (r.gpr_we) s = {s, $sformatf(" x%0d=%08h", r.gpr_waddr, r.gpr_wdata)};
     if (r.gpr2_we) s = {s, $sformatf(" x%0d=%08h", r.gpr2_waddr, r.gpr2_wdata)};
     if (r.fpr_we) s = {s, $sformatf(" f%0d=%08h", r.fpr_waddr, r.fpr_wdata)};
+    if (r.fflags_we) s = {s, $sformatf(" fflags=%02h", r.fflags_wdata)};
     if (r.acc_we != '0) begin
       s = {s, $sformatf(" acc_we=%04b acc=%010h", r.acc_we, r.acc_wdata[0])};
       if ($countones(r.acc_we) > 1) s = {s, $sformatf(",%010h", r.acc_wdata[1])};

@@ -1,10 +1,11 @@
 // od_scoreboard: steps the reference model once for every retired instruction, rec[0] before
-// rec[1], and compares the whole record: pc, raw bits, rvc, predicated-off, trap, cause and
-// tval, interrupt marker, every GPR/FPR/accumulator/address-register/flag/CSR write, every
-// memory access and the next PC. Fields that only have a meaning under an enable (write data
-// under its write enable, store data under its size) are compared under that enable; a write
-// to x0 is no write. The value the design read is passed to the model as dut_csr_rdata, which
-// the model uses only for reads of counters it cannot predict (cycle, mcycle, event counters).
+// rec[1], and compares the whole record: pc, raw bits, rvc, predicated-off, trap, cause and tval,
+// interrupt marker, every GPR/FPR/accumulator/address-register/flag/CSR write, the accrued fflags
+// of every FPU instruction, every memory access and the next PC. Fields that only have a meaning
+// under an enable (write data under its write enable, store data under its size) are compared under
+// that enable; a write to x0 is no write. The value the design read is passed to the model as
+// dut_csr_rdata, which the model uses only for reads of counters it cannot predict (cycle, mcycle,
+// event counters).
 class od_scoreboard extends od_retire_listener;
 
   localparam int unsigned HISTORY = 8;
@@ -84,6 +85,10 @@ class od_scoreboard extends od_retire_listener;
     if (e.fpr_we && a.fpr_we) begin
       chk(d, "fpr_waddr", 64'(e.fpr_waddr), 64'(a.fpr_waddr), 5);
       chk(d, "fpr_wdata", 64'(e.fpr_wdata), 64'(a.fpr_wdata), 32);
+    end
+    chk(d, "fflags_we", 64'(e.fflags_we), 64'(a.fflags_we), 1);
+    if (e.fflags_we && a.fflags_we) begin
+      chk(d, "fflags_wdata", 64'(e.fflags_wdata), 64'(a.fflags_wdata), 5);
     end
     chk(d, "acc_we", 64'(e.acc_we), 64'(a.acc_we), od_pkg::NUM_ACC);
     if (e.acc_we == a.acc_we) begin

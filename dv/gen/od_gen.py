@@ -19,9 +19,18 @@ What the streams contain:
     they never leave their buffer), bit-reversed walks, dual X/Y loads, CSR reads of DSP state;
   * exception profiles: illegal encodings, ECALL/EBREAK, misaligned and access-fault loads and
     stores, faulting dual loads, all resumed by od_skip_handler;
-  * MAC, hardware-loop and FP instructions when the profile asks for them (not used by the
-    suite until those units exist).
-Profiles marked user-level use no CSR, no extension and no exception: they also run under QEMU.
+  * MAC and hardware-loop instructions when the profile asks for them;
+  * F profiles: every RV32F instruction with static and dynamic rounding modes (frm rewritten
+    now and then), operands drawn from a pool of special values (signed zeros, infinities,
+    quiet and signaling NaNs, subnormals, the range limits, values near 1) and from recent FP
+    results (dense FPR dependencies, FMA chains), FLW/FSW and their compressed forms to the
+    X DTCM, Y DTCM and ITCM windows and the stack, int/FP moves and conversions, reads of
+    fflags/fcsr (the accrued flags are then compared with the model through the destination
+    register); fp_mix mixes them with the integer and DSP streams, fp_exc adds F exceptions
+    (misaligned and faulting FLW/FSW, reserved rounding modes, a trapping load before FDIV or
+    FSQRT), fp_user is user-level.
+Profiles marked user-level use no CSR other than fflags/frm/fcsr, no extension and no
+exception: they also run under QEMU.
 
 Usage: od_gen.py --seed-name alu_dense_1 --cfg npu|sensor -o out.S
        od_gen.py --list   (profiles)
@@ -58,7 +67,17 @@ PROFILES = {
                              'mac': 25, 'acc': 10, 'pred': 4}),
     'hwloop_mix':   (False, {'alu': 20, 'alui': 10, 'mem': 10, 'simd': 10, 'arls': 6,
                              'hwloop': 3, 'br': 2}),
-    'fp_mix':       (False, {'alu': 15, 'alui': 10, 'mem': 8, 'fp': 40, 'fpmem': 10}),
+    'fp_mix':       (False, {'alu': 10, 'alui': 6, 'mul': 2, 'mem': 6, 'br': 3, 'loop': 1,
+                             'simd': 5, 'cmp': 2, 'pred': 3, 'arls': 4, 'dld': 2, 'mac': 3,
+                             'araddi': 2,
+                             'fp': 30, 'fma': 10, 'fpds': 1, 'fpmem': 10, 'fpmv': 8,
+                             'fpcsr': 3}),
+    'fp_exc':       (False, {'alu': 10, 'alui': 6, 'mem': 6, 'br': 2, 'fp': 25, 'fma': 8,
+                             'fpds': 2, 'fpmem': 10, 'fpmv': 8, 'fpcsr': 3, 'exc': 3,
+                             'fpexc': 6}),
+    'fp_user':      (True,  {'alu': 12, 'alui': 8, 'mul': 2, 'mem': 6, 'br': 4, 'loop': 1,
+                             'call': 1, 'fp': 30, 'fma': 12, 'fpds': 1, 'fpmem': 12, 'fpmv': 10,
+                             'fpcsr': 3}),
 }
 
 ALU_RR = ['add', 'sub', 'sll', 'slt', 'sltu', 'xor', 'srl', 'sra', 'or', 'and']
@@ -79,6 +98,18 @@ CMP_RI = ['cmpeqi', 'cmpnei', 'cmplti', 'cmpgei', 'cmpltui', 'cmpgeui']
 FLOG2 = ['fland', 'flor', 'flxor', 'flandn', 'florn']
 MAC = ['macd', 'msud', 'muld', 'macs', 'msus', 'muls', 'macxs', 'macl', 'dotss', 'dotuu',
        'dotsu']
+# F: operations by operand shape, rounding-mode suffixes, and the operand value pool
+FP_RR = ['fadd.s', 'fsub.s', 'fmul.s']
+FP_RR_NORM = ['fsgnj.s', 'fsgnjn.s', 'fsgnjx.s', 'fmin.s', 'fmax.s']
+FP_CMP = ['feq.s', 'flt.s', 'fle.s']
+FP_FMA = ['fmadd.s', 'fmsub.s', 'fnmsub.s', 'fnmadd.s']
+FP_RM = ['rne', 'rtz', 'rdn', 'rup', 'rmm', 'dyn', 'dyn']
+FP_VALUES = [0x00000000, 0x80000000, 0x3f800000, 0xbf800000, 0x40000000, 0x40400000,
+             0x3f000000, 0x7f800000, 0xff800000, 0x7fc00000, 0x7fc12345, 0x7f800001, 0xff800001,
+             0x7f7fffff, 0xff7fffff, 0x00800000, 0x80800000, 0x00000001, 0x80000001,
+             0x007fffff, 0x3f800001, 0x3f7fffff, 0x33800000, 0x4effffff, 0x4f000000, 0xcf000000,
+             0x4f800000, 0x3eaaaaab, 0x00400000, 0x0b800000, 0x5f800000, 0x1f800000]
+NUM_FPR = 32
 DYN_PRED = ['PRED_Z', 'PRED_NZ', 'PRED_S', 'PRED_NS', 'PRED_V', 'PRED_NV', 'PRED_P', 'PRED_NP']
 AR_LD = {'arlb': 1, 'arlbu': 1, 'arlh': 2, 'arlhu': 2, 'arlw': 4}
 AR_ST = {'arsb': 1, 'arsh': 2, 'arsw': 4}
@@ -93,6 +124,7 @@ MOD_LEN = {'npu': [128, 96, 64], 'sensor': [96, 64, 40]}
 # AR roles: 0, 2, 4 in X; 1, 3, 5 in Y; 6 in ITCM; 7 bit-reversed in X
 AR_REGION = {0: 'x', 1: 'y', 2: 'x', 3: 'y', 4: 'x', 5: 'y', 6: 'i', 7: 'x'}
 BITREV_OFF = 0          # 16 words at the start of the X window, aligned to 64
+FP_STACK = 128          # bytes of stack the F profiles reserve for sp-relative FLW/FSW
 N_INSTR = {'npu': 2500, 'sensor': 900}
 
 
@@ -117,6 +149,8 @@ class Gen:
         self.dsp = not self.user
         self.exc = 'exc' in weights
         self.lens = MOD_LEN[cfg]
+        self.fp = 'fp' in weights
+        self.frecent = []
 
     # ---- helpers ---------------------------------------------------------------------------
     def emit(self, s):
@@ -439,31 +473,142 @@ class Gen:
         self.raw(f'{end}:')
         self.loop_depth -= 1
 
+    # ---- F extension -------------------------------------------------------------------------
+    def fdst(self):
+        r = f'f{self.rng.randrange(NUM_FPR)}'
+        self.frecent.append(r)
+        self.frecent = self.frecent[-4:]
+        return r
+
+    def fsrc(self):
+        # dense dependencies: mostly one of the last few FP destinations
+        if self.frecent and self.rng.random() < 0.6:
+            return self.rng.choice(self.frecent)
+        return f'f{self.rng.randrange(NUM_FPR)}'
+
+    def rm(self):
+        return self.rng.choice(FP_RM)
+
+    def fpval(self):
+        # a special value of the pool, or a finite value of moderate magnitude (so that results
+        # stay away from NaN most of the time and every flag keeps being raised)
+        if self.rng.random() < 0.4:
+            return self.rng.choice(FP_VALUES)
+        return ((self.rng.getrandbits(1) << 31) | (self.rng.randint(100, 154) << 23) |
+                self.rng.getrandbits(23))
+
     def g_fp(self):
-        f = [f'f{self.rng.randrange(32)}' for _ in range(4)]
-        op = self.rng.choice(['fadd.s', 'fsub.s', 'fmul.s', 'fmin.s', 'fmax.s', 'fsgnj.s',
-                              'fmadd.s', 'fdiv.s', 'fsqrt.s', 'fcvt.w.s', 'fcvt.s.w',
-                              'fmv.x.w', 'fmv.w.x', 'feq.s', 'flt.s'])
-        if op in ('fmadd.s',):
-            self.emit(f'{op} {f[0]}, {f[1]}, {f[2]}, {f[3]}')
-        elif op == 'fsqrt.s':
-            self.emit(f'{op} {f[0]}, {f[1]}')
-        elif op in ('fcvt.w.s', 'fmv.x.w'):
-            self.emit(f'{op} {self.dst()}, {f[1]}')
-        elif op in ('fcvt.s.w', 'fmv.w.x'):
-            self.emit(f'{op} {f[0]}, {self.src()}')
-        elif op in ('feq.s', 'flt.s'):
-            self.emit(f'{op} {self.dst()}, {f[1]}, {f[2]}')
+        r = self.rng.random()
+        if r < 0.35:
+            op = self.rng.choice(FP_RR)
+            self.emit(f'{op} {self.fdst()}, {self.fsrc()}, {self.fsrc()}, {self.rm()}')
+        elif r < 0.55:
+            op = self.rng.choice(FP_RR_NORM)
+            self.emit(f'{op} {self.fdst()}, {self.fsrc()}, {self.fsrc()}')
+        elif r < 0.7:
+            op = self.rng.choice(FP_CMP)
+            self.emit(f'{op} {self.dst()}, {self.fsrc()}, {self.fsrc()}')
+        elif r < 0.8:
+            self.emit(f'fclass.s {self.dst()}, {self.fsrc()}')
+        elif r < 0.9:
+            op = self.rng.choice(['fcvt.w.s', 'fcvt.wu.s'])
+            self.emit(f'{op} {self.dst()}, {self.fsrc()}, {self.rm()}')
         else:
-            self.emit(f'{op} {f[0]}, {f[1]}, {f[2]}')
+            op = self.rng.choice(['fcvt.s.w', 'fcvt.s.wu'])
+            self.emit(f'{op} {self.fdst()}, {self.src()}, {self.rm()}')
+
+    def g_fma(self):
+        # often a chain: the addend or a multiplicand is the previous FMA result
+        op = self.rng.choice(FP_FMA)
+        a, b, c = self.fsrc(), self.fsrc(), self.fsrc()
+        self.emit(f'{op} {self.fdst()}, {a}, {b}, {c}, {self.rm()}')
+
+    def g_fpds(self):
+        if self.rng.random() < 0.5:
+            self.emit(f'fdiv.s {self.fdst()}, {self.fsrc()}, {self.fsrc()}, {self.rm()}')
+        else:
+            self.emit(f'fsqrt.s {self.fdst()}, {self.fsrc()}, {self.rm()}')
 
     def g_fpmem(self):
-        off = self.rng.randrange(0, 64, 4)
-        base = self.rng.choice(['s8', 's9'])
-        if self.rng.random() < 0.5:
-            self.emit(f'flw f{self.rng.randrange(32)}, {off}({base})')
+        r = self.rng.random()
+        load = self.rng.random() < 0.55
+        if r < 0.25:
+            # stack window: compressible to C.FLWSP / C.FSWSP
+            off = self.rng.randrange(0, FP_STACK, 4)
+            base = 'sp'
+        elif r < 0.4:
+            # s0/s1 point at the X and Y windows here: compressible to C.FLW / C.FSW
+            off = self.rng.randrange(0, 64, 4)
+            base = self.rng.choice(['s0', 's1'])
+            reg = f'f{self.rng.randrange(8, 16)}'
+            win = 'gx' if base == 's0' else 'gy'
+            if load:
+                self.frecent = (self.frecent + [reg])[-4:]
+                self.emit(f'la {base}, {win}\n  flw {reg}, {off}({base})')
+            else:
+                self.emit(f'la {base}, {win}\n  fsw {reg}, {off}({base})')
+            return
         else:
-            self.emit(f'fsw f{self.rng.randrange(32)}, {off}({base})')
+            off, base = self.mem_addr(4)
+        if load:
+            self.emit(f'flw {self.fdst()}, {off}({base})')
+        else:
+            self.emit(f'fsw {self.fsrc()}, {off}({base})')
+
+    def g_fpmv(self):
+        r = self.rng.random()
+        if r < 0.3:
+            self.emit(f'fmv.x.w {self.dst()}, {self.fsrc()}')
+        elif r < 0.5:
+            self.emit(f'fmv.w.x {self.fdst()}, {self.src()}')
+        else:
+            # a special or a moderate value through a GPR
+            v = self.fpval()
+            d = self.dst()
+            self.emit(f'li {d}, 0x{v:08x}\n  fmv.w.x {self.fdst()}, {d}')
+
+    def g_fpexc(self):
+        # F exceptions, resumed after the faulting instruction by od_skip_handler
+        k = self.rng.randrange(6)
+        if k == 0:
+            off, base = self.mem_addr(4, misalign=True)
+            self.emit(f'flw {self.fdst()}, {off}({base})')
+        elif k == 1:
+            off, base = self.mem_addr(4, misalign=True)
+            self.emit(f'fsw {self.fsrc()}, {off}({base})')
+        elif k == 2:
+            op = self.rng.choice(['flw', 'fsw'])
+            f = self.fdst() if op == 'flw' else self.fsrc()
+            self.emit(f'{op} {f}, {self.rng.randrange(0, 256, 4)}(s5)')
+        elif k == 3:
+            # reserved static rounding mode on add, sub, mul or div
+            f7 = self.rng.choice([0x00, 0x04, 0x08, 0x0c])
+            self.emit(f'.insn r 0x53, {self.rng.choice([5, 6])}, {f7}, {self.fdst()}, '
+                      f'{self.fsrc()}, {self.fsrc()}')
+        elif k == 4:
+            # DYN while frm holds a reserved value, then a valid frm again
+            self.emit(f'fsrmi {self.rng.randrange(5, 8)}\n  fmadd.s {self.fdst()}, '
+                      f'{self.fsrc()}, {self.fsrc()}, {self.fsrc()}, dyn\n'
+                      f'  fsrmi {self.rng.randrange(5)}')
+        else:
+            # a trapping load right before a divide or square root (cancel and replay)
+            off, base = self.mem_addr(4, misalign=True)
+            ds = self.rng.choice(['fdiv.s', 'fsqrt.s'])
+            ops = f'{self.fsrc()}, {self.fsrc()}' if ds == 'fdiv.s' else self.fsrc()
+            self.emit(f'lw {self.dst()}, {off}({base})\n  {ds} {self.fdst()}, {ops}')
+
+    def g_fpcsr(self):
+        r = self.rng.random()
+        if r < 0.3:
+            self.emit(f'frflags {self.dst()}')
+        elif r < 0.45:
+            self.emit(f'frcsr {self.dst()}')
+        elif r < 0.65:
+            self.emit('csrwi fflags, 0')
+        elif r < 0.8:
+            self.emit(f'fsrmi {self.rng.randrange(5)}')
+        else:
+            self.emit(f'fsflags {self.dst()}, {self.src()}')
 
     # ---- program ------------------------------------------------------------------------------
     def one(self):
@@ -506,13 +651,26 @@ class Gen:
             lines.append('  OD_TRAP_INIT od_skip_handler')
             lines.append('  li s5, 0x00040000')
         lines += ['  la s7, gi', '  la s8, gx', '  la s9, gy', '  li s6, 0'] + ar_lines
+        if self.fp:
+            # FS on, fcsr and every FPR cleared, then every FPR given a value of the pool and the
+            # stack window written (the design resets neither the FPRs nor memory)
+            lines += ['  OD_FP_INIT', f'  addi sp, sp, -{FP_STACK}']
+            for k in range(0, FP_STACK, 4):
+                lines.append(f'  sw zero, {k}(sp)')
+            for k in range(NUM_FPR):
+                v = self.fpval()
+                lines += [f'  li t0, 0x{v:08x}', f'  fmv.w.x f{k}, t0']
+            lines.append(f'  fsrmi {self.rng.randrange(5)}')
         for r in POOL:
             lines.append(f'  li {r}, {self.value()}')
         return lines
 
     def epilogue(self):
         self.flush_labels()
-        lines = ['  OD_PASS', '']
+        lines = []
+        if self.fp:
+            lines.append(f'  addi sp, sp, {FP_STACK}')
+        lines += ['  OD_PASS', '']
         # leaf functions: no ra/sp writes, return through ra
         for k in range(4):
             lines.append(f'.Lleaf{k}:')
@@ -540,8 +698,6 @@ class Gen:
                 self.g_idx()
         tail = self.epilogue()
         text = '\n'.join(head + self.out + tail) + '\n'
-        if self.prof == 'fp_mix':
-            text = text.replace('  .text\n', '  .text\n  .option arch, +f\n', 1)
         return text
 
 

@@ -32,6 +32,7 @@ Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg) {
     lp_count_[i] = 0;
   }
   mstatus_ = MSTATUS_MPP;  // MPP = M, MIE = MPIE = 0 (doc/registers.rst, reset state)
+  fs_ = FS_OFF;            // FS resets to Off
   mie_ = 0;
   mtvec_ = 0;
   mscratch_ = 0;

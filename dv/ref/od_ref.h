@@ -76,6 +76,8 @@ struct Retire {
   bool fpr_we;
   uint8_t fpr_waddr;
   uint32_t fpr_wdata;
+  bool fflags_we;        // a committed FPU instruction (OP-FP, fused multiply-add)
+  uint8_t fflags_wdata;  // the whole fflags after its flags were or'ed in
   uint8_t acc_we;         // mask over the four accumulators
   uint64_t acc_wdata[2];  // 40-bit values; [0] lower written index, [1] upper
   uint8_t ar_we;          // bit i: ar_idx[i]/ar_wdata[i] valid
@@ -172,6 +174,7 @@ Result compute(Op op, uint32_t a, uint32_t b, uint32_t c, unsigned rm);
 class Model {
  public:
   enum Priv : uint8_t { PRIV_U = 0, PRIV_M = 3 };
+  enum Fs : uint8_t { FS_OFF = 0, FS_INITIAL = 1, FS_CLEAN = 2, FS_DIRTY = 3 };
 
   explicit Model(const Config& cfg);
 
@@ -247,7 +250,9 @@ class Model {
   void exec_op_fp(uint32_t in);
   void exec_fma(uint32_t in);
   int fp_rm(uint32_t in) const;  // rounding mode of the rm field (dynamic: frm), -1 reserved
+  bool fp_enabled() const { return cfg_.has_fpu && fs_ != FS_OFF; }  // F legal (FS not Off)
   void wr_fpr(unsigned rd, uint32_t v);
+  void fpu_done(uint8_t flags);  // accrues the flags of an FPU instruction, records, dirties FS
 
   // od_ref_csr.cc
   void exec_csr(uint32_t in);
@@ -299,7 +304,8 @@ class Model {
   uint32_t lp_start_[2];
   uint32_t lp_end_[2];
   uint32_t lp_count_[2];
-  uint32_t mstatus_;
+  uint32_t mstatus_;  // MIE, MPIE, MPP (FS is fs_)
+  uint32_t fs_;       // mstatus.FS: 0 Off, 1 Initial, 2 Clean, 3 Dirty (0 without the FPU)
   uint32_t mie_;
   uint32_t mtvec_;
   uint32_t mscratch_;

@@ -72,7 +72,8 @@ uint32_t Model::csr(uint16_t a) const {
     case CSR_FFLAGS: return cfg_.has_fpu ? fflags_ : 0u;
     case CSR_FRM: return cfg_.has_fpu ? frm_ : 0u;
     case CSR_FCSR: return cfg_.has_fpu ? ((frm_ << 5) | fflags_) : 0u;
-    case CSR_MSTATUS: return mstatus_;
+    case CSR_MSTATUS:
+      return mstatus_ | (fs_ << MSTATUS_FS_SHIFT) | ((fs_ == FS_DIRTY) ? MSTATUS_SD : 0u);
     case CSR_MISA: {
       uint32_t m = (1u << 30) | (1u << 8) | (1u << 12) | (1u << 2) | (1u << 20) | (1u << 23);
       if (cfg_.has_fpu) m |= 1u << 5;
@@ -146,7 +147,10 @@ uint32_t Model::csr_write(uint16_t a, uint32_t v) {
       uint32_t mpp = bits(v, 12, 11);
       if (mpp != 3) mpp = 0;  // 01 and 10 (no S or H mode) give U
       mstatus_ = (v & (MSTATUS_MIE | MSTATUS_MPIE)) | (mpp << MSTATUS_MPP_SHIFT);
-      return mstatus_;
+      // FS takes all four values as written (the write itself does not set Dirty); SD is
+      // read-only. Without the FPU, FS reads 0.
+      if (cfg_.has_fpu) fs_ = bits(v, 14, 13);
+      return csr(a);
     }
     case CSR_MIE: mie_ = v & MIE_MASK; return mie_;
     case CSR_MTVEC: mtvec_ = v & ~3u; return mtvec_;
@@ -238,8 +242,11 @@ void Model::exec_csr(uint32_t in) {
   const unsigned op = f3 & 3u;  // 1 RW, 2 RS, 3 RC
   const uint32_t src = (f3 & 4u) ? rs1 : x_[rs1];
   const bool wr = (op == 1) || rs1 != 0;
-  if (!csr_exists(a) || bits(a, 9, 8) > static_cast<uint32_t>(priv_) ||
-      (wr && bits(a, 11, 10) == 3) || (priv_ == PRIV_U && csr_counter_blocked(a))) {
+  const bool fp_csr = a == CSR_FFLAGS || a == CSR_FRM || a == CSR_FCSR;
+  // The FP CSRs are illegal while FS is Off, reads included.
+  if (!csr_exists(a) || (fp_csr && fs_ == FS_OFF) ||
+      bits(a, 9, 8) > static_cast<uint32_t>(priv_) || (wr && bits(a, 11, 10) == 3) ||
+      (priv_ == PRIV_U && csr_counter_blocked(a))) {
     illegal();
     return;
   }
@@ -252,6 +259,7 @@ void Model::exec_csr(uint32_t in) {
     r_.csr_we = true;
     r_.csr_addr = a;
     r_.csr_wdata = csr_write(a, nv);
+    if (fp_csr) fs_ = FS_DIRTY;  // a committed write of an FP CSR dirties the FP state
   }
 }
 

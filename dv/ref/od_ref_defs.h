@@ -126,7 +126,9 @@ enum : uint32_t {
   MSTATUS_MIE = 1u << 3,
   MSTATUS_MPIE = 1u << 7,
   MSTATUS_MPP_SHIFT = 11,
-  MSTATUS_MPP = 3u << 11
+  MSTATUS_MPP = 3u << 11,
+  MSTATUS_FS_SHIFT = 13,
+  MSTATUS_SD = 1u << 31
 };
 
 constexpr uint32_t MIE_MASK = 0x888u;          // MSIE, MTIE, MEIE

@@ -90,6 +90,8 @@ unsigned od_ref_get_gpr2_wdata(void* h) { return r(h).gpr2_wdata; }
 unsigned od_ref_get_fpr_we(void* h) { return r(h).fpr_we; }
 unsigned od_ref_get_fpr_waddr(void* h) { return r(h).fpr_waddr; }
 unsigned od_ref_get_fpr_wdata(void* h) { return r(h).fpr_wdata; }
+unsigned od_ref_get_fflags_we(void* h) { return r(h).fflags_we; }
+unsigned od_ref_get_fflags_wdata(void* h) { return r(h).fflags_wdata; }
 unsigned od_ref_get_acc_we(void* h) { return r(h).acc_we; }
 unsigned od_ref_get_acc_wdata_lo(void* h, unsigned i) {
   return static_cast<unsigned>(r(h).acc_wdata[idx2(i)]);

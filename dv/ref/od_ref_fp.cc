@@ -478,8 +478,18 @@ void Model::wr_fpr(unsigned rd, uint32_t v) {
   r_.fpr_wdata = v;
 }
 
+// Every FPU instruction that executes (OP-FP and the fused forms, whatever its destination and
+// whether or not it raises a flag) accrues its flags, reports the whole fflags after them in
+// the retire record, and sets FS to Dirty.
+void Model::fpu_done(uint8_t flags) {
+  fflags_ |= flags;
+  r_.fflags_we = true;
+  r_.fflags_wdata = static_cast<uint8_t>(fflags_);
+  fs_ = FS_DIRTY;
+}
+
 void Model::exec_load_fp(uint32_t in) {
-  if (!cfg_.has_fpu || f_funct3(in) != 2) {
+  if (!fp_enabled() || f_funct3(in) != 2) {
     illegal();
     return;
   }
@@ -492,10 +502,12 @@ void Model::exec_load_fp(uint32_t in) {
   const uint32_t v = mem_.read(addr, 4);
   rec_mem(0, MEMK_LOAD, addr, 4, 0, v);
   wr_fpr(f_rd(in), v);
+  fs_ = FS_DIRTY;
 }
 
+// FSW reads the FP state only: FS is left as it is.
 void Model::exec_store_fp(uint32_t in) {
-  if (!cfg_.has_fpu || f_funct3(in) != 2) {
+  if (!fp_enabled() || f_funct3(in) != 2) {
     illegal();
     return;
   }
@@ -513,9 +525,9 @@ void Model::exec_store_fp(uint32_t in) {
 
 // OP-FP with fmt = S. funct5 [31:27] selects the operation; rs2 [24:20] is a sub-operation or
 // must be 0 for the one-operand forms; funct3 is rm or a sub-operation. The accrued flags are
-// or'ed into fflags; that update has no retire-record field.
+// or'ed into fflags and reported in fflags_we/fflags_wdata.
 void Model::exec_op_fp(uint32_t in) {
-  if (!cfg_.has_fpu || f_funct2(in) != 0) {
+  if (!fp_enabled() || f_funct2(in) != 0) {
     illegal();
     return;
   }
@@ -588,6 +600,7 @@ void Model::exec_op_fp(uint32_t in) {
       }
       if (f3 == 0) {
         wr_gpr(f_rd(in), f_[f_rs1(in)], false);
+        fpu_done(0);
         return;
       }
       op = fp::OP_CLASS;
@@ -599,6 +612,7 @@ void Model::exec_op_fp(uint32_t in) {
         return;
       }
       wr_fpr(f_rd(in), x_[f_rs1(in)]);
+      fpu_done(0);
       return;
     default:
       illegal();
@@ -618,7 +632,7 @@ void Model::exec_op_fp(uint32_t in) {
   const uint32_t a = int_src ? x_[f_rs1(in)] : f_[f_rs1(in)];
   const uint32_t b = unary ? 0u : f_[rs2];
   const fp::Result res = fp::compute(op, a, b, 0, rm);
-  fflags_ |= res.flags;
+  fpu_done(res.flags);
   if (dest == DEST_GPR) {
     wr_gpr(f_rd(in), res.value, false);
   } else {
@@ -628,7 +642,7 @@ void Model::exec_op_fp(uint32_t in) {
 
 // FMADD.S, FMSUB.S, FNMSUB.S, FNMADD.S (R4 format: rs3 [31:27], fmt [26:25] = S).
 void Model::exec_fma(uint32_t in) {
-  if (!cfg_.has_fpu || f_funct2(in) != 0) {
+  if (!fp_enabled() || f_funct2(in) != 0) {
     illegal();
     return;
   }
@@ -646,7 +660,7 @@ void Model::exec_fma(uint32_t in) {
   }
   const fp::Result res = fp::compute(op, f_[f_rs1(in)], f_[f_rs2(in)], f_[bits(in, 31, 27)],
                                      static_cast<unsigned>(rm));
-  fflags_ |= res.flags;
+  fpu_done(res.flags);
   wr_fpr(f_rd(in), res.value);
 }
 

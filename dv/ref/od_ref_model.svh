@@ -85,6 +85,8 @@ class od_ref_model;
     r.fpr_we = 1'(od_ref_get_fpr_we(h));
     r.fpr_waddr = od_pkg::reg_idx_t'(od_ref_get_fpr_waddr(h));
     r.fpr_wdata = od_ref_get_fpr_wdata(h);
+    r.fflags_we = 1'(od_ref_get_fflags_we(h));
+    r.fflags_wdata = 5'(od_ref_get_fflags_wdata(h));
     r.acc_we = od_pkg::NUM_ACC'(od_ref_get_acc_we(h));
     for (int unsigned i = 0; i < 2; i++) begin
       r.acc_wdata[i] = {8'(od_ref_get_acc_wdata_hi(h, i)), od_ref_get_acc_wdata_lo(h, i)};

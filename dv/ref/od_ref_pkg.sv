@@ -71,6 +71,8 @@ package od_ref_pkg;
   import "DPI-C" function int unsigned od_ref_get_fpr_we(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_fpr_waddr(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_fpr_wdata(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_fflags_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_fflags_wdata(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_acc_we(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_acc_wdata_lo(
     input chandle h,

@@ -3,9 +3,9 @@
 
 tests.list, one test a line ('#' starts a comment, a trailing backslash continues the line):
     name  program  configs  max_cycles  flags  [plusargs...]
-  program   file stem in dv/tests/cases (NAME.S), or gen:SEED for a generated stream
+  program   file stem in dv/tests/cases (NAME.S or NAME.c), or gen:SEED for a generated stream
   configs   comma list of npu, sensor
-  flags     '-' or a comma list: qemu (user-level base-ISA program, compared with QEMU)
+  flags     '-' or a comma list: qemu (user-level program, base ISA or F, compared with QEMU)
   plusargs  passed to the simulation (+test=reset, +result_max=N, ...)
 
 Usage: dv_tests.py mk LIST OUT.mk   (rules for dv.mk)

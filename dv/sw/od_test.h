@@ -13,6 +13,18 @@
  *   OD_MAC_INIT              the same for the accumulators (MAC programs)
  *   OD_LOOP_INIT             the same for the hardware-loop registers (loop programs; the
  *                            counts are control state and reset to zero)
+ *   OD_FP_INIT               enable the FP state (mstatus.FS = Initial; it resets to Off, where
+ *                            every F instruction is illegal), clear fcsr and every FPR (the
+ *                            design does not reset the FPRs, the model starts them at 0). Built
+ *                            with OD_QEMU_USER (the QEMU user-mode image), the mstatus write is
+ *                            a 4-byte no-op: QEMU's user mode runs with the FP state on, and
+ *                            every address stays the same as in the design's image
+ *   fli freg, value          freg = the bit pattern value (uses t5)
+ *   check_f freg, value, code  fail with code unless freg holds the bit pattern (uses t5, t6)
+ *   check_fflags value, code  fail with code unless fflags == value; clears fflags (t5, t6)
+ *   ft1/ft2/ft3/ft2n/ftcmp/ftcvtw/ftcvts/ftcls  one F instruction on bit patterns, its result
+ *                            and its flags checked (f1, f2, f4 operands, f3 result, a1/a2
+ *                            integers); the failure code counts up from 1 per check (symbol tc)
  *   OD_TRAP_INIT label       mtvec = label
  *   OD_SKIP_HANDLER          defines od_skip_handler: counts traps, records the last mcause,
  *                            mtval and mepc in od_trap_rec, and resumes after the trapping
@@ -85,6 +97,137 @@
   csrw CSR_LP1START, zero
   csrw CSR_LP1END, zero
 .endm
+
+.macro OD_FP_INIT
+  li t0, 0x2000           /* mstatus.FS = 01 (Initial) */
+#ifdef OD_QEMU_USER
+  .option push
+  .option norvc
+  nop
+  .option pop
+#else
+  csrs mstatus, t0
+#endif
+  .irp n, 0,1,2,3,4,5,6,7,8,9,10,11,12,13,14,15,16,17,18,19,20,21,22,23,24,25,26,27,28,29,30,31
+  fmv.w.x f\n, zero
+  .endr
+  csrw fcsr, zero
+  li t0, 0
+.endm
+
+.macro fli freg, value
+  li t5, \value
+  fmv.w.x \freg, t5
+.endm
+
+.macro check_f freg, value, code
+  fmv.x.w t5, \freg
+  li t6, \value
+  beq t5, t6, 99f
+  li a0, \code
+  j od_finish
+99:
+.endm
+
+.macro check_fflags value, code
+  csrrw t5, fflags, zero
+  li t6, \value
+  beq t5, t6, 99f
+  li a0, \code
+  j od_finish
+99:
+.endm
+
+/* Directed F checks. Each takes operands as bit patterns and checks the result bits and the
+   flags the instruction raised (fflags is cleared by each check); the failure code is the
+   running count tc (set tc to 0 first with OD_FT_BEGIN). */
+.macro OD_FT_BEGIN base=0
+  .set tc, \base
+.endm
+
+/* f3 = op(f1) with rounding mode rm */
+.macro ft1 op, rm, a, res, fl
+  .set tc, tc + 1
+  fli f1, \a
+  \op f3, f1, \rm
+  check_f f3, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* f3 = op(f1, f2) with rounding mode rm */
+.macro ft2 op, rm, a, b, res, fl
+  .set tc, tc + 1
+  fli f1, \a
+  fli f2, \b
+  \op f3, f1, f2, \rm
+  check_f f3, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* f3 = op(f1, f2) without a rounding mode (sign injection, min, max) */
+.macro ft2n op, a, b, res, fl
+  .set tc, tc + 1
+  fli f1, \a
+  fli f2, \b
+  \op f3, f1, f2
+  check_f f3, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* f3 = op(f1, f2, f4) with rounding mode rm (fused multiply-add family) */
+.macro ft3 op, rm, a, b, c, res, fl
+  .set tc, tc + 1
+  fli f1, \a
+  fli f2, \b
+  fli f4, \c
+  \op f3, f1, f2, f4, \rm
+  check_f f3, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* a1 = op(f1, f2): compares */
+.macro ftcmp op, a, b, res, fl
+  .set tc, tc + 1
+  fli f1, \a
+  fli f2, \b
+  \op a1, f1, f2
+  check_eq a1, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* a1 = fcvt.w[u].s(f1) with rounding mode rm */
+.macro ftcvtw op, rm, a, res, fl
+  .set tc, tc + 1
+  fli f1, \a
+  \op a1, f1, \rm
+  check_eq a1, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* f3 = fcvt.s.w[u](a2) with rounding mode rm */
+.macro ftcvts op, rm, i, res, fl
+  .set tc, tc + 1
+  li a2, \i
+  \op f3, a2, \rm
+  check_f f3, \res, tc
+  check_fflags \fl, tc
+.endm
+
+/* a1 = fclass.s(f1) */
+.macro ftcls a, res
+  .set tc, tc + 1
+  fli f1, \a
+  fclass.s a1, f1
+  check_eq a1, \res, tc
+  check_fflags 0, tc
+.endm
+
+/* fflags bits */
+#define FNX 1
+#define FUF 2
+#define FOF 4
+#define FDZ 8
+#define FNV 16
 
 .macro OD_TRAP_INIT label
   la t0, \label

@@ -97,6 +97,12 @@ constexpr uint32_t csrrc(unsigned rd, unsigned csr, unsigned rs1) {
 constexpr uint32_t csrrwi(unsigned rd, unsigned csr, unsigned z) {
   return (csr << 20) | (z << 15) | (5u << 12) | (rd << 7) | 0x73u;
 }
+constexpr uint32_t csrrsi(unsigned rd, unsigned csr, unsigned z) {
+  return (csr << 20) | (z << 15) | (6u << 12) | (rd << 7) | 0x73u;
+}
+constexpr uint32_t csrrci(unsigned rd, unsigned csr, unsigned z) {
+  return (csr << 20) | (z << 15) | (7u << 12) | (rd << 7) | 0x73u;
+}
 constexpr uint32_t csrr(unsigned rd, unsigned csr) { return csrrs(rd, csr, 0); }
 constexpr uint32_t csrw(unsigned csr, unsigned rs1) { return csrrw(0, csr, rs1); }
 constexpr uint32_t ECALL = 0x00000073u;
@@ -208,7 +214,11 @@ od_ref::Config npu_cfg();
 struct Rig {
   od_ref::Model m;
   uint32_t at = 0;  // next program address
-  explicit Rig(const od_ref::Config& c = npu_cfg()) : m(c) {}
+  // With the FPU, FS is set to Initial (it resets to Off, where every F instruction is
+  // illegal); the mstatus.FS cases set it themselves.
+  explicit Rig(const od_ref::Config& c = npu_cfg()) : m(c) {
+    if (c.has_fpu) m.set_csr(0x300, (3u << 11) | (1u << 13));
+  }
   void put32(uint32_t addr, uint32_t v) {
     for (unsigned k = 0; k < 4; ++k) m.write_byte(addr + k, static_cast<uint8_t>(v >> (8 * k)));
   }

@@ -632,7 +632,7 @@ TEST_CASE(fp_fflags_accrue_and_csrs) {
   CHECK_EQ(t.m.csr(CSR_FFLAGS), 0x1Fu);
   // The F CSRs are user read/write.
   Rig u(fpu_cfg());
-  u.m.set_csr(0x300, 0);  // MPP = U
+  u.m.set_csr(0x300, 1u << 13);  // MPP = U, FS = Initial
   u.m.set_csr(0x341, 0x10);
   u.op(rv::MRET);
   u.put32(0x10, rv::csrrwi(3, CSR_FRM, 2));
@@ -741,19 +741,174 @@ TEST_CASE(fp_reserved_encodings) {
   }
 }
 
-// mstatus.FS is not implemented: it reads 0, writes to it are ignored, F always executes.
-TEST_CASE(fp_mstatus_fs_absent) {
+// mstatus.FS (doc/registers.rst, Standard CSRs): resets to Off; all four values written as
+// they are; SD = (FS == Dirty), read-only; misa.F.
+TEST_CASE(fp_mstatus_fs_field) {
+  od_ref::Model fresh(fpu_cfg());
+  CHECK_EQ(fresh.csr(0x300), 3u << 11);            // reset: MPP = M, FS = Off, SD = 0
+  CHECK_EQ(fresh.csr(0x301) & (1u << 5), 1u << 5);  // misa.F
   Rig t(fpu_cfg());
-  t.m.set_gpr(5, 0x6000u);  // FS = 11
-  t.op(rv::csrrc(0, 0x300, 5));
-  t.op(opfp(0x00, 2, 1, RNE, 3));
-  t.op(rv::csrrs(0, 0x300, 5));
-  t.op(rv::csrr(6, 0x300));
-  CHECK(!t.step().trap);
-  CHECK(!t.step().trap);
+  const uint32_t vals[] = {0u, 1u, 2u, 3u};
+  for (uint32_t fs : vals) {
+    t.m.set_gpr(5 + fs, (fs << 13) | (1u << 31) | (3u << 11));  // SD written too: ignored
+    t.op(rv::csrrw(0, 0x300, 5 + fs));
+    t.op(rv::csrr(10, 0x300));
+  }
+  for (uint32_t fs : vals) {
+    const od_ref::Retire& w = t.step();
+    CHECK(!w.trap);
+    CHECK_EQ(w.csr_wdata, (fs << 13) | (3u << 11) | (fs == 3 ? (1u << 31) : 0u));
+    const od_ref::Retire& r = t.step();
+    CHECK_EQ(r.gpr_wdata, (fs << 13) | (3u << 11) | (fs == 3 ? (1u << 31) : 0u));
+  }
+  // Without the FPU the field reads 0 whatever is written.
+  Rig u;
+  u.m.set_gpr(5, 3u << 13);
+  u.op(rv::csrrs(6, 0x300, 5));
+  u.op(rv::csrr(7, 0x300));
+  u.step();
+  CHECK_EQ(u.step().gpr_wdata & 0x80006000u, 0u);
+}
+
+// FS = Off: every F instruction (32-bit and compressed) and every access of fflags, frm and
+// fcsr, reads included, is illegal with mtval = the instruction bits; nothing is written and
+// FS stays Off.
+TEST_CASE(fp_mstatus_fs_off_illegal) {
+  const uint32_t insns[] = {
+      opfp(0x00, 2, 1, RNE, 3),            // fadd.s
+      opfp(0x14, 2, 1, 2, 3),              // feq.s (GPR destination)
+      opfp(0x1C, 0, 1, 0, 3),              // fmv.x.w
+      opfp(0x1E, 0, 1, 0, 3),              // fmv.w.x
+      opfp(0x1C, 0, 1, 1, 3),              // fclass.s
+      r4(OPC_FMADD, 4, 2, 1, RNE, 3),      // fmadd.s
+      rv::i(0x004, 2, 2, 5, 0x07),         // flw f5, 4(x2)
+      rv::s(0x008, 5, 2, 2, 0x27),         // fsw f5, 8(x2)
+      rv::csrr(3, 0x001),                  // frflags
+      rv::csrr(3, 0x002),                  // frrm
+      rv::csrr(3, 0x003),                  // frcsr
+      rv::csrrw(0, 0x001, 5),              // fsflags
+      rv::csrrwi(0, 0x002, 1),             // fsrmi
+  };
+  for (uint32_t in : insns) {
+    Rig t(fpu_cfg());
+    t.m.set_csr(0x300, 3u << 11);  // FS = Off
+    t.m.set_csr(0x305, 0x80);
+    t.m.set_gpr(2, 0x00020000u);
+    t.op(in);
+    const od_ref::Retire& r = t.step();
+    CHECK(r.trap);
+    CHECK_EQ(r.trap_cause, 2);
+    CHECK_EQ(r.trap_tval, in);
+    CHECK(!r.fpr_we);
+    CHECK(!r.gpr_we);
+    CHECK_EQ(r.mem[0].kind, 0);
+    CHECK_EQ(t.m.csr(0x300) & 0x6000u, 0u);
+  }
+  const uint32_t cinsns[] = {0x60C0u, 0xE480u, 0xE80Eu, 0x6202u};  // c.flw c.fsw c.fswsp c.flwsp
+  for (uint32_t c : cinsns) {
+    Rig t(fpu_cfg());
+    t.m.set_csr(0x300, 3u << 11);
+    t.m.set_csr(0x305, 0x80);
+    t.m.set_gpr(9, 0x00020000u);
+    t.m.set_gpr(2, 0x00020100u);
+    t.c(c);
+    const od_ref::Retire& r = t.step();
+    CHECK(r.trap);
+    CHECK(r.rvc);
+    CHECK_EQ(r.trap_cause, 2);
+    CHECK_EQ(r.trap_tval, c);
+  }
+}
+
+// FS becomes Dirty when an FPU instruction (any destination), an FLW or a write of an FP CSR
+// commits; FSW, CSR reads and trapping F instructions leave it as it was.
+TEST_CASE(fp_mstatus_fs_dirty) {
+  struct Case {
+    uint32_t insn;
+    bool dirty;
+  };
+  const Case cases[] = {
+      {opfp(0x00, 2, 1, RNE, 3), true},        // fadd.s
+      {opfp(0x14, 2, 1, 2, 3), true},          // feq.s: GPR destination
+      {opfp(0x14, 2, 1, 1, 0), true},          // flt.s x0: no register written
+      {opfp(0x1C, 0, 1, 1, 3), true},          // fclass.s
+      {opfp(0x1C, 0, 1, 0, 3), true},          // fmv.x.w
+      {opfp(0x18, 0, 1, RTZ, 3), true},        // fcvt.w.s
+      {opfp(0x04, 1, 1, 0, 3), true},          // fsgnj.s (no flags)
+      {r4(OPC_FNMADD, 4, 2, 1, RNE, 3), true}, // fnmadd.s
+      {rv::i(0x004, 2, 2, 5, 0x07), true},     // flw
+      {rv::s(0x008, 5, 2, 2, 0x27), false},    // fsw
+      {rv::csrr(3, 0x003), false},             // frcsr
+      {rv::csrrs(3, 0x001, 0), false},         // csrrs with x0: a read
+      {rv::csrrsi(3, 0x002, 0), false},        // csrrsi with 0: a read
+      {rv::csrrw(0, 0x001, 5), true},          // fsflags
+      {rv::csrrs(3, 0x002, 5), true},          // csrrs frm with a source: a write
+      {rv::csrrci(3, 0x003, 1), true},         // csrrci fcsr, 1
+      {opfp(0x00, 2, 1, 5, 3), false},         // rm = 5: illegal, traps
+      {rv::i(0x002, 2, 2, 5, 0x07), false},    // misaligned flw: traps
+  };
+  const uint32_t start_fs[] = {1u, 2u};
+  for (uint32_t fs : start_fs) {
+    for (const Case& k : cases) {
+      Rig t(fpu_cfg());
+      t.m.set_csr(0x300, (3u << 11) | (fs << 13));
+      t.m.set_csr(0x305, 0x80);
+      t.m.set_gpr(2, 0x00020000u);
+      t.m.set_gpr(5, 0u);
+      t.m.set_fpr(1, ONE);
+      t.m.set_fpr(2, TWO);
+      t.m.set_fpr(4, THREE);
+      t.op(k.insn);
+      t.step();
+      const uint32_t want = k.dirty ? 3u : fs;
+      CHECK_EQ((t.m.csr(0x300) >> 13) & 3u, want);
+      CHECK_EQ(t.m.csr(0x300) >> 31, want == 3u ? 1u : 0u);
+    }
+  }
+  // A trap and MRET leave FS unchanged; a CSR write of mstatus sets what it writes.
+  Rig t(fpu_cfg());
+  t.m.set_csr(0x300, (3u << 11) | (2u << 13));
+  t.m.set_csr(0x305, 0x80);
+  t.op(0x00000073u);  // ecall
   t.step();
-  CHECK_EQ(t.step().gpr_wdata & 0x6000u, 0u);
-  CHECK_EQ(t.m.csr(0x301) & (1u << 5), 1u << 5);  // misa.F
+  CHECK_EQ((t.m.csr(0x300) >> 13) & 3u, 2u);
+  t.at = 0x80;
+  t.m.set_csr(0x341, 0x100);
+  t.op(0x30200073u);  // mret
+  t.step();
+  CHECK_EQ(t.m.pc(), 0x100u);
+  CHECK_EQ((t.m.csr(0x300) >> 13) & 3u, 2u);
+}
+
+// The fflags fields of the retire record: fflags_we for every committed FPU instruction
+// (GPR destinations and flagless operations included), with the whole accrued fflags; never for
+// FLW, FSW, CSR instructions or a trapping F instruction.
+TEST_CASE(fp_retire_fflags) {
+  Rig t(fpu_cfg());
+  t.m.set_csr(0x305, 0x80);
+  t.m.set_gpr(2, 0x00020000u);
+  t.m.set_fpr(1, ONE);
+  t.m.set_fpr(2, THREE);
+  t.m.set_fpr(3, SIGNAN);
+  t.op(opfp(0x03, 2, 1, RNE, 4));       // fdiv.s f4, f1, f2: NX
+  t.op(opfp(0x14, 3, 1, 2, 5));         // feq.s x5, f1, f3: NV (signaling operand)
+  t.op(opfp(0x1C, 0, 4, 0, 6));         // fmv.x.w x6, f4: no flag
+  t.op(rv::i(0x000, 2, 2, 7, 0x07));    // flw f7, 0(x2)
+  t.op(rv::s(0x004, 4, 2, 2, 0x27));    // fsw f4, 4(x2)
+  t.op(rv::csrrwi(8, CSR_FFLAGS, 0));   // clear
+  t.op(opfp(0x04, 2, 1, 0, 9));         // fsgnj.s f9, f1, f2: no flag
+  t.op(opfp(0x00, 2, 1, 5, 10));        // rm = 5: illegal
+  const struct {
+    bool we;
+    uint32_t v;
+  } want[] = {{true, NX}, {true, NX | NV}, {true, NX | NV}, {false, 0}, {false, 0},
+              {false, 0}, {true, 0},       {false, 0}};
+  for (const auto& w : want) {
+    const od_ref::Retire& r = t.step();
+    CHECK_EQ(r.fflags_we, w.we);
+    if (w.we) CHECK_EQ(r.fflags_wdata, w.v);
+  }
+  CHECK_EQ(t.m.csr(0x342), 2u);
 }
 
 // The register-write flags of the branch file: an F result in a GPR clears its V flag.

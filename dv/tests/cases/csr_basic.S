@@ -36,10 +36,10 @@ main:
   OD_RESULT a0
   /* identification */
   csrr a0, misa
-  check_eq a0, 0x40901104, 8
+  check_eq a0, 0x40901124, 8
   csrw misa, zero
   csrr a0, misa
-  check_eq a0, 0x40901104, 9
+  check_eq a0, 0x40901124, 9
   csrr a0, mvendorid
   check_eq a0, 0, 10
   csrr a0, marchid
@@ -52,7 +52,7 @@ main:
   li t0, -1
   csrw mstatus, t0
   csrr a0, mstatus
-  check_eq a0, 0x1888, 14
+  check_eq a0, 0x80007888, 14  /* MIE, MPIE, MPP, FS = Dirty and SD */
   li t0, 0x0800           /* MPP = 01 reads as 00 */
   csrw mstatus, t0
   csrr a0, mstatus
