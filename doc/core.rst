@@ -77,10 +77,10 @@ Class enables. ``od_dec_pkg`` has one enable per instruction class with a unit o
 ``DEC_EN_MAC`` (MAC and accumulator operations; set, ``od_mac`` is connected), ``DEC_EN_LOOP``
 (LPSETUP, LPSETUPI; set, ``od_hwloop`` is connected), ``DEC_EN_LBCTL`` (LBCTL, decoded with the
 ``lbctl`` flag and its operation in ``imm[1:0]``; set) and ``DEC_EN_FP`` (the F extension
-including FLW/FSW; clear). The class is decoded completely (fields, slot, sources, destinations, accumulator
+including FLW/FSW; set, ``od_fpu`` is connected through ``od_core_fp``). The class is decoded completely (fields, slot, sources, destinations, accumulator
 sets); while its enable is 0 the instruction is illegal. Setting the enable and connecting the
 unit's E1/E2 ports in ``od_core_ex``/``od_core_wb`` is all a new unit needs from decode; FPRs
-add an ``od_sb_track`` instance to the scoreboard (accumulators need only the predicate rule of
+have a scoreboard of their own, ``od_fp_scoreboard`` (FP side, below; accumulators need only the predicate rule of
 the scoreboard section).
 
 Exceptions found in D (instruction access fault, illegal instruction, ECALL, EBREAK) turn the
@@ -169,8 +169,8 @@ A, operand B and the dynamic predicate register (whose flags travel with its val
 Static flags and address registers need no interlock: every static-flag producer (compare, flag
 logic) has latency 1 and is seen by E1 through the flag overlay below, and address-register
 values are forwarded inside the LSU (pointer updates and ARWR from E2 and W into the AGU);
-within a bundle, the dependency rules above apply. FPRs and the FP flags will join as further
-``od_sb_track`` instances with the FPU.
+within a bundle, the dependency rules above apply. FPRs have their own tracker (FP side,
+below); the FP flags need none (only serializing CSR instructions read them).
 
 Accumulators. Their values need no interlock and no tracker: every MAC-class instruction reads
 its accumulators in E2, where ``od_mac`` forwards the W result of the previous slot-1 instruction
@@ -357,7 +357,9 @@ writes of a loop CSR or ``odlbctl`` refetch their successor. Rebuild: ``rb_valid
 the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
 od_hwloop is the fourth CSR owner of ``od_csr`` (lp0start to lp1count and odlbctl), ``od_trap``
-the fifth (``NumRsp`` = 5: odlevel, odthresh, odssctl, odvtab, odssidx, odssdata). The loop buffer is invalidated by od_hwloop's ``lb_inval_all_o`` (LBCTL, odlbctl) and by
+the fifth (odlevel, odthresh, odssctl, odvtab, odssidx, odssdata), the FPU (``od_core_fp``) the
+sixth (fflags, frm, fcsr; ``NumRsp`` = 6). The loop buffer is invalidated by od_hwloop's
+``lb_inval_all_o`` (LBCTL, odlbctl) and by
 a committing FENCE.I, so that its refetch sees the ITCM as the drained stores left it (also code
 written into the ITCM through the AXI slave, once software executes FENCE.I). The loop buffer's
 hit event is ``HPM_LB_HIT`` (``mhpmcounter4``); fetch counts
@@ -370,10 +372,15 @@ updates, the accumulator writes, the static flags after the write, the CSR write
 accesses (load data after extension, store data masked to its size) and the next PC in program order
 (resolved target of a taken transfer, od_hwloop's next PC otherwise, the trap entry
 ``{mtvec[31:2], 00}`` for a trap, ``od_trap``'s ``mret_next_pc_o`` for MRET: ``mepc`` or the popped
-return PC). The record of a committed CSR write leaves one cycle after the instruction: in that
-cycle E1 and W are empty (the instruction is serializing), the CSR is read back through the E1 read
-port, and the record carries the value after the write as its owner stored it (read-only bits and
-WARL fields applied). The interrupt fields are in the next section.
+return PC), the FPR write and the fflags after an FPU instruction. The record of a committed CSR
+write leaves one cycle after the instruction: in that cycle E1 and W are empty (the instruction is
+serializing), the CSR is read back through the E1 read port, and the record carries the value
+after the write as its owner stored it (read-only bits and WARL fields applied). The bundle is then
+registered once more in ``od_core_retire`` (the FPU writes its FPR result in FW, one cycle after
+W): ``retire_o`` leaves one cycle after the instructions left W (the late records one cycle after
+they are formed), with the FPU's FW value and flags filled in (Interfaces page, Retire interface).
+The interrupt fields are in the next section; they are formed in the W cycle and pass the retire
+register with the rest of the record.
 
 Interrupts
 ----------
@@ -388,8 +395,11 @@ Interrupts
   (``cancel_i``; the divide is replayed after the return, from the return PC), and takes the
   kill into the branch resolution (``resolve``), so neither the mispredict redirect nor the
   predictor update of the E1 branch happens. The LSU's ``kill_e1_i`` is ``flush | irq_kill``, the
-  MAC unit's the slot-1 kill, so both drop their E1 request; the scoreboard drops the E1 ports
-  (``od_sb_track`` and the accumulator E1 mask clear killed ports while E1 is held). E2 and W
+  MAC unit's and the FPU's the slot-1 kill, so all three drop their E1 request (an FDIV or FSQRT
+  in E1 is cancelled like the divide and replayed after the return); the scoreboards drop the E1
+  ports
+  (``od_sb_track``, the accumulator E1 mask and ``od_fp_scoreboard``'s E1 writers clear killed
+  ports while E1 is held). E2 and W
   proceed; they are the *old* instructions whose commit the push waits for.
 * Issue hold: ``issue_hold_o`` (a register) makes E1 look occupied to ``od_issue``, so nothing
   issues and nothing is consumed from the align unit from the take to the push cycle ``p``
@@ -423,6 +433,8 @@ Interrupts
   ``mtval`` 0, next PC the trap entry) and is not counted in ``minstret``; the commit signals of
   the units are left alone for it, since it writes nothing and is no loop end, which keeps
   ``od_trap``'s decode (which depends on od_hwloop's loop refetch) out of a combinational loop.
+  Every record, the held chaining MRET's included, then passes the retire register, so
+  ``retire_o`` shows the marks one cycle after the record was formed.
 
 Entry latency, with the cycle numbers of the trap page: the take in cycle 2, ``REDIR_VECTOR`` in
 F1 in 3, ``vec_done`` in 4, the handler redirect in F1 in 5 (the push is in 5 when E2 and W were
@@ -455,6 +467,58 @@ registers and +483 ps in the divider's; the clock-gate enable latches meet with 
 186,911 cells, 23,076 square micrometres. ``irq_req_i`` is not among the 20 worst paths. The
 sensor-hub configuration was not synthesized with the interrupt logic.
 
+FP side
+-------
+
+The F extension adds an FPR file, an FPR scoreboard and the FPU (Floating-point unit page) to the
+two slots; FP instructions are never predicated and raise no exception after D (their only
+exceptions are illegal instruction and, for FLW/FSW, the LSU faults).
+
+* Slots: the FPU is in slot 1 (every OP-FP and FMADD-family instruction), FLW and FSW are slot-0
+  loads and stores. An FP instruction pairs with a slot-0 instruction in either order (FSW;FMADD,
+  FMADD;FLW, ALU;FADD, FCVT;branch and so on) unless the younger reads or writes an FPR that the
+  older writes, or a GPR by the rules above; FDIV and FSQRT are ``no_pair``. GPR results of the
+  FPU (FEQ/FLT/FLE, FCLASS, FMV.X.W, FCVT.W(U).S) are ``late`` GPR writers of slot 1 (latency 2,
+  from the W result register, like MUL).
+* FPR file ``od_fpr_file`` (in ``od_core_id``): 32 x 32 flops, not reset. Read ports 0 to 2 read
+  ``rs1``/``rs2``/``rs3`` of the bundle's FPU instruction (the older one when both positions hold
+  one: the younger cannot issue with it), port 3 the FSW's store data; the address of each port is
+  a 2:1 choice between the two positions' decoded fields, so an FMA in slot 1 and an FSW in slot 0
+  read in one cycle. Write port 0: an FLW committing at W, with write-through into the D read.
+  Write port 1: the FPU's FW write (data late in the cycle, no write-through). Port 0 wins when
+  both write one register (the FLW is the younger).
+* Scoreboard ``od_fp_scoreboard`` (in ``od_core_id``): FLW writers in E1, E2, W and FPU FPR
+  writers in E1, E2, W (index registers with valid bits that follow the stage control exactly)
+  and in FW (the FPU's registered ``fpr_we``/``fpr_waddr``). Per bundle position the sources a,
+  b and c: a source stalls D while an FLW that writes it is in E1 (load-in-use, one cycle) or an
+  FPU writer is in E1, E2 or W (define-in-use: FPU FPR results have the issue distance 4). Otherwise
+  its one-hot select ``od_fp_sel_t`` names the youngest writer: ``wl`` (an FLW in E2: the slot-0
+  W result register in the next cycle), ``opnd`` (an FLW in W through the write-through, or no
+  writer), ``ff`` (the FPU writer in FW: the FPU's forwarding register in the next cycle). Stage
+  order is age order, so the youngest writer is the one in the earliest stage. The stall uses
+  registered state and the decoded indices only; it joins the GPR stall into ``od_issue``.
+* E1 (``od_core_fp``): the D/E1 register of the FPR operands (slot 1: a, b, c; slot 0: b, the FSW
+  data), the AND-OR forwarding multiplexers over the value read in D, the W result register of
+  slot 0 and the FPU's forwarding register, and the FPU request (operand a is slot 1's forwarded
+  GPR for FCVT.S.W(U) and FMV.W.X). While E1 is held the forwarded values are captured and the
+  selects switch to ``opnd``, as for the GPRs. The FSW data enters the LSU request's ``wdata``.
+* Kill and cancel: the FPU's E1 kill is slot 1's E1 kill (the flush, the interrupt take, the
+  mispredict of an older slot-0 branch), the signal that also cancels the integer divider; a cancelled FDIV/FSQRT is
+  fetched again and restarts (replay). ``kill_e2`` is the flush; the FPU's commit is slot 1's W
+  commit, and an FP instruction that committed completes in FW whatever happens behind it.
+* Structural conflicts: none can arise. Every FPU FPR result has the same latency and one FPU
+  instruction enters E1 per cycle, so FW writes are in order, one per cycle; FLW has its own port;
+  slot-1 GPR results of the FPU use slot 1's W port like MUL. Every FP timing is fixed at issue.
+* W: an FLW commit writes the FPR file; a commit of an FPU instruction or an FLW sets
+  ``mstatus.FS`` to Dirty (``fs_dirty_o`` to ``od_csr``); ``od_csr`` also makes ``fflags``,
+  ``frm``, ``fcsr`` illegal while FS is Off, and decode makes every F instruction illegal then.
+
+Timing of the FP side: the D path gains the 2:1 port-address choice in front of the FPR read
+(about the depth of the GPR read); the issue path gains 5-bit compares of the decoded FPR indices
+with registered indices, beside the GPR late-writer match; the E1 FPR operand path is the AND-OR
+(0.2 ns) in front of the FPU's E1 (Floating-point unit page). The retire register adds no logic
+path but the FW value into its output.
+
 Stage control
 -------------
 
@@ -463,7 +527,8 @@ signal          equation and timing
 ==============  ==============================================================================
 ``stall_w``     ``od_trap.wfi_stall_o`` (a WFI waiting for an interrupt)
 ``stall_e2``    ``stall_w | lsu.e2_hold_o``
-``stall_e1``    ``stall_e2 | lsu.e1_hold_o | div_wait`` (divide in E1, ``done_o`` not yet set)
+``stall_e1``    ``stall_e2 | lsu.e1_hold_o | div_wait | fpu_hold`` (divide in E1, ``done_o`` not
+                yet set; FDIV/FSQRT in E1, the FPU's ``e1_hold_o``)
 ``issue``       D issues only when ``!stall_e1``, so every producer moves exactly one stage when
                 its consumer enters E1 (the forwarding selects assume it)
 ``flush``       ``od_trap.flush_o``: discards D, E1, E2 and the younger W instruction
@@ -620,7 +685,7 @@ port                       dir   type                       meaning
 
 ``irq_id_t`` and ``irq_prio_t`` are ``od_irq_pkg``'s; the type parameters ``reg_req_t`` and
 ``reg_rsp_t`` default to ``od_irq_pkg::od_reg_req_t``/``od_reg_rsp_t`` and go to ``od_lsu``.
-Not yet present: the FPU connections and debug (the loop buffer's debug read port).
+Not yet present: debug (the loop buffer's debug read port).
 
 Verification status
 -------------------
@@ -641,9 +706,10 @@ from a body, an end inside a 32-bit instruction), ``loop_lb`` (loop buffer: a bo
 invalidate through LBCTL and odlbctl, measured with ``mhpmcounter3``/``4``), ``loop_fir`` (the
 64-tap FIR with a zero-overhead inner loop: 2.00 instructions per cycle in the inner loop, no ITCM
 read of the output loop after its first pass, 0.87 cycles per tap for the whole filter, which
-pays a loop setup per output) and the random ``hwloop_mix`` streams on two seeds. Known
-difference: F instructions trap while ``DEC_EN_FP`` is 0, where the reference model already
-executes them.
+pays a loop setup per output) and the random ``hwloop_mix`` streams on two seeds. The F
+programs (the ``f_*`` directed programs and the ``rand_fp_*`` streams, listed on the verification
+pages) run the F extension through this pipeline in both configurations against the reference
+model, and the user-level ones against QEMU.
 
 Interrupts: the interrupt programs of the suite (``irq_*`` and the ``irq_storm_*`` streams, with
 the interrupt agent and its monitor) were run against the RTL of this page in both

@@ -65,7 +65,9 @@ pending bit is ``bus_err_o`` and the bus-error source) and drives the starvation
 three TCM arbiters (``TCMSTARVE``: the write goes to all three ``limit_wr_i``, the read returns
 ``u_itcm_arb.limit_o``). The debug unit is built as a unit but not at the top level:
 ``apb_rsp_o`` answers every access at once with ``PSLVERR`` and ``halted_o`` is 0.
-``retire_o`` is registered: it shows the instructions one cycle after they leave W.
+``retire_o`` is registered: it shows the instructions two cycles after they leave W (``od_core``
+registers the records once, to add the FPU results written one cycle after W, and the port once
+more).
 
 Interrupt controller connections in ``od_dsp_top`` (``irq_*``, ``periph_*``: ports of
 ``u_core``):

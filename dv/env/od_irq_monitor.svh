@@ -25,6 +25,9 @@ class od_irq_monitor;
   localparam int unsigned Hist = 512;       // cycles of D-stage history
   localparam int unsigned Timeout = 400;    // cycles for a return target to reach D
   localparam int unsigned MaxSrc = 128;
+  // cycles from an instruction's W cycle to the cycle its retire record is sampled here: the
+  // core's retire register (the FPU's FW cycle) and the registered retire_o of od_dsp_top
+  localparam longint RetireLag = 2;
   localparam bit [31:0] MretRaw = 32'h3020_0073;
   localparam int KindPop = 0;
   localparam int KindChain = 1;
@@ -71,6 +74,8 @@ class od_irq_monitor;
   longint              run_hist[4][MaxSrc];
   longint              last_busy;
   bit                  prev_kill;
+  bit                  prev_cut;      // a take or an exception in the previous cycle
+  bit                  prev_complete; // complete_o in the previous cycle
   bit                  prev_chain;
   int unsigned         prev_cand_id;
   take_t               takes[$];
@@ -136,6 +141,8 @@ class od_irq_monitor;
     cycle = 0;
     last_busy = -1;
     prev_kill = 1'b0;
+    prev_cut = 1'b0;
+    prev_complete = 1'b0;
     prev_chain = 1'b0;
     prev_cand_id = 0;
     takes.delete();
@@ -289,11 +296,12 @@ class od_irq_monitor;
       end
       return;
     end
-    rt.w = t - 1;
+    rt.w = t - RetireLag;
     rt.target = r.next_pc;
     rt.pc = r.pc;
     rt.id = 32'(r.intr_id);
-    rt.cut = 1'b0;
+    // a take or an exception after the MRET's W cycle and before its record was seen
+    rt.cut = prev_cut;
     found = 1'b0;
     rt.issue = 0;
     for (longint c = rt.w - 1; c > 0 && c > rt.w - longint'(Hist); c--) begin
@@ -308,7 +316,7 @@ class od_irq_monitor;
       return;
     end
     // the MRET's W cycle is a W event for every take whose request came before it (known from
-    // the record, one cycle after W)
+    // the record, RetireLag cycles after W)
     if (rt.w > last_busy) last_busy = rt.w;
     foreach (takes[i]) if (takes[i].start <= rt.w) takes[i].busy = 1'b1;
     if (r.tail_chain) begin
@@ -316,7 +324,8 @@ class od_irq_monitor;
       last_chain_id = 32'(r.intr_id);
       last_chain_w = rt.w;
       chain_first = 1'b1;
-    end else if (vif.irq_complete) begin
+    end else if (prev_complete) begin
+      // complete_o is in the cycle after W, RetireLag - 1 cycles before the record
       rt.kind = KindPop;
     end else begin
       rt.kind = KindExc;
@@ -445,7 +454,7 @@ class od_irq_monitor;
       takes.push_back(tk);
     end
 
-    // retire records (the instructions that left W in the previous cycle)
+    // retire records (the instructions that left W RetireLag cycles ago)
     b = vif.retire;
     for (int s = 0; s < 2; s++) begin
       od_pkg::od_retire_t r;
@@ -469,8 +478,8 @@ class od_irq_monitor;
         if (!is_ctl(r.raw, r.rvc) && r.next_pc != r.pc + (r.rvc ? 32'd2 : 32'd4)) ctx_loop = 1'b1;
       end
     end
-    // a take or an exception before a return target reached D (the MRET of the previous cycle
-    // included, whose record arrived in this one): that return is not bounded
+    // a take or an exception before a return target reached D (the MRET whose record arrived in
+    // this cycle included): that return is not bounded
     if (vif.trap_kill || vif.trap_exc) begin
       foreach (rets[i]) if (rets[i].w < cycle) rets[i].cut = 1'b1;
     end
@@ -480,6 +489,8 @@ class od_irq_monitor;
                vif.trap_chain || chain_first;
     if (busy_now) last_busy = cycle;
     prev_kill = vif.trap_kill;
+    prev_cut = vif.trap_kill || vif.trap_exc;
+    prev_complete = vif.irq_complete;
     prev_chain = vif.trap_mret && vif.trap_chain;
     prev_cand_id = 32'(vif.irq_cand_id);
   endfunction

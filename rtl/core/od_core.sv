@@ -1,17 +1,19 @@
 // od_core: the Omaha-DSP pipeline F1, F2, D, E1, E2, W with two lockstep slots, without memories.
 // Function: od_core_fe (od_fetch F1/F2, od_loop_buffer, od_hwloop) and od_align feed bundles of
-// two instructions to the D stage (od_core_id: decode, issue, scoreboard, register file);
+// two instructions to the D stage (od_core_id: decode, issue, scoreboards, GPR and FPR files);
 // od_core_ex runs E1 (ALUs, branch unit, multiplier, divider, LSU and MAC requests, CSR read,
 // predicates); od_core_wb completes E2, commits at W and forms the retire records; od_lsu
-// (slot 0), od_mac (slot 1), od_branch_file, od_csr and od_trap (traps, interrupt sequences,
-// shadow stack) are the shared units. TCM, BIU, core-local register and interrupt-controller
-// ports are ports of od_core; the memories, arbiters and the controller sit in od_dsp_top.
+// (slot 0), od_mac (slot 1), od_core_fp (od_fpu in slot 1), od_branch_file, od_csr and od_trap
+// (traps, interrupt sequences, shadow stack) are the shared units. TCM, BIU, core-local register
+// and interrupt-controller ports are ports of od_core; the memories, arbiters and the controller
+// sit in od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
-// or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2; D issues only into an
-// E1 that advances and not during an interrupt entry. Every hold is registered-state based. A
-// trap, MRET or refetch at W flushes everything younger (od_trap); a mispredict in E1 flushes
-// the younger slot and D; an interrupt take kills D and E1 only; the registered redirects empty
-// the align unit in the next cycle and rebuild od_hwloop's fetch-side state.
+// or a held W; E1 by the LSU's E1 hold, an unfinished divide, FDIV or FSQRT or a held E2; D
+// issues only into an E1 that advances and not during an interrupt entry. Every hold is
+// registered-state based. A trap, MRET or refetch at W flushes everything younger (od_trap); a
+// mispredict in E1 flushes the younger slot and D; an interrupt take kills D and E1 only (and
+// with E1 a divide, FDIV or FSQRT); the registered redirects empty the align unit in the next
+// cycle and rebuild od_hwloop's fetch-side state.
 // Latency: a mispredict costs three cycles, a load, multiply or extract consumer one interlock
 // cycle; interrupt entry 7 cycles from the synchronized request to the handler in D, return 6.
 // Handshakes: TCM and line-request ports as documented in doc/tcm.rst and doc/fetch.rst.
@@ -124,146 +126,168 @@ module od_core #(
   // Signals between the stages
   // -----------------------------------------------------------------------------------------------
   // stage control
-  logic stall_w;
-  logic stall_e2;
-  logic stall_e1;
-  logic flush;
-  logic mispredict;
-  logic pipe_empty;
-  logic serial_busy;
+  logic                                        stall_w;
+  logic                                        stall_e2;
+  logic                                        stall_e1;
+  logic                                        flush;
+  logic                                        mispredict;
+  logic                                        pipe_empty;
+  logic                                        serial_busy;
   // front end
-  od_redirect_t redirect_trap;
-  od_redirect_t redirect_br;
-  od_bp_update_t bp_update_br;
-  od_bp_update_t bp_update_w;
-  od_bundle_t bundle;
-  logic [1:0] consume;
-  logic itcm_read;
+  od_redirect_t                                redirect_trap;
+  od_redirect_t                                redirect_br;
+  od_bp_update_t                               bp_update_br;
+  od_bp_update_t                               bp_update_w;
+  od_bundle_t                                  bundle;
+  logic                   [          1:0]      consume;
+  logic                                        itcm_read;
   // D/E1
-  logic [NUM_SLOT-1:0] d_valid;
-  od_e1_rec_t [NUM_SLOT-1:0] d_rec;
-  logic ev_dual;
-  logic ev_stall;
+  logic                   [ NUM_SLOT-1:0]      d_valid;
+  od_e1_rec_t             [ NUM_SLOT-1:0]      d_rec;
+  logic                                        ev_dual;
+  logic                                        ev_stall;
   // E1
-  logic [NUM_SLOT-1:0] e1_valid;
-  logic e1_serial;
-  logic [NUM_SLOT-1:0] e1_wr_ok;
-  logic [NUM_SLOT-1:0] e1_kill;
-  logic div_wait;
-  logic mul_valid;
-  word_t mul_result;
+  logic                   [ NUM_SLOT-1:0]      e1_valid;
+  logic                                        e1_serial;
+  logic                   [ NUM_SLOT-1:0]      e1_wr_ok;
+  logic                   [ NUM_SLOT-1:0]      e1_kill;
+  logic                                        div_wait;
+  logic                                        mul_valid;
+  word_t                                       mul_result;
   // E2 and W
-  logic [NUM_SLOT-1:0] e2_valid;
-  od_e2_rec_t [NUM_SLOT-1:0] e2_rec;
-  logic [NUM_SLOT-1:0] w_valid;
-  od_w_rec_t [NUM_SLOT-1:0] w_rec;
-  logic w_serial;
-  logic [2:0] rf_we;
-  reg_idx_t [2:0] rf_waddr;
-  word_t [2:0] rf_wdata;
+  logic                   [ NUM_SLOT-1:0]      e2_valid;
+  od_e2_rec_t             [ NUM_SLOT-1:0]      e2_rec;
+  logic                   [ NUM_SLOT-1:0]      w_valid;
+  od_w_rec_t              [ NUM_SLOT-1:0]      w_rec;
+  logic                                        w_serial;
+  logic                   [          2:0]      rf_we;
+  reg_idx_t               [          2:0]      rf_waddr;
+  word_t                  [          2:0]      rf_wdata;
   // branch file
-  logic [NUM_SLOT-1:0] sf_we;
-  sflag_idx_t [NUM_SLOT-1:0] sf_idx;
-  logic [NUM_SLOT-1:0] sf_val;
-  logic [2:0] df_we;
-  reg_idx_t [2:0] df_waddr;
-  od_dflags_t [2:0] df_flags;
-  logic [NUM_SFLAG-1:0] sflags;
-  reg_idx_t [NUM_SLOT-1:0] pr_idx;
-  od_dflags_t [NUM_SLOT-1:0] pr_dflags;
-  logic [NUM_SLOT-1:0][4:0] pe_pred;
-  logic [NUM_SFLAG-1:0] e1_sflags;
-  od_dflags_t [NUM_SLOT-1:0] pe_dflags;
-  logic [NUM_SLOT-1:0] pe_true;
-  od_flog_op_e [NUM_SLOT-1:0] fl_op;
-  sflag_idx_t [NUM_SLOT-1:0] fl_fs1;
-  sflag_idx_t [NUM_SLOT-1:0] fl_fs2;
-  logic [NUM_SLOT-1:0] fl_result;
+  logic                   [ NUM_SLOT-1:0]      sf_we;
+  sflag_idx_t             [ NUM_SLOT-1:0]      sf_idx;
+  logic                   [ NUM_SLOT-1:0]      sf_val;
+  logic                   [          2:0]      df_we;
+  reg_idx_t               [          2:0]      df_waddr;
+  od_dflags_t             [          2:0]      df_flags;
+  logic                   [NUM_SFLAG-1:0]      sflags;
+  reg_idx_t               [ NUM_SLOT-1:0]      pr_idx;
+  od_dflags_t             [ NUM_SLOT-1:0]      pr_dflags;
+  logic                   [ NUM_SLOT-1:0][4:0] pe_pred;
+  logic                   [NUM_SFLAG-1:0]      e1_sflags;
+  od_dflags_t             [ NUM_SLOT-1:0]      pe_dflags;
+  logic                   [ NUM_SLOT-1:0]      pe_true;
+  od_flog_op_e            [ NUM_SLOT-1:0]      fl_op;
+  sflag_idx_t             [ NUM_SLOT-1:0]      fl_fs1;
+  sflag_idx_t             [ NUM_SLOT-1:0]      fl_fs2;
+  logic                   [ NUM_SLOT-1:0]      fl_result;
   // CSR bus
-  od_csr_rd_req_t csr_rd_req;
-  logic csr_rd_we;
-  word_t csr_rdata;
-  logic csr_illegal;
-  od_csr_rd_rsp_t [4:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap
-  od_csr_wr_t csr_wr;
-  od_csr_rd_req_t csr_rb;
-  logic [1:0] priv;
-  word_t mtvec;
-  word_t mepc;
-  logic irq_wake;
-  logic static_pred;
-  logic [1:0] instret_inc;
+  od_csr_rd_req_t                              csr_rd_req;
+  logic                                        csr_rd_we;
+  word_t                                       csr_rdata;
+  logic                                        csr_illegal;
+  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap, [5] FPU
+  od_csr_rd_rsp_t         [          5:0]      csr_unit_rsp;
+  od_csr_wr_t                                  csr_wr;
+  od_csr_rd_req_t                              csr_rb;
+  logic                   [          1:0]      priv;
+  word_t                                       mtvec;
+  word_t                                       mepc;
+  logic                                        irq_wake;
+  logic                                        static_pred;
+  logic                   [          1:0]      instret_inc;
   // trap unit
-  od_trap_req_t trap_req;
-  logic refetch;
-  word_t refetch_pc;
-  logic trap_enter;
-  word_t trap_mcause;
-  word_t trap_mepc;
-  word_t trap_mtval;
-  logic trap_mret;
-  logic wfi_stall;
+  od_trap_req_t                                trap_req;
+  logic                                        refetch;
+  word_t                                       refetch_pc;
+  logic                                        trap_enter;
+  word_t                                       trap_mcause;
+  word_t                                       trap_mepc;
+  word_t                                       trap_mtval;
+  logic                                        trap_mret;
+  logic                                        wfi_stall;
   // interrupt sequences (od_trap)
-  logic irq_kill;
-  logic issue_hold;
-  logic intr_mark;
-  logic intr_ovf;
-  od_irq_pkg::irq_id_t intr_id;
-  od_irq_pkg::irq_prio_t intr_prio;
-  logic mret_chain;
-  logic mret_ufl;
-  word_t mret_next_pc;
-  logic irq_enter;
-  logic irq_return;
-  logic irq_chain;
-  word_t irq_mepc;
-  word_t irq_mcause;
-  logic [1:0] irq_priv;
-  logic irq_mpie;
-  logic [1:0] irq_mpp;
-  logic mstatus_mie;
-  logic mstatus_mpie;
-  logic [1:0] mstatus_mpp;
-  word_t mcause;
-  logic w_retire;
-  word_t w_next_pc;
-  logic vec_done;
-  logic vec_valid;
-  word_t vec_pc;
+  logic                                        irq_kill;
+  logic                                        issue_hold;
+  logic                                        intr_mark;
+  logic                                        intr_ovf;
+  od_irq_pkg::irq_id_t                         intr_id;
+  od_irq_pkg::irq_prio_t                       intr_prio;
+  logic                                        mret_chain;
+  logic                                        mret_ufl;
+  word_t                                       mret_next_pc;
+  logic                                        irq_enter;
+  logic                                        irq_return;
+  logic                                        irq_chain;
+  word_t                                       irq_mepc;
+  word_t                                       irq_mcause;
+  logic                   [          1:0]      irq_priv;
+  logic                                        irq_mpie;
+  logic                   [          1:0]      irq_mpp;
+  logic                                        mstatus_mie;
+  logic                                        mstatus_mpie;
+  logic                   [          1:0]      mstatus_mpp;
+  word_t                                       mcause;
+  logic                                        w_retire;
+  word_t                                       w_next_pc;
+  logic                                        vec_done;
+  logic                                        vec_valid;
+  word_t                                       vec_pc;
   // DSP context of the shadow stack
-  od_ss_ctx_t ctx;
-  od_ss_ctx_t ctx_rst;
-  logic ctx_restore;
-  logic ctx_clear;
+  od_ss_ctx_t                                  ctx;
+  od_ss_ctx_t                                  ctx_rst;
+  logic                                        ctx_restore;
+  logic                                        ctx_clear;
   // load-store unit
-  od_lsu_req_t lsu_req;
-  od_lsu_rsp_t lsu_rsp;
-  logic lsu_pred_off;
-  logic lsu_e1_hold;
-  logic lsu_e2_hold;
-  logic lsu_commit;
+  od_lsu_req_t                                 lsu_req;
+  od_lsu_rsp_t                                 lsu_rsp;
+  logic                                        lsu_pred_off;
+  logic                                        lsu_e1_hold;
+  logic                                        lsu_e2_hold;
+  logic                                        lsu_commit;
   // MAC unit
-  od_mac_req_t mac_req;
-  logic mac_pred_off;
-  od_dflags_t mac_pr_dflags;
-  logic mac_e2_valid;
-  word_t mac_result;
+  od_mac_req_t                                 mac_req;
+  logic                                        mac_pred_off;
+  od_dflags_t                                  mac_pr_dflags;
+  logic                                        mac_e2_valid;
+  word_t                                       mac_result;
   // z and s of the MAC GPR result are derived from the W value like every GPR result's flags;
   // only v comes from the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  od_dflags_t mac_dflags;
+  od_dflags_t                                  mac_dflags;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_ACC-1:0] mac_acc_we;
-  acc_t [1:0] mac_acc_wdata;
-  logic mac_commit;
-  logic [NUM_ACC-1:0] acc_v;
+  logic                   [  NUM_ACC-1:0]      mac_acc_we;
+  acc_t                   [          1:0]      mac_acc_wdata;
+  logic                                        mac_commit;
+  logic                   [  NUM_ACC-1:0]      acc_v;
+  // FP side
+  logic                                        fs_off;
+  logic                                        fs_dirty;
+  logic                   [          2:0]      frm;
+  logic                   [          4:0]      fflags;
+  od_fp_e1_t              [ NUM_SLOT-1:0]      d_fp;
+  word_t                                       fp_st_data;
+  logic                                        fpu_valid;
+  logic                   [         31:0]      fpu_instr;
+  od_fpu_pkg::od_fpu_op_e                      fpu_op;
+  word_t                                       fpu_gpr_a;
+  logic                                        fpu_hold;
+  logic                                        fpu_e2_gpr;
+  word_t                                       fpu_e2_result;
+  logic                                        fpr_we;
+  reg_idx_t                                    fpr_waddr;
+  word_t                                       fpr_wdata;
+  logic                   [          4:0]      fpr_fflags;
+  logic                                        fl_we;
+  reg_idx_t                                    fl_waddr;
+  word_t                                       fl_wdata;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
   // -----------------------------------------------------------------------------------------------
   assign stall_w = wfi_stall;
   assign stall_e2 = stall_w || lsu_e2_hold;
-  assign stall_e1 = stall_e2 || lsu_e1_hold || div_wait;
+  assign stall_e1 = stall_e2 || lsu_e1_hold || div_wait || fpu_hold;
   assign pipe_empty = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0);
   assign serial_busy = e1_serial || w_serial ||
                        (e2_valid[0] && e2_rec[0].serial) || (e2_valid[1] && e2_rec[1].serial);
@@ -421,8 +445,11 @@ module od_core #(
       .bundle_i     (bundle),
       .consume_o    (consume),
       .umode_i      (priv == 2'b00),
+      .fs_off_i     (fs_off),
+      .frm_i        (frm),
       .e1_hold_i    (stall_e1),
       .e2_hold_i    (stall_e2),
+      .w_hold_i     (stall_w),
       .flush_i      (flush),
       .iss_kill_i   (flush || mispredict || irq_kill),
       .issue_hold_i (issue_hold),
@@ -433,8 +460,15 @@ module od_core #(
       .rf_we_i      (rf_we),
       .rf_waddr_i   (rf_waddr),
       .rf_wdata_i   (rf_wdata),
+      .fl_we_i      (fl_we),
+      .fl_waddr_i   (fl_waddr),
+      .fl_wdata_i   (fl_wdata),
+      .fw_we_i      (fpr_we),
+      .fw_waddr_i   (fpr_waddr),
+      .fw_wdata_i   (fpr_wdata),
       .d_valid_o    (d_valid),
       .d_rec_o      (d_rec),
+      .d_fp_o       (d_fp),
       .ev_dual_o    (ev_dual),
       .ev_stall_o   (ev_stall)
   );
@@ -473,6 +507,11 @@ module od_core #(
       .csr_illegal_i  (csr_illegal),
       .lsu_req_o      (lsu_req),
       .lsu_pred_off_o (lsu_pred_off),
+      .fp_st_data_i   (fp_st_data),
+      .fpu_valid_o    (fpu_valid),
+      .fpu_instr_o    (fpu_instr),
+      .fpu_op_o       (fpu_op),
+      .fpu_gpr_a_o    (fpu_gpr_a),
       .mul_valid_o    (mul_valid),
       .mul_result_o   (mul_result),
       .mac_req_o      (mac_req),
@@ -506,6 +545,8 @@ module od_core #(
       .mac_valid_i     (mac_e2_valid),
       .mac_result_i    (mac_result),
       .mac_v_i         (mac_dflags.v),
+      .fpu_gpr_i       (fpu_e2_gpr),
+      .fpu_result_i    (fpu_e2_result),
       .mac_acc_we_i    (mac_acc_we),
       .mac_acc_wdata_i (mac_acc_wdata),
       .stall_e2_i      (stall_e2),
@@ -524,6 +565,14 @@ module od_core #(
       .df_waddr_o      (df_waddr),
       .df_flags_o      (df_flags),
       .sflags_i        (sflags),
+      .fl_we_o         (fl_we),
+      .fl_waddr_o      (fl_waddr),
+      .fl_wdata_o      (fl_wdata),
+      .fs_dirty_o      (fs_dirty),
+      .fpr_we_i        (fpr_we),
+      .fpr_wdata_i     (fpr_wdata),
+      .fpr_fflags_i    (fpr_fflags),
+      .fflags_i        (fflags),
       .csr_wr_o        (csr_wr),
       .trap_req_o      (trap_req),
       .refetch_o       (refetch),
@@ -707,6 +756,44 @@ module od_core #(
   );
 
   // -----------------------------------------------------------------------------------------------
+  // FP side (slot 1 FPU, slot 0 FSW data): its E1 kill is the slot-1 kill that also cancels the
+  // divider (flush, interrupt take, mispredict of an older branch), so every cause that cancels a
+  // DIV cancels an FDIV/FSQRT
+  // -----------------------------------------------------------------------------------------------
+  od_core_fp #(
+      .Cfg(Cfg)
+  ) u_fp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .test_en_i   (test_mode_i),
+      .d_fp_i      (d_fp),
+      .stall_e1_i  (stall_e1),
+      .stall_e2_i  (stall_e2),
+      .stall_w_i   (stall_w),
+      .flush_i     (flush),
+      .kill_e1_i   (e1_kill[1]),
+      .commit_i    (mac_commit),
+      .e1_fpu_i    (fpu_valid),
+      .e1_instr_i  (fpu_instr),
+      .e1_op_i     (fpu_op),
+      .e1_gpr_a_i  (fpu_gpr_a),
+      .w_ld_data_i (w_rec[0].ins.result),
+      .st_data_o   (fp_st_data),
+      .e1_hold_o   (fpu_hold),
+      .e2_gpr_o    (fpu_e2_gpr),
+      .e2_result_o (fpu_e2_result),
+      .fpr_we_o    (fpr_we),
+      .fpr_waddr_o (fpr_waddr),
+      .fpr_wdata_o (fpr_wdata),
+      .fpr_fflags_o(fpr_fflags),
+      .frm_o       (frm),
+      .fflags_o    (fflags),
+      .csr_rd_req_i(csr_rd_req),
+      .csr_rd_rsp_o(csr_unit_rsp[5]),
+      .csr_wr_i    (csr_wr)
+  );
+
+  // -----------------------------------------------------------------------------------------------
   // CSRs and trap unit
   // -----------------------------------------------------------------------------------------------
   logic [NUM_HPM-1:0] hpm_d;
@@ -734,7 +821,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(5)
+      .NumRsp(6)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -760,6 +847,8 @@ module od_core #(
       .irq_mpp_i     (irq_mpp),
       .instret_inc_i (instret_inc),
       .hpm_event_i   (hpm_q),
+      .fs_dirty_i    (fs_dirty),
+      .fs_off_o      (fs_off),
       .irq_software_i(irq_msip_i),
       .irq_timer_i   (irq_mtip_i),
       .irq_external_i(irq_meip_i),

@@ -4,9 +4,11 @@
 // an interrupt entry (intr_before, intr_ovf, ID and priority from od_trap) and reports to od_trap
 // that an instruction leaves W and the next PC after the youngest leaving. Two records leave
 // late, each while nothing else retires: a committed CSR write one cycle after W, with the value
-// read back through the idle E1 read port (the CSR's owner applied its write rules); a tail-chaining
-// MRET when fetch has read the chained vector, with next_pc the handler address.
-// Latency: combinational from the W registers, except the two late records (one register each).
+// read back through the idle E1 read port (the CSR's owner applied its write rules); a
+// tail-chaining MRET when fetch has read the chained vector, with next_pc the handler address.
+// Every record then passes a retire register, the FW cycle of an FPU instruction that left W,
+// which fills in the FPU's FPR value and the fflags after the instruction.
+// Latency: one cycle from W (retire register); the two late records one more register each.
 // Handshakes: none.
 module od_core_retire
   import od_pkg::*;
@@ -47,9 +49,16 @@ module od_core_retire
     // CSR read-back of a committed CSR write
     output od_csr_rd_req_t                        csr_rb_o,         // read in the next cycle
     input  word_t                                 csr_rdata_i,      // its read data
+    // FPU FW write (the slot-1 FPU instruction of the last W) and the committed fflags
+    input  logic                                  fpr_we_i,         // FPR write of the FPU
+    input  word_t                                 fpr_wdata_i,      // its value
+    input  logic                  [          4:0] fpr_fflags_i,     // its flags
+    input  logic                  [          4:0] fflags_i,         // committed fflags
     // Retire interface
     output od_retire_bundle_t                     retire_o          // rec[0] older
 );
+
+  import od_dec_pkg::*;
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
@@ -83,6 +92,11 @@ module od_core_retire
     r.gpr2_we     = cmt && w.ins.rd2_we;
     r.gpr2_waddr  = w.ins.rd2;
     r.gpr2_wdata  = w.rd2_data;
+    // FLW data is here; an FPU result is filled in one cycle later (p_retire_fp)
+    r.fpr_we      = cmt && w.ins.frd_we;
+    r.fpr_waddr   = w.ins.frd;
+    r.fpr_wdata   = w.ins.result;
+    r.fflags_we   = cmt && (w.ins.unit == UNIT_FPU);
     r.ar_we       = cmt ? w.ar_we : 2'b00;
     r.ar_idx      = w.ar_idx;
     r.ar_wdata    = w.ar_wdata;
@@ -180,21 +194,74 @@ module od_core_retire
     end
   end
 
-  always_comb begin : p_retire
-    retire_o = rec;
+  od_retire_bundle_t retire_w;  // records of the instructions leaving W and the late records
+
+  always_comb begin : p_retire_w
+    retire_w = rec;
     if (rb_set || ch_set) begin
-      retire_o[0].valid = 1'b0;
+      retire_w[0].valid = 1'b0;
     end
     if (rb_valid_q) begin
-      retire_o[0]           = rb_rec_q;
-      retire_o[0].csr_wdata = csr_rdata_i;
+      retire_w[0]           = rb_rec_q;
+      retire_w[0].csr_wdata = csr_rdata_i;
     end
     if (ch_out) begin
-      retire_o[0]         = ch_rec_q;
-      retire_o[0].next_pc = vec_pc_i;
+      retire_w[0]         = ch_rec_q;
+      retire_w[0].next_pc = vec_pc_i;
     end
     csr_rb_o.re   = rb_valid_q;
     csr_rb_o.addr = rb_rec_q.csr_addr;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Retire register: one cycle after W, the FW cycle of an FPU instruction that left W. Valid bits
+  // are reset; payloads load with their valid. fp_late_q marks the record of the slot-1 FPU
+  // instruction with an FPR destination, whose value the FPU writes in this cycle.
+  // -----------------------------------------------------------------------------------------------
+  logic              [NUM_SLOT-1:0] ret_valid_q;
+  od_retire_bundle_t                ret_q;
+  logic              [NUM_SLOT-1:0] fp_late_d;
+  logic              [NUM_SLOT-1:0] fp_late_q;
+
+  always_comb begin : p_fp_late
+    for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+      fp_late_d[k] = retire_w[k].fflags_we && retire_w[k].fpr_we;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ret_valid
+    if (!rst_ni) begin
+      ret_valid_q <= '0;
+      fp_late_q   <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+        ret_valid_q[k] <= retire_w[k].valid;
+        fp_late_q[k]   <= retire_w[k].valid && fp_late_d[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_ret_data
+    for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+      if (retire_w[k].valid) begin
+        ret_q[k] <= retire_w[k];
+      end
+    end
+  end
+
+  // fflags after the instruction: the committed flags, which already hold every older FP
+  // instruction's and a GPR-destination instruction's own, plus the FW flags of this cycle,
+  // which belong to this record's instruction when it has an FPR destination
+  always_comb begin : p_retire_fp
+    for (int unsigned k = 0; k < NUM_SLOT; k++) begin
+      retire_o[k] = ret_q[k];
+      retire_o[k].valid = ret_valid_q[k];
+      retire_o[k].fflags_wdata = ret_q[k].fflags_we ? (fflags_i | (fpr_we_i ? fpr_fflags_i : '0)) :
+                                 '0;
+      if (fp_late_q[k]) begin
+        retire_o[k].fpr_wdata = fpr_wdata_i;
+      end
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -203,6 +270,9 @@ module od_core_retire
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
   /* verilator lint_off SYNCASYNCNET */
+  a_fp_late_fw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fp_late_q != '0) |-> fpr_we_i)
+  else $error("od_core_retire: FPU record without the FPU's FW write");
   a_retire_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_o[1].valid |-> retire_o[0].valid)
   else $error("od_core_retire: younger retire record without the older one");

@@ -12,6 +12,8 @@
 // gives the E2 end PCs and the W commits, taken transfers, loop marks, loop setup and LBCTL in
 // age order, and takes its architectural next PCs (the retire record and every refetch PC of an
 // instruction that is not a taken transfer) and its refetch request.
+// FP: FPU GPR results join slot 1 in E2 and an FLW writes the FPR file at W; od_core_retire
+// registers the records for the FPU's FW cycle.
 // Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
 module od_core_wb
   import od_pkg::*;
@@ -32,6 +34,8 @@ module od_core_wb
     input logic mac_valid_i,  // slot-1 MAC-class instruction
     input word_t mac_result_i,  // its GPR result
     input logic mac_v_i,  // its V flag
+    input logic fpu_gpr_i,  // slot-1 FPU GPR result in E2
+    input word_t fpu_result_i,  // its value
     // MAC W stage (accumulator writes in flight, for the retire record)
     input logic [NUM_ACC-1:0] mac_acc_we_i,  // accumulators written
     input acc_t [1:0] mac_acc_wdata_i,  // [0] lower, [1] upper index
@@ -55,6 +59,15 @@ module od_core_wb
     output reg_idx_t [2:0] df_waddr_o,  // its register
     output od_dflags_t [2:0] df_flags_o,  // its flags
     input logic [NUM_SFLAG-1:0] sflags_i,  // committed flags
+    // FPR writes: FLW at W (FPR file port 0); the FPU's FW write and the fflags for the record
+    output logic fl_we_o,  // FLW commits
+    output reg_idx_t fl_waddr_o,  // its FPR
+    output word_t fl_wdata_o,  // its data
+    output logic fs_dirty_o,  // an FPU instruction or FLW commits
+    input logic fpr_we_i,  // FPU FW write (the slot-1 FPU instruction of the last W)
+    input word_t fpr_wdata_i,  // its value
+    input logic [4:0] fpr_fflags_i,  // its flags
+    input logic [4:0] fflags_i,  // committed fflags
     // CSR write and trap interface
     output od_csr_wr_t csr_wr_o,  // committed CSR write
     output od_trap_req_t trap_req_o,  // to od_trap
@@ -180,6 +193,9 @@ module od_core_wb
     if ((e2_rec_i[1].unit == UNIT_MAC) && mac_valid_i) begin
       w_d[1].ins.result = mac_result_i;
       w_d[1].ins.res_v  = mac_v_i;
+    end
+    if ((e2_rec_i[1].unit == UNIT_FPU) && fpu_gpr_i) begin
+      w_d[1].ins.result = fpu_result_i;
     end
   end
 
@@ -394,6 +410,12 @@ module od_core_wb
   assign lsu_commit_o = commit[0];
   assign mac_commit_o = commit[1];
 
+  // FLW (slot 0): FPR write at commit, data from the W result register
+  assign fl_we_o      = commit[0] && w_q[0].ins.frd_we;
+  assign fl_waddr_o   = w_q[0].ins.frd;
+  assign fl_wdata_o   = w_q[0].ins.result;
+  assign fs_dirty_o   = fl_we_o || (commit[1] && (w_q[1].ins.unit == UNIT_FPU));
+
   // -----------------------------------------------------------------------------------------------
   // Retired-instruction count (registered for od_csr). An instruction that writes minstret
   // itself is not counted: its write wins over its own increment.
@@ -464,6 +486,10 @@ module od_core_wb
       .w_next_pc_o    (w_next_pc_o),
       .csr_rb_o       (csr_rb_o),
       .csr_rdata_i    (csr_rdata_i),
+      .fpr_we_i       (fpr_we_i),
+      .fpr_wdata_i    (fpr_wdata_i),
+      .fpr_fflags_i   (fpr_fflags_i),
+      .fflags_i       (fflags_i),
       .retire_o       (retire_o)
   );
 
@@ -510,6 +536,10 @@ module od_core_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(trap_req_o.exc && (trap_req_o.mret || refetch_o)))
   else $error("od_core_wb: exception together with MRET or refetch");
+  a_flw_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(w_valid_q[1] && w_q[1].ins.frd_we && (w_q[1].ins.unit != UNIT_FPU)))
+  else $error("od_core_wb: FLW in slot 1");
   a_csr_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) csr_wr_o.we |-> !(yv && y_commit))
   else $error("od_core_wb: CSR write with a second instruction in W");

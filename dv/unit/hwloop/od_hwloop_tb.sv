@@ -62,6 +62,8 @@ module od_hwloop_tb;
       .hwl_undo_i     (hwl_undo),
       .rb_valid_i     (rb_valid),
       .rb_marks_i     (rb_marks),
+      // the bench's redirects are mispredicts and refetches, never the vector redirect
+      .rb_vector_i    (1'b0),
       .e2_end_pc_i    (e2_end_pc),
       .w_load_i       (w_load),
       .w_commit_i     (w_commit),
@@ -82,7 +84,19 @@ module od_hwloop_tb;
       .cm_redirect_o  (cm_redirect),
       .lb_lock_mode_o (lb_lock_mode),
       .lb_unlock_all_o(lb_unlock_all),
-      .lb_inval_all_o (lb_inval_all)
+      .lb_inval_all_o (lb_inval_all),
+      // shadow-stack context: not exercised here (the top-level interrupt tests irq_corner_loop
+      // and irq_storm_hwloop do); restore and clear stay idle, the loop state is the bench's
+      .ss_start_o     (),
+      .ss_end_o       (),
+      .ss_count_o     (),
+      .ss_lock_o      (),
+      .ss_restore_i   (1'b0),
+      .ss_start_i     ('0),
+      .ss_end_i       ('0),
+      .ss_count_i     ('0),
+      .ss_lock_i      (1'b0),
+      .ss_clear_i     (1'b0)
   );
 
   initial clk = 1'b0;

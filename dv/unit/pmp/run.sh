@@ -22,7 +22,7 @@ for cfg in npu sensor; do
   # shellcheck disable=SC2086
   verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
     --x-assign unique --x-initial unique --build-jobs "$jobs" $defs \
-    -f rtl/pkg/pkg.f -f rtl/trap/trap.f \
+    -f rtl/pkg/pkg.f rtl/irq/od_irq_pkg.sv -f rtl/trap/trap.f \
     -Idv/unit/pmp dv/unit/pmp/od_pmp_if.sv dv/unit/pmp/od_pmp_tb_pkg.sv \
     dv/unit/pmp/od_pmp_tb.sv --top-module od_pmp_tb \
     -Mdir "$out/obj_$cfg" -o Vod_pmp_tb > "$out/build_$cfg.log" 2>&1 &
