@@ -46,7 +46,10 @@ port                   dir   type                       meaning
 ``fl_end_i``           in    ``logic [1:0]``            last valid halfword of the line
 ``fl_data_i``          in    ``logic [63:0]``           line data; halfword ``i`` is
                                                         ``fl_data_i[16*i+15:16*i]``
-``fl_fault_i``         in    ``logic``                  the line has an instruction access fault
+``fl_fault_i``         in    ``logic [1:0]``            ``[k]``: bytes ``4k..4k+3`` of the line
+                                                        have an instruction access fault (a
+                                                        faulting line has both bits, a PMP-denied
+                                                        word one)
 ``fl_taken_i``         in    ``logic``                  the instruction that ends the line is
                                                         predicted taken (branch, jump or loop
                                                         back edge)
@@ -80,8 +83,8 @@ Rules the writer (od_fetch) follows, each asserted in od_align:
 
 * at most one line per cycle; never when ``fq_count_o`` is 4 (the fetch unit reserves a queue entry
   for every line it requests);
-* ``fl_fault_i`` lines carry all-zero data (so every halfword of a faulting line is the 16-bit
-  parcel ``0x0000``);
+* a word with its ``fl_fault_i`` bit carries all-zero data (so every halfword of a faulting word
+  is the 16-bit parcel ``0x0000``);
 * ``fl_target_i`` and ``fl_loop_end_i`` are zero when ``fl_taken_i`` is 0.
 
 A line written in a cycle with ``flush_i`` is discarded.
@@ -146,11 +149,11 @@ field             value
 ``pred_taken``    1 when the instruction *ends* a line written with ``fl_taken_i``
 ``pred_target``   that line's ``fl_target_i`` when ``pred_taken``, else 0
 ``loop_end``      that line's ``fl_loop_end_i`` when the instruction ends a line, else 0
-``fault``         ``FETCH_ACCESS`` when any parcel lies in a line written with ``fl_fault_i``,
-                  else ``FETCH_OK`` (``FETCH_MISALIGN`` is never produced)
-``fault_upper``   1 when the instruction is 32-bit, its first parcel's line has no fault and its
-                  second parcel's line has one (the fault is on the second line of a straddling
-                  instruction; the trap unit reports ``pc + 2`` as the faulting address)
+``fault``         ``FETCH_ACCESS`` when any parcel lies in a word written with its ``fl_fault_i``
+                  bit, else ``FETCH_OK`` (``FETCH_MISALIGN`` is never produced)
+``fault_upper``   1 when the instruction is 32-bit, its first parcel's word has no fault and its
+                  second parcel's word has one (in the same line or the next; the trap unit
+                  reports ``pc + 2`` as the faulting address)
 ================  ==================================================================================
 
 An instruction *ends* a line when one of its parcels is the line's last valid halfword. If both
@@ -158,7 +161,7 @@ parcels of a 32-bit instruction end a line (the first parcel ends one line, the 
 the only valid halfword of the next), the second parcel's line gives ``pred_taken``,
 ``pred_target`` and ``loop_end``. The fields of an instruction whose valid is 0 are don't-care.
 
-The bits of a faulting instruction are cut from the data as delivered (zeros for a faulting line),
+The bits of a faulting instruction are cut from the data as delivered (zeros for a faulting word),
 so its length and fields are deterministic; decode ignores them and raises the access fault, which
 takes effect only if the instruction would commit.
 
@@ -303,7 +306,7 @@ Determinism. The bundle sequence depends only on the lines written (code layout,
 and on the cycle each line is written; loop-buffer hits change neither.
 
 Assertions (``ifndef SYNTHESIS``): no write into a full queue, at most four lines held,
-``fl_start_i <= fl_end_i``, faulting lines carry zero data, ``consume_i`` within the valid
+``fl_start_i <= fl_end_i``, faulting words carry zero data, ``consume_i`` within the valid
 instructions and never 3, ``inst[1]`` valid implies ``inst[0]`` valid, a held ``inst[0]`` stays
 unchanged, the candidate select is one-hot.
 

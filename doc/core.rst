@@ -80,9 +80,10 @@ unit's E1/E2 ports in ``od_core_ex``/``od_core_wb`` is all a new unit needs from
 add an ``od_sb_track`` instance to the scoreboard (accumulators need only the predicate rule of
 the scoreboard section).
 
-Exceptions found in D (instruction access fault, illegal instruction, ECALL, EBREAK) turn the
+Exceptions found in D (instruction access fault: a non-executable region, an AXI bus error or a
+PMP denial of a parcel's word; illegal instruction, ECALL, EBREAK) turn the
 record into a serializing slot-0 instruction without any side effect that traps at W. Priority:
-access fault (``mtval`` = pc, or pc + 2 when only the second parcel's line faulted), illegal,
+access fault (``mtval`` = pc, or pc + 2 when only the second parcel's word faulted), illegal,
 ECALL (code 8 or 11 by the privilege; ``od_trap`` applies the same rule), EBREAK (``mtval`` =
 pc). Because it is serializing, a faulting instruction issues only when every older instruction
 has left W, so a fetch fault on a discarded path never traps.
@@ -353,7 +354,7 @@ does not trap when it waits), so there is no combinational loop. LPSETUP, LPSETU
 writes of a loop CSR or ``odlbctl`` refetch their successor. Rebuild: ``rb_valid`` is the OR of
 the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
-od_hwloop is the fourth CSR owner of ``od_csr`` (``NumRsp`` = 4: lp0start to lp1count and
+od_hwloop is the fourth CSR owner of ``od_csr`` (lp0start to lp1count and
 odlbctl). The loop buffer is invalidated by od_hwloop's ``lb_inval_all_o`` (LBCTL, odlbctl) and by
 a committing FENCE.I, so that its refetch sees the ITCM as the drained stores left it (also code
 written into the ITCM through the AXI slave, once software executes FENCE.I). The loop buffer's
@@ -370,6 +371,14 @@ accesses (load data after extension, store data masked to its size) and the next
 instruction: in that cycle E1 and W are empty (the instruction is serializing), the CSR is read back
 through the E1 read port, and the record carries the value after the write as its owner stored it
 (read-only bits and WARL fields applied).
+
+PMP. ``od_pmp`` (doc/pmp.rst) is the fifth CSR owner of ``od_csr`` (``NumRsp`` = 5: branch
+file, LSU, MAC unit, hardware loops, PMP). Its fetch port takes ``od_fetch``'s F1 line address
+and returns the two word allow bits that fetch registers into F2; its two data ports take the
+LSU's E2 registers (X or single access, Y access of the dual load) and return the allow bits
+that the LSU folds into its E2 fault. ``od_core_wb`` refetches the successor of every committed
+PMP CSR write. Neither check changes a stall or hold equation: the only hold that depends on a
+PMP result (the end of a denied AXI load's E2 hold) uses the LSU's registered copy.
 
 Stage control
 -------------

@@ -64,8 +64,9 @@ port                   dir   type                       meaning
 ``fl_addr_o``          out   ``od_pkg::line_addr_t``    line address
 ``fl_start_o``         out   ``logic [1:0]``            first valid halfword
 ``fl_end_o``           out   ``logic [1:0]``            last valid halfword
-``fl_data_o``          out   ``logic [63:0]``           line data (zero with ``fl_fault_o``)
-``fl_fault_o``         out   ``logic``                  instruction access fault on this line
+``fl_data_o``          out   ``logic [63:0]``           line data (zero in fault words)
+``fl_fault_o``         out   ``logic [1:0]``            ``[k]``: instruction access fault on
+                                                        bytes ``4k..4k+3`` of the line
 ``fl_taken_o``         out   ``logic``                  the instruction ending the line is
                                                         predicted taken
 ``fl_target_o``        out   ``logic [31:0]``           predicted target (zero when not taken)
@@ -98,6 +99,11 @@ port                   dir   type                       meaning
 ``lb_f2_wdata_o``      out   ``logic [63:0]``           ITCM data of the F2 line (allocation)
 ``lb_f2_hit_i``        in    ``logic``                  the F2 line comes from the buffer
 ``lb_f2_rdata_i``      in    ``logic [63:0]``           its data
+*PMP (od_pmp fetch port)*
+--------------------------------------------------------------------------------------------------
+``pmp_line_o``         out   ``line_addr_t``            ``f1_addr[31:3]``
+``pmp_allow_i``        in    ``logic [1:0]``            ``[k]``: bytes ``4k..4k+3`` of the F1 line
+                                                        may be executed (combinational)
 *events*
 ``itcm_read_o``        out   ``logic``                  one pulse per ITCM bank read (req & gnt &
                                                         no loop-buffer hit)
@@ -133,7 +139,15 @@ Source of the line, by ``od_pkg::addr_region`` of ``f1_addr``:
 * AXI (any address outside the TCMs and the core-local region): ``line_req_o.valid``; F1 fires
   when ``line_req_ready_i`` is 1.
 * X DTCM, Y DTCM and the core-local region are not executable: F1 fires without a request and the
-  line becomes a fault line (zero data, ``fl_fault_o``) in F2.
+  line becomes a fault line (zero data, both ``fl_fault_o`` bits) in F2. So does an AXI line
+  whose needed words the PMP denies (below).
+
+PMP: ``pmp_line_o`` gives the F1 line to ``od_pmp``; its two allow bits are registered into F2
+when F1 fires (``f2_allow_q``) and go with an AXI line into the F2 FIFO. A word that is not
+allowed is a fault word of the queue write (its data cleared). An AXI line whose needed words
+(word 1 alone when ``f1_addr[2]`` is 1) are all denied is not requested. ITCM and loop-buffer
+lines are always read and checked on use: every fetch is checked on its address, wherever the
+line comes from (doc/pmp.rst).
 
 Conditions, all from registers: room in the fetch queue,
 ``fq_count_i + (line in F2) + (live AXI requests) < Cfg.fq_lines``; for an AXI request, fewer
@@ -341,8 +355,7 @@ Fetch drives the lookup of od_loop_buffer (doc/loop_buffer.rst) with the six reg
 sources after the boot address as candidates (the buffer is empty after reset) and the one-hot
 part of the F1 select; ``lk_line`` = ``f1_addr[31:3]``, ``lk_fire`` = F1 fires. In F2 it gives the
 kill of the F2 line and the bank data for the allocation, and takes the buffer's data on a hit.
-``f2_fault`` is 0 until the PMP is built. The hit event (F1 fires with a hit) goes to
+``f2_fault`` is 0: PMP does not enter the buffer (every fetch, hit or not, is checked on its F1
+address, doc/pmp.rst), and fault lines never come from the ITCM. The hit event (F1 fires with a hit) goes to
 ``mhpmcounter4``, and ``itcm_read_o`` (``mhpmcounter3``) counts only reads without a hit.
 
-PMP checks of fetch (``od_pmp``, planned) take the F1 address and turn the line into a fault line in
-F2.

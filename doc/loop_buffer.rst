@@ -286,8 +286,8 @@ Interface notes for od_fetch and od_core
   redirect, mispredict redirect, refetch, loop start, predicted target, held/sequential) with the
   one-hot select it already computes; the boot address needs none (the buffer is empty after
   reset). ``lk_line_i`` is ``f1_addr[31:3]``; ``lk_fire_i`` is fetch's ``f1_fire``.
-* ``f2_kill_i`` is fetch's ``kill_f2``. ``f2_fault_i`` is the F2 fault of a PMP check (0 until
-  the PMP is connected). ``f2_wdata_i`` is ``itcm_rsp_i.rdata``.
+* ``f2_kill_i`` is fetch's ``kill_f2``. ``f2_fault_i`` is 0: PMP is checked on every fetch's
+  address, hit or not (doc/pmp.rst), and fault lines never come from the ITCM. ``f2_wdata_i`` is ``itcm_rsp_i.rdata``.
 * Fetch writes ``f2_rdata_o`` to the queue instead of the ITCM data when ``f2_hit_o``.
 * For determinism the ITCM arbitration must not see the hit: the arbiter decides with the fetch
   request as if it read, and only the bank's chip enable is gated with the hit, so the bank is

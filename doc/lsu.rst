@@ -36,7 +36,7 @@ Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_
 ``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``),
 ``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``) and
 ``biu_ld_req_t``, ``biu_ld_rsp_t``, ``biu_st_req_t`` (``od_biu_pkg::od_biu_ld_req_t``,
-``od_biu_ld_rsp_t``, ``od_biu_st_req_t``).
+``od_biu_ld_rsp_t``, ``od_biu_st_req_t``), ``pmp_req_t`` (``od_pmp_pkg::od_pmp_data_req_t``).
 
 ========================  ===  ================  ============================================
 port                      dir  type              meaning
@@ -97,6 +97,12 @@ port                      dir  type              meaning
                                                  (``u_biu.st_req_i``)
 ``biu_st_gnt_i``          in   ``logic``         ``st_gnt_o``: the store is taken (posted)
 ``biu_wr_idle_i``         in   ``logic``         ``wr_idle_o``: no AXI write in flight
+*PMP (od_pmp)*
+``pmp_x_req_o``           out  ``pmp_req_t``     E2 registers: X or single access (valid,
+                                                 address, size, store)
+``pmp_y_req_o``           out  ``pmp_req_t``     E2 registers: Y access of the dual load
+``pmp_x_allow_i``         in   ``logic``         the X or single access may be performed
+``pmp_y_allow_i``         in   ``logic``         the Y access may be performed
 ========================  ===  ================  ============================================
 
 Stalls
@@ -142,6 +148,17 @@ AXI space          loads: through the BIU, holding E2 until the response (below)
                    store buffer, drained to the BIU as posted writes
 dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in Y DTCM
 =================  ==============================================================================
+
+PMP (``od_pmp``, doc/pmp.rst) checks every access in E2 from the E2 registers: ``pmp_x_req_o``
+the X or single address, ``pmp_y_req_o`` the Y address of the dual load, each with its size and
+kind (loads R, stores W); a record that reads or writes memory is always checked, so every
+access kind the unit performs is covered by construction. A denial is a load or store access
+fault with ``tval`` the denied address. Fault order: an E1 fault of the X address (misaligned,
+region), a PMP denial of it, an E1 fault of the Y address, a PMP denial of it, then the AXI bus
+error of an allowed load. A denied load's TCM data is discarded; a denied AXI load is never
+requested from the BIU (the request is raised at the end of the first E2 cycle only when
+allowed, and the hold ends in the second cycle on the registered denial); a denied store is not
+entered into the buffer (the W record's store bit excludes it).
 
 A faulting access updates no pointer and buffers no store.
 

@@ -18,20 +18,30 @@ Summary
 * The lowest-numbered matching entry decides. Machine mode: no match allows, an unlocked entry
   allows, a locked entry enforces its permissions. User mode: no match denies, a matching entry
   grants its permissions.
-* Checked: instruction fetch (per 4-byte word of each fetch line) and the loads and stores of
-  slot 0 (both addresses of the dual X/Y load). Not checked: debug accesses and the AXI slave
-  port, which do not go through the pipeline.
+* Checked: every instruction fetch (per 2-byte parcel, ITCM, loop-buffer hits and AXI space
+  alike) and every load and store of the load-store unit (TCM, core-local region and AXI space;
+  both addresses of the dual X/Y load). Not checked: debug accesses, the AXI slave port, the
+  store-buffer drain (its stores were checked before they entered) and the interrupt
+  vector-table read.
+* Faults are precise: instruction access fault (cause 1) on the instruction that reaches W, load
+  access fault (5) and store access fault (7) from E2; ``mtval`` the faulting address.
 * Each check is combinational: one compare per entry and a priority select over registered,
-  precomputed entry state. No pipeline stage inside the unit.
+  precomputed entry state. No pipeline stage inside the unit; fetch registers the result from F1
+  into F2, the load-store unit checks its E2 registers.
 
 Privilege
 ---------
 
-The privilege of every check is ``od_csr``'s ``priv_o`` (``2'b11`` machine, ``2'b00`` user).
-``mstatus.MPRV`` is not implemented (``mstatus`` has no MPRV bit, as on the registers page), so
-loads and stores are checked with the current privilege, like fetches. There is no supervisor
-mode. The privilege changes only at trap entry and MRET, which flush everything younger and
-redirect fetch; the new privilege is in effect from the cycle of the redirect.
+The privilege of every check is ``od_csr``'s ``priv_o`` (``2'b11`` machine, ``2'b00`` user) in
+the cycle of the check. ``mstatus.MPRV`` is not implemented (``mstatus`` has no MPRV bit, as on
+the registers page), so loads and stores are checked with the current privilege. There is no
+supervisor mode. The privilege changes only at trap entry (exception or interrupt) and MRET,
+which flush every younger instruction and redirect fetch; the new privilege is in effect from
+the cycle of the redirect. Therefore:
+
+* a fetch is checked with the privilege of the instruction it delivers (every instruction
+  fetched before a privilege change is discarded by the change);
+* a load or store is checked with the privilege of its own instruction.
 
 CSRs
 ----
@@ -39,88 +49,182 @@ CSRs
 =====================  =======  ===========================================================
 CSR                    number   content
 =====================  =======  ===========================================================
-pmpcfg0..pmpcfg3       0x3A0..  ``pmp(4k+j)cfg`` in bits ``[8j+7:8j]``; bytes of entries from
-                       0x3A3    ``Cfg.pmp_regions`` on read 0 and ignore writes
+pmpcfg0..pmpcfg3       0x3A0..  ``pmp(4k+j)cfg`` in bits ``[8j+7:8j]`` of pmpcfg\ ``k``;
+                       0x3A3    bytes of entries ``Cfg.pmp_regions`` and above read 0 and
+                                ignore writes
 pmpcfg4..pmpcfg15      0x3A4..  read 0, writes ignored (entries 16 to 63 are not implemented)
                        0x3AF
-pmpaddr0..pmpaddr15    0x3B0..  ``pmpaddr[31:0]`` = physical address bits 33:2 of entry i;
-                       0x3BF    entries from ``Cfg.pmp_regions`` on read 0, writes ignored
+pmpaddr0..pmpaddr15    0x3B0..  ``pmpaddr[31:0]`` = physical address bits 33:2 of entry
+                       0x3BF    ``i``; ``pmpaddr{i}`` for ``i >= Cfg.pmp_regions`` reads 0,
+                                writes ignored
 pmpaddr16..pmpaddr63   0x3C0..  read 0, writes ignored
                        0x3EF
 =====================  =======  ===========================================================
 
-All are machine-mode read/write (user mode: illegal instruction, decided by ``od_csr`` from the
-number). The unit answers the whole standard range, 16 pmpcfg and 64 pmpaddr numbers, so that
-software that probes the entries finds read-only zero fields instead of traps; the specification
-allows every PMP field to be read-only zero. The number of implemented entries is found by
-writing a nonzero value to a pmpaddr and reading it back.
+Access: every number of 0x3A0..0x3AF and 0x3B0..0x3EF is a legal machine-mode read/write CSR
+in both configurations, implemented entry or not. In user mode each is an illegal instruction
+(``od_csr`` decides from the number bits [9:8] = 11), ``mtval`` the instruction bits. So the
+unimplemented entries are *read-only zero*, not illegal: the privileged specification allows
+every PMP field to be read-only zero, and software that probes the entries (write a nonzero
+value to a pmpaddr, read it back) finds the implemented number without a trap. In sensor-hub
+(4 entries) pmpcfg0 holds entries 0 to 3 and every other pmpcfg reads 0; in npu-control (8)
+pmpcfg0 and pmpcfg1 hold entries 0 to 7.
 
 pmpNcfg byte: ``[7]`` L, ``[6:5]`` reserved, read 0, ``[4:3]`` A (0 OFF, 1 TOR, 2 NA4, 3 NAPOT),
 ``[2]`` X, ``[1]`` W, ``[0]`` R.
 
-Implementation choices (WARL):
+WARL rules (the value read back, also in the retire record of the writing instruction, which
+carries the CSR as stored):
 
 * Grain 4 bytes (G = 0). All 32 bits of pmpaddr are writable and read back as written in every
-  mode; NA4 is selectable. Physical addresses are 32 bits, so accesses have bits 33:32 zero: a
-  TOR top at or above ``0x4000_0000`` covers the top of the address space, and a NAPOT region
-  with a base at or above 4 GB matches no access.
+  mode (no bits read as 0 or 1 for NAPOT or OFF); NA4 is selectable. Physical addresses are 32
+  bits, so accesses have bits 33:32 zero: a TOR top at or above ``0x4000_0000`` covers the top
+  of the address space, and a NAPOT region with a base at or above 4 GB matches no access.
 * R = 0 with W = 1 is reserved. A write of that combination stores W = 0 (R = 0, X, A and L as
-  written): the entry grants less than was asked, never more.
-* Reserved bits ``[6:5]`` read 0.
-* Reset: every entry OFF, unlocked, no permission, pmpaddr 0. User mode can therefore access
-  nothing until machine mode programs an entry.
+  written): the entry grants less than was asked, never more. (R = 0, W = 1, X = 1 is stored as
+  X only.)
+* Reserved bits ``[6:5]`` read 0 whatever is written.
+* Reset: every entry OFF (pmpcfg 0), unlocked, no permission, pmpaddr 0. User mode can therefore
+  access nothing until machine mode programs an entry; machine mode accesses everything.
 
-Lock. An entry with L = 1 ignores writes of its pmpcfg byte and its pmpaddr until reset. When a
-locked entry ``i`` has A = TOR, writes of ``pmpaddr[i-1]`` (its lower bound) are ignored too. The
-other bytes of a pmpcfg write are applied normally. The lock state before the write decides: a
-write that sets L takes effect, and the entry is locked from the next cycle on. Setting L on an
-OFF entry locks it too.
-
-Write ordering. A CSR write is applied at the clock edge that ends the instruction's W cycle.
-Loads and stores after it are checked with the new values (CSR instructions are serializing).
-Fetches of younger instructions may already have been checked with the old values, so a
-committed write of a PMP CSR must refetch the next instruction, as FENCE.I does (see
-Integration); with that, fetches too see the new configuration from the next instruction on, as
-the specification requires without paging.
+Lock. An entry with L = 1 ignores writes of its pmpcfg byte and of its pmpaddr until reset (L
+can only be cleared by reset). When a locked entry ``i`` has A = TOR, writes of
+``pmpaddr{i-1}`` (its lower bound) are ignored too, whatever the mode and lock of entry
+``i-1``; a locked TOR entry 0 protects nothing below. The other bytes of a pmpcfg write are
+applied normally (a write of pmpcfg0 with entry 1 locked changes entries 0, 2 and 3). The lock
+state before the write decides: a write that sets L takes effect in full, and the entry is
+locked from the next instruction on. Setting L on an OFF entry locks it too (and a locked OFF
+entry still protects nothing below: only a locked *TOR* entry protects its lower bound). A
+locked entry applies its R/W/X to machine mode as well.
 
 Matching and decision
 ---------------------
 
-For entry ``i`` with ``a = pmpaddr[i]`` and a word address ``y`` (byte address / 4):
+For entry ``i`` with ``a = pmpaddr{i}`` and a word address ``y`` (byte address / 4):
 
-* OFF: matches nothing. ``pmpaddr[i]`` still serves as the lower bound of a TOR entry ``i+1``.
-* TOR: ``pmpaddr[i-1] <= y < a`` (0 for entry 0), whatever the mode of entry ``i-1``; empty when
-  ``pmpaddr[i-1] >= a``.
+* OFF: matches nothing. ``pmpaddr{i}`` still serves as the lower bound of a TOR entry ``i+1``.
+* TOR: ``pmpaddr{i-1} <= y < a`` (lower bound 0 for entry 0), whatever the mode of entry
+  ``i-1``; empty (matches nothing) when ``pmpaddr{i-1} >= a``.
 * NA4: ``y == a``.
-* NAPOT: ``a`` ends in ``t`` ones below a zero (``t`` from 0 to 32); the region is ``2^(t+3)``
-  bytes, aligned, and ``y`` matches when it equals ``a`` on every bit above bit ``t``. ``t = 0``
-  is 8 bytes; an all-ones ``a`` covers everything.
+* NAPOT: ``a`` ends in ``t`` ones below a zero (``t`` from 0 to 31); the region is
+  ``2^(t+3)`` bytes, aligned, and ``y`` matches when it equals ``a`` on every bit above bit
+  ``t``. ``t = 0`` is 8 bytes. An all-ones ``a`` has no zero and covers the whole 34-bit
+  physical address space, so every access.
 
 Decision of one access: the lowest-numbered entry that matches any byte of it decides; it must
 match all bytes, or the access fails. A matching entry allows a machine-mode access when L = 0;
-otherwise the R (load), W (store) or X (fetch) bit decides. No matching entry: machine mode is
+otherwise its R (load), W (store) or X (fetch) bit decides. No matching entry: machine mode is
 allowed, user mode is denied (at least one entry is always implemented).
 
-Which accesses are checked, and what an access is:
+Checked accesses
+----------------
 
-* Loads and stores are naturally aligned and at most 4 bytes wide (misaligned accesses take the
-  misaligned exception in E1 and are not checked). With a 4-byte grain such an access lies in
-  one grain, so every entry matches all of its bytes or none: partial matches cannot occur, and
-  the word address decides. The dual X/Y load is two 4-byte loads; both are checked.
-* Instruction fetch is checked per 2-byte parcel (the instruction alignment of RV32C), each an
-  aligned access; the specification allows a misaligned fetch to be decomposed. A parcel lies in
-  one grain, so the check works per 4-byte word of the 64-bit fetch line: ``allow[0]`` for bytes
-  0 to 3, ``allow[1]`` for bytes 4 to 7. An instruction takes an instruction access fault when
-  any of its parcels lies in a denied word. For a 32-bit instruction whose first parcel is
-  allowed and whose second is denied (at halfword 1 with word 1 denied, or at halfword 3 with
-  word 0 of the next line denied), the fault is on the second parcel and ``mtval`` is
-  ``pc + 2``.
-* Faults: instruction access fault (cause 1), load access fault (5), store access fault (7),
-  ``mtval`` the faulting address (the parcel's for a fetch). A load that faults discards the
-  TCM read already done in E1; a store that faults does not enter the store buffer; an AXI-space
-  load that faults is not sent to the BIU.
-* The interrupt vector-table read goes through fetch and is checked like a fetch, in machine
-  mode (only a locked entry without X can deny it).
+Every check below is one *access* in the sense of the decision rule, with the privilege of its
+instruction.
+
+Loads and stores
+~~~~~~~~~~~~~~~~
+
+* Every load and store of the load-store unit is checked at E2, by construction from its E2
+  record (a record that reads or writes memory is checked; there is no unchecked access kind):
+  LB/LH/LW/LBU/LHU, SB/SH/SW, every address-register load and store of the DSP extension
+  (post- and pre-modify, indexed, modulo, bit-reversed: the address checked is the access
+  address, not the updated pointer), both halves of the dual X/Y load, and FLW/FSW when the F
+  extension is present. Loads need R, stores need W.
+* Every target region is checked: ITCM (data side), X and Y DTCM, the core-local region and AXI
+  space. The region rules of the load-store page still apply (a dual load outside X/Y DTCM,
+  an access to an unmapped core-local offset): they give the same access-fault cause and
+  ``mtval`` as a PMP denial.
+* Loads and stores are naturally aligned and at most 4 bytes wide: a misaligned access takes
+  the address-misaligned exception (cause 4 or 6) and is never performed, so the PMP is not
+  consulted for it. With the 4-byte grain an aligned access lies in one grain, so partial
+  matches cannot occur.
+* The dual X/Y load is two 4-byte loads (X address and Y address); both are checked, with
+  R permission.
+* A predicated-off instruction performs no access and is not checked (no fault).
+* Effects of a denied access: a load writes no register and no pointer; the TCM read done in E1
+  (or the data-side ITCM read) is discarded; an AXI-space load is not sent to the BIU (no AXI
+  read is issued); a core-local load is not performed; a store never enters the store buffer
+  and writes nothing anywhere; no address register is updated. The store buffer holds only
+  checked, committed stores, and its drain is not checked again.
+
+Instruction fetch
+~~~~~~~~~~~~~~~~~
+
+* Fetch is checked per 2-byte parcel (the instruction alignment of RV32C), each an aligned
+  2-byte access needing X; the specification allows a fetch that spans two grains to be
+  decomposed this way. A parcel lies in one 4-byte grain, so the fetch unit checks each 64-bit
+  fetch line as two words: ``allow[0]`` for bytes 0 to 3, ``allow[1]`` for bytes 4 to 7.
+* An instruction takes an instruction access fault when any of its parcels lies in a denied
+  word. ``mtval`` is the address of the first denied parcel: ``pc`` when the first parcel is
+  denied, ``pc + 2`` when only the second parcel of a 32-bit instruction is denied (at
+  halfword 1 of a line with word 1 denied, or at halfword 3 with word 0 of the next line
+  denied). The non-executable regions (X DTCM, Y DTCM, core-local region) and an AXI bus error
+  on the line give the same cause and the same ``mtval`` rule.
+* The check is on the fetch address, wherever the line comes from: ITCM bank, loop buffer or
+  AXI. Loop-buffer hits are checked on use like ITCM reads: the buffer stores and returns lines
+  without regard to PMP (a line may be allocated while the PMP denies it, and a buffered line
+  stays valid when the PMP changes), and every fetch that hits is checked with the PMP state and
+  privilege of that fetch. A PMP change after a line was buffered therefore takes effect at the
+  next fetch of that line, and the buffer's contents and hit counter do not depend on PMP.
+* AXI space: a line whose needed words (from the fetch offset on) are all denied is not read on
+  AXI: it becomes a fault line without a request. A line with one allowed and one denied needed
+  word is read (a 64-bit read that holds an executable word); the denied word's data is discarded
+  and never decoded. ITCM lines are always read (an ITCM read has no side effect); a denied
+  word's data is replaced by zero before the fetch queue.
+* Speculative fetches (a path later discarded by a mispredict, a redirect or a refetch) may be
+  checked and denied without effect: only an instruction that reaches W traps.
+* The interrupt vector-table read (the word at ``odvtab + 4 * ID``, always in the ITCM) is an
+  implicit read of the interrupt hardware, not an instruction, and is not checked; the handler's
+  first fetch is checked like any other.
+
+Not checked
+~~~~~~~~~~~
+
+Debug accesses (register and memory access of the debug unit, through the TCM arbiters' debug
+port or the BIU), the AXI slave port (it reaches the TCMs without passing the pipeline), the
+store-buffer drain, and the vector-table read. PMP restricts only what the core's own
+instructions fetch, load and store.
+
+Faults and their order
+----------------------
+
+==================  ====================================================  ===========================
+access              order (first that applies wins)                       ``mtval``
+==================  ====================================================  ===========================
+fetch               instruction access fault is the highest-priority      ``pc`` or ``pc + 2`` (above)
+                    exception of an instruction (before illegal
+                    instruction, ECALL, EBREAK); first parcel before the
+                    second
+load, store         1. address misaligned (cause 4 / 6); 2. access fault  the access's byte address
+                    (cause 5 / 7): region rule or PMP denial (same        (``addr``)
+                    cause and ``mtval``, so their order is not
+                    visible); 3. AXI bus error of the load (cause 5),
+                    only for an allowed load
+dual X/Y load       1. X misaligned; 2. X access fault (region or PMP);   the X or the Y address
+                    3. Y misaligned; 4. Y access fault (region or PMP)    of the fault
+==================  ====================================================  ===========================
+
+All these faults are precise: the instruction does not commit, nothing younger commits, every
+older instruction has committed, ``mepc`` is the instruction's PC and ``mcause`` the cause.
+Stores have no imprecise PMP error (only AXI write bus errors are imprecise, and a denied store
+never reaches the bus).
+
+Ordering: CSR writes
+--------------------
+
+A PMP CSR write is applied at the clock edge that ends the writing instruction's W cycle. CSR
+instructions are serializing, so no younger load or store is in E1 or E2 then: every later load
+and store is checked with the new values. Younger instructions may already have been fetched
+and checked with the old values, so every committed CSR instruction that writes (``csrrw``,
+``csrrwi`` always; ``csrrs``, ``csrrc``, ``csrrsi``, ``csrrci`` with a nonzero ``rs1`` or
+``uimm``) a number in 0x3A0..0x3EF refetches its successor with FENCE.I's refetch redirect:
+the fetch queue and every younger instruction are discarded and fetch restarts at the next PC
+with the new configuration (the loop buffer is not invalidated and the store buffer is not
+drained; neither is needed, as every fetch and access is checked on use). This holds for writes that are ignored (locked entry, unimplemented entry) as
+well: the rule is by CSR number. A PMP CSR read without a write does not refetch. Cost: the
+same refetch redirect as after FENCE.I (fetch page, redirects), a few cycles per PMP CSR write;
+PMP programming is not on any timed path of the requirements.
 
 Microarchitecture
 -----------------
@@ -166,9 +270,9 @@ sensor-hub      3,292   check ``addr_q`` to ``data_allow_o`` 616 ps; write path 
                         slack 1,812 ps
 ==============  ======  =========================================================  ==========
 
-So a check takes about 0.65 ns from registered inputs before placement; the fetch and LSU
-connections below put it after a register (E2) or after the F1 address multiplexer and before a
-register (F1 to F2).
+So a check takes about 0.65 ns from registered inputs before placement; the connection below
+puts it after a register (E2) or after the F1 address multiplexer and before a register (F1 to
+F2).
 
 Ports
 -----
@@ -207,57 +311,77 @@ and kind; a valid fetch request has a known address; a locked entry and the lowe
 locked TOR entry do not change; every match record equals the decode of its registers; no entry
 holds reserved bits or R = 0 with W = 1.
 
-Integration
------------
+Connection to the pipeline
+--------------------------
 
-The unit is instantiated once in ``od_core`` (the fetch port and the LSU ports share the entry
-state). These steps connect it; none changes the unit.
+The unit is instantiated once in ``od_core`` (``u_pmp``): the fetch port and the two data ports
+share the entry state.
 
-1. ``od_core``: instantiate ``od_pmp #(.Cfg(Cfg)) u_pmp`` with ``csr_rd_req_i`` = the E1 CSR
-   read request, ``csr_wr_i`` = the W write broadcast, ``priv_i`` = ``od_csr`` ``priv_o``;
-   ``csr_rd_rsp_o`` becomes one more ``unit_rsp_i`` element of ``od_csr`` (``NumRsp`` + 1). From
-   then on pmpcfg/pmpaddr are legal in machine mode.
-2. Refetch on a PMP CSR write: ``od_core_wb`` treats a committing CSR instruction whose number
-   is in 0x3A0..0x3EF and that writes (``od_csr_wr_t.we``) like FENCE.I: ``refetch_o`` with the
-   next PC, so that the next instruction is fetched after the new configuration is in the
-   registers. (The write and the refetch redirect are both registered at the same W edge; the
-   refetched line is checked in the next cycle.)
-3. ``od_lsu``, E2: data port 0 = ``{valid: e2_valid_q & (e2_q.load | e2_q.store) &
-   ~e2_q.pred_off, addr: e2_q.addr_x, size: e2_q.size, store: e2_q.store}``; data port 1 =
-   ``{valid: e2_valid_q & e2_q.dual & ~e2_q.pred_off, addr: e2_q.addr_y, size: 2, store: 0}``.
-   All fields are E2 registers, so the check adds nothing to E1. Fault priority in E2, oldest
-   rule first: an E1 fault of the X address (misaligned, region), then ``~data_allow_o[0]``, then
-   an E1 fault of the Y address, then ``~data_allow_o[1]``. This needs one more E2 register bit,
-   "the E1 fault is on the Y address" (the E1 fault block already knows it). A PMP fault gives
-   ``fault = 1``, cause 5 (load, dual load) or 7 (store) and ``tval`` the address of that port.
-   The load data of a faulting access is discarded (the TCM read of E1 is not used).
-4. ``od_lsu``, stores: the W record's ``st`` (the store commits into the buffer) excludes a PMP
-   fault. The store-buffer room count that feeds ``e1_hold_o`` may keep counting the faulting
-   store (``e2_st`` without the PMP term): the count stays a function of registered state, and
-   the cost is at most one cycle of hold before the trap flushes the pipeline.
-5. ``od_lsu``, AXI-space and data-side ITCM loads: register ``~data_allow_o[0]`` at the end of the
-   first E2 cycle (``e2_pmp_fault_q``). The BIU load request of the second E2 cycle requires
-   ``~e2_pmp_fault_q``, and the E2 hold of an AXI load ends when ``e2_pmp_fault_q`` is set, so a
-   denied AXI load never reaches the bus and reports its fault one cycle later. The ITCM data
-   load may be requested regardless (a TCM read has no side effect).
-6. ``od_fetch``: drive ``fetch_req_i = {valid: 1, addr: f1_addr[31:3]}`` in F1 and register
-   ``fetch_allow_o`` into F2 when F1 fires, like the BTB result (``f2_pmp_allow_q``). The path
-   is the F1 address multiplexer (registered selects) plus the 0.65 ns check into a flop. In F2
-   the line is written with a per-word fault: ``fault[k] = ~f2_pmp_allow_q[k]`` for ITCM lines
-   and fault lines of the non-executable regions (both words), the data of a denied word forced
-   to zero. For AXI lines, ``f2_pmp_allow_q`` goes into the F2 FIFO with the other F2 fields;
-   at the response ``fault[k] = line_rsp_i.err | ~allow[k]``. The AXI read of a denied line is
-   still issued (fetch reads are speculative and side-effect free; its data is replaced by
-   zeros); gating ``line_req_o.valid`` with the check would put the check in front of F1's fire
-   decision. The loop buffer's ``f2_fault_i`` stays the fault-line source only: a PMP-denied
-   word is masked at the queue write, so the buffer still supplies the allowed word of a hit.
-7. ``od_fetch`` to ``od_align``: ``fl_fault_o``/``fl_fault_i`` become ``logic [1:0]`` (one bit
-   per 4-byte word); the line record of the fetch queue holds both bits; in the bundle,
-   ``fault0`` is the bit of the first parcel's word (``w_line[first_idx].fault[first_hw[1]]``)
-   and ``fault1`` that of the second parcel's word; ``fault``/``fault_upper`` keep their rules.
-   The assertion "faulting line with zero data" becomes "every faulting word has zero data".
-8. Reference model (``dv/ref``) and registers page: the rules of this page (CSR range, WARL
-   choices, lock, matching, per-parcel fetch checks, no MPRV, refetch after a PMP CSR write).
+* CSRs: ``csr_rd_req_i`` is the E1 CSR read request, ``csr_rd_rsp_o`` the fifth element of
+  ``od_csr``'s ``unit_rsp_i`` (``NumRsp`` = 5: branch file, LSU, MAC unit, hardware loops,
+  PMP), ``csr_wr_i`` the W write broadcast, ``priv_i`` ``od_csr``'s ``priv_o``. The legality of
+  the numbers follows from the hit (trap page, legality).
+* Refetch (``od_core_wb``): a committing CSR instruction that writes a number of 0x3A0..0x3EF
+  (``od_pmp_pkg::pmp_csr_hit``) raises ``refetch_o`` with its next PC, like FENCE.I; ``od_trap``
+  flushes everything younger and redirects fetch (``REDIR_FENCEI``). The write and the redirect
+  are both registered at the same W edge, so the refetched line is checked with the new state.
+* Fetch (``od_fetch``): ``pmp_line_o`` is the F1 line address ``f1_addr[31:3]`` (fetch port
+  ``valid`` tied to 1); ``pmp_allow_i`` is registered into F2 with the line when F1 fires
+  (``f2_allow_q``), like the BTB result, and travels with an AXI line through the F2 FIFO. At
+  the queue write, word ``k`` is a fault word when the line is a fault line (non-executable
+  region, PMP-denied AXI line, AXI bus error) or ``allow[k]`` is 0; the data of a fault word is
+  cleared. ``fl_fault_o`` is one bit per word. For a line in AXI space whose needed words are all
+  denied (``!allow[1] && (f1_addr[2] || !allow[0])``) F1 makes a fault line without a request.
+  ITCM lines (bank or loop buffer) are always read; the loop buffer sees no PMP signal
+  (``f2_fault_i`` stays 0), so its allocation, hits and contents are independent of PMP.
+* Align (``od_align``): the fetch-queue line record holds the two fault bits; an instruction's
+  first-parcel fault is the bit of the word that holds its first parcel, its second-parcel fault
+  that of the word of its second parcel (possibly in the next line); ``fault`` and
+  ``fault_upper`` keep their meaning, and decode gives ``mtval`` = ``pc`` or ``pc + 2``.
+* Load-store unit (``od_lsu``), E2: ``pmp_x_req_o`` = the X or single access (``valid`` for a
+  load or store record that is not predicated off and has no E1 fault of that address; its
+  address, size and store bit), ``pmp_y_req_o`` = the Y address of the dual load (valid without
+  any E1 fault); both from E2 registers only. ``rsp_o.fault`` adds the two denials with the order
+  of the fault table (one more E2 bit, ``fault_y``, says an E1 fault is on the Y address).
+  The W record's ``st`` (the store enters the buffer at commit) excludes a denied store. The
+  store-buffer room count that feeds ``e1_hold_o`` still counts a denied store in E2 (it stays a
+  function of registers; at most one cycle of hold before the trap flushes the pipeline).
+* AXI loads: the BIU request is raised at the end of the first E2 cycle only when the PMP allows
+  the load; a denied load's hold ends in its second E2 cycle on the registered denial
+  (``pmp_deny_q``), so ``e2_hold_o`` stays a function of registers. A denied AXI load therefore
+  stays two cycles in E2 and reports its fault; no AXI read is issued (asserted in ``od_lsu``).
+* The data-side ITCM read of a load is requested from E2 registers whatever the PMP decides (the
+  request is a function of registers, as the fetch grant requires); its data is discarded when
+  the load faults.
+
+Cycle cost: none for an allowed fetch or access (no stall or hold depends on a check result
+except the end of a denied AXI load's hold, which uses a register). For code and data in the
+TCMs the cycle count of a program that does not fault is therefore the same under every PMP
+configuration; in AXI space a line the PMP denies becomes a fault line without a bus read, which
+changes the timing of a speculative fetch there. A denied AXI load leaves E2 after two
+cycles with its fault (an allowed one waits for its response); a committed PMP CSR write costs
+the refetch of its successor, as FENCE.I does.
+
+Timing of the connection:
+
+* E2: the data checks start from E2 registers (address, size, kind), in parallel with the TCM
+  read data, forwarding merge and alignment, and end in the fault and cause multiplexer into the
+  W register. Nothing of the check is in E1, so the AGU path into the DTCM address (the E1
+  critical path) and the load data path (RAM output, merge, alignment, W register) are
+  unchanged.
+* F1: the fetch check follows the F1 address multiplexer (registered selects and sources) and
+  ends in ``f2_allow_q``; only the AXI request decision (``line_req_o.valid`` and F1's fire) takes
+  the allow bits combinationally. The ITCM request, the loop-buffer lookup and its chip-enable
+  suppression do not see the check.
+
+Measured (timing page, PMP in the pipeline; ``make synth-unit UNIT=od_core CFG=npu`` with and
+without the connection, and ``make synth CFG=sensor``, WC after synthesis): the E2 check into
+the W record +1,230 ps (+1,228 ps without PMP), the load data paths from the DTCM read data
+unchanged (+1,724 / +1,678 ps against +1,725 / +1,691 ps), the AGU address path +582 ps (+414 ps
+without PMP: mapping noise, the path does not pass the check); the F1 check into
+``f2_allow_q`` +763 ps (npu-control) and +747 ps (sensor-hub top); PMP entry registers through a
+data check into the W record +980 ps (npu-control) and +646 ps (sensor-hub top). No worst path
+of either run passes ``od_pmp``.
 
 Verification
 ------------
@@ -302,5 +426,7 @@ lock rule, user no-match rule, NA4 word select of the fetch line, R = 0 / W = 1 
 priority, TOR bound, fetch compare, stale match record, CSR range, pmpaddr width) each failed
 all twelve tests with model mismatches, also with the assertions compiled out.
 
-Not covered here: the connection to the pipeline (the integration steps above), which is tested
-at the top level once built.
+Not covered by the unit testbench: the connection to the pipeline (above). At the top level the
+existing suite runs with the unit connected (its programs run in machine mode with every entry
+OFF, or program PMP entries for user mode); the top-level PMP tests are written from this page
+by another team member and are not part of this page's results.

@@ -38,11 +38,18 @@ mvendorid, marchid,    MRO     0, 0, 0, the hart ID sampled at reset, 0
 mimpid, mhartid,
 mconfigptr
 fflags, frm, fcsr      URW     with the FPU only; illegal before
-pmpcfg*, pmpaddr*      MRW     with the PMP only; illegal before
+pmpcfg0..15 (0x3A0),   MRW     PMP entries (doc/pmp.rst, CSRs): ``Cfg.pmp_regions`` entries (8 /
+pmpaddr0..63 (0x3B0)           4), grain 4 bytes; every number of both ranges is legal in machine
+                               mode, the bytes and registers of unimplemented entries read 0 and
+                               ignore writes; R = 0 with W = 1 is stored with W = 0; L locks the
+                               entry (and a TOR entry's lower bound) until reset; a write refetches
+                               the next instruction
 =====================  ======  =========================================================================
 
 Reset state: machine mode; ``mstatus`` MPP = 11 (M), MIE = MPIE = 0; every other CSR 0 except
-``misa`` and the ID registers. ``mhartid`` takes ``hart_id_i`` in the first cycle after reset.
+``misa`` and the ID registers. With every PMP entry OFF after reset, machine mode may access
+everything and user mode nothing: software programs at least one PMP entry before it enters
+user mode. ``mhartid`` takes ``hart_id_i`` in the first cycle after reset.
 A CSR write to a counter half takes precedence over that cycle's increment.
 
 ``instret`` counts instructions that retire, committed or predicated off; trapping instructions do

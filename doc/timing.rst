@@ -640,9 +640,80 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        arriving after the latch opens (0 ps, time borrowed); flop data pins +245 ps: the E1 LSU
        request address-register index through ``od_agu`` into the E2 register of ``od_lsu``
 
+PMP in the pipeline
+~~~~~~~~~~~~~~~~~~~
+
+Measured on 2026-12-19 with ``od_pmp`` connected in ``od_core`` (fetch check in F1, data checks
+in E2; doc/pmp.rst, connection to the pipeline): ``make synth-unit UNIT=od_core CFG=npu`` on that
+RTL and, for comparison, on the same RTL without the connection (the day's committed tree), and
+``make synth CFG=sensor``. The end-point figures come from the same databases (OpenSTA, worst
+setup path to the named registers or from the named ones, WC). ABC remaps the whole design on
+every run, so paths the change does not touch move by tens of picoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - path (``od_core``, npu-control, registered ports)
+     - without PMP
+     - with PMP
+     - sensor top, with PMP
+   * - whole ``od_core``: latches / flop data pins
+     - 0 / +414 ps
+     - 0 / +492 ps
+     - 0 / +189 ps (whole ``od_dsp_top``)
+   * - cells
+     - 162,598
+     - 168,268
+     - 142,178, 24 macros
+   * - E2: LSU E2 registers into the W record (the data check, fault and cause)
+     - +1,228 ps
+     - +1,230 ps
+     - +1,223 ps
+   * - E2 load data: X DTCM read data (port) into the W record
+     - +1,725 ps
+     - +1,724 ps
+     - \-
+   * - E2 load data: Y DTCM read data (port) into the W record
+     - +1,691 ps
+     - +1,678 ps
+     - \-
+   * - E1: AGU into the LSU E2 registers (DTCM address path)
+     - +414 ps
+     - +582 ps
+     - +324 ps
+   * - PMP entry registers through a data check into the W record
+     - \-
+     - +980 ps
+     - +646 ps
+   * - E2 registers into the AXI load request (PMP in the raise)
+     - +1,626 ps
+     - +1,667 ps
+     - +1,635 ps
+   * - F1: address select through the fetch check into ``f2_allow_q``
+     - \-
+     - +763 ps
+     - +747 ps (any F2 register)
+   * - F1 into the line-request output (PMP in the AXI request)
+     - +1,325 ps
+     - +974 ps
+     - +1,082 ps (into the BIU's AR FIFO)
+   * - F1 into ``f1_pc_q`` (F1 fire)
+     - +660 ps
+     - +748 ps
+     - \-
+
+The data checks start from E2 registers and end in the fault multiplexer before the W record:
+the E2 load data path (RAM data, store forwarding merge, alignment) and the E1 address path are
+not lengthened (their figures move within the mapping noise). The fetch check adds one path
+from the F1 address select into ``f2_allow_q`` and into the AXI request decision, about 1.7 ns
+of 2.5 ns; the ITCM request and the loop-buffer lookup do not see it. The worst paths of both
+runs are the clock-gate enables and the AGU address path listed below, none of them through
+``od_pmp``.
+
 Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU,
-the interrupt controller, PMP and the debug unit are measured as units only, as the top level
-did not yet instantiate them; the debug unit's own clock domain is timed at 10 ns in its unit
+the interrupt controller and the debug unit are measured as units only, as the top level
+did not yet instantiate them (PMP: above); the debug unit's own clock domain is timed at 10 ns in its unit
 run. ``make pnr`` has not run on the design; it ran on ``od_ras`` (sensor-hub) as a smoke test
 of the flow: routed in 3.5 minutes with no router DRC violation, setup slack +1128 ps at WC and
 +1420 ps at BC, hold slack +2 ps, with the 30 % port budget. No other figure on this page

@@ -132,8 +132,9 @@ odcfg (0x7C0)          [0] static prediction, output ``static_pred_o``          
 =====================  =================================================================  =======
 
 Not implemented here, hence illegal until their unit is connected: fflags/frm/fcsr (FPU),
-pmpcfg/pmpaddr (PMP), odlevel/odthresh (interrupt controller), odssctl (shadow stack), and every
-other number of the registers page, which their owners answer (0x800 to 0x8FF).
+odlevel/odthresh (interrupt controller), odssctl (shadow stack), and every other number of the
+registers page, which their owners answer (0x800 to 0x8FF). pmpcfg0..15 and pmpaddr0..63 are
+answered by ``od_pmp`` (``unit_rsp_i[4]`` of ``od_core``; doc/pmp.rst).
 
 Counters. The write of a counter half by a CSR instruction wins over the increment of the same
 cycle (the other half keeps counting consistently: a write of the low half replaces the low word,
@@ -198,7 +199,10 @@ Behaviour in the W cycle (priority exception > MRET > refetch; at most one is ex
   reads MODE as 0).
 * ``mret``: ``trap_mret_o``; redirect ``REDIR_XRET`` to ``mepc``. MRET in user mode is illegal
   and reaches W as an exception (decode uses ``priv_o``).
-* ``refetch_i``: redirect ``REDIR_FENCEI`` to ``refetch_pc_i``.
+* ``refetch_i``: redirect ``REDIR_FENCEI`` to ``refetch_pc_i``. Refetching instructions:
+  FENCE.I, a predicted-taken non-branch, the loop refetches of ``od_hwloop`` and every committed
+  write of a PMP CSR (doc/pmp.rst, ordering), whose younger instructions were fetched and
+  checked with the old PMP state.
 * ``flush_o`` is combinational in the same cycle (from W-stage registers), so nothing younger
   advances into W; the redirect is registered and valid for one cycle in the next cycle, with
   priority over the E1 mispredict redirect at F1.
@@ -208,7 +212,11 @@ Behaviour in the W cycle (priority exception > MRET > refetch; at most one is ex
 
 The interrupt sequences, the shadow stack and the priority levels are specified in the
 sections below; PMP (``od_pmp``) answers its CSRs through ``unit_rsp_i`` and reports its faults as
-ordinary access-fault exceptions in ``trap_req_i``.
+ordinary access-fault exceptions in ``trap_req_i`` (instruction access fault from D, load and
+store access faults from the LSU's E2 response). The privilege that the PMP checks use is
+``priv_o``; it changes only in a cycle that also redirects fetch and flushes every younger
+instruction (exception, MRET, and interrupt entry and return), so each fetch and access is
+checked with the privilege of its own instruction.
 
 Interrupt entry and return
 --------------------------

@@ -22,7 +22,7 @@ module od_align #(
     input logic [1:0] fl_start_i,  // first valid halfword
     input logic [1:0] fl_end_i,  // last valid halfword
     input logic [63:0] fl_data_i,  // halfword i in bits [16*i+15:16*i]
-    input logic fl_fault_i,  // instruction access fault on the line
+    input logic [1:0] fl_fault_i,  // [k]: instruction access fault on bytes 4k..4k+3
     input logic fl_taken_i,  // the instruction ending the line is predicted taken
     input logic [31:0] fl_target_i,  // predicted target
     input logic [1:0] fl_loop_end_i,  // loop back edge marks (L1, L0)
@@ -58,7 +58,7 @@ module od_align #(
     logic [1:0]  first;     // first valid halfword
     logic [1:0]  last;      // last valid halfword
     logic [63:0] data;
-    logic        fault;
+    logic [1:0]  fault;     // per 4-byte word
     logic        taken;
     logic [31:0] target;
     logic [1:0]  loop_end;
@@ -211,8 +211,8 @@ module od_align #(
       logic       [15:0] parcel1;
       logic       [31:0] expanded;  // all zero for an illegal RVC encoding
       line_addr_t        addr0;  // line of the first parcel
-      logic              fault0;  // fault of the first parcel's line
-      logic              fault1;  // fault of the second parcel's line
+      logic              fault0;  // fault of the first parcel's word
+      logic              fault1;  // fault of the second parcel's word
       logic              mark_sel;  // 1: the second parcel's line gives the prediction fields
       logic              mark_any;  // the instruction ends a line
       logic              mark_taken;
@@ -225,8 +225,8 @@ module od_align #(
       assign parcel0      = w_hw[first_idx[k]];
       assign parcel1      = w_hw[upper_idx[k]];
       assign addr0        = w_line[first_idx[k]].addr;
-      assign fault0       = w_line[first_idx[k]].fault;
-      assign fault1       = w_line[upper_idx[k]].fault;
+      assign fault0       = w_line[first_idx[k]].fault[w_off[first_idx[k]][1]];
+      assign fault1       = w_line[upper_idx[k]].fault[w_off[upper_idx[k]][1]];
 
       od_rvc_expand #(
           .Cfg(Cfg)
@@ -344,9 +344,10 @@ module od_align #(
   a_fault_zero :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    fl_valid_i && fl_fault_i |-> (fl_data_i == 64'd0)
+    fl_valid_i |-> (!fl_fault_i[0] || (fl_data_i[31:0] == 32'd0)) &&
+        (!fl_fault_i[1] || (fl_data_i[63:32] == 32'd0))
   )
-  else $error("od_align: faulting line with nonzero data");
+  else $error("od_align: faulting word with nonzero data");
 
   a_untaken_zero :
   assert property (

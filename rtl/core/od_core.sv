@@ -5,8 +5,9 @@
 // commits at W; od_lsu (slot 0), od_mac (slot 1, accumulators), od_csr, od_trap and
 // od_branch_file are the shared units; od_hwloop (zero-overhead loops, back edges taken by fetch,
 // counts decremented at W) and od_loop_buffer (fetch lines of loop bodies, ITCM reads suppressed)
-// serve the front end. The TCM ports of the fetch unit and of the LSU are ports
-// of od_core; the TCM banks and arbiters sit in od_dsp_top.
+// serve the front end; od_pmp checks the F1 fetch line and the LSU's E2 accesses. The TCM ports
+// of the fetch unit and of the LSU are ports of od_core; the TCM banks and arbiters sit in
+// od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
 // (data-side ITCM load) or a held W; E1 by the LSU's E1 hold, an unfinished divide or a held E2;
 // D issues only into an E1 that advances. Every hold is registered-state based. A trap,
@@ -161,7 +162,7 @@ module od_core #(
   logic csr_rd_we;
   word_t csr_rdata;
   logic csr_illegal;
-  od_csr_rd_rsp_t [3:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops
+  od_csr_rd_rsp_t [4:0] csr_unit_rsp;  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] PMP
   od_csr_wr_t csr_wr;
   od_csr_rd_req_t csr_rb;
   logic [1:0] priv;
@@ -187,6 +188,13 @@ module od_core #(
   logic lsu_e1_hold;
   logic lsu_e2_hold;
   logic lsu_commit;
+  // PMP checks (od_pmp)
+  line_addr_t pmp_fetch_line;
+  logic [1:0] pmp_fetch_allow;
+  od_pmp_pkg::od_pmp_data_req_t pmp_x_req;
+  od_pmp_pkg::od_pmp_data_req_t pmp_y_req;
+  logic pmp_x_allow;
+  logic pmp_y_allow;
   // MAC unit
   od_mac_req_t mac_req;
   logic mac_pred_off;
@@ -221,7 +229,7 @@ module od_core #(
   logic         [           1:0]                 fl_start;
   logic         [           1:0]                 fl_end;
   logic         [   FETCH_W-1:0]                 fl_data;
-  logic                                          fl_fault;
+  logic         [           1:0]                 fl_fault;
   logic                                          fl_taken;
   logic         [          31:0]                 fl_target;
   logic         [           1:0]                 fl_loop_end;
@@ -311,11 +319,15 @@ module od_core #(
       .lb_f2_wdata_o   (lb_f2_wdata),
       .lb_f2_hit_i     (lb_f2_hit),
       .lb_f2_rdata_i   (lb_f2_rdata),
+      .pmp_line_o      (pmp_fetch_line),
+      .pmp_allow_i     (pmp_fetch_allow),
       .itcm_read_o     (itcm_read)
   );
 
   // Loop buffer: lookup of fetch's F1 candidates, line data in F2. The debug read port waits for
-  // the debug module.
+  // the debug module. PMP does not enter the buffer: every fetch, hit or not, is checked on its
+  // F1 address, so f2_fault_i (a line the buffer must neither use nor allocate) stays 0; fault
+  // lines of the non-executable regions and of AXI space never reach it.
   od_loop_buffer #(
       .Cfg      (Cfg),
       .NumLookup(6)
@@ -597,7 +609,36 @@ module od_core #(
       .biu_ld_overlap_i (biu_ld_overlap_i),
       .biu_st_req_o     (biu_st_req_o),
       .biu_st_gnt_i     (biu_st_gnt_i),
-      .biu_wr_idle_i    (biu_wr_idle_i)
+      .biu_wr_idle_i    (biu_wr_idle_i),
+      .pmp_x_req_o      (pmp_x_req),
+      .pmp_y_req_o      (pmp_y_req),
+      .pmp_x_allow_i    (pmp_x_allow),
+      .pmp_y_allow_i    (pmp_y_allow)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Physical memory protection: one entry file for the fetch check (F1 line, registered into F2
+  // by od_fetch) and the two data checks (E2 registers of od_lsu); CSRs through od_csr
+  // -----------------------------------------------------------------------------------------------
+  od_pmp_pkg::od_pmp_fetch_req_t pmp_fetch_req;
+
+  assign pmp_fetch_req.valid = 1'b1;
+  assign pmp_fetch_req.addr  = pmp_fetch_line;
+
+  od_pmp #(
+      .Cfg    (Cfg),
+      .NumData(2)
+  ) u_pmp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .csr_rd_req_i (csr_rd_req),
+      .csr_rd_rsp_o (csr_unit_rsp[4]),
+      .csr_wr_i     (csr_wr),
+      .priv_i       (priv),
+      .fetch_req_i  (pmp_fetch_req),
+      .fetch_allow_o(pmp_fetch_allow),
+      .data_req_i   ({pmp_y_req, pmp_x_req}),
+      .data_allow_o ({pmp_y_allow, pmp_x_allow})
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -739,7 +780,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(4)
+      .NumRsp(5)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

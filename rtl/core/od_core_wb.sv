@@ -245,6 +245,13 @@ module od_core_wb
   assign o_done = ov && !wo.ins.exc;
   assign y_done = y_live && !wy.ins.exc;
 
+  // A committed write of a PMP CSR refetches its successor (doc/pmp.rst, ordering): younger
+  // instructions were fetched and checked with the old configuration. CSR instructions are
+  // serializing, so the writer is the older (only) W instruction.
+  logic pmp_wr;
+
+  assign pmp_wr = wo.ins.csr_we && od_pmp_pkg::pmp_csr_hit(wo.ins.csr_addr);
+
   always_comb begin : p_trap
     trap_req_o = '0;
     if (ov && wo.ins.exc) begin
@@ -265,7 +272,7 @@ module od_core_wb
     // refetch and the loop refetch name the same instruction.
     refetch_o       = hw_redirect_i.valid;
     refetch_pc_o    = hw_redirect_i.pc;
-    if (o_done && (wo.ins.fencei || wo.ins.badpred)) begin
+    if (o_done && (wo.ins.fencei || wo.ins.badpred || pmp_wr)) begin
       refetch_o    = 1'b1;
       refetch_pc_o = hw_next_pc_i[0];
     end else if (y_done && (wy.ins.fencei || wy.ins.badpred)) begin

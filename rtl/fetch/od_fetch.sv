@@ -13,6 +13,9 @@
 // end of t+1 (ITCM). Handshakes: ITCM req/gnt (gnt from registered arbiter state, rdata one cycle
 // after), line request valid/ready (may change while not accepted), line response valid only;
 // responses of requests made before a redirect are dropped by counting.
+// PMP: the F1 line address is checked by od_pmp (two 4-byte words, registered into F2 with the
+// line); denied words are fault words with zero data in the queue write, and an AXI line whose
+// needed words are all denied becomes a fault line without a request (doc/pmp.rst).
 module od_fetch #(
     parameter  od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
     parameter  type             itcm_req_t = od_pkg::od_itcm_fetch_req_t,
@@ -49,8 +52,8 @@ module od_fetch #(
     output od_pkg::line_addr_t fl_addr_o,  // line address
     output logic [1:0] fl_start_o,  // first valid halfword
     output logic [1:0] fl_end_o,  // last valid halfword
-    output logic [63:0] fl_data_o,  // line data (zero with a fault)
-    output logic fl_fault_o,  // instruction access fault
+    output logic [63:0] fl_data_o,  // line data (zero in faulting words)
+    output logic [1:0] fl_fault_o,  // [k]: instruction access fault on bytes 4k..4k+3
     output logic fl_taken_o,  // the instruction ending the line is taken
     output logic [31:0] fl_target_o,  // its predicted target
     output logic [1:0] fl_loop_end_o,  // loop back edge marks (L1, L0)
@@ -71,6 +74,9 @@ module od_fetch #(
     output logic [od_pkg::FETCH_W-1:0] lb_f2_wdata_o,  // ITCM data of the F2 line
     input logic lb_f2_hit_i,  // the F2 line comes from the buffer
     input logic [od_pkg::FETCH_W-1:0] lb_f2_rdata_i,  // its data
+    // PMP check of the F1 line (od_pmp fetch port, combinational)
+    output od_pkg::line_addr_t pmp_line_o,  // F1 line address
+    input logic [1:0] pmp_allow_i,  // [k]: bytes 4k..4k+3 of the F1 line may be executed
     // Events
     output logic itcm_read_o  // one pulse per ITCM line read from the bank
 );
@@ -114,6 +120,7 @@ module od_fetch #(
     logic [1:0]  pos;     // halfword index of the predicted branch's last parcel
     logic [31:1] target;  // predicted target
     logic [1:0]  loop;    // the taken transfer at pos is the back edge of loop i
+    logic [1:0]  allow;   // PMP: word k of the line may be executed
   } line_meta_t;
 
   // -----------------------------------------------------------------------------------------------
@@ -140,6 +147,7 @@ module od_fetch #(
   logic                              f2_bwd_q;
   logic        [           3:0][1:0] f2_ctr_q;
   logic        [NUM_HWLOOP-1:0]      f2_endm_q;  // the line holds the last parcel of loop i
+  logic        [           1:0]      f2_allow_q;  // PMP result of the F2 line, per word
 
   // -----------------------------------------------------------------------------------------------
   // F2 taken decision (registered inputs only) and return stack
@@ -265,10 +273,18 @@ module od_fetch #(
 
   assign f1_region   = addr_region(Cfg, {f1_addr, 1'b0});
 
+  // PMP: an AXI line is read only when a word it is fetched for may be executed (a denied access
+  // is not performed on the bus); word 0 is not needed when the fetch starts in word 1. An ITCM
+  // line is always read (no side effect), which keeps the check off the ITCM request path.
+  logic f1_pmp_deny;  // every word the F1 fetch needs is denied
+
+  assign pmp_line_o  = f1_addr[31:3];
+  assign f1_pmp_deny = !pmp_allow_i[1] && (f1_addr[2] || !pmp_allow_i[0]);
+
   always_comb begin
     case (f1_region)
       REGION_ITCM:                               f1_src = SRC_ITCM;
-      REGION_AXI:                                f1_src = SRC_AXI;
+      REGION_AXI:                                f1_src = f1_pmp_deny ? SRC_FAULT : SRC_AXI;
       REGION_XDTCM, REGION_YDTCM, REGION_PERIPH: f1_src = SRC_FAULT;
       default:                                   f1_src = SRC_FAULT;
     endcase
@@ -416,6 +432,7 @@ module od_fetch #(
       f2_bwd_q        <= btb_bwd;
       f2_ctr_q        <= bht_ctr;
       f2_endm_q       <= f1_endm;
+      f2_allow_q      <= pmp_allow_i;
     end
   end
 
@@ -438,6 +455,7 @@ module od_fetch #(
   assign f2_meta.pos    = f2_loop ? lp_pos : f2_pos_q;
   assign f2_meta.target = f2_loop ? lp_target : f2_target;
   assign f2_meta.loop   = f2_loop ? lp_win : '0;
+  assign f2_meta.allow  = f2_allow_q;
 
   assign meta_push      = f2_live && (f2_src_q == SRC_AXI);
   assign rsp_drop       = line_rsp_i.valid && ((drop_q != '0) || kill_f2);
@@ -485,22 +503,27 @@ module od_fetch #(
   logic              wr_f2;  // ITCM or fault line from F2
   line_meta_t        wr_meta;
   logic       [63:0] wr_data;
-  logic              wr_fault;
+  logic       [ 1:0] wr_fault;  // per 4-byte word
+  logic       [63:0] wr_raw;  // line data before the fault words are cleared
 
   assign wr_f2 = f2_live && (f2_src_q != SRC_AXI);
 
   // The data select is the FIFO's valid flag (registered state or F2): ITCM and fault lines are
-  // fetched only while no AXI line is live, so the two never wait at the same time.
+  // fetched only while no AXI line is live, so the two never wait at the same time. A word is a
+  // fault word when the line faults (bus error, non-executable region) or the PMP denies it; its
+  // data is cleared so that nothing of it is decoded (the clear is an AND with registered bits).
   always_comb begin
     if (axi_meta_valid) begin
       wr_meta  = axi_meta;
-      wr_data  = line_rsp_i.err ? 64'd0 : line_rsp_i.data;
-      wr_fault = line_rsp_i.err;
+      wr_raw   = line_rsp_i.data;
+      wr_fault = {2{line_rsp_i.err}};
     end else begin
       wr_meta  = f2_meta;
-      wr_data  = (f2_src_q != SRC_ITCM) ? 64'd0 : (lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata);
-      wr_fault = (f2_src_q == SRC_FAULT);
+      wr_raw   = lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata;
+      wr_fault = {2{f2_src_q != SRC_ITCM}};
     end
+    wr_fault = wr_fault | ~wr_meta.allow;
+    wr_data  = {wr_fault[1] ? 32'd0 : wr_raw[63:32], wr_fault[0] ? 32'd0 : wr_raw[31:0]};
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -692,6 +715,11 @@ module od_fetch #(
   a_loop_edge_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hwl_edge_o))
   else $error("od_fetch: back edges of two loops in one line");
+
+  // A line whose needed words the PMP denies is never read on AXI (doc/pmp.rst).
+  a_pmp_no_axi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_req_o.valid |-> !f1_pmp_deny)
+  else $error("od_fetch: AXI line request for a fetch the PMP denies");
 
   a_lb_hit_itcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_f2_hit_i |-> (f2_src_q == SRC_ITCM))

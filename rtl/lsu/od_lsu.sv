@@ -12,6 +12,9 @@
 // from its second E2 cycle and holds E2 until its response (L + 4 cycles in E2 for a slave
 // latency L; a bus error is a precise load access fault); a store enters the buffer like a TCM
 // store and drains to the BIU as a posted write. The core-local region faults for now.
+// PMP: every access of the E2 record (both addresses of the dual load) is checked by od_pmp from
+// the E2 registers; a denied access is a precise access fault, its read data is discarded, a
+// denied AXI load is never sent and a denied store never enters the store buffer.
 // The rvalid bits of the TCM responses are known from the LSU's own state (DTCM data comes in
 // the first E2 cycle, the ITCM line the cycle after the grant); they are read by the assertions
 // only: the waiver covers the port list.
@@ -33,7 +36,8 @@ module od_lsu
     parameter type             itcm_rsp_t   = od_tcm_pkg::od_itcm_rsp_t,
     parameter type             biu_ld_req_t = od_biu_pkg::od_biu_ld_req_t,
     parameter type             biu_ld_rsp_t = od_biu_pkg::od_biu_ld_rsp_t,
-    parameter type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t
+    parameter type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t,
+    parameter type             pmp_req_t    = od_pmp_pkg::od_pmp_data_req_t
 ) (
     // Clock and reset
     input  logic        clk_i,              // clock
@@ -83,7 +87,12 @@ module od_lsu
     input  logic        biu_ld_overlap_i,   // a write in flight overlaps biu_ld_req_o
     output biu_st_req_t biu_st_req_o,       // store-buffer head for AXI space
     input  logic        biu_st_gnt_i,       // the BIU takes the store (posted)
-    input  logic        biu_wr_idle_i       // no AXI write in flight (registered)
+    input  logic        biu_wr_idle_i,      // no AXI write in flight (registered)
+    // PMP data check of the E2 accesses (od_pmp data ports, combinational)
+    output pmp_req_t    pmp_x_req_o,        // X or single access
+    output pmp_req_t    pmp_y_req_o,        // Y access of the dual load
+    input  logic        pmp_x_allow_i,      // the X or single access may be performed
+    input  logic        pmp_y_allow_i       // the Y access may be performed
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -180,6 +189,7 @@ module od_lsu
     word_t      addr_y;      // Y half of the dual load
     od_region_e region_x;
     logic       fault;
+    logic       fault_y;     // the E1 fault is on the Y address of the dual load
     logic [5:0] cause;
     word_t      tval;
     logic       pred_off;
@@ -279,6 +289,9 @@ module od_lsu
   logic [SbCntW:0] sb_claimed;  // entries held or claimed by older stores
   logic            sb_short;  // no entry left for a store in E1 at its commit
 
+  // The count of stores that will need an entry includes a store the PMP denies in E2: the
+  // hold stays a function of registers, and the denied store traps at W (at most one cycle of
+  // hold that the trap's flush makes moot).
   assign e2_st = e2_valid_q & e2_q.store & ~e2_q.pred_off & ~e2_q.fault;
   assign w_st = w_valid_q & w_q.st;
   assign sb_claimed = {1'b0, sb_count} + (SbCntW + 1)'(e2_st) + (SbCntW + 1)'(w_st);
@@ -353,6 +366,10 @@ module od_lsu
 
   assign x_mis = misaligned(addr_x[1:0], e1_dual ? 2'd2 : req_i.size);
   assign y_mis = misaligned(addr_y[1:0], 2'd2);
+
+  logic e1_fault_y;  // the fault is on the Y address
+
+  assign e1_fault_y = e1_fault & e1_dual & ~x_mis & (region_x == REGION_XDTCM);
 
   always_comb begin
     e1_fault = 1'b0;
@@ -433,6 +450,7 @@ module od_lsu
     e2_d.addr_y     = addr_y;
     e2_d.region_x   = region_x;
     e2_d.fault      = e1_fault;
+    e2_d.fault_y    = e1_fault_y;
     e2_d.cause      = e1_cause;
     e2_d.tval       = e1_tval;
     e2_d.pred_off   = e1_pred_off_i;
@@ -458,6 +476,48 @@ module od_lsu
   always_ff @(posedge clk_i) begin
     if (e2_load) begin
       e2_q <= e2_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // PMP check of the E2 accesses (doc/pmp.rst). The requests are E2 registers, so the region
+  // compare runs beside the E2 data path and adds nothing to the AGU or E1. Every record that
+  // reads or writes memory is checked: port 0 the X or single address unless an E1 fault of that
+  // address comes first, port 1 the Y address of the dual load unless an E1 fault comes first.
+  // Predicated-off accesses are not performed and not checked. The ITCM data-side read is still
+  // requested (no side effect; the request stays a function of registers, as the fetch grant
+  // requires); a denied AXI load is never requested (below).
+  // -----------------------------------------------------------------------------------------------
+  logic e2_acc;  // E2 holds a memory access (performed unless it faults)
+  logic pmp_deny_x;  // the PMP denies the X or single address
+  logic pmp_deny_y;  // the PMP denies the Y address
+  logic pmp_deny_q;  // pmp_deny_x registered inside E2 (ends the hold of a denied AXI load)
+
+  assign e2_acc = e2_valid_q & (e2_q.load | e2_q.store) & ~e2_q.pred_off;
+
+  always_comb begin
+    pmp_x_req_o       = '0;
+    pmp_x_req_o.valid = e2_acc & ~(e2_q.fault & ~e2_q.fault_y);
+    pmp_x_req_o.addr  = e2_q.addr_x;
+    pmp_x_req_o.size  = e2_q.size;
+    pmp_x_req_o.store = e2_q.store;
+    pmp_y_req_o       = '0;
+    pmp_y_req_o.valid = e2_acc & e2_q.dual & ~e2_q.fault;
+    pmp_y_req_o.addr  = e2_q.addr_y;
+    pmp_y_req_o.size  = 2'd2;
+    pmp_y_req_o.store = 1'b0;
+  end
+
+  assign pmp_deny_x = ~pmp_x_allow_i;
+  assign pmp_deny_y = ~pmp_y_allow_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmp_deny_q <= 1'b0;
+    end else if (e2_load || e2_clr) begin
+      pmp_deny_q <= 1'b0;
+    end else begin
+      pmp_deny_q <= pmp_deny_x;
     end
   end
 
@@ -505,8 +565,11 @@ module od_lsu
                       (w_q.entry.addr[TCM_AW-1:2] == e2_q.addr_x[TCM_AW-1:2]) &
                       ((w_q.entry.be & ax_be) != '0);
   assign ax_overlap = ax_w_hit | ((lkup_be[0] & ax_be) != '0) | biu_ld_overlap_i;
-  assign ax_raise = e2_axi & ~ax_req_q & ~ax_sent_q & ~e2_done_q & ~ax_overlap & ~kill_e2_i;
-  assign ax_wait = e2_axi & ~e2_done_q & ~ax_rsp;
+  // A load the PMP denies is never raised; its hold ends with the registered denial, so the hold
+  // stays a function of registers (one hold cycle, then the fault leaves E2).
+  assign ax_raise   = e2_axi & ~ax_req_q & ~ax_sent_q & ~e2_done_q & ~ax_overlap & ~kill_e2_i &
+                      ~pmp_deny_x;
+  assign ax_wait = e2_axi & ~e2_done_q & ~ax_rsp & ~pmp_deny_q;
   assign e2_hold_o = itcm_wait | ax_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -626,13 +689,36 @@ module od_lsu
   // -----------------------------------------------------------------------------------------------
   // E2 response
   // -----------------------------------------------------------------------------------------------
+  // Fault order (doc/pmp.rst): an E1 fault of the X address (misaligned, region), a PMP denial
+  // of it, an E1 fault of the Y address, a PMP denial of it, the AXI bus error of an allowed
+  // load. The PMP terms are 0 for an access they do not check.
+  logic       e2_fault_x;  // E1 fault of the X or single address
+  logic [5:0] acc_cause;  // access fault cause of the instruction
+
+  assign e2_fault_x = e2_q.fault & ~e2_q.fault_y;
+  assign acc_cause  = e2_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+
   always_comb begin
-    rsp_o.valid    = e2_valid_q;
-    rsp_o.rdata    = e2_q.arrd ? e2_q.arrd_value : (e2_done_q ? hold_x_q : res_x);
-    rsp_o.rdata_y  = e2_done_q ? hold_y_q : res_y;
-    rsp_o.fault    = e2_valid_q & (e2_q.fault | ax_err) & ~e2_q.pred_off;
-    rsp_o.cause    = e2_q.fault ? e2_q.cause : EXC_LOAD_ACCESS;
-    rsp_o.tval     = e2_q.fault ? e2_q.tval : e2_q.addr_x;
+    rsp_o.valid   = e2_valid_q;
+    rsp_o.rdata   = e2_q.arrd ? e2_q.arrd_value : (e2_done_q ? hold_x_q : res_x);
+    rsp_o.rdata_y = e2_done_q ? hold_y_q : res_y;
+    rsp_o.fault   = e2_valid_q & (e2_q.fault | pmp_deny_x | pmp_deny_y | ax_err) & ~e2_q.pred_off;
+    if (e2_fault_x) begin
+      rsp_o.cause = e2_q.cause;
+      rsp_o.tval  = e2_q.tval;
+    end else if (pmp_deny_x) begin
+      rsp_o.cause = acc_cause;
+      rsp_o.tval  = e2_q.addr_x;
+    end else if (e2_q.fault) begin
+      rsp_o.cause = e2_q.cause;
+      rsp_o.tval  = e2_q.tval;
+    end else if (pmp_deny_y) begin
+      rsp_o.cause = EXC_LOAD_ACCESS;
+      rsp_o.tval  = e2_q.addr_y;
+    end else begin
+      rsp_o.cause = EXC_LOAD_ACCESS;
+      rsp_o.tval  = e2_q.addr_x;
+    end
     rsp_o.addr     = e2_q.addr_x;
     rsp_o.addr_y   = e2_q.addr_y;
     rsp_o.ar_we    = e2_ar_we;
@@ -651,7 +737,7 @@ module od_lsu
   assign w_clr  = ~w_load & w_adv_i;
 
   always_comb begin
-    w_d.st         = e2_st;
+    w_d.st         = e2_st & ~pmp_deny_x;  // a denied store never enters the buffer
     w_d.entry.tcm  = region_tcm(e2_q.region_x);
     w_d.entry.addr = sb_off({e2_q.addr_x[XLEN-1:2], 2'b00}, e2_q.region_x);
     w_d.entry.be   = e2_q.be;
@@ -744,6 +830,19 @@ module od_lsu
   a_axi_req_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ax_req_q |-> e2_axi)
   else $error("od_lsu: BIU load request for an access that is not an AXI load");
+
+  // A denied access is never sent to the BIU; a denied access faults, and a denied store is not
+  // marked for the buffer (it traps at W).
+  a_pmp_no_axi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ax_req_q |-> pmp_x_allow_i)
+  else $error("od_lsu: AXI load requested although the PMP denies it");
+
+  a_pmp_fault_e2 :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    e2_valid_q && !pmp_x_allow_i |-> rsp_o.fault && !w_d.st
+  )
+  else $error("od_lsu: PMP denial without a fault, or a denied store headed for the buffer");
 
   // Commit comes with W advancing.
   a_commit_adv :

@@ -11,6 +11,11 @@ main:
   li s9, 0                /* trap count, kept by the handler */
   li s8, 0                /* causes seen, one bit per cause */
   csrw mcounteren, zero
+  /* PMP entry 0: NAPOT over the whole address space, R W X, so that user mode may run */
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
   /* user mode: MPP = U, mepc = user code */
   li t0, 0x1800
   csrc mstatus, t0

@@ -10,7 +10,7 @@ interface od_align_if (
   logic [1:0]         fl_start_i;
   logic [1:0]         fl_end_i;
   logic [63:0]        fl_data_i;
-  logic               fl_fault_i;
+  logic [1:0]         fl_fault_i;
   logic               fl_taken_i;
   logic [31:0]        fl_target_i;
   logic [1:0]         fl_loop_end_i;

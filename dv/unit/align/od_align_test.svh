@@ -64,7 +64,7 @@ class od_align_test;
     vif.fl_start_i    = 2'd0;
     vif.fl_end_i      = 2'd3;
     vif.fl_data_i     = {rng.next(), rng.next()};
-    vif.fl_fault_i    = 1'b0;
+    vif.fl_fault_i    = 2'b00;
     vif.fl_taken_i    = 1'b0;
     vif.fl_target_i   = 32'd0;
     vif.fl_loop_end_i = 2'b00;
@@ -78,7 +78,7 @@ class od_align_test;
     vif.fl_start_i    = 2'(l.first);
     vif.fl_end_i      = 2'(l.last);
     vif.fl_data_i     = l.data();
-    vif.fl_fault_i    = l.fault;
+    vif.fl_fault_i    = {2{l.fault}};  // a whole-line fault: both words
     vif.fl_taken_i    = l.taken;
     vif.fl_target_i   = l.target;
     vif.fl_loop_end_i = l.loop_end;
