@@ -24,6 +24,9 @@ Scope
   compares, flag logic, BRF, dual X/Y load, address registers with every mode and update rule,
   address-register control, LBCTL, MAC operations, accumulator extraction and moves, hardware
   loops, and every CSR of ``doc/registers.rst``.
+* Physical memory protection (doc/pmp.rst): ``Config::pmp_regions`` entries (1 to 16), the
+  pmpcfg0..15 and pmpaddr0..63 CSRs with their WARL and lock rules, and the checks of every
+  fetch parcel, load and store (see `PMP`_).
 * Interrupts are not modelled: there is no interrupt entry, ``mip`` reads 0, WFI retires as a
   no-op, and ``intr_before`` is always 0. The interrupt controller, shadow stack and the
   scoreboard's handling of asynchronous events come with the interrupt unit.
@@ -43,6 +46,7 @@ od_ref_defs.h          internal field extractors, opcodes, exception codes, CSR 
 od_ref.cc              reset, ``step()``, trap entry, commit, hardware-loop end rule,
                        register-write and retire helpers, predicate evaluation
 od_ref_mem.cc          sparse memory, region decode, access rules
+od_ref_pmp.h/.cc       PMP: CSR rules, access decision (class ``Pmp``), the model's hooks
 od_ref_rvc.cc          RVC expansion
 od_ref_base.cc         RV32IM, loads, stores, branches, FENCE, ECALL/EBREAK/MRET/WFI
 od_ref_fp.cc           F extension: single-precision arithmetic (``od_ref::fp``), F loads and
@@ -64,9 +68,11 @@ Execution model
 ``Model::step(dut_csr_rdata)`` executes exactly one instruction in program order:
 
 1. Fetch at ``pc``: the first halfword, and for a 32-bit instruction the second. A halfword
-   outside the ITCM (or outside ITCM and AXI space when ``Config::axi_fetch`` is set) raises
-   instruction access fault with ``mtval`` = the address of that halfword and ``mepc`` = ``pc``;
-   ``raw`` then holds the halfwords fetched so far (0 when the first one faulted).
+   outside the ITCM (or outside ITCM and AXI space when ``Config::axi_fetch`` is set), or one
+   the PMP denies (X, checked per 2-byte parcel), raises instruction access fault with
+   ``mtval`` = the address of that halfword and ``mepc`` = ``pc``; ``raw`` then holds the
+   halfwords fetched so far (0 when the first one faulted, with ``rvc`` = 1: a faulting word is
+   delivered as zero parcels, a 16-bit encoding, doc/align.rst).
 2. Decode. Every reserved encoding, reserved field value, nonzero "0" field, reserved predicate
    and dynamic predicate on an instruction without a predicate register raises illegal
    instruction with ``mtval`` = the instruction bits (16-bit instructions zero-extended). RVC
@@ -75,7 +81,7 @@ Execution model
 3. Predicate (extension instructions only). A false predicate retires the instruction
    predicated off: nothing written, no memory access, no exception, ``next_pc`` = ``pc + 4``.
    BRF uses its predicate as the branch condition and is never predicated off.
-4. Access checks (misaligned, then region), then all state writes. An instruction that traps
+4. Access checks (misaligned, then region and PMP), then all state writes. An instruction that traps
    writes no state at all.
 5. Commit: ``minstret`` advances (see `Counters`_), then the hardware-loop end rule is applied
    and ``pc`` becomes ``next_pc``.
@@ -110,6 +116,36 @@ DTCM, 4 KiB pages elsewhere; unwritten bytes read 0. The test bench loads progra
 
 Misaligned loads and stores raise address-misaligned (checked before the region). The model's
 fetch always sees the current memory contents (FENCE.I has no effect in the model).
+
+PMP
+---
+
+``od_ref::Pmp`` (``od_ref_pmp.h``) is written from doc/pmp.rst and the privileged
+architecture's PMP section, without reference to the design. State: ``Config::pmp_regions``
+entries of a cfg byte and a 32-bit pmpaddr, all zero at reset.
+
+* CSRs: every number 0x3A0..0x3AF and 0x3B0..0x3EF exists (machine read/write, so illegal in
+  user mode by the number's privilege bits). ``pmpcfgK`` byte ``j`` is entry ``4K + j``; bytes
+  and pmpaddr registers of unimplemented entries read 0 and ignore writes. A cfg byte is stored
+  with bits [6:5] cleared and, when R = 0, with W cleared. The lock state before a write decides:
+  the byte of a locked entry is not written, nor its pmpaddr, nor pmpaddr ``i - 1`` of a locked
+  TOR entry ``i``. ``csr_wdata`` of the writing instruction is the value read back.
+* Decision: each entry is a byte range ``[lo, hi)`` of the 34-bit space (TOR from the two
+  pmpaddr values, empty when ``lo >= hi``; NA4 four bytes; NAPOT from the count of trailing
+  ones, all ones being the whole space). The lowest-numbered entry holding any byte of the
+  access decides; it must hold every byte; machine mode is allowed by an unlocked entry,
+  otherwise R, W or X decides; no match allows machine mode only. The privilege is that of the
+  instruction (no MPRV).
+* Checked: each fetch parcel (2 bytes, X), every load and store (R, W) after the misaligned
+  check and together with the region rule (same cause and ``mtval``), the X then the Y address
+  of the dual load in the order of doc/pmp.rst's fault table, the access address of
+  address-register loads and stores. A denied access writes nothing.
+* A PMP CSR write takes effect for the next instruction; the design's refetch of the successor
+  is not architectural and is not modelled.
+
+The configuration comes with the memory map: ``Config::pmp_regions`` in C++; the SystemVerilog
+class passes ``cfg.pmp_regions`` of its ``od_cfg_t`` through ``od_ref_set_pmp_regions`` right
+after construction, so both shipped configurations get their 8 or 4 entries.
 
 Retire record
 -------------
@@ -180,9 +216,12 @@ C++ API
 
 * ``Model(const Config&)``; ``Config`` holds the memory map (``itcm_base``,
   ``itcm_bytes``, ``xdtcm_base``, ``xdtcm_bytes``, ``ydtcm_base``, ``ydtcm_bytes``,
-  ``periph_base``, ``periph_bytes``), ``boot_pc``, ``hart_id`` and the options ``has_fpu``,
-  ``axi_data``, ``axi_fetch``; defaults are the npu-control map. ``config_ok(cfg)`` checks it
-  against the rules of ``od_cfg_check()``.
+  ``periph_base``, ``periph_bytes``), ``boot_pc``, ``hart_id``, the options ``has_fpu``,
+  ``axi_data``, ``axi_fetch`` and ``pmp_regions`` (default 8); defaults are the npu-control
+  map. ``config_ok(cfg)`` checks it against the rules of ``od_cfg_check()`` (and 1 to 16 PMP
+  entries).
+* ``set_pmp_regions(n)`` (1 to 16, resets the PMP state; false otherwise) and ``pmp()`` (the
+  ``Pmp`` object, for tests).
 * ``const Retire& step(uint32_t dut_csr_rdata = 0)``; ``last()`` returns the last record.
 * ``write_byte``, ``read_byte``; ``pc()``, ``priv()``, ``gpr(i)``, ``fpr(i)``, ``acc(i)`` (40 bits),
   ``csr(addr)`` (machine-mode read without side effects; counters give the model's value; 0 for
@@ -210,6 +249,7 @@ Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wd
       int unsigned boot_pc, int unsigned hart_id);          // null if the map is invalid
   function chandle od_ref_new_opt(<same ten arguments>, int unsigned has_fpu,
       int unsigned axi_data, int unsigned axi_fetch);
+  function int unsigned od_ref_set_pmp_regions(chandle h, int unsigned regions);  // 0: bad
   function void od_ref_free(chandle h);
   function void od_ref_write_byte(chandle h, int unsigned addr, int unsigned data);
   function int unsigned od_ref_read_byte(chandle h, int unsigned addr);
@@ -324,7 +364,9 @@ Where the specification is silent or could be read two ways, the model does the 
   privileged architecture describes for breakpoints; ``doc/registers.rst`` lists only faulting
   addresses and instruction bits.
 * ``mip`` reads 0 (no interrupt sources are modelled); its writes are ignored as specified.
-* PMP CSRs have numbers in ``od_isa_pkg`` but are not in ``doc/registers.rst``: they are illegal.
+* PMP: see `PMP`_. The ``rvc`` bit of an instruction whose first parcel faults is 1 (its
+  parcel is delivered as 0x0000 by the fetch path of doc/align.rst); the field has no
+  architectural meaning for a trapping instruction.
 * GPRs and FPRs have no specified reset value: the model starts them at 0.
 * Dual-load exception order: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM.
 * Dual MAC operations set each accumulator's V from its own lane (its saturation or its
@@ -370,18 +412,22 @@ assembler.
 Coverage of the C++ cases: every SIMD operation with saturation corners and V; every MAC
 operation in integer and fractional mode including ``-1 x -1`` and 40-bit saturation at both
 limits; the three extraction roundings at the half-way points, positive and negative, with and
-without saturation, EXTRH/EXTRP and the 41-bit rounding carry; accumulator moves and CSRs;
-every address-register mode for loads and stores; modulo wrap forward and backward, steps of
-the buffer length and beyond, odd lengths and unaligned bases, the single-correction rule
-outside its limits; bit-reversed order for N = 8 words and N = 16 halfwords; the dual load with
-each exception; address-register control and LBCTL; loops (single, count zero and one, nested,
-shared end address, loop 0 before loop 1, taken branch or trap as last instruction,
-predicated-off and RVC last instruction, CSR-programmed); static and dynamic predicates;
-compares, flag logic, BRF; RV32IM results, loads and stores, RVC forms and reserved RVC
-encodings, illegal encodings, traps and user-mode restrictions, CSR access and write
-semantics, counters, fetch faults, the FPU and AXI options, the sensor-hub memory map; and a
-throughput check (at least two million instructions per second; the model runs at about 25
-million on the development machine).
+without saturation, EXTRH/EXTRP and the 41-bit rounding carry; accumulator moves and CSRs; every
+address-register mode for loads and stores; modulo wrap forward and backward, steps of the
+buffer length and beyond, odd lengths and unaligned bases, the single-correction rule outside
+its limits; bit-reversed order for N = 8 words and N = 16 halfwords; the dual load with each
+exception; address-register control and LBCTL; loops (single, count zero and one, nested, shared
+end address, loop 0 before loop 1, taken branch or trap as last instruction, predicated-off and
+RVC last instruction, CSR-programmed); static and dynamic predicates; compares, flag logic, BRF;
+PMP (``od_ref_test_pmp.cc``: CSR existence and privilege, WARL read-back in both configurations,
+every lock rule, every address mode at its boundaries and NAPOT sizes from 8 bytes to the whole
+space, the decision rules, loads, stores, every fault order of the dual load, address-register
+access addresses, AXI space and the core-local region, fetch parcels with ``mtval`` = pc or pc +
+2, the configuration); RV32IM results, loads and stores, RVC forms and reserved RVC encodings,
+illegal encodings, traps and user-mode restrictions, CSR access and write semantics, counters,
+fetch faults, the FPU and AXI options, the sensor-hub memory map; and a throughput check (at
+least two million instructions per second; the model runs at about 25 million on the development
+machine).
 
 F extension cases (``od_ref_test_fp.cc``, ``od_ref_test_fp_host.cc``):
 

@@ -9,10 +9,10 @@ compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point
 ``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
 
 The units still to be built (MAC, hardware loops and loop buffer, FPU, interrupts and shadow
-stack, AXI master port, debug, PMP) have no top-level test yet; the generator profiles
-``mac_mix``, ``hwloop_mix`` and ``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover
-their instructions, and their rows are added with their agents. The AXI slave port has its
-own section below.
+stack, AXI master port, debug) have no top-level test yet (PMP has its section below); the
+generator profiles ``mac_mix``, ``hwloop_mix`` and ``fp_mix`` and the macros of ``od_dsp_asm.h``
+already cover their instructions, and their rows are added with their agents. The AXI slave port
+has its own section below.
 
 Base ISA and pipeline
 ---------------------
@@ -105,6 +105,106 @@ CSRs, modes and exceptions
      - reset_mid_branch, reset_mid_stbuf
      - N S
      - (the test passes only when the program completes after the reset)
+
+PMP
+---
+
+Programs ``dv/tests/cases/pmp_*.S`` and the random streams ``rand_pmp_mix_1/2/3`` (profile
+``pmp_mix``), doc/pmp.rst; how they check is in doc/verification.rst (PMP tests). All run in both
+configurations; the programs use entries 0 to 3 so that they run unchanged on sensor-hub (4
+entries), and ``pmp_lock`` probes the entry count for its npu-control-only part (entries 4 and 7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 8 22
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - reset value of every number 0x3A0..0x3EF; entry count found by probing (8 / 4, result
+       #0); WARL read-back of every pmpcfg0..15 and pmpaddr0..63, implemented or not (reserved
+       bits, R = 0 / W = 1 stored with W = 0, all pmpaddr bits in every mode, unimplemented
+       bytes and registers read 0 and ignore writes); every CSR instruction form; PMP CSR in
+       user mode is illegal with ``mtval`` = the instruction bits
+     - pmp_csr, pmp_csr_sensor
+     - N S
+     - ``cg_trap.cp_cause.illegal``
+   * - TOR with base 0 (entry 0), chained TOR (OFF entry as the bound), empty and inverted TOR,
+       NA4, NAPOT of every size from 8 bytes to 2^31, 2^32 and the whole space: first and last
+       byte inside, the bytes just outside; lowest entry decides; R, W, X one at a time (W
+       alone stored as none); no match denies user loads, stores and fetches; machine mode
+       allowed by an unlocked entry without the permission and by no match
+     - pmp_match, rand_pmp_mix_1/2/3
+     - N S
+     - ``cg_trap.cp_cause.load_access``, ``store_access``, ``instr_access``
+   * - every access size at a region boundary: LB, LBU, LH, LHU, LW, SB, SH, SW, address-register
+       loads and stores (post- and pre-modify, indexed; the access address is checked, no
+       pointer update on a denial); misaligned accesses trap as misaligned before the PMP
+     - pmp_match, rand_pmp_mix_1/2/3
+     - N S
+     - ``cg_trap.cp_cause.load_misaligned``, ``store_misaligned``
+   * - denied store: no memory write and no store-buffer entry (read back right after it,
+       with allowed stores to the neighbouring words in the buffer, after a PMP change that
+       does not drain the buffer); SB, SH, SW
+     - pmp_data
+     - N S
+     - ``cg_trap.cp_cause.store_access``
+   * - dual X/Y load: Y half denied, X half denied, both (X first), X denied before Y
+       misaligned, X allowed and Y misaligned, X misaligned first; no register or pointer
+       written
+     - pmp_data, rand_pmp_mix_1/2/3
+     - N S
+     - ``cg_trap.cp_cause.load_access``
+   * - AXI space: loads and stores inside a region allowed, below and above it denied (the
+       denied store absent when read back), fetch without X denied, fetch allowed, a line with
+       word 0 allowed and word 1 denied (NA4); the core-local region (cause 5 / 7 in both
+       modes)
+     - pmp_data, pmp_fetch, rand_pmp_mix_1/2/3
+     - N S
+     - ``cg_trap.cp_cause.instr_access``
+   * - fetch: 32-bit instruction at halfword 1 with word 1 denied and at halfword 3 with the next
+       line's word 0 denied (``mtval`` = pc + 2, ``raw`` = first parcel), a denied 16-bit
+       parcel (``mtval`` = pc), fetch fault before illegal instruction; a hardware-loop body
+       run from the loop buffer (lock mode) whose X is then removed: the next body fetch faults,
+       and runs again with X back
+     - pmp_fetch
+     - N S
+     - ``cg_trap.cp_cause.instr_access``
+   * - lock: locked OFF entry (own pmpaddr frozen, the one below not, still a TOR bound), locked
+       TOR entry freezing pmpaddr of the entry below, other bytes of a pmpcfg write applied, L
+       not clearable, a write that sets L applies in full; locked entries apply R, W, X to
+       machine mode at the region's first and last bytes and the bytes around it; npu-control:
+       locked X-only entry and locked TOR entry 7 freezing pmpaddr6
+     - pmp_lock, rand_pmp_mix_1/2/3 (last episode)
+     - N S
+     - ``cg_trap.cp_cause.store_access``, ``instr_access``
+   * - refetch after a PMP CSR write: the instruction right after a pmpcfg0 write that locks
+       its own word without X faults (cause 1, ``mtval`` and ``mepc`` that word)
+     - pmp_lock
+     - N S
+     - ``cg_trap.cp_cause.instr_access``
+   * - user mode reaches nothing until an entry is programmed: the existing user-mode program
+       programs a whole-space entry first
+     - umode
+     - N S
+     - ``cg_trap.cp_cause.ecall_u``
+
+AXI traffic of the denied accesses, read from the AXI slave agent's summary line of the logs
+(not checked by the test bench): ``pmp_data`` issues exactly the 4 reads and 4 writes of its
+allowed AXI loads and stores (worked by hand; the 2 denied loads, the 2 denied stores and the
+fetch without X issue none), and ``pmp_fetch`` the 3 reads of its allowed AXI code lines (the
+fetch without X and the denied lines after the code issue none), in both configurations.
+
+Not tested at the top level: a locked TOR entry 0 (nothing below it to protect: reference-model
+unit test only), entries 8 to 15 (no shipped configuration implements them), a fetch denied on a
+speculative path only (no trap expected; the random streams do not aim at it), PMP checks of
+debug accesses and of the AXI slave port (specified as unchecked; no debug or slave-port test
+writes through PMP-protected regions), the interrupt vector-table read (no interrupt tests
+yet), FLW/FSW (no FPU in the shipped configurations), and the timing of a denied AXI load (two
+cycles in E2) and of the refetch (not measured). The loop-buffer case checks that the fetch
+faults and that the program runs again; it does not read the buffer state, so that the body's
+lines were hits at the faulting fetch rests on lock mode, not on a measurement.
 
 DSP extension
 -------------

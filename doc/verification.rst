@@ -18,7 +18,8 @@ folder                 content
 =====================  =========================================================================
 ``dv/sw``              ``crt0.S``, linker scripts (``od_npu.ld``, ``od_sensor.ld`` around the
                        common ``od_sections.ld``), ``od_dsp_asm.h`` (macros for every extension
-                       instruction, CSR numbers), ``od_test.h`` (test macros), ``od_dsp.h`` (C
+                       instruction, CSR numbers), ``od_test.h`` (test macros),
+                       ``od_pmp_test.h`` (PMP test handler and probe macros), ``od_dsp.h`` (C
                        view), ``elf2img.py`` (ELF to per-region memory images)
 ``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, idle APB and
                        interrupt ports), the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``,
@@ -302,11 +303,27 @@ Random instruction streams
 ``dv/gen/od_gen.py`` writes an assembly program for a seed name ``PROFILE_N``: the profile
 selects the mix and the whole name fixes the seed. Profiles: ``alu_dense``, ``mem_alias``,
 ``branch_loops`` (user level, also compared with QEMU), ``dsp_mix``, ``dsp_mem``, ``exc_mix``,
-and ``mac_mix``, ``hwloop_mix``, ``fp_mix`` for the units still to come. Streams are dense in
+``pmp_mix`` (below), and ``mac_mix``, ``hwloop_mix``, ``fp_mix`` for the units still to come.
+Streams are dense in
 register dependencies; loads and stores hit small windows of X DTCM, Y DTCM and ITCM so that
 they alias; branches go forward over short runs, loops are counted (two deep) and always end;
 address registers run inside modulo windows so that every mode, wrap included, stays inside its
 buffer; exceptions are resumed after the faulting instruction by ``od_skip_handler``.
+
+``pmp_mix`` (class ``GenPmp``, 32-bit code only) is a sequence of episodes (40 on npu-control,
+16 on sensor-hub, whose 8 KiB ITCM holds no more): machine mode programs entries 1 to N-1 (N = 8
+or 4, the configuration's ``pmp_regions``) with random modes (OFF, TOR with ordered, empty and
+inverted bounds, NA4, NAPOT of 8 to 256 bytes, NAPOT of 2^32 and of the whole space) and random
+permissions (R = 0 with W = 1 included) over four 256-byte data windows (X DTCM, Y DTCM, ITCM
+data, AXI space at ``0x8000_0000``, initialized by the program so that every byte read is
+defined) and a block of four small functions in the ITCM; entry 0 stays TOR over the code with R
+X. The episode then runs 8 to 24 accesses in user mode (70 %) or machine mode: loads and stores
+of every size at and around the bounds of the episode's regions (10 % misaligned),
+address-register loads and stores, dual loads and calls into the functions. The stream's handler
+resumes after a faulting instruction, at ``ra`` after a fetch fault, and in machine mode after
+the ECALL that ends a user episode. The last episode locks about half of its window entries.
+Expected values come from the reference model only (the scoreboard); the stream makes no checks
+of its own.
 
 QEMU comparison
 ---------------
@@ -329,6 +346,28 @@ tohost store, and the initial ``sp`` (QEMU starts with its own stack pointer; cr
 it). Only user-level base-ISA programs take part (flag ``qemu`` in the test list): QEMU user mode
 has no machine mode, no custom instructions or CSRs, and handles misaligned accesses instead of
 trapping. The F extension joins when the FPU is built (``qemu-riscv32 -cpu`` with F).
+
+PMP tests
+---------
+
+The directed PMP programs (``dv/tests/cases/pmp_*.S``, doc/testplan.rst, PMP) use
+``od_pmp_test.h``: a handler that records ``mcause``, ``mtval`` and ``mepc`` in s10, s9 and s8 and
+resumes at s11, keeping the privilege of the trapping instruction (an ECALL from user mode returns
+to machine mode, which is how a program leaves user mode; a trap with s11 = 0 ends the test with a
+failure), and probe macros that run one instruction and check that it completed or trapped with
+a given cause and ``mtval``. The expected causes, ``mtval`` values and read-back values in the
+programs are worked by hand from doc/pmp.rst; in addition the scoreboard compares every retired
+instruction, its trap cause and ``mtval`` and every CSR write's stored value with the reference
+model, which has its own PMP (doc/refmodel.rst). Locks hold until reset, so ``pmp_lock`` uses each
+entry once and runs the refetch case last.
+
+The programs' own checks were tried against planted faults: a copy of the model's PMP file with
+one fault each (lock of a TOR entry's lower bound ignored, R = 0 / W = 1 kept, NAPOT regions half
+their size, locked entries not applied to machine mode, highest instead of lowest entry deciding,
+user mode allowed without a match, a partial match allowed), the model alone
+(``tb_ref_only``, npu-control) running ``pmp_csr``, ``pmp_match``, ``pmp_data``, ``pmp_fetch``,
+``pmp_lock`` and ``umode``. Every fault failed at least one program except the partial match,
+which no access of at most 4 aligned bytes can reach with the 4-byte grain.
 
 What was run
 ------------

@@ -36,6 +36,7 @@ DV_CFLAGS  := -march=$(DV_MARCH) -mabi=$(DV_MABI) -nostdlib -nostartfiles -stati
               -Wl,--no-warn-rwx-segments \
               -I$(DV_DIR)/sw -L$(DV_DIR)/sw
 DV_SW_DEPS := $(DV_DIR)/sw/crt0.S $(DV_DIR)/sw/od_dsp_asm.h $(DV_DIR)/sw/od_test.h \
+              $(DV_DIR)/sw/od_pmp_test.h \
               $(DV_DIR)/sw/od_sections.ld $(DV_DIR)/sw/elf2img.py
 DV_CASES   := $(patsubst $(DV_DIR)/tests/cases/%.S,%,$(wildcard $(DV_DIR)/tests/cases/*.S))
 

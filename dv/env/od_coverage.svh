@@ -186,6 +186,7 @@ class od_coverage extends od_retire_listener;
 
   covergroup cg_trap with function sample(int s_cause);
     cp_cause: coverpoint s_cause {
+      bins instr_access = {1};
       bins illegal = {2};
       bins breakpoint = {3};
       bins load_misaligned = {4};

@@ -20,7 +20,15 @@ What the streams contain:
   * exception profiles: illegal encodings, ECALL/EBREAK, misaligned and access-fault loads and
     stores, faulting dual loads, all resumed by od_skip_handler;
   * MAC, hardware-loop and FP instructions when the profile asks for them (not used by the
-    suite until those units exist).
+    suite until those units exist);
+  * PMP profile (pmp_mix, class GenPmp): episodes that program the PMP entries with random
+    modes, addresses and permissions over four data windows (X DTCM, Y DTCM, ITCM data, AXI
+    space) and a block of small functions, then run loads, stores, dual loads and
+    address-register accesses of every size at and around the region boundaries, and calls
+    into the functions, in user or machine mode; every fault is resumed by the stream's own
+    handler. Entry 0 stays TOR over the code (R X) and nothing is locked except, in the last
+    episode, the entries of that episode. The scoreboard checks every instruction against the
+    reference model.
 Profiles marked user-level use no CSR, no extension and no exception: they also run under QEMU.
 
 Usage: od_gen.py --seed-name alu_dense_1 --cfg npu|sensor -o out.S
@@ -59,6 +67,9 @@ PROFILES = {
     'hwloop_mix':   (False, {'alu': 20, 'alui': 10, 'mem': 10, 'simd': 10, 'arls': 6,
                              'hwloop': 3, 'br': 2}),
     'fp_mix':       (False, {'alu': 15, 'alui': 10, 'mem': 8, 'fp': 40, 'fpmem': 10}),
+    # PMP episodes (GenPmp): random regions, then loads, stores, dual loads, address-register
+    # accesses and fetches in user or machine mode
+    'pmp_mix':      (False, {'pmp': 1}),
 }
 
 ALU_RR = ['add', 'sub', 'sll', 'slt', 'sltu', 'xor', 'srl', 'sra', 'or', 'and']
@@ -545,6 +556,243 @@ class Gen:
         return text
 
 
+# PMP profile: windows (name, section) of WIN bytes; AXI window at a fixed address
+PMP_ENTRIES = {'npu': 8, 'sensor': 4}
+PMP_AXI = 0x80000000
+PMP_EPISODES = {'npu': 40, 'sensor': 16}
+PMP_LD = {'lb': 1, 'lbu': 1, 'lh': 2, 'lhu': 2, 'lw': 4}
+PMP_ST = {'sb': 1, 'sh': 2, 'sw': 4}
+
+
+class GenPmp:
+    """PMP stream: per episode, M mode programs entries 1..N-1, then a burst of accesses runs
+    in U (70 %) or M. Addresses are symbolic (window label + offset) so that the program does
+    not depend on the link map; the region bounds are computed by the assembler where they
+    can be (TOR, NA4) and at run time for NAPOT masks."""
+
+    WINDOWS = ['gx', 'gy', 'gi', 'ga', 'gf']   # gf: functions (fetch only, never stored to)
+
+    def __init__(self, name, cfg, rng):
+        self.name = name
+        self.cfg = cfg
+        self.rng = rng
+        self.n = PMP_ENTRIES[cfg]
+        self.out = []
+        self.lab = 0
+
+    def e(self, s):
+        self.out.append('  ' + s)
+
+    def label(self):
+        self.lab += 1
+        return f'.Lp{self.lab}'
+
+    def la(self, reg, win, off):
+        if win == 'ga':
+            self.e(f'li {reg}, {PMP_AXI + off:#x}')
+        else:
+            self.e(f'la {reg}, {win} + {off}')
+
+    def region(self, i, prev):
+        """Programs entry i; returns (window, lo, hi) in window offsets or None."""
+        r = self.rng
+        win = r.choice(['gx', 'gx', 'gy', 'gi', 'ga', 'gf'])
+        mode = r.choice(['OFF', 'TOR', 'TOR', 'NA4', 'NAPOT', 'NAPOT', 'NAPOT', 'BIG'])
+        perm = r.randrange(8)
+        span = 64 if win == 'gf' else WIN
+        if mode == 'BIG':
+            # large NAPOT: 2^32 or the whole space (pmpaddr 0x1FFFFFFF / all ones)
+            self.e(f'li t0, {r.choice([0x1FFFFFFF, 0xFFFFFFFF]):#x}')
+            self.e(f'csrw pmpaddr{i}, t0')
+            return perm | 0x18, None
+        if mode == 'TOR':
+            lo_off = r.randrange(0, span + 1, 4)
+            hi_off = r.randrange(0, span + 1, 4)
+            if r.random() < 0.7:
+                lo_off, hi_off = min(lo_off, hi_off), max(lo_off, hi_off)
+            self.la('t0', win, lo_off)
+            self.e('srli t0, t0, 2')
+            self.e(f'csrw pmpaddr{i - 1}, t0')
+            self.la('t0', win, hi_off)
+            self.e('srli t0, t0, 2')
+            self.e(f'csrw pmpaddr{i}, t0')
+            return perm | 0x08, (win, lo_off, hi_off)
+        if mode == 'NA4':
+            off = r.randrange(0, span, 4)
+            self.la('t0', win, off)
+            self.e('srli t0, t0, 2')
+            self.e(f'csrw pmpaddr{i}, t0')
+            return perm | 0x10, (win, off, off + 4)
+        if mode == 'NAPOT':
+            size = r.choice([8, 16, 32, 64, 128, 256]) if span == WIN else r.choice([8, 16, 32, 64])
+            off = r.randrange(0, span, size)
+            self.la('t0', win, off)
+            self.e('srli t0, t0, 2')
+            if size > 8:
+                self.e(f'ori t0, t0, {(size >> 3) - 1}')
+            self.e(f'csrw pmpaddr{i}, t0')
+            return perm | 0x18, (win, off, off + size)
+        self.la('t0', win, r.randrange(0, span, 4))
+        self.e('srli t0, t0, 2')
+        self.e(f'csrw pmpaddr{i}, t0')
+        return perm, None
+
+    def access(self, bounds):
+        r = self.rng
+        k = r.random()
+        if k < 0.12:
+            # call into one of the functions (fetch check); a fault resumes at ra
+            self.e(f'jal ra, gf + {16 * r.randrange(4)}')
+            return
+        if k < 0.22:
+            # dual load: a0 (X) in gx, a1 (Y) in gy, no pointer step (m = 0)
+            offx = r.randrange(0, WIN, 4) if r.random() < 0.9 else r.randrange(0, WIN, 2)
+            offy = r.randrange(0, WIN, 4) if r.random() < 0.9 else r.randrange(0, WIN, 2)
+            self.e(f'la t0, gx + {offx}')
+            self.e('arwr 0, ARSEL_A, t0')
+            self.e(f'la t0, gy + {offy}')
+            self.e('arwr 1, ARSEL_A, t0')
+            self.e(f'dld t1, t2, 0, 1')
+            return
+        store = r.random() < 0.45
+        op = r.choice(list(PMP_ST if store else PMP_LD))
+        size = (PMP_ST if store else PMP_LD)[op]
+        cands = [b for b in bounds if b is not None and b[0] != 'gf']
+        if cands and r.random() < 0.7:
+            win, lo, hi = r.choice(cands)
+            off = r.choice([lo - size, lo, hi - size, hi, lo - 1, hi - 1, lo + 1])
+        else:
+            win = r.choice(['gx', 'gy', 'gi', 'ga'])
+            off = r.randrange(0, WIN)
+        off = max(0, min(WIN - 4, off))
+        if r.random() < 0.9:
+            off -= off % size
+        if r.random() < 0.15:
+            # address-register form (indexed immediate from the window base in a2)
+            self.la('a2', win, 0)
+            self.e('arwr 2, ARSEL_A, a2')
+            if off % size == 0 and off // size <= 31:
+                ar_op = {'lb': 'arlb', 'lbu': 'arlbu', 'lh': 'arlh', 'lhu': 'arlhu', 'lw': 'arlw',
+                         'sb': 'arsb', 'sh': 'arsh', 'sw': 'arsw'}[op]
+                reg = 't3' if store else 't4'
+                self.e(f'{ar_op} {reg}, 2, AM_IDXI, {off // size}')
+                return
+        self.la('a3', win, 0)
+        if store:
+            self.e(f'{op} t3, {off}(a3)')
+        else:
+            self.e(f'{op} t4, {off}(a3)')
+
+    def episode(self, last):
+        r = self.rng
+        bounds = []
+        cfg = [0x0D] + [0] * (self.n - 1)   # entry 0: TOR R X over the code
+        for i in range(1, self.n):
+            b, rg = self.region(i, bounds)
+            cfg[i] = b
+            bounds.append(rg)
+        # entry 0 keeps its top; a TOR entry 1 rewrote pmpaddr0
+        self.e('la t0, code_end')
+        self.e('srli t0, t0, 2')
+        self.e('csrw pmpaddr0, t0')
+        if bounds and bounds[0] is not None and (cfg[1] & 0x18) == 0x08:
+            cfg[1] &= ~0x18    # entry 1 TOR would start at code_end: make it OFF
+        if last:
+            # locks only on window regions: a locked 2^32 or whole-space entry without W would
+            # deny the final store to tohost, and so could a NAPOT entry whose pmpaddr a TOR
+            # entry above it replaced with a word address (its trailing ones may reach far)
+            for i in range(1, self.n):
+                above_tor = i + 1 < self.n and (cfg[i + 1] & 0x18) == 0x08
+                napot = (cfg[i] & 0x18) == 0x18
+                if bounds[i - 1] is not None and not (napot and above_tor) and \
+                        r.random() < 0.5:
+                    cfg[i] |= 0x80
+        for k in range(0, self.n, 4):
+            v = 0
+            for j in range(4):
+                v |= cfg[k + j] << (8 * j)
+            self.e(f'li t0, {v:#x}')
+            self.e(f'csrw pmpcfg{k // 4}, t0')
+        self.e(f'li t3, {r.getrandbits(32):#x}')
+        user = r.random() < 0.7
+        lab = self.label()
+        if user:
+            self.e('li t0, 0x1800')
+            self.e('csrc mstatus, t0')
+            self.e(f'la t0, {lab}')
+            self.e('csrw mepc, t0')
+            self.e('mret')
+        self.out.append(f'{lab}:')
+        for _ in range(r.randint(8, 24)):
+            self.access(bounds)
+        if user:
+            self.e('ecall')
+
+    def generate(self):
+        head = [
+            f'/* generated by dv/gen/od_gen.py --seed-name {self.name} --cfg {self.cfg}; */',
+            '/* profile pmp_mix: regenerate rather than edit */',
+            '#include "od_test.h"',
+            '  .option norvc',
+            '  .text',
+            '  .globl main',
+            'main:',
+            '  OD_DSP_INIT',
+            '  la t0, pmp_stream_handler',
+            '  csrw mtvec, t0',
+            '  li t0, 0',
+            '  arwr 0, ARSEL_M, t0',
+            '  arwr 1, ARSEL_M, t0',
+            f'  li a3, {PMP_AXI:#x}',
+            '  li t3, 0',
+        ]
+        # AXI window: initialized so that every byte the stream reads is defined
+        head += [f'  li t0, {self.rng.getrandbits(32):#x}', f'  li t1, {WIN // 4}', '1:',
+                 '  sw t0, 0(a3)', '  slli t2, t0, 7', '  xor t0, t0, t2', '  srli t2, t0, 9',
+                 '  xor t0, t0, t2', '  addi a3, a3, 4', '  addi t1, t1, -1', '  bnez t1, 1b']
+        for ep in range(PMP_EPISODES[self.cfg]):
+            self.episode(ep == PMP_EPISODES[self.cfg] - 1)
+        tail = [
+            '  OD_PASS',
+            '',
+            '/* faults resume after the instruction (all 32-bit), a fetch fault at ra; ECALL from',
+            '   user mode returns to machine mode after the ECALL */',
+            '  .balign 4',
+            'pmp_stream_handler:',
+            '  csrw mscratch, t6',
+            '  csrr t6, mcause',
+            '  addi t6, t6, -1',
+            '  bnez t6, 1f',
+            '  csrw mepc, ra',
+            '  j 3f',
+            '1:',
+            '  addi t6, t6, 1 - 8',
+            '  bnez t6, 2f',
+            '  li t6, 0x1800',
+            '  csrs mstatus, t6',
+            '2:',
+            '  csrr t6, mepc',
+            '  addi t6, t6, 4',
+            '  csrw mepc, t6',
+            '3:',
+            '  csrr t6, mscratch',
+            '  mret',
+            '  .balign 16',
+            'code_end:',
+        ]
+        fill = lambda: ', '.join(f'0x{self.rng.getrandbits(32):08x}' for _ in range(8))
+        data = ['', '  .data', '  .balign 256', 'gx:']
+        data += [f'  .word {fill()}' for _ in range(WIN // 32)]
+        data += ['', '  .section .ydata, "aw", @progbits', '  .balign 256', 'gy:']
+        data += [f'  .word {fill()}' for _ in range(WIN // 32)]
+        data += ['', '  .section .idata, "aw", @progbits', '  .balign 256', 'gi:']
+        data += [f'  .word {fill()}' for _ in range(WIN // 32)]
+        data += ['  .balign 64', 'gf:']
+        for k in range(4):
+            data += [f'  addi t{4 + (k & 1)}, t{4 + (k & 1)}, {k + 1}', '  ret', '  nop', '  nop']
+        return '\n'.join(head + self.out + tail + data) + '\n'
+
+
 def main():
     ap = argparse.ArgumentParser(description='Omaha-DSP random instruction streams')
     ap.add_argument('--seed-name', help='PROFILE_N, e.g. alu_dense_1')
@@ -558,7 +806,12 @@ def main():
         return
     if not args.seed_name or not args.output:
         ap.error('--seed-name and -o are required')
-    text = Gen(args.seed_name, args.cfg).generate()
+    prof = args.seed_name.rsplit('_', 1)[0]
+    if prof == 'pmp_mix':
+        text = GenPmp(args.seed_name, args.cfg,
+                      random.Random(zlib.crc32(args.seed_name.encode()))).generate()
+    else:
+        text = Gen(args.seed_name, args.cfg).generate()
     with open(args.output, 'w') as f:
         f.write(text)
 

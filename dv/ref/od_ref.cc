@@ -7,7 +7,7 @@
 
 namespace od_ref {
 
-Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg) {
+Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg), pmp_(cfg.pmp_regions) {
   pc_ = cfg.boot_pc;
   priv_ = PRIV_M;
   std::memset(x_, 0, sizeof(x_));
@@ -82,6 +82,8 @@ const Retire& Model::step(uint32_t dut_csr_rdata) {
   uint32_t lo = 0;
   raw_ = 0;
   if (!fetch16(pc_, lo)) {
+    // A faulting first parcel is delivered as 0x0000, a 16-bit encoding (doc/align.rst)
+    r_.rvc = true;
     raise(EXC_INSTR_ACCESS, pc_);
     enter_trap();
     return r_;

@@ -13,6 +13,8 @@
 #include <unordered_map>
 #include <vector>
 
+#include "od_ref_pmp.h"
+
 namespace od_ref {
 
 // Configuration: the memory map of od_pkg::od_cfg_t plus reset inputs and model options.
@@ -30,17 +32,18 @@ struct Config {
   bool has_fpu = false;    // F present: misa.F, FPRs, fcsr and every RV32F instruction
   bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
   bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
+  unsigned pmp_regions = 8;  // Cfg.pmp_regions: implemented PMP entries, 1..16
 };
 
 // True when the memory map obeys od_pkg::od_cfg_check(): power-of-two region sizes, each base
-// aligned to its size. The model assumes it.
+// aligned to its size, and 1 to 16 PMP entries. The model assumes it.
 inline bool config_ok(const Config& c) {
   const uint32_t sz[4] = {c.itcm_bytes, c.xdtcm_bytes, c.ydtcm_bytes, c.periph_bytes};
   const uint32_t ba[4] = {c.itcm_base, c.xdtcm_base, c.ydtcm_base, c.periph_base};
   for (unsigned i = 0; i < 4; ++i) {
     if (sz[i] == 0 || (sz[i] & (sz[i] - 1u)) != 0 || (ba[i] & (sz[i] - 1u)) != 0) return false;
   }
-  return true;
+  return Pmp::valid_regions(c.pmp_regions);
 }
 
 // Memory regions, in the decode order of od_pkg::addr_region().
@@ -199,6 +202,9 @@ class Model {
   void set_fpr(unsigned i, uint32_t v) { f_[i & 31] = v; }
   // CSR write with the CSR's write semantics and no access check; false if unimplemented.
   bool set_csr(uint16_t addr, uint32_t v);
+  // Number of implemented PMP entries (1..16); resets the PMP state. False when out of range.
+  bool set_pmp_regions(unsigned n);
+  const Pmp& pmp() const { return pmp_; }
 
   static constexpr uint64_t kAccMask = (1ull << 40) - 1;
 
@@ -227,6 +233,7 @@ class Model {
 
   // od_ref_mem.cc: data access checks
   int data_fault(uint32_t addr, unsigned bytes, bool store) const;  // -1 or exception code
+  bool pmp_allows(uint32_t addr, unsigned bytes, Pmp::Access acc) const;  // current privilege
   bool fetch16(uint32_t addr, uint32_t& half) const;
 
   // od_ref_rvc.cc: RVC expansion (0: reserved or not implemented)
@@ -278,6 +285,7 @@ class Model {
 
   Config cfg_;
   Memory mem_;
+  Pmp pmp_;
 
   // Architectural state
   uint32_t pc_;

@@ -49,12 +49,12 @@ void Model::exec_dual_load(uint32_t in) {
   if (!predicate(in, PRED_GPR, rdx)) return;
   const uint32_t ax = ar_a_[arx];
   const uint32_t ay = ar_a_[ary];
-  // X half first; each half: misaligned, then outside its DTCM.
+  // X half first; each half: misaligned, then outside its DTCM or denied by the PMP.
   if (ax & 3u) {
     raise(EXC_LOAD_MISALIGNED, ax);
     return;
   }
-  if (mem_.region(ax) != REGION_XDTCM) {
+  if (mem_.region(ax) != REGION_XDTCM || !pmp_allows(ax, 4, Pmp::ACC_LOAD)) {
     raise(EXC_LOAD_ACCESS, ax);
     return;
   }
@@ -62,7 +62,7 @@ void Model::exec_dual_load(uint32_t in) {
     raise(EXC_LOAD_MISALIGNED, ay);
     return;
   }
-  if (mem_.region(ay) != REGION_YDTCM) {
+  if (mem_.region(ay) != REGION_YDTCM || !pmp_allows(ay, 4, Pmp::ACC_LOAD)) {
     raise(EXC_LOAD_ACCESS, ay);
     return;
   }

@@ -50,6 +50,7 @@ bool Model::csr_exists(uint16_t a) const {
       break;
   }
   if (in_range(a, CSR_MHPMEVENT3, CSR_MHPMEVENT31)) return true;
+  if (Pmp::is_csr(a)) return true;
   if (is_counter(a)) return (a & 0x1Fu) != 1u;
   if (in_range(a, CSR_ODFLAGS, CSR_ODLBCTL)) return true;
   if (in_range(a, CSR_AR_A0, CSR_ACC3H)) return true;
@@ -98,6 +99,7 @@ uint32_t Model::csr(uint16_t a) const {
     default:
       break;
   }
+  if (Pmp::is_csr(a)) return pmp_.read(a);
   if (in_range(a, CSR_MHPMEVENT3, CSR_MHPMEVENT31)) {
     const unsigned idx = a - 0x320u;
     return (idx < 3 + NUM_HPM) ? idx : 0u;
@@ -160,6 +162,7 @@ uint32_t Model::csr_write(uint16_t a, uint32_t v) {
     default:
       break;
   }
+  if (Pmp::is_csr(a)) return pmp_.write(a, v);
   if (is_counter(a)) {
     const unsigned idx = a & 0x1Fu;
     const bool hi = is_counter_high(a);

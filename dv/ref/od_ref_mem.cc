@@ -1,6 +1,7 @@
 // Reference model memory: sparse byte store over the whole 32-bit space, region decode of
 // od_pkg::addr_region(), and the access rules (TCMs accessible, core-local region faults,
-// AXI space faults unless enabled, fetch only from the ITCM unless AXI fetch is enabled).
+// AXI space faults unless enabled, fetch only from the ITCM unless AXI fetch is enabled) and
+// the PMP check of every data access and fetch parcel (od_ref_pmp.cc).
 #include <cstring>
 
 #include "od_ref.h"
@@ -74,6 +75,8 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
   if (addr & (bytes - 1u)) return store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
   Region rg = mem_.region(addr);
   bool ok = rg <= REGION_YDTCM || (rg == REGION_AXI && cfg_.axi_data);
+  // Region rule and PMP denial give the same cause and mtval (doc/pmp.rst, fault order)
+  ok = ok && pmp_allows(addr, bytes, store ? Pmp::ACC_STORE : Pmp::ACC_LOAD);
   if (ok) return -1;
   return store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
 }
@@ -81,6 +84,7 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
 bool Model::fetch16(uint32_t addr, uint32_t& half) const {
   Region rg = mem_.region(addr);
   if (rg != REGION_ITCM && !(rg == REGION_AXI && cfg_.axi_fetch)) return false;
+  if (!pmp_allows(addr, 2, Pmp::ACC_FETCH)) return false;  // one parcel, X needed
   half = mem_.read(addr, 2);
   return true;
 }

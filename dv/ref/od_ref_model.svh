@@ -5,11 +5,12 @@
 class od_ref_model;
   local chandle h;
 
-  // Memory map from the configuration; boot_pc and hart_id as sampled at reset. has_fpu
-  // enables the F extension; axi_data / axi_fetch let loads/stores / fetch reach AXI space
-  // (access faults otherwise).
+  // Memory map and PMP entries (pmp_regions) from the configuration; boot_pc and hart_id as
+  // sampled at reset. has_fpu enables the F extension; axi_data / axi_fetch let loads/stores /
+  // fetch reach AXI space (access faults otherwise).
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the memory-map fields of the configuration describe architectural state.
+  // Only the memory-map fields and pmp_regions of the configuration describe architectural
+  // state.
   function new(od_pkg::od_cfg_t cfg, logic [31:0] boot_pc, logic [31:0] hart_id, bit has_fpu = 1'b0,
                bit axi_data = 1'b0, bit axi_fetch = 1'b0);
     int unsigned opt_fpu;
@@ -35,6 +36,9 @@ class od_ref_model;
     );
     if (h == null) begin
       $fatal(1, "od_ref_model: memory map violates od_cfg_check()");
+    end
+    if (od_ref_set_pmp_regions(h, cfg.pmp_regions) == 0) begin
+      $fatal(1, "od_ref_model: pmp_regions %0d is not 1 to 16", cfg.pmp_regions);
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -39,6 +39,10 @@ package od_ref_pkg;
     input int unsigned axi_data,
     input int unsigned axi_fetch
   );
+  import "DPI-C" function int unsigned od_ref_set_pmp_regions(
+    input chandle h,
+    input int unsigned regions
+  );
   import "DPI-C" function void od_ref_free(input chandle h);
   import "DPI-C" function void od_ref_write_byte(
     input chandle h,

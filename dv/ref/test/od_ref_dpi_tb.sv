@@ -1,7 +1,8 @@
 // od_ref_dpi_tb: checks the DPI-C layer and od_ref_pkg::od_ref_model end to end in Verilator.
 // Loads a short program (integer, store, MAC, counter read, dual load, compare, ECALL), steps
 // it through the class and compares every retire-record field it touches with values worked
-// out by hand. Prints "dpi: N passed, M failed" and stops with $fatal on any failure.
+// out by hand; then the PMP entry count each configuration passes to the model. Prints
+// "dpi: N passed, M failed" and stops with $fatal on any failure.
 module od_ref_dpi_tb;
 
   import od_pkg::*;
@@ -105,6 +106,15 @@ module od_ref_dpi_tb;
     check("state priv", {62'd0, m.get_priv()}, 64'd3);
     m.set_gpr(9, 32'hDEAD_BEEF);
     check("set_gpr", {32'd0, m.get_gpr(9)}, 64'hDEAD_BEEF);
+    // PMP entries from the configuration: pmpaddr7 exists in both, implemented with 8 entries
+    check("pmp npu set", {63'd0, m.set_csr(12'h3B7, 32'h5)}, 64'd1);
+    check("pmp npu pmpaddr7", {32'd0, m.get_csr(12'h3B7)}, 64'd5);
+    m.free();
+    m = new(OD_CFG_SENSOR_HUB, 32'h0000_0000, 32'h0000_0000);
+    check("pmp sensor set", {63'd0, m.set_csr(12'h3B7, 32'h5)}, 64'd1);
+    check("pmp sensor pmpaddr7", {32'd0, m.get_csr(12'h3B7)}, 64'd0);
+    check("pmp sensor set3", {63'd0, m.set_csr(12'h3B3, 32'h5)}, 64'd1);
+    check("pmp sensor pmpaddr3", {32'd0, m.get_csr(12'h3B3)}, 64'd5);
     m.free();
 
     $display("dpi: %0d passed, %0d failed", n_pass, n_fail);

@@ -244,6 +244,13 @@ struct Rig {
   const od_ref::Retire& exec2(uint32_t insn, uint32_t a, uint32_t b2);
 };
 
+// PMP entry 0 over the whole address space with R, W and X, for tests that run user code (the
+// reset state of the PMP denies every user access).
+inline void pmp_allow_all(od_ref::Model& m) {
+  m.set_csr(0x3B0, 0xFFFFFFFFu);  // pmpaddr0: NAPOT, every address
+  m.set_csr(0x3A0, 0x1Fu);        // pmp0cfg: NAPOT, X W R
+}
+
 // Executes one SIMD-class instruction with x1 = a, x2 = b, writing x3; returns x3 and V(x3).
 struct Res {
   uint32_t v;

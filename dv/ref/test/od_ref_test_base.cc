@@ -325,6 +325,7 @@ TEST_CASE(trap_ecall_mret_user_mode) {
   t.m.set_csr(0x305, 0x103);  // mtvec: MODE bits read 0
   CHECK_EQ(t.m.csr(0x305), 0x100u);
   t.m.set_csr(0x300, 0x8);    // MIE = 1, MPP = U
+  pmp_allow_all(t.m);
   t.m.set_csr(0x341, 0x20);   // mepc
   t.ops({rv::MRET});          // 0: to user mode at 0x20
   t.put32(0x20, rv::ECALL);
@@ -361,6 +362,7 @@ TEST_CASE(trap_user_mode_restrictions) {
   t.m.set_csr(0x341, 0x0);
   CHECK_EQ(t.m.csr(0x300), 0x1800u);  // reset: MPP = M, MIE = MPIE = 0
   t.m.set_csr(0x300, 0);              // MPP = U
+  pmp_allow_all(t.m);
   t.ops({rv::MRET});                  // enter user mode at 0
   t.step();
   CHECK_EQ(t.m.priv(), od_ref::Model::PRIV_U);
@@ -371,6 +373,7 @@ TEST_CASE(trap_user_mode_restrictions) {
     Rig u;
     u.m.set_csr(0x305, 0x100);
     u.m.set_csr(0x300, 0);
+    pmp_allow_all(u.m);
     u.put32(0x0, rv::MRET);
     u.put32(0x4, b);
     u.m.set_csr(0x341, 0x4);
@@ -384,6 +387,7 @@ TEST_CASE(trap_user_mode_restrictions) {
   // allowed in user mode: DSP CSRs, WFI, cycle/instret once mcounteren permits
   Rig w;
   w.m.set_csr(0x300, 0);
+  pmp_allow_all(w.m);
   w.m.set_csr(0x306, 0x5);  // CY, IR
   w.m.set_csr(0x341, 0x4);
   w.ops({rv::MRET, rv::csrr(5, 0xC00), rv::csrr(6, 0xC02), rv::csrr(7, 0x800), rv::WFI,
@@ -406,7 +410,6 @@ TEST_CASE(csr_access_rules) {
       rv::csrr(5, 0xC81),
       rv::csrr(5, 0x7C1),     // reserved custom machine CSRs
       rv::csrr(5, 0x7C3),
-      rv::csrr(5, 0x3A0),     // no PMP CSRs in the register list
       rv::csrr(5, 0x80A),     // reserved custom user CSRs
       rv::csrr(5, 0x838),
       rv::csrr(5, 0x8FF),
@@ -579,6 +582,7 @@ TEST_CASE(trap_fetch_faults) {
   CHECK(f.trap);
   CHECK_EQ(f.pc, 0x00040000u);
   CHECK_EQ(f.raw, 0u);
+  CHECK(f.rvc);  // the zero parcel of a faulting word is a 16-bit encoding
   CHECK_EQ(f.trap_cause, 1);
   CHECK_EQ(f.trap_tval, 0x00040000u);
   CHECK_EQ(f.next_pc, 0x100u);

@@ -633,6 +633,7 @@ TEST_CASE(fp_fflags_accrue_and_csrs) {
   // The F CSRs are user read/write.
   Rig u(fpu_cfg());
   u.m.set_csr(0x300, 0);  // MPP = U
+  pmp_allow_all(u.m);
   u.m.set_csr(0x341, 0x10);
   u.op(rv::MRET);
   u.put32(0x10, rv::csrrwi(3, CSR_FRM, 2));
