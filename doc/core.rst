@@ -83,9 +83,10 @@ unit's E1/E2 ports in ``od_core_ex``/``od_core_wb`` is all a new unit needs from
 have a scoreboard of their own, ``od_fp_scoreboard`` (FP side, below; accumulators need only the predicate rule of
 the scoreboard section).
 
-Exceptions found in D (instruction access fault, illegal instruction, ECALL, EBREAK) turn the
+Exceptions found in D (instruction access fault: a non-executable region, an AXI bus error or a
+PMP denial of a parcel's word; illegal instruction, ECALL, EBREAK) turn the
 record into a serializing slot-0 instruction without any side effect that traps at W. Priority:
-access fault (``mtval`` = pc, or pc + 2 when only the second parcel's line faulted), illegal,
+access fault (``mtval`` = pc, or pc + 2 when only the second parcel's word faulted), illegal,
 ECALL (code 8 or 11 by the privilege; ``od_trap`` applies the same rule), EBREAK (``mtval`` =
 pc). Because it is serializing, a faulting instruction issues only when every older instruction
 has left W, so a fetch fault on a discarded path never traps.
@@ -358,7 +359,8 @@ the two registered redirects; ``rb_marks`` are the marks of the valid E2 instruc
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
 od_hwloop is the fourth CSR owner of ``od_csr`` (lp0start to lp1count and odlbctl), ``od_trap``
 the fifth (odlevel, odthresh, odssctl, odvtab, odssidx, odssdata), the FPU (``od_core_fp``) the
-sixth (fflags, frm, fcsr; ``NumRsp`` = 6). The loop buffer is invalidated by od_hwloop's
+sixth (fflags, frm, fcsr) and ``od_pmp`` the seventh (pmpcfg0 to pmpcfg15, pmpaddr0 to
+pmpaddr63; ``NumRsp`` = 7). The loop buffer is invalidated by od_hwloop's
 ``lb_inval_all_o`` (LBCTL, odlbctl) and by
 a committing FENCE.I, so that its refetch sees the ITCM as the drained stores left it (also code
 written into the ITCM through the AXI slave, once software executes FENCE.I). The loop buffer's
@@ -518,6 +520,17 @@ Timing of the FP side: the D path gains the 2:1 port-address choice in front of 
 with registered indices, beside the GPR late-writer match; the E1 FPR operand path is the AND-OR
 (0.2 ns) in front of the FPU's E1 (Floating-point unit page). The retire register adds no logic
 path but the FW value into its output.
+PMP. ``od_pmp`` (doc/pmp.rst) is the seventh CSR owner of ``od_csr`` (``unit_rsp_i[6]``;
+``NumRsp`` = 7: branch file, LSU, MAC unit, hardware loops, ``od_trap``, FPU, PMP). Its fetch port
+takes ``od_fetch``'s F1 line address and fetch privilege (through ``od_core_fe``: machine mode
+for the fetches of a trap or interrupt entry, doc/pmp.rst, Privilege) and returns the two word
+allow bits that fetch registers into F2; its two data ports take the LSU's E2 registers (X or
+single access, Y access of the dual load) and return the allow bits that the LSU folds into its
+E2 fault and into the core-local register-port request. ``od_core_wb`` refetches the successor
+of every committed PMP CSR write; during an interrupt entry that refetch registers the vector
+again (``od_trap``). Neither check changes a stall or hold equation: the holds that depend on a
+PMP result (the end of a denied AXI or core-local load's E2 hold) use the LSU's registered
+copies.
 
 Stage control
 -------------

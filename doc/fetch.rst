@@ -66,8 +66,9 @@ port                   dir   type                       meaning
 ``fl_addr_o``          out   ``od_pkg::line_addr_t``    line address
 ``fl_start_o``         out   ``logic [1:0]``            first valid halfword
 ``fl_end_o``           out   ``logic [1:0]``            last valid halfword
-``fl_data_o``          out   ``logic [63:0]``           line data (zero with ``fl_fault_o``)
-``fl_fault_o``         out   ``logic``                  instruction access fault on this line
+``fl_data_o``          out   ``logic [63:0]``           line data (zero in fault words)
+``fl_fault_o``         out   ``logic [1:0]``            ``[k]``: instruction access fault on
+                                                        bytes ``4k..4k+3`` of the line
 ``fl_taken_o``         out   ``logic``                  the instruction ending the line is
                                                         predicted taken
 ``fl_target_o``        out   ``logic [31:0]``           predicted target (zero when not taken)
@@ -107,6 +108,13 @@ port                   dir   type                       meaning
                                                         (register)
 ``vec_pc_o``           out   ``logic [31:0]``           handler address: the vector word, bit 0
                                                         cleared (register)
+*PMP fetch*
+``priv_i``             in    ``logic [1:0]``            current privilege (``od_csr`` ``priv_o``)
+``pmp_line_o``         out   ``line_addr_t``            ``f1_addr[31:3]``
+``pmp_priv_o``         out   ``logic [1:0]``            privilege the F1 line is checked with
+                                                        (fetch privilege, below)
+``pmp_allow_i``        in    ``logic [1:0]``            ``[k]``: bytes ``4k..4k+3`` of the F1 line
+                                                        may be executed (combinational)
 *events*
 ``itcm_read_o``        out   ``logic``                  one pulse per ITCM bank read (req & gnt &
                                                         no loop-buffer hit)
@@ -144,7 +152,29 @@ Source of the line, by ``od_pkg::addr_region`` of ``f1_addr``:
 * AXI (any address outside the TCMs and the core-local region): ``line_req_o.valid``; F1 fires
   when ``line_req_ready_i`` is 1.
 * X DTCM, Y DTCM and the core-local region are not executable: F1 fires without a request and the
-  line becomes a fault line (zero data, ``fl_fault_o``) in F2.
+  line becomes a fault line (zero data, both ``fl_fault_o`` bits) in F2. So does an AXI line
+  whose needed words the PMP denies (below).
+
+PMP: ``pmp_line_o`` gives the F1 line to ``od_pmp``; its two allow bits are registered into F2
+when F1 fires (``f2_allow_q``) and go with an AXI line into the F2 FIFO. A word that is not
+allowed is a fault word of the queue write (its data cleared). An AXI line whose needed words
+(word 1 alone when ``f1_addr[2]`` is 1) are all denied is not requested. ITCM and loop-buffer
+lines are always read and checked on use: every fetch is checked on its address, wherever the
+line comes from (doc/pmp.rst).
+
+Fetch privilege (``pmp_priv_o``, doc/pmp.rst): the check uses machine privilege for every fetch
+started by a ``REDIR_TRAP`` or ``REDIR_VECTOR`` redirect of ``redirect_trap_i`` and for its
+successors (sequential lines, predicted targets, loop back edges, E1 mispredicts and the handler
+redirect of a vector read) until the next ``redirect_trap_i`` redirect of another cause; every
+other fetch uses ``priv_i``. ``fetch_m_q`` holds the mode between redirects; in the redirect cycle
+the cause decides. The rule exists for the interrupt entry, which switches ``od_csr`` to machine
+mode only at its push, after the vector read and possibly after the handler's first fetches: the
+handler executes in machine mode and is checked so. For a trap, a return (``REDIR_XRET``: MRET or
+interrupt return) and a refetch the registered redirect reaches F1 in the cycle after the W
+event that switched the privilege, so ``priv_i`` is already the privilege the fetched code
+executes in (the return target is checked at the privilege returned to). The select is a 2:1
+multiplexer of registers in front of ``od_pmp``'s per-entry X permission select, beside the
+address compare.
 
 Conditions, all from registers: room in the fetch queue,
 ``fq_count_i + (line in F2) + (live AXI requests) < Cfg.fq_lines``; for an AXI request, fewer
@@ -352,7 +382,8 @@ Fetch drives the lookup of od_loop_buffer (doc/loop_buffer.rst) with the six reg
 sources after the boot address as candidates (the buffer is empty after reset) and the one-hot
 part of the F1 select; ``lk_line`` = ``f1_addr[31:3]``, ``lk_fire`` = F1 fires. In F2 it gives the
 kill of the F2 line and the bank data for the allocation, and takes the buffer's data on a hit.
-``f2_fault`` is 0 until the PMP is built. The hit event (F1 fires with a hit) goes to
+``f2_fault`` is 0: PMP does not enter the buffer (every fetch, hit or not, is checked on its F1
+address, doc/pmp.rst), and fault lines never come from the ITCM. The hit event (F1 fires with a hit) goes to
 ``mhpmcounter4``, and ``itcm_read_o`` (``mhpmcounter3``) counts only reads without a hit.
 
 Interrupt vector read
@@ -385,5 +416,6 @@ Timing: the word select is a 2:1 multiplexer after the loop-buffer/bank multiple
 data, into a 31-bit register. Assertions: the vector line is in the ITCM, no queue write and no
 F1 fire while the word is read, F2 empty with the handler redirect.
 
-PMP checks of fetch (``od_pmp``, planned) take the F1 address and turn the line into a fault line in
-F2.
+The vector read is not checked by the PMP (doc/pmp.rst): the word is selected from the F2 line
+data before the PMP fault words are cleared (``itcm_f2_data``), and the vector line never enters
+the queue. The handler's fetches are checked with machine privilege (fetch privilege, below).

@@ -562,7 +562,7 @@ pieces and the rules they follow:
   instruction enters E1 per cycle, so FPU results reach FW in issue order, one per cycle; the FLW
   writes through its own port. No two writers ever compete for a write port, so no issue rule is
   needed beyond the FPR dependencies, and every timing is fixed at issue;
-* CSR bus: the unit is ``unit_rsp_i[5]`` of ``od_csr`` (``NumRsp`` = 6); ``od_csr`` reports F in
+* CSR bus: the unit is ``unit_rsp_i[5]`` of ``od_csr`` (``NumRsp`` = 7); ``od_csr`` reports F in
   ``misa`` and implements ``mstatus.FS``/``SD`` as stated under Architectural state. FS becomes
   Dirty at the commit of any FPU instruction or FLW (``od_core_wb``'s ``fs_dirty_o``) and at a
   CSR write of 0x001 to 0x003;

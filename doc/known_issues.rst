@@ -17,11 +17,9 @@ debug unit (APB)                       built as a unit (``rtl/debug``, ``dv/unit
                                        loop buffer's debug read port is tied off; no APB agent
                                        at the top; single step across a loop end (a corner case
                                        of the requirements) is therefore not tested
-interrupt during FDIV/FSQRT            the FPU's divide and square root are cancelled by the
-                                       interrupt kill of E1 like the integer divider (same
-                                       signal), and the interrupt latency sweep replays integer
-                                       divides; no test yet sweeps an interrupt over every cycle
-                                       of an FDIV/FSQRT iteration
+interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 request phases over
+                                       two FDIVs and two FSQRTs (each take cancels one, which is
+                                       replayed); it does not sweep every cycle of an iteration
 coverage, formal, mutants in CI        not in CI: they join once every unit runs at the top
                                        level (the debug unit does not yet); the FIFO and arbiter
                                        proofs exist in ``dv/formal/common``
@@ -124,6 +122,11 @@ Known weaknesses
   the loop-buffer case of the PMP tests relies on lock mode to hold the line; the refetch after a
   PMP CSR write is not observed directly; FLW/FSW under PMP and speculative-path fetch denials
   are not tested at the top level.
+* The core-local register-port load request is not registered in the LSU: the PMP data check
+  and the E2 kill sit on that path into the interrupt controller (doc/lsu.rst); it was not
+  among the worst paths of any synthesis run.
+* The hardware-loop unit testbench ties off the shadow-stack context and vector-rebuild ports;
+  they are exercised by the top-level interrupt tests only.
 * Starvation: besides the failing case above, a slave and a debug request waiting at the same
   bank are granted within 4 (limit + 1) (doc/tcm.rst); the debug requester is not connected yet.
 * Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
@@ -139,8 +142,10 @@ Known weaknesses
   ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
   ``od_fdivsqrt``; the request queues of ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by
   the ``duplicates`` tool, not yet reworked).
-* ``od_core`` is about 900 lines, most of them port connections of its sub-units; ``od_fetch``
-  about 780 (570 without comments): both are due for a further split.
+* Modules past about 600 lines without comments and blank lines, due for a split:
+  ``od_core`` (765, most of them port connections of its sub-units), ``od_trap`` (665: the
+  exception path, the interrupt sequencer and its CSRs), ``od_lsu`` (631); ``od_fetch`` is at
+  569.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * The retire record has no field for ARWR writes of the modifier, base and length registers,

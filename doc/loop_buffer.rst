@@ -289,8 +289,9 @@ Interface notes for od_fetch and od_core
   ``lk_fire_i`` is fetch's ``f1_fire``.
 * ``f2_kill_i`` is fetch's ``kill_f2``, and 1 while F2 holds an interrupt vector line: that line
   is neither allocated nor used (its executed bit is not touched); a hit on it still delivers the
-  data, from which fetch selects the vector word. ``f2_fault_i`` is the F2 fault of a PMP check (0 until
-  the PMP is connected). ``f2_wdata_i`` is ``itcm_rsp_i.rdata``.
+  data, from which fetch selects the vector word. ``f2_fault_i`` is 0: PMP is checked on every
+  fetch's address, hit or not (doc/pmp.rst), and fault lines never come from the ITCM.
+  ``f2_wdata_i`` is ``itcm_rsp_i.rdata``.
 * Fetch writes ``f2_rdata_o`` to the queue instead of the ITCM data when ``f2_hit_o``.
 * For determinism the ITCM arbitration must not see the hit: the arbiter decides with the fetch
   request as if it read, and only the bank's chip enable is gated with the hit, so the bank is

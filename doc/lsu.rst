@@ -49,8 +49,9 @@ Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_
 ``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``),
 ``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``) and
 ``biu_ld_req_t``, ``biu_ld_rsp_t``, ``biu_st_req_t`` (``od_biu_pkg::od_biu_ld_req_t``,
-``od_biu_ld_rsp_t``, ``od_biu_st_req_t``) and ``reg_req_t``, ``reg_rsp_t``
-(``od_irq_pkg::od_reg_req_t``, ``od_reg_rsp_t``).
+``od_biu_ld_rsp_t``, ``od_biu_st_req_t``), ``reg_req_t``, ``reg_rsp_t``
+(``od_irq_pkg::od_reg_req_t``, ``od_reg_rsp_t``) and ``pmp_req_t``
+(``od_pmp_pkg::od_pmp_data_req_t``).
 
 ========================  ===  ================  ============================================
 port                      dir  type              meaning
@@ -117,6 +118,12 @@ port                      dir  type              meaning
                                                  ``u_irq.reg_req_i``
 ``periph_rsp_i``          in   ``reg_rsp_t``     ``reg_rsp_o``: the response, the cycle after
                                                  the request
+*PMP (od_pmp)*
+``pmp_x_req_o``           out  ``pmp_req_t``     E2 registers: X or single access (valid,
+                                                 address, size, store)
+``pmp_y_req_o``           out  ``pmp_req_t``     E2 registers: Y access of the dual load
+``pmp_x_allow_i``         in   ``logic``         the X or single access may be performed
+``pmp_y_allow_i``         in   ``logic``         the Y access may be performed
 ========================  ===  ================  ============================================
 
 Stalls
@@ -167,8 +174,29 @@ AXI space          loads: through the BIU, holding E2 until the response (below)
 dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in Y DTCM
 =================  ==============================================================================
 
+PMP (``od_pmp``, doc/pmp.rst) checks every access in E2 from the E2 registers: ``pmp_x_req_o``
+the X or single address, ``pmp_y_req_o`` the Y address of the dual load, each with its size and
+kind (loads R, stores W); a record that reads or writes memory is always checked, so every
+access kind the unit performs is covered by construction. A denial is a load or store access
+fault with ``tval`` the denied address. Fault order: an E1 fault of the X address (misaligned,
+region), a PMP denial of it, an E1 fault of the Y address, a PMP denial of it, then the AXI bus
+error of an allowed load. A denied load's TCM data is discarded; a denied AXI load is never
+requested from the BIU (the request is raised at the end of the first E2 cycle only when
+allowed, and the hold ends in the second cycle on the registered denial); a denied store is not
+entered into the buffer (the W record's store bit excludes it).
+
+A core-local access is checked like any other (the PMP covers the whole address space). A denied
+core-local load is never requested from the register port: ``od_lsu_periph``'s issue is gated with
+the check result, the load holds E2 one cycle like a mapped load and its registered denial ends
+the hold, so the hold stays a function of registers. A denied core-local store is not loaded
+into the store register (the W record's core-local store bit excludes it), so it never reaches
+the port; it traps at W. A denial ranks before the unmapped-offset fault; both are access faults
+with ``tval`` the address, so the order is not visible. Timing: the gate puts the PMP compare of
+the E2 address on the register-port read request (the request is not registered), a path of
+about one 32-bit compare and the priority select plus the request gate.
+
 A faulting access updates no pointer and buffers no store. The core-local offset decode is the
-only fault decided in E2: it reads the E2 address register, so it lengthens neither the E1
+only other fault decided in E2: it reads the E2 address register, so it lengthens neither the E1
 address path nor the E2 load-data path; it feeds ``rsp_o.fault`` and the commit state of a store
 only, not the E2 hold nor the register-port request.
 

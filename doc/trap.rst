@@ -105,10 +105,10 @@ Implemented registers (others of the registers page are owned by other units):
 =====================  =================================================================  =======
 CSR                    implementation                                                     reset
 =====================  =================================================================  =======
-mstatus                MIE [3], MPIE [7], MPP [12:11]; MPP writes 01/10 become 00          MPP=11
+mstatus                MIE [3], MPIE [7], MPP [12:11], FS [14:13], SD [31] (fpu page);    MPP=11
+                       MPP writes 01/10 become 00
 mstatush               reads 0, writes ignored                                            \-
-misa                   ``0x4090_1104`` (MXL 1, C, I, M, U, X); F joins with the FPU;      \-
-                       writes ignored
+misa                   MXL 1, C, F, I, M, U, X; writes ignored                            \-
 mie                    MSIE [3], MTIE [7], MEIE [11]                                      0
 mip                    MSIP, MTIP, MEIP from the inputs; writes ignored                   \-
 mtvec                  BASE [31:2], MODE reads 0                                          0
@@ -131,9 +131,11 @@ mconfigptr
 odcfg (0x7C0)          [0] static prediction, output ``static_pred_o``                     0
 =====================  =================================================================  =======
 
-Not implemented here, hence illegal until their unit is connected: fflags/frm/fcsr (FPU),
-pmpcfg/pmpaddr (PMP), odlevel/odthresh (interrupt controller), odssctl (shadow stack), and every
-other number of the registers page, which their owners answer (0x800 to 0x8FF).
+Implemented by other units through ``unit_rsp_i``: fflags/frm/fcsr (the FPU), odlevel,
+odthresh, odssctl, odvtab, odssidx, odssdata (``od_trap``), and the DSP state of the registers
+page (0x800 to 0x8FF: branch file, LSU, MAC unit, hardware loops). pmpcfg0..15 and pmpaddr0..63 are
+answered by ``od_pmp`` (``unit_rsp_i[6]`` of ``od_core``; ``unit_rsp_i[4]`` is ``od_trap``'s
+interrupt and shadow-stack CSRs, ``unit_rsp_i[5]`` the FPU's; doc/pmp.rst).
 
 Counters. The write of a counter half by a CSR instruction wins over the increment of the same
 cycle (the other half keeps counting consistently: a write of the low half replaces the low word,
@@ -198,7 +200,10 @@ Behaviour in the W cycle (priority exception > MRET > refetch; at most one is ex
   reads MODE as 0).
 * ``mret``: ``trap_mret_o``; redirect ``REDIR_XRET`` to ``mepc``. MRET in user mode is illegal
   and reaches W as an exception (decode uses ``priv_o``).
-* ``refetch_i``: redirect ``REDIR_FENCEI`` to ``refetch_pc_i``.
+* ``refetch_i``: redirect ``REDIR_FENCEI`` to ``refetch_pc_i``. Refetching instructions:
+  FENCE.I, a predicted-taken non-branch, the loop refetches of ``od_hwloop`` and every committed
+  write of a PMP CSR (doc/pmp.rst, ordering), whose younger instructions were fetched and
+  checked with the old PMP state.
 * ``flush_o`` is combinational in the same cycle (from W-stage registers), so nothing younger
   advances into W; the redirect is registered and valid for one cycle in the next cycle, with
   priority over the E1 mispredict redirect at F1.
@@ -208,7 +213,19 @@ Behaviour in the W cycle (priority exception > MRET > refetch; at most one is ex
 
 The interrupt sequences, the shadow stack and the priority levels are specified in the
 sections below; PMP (``od_pmp``) answers its CSRs through ``unit_rsp_i`` and reports its faults as
-ordinary access-fault exceptions in ``trap_req_i``.
+ordinary access-fault exceptions in ``trap_req_i`` (instruction access fault from D, load and
+store access faults from the LSU's E2 response). The privilege of the PMP data checks is
+``priv_o``; it changes only at an exception entry, MRET, an interrupt entry's push and an
+interrupt return, each of which flushes every younger instruction and redirects fetch, so each
+access is checked with the privilege of its own instruction. The fetch check follows the fetch
+privilege rule of doc/pmp.rst (Privilege): fetches started by a ``REDIR_TRAP`` or
+``REDIR_VECTOR`` redirect and their successors, the handler redirect of a vector read included,
+are checked as machine mode until the next redirect of another cause, because an interrupt entry
+switches ``priv_o`` only at its push, after the vector read and possibly after the handler's
+first fetch; a ``REDIR_XRET`` target is fetched at the privilege being returned to (``priv_o``
+switches at the W edge that registers the redirect). The vector-table read is not checked.
+A committed PMP CSR write during an interrupt entry is a refetch at W and, like any refetch in
+ENTRY, registers the vector again.
 
 Interrupt entry and return
 --------------------------

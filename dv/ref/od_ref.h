@@ -19,6 +19,8 @@
 #include <unordered_map>
 #include <vector>
 
+#include "od_ref_pmp.h"
+
 namespace od_ref {
 
 // Configuration: the memory map of od_pkg::od_cfg_t plus reset inputs and model options.
@@ -38,12 +40,13 @@ struct Config {
   bool has_fpu = false;    // F present: misa.F, FPRs, fcsr and every RV32F instruction
   bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
   bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
+  unsigned pmp_regions = 8;  // Cfg.pmp_regions: implemented PMP entries, 1..16
 };
 
 // True when the configuration obeys the rules of od_pkg::od_cfg_check() that the model depends
 // on: power-of-two region sizes, each base aligned to its size, an ITCM of at least 1 KB (the
 // vector table), a core-local region of at least 16 KB (doc/irq.rst, Register map), 1 to 64
-// interrupt sources and 1 to 8 shadow-stack entries. The model assumes it.
+// interrupt sources, 1 to 8 shadow-stack entries and 1 to 16 PMP entries. The model assumes it.
 inline bool config_ok(const Config& c) {
   const uint32_t sz[4] = {c.itcm_bytes, c.xdtcm_bytes, c.ydtcm_bytes, c.periph_bytes};
   const uint32_t ba[4] = {c.itcm_base, c.xdtcm_base, c.ydtcm_base, c.periph_base};
@@ -52,7 +55,8 @@ inline bool config_ok(const Config& c) {
   }
   if (c.itcm_bytes < 1024 || c.periph_bytes < 16384) return false;
   if (c.irq_sources < 1 || c.irq_sources > 64) return false;
-  return c.shadow_depth >= 1 && c.shadow_depth <= 8;
+  if (c.shadow_depth < 1 || c.shadow_depth > 8) return false;
+  return Pmp::valid_regions(c.pmp_regions);
 }
 
 // Number of words of a shadow-stack entry (od_isa_pkg::SS_WORDS) and of the entry words.
@@ -251,6 +255,9 @@ class Model {
   void set_fpr(unsigned i, uint32_t v) { f_[i & 31] = v; }
   // CSR write with the CSR's write semantics and no access check; false if unimplemented.
   bool set_csr(uint16_t addr, uint32_t v);
+  // Number of implemented PMP entries (1..16); resets the PMP state. False when out of range.
+  bool set_pmp_regions(unsigned n);
+  const Pmp& pmp() const { return pmp_; }
 
   // Shadow stack: hardware entries in use, entries spilled, and word w of the entry k places
   // below the top (0 the top).
@@ -288,6 +295,7 @@ class Model {
 
   // od_ref_mem.cc: data access checks, load data (memory or the design's core-local data)
   int data_fault(uint32_t addr, unsigned bytes, bool store) const;  // -1 or exception code
+  bool pmp_allows(uint32_t addr, unsigned bytes, Pmp::Access acc) const;  // current privilege
   bool fetch16(uint32_t addr, uint32_t& half) const;
   uint32_t load(uint32_t addr, unsigned bytes) const;
   void store_periph(uint32_t addr, uint32_t data);
@@ -360,6 +368,7 @@ class Model {
 
   Config cfg_;
   Memory mem_;
+  Pmp pmp_;
 
   // Architectural state
   uint32_t pc_;

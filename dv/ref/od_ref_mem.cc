@@ -1,7 +1,8 @@
 // Reference model memory: sparse byte store over the 32-bit space without the core-local
 // region, region decode of od_pkg::addr_region(), and the access rules (TCMs accessible,
 // core-local region through its register map (doc/irq.rst, Register map), AXI space faults
-// unless enabled, fetch only from the ITCM unless AXI fetch is enabled).
+// unless enabled, fetch only from the ITCM unless AXI fetch is enabled) and the PMP check of
+// every data access and fetch parcel (od_ref_pmp.cc), core-local accesses included.
 #include <cstring>
 
 #include "od_ref.h"
@@ -88,6 +89,8 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
   }
   bool ok = rg <= REGION_YDTCM || (rg == REGION_AXI && cfg_.axi_data) ||
             (rg == REGION_PERIPH && periph_mapped(addr));
+  // Region rule and PMP denial give the same cause and mtval (doc/pmp.rst, fault order)
+  ok = ok && pmp_allows(addr, bytes, store ? Pmp::ACC_STORE : Pmp::ACC_LOAD);
   if (ok) return -1;
   return store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
 }
@@ -154,6 +157,9 @@ bool Model::fetch16(uint32_t addr, uint32_t& half) const {
       in_.dut_tval == addr) {
     return false;
   }
+  // One parcel, X needed, at the privilege the instruction executes in: an interrupt entry has
+  // switched to machine mode before the handler's first fetch (doc/pmp.rst, fetch privilege)
+  if (!pmp_allows(addr, 2, Pmp::ACC_FETCH)) return false;
   half = mem_.read(addr, 2);
   return true;
 }

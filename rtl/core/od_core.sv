@@ -4,9 +4,9 @@
 // od_core_ex runs E1 (ALUs, branch unit, multiplier, divider, LSU and MAC requests, CSR read,
 // predicates); od_core_wb completes E2, commits at W and forms the retire records; od_lsu
 // (slot 0), od_mac (slot 1), od_core_fp (od_fpu in slot 1), od_branch_file, od_csr and od_trap
-// (traps, interrupt sequences, shadow stack) are the shared units. TCM, BIU, core-local register
-// and interrupt-controller ports are ports of od_core; the memories, arbiters and the controller
-// sit in od_dsp_top.
+// (traps, interrupt sequences, shadow stack) are the shared units; od_pmp checks the F1 fetch
+// line and the LSU's E2 accesses. TCM, BIU, core-local register and interrupt-controller ports
+// are ports of od_core; the memories, arbiters and the controller sit in od_dsp_top.
 // Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
 // or a held W; E1 by the LSU's E1 hold, an unfinished divide, FDIV or FSQRT or a held E2; D
 // issues only into an E1 that advances and not during an interrupt entry. Every hold is
@@ -126,161 +126,169 @@ module od_core #(
   // Signals between the stages
   // -----------------------------------------------------------------------------------------------
   // stage control
-  logic                                        stall_w;
-  logic                                        stall_e2;
-  logic                                        stall_e1;
-  logic                                        flush;
-  logic                                        mispredict;
-  logic                                        pipe_empty;
-  logic                                        serial_busy;
+  logic                                              stall_w;
+  logic                                              stall_e2;
+  logic                                              stall_e1;
+  logic                                              flush;
+  logic                                              mispredict;
+  logic                                              pipe_empty;
+  logic                                              serial_busy;
   // front end
-  od_redirect_t                                redirect_trap;
-  od_redirect_t                                redirect_br;
-  od_bp_update_t                               bp_update_br;
-  od_bp_update_t                               bp_update_w;
-  od_bundle_t                                  bundle;
-  logic                   [          1:0]      consume;
-  logic                                        itcm_read;
+  od_redirect_t                                      redirect_trap;
+  od_redirect_t                                      redirect_br;
+  od_bp_update_t                                     bp_update_br;
+  od_bp_update_t                                     bp_update_w;
+  od_bundle_t                                        bundle;
+  logic                         [          1:0]      consume;
+  logic                                              itcm_read;
   // D/E1
-  logic                   [ NUM_SLOT-1:0]      d_valid;
-  od_e1_rec_t             [ NUM_SLOT-1:0]      d_rec;
-  logic                                        ev_dual;
-  logic                                        ev_stall;
+  logic                         [ NUM_SLOT-1:0]      d_valid;
+  od_e1_rec_t                   [ NUM_SLOT-1:0]      d_rec;
+  logic                                              ev_dual;
+  logic                                              ev_stall;
   // E1
-  logic                   [ NUM_SLOT-1:0]      e1_valid;
-  logic                                        e1_serial;
-  logic                   [ NUM_SLOT-1:0]      e1_wr_ok;
-  logic                   [ NUM_SLOT-1:0]      e1_kill;
-  logic                                        div_wait;
-  logic                                        mul_valid;
-  word_t                                       mul_result;
+  logic                         [ NUM_SLOT-1:0]      e1_valid;
+  logic                                              e1_serial;
+  logic                         [ NUM_SLOT-1:0]      e1_wr_ok;
+  logic                         [ NUM_SLOT-1:0]      e1_kill;
+  logic                                              div_wait;
+  logic                                              mul_valid;
+  word_t                                             mul_result;
   // E2 and W
-  logic                   [ NUM_SLOT-1:0]      e2_valid;
-  od_e2_rec_t             [ NUM_SLOT-1:0]      e2_rec;
-  logic                   [ NUM_SLOT-1:0]      w_valid;
-  od_w_rec_t              [ NUM_SLOT-1:0]      w_rec;
-  logic                                        w_serial;
-  logic                   [          2:0]      rf_we;
-  reg_idx_t               [          2:0]      rf_waddr;
-  word_t                  [          2:0]      rf_wdata;
+  logic                         [ NUM_SLOT-1:0]      e2_valid;
+  od_e2_rec_t                   [ NUM_SLOT-1:0]      e2_rec;
+  logic                         [ NUM_SLOT-1:0]      w_valid;
+  od_w_rec_t                    [ NUM_SLOT-1:0]      w_rec;
+  logic                                              w_serial;
+  logic                         [          2:0]      rf_we;
+  reg_idx_t                     [          2:0]      rf_waddr;
+  word_t                        [          2:0]      rf_wdata;
   // branch file
-  logic                   [ NUM_SLOT-1:0]      sf_we;
-  sflag_idx_t             [ NUM_SLOT-1:0]      sf_idx;
-  logic                   [ NUM_SLOT-1:0]      sf_val;
-  logic                   [          2:0]      df_we;
-  reg_idx_t               [          2:0]      df_waddr;
-  od_dflags_t             [          2:0]      df_flags;
-  logic                   [NUM_SFLAG-1:0]      sflags;
-  reg_idx_t               [ NUM_SLOT-1:0]      pr_idx;
-  od_dflags_t             [ NUM_SLOT-1:0]      pr_dflags;
-  logic                   [ NUM_SLOT-1:0][4:0] pe_pred;
-  logic                   [NUM_SFLAG-1:0]      e1_sflags;
-  od_dflags_t             [ NUM_SLOT-1:0]      pe_dflags;
-  logic                   [ NUM_SLOT-1:0]      pe_true;
-  od_flog_op_e            [ NUM_SLOT-1:0]      fl_op;
-  sflag_idx_t             [ NUM_SLOT-1:0]      fl_fs1;
-  sflag_idx_t             [ NUM_SLOT-1:0]      fl_fs2;
-  logic                   [ NUM_SLOT-1:0]      fl_result;
+  logic                         [ NUM_SLOT-1:0]      sf_we;
+  sflag_idx_t                   [ NUM_SLOT-1:0]      sf_idx;
+  logic                         [ NUM_SLOT-1:0]      sf_val;
+  logic                         [          2:0]      df_we;
+  reg_idx_t                     [          2:0]      df_waddr;
+  od_dflags_t                   [          2:0]      df_flags;
+  logic                         [NUM_SFLAG-1:0]      sflags;
+  reg_idx_t                     [ NUM_SLOT-1:0]      pr_idx;
+  od_dflags_t                   [ NUM_SLOT-1:0]      pr_dflags;
+  logic                         [ NUM_SLOT-1:0][4:0] pe_pred;
+  logic                         [NUM_SFLAG-1:0]      e1_sflags;
+  od_dflags_t                   [ NUM_SLOT-1:0]      pe_dflags;
+  logic                         [ NUM_SLOT-1:0]      pe_true;
+  od_flog_op_e                  [ NUM_SLOT-1:0]      fl_op;
+  sflag_idx_t                   [ NUM_SLOT-1:0]      fl_fs1;
+  sflag_idx_t                   [ NUM_SLOT-1:0]      fl_fs2;
+  logic                         [ NUM_SLOT-1:0]      fl_result;
   // CSR bus
-  od_csr_rd_req_t                              csr_rd_req;
-  logic                                        csr_rd_we;
-  word_t                                       csr_rdata;
-  logic                                        csr_illegal;
-  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap, [5] FPU
-  od_csr_rd_rsp_t         [          5:0]      csr_unit_rsp;
-  od_csr_wr_t                                  csr_wr;
-  od_csr_rd_req_t                              csr_rb;
-  logic                   [          1:0]      priv;
-  word_t                                       mtvec;
-  word_t                                       mepc;
-  logic                                        irq_wake;
-  logic                                        static_pred;
-  logic                   [          1:0]      instret_inc;
+  od_csr_rd_req_t                                    csr_rd_req;
+  logic                                              csr_rd_we;
+  word_t                                             csr_rdata;
+  logic                                              csr_illegal;
+  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap, [5] FPU, [6] PMP
+  od_csr_rd_rsp_t               [          6:0]      csr_unit_rsp;
+  od_csr_wr_t                                        csr_wr;
+  od_csr_rd_req_t                                    csr_rb;
+  logic                         [          1:0]      priv;
+  word_t                                             mtvec;
+  word_t                                             mepc;
+  logic                                              irq_wake;
+  logic                                              static_pred;
+  logic                         [          1:0]      instret_inc;
   // trap unit
-  od_trap_req_t                                trap_req;
-  logic                                        refetch;
-  word_t                                       refetch_pc;
-  logic                                        trap_enter;
-  word_t                                       trap_mcause;
-  word_t                                       trap_mepc;
-  word_t                                       trap_mtval;
-  logic                                        trap_mret;
-  logic                                        wfi_stall;
+  od_trap_req_t                                      trap_req;
+  logic                                              refetch;
+  word_t                                             refetch_pc;
+  logic                                              trap_enter;
+  word_t                                             trap_mcause;
+  word_t                                             trap_mepc;
+  word_t                                             trap_mtval;
+  logic                                              trap_mret;
+  logic                                              wfi_stall;
   // interrupt sequences (od_trap)
-  logic                                        irq_kill;
-  logic                                        issue_hold;
-  logic                                        intr_mark;
-  logic                                        intr_ovf;
-  od_irq_pkg::irq_id_t                         intr_id;
-  od_irq_pkg::irq_prio_t                       intr_prio;
-  logic                                        mret_chain;
-  logic                                        mret_ufl;
-  word_t                                       mret_next_pc;
-  logic                                        irq_enter;
-  logic                                        irq_return;
-  logic                                        irq_chain;
-  word_t                                       irq_mepc;
-  word_t                                       irq_mcause;
-  logic                   [          1:0]      irq_priv;
-  logic                                        irq_mpie;
-  logic                   [          1:0]      irq_mpp;
-  logic                                        mstatus_mie;
-  logic                                        mstatus_mpie;
-  logic                   [          1:0]      mstatus_mpp;
-  word_t                                       mcause;
-  logic                                        w_retire;
-  word_t                                       w_next_pc;
-  logic                                        vec_done;
-  logic                                        vec_valid;
-  word_t                                       vec_pc;
+  logic                                              irq_kill;
+  logic                                              issue_hold;
+  logic                                              intr_mark;
+  logic                                              intr_ovf;
+  od_irq_pkg::irq_id_t                               intr_id;
+  od_irq_pkg::irq_prio_t                             intr_prio;
+  logic                                              mret_chain;
+  logic                                              mret_ufl;
+  word_t                                             mret_next_pc;
+  logic                                              irq_enter;
+  logic                                              irq_return;
+  logic                                              irq_chain;
+  word_t                                             irq_mepc;
+  word_t                                             irq_mcause;
+  logic                         [          1:0]      irq_priv;
+  logic                                              irq_mpie;
+  logic                         [          1:0]      irq_mpp;
+  logic                                              mstatus_mie;
+  logic                                              mstatus_mpie;
+  logic                         [          1:0]      mstatus_mpp;
+  word_t                                             mcause;
+  logic                                              w_retire;
+  word_t                                             w_next_pc;
+  logic                                              vec_done;
+  logic                                              vec_valid;
+  word_t                                             vec_pc;
   // DSP context of the shadow stack
-  od_ss_ctx_t                                  ctx;
-  od_ss_ctx_t                                  ctx_rst;
-  logic                                        ctx_restore;
-  logic                                        ctx_clear;
+  od_ss_ctx_t                                        ctx;
+  od_ss_ctx_t                                        ctx_rst;
+  logic                                              ctx_restore;
+  logic                                              ctx_clear;
   // load-store unit
-  od_lsu_req_t                                 lsu_req;
-  od_lsu_rsp_t                                 lsu_rsp;
-  logic                                        lsu_pred_off;
-  logic                                        lsu_e1_hold;
-  logic                                        lsu_e2_hold;
-  logic                                        lsu_commit;
+  od_lsu_req_t                                       lsu_req;
+  od_lsu_rsp_t                                       lsu_rsp;
+  logic                                              lsu_pred_off;
+  logic                                              lsu_e1_hold;
+  logic                                              lsu_e2_hold;
+  logic                                              lsu_commit;
+  // PMP checks (od_pmp)
+  line_addr_t                                        pmp_fetch_line;
+  logic                         [          1:0]      pmp_fetch_priv;
+  logic                         [          1:0]      pmp_fetch_allow;
+  od_pmp_pkg::od_pmp_data_req_t                      pmp_x_req;
+  od_pmp_pkg::od_pmp_data_req_t                      pmp_y_req;
+  logic                                              pmp_x_allow;
+  logic                                              pmp_y_allow;
   // MAC unit
-  od_mac_req_t                                 mac_req;
-  logic                                        mac_pred_off;
-  od_dflags_t                                  mac_pr_dflags;
-  logic                                        mac_e2_valid;
-  word_t                                       mac_result;
+  od_mac_req_t                                       mac_req;
+  logic                                              mac_pred_off;
+  od_dflags_t                                        mac_pr_dflags;
+  logic                                              mac_e2_valid;
+  word_t                                             mac_result;
   // z and s of the MAC GPR result are derived from the W value like every GPR result's flags;
   // only v comes from the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  od_dflags_t                                  mac_dflags;
+  od_dflags_t                                        mac_dflags;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   [  NUM_ACC-1:0]      mac_acc_we;
-  acc_t                   [          1:0]      mac_acc_wdata;
-  logic                                        mac_commit;
-  logic                   [  NUM_ACC-1:0]      acc_v;
+  logic                         [  NUM_ACC-1:0]      mac_acc_we;
+  acc_t                         [          1:0]      mac_acc_wdata;
+  logic                                              mac_commit;
+  logic                         [  NUM_ACC-1:0]      acc_v;
   // FP side
-  logic                                        fs_off;
-  logic                                        fs_dirty;
-  logic                   [          2:0]      frm;
-  logic                   [          4:0]      fflags;
-  od_fp_e1_t              [ NUM_SLOT-1:0]      d_fp;
-  word_t                                       fp_st_data;
-  logic                                        fpu_valid;
-  logic                   [         31:0]      fpu_instr;
-  od_fpu_pkg::od_fpu_op_e                      fpu_op;
-  word_t                                       fpu_gpr_a;
-  logic                                        fpu_hold;
-  logic                                        fpu_e2_gpr;
-  word_t                                       fpu_e2_result;
-  logic                                        fpr_we;
-  reg_idx_t                                    fpr_waddr;
-  word_t                                       fpr_wdata;
-  logic                   [          4:0]      fpr_fflags;
-  logic                                        fl_we;
-  reg_idx_t                                    fl_waddr;
-  word_t                                       fl_wdata;
+  logic                                              fs_off;
+  logic                                              fs_dirty;
+  logic                         [          2:0]      frm;
+  logic                         [          4:0]      fflags;
+  od_fp_e1_t                    [ NUM_SLOT-1:0]      d_fp;
+  word_t                                             fp_st_data;
+  logic                                              fpu_valid;
+  logic                         [         31:0]      fpu_instr;
+  od_fpu_pkg::od_fpu_op_e                            fpu_op;
+  word_t                                             fpu_gpr_a;
+  logic                                              fpu_hold;
+  logic                                              fpu_e2_gpr;
+  word_t                                             fpu_e2_result;
+  logic                                              fpr_we;
+  reg_idx_t                                          fpr_waddr;
+  word_t                                             fpr_wdata;
+  logic                         [          4:0]      fpr_fflags;
+  logic                                              fl_we;
+  reg_idx_t                                          fl_waddr;
+  word_t                                             fl_wdata;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
@@ -300,7 +308,7 @@ module od_core #(
   logic         [         1:0]                 fl_start;
   logic         [         1:0]                 fl_end;
   logic         [ FETCH_W-1:0]                 fl_data;
-  logic                                        fl_fault;
+  logic         [         1:0]                 fl_fault;
   logic                                        fl_taken;
   logic         [        31:0]                 fl_target;
   logic         [         1:0]                 fl_loop_end;
@@ -360,6 +368,10 @@ module od_core #(
       .vec_done_o      (vec_done),
       .vec_valid_o     (vec_valid),
       .vec_pc_o        (vec_pc),
+      .priv_i          (priv),
+      .pmp_line_o      (pmp_fetch_line),
+      .pmp_priv_o      (pmp_fetch_priv),
+      .pmp_allow_i     (pmp_fetch_allow),
       .rb_marks_i      (rb_marks),
       .fencei_commit_i (fencei_commit),
       .hw_e2_end_pc_i  (hw_e2_end_pc),
@@ -706,7 +718,37 @@ module od_core #(
       .biu_st_gnt_i     (biu_st_gnt_i),
       .biu_wr_idle_i    (biu_wr_idle_i),
       .periph_req_o     (periph_req_o),
-      .periph_rsp_i     (periph_rsp_i)
+      .periph_rsp_i     (periph_rsp_i),
+      .pmp_x_req_o      (pmp_x_req),
+      .pmp_y_req_o      (pmp_y_req),
+      .pmp_x_allow_i    (pmp_x_allow),
+      .pmp_y_allow_i    (pmp_y_allow)
+  );
+
+  // -----------------------------------------------------------------------------------------------
+  // Physical memory protection: one entry file for the fetch check (F1 line, registered into F2
+  // by od_fetch) and the two data checks (E2 registers of od_lsu); CSRs through od_csr
+  // -----------------------------------------------------------------------------------------------
+  od_pmp_pkg::od_pmp_fetch_req_t pmp_fetch_req;
+
+  assign pmp_fetch_req.valid = 1'b1;
+  assign pmp_fetch_req.addr  = pmp_fetch_line;
+
+  od_pmp #(
+      .Cfg    (Cfg),
+      .NumData(2)
+  ) u_pmp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .csr_rd_req_i (csr_rd_req),
+      .csr_rd_rsp_o (csr_unit_rsp[6]),
+      .csr_wr_i     (csr_wr),
+      .priv_i       (priv),
+      .fetch_priv_i (pmp_fetch_priv),
+      .fetch_req_i  (pmp_fetch_req),
+      .fetch_allow_o(pmp_fetch_allow),
+      .data_req_i   ({pmp_y_req, pmp_x_req}),
+      .data_allow_o ({pmp_y_allow, pmp_x_allow})
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -821,7 +863,7 @@ module od_core #(
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(6)
+      .NumRsp(7)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -5,7 +5,8 @@
 // branch unit reach F1; od_hwloop rebuilds its fetch-side state from the loop marks of the E2 and
 // W instructions that survive (rb_marks_i), and a vector redirect disarms it. The loop buffer is
 // invalidated by LBCTL and odlbctl and by a committing FENCE.I, before the refetch reaches F1.
-// The vector read of an interrupt entry (vec_done_o, vec_valid_o/vec_pc_o) is od_fetch's.
+// The vector read of an interrupt entry (vec_done_o, vec_valid_o/vec_pc_o) is od_fetch's, and
+// so is the fetch privilege of the PMP check of the F1 line (od_pmp sits in od_core).
 // Latency: a redirect valid in cycle t is fetched in F1 in t and its line written into the
 // fetch queue at the end of t + 1 (ITCM). Handshakes: ITCM req/gnt, line request valid/ready.
 module od_core_fe
@@ -39,7 +40,7 @@ module od_core_fe
     output logic [1:0] fl_start_o,  // first halfword
     output logic [1:0] fl_end_o,  // last halfword
     output logic [FETCH_W-1:0] fl_data_o,  // line data
-    output logic fl_fault_o,  // access fault
+    output logic [1:0] fl_fault_o,  // [k]: access fault on bytes 4k..4k+3
     output logic fl_taken_o,  // predicted taken
     output logic [31:0] fl_target_o,  // its target
     output logic [1:0] fl_loop_end_o,  // back edge marks
@@ -48,6 +49,11 @@ module od_core_fe
     output logic vec_done_o,  // vector word read
     output logic vec_valid_o,  // handler redirect
     output word_t vec_pc_o,  // handler address
+    // PMP fetch check (od_pmp fetch port, combinational)
+    input logic [1:0] priv_i,  // current privilege (od_csr)
+    output line_addr_t pmp_line_o,  // F1 line address
+    output logic [1:0] pmp_priv_o,  // privilege of the F1 fetch
+    input logic [1:0] pmp_allow_i,  // [k]: bytes 4k..4k+3 may be executed
     // Loop-state rebuild and loop-buffer invalidation (od_core, from stage registers)
     input logic [3:0][NUM_HWLOOP-1:0] rb_marks_i,  // surviving marks
     input logic fencei_commit_i,  // FENCE.I commits
@@ -177,12 +183,18 @@ module od_core_fe
       .vec_done_o      (vec_done_o),
       .vec_valid_o     (vec_valid_o),
       .vec_pc_o        (vec_pc_o),
+      .priv_i          (priv_i),
+      .pmp_line_o      (pmp_line_o),
+      .pmp_priv_o      (pmp_priv_o),
+      .pmp_allow_i     (pmp_allow_i),
       .itcm_read_o     (itcm_read_o)
   );
 
   // -----------------------------------------------------------------------------------------------
   // Loop buffer: lookup of fetch's F1 candidates, line data in F2. The debug read port waits for
-  // the debug module.
+  // the debug module. PMP does not enter the buffer: every fetch, hit or not, is checked on its
+  // F1 address, so f2_fault_i (a line the buffer must neither use nor allocate) stays 0; fault
+  // lines of the non-executable regions and of AXI space never reach it.
   // -----------------------------------------------------------------------------------------------
   od_loop_buffer #(
       .Cfg      (Cfg),

@@ -3,16 +3,16 @@
 // F1: next-PC priority boot > trap/return/debug redirect > E1 mispredict > refetch > hardware-loop
 // back edge > F2 predicted target > held/sequential; BTB, bimodal and loop-end lookup; loop-buffer
 // lookup of every registered candidate; one line request per cycle (ITCM fetch port, read
-// suppressed on a loop-buffer hit, or the line-request interface outside the TCMs) when the
-// fetch queue has room reserved.
+// suppressed on a loop-buffer hit, or the line-request interface) when the queue has room.
 // F2: taken decision from registered BTB/bimodal/return-stack/loop state steers F1 in the same
-// cycle (no fetch cycle lost); ITCM lines (from the bank or the loop buffer) are written at the
-// end of F2, AXI lines when their in-order responses arrive. A prediction or loop end that splits
-// a 32-bit instruction is undone by a refetch.
-// Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word (bank or loop buffer), F1
-// then waits; F2 selects the word by address bit 2, pulses vec_done_o and registers the word as
-// the handler redirect, an F1 source of the next cycle. The vector line is not written to the
-// queue and predicts nothing; a later registered redirect supersedes a vector read in progress.
+// cycle; ITCM lines (bank or loop buffer) are written at the end of F2, AXI lines when their
+// in-order responses arrive. A prediction or loop end that splits a 32-bit instruction refetches.
+// Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word, then waits; F2 selects
+// the word (unmasked: the vector read is not PMP-checked), pulses vec_done_o and registers it as
+// the handler redirect, an F1 source of the next cycle; the line is not queued, predicts nothing.
+// PMP: od_pmp checks the F1 line (two 4-byte words, registered into F2) with the fetch privilege
+// (pmp_priv_o: machine mode after a trap or vector redirect); denied words are fault words with
+// zero data, an AXI line whose needed words are all denied is a fault line without a request.
 // Latency: a redirect valid in cycle t is fetched in F1 in cycle t; the line is written at the
 // end of t+1 (ITCM). Handshakes: ITCM req/gnt (gnt from registered arbiter state, rdata one cycle
 // after), line request valid/ready (may change while not accepted), line response valid only;
@@ -53,8 +53,8 @@ module od_fetch #(
     output od_pkg::line_addr_t fl_addr_o,  // line address
     output logic [1:0] fl_start_o,  // first valid halfword
     output logic [1:0] fl_end_o,  // last valid halfword
-    output logic [63:0] fl_data_o,  // line data (zero with a fault)
-    output logic fl_fault_o,  // instruction access fault
+    output logic [63:0] fl_data_o,  // line data (zero in faulting words)
+    output logic [1:0] fl_fault_o,  // [k]: instruction access fault on bytes 4k..4k+3
     output logic fl_taken_o,  // the instruction ending the line is taken
     output logic [31:0] fl_target_o,  // its predicted target
     output logic [1:0] fl_loop_end_o,  // loop back edge marks (L1, L0)
@@ -79,6 +79,11 @@ module od_fetch #(
     output logic vec_done_o,  // F2 holds the vector line: the word is read
     output logic vec_valid_o,  // handler redirect valid (an F1 source this cycle)
     output logic [31:0] vec_pc_o,  // handler address (vector word, bit 0 cleared)
+    // PMP check of the F1 line (od_pmp fetch port, combinational)
+    input logic [1:0] priv_i,  // current privilege (od_csr), 11 machine, 00 user
+    output od_pkg::line_addr_t pmp_line_o,  // F1 line address
+    output logic [1:0] pmp_priv_o,  // privilege the F1 line is checked with
+    input logic [1:0] pmp_allow_i,  // [k]: bytes 4k..4k+3 of the F1 line may be executed
     // Events
     output logic itcm_read_o  // one pulse per ITCM line read from the bank
 );
@@ -122,6 +127,7 @@ module od_fetch #(
     logic [1:0]  pos;     // halfword index of the predicted branch's last parcel
     logic [31:1] target;  // predicted target
     logic [1:0]  loop;    // the taken transfer at pos is the back edge of loop i
+    logic [1:0]  allow;   // PMP: word k of the line may be executed
   } line_meta_t;
 
   // -----------------------------------------------------------------------------------------------
@@ -148,6 +154,7 @@ module od_fetch #(
   logic                              f2_bwd_q;
   logic        [           3:0][1:0] f2_ctr_q;
   logic        [NUM_HWLOOP-1:0]      f2_endm_q;  // the line holds the last parcel of loop i
+  logic        [           1:0]      f2_allow_q;  // PMP result of the F2 line, per word
 
   // -----------------------------------------------------------------------------------------------
   // F2 taken decision (registered inputs only) and return stack
@@ -297,10 +304,43 @@ module od_fetch #(
 
   assign f1_region   = addr_region(Cfg, {f1_addr, 1'b0});
 
+  // PMP: an AXI line is read only when a word it is fetched for may be executed (a denied access
+  // is not performed on the bus); word 0 is not needed when the fetch starts in word 1. An ITCM
+  // line is always read (no side effect), which keeps the check off the ITCM request path.
+  logic f1_pmp_deny;  // every word the F1 fetch needs is denied
+
+  assign pmp_line_o  = f1_addr[31:3];
+  assign f1_pmp_deny = !pmp_allow_i[1] && (f1_addr[2] || !pmp_allow_i[0]);
+
+  // Fetch privilege (doc/pmp.rst, fetch privilege): every trap and interrupt enters machine mode,
+  // but an interrupt entry switches the privilege only at its push, after the vector read and
+  // possibly after the handler's first fetches. Fetches started by a REDIR_TRAP or REDIR_VECTOR
+  // redirect (the handler redirect of a vector read included) and their successors are therefore
+  // checked as machine mode until the next redirect of od_trap; every other fetch uses the current
+  // privilege, which od_csr has already switched when a return's or refetch's registered redirect
+  // reaches F1. The mispredict redirects of E1 keep the mode: an interrupt entry issues nothing
+  // before its push, and after a trap the current privilege is machine mode anyway.
+  localparam logic [1:0] PrivM = 2'b11;
+
+  logic fetch_m_q;  // the fetch stream was started by a trap-class redirect
+  logic fetch_m;  // this cycle's F1 line is checked as machine mode
+
+  assign fetch_m    = redirect_trap_i.valid ? ((redirect_trap_i.cause == REDIR_TRAP) ||
+                                               (redirect_trap_i.cause == REDIR_VECTOR)) : fetch_m_q;
+  assign pmp_priv_o = fetch_m ? PrivM : priv_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_m_q <= 1'b0;
+    end else begin
+      fetch_m_q <= fetch_m;
+    end
+  end
+
   always_comb begin
     case (f1_region)
       REGION_ITCM:                               f1_src = SRC_ITCM;
-      REGION_AXI:                                f1_src = SRC_AXI;
+      REGION_AXI:                                f1_src = f1_pmp_deny ? SRC_FAULT : SRC_AXI;
       REGION_XDTCM, REGION_YDTCM, REGION_PERIPH: f1_src = SRC_FAULT;
       default:                                   f1_src = SRC_FAULT;
     endcase
@@ -477,6 +517,7 @@ module od_fetch #(
       f2_bwd_q        <= btb_bwd;
       f2_ctr_q        <= bht_ctr;
       f2_endm_q       <= vec_f1 ? '0 : f1_endm;
+      f2_allow_q      <= pmp_allow_i;
     end
   end
 
@@ -499,6 +540,7 @@ module od_fetch #(
   assign f2_meta.pos    = f2_loop ? lp_pos : f2_pos_q;
   assign f2_meta.target = f2_loop ? lp_target : f2_target;
   assign f2_meta.loop   = f2_loop ? lp_win : '0;
+  assign f2_meta.allow  = f2_allow_q;
 
   assign meta_push      = f2_live && (f2_src_q == SRC_AXI);
   assign rsp_drop       = line_rsp_i.valid && ((drop_q != '0) || kill_f2);
@@ -546,23 +588,28 @@ module od_fetch #(
   logic              wr_f2;  // ITCM or fault line from F2
   line_meta_t        wr_meta;
   logic       [63:0] wr_data;
-  logic              wr_fault;
+  logic       [ 1:0] wr_fault;  // per 4-byte word
+  logic       [63:0] wr_raw;  // line data before the fault words are cleared
 
   assign wr_f2        = f2_live && !f2_vec_q && (f2_src_q != SRC_AXI);
   assign itcm_f2_data = lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata;
 
   // The data select is the FIFO's valid flag (registered state or F2): ITCM and fault lines are
-  // fetched only while no AXI line is live, so the two never wait at the same time.
+  // fetched only while no AXI line is live, so the two never wait at the same time. A word is a
+  // fault word when the line faults (bus error, non-executable region) or the PMP denies it; its
+  // data is cleared so that nothing of it is decoded (the clear is an AND with registered bits).
   always_comb begin
     if (axi_meta_valid) begin
       wr_meta  = axi_meta;
-      wr_data  = line_rsp_i.err ? 64'd0 : line_rsp_i.data;
-      wr_fault = line_rsp_i.err;
+      wr_raw   = line_rsp_i.data;
+      wr_fault = {2{line_rsp_i.err}};
     end else begin
       wr_meta  = f2_meta;
-      wr_data  = (f2_src_q != SRC_ITCM) ? 64'd0 : itcm_f2_data;
-      wr_fault = (f2_src_q == SRC_FAULT);
+      wr_raw   = itcm_f2_data;
+      wr_fault = {2{f2_src_q != SRC_ITCM}};
     end
+    wr_fault = wr_fault | ~wr_meta.allow;
+    wr_data  = {wr_fault[1] ? 32'd0 : wr_raw[63:32], wr_fault[0] ? 32'd0 : wr_raw[31:0]};
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -767,6 +814,11 @@ module od_fetch #(
   a_vec_f2_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vec_q |-> !f2_valid_q)
   else $error("od_fetch: handler redirect with a line in F2");
+
+  // A line whose needed words the PMP denies is never read on AXI (doc/pmp.rst).
+  a_pmp_no_axi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_req_o.valid |-> !f1_pmp_deny)
+  else $error("od_fetch: AXI line request for a fetch the PMP denies");
 
   a_lb_hit_itcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_f2_hit_i |-> (f2_src_q == SRC_ITCM))

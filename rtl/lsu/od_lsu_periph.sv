@@ -5,7 +5,7 @@
 // in E2 issues its read from the E2 address register in the first cycle in which no older
 // core-local store is in W or in the store register, so it reads every older store's value;
 // the issue cycle is its E2 hold cycle. A read in the first E2 cycle is gated with kill_e2_i, so
-// a killed load never reaches the port.
+// a killed load never reaches the port, nor one the PMP denies (deny_i).
 // Latency: store: presented the cycle after its commit. Load: issued in its first E2 cycle when
 // no older core-local store is in flight (else after it), response in the next cycle.
 // Handshakes: the port has no ready (one request per cycle, always accepted, response the next
@@ -20,6 +20,7 @@ module od_lsu_periph
     input  logic           rst_ni,     // asynchronous reset, active low
     // E2 load (E2 registers of od_lsu)
     input  logic           e2_pl_i,    // a core-local load in E2 (not predicated off, no fault)
+    input  logic           deny_i,     // the PMP denies it: no read, one hold cycle, then fault
     input  logic           e2_done_i,  // its result is already captured
     input  logic           e2_chg_i,   // E2 takes another instruction or empties
     input  logic           kill_e2_i,  // discard E2
@@ -80,16 +81,21 @@ module od_lsu_periph
   // -----------------------------------------------------------------------------------------------
   logic ld_go;  // the load's issue cycle
   logic ld_sent_q;  // issued last cycle: the response is on the port
+  logic ld_deny_q;  // denied by the PMP: the load leaves E2 with its fault, without a read
 
-  assign ld_go     = e2_pl_i & ~e2_done_i & ~ld_sent_q & ~st_valid_q & ~w_pst_i & ~kill_e2_i;
-  assign pl_wait_o = e2_pl_i & ~e2_done_i & ~ld_sent_q;
-  assign pl_rsp_o  = ld_sent_q;
+  // The hold stays a function of registers: a denied load holds one cycle, like a mapped one,
+  // and its registered denial ends the hold (the request itself is gated with the check).
+  assign ld_go = e2_pl_i & ~deny_i & ~e2_done_i & ~ld_sent_q & ~st_valid_q & ~w_pst_i & ~kill_e2_i;
+  assign pl_wait_o = e2_pl_i & ~e2_done_i & ~ld_sent_q & ~ld_deny_q;
+  assign pl_rsp_o = ld_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_sent_q <= 1'b0;
+      ld_deny_q <= 1'b0;
     end else begin
       ld_sent_q <= ld_go & ~e2_chg_i;
+      ld_deny_q <= e2_pl_i & deny_i & ~e2_chg_i;
     end
   end
 
@@ -119,7 +125,7 @@ module od_lsu_periph
   a_rd_src :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    req_o.valid && !req_o.we |-> e2_pl_i && !kill_e2_i && !st_valid_q
+    req_o.valid && !req_o.we |-> e2_pl_i && !deny_i && !kill_e2_i && !st_valid_q
   )
   else $error("od_lsu_periph: core-local read without a core-local load in E2");
 

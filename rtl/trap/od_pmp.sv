@@ -33,7 +33,8 @@ module od_pmp
     output csr_rd_rsp_t               csr_rd_rsp_o,   // hit and data for the PMP CSRs
     input  csr_wr_t                   csr_wr_i,       // W write broadcast
     // Privilege (od_csr priv_o): 11 machine, 00 user
-    input  logic        [        1:0] priv_i,         // privilege of fetches and data accesses
+    input  logic        [        1:0] priv_i,         // privilege of the data accesses
+    input  logic        [        1:0] fetch_priv_i,   // privilege of the fetch (od_fetch)
     // Fetch check
     input  fetch_req_t                fetch_req_i,    // line address and valid
     output logic        [        1:0] fetch_allow_o,  // [k]: bytes 4k..4k+3 may be executed
@@ -180,14 +181,16 @@ module od_pmp
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Permissions of the current privilege per entry (registered inputs only)
+  // Permissions per entry of the data privilege (R, W) and the fetch privilege (X)
   // -----------------------------------------------------------------------------------------------
   logic                       priv_m;
+  logic                       fetch_m;  // the fetch is checked as machine mode
   logic [PMP_MAX_REGIONS-1:0] perm_r;
   logic [PMP_MAX_REGIONS-1:0] perm_w;
   logic [PMP_MAX_REGIONS-1:0] perm_x;
 
-  assign priv_m = (priv_i == PrivM);
+  assign priv_m  = (priv_i == PrivM);
+  assign fetch_m = (fetch_priv_i == PrivM);
 
   always_comb begin
     perm_r = '0;
@@ -196,7 +199,7 @@ module od_pmp
     for (int unsigned i = 0; i < NumRegions; i++) begin
       perm_r[i] = priv_m ? match_q[i].perm_m[PMP_PERM_R] : match_q[i].perm_u[PMP_PERM_R];
       perm_w[i] = priv_m ? match_q[i].perm_m[PMP_PERM_W] : match_q[i].perm_u[PMP_PERM_W];
-      perm_x[i] = priv_m ? match_q[i].perm_m[PMP_PERM_X] : match_q[i].perm_u[PMP_PERM_X];
+      perm_x[i] = fetch_m ? match_q[i].perm_m[PMP_PERM_X] : match_q[i].perm_u[PMP_PERM_X];
     end
   end
 
@@ -250,7 +253,7 @@ module od_pmp
   always_comb begin
     for (int unsigned k = 0; k < LineGrains; k++) begin
       f_first[k]       = pmp_first(f_hit[k]);
-      fetch_allow_o[k] = ~fetch_req_i.valid | ((|f_hit[k]) ? |(f_first[k] & perm_x) : priv_m);
+      fetch_allow_o[k] = ~fetch_req_i.valid | ((|f_hit[k]) ? |(f_first[k] & perm_x) : fetch_m);
     end
   end
 
@@ -313,6 +316,12 @@ module od_pmp
   a_pmp_priv_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (priv_i == PrivM) || (priv_i == PrivU))
   else $error("od_pmp: privilege %b is neither machine nor user", priv_i);
+
+  a_pmp_fetch_priv_legal :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni) (fetch_priv_i == PrivM) || (fetch_priv_i == PrivU)
+  )
+  else $error("od_pmp: fetch privilege %b is neither machine nor user", fetch_priv_i);
 
   for (genvar k = 0; k < LineGrains; k++) begin : g_a_fetch
     a_pmp_fetch_first_onehot :

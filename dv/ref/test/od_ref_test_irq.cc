@@ -605,10 +605,13 @@ TEST_CASE(irq_window_csrs) {
   od_ref::StepIn in;
   in.csr_rdata = 0xFFFFu;
   CHECK_EQ(p.m.step(in).gpr_wdata, 0x888u);
-  // The custom machine CSRs are illegal in user mode
+  // The custom machine CSRs are illegal in user mode (PMP entry 0 over the whole space, R W X,
+  // so that user mode may fetch)
   Rig u;
   u.put32(0, rv::MRET);
   u.put32(4, rv::csrr(5, ODLEVEL));
+  CHECK(u.m.set_csr(0x3B0, 0xFFFFFFFFu));
+  CHECK(u.m.set_csr(0x3A0, 0x1Fu));
   CHECK(u.m.set_csr(MEPC, 4));
   CHECK(u.m.set_csr(MSTATUS, 0));
   u.step();

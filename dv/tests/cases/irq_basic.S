@@ -98,7 +98,12 @@ main:
   preg_wr OD_IRQ_MSIP, 1
   wait_cnt 3, 1, 13
 
-  /* external level source taken in user mode */
+  /* external level source taken in user mode; PMP entry 0: NAPOT over the whole address space,
+     R W X, so that user mode may run (no matching entry denies user mode, doc/pmp.rst) */
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
   irq_raise SRC_LVL, 60
   la t0, user_code
   csrw mepc, t0

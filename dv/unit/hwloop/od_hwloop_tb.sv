@@ -61,6 +61,7 @@ module od_hwloop_tb;
       .hwl_edge_i     (hwl_edge),
       .hwl_undo_i     (hwl_undo),
       .rb_valid_i     (rb_valid),
+      .rb_vector_i    (1'b0),
       .rb_marks_i     (rb_marks),
       // the bench's redirects are mispredicts and refetches, never the vector redirect
       .rb_vector_i    (1'b0),
@@ -85,12 +86,14 @@ module od_hwloop_tb;
       .lb_lock_mode_o (lb_lock_mode),
       .lb_unlock_all_o(lb_unlock_all),
       .lb_inval_all_o (lb_inval_all),
-      // shadow-stack context: not exercised here (the top-level interrupt tests irq_corner_loop
-      // and irq_storm_hwloop do); restore and clear stay idle, the loop state is the bench's
+      // The shadow-stack context port and the vector rebuild are not exercised here (the
+      // interrupt tests of the top-level suite cover them): tied off.
+      /* verilator lint_off PINCONNECTEMPTY */
       .ss_start_o     (),
       .ss_end_o       (),
       .ss_count_o     (),
       .ss_lock_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ss_restore_i   (1'b0),
       .ss_start_i     ('0),
       .ss_end_i       ('0),

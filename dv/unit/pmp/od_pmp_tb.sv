@@ -27,6 +27,7 @@ module od_pmp_tb;
       .csr_rd_rsp_o (ifc.csr_rd_rsp),
       .csr_wr_i     (ifc.csr_wr),
       .priv_i       (ifc.priv),
+      .fetch_priv_i (ifc.priv),
       .fetch_req_i  (ifc.fetch_req),
       .fetch_allow_o(ifc.fetch_allow),
       .data_req_i   (ifc.data_req),
