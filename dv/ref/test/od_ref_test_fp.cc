@@ -5,6 +5,7 @@
 // dynamic rounding modes; then decoding, reserved encodings and rounding modes, fflags
 // accumulation, the fflags/frm/fcsr CSRs and the retire record.
 #include <chrono>
+#include <ctime>
 #include <cstdio>
 
 #include "od_ref_test_fp.h"
@@ -962,10 +963,12 @@ TEST_CASE(perf_fp_steps_per_second) {
   t.op(opfp(0x14, 8, 9, 1, 6));               // 32: flt.s x6, f9, f8
   t.op(rv::addi(14, 14, 1));                  // 36
   const uint64_t n = 1 + 9ull * iterations;
-  const auto t0 = std::chrono::steady_clock::now();
+  // Processor time of this process, not wall-clock time: the check is of the model's speed,
+  // not of the load that other jobs put on the machine.
+  const std::clock_t t0 = std::clock();
   for (uint64_t k = 0; k < n; ++k) t.m.step(0);
-  const auto t1 = std::chrono::steady_clock::now();
-  const double s = std::chrono::duration<double>(t1 - t0).count();
+  const std::clock_t t1 = std::clock();
+  const double s = static_cast<double>(t1 - t0) / CLOCKS_PER_SEC;
   const double rate = static_cast<double>(n) / s;
   std::printf("  perf (F): %.1f million instructions per second\n", rate / 1e6);
   CHECK_EQ(t.m.pc(), 40u);

@@ -2,6 +2,7 @@
 // address-register load, integer ALU, compare, predicated instruction, RVC) must step at least
 // two million instructions per second on one core.
 #include <chrono>
+#include <ctime>
 
 #include "od_ref_test.h"
 
@@ -32,10 +33,12 @@ TEST_CASE(perf_steps_per_second) {
   t.c(0x0285);                         // 32: c.addi x5, 1 (last, ends at 34)
   t.c(0x0001);                         // 34
   const uint64_t n = 1 + 8ull * iterations;
-  const auto t0 = std::chrono::steady_clock::now();
+  // Processor time of this process, not wall-clock time: the check is of the model's speed,
+  // not of the load that other jobs put on the machine.
+  const std::clock_t t0 = std::clock();
   for (uint64_t k = 0; k < n; ++k) t.m.step(0);
-  const auto t1 = std::chrono::steady_clock::now();
-  const double s = std::chrono::duration<double>(t1 - t0).count();
+  const std::clock_t t1 = std::clock();
+  const double s = static_cast<double>(t1 - t0) / CLOCKS_PER_SEC;
   const double rate = static_cast<double>(n) / s;
   std::printf("  perf: %.1f million instructions per second\n", rate / 1e6);
   CHECK_EQ(t.m.pc(), 34u);

@@ -61,7 +61,6 @@ module od_hwloop_tb;
       .hwl_edge_i     (hwl_edge),
       .hwl_undo_i     (hwl_undo),
       .rb_valid_i     (rb_valid),
-      .rb_vector_i    (1'b0),
       .rb_marks_i     (rb_marks),
       // the bench's redirects are mispredicts and refetches, never the vector redirect
       .rb_vector_i    (1'b0),
