@@ -494,6 +494,11 @@ shadow through the backdoor.
      - axi_slave_traffic
      - N S
      - figures below
+   * - throughput into Y DTCM during the 64-tap FIR of loop_fir, core slowdown
+     - fir_axi, fir_axi_sensor
+     - N S
+     - figures below (limits in npu-control); R data against the shadow, the filter's
+       checksum in every run
    * - starvation bound at the reset limit, the partial-write case, core loss
      - axi_starve
      - N S
@@ -550,6 +555,37 @@ design versions give slightly different figures):
      - axi_starve #7
      - >= 1
      - 91
+   * - 64-tap FIR slowed by writes / reads / both
+     - fir_axi #0, #1, #2
+     - <= 1000
+     - 0, 2, 2 (sensor 0, 0, 0)
+   * - beats per cycle into Y DTCM during the 64-tap FIR: writes / reads / both
+     - fir_axi #3, #4, #5
+     - >= 500
+     - 661, 661, 683 (sensor 648, 643, 684)
+   * - core cycles of the 64-tap FIR without traffic, with writes / reads / both
+     - fir_axi #6 to #9
+     - informative
+     - 14099, 14099, 14102, 14102 (sensor 14108 in all four)
+
+FIR under slave bursts (``fir_axi``, class ``fir_axi``, program ``dv/tests/cases/fir_axi.S``):
+the program runs the 64-tap Q15 filter of ``loop_fir`` over 256 outputs (its ``run_fir`` and
+``blk`` unchanged, the same data and checksum) five times: a warm-up and a run without traffic,
+then one run under each traffic phase, each phase started 200 cycles before its run. The agent
+streams 64-bit INCR bursts of 16 beats, full strobes, no idle cycle, B and R always ready:
+writes into a 2 KB Y DTCM region the program reserves and never accesses (the case of a DMA
+filling the next block), reads over the 128 bytes of coefficients (the words the filter's dual
+loads read, so the slave competes for the same banks in the same cycles; read only, so the
+filter's result is unchanged and every beat is checked against the image), and both together.
+The slowdown is the program's ``mcycle`` count of the filter (``run_fir``) against the run
+without traffic in the same simulation, so the comparison needs no second test; the beats are
+the W and R handshakes into Y DTCM counted by the monitor between the program's BEGIN and END
+commands (windows of the filter's run, the call included); the runs without traffic must
+show none. The filter reads one Y word in about 0.58 of its cycles (8192 dual loads in 14099
+cycles: per-output overhead between inner blocks), so the slave exceeds the 0.5 beats per cycle
+of the alternating-bank case. The limits apply in npu-control (``fir_axi``); the sensor-hub run
+(``fir_axi_sensor``) has none and its figures are informative. Measured with ``make dv-test``
+restricted to ``fir_axi``, ``fir_axi_sensor`` and ``loop_fir`` (all passed).
 
 Interrupts and the shadow stack
 -------------------------------

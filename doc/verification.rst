@@ -287,6 +287,11 @@ the test list, figures in doc/testplan.rst):
   and one ADD16 per cycle, 2,048 dual loads) and a Q15 dot product (PKLL16/PKHH16 and MULH, no
   MAC instruction). Random traffic during a warm-up; then streaming writes, streaming reads and
   both. Figures: slowdowns (at most 10 %) and beats per cycle into Y DTCM (at least 0.5).
+* ``fir_axi`` (class ``od_test_fir_axi``, program ``cases/fir_axi.S``): the 64-tap FIR of
+  ``loop_fir`` timed with ``mcycle`` without traffic and under streaming writes into a reserved Y
+  region, streaming reads over its coefficients, and both, in one run; W and R handshakes into Y
+  DTCM counted over each run. Limits (npu-control): slowdown at most 10 %, at least 0.5 beats
+  per cycle.
 * ``axi_wrap_corner``: the requirements' corner case. Dual loads walk four modulo buffers in X
   and Y DTCM (6 words +4, 5 words +4, 8 words +8 in one bank, 6 words -4); each walk is run eleven
   times with the agent's bursts into the reserved region starting one cycle later each time. The

@@ -34,6 +34,11 @@ class od_test_factory;
         t = new(c, v, b);
         return t;
       end
+      "fir_axi": begin
+        od_test_fir_axi t;
+        t = new(c, v, b);
+        return t;
+      end
       "irq": begin
         od_test_irq t;
         t = new(c, v, b);

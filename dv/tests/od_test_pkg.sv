@@ -9,6 +9,7 @@ package od_test_pkg;
   `include "od_test_axi_traffic.svh"
   `include "od_test_axi_starve.svh"
   `include "od_test_axi_wrap.svh"
+  `include "od_test_fir_axi.svh"
   `include "od_test_irq.svh"
   `include "od_test_irq_reset.svh"
   `include "od_test_ind_biu.svh"
