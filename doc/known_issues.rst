@@ -71,11 +71,10 @@ table-driven control code IPC >= 1.1               not measured: no such program
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
                                                    a target straddling two lines costs 4
-AXI slave during the FIR: >= 0.5 beats per cycle,  met beside a dual-load stream at the FIR's
-core slowed <= 10 %                                rate (``axi_slave_traffic``, ``make
-                                                   test``): 0.535 beats per cycle, no core
-                                                   slowdown; not measured with the MAC FIR
-                                                   program itself
+AXI slave during the FIR: >= 0.5 beats per cycle,  met (``fir_axi``, ``make test``,
+core slowed <= 10 %                                npu-control): 0.661 to 0.683 beats per
+                                                   cycle, the filter 0.02 % slower; streaming
+                                                   full-strobe bursts only
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
                                                    wires; doc/timing.rst): met in every run,
                                                    but no run is of the final merged RTL:
@@ -130,10 +129,14 @@ Known weaknesses
 * Starvation: besides the failing case above, a slave and a debug request waiting at the same
   bank are granted within 4 (limit + 1) (doc/tcm.rst); the debug requester is not connected yet.
 * Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
-  MAC clock-gate enable (time borrowed at the behavioural clock-gate latch), the address-register
-  index fan-out into the DTCM address, the 64-bit counter carry chain.
-* ``od_clk_gate`` is a behavioural latch and AND; the platform's integrated clock-gate cell is not
-  behind the wrapper yet.
+  MAC clock-gate enable (time borrowed at the behavioural latch in the whole-design runs, which
+  predate the clock-gate cell; +2051 ps at the cell's enable in ``make synth-unit UNIT=od_mac``),
+  the address-register index fan-out into the DTCM address, the 64-bit counter carry chain.
+* ``od_clk_gate`` maps to the platform's integrated clock-gate cell in synthesis only
+  (``OD_ASAP7_CELLS``); the cell is never simulated (its match with the latch-and-AND model
+  rests on its Liberty function); the whole design has not been synthesized with the cell, so the
+  whole-design figures of doc/timing.rst are with the model; the ENA hold margin of the
+  accumulator gate is +39 ps with ideal clocks (``make synth-unit UNIT=od_mac``).
 * Without ``SYNTHESIS`` (assertions compiled), slang's extra warnings flag a redundant cast in
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
 * The elaboration check flattens the design before the loop check; an earlier version did not

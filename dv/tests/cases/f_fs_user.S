@@ -15,6 +15,11 @@ main:
   li s9, 0                /* illegal-instruction traps, counted by the handler */
   li s8, 0                /* the last mtval */
   la s0, buf
+  /* PMP entry 0: NAPOT over the whole address space, R W X, so that user mode may run */
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
 
   /* U with FS = Initial */
   la s10, back1

@@ -126,10 +126,10 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | independent FMA issue rate (`f_perf_fma`) | | 1 per cycle; FP instruction paired with a slot-0 instruction in both orders: 2.0 IPC |
 | FDIV / FSQRT latency (`f_perf_ds`) | fixed (doc/fpu.rst) | 30 cycles issue to issue, 33 dependent, for every operand class |
 
-Measured by the AXI-slave unit testbench (`make test`, `dv/unit/axi_slave`): 0.5 beats per
-cycle into Y DTCM beside a core stream reading Y DTCM on alternating banks, with no core cycle
-lost (target at least 0.5 beats per cycle, at most 10 % slowdown; the top-level measurement with
-the FIR is not done yet).
+Measured by `make test` (`fir_axi`, npu-control): the AXI master agent streams 16-beat INCR
+bursts into Y DTCM while the 64-tap FIR runs: 0.661 beats per cycle (writes), 0.661 (reads of
+the coefficients the filter reads), 0.683 (both); the filter's cycle count rises from 14,099 to
+at most 14,102 (0.02 %; target at least 0.5 beats per cycle and at most 10 % slowdown).
 
 Measured by `make synth` (OpenROAD-flow-scripts synthesis, ASAP7 slow corner, ideal clocks and
 no wire parasitics, so not a sign-off figure; no layout of the design has been run):
