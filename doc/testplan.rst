@@ -422,6 +422,9 @@ or of an instruction per cycle.
        ALU;MUL, store;ALU, ALU;branch)
      - perf_dual_issue
      - every figure >= 190
+   * - table-driven control code: IPC 1.1 (section Control-code IPC below)
+     - ctrl_ipc #0, ctrl_ipc_asm #0
+     - >= 110
    * - independent FMADD.S at one per cycle (Floating-point unit page: throughput one per
        cycle; slot 1 takes one FP instruction per cycle)
      - f_perf_fma #0
@@ -450,6 +453,109 @@ or of an instruction per cycle.
 Measured by ``make dv-test`` with the design in the tree (npu-control): ``f_perf_fma`` #0 100,
 #1 to #6 200 each, #7 400; ``f_perf_ds`` 3000, 3300, 3000, 3300, 3000; ``f_perf_lat`` 200,
 400, 600, 600, 200: every figure at the specification's value.
+
+Control-code IPC
+----------------
+
+Requirement (npu-control): a table-driven control-code test reaches an IPC of 1.1. Two
+programs run the same work: ``ctrl_ipc`` (``dv/tests/cases/ctrl_ipc.c``, built by the C rule of
+``dv/dv.mk``: gcc -O2, ``-march=rv32imfc_zicsr_zifencei``, compressed code) and ``ctrl_ipc_asm``
+(``dv/tests/cases/ctrl_ipc_asm.S``, written by hand, compressed code allowed).
+
+* Command sequencer: 64 descriptors of 4 bytes (opcode, destination, source, immediate) in
+  DTCM over an 8-word register file in DTCM; opcodes MOV, ADD, SUB, XOR, SHL, SHR, ACC and a
+  conditional skip. The C build dispatches through a dense ``switch`` that gcc turns into a jump
+  table in ``.rodata`` (a bounds check, a load and one shared ``jr``); the assembly build keeps
+  the table in DTCM and repeats the decode and the ``jr`` at the end of every handler (threaded
+  dispatch: one BTB entry per handler).
+* Table-driven state machine: a frame decoder (flag, escape, address byte, summed body) over a
+  192-byte pseudo-random stream in DTCM; next state and action from tables in DTCM indexed by
+  state and input class, the action dispatched by a ``switch`` (C) or a table of handler
+  addresses (assembly). The C build classifies the byte by compares, the assembly build by a
+  256-byte class table.
+* Measurement: one warm-up pass of both (trains the BTB, the bimodal table and the return
+  stack), then minstret and mcycle are read, four passes run, and mcycle and minstret are read
+  again. The figure is retired instructions x 100 / cycles over that region (integer division),
+  the CSR reads and the loop control of the bracket included (a few instructions out of more than
+  ten thousand). Figure #0 is the sequencer and the state machine together (the requirement's
+  figure), #1 the sequencer alone, #2 the state machine alone, each over four passes after the
+  warm-up. Figures #3 to #8 explain #0 and have no limits: its retired instructions, its cycles,
+  and the event counts of mhpmcounter6 (mispredicts), mhpmcounter5 (dual-issue groups),
+  mhpmcounter9 (interlock cycles) and mhpmcounter7 (bank conflicts) over it (read just outside
+  the minstret/mcycle bracket). Every pass must give the warm-up
+  pass's checksums (else the program fails), and every retired instruction is checked by the
+  scoreboard against the reference model.
+* Limits (``dv/tests/tests.list``): ``ctrl_ipc`` and ``ctrl_ipc_asm`` on npu-control,
+  figure #0 >= 110. ``ctrl_ipc_sensor`` and ``ctrl_ipc_asm_sensor`` run the same programs on
+  sensor-hub (8 KB ITCM, 4 KB XDTCM; 8 BTB entries, 64 counters, 2 return-stack entries) and
+  report the figures without a limit.
+
+Measured with ``make dv-test`` (results of ``build/<dir>/run/<cfg>/ctrl_ipc*.result``; the
+figures after #0 from the same images run without limits, since the test bench ends the test at
+the first figure out of its limits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 9 9 9 9 9 9 9 9
+
+   * - test (configuration)
+     - #0
+     - #1
+     - #2
+     - instr.
+     - cycles
+     - mispr.
+     - interl.
+     - bank
+   * - ctrl_ipc (npu-control)
+     - 105
+     - 104
+     - 105
+     - 22121
+     - 21003
+     - 701
+     - 1955
+     - 48
+   * - ctrl_ipc_asm (npu-control)
+     - 102
+     - 122
+     - 95
+     - 15072
+     - 14653
+     - 545
+     - 2342
+     - 192
+   * - ctrl_ipc_sensor (sensor-hub)
+     - 103
+     - 99
+     - 104
+     - 22121
+     - 21422
+     - 838
+     - 1955
+     - 48
+   * - ctrl_ipc_asm_sensor (sensor-hub)
+     - 101
+     - 121
+     - 94
+     - 15072
+     - 14812
+     - 594
+     - 2347
+     - 192
+
+Both npu-control tests miss the 1.1 and fail (listed in ``dv/tests/known_failures.list``).
+Every retired instruction matched the reference model. Where the cycles go in region #0 of
+``ctrl_ipc``: 701 mispredicts at three bubbles each are 2103 cycles (10 %), 1955 interlock
+cycles (9 %); without the mispredicts the region would run at 22121 / 18900 = 1.17. The mispredicts
+come from the jump-table dispatch (one shared JALR whose target changes with the opcode or the
+action; the BTB keeps one target per fetch line, so a changing target mispredicts however well
+the line is trained) and from the data-dependent compares of the input byte; the interlocks from
+the dependent chain descriptor load, index, jump-table load, JALR. The threaded dispatch of
+``ctrl_ipc_asm`` gives the sequencer 1.22 (one JALR per handler predicts the next opcode from
+the current one) but its decoder, one dispatch JALR per input byte with a short handler, runs at
+0.95. On sensor-hub the 8-entry BTB and the 64-counter bimodal table add aliasing (838 and 594
+mispredicts).
 
 AXI4 slave port
 ---------------
