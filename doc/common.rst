@@ -232,14 +232,41 @@ port                   meaning
 ``clk_o``              gated clock
 =====================  =====================================================================
 
-Behavioural latch-and-AND model of an integrated clock gate: the enable latch ``icg_en_latch`` is
-transparent while ``clk_i`` is low and holds while it is high, and ``clk_o = clk_i & icg_en_latch``.
-An enable change during the high phase cannot cut or extend a pulse. The enable must settle before
-the rising edge; an enable set in a cycle lets the rising edge that ends the cycle through.
+An integrated clock gate: the enable ``en_i | test_en_i`` is latched while ``clk_i`` is low and
+held while it is high, and ``clk_o = clk_i & latched enable``. An enable change during the high
+phase cannot cut or extend a pulse. The enable must settle before the rising edge; an enable set
+in a cycle lets the rising edge that ends the cycle through. ``test_en_i`` (scan enable) keeps the
+clock running.
 
-This is the only intended latch of the design. Yosys ``read_slang`` flattens the hierarchy, so
-the latch is recognised by the attribute ``od_intended_latch`` on ``icg_en_latch`` rather than by
-module name. The elaboration check whitelists exactly those latches with::
+Two implementations behind the same ports, selected by the define ``OD_ASAP7_CELLS``:
+
+* Synthesis (``syn/common.mk`` sets ``OD_ASAP7_CELLS`` beside ``OD_ASAP7_MACROS`` for every
+  ``make synth``, ``make synth-unit`` and ``make pnr`` run): one instance ``u_icg`` of the ASAP7
+  integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` (``asap7sc7p5t_SEQ_RVT`` Liberty of the
+  platform), connected ``CLK`` = ``clk_i``, ``ENA`` = ``en_i``, ``SE`` = ``test_en_i``,
+  ``GCLK`` = ``clk_o``. The Liberty cell is ``clock_gating_integrated_cell :
+  latch_posedge_precontrol`` with ``clock_gate_clock_pin`` CLK, ``clock_gate_enable_pin`` ENA,
+  ``clock_gate_test_pin`` SE and ``clock_gate_out_pin`` GCLK; its state table latches ``ENA | SE``
+  while CLK is low and ``GCLK = CLK & IQ``, the function of the model. ENA and SE carry
+  ``setup_rising`` and ``hold_rising`` arcs to CLK, so OpenSTA times the enables as clock-gating
+  checks against the rising edge that the gate passes: no latch end point and no time borrowing.
+  The platform lists ``ICG*`` as don't-use for the mapper; that keeps ABC from inferring the
+  cell, and the explicit instance is kept as written (the platform's own clock-gate map uses the
+  same cell). The x1 drive is enough before the clock tree: clock-tree synthesis buffers the
+  gated net after the cell.
+* Simulation (also the macro build, which defines ``OD_ASAP7_MACROS`` only), lint and the
+  elaboration check: the behavioural latch-and-AND model, enable latch ``icg_en_latch``, with
+  the assertions that the latched enable equals the enable at the clock edge and that scan enable
+  keeps the clock on. The macro count check (``dv/macros/count_macros.sh``) also elaborates the
+  model. The cell instance is not simulated: no platform model enters the repository, so the
+  cell's equivalence to the model rests on the Liberty function above, not on a test.
+
+The model holds the only intended latch of the design (the synthesized netlist has none: the
+latch is inside the cell). The elaboration check (``make elab``, SYNTHESIS defined,
+``OD_ASAP7_CELLS`` not) elaborates the model, so its allowance stays. Yosys ``read_slang``
+flattens the hierarchy, so the latch is recognised by the attribute ``od_intended_latch`` on
+``icg_en_latch`` rather than by module name. The elaboration check whitelists exactly those
+latches with::
 
   select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u a:od_intended_latch %ci1 %d
 

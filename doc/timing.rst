@@ -74,6 +74,14 @@ Flow settings
 * Flat synthesis, ``SYNTH_ARGS = -noabc`` with the flow's Kogge-Stone carry map and no ASAP7
   adder-cell map, ABC mapping at the slow corner with a 2,500 ps target. The configuration struct
   is passed as a top-level parameter (``VERILOG_TOP_PARAMS = Cfg od_pkg::OD_CFG_...``).
+* ``OD_ASAP7_CELLS`` is defined too (``syn/common.mk``, synthesis only): ``od_clk_gate``
+  instantiates the platform's integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` instead of the
+  latch-and-AND model (doc/common.rst, "Clock gate"). Its enable (ENA) and scan-enable (SE) pins
+  are timed as clock-gating setup and hold checks against the rising clock edge; nothing in
+  ``syn/od_dsp.sdc`` or ``syn/od_unit.sdc`` disables them (no ``set_disable_clock_gating_check``,
+  ``set_clock_gating_check``, ``set_case_analysis``, ``set_false_path`` or
+  ``set_disable_timing``). The report (``syn/report.tcl``) counts these end points in the
+  worst slack and the path tables, not under "to flops" or "to latches".
 * ``syn/od_dsp_flow.sdc`` is the flow's entry constraint file: it supplies
   ``remove_from_collection``, which OpenSTA lacks, and reads ``syn/od_dsp.sdc``.
 
@@ -140,12 +148,13 @@ The top level did not yet instantiate the debug unit: its debug clock domain hel
 synchronizer and the idle APB response, and no ``dbg_clk_i`` path is among the worst paths. The
 debug unit alone (``od_dbg``, below) meets both of its clocks.
 
-Latch end points: the clock gates (``od_clk_gate``) hold their enable in a latch that is open
-while the clock is low. A path into the latch may arrive after the latch opens and borrow time
-up to the rising edge; the timer then reports 0 ps slack at the latch and passes the borrowed time
-on to the gating cell, whose clock-gating check it also times. Such a path meets timing, but it
-spends the margin the gate would otherwise keep, and the enable logic is the first to
-restructure.
+Latch end points (figures above, measured while synthesis mapped the latch-and-AND model of
+``od_clk_gate``; the clock gate is now the platform cell, see "Clock-gate cell" below): the clock
+gates hold their enable in a latch that is open while the clock is low. A path into the latch may
+arrive after the latch opens and borrow time up to the rising edge; the timer then reports 0 ps
+slack at the latch and passes the borrowed time on to the gating cell, whose clock-gating check it
+also times. Such a path meets timing, but it spends the margin the gate would otherwise keep, and
+the enable logic is the first to restructure.
 
 Reading these figures: ABC maps towards its delay target (the period) and gives up speed for area
 on every path that its own estimate puts inside the target, so in a design of this size the
@@ -262,11 +271,13 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - occupancy count into the storage write enable
    * - ``od_clk_gate``
-     - +1080
+     - +1154
      -
-     - 3
-     - 2026-12-18
-     - enable latch to the gated clock (a clock-gating check, not a data path)
+     - 1
+     - 2026-12-19
+     - the cell ``ICGx1_ASAP7_75t_R``: clock input through the cell to the ``clk_o`` port (the
+       unit SDC times a clock output as data); the enables are clock-gating checks, ENA
+       +2,384 ps, SE +2,384 ps. With the latch-and-AND model (2026-12-18): +1080, 3 cells
    * - ``od_ram_1p``
      - +2136
      -
@@ -428,11 +439,14 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - comb: shift amount through the extract shifter to the 16-bit result
    * - ``od_mac``
-     - +767
-     - +767
-     - 10,319
-     - 2026-12-18
-     - W write enable into the enable latch of the accumulator clock gate (``u_cg_acc``)
+     - +1018
+     - +1018
+     - 10,400
+     - 2026-12-19
+     - W write enables (``w_we_q``) to the ``e2_dflags_o`` port; the clock-gate enables are
+       clock-gating checks of the cell from +2,022 ps ("Clock-gate cell"). With the
+       latch-and-AND model (2026-12-18): +767, the W write enable into the enable latch of the
+       accumulator clock gate (``u_cg_acc``)
    * - ``od_hwloop``
      - +1373
      - +1373
@@ -758,6 +772,53 @@ of 2.5 ns; the ITCM request and the loop-buffer lookup do not see it. The worst 
 runs are the clock-gate enables and the AGU address path listed below, none of them through
 ``od_pmp``.
 
+Clock-gate cell
+~~~~~~~~~~~~~~~
+
+Measured on 2026-12-19 with ``make synth-unit UNIT=od_mac`` (npu-control) on the same RTL with
+``od_clk_gate`` as the latch-and-AND model (without ``OD_ASAP7_CELLS``) and as the ASAP7
+integrated clock-gate cell ``ICGx1_ASAP7_75t_R``; WC, ideal clocks, registered ports. With the
+model, synthesis maps the enable latch to a ``DLLx1`` latch and the timer checks the enable
+against the latch opening edge (the falling edge, 1,250 ps) with borrowing allowed up to the
+rising edge; with the cell, the enable is a clock-gating check against the rising edge at
+2,500 ps, as for a flop data pin, and nothing is borrowed. The hold figures are from the same
+database (OpenSTA ``report_checks -path_delay min``, ideal clocks; the hold check that counts is
+the one after clock-tree synthesis).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - end point (``od_mac``, npu-control)
+     - model (latch)
+     - cell (``ICGx1_ASAP7_75t_R``)
+   * - accumulator gate ``u_cg_acc`` (W write enables)
+     - +767 ps at the latch D (arrives 433 ps, to the 1,200 ps opening edge less uncertainty)
+     - +2,051 ps setup at ENA (arrives 345 ps); hold +39 ps
+   * - W gate ``u_cg_w`` (E2 valid)
+     - +994 ps at the latch D
+     - +2,022 ps setup at ENA (arrives 365 ps); hold +161 ps
+   * - E2 gate ``u_cg_e2`` (E1 advance, a port)
+     - +1,067 ps at the latch D
+     - +2,124 ps setup at ENA (arrives 255 ps); hold +166 ps
+   * - scan enable (``test_en_i``, a port) of each gate
+     - in the latch D figures above
+     - +2,375 ps setup at SE
+   * - worst setup slack of the unit
+     - +767 ps (the accumulator gate enable)
+     - +1,018 ps (W write enables to the ``e2_dflags_o`` port); flop data pins +1,026 ps
+   * - cells
+     - 10,319
+     - 10,400
+
+The enable logic is unchanged; ABC remaps the unit on every run, so its delay into the gate
+differs by tens of picoseconds between the two runs. The clock-gate enables are no longer the
+worst paths of the unit. ``make synth-unit UNIT=od_mac CFG=sensor`` with the cell gives the same
+figures (+1,018 ps, 10,400 cells), and ``make synth-unit UNIT=od_clk_gate`` maps the wrapper to
+the one cell (see "Units"). The whole design (``make synth``) has not been run with the cell
+(a sensor-hub run takes about 50 minutes and did not fit): the whole-design figures above are with
+the model, and their latch end points become clock-gating checks at the next run.
+
 Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU,
 the interrupt controller and the debug unit are measured as units only, as the top level
 did not yet instantiate them (PMP: above); the debug unit's own clock domain is timed at 10 ns in its unit
@@ -777,12 +838,14 @@ None misses 2.5 ns; these have the smallest margins and each has an RTL remedy t
 cycle behaviour.
 
 * Commit into the accumulator clock-gate enable (both configurations, 207 ps and 39 ps of time
-  borrowed). ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes
-  ``w_commit = w_adv_i && commit_i && w_valid_q``, so the W commit decision of ``od_core_wb``
-  (and the W stall) reaches a clock-gate enable. Remedy: enable the accumulator clock from
-  registered state only (a MAC write pending in W, ``w_valid_q && |w_we_q``, or a CSR or restore
-  write) and keep ``w_commit`` in the per-accumulator load enable under the gated clock. The E2
-  and W clock gates of the MAC (``u_cg_e2``, ``u_cg_w``) take W valid as well, with more margin.
+  borrowed, measured with the latch-and-AND model; with the clock-gate cell the enable is a
+  clock-gating check to the rising edge and borrows nothing, but the commit decision still reaches
+  it late in the cycle). ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes
+  ``w_commit = w_adv_i && commit_i && w_valid_q``, so the W commit decision of ``od_core_wb`` (and
+  the W stall) reaches a clock-gate enable. Remedy: enable the accumulator clock from registered
+  state only (a MAC write pending in W, ``w_valid_q && |w_we_q``, or a CSR or restore write) and
+  keep ``w_commit`` in the per-accumulator load enable under the gated clock. The E2 and W clock
+  gates of the MAC (``u_cg_e2``, ``u_cg_w``) take W valid as well, with more margin.
 * Loop-buffer allocation into the data clock-gate enable (npu-control +285 ps; +636 ps in the
   unit run). ``alloc = miss_f2 && (repl2 != '0)`` in ``rtl/align/od_loop_buffer.sv`` compares
   ``f2_line_q`` with the tags of its set in F2 and drives ``u_data_cg``. Remedy: register the

@@ -13,9 +13,12 @@ OD_INCDIRS  := $(addprefix $(OD_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%
 export PLATFORM            = asap7
 export VERILOG_FILES       = $(OD_SV_FILES)
 export VERILOG_INCLUDE_DIRS = $(OD_INCDIRS)
-# The RAM wrapper maps arrays above 4096 bits onto the fakeram macros with this define; the flow
+# OD_ASAP7_MACROS: the RAM wrapper maps arrays above 4096 bits onto the fakeram macros (also in
+# the simulation macro build, with models). OD_ASAP7_CELLS: synthesis only, the clock gate
+# instantiates the platform's integrated clock-gate cell ICGx1_ASAP7_75t_R (doc/common.rst,
+# "Clock gate"); simulation, lint and the elaboration check keep the latch-and-AND model. The flow
 # adds SYNTHESIS itself.
-export VERILOG_DEFINES     = -D OD_ASAP7_MACROS
+export VERILOG_DEFINES     = -D OD_ASAP7_MACROS -D OD_ASAP7_CELLS
 
 # Front end and mapping. Without -noabc the early generic ABC pass turns adders into ripple
 # chains; the Kogge-Stone carry map of the flow is kept and the ASAP7 adder cell map is off.

@@ -59,9 +59,9 @@ syn_report = OD_ODB=$($(1)_ODB) OD_OUT=$($(1)_DIR) OD_PATHS=$(SYN_PATHS) OD_TITL
 SYN_REPORT_RUN = RUN_SCRIPT=$(SYN_ROOT)/syn/report.tcl
 
 # Front-end diagnostics when synthesis fails (the flow's log hides slang's messages): slang on the
-# file list of rtl/od_dsp.f, top $(1), macros left unknown.
+# file list of rtl/od_dsp.f, top $(1), macros and cells left unknown.
 SLANG ?= slang
-syn_diag = cd $(SYN_ROOT) && $(SLANG) --quiet -DSYNTHESIS -DOD_ASAP7_MACROS \
+syn_diag = cd $(SYN_ROOT) && $(SLANG) --quiet -DSYNTHESIS -DOD_ASAP7_MACROS -DOD_ASAP7_CELLS \
              --ignore-unknown-modules -f rtl/od_dsp.f --top $(1) 2>&1 | grep -A3 'error:' | head -24
 
 # Verdict from a summary: fails when SYN_STRICT=1 (or for pnr) and a slack is negative, or on a
