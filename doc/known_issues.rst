@@ -42,6 +42,14 @@ axi_starve          both     result 4 (AXI-slave partial writes into a bank that
                              guarantee would cost the core a second cycle in limit + 1
                              (doc/tcm.rst, Starvation counter). The pass limit stays the
                              architecture's figure.
+ctrl_ipc            npu      table-driven control code (command sequencer with jump-table
+                             dispatch and a table-driven state machine, gcc -O2): IPC 1.05,
+                             target 1.1. 701 mispredicts in 21,003 cycles (jump-table JALRs
+                             with a changing target, one BTB target per entry; data-dependent
+                             byte compares) and 1,955 interlock cycles (descriptor load, index,
+                             table load, JALR chain)
+ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.02
+                             (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
@@ -67,7 +75,9 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    cycle variations the trap page lists
                                                    (ITCM load or store drains at the vector
                                                    read) were not observed in any run
-table-driven control code IPC >= 1.1               not measured: no such program yet
+table-driven control code IPC >= 1.1               missed (``ctrl_ipc``, ``make test``,
+                                                   npu-control): 1.05 (C, -O2), 1.02
+                                                   (assembly); failing tests above
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
                                                    a target straddling two lines costs 4

@@ -114,6 +114,7 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | figure | target | measured |
 |---|---|---|
 | mispredicted branch penalty | 3 cycles | 3 cycles |
+| table-driven control code (`ctrl_ipc`: jump-table command sequencer and table-driven state machine, gcc -O2; `ctrl_ipc_asm`: assembly) | IPC >= 1.1 | 1.05 and 1.02: missed (doc/known_issues.rst) |
 | predicted-taken branch | at most 1 bubble | 0 bubbles |
 | dual-issue rate, pairable ALU/load/branch mixes | | 2.0 instructions per cycle |
 | Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
@@ -131,13 +132,18 @@ bursts into Y DTCM while the 64-tap FIR runs: 0.661 beats per cycle (writes), 0.
 the coefficients the filter reads), 0.683 (both); the filter's cycle count rises from 14,099 to
 at most 14,102 (0.02 %; target at least 0.5 beats per cycle and at most 10 % slowdown).
 
-Measured by `make synth` (OpenROAD-flow-scripts synthesis, ASAP7 slow corner, ideal clocks and
-no wire parasitics, so not a sign-off figure; no layout of the design has been run):
+Measured by `make synth` and `make synth-unit` (OpenROAD-flow-scripts synthesis, ASAP7 slow
+corner, ideal clocks and no wire parasitics, so not a sign-off figure; no layout has been run).
+Each run was of the tree of one feature before the three features were merged; the merged RTL
+of this release has not been synthesized as a whole (doc/timing.rst):
 
-| configuration | target | worst setup slack |
+| run | target | worst setup slack |
 |---|---|---|
-| npu-control | 2.5 ns | 0 ps at a clock-gate latch (time borrowed), +324 ps on data pins |
-| sensor-hub | 2.5 ns | 0 ps at a clock-gate latch (time borrowed), +280 ps on data pins |
+| `make synth CFG=sensor`, with the FPU | 2.5 ns | +259 ps on data pins, 0 ps at a clock-gate latch (11 ps borrowed, behavioural gate) |
+| `make synth CFG=npu`, with the interrupt path | 2.5 ns | +221 ps on data pins |
+| `make synth-unit UNIT=od_core CFG=npu`, with PMP | 2.5 ns | +492 ps on data pins |
+| `make synth-unit UNIT=od_trap`, npu-control / sensor-hub | 2.5 ns | +1748 ps / +1788 ps |
+| `make synth-unit UNIT=od_mac`, with the clock-gate cell | 2.5 ns | +1018 ps; enables +2051 ps at the cell |
 
 ## Documentation
 
