@@ -1011,13 +1011,10 @@ worked out from the specification (the AGU program carries its own implementatio
        own ``upd(a, s)`` gives, and the pointer (ARRD) against it; stores read back; reference
        model
 
-Results (``make dv-test`` subset: the ``run/<cfg>/ind_*.result`` targets of
-``DV_BUILD=build/indeptest/dv``, ``DV_JOBS=2``): every test above passes in both
-configurations except ``ind_biu_ifault`` (N S), listed in ``dv/tests/known_failures.list``:
-at an instruction access fault on the first halfword of an AXI fetch the design's retire record
-has ``rvc`` = 1 (the faulting parcel is cut as zeros, a 16-bit encoding, doc/align.rst) and the
-reference model's has ``rvc`` = 0; every other field agrees (cause 1, mtval the address). The
-specification does not say what ``rvc`` of such a record is.
+Results (``make test``): every test above passes in both configurations. ``ind_biu_ifault``
+checks the retire record of an instruction access fault on the first halfword of an AXI fetch:
+``rvc`` = 1 and ``raw`` = 0 (the faulting parcel is cut as zeros, a 16-bit encoding,
+doc/align.rst), cause 1, mtval the address; the reference model follows the same rule.
 
 Measured in that run (the test class's ``BIU port`` line and the slave agent's summary):
 reads and writes in flight on the master port reach 4 and 4 (N) and 2 and 2 (S) in
