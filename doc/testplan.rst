@@ -676,7 +676,7 @@ design versions give slightly different figures):
 
 FIR under slave bursts (``fir_axi``, class ``fir_axi``, program ``dv/tests/cases/fir_axi.S``):
 the program runs the 64-tap Q15 filter of ``loop_fir`` over 256 outputs (its ``run_fir`` and
-``blk`` unchanged, the same data and checksum) five times: a warm-up and a run without traffic,
+``blk``, data and checksum, shared through ``dv/tests/cases/fir_kernel.inc``) five times: a warm-up and a run without traffic,
 then one run under each traffic phase, each phase started 200 cycles before its run. The agent
 streams 64-bit INCR bursts of 16 beats, full strobes, no idle cycle, B and R always ready:
 writes into a 2 KB Y DTCM region the program reserves and never accesses (the case of a DMA

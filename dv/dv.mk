@@ -47,7 +47,8 @@ DV_SW_LIB  := sw/od_ss_handlers.S
 DV_SW_DEPS := $(DV_DIR)/sw/crt0.S $(DV_DIR)/sw/od_dsp_asm.h $(DV_DIR)/sw/od_test.h \
               $(DV_DIR)/sw/od_irq.h $(DV_DIR)/sw/od_pmp_test.h \
               $(DV_DIR)/sw/od_sections.ld $(DV_DIR)/sw/elf2img.py \
-              $(DV_SW_LIB) sw/include/od_dsp_regs.h sw/include/od_ss.h
+              $(DV_SW_LIB) sw/include/od_dsp_regs.h sw/include/od_ss.h \
+              $(wildcard $(DV_DIR)/tests/cases/*.inc)
 DV_CASES   := $(patsubst $(DV_DIR)/tests/cases/%.S,%,$(wildcard $(DV_DIR)/tests/cases/*.S)) \
               $(patsubst $(DV_DIR)/tests/cases/%.c,%,$(wildcard $(DV_DIR)/tests/cases/*.c))
 # C test programs: freestanding, no library; float code inline (F), no math errno
