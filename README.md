@@ -97,7 +97,9 @@ one configuration struct; doc/integration.rst lists ports, clocks, resets and th
 ```
 make ci        # lint, test and elab: the command CI runs (.ci/run installs the packages first)
 make lint      # Verilator -Wall and slang on both configurations, Verible format check
-make test      # unit testbenches, reference-model tests, top-level suite, QEMU comparison
+make test      # unit testbenches, reference-model tests, top-level suite, QEMU comparison,
+               # a subset of the suite on the RAM-macro build
+make dv-irq-latency  # after make test: worst interrupt entry, return and tail chain per test
 make elab      # Yosys elaboration of both configurations: no latch, loop, undriven net
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
 ```
