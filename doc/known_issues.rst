@@ -154,7 +154,10 @@ Known weaknesses
 * Logic written more than once, to fold into shared cells: the carry-save reduction tree of
   ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
   ``od_fdivsqrt``; the request queues of ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by
-  the ``duplicates`` tool, not yet reworked).
+  the ``duplicates`` tool, not yet reworked). Also the simulation backdoor of the macro tiles,
+  written in both ``od_ram_1p`` and ``od_ram_1r1w`` (a function of ``od_macro_pkg`` could serve
+  both), and the three fakeregfile models in ``dv/macros``, which differ only in name and depth
+  (one parameterized model behind three named modules could serve them).
 * Modules past about 600 lines without comments and blank lines, due for a split:
   ``od_core`` (765, most of them port connections of its sub-units), ``od_trap`` (665: the
   exception path, the interrupt sequencer and its CSRs), ``od_lsu`` (631); ``od_fetch`` is at
