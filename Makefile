@@ -1,5 +1,6 @@
 # Omaha-DSP build entry points. Run from the repository root.
-#   make lint   Verilator -Wall and slang on both shipped configurations, Verible format check
+#   make lint   Verilator -Wall and slang on both shipped configurations, Verible format check,
+#               Verilator -Wall on the top-level test bench of both configurations (lint-tb)
 #   make test   unit testbenches, reference-model tests, the top-level suite (both configs) and
 #               its macro-build subset (dv-macro-test)
 #   make elab   Yosys (read_slang) elaboration of both configurations: no latch except the clock
@@ -19,7 +20,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 JOBS      ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab lint-verilator lint-slang lint-format format unit-test clean
+.PHONY: all ci lint test elab lint-verilator lint-slang lint-format lint-tb format unit-test clean
 
 all: ci
 
@@ -28,7 +29,7 @@ ci: lint test elab
 # ------------------------------------------------------------------------------------------------
 # lint
 # ------------------------------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-tb
 
 lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
 lint-verilator-%:
@@ -41,6 +42,17 @@ lint-slang: $(addprefix lint-slang-,$(CONFIGS))
 SLANG_FLAGS := --quiet -Wextra -Wno-case-redundant-default -Werror
 lint-slang-%:
 	$(SLANG) $(SLANG_FLAGS) -DSYNTHESIS -f $(RTL_F) lint/od_lint_$*.sv --top od_lint_$*
+
+# The top-level test bench as dv/dv.mk builds it: the same design, model and bench files, the
+# same defines and include paths, assertions and covergroups; the design's waivers
+# (lint/verilator.vlt) and the bench's (lint/tb.vlt). The model's C++ sources are not Verilog.
+LINT_TB_FLAGS = $(filter-out --binary --x-assign --x-initial unique --build-jobs \
+                  $(DV_JOBS) -CFLAGS -I$(abspath $(DV_DIR)/ref),$(DV_VFLAGS))
+lint-tb: $(addprefix lint-tb-,$(CONFIGS))
+lint-tb-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_TB_FLAGS) $(DV_VDEFS_$*) $(DV_VDEFS_IRQ) \
+	  lint/verilator.vlt lint/tb.vlt --top-module tb_top $(DV_RTL_ARGS) \
+	  $(filter %.sv,$(DV_REF_FILES)) $(DV_TB_FILES)
 
 VERIBLE_FLAGS := --flagfile=lint/verible-format.flags
 lint-format:

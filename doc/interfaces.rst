@@ -176,6 +176,35 @@ Floating-point fields of the record:
   A CSR write of ``fflags``, ``frm`` or ``fcsr`` is reported as every CSR write, through
   ``csr_we``/``csr_wdata`` (the value after the write).
 
+Extension-state fields of the record: ``xs_we`` (``od_pkg::NUM_XS_WR`` = 3 enables),
+``xs_idx`` and ``xs_wdata`` (one register number and one value per enable). They report the
+writes of DSP-extension registers that have no field of their own, made by the instruction itself
+(a CSR instruction on any of these registers reports ``csr_we``/``csr_wdata`` instead).
+``xs_idx`` names the register by its CSR number (``od_isa_pkg::CSR_*``; Registers page, "Custom
+user CSRs"); ``xs_wdata`` is the register's value after the write. Entries fill from [0] up, in
+this order:
+
+===========================  ==================================================================
+instruction                  entries
+===========================  ==================================================================
+LPSETUP, LPSETUPI of loop i  [0] ``lp{i}start`` = ``pc + 4``; [1] ``lp{i}end``; [2] ``lp{i}count``
+                             (count zero included: the loop is written and stays inactive)
+ARWR of ``m``, ``b``, ``l``  [0] ``m{ar}`` (``0x818 + ar``), ``b{ar}`` (``0x820 + ar``) or ``l{ar}``
+                             (``0x828 + ar``) with ``x[rs1]``; ARWR of ``a`` is a pointer update
+                             and reports ``ar_we[0]``, as the other pointer updates do
+LBCTL                        [0] ``odlbctl`` (``0x809``), in the form of the CSR write with the
+                             same effect: [0] the lock mode after the instruction, [1] 1 for
+                             unlock all lines, [2] 1 for invalidate all lines, [31:3] 0
+===========================  ==================================================================
+
+The enables are 0 for a predicated-off or trapping instruction. Three entries are the most one
+instruction writes (a loop setup). The hardware-loop count decrement at a loop end has no entry:
+it shows in ``next_pc`` (the back edge or the fall-through) and in later reads of
+``lp{i}count``. Timing: the fields come from the W record (the LSU response carries the ARWR
+field and value, the E2 record the loop setup and LBCTL operation) and from the committed lock
+mode of ``od_hwloop``, and enter the retire register like every other field; the commit
+decision only gates the enables, as for every write field.
+
 The FPU writes an FPR one cycle after the instruction left W (stage FW, Floating-point unit page),
 so ``od_core`` registers the whole bundle once more and fills ``fpr_wdata`` and ``fflags_wdata`` in
 that cycle: ``od_core``'s ``retire_o`` leaves one cycle after the instructions leave W, and

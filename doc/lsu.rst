@@ -379,7 +379,10 @@ Sub-unit ports
 ``kill_e2_i``, ``commit_i``; ``req_i``, ``e1_pred_off_i``, ``e1_fault_i`` (the E1 access faults:
 its writes are dropped); outputs ``addr_x_o``/``region_x_o`` (X half or single access),
 ``addr_y_o``/``region_y_o`` (Y half), ``rd_value_o`` (ARRD), ``e2_ar_we_o``, ``e2_ar_idx_o``,
-``e2_ar_wdata_o`` (pointer updates of the E2 instruction for the retire record); the CSR bus
+``e2_ar_wdata_o`` (pointer updates of the E2 instruction for the retire record),
+``e2_arwr_we_o``, ``e2_arwr_sel_o`` (an ARWR of ``m``, ``b`` or ``l`` in E2 and its field; its
+register and value are ``e2_ar_idx_o[0]``/``e2_ar_wdata_o[0]``; also for the retire record and
+carried by ``od_lsu_rsp_t`` as ``arwr_we``/``arwr_sel``); the CSR bus
 ``csr_rd_req_i``, ``csr_rd_rsp_o``, ``csr_wr_i``.
 
 Timing: the register-port request comes from flops (the E2 address register and the store

@@ -215,7 +215,13 @@ Retire record
   (dual MAC operations); 40-bit values.
 * ``ar_we/ar_idx/ar_wdata``: pointer updates by AR loads and stores (update modes, also when
   the value does not change), ARADDI, ARWR of ``a``, and the dual load (``[0]`` X, ``[1]`` Y).
-  ARWR of ``m``, ``b`` or ``l`` has no record field.
+* ``xs_we/xs_idx/xs_wdata``: extension-state writes without a field of their own, register named
+  by its CSR number, value after the write, filled from entry 0 up: LPSETUP/LPSETUPI of loop i
+  (also with count zero) writes [0] ``lp{i}start`` (``pc + 4``), [1] ``lp{i}end``, [2]
+  ``lp{i}count``; ARWR of ``m``, ``b`` or ``l`` writes [0] ``m{ar}``, ``b{ar}`` or ``l{ar}``;
+  LBCTL writes [0] ``odlbctl`` as the equivalent CSR write: bit 0 the lock mode after it, bit 1
+  set for unlock all lines, bit 2 set for invalidate all lines. Predicated-off and trapping
+  instructions write none.
 * ``sflag_we/sflag_wdata``: compares and flag logic; the whole flag set after the write.
 * ``csr_we/csr_addr/csr_wdata``: every CSR instruction that writes (CSRRW/CSRRWI always,
   CSRRS/CSRRC with ``rs1`` != x0, CSRRSI/CSRRCI with a nonzero immediate), also when the write
@@ -229,8 +235,8 @@ Retire record
   the instruction (the design's values, after the model checked them); ``tail_chain`` with
   ``intr_id`` and ``intr_prio``: the chain the MRET performed.
 
-Loop registers written by LPSETUP and LBCTL's lock mode have no record field; they show in
-``next_pc`` and in CSR reads.
+The count decrement of a hardware-loop end has no record field; it shows in ``next_pc`` and in
+later reads of ``lp{i}count``.
 
 Counters
 --------
@@ -369,7 +375,8 @@ DPI-C functions
 ---------------
 
 C linkage, scalar arguments only: ``chandle`` is ``void*``, ``int unsigned`` is ``unsigned int``.
-Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wdata[i]`` (0 or 1).
+Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wdata[i]`` (0 or 1)
+and ``xs_idx[i]``/``xs_wdata[i]`` (0 to 2).
 
 .. code-block:: systemverilog
 
@@ -402,6 +409,9 @@ Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wd
   function int unsigned od_ref_get_acc_wdata_hi(chandle h, int unsigned i);  // bits [39:32]
   function int unsigned od_ref_get_ar_idx(chandle h, int unsigned i);
   function int unsigned od_ref_get_ar_wdata(chandle h, int unsigned i);
+  function int unsigned od_ref_get_xs_we(chandle h);                  // bit i: entry i valid
+  function int unsigned od_ref_get_xs_idx(chandle h, int unsigned i);   // CSR number
+  function int unsigned od_ref_get_xs_wdata(chandle h, int unsigned i);
   function int unsigned od_ref_get_mem_kind(chandle h, int unsigned i);  // also mem_addr,
   // mem_size, mem_wdata, mem_rdata: od_ref_get_mem_<field>(h, i)
   // architectural state

@@ -136,14 +136,16 @@ For every retired record the scoreboard calls ``od_ref_model::step()`` once and 
 
 * always: ``pc``, ``raw`` (16-bit instructions in [15:0]), ``rvc``, ``pred_off``, ``trap``,
   ``intr_before``, every write enable (``gpr_we``, ``gpr2_we``, ``fpr_we``, ``fflags_we``, the
-  ``acc_we`` mask, the ``ar_we`` bits, ``sflag_we``, ``csr_we``), both memory access kinds and
-  ``next_pc``;
+  ``acc_we`` mask, the ``ar_we`` bits, the ``xs_we`` bits, ``sflag_we``, ``csr_we``), both
+  memory access kinds and ``next_pc``;
 * under their enable: ``trap_cause`` and ``trap_tval`` (when either side traps), register
   indices and data (FPR writes of FLW and of every FPU instruction with an FPR destination
   included), the accrued ``fflags`` after each FPU instruction (``fflags_wdata``), accumulator
-  data (one or two values), address-register index and value, the static flag set, CSR number
-  and value, memory address and size, store data masked to the access size, load data after
-  extension.
+  data (one or two values), address-register index and value, the extension-state register
+  number and value of each ``xs_we`` entry (loop registers of LPSETUP/LPSETUPI, ``m``, ``b``,
+  ``l`` of ARWR, ``odlbctl`` of LBCTL; interface page, Retire interface), the static flag set,
+  CSR number and value, memory address and size, store data masked to the access size, load
+  data after extension.
 
 ``mstatus.FS`` changes have no record field: they are compared through every later read of
 ``mstatus`` and through the legality of every later F instruction (an F instruction the model
@@ -406,6 +408,31 @@ whose back edge was taken, a store draining to the ITCM around the take, a divid
 point). The last bin is an approximation: the probes do not show the divider, so it counts
 returns whose first instruction is a DIV or REM (killed in D or E1 and issued again).
 
+Lint of the test bench
+----------------------
+
+``make lint-tb`` (part of ``make lint``) runs Verilator ``--lint-only -Wall`` on the top-level
+test bench of each shipped configuration exactly as ``dv/dv.mk`` builds it: the same design file
+lists, reference-model package and bench files, the same defines (``OD_CFG_SENSOR``,
+``OD_TB_IRQ_PROBES``), include paths, ``--timing``, ``--assert``, ``--coverage-user`` and
+``--timescale``, with the design's waivers (``lint/verilator.vlt``) and the bench's
+(``lint/tb.vlt``). The bench is built without ``-Wno-fatal``, so a warning of Verilator's default
+set also stops ``make dv-build``. The waivers of ``lint/tb.vlt`` cover only what the source
+cannot change, each class with its reason:
+
+* class properties and interface signals that are read or written through class handles and
+  virtual interfaces, which Verilator's usage analysis does not follow (reported as unused or
+  undriven); local variables and arguments stay checked;
+* functions that take a whole record or index and read some of its bits;
+* arguments of interface methods that an implementation does not need (the abstract backdoor's
+  prototypes, a retire listener's ``group_done()``);
+* the members, methods and ``sample()`` arguments that Verilator generates for each covergroup;
+* the design's reset synchronizer, whose assertions (compiled in the bench, not in the design's
+  lint) sample its asynchronously reset chain.
+
+A fault planted in a copy of the bench (an unused local variable and a truncating assignment in
+a scoreboard function) is reported by ``lint-tb`` with these waivers in place.
+
 Tests and the suite
 -------------------
 
@@ -510,7 +537,10 @@ those records (``fflags_wdata``, ``csr_wdata``), from 0 at reset. Compared by
   the value the register already held is checked only in the first direction);
 * ``fcsr``: where the log gives it, QEMU's ``fcsr`` after the instruction is equal; where
   QEMU's ``fcsr`` changed, the log gives it. This compares the accrued flags of every FPU
-  instruction and the dynamic rounding mode in force.
+  instruction and the dynamic rounding mode in force;
+* no extension-state write: the log carries the record's ``xs_*`` entries (``xs<CSR number>
+  <value>``: loop setup, ARWR of ``m``, ``b``, ``l``, LBCTL), which QEMU has no state for, so
+  one in a user-level program is a mismatch.
 
 Not compared: memory contents and store data (user mode logs none), other CSRs, the upper half
 of QEMU's FPRs, anything after the tohost store, and the initial ``sp`` (QEMU starts with its
@@ -592,3 +622,23 @@ passed every program except ``loop_lb``, whose checks compare event counters tha
 alone cannot supply (it passes against the design); it was not rerun on the merged tree. The
 figures of ``f_perf_fma``, ``f_perf_ds`` and ``f_perf_lat`` are in doc/testplan.rst. Not run at
 the top level: any F test under a debug halt; an interrupt handler that uses the FPU.
+
+With the extension-state fields in the retire record (``xs_*``: loop setup, ARWR of ``m``, ``b``,
+``l``, LBCTL) compared by the scoreboard and the bench built without ``-Wno-fatal``,
+``make dv-test`` ran the whole list in both configurations: 218 passed, 0 failed, and the four
+known failures (doc/known_issues.rst) failed as listed, the same outcome as the tree before the
+change. ``make dv-qemu`` passed its 48 comparisons (24 programs, design and model) and
+``make dv-macro-test`` its 17 runs with both macro counts in agreement; the model's unit tests
+(``dv/ref/test/run.sh``) passed, the new cases of the ``xs_*`` entries included. A fault planted
+in a copy of the design (an ARWR of a modifier register writing its value plus one) is caught by
+the scoreboard in ``dsp_ar_loads`` at the ARWR itself, through ``xs_wdata[0]`` (expected 4,
+design 5), and a second one (LPSETUP taking its register count plus one) in ``loop_basic`` at
+the LPSETUP, through ``xs_wdata[2]`` (expected 9, design 10). Without the fields the first
+could show only through a later access that uses the modifier, and the second only at the loop
+end, through ``next_pc``. ``make lint-tb`` reports one warning in both configurations, the
+unused response ``apb_rsp`` of tb_top's idle APB port. Of the unit test benches only the AGU's
+and the interrupt controller's (which shares the bench's interrupt model) were rerun.
+``make dv-ref-run`` gave 180 passed, 42 failed, the same 42 programs as on the tree before the
+change: every program that waits for an interrupt (the ``irq_*`` programs and ``pmp_irq``), the
+``ind_biu*`` programs, which use memory behind the AXI master port (the AXI slave agent's), and
+``loop_lb`` (event counters); the model alone supplies none of these.

@@ -61,12 +61,14 @@ DV_REGIONS_sensor := --region itcm:0x0:8192 --region xdtcm:0x20000:4096 \
                      --region ydtcm:0x30000:4096
 
 DV_VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-initial unique \
-             --timescale 1ns/1ps -Wno-fatal --build-jobs $(DV_JOBS) \
+             --timescale 1ns/1ps --build-jobs $(DV_JOBS) \
              -Irtl/pkg -I$(DV_DIR)/env -I$(DV_DIR)/tests -I$(DV_DIR)/ref -I$(DV_DIR)/tb \
              -I$(DV_DIR)/unit/irq \
              -CFLAGS -I$(abspath $(DV_DIR)/ref)
-# The model-only bench has no covergroups (and writes no coverage file)
-DV_VFLAGS_REF := $(filter-out --coverage-user,$(DV_VFLAGS))
+# The model-only bench has no covergroups (and writes no coverage file); every delay of its
+# classes is nonzero (the interrupt driver's pin phase is at least 50 ps) and it has no #0 of
+# tb_top, so it is built without zero-delay scheduling
+DV_VFLAGS_REF := $(filter-out --coverage-user,$(DV_VFLAGS)) --no-sched-zero-delay
 DV_VDEFS_npu    :=
 DV_VDEFS_sensor := +define+OD_CFG_SENSOR
 # Interrupt probes of the test bench (dv/tb/od_tb_irq_probe.svh): compiled when the top level

@@ -59,8 +59,7 @@ class od_axi_mst_monitor;
 
   // Region index of a burst for the beat counts
   local function int bin(od_axi_txn t);
-    string why;
-    if (t.expect_error(cfg.dut_cfg, why)) return 3;
+    if (t.is_error(cfg.dut_cfg)) return 3;
     return od_axi_txn::tcm_of(cfg.dut_cfg, t.addr);
   endfunction
 

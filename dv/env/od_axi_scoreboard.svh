@@ -265,8 +265,7 @@ class od_axi_scoreboard extends od_retire_listener;
   function void forget(od_axi_txn t);
     bit [31:0] lo_b;
     bit [31:0] hi_b;
-    string     why;
-    if (t.expect_error(c, why)) return;
+    if (t.is_error(c)) return;
     t.span(lo_b, hi_b);
     for (longint a = longint'(lo_b); a <= longint'(hi_b); a++) begin
       int        tc;

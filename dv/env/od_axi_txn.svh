@@ -147,47 +147,49 @@ class od_axi_txn;
   // The slave's answer by the specification: 1 (and the reason) when the burst is illegal or
   // out of range and gets SLVERR on every beat
   function bit expect_error(od_pkg::od_cfg_t c, output string why);
+    why = error_reason(c);
+    return why != "";
+  endfunction
+
+  // The same decision without the reason
+  function bit is_error(od_pkg::od_cfg_t c);
+    return error_reason(c) != "";
+  endfunction
+
+  // Why the slave answers SLVERR on every beat, "" when it does not
+  function string error_reason(od_pkg::od_cfg_t c);
     bit [31:0] lo_b;
     bit [31:0] hi_b;
     int        t_lo;
     int        t_hi;
-    why = "";
     if (size > 3) begin
-      why = $sformatf("size %0d above 3", size);
-      return 1'b1;
+      return $sformatf("size %0d above 3", size);
     end
     if (burst == 2'd3) begin
-      why = "reserved burst type 3";
-      return 1'b1;
+      return "reserved burst type 3";
     end
     if (burst == od_axi_pkg::BURST_WRAP && !(len inside {8'd1, 8'd3, 8'd7, 8'd15})) begin
-      why = $sformatf("WRAP of %0d beats", beats());
-      return 1'b1;
+      return $sformatf("WRAP of %0d beats", beats());
     end
     if (burst == od_axi_pkg::BURST_WRAP && addr % nbytes() != 0) begin
-      why = "WRAP start not aligned to the size";
-      return 1'b1;
+      return "WRAP start not aligned to the size";
     end
     if (burst == od_axi_pkg::BURST_FIXED && len > 8'd15) begin
-      why = $sformatf("FIXED of %0d beats", beats());
-      return 1'b1;
+      return $sformatf("FIXED of %0d beats", beats());
     end
     span(lo_b, hi_b);
     if (burst == od_axi_pkg::BURST_INCR && (lo_b / PAGE_BYTES) != (hi_b / PAGE_BYTES)) begin
-      why = "INCR crossing a 4 KB boundary";
-      return 1'b1;
+      return "INCR crossing a 4 KB boundary";
     end
     t_lo = tcm_of(c, lo_b);
     t_hi = tcm_of(c, hi_b);
     if (t_lo < 0 || t_hi < 0) begin
-      why = "bytes outside the TCMs";
-      return 1'b1;
+      return "bytes outside the TCMs";
     end
     if (t_lo != t_hi) begin
-      why = "bytes in two TCMs";
-      return 1'b1;
+      return "bytes in two TCMs";
     end
-    return 1'b0;
+    return "";
   endfunction
 
   function bit overlaps(bit [31:0] lo_b, bit [31:0] hi_b);

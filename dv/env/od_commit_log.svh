@@ -1,10 +1,13 @@
 // od_commit_log: writes one line per retired instruction for the comparison with QEMU
 // (dv/scripts/qemu_cmp.py):
 //   <seq> <pc> <raw> <trap 0/1> <rd or -> <value or -> [<rd2> <value2>] [f<fd> <value>]
-//   [fcsr <value>]
-// f<fd> is the FPR write. fcsr is the whole fcsr ({frm, fflags}) after the instruction, given
-// for every instruction that changes it or may change it: an FPU instruction (fflags_we, with
-// the accrued fflags it reports) and a CSR write of fflags, frm or fcsr (the value read back).
+//   [fcsr <value>] [xs<csr> <value> ...]
+// f<fd> is the FPR write. xs<csr> is an extension-state write (loop setup, ARWR of m, b, l,
+// LBCTL; csr the register's CSR number in hex): QEMU has no such state, so a user-level
+// program compared with it must have none. fcsr is the whole fcsr ({frm, fflags}) after the
+// instruction, given for every instruction that changes it or may change it: an FPU
+// instruction (fflags_we, with the accrued fflags it reports) and a CSR write of fflags, frm or
+// fcsr (the value read back).
 // The log keeps fcsr from these records alone; it starts at 0 as both sides reset it.
 class od_commit_log extends od_retire_listener;
 
@@ -58,6 +61,9 @@ class od_commit_log extends od_retire_listener;
       endcase
     end
     if (fcsr_given) s = {s, $sformatf(" fcsr %02h", {frm, fflags})};
+    for (int i = 0; i < od_pkg::NUM_XS_WR; i++) begin
+      if (t.rec.xs_we[i]) s = {s, $sformatf(" xs%03h %08h", t.rec.xs_idx[i], t.rec.xs_wdata[i])};
+    end
     $fdisplay(fd, "%s", s);
   endfunction
 

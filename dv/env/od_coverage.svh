@@ -699,13 +699,7 @@ class od_coverage extends od_retire_listener;
   endfunction
 
   function void report();
-    string s;
-    int n;
-    n = 0;
-    foreach (hits[k]) begin
-      n++;
-    end
-    $display("COVERAGE %0d distinct bins hit (full data in the coverage file)", n);
+    $display("COVERAGE %0d distinct bins hit (full data in the coverage file)", hits.num());
     foreach (hits[k]) $display("  COV %-40s %0d", k, hits[k]);
   endfunction
 

@@ -11,6 +11,27 @@ class od_retire_fmt;
     endcase
   endfunction
 
+  // Name of an extension-state register (xs_idx, a CSR number of the Registers page)
+  static function string xs_name(logic [11:0] idx);
+    case (idx)
+      od_isa_pkg::CSR_LP0START: return "lp0start";
+      od_isa_pkg::CSR_LP0END:   return "lp0end";
+      od_isa_pkg::CSR_LP0COUNT: return "lp0count";
+      od_isa_pkg::CSR_LP1START: return "lp1start";
+      od_isa_pkg::CSR_LP1END:   return "lp1end";
+      od_isa_pkg::CSR_LP1COUNT: return "lp1count";
+      od_isa_pkg::CSR_ODLBCTL:  return "odlbctl";
+      default:                  ;
+    endcase
+    // the eight m, b and l registers of the address registers, in number order
+    case (idx[11:3])
+      od_isa_pkg::CSR_AR_M0[11:3]: return $sformatf("m%0d", idx[2:0]);
+      od_isa_pkg::CSR_AR_B0[11:3]: return $sformatf("b%0d", idx[2:0]);
+      od_isa_pkg::CSR_AR_L0[11:3]: return $sformatf("l%0d", idx[2:0]);
+      default:                     return $sformatf("xs[%03h]", idx);
+    endcase
+  endfunction
+
   // One line: pc, raw, flags and every write
   static function string line(od_pkg::od_retire_t r);
     string s;
@@ -35,6 +56,9 @@ class od_retire_fmt;
     end
     for (int i = 0; i < 2; i++) begin
       if (r.ar_we[i]) s = {s, $sformatf(" a%0d=%08h", r.ar_idx[i], r.ar_wdata[i])};
+    end
+    for (int i = 0; i < od_pkg::NUM_XS_WR; i++) begin
+      if (r.xs_we[i]) s = {s, $sformatf(" %s=%08h", xs_name(r.xs_idx[i]), r.xs_wdata[i])};
     end
     if (r.sflag_we) s = {s, $sformatf(" flags=%08b", r.sflag_wdata)};
     if (r.csr_we) s = {s, $sformatf(" csr[%03h]=%08h", r.csr_addr, r.csr_wdata)};

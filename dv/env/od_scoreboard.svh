@@ -1,10 +1,11 @@
 // od_scoreboard: steps the reference model once for every retired instruction, rec[0] before
 // rec[1], and compares the whole record: pc, raw bits, rvc, predicated-off, trap, cause and
 // tval, the asynchronous-event fields (intr_before, intr_ovf, tail_chain, and intr_id and
-// intr_prio under them), every GPR/FPR/accumulator/address-register/flag/CSR write, the accrued
-// fflags of every FPU instruction, every memory access and the next PC. Fields that only have a
-// meaning under an enable (write data under its write enable, store data under its size) are
-// compared under that enable; a write to x0 is no write.
+// intr_prio under them), every GPR/FPR/accumulator/address-register/flag/CSR write, every
+// extension-state write (loop setup, ARWR of m, b, l, LBCTL: register number and value), the
+// accrued fflags of every FPU instruction, every memory access and the next PC. Fields that
+// only have a meaning under an enable (write data under its write enable, store data under its
+// size) are compared under that enable; a write to x0 is no write.
 // The design's record drives what the model cannot predict (od_ref_adapter::step_dut): the
 // value read from cycle, mcycle, the event counters and mip, the data of core-local loads, and
 // the interrupt entries, overflow traps and tail chains. The model checks those events against
@@ -129,6 +130,13 @@ class od_scoreboard extends od_retire_listener;
       if (e.ar_we[i] && a.ar_we[i]) begin
         chk(d, $sformatf("ar_idx[%0d]", i), 64'(e.ar_idx[i]), 64'(a.ar_idx[i]), 3);
         chk(d, $sformatf("ar_wdata[%0d]", i), 64'(e.ar_wdata[i]), 64'(a.ar_wdata[i]), 32);
+      end
+    end
+    chk(d, "xs_we", 64'(e.xs_we), 64'(a.xs_we), od_pkg::NUM_XS_WR);
+    for (int i = 0; i < od_pkg::NUM_XS_WR; i++) begin
+      if (e.xs_we[i] && a.xs_we[i]) begin
+        chk(d, $sformatf("xs_idx[%0d]", i), 64'(e.xs_idx[i]), 64'(a.xs_idx[i]), 12);
+        chk(d, $sformatf("xs_wdata[%0d]", i), 64'(e.xs_wdata[i]), 64'(a.xs_wdata[i]), 32);
       end
     end
     chk(d, "sflag_we", 64'(e.sflag_we), 64'(a.sflag_we), 1);

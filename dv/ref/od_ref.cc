@@ -347,6 +347,16 @@ void Model::wr_ar(unsigned slot, unsigned idx, uint32_t v) {
   r_.ar_wdata[slot] = v;
 }
 
+// Extension-state write: the next free entry (a loop setup fills all three).
+void Model::rec_xs(uint16_t csr, uint32_t v) {
+  unsigned i = 0;
+  while (i < kXsWr && (r_.xs_we & (1u << i)) != 0) ++i;
+  if (i == kXsWr) return;
+  r_.xs_we = static_cast<uint8_t>(r_.xs_we | (1u << i));
+  r_.xs_idx[i] = csr;
+  r_.xs_wdata[i] = v;
+}
+
 void Model::rec_mem(unsigned slot, MemKind k, uint32_t addr, unsigned bytes, uint32_t wdata,
                     uint32_t rdata) {
   RetireMem& m = r_.mem[slot];

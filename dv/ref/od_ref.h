@@ -59,6 +59,9 @@ inline bool config_ok(const Config& c) {
   return Pmp::valid_regions(c.pmp_regions);
 }
 
+// Extension-state entries of a retire record (od_pkg::NUM_XS_WR).
+constexpr unsigned kXsWr = 3;
+
 // Number of words of a shadow-stack entry (od_isa_pkg::SS_WORDS) and of the entry words.
 constexpr unsigned kSsWords = 21;
 
@@ -106,6 +109,11 @@ struct Retire {
   uint8_t ar_we;          // bit i: ar_idx[i]/ar_wdata[i] valid
   uint8_t ar_idx[2];
   uint32_t ar_wdata[2];
+  // extension-state writes without a field of their own (od_pkg NUM_XS_WR entries, from 0 up):
+  // register by CSR number, value after the write (loop setup, ARWR of m/b/l, LBCTL)
+  uint8_t xs_we;          // bit i: xs_idx[i]/xs_wdata[i] valid
+  uint16_t xs_idx[3];
+  uint32_t xs_wdata[3];
   bool sflag_we;
   uint8_t sflag_wdata;  // whole static flag set after the write
   bool csr_we;
@@ -285,6 +293,7 @@ class Model {
   void wr_gpr2(unsigned rd, uint32_t v, bool sat);
   void wr_acc(unsigned idx, int64_t v, bool sat);
   void wr_ar(unsigned slot, unsigned idx, uint32_t v);
+  void rec_xs(uint16_t csr, uint32_t v);  // next extension-state entry of the record
   void rec_mem(unsigned slot, MemKind k, uint32_t addr, unsigned bytes, uint32_t wdata,
                uint32_t rdata);
   void jump(uint32_t target);

@@ -140,9 +140,18 @@ void Model::exec_ar_ctl(uint32_t in) {
       const uint32_t v = x_[f_rs1(in)];
       switch (bits(in, 11, 10)) {
         case 0: wr_ar(0, ar, v); break;
-        case 1: ar_m_[ar] = v; break;
-        case 2: ar_b_[ar] = v; break;
-        default: ar_l_[ar] = v; break;
+        case 1:
+          ar_m_[ar] = v;
+          rec_xs(static_cast<uint16_t>(CSR_AR_M0 + ar), v);
+          break;
+        case 2:
+          ar_b_[ar] = v;
+          rec_xs(static_cast<uint16_t>(CSR_AR_B0 + ar), v);
+          break;
+        default:
+          ar_l_[ar] = v;
+          rec_xs(static_cast<uint16_t>(CSR_AR_L0 + ar), v);
+          break;
       }
       return;
     }
@@ -174,7 +183,9 @@ void Model::exec_ar_ctl(uint32_t in) {
       const unsigned op = bits(in, 21, 20);
       if (op == 0) lb_lock_ = 0;
       if (op == 1) lb_lock_ = 1;
-      // 10 unlock all, 11 invalidate all: loop-buffer contents only, not modelled.
+      // 10 unlock all, 11 invalidate all: loop-buffer contents only, not modelled. The record
+      // reports odlbctl as the CSR write of the same effect: lock mode, unlock (1), inval (2).
+      rec_xs(CSR_ODLBCTL, (lb_lock_ & 1u) | (op == 2 ? 2u : 0u) | (op == 3 ? 4u : 0u));
       return;
     }
   }

@@ -96,6 +96,10 @@ void Model::exec_lpsetup(uint32_t in, bool imm_form) {
   lp_start_[lid] = start;
   lp_end_[lid] = end;
   lp_count_[lid] = count;
+  const uint16_t csr = static_cast<uint16_t>(CSR_LP0START + 3 * lid);  // start, end, count
+  rec_xs(csr, start);
+  rec_xs(static_cast<uint16_t>(csr + 1), end);
+  rec_xs(static_cast<uint16_t>(csr + 2), count);
   if (count == 0) jump(end);
 }
 

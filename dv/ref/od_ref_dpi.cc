@@ -1,8 +1,9 @@
 // DPI-C layer of the reference model for the SystemVerilog scoreboard (dv/ref/od_ref_pkg.sv).
 // All arguments are scalars: chandle <-> void*, int unsigned <-> unsigned int. od_ref_step()
 // executes one instruction; the od_ref_get_* functions then read fields of its retire record
-// (index arguments select mem[i], acc_wdata[i], ar_idx[i]/ar_wdata[i]). od_ref_new and
-// od_ref_new_opt return a null handle for a memory map that violates od_cfg_check().
+// (index arguments select mem[i], acc_wdata[i], ar_idx[i]/ar_wdata[i], xs_idx[i]/xs_wdata[i]).
+// od_ref_new and od_ref_new_opt return a null handle for a memory map that violates
+// od_cfg_check().
 // od_ref_fp_result/od_ref_fp_flags give one single-precision operation of od_ref::fp without
 // a model handle, for unit testbenches.
 #include "od_ref.h"
@@ -160,6 +161,13 @@ unsigned od_ref_get_acc_wdata_hi(void* h, unsigned i) {
 unsigned od_ref_get_ar_we(void* h) { return r(h).ar_we; }
 unsigned od_ref_get_ar_idx(void* h, unsigned i) { return r(h).ar_idx[idx2(i)]; }
 unsigned od_ref_get_ar_wdata(void* h, unsigned i) { return r(h).ar_wdata[idx2(i)]; }
+unsigned od_ref_get_xs_we(void* h) { return r(h).xs_we; }
+unsigned od_ref_get_xs_idx(void* h, unsigned i) {
+  return i < od_ref::kXsWr ? r(h).xs_idx[i] : 0u;
+}
+unsigned od_ref_get_xs_wdata(void* h, unsigned i) {
+  return i < od_ref::kXsWr ? r(h).xs_wdata[i] : 0u;
+}
 unsigned od_ref_get_sflag_we(void* h) { return r(h).sflag_we; }
 unsigned od_ref_get_sflag_wdata(void* h) { return r(h).sflag_wdata; }
 unsigned od_ref_get_csr_we(void* h) { return r(h).csr_we; }

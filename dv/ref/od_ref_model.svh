@@ -139,6 +139,11 @@ class od_ref_model;
       r.ar_idx[i]   = od_pkg::ar_idx_t'(od_ref_get_ar_idx(h, i));
       r.ar_wdata[i] = od_ref_get_ar_wdata(h, i);
     end
+    r.xs_we = od_pkg::xs_we_t'(od_ref_get_xs_we(h));
+    for (int unsigned i = 0; i < od_pkg::NUM_XS_WR; i++) begin
+      r.xs_idx[i]   = od_pkg::xs_reg_t'(od_ref_get_xs_idx(h, i));
+      r.xs_wdata[i] = od_ref_get_xs_wdata(h, i);
+    end
     r.sflag_we = 1'(od_ref_get_sflag_we(h));
     r.sflag_wdata = od_pkg::NUM_SFLAG'(od_ref_get_sflag_wdata(h));
     r.csr_we = 1'(od_ref_get_csr_we(h));

@@ -131,6 +131,15 @@ package od_ref_pkg;
     input chandle h,
     input int unsigned i
   );
+  import "DPI-C" function int unsigned od_ref_get_xs_we(input chandle h);
+  import "DPI-C" function int unsigned od_ref_get_xs_idx(
+    input chandle h,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned od_ref_get_xs_wdata(
+    input chandle h,
+    input int unsigned i
+  );
   import "DPI-C" function int unsigned od_ref_get_sflag_we(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_sflag_wdata(input chandle h);
   import "DPI-C" function int unsigned od_ref_get_csr_we(input chandle h);

@@ -13,7 +13,9 @@ by instruction, from the first one to the last one of the commit log (the tohost
     NaN-boxed in 64 bits, the upper half is not compared),
   * fcsr ({frm, fflags}): where the commit log gives it (FPU instructions and CSR writes of
     fflags, frm, fcsr), QEMU's fcsr after the instruction equals it; where QEMU's fcsr changed,
-    the commit log gives it.
+    the commit log gives it,
+  * no extension-state write (xs<csr>: loop setup, ARWR, LBCTL) in the commit log: QEMU has no
+    such state, so one is a mismatch.
 Not compared: x2 before crt0 sets it (QEMU starts with its own stack pointer), memory contents,
 other CSRs, and anything after the tohost store (the exit system call). A QEMU log without the
 fcsr and FPR lines (no 'fpu' logging) compares GPRs and PCs only and says so.
@@ -107,6 +109,10 @@ def main():
         if 2 in r['writes']:
             sp_set = True
         for k, v in r['writes'].items():
+            if isinstance(k, str) and k.startswith('xs'):
+                msgs.append(f'{k}: extension-state write {v:08x} (QEMU has no such state; '
+                            'a user-level program must not write it)')
+                continue
             if not isinstance(k, int):
                 if not has_fp:
                     msgs.append(f'{k}: the QEMU log has no FP state (run it with -d fpu)')

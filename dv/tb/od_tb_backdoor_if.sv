@@ -9,11 +9,15 @@
 // Bits of a RAM word above the data (room for check bits) are written zero.
 interface od_tb_backdoor_if;
 
+  // RAM word widths of the banks: data and room for check bits (od_tcm_bank)
+  localparam int unsigned ItcmRamW = od_tcm_pkg::ITCM_W + od_tcm_pkg::ITCM_CHECK_W;
+  localparam int unsigned DtcmRamW = od_tcm_pkg::DTCM_W + od_tcm_pkg::DTCM_CHECK_W;
+
   function automatic void itcm_write_line(int unsigned line, logic [63:0] data);
     if (line[0] == 1'b0) begin
-      tb_top.dut.g_itcm[0].u_bank.u_ram.sim_write(line >> 1, data);
+      tb_top.dut.g_itcm[0].u_bank.u_ram.sim_write(line >> 1, ItcmRamW'(data));
     end else begin
-      tb_top.dut.g_itcm[1].u_bank.u_ram.sim_write(line >> 1, data);
+      tb_top.dut.g_itcm[1].u_bank.u_ram.sim_write(line >> 1, ItcmRamW'(data));
     end
   endfunction
 
@@ -24,9 +28,9 @@ interface od_tb_backdoor_if;
 
   function automatic void xdtcm_write_word(int unsigned word, logic [31:0] data);
     if (word[0] == 1'b0) begin
-      tb_top.dut.g_xdtcm[0].u_bank.u_ram.sim_write(word >> 1, data);
+      tb_top.dut.g_xdtcm[0].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
     end else begin
-      tb_top.dut.g_xdtcm[1].u_bank.u_ram.sim_write(word >> 1, data);
+      tb_top.dut.g_xdtcm[1].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
     end
   endfunction
 
@@ -37,9 +41,9 @@ interface od_tb_backdoor_if;
 
   function automatic void ydtcm_write_word(int unsigned word, logic [31:0] data);
     if (word[0] == 1'b0) begin
-      tb_top.dut.g_ydtcm[0].u_bank.u_ram.sim_write(word >> 1, data);
+      tb_top.dut.g_ydtcm[0].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
     end else begin
-      tb_top.dut.g_ydtcm[1].u_bank.u_ram.sim_write(word >> 1, data);
+      tb_top.dut.g_ydtcm[1].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
     end
   endfunction
 

@@ -13,8 +13,6 @@
 // probe reads 0, irq_probes is 0 and the interrupt agent fails every test that asks for
 // interrupts (a check that cannot run fails).
 `ifdef OD_TB_IRQ_PROBES
-  localparam int unsigned IrqN = Cfg.irq_sources;
-
   assign tb_if.irq_probes       = 1'b1;
   assign tb_if.irq_rst_n        = dut.u_irq.rst_ni;
   assign tb_if.irq_sync         = 64'(dut.u_irq.u_sync.q_o);

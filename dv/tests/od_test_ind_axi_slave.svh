@@ -50,11 +50,10 @@ class od_test_ind_axi_slave extends od_test_axi_base;
   // One illegal burst as a write and as a read; the write's bytes are read back
   task illegal(bit [31:0] addr, int len, int size, bit [1:0] burst, string tag);
     od_env_pkg::od_axi_txn t;
-    string                 why;
     bit [31:0]             lo_b;
     bit [31:0]             hi_b;
     t = mk(1'b1, addr, len, size, burst, tag);
-    if (!t.expect_error(cfg.dut_cfg, why)) begin
+    if (!t.is_error(cfg.dut_cfg)) begin
       env.st.fail("test", $sformatf("%s is legal by the specification", t.sprint()));
       return;
     end
@@ -283,6 +282,8 @@ class od_test_ind_axi_slave extends od_test_axi_base;
       return;
     end
     env.axi_mbox.expect_cmd(od_env_pkg::od_axi_mbox::CMD_STOP, c, ok);
+    // a wrong command has failed the test in the mailbox already
+    if (ok) $display("[%0t] AXI sequence stopped by the program", $time);
   endtask
 
   virtual task body_axi();

@@ -585,6 +585,7 @@ module od_core #(
       .fpr_wdata_i     (fpr_wdata),
       .fpr_fflags_i    (fpr_fflags),
       .fflags_i        (fflags),
+      .lb_lock_i       (ctx.lb_lock),
       .csr_wr_o        (csr_wr),
       .trap_req_o      (trap_req),
       .refetch_o       (refetch),

@@ -106,6 +106,8 @@ package od_core_pkg;
     logic [1:0]           ar_we;     // address-register pointer updates at commit
     ar_idx_t [1:0]        ar_idx;
     word_t [1:0]          ar_wdata;
+    logic                 arwr_we;   // ARWR of m, b or l at commit (ar_idx[0], ar_wdata[0])
+    logic [1:0]           arwr_sel;  // its field
   } od_w_rec_t;
 
   // ---------------------------------------------------------------------------------------------

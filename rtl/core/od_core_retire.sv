@@ -7,7 +7,8 @@
 // read back through the idle E1 read port (the CSR's owner applied its write rules); a
 // tail-chaining MRET when fetch has read the chained vector, with next_pc the handler address.
 // Every record then passes a retire register, the FW cycle of an FPU instruction that left W,
-// which fills in the FPU's FPR value and the fflags after the instruction.
+// which fills in the FPU's FPR value and the fflags after the instruction. The extension-state
+// writes (loop setup, ARWR of m, b, l, LBCTL) come from the W record and the committed lock mode.
 // Latency: one cycle from W (retire register); the two late records one more register each.
 // Handshakes: none.
 module od_core_retire
@@ -54,6 +55,8 @@ module od_core_retire
     input  word_t                                 fpr_wdata_i,      // its value
     input  logic                  [          4:0] fpr_fflags_i,     // its flags
     input  logic                  [          4:0] fflags_i,         // committed fflags
+    // Committed loop-buffer lock mode (od_hwloop), the lock bit of an unlock or invalidate
+    input  logic                                  lb_lock_i,        // odlbctl[0]
     // Retire interface
     output od_retire_bundle_t                     retire_o          // rec[0] older
 );
@@ -71,35 +74,101 @@ module od_core_retire
   end
 
   // -----------------------------------------------------------------------------------------------
+  // Extension-state writes
+  // -----------------------------------------------------------------------------------------------
+  // LBCTL operations ([21:20] of the instruction) and the odlbctl bits of the equivalent write
+  localparam logic [1:0] LBOP_LOCK_OFF = 2'b00;
+  localparam logic [1:0] LBOP_LOCK_ON = 2'b01;
+  localparam logic [1:0] LBOP_UNLOCK = 2'b10;
+  localparam logic [1:0] LBOP_INVAL = 2'b11;
+  localparam int unsigned LBCTL_LOCK = 0;
+  localparam int unsigned LBCTL_UNLOCK = 1;
+  localparam int unsigned LBCTL_INVAL = 2;
+
+  // ARWR field encoding (sel) of the modifier, base and length registers
+  localparam logic [1:0] ARSEL_M = 2'd1;
+  localparam logic [1:0] ARSEL_B = 2'd2;
+
+  // odlbctl as the CSR write with the effect of an LBCTL: the lock mode after it (unchanged by
+  // unlock and invalidate) and the command bits
+  function automatic word_t lbctl_value(logic [1:0] op, logic lock);
+    word_t v;
+    v = '0;
+    unique case (op)
+      LBOP_LOCK_OFF: v[LBCTL_LOCK] = 1'b0;
+      LBOP_LOCK_ON:  v[LBCTL_LOCK] = 1'b1;
+      LBOP_UNLOCK: begin
+        v[LBCTL_LOCK]   = lock;
+        v[LBCTL_UNLOCK] = 1'b1;
+      end
+      LBOP_INVAL: begin
+        v[LBCTL_LOCK]  = lock;
+        v[LBCTL_INVAL] = 1'b1;
+      end
+    endcase
+    return v;
+  endfunction
+
+  // CSR number of m, b or l of an address register (the ARWR of a is a pointer update)
+  function automatic xs_reg_t ar_csr(logic [1:0] sel, ar_idx_t idx);
+    xs_reg_t base;
+    unique case (sel)
+      ARSEL_M: base = od_isa_pkg::CSR_AR_M0;
+      ARSEL_B: base = od_isa_pkg::CSR_AR_B0;
+      default: base = od_isa_pkg::CSR_AR_L0;
+    endcase
+    return base | xs_reg_t'(idx);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
   // Records
   // -----------------------------------------------------------------------------------------------
   function automatic od_retire_t retire_rec(od_w_rec_t w, logic valid, logic cmt,
                                             logic [NUM_SFLAG-1:0] sf_after, word_t trap_pc,
-                                            word_t ret_pc, word_t nxt_pc);
+                                            word_t ret_pc, word_t nxt_pc, logic lb_lock);
     od_retire_t r;
-    r             = '0;
-    r.valid       = valid;
-    r.pc          = w.ins.pc;
-    r.raw         = w.ins.raw;
-    r.rvc         = w.ins.rvc;
-    r.pred_off    = w.ins.pred_off && !w.ins.exc;
-    r.trap        = w.ins.exc;
-    r.trap_cause  = w.ins.exc ? w.ins.cause : '0;
-    r.trap_tval   = w.ins.exc ? w.ins.tval : '0;
-    r.gpr_we      = cmt && w.ins.rd_we;
-    r.gpr_waddr   = w.ins.rd;
-    r.gpr_wdata   = w.ins.result;
-    r.gpr2_we     = cmt && w.ins.rd2_we;
-    r.gpr2_waddr  = w.ins.rd2;
-    r.gpr2_wdata  = w.rd2_data;
+    r            = '0;
+    r.valid      = valid;
+    r.pc         = w.ins.pc;
+    r.raw        = w.ins.raw;
+    r.rvc        = w.ins.rvc;
+    r.pred_off   = w.ins.pred_off && !w.ins.exc;
+    r.trap       = w.ins.exc;
+    r.trap_cause = w.ins.exc ? w.ins.cause : '0;
+    r.trap_tval  = w.ins.exc ? w.ins.tval : '0;
+    r.gpr_we     = cmt && w.ins.rd_we;
+    r.gpr_waddr  = w.ins.rd;
+    r.gpr_wdata  = w.ins.result;
+    r.gpr2_we    = cmt && w.ins.rd2_we;
+    r.gpr2_waddr = w.ins.rd2;
+    r.gpr2_wdata = w.rd2_data;
     // FLW data is here; an FPU result is filled in one cycle later (p_retire_fp)
-    r.fpr_we      = cmt && w.ins.frd_we;
-    r.fpr_waddr   = w.ins.frd;
-    r.fpr_wdata   = w.ins.result;
-    r.fflags_we   = cmt && (w.ins.unit == UNIT_FPU);
-    r.ar_we       = cmt ? w.ar_we : 2'b00;
-    r.ar_idx      = w.ar_idx;
-    r.ar_wdata    = w.ar_wdata;
+    r.fpr_we     = cmt && w.ins.frd_we;
+    r.fpr_waddr  = w.ins.frd;
+    r.fpr_wdata  = w.ins.result;
+    r.fflags_we  = cmt && (w.ins.unit == UNIT_FPU);
+    r.ar_we      = cmt ? w.ar_we : 2'b00;
+    r.ar_idx     = w.ar_idx;
+    r.ar_wdata   = w.ar_wdata;
+    // loop setup (start pc + 4 is the W record's pc + length), ARWR of m, b, l, LBCTL; loop
+    // addresses are halfword aligned (bit 0 of the registers is 0)
+    if (w.ins.lp_valid) begin
+      r.xs_we                 = {NUM_XS_WR{cmt}};
+      r.xs_idx[XS_LP_START]   = w.ins.lp_lid ? od_isa_pkg::CSR_LP1START : od_isa_pkg::CSR_LP0START;
+      r.xs_idx[XS_LP_END]     = w.ins.lp_lid ? od_isa_pkg::CSR_LP1END : od_isa_pkg::CSR_LP0END;
+      r.xs_idx[XS_LP_COUNT]   = w.ins.lp_lid ? od_isa_pkg::CSR_LP1COUNT : od_isa_pkg::CSR_LP0COUNT;
+      r.xs_wdata[XS_LP_START] = {w.ins.seq_pc[31:1], 1'b0};
+      r.xs_wdata[XS_LP_END]   = {w.ins.lp_end[31:1], 1'b0};
+      r.xs_wdata[XS_LP_COUNT] = w.ins.lp_count;
+    end else if (w.ins.lbctl_valid) begin
+      r.xs_we[XS_ONE]    = cmt;
+      r.xs_idx[XS_ONE]   = od_isa_pkg::CSR_ODLBCTL;
+      r.xs_wdata[XS_ONE] = lbctl_value(w.ins.lbctl_op, lb_lock);
+    end else if (w.arwr_we) begin
+      r.xs_we[XS_ONE]    = cmt;
+      r.xs_idx[XS_ONE]   = ar_csr(w.arwr_sel, w.ar_idx[0]);
+      r.xs_wdata[XS_ONE] = w.ar_wdata[0];
+    end
     r.sflag_we    = cmt && w.ins.sf_we;
     r.sflag_wdata = sf_after;
     r.csr_we      = cmt && w.ins.csr_we;
@@ -123,10 +192,10 @@ module od_core_retire
   od_retire_t [NUM_SLOT-1:0] rec;
 
   always_comb begin : p_rec
-    rec[0] =
-        retire_rec(wo_i, o_leave_i, o_commit_i, sf_after_o_i, trap_pc_i, mret_pc_i, next_pc_i[0]);
-    rec[1] =
-        retire_rec(wy_i, y_leave_i, y_commit_i, sf_after_y_i, trap_pc_i, mret_pc_i, next_pc_i[1]);
+    rec[0] = retire_rec(wo_i, o_leave_i, o_commit_i, sf_after_o_i, trap_pc_i, mret_pc_i,
+                        next_pc_i[0], lb_lock_i);
+    rec[1] = retire_rec(wy_i, y_leave_i, y_commit_i, sf_after_y_i, trap_pc_i, mret_pc_i,
+                        next_pc_i[1], lb_lock_i);
     // an MRET with no hardware entry and a spilled one traps (shadow-stack underflow)
     if (mret_ufl_i) begin
       rec[0].trap       = 1'b1;
@@ -287,6 +356,17 @@ module od_core_retire
   a_chain_mret :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ch_set |-> wo_i.ins.mret && !y_leave_i)
   else $error("od_core_retire: tail chain on an instruction other than a lone MRET");
+  // an instruction makes one kind of extension-state write (loop setup, LBCTL or ARWR)
+  a_xs_kind_o :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) o_leave_i |-> $onehot0(
+      {wo_i.ins.lp_valid, wo_i.ins.lbctl_valid, wo_i.arwr_we}
+  ))
+  else $error("od_core_retire: older record with two kinds of extension-state write");
+  a_xs_kind_y :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) y_leave_i |-> $onehot0(
+      {wy_i.ins.lp_valid, wy_i.ins.lbctl_valid, wy_i.arwr_we}
+  ))
+  else $error("od_core_retire: younger record with two kinds of extension-state write");
   a_chain_vector :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ch_set |-> ##[1:32] ch_out)
   else $error("od_core_retire: chained vector not read within 32 cycles");

@@ -68,6 +68,8 @@ module od_core_wb
     input word_t fpr_wdata_i,  // its value
     input logic [4:0] fpr_fflags_i,  // its flags
     input logic [4:0] fflags_i,  // committed fflags
+    // Committed loop-buffer lock mode (od_hwloop), for the LBCTL retire record
+    input logic lb_lock_i,  // odlbctl[0]
     // CSR write and trap interface
     output od_csr_wr_t csr_wr_o,  // committed CSR write
     output od_trap_req_t trap_req_o,  // to od_trap
@@ -185,6 +187,8 @@ module od_core_wb
       w_d[0].ar_we    = lsu_rsp_i.ar_we;
       w_d[0].ar_idx   = lsu_rsp_i.ar_idx;
       w_d[0].ar_wdata = lsu_rsp_i.ar_wdata;
+      w_d[0].arwr_we  = lsu_rsp_i.arwr_we;
+      w_d[0].arwr_sel = lsu_rsp_i.arwr_sel;
     end
     // slot 1: multiplier, MAC (extracts and accumulator reads; flags z and s from the value)
     if ((e2_rec_i[1].unit == UNIT_MUL) && mul_valid_i) begin
@@ -497,6 +501,7 @@ module od_core_wb
       .fpr_wdata_i    (fpr_wdata_i),
       .fpr_fflags_i   (fpr_fflags_i),
       .fflags_i       (fflags_i),
+      .lb_lock_i      (lb_lock_i),
       .retire_o       (retire_o)
   );
 

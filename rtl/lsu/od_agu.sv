@@ -47,6 +47,8 @@ module od_agu
     output logic        [1:0] e2_ar_we_o,     // update of a at commit
     output ar_idx_t     [1:0] e2_ar_idx_o,    // register
     output word_t       [1:0] e2_ar_wdata_o,  // new pointer value
+    output logic              e2_arwr_we_o,   // ARWR of m, b or l at commit (index, value [0])
+    output logic        [1:0] e2_arwr_sel_o,  // its field (ARWR sel encoding)
     // CSR bus
     input  csr_rd_req_t       csr_rd_req_i,   // read in E1
     output csr_rd_rsp_t       csr_rd_rsp_o,   // hit and data
@@ -364,13 +366,16 @@ module od_agu
     end
   end
 
-  // Retire record: pointer (a) updates of the E2 instruction
+  // Retire record: pointer (a) updates of the E2 instruction, and an ARWR of another field
+  // (only write [0] can be one: write [1] is the Y pointer of the dual load)
   always_comb begin
     for (int unsigned i = 0; i < 2; i++) begin
       e2_ar_we_o[i]    = e2_wr_eff[i].valid & (e2_wr_q[i].field == F_A);
       e2_ar_idx_o[i]   = e2_wr_q[i].idx;
       e2_ar_wdata_o[i] = e2_wr_q[i].value;
     end
+    e2_arwr_we_o  = e2_wr_eff[0].valid & (e2_wr_q[0].field != F_A);
+    e2_arwr_sel_o = e2_wr_q[0].field;
   end
 
   // -----------------------------------------------------------------------------------------------

@@ -330,6 +330,8 @@ module od_lsu
   logic       [1:0] e2_ar_we;
   ar_idx_t    [1:0] e2_ar_idx;
   word_t      [1:0] e2_ar_wdata;
+  logic             e2_arwr_we;
+  logic       [1:0] e2_arwr_sel;
 
   od_agu #(
       .Cfg         (Cfg),
@@ -357,6 +359,8 @@ module od_lsu
       .e2_ar_we_o   (e2_ar_we),
       .e2_ar_idx_o  (e2_ar_idx),
       .e2_ar_wdata_o(e2_ar_wdata),
+      .e2_arwr_we_o (e2_arwr_we),
+      .e2_arwr_sel_o(e2_arwr_sel),
       .csr_rd_req_i (csr_rd_req_i),
       .csr_rd_rsp_o (csr_rd_rsp_o),
       .csr_wr_i     (csr_wr_i)
@@ -786,6 +790,8 @@ module od_lsu
     rsp_o.ar_we    = e2_ar_we;
     rsp_o.ar_idx   = e2_ar_idx;
     rsp_o.ar_wdata = e2_ar_wdata;
+    rsp_o.arwr_we  = e2_arwr_we;
+    rsp_o.arwr_sel = e2_arwr_sel;
   end
 
   // -----------------------------------------------------------------------------------------------

@@ -411,6 +411,8 @@ package od_pkg;
     logic [1:0]    ar_we;     // pointer updates this instruction makes at commit
     ar_idx_t [1:0] ar_idx;
     word_t [1:0]   ar_wdata;
+    logic          arwr_we;   // ARWR of m, b or l at commit (register ar_idx[0], ar_wdata[0])
+    logic [1:0]    arwr_sel;  // its field: 1 m, 2 b, 3 l (the ARWR sel encoding)
   } od_lsu_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -482,6 +484,22 @@ package od_pkg;
     logic [31:0]  rdata;  // load data after extension
   } od_retire_mem_t;
 
+  // Extension-state writes (doc/interfaces.rst, Retire interface): DSP-extension registers that
+  // have no record field of their own, written by the instruction itself. xs_idx names the
+  // register by its CSR number (od_isa_pkg::CSR_*), xs_wdata is its value after the write;
+  // entries fill from 0 up. LPSETUP/LPSETUPI of loop i: [0] lp{i}start, [1] lp{i}end,
+  // [2] lp{i}count. ARWR of m, b, l: [0] m/b/l{ar}. LBCTL: [0] odlbctl as the CSR write of the
+  // same effect ([0] lock mode after, [1] unlock all lines, [2] invalidate all lines).
+  localparam int unsigned NUM_XS_WR = 3;  // the most one instruction writes (a loop setup)
+  localparam int unsigned XS_LP_START = 0;  // entries of a loop setup
+  localparam int unsigned XS_LP_END = 1;
+  localparam int unsigned XS_LP_COUNT = 2;
+  localparam int unsigned XS_ONE = 0;  // the entry of ARWR and LBCTL
+  typedef logic [11:0] xs_reg_t;  // one register, by its CSR number
+  typedef logic [NUM_XS_WR-1:0] xs_we_t;  // one enable per entry
+  typedef xs_reg_t [NUM_XS_WR-1:0] xs_idx_t;
+  typedef word_t [NUM_XS_WR-1:0] xs_wdata_t;
+
   typedef struct packed {
     logic                 valid;
     logic [31:0]          pc;
@@ -525,6 +543,10 @@ package od_pkg;
     logic [1:0]           ar_we;
     ar_idx_t [1:0]        ar_idx;
     word_t [1:0]          ar_wdata;
+    // extension-state writes (loop setup, ARWR of m, b, l, LBCTL; see above)
+    xs_we_t               xs_we;
+    xs_idx_t              xs_idx;
+    xs_wdata_t            xs_wdata;
     // branch file static flags (whole set after the write)
     logic                 sflag_we;
     logic [NUM_SFLAG-1:0] sflag_wdata;

@@ -441,3 +441,39 @@ TEST_CASE(agu_predicated_off_access) {
   CHECK(r.pred_off);
   CHECK(!r.trap);
 }
+
+// Extension-state entries of the retire record (doc/interfaces.rst, Retire interface): ARWR of
+// m, b, l names m/b/l{ar} by CSR number, ARWR of a is a pointer write; LBCTL reports odlbctl as
+// the CSR write of the same effect (lock mode after, unlock bit 1, invalidate bit 2).
+TEST_CASE(agu_xs_record) {
+  Rig t;
+  t.m.set_gpr(1, 0x00020010u);
+  t.m.set_gpr(2, 0x00000008u);
+  t.m.set_gpr(3, 0x00020000u);
+  t.m.set_gpr(4, 0x00000018u);
+  t.ops({arwr(3, SEL_A, 1), arwr(3, SEL_M, 2), arwr(5, SEL_B, 3), arwr(7, SEL_L, 4),
+         lbctl(1), lbctl(2), lbctl(3), lbctl(0), lbctl(3), arwr(2, SEL_M, 2, PS(0))});
+  const od_ref::Retire& a = t.step();
+  CHECK_EQ(a.xs_we, 0);
+  CHECK_EQ(a.ar_we, 1);
+  const uint16_t idx[3] = {0x81B, 0x825, 0x82F};
+  const uint32_t val[3] = {0x00000008u, 0x00020000u, 0x00000018u};
+  for (int k = 0; k < 3; ++k) {
+    const od_ref::Retire& w = t.step();
+    CHECK_EQ(w.xs_we, 1);
+    CHECK_EQ(w.xs_idx[0], idx[k]);
+    CHECK_EQ(w.xs_wdata[0], val[k]);
+    CHECK_EQ(w.ar_we, 0);
+  }
+  const uint32_t lb[5] = {1u, 3u, 5u, 0u, 4u};  // on, unlock, inval, off, inval
+  for (int k = 0; k < 5; ++k) {
+    const od_ref::Retire& w = t.step();
+    CHECK_EQ(w.xs_we, 1);
+    CHECK_EQ(w.xs_idx[0], 0x809);
+    CHECK_EQ(w.xs_wdata[0], lb[k]);
+  }
+  const od_ref::Retire& p = t.step();  // f0 is 0: predicated off, no write
+  CHECK(p.pred_off);
+  CHECK_EQ(p.xs_we, 0);
+  CHECK_EQ(t.m.csr(0x81A), 0u);
+}

@@ -446,3 +446,34 @@ TEST_CASE(brf_branches) {
   x.op(brf(0, 8, PD(0, true)));
   CHECK(x.step().trap);
 }
+
+// Extension-state entries of a loop setup: [0] start (pc + 4), [1] end, [2] count, by CSR
+// number, also for count zero (doc/interfaces.rst, Retire interface).
+TEST_CASE(loop_setup_xs_record) {
+  Rig t;
+  t.m.set_gpr(4, 0);
+  t.ops({rv::NOP, lpsetupi(0, 3, 12), rv::addi(1, 1, 1), rv::addi(2, 2, 2), rv::NOP});
+  t.step();
+  const od_ref::Retire& s = t.step();
+  CHECK_EQ(s.xs_we, 7);
+  CHECK_EQ(s.xs_idx[0], 0x802);
+  CHECK_EQ(s.xs_idx[1], 0x803);
+  CHECK_EQ(s.xs_idx[2], 0x804);
+  CHECK_EQ(s.xs_wdata[0], 8u);
+  CHECK_EQ(s.xs_wdata[1], 16u);
+  CHECK_EQ(s.xs_wdata[2], 3u);
+  const od_ref::Retire& b = t.step();  // body instructions write no loop register
+  CHECK_EQ(b.xs_we, 0);
+  Rig u;
+  u.m.set_gpr(4, 0);
+  u.ops({lpsetup(1, 4, 12), rv::NOP, rv::NOP, rv::NOP});
+  const od_ref::Retire& z = u.step();
+  CHECK_EQ(z.xs_we, 7);
+  CHECK_EQ(z.xs_idx[0], 0x805);
+  CHECK_EQ(z.xs_idx[1], 0x806);
+  CHECK_EQ(z.xs_idx[2], 0x807);
+  CHECK_EQ(z.xs_wdata[0], 4u);
+  CHECK_EQ(z.xs_wdata[1], 12u);
+  CHECK_EQ(z.xs_wdata[2], 0u);
+  CHECK_EQ(z.next_pc, 12u);
+}

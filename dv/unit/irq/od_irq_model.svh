@@ -423,10 +423,10 @@ class od_irq_model;
         w            = merge(ctrl_word(k), in.req_wdata, in.req_be);
         en[k]        = w[0];
         edge_trig[k] = w[1];
-        prio[k]      = w[7:4];
+        prio[k]      = 32'(w[7:4]);
         men[k]       = w[8];
         mdown[k]     = w[9];
-        mlim[k]      = w[15:12];
+        mlim[k]      = 32'(w[15:12]);
       end
       if (mint_wr) begin
         mint[k] = merge(32'(mint[k]), in.req_wdata, in.req_be) & 32'hFFFF;
