@@ -5,6 +5,9 @@
 #   make elab   Yosys (read_slang) elaboration of both configurations: no latch except the clock
 #               gate cell, no combinational loop, no undriven or multiply driven net
 #   make ci     lint, test and elab (the command CI runs)
+#   make coverage  line and branch coverage of the RTL and the covergroup bins over the top-level
+#               suite of both configurations (runs the suite), limit 90 %
+#   make formal the SymbiYosys proofs of dv/formal
 #   make synth  synthesis and slow-corner timing of a configuration (syn/syn.mk, not in CI)
 SHELL     := /bin/bash
 ROOT      := $(CURDIR)
@@ -19,7 +22,8 @@ VERIBLE_FORMAT ?= verible-verilog-format
 JOBS      ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint test elab lint-verilator lint-slang lint-format format unit-test clean
+.PHONY: all ci lint test elab lint-verilator lint-slang lint-format format unit-test clean \
+        coverage formal
 
 all: ci
 
@@ -86,6 +90,24 @@ $(BUILD)/unit/%.verdict: FORCE
 FORCE:
 
 include dv/dv.mk
+
+# ------------------------------------------------------------------------------------------------
+# coverage and formal
+# ------------------------------------------------------------------------------------------------
+# The suite's bench carries the line and branch points (dv/dv.mk, DV_CODE_COV), so the results of
+# one suite run serve test and coverage: in one make run (make ci coverage) the suite runs once.
+# Coverage of the passing tests of both configurations, merged with verilator_coverage, after the
+# exclusions of dv/coverage/exclusions.tsv; fails below 90 % of lines or branches and on any
+# covergroup bin never hit or test-plan cover point sampled by no covergroup.
+COV_MIN ?= 90
+coverage: $(DV_RESULTS_npu) $(DV_RESULTS_sensor)
+	$(DV_PYTHON) dv/scripts/cov_code.py --run $(DV_BUILD)/run/npu $(DV_BUILD)/run/sensor \
+	  --merged $(DV_BUILD)/coverage.dat --exclusions dv/coverage/exclusions.tsv \
+	  --testplan doc/testplan.rst --min $(COV_MIN)
+
+# Every proof of dv/formal (SymbiYosys); fails on any FAIL, ERROR, UNKNOWN, time-out or missing tool
+formal:
+	OD_FORMAL_BUILD=$(BUILD)/formal bash dv/formal/run.sh
 
 # Synthesis and layout (make synth, make synth-unit, make pnr): not part of CI; doc/timing.rst
 include syn/syn.mk

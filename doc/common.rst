@@ -475,12 +475,13 @@ simulation found no wrong tiling, address or data slice or write enable in the w
 the macro lists of ``syn/sensor/macros.mk`` and ``syn/npu/macros.mk`` described with the wrong
 shapes and, for the sensor hub, the wrong counts (now listed and checked as above).
 
-Formal (``dv/formal/common/run.sh``, SymbiYosys, ``abc pdr``, unbounded proofs): ``od_fifo`` for
+Formal (``make formal``, SymbiYosys, ``abc pdr``, unbounded proofs): ``od_fifo`` for
 Depth 1 to 5 in both modes (no overflow or underflow, count equal to a reference count, a tracked
 word leaves in order with its value, fall-through word equals the input, output held until taken)
 and both arbiters for N from 1 to 8 (one-hot grant, grant implies request, work conservation,
 index, fixed priority, and for round robin at most N-1 accepted grants to others while a request
-waits). The property modules hold each property once as an expression and assert it as an
+waits). ``od_rst_sync`` and ``od_cdc_handshake`` are proved too (doc/verification.rst, Formal).
+The property modules hold each property once as an expression and assert it as an
 immediate assertion under ``FORMAL`` and as concurrent SVA otherwise.
 
 Not verified here: the behaviour of the real macros where the views leave it open (the

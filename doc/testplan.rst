@@ -1032,3 +1032,63 @@ is accepted; the bus-error interrupt itself (polled only; the interrupt tests ta
 waiting on a read credit held by fetch (observed only as the upper limit); hardware loops with
 interrupts in the body or with the loop buffer locked; faulting AGU accesses (no pointer
 update) and dual-load exceptions; bit-reversed PREI.
+
+Code coverage
+-------------
+
+Tests written from the specification for logic the rest of the suite leaves unexercised, found
+with ``make coverage`` (doc/verification.rst, Code coverage). Expected values: the reference
+model (every retired instruction) and the programs' checks of values taken from the pages cited.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - checks
+   * - instruction fetch from X DTCM, Y DTCM (first and last word) and the core-local region,
+       by JALR and C.JALR, 4- and 2-byte aligned targets (doc/isa.rst: fetch from the DTCMs or
+       the core-local region raises instruction access fault)
+     - cov_ifetch_region
+     - N S
+     - cause 1, mtval and mepc equal to the target, the link register written, execution goes on
+       after the handler returns to it
+   * - writes of the machine counters: minstret and minstreth (exact: the next instruction reads
+       the written half, the carry into the high half), mcycle, mcycleh and mhpmcounter3, 5, 9
+       with their high halves, counters held by mcountinhibit (doc/registers.rst)
+     - cov_counter_write
+     - N S
+     - minstret against the model; mcycle and event counters within 64 of the written value,
+       high halves equal to the written value, inhibited counters unchanged
+   * - a BTB entry left stale by changed code: an always-taken branch trained into the BTB, then
+       overwritten with an ADDI by a data store to the ITCM and FENCE.I (doc/fetch.rst,
+       Prediction update: a predicted transfer that resolves as no control flow invalidates the
+       entry), and written back
+     - cov_btb_stale
+     - N S
+     - the function's sums before the patch (branch taken), twice after it (all three ADDIs
+       run) and after the branch is restored; every instruction against the model
+
+Cover-point status
+------------------
+
+The cover points of this plan are the bins of the covergroups of ``od_coverage`` and
+``od_irq_coverage``; ``make coverage`` fails when one is never hit over the suite of both
+configurations or when this page names a cover point that no covergroup samples. Every cover
+point named above is sampled by a covergroup.
+
+Status after one suite run of both configurations on this tree (``dv/scripts/cov_code.py``
+with the arguments of ``make coverage``, 224 passing runs): every bin hit, 331 of 331, with one
+bin excluded in ``dv/coverage/exclusions.tsv``: ``cg_class.cp_class_slot.div_slot1``, which no
+legal program reaches (DIV and REM are ``no_pair``, doc/core.rst, Issue: a divide always issues
+alone). Per covergroup: ``cg_class`` 42 of 43 bins (the excluded one), ``cg_pair`` 23,
+``cg_hazard`` 23, ``cg_amode`` 13, ``cg_update`` 5, ``cg_pred`` 22, ``cg_branch`` 10,
+``cg_trap`` 9, ``cg_fp`` 35, ``cg_fp_hazard`` 14, ``cg_irq_entry`` 20, ``cg_irq_pair`` 105,
+``cg_irq_event`` 6, ``cg_irq_ctx`` 4, each counted over its coverpoints and crosses. Cover
+points of the units without a top-level agent (debug: halt, step, breakpoints, watchpoints)
+are not yet sampled by any covergroup; they are added with the APB agent.
+
+The three code-coverage tests above pass in both configurations (``cov_btb_stale`` also
+invalidated the BTB entry: the only run of the suite that reaches that branch of ``od_btb``).

@@ -36,8 +36,12 @@ folder                 content
                        ``cases/``
 ``dv/gen``             ``od_gen.py``, the constrained-random instruction-stream generator
 ``dv/scripts``         suite rules from the test list, test runner, summary, QEMU comparison,
-                       coverage report
+                       covergroup report (``cov_report.py``), code-coverage verdict
+                       (``cov_code.py``)
 ``dv/ref``             the reference model (its own document)
+``dv/coverage``        ``exclusions.tsv``, the code-coverage exclusions with their reasons
+``dv/formal``          ``run.sh`` (every proof); per unit the SymbiYosys files, property
+                       modules, formal harnesses and bind files (``common``, ``biu``)
 =====================  =========================================================================
 
 Environment architecture
@@ -191,6 +195,192 @@ each dynamic condition, true/false), control transfers (kind, taken, direction) 
 causes. Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
 ``get_coverage()`` returns 0, so the test prints its own bin counts and
 ``dv/scripts/cov_report.py`` adds up the coverage files of a run.
+
+Code coverage
+~~~~~~~~~~~~~
+
+``make coverage`` measures line and branch coverage of the RTL (``rtl/`` files only) and checks
+the covergroup bins, over the top-level suite of both configurations, and fails below 90 % of
+lines or of branches, on a covergroup bin never hit, or on a cover point that doc/testplan.rst
+names and no covergroup samples. ``dv/scripts/cov_code.py`` takes the coverage file of every
+passing test of ``build/dv/run/npu`` and ``build/dv/run/sensor``, merges them with
+``verilator_coverage --write`` into ``build/dv/coverage.dat``, applies
+``dv/coverage/exclusions.tsv`` and prints per file and in total the lines and branches hit, the
+excluded counts, and (``--holes``) the lines and branches never hit. ``verilator_coverage
+--annotate DIR build/dv/coverage.dat`` writes annotated sources for reading the holes.
+
+What is counted: Verilator's line points (``--coverage-line``: each block of procedural
+statements and each case item is one point, attributed to its source lines; continuous
+assignments have no points) and branch points (each leg of an ``if`` and of a ``?:`` in
+procedural code). A line is hit when a point that holds it counted in any instance of either
+configuration; a branch is hit when its leg counted in any instance. Toggle coverage is not
+collected (not measured; it was not needed for the figure and would add a point per bit).
+
+One build serves test and coverage. The suite's bench carries the line and branch points
+(``DV_CODE_COV=1``, the default in dv/dv.mk; ``DV_CODE_COV=0`` builds without), so the results of
+``make test`` are the coverage data and ``make ci coverage`` runs the suite once (the coverage
+target depends on the suite's result files, so run alone it runs the suite). Measured on eight
+tests of the npu-control suite (rv32i_alu, loop_fir, rand_alu_dense_1, dsp_mac,
+axi_slave_traffic, f_arith_cmp, irq_basic, rand_dsp_mix_1), run one after the other on the same
+machine: 16.2 s of processor time without the points, 25.8 s with them (+60 %). Test and
+coverage from one instrumented run cost 1.6 plain runs; a plain run plus a separate instrumented
+one would cost 2.6 and a second bench build per configuration, so the one bench carries the
+points. A whole suite run took 7.2 minutes (npu-control) and 8.4 minutes (sensor-hub) of wall
+time at two tests at a time on the shared machine (load average 20 to 30); the merge and report
+take 8 s. ``make -j2 coverage`` from the built benches (suite of both configurations, merge,
+report) took 10.1 minutes and passed. The coverage target does not judge the tests themselves
+(``make test`` does); failing runs only drop out of the figures.
+
+Exclusions (FILE, WHERE, REASON; WHERE is a line, a range, a regular expression on the line's
+text, ``ifndef:MACRO`` or ``function:NAME``), by class:
+
+* assertion and simulation-only code under ``ifndef SYNTHESIS`` (concurrent assertions, their
+  helper counters, the RAM wrappers' backdoor functions);
+* constant functions evaluated only at elaboration (multiplier and FMA reduction-tree shapes,
+  sign-extension constants, the RAM wrapper's macro choice): Verilator instruments their bodies,
+  which never run in simulation;
+* blocks that end in ``return`` (case items of small functions, two ``if`` legs): Verilator
+  5.052 places their counter after the return, so it reads 0 however often they run (measured:
+  ``od_biu_wr`` ``be_size`` entered 1,112,284 times in the npu-control suite with every item at
+  0; in ``od_mac_e1`` the block around the Q15 -1 x -1 test counted 133,265 and its else leg
+  133,236, so the if leg ran 29 times and reads 0). These lines are not measurable with this
+  tool; the suite checks their results;
+* defaults of fully enumerated selectors (X safety), and the fetch region code 5 to 7, which the
+  region decode never produces;
+* configuration constants: the loop buffer's one-set and one-way legs (both shipped
+  configurations have sets and ways);
+* the reset synchronizer's scan bypass (``test_mode_i`` is held low; the bypass is proved and
+  unit-tested) and three flops whose ``if`` repeats their clock gate's enable (the gated clock
+  has no edge with the enable low outside scan);
+* one covergroup bin, ``cg_class.cp_class_slot.div_slot1``: DIV and REM are ``no_pair``
+  (doc/core.rst, Issue), so a divide never issues in slot 1 of a pair.
+
+Figures (``dv/scripts/cov_code.py`` with the arguments of ``make coverage``, on the results of
+one suite run of both configurations on this tree, 2026-12-19, with every bound checker of
+``dv/formal`` in the bench: 224 passed, the four known failures of
+``dv/tests/known_failures.list`` failed as listed and are not counted):
+
+=====================  ======================  ======================  ==========================
+runs                   lines                   branches                excluded (lines, branches)
+=====================  ======================  ======================  ==========================
+npu-control (115)      3465 / 3479 (99.6 %)    1269 / 1276 (99.5 %)    220, 76
+sensor-hub (109)       3465 / 3479 (99.6 %)    1269 / 1276 (99.5 %)    220, 76
+both (224)             3467 / 3479 (99.7 %)    1271 / 1276 (99.6 %)    220, 76
+both, no exclusions    3583 / 3699 (96.9 %)    1329 / 1352 (98.3 %)    0, 0
+=====================  ======================  ======================  ==========================
+
+Of the exclusions, the ``ifndef SYNTHESIS`` code is 115 lines and 44 branches. Covergroups: 331
+of 331 bins hit (one excluded, above); every cover point that doc/testplan.rst names is sampled.
+The tests ``cov_ifetch_region``, ``cov_counter_write`` and ``cov_btb_stale`` (doc/testplan.rst,
+Code coverage) closed the holes of the first measurement: fetch from the DTCMs and the
+core-local region, CSR writes of the counters, and the BTB invalidation of a stale entry.
+
+Not hit (12 lines, 5 branches), not excluded: the debug requester of the TCM arbiter (forced and
+normal debug slots, the debug contest and its wait counter, ``od_tcm_arb``) and the loop
+buffer's debug read port, whose requests are tied off until the debug unit is instantiated at
+the top; and three branches of ``od_lsu`` that need E2 held in the cycle an AXI load's data
+arrives (``ax_rsp`` without an E2 advance, ``data_now`` with E2 held), which no test reaches:
+the only E2 hold other than the load's own wait is WFI's, and WFI is serializing.
+
+The unit benches are not merged into these figures: their run scripts build without coverage
+points. The debug unit, built by hand from ``dv/unit/debug`` with ``--coverage-line`` (npu-control
+configuration, its ten tests, this tree's ``rtl/debug``), reached 409 / 413 lines (99.0 %) and
+163 / 170 branches (95.9 %) of ``rtl/debug`` and the common cells it uses, after the same
+exclusions; at the top level its lines count once the unit is instantiated there.
+
+Formal
+------
+
+``make formal`` runs ``dv/formal/run.sh``: every task of every ``dv/formal/*/*.sby`` file as its
+own SymbiYosys run in prove mode (four at a time, ``OD_FORMAL_JOBS``), work folders under
+``build/formal``. It prints one line per task and ``N passed, N failed``, and fails on any task
+that ends in FAIL, ERROR or UNKNOWN, that runs past ``OD_FORMAL_TIMEOUT`` (600 s), or when sby,
+yosys or yosys-abc is missing. The proofs are unbounded: ``abc pdr`` (property-directed
+reachability) for most tasks, k-induction (``smtbmc yices``, depth 3 or 4) for the write
+side's tracked store, whose checker carries the pointer, valid-bit and channel-stage invariants
+that make it inductive, and for the interrupt arbitration tree, whose stage-A property makes the
+candidate's inductive. Plain k-induction fails on the other BIU properties (the channel FIFOs'
+pointer state is not inductive without invariants of od_fifo's internals), so those stay on PDR.
+
+Each block has one property module (``dv/formal/<unit>/NAME_props.sv``) that computes every
+property once as an expression; under ``FORMAL`` it asserts them as immediate assertions (the
+form Yosys takes) and turns the environment rules into assumptions, otherwise it asserts the same
+expressions, environment rules included, as concurrent SVA for Verilator. A harness
+(``NAME_formal_top.sv``) leaves every input free; the BIU and interrupt-tree checkers are bound
+into the RTL (``NAME_bind.sv``), because they also read internal state (credit counters, the
+write table, the channel FIFOs' counts, the tree's stage-A register) and the RTL is not edited
+for them.
+
+================  =================================================================  ==========
+block             properties                                                         tasks
+================  =================================================================  ==========
+od_fifo           no overflow or underflow, count equals a reference count, a        Depth 1-5,
+                  tracked word leaves in order with its value, fall-through word     both modes
+                  equals the input, output held until taken                          (8)
+od_arb_rr,        one-hot grant, grant implies request, work conservation, index,    N 1-8 (10)
+od_arb_fixed      fixed priority; round robin: at most N-1 grants to others while a
+                  request waits
+od_biu_rd         credits in range and equal to AR-stage plus AXI-outstanding        outstanding
+                  reads; at most ``axim_rd_outstanding`` reads outstanding on AXI;   1, 2, 4, 8
+                  at most two in the AR stage; accept only with a credit; one load   (4)
+                  in flight, a load response only for it; load and fetch grants
+                  exclusive; AR held unchanged until taken, with a read ID;
+                  ``r_ready`` set. Assumed: R only for an outstanding read of its
+                  ID, with ``last``
+od_biu_wr         credits in range and equal to the granted, unanswered stores;      chan: 1, 2,
+(chan, track)     write table valid bits exactly head to tail, tail = head + count;  4; track:
+                  at most ``axim_wr_outstanding`` writes outstanding on AW and on    1, 2, 4, 8
+                  W; channel stages equal the FIFO counts, at most two; accept       (7)
+                  only with a credit; AW and W held unchanged until taken;
+                  ``wr_idle_o`` exactly with nothing in flight; for a store the
+                  solver picks: it sits in its table entry, a load reading one of
+                  its bytes sees ``ld_overlap_o``, and its B reports its byte
+                  address in ``wr_err_addr_o`` with ``wr_err_o`` exactly for an
+                  error response. Assumed: B only after both AW and W of a write,
+                  with the store ID; legal byte enables
+od_irq_arb_tree   stage-A register equal to the group winners of a plain search      sensor-hub,
+                  (highest priority, lowest ID); two cycles out of reset the         npu-control
+                  candidate (valid, ID, priority) equal to the two-step model of     (2)
+                  doc/irq.rst (Pipeline): the best, by the state of the previous
+                  cycle, of the group winners that still request and are not
+                  dropped; candidate ID below the number of sources
+od_rst_sync       ``rst_no`` low whenever ``rst_ni`` is low (no clock needed),       Stages
+                  release on exactly the Stages-th edge, bypass in test mode         2, 3, 4 (3)
+                  (``multiclock on``: the asynchronous clear between edges)
+od_cdc_handshake  two free clocks (``multiclock on``, every phase and ratio): a      SyncStages
+                  word presented only while one is in flight (no loss, no            2, 3 (2)
+                  duplicate) with the value sent; source ready only with nothing
+                  in flight; the crossing word held from the source handshake
+                  until the source is ready again (what the max-delay constraint
+                  relies on); ``dst_valid_o`` within SyncStages destination edges
+                  and ``src_ready_o`` within SyncStages source edges. Assumed: one
+                  reset for both domains, as the module requires
+================  =================================================================  ==========
+
+Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
+``dv/unit/common``; the BIU, interrupt-tree, ``od_rst_sync`` and ``od_cdc_handshake`` checkers are
+bound into the top-level bench (``dv/dv.mk`` compiles every ``dv/formal/*/NAME_bind.sv`` with its
+``NAME_props.sv``), so they run in every top-level test, with the bench's AXI memory checked
+against the environment rules the proofs assume. ``od_cdc_handshake`` has no instance at the top
+level until the debug unit is instantiated there; its concurrent form then runs with it. The AXI
+slave's request queues (``rtl/tcm``) are not proved: its RTL was being changed while these
+proofs were written; its unit bench checks it against a model.
+
+Run (``make formal``, 2026-12-19, 8 cores shared with other builds and two bench builds of this
+checkout, load average about 27): 36 tasks, 36 passed, 137 s of wall time at four at a time;
+the longest tasks are ``od_irq_arb_tree_npu`` (59 s), ``od_biu_wr_chan_out4`` (34 s) and
+``od_biu_wr_chan_out2`` (30 s). The same proofs without the interrupt tree took 46 s at load
+average 21, and ``od_irq_arb_tree_npu`` alone 19 s. ``od_biu_wr_chan_out8`` is left out: PDR
+took over two minutes on it. Each new proof was also checked
+against planted faults in a copy of the RTL: the reset synchronizer's output taken one stage
+early (``f_release`` fails), the crossing's source ready forced high (``f_src_ready``), the write
+error address taken from the table's tail (``f_err_report``, UNKNOWN by induction, a failure for
+``make formal``) and the overlap lookup skipping entry 0 (``f_overlap``); the latency bounds of
+``od_cdc_handshake`` fail when tightened by one edge. The bound concurrent forms were checked the
+same way: with the error-address fault in a copy of ``od_biu_wr``, the sensor-hub bench fails
+``ind_biu`` and ``ind_biu_slow`` on ``a_err_report`` (reported address 0x80001014, expected
+0x80001016); with the RTL as it is, the whole suite of both configurations passes with every
+bound checker in place (Code coverage, figures).
 
 AXI agents
 ----------
@@ -424,6 +614,9 @@ target                 action
 ``dv-qemu-ref``        the same for the model alone (needs no design)
 ``dv-ref-run``         every program on the model alone, which must reach its pass
 ``dv-cov``             covergroup bins hit over the coverage files of the last suite run
+``coverage``           code coverage of the RTL and the covergroup verdict over the suite of
+                       both configurations (runs the suite; Code coverage above)
+``formal``             every SymbiYosys proof of ``dv/formal`` (Formal above)
 ``dv-irq-latency``     the ``IRQWORST`` line (worst entry, interrupt return, tail chain) of
                        every interrupt test's log of the last suite run; fails when a log has
                        none

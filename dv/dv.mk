@@ -67,6 +67,10 @@ DV_VFLAGS := --binary --timing --assert --coverage-user --x-assign unique --x-in
              -CFLAGS -I$(abspath $(DV_DIR)/ref)
 # The model-only bench has no covergroups (and writes no coverage file)
 DV_VFLAGS_REF := $(filter-out --coverage-user,$(DV_VFLAGS))
+# Code coverage of the design (make coverage): line and branch points in the suite's bench.
+# DV_CODE_COV=0 builds the bench without them.
+DV_CODE_COV   ?= 1
+DV_VFLAGS     += $(if $(filter 1,$(DV_CODE_COV)),--coverage-line)
 DV_VDEFS_npu    :=
 DV_VDEFS_sensor := +define+OD_CFG_SENSOR
 # Interrupt probes of the test bench (dv/tb/od_tb_irq_probe.svh): compiled when the top level
@@ -151,6 +155,11 @@ dv-sw: $(DV_SW_ALL)
 DV_TB_FILES := $(shell sed -e 's,//.*,,' $(DV_DIR)/tb/tb.f 2>/dev/null)
 DV_TB_SRCS  := $(DV_TB_FILES) $(wildcard $(DV_DIR)/env/*.svh) $(wildcard $(DV_DIR)/tests/*.svh) \
                $(wildcard $(DV_DIR)/tb/*.svh) $(DV_DIR)/unit/irq/od_irq_model.svh
+# Property checkers of the formal proofs, bound into the design (dv/formal/*/NAME_bind.sv with
+# NAME_props.sv): the proved properties also run as concurrent assertions in every test
+DV_BIND_FILES := $(foreach b,$(sort $(wildcard $(DV_DIR)/formal/*/od_*_bind.sv)),\
+                   $(b:_bind.sv=_props.sv) $(b))
+DV_TB_SRCS    += $(DV_BIND_FILES)
 # The design: RTL_FILES when the top Makefile gives them, else the file lists
 DV_RTL_ARGS := $(if $(strip $(RTL_FILES)),$(RTL_FILES),$(foreach f,$(DV_RTL_F),-f $(f)))
 DV_RTL_SRCS := $(RTL_FILES) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f)
@@ -161,7 +170,7 @@ $(DV_BUILD)/sim_%/simv: $(DV_TB_SRCS) $(DV_REF_DEPS) $(DV_RTL_SRCS) $(DV_RTL_F)
 	@mkdir -p $(@D)
 	$(DV_VERILATOR) $(DV_VFLAGS) $(DV_VDEFS_$*) $(DV_VDEFS_IRQ) --top-module tb_top -Mdir $(@D) \
 	  -o simv \
-	  $(DV_RTL_ARGS) $(DV_REF_FILES) $(DV_TB_FILES) \
+	  $(DV_RTL_ARGS) $(DV_BIND_FILES) $(DV_REF_FILES) $(DV_TB_FILES) \
 	  > $(@D)/verilate.log 2>&1 || { tail -40 $(@D)/verilate.log; exit 1; }
 
 $(DV_BUILD)/ref_%/simv: $(DV_DIR)/tb/tb_ref_only.sv $(DV_DIR)/tb/od_tb_cfg_pkg.sv \
@@ -202,7 +211,7 @@ $(DV_BUILD)/macro_%/simv: $(DV_TB_SRCS) $(DV_REF_DEPS) $(DV_RTL_SRCS) $(DV_RTL_F
 	@mkdir -p $(@D)
 	$(DV_VERILATOR) $(DV_VFLAGS) $(DV_VDEFS_$*) $(DV_VDEFS_IRQ) +define+OD_ASAP7_MACROS \
 	  --top-module tb_top -Mdir $(@D) -o simv \
-	  $(DV_RTL_ARGS) $(DV_MACRO_FILES) $(DV_REF_FILES) $(DV_TB_FILES) \
+	  $(DV_RTL_ARGS) $(DV_MACRO_FILES) $(DV_BIND_FILES) $(DV_REF_FILES) $(DV_TB_FILES) \
 	  > $(@D)/verilate.log 2>&1 || { tail -40 $(@D)/verilate.log; exit 1; }
 
 $(DV_BUILD)/macro_tests.mk: $(DV_BUILD)/tests.mk
