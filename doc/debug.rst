@@ -136,7 +136,8 @@ offset             name        access       content
                                             in reset now); synchronized from the core domain
 ``0x0008``         CMD         W, core      [0] HALT, [1] RESUME, [2] STEP, [3] CLR_RESET; at
                                             most one of [2:0] per write (else ERR_ILLEGAL)
-``0x000C``         CTRL        RW, core     [0] HALT_ON_RESET
+``0x000C``         CTRL        RW, core     [0] HALT_ON_RESET, [1] EBREAK_HALT (an EBREAK
+                                            halts instead of trapping)
 ``0x0010``         CAUSE       R, core      [2:0] cause of the last halt (below), [9:8] index
                                             of the breakpoint or watchpoint
 ``0x0014``         ERR         R, W clears  [2:0] code of the last failed access (below); a
@@ -168,7 +169,7 @@ Reset values: every register 0 except ``MEM_CTRL`` (0x2) and ``STATUS.CORE_RESET
 core was in reset after the debug side left reset, which is the case at power-on).
 
 Halt causes (``CAUSE[2:0]``, ``od_dbg_cause_e``): 0 none since reset, 1 HALT command, 2 step, 3
-breakpoint, 4 watchpoint, 5 halt on reset. The cause is recorded when the halt is requested;
+breakpoint, 4 watchpoint, 5 halt on reset, 6 EBREAK (``CTRL.EBREAK_HALT``). The cause is recorded when the halt is requested;
 when several requests start the same halt, the priority is watchpoint, breakpoint, step, HALT
 command, reset.
 
@@ -259,6 +260,15 @@ leaves W: it commits, or it traps, and then DPC is the trap entry. A step of the
 instruction of a hardware-loop body commits it, which decrements the count once, and DPC is the
 loop start when the back edge was taken (the instruction's next PC), the sequential PC on the
 last iteration. Interrupts are masked during a step.
+
+EBREAK. With ``CTRL.EBREAK_HALT`` set, an EBREAK or C.EBREAK that reaches W in any privilege
+mode does not take the breakpoint exception: it does not commit, every younger instruction is
+killed, fetch is held, and ``od_dbg_run`` requests the halt (cause EBREAK); the core halts when
+the pipeline is empty with DPC at the EBREAK itself, so that a debugger that planted it restores
+the original instruction and resumes there. No CSR changes (``mepc``, ``mcause``, ``mtval`` keep
+their values). An EBREAK in the shadow of an older trap or mispredict does not halt. Without
+``EBREAK_HALT`` an EBREAK traps as the trap page describes. During a step, an EBREAK with
+``EBREAK_HALT`` set halts with cause EBREAK and DPC at it (the step retires nothing).
 
 Halt on reset. With ``CTRL.HALT_ON_RESET`` set, ``od_dbg_run`` requests a halt in the first
 cycle after a reset; the core halts before its first instruction issues, DPC is the boot

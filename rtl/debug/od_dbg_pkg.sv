@@ -59,6 +59,7 @@ package od_dbg_pkg;
 
   // REG_CTRL bits
   localparam int unsigned CTRL_HALT_ON_RESET = 0;
+  localparam int unsigned CTRL_EBREAK_HALT = 1;
 
   // REG_MEM_CTRL fields: [1:0] size (log2 bytes: 0, 1, 2), [4] auto-increment
   localparam int unsigned MEMC_AUTOINC = 4;
@@ -79,7 +80,8 @@ package od_dbg_pkg;
     CAUSE_STEP  = 3'd2,  // single step completed
     CAUSE_BP    = 3'd3,  // instruction breakpoint
     CAUSE_WP    = 3'd4,  // data watchpoint (after the access)
-    CAUSE_RESET = 3'd5   // halt on reset
+    CAUSE_RESET = 3'd5,  // halt on reset
+    CAUSE_EBRK  = 3'd6   // EBREAK with CTRL.EBREAK_HALT
   } od_dbg_cause_e;
 
   localparam int unsigned CAUSE_IDX_LSB = 8;
