@@ -69,18 +69,28 @@ other write (core sub-word stores drained from the store buffer, AXI beats with 
 debug byte writes) is a read-modify-write in the bank controller:
 
 * grant cycle ``t``: the RAM reads the word;
-* cycle ``t+1`` (merge): the bank merges the enabled bytes into the RAM output. If no read is
-  presented to the bank in this cycle, the merged word is written now and the bank is free again
-  at ``t+2``;
-* otherwise the merged word is kept in the bank (hold) and written in the first later cycle in
-  which no read is presented.
+* cycle ``t+1`` (merge): the bank merges the enabled bytes into that word. If no request is
+  presented to the bank in this cycle, the merged word is written now;
+* otherwise the merged word goes into the bank's write-back buffer (``HoldN`` = 2 words), from
+  which a word is written back in each later cycle that has no request and no merge.
 
-While the bank holds an unwritten merged word its ``busy_o`` is set (registered: high from
-``t+1`` up to and including the write cycle). The arbiter grants only core-class reads (core port,
-fetch) to a busy bank; every other requester waits. A read of the same word issued while the
-bank is busy returns the merged word (bypass), so a partial write is visible to every read
-granted after it, exactly like a full write. A partial write therefore takes at least two bank
-cycles; it never delays a core-class read.
+A buffered word is never out of sight: a read of it returns the buffered word (bypass), a
+partial write of it merges into the buffered word (and updates it in place), and a full write
+of it replaces it (the buffered word is dropped). So a partial write is visible to every read
+granted after it, exactly like a full write, and the buffer holds each word at most once.
+``busy_o`` (registered) is set while a merged word is not yet in the RAM (a merge in progress or
+a buffered word). While it is set the arbiter grants no drain, slave or debug request outside
+forced cycles, so that the bank's first cycle without a core-class read writes a word back: the
+buffer is drained before new work is taken. In a forced cycle the arbiter may give a busy bank
+one more partial write, its second held word; it then keeps ``fill_q[b]`` (reset 0) until the
+bank has had a cycle without any request (which writes one word back), and while ``busy`` and
+``fill_q`` are both set (*full*) it gives the bank no partial write. So the bank never holds
+more than ``HoldN`` = 2 merged words. A partial write therefore takes two bank cycles, the
+second of which may come later; it never delays a core-class read.
+
+Reset clears the merge and the buffer: merged words not yet written to the RAM when reset comes
+are lost (a word of a partial write that was granted but not yet written may keep its old value;
+the RAM itself is not reset).
 
 SECDED preparation: the RAM word is ``DataW + CheckW`` bits (``od_tcm_pkg``: 32 + 7 = 39 bits for
 a DTCM word, 64 + 8 = 72 bits for an ITCM line; the 39-bit width matches the ASAP7 2048x39
@@ -137,21 +147,34 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
 8. ``S*``: AXI slave.
 9. ``G*``: debug.
 
-* Forced winner: a candidate is *eligible* for the forced cycle when the bank is not busy, or when
-  every candidate of the bank is a read (a busy bank serves reads, with the bypass of its held
-  word, but must write the held word before it can take a write). Of the eligible candidates the
-  slave wins, unless both are eligible and ``gprio_q[b]`` is set, then debug.
-* Starving winner: a candidate whose wait counter has reached the limit; of two, the slave unless
-  ``gprio_q[b]``.
+* Order: the *first* candidate of the bank is the one that has waited longer (``wait_q[b]``
+  against ``dwait_q``); when both have waited equally, the slave unless ``gprio_q[b]``. The other
+  one, if it requests, is the *second*.
+* Forced winner: the first candidate, unless the bank is full and the first candidate is a
+  partial write: then no candidate is granted and the bank writes a buffered word back in the
+  forced cycle (rule 4; the core, fetch and drain are refused too). A busy bank that is not full
+  serves any first candidate, a full one its read or full write.
+* Starving winner: a candidate whose wait counter has reached the limit; of two, the first.
 * ``gprio_q[b]`` (reset 0): set at the end of a cycle in which both candidates of ``b`` request
-  and the slave is granted, cleared when both request and debug is granted; so a contest of the
-  two alternates.
-* Partial-write rule: a candidate is *near* when it requests, ``L != 0`` and either its wait
-  counter is at least ``L - 1`` or it was refused in a forced cycle (``lost``, below). A partial
-  write (not every byte enable set) of the drain is not granted (``D*`` is 0) while a candidate of
-  its bank is near; a partial write of the slave is held back while debug at that bank is near,
-  and one of debug while the slave of the bank is near. Full writes and reads are never held
-  back. The forced and starving winners are exempt.
+  and the slave is granted, cleared when both request and debug is granted; so ties alternate.
+* Need: the number of bank cycles that forced slots must give bank ``b`` up to and including a
+  candidate's grant, if the core took every other cycle:
+
+  - first candidate: ``1 + (full && it is a partial write)`` (its grant, after a write-back);
+  - second candidate: the first one's need, plus 1 (its grant), plus 1 when it is a partial
+    write and the bank is full at its turn (full already, or busy and filled by the first one's
+    partial write).
+
+  The need is 1 to 4 (``NeedMax`` = 4: a write-back, the first candidate's partial write, a
+  write-back, the second candidate's partial write).
+* Urgent: a candidate with ``wait + need >= L`` (``L != 0``); *near*: ``wait + need + 1 >= L``.
+* Partial-write rule: a partial write that another requester starts at the bank may make the
+  bank busy and add one to a partial-write candidate's need, so it is held back while a
+  candidate could become late by it: the drain's partial write (``D*`` is 0) while a candidate
+  of the bank is near; the second candidate's partial write while the first is near. The first
+  candidate's own partial write only replaces a part of the second one's need and is never held
+  back. Full writes and reads are never held back; the forced
+  and starving winners are exempt.
 
 ``drain_gnt_o``, ``slv_gnt_o[b]`` and ``dbg_gnt_o`` are set when their request was selected at
 its bank. A core request on a DTCM is never refused: the load-store unit presents it only when
@@ -171,64 +194,77 @@ limit ``L``. ``L = 0`` disables forcing, the starving priority and the partial-w
 * Per bank, ``wait_q[b]`` (reset 0): the cycles the slave request of bank ``b`` has waited; and
   ``dwait_q`` (reset 0) for the debug request. Next value: 0 when there is no request or it is
   granted; otherwise ``min(wait + 1, L)``.
-* ``lost``: ``slost_q[b]`` and ``dlost_q`` (reset 0): the request was refused in a forced cycle;
-  set at the end of a forced cycle that does not grant the request, kept until the request is
-  granted.
-* ``starve_o`` (combinational): ``L != 0`` and some slave or debug request is not granted this
-  cycle and its ``wait + 1 >= L`` (this is at least its ``L``-th lost cycle).
+* ``starve_o`` (combinational): some urgent candidate is not granted this cycle.
 * ``force_i``: the OR of ``starve_o`` of all three arbiters, formed in ``od_dsp_top`` (a unit
-  testbench of one arbiter connects ``force_i = starve_o``).
-* ``gap_q`` (8 bits, reset 255): cycles since the last forced cycle, saturating at 255. Next
-  value: 0 when ``force_q``, else ``min(gap_q + 1, 255)``.
-* ``force_q`` (reset 0), decided one cycle ahead: next value
-  ``force_i && !force_q && L != 0 && gap_q + 1 >= L``.
+  testbench of one arbiter connects ``force_i`` = ``starve_o`` OR a stand-in for the other two).
+* ``force_q`` (reset 0), decided one cycle ahead: next value ``force_i && L != 0``. Forced cycles
+  therefore follow one another while a candidate anywhere is urgent and not yet granted (a
+  *burst*); all three arbiters see the same ``force_i`` and hold the same ``force_q``.
 
-Core side: forced cycles are at least ``L + 1`` cycles apart in all three arbiters alike (they
-share ``force_i``; ``force_q`` and ``gap_q`` evolve identically), and only a forced cycle refuses
-a core-class port for the sake of another requester (``core_gnt_o`` and the fetch grant are 0;
-the load-store unit holds its E1 load, seen by ``od_core`` as the registered ``e1_hold``). So the
-core loses at most one cycle in ``L + 1`` (one in eleven with ``L`` = 10), whatever the slave and
-debug do.
+In a forced cycle ``core_gnt_o`` and the fetch grant are 0 (the load-store unit holds its E1
+load, seen by ``od_core`` as the registered ``e1_hold``), and every bank gives the cycle to its
+forced winner or to the write-back of a buffered word.
 
-Requester side. A forced cycle gives every bank one cycle for its candidates: every bank with an
-eligible candidate serves its forced winner, ahead of the drain even when the buffer is full. A
-slave or debug request that the core or the drain keeps from its bank is refused at most ``L``
-times, raises ``starve_o`` in its ``L``-th cycle, and the next cycle is forced (any forced cycle
-during the wait serves it as well). Hence, for every requester other than the core, reads, full
-writes and partial writes alike:
+Requester side. Every forced cycle gives bank ``b`` one bank cycle, which it uses for the first
+candidate's grant or for the write-back that stands before it; either way the need
+of every candidate of the bank falls by one. So in a burst ``wait + need`` of a waiting candidate
+stays constant, outside a burst it grows by at most one per cycle (by exactly one when the core
+takes the bank), and the partial-write rule keeps another requester's partial write from adding
+to it once the candidate is near. A request presented in cycle ``P`` therefore becomes urgent,
+at the latest, in the cycle ``c`` with ``wait + need = L``; the cycles ``c + 1`` to
+``c + need`` are forced and the last one grants it: ``c + need = P + L``. Hence, for every
+requester other than the core, reads, full writes and partial writes alike, in every case of
+the bank (a full write-back buffer from the drain's or an earlier candidate's partial writes,
+the other candidate at the same bank, both):
 
-* a request that loses no forced cycle is granted within ``L + 1`` cycles of being presented (at
-  the latest in its eleventh cycle with ``L`` = 10);
-* a request that loses ``k`` forced cycles is granted within ``(k + 1) (L + 1)`` cycles, since the
-  next forced cycle follows ``L + 1`` cycles after a lost one.
+* with ``L >= NeedMax`` (4; the reset value is 10), a request is granted within ``L + 1``
+  cycles of being presented, at the latest in its eleventh cycle with ``L`` = 10;
+* with ``1 <= L < NeedMax``, within ``NeedMax + 1`` = 5 cycles.
 
-A forced cycle is lost only in two cases, both because one bank cycle in ``L + 1`` is all that a
-bank the core reads in every cycle can give:
+A new candidate never adds to an older one's need: it comes second (it has waited less), and a
+tie is broken before either has waited. The design's assertions check the first bound
+(``a_slv_bound``, ``a_dbg_bound``), and the unit testbench checks it per request.
 
-* the bank holds a merged partial-write word in the forced cycle and a candidate of the bank is a
-  write: the bank writes the held word then. A partial write takes two bank cycles (the read, then
-  the merged write in a cycle without a read, which the core, reading every cycle, leaves only in
-  forced cycles). The partial-write rule keeps other requesters from starting a partial write at the
-  bank once a candidate is near, and a lost request stays near, so the bank is idle at the next
-  forced cycle and the request loses at most one forced cycle this way: within ``2 (L + 1)``. The
-  case arises when the bank accepted a partial write before the request became near (for a stream of
-  partial writes from the slave into a bank that the core reads in every cycle, every request after
-  the first: each needs two of the bank's forced cycles). No arbitration can do better: the
-  sustained rate of partial writes into such a bank is one per two forced cycles, and a faster rate
-  would need a second lost core cycle in ``L + 1``.
-* the slave and debug both wait at the bank and the other one wins the forced cycle: the loser
-  wins the next contest (``gprio_q``), after at most one more forced cycle in which a merged word
-  of the winner's partial write is written; at most three lost forced cycles, within
-  ``4 (L + 1)``.
+Core side: what the guarantee costs. A forced cycle is taken only for a cycle that an urgent
+candidate needs, so the core loses, in any ``L + 1`` cycles:
 
-A slave alone at a bank without partial writes ahead of it (reads, full writes, or a bank that
-the core leaves a free cycle now and then) is therefore always served within ``L + 1``; the
-unit testbench checks the bounds above per request and counts the lost forced cycles. The
-architecture's design-review decision (the slave granted within the limit for every requester
-other than the core, partial writes included, with at most one lost core cycle in ``L + 1``)
-therefore holds except in the two cases above, where one bank cycle per ``L + 1`` cannot carry
-the two bank cycles of a partial write or two requests; meeting it there would need a second
-lost core cycle in ``L + 1``.
+* at most one cycle while every candidate's need is 1: reads and full writes, partial writes
+  into a bank whose write-back buffer is not full when the next partial write turns urgent, no
+  two candidates at one bank. This is the architecture's one cycle in eleven;
+* at most two when the slave (or debug) alone streams partial writes into a bank that the core
+  reads in every cycle: each partial write takes two bank cycles (the read, then the merged
+  write in a cycle without a request), and the core leaves such a bank no other cycle. Once the
+  write-back buffer is full the bursts are two cycles long: a write-back, then the next grant.
+  The second buffer word lets a write-back wait for a cycle the core leaves free (a loop's
+  branch, a load of the other bank, a stall): free cycles write back before they serve new
+  requests, so that with such cycles a partial write costs one forced cycle, as a full write;
+* at most ``NeedMax`` = 4 in the worst case: the slave and debug both waiting at such a bank,
+  both partial writes, with a full buffer (a burst of four: a write-back, the first grant, a
+  write-back, the second grant).
+
+With the reset limit that is 1, 2 or 4 core cycles in 11. Bursts of the three arbiters coincide
+(they share ``force_i``), and a burst serves every bank's first candidate, so candidates of
+other banks and TCMs ride on it instead of adding bursts of their own. The unit testbench
+measures, at the reset limit, the longest burst and the most forced cycles in any eleven
+cycles: 4 and 4 over all its seeds (``dv/unit/tcm/run.sh``); in its seed ``pw_stream`` (the slave
+streams partial writes into the bank the core reads in every cycle) the core loses 0.182 of its
+cycles (2 in 11) with every request granted within 11 cycles, and in ``pw_contest`` (debug
+partial writes at the same bank as well) 0.363 (4 in 11). A lower share needs a lower rate of
+partial writes into a busy bank, which is software's choice (full-word strobes on the AXI slave
+and the debug port take one bank cycle).
+
+At the top level, ``axi_starve`` (``make dv-test DV_TESTS=axi_starve``; the core reads one Y
+DTCM bank in every cycle, the slave streams writes with partial strobes and reads into it) gives
+in both configurations: longest wait 11 cycles with partial writes (186 requests in npu-control,
+195 in sensor-hub met a forced cycle while their bank held a merged word), 309 forced cycles in
+a window of about 3,590 cycles, the core losing 8.2 % of its cycles (figure 820 of 909 allowed);
+11 cycles and 8.05 % with full strobes. The previous rules (one held word, forced cycles at
+least ``L + 1`` apart) gave 22 cycles and 8.0 % there.
+
+No arbitration can guarantee ``L + 1`` for partial writes with fewer lost core cycles: a stream
+of partial writes, each granted within ``L + 1`` cycles of the previous one, needs two bank
+cycles per ``L + 1`` cycles, and a bank the core reads in every cycle has no cycle to give but
+forced ones.
 
 Ordering guarantees
 -------------------
@@ -249,17 +285,22 @@ The core request on a DTCM is the end of the AGU path: ``core_req_i.valid`` and 
 select the RAM address and enable through one 2:1 mux level (core versus the registered or
 early non-core requests, whose own priority is resolved in parallel). ``core_gnt_o``, the fetch
 grant, ``force_o`` and ``bank_busy_i`` come from flops. ``starve_o`` and the grants depend on the
-core request and end in flops (the wait counters, the lost and contest bits, ``force_q`` of
-every arbiter, the requesters' queues). The near, starving, eligible and partial-write terms are
-functions of flops and of the held requests (registered in their requesters), so they are
-resolved in parallel with the core request. Read data passes the bank bypass mux and one
+core request and end in flops (the wait counters, the contest bits, ``force_q`` of every
+arbiter, the requesters' queues). The order, need, urgent, near, starving, forced-winner and
+partial-write terms are functions of flops and of the held requests (registered in their
+requesters): an 8-bit compare of the two wait counters, a 3-bit need and two 9-bit add-and-compare
+against the limit per candidate, resolved in parallel with the core request; only the final
+``starve_o`` AND with the grant depends on it. Read data passes the bank bypass mux and one
 bank-select mux before the requester.
 
-Measured with ``make -f syn/syn.mk synth-unit UNIT=od_tcm_arb`` (X DTCM arbiter, npu-control,
-ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthesis): worst slack +1653 ps, the
-debug wait counter through the near, eligible and priority terms to the bank request; the core
-request to the bank request (in to out) +1897 ps, so the core still passes one multiplexer level;
-1,258 cells. The other two arbiters and sensor-hub were not synthesized separately.
+Measured with ``make -f syn/syn.mk synth-unit UNIT=od_tcm_arb`` and ``UNIT=od_tcm_bank`` (X DTCM,
+npu-control, ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthesis): the arbiter
++1342 ps worst slack, the slave wait counter through the order compare, the need and the
+priority terms to the debug wait counter; worst input-to-output path +1469 ps; 1,644 cells (the
+previous rules: +1653 ps, 1,258 cells). The bank +1802 ps, the merge index register through the
+buffer compare and the merge multiplexer to the RAM macro's write data; 1,509 cells including
+the macro tiles. The other two arbiters and banks and sensor-hub were not synthesized
+separately.
 
 od_tcm_arb
 ----------
@@ -289,7 +330,7 @@ port                dir  type                     meaning
 ``dbg_gnt_o``       out  ``logic``                debug request accepted
 ``dbg_rsp_o``       out  ``rsp_t``                debug read data
 ``bank_req_o``      out  ``req_t [NB-1:0]``       selected request per bank (to od_tcm_bank)
-``bank_busy_i``     in   ``logic [NB-1:0]``       bank holds an unwritten merged word
+``bank_busy_i``     in   ``logic [NB-1:0]``       bank holds a merged word not yet written
 ``bank_rsp_i``      in   ``rsp_t [NB-1:0]``       bank read data
 ``starve_o``        out  ``logic``                a slave or debug request reached its limit
 ``force_i``         in   ``logic``                OR of ``starve_o`` of all arbiters
@@ -310,9 +351,12 @@ stolen-slot counter) is ``force_q``; the three arbiters show the same value, the
 
 Assertions: one-hot selection per bank; core request is a read; on a DTCM a core request has
 ``core_gnt_o``; drain, slave and debug requests stay stable until granted; slave requests select
-their bank; a busy bank is given reads only, and to a candidate only in a forced cycle; a forced
-cycle serves a candidate at every idle bank that has one; no drain partial write while a
-candidate of its bank is near; forced cycles are never adjacent; offsets are inside the region.
+their bank; a busy bank is given no partial write, and outside core-class reads only a forced
+candidate; a forced
+cycle serves a candidate at every idle bank that has one, and at every bank either its first
+candidate or a write-back; one first candidate per bank; no drain partial write
+while a candidate of its bank is near; with ``L >= 4`` and no limit write during the wait, every
+slave and debug request is granted when its wait reaches ``L``; offsets are inside the region.
 
 od_tcm_bank
 -----------
@@ -326,15 +370,24 @@ port            dir  type        meaning
 ``clk_i``       in   ``logic``   clock
 ``rst_ni``      in   ``logic``   asynchronous reset, active low
 ``req_i``       in   ``req_t``   request selected by the arbiter (bank bit of ``addr`` ignored)
-``busy_o``      out  ``logic``   registered: a merged partial-write word is not yet written
+``busy_o``      out  ``logic``   registered: a merged word is not yet written to the RAM
 ``rsp_o``       out  ``rsp_t``   ``rvalid``/``rdata`` the cycle after a read
 ==============  ===  ==========  =================================================================
 
-States: ``IDLE``; ``MERGE`` (the cycle after a partial write's read: the RAM output is merged and
-written unless a read is presented, else captured); ``HOLD`` (merged word captured, written in
-the first cycle without a request). ``busy_o`` is set in ``MERGE`` and ``HOLD``. A request to a
-busy bank must be a read (asserted). A read of the held word's index while busy returns the merged
-word. Control state is reset; the merge register and data are written with enables.
+State: the merge (valid, word index, byte enables and data of the partial write that read its
+word in the previous cycle) and the write-back buffer (``HoldN`` = 2 entries of valid, word
+index and merged word). In a merge cycle the merged word is built from the buffered word of the
+same index if there is one, else from the RAM output; it is written at once when no request is
+presented, else it updates its buffer entry or takes the lowest free one. A cycle with neither
+a request nor a merge writes back the lowest valid entry. A full write drops the entry of its
+index (and a merge of its index in the same cycle). ``busy_o`` is ``merge + valid entries != 0``
+from registers; the arbiter keeps that sum at most ``HoldN`` (asserted in the bank: no partial
+write when it is ``HoldN``). A read of a buffered index, or of the index merging in the same cycle,
+registers a one-hot entry select and returns that entry's word in the next cycle (one
+multiplexer after the RAM output). Control state (merge valid, entry valid bits, read valid
+and bypass flag) is reset; the merge data, the entries and the bypass select are written with
+enables. Assertions: no partial write while busy, a kept merged word finds an entry, each index
+buffered at most once, a read selects at most one entry.
 
 Top-level connection
 --------------------

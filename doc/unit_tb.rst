@@ -86,9 +86,9 @@ fetch port (npu-control), and Y DTCM of sensor-hub (smaller banks, so the whole 
 used).
 
 Reference: ``od_tcm_ref`` implements the TCM page. It holds the per-bank priority list,
-``core_gnt_o`` and the fetch grant, ``wait_q``, ``dwait_q``, the lost and contest bits, the
-near and partial-write rules, ``gap_q``, ``force_q``, ``starve_o`` and the limit register, and the
-bank state (idle, merge, hold) with ``busy_o``. It also holds the
+``core_gnt_o`` and the fetch grant, ``wait_q``, ``dwait_q``, the contest bits, the order,
+need, urgent, near and partial-write rules, ``force_q``, ``starve_o`` and the limit register, and
+the bank state (the merge and the two-word write-back buffer) with ``busy_o``. It also holds the
 read responses one cycle after the grant and the reference memory. A write, full or partial,
 is visible to every read granted after it; a partial write merges into the word as it is at its
 grant. Reset keeps the RAM. A merged word that was not yet written when reset came may be lost,
@@ -96,11 +96,9 @@ so that word is accepted as old or new until a read or a full write settles it.
 ``od_tcm_bound`` separately checks the guarantees stated under "Starvation counters and forced
 slot", for each slave port and for debug:
 
-* a request that loses no forced cycle is granted within limit + 1 cycles, one that loses ``k``
-  within ``(k + 1) (limit + 1)``; it loses at most one, or three when the other candidate of its
-  bank requested during the wait (a limit change during the wait excuses the request);
-* forced cycles are at least limit + 1 apart;
-* a forced cycle follows a cycle with ``starve_o`` and never another forced cycle;
+* every request, reads, full and partial writes, is granted within limit + 1 cycles (within 5
+  when the limit is below 4); a limit change during the wait excuses the request;
+* a forced cycle follows a cycle with ``starve_o`` (or the stand-in's);
 * core and fetch are refused in forced cycles, and ``core_gnt_o`` is low only in forced cycles
   and while a full store buffer drains.
 
@@ -132,7 +130,7 @@ guarantees are checked too. In reset: ``force_o`` low, ``limit_o`` at its reset 
 not busy, no ``rvalid``. At the end the held requests finish and every RAM word is compared
 through the wrapper's backdoor (data against the reference; check bits zero). Port assertions
 in the top: a granted core read returns ``rvalid``, a DTCM core request is never refused,
-forced cycles are announced and never adjacent, and nothing but a read reaches a busy bank.
+forced cycles are announced, and a partial write reaches a busy bank only in a forced cycle.
 
 Free bank (``free_bank_wr``, ``free_bank_rd``, ``itcm_free_bank``): the core (ITCM: sequential
 fetch) uses one bank every cycle, alternating, while the slave keeps both bank queues full with
@@ -141,11 +139,18 @@ cycle and no lost core cycle. The measured rate is 1.0 slave word per cycle, tha
 per cycle on the DTCM.
 
 Seeds per DTCM build: ``mixed``, ``core_heavy``, ``drain_full``, ``partial_rmw``, ``limits``,
-``ext_force``, ``free_bank_wr``, ``free_bank_rd``, ``reset_traffic``, ``no_core``. ITCM build:
+``ext_force``, ``free_bank_wr``, ``free_bank_rd``, ``reset_traffic``, ``no_core``, and the
+partial-write cases of the TCM page: ``pw_stream`` (the core reads bank 0 in every cycle, the
+slave streams partial writes into it; at most 2 forced cycles in any limit + 1 cycles) and
+``pw_contest`` (the same with debug partial writes at that bank; at most 4). ITCM build:
 ``itcm_mixed``, ``itcm_fetch_stream``, ``itcm_partial``, ``itcm_starve``, ``itcm_limits``,
 ``itcm_free_bank``, ``itcm_reset``. Most are 20,000 cycles; the free-bank seeds are 6,000.
-The run prints the longest wait of each slave port and of debug and the most forced cycles a
-request lost (``make``'s log of ``dv/unit/tcm/run.sh``).
+The run prints, at the reset limit, the longest wait of each slave port and of debug, the
+longest burst of forced cycles and the most forced cycles in any limit + 1 cycles (over
+stretches without the stand-in's pulses), in each seed's log. Last run: 31 passed, 0 failed;
+longest wait 11 everywhere a port waited, longest burst 4, most forced cycles in 11 cycles 4;
+``pw_stream`` 0.182 and 0.171 forced cycles per cycle (X DTCM npu-control, Y DTCM sensor-hub),
+``pw_contest`` 0.363 and 0.362.
 
 Not covered: the AXI slave and debug units themselves (their requests are modelled, not the
 units); three arbiters sharing ``force_i`` (one arbiter with a random stand-in for the other

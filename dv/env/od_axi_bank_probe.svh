@@ -2,9 +2,9 @@
 // od_tcm_arb in doc/tcm.rst), sampled on the agents' strobe every cycle, for two purposes:
 //   * the starvation bound: the number of cycles each AXI-slave request of a bank is presented
 //     up to and including its grant (the wait). Doc/tcm.rst: at the reset limit L = 10 a
-//     request is served at the latest in its eleventh cycle, except when a forced cycle finds
-//     its bank busy with a held partial write; such a request ("partial-write case") waits for
-//     the next forced cycle, L + 1 cycles later. The maxima are kept per class and per window;
+//     request is served at the latest in its eleventh cycle, partial writes included; a request
+//     during whose wait a forced cycle finds its bank busy with a merged partial-write word not
+//     yet written is in the "partial-write case". The maxima are kept per class and per window;
 //   * the corner case of a dual load hitting a bank in the cycle its modulo pointer wraps, with
 //     an AXI-slave request to the same bank: given the modulo buffer (base, length, step) of the
 //     Y pointer, a core request whose address is the last before a wrap is a wrap cycle; counted
@@ -94,7 +94,7 @@ class od_axi_bank_probe;
           busy_forced[b] = 1'b0;
         end
         wait_n[b]++;
-        if (vif.y_force && vif.y_busy[b] && !vif.y_slv_gnt[b]) busy_forced[b] = 1'b1;
+        if (vif.y_force && vif.y_busy[b]) busy_forced[b] = 1'b1;
         if (vif.y_slv_gnt[b]) begin
           if (busy_forced[b]) begin
             n_req_pw++;

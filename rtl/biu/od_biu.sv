@@ -1,18 +1,19 @@
 // od_biu: bus interface unit, the AXI4 master (64-bit data, 32-bit address) of the core complex
-// for instruction fetch, loads and stores outside the TCMs and the core-local region.
-// Function: od_biu_rd serves fetch line reads (single 64-bit beats, up to the read credits) and
-// data loads (single beats of the access size, one at a time) on AR with separate IDs, a load
-// winning over a fetch request of the same cycle; od_biu_wr turns the store-buffer head into a
-// posted AW + W single-beat write, keeps the addresses of the writes in flight (write credits)
-// for the overlap check of a waiting load, for FENCE (wr_idle_o) and for the imprecise
-// write-error report (wr_err_o, one pulse per error with its address, to the interrupt
-// controller, which holds the sticky capture). Read errors are returned with their response
-// (instruction or load access fault, precise).
+// for instruction fetch, loads, stores and debug accesses outside the TCMs and the core-local
+// region.
+// Function: od_biu_rd serves fetch line reads, data loads (one at a time) and debug reads on AR
+// with one ID each; od_biu_wr turns the store-buffer head into a posted AW + W write, keeps the
+// stores in flight for the load overlap check, FENCE (wr_idle_o) and the imprecise write-error
+// report (wr_err_o, to the interrupt controller), and sends debug writes with their own ID,
+// answered at their B. This module keeps the debug port to one access in flight and ages a
+// debug request by one cycle: in its first cycle the core's requests take the channel, from
+// its second it goes before a fetch or a store, never before a load.
 // Latency: request accepted in cycle t -> AR/AW/W from t+1; R/B in cycle t -> response, credit
-// and error report in t+1. One read and one write accepted per cycle.
+// and error report in t+1. One read and one write accepted per cycle. A debug request is
+// granted at the earliest in the cycle after it is first presented.
 // Handshakes: AXI4. Every AXI valid and payload comes from a register (two-entry channel FIFOs);
-// r_ready and b_ready are constant 1; line_req_ready_o, ld_gnt_o and st_gnt_o depend on
-// registered state only. doc/biu.rst is the specification.
+// r_ready and b_ready are constant 1; line_req_ready_o, ld_gnt_o, st_gnt_o and dbg_gnt_o depend
+// on registered state only. doc/biu.rst is the specification.
 module od_biu
   import od_biu_pkg::*;
 #(
@@ -23,7 +24,9 @@ module od_biu
     parameter type             line_rsp_t = od_pkg::od_line_rsp_t,
     parameter type             ld_req_t   = od_biu_pkg::od_biu_ld_req_t,
     parameter type             ld_rsp_t   = od_biu_pkg::od_biu_ld_rsp_t,
-    parameter type             st_req_t   = od_biu_pkg::od_biu_st_req_t
+    parameter type             st_req_t   = od_biu_pkg::od_biu_st_req_t,
+    parameter type             dbg_req_t  = od_dbg_pkg::od_dbg_biu_req_t,
+    parameter type             dbg_rsp_t  = od_dbg_pkg::od_dbg_biu_rsp_t
 ) (
     // Clock and reset
     input  logic             clk_i,             // core and AXI clock
@@ -44,6 +47,10 @@ module od_biu
     // Imprecise write errors
     output logic             wr_err_o,          // one pulse per error
     output logic      [31:0] wr_err_addr_o,     // its address
+    // Debug memory accesses (od_dbg_access)
+    input  dbg_req_t         dbg_req_i,         // read or write, held until gnt
+    output logic             dbg_gnt_o,         // request taken
+    output dbg_rsp_t         dbg_rsp_o,         // one per grant: read word or write done
     // AXI4 master
     output axi_req_t         axi_req_o,         // AW, W, AR, b/r ready
     input  axi_rsp_t         axi_rsp_i          // readies, B, R
@@ -54,6 +61,50 @@ module od_biu
   // -----------------------------------------------------------------------------------------------
   if (!od_pkg::od_cfg_check(Cfg)) begin : g_check_cfg
     $error("od_biu: illegal configuration");
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Debug port: one access in flight, aged one cycle before it competes with the core
+  // -----------------------------------------------------------------------------------------------
+  // dbg_busy_q: a debug access is granted and its response not yet delivered. It also covers a
+  // debug reset alone: od_dbg_access then withdraws and may present a new request while the old
+  // transaction is still on the bus; the new one waits, and the old response, which
+  // od_dbg_access does not wait for, is dropped by it.
+  logic     dbg_busy_q;
+  logic     dbg_age_q;  // the debug request was presented, not busy, in the previous cycle
+  logic     dbg_present;  // a debug request that may be granted once aged
+  logic     dbg_rd_ask;
+  logic     dbg_wr_ask;
+  logic     dbg_rd_gnt;
+  logic     dbg_wr_gnt;
+  dbg_rsp_t dbg_rd_rsp;
+  dbg_rsp_t dbg_wr_rsp;
+
+  assign dbg_present = dbg_req_i.valid & ~dbg_busy_q;
+  assign dbg_rd_ask  = dbg_present & dbg_age_q & ~dbg_req_i.we;
+  assign dbg_wr_ask  = dbg_present & dbg_age_q & dbg_req_i.we;
+  assign dbg_gnt_o   = dbg_rd_gnt | dbg_wr_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_busy_q <= 1'b0;
+      dbg_age_q  <= 1'b0;
+    end else begin
+      dbg_age_q <= dbg_present & ~dbg_gnt_o;
+      if (dbg_gnt_o) begin
+        dbg_busy_q <= 1'b1;
+      end else if (dbg_rsp_o.valid) begin
+        dbg_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // One access in flight: at most one of the two sides answers in a cycle
+  always_comb begin
+    dbg_rsp_o = dbg_wr_rsp;
+    if (dbg_rd_rsp.valid) begin
+      dbg_rsp_o = dbg_rd_rsp;
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -69,7 +120,9 @@ module od_biu
       .line_req_t(line_req_t),
       .line_rsp_t(line_rsp_t),
       .ld_req_t  (ld_req_t),
-      .ld_rsp_t  (ld_rsp_t)
+      .ld_rsp_t  (ld_rsp_t),
+      .dbg_req_t (dbg_req_t),
+      .dbg_rsp_t (dbg_rsp_t)
   ) u_rd (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -79,6 +132,10 @@ module od_biu
       .ld_req_i        (ld_req_i),
       .ld_gnt_o        (ld_gnt_o),
       .ld_rsp_o        (ld_rsp_o),
+      .dbg_req_i       (dbg_req_i),
+      .dbg_ask_i       (dbg_rd_ask),
+      .dbg_gnt_o       (dbg_rd_gnt),
+      .dbg_rsp_o       (dbg_rd_rsp),
       .axi_req_o       (rd_req),
       .axi_rsp_i       (axi_rsp_i)
   );
@@ -88,13 +145,19 @@ module od_biu
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t),
       .ld_req_t (ld_req_t),
-      .st_req_t (st_req_t)
+      .st_req_t (st_req_t),
+      .dbg_req_t(dbg_req_t),
+      .dbg_rsp_t(dbg_rsp_t)
   ) u_wr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .st_req_i     (st_req_i),
       .st_gnt_o     (st_gnt_o),
       .wr_idle_o    (wr_idle_o),
+      .dbg_req_i    (dbg_req_i),
+      .dbg_ask_i    (dbg_wr_ask),
+      .dbg_gnt_o    (dbg_wr_gnt),
+      .dbg_rsp_o    (dbg_wr_rsp),
       .ld_req_i     (ld_req_i),
       .ld_overlap_o (ld_overlap_o),
       .wr_err_o     (wr_err_o),
@@ -150,6 +213,23 @@ module od_biu
   a_ready_const :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.r_ready && axi_req_o.b_ready)
   else $error("od_biu: r_ready or b_ready low");
+
+  // Debug port: one access in flight, one response per grant.
+  a_dbg_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_gnt_o |-> !dbg_busy_q)
+  else $error("od_biu: debug request granted while one is in flight");
+
+  a_dbg_rsp_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_rsp_o.valid |-> dbg_busy_q)
+  else $error("od_biu: debug response without a debug access in flight");
+
+  a_dbg_rsp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dbg_rd_rsp.valid && dbg_wr_rsp.valid))
+  else $error("od_biu: debug read and write answered in one cycle");
+
+  a_dbg_gnt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dbg_rd_gnt && dbg_wr_gnt))
+  else $error("od_biu: debug read and write granted in one cycle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,28 +1,33 @@
 // od_biu_pkg: types and constants of the bus interface unit (doc/biu.rst).
 // Function: the data-side request and response structs between the load-store unit and od_biu
 // (AXI load from E2, store-buffer head for AXI space), the AXI IDs and attributes the BIU drives.
-// No logic.
+// The debug port's structs are od_dbg_pkg's (od_dbg_biu_req_t, od_dbg_biu_rsp_t). No logic.
 // Handshakes: a load or store request is presented with valid and held, unchanged, until the BIU
 // grants it (gnt in the same cycle); a load response is valid for one cycle.
 package od_biu_pkg;
 
   // ---------------------------------------------------------------------------------------------
-  // AXI IDs. Reads of fetch and of loads use distinct IDs, so each stream is in order and the
-  // two need not wait for each other; writes use one ID, so B responses return in issue order.
+  // AXI IDs. Reads of fetch, of loads and of the debugger use distinct IDs, so each stream is in
+  // order and none waits for another; core stores use one ID, so their B responses return in
+  // issue order; a debug write has its own ID, so its B never waits behind core stores and a
+  // core store never waits behind it.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned BIU_ID_FETCH = 0;  // AR: fetch line reads
   localparam int unsigned BIU_ID_LOAD = 1;  // AR: data loads
   localparam int unsigned BIU_ID_STORE = 2;  // AW: drained stores
+  localparam int unsigned BIU_ID_DEBUG = 3;  // AR and AW: debug memory accesses
 
   // ---------------------------------------------------------------------------------------------
-  // AXI attributes. Data accesses are device non-bufferable (AxCACHE 0000), so a store's B comes
-  // from its final destination and a write error reaches the core; fetch reads are normal
-  // non-cacheable (0010). AxPROT: unprivileged, secure, data or instruction.
+  // AXI attributes. Data and debug accesses are device non-bufferable (AxCACHE 0000), so a
+  // write's B comes from its final destination and its error reaches the core or the debugger;
+  // fetch reads are normal non-cacheable (0010). AxPROT: secure; core accesses unprivileged,
+  // data or instruction; debug accesses privileged data.
   // ---------------------------------------------------------------------------------------------
   localparam logic [3:0] BIU_CACHE_DATA = 4'b0000;
   localparam logic [3:0] BIU_CACHE_FETCH = 4'b0010;
   localparam logic [2:0] BIU_PROT_DATA = 3'b000;
   localparam logic [2:0] BIU_PROT_FETCH = 3'b100;
+  localparam logic [2:0] BIU_PROT_DEBUG = 3'b001;  // privileged, secure, data
   localparam logic [2:0] BIU_SIZE_LINE = 3'd3;  // fetch lines: one 64-bit beat
 
   // ---------------------------------------------------------------------------------------------

@@ -1,16 +1,17 @@
-// od_biu_rd: read side of the bus interface unit: AR channel for fetch line reads and data loads,
-// read credit counter, registered R channel split by ID into the fetch line response and the load
-// response.
-// Function: fetch lines are single-beat 64-bit INCR reads (ID BIU_ID_FETCH), loads single-beat
-// reads of their access size at their byte address (ID BIU_ID_LOAD, one at a time). A load has
-// priority over a fetch request in the same cycle; the AR stage is a two-entry FIFO, so one read
-// per cycle is accepted while both of its handshake sides come from registers. At most
-// Cfg.axim_rd_outstanding reads are accepted and not yet answered (credit counter). r_ready is
-// always set: both consumers have room for every response they asked for.
+// od_biu_rd: read side of the bus interface unit: AR channel for fetch line reads, data loads and
+// debug reads, read credit counter, registered R channel split by ID into the three responses.
+// Function: fetch lines are single-beat 64-bit INCR reads (ID BIU_ID_FETCH), loads and debug
+// reads single-beat reads of their access size at their byte address (ID BIU_ID_LOAD, one at a
+// time; ID BIU_ID_DEBUG, one at a time, kept by od_biu). Priority: load, then a debug read that
+// od_biu has aged by one cycle (dbg_ask_i), then fetch. The AR stage is a two-entry FIFO, so one
+// read per cycle is accepted while both of its handshake sides come from registers. At most
+// Cfg.axim_rd_outstanding reads of all kinds are accepted and not yet answered (credit
+// counter). r_ready is always set: every consumer has room for the responses it asked for.
 // Latency: a request accepted in cycle t is on AR from t+1; an R beat in cycle t is on
-// line_rsp_o / ld_rsp_o in t+1.
+// line_rsp_o / ld_rsp_o / dbg_rsp_o in t+1.
 // Handshakes: line_req valid/ready (ready depends on registered state only; the request is
-// sampled only when accepted); load request valid held until ld_gnt_o; responses valid only.
+// sampled only when accepted); load and debug requests held until their grant; responses valid
+// only.
 module od_biu_rd
   import od_biu_pkg::*;
 #(
@@ -20,7 +21,9 @@ module od_biu_rd
     parameter type             line_req_t = od_pkg::od_line_req_t,
     parameter type             line_rsp_t = od_pkg::od_line_rsp_t,
     parameter type             ld_req_t   = od_biu_pkg::od_biu_ld_req_t,
-    parameter type             ld_rsp_t   = od_biu_pkg::od_biu_ld_rsp_t
+    parameter type             ld_rsp_t   = od_biu_pkg::od_biu_ld_rsp_t,
+    parameter type             dbg_req_t  = od_dbg_pkg::od_dbg_biu_req_t,
+    parameter type             dbg_rsp_t  = od_dbg_pkg::od_dbg_biu_rsp_t
 ) (
     // Clock and reset
     input  logic      clk_i,             // clock
@@ -33,6 +36,11 @@ module od_biu_rd
     input  ld_req_t   ld_req_i,          // load from the LSU's E2 registers
     output logic      ld_gnt_o,          // the load is taken this cycle
     output ld_rsp_t   ld_rsp_o,          // load beat or error
+    // Debug reads (address and size of dbg_req_i; valid is dbg_ask_i)
+    input  dbg_req_t  dbg_req_i,         // payload of the debug request
+    input  logic      dbg_ask_i,         // a debug read asks (registered in od_biu)
+    output logic      dbg_gnt_o,         // the debug read is taken this cycle
+    output dbg_rsp_t  dbg_rsp_o,         // the word holding the read, or error
     // AXI4 master read channels (AR and r_ready driven; other fields zero)
     output axi_req_t  axi_req_o,         // AR, r_ready
     input  axi_rsp_t  axi_rsp_i          // ar_ready, R
@@ -50,7 +58,7 @@ module od_biu_rd
   if (($bits(axi_rsp_i.r.data) != 64) || ($bits(axi_req_o.ar.addr) != 32)) begin : g_check_axi
     $error("od_biu_rd: the AXI port must have 64-bit data and 32-bit addresses");
   end
-  if ((1 << $bits(axi_req_o.ar.id)) <= BIU_ID_LOAD) begin : g_check_id
+  if ((1 << $bits(axi_req_o.ar.id)) <= BIU_ID_DEBUG) begin : g_check_id
     $error("od_biu_rd: AXI ID too narrow for the read IDs");
   end
 
@@ -59,22 +67,31 @@ module od_biu_rd
   localparam int unsigned IdW = $bits(axi_req_o.ar.id);
   localparam logic [IdW-1:0] IdFetch = IdW'(BIU_ID_FETCH);
   localparam logic [IdW-1:0] IdLoad = IdW'(BIU_ID_LOAD);
+  localparam logic [IdW-1:0] IdDebug = IdW'(BIU_ID_DEBUG);
   localparam logic [CntW-1:0] CntMax = CntW'(RdMax);
 
-  // AR FIFO entry: what differs between a fetch read and a load
+  // Kind of a read: selects its ID, its attributes and the consumer of its R beat
+  typedef enum logic [1:0] {
+    RD_FETCH = 2'd0,
+    RD_LOAD  = 2'd1,
+    RD_DEBUG = 2'd2
+  } rd_kind_e;
+
+  // AR FIFO entry: what differs between the kinds of read
   typedef struct packed {
-    logic        load;  // data load (else fetch line)
+    rd_kind_e    kind;
     logic [31:0] addr;
     logic [2:0]  size;
   } ar_ent_t;
 
   // -----------------------------------------------------------------------------------------------
-  // Request selection: a load wins over a fetch request of the same cycle
+  // Request selection: load, then an aged debug read, then fetch; every term is registered
   // -----------------------------------------------------------------------------------------------
   logic    [CntW-1:0] rd_cnt_q;  // reads accepted and not answered (credits in use)
   logic               ld_busy_q;  // a load is accepted and its response not yet delivered
   logic               credit;  // a read may be accepted
   logic               ld_take;  // the load asks for the AR stage
+  logic               dbg_take;  // the debug read asks and no load does
   logic               ar_room;  // the AR FIFO can take an entry (registered)
   logic               ar_in_valid;
   ar_ent_t            ar_in;
@@ -82,18 +99,24 @@ module od_biu_rd
 
   assign credit           = (rd_cnt_q != CntMax);
   assign ld_take          = ld_req_i.valid & ~ld_busy_q;
+  assign dbg_take         = dbg_ask_i & ~ld_take;
   assign ld_gnt_o         = ld_take & credit & ar_room;
-  assign line_req_ready_o = ~ld_take & credit & ar_room;
-  assign ar_in_valid      = (ld_take | line_req_i.valid) & credit;
+  assign dbg_gnt_o        = dbg_take & credit & ar_room;
+  assign line_req_ready_o = ~ld_take & ~dbg_take & credit & ar_room;
+  assign ar_in_valid      = (ld_take | dbg_take | line_req_i.valid) & credit;
   assign push             = ar_in_valid & ar_room;
 
   always_comb begin
     if (ld_take) begin
-      ar_in.load = 1'b1;
+      ar_in.kind = RD_LOAD;
       ar_in.addr = ld_req_i.addr;
       ar_in.size = {1'b0, ld_req_i.size};
+    end else if (dbg_take) begin
+      ar_in.kind = RD_DEBUG;
+      ar_in.addr = dbg_req_i.addr;
+      ar_in.size = {1'b0, dbg_req_i.size};
     end else begin
-      ar_in.load = 1'b0;
+      ar_in.kind = RD_FETCH;
       ar_in.addr = {line_req_i.addr, 3'b000};
       ar_in.size = BIU_SIZE_LINE;
     end
@@ -128,16 +151,30 @@ module od_biu_rd
   always_comb begin
     axi_req_o          = '0;
     axi_req_o.ar_valid = ar_valid;
-    axi_req_o.ar.id    = ar_out.load ? IdLoad : IdFetch;
     axi_req_o.ar.addr  = ar_out.addr;
     axi_req_o.ar.len   = 8'd0;
     axi_req_o.ar.size  = ar_out.size;
     axi_req_o.ar.burst = od_axi_pkg::BURST_INCR;
     axi_req_o.ar.lock  = 1'b0;
-    axi_req_o.ar.cache = ar_out.load ? BIU_CACHE_DATA : BIU_CACHE_FETCH;
-    axi_req_o.ar.prot  = ar_out.load ? BIU_PROT_DATA : BIU_PROT_FETCH;
     axi_req_o.ar.qos   = 4'd0;
     axi_req_o.r_ready  = 1'b1;
+    case (ar_out.kind)
+      RD_LOAD: begin
+        axi_req_o.ar.id    = IdLoad;
+        axi_req_o.ar.cache = BIU_CACHE_DATA;
+        axi_req_o.ar.prot  = BIU_PROT_DATA;
+      end
+      RD_DEBUG: begin
+        axi_req_o.ar.id    = IdDebug;
+        axi_req_o.ar.cache = BIU_CACHE_DATA;
+        axi_req_o.ar.prot  = BIU_PROT_DEBUG;
+      end
+      default: begin
+        axi_req_o.ar.id    = IdFetch;
+        axi_req_o.ar.cache = BIU_CACHE_FETCH;
+        axi_req_o.ar.prot  = BIU_PROT_FETCH;
+      end
+    endcase
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -145,9 +182,11 @@ module od_biu_rd
   // -----------------------------------------------------------------------------------------------
   logic        r_hs;  // an R beat is taken
   logic        r_valid_q;
-  logic        r_load_q;
+  logic        r_load_q;  // the beat answers the load
+  logic        r_dbg_q;  // the beat answers the debug read
   logic [63:0] r_data_q;
   logic        r_err_q;
+  logic        dbg_hi_q;  // address bit 2 of the debug read in flight: its word in the beat
 
   assign r_hs = axi_rsp_i.r_valid;  // r_ready is constant 1
 
@@ -162,20 +201,32 @@ module od_biu_rd
   always_ff @(posedge clk_i) begin
     if (r_hs) begin
       r_load_q <= (axi_rsp_i.r.id == IdLoad);
+      r_dbg_q  <= (axi_rsp_i.r.id == IdDebug);
       r_data_q <= axi_rsp_i.r.data;
       r_err_q  <= axi_rsp_i.r.resp[1];  // SLVERR or DECERR
     end
   end
 
+  // One debug read at a time (od_biu), so the word select of the one in flight is a register
+  always_ff @(posedge clk_i) begin
+    if (dbg_gnt_o) begin
+      dbg_hi_q <= dbg_req_i.addr[2];
+    end
+  end
+
   always_comb begin
     line_rsp_o       = '0;
-    line_rsp_o.valid = r_valid_q & ~r_load_q;
+    line_rsp_o.valid = r_valid_q & ~r_load_q & ~r_dbg_q;
     line_rsp_o.data  = r_data_q;
     line_rsp_o.err   = r_err_q;
     ld_rsp_o         = '0;
     ld_rsp_o.valid   = r_valid_q & r_load_q;
     ld_rsp_o.data    = r_data_q;
     ld_rsp_o.err     = r_err_q;
+    dbg_rsp_o        = '0;
+    dbg_rsp_o.valid  = r_valid_q & r_dbg_q;
+    dbg_rsp_o.err    = r_err_q;
+    dbg_rsp_o.rdata  = dbg_hi_q ? r_data_q[63:32] : r_data_q[31:0];
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -209,7 +260,8 @@ module od_biu_rd
   // Fields of the response and request structs that the read side does not use
   logic unused_rd;
   assign unused_rd = ^{axi_rsp_i.r.resp[0], axi_rsp_i.r.last, axi_rsp_i.aw_ready,
-                       axi_rsp_i.w_ready, axi_rsp_i.b_valid, axi_rsp_i.b};
+                       axi_rsp_i.w_ready, axi_rsp_i.b_valid, axi_rsp_i.b, dbg_req_i.valid,
+                       dbg_req_i.we, dbg_req_i.be, dbg_req_i.wdata};
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -244,7 +296,8 @@ module od_biu_rd
   a_r_id :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    axi_rsp_i.r_valid |-> (axi_rsp_i.r.id == IdFetch) || (axi_rsp_i.r.id == IdLoad)
+    axi_rsp_i.r_valid |-> (axi_rsp_i.r.id == IdFetch) || (axi_rsp_i.r.id == IdLoad) ||
+        (axi_rsp_i.r.id == IdDebug)
   )
   else $error("od_biu_rd: R beat with an ID the BIU never issued");
 
@@ -270,13 +323,21 @@ module od_biu_rd
   ))
   else $error("od_biu_rd: load request withdrawn or changed before it was granted");
 
-  // The two grants are exclusive.
+  // The three grants are exclusive.
   a_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {ld_gnt_o, dbg_gnt_o, line_req_ready_o && line_req_i.valid}
+  ))
+  else $error("od_biu_rd: two reads accepted in one cycle");
+
+  // The debug read asks only with an address aligned to its size.
+  a_dbg_align :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !(ld_gnt_o && line_req_ready_o && line_req_i.valid)
+    dbg_ask_i |-> ((dbg_req_i.size == 2'd0) || ((dbg_req_i.size == 2'd1) && !dbg_req_i.addr[0]) ||
+                   ((dbg_req_i.size == 2'd2) && (dbg_req_i.addr[1:0] == 2'b00)))
   )
-  else $error("od_biu_rd: load and fetch accepted in one cycle");
+  else $error("od_biu_rd: debug read misaligned or of an illegal size");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

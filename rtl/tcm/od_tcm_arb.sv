@@ -1,14 +1,16 @@
 // od_tcm_arb: bank arbiter of one TCM (two banks) with the starvation counters of the AXI slave
-// and debug requesters and the forced slot.
+// and debug requesters and the forced slots.
 // Function: each bank is arbitrated independently every cycle: core port and fetch (core-class
-// reads) first; a busy bank (held merged word) grants nothing else, except a forced read; then
-// the forced candidate in a forced cycle, the drain when the store buffer is full, a starving
-// candidate, the drain, the slave, debug. The candidates of a bank are its slave port and the
-// debug port; a contest of both alternates. A slave or debug request refused for limit cycles
-// raises starve_o; the OR of all arbiters' starve_o (force_i) sets force_q for the next cycle, at
-// least limit + 1 cycles after the previous forced cycle; a forced cycle refuses core_gnt_o and
-// the fetch grant, so the core loses at most one cycle in limit + 1. A partial write of another
-// requester is not granted at a bank whose candidate is near its limit or lost a forced cycle.
+// reads) first; in a forced cycle the older candidate (slave port or debug), unless the bank's
+// write-back buffer is full and it is a partial write (then a word is written back); a busy
+// bank (merged word not yet written) grants nothing else; then the drain when the store buffer
+// is full, a starving candidate, the drain, the slave, debug. A candidate's need counts the
+// forced bank cycles it waits for (its grant, write-backs, the older candidate's grant); when
+// wait plus need reaches the limit it raises starve_o, and the OR of all arbiters' starve_o
+// (force_i) forces the next cycle: forced cycles run back to back while one is needed, and
+// every candidate is granted within limit + 1 cycles. A forced cycle refuses core_gnt_o and the
+// fetch grant. A partial write of another requester is held back while it could make a
+// candidate late.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
 // fetch grant depend on registered state only. Drain, slave and debug hold their request until
 // granted.
@@ -50,7 +52,7 @@ module od_tcm_arb
     output rsp_t                        dbg_rsp_o,       // read data
     // Bank controllers
     output req_t               [NB-1:0] bank_req_o,      // selected request per bank
-    input  logic               [NB-1:0] bank_busy_i,     // partial write pending (registered)
+    input  logic               [NB-1:0] bank_busy_i,     // merged word not yet written (registered)
     input  rsp_t               [NB-1:0] bank_rsp_i,      // bank read data
     // Forced slave slot
     output logic                        starve_o,        // a slave request reached its limit
@@ -104,24 +106,36 @@ module od_tcm_arb
 
   typedef logic [NumPorts-1:0] port_sel_t;
 
+  // Bank cycles a candidate may need from forced slots: the write of a held merged word, the
+  // older candidate's grant and the write of its merged word, its own grant
+  localparam int unsigned NeedMax = 4;
+  localparam int unsigned NeedW = 3;
+  localparam int unsigned SumW = $bits(starve_cnt_t) + 1;
+
+  if ((1 << NeedW) <= NeedMax) begin : g_check_need
+    $error("od_tcm_arb: need field too narrow");
+  end
+
+  typedef logic [NeedW-1:0] need_t;
+  typedef logic [SumW-1:0] sum_t;
+
   // -----------------------------------------------------------------------------------------------
   // Registered state
   // -----------------------------------------------------------------------------------------------
   logic                 force_q;  // this cycle is a forced slave slot
   logic                 force_d;
-  starve_cnt_t          gap_q;  // cycles since the last forced cycle (saturating)
-  starve_cnt_t          gap_d;
   starve_cnt_t          limit_q;  // starvation limit; 0 disables forcing
   starve_cnt_t          limit_d;
   starve_cnt_t [NB-1:0] wait_q;  // cycles the slave request of each bank has waited
   starve_cnt_t [NB-1:0] wait_d;
   starve_cnt_t          dwait_q;  // cycles the debug request has waited
   starve_cnt_t          dwait_d;
-  logic        [NB-1:0] slost_q;  // the slave request of the bank was refused in a forced cycle
-  logic        [NB-1:0] slost_d;
-  logic                 dlost_q;  // the debug request was refused in a forced cycle
-  logic                 dlost_d;
-  logic        [NB-1:0] gprio_q;  // debug wins the next contest with the slave at the bank
+  logic        [NB-1:0] gprio_q;  // debug goes first at the bank when both waited equally
+  // The bank may hold two merged words (its write-back buffer is full): a partial write was
+  // granted while it was busy, and it has had no cycle without a request since (in such a cycle
+  // the bank writes one word, leaving at most one)
+  logic        [NB-1:0] fill_q;
+  logic        [NB-1:0] fill_d;
   logic        [NB-1:0] gprio_d;
   port_sel_t   [NB-1:0] rd_sel_q;  // port whose read each bank did last cycle
   port_sel_t   [NB-1:0] rd_sel_d;
@@ -160,19 +174,27 @@ module od_tcm_arb
     return a[BankBit] == b;
   endfunction
 
-  logic [NB-1:0] c_req;  // core read to the bank, accepted
-  logic [NB-1:0] f_req;  // fetch read to the bank, accepted
-  logic [NB-1:0] d_req;  // drain to the bank
-  logic [NB-1:0] s_req;  // slave request of the bank
-  logic [NB-1:0] g_req;  // debug to the bank
-  logic [NB-1:0] s_near;  // slave of the bank near its limit (or it lost a forced cycle)
-  logic [NB-1:0] g_near;  // debug, at its bank, near its limit (or it lost a forced cycle)
-  logic [NB-1:0] s_starv;  // slave of the bank has waited its limit
-  logic [NB-1:0] g_starv;  // debug, at its bank, has waited its limit
-  logic          lim_on;  // forcing enabled (limit not 0)
-  logic          d_part;  // the drain's write is partial (read-modify-write)
-  logic          g_part;  // the debug request is a partial write
-  logic [NB-1:0] s_part;  // the slave request of the bank is a partial write
+  logic  [NB-1:0] c_req;  // core read to the bank, accepted
+  logic  [NB-1:0] f_req;  // fetch read to the bank, accepted
+  logic  [NB-1:0] d_req;  // drain to the bank
+  logic  [NB-1:0] s_req;  // slave request of the bank
+  logic  [NB-1:0] g_req;  // debug to the bank
+  logic  [NB-1:0] s_first;  // the slave request is the older candidate of the bank
+  logic  [NB-1:0] g_first;  // the debug request is the older candidate of its bank
+  need_t [NB-1:0] s_need;  // forced bank cycles the slave request needs, its grant included
+  need_t [NB-1:0] g_need;  // the same for the debug request at its bank
+  sum_t  [NB-1:0] s_sum;  // wait plus need of the slave request
+  sum_t  [NB-1:0] g_sum;  // wait plus need of the debug request
+  logic  [NB-1:0] s_near;  // one more needed cycle would make the slave request urgent or late
+  logic  [NB-1:0] g_near;  // the same for debug at its bank
+  logic  [NB-1:0] s_urg;  // the slave request needs the next cycle forced, unless granted now
+  logic  [NB-1:0] g_urg;  // the same for debug at its bank
+  logic  [NB-1:0] s_starv;  // slave of the bank has waited its limit
+  logic  [NB-1:0] g_starv;  // debug, at its bank, has waited its limit
+  logic           lim_on;  // forcing enabled (limit not 0)
+  logic           d_part;  // the drain's write is partial (read-modify-write)
+  logic           g_part;  // the debug request is a partial write
+  logic  [NB-1:0] s_part;  // the slave request of the bank is a partial write
 
   function automatic logic is_part(logic we, logic [BeW-1:0] be);
     return we & (be != '1);
@@ -190,10 +212,49 @@ module od_tcm_arb
       s_req[b]   = slv_req_i[b].valid;
       g_req[b]   = dbg_req_i.valid & on_bank(dbg_req_i.addr, 1'(b));
       s_part[b]  = is_part(slv_req_i[b].we, slv_req_i[b].be);
-      s_near[b]  = s_req[b] & lim_on & (({1'b0, wait_q[b]} + 9'd1 >= {1'b0, limit_q}) | slost_q[b]);
-      g_near[b]  = g_req[b] & lim_on & (({1'b0, dwait_q} + 9'd1 >= {1'b0, limit_q}) | dlost_q);
       s_starv[b] = s_req[b] & lim_on & (wait_q[b] >= limit_q);
       g_starv[b] = g_req[b] & lim_on & (dwait_q >= limit_q);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Order and need of the candidates of each bank (registered inputs only: wait counters, bank
+  // busy, the held requests of the slave and debug)
+  // -----------------------------------------------------------------------------------------------
+  // The older candidate goes first (the one that has waited longer; on a tie the contest bit).
+  // A forced cycle gives the bank to the first candidate, or, when the bank's write-back buffer
+  // is full and the first candidate is a partial write, to the write-back of a buffered word.
+  // The first candidate therefore needs 1 + (full and partial) forced cycles; the second needs
+  // the first's cycles, its own grant, and one more when it is a partial write and the buffer
+  // is full at its turn (full already, or filled by the first one's partial write).
+  logic  [NB-1:0] first_part;  // the first candidate is a partial write
+  logic  [NB-1:0] second_part;  // the second candidate (if any) is a partial write
+  logic  [NB-1:0] wb_first;  // a buffered word is written back before the first candidate
+  logic  [NB-1:0] wb_second;  // a buffered word is written back before the second
+  logic  [NB-1:0] full;  // no room in the bank for another merged word
+  need_t [NB-1:0] need_first;
+  need_t [NB-1:0] need_second;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      s_first[b]     = s_req[b] & (~g_req[b] | (wait_q[b] > dwait_q) |
+                                   ((wait_q[b] == dwait_q) & ~gprio_q[b]));
+      g_first[b] = g_req[b] & ~s_first[b];
+      first_part[b] = s_first[b] ? s_part[b] : g_part;
+      second_part[b] = s_first[b] ? g_part : s_part[b];
+      full[b] = bank_busy_i[b] & fill_q[b];
+      wb_first[b] = full[b] & first_part[b];
+      wb_second[b] = second_part[b] & (full[b] | (bank_busy_i[b] & first_part[b]));
+      need_first[b] = need_t'(1) + need_t'(wb_first[b]);
+      need_second[b] = need_first[b] + need_t'(1) + need_t'(wb_second[b]);
+      s_need[b] = s_first[b] ? need_first[b] : need_second[b];
+      g_need[b] = g_first[b] ? need_first[b] : need_second[b];
+      s_sum[b] = sum_t'(wait_q[b]) + sum_t'(s_need[b]);
+      g_sum[b] = sum_t'(dwait_q) + sum_t'(g_need[b]);
+      s_urg[b] = s_req[b] & lim_on & (s_sum[b] >= sum_t'(limit_q));
+      g_urg[b] = g_req[b] & lim_on & (g_sum[b] >= sum_t'(limit_q));
+      s_near[b] = s_req[b] & lim_on & (s_sum[b] + sum_t'(1) >= sum_t'(limit_q));
+      g_near[b] = g_req[b] & lim_on & (g_sum[b] + sum_t'(1) >= sum_t'(limit_q));
     end
   end
 
@@ -201,19 +262,15 @@ module od_tcm_arb
   // Selection per bank. The non-core choice depends on early or registered inputs only; the core
   // request (late, from the AGU) enters last, through one priority level.
   // -----------------------------------------------------------------------------------------------
-  // The forced slot gives each bank one cycle for its candidates (slave port, debug). A partial
-  // write takes two bank cycles (read, then the merged write in a cycle without a read), so
-  // a bank the core reads in every cycle finishes a held merged word only in a forced cycle: the
-  // forced cycle writes it unless every candidate is a read (reads are served while busy). To
-  // keep that case rare, a partial write of another requester is not started at a bank whose
-  // candidate is near its limit or lost a forced cycle (so such a bank is idle at the next
-  // forced cycle), and a contest of slave and debug alternates (gprio_q).
+  // A partial write takes two bank cycles (read, then the merged write in a cycle without a
+  // read), so a bank the core reads in every cycle finishes a held merged word only in a forced
+  // cycle; the need above counts those cycles. A partial write that another requester starts
+  // at the bank adds one to a candidate's need, so it is not granted while a candidate is near
+  // (the drain's, or the second candidate's while the first is near); the first candidate's own
+  // partial write only replaces the second one's need for it.
   logic      [NB-1:0] d_ok;  // drain may be granted at the bank
   logic      [NB-1:0] s_ok;  // slave may be granted (outside a forced or starving choice)
   logic      [NB-1:0] g_ok;  // debug may be granted
-  logic      [NB-1:0] s_elig;  // slave may take the forced cycle (bank idle or a read)
-  logic      [NB-1:0] g_elig;  // debug may take the forced cycle
-  logic      [NB-1:0] all_rd;  // every candidate of a busy bank is a read
   logic      [NB-1:0] fw_s;  // forced winner: slave
   logic      [NB-1:0] fw_g;  // forced winner: debug
   logic      [NB-1:0] sw_s;  // starving winner: slave
@@ -223,16 +280,13 @@ module od_tcm_arb
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      d_ok[b]   = d_req[b] & ~(d_part & (s_near[b] | g_near[b]));
-      s_ok[b]   = s_req[b] & ~(s_part[b] & g_near[b]);
-      g_ok[b]   = g_req[b] & ~(g_part & s_near[b]);
-      all_rd[b] = ~(s_req[b] & slv_req_i[b].we) & ~(g_req[b] & dbg_req_i.we);
-      s_elig[b] = s_req[b] & (~bank_busy_i[b] | all_rd[b]);
-      g_elig[b] = g_req[b] & (~bank_busy_i[b] | all_rd[b]);
-      fw_s[b]   = s_elig[b] & ~(g_elig[b] & gprio_q[b]);
-      fw_g[b]   = g_elig[b] & ~fw_s[b];
-      sw_s[b]   = s_starv[b] & ~(g_starv[b] & gprio_q[b]);
-      sw_g[b]   = g_starv[b] & ~sw_s[b];
+      d_ok[b] = d_req[b] & ~(d_part & (s_near[b] | g_near[b]));
+      s_ok[b] = s_req[b] & ~(s_part[b] & g_first[b] & g_near[b]);
+      g_ok[b] = g_req[b] & ~(g_part & s_first[b] & s_near[b]);
+      fw_s[b] = s_first[b] & (~full[b] | ~s_part[b]);
+      fw_g[b] = g_first[b] & (~full[b] | ~g_part);
+      sw_s[b] = s_starv[b] & (s_first[b] | ~g_starv[b]);
+      sw_g[b] = g_starv[b] & ~sw_s[b];
     end
   end
 
@@ -350,8 +404,8 @@ module od_tcm_arb
   // -----------------------------------------------------------------------------------------------
   // Starvation counters and the forced slot
   // -----------------------------------------------------------------------------------------------
-  logic [NB-1:0] starve_bank;  // slave of the bank refused in at least its limit-th cycle
-  logic          starve_dbg;  // debug refused in at least its limit-th cycle
+  logic [NB-1:0] starve_bank;  // slave of the bank refused and urgent
+  logic          starve_dbg;  // debug refused and urgent
   logic          dbg_req;  // debug request present
   logic          dbg_sel;  // debug granted at its bank
 
@@ -367,11 +421,8 @@ module od_tcm_arb
       end else begin
         wait_d[b] = wait_q[b] + starve_cnt_t'(1);
       end
-      starve_bank[b] = lim_on & s_req[b] & ~sel[b][P_SLV] &
-                       ({1'b0, wait_q[b]} + 9'd1 >= {1'b0, limit_q});
-      // Refused in a forced cycle: near from now on, until granted
-      slost_d[b] = s_req[b] & ~sel[b][P_SLV] & (slost_q[b] | force_q);
-      // A contest decided at the bank hands the next one to the other requester
+      starve_bank[b] = s_urg[b] & ~sel[b][P_SLV];
+      // A contest decided at the bank hands the next tie to the other requester
       if (s_req[b] && g_req[b] && sel[b][P_SLV]) begin
         gprio_d[b] = 1'b1;
       end else if (s_req[b] && g_req[b] && sel[b][P_DBG]) begin
@@ -392,17 +443,25 @@ module od_tcm_arb
     end
   end
 
-  assign starve_dbg = lim_on & dbg_req & ~dbg_sel & ({1'b0, dwait_q} + 9'd1 >= {1'b0, limit_q});
-  assign dlost_d = dbg_req & ~dbg_sel & (dlost_q | force_q);
-  assign starve_o = (|starve_bank) | starve_dbg;
+  // A partial write taken by a busy bank is its second held word; a cycle without a request
+  // writes one back
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      fill_d[b] = bank_req_o[b].valid &
+          (fill_q[b] | (bank_busy_i[b] & is_part(bank_req_o[b].we, bank_req_o[b].be)));
+    end
+  end
 
-  // Forced cycles are at least limit + 1 cycles apart: gap_q counts the cycles since the last.
-  assign force_d = force_i & ~force_q & (limit_q != '0) & ({1'b0, gap_q} + 9'd1 >= {1'b0, limit_q});
-  assign gap_d = force_q ? '0 : ((gap_q == '1) ? gap_q : gap_q + starve_cnt_t'(1));
-  assign limit_d = limit_wr_i.we ? limit_wr_i.limit : limit_q;
+  assign starve_dbg   = (|g_urg) & ~dbg_sel;
+  assign starve_o     = (|starve_bank) | starve_dbg;
 
-  assign force_o = force_q;
-  assign limit_o = limit_q;
+  // A forced cycle follows every cycle with an urgent candidate in any arbiter: a burst lasts
+  // while one still needs it, at most NeedMax cycles for a candidate whose need started it.
+  assign force_d      = force_i & lim_on;
+  assign limit_d      = limit_wr_i.we ? limit_wr_i.limit : limit_q;
+
+  assign force_o      = force_q;
+  assign limit_o      = limit_q;
   assign evt_stolen_o = force_q;
 
   // -----------------------------------------------------------------------------------------------
@@ -427,24 +486,20 @@ module od_tcm_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       force_q  <= 1'b0;
-      gap_q    <= '1;
       limit_q  <= STARVE_LIMIT_RST;
       wait_q   <= '0;
       rd_sel_q <= '0;
       dwait_q  <= '0;
-      slost_q  <= '0;
-      dlost_q  <= 1'b0;
       gprio_q  <= '0;
+      fill_q   <= '0;
     end else begin
       force_q  <= force_d;
-      gap_q    <= gap_d;
       limit_q  <= limit_d;
       wait_q   <= wait_d;
       rd_sel_q <= rd_sel_d;
       dwait_q  <= dwait_d;
-      slost_q  <= slost_d;
-      dlost_q  <= dlost_d;
       gprio_q  <= gprio_d;
+      fill_q   <= fill_d;
     end
   end
 
@@ -458,14 +513,15 @@ module od_tcm_arb
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(sel[b]))
     else $error("od_tcm_arb: more than one grant at bank %0d", b);
 
-    // A busy bank serves reads only: core-class reads, and candidate reads in a forced cycle.
-    a_busy_reads_only :
+    // A busy bank gets only core-class reads and forced candidates, a full one no partial write.
+    a_busy_grants :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      bank_busy_i[b] |-> !sel[b][P_DRAIN] &&
-          (force_q || !(sel[b][P_SLV] || sel[b][P_DBG])) && !bank_req_o[b].we
-    )
-    else $error("od_tcm_arb: write or non-forced non-core grant at busy bank %0d", b);
+      bank_busy_i[b] |-> !sel[b][P_DRAIN] && (force_q || !(sel[b][P_SLV] || sel[b][P_DBG])) &&
+          !(full[b] && bank_req_o[b].valid && is_part(
+        bank_req_o[b].we, bank_req_o[b].be
+    )))
+    else $error("od_tcm_arb: partial write at a full bank or non-forced grant at busy bank %0d", b);
 
     // In a forced cycle an idle bank with a candidate serves a candidate.
     a_force_serves :
@@ -482,6 +538,21 @@ module od_tcm_arb
       sel[b][P_DRAIN] && d_part |-> !s_near[b] && !g_near[b]
     )
     else $error("od_tcm_arb: drain partial write while a candidate of bank %0d is near", b);
+
+    // In a forced cycle the first candidate is served, or the bank writes its held word.
+    a_force_first :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      force_q && (s_first[b] || g_first[b]) |->
+          (sel[b][P_SLV] && s_first[b]) || (sel[b][P_DBG] && g_first[b]) ||
+          (full[b] && !bank_req_o[b].valid)
+    )
+    else $error("od_tcm_arb: forced cycle not used for the first candidate of bank %0d", b);
+
+    // At most one candidate of a bank goes first.
+    a_first_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(s_first[b] && g_first[b]))
+    else $error("od_tcm_arb: two first candidates at bank %0d", b);
 
     // A slave port addresses its own bank.
     a_slv_bank :
@@ -551,10 +622,41 @@ module od_tcm_arb
   ))
   else $error("od_tcm_arb: debug request changed before its grant");
 
-  // Forced cycles are never adjacent, and a forced cycle refuses the core.
-  a_force_gap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) force_q |=> !force_q)
-  else $error("od_tcm_arb: adjacent forced cycles");
+  // The guarantee: with a limit of at least NeedMax, a slave or debug request is granted at the
+  // latest in the cycle its wait reaches the limit (its limit + 1-th cycle). A limit written
+  // during the wait excuses that request (lim_chg_q, kept for this check only).
+  logic [NB-1:0] s_lim_chg_q;
+  logic          g_lim_chg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_lim_chg_q <= '0;
+      g_lim_chg_q <= 1'b0;
+    end else begin
+      for (int unsigned b = 0; b < NB; b++) begin
+        s_lim_chg_q[b] <= s_req[b] & ~sel[b][P_SLV] & (s_lim_chg_q[b] | limit_wr_i.we);
+      end
+      g_lim_chg_q <= dbg_req & ~dbg_sel & (g_lim_chg_q | limit_wr_i.we);
+    end
+  end
+
+  for (genvar b = 0; b < NB; b++) begin : g_sva_bound
+    a_slv_bound :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      s_req[b] && (limit_q >= starve_cnt_t'(NeedMax)) && (wait_q[b] >= limit_q) &&
+          !s_lim_chg_q[b] && !limit_wr_i.we |-> sel[b][P_SLV]
+    )
+    else $error("od_tcm_arb: slave request of bank %0d not granted within limit + 1", b);
+  end
+
+  a_dbg_bound :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    dbg_req && (limit_q >= starve_cnt_t'(NeedMax)) && (dwait_q >= limit_q) && !g_lim_chg_q &&
+        !limit_wr_i.we |-> dbg_sel
+  )
+  else $error("od_tcm_arb: debug request not granted within limit + 1");
 
   a_force_core :
   assert property (@(posedge clk_i) disable iff (!rst_ni) force_q |-> !core_gnt_o && !fetch_gnt)

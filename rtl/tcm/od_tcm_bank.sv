@@ -1,10 +1,11 @@
 // od_tcm_bank: controller of one TCM bank behind a one-port RAM without write mask.
 // Function: reads and full-word writes take one bank cycle. A partial write (not every byte
-// enable set) is a read-modify-write: the word is read in the grant cycle, merged in the next
-// cycle (MERGE) and written then, unless a read is presented in that cycle; the merged word is
-// then held (HOLD) and written in the first cycle without a request. busy_o is set in MERGE and
-// HOLD; only reads may be presented while busy, and a read of the held word returns the merged
-// word (bypass), so a write is visible to every later read.
+// enable set) is a read-modify-write: the word is read in the grant cycle and merged in the
+// next cycle (merge), where it is written at once if no request is presented, else kept in a
+// write-back buffer of HoldN words that are written in later cycles without a request. Reads
+// of a buffered word return it (bypass); a full write of a buffered word drops it; a partial
+// write of a buffered word merges into it. busy_o (registered) is set while a merged word is
+// not yet in the RAM (merge or buffer); the arbiter keeps the words held at most HoldN.
 // Latency: read data (rsp_o.rvalid, rsp_o.rdata) in the cycle after the read request.
 // Handshakes: none; the arbiter presents at most one request per cycle and obeys busy_o.
 // The RAM word carries check bits reserved for SECDED (written zero in this release).
@@ -24,7 +25,7 @@ module od_tcm_bank
     input  logic rst_ni,  // asynchronous reset, active low
     // Request from the arbiter
     input  req_t req_i,   // selected request; the bank-select bit of addr is ignored
-    output logic busy_o,  // registered: a merged partial-write word is not written yet
+    output logic busy_o,  // registered: a merged word is not yet written to the RAM
     // Read response
     output rsp_t rsp_o    // rvalid and rdata in the cycle after a read
 );
@@ -44,6 +45,8 @@ module od_tcm_bank
   localparam int unsigned RspW = 1 + DataW;
   localparam int unsigned ReqBits = $bits(req_t);
   localparam int unsigned RspBits = $bits(rsp_t);
+  localparam int unsigned HoldN = 2;  // merged words the bank can keep unwritten
+  localparam int unsigned CntW = $clog2(HoldN + 2);
 
   if (!od_pkg::is_pow2(tcm_bytes(Cfg, Tcm))) begin : g_check_size
     $error("od_tcm_bank: TCM size must be a power of two");
@@ -60,99 +63,175 @@ module od_tcm_bank
   if (RspBits != RspW) begin : g_check_rsp
     $error("od_tcm_bank: rsp_t does not match the bank word width");
   end
+  if ((HoldN < 1) || (HoldN > 4)) begin : g_check_hold
+    $error("od_tcm_bank: the write-back buffer holds 1 to 4 words");
+  end
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [DataW-1:0] word_t;
+  typedef logic [HoldN-1:0] hold_sel_t;
 
   // -----------------------------------------------------------------------------------------------
   // State
   // -----------------------------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    BANK_IDLE  = 2'd0,  // no partial write pending
-    BANK_MERGE = 2'd1,  // RAM output holds the word of a partial write: merge and write
-    BANK_HOLD  = 2'd2   // merged word held in hold_q, written when no request is presented
-  } bank_state_e;
-
-  bank_state_e             state_q;
-  bank_state_e             state_d;
-  logic        [ IdxW-1:0] wr_idx_q;  // word of the pending partial write
-  logic        [  BeW-1:0] wr_be_q;  // its byte enables
-  logic        [DataW-1:0] wr_data_q;  // its data
-  logic        [DataW-1:0] hold_q;  // merged word in HOLD
-  logic                    rvalid_q;  // a read was done in the previous cycle
-  logic                    bypass_q;  // that read addressed the pending word
+  // Merge: a partial write read its word last cycle; the RAM output is that word.
+  logic                  merge_q;
+  idx_t                  mrg_idx_q;  // its word
+  logic      [  BeW-1:0] mrg_be_q;  // its byte enables
+  word_t                 mrg_data_q;  // its data
+  // Write-back buffer: merged words not yet written to the RAM
+  hold_sel_t             hv_q;  // valid
+  idx_t      [HoldN-1:0] hidx_q;
+  word_t     [HoldN-1:0] hdata_q;
+  // Read response
+  logic                  rvalid_q;  // a read was done in the previous cycle
+  logic                  byp_q;  // that read returns a buffer word
+  hold_sel_t             byp_sel_q;  // ... this one (one-hot)
 
   // -----------------------------------------------------------------------------------------------
   // Request decode
   // -----------------------------------------------------------------------------------------------
-  logic        [ IdxW-1:0] req_idx;
-  logic                    req_rd;  // read
-  logic                    req_full_wr;  // write of the whole word
-  logic                    req_part_wr;  // partial write: read now, merge next cycle
-  logic                    busy;
-  logic                    pend_wr;  // the pending merged word is written this cycle
+  idx_t                  req_idx;
+  logic                  req_rd;  // read
+  logic                  req_full_wr;  // write of the whole word
+  logic                  req_part_wr;  // partial write: read now, merge next cycle
 
   assign req_idx     = req_i.addr[IdxLsb+:IdxW];
   assign req_rd      = req_i.valid & ~req_i.we;
   assign req_full_wr = req_i.valid & req_i.we & (&req_i.be);
   assign req_part_wr = req_i.valid & req_i.we & ~(&req_i.be);
-  assign busy        = (state_q != BANK_IDLE);
-  assign pend_wr     = busy & ~req_i.valid;
-  assign busy_o      = busy;
 
-  // -----------------------------------------------------------------------------------------------
-  // Merge: enabled bytes from the write, the others from the RAM word
-  // -----------------------------------------------------------------------------------------------
-  // The check bits of the RAM word are not read in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ RamW-1:0] ram_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [DataW-1:0] merge_word;  // RAM word with the pending bytes merged (valid in MERGE)
-  logic [DataW-1:0] pend_word;  // word written by the pending write
+  // Occupancy: buffer words plus the merge in progress, from registers
+  logic [CntW-1:0] occ;
 
   always_comb begin
-    for (int unsigned k = 0; k < BeW; k++) begin
-      merge_word[8*k+:8] = wr_be_q[k] ? wr_data_q[8*k+:8] : ram_rdata[8*k+:8];
+    occ = CntW'(merge_q);
+    for (int unsigned k = 0; k < HoldN; k++) begin
+      occ = occ + CntW'(hv_q[k]);
     end
   end
 
-  assign pend_word = (state_q == BANK_MERGE) ? merge_word : hold_q;
+  assign busy_o = (occ != '0);
 
   // -----------------------------------------------------------------------------------------------
-  // Next state
+  // Merge: enabled bytes from the write, the others from the buffered word or the RAM word
   // -----------------------------------------------------------------------------------------------
+  // The check bits of the RAM word are not read in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [RamW-1:0] ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hold_sel_t            mrg_hit;  // buffer word of the merging write (at most one)
+  word_t                mrg_base;  // word the partial write applies to
+  word_t                merge_word;
+
   always_comb begin
-    state_d = state_q;
-    case (state_q)
-      BANK_IDLE: begin
-        if (req_part_wr) begin
-          state_d = BANK_MERGE;
-        end
+    mrg_base = ram_rdata[DataW-1:0];
+    for (int unsigned k = 0; k < HoldN; k++) begin
+      mrg_hit[k] = hv_q[k] & (hidx_q[k] == mrg_idx_q);
+      if (mrg_hit[k]) begin
+        mrg_base = hdata_q[k];
       end
-      BANK_MERGE: begin
-        state_d = req_i.valid ? BANK_HOLD : BANK_IDLE;
+    end
+    for (int unsigned k = 0; k < BeW; k++) begin
+      merge_word[8*k+:8] = mrg_be_q[k] ? mrg_data_q[8*k+:8] : mrg_base[8*k+:8];
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Where the merged word goes, and which buffer word is written back
+  // -----------------------------------------------------------------------------------------------
+  // With a request in the merge cycle the RAM port is taken: the merged word updates its buffer
+  // word, or takes a free one (the arbiter keeps the merge and the buffer at most HoldN words,
+  // so one is free). Without a request it is written now. A full write of the same word in the
+  // merge cycle replaces it. A cycle with neither a request nor a merge writes back the lowest
+  // buffer word.
+  logic      mrg_drop;  // a full write of the merging word: the merged word is stale
+  logic      mrg_wr;  // the merged word is written to the RAM now
+  logic      mrg_keep;  // the merged word stays in the buffer
+  hold_sel_t free_sel;  // lowest free buffer word (one-hot)
+  hold_sel_t put_sel;  // buffer word that takes the merged word
+  hold_sel_t wb_sel;  // buffer word written back now (one-hot)
+  logic      wb_wr;  // a buffer word is written back now
+
+  assign mrg_drop = merge_q & req_full_wr & (req_idx == mrg_idx_q);
+  assign mrg_wr   = merge_q & ~req_i.valid;
+  assign mrg_keep = merge_q & req_i.valid & ~mrg_drop;
+  assign wb_wr    = ~merge_q & ~req_i.valid & (|hv_q);
+
+  always_comb begin
+    free_sel = '0;
+    for (int k = HoldN - 1; k >= 0; k--) begin
+      if (!hv_q[k]) begin
+        free_sel    = '0;
+        free_sel[k] = 1'b1;
       end
-      BANK_HOLD: begin
-        if (!req_i.valid) begin
-          state_d = BANK_IDLE;
-        end
+    end
+    wb_sel = '0;
+    for (int k = HoldN - 1; k >= 0; k--) begin
+      if (hv_q[k]) begin
+        wb_sel    = '0;
+        wb_sel[k] = 1'b1;
       end
-      default: begin
-        state_d = BANK_IDLE;
+    end
+    put_sel = (|mrg_hit) ? mrg_hit : free_sel;
+  end
+
+  word_t wb_data;
+  idx_t  wb_idx;
+
+  always_comb begin
+    wb_data = '0;
+    wb_idx  = '0;
+    for (int unsigned k = 0; k < HoldN; k++) begin
+      if (wb_sel[k]) begin
+        wb_data = hdata_q[k];
+        wb_idx  = hidx_q[k];
       end
-    endcase
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Buffer next state
+  // -----------------------------------------------------------------------------------------------
+  // Per word: taken by the kept merged word; dropped when written back, when the merged word
+  // of the same index is written directly, or when a full write replaces it.
+  hold_sel_t hv_d;
+  hold_sel_t h_load;  // buffer word takes the merged word
+
+  always_comb begin
+    for (int unsigned k = 0; k < HoldN; k++) begin
+      h_load[k] = mrg_keep & put_sel[k];
+      hv_d[k]   = hv_q[k];
+      if (wb_wr && wb_sel[k]) begin
+        hv_d[k] = 1'b0;
+      end
+      if ((mrg_wr || mrg_drop) && mrg_hit[k]) begin
+        hv_d[k] = 1'b0;
+      end
+      if (req_full_wr && hv_q[k] && (hidx_q[k] == req_idx)) begin
+        hv_d[k] = 1'b0;
+      end
+      if (h_load[k]) begin
+        hv_d[k] = 1'b1;
+      end
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
   // RAM port
   // -----------------------------------------------------------------------------------------------
-  logic            ram_req;
-  logic            ram_we;
-  logic [IdxW-1:0] ram_addr;
-  logic [RamW-1:0] ram_wdata;
+  logic             ram_req;
+  logic             ram_we;
+  idx_t             ram_addr;
+  logic  [RamW-1:0] ram_wdata;
+  word_t            ram_wword;
 
-  // A request always wins the port; the pending write uses the first cycle without one.
-  assign ram_req   = req_i.valid | pend_wr;
-  assign ram_we    = pend_wr | req_full_wr;
-  assign ram_addr  = pend_wr ? wr_idx_q : req_idx;
-  assign ram_wdata = {CheckW'(0), (pend_wr ? pend_word : req_i.wdata)};
+  // A request always wins the port; the merge and the buffer use cycles without one.
+  assign ram_req   = req_i.valid | mrg_wr | wb_wr;
+  assign ram_we    = mrg_wr | wb_wr | req_full_wr;
+  assign ram_addr  = mrg_wr ? mrg_idx_q : (wb_wr ? wb_idx : req_idx);
+  assign ram_wword = mrg_wr ? merge_word : (wb_wr ? wb_data : req_i.wdata);
+  assign ram_wdata = {CheckW'(0), ram_wword};
 
   od_ram_1p #(
       .Depth(Depth),
@@ -167,54 +246,108 @@ module od_tcm_bank
   );
 
   // -----------------------------------------------------------------------------------------------
+  // Read bypass: a read of a word in the buffer, or of the word merging in this cycle (which is
+  // in the buffer from the next cycle, since the read takes the RAM port), returns that word
+  // -----------------------------------------------------------------------------------------------
+  hold_sel_t rd_hit;
+
+  always_comb begin
+    for (int unsigned k = 0; k < HoldN; k++) begin
+      rd_hit[k] = (hv_q[k] & (hidx_q[k] == req_idx) & ~(merge_q & (mrg_idx_q == req_idx))) |
+                  (merge_q & (mrg_idx_q == req_idx) & put_sel[k]);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Registers
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= BANK_IDLE;
+      merge_q  <= 1'b0;
+      hv_q     <= '0;
       rvalid_q <= 1'b0;
-      bypass_q <= 1'b0;
+      byp_q    <= 1'b0;
     end else begin
-      state_q  <= state_d;
+      merge_q  <= req_part_wr;
+      hv_q     <= hv_d;
       rvalid_q <= req_rd;
-      bypass_q <= req_rd & busy & (req_idx == wr_idx_q);
+      byp_q    <= req_rd & (|rd_hit);
     end
   end
 
-  // Pending write: captured when a partial write is accepted
+  // Partial write in merge: captured when the bank accepts it
   always_ff @(posedge clk_i) begin
-    if (req_part_wr && !busy) begin
-      wr_idx_q  <= req_idx;
-      wr_be_q   <= req_i.be;
-      wr_data_q <= req_i.wdata;
+    if (req_part_wr) begin
+      mrg_idx_q  <= req_idx;
+      mrg_be_q   <= req_i.be;
+      mrg_data_q <= req_i.wdata;
     end
   end
 
-  // The merged word is captured in MERGE (used when a read delays the write, and by the bypass).
   always_ff @(posedge clk_i) begin
-    if (state_q == BANK_MERGE) begin
-      hold_q <= merge_word;
+    if (req_rd) begin
+      byp_sel_q <= rd_hit;
+    end
+  end
+
+  for (genvar k = 0; k < HoldN; k++) begin : g_hold
+    always_ff @(posedge clk_i) begin
+      if (h_load[k]) begin
+        hidx_q[k]  <= mrg_idx_q;
+        hdata_q[k] <= merge_word;
+      end
     end
   end
 
   // -----------------------------------------------------------------------------------------------
   // Read response
   // -----------------------------------------------------------------------------------------------
+  word_t byp_word;
+
   always_comb begin
+    byp_word = '0;
+    for (int unsigned k = 0; k < HoldN; k++) begin
+      if (byp_sel_q[k]) begin
+        byp_word = hdata_q[k];
+      end
+    end
     rsp_o        = '0;
     rsp_o.rvalid = rvalid_q;
-    rsp_o.rdata  = bypass_q ? hold_q : ram_rdata[DataW-1:0];
+    rsp_o.rdata  = byp_q ? byp_word : ram_rdata[DataW-1:0];
   end
-
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Only reads may be presented while a merged word waits for its write.
-  a_busy_read_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy && req_i.valid |-> !req_i.we)
-  else $error("od_tcm_bank: write presented while a partial write is pending");
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  // No partial write is presented while the buffer has no room for its merged word.
+  a_full_no_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (occ >= CntW'(HoldN)) |-> !req_part_wr)
+  else $error("od_tcm_bank: partial write presented with the write-back buffer full");
+
+  // A merged word that stays finds a buffer word.
+  a_keep_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mrg_keep |-> $onehot(put_sel))
+  else $error("od_tcm_bank: merged word without a free buffer word");
+
+  // Every index is buffered at most once.
+  for (genvar i = 0; i < HoldN; i++) begin : g_sva_uniq
+    for (genvar j = i + 1; j < HoldN; j++) begin : g_pair
+      a_hold_unique :
+      assert property (
+        @(posedge clk_i) disable iff (!rst_ni)
+        !(hv_q[i] && hv_q[j] && (hidx_q[i] == hidx_q[j]))
+      )
+      else $error("od_tcm_bank: one word buffered twice");
+    end
+  end
+
+  // A read returns at most one buffer word.
+  a_bypass_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_hit))
+  else $error("od_tcm_bank: read of a word buffered twice");
 
   // The offset lies inside the TCM region.
   a_addr_range :
@@ -225,10 +358,10 @@ module od_tcm_bank
   )))
   else $error("od_tcm_bank: offset beyond the TCM size");
 
-  // A partial write leaves the bank busy in the next cycle.
-  a_part_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_part_wr |=> busy)
-  else $error("od_tcm_bank: partial write did not enter MERGE");
+  // A partial write enters the merge in the next cycle.
+  a_part_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_part_wr |=> merge_q)
+  else $error("od_tcm_bank: partial write did not enter the merge");
 
   // Control inputs are known.
   a_req_known :
@@ -238,6 +371,7 @@ module od_tcm_bank
       {req_i.we, req_i.addr, req_i.be}
   )))
   else $error("od_tcm_bank: unknown request control");
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -24,9 +24,15 @@ class od_biu_cfg;
   int unsigned hot_p = 600;  // the address is one of HotWords words (overlaps)
   int unsigned hot_words = 4;
   int unsigned data_err_p = 30;  // the access is in an error window
+  // debug requester
+  int unsigned dbg_p = 40;  // a new debug access starts in a free cycle
+  int unsigned dbg_write_p = 500;  // share of writes
+  int unsigned dbg_err_p = 60;  // the access is in an error window
+  int unsigned dbg_abandon_p = 0;  // the request or access is abandoned (debug reset alone)
   // reset pulses under traffic: one in reset_gap cycles on average (0: none)
   int unsigned reset_gap = 0;
-  // measurement: 0 none, 1 fetch throughput, 2 store throughput, 3 load latency
+  // measurement: 0 none, 1 fetch throughput, 2 store throughput, 3 load latency,
+  // 4 debug access latency
   int unsigned perf = 0;
   string       need[$];  // events the test must produce
 
@@ -38,7 +44,7 @@ class od_biu_cfg;
   static function void names(ref string n[$]);
     n = '{"mix_a", "mix_b", "backpressure", "fetch_only", "data_only", "overlap_dense",
           "error_dense", "long_latency", "reset_traffic", "perf_fetch", "perf_store",
-          "perf_load"};
+          "perf_load", "debug_mix", "debug_abandon", "perf_debug"};
   endfunction
 
   static function od_biu_cfg by_name(string name);
@@ -47,7 +53,8 @@ class od_biu_cfg;
     case (name)
       "mix_a": begin
         c.need = '{"fetch_rsp", "load_rsp", "store_b", "rd_credit_full", "wr_credit_full",
-                   "overlap_wait", "fetch_err", "load_err", "wr_err", "fence", "fetch_change"};
+                   "overlap_wait", "fetch_err", "load_err", "wr_err", "fence", "fetch_change",
+                   "dbg_rd", "dbg_wr"};
       end
       "mix_b": begin
         c.ar_ready_p = 500;
@@ -102,7 +109,8 @@ class od_biu_cfg;
       end
       "reset_traffic": begin
         c.reset_gap = 700;
-        c.need      = '{"fetch_rsp", "load_rsp", "store_b", "reset"};
+        c.dbg_p     = 200;
+        c.need      = '{"fetch_rsp", "load_rsp", "store_b", "reset", "dbg_rd", "dbg_wr"};
       end
       "perf_fetch": begin
         c.cycles          = 3000;
@@ -117,6 +125,7 @@ class od_biu_cfg;
         c.fetch_unbounded = 1'b1;
         c.op_p            = 0;
         c.perf            = 1;
+        c.dbg_p           = 0;
         c.need            = '{"fetch_rsp"};
       end
       "perf_store": begin
@@ -134,6 +143,7 @@ class od_biu_cfg;
         c.hot_p      = 0;
         c.data_err_p = 0;
         c.perf       = 2;
+        c.dbg_p      = 0;
         c.need       = '{"store_b"};
       end
       "perf_load": begin
@@ -149,7 +159,47 @@ class od_biu_cfg;
         c.fence_p    = 0;
         c.data_err_p = 0;
         c.perf       = 3;
+        c.dbg_p      = 0;
         c.need       = '{"load_rsp"};
+      end
+      "debug_mix": begin
+        c.fetch_p    = 800;
+        c.op_p       = 800;
+        c.load_p     = 400;
+        c.dbg_p      = 400;
+        c.rd_err_p   = 60;
+        c.wr_err_p   = 60;
+        c.lat_min    = 1;
+        c.lat_max    = 20;
+        c.need = '{"fetch_rsp", "load_rsp", "store_b", "dbg_rd", "dbg_wr", "dbg_rd_err",
+                   "dbg_wr_err", "dbg_over_fetch", "dbg_over_store", "dbg_behind_load",
+                   "dbg_wait", "dbg_rd_overtakes", "dbg_b_overtakes", "rd_credit_full",
+                   "wr_credit_full", "wr_err"};
+      end
+      "debug_abandon": begin
+        c.dbg_p         = 500;
+        c.dbg_abandon_p = 60;
+        c.lat_min       = 5;
+        c.lat_max       = 40;
+        c.need = '{"fetch_rsp", "load_rsp", "store_b", "dbg_rd", "dbg_wr", "dbg_abandon",
+                   "dbg_stale_rsp", "dbg_wait_stale"};
+      end
+      "perf_debug": begin
+        c.cycles     = 3000;
+        c.ar_ready_p = 1000;
+        c.aw_ready_p = 1000;
+        c.w_ready_p  = 1000;
+        c.resp_p     = 1000;
+        c.lat_min    = 1;
+        c.lat_max    = 1;
+        c.rd_err_p   = 0;
+        c.wr_err_p   = 0;
+        c.fetch_p    = 0;
+        c.op_p       = 0;
+        c.dbg_p      = 1000;
+        c.dbg_err_p  = 0;
+        c.perf       = 4;
+        c.need       = '{"dbg_rd", "dbg_wr"};
       end
       default: c = null;
     endcase

@@ -1,7 +1,8 @@
 // od_biu_err_model: model of the imprecise write-error report of the BIU page. A B response with
 // SLVERR or DECERR taken in cycle t gives wr_err for one cycle in t+1 with the write's address
-// (the address of its AW). The sticky capture of these reports is the interrupt controller's
-// (BERRST, BERRADDR) and is checked by that unit's testbench.
+// (the address of its AW); a debug write's error is not reported there. The sticky capture of
+// these reports is the interrupt controller's (BERRST, BERRADDR) and is checked by that unit's
+// testbench.
 class od_biu_err_model;
   virtual od_biu_if        vif;
   od_biu_cfg               cfg;
@@ -39,7 +40,7 @@ class od_biu_err_model;
     if (pulse && pulse_prev) st.count("wr_err_back_to_back");
     // end of the cycle
     pulse_prev = pulse;
-    pulse      = slv.b_hs && (slv.b_done.resp != 2'b00);
+    pulse      = slv.b_hs && (slv.b_done.id == 4'(IdStore)) && (slv.b_done.resp != 2'b00);
     if (pulse) pulse_addr = slv.b_done.addr;
   endfunction
 endclass

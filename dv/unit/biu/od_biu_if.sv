@@ -20,6 +20,10 @@ interface od_biu_if
   // write errors
   logic        wr_err;
   logic [31:0] wr_err_addr;
+  // debug memory accesses
+  dbg_req_t    dbg_req;
+  logic        dbg_gnt;
+  dbg_rsp_t    dbg_rsp;
   // AXI4 master port
   axi_req_t    axi_req;
   axi_rsp_t    axi_rsp;

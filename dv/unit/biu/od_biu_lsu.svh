@@ -202,7 +202,7 @@ class od_biu_lsu;
       end
     end
     // B responses retire the oldest store in flight
-    if (slv.b_hs) begin
+    if (slv.b_hs && slv.b_done.id == 4'(IdStore)) begin
       if (inflight.size() == 0) begin
         st.error("B response without a store in flight");
       end else begin

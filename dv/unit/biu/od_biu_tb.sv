@@ -1,6 +1,7 @@
 // od_biu_tb: unit testbench top of the bus interface unit: od_biu in the configuration of
 // od_biu_tb_types_pkg with its ports on od_biu_if, driven and checked by the classes of
-// od_biu_tb_pkg (AXI slave memory model, fetch requester, load-store side, error model).
+// od_biu_tb_pkg (AXI slave memory model, fetch requester, load-store side, error model, debug
+// requester).
 // +test=NAME selects a test of od_biu_cfg (+list prints them). Prints "RESULT: PASS" or
 // "RESULT: FAIL".
 module od_biu_tb;
@@ -33,6 +34,9 @@ module od_biu_tb;
     .wr_idle_o       (u_if.wr_idle),
     .wr_err_o        (u_if.wr_err),
     .wr_err_addr_o   (u_if.wr_err_addr),
+    .dbg_req_i       (u_if.dbg_req),
+    .dbg_gnt_o       (u_if.dbg_gnt),
+    .dbg_rsp_o       (u_if.dbg_rsp),
     .axi_req_o       (u_if.axi_req),
     .axi_rsp_i       (u_if.axi_rsp)
   );

@@ -9,5 +9,6 @@ package od_biu_tb_pkg;
   `include "od_biu_fetch.svh"
   `include "od_biu_lsu.svh"
   `include "od_biu_err_model.svh"
+  `include "od_biu_dbg.svh"
   `include "od_biu_test.svh"
 endpackage

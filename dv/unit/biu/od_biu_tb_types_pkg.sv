@@ -73,6 +73,7 @@ package od_biu_tb_types_pkg;
   localparam int unsigned IdFetch = 0;
   localparam int unsigned IdLoad = 1;
   localparam int unsigned IdStore = 2;
+  localparam int unsigned IdDebug = 3;
 
   // Address map of the testbench's AXI slave: instruction lines, data, two error windows
   localparam bit [31:0] InstrBase = 32'h8000_0000;
@@ -82,6 +83,9 @@ package od_biu_tb_types_pkg;
   localparam bit [31:0] SlvErrBase = 32'hE000_0000;  // SLVERR, nothing is written
   localparam bit [31:0] DecErrBase = 32'hF000_0000;  // DECERR, nothing is written
   localparam int unsigned ErrBytes = 256;
+  // written only by the debug requester (debug accesses are not ordered with the core's)
+  localparam bit [31:0] DbgBase = 32'hA000_0000;
+  localparam int unsigned DbgBytes = 256;
 
   typedef od_axi_pkg::mst_req_t axi_req_t;
   typedef od_axi_pkg::mst_rsp_t axi_rsp_t;
@@ -90,6 +94,8 @@ package od_biu_tb_types_pkg;
   typedef od_biu_pkg::od_biu_ld_req_t ld_req_t;
   typedef od_biu_pkg::od_biu_ld_rsp_t ld_rsp_t;
   typedef od_biu_pkg::od_biu_st_req_t st_req_t;
+  typedef od_dbg_pkg::od_dbg_biu_req_t dbg_req_t;
+  typedef od_dbg_pkg::od_dbg_biu_rsp_t dbg_rsp_t;
 
   // Response the slave gives an address: 0 OKAY, 2 SLVERR, 3 DECERR
   function automatic bit [1:0] window_resp(bit [31:0] a);

@@ -1,7 +1,7 @@
 // od_biu_test: one run of the BIU testbench for a named test. Every cycle, after the falling
 // edge: maybe a reset pulse; the slave, the fetch agent, the load-store agent and the error model
 // drive; one time step later they sample the settled handshakes and responses and check them,
-// and the read credits in use (reads accepted at the two request ports, R not yet taken) are
+// and the read credits in use (reads accepted at the three request ports, R not yet taken) are
 // checked against Cfg.axim_rd_outstanding. After the traffic cycles the agents stop generating
 // and everything in flight drains. Measurement tests compare the measured rate or latency with
 // the figures of the BIU page.
@@ -14,6 +14,7 @@ class od_biu_test;
   od_biu_fetch      fch;
   od_biu_lsu        lsu;
   od_biu_err_model  err;
+  od_biu_dbg        dbg;
   int unsigned      rd_used;  // reads accepted and not answered on R
   int unsigned      win_cycles;
 
@@ -26,6 +27,7 @@ class od_biu_test;
     fch      = new(vif, cfg, rng, st, slv);
     lsu      = new(vif, cfg, rng, st, slv);
     err      = new(vif, cfg, rng, st, slv);
+    dbg      = new(vif, cfg, rng, st, slv);
   endfunction
 
   function void idle_inputs();
@@ -33,6 +35,7 @@ class od_biu_test;
     vif.line_req = '0;
     vif.ld_req   = '0;
     vif.st_req   = '0;
+    vif.dbg_req  = '0;
   endfunction
 
   // In reset every valid and every status output is inactive
@@ -41,7 +44,7 @@ class od_biu_test;
       st.error("AXI valid in reset");
     end
     if (vif.line_rsp.valid || vif.ld_rsp.valid || vif.ld_gnt || vif.st_gnt || vif.wr_err ||
-        !vif.wr_idle || vif.ld_overlap) begin
+        !vif.wr_idle || vif.ld_overlap || vif.dbg_gnt || vif.dbg_rsp.valid) begin
       st.error("request-side output active in reset");
     end
   endfunction
@@ -53,6 +56,7 @@ class od_biu_test;
     fch.on_reset();
     lsu.on_reset();
     err.on_reset();
+    dbg.on_reset();
     rd_used = 0;
     repeat (n) begin
       @(negedge vif.clk_i);
@@ -76,16 +80,19 @@ class od_biu_test;
     fch.drive(gen);
     lsu.drive(gen);
     err.drive(gen);
+    dbg.drive(gen);
     #1;
     slv.sample();
     if (vif.line_req.valid && vif.line_req_ready) rd_used++;
     if (vif.ld_gnt) rd_used++;
+    if (vif.dbg_gnt && !vif.dbg_req.we) rd_used++;
     if (slv.r_hs) rd_used--;
     if (rd_used > RdMax) st.error($sformatf("%0d reads accepted and not answered", rd_used));
     if (rd_used == RdMax) st.count("rd_credit_full");
     fch.sample(measure);
     lsu.sample(measure, rd_used == RdMax);
     err.sample();
+    dbg.sample(measure);
     if (measure) win_cycles++;
   endtask
 
@@ -103,7 +110,7 @@ class od_biu_test;
     end
     drain = 0;
     while (!st.failed() && drain < 5000 &&
-           !(slv.idle() && lsu.idle() && fch.exp_q.size() == 0 && !fch.valid)) begin
+           !(slv.idle() && lsu.idle() && dbg.idle() && fch.exp_q.size() == 0 && !fch.valid)) begin
       cycle(1'b0, 1'b0);
       drain++;
     end
@@ -134,9 +141,14 @@ class od_biu_test;
       $display("PERF %s load latency %0d..%0d cycles over %0d loads (specified %0d)", cfg.name,
                lsu.lat_min_seen, lsu.lat_max_seen, lsu.loads, cfg.lat_min + 2);
     end
+    if (cfg.perf == 4) begin
+      $display("PERF %s debug access latency %0d..%0d cycles over %0d accesses (specified %0d)",
+               cfg.name, dbg.lat_min_seen, dbg.lat_max_seen, dbg.accesses, cfg.lat_min + 3);
+    end
     foreach (cfg.need[i]) begin
       // reordering between the read IDs needs two reads in flight
-      if (cfg.need[i] == "rd_reorder" && RdMax < 2) continue;
+      if (cfg.need[i] inside {"rd_reorder", "dbg_rd_overtakes"} && RdMax < 2) continue;
+      if (cfg.need[i] == "dbg_b_overtakes" && WrMax < 2) continue;
       if (st.seen(cfg.need[i]) == 0) st.error($sformatf("event %s never occurred", cfg.need[i]));
     end
     $display("EVENTS %s", events_line());

@@ -1,8 +1,9 @@
 #!/bin/bash
 # BIU unit testbench: builds od_biu_tb (od_biu against an AXI slave memory model, a fetch
-# requester and the load-store side) with Verilator (assertions on, random initial state) in four
-# variants -- npu-control (4 reads, 4 writes outstanding), sensor-hub (2, 2), and two legal
-# configurations with 1, 1 and 3, 3 -- and runs every named test each variant lists (+list).
+# requester, the load-store side and a debug requester) with Verilator (assertions on, random
+# initial state) in four variants -- npu-control (4 reads, 4 writes outstanding), sensor-hub
+# (2, 2), and two legal configurations with 1, 1 and 3, 3 -- and runs every named test each
+# variant lists (+list).
 # One line per run, then 'N passed, N failed'; exits nonzero on any failure, including a build
 # that fails. Build output: $OD_UNIT_BUILD/biu (default build/unittb/biu).
 set -u
@@ -26,7 +27,7 @@ for v in $variants; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
        --x-assign unique --x-initial unique --build-jobs "$jobs" ${!defs_var} \
-       -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/biu/biu.f \
+       -f rtl/pkg/pkg.f -f rtl/common/common.f rtl/debug/od_dbg_pkg.sv -f rtl/biu/biu.f \
        -Idv/unit/biu dv/unit/biu/od_biu_tb_types_pkg.sv dv/unit/biu/od_biu_if.sv \
        dv/unit/biu/od_biu_tb_pkg.sv dv/unit/biu/od_biu_tb.sv --top-module od_biu_tb \
        -Mdir "$vout/obj" -o Vod_biu_tb > "$vout/build.log" 2>&1; then

@@ -7,6 +7,7 @@ class od_tcm_cfg;
   int unsigned cycles       = 20000;
   int unsigned p_core       = 400;   // core read presented (DTCM: when core_gnt_o allows it)
   bit          core_fir     = 1'b0;  // core reads consecutive words (alternating banks)
+  bit          core_one_bank = 1'b0;  // core reads bank 0 only (one bank taken every cycle)
   int unsigned p_fetch      = 0;     // ITCM fetch request
   bit          fetch_seq    = 1'b0;  // fetch walks consecutive lines
   int unsigned p_store      = 150;   // a store enters the store buffer
@@ -17,6 +18,9 @@ class od_tcm_cfg;
   int unsigned p_slv_narrow = 200;   // per beat: one word only (DTCM)
   int unsigned p_slv_delay  = 100;   // per cycle: the slave holds back its next request
   int unsigned p_dbg        = 30;    // debug request
+  int unsigned p_dbg_write  = 500;   // per debug request: write
+  int unsigned p_dbg_part   = 600;   // per debug write: partial
+  int unsigned window_max   = 0;     // most forced cycles allowed in limit + 1 (0: not checked)
   int unsigned p_limit      = 0;     // limit write
   int unsigned p_ext_force  = 0;     // another arbiter's starve_o
   int unsigned p_reset      = 0;     // reset pulse under traffic
@@ -29,7 +33,8 @@ class od_tcm_cfg;
                "itcm_free_bank", "itcm_reset"};
     end else begin
       list = '{"mixed", "core_heavy", "drain_full", "partial_rmw", "limits", "ext_force",
-               "free_bank_wr", "free_bank_rd", "reset_traffic", "no_core"};
+               "free_bank_wr", "free_bank_rd", "reset_traffic", "no_core", "pw_stream",
+               "pw_contest"};
     end
   endfunction
 
@@ -95,6 +100,23 @@ class od_tcm_cfg;
         c.p_slv_part  = 600;
         c.p_fetch     = IsItcm ? 400 : 0;
         c.p_limit     = 2;
+      end
+      // The core reads bank 0 in every cycle and the slave streams partial writes into it (the
+      // slave alone: at most two forced cycles in limit + 1), or debug partial writes contend
+      // at the same bank (at most four)
+      "pw_stream", "pw_contest": begin
+        c.p_core        = 1000;
+        c.core_one_bank = 1'b1;
+        c.p_store       = 0;
+        c.p_beat        = 1000;
+        c.p_slv_write   = 1000;
+        c.p_slv_part    = 1000;
+        c.p_slv_narrow  = 1000;
+        c.p_slv_delay   = 0;
+        c.p_dbg         = (name == "pw_contest") ? 1000 : 0;
+        c.p_dbg_write   = 1000;
+        c.p_dbg_part    = 1000;
+        c.window_max    = (name == "pw_contest") ? 4 : 2;
       end
       "no_core": begin
         c.p_core  = 0;

@@ -35,7 +35,7 @@ class od_tcm_core_agent;
         fir_ptr  = od_tcm_pkg::tcm_addr_t'(32'(fir_ptr) + BEW) & od_tcm_pkg::tcm_addr_t'(
                    2 * Words * BEW - 1);
       end else begin
-        req.addr = ag.any(rng.below(NB));
+        req.addr = ag.any(cfg.core_one_bank ? 0 : rng.below(NB));
       end
     end
     return req;

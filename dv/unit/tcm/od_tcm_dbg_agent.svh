@@ -1,5 +1,6 @@
 // od_tcm_dbg_agent: the debug unit's memory access on the TCM: one read or write at a time
-// (byte, halfword or full-word writes), held until granted. Debug has the starvation guarantee of the slave.
+// (byte, halfword or full-word writes), held until granted. Debug has the starvation guarantee
+// of the slave.
 class od_tcm_dbg_agent;
   od_tcm_rng   rng;
   od_tcm_cfg   cfg;
@@ -22,10 +23,10 @@ class od_tcm_dbg_agent;
     req = '0;
     if (rng.chance(cfg.p_dbg)) begin
       req.valid = 1'b1;
-      req.we    = rng.chance(500);
-      req.addr  = ag.any(rng.below(NB));
+      req.we    = rng.chance(cfg.p_dbg_write);
+      req.addr  = ag.any(cfg.core_one_bank ? 0 : rng.below(NB));
       req.wdata = ag.data();
-      req.be    = (req.we && rng.chance(600)) ? ag.partial_be() : '1;
+      req.be    = (req.we && rng.chance(cfg.p_dbg_part)) ? ag.partial_be() : '1;
     end
     return req;
   endfunction

@@ -1,12 +1,13 @@
 // od_tcm_ref: reference of one TCM (od_tcm_arb with its two od_tcm_bank) written from the TCM
 // page: per-bank priority, grants, the starvation counters of the slave and debug requesters
-// with their near, lost and contest rules, the forced slot, bank busy state of
+// with their order, need, near and contest rules, the forced slots, bank busy state of
 // partial writes, read responses one cycle after the grant, and the reference memory. A write
 // is visible to every read granted after it (the memory is updated at the grant; a partial
 // write merges into the word as it is at its grant). eval() computes the outputs of the current
 // cycle from the inputs and the registered state; commit() applies the rising edge.
-// Reset keeps the RAM; a merged partial-write word not yet written when reset comes may be lost,
-// so that word becomes "old or new" until a read or a full write settles it.
+// Reset keeps the RAM; a merged partial-write word not yet written when reset comes (in the
+// merge or the write-back buffer) may be lost, so that word becomes "old or new" until a read
+// or a full write settles it.
 class od_tcm_ref;
   typedef enum int {
     SelNone,
@@ -17,11 +18,8 @@ class od_tcm_ref;
     SelDbg
   } sel_e;
 
-  typedef enum int {
-    BankIdle,
-    BankMerge,
-    BankHold
-  } bank_e;
+  // Write-back buffer of the bank controller (TCM page, Full and partial writes)
+  localparam int unsigned HoldN = 2;
 
   // Response ports
   typedef enum int {
@@ -54,14 +52,15 @@ class od_tcm_ref;
   int unsigned                   limit_q;
   int unsigned                   wait_q[NB];
   int unsigned                   dwait_q;
-  bit                            slost_q[NB];
-  bit                            dlost_q;
   bit                            gprio_q[NB];
-  int unsigned                   gap_q;
+  bit                            fill_q[NB];
   bit                            force_q;
-  bank_e                         bstate[NB];
-  int unsigned                   bidx[NB];
-  word_t                         bold[NB];   // word before the pending partial write
+  bit                            mrg_v[NB];  // a partial write merges this cycle
+  int unsigned                   mrg_idx[NB];
+  bit                            hv[NB][HoldN];  // buffer slots: valid and word index
+  int unsigned                   hidx[NB][HoldN];
+  word_t                         ram_old[NB][int unsigned];  // RAM word of a pending index
+  bit                            ram_amb[NB][int unsigned];  // ... which may be another one
   rsp_exp_t                      rsp[NumPorts];
 
   // Reference memory; alt: second candidate of a word after a reset; unknown: any value
@@ -81,6 +80,8 @@ class od_tcm_ref;
   bit                            o_force_i;
   bit                            o_conflict;
   sel_e                          o_sel[NB];
+  bit                            s_urg[NB];  // the slave request needs the next cycle forced
+  bit                            g_urg[NB];  // the debug request, at its bank
 
   function new();
     reset_regs();
@@ -88,36 +89,60 @@ class od_tcm_ref;
 
   function void reset_regs();
     limit_q = 32'(od_tcm_pkg::STARVE_LIMIT_RST);
-    gap_q   = 255;
     force_q = 1'b0;
     dwait_q = 0;
-    dlost_q = 1'b0;
     for (int b = 0; b < NB; b++) begin
       wait_q[b]  = 0;
-      slost_q[b] = 1'b0;
       gprio_q[b] = 1'b0;
-      bstate[b]  = BankIdle;
+      fill_q[b]  = 1'b0;
+      mrg_v[b]   = 1'b0;
+      for (int k = 0; k < HoldN; k++) hv[b][k] = 1'b0;
+      ram_old[b].delete();
+      ram_amb[b].delete();
     end
     for (int p = 0; p < NumPorts; p++) begin
       rsp[p].valid = 1'b0;
     end
   endfunction
 
-  function bit busy(int b);
-    return bstate[b] != BankIdle;
+  // Words held back from the RAM: the merge and the buffer slots
+  function int unsigned occupancy(int b);
+    int unsigned n;
+    n = mrg_v[b];
+    for (int k = 0; k < HoldN; k++) n += hv[b][k];
+    return n;
   endfunction
 
-  // Reset asserted: control state to reset values; a pending merged word may be lost
+  // busy_o: a merged word is not yet in the RAM
+  function bit busy(int b);
+    return occupancy(b) != 0;
+  endfunction
+
+  function bit pending(int b);
+    return occupancy(b) != 0;
+  endfunction
+
+  // The arbiter's view of a full buffer: a partial write taken while busy, no free cycle since
+  function bit full(int b);
+    return busy(b) && fill_q[b];
+  endfunction
+
+  function int hold_slot(int b, int unsigned i);
+    for (int k = 0; k < HoldN; k++) if (hv[b][k] && hidx[b][k] == i) return k;
+    return -1;
+  endfunction
+
+  // Reset asserted: control state to reset values; the pending merged words may be lost
   function void reset();
-    int unsigned i;
     for (int b = 0; b < NB; b++) begin
-      if (bstate[b] != BankIdle) begin
-        i = bidx[b];
-        if (alt[b].exists(i) || unknown[b].exists(i)) begin
+      foreach (ram_old[b][i]) begin
+        // a read through the bypass may have settled the word while the RAM word under it was
+        // still ambiguous from an earlier reset: then the RAM word is not known
+        if (alt[b].exists(i) || unknown[b].exists(i) || ram_amb[b].exists(i)) begin
           unknown[b][i] = 1'b1;
           alt[b].delete(i);
-        end else if (bold[b] !== mem[b][i]) begin
-          alt[b][i] = bold[b];
+        end else if (ram_old[b][i] !== mem[b][i]) begin
+          alt[b][i] = ram_old[b][i];
         end
       end
     end
@@ -140,9 +165,14 @@ class od_tcm_ref;
     bit          g_near;
     bit          s_starv;
     bit          g_starv;
-    bit          all_rd;
-    bit          s_elig;
-    bit          g_elig;
+    bit          s_first;
+    bit          g_first;
+    bit          f_part;
+    bit          sec_part;
+    int unsigned n_first;
+    int unsigned n_second;
+    int unsigned s_need;
+    int unsigned g_need;
     bit          fw_s;
     bit          fw_g;
     bit          sw_s;
@@ -164,23 +194,32 @@ class od_tcm_ref;
       d       = drain.valid && bank_of(drain.addr) == b;
       s       = slv[b].valid;
       g       = dbg.valid && bank_of(dbg.addr) == b;
-      // near: one refusal from the limit, or refused in a forced cycle before
-      s_near  = s && lim_on && (wait_q[b] + 1 >= limit_q || slost_q[b]);
-      g_near  = g && lim_on && (dwait_q + 1 >= limit_q || dlost_q);
-      s_starv = s && lim_on && wait_q[b] >= limit_q;
-      g_starv = g && lim_on && dwait_q >= limit_q;
-      // no partial write of another requester while a candidate is near
-      d_ok    = d && !(part(drain) && (s_near || g_near));
-      s_ok    = s && !(part(slv[b]) && g_near);
-      g_ok    = g && !(part(dbg) && s_near);
-      // forced cycle: a busy bank serves its candidates only when all of them read
-      all_rd  = !(s && slv[b].we) && !(g && dbg.we);
-      s_elig  = s && (!busy(b) || all_rd);
-      g_elig  = g && (!busy(b) || all_rd);
-      fw_s    = s_elig && !(g_elig && gprio_q[b]);
-      fw_g    = g_elig && !fw_s;
-      sw_s    = s_starv && !(g_starv && gprio_q[b]);
-      sw_g    = g_starv && !sw_s;
+      // order: the candidate that has waited longer first; a tie by the contest bit
+      s_first = s && (!g || wait_q[b] > dwait_q || (wait_q[b] == dwait_q && !gprio_q[b]));
+      g_first = g && !s_first;
+      // need: forced bank cycles before the candidate is granted, its grant included
+      f_part   = s_first ? part(slv[b]) : part(dbg);
+      sec_part = s_first ? part(dbg) : part(slv[b]);
+      n_first  = 1 + ((full(b) && f_part) ? 1 : 0);
+      n_second = n_first + 1 + ((sec_part && (full(b) || (busy(b) && f_part))) ? 1 : 0);
+      s_need   = s_first ? n_first : n_second;
+      g_need   = g_first ? n_first : n_second;
+      s_urg[b] = s && lim_on && wait_q[b] + s_need >= limit_q;
+      g_urg[b] = g && lim_on && dwait_q + g_need >= limit_q;
+      s_near   = s && lim_on && wait_q[b] + s_need + 1 >= limit_q;
+      g_near   = g && lim_on && dwait_q + g_need + 1 >= limit_q;
+      s_starv  = s && lim_on && wait_q[b] >= limit_q;
+      g_starv  = g && lim_on && dwait_q >= limit_q;
+      // no partial write that adds to the need of a near candidate: the drain's, or the second
+      // candidate's while the first is near
+      d_ok     = d && !(part(drain) && (s_near || g_near));
+      s_ok     = s && !(part(slv[b]) && g_first && g_near);
+      g_ok     = g && !(part(dbg) && s_first && s_near);
+      // forced cycle: the first candidate, unless the buffer is full and it is a partial write
+      fw_s     = s_first && (!full(b) || !part(slv[b]));
+      fw_g     = g_first && (!full(b) || !part(dbg));
+      sw_s     = s_starv && (s_first || !g_starv);
+      sw_g     = g_starv && !sw_s;
       if (c) o_sel[b] = SelCore;
       else if (f) o_sel[b] = SelFetch;
       else if (force_q && fw_s) o_sel[b] = SelSlv;
@@ -196,14 +235,12 @@ class od_tcm_ref;
     end
     o_drain_gnt = drain.valid && o_sel[bank_of(drain.addr)] == SelDrain;
     o_dbg_gnt   = dbg.valid && o_sel[bank_of(dbg.addr)] == SelDbg;
-    o_starve    = lim_on && dbg.valid && !o_dbg_gnt && dwait_q + 1 >= limit_q;
+    o_starve    = (g_urg[0] || g_urg[1]) && !o_dbg_gnt;
     o_conflict  = (core.valid && !o_core_granted) || (fetch.req && !o_fetch_granted) ||
                   (drain.valid && !o_drain_gnt) || (dbg.valid && !o_dbg_gnt);
     for (int b = 0; b < NB; b++) begin
       o_slv_gnt[b] = o_sel[b] == SelSlv;
-      if (lim_on && slv[b].valid && !o_slv_gnt[b] && wait_q[b] + 1 >= limit_q) begin
-        o_starve = 1'b1;
-      end
+      if (s_urg[b] && !o_slv_gnt[b]) o_starve = 1'b1;
       if (slv[b].valid && !o_slv_gnt[b]) o_conflict = 1'b1;
     end
     o_force_i = o_starve || ext_force;
@@ -241,16 +278,19 @@ class od_tcm_ref;
     req_t        r;
     int unsigned i;
     bit          force_d;
-    bit          force_q_prev;  // force_q of the cycle being committed
     for (int p = 0; p < NumPorts; p++) begin
       rsp[p].valid = 1'b0;
     end
     for (int b = 0; b < NB; b++) begin
       r = sel_req(b);
       i = idx_of(r.addr);
-      // Bank state: a busy bank writes its merged word in the first cycle without a read
-      if (busy(b)) begin
-        bstate[b] = (o_sel[b] != SelNone) ? BankHold : BankIdle;  // only reads while busy
+      // the request the bank sees: a loop-buffer hit of the fetch does not reach it
+      if (o_sel[b] == SelFetch && fetch.lb_hit) begin
+        fill_q[b] = 1'b0;
+        bank_step(b, '0, i);
+      end else begin
+        fill_q[b] = r.valid && (fill_q[b] || (busy(b) && part(r)));
+        bank_step(b, r, i);
       end
       if (o_sel[b] == SelNone) continue;
       if (!r.we) begin
@@ -260,36 +300,76 @@ class od_tcm_ref;
         alt[b].delete(i);
         unknown[b].delete(i);
       end else begin
-        bold[b]   = mem[b][i];
+        if (!ram_old[b].exists(i)) begin
+          ram_old[b][i] = mem[b][i];
+          if (alt[b].exists(i) || unknown[b].exists(i)) ram_amb[b][i] = 1'b1;
+        end
         mem[b][i] = merge(mem[b][i], r.be, r.wdata);
         if (alt[b].exists(i)) alt[b][i] = merge(alt[b][i], r.be, r.wdata);
-        bstate[b] = BankMerge;
-        bidx[b]   = i;
       end
     end
-    force_d      = o_force_i && !force_q && limit_q != 0 && gap_q + 1 >= limit_q;
-    gap_q        = force_q ? 0 : ((gap_q + 1 > 255) ? 255 : gap_q + 1);
-    force_q_prev = force_q;
-    force_q      = force_d;
+    force_d = o_force_i && limit_q != 0;
+    force_q = force_d;
     for (int b = 0; b < NB; b++) begin
       bit g;
       g = dbg.valid && bank_of(dbg.addr) == b;
       if (slv[b].valid && g && o_slv_gnt[b]) gprio_q[b] = 1'b1;
       else if (slv[b].valid && g && o_dbg_gnt) gprio_q[b] = 1'b0;
-      slost_q[b] = slv[b].valid && !o_slv_gnt[b] && (slost_q[b] || force_q_prev);
       if (!slv[b].valid || o_slv_gnt[b]) begin
         wait_q[b] = 0;
       end else begin
         wait_q[b] = (wait_q[b] + 1 > limit_q) ? limit_q : wait_q[b] + 1;
       end
     end
-    dlost_q = dbg.valid && !o_dbg_gnt && (dlost_q || force_q_prev);
     if (!dbg.valid || o_dbg_gnt) begin
       dwait_q = 0;
     end else begin
       dwait_q = (dwait_q + 1 > limit_q) ? limit_q : dwait_q + 1;
     end
     if (limit_wr.we) limit_q = 32'(limit_wr.limit);
+  endfunction
+
+  // Bank controller of bank b for one cycle with request r (valid or none) at word i: where the
+  // merging word goes, which buffer word is written back, which are replaced by a full write.
+  // Indices that are no longer pending hold their latest value in the RAM.
+  function void bank_step(int b, req_t r, int unsigned i);
+    int k;
+    int f;
+    if (mrg_v[b]) begin
+      k = hold_slot(b, mrg_idx[b]);
+      if (r.valid && r.we && r.be == '1 && i == mrg_idx[b]) begin
+        if (k >= 0) hv[b][k] = 1'b0;  // replaced by the full write
+      end else if (!r.valid) begin
+        if (k >= 0) hv[b][k] = 1'b0;  // merged word written now
+      end else if (k < 0) begin
+        f = -1;
+        for (int j = HoldN - 1; j >= 0; j--) if (!hv[b][j]) f = j;
+        hv[b][f]   = 1'b1;
+        hidx[b][f] = mrg_idx[b];
+      end
+      mrg_v[b] = 1'b0;
+    end else if (!r.valid) begin
+      for (int j = 0; j < HoldN; j++) begin
+        if (hv[b][j]) begin
+          hv[b][j] = 1'b0;  // written back
+          break;
+        end
+      end
+    end
+    if (r.valid && r.we && r.be == '1) begin
+      k = hold_slot(b, i);
+      if (k >= 0) hv[b][k] = 1'b0;
+    end
+    if (r.valid && r.we && r.be != '1) begin
+      mrg_v[b]   = 1'b1;
+      mrg_idx[b] = i;
+    end
+    foreach (ram_old[b][j]) begin
+      if (!(mrg_v[b] && mrg_idx[b] == j) && hold_slot(b, j) < 0) begin
+        ram_old[b].delete(j);
+        ram_amb[b].delete(j);
+      end
+    end
   endfunction
 
   // Is v a legal content of word i of bank b? Settles an ambiguous word to v when it is.

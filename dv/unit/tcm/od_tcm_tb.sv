@@ -137,22 +137,19 @@ module od_tcm_tb;
     ) else $error("DTCM core request without core_gnt_o");
   end
 
-  // Forced slots are announced by starve_o one cycle ahead and never adjacent
+  // Forced slots are announced by starve_o one cycle ahead; back-to-back forced cycles come only
+  // from a request that still needs them (starve_o, or another arbiter's)
   a_force_announced: assert property (
     @(posedge clk) disable iff (!u_if.rst_ni)
     !(u_if.starve_o || u_if.ext_force) |=> !u_if.force_o
   ) else $error("forced cycle not announced");
 
-  a_force_not_adjacent: assert property (
-    @(posedge clk) disable iff (!u_if.rst_ni)
-    u_if.force_o |=> !u_if.force_o
-  ) else $error("adjacent forced cycles");
-
-  // Nothing but a core-class read reaches a busy bank
+  // A partial write reaches a busy bank (merged word not yet written) only in a forced cycle
   for (genvar b = 0; b < NB; b++) begin : g_busy
-    a_busy_read_only: assert property (
+    a_busy_part_forced: assert property (
       @(posedge clk) disable iff (!u_if.rst_ni)
-      u_if.bank_busy[b] && u_if.bank_req_o[b].valid |-> !u_if.bank_req_o[b].we
-    ) else $error("write presented to a busy bank");
+      u_if.bank_busy[b] && u_if.bank_req_o[b].valid && u_if.bank_req_o[b].we &&
+          (u_if.bank_req_o[b].be != '1) |-> u_if.force_o
+    ) else $error("partial write presented to a busy bank outside a forced cycle");
   end
 endmodule

@@ -14,9 +14,9 @@ class od_tcm_test;
     EvForcedServed,  // a slave request served in a forced cycle
     EvStarving,      // a slave request served through the starving priority
     EvDrainFirst,    // drain granted ahead of the core (buffer full)
-    EvBusy,          // bank busy (merge or hold)
-    EvHold,          // merged word held over a read
-    EvBypass,        // read of the word whose merged value is not written yet
+    EvBusy,          // bank busy (write-back buffer full)
+    EvHold,          // a request while merged words wait for the RAM
+    EvBypass,        // read of a word whose merged value is not in the RAM yet
     EvPartial,       // partial write granted
     EvFull,          // full write granted
     EvSlvRead,       // slave read granted
@@ -189,8 +189,11 @@ class od_tcm_test;
     for (int b = 0; b < NB; b++) begin
       r = ref_m.sel_req(b);
       if (ref_m.busy(b)) ev[EvBusy]++;
-      if (ref_m.busy(b) && r.valid) ev[EvHold]++;
-      if (ref_m.busy(b) && r.valid && idx_of(r.addr) == ref_m.bidx[b]) ev[EvBypass]++;
+      if (ref_m.pending(b) && r.valid) ev[EvHold]++;
+      if (r.valid && !r.we && (ref_m.hold_slot(b, idx_of(r.addr)) >= 0 ||
+                               (ref_m.mrg_v[b] && ref_m.mrg_idx[b] == idx_of(r.addr)))) begin
+        ev[EvBypass]++;
+      end
       if (r.valid && r.we && r.be == '1) ev[EvFull]++;
       if (r.valid && r.we && r.be != '1) ev[EvPartial]++;
       if (ref_m.o_slv_gnt[b]) begin
@@ -213,7 +216,8 @@ class od_tcm_test;
       EvHold:                   return (cfg.p_store > 0 || cfg.p_slv_part > 0) &&
                                        (cfg.p_core > 0 || cfg.p_fetch > 0);
       EvBypass:                 return cfg.p_hot >= 950;
-      EvFull:                   return cfg.p_beat > 0 && cfg.p_slv_write > 0;
+      EvFull:                   return cfg.p_beat > 0 && cfg.p_slv_write > 0 &&
+                                       cfg.p_slv_part < 1000;
       EvSlvRead:                return cfg.p_beat > 0 && cfg.p_slv_write < 1000;
       EvSlvWrite:               return cfg.p_beat > 0 && cfg.p_slv_write > 0;
       EvDbg:                    return cfg.p_dbg > 0;
@@ -344,7 +348,7 @@ class od_tcm_test;
 
   function bit idle();
     return drain.sb.size() == 0 && slave.q[0].size() == 0 && slave.q[1].size() == 0 &&
-           !dbg.req.valid && !(IsItcm && core.req.valid) && !ref_m.busy(0) && !ref_m.busy(1);
+           !dbg.req.valid && !(IsItcm && core.req.valid) && !ref_m.pending(0) && !ref_m.pending(1);
   endfunction
 
   task run();
@@ -393,10 +397,21 @@ class od_tcm_test;
     for (int e = 0; e < NumEvents; e++) begin
       s = {s, $sformatf(" %s=%0d", event_e'(e), ev[e])};
     end
-    $display("     %s/%s: %0d cycles, %0d slave words (%0d beats); max wait slave %0d/%0d debug %0d, %s %0d/%0d/%0d;%s",
-             Variant, cfg.name, cycle, slv_words, slave.beats, bound.max_age[0],
-             bound.max_age[1], bound.max_age[NB], "lost forced cycles", bound.max_lost[0],
-             bound.max_lost[1], bound.max_lost[NB], s);
+    $display("     %s/%s: %0d cycles, %0d slave words (%0d beats)", Variant, cfg.name, cycle,
+             slv_words, slave.beats);
+    $display("     max wait at limit 10: slave %0d/%0d debug %0d", bound.max_age[0],
+             bound.max_age[1], bound.max_age[NB]);
+    $display("     forced cycles: longest run %0d, most in limit + 1 cycles %0d", bound.max_run,
+             bound.max_window);
+    $display("     events:%s", s);
+    if (cfg.window_max != 0 && !failed && bound.max_window > cfg.window_max) begin
+      error($sformatf("%0d forced cycles in limit + 1 cycles, at most %0d specified",
+                      bound.max_window, cfg.window_max));
+    end
+    if (cfg.window_max != 0) begin
+      $display("     forced cycles %0d of %0d (%0.3f)", ev[EvForced], cycle,
+               real'(ev[EvForced]) / real'(cycle));
+    end
     if (cfg.free_bank) begin
       $display("     free bank: %0d checked cycles, slave served in %0d (%0.3f words/cycle)",
                fb_cycles, fb_slave, real'(slv_words) / real'(cycle));
