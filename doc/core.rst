@@ -27,6 +27,8 @@ Structure
 
 ``od_core_fe`` is the front end (fetch, loop buffer, align unit and the hardware loops, whose
 fetch side steers F2); ``od_core_retire`` forms the retire records inside ``od_core_wb``.
+``od_core_dbg`` is the debug glue (halted state, debug PC, resume redirect, the debug
+multiplexers of the register ports and the CSR bus).
 ``od_core`` holds no logic but the stage-control equations, the loop-state rebuild marks, the
 occupancy signals for ``od_trap`` and the event registers; every
 stage module owns the pipeline register at its input side: ``od_core_ex`` the D/E1 and E1/E2
@@ -365,8 +367,9 @@ pmpaddr63; ``NumRsp`` = 7). The loop buffer is invalidated by od_hwloop's
 a committing FENCE.I, so that its refetch sees the ITCM as the drained stores left it (also code
 written into the ITCM through the AXI slave, once software executes FENCE.I). The loop buffer's
 hit event is ``HPM_LB_HIT`` (``mhpmcounter4``); fetch counts
-``HPM_ITCM_READ`` only for reads without a hit. The buffer's debug read port is tied off until the
-debug module exists.
+``HPM_ITCM_READ`` only for reads without a hit. The buffer's debug read port is the debug unit's
+(``dbg_lb_*``), and a debug ITCM write invalidates the buffer one cycle after its grant
+(``dbg_lb_inval_i``, ORed into ``inval_all_i``).
 
 Retire records (``retire_o``, ``rec[0]`` older): pc, raw bits, RVC, predicated-off, trap with cause
 and ``mtval``, every GPR write (x0 writes are not reported), the dual load's second write, pointer
@@ -692,13 +695,44 @@ port                       dir   type                       meaning
 ``irq_msie_o``             out   ``logic``                  ``mie.MSIE`` (register)
 ``irq_mtie_o``             out   ``logic``                  ``mie.MTIE`` (register)
 ``irq_meie_o``             out   ``logic``                  ``mie.MEIE`` (register)
+``dbg_halt_req_i``         in    ``logic``                  debug: stop issue, drain, halt
+``dbg_irq_mask_i``         in    ``logic``                  debug: take no interrupt
+``dbg_ebreak_halt_i``      in    ``logic``                  ``CTRL.EBREAK_HALT`` (register)
+``dbg_halted_o``           out   ``logic``                  halted (register)
+``dbg_issue_o``            out   ``logic``                  D issues at least one instruction
+``dbg_pipe_empty_o``       out   ``logic``                  E1, E2 and W are empty
+``dbg_d_valid_o[2]``       out   ``logic``                  align bundle position valid
+``dbg_d_pc_o[2]``          out   ``word_t``                 its PC (align registers)
+``dbg_issue_block_i[2]``   in    ``logic``                  the position may not issue (late)
+``dbg_e2_acc_o``           out   ``dbg_acc_t``              slot-0 access performed in E2
+``dbg_wp_hit_i``           in    ``logic [NumWp]``          watchpoint hits of that access
+``dbg_wp_commit_o``        out   ``logic [NumWp]``          the W instruction with hits commits
+``dbg_ebreak_o``           out   ``logic``                  an EBREAK in W halts (no commit)
+``dbg_gpr_req_i``          in    ``dbg_rf_req_t``           GPR access of a halted core
+``dbg_gpr_rsp_o``          out   ``dbg_rf_rsp_t``           its value, same cycle
+``dbg_fpr_req_i``          in    ``dbg_rf_req_t``           FPR access of a halted core
+``dbg_fpr_rsp_o``          out   ``dbg_rf_rsp_t``           its value, same cycle
+``dbg_csr_rd_req_i``       in    ``od_csr_rd_req_t``        CSR read of a halted core (E1 port)
+``dbg_csr_rd_we_i``        in    ``logic``                  the access writes (read-only check)
+``dbg_csr_rdata_o``        out   ``word_t``                 read data, same cycle
+``dbg_csr_illegal_o``      out   ``logic``                  illegal with machine privilege
+``dbg_csr_wr_i``           in    ``od_csr_wr_t``            CSR write (the W write broadcast)
+``dbg_dpc_o``              out   ``word_t``                 debug PC: next PC in program order
+``dbg_dpc_wr_i``           in    ``dbg_pc_wr_t``            debug write of the next PC
+``dbg_lb_inval_i``         in    ``logic``                  invalidate the loop buffer
+``dbg_lb_*``               \-    as ``od_loop_buffer``      loop-buffer debug read port
 ``sleep_o``                out   ``logic``                  sleeping in WFI (registered)
 ``retire_o``               out   ``retire_t``               instructions leaving W, rec[0] older
 =========================  ====  =========================  =====================================
 
 ``irq_id_t`` and ``irq_prio_t`` are ``od_irq_pkg``'s; the type parameters ``reg_req_t`` and
 ``reg_rsp_t`` default to ``od_irq_pkg::od_reg_req_t``/``od_reg_rsp_t`` and go to ``od_lsu``.
-Not yet present: debug (the loop buffer's debug read port).
+The debug type parameters ``dbg_rf_req_t``, ``dbg_rf_rsp_t``, ``dbg_pc_wr_t`` and ``dbg_acc_t``
+default to the ``od_dbg_pkg`` structs; ``NumWp`` is ``max(1, Cfg.num_watchpoints)``. The debug
+ports and their timing are specified on the debug page (doc/debug.rst, od_dbg_core ports and
+Integration into the core and the top level); ``od_core_dbg`` (``u_dbg``) holds the halted
+state, the debug PC, the resume redirect and the multiplexers of the register ports and the
+CSR bus.
 
 Verification status
 -------------------

@@ -169,9 +169,11 @@ Reset values: every register 0 except ``MEM_CTRL`` (0x2) and ``STATUS.CORE_RESET
 core was in reset after the debug side left reset, which is the case at power-on).
 
 Halt causes (``CAUSE[2:0]``, ``od_dbg_cause_e``): 0 none since reset, 1 HALT command, 2 step, 3
-breakpoint, 4 watchpoint, 5 halt on reset, 6 EBREAK (``CTRL.EBREAK_HALT``). The cause is recorded when the halt is requested;
-when several requests start the same halt, the priority is watchpoint, breakpoint, step, HALT
-command, reset.
+breakpoint, 4 watchpoint, 5 halt on reset, 6 EBREAK (``CTRL.EBREAK_HALT``). The cause is
+recorded when the halt is requested; when several requests start the same halt, the priority is
+watchpoint, breakpoint, step, HALT command, reset. An EBREAK that halts records cause EBREAK
+even when a halt is already requested (a step or a HALT command in progress), since DPC is then
+at the EBREAK, which did not execute.
 
 Error codes (``ERR[2:0]``, ``od_dbg_err_e``, also the status of a response word):
 
@@ -198,7 +200,8 @@ decides it in the next cycle; a debug register of ``od_dbg_exec`` answers in the
 that; an operation adds its own cycles in ``od_dbg_access`` and two for the synchronized done
 flag; the response crosses in ``SyncStages`` debug cycles, the APB side takes it in the next
 cycle and completes in the one after. Measured in the unit testbench (debug 10 ns, core
-2.502 ns, phase drifting), access phase including the completing cycle:
+2.502 ns, phase drifting), access phase including the completing cycle; these are the unit
+testbench's figures (``dv/unit/debug/run.sh``), not top-level measurements:
 
 =======================================  ==================  ==========================
 access                                   debug cycles        time
@@ -262,8 +265,10 @@ loop start when the back edge was taken (the instruction's next PC), the sequent
 last iteration. Interrupts are masked during a step.
 
 EBREAK. With ``CTRL.EBREAK_HALT`` set, an EBREAK or C.EBREAK that reaches W in any privilege
-mode does not take the breakpoint exception: it does not commit, every younger instruction is
-killed, fetch is held, and ``od_dbg_run`` requests the halt (cause EBREAK); the core halts when
+mode does not take the breakpoint exception: it does not commit, no younger instruction has
+issued (it is serializing) and none issues after it (the halt request blocks D from the next
+cycle on; what fetch delivered meanwhile is discarded by the resume redirect), and
+``od_dbg_run`` requests the halt (cause EBREAK); the core halts when
 the pipeline is empty with DPC at the EBREAK itself, so that a debugger that planted it restores
 the original instruction and resumes there. No CSR changes (``mepc``, ``mcause``, ``mtval`` keep
 their values). An EBREAK in the shadow of an older trap or mispredict does not halt. Without
@@ -341,6 +346,10 @@ port                    dir  type                    meaning and timing
                                                      registered by the core with the W record
 ``wp_commit_i[NumWp]``  in   ``logic``               the W instruction with these hits commits
                                                      in this cycle
+**EBREAK halt**
+``ebreak_halt_o``       out  ``logic``               register: ``CTRL.EBREAK_HALT``
+``ebreak_i``            in   ``logic``               one cycle: an EBREAK in W halts instead of
+                                                     trapping (it does not commit)
 **registers (halted)**
 ``gpr_req_o``           out  ``rf_req_t``            one cycle: valid, write, index, data; the
                                                      core reads or writes the register then
@@ -394,52 +403,85 @@ with ``ERR_ACCESS`` (PSLVERR).
 Integration into the core and the top level
 -------------------------------------------
 
-The steps for ``od_core``, ``od_trap``, ``od_csr`` and ``od_dsp_top``; nothing else in the
-pipeline changes.
+``od_dsp_top`` instantiates ``od_dbg`` as ``u_dbg``; ``od_core`` has the core side of the ports
+above as its ``dbg_*`` ports. The glue inside the core is ``od_core_dbg`` (``u_core.u_dbg``);
+the other pipeline modules gain only the ports named below.
 
-1. D stage (``od_core_id``): the issue decision of ``od_issue`` sees
-   ``d_stall | issue_block`` for the two bundle positions (the scoreboard is unchanged);
-   ``d_valid_i`` and ``d_pc_i`` are ``bundle[p].valid`` and ``bundle[p].pc``; ``issue_i`` is
-   ``|d_valid`` (the issued, not killed, slots). The interlock event counter should not count
-   cycles blocked by debug.
-2. Halted state and debug PC (``od_trap``): ``halted_q`` is set in the cycle after
-   ``halt_req && pipe_empty`` and cleared in the cycle after ``!halt_req``; in the cycle that
-   clears it, ``od_trap`` issues a registered redirect of cause ``REDIR_DEBUG`` to the next PC,
-   which flushes fetch and the align unit and rebuilds the fetch-side loop state like every trap
-   redirect. The next-PC register takes the ``next_pc`` of the youngest retire record leaving W
-   in every cycle, ``dpc_wr.pc`` on a DPC write, and reads the boot address until the first
-   instruction leaves W after a reset. The WFI stall becomes ``wfi & !exc & !irq_wake &
-   !halt_req``. Interrupt entry (when built) is not started while ``irq_mask_o`` is set, and the
-   halt condition also waits for an interrupt entry in progress to reach its first handler
-   instruction (or the entry updates the next-PC register).
-3. Watchpoints (``od_core_wb``): the E2/W register stores ``wp_hit_o`` with the slot-0 record
-   (only while ``e2_acc_i.valid``); ``e2_acc_i`` is formed from the LSU response and the E2
-   record (``lsu_acc``, the kind, ``lsu_size``, ``addr``, ``addr_y``; size 2 for the dual load).
-   When a slot-0 instruction with hits commits, the younger instruction does not leave W and
-   the commit requests a refetch of its next PC (as for FENCE.I and ``badpred``); in the same
-   cycle ``wp_commit_i`` carries its hits.
-4. Registers: while ``halted``, read port 0 of ``od_regfile`` takes ``gpr_req.idx`` and its
-   value is ``gpr_rsp.rdata`` (``err`` = 0); write port 0 takes a debug write (W is empty), and
-   branch-file dynamic-flag port 0 takes its flags (z and s of the value, v = 0) so that flags
-   and values stay consistent. FPR: ``fpr_rsp = '{err: 1, rdata: 0}`` until the FPU provides the
-   same port on its register file. CSR: while ``halted``, ``od_csr`` and every CSR-owning unit
-   see the debug ``csr_rd_req``/``csr_rd_we`` on the E1 read port and ``csr_wr`` on the write
-   broadcast (multiplexed, not ORed: E1 and W are empty); ``od_csr`` gets an input marking a
-   debug access, which evaluates legality with machine privilege and without the counter-enable
-   check. DPC as in step 2.
-5. Loop buffer: ``od_core`` connects the debug read port of ``u_loop_buffer`` to the ``lb_*``
-   ports (names match one to one) and ORs ``lb_inval_o`` into its ``inval_all_i``.
-6. ``od_dsp_top``: one ``od_dbg`` instance ``u_dbg``; a third reset synchronizer
-   ``u_rst_sync_dbg_core`` (``od_rst_sync`` of ``dbg_rst_ni`` in ``clk_i``) for
-   ``dbg_core_rst_ni``; the APB port to ``apb_req_i``/``apb_rsp_o`` (replacing the PSLVERR tie
-   off); the three TCM debug ports to ``u_itcm_arb``, ``u_xdtcm_arb`` and ``u_ydtcm_arb`` (two
-   separate DTCM requests, no longer one shared tie-off); ``halted_o`` from the core's halted
-   register; the BIU debug port tied as stated above until the BIU has it; ``rtl/od_dsp.f``
-   includes ``rtl/debug/debug.f`` after ``rtl/common/common.f``.
-7. ``syn/od_dsp.sdc``: the ``src_data_q`` registers of ``u_dbg.u_req_cdc`` and
-   ``u_dbg.u_rsp_cdc`` get the crossing max delay of the common-cells page, and the
-   ``sync_q[0]`` inputs of the crossings, the status synchronizer and (same clock, a reset-domain
-   crossing only) the reset-domain synchronizer are asynchronous.
+1. D stage (``od_core_id``, ``od_issue``). ``issue_block_o`` enters ``od_issue`` as
+   ``d_block_i``, ANDed last into the issue terms of the older and the younger position (a late
+   input; the scoreboard is unchanged). ``d_valid_i`` and ``d_pc_i`` are ``bundle[p].valid`` and
+   ``bundle[p].pc`` of the align unit; ``issue_i`` is the OR of the issued, not killed, slots.
+   The interlock event (``HPM_INTERLOCK``) counts interlock cycles only, not cycles blocked by
+   debug.
+2. Halted state and debug PC (``od_core_dbg``). ``halted_i`` is set in the cycle after a cycle
+   with a halt request, E1, E2 and W empty, no interrupt entry between its take and its push
+   (``od_trap``'s ``issue_hold_o``) and no vector read pending (a tail chain has no push: the
+   handler address is known only once the vector word is read); it is cleared in the cycle after
+   the request drops, and in that cycle ``od_trap`` registers a ``REDIR_DEBUG`` redirect to the
+   debug PC (``dbg_resume_i``; nothing else redirects then, asserted), so the redirect into F1
+   stays a register. It empties the align unit and rebuilds the fetch-side loop state from the
+   committed loop registers, like every trap redirect. The debug PC is a register with its own
+   reset flag: it reads the boot address until the first update after a reset and then takes, by
+   priority, a DPC write, the PC of an EBREAK that halts, ``mtvec`` at an exception entry (the
+   overflow and underflow traps included), the handler address at a push or at the handler
+   redirect of a vector read (``od_fetch``'s ``vec_pc_o``), and the next PC of the youngest
+   retire record leaving W. ``od_trap``'s own next-PC register (the return PC of an interrupt)
+   takes the debug PC at the lowest priority while the boot flag is set and in the resume cycle
+   (``pc_wr_i``), so an interrupt taken right after a resume returns where a DPC write pointed.
+   A WFI is woken by a halt request (``od_trap``'s ``irq_wake_i`` sees ``irq_wake`` OR the halt
+   request). ``irq_mask_o`` gates ``od_trap``'s request and candidate inputs, so no take, late
+   arrival or tail chain starts while a halt is requested, while halted or while stepping; an
+   entry already taken completes (the halt waits for its push, and the debug PC is then the
+   handler address).
+3. Watchpoints (``od_core_wb``). ``e2_acc_i`` is formed from the E2 slot-0 record and the LSU
+   response: valid when the access is performed (not predicated off, no fault, a load, store or
+   dual load), store, ``lsu_size`` (2 for the dual load), ``addr``, ``addr_y``. ``wp_hit_o`` is
+   registered with the slot-0 W record (a register beside it, same enable). When a slot-0
+   instruction with hits commits, the younger instruction does not leave W and the commit
+   requests a refetch of its next PC, as for FENCE.I; ``wp_commit_i`` carries its hits in that
+   cycle.
+4. EBREAK (``od_core_wb``). With ``ebreak_halt_o`` set, an older W instruction with the
+   breakpoint exception (EBREAK, C.EBREAK; serializing, so alone in W) reports no exception: no
+   flush, no CSR update, no retire record, no commit; ``ebreak_i`` is set for that cycle and the
+   debug PC takes its PC. Nothing younger is in E1 or E2 (the EBREAK was issued alone and no
+   instruction issues behind a serializing one in flight); the align unit keeps what it
+   fetched, the halt request blocks D from the next cycle on, and the resume redirect empties it.
+5. Registers. While halted, read port 0 of ``od_regfile`` and of ``od_fpr_file`` take the debug
+   index (``od_core_id``, the select is the halted register) and their values are
+   ``gpr_rsp.rdata`` and ``fpr_rsp.rdata``; ``err`` is 0 for both (the FPU is part of every
+   configuration). Write port 0 of the GPR file, dynamic-flag port 0 of the branch file (z and s
+   of the value, v = 0; none for x0) and the FLW write port of the FPR file take a debug write.
+   The E1 CSR read port (``csr_rd_req``, ``csr_rd_we``) and the W write broadcast (``csr_wr``)
+   are multiplexed on the halted register, so every CSR owner (``od_csr``, ``od_trap``, the
+   loops in ``od_core_fe``, the LSU's address registers, the MAC's accumulators, the branch
+   file's flags, the FPU's ``fcsr``, ``od_pmp``) serves a debug access. ``od_csr`` has a second
+   legality output ``illegal_m_o`` (machine privilege, no counter-enable check; the read-only
+   and FS rules stay) that answers ``csr_illegal_i``.
+6. Loop buffer. ``od_core_fe`` connects the debug read port of ``u_loop_buffer`` to the
+   ``lb_*`` ports and ORs ``lb_inval_o`` into its ``inval_all_i``.
+7. ``od_dsp_top``: ``u_dbg``; the third reset synchronizer ``u_rst_sync_dbg_core``
+   (``od_rst_sync`` of ``dbg_rst_ni`` in ``clk_i``) for ``dbg_core_rst_ni``; ``apb_req_i`` and
+   ``apb_rsp_o``; the debug ports of ``u_itcm_arb``, ``u_xdtcm_arb`` and ``u_ydtcm_arb`` (three
+   separate requests); the BIU debug port of ``u_biu`` (``dbg_req_i``, ``dbg_gnt_o``,
+   ``dbg_rsp_o``, "BIU debug port" above); ``halted_o`` from the core's halted register through
+   two registers, the delay of the retire trace ``retire_o``, so that no retire record appears
+   on the trace while ``halted_o`` is set.
+   ``step_o`` is left open: the issue block already lets only the stepped instruction issue.
+   ``rtl/od_dsp.f`` includes ``rtl/debug/debug.f`` after ``rtl/common/common.f``.
+8. Constraints (``syn/od_dsp.sdc``): the ``src_data_q`` registers of ``u_dbg.u_req_cdc`` and
+   ``u_dbg.u_rsp_cdc`` need the crossing max delay of the common-cells page; the ``sync_q[0]``
+   inputs of both crossings and of the status synchronizer ``u_dbg.u_status_sync`` are
+   asynchronous, and so are those of the reset-domain synchronizer
+   ``u_dbg.u_core.u_sync_rdc`` (same clock, a reset-domain crossing only);
+   ``u_rst_sync_dbg_core`` is a reset synchronizer like the other two.
+
+Timing of the integration at 2.5 ns: the halted register, the boot flag and the resume redirect
+(``od_trap``'s redirect register) are registers; the multiplexers of the register-file write
+ports, the CSR bus and the read ports are selected by the halted register; ``issue_block_o`` is
+the late input described
+below; ``wp_hit_o`` ends in a register beside the W record; the EBREAK decision is an AND of
+the ``EBREAK_HALT`` register with a flag registered beside the W record (the E2 instruction is
+an EBREAK), one gate level in front of the existing W exception decode.
 
 Timing
 ------
@@ -514,7 +556,9 @@ auto-increment blocks, loop-buffer invalidations), ``reset`` (core reset during 
 and a BIU response wait, of a halted core, debug reset of a halted core and during a transfer,
 24 random resets of either or both sides under random traffic) and ``random`` (a mixed random
 sequence with every check). Measured figures are in the latency table above. Result: 20 of
-20 runs pass; the 100 runs of every test on five further seeds in both configurations pass too.
+20 runs pass (run again after the EBREAK_HALT change of ``od_dbg_exec`` and ``od_dbg_run``:
+20 of 20); the 100 runs of every test on five further seeds in both configurations passed
+before that change and were not repeated.
 Six one-line faults planted in the RTL (no breakpoint skip after a step, a breakpoint that
 ignores the empty-pipeline condition, a step that lets the younger instruction issue, no size
 bits in the watchpoint compare, a fixed auto-increment of 4, no abort on a core reset) were each
@@ -523,6 +567,8 @@ the halted state) is not observable at these clock ratios, because the response 
 longer than the core needs to leave the halted state.
 
 The testbench and its models were written by the designer of the unit, from this page; a second
-engineer has not reviewed them. Not covered here: the unit inside ``od_dsp_top`` (not yet
-integrated), the real ``od_tcm_arb`` arbitration with debug requests, the BIU debug port,
+engineer has not reviewed them. The bench's core model drives ``ebreak_i`` low and does not
+model the EBREAK halt; its ``regs`` test checks the two CTRL bits. Not covered by this bench:
+the unit inside ``od_dsp_top`` with the real pipeline, ``od_tcm_arb`` arbitration with debug
+requests and the BIU debug port (the top-level debug tests of the test plan exercise those),
 metastability (simulation samples exactly), and synthesis.

@@ -63,11 +63,19 @@ doc/lsu.rst, Core-local accesses), exchanges the interrupt signals with the trap
 ``od_core``'s ``irq_*`` ports, holds the only bus-error capture (``BERRST``, ``BERRADDR``; its
 pending bit is ``bus_err_o`` and the bus-error source) and drives the starvation limit of the
 three TCM arbiters (``TCMSTARVE``: the write goes to all three ``limit_wr_i``, the read returns
-``u_itcm_arb.limit_o``). The debug unit is built as a unit but not at the top level:
-``apb_rsp_o`` answers every access at once with ``PSLVERR`` and ``halted_o`` is 0.
+``u_itcm_arb.limit_o``). The debug unit ``u_dbg`` (``od_dbg``, doc/debug.rst) serves
+``apb_req_i``/``apb_rsp_o`` in the debug clock domain (APB4, 16-bit address, 32-bit data, one
+wait state for a local register, PREADY low during the round trip of a core-side access,
+PSLVERR for a refused access); ``halted_o`` is the core's halted register (``u_core.u_dbg``,
+set from the cycle after the core has drained for a halt until the cycle after the debugger
+releases it) delayed by two registers, like the retire trace. The debug unit reaches the core
+through ``od_core``'s ``dbg_*`` ports, the TCMs through the debug requester port of each arbiter
+and AXI space through the BIU's debug port.
 ``retire_o`` is registered: it shows the instructions two cycles after they leave W (``od_core``
 registers the records once, to add the FPU results written one cycle after W, and the port once
-more).
+more). ``halted_o`` has the same two-cycle delay: the record of the last instruction
+before a halt is on ``retire_o`` before ``halted_o`` rises, no record appears while it is set,
+and the first record after a resume appears several cycles after it falls.
 
 Interrupt controller connections in ``od_dsp_top`` (``irq_*``, ``periph_*``: ports of
 ``u_core``):
@@ -104,9 +112,27 @@ Clocks and resets
 
 Two clock domains, ``clk_i`` and ``dbg_clk_i``, asynchronous to each other (``syn/od_dsp.sdc``
 declares them as asynchronous groups). Each reset is asserted asynchronously and released
-synchronously by ``od_rst_sync`` in its domain. The only crossings will be the debug handshake
-CDC and the halt-status synchronizer, both common cells. Interrupt inputs are asynchronous and
-pass through ``od_sync`` (two flops) before edge detection.
+synchronously by ``od_rst_sync``. Three synchronizers:
+
+=========================  ==============  =========  ==========================================
+instance                   reset pin       clock      resets
+=========================  ==============  =========  ==========================================
+``u_rst_sync_core``        ``rst_ni``      ``clk_i``  the core, the TCMs, the AXI slave, the BIU,
+                                                      the interrupt controller; the debug run
+                                                      control and access port (with the next)
+``u_rst_sync_dbg``         ``dbg_rst_ni``  debug      the APB slave and the debug-side ends of
+                                                      the debug crossings
+``u_rst_sync_dbg_core``    ``dbg_rst_ni``  ``clk_i``  the core-side ends of the debug crossings
+                                                      and the debug configuration (breakpoints,
+                                                      watchpoints, CTRL)
+=========================  ==============  =========  ==========================================
+
+The debug reset is independent of the core reset: a core reset keeps the debug configuration
+(breakpoints, watchpoints, halt on reset) and the crossings, a debug reset alone releases a
+halted core and leaves the core running (doc/debug.rst, Resets). The only clock-domain
+crossings are the two handshake crossings of the debug unit (request and response word) and its
+status synchronizer, all common cells (``od_cdc_handshake``, ``od_sync``). Interrupt inputs are
+asynchronous and pass through ``od_sync`` (two flops) before edge detection.
 
 Memory map
 ----------

@@ -6,6 +6,13 @@ architecture: a CSR whose number encodes machine level (bits [9:8] = 11) is ille
 writing a read-only CSR (bits [11:10] = 11) is illegal; an unimplemented CSR number is illegal.
 Illegal CSR accesses raise illegal instruction with the instruction bits in mtval.
 
+A debugger reaches every CSR of these tables while the core is halted through the CSR window of
+the debug port (doc/debug.rst, Register map: ``0x4000 + 4n``), with machine privilege and
+without the ``mcounteren`` check; the read-only and ``mstatus.FS`` rules still apply, and an
+illegal access ends with ``ERR_ILLEGAL``. The write takes the value as written, through the same
+write broadcast as a CSR instruction at W, with the same WARL rules. The debug PC (``DPC``) is
+not a CSR: it is the debug port's own register.
+
 Standard CSRs
 -------------
 
@@ -139,7 +146,17 @@ Core-local memory-mapped registers
 The core-local region starts at ``periph_base`` (0x0004_0000 in both shipped configurations, 64 KB).
 It holds the interrupt controller, the machine timer, the software interrupt, the bus-error
 capture registers and the TCM control register; the register map is on the interrupt-controller
-page (doc/irq.rst, Register map). The LSU reaches it through the controller's register port:
+page (doc/irq.rst, Register map). The debug port does not reach this region (a memory access to
+it ends with ``ERR_ACCESS``). The LSU reaches it through the controller's register port:
 32-bit, 16-bit and 8-bit loads and stores; an offset outside the map raises a precise load or
 store access fault (mtval the address). Loads have no side effects. A store takes effect in the
 cycle after it leaves W; a later load (in program order) reads the new value.
+
+Debug port registers
+--------------------
+
+The APB debug port (``apb_req_i``/``apb_rsp_o`` of ``od_dsp_top``, debug clock domain) has its
+own register map, 16-bit offsets: identification, status, run commands, control (halt on reset,
+EBREAK halt), halt cause, error code, memory access, breakpoints, watchpoints, the GPR, FPR,
+DPC and CSR windows of a halted core and the loop-buffer window. The map with every field and
+reset value is on the debug page (doc/debug.rst, Register map).

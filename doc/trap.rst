@@ -177,7 +177,8 @@ port                   dir   type                meaning
 ``priv_i``             in    ``logic [1:0]``     current privilege
 ``mtvec_i``            in    ``word_t``          exception entry address
 ``mepc_i``             in    ``word_t``          return address
-``irq_wake_i``         in    ``logic``           an enabled interrupt is pending (WFI wake)
+``irq_wake_i``         in    ``logic``           an enabled interrupt is pending or a debug
+                                                 halt is requested (WFI wake)
 **update to od_csr**
 ``trap_enter_o``       out   ``logic``           exception entry this cycle
 ``trap_mcause_o``      out   ``word_t``          mcause value
@@ -447,8 +448,10 @@ Ports added to ``od_trap`` (beside the ones above), all ``od_core`` connections:
 =======================  ====  ===================  ===============================================
 port                     dir   type                 meaning
 =======================  ====  ===================  ===============================================
-``irq_req_i``            in    ``logic``            controller request (``irq_req_o``)
-``cand_valid_i``         in    ``logic``            controller candidate (registered)
+``irq_req_i``            in    ``logic``            controller request (``irq_req_o``), masked
+                                                     by ``od_core`` while debug masks interrupts
+``cand_valid_i``         in    ``logic``            controller candidate (registered), masked
+                                                     the same way (no tail chain)
 ``cand_id_i``            in    ``irq_id_t``
 ``cand_prio_i``          in    ``irq_prio_t``
 ``claim_o``              out   ``logic``            claim of ``claim_id_o`` (register)
@@ -464,6 +467,10 @@ port                     dir   type                 meaning
 ``w_adv_i``              in    ``logic``            W advances this cycle (not held)
 ``w_retire_i``           in    ``logic``            an instruction leaves W (any outcome)
 ``w_next_pc_i``          in    ``word_t``           next PC after the youngest leaving W
+``pc_wr_i``              in    ``logic``            debug: load ``arch_pc`` (lowest priority)
+``pc_wr_pc_i``           in    ``word_t``           its value (the debug PC)
+``dbg_resume_i``         in    ``logic``            a debug halt ends: register a ``REDIR_DEBUG``
+                                                     redirect to ``pc_wr_pc_i`` (alone, asserted)
 ``vec_done_i``           in    ``logic``            fetch read the vector word (F2)
 ``irq_kill_o``           out   ``logic``            take: kill D and E1 this cycle
 ``issue_hold_o``         out   ``logic``            D must not issue
@@ -548,7 +555,10 @@ Registers and decisions:
   ``refetch_pc_i`` on a refetch, with ``mtvec`` on every exception entry (W, underflow, overflow),
   with ``mepc`` on a standard MRET and with the return PC on a pop. It is the return PC of a
   take in any later cycle: after a pop or a standard MRET the pipeline is empty and the next
-  instruction is the MRET's target.
+  instruction is the MRET's target. When none of these loads it, ``pc_wr_i`` does: ``od_core``
+  (``od_core_dbg``) sets it while no instruction has left W since reset (value: the boot
+  address) and in the cycle a debug halt ends (value: the debug PC, which the debugger may have
+  written), so a take before the next instruction leaves W returns to the right place.
 * Old-instruction flags ``old_e2``/``old_w`` are loaded at the take from ``e2_any_i``,
   ``w_any_i`` and the advance signals and follow ``e2_adv_i``/``w_adv_i``; the drain is complete
   when both are 0. ``push_q`` (cycle ``p``) and ``ovf_go_q`` (overflow entry) are computed one

@@ -1,5 +1,6 @@
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
+-f rtl/debug/debug.f
 -f rtl/irq/irq.f
 -f rtl/fpu/fpu.f
 -f rtl/mac/mac.f

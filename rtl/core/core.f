@@ -5,4 +5,5 @@ rtl/core/od_core_retire.sv
 rtl/core/od_core_wb.sv
 rtl/core/od_core_fe.sv
 rtl/core/od_core_fp.sv
+rtl/core/od_core_dbg.sv
 rtl/core/od_core.sv

@@ -1,38 +1,47 @@
 // od_core: the Omaha-DSP pipeline F1, F2, D, E1, E2, W with two lockstep slots, without memories.
-// Function: od_core_fe (od_fetch F1/F2, od_loop_buffer, od_hwloop) and od_align feed bundles of
-// two instructions to the D stage (od_core_id: decode, issue, scoreboards, GPR and FPR files);
+// Function: od_core_fe (od_fetch F1/F2, od_loop_buffer, od_hwloop) and od_align feed bundles of two
+// instructions to the D stage (od_core_id: decode, issue, scoreboards, GPR and FPR files);
 // od_core_ex runs E1 (ALUs, branch unit, multiplier, divider, LSU and MAC requests, CSR read,
-// predicates); od_core_wb completes E2, commits at W and forms the retire records; od_lsu
-// (slot 0), od_mac (slot 1), od_core_fp (od_fpu in slot 1), od_branch_file, od_csr and od_trap
-// (traps, interrupt sequences, shadow stack) are the shared units; od_pmp checks the F1 fetch
-// line and the LSU's E2 accesses. TCM, BIU, core-local register and interrupt-controller ports
-// are ports of od_core; the memories, arbiters and the controller sit in od_dsp_top.
-// Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold
-// or a held W; E1 by the LSU's E1 hold, an unfinished divide, FDIV or FSQRT or a held E2; D
-// issues only into an E1 that advances and not during an interrupt entry. Every hold is
-// registered-state based. A trap, MRET or refetch at W flushes everything younger (od_trap); a
-// mispredict in E1 flushes the younger slot and D; an interrupt take kills D and E1 only (and
-// with E1 a divide, FDIV or FSQRT); the registered redirects empty the align unit in the next
-// cycle and rebuild od_hwloop's fetch-side state.
+// predicates); od_core_wb completes E2, commits at W and forms the retire records; od_lsu (slot 0),
+// od_mac (slot 1), od_core_fp (od_fpu in slot 1), od_branch_file, od_csr and od_trap (traps,
+// interrupt sequences, shadow stack) are the shared units; od_pmp checks the F1 fetch line and the
+// LSU's E2 accesses; od_core_dbg is the debug glue (halted state, debug PC, debug register and CSR
+// access). TCM, BIU, core-local, interrupt-controller and debug ports are ports of od_core; the
+// memories, arbiters, the controller and od_dbg sit in od_dsp_top.
+// Stage control (one set for both slots): W is held by a waiting WFI; E2 by the LSU's E2 hold or a
+// held W; E1 by the LSU's E1 hold, an unfinished divide, FDIV or FSQRT or a held E2; D issues only
+// into an E1 that advances, not during an interrupt entry, not past a debug issue block (halt,
+// step, breakpoint). Every hold is registered-state based. A trap, MRET or refetch at W flushes
+// everything younger (od_trap); a mispredict in E1 flushes the younger slot and D; an interrupt
+// take kills D and E1 only (and with E1 a divide, FDIV or FSQRT); the registered redirects empty
+// the align unit in the next cycle and rebuild od_hwloop's fetch-side state.
 // Latency: a mispredict costs three cycles, a load, multiply or extract consumer one interlock
 // cycle; interrupt entry 7 cycles from the synchronized request to the handler in D, return 6.
-// Handshakes: TCM and line-request ports as documented in doc/tcm.rst and doc/fetch.rst.
+// Handshakes: TCM, line-request and debug ports as in doc/tcm.rst, doc/fetch.rst, doc/debug.rst.
 module od_core #(
-    parameter od_pkg::od_cfg_t Cfg              = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter type             itcm_fetch_req_t = od_pkg::od_itcm_fetch_req_t,
-    parameter type             itcm_fetch_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
-    parameter type             line_req_t       = od_pkg::od_line_req_t,
-    parameter type             line_rsp_t       = od_pkg::od_line_rsp_t,
-    parameter type             dtcm_req_t       = od_tcm_pkg::od_dtcm_req_t,
-    parameter type             dtcm_rsp_t       = od_tcm_pkg::od_dtcm_rsp_t,
-    parameter type             itcm_req_t       = od_tcm_pkg::od_itcm_req_t,
-    parameter type             itcm_rsp_t       = od_tcm_pkg::od_itcm_rsp_t,
-    parameter type             retire_t         = od_pkg::od_retire_bundle_t,
-    parameter type             biu_ld_req_t     = od_biu_pkg::od_biu_ld_req_t,
-    parameter type             biu_ld_rsp_t     = od_biu_pkg::od_biu_ld_rsp_t,
-    parameter type             biu_st_req_t     = od_biu_pkg::od_biu_st_req_t,
-    parameter type             reg_req_t        = od_irq_pkg::od_reg_req_t,
-    parameter type             reg_rsp_t        = od_irq_pkg::od_reg_rsp_t
+    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type itcm_fetch_req_t = od_pkg::od_itcm_fetch_req_t,
+    parameter type itcm_fetch_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
+    parameter type line_req_t = od_pkg::od_line_req_t,
+    parameter type line_rsp_t = od_pkg::od_line_rsp_t,
+    parameter type dtcm_req_t = od_tcm_pkg::od_dtcm_req_t,
+    parameter type dtcm_rsp_t = od_tcm_pkg::od_dtcm_rsp_t,
+    parameter type itcm_req_t = od_tcm_pkg::od_itcm_req_t,
+    parameter type itcm_rsp_t = od_tcm_pkg::od_itcm_rsp_t,
+    parameter type retire_t = od_pkg::od_retire_bundle_t,
+    parameter type biu_ld_req_t = od_biu_pkg::od_biu_ld_req_t,
+    parameter type biu_ld_rsp_t = od_biu_pkg::od_biu_ld_rsp_t,
+    parameter type biu_st_req_t = od_biu_pkg::od_biu_st_req_t,
+    parameter type reg_req_t = od_irq_pkg::od_reg_req_t,
+    parameter type reg_rsp_t = od_irq_pkg::od_reg_rsp_t,
+    parameter type dbg_rf_req_t = od_dbg_pkg::od_dbg_rf_req_t,
+    parameter type dbg_rf_rsp_t = od_dbg_pkg::od_dbg_rf_rsp_t,
+    parameter type dbg_pc_wr_t = od_dbg_pkg::od_dbg_pc_wr_t,
+    parameter type dbg_acc_t = od_dbg_pkg::od_dbg_acc_t,
+    localparam int unsigned NumWp = (Cfg.num_watchpoints > 0) ? Cfg.num_watchpoints : 1,
+    localparam int unsigned LbSets = Cfg.lb_lines / Cfg.lb_ways,
+    localparam int unsigned LbIdxPW = ($clog2(LbSets) > 0) ? $clog2(LbSets) : 1,
+    localparam int unsigned LbWayPW = ($clog2(Cfg.lb_ways) > 0) ? $clog2(Cfg.lb_ways) : 1
 ) (
     // Clock and reset
     input logic clk_i,  // core clock
@@ -101,6 +110,43 @@ module od_core #(
     output logic irq_msie_o,  // mie.MSIE
     output logic irq_mtie_o,  // mie.MTIE
     output logic irq_meie_o,  // mie.MEIE
+    // Debug run control, breakpoints, watchpoints and EBREAK halt (od_dbg, doc/debug.rst)
+    input logic dbg_halt_req_i,  // stop issue, drain, halt (register-based)
+    input logic dbg_irq_mask_i,  // take no interrupt
+    input logic dbg_ebreak_halt_i,  // CTRL.EBREAK_HALT
+    output logic dbg_halted_o,  // halted (register)
+    output logic dbg_issue_o,  // D issues at least one instruction this cycle
+    output logic dbg_pipe_empty_o,  // E1, E2 and W are empty (registers)
+    output logic [1:0] dbg_d_valid_o,  // D bundle position valid ([0] older)
+    output od_pkg::word_t [1:0] dbg_d_pc_o,  // its PC (align registers)
+    input logic [1:0] dbg_issue_block_i,  // the position may not issue (late)
+    output dbg_acc_t dbg_e2_acc_o,  // slot-0 access performed in E2
+    input logic [NumWp-1:0] dbg_wp_hit_i,  // watchpoints matching it (late)
+    output logic [NumWp-1:0] dbg_wp_commit_o,  // the W instruction with these hits commits
+    output logic dbg_ebreak_o,  // an EBREAK in W halts (it does not commit)
+    // Debug register access of a halted core
+    input dbg_rf_req_t dbg_gpr_req_i,  // GPR read or write
+    output dbg_rf_rsp_t dbg_gpr_rsp_o,  // its value
+    input dbg_rf_req_t dbg_fpr_req_i,  // FPR read or write
+    output dbg_rf_rsp_t dbg_fpr_rsp_o,  // its value
+    input od_pkg::od_csr_rd_req_t dbg_csr_rd_req_i,  // CSR read and legality check
+    input logic dbg_csr_rd_we_i,  // the access writes
+    output od_pkg::word_t dbg_csr_rdata_o,  // CSR value
+    output logic dbg_csr_illegal_o,  // illegal with machine privilege
+    input od_pkg::od_csr_wr_t dbg_csr_wr_i,  // CSR write broadcast
+    output od_pkg::word_t dbg_dpc_o,  // PC of the next instruction
+    input dbg_pc_wr_t dbg_dpc_wr_i,  // new next PC
+    // Debug access to the loop buffer
+    input logic dbg_lb_inval_i,  // a debug ITCM write was granted last cycle
+    input logic dbg_lb_req_i,  // read one line (debug read port)
+    input logic [LbIdxPW-1:0] dbg_lb_set_i,  // its set
+    input logic [LbWayPW-1:0] dbg_lb_way_i,  // its way
+    output logic dbg_lb_valid_o,  // response of last cycle's read
+    output od_pkg::line_addr_t dbg_lb_line_o,  // line address held
+    output logic dbg_lb_v_o,  // valid bit
+    output logic dbg_lb_e_o,  // executed bit
+    output logic dbg_lb_l_o,  // lock bit
+    output logic [63:0] dbg_lb_data_o,  // line data
     // Status
     output logic sleep_o,  // waiting in WFI (registered)
     // Retire interface
@@ -160,6 +206,9 @@ module od_core #(
   logic                         [ NUM_SLOT-1:0]      w_valid;
   od_w_rec_t                    [ NUM_SLOT-1:0]      w_rec;
   logic                                              w_serial;
+  logic                         [          2:0]      w_rf_we;
+  reg_idx_t                     [          2:0]      w_rf_waddr;
+  word_t                        [          2:0]      w_rf_wdata;
   logic                         [          2:0]      rf_we;
   reg_idx_t                     [          2:0]      rf_waddr;
   word_t                        [          2:0]      rf_wdata;
@@ -167,6 +216,9 @@ module od_core #(
   logic                         [ NUM_SLOT-1:0]      sf_we;
   sflag_idx_t                   [ NUM_SLOT-1:0]      sf_idx;
   logic                         [ NUM_SLOT-1:0]      sf_val;
+  logic                         [          2:0]      w_df_we;
+  reg_idx_t                     [          2:0]      w_df_waddr;
+  od_dflags_t                   [          2:0]      w_df_flags;
   logic                         [          2:0]      df_we;
   reg_idx_t                     [          2:0]      df_waddr;
   od_dflags_t                   [          2:0]      df_flags;
@@ -184,6 +236,9 @@ module od_core #(
   // CSR bus
   od_csr_rd_req_t                                    csr_rd_req;
   logic                                              csr_rd_we;
+  od_csr_rd_req_t                                    e1_csr_rd_req;
+  logic                                              e1_csr_rd_we;
+  od_csr_wr_t                                        w_csr_wr;
   word_t                                             csr_rdata;
   logic                                              csr_illegal;
   // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap, [5] FPU, [6] PMP
@@ -289,6 +344,17 @@ module od_core #(
   logic                                              fl_we;
   reg_idx_t                                          fl_waddr;
   word_t                                             fl_wdata;
+  logic                                              w_fl_we;
+  reg_idx_t                                          w_fl_waddr;
+  word_t                                             w_fl_wdata;
+  // debug
+  logic                                              dbg_halted;
+  word_t                                             dbg_gpr_rdata;
+  word_t                                             dbg_fpr_rdata;
+  logic                                              dbg_ebreak;
+  logic                                              arch_pc_wr;
+  logic                                              dbg_resume;
+  od_dbg_pkg::od_dbg_acc_t                           e2_acc;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
@@ -401,6 +467,16 @@ module od_core #(
       .ss_count_i      (ctx_rst.lp_count),
       .ss_lock_i       (ctx_rst.lb_lock),
       .ss_clear_i      (ctx_clear),
+      .dbg_lb_inval_i  (dbg_lb_inval_i),
+      .dbg_lb_req_i    (dbg_lb_req_i),
+      .dbg_lb_set_i    (dbg_lb_set_i),
+      .dbg_lb_way_i    (dbg_lb_way_i),
+      .dbg_lb_valid_o  (dbg_lb_valid_o),
+      .dbg_lb_line_o   (dbg_lb_line_o),
+      .dbg_lb_v_o      (dbg_lb_v_o),
+      .dbg_lb_e_o      (dbg_lb_e_o),
+      .dbg_lb_l_o      (dbg_lb_l_o),
+      .dbg_lb_data_o   (dbg_lb_data_o),
       .itcm_read_o     (itcm_read),
       .lb_hit_o        (lb_hit_evt)
   );
@@ -452,37 +528,43 @@ module od_core #(
   od_core_id #(
       .Cfg(Cfg)
   ) u_id (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .bundle_i     (bundle),
-      .consume_o    (consume),
-      .umode_i      (priv == 2'b00),
-      .fs_off_i     (fs_off),
-      .frm_i        (frm),
-      .e1_hold_i    (stall_e1),
-      .e2_hold_i    (stall_e2),
-      .w_hold_i     (stall_w),
-      .flush_i      (flush),
-      .iss_kill_i   (flush || mispredict || irq_kill),
-      .issue_hold_i (issue_hold),
-      .pipe_empty_i (pipe_empty),
-      .serial_busy_i(serial_busy),
-      .e1_wr_ok_i   (e1_wr_ok),
-      .e1_kill_i    (e1_kill),
-      .rf_we_i      (rf_we),
-      .rf_waddr_i   (rf_waddr),
-      .rf_wdata_i   (rf_wdata),
-      .fl_we_i      (fl_we),
-      .fl_waddr_i   (fl_waddr),
-      .fl_wdata_i   (fl_wdata),
-      .fw_we_i      (fpr_we),
-      .fw_waddr_i   (fpr_waddr),
-      .fw_wdata_i   (fpr_wdata),
-      .d_valid_o    (d_valid),
-      .d_rec_o      (d_rec),
-      .d_fp_o       (d_fp),
-      .ev_dual_o    (ev_dual),
-      .ev_stall_o   (ev_stall)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bundle_i       (bundle),
+      .consume_o      (consume),
+      .umode_i        (priv == 2'b00),
+      .fs_off_i       (fs_off),
+      .frm_i          (frm),
+      .e1_hold_i      (stall_e1),
+      .e2_hold_i      (stall_e2),
+      .w_hold_i       (stall_w),
+      .flush_i        (flush),
+      .iss_kill_i     (flush || mispredict || irq_kill),
+      .issue_hold_i   (issue_hold),
+      .d_block_i      (dbg_issue_block_i),
+      .pipe_empty_i   (pipe_empty),
+      .serial_busy_i  (serial_busy),
+      .e1_wr_ok_i     (e1_wr_ok),
+      .e1_kill_i      (e1_kill),
+      .rf_we_i        (rf_we),
+      .rf_waddr_i     (rf_waddr),
+      .rf_wdata_i     (rf_wdata),
+      .fl_we_i        (fl_we),
+      .fl_waddr_i     (fl_waddr),
+      .fl_wdata_i     (fl_wdata),
+      .fw_we_i        (fpr_we),
+      .fw_waddr_i     (fpr_waddr),
+      .fw_wdata_i     (fpr_wdata),
+      .dbg_rd_i       (dbg_halted),
+      .dbg_gpr_idx_i  (dbg_gpr_req_i.idx),
+      .dbg_gpr_rdata_o(dbg_gpr_rdata),
+      .dbg_fpr_idx_i  (dbg_fpr_req_i.idx),
+      .dbg_fpr_rdata_o(dbg_fpr_rdata),
+      .d_valid_o      (d_valid),
+      .d_rec_o        (d_rec),
+      .d_fp_o         (d_fp),
+      .ev_dual_o      (ev_dual),
+      .ev_stall_o     (ev_stall)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -513,8 +595,8 @@ module od_core #(
       .fl_fs2_o       (fl_fs2),
       .fl_result_i    (fl_result),
       .csr_rb_i       (csr_rb),
-      .csr_rd_req_o   (csr_rd_req),
-      .csr_rd_we_o    (csr_rd_we),
+      .csr_rd_req_o   (e1_csr_rd_req),
+      .csr_rd_we_o    (e1_csr_rd_we),
       .csr_rdata_i    (csr_rdata),
       .csr_illegal_i  (csr_illegal),
       .lsu_req_o      (lsu_req),
@@ -547,82 +629,90 @@ module od_core #(
   od_core_wb #(
       .Cfg(Cfg)
   ) u_wb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .e2_valid_i      (e2_valid),
-      .e2_rec_i        (e2_rec),
-      .lsu_rsp_i       (lsu_rsp),
-      .mul_valid_i     (mul_valid),
-      .mul_result_i    (mul_result),
-      .mac_valid_i     (mac_e2_valid),
-      .mac_result_i    (mac_result),
-      .mac_v_i         (mac_dflags.v),
-      .fpu_gpr_i       (fpu_e2_gpr),
-      .fpu_result_i    (fpu_e2_result),
-      .mac_acc_we_i    (mac_acc_we),
-      .mac_acc_wdata_i (mac_acc_wdata),
-      .stall_e2_i      (stall_e2),
-      .stall_w_i       (stall_w),
-      .flush_i         (flush),
-      .w_valid_o       (w_valid),
-      .w_rec_o         (w_rec),
-      .w_serial_o      (w_serial),
-      .rf_we_o         (rf_we),
-      .rf_waddr_o      (rf_waddr),
-      .rf_wdata_o      (rf_wdata),
-      .sf_we_o         (sf_we),
-      .sf_idx_o        (sf_idx),
-      .sf_val_o        (sf_val),
-      .df_we_o         (df_we),
-      .df_waddr_o      (df_waddr),
-      .df_flags_o      (df_flags),
-      .sflags_i        (sflags),
-      .fl_we_o         (fl_we),
-      .fl_waddr_o      (fl_waddr),
-      .fl_wdata_o      (fl_wdata),
-      .fs_dirty_o      (fs_dirty),
-      .fpr_we_i        (fpr_we),
-      .fpr_wdata_i     (fpr_wdata),
-      .fpr_fflags_i    (fpr_fflags),
-      .fflags_i        (fflags),
-      .csr_wr_o        (csr_wr),
-      .trap_req_o      (trap_req),
-      .refetch_o       (refetch),
-      .refetch_pc_o    (refetch_pc),
-      .trap_pc_i       ({mtvec[31:2], 2'b00}),
-      .hw_e2_end_pc_o  (hw_e2_end_pc),
-      .hw_w_load_o     (hw_w_load),
-      .hw_commit_o     (hw_commit),
-      .hw_taken_o      (hw_taken),
-      .hw_mark_o       (hw_mark),
-      .hw_lp_valid_o   (hw_lp_valid),
-      .hw_lp_lid_o     (hw_lp_lid),
-      .hw_lp_end_o     (hw_lp_end),
-      .hw_lp_count_o   (hw_lp_count),
-      .hw_lbctl_valid_o(hw_lbctl_valid),
-      .hw_lbctl_op_o   (hw_lbctl_op),
-      .hw_next_pc_i    (hw_next_pc),
-      .hw_kill_young_i (hw_kill_young),
-      .hw_redirect_i   (hw_redirect),
-      .lsu_commit_o    (lsu_commit),
-      .mac_commit_o    (mac_commit),
-      .bp_update_o     (bp_update_w),
-      .csr_rb_o        (csr_rb),
-      .csr_rdata_i     (csr_rdata),
-      .intr_mark_i     (intr_mark),
-      .intr_ovf_i      (intr_ovf),
-      .intr_id_i       (intr_id),
-      .intr_prio_i     (intr_prio),
-      .mret_chain_i    (mret_chain),
-      .mret_ufl_i      (mret_ufl),
-      .mret_next_pc_i  (mret_next_pc),
-      .vec_valid_i     (vec_valid),
-      .vec_pc_i        (vec_pc),
-      .w_retire_o      (w_retire),
-      .w_next_pc_o     (w_next_pc),
-      .instret_inc_o   (instret_inc),
-      .retire_o        (retire_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .e2_valid_i       (e2_valid),
+      .e2_rec_i         (e2_rec),
+      .lsu_rsp_i        (lsu_rsp),
+      .mul_valid_i      (mul_valid),
+      .mul_result_i     (mul_result),
+      .mac_valid_i      (mac_e2_valid),
+      .mac_result_i     (mac_result),
+      .mac_v_i          (mac_dflags.v),
+      .fpu_gpr_i        (fpu_e2_gpr),
+      .fpu_result_i     (fpu_e2_result),
+      .mac_acc_we_i     (mac_acc_we),
+      .mac_acc_wdata_i  (mac_acc_wdata),
+      .stall_e2_i       (stall_e2),
+      .stall_w_i        (stall_w),
+      .flush_i          (flush),
+      .w_valid_o        (w_valid),
+      .w_rec_o          (w_rec),
+      .w_serial_o       (w_serial),
+      .rf_we_o          (w_rf_we),
+      .rf_waddr_o       (w_rf_waddr),
+      .rf_wdata_o       (w_rf_wdata),
+      .sf_we_o          (sf_we),
+      .sf_idx_o         (sf_idx),
+      .sf_val_o         (sf_val),
+      .df_we_o          (w_df_we),
+      .df_waddr_o       (w_df_waddr),
+      .df_flags_o       (w_df_flags),
+      .sflags_i         (sflags),
+      .fl_we_o          (w_fl_we),
+      .fl_waddr_o       (w_fl_waddr),
+      .fl_wdata_o       (w_fl_wdata),
+      .fs_dirty_o       (fs_dirty),
+      .fpr_we_i         (fpr_we),
+      .fpr_wdata_i      (fpr_wdata),
+      .fpr_fflags_i     (fpr_fflags),
+      .fflags_i         (fflags),
+      .csr_wr_o         (w_csr_wr),
+      .trap_req_o       (trap_req),
+      .refetch_o        (refetch),
+      .refetch_pc_o     (refetch_pc),
+      .trap_pc_i        ({mtvec[31:2], 2'b00}),
+      .hw_e2_end_pc_o   (hw_e2_end_pc),
+      .hw_w_load_o      (hw_w_load),
+      .hw_commit_o      (hw_commit),
+      .hw_taken_o       (hw_taken),
+      .hw_mark_o        (hw_mark),
+      .hw_lp_valid_o    (hw_lp_valid),
+      .hw_lp_lid_o      (hw_lp_lid),
+      .hw_lp_end_o      (hw_lp_end),
+      .hw_lp_count_o    (hw_lp_count),
+      .hw_lbctl_valid_o (hw_lbctl_valid),
+      .hw_lbctl_op_o    (hw_lbctl_op),
+      .hw_next_pc_i     (hw_next_pc),
+      .hw_kill_young_i  (hw_kill_young),
+      .hw_redirect_i    (hw_redirect),
+      .lsu_commit_o     (lsu_commit),
+      .mac_commit_o     (mac_commit),
+      .bp_update_o      (bp_update_w),
+      .csr_rb_o         (csr_rb),
+      .csr_rdata_i      (csr_rdata),
+      .intr_mark_i      (intr_mark),
+      .intr_ovf_i       (intr_ovf),
+      .intr_id_i        (intr_id),
+      .intr_prio_i      (intr_prio),
+      .mret_chain_i     (mret_chain),
+      .mret_ufl_i       (mret_ufl),
+      .mret_next_pc_i   (mret_next_pc),
+      .vec_valid_i      (vec_valid),
+      .vec_pc_i         (vec_pc),
+      .w_retire_o       (w_retire),
+      .w_next_pc_o      (w_next_pc),
+      .instret_inc_o    (instret_inc),
+      .retire_o         (retire_o),
+      .dbg_e2_acc_o     (e2_acc),
+      .dbg_wp_hit_i     (dbg_wp_hit_i),
+      .dbg_wp_commit_o  (dbg_wp_commit_o),
+      .dbg_ebreak_halt_i(dbg_ebreak_halt_i),
+      .dbg_ebreak_o     (dbg_ebreak)
   );
+
+  assign dbg_e2_acc_o = dbg_acc_t'(e2_acc);
+  assign dbg_ebreak_o = dbg_ebreak;
 
   // -----------------------------------------------------------------------------------------------
   // Branch file
@@ -873,6 +963,7 @@ module od_core #(
       .unit_rsp_i    (csr_unit_rsp),
       .rdata_o       (csr_rdata),
       .illegal_o     (csr_illegal),
+      .illegal_m_o   (dbg_csr_illegal_o),
       .wr_i          (csr_wr),
       .trap_enter_i  (trap_enter),
       .trap_mcause_i (trap_mcause),
@@ -932,11 +1023,14 @@ module od_core #(
       .w_adv_i       (!stall_w),
       .w_retire_i    (w_retire),
       .w_next_pc_i   (w_next_pc),
+      .pc_wr_i       (arch_pc_wr),
+      .pc_wr_pc_i    (dbg_dpc_o),
+      .dbg_resume_i  (dbg_resume),
       .vec_done_i    (vec_done),
       .priv_i        (priv),
       .mtvec_i       (mtvec),
       .mepc_i        (mepc),
-      .irq_wake_i    (irq_wake),
+      .irq_wake_i    (irq_wake || dbg_halt_req_i),
       .mstatus_mie_i (mstatus_mie),
       .mstatus_mpie_i(mstatus_mpie),
       .mstatus_mpp_i (mstatus_mpp),
@@ -960,8 +1054,8 @@ module od_core #(
       .csr_rd_req_i  (csr_rd_req),
       .csr_rd_rsp_o  (csr_unit_rsp[4]),
       .csr_wr_i      (csr_wr),
-      .irq_req_i     (irq_req_i),
-      .cand_valid_i  (irq_cand_valid_i),
+      .irq_req_i     (irq_req_i && !dbg_irq_mask_i),
+      .cand_valid_i  (irq_cand_valid_i && !dbg_irq_mask_i),
       .cand_id_i     (irq_cand_id_i),
       .cand_prio_i   (irq_cand_prio_i),
       .claim_o       (irq_claim_o),
@@ -988,6 +1082,85 @@ module od_core #(
       .ctx_o         (ctx_rst),
       .ctx_clear_o   (ctx_clear)
   );
+
+  // -----------------------------------------------------------------------------------------------
+  // Debug: halted state, debug PC and resume redirect, and the multiplexers of the register
+  // write ports, the CSR read port and the CSR write broadcast. Interrupts are masked at od_trap's
+  // request and candidate inputs; a halt request wakes a WFI (its irq_wake_i).
+  // -----------------------------------------------------------------------------------------------
+  od_core_dbg #(
+      .Cfg     (Cfg),
+      .rf_req_t(dbg_rf_req_t),
+      .rf_rsp_t(dbg_rf_rsp_t),
+      .pc_wr_t (dbg_pc_wr_t)
+  ) u_dbg (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
+      .halt_req_i      (dbg_halt_req_i),
+      .halted_o        (dbg_halted),
+      .pipe_empty_i    (pipe_empty),
+      .entry_busy_i    (issue_hold),
+      .redirect_trap_i (redirect_trap),
+      .resume_o        (dbg_resume),
+      .vec_valid_i     (vec_valid),
+      .vec_pc_i        (vec_pc),
+      .w_retire_i      (w_retire),
+      .w_next_pc_i     (w_next_pc),
+      .trap_enter_i    (trap_enter),
+      .mtvec_i         (mtvec),
+      .irq_enter_i     (irq_enter),
+      .ebreak_i        (dbg_ebreak),
+      .ebreak_pc_i     (trap_req.pc),
+      .dpc_o           (dbg_dpc_o),
+      .arch_pc_wr_o    (arch_pc_wr),
+      .dpc_wr_i        (dbg_dpc_wr_i),
+      .gpr_req_i       (dbg_gpr_req_i),
+      .gpr_rsp_o       (dbg_gpr_rsp_o),
+      .gpr_rdata_i     (dbg_gpr_rdata),
+      .fpr_req_i       (dbg_fpr_req_i),
+      .fpr_rsp_o       (dbg_fpr_rsp_o),
+      .fpr_rdata_i     (dbg_fpr_rdata),
+      .w_rf_we_i       (w_rf_we),
+      .w_rf_waddr_i    (w_rf_waddr),
+      .w_rf_wdata_i    (w_rf_wdata),
+      .rf_we_o         (rf_we),
+      .rf_waddr_o      (rf_waddr),
+      .rf_wdata_o      (rf_wdata),
+      .w_df_we_i       (w_df_we),
+      .w_df_waddr_i    (w_df_waddr),
+      .w_df_flags_i    (w_df_flags),
+      .df_we_o         (df_we),
+      .df_waddr_o      (df_waddr),
+      .df_flags_o      (df_flags),
+      .w_fl_we_i       (w_fl_we),
+      .w_fl_waddr_i    (w_fl_waddr),
+      .w_fl_wdata_i    (w_fl_wdata),
+      .fl_we_o         (fl_we),
+      .fl_waddr_o      (fl_waddr),
+      .fl_wdata_o      (fl_wdata),
+      .e1_csr_rd_req_i (e1_csr_rd_req),
+      .e1_csr_rd_we_i  (e1_csr_rd_we),
+      .dbg_csr_rd_req_i(dbg_csr_rd_req_i),
+      .dbg_csr_rd_we_i (dbg_csr_rd_we_i),
+      .csr_rd_req_o    (csr_rd_req),
+      .csr_rd_we_o     (csr_rd_we),
+      .w_csr_wr_i      (w_csr_wr),
+      .dbg_csr_wr_i    (dbg_csr_wr_i),
+      .csr_wr_o        (csr_wr)
+  );
+
+  assign dbg_halted_o     = dbg_halted;
+  assign dbg_issue_o      = d_valid != '0;
+  assign dbg_pipe_empty_o = pipe_empty;
+  assign dbg_csr_rdata_o  = csr_rdata;
+
+  always_comb begin : p_dbg_d
+    for (int unsigned p = 0; p < 2; p++) begin
+      dbg_d_valid_o[p] = bundle[p].valid;
+      dbg_d_pc_o[p]    = bundle[p].pc;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Assertions

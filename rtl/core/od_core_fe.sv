@@ -4,7 +4,8 @@
 // Function: the registered redirects of od_trap (trap, return, refetch, vector) and of the E1
 // branch unit reach F1; od_hwloop rebuilds its fetch-side state from the loop marks of the E2 and
 // W instructions that survive (rb_marks_i), and a vector redirect disarms it. The loop buffer is
-// invalidated by LBCTL and odlbctl and by a committing FENCE.I, before the refetch reaches F1.
+// invalidated by LBCTL and odlbctl, by a committing FENCE.I, before the refetch reaches F1, and
+// after a debug ITCM write; its debug read port is the debug unit's.
 // The vector read of an interrupt entry (vec_done_o, vec_valid_o/vec_pc_o) is od_fetch's, and
 // so is the fetch privilege of the PMP check of the F1 line (od_pmp sits in od_core).
 // Latency: a redirect valid in cycle t is fetched in F1 in t and its line written into the
@@ -12,11 +13,14 @@
 module od_core_fe
   import od_pkg::*;
 #(
-    parameter od_pkg::od_cfg_t Cfg              = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter type             itcm_fetch_req_t = od_pkg::od_itcm_fetch_req_t,
-    parameter type             itcm_fetch_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
-    parameter type             line_req_t       = od_pkg::od_line_req_t,
-    parameter type             line_rsp_t       = od_pkg::od_line_rsp_t
+    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type itcm_fetch_req_t = od_pkg::od_itcm_fetch_req_t,
+    parameter type itcm_fetch_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
+    parameter type line_req_t = od_pkg::od_line_req_t,
+    parameter type line_rsp_t = od_pkg::od_line_rsp_t,
+    localparam int unsigned LbSets = Cfg.lb_lines / Cfg.lb_ways,
+    localparam int unsigned LbIdxPW = ($clog2(LbSets) > 0) ? $clog2(LbSets) : 1,
+    localparam int unsigned LbWayPW = ($clog2(Cfg.lb_ways) > 0) ? $clog2(Cfg.lb_ways) : 1
 ) (
     // Clock, reset, scan
     input logic clk_i,  // core clock
@@ -87,6 +91,17 @@ module od_core_fe
     input word_t [NUM_HWLOOP-1:0] ss_count_i,  // remaining iterations
     input logic ss_lock_i,  // lock mode
     input logic ss_clear_i,  // counts, lock to 0
+    // Loop-buffer debug read port and the debug invalidation (od_dbg)
+    input logic dbg_lb_inval_i,  // a debug ITCM write was granted last cycle
+    input logic dbg_lb_req_i,  // read one line
+    input logic [LbIdxPW-1:0] dbg_lb_set_i,  // its set
+    input logic [LbWayPW-1:0] dbg_lb_way_i,  // its way
+    output logic dbg_lb_valid_o,  // response (next cycle)
+    output line_addr_t dbg_lb_line_o,  // line address held
+    output logic dbg_lb_v_o,  // valid bit
+    output logic dbg_lb_e_o,  // executed bit
+    output logic dbg_lb_l_o,  // lock bit
+    output logic [FETCH_W-1:0] dbg_lb_data_o,  // line data
     // Events
     output logic itcm_read_o,  // ITCM bank read
     output logic lb_hit_o  // loop-buffer hit
@@ -132,7 +147,7 @@ module od_core_fe
   // The loop buffer is invalidated by LBCTL and odlbctl (od_hwloop) and by a committing FENCE.I,
   // whose refetch must see the ITCM as the stores before it left it; the clear takes effect at
   // the end of the commit cycle, before the refetch reaches F1.
-  assign lb_inval  = lb_inval_all || fencei_commit_i;
+  assign lb_inval  = lb_inval_all || fencei_commit_i || dbg_lb_inval_i;
 
   // -----------------------------------------------------------------------------------------------
   // F1 and F2
@@ -219,17 +234,15 @@ module od_core_fe
       .lock_mode_i (lb_lock_mode),
       .unlock_all_i(lb_unlock_all),
       .inval_all_i (lb_inval),
-      .dbg_req_i   (1'b0),
-      .dbg_set_i   ('0),
-      .dbg_way_i   ('0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .dbg_valid_o (),
-      .dbg_line_o  (),
-      .dbg_v_o     (),
-      .dbg_e_o     (),
-      .dbg_l_o     (),
-      .dbg_data_o  (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .dbg_req_i   (dbg_lb_req_i),
+      .dbg_set_i   (dbg_lb_set_i),
+      .dbg_way_i   (dbg_lb_way_i),
+      .dbg_valid_o (dbg_lb_valid_o),
+      .dbg_line_o  (dbg_lb_line_o),
+      .dbg_v_o     (dbg_lb_v_o),
+      .dbg_e_o     (dbg_lb_e_o),
+      .dbg_l_o     (dbg_lb_l_o),
+      .dbg_data_o  (dbg_lb_data_o),
       .evt_hit_o   (lb_hit_o)
   );
 

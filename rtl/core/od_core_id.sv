@@ -12,7 +12,9 @@
 // consume_o goes to the align unit in the same cycle; it does not depend on the late kill of
 // the bundle (mispredict, trap, interrupt take): every such kill is followed by a registered
 // redirect that empties the align unit in the next cycle. issue_hold_i (a register of the trap
-// unit) keeps the bundle in the align unit while an interrupt entry is in progress.
+// unit) keeps the bundle in the align unit while an interrupt entry is in progress, d_block_i
+// (debug: halt, step, breakpoints) per position. While halted, read port 0 of the GPR and FPR
+// files serves the debug unit.
 // Latency: combinational to the D/E1 register; the scoreboard and the register file are
 // updated at the clock edge. Handshakes: consume_o (align unit).
 module od_core_id
@@ -22,45 +24,52 @@ module od_core_id
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                      clk_i,          // clock
-    input  logic                      rst_ni,         // reset, active low
+    input  logic                      clk_i,            // clock
+    input  logic                      rst_ni,           // reset, active low
     // Bundle from the align unit
-    input  od_bundle_t                bundle_i,       // [0] older
-    output logic       [         1:0] consume_o,      // instructions taken
+    input  od_bundle_t                bundle_i,         // [0] older
+    output logic       [         1:0] consume_o,        // instructions taken
     // Processor state
-    input  logic                      umode_i,        // user mode
-    input  logic                      fs_off_i,       // mstatus.FS is Off
-    input  logic       [         2:0] frm_i,          // committed frm
+    input  logic                      umode_i,          // user mode
+    input  logic                      fs_off_i,         // mstatus.FS is Off
+    input  logic       [         2:0] frm_i,            // committed frm
     // Pipeline state and control
-    input  logic                      e1_hold_i,      // E1 keeps its contents
-    input  logic                      e2_hold_i,      // E2 keeps its contents
-    input  logic                      w_hold_i,       // W keeps its contents
-    input  logic                      flush_i,        // trap flush from W
-    input  logic                      iss_kill_i,     // the bundle issuing
-                                                      // now is discarded
-    input  logic                      issue_hold_i,   // interrupt entry: no issue
-    input  logic                      pipe_empty_i,   // E1, E2, W are empty
-    input  logic                      serial_busy_i,  // serializing in flight
-    input  logic       [NUM_SLOT-1:0] e1_wr_ok_i,     // E1 slot writes (late)
-    input  logic       [NUM_SLOT-1:0] e1_kill_i,      // E1 slot is discarded
+    input  logic                      e1_hold_i,        // E1 keeps its contents
+    input  logic                      e2_hold_i,        // E2 keeps its contents
+    input  logic                      w_hold_i,         // W keeps its contents
+    input  logic                      flush_i,          // trap flush from W
+    input  logic                      iss_kill_i,       // the bundle issuing
+                                                        // now is discarded
+    input  logic                      issue_hold_i,     // interrupt entry: no issue
+    input  logic       [         1:0] d_block_i,        // debug: position may not issue
+    input  logic                      pipe_empty_i,     // E1, E2, W are empty
+    input  logic                      serial_busy_i,    // serializing in flight
+    input  logic       [NUM_SLOT-1:0] e1_wr_ok_i,       // E1 slot writes (late)
+    input  logic       [NUM_SLOT-1:0] e1_kill_i,        // E1 slot is discarded
     // Register file write ports (W)
-    input  logic       [         2:0] rf_we_i,        // slot 0, slot 1, rd_y
-    input  reg_idx_t   [         2:0] rf_waddr_i,     // register
-    input  word_t      [         2:0] rf_wdata_i,     // value
+    input  logic       [         2:0] rf_we_i,          // slot 0, slot 1, rd_y
+    input  reg_idx_t   [         2:0] rf_waddr_i,       // register
+    input  word_t      [         2:0] rf_wdata_i,       // value
     // FPR file write ports: FLW at W, FPU at FW
-    input  logic                      fl_we_i,        // FLW commits
-    input  reg_idx_t                  fl_waddr_i,     // its FPR
-    input  word_t                     fl_wdata_i,     // its data (W register)
-    input  logic                      fw_we_i,        // FPU FW write
-    input  reg_idx_t                  fw_waddr_i,     // its FPR (registered)
-    input  word_t                     fw_wdata_i,     // its value (late)
+    input  logic                      fl_we_i,          // FLW commits
+    input  reg_idx_t                  fl_waddr_i,       // its FPR
+    input  word_t                     fl_wdata_i,       // its data (W register)
+    input  logic                      fw_we_i,          // FPU FW write
+    input  reg_idx_t                  fw_waddr_i,       // its FPR (registered)
+    input  word_t                     fw_wdata_i,       // its value (late)
+    // Debug register reads of a halted core: read port 0 of each file
+    input  logic                      dbg_rd_i,         // halted: port 0 takes the debug index
+    input  reg_idx_t                  dbg_gpr_idx_i,    // GPR to read
+    output word_t                     dbg_gpr_rdata_o,  // its value
+    input  reg_idx_t                  dbg_fpr_idx_i,    // FPR to read
+    output word_t                     dbg_fpr_rdata_o,  // its value
     // D/E1 records
-    output logic       [NUM_SLOT-1:0] d_valid_o,      // slot issues (not killed)
-    output od_e1_rec_t [NUM_SLOT-1:0] d_rec_o,        // record per slot
-    output od_fp_e1_t  [NUM_SLOT-1:0] d_fp_o,         // FPR operands per slot
+    output logic       [NUM_SLOT-1:0] d_valid_o,        // slot issues (not killed)
+    output od_e1_rec_t [NUM_SLOT-1:0] d_rec_o,          // record per slot
+    output od_fp_e1_t  [NUM_SLOT-1:0] d_fp_o,           // FPR operands per slot
     // Events
-    output logic                      ev_dual_o,      // two instructions issue
-    output logic                      ev_stall_o      // D interlock cycle
+    output logic                      ev_dual_o,        // two instructions issue
+    output logic                      ev_stall_o        // D interlock cycle
 );
 
   import od_dec_pkg::*;
@@ -88,12 +97,18 @@ module od_core_id
   reg_idx_t [2*NUM_SLOT-1:0] rf_raddr;
   word_t    [2*NUM_SLOT-1:0] rf_rdata;
 
+  // While halted nothing issues, so port 0 serves the debug unit (select from a register)
   always_comb begin : p_raddr
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
       rf_raddr[2*p]   = dec[p].ra;
       rf_raddr[2*p+1] = dec[p].rb;
     end
+    if (dbg_rd_i) begin
+      rf_raddr[0] = dbg_gpr_idx_i;
+    end
   end
+
+  assign dbg_gpr_rdata_o = rf_rdata[0];
 
   od_regfile #(
       .Cfg  (Cfg),
@@ -128,6 +143,7 @@ module od_core_id
   ) u_issue (
       .d_dec_i      (dec),
       .d_stall_i    (d_stall),
+      .d_block_i    (d_block_i),
       .e1_free_i    (!e1_hold_i && !issue_hold_i),
       .pipe_empty_i (pipe_empty_i),
       .serial_busy_i(serial_busy_i),
@@ -190,7 +206,7 @@ module od_core_id
   assign fst_pos = (bundle_i[0].instr[6:0] != od_isa_pkg::OPC_STORE_FP);
 
   always_comb begin : p_fp_raddr
-    fp_raddr[0] = bundle_i[fpu_pos].instr[19:15];
+    fp_raddr[0] = dbg_rd_i ? dbg_fpr_idx_i : bundle_i[fpu_pos].instr[19:15];
     fp_raddr[1] = bundle_i[fpu_pos].instr[24:20];
     fp_raddr[2] = bundle_i[fpu_pos].instr[31:27];
     fp_raddr[3] = bundle_i[fst_pos].instr[24:20];
@@ -230,6 +246,8 @@ module od_core_id
       .w_hold_i   (w_hold_i),
       .flush_i    (flush_i)
   );
+
+  assign dbg_fpr_rdata_o = fp_rdata[0];
 
   // slot 1 takes the FPU operation's operands, slot 0 the FSW data (operand b)
   always_comb begin : p_fp_rec

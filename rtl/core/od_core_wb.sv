@@ -12,14 +12,16 @@
 // gives the E2 end PCs and the W commits, taken transfers, loop marks, loop setup and LBCTL in
 // age order, and takes its architectural next PCs (the retire record and every refetch PC of an
 // instruction that is not a taken transfer) and its refetch request.
-// FP: FPU GPR results join slot 1 in E2 and an FLW writes the FPR file at W; od_core_retire
-// registers the records for the FPU's FW cycle.
+// FP: FPU GPR results join slot 1 in E2, an FLW writes the FPR file at W. Debug: the slot-0 E2
+// access goes to the watchpoints, whose hits ride with the W record; a committing hit kills the
+// younger and refetches like FENCE.I; under EBREAK_HALT an EBREAK in W neither traps nor commits.
 // Latency: E2 to W one cycle; commit at the end of the W cycle. Handshakes: none.
 module od_core_wb
   import od_pkg::*;
   import od_core_pkg::*;
 #(
-    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
+    parameter  od_pkg::od_cfg_t Cfg   = od_pkg::OD_CFG_NPU_CONTROL,
+    localparam int unsigned     NumWp = (Cfg.num_watchpoints > 0) ? Cfg.num_watchpoints : 1
 ) (
     // Clock and reset
     input logic clk_i,  // clock
@@ -114,7 +116,13 @@ module od_core_wb
     output word_t w_next_pc_o,  // next PC after the youngest leaving W
     // Counters and retire
     output logic [1:0] instret_inc_o,  // registered count
-    output od_retire_bundle_t retire_o  // rec[0] older
+    output od_retire_bundle_t retire_o,  // rec[0] older
+    // Debug: watchpoints (E2 access, hits into the W record, commit) and the EBREAK halt
+    output od_dbg_pkg::od_dbg_acc_t dbg_e2_acc_o,  // slot-0 access performed in E2
+    input logic [NumWp-1:0] dbg_wp_hit_i,  // watchpoints matching it (late)
+    output logic [NumWp-1:0] dbg_wp_commit_o,  // the W instruction with these hits commits
+    input logic dbg_ebreak_halt_i,  // CTRL.EBREAK_HALT: an EBREAK halts instead of trapping
+    output logic dbg_ebreak_o  // the EBREAK in W halts: no commit, no trap
 );
 
   import od_isa_pkg::*;
@@ -151,6 +159,18 @@ module od_core_wb
       LSU_NONE, LSU_ARWR, LSU_ARRD, LSU_ARADDI, LSU_FENCE: lsu_kind = MEMK_NONE;
       default:                                             lsu_kind = MEMK_NONE;
     endcase
+  end
+
+  // Debug watchpoints compare the slot-0 access that is performed (E2 registers and the LSU's
+  // E2 response); the hits travel with the instruction in the W record.
+  always_comb begin : p_dbg_acc
+    dbg_e2_acc_o        = '0;
+    dbg_e2_acc_o.valid  = e2_valid_i[0] && lsu_acc && (lsu_kind != MEMK_NONE);
+    dbg_e2_acc_o.we     = (lsu_kind == MEMK_STORE);
+    dbg_e2_acc_o.size   = lsu_dual ? 2'd2 : e2_rec_i[0].lsu_size;
+    dbg_e2_acc_o.addr   = lsu_rsp_i.addr;
+    dbg_e2_acc_o.dual   = lsu_dual;
+    dbg_e2_acc_o.addr_y = lsu_rsp_i.addr_y;
   end
 
   always_comb begin : p_w_rec
@@ -213,9 +233,27 @@ module od_core_wb
     end
   end
 
+  // Beside the W record (same enable): the watchpoint hits of the slot-0 access, and per slot
+  // whether the instruction is an EBREAK (its breakpoint exception comes from decode), so that
+  // the EBREAK halt decision at W starts from a register.
+  logic [   NumWp-1:0] w_wp_d;
+  logic [   NumWp-1:0] w_wp_q;
+  logic [NUM_SLOT-1:0] w_ebk_d;
+  logic [NUM_SLOT-1:0] w_ebk_q;
+
+  assign w_wp_d = dbg_e2_acc_o.valid ? dbg_wp_hit_i : '0;
+
+  always_comb begin : p_w_ebk
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      w_ebk_d[s] = e2_rec_i[s].exc && (e2_rec_i[s].cause == od_isa_pkg::EXC_BREAKPOINT);
+    end
+  end
+
   always_ff @(posedge clk_i) begin : p_w_data
     if (!stall_w_i && !stall_e2_i) begin
-      w_q <= w_d;
+      w_q     <= w_d;
+      w_wp_q  <= w_wp_d;
+      w_ebk_q <= w_ebk_d;
     end
   end
 
@@ -239,14 +277,27 @@ module od_core_wb
   logic                     y_commit;
   logic      [NUM_SLOT-1:0] commit;
 
+  // A committed watchpoint hit (slot 0 only) halts after its instruction: like FENCE.I it kills
+  // the younger instruction and refetches its next PC.
+  logic      [NUM_SLOT-1:0] w_wp;  // the slot's W record has a watchpoint hit
+  logic                     wo_wp;
+  logic                     wy_wp;
+  logic                     o_ebreak;  // the older is an EBREAK that halts into debug mode
+
   assign old_s = w_valid_q[1] && w_q[1].ins.older;
   assign wo = w_q[old_s];
   assign wy = w_q[!old_s];
   assign ov = w_valid_q[old_s];
   assign yv = w_valid_q[!old_s];
   assign leave = !stall_w_i;
+  assign w_wp[0] = w_wp_q != '0;
+  assign w_wp[1] = 1'b0;
+  assign wo_wp = w_wp[old_s];
+  assign wy_wp = w_wp[!old_s];
   assign o_kills_y = ov && (wo.ins.exc || wo.ins.mret || wo.ins.fencei || wo.ins.badpred ||
-                           hw_kill_young_i);
+                           wo_wp || hw_kill_young_i);
+  // EBREAK is serializing, so it is alone in W; its breakpoint exception is not taken
+  assign o_ebreak = dbg_ebreak_halt_i && ov && w_ebk_q[old_s];
   assign o_commit = ov && leave && !wo.ins.exc;
   assign y_live = yv && !o_kills_y;
   assign y_commit = y_live && leave && !wy.ins.exc;
@@ -284,7 +335,7 @@ module od_core_wb
     trap_req_o    = '0;
     // the PC of the older instruction also for an MRET (mepc of the underflow exception)
     trap_req_o.pc = wo.ins.pc;
-    if (ov && wo.ins.exc) begin
+    if (ov && wo.ins.exc && !o_ebreak) begin
       trap_req_o.exc   = 1'b1;
       trap_req_o.cause = wo.ins.cause;
       trap_req_o.tval  = wo.ins.tval;
@@ -300,12 +351,12 @@ module od_core_wb
     // A refetching instruction is no taken transfer: its next PC is od_hwloop's (the loop start
     // after a back edge). A loop refetch of the older kills the younger, so the younger's own
     // refetch and the loop refetch name the same instruction.
-    refetch_o       = hw_redirect_i.valid;
+    refetch_o       = hw_redirect_i.valid && !o_ebreak;
     refetch_pc_o    = hw_redirect_i.pc;
-    if (o_done && (wo.ins.fencei || wo.ins.badpred || pmp_wr)) begin
+    if (o_done && (wo.ins.fencei || wo.ins.badpred || pmp_wr || wo_wp)) begin
       refetch_o    = 1'b1;
       refetch_pc_o = hw_next_pc_i[0];
-    end else if (y_done && (wy.ins.fencei || wy.ins.badpred)) begin
+    end else if (y_done && (wy.ins.fencei || wy.ins.badpred || wy_wp)) begin
       refetch_o    = 1'b1;
       refetch_pc_o = hw_next_pc_i[1];
     end
@@ -470,7 +521,7 @@ module od_core_wb
       .wo_i           (wo),
       .wy_i           (wy),
       .old_s_i        (old_s),
-      .o_leave_i      (ov && leave),
+      .o_leave_i      (ov && leave && !o_ebreak),
       .y_leave_i      (y_live && leave),
       .o_commit_i     (o_retire),
       .y_commit_i     (y_commit),
@@ -499,6 +550,12 @@ module od_core_wb
       .fflags_i       (fflags_i),
       .retire_o       (retire_o)
   );
+
+  // -----------------------------------------------------------------------------------------------
+  // Debug: watchpoint hits of a committing slot-0 instruction, the EBREAK halt event
+  // -----------------------------------------------------------------------------------------------
+  assign dbg_wp_commit_o = commit[0] ? w_wp_q : '0;
+  assign dbg_ebreak_o    = o_ebreak && leave;
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -547,6 +604,9 @@ module od_core_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(w_valid_q[1] && w_q[1].ins.frd_we && (w_q[1].ins.unit != UNIT_FPU)))
   else $error("od_core_wb: FLW in slot 1");
+  a_ebreak_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) o_ebreak |-> !yv)
+  else $error("od_core_wb: EBREAK halt with a second instruction in W");
   a_csr_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) csr_wr_o.we |-> !(yv && y_commit))
   else $error("od_core_wb: CSR write with a second instruction in W");

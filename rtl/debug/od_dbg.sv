@@ -59,6 +59,9 @@ module od_dbg
     input  acc_t                             e2_acc_i,         // access performed in E2
     output logic               [  NumWp-1:0] wp_hit_o,         // watchpoint n matches it
     input  logic               [  NumWp-1:0] wp_commit_i,      // a hit instruction commits
+    // EBREAK halt (CTRL.EBREAK_HALT)
+    output logic                             ebreak_halt_o,    // an EBREAK halts the core
+    input  logic                             ebreak_i,         // an EBREAK in W halts
     // Register access of a halted core
     output rf_req_t                          gpr_req_o,        // GPR read or write
     input  rf_rsp_t                          gpr_rsp_i,        // GPR value
@@ -233,6 +236,8 @@ module od_dbg
       .e2_acc_i     (e2_acc_i),
       .wp_hit_o     (wp_hit_o),
       .wp_commit_i  (wp_commit_i),
+      .ebreak_halt_o(ebreak_halt_o),
+      .ebreak_i     (ebreak_i),
       .gpr_req_o    (gpr_req_o),
       .gpr_rsp_i    (gpr_rsp_i),
       .fpr_req_o    (fpr_req_o),

@@ -307,7 +307,8 @@ module od_dbg_apb
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = (state_q == A_DONE);
     apb_rsp_o.prdata  = prdata_q;
-    apb_rsp_o.pslverr = pslverr_q;
+    // driven low outside the completing cycle, as the APB protocol recommends
+    apb_rsp_o.pslverr = pslverr_q && (state_q == A_DONE);
   end
 
   // -----------------------------------------------------------------------------------------------

@@ -66,6 +66,9 @@ module od_dbg_core
     input  acc_t                             e2_acc_i,       // access performed in E2
     output logic               [  NumWp-1:0] wp_hit_o,       // watchpoint n matches it
     input  logic               [  NumWp-1:0] wp_commit_i,    // a hit instruction commits
+    // EBREAK halt (CTRL.EBREAK_HALT): configuration to the core, event from W
+    output logic                             ebreak_halt_o,  // an EBREAK halts the core
+    input  logic                             ebreak_i,       // an EBREAK in W halts
     // Register access of a halted core
     output rf_req_t                          gpr_req_o,      // GPR read or write
     input  rf_rsp_t                          gpr_rsp_i,      // GPR value
@@ -181,6 +184,7 @@ module od_dbg_core
   od_dbg_err_e                   op_err;
   logic        [     31:0]       op_rdata;
   logic                          halt_on_reset;
+  logic                          ebreak_halt;
   logic        [NumBp-1:0][31:0] bp;
   logic        [NumWp-1:0][31:0] wp_addr;
   logic        [NumWp-1:0][31:0] wp_mask;
@@ -210,6 +214,7 @@ module od_dbg_core
       .op_err_i       (op_err),
       .op_rdata_i     (op_rdata),
       .halt_on_reset_o(halt_on_reset),
+      .ebreak_halt_o  (ebreak_halt),
       .bp_o           (bp),
       .wp_addr_o      (wp_addr),
       .wp_mask_o      (wp_mask),
@@ -250,10 +255,12 @@ module od_dbg_core
       .e2_acc_i       (od_dbg_acc_t'(e2_acc_i)),
       .wp_hit_o       (wp_hit_o),
       .wp_commit_i    (wp_commit_i),
+      .ebreak_i       (ebreak_i),
       .cause_o        (cause)
   );
 
-  assign halt_req_o = halt_req;
+  assign halt_req_o    = halt_req;
+  assign ebreak_halt_o = ebreak_halt;
 
   // -----------------------------------------------------------------------------------------------
   // Core access port

@@ -1,7 +1,8 @@
 // od_dbg_exec: request executor of the debug unit in the core clock domain, reset by the debug
 // reset only (doc/debug.rst, Request executor). It takes each request word from the request
 // crossing, answers it through the response crossing and holds the debug configuration
-// (CTRL, breakpoint and watchpoint registers), which survives a core reset.
+// (CTRL: halt on reset and EBREAK halt, breakpoint and watchpoint registers), which survives a
+// core reset.
 // Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here. Every other
 // access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation of
 // od_dbg_access: a level op_start_o with a tag that alternates per operation; the result counts
@@ -47,6 +48,7 @@ module od_dbg_exec
     input  logic           [     31:0]       op_rdata_i,       // its read data
     // Configuration
     output logic                             halt_on_reset_o,  // CTRL.HALT_ON_RESET
+    output logic                             ebreak_halt_o,    // CTRL.EBREAK_HALT
     output logic           [NumBp-1:0][31:0] bp_o,             // BP_ADDR registers
     output logic           [NumWp-1:0][31:0] wp_addr_o,        // WP ADDR registers
     output logic           [NumWp-1:0][31:0] wp_mask_o,        // WP MASK registers
@@ -88,6 +90,7 @@ module od_dbg_exec
   od_dbg_status_t                   status_q;
 
   logic                             hor_q;
+  logic                             ebh_q;  // CTRL.EBREAK_HALT
   logic           [NumBp-1:0][31:0] bp_q;
   logic           [NumWp-1:0][31:0] wp_addr_q;
   logic           [NumWp-1:0][31:0] wp_mask_q;
@@ -171,6 +174,7 @@ module od_dbg_exec
         end else if (off == REG_CTRL) begin
           cfg_we                        = req.we;
           dec_rdata[CTRL_HALT_ON_RESET] = hor_q;
+          dec_rdata[CTRL_EBREAK_HALT]   = ebh_q;
         end else if (is_bp) begin
           cfg_we    = req.we;
           dec_rdata = bp_rdata;
@@ -291,6 +295,7 @@ module od_dbg_exec
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_cfg
     if (!rst_ni) begin
       hor_q     <= 1'b0;
+      ebh_q     <= 1'b0;
       bp_q      <= '0;
       wp_addr_q <= '0;
       wp_mask_q <= '0;
@@ -298,6 +303,7 @@ module od_dbg_exec
     end else if (cfg_wr) begin
       if (off == REG_CTRL) begin
         hor_q <= req.wdata[CTRL_HALT_ON_RESET];
+        ebh_q <= req.wdata[CTRL_EBREAK_HALT];
       end
       for (int unsigned n = 0; n < NumBp; n++) begin
         if (is_bp && (32'(bp_n) == n)) begin
@@ -321,6 +327,7 @@ module od_dbg_exec
   end
 
   assign halt_on_reset_o = hor_q;
+  assign ebreak_halt_o   = ebh_q;
   assign bp_o            = bp_q;
   assign wp_addr_o       = wp_addr_q;
   assign wp_mask_o       = wp_mask_q;

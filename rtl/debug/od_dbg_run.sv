@@ -1,14 +1,15 @@
 // od_dbg_run: run control of the debug unit in the core clock domain: halt request, resume,
 // single step, halt on reset, instruction breakpoints, data watchpoints and the halt cause
 // (doc/debug.rst, Run control).
-// Function: halt_req_o is held from a halt event until a resume or step command. Halt events:
-// the halt command, halt on reset (in the first cycle after a reset when enabled), a breakpoint
-// on the oldest D instruction once E1, E2 and W are empty, a committed watchpoint hit, and the
-// issue of the stepped instruction. issue_block_o stops D: everything while a halt is requested
-// or the core is halted, an instruction at a breakpoint and the ones behind it, and the younger
-// instruction of a bundle during a step. The first instruction issued after a resume or step
-// ignores its breakpoint so that execution leaves it. Interrupts are masked while a halt is
-// requested, while halted and during a step.
+// Function: halt_req_o is held from a halt event until a resume or step command. Halt events: the
+// halt command, halt on reset (in the first cycle after a reset when enabled), a breakpoint on the
+// oldest D instruction once E1, E2 and W are empty, a committed watchpoint hit, the issue of the
+// stepped instruction and an EBREAK that reached W under CTRL.EBREAK_HALT (its cause replaces that
+// of a halt already requested, since DPC is at the EBREAK, which did not execute). issue_block_o
+// stops D: everything while a halt is requested or the core is halted, an instruction at a
+// breakpoint and the ones behind it, and the younger instruction of a bundle during a step. The
+// first instruction issued after a resume or step ignores its breakpoint so that execution leaves
+// it. Interrupts are masked while a halt is requested, while halted and during a step.
 // Latency: breakpoint and watchpoint compares are combinational (D and E2 registers in, a few
 // gate levels out); halt events take effect on halt_req_o in the next cycle.
 // Handshakes: cmd_*_i are single-cycle commands; the core reports halted_i, issue_i and
@@ -48,6 +49,8 @@ module od_dbg_run
     input  od_dbg_acc_t                     e2_acc_i,         // access performed in E2
     output logic          [NumWp-1:0]       wp_hit_o,         // watchpoint n matches it
     input  logic          [NumWp-1:0]       wp_commit_i,      // a hit instruction commits
+    // EBREAK at W under CTRL.EBREAK_HALT (one cycle; it does not commit)
+    input  logic                            ebreak_i,         // EBREAK halts the core
     // Halt cause
     output logic          [     31:0]       cause_o           // REG_CAUSE value
 );
@@ -168,7 +171,7 @@ module od_dbg_run
 
   assign ev_wp   = (wp_commit_i & WpExist) != '0;
   assign ev_step = step_q && issue_i;
-  assign ev_any  = ev_wp || bp_fire || ev_step || cmd_halt_i || boot_halt;
+  assign ev_any  = ev_wp || bp_fire || ev_step || cmd_halt_i || boot_halt || ebreak_i;
 
   od_dbg_cause_e       cause_d;
   logic          [1:0] cause_idx_d;
@@ -177,7 +180,11 @@ module od_dbg_run
   always_comb begin : p_cause_d
     cause_d     = cause_q;
     cause_idx_d = cause_idx_q;
-    if (!hold_q && ev_any) begin
+    if (ebreak_i) begin
+      // the EBREAK is alone in W (serializing): no watchpoint commit comes with it
+      cause_d     = CAUSE_EBRK;
+      cause_idx_d = '0;
+    end else if (!hold_q && ev_any) begin
       cause_idx_d = '0;
       if (ev_wp) begin
         cause_d     = CAUSE_WP;
@@ -292,6 +299,14 @@ module od_dbg_run
   a_no_commit_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_i |-> (wp_commit_i == '0))
   else $error("od_dbg_run: commit while halted");
+
+  a_no_ebreak_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halted_i |-> !ebreak_i)
+  else $error("od_dbg_run: EBREAK event while halted");
+
+  a_ebreak_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ebreak_i |-> (wp_commit_i == '0))
+  else $error("od_dbg_run: EBREAK event together with a watchpoint commit");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

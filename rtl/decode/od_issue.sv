@@ -10,7 +10,8 @@
 // (rs1, rs2, rs3, FSW data) or write of an FPR the older writes. An
 // instruction that does not issue stays in the align unit and is the older of the next bundle.
 // consume_o (0, 1 or 2) goes to the align unit; it depends on the bundle's decoded class bits,
-// registered scoreboard masks and registered pipeline state only.
+// registered scoreboard masks, registered pipeline state and the debug block d_block_i (a
+// breakpoint compare of the align registers with registered state), a late input ANDed last.
 // Outputs per slot: valid and the bundle position it takes (swap_o: slot 0 takes position 1).
 // Latency: none (D stage). Handshakes: consume_o is the align unit's consume.
 module od_issue
@@ -22,6 +23,7 @@ module od_issue
     // D bundle, by position ([0] older)
     input  od_dec_t [NUM_SLOT-1:0] d_dec_i,        // decoded instructions
     input  logic    [NUM_SLOT-1:0] d_stall_i,      // source not ready
+    input  logic    [NUM_SLOT-1:0] d_block_i,      // debug: position may not issue (late)
     // Pipeline state (registered)
     input  logic                   e1_free_i,      // E1 takes a bundle
     input  logic                   pipe_empty_i,   // E1, E2 and W are empty
@@ -130,9 +132,13 @@ module od_issue
   logic o_issue;
   logic y_issue;
 
-  assign o_issue = o.valid && !d_stall_i[0] && e1_free_i && !serial_busy_i &&
+  // d_block_i (breakpoints, halt, step) arrives late: it enters at the end of both terms
+  logic o_ready;  // the older may issue but for the debug block
+
+  assign o_ready = o.valid && !d_stall_i[0] && e1_free_i && !serial_busy_i &&
                    !(o.serial && !pipe_empty_i);
-  assign y_issue = o_issue && y.valid && y_fits && !d_stall_i[1] &&
+  assign o_issue = o_ready && !d_block_i[0];
+  assign y_issue = o_issue && !d_block_i[1] && y.valid && y_fits && !d_stall_i[1] &&
                    !o.serial && !y.serial && !o.no_pair && !y.no_pair &&
                    !dep_gpr && !dep_fpr && !dep_sf && !dep_ar && !dep_acc;
 
@@ -147,7 +153,8 @@ module od_issue
   end
 
   assign ev_dual_o  = y_issue;
-  assign ev_stall_o = o.valid && e1_free_i && !o_issue;
+  // an interlock cycle, not a cycle blocked by debug
+  assign ev_stall_o = o.valid && e1_free_i && !o_ready;
 
   // -----------------------------------------------------------------------------------------------
   // Assertions (combinational: the module has no clock; the bundle's own rules are checked with

@@ -3,8 +3,10 @@
 // one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave), the AXI4 master (od_biu, fetches and
 // data accesses outside the TCMs), the core-local interrupt controller (od_irq_ctrl: the LSU's
 // register port, the trap unit's interrupt signals, the BIU's write errors, the TCM arbiters'
-// starvation limit) and the reset synchronizers of both clock domains. The debug unit is not at
-// the top level yet: APB answers every access with PREADY high and PSLVERR set.
+// starvation limit), the debug unit (od_dbg: APB slave in the debug clock domain, run control,
+// register access through od_core's debug ports, memory access through the debug requesters of
+// the three TCM arbiters and the BIU) and the reset synchronizers: the core reset in clk_i, the
+// debug reset in dbg_clk_i and, for the core-side half of the debug unit, in clk_i.
 // doc/integration.rst lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // retire_o leaves two cycles after the instructions leave W (od_core registers the records for the
@@ -63,6 +65,7 @@ module od_dsp_top
   // ---------------------------------------------------------------------------------------------
   logic rst_core_n;
   logic rst_dbg_n;
+  logic rst_dbg_core_n;  // debug reset released in clk_i (core-side half of od_dbg)
 
   od_rst_sync u_rst_sync_core (
       .clk_i      (clk_i),
@@ -76,6 +79,13 @@ module od_dsp_top
       .rst_ni     (dbg_rst_ni),
       .test_mode_i(test_mode_i),
       .rst_no     (rst_dbg_n)
+  );
+
+  od_rst_sync u_rst_sync_dbg_core (
+      .clk_i      (clk_i),
+      .rst_ni     (dbg_rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rst_dbg_core_n)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -146,6 +156,47 @@ module od_dsp_top
   logic                       irq_mtip;
   logic                       irq_meip;
 
+  // Debug unit <-> core
+  localparam int unsigned NumWp = (Cfg.num_watchpoints > 0) ? Cfg.num_watchpoints : 1;
+  localparam int unsigned LbSets = Cfg.lb_lines / Cfg.lb_ways;
+  localparam int unsigned LbIdxPW = ($clog2(LbSets) > 0) ? $clog2(LbSets) : 1;
+  localparam int unsigned LbWayPW = ($clog2(Cfg.lb_ways) > 0) ? $clog2(Cfg.lb_ways) : 1;
+
+  logic                                     dbg_halt_req;
+  logic                                     dbg_irq_mask;
+  logic                                     dbg_ebreak_halt;
+  logic                                     dbg_halted;
+  logic                                     dbg_issue;
+  logic                                     dbg_pipe_empty;
+  logic                       [        1:0] dbg_d_valid;
+  word_t                      [        1:0] dbg_d_pc;
+  logic                       [        1:0] dbg_issue_block;
+  od_dbg_pkg::od_dbg_acc_t                  dbg_e2_acc;
+  logic                       [  NumWp-1:0] dbg_wp_hit;
+  logic                       [  NumWp-1:0] dbg_wp_commit;
+  logic                                     dbg_ebreak;
+  od_dbg_pkg::od_dbg_rf_req_t               dbg_gpr_req;
+  od_dbg_pkg::od_dbg_rf_rsp_t               dbg_gpr_rsp;
+  od_dbg_pkg::od_dbg_rf_req_t               dbg_fpr_req;
+  od_dbg_pkg::od_dbg_rf_rsp_t               dbg_fpr_rsp;
+  od_csr_rd_req_t                           dbg_csr_rd_req;
+  logic                                     dbg_csr_rd_we;
+  word_t                                    dbg_csr_rdata;
+  logic                                     dbg_csr_illegal;
+  od_csr_wr_t                               dbg_csr_wr;
+  word_t                                    dbg_dpc;
+  od_dbg_pkg::od_dbg_pc_wr_t                dbg_dpc_wr;
+  logic                                     dbg_lb_inval;
+  logic                                     dbg_lb_req;
+  logic                       [LbIdxPW-1:0] dbg_lb_set;
+  logic                       [LbWayPW-1:0] dbg_lb_way;
+  logic                                     dbg_lb_valid;
+  line_addr_t                               dbg_lb_line;
+  logic                                     dbg_lb_v;
+  logic                                     dbg_lb_e;
+  logic                                     dbg_lb_l;
+  logic                       [       63:0] dbg_lb_data;
+
   od_core #(
       .Cfg(Cfg)
   ) u_core (
@@ -203,6 +254,40 @@ module od_dsp_top
       .irq_msie_o         (irq_msie),
       .irq_mtie_o         (irq_mtie),
       .irq_meie_o         (irq_meie),
+      .dbg_halt_req_i     (dbg_halt_req),
+      .dbg_irq_mask_i     (dbg_irq_mask),
+      .dbg_ebreak_halt_i  (dbg_ebreak_halt),
+      .dbg_halted_o       (dbg_halted),
+      .dbg_issue_o        (dbg_issue),
+      .dbg_pipe_empty_o   (dbg_pipe_empty),
+      .dbg_d_valid_o      (dbg_d_valid),
+      .dbg_d_pc_o         (dbg_d_pc),
+      .dbg_issue_block_i  (dbg_issue_block),
+      .dbg_e2_acc_o       (dbg_e2_acc),
+      .dbg_wp_hit_i       (dbg_wp_hit),
+      .dbg_wp_commit_o    (dbg_wp_commit),
+      .dbg_ebreak_o       (dbg_ebreak),
+      .dbg_gpr_req_i      (dbg_gpr_req),
+      .dbg_gpr_rsp_o      (dbg_gpr_rsp),
+      .dbg_fpr_req_i      (dbg_fpr_req),
+      .dbg_fpr_rsp_o      (dbg_fpr_rsp),
+      .dbg_csr_rd_req_i   (dbg_csr_rd_req),
+      .dbg_csr_rd_we_i    (dbg_csr_rd_we),
+      .dbg_csr_rdata_o    (dbg_csr_rdata),
+      .dbg_csr_illegal_o  (dbg_csr_illegal),
+      .dbg_csr_wr_i       (dbg_csr_wr),
+      .dbg_dpc_o          (dbg_dpc),
+      .dbg_dpc_wr_i       (dbg_dpc_wr),
+      .dbg_lb_inval_i     (dbg_lb_inval),
+      .dbg_lb_req_i       (dbg_lb_req),
+      .dbg_lb_set_i       (dbg_lb_set),
+      .dbg_lb_way_i       (dbg_lb_way),
+      .dbg_lb_valid_o     (dbg_lb_valid),
+      .dbg_lb_line_o      (dbg_lb_line),
+      .dbg_lb_v_o         (dbg_lb_v),
+      .dbg_lb_e_o         (dbg_lb_e),
+      .dbg_lb_l_o         (dbg_lb_l),
+      .dbg_lb_data_o      (dbg_lb_data),
       .sleep_o            (core_sleep),
       .retire_o           (core_retire)
   );
@@ -210,8 +295,11 @@ module od_dsp_top
   // ---------------------------------------------------------------------------------------------
   // BIU: AXI4 master for fetch, loads and stores outside the TCMs and the core-local region
   // ---------------------------------------------------------------------------------------------
-  logic        biu_wr_err;
-  logic [31:0] biu_wr_err_addr;
+  logic                               biu_wr_err;
+  logic                        [31:0] biu_wr_err_addr;
+  od_dbg_pkg::od_dbg_biu_req_t        dbg_biu_req;
+  logic                               dbg_biu_gnt;
+  od_dbg_pkg::od_dbg_biu_rsp_t        dbg_biu_rsp;
 
   od_biu #(
       .Cfg      (Cfg),
@@ -232,6 +320,9 @@ module od_dsp_top
       .wr_idle_o       (biu_wr_idle),
       .wr_err_o        (biu_wr_err),
       .wr_err_addr_o   (biu_wr_err_addr),
+      .dbg_req_i       (dbg_biu_req),
+      .dbg_gnt_o       (dbg_biu_gnt),
+      .dbg_rsp_o       (dbg_biu_rsp),
       .axi_req_o       (axim_req_o),
       .axi_rsp_i       (axim_rsp_i)
   );
@@ -306,12 +397,16 @@ module od_dsp_top
   logic      [NB-1:0] ydtcm_slv_gnt;
   dtcm_rsp_t [NB-1:0] ydtcm_slv_rsp;
 
-  // Debug requester ports: tied off until the debug unit exists.
+  // Debug requester ports (od_dbg), one per TCM
   itcm_req_t          itcm_dbg_req;
-  dtcm_req_t          dtcm_dbg_req;
-
-  assign itcm_dbg_req = '0;
-  assign dtcm_dbg_req = '0;
+  logic               itcm_dbg_gnt;
+  itcm_rsp_t          itcm_dbg_rsp;
+  dtcm_req_t          xdtcm_dbg_req;
+  logic               xdtcm_dbg_gnt;
+  dtcm_rsp_t          xdtcm_dbg_rsp;
+  dtcm_req_t          ydtcm_dbg_req;
+  logic               ydtcm_dbg_gnt;
+  dtcm_rsp_t          ydtcm_dbg_rsp;
 
   // ---------------------------------------------------------------------------------------------
   // AXI4 slave: system access to the three TCMs through the arbiters' slave ports
@@ -341,10 +436,9 @@ module od_dsp_top
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Outputs left open: debug grants and responses (no debug unit yet), and the X and Y DTCM
-  // copies of the limit and the ITCM and Y DTCM copies of the forced-slot state and stolen-slot
-  // event (all three arbiters take the same limit write and the same force_i, so the copies are
-  // equal to the ones used).
+  // Outputs left open: the X and Y DTCM copies of the limit and the ITCM and Y DTCM copies of
+  // the forced-slot state and stolen-slot event (all three arbiters take the same limit write and
+  // the same force_i, so the copies are equal to the ones used).
   od_tcm_arb #(
       .Cfg  (Cfg),
       .Tcm  (od_tcm_pkg::TCM_ITCM),
@@ -365,8 +459,8 @@ module od_dsp_top
       .slv_gnt_o     (itcm_slv_gnt),
       .slv_rsp_o     (itcm_slv_rsp),
       .dbg_req_i     (itcm_dbg_req),
-      .dbg_gnt_o     (),
-      .dbg_rsp_o     (),
+      .dbg_gnt_o     (itcm_dbg_gnt),
+      .dbg_rsp_o     (itcm_dbg_rsp),
       .bank_req_o    (itcm_bank_req),
       .bank_busy_i   (itcm_bank_busy),
       .bank_rsp_i    (itcm_bank_rsp),
@@ -398,9 +492,9 @@ module od_dsp_top
       .slv_req_i     (xdtcm_slv_req),
       .slv_gnt_o     (xdtcm_slv_gnt),
       .slv_rsp_o     (xdtcm_slv_rsp),
-      .dbg_req_i     (dtcm_dbg_req),
-      .dbg_gnt_o     (),
-      .dbg_rsp_o     (),
+      .dbg_req_i     (xdtcm_dbg_req),
+      .dbg_gnt_o     (xdtcm_dbg_gnt),
+      .dbg_rsp_o     (xdtcm_dbg_rsp),
       .bank_req_o    (xdtcm_bank_req),
       .bank_busy_i   (xdtcm_bank_busy),
       .bank_rsp_i    (xdtcm_bank_rsp),
@@ -432,9 +526,9 @@ module od_dsp_top
       .slv_req_i     (ydtcm_slv_req),
       .slv_gnt_o     (ydtcm_slv_gnt),
       .slv_rsp_o     (ydtcm_slv_rsp),
-      .dbg_req_i     (dtcm_dbg_req),
-      .dbg_gnt_o     (),
-      .dbg_rsp_o     (),
+      .dbg_req_i     (ydtcm_dbg_req),
+      .dbg_gnt_o     (ydtcm_dbg_gnt),
+      .dbg_rsp_o     (ydtcm_dbg_rsp),
       .bank_req_o    (ydtcm_bank_req),
       .bank_busy_i   (ydtcm_bank_busy),
       .bank_rsp_i    (ydtcm_bank_rsp),
@@ -530,22 +624,88 @@ module od_dsp_top
   assign retire_o = retire_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Ports of units not built yet: APB answers with an error
+  // Debug unit: APB slave (debug clock), run control and access ports (core clock). step_o is
+  // not used by the core: od_dbg's issue block already lets only the stepped instruction issue.
   // ---------------------------------------------------------------------------------------------
+  /* verilator lint_off PINCONNECTEMPTY */
+  od_dbg #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_dbg (
+      .dbg_clk_i      (dbg_clk_i),
+      .dbg_rst_ni     (rst_dbg_n),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .dbg_core_rst_ni(rst_dbg_core_n),
+      .halt_req_o     (dbg_halt_req),
+      .step_o         (),
+      .irq_mask_o     (dbg_irq_mask),
+      .halted_i       (dbg_halted),
+      .issue_i        (dbg_issue),
+      .pipe_empty_i   (dbg_pipe_empty),
+      .d_valid_i      (dbg_d_valid),
+      .d_pc_i         (dbg_d_pc),
+      .issue_block_o  (dbg_issue_block),
+      .e2_acc_i       (dbg_e2_acc),
+      .wp_hit_o       (dbg_wp_hit),
+      .wp_commit_i    (dbg_wp_commit),
+      .ebreak_halt_o  (dbg_ebreak_halt),
+      .ebreak_i       (dbg_ebreak),
+      .gpr_req_o      (dbg_gpr_req),
+      .gpr_rsp_i      (dbg_gpr_rsp),
+      .fpr_req_o      (dbg_fpr_req),
+      .fpr_rsp_i      (dbg_fpr_rsp),
+      .csr_rd_req_o   (dbg_csr_rd_req),
+      .csr_rd_we_o    (dbg_csr_rd_we),
+      .csr_rdata_i    (dbg_csr_rdata),
+      .csr_illegal_i  (dbg_csr_illegal),
+      .csr_wr_o       (dbg_csr_wr),
+      .dpc_i          (dbg_dpc),
+      .dpc_wr_o       (dbg_dpc_wr),
+      .itcm_req_o     (itcm_dbg_req),
+      .itcm_gnt_i     (itcm_dbg_gnt),
+      .itcm_rsp_i     (itcm_dbg_rsp),
+      .xdtcm_req_o    (xdtcm_dbg_req),
+      .xdtcm_gnt_i    (xdtcm_dbg_gnt),
+      .xdtcm_rsp_i    (xdtcm_dbg_rsp),
+      .ydtcm_req_o    (ydtcm_dbg_req),
+      .ydtcm_gnt_i    (ydtcm_dbg_gnt),
+      .ydtcm_rsp_i    (ydtcm_dbg_rsp),
+      .lb_inval_o     (dbg_lb_inval),
+      .biu_req_o      (dbg_biu_req),
+      .biu_gnt_i      (dbg_biu_gnt),
+      .biu_rsp_i      (dbg_biu_rsp),
+      .lb_req_o       (dbg_lb_req),
+      .lb_set_o       (dbg_lb_set),
+      .lb_way_o       (dbg_lb_way),
+      .lb_valid_i     (dbg_lb_valid),
+      .lb_line_i      (dbg_lb_line),
+      .lb_v_i         (dbg_lb_v),
+      .lb_e_i         (dbg_lb_e),
+      .lb_l_i         (dbg_lb_l),
+      .lb_data_i      (dbg_lb_data)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  always_comb begin
-    apb_rsp_o         = '0;
-    apb_rsp_o.pready  = 1'b1;
-    apb_rsp_o.pslverr = 1'b1;
+  // halted_o is the core's halted register delayed by the two registers of the retire trace
+  // (od_core's record register and retire_q below): the record of the last instruction before a
+  // halt is on retire_o before halted_o rises, and none appears while it is set.
+  logic [1:0] halted_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin : p_halted_q
+    if (!rst_core_n) begin
+      halted_q <= '0;
+    end else begin
+      halted_q <= {halted_q[0], dbg_halted};
+    end
   end
 
-  // No debug unit: the core is never halted. bus_err_o is the controller's BERRST pending bit.
-  assign halted_o = 1'b0;
-  assign sleep_o  = core_sleep;
+  assign halted_o = halted_q[1];
 
-  // Inputs of the unit not built yet (APB requests) and the debug-domain reset are collected here
-  // to make their non-use explicit.
-  logic unused_inputs;
-  assign unused_inputs = ^{apb_req_i, rst_dbg_n};
+  // bus_err_o is the controller's BERRST pending bit.
+  assign sleep_o  = core_sleep;
 
 endmodule

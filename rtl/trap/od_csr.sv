@@ -2,10 +2,11 @@
 // read merge and legality check for every CSR access.
 // Function: E1 read of the number in rd_req_i: own read data ORed with the answers of the other
 // CSR-owning units (unit_rsp_i, masked by hit), and illegal_o when nobody implements the number,
-// user mode accesses a non-user number, a read-only number is written, or user mode reads a
-// counter whose mcounteren bit is 0. W write from the wr_i broadcast with the WARL rules of the
-// registers page. Trap entry, MRET and interrupt entry, return and chain updates from od_trap
-// (doc/trap.rst, Interrupt entry and return). Counters: mcycle, minstret
+// user mode accesses a non-user number, a read-only number is written, or user mode reads a counter
+// whose mcounteren bit is 0; illegal_m_o, the same check with machine privilege and no
+// counter-enable check, answers a debug access of a halted core. W write from the wr_i broadcast
+// with the WARL rules of the registers page. Trap entry, MRET and interrupt entry, return and chain
+// updates from od_trap (doc/trap.rst, Interrupt entry and return). Counters: mcycle, minstret
 // (+instret_inc_i) and mhpmcounter3..9 (+hpm_event_i), each stopped by mcountinhibit.
 // Latency: read data and illegal_o combinational in E1; writes, trap updates and counter
 // increments take effect at the clock edge. A counter written by a CSR instruction takes the
@@ -34,6 +35,7 @@ module od_csr
     input  csr_rd_rsp_t [             NumRsp-1:0] unit_rsp_i,      // other units' answers
     output word_t                                 rdata_o,         // merged read data
     output logic                                  illegal_o,       // the access is illegal
+    output logic                                  illegal_m_o,     // ... for a debug access
     // W write broadcast
     input  csr_wr_t                               wr_i,            // committed CSR write
     // Trap updates from od_trap (W)
@@ -300,6 +302,8 @@ module od_csr
   assign counter_ok     = priv_m_q | ~ra_ctr_u | counteren_full[ra[CtrIdxW-1:0]];
   assign fp_ok          = (fs_q != FsOff) | ~is_fp_csr(ra);
   assign illegal_o      = rd_req_i.re & ~(exists & priv_ok & write_ok & counter_ok & fp_ok);
+  // A debug access of a halted core has machine privilege and no counter-enable check
+  assign illegal_m_o    = rd_req_i.re & ~(exists & write_ok & fp_ok);
 
   // -----------------------------------------------------------------------------------------------
   // W write decode

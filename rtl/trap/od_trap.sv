@@ -38,6 +38,9 @@ module od_trap
     input  logic                        w_adv_i,         // W advances this cycle (not held)
     input  logic                        w_retire_i,      // an instruction leaves W (any outcome)
     input  word_t                       w_next_pc_i,     // next PC after the youngest leaving W
+    input  logic                        pc_wr_i,         // debug: set the next PC (boot, resume)
+    input  word_t                       pc_wr_pc_i,      // its value
+    input  logic                        dbg_resume_i,    // debug halt ends: redirect to pc_wr_pc_i
     // Fetch
     input  logic                        vec_done_i,      // fetch read the vector word (F2)
     // CSR state (od_csr)
@@ -476,7 +479,8 @@ module od_trap
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Redirect (registered). Priority: W exception or underflow > MRET > refetch > take > late.
+  // Redirect (registered). Priority: W exception or underflow > MRET > refetch > take > late;
+  // the debug resume (REDIR_DEBUG to the debug PC) comes alone.
   // A refetch in ENTRY or OVF commits its instruction and registers the sequencer's redirect
   // again (the refetch PC is the return PC, held in arch_pc).
   // -----------------------------------------------------------------------------------------------
@@ -493,7 +497,7 @@ module od_trap
 
   always_comb begin : p_redirect
     redirect_d       = '0;
-    redirect_d.valid = flush_o | take | late;
+    redirect_d.valid = flush_o | take | late | dbg_resume_i;
     seq_redir_d      = 1'b0;
     if (w_exc || mret_ufl) begin
       redirect_d.pc    = mtvec_i;
@@ -515,6 +519,10 @@ module od_trap
       redirect_d.pc    = vec_addr(vtab_hi, vec_id);
       redirect_d.cause = REDIR_VECTOR;
       seq_redir_d      = 1'b1;
+    end else if (dbg_resume_i) begin
+      // a halted core has no instruction in flight: nothing else redirects in this cycle
+      redirect_d.pc    = pc_wr_pc_i;
+      redirect_d.cause = REDIR_DEBUG;
     end else begin
       redirect_d.pc    = refetch_pc_i;
       redirect_d.cause = REDIR_FENCEI;
@@ -535,7 +543,8 @@ module od_trap
   assign redirect_o = redirect_q;
 
   // -----------------------------------------------------------------------------------------------
-  // Architectural next PC: the return PC of an interrupt taken now
+  // Architectural next PC: the return PC of an interrupt taken now. pc_wr_i (od_core_dbg, lowest
+  // priority) gives it the boot address until the first update and the debug PC at a resume.
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin : p_arch_pc_q
     if (exc_enter) begin
@@ -548,6 +557,8 @@ module od_trap
       arch_pc_q <= refetch_pc_i;
     end else if (w_retire_i && !w_mret) begin
       arch_pc_q <= w_next_pc_i;
+    end else if (pc_wr_i) begin
+      arch_pc_q <= pc_wr_pc_i;
     end
   end
 
@@ -777,6 +788,11 @@ module od_trap
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (redirect_o.valid && !seq_redir_q) |=> !(redirect_o.valid && !seq_redir_q))
   else $error("od_trap: W-event redirects in two consecutive cycles");
+
+  a_trap_resume_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dbg_resume_i |-> !(w_event || take || late || revector))
+  else $error("od_trap: debug resume together with a W event or an interrupt take");
 
   a_trap_wfi_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trap_req_i.wfi |-> !trap_req_i.exc)

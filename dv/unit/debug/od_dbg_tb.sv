@@ -78,6 +78,8 @@ module od_dbg_tb;
       .e2_acc_i       (cif.e2_acc),
       .wp_hit_o       (cif.wp_hit),
       .wp_commit_i    (cif.wp_commit),
+      .ebreak_halt_o  (),
+      .ebreak_i       (1'b0),
       .gpr_req_o      (cif.gpr_req),
       .gpr_rsp_i      (cif.gpr_rsp),
       .fpr_req_o      (cif.fpr_req),

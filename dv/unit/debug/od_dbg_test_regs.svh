@@ -31,10 +31,10 @@ class od_dbg_test_regs extends od_dbg_test;
     env.cmd(od_dbg_pkg::CMD_CLR_RESET, "CMD CLR_RESET");
     env.rd_exp(od_dbg_pkg::REG_STATUS, 32'h0, "STATUS after CLR_RESET");
     env.wr(od_dbg_pkg::REG_CMD, 32'h0, "CMD without command");
-    // CTRL: one bit
+    // CTRL: two bits
     env.wr(od_dbg_pkg::REG_CTRL, 32'hFFFF_FFFF, "CTRL all ones");
-    env.rd_exp(od_dbg_pkg::REG_CTRL, 32'h1, "CTRL reads HALT_ON_RESET only");
-    env.wr(od_dbg_pkg::REG_CTRL, 32'hFFFF_FFFE, "CTRL");
+    env.rd_exp(od_dbg_pkg::REG_CTRL, 32'h3, "CTRL reads HALT_ON_RESET and EBREAK_HALT only");
+    env.wr(od_dbg_pkg::REG_CTRL, 32'hFFFF_FFFC, "CTRL");
     env.rd_exp(od_dbg_pkg::REG_CTRL, 32'h0, "CTRL cleared");
     // MEM_ADDR: 32 bits; MEM_CTRL: size and auto-increment
     foreach (v_pat[i]) begin
