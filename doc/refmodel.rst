@@ -47,6 +47,10 @@ Scope
   from the retire record and checks for legality. WFI retires as a no-op.
 * No timing: cycle counts, the loop buffer, the store buffer and branch prediction are not
   architectural and are not modelled.
+* Debug (doc/debug.rst): the model has no debug mode. The state the APB debug port reads and
+  writes is the model's architectural state between two steps, reached through the debug hooks
+  of `Debug`_; the test bench's debug predictor checks every debug read against it and applies
+  every debug write to it.
 
 Files
 -----
@@ -72,6 +76,8 @@ od_ref_agu.cc          pointer update rule, dual load, AR loads and stores, AR c
 od_ref_ctrl.cc         custom-3 dispatch, compare, flag logic, BRF, loop setup
 od_ref_irq.cc          interrupt entry, the MRET kinds, shadow stack, SPILL/FILL, event checks
 od_ref_mac.cc          MAC operations and accumulator operations
+od_ref_dbg.cc          debug hooks: GPR write with its flags, debug CSR legality and
+                       predictability (see `Debug`_)
 od_ref_dpi.cc          DPI-C functions (C linkage, scalar arguments)
 od_ref_pkg.sv          ``import "DPI-C"`` declarations; includes od_ref_model.svh
 od_ref_model.svh       SystemVerilog class ``od_ref_model``
@@ -325,6 +331,147 @@ tail chain on the previous record entered (the chain is reported on the MRET onl
 ``intr_ovf`` and ``tail_chain`` of every record, and ``intr_id`` and ``intr_prio`` under them, and
 counts entries, overflow traps and chains (``entries``, ``ovf_traps``, ``chains``).
 
+Debug
+-----
+
+The debug port of doc/debug.rst reads and writes the architectural state of a halted core. A
+halt is precise (every older instruction left W, none younger executed), so the model's state
+after the last retired record is the halted core's state, and its next PC is the debug PC. The
+model is never stepped while the core is halted, and a debug write is applied between two steps.
+
+Hooks (``od_ref.h``, ``od_ref_dbg.cc``; DPI-C functions of the same names with ``od_ref_``, and
+methods of ``od_ref_model``):
+
+* ``dbg_write_gpr(i, v)``: the design's debug write port of the GPR file also writes the
+  dynamic flags of the register (doc/debug.rst, Integration, step 4): Z and S of the value and
+  V = 0; x0 ignores the write. (``set_gpr`` keeps V, for initial state.)
+* ``set_pc(v)``: the next PC (a DPC write); the next step fetches there.
+* ``dbg_csr_access(addr, write)``: 0 legal, 1 illegal, 2 either. With machine privilege and
+  without the counter-enable check, illegal is a number the registers page does not define and a
+  write of a read-only number (bits [11:10] = 3). doc/debug.rst does not say whether
+  ``mstatus.FS`` = Off makes ``fflags``, ``frm`` and ``fcsr`` illegal for the debugger as it does
+  for instructions; both outcomes are accepted there (2).
+* ``dbg_csr_predicted(addr)``: false for the CSRs whose values the scoreboard takes from the
+  design (``mip``, ``cycle``, ``mcycle``, the event counters 3 to 9, their high halves and user
+  numbers); true for every other CSR, ``minstret`` (exact in the model) and the hard-wired event
+  counters 10 to 31 included.
+* ``dbg_mem_read(addr, size)``, ``dbg_mem_write(addr, size, v)``: 1, 2 or 4 naturally aligned
+  bytes of the sparse memory, without access rules (writes to the core-local region are dropped,
+  as for ``write_byte``). ``ss_count`` is also readable over DPI (``od_ref_get_ss_count``).
+
+The debug predictor (``dv/env/od_dbg_predictor.svh``, with ``od_dbg_predictor_apb.svh``, its APB
+listener) is an APB listener and a retire listener in every test; it drives nothing. What it
+checks and how:
+
+===================  =========================================================================
+access               prediction
+===================  =========================================================================
+GPR, FPR read        the model's register (x0 reads 0)
+CSR read             the model's ``csr()`` value, for every number ``dbg_csr_predicted`` accepts;
+                     skipped: ``mip``, ``cycle``, ``mcycle``, ``mhpmcounter3..9`` (and ``h`` and
+                     user numbers): their values are the design's, and the scoreboard takes them
+                     from the design's records too
+DPC read             the model's next PC; a different value is accepted only when the next
+                     retired record is an interrupt entry (``intr_before``) at that PC, the case
+                     of an entry that the design completes before halting (doc/debug.rst,
+                     Integration, step 2) and that the model learns from that record
+MEM_DATA read        TCM bytes against the model's memory: while the core is known to be halted
+                     every byte; while it runs only bytes that no retired program store has
+                     written since reset. Bytes inside a region the program reserved for the AXI
+                     agent (its AXI-mailbox REGION and SIZE commands) are never predicted (the
+                     agent's writes bypass the model), nor are AXI-space reads (the slave agent's
+                     memory holds a pattern where nothing was written; the debug memory tests
+                     check those against the agent's memory)
+LB window read       not modelled (the loop buffer is not architectural); the loop-buffer tests
+                     compare readings with each other and the line data with the model's ITCM
+ID                   from the configuration (``lb_ways``, ``lb_lines``, watchpoints,
+                     breakpoints)
+CTRL, BP, WP,        the value last written (reset values after a debug reset); ``MEM_ADDR``
+MEM_ADDR, MEM_CTRL   advanced by ``2^SIZE`` after every successful ``MEM_DATA`` access with
+                     AUTOINC
+GPR, FPR, CSR, DPC,  a successful write is applied: ``dbg_write_gpr``, ``set_fpr``, ``set_csr``
+MEM_DATA write       (the CSR's write semantics), ``set_pc``, ``dbg_mem_write`` (TCM and AXI
+                     space)
+===================  =========================================================================
+
+Registers the design does not reset (doc/verification.rst, Program flow: the GPRs and FPRs,
+``fflags``, ``frm``, ``fcsr``, ``odflags``, ``odgprsat``, ``odarmode``, the address registers
+and the accumulators) hold unknown values until the program or the debugger writes them; the
+model starts them at 0. A debug read of such a register is predicted only once it has been
+written since the last core reset: by a retired record (GPR, FPR or CSR write, an accumulator
+write of a MAC operation) or by a debug write. crt0 clears every GPR, ``OD_DSP_INIT``,
+``OD_MAC_INIT`` and ``OD_FP_INIT`` the rest.
+
+Errors. Every transfer's outcome is checked against the set the page allows in the state the
+predictor knows: ``ERR_DECODE`` for an address not in the map (breakpoint, watchpoint and
+loop-buffer indices beyond the configuration, the unused fourth word of a watchpoint or
+loop-buffer line), a misaligned ``PADDR``, a partial ``PSTRB``, a write of a read-only register and
+a read of ``CMD``; ``ERR_NOT_HALTED`` for a GPR, FPR, CSR or DPC access or a STEP while the core
+is known to run (resumed, with no breakpoint, watchpoint or ``EBREAK_HALT`` that could halt it
+and no HALT command since); ``ERR_ILLEGAL`` for an illegal CSR access, an odd DPC, more than one
+of HALT, RESUME and STEP in one write and ``MEM_CTRL`` size 3; ``ERR_ALIGN`` and ``ERR_ACCESS``
+(core-local region) for ``MEM_DATA``; an AXI-space access may succeed or end with
+``ERR_ACCESS`` (bus error). Where two codes can both apply (a running core and an illegal CSR)
+either is accepted. The ``ERR`` read after a refused access must hold one of that access's
+codes (0 after a write of ``ERR``); a refused access must read 0. A transfer that overlaps a
+core or debug reset, or starts within 100 ns of a release, is not predicted (doc/debug.rst,
+Resets: its outcome depends on where the reset falls); a successful write in that window is
+still applied.
+
+Run control. The predictor converts the start of a transfer from debug to core cycles with
+the debug clock period of the run (``+dbg_period_ps``) and the core cycle at its end
+(``core_cycle_end`` of the APB transaction).
+
+* Halted: a ``STATUS`` read with HALTED set, or a successful access that needs a halted core, is
+  an observation at the core cycle the transfer completed. From four core cycles after it (the
+  retire port's register and the monitor's falling-edge sample) up to the start of the next
+  RESUME or STEP transfer no retire record may appear; the check is made when that command
+  completes (the first records after a RESUME often arrive before the RESUME transfer completes,
+  since it completes only after the core left the halted state), at the next halted observation
+  and at the end of the test.
+* Step: between the start of a STEP and the next halted observation exactly one record retires
+  (it commits or traps), or none when the instruction at the model's next PC is an EBREAK and
+  ``CTRL.EBREAK_HALT`` is set. DPC after it is checked like every DPC read, which makes it the
+  record's ``next_pc``: the loop start after a back edge, the trap entry after a trap.
+* Cause: at each new halt the predictor forms the set of causes that can have started it: HALT
+  after a completed HALT command since the last run command, STEP after a STEP, BP when an
+  enabled breakpoint matches the model's next PC (bits [31:1]), WP when the last retired record
+  has a committed access that matches an enabled watchpoint by the page's formula (kind, mask and
+  the size bits, both addresses of the dual load), RESET after a core reset with
+  ``HALT_ON_RESET`` and nothing retired, EBREAK with ``EBREAK_HALT`` and an EBREAK or C.EBREAK at
+  the model's next PC. An empty set fails the test; a ``CAUSE`` read while the core is halted must
+  be in the set, BP with the index of the lowest matching breakpoint (so the DPC is that
+  breakpoint's address and its instruction has not retired: the model has not executed it) and
+  WP with the lowest watchpoint that matches the last retired access (so the watched access has
+  retired). When several requests can have started one halt, every cause among them is
+  accepted: the page fixes the priority for requests that start the same halt, not for a
+  request that arrives while a halt is already requested.
+
+Not predicted: STATUS fields other than HALTED, the loop-buffer window, AXI-space memory, the
+latency of transfers (the debug tests check the page's bounds), and debug reads during a reset.
+The cycle-level rule that no record leaves W while ``halted_o`` is set is checked by the debug
+mailbox (``od_dbg_mbox``) on the pin.
+
+What was run. The predictor is built in every test (``od_env``); with no debug transfer it only
+follows the retire stream. All 22 debug tests of ``dv/tests/tests.list`` (``+test=dbg``:
+``dbg_regs`` to ``dbg_random_r731``, with the loop, loop-buffer and interrupt tests
+``dbg_loop_step``, ``dbg_loop_step_r``, ``dbg_loop_halt``, ``dbg_loop_halt_r``,
+``dbg_lb_inspect``, ``dbg_irq``, ``dbg_irq_r``) were run with it against the design in the tree
+in both configurations, each with the command its ``make dv-test`` rule runs, on one build per
+configuration; every run passed with no predictor error. A few non-debug tests (``rv32i_alu``,
+``loop_lb``, ``irq_basic``, ``irq_latency``, ``irq_nest``, ``axi_slave_traffic``, npu-control)
+were rerun with the predictor and the interrupt monitor's debug rule in and pass; the whole suite
+was not rerun. As a check of the loop and interrupt debug tests, one-line faults were planted in
+a copy of the RTL (in the build folder, each behind its own plusarg, one enabled per run;
+sensor-hub): interrupts not masked during a step (caught by
+``dbg_irq``: an entry during a step), a loop-buffer debug read that clears the line's V bit
+(caught by ``dbg_lb_inspect``: the buffer after the inspected pass differs), no rebuild of the
+fetch-side loop state on the debug redirect (caught by ``dbg_loop_step``: the loop buffer's E
+bits and the step count differ from the free run), a debug CSR read with bit 0 inverted
+(caught by the predictor in ``dbg_loop_step``: a loop CSR read differs from the model) and the
+younger bundle position issuing during a step (caught by the predictor in ``dbg_loop_step`` and
+``dbg_loop_halt``: a STEP retired two instructions); the unchanged copy passes these tests.
+
 Reset state
 -----------
 
@@ -359,6 +506,8 @@ C++ API
   unimplemented numbers).
 * ``set_gpr(i, v)``, ``set_fpr(i, v)``, ``set_csr(addr, v)`` (write semantics of the CSR, no access
   check, false for unimplemented numbers): initial state for tests; nothing is retired.
+* ``dbg_write_gpr``, ``set_pc``, ``dbg_csr_access``, ``dbg_csr_predicted``, ``dbg_mem_read``,
+  ``dbg_mem_write``: the debug hooks (see `Debug`_).
 * ``od_ref::fp::compute(op, a, b, c, rm)``: one single-precision operation without a model
   (``fp::Op``: add, sub, mul, div, sqrt, the four fused forms, sign injection, min/max,
   compares, classify, the four integer conversions; ``rm`` 0..4), returning the result bits and
@@ -415,6 +564,15 @@ Index arguments ``i`` select ``mem[i]``, ``acc_wdata[i]``, ``ar_idx[i]``/``ar_wd
   function void od_ref_set_gpr(chandle h, int unsigned i, int unsigned v);
   function void od_ref_set_fpr(chandle h, int unsigned i, int unsigned v);
   function int unsigned od_ref_set_csr(chandle h, int unsigned addr, int unsigned v);
+  // debug hooks (see Debug): bytes 1, 2 or 4; csr_access 0 legal, 1 illegal, 2 either
+  function void od_ref_dbg_write_gpr(chandle h, int unsigned i, int unsigned v);
+  function void od_ref_set_pc(chandle h, int unsigned v);
+  function int unsigned od_ref_dbg_csr_access(chandle h, int unsigned addr, int unsigned write);
+  function int unsigned od_ref_dbg_csr_predicted(chandle h, int unsigned addr);
+  function int unsigned od_ref_dbg_mem_read(chandle h, int unsigned addr, int unsigned bytes);
+  function void od_ref_dbg_mem_write(chandle h, int unsigned addr, int unsigned bytes,
+      int unsigned v);
+  function int unsigned od_ref_get_ss_count(chandle h);
   // single-precision arithmetic without a handle: op is od_ref_pkg::od_ref_fp_op_e (the
   // numbering of od_ref::fp::Op), rm 0..4; another op or rm gives 0 and 32'hFFFF_FFFF
   function int unsigned od_ref_fp_result(int unsigned op, int unsigned a, int unsigned b,
@@ -450,6 +608,14 @@ SystemVerilog class
     function void set_gpr(int unsigned i, logic [31:0] v);
     function void set_fpr(int unsigned i, logic [31:0] v);
     function bit set_csr(logic [11:0] addr, logic [31:0] v);
+    // debug hooks (see Debug)
+    function void dbg_write_gpr(int unsigned i, logic [31:0] v);
+    function void set_pc(logic [31:0] v);
+    function int unsigned dbg_csr_access(logic [11:0] addr, bit write);
+    function bit dbg_csr_predicted(logic [11:0] addr);
+    function logic [31:0] dbg_mem_read(logic [31:0] addr, logic [1:0] size);
+    function void dbg_mem_write(logic [31:0] addr, logic [1:0] size, logic [31:0] v);
+    function int unsigned get_ss_count();
   endclass
 
 Compile ``rtl/pkg/od_pkg.sv`` before ``dv/ref/od_ref_pkg.sv``, add ``dv/ref`` to the include path
@@ -678,6 +844,12 @@ unmapped and misaligned accesses, address-register loads,
 the dual load, dropped byte writes; the vector read with ``odvtab`` moved; AXI load and fetch
 bus errors taken from the design's trap, and ignored for another address, a TCM load and a
 store. Not covered: the spilled count saturating at 255.
+
+Debug hooks (``od_ref_test_dbg.cc``): the debug GPR write clears V and ignores x0, ``set_pc``
+redirects the next step, the CSR rules (a writable CSR, a read-only number read and written, an
+undefined number, ``time``, a loop CSR; ``minstret``, ``mcycle``, ``hpmcounter3h``, ``mip`` and
+``mhpmcounter10`` predictability; an FP CSR with FS Off and Initial, and without the FPU) and
+memory accesses of every size, the core-local region included.
 
 During development the RV32IMC part was also compared with QEMU user mode (``qemu-riscv32``)
 on randomly generated straight-line programs; that comparison is not part of ``run.sh``. The

@@ -8,12 +8,8 @@ checked instruction by instruction against the reference model; tests marked (Q)
 compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point names are
 ``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
 
-The units still to be built (debug, PMP) have no top-level test yet; their rows are added with
-their agents. The AXI slave port, the interrupts and the F extension have their own sections
-The units still to be built (FPU, debug) have no top-level test yet; the generator profile
-``fp_mix`` and the macros of ``od_dsp_asm.h`` already cover their instructions, and their rows
-are added with their agents. The AXI slave port, the interrupts and PMP have their own sections
-below.
+The AXI slave port, the interrupts, PMP, the F extension and the debug port have their own
+sections below.
 
 Base ISA and pipeline
 ---------------------
@@ -858,6 +854,143 @@ per-instruction state log: PCs, GPR writes, FPR writes and ``fcsr`` (doc/verific
 is and is not compared). ``make dv-ref-run`` runs every program on the model alone; the directed
 programs also check their results against values worked out from the specification, so a model error
 and a design error that agree are still caught.
+
+Debug port
+----------
+
+Test class ``od_test_dbg`` (``+test=dbg``, sequences ``od_test_dbg_*``, programs
+``dv/tests/cases/dbg_*.S``; doc/verification.rst, APB agent and debug tests), written from
+doc/debug.rst, doc/integration.rst and doc/tcm.rst. Every test runs in both configurations at
+400:100 with a random debug-clock phase; ``dbg_cdc``, ``dbg_random`` and ``dbg_mem_starve``
+also at 7.31 ns (``_r731``). In every test the APB checker applies the APB4 rules and the
+port's PREADY rule, the mailbox fails a record retired while the core is halted, every halt is
+checked for its cause and DPC (the next PC of the last retired instruction) and every resume
+for STATUS and the first retired PC; the scoreboard compares every retired instruction with the
+model, and the debug predictor every debug read. Cover points are those of ``od_dbg_coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 8 37
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - ID fields from the configuration (breakpoints, watchpoints, loop-buffer lines and ways),
+       reset value of every register, every writable bit, unlisted bits read 0, CLR_RESET
+     - dbg_regs
+     - N S
+     - ``cg_dbg_window.x_win_dir`` (id, status, ctrl, cause, err, mem_*, bp, wp)
+   * - GPR, FPR, CSR and DPC windows of a halted core: reads, writes read back, x0, writes
+       that take effect on resume (the program checks them), DPC write moves the resume point;
+       loop-buffer lines read
+     - dbg_regs, dbg_cdc, dbg_random
+     - N S
+     - ``cg_dbg_window.x_win_dir`` (gpr, fpr, csr, dpc, lb)
+   * - every PSLVERR case with its ERR code: NOT_HALTED (GPR, FPR, CSR, DPC, STEP while
+       running), ILLEGAL (unimplemented and illegal CSRs, read-only CSR write, odd DPC, two run
+       commands, MEM_CTRL size 3), ACCESS (core-local region, AXI error window), DECODE
+       (undefined addresses, entries beyond the configuration, PADDR[1:0], partial PSTRB,
+       wrong direction), ALIGN; PRDATA 0; nothing changed; ERR kept across a good access and
+       cleared by a write
+     - dbg_err (RESET: dbg_reset)
+     - N S
+     - ``cg_dbg_err.cp_code.*``, ``cg_dbg_window.cp_outcome.slverr``
+   * - halt and resume at random points, no retirement while halted, STATUS, DPC, HALT/RESUME
+       back to back, RESUME of a running core, HALT of a halted core, halt on reset (cause
+       RESET, DPC the boot address), a WFI woken by a halt
+     - dbg_halt, dbg_random
+     - N S
+     - ``cg_dbg_cmd.x_cmd_state``, ``cg_dbg_halt.cp_cause.halt``, ``reset``
+   * - single step: one retirement per step, 32-bit and 16-bit instructions, a jump, taken and
+       not-taken branches, a call, a trapping instruction (DPC the trap entry) and its handler,
+       an EBREAK under EBREAK_HALT (cause EBREAK, nothing retired)
+     - dbg_step, dbg_random
+     - N S
+     - ``cg_dbg_halt.cp_cause.step``, ``ebreak``
+   * - breakpoints: every index, odd halfword, the younger position of a pair, disabled, two on
+       one PC (lowest index), the wrong path of a taken branch, the skip after a resume and the
+       next pass of a loop
+     - dbg_bp, dbg_random
+     - N S
+     - ``cg_dbg_halt.cp_cause.breakpoint``
+   * - watchpoints: every index, load and store enables, a byte inside a halfword access, the
+       address mask, the Y address of the dual load, two on one access, disabled; DPC after the
+       access
+     - dbg_wp
+     - N S
+     - ``cg_dbg_halt.cp_cause.watchpoint``
+   * - EBREAK and C.EBREAK with EBREAK_HALT (DPC at them, mepc and mcause unchanged) and without
+       it (breakpoint exception)
+     - dbg_ebreak, dbg_step
+     - N S
+     - ``cg_dbg_halt.cp_cause.ebreak``
+   * - memory window: every size in ITCM, X and Y DTCM and AXI space, running and halted,
+       auto-increment, AXI error window; an ITCM write followed by the execution of the new
+       instruction (no valid loop-buffer line keeps the old one)
+     - dbg_mem, dbg_err
+     - N S
+     - ``cg_dbg_mem.x_size_dir``
+   * - debug reads of a bank the core reads in every cycle while the AXI slave streams into the
+       same DTCM: within ``7 + ceil((20 + 4 (L + 1)) Tc / Td)`` debug cycles (23 at 10 ns, 29 at
+       7.31 ns)
+     - dbg_mem_starve, dbg_mem_starve_r731
+     - N S
+     - \-
+   * - resets: core reset alone under APB traffic (configuration kept, IN_RESET, CORE_RESET,
+       ERR_RESET), debug reset alone of a halted core (it runs on; configuration at reset
+       values; a transfer across the reset), both; the program ends at its last point
+     - dbg_reset
+     - N S
+     - ``cg_dbg_cmd.x_cmd_state`` (in_reset), ``cg_dbg_err.cp_code.reset``
+   * - round-trip latency of local, core-side, GPR and memory accesses against the page's bounds;
+       600 back-to-back mixed accesses returning the last value written
+     - dbg_cdc, dbg_cdc_r731
+     - N S
+     - \-
+   * - mixed random sequence over a random stream (halts, steps, register reads and writes,
+       ITCM reads against the image, loop-buffer reads, breakpoints on retired PCs)
+     - dbg_random, dbg_random_r731
+     - N S
+     - every debug point above
+
+Latency bounds: doc/verification.rst (APB agent and debug tests). Measured (``CDC`` and
+``MEMSTARVE`` lines of the logs, access phase with its completing cycle, debug cycles): at
+10 ns a local register 2, a core-side debug register 6, a GPR 8, an X DTCM read 8 (the page's
+table: 2, 6 to 7, 8, 8; the ratio is exact, so the phase does not drift within a run); at
+7.31 ns 2, 7, 8 to 9 and 9 (bounds 2, 10, 13, 14); the 600 back-to-back transfers each started
+in the cycle after the previous one completed. Debug reads of the hammered bank: at most 10
+debug cycles at 10 ns (bound 23) and 12 at 7.31 ns (bound 29), with the core on bank 0 in 85 %
+of the cycles; the reads never waited long enough to reach a forced slot of the starvation
+counter, so these runs show the bound held, not that the counter was exercised. The random
+sequence ran over 1100 operations with about 110 halts (60 at breakpoints) and 280 steps per
+run.
+
+Results, the ``dbg_*`` rows of this section run one by one (``dv/scripts/run_test.py``) on the
+test benches built by ``make dv-build`` from the tree at 06:48 UTC (npu-control) and 06:41 UTC
+(sensor-hub): 29 of the 30 runs pass. ``dbg_random`` fails in npu-control: the program ends
+in the cycle in which the transfer of the sequence's last RESUME completes, and the debug
+predictor's end-of-test check counts the instructions retired after the core left the halted
+state (which the page lets happen before that transfer completes) as retired while halted; a
+test-bench fault of the predictor, not of the design. The directed programs end with a short
+delay (``dbg_tail``) after their last point for this reason. The directed tests also pass at
+the debug-clock phases 0, 1250, 3333, 7777 and 9999 ps (npu-control) and 0, 4444 and 8888 ps
+(sensor-hub, and the 7.31 ns tests in npu-control). Faults these tests found in the design,
+both since fixed: PSLVERR left high in the wait state of the next
+transfer after a refused access (the checker's APB4 rule), and the first instruction of the trap
+handler retiring while halted after a step of a trapping instruction (``dbg_step``).
+
+Debug coverage over these runs: every bin of ``cg_dbg_err``, ``cg_dbg_halt``, ``cg_dbg_mem``
+and ``cg_dbg_window`` (the 34 window and direction pairs), and 11 of the 15 command and state
+pairs of ``cg_dbg_cmd``: RESUME, STEP, CLR_RESET and two run commands in one write are not
+issued while the core is held in reset (the page does not say how they are answered then).
+
+Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
+asserted in the single write cycle of a debug write (the page leaves its outcome open), the
+starvation counter forcing a slot for a debug request (the hammered bank still leaves debug a
+free cycle within 8 core cycles: see above), metastability (the simulation samples exactly), and
+the single step across a loop end and the debug tests of loops, the loop buffer and interrupts
+(their own rows).
 
 Corner cases of the requirements
 --------------------------------

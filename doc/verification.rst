@@ -28,8 +28,9 @@ folder                 content
                        table), ``od_pmp_test.h`` (PMP test handler and probe macros),
                        ``od_dsp.h`` (C view), ``elf2img.py`` (ELF to per-region memory
                        images); every program also links the shipped ``sw/od_ss_handlers.S``
-``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, idle APB
-                       port), the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``, the
+``dv/tb``              ``tb_top`` (clocks, resets, design, the bus agents' strobe, the debug
+                       clock from plusargs with the APB agent's strobe), the APB interface
+                       ``od_apb_if``, the interfaces ``od_tb_if`` and ``od_tb_backdoor_if``, the
                        interrupt probes ``od_tb_irq_probe.svh``, ``tb_ref_only`` (model alone)
 ``dv/env``             the environment package ``od_env_pkg``, one class per file
 ``dv/tests``           test classes (``od_test_pkg``), ``tests.list``, the programs in
@@ -46,8 +47,9 @@ Environment architecture
 ::
 
    tb_top
-     clk (400 MHz), dbg_clk (100 MHz, 10.002 ns, drifting phase), rst_ni, dbg_rst_ni
-     od_dsp_top dut  <-- APB held idle, irq_i from the interrupt agent
+     clk (400 MHz), dbg_clk (+dbg_period_ps, default 10 ns; +dbg_phase_ps, default random),
+     rst_ni, dbg_rst_ni
+     od_dsp_top dut  <-- APB from the APB agent (od_apb_if), irq_i from the interrupt agent
      od_tb_if  (clocks, resets, boot address, hart ID, retire_o, status outputs, both AXI ports,
                 the bus agents' strobe, the Y DTCM arbiter observation)
      od_tb_backdoor_if  (hierarchical access to the TCM bank RAM arrays)
@@ -67,13 +69,16 @@ Environment architecture
          od_axi_mbox  (program commands through mscratch)   od_axi_bank_probe  (Y arbiter)
          od_irq_agent --> irq_i (driver, storm, od_irq_mbox, controller checker, latency
                           monitor, interrupt coverage; probes of od_tb_irq_probe.svh)
+         od_apb_agent --> apb_req_i / apb_rsp_o (driver, monitor, protocol checker) over
+                          od_apb_if; od_dbg_api (registers and run control) on top of it;
+                          od_dbg_mbox (program commands, retire-side view of a halt);
+                          od_dbg_coverage (an APB listener)
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once
 per cycle after the group. No UVM-style factory, phases or configuration database are used.
 
-The AXI agents and the interrupt agent are described in their own sections below. The APB agent
-is added when the debug port is built; until then that port is tied idle in ``tb_top``.
+The AXI agents, the interrupt agent and the APB agent are described in their own sections below.
 
 Program flow
 ------------
@@ -158,7 +163,8 @@ retired before; the test stops at the first mismatch (``+max_errors=N`` to go on
 Interrupt entries, overflow traps and tail chains are handed to the model from the retire
 record (``intr_before``, ``intr_ovf``, ``tail_chain`` with ``intr_id`` and ``intr_prio``,
 doc/trap.rst, Retire record); the model performs them and compares the instructions that follow
-as usual. Debug halts are not modelled yet.
+as usual. Debug halts and debug accesses are handed to the model by the debug predictor
+(APB agent and debug tests, below).
 
 Random initial state, reset and watchdog
 ----------------------------------------
@@ -406,6 +412,111 @@ whose back edge was taken, a store draining to the ITCM around the take, a divid
 point). The last bin is an approximation: the probes do not show the divider, so it counts
 returns whose first instruction is a DIV or REM (killed in D or E1 and issued again).
 
+APB agent and debug tests
+-------------------------
+
+The debug port of ``od_dsp_top`` (``apb_req_i`` / ``apb_rsp_o``, APB4 in the debug clock
+domain, doc/debug.rst) is driven by the APB agent through ``od_apb_if`` (``dv/tb``). ``tb_top``
+generates the debug clock from ``+dbg_period_ps`` (default 10000: the 400:100 ratio) with its
+first rising edge at 1 ns plus ``+dbg_phase_ps`` (default: random from the simulation seed,
+within one period; after the power-up reset pulse, as for the core clock), and the agent's
+sampling strobe 0.25 ns before every rising debug edge. The agent drives after the falling
+debug edge and samples on the strobe, so it sees what the rising edge captures. The agent runs in every test; without a debug sequence the port stays idle (PSEL
+low). Classes (one per file in ``dv/env``):
+
+================================  ==================================================================
+class                             function
+================================  ==================================================================
+``od_apb_txn``                    one transfer: address, direction, write data, strobes,
+                                  protection, read data, PSLVERR; ``t_start`` (debug cycle of the
+                                  setup phase), ``t_end`` (completing cycle), ``latency()`` (their
+                                  difference: the access phase with its completing cycle, the
+                                  measure of the latency table of doc/debug.rst),
+                                  ``core_cycle_end`` (the retire monitor's core cycle)
+``od_apb_driver``                 APB4 master: a setup phase of one cycle, the access phase held
+                                  unchanged until PREADY; PSTRB low for reads, PPROT random;
+                                  ``idle_cycles`` plus a random 0..``idle_rand`` idle cycles
+                                  between transfers (0 and 0: back to back, the next setup phase
+                                  right after the completing cycle); random request values while
+                                  idle; a transfer whose access phase spans a debug reset stays
+                                  presented (the port takes it as a new access)
+``od_apb_monitor``                one ``od_apb_txn`` per completed transfer to every listener
+                                  (``od_apb_listener::write_apb``, ``add_listener``); counts debug
+                                  cycles
+``od_apb_checker``                APB4 rules: PENABLE only with PSEL, an access phase after every
+                                  setup phase, request unchanged from setup to PREADY, PENABLE low
+                                  after the completing cycle, PSTRB low in reads, PSLVERR only with
+                                  PREADY; a hang watchdog (an access phase longer than
+                                  ``+apb_hang_cycles``, default 2000 debug cycles, fails the test);
+                                  in the debug tests also the port rule of doc/debug.rst (PREADY
+                                  only in an access phase). Checks stop while the debug reset pin
+                                  is low
+``od_apb_agent``                  driver, monitor and checker; ``read``, ``write``,
+                                  ``write_strb`` and ``xfer``, one caller at a time (two sequences
+                                  may share the agent); ``last`` is the transfer completed last
+``od_dbg_api``                    the debugger on the agent, with the offsets, fields, causes and
+                                  error codes of the register map of doc/debug.rst (written from the
+                                  page): run commands, ``wait_halted``, GPR, FPR, CSR and DPC
+                                  windows, memory window (``mem_setup``, ``mem_read``,
+                                  ``mem_write``), breakpoints, watchpoints, loop-buffer lines,
+                                  ``CTRL``, ``ERR``
+``od_dbg_mbox``                   the program's commands to the debugger (below) and the retire
+                                  side of a halt: the next PC of the last retired instruction
+                                  (the expected DPC), retire counts per watched PC, the last 64
+                                  PCs, the edges of ``halted_o``; a record on ``retire_o`` in a
+                                  cycle after one with ``halted_o`` high fails the test (the
+                                  records lag W by two cycles, doc/integration.rst)
+``od_dbg_coverage``               the debug-port covergroups (an APB listener, below)
+================================  ==================================================================
+
+``od_watchdog`` does not count the cycles in which ``halted_o`` is high as a hang: the APB
+checker bounds every access of the debugger instead.
+
+Program commands. As for the interrupt agent, a program writes ``mscratch`` with the tag 0xA in
+bits [31:28], a code in [7:0] and an argument in [27:8] (``dv/sw/od_dbg_test.h``):
+
+=====  ==========  =================================================================================
+code   macro       meaning
+=====  ==========  =================================================================================
+0x60   dbg_sync    SYNC: the program has reached a point; the sequence waiting for it acts at once
+0x61   dbg_wait    WAIT: as SYNC, then the program spins until a7 is nonzero; the sequence halts the
+                   core, does its work, writes a7 (or DPC past the spin) and resumes
+0x62   dbg_expect  EXPECT: at least this many debug halts by the end of the test
+=====  ==========  =================================================================================
+
+Codes 0x63 to 0x6F are reserved; an unknown code fails the test. ``dbg_tail`` (no command) is a
+short delay a directed program runs after its last point, so that the sequence's last RESUME
+transfer completes before the program stores ``tohost``.
+
+Debug test class. ``od_test_dbg`` (``+test=dbg``) runs the program as ``od_test_program`` does
+while the sequence named by ``+dbg_seq=NAME`` (a class ``od_test_dbg_NAME``, base
+``od_test_dbg_seq``) drives the port; ``+apb_idle=MIN:RAND`` sets the idle cycles. The test
+fails when the sequence has not finished within 1000 debug cycles of the program's end or the
+program expected more halts than the sequence saw. The base class checks every halt the same way: cause, and DPC
+equal to the next PC of the last retired instruction (the boot address when none retired);
+every resume: STATUS without HALTED and HALT_REQ once the RESUME transfer completed, and the
+first instruction to retire is the one at DPC. Register and memory values that depend on the
+program are compared with the reference model by the debug predictor (an APB listener of the
+model side); the sequences check what the page fixes and what the program or the image
+determines. Programs are ``dv/tests/cases/dbg_*.S``; the work loop ``dbg_work.inc`` is shared.
+The sequences and what they check are listed in doc/testplan.rst (Debug port).
+
+Latency bounds. The debug tests hold every measured access to the figures of doc/debug.rst
+(Accesses and latency) at 10 ns: 2 debug cycles for a local register, 5 to 9 for a core-side
+debug register, 6 to 11 for a GPR, 6 to 12 for a memory read granted at once. For another
+debug period ``Td`` the bound follows the page's description of the round trip: 6 debug cycles
+on the APB side plus one for the response synchronizer, the rest counted in core cycles (8, 16
+and 20 for the three kinds, which gives the page's bounds at 10 ns): ``7 + ceil(C Tc / Td)``
+with ``Tc`` = 2.5 ns. ``dbg_mem_starve`` adds the starvation guarantee of doc/tcm.rst for a
+requester that waits at a bank with the slave: ``4 (L + 1)`` core cycles with ``L`` = 10.
+
+Debug coverage (``od_dbg_coverage``): ``cg_dbg_cmd`` (HALT, RESUME, STEP, CLR_RESET, two run
+commands in one write, crossed with the core running, halted or in reset), ``cg_dbg_err`` (the
+six error codes read from ``ERR``), ``cg_dbg_window`` (the 16 register windows and undefined
+addresses, crossed with the direction, and the outcome OKAY or PSLVERR), ``cg_dbg_halt`` (the
+six halt causes read from ``CAUSE`` while halted), ``cg_dbg_mem`` (``MEM_DATA`` access size
+crossed with the direction). The test prints its bin counts as ``COVERAGE dbg``.
+
 Tests and the suite
 -------------------
 
@@ -592,3 +703,14 @@ passed every program except ``loop_lb``, whose checks compare event counters tha
 alone cannot supply (it passes against the design); it was not rerun on the merged tree. The
 figures of ``f_perf_fma``, ``f_perf_ds`` and ``f_perf_lat`` are in doc/testplan.rst. Not run at
 the top level: any F test under a debug halt; an interrupt handler that uses the FPU.
+
+Debug tests (APB agent and debug tests, above; doc/testplan.rst, Debug port): the 15 ``dbg_*``
+rows of that section were run one by one (``run_test.py`` on benches built with
+``make dv-build`` from the tree at 06:41 to 06:48 UTC) in both configurations: 29 of 30 runs
+pass, ``dbg_random`` in npu-control fails on the debug predictor's end-of-test check
+(doc/testplan.rst gives the reason); the directed tests also passed at several fixed
+debug-clock phases, phase 0 included. ``make dv-test`` (the whole suite) has not been run with
+the APB agent in the bench. The new classes of ``dv/env``, ``dv/tb`` and ``dv/tests``
+give no warning under ``verilator --lint-only -Wall`` of the test bench (inline waivers, each
+with its reason, for members used only through handles and for the simulator's own covergroup
+members).

@@ -5,8 +5,13 @@
 // (with its scoreboard, a retire listener for the program's stores) and the AXI slave agent
 // run in every test; the mailbox listener carries the program's commands to the AXI tests. The
 // interrupt agent (pins, command channel, controller checker, latency monitor) runs in every
-// test.
+// test. The APB agent (apb) on the debug port, the debugger's register API on it (dbg), the
+// program-to-debugger mailbox (dbg_mbox, a retire listener) and the debug-port coverage
+// (dbg_cov, an APB listener) are built in every test; without a debug sequence the port stays
+// idle. tb_top sets apb_vif (the APB interface) before the test is created.
 class od_env;
+
+  static virtual od_apb_if apb_vif;
 
   od_tb_cfg                   cfg;
   virtual od_tb_if            vif;
@@ -25,6 +30,11 @@ class od_env;
   od_axi_mbox                 axi_mbox;     // program commands to the AXI tests
   od_axi_bank_probe           axi_probe;    // Y DTCM arbiter observation
   od_irq_agent                irq;          // interrupt pins, checker and latency monitor
+  od_apb_agent                apb;          // APB agent on the debug port
+  od_dbg_api                  dbg;          // debug registers and run control over apb
+  od_dbg_mbox                 dbg_mbox;     // program commands to the debugger
+  od_dbg_coverage             dbg_cov;      // debug-port covergroups
+  od_dbg_predictor            dbg_pred;     // debug reads and writes against the model
   longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
   longint unsigned            run_retired;
 
@@ -71,6 +81,19 @@ class od_env;
     mon.add(axi_mbox);
     irq = new(vif, cfg, st);
     mon.add(irq.mbox);
+    if (apb_vif == null) begin
+      st.fail("env", "no APB interface (tb_top sets od_env::apb_vif)");
+      return 1'b0;
+    end
+    apb = new(apb_vif, cfg, st, mon);
+    dbg = new(apb);
+    dbg_mbox = new(vif, st);
+    mon.add(dbg_mbox);
+    dbg_cov = new(vif);
+    apb.mon.add_listener(dbg_cov);
+    dbg_pred = new(cfg, st, vif, sb, axi_mbox, apb.mon);
+    mon.add(dbg_pred);
+    apb.mon.add_listener(dbg_pred.apb_side);
     return 1'b1;
   endfunction
 
@@ -133,12 +156,13 @@ class od_env;
   endtask
 
   // Reset under traffic: assert rst_ni between clock edges, reload memories, start a new model
-  // and rerun the program from the boot address
-  task reset_and_restart(int cycles);
+  // and rerun the program from the boot address. With core_only the debug reset stays released
+  // (a core reset alone: the debug configuration survives it, doc/debug.rst, Resets).
+  task reset_and_restart(int cycles, bit core_only = 1'b0);
     mon.enabled = 1'b0;
     #(0.7ns);
     vif.rst_n = 1'b0;
-    vif.dbg_rst_n = 1'b0;
+    if (!core_only) vif.dbg_rst_n = 1'b0;
     run_cycles += mon.cycle;
     run_retired += mon.retired;
     $display("[%0t] reset asserted after %0d cycles, %0d instructions retired", $time,
@@ -152,12 +176,24 @@ class od_env;
     axi_mst.sb.load(img);
     axi_mbox.clear();
     irq.clear();
+    dbg_mbox.clear();
     mon.clear();
     repeat (cycles) @(posedge vif.clk);
     @(negedge vif.clk);
     vif.rst_n = 1'b1;
     vif.dbg_rst_n = 1'b1;
     mon.enabled = 1'b1;
+  endtask
+
+  // The debug reset alone (dbg_rst_ni) for dbg_cycles debug clock cycles, asserted and released
+  // at offset_ps after a falling debug clock edge; the core runs on
+  task dbg_reset(int dbg_cycles, int unsigned offset_ps);
+    @(negedge vif.dbg_clk);
+    #(real'(offset_ps) * 1ps);
+    vif.dbg_rst_n = 1'b0;
+    repeat (dbg_cycles) @(negedge vif.dbg_clk);
+    #(real'(offset_ps) * 1ps);
+    vif.dbg_rst_n = 1'b1;
   endtask
 
   task start();
@@ -168,6 +204,9 @@ class od_env;
       axi_slv.run();
       axi_probe.run();
       irq.run();
+      apb.run();
+      dbg_mbox.run();
+      dbg_pred.run();
     join_none
   endtask
 
@@ -191,6 +230,10 @@ class od_env;
       $display("%s", axi_probe.summary());
       irq.final_check();
       irq.report();
+      $display("%s", apb.summary());
+      dbg_cov.report();
+      dbg_pred.final_check();
+      $display("%s", dbg_pred.summary());
       $display("%s", $sformatf({"SUMMARY %s %s: %0d instructions in %0d cycles (IPC %0.3f), ",
                                 "%0d dual-issue groups, %0d checked, %0d mismatches"},
                                cfg.test_name, cfg.cfg_name, ret, cyc,

@@ -79,6 +79,17 @@ package od_env_pkg;
   `include "od_irq_coverage.svh"
   `include "od_irq_monitor.svh"
   `include "od_irq_agent.svh"
+  `include "od_apb_txn.svh"
+  `include "od_apb_listener.svh"
+  `include "od_apb_monitor.svh"
+  `include "od_apb_checker.svh"
+  `include "od_apb_driver.svh"
+  `include "od_apb_agent.svh"
+  `include "od_dbg_api.svh"
+  `include "od_dbg_mbox.svh"
+  `include "od_dbg_coverage.svh"
+  `include "od_dbg_predictor_apb.svh"
+  `include "od_dbg_predictor.svh"
   `include "od_env.svh"
 
 endpackage

@@ -411,8 +411,10 @@ class od_irq_monitor;
       s_q[k] = s;
     end
     w = chk.model.win_id;
+    // a halted core takes no interrupt (doc/debug.rst, Run control): a request that arrives
+    // while halted becomes takeable in the first cycle the core is no longer halted
     elig = chk.model.win_valid && chk.model.eff[w] > 32'(vif.irq_level) &&
-           chk.model.eff[w] > 32'(vif.irq_thresh) && vif.csr_mie;
+           chk.model.eff[w] > 32'(vif.irq_thresh) && vif.csr_mie && vif.halted !== 1'b1;
     for (int unsigned k = 0; k < nsrc; k++) begin
       if (k == w && elig) begin
         if (run_start[k] < 0) run_start[k] = cycle;

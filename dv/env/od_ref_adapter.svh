@@ -7,7 +7,9 @@
 // design's load data; a bus error of an AXI load or fetch: the design's access fault at that
 // address) and the asynchronous events (interrupt entry, overflow trap, tail chain), which the
 // model checks; event_error() gives the rules those events broke. step(v) is the step
-// without a design record (model-only runs): no events, core-local loads read 0.
+// without a design record (model-only runs): no events, core-local loads read 0. The debug
+// predictor reads the halted core's state and applies the debug port's writes through the
+// functions at the end.
 class od_ref_adapter;
 
   od_ref_pkg::od_ref_model model;
@@ -45,12 +47,15 @@ class od_ref_adapter;
 
   // The value an unpredictable CSR read returned is the destination write, or, for rd = x0,
   // the CSR value the record reports (a read-only or ignored write reads back the same value).
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the fields of the record that the model cannot predict are passed to it
   function od_pkg::od_retire_t step_dut(od_pkg::od_retire_t d);
     bit [31:0] csr_rdata;
     csr_rdata = (d.gpr_we && d.gpr_waddr != 5'd0) ? d.gpr_wdata : d.csr_wdata;
     return model.step_ev(csr_rdata, d.mem[0].rdata, d.intr_before, d.intr_ovf, d.tail_chain,
                          d.intr_id, d.intr_prio, d.trap, d.trap_cause, d.trap_tval);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function string event_error();
     return model.event_error();
@@ -62,6 +67,53 @@ class od_ref_adapter;
 
   function bit [31:0] gpr(int unsigned idx);
     return model.get_gpr(idx);
+  endfunction
+
+  // Debug port (od_dbg_predictor; doc/refmodel.rst, Debug): the halted core's state between two
+  // steps, and the debug writes applied to it
+  function bit [31:0] fpr(int unsigned idx);
+    return model.get_fpr(idx);
+  endfunction
+
+  function bit [31:0] next_pc();
+    return model.get_pc();
+  endfunction
+
+  function bit [7:0] read_byte(bit [31:0] addr);
+    return model.read_byte(addr);
+  endfunction
+
+  function bit [31:0] mem_read(bit [31:0] addr, bit [1:0] size);
+    return model.dbg_mem_read(addr, size);
+  endfunction
+
+  function void mem_write(bit [31:0] addr, bit [1:0] size, bit [31:0] v);
+    model.dbg_mem_write(addr, size, v);
+  endfunction
+
+  function void write_gpr(int unsigned idx, bit [31:0] v);
+    model.dbg_write_gpr(idx, v);
+  endfunction
+
+  function void write_fpr(int unsigned idx, bit [31:0] v);
+    model.set_fpr(idx, v);
+  endfunction
+
+  function void write_csr(bit [11:0] addr, bit [31:0] v);
+    void'(model.set_csr(addr, v));
+  endfunction
+
+  function void write_pc(bit [31:0] v);
+    model.set_pc(v);
+  endfunction
+
+  // 0 legal, 1 illegal, 2 either (doc/refmodel.rst, Debug)
+  function int unsigned csr_access(bit [11:0] addr, bit write);
+    return model.dbg_csr_access(addr, write);
+  endfunction
+
+  function bit csr_predicted(bit [11:0] addr);
+    return model.dbg_csr_predicted(addr);
   endfunction
 
 endclass

@@ -255,6 +255,25 @@ class Model {
   void set_fpr(unsigned i, uint32_t v) { f_[i & 31] = v; }
   // CSR write with the CSR's write semantics and no access check; false if unimplemented.
   bool set_csr(uint16_t addr, uint32_t v);
+  // Debug access of a halted core (doc/debug.rst, Register map; od_ref_dbg.cc): the state
+  // writes of the APB debug port, applied between two steps. A GPR write latches the Z and S
+  // flags of the value and clears its V flag, like the design's debug write port; x0 ignores
+  // it. set_pc sets the next PC (the debug PC): the next step fetches there.
+  void dbg_write_gpr(unsigned i, uint32_t v);
+  void set_pc(uint32_t v) { pc_ = v; }
+  // Legality of a debug CSR access with machine privilege and without the counter-enable
+  // check: DBG_CSR_OK, DBG_CSR_ILLEGAL (no such CSR, or a write of a read-only number), or
+  // DBG_CSR_EITHER where the specification does not fix it (an FP CSR while mstatus.FS is Off).
+  enum DbgCsr : uint8_t { DBG_CSR_OK = 0, DBG_CSR_ILLEGAL = 1, DBG_CSR_EITHER = 2 };
+  DbgCsr dbg_csr_access(uint16_t addr, bool write) const;
+  // True when a debug read of the CSR has a value the model predicts: false for mip and for
+  // cycle, mcycle and the event counters 3 to 9 (and their high halves and user shadows),
+  // whose values the scoreboard takes from the design.
+  bool dbg_csr_predicted(uint16_t addr) const;
+  // Naturally aligned memory access of 1, 2 or 4 bytes through the debug port (no access
+  // rules: the caller decides the region); writes to the core-local region are dropped.
+  uint32_t dbg_mem_read(uint32_t addr, unsigned bytes) const { return mem_.read(addr, bytes); }
+  void dbg_mem_write(uint32_t addr, unsigned bytes, uint32_t v) { mem_.write(addr, bytes, v); }
   // Number of implemented PMP entries (1..16); resets the PMP state. False when out of range.
   bool set_pmp_regions(unsigned n);
   const Pmp& pmp() const { return pmp_; }

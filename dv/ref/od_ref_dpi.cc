@@ -190,6 +190,24 @@ unsigned od_ref_set_csr(void* h, unsigned addr, unsigned v) {
   return m(h)->set_csr(static_cast<uint16_t>(addr & 0xFFFu), v) ? 1u : 0u;
 }
 
+// Debug port (doc/debug.rst): state writes of a halted core and access rules. bytes is 1, 2
+// or 4 and addr naturally aligned. od_ref_dbg_csr_access returns 0 legal, 1 illegal, 2 either.
+void od_ref_dbg_write_gpr(void* h, unsigned i, unsigned v) { m(h)->dbg_write_gpr(i, v); }
+void od_ref_set_pc(void* h, unsigned v) { m(h)->set_pc(v); }
+unsigned od_ref_dbg_csr_access(void* h, unsigned addr, unsigned write) {
+  return m(h)->dbg_csr_access(static_cast<uint16_t>(addr & 0xFFFu), write != 0);
+}
+unsigned od_ref_dbg_csr_predicted(void* h, unsigned addr) {
+  return m(h)->dbg_csr_predicted(static_cast<uint16_t>(addr & 0xFFFu)) ? 1u : 0u;
+}
+unsigned od_ref_dbg_mem_read(void* h, unsigned addr, unsigned bytes) {
+  return m(h)->dbg_mem_read(addr, bytes);
+}
+void od_ref_dbg_mem_write(void* h, unsigned addr, unsigned bytes, unsigned v) {
+  m(h)->dbg_mem_write(addr, bytes, v);
+}
+unsigned od_ref_get_ss_count(void* h) { return m(h)->ss_count(); }
+
 // Single-precision operation: op is an od_ref::fp::Op code, rm 0..4. Another op or rm gives
 // result 0 and flags 0xFFFFFFFF (no valid flag set has bits above 4).
 unsigned od_ref_fp_result(unsigned op, unsigned a, unsigned b, unsigned c, unsigned rm) {

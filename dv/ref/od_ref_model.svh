@@ -195,4 +195,41 @@ class od_ref_model;
   function bit set_csr(logic [11:0] addr, logic [31:0] v);
     return 1'(od_ref_set_csr(h, {20'd0, addr}, v));
   endfunction
+
+  // Debug port (doc/debug.rst). A debug GPR write: the value, its Z and S flags, V = 0 (x0
+  // ignores it).
+  function void dbg_write_gpr(int unsigned i, logic [31:0] v);
+    od_ref_dbg_write_gpr(h, i, v);
+  endfunction
+
+  // The next PC (the debug PC of a halted core): the next step fetches there.
+  function void set_pc(logic [31:0] v);
+    od_ref_set_pc(h, v);
+  endfunction
+
+  // Legality of a debug CSR access with machine privilege: 0 legal, 1 illegal, 2 either (the
+  // specification does not fix it: an FP CSR while mstatus.FS is Off).
+  function int unsigned dbg_csr_access(logic [11:0] addr, bit write);
+    return od_ref_dbg_csr_access(h, {20'd0, addr}, 32'(write));
+  endfunction
+
+  // 1 when the model predicts a debug read of the CSR (not mip, cycle, mcycle or an event
+  // counter, whose values the scoreboard takes from the design).
+  function bit dbg_csr_predicted(logic [11:0] addr);
+    return 1'(od_ref_dbg_csr_predicted(h, {20'd0, addr}));
+  endfunction
+
+  // Memory of 2^size bytes (size 0 to 2) at a naturally aligned address, zero-extended.
+  function logic [31:0] dbg_mem_read(logic [31:0] addr, logic [1:0] size);
+    return od_ref_dbg_mem_read(h, addr, 32'd1 << size);
+  endfunction
+
+  function void dbg_mem_write(logic [31:0] addr, logic [1:0] size, logic [31:0] v);
+    od_ref_dbg_mem_write(h, addr, 32'd1 << size, v);
+  endfunction
+
+  // Hardware shadow-stack entries in use.
+  function int unsigned get_ss_count();
+    return od_ref_get_ss_count(h);
+  endfunction
 endclass

@@ -197,6 +197,39 @@ package od_ref_pkg;
     input int unsigned v
   );
 
+  // debug port: state writes of a halted core, CSR access rules (0 legal, 1 illegal, 2 either),
+  // predictability of a CSR read, memory of 1, 2 or 4 bytes (naturally aligned)
+  import "DPI-C" function void od_ref_dbg_write_gpr(
+    input chandle h,
+    input int unsigned i,
+    input int unsigned v
+  );
+  import "DPI-C" function void od_ref_set_pc(
+    input chandle h,
+    input int unsigned v
+  );
+  import "DPI-C" function int unsigned od_ref_dbg_csr_access(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned write
+  );
+  import "DPI-C" function int unsigned od_ref_dbg_csr_predicted(
+    input chandle h,
+    input int unsigned addr
+  );
+  import "DPI-C" function int unsigned od_ref_dbg_mem_read(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned bytes
+  );
+  import "DPI-C" function void od_ref_dbg_mem_write(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned bytes,
+    input int unsigned v
+  );
+  import "DPI-C" function int unsigned od_ref_get_ss_count(input chandle h);
+
   // single-precision arithmetic without a model (unit testbenches): result and fflags bits of
   // one operation; an undefined op or an rm above 4 gives 0 and 32'hFFFF_FFFF
   typedef enum int unsigned {

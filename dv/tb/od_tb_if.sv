@@ -7,6 +7,8 @@
 `ifndef OD_AXI_TYPEDEF_SVH
 `include "od_axi_pkg.sv"
 `endif
+// the APB agent's interface (od_env_pkg names it); the full bench lists it in tb.f as well
+`include "od_apb_if.sv"
 
 interface od_tb_if (
   input logic clk,

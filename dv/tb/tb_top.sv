@@ -1,13 +1,13 @@
-// tb_top: top level of the Omaha-DSP core-complex test bench.
-// Core clock 400 MHz and debug clock 100 MHz, asynchronous to each other (the debug period is
-// 10.002 ns and starts with an offset, so the phase drifts). The AXI4 slave port is driven by
-// the AXI master agent and the AXI4 master port answered by the AXI slave agent, both through
-// od_tb_if (idle until an agent drives them); the interrupt inputs are driven by the interrupt
-// agent through od_tb_if, and the APB port is held idle. The ports of the Y DTCM arbiter are
-// observed (read only) for the bank probe of the AXI tests, and the interrupt controller, trap
-// unit and D stage for the interrupt agent (od_tb_irq_probe.svh). The test named by +test=
-// (dv/tests) drives the resets and runs the program; the simulation exits non-zero when the test
-// fails.
+// tb_top: top level of the Omaha-DSP core-complex test bench. Core clock 400 MHz; debug clock
+// asynchronous to it, period +dbg_period_ps (default 10000, the 400:100 ratio) with its first
+// rising edge at 1 ns + dbg_phase_ps (+dbg_phase_ps, default random from the seed, within one
+// period). The AXI4 slave port is driven by the AXI master agent and the AXI4 master port answered
+// by the AXI slave agent, both through od_tb_if (idle until an agent drives them); the interrupt
+// inputs are driven by the interrupt agent through od_tb_if, and the APB port by the APB agent
+// through od_apb_if (idle unless a debug sequence runs). The ports of the Y DTCM arbiter are
+// observed (read only) for the bank probe of the AXI tests, and the interrupt controller, trap unit
+// and D stage for the interrupt agent (od_tb_irq_probe.svh). The test named by +test= (dv/tests)
+// drives the resets and runs the program; the simulation exits non-zero when the test fails.
 module tb_top;
   timeunit 1ns;
   timeprecision 1ps;
@@ -22,10 +22,30 @@ module tb_top;
     forever #1.25ns clk = ~clk;
   end
 
+  // Debug clock and the APB agent's sampling strobe (0.25 ns before every rising edge)
+  longint unsigned dbg_period_ps;
+  longint unsigned dbg_phase_ps;
   initial begin
     dbg_clk = 1'b0;
-    #0.37ns;
-    forever #5.001ns dbg_clk = ~dbg_clk;
+    dbg_period_ps = 10000;
+    if (!$value$plusargs("dbg_period_ps=%d", dbg_period_ps)) dbg_period_ps = 10000;
+    if (dbg_period_ps < 2000) dbg_period_ps = 2000;
+    if (!$value$plusargs("dbg_phase_ps=%d", dbg_phase_ps)) begin
+      dbg_phase_ps = longint'($urandom_range(32'(dbg_period_ps - 1), 0));
+    end
+    // the first rising edge comes after the power-up reset pulse (1 ps), like the core clock's
+    $display("debug clock: period %0d ps, first rising edge at %0d ps", dbg_period_ps,
+             1000 + dbg_phase_ps);
+    #(real'(1000 + dbg_phase_ps) * 1ps);
+    forever begin
+      dbg_clk = 1'b1;
+      apb_if.smp = 1'b0;
+      #(real'(dbg_period_ps / 2) * 1ps);
+      dbg_clk = 1'b0;
+      #(real'(dbg_period_ps - dbg_period_ps / 2 - 250) * 1ps);
+      apb_if.smp = 1'b1;
+      #250ps;
+    end
   end
 
   od_tb_if          tb_if (
@@ -33,6 +53,10 @@ module tb_top;
     .dbg_clk(dbg_clk)
   );
   od_tb_backdoor_if bd ();
+  od_apb_if         apb_if (
+    .clk  (dbg_clk),
+    .rst_n(tb_if.dbg_rst_n)
+  );
 
   // Sampling strobe of the bus agents: high from 0.25 ns before each rising clock edge up to
   // the edge (od_tb_if)
@@ -59,13 +83,22 @@ module tb_top;
   // Interrupt probes (one file names the design instances they read)
 `include "od_tb_irq_probe.svh"
 
-  // Idle port: no APB access. The interrupt pins come from the interrupt agent.
+  // APB port from the APB agent (od_apb_if). The interrupt pins come from the interrupt agent.
   od_apb_pkg::apb_req_t       apb_req;
   od_apb_pkg::apb_rsp_t       apb_rsp;
   logic [Cfg.irq_sources-1:0] irq;
 
-  assign apb_req  = '0;
-  assign irq      = tb_if.irq[Cfg.irq_sources-1:0];
+  assign apb_req.paddr   = apb_if.paddr;
+  assign apb_req.pprot   = apb_if.pprot;
+  assign apb_req.psel    = apb_if.psel;
+  assign apb_req.penable = apb_if.penable;
+  assign apb_req.pwrite  = apb_if.pwrite;
+  assign apb_req.pwdata  = apb_if.pwdata;
+  assign apb_req.pstrb   = apb_if.pstrb;
+  assign apb_if.pready   = apb_rsp.pready;
+  assign apb_if.prdata   = apb_rsp.prdata;
+  assign apb_if.pslverr  = apb_rsp.pslverr;
+  assign irq             = tb_if.irq[Cfg.irq_sources-1:0];
 
   od_dsp_top #(
     .Cfg(Cfg)
@@ -109,6 +142,7 @@ module tb_top;
     tb_if.boot_addr = cfg.boot_addr;
     tb_if.hart_id = cfg.hart_id;
     backdoor = new(bd);
+    od_env_pkg::od_env::apb_vif = apb_if;
     test = od_test_pkg::od_test_factory::create(cfg, tb_if, backdoor);
     test.run();
     if (!test.passed()) $fatal(1, "test %s failed", cfg.test_name);

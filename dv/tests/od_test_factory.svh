@@ -59,6 +59,11 @@ class od_test_factory;
         t = new(c, v, b);
         return t;
       end
+      "dbg": begin
+        od_test_dbg t;
+        t = new(c, v, b);
+        return t;
+      end
       default: begin
         od_test_program t;
         c.config_error = {"unknown test class ", c.test_class};
