@@ -172,7 +172,12 @@ module od_core #(
   // Signals between the stages
   // -----------------------------------------------------------------------------------------------
   // stage control
+  // stall_w reaches od_core_wb's leave, the retire record's next PC and od_hwloop's per-slot
+  // commit, whose redirect reaches the trap request through other bits of the same vectors and
+  // structs: no loop bit by bit (the Yosys elaboration checks it); Verilator sees them whole.
+  /* verilator lint_off UNOPTFLAT */
   logic                                              stall_w;
+  /* verilator lint_on UNOPTFLAT */
   logic                                              stall_e2;
   logic                                              stall_e1;
   logic                                              flush;

@@ -320,7 +320,7 @@ module od_core_ex
 
   assign csr_access = e1_valid_q[0] && (e1_q[0].dec.unit == UNIT_CSR);
 
-  always_comb begin : p_csr
+  always_comb begin : p_csr_req
     csr_rd_req_o.re   = csr_access;
     csr_rd_req_o.addr = e1_q[0].dec.csr_addr;
     csr_rd_we_o       = e1_q[0].dec.csr_we;
@@ -329,6 +329,11 @@ module od_core_ex
       csr_rd_req_o = csr_rb_i;
       csr_rd_we_o  = 1'b0;
     end
+  end
+
+  // The new value reads the CSR read data: apart from the request, so that the request does not
+  // appear to depend on its own response
+  always_comb begin : p_csr_new
     case (e1_q[0].dec.csr_op)
       CSROP_RS: csr_new = csr_rdata_i | fwd_a[0];
       CSROP_RC: csr_new = csr_rdata_i & ~fwd_a[0];

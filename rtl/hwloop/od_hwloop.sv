@@ -231,7 +231,12 @@ module od_hwloop #(
   // -----------------------------------------------------------------------------------------------
   logic [NS-1:0] mismatch;
   logic          state_chg;  // the older instruction changes loop or loop-buffer state
+  // rf_old kills the younger instruction, whose commit enters elig[1] and mismatch[1]; rf_old
+  // reads only their [0] bits: no loop bit by bit (the Yosys elaboration checks it), Verilator
+  // sees the vectors whole.
+  /* verilator lint_off UNOPTFLAT */
   logic          rf_old;
+  /* verilator lint_on UNOPTFLAT */
   logic          rf_young;
 
   always_comb begin
