@@ -5,6 +5,8 @@
 #   make elab   Yosys (read_slang) elaboration of both configurations: no latch except the clock
 #               gate cell, no combinational loop, no undriven or multiply driven net
 #   make ci     lint, test and elab (the command CI runs)
+#   make mutants  the mutant check: one-line faults of dv/mutants/mutants.tsv, each on a copy of
+#               the design against its test (use make -jN; dv/mutants/mutants.mk)
 #   make synth  synthesis and slow-corner timing of a configuration (syn/syn.mk, not in CI)
 SHELL     := /bin/bash
 ROOT      := $(CURDIR)
@@ -86,6 +88,9 @@ $(BUILD)/unit/%.verdict: FORCE
 FORCE:
 
 include dv/dv.mk
+
+# Mutant check (make mutants): dv/mutants/mutants.mk, doc/verification.rst (Mutants)
+include dv/mutants/mutants.mk
 
 # Synthesis and layout (make synth, make synth-unit, make pnr): not part of CI; doc/timing.rst
 include syn/syn.mk

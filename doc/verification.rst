@@ -592,3 +592,327 @@ passed every program except ``loop_lb``, whose checks compare event counters tha
 alone cannot supply (it passes against the design); it was not rerun on the merged tree. The
 figures of ``f_perf_fma``, ``f_perf_ds`` and ``f_perf_lat`` are in doc/testplan.rst. Not run at
 the top level: any F test under a debug halt; an interrupt handler that uses the FPU.
+
+Mutants
+-------
+
+``make -j8 mutants`` checks that the tests see faults of the design. Each row of
+``dv/mutants/mutants.tsv`` is a one-line fault (deliberate test bugs: each is applied to a copy of
+the RTL for this check, never to the product) and names the test that catches it. Files:
+``dv/mutants/draw.sh`` and ``candidates.py`` (drawing the lines), ``seed.txt`` (the key of the
+random stream), ``draw.out`` (the drawn lines), ``mutants.tsv`` (the table), ``run.sh`` (one
+row, a baseline, the summary), ``objcache.py`` (object reuse, below), ``mutants.mk`` (the make
+rules, included by the top Makefile).
+
+Drawing the lines. ``candidates.py`` lists every statement line of ``rtl/*/*.sv`` that a fault
+can be written on: lines of packages, comments, declarations, module and function headers, port
+lists, instance connections, preprocessor-conditional code (the assertion blocks, the macro
+mapping of the RAM wrappers), parameter checks, functions that only compute parameters, reset
+conditions, sinks of unused signals and lines that are only structure (``begin``, ``end``,
+``always_ff @(...)``) are left out, and so is a line whose text is not unique in its file. Each
+line gets the unit (its folder) and a kind: control when its statement decides what happens (an
+FSM next state, a valid, ready, request, grant, enable, stall, kill or flush, a pointer or an
+occupancy count; a condition that tests such a signal), else data; the rules are a fixed list of
+name words in the script's header, applied to the whole statement. ``draw.sh`` shuffles the list
+with ``shuf --random-source`` fed by AES-256-CTR over zeros keyed by ``seed.txt`` (so the order is
+fixed by the committed files) and takes the lines in that order, skipping a line whose kind has
+15 lines or whose unit has 4, until it has 15 control and 15 data lines. It was run once, on the
+RTL of commit e2371d4 (5,428 candidate lines); ``draw.out`` is its output. Its output is not
+regenerated to change a row: a later RTL change that removes a drawn line makes the row stale
+(below) and the fault is re-applied to the line's new text by hand. The fault of each drawn line
+(inverted or dropped condition, wrong operand or case label, off-by-one compare or count, stuck
+value, dropped term) was then written by hand into the table.
+
+Running a row (``dv/mutants/run.sh row ID``): the repository's ``rtl``, ``dv``, ``sw``, ``syn``,
+``lint`` and ``Makefile`` are copied to ``build/mutants/ID/src``; the old text must occur
+exactly once in the file (else the row is an error: the table is stale); it is replaced by the new
+text; the row's test runs on the copy in the row's configuration (sensor-hub for every row: it
+has every drawn line). A top-level test runs through the suite's own rules (``dv/dv.mk``, the
+test's plusargs and cycle limit from ``dv/tests/tests.list``); a unit test (``unit:NAME``) runs
+``dv/unit/NAME/run.sh`` as it is (it builds and runs both configurations; the row counts only a
+failing sensor-hub run). A row is killed when the test fails by one of the bench's checks: the
+test's verdict line (scoreboard mismatch, program check, result limit, watchdog, AXI or interrupt
+checker) or an assertion of the design. A build error, a crash, a wall-clock time-out (3,000 s)
+and a stale row are errors, never kills. A row that passes is a survivor unless the table gives
+a waiver reason. Every test the table uses also runs once on the unmutated copy
+(``build/mutants/base``) and must pass, else its rows cannot decide. ``run.sh summary`` prints one
+line per row and baseline and ``N killed, N survived, N waived, N error``, and fails unless every
+row is killed or waived (at most two waivers), with no error and every baseline passing.
+
+The top-level bench of a row is the suite's bench without ``--coverage-user`` and with its C++
+compiled at ``-O0`` and one build job (no check depends on coverage or on the C++ optimisation;
+the compile is about 2.4 times cheaper than at the suite's ``-Os``, the simulation 2 to 5 times
+slower, which is seconds for these tests). Verilation and compilation are split: after
+Verilator has generated the row's C++, ``objcache.py`` copies from the unmutated bench every
+object whose source and headers (from the compiler's dependency files) have the same content in
+the row, as a compiler cache would (the reference model, the Verilator runtime and the
+precompiled headers: 19 to 23 objects); the design's own C++, which the fault changes, is always
+compiled. The unit benches run with two compile jobs each (``nproc`` follows
+``OMP_NUM_THREADS``).
+
+Rows and results (sensor-hub; ``line`` is the line in the RTL of the draw):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 8 40 14 20
+
+   * - id
+     - line
+     - kind
+     - fault (old text, new text)
+     - test
+     - caught by
+   * - m01
+     - ``tcm/od_axi_slave_wr.sv:295``
+     - data
+     - | ``b_d[e] = b_new;``
+       | ``b_d[e] = b_q[e];``
+     - ``axi_slave_traffic``
+     - AXI monitor: B for an ID with no write outstanding
+   * - m02
+     - ``debug/od_dbg_run.sv:81``
+     - control
+     - | ``assign boot_halt  = boot_q && halt_on_reset_i;``
+       | ``assign boot_halt  = boot_q && !halt_on_reset_i;``
+     - ``unit:debug``
+     - debug bench, ``regs`` test
+   * - m03
+     - ``decode/od_decode_ext.sv:235``
+     - data
+     - | ``C3_BRF: begin``
+       | ``C3_CMP: begin``
+     - ``dsp_cmp_pred``
+     - scoreboard mismatch
+   * - m04
+     - ``trap/od_trap.sv:415``
+     - control
+     - | ``complete_q <= mret_pop | mret_chain;``
+       | ``complete_q <= mret_pop;``
+     - ``irq_chain_late``
+     - program check (code 11)
+   * - m05
+     - ``tcm/od_axi_slave_rd.sv:282``
+     - control
+     - | ``axi_rsp_o.ar_ready = ar_room & ar_fifo_ready;``
+       | ``axi_rsp_o.ar_ready = ar_fifo_ready;``
+     - ``axi_slave_traffic``
+     - AXI monitor: more read bursts accepted than outstanding allowed
+   * - m06
+     - ``core/od_core_fp.sv:103``
+     - data
+     - | ``fwd_b[s] = fp_fwd_mux(e1_q[s].sel_b, e1_q[s].b, w_ld_data_i, ff_data);``
+       | ``fwd_b[s] = fp_fwd_mux(e1_q[s].sel_a, e1_q[s].b, w_ld_data_i, ff_data);``
+     - ``f_hazards``
+     - scoreboard mismatch
+   * - m07
+     - ``trap/od_pmp.sv:227``
+     - data
+     - | ``lt_hi    = line < addr_q[i][PMP_ADDR_W-1:1];``
+       | ``lt_hi    = line <= addr_q[i][PMP_ADDR_W-1:1];``
+     - ``pmp_fetch``
+     - scoreboard mismatch
+   * - m08
+     - ``debug/od_dbg_access.sv:261``
+     - control
+     - | ``acc_state = P_LB;``
+       | ``acc_state = P_FIN;``
+     - ``unit:debug``
+     - debug bench, ``regs`` test
+   * - m09
+     - ``debug/od_dbg_access.sv:461``
+     - data
+     - | ``fin_rdata = '0;``
+       | ``fin_rdata = '1;``
+     - ``unit:debug``
+     - debug bench, ``regs`` test
+   * - m10
+     - ``debug/od_dbg_access.sv:270``
+     - data
+     - | ``opq        <= op_i;``
+       | ``opq        <= opq;``
+     - ``unit:debug``
+     - debug bench, ``regs`` test
+   * - m11
+     - ``lsu/od_lsu.sv:802``
+     - data
+     - | ``w_d.st         = e2_st & ~pmp_deny_x;  // a denied store never enters the buffer``
+       | ``w_d.st         = e2_st;  // a denied store never enters the buffer``
+     - ``pmp_data``
+     - assertion ``a_pmp_fault_e2`` (od_lsu)
+   * - m12
+     - ``trap/od_csr.sv:554``
+     - control
+     - | ``assign meie_o         = irq_en_q[2];``
+       | ``assign meie_o         = irq_en_q[1];``
+     - ``irq_mask``
+     - program check (code 11)
+   * - m13
+     - ``fpu/od_fpu_round.sv:154``
+     - data
+     - | ``RM_RTZ:  ovf_inf = 1'b0;``
+       | ``RM_RTZ:  ovf_inf = 1'b1;``
+     - ``f_arith_mul``
+     - scoreboard mismatch
+   * - m14
+     - ``fpu/od_fpu_round.sv:168``
+     - data
+     - | ``end else if (ovf) begin``
+       | ``end else if (ovf_pre) begin``
+     - ``f_arith_add``
+     - scoreboard mismatch
+   * - m15
+     - ``lsu/od_agu.sv:359``
+     - data
+     - | ``w_wr_q <= e2_wr_eff;``
+       | ``w_wr_q <= e2_wr_q;``
+     - ``rand_dsp_mem_1``
+     - scoreboard mismatch
+   * - m16
+     - ``decode/od_decode_ext.sv:221``
+     - data
+     - | ``dec_c3         = alu_rec(ALU_PASSB, OPA_ZERO, OPB_IMM, 1'b0, 1'b0, '0);``
+       | ``dec_c3         = '0;``
+     - ``dsp_cmp_pred``
+     - assertion ``p_assert`` (od_decode: no slot)
+   * - m17
+     - ``fpu/od_fpu.sv:138``
+     - data
+     - | ``assign op_ds     = fpu_is_ds(req.op);``
+       | ``assign op_ds     = (req.op == FOP_DIV);``
+     - ``f_arith_mul``
+     - scoreboard mismatch
+   * - m18
+     - ``exec/od_alu.sv:218``
+     - data
+     - | ``LANES_16: neg_join[k] = (k & 1) == 0;``
+       | ``LANES_16: neg_join[k] = (k & 1) == 1;``
+     - ``dsp_simd``
+     - scoreboard mismatch
+   * - m19
+     - ``trap/od_trap.sv:654``
+     - data
+     - | ``od_isa_pkg::CSR_ODTHRESH: csr_rd_rsp_o.rdata = word_t'(thresh_q);``
+       | ``od_isa_pkg::CSR_ODTHRESH: csr_rd_rsp_o.rdata = word_t'(level_q);``
+     - ``mut_trap_csr``
+     - scoreboard mismatch
+   * - m20
+     - ``lsu/od_agu.sv:154``
+     - data
+     - | ``v      = apply_wr(v, e2_wr[0], idx);``
+       | ``v      = v;``
+     - ``ind_agu``
+     - scoreboard mismatch
+   * - m21
+     - ``irq/od_irq_arb_tree.sv:131``
+     - control
+     - | ``assign ga_valid_d[g] = grp_any;``
+       | ``assign ga_valid_d[g] = grp_any & ~grp_idx[0];``
+     - ``irq_preempt``
+     - interrupt-controller checker
+   * - m22
+     - ``fetch/od_btb.sv:93``
+     - control
+     - | ``valid_d = valid_q;``
+       | ``valid_d = '0;``
+     - ``mut_btb_taken``
+     - result limit (figure 300, limit 100)
+   * - m23
+     - ``tcm/od_axi_slave_wr.sv:291``
+     - control
+     - | ``b_d[e].pend[b] = b_q[e].pend[b] - lane_cnt_t'(1);``
+       | ``b_d[e].pend[b] = b_q[e].pend[b] - lane_cnt_t'(2);``
+     - ``axi_slave_traffic``
+     - test: no AXI traffic in a window (B responses stop)
+   * - m24
+     - ``core/od_core_ex.sv:280``
+     - control
+     - | ``assign br_resolve = !stall_e1_i && !flush_i && !irq_kill_i;``
+       | ``assign br_resolve = !stall_e1_i && !flush_i;``
+     - ``mut_irq_mispredict``
+     - program check (code 2: counts differ)
+   * - m25
+     - ``align/od_loop_buffer.sv:373``
+     - control
+     - | ``dbg_valid_q <= dbg_req_i;``
+       | ``dbg_valid_q <= 1'b0;``
+     - ``unit:loop_buffer``
+     - loop-buffer bench, ``directed`` test
+   * - m26
+     - ``core/od_core_wb.sv:284``
+     - control
+     - | ``trap_req_o    = '0;``
+       | ``trap_req_o    = '1;``
+     - ``rv32i_alu``
+     - assertion ``a_trap_flush_pulse`` (od_trap)
+   * - m27
+     - ``align/od_fetch_queue.sv:85``
+     - control
+     - | ``if (wr_en && (tail == PtrW'(unsigned'(e)))) begin``
+       | ``if (wr_en && (head_q == PtrW'(unsigned'(e)))) begin``
+     - ``rv32i_branch``
+     - assertion ``a_mark_onehot`` (od_hwloop)
+   * - m28
+     - ``tcm/od_tcm_arb.sv:386``
+     - control
+     - | ``if (!dbg_req || dbg_sel) begin``
+       | ``if (dbg_req || dbg_sel) begin``
+     - ``unit:tcm``
+     - TCM bench, ``mixed`` test (ydtcm_sensor)
+   * - m29
+     - ``hwloop/od_hwloop.sv:354``
+     - control
+     - | ``assign disarm_d = rb_valid_i ? rb_vector_i : disarm_q;``
+       | ``assign disarm_d = rb_valid_i ? 1'b0 : disarm_q;``
+     - ``irq_corner_loop``
+     - waived
+   * - m30
+     - ``lsu/od_agu.sv:353``
+     - control
+     - | ``e2_cancel_q <= e1_pred_off_i | e1_fault_i;``
+       | ``e2_cancel_q <= e1_pred_off_i;``
+     - ``dsp_dual_load``
+     - waived
+
+The first test named for m12 (``irq_basic``, which enables all three ``mie`` bits), m13 and m14
+(``f_round``, which has no overflow case) passed with the fault; the directed checks of
+``irq_mask`` (``mie.MEIE`` alone), ``f_arith_mul`` (an overflow in RTZ gives the largest finite
+number) and ``f_arith_add`` (a sum that overflows only by rounding) catch them, and the table
+names those. Three rows needed a new test, written from the specification
+(``dv/tests/cases/mut_*.S``, the last block of ``dv/tests/tests.list``):
+
+* m19 (a read of ``odthresh`` returns ``odlevel``): no test read ``odthresh`` back.
+  ``mut_trap_csr`` writes different values to ``odlevel`` and ``odthresh`` and reads both back
+  (doc/trap.rst, CSRs); it passes in both configurations.
+* m22 (BTB entries never valid): a predictor fault changes timing only. ``perf_taken_branch``
+  measures the cost of a taken branch in npu-control only, and its 16 branches do not fit the
+  8-entry BTB of sensor-hub. ``mut_btb_taken`` makes the same measurement with four branches on
+  four different BTB indices, limit one bubble (doc/fetch.rst): figure 0 with the design, 300
+  with the fault (every taken branch mispredicted, three cycles each).
+* m24 (the interrupt take no longer suppresses the resolution of the branch in E1): the vector
+  redirect still wins, so only the predictor and the mispredict event count see the fault.
+  ``mut_irq_mispredict`` (static prediction) counts the mispredicted-branch events of 40 passes
+  whose interrupt entries land in a block of always-mispredicted forward branches, and of the same
+  passes with the entries landing in straight-line code; a branch killed by the take resolves
+  once, when it is replayed, so the two counts must be equal. Sensor-hub: 359 and 359 with the
+  design, 365 and 359 with the fault. In npu-control the design's two counts differ (359 and
+  322); the difference was not analysed, and the test runs in sensor-hub only.
+
+m29 and m30 are waived with the reasons of the table; neither was proved equivalent (the
+masking argued in each reason spans several modules of the core; no eqy or mcy proof was
+attempted), so no row is marked equivalent.
+
+What was run. ``make -j8 mutants`` from an empty ``build/mutants``, with the table and tests
+above, on the RTL of commit e2371d4: 28 killed, 0 survived, 2 waived, 0 error; all 23 baseline
+runs passed (20 top-level tests and the debug, loop-buffer and TCM benches on the unmutated
+copy); exit status 0. Wall time 17 min 24 s on the shared 8-core build machine with other jobs
+running (load average 11 to 18 during the run); 66.7 CPU-minutes in all (user and system),
+about 1.5 per top-level row (verilation, compilation of the design, the test) and 3 per
+unit-bench row (each builds both configurations). The 12-minute budget of the stage was not
+met in that run; an idle machine was not available, so the time there was not measured (the
+CPU time alone is 8.3 minutes on 8 cores, and the unmutated bench, built first with one job,
+adds about 3 minutes before the top-level rows start). Earlier runs, while the table was
+being completed, found the survivors described above; no row's line or fault was changed
+after its run, only its test (m12, m13, m14, m19, m22, m24) or its waiver (m29, m30). Not run:
+any row in npu-control; eqy or mcy (no row is marked equivalent); the 30 faults on the RTL as
+changed after commit e2371d4 (a drawn line that changes makes its row stale: the run reports it
+as an error).

@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Draws the lines of the mutant check, once and reproducibly. candidates.py lists every
+# candidate statement line of rtl/*/*.sv with its unit and kind (control or data); shuf orders
+# them with a fixed random stream (AES-256-CTR over zeros, keyed by the committed seed.txt), and
+# the lines are taken in that order, skipping a line whose kind already has 15 or whose unit
+# already has 4, until 15 control and 15 data lines are taken.
+# Output, one line per drawn line: ID<TAB>FILE:LINE<TAB>UNIT<TAB>KIND<TAB>TEXT (the rows of
+# mutants.tsv are written from it by hand: the fault of each line is chosen by a person).
+# Usage: dv/mutants/draw.sh [rtl folder]   (run from anywhere; the default is the repository's)
+set -euo pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+rtl=${1:-rtl}
+per_kind=15
+per_unit=4
+stream() {
+  openssl enc -aes-256-ctr -pass file:"$here/seed.txt" -nosalt -pbkdf2 -iter 1 \
+    < /dev/zero 2> /dev/null
+}
+cd "$root"
+cands=$(mktemp)
+trap 'rm -f "$cands"' EXIT
+python3 "$here/candidates.py" "$rtl" > "$cands"
+echo "# $(wc -l < "$cands") candidate lines, rtl at $(git rev-parse --short HEAD 2> /dev/null ||
+  echo unknown)" >&2
+shuf --random-source=<(stream) "$cands" |
+  awk -F'\t' -v pk="$per_kind" -v pu="$per_unit" '
+    { unit = $2; kind = $3 }
+    kc[kind] >= pk || uc[unit] >= pu { next }
+    { kc[kind]++; uc[unit]++; n++; printf "m%02d\t%s\n", n, $0 }
+    kc["control"] >= pk && kc["data"] >= pk { exit }'
