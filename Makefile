@@ -5,10 +5,12 @@
 #               its macro-build subset (dv-macro-test)
 #   make elab   Yosys (read_slang) elaboration of both configurations: no latch except the clock
 #               gate cell, no combinational loop, no undriven or multiply driven net
-#   make ci     lint, test and elab (the command CI runs)
+#   make ci     lint, test, elab, coverage, formal and mutants (the command CI runs)
 #   make coverage  line and branch coverage of the RTL and the covergroup bins over the top-level
 #               suite of both configurations (runs the suite), limit 90 %
 #   make formal the SymbiYosys proofs of dv/formal
+#   make mutants  the mutant check: one-line faults of dv/mutants/mutants.tsv, each on a copy of
+#               the design against its test (use make -jN; dv/mutants/mutants.mk)
 #   make synth  synthesis and slow-corner timing of a configuration (syn/syn.mk, not in CI)
 SHELL     := /bin/bash
 ROOT      := $(CURDIR)
@@ -28,7 +30,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # ------------------------------------------------------------------------------------------------
 # lint
@@ -120,6 +122,8 @@ coverage: $(DV_RESULTS_npu) $(DV_RESULTS_sensor)
 # Every proof of dv/formal (SymbiYosys); fails on any FAIL, ERROR, UNKNOWN, time-out or missing tool
 formal:
 	OD_FORMAL_BUILD=$(BUILD)/formal bash dv/formal/run.sh
+# Mutant check (make mutants): dv/mutants/mutants.mk, doc/verification.rst (Mutants)
+include dv/mutants/mutants.mk
 
 # Synthesis and layout (make synth, make synth-unit, make pnr): not part of CI; doc/timing.rst
 include syn/syn.mk
