@@ -245,9 +245,9 @@ Throughput and latency
 * A bank the core takes every cycle serves the slave in forced slots only: one word per eleven
   cycles with the reset limit of 10, and the core loses one cycle in eleven (9.1 %). A word with
   partial strobes is a read-modify-write in the bank and needs a second bank cycle for its merged
-  write, which such a bank gives only in the next forced slot: a stream of partial-strobe writes
-  into it moves one word per 22 cycles, each word waiting up to ``2 (L + 1)`` (TCM page,
-  Starvation counters and forced slot).
+  write (the bank's write-back buffer, TCM page): each word is still granted within ``L + 1``,
+  and such a stream costs the core two cycles in eleven, four when a debug partial write contends
+  at the same bank (TCM page, Starvation counters and forced slot; ``axi_starve``).
 * Latency with free banks: AW (its W data waiting) to the first bank write request 3 cycles;
   the grant of a burst's last word to B 1 cycle; AR to the first bank read request 3 cycles,
   to the first R beat 5 cycles.

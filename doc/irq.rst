@@ -276,8 +276,9 @@ is cycles 2 to 7. The worst case of the requirement:
 * the handler's first instruction is 32-bit and starts in the last halfword of a line: one
   cycle (handlers aligned to 8 bytes avoid it).
 
-That is at most 11 cycles, one below the bound. A forced AXI-slave slot can take one more ITCM
-cycle; AXI traffic is an allowed source of variation, and an access to AXI space waiting in E2 is
+That is at most 11 cycles, one below the bound. Forced slots of the AXI slave or the debug
+requester at the ITCM can take further ITCM cycles: one for full writes and reads, up to four in
+a row for contending partial writes (TCM page); AXI traffic is an allowed source of variation, and an access to AXI space waiting in E2 is
 outside the bound, as the architecture states. The trap and fetch pages must state the same
 cycles for their part.
 

@@ -11,19 +11,16 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-debug unit (APB)                       built as a unit (``rtl/debug``, ``dv/unit/debug``,
-                                       testbench by its designer), not at the top level: APB
-                                       answers every access with PSLVERR, ``halted_o`` is 0, the
-                                       loop buffer's debug read port is tied off; no APB agent
-                                       at the top; single step across a loop end (a corner case
-                                       of the requirements) is therefore not tested
 interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 request phases over
                                        two FDIVs and two FSQRTs (each take cancels one, which is
                                        replayed); it does not sweep every cycle of an iteration
-coverage, formal, mutants in CI        not in CI: they join once every unit runs at the top
-                                       level (the debug unit does not yet); the FIFO and arbiter
-                                       proofs exist in ``dv/formal/common``
 layout                                 no ``make pnr`` of the design has been run
+loop setup without refetch             LPSETUP still serializes and refetches its successor
+                                       (see the FIR line below); the architecture's early,
+                                       speculative loop-register write is not built
+halfword-aligned packed loads          a packed 2x16 load must be word aligned; a load spanning
+                                       both DTCM banks in one cycle and ``loop_fir_circ`` are not
+                                       built
 =====================================  ========================================================
 
 Failing tests
@@ -35,13 +32,6 @@ failures and do not fail CI.
 ==================  =======  ==================================================================
 test                config   reason
 ==================  =======  ==================================================================
-axi_starve          both     result 4 (AXI-slave partial writes into a bank that the core reads
-                             in every cycle): granted after 22 cycles, the architecture's
-                             guarantee is 11 (limit + 1). A read-modify-write needs two bank
-                             cycles and such a bank has one free cycle in limit + 1; meeting the
-                             guarantee would cost the core a second cycle in limit + 1
-                             (doc/tcm.rst, Starvation counter). The pass limit stays the
-                             architecture's figure.
 ctrl_ipc            npu      table-driven control code (command sequencer with jump-table
                              dispatch and a table-driven state machine, gcc -O2): IPC 1.05,
                              target 1.1. 701 mispredicts in 21,003 cycles (jump-table JALRs

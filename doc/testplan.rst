@@ -932,7 +932,7 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - N S
      - ``cg_dbg_mem.x_size_dir``
    * - debug reads of a bank the core reads in every cycle while the AXI slave streams into the
-       same DTCM: within ``7 + ceil((20 + 4 (L + 1)) Tc / Td)`` debug cycles (23 at 10 ns, 29 at
+       same DTCM: within ``7 + ceil((20 + (L + 1)) Tc / Td)`` debug cycles (15 at 10 ns, 18 at
        7.31 ns)
      - dbg_mem_starve, dbg_mem_starve_r731
      - N S

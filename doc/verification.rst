@@ -725,7 +725,7 @@ debug period ``Td`` the bound follows the page's description of the round trip: 
 on the APB side plus one for the response synchronizer, the rest counted in core cycles (8, 16
 and 20 for the three kinds, which gives the page's bounds at 10 ns): ``7 + ceil(C Tc / Td)``
 with ``Tc`` = 2.5 ns. ``dbg_mem_starve`` adds the starvation guarantee of doc/tcm.rst for a
-requester that waits at a bank with the slave: ``4 (L + 1)`` core cycles with ``L`` = 10.
+requester that waits at a bank with the slave: ``L + 1`` core cycles with ``L`` = 10.
 
 Debug coverage (``od_dbg_coverage``): ``cg_dbg_cmd`` (HALT, RESUME, STEP, CLR_RESET, two run
 commands in one write, crossed with the core running, halted or in reset), ``cg_dbg_err`` (the

@@ -3,10 +3,10 @@
 // 64-bit bursts (reads and writes, full strobes) into the reserved region of the same DTCM.
 // Bound (the specification's figures, not a measurement): doc/tcm.rst gives debug, like the
 // slave, a wait counter and the forced slot; with the slave also waiting at the bank, a debug
-// request is granted within 4 (L + 1) core cycles (L = 10 at reset: 44). doc/debug.rst gives the
+// request is granted within L + 1 core cycles (L = 10 at reset: 11). doc/debug.rst gives the
 // round trip of a memory read granted at once: 6 debug cycles on the APB side plus one for its
 // synchronizer, and at most 20 core cycles (its 12-cycle bound at 10 ns). So every MEM_DATA read
-// must complete within 7 + ceil((20 + 4 (L + 1)) * Tc / Td) debug cycles: 23 at 10 ns. Each read
+// must complete within 7 + ceil((20 + (L + 1)) * Tc / Td) debug cycles: 15 at 10 ns. Each read
 // returns the program's value (the sequence computes the same congruential sequence). The
 // hammer must still run after the last read (else the test is void and fails), and the core
 // must have requested bank 0 in at least 75 % of the cycles of the measurement (a check of the
@@ -37,7 +37,7 @@ class od_test_dbg_mem_starve extends od_test_dbg_seq;
     int unsigned core_cyc;
     dbg_period_ps = 10000;
     void'($value$plusargs("dbg_period_ps=%d", dbg_period_ps));
-    core_cyc = 20 + 4 * (Limit + 1);
+    core_cyc = 20 + (Limit + 1);
     bound = 7 + int'((longint'(core_cyc) * longint'(TcorePs) + dbg_period_ps - 1) /
                      dbg_period_ps);
     x = 32'h0bad_cafe;
