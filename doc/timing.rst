@@ -34,12 +34,16 @@ a shared machine; each uses ``SYN_NUM_CORES`` (2) threads.
     ``syn/od_dsp.sdc``. Writes ``build/syn/<cfg>/timing.rpt`` (worst setup slack, worst path of
     each kind, the 20 worst paths by end point and by distinct start and end signal, full reports
     with per-stage delays, cell count and area), ``distinct.rpt``, ``check_setup.rpt`` (registers
-    without a clock, unconstrained end points and ports, combinational loops), ``cell_usage.rpt``,
-    ``synth_stat.txt`` (Yosys) and ``summary.txt``. About 10 minutes for npu-control, 8 for
-    sensor-hub, on two threads. A combinational loop is reported as invalidating the figures.
-    ``SYN_STRICT=1`` makes a negative slack or a loop fail the target. ``SYN_HIER=1`` keeps the
-    unit hierarchy (to locate a path) and ``SYN_ABC_PS`` sets ABC's delay target; both write to
-    folders of their own.
+    without a clock, unconstrained end points and ports, combinational loops), ``crossings.rpt``
+    (every timed path between the two clocks, split into those under the crossing max delay and
+    the others, and the exceptions in force with the objects they name), ``cell_usage.rpt``,
+    ``synth_stat.txt`` (Yosys) and ``summary.txt``. On 2026-12-19, with the machine shared, a run
+    took 53 to 62 minutes (npu-control on two threads, sensor-hub on one), most of it in ABC.
+    A combinational loop is reported as invalidating the figures, and a timed path between the
+    clocks that no crossing constraint names is reported as an error of the constraints or the
+    design. ``SYN_STRICT=1`` makes a negative slack, a loop or such a crossing fail the target.
+    ``SYN_HIER=1`` keeps the unit hierarchy (to locate a path) and ``SYN_ABC_PS`` sets ABC's
+    delay target; both write to folders of their own.
 
 ``make synth-unit UNIT=<module> [CFG=npu|sensor]``
     Synthesizes one module as the top (the configuration struct is applied when the module has
@@ -79,8 +83,9 @@ Flow settings
   latch-and-AND model (doc/common.rst, "Clock gate"). Its enable (ENA) and scan-enable (SE) pins
   are timed as clock-gating setup and hold checks against the rising clock edge; nothing in
   ``syn/od_dsp.sdc`` or ``syn/od_unit.sdc`` disables them (no ``set_disable_clock_gating_check``,
-  ``set_clock_gating_check``, ``set_case_analysis``, ``set_false_path`` or
-  ``set_disable_timing``). The report (``syn/report.tcl``) counts these end points in the
+  ``set_clock_gating_check``, ``set_case_analysis`` or ``set_disable_timing``, and the false
+  paths and max delays of ``syn/od_dsp.sdc`` name only the crossing flops and the debug reset
+  port, see "Constraint file"). The report (``syn/report.tcl``) counts these end points in the
   worst slack and the path tables, not under "to flops" or "to latches".
 * ``syn/od_dsp_flow.sdc`` is the flow's entry constraint file: it supplies
   ``remove_from_collection``, which OpenSTA lacks, and reads ``syn/od_dsp.sdc``.
@@ -100,61 +105,96 @@ What a synthesis figure includes and leaves out:
 Results
 -------
 
-Measured on 2026-12-18 and 2026-12-19 on the RTL of those days, while units were still landing;
-each table gives the date of its figures. The whole configuration was measured with
-``make synth``; each unit with ``make synth-unit UNIT=<module> CFG=<cfg>``. Slacks are worst
-setup slacks at WC, after synthesis.
+The whole-design figures below were measured on 2026-12-19 with ``make synth`` (npu-control)
+and ``make synth CFG=sensor``; the unit figures were measured on 2026-12-18 and 2026-12-19 with
+``make synth-unit UNIT=<module> CFG=<cfg>`` on the RTL of those days, while units were still
+landing, and each table gives the date of its figures. Slacks are worst setup slacks at WC, after
+synthesis. No layout (``make pnr``) has run on the whole design.
 
 Whole design
 ~~~~~~~~~~~~
 
-Measured on 2026-12-19 with ``make synth CFG=npu`` and ``make synth CFG=sensor``, with the units
-the top level instantiated that day (the BIU included; the FPU, the interrupt controller, PMP and
-the debug unit not yet). The worst slack of every end point is given first, then that of the flop
-and macro data pins, as the clock-gate latches borrow time (see below).
+Two trees were synthesized in both configurations on 2026-12-19:
+
+* the merged pipeline, commit ``e2371d4`` (2026-12-19 05:08 UTC): FPU, interrupt controller, PMP,
+  BIU and AXI slave at the top level, without the debug unit (the APB port answered PSLVERR),
+  timed with the constraint file of that commit (the two clocks as asynchronous groups);
+* the merged tree with the debug unit: the same RTL with ``od_dbg`` in ``od_dsp_top`` and the
+  third reset synchronizer (the integration steps of the debug unit's page), the RTL of
+  2026-12-19 05:59 UTC, before it was committed, timed with the crossing constraints of
+  "Constraint file" below.
+
+``od_clk_gate`` is the platform cell ``ICGx1_ASAP7_75t_R`` in every run: there is no latch end
+point, and a clock-gate enable is a clock-gating setup check to the rising edge, counted with
+the flop and macro data pins. The clock-gate figures come from the same databases (OpenSTA,
+worst setup path to the ``ENA`` pins).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 14 14 46
+   :widths: 14 14 13 13 46
 
-   * - configuration
-     - slack
+   * - configuration, tree
+     - slack (core clock)
      - cells
      - area (um2)
      - critical paths
-   * - npu-control
-     - 0 ps at a latch (207 ps borrowed), met; data pins +324 ps; outputs +1249 ps; inputs
-       +286 ps
-     - 182,417 cells, 24 macros
-     - 22,856 cells, 81,288 macros
-     - (1) W valid (the commit decision) into the enable latch of the MAC accumulator clock gate
-       (``u_core.u_mac.u_cg_acc``), arriving 1,407 ps after the edge, 207 ps after the latch
-       opens. (2) The F2 line register through the loop-buffer tag compare into the enable
-       latch of the loop-buffer data clock gate, +285 ps. (3) The address-register index of the
-       E1 LSU request (``u_core.u_ex.lsu_req_o``, field ``ar``) through the address-register view
-       of ``od_agu``, the pre-modify and modulo update and the bank and row select into the X
-       DTCM macro address, +324 ps. (4) The 64-bit counters of ``od_csr``, +386 ps; the MAC W
-       accumulator index into the accumulator write data, +396 ps.
-   * - sensor-hub
-     - 0 ps at a latch (39 ps borrowed), met; data pins +280 ps; outputs +1228 ps; inputs
-       +260 ps
-     - 139,303 cells, 24 macros
-     - 17,258 cells, 8,587 macros
-     - (1) The same MAC accumulator clock-gate enable, 39 ps after the latch opens; the MAC E2
-       clock-gate enable follows at +252 ps. (2) The address-register index into the Y DTCM
-       macro write data, +280 ps, and into the macro addresses from +294 ps.
+   * - npu-control, merged (``e2371d4``)
+     - +233.6 ps, met; TNS 0; inputs +422.0 ps; outputs +1,228.4 ps; clock-gate enables from
+       +685.9 ps
+     - 269,733 cells, 24 macros
+     - 34,337 cells, 81,288 macros
+     - (1) The address-register index of the E1 LSU request (``u_core.u_ex.lsu_req_o[133]``,
+       field ``ar``) through ``od_agu`` (address-register view, pre-modify and modulo update) and
+       the bank and row select into the Y DTCM macro address and write data, 42 cell levels, of
+       which 13 are the buffer chain fanning the index bit out (745 ps); +247.4 ps into the
+       macro write enables, +277.4 ps into ``od_agu``'s E2 address-register write data,
+       +314.4 ps into the X DTCM macros. (2) The 64-bit counters of ``od_csr``
+       (``u_core.u_csr.ctr_q``), +293.9 ps. (3) The W record (``u_core.u_wb.w_rec_o``) into the
+       speculative return stack of ``od_ras``, +309.6 ps. (4) The 64-bit ``mtime`` of
+       ``od_mtimer``, +357.5 ps. The worst clock-gate enable is W valid into the MAC accumulator
+       gate (``u_core.u_mac.u_cg_acc``), +685.9 ps.
+   * - sensor-hub, merged (``e2371d4``)
+     - +217.4 ps, met; TNS 0; inputs +224.7 ps; outputs +1,252.1 ps; clock-gate enables not
+       read from this database
+     - 195,491 cells, 24 macros
+     - 24,671 cells, 8,587 macros
+     - (1) The same address-register index path into the Y DTCM macro write data, +217.4 ps,
+       and into the X DTCM macro addresses, +251.4 ps. (2) ``boot_addr_i`` (port, 750 ps input
+       delay) through the F1 address select into ``f1_pc_q``, +224.7 ps. (3) The MAC W
+       accumulator index (``u_core.u_mac.w_idx_q``) into the register-file write data of
+       ``od_core_wb``, +293.7 ps. (4) ``mtime``, +309.6 ps; the ``od_csr`` counters, +317.5 ps.
+   * - npu-control, with the debug unit
+     - +256.7 ps, met; TNS 0; register to register +335.6 ps; outputs +1,105.6 ps; clock-gate
+       enables from +886.3 ps
+     - 282,664 cells, 24 macros
+     - 35,851 cells, 81,288 macros
+     - (1) ``boot_addr_i`` (port, 750 ps input delay) through the F1 address select, the region
+       decode, the ITCM request and grant (``f1_fire``) and the line increment into ``f1_pc_q``,
+       34 cell levels, +256.7 ps; the same port into the F2 registers, the BIU read counter and
+       AR FIFO from +347.9 ps. (2) The address-register index path into the Y and X DTCM
+       macros, +335.6 ps. Into the core-side debug registers: the LSU request through the TCM
+       grant into ``u_dbg.u_core.u_access.op_rdata_o``, +482.1 ps.
+   * - sensor-hub, with the debug unit
+     - +201.1 ps, met; TNS 0; register to register +250.2 ps; outputs +1,162.2 ps; clock-gate
+       enables from +1,067.3 ps
+     - 206,472 cells, 24 macros
+     - 25,914 cells, 8,587 macros
+     - (1) ``boot_addr_i`` into ``f1_pc_q`` as in npu-control, 35 levels, +201.1 ps. (2) The
+       address-register index path into the Y DTCM macro write data, +250.2 ps, and addresses,
+       +261.4 ps. Into the core-side debug registers: the LSU request through the TCM grant into
+       ``u_dbg.u_core.u_access.op_rdata_o``, +337.3 ps.
 
-The top level did not yet instantiate the debug unit: its debug clock domain held only the reset
-synchronizer and the idle APB response, and no ``dbg_clk_i`` path is among the worst paths. The
-debug unit alone (``od_dbg``, below) meets both of its clocks.
-
-Latch end points (figures above, measured while synthesis mapped the latch-and-AND model of
-``od_clk_gate``; the clock gate is now the platform cell, see "Clock-gate cell" below): the clock
-gates hold their enable in a latch that is open while the clock is low. A path into the latch may
-arrive after the latch opens and borrow time up to the rising edge; the timer then reports 0 ps
-slack at the latch and passes the borrowed time on to the gating cell, whose clock-gating check it
-also times. Such a path meets timing, but it spends the margin the gate would otherwise keep, and
-the enable logic is the first to restructure.
+The debug clock, in both configurations with the debug unit (OpenSTA on the same databases,
+worst setup path of the ``dbg_clk`` path group): +6,144.4 ps (npu-control) and +6,139.7 ps
+(sensor-hub) of 10,000 ps, from the APB request port (3,000 ps input delay) into the read-data
+register ``u_dbg.u_apb.prdata_q``; the APB response outputs +6,824.6 ps and +6,826.0 ps. The
+crossing words meet their max delays with a wide margin: request word into the core clock
++1,824.0 ps and +1,879.1 ps of 2,500 ps (into ``u_dbg.u_core.u_exec``), response word into the
+debug clock +8,725.8 ps and +8,712.9 ps of 10,000 ps. The debug unit adds 12,931 cells in
+npu-control and 10,981 in sensor-hub; its logic is not among the 20 worst distinct paths
+except the debug access result register above, whose input is the TCM grant, late by design
+(the debug unit's page, Timing). Hold with ideal clocks (not a sign-off figure): +16.9 ps
+(npu-control) and +17.2 ps (sensor-hub), from synchronizer flops to the next flop.
 
 Reading these figures: ABC maps towards its delay target (the period) and gives up speed for area
 on every path that its own estimate puts inside the target, so in a design of this size the
@@ -162,54 +202,16 @@ slacks gather just above zero and a small margin does not by itself mean deep lo
 chains, on the other hand, are real fan-out: a select that drives a thousand inputs stays slow
 after placement too, where it becomes a tree of a few levels plus the wire it spans.
 ``SYN_HIER=1`` keeps the unit boundaries and shows where a path runs; ``SYN_ABC_PS`` tightens
-the mapping target to show the margin paths really have.
+the mapping target to show the margin paths really have. Neither was run on these trees.
 
-With the FPU in the pipeline
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Measured on 2026-12-19 with ``make synth CFG=sensor`` (written to a build folder of its own with
-``SYN_BUILD``), on the top level with the F extension connected (``od_core_fp``, ``od_fpu``, the
-FPR file and FP scoreboard in ``od_core_id``, the registered retire bundle); npu-control was not
-run with the FPU.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 14 14 46
-
-   * - RTL
-     - slack
-     - cells
-     - area (um2)
-     - critical paths
-   * - first connection (FPU operation decoded in E1 from the instruction bits, clock-gate
-       enables equal to the load enables)
-     - 0 ps at a latch (782 ps borrowed), met; data pins +258 ps; outputs +1260 ps; inputs
-       +280 ps
-     - 167,923 cells, 24 macros
-     - 20,943 cells, 8,587 macros
-     - (1) The slot-0 E1 operands through the JALR adder and the mispredict compare into the
-       slot-1 kill, the divider's cancel and the enable latch of the ``od_fdivsqrt`` datapath
-       clock gate (``u_core.u_fp.u_fpu.u_ds.u_cg_dp``), arriving 1,982 ps after the edge, 782 ps
-       after the latch opens. (2) The MAC accumulator clock-gate enable as before (0 ps at the
-       latch). (3) W valid through the W and E2 stalls into the E2 clock-gate enable of
-       ``od_fpu_cvt``, +116 ps (114 ps borrowed). (4) The address-register index into the Y DTCM
-       macro address, +258 ps (the path of the table above).
-   * - as built (FPU operation decoded in D; FPU clock-gate enables from registers only, the
-       load enables exact)
-     - 0 ps at a latch (11 ps borrowed), met; data pins +259 ps; outputs +1253 ps; inputs
-       +254 ps
-     - 168,680 cells, 24 macros
-     - 20,995 cells, 8,587 macros
-     - (1) The MAC accumulator clock-gate enable (W valid through the commit), 11 ps after the
-       latch opens. (2) The address-register index into the Y and X DTCM macro write data and
-       addresses, from +259 ps. No FPU path and no FP-side core path is among the 20 worst
-       distinct paths (the last at +349 ps); the FPU clock-gate latches no longer appear.
-
-Remedy applied after the first run (``rtl/fpu``): every FPU clock-gate enable is a function of
-registers only, a superset of its load enable (Floating-point unit page, Clock gating); the
-cancel and the stalls reach the load enables only, which are flop data pins with the whole cycle.
-The FPU operation is decoded in D and registered with the instruction, so the E1 request no longer
-decodes the instruction bits.
+Compared with the last whole-design runs of 2026-12-19 before the merge (182,417 cells in
+npu-control and 139,303 in sensor-hub without the FPU, the interrupt controller and PMP, and
+168,680 cells in sensor-hub with the FPU), the cell count grew by the FPU, the interrupt
+controller and PMP; the critical paths of the merged tree are those of the earlier runs (the
+address-register index, the 64-bit counters), with the boot-address input close behind, and no
+path of the FPU, the interrupt controller or PMP is among the
+20 worst distinct paths of either configuration, apart from the ``mtime`` increment of the
+machine timer.
 
 Units
 ~~~~~
@@ -815,69 +817,151 @@ The enable logic is unchanged; ABC remaps the unit on every run, so its delay in
 differs by tens of picoseconds between the two runs. The clock-gate enables are no longer the
 worst paths of the unit. ``make synth-unit UNIT=od_mac CFG=sensor`` with the cell gives the same
 figures (+1,018 ps, 10,400 cells), and ``make synth-unit UNIT=od_clk_gate`` maps the wrapper to
-the one cell (see "Units"). The whole design (``make synth``) has not been run with the cell
-(a sensor-hub run takes about 50 minutes and did not fit): the whole-design figures above are with
-the model, and their latch end points become clock-gating checks at the next run.
+the one cell (see "Units"). The whole-design runs of "Whole design" use the cell; there the
+accumulator gate enable is the worst clock-gate enable (npu-control, +685.9 ps).
 
-Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU,
-the interrupt controller and the debug unit are measured as units only, as the top level
-did not yet instantiate them (PMP: above); the debug unit's own clock domain is timed at 10 ns in its unit
-Both configurations and every unit meet 2.5 ns after synthesis; no target is missing. The FPU is
-in the top level of sensor-hub with the figures of "With the FPU in the pipeline"; npu-control
-has not been synthesized with it. The interrupt controller, PMP and the debug unit are measured as
-units only, as the top level did not yet instantiate them; the debug unit's own clock domain is timed at 10 ns in its unit
-run. ``make pnr`` has not run on the design; it ran on ``od_ras`` (sensor-hub) as a smoke test
-of the flow: routed in 3.5 minutes with no router DRC violation, setup slack +1128 ps at WC and
-+1420 ps at BC, hold slack +2 ps, with the 30 % port budget. No other figure on this page
-includes wires, the clock tree or hold.
+Both configurations of both trees and every unit meet 2.5 ns after synthesis, and the debug
+clock meets 10 ns; no target is missing. ``make pnr`` has not run on the design; it ran on
+``od_ras`` (sensor-hub) as a smoke test of the flow: routed in 3.5 minutes with no router DRC
+violation, setup slack +1128 ps at WC and +1420 ps at BC, hold slack +2 ps, with the 30 % port
+budget. No other figure on this page includes wires, the clock tree or hold.
 
 Paths to fix or watch
 ---------------------
 
-None misses 2.5 ns; these have the smallest margins and each has an RTL remedy that keeps the
-cycle behaviour.
+None misses 2.5 ns; these have the smallest margins after synthesis (figures of "Whole design")
+and each has an RTL remedy that keeps the cycle behaviour. None was applied: a synthesis margin
+of 200 ps is what placement and wires are expected to use, and the first layout decides which of
+them need it.
 
-* Commit into the accumulator clock-gate enable (both configurations, 207 ps and 39 ps of time
-  borrowed, measured with the latch-and-AND model; with the clock-gate cell the enable is a
-  clock-gating check to the rising edge and borrows nothing, but the commit decision still reaches
-  it late in the cycle). ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes
-  ``w_commit = w_adv_i && commit_i && w_valid_q``, so the W commit decision of ``od_core_wb`` (and
-  the W stall) reaches a clock-gate enable. Remedy: enable the accumulator clock from registered
-  state only (a MAC write pending in W, ``w_valid_q && |w_we_q``, or a CSR or restore write) and
-  keep ``w_commit`` in the per-accumulator load enable under the gated clock. The E2 and W clock
-  gates of the MAC (``u_cg_e2``, ``u_cg_w``) take W valid as well, with more margin.
-* Loop-buffer allocation into the data clock-gate enable (npu-control +285 ps; +636 ps in the
-  unit run). ``alloc = miss_f2 && (repl2 != '0)`` in ``rtl/align/od_loop_buffer.sv`` compares
-  ``f2_line_q`` with the tags of its set in F2 and drives ``u_data_cg``. Remedy: register the
-  F1 lookup result (miss and replaceable ways of the set) with ``f2_line_q``, corrected by the
-  allocation of the cycle before, so ``alloc`` is a gate of flop outputs.
-* Address-register index into the DTCM address (sensor-hub +280 ps, npu-control +324 ps). The
-  index ``lsu_req_t.ar`` (and ``ar_y``) arrives from the E1 pipeline register and first selects
-  one of eight address registers for five 32-bit fields and compares against the four forwarding
-  records (``view_of`` in ``rtl/lsu/od_agu.sv``); only then do the pre-modify update and the bank
-  select start. ``ar[0]`` and ``ar_y[0]`` each drive about 1,300 gate inputs. Remedy: read the
-  committed address-register view in D from the decoded index into the D/E1 register (as a
-  register file is read in D) and apply in E1 only the forwarding from the E2 and W records, with
-  the index compares also made in D and registered as match bits; at least, register a one-hot
-  copy of ``ar`` and ``ar_y`` in the D/E1 register of ``rtl/core/od_core_ex.sv`` so the select
-  fans out from eight flops instead of one.
-* 64-bit counters of ``od_csr`` (npu-control +386 ps): the increment ``ctr_q + ctr_inc`` is
-  mapped as one 64-bit carry chain (34 cell levels) ahead of the CSR-write select. Remedy: a
-  registered carry out of the low 32 bits, added into the high half one cycle later, halves the
-  chain; a read of the high half in that cycle adds the pending carry in the read mux of
-  ``rtl/trap/od_csr.sv``.
-* FPU clock-gate enables: in the first run with the FPU at the top level, the mispredict kill
-  reached the divider's datapath clock-gate latch through its cancel (782 ps borrowed) and the
-  stalls reached the E2 clock gates through ``e1_adv`` (114 ps borrowed at ``od_fpu_cvt``). The
-  enables are now registered-state supersets of the load enables (Floating-point unit page,
-  Clock gating); the figures of the second run are in "With the FPU in the pipeline". Clock-gate
-  enables computed from requests and stalls of the same cycle are the pattern to avoid, as in
-  the MAC unit.
+* Address-register index into the DTCM address (merged tree: npu-control +233.6 ps, sensor-hub
+  +217.4 ps, the worst path of both; with the debug unit +335.6 ps and +250.2 ps). The index
+  ``lsu_req_t.ar`` (and ``ar_y``) arrives from the E1 pipeline register and first selects one of
+  eight address registers for five 32-bit fields and compares against the four forwarding
+  records (``view_of`` in ``rtl/lsu/od_agu.sv``); only then do the pre-modify update and the
+  bank select start. One index bit drives a chain of 13 buffers (745 ps) before the first logic
+  gate. Remedy: read the committed address-register view
+  in D from the decoded index into the D/E1 register (as a register file is read in D) and apply
+  in E1 only the forwarding from the E2 and W records, with the index compares also made in D and
+  registered as match bits; at least, register a one-hot copy of ``ar`` and ``ar_y`` in the D/E1
+  register of ``rtl/core/od_core_ex.sv`` so the select fans out from eight flops instead of one.
+* 64-bit counters of ``od_csr`` (npu-control +293.9 ps, sensor-hub +317.5 ps) and ``mtime`` of
+  ``od_mtimer`` (+357.5 ps, +309.6 ps): the increment is mapped as one 64-bit carry chain (35 and
+  36 cell levels) ahead of the write select. Remedy: a registered carry out of the low 32 bits,
+  added into the high half one cycle later, halves the chain; a read of the high half in that
+  cycle adds the pending carry in the read multiplexer (``rtl/trap/od_csr.sv``,
+  ``rtl/irq/od_mtimer.sv``; for ``mtime`` the compare with ``mtimecmp`` sees the same value).
+* ``boot_addr_i`` into the F1 address (with the debug unit npu-control +256.7 ps and sensor-hub
+  +201.1 ps, the worst path of both; merged tree sensor-hub +224.7 ps; 750 ps input delay): the
+  port feeds the F1 address select in the boot cycle, and from there the region decode, the PMP
+  fetch check and the line request. The port is specified as sampled when reset is released;
+  registering it in ``od_fetch`` during reset (the boot address register loaded while ``boot_q``
+  is set) takes the port off the F1 path.
+* Commit into the MAC accumulator clock-gate enable (npu-control +685.9 ps at the cell's ``ENA``,
+  +886.3 ps with the debug unit; sensor-hub with the debug unit +1,067.3 ps).
+  ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes ``w_commit = w_adv_i &&
+  commit_i && w_valid_q``, so the W commit decision of ``od_core_wb`` (and the W stall) reaches a
+  clock-gate enable. Remedy: enable the accumulator clock from registered state only (a MAC write
+  pending in W, ``w_valid_q && |w_we_q``, or a CSR or restore write) and keep ``w_commit`` in the
+  per-accumulator load enable under the gated clock. The E2 and W clock gates of the MAC take W
+  valid as well (+1,284.1 ps and +1,431.3 ps). The loop-buffer data clock gate follows at
+  +1,470.9 ps and the FPU clock gates from +1,978.4 ps; clock-gate enables computed from requests
+  and stalls of the same cycle remain the pattern to avoid.
 
 Constraint file
 ---------------
 
-``syn/od_dsp.sdc`` uses ``remove_from_collection``, which OpenSTA (the timer of the flow) does
-not have; ``syn/od_dsp_flow.sdc`` defines it and reads the file. Written with commands the timer
-has, the two port lists would be ``[all_inputs -no_clocks]`` filtered by name, which makes the
-wrapper unnecessary.
+``syn/od_dsp.sdc`` holds the constraints of ``od_dsp_top``; ``syn/od_dsp_flow.sdc`` is the file
+the flow reads: it supplies ``remove_from_collection``, which OpenSTA (the timer of the flow) does
+not have, and reads ``syn/od_dsp.sdc``. The flow writes the constraints back as the timer holds
+them (``1_synth.sdc``): every object list of an exception below is then written out by name.
+
+Clocks and ports:
+
+* ``clk`` on ``clk_i``, 2,500 ps, and ``dbg_clk`` on ``dbg_clk_i``, 10,000 ps, 50 ps
+  uncertainty each.
+* Every port has an input or output delay of 30 % of its clock's period: the APB request and
+  response and ``dbg_rst_ni`` on ``dbg_clk`` (3,000 ps), every other port on ``clk`` (750 ps).
+
+The two clocks are asynchronous, but they are not declared as asynchronous clock groups: a clock
+group removes every path between the clocks, the crossing words included, so that the max delay
+the common-cells page gives them would not be checked. Each crossing is named instead, and every
+other path between the clocks stays timed at the default relationship of the two periods
+(2,500 ps), where a crossing outside the common cells shows up; ``crossings.rpt`` lists such paths
+and ``make synth`` reports them as an error. The exceptions, each with its reason in the file:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - paths
+     - exception
+     - reason
+   * - into the first flop of every ``od_sync``: the request and acknowledge toggles of
+       ``u_dbg.u_req_cdc`` and ``u_dbg.u_rsp_cdc``, the status bits ``u_dbg.u_status_sync``,
+       the interrupt inputs ``u_irq.u_sync``
+     - false path (to the flops' D pins)
+     - the input is asynchronous to the flop's clock; the next stage gives the flop a cycle to
+       resolve (that stage-to-stage path stays timed); each bit is a toggle or a level held for
+       many cycles, so no skew between bits matters
+   * - into the first flop of ``u_dbg.u_core.u_sync_rdc`` (core clock on both sides)
+     - false path
+     - reset-domain crossing: the sources are kept under the core reset and the destination under
+       the debug reset; an asynchronous core reset changes the sources at any time while the
+       debug side runs
+   * - from the ``src_data_q`` registers (and the request toggle) of ``u_dbg.u_req_cdc`` to the
+       core clock, and of ``u_dbg.u_rsp_cdc`` to the debug clock
+     - max delay of one destination period (2,500 ps, 10,000 ps) without clock latency; hold
+       false path
+     - the word is stable from the source handshake until the acknowledge returns, and the
+       destination uses it two synchronizer edges after the toggle: it must settle within one
+       destination period; a hold check between unrelated clocks has no meaning for a word held
+       that long
+   * - from ``dbg_rst_ni`` to core-clock flops
+     - false path
+     - the debug reset asserts asynchronously and is released in the core clock by
+       ``u_rst_sync_dbg_core``; its paths into the core clock are that synchronizer's
+       asynchronous clear and, in scan test only, its bypass multiplexer, which the tester drives
+       statically
+
+The flat netlist names a flop after the net its output drives, which may be the register's name
+or that of a port it feeds (in the synthesized netlist ``src_data_q`` appears as ``dst_data_o``
+and the first synchronizer stage as ``sync_d``), so the file selects flops by the instance path
+of the crossing cell and by structure: the first stage of an ``od_sync`` is each of its flops
+whose D input is not driven, through buffers and inverters, by another flop of the instance, and
+the source registers of a crossing are the instance's flops clocked by the source clock. Each
+selection stops the constraints with an error when it finds nothing, so a renamed instance cannot
+leave a crossing unconstrained. The file therefore needs the debug unit at the top level.
+``syn/od_unit.sdc`` (``make synth-unit``) still declares the two clocks of a unit as asynchronous
+groups, so the unit figures of ``od_dbg`` above do not include its crossings.
+
+The check that no path between the two clocks is left unconstrained, run by ``make synth`` on
+both configurations of the tree with the debug unit (``syn/report.tcl``, OpenSTA, after
+synthesis): ``check_setup -verbose -no_clock -unconstrained_endpoints -loops -no_input_delay
+-no_output_delay`` lists no item (no register without a clock, no end point without a check, no
+port without a delay, no loop), and every timed path from one clock to the other is under the
+crossing max delay. ``crossings.rpt`` of npu-control (sensor-hub in brackets)::
+
+  clk -> dbg_clk: 68 end points under max delay, 0 other, worst slack 8725.8 ps (8712.9)
+    max delay from u_dbg.u_rsp_cdc.dst_data_o: 68 end points
+  dbg_clk -> clk: 371 end points under max delay, 0 other, worst slack 1824.0 ps (241, 1879.1)
+    max delay from u_dbg.u_req_cdc.dst_data_o: 371 end points
+  exception: set_false_path (77 objects; 29 in sensor-hub)
+    pins u_dbg.u_core.u_sync_rdc.sync_d (5)
+    pins u_dbg.u_req_cdc.u_sync_ack.sync_d (1)
+    pins u_dbg.u_req_cdc.u_sync_req.sync_d (1)
+    pins u_dbg.u_rsp_cdc.u_sync_ack.sync_d (1)
+    pins u_dbg.u_rsp_cdc.u_sync_req.sync_d (1)
+    pins u_dbg.u_status_sync.sync_d (4)
+    pins u_irq.u_sync.sync_d (64; 16 in sensor-hub)
+  exception: set_false_path: ports dbg_rst_ni, clocks clk
+  exception: set_max_delay 2500 from u_dbg.u_req_cdc.dst_data_o (70) and src_req_q to clk
+  exception: set_max_delay 10000 from u_dbg.u_rsp_cdc.dst_data_o (35) and src_req_q to dbg_clk
+  (and the hold false paths on the same two word lists)
+
+A path under a false path is not timed and does not appear in these lists; that each false-path
+pin is a synchronizer's first stage follows from its selection (above), and the lists show one
+pin per synchronized bit. The merged tree without the debug unit was timed with the constraint
+file of its commit, whose clock groups leave no path between the clocks to list. Not run: the
+constraints after placement (``make pnr``), where the asynchronous reset checks (recovery and
+removal) and hold at both corners are added, and a simulation of the synthesized netlists.

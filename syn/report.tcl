@@ -237,6 +237,95 @@ sta::redirect_file_begin $od_out/distinct.rpt
 sta::report_path_ends $distinct
 sta::redirect_file_end
 
+# ------------------------------------------------------------------------------------------------
+# Clock crossings
+# ------------------------------------------------------------------------------------------------
+# Every timed path from one clock to another, per ordered pair: those under a max-delay exception
+# (the crossing words of the SDC) and the others, timed at the default relationship of the two
+# periods, which are crossings the SDC does not name (a design error unless the SDC says why).
+# Paths under a false path are not timed and not listed here; the exceptions in force are copied
+# from the constraints into crossings.rpt with the number of pins each names, and check_setup
+# below lists end points left without any check.
+set xrpt [open $od_out/crossings.rpt w]
+puts $xrpt "# Clock crossings of $od_title ($od_date)"
+set n_xing_other 0
+foreach a [all_clocks] {
+  foreach b [all_clocks] {
+    if {$a eq $b} {
+      continue
+    }
+    set an [get_full_name $a]
+    set bn [get_full_name $b]
+    set pes [find_timing_paths -path_delay max -from $a -to $b -group_path_count 1000000 \
+               -endpoint_path_count 1 -sort_by_slack]
+    set n_md 0
+    set n_other 0
+    set worst "none"
+    set others {}
+    foreach pe $pes {
+      if {$worst eq "none"} {
+        set worst [od_slack $pe]
+      }
+      if {[$pe is_path_delay]} {
+        incr n_md
+      } else {
+        incr n_other
+        lappend others $pe
+      }
+    }
+    incr n_xing_other $n_other
+    puts $xrpt ""
+    puts $xrpt "$an -> $bn: $n_md end points under max delay, $n_other other, worst slack $worst ps"
+    set starts [dict create]
+    foreach pe $pes {
+      set key [od_signal [od_name [get_property $pe startpoint]]]
+      dict incr starts "[expr {[$pe is_path_delay] ? {max delay} : {other}}] from $key"
+    }
+    dict for {key n} $starts {
+      puts $xrpt "  $key: $n end points"
+    }
+    foreach pe [lrange $others 0 19] {
+      puts $xrpt [format "  other %9s  %s -> %s" [od_slack $pe] \
+                    [od_name [get_property $pe startpoint]] [od_name [get_property $pe endpoint]]]
+    }
+    od_line $sum "xing_${an}_${bn} max_delay $n_md other $n_other worst $worst"
+  }
+}
+od_line $sum "xing_other $n_xing_other"
+
+# The exceptions of the constraints as the timer wrote them (one command per block).
+set fh [open $od_sdc r]
+set text [read $fh]
+close $fh
+set cmd ""
+foreach line [split $text "\n"] {
+  if {$cmd ne "" || [regexp {^set_(false_path|max_delay|multicycle_path)} $line]} {
+    append cmd "$line\n"
+    if {![regexp {\\$} $line]} {
+      set head [lindex [split $cmd "\n"] 0]
+      set n_pins [regexp -all {get_(pins|cells|ports|clocks) } $cmd]
+      puts $xrpt ""
+      set value ""
+      regexp {\]\s+([0-9.]+)\s*$} $cmd -> value
+      puts $xrpt "exception: [string trimright $head "\\ "] $value ($n_pins objects)"
+      set groups [dict create]
+      foreach {all kind name} [regexp -all -inline {get_(pins|cells|ports|clocks) \{([^\}]*)\}} \
+                                 $cmd] {
+        dict incr groups "$kind [od_signal $name]"
+      }
+      dict for {key n} $groups {
+        puts $xrpt "  $key ($n)"
+      }
+      set cmd ""
+    }
+  }
+}
+close $xrpt
+set fh [open $od_out/timing.rpt a]
+puts $fh ""
+puts $fh "clock crossings: $n_xing_other timed paths outside the named crossings (crossings.rpt)"
+close $fh
+
 # Constraint checks: registers without a clock, end points without a check, ports without a
 # delay and combinational loops, listed in check_setup.rpt and counted in the summary.
 check_setup -verbose -no_clock -unconstrained_endpoints -loops -no_input_delay \

@@ -64,14 +64,17 @@ SLANG ?= slang
 syn_diag = cd $(SYN_ROOT) && $(SLANG) --quiet -DSYNTHESIS -DOD_ASAP7_MACROS -DOD_ASAP7_CELLS \
              --ignore-unknown-modules -f rtl/od_dsp.f --top $(1) 2>&1 | grep -A3 'error:' | head -24
 
-# Verdict from a summary: fails when SYN_STRICT=1 (or for pnr) and a slack is negative, or on a
-# combinational loop, which makes the figures meaningless.
+# Verdict from a summary: fails when SYN_STRICT=1 (or for pnr) and a slack is negative, on a
+# combinational loop, which makes the figures meaningless, or on a path between two clocks that
+# no crossing constraint of the SDC names (crossings.rpt).
 syn_verdict = awk -v strict=$(2) \
   '/^wns_setup_|^wns_hold/ { if ($$2 != "none" && $$2 < 0) bad = 1 } \
-  /^comb_loops/ { if ($$2 > 0) loop = 1 } { print "  " $$0 } \
+  /^comb_loops/ { if ($$2 > 0) loop = 1 } /^xing_other/ { if ($$2 > 0) xing = 1 } \
+  { print "  " $$0 } \
   END { if (loop) print "  COMBINATIONAL LOOPS (see check_setup.rpt): timing not valid"; \
+  if (xing) print "  CLOCK CROSSINGS OUTSIDE THE NAMED CROSSINGS (see crossings.rpt)"; \
   if (bad) print "  TIMING MISSED (negative slack)"; else if (!loop) print "  timing met"; \
-  exit ((bad || loop) && strict) ? 1 : 0 }' $(1)
+  exit ((bad || loop || xing) && strict) ? 1 : 0 }' $(1)
 
 .PHONY: synth synth-unit synth-units synth-clean pnr
 
