@@ -101,7 +101,8 @@ source handshake until the acknowledge has returned and is used by the destinati
 request has been synchronized, so ``dst_data_o`` is ``src_data_q`` without a destination
 register. The SDC treats the path from ``src_data_q`` of each instance as a crossing: a max delay
 (datapath only) of one destination clock period to the destination flops, and the inputs of the
-two ``sync_q[0]`` flops as asynchronous.
+two first-stage flops (``sync_q[0]`` in the RTL; the synthesized netlist names a flop after the
+net it drives, ``sync_d``) as asynchronous.
 
 Timing: ``SyncStages`` destination cycles from the source handshake to ``dst_valid_o``; one
 destination cycle plus ``SyncStages`` source cycles from the destination handshake to

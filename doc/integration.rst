@@ -110,8 +110,9 @@ synchronized inside; no new top-level port needs a constraint.
 Clocks and resets
 -----------------
 
-Two clock domains, ``clk_i`` and ``dbg_clk_i``, asynchronous to each other (``syn/od_dsp.sdc``
-declares them as asynchronous groups). Each reset is asserted asynchronously and released
+Two clock domains, ``clk_i`` and ``dbg_clk_i``, asynchronous to each other; ``syn/od_dsp.sdc``
+constrains each crossing by name (doc/timing.rst, Constraint file) rather than declaring the
+clocks as asynchronous groups, so an unnamed crossing is timed and reported. Each reset is asserted asynchronously and released
 synchronously by ``od_rst_sync``. Three synchronizers:
 
 =========================  ==============  =========  ==========================================

@@ -76,16 +76,33 @@ core slowed <= 10 %                                npu-control): 0.661 to 0.683 
                                                    cycle, the filter 0.02 % slower; streaming
                                                    full-strobe bursts only
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
-                                                   wires; doc/timing.rst): met in every run,
-                                                   but no run is of the final merged RTL:
-                                                   sensor-hub with the FPU (``make synth
-                                                   CFG=sensor``, FPU tree) +259 ps on data
-                                                   pins, 0 ps at a clock-gate latch with
-                                                   11 ps borrowed; npu-control with the
-                                                   interrupt path (``make synth``, interrupt
-                                                   tree) +221 ps on data pins; ``od_core`` of
-                                                   npu-control with PMP (``make synth-unit``)
-                                                   +492 ps; no layout
+                                                   wires; ``make synth``, ``make synth
+                                                   CFG=sensor``, doc/timing.rst): met on the
+                                                   merged tree with the debug unit (its RTL
+                                                   of 05:59 UTC on 2026-12-19, before the
+                                                   last debug fixes), worst +256.7 ps
+                                                   (npu-control), +201.1 ps (sensor-hub,
+                                                   ``boot_addr_i`` into the fetch PC); the
+                                                   debug clock +6144 ps at 10 ns; the final
+                                                   landed RTL was not synthesized again; no
+                                                   layout
+starvation guarantee: at most one lost core        the slave and debug are granted within
+cycle in limit + 1, the slave granted within the   limit + 1 in every case (``axi_starve``,
+limit, partial writes included                     ``dv/unit/tcm``), but a stream of
+                                                   partial-strobe writes into a bank the core
+                                                   reads in every cycle costs the core two
+                                                   cycles in eleven, four with a debug partial
+                                                   write contending at the same bank
+                                                   (``pw_stream`` 0.182, ``pw_contest``
+                                                   0.363 of the core's cycles in the TCM
+                                                   unit bench). A read-modify-write needs two
+                                                   cycles of a one-port macro without byte
+                                                   writes; doc/tcm.rst shows that no
+                                                   arbitration meets both figures there
+CI with coverage, formal and mutants in half an    the mutant stage took 17 min 24 s on the
+hour                                               shared machine under load (``make
+                                                   mutants``); see the README for the last
+                                                   whole ``.ci/run``
 =================================================  ===========================================
 
 Known weaknesses
@@ -98,7 +115,8 @@ Known weaknesses
   fetch.
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
-* DIV and REM issue without a partner.
+* DIV and REM issue without a partner (doc/core.rst); the covergroup bin of a DIV in slot 1
+  can never be hit and is excluded from the cover-point check with that reason.
 * Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
   spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
 * Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
@@ -126,8 +144,14 @@ Known weaknesses
   among the worst paths of any synthesis run.
 * The hardware-loop unit testbench ties off the shadow-stack context and vector-rebuild ports;
   they are exercised by the top-level interrupt tests only.
-* Starvation: besides the failing case above, a slave and a debug request waiting at the same
-  bank are granted within 4 (limit + 1) (doc/tcm.rst); the debug requester is not connected yet.
+* Starvation: the TCM reference model and bound checker of ``dv/unit/tcm`` were updated by the
+  arbiter's designer; the condition by which ``od_axi_bank_probe`` counts a request as in the
+  partial-write case (figure 7 of ``axi_starve``) was changed by the designer too, because the
+  refusal it counted no longer happens. A core reset loses up to two merged words per bank
+  (doc/tcm.rst). Forced cycles can come in bursts of up to four, which can add cycles to an
+  interrupt entry under AXI or debug partial-write traffic into the ITCM (doc/irq.rst).
+  ``dbg_mem_starve`` keeps the core on the bank in 85 % of the cycles only, so its debug reads
+  never needed a forced cycle.
 * Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
   MAC clock-gate enable (time borrowed at the behavioural latch in the whole-design runs, which
   predate the clock-gate cell; +2051 ps at the cell's enable in ``make synth-unit UNIT=od_mac``),
@@ -149,14 +173,16 @@ Known weaknesses
   both), and the three fakeregfile models in ``dv/macros``, which differ only in name and depth
   (one parameterized model behind three named modules could serve them).
 * Modules past about 600 lines without comments and blank lines, due for a split:
-  ``od_core`` (765, most of them port connections of its sub-units), ``od_trap`` (665: the
-  exception path, the interrupt sequencer and its CSRs), ``od_lsu`` (631); ``od_fetch`` is at
-  569.
+  ``od_core`` (1040, most of them port connections of its sub-units; the debug glue is its own
+  ``od_core_dbg``), ``od_trap`` (677: the exception path, the interrupt sequencer and its CSRs),
+  ``od_lsu`` (708); ``od_fetch`` is at 599.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
-* The retire record has no field for ARWR writes of the modifier, base and length registers,
-  for LPSETUP's loop registers or for LBCTL; the scoreboard does not check those writes directly
-  (later reads of the state do).
+* The retire record's extension-state fields (``xs_*``) carry the loop setup, ARWR and LBCTL
+  writes as the W record holds them, not as the unit's register latched them; the loop-end
+  count decrements are not in the record (checked through ``next_pc`` and later reads of the
+  count). ``od_core_retire`` repeats the LBCTL operation codes of ``od_hwloop``. The bench lint's
+  class-member waivers (``lint/tb.vlt``) match Verilator's message text.
 * Reads of ``mcycle``, the event counters and the core-local registers other than ``INFO`` and
   ``MSIP`` are taken from the design by the scoreboard, not predicted by the reference model; the
   choice and timing of the interrupt source are checked by a cycle model of the controller run in
@@ -171,10 +197,41 @@ Known weaknesses
   the macro build; the whole list ran once by hand.
 * The test bench holds reset for four clock edges before loading the memories: the simulator
   starts flops at random values and applies an asynchronous reset only on a falling edge.
-* The unit testbenches of the AXI slave, BIU, interrupt controller, hardware-loop unit, PMP,
-  AGU, execute units, debug unit, trap unit and common cells were written by the units'
-  designers (against models written from the units' pages). Top-level tests written from the
-  specification by other engineers cover the interrupt path, PMP, the FPU and (``ind_*``) the
-  AXI slave, BIU, hardware loops and AGU.
-* The test bench itself is not lint-clean under Verilator ``-Wall`` (class-member and width
-  warnings); it builds with ``-Wno-fatal``.
+* The unit testbenches of the AXI slave, BIU, TCM arbiter, interrupt controller, hardware-loop
+  unit, PMP, AGU, execute units, debug unit, trap unit and common cells were written by the
+  units' designers (against models written from the units' pages). Top-level tests written from
+  the specification by other engineers cover the interrupt path, PMP, the FPU, the debug port
+  (``dbg_*``: the APB agent, the debug predictor on the model) and (``ind_*``) the AXI slave,
+  BIU, hardware loops and AGU; the BIU's debug port is reached by ``dbg_mem`` only.
+* Debug (doc/debug.rst): ``mcycle`` and the event counters count while the core is halted; a
+  debug FPR write does not make ``mstatus.FS`` Dirty; fetch keeps filling its queue while halted
+  (the resume redirect discards it); ``halted_o`` is delayed two cycles to agree with the retire
+  port. The page does not say how run commands other than HALT are answered while the core is
+  held in reset, so they are not tested (4 of 15 command-by-state bins empty), nor whether FP
+  CSRs are reachable with ``mstatus.FS`` Off (the predictor accepts either). The latency bounds
+  of the 7.31 ns tests are derived from the page's description of the round trip; at exactly
+  400:100 the phase does not drift within a run. ``dbg_random`` writes GPRs with their own
+  values and makes no memory writes or AXI accesses; the predictor accepts any of the causes
+  that can start a halt and does not predict ``ERR_RESET``; a tail chain during a stepped MRET
+  and breakpoints or watchpoints inside a handler are not tested; the loop-buffer comparison of
+  ``dbg_loop_step`` is set by set at four points; the entry latency after a resume is measured
+  from the fall of ``halted_o`` (possibly one cycle optimistic). FPR access without an FPU is
+  not testable (both configurations have one). ``make dv-ref-run`` cannot run the debug
+  programs (they wait for the debugger).
+* ``mut_irq_mispredict`` in npu-control counts 359 mispredicts when the interrupts land in its
+  block of mispredicted branches and 322 when they land in straight-line code (equal in
+  sensor-hub); not analysed, so the test runs in sensor-hub only. It may be a predictor or
+  counter fault.
+* Coverage (``make coverage``): the unit benches' coverage is not merged into the figures
+  (``dv/unit/debug`` built by hand: 99.0 % of its line points, 95.9 % of branches); three
+  ``od_lsu`` branches need E2 held in the cycle AXI load data arrive and may be unreachable;
+  Verilator never counts a block that ends in ``return`` (such lines are excluded as
+  unmeasurable); regular-expression exclusions that stop matching warn without failing.
+* Formal (``make formal``): the AXI slave's request queues and the BIU write side's channel
+  properties at 8 outstanding are not proved; the bind files name BIU and interrupt-tree
+  internals, so renaming one breaks the bench build.
+* Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
+  debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row
+  runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
+  in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
+  ``draw.sh`` needs openssl (it is not part of CI).

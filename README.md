@@ -7,8 +7,8 @@ the align unit, dual issue, the integer pipes, the branch file with predication,
 two zero-overhead hardware loops with the loop buffer, the address-generation and load-store
 units), the FPU, the TCMs with their bank arbitration, the AXI4 slave and master ports, the
 interrupt controller with vectored entry, nesting, tail-chaining and the shadow stack, CSRs,
-machine and user modes, PMP and precise exceptions. The debug unit is built and unit-tested
-but not yet at the top level; doc/known_issues.rst lists it with every other open point.
+machine and user modes, PMP, precise exceptions and the APB debug unit in its own clock domain.
+doc/known_issues.rst lists every open point.
 
 ```
                    +------------------------------ od_dsp_top ------------------------------+
@@ -31,6 +31,8 @@ but not yet at the top level; doc/known_issues.rst lists it with every other ope
                    |         |          +---------^---------+ +-----------------------+  |
                    |         +---- od_tcm_arb ----+---- od_axi_slave <------------------- AXI4 slave
                    |   od_biu (AXI4 master: fetch, loads, stores outside the TCMs) ------> AXI4 master
+                   |   od_dbg (APB slave, debug clock; halt/step, registers, memory through ---- APB
+                   |           the arbiters' debug ports and the BIU, loop-buffer read port)  |
                    +------------------------------------------------------------------------+
 ```
 
@@ -57,7 +59,7 @@ but not yet at the top level; doc/known_issues.rst lists it with every other ope
 - Address registers with pre/post-modify, indexed, modulo (any base, any length) and
   bit-reversed modes; dual X/Y load at one per cycle; four-entry store buffer with forwarding.
 - ITCM, X and Y DTCM, two banks each, read-modify-write for partial writes, per-bank
-  arbitration with a starvation counter for the AXI-slave port.
+  arbitration with starvation counters for the AXI-slave and debug ports.
 - AXI4 64-bit master (BIU) for fetches and data accesses outside the TCMs: credit-counted
   outstanding reads and writes, precise load faults, imprecise write-error capture.
 - AXI4 64-bit slave into the TCMs: INCR/WRAP/FIXED bursts, narrow transfers, strobes, several
@@ -78,6 +80,15 @@ but not yet at the top level; doc/known_issues.rst lists it with every other ope
   limit as memory-mapped registers; precise faults for unmapped offsets.
 - Machine and user modes, the standard machine CSRs, counters and event counters, PMP with 8 (4)
   regions (OFF, TOR, NA4, NAPOT, lock) checked on fetch, loads and stores, precise exceptions.
+- Debug unit: APB4 slave at 100 MHz, asynchronous to the core, crossing through the common
+  handshake and synchronizer cells, its own reset; halt (command, breakpoint, watchpoint,
+  EBREAK with `CTRL.EBREAK_HALT`, halt on reset), resume and single step (interrupts masked),
+  `halted_o`; GPR, FPR, CSR (the DSP state included) and debug-PC access of a halted core; memory
+  access of every size through the TCM arbiters' debug ports (granted within the starvation
+  limit) and the BIU (its own AXI ID, errors reported); 4 (2) breakpoints, 2 (1) watchpoints;
+  loop-buffer inspection without side effect.
+- TCM starvation guarantee: the AXI slave and debug are granted within limit + 1 cycles, partial
+  writes included (a write-back buffer per bank).
 
 ## Configurations
 
@@ -95,17 +106,23 @@ one configuration struct; doc/integration.rst lists ports, clocks, resets and th
 ## How to run
 
 ```
-make ci        # lint, test and elab: the command CI runs (.ci/run installs the packages first)
-make lint      # Verilator -Wall and slang on both configurations, Verible format check
+make ci        # lint, test, elab, coverage, formal, mutants: the command CI runs
+               # (.ci/run installs the packages first)
+make lint      # Verilator -Wall and slang on both configurations, Verible format check, and
+               # Verilator -Wall on the top-level test bench (lint-tb)
 make test      # unit testbenches, reference-model tests, top-level suite, QEMU comparison,
                # a subset of the suite on the RAM-macro build
 make dv-irq-latency  # after make test: worst interrupt entry, return and tail chain per test
 make elab      # Yosys elaboration of both configurations: no latch, loop, undriven net
+make coverage  # line and branch coverage of the RTL over the suite (limit 90 %), covergroup bins
+make formal    # SymbiYosys proofs of dv/formal (FIFOs, arbiters, BIU counters, interrupt tree,
+               # reset synchronizer, CDC handshake)
+make mutants   # 30 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
 ```
 
-Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, `gcc-riscv64-unknown-elf`,
-`qemu-user`. Spike, which the requirements name for the commit-log comparison, is not served by
+Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys with yices,
+`gcc-riscv64-unknown-elf`, `qemu-user`. Spike, which the requirements name for the commit-log comparison, is not served by
 any registry reachable here; QEMU user mode (`qemu-riscv32`) is used instead
 (doc/verification.rst says what is compared).
 
@@ -134,18 +151,36 @@ bursts into Y DTCM while the 64-tap FIR runs: 0.661 beats per cycle (writes), 0.
 the coefficients the filter reads), 0.683 (both); the filter's cycle count rises from 14,099 to
 at most 14,102 (0.02 %; target at least 0.5 beats per cycle and at most 10 % slowdown).
 
-Measured by `make synth` and `make synth-unit` (OpenROAD-flow-scripts synthesis, ASAP7 slow
-corner, ideal clocks and no wire parasitics, so not a sign-off figure; no layout has been run).
-Each run was of the tree of one feature before the three features were merged; the merged RTL
-of this release has not been synthesized as a whole (doc/timing.rst):
+Measured by `make test` (debug tests `dbg_*`, APB agent; access phase in debug cycles, both
+configurations): local register 2, core-side debug register 6 (7 at 7.31 ns), GPR of a halted
+core 8 (8 to 9), X DTCM read 8 (9), a read of a Y bank the core and the AXI slave hammer at most
+10 (12); bounds of doc/debug.rst. Interrupt entry after a resume from a halt inside a nested
+handler: 7 cycles (`dbg_irq`). `dbg_lb_inspect`: the loop-buffer kernel takes 9,782 cycles,
+5 ITCM reads and 6,239 buffer hits with and without 83 debug reads of the buffer.
 
-| run | target | worst setup slack |
-|---|---|---|
-| `make synth CFG=sensor`, with the FPU | 2.5 ns | +259 ps on data pins, 0 ps at a clock-gate latch (11 ps borrowed, behavioural gate) |
-| `make synth CFG=npu`, with the interrupt path | 2.5 ns | +221 ps on data pins |
-| `make synth-unit UNIT=od_core CFG=npu`, with PMP | 2.5 ns | +492 ps on data pins |
-| `make synth-unit UNIT=od_trap`, npu-control / sensor-hub | 2.5 ns | +1748 ps / +1788 ps |
-| `make synth-unit UNIT=od_mac`, with the clock-gate cell | 2.5 ns | +1018 ps; enables +2051 ps at the cell |
+Measured by `make test` (`axi_starve`, both configurations): AXI-slave partial writes into a
+bank the core reads in every cycle are granted within 11 cycles (limit + 1); the core loses
+820 / 10,000 of its cycles there (limit 909).
+
+Measured by `make synth` and `make synth CFG=sensor` (OpenROAD-flow-scripts synthesis, ASAP7 slow
+corner, ideal clocks and no wire parasitics, so not a sign-off figure; no layout has been run;
+doc/timing.rst). The runs are of the merged tree with the debug unit, its RTL as of 05:59 UTC on
+2026-12-19; the debug fixes made after that (a registered resume redirect, the EBREAK decision
+from a W-side register, PSLVERR only with PREADY) were not synthesized again:
+
+| run | target | worst setup slack | cells |
+|---|---|---|---|
+| `make synth` (npu-control) | 2.5 ns / 10 ns | +256.7 ps (register to register +335.6 ps); debug clock +6144 ps | 282,664 + 24 macros |
+| `make synth CFG=sensor` (sensor-hub) | 2.5 ns / 10 ns | +201.1 ps (`boot_addr_i` into the fetch PC); debug clock +6140 ps | 206,472 + 24 macros |
+
+Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
+(crossing report of `make synth`: no unconstrained crossing).
+
+Measured by `make coverage` (both configurations, passing tests of the suite, Verilator line and
+branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its
+reason; limit 90 %): see the figures of the last run in doc/verification.rst (Coverage).
+`make formal`: every proof task passes (doc/verification.rst, Formal). `make mutants`: every row
+killed except the two waived ones (doc/verification.rst, Mutants).
 
 ## Documentation
 
