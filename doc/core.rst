@@ -127,7 +127,10 @@ LPSETUPI, LBCTL and every instruction with a D-stage exception. They issue alone
 when E1, E2 and W are empty, and nothing issues while one is in E1, E2 or W; the next
 instruction issues in the cycle after it has left W. DIV and REM are ``no_pair``: the divide
 occupies E1 for ``DIV_CYCLES`` and holds everything behind it, so it issues without a partner
-(the younger instruction of its bundle becomes the older of the next).
+(the younger instruction of its bundle becomes the older of the next). Pairing an older slot-0
+instruction with it is not done either: the two slots advance in lockstep, so the partner would
+stay in E1 with the divide for ``DIV_CYCLES`` and its result would reach its consumers that much
+later, while issuing it alone first costs the divide one cycle.
 
 Events (registered in ``od_core`` before ``od_csr``): ``HPM_DUAL_ISSUE`` counts cycles in which
 two instructions enter E1; ``HPM_INTERLOCK`` counts cycles in which D holds a valid instruction,

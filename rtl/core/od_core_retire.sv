@@ -76,18 +76,7 @@ module od_core_retire
   // -----------------------------------------------------------------------------------------------
   // Extension-state writes
   // -----------------------------------------------------------------------------------------------
-  // LBCTL operations ([21:20] of the instruction) and the odlbctl bits of the equivalent write
-  localparam logic [1:0] LBOP_LOCK_OFF = 2'b00;
-  localparam logic [1:0] LBOP_LOCK_ON = 2'b01;
-  localparam logic [1:0] LBOP_UNLOCK = 2'b10;
-  localparam logic [1:0] LBOP_INVAL = 2'b11;
-  localparam int unsigned LBCTL_LOCK = 0;
-  localparam int unsigned LBCTL_UNLOCK = 1;
-  localparam int unsigned LBCTL_INVAL = 2;
-
-  // ARWR field encoding (sel) of the modifier, base and length registers
-  localparam logic [1:0] ARSEL_M = 2'd1;
-  localparam logic [1:0] ARSEL_B = 2'd2;
+  // LBCTL operations, odlbctl bits and ARWR fields: od_isa_pkg (LB_*, ODLBCTL_*, ARSEL_*)
 
   // odlbctl as the CSR write with the effect of an LBCTL: the lock mode after it (unchanged by
   // unlock and invalidate) and the command bits
@@ -95,15 +84,15 @@ module od_core_retire
     word_t v;
     v = '0;
     unique case (op)
-      LBOP_LOCK_OFF: v[LBCTL_LOCK] = 1'b0;
-      LBOP_LOCK_ON:  v[LBCTL_LOCK] = 1'b1;
-      LBOP_UNLOCK: begin
-        v[LBCTL_LOCK]   = lock;
-        v[LBCTL_UNLOCK] = 1'b1;
+      od_isa_pkg::LB_LOCK_OFF: v[od_isa_pkg::ODLBCTL_LOCK] = 1'b0;
+      od_isa_pkg::LB_LOCK_ON:  v[od_isa_pkg::ODLBCTL_LOCK] = 1'b1;
+      od_isa_pkg::LB_UNLOCK: begin
+        v[od_isa_pkg::ODLBCTL_LOCK]   = lock;
+        v[od_isa_pkg::ODLBCTL_UNLOCK] = 1'b1;
       end
-      LBOP_INVAL: begin
-        v[LBCTL_LOCK]  = lock;
-        v[LBCTL_INVAL] = 1'b1;
+      od_isa_pkg::LB_INVAL: begin
+        v[od_isa_pkg::ODLBCTL_LOCK]  = lock;
+        v[od_isa_pkg::ODLBCTL_INVAL] = 1'b1;
       end
     endcase
     return v;
@@ -113,9 +102,9 @@ module od_core_retire
   function automatic xs_reg_t ar_csr(logic [1:0] sel, ar_idx_t idx);
     xs_reg_t base;
     unique case (sel)
-      ARSEL_M: base = od_isa_pkg::CSR_AR_M0;
-      ARSEL_B: base = od_isa_pkg::CSR_AR_B0;
-      default: base = od_isa_pkg::CSR_AR_L0;
+      od_isa_pkg::ARSEL_M: base = od_isa_pkg::CSR_AR_M0;
+      od_isa_pkg::ARSEL_B: base = od_isa_pkg::CSR_AR_B0;
+      default:             base = od_isa_pkg::CSR_AR_L0;
     endcase
     return base | xs_reg_t'(idx);
   endfunction

@@ -88,16 +88,7 @@ module od_hwloop #(
   typedef logic [31:1] hw_addr_t;  // halfword address
   typedef logic [InflW-1:0] infl_t;
 
-  // LBCTL operations ([21:20] of the instruction)
-  localparam logic [1:0] LBOP_LOCK_OFF = 2'b00;
-  localparam logic [1:0] LBOP_LOCK_ON = 2'b01;
-  localparam logic [1:0] LBOP_UNLOCK = 2'b10;
-  localparam logic [1:0] LBOP_INVAL = 2'b11;
-
-  // odlbctl fields
-  localparam int unsigned LBCTL_LOCK = 0;
-  localparam int unsigned LBCTL_UNLOCK = 1;
-  localparam int unsigned LBCTL_INVAL = 2;
+  // LBCTL operations and odlbctl bits: od_isa_pkg (LB_*, ODLBCTL_*)
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
@@ -298,12 +289,12 @@ module od_hwloop #(
 
   always_comb begin
     lock_d = lock_q;
-    if (w_lbctl_valid_i && (w_lbctl_op_i == LBOP_LOCK_OFF)) begin
+    if (w_lbctl_valid_i && (w_lbctl_op_i == od_isa_pkg::LB_LOCK_OFF)) begin
       lock_d = 1'b0;
-    end else if (w_lbctl_valid_i && (w_lbctl_op_i == LBOP_LOCK_ON)) begin
+    end else if (w_lbctl_valid_i && (w_lbctl_op_i == od_isa_pkg::LB_LOCK_ON)) begin
       lock_d = 1'b1;
     end else if (wr_lbctl) begin
-      lock_d = csr_wr_i.wdata[LBCTL_LOCK];
+      lock_d = csr_wr_i.wdata[od_isa_pkg::ODLBCTL_LOCK];
     end
     if (ss_restore_i) begin
       lock_d = ss_lock_i;
@@ -314,10 +305,10 @@ module od_hwloop #(
 
   // From the vector redirect on, the handler's lines are not locked with the interrupted mode.
   assign lb_lock_mode_o = lock_q && !disarm_q;
-  assign lb_unlock_all_o = (w_lbctl_valid_i && (w_lbctl_op_i == LBOP_UNLOCK)) ||
-                           (wr_lbctl && csr_wr_i.wdata[LBCTL_UNLOCK]);
-  assign lb_inval_all_o  = (w_lbctl_valid_i && (w_lbctl_op_i == LBOP_INVAL)) ||
-                           (wr_lbctl && csr_wr_i.wdata[LBCTL_INVAL]);
+  assign lb_unlock_all_o = (w_lbctl_valid_i && (w_lbctl_op_i == od_isa_pkg::LB_UNLOCK)) ||
+                           (wr_lbctl && csr_wr_i.wdata[od_isa_pkg::ODLBCTL_UNLOCK]);
+  assign lb_inval_all_o  = (w_lbctl_valid_i && (w_lbctl_op_i == od_isa_pkg::LB_INVAL)) ||
+                           (wr_lbctl && csr_wr_i.wdata[od_isa_pkg::ODLBCTL_INVAL]);
 
   // -----------------------------------------------------------------------------------------------
   // Fetch-side next state: back edges in flight, rebuilt on a redirect

@@ -267,6 +267,9 @@ package od_isa_pkg;
   localparam logic [11:0] CSR_LP1COUNT = 12'h807;
   localparam logic [11:0] CSR_ODARMODE = 12'h808;  // [7:0] bit-reversed update per AR
   localparam logic [11:0] CSR_ODLBCTL = 12'h809;  // [0] lock mode; write [1] unlock, [2] inval
+  localparam int unsigned ODLBCTL_LOCK = 0;  // odlbctl bit: lock mode
+  localparam int unsigned ODLBCTL_UNLOCK = 1;  // odlbctl bit (write): unlock every line
+  localparam int unsigned ODLBCTL_INVAL = 2;  // odlbctl bit (write): invalidate every line
   localparam logic [11:0] CSR_AR_A0 = 12'h810;  // a0..a7
   localparam logic [11:0] CSR_AR_M0 = 12'h818;  // m0..m7
   localparam logic [11:0] CSR_AR_B0 = 12'h820;  // b0..b7
