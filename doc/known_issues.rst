@@ -115,8 +115,9 @@ Known weaknesses
   fetch.
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
-* DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the covergroup bin of a DIV in slot 1
-  can never be hit and is excluded from the cover-point check with that reason.
+* DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
+  covergroup bin of a DIV in slot 1 can never be hit and is excluded from the cover-point check
+  with that reason.
 * Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
   spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
 * Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
