@@ -165,6 +165,8 @@ offset             name        access       content
                                             an illegal access gives ERR_ILLEGAL
 =================  ==========  ===========  =================================================
 
+Debugger software: ``sw/include/od_dbg_regs.h`` gives the offsets and fields of this map.
+
 Reset values: every register 0 except ``MEM_CTRL`` (0x2) and ``STATUS.CORE_RESET`` (set when the
 core was in reset after the debug side left reset, which is the case at power-on).
 

@@ -15,7 +15,7 @@ package od_dbg_pkg;
   localparam dbg_off_t REG_ID = 16'h0000;  // RO: identification and configuration
   localparam dbg_off_t REG_STATUS = 16'h0004;  // RO: synchronized core status
   localparam dbg_off_t REG_CMD = 16'h0008;  // WO: halt, resume, step, clear reset flag
-  localparam dbg_off_t REG_CTRL = 16'h000C;  // RW: halt on reset
+  localparam dbg_off_t REG_CTRL = 16'h000C;  // RW: halt on reset, EBREAK halt
   localparam dbg_off_t REG_CAUSE = 16'h0010;  // RO: cause of the last halt
   localparam dbg_off_t REG_ERR = 16'h0014;  // RO, write clears: code of the last error
   localparam dbg_off_t REG_MEM_ADDR = 16'h0020;  // RW: memory access address

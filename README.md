@@ -189,6 +189,11 @@ one page per unit (fetch, align, loop_buffer, hwloop, core, exec, mac, fpu, trap
 biu, tcm, axi_slave, debug, common), doc/timing.rst, doc/refmodel.rst, doc/verification.rst,
 doc/testplan.rst, doc/unit_tb.rst.
 
+Software headers (`sw/include`): `od_dsp_regs.h` (memory map, CSRs, core-local registers),
+`od_dsp_drv.h` (a small driver), `od_ss.h` (shadow-stack spill and fill, with
+`sw/od_ss_handlers.S`), `od_dbg_regs.h` (the APB debug port's register map, for debugger
+software).
+
 ## Known issues
 
 See doc/known_issues.rst.
