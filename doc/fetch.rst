@@ -236,6 +236,14 @@ is predicted when the second line is fetched. Lookup (F1, combinational): hit wh
 matches and the position is at or after the F1 offset. One branch per line is predicted; two taken
 branches in one line share the entry.
 
+Since every taken resolution writes the entry of its line's index, a taken branch on the same
+index as another replaces that branch's entry, and which branches share an index depends on
+``Cfg.btb_entries``: the same code can keep a loop branch predicted in npu-control and lose its
+entry on every pass in sensor-hub, or the reverse. A test that counts mispredicts therefore
+places a branch whose prediction it relies on at an index that no other taken branch of the
+measured code uses in any configuration (for example, that branch on an odd line and all others
+on even lines: bit 0 of the line address is an index bit of every BTB size).
+
 Bimodal table (od_bht)
 ----------------------
 
@@ -260,11 +268,13 @@ Prediction update
 -----------------
 
 ``bp_update_i`` is valid for one cycle per control-flow instruction resolved in E1 (the cycle
-before its ``redirect_br_i``, or the same cycle), only for instructions that are not discarded,
-and for a non-control-flow instruction that was predicted taken (``kind = CF_NONE``,
-``mispredict = 1``, which the branch unit must treat as a mispredict to ``pc + len``). The return
-stack takes it at once; for the BTB and the bimodal table it is registered and applied the next
-cycle:
+before its ``redirect_br_i``, or the same cycle), only for instructions that are not discarded
+(an instruction discarded in E1 by a flush, the mispredict of an older branch or an interrupt
+take sends no update and no redirect and counts no mispredict event; one on the program's path
+is fetched again, after a return from the interrupt for a take, and resolves then), and for a
+non-control-flow instruction that was predicted taken (``kind = CF_NONE``, ``mispredict = 1``,
+which the branch unit must treat as a mispredict to ``pc + len``). The return stack takes it at
+once; for the BTB and the bimodal table it is registered and applied the next cycle:
 
 * taken with any kind but ``CF_NONE``: the BTB entry of the last parcel's line is written
   (position, kind, target, backward bit ``target < pc``);
