@@ -219,10 +219,6 @@ Known weaknesses
   from the fall of ``halted_o`` (possibly one cycle optimistic). FPR access without an FPU is
   not testable (both configurations have one). ``make dv-ref-run`` cannot run the debug
   programs (they wait for the debugger).
-* ``mut_irq_mispredict`` in npu-control counts 359 mispredicts when the interrupts land in its
-  block of mispredicted branches and 322 when they land in straight-line code (equal in
-  sensor-hub); not analysed, so the test runs in sensor-hub only. It may be a predictor or
-  counter fault.
 * Coverage (``make coverage``): the unit benches' coverage is not merged into the figures
   (``dv/unit/debug`` built by hand: 99.0 % of its line points, 95.9 % of branches); three
   ``od_lsu`` branches need E2 held in the cycle AXI load data arrive and may be unreachable;

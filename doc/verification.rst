@@ -1258,9 +1258,11 @@ names those. Three rows needed a new test, written from the specification
   ``mut_irq_mispredict`` (static prediction) counts the mispredicted-branch events of 40 passes
   whose interrupt entries land in a block of always-mispredicted forward branches, and of the same
   passes with the entries landing in straight-line code; a branch killed by the take resolves
-  once, when it is replayed, so the two counts must be equal. Sensor-hub: 359 and 359 with the
-  design, 365 and 359 with the fault. In npu-control the design's two counts differ (359 and
-  322); the difference was not analysed, and the test runs in sensor-hub only.
+  once, when it is replayed, so the two counts must both be NPASS x NCOPY + 2 = 322 (the loop
+  branch shares no BTB index with the block in any configuration, doc/fetch.rst). Both
+  configurations: 322 and 322 with the design; 328 and 322 with the fault on benches built by
+  hand from a mutated copy (the run of ``make mutants`` before the program was corrected gave
+  365 and 359 in sensor-hub, with the earlier layout).
 
 m29 and m30 are waived with the reasons of the table; neither was proved equivalent (the
 masking argued in each reason spans several modules of the core; no eqy or mcy proof was
