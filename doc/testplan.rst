@@ -953,6 +953,15 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_random, dbg_random_r731
      - N S
      - every debug point above
+   * - lock mode and wrong paths (doc/loop_buffer.rst, Lock mode, unlock, invalidate): with lock
+       mode on, mispredicted transfers (JAL and taken branch missing in the BTB, an always-taken
+       forward branch in a software loop and in a hardware-loop body, the software loop's exit)
+       whose wrong paths are six-line blocks that never execute; the buffer read while halted
+       before lock mode goes off; every line with L set holds a committed instruction (a 32-bit
+       one at a line's last halfword counts for both lines), at least one line is locked
+     - dbg_lb_lock
+     - N S
+     - \-
 
 Latency bounds: doc/verification.rst (APB agent and debug tests). Measured (``CDC`` and
 ``MEMSTARVE`` lines of the logs, access phase with its completing cycle, debug cycles): at

@@ -5,8 +5,8 @@
 // debug cycles of the program's end, or when the program expected more halts (its EXPECT command)
 // than the sequence saw.
 //   +dbg_seq=NAME          regs, err, halt, step, bp, wp, ebreak, mem, mem_starve, reset, cdc,
-//                          random; loop_step, loop_halt, lb_inspect, irq (loops, loop buffer
-//                          and interrupts under debug)
+//                          random; loop_step, loop_halt, lb_inspect, lb_lock, irq (loops,
+//                          loop buffer and interrupts under debug)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -90,6 +90,11 @@ class od_test_dbg extends od_test_base;
       end
       "lb_inspect": begin
         od_test_dbg_loop_lb_inspect s;
+        s = new();
+        return s;
+      end
+      "lb_lock": begin
+        od_test_dbg_lb_lock s;
         s = new();
         return s;
       end
