@@ -40,6 +40,10 @@ ctrl_ipc            npu      table-driven control code (command sequencer with j
                              table load, JALR chain)
 ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.02
                              (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
+dbg_lb_lock         both     with loop-buffer lock mode on, lines fetched only on a wrong path
+                             (the fall-through of mispredicted taken branches) are allocated
+                             and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
+                             no committed instruction (the weakness listed below)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
@@ -120,7 +124,9 @@ Known weaknesses
   with that reason.
 * Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
   spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
-* Lines fetched on a wrong path while loop-buffer lock mode is on are locked too.
+* Lines fetched on a wrong path while loop-buffer lock mode is on are locked too (``dbg_lb_lock``
+  fails); a locked line must be one the program executes. A wrong-path line takes a locked way
+  until the next unlock.
 * A tail chain is decided at the MRET with the candidate of that cycle; a higher request that
   arrives during the chain's vector read preempts only after the chained handler's first
   instruction has committed (see the entry-latency line above).
@@ -224,8 +230,8 @@ Known weaknesses
   ``od_lsu`` branches need E2 held in the cycle AXI load data arrive and may be unreachable;
   Verilator never counts a block that ends in ``return`` (such lines are excluded as
   unmeasurable); regular-expression exclusions that stop matching warn without failing.
-* Formal (``make formal``): the AXI slave's request queues and the BIU write side's channel
-  properties at 8 outstanding are not proved; the bind files name BIU and interrupt-tree
+* Formal (``make formal``): the AXI slave's request queues and the BIU write side's properties
+  at 8 outstanding (both groups; PDR runs past the time limit there) are not proved; the bind files name BIU and interrupt-tree
   internals, so renaming one breaks the bench build.
 * Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
   debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row

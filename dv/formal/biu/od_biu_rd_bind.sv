@@ -16,6 +16,7 @@ bind od_biu_rd od_biu_rd_props #(
     .ld_req_i        (ld_req_i),
     .ld_gnt_o        (ld_gnt_o),
     .ld_rsp_valid_o  (ld_rsp_o.valid),
+    .dbg_gnt_o       (dbg_gnt_o),
     .ar_valid_o      (axi_req_o.ar_valid),
     .ar_ready_i      (axi_rsp_i.ar_ready),
     .ar_o            (axi_req_o.ar),

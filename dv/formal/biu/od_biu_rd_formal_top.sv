@@ -15,6 +15,11 @@ module od_biu_rd_formal_top #(
     input  od_biu_pkg::od_biu_ld_req_t ld_req_i,
     output logic                       ld_gnt_o,
     output od_biu_pkg::od_biu_ld_rsp_t ld_rsp_o,
+    // Debug reads (address and size of dbg_req_i; dbg_ask_i is the registered request)
+    input  od_dbg_pkg::od_dbg_biu_req_t dbg_req_i,
+    input  logic                        dbg_ask_i,
+    output logic                        dbg_gnt_o,
+    output od_dbg_pkg::od_dbg_biu_rsp_t dbg_rsp_o,
     // AXI4 read channels
     output od_axi_pkg::mst_req_t       axi_req_o,
     input  od_axi_pkg::mst_rsp_t       axi_rsp_i
@@ -38,6 +43,10 @@ module od_biu_rd_formal_top #(
       .ld_req_i        (ld_req_i),
       .ld_gnt_o        (ld_gnt_o),
       .ld_rsp_o        (ld_rsp_o),
+      .dbg_req_i       (dbg_req_i),
+      .dbg_ask_i       (dbg_ask_i),
+      .dbg_gnt_o       (dbg_gnt_o),
+      .dbg_rsp_o       (dbg_rsp_o),
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i)
   );

@@ -4,11 +4,12 @@
 // otherwise both are concurrent assertions (Verilator, top-level bench), so the bench's AXI
 // memory is checked against the same environment rules that the proof assumes.
 // Model: reads accepted and not yet on AR (AR stage), reads handshaken on AR and not answered,
-// per ID (fetch, load), and loads granted and not answered.
+// per ID (fetch, load, debug), and loads granted and not answered.
 // Properties: the credit count stays in range and equals AR-stage plus AXI-outstanding reads; no
 // more than Cfg.axim_rd_outstanding reads are outstanding on AXI; at most two reads wait in the
 // AR stage; a read is accepted only with a credit; one load at a time, a load response only for
-// it; load and fetch grants exclusive; AR held unchanged until taken, with a read ID; r_ready set.
+// it; load, debug and fetch grants exclusive; AR held unchanged until taken, with a read ID;
+// r_ready set.
 // Environment: R only for an outstanding read of its ID, single beat (last), assumed by the
 // proof; the load request held unchanged until granted is checked in simulation only (the proof
 // does not need it).
@@ -28,6 +29,7 @@ module od_biu_rd_props #(
     input logic [ LdW-1:0] ld_req_i,          // ... whole struct (for the hold rule)
     input logic            ld_gnt_o,          // the load is taken
     input logic            ld_rsp_valid_o,    // load response
+    input logic            dbg_gnt_o,         // the debug read is taken
     // AXI4 read channels
     input logic            ar_valid_o,
     input logic            ar_ready_i,
@@ -47,6 +49,7 @@ module od_biu_rd_props #(
   localparam int unsigned MW = 4;  // model counter width (0 to 15)
   localparam logic [IdW-1:0] IdFetch = IdW'(od_biu_pkg::BIU_ID_FETCH);
   localparam logic [IdW-1:0] IdLoad = IdW'(od_biu_pkg::BIU_ID_LOAD);
+  localparam logic [IdW-1:0] IdDebug = IdW'(od_biu_pkg::BIU_ID_DEBUG);
   localparam int unsigned ArStageDepth = 2;
 
   typedef logic [MW-1:0] mcnt_t;
@@ -58,9 +61,12 @@ module od_biu_rd_props #(
   logic  ar_load;  // ... of a load
   logic  r_hs;  // R beat (r_ready is checked to be set)
   logic  r_load;  // ... of a load
+  logic  ar_dbg;  // AR of a debug read
+  logic  r_dbg;  // R beat of a debug read
   mcnt_t stage_q;  // accepted, not yet on AR
   mcnt_t out_fetch_q;  // fetch reads outstanding on AXI
   mcnt_t out_load_q;  // loads outstanding on AXI
+  mcnt_t out_dbg_q;  // debug reads outstanding on AXI
   mcnt_t ld_q;  // loads granted and not answered
   mcnt_t out_all;
 
@@ -68,27 +74,35 @@ module od_biu_rd_props #(
   assign ar_load = (ar_id_o == IdLoad);
   assign r_hs    = r_valid_i & r_ready_o;
   assign r_load  = (r_id_i == IdLoad);
-  assign out_all = out_fetch_q + out_load_q;
+  assign ar_dbg  = (ar_id_o == IdDebug);
+  assign r_dbg   = (r_id_i == IdDebug);
+  assign out_all = out_fetch_q + out_load_q + out_dbg_q;
 
   logic ar_fetch_hs;  // AR handshake of a fetch read
   logic ar_load_hs;
   logic r_fetch_hs;  // R beat of a fetch read
   logic r_load_hs;
-  assign ar_fetch_hs = ar_hs & ~ar_load;
+  logic ar_dbg_hs;  // AR handshake of a debug read
+  logic r_dbg_hs;  // R beat of a debug read
+  assign ar_fetch_hs = ar_hs & ~ar_load & ~ar_dbg;
   assign ar_load_hs  = ar_hs & ar_load;
-  assign r_fetch_hs  = r_hs & ~r_load;
+  assign ar_dbg_hs   = ar_hs & ar_dbg;
+  assign r_fetch_hs  = r_hs & ~r_load & ~r_dbg;
   assign r_load_hs   = r_hs & r_load;
+  assign r_dbg_hs    = r_hs & r_dbg;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_q     <= '0;
       out_fetch_q <= '0;
       out_load_q  <= '0;
+      out_dbg_q   <= '0;
       ld_q        <= '0;
     end else begin
       stage_q     <= stage_q + mcnt_t'(push) - mcnt_t'(ar_hs);
       out_fetch_q <= out_fetch_q + mcnt_t'(ar_fetch_hs) - mcnt_t'(r_fetch_hs);
       out_load_q  <= out_load_q + mcnt_t'(ar_load_hs) - mcnt_t'(r_load_hs);
+      out_dbg_q   <= out_dbg_q + mcnt_t'(ar_dbg_hs) - mcnt_t'(r_dbg_hs);
       ld_q        <= ld_q + mcnt_t'(ld_gnt_o) - mcnt_t'(ld_rsp_valid_o);
     end
   end
@@ -144,12 +158,14 @@ module od_biu_rd_props #(
   assign p_ld_one = !(ld_gnt_o && ld_busy_q);
   assign p_ld_rsp = !ld_rsp_valid_o || ld_busy_q;
   assign p_ld_count = (ld_q == mcnt_t'(ld_busy_q));
-  assign p_grant_excl = !(ld_gnt_o && line_req_ready_o);
+  assign p_grant_excl = !(ld_gnt_o && line_req_ready_o) && !(dbg_gnt_o && line_req_ready_o) &&
+                        !(ld_gnt_o && dbg_gnt_o);
   assign p_ar_hold = !(past_q && ar_wait_q) || (ar_valid_o && (ar_o == ar_prev_q));
-  assign p_ar_id = !ar_valid_o || (ar_id_o == IdFetch) || ar_load;
+  assign p_ar_id = !ar_valid_o || (ar_id_o == IdFetch) || ar_load || ar_dbg;
   assign p_r_ready = r_ready_o;
   assign e_r_id            = !r_valid_i ||
                              (r_load ? (out_load_q != '0) :
+                              r_dbg  ? (out_dbg_q != '0) :
                                        ((r_id_i == IdFetch) && (out_fetch_q != '0)));
   assign e_r_last = !r_valid_i || r_last_i;
   assign e_ld_hold = !(past_q && ld_wait_q) || (ld_req_valid_i && (ld_req_i == ld_prev_q));
@@ -220,7 +236,7 @@ module od_biu_rd_props #(
   else $error("od_biu_rd_props: %0d loads in flight", ld_q);
   a_grant_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_grant_excl)
-  else $error("od_biu_rd_props: load and fetch granted together");
+  else $error("od_biu_rd_props: two of load, debug read and fetch granted together");
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_ar_hold)
   else $error("od_biu_rd_props: AR withdrawn or changed before it was taken");

@@ -1,6 +1,7 @@
 // Sources of the BIU write-side proofs, in compilation order (names as copied by SymbiYosys)
 od_pkg.sv
 od_axi_pkg.sv
+od_dbg_pkg.sv
 od_biu_pkg.sv
 od_fifo.sv
 od_biu_wr.sv

@@ -16,6 +16,11 @@ module od_biu_wr_formal_top #(
     output logic                              ld_overlap_o,
     output logic                              wr_err_o,
     output logic                       [31:0] wr_err_addr_o,
+    // Debug writes (payload of dbg_req_i; dbg_ask_i is the registered request)
+    input  od_dbg_pkg::od_dbg_biu_req_t       dbg_req_i,
+    input  logic                              dbg_ask_i,
+    output logic                              dbg_gnt_o,
+    output od_dbg_pkg::od_dbg_biu_rsp_t       dbg_rsp_o,
     // AXI4 write channels
     output od_axi_pkg::mst_req_t              axi_req_o,
     input  od_axi_pkg::mst_rsp_t              axi_rsp_i
@@ -35,6 +40,10 @@ module od_biu_wr_formal_top #(
       .rst_ni       (rst_ni),
       .st_req_i     (st_req_i),
       .st_gnt_o     (st_gnt_o),
+      .dbg_req_i    (dbg_req_i),
+      .dbg_ask_i    (dbg_ask_i),
+      .dbg_gnt_o    (dbg_gnt_o),
+      .dbg_rsp_o    (dbg_rsp_o),
       .wr_idle_o    (wr_idle_o),
       .ld_req_i     (ld_req_i),
       .ld_overlap_o (ld_overlap_o),

@@ -2,7 +2,8 @@
 // credits, write errors, load overlap). Bound into every od_biu_wr by od_biu_wr_bind.sv: with
 // FORMAL the expressions are immediate assertions and the environment rules assumptions
 // (SymbiYosys); otherwise all are concurrent assertions (Verilator, top-level bench).
-// Model: stores granted and not answered; AW and W handshakes not yet answered by B; one tracked
+// Model: stores and debug writes granted and not answered (debug writes carry the debug ID and
+// no write-table entry, doc/biu.rst); AW and W handshakes not yet answered by B; one tracked
 // store (track_i marks a granted store while none is tracked): byte address, byte enables and
 // the older stores still waiting for B.
 // Properties: credits in range and equal to the granted, unanswered stores; write table, its
@@ -11,7 +12,8 @@
 // with a credit; AW and W held until taken; wr_idle_o exactly with nothing in flight; the
 // tracked store sits in its table entry, a load reading one of its bytes sees ld_overlap_o, its
 // B reports its byte address, with wr_err_o exactly for an error response.
-// Environment: B only after both the AW and the W of a write, with the store ID; legal byte
+// Environment: B only after both the AW and the W of a write, with the store ID for a store and
+// the debug ID for a debug write; legal byte
 // enables (assumed by the proof); store requests held until granted (simulation only).
 module od_biu_wr_props #(
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL,
@@ -31,6 +33,8 @@ module od_biu_wr_props #(
     input logic [                        3:0]       st_req_be_i,
     input logic [                    StW-1:0]       st_req_i,        // whole struct (hold rule)
     input logic                                     st_gnt_o,
+    input logic                                     dbg_ask_i,       // a debug write asks
+    input logic                                     dbg_gnt_o,       // a debug write is taken
     input logic                                     wr_idle_o,
     // Overlap lookup of a waiting load
     input logic [                       31:0]       ld_addr_i,
@@ -43,6 +47,7 @@ module od_biu_wr_props #(
     input logic                                     aw_valid_o,
     input logic                                     aw_ready_i,
     input logic [                    AwW-1:0]       aw_o,
+    input logic [                    IdW-1:0]       aw_id_o,
     input logic                                     w_valid_o,
     input logic                                     w_ready_i,
     input logic [                     WW-1:0]       w_o,
@@ -51,7 +56,8 @@ module od_biu_wr_props #(
     input logic [                    IdW-1:0]       b_id_i,
     input logic                                     b_err_i,         // SLVERR or DECERR (resp[1])
     // State of od_biu_wr
-    input logic [                   CntW-1:0]       cnt_q,           // credits in use
+    input logic [                   CntW-1:0]       cnt_q,           // table entries in use
+    input logic [                   CntW-1:0]       crd_q,           // credits in use (both kinds)
     input logic [Cfg.axim_wr_outstanding-1:0]       trk_valid_q,     // write table entries in use
     input logic [                   PtrW-1:0]       head_q,          // oldest entry
     input logic [                   PtrW-1:0]       tail_q,          // next free entry
@@ -66,6 +72,7 @@ module od_biu_wr_props #(
   localparam int unsigned WrMax = Cfg.axim_wr_outstanding;
   localparam int unsigned MW = 4;  // model counter width (0 to 15)
   localparam logic [IdW-1:0] IdStore = IdW'(od_biu_pkg::BIU_ID_STORE);
+  localparam logic [IdW-1:0] IdDebug = IdW'(od_biu_pkg::BIU_ID_DEBUG);
   localparam int unsigned StageDepth = 2;
 
   typedef logic [MW-1:0] mcnt_t;
@@ -96,7 +103,12 @@ module od_biu_wr_props #(
   logic  w_hs;
   logic  b_hs;
   logic  b_err;
-  mcnt_t fly_q;  // granted, no B yet
+  mcnt_t fly_q;  // stores granted, no B yet
+  mcnt_t dfly_q;  // debug writes granted, no B yet
+  mcnt_t fly_all;  // writes of both kinds granted, no B yet
+  mcnt_t daw_out_q;  // debug AW handshaken, no B yet
+  logic  b_dbg;  // B of the debug write
+  logic  b_st;  // B of a store
   mcnt_t aw_out_q;  // AW handshaken, no B yet
   mcnt_t w_out_q;  // W handshaken, no B yet
   mcnt_t aw_stage;  // granted, AW not yet handshaken
@@ -106,16 +118,23 @@ module od_biu_wr_props #(
   assign w_hs     = w_valid_o & w_ready_i;
   assign b_hs     = b_valid_i & b_ready_o;
   assign b_err    = b_err_i;
-  assign aw_stage = fly_q - aw_out_q;
-  assign w_stage  = fly_q - w_out_q;
+  assign b_dbg    = b_hs & (b_id_i == IdDebug);
+  assign b_st     = b_hs & ~b_dbg;
+  assign fly_all  = fly_q + dfly_q;
+  assign aw_stage = fly_all - aw_out_q;
+  assign w_stage  = fly_all - w_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fly_q    <= '0;
-      aw_out_q <= '0;
-      w_out_q  <= '0;
+      fly_q     <= '0;
+      dfly_q    <= '0;
+      daw_out_q <= '0;
+      aw_out_q  <= '0;
+      w_out_q   <= '0;
     end else begin
-      fly_q    <= fly_q + mcnt_t'(st_gnt_o) - mcnt_t'(b_hs);
+      fly_q     <= fly_q + mcnt_t'(st_gnt_o) - mcnt_t'(b_st);
+      dfly_q    <= dfly_q + mcnt_t'(dbg_gnt_o) - mcnt_t'(b_dbg);
+      daw_out_q <= daw_out_q + mcnt_t'(aw_hs && (aw_id_o == IdDebug)) - mcnt_t'(b_dbg);
       aw_out_q <= aw_out_q + mcnt_t'(aw_hs) - mcnt_t'(b_hs);
       w_out_q  <= w_out_q + mcnt_t'(w_hs) - mcnt_t'(b_hs);
     end
@@ -144,7 +163,7 @@ module od_biu_wr_props #(
 `endif
 
   assign start_track = track & st_gnt_o & ~tracking_q;
-  assign track_b     = tracking_q & b_hs & (ahead_q == '0);
+  assign track_b     = tracking_q & b_st & (ahead_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,10 +174,10 @@ module od_biu_wr_props #(
       err_chk_q <= track_b;
       if (start_track) begin
         tracking_q <= 1'b1;
-        ahead_q    <= fly_q - mcnt_t'(b_hs);
+        ahead_q    <= fly_q - mcnt_t'(b_st);
       end else if (track_b) begin
         tracking_q <= 1'b0;
-      end else if (tracking_q && b_hs) begin
+      end else if (tracking_q && b_st) begin
         ahead_q <= ahead_q - 1'b1;
       end
     end
@@ -213,6 +232,7 @@ module od_biu_wr_props #(
   logic p_axi_outstanding;
   logic p_stage;
   logic p_out_le_fly;
+  logic p_dbg_out;
   logic p_accept_credit;
   logic p_aw_hold;
   logic p_w_hold;
@@ -229,20 +249,25 @@ module od_biu_wr_props #(
   logic e_st_hold;
 
   assign p_credit_range = (32'(cnt_q) <= WrMax);
-  assign p_credit_count = (32'(cnt_q) == 32'(fly_q));
+  assign p_credit_count = (32'(cnt_q) == 32'(fly_q)) && (32'(crd_q) == 32'(fly_all)) &&
+                          (32'(crd_q) <= WrMax);
   assign p_table = ($countones(
       trk_valid_q
   ) == 32'(cnt_q)) && ((cnt_q == '0) || trk_valid_q[head_q]) &&
       ((32'(cnt_q) == WrMax) || !trk_valid_q[tail_q]);
   assign p_axi_outstanding = (32'(aw_out_q) <= WrMax) && (32'(w_out_q) <= WrMax);
-  assign p_stage           = (aw_out_q <= fly_q) && (w_out_q <= fly_q) &&
+  assign p_stage           = (aw_out_q <= fly_all) && (w_out_q <= fly_all) &&
                              (32'(aw_stage) <= StageDepth) && (32'(w_stage) <= StageDepth);
-  assign p_out_le_fly      = (aw_out_q <= fly_q) && (w_out_q <= fly_q) &&
+  assign p_out_le_fly      = (aw_out_q <= fly_all) && (w_out_q <= fly_all) &&
                              (aw_stage == mcnt_t'(aw_fifo_cnt_i)) &&
                              (w_stage == mcnt_t'(w_fifo_cnt_i)) &&
                              (32'(aw_fifo_cnt_i) <= StageDepth) &&
                              (32'(w_fifo_cnt_i) <= StageDepth);
-  assign p_accept_credit = !st_gnt_o || (32'(cnt_q) < WrMax);
+  // Debug AW handshakes not answered: at most the debug writes in flight, and the other AW
+  // handshakes at most the stores in flight (an inductive strengthening of p_out_le_fly)
+  assign p_dbg_out = (daw_out_q <= dfly_q) && (daw_out_q <= aw_out_q) &&
+                     ((aw_out_q - daw_out_q) <= fly_q);
+  assign p_accept_credit = !(st_gnt_o || dbg_gnt_o) || (32'(crd_q) < WrMax);
   assign p_aw_hold = !(past_q && aw_wait_q) || (aw_valid_o && (aw_o == aw_prev_q));
   assign p_w_hold = !(past_q && w_wait_q) || (w_valid_o && (w_o == w_prev_q));
   assign p_idle = (wr_idle_o == (fly_q == '0));
@@ -277,8 +302,9 @@ module od_biu_wr_props #(
   assign p_track_entry = !tracking_q ||
                          (trk_valid_q[trk_idx] && (trk_addr_q[trk_idx] == trk_word_q) &&
                           (trk_be_q[trk_idx] == trk_bytes_q));
-  assign e_b_after_aw_w = !b_valid_i || ((aw_out_q != '0) && (w_out_q != '0));
-  assign e_b_id = !b_valid_i || (b_id_i == IdStore);
+  assign e_b_after_aw_w = !b_valid_i || ((w_out_q != '0) &&
+                          ((b_id_i == IdDebug) ? (daw_out_q != '0) : (aw_out_q != daw_out_q)));
+  assign e_b_id = !b_valid_i || (b_id_i == IdStore) || ((b_id_i == IdDebug) && (dfly_q != '0));
   assign e_st_be           = !st_req_valid_i ||
                              (st_req_be_i inside {4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b0011,
                                                   4'b1100, 4'b1111});
@@ -310,13 +336,14 @@ module od_biu_wr_props #(
       assume (e_st_be);
       // Property groups, one per proof task (OD_FORMAL_GROUP; 0 or undefined: all): 1 credits,
       // write table, channel stages, idle and hold; 2 the tracked store, with the count, pointer
-      // and valid-bit invariants it rests on (2 is inductive: proved by k-induction)
+      // and valid-bit invariants it rests on (both groups are proved by PDR, debug writes free)
       if (Group != 2) begin
         f_credit_range : assert (p_credit_range);
         f_credit_count : assert (p_credit_count);
         f_table : assert (p_table);
         f_axi_outstanding : assert (p_axi_outstanding);
         f_stage : assert (p_stage);
+        f_stage_dbg : assert (p_dbg_out);
         f_accept_credit : assert (p_accept_credit);
         f_idle : assert (p_idle);
         f_aw_hold : assert (p_aw_hold);
@@ -356,6 +383,10 @@ module od_biu_wr_props #(
   a_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_stage)
   else $error("od_biu_wr_props: channel stage over two entries");
+  a_dbg_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_dbg_out)
+  else $error("od_biu_wr_props: %0d debug AW unanswered, %0d debug writes, %0d AW, %0d stores",
+              daw_out_q, dfly_q, aw_out_q, fly_q);
   a_out_le_fly :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_out_le_fly)
   else $error("od_biu_wr_props: AW/W outstanding or stage entries out of step with the stores");
