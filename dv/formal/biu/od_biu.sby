@@ -1,13 +1,14 @@
 # Proof of the BIU credit counters and channel stages through the checkers bound by
 # od_biu_rd_bind.sv and od_biu_wr_bind.sv.
 # Read side (od_biu_rd): credit range and count, reads outstanding on AXI per ID (fetch, load,
-# debug), AR stage, one load in flight, exclusive grants, AR hold. Write side (od_biu_wr): credit range and count, write table,
-# writes outstanding on AW and W, channel stages, AW/W hold, idle flag, load overlap and the
+# debug), AR stage, one load in flight, exclusive grants, AR hold. Write side (od_biu_wr): credit
+# range and count, write table, writes outstanding on AW and W, channel stages, AW/W hold, idle flag, load overlap and the
 # write-error address of a tracked store (wr_chan: credits, table, stages, hold; wr_track: the
 # tracked store and the pointer invariants it needs).
 # Tasks: axim_rd_outstanding / axim_wr_outstanding = 1, 2 (sensor-hub), 4 (npu-control) and 8
 # (neither write-side group at 8: PDR runs there past the 10-minute limit of make formal).
-# Every task: abc pdr, with the debug requests free (debug reads and writes carry the debug ID, doc/biu.rst).
+# Every task: abc pdr, with the debug requests free (debug reads and writes carry the debug ID,
+# doc/biu.rst).
 # Run: sby -f od_biu.sby (or dv/formal/run.sh for all proofs).
 [tasks]
 rd_out1 rd
