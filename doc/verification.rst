@@ -946,8 +946,9 @@ the scoreboard in ``dsp_ar_loads`` at the ARWR itself, through ``xs_wdata[0]`` (
 design 5), and a second one (LPSETUP taking its register count plus one) in ``loop_basic`` at
 the LPSETUP, through ``xs_wdata[2]`` (expected 9, design 10). Without the fields the first
 could show only through a later access that uses the modifier, and the second only at the loop
-end, through ``next_pc``. ``make lint-tb`` reports one warning in both configurations, the
-unused response ``apb_rsp`` of tb_top's idle APB port. Of the unit test benches only the AGU's
+end, through ``next_pc``. With the APB agent connected, ``make lint-tb`` is clean in both
+configurations (two whole-vector false loops of the core carry inline UNOPTFLAT waivers with
+their reasons; ``make elab``'s flattened loop check finds no loop). Of the unit test benches only the AGU's
 and the interrupt controller's (which shares the bench's interrupt model) were rerun.
 ``make dv-ref-run`` gave 180 passed, 42 failed, the same 42 programs as on the tree before the
 change: every program that waits for an interrupt (the ``irq_*`` programs and ``pmp_irq``), the
