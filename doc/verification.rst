@@ -955,16 +955,14 @@ change: every program that waits for an interrupt (the ``irq_*`` programs and ``
 ``ind_biu*`` programs, which use memory behind the AXI master port (the AXI slave agent's), and
 ``loop_lb`` (event counters); the model alone supplies none of these.
 
-Debug tests (APB agent and debug tests, above; doc/testplan.rst, Debug port): the 15 ``dbg_*``
-rows of that section were run one by one (``run_test.py`` on benches built with
-``make dv-build`` from the tree at 06:41 to 06:48 UTC) in both configurations: 29 of 30 runs
-pass, ``dbg_random`` in npu-control fails on the debug predictor's end-of-test check
-(doc/testplan.rst gives the reason); the directed tests also passed at several fixed
-debug-clock phases, phase 0 included. ``make dv-test`` (the whole suite) has not been run with
-the APB agent in the bench. The new classes of ``dv/env``, ``dv/tb`` and ``dv/tests``
-give no warning under ``verilator --lint-only -Wall`` of the test bench (inline waivers, each
-with its reason, for members used only through handles and for the simulator's own covergroup
-members).
+Whole suite with the debug port (``.ci/run`` on a clean clone, 2026-12-19, the tree with the
+debug unit, the APB agent, the debug predictor and the BIU checkers for the debug port):
+``make dv-test`` 275 passed, 0 failed, and 4 known failures (``ctrl_ipc``, ``ctrl_ipc_asm``,
+``dbg_lb_lock`` in both configurations; doc/known_issues.rst); ``make dv-macro-test`` 17
+passed; ``make dv-qemu`` 48 passed; ``make formal`` 35 passed; ``make coverage`` 99.9 % of the
+line points and 99.4 % of the branch points of the RTL after the exclusions, every covergroup
+bin hit except the five excluded with their reasons. The new classes of ``dv/env``, ``dv/tb``
+and ``dv/tests`` give no warning under ``make lint-tb``.
 
 Mutants
 -------

@@ -176,11 +176,12 @@ from a W-side register, PSLVERR only with PREADY) were not synthesized again:
 Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
 (crossing report of `make synth`: no unconstrained crossing).
 
-Measured by `make coverage` (both configurations, passing tests of the suite, Verilator line and
-branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its
-reason; limit 90 %): see the figures of the last run in doc/verification.rst (Coverage).
-`make formal`: every proof task passes (doc/verification.rst, Formal). `make mutants`: every row
-killed except the two waived ones (doc/verification.rst, Mutants).
+Measured by `make coverage` (both configurations, the 275 passing test runs of the suite,
+Verilator line and branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`,
+each with its reason; limit 90 %): 4,057 of 4,061 line points (99.9 %), 1,513 of 1,522 branch
+points (99.4 %); every covergroup bin hit except five excluded with their reasons. `make
+formal`: 35 of 35 proof tasks pass (doc/verification.rst, Formal). `make mutants`: 28 of 30
+faults killed, 2 waived with their reasons (doc/verification.rst, Mutants).
 
 ## Documentation
 
