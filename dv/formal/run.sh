@@ -37,10 +37,15 @@ run_task() {
   local dir=$1 job=$2 task=$3 out=$4 limit=$5
   local unit
   unit=$(basename "$dir")
-  local work="$out/$unit/${job}_$task"
+  # Each task gets its own prefix folder: sby keeps one status database per prefix, and tasks
+  # of one .sby file running at once must not share it
+  local base="$out/$unit/${job}_$task"
+  local work="$base.d/${job}_$task"
   local start=$SECONDS
-  (cd "$dir" && timeout "$limit" sby -f --prefix "$out/$unit/$job" "$job.sby" "$task") \
-    > "$work.log" 2>&1
+  rm -rf "$base.d"
+  mkdir -p "$base.d"
+  (cd "$dir" && timeout "$limit" sby -f --prefix "$base.d/$job" "$job.sby" "$task") \
+    > "$base.log" 2>&1
   local status
   status=$(grep -hoE 'DONE \([A-Z]+' "$work/logfile.txt" 2>/dev/null | tail -1)
   status=${status#DONE (}
@@ -48,7 +53,7 @@ run_task() {
   if [ "$status" = "PASS" ]; then
     echo "PASS $unit/${job}_$task (${t} s)"
   else
-    echo "FAIL $unit/${job}_$task (${status:-no result or time-out}, ${t} s; see $work.log)"
+    echo "FAIL $unit/${job}_$task (${status:-no result or time-out}, ${t} s; see $base.log)"
   fi
 }
 export -f run_task
