@@ -103,10 +103,14 @@ limit, partial writes included                     ``dv/unit/tcm``), but a strea
                                                    cycles of a one-port macro without byte
                                                    writes; doc/tcm.rst shows that no
                                                    arbitration meets both figures there
-CI with coverage, formal and mutants in half an    the mutant stage took 17 min 24 s on the
-hour                                               shared machine under load (``make
-                                                   mutants``); see the README for the last
-                                                   whole ``.ci/run``
+CI with coverage, formal and mutants in half an    not measured whole: a clean-clone
+hour                                               ``.ci/run`` of this tree's predecessor
+                                                   finished lint, test, elab, formal and
+                                                   coverage in 20.6 minutes and stopped at
+                                                   four coverage bins since excluded; the
+                                                   mutant stage alone took 17 min 24 s on the
+                                                   shared machine under load (``make
+                                                   mutants``)
 =================================================  ===========================================
 
 Known weaknesses
