@@ -44,11 +44,13 @@ copy_src() {
 }
 
 # Flags of the top-level bench: those of dv/dv.mk, coverage off, one build job, and Verilator
-# generates only (--main --exe instead of --binary): build_top compiles
+# generates only (--main --exe instead of --binary): build_top compiles. Warnings are not fatal
+# here: a one-line fault may draw a lint warning (an overlapping case item, an unused signal)
+# that the product must not have, and the row checks the fault's behaviour, not its lint.
 vflags() {
   local f
   f=$(make -s -C "$1" --no-print-directory --eval='print-%: ; @echo $($*)' print-DV_VFLAGS)
-  f=${f//--coverage-user/}
+  f="${f//--coverage-user/} -Wno-fatal"
   f=${f//--binary/--main --exe}
   printf '%s' "$f" | sed -e 's/--build-jobs [0-9]*/--build-jobs 1/'
 }
