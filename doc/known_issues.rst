@@ -108,9 +108,10 @@ hour                                               ``.ci/run`` of this tree's pr
                                                    finished lint, test, elab, formal and
                                                    coverage in 20.6 minutes and stopped at
                                                    four coverage bins since excluded; the
-                                                   mutant stage alone took 17 min 24 s on the
-                                                   shared machine under load (``make
-                                                   mutants``)
+                                                   mutant stage alone (``make -j8 mutants``,
+                                                   final tree) 12 min 18 s: 28 killed, 2
+                                                   waived, 0 errors; together about 33
+                                                   minutes, past the half hour
 =================================================  ===========================================
 
 Known weaknesses
