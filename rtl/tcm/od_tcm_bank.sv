@@ -158,23 +158,14 @@ module od_tcm_bank
   assign mrg_keep = merge_q & req_i.valid & ~mrg_drop;
   assign wb_wr    = ~merge_q & ~req_i.valid & (|hv_q);
 
-  always_comb begin
-    free_sel = '0;
-    for (int k = HoldN - 1; k >= 0; k--) begin
-      if (!hv_q[k]) begin
-        free_sel    = '0;
-        free_sel[k] = 1'b1;
-      end
-    end
-    wb_sel = '0;
-    for (int k = HoldN - 1; k >= 0; k--) begin
-      if (hv_q[k]) begin
-        wb_sel    = '0;
-        wb_sel[k] = 1'b1;
-      end
-    end
-    put_sel = (|mrg_hit) ? mrg_hit : free_sel;
-  end
+  // Lowest set bit of v, one-hot (0 when v is 0)
+  function automatic hold_sel_t lowest_one(hold_sel_t v);
+    return v & (~v + hold_sel_t'(1));
+  endfunction
+
+  assign free_sel = lowest_one(~hv_q);
+  assign wb_sel   = lowest_one(hv_q);
+  assign put_sel  = (|mrg_hit) ? mrg_hit : free_sel;
 
   word_t wb_data;
   idx_t  wb_idx;
