@@ -70,11 +70,15 @@ Issue rules
   "branch; ALU" (ALU to slot 1).
 * The younger instruction waits (and becomes the older of the next bundle) when it reads a result
   or flag of the older one, needs the slot the older one occupies, or when either is serializing.
-* Serializing instructions (CSR access, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP,
-  LPSETUPI, LBCTL) issue alone when no older instruction is in E1, E2 or W, and no younger
-  instruction issues until they have left W.
+* Serializing instructions (CSR access, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LBCTL) issue
+  alone when no older instruction is in E1, E2 or W, and no younger instruction issues until
+  they have left W.
 * DIV and REM issue without a partner: they hold E1 for ``DIV_CYCLES``, and a partner would
   only wait there with them.
+* LPSETUP and LPSETUPI issue without a partner and do not serialize: they write the fetch-side
+  loop registers when they leave E1 (rebuilt on a flush from the committed state) and cost their
+  issue slot, or three cycles more for a body end closer than five fetch lines or a count of zero
+  (doc/hwloop.rst, *Loop setup*).
 * An instruction that already carries an exception from fetch or decode (access fault, illegal
   instruction) is handled as serializing, so it traps only if it would commit.
 * The slot records carry an age bit, so W commits, traps and retires in program order.

@@ -122,12 +122,17 @@ Writes of one register by both instructions of a bundle are treated as a depende
 ever holds two writers of one register, which keeps every forwarding select one-hot and every
 write port of the register and branch files free of collisions.
 
-Serializing instructions: CSR accesses, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP,
-LPSETUPI, LBCTL and every instruction with a D-stage exception. They issue alone into slot 0
+Serializing instructions: CSR accesses, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LBCTL and
+every instruction with a D-stage exception. They issue alone into slot 0
 when E1, E2 and W are empty, and nothing issues while one is in E1, E2 or W; the next
 instruction issues in the cycle after it has left W. DIV and REM are ``no_pair``: the divide
 occupies E1 for ``DIV_CYCLES`` and holds everything behind it, so it issues without a partner
-(the younger instruction of its bundle becomes the older of the next). Pairing an older slot-0
+(the younger instruction of its bundle becomes the older of the next). LPSETUP and LPSETUPI are
+``no_pair`` too, but not serializing: they issue without a partner into slot 0 and do not wait
+for the pipeline or hold younger instructions; when one leaves E1 it writes the fetch-side loop
+registers and, for a close body or a count of zero, redirects fetch from E1 like a mispredict
+(three cycles); doc/hwloop.rst, section *Loop setup*, gives the distance rule and the costs.
+Pairing an older slot-0
 instruction with it is not done either: the two slots advance in lockstep, so the partner would
 stay in E1 with the divide for ``DIV_CYCLES`` and its result would reach its consumers that much
 later, while issuing it alone first costs the divide one cycle.
@@ -358,8 +363,12 @@ loop start after a back edge, ``end`` after a skipping setup) in the retire reco
 of every W refetch (FENCE.I, ``badpred``, the loop refetch). The loop refetch (``cm_redirect_o``)
 goes to ``od_trap`` as a refetch; ``w_commit_i[1]`` depends on ``cm_kill_young_o`` only, never on
 the refetch request, and ``od_trap``'s WFI hold depends on the WFI alone (a WFI is alone in W and
-does not trap when it waits), so there is no combinational loop. LPSETUP, LPSETUPI, LBCTL and
-writes of a loop CSR or ``odlbctl`` refetch their successor. Rebuild: ``rb_valid`` is the OR of
+does not trap when it waits), so there is no combinational loop. LBCTL and writes of a loop CSR
+or ``odlbctl`` refetch their successor; LPSETUP and LPSETUPI do not: when one leaves E1,
+od_core_ex gives od_hwloop its loop, start, end and count (``e1_lp_*``) for the fetch-side copy
+and raises its own E1 redirect for a close body or a count of zero (doc/hwloop.rst, *Loop
+setup*); od_core gives od_hwloop the E2 setup bits (``e2_lp``, an LPSETUP of each loop in E2) and
+the E2 flush. Rebuild: ``rb_valid`` is the OR of
 the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
 od_hwloop is the fourth CSR owner of ``od_csr`` (lp0start to lp1count and odlbctl), ``od_trap``

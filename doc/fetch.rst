@@ -361,9 +361,10 @@ coincide.
 Hardware loops
 --------------
 
-The loop registers come from od_hwloop (doc/hwloop.rst), all registered there; they change only
-at commit, and every change is followed by a refetch, so an F1 match against an old ``last`` never
-meets a new ``arm``.
+The loop registers come from od_hwloop (doc/hwloop.rst), all registered there: the fetch-side
+copy, written when a loop setup leaves E1 and rebuilt on every redirect. od_hwloop holds ``arm``
+of a loop at 0 in the cycle after a setup wrote it, and every other change comes with a redirect,
+so an F1 match against an old ``last`` never meets a new ``arm``.
 
 * F1: ``endm[i] = (f1_addr[31:3] == hwl_last_i[i][31:3]) & (hwl_last_i[i][2:1] >= f1_addr[2:1])``,
   registered into F2 with the BTB result (one 29-bit equality per loop).

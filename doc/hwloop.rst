@@ -16,18 +16,25 @@ Summary
 
 * Architectural state per loop ``i`` (0, 1): ``start``, ``end`` (exclusive), ``count``, written at
   commit only (``LPSETUP``/``LPSETUPI``, CSR writes, loop-end decrements).
-* Fetch-side state: per loop the number of back edges fetch has taken that have not left W
-  (``infl``); fetch sees ``arm = (count - infl > 1)``, ``start`` and ``last = end - 2``, all
-  registered. Fetch compares the F1 line with ``last`` (one equality per loop) and takes the
-  back edge from F2 with no bubble.
+* Fetch-side state: per loop a fetch-side copy of ``start``, ``last = end - 2`` and ``count``
+  (``fstart``, ``flast``, ``fcount``), and the number of back edges fetch has taken that have not
+  left W (``infl``); fetch sees ``arm = (fcount - infl > 1)``, ``fstart`` and ``flast``, all
+  registered. Fetch compares the F1 line with ``flast`` (one equality per loop) and takes the back
+  edge from F2 with no bubble.
+* Loop setup is speculative on the fetch side: ``LPSETUP``/``LPSETUPI`` writes the fetch-side copy
+  of its loop when it leaves E1, so that fetch takes the first back edge of the new loop without a
+  refetch. It issues without a partner but does not serialize. Its cost is its issue slot when the
+  end of its body is at least five fetch lines past it, and three cycles otherwise or for a count
+  of zero (section *Loop setup*). The architectural registers still change at commit.
 * Commit side (W): the loop-end check of the instruction-set page for both instructions of the
   bundle, in age order; the count decrements there.
 * Any difference between what fetch did and what the architecture says (a missed back edge, a
   back edge that should not have been taken) is corrected by a refetch from W
-  (``cm_redirect_o``); so is every change of loop or loop-buffer state (loop setup, loop CSR
-  write, ``LBCTL``, ``odlbctl`` write), after which fetch restarts with consistent state.
-* On every redirect the fetch-side state is rebuilt from the committed state and the back edges
-  still in flight in E2 and W.
+  (``cm_redirect_o``); so is every change of loop or loop-buffer state made by a serializing
+  instruction (loop CSR write, ``LBCTL``, ``odlbctl`` write), after which fetch restarts with
+  consistent state.
+* On every redirect the fetch-side state is rebuilt from the committed state, a loop setup still
+  in flight in E2, and the back edges still in flight in E2 and W.
 * Owner of ``odlbctl``: lock mode, unlock all and invalidate all for the loop buffer.
 
 Ports
@@ -55,6 +62,20 @@ port                    dir   type                       meaning
 ``hwl_undo_i``          in    ``logic [1:0]``            fetch's refetch in this cycle discards
                                                          the back edge of loop ``i`` that the
                                                          inconsistent line took last cycle
+*E1 loop setup (from od_core_ex)*
+---------------------------------------------------------------------------------------------------
+``e1_lp_wr_i``          in    ``logic``                  an ``LPSETUP``/``LPSETUPI`` that is not
+                                                         predicated off leaves E1 this cycle (E1
+                                                         not held, not discarded)
+``e1_lp_lid_i``         in    ``logic``                  its loop (``[7]``)
+``e1_lp_start_i``       in    ``word_t``                 its start, ``pc + 4``
+``e1_lp_end_i``         in    ``word_t``                 its end (``pc + offset``)
+``e1_lp_count_i``       in    ``word_t``                 its count (forwarded ``x[rs1]`` or the
+                                                         immediate)
+*E2 loop setup (from od_core)*
+``e2_lp_i``             in    ``logic [1:0]``            E2 holds an ``LPSETUP``/``LPSETUPI`` of
+                                                         loop ``i`` that is not predicated off
+``e2_flush_i``          in    ``logic``                  E2 is discarded this cycle
 *rebuild (from od_core)*
 ---------------------------------------------------------------------------------------------------
 ``rb_valid_i``          in    ``logic``                  a redirect reaches F1 this cycle
@@ -143,8 +164,10 @@ count, ``wdata``; of ``odlbctl``, ``lock = wdata[0]``, and ``wdata[1]`` unlocks 
 10 unlock all, 11 invalidate all. ``lb_unlock_all_o`` and ``lb_inval_all_o`` are combinational
 from the W inputs, so the loop buffer applies them at the end of the commit cycle.
 
-``LPSETUP``/``LPSETUPI`` of loop ``l``: ``start = pc + 4`` (which is ``e2_end_pc_i[0]`` of the
-instruction, registered into W with it), ``end = w_lp_end_i``, ``count = w_lp_count_i``.
+``LPSETUP``/``LPSETUPI`` of loop ``l`` at its commit: ``start = pc + 4`` (which is
+``e2_end_pc_i[0]`` of the instruction, registered into W with it), ``end = w_lp_end_i``,
+``count = w_lp_count_i``. The fetch-side copy of loop ``l`` was already written when the
+instruction left E1 (section *Loop setup*).
 
 Commit-side loop-end check
 --------------------------
@@ -154,8 +177,9 @@ instruction-set page:
 
 * ``match[j][i]``: ``pc + length == end[i]``. It is computed in E2 from ``e2_end_pc_i[j]`` and the
   current ``end`` and registered with ``w_load_i``, so W only uses registered flags. This is
-  exact because ``end`` changes only at the commit of a serializing instruction, which is alone
-  in the pipeline (E2 holds a bubble while it is in W).
+  exact because the ``end`` used is the one after this cycle's writes (``end_d``): an
+  ``LPSETUP`` that commits in W while its successor moves from E2 to W gives the successor the new
+  end, and a successor that stays in E2 compares with it in a later cycle.
 * Own writes of the older instruction: a CSR write of ``lpXend`` replaces ``match[0][X]`` by
   ``pc + length == wdata`` (compared in W; this only happens for a CSR instruction, alone in W);
   a write of ``lpXcount`` replaces the count the check uses by ``wdata``; a write of
@@ -176,8 +200,10 @@ instruction-set page:
 * Mismatch: ``elig[j]`` and the back-edge vector ``{edge[j][1], edge[j][0]}`` differs from
   ``w_mark_i[j]``. Fetch then followed a wrong path after ``j`` (a missed or a wrong back edge),
   and ``j`` refetches ``cm_next_pc_o[j]``.
-* State change: the older instruction is an ``LPSETUP``, an ``LBCTL``, or writes a loop CSR or
-  ``odlbctl``: it refetches ``cm_next_pc_o[0]``.
+* State change: the older instruction is an ``LBCTL`` or writes a loop CSR or ``odlbctl`` (all
+  serializing): it refetches ``cm_next_pc_o[0]``. An ``LPSETUP`` does not refetch: its body
+  start, or its end for a count of zero, was fetched after the E1 redirect or in sequence
+  (section *Loop setup*).
 
 ``cm_kill_young_o`` = the older instruction refetches. ``cm_redirect_o`` is valid when the older
 refetches (pc ``cm_next_pc_o[0]``) or, otherwise, the younger refetches (pc
@@ -192,48 +218,144 @@ instruction is not checked: the trap redirects.
 Fetch-side state
 ----------------
 
-``infl[i]`` (4 bits) counts the back edges of loop ``i`` taken by fetch whose instructions have
-not yet left W. Fetch's remaining count is ``count - infl``: the back edge at the next arrival
-is taken when it is above 1, i.e. ``hwl_arm_o[i] = count[i] > infl[i] + 1`` (registered). Each
-cycle, in this order:
+Per loop ``i``: ``fstart[i]``, ``flast[i]``, ``fcount[i]`` (the fetch-side copy of ``start``,
+``last`` and ``count``), ``infl[i]`` (4 bits) the back edges of loop ``i`` taken by fetch whose
+instructions have not yet left W, and ``arm[i]``. ``hwl_start_o = fstart``, ``hwl_last_o = flast``,
+``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount - infl``: the back edge at
+the next arrival is taken when it is above 1, i.e. ``arm[i] = fcount[i] > infl[i] + 1``.
 
-* on ``rb_valid_i``: ``infl[i]`` = the number of ``rb_marks_i`` entries with bit ``i`` set
-  (back edges of instructions that will still commit; everything younger is discarded by the
-  redirect);
-* else ``infl[i] + hwl_edge_i[i] - hwl_undo_i[i]`` minus the number of W instructions with mark
-  bit ``i`` that leave W (``w_commit_i``);
-* an ``LPSETUP`` of loop ``l`` or a write of ``lp{l}cnt`` sets ``infl[l] = 0`` (a new loop
-  instance; the refetch that follows rebuilds it to 0 as well).
+``pend[i] = e2_lp_i[i] & !e2_flush_i``: a loop setup of loop ``i`` that has written the fetch-side
+copy is in E2 and survives. Each cycle, in this order (``rb_valid_i`` and ``e1_lp_wr_i`` never
+come together: a redirect discards the bundle issuing from D, so a setup reaching E1 leaves E1
+at the earliest one cycle after the redirect):
 
-``hwl_arm_o[i]`` is computed from the count and ``infl`` after these updates. ``hwl_start_o`` and
-``hwl_last_o`` are the architectural ``start`` and ``last``: they change only at commit, and the
-refetch that follows every change reaches F1 in the next cycle, so fetch never combines an F1
-end match against an old ``last`` with a new ``arm`` (the F2 line of that cycle is killed).
+* the copy: if ``e1_lp_wr_i`` for loop ``i``, ``fstart = e1_lp_start_i``,
+  ``flast = e1_lp_end_i - 2``, ``fcount = e1_lp_count_i``; else if ``pend[i]``, it is kept (the
+  architectural registers still hold the old instance, which the older instructions in W see);
+  else it is the architectural next state (``start_d``, ``end_d - 2``, ``cnt_d``: committed
+  state after this cycle's commits, CSR writes, restore or clear);
+* ``infl``: on ``rb_valid_i``, ``0`` if ``pend[i]`` (nothing younger than that setup survives a
+  redirect: it issued alone, and the redirect is its own), else the number of ``rb_marks_i``
+  entries with bit ``i`` set (back edges of instructions that will still commit; everything
+  younger is discarded by the redirect); else if ``e1_lp_wr_i`` for loop ``i``,
+  ``hwl_edge_i[i]`` (a new loop instance: only the edge F2 takes in this cycle, on a line younger
+  than the setup, is in flight for it); else ``infl[i] + hwl_edge_i[i] - hwl_undo_i[i]`` minus the
+  number of W instructions with mark bit ``i`` that leave W (``w_commit_i``), where marks of loop
+  ``i`` do not count while a setup of loop ``i`` is in E2 (``e2_lp_i``) or commits in W: those
+  instructions are older than the setup and their back edges were taken for the old instance;
+* a write of ``lp{i}cnt``, a restore or a clear sets ``infl[i] = 0`` (the refetch or redirect
+  that follows rebuilds it to 0 as well);
+* ``arm[i]`` is computed from ``fcount`` and ``infl`` after these updates, and is 0 in the cycle
+  after an ``e1_lp_wr_i`` of loop ``i``: the F2 line of that cycle was compared in F1 with the old
+  ``flast``, and must not meet the new ``arm``.
+
+``hwl_start_o`` and ``hwl_last_o`` change at a loop setup leaving E1, at the commit of a CSR
+write (followed by a refetch in the next cycle, whose F2 line is killed) and at a rebuild that
+differs from the copy (a setup discarded in E1 or E2), so fetch never combines an F1 end match
+against one ``flast`` with an ``arm`` computed for another: the setup masks ``arm`` for one
+cycle, and the other two come with a redirect that kills the F2 line of the cycle after.
 
 ``rb_marks_i`` (od_core): at a redirect, bit ``i`` of a position is set when the stage holds a
 valid instruction with mark ``i`` that is not discarded in this cycle and does not leave W in
 this cycle. Marks of taken control transfers count too: every mark is subtracted again when its
-instruction leaves W, so ``count - infl`` stays the architectural count minus the back edges
+instruction leaves W, so ``fcount - infl`` stays the count fetch works with minus the back edges
 fetch has taken beyond it. After an E1 mispredict these are the E2 instructions (the branch and
-its older partner); after a refetch or trap from W the pipeline behind is empty and all marks
-are 0. A W refetch in the same cycle as the redirect may still discard E2; the rebuild of the
-next cycle corrects ``infl``.
+its older partner); after the E1 redirect of a loop setup the setup itself is in E2 (``pend``);
+after a refetch or trap from W the pipeline behind is empty and all marks are 0. A W refetch in
+the same cycle as the redirect may still discard E2; the rebuild of the next cycle corrects
+``infl``.
 
-Invariants: the number of back edges fetch will still take is ``count - infl - 1`` when that is
+Invariants: the number of back edges fetch will still take is ``fcount - infl - 1`` when that is
 not negative; in flight there are at most 11 marked instructions (four queue lines, two
 instructions each in E1, E2 and W, one F2 line), within the 4-bit counter. When fetch and the
 architecture disagree (code that jumps to the loop start with a taken branch at the end, a BTB
-prediction past the end, a refetch that drops AXI lines with back edges), the first committed
-instruction where they differ refetches and the rebuild makes them agree again; the cost is a
-refetch, never a wrong result.
+prediction past the end, a refetch that drops AXI lines with back edges, the cases listed at the
+end of *Loop setup*), the first committed instruction where they differ refetches and the rebuild
+makes them agree again; the cost is a refetch, never a wrong result.
 
-Why loop setup refetches. ``LPSETUP`` is serializing, so when it commits the instructions
-behind it are only in D, the fetch queue and F1/F2, fetched without the new loop. Refetching
-``start`` (or ``end`` for count zero) makes fetch start the body with the new state, so the
-first back edge is taken by fetch like every other one. The cost is fixed: two cycles more than
-the serialization alone (the next instruction issues three cycles after ``LPSETUP`` leaves W
-instead of one), independent of loop-buffer contents and of the body. Without it, a body whose
-end was already fetched would take a refetch at the end of its first iteration (five cycles).
+Loop setup
+----------
+
+Issue. ``LPSETUP`` and ``LPSETUPI`` go to slot 0 and issue without a partner: the older
+instruction of a bundle that holds a setup as the younger issues alone, and a setup as the older
+issues alone; the instruction after it may issue in the next cycle (as the older of its bundle).
+They do not serialize: they do not wait for older instructions to leave E1, E2 and W, and younger
+ones do not wait for them. They read ``x[rs1]`` with the normal forwarding and interlocks (a
+count loaded or extracted by the bundle before stalls one cycle, as for any consumer). Issuing
+without a partner costs at most one issue slot; it keeps every stage that holds a setup free of
+other instructions, so in E1, E2 and W every other instruction is wholly older or younger than
+it, which the fetch-side rules above (``pend``, the mark exclusion) and the E1 redirect rely on,
+and the redirect never discards a partner that issued with the setup.
+
+E1. When the setup leaves E1 (the cycle a branch there would resolve: E1 not held, not
+discarded, predicate true), ``od_core_ex`` gives od_hwloop its loop, start, end and count
+(``e1_lp_*``), which write the fetch-side copy at the end of the cycle (section *Fetch-side
+state*), and decides an E1 redirect of its own, registered like a mispredict redirect
+(``redirect_br``, cause ``REDIR_LOOP``, no predictor update, not counted as a mispredict), which
+discards the bundle issuing from D:
+
+* count zero: redirect to ``end`` (the skip);
+* else, the body is *close*: redirect to ``start = pc + 4``;
+* else (the body is *far*): no redirect.
+
+Distance rule. With ``offset = end - pc`` (the encoded offset), the body is far when the last
+parcel of the body, at ``end - 2``, lies at least five fetch lines after the line that holds the
+setup:
+
+  ``(end - 2)[31:3] - pc[31:3] >= 5``, computed as ``{pc[2:1], 0} + offset >= 42``
+
+so every offset of 42 bytes or more is far (a body of at least 38 bytes after the 4-byte setup),
+every offset below 36 is close, and an offset of 36 to 40 is far when the setup sits far enough
+into its line (``pc[2:1]``: offset 36 needs 3, 38 needs 2, 40 needs 1 or more). Why five: fetch
+starts a line in F1 only when the queue lines, the F2 line and the live AXI lines leave room
+(at most four lines from the oldest unissued one). While the setup is in E1, the oldest unissued
+instruction is at most in the line after the setup's line, so the newest F1 line is at most four
+lines past it; the first F1 line compared with the new ``flast`` comes in the cycle after the
+setup leaves E1, so a last parcel five lines away is always compared with it. A close body may
+have been fetched without the new back edge; the redirect refetches it with the new copy in
+place. An E1 hold does not change the bound (D issues nothing while E1 is held).
+
+Cost, counted in issue cycles from the cycle ``t`` the setup issues (the instruction after it
+issues at ``t + 1`` at the earliest, as after any instruction that issues alone); all figures
+hold for ``LPSETUP`` and ``LPSETUPI`` alike, for loop 0 and loop 1, and for an inner loop set up
+inside the body of the outer one:
+
+======================================  ==========================================================
+case                                    cost beyond the setup's issue slot
+======================================  ==========================================================
+count != 0, body far                    0: ``start`` issues at ``t + 1`` at the earliest
+count != 0, body close                  3 cycles: ``start`` issues at ``t + 4`` (the mispredict
+                                        penalty: redirect in the cycle after issue, then F1, F2)
+count 0 (``x[rs1] = 0`` or immediate    3 cycles: the instruction at ``end`` issues at ``t + 4``,
+0), far or close                        whatever the distance
+inner setup inside the outer body       the same three rows; the outer loop's back edges, counts
+                                        and ``infl`` are not touched by the inner setup
+======================================  ==========================================================
+
+These add to the setup's issue slot and to the normal interlocks of its count operand; the
+first back edge of the new loop and every later one cost no cycle, as for every other back edge
+(the loop-buffer rules are those of the loop-buffer page). An E1 hold delays the setup's E1 exit
+and everything behind it by the same number of cycles.
+
+Cases that cost a W refetch instead (a rule of the program, not of the fetch timing; never a
+wrong result):
+
+* a setup that is itself the last instruction of the other loop's body and that fetch marked with
+  that loop's back edge takes no close redirect (its successor is the other loop's start, not its
+  own body); if the architecture takes that back edge, the new body is entered later, and a close
+  new end already fetched without the back edge is refetched at its first commit (count zero
+  still redirects to ``end``);
+* a loop left by a taken branch with iterations remaining keeps fetch armed for that loop until a
+  redirect or a new setup of it rebuilds the copy; lines fetched before the setup leaves E1 may
+  take that old back edge, which the commit side refetches.
+
+Interrupts, debug and exceptions between setup and body: the setup's architectural effect is at
+its commit, as before. An interrupt taken while the setup is in D or E1 discards it (it is
+replayed after the return, and the vector rebuild disarms fetch); taken while it is in E2 or W,
+it commits before the push, so the shadow stack saves the new loop. A trap or debug halt at an
+older instruction discards it with everything younger, and the rebuild of that redirect restores
+the copy from the committed state. A single step of a setup commits it, halts, and the resume
+redirect rebuilds the copy from the committed state.
 
 Interrupts, exceptions, debug
 -----------------------------
@@ -257,8 +379,9 @@ Shadow stack (interrupt entry and return, trap page):
   for any redirect; the handler therefore starts with both loops inactive and the interrupted
   loops resume with their saved counts and no lost back edge.
 * Disarm: the rebuild of a ``REDIR_VECTOR`` redirect (``rb_vector_i``) sets ``disarm``, which
-  forces ``arm`` to 0 until the rebuild of any other redirect clears it (the handler's own loop
-  setup refetches, the return redirect rebuilds). Between the take and the push the old
+  forces ``arm`` to 0 until the rebuild of any other redirect or a loop setup leaving E1
+  (``e1_lp_wr_i``, the handler's own setup; the clear at the push has already zeroed ``fcount`` of
+  both loops) clears it; the return redirect rebuilds. Between the take and the push the old
   instructions still commit and decrement, but fetch takes no back edge on the handler's path;
   from the push on the counts are 0 anyway. While ``disarm`` is set the loop buffer sees lock
   mode 0 (``lb_lock_mode_o = lock & !disarm``), so handler lines are not locked with the
@@ -279,6 +402,12 @@ Timing
 * State update: ``count - dec`` (``dec`` 0 to 2) and ``infl`` (4 bits), then
   ``count > infl + 1``: a 32-bit decrement and a zero detect of the upper 27 bits with a 5-bit
   compare, ending in the arm flops (about 20 levels from W registers).
+* E1 setup write: the forwarded count (``e1_lp_count_i``) through ``fcount > infl + 1`` into the
+  arm flop and the end adder's result minus 2 into ``flast``: a 32-bit zero detect after the E1
+  forwarding mux, and a 31-bit decrement after the E1 end adder. The E1 redirect decision in
+  ``od_core_ex`` is a zero detect of the same count and a 13-bit compare of
+  ``{pc[2:1], 0} + offset``, ending in the redirect register and the D kill, like a branch
+  resolution.
 * Fetch: ``hwl_*`` are registers. The F1 end detection in fetch is one 29-bit equality per loop
   between ``f1_addr[31:3]`` and ``hwl_last_o[i][31:3]`` plus a 2-bit position compare, ending in
   the F2 register; the back-edge decision in F2 uses registered match and arm bits only.
@@ -289,9 +418,11 @@ the W outputs arrive about 0.75 ns after the clock edge (register-to-output slac
 
 Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
 ``rb_valid_i``; ``w_mark_i`` entries are one-hot or zero; the younger does not leave W when
-``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every loop-state write is
-followed by ``rb_valid_i`` in the next cycle; ``LPSETUP``, ``LBCTL`` and CSR writes are never
-accompanied by a younger committing instruction.
+``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every loop-state write by an
+``LBCTL`` or a CSR write is followed by ``rb_valid_i`` in the next cycle; ``LPSETUP``, ``LBCTL``
+and CSR writes are never accompanied by a younger committing instruction; ``e1_lp_wr_i`` never
+comes with ``rb_valid_i``; a setup that commits in W was in E2 (``e2_lp_i``) in an earlier
+cycle.
 
 Fetch requirements (od_fetch)
 -----------------------------

@@ -285,7 +285,8 @@ op4      mnemonic  condition
 (``always`` makes it an unconditional jump). Resolved in E1 like RV branches, predicted by the same
 tables.
 
-**Loop setup** ``LPSETUP`` (``f3 = 011``; slot 0; serializing; static predicates only).
+**Loop setup** ``LPSETUP`` (``f3 = 011``; slot 0; issues alone, not serializing; static
+predicates only).
 ``lid = [7]``; count ``= x[rs1]``; ``end = pc + zext({[26:20], [11:8], 0})``; ``start = pc + 4``.
 ``LPSETUPI`` (``f3 = 100``): count ``= zext([24:15])``; ``end = pc + zext({[26:25], [11:8], 0})``.
 ``[7]`` selects loop 0 or loop 1. ``end`` is the address just past the last instruction of the
@@ -375,7 +376,8 @@ FP                         1       F extension: arithmetic, FMA, FDIV/FSQRT (ite
 load/store                 0       RV loads/stores, FLW/FSW, AR loads/stores, dual load
 control                    0       branches, JAL, JALR, BRF
 address-register control   0       ARWR, ARRD, ARADDI
-serializing                0       issued alone: CSR*, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LPSETUP(I), LBCTL
+serializing                0       issued alone: CSR*, ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I, LBCTL
+loop setup                 0       issued alone, not serializing: LPSETUP, LPSETUPI
 =========================  ======  ================================================================================
 
 Further rules
@@ -391,9 +393,13 @@ Further rules
 * The loop-end check uses the state after the instruction's own writes (a CSR write to a loop
   register by the last instruction of a body is seen). MRET and an ``LPSETUP``/``LPSETUPI`` with
   count zero are taken control transfers for this rule.
-* LPSETUP, LPSETUPI, LBCTL and every write of lp0start to lp1count or odlbctl refetch their
-  successor after commit: the next instruction issues three cycles after it leaves W (two more
-  than serialization alone). FENCE.I also invalidates the loop buffer.
+* LBCTL and every write of lp0start to lp1count or odlbctl refetch their successor after
+  commit: the next instruction issues three cycles after it leaves W (two more than
+  serialization alone).
+* LPSETUP and LPSETUPI cost their issue slot when the body's last parcel (``end - 2``) is at
+  least five fetch lines after the setup's line (``{pc[2:1], 0} + offset >= 42``), and three
+  cycles more when it is closer or the count is zero; the hardware-loop page, section *Loop
+  setup*, gives the rule and the costs. FENCE.I also invalidates the loop buffer.
 * ``WFI`` is legal in user mode (mstatus.TW reads 0).
 * Data loads and stores to the ITCM are allowed; instruction fetch from the DTCMs or the
   core-local region raises instruction access fault. A 32-bit instruction whose second half
