@@ -374,37 +374,45 @@ module od_core #(
   // -----------------------------------------------------------------------------------------------
   // Front end: F1, F2, loop buffer and hardware loops (od_core_fe), align unit
   // -----------------------------------------------------------------------------------------------
-  logic                                        fl_valid;
-  line_addr_t                                  fl_addr;
-  logic         [         1:0]                 fl_start;
-  logic         [         1:0]                 fl_end;
-  logic         [ FETCH_W-1:0]                 fl_data;
-  logic         [         1:0]                 fl_fault;
-  logic                                        fl_taken;
-  logic         [        31:0]                 fl_target;
-  logic         [         1:0]                 fl_loop_end;
-  logic         [         2:0]                 fq_count;
-  logic                                        lb_hit_evt;
-  logic         [         3:0][NUM_HWLOOP-1:0] rb_marks;
-  logic                                        fencei_commit;
-  word_t        [NUM_SLOT-1:0]                 hw_e2_end_pc;
-  logic                                        hw_w_load;
+  logic                                          fl_valid;
+  line_addr_t                                    fl_addr;
+  logic         [           1:0]                 fl_start;
+  logic         [           1:0]                 fl_end;
+  logic         [   FETCH_W-1:0]                 fl_data;
+  logic         [           1:0]                 fl_fault;
+  logic                                          fl_taken;
+  logic         [          31:0]                 fl_target;
+  logic         [           1:0]                 fl_loop_end;
+  logic         [           2:0]                 fq_count;
+  logic                                          lb_hit_evt;
+  logic         [           3:0][NUM_HWLOOP-1:0] rb_marks;
+  logic                                          fencei_commit;
+  word_t        [  NUM_SLOT-1:0]                 hw_e2_end_pc;
+  logic                                          hw_w_load;
   // The younger's commit depends on od_hwloop's kill, which depends on the older's commit only:
   // no loop bit by bit (the Yosys elaboration checks it); Verilator sees the vector whole.
   /* verilator lint_off UNOPTFLAT */
-  logic         [NUM_SLOT-1:0]                 hw_commit;
+  logic         [  NUM_SLOT-1:0]                 hw_commit;
   /* verilator lint_on UNOPTFLAT */
-  logic         [NUM_SLOT-1:0]                 hw_taken;
-  logic         [NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
-  logic                                        hw_lp_valid;
-  logic                                        hw_lp_lid;
-  word_t                                       hw_lp_end;
-  word_t                                       hw_lp_count;
-  logic                                        hw_lbctl_valid;
-  logic         [         1:0]                 hw_lbctl_op;
-  word_t        [NUM_SLOT-1:0]                 hw_next_pc;
-  logic                                        hw_kill_young;
-  od_redirect_t                                hw_redirect;
+  logic         [  NUM_SLOT-1:0]                 hw_taken;
+  logic         [  NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
+  logic                                          hw_lp_valid;
+  logic                                          e1_lp_wr;
+  logic                                          e1_lp_lid;
+  logic         [NUM_HWLOOP-1:0]                 e1_lp_mark;
+  word_t                                         e1_lp_start;
+  word_t                                         e1_lp_end;
+  word_t                                         e1_lp_count;
+  logic                                          lp_kill;
+  logic         [NUM_HWLOOP-1:0]                 e2_lp;
+  logic                                          hw_lp_lid;
+  word_t                                         hw_lp_end;
+  word_t                                         hw_lp_count;
+  logic                                          hw_lbctl_valid;
+  logic         [           1:0]                 hw_lbctl_op;
+  word_t        [  NUM_SLOT-1:0]                 hw_next_pc;
+  logic                                          hw_kill_young;
+  od_redirect_t                                  hw_redirect;
 
   od_core_fe #(
       .Cfg             (Cfg),
@@ -450,6 +458,14 @@ module od_core #(
       .hw_commit_i     (hw_commit),
       .hw_taken_i      (hw_taken),
       .hw_mark_i       (hw_mark),
+      .hw_e1_lp_wr_i   (e1_lp_wr),
+      .hw_e1_lp_lid_i  (e1_lp_lid),
+      .hw_e1_lp_mark_i (e1_lp_mark),
+      .hw_e1_lp_start_i(e1_lp_start),
+      .hw_e1_lp_end_i  (e1_lp_end),
+      .hw_e1_lp_count_i(e1_lp_count),
+      .hw_e2_lp_i      (e2_lp),
+      .hw_e2_flush_i   (flush),
       .hw_lp_valid_i   (hw_lp_valid),
       .hw_lp_lid_i     (hw_lp_lid),
       .hw_lp_end_i     (hw_lp_end),
@@ -524,6 +540,13 @@ module od_core #(
     rb_marks[3] = (w_valid[!w_old_s] && !flush && stall_w) ? w_rec[!w_old_s].ins.loop_end : '0;
   end
 
+  // Loop setups in E2 (slot 0 only, issued alone): their fetch-side copy stays until they commit
+  always_comb begin : p_e2_lp
+    for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
+      e2_lp[i] = e2_valid[0] && e2_rec[0].lp_valid && (e2_rec[0].lp_lid == 1'(i));
+    end
+  end
+
   // a committing FENCE.I (serializing, so the older W instruction) invalidates the loop buffer
   assign fencei_commit = hw_commit[0] && w_rec[w_old_s].ins.fencei;
 
@@ -544,7 +567,7 @@ module od_core #(
       .e2_hold_i      (stall_e2),
       .w_hold_i       (stall_w),
       .flush_i        (flush),
-      .iss_kill_i     (flush || mispredict || irq_kill),
+      .iss_kill_i     (flush || mispredict || lp_kill || irq_kill),
       .issue_hold_i   (issue_hold),
       .d_block_i      (dbg_issue_block_i),
       .pipe_empty_i   (pipe_empty),
@@ -622,6 +645,13 @@ module od_core #(
       .e1_wr_ok_o     (e1_wr_ok),
       .e1_kill_o      (e1_kill),
       .mispredict_o   (mispredict),
+      .lp_wr_o        (e1_lp_wr),
+      .lp_lid_o       (e1_lp_lid),
+      .lp_mark_o      (e1_lp_mark),
+      .lp_start_o     (e1_lp_start),
+      .lp_end_o       (e1_lp_end),
+      .lp_count_o     (e1_lp_count),
+      .lp_kill_o      (lp_kill),
       .redirect_br_o  (redirect_br),
       .bp_update_o    (bp_update_br),
       .e2_valid_o     (e2_valid),
@@ -941,7 +971,7 @@ module od_core #(
     hpm_d                  = '0;
     hpm_d[HPM_ITCM_READ]   = itcm_read;
     hpm_d[HPM_LB_HIT]      = lb_hit_evt;
-    hpm_d[HPM_DUAL_ISSUE]  = ev_dual && !flush && !mispredict && !irq_kill;
+    hpm_d[HPM_DUAL_ISSUE]  = ev_dual && !flush && !mispredict && !lp_kill && !irq_kill;
     hpm_d[HPM_MISPREDICT]  = mispredict;
     hpm_d[HPM_BANK_CONFL]  = evt_bank_conflict_i;
     hpm_d[HPM_STOLEN_SLOT] = evt_stolen_slot_i;

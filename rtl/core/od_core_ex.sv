@@ -17,6 +17,9 @@
 // cancels the divide and suppresses the branch resolution (redirect and predictor update); a
 // mispredict of the slot-0 branch (resolved when E1 advances) discards the younger slot-1
 // instruction (also cancelling its divide) and the bundle issuing from D (mispredict_o).
+// Loop setup (issued alone): when it leaves E1 it gives od_hwloop the fetch-side copy (lp_*_o)
+// and, for a close body or a count of zero, redirects fetch like a mispredict (REDIR_LOOP,
+// lp_kill_o discards the bundle issuing from D; no predictor update).
 // Latency: one cycle per register. Handshakes: none (stage controls from od_core).
 module od_core_ex
   import od_pkg::*;
@@ -27,66 +30,74 @@ module od_core_ex
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                                clk_i,            // clock
-    input  logic                                rst_ni,           // reset, active low
+    input  logic                                 clk_i,            // clock
+    input  logic                                 rst_ni,           // reset, active low
     // D/E1 records from od_core_id
-    input  logic           [ NUM_SLOT-1:0]      d_valid_i,        // slot issues
-    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec_i,          // record per slot
+    input  logic           [  NUM_SLOT-1:0]      d_valid_i,        // slot issues
+    input  od_e1_rec_t     [  NUM_SLOT-1:0]      d_rec_i,          // record per slot
     // Stage control
-    input  logic                                stall_e1_i,       // E1 is held
-    input  logic                                stall_e2_i,       // E2 is held
-    input  logic                                flush_i,          // trap flush from W
-    input  logic                                irq_kill_i,       // interrupt take: kill E1
+    input  logic                                 stall_e1_i,       // E1 is held
+    input  logic                                 stall_e2_i,       // E2 is held
+    input  logic                                 flush_i,          // trap flush from W
+    input  logic                                 irq_kill_i,       // interrupt take: kill E1
     // W register (forwarding and flag overlay)
-    input  logic           [ NUM_SLOT-1:0]      w_valid_i,        // W slot valid
-    input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,          // W records
+    input  logic           [  NUM_SLOT-1:0]      w_valid_i,        // W slot valid
+    input  od_w_rec_t      [  NUM_SLOT-1:0]      w_rec_i,          // W records
     // Branch file
-    input  logic           [NUM_SFLAG-1:0]      sflags_i,         // committed flags
-    output reg_idx_t       [ NUM_SLOT-1:0]      pr_idx_o,         // predicate register
-    input  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags_i,      // its committed flags
-    output logic           [ NUM_SLOT-1:0][4:0] pe_pred_o,        // predicate field
-    output logic           [NUM_SFLAG-1:0]      e1_sflags_o,      // flags seen by E1
-    output od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags_o,      // forwarded flags
-    input  logic           [ NUM_SLOT-1:0]      pe_true_i,        // predicate holds
-    output od_flog_op_e    [ NUM_SLOT-1:0]      fl_op_o,          // flag logic op
-    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1_o,         // first source
-    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2_o,         // second source
-    input  logic           [ NUM_SLOT-1:0]      fl_result_i,      // flag logic result
+    input  logic           [ NUM_SFLAG-1:0]      sflags_i,         // committed flags
+    output reg_idx_t       [  NUM_SLOT-1:0]      pr_idx_o,         // predicate register
+    input  od_dflags_t     [  NUM_SLOT-1:0]      pr_dflags_i,      // its committed flags
+    output logic           [  NUM_SLOT-1:0][4:0] pe_pred_o,        // predicate field
+    output logic           [ NUM_SFLAG-1:0]      e1_sflags_o,      // flags seen by E1
+    output od_dflags_t     [  NUM_SLOT-1:0]      pe_dflags_o,      // forwarded flags
+    input  logic           [  NUM_SLOT-1:0]      pe_true_i,        // predicate holds
+    output od_flog_op_e    [  NUM_SLOT-1:0]      fl_op_o,          // flag logic op
+    output sflag_idx_t     [  NUM_SLOT-1:0]      fl_fs1_o,         // first source
+    output sflag_idx_t     [  NUM_SLOT-1:0]      fl_fs2_o,         // second source
+    input  logic           [  NUM_SLOT-1:0]      fl_result_i,      // flag logic result
     // CSR read (slot 0) and the read-back of a committed write (od_core_wb)
-    input  od_csr_rd_req_t                      csr_rb_i,         // read-back request
-    output od_csr_rd_req_t                      csr_rd_req_o,     // read request
-    output logic                                csr_rd_we_o,      // it also writes
-    input  word_t                               csr_rdata_i,      // merged read data
-    input  logic                                csr_illegal_i,    // illegal access
+    input  od_csr_rd_req_t                       csr_rb_i,         // read-back request
+    output od_csr_rd_req_t                       csr_rd_req_o,     // read request
+    output logic                                 csr_rd_we_o,      // it also writes
+    input  word_t                                csr_rdata_i,      // merged read data
+    input  logic                                 csr_illegal_i,    // illegal access
     // Load-store unit (slot 0)
-    output od_lsu_req_t                         lsu_req_o,        // E1 request
-    output logic                                lsu_pred_off_o,   // predicated off
-    input  word_t                               fp_st_data_i,     // FSW data (od_core_fp)
+    output od_lsu_req_t                          lsu_req_o,        // E1 request
+    output logic                                 lsu_pred_off_o,   // predicated off
+    input  word_t                                fp_st_data_i,     // FSW data (od_core_fp)
     // FPU request parts (slot 1, od_core_fp)
-    output logic                                fpu_valid_o,      // E1 holds an FPU operation
-    output logic           [         31:0]      fpu_instr_o,      // its instruction
-    output od_fpu_op_e                          fpu_op_o,         // its operation (from D)
-    output word_t                               fpu_gpr_a_o,      // forwarded GPR rs1
+    output logic                                 fpu_valid_o,      // E1 holds an FPU operation
+    output logic           [          31:0]      fpu_instr_o,      // its instruction
+    output od_fpu_op_e                           fpu_op_o,         // its operation (from D)
+    output word_t                                fpu_gpr_a_o,      // forwarded GPR rs1
     // Multiplier result in E2 (slot 1)
-    output logic                                mul_valid_o,      // E2 holds a multiply
-    output word_t                               mul_result_o,     // its result
+    output logic                                 mul_valid_o,      // E2 holds a multiply
+    output word_t                                mul_result_o,     // its result
     // MAC unit (slot 1)
-    output od_mac_req_t                         mac_req_o,        // E1 request
-    output logic                                mac_pred_off_o,   // predicated off (late)
-    input  od_dflags_t                          mac_pr_dflags_i,  // accumulator predicate flags
+    output od_mac_req_t                          mac_req_o,        // E1 request
+    output logic                                 mac_pred_off_o,   // predicated off (late)
+    input  od_dflags_t                           mac_pr_dflags_i,  // accumulator predicate flags
     // Status
-    output logic                                div_wait_o,       // divide not finished
-    output logic           [ NUM_SLOT-1:0]      e1_valid_o,       // E1 slot valid
-    output logic                                e1_serial_o,      // serializing in E1
-    output logic           [ NUM_SLOT-1:0]      e1_wr_ok_o,       // E1 slot writes
-    output logic           [ NUM_SLOT-1:0]      e1_kill_o,        // E1 slot killed
-    output logic                                mispredict_o,     // kill D and younger
+    output logic                                 div_wait_o,       // divide not finished
+    output logic           [  NUM_SLOT-1:0]      e1_valid_o,       // E1 slot valid
+    output logic                                 e1_serial_o,      // serializing in E1
+    output logic           [  NUM_SLOT-1:0]      e1_wr_ok_o,       // E1 slot writes
+    output logic           [  NUM_SLOT-1:0]      e1_kill_o,        // E1 slot killed
+    output logic                                 mispredict_o,     // kill D and younger
+    // Loop setup leaving E1 (od_hwloop fetch-side copy) and its redirect
+    output logic                                 lp_wr_o,          // setup leaves E1
+    output logic                                 lp_lid_o,         // its loop
+    output logic           [NUM_HWLOOP-1:0]      lp_mark_o,        // its own loop_end mark
+    output word_t                                lp_start_o,       // pc + 4
+    output word_t                                lp_end_o,         // pc + offset
+    output word_t                                lp_count_o,       // count
+    output logic                                 lp_kill_o,        // its redirect: kill D
     // Fetch
-    output od_redirect_t                        redirect_br_o,    // registered redirect
-    output od_bp_update_t                       bp_update_o,      // resolution
+    output od_redirect_t                         redirect_br_o,    // registered redirect
+    output od_bp_update_t                        bp_update_o,      // resolution
     // E1/E2 register
-    output logic           [ NUM_SLOT-1:0]      e2_valid_o,       // E2 slot valid
-    output od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec_o          // E2 records
+    output logic           [  NUM_SLOT-1:0]      e2_valid_o,       // E2 slot valid
+    output od_e2_rec_t     [  NUM_SLOT-1:0]      e2_rec_o          // E2 records
 );
 
   import od_isa_pkg::*;
@@ -269,12 +280,13 @@ module od_core_ex
   // -----------------------------------------------------------------------------------------------
   // Slot 0: branch unit
   // -----------------------------------------------------------------------------------------------
-  logic                 br_valid;
-  logic                 br_resolve;
-  word_t                br_next_pc;
-  logic                 br_mispredict;
-  logic                 mispredict_kill;
-  logic  [NUM_SLOT-1:0] kill;
+  logic                        br_valid;
+  logic                        br_resolve;
+  word_t                       br_next_pc;
+  logic                        br_mispredict;
+  od_redirect_t                br_redirect;
+  logic                        mispredict_kill;
+  logic         [NUM_SLOT-1:0] kill;
 
   assign br_valid   = e1_valid_q[0] && e1_q[0].dec.cf;
   assign br_resolve = !stall_e1_i && !flush_i && !irq_kill_i;
@@ -301,7 +313,7 @@ module od_core_ex
       .cond_i       (pe_true_i[0]),
       .next_pc_o    (br_next_pc),
       .mispredict_o (br_mispredict),
-      .redirect_o   (redirect_br_o),
+      .redirect_o   (br_redirect),
       .bp_update_o  (bp_update_o)
   );
 
@@ -311,6 +323,67 @@ module od_core_ex
   assign kill[0]         = flush_i || irq_kill_i;
   assign kill[1]         = flush_i || irq_kill_i || (mispredict_kill && e1_q[0].older);
   assign e1_kill_o       = kill;
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot 0: loop setup. It issues alone, so nothing younger is in E1 and its redirect only
+  // discards D. The distance rule (doc/hwloop.rst, Loop setup): the body is far when its last
+  // parcel is LP_FAR_LINES fetch lines or more after the setup's line, i.e.
+  // {pc[2:1], 0} + offset >= 8 * LP_FAR_LINES + 2; a setup that fetch marked as the end of the
+  // other loop's body continues at that loop's start and takes no close redirect.
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned LpFarBytes = 8 * LP_FAR_LINES + 2;
+
+  typedef logic [12:0] lp_dist_t;
+
+  logic     lp_go;
+  logic     lp_zero;
+  logic     lp_close;
+  lp_dist_t lp_dist;
+  word_t    lp_end;
+  word_t    lp_count;
+  logic     lp_redir;
+  logic     lp_redir_q;
+  word_t    lp_redir_pc_q;
+
+  assign lp_end   = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off};
+  assign lp_count = e1_q[0].dec.lp_cnt_imm ? e1_q[0].dec.imm : fwd_a[0];
+  assign lp_go    = e1_valid_q[0] && e1_q[0].dec.lp_setup && !pred_off[0] && br_resolve;
+  assign lp_zero  = (lp_count == '0);
+  assign lp_dist  = lp_dist_t'({e1_q[0].pc[2:1], 1'b0}) + lp_dist_t'(e1_q[0].dec.lp_end_off);
+  assign lp_close = (lp_dist < lp_dist_t'(LpFarBytes)) && (e1_q[0].loop_end == 2'b00);
+  assign lp_redir = lp_go && (lp_zero || lp_close);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_lp_redir_valid
+    if (!rst_ni) begin
+      lp_redir_q <= 1'b0;
+    end else begin
+      lp_redir_q <= lp_redir;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_lp_redir_pc
+    if (lp_go) begin
+      lp_redir_pc_q <= lp_zero ? lp_end : e1_q[0].seq_pc;
+    end
+  end
+
+  assign lp_wr_o    = lp_go;
+  assign lp_lid_o   = e1_q[0].dec.lp_id;
+  assign lp_mark_o  = e1_q[0].loop_end;
+  assign lp_start_o = e1_q[0].seq_pc;
+  assign lp_end_o   = lp_end;
+  assign lp_count_o = lp_count;
+  assign lp_kill_o  = lp_redir;
+
+  // A setup is not a control transfer: the two redirects never come together (asserted).
+  always_comb begin : p_redirect_br
+    redirect_br_o = br_redirect;
+    if (lp_redir_q) begin
+      redirect_br_o.valid = 1'b1;
+      redirect_br_o.pc    = lp_redir_pc_q;
+      redirect_br_o.cause = REDIR_LOOP;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Slot 0: CSR read and LSU request
@@ -484,11 +557,11 @@ module od_core_ex
       e2_d[s].lbctl_valid = 1'b0;
       e2_d[s].lbctl_op = e1_q[s].dec.imm[1:0];
     end
-    // slot 0: loop setup (serializing, slot 0 only): end = pc + offset, count = x[rs1] or the
+    // slot 0: loop setup (issued alone, slot 0 only): end = pc + offset, count = x[rs1] or the
     // immediate; LBCTL
     e2_d[0].lp_valid    = e1_q[0].dec.lp_setup && !pred_off[0];
-    e2_d[0].lp_end      = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off};
-    e2_d[0].lp_count    = e1_q[0].dec.lp_cnt_imm ? e1_q[0].dec.imm : fwd_a[0];
+    e2_d[0].lp_end      = lp_end;
+    e2_d[0].lp_count    = lp_count;
     e2_d[0].lbctl_valid = e1_q[0].dec.lbctl && !pred_off[0];
     e2_d[0].cf_taken    = e1_q[0].dec.cf && bp_update_o.taken;
     // slot 0: control transfer, CSR access
@@ -590,6 +663,13 @@ module od_core_ex
   a_serial_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) e1_serial_o |-> $onehot(e1_valid_q))
   else $error("od_core_ex: serializing instruction paired");
+  a_lp_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (e1_valid_q[0] && e1_q[0].dec.lp_setup) |-> !e1_valid_q[1])
+  else $error("od_core_ex: loop setup paired");
+  a_lp_redir_not_br :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lp_redir_q && br_redirect.valid))
+  else $error("od_core_ex: loop-setup and branch redirect together");
   // accumulator predicates exist only on MAC-class instructions, which run in slot 1
   a_pred_acc_slot1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(e1_valid_q[0] && e1_q[0].dec.pred_acc))

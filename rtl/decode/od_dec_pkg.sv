@@ -17,6 +17,11 @@ package od_dec_pkg;
   localparam bit DEC_EN_LBCTL = 1'b1;  // LBCTL (loop-buffer control in od_hwloop)
   localparam bit DEC_EN_FP = 1'b1;  // F extension incl. FLW/FSW (od_fpu)
 
+  // Loop setup distance rule (doc/hwloop.rst, Loop setup): a body whose last parcel is this many
+  // fetch lines or more after the setup's line is far (no E1 redirect). Fetch holds at most four
+  // lines beyond the oldest unissued one, which is at most one line after a setup in E1.
+  localparam int unsigned LP_FAR_LINES = 5;
+
   // ---------------------------------------------------------------------------------------------
   // Operand sources captured in D (the E1 operand registers hold the selected value)
   // ---------------------------------------------------------------------------------------------

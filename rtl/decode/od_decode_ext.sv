@@ -242,7 +242,8 @@ module od_decode_ext
       end
       C3_LPSETUP, C3_LPSETUPI: begin
         dec_c3.slot0_ok   = 1'b1;
-        dec_c3.serial     = 1'b1;
+        // issues alone but does not serialize: it writes the fetch-side loop copy in E1
+        dec_c3.no_pair    = 1'b1;
         dec_c3.lp_setup   = 1'b1;
         dec_c3.lp_id      = ins[7];
         dec_c3.lp_cnt_imm = (f3 == C3_LPSETUPI);

@@ -1,20 +1,19 @@
 // od_hwloop: two nested zero-overhead hardware loops. Specification: doc/hwloop.rst.
 // Architectural state (start, end, count per loop; odlbctl lock mode) changes at commit only:
 // LPSETUP/LPSETUPI, CSR writes, and the loop-end check of both W instructions in age order,
-// which decrements the count. Fetch side: per loop the number of back edges fetch has taken
-// that have not left W (infl); fetch sees arm = count - infl > 1, start and last = end - 2, all
-// registered, and takes the back edge from F2 with no bubble. On every redirect infl is rebuilt
-// from the marks of the surviving E2/W instructions. A committed instruction whose back edge
-// differs from fetch's mark, and every change of loop or loop-buffer state, requests a refetch
-// of its architectural next PC (cm_redirect_o, through od_trap).
+// which decrements the count. Fetch side: a copy of start, last = end - 2 and count per loop,
+// written speculatively when a loop setup leaves E1, and the back edges fetch has taken that have
+// not left W (infl); fetch sees arm = fcount - infl > 1, fstart and flast, all registered. On
+// every redirect the copy is rebuilt from the committed state or a surviving setup in E2. A
+// committed instruction whose back edge differs from fetch's mark, and every serializing change
+// of loop or loop-buffer state, requests a refetch (cm_redirect_o, through od_trap).
 // Shadow stack: the committed state is the saved context (ss_*_o); a restore loads it and a
 // clear zeroes both counts and the lock mode at the end of a cycle in which nothing commits. A
 // rebuild for an interrupt vector redirect (rb_vector_i) disarms fetch until the next other
 // redirect, so the handler takes no back edge before its own loop setup.
 // Latency: CSR reads combinational in E1; W outputs combinational from W registers; state and
-// fetch-side outputs change at the end of the commit or redirect cycle. The E2 end compare is
-// registered into W with w_load_i.
-// Handshakes: none; od_core follows each loop-state write with a redirect in the next cycle.
+// fetch-side outputs change at the end of the E1-exit, commit or redirect cycle.
+// Handshakes: none; od_core follows each serializing loop-state write with a redirect.
 module od_hwloop #(
     parameter od_pkg::od_cfg_t Cfg          = od_pkg::OD_CFG_NPU_CONTROL,
     parameter type             csr_rd_req_t = od_pkg::od_csr_rd_req_t,
@@ -32,6 +31,19 @@ module od_hwloop #(
     // From od_fetch
     input logic [od_pkg::NUM_HWLOOP-1:0] hwl_edge_i,  // F2 takes back edge
     input logic [od_pkg::NUM_HWLOOP-1:0] hwl_undo_i,  // refetch undoes it
+    // E1 loop setup (from od_core_ex): leaves E1 this cycle, predicate true
+    input logic e1_lp_wr_i,  // write the fetch-side copy
+    input logic e1_lp_lid_i,  // its loop
+    input logic [od_pkg::NUM_HWLOOP-1:0] e1_lp_mark_i,  // its own loop_end mark
+    // Loop addresses are halfword aligned: bit 0 of start and end is not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input od_pkg::word_t e1_lp_start_i,  // pc + 4
+    input od_pkg::word_t e1_lp_end_i,  // pc + offset
+    /* verilator lint_on UNUSEDSIGNAL */
+    input od_pkg::word_t e1_lp_count_i,  // forwarded count
+    // E2 loop setup (from od_core)
+    input logic [od_pkg::NUM_HWLOOP-1:0] e2_lp_i,  // E2 holds a setup of loop i
+    input logic e2_flush_i,  // E2 discarded this cycle
     // Rebuild (from od_core)
     input logic rb_valid_i,  // redirect in F1
     input logic rb_vector_i,  // ... and it is REDIR_VECTOR: disarm
@@ -105,10 +117,13 @@ module od_hwloop #(
   // -----------------------------------------------------------------------------------------------
   hw_addr_t [NL-1:0]         start_q;
   hw_addr_t [NL-1:0]         end_q;
-  hw_addr_t [NL-1:0]         last_q;  // end - 2
   word_t    [NL-1:0]         cnt_q;
   logic                      lock_q;
   infl_t    [NL-1:0]         infl_q;  // fetch back edges not yet out of W
+  infl_t    [NL-1:0]         old_q;  // ... of them, on a setup of loop i or older than it
+  hw_addr_t [NL-1:0]         fstart_q;  // fetch-side copy of start
+  hw_addr_t [NL-1:0]         flast_q;  // fetch-side copy of last
+  word_t    [NL-1:0]         fcnt_q;  // fetch-side copy of count
   logic     [NL-1:0]         arm_q;
   logic                      disarm_q;  // the fetch side follows an interrupt vector redirect
 
@@ -246,8 +261,10 @@ module od_hwloop #(
     end
   end
 
-  assign state_chg = w_lp_valid_i || w_lbctl_valid_i || (wr_start != '0) || (wr_end != '0) ||
-                     (wr_cnt != '0) || wr_lbctl;
+  // A loop setup does not refetch: E1 wrote the fetch-side copy and redirected a close body or a
+  // count of zero already.
+  assign state_chg = w_lbctl_valid_i || (wr_start != '0) || (wr_end != '0) || (wr_cnt != '0) ||
+                     wr_lbctl;
   assign rf_old = mismatch[0] || state_chg;
   assign rf_young = mismatch[1] && !rf_old;
 
@@ -311,6 +328,36 @@ module od_hwloop #(
                            (wr_lbctl && csr_wr_i.wdata[od_isa_pkg::ODLBCTL_INVAL]);
 
   // -----------------------------------------------------------------------------------------------
+  // Fetch-side copy: written by a setup leaving E1, kept while that setup is in E2, else the
+  // architectural next state (which includes the setup once it commits).
+  // -----------------------------------------------------------------------------------------------
+  logic     [NL-1:0] spec_wr;  // a setup of loop i leaves E1
+  logic     [NL-1:0] pend;  // a setup of loop i that wrote the copy is in E2 and survives
+  hw_addr_t [NL-1:0] fstart_d;
+  hw_addr_t [NL-1:0] flast_d;
+  word_t    [NL-1:0] fcnt_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NL; i++) begin
+      spec_wr[i] = e1_lp_wr_i && (e1_lp_lid_i == 1'(i));
+      pend[i]    = e2_lp_i[i] && !e2_flush_i;
+      if (spec_wr[i]) begin
+        fstart_d[i] = e1_lp_start_i[31:1];
+        flast_d[i]  = e1_lp_end_i[31:1] - hw_addr_t'(1);
+        fcnt_d[i]   = e1_lp_count_i;
+      end else if (pend[i]) begin
+        fstart_d[i] = fstart_q[i];
+        flast_d[i]  = flast_q[i];
+        fcnt_d[i]   = fcnt_q[i];
+      end else begin
+        fstart_d[i] = start_d[i];
+        flast_d[i]  = end_d[i] - hw_addr_t'(1);
+        fcnt_d[i]   = cnt_d[i];
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Fetch-side next state: back edges in flight, rebuilt on a redirect
   // -----------------------------------------------------------------------------------------------
   typedef logic [InflW+1:0] infl_sum_t;  // two's complement, two bits wider than infl
@@ -321,16 +368,20 @@ module od_hwloop #(
   logic      [NL-1:0] arm_d;
   logic               disarm_d;
 
+  infl_t     [NL-1:0] old_d;
+  infl_t     [NL-1:0] young;  // back edges fetch took for the current fetch-side instance
+
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
       logic [2:0] surv;
       logic [1:0] leave;
-      surv         = 3'(rb_marks_i[0][i]) + 3'(rb_marks_i[1][i]) + 3'(rb_marks_i[2][i]) +
-                     3'(rb_marks_i[3][i]);
+      // E2 marks and W marks that stay (od_core drives them every cycle, masked with the flush)
+      surv = 3'(rb_marks_i[0][i]) + 3'(rb_marks_i[1][i]) + 3'(rb_marks_i[2][i]) +
+             3'(rb_marks_i[3][i]);
       leave = 2'(w_commit_i[0] && w_mark_i[0][i]) + 2'(w_commit_i[1] && w_mark_i[1][i]);
-      infl_sum[i]  = infl_sum_t'(infl_q[i]) + infl_sum_t'(hwl_edge_i[i]) -
-                     infl_sum_t'(hwl_undo_i[i]) - infl_sum_t'(leave);
-      infl_hold[i] = !rb_valid_i && !lp_sel[i] && !wr_cnt[i] && !ss_restore_i && !ss_clear_i;
+      infl_sum[i] = infl_sum_t'(infl_q[i]) + infl_sum_t'(hwl_edge_i[i]) -
+                    infl_sum_t'(hwl_undo_i[i]) - infl_sum_t'(leave);
+      infl_hold[i] = !rb_valid_i && !wr_cnt[i] && !ss_restore_i && !ss_clear_i;
       if (rb_valid_i) begin
         infl_d[i] = infl_t'(surv);
       end else if (!infl_hold[i]) begin
@@ -342,12 +393,28 @@ module od_hwloop #(
       end else begin
         infl_d[i] = infl_sum[i][InflW-1:0];
       end
-      arm_d[i] = !disarm_d && (cnt_d[i] > (word_t'(infl_d[i]) + word_t'(1)));
+      // Marks of the old instance: those on the setup and on older instructions (E2, W), which
+      // leave W before any younger one; a surviving setup in E2 at a rebuild has only those.
+      if (rb_valid_i) begin
+        old_d[i] = pend[i] ? infl_t'(surv) : '0;
+      end else if (!infl_hold[i]) begin
+        old_d[i] = '0;
+      end else if (spec_wr[i]) begin
+        old_d[i] = infl_t'(surv) + infl_t'(e1_lp_mark_i[i]);
+      end else if (infl_t'(leave) >= old_q[i]) begin
+        old_d[i] = '0;
+      end else begin
+        old_d[i] = old_q[i] - infl_t'(leave);
+      end
+      young[i] = infl_d[i] - old_d[i];
+      // The F2 line of the cycle after a setup write was compared with the old flast in F1.
+      arm_d[i] = !disarm_d && !spec_wr[i] && (fcnt_d[i] > (word_t'(young[i]) + word_t'(1)));
     end
   end
 
-  // Disarmed from a vector rebuild until the next rebuild of another redirect
-  assign disarm_d = rb_valid_i ? rb_vector_i : disarm_q;
+  // Disarmed from a vector rebuild until the next rebuild of another redirect or a loop setup
+  // leaving E1 (the handler's; the push has zeroed both counts by then)
+  assign disarm_d = rb_valid_i ? rb_vector_i : (disarm_q && !e1_lp_wr_i);
 
   // -----------------------------------------------------------------------------------------------
   // Registers
@@ -356,21 +423,27 @@ module od_hwloop #(
     if (!rst_ni) begin
       start_q  <= '0;
       end_q    <= '0;
-      last_q   <= '1;
       cnt_q    <= '0;
       lock_q   <= 1'b0;
       infl_q   <= '0;
+      old_q    <= '0;
+      fstart_q <= '0;
+      flast_q  <= '1;
+      fcnt_q   <= '0;
       arm_q    <= '0;
       disarm_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < NL; i++) begin
         start_q[i] <= start_d[i];
         end_q[i]   <= end_d[i];
-        last_q[i]  <= end_d[i] - hw_addr_t'(1);
       end
       cnt_q    <= cnt_d;
       lock_q   <= lock_d;
       infl_q   <= infl_d;
+      old_q    <= old_d;
+      fstart_q <= fstart_d;
+      flast_q  <= flast_d;
+      fcnt_q   <= fcnt_d;
       arm_q    <= arm_d;
       disarm_q <= disarm_d;
     end
@@ -390,8 +463,8 @@ module od_hwloop #(
   end
 
   assign hwl_arm_o   = arm_q;
-  assign hwl_start_o = start_q;
-  assign hwl_last_o  = last_q;
+  assign hwl_start_o = fstart_q;
+  assign hwl_last_o  = flast_q;
 
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
@@ -455,11 +528,29 @@ module od_hwloop #(
   else $error("od_hwloop: loop setup, LBCTL or CSR write not alone in W");
 
   for (genvar i = 0; i < NL; i++) begin : g_a_infl
+    a_old_le_infl :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) old_q[i] <= infl_q[i])
+    else $error("od_hwloop: more old-instance back edges than back edges in flight");
+
     a_infl_range :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni) infl_hold[i] |-> (infl_sum[i][InflW+1:InflW] == 2'b00)
     )
     else $error("od_hwloop: in-flight back-edge count out of range");
+  end
+
+  a_setup_not_rb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(e1_lp_wr_i && rb_valid_i))
+  else $error("od_hwloop: loop setup leaves E1 in a redirect cycle");
+
+  // W takes E2's content, and only a WFI stays in W: a setup in W was in E2 the cycle before
+  for (genvar i = 0; i < NL; i++) begin : g_a_setup
+    a_setup_w_was_e2 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (w_lp_valid_i && (w_lp_lid_i == 1'(i))) |-> $past(
+        e2_lp_i[i]
+    ))
+    else $error("od_hwloop: loop setup in W that was not in E2");
   end
 
   a_refetch_after_change :

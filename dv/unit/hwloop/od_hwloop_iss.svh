@@ -6,7 +6,7 @@ typedef struct {
   bit          taken;     // taken control transfer (jump, LPSETUP with count zero)
   bit [1:0]    edge_vec;  // back edge of loop 1 / loop 0
   bit [1:0]    reach;     // reached the end of active loop 1 / loop 0 (count decremented)
-  bit          chg;       // changes loop or loop-buffer state (refetch)
+  bit          chg;       // serializing change of loop or loop-buffer state (refetch)
   bit          unlock;    // unlock all lines
   bit          inval;     // invalidate all lines
 } od_hwl_step_t;
@@ -51,7 +51,7 @@ class od_hwloop_iss;
         return r;
       end
       K_LPSETUP: begin
-        r.chg              = 1;
+        // no refetch: fetch has the new loop from the setup's E1 exit (doc/hwloop.rst)
         start_pc[i.lid]    = pc + 4;
         end_pc[i.lid]      = i.end_pc;
         cnt[i.lid]         = i.count;

@@ -1,13 +1,19 @@
 // od_hwloop_tb: self-checking unit testbench of od_hwloop. Around the design it models the
 // front end and the pipeline at instruction granularity, following the interface rules of
 // doc/hwloop.rst: fetch takes back edges from hwl_arm_o/hwl_start_o/hwl_last_o and reports them
-// on hwl_edge_i; a queue, issue with serialization, E1 (jump resolution, mispredict redirect),
-// E2 (random holds) and W (commit of up to two instructions in age order) feed the W and E2
-// ports; redirects rebuild through rb_valid_i/rb_marks_i; cm_redirect_o refetches. Expected
+// on hwl_edge_i; a queue, issue with serialization (loop setups alone), E1 (jump resolution,
+// mispredict redirect; a loop setup leaving E1 drives e1_lp_* and redirects a close body or a
+// count of zero), E2 (random holds, e2_lp_i) and W (commit of up to two instructions in age
+// order) feed the ports; redirects rebuild through rb_valid_i/rb_marks_i; cm_redirect_o
+// refetches. Expected
 // values come from od_hwloop_iss (the instruction-set page): every committed instruction must be
 // the next one of the architectural model, with its back edge, next PC and refetch request; CSR
-// reads and loop-buffer controls must show the architectural state; hwl_arm_o must equal
-// count - (marked instructions in flight) > 1 outside redirect cycles.
+// reads and loop-buffer controls must show the architectural state; outside redirect cycles
+// hwl_arm_o must equal count - (marked instructions in flight) > 1, with the count and the marks
+// of the youngest loop setup past E1 while it has not committed, and 0 in the cycle after it left
+// E1. The bench's fetch reads one instruction per cycle with a four-entry queue, so its distance
+// rule is instruction-granular: close when end - pc < 30 (at most six instructions, 24 bytes,
+// after the setup are fetched with the old state, counting the cycle after the write).
 // Plusargs: +seed=<name> +cycles=<n> +miss=<pct> (fetch misses an armed end) +bogus=<pct> (fetch
 // takes an edge at an unarmed end) +reset=<n> (reset under traffic, n in 10,000 per cycle).
 module od_hwloop_tb;
@@ -49,6 +55,14 @@ module od_hwloop_tb;
   logic                                  lb_lock_mode;
   logic                                  lb_unlock_all;
   logic                                  lb_inval_all;
+  logic                                  e1_lp_wr;
+  logic                                  e1_lp_lid;
+  logic           [1:0]                  e1_lp_mark;
+  word_t                                 e1_lp_start;
+  word_t                                 e1_lp_end;
+  word_t                                 e1_lp_count;
+  logic           [1:0]                  e2_lp;
+  logic                                  e2_flush;
 
   od_hwloop #(
       .Cfg(OD_CFG_NPU_CONTROL)
@@ -60,6 +74,14 @@ module od_hwloop_tb;
       .hwl_last_o     (hwl_last),
       .hwl_edge_i     (hwl_edge),
       .hwl_undo_i     (hwl_undo),
+      .e1_lp_wr_i     (e1_lp_wr),
+      .e1_lp_lid_i    (e1_lp_lid),
+      .e1_lp_mark_i   (e1_lp_mark),
+      .e1_lp_start_i  (e1_lp_start),
+      .e1_lp_end_i    (e1_lp_end),
+      .e1_lp_count_i  (e1_lp_count),
+      .e2_lp_i        (e2_lp),
+      .e2_flush_i     (e2_flush),
       .rb_valid_i     (rb_valid),
       .rb_marks_i     (rb_marks),
       // the bench's redirects are mispredicts and refetches, never the vector redirect
@@ -138,6 +160,10 @@ module od_hwloop_tb;
   int unsigned n_commit, n_edge0, n_edge1, n_fetch_edge, n_lpsetup, n_lpzero, n_mispredict;
   int unsigned n_mismatch, n_rb_marks, n_dual, n_csrw, n_lbctl, n_progs, n_resets, n_own;
   int unsigned n_double;  // both W instructions end the same loop in one cycle
+  int unsigned n_lp_far, n_lp_close;  // loop setups leaving E1 without and with a redirect
+  bit [1:0]    wr_last;  // a setup of loop i left E1 in the previous cycle
+
+  localparam int unsigned LpFarBytes = 30;  // the bench's distance rule (header)
 
   function automatic pe_t bubble();
     pe_t b;
@@ -150,7 +176,34 @@ module od_hwloop_tb;
   endfunction
 
   function automatic bit serial(pe_t p);
-    return p.v && (p.ins.kind inside {K_LPSETUP, K_CSRW, K_LBCTL, K_HALT});
+    return p.v && (p.ins.kind inside {K_CSRW, K_LBCTL, K_HALT});
+  endfunction
+
+  function automatic bit is_lp(pe_t p, int l);
+    return p.v && (p.ins.kind == K_LPSETUP) && (p.ins.lid == l);
+  endfunction
+
+  // Fetch-side view of loop l: the youngest setup past E1 that has not committed, else the
+  // architectural state; the marks counted are those younger than that setup.
+  function automatic void fetch_view(int l, output int unsigned cnt, output int unsigned st,
+                                     output int unsigned en, output int unsigned n);
+    cnt = iss.cnt[l];
+    st  = iss.start_pc[l];
+    en  = iss.end_pc[l];
+    n   = inflight(l);
+    if (is_lp(e2[0], l) || is_lp(w[0], l)) begin
+      pe_t p;
+      p   = is_lp(e2[0], l) ? e2[0] : w[0];
+      cnt = p.ins.count;
+      st  = p.pc + 4;
+      en  = p.ins.end_pc;
+      n   = 0;
+      foreach (q[k]) n += q[k].mark[l];
+      for (int j = 0; j < 2; j++) begin
+        n += e1[j].v && e1[j].mark[l];
+        if (!is_lp(e2[0], l)) n += e2[j].v && e2[j].mark[l];
+      end
+    end
   endfunction
 
   function automatic int unsigned inflight(int l);
@@ -184,6 +237,10 @@ module od_hwloop_tb;
     hwl_undo   = '0;
     rb_valid   = 1'b0;
     rb_marks   = '0;
+    e1_lp_wr   = 1'b0;
+    e2_lp      = '0;
+    e2_flush   = 1'b0;
+    wr_last    = '0;
     w_load     = 1'b0;
     w_commit   = '0;
     w_lp_valid = 1'b0;
@@ -220,12 +277,12 @@ module od_hwloop_tb;
     restart = 0;
     // ---- phase A: inputs that depend only on the model state
     rb_valid = rb_pend;
-    rb_marks = '0;
-    if (rb_pend) begin
-      rb_marks[0] = e2[0].v ? e2[0].mark : 2'b00;
-      rb_marks[1] = e2[1].v ? e2[1].mark : 2'b00;
-      if ((rb_marks[0] | rb_marks[1]) != 0) n_rb_marks++;
-    end
+    // E2 marks every cycle, as od_core drives them (masked below with a W refetch); the
+    // bench's W never holds an instruction over a cycle
+    rb_marks    = '0;
+    rb_marks[0] = e2[0].v ? e2[0].mark : 2'b00;
+    rb_marks[1] = e2[1].v ? e2[1].mark : 2'b00;
+    if (rb_pend && ((rb_marks[0] | rb_marks[1]) != 0)) n_rb_marks++;
     e2_hold = rng.chance(10);
     w_load  = !e2_hold;
     for (int j = 0; j < 2; j++) begin
@@ -285,6 +342,11 @@ module od_hwloop_tb;
       hwl_edge = f.mark;
       if (f.mark != 0) n_fetch_edge++;
     end
+    if (verbose) begin
+      $display("cycle %0d: DBG infl %p fcnt %p arm %b edge %b rb %0d q %0d e1 %h/%b e2 %h/%b w %h/%b",
+               cyc, u_dut.infl_q, u_dut.fcnt_q, hwl_arm, hwl_edge, rb_valid, q.size(),
+               e1[0].pc, e1[0].mark, e2[0].pc, e2[0].mark, w[0].pc, w[0].mark);
+    end
     // ---- phase B: the younger commits unless the older refetches
     #1;
     w_commit[1] = w[1].v && !cm_kill_young;
@@ -298,13 +360,15 @@ module od_hwloop_tb;
     if (!rb_pend) begin
       for (int l = 0; l < 2; l++) begin
         bit exp_arm;
-        exp_arm = iss.cnt[l] > inflight(l) + 1;
+        int unsigned f_cnt, f_start, f_end, f_n;
+        fetch_view(l, f_cnt, f_start, f_end, f_n);
+        exp_arm = !wr_last[l] && (f_cnt > f_n + 1);
         if (hwl_arm[l] != exp_arm) begin
           fail($sformatf("arm[%0d] = %0d, expected %0d (count %0d, in flight %0d)", l,
-                         hwl_arm[l], exp_arm, iss.cnt[l], inflight(l)));
+                         hwl_arm[l], exp_arm, f_cnt, f_n));
         end
-        if ({hwl_start[l], 1'b0} != iss.start_pc[l]) fail($sformatf("start[%0d]", l));
-        if ({hwl_last[l], 1'b0} != iss.end_pc[l] - 2) fail($sformatf("last[%0d]", l));
+        if ({hwl_start[l], 1'b0} != f_start) fail($sformatf("start[%0d]", l));
+        if ({hwl_last[l], 1'b0} != f_end - 2) fail($sformatf("last[%0d]", l));
       end
     end
     exp_rf0    = 0;
@@ -389,6 +453,12 @@ module od_hwloop_tb;
     kill_w     = cm_redirect.valid;
     mispred    = 0;
     mis_target = 0;
+    // E2 setups (state at the start of the cycle) and the E2 flush of a W refetch
+    for (int l = 0; l < 2; l++) e2_lp[l] = is_lp(e2[0], l);
+    e2_flush = kill_w;
+    if (kill_w) rb_marks = '0;
+    e1_lp_wr = 1'b0;
+    wr_last  = '0;
     if (!kill_w && !e2_hold) begin
       for (int j = 0; j < 2; j++) begin
         if (!mispred && e1[j].v && (e1[j].ins.kind == K_JUMP) &&
@@ -396,6 +466,31 @@ module od_hwloop_tb;
           mispred    = 1;
           mis_target = e1[j].ins.target;
           if (j == 0) e1[1] = bubble();
+        end
+      end
+      // a loop setup leaves E1: fetch-side copy, and the redirect of a close body or count zero
+      if (e1[0].v && (e1[0].ins.kind == K_LPSETUP)) begin
+        bit close;
+        if (e1[1].v) fail("loop setup paired in E1");
+        e1_lp_wr    = 1'b1;
+        e1_lp_lid   = e1[0].ins.lid[0];
+        e1_lp_mark  = e1[0].mark;
+        e1_lp_start = e1[0].pc + 4;
+        e1_lp_end   = e1[0].ins.end_pc;
+        e1_lp_count = e1[0].ins.count;
+        wr_last[e1[0].ins.lid] = 1'b1;
+        close = (e1[0].ins.end_pc - e1[0].pc < LpFarBytes) && (e1[0].mark == 0);
+        if (verbose) begin
+          $display("cycle %0d: setup %h leaves E1, lid %0d count %0d end %h mark %b close %0d",
+                   cyc, e1[0].pc, e1[0].ins.lid, e1[0].ins.count, e1[0].ins.end_pc, e1[0].mark,
+                   close);
+        end
+        if ((e1[0].ins.count == 0) || close) begin
+          n_lp_close++;
+          mispred    = 1;
+          mis_target = (e1[0].ins.count == 0) ? e1[0].ins.end_pc : e1[0].pc + 4;
+        end else begin
+          n_lp_far++;
         end
       end
     end
@@ -410,15 +505,21 @@ module od_hwloop_tb;
       iss_b[1] = bubble();
       if (!e2_hold) begin
         // issue from the queue head, serializing instructions alone into an empty pipeline
+        // (loop setups issue alone but do not serialize)
         if (!mispred && !rng.chance(10) && (q.size() > 0) &&
             !serial(e1[0]) && !serial(e2[0]) && !serial(w[0])) begin
           if (serial(q[0])) begin
             if (!e1[0].v && !e1[1].v && !e2[0].v && !e2[1].v && !w[0].v && !w[1].v) begin
               iss_b[0] = q.pop_front();
             end
+          end else if (q[0].ins.kind == K_LPSETUP) begin
+            iss_b[0] = q.pop_front();
           end else begin
             iss_b[0] = q.pop_front();
-            if ((q.size() > 0) && !serial(q[0]) && rng.chance(70)) iss_b[1] = q.pop_front();
+            if ((q.size() > 0) && !serial(q[0]) && (q[0].ins.kind != K_LPSETUP) &&
+                rng.chance(70)) begin
+              iss_b[1] = q.pop_front();
+            end
           end
         end
         w[0]  = e2[0];
@@ -432,7 +533,7 @@ module od_hwloop_tb;
         w[1] = bubble();
       end
       if (mispred) begin
-        n_mispredict++;
+        n_mispredict += !e1_lp_wr;
         q.delete();
         rb_pend  = 1;
         fetch_pc = mis_target;
@@ -489,11 +590,12 @@ module od_hwloop_tb;
              n_fetch_edge, n_lpsetup, n_lpzero, n_mispredict, n_mismatch);
     $display("  rebuilds with marks %0d, csr writes %0d (own-count %0d), lbctl %0d,", n_rb_marks,
              n_csrw, n_own, n_lbctl);
-    $display("  resets %0d, double ends %0d", n_resets, n_double);
+    $display("  resets %0d, double ends %0d, setups far %0d, close or skip %0d", n_resets,
+             n_double, n_lp_far, n_lp_close);
     if (errors == 0) begin
       if (n_edge0 == 0 || n_edge1 == 0 || n_fetch_edge == 0 || n_lpzero == 0 || n_dual == 0 ||
           n_mispredict == 0 || n_csrw == 0 || n_lbctl == 0 || n_rb_marks == 0 ||
-          n_double == 0 || n_own == 0) begin
+          n_double == 0 || n_own == 0 || n_lp_far == 0 || n_lp_close == 0) begin
         fail("stimulus did not produce every event it was written for");
       end
       if ((pct_miss != 0 || pct_bogus != 0) && n_mismatch == 0) fail("no mismatch refetch");
