@@ -68,6 +68,7 @@ port                    dir   type                       meaning
                                                          predicated off leaves E1 this cycle (E1
                                                          not held, not discarded)
 ``e1_lp_lid_i``         in    ``logic``                  its loop (``[7]``)
+``e1_lp_mark_i``        in    ``logic [1:0]``            its own ``loop_end`` mark from fetch
 ``e1_lp_start_i``       in    ``word_t``                 its start, ``pc + 4``
 ``e1_lp_end_i``         in    ``word_t``                 its end (``pc + offset``)
 ``e1_lp_count_i``       in    ``word_t``                 its count (forwarded ``x[rs1]`` or the
@@ -220,9 +221,12 @@ Fetch-side state
 
 Per loop ``i``: ``fstart[i]``, ``flast[i]``, ``fcount[i]`` (the fetch-side copy of ``start``,
 ``last`` and ``count``), ``infl[i]`` (4 bits) the back edges of loop ``i`` taken by fetch whose
-instructions have not yet left W, and ``arm[i]``. ``hwl_start_o = fstart``, ``hwl_last_o = flast``,
-``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount - infl``: the back edge at
-the next arrival is taken when it is above 1, i.e. ``arm[i] = fcount[i] > infl[i] + 1``.
+instructions have not yet left W, ``old[i]`` (4 bits) how many of them belong to the loop
+instance before a setup of loop ``i`` that has left E1 and not yet committed (marks on the setup
+itself and on older instructions), and ``arm[i]``. ``hwl_start_o = fstart``, ``hwl_last_o =
+flast``, ``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount - (infl - old)``:
+the back edge at the next arrival is taken when it is above 1, i.e.
+``arm[i] = fcount[i] > infl[i] - old[i] + 1``.
 
 ``pend[i] = e2_lp_i[i] & !e2_flush_i``: a loop setup of loop ``i`` that has written the fetch-side
 copy is in E2 and survives. Each cycle, in this order (``rb_valid_i`` and ``e1_lp_wr_i`` never
@@ -234,20 +238,22 @@ at the earliest one cycle after the redirect):
   architectural registers still hold the old instance, which the older instructions in W see);
   else it is the architectural next state (``start_d``, ``end_d - 2``, ``cnt_d``: committed
   state after this cycle's commits, CSR writes, restore or clear);
-* ``infl``: on ``rb_valid_i``, ``0`` if ``pend[i]`` (nothing younger than that setup survives a
-  redirect: it issued alone, and the redirect is its own), else the number of ``rb_marks_i``
-  entries with bit ``i`` set (back edges of instructions that will still commit; everything
-  younger is discarded by the redirect); else if ``e1_lp_wr_i`` for loop ``i``,
-  ``hwl_edge_i[i]`` (a new loop instance: only the edge F2 takes in this cycle, on a line younger
-  than the setup, is in flight for it); else ``infl[i] + hwl_edge_i[i] - hwl_undo_i[i]`` minus the
-  number of W instructions with mark bit ``i`` that leave W (``w_commit_i``), where marks of loop
-  ``i`` do not count while a setup of loop ``i`` is in E2 (``e2_lp_i``) or commits in W: those
-  instructions are older than the setup and their back edges were taken for the old instance;
-* a write of ``lp{i}cnt``, a restore or a clear sets ``infl[i] = 0`` (the refetch or redirect
-  that follows rebuilds it to 0 as well);
-* ``arm[i]`` is computed from ``fcount`` and ``infl`` after these updates, and is 0 in the cycle
-  after an ``e1_lp_wr_i`` of loop ``i``: the F2 line of that cycle was compared in F1 with the old
-  ``flast``, and must not meet the new ``arm``.
+* ``infl``: on ``rb_valid_i``, the number of ``rb_marks_i`` entries with bit ``i`` set (back
+  edges of instructions that will still commit; everything younger is discarded by the
+  redirect); else ``infl[i] + hwl_edge_i[i] - hwl_undo_i[i]`` minus the number of W instructions
+  with mark bit ``i`` that leave W (``w_commit_i``), as without loop setups;
+* ``old``: on ``rb_valid_i``, the same count of surviving marks if ``pend[i]`` (a setup alone in
+  E2 survives only its own E1 redirect: every surviving mark is on it or older), else 0; if
+  ``e1_lp_wr_i`` for loop ``i``, the marks of loop ``i`` in E2 and of W instructions that stay in
+  W (``rb_marks_i``, which od_core drives in every cycle) plus the setup's own mark
+  (``e1_lp_mark_i``); else ``old[i]`` minus the marks of loop ``i`` leaving W, not below 0.
+  Instructions leave W in program order, so the old marks leave before any mark of the new
+  instance, and ``old`` is 0 by the time the setup commits;
+* a write of ``lp{i}cnt``, a restore or a clear sets ``infl[i] = old[i] = 0`` (the refetch or
+  redirect that follows rebuilds them as well);
+* ``arm[i]`` is computed from ``fcount``, ``infl`` and ``old`` after these updates, and is 0 in the
+  cycle after an ``e1_lp_wr_i`` of loop ``i``: the F2 line of that cycle was compared in F1 with
+  the old ``flast``, and must not meet the new ``arm``.
 
 ``hwl_start_o`` and ``hwl_last_o`` change at a loop setup leaving E1, at the commit of a CSR
 write (followed by a refetch in the next cycle, whose F2 line is killed) and at a rebuild that
@@ -255,7 +261,7 @@ differs from the copy (a setup discarded in E1 or E2), so fetch never combines a
 against one ``flast`` with an ``arm`` computed for another: the setup masks ``arm`` for one
 cycle, and the other two come with a redirect that kills the F2 line of the cycle after.
 
-``rb_marks_i`` (od_core): at a redirect, bit ``i`` of a position is set when the stage holds a
+``rb_marks_i`` (od_core, every cycle): bit ``i`` of a position is set when the stage holds a
 valid instruction with mark ``i`` that is not discarded in this cycle and does not leave W in
 this cycle. Marks of taken control transfers count too: every mark is subtracted again when its
 instruction leaves W, so ``fcount - infl`` stays the count fetch works with minus the back edges
@@ -345,9 +351,15 @@ wrong result):
   own body); if the architecture takes that back edge, the new body is entered later, and a close
   new end already fetched without the back edge is refetched at its first commit (count zero
   still redirects to ``end``);
+* a far body that fetch does not read in sequence: a control transfer that fetch predicts taken
+  (a forward jump, a call) between the setup and the body's end can bring fetch to the end line
+  within the five lines read before the setup leaves E1; that first end then has no back edge
+  and its commit refetches ``start`` (the distance rule counts addresses, not the lines fetch
+  actually reads, so that it is a rule of the program text);
 * a loop left by a taken branch with iterations remaining keeps fetch armed for that loop until a
   redirect or a new setup of it rebuilds the copy; lines fetched before the setup leaves E1 may
-  take that old back edge, which the commit side refetches.
+  take that old back edge, which the commit side refetches; the same holds when the old and the
+  new loop share an end address and fetch took the old loop's back edge there.
 
 Interrupts, debug and exceptions between setup and body: the setup's architectural effect is at
 its commit, as before. An interrupt taken while the setup is in D or E1 discards it (it is
@@ -413,11 +425,14 @@ Timing
   the F2 register; the back-edge decision in F2 uses registered match and arm bits only.
 
 Measured (``make -f syn/syn.mk synth-unit UNIT=od_hwloop CFG=npu``, ORFS synthesis, slow corner,
-ports timed as registered): 3,224 cells, worst slack 1,373 ps (CSR write data into ``last``);
-the W outputs arrive about 0.75 ns after the clock edge (register-to-output slack 1,667 ps).
+ports timed as registered): 4,749 cells, worst slack 1,378 ps (CSR write data through the count
+and the fetch-side copy into an ``arm`` flop); register-to-output slack 1,575 ps (the W
+outputs about 0.9 ns after the clock edge); the E1 setup inputs are not among the fifteen worst
+distinct paths (above 1,706 ps with the unit's registered-port delays, which leaves room for the
+real arrival of the forwarded count late in E1).
 
 Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
-``rb_valid_i``; ``w_mark_i`` entries are one-hot or zero; the younger does not leave W when
+``rb_valid_i``; ``old`` never exceeds ``infl``; ``w_mark_i`` entries are one-hot or zero; the younger does not leave W when
 ``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every loop-state write by an
 ``LBCTL`` or a CSR write is followed by ``rb_valid_i`` in the next cycle; ``LPSETUP``, ``LBCTL``
 and CSR writes are never accompanied by a younger committing instruction; ``e1_lp_wr_i`` never
@@ -453,20 +468,30 @@ and the module ``od_hwloop_tb``) generates programs of nested loops (both loop i
 instruction of a body, bodies that write their own count or end register), forward jumps,
 ``LBCTL`` and CSR writes, and models around the design the front end and pipeline the ports
 above describe: fetch following ``hwl_*`` and predicting jumps taken or not, a four-entry
-queue, issue with serialization and random stalls, E1 jump resolution with the mispredict
-redirect, E2 holds, commit of up to two instructions in age order, and the rebuild on every
-redirect. Expected values come from ``od_hwloop_iss``, an architectural model written from the
+queue, issue with serialization (loop setups alone, not serializing) and random stalls, E1
+jump resolution with the mispredict redirect, a loop setup leaving E1 with ``e1_lp_*`` and its
+own redirect for a close body or a count of zero, ``e2_lp_i`` and the E2 marks in every cycle,
+E2 holds, commit of up to two instructions in age order, and the rebuild on every redirect. The
+bench's fetch reads one instruction per cycle, so its distance rule is instruction-granular
+(close when ``end - pc < 30``: at most six instructions of 24 bytes are read with the old copy,
+the masked cycle included); the 13-bit line rule of ``od_core_ex`` is covered by the top-level
+tests. Expected values come from ``od_hwloop_iss``, an architectural model written from the
 instruction-set and registers pages: every committed instruction must be the model's next
 instruction, with its back edge, next PC, refetch request, loop-buffer pulses; every cycle a CSR
 read and the lock mode must show the model's state, and outside redirect cycles ``hwl_arm_o``
 must equal ``count > (marked instructions in flight) + 1``, ``hwl_start_o``/``hwl_last_o`` the
-model's start and end - 2. Seeds ``plain_a`` to ``plain_c`` run the fetch model as specified
-(no refetch for a mismatch ever occurs: the fetch side is exact); ``miss_edges``,
+model's start and end - 2, where count, start and end are those of the youngest setup past E1
+that has not committed and the marks those younger than it, and ``arm`` is 0 in the cycle after
+a setup left E1. Seeds ``plain_a`` to ``plain_c`` run the fetch model as specified; their only
+mismatch refetches are the cases of *Loop setup* (a forward jump inside a far body that brings
+fetch to its end before the setup leaves E1, an end shared with an old loop), 1, 4 and 6 per
+seed; ``miss_edges``,
 ``bogus_edges`` and ``miss_bogus`` make fetch miss armed ends or take back edges at unarmed
 ends, which the commit side must repair; ``reset_traffic`` resets at random cycles. Each seed
 fails if one of the events it was written for did not occur (back edges of both loops, skips,
 mispredicts, rebuilds with surviving marks, dual commits, two instructions ending the same loop
-in one cycle, own-count writes, CSR writes, ``LBCTL``).
+in one cycle, own-count writes, CSR writes, ``LBCTL``, far setups and close or skipping
+setups).
 
 Ten single-line faults were run against two seeds: seven were caught; the three that survive
 are the W-stage positions of ``rb_marks_i`` (the model's W never holds an instruction over a

@@ -15,9 +15,6 @@ interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 reque
                                        two FDIVs and two FSQRTs (each take cancels one, which is
                                        replayed); it does not sweep every cycle of an iteration
 layout                                 no ``make pnr`` of the design has been run
-loop setup without refetch             LPSETUP still serializes and refetches its successor
-                                       (see the FIR line below); the architecture's early,
-                                       speculative loop-register write is not built
 halfword-aligned packed loads          a packed 2x16 load must be word aligned; a load spanning
                                        both DTCM banks in one cycle and ``loop_fir_circ`` are not
                                        built
@@ -127,8 +124,23 @@ Known weaknesses
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
   covergroup bin of a DIV in slot 1 can never be hit and is excluded from the cover-point check
   with that reason.
-* Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
-  spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
+* LPSETUP/LPSETUPI cost their issue slot when the body's last parcel is five fetch lines or more
+  after the setup, and three cycles more for a closer body or a count of zero (doc/hwloop.rst,
+  *Loop setup*). The 64-tap FIR's inner body ends three lines after its setup, so each output
+  pays the three cycles. The whole filter spends 0.79 cycles per tap (``loop_fir`` result #3 =
+  79, 12,814 cycles, ``make test``, npu-control; 2.00 IPC in the inner loop), above the 0.65
+  target; the setup alone cannot reach it. Per output, 50 cycles: 27 in the inner loop, 4 for
+  the setup (slot and close redirect), 4 before it (ARWR and three dual loads, MULD paired), 4
+  to drain (two MACDs cannot pair), 8 from the extracts to the return (two EXTRs in slot 1 one
+  after the other, one extract-use interlock, three dependent ALU operations, store, return),
+  2 for ARWR and the call, and 1 for the output loop's branch and end (per output). Removing
+  the close redirect would need the setup recognised in fetch before its body end is fetched.
+* A far loop body whose first lines hold a control transfer that fetch predicts taken forward
+  (a jump, a call) may bring fetch to the body's end before the setup leaves E1; the first end
+  then has no back edge and costs a W refetch. Likewise a loop left by a taken branch with
+  iterations remaining, or an old loop that shares its end with a new setup of the same loop,
+  can make fetch take a stale back edge before the setup leaves E1 (a W refetch). The unit
+  bench counts these (1 to 6 per 40,000-cycle seed).
 * Lines fetched on a wrong path while loop-buffer lock mode is on are locked too (``dbg_lb_lock``
   fails); a locked line must be one the program executes. A wrong-path line takes a locked way
   until the next unlock.

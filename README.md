@@ -139,7 +139,7 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
 | 64-tap Q15 FIR over 256 samples, inner loop (`loop_fir`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle |
 | same, ITCM reads after the first pass (`loop_fir`) | 0 | 0 |
-| same, whole filter (`loop_fir`) | | 0.87 cycles per tap |
+| same, whole filter (`loop_fir`, `make test`) | 0.65 cycles per tap | 0.79 cycles per tap: missed (doc/known_issues.rst) |
 | interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; worst 9 over the suite (a take waiting for a CSR instruction in E2 or W); the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end; 48 request phases) 7 |
 | interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
 | tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
