@@ -367,7 +367,7 @@ does not trap when it waits), so there is no combinational loop. LBCTL and write
 or ``odlbctl`` refetch their successor; LPSETUP and LPSETUPI do not: when one leaves E1,
 od_core_ex gives od_hwloop its loop, start, end and count (``e1_lp_*``) for the fetch-side copy
 and raises its own E1 redirect for a close body or a count of zero (doc/hwloop.rst, *Loop
-setup*); od_core gives od_hwloop the E2 setup bits (``e2_lp``, an LPSETUP of each loop in E2) and
+setup*); od_core gives od_hwloop the E2 setup (``e2_lp_valid``, ``e2_lp_lid``: an LPSETUP in E2 and its loop) and
 the E2 flush. Rebuild: ``rb_valid`` is the OR of
 the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.

@@ -68,14 +68,16 @@ port                    dir   type                       meaning
                                                          predicated off leaves E1 this cycle (E1
                                                          not held, not discarded)
 ``e1_lp_lid_i``         in    ``logic``                  its loop (``[7]``)
-``e1_lp_mark_i``        in    ``logic [1:0]``            its own ``loop_end`` mark from fetch
+``e1_lp_mark_i``        in    ``logic``                  fetch marked it with the back edge of
+                                                         its own loop (``loop_end[lid]``)
 ``e1_lp_start_i``       in    ``word_t``                 its start, ``pc + 4``
 ``e1_lp_end_i``         in    ``word_t``                 its end (``pc + offset``)
 ``e1_lp_count_i``       in    ``word_t``                 its count (forwarded ``x[rs1]`` or the
                                                          immediate)
 *E2 loop setup (from od_core)*
-``e2_lp_i``             in    ``logic [1:0]``            E2 holds an ``LPSETUP``/``LPSETUPI`` of
-                                                         loop ``i`` that is not predicated off
+``e2_lp_valid_i``       in    ``logic``                  E2 holds an ``LPSETUP``/``LPSETUPI`` that
+                                                         is not predicated off
+``e2_lp_lid_i``         in    ``logic``                  its loop
 ``e2_flush_i``          in    ``logic``                  E2 is discarded this cycle
 *rebuild (from od_core)*
 ---------------------------------------------------------------------------------------------------
@@ -228,7 +230,7 @@ flast``, ``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount
 the back edge at the next arrival is taken when it is above 1, i.e.
 ``arm[i] = fcount[i] > infl[i] - old[i] + 1``.
 
-``pend[i] = e2_lp_i[i] & !e2_flush_i``: a loop setup of loop ``i`` that has written the fetch-side
+``pend[i] = e2_lp_valid_i & (e2_lp_lid_i == i) & !e2_flush_i``: a loop setup of loop ``i`` that has written the fetch-side
 copy is in E2 and survives. Each cycle, in this order (``rb_valid_i`` and ``e1_lp_wr_i`` never
 come together: a redirect discards the bundle issuing from D, so a setup reaching E1 leaves E1
 at the earliest one cycle after the redirect):
@@ -245,8 +247,8 @@ at the earliest one cycle after the redirect):
 * ``old``: on ``rb_valid_i``, the same count of surviving marks if ``pend[i]`` (a setup alone in
   E2 survives only its own E1 redirect: every surviving mark is on it or older), else 0; if
   ``e1_lp_wr_i`` for loop ``i``, the marks of loop ``i`` in E2 and of W instructions that stay in
-  W (``rb_marks_i``, which od_core drives in every cycle) plus the setup's own mark
-  (``e1_lp_mark_i``); else ``old[i]`` minus the marks of loop ``i`` leaving W, not below 0.
+  W (``rb_marks_i``, which od_core drives in every cycle) plus the setup's own mark of loop
+  ``i`` (``e1_lp_mark_i``); else ``old[i]`` minus the marks of loop ``i`` leaving W, not below 0.
   Instructions leave W in program order, so the old marks leave before any mark of the new
   instance, and ``old`` is 0 by the time the setup commits;
 * a write of ``lp{i}cnt``, a restore or a clear sets ``infl[i] = old[i] = 0`` (the refetch or
@@ -436,7 +438,7 @@ Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never 
 ``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every loop-state write by an
 ``LBCTL`` or a CSR write is followed by ``rb_valid_i`` in the next cycle; ``LPSETUP``, ``LBCTL``
 and CSR writes are never accompanied by a younger committing instruction; ``e1_lp_wr_i`` never
-comes with ``rb_valid_i``; a setup that commits in W was in E2 (``e2_lp_i``) in an earlier
+comes with ``rb_valid_i``; a setup that commits in W was in E2 (``e2_lp_*``) in an earlier
 cycle.
 
 Fetch requirements (od_fetch)
@@ -470,7 +472,7 @@ instruction of a body, bodies that write their own count or end register), forwa
 above describe: fetch following ``hwl_*`` and predicting jumps taken or not, a four-entry
 queue, issue with serialization (loop setups alone, not serializing) and random stalls, E1
 jump resolution with the mispredict redirect, a loop setup leaving E1 with ``e1_lp_*`` and its
-own redirect for a close body or a count of zero, ``e2_lp_i`` and the E2 marks in every cycle,
+own redirect for a close body or a count of zero, ``e2_lp_*`` and the E2 marks in every cycle,
 E2 holds, commit of up to two instructions in age order, and the rebuild on every redirect. The
 bench's fetch reads one instruction per cycle, so its distance rule is instruction-granular
 (close when ``end - pc < 30``: at most six instructions of 24 bytes are read with the old copy,

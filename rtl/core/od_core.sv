@@ -184,6 +184,16 @@ module od_core #(
   logic                                              mispredict;
   logic                                              pipe_empty;
   logic                                              serial_busy;
+  // loop setup leaving E1 and in E2 (the fetch-side loop copy of od_hwloop)
+  logic                                              e1_lp_wr;
+  logic                                              e1_lp_lid;
+  logic                                              e1_lp_mark;
+  word_t                                             e1_lp_start;
+  word_t                                             e1_lp_end;
+  word_t                                             e1_lp_count;
+  logic                                              lp_kill;
+  logic                                              e2_lp_valid;
+  logic                                              e2_lp_lid;
   // front end
   od_redirect_t                                      redirect_trap;
   od_redirect_t                                      redirect_br;
@@ -374,45 +384,39 @@ module od_core #(
   // -----------------------------------------------------------------------------------------------
   // Front end: F1, F2, loop buffer and hardware loops (od_core_fe), align unit
   // -----------------------------------------------------------------------------------------------
-  logic                                          fl_valid;
-  line_addr_t                                    fl_addr;
-  logic         [           1:0]                 fl_start;
-  logic         [           1:0]                 fl_end;
-  logic         [   FETCH_W-1:0]                 fl_data;
-  logic         [           1:0]                 fl_fault;
-  logic                                          fl_taken;
-  logic         [          31:0]                 fl_target;
-  logic         [           1:0]                 fl_loop_end;
-  logic         [           2:0]                 fq_count;
-  logic                                          lb_hit_evt;
-  logic         [           3:0][NUM_HWLOOP-1:0] rb_marks;
-  logic                                          fencei_commit;
-  word_t        [  NUM_SLOT-1:0]                 hw_e2_end_pc;
-  logic                                          hw_w_load;
+  logic                                        fl_valid;
+  line_addr_t                                  fl_addr;
+  logic         [         1:0]                 fl_start;
+  logic         [         1:0]                 fl_end;
+  logic         [ FETCH_W-1:0]                 fl_data;
+  logic         [         1:0]                 fl_fault;
+  logic                                        fl_taken;
+  logic         [        31:0]                 fl_target;
+  logic         [         1:0]                 fl_loop_end;
+  logic         [         2:0]                 fq_count;
+  logic                                        lb_hit_evt;
+  logic         [         3:0][NUM_HWLOOP-1:0] rb_marks;
+  logic                                        fencei_commit;
+  word_t        [NUM_SLOT-1:0]                 hw_e2_end_pc;
+  logic                                        hw_w_load;
   // The younger's commit depends on od_hwloop's kill, which depends on the older's commit only:
   // no loop bit by bit (the Yosys elaboration checks it); Verilator sees the vector whole.
   /* verilator lint_off UNOPTFLAT */
-  logic         [  NUM_SLOT-1:0]                 hw_commit;
+  logic         [NUM_SLOT-1:0]                 hw_commit;
   /* verilator lint_on UNOPTFLAT */
-  logic         [  NUM_SLOT-1:0]                 hw_taken;
-  logic         [  NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
-  logic                                          hw_lp_valid;
-  logic                                          e1_lp_wr;
-  logic                                          e1_lp_lid;
-  logic         [NUM_HWLOOP-1:0]                 e1_lp_mark;
-  word_t                                         e1_lp_start;
-  word_t                                         e1_lp_end;
-  word_t                                         e1_lp_count;
-  logic                                          lp_kill;
-  logic         [NUM_HWLOOP-1:0]                 e2_lp;
-  logic                                          hw_lp_lid;
-  word_t                                         hw_lp_end;
-  word_t                                         hw_lp_count;
-  logic                                          hw_lbctl_valid;
-  logic         [           1:0]                 hw_lbctl_op;
-  word_t        [  NUM_SLOT-1:0]                 hw_next_pc;
-  logic                                          hw_kill_young;
-  od_redirect_t                                  hw_redirect;
+  logic         [NUM_SLOT-1:0]                 hw_taken;
+  logic         [NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark;
+  logic                                        hw_lp_valid;
+  logic                                        hw_lp_lid;
+  word_t                                       hw_lp_end;
+  word_t                                       hw_lp_count;
+  logic                                        hw_lbctl_valid;
+  logic         [         1:0]                 hw_lbctl_op;
+  word_t        [NUM_SLOT-1:0]                 hw_next_pc;
+  logic                                        hw_kill_young;
+  od_redirect_t                                hw_redirect;
+
+
 
   od_core_fe #(
       .Cfg             (Cfg),
@@ -464,7 +468,8 @@ module od_core #(
       .hw_e1_lp_start_i(e1_lp_start),
       .hw_e1_lp_end_i  (e1_lp_end),
       .hw_e1_lp_count_i(e1_lp_count),
-      .hw_e2_lp_i      (e2_lp),
+      .hw_e2_lp_valid_i(e2_lp_valid),
+      .hw_e2_lp_lid_i  (e2_lp_lid),
       .hw_e2_flush_i   (flush),
       .hw_lp_valid_i   (hw_lp_valid),
       .hw_lp_lid_i     (hw_lp_lid),
@@ -541,11 +546,8 @@ module od_core #(
   end
 
   // Loop setups in E2 (slot 0 only, issued alone): their fetch-side copy stays until they commit
-  always_comb begin : p_e2_lp
-    for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
-      e2_lp[i] = e2_valid[0] && e2_rec[0].lp_valid && (e2_rec[0].lp_lid == 1'(i));
-    end
-  end
+  assign e2_lp_valid   = e2_valid[0] && e2_rec[0].lp_valid;
+  assign e2_lp_lid     = e2_rec[0].lp_lid;
 
   // a committing FENCE.I (serializing, so the older W instruction) invalidates the loop buffer
   assign fencei_commit = hw_commit[0] && w_rec[w_old_s].ins.fencei;

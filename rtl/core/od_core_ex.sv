@@ -30,74 +30,74 @@ module od_core_ex
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                                 clk_i,            // clock
-    input  logic                                 rst_ni,           // reset, active low
+    input  logic                                clk_i,            // clock
+    input  logic                                rst_ni,           // reset, active low
     // D/E1 records from od_core_id
-    input  logic           [  NUM_SLOT-1:0]      d_valid_i,        // slot issues
-    input  od_e1_rec_t     [  NUM_SLOT-1:0]      d_rec_i,          // record per slot
+    input  logic           [ NUM_SLOT-1:0]      d_valid_i,        // slot issues
+    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec_i,          // record per slot
     // Stage control
-    input  logic                                 stall_e1_i,       // E1 is held
-    input  logic                                 stall_e2_i,       // E2 is held
-    input  logic                                 flush_i,          // trap flush from W
-    input  logic                                 irq_kill_i,       // interrupt take: kill E1
+    input  logic                                stall_e1_i,       // E1 is held
+    input  logic                                stall_e2_i,       // E2 is held
+    input  logic                                flush_i,          // trap flush from W
+    input  logic                                irq_kill_i,       // interrupt take: kill E1
     // W register (forwarding and flag overlay)
-    input  logic           [  NUM_SLOT-1:0]      w_valid_i,        // W slot valid
-    input  od_w_rec_t      [  NUM_SLOT-1:0]      w_rec_i,          // W records
+    input  logic           [ NUM_SLOT-1:0]      w_valid_i,        // W slot valid
+    input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,          // W records
     // Branch file
-    input  logic           [ NUM_SFLAG-1:0]      sflags_i,         // committed flags
-    output reg_idx_t       [  NUM_SLOT-1:0]      pr_idx_o,         // predicate register
-    input  od_dflags_t     [  NUM_SLOT-1:0]      pr_dflags_i,      // its committed flags
-    output logic           [  NUM_SLOT-1:0][4:0] pe_pred_o,        // predicate field
-    output logic           [ NUM_SFLAG-1:0]      e1_sflags_o,      // flags seen by E1
-    output od_dflags_t     [  NUM_SLOT-1:0]      pe_dflags_o,      // forwarded flags
-    input  logic           [  NUM_SLOT-1:0]      pe_true_i,        // predicate holds
-    output od_flog_op_e    [  NUM_SLOT-1:0]      fl_op_o,          // flag logic op
-    output sflag_idx_t     [  NUM_SLOT-1:0]      fl_fs1_o,         // first source
-    output sflag_idx_t     [  NUM_SLOT-1:0]      fl_fs2_o,         // second source
-    input  logic           [  NUM_SLOT-1:0]      fl_result_i,      // flag logic result
+    input  logic           [NUM_SFLAG-1:0]      sflags_i,         // committed flags
+    output reg_idx_t       [ NUM_SLOT-1:0]      pr_idx_o,         // predicate register
+    input  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags_i,      // its committed flags
+    output logic           [ NUM_SLOT-1:0][4:0] pe_pred_o,        // predicate field
+    output logic           [NUM_SFLAG-1:0]      e1_sflags_o,      // flags seen by E1
+    output od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags_o,      // forwarded flags
+    input  logic           [ NUM_SLOT-1:0]      pe_true_i,        // predicate holds
+    output od_flog_op_e    [ NUM_SLOT-1:0]      fl_op_o,          // flag logic op
+    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1_o,         // first source
+    output sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2_o,         // second source
+    input  logic           [ NUM_SLOT-1:0]      fl_result_i,      // flag logic result
     // CSR read (slot 0) and the read-back of a committed write (od_core_wb)
-    input  od_csr_rd_req_t                       csr_rb_i,         // read-back request
-    output od_csr_rd_req_t                       csr_rd_req_o,     // read request
-    output logic                                 csr_rd_we_o,      // it also writes
-    input  word_t                                csr_rdata_i,      // merged read data
-    input  logic                                 csr_illegal_i,    // illegal access
+    input  od_csr_rd_req_t                      csr_rb_i,         // read-back request
+    output od_csr_rd_req_t                      csr_rd_req_o,     // read request
+    output logic                                csr_rd_we_o,      // it also writes
+    input  word_t                               csr_rdata_i,      // merged read data
+    input  logic                                csr_illegal_i,    // illegal access
     // Load-store unit (slot 0)
-    output od_lsu_req_t                          lsu_req_o,        // E1 request
-    output logic                                 lsu_pred_off_o,   // predicated off
-    input  word_t                                fp_st_data_i,     // FSW data (od_core_fp)
+    output od_lsu_req_t                         lsu_req_o,        // E1 request
+    output logic                                lsu_pred_off_o,   // predicated off
+    input  word_t                               fp_st_data_i,     // FSW data (od_core_fp)
     // FPU request parts (slot 1, od_core_fp)
-    output logic                                 fpu_valid_o,      // E1 holds an FPU operation
-    output logic           [          31:0]      fpu_instr_o,      // its instruction
-    output od_fpu_op_e                           fpu_op_o,         // its operation (from D)
-    output word_t                                fpu_gpr_a_o,      // forwarded GPR rs1
+    output logic                                fpu_valid_o,      // E1 holds an FPU operation
+    output logic           [         31:0]      fpu_instr_o,      // its instruction
+    output od_fpu_op_e                          fpu_op_o,         // its operation (from D)
+    output word_t                               fpu_gpr_a_o,      // forwarded GPR rs1
     // Multiplier result in E2 (slot 1)
-    output logic                                 mul_valid_o,      // E2 holds a multiply
-    output word_t                                mul_result_o,     // its result
+    output logic                                mul_valid_o,      // E2 holds a multiply
+    output word_t                               mul_result_o,     // its result
     // MAC unit (slot 1)
-    output od_mac_req_t                          mac_req_o,        // E1 request
-    output logic                                 mac_pred_off_o,   // predicated off (late)
-    input  od_dflags_t                           mac_pr_dflags_i,  // accumulator predicate flags
+    output od_mac_req_t                         mac_req_o,        // E1 request
+    output logic                                mac_pred_off_o,   // predicated off (late)
+    input  od_dflags_t                          mac_pr_dflags_i,  // accumulator predicate flags
     // Status
-    output logic                                 div_wait_o,       // divide not finished
-    output logic           [  NUM_SLOT-1:0]      e1_valid_o,       // E1 slot valid
-    output logic                                 e1_serial_o,      // serializing in E1
-    output logic           [  NUM_SLOT-1:0]      e1_wr_ok_o,       // E1 slot writes
-    output logic           [  NUM_SLOT-1:0]      e1_kill_o,        // E1 slot killed
-    output logic                                 mispredict_o,     // kill D and younger
+    output logic                                div_wait_o,       // divide not finished
+    output logic           [ NUM_SLOT-1:0]      e1_valid_o,       // E1 slot valid
+    output logic                                e1_serial_o,      // serializing in E1
+    output logic           [ NUM_SLOT-1:0]      e1_wr_ok_o,       // E1 slot writes
+    output logic           [ NUM_SLOT-1:0]      e1_kill_o,        // E1 slot killed
+    output logic                                mispredict_o,     // kill D and younger
     // Loop setup leaving E1 (od_hwloop fetch-side copy) and its redirect
-    output logic                                 lp_wr_o,          // setup leaves E1
-    output logic                                 lp_lid_o,         // its loop
-    output logic           [NUM_HWLOOP-1:0]      lp_mark_o,        // its own loop_end mark
-    output word_t                                lp_start_o,       // pc + 4
-    output word_t                                lp_end_o,         // pc + offset
-    output word_t                                lp_count_o,       // count
-    output logic                                 lp_kill_o,        // its redirect: kill D
+    output logic                                lp_wr_o,          // setup leaves E1
+    output logic                                lp_lid_o,         // its loop
+    output logic                                lp_mark_o,        // marked with its own loop
+    output word_t                               lp_start_o,       // pc + 4
+    output word_t                               lp_end_o,         // pc + offset
+    output word_t                               lp_count_o,       // count
+    output logic                                lp_kill_o,        // its redirect: kill D
     // Fetch
-    output od_redirect_t                         redirect_br_o,    // registered redirect
-    output od_bp_update_t                        bp_update_o,      // resolution
+    output od_redirect_t                        redirect_br_o,    // registered redirect
+    output od_bp_update_t                       bp_update_o,      // resolution
     // E1/E2 register
-    output logic           [  NUM_SLOT-1:0]      e2_valid_o,       // E2 slot valid
-    output od_e2_rec_t     [  NUM_SLOT-1:0]      e2_rec_o          // E2 records
+    output logic           [ NUM_SLOT-1:0]      e2_valid_o,       // E2 slot valid
+    output od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec_o          // E2 records
 );
 
   import od_isa_pkg::*;
@@ -280,13 +280,13 @@ module od_core_ex
   // -----------------------------------------------------------------------------------------------
   // Slot 0: branch unit
   // -----------------------------------------------------------------------------------------------
-  logic                        br_valid;
-  logic                        br_resolve;
-  word_t                       br_next_pc;
-  logic                        br_mispredict;
-  od_redirect_t                br_redirect;
-  logic                        mispredict_kill;
-  logic         [NUM_SLOT-1:0] kill;
+  logic br_valid;
+  logic br_resolve;
+  word_t br_next_pc;
+  logic br_mispredict;
+  logic mispredict_kill;
+  logic [NUM_SLOT-1:0] kill;
+  od_redirect_t br_redirect;  // the branch unit's; merged with the loop-setup redirect
 
   assign br_valid   = e1_valid_q[0] && e1_q[0].dec.cf;
   assign br_resolve = !stall_e1_i && !flush_i && !irq_kill_i;
@@ -369,7 +369,7 @@ module od_core_ex
 
   assign lp_wr_o    = lp_go;
   assign lp_lid_o   = e1_q[0].dec.lp_id;
-  assign lp_mark_o  = e1_q[0].loop_end;
+  assign lp_mark_o  = e1_q[0].loop_end[e1_q[0].dec.lp_id];
   assign lp_start_o = e1_q[0].seq_pc;
   assign lp_end_o   = lp_end;
   assign lp_count_o = lp_count;

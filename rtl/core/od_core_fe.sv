@@ -70,11 +70,12 @@ module od_core_fe
     // Hardware loops, loop setup leaving E1 (od_core_ex) and in E2 (od_core)
     input logic hw_e1_lp_wr_i,  // setup leaves E1
     input logic hw_e1_lp_lid_i,  // its loop
-    input logic [NUM_HWLOOP-1:0] hw_e1_lp_mark_i,  // its own loop_end mark
+    input logic hw_e1_lp_mark_i,  // fetch marked it with its own loop
     input word_t hw_e1_lp_start_i,  // pc + 4
     input word_t hw_e1_lp_end_i,  // pc + offset
     input word_t hw_e1_lp_count_i,  // count
-    input logic [NUM_HWLOOP-1:0] hw_e2_lp_i,  // E2 holds a setup of loop i
+    input logic hw_e2_lp_valid_i,  // E2 holds a loop setup
+    input logic hw_e2_lp_lid_i,  // its loop
     input logic hw_e2_flush_i,  // E2 discarded
     input logic hw_lp_valid_i,  // LPSETUP commits
     input logic hw_lp_lid_i,  // its loop
@@ -274,7 +275,8 @@ module od_core_fe
       .e1_lp_start_i  (hw_e1_lp_start_i),
       .e1_lp_end_i    (hw_e1_lp_end_i),
       .e1_lp_count_i  (hw_e1_lp_count_i),
-      .e2_lp_i        (hw_e2_lp_i),
+      .e2_lp_valid_i  (hw_e2_lp_valid_i),
+      .e2_lp_lid_i    (hw_e2_lp_lid_i),
       .e2_flush_i     (hw_e2_flush_i),
       .rb_valid_i     (rb_valid),
       .rb_vector_i    (rb_vector),

@@ -34,7 +34,7 @@ module od_hwloop #(
     // E1 loop setup (from od_core_ex): leaves E1 this cycle, predicate true
     input logic e1_lp_wr_i,  // write the fetch-side copy
     input logic e1_lp_lid_i,  // its loop
-    input logic [od_pkg::NUM_HWLOOP-1:0] e1_lp_mark_i,  // its own loop_end mark
+    input logic e1_lp_mark_i,  // fetch marked it with its own loop
     // Loop addresses are halfword aligned: bit 0 of start and end is not used.
     /* verilator lint_off UNUSEDSIGNAL */
     input od_pkg::word_t e1_lp_start_i,  // pc + 4
@@ -42,7 +42,8 @@ module od_hwloop #(
     /* verilator lint_on UNUSEDSIGNAL */
     input od_pkg::word_t e1_lp_count_i,  // forwarded count
     // E2 loop setup (from od_core)
-    input logic [od_pkg::NUM_HWLOOP-1:0] e2_lp_i,  // E2 holds a setup of loop i
+    input logic e2_lp_valid_i,  // E2 holds a loop setup (not predicated off)
+    input logic e2_lp_lid_i,  // its loop
     input logic e2_flush_i,  // E2 discarded this cycle
     // Rebuild (from od_core)
     input logic rb_valid_i,  // redirect in F1
@@ -340,7 +341,7 @@ module od_hwloop #(
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
       spec_wr[i] = e1_lp_wr_i && (e1_lp_lid_i == 1'(i));
-      pend[i]    = e2_lp_i[i] && !e2_flush_i;
+      pend[i]    = e2_lp_valid_i && (e2_lp_lid_i == 1'(i)) && !e2_flush_i;
       if (spec_wr[i]) begin
         fstart_d[i] = e1_lp_start_i[31:1];
         flast_d[i]  = e1_lp_end_i[31:1] - hw_addr_t'(1);
@@ -400,7 +401,7 @@ module od_hwloop #(
       end else if (!infl_hold[i]) begin
         old_d[i] = '0;
       end else if (spec_wr[i]) begin
-        old_d[i] = infl_t'(surv) + infl_t'(e1_lp_mark_i[i]);
+        old_d[i] = infl_t'(surv) + infl_t'(e1_lp_mark_i);
       end else if (infl_t'(leave) >= old_q[i]) begin
         old_d[i] = '0;
       end else begin
@@ -544,14 +545,13 @@ module od_hwloop #(
   else $error("od_hwloop: loop setup leaves E1 in a redirect cycle");
 
   // W takes E2's content, and only a WFI stays in W: a setup in W was in E2 the cycle before
-  for (genvar i = 0; i < NL; i++) begin : g_a_setup
-    a_setup_w_was_e2 :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (w_lp_valid_i && (w_lp_lid_i == 1'(i))) |-> $past(
-        e2_lp_i[i]
-    ))
-    else $error("od_hwloop: loop setup in W that was not in E2");
-  end
+  a_setup_w_was_e2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_lp_valid_i |-> ($past(
+      e2_lp_valid_i
+  ) && ($past(
+      e2_lp_lid_i
+  ) == w_lp_lid_i)))
+  else $error("od_hwloop: loop setup in W that was not in E2");
 
   a_refetch_after_change :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_chg |=> rb_valid_i)

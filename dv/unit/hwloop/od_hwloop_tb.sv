@@ -3,7 +3,7 @@
 // doc/hwloop.rst: fetch takes back edges from hwl_arm_o/hwl_start_o/hwl_last_o and reports them
 // on hwl_edge_i; a queue, issue with serialization (loop setups alone), E1 (jump resolution,
 // mispredict redirect; a loop setup leaving E1 drives e1_lp_* and redirects a close body or a
-// count of zero), E2 (random holds, e2_lp_i) and W (commit of up to two instructions in age
+// count of zero), E2 (random holds, e2_lp_*) and W (commit of up to two instructions in age
 // order) feed the ports; redirects rebuild through rb_valid_i/rb_marks_i; cm_redirect_o
 // refetches. Expected
 // values come from od_hwloop_iss (the instruction-set page): every committed instruction must be
@@ -57,11 +57,12 @@ module od_hwloop_tb;
   logic                                  lb_inval_all;
   logic                                  e1_lp_wr;
   logic                                  e1_lp_lid;
-  logic           [1:0]                  e1_lp_mark;
+  logic                                  e1_lp_mark;
   word_t                                 e1_lp_start;
   word_t                                 e1_lp_end;
   word_t                                 e1_lp_count;
-  logic           [1:0]                  e2_lp;
+  logic                                  e2_lp_valid;
+  logic                                  e2_lp_lid;
   logic                                  e2_flush;
 
   od_hwloop #(
@@ -80,7 +81,8 @@ module od_hwloop_tb;
       .e1_lp_start_i  (e1_lp_start),
       .e1_lp_end_i    (e1_lp_end),
       .e1_lp_count_i  (e1_lp_count),
-      .e2_lp_i        (e2_lp),
+      .e2_lp_valid_i  (e2_lp_valid),
+      .e2_lp_lid_i    (e2_lp_lid),
       .e2_flush_i     (e2_flush),
       .rb_valid_i     (rb_valid),
       .rb_marks_i     (rb_marks),
@@ -238,7 +240,8 @@ module od_hwloop_tb;
     rb_valid   = 1'b0;
     rb_marks   = '0;
     e1_lp_wr   = 1'b0;
-    e2_lp      = '0;
+    e2_lp_valid = 1'b0;
+    e2_lp_lid  = 1'b0;
     e2_flush   = 1'b0;
     wr_last    = '0;
     w_load     = 1'b0;
@@ -341,11 +344,6 @@ module od_hwloop_tb;
       if (f.mark[1]) f.pred_next = {hwl_start[1], 1'b0};
       hwl_edge = f.mark;
       if (f.mark != 0) n_fetch_edge++;
-    end
-    if (verbose) begin
-      $display("cycle %0d: DBG infl %p fcnt %p arm %b edge %b rb %0d q %0d e1 %h/%b e2 %h/%b w %h/%b",
-               cyc, u_dut.infl_q, u_dut.fcnt_q, hwl_arm, hwl_edge, rb_valid, q.size(),
-               e1[0].pc, e1[0].mark, e2[0].pc, e2[0].mark, w[0].pc, w[0].mark);
     end
     // ---- phase B: the younger commits unless the older refetches
     #1;
@@ -454,7 +452,8 @@ module od_hwloop_tb;
     mispred    = 0;
     mis_target = 0;
     // E2 setups (state at the start of the cycle) and the E2 flush of a W refetch
-    for (int l = 0; l < 2; l++) e2_lp[l] = is_lp(e2[0], l);
+    e2_lp_valid = e2[0].v && (e2[0].ins.kind == K_LPSETUP);
+    e2_lp_lid   = e2[0].ins.lid[0];
     e2_flush = kill_w;
     if (kill_w) rb_marks = '0;
     e1_lp_wr = 1'b0;
@@ -474,7 +473,7 @@ module od_hwloop_tb;
         if (e1[1].v) fail("loop setup paired in E1");
         e1_lp_wr    = 1'b1;
         e1_lp_lid   = e1[0].ins.lid[0];
-        e1_lp_mark  = e1[0].mark;
+        e1_lp_mark  = e1[0].mark[e1[0].ins.lid];
         e1_lp_start = e1[0].pc + 4;
         e1_lp_end   = e1[0].ins.end_pc;
         e1_lp_count = e1[0].ins.count;
