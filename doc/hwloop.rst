@@ -303,7 +303,8 @@ state*), and decides an E1 redirect of its own, registered like a mispredict red
 discards the bundle issuing from D:
 
 * count zero: redirect to ``end`` (the skip);
-* else, the body is *close*: redirect to ``start = pc + 4``;
+* else, the body is *close* and fetch did not mark the setup with a back edge: redirect to
+  ``start = pc + 4``;
 * else (the body is *far*): no redirect.
 
 Distance rule. With ``offset = end - pc`` (the encoded offset), the body is far when the last
@@ -348,11 +349,13 @@ and everything behind it by the same number of cycles.
 Cases that cost a W refetch instead (a rule of the program, not of the fetch timing; never a
 wrong result):
 
-* a setup that is itself the last instruction of the other loop's body and that fetch marked with
-  that loop's back edge takes no close redirect (its successor is the other loop's start, not its
-  own body); if the architecture takes that back edge, the new body is entered later, and a close
-  new end already fetched without the back edge is refetched at its first commit (count zero
-  still redirects to ``end``);
+* a setup that fetch marked with a back edge (it is the last instruction of the other loop's
+  body, or of the old instance of its own loop) takes no close redirect: its successor is that
+  loop's start, not its own body. If the architecture takes that back edge, the new body is
+  entered later, and a close new end already fetched without the back edge is refetched at its
+  first commit; if it does not (a setup never ends its own loop's body, and the other loop may
+  have no iteration left), the setup's commit refetches ``pc + 4``. Count zero still redirects
+  to ``end``;
 * a far body that fetch does not read in sequence: a control transfer that fetch predicts taken
   (a forward jump, a call) between the setup and the body's end can bring fetch to the end line
   within the five lines read before the setup leaves E1; that first end then has no back edge
