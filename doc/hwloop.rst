@@ -292,8 +292,8 @@ ones do not wait for them. They read ``x[rs1]`` with the normal forwarding and i
 count loaded or extracted by the bundle before stalls one cycle, as for any consumer). Issuing
 without a partner costs at most one issue slot; it keeps every stage that holds a setup free of
 other instructions, so in E1, E2 and W every other instruction is wholly older or younger than
-it, which the fetch-side rules above (``pend``, the mark exclusion) and the E1 redirect rely on,
-and the redirect never discards a partner that issued with the setup.
+it, which the fetch-side rules above (``pend``, the old-instance count) and the E1 redirect
+rely on, and the redirect never discards a partner that issued with the setup.
 
 E1. When the setup leaves E1 (the cycle a branch there would resolve: E1 not held, not
 discarded, predicate true), ``od_core_ex`` gives od_hwloop its loop, start, end and count
@@ -320,7 +320,8 @@ starts a line in F1 only when the queue lines, the F2 line and the live AXI line
 (at most four lines from the oldest unissued one). While the setup is in E1, the oldest unissued
 instruction is at most in the line after the setup's line, so the newest F1 line is at most four
 lines past it; the first F1 line compared with the new ``flast`` comes in the cycle after the
-setup leaves E1, so a last parcel five lines away is always compared with it. A close body may
+setup leaves E1, so a last parcel five lines away is always compared with it (for ITCM and AXI
+lines alike: both take the F2 decision one cycle after their F1 compare). A close body may
 have been fetched without the new back edge; the redirect refetches it with the new copy in
 place. An E1 hold does not change the bound (D issues nothing while E1 is held).
 
@@ -367,7 +368,7 @@ wrong result):
   new loop share an end address and fetch took the old loop's back edge there.
 
 Interrupts, debug and exceptions between setup and body: the setup's architectural effect is at
-its commit, as before. An interrupt taken while the setup is in D or E1 discards it (it is
+its commit. An interrupt taken while the setup is in D or E1 discards it (it is
 replayed after the return, and the vector rebuild disarms fetch); taken while it is in E2 or W,
 it commits before the push, so the shadow stack saves the new loop. A trap or debug halt at an
 older instruction discards it with everything younger, and the rebuild of that redirect restores
