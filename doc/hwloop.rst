@@ -230,10 +230,10 @@ flast``, ``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount
 the back edge at the next arrival is taken when it is above 1, i.e.
 ``arm[i] = fcount[i] > infl[i] - old[i] + 1``.
 
-``pend[i] = e2_lp_valid_i & (e2_lp_lid_i == i) & !e2_flush_i``: a loop setup of loop ``i`` that has written the fetch-side
-copy is in E2 and survives. Each cycle, in this order (``rb_valid_i`` and ``e1_lp_wr_i`` never
-come together: a redirect discards the bundle issuing from D, so a setup reaching E1 leaves E1
-at the earliest one cycle after the redirect):
+``pend[i] = e2_lp_valid_i & (e2_lp_lid_i == i) & !e2_flush_i``: a loop setup of loop ``i`` that has
+written the fetch-side copy is in E2 and survives. Each cycle, in this order (``rb_valid_i`` and
+``e1_lp_wr_i`` never come together: a redirect discards the bundle issuing from D, so a setup
+reaching E1 leaves E1 at the earliest one cycle after the redirect):
 
 * the copy: if ``e1_lp_wr_i`` for loop ``i``, ``fstart = e1_lp_start_i``,
   ``flast = e1_lp_end_i - 2``, ``fcount = e1_lp_count_i``; else if ``pend[i]``, it is kept (the
@@ -438,12 +438,12 @@ distinct paths (above 1,706 ps with the unit's registered-port delays, which lea
 real arrival of the forwarded count late in E1).
 
 Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
-``rb_valid_i``; ``old`` never exceeds ``infl``; ``w_mark_i`` entries are one-hot or zero; the younger does not leave W when
-``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every loop-state write by an
-``LBCTL`` or a CSR write is followed by ``rb_valid_i`` in the next cycle; ``LPSETUP``, ``LBCTL``
-and CSR writes are never accompanied by a younger committing instruction; ``e1_lp_wr_i`` never
-comes with ``rb_valid_i``; a setup that commits in W was in E2 (``e2_lp_*``) in an earlier
-cycle.
+``rb_valid_i``; ``old`` never exceeds ``infl``; ``w_mark_i`` entries are one-hot or zero; the
+younger does not leave W when ``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every
+loop-state write by an ``LBCTL`` or a CSR write is followed by ``rb_valid_i`` in the next cycle;
+``LPSETUP``, ``LBCTL`` and CSR writes are never accompanied by a younger committing instruction;
+``e1_lp_wr_i`` never comes with ``rb_valid_i``; a setup that commits in W was in E2 (``e2_lp_*``) in
+an earlier cycle.
 
 Fetch requirements (od_fetch)
 -----------------------------
