@@ -18,7 +18,7 @@
      #6..#9  cycles C1..C4 (informative) */
 #include "od_test.h"
 
-/* 32-bit encodings only: the fetch-line layout of blk is that of loop_fir */
+/* 32-bit encodings only: the fetch-line layout of the kernel is that of loop_fir */
   .option norvc
 
 /* ---- test-bench commands (od_axi_mbox): mscratch = (argument << 8) | command ------------- */
@@ -53,7 +53,7 @@
 /* the 64-tap filter over 256 outputs, cycles to reg, outputs checked (fail code 1 + k) */
 .macro fir k, reg
   tb_cmd TB_BEGIN, \k
-  li s0, 9
+  li s0, 4
   li s1, 256 / 2
   jal ra, run_fir
   tb_cmd TB_END, \k
@@ -85,10 +85,6 @@ main:
   OD_DSP_INIT
   OD_MAC_INIT
   OD_LOOP_INIT
-  /* AR0 walks the samples, AR1 the coefficients: both +4 per dual load, linear */
-  li t0, 4
-  arwr 0, ARSEL_M, t0
-  arwr 1, ARSEL_M, t0
   tb_region axi_buf, 2048
   /* the coefficients, for the read bursts (the agent only reads them) */
   la t6, coef

@@ -4,30 +4,30 @@
    is word aligned), coefficients in Y DTCM, outputs to Y DTCM; the data and the expected
    checksum are those of dsp_mac_perf (same arithmetic: even taps into acc0, odd taps into acc1,
    acc0 + acc1 rounded to Q15 with SRARI 15 and clipped with CLIPI 15).
-   Inner block per output: three dual loads and the MULD that starts the sums, then hardware
-   loop 0 over a body of three bundles (one dual load in slot 0 and one MACD in slot 1 each,
+   Kernel (fir_kernel.inc): hardware loop 1 once per output around hardware loop 0, the
+   inner loop over a body of six bundles (one dual load in slot 0 and one MACD in slot 1 each,
    software-pipelined with the registers loaded two bundles earlier, three register pairs in
-   rotation), count = s0 passes, then two bundles and two MACDs to drain the pipeline. With
-   s0 = 9 the block is 32 dual loads and 32 MACDs: 64 taps. The output loop is hardware loop 1
-   around two calls of the block (even and odd output). The body starts on a fetch line, so each
-   pass is three fetch lines for three bundles.
-   Each run starts with an invalidated loop buffer. The filter runs with s0 = 1 (16 taps,
-   outputs discarded), with s0 = 9 over the first 4 outputs only, and with s0 = 9 over all 256
+   rotation), count = s0 passes; three dual loads, the MULD that starts the sums and three
+   bundles before it, two bundles and two MACDs after it; the extraction of each output runs in
+   the free slots of the next output's first and last bundles. With s0 = 4 the block is 32
+   dual loads and 32 MACDs: 64 taps. The inner body starts on a fetch line, so each pass is six
+   fetch lines for six bundles.
+   Each run starts with an invalidated loop buffer. The filter runs with s0 = 1 (28 taps,
+   outputs discarded), with s0 = 4 over the first 4 outputs only, and with s0 = 4 over all 256
    outputs (64 taps, checked). Between the first and the last run the difference is 256
-   outputs x 8 passes of the inner body (6 instructions), so
-     result #0 = 100 * (instructions(9) - instructions(1)) / (cycles(9) - cycles(1)): the inner
+   outputs x 3 passes of the inner body (12 instructions), so
+     result #0 = 100 * (instructions(4) - instructions(1)) / (cycles(4) - cycles(1)): the inner
                  loop's instructions per cycle in hundredths (target >= 190);
      result #1 = cycles of the whole 64-tap filter (informative);
-     result #2 = ITCM line reads of the 64-tap filter after the first pass of the output loop,
-                 minus the same for the 4-output run: the reads of output passes 3 to 128
-                 (target 0: the loop buffer holds the output loop and the inner block). The
-                 subtraction removes the lines after the output loop that fetch reads when
-                 the loop exits, before the counter is read;
-     result #3 = 100 * cycles(9) / (256 * 64), rounded up: the whole filter per tap, with the
-                 per-output overhead (informative);
+     result #2 = ITCM line reads of the 64-tap filter over 256 outputs minus those of the same
+                 filter over 4 outputs: the reads of outputs 5 to 256 (target 0: the loop
+                 buffer holds the output loop and the inner loop). The subtraction removes the
+                 reads of the first pass and the lines that fetch reads beyond the loop when it
+                 exits;
+     result #3 = 100 * cycles(4) / (256 * 64), rounded up: the whole filter per tap, from the
+                 output-loop setup to the store of the last output (target <= 65);
      result #4 = loop-buffer hits of the 64-tap filter (informative);
-     result #5 = ITCM line reads of the 64-tap filter after the first output pass, with those of
-                 the loop exit (informative).
+     result #5 = ITCM line reads of the whole 64-tap filter over 256 outputs (informative).
    Measured on npu-control (the sensor-hub buffer of 8 lines does not hold the filter). */
 #include "od_test.h"
 
@@ -40,20 +40,16 @@ main:
   OD_DSP_INIT
   OD_MAC_INIT
   OD_LOOP_INIT
-  /* AR0 walks the samples, AR1 the coefficients: both +4 per dual load, linear */
-  li t0, 4
-  arwr 0, ARSEL_M, t0
-  arwr 1, ARSEL_M, t0
   li s0, 1
   li s1, 256 / 2
   jal ra, run_fir
   mv s2, t3
   mv s3, t4
-  li s0, 9
+  li s0, 4
   li s1, 2
   jal ra, run_fir
   mv s10, t5
-  li s0, 9
+  li s0, 4
   li s1, 256 / 2
   jal ra, run_fir
   mv s4, t3
@@ -81,7 +77,7 @@ main:
   OD_RESULT t0
   /* #1: cycles of the 64-tap filter */
   OD_RESULT s4
-  /* #2: ITCM reads after the first output pass */
+  /* #2: ITCM reads of outputs 5 to 256 */
   OD_RESULT s10
   /* #3: whole filter cycles per tap, rounded up */
   li t1, 100
@@ -93,7 +89,7 @@ main:
   OD_RESULT t0
   /* #4: loop-buffer hits */
   OD_RESULT s0
-  /* #5: ITCM reads after the first output pass, with the loop exit */
+  /* #5: ITCM reads of the whole filter */
   OD_RESULT s1
   OD_PASS
 
