@@ -764,8 +764,9 @@ body, a predicated-off last instruction, exceptions in a body and as its last in
 from a body, an end inside a 32-bit instruction), ``loop_lb`` (loop buffer: a body that fits, lock mode for a while-loop, unlock and
 invalidate through LBCTL and odlbctl, measured with ``mhpmcounter3``/``4``), ``loop_fir`` (the
 64-tap FIR with a zero-overhead inner loop: 2.00 instructions per cycle in the inner loop, no ITCM
-read of the output loop after its first pass, 0.79 cycles per tap for the whole filter, which
-pays a close loop setup, three cycles, per output) and the random ``hwloop_mix`` streams on two seeds. The F
+read of the output loop after its first pass, 0.60 cycles per tap for the whole filter: one
+output per pass of the outer loop, a far inner setup that costs its issue slot, the extraction
+in the free slots of the next output) and the random ``hwloop_mix`` streams on two seeds. The F
 programs (the ``f_*`` directed programs and the ``rand_fp_*`` streams, listed on the verification
 pages) run the F extension through this pipeline in both configurations against the reference
 model, and the user-level ones against QEMU.

@@ -52,6 +52,9 @@ target (requirements)                              state
 64-tap Q15 FIR: two MACs and >= 1.9 IPC in the     met in ``loop_fir`` (``make test``,
 inner loop, no ITCM reads after the first          npu-control): 2.0 IPC in the inner loop,
 iteration                                          0 ITCM reads after the first pass
+the whole 64-tap FIR over 256 samples at most      met in ``loop_fir`` (``make test``,
+0.65 cycles per tap                                npu-control): 0.60 (result #3, 9,743
+                                                   cycles, 38 per output)
 interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt monitor;
                                                    ``make dv-irq-latency``): entry 7 nominal,
                                                    worst 9 over the suite; the worst-case
@@ -73,8 +76,9 @@ predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
                                                    a target straddling two lines costs 4
 AXI slave during the FIR: >= 0.5 beats per cycle,  met (``fir_axi``, ``make test``,
-core slowed <= 10 %                                npu-control): 0.661 to 0.683 beats per
-                                                   cycle, the filter 0.02 % slower; streaming
+core slowed <= 10 %                                npu-control): 0.530 to 0.553 beats per
+                                                   cycle, the filter not slower (9,743
+                                                   cycles in every window); streaming
                                                    full-strobe bursts only
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
                                                    wires; ``make synth``, ``make synth
@@ -126,15 +130,9 @@ Known weaknesses
   with that reason.
 * LPSETUP/LPSETUPI cost their issue slot when the body's last parcel is five fetch lines or more
   after the setup, and three cycles more for a closer body or a count of zero (doc/hwloop.rst,
-  *Loop setup*). The 64-tap FIR's inner body ends three lines after its setup, so each output
-  pays the three cycles. The whole filter spends 0.79 cycles per tap (``loop_fir`` result #3 =
-  79, 12,814 cycles, ``make test``, npu-control; 2.00 IPC in the inner loop), above the 0.65
-  target; the setup alone cannot reach it. Per output, 50 cycles: 27 in the inner loop, 4 for
-  the setup (slot and close redirect), 4 before it (ARWR and three dual loads, MULD paired), 4
-  to drain (two MACDs cannot pair), 8 from the extracts to the return (two EXTRs in slot 1 one
-  after the other, one extract-use interlock, three dependent ALU operations, store, return),
-  2 for ARWR and the call, and 1 for the output loop's branch and end (per output). Removing
-  the close redirect would need the setup recognised in fetch before its body end is fetched.
+  *Loop setup*). Removing the close redirect would need the setup recognised in fetch before its
+  body end is fetched. The FIR kernel of ``loop_fir`` keeps its inner body six lines long for
+  this reason; a kernel with a shorter inner body pays the three cycles per output.
 * A far loop body whose first lines hold a control transfer that fetch predicts taken forward
   (a jump, a call) may bring fetch to the body's end before the setup leaves E1; the first end
   then has no back edge and costs a W refetch. Likewise a loop left by a taken branch with

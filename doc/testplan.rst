@@ -660,19 +660,18 @@ design versions give slightly different figures):
    * - 64-tap FIR slowed by writes / reads / both
      - fir_axi #0, #1, #2
      - <= 1000
-     - 0, 2, 2 (sensor 0, 0, 0)
+     - 0, 0, 0
    * - beats per cycle into Y DTCM during the 64-tap FIR: writes / reads / both
      - fir_axi #3, #4, #5
      - >= 500
-     - 661, 661, 683 (sensor 648, 643, 684)
+     - 530, 530, 553
    * - core cycles of the 64-tap FIR without traffic, with writes / reads / both
      - fir_axi #6 to #9
      - informative
-     - 14099, 14099, 14102, 14102 (sensor 14108 in all four)
+     - 9743 in all four
 
 FIR under slave bursts (``fir_axi``, class ``fir_axi``, program ``dv/tests/cases/fir_axi.S``):
-the program runs the 64-tap Q15 filter of ``loop_fir`` over 256 outputs (its ``run_fir`` and
-``blk``, data and checksum, shared through ``dv/tests/cases/fir_kernel.inc``) five times: a warm-up and a run without traffic,
+the program runs the 64-tap Q15 filter of ``loop_fir`` over 256 outputs (its ``run_fir``, data and checksum, shared through ``dv/tests/cases/fir_kernel.inc``) five times: a warm-up and a run without traffic,
 then one run under each traffic phase, each phase started 200 cycles before its run. The agent
 streams 64-bit INCR bursts of 16 beats, full strobes, no idle cycle, B and R always ready:
 writes into a 2 KB Y DTCM region the program reserves and never accesses (the case of a DMA

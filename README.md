@@ -139,7 +139,7 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
 | 64-tap Q15 FIR over 256 samples, inner loop (`loop_fir`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle |
 | same, ITCM reads after the first pass (`loop_fir`) | 0 | 0 |
-| same, whole filter (`loop_fir`, `make test`) | 0.65 cycles per tap | 0.79 cycles per tap: missed (doc/known_issues.rst) |
+| same, whole filter (`loop_fir`, `make test`) | 0.65 cycles per tap | 0.60 cycles per tap |
 | interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; worst 9 over the suite (a take waiting for a CSR instruction in E2 or W); the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end; 48 request phases) 7 |
 | interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
 | tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
@@ -147,9 +147,9 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | FDIV / FSQRT latency (`f_perf_ds`) | fixed (doc/fpu.rst) | 30 cycles issue to issue, 33 dependent, for every operand class |
 
 Measured by `make test` (`fir_axi`, npu-control): the AXI master agent streams 16-beat INCR
-bursts into Y DTCM while the 64-tap FIR runs: 0.661 beats per cycle (writes), 0.661 (reads of
-the coefficients the filter reads), 0.683 (both); the filter's cycle count rises from 14,099 to
-at most 14,102 (0.02 %; target at least 0.5 beats per cycle and at most 10 % slowdown).
+bursts into Y DTCM while the 64-tap FIR runs: 0.530 beats per cycle (writes), 0.530 (reads of
+the coefficients the filter reads), 0.553 (both); the filter's cycle count stays at 9,743
+(target at least 0.5 beats per cycle and at most 10 % slowdown).
 
 Measured by `make test` (debug tests `dbg_*`, APB agent; access phase in debug cycles, both
 configurations): local register 2, core-side debug register 6 (7 at 7.31 ns), GPR of a halted
