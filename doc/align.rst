@@ -17,7 +17,9 @@ buffer, and realignment works at the granularity of the smallest instruction (a 
 Summary
 -------
 
-* Four-line fetch queue, one line written per cycle, written lines are usable in the next cycle.
+* Four-line fetch queue, one line written per cycle, or two (a line pair of fetch: the line that
+  holds a fetch target at its last halfword and halfword 0 of the next line); written lines are
+  usable in the next cycle.
 * Realignment at 16-bit granularity: an instruction may start at any halfword of a line; a 32-bit
   instruction may straddle two lines.
 * RVC instructions (RV32C, including C.FLW, C.FSW, C.FLWSP, C.FSWSP) are expanded to their 32-bit
@@ -56,6 +58,16 @@ port                   dir   type                       meaning
 ``fl_target_i``        in    ``logic [31:0]``           predicted target (bit 0 is 0)
 ``fl_loop_end_i``      in    ``logic [1:0]``            hardware-loop back edge taken after the
                                                         instruction that ends the line (L1, L0)
+*second line of a pair*
+``fl2_valid_i``        in    ``logic``                  a second line is written after the first
+                                                        (only with ``fl_valid_i``)
+``fl2_data_i``         in    ``logic [63:0]``           its data; its address is
+                                                        ``fl_addr_i + 1``, its valid halfword
+                                                        is halfword 0 only
+``fl2_fault_i``        in    ``logic [1:0]``            its fault words
+``fl2_taken_i``        in    ``logic``                  halfword 0 ends with a loop back edge
+``fl2_target_i``       in    ``logic [31:0]``           the loop start (zero when not taken)
+``fl2_loop_end_i``     in    ``logic [1:0]``            its loop back edge marks
 *queue status*
 ``fq_count_o``         out   ``logic [2:0]``            lines in the queue (registered, 0..4)
 *flush*
@@ -81,8 +93,12 @@ predicted-taken instruction or a loop end.
 
 Rules the writer (od_fetch) follows, each asserted in od_align:
 
-* at most one line per cycle; never when ``fq_count_o`` is 4 (the fetch unit reserves a queue entry
-  for every line it requests);
+* at most one line per cycle, or a pair (``fl_valid_i`` and ``fl2_valid_i``); never more lines
+  than the queue has free entries (``fq_count_o`` + lines written <= 4; the fetch unit reserves a
+  queue entry for every line it requests, two for a pair);
+* the second line of a pair has the valid range 0 to 0 and the fields of the line write
+  interface with ``fl2_`` in their names; ``fl2_target_i`` and ``fl2_loop_end_i`` are zero when
+  ``fl2_taken_i`` is 0;
 * a word with its ``fl_fault_i`` bit carries all-zero data (so every halfword of a faulting word
   is the 16-bit parcel ``0x0000``);
 * ``fl_target_i`` and ``fl_loop_end_i`` are zero when ``fl_taken_i`` is 0.
@@ -183,7 +199,8 @@ The unit is fully described by this model, evaluated at every rising clock edge 
    the line written in cycle ``t`` is dropped. Stop.
 2. Advance the read position past ``consume_i`` instructions; free every line whose valid
    halfwords are all behind the position.
-3. If ``fl_valid_i``: append the line at the tail.
+3. If ``fl_valid_i``: append the line at the tail; then, if ``fl2_valid_i``, append the second
+   line of the pair after it.
 4. ``fq_count_o`` for cycle ``t+1`` is the number of lines held; the bundle for cycle ``t+1`` is
    formed by the Bundle rules from the lines held (all now available).
 
@@ -203,7 +220,10 @@ Examples (halfwords written ``A0..A3`` for line A; ``L`` marks a 32-bit first pa
   ``pred_taken``; ``A2``, ``A3`` never appear; the next instruction is the first valid halfword
   of the target line ``T`` (for example ``fl_start_i`` = 2 when the target is at ``T`` + 4).
 * A target at halfword 3 whose instruction is 32-bit needs the target line and the next line: it
-  is presented one cycle after the second line is written.
+  is presented one cycle after the second line is written. Fetch writes both in one cycle (a
+  pair: ``T`` = ``[T3 L]``, second line ``[U0]``), so ``inst[0]`` = ``{U0, T3}`` in the next
+  cycle; ``inst[1]`` (from ``U1`` on, the line written one cycle later) is not in ``X`` or ``Y``
+  and follows in the next bundle.
 
 RVC expansion
 -------------
@@ -273,6 +293,12 @@ halfword offset ``(slot, off)``. The effective offset inside a line is ``max(off
 to the next line sets ``off = 0``, so the first valid halfword of a late-starting target line is
 found without knowing the line when the move is decided.
 
+Two writes. The queue writes the first line at the tail and the second line of a pair at the
+tail plus one, and counts both. A candidate takes a line that is being written from the write
+port: the first line when the line's position relative to the head equals ``fq_count``, the
+second when it equals ``fq_count + 1`` (a 2:1 multiplexer more in front of the 5:1 line
+multiplexer, selected from registered counts and ``fl2_valid_i``).
+
 Candidates. The bundle register (two ``od_inst_t``) is loaded every cycle with one of three
 candidate bundles, built in the previous cycle from registered state:
 
@@ -305,7 +331,8 @@ contains an adder wider than 3 bits or a search over the queue; both fit the 2.5
 Determinism. The bundle sequence depends only on the lines written (code layout, predictions)
 and on the cycle each line is written; loop-buffer hits change neither.
 
-Assertions (``ifndef SYNTHESIS``): no write into a full queue, at most four lines held,
+Assertions (``ifndef SYNTHESIS``): no write into a full queue (two free entries for a pair), a
+second line only with the first and with no taken fields when not taken, at most four lines held,
 ``fl_start_i <= fl_end_i``, faulting words carry zero data, ``consume_i`` within the valid
 instructions and never 3, ``inst[1]`` valid implies ``inst[0]`` valid, a held ``inst[0]`` stays
 unchanged, the candidate select is one-hot.

@@ -18,7 +18,10 @@ Summary
   requested in the cycle after the branch line, so a correctly predicted taken branch loses no
   fetch cycle (at most one bubble in D, from target alignment or a full fetch queue).
 * An E1 mispredict redirect arrives registered and is used by F1 in the same cycle: exactly three
-  bubbles between the branch in E1 and the target in E1.
+  bubbles between the branch in E1 and the target in E1, at every target alignment.
+* Line pairs: an ITCM fetch that starts at the last halfword of a line reads that line and the
+  next one in the same cycle from the two banks (or the loop buffer) and writes both to the fetch
+  queue, so a 32-bit instruction there costs no extra fetch cycle (section Line pairs).
 * Static prediction mode (``odcfg[0]``): conditional branches backward taken, forward not taken;
   the BTB still gives targets and kinds.
 * Hardware loops (``od_hwloop``): fetch detects the end of an armed loop body in F1 and takes the
@@ -53,9 +56,12 @@ port                   dir   type                       meaning
                                                         E1 (one cycle per instruction)
 ``static_pred_i``      in    ``logic``                  ``odcfg[0]``: static prediction mode
 *ITCM fetch port*
-``itcm_req_o``         out   ``itcm_req_t``             F1 line request (``req``, ``addr``)
-``itcm_rsp_i``         in    ``itcm_rsp_t``             ``gnt`` (registered arbiter state) and
-                                                        ``rdata`` (cycle after a granted request)
+``itcm_req_o``         out   ``itcm_req_t``             F1 line request (``req``, ``addr``,
+                                                        ``lb_hit``, ``pair``, ``addr2``,
+                                                        ``lb_hit2``)
+``itcm_rsp_i``         in    ``itcm_rsp_t``             ``gnt`` (registered arbiter state),
+                                                        ``rdata`` and ``rdata2`` (cycle after a
+                                                        granted request)
 *line requests*
 ``line_req_o``         out   ``line_req_t``             F1 line request (``valid``, ``addr``)
 ``line_req_ready_i``   in    ``logic``                  the BIU takes the request
@@ -74,6 +80,13 @@ port                   dir   type                       meaning
 ``fl_target_o``        out   ``logic [31:0]``           predicted target (zero when not taken)
 ``fl_loop_end_o``      out   ``logic [1:0]``            loop back edge marks (L1, L0) of the
                                                         instruction ending the line
+``fl2_valid_o``        out   ``logic``                  the second line of a pair is written
+                                                        after the first (``fl_valid_o`` is 1)
+``fl2_data_o``         out   ``logic [63:0]``           its data (zero in fault words)
+``fl2_fault_o``        out   ``logic [1:0]``            its fault words
+``fl2_taken_o``        out   ``logic``                  it ends with a loop back edge
+``fl2_target_o``       out   ``logic [31:0]``           loop start (zero when not taken)
+``fl2_loop_end_o``     out   ``logic [1:0]``            loop back edge marks
 ``fq_count_i``         in    ``logic [2:0]``            lines in the fetch queue (registered)
 *hardware loops (od_hwloop)*
 --------------------------------------------------------------------------------------------------
@@ -97,10 +110,16 @@ port                   dir   type                       meaning
 ``lk_line_o``          out   ``line_addr_t``            ``f1_addr[31:3]``
 ``lk_fire_o``          out   ``logic``                  F1 fires
 ``lk_hit_i``           in    ``logic``                  the F1 line is in the buffer
+``lk_pair_o``          out   ``logic``                  F1 fetches a pair (the second line
+                                                        is ``lk_line_o + 1``)
+``lk_hit2_i``          in    ``logic``                  the second line is in the buffer
 ``lb_f2_kill_o``       out   ``logic``                  the F2 line is discarded (``kill_f2``)
 ``lb_f2_wdata_o``      out   ``logic [63:0]``           ITCM data of the F2 line (allocation)
 ``lb_f2_hit_i``        in    ``logic``                  the F2 line comes from the buffer
 ``lb_f2_rdata_i``      in    ``logic [63:0]``           its data
+``lb_f2_hit2_i``       in    ``logic``                  the second line of the F2 pair comes
+                                                        from the buffer
+``lb_f2_rdata2_i``     in    ``logic [63:0]``           its data
 *vector read*
 ``vec_done_o``         out   ``logic``                  F2 holds the live vector line: the word is
                                                         read (to ``od_trap``)
@@ -116,8 +135,9 @@ port                   dir   type                       meaning
 ``pmp_allow_i``        in    ``logic [1:0]``            ``[k]``: bytes ``4k..4k+3`` of the F1 line
                                                         may be executed (combinational)
 *events*
-``itcm_read_o``        out   ``logic``                  one pulse per ITCM bank read (req & gnt &
-                                                        no loop-buffer hit)
+``itcm_read_o``        out   ``logic``                  one pulse per fetch cycle that reads at
+                                                        least one ITCM bank (req & gnt & a line
+                                                        of the request misses the loop buffer)
 =====================  ====  =========================  ==========================================
 
 ``od_core`` connects ``fl_*`` to od_align's ``fl_*_i`` and ``fq_count_o`` to ``fq_count_i``; the
@@ -310,9 +330,10 @@ Predicted-taken branch ``B`` in line ``A`` (BTB hit), target ``T``::
 
 No fetch cycle is lost. D loses one cycle in two cases only, both fixed by the code layout:
 
-* the first instruction at ``T`` is a 32-bit instruction at halfword 3 (it needs ``T+8``) and the
-  queue has nothing older to decode; a target at halfword 3 also gives a bundle of one
-  instruction;
+* the first instruction at ``T`` is a 32-bit instruction at halfword 3 (it needs ``T+8``), the
+  queue has nothing older to decode, and the queue had room for one line only when ``T`` was
+  fetched, so no pair was read (Line pairs); a target at halfword 3 gives a bundle of one
+  instruction in every case;
 * the fetch queue had no room when ``T`` would have been requested (fetch ran ahead of decode, for
   example through lines with few valid halfwords). When ``B`` is in D, at most the line before
   ``A`` and ``A`` itself are held, so ``T`` is requested at the latest in that cycle and the loss
@@ -331,12 +352,86 @@ E1 mispredict of branch ``B``, correct path ``T``::
 
    x: wrong path, discarded. Cycle 2: F1 fetches T; the queue and the bundle are flushed.
 
-Exactly three bubbles in E1 (cycles 2 to 4), provided the ITCM grants the request in cycle 2 (a
-data-side ITCM access reserved one cycle ahead takes the bank and delays F1 by its length). The
-target alignment rule above adds the same one cycle when the first instruction at ``T``
-straddles into ``T+8``. A trap or return redirect has the same timing from the cycle it arrives.
+Exactly three bubbles in E1 (cycles 2 to 4) at every alignment of ``T``, provided the ITCM
+grants the request in cycle 2 (a data-side ITCM access reserved one cycle ahead refuses the
+fetch grant and delays F1 by its length, for a single line and a pair alike). When ``T`` is the
+last halfword of its line, F1 reads ``T`` and ``T+8`` as a pair in cycle 2 (Line pairs), so a
+32-bit first instruction at ``T`` is complete in D in cycle 4 as well. A trap or return redirect
+has the same timing from the cycle it arrives.
 In the redirect cycle the room check counts the fetch queue, F2 and live AXI requests as empty,
 since all of them are discarded, so F1 always has room then.
+
+Line pairs
+----------
+
+A *pair* is an F1 fetch that reads two lines in one cycle: the F1 line ``L = f1_addr[31:3]`` and
+its successor ``L + 1``. The ITCM banks interleave on bit 0 of the line address, so the two lines
+are always in different banks. F1 fetches a pair exactly when all of these hold (all but the
+last two are functions of ``f1_addr``, which is a multiplexer of registers):
+
+* ``f1_addr[2:1] = 3``: the fetch starts at the last halfword of its line. Sequential lines start
+  at halfword 0, so only a fetch that starts at a target does: an E1 mispredict, a redirect of
+  ``od_trap`` (trap, MRET and interrupt return, FENCE.I and W refetches, debug resume, loop skip),
+  the handler redirect of an interrupt vector read, fetch's own refetch, a hardware-loop back edge,
+  a predicted target, or one of these held in ``f1_pc_q``;
+* the line is in the ITCM, and ``L + 1`` is in the ITCM too (not the last line of the ITCM);
+* it is not an interrupt vector-line read;
+* the fetch queue has room for two lines: ``reserved + 2 <= Cfg.fq_lines`` with ``reserved`` of
+  the room check (F1 section). In a redirect cycle the queue counts as empty, so every redirect
+  to a last halfword reads a pair; a predicted target or a back edge whose queue has room for one
+  line only fetches ``L`` alone, as without pairs.
+
+The pair is one request on the ITCM fetch port (``pair = 1``, ``addr2 = L + 1``, from the line
+incrementer that also loads ``f1_pc_q``) and one grant: the arbiter grants both banks or neither
+(doc/tcm.rst). A refused pair is retried like a single line (``f1_pc_q`` holds the address).
+
+The loop buffer looks up both lines in F1 (doc/loop_buffer.rst): ``lk_hit_i`` suppresses the bank
+read of ``L`` (``lb_hit``), ``lk_hit2_i`` that of ``L + 1`` (``lb_hit2``); either line can come
+from the buffer and the other from its bank. Hit or miss of either line changes nothing but the
+bank reads.
+
+The BTB, the bimodal row and the loop-end match of ``L`` are looked up in F1 as for every fetch;
+in addition the loop-end match of ``L + 1`` at halfword 0 (``hwl_last_i[i] = {L + 1, 2'b00}``) is
+registered into F2. There is no BTB lookup of ``L + 1``.
+
+F2 of a pair (``f2_pair_q``), when the F2 line is kept:
+
+* ``L`` is written as a normal line (``fl_start`` 3, its prediction or back edge at halfword 3,
+  the consistency check).
+* The second line is written in the same cycle (``fl2_valid_o``) unless ``L`` ends in a predicted
+  transfer or a back edge, or the consistency check of ``L`` refetches. It occupies a queue entry
+  after ``L`` with the line address ``L + 1`` and the valid halfword 0 only (``fl_start`` =
+  ``fl_end`` = 0). It ends in a back edge (``fl2_taken_o``, ``fl2_target_o`` = the loop start,
+  ``fl2_loop_end_o``) when an armed loop's last parcel is its halfword 0, with the priority rule of
+  the back edge (loop 0 on a tie); ``hwl_edge_o`` is raised for it. It carries no BTB prediction.
+* F1 continues, when the second line is written, at ``{L + 1, 2'b01}`` (``f1_pc_q``; the line
+  ``L + 1`` is fetched again, with its BTB, bimodal and loop-end lookup from halfword 1), or at the
+  loop start when the second line takes a back edge. When the second line is not written, F1
+  continues as after a single line: at ``L + 1`` halfword 0, or at the target of ``L``.
+* Data of the second line: ``rdata2`` of the ITCM port, or the buffer's second F2 data on a hit.
+  PMP: word 0 of ``L + 1`` is checked by the F1 check of the same cycle, whose line is then
+  ``L + 1`` (``pmp_allow_i[0]``, same fetch privilege, since no redirect of od_trap is in F1 in a
+  cycle that writes the second line); a denied word is a fault word (zero data, ``fl2_fault_o``).
+* The consistency check carries from ``L`` into the second line and from the second line into
+  the next line written.
+
+Consequences, each a static function of the code layout:
+
+* Every redirect to the last halfword of an ITCM line has the timing of a redirect to any other
+  halfword: the first instruction is in D two cycles after the redirect, 16 or 32 bits. The first
+  bundle after it holds one instruction (the next one is in ``L + 1`` from halfword 1, written
+  one cycle later).
+* A control transfer whose last parcel is halfword 0 of ``L + 1`` (a 32-bit instruction at
+  halfword 3 of ``L``, or a 16-bit instruction at halfword 0 of ``L + 1`` after a 16-bit one at
+  halfword 3 of ``L``) is not predicted when it is reached through a pair: it resolves in E1, a
+  taken one as a mispredict (three cycles). Reached sequentially it is predicted as usual. A
+  hardware-loop end at that parcel is taken by fetch in both cases.
+* ``L + 1`` is read twice (in the pair and by the next fetch); the second read is suppressed by
+  the loop buffer when the line is there. ``itcm_read_o`` (``mhpmcounter3``) counts fetch cycles
+  that read at least one ITCM bank, so a pair counts once; the hit event (``mhpmcounter4``)
+  counts F1 fires whose line ``L`` hits.
+* Lines fetched from AXI space are never paired: a 32-bit instruction at the last halfword of an
+  AXI line waits for the next line (AXI fetch has no fixed timing).
 
 Timing
 ------
@@ -353,7 +448,8 @@ compare.
 Assertions
 ----------
 
-Redirect PCs are halfword aligned; no response without an outstanding request; outstanding and
+Redirect PCs are halfword aligned; a pair only from an ITCM line at halfword 3 with room for two
+lines; the second line written only with the first; no response without an outstanding request; outstanding and
 drop counts within range; at most one queue write per cycle and never into a full queue; ITCM and
 AXI queue writes never coincide; the F1 source select is one-hot; return-stack push and pop never
 coincide.

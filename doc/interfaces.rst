@@ -94,6 +94,12 @@ the cycle after a granted request. On a loop-buffer hit fetch keeps ``req`` and 
 the arbiter grants as before and only the bank read is suppressed, so the freed cycle never goes
 to another requester and a hit or miss never changes timing (doc/loop_buffer.rst).
 
+A fetch that starts at the last halfword of an ITCM line is a *pair* (doc/fetch.rst, Line
+pairs): ``pair = 1`` requests line ``addr`` and line ``addr2 = addr + 1`` (the other bank) under
+the one ``gnt``; ``lb_hit2`` suppresses the read of ``addr2`` as ``lb_hit`` does for ``addr``;
+``rdata2`` returns ``addr2`` with ``rdata``. Fields: ``req``, ``addr`` (line address),
+``lb_hit``, ``pair``, ``addr2``, ``lb_hit2``; response ``gnt``, ``rdata``, ``rdata2``.
+
 Load-store unit
 ---------------
 

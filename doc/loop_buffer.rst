@@ -28,8 +28,11 @@ Summary
   through when no way is replaceable.
 * A line is replaceable when it is invalid, or executed and unlocked. A line used while a
   hardware loop with remaining iterations contains it stays unexecuted.
-* Lock mode (``odlbctl[0]``): lines allocated while it is on are locked. Unlock all, invalidate
-  all.
+* Lock mode (``odlbctl[0]``): a line allocated or used while it is on becomes lock-pending
+  (``P``) and is locked (``L``) when an instruction that starts in it commits; a line fetched
+  only on a wrong path is never locked. Unlock all, invalidate all.
+* Line pairs of fetch: the second line ``L + 1`` of a pair is looked up as well and supplies its
+  data on a hit; it is never allocated or used by the pair.
 * Hit or miss never changes the cycle count: fetch waits for the ITCM grant either way, and the
   line reaches the fetch queue at the end of F2 either way.
 * Debug read port: tag, state bits and data of any line, one cycle after the request, with no
@@ -85,6 +88,9 @@ port                   dir   type                        meaning
                                                          moves to F2 at the end of the cycle
 ``lk_hit_o``           out   ``logic``                   the selected candidate hits (comb.);
                                                          fetch lowers the ITCM read with it
+``lk_pair_i``          in    ``logic``                   F1 fetches a pair: the line after the
+                                                         selected candidate is read as well
+``lk_hit2_o``          out   ``logic``                   that second line hits (comb.)
 *F2 (from and to od_fetch)*
 --------------------------------------------------------------------------------------------------
 ``f2_kill_i``          in    ``logic``                   the F2 line is discarded this cycle
@@ -95,6 +101,13 @@ port                   dir   type                        meaning
                                                          takes ``f2_rdata_o`` instead of the ITCM
                                                          data
 ``f2_rdata_o``         out   ``logic [63:0]``            data of the F2 line when ``f2_hit_o``
+``f2_hit2_o``          out   ``logic``                   registered: the second line of the F2
+                                                         pair hit in F1
+``f2_rdata2_o``        out   ``logic [63:0]``            its data when ``f2_hit2_o``
+*commits (from od_core, W)*
+--------------------------------------------------------------------------------------------------
+``cm_valid_i``         in    ``logic [2]``               instruction ``k`` of the W bundle commits
+``cm_line_i``          in    ``line_addr_t [2]``         line of its first parcel (``pc[31:3]``)
 *hardware loops (from od_hwloop, registered there)*
 --------------------------------------------------------------------------------------------------
 ``hwl_arm_i``          in    ``logic [1:0]``             loop ``i`` has remaining iterations as
@@ -129,11 +142,13 @@ State
 -----
 
 For each line ``(s, w)`` (set ``s``, way ``w``): ``tag[s][w]`` (``TagW`` bits), ``V``, ``E``,
-``L`` and ``data[s][w]`` (64 bits). For each set: ``ptr[s]`` (``WayW`` bits), the fill pointer.
+``L``, ``P`` (lock pending) and ``data[s][w]`` (64 bits). The commit register: ``cm_valid_q``,
+``cm_line_q`` (the commits of the previous cycle). The F2 pair register: ``f2_pair``,
+``f2_hit2``, ``f2_way2``. For each set: ``ptr[s]`` (``WayW`` bits), the fill pointer.
 The F2 register: ``f2_valid``, ``f2_hit``, ``f2_way``, ``f2_line``. Debug response register.
 
-Reset: every ``V``, ``E``, ``L`` is 0, every ``ptr`` is 0, ``f2_valid`` and ``dbg_valid_o``
-are 0. Tags and data are not reset: a line that was never allocated since reset has an
+Reset: every ``V``, ``E``, ``L``, ``P`` is 0, every ``ptr`` is 0, ``f2_valid``, ``f2_pair``,
+``cm_valid_q`` and ``dbg_valid_o`` are 0. Tags and data are not reset: a line that was never allocated since reset has an
 undefined tag and data (unknown in simulation), which only the debug port can show.
 
 Cycle model
@@ -171,23 +186,40 @@ inputs of ``t``; all updates happen at the end of ``t`` in the order given.
   that hit (at most one way can hit).
 
 ``lk_hit_o`` = OR over ``c`` of ``lk_sel_i[c] & hit[c]``; the hit way is selected the same way.
+
+**F1 lookup of the second line of a pair**, for each candidate ``c`` with ``b = lk_cand_i[c] + 1``
+(the set index incremented, the tag incremented when the set index wraps to 0): tag hit on way
+``w`` as above (``V``, tag equality, not the victim way of this cycle's allocation); no bypass hit;
+``hit2[c] = in_itcm(b)`` and a tag hit. ``lk_hit2_o = lk_pair_i`` and the OR over ``c`` of
+``lk_sel_i[c] & hit2[c]``.
 ``evt_hit_o = lk_fire_i & lk_hit_o``.
 
 **Updates at the end of cycle t**, in this order (a later item wins over an earlier one on the
 same bit):
 
 1. F2 register: if ``lk_fire_i``: ``f2_valid = 1``, ``f2_line = lk_line_i``, ``f2_hit`` =
-   ``lk_hit_o``, ``f2_way`` = the hit way; else ``f2_valid = 0``.
-2. Use: if ``use``, ``E[s2][f2_way] = !hold`` (``V``, ``L``, tag and data unchanged).
+   ``lk_hit_o``, ``f2_way`` = the hit way, ``f2_pair = lk_pair_i``, ``f2_hit2 = lk_hit2_o``,
+   ``f2_way2`` = its way; else ``f2_valid = 0``, ``f2_pair = 0``. ``f2_hit2_o = f2_valid &
+   f2_pair & f2_hit2``, ``f2_rdata2_o = data[set(f2_line + 1)][f2_way2]``. The second line of a
+   pair takes part in nothing else: fetch reads ``f2_line + 1`` again in the next F1, which
+   allocates or uses it.
+2. Use: if ``use``, ``E[s2][f2_way] = !hold``, and ``P[s2][f2_way] = 1`` if ``lock_mode_i`` and
+   ``L`` is 0 (``V``, ``L``, tag and data unchanged).
 3. Allocation: if ``alloc``, at the victim ``v`` of set ``s2``: ``tag = tag(f2_line)``,
-   ``V = 1``, ``E = !hold``, ``L = lock_mode_i``, ``data = f2_wdata_i``;
+   ``V = 1``, ``E = !hold``, ``L = 0``, ``P = lock_mode_i``, ``data = f2_wdata_i``;
    ``ptr[s2] = (v + 1) mod lb_ways``.
-4. Release: if no ``hwl_arm_i`` bit is set, every ``E`` becomes 1 (no loop has remaining
+4. Lock at commit: for each ``k`` with ``cm_valid_q[k]``, the way ``w`` of set
+   ``set(cm_line_q[k])`` with ``V``, ``P`` and ``tag == tag(cm_line_q[k])`` (at most one)
+   gets ``L = 1``, ``P = 0``.
+5. Release: if no ``hwl_arm_i`` bit is set, every ``E`` becomes 1 (no loop has remaining
    iterations, so no line is held).
-5. ``unlock_all_i``: every ``L`` becomes 0 (also that of a line allocated in this cycle).
-6. ``inval_all_i``: every ``V`` becomes 0 (also that of a line allocated in this cycle). Tags,
+6. Pending end: if ``lock_mode_i`` is 0, or ``unlock_all_i`` or ``inval_all_i`` is 1, every ``P``
+   becomes 0 (after item 4: a commit registered in the last cycle of lock mode still locks).
+7. ``unlock_all_i``: every ``L`` becomes 0 (also that of a line allocated in this cycle).
+8. ``inval_all_i``: every ``V`` becomes 0 (also that of a line allocated in this cycle). Tags,
    data, ``E``, ``L`` and the fill pointers are kept.
-7. Debug: if ``dbg_req_i``, the response register takes the line ``(dbg_set_i, dbg_way_i)`` as it
+9. Commit register: ``cm_valid_q = cm_valid_i``, ``cm_line_q = cm_line_i``.
+10. Debug: if ``dbg_req_i``, the response register takes the line ``(dbg_set_i, dbg_way_i)`` as it
    was during cycle ``t`` (before items 2 to 6); ``dbg_valid_o`` is ``dbg_req_i`` of cycle ``t``.
 
 Consequences the rules are written for:
@@ -206,7 +238,7 @@ Executed bit and hardware loops
 -------------------------------
 
 A line is *used* when it reaches the fetch queue from the buffer (item 2) or is allocated
-(item 3). ``hold`` says that the line lies inside a hardware loop that, as fetch sees it, will
+(item 3); the second line of a fetch pair is neither (its next fetch is). ``hold`` says that the line lies inside a hardware loop that, as fetch sees it, will
 pass its end again (``hwl_arm_i``: the fetch-side count is above 1). For nested loops this is
 the OR over both loops, so a line of an inner body stays held by the outer loop during the
 inner loop's last pass. A held use clears ``E`` (also for a line that was executed before: a
@@ -219,10 +251,26 @@ allocated during its first iteration, is not evicted by its own later lines.
 Lock mode, unlock, invalidate
 -----------------------------
 
-``lock_mode_i`` is sampled at the allocation: a line allocated while it is 1 gets ``L = 1`` and
-is never replaced until ``unlock_all_i``. A line that hits while lock mode is on keeps its ``L``.
-Software that locks a while-loop therefore invalidates (or unlocks) first, sets lock mode, runs
-the loop once (allocating its lines), and clears lock mode; ``od_hwloop`` refetches after every
+A line is locked only if the program executes it. ``lock_mode_i`` is sampled at the allocation
+and at every use: a line allocated or used while it is 1 becomes lock-pending (``P = 1``, ``L``
+still 0). A pending line gets ``L = 1`` (and ``P = 0``) in the cycle after an instruction whose
+first parcel lies in it commits at W; from then on it is never replaced until ``unlock_all_i``.
+Every ``P`` is cleared while lock mode is off and by unlock all and invalidate all, so a line
+fetched only on a wrong path (the fall-through of a mispredicted taken branch, lines fetched
+ahead of a trap) is never locked, and a pending line whose instructions commit after lock mode
+ended is not locked. A 32-bit instruction that starts at the last halfword of a line locks the
+line of its first parcel; the next line is locked by its own instructions (or stays unlocked).
+
+Replacement is unchanged by ``P``: a line is replaceable when invalid, or executed and unlocked;
+a pending line is an unlocked line. The victim order (invalid ways first, from the fill pointer)
+makes a freshly allocated pending line the last choice of its set, so it can only be replaced
+before its instruction commits (a few cycles) when every other way of the set is locked or held
+and another line of that set is allocated in between; it then stays unlocked. All of ``P``'s
+inputs (allocations, uses, commits, lock mode) are functions of the program, so locking is as
+deterministic as the rest of the buffer, and it never changes a cycle count. The debug read port
+shows ``L`` (not ``P``). Software that locks a while-loop therefore invalidates (or unlocks)
+first, sets lock mode, runs the loop once (allocating its lines and committing them), and
+clears lock mode; ``od_hwloop`` refetches after every
 ``LBCTL`` and ``odlbctl`` write, so the mode applies from the next instruction on. When every way
 of a set is locked or held, lines of that set pass through.
 
@@ -262,6 +310,12 @@ ready about 12 levels after the clock edge, leaving the rest of the cycle for fe
 gate and the TCM arbiter's bank enable. ``alloc`` and the victim come from F2 registers (about 8
 levels) and are ready before the candidate compares finish. Everything else (victim, updates,
 hold compares, debug) starts from registers and ends in registers.
+
+The second-line lookup of a pair runs beside it per candidate: the incremented set index (a
+``IdxW``-bit increment) selects the set, the tag is compared with ``tag(a)`` or ``tag(a) + 1``
+(computed in parallel, chosen by the set index wrap), so ``lk_hit2_o`` is ready about as early
+as ``lk_hit_o`` and gates only the read of the other bank. The commit lookup (item 4) starts
+from the commit register and ends in the ``L``/``P`` flops.
 
 Area (npu-control): 2,048 data flops, 32 x (10 + 3) tag and state flops, 8 x 2 pointer flops,
 about 100 F2 and debug-response flops; ``NumLookup`` x (set multiplexer, 4 tag compares, a
@@ -313,8 +367,9 @@ times instead of 2 after an invalidate costs 0 more ITCM reads and gives 256 mor
 while-loop whose every pass calls a 64-line routine costs 507 (npu-control) or 506 (sensor-hub)
 ITCM reads per 8 passes with its lines locked and 528 without (the two while-loop lines are
 evicted by the routine each pass); unlock all brings it back to 525 or 524. ``loop_fir`` (npu-control)
-reads no ITCM line in its output loop after the first pass. Lines fetched on a wrong path while
-lock mode is on are locked as well: the test warms the predictor before its locking pass.
+reads no ITCM line in its output loop after the first pass. ``dbg_lb_lock`` (both
+configurations) checks that every locked line holds a committed instruction after mispredicted
+transfers whose wrong paths are whole lines.
 od_core drives ``inval_all_i`` with od_hwloop's ``lb_inval_all_o`` or a committing FENCE.I (the
 buffer would otherwise keep instructions that a store, or the AXI slave, replaced in the ITCM);
 ``loop_lb`` rewrites an instruction of a buffered loop body, executes FENCE.I and checks that the

@@ -112,7 +112,9 @@ core        ``core_req_i``: reads only. DTCM: the load-store unit's E1 loads (on
             for the dual load); ITCM: the load-store unit's data-side ITCM load (presented from
             E2 registers). ``core_gnt_o`` depends on registered state only.
 fetch       ``fetch_req_i`` (``od_itcm_fetch_req_t``, ITCM only; tie ``req`` low on a DTCM).
-            ``fetch_rsp_o.gnt`` depends on registered state only.
+            ``fetch_rsp_o.gnt`` depends on registered state only. A *pair* (``pair = 1``)
+            reads line ``addr`` from its bank and line ``addr2`` (``addr + 1``, so the other
+            bank) from the other bank, under the one grant.
 drain       ``drain_req_i``: the store-buffer head, writes only, one request at a time, in
             program order. ``drain_first_i``: the store buffer is full (registered).
 AXI slave   ``slv_req_i[b]``: one port per bank (the slave splits beats into per-bank word
@@ -128,7 +130,16 @@ Registered state and grants:
 * ``fetch_rsp_o.gnt = !force_q && !core_req_i.valid && !(drain_first_i && drain_req_i.valid)``
   (``core_req_i`` of the ITCM is a registered request of the load-store unit, reserved one cycle
   ahead, so the fetch grant is a function of registered state; the fetch loses the cycle on both
-  banks). On a DTCM arbiter the fetch grant output is 0.
+  banks). On a DTCM arbiter the fetch grant output is 0. The grant covers a pair as a whole:
+  a data-side ITCM load, an urgent drain or a forced cycle refuses a pair exactly as it refuses
+  a single line, and fetch retries in the next cycle (a pair never gets one bank only).
+* With the grant, fetch holds bank ``addr[0]`` for its line (``F`` below), and with ``pair`` also
+  the other bank for line ``addr2``: in a pair cycle no other requester gets an ITCM bank (with
+  a single line, the other bank serves the drain, the slave or debug). Each bank's read is
+  suppressed by its own loop-buffer hit bit (``lb_hit`` for ``addr``, ``lb_hit2`` for ``addr2``);
+  the bank stays with fetch either way.
+* ``fetch_rsp_o.rdata`` is the data of line ``addr``, ``fetch_rsp_o.rdata2`` that of ``addr2``,
+  in the cycle after the grant (the bank of ``addr`` is registered with the grant).
 
 The *candidates* of bank ``b`` are its AXI-slave port and the debug port when the debug request
 addresses ``b``: the requesters with a starvation guarantee (below). Selection for bank ``b``,
@@ -318,8 +329,9 @@ port                dir  type                     meaning
 ``core_gnt_o``      out  ``logic``                core request accepted (registered state)
 ``core_rsp_o``      out  ``rsp_t``                core read data, the cycle after the grant
 ``fetch_req_i``     in   ``od_itcm_fetch_req_t``  fetch line request (ITCM; tie 0 on a DTCM)
-``fetch_rsp_o``     out  ``od_itcm_fetch_rsp_t``  ``gnt`` (registered state); ``rdata`` the
-                                                  cycle after a granted request
+``fetch_rsp_o``     out  ``od_itcm_fetch_rsp_t``  ``gnt`` (registered state); ``rdata`` and
+                                                  ``rdata2`` (pair) the cycle after a granted
+                                                  request
 ``drain_req_i``     in   ``req_t``                store-buffer head (writes)
 ``drain_first_i``   in   ``logic``                store buffer full: drain before core
 ``drain_gnt_o``     out  ``logic``                drain request accepted
