@@ -26,6 +26,10 @@ module od_align #(
     input logic fl_taken_i,  // the instruction ending the line is predicted taken
     input logic [31:0] fl_target_i,  // predicted target
     input logic [1:0] fl_loop_end_i,  // loop back edge marks (L1, L0)
+    // Second line of a fetch pair: line fl_addr_i + 1, valid halfword 0 only, not taken
+    input logic fl2_valid_i,  // written after the first line (only with fl_valid_i)
+    input logic [63:0] fl2_data_i,  // its data
+    input logic [1:0] fl2_fault_i,  // its fault words
     // Queue status to od_fetch
     output logic [2:0] fq_count_o,  // lines held (registered)
     // Flush
@@ -74,33 +78,44 @@ module od_align #(
   // Fetch queue
   // -----------------------------------------------------------------------------------------------
   fq_line_t       wr_line;
+  fq_line_t       wr_line2;  // second line of a pair
   fq_line_t [3:0] fq_entry;
   logic     [1:0] fq_head;
   logic     [2:0] fq_count;
   logic     [1:0] fq_pop;
 
-  assign wr_line.addr     = fl_addr_i;
-  assign wr_line.first    = fl_start_i;
-  assign wr_line.last     = fl_end_i;
-  assign wr_line.data     = fl_data_i;
-  assign wr_line.fault    = fl_fault_i;
-  assign wr_line.taken    = fl_taken_i;
-  assign wr_line.target   = fl_target_i;
-  assign wr_line.loop_end = fl_loop_end_i;
+  assign wr_line.addr      = fl_addr_i;
+  assign wr_line.first     = fl_start_i;
+  assign wr_line.last      = fl_end_i;
+  assign wr_line.data      = fl_data_i;
+  assign wr_line.fault     = fl_fault_i;
+  assign wr_line.taken     = fl_taken_i;
+  assign wr_line.target    = fl_target_i;
+  assign wr_line.loop_end  = fl_loop_end_i;
+  assign wr_line2.addr     = fl_addr_i + 29'd1;
+  assign wr_line2.first    = 2'd0;
+  assign wr_line2.last     = 2'd0;
+  assign wr_line2.data     = fl2_data_i;
+  assign wr_line2.fault    = fl2_fault_i;
+  assign wr_line2.taken    = 1'b0;
+  assign wr_line2.target   = '0;
+  assign wr_line2.loop_end = '0;
 
   od_fetch_queue #(
       .Cfg   (Cfg),
       .line_t(fq_line_t)
   ) u_fetch_queue (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .flush_i   (flush_i),
-      .wr_valid_i(fl_valid_i),
-      .wr_line_i (wr_line),
-      .pop_i     (fq_pop),
-      .entries_o (fq_entry),
-      .head_o    (fq_head),
-      .count_o   (fq_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .wr_valid_i (fl_valid_i),
+      .wr_line_i  (wr_line),
+      .wr2_valid_i(fl2_valid_i),
+      .wr2_line_i (wr_line2),
+      .pop_i      (fq_pop),
+      .entries_o  (fq_entry),
+      .head_o     (fq_head),
+      .count_o    (fq_count)
   );
 
   assign fq_count_o = fq_count;
@@ -157,14 +172,22 @@ module od_align #(
     fq_line_t       line_x;
     fq_line_t       line_y;
 
-    assign rel_x   = pos_q[c].slot - fq_head;
-    assign rel_y   = {1'b0, rel_x} + 3'd1;
-    assign slot_y  = pos_q[c].slot + 2'd1;
-    // A line is available when held, or when it is the line written this cycle (bypass).
-    assign avail_x = ({1'b0, rel_x} < fq_count) || (({1'b0, rel_x} == fq_count) && fl_valid_i);
-    assign avail_y = (rel_y < fq_count) || ((rel_y == fq_count) && fl_valid_i);
-    assign line_x  = ({1'b0, rel_x} == fq_count) ? wr_line : fq_entry[pos_q[c].slot];
-    assign line_y  = (rel_y == fq_count) ? wr_line : fq_entry[slot_y];
+    assign rel_x  = pos_q[c].slot - fq_head;
+    assign rel_y  = {1'b0, rel_x} + 3'd1;
+    assign slot_y = pos_q[c].slot + 2'd1;
+    // A line is available when held, or when it is a line written this cycle (bypass): the
+    // first line at the count, the second line of a pair one entry after it.
+    logic [2:0] fq_count2;  // entry of the second line relative to the head
+
+    assign fq_count2 = fq_count + 3'd1;
+    assign avail_x = ({1'b0, rel_x} < fq_count) || (({1'b0, rel_x} == fq_count) && fl_valid_i) ||
+                     (({1'b0, rel_x} == fq_count2) && fl2_valid_i);
+    assign avail_y = (rel_y < fq_count) || ((rel_y == fq_count) && fl_valid_i) ||
+                     ((rel_y == fq_count2) && fl2_valid_i);
+    assign line_x  = ({1'b0, rel_x} == fq_count) ? wr_line :
+                     ({1'b0, rel_x} == fq_count2) ? wr_line2 : fq_entry[pos_q[c].slot];
+    assign line_y  = (rel_y == fq_count) ? wr_line :
+                     (rel_y == fq_count2) ? wr_line2 : fq_entry[slot_y];
 
     // ---- stream window: four halfwords from the position, X first, then Y ---------------------
     logic     [      1:0]       eff_off;  // offset inside X: max(position offset, first valid)
@@ -336,6 +359,21 @@ module od_align #(
     fl_valid_i && !flush_i |-> (fq_count < 3'd4)
   )
   else $error("od_align: line written into a full fetch queue");
+
+  a_pair_room :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    fl2_valid_i && !flush_i |-> fl_valid_i && (fq_count < 3'd3)
+  )
+  else $error("od_align: line pair written into a queue without two free entries");
+
+  a_pair_fault_zero :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    fl2_valid_i |-> (!fl2_fault_i[0] || (fl2_data_i[31:0] == 32'd0)) &&
+        (!fl2_fault_i[1] || (fl2_data_i[63:32] == 32'd0))
+  )
+  else $error("od_align: faulting word of a pair's second line with nonzero data");
 
   a_write_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fl_valid_i |-> (fl_start_i <= fl_end_i))

@@ -1,5 +1,6 @@
 // od_fetch_queue: the four-line fetch queue of the align unit, a circular buffer of flops.
-// Function: one line (type line_t) is written per cycle at the tail; every entry is visible to the
+// Function: one line (type line_t) is written per cycle at the tail, or two (a fetch line pair,
+// the second after the first); every entry is visible to the
 // align logic, which frees 0, 1 or 2 lines per cycle from the head (pop_i). flush_i empties the
 // queue and restarts both pointers at entry 0; a line written in a flush cycle is dropped.
 // Latency: a line written in cycle t is visible in entries_o from cycle t+1 (the align unit
@@ -15,19 +16,21 @@ module od_fetch_queue #(
     localparam int unsigned CntW = $clog2(Lines + 1)
 ) (
     // Clock and reset
-    input  logic              clk_i,       // core clock
-    input  logic              rst_ni,      // asynchronous reset, active low
+    input  logic              clk_i,        // core clock
+    input  logic              rst_ni,       // asynchronous reset, active low
     // Control
-    input  logic              flush_i,     // discard every line
+    input  logic              flush_i,      // discard every line
     // Write port (end of F2)
-    input  logic              wr_valid_i,  // write wr_line_i at the tail
-    input  line_t             wr_line_i,   // line to write
+    input  logic              wr_valid_i,   // write wr_line_i at the tail
+    input  line_t             wr_line_i,    // line to write
+    input  logic              wr2_valid_i,  // write wr2_line_i after it (with wr_valid_i)
+    input  line_t             wr2_line_i,   // second line of a pair
     // Free port (align unit)
-    input  logic  [      1:0] pop_i,       // lines freed at the head this cycle
+    input  logic  [      1:0] pop_i,        // lines freed at the head this cycle
     // State
-    output line_t [Lines-1:0] entries_o,   // every entry, indexed by entry number
-    output logic  [ PtrW-1:0] head_o,      // oldest entry
-    output logic  [ CntW-1:0] count_o      // lines held
+    output line_t [Lines-1:0] entries_o,    // every entry, indexed by entry number
+    output logic  [ PtrW-1:0] head_o,       // oldest entry
+    output logic  [ CntW-1:0] count_o       // lines held
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -50,9 +53,13 @@ module od_fetch_queue #(
   logic  [ CntW-1:0] count_d;
   logic  [ PtrW-1:0] tail;
   logic              wr_en;  // write accepted (not flushed)
+  logic              wr2_en;  // second write accepted
+  logic  [ PtrW-1:0] tail2;  // entry of the second write
 
-  assign tail  = head_q + PtrW'(count_q);
-  assign wr_en = wr_valid_i && !flush_i;
+  assign tail   = head_q + PtrW'(count_q);
+  assign wr_en  = wr_valid_i && !flush_i;
+  assign wr2_en = wr_en && wr2_valid_i;
+  assign tail2  = tail + PtrW'(1);
 
   // -----------------------------------------------------------------------------------------------
   // Pointer and count update
@@ -63,7 +70,7 @@ module od_fetch_queue #(
       count_d = '0;
     end else begin
       head_d  = head_q + pop_i;
-      count_d = count_q - CntW'(pop_i) + CntW'(wr_en);
+      count_d = count_q - CntW'(pop_i) + CntW'(wr_en) + CntW'(wr2_en);
     end
   end
 
@@ -84,6 +91,8 @@ module od_fetch_queue #(
     always_ff @(posedge clk_i) begin
       if (wr_en && (tail == PtrW'(unsigned'(e)))) begin
         mem_q[e] <= wr_line_i;
+      end else if (wr2_en && (tail2 == PtrW'(unsigned'(e)))) begin
+        mem_q[e] <= wr2_line_i;
       end
     end
   end
@@ -106,6 +115,13 @@ module od_fetch_queue #(
     wr_valid_i && !flush_i |-> (count_q != CntFull)
   )
   else $error("od_fetch_queue: write into a full queue");
+
+  a_pair_room :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    wr2_valid_i && !flush_i |-> wr_valid_i && (count_q < CntFull - CntW'(1))
+  )
+  else $error("od_fetch_queue: second line without the first or without two free entries");
 
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |-> (CntW'(pop_i) <= count_q))

@@ -7,7 +7,10 @@
 // allocated at the end of F2 into the first invalid, else first executed and unlocked, way from
 // the set's fill pointer, or passes through when no way is replaceable. A use inside a hardware
 // loop with remaining iterations leaves the line unexecuted; with no loop armed every line is
-// executed. Lock mode, unlock all and invalidate all come from od_hwloop.
+// executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated or
+// used in lock mode is lock-pending and gets L in the cycle after an instruction of it commits
+// (cm_*_i, registered). Line pairs: the line after the F1 line is looked up too (lk_pair_i); it
+// supplies f2_rdata2_o on a hit and is never allocated or used by the pair.
 // Latency: lookup combinational in F1, data in F2 (the cycle after lk_fire_i); a line allocated
 // at the end of F2 hits in the same cycle's F1 (bypass) and in every later one. Debug reads
 // answer in the next cycle and change nothing. Hit or miss never changes the cycle count.
@@ -30,18 +33,25 @@ module od_loop_buffer #(
     input od_pkg::line_addr_t lk_line_i,  // F1 line address
     input logic lk_fire_i,  // F1 fires
     output logic lk_hit_o,  // F1 line is held
+    input logic lk_pair_i,  // F1 reads a pair: the next line as well
+    output logic lk_hit2_o,  // the next line is held
     // F2 (from and to od_fetch)
     input logic f2_kill_i,  // F2 line discarded
     input logic f2_fault_i,  // F2 line is a fault line
     input logic [od_pkg::FETCH_W-1:0] f2_wdata_i,  // ITCM data of the F2 line
     output logic f2_hit_o,  // F2 line from the buffer
     output logic [od_pkg::FETCH_W-1:0] f2_rdata_o,  // its data
+    output logic f2_hit2_o,  // second line of the F2 pair from the buffer
+    output logic [od_pkg::FETCH_W-1:0] f2_rdata2_o,  // its data
+    // Commits at W (od_core): the line of each committing instruction's first parcel
+    input logic [1:0] cm_valid_i,  // instruction k commits
+    input od_pkg::line_addr_t [1:0] cm_line_i,  // its line
     // Hardware loops (registered in od_hwloop)
     input logic [od_pkg::NUM_HWLOOP-1:0] hwl_arm_i,  // loop i re-passes
     input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_start_i,  // loop start
     input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_last_i,  // last parcel
     // Control (odlbctl and LBCTL, from od_hwloop)
-    input logic lock_mode_i,  // allocations get L
+    input logic lock_mode_i,  // allocations and uses become lock-pending
     input logic unlock_all_i,  // clear every L
     input logic inval_all_i,  // clear every V
     // Debug read port
@@ -147,6 +157,7 @@ module od_loop_buffer #(
   way_mask_t [Sets-1:0] v_q;  // valid
   way_mask_t [Sets-1:0] e_q;  // executed
   way_mask_t [Sets-1:0] l_q;  // locked
+  way_mask_t [Sets-1:0] p_q;  // lock pending: allocated or used in lock mode, not yet committed
   way_t [Sets-1:0] ptr_q;  // fill pointer per set
   line_data_t data_q[Sets][Ways];  // on the gated array clock
 
@@ -154,6 +165,11 @@ module od_loop_buffer #(
   logic f2_hit_q;  // it hit in F1
   way_t f2_way_q;  // the way that hit
   line_addr_t f2_line_q;  // its line address
+  logic f2_pair_q;  // F2 holds a pair: the next line was read as well
+  logic f2_hit2_q;  // the next line hit in F1
+  way_t f2_way2_q;  // its way
+  logic [1:0] cm_valid_q;  // commits of the previous cycle
+  line_addr_t [1:0] cm_line_q;
 
   // -----------------------------------------------------------------------------------------------
   // F2 decisions (registered inputs only, except the kill and fault bits of fetch's registers)
@@ -186,6 +202,12 @@ module od_loop_buffer #(
 
   assign f2_hit_o   = f2_valid_q && f2_hit_q;
   assign f2_rdata_o = data_q[s2][f2_way_q];
+  // the set of the next line is the incremented set index (the tag does not select data)
+  idx_t s2n;  // set of the second line of the F2 pair
+
+  assign s2n         = (IdxW > 0) ? idx_t'(s2 + idx_t'(1)) : '0;
+  assign f2_hit2_o   = f2_valid_q && f2_pair_q && f2_hit2_q;
+  assign f2_rdata2_o = data_q[s2n][f2_way2_q];
 
   // -----------------------------------------------------------------------------------------------
   // F1 lookup: one lookup per candidate from registered addresses, in parallel with the F1
@@ -229,33 +251,111 @@ module od_loop_buffer #(
   assign evt_hit_o = lk_fire_i && lk_hit_o;
 
   // -----------------------------------------------------------------------------------------------
+  // F1 lookup of the second line of a pair (the line after each candidate). The set index is
+  // incremented; the tag is compared with tag(a) and tag(a) + 1 in parallel and the wrap of the
+  // set index picks one, so no line-address adder precedes the compare. No bypass: the second
+  // line is never allocated by the pair, and a miss only means that its bank is read. The way
+  // that this cycle's allocation overwrites does not hit. Fetch pairs only lines whose successor
+  // is in the ITCM.
+  // -----------------------------------------------------------------------------------------------
+  logic      [NumLookup-1:0] cand_hit2;
+  way_t      [NumLookup-1:0] cand_way2;
+  way_mask_t [NumLookup-1:0] cand_tag_hit2;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumLookup; c++) begin
+      idx_t sc;
+      logic wrap;  // the set index wraps: the next line has the next tag
+      tag_t tc;
+      sc   = set_of(lk_cand_i[c]);
+      wrap = (IdxW == 0) || (sc == idx_t'((1 << IdxW) - 1));
+      tc   = tag_of(lk_cand_i[c]);
+      sc   = (IdxW > 0) ? idx_t'(sc + idx_t'(1)) : '0;
+      for (int unsigned w = 0; w < Ways; w++) begin
+        cand_tag_hit2[c][w] = v_q[sc][w] &&
+            (wrap ? (tag_q[sc][w] == tag_t'(tc + tag_t'(1))) : (tag_q[sc][w] == tc)) &&
+            !(victim_mask[w] && (sc == s2));
+      end
+      cand_hit2[c] = in_itcm(lk_cand_i[c]) && (cand_tag_hit2[c] != '0);
+      cand_way2[c] = first_way(cand_tag_hit2[c]);
+    end
+  end
+
+  way_t lk_way2;  // way of the selected candidate's second line
+
+  always_comb begin
+    lk_hit2_o = 1'b0;
+    lk_way2   = '0;
+    for (int unsigned c = 0; c < NumLookup; c++) begin
+      lk_hit2_o |= lk_pair_i && lk_sel_i[c] && cand_hit2[c];
+      lk_way2 |= lk_sel_i[c] ? cand_way2[c] : '0;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // F2 register
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q <= 1'b0;
       f2_hit_q   <= 1'b0;
+      f2_pair_q  <= 1'b0;
+      f2_hit2_q  <= 1'b0;
+      cm_valid_q <= '0;
     end else begin
       f2_valid_q <= lk_fire_i;
       f2_hit_q   <= lk_fire_i && lk_hit_o;
+      f2_pair_q  <= lk_fire_i && lk_pair_i;
+      f2_hit2_q  <= lk_fire_i && lk_hit2_o;
+      cm_valid_q <= cm_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lk_fire_i) begin
       f2_way_q  <= lk_way;
+      f2_way2_q <= lk_way2;
       f2_line_q <= lk_line_i;
     end
   end
 
+  // The commit lines are registered: the lock at commit is applied in the next cycle, away from
+  // the W commit decision.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (cm_valid_i[k]) begin
+        cm_line_q[k] <= cm_line_i[k];
+      end
+    end
+  end
+
   // -----------------------------------------------------------------------------------------------
-  // Next state of the line bits, in the order of the specification: use, allocation, release,
-  // unlock all, invalidate all. A use and an allocation never meet in one cycle (the F2 line
-  // either hit or missed).
+  // Lock at commit: the pending way of each committed instruction's line (the ways of one set
+  // compared in parallel, at most one matches).
+  // -----------------------------------------------------------------------------------------------
+  way_mask_t [1:0] cm_hit;  // per commit, the pending way that holds its line
+  idx_t      [1:0] cm_set;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      cm_set[k] = set_of(cm_line_q[k]);
+      for (int unsigned w = 0; w < Ways; w++) begin
+        cm_hit[k][w] = cm_valid_q[k] && v_q[cm_set[k]][w] && p_q[cm_set[k]][w] &&
+            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k]));
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Next state of the line bits, in the order of the specification: use, allocation, lock at
+  // commit, release, pending end, unlock all, invalidate all. A use and an allocation never meet
+  // in one cycle (the F2 line either hit or missed).
   // -----------------------------------------------------------------------------------------------
   way_mask_t [Sets-1:0] v_d;
   way_mask_t [Sets-1:0] e_d;
   way_mask_t [Sets-1:0] l_d;
+  way_mask_t [Sets-1:0] p_d;
+  logic                 pend_end;  // every pending state ends
   way_t      [Sets-1:0] ptr_d;
   logic                 release_all;  // no loop armed: no line is held
 
@@ -284,13 +384,36 @@ module od_loop_buffer #(
     end
   end
 
+  assign pend_end = !lock_mode_i || unlock_all_i || inval_all_i;
+
+  // A line is locked only when an instruction that starts in it commits: allocation and use in
+  // lock mode only make it pending, so lines fetched on a wrong path never get L.
   always_comb begin
     l_d = l_q;
     if (alloc) begin
-      l_d[s2][victim] = lock_mode_i;
+      l_d[s2][victim] = 1'b0;
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      l_d[cm_set[k]] = l_d[cm_set[k]] | cm_hit[k];
     end
     if (unlock_all_i) begin
       l_d = '0;
+    end
+  end
+
+  always_comb begin
+    p_d = p_q;
+    if (use_f2 && lock_mode_i && !l_q[s2][f2_way_q]) begin
+      p_d[s2][f2_way_q] = 1'b1;
+    end
+    if (alloc) begin
+      p_d[s2][victim] = lock_mode_i;
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      p_d[cm_set[k]] = p_d[cm_set[k]] & ~cm_hit[k];
+    end
+    if (pend_end) begin
+      p_d = '0;
     end
   end
 
@@ -307,11 +430,13 @@ module od_loop_buffer #(
       v_q   <= '0;
       e_q   <= '0;
       l_q   <= '0;
+      p_q   <= '0;
       ptr_q <= '0;
     end else begin
       v_q   <= v_d;
       e_q   <= e_d;
       l_q   <= l_d;
+      p_q   <= p_d;
       ptr_q <= ptr_d;
     end
   end
@@ -443,11 +568,29 @@ module od_loop_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> repl2[victim])
   else $error("od_loop_buffer: victim is not replaceable");
 
+  for (genvar k = 0; k < 2; k++) begin : g_a_cm
+    a_cm_one_way :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cm_hit[k]))
+    else $error("od_loop_buffer: a committed line is pending in two ways");
+  end
+
+  a_pair_succ_itcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lk_pair_i |-> in_itcm(
+      lk_line_i + line_addr_t'(1)
+  ))
+  else $error("od_loop_buffer: pair whose second line is outside the ITCM");
+
+  a_lock_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (p_q & l_q) == '0)
+  else $error("od_loop_buffer: a line both locked and pending");
+
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         lk_fire_i,
         lk_sel_i,
+        lk_pair_i,
+        cm_valid_i,
         f2_kill_i,
         f2_fault_i,
         lock_mode_i,

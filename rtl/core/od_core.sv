@@ -384,6 +384,10 @@ module od_core #(
   logic         [        31:0]                 fl_target;
   logic         [         1:0]                 fl_loop_end;
   logic         [         2:0]                 fq_count;
+  logic                                        fl2_valid;
+  logic         [ FETCH_W-1:0]                 fl2_data;
+  logic         [         1:0]                 fl2_fault;
+  line_addr_t   [NUM_SLOT-1:0]                 hw_commit_line;
   logic                                        lb_hit_evt;
   logic         [         3:0][NUM_HWLOOP-1:0] rb_marks;
   logic                                        fencei_commit;
@@ -435,6 +439,9 @@ module od_core #(
       .fl_taken_o      (fl_taken),
       .fl_target_o     (fl_target),
       .fl_loop_end_o   (fl_loop_end),
+      .fl2_valid_o     (fl2_valid),
+      .fl2_data_o      (fl2_data),
+      .fl2_fault_o     (fl2_fault),
       .fq_count_i      (fq_count),
       .vec_done_o      (vec_done),
       .vec_valid_o     (vec_valid),
@@ -448,6 +455,7 @@ module od_core #(
       .hw_e2_end_pc_i  (hw_e2_end_pc),
       .hw_w_load_i     (hw_w_load),
       .hw_commit_i     (hw_commit),
+      .hw_commit_line_i(hw_commit_line),
       .hw_taken_i      (hw_taken),
       .hw_mark_i       (hw_mark),
       .hw_lp_valid_i   (hw_lp_valid),
@@ -502,6 +510,9 @@ module od_core #(
       .fl_taken_i   (fl_taken),
       .fl_target_i  (fl_target),
       .fl_loop_end_i(fl_loop_end),
+      .fl2_valid_i  (fl2_valid),
+      .fl2_data_i   (fl2_data),
+      .fl2_fault_i  (fl2_fault),
       .fq_count_o   (fq_count),
       .flush_i      (redirect_trap.valid || redirect_br.valid),
       .bundle_o     (bundle),
@@ -524,8 +535,12 @@ module od_core #(
     rb_marks[3] = (w_valid[!w_old_s] && !flush && stall_w) ? w_rec[!w_old_s].ins.loop_end : '0;
   end
 
+  // lines of the W instructions in age order, for the loop buffer's lock at commit
+  assign hw_commit_line[0] = w_rec[w_old_s].ins.pc[31:3];
+  assign hw_commit_line[1] = w_rec[!w_old_s].ins.pc[31:3];
+
   // a committing FENCE.I (serializing, so the older W instruction) invalidates the loop buffer
-  assign fencei_commit = hw_commit[0] && w_rec[w_old_s].ins.fencei;
+  assign fencei_commit     = hw_commit[0] && w_rec[w_old_s].ins.fencei;
 
   // -----------------------------------------------------------------------------------------------
   // D stage

@@ -48,6 +48,9 @@ module od_core_fe
     output logic fl_taken_o,  // predicted taken
     output logic [31:0] fl_target_o,  // its target
     output logic [1:0] fl_loop_end_o,  // back edge marks
+    output logic fl2_valid_o,  // second line of a pair
+    output logic [FETCH_W-1:0] fl2_data_o,  // its data
+    output logic [1:0] fl2_fault_o,  // its fault words
     input logic [2:0] fq_count_i,  // queue lines
     // Interrupt vector read (od_trap, retire record)
     output logic vec_done_o,  // vector word read
@@ -65,6 +68,7 @@ module od_core_fe
     input word_t [NUM_SLOT-1:0] hw_e2_end_pc_i,  // E2 pc + length
     input logic hw_w_load_i,  // E2/W register loads
     input logic [NUM_SLOT-1:0] hw_commit_i,  // leaves W committed
+    input line_addr_t [NUM_SLOT-1:0] hw_commit_line_i,  // line of its first parcel
     input logic [NUM_SLOT-1:0] hw_taken_i,  // taken transfer
     input logic [NUM_SLOT-1:0][NUM_HWLOOP-1:0] hw_mark_i,  // loop marks
     input logic hw_lp_valid_i,  // LPSETUP commits
@@ -135,6 +139,10 @@ module od_core_fe
   line_addr_t                        lk_line;
   logic                              lk_fire;
   logic                              lk_hit;
+  logic                              lk_pair;
+  logic                              lk_hit2;
+  logic                              lb_f2_hit2;
+  logic       [   FETCH_W-1:0]       lb_f2_rdata2;
   logic                              lb_f2_kill;
   logic       [   FETCH_W-1:0]       lb_f2_wdata;
   logic                              lb_f2_hit;
@@ -180,6 +188,9 @@ module od_core_fe
       .fl_taken_o      (fl_taken_o),
       .fl_target_o     (fl_target_o),
       .fl_loop_end_o   (fl_loop_end_o),
+      .fl2_valid_o     (fl2_valid_o),
+      .fl2_data_o      (fl2_data_o),
+      .fl2_fault_o     (fl2_fault_o),
       .fq_count_i      (fq_count_i),
       .hwl_arm_i       (hwl_arm),
       .hwl_start_i     (hwl_start),
@@ -191,10 +202,14 @@ module od_core_fe
       .lk_line_o       (lk_line),
       .lk_fire_o       (lk_fire),
       .lk_hit_i        (lk_hit),
+      .lk_pair_o       (lk_pair),
+      .lk_hit2_i       (lk_hit2),
       .lb_f2_kill_o    (lb_f2_kill),
       .lb_f2_wdata_o   (lb_f2_wdata),
       .lb_f2_hit_i     (lb_f2_hit),
       .lb_f2_rdata_i   (lb_f2_rdata),
+      .lb_f2_hit2_i    (lb_f2_hit2),
+      .lb_f2_rdata2_i  (lb_f2_rdata2),
       .vec_done_o      (vec_done_o),
       .vec_valid_o     (vec_valid_o),
       .vec_pc_o        (vec_pc_o),
@@ -223,11 +238,17 @@ module od_core_fe
       .lk_line_i   (lk_line),
       .lk_fire_i   (lk_fire),
       .lk_hit_o    (lk_hit),
+      .lk_pair_i   (lk_pair),
+      .lk_hit2_o   (lk_hit2),
       .f2_kill_i   (lb_f2_kill),
       .f2_fault_i  (1'b0),
       .f2_wdata_i  (lb_f2_wdata),
       .f2_hit_o    (lb_f2_hit),
       .f2_rdata_o  (lb_f2_rdata),
+      .f2_hit2_o   (lb_f2_hit2),
+      .f2_rdata2_o (lb_f2_rdata2),
+      .cm_valid_i  (hw_commit_i),
+      .cm_line_i   (hw_commit_line_i),
       .hwl_arm_i   (hwl_arm),
       .hwl_start_i (hwl_start),
       .hwl_last_i  (hwl_last),

@@ -58,6 +58,9 @@ module od_fetch #(
     output logic fl_taken_o,  // the instruction ending the line is taken
     output logic [31:0] fl_target_o,  // its predicted target
     output logic [1:0] fl_loop_end_o,  // loop back edge marks (L1, L0)
+    output logic fl2_valid_o,  // the second line of a pair is written after the first
+    output logic [63:0] fl2_data_o,  // its data (halfword 0 is its only valid halfword)
+    output logic [1:0] fl2_fault_o,  // its fault words
     input logic [2:0] fq_count_i,  // lines in the fetch queue (registered)
     // Hardware loops (od_hwloop; registered there)
     input logic [od_pkg::NUM_HWLOOP-1:0] hwl_arm_i,  // next end takes the back edge
@@ -71,10 +74,14 @@ module od_fetch #(
     output od_pkg::line_addr_t lk_line_o,  // F1 line address
     output logic lk_fire_o,  // F1 fires
     input logic lk_hit_i,  // the F1 line is in the buffer
+    output logic lk_pair_o,  // F1 fetches a pair (the line after lk_line_o as well)
+    input logic lk_hit2_i,  // the second line is in the buffer
     output logic lb_f2_kill_o,  // the F2 line is discarded
     output logic [od_pkg::FETCH_W-1:0] lb_f2_wdata_o,  // ITCM data of the F2 line
     input logic lb_f2_hit_i,  // the F2 line comes from the buffer
     input logic [od_pkg::FETCH_W-1:0] lb_f2_rdata_i,  // its data
+    input logic lb_f2_hit2_i,  // the second line of the F2 pair comes from the buffer
+    input logic [od_pkg::FETCH_W-1:0] lb_f2_rdata2_i,  // its data
     // Interrupt vector read
     output logic vec_done_o,  // F2 holds the vector line: the word is read
     output logic vec_valid_o,  // handler redirect valid (an F1 source this cycle)
@@ -155,6 +162,7 @@ module od_fetch #(
   logic        [           3:0][1:0] f2_ctr_q;
   logic        [NUM_HWLOOP-1:0]      f2_endm_q;  // the line holds the last parcel of loop i
   logic        [           1:0]      f2_allow_q;  // PMP result of the F2 line, per word
+  logic                              f2_pair_q;  // F2 holds a pair: the next line was read too
 
   // -----------------------------------------------------------------------------------------------
   // F2 taken decision (registered inputs only) and return stack
@@ -287,22 +295,25 @@ module od_fetch #(
   logic       [ OutW-1:0] live;  // AXI requests that will write the queue
   logic       [ OutW-1:0] meta_count;  // AXI lines accepted, kept and past F2
   logic       [ OutW-1:0] live_eff;
-  logic                   f2_line_eff;
+  logic       [      1:0] f2_line_eff;  // lines F2 will write (two for a pair)
   logic       [      2:0] fq_eff;
   logic       [RoomW-1:0] reserved;
   logic                   room;
+  logic                   room2;  // room for the two lines of a pair
   od_region_e             f1_region;
   fetch_src_e             f1_src;
 
   // Live AXI lines: in F2 or waiting in the FIFO for their response (equals out_q - drop_q).
-  assign live        = meta_count + OutW'(f2_valid_q && (f2_src_q == SRC_AXI));
-  assign live_eff    = kill_f2 ? '0 : live;
-  assign f2_line_eff = f2_valid_q && (f2_src_q != SRC_AXI) && !kill_f2;
-  assign fq_eff      = flush_ext ? 3'd0 : fq_count_i;
-  assign reserved    = RoomW'(fq_eff) + RoomW'(f2_line_eff) + RoomW'(live_eff);
-  assign room        = (reserved < RoomFull) && !vec_wait;
+  assign live = meta_count + OutW'(f2_valid_q && (f2_src_q == SRC_AXI));
+  assign live_eff = kill_f2 ? '0 : live;
+  assign f2_line_eff = (f2_valid_q && (f2_src_q != SRC_AXI) && !kill_f2) ?
+                       (f2_pair_q ? 2'd2 : 2'd1) : 2'd0;
+  assign fq_eff = flush_ext ? 3'd0 : fq_count_i;
+  assign reserved = RoomW'(fq_eff) + RoomW'(f2_line_eff) + RoomW'(live_eff);
+  assign room = (reserved < RoomFull) && !vec_wait;
+  assign room2 = (reserved + RoomW'(1) < RoomFull) && !vec_wait;
 
-  assign f1_region   = addr_region(Cfg, {f1_addr, 1'b0});
+  assign f1_region = addr_region(Cfg, {f1_addr, 1'b0});
 
   // PMP: an AXI line is read only when a word it is fetched for may be executed (a denied access
   // is not performed on the bus); word 0 is not needed when the fetch starts in word 1. An ITCM
@@ -357,25 +368,52 @@ module od_fetch #(
   logic axi_accept;
   logic f1_fire;
 
-  assign itcm_req   = room && (f1_src == SRC_ITCM) && (live_eff == '0);
-  assign axi_req    = room && (f1_src == SRC_AXI) && (out_q != OutMax) && meta_ready;
+  // Line pair (doc/fetch.rst, Line pairs): a fetch that starts at the last halfword of an ITCM
+  // line reads the next line from the other bank in the same cycle, so that a 32-bit instruction
+  // there is complete one cycle earlier. Not for a vector line, not when the next line leaves the
+  // ITCM, and not when an armed loop ends at halfword 0 of the next line (its back edge is taken
+  // by the next fetch of that line, which the pair would skip). All inputs are registers or the
+  // F1 address; the loop compare uses last - 1 line, computed from registers beside the F1 mux.
+  localparam int unsigned ItcmLineW = $clog2(Cfg.itcm_bytes) - 3;
+
+  line_addr_t                  f1_next_line;  // the line after the F1 line
+  logic                        f1_pair;
+  logic       [NUM_HWLOOP-1:0] pair_lp_end;  // loop i ends at halfword 0 of the next line
+
+  assign f1_next_line = f1_addr[31:3] + 29'd1;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
+      pair_lp_end[i] = hwl_arm_i[i] && (hwl_last_i[i][2:1] == 2'd0) &&
+                       (f1_addr[31:3] == (hwl_last_i[i][31:3] - 29'd1));
+    end
+  end
+
+  assign f1_pair = (f1_addr[2:1] == 2'd3) && (f1_src == SRC_ITCM) && !vec_f1 && room2 &&
+                   (f1_addr[3+:ItcmLineW] != '1) && (pair_lp_end == '0);
+
+  assign itcm_req = room && (f1_src == SRC_ITCM) && (live_eff == '0);
+  assign axi_req = room && (f1_src == SRC_AXI) && (out_q != OutMax) && meta_ready;
   assign fault_fire = room && (f1_src == SRC_FAULT) && (live_eff == '0);
   assign axi_accept = axi_req && line_req_ready_i;
-  assign f1_fire    = (itcm_req && itcm_rsp_i.gnt) || axi_accept || fault_fire;
+  assign f1_fire = (itcm_req && itcm_rsp_i.gnt) || axi_accept || fault_fire;
 
   // A loop-buffer hit keeps the request (the arbiter decides as for a read) and only suppresses
   // the bank read.
   always_comb begin
-    itcm_req_o        = '0;
-    itcm_req_o.req    = itcm_req;
-    itcm_req_o.addr   = f1_addr[31:3];
-    itcm_req_o.lb_hit = lk_hit_i;
-    line_req_o        = '0;
-    line_req_o.valid  = axi_req;
-    line_req_o.addr   = f1_addr[31:3];
+    itcm_req_o         = '0;
+    itcm_req_o.req     = itcm_req;
+    itcm_req_o.addr    = f1_addr[31:3];
+    itcm_req_o.lb_hit  = lk_hit_i;
+    itcm_req_o.pair    = f1_pair;
+    itcm_req_o.addr2   = f1_next_line;
+    itcm_req_o.lb_hit2 = lk_hit2_i;
+    line_req_o         = '0;
+    line_req_o.valid   = axi_req;
+    line_req_o.addr    = f1_addr[31:3];
   end
 
-  assign itcm_read_o  = itcm_req && itcm_rsp_i.gnt && !lk_hit_i;
+  assign itcm_read_o  = itcm_req && itcm_rsp_i.gnt && (!lk_hit_i || (f1_pair && !lk_hit2_i));
 
   // -----------------------------------------------------------------------------------------------
   // Loop-buffer lookup: every registered F1 source but the boot address (the buffer is empty after
@@ -390,6 +428,7 @@ module od_fetch #(
   assign lk_sel_o     = f1_sel[F1_SEQ:F1_TRAP];
   assign lk_line_o    = f1_addr[31:3];
   assign lk_fire_o    = f1_fire;
+  assign lk_pair_o    = f1_pair;
 
   // -----------------------------------------------------------------------------------------------
   // Loop-end lookup: the F1 line holds the last parcel of loop i at or after the F1 address
@@ -470,10 +509,13 @@ module od_fetch #(
       boot_q     <= 1'b1;
       f1_pc_q    <= '0;
       f2_valid_q <= 1'b0;
+      f2_pair_q  <= 1'b0;
     end else begin
       boot_q     <= 1'b0;
-      f1_pc_q    <= f1_fire ? {f1_addr[31:3] + 29'd1, 2'b00} : f1_addr;
+      // after a pair F1 continues at halfword 1 of the next line (its halfword 0 is in the pair)
+      f1_pc_q    <= f1_fire ? {f1_next_line, f1_pair ? 2'b01 : 2'b00} : f1_addr;
       f2_valid_q <= f1_fire;
+      f2_pair_q  <= f1_fire && f1_pair;
     end
   end
 
@@ -639,6 +681,25 @@ module od_fetch #(
     end
   end
 
+  // Second line of a pair: halfword 0 of the next line, written when the first line is not
+  // taken. Its word 0 is checked by this cycle's F1 PMP check, whose line it is (F1 continues at
+  // its halfword 1 whenever it is written). Its halfword continues the parse of the first line.
+  logic        wr_f2_pair;  // the second line is written
+  logic [63:0] itcm_f2_data2;
+  logic        fault2;  // word 0 of the second line is denied
+  logic        pair_second;  // its halfword 0 is the second parcel of a 32-bit instruction
+  logic        pair_first32;  // its halfword 0 starts a 32-bit instruction
+
+  assign wr_f2_pair    = wr_f2 && f2_pair_q && !wr_meta.taken;
+  assign itcm_f2_data2 = lb_f2_hit2_i ? lb_f2_rdata2_i : itcm_rsp_i.rdata2;
+  assign fault2        = !pmp_allow_i[0];
+  assign pair_second   = hw_first32[3];
+  assign pair_first32  = !pair_second && (itcm_f2_data2[1:0] == 2'b11);
+
+  assign fl2_valid_o   = wr_f2_pair;
+  assign fl2_data_o    = {itcm_f2_data2[63:32], fault2 ? 32'd0 : itcm_f2_data2[31:0]};
+  assign fl2_fault_o   = {1'b0, fault2};
+
   assign consistent    = !hw_first32[wr_meta.pos];
   assign wr_end        = wr_meta.taken ? wr_meta.pos : 2'd3;
   assign wr_taken      = wr_meta.taken && consistent;
@@ -675,6 +736,8 @@ module od_fetch #(
       refetch_q <= refetch_d;
       if (flush_ext) begin
         carry_q <= 1'b0;
+      end else if (wr_f2_pair) begin
+        carry_q <= pair_first32;
       end else if (fl_valid_o) begin
         carry_q <= !wr_taken && hw_first32[wr_end];
       end
@@ -790,6 +853,25 @@ module od_fetch #(
   a_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fl_valid_o |-> (fq_count_i < 3'd4))
   else $error("od_fetch: line written into a full fetch queue");
+
+  a_pair_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fl2_valid_o |-> (fq_count_i < 3'd3))
+  else $error("od_fetch: line pair written into a queue without two free entries");
+
+  a_pair_itcm :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    f1_pair |-> (f1_src == SRC_ITCM) && (f1_addr[2:1] == 2'd3)
+  )
+  else $error("od_fetch: pair outside the ITCM or not at the last halfword");
+
+  // the PMP check of this cycle's F1 line covers the second line of the pair being written
+  a_pair_pmp_line :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    fl2_valid_o |-> f1_sel[F1_SEQ] && (f1_addr == {f2_pc_q[31:3] + 29'd1, 2'b01})
+  )
+  else $error("od_fetch: second line of a pair written while F1 checks another line");
 
   a_taken_in_range :
   assert property (

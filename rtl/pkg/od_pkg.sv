@@ -185,15 +185,20 @@ package od_pkg;
 
   // ITCM fetch port (fetch to TCM arbiter). req in F1 with the line address; gnt is a function of
   // registered arbiter state only; rdata is valid in the cycle after a granted request (F2).
+  // A pair reads line addr and line addr2 = addr + 1 (the other bank) under the one grant.
   typedef struct packed {
     logic       req;
     line_addr_t addr;
-    logic       lb_hit;  // the loop buffer holds the line: arbitrate as a read, read no bank
+    logic       lb_hit;   // the loop buffer holds the line: arbitrate as a read, read no bank
+    logic       pair;     // read addr2 from the other bank as well
+    line_addr_t addr2;    // second line of a pair (addr + 1)
+    logic       lb_hit2;  // the loop buffer holds the second line: read neither bank for it
   } od_itcm_fetch_req_t;
 
   typedef struct packed {
     logic               gnt;
-    logic [FETCH_W-1:0] rdata;
+    logic [FETCH_W-1:0] rdata;   // line addr
+    logic [FETCH_W-1:0] rdata2;  // line addr2 of a pair
   } od_itcm_fetch_rsp_t;
 
   // ---------------------------------------------------------------------------------------------

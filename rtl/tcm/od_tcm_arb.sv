@@ -145,17 +145,29 @@ module od_tcm_arb
   // -----------------------------------------------------------------------------------------------
   // A loop-buffer hit arbitrates exactly like a read (the bank stays with fetch, so the drain and
   // the slave see the same cycles whatever the buffer holds) and only the bank's read is
-  // suppressed: fetch_bank_req is the request the bank sees.
+  // suppressed: fetch_bank_req is the request the bank sees. A pair holds the other bank too,
+  // for the second line (addr2 = addr + 1 lies in the other bank), under the same grant.
   req_t                 fetch_req;
+  req_t                 fetch_req2;  // second line of a pair
   req_t                 fetch_bank_req;
+  req_t                 fetch_bank_req2;
   logic                 fetch_gnt;
+  // bank of the first line of the last granted fetch (read by the ITCM response only)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 fetch_bank_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    fetch_req            = '0;
-    fetch_req.valid      = IsItcm & fetch_req_i.req;
-    fetch_req.addr       = tcm_addr_t'({fetch_req_i.addr, 3'b000}) & tcm_addr_t'(Bytes - 1);
-    fetch_bank_req       = fetch_req;
-    fetch_bank_req.valid = fetch_req.valid & ~fetch_req_i.lb_hit;
+    fetch_req             = '0;
+    fetch_req.valid       = IsItcm & fetch_req_i.req;
+    fetch_req.addr        = tcm_addr_t'({fetch_req_i.addr, 3'b000}) & tcm_addr_t'(Bytes - 1);
+    fetch_req2            = '0;
+    fetch_req2.valid      = IsItcm & fetch_req_i.req & fetch_req_i.pair;
+    fetch_req2.addr       = tcm_addr_t'({fetch_req_i.addr2, 3'b000}) & tcm_addr_t'(Bytes - 1);
+    fetch_bank_req        = fetch_req;
+    fetch_bank_req.valid  = fetch_req.valid & ~fetch_req_i.lb_hit;
+    fetch_bank_req2       = fetch_req2;
+    fetch_bank_req2.valid = fetch_req2.valid & ~fetch_req_i.lb_hit2;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -176,6 +188,7 @@ module od_tcm_arb
 
   logic  [NB-1:0] c_req;  // core read to the bank, accepted
   logic  [NB-1:0] f_req;  // fetch read to the bank, accepted
+  logic  [NB-1:0] f_req2;  // fetch read of a pair's second line to the bank, accepted
   logic  [NB-1:0] d_req;  // drain to the bank
   logic  [NB-1:0] s_req;  // slave request of the bank
   logic  [NB-1:0] g_req;  // debug to the bank
@@ -208,6 +221,7 @@ module od_tcm_arb
     for (int unsigned b = 0; b < NB; b++) begin
       c_req[b]   = core_req_i.valid & core_gnt_o & on_bank(core_req_i.addr, 1'(b));
       f_req[b]   = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
+      f_req2[b]  = fetch_req2.valid & fetch_gnt & ~on_bank(fetch_req.addr, 1'(b));
       d_req[b]   = drain_req_i.valid & on_bank(drain_req_i.addr, 1'(b));
       s_req[b]   = slv_req_i[b].valid;
       g_req[b]   = dbg_req_i.valid & on_bank(dbg_req_i.addr, 1'(b));
@@ -321,7 +335,7 @@ module od_tcm_arb
       if (c_req[b]) begin
         sel[b]         = '0;
         sel[b][P_CORE] = 1'b1;
-      end else if (f_req[b]) begin
+      end else if (f_req[b] || f_req2[b]) begin
         sel[b]          = '0;
         sel[b][P_FETCH] = 1'b1;
       end
@@ -345,6 +359,8 @@ module od_tcm_arb
         bank_req_o[b] = core_req_i;
       end else if (f_req[b]) begin
         bank_req_o[b] = fetch_bank_req;
+      end else if (f_req2[b]) begin
+        bank_req_o[b] = fetch_bank_req2;
       end else begin
         bank_req_o[b] = other_req[b];
       end
@@ -393,9 +409,10 @@ module od_tcm_arb
 
   if (IsItcm) begin : g_fetch_rsp
     always_comb begin
-      fetch_rsp_o       = '0;
-      fetch_rsp_o.gnt   = fetch_gnt;
-      fetch_rsp_o.rdata = rd_sel_q[1][P_FETCH] ? bank_rsp_i[1].rdata : bank_rsp_i[0].rdata;
+      fetch_rsp_o        = '0;
+      fetch_rsp_o.gnt    = fetch_gnt;
+      fetch_rsp_o.rdata  = fetch_bank_q ? bank_rsp_i[1].rdata : bank_rsp_i[0].rdata;
+      fetch_rsp_o.rdata2 = fetch_bank_q ? bank_rsp_i[0].rdata : bank_rsp_i[1].rdata;
     end
   end else begin : g_no_fetch
     assign fetch_rsp_o = '0;
@@ -485,21 +502,25 @@ module od_tcm_arb
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      force_q  <= 1'b0;
-      limit_q  <= STARVE_LIMIT_RST;
-      wait_q   <= '0;
-      rd_sel_q <= '0;
-      dwait_q  <= '0;
-      gprio_q  <= '0;
-      fill_q   <= '0;
+      force_q      <= 1'b0;
+      limit_q      <= STARVE_LIMIT_RST;
+      wait_q       <= '0;
+      rd_sel_q     <= '0;
+      fetch_bank_q <= 1'b0;
+      dwait_q      <= '0;
+      gprio_q      <= '0;
+      fill_q       <= '0;
     end else begin
       force_q  <= force_d;
       limit_q  <= limit_d;
       wait_q   <= wait_d;
       rd_sel_q <= rd_sel_d;
-      dwait_q  <= dwait_d;
-      gprio_q  <= gprio_d;
-      fill_q   <= fill_d;
+      if (fetch_req.valid && fetch_gnt) begin
+        fetch_bank_q <= fetch_req.addr[BankBit];
+      end
+      dwait_q <= dwait_d;
+      gprio_q <= gprio_d;
+      fill_q  <= fill_d;
     end
   end
 
