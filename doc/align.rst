@@ -64,10 +64,8 @@ port                   dir   type                       meaning
 ``fl2_data_i``         in    ``logic [63:0]``           its data; its address is
                                                         ``fl_addr_i + 1``, its valid halfword
                                                         is halfword 0 only
-``fl2_fault_i``        in    ``logic [1:0]``            its fault words
-``fl2_taken_i``        in    ``logic``                  halfword 0 ends with a loop back edge
-``fl2_target_i``       in    ``logic [31:0]``           the loop start (zero when not taken)
-``fl2_loop_end_i``     in    ``logic [1:0]``            its loop back edge marks
+``fl2_fault_i``        in    ``logic [1:0]``            its fault words; the line is never
+                                                        predicted taken and has no loop mark
 *queue status*
 ``fq_count_o``         out   ``logic [2:0]``            lines in the queue (registered, 0..4)
 *flush*
@@ -96,9 +94,8 @@ Rules the writer (od_fetch) follows, each asserted in od_align:
 * at most one line per cycle, or a pair (``fl_valid_i`` and ``fl2_valid_i``); never more lines
   than the queue has free entries (``fq_count_o`` + lines written <= 4; the fetch unit reserves a
   queue entry for every line it requests, two for a pair);
-* the second line of a pair has the valid range 0 to 0 and the fields of the line write
-  interface with ``fl2_`` in their names; ``fl2_target_i`` and ``fl2_loop_end_i`` are zero when
-  ``fl2_taken_i`` is 0;
+* the second line of a pair has the address ``fl_addr_i + 1``, the valid range 0 to 0, no
+  prediction and no loop mark;
 * a word with its ``fl_fault_i`` bit carries all-zero data (so every halfword of a faulting word
   is the 16-bit parcel ``0x0000``);
 * ``fl_target_i`` and ``fl_loop_end_i`` are zero when ``fl_taken_i`` is 0.

@@ -83,10 +83,7 @@ port                   dir   type                       meaning
 ``fl2_valid_o``        out   ``logic``                  the second line of a pair is written
                                                         after the first (``fl_valid_o`` is 1)
 ``fl2_data_o``         out   ``logic [63:0]``           its data (zero in fault words)
-``fl2_fault_o``        out   ``logic [1:0]``            its fault words
-``fl2_taken_o``        out   ``logic``                  it ends with a loop back edge
-``fl2_target_o``       out   ``logic [31:0]``           loop start (zero when not taken)
-``fl2_loop_end_o``     out   ``logic [1:0]``            loop back edge marks
+``fl2_fault_o``        out   ``logic [1:0]``            its fault words (word 1 is never used)
 ``fq_count_i``         in    ``logic [2:0]``            lines in the fetch queue (registered)
 *hardware loops (od_hwloop)*
 --------------------------------------------------------------------------------------------------
@@ -376,6 +373,9 @@ last two are functions of ``f1_addr``, which is a multiplexer of registers):
   a predicted target, or one of these held in ``f1_pc_q``;
 * the line is in the ITCM, and ``L + 1`` is in the ITCM too (not the last line of the ITCM);
 * it is not an interrupt vector-line read;
+* no armed hardware loop ends at halfword 0 of ``L + 1`` (``hwl_arm_i[i]`` and ``hwl_last_i[i] =
+  {L + 1, 2'b00}``, compared as ``f1_addr[31:3] == hwl_last_i[i][31:3] - 1``): that back edge is
+  taken by the fetch of ``L + 1`` from halfword 0, which a pair would skip;
 * the fetch queue has room for two lines: ``reserved + 2 <= Cfg.fq_lines`` with ``reserved`` of
   the room check (F1 section). In a redirect cycle the queue counts as empty, so every redirect
   to a last halfword reads a pair; a predicted target or a back edge whose queue has room for one
@@ -390,9 +390,8 @@ read of ``L`` (``lb_hit``), ``lk_hit2_i`` that of ``L + 1`` (``lb_hit2``); eithe
 from the buffer and the other from its bank. Hit or miss of either line changes nothing but the
 bank reads.
 
-The BTB, the bimodal row and the loop-end match of ``L`` are looked up in F1 as for every fetch;
-in addition the loop-end match of ``L + 1`` at halfword 0 (``hwl_last_i[i] = {L + 1, 2'b00}``) is
-registered into F2. There is no BTB lookup of ``L + 1``.
+The BTB, the bimodal row and the loop-end match of ``L`` are looked up in F1 as for every fetch.
+There is no BTB lookup of ``L + 1``.
 
 F2 of a pair (``f2_pair_q``), when the F2 line is kept:
 
@@ -401,19 +400,17 @@ F2 of a pair (``f2_pair_q``), when the F2 line is kept:
 * The second line is written in the same cycle (``fl2_valid_o``) unless ``L`` ends in a predicted
   transfer or a back edge, or the consistency check of ``L`` refetches. It occupies a queue entry
   after ``L`` with the line address ``L + 1`` and the valid halfword 0 only (``fl_start`` =
-  ``fl_end`` = 0). It ends in a back edge (``fl2_taken_o``, ``fl2_target_o`` = the loop start,
-  ``fl2_loop_end_o``) when an armed loop's last parcel is its halfword 0, with the priority rule of
-  the back edge (loop 0 on a tie); ``hwl_edge_o`` is raised for it. It carries no BTB prediction.
+  ``fl_end`` = 0), never taken (no prediction, no back edge: a loop end there prevents the pair).
 * F1 continues, when the second line is written, at ``{L + 1, 2'b01}`` (``f1_pc_q``; the line
-  ``L + 1`` is fetched again, with its BTB, bimodal and loop-end lookup from halfword 1), or at the
-  loop start when the second line takes a back edge. When the second line is not written, F1
-  continues as after a single line: at ``L + 1`` halfword 0, or at the target of ``L``.
+  ``L + 1`` is fetched again, with its BTB, bimodal and loop-end lookup from halfword 1). When the
+  second line is not written, F1 continues at the target of ``L`` (prediction, back edge or
+  refetch) or at a redirect.
 * Data of the second line: ``rdata2`` of the ITCM port, or the buffer's second F2 data on a hit.
   PMP: word 0 of ``L + 1`` is checked by the F1 check of the same cycle, whose line is then
   ``L + 1`` (``pmp_allow_i[0]``, same fetch privilege, since no redirect of od_trap is in F1 in a
   cycle that writes the second line); a denied word is a fault word (zero data, ``fl2_fault_o``).
 * The consistency check carries from ``L`` into the second line and from the second line into
-  the next line written.
+  the next line written (the fetch of ``L + 1`` from halfword 1).
 
 Consequences, each a static function of the code layout:
 
@@ -424,8 +421,11 @@ Consequences, each a static function of the code layout:
 * A control transfer whose last parcel is halfword 0 of ``L + 1`` (a 32-bit instruction at
   halfword 3 of ``L``, or a 16-bit instruction at halfword 0 of ``L + 1`` after a 16-bit one at
   halfword 3 of ``L``) is not predicted when it is reached through a pair: it resolves in E1, a
-  taken one as a mispredict (three cycles). Reached sequentially it is predicted as usual. A
-  hardware-loop end at that parcel is taken by fetch in both cases.
+  taken one as a mispredict (three cycles). Reached sequentially it is predicted as usual.
+* An armed hardware-loop end at halfword 0 of ``L + 1`` prevents the pair: a redirect or back
+  edge to halfword 3 of ``L`` whose 32-bit instruction there is the last of such a loop body
+  (for example a one-instruction body) costs the one cycle of a single-line fetch, as before
+  pairs.
 * ``L + 1`` is read twice (in the pair and by the next fetch); the second read is suppressed by
   the loop buffer when the line is there. ``itcm_read_o`` (``mhpmcounter3``) counts fetch cycles
   that read at least one ITCM bank, so a pair counts once; the hit event (``mhpmcounter4``)

@@ -73,8 +73,12 @@ table-driven control code IPC >= 1.1               missed (``ctrl_ipc``, ``make 
                                                    npu-control): 1.05 (C, -O2), 1.02
                                                    (assembly); failing tests above
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
-3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
-                                                   a target straddling two lines costs 4
+3 cycles                                           ``perf_mispredict``, 8-byte aligned
+                                                   targets): 0 bubbles, 3 cycles; a target at
+                                                   the last halfword of a line is read as a
+                                                   line pair (doc/fetch.rst), not yet measured
+                                                   at every alignment (the test's coverage of
+                                                   target alignments is being written)
 AXI slave during the FIR: >= 0.5 beats per cycle,  met (``fir_axi``, ``make test``,
 core slowed <= 10 %                                npu-control): 0.661 to 0.683 beats per
                                                    cycle, the filter 0.02 % slower; streaming
@@ -117,11 +121,16 @@ hour                                               ``.ci/run`` of this tree's pr
 Known weaknesses
 ----------------
 
-* A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
-  fetch line costs four cycles instead of three (the second line needs one more fetch); a
-  static, documented rule. The same holds for a handler whose first instruction straddles two
-  lines (+1 on the interrupt entry). A data-side ITCM access that holds the bank also delays
-  fetch.
+* Line pairs (doc/fetch.rst): a control transfer whose last parcel is halfword 0 of the second
+  line of a pair is not predicted when reached through the pair (there is one BTB read port); a
+  taken one costs a mispredict. An armed loop end at that parcel prevents the pair, so a redirect
+  or back edge to a 32-bit last instruction of a loop body at a line's last halfword still costs
+  one cycle more. The second line's PMP check is the combinational F1 check of the next cycle
+  feeding the fetch-queue write (not yet timed in a whole-design synthesis). The second line is
+  read again by the next fetch (one more bank read unless the loop buffer holds it). The unit
+  benches of the align unit and the loop buffer tie the pair inputs off; pairs are exercised at
+  the top level only. A data-side ITCM access that holds the bank also delays fetch (a pair as a
+  single line).
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
@@ -129,9 +138,11 @@ Known weaknesses
   with that reason.
 * Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
   spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
-* Lines fetched on a wrong path while loop-buffer lock mode is on are locked too (``dbg_lb_lock``
-  fails); a locked line must be one the program executes. A wrong-path line takes a locked way
-  until the next unlock.
+* Loop-buffer lock (doc/loop_buffer.rst): a pending line is replaceable like any unlocked line,
+  so a line of a locking pass can be evicted before its instruction commits when the other ways
+  of its set are locked or held; it then stays unlocked. The debug port shows ``L``, not the
+  pending bit. A 32-bit instruction at a line's last halfword locks the line of its first parcel
+  only.
 * A tail chain is decided at the MRET with the candidate of that cycle; a higher request that
   arrives during the chain's vector read preempts only after the chained handler's first
   instruction has committed (see the entry-latency line above).
@@ -191,7 +202,7 @@ Known weaknesses
 * Modules past about 600 lines without comments and blank lines, due for a split:
   ``od_core`` (1040, most of them port connections of its sub-units; the debug glue is its own
   ``od_core_dbg``), ``od_trap`` (677: the exception path, the interrupt sequencer and its CSRs),
-  ``od_lsu`` (708); ``od_fetch`` is at 599.
+  ``od_lsu`` (708); ``od_fetch`` (659 lines of code, with the line pairs).
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * The retire record's extension-state fields (``xs_*``) carry the loop setup, ARWR and LBCTL

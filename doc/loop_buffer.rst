@@ -210,7 +210,8 @@ same bit):
    ``ptr[s2] = (v + 1) mod lb_ways``.
 4. Lock at commit: for each ``k`` with ``cm_valid_q[k]``, the way ``w`` of set
    ``set(cm_line_q[k])`` with ``V``, ``P`` and ``tag == tag(cm_line_q[k])`` (at most one)
-   gets ``L = 1``, ``P = 0``.
+   gets ``L = 1``, ``P = 0``, unless it is the victim of this cycle's allocation (item 3; that
+   way holds another line from now on).
 5. Release: if no ``hwl_arm_i`` bit is set, every ``E`` becomes 1 (no loop has remaining
    iterations, so no line is held).
 6. Pending end: if ``lock_mode_i`` is 0, or ``unlock_all_i`` or ``inval_all_i`` is 1, every ``P``

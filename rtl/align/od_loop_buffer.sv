@@ -340,8 +340,10 @@ module od_loop_buffer #(
     for (int unsigned k = 0; k < 2; k++) begin
       cm_set[k] = set_of(cm_line_q[k]);
       for (int unsigned w = 0; w < Ways; w++) begin
+        // the way this cycle's allocation overwrites holds another line from now on
         cm_hit[k][w] = cm_valid_q[k] && v_q[cm_set[k]][w] && p_q[cm_set[k]][w] &&
-            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k]));
+            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) &&
+            !(victim_mask[w] && (cm_set[k] == s2));
       end
     end
   end

@@ -33,6 +33,10 @@ module od_align_tb;
     .fl_taken_i   (u_if.fl_taken_i),
     .fl_target_i  (u_if.fl_target_i),
     .fl_loop_end_i(u_if.fl_loop_end_i),
+    // line pairs of fetch are exercised at the top level only
+    .fl2_valid_i  (1'b0),
+    .fl2_data_i   ('0),
+    .fl2_fault_i  ('0),
     .fq_count_o   (u_if.fq_count_o),
     .flush_i      (u_if.flush_i),
     .bundle_o     (u_if.bundle_o),

@@ -15,6 +15,15 @@ interface od_lb_if (
   od_pkg::line_addr_t                        lk_line_i;
   logic                                      lk_fire_i;
   logic                                      lk_hit_o;
+  logic                                      lk_pair_i;
+  logic                                      lk_hit2_o;
+  logic                                      tw_lk_hit2_o;
+  logic                                      f2_hit2_o;
+  logic                                      tw_f2_hit2_o;
+  logic               [od_pkg::FETCH_W-1:0]  f2_rdata2_o;
+  logic               [od_pkg::FETCH_W-1:0]  tw_f2_rdata2_o;
+  logic               [1:0]                  cm_valid_i;
+  od_pkg::line_addr_t [1:0]                  cm_line_i;
   // F2
   logic                                      f2_kill_i;
   logic                                      f2_fault_i;

@@ -11,6 +11,13 @@ class od_lb_model;
   bit            v[Sets][Ways];
   bit            e[Sets][Ways];
   bit            l[Sets][Ways];
+  bit            p[Sets][Ways];  // lock pending
+  // commit register of the design (the commits of the previous cycle), and the commit the test
+  // presents next: the line that reached the queue in the last cycle (used or allocated)
+  bit            cm_valid_q;
+  line_t         cm_line_q;
+  bit            cmi_valid;
+  line_t         cmi_line;
   bit            known[Sets][Ways];
   data_t         data[Sets][Ways];
   int unsigned   ptr[Sets];
@@ -193,10 +200,15 @@ class od_lb_model;
         v[s][w]     = 1'b0;
         e[s][w]     = 1'b0;
         l[s][w]     = 1'b0;
+        p[s][w]     = 1'b0;
         known[s][w] = 1'b0;
       end
     end
     f2_valid  = 1'b0;
+    cm_valid_q = 1'b0;
+    cm_line_q  = '0;
+    cmi_valid  = 1'b0;
+    cmi_line   = '0;
     rsp_valid = 1'b0;
     rsp_have  = 1'b0;
     rsp_known = 1'b0;
@@ -221,6 +233,8 @@ class od_lb_model;
     bit          c_e;
     bit          c_l;
     data_t       c_data;
+    int unsigned cm_s;
+    int          cm_w;
     if (!in.rst_n) begin
       reset();
       return;
@@ -236,23 +250,51 @@ class od_lb_model;
     c_e     = e[ds][dw];
     c_l     = l[ds][dw];
     c_data  = data[ds][dw];
+    // 4 (found first, on the state at the start of the cycle): the pending way of the commit,
+    // not the way this cycle's allocation overwrites
+    cm_s = set_of(cm_line_q);
+    cm_w = -1;
+    if (cm_valid_q) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (v[cm_s][w] && p[cm_s][w] && (tag[cm_s][w] == tag_of(cm_line_q)) &&
+            !(d.alloc && (cm_s == d.s2) && (w == int'(d.victim)))) cm_w = w;
+      end
+    end
     // 2: use
-    if (d.use_) e[d.s2][f2_way] = !d.hold;
+    if (d.use_) begin
+      e[d.s2][f2_way] = !d.hold;
+      if (in.lock_mode && !l[d.s2][f2_way]) p[d.s2][f2_way] = 1'b1;
+    end
     // 3: allocation
     if (d.alloc) begin
       tag[d.s2][d.victim]   = tag_of(f2_line);
       v[d.s2][d.victim]     = 1'b1;
       e[d.s2][d.victim]     = !d.hold;
-      l[d.s2][d.victim]     = in.lock_mode;
+      l[d.s2][d.victim]     = 1'b0;
+      p[d.s2][d.victim]     = in.lock_mode;
       data[d.s2][d.victim]  = in.wdata;
       known[d.s2][d.victim] = 1'b1;
       ptr[d.s2]             = (d.victim + 1) % Ways;
     end
-    // 4: release
+    // 4: lock at commit
+    if (cm_w >= 0) begin
+      l[cm_s][cm_w] = 1'b1;
+      p[cm_s][cm_w] = 1'b0;
+    end
+    // 5: release
     if (in.arm == 2'b00) begin
       for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) e[s][w] = 1'b1;
     end
-    // 5, 6: unlock all, invalidate all
+    // 6: pending end
+    if (!in.lock_mode || in.unlock_all || in.inval_all) begin
+      for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) p[s][w] = 1'b0;
+    end
+    // 9: commit register; the test's next commit is the line that reached the queue now
+    cm_valid_q = in.cm_valid;
+    cm_line_q  = in.cm_line;
+    cmi_valid  = d.use_ || d.alloc;
+    cmi_line   = f2_line;
+    // 7, 8: unlock all, invalidate all
     if (in.unlock_all) begin
       for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) l[s][w] = 1'b0;
     end

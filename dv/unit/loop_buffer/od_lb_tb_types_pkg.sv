@@ -48,6 +48,8 @@ package od_lb_tb_types_pkg;
     bit                           dbg_req;
     bit [IdxPW-1:0]               dbg_set;
     bit [WayPW-1:0]               dbg_way;
+    bit                           cm_valid;  // commit of a line (slot 0; slot 1 tied off)
+    line_t                        cm_line;
   } od_lb_in_t;
 
   // Expected outputs of one cycle. The debug fields are only compared when dbg_have (a response

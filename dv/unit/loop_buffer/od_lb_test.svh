@@ -60,6 +60,11 @@ class od_lb_test;
     vif.dbg_req_i    = i.dbg_req;
     vif.dbg_set_i    = i.dbg_set;
     vif.dbg_way_i    = i.dbg_way;
+    // line pairs are exercised at the top level only; every line that reaches the queue from
+    // the buffer or by allocation commits in the next cycle (slot 0)
+    vif.lk_pair_i    = 1'b0;
+    vif.cm_valid_i   = {1'b0, i.cm_valid};
+    vif.cm_line_i    = {i.cm_line, i.cm_line};
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -230,6 +235,8 @@ class od_lb_test;
     end
     while (!failed && cycle < cfg.cycles) begin
       in = gen.next();
+      in.cm_valid = model.cmi_valid;
+      in.cm_line  = model.cmi_line;
       if (!in.rst_n && model.f2_valid) count("reset_traffic");
       drive(in);
       if (!in.rst_n) model.reset();
