@@ -40,10 +40,9 @@ ctrl_ipc            npu      table-driven control code (command sequencer with j
                              table load, JALR chain)
 ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.02
                              (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
-dbg_lb_lock         both     with loop-buffer lock mode on, lines fetched only on a wrong path
-                             (the fall-through of mispredicted taken branches) are allocated
-                             and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
-                             no committed instruction (the weakness listed below)
+dbg_lb_lock         sensor   passes on npu-control with the lock at commit (doc/loop_buffer.rst);
+                             not yet run on sensor-hub after that change (it failed before with
+                             5 locked lines holding no committed instruction)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
