@@ -205,7 +205,7 @@ module od_loop_buffer #(
   // the set of the next line is the incremented set index (the tag does not select data)
   idx_t s2n;  // set of the second line of the F2 pair
 
-  assign s2n         = (IdxW > 0) ? idx_t'(s2 + idx_t'(1)) : '0;
+  assign s2n         = (IdxW > 0) ? s2 + idx_t'(1) : '0;
   assign f2_hit2_o   = f2_valid_q && f2_pair_q && f2_hit2_q;
   assign f2_rdata2_o = data_q[s2n][f2_way2_q];
 
@@ -270,10 +270,10 @@ module od_loop_buffer #(
       sc   = set_of(lk_cand_i[c]);
       wrap = (IdxW == 0) || (sc == idx_t'((1 << IdxW) - 1));
       tc   = tag_of(lk_cand_i[c]);
-      sc   = (IdxW > 0) ? idx_t'(sc + idx_t'(1)) : '0;
+      sc   = (IdxW > 0) ? sc + idx_t'(1) : '0;
       for (int unsigned w = 0; w < Ways; w++) begin
         cand_tag_hit2[c][w] = v_q[sc][w] &&
-            (wrap ? (tag_q[sc][w] == tag_t'(tc + tag_t'(1))) : (tag_q[sc][w] == tc)) &&
+            (wrap ? (tag_q[sc][w] == tc + tag_t'(1)) : (tag_q[sc][w] == tc)) &&
             !(victim_mask[w] && (sc == s2));
       end
       cand_hit2[c] = in_itcm(lk_cand_i[c]) && (cand_tag_hit2[c] != '0);
@@ -342,8 +342,7 @@ module od_loop_buffer #(
       for (int unsigned w = 0; w < Ways; w++) begin
         // the way this cycle's allocation overwrites holds another line from now on
         cm_hit[k][w] = cm_valid_q[k] && v_q[cm_set[k]][w] && p_q[cm_set[k]][w] &&
-            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) &&
-            !(victim_mask[w] && (cm_set[k] == s2));
+            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) && !(victim_mask[w] && (cm_set[k] == s2));
       end
     end
   end
