@@ -24,7 +24,9 @@ Base ISA notes
   with the dynamic rounding mode (``rm = 111``) while ``frm`` holds 5, 6 or 7 raises illegal
   instruction; ``rm`` values 5 and 6 are always illegal. FLW and FSW are word accesses of the
   load-store unit with the faults of LW and SW (misaligned, access fault, AXI bus error).
-* Misaligned loads and stores raise the address-misaligned exception; they are never split.
+* Misaligned loads and stores raise the address-misaligned exception, with one exception: a
+  32-bit load at a halfword-aligned address in the X or Y DTCM is performed (see *32-bit loads
+  in the DTCMs* below). Stores and sub-word loads must be naturally aligned.
 * ``FENCE`` drains the store buffer; ``FENCE.I`` drains it and refetches the next instruction.
 * ``WFI`` stalls at W until an interrupt is pending (globally enabled or not).
 * ``ECALL``, ``EBREAK`` and ``MRET`` are supported; ``MRET`` in user mode is illegal.
@@ -193,9 +195,13 @@ Slot 0, load class. One 32-bit load from X DTCM through ``ar_x`` and one from Y 
 ``ar_y``, both post-modified by their modifiers (``a <- upd(a, m)``, with modulo or bit-reversed
 update as configured for each register). ``rd_x = mem32[a_x]``, ``rd_y = mem32[a_y]``. The
 predicate register is ``rd_x``. ``ar_x = ar_y`` or ``rd_x = rd_y != x0`` is illegal.
-Exceptions, X half first: a misaligned address raises load address misaligned; ``a_x`` outside X
-DTCM or ``a_y`` outside Y DTCM raises load access fault; mtval is the faulting address. A faulting
-dual load writes nothing. Sustained rate: one per cycle.
+Each half is a 32-bit load of the rules in *32-bit loads in the DTCMs*: its address may be
+halfword aligned, and in modulo mode its upper halfword wraps inside the buffer. Exceptions, X
+half first: a half that the 32-bit load rule makes misaligned raises load address misaligned;
+``a_x`` outside X DTCM or ``a_y`` outside Y DTCM raises load access fault; mtval is the address
+of the faulting half (``a_x`` or ``a_y``). A faulting dual load writes nothing. Sustained rate:
+one per cycle (a half whose wrapped upper halfword shares a bank with its lower halfword costs
+one cycle, below).
 
 Address registers and update rules
 ----------------------------------
@@ -246,10 +252,63 @@ mode  name    access address and pointer update
 11x   \-      reserved
 ====  ======  =====================================================================
 
-Pre- and post-modify take no extra cycle. Loads sign- or zero-extend as RV loads. The predicate
+Pre- and post-modify take no extra cycle. Loads sign- or zero-extend as RV loads. The word load
+(``f3 = 010``) follows *32-bit loads in the DTCMs*: halfword-aligned in a DTCM, with the
+modulo wrap of its upper halfword. The predicate
 register of a load is ``rd``; stores allow only static predicates. A faulting access (misaligned,
 access fault) updates no pointer. Any address of the memory map may be used (TCMs, core-local
 region, AXI).
+
+32-bit loads in the DTCMs
+-------------------------
+
+A *32-bit load* is LW, C.LW, C.LWSP, FLW, C.FLW, C.FLWSP, the address-register word load and
+each half of the dual X/Y load. Its access address ``A`` is the one its instruction defines. Its
+*upper-halfword address* ``A2`` is:
+
+==========================================  ================================================
+access                                      ``A2``
+==========================================  ================================================
+POSTM, POSTI, each half of the dual load    ``upd(a, 2)`` (the access is at ``a``)
+PREM, PREI                                  ``upd(a, s + 2)`` (the access is at ``upd(a, s)``;
+                                            ``s + 2`` modulo 2^32, its sign that of the sum)
+RV forms, IDXR, IDXI                        ``A + 2``
+register with bit-reverse enabled           ``A + 2`` (instead of the two lines above)
+==========================================  ================================================
+
+``upd`` is the update rule of *Address registers and update rules* with the register's ``b`` and
+``l``. For ``l = 0`` it is ``a + t``, so ``A2 = A + 2`` for every linear register. In modulo mode,
+inside the limits of the rule (``b <= a < b + l``, ``l >= 2``, and for PREM/PREI
+``-l <= s <= l - 2``), ``A2`` is the modulo rule applied to ``A + 2``: ``A + 2 - l`` when
+``A + 2 >= b + l``, else ``A + 2``, so the access wraps inside the buffer. With the buffer limits
+halfword aligned, the wrap happens only at the last halfword of the buffer (``A = b + l - 2``,
+``A2 = b``). Outside those limits the table is still what the hardware computes.
+
+Data and exceptions (mtval is ``A`` in every case, also when the cause lies in the upper
+halfword):
+
+* ``A`` in the X or Y DTCM: ``rd = {mem16[A2], mem16[A]}`` (the halfword at ``A`` in bits 15:0,
+  the halfword at ``A2`` in bits 31:16). Load address misaligned when ``A`` is odd, ``A2`` is
+  odd, or ``A2`` is not in the same DTCM as ``A``. So a linear 32-bit load at a halfword-aligned
+  address is performed when its four bytes lie inside one DTCM, and raises load address
+  misaligned when it crosses the end of the DTCM. When the buffer end ``b + l`` is odd, a wrap
+  gives an odd ``A2`` (misaligned); without a wrap the upper halfword is read at ``A + 2`` even if
+  its second byte lies past the buffer: the rule works on halfword addresses.
+* ``A`` anywhere else (data-side ITCM, AXI space, core-local region): ``rd = mem32[A]``; load
+  address misaligned unless ``A`` is word aligned. ``A2`` is not used (no wrap).
+* The halfwords are checked by the PMP like the words that hold them (4-byte grain), the word
+  of ``A`` first; a denial is a load access fault with mtval ``A``.
+
+Cycles: a 32-bit DTCM load takes the cycles of any DTCM load when its two halfwords lie in one
+word or in the two banks of the DTCM (banks interleave on the word address, so this holds for
+every load without a wrap). When a wrap places ``A2`` in another word of the same bank
+(``A[2] = A2[2]`` and ``A >> 2 != A2 >> 2``), the load costs one more cycle. For a buffer with
+halfword-aligned limits this is the load at ``b + l - 2`` when bit 2 of ``b + l - 2`` equals bit 2
+of ``b`` and the two are in different words; for example a word-aligned buffer whose length is a
+multiple of 8 bytes never costs the cycle, one of 12 bytes costs it once per pass.
+
+Stores are unchanged: they must be naturally aligned and do not wrap. Sub-word loads are
+unchanged.
 
 Control, branch file, loops and MAC (custom-3, opcode ``1111011``)
 -------------------------------------------------------------------
@@ -385,7 +444,8 @@ Further rules
   (for example ``rt`` of a ``BRF`` with a static predicate, ``fs1``/``fs2`` of SET and CLR, ``fs2``
   of MOV). The reserved fields of FENCE and FENCE.I are ignored as the base ISA requires.
 * A dynamic predicate on ``x0`` sees Z = 1, S = 0, V = 0.
-* Dual load exception order: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM.
+* Dual load exception order: X misaligned, X outside X DTCM, X PMP denial, Y misaligned, Y
+  outside Y DTCM, Y PMP denial (misaligned by the 32-bit load rule of each half).
 * Dual MAC operations (MACD, MSUD, MULD) set the V flag of each accumulator from its own lane:
   its accumulate saturated or its fractional ``-1 x -1`` product saturated.
 * The loop-end check uses the state after the instruction's own writes (a CSR write to a loop

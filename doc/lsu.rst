@@ -3,8 +3,11 @@ Load-store unit and address generation
 
 This page is the microarchitecture of ``rtl/lsu``: the load-store unit ``od_lsu``, its address
 generation unit ``od_agu`` (address registers, pointer forwarding, address arithmetic), the
-pointer-update adder ``od_agu_upd``, the store buffer ``od_store_buffer`` and the core-local port
-``od_lsu_periph`` (store register and load issue of the register port). Instruction
+pointer-update adder ``od_agu_upd``, the store buffer ``od_store_buffer``, the DTCM
+request and response path ``od_lsu_dtcm`` (both banks of a DTCM in one cycle, the second read of
+a wrapped load), the data-side ITCM and AXI load path ``od_lsu_ext`` (BIU load port), the fault
+logic ``od_lsu_fault`` (E1 alignment and region checks, the E2 fault priority) and the
+core-local port ``od_lsu_periph`` (store register and load issue of the register port). Instruction
 semantics are those of the instruction-set page (address registers and update rules,
 address-register loads and stores, dual X/Y load); the pipeline signals are those of the
 inter-unit interfaces page; the TCM protocol is the TCM page; loads and stores to AXI space go
@@ -16,13 +19,15 @@ Stage summary
 -------------
 
 ====  =========================================================================================
-E1    operand and pointer forwarding, AGU (address and pointer updates), region decode,
-      alignment and region checks, store data and byte-enable formation, DTCM read issue
-      (directly from the AGU address, no grant), stall decisions from registered state
-E2    DTCM read data (X and Y), data-side ITCM access, AXI load through the BIU, core-local
-      load through the register port, store-to-load forwarding from the store in W and the
-      store buffer, byte merge, load alignment and extension, precise fault (including the
-      core-local offset decode)
+E1    operand and pointer forwarding, AGU (access address and upper-halfword address of each
+      half, pointer updates), region decode, alignment and region checks, store data and
+      byte-enable formation, DTCM read issue on one or both banks of each DTCM (directly from
+      the AGU addresses, no grant), stall decisions from registered state
+E2    DTCM read data (X and Y, each from one or two banks; the second read of a wrapped load),
+      data-side ITCM access, AXI load through the BIU, core-local load through the register
+      port, store-to-load forwarding over both words of each half from the store in W and the
+      store buffer, byte merge, halfword assembly, load alignment and extension, precise fault
+      (including the core-local offset decode)
 W     pointer updates and the store commit with ``commit_i``; the store enters the buffer, or
       for the core-local region the one-entry store register
 ====  =========================================================================================
@@ -46,7 +51,9 @@ od_lsu ports
 
 Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_lsu_req_t``),
 ``lsu_rsp_t`` (``od_lsu_rsp_t``), ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t`` (``od_pkg``),
-``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``),
+``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``, the drain port),
+``dtcm_core_req_t``/``dtcm_core_rsp_t`` (``od_tcm_pkg::od_dtcm_core_req_t``/``od_dtcm_core_rsp_t``:
+one read request and one response per bank, the core port),
 ``itcm_req_t``/``itcm_rsp_t`` (``od_tcm_pkg::od_itcm_req_t``/``od_itcm_rsp_t``) and
 ``biu_ld_req_t``, ``biu_ld_rsp_t``, ``biu_st_req_t`` (``od_biu_pkg::od_biu_ld_req_t``,
 ``od_biu_ld_rsp_t``, ``od_biu_st_req_t``), ``reg_req_t``, ``reg_rsp_t``
@@ -79,15 +86,20 @@ port                      dir  type              meaning
 ``csr_rd_rsp_o``          out  ``csr_rd_rsp_t``  ``hit`` and read data
 ``csr_wr_i``              in   ``csr_wr_t``      CSR write at W
 *X DTCM*
-``xdtcm_core_req_o``      out  ``dtcm_req_t``    E1 load read (to ``u_xdtcm_arb.core_req_i``)
+``xdtcm_core_req_o``      out  ``dtcm_core_``    E1 load reads, one per bank (to
+                               ``req_t``         ``u_xdtcm_arb.core_req_i``); the second read of
+                                                 a wrapped load from E2 registers
 ``xdtcm_core_gnt_i``      in   ``logic``         ``core_gnt_o`` (registered state)
-``xdtcm_core_rsp_i``      in   ``dtcm_rsp_t``    read data in E2
+``xdtcm_core_rsp_i``      in   ``dtcm_core_``    read data of each bank, the cycle after
+                               ``rsp_t``
 ``xdtcm_drain_req_o``     out  ``dtcm_req_t``    store-buffer head for the X DTCM
 ``xdtcm_drain_gnt_i``     in   ``logic``         drain accepted
 *Y DTCM*
-``ydtcm_core_req_o``      out  ``dtcm_req_t``    as X
+``ydtcm_core_req_o``      out  ``dtcm_core_``    as X
+                               ``req_t``
 ``ydtcm_core_gnt_i``      in   ``logic``
-``ydtcm_core_rsp_i``      in   ``dtcm_rsp_t``
+``ydtcm_core_rsp_i``      in   ``dtcm_core_``
+                               ``rsp_t``
 ``ydtcm_drain_req_o``     out  ``dtcm_req_t``
 ``ydtcm_drain_gnt_i``     in   ``logic``
 *ITCM data side*
@@ -122,8 +134,13 @@ port                      dir  type              meaning
 ``pmp_x_req_o``           out  ``pmp_req_t``     E2 registers: X or single access (valid,
                                                  address, size, store)
 ``pmp_y_req_o``           out  ``pmp_req_t``     E2 registers: Y access of the dual load
+``pmp_xu_req_o``          out  ``pmp_req_t``     E2 registers: upper halfword ``A2`` of a 32-bit
+                                                 DTCM load (X or single)
+``pmp_yu_req_o``          out  ``pmp_req_t``     E2 registers: upper halfword of the Y half
 ``pmp_x_allow_i``         in   ``logic``         the X or single access may be performed
 ``pmp_y_allow_i``         in   ``logic``         the Y access may be performed
+``pmp_xu_allow_i``        in   ``logic``         the upper halfword of X may be read
+``pmp_yu_allow_i``        in   ``logic``         the upper halfword of Y may be read
 ========================  ===  ================  ============================================
 
 Stalls
@@ -145,9 +162,10 @@ Stalls
 The E1 hold is conservative: it uses the instruction class, not the address, so every term is a
 few gates from flops. While ``e1_hold_o`` or ``e2_hold_o`` is set, the LSU issues no TCM read.
 
-``e2_hold_o``: a data-side ITCM load in E2 whose read has not yet returned, an AXI load in
-E2 whose BIU response has not arrived, or a core-local load in E2 before its response cycle (all
-below). All are functions of flops: the E2 register, the LSU's request state and the BIU's
+``e2_hold_o``: a DTCM load in E2 whose second read (a wrapped upper halfword in the bank of
+its lower halfword) has not yet been granted, a data-side ITCM load in E2 whose read has not yet
+returned, an AXI load in E2 whose BIU response has not arrived, or a core-local load in E2 before
+its response cycle (all below). All are functions of flops: the E2 register, the LSU's request state and the BIU's
 registered response valid. The core-local hold does not use the offset decode (an unmapped load
 takes the same hold cycle), so the decode is not on the hold path.
 
@@ -162,8 +180,13 @@ the dual load the X half is checked first, then the Y half.
 =================  ==============================================================================
 access             result
 =================  ==============================================================================
-misaligned         load/store address misaligned (halfword at an odd address, word not aligned)
-X or Y DTCM        E1 read of the bank, data in E2; stores through the store buffer
+misaligned         load/store address misaligned: halfword at an odd address, store word not
+                   aligned; 32-bit load by the rule of the instruction-set page (*32-bit loads
+                   in the DTCMs*): ``A`` odd; in a DTCM ``A2`` odd or not in the DTCM of ``A``;
+                   elsewhere ``A`` not word aligned
+X or Y DTCM        E1 read of one or both banks, data in E2 (one more E2 cycle for a wrapped
+                   upper halfword in the bank of the lower one); stores through the store
+                   buffer
 ITCM               loads: data-side ITCM access in E2 (below); stores through the store buffer
 core-local region  loads and stores through the register port (below); an offset outside the
                    register map (``od_irq_pkg::irq_reg_mapped``) is a load or store access
@@ -176,7 +199,12 @@ dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in 
 
 PMP (``od_pmp``, doc/pmp.rst) checks every access in E2 from the E2 registers: ``pmp_x_req_o``
 the X or single address, ``pmp_y_req_o`` the Y address of the dual load, each with its size and
-kind (loads R, stores W); a record that reads or writes memory is always checked, so every
+kind (loads R, stores W). A 32-bit DTCM load is checked as two halfwords (the PMP grain is 4
+bytes, so each halfword is checked with the word that holds it): ``pmp_x_req_o`` at ``A``,
+``pmp_xu_req_o`` at ``A2`` (``pmp_y_req_o`` and ``pmp_yu_req_o`` for the Y half), each a
+naturally aligned halfword; a word-aligned load without a wrap checks the word at ``A`` and its
+upper halfword, which is the same grain. The upper-halfword checks rank after the lower-halfword
+check of the same half, and their denials report ``tval`` = ``A`` (or ``a_y``); a record that reads or writes memory is always checked, so every
 access kind the unit performs is covered by construction. A denial is a load or store access
 fault with ``tval`` the denied address. Fault order: an E1 fault of the X address (misaligned,
 region), a PMP denial of it, an E1 fault of the Y address, a PMP denial of it, then the AXI bus
@@ -245,6 +273,34 @@ What a program sees (ordering):
 * Core-local loads are not ordered with AXI stores in the buffer either (they are independent
   devices); the register port has no side effects on reads.
 
+DTCM loads (od_lsu_dtcm)
+------------------------
+
+A DTCM load reads, per half (the X or single access, and the Y half of the dual load), its lower
+word ``A >> 2`` and, for a 32-bit load, its upper word ``A2 >> 2`` (*32-bit loads in the DTCMs*,
+instruction-set page; a sub-word load uses ``A`` for both). The DTCM core port
+(``od_dtcm_core_req_t``) carries one read per bank: bank ``A[2]`` reads the lower word; bank
+``A2[2]``, when it is the other bank, reads the upper word in the same cycle. So a linear load at
+``A[1:0] = 2`` holds both banks of its DTCM in E1, and a dual load with both halves at such
+addresses holds all four DTCM banks. The bank addresses are a 2:1 multiplexer per bank between
+``A`` and ``A2``, selected by ``A[2]``; ``A2`` comes from the AGU in parallel with ``A`` (below), so
+no adder is in series with the access address.
+
+Second read: when ``A2`` lies in another word of the bank of ``A`` (only after a modulo wrap:
+``A[2] = A2[2]``, ``A >> 2 != A2 >> 2``), E1 reads the lower word only and registers the
+*second-read* flag with E2. In E2 the LSU presents the upper word's read from the E2 registers on
+the same core port (E1 issues nothing: ``e2_hold_o`` is set from the flag) in the first cycle in
+which the arbiters' ``core_gnt_o`` of every DTCM that needs a second read is set (both X and Y
+second reads of a dual load go together), and E2 advances in the cycle its data returns. Cost:
+one cycle when granted at once. The lower word's merged data (with the forwarding below) is
+captured in the first E2 cycle; the upper word is merged in its own data cycle. The flag and the
+hold are registered state; the bank addresses of the second read come from E2 registers, joined
+to the E1 request by a multiplexer whose select (the second read is presented) is a flop.
+
+Read data: the response of bank ``A[2]`` is the lower word, that of bank ``A2[2]`` the upper word;
+the 32-bit result is ``{upper word halfword A2[1], lower word halfword A[1]}`` after forwarding;
+sub-word loads align and extend the lower word as before.
+
 Data-side ITCM loads
 --------------------
 
@@ -310,7 +366,9 @@ instruction stream and its bank use, so the stalls above are reproducible cycle 
 AXI slave's forced slots, and for programs that store to AXI space the master port's write
 latency, are the only outside influences.
 
-Store-to-load forwarding, in E2 for each loaded word (X and Y of the dual load separately):
+Store-to-load forwarding, in E2 for each loaded word: the lower and the upper word of the X or
+single access, and of the Y half of the dual load (four lookup ports of the buffer, four compares
+with the W store), each merged byte by byte with its own RAM word:
 sources are the store in W (youngest), then the buffer entries from youngest to oldest. For each
 byte lane the youngest source whose TCM, word offset and byte enable match supplies the byte
 (TCM loads match only TCM entries; the same lookup with an AXI address finds the AXI entries
@@ -321,7 +379,8 @@ of the merge is the RAM data through a 2:1 byte mux. A load's merged word is com
 cycle its read data arrives and kept in a register while E2 is held, so drains and commits that
 happen later cannot change it.
 
-Why this is complete: a load reads the RAM in E1 (cycle ``t``). A store older than the load is,
+Why this is complete: a load reads the RAM in E1 (cycle ``t``; for a second read, the cycle of
+its grant, and the upper word is merged with the buffer and the W store of the cycle after). A store older than the load is,
 at ``t+1``, in W or in the buffer, or was written to the RAM before ``t`` (the core port owns the
 bank at ``t``, so no drain to that bank happens at ``t``). Entries drained at ``t+1`` are still in
 the buffer in that cycle. Partial writes are visible through the bank bypass.
@@ -363,7 +422,21 @@ Access address: RV forms ``base + offset``; POSTM/POSTI and the dual load ``a``;
 serves the RV and indexed forms (its ``a`` operand is then ``base`` or ``a``), so the address is
 one 4:1 mux of ``a``, ``n`` and the update result.
 
-Critical path (pre-modify with modulo into the DTCM address), at about 1.1 ns per 32-bit add:
+Upper-halfword address ``A2`` (``addr_x2_o``, ``addr_y2_o``): two more ``od_agu_upd`` instances
+with ``Bias`` = 2 compute ``upd(a, t + 2)`` from the same forwarded operands in parallel with the
+first ones: ``t`` is the X step for PREM/PREI, the RV and indexed forms, and 0 for POSTM, POSTI
+and the dual load (Y: always 0). Their sums take the constant 2 through one more half-adder row
+before the carry-propagate adder (``a + t + 2``, ``a + t + 2 - l``, ``a + t + 2 + l``, and the
+compares with ``e`` and ``b``), and the sign of the step ``t + 2`` is ``t[31]`` unless ``t`` is -1
+or -2. For the RV and indexed forms and for bit-reversed registers the length operand is forced
+to 0 (linear: ``A + 2``); for PREM/PREI with bit-reverse enabled ``A2`` is the reverse-carry sum
+plus 2, the only incrementer after an adder (the bit-reversed path is shorter than the modulo
+one by the carry-save level). ``A2``'s region is decoded per candidate and selected with it, as
+for ``A``.
+
+Critical path (pre-modify with modulo into the DTCM address; ``A2`` adds the half-adder row of
+its bias, about 0.05 ns, and the per-bank 2:1 address multiplexer), at about 1.1 ns per 32-bit
+add:
 forwarding mux 5:1 on registered selects (0.2 ns), carry-save stage (0.1 ns), 34-bit add
 (1.15 ns), correction select and address mux (0.2 ns), region decode done in parallel on each
 candidate and selected with the same mux (0.05 ns after the select), bank-select mux in the
@@ -403,9 +476,36 @@ a gate on the lookup output), and four builds during this change, with the same 
 +930 to +1024 ps, so the 40 to 60 ps difference is within the variation between synthesis runs;
 the figures do not resolve it more finely.
 
-``od_agu_upd`` (parameter ``Cfg``; combinational): ``a_i``, ``s_i``, ``b_i``, ``l_i``, ``e_i``,
-``brev_i``; outputs ``cand_o[4]`` (``n``, ``n - l``, ``n + l``, reverse-carry sum) and the one-hot
-``sel_o``.
+``od_agu_upd`` (parameters ``Cfg``, ``Bias`` = 0 or 2; combinational): ``a_i``, ``s_i``, ``b_i``,
+``l_i``, ``e_i``, ``brev_i``; outputs ``cand_o[4]`` (``n = a + s + Bias``, ``n - l``, ``n + l``,
+reverse-carry sum of ``a`` and ``s``) and the one-hot ``sel_o``. With ``Bias`` = 2 the step sign
+is that of ``s + 2`` and the reverse-carry candidate is not used (``brev_i`` must be 0).
+
+``od_agu`` adds the outputs ``addr_x2_o``/``region_x2_o`` and ``addr_y2_o``/``region_y2_o`` (the
+upper-halfword addresses and their regions).
+
+``od_lsu_dtcm`` (parameters ``Cfg``, ``dtcm_core_req_t``, ``dtcm_core_rsp_t``; instance
+``u_dtcm``): E1 inputs ``x_rd_i``, ``y_rd_i`` (read the X / Y DTCM this cycle), ``x_lo_i``,
+``x_hi_i``, ``y_lo_i``, ``y_hi_i`` (lower and upper addresses of each DTCM's access), ``x_ld32_i``,
+``y_ld32_i``; outputs ``x_sec_o``, ``y_sec_o`` (a second read is needed, registered by ``od_lsu``
+with E2); E2 inputs ``e2_sec_x_i``, ``e2_sec_y_i`` (the flags of the E2 load, not predicated off,
+no E1 fault), ``e2_chg_i``, ``e2_x_hi_i``, ``e2_y_hi_i``, ``e2_x_lo_i``, ``e2_y_lo_i``; outputs
+``sec_wait_o`` (E2 hold term), ``sec_data_o`` (the second read's data is on the port), the raw
+words ``x_lo_o``, ``x_hi_o``, ``y_lo_o``, ``y_hi_o`` of this cycle; the ports
+``{x,y}dtcm_core_req_o``, ``{x,y}dtcm_core_gnt_i``, ``{x,y}dtcm_core_rsp_i``.
+
+``od_lsu_ext`` (parameters ``Cfg``, ``itcm_req_t``, ``itcm_rsp_t``, ``biu_ld_req_t``,
+``biu_ld_rsp_t``; instance ``u_ext``): the data-side ITCM load and the AXI load of the sections
+above: E2 inputs (the E2 access kinds, address, size, the overlap terms, the PMP denial of the
+lower address and its registered copy, ``e2_done_i``, ``e2_chg_i``, ``kill_e2_i``), outputs
+``itcm_wait_o``, ``ax_wait_o``, the data-cycle flags, the selected raw word and ``ax_err_o``; the
+ITCM core port and the BIU load port.
+
+``od_lsu_fault`` (parameter ``Cfg``; combinational; instance ``u_fault``): the E1 checks (the
+misaligned rule, the dual load's regions) from the AGU addresses and regions, giving ``fault``,
+``fault_y``, ``cause``, ``tval`` for the E2 register; and the E2 priority of the registered E1
+fault, the four PMP denials, the AXI bus error and the unmapped core-local offset, giving
+``rsp_o``'s ``fault``, ``cause`` and ``tval``.
 
 ``od_lsu_periph`` (parameter ``reg_req_t``; instance ``u_periph``): ``clk_i``, ``rst_ni``; the
 E2 load ``e2_pl_i`` (a core-local load in E2, not predicated off, no E1 fault), ``e2_done_i``,

@@ -38,7 +38,12 @@ Requests and responses
 All requesters use the same structs (``od_tcm_pkg``): ``od_itcm_req_t``/``od_itcm_rsp_t`` (64-bit
 data, 8 byte enables) on the ITCM and ``od_dtcm_req_t``/``od_dtcm_rsp_t`` (32-bit data, 4 byte
 enables) on the X and Y DTCM. The arbiter and the bank take them as type parameters ``req_t`` and
-``rsp_t``.
+``rsp_t``. The core port of a DTCM carries one read per bank: ``od_dtcm_core_req_t`` is
+``od_dtcm_req_t [TCM_NUM_BANKS]`` (request ``b`` reads bank ``b``; its ``addr`` must select bank
+``b``) and ``od_dtcm_core_rsp_t`` is ``od_dtcm_rsp_t [TCM_NUM_BANKS]`` (response ``b`` from bank
+``b``). The arbiter takes the core port types as ``core_req_t`` and ``core_rsp_t`` (default
+``req_t`` and ``rsp_t``: one request, decoded by its bank-select bit, as the ITCM's data-side
+load uses it).
 
 ==========  ===============================================================================
 field       meaning
@@ -108,9 +113,13 @@ requester that addresses both banks is decoded by its ``addr`` bank-select bit):
 ==========  ======================================================================================
 requester   port and rules
 ==========  ======================================================================================
-core        ``core_req_i``: reads only. DTCM: the load-store unit's E1 loads (one X and one Y word
-            for the dual load); ITCM: the load-store unit's data-side ITCM load (presented from
-            E2 registers). ``core_gnt_o`` depends on registered state only.
+core        ``core_req_i``: reads only. DTCM: the load-store unit's E1 loads, one request per
+            bank, so one core request may hold both banks of the DTCM in a cycle (a 32-bit load
+            at a halfword-aligned address reads its lower word in one bank and its upper word in
+            the other; the dual load does so in each DTCM); also the second read of a load in
+            E2 (load-store unit page). ITCM: the load-store unit's data-side ITCM load
+            (presented from E2 registers), one request. ``core_gnt_o`` (one bit for the whole
+            port) depends on registered state only.
 fetch       ``fetch_req_i`` (``od_itcm_fetch_req_t``, ITCM only; tie ``req`` low on a DTCM).
             ``fetch_rsp_o.gnt`` depends on registered state only.
 drain       ``drain_req_i``: the store-buffer head, writes only, one request at a time, in
@@ -137,7 +146,8 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
 ``bank_busy_i[b]``; ``FW``: the forced winner, ``SW``: the starving winner, and ``D*``, ``S*``,
 ``G*``: the requests not held back by the partial-write rule, all defined below):
 
-1. ``C``: core read.
+1. ``C``: core read (on a DTCM, core request ``b`` with ``core_gnt_o``; both banks can have
+   ``C`` in the same cycle, and then no other requester of the DTCM is granted in that cycle).
 2. ``F``: fetch read.
 3. ``force_q && FW``: the forced winner (slave or debug).
 4. ``busy``: nothing else is granted; the bank writes its held merged word.
@@ -177,7 +187,10 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
   and starving winners are exempt.
 
 ``drain_gnt_o``, ``slv_gnt_o[b]`` and ``dbg_gnt_o`` are set when their request was selected at
-its bank. A core request on a DTCM is never refused: the load-store unit presents it only when
+its bank. A core request that holds both banks of a DTCM leaves the AXI slave no slot of that
+DTCM in that cycle; the starvation guarantee is unchanged, since a forced cycle refuses
+``core_gnt_o`` for both banks at once (the load-store unit holds its E1 load), and the wait, need
+and urgency terms already assume that the core takes every cycle it is granted. A core request on a DTCM is never refused: the load-store unit presents it only when
 ``core_gnt_o`` is set (asserted in the arbiter); it holds its E1 load itself in forced cycles and
 while the store buffer is full, so that the drain and the slave get the bank without any
 combinational grant reaching the pipeline. A data-side ITCM request that is not granted stays
@@ -281,8 +294,9 @@ Ordering guarantees
 Timing
 ------
 
-The core request on a DTCM is the end of the AGU path: ``core_req_i.valid`` and its bank bit
-select the RAM address and enable through one 2:1 mux level (core versus the registered or
+The core request on a DTCM is the end of the AGU path: the per-bank ``valid`` of
+``core_req_i`` (from the AGU address and upper-halfword address, bit 2 of each) selects the RAM
+address and enable through one 2:1 mux level (core versus the registered or
 early non-core requests, whose own priority is resolved in parallel). ``core_gnt_o``, the fetch
 grant, ``force_o`` and ``bank_busy_i`` come from flops. ``starve_o`` and the grants depend on the
 core request and end in flops (the wait counters, the contest bits, ``force_q`` of every
@@ -307,16 +321,22 @@ od_tcm_arb
 
 Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), ``Tcm`` (``od_tcm_pkg::od_tcm_e``: ``TCM_ITCM``,
 ``TCM_XDTCM``, ``TCM_YDTCM``), ``req_t`` and ``rsp_t`` (``od_itcm_req_t``/``od_itcm_rsp_t`` for the
-ITCM, ``od_dtcm_req_t``/``od_dtcm_rsp_t`` for a DTCM). ``NB`` = ``od_tcm_pkg::TCM_NUM_BANKS`` = 2.
+ITCM, ``od_dtcm_req_t``/``od_dtcm_rsp_t`` for a DTCM), ``core_req_t`` and ``core_rsp_t`` (default
+``req_t``/``rsp_t``; ``od_dtcm_core_req_t``/``od_dtcm_core_rsp_t`` for the DTCMs of ``od_dsp_top``).
+The number of core requests ``CoreN`` is ``$bits(core_req_t) / $bits(req_t)``, 1 or ``NB``
+(checked at elaboration): with 1 the request goes to the bank its address selects, with ``NB``
+request ``b`` goes to bank ``b``. ``NB`` = ``od_tcm_pkg::TCM_NUM_BANKS`` = 2.
 
 ==================  ===  =======================  ================================================
 port                dir  type                     meaning
 ==================  ===  =======================  ================================================
 ``clk_i``           in   ``logic``                clock
 ``rst_ni``          in   ``logic``                asynchronous reset, active low
-``core_req_i``      in   ``req_t``                core read (LSU E1 load; ITCM: data-side load)
+``core_req_i``      in   ``core_req_t``           core reads (DTCM: one per bank, LSU E1 loads
+                                                  and second reads; ITCM: data-side load)
 ``core_gnt_o``      out  ``logic``                core request accepted (registered state)
-``core_rsp_o``      out  ``rsp_t``                core read data, the cycle after the grant
+``core_rsp_o``      out  ``core_rsp_t``           core read data, the cycle after the grant
+                                                  (DTCM: one response per bank)
 ``fetch_req_i``     in   ``od_itcm_fetch_req_t``  fetch line request (ITCM; tie 0 on a DTCM)
 ``fetch_rsp_o``     out  ``od_itcm_fetch_rsp_t``  ``gnt`` (registered state); ``rdata`` the
                                                   cycle after a granted request
@@ -349,7 +369,8 @@ in that cycle. ``evt_conflict_o`` (for the bank-conflict counter) is set in a cy
 presented request (core, fetch, drain, slave, debug) is not granted. ``evt_stolen_o`` (for the
 stolen-slot counter) is ``force_q``; the three arbiters show the same value, the top takes one.
 
-Assertions: one-hot selection per bank; core request is a read; on a DTCM a core request has
+Assertions: one-hot selection per bank; core request is a read; a per-bank core request
+selects its bank; on a DTCM a core request has
 ``core_gnt_o``; drain, slave and debug requests stay stable until granted; slave requests select
 their bank; a busy bank is given no partial write, and outside core-class reads only a forced
 candidate; a forced
