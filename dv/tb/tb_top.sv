@@ -71,8 +71,13 @@ module tb_top;
   end
 
   // Y DTCM arbiter observation (read only, ports of od_tcm_arb)
-  assign tb_if.y_core_valid   = dut.u_ydtcm_arb.core_req_i.valid;
-  assign tb_if.y_core_addr    = 32'(dut.u_ydtcm_arb.core_req_i.addr);
+  // The Y DTCM core port has one read per bank: valid when either bank is read, the address of
+  // bank 0's read when it has one (a load holding both banks holds bank 0)
+  assign tb_if.y_core_valid   = dut.u_ydtcm_arb.core_req_i[0].valid |
+                                dut.u_ydtcm_arb.core_req_i[1].valid;
+  assign tb_if.y_core_addr    = 32'(dut.u_ydtcm_arb.core_req_i[0].valid ?
+                                    dut.u_ydtcm_arb.core_req_i[0].addr :
+                                    dut.u_ydtcm_arb.core_req_i[1].addr);
   assign tb_if.y_core_gnt     = dut.u_ydtcm_arb.core_gnt_o;
   assign tb_if.y_slv_valid[0] = dut.u_ydtcm_arb.slv_req_i[0].valid;
   assign tb_if.y_slv_valid[1] = dut.u_ydtcm_arb.slv_req_i[1].valid;

@@ -26,6 +26,8 @@ module od_core #(
     parameter type line_rsp_t = od_pkg::od_line_rsp_t,
     parameter type dtcm_req_t = od_tcm_pkg::od_dtcm_req_t,
     parameter type dtcm_rsp_t = od_tcm_pkg::od_dtcm_rsp_t,
+    parameter type dtcm_core_req_t = od_tcm_pkg::od_dtcm_core_req_t,
+    parameter type dtcm_core_rsp_t = od_tcm_pkg::od_dtcm_core_rsp_t,
     parameter type itcm_req_t = od_tcm_pkg::od_itcm_req_t,
     parameter type itcm_rsp_t = od_tcm_pkg::od_itcm_rsp_t,
     parameter type retire_t = od_pkg::od_retire_bundle_t,
@@ -58,15 +60,15 @@ module od_core #(
     input logic line_req_ready_i,  // request taken
     input line_rsp_t line_rsp_i,  // in-order response
     // X DTCM (load-store unit)
-    output dtcm_req_t xdtcm_core_req_o,  // E1 load read
+    output dtcm_core_req_t xdtcm_core_req_o,  // E1 load reads, one per bank
     input logic xdtcm_core_gnt_i,  // core grant
-    input dtcm_rsp_t xdtcm_core_rsp_i,  // read data in E2
+    input dtcm_core_rsp_t xdtcm_core_rsp_i,  // read data per bank in E2
     output dtcm_req_t xdtcm_drain_req_o,  // store-buffer head
     input logic xdtcm_drain_gnt_i,  // drain accepted
     // Y DTCM (load-store unit)
-    output dtcm_req_t ydtcm_core_req_o,  // E1 load read
+    output dtcm_core_req_t ydtcm_core_req_o,  // E1 load reads, one per bank
     input logic ydtcm_core_gnt_i,  // core grant
-    input dtcm_rsp_t ydtcm_core_rsp_i,  // read data in E2
+    input dtcm_core_rsp_t ydtcm_core_rsp_i,  // read data per bank in E2
     output dtcm_req_t ydtcm_drain_req_o,  // store-buffer head
     input logic ydtcm_drain_gnt_i,  // drain accepted
     // ITCM data side (load-store unit)
@@ -311,8 +313,12 @@ module od_core #(
   logic                         [          1:0]      pmp_fetch_allow;
   od_pmp_pkg::od_pmp_data_req_t                      pmp_x_req;
   od_pmp_pkg::od_pmp_data_req_t                      pmp_y_req;
+  od_pmp_pkg::od_pmp_data_req_t                      pmp_xu_req;
+  od_pmp_pkg::od_pmp_data_req_t                      pmp_yu_req;
   logic                                              pmp_x_allow;
   logic                                              pmp_y_allow;
+  logic                                              pmp_xu_allow;
+  logic                                              pmp_yu_allow;
   // MAC unit
   od_mac_req_t                                       mac_req;
   logic                                              mac_pred_off;
@@ -764,14 +770,15 @@ module od_core #(
   // Load-store unit
   // -----------------------------------------------------------------------------------------------
   od_lsu #(
-      .Cfg         (Cfg),
-      .dtcm_req_t  (dtcm_req_t),
-      .dtcm_rsp_t  (dtcm_rsp_t),
-      .itcm_req_t  (itcm_req_t),
-      .itcm_rsp_t  (itcm_rsp_t),
-      .biu_ld_req_t(biu_ld_req_t),
-      .biu_ld_rsp_t(biu_ld_rsp_t),
-      .biu_st_req_t(biu_st_req_t)
+      .Cfg            (Cfg),
+      .dtcm_req_t     (dtcm_req_t),
+      .dtcm_core_req_t(dtcm_core_req_t),
+      .dtcm_core_rsp_t(dtcm_core_rsp_t),
+      .itcm_req_t     (itcm_req_t),
+      .itcm_rsp_t     (itcm_rsp_t),
+      .biu_ld_req_t   (biu_ld_req_t),
+      .biu_ld_rsp_t   (biu_ld_rsp_t),
+      .biu_st_req_t   (biu_st_req_t)
   ) u_lsu (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -817,13 +824,18 @@ module od_core #(
       .periph_rsp_i     (periph_rsp_i),
       .pmp_x_req_o      (pmp_x_req),
       .pmp_y_req_o      (pmp_y_req),
+      .pmp_xu_req_o     (pmp_xu_req),
+      .pmp_yu_req_o     (pmp_yu_req),
       .pmp_x_allow_i    (pmp_x_allow),
-      .pmp_y_allow_i    (pmp_y_allow)
+      .pmp_y_allow_i    (pmp_y_allow),
+      .pmp_xu_allow_i   (pmp_xu_allow),
+      .pmp_yu_allow_i   (pmp_yu_allow)
   );
 
   // -----------------------------------------------------------------------------------------------
   // Physical memory protection: one entry file for the fetch check (F1 line, registered into F2
-  // by od_fetch) and the two data checks (E2 registers of od_lsu); CSRs through od_csr
+  // by od_fetch) and the four data checks (E2 registers of od_lsu: the X or single access and the
+  // Y half, each with the upper halfword of a 32-bit DTCM load); CSRs through od_csr
   // -----------------------------------------------------------------------------------------------
   od_pmp_pkg::od_pmp_fetch_req_t pmp_fetch_req;
 
@@ -832,7 +844,7 @@ module od_core #(
 
   od_pmp #(
       .Cfg    (Cfg),
-      .NumData(2)
+      .NumData(4)
   ) u_pmp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -843,8 +855,8 @@ module od_core #(
       .fetch_priv_i (pmp_fetch_priv),
       .fetch_req_i  (pmp_fetch_req),
       .fetch_allow_o(pmp_fetch_allow),
-      .data_req_i   ({pmp_y_req, pmp_x_req}),
-      .data_allow_o ({pmp_y_allow, pmp_x_allow})
+      .data_req_i   ({pmp_yu_req, pmp_xu_req, pmp_y_req, pmp_x_req}),
+      .data_allow_o ({pmp_yu_allow, pmp_xu_allow, pmp_y_allow, pmp_x_allow})
   );
 
   // -----------------------------------------------------------------------------------------------

@@ -9,8 +9,11 @@
 // never forwarded. CSR reads (E1) return committed values; CSR writes take effect at W (CSR
 // instructions are serializing, so they need no forwarding).
 // Latency: address combinational in E1; pointer results forwarded from the next cycle on.
-// Timing: pre-modify with modulo is one CSA level and one adder after the forwarding mux; the
-// access region is decoded on each candidate in parallel and selected with the address.
+// The upper-halfword address of a 32-bit load (upd(a, t + 2), or + 2 for linear forms) comes
+// from two more update units in parallel with the access address.
+// Timing: pre-modify with modulo is one CSA level and one adder after the forwarding mux (the
+// upper-halfword address one half-adder row more); regions are decoded on each candidate in
+// parallel and selected with the address.
 // The AGU reads only the addressing fields of the request (not valid-independent store data,
 // size or the FP flag): the waiver covers the port list.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -40,8 +43,12 @@ module od_agu
     input  logic              e1_fault_i,     // the access faults (registered only)
     output word_t             addr_x_o,       // access address (X half or single)
     output od_region_e        region_x_o,     // its region
+    output word_t             addr_x2_o,      // upper-halfword address of the X/single access
+    output od_region_e        region_x2_o,    // its region
     output word_t             addr_y_o,       // Y half of the dual load
     output od_region_e        region_y_o,     // its region
+    output word_t             addr_y2_o,      // upper-halfword address of the Y half
+    output od_region_e        region_y2_o,    // its region
     output word_t             rd_value_o,     // ARRD: the selected field
     // E2 pointer updates for the retire record
     output logic        [1:0] e2_ar_we_o,     // update of a at commit
@@ -73,8 +80,9 @@ module od_agu
   localparam logic [1:0] F_B = 2'd2;
   localparam logic [1:0] F_L = 2'd3;
 
-  // Candidate position of the linear sum a + s in od_agu_upd
+  // Candidate positions of the linear sum a + s and of the reverse-carry sum in od_agu_upd
   localparam int unsigned UPD_N = 0;
+  localparam int unsigned UPD_BREV = 3;
 
   // One address-register write travelling with its instruction
   typedef struct packed {
@@ -177,17 +185,20 @@ module od_agu
   logic m_prem;
   logic m_prei;
   logic m_idxr;
+  logic lin_form;  // RV and indexed forms: the upper halfword is linear
 
-  assign op_mem    = (req_i.op == LSU_LOAD) || (req_i.op == LSU_STORE);
-  assign op_dual   = (req_i.op == LSU_DUAL);
-  assign op_arwr   = (req_i.op == LSU_ARWR);
+  assign op_mem = (req_i.op == LSU_LOAD) || (req_i.op == LSU_STORE);
+  assign op_dual = (req_i.op == LSU_DUAL);
+  assign op_arwr = (req_i.op == LSU_ARWR);
   assign op_araddi = (req_i.op == LSU_ARADDI);
-  assign rv_form   = op_mem & ~req_i.ar_form;
-  assign m_postm   = op_mem & req_i.ar_form & (req_i.amode == AM_POSTM);
-  assign m_posti   = op_mem & req_i.ar_form & (req_i.amode == AM_POSTI);
-  assign m_prem    = op_mem & req_i.ar_form & (req_i.amode == AM_PREM);
-  assign m_prei    = op_mem & req_i.ar_form & (req_i.amode == AM_PREI);
-  assign m_idxr    = op_mem & req_i.ar_form & (req_i.amode == AM_IDXR);
+  assign rv_form = op_mem & ~req_i.ar_form;
+  assign m_postm = op_mem & req_i.ar_form & (req_i.amode == AM_POSTM);
+  assign m_posti = op_mem & req_i.ar_form & (req_i.amode == AM_POSTI);
+  assign m_prem = op_mem & req_i.ar_form & (req_i.amode == AM_PREM);
+  assign m_prei = op_mem & req_i.ar_form & (req_i.amode == AM_PREI);
+  assign m_idxr = op_mem & req_i.ar_form & (req_i.amode == AM_IDXR);
+  assign lin_form  = rv_form | (op_mem & req_i.ar_form & ((req_i.amode == AM_IDXR) ||
+                                                          (req_i.amode == AM_IDXI)));
 
   // -----------------------------------------------------------------------------------------------
   // Update units: X (also single accesses, ARADDI and the linear sums) and Y
@@ -259,6 +270,84 @@ module od_agu
 
   assign upd_x = pick(cand_x, sel_x);
   assign upd_y = pick(cand_y, sel_y);
+
+  // -----------------------------------------------------------------------------------------------
+  // Upper-halfword addresses: upd(a, t + 2) with t the X step (0 for the POST modes and the dual
+  // load, whose access is at a) and the Y pointer's upd(a, 2), from the same forwarded operands in
+  // parallel with the units above. The linear forms and bit-reversed registers get l = 0, so
+  // their candidates all equal a + t + 2. Only the reverse-carry pre-modify adds 2 after its sum.
+  // -----------------------------------------------------------------------------------------------
+  word_t       us_x2;  // step of the X upper-halfword unit
+  word_t       ul_x2;  // length operand of the X upper-halfword unit
+  word_t       ul_y2;  // length operand of the Y upper-halfword unit
+  word_t [3:0] cand_x2;
+  logic  [3:0] sel_x2;
+  word_t [3:0] cand_y2;
+  logic  [3:0] sel_y2;
+  logic        post_form;  // the access is at a
+  logic        pre_brev;  // pre-modify of a bit-reversed register
+
+  assign post_form = m_postm | m_posti | op_dual;
+  assign pre_brev  = (m_prem | m_prei) & vx.brev;
+  assign us_x2     = post_form ? '0 : us_x;
+  assign ul_x2     = (lin_form | vx.brev) ? '0 : vx.l;
+  assign ul_y2     = vy.brev ? '0 : vy.l;
+
+  od_agu_upd #(
+      .Cfg (Cfg),
+      .Bias(2)
+  ) u_upd_x2 (
+      .a_i   (ua_x),
+      .s_i   (us_x2),
+      .b_i   (vx.b),
+      .l_i   (ul_x2),
+      .e_i   (vx.e),
+      .brev_i(1'b0),
+      .cand_o(cand_x2),
+      .sel_o (sel_x2)
+  );
+
+  od_agu_upd #(
+      .Cfg (Cfg),
+      .Bias(2)
+  ) u_upd_y2 (
+      .a_i   (vy.a),
+      .s_i   ('0),
+      .b_i   (vy.b),
+      .l_i   (ul_y2),
+      .e_i   (vy.e),
+      .brev_i(1'b0),
+      .cand_o(cand_y2),
+      .sel_o (sel_y2)
+  );
+
+  word_t      brev2_x;  // reverse-carry pre-modify address plus 2
+  od_region_e brev2_region_x;
+
+  assign brev2_x        = cand_x[UPD_BREV] + word_t'(2);
+  assign brev2_region_x = addr_region(Cfg, brev2_x);
+
+  od_region_e [3:0] cand_region_x2;
+  od_region_e [3:0] cand_region_y2;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 4; i++) begin
+      cand_region_x2[i] = addr_region(Cfg, cand_x2[i]);
+      cand_region_y2[i] = addr_region(Cfg, cand_y2[i]);
+    end
+  end
+
+  always_comb begin
+    addr_x2_o   = pick(cand_x2, sel_x2);
+    region_x2_o = pick_region(cand_region_x2, sel_x2);
+    if (pre_brev) begin
+      addr_x2_o   = brev2_x;
+      region_x2_o = brev2_region_x;
+    end
+  end
+
+  assign addr_y2_o   = pick(cand_y2, sel_y2);
+  assign region_y2_o = pick_region(cand_region_y2, sel_y2);
 
   // -----------------------------------------------------------------------------------------------
   // Access addresses; regions decoded per candidate and selected with the address
@@ -487,6 +576,24 @@ module od_agu
   a_sel_y_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid && op_dual |-> $onehot(sel_y))
   else $error("od_agu: Y update select not one-hot");
+
+  a_sel_x2_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> $onehot(sel_x2))
+  else $error("od_agu: X upper-halfword select not one-hot");
+
+  a_sel_y2_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid && op_dual |-> $onehot(
+      sel_y2
+  ))
+  else $error("od_agu: Y upper-halfword select not one-hot");
+
+  // A linear upper halfword is the access address plus 2.
+  a_x2_linear :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    req_i.valid && op_mem && (lin_form || vx.brev) |-> (addr_x2_o == addr_x_o + word_t'(2))
+  )
+  else $error("od_agu: linear upper-halfword address is not the access address plus 2");
 
   // The two halves of a dual load use different registers.
   a_dual_distinct :

@@ -1,15 +1,18 @@
-// od_agu_upd: pointer update upd(a, s) of one address register, and the linear sum a + s.
-// Function: computes in parallel the candidates n = a + s, n - l, n + l and the reverse-carry
-// sum rev(rev(a) + rev(s)), and the compares n >= b + l and n >= b on the wrapped 32-bit n,
-// each as one carry-save stage and one carry-propagate adder. sel_o is the one-hot choice of
+// od_agu_upd: pointer update upd(a, s + Bias) of one address register, and the linear sum.
+// Function: computes in parallel the candidates n = a + s + Bias, n - l, n + l and (Bias 0) the
+// reverse-carry sum rev(rev(a) + rev(s)), and the compares n >= b + l and n >= b on the wrapped
+// 32-bit n, each as one carry-save stage (and for Bias 2 one half-adder row that adds the
+// constant) and one carry-propagate adder. Bias 2 gives the upper-halfword address of a 32-bit
+// load in parallel with the access address. sel_o is the one-hot choice of
 // the update rule (bit-reversed, else the single modulo correction, which for l = 0 adds or
 // subtracts zero and so gives the linear sum); the caller muxes cand_o with it and decodes regions
 // of the candidates in parallel. The end value e = b + l comes precomputed from the register file.
-// Latency: combinational (one CSA level and one 34-bit adder deep).
+// Latency: combinational (one CSA level, with Bias one half-adder row, and one 34-bit adder).
 module od_agu_upd
   import od_pkg::*;
 #(
-    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
+    parameter od_pkg::od_cfg_t Cfg  = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter int unsigned     Bias = 0                            // constant added to the step
 ) (
     // Operands (forwarded values)
     input  word_t       a_i,     // pointer value
@@ -17,7 +20,7 @@ module od_agu_upd
     input  word_t       b_i,     // modulo base
     input  word_t       l_i,     // modulo length
     input  word_t       e_i,     // precomputed end b + l (modulo 2^32)
-    input  logic        brev_i,  // bit-reversed update enabled for this register
+    input  logic        brev_i,  // bit-reversed update enabled (Bias 0 only)
     // Candidates and rule select
     output word_t [3:0] cand_o,  // candidates, indexed by the UPD_* positions below
     output logic  [3:0] sel_o    // one-hot: which candidate is upd(a, s)
@@ -30,6 +33,9 @@ module od_agu_upd
   if (!od_cfg_check(Cfg)) begin : g_check_cfg
     $error("od_agu_upd: illegal configuration");
   end
+  if ((Bias != 0) && (Bias != 2)) begin : g_check_bias
+    $error("od_agu_upd: Bias is 0 or 2");
+  end
 
   // Candidate positions (shared with od_agu)
   localparam int unsigned UPD_N = 0;  // n = a + s
@@ -37,15 +43,27 @@ module od_agu_upd
   localparam int unsigned UPD_NPL = 2;  // n + l
   localparam int unsigned UPD_BREV = 3;  // reverse-carry a +r s
 
+  localparam logic [33:0] BiasV = 34'(Bias);
+
   // -----------------------------------------------------------------------------------------------
-  // Three-operand sum x + y + z + cin as one 3:2 carry-save level and one 34-bit adder
+  // Sum x + y + z + cin + Bias as one 3:2 carry-save level, for Bias 2 a half-adder row with the
+  // constant, and one 34-bit adder
   // -----------------------------------------------------------------------------------------------
   function automatic logic [33:0] add3(word_t x, word_t y, word_t z, logic cin);
     logic [33:0] sv;
     logic [33:0] cv;
+    logic [33:0] sb;
+    logic [33:0] cb;
     sv = {2'b00, x ^ y ^ z};
     cv = {1'b0, (x & y) | (x & z) | (y & z), cin};
-    return sv + cv;
+    if (Bias == 0) begin
+      sb = sv;
+      cb = cv;
+    end else begin
+      sb = sv ^ cv ^ BiasV;
+      cb = ((sv & cv) | (sv & BiasV) | (cv & BiasV)) << 1;
+    end
+    return sb + cb;
   endfunction
 
   function automatic word_t bit_rev(word_t x);
@@ -59,10 +77,11 @@ module od_agu_upd
   // -----------------------------------------------------------------------------------------------
   // Parallel sums
   // -----------------------------------------------------------------------------------------------
-  logic  [XLEN:0] n_full;  // a + s with its carry
+  logic  [XLEN:0] n_full;  // a + s + Bias with its carry
   // Only the low 32 bits of the correction sums form the wrapped result; only the two top bits
   // of the compare sums are read.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic  [  33:0] n_sum;  // a + s + Bias (bit 33 always 0)
   logic  [  33:0] y_end;  // a + s + (2^32 - e)
   logic  [  33:0] y_base;  // a + s + (2^32 - b)
   logic  [  33:0] nml_full;  // a + s - l (low 32 bits used)
@@ -73,7 +92,14 @@ module od_agu_upd
   logic           ge_end;  // n >= e (unsigned, on the wrapped n)
   logic           ge_base;  // n >= b
 
-  assign n_full           = {1'b0, a_i} + {1'b0, s_i};
+  // The plain sum for Bias 0 (no carry-save row on the linear address); with the constant row
+  // for Bias 2
+  if (Bias == 0) begin : g_n_plain
+    assign n_sum = {2'b00, a_i} + {2'b00, s_i};
+  end else begin : g_n_bias
+    assign n_sum = add3(a_i, s_i, '0, 1'b0);
+  end
+  assign n_full           = n_sum[XLEN:0];
   assign y_end            = add3(a_i, s_i, ~e_i, 1'b1);
   assign y_base           = add3(a_i, s_i, ~b_i, 1'b1);
   assign nml_full         = add3(a_i, s_i, ~l_i, 1'b1);
@@ -99,7 +125,12 @@ module od_agu_upd
   logic wrap_dn;  // s >= 0 and n >= b + l: subtract l
   logic wrap_up;  // s < 0 and n < b: add l
 
-  assign step_neg        = s_i[XLEN-1];
+  // The step is s + Bias: for Bias 2 negative unless s is -1 or -2 (no add on this path)
+  if (Bias == 0) begin : g_sign
+    assign step_neg = s_i[XLEN-1];
+  end else begin : g_sign_bias
+    assign step_neg = s_i[XLEN-1] & ~(&s_i[XLEN-1:1]);
+  end
   assign wrap_dn         = ~brev_i & ~step_neg & ge_end;
   assign wrap_up         = ~brev_i & step_neg & ~ge_base;
 

@@ -1,22 +1,21 @@
-// od_lsu: load-store unit of slot 0: address generation (od_agu), region decode and faults, the
-// X/Y DTCM reads issued in E1 straight from the AGU address (the core port of a DTCM arbiter
-// needs no grant), data-side ITCM loads in E2, store-to-load forwarding and load alignment in
-// E2, the store buffer (od_store_buffer) that stores enter at commit, the AXI accesses through
-// the BIU (od_biu) and the core-local register port (periph_*, od_irq_ctrl; od_lsu_periph).
-// Latency: a TCM load returns its data in E2 (load-to-use two cycles); a data-side ITCM load
-// holds E2 until the cycle after its grant; the dual X/Y load sustains one per cycle. An AXI load
-// is requested from its second E2 cycle and holds E2 until its response (L + 4 cycles for a slave
-// latency L); AXI stores drain from the buffer as posted writes. A core-local load requests from
-// the E2 registers and holds E2 one cycle (data from the response); a core-local store bypasses
-// the buffer: a one-entry register loaded at commit presents it in the next cycle, ahead of an
-// E2 load, which waits. Unmapped core-local offsets take a precise access fault in E2.
-// PMP: every access of the E2 record (both addresses of the dual load) is checked by od_pmp from
-// the E2 registers; a denied access is a precise access fault, its read data is discarded, a
-// denied AXI or core-local load is never sent and a denied store is neither buffered nor sent.
+// od_lsu: load-store unit of slot 0: address generation (od_agu), faults (od_lsu_fault), the X/Y
+// DTCM reads issued in E1 from the AGU addresses on one or both banks of each DTCM (od_lsu_dtcm;
+// a 32-bit load at a halfword-aligned address reads its two words in one cycle), store-to-load
+// forwarding over both words of each loaded half, halfword assembly and load alignment in E2,
+// the store buffer (od_store_buffer) that stores enter at commit, the data-side ITCM and AXI
+// loads (od_lsu_ext, BIU) and the core-local register port (od_lsu_periph, od_irq_ctrl).
+// Latency: a DTCM load returns its data in E2 (load-to-use two cycles), one E2 cycle more when a
+// modulo wrap puts its upper halfword in another word of the same bank; the dual X/Y load
+// sustains one per cycle. A data-side ITCM load holds E2 until the cycle after its grant; an
+// AXI load holds E2 until its response (L + 4 cycles for a slave latency L); AXI stores drain as
+// posted writes. A core-local load holds E2 one cycle; a core-local store bypasses the buffer
+// through a one-entry register presented after commit. Unmapped core-local offsets and PMP
+// denials (both halfwords of each 32-bit DTCM load) are precise access faults in E2; a denied
+// AXI or core-local load is never sent and a denied store is neither buffered nor sent.
 // Handshakes: e1_hold_o and e2_hold_o depend on registered state only. Pointer updates and
 // stores take effect with commit_i; killed and predicated-off instructions have no effect, and
 // a killed access never reaches the BIU or the register port. The rvalid bits of the TCM
-// responses are known from the LSU's own state; they are read by the assertions only: the
+// responses are known from the LSU's own state (the sub-units' assertions read them): the
 // waiver covers the port list.
 /* verilator lint_off UNUSEDSIGNAL */
 module od_lsu
@@ -24,80 +23,85 @@ module od_lsu
   import od_isa_pkg::*;
   import od_tcm_pkg::*;
 #(
-    parameter od_pkg::od_cfg_t Cfg          = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter type             lsu_req_t    = od_pkg::od_lsu_req_t,
-    parameter type             lsu_rsp_t    = od_pkg::od_lsu_rsp_t,
-    parameter type             csr_rd_req_t = od_pkg::od_csr_rd_req_t,
-    parameter type             csr_rd_rsp_t = od_pkg::od_csr_rd_rsp_t,
-    parameter type             csr_wr_t     = od_pkg::od_csr_wr_t,
-    parameter type             dtcm_req_t   = od_tcm_pkg::od_dtcm_req_t,
-    parameter type             dtcm_rsp_t   = od_tcm_pkg::od_dtcm_rsp_t,
-    parameter type             itcm_req_t   = od_tcm_pkg::od_itcm_req_t,
-    parameter type             itcm_rsp_t   = od_tcm_pkg::od_itcm_rsp_t,
-    parameter type             biu_ld_req_t = od_biu_pkg::od_biu_ld_req_t,
-    parameter type             biu_ld_rsp_t = od_biu_pkg::od_biu_ld_rsp_t,
-    parameter type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t,
-    parameter type             reg_req_t    = od_irq_pkg::od_reg_req_t,
-    parameter type             reg_rsp_t    = od_irq_pkg::od_reg_rsp_t,
-    parameter type             pmp_req_t    = od_pmp_pkg::od_pmp_data_req_t
+    parameter od_pkg::od_cfg_t Cfg             = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter type             lsu_req_t       = od_pkg::od_lsu_req_t,
+    parameter type             lsu_rsp_t       = od_pkg::od_lsu_rsp_t,
+    parameter type             csr_rd_req_t    = od_pkg::od_csr_rd_req_t,
+    parameter type             csr_rd_rsp_t    = od_pkg::od_csr_rd_rsp_t,
+    parameter type             csr_wr_t        = od_pkg::od_csr_wr_t,
+    parameter type             dtcm_req_t      = od_tcm_pkg::od_dtcm_req_t,
+    parameter type             dtcm_core_req_t = od_tcm_pkg::od_dtcm_core_req_t,
+    parameter type             dtcm_core_rsp_t = od_tcm_pkg::od_dtcm_core_rsp_t,
+    parameter type             itcm_req_t      = od_tcm_pkg::od_itcm_req_t,
+    parameter type             itcm_rsp_t      = od_tcm_pkg::od_itcm_rsp_t,
+    parameter type             biu_ld_req_t    = od_biu_pkg::od_biu_ld_req_t,
+    parameter type             biu_ld_rsp_t    = od_biu_pkg::od_biu_ld_rsp_t,
+    parameter type             biu_st_req_t    = od_biu_pkg::od_biu_st_req_t,
+    parameter type             reg_req_t       = od_irq_pkg::od_reg_req_t,
+    parameter type             reg_rsp_t       = od_irq_pkg::od_reg_rsp_t,
+    parameter type             pmp_req_t       = od_pmp_pkg::od_pmp_data_req_t
 ) (
     // Clock and reset
-    input  logic        clk_i,              // clock
-    input  logic        rst_ni,             // asynchronous reset, active low
+    input  logic           clk_i,              // clock
+    input  logic           rst_ni,             // asynchronous reset, active low
     // Pipeline control from od_core
-    input  logic        e1_adv_i,           // E1 moves to E2
-    input  logic        e2_adv_i,           // E2 moves to W
-    input  logic        w_adv_i,            // W leaves (commit or trap)
-    input  logic        kill_e1_i,          // discard E1
-    input  logic        kill_e2_i,          // discard E2
-    input  logic        commit_i,           // the slot-0 instruction in W commits
-    input  logic        e1_pred_off_i,      // E1 instruction predicated off (late, registered)
-    output logic        e1_hold_o,          // the LSU cannot take the E1 instruction
-    output logic        e2_hold_o,          // the E2 access waits
+    input  logic           e1_adv_i,           // E1 moves to E2
+    input  logic           e2_adv_i,           // E2 moves to W
+    input  logic           w_adv_i,            // W leaves (commit or trap)
+    input  logic           kill_e1_i,          // discard E1
+    input  logic           kill_e2_i,          // discard E2
+    input  logic           commit_i,           // the slot-0 instruction in W commits
+    input  logic           e1_pred_off_i,      // E1 instruction predicated off (late, registered)
+    output logic           e1_hold_o,          // the LSU cannot take the E1 instruction
+    output logic           e2_hold_o,          // the E2 access waits
     // Request (E1) and response (E2)
-    input  lsu_req_t    req_i,              // slot-0 LSU instruction, forwarded operands
-    output lsu_rsp_t    rsp_o,              // load data, fault, addresses, pointer updates
+    input  lsu_req_t       req_i,              // slot-0 LSU instruction, forwarded operands
+    output lsu_rsp_t       rsp_o,              // load data, fault, addresses, pointer updates
     // CSR bus
-    input  csr_rd_req_t csr_rd_req_i,       // read in E1
-    output csr_rd_rsp_t csr_rd_rsp_o,       // hit and data
-    input  csr_wr_t     csr_wr_i,           // write at W
+    input  csr_rd_req_t    csr_rd_req_i,       // read in E1
+    output csr_rd_rsp_t    csr_rd_rsp_o,       // hit and data
+    input  csr_wr_t        csr_wr_i,           // write at W
     // X DTCM
-    output dtcm_req_t   xdtcm_core_req_o,   // E1 load read
-    input  logic        xdtcm_core_gnt_i,   // arbiter core grant (registered state)
-    input  dtcm_rsp_t   xdtcm_core_rsp_i,   // read data in E2
-    output dtcm_req_t   xdtcm_drain_req_o,  // store-buffer head
-    input  logic        xdtcm_drain_gnt_i,  // drain accepted
+    output dtcm_core_req_t xdtcm_core_req_o,   // E1 load reads (one per bank), second reads
+    input  logic           xdtcm_core_gnt_i,   // arbiter core grant (registered state)
+    input  dtcm_core_rsp_t xdtcm_core_rsp_i,   // read data per bank in E2
+    output dtcm_req_t      xdtcm_drain_req_o,  // store-buffer head
+    input  logic           xdtcm_drain_gnt_i,  // drain accepted
     // Y DTCM
-    output dtcm_req_t   ydtcm_core_req_o,   // E1 load read
-    input  logic        ydtcm_core_gnt_i,   // arbiter core grant (registered state)
-    input  dtcm_rsp_t   ydtcm_core_rsp_i,   // read data in E2
-    output dtcm_req_t   ydtcm_drain_req_o,  // store-buffer head
-    input  logic        ydtcm_drain_gnt_i,  // drain accepted
+    output dtcm_core_req_t ydtcm_core_req_o,   // E1 load reads (one per bank), second reads
+    input  logic           ydtcm_core_gnt_i,   // arbiter core grant (registered state)
+    input  dtcm_core_rsp_t ydtcm_core_rsp_i,   // read data per bank in E2
+    output dtcm_req_t      ydtcm_drain_req_o,  // store-buffer head
+    input  logic           ydtcm_drain_gnt_i,  // drain accepted
     // ITCM data side
-    output itcm_req_t   itcm_core_req_o,    // data-side load from E2 registers
-    input  logic        itcm_core_gnt_i,    // accepted
-    input  itcm_rsp_t   itcm_core_rsp_i,    // line the cycle after the grant
-    output itcm_req_t   itcm_drain_req_o,   // store-buffer head
-    input  logic        itcm_drain_gnt_i,   // drain accepted
+    output itcm_req_t      itcm_core_req_o,    // data-side load from E2 registers
+    input  logic           itcm_core_gnt_i,    // accepted
+    input  itcm_rsp_t      itcm_core_rsp_i,    // line the cycle after the grant
+    output itcm_req_t      itcm_drain_req_o,   // store-buffer head
+    input  logic           itcm_drain_gnt_i,   // drain accepted
     // Arbitration state
-    output logic        sb_full_o,          // store buffer full (drain first at the banks)
-    input  logic        tcm_force_i,        // forced slave slot this cycle (registered)
+    output logic           sb_full_o,          // store buffer full (drain first at the banks)
+    input  logic           tcm_force_i,        // forced slave slot this cycle (registered)
     // BIU data side (AXI space)
-    output biu_ld_req_t biu_ld_req_o,       // AXI load from E2 registers
-    input  logic        biu_ld_gnt_i,       // the BIU takes the load
-    input  biu_ld_rsp_t biu_ld_rsp_i,       // load beat or bus error
-    input  logic        biu_ld_overlap_i,   // a write in flight overlaps biu_ld_req_o
-    output biu_st_req_t biu_st_req_o,       // store-buffer head for AXI space
-    input  logic        biu_st_gnt_i,       // the BIU takes the store (posted)
-    input  logic        biu_wr_idle_i,      // no AXI write in flight (registered)
+    output biu_ld_req_t    biu_ld_req_o,       // AXI load from E2 registers
+    input  logic           biu_ld_gnt_i,       // the BIU takes the load
+    input  biu_ld_rsp_t    biu_ld_rsp_i,       // load beat or bus error
+    input  logic           biu_ld_overlap_i,   // a write in flight overlaps biu_ld_req_o
+    output biu_st_req_t    biu_st_req_o,       // store-buffer head for AXI space
+    input  logic           biu_st_gnt_i,       // the BIU takes the store (posted)
+    input  logic           biu_wr_idle_i,      // no AXI write in flight (registered)
     // Core-local register port (od_irq_ctrl)
-    output reg_req_t    periph_req_o,       // registered load or store request
-    input  reg_rsp_t    periph_rsp_i,       // response the cycle after the request
+    output reg_req_t       periph_req_o,       // registered load or store request
+    input  reg_rsp_t       periph_rsp_i,       // response the cycle after the request
     // PMP data check of the E2 accesses (od_pmp data ports, combinational)
-    output pmp_req_t    pmp_x_req_o,        // X or single access
-    output pmp_req_t    pmp_y_req_o,        // Y access of the dual load
-    input  logic        pmp_x_allow_i,      // the X or single access may be performed
-    input  logic        pmp_y_allow_i       // the Y access may be performed
+    output pmp_req_t       pmp_x_req_o,        // X or single access (lower halfword)
+    output pmp_req_t       pmp_y_req_o,        // Y access of the dual load (lower halfword)
+    output pmp_req_t       pmp_xu_req_o,       // upper halfword of a 32-bit DTCM load
+    output pmp_req_t       pmp_yu_req_o,       // upper halfword of the Y half
+    input  logic           pmp_x_allow_i,      // the X or single access may be performed
+    input  logic           pmp_y_allow_i,      // the Y access may be performed
+    input  logic           pmp_xu_allow_i,     // the X upper halfword may be read
+    input  logic           pmp_yu_allow_i      // the Y upper halfword may be read
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -111,37 +115,17 @@ module od_lsu
 
   localparam int unsigned SbN = Cfg.sb_entries;
   localparam int unsigned SbCntW = $clog2(SbN + 1);
-  localparam int unsigned LineW = ITCM_W;
   localparam int unsigned HiW = XLEN - TCM_AW;  // address bits above a TCM offset
+  localparam logic [1:0] SizeHalf = 2'd1;
+  localparam logic [1:0] SizeWord = 2'd2;
 
-  // Byte offset of an address inside its TCM
-  function automatic tcm_addr_t tcm_off(word_t a, od_tcm_e t);
-    return tcm_addr_t'(a & (tcm_bytes(Cfg, t) - 1));
-  endfunction
+  // Store-buffer lookup ports (od_lsu_data): the lower and upper word of the X or single access
+  // and of the Y half of the dual load; the AXI overlap reads the lower X word's port
+  localparam int unsigned NumLkup = 4;
+  localparam int unsigned LK_XL = 0;
 
-  // Offset field of a store-buffer entry or lookup: the TCM offset, or for AXI space and the
-  // core-local region the low address bits (the bits above go into the upper-address field)
-  function automatic tcm_addr_t sb_off(word_t a, od_region_e r);
-    return ((r == REGION_AXI) || (r == REGION_PERIPH)) ? a[TCM_AW-1:0] : tcm_off(a, region_tcm(r));
-  endfunction
-
-  function automatic od_tcm_e region_tcm(od_region_e r);
-    case (r)
-      REGION_ITCM:   return TCM_ITCM;
-      REGION_XDTCM:  return TCM_XDTCM;
-      REGION_YDTCM:  return TCM_YDTCM;
-      REGION_PERIPH: return TCM_XDTCM;  // not a TCM: never buffered or forwarded
-      REGION_AXI:    return TCM_XDTCM;
-      default:       return TCM_XDTCM;
-    endcase
-  endfunction
-
-  function automatic logic misaligned(logic [1:0] a, logic [1:0] size);
-    case (size)
-      2'd0:    return 1'b0;
-      2'd1:    return a[0];
-      default: return a != 2'b00;
-    endcase
+  function automatic logic is_dtcm(od_region_e r);
+    return (r == REGION_XDTCM) || (r == REGION_YDTCM);
   endfunction
 
   // Byte enables and lane-replicated data of a store
@@ -161,25 +145,6 @@ module od_lsu
     endcase
   endfunction
 
-  // Merge forwarded bytes over the RAM word, align and extend
-  function automatic word_t merge_bytes(word_t ram, logic [3:0] be, word_t fwd);
-    word_t r;
-    for (int unsigned k = 0; k < 4; k++) begin
-      r[8*k+:8] = be[k] ? fwd[8*k+:8] : ram[8*k+:8];
-    end
-    return r;
-  endfunction
-
-  function automatic word_t load_extend(word_t w, logic [1:0] off, logic [1:0] size, logic uns);
-    word_t sh;
-    sh = w >> {off, 3'b000};
-    case (size)
-      2'd0:    return uns ? {24'b0, sh[7:0]} : {{24{sh[7]}}, sh[7:0]};
-      2'd1:    return uns ? {16'b0, sh[15:0]} : {{16{sh[15]}}, sh[15:0]};
-      default: return sh;
-    endcase
-  endfunction
-
   // -----------------------------------------------------------------------------------------------
   // Stage state
   // -----------------------------------------------------------------------------------------------
@@ -190,9 +155,14 @@ module od_lsu
     logic       arrd;
     logic [1:0] size;
     logic       uns;
+    logic       ld32;        // 32-bit load (the X or single access; the Y half always is one)
     word_t      addr_x;      // access address (X half or single)
+    word_t      addr_x2;     // its upper-halfword address (a 32-bit DTCM load), else addr_x | 2
     word_t      addr_y;      // Y half of the dual load
+    word_t      addr_y2;     // its upper-halfword address
     od_region_e region_x;
+    logic       sec_xd;      // the X DTCM upper word needs a second read
+    logic       sec_yd;      // the Y DTCM upper word needs a second read
     logic       fault;
     logic       fault_y;     // the E1 fault is on the Y address of the dual load
     logic [5:0] cause;
@@ -212,25 +182,23 @@ module od_lsu
     logic [HiW-1:0] addr_hi;  // its address bits above the offset
   } w_t;
 
-  logic  e2_valid_q;
-  e2_t   e2_q;
-  logic  e2_first_q;  // first cycle of the E2 instruction
-  logic  e2_done_q;  // load result captured in hold_*_q
-  logic  itcm_gnt_q;  // data-side ITCM read granted in the previous cycle or earlier
-  word_t hold_x_q;
-  word_t hold_y_q;
-  logic  w_valid_q;
-  w_t    w_q;
+  logic e2_valid_q;
+  e2_t  e2_q;
+  logic e2_first_q;  // first cycle of the E2 instruction
+  logic e2_done_q;  // load result captured (od_lsu_data holds it)
+  logic w_valid_q;
+  w_t   w_q;
 
   // -----------------------------------------------------------------------------------------------
   // E1 decode (E1 pipeline register of od_core: early)
   // -----------------------------------------------------------------------------------------------
-  logic  e1_load;
-  logic  e1_store;
-  logic  e1_dual;
-  logic  e1_fence;
-  logic  e1_arrd;
-  logic  e1_ldlike;  // reads a DTCM in E1
+  logic e1_load;
+  logic e1_store;
+  logic e1_dual;
+  logic e1_fence;
+  logic e1_arrd;
+  logic e1_ldlike;  // reads a DTCM in E1
+  logic e1_ld32;  // 32-bit load (LW, FLW, AR word load, dual load)
 
   assign e1_load   = req_i.valid & (req_i.op == LSU_LOAD);
   assign e1_store  = req_i.valid & (req_i.op == LSU_STORE);
@@ -238,20 +206,21 @@ module od_lsu
   assign e1_fence  = req_i.valid & (req_i.op == LSU_FENCE);
   assign e1_arrd   = req_i.valid & (req_i.op == LSU_ARRD);
   assign e1_ldlike = e1_load | e1_dual;
+  assign e1_ld32   = e1_dual | (e1_load & (req_i.size == SizeWord));
 
   // -----------------------------------------------------------------------------------------------
   // Store buffer
   // -----------------------------------------------------------------------------------------------
-  logic                            sb_push;
-  logic      [SbCntW-1:0]          sb_count;
-  logic                            sb_full;
-  logic                            sb_empty;
-  od_tcm_e   [       1:0]          lkup_tcm;
-  tcm_addr_t [       1:0]          lkup_addr;
-  logic      [       1:0][    3:0] lkup_be;
-  word_t     [       1:0]          lkup_data;
-  logic      [       1:0]          lkup_ext;
-  logic      [       1:0][HiW-1:0] lkup_addr_hi;
+  logic                             sb_push;
+  logic      [ SbCntW-1:0]          sb_count;
+  logic                             sb_full;
+  logic                             sb_empty;
+  od_tcm_e   [NumLkup-1:0]          lkup_tcm;
+  tcm_addr_t [NumLkup-1:0]          lkup_addr;
+  logic      [NumLkup-1:0][    3:0] lkup_be;
+  word_t     [NumLkup-1:0]          lkup_data;
+  logic      [NumLkup-1:0]          lkup_ext;
+  logic      [NumLkup-1:0][HiW-1:0] lkup_addr_hi;
 
   assign sb_push = commit_i & w_valid_q & w_q.st;
 
@@ -259,7 +228,8 @@ module od_lsu
       .Cfg         (Cfg),
       .itcm_req_t  (itcm_req_t),
       .dtcm_req_t  (dtcm_req_t),
-      .biu_st_req_t(biu_st_req_t)
+      .biu_st_req_t(biu_st_req_t),
+      .NumLkup     (NumLkup)
   ) u_sb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -320,11 +290,16 @@ module od_lsu
   // Address generation
   // -----------------------------------------------------------------------------------------------
   word_t            addr_x;
+  word_t            addr_x2;
   word_t            addr_y;
+  word_t            addr_y2;
   od_region_e       region_x;
+  od_region_e       region_x2;
   od_region_e       region_y;
+  od_region_e       region_y2;
   word_t            arrd_value;
   logic             e1_fault;
+  logic             e1_fault_y;  // the fault is on the Y address
   logic       [5:0] e1_cause;
   word_t            e1_tval;
   logic       [1:0] e2_ar_we;
@@ -353,8 +328,12 @@ module od_lsu
       .e1_fault_i   (e1_fault),
       .addr_x_o     (addr_x),
       .region_x_o   (region_x),
+      .addr_x2_o    (addr_x2),
+      .region_x2_o  (region_x2),
       .addr_y_o     (addr_y),
       .region_y_o   (region_y),
+      .addr_y2_o    (addr_y2),
+      .region_y2_o  (region_y2),
       .rd_value_o   (arrd_value),
       .e2_ar_we_o   (e2_ar_we),
       .e2_ar_idx_o  (e2_ar_idx),
@@ -367,74 +346,79 @@ module od_lsu
   );
 
   // -----------------------------------------------------------------------------------------------
-  // E1 faults: misaligned first, then access; the dual load checks its X half first. The access
-  // fault of an unmapped core-local offset is decided in E2 from the address register (below),
-  // off the AGU path.
+  // Faults: E1 checks into the E2 register, E2 priority into the response
   // -----------------------------------------------------------------------------------------------
-  logic x_mis;
-  logic y_mis;
+  logic        pmp_deny_x;  // the PMP denies the X or single address
+  logic        pmp_deny_xu;  // ... its upper halfword
+  logic        pmp_deny_y;  // the PMP denies the Y address
+  logic        pmp_deny_yu;  // ... its upper halfword
+  logic        ax_err;  // the E2 load takes a load access fault from the bus
+  logic        e2_unmapped;  // unmapped core-local offset
+  logic        rsp_fault;
+  logic  [5:0] rsp_cause;
+  word_t       rsp_tval;
 
-  assign x_mis = misaligned(addr_x[1:0], e1_dual ? 2'd2 : req_i.size);
-  assign y_mis = misaligned(addr_y[1:0], 2'd2);
-
-  logic e1_fault_y;  // the fault is on the Y address
-
-  assign e1_fault_y = e1_fault & e1_dual & ~x_mis & (region_x == REGION_XDTCM);
-
-  always_comb begin
-    e1_fault = 1'b0;
-    e1_cause = EXC_LOAD_ACCESS;
-    e1_tval  = addr_x;
-    if (e1_load || e1_store) begin
-      if (x_mis) begin
-        e1_fault = 1'b1;
-        e1_cause = e1_store ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-      end
-    end else if (e1_dual) begin
-      if (x_mis) begin
-        e1_fault = 1'b1;
-        e1_cause = EXC_LOAD_MISALIGNED;
-      end else if (region_x != REGION_XDTCM) begin
-        e1_fault = 1'b1;
-        e1_cause = EXC_LOAD_ACCESS;
-      end else if (y_mis) begin
-        e1_fault = 1'b1;
-        e1_cause = EXC_LOAD_MISALIGNED;
-        e1_tval  = addr_y;
-      end else if (region_y != REGION_YDTCM) begin
-        e1_fault = 1'b1;
-        e1_cause = EXC_LOAD_ACCESS;
-        e1_tval  = addr_y;
-      end
-    end
-  end
+  od_lsu_fault #(
+      .Cfg(Cfg)
+  ) u_fault (
+      .e1_load_i    (e1_load),
+      .e1_store_i   (e1_store),
+      .e1_dual_i    (e1_dual),
+      .e1_size_i    (req_i.size),
+      .addr_x_i     (addr_x),
+      .region_x_i   (region_x),
+      .x2_odd_i     (addr_x2[0]),
+      .region_x2_i  (region_x2),
+      .addr_y_i     (addr_y),
+      .region_y_i   (region_y),
+      .y2_odd_i     (addr_y2[0]),
+      .region_y2_i  (region_y2),
+      .e1_fault_o   (e1_fault),
+      .e1_fault_y_o (e1_fault_y),
+      .e1_cause_o   (e1_cause),
+      .e1_tval_o    (e1_tval),
+      .e2_valid_i   (e2_valid_q),
+      .e2_pred_off_i(e2_q.pred_off),
+      .e2_store_i   (e2_q.store),
+      .e2_fault_i   (e2_q.fault),
+      .e2_fault_y_i (e2_q.fault_y),
+      .e2_cause_i   (e2_q.cause),
+      .e2_tval_i    (e2_q.tval),
+      .e2_addr_x_i  (e2_q.addr_x),
+      .e2_addr_y_i  (e2_q.addr_y),
+      .deny_xl_i    (pmp_deny_x),
+      .deny_xu_i    (pmp_deny_xu),
+      .deny_yl_i    (pmp_deny_y),
+      .deny_yu_i    (pmp_deny_yu),
+      .ax_err_i     (ax_err),
+      .unmapped_i   (e2_unmapped),
+      .fault_o      (rsp_fault),
+      .cause_o      (rsp_cause),
+      .tval_o       (rsp_tval)
+  );
 
   // -----------------------------------------------------------------------------------------------
-  // E1 DTCM reads, straight from the AGU address (speculative: nothing changes state)
+  // E1 DTCM reads, straight from the AGU addresses (speculative: nothing changes state). A 32-bit
+  // load reads its lower word at the bank of addr and its upper word at the bank of the upper-
+  // halfword address in the same cycle; a wrap into the same bank takes a second read in E2.
   // -----------------------------------------------------------------------------------------------
   logic  issue_ok;  // no stall of the LSU's own keeps E1 from advancing
   logic  x_rd;
   logic  y_rd;
-  word_t y_rd_addr;
-
-  logic  y_hit;  // the Y DTCM word of the access
+  logic  y_hit;  // the Y DTCM holds the access (the dual load's Y half or a single access)
+  word_t y_lo;  // Y DTCM access address
+  word_t y_hi;  // ... and its upper-halfword address
+  logic  x_sec;  // the X DTCM upper word needs a second read
+  logic  y_sec;  // the Y DTCM upper word needs a second read
 
   // The core grants are registered-state signals of the arbiters; with the holds above they are
-  // always set when a read is issued (asserted below).
-  assign issue_ok  = ~e1_hold_o & ~e2_hold_o;
-  assign y_hit     = e1_dual ? (region_y == REGION_YDTCM) : (e1_load & (region_x == REGION_YDTCM));
-  assign x_rd      = issue_ok & xdtcm_core_gnt_i & e1_ldlike & (region_x == REGION_XDTCM);
-  assign y_rd      = issue_ok & ydtcm_core_gnt_i & y_hit;
-  assign y_rd_addr = e1_dual ? addr_y : addr_x;
-
-  always_comb begin
-    xdtcm_core_req_o       = '0;
-    xdtcm_core_req_o.valid = x_rd;
-    xdtcm_core_req_o.addr  = tcm_off(addr_x, TCM_XDTCM);
-    ydtcm_core_req_o       = '0;
-    ydtcm_core_req_o.valid = y_rd;
-    ydtcm_core_req_o.addr  = tcm_off(y_rd_addr, TCM_YDTCM);
-  end
+  // always set when a read is issued (asserted in od_lsu_dtcm).
+  assign issue_ok = ~e1_hold_o & ~e2_hold_o;
+  assign y_hit    = e1_dual ? (region_y == REGION_YDTCM) : (e1_load & (region_x == REGION_YDTCM));
+  assign x_rd     = issue_ok & xdtcm_core_gnt_i & e1_ldlike & (region_x == REGION_XDTCM);
+  assign y_rd     = issue_ok & ydtcm_core_gnt_i & y_hit;
+  assign y_lo     = e1_dual ? addr_y : addr_x;
+  assign y_hi     = e1_dual ? addr_y2 : addr_x2;
 
   // -----------------------------------------------------------------------------------------------
   // E2 register
@@ -446,23 +430,30 @@ module od_lsu
   assign e2_load = e1_adv_i & ~kill_e1_i;
   assign e2_clr  = ~e2_load & (e2_adv_i | kill_e2_i);
 
+  // The upper-halfword address kept with E2 is the AGU's for a 32-bit DTCM load, else the other
+  // halfword of the access word (the same word: forwarding and data use it without a test)
   always_comb begin
-    e2_d.load       = e1_ldlike;
-    e2_d.dual       = e1_dual;
-    e2_d.store      = e1_store;
-    e2_d.arrd       = e1_arrd;
-    e2_d.size       = e1_dual ? 2'd2 : req_i.size;
-    e2_d.uns        = req_i.uns;
-    e2_d.addr_x     = addr_x;
-    e2_d.addr_y     = addr_y;
-    e2_d.region_x   = region_x;
-    e2_d.fault      = e1_fault;
-    e2_d.fault_y    = e1_fault_y;
-    e2_d.cause      = e1_cause;
-    e2_d.tval       = e1_tval;
-    e2_d.pred_off   = e1_pred_off_i;
-    e2_d.be         = store_be(req_i.size, addr_x[1:0]);
-    e2_d.wdata      = store_data(req_i.size, req_i.wdata);
+    e2_d.load = e1_ldlike;
+    e2_d.dual = e1_dual;
+    e2_d.store = e1_store;
+    e2_d.arrd = e1_arrd;
+    e2_d.size = e1_dual ? SizeWord : req_i.size;
+    e2_d.uns = req_i.uns;
+    e2_d.ld32 = e1_ld32;
+    e2_d.addr_x = addr_x;
+    e2_d.addr_x2 = (e1_ld32 && is_dtcm(region_x)) ? addr_x2 : {addr_x[XLEN-1:2], 1'b1, addr_x[0]};
+    e2_d.addr_y = addr_y;
+    e2_d.addr_y2 = addr_y2;
+    e2_d.region_x = region_x;
+    e2_d.sec_xd = x_sec & e1_ldlike & (region_x == REGION_XDTCM);
+    e2_d.sec_yd = y_sec & y_hit;
+    e2_d.fault = e1_fault;
+    e2_d.fault_y = e1_fault_y;
+    e2_d.cause = e1_cause;
+    e2_d.tval = e1_tval;
+    e2_d.pred_off = e1_pred_off_i;
+    e2_d.be = store_be(req_i.size, addr_x[1:0]);
+    e2_d.wdata = store_data(req_i.size, req_i.wdata);
     e2_d.arrd_value = arrd_value;
   end
 
@@ -486,42 +477,120 @@ module od_lsu
     end
   end
 
+  logic e2_chg;  // E2 takes another instruction or empties
+  logic e2_mem;  // E2 holds a load or store that is performed unless it faults in E2
+
+  assign e2_chg = e2_load | e2_clr;
+  assign e2_mem = e2_valid_q & (e2_q.load | e2_q.store) & ~e2_q.pred_off & ~e2_q.fault;
+
+  // -----------------------------------------------------------------------------------------------
+  // DTCM request and response path
+  // -----------------------------------------------------------------------------------------------
+  logic      e2_sec_xd;  // the E2 load takes the X DTCM second read
+  logic      e2_sec_yd;  // ... the Y DTCM second read
+  logic      e2_sec;  // the E2 load takes a second read
+  logic      sec_wait;
+  logic      sec_data;
+  word_t     xd_lo;  // X DTCM lower and upper words of this cycle
+  word_t     xd_hi;
+  word_t     yd_lo;  // Y DTCM lower and upper words
+  word_t     yd_hi;
+  tcm_addr_t e2_y_lo;  // Y DTCM offsets of the E2 load
+  tcm_addr_t e2_y_hi;
+
+  assign e2_sec_xd = e2_mem & e2_q.load & e2_q.sec_xd;
+  assign e2_sec_yd = e2_mem & e2_q.load & e2_q.sec_yd;
+  assign e2_sec    = e2_sec_xd | e2_sec_yd;
+  assign e2_y_lo   = tcm_off(Cfg, e2_q.dual ? e2_q.addr_y : e2_q.addr_x, TCM_YDTCM);
+  assign e2_y_hi   = tcm_off(Cfg, e2_q.dual ? e2_q.addr_y2 : e2_q.addr_x2, TCM_YDTCM);
+
+  od_lsu_dtcm #(
+      .Cfg            (Cfg),
+      .dtcm_core_req_t(dtcm_core_req_t),
+      .dtcm_core_rsp_t(dtcm_core_rsp_t)
+  ) u_dtcm (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .x_rd_i          (x_rd),
+      .y_rd_i          (y_rd),
+      .x_ld32_i        (e1_ld32),
+      .y_ld32_i        (e1_ld32),
+      .x_lo_i          (tcm_off(Cfg, addr_x, TCM_XDTCM)),
+      .x_hi_i          (tcm_off(Cfg, addr_x2, TCM_XDTCM)),
+      .y_lo_i          (tcm_off(Cfg, y_lo, TCM_YDTCM)),
+      .y_hi_i          (tcm_off(Cfg, y_hi, TCM_YDTCM)),
+      .x_sec_o         (x_sec),
+      .y_sec_o         (y_sec),
+      .e2_sec_x_i      (e2_sec_xd),
+      .e2_sec_y_i      (e2_sec_yd),
+      .e2_chg_i        (e2_chg),
+      .e2_x_lo_i       (tcm_off(Cfg, e2_q.addr_x, TCM_XDTCM)),
+      .e2_x_hi_i       (tcm_off(Cfg, e2_q.addr_x2, TCM_XDTCM)),
+      .e2_y_lo_i       (e2_y_lo),
+      .e2_y_hi_i       (e2_y_hi),
+      .sec_wait_o      (sec_wait),
+      .sec_data_o      (sec_data),
+      .x_lo_o          (xd_lo),
+      .x_hi_o          (xd_hi),
+      .y_lo_o          (yd_lo),
+      .y_hi_o          (yd_hi),
+      .xdtcm_core_req_o(xdtcm_core_req_o),
+      .xdtcm_core_gnt_i(xdtcm_core_gnt_i),
+      .xdtcm_core_rsp_i(xdtcm_core_rsp_i),
+      .ydtcm_core_req_o(ydtcm_core_req_o),
+      .ydtcm_core_gnt_i(ydtcm_core_gnt_i),
+      .ydtcm_core_rsp_i(ydtcm_core_rsp_i)
+  );
+
   // -----------------------------------------------------------------------------------------------
   // PMP check of the E2 accesses (doc/pmp.rst). The requests are E2 registers, so the region
   // compare runs beside the E2 data path and adds nothing to the AGU or E1. Every record that
-  // reads or writes memory is checked: port 0 the X or single address unless an E1 fault of that
-  // address comes first, port 1 the Y address of the dual load unless an E1 fault comes first.
+  // reads or writes memory is checked: the X or single address unless an E1 fault of that
+  // address comes first, the Y address of the dual load unless an E1 fault comes first. A 32-bit
+  // DTCM load is checked as its two halfwords (each in the 4-byte grain that holds it).
   // Predicated-off accesses are not performed and not checked. The ITCM data-side read is still
   // requested (no side effect; the request stays a function of registers, as the fetch grant
-  // requires); a denied AXI load is never requested (below).
+  // requires); a denied AXI load is never requested (od_lsu_ext).
   // -----------------------------------------------------------------------------------------------
   logic e2_acc;  // E2 holds a memory access (performed unless it faults)
-  logic pmp_deny_x;  // the PMP denies the X or single address
-  logic pmp_deny_y;  // the PMP denies the Y address
+  logic e2_x_ok;  // no E1 fault of the X or single address
   logic pmp_deny_q;  // pmp_deny_x registered inside E2 (ends the hold of a denied AXI load)
 
-  assign e2_acc = e2_valid_q & (e2_q.load | e2_q.store) & ~e2_q.pred_off;
+  assign e2_acc  = e2_valid_q & (e2_q.load | e2_q.store) & ~e2_q.pred_off;
+  assign e2_x_ok = ~(e2_q.fault & ~e2_q.fault_y);
 
   always_comb begin
-    pmp_x_req_o       = '0;
-    pmp_x_req_o.valid = e2_acc & ~(e2_q.fault & ~e2_q.fault_y);
-    pmp_x_req_o.addr  = e2_q.addr_x;
-    pmp_x_req_o.size  = e2_q.size;
-    pmp_x_req_o.store = e2_q.store;
-    pmp_y_req_o       = '0;
-    pmp_y_req_o.valid = e2_acc & e2_q.dual & ~e2_q.fault;
-    pmp_y_req_o.addr  = e2_q.addr_y;
-    pmp_y_req_o.size  = 2'd2;
-    pmp_y_req_o.store = 1'b0;
+    pmp_x_req_o        = '0;
+    pmp_x_req_o.valid  = e2_acc & e2_x_ok;
+    pmp_x_req_o.addr   = e2_q.addr_x;
+    pmp_x_req_o.size   = (e2_q.ld32 && e2_q.addr_x[1]) ? SizeHalf : e2_q.size;
+    pmp_x_req_o.store  = e2_q.store;
+    pmp_xu_req_o       = '0;
+    pmp_xu_req_o.valid = e2_acc & e2_x_ok & e2_q.load & e2_q.ld32 & is_dtcm(e2_q.region_x);
+    pmp_xu_req_o.addr  = e2_q.addr_x2;
+    pmp_xu_req_o.size  = SizeHalf;
+    pmp_xu_req_o.store = 1'b0;
+    pmp_y_req_o        = '0;
+    pmp_y_req_o.valid  = e2_acc & e2_q.dual & ~e2_q.fault;
+    pmp_y_req_o.addr   = e2_q.addr_y;
+    pmp_y_req_o.size   = e2_q.addr_y[1] ? SizeHalf : SizeWord;
+    pmp_y_req_o.store  = 1'b0;
+    pmp_yu_req_o       = '0;
+    pmp_yu_req_o.valid = e2_acc & e2_q.dual & ~e2_q.fault;
+    pmp_yu_req_o.addr  = e2_q.addr_y2;
+    pmp_yu_req_o.size  = SizeHalf;
+    pmp_yu_req_o.store = 1'b0;
   end
 
-  assign pmp_deny_x = ~pmp_x_allow_i;
-  assign pmp_deny_y = ~pmp_y_allow_i;
+  assign pmp_deny_x  = ~pmp_x_allow_i;
+  assign pmp_deny_xu = ~pmp_xu_allow_i;
+  assign pmp_deny_y  = ~pmp_y_allow_i;
+  assign pmp_deny_yu = ~pmp_yu_allow_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pmp_deny_q <= 1'b0;
-    end else if (e2_load || e2_clr) begin
+    end else if (e2_chg) begin
       pmp_deny_q <= 1'b0;
     end else begin
       pmp_deny_q <= pmp_deny_x;
@@ -529,81 +598,62 @@ module od_lsu
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Data-side ITCM load: requested from E2 registers, holds E2 until the cycle after the grant
+  // Data-side ITCM and AXI loads (od_lsu_ext)
   // -----------------------------------------------------------------------------------------------
-  logic e2_itcm;  // E2 holds an ITCM load that accesses memory
-  logic itcm_wait;  // ... whose read is not yet granted
+  logic        e2_itcm;  // E2 holds an ITCM load that accesses memory
+  logic        e2_axi;  // E2 holds an AXI load that accesses memory
+  logic        itcm_wait;
+  logic        itcm_gnt;
+  logic        ax_wait;
+  logic        ax_rsp;  // the response is on biu_ld_rsp_i
+  logic        ax_err_now;  // ... and it is an error
+  word_t       itcm_word;
+  word_t       axi_word;
+  logic  [3:0] ax_be;  // bytes of the loaded word
+  logic        ax_w_hit;  // the committing store in W writes one of them
+  logic        ax_overlap;  // an older AXI store writes one of them
 
-  assign e2_itcm   = e2_valid_q & e2_q.load & ~e2_q.dual & (e2_q.region_x == REGION_ITCM) &
-                     ~e2_q.pred_off & ~e2_q.fault;
-  assign itcm_wait = e2_itcm & ~itcm_gnt_q & ~e2_done_q;
-
-  always_comb begin
-    itcm_core_req_o       = '0;
-    itcm_core_req_o.valid = itcm_wait;
-    itcm_core_req_o.addr  = tcm_off({e2_q.addr_x[XLEN-1:3], 3'b000}, TCM_ITCM);
-  end
-
-  // -----------------------------------------------------------------------------------------------
-  // AXI load: requested from E2 registers through the BIU, holds E2 until its response
-  // -----------------------------------------------------------------------------------------------
-  // The request is raised from the second E2 cycle on. In the first cycle an older instruction
-  // may still be in W and trap, and its flush would discard the load; after that cycle W holds a
-  // bubble (E2 is held), so the read is never speculative. The first cycle decides the overlap
-  // with older AXI stores: the store in W (it enters the buffer at the end of that cycle), the
-  // buffer entries and the writes the BIU has in flight. An older store can only move on from
-  // there (buffer, BIU, answered) and no store can enter while E2 is held, so a registered "no
-  // overlap" stays true, and an overlapping load waits until the store's B response.
-  logic       e2_axi;  // E2 holds an AXI load that accesses memory
-  logic       ax_req_q;  // the request is presented to the BIU
-  logic       ax_sent_q;  // the BIU took it; its response is awaited
-  logic       ax_rsp;  // the response is on biu_ld_rsp_i
-  logic [3:0] ax_be;  // bytes of the loaded word
-  logic       ax_w_hit;  // the committing store in W writes one of them
-  logic       ax_overlap;  // an older AXI store writes one of them
-  logic       ax_raise;  // raise the request at the end of this cycle
-  logic       ax_wait;  // E2 waits for the response
-
-  assign e2_axi     = e2_valid_q & e2_q.load & ~e2_q.dual & (e2_q.region_x == REGION_AXI) &
-                      ~e2_q.pred_off & ~e2_q.fault;
-  assign ax_rsp = ax_sent_q & biu_ld_rsp_i.valid;
+  assign e2_itcm = e2_mem & e2_q.load & ~e2_q.dual & (e2_q.region_x == REGION_ITCM);
+  assign e2_axi = e2_mem & e2_q.load & ~e2_q.dual & (e2_q.region_x == REGION_AXI);
   assign ax_be = store_be(e2_q.size, e2_q.addr_x[1:0]);
   assign ax_w_hit   = w_st & w_q.ext & (w_q.addr_hi == e2_q.addr_x[XLEN-1:TCM_AW]) &
                       (w_q.entry.addr[TCM_AW-1:2] == e2_q.addr_x[TCM_AW-1:2]) &
                       ((w_q.entry.be & ax_be) != '0);
-  assign ax_overlap = ax_w_hit | ((lkup_be[0] & ax_be) != '0) | biu_ld_overlap_i;
-  // A load the PMP denies is never raised; its hold ends with the registered denial, so the hold
-  // stays a function of registers (one hold cycle, then the fault leaves E2).
-  assign ax_raise   = e2_axi & ~ax_req_q & ~ax_sent_q & ~e2_done_q & ~ax_overlap & ~kill_e2_i &
-                      ~pmp_deny_x;
-  assign ax_wait = e2_axi & ~e2_done_q & ~ax_rsp & ~pmp_deny_q;
+  assign ax_overlap = ax_w_hit | ((lkup_be[LK_XL] & ax_be) != '0) | biu_ld_overlap_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ax_req_q  <= 1'b0;
-      ax_sent_q <= 1'b0;
-    end else if (e2_load || e2_clr) begin
-      ax_req_q  <= 1'b0;
-      ax_sent_q <= 1'b0;
-    end else begin
-      if (ax_req_q && biu_ld_gnt_i) begin
-        ax_req_q  <= 1'b0;
-        ax_sent_q <= 1'b1;
-      end else if (ax_raise) begin
-        ax_req_q <= 1'b1;
-      end
-      if (ax_rsp) begin
-        ax_sent_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    biu_ld_req_o       = '0;
-    biu_ld_req_o.valid = ax_req_q;
-    biu_ld_req_o.addr  = e2_q.addr_x;
-    biu_ld_req_o.size  = e2_q.size;
-  end
+  od_lsu_ext #(
+      .Cfg         (Cfg),
+      .itcm_req_t  (itcm_req_t),
+      .itcm_rsp_t  (itcm_rsp_t),
+      .biu_ld_req_t(biu_ld_req_t),
+      .biu_ld_rsp_t(biu_ld_rsp_t)
+  ) u_ext (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .e2_itcm_i      (e2_itcm),
+      .e2_axi_i       (e2_axi),
+      .e2_addr_i      (e2_q.addr_x),
+      .e2_size_i      (e2_q.size),
+      .e2_done_i      (e2_done_q),
+      .e2_chg_i       (e2_chg),
+      .kill_e2_i      (kill_e2_i),
+      .ax_overlap_i   (ax_overlap),
+      .deny_i         (pmp_deny_x),
+      .deny_q_i       (pmp_deny_q),
+      .itcm_wait_o    (itcm_wait),
+      .itcm_gnt_o     (itcm_gnt),
+      .ax_wait_o      (ax_wait),
+      .ax_rsp_o       (ax_rsp),
+      .ax_err_o       (ax_err_now),
+      .itcm_word_o    (itcm_word),
+      .axi_word_o     (axi_word),
+      .itcm_core_req_o(itcm_core_req_o),
+      .itcm_core_gnt_i(itcm_core_gnt_i),
+      .itcm_core_rsp_i(itcm_core_rsp_i),
+      .biu_ld_req_o   (biu_ld_req_o),
+      .biu_ld_gnt_i   (biu_ld_gnt_i),
+      .biu_ld_rsp_i   (biu_ld_rsp_i)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Core-local accesses through the register port (od_irq_ctrl, u_periph): one request per
@@ -615,16 +665,14 @@ module od_lsu
   // without side effects, and gets err, which is not used: the fault is already decided; it
   // takes the same hold cycle as a mapped load).
   logic e2_periph;  // E2 holds a core-local load or store
-  logic e2_unmapped;  // ... whose offset is not a register: access fault
   logic e2_pl;  // E2 holds a core-local load (mapped or not)
   logic pl_rsp;  // the load's response is on periph_rsp_i
   logic pl_wait;  // E2 waits for the response
 
-  assign e2_periph   = e2_valid_q & (e2_q.load | e2_q.store) & ~e2_q.dual &
-                       (e2_q.region_x == REGION_PERIPH) & ~e2_q.pred_off & ~e2_q.fault;
+  assign e2_periph   = e2_mem & ~e2_q.dual & (e2_q.region_x == REGION_PERIPH);
   assign e2_unmapped = e2_periph & ~od_irq_pkg::irq_reg_mapped(Cfg, e2_q.addr_x);
-  assign e2_pl = e2_periph & e2_q.load;
-  assign e2_pst = e2_periph & e2_q.store & ~e2_unmapped;
+  assign e2_pl       = e2_periph & e2_q.load;
+  assign e2_pst      = e2_periph & e2_q.store & ~e2_unmapped;
 
   // Core-local stores bypass the store buffer: u_periph's store register presents a committed
   // store in the next cycle, ahead of an E2 load, which issues only when no older core-local
@@ -637,7 +685,7 @@ module od_lsu
       .e2_pl_i  (e2_pl),
       .deny_i   (pmp_deny_x),
       .e2_done_i(e2_done_q),
-      .e2_chg_i (e2_load | e2_clr),
+      .e2_chg_i (e2_chg),
       .kill_e2_i(kill_e2_i),
       .e2_addr_i(e2_q.addr_x),
       .pl_wait_o(pl_wait),
@@ -651,101 +699,81 @@ module od_lsu
       .req_o    (periph_req_o)
   );
 
-  // E2 waits for a data-side ITCM read, an AXI response or a core-local response
-  assign e2_hold_o = itcm_wait | ax_wait | pl_wait;
+  // E2 waits for a DTCM second read, a data-side ITCM read, an AXI response or a core-local
+  // response
+  assign e2_hold_o = sec_wait | itcm_wait | ax_wait | pl_wait;
 
   // -----------------------------------------------------------------------------------------------
-  // E2 load data: RAM word, forwarding from the W store (youngest) and the buffer, merge, align
+  // E2 load data: RAM words, forwarding from the W store (youngest) and the buffer, byte merge of
+  // each word, halfword assembly of 32-bit loads, alignment and extension of the others
   // -----------------------------------------------------------------------------------------------
-  logic             data_now;  // the load's read data is on the response ports this cycle
-  word_t            x_raw;
-  word_t            y_raw;
-  logic  [1:0]      w_match;  // W store writes the loaded word
-  logic  [1:0][3:0] fwd_be;
-  word_t [1:0]      fwd_data;
-  word_t            res_x;
-  word_t            res_y;
+  logic  data_now;  // the load's read data is on the ports
+  logic  sec_for_x;  // the X or single result takes its upper halfword from the second read
+  word_t rdata_x;
+  word_t rdata_y;
 
   assign data_now = e2_valid_q & e2_q.load & ~e2_done_q &
-                    (e2_itcm ? itcm_gnt_q : (e2_axi ? ax_rsp : (e2_pl ? pl_rsp : e2_first_q)));
+                    (e2_itcm ? itcm_gnt : (e2_axi ? ax_rsp : (e2_pl ? pl_rsp :
+                                                              (e2_sec ? sec_data : e2_first_q))));
+  // A single access to the Y DTCM uses the Y DTCM second read for its X result
+  assign sec_for_x = (e2_q.region_x == REGION_XDTCM) ? e2_sec_xd : (~e2_q.dual & e2_sec_yd);
 
-  always_comb begin
-    case (e2_q.region_x)
-      REGION_ITCM:
-      x_raw = e2_q.addr_x[2] ? itcm_core_rsp_i.rdata[LineW-1:32] : itcm_core_rsp_i.rdata[31:0];
-      REGION_YDTCM: x_raw = ydtcm_core_rsp_i.rdata;
-      REGION_XDTCM: x_raw = xdtcm_core_rsp_i.rdata;
-      REGION_PERIPH: x_raw = periph_rsp_i.rdata;
-      REGION_AXI: x_raw = e2_q.addr_x[2] ? biu_ld_rsp_i.data[63:32] : biu_ld_rsp_i.data[31:0];
-      default: x_raw = xdtcm_core_rsp_i.rdata;
-    endcase
-  end
-
-  assign y_raw           = ydtcm_core_rsp_i.rdata;
-  assign lkup_tcm[0]     = region_tcm(e2_q.region_x);
-  assign lkup_addr[0]    = sb_off(e2_q.addr_x, e2_q.region_x);
-  // A core-local load looks up as an AXI-space word with its full address, which no buffer entry
-  // can hold (core-local stores never enter the buffer), so it forwards nothing without a gate on
-  // the lookup output.
-  assign lkup_ext[0]     = (e2_q.region_x == REGION_AXI) | (e2_q.region_x == REGION_PERIPH);
-  assign lkup_addr_hi[0] = e2_q.addr_x[XLEN-1:TCM_AW];
-  assign lkup_tcm[1]     = TCM_YDTCM;
-  assign lkup_addr[1]    = tcm_off(e2_q.addr_y, TCM_YDTCM);
-  assign lkup_ext[1]     = 1'b0;
-  assign lkup_addr_hi[1] = '0;
-
-  // The W store forwards to a core-local load neither: its lookup TCM and offset could equal an
-  // X DTCM store's (the mask is on registered operands, off the lookup path).
-  logic [1:0] fwd_ok;
-
-  assign fwd_ok = {1'b1, e2_q.region_x != REGION_PERIPH};
-
-  always_comb begin
-    for (int unsigned p = 0; p < 2; p++) begin
-      w_match[p]  = w_st & ~w_q.ext & (w_q.entry.tcm == lkup_tcm[p]) &
-                    (w_q.entry.addr[TCM_AW-1:2] == lkup_addr[p][TCM_AW-1:2]) & fwd_ok[p];
-      fwd_be[p] = lkup_be[p] | (w_match[p] ? w_q.entry.be : 4'b0000);
-      fwd_data[p] = merge_bytes(lkup_data[p], w_match[p] ? w_q.entry.be : 4'b0000, w_q.entry.data);
-    end
-  end
-
-  assign res_x = load_extend(
-      merge_bytes(x_raw, fwd_be[0], fwd_data[0]), e2_q.addr_x[1:0], e2_q.size, e2_q.uns
+  od_lsu_data #(
+      .Cfg(Cfg)
+  ) u_data (
+      .clk_i         (clk_i),
+      .region_i      (e2_q.region_x),
+      .dual_i        (e2_q.dual),
+      .ld32_i        (e2_q.ld32),
+      .size_i        (e2_q.size),
+      .uns_i         (e2_q.uns),
+      .addr_x_i      (e2_q.addr_x),
+      .addr_x2_i     (e2_q.addr_x2),
+      .addr_y_i      (e2_q.addr_y),
+      .addr_y2_i     (e2_q.addr_y2),
+      .first_i       (e2_first_q),
+      .sec_i         (e2_sec),
+      .sec_x_i       (sec_for_x),
+      .sec_y_i       (e2_sec_yd),
+      .capture_i     (data_now & ~e2_adv_i),
+      .done_i        (e2_done_q),
+      .xd_lo_i       (xd_lo),
+      .xd_hi_i       (xd_hi),
+      .yd_lo_i       (yd_lo),
+      .yd_hi_i       (yd_hi),
+      .itcm_word_i   (itcm_word),
+      .axi_word_i    (axi_word),
+      .periph_word_i (periph_rsp_i.rdata),
+      .w_st_i        (w_st),
+      .w_ext_i       (w_q.ext),
+      .w_entry_i     (w_q.entry),
+      .lkup_tcm_o    (lkup_tcm),
+      .lkup_addr_o   (lkup_addr),
+      .lkup_ext_o    (lkup_ext),
+      .lkup_addr_hi_o(lkup_addr_hi),
+      .lkup_be_i     (lkup_be),
+      .lkup_data_i   (lkup_data),
+      .rdata_x_o     (rdata_x),
+      .rdata_y_o     (rdata_y)
   );
-  assign res_y = merge_bytes(y_raw, fwd_be[1], fwd_data[1]);
 
-  // The result is captured in its data cycle when E2 does not advance, so later drains, commits
-  // or reads of other requesters cannot change it. An AXI bus error is captured with it.
-  logic ax_err_now;  // the AXI response of this cycle is an error
+  // An AXI bus error is captured with the load's result.
   logic hold_err_q;
-  logic ax_err;  // the E2 load takes a load access fault from the bus
 
-  assign ax_err_now = ax_rsp & biu_ld_rsp_i.err;
-  assign ax_err     = e2_axi & (e2_done_q ? hold_err_q : ax_err_now);
+  assign ax_err = e2_axi & (e2_done_q ? hold_err_q : ax_err_now);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e2_done_q  <= 1'b0;
-      itcm_gnt_q <= 1'b0;
-    end else begin
-      if (e2_load || e2_clr) begin
-        e2_done_q  <= 1'b0;
-        itcm_gnt_q <= 1'b0;
-      end else begin
-        if (data_now && !e2_adv_i) begin
-          e2_done_q <= 1'b1;
-        end
-        if (itcm_wait && itcm_core_gnt_i) begin
-          itcm_gnt_q <= 1'b1;
-        end
-      end
+      e2_done_q <= 1'b0;
+    end else if (e2_chg) begin
+      e2_done_q <= 1'b0;
+    end else if (data_now && !e2_adv_i) begin
+      e2_done_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (data_now && !e2_adv_i) begin
-      hold_x_q   <= res_x;
-      hold_y_q   <= res_y;
       hold_err_q <= ax_err_now;
     end
   end
@@ -753,38 +781,13 @@ module od_lsu
   // -----------------------------------------------------------------------------------------------
   // E2 response
   // -----------------------------------------------------------------------------------------------
-  // Fault order (doc/pmp.rst): an E1 fault of the X address (misaligned, region), a PMP denial
-  // of it, an E1 fault of the Y address, a PMP denial of it, the AXI bus error of an allowed
-  // load. The PMP terms are 0 for an access they do not check.
-  logic       e2_fault_x;  // E1 fault of the X or single address
-  logic [5:0] acc_cause;  // access fault cause of the instruction
-
-  assign e2_fault_x = e2_q.fault & ~e2_q.fault_y;
-  assign acc_cause  = e2_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
-
   always_comb begin
-    rsp_o.valid = e2_valid_q;
-    rsp_o.rdata = e2_q.arrd ? e2_q.arrd_value : (e2_done_q ? hold_x_q : res_x);
-    rsp_o.rdata_y = e2_done_q ? hold_y_q : res_y;
-    rsp_o.fault   = e2_valid_q & (e2_q.fault | pmp_deny_x | pmp_deny_y | ax_err | e2_unmapped) &
-                    ~e2_q.pred_off;
-    if (e2_fault_x) begin
-      rsp_o.cause = e2_q.cause;
-      rsp_o.tval  = e2_q.tval;
-    end else if (pmp_deny_x) begin
-      rsp_o.cause = acc_cause;
-      rsp_o.tval  = e2_q.addr_x;
-    end else if (e2_q.fault) begin
-      rsp_o.cause = e2_q.cause;
-      rsp_o.tval  = e2_q.tval;
-    end else if (pmp_deny_y) begin
-      rsp_o.cause = EXC_LOAD_ACCESS;
-      rsp_o.tval  = e2_q.addr_y;
-    end else begin
-      // AXI bus error of an allowed load, unmapped core-local offset
-      rsp_o.cause = acc_cause;
-      rsp_o.tval  = e2_q.addr_x;
-    end
+    rsp_o.valid    = e2_valid_q;
+    rsp_o.rdata    = e2_q.arrd ? e2_q.arrd_value : rdata_x;
+    rsp_o.rdata_y  = rdata_y;
+    rsp_o.fault    = rsp_fault;
+    rsp_o.cause    = rsp_cause;
+    rsp_o.tval     = rsp_tval;
     rsp_o.addr     = e2_q.addr_x;
     rsp_o.addr_y   = e2_q.addr_y;
     rsp_o.ar_we    = e2_ar_we;
@@ -808,7 +811,7 @@ module od_lsu
     w_d.st         = e2_st & ~pmp_deny_x;  // a denied store never enters the buffer
     w_d.pst        = e2_pst & ~pmp_deny_x;  // nor the core-local store register
     w_d.entry.tcm  = region_tcm(e2_q.region_x);
-    w_d.entry.addr = sb_off({e2_q.addr_x[XLEN-1:2], 2'b00}, e2_q.region_x);
+    w_d.entry.addr = sb_off(Cfg, {e2_q.addr_x[XLEN-1:2], 2'b00}, e2_q.region_x);
     w_d.entry.be   = e2_q.be;
     w_d.entry.data = e2_q.wdata;
     w_d.ext        = (e2_q.region_x == REGION_AXI);
@@ -843,7 +846,7 @@ module od_lsu
   )
   else $error("od_lsu: E1 advanced while held");
 
-  // A DTCM core read is never refused (the LSU holds its loads in forced and full cycles).
+  // A DTCM read is never refused (the LSU holds its loads in forced and full cycles).
   a_x_gnt :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -851,54 +854,22 @@ module od_lsu
   )
   else $error("od_lsu: DTCM read refused");
 
-  // A DTCM load finds its read data in its first E2 cycle.
+  // A DTCM load without a second read finds all its words in its first E2 cycle.
   a_x_data :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    e2_valid_q && e2_first_q && e2_q.load && (e2_q.region_x == REGION_XDTCM) |->
-        xdtcm_core_rsp_i.rvalid
+    e2_valid_q && e2_first_q && e2_q.load && (e2_q.region_x == REGION_XDTCM) && !e2_q.fault |->
+        xdtcm_core_rsp_i[e2_q.addr_x[2]].rvalid && xdtcm_core_rsp_i[e2_q.addr_x2[2]].rvalid
   )
   else $error("od_lsu: X DTCM read data missing in E2");
 
   a_y_data :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    e2_valid_q && e2_first_q && e2_q.load &&
-        (e2_q.dual || (e2_q.region_x == REGION_YDTCM)) && !e2_q.fault |->
-        ydtcm_core_rsp_i.rvalid
+    e2_valid_q && e2_first_q && e2_q.load && (e2_q.dual || (e2_q.region_x == REGION_YDTCM)) &&
+        !e2_q.fault |-> ydtcm_core_rsp_i[e2_y_lo[2]].rvalid && ydtcm_core_rsp_i[e2_y_hi[2]].rvalid
   )
   else $error("od_lsu: Y DTCM read data missing in E2");
-
-  // The ITCM line arrives the cycle after the grant.
-  a_itcm_data :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    itcm_wait && itcm_core_gnt_i && !kill_e2_i |=> itcm_core_rsp_i.rvalid
-  )
-  else $error("od_lsu: ITCM line missing after the grant");
-
-  // A data-side ITCM request stays until granted unless its instruction is discarded.
-  a_itcm_stable :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    itcm_wait && !itcm_core_gnt_i && !kill_e2_i |=> itcm_wait
-  )
-  else $error("od_lsu: data-side ITCM request withdrawn");
-
-  // An AXI load is requested only when no flush can discard it (see the AXI load section), so
-  // the request is never withdrawn and every response belongs to the load waiting in E2.
-  a_axi_no_kill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ax_req_q || ax_sent_q) |-> !kill_e2_i)
-  else $error("od_lsu: AXI load discarded after its request");
-
-  a_axi_rsp_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) biu_ld_rsp_i.valid |-> ax_sent_q)
-  else $error("od_lsu: BIU load response without a waiting load");
-
-  // Only AXI loads use the BIU read port.
-  a_axi_req_region :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ax_req_q |-> e2_axi)
-  else $error("od_lsu: BIU load request for an access that is not an AXI load");
 
   // The register port (the request rules are u_periph's): a store holds a mapped offset only; a
   // response with err belongs to an unmapped load, which takes its access fault.
@@ -921,16 +892,13 @@ module od_lsu
   ))
   else $error("od_lsu: core-local read response without its load in E2");
 
-  // A denied access is never sent to the BIU or the register port; a denied access faults, and a
-  // denied store is marked neither for the buffer nor for the store register (it traps at W).
-  a_pmp_no_axi :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ax_req_q |-> pmp_x_allow_i)
-  else $error("od_lsu: AXI load requested although the PMP denies it");
-
+  // A denied access faults, and a denied store is marked neither for the buffer nor for the
+  // store register (it traps at W); a denied core-local load is never requested.
   a_pmp_fault_e2 :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    e2_valid_q && !pmp_x_allow_i |-> rsp_o.fault && !w_d.st && !w_d.pst
+    e2_valid_q && !(pmp_x_allow_i && pmp_xu_allow_i && pmp_y_allow_i && pmp_yu_allow_i) |->
+        rsp_o.fault && !w_d.st && !w_d.pst
   )
   else $error("od_lsu: PMP denial without a fault, or a denied store headed for the buffer");
 

@@ -4,8 +4,8 @@
 // drain port of its TCM (an ITCM store is placed in its half of the 64-bit line with eight byte
 // enables), or an AXI-space entry through the BIU store port, and leaves when that port is
 // granted. An AXI-space entry keeps the low address bits in the entry's offset field and the bits
-// above the TCM offset in addr_hi. Two lookup ports (the X/single and the Y word of a load in E2)
-// return, per byte lane, whether an entry holds that byte and the byte of the youngest such
+// above the TCM offset in addr_hi. NumLkup lookup ports (the words of a load in E2: the lower and
+// upper word of the X/single access and of the Y half) return, per byte lane, whether an entry holds that byte and the byte of the youngest such
 // entry; TCM lookups match TCM entries, AXI lookups AXI entries; all compares use registered
 // values.
 // Handshakes: push_i only when not full (the LSU's E1 store stall guarantees it); drain request
@@ -20,38 +20,39 @@ module od_store_buffer
     parameter  type             itcm_req_t   = od_tcm_pkg::od_itcm_req_t,
     parameter  type             dtcm_req_t   = od_tcm_pkg::od_dtcm_req_t,
     parameter  type             biu_st_req_t = od_biu_pkg::od_biu_st_req_t,
+    parameter  int unsigned     NumLkup      = 4,
     localparam int unsigned     N            = Cfg.sb_entries,
     localparam int unsigned     CntW         = $clog2(N + 1),
     localparam int unsigned     HiW          = 32 - TCM_AW
 ) (
     // Clock and reset
-    input  logic                             clk_i,              // clock
-    input  logic                             rst_ni,             // asynchronous reset, low
+    input  logic                                clk_i,              // clock
+    input  logic                                rst_ni,             // asynchronous reset, low
     // Store commit
-    input  logic                             push_i,             // a store commits this cycle
-    input  od_sb_entry_t                     push_entry_i,       // its entry
-    input  logic                             push_ext_i,         // ... targets AXI space
-    input  logic         [ HiW-1:0]          push_addr_hi_i,     // ... its bits above the offset
+    input  logic                                push_i,             // a store commits this cycle
+    input  od_sb_entry_t                        push_entry_i,       // its entry
+    input  logic                                push_ext_i,         // ... targets AXI space
+    input  logic         [    HiW-1:0]          push_addr_hi_i,     // ... its bits above the offset
     // Status (registered)
-    output logic         [CntW-1:0]          count_o,            // entries held
-    output logic                             full_o,             // count_o == N
-    output logic                             empty_o,            // count_o == 0
-    // Forwarding lookups: [0] X half or single load, [1] Y half of the dual load
-    input  od_tcm_e      [     1:0]          lkup_tcm_i,         // TCM of the loaded word
-    input  tcm_addr_t    [     1:0]          lkup_addr_i,        // offset of the loaded word
-    input  logic         [     1:0]          lkup_ext_i,         // the word is in AXI space
-    input  logic         [     1:0][HiW-1:0] lkup_addr_hi_i,     // its bits above the offset
-    output logic         [     1:0][    3:0] lkup_be_o,          // byte lanes held by the buffer
-    output word_t        [     1:0]          lkup_data_o,        // youngest buffered byte
+    output logic         [   CntW-1:0]          count_o,            // entries held
+    output logic                                full_o,             // count_o == N
+    output logic                                empty_o,            // count_o == 0
+    // Forwarding lookups, one per loaded word
+    input  od_tcm_e      [NumLkup-1:0]          lkup_tcm_i,         // TCM of the loaded word
+    input  tcm_addr_t    [NumLkup-1:0]          lkup_addr_i,        // offset of the loaded word
+    input  logic         [NumLkup-1:0]          lkup_ext_i,         // the word is in AXI space
+    input  logic         [NumLkup-1:0][HiW-1:0] lkup_addr_hi_i,     // its bits above the offset
+    output logic         [NumLkup-1:0][    3:0] lkup_be_o,          // byte lanes held by the buffer
+    output word_t        [NumLkup-1:0]          lkup_data_o,        // youngest buffered byte
     // Drain ports
-    output itcm_req_t                        itcm_drain_req_o,   // head entry for the ITCM
-    input  logic                             itcm_drain_gnt_i,   // accepted
-    output dtcm_req_t                        xdtcm_drain_req_o,  // head entry for the X DTCM
-    input  logic                             xdtcm_drain_gnt_i,  // accepted
-    output dtcm_req_t                        ydtcm_drain_req_o,  // head entry for the Y DTCM
-    input  logic                             ydtcm_drain_gnt_i,  // accepted
-    output biu_st_req_t                      axi_drain_req_o,    // head entry for AXI space
-    input  logic                             axi_drain_gnt_i     // accepted by the BIU
+    output itcm_req_t                           itcm_drain_req_o,   // head entry for the ITCM
+    input  logic                                itcm_drain_gnt_i,   // accepted
+    output dtcm_req_t                           xdtcm_drain_req_o,  // head entry for the X DTCM
+    input  logic                                xdtcm_drain_gnt_i,  // accepted
+    output dtcm_req_t                           ydtcm_drain_req_o,  // head entry for the Y DTCM
+    input  logic                                ydtcm_drain_gnt_i,  // accepted
+    output biu_st_req_t                         axi_drain_req_o,    // head entry for AXI space
+    input  logic                                axi_drain_gnt_i     // accepted by the BIU
 );
 
 
@@ -63,6 +64,9 @@ module od_store_buffer
   end
   if (!is_pow2(N) || (N < 2)) begin : g_check_entries
     $error("od_store_buffer: sb_entries must be a power of two, at least 2");
+  end
+  if (NumLkup < 1) begin : g_check_lkup
+    $error("od_store_buffer: at least one lookup port");
   end
 
   localparam int unsigned PtrW = $clog2(N);
@@ -96,7 +100,7 @@ module od_store_buffer
   // Entries are visited from the oldest to the youngest, so a younger match overrides an older
   // one. Every input of the compares is registered (entries, pointers, the E2 load address).
   always_comb begin
-    for (int unsigned p = 0; p < 2; p++) begin
+    for (int unsigned p = 0; p < NumLkup; p++) begin
       lkup_be_o[p]   = '0;
       lkup_data_o[p] = '0;
       for (int unsigned j = 0; j < N; j++) begin

@@ -59,6 +59,11 @@ package od_tcm_pkg;
     logic [DTCM_W-1:0] rdata;
   } od_dtcm_rsp_t;
 
+  // Core port of a DTCM: one read per bank in a cycle (request b reads bank b; its addr selects
+  // bank b), so a 32-bit load at a halfword-aligned address reads both words in one cycle.
+  typedef od_dtcm_req_t [TCM_NUM_BANKS-1:0] od_dtcm_core_req_t;
+  typedef od_dtcm_rsp_t [TCM_NUM_BANKS-1:0] od_dtcm_core_rsp_t;
+
   // ---------------------------------------------------------------------------------------------
   // Store-buffer entry (load-store unit): one committed store of up to 32 bits, drained to the
   // drain port of its TCM. ITCM stores are placed in their half of the 64-bit line by the drain.
@@ -126,6 +131,28 @@ package od_tcm_pkg;
   // Words per bank
   function automatic int unsigned tcm_bank_words(od_pkg::od_cfg_t c, od_tcm_e t);
     return tcm_bytes(c, t) / (TCM_NUM_BANKS * tcm_data_w(t) / 8);
+  endfunction
+
+  // Byte offset of an address inside a TCM region (the region's base is aligned to its size)
+  function automatic tcm_addr_t tcm_off(od_pkg::od_cfg_t c, logic [31:0] a, od_tcm_e t);
+    return tcm_addr_t'(a & (tcm_bytes(c, t) - 1));
+  endfunction
+
+  // TCM of a memory region; the core-local region and AXI space are no TCM (the load-store unit
+  // marks their store-buffer entries and lookups by address instead)
+  function automatic od_tcm_e region_tcm(od_pkg::od_region_e r);
+    case (r)
+      od_pkg::REGION_ITCM:  return TCM_ITCM;
+      od_pkg::REGION_YDTCM: return TCM_YDTCM;
+      default:              return TCM_XDTCM;
+    endcase
+  endfunction
+
+  // Offset field of a store-buffer entry or lookup: the TCM offset, or for AXI space and the
+  // core-local region the low address bits (the bits above go into the upper-address field)
+  function automatic tcm_addr_t sb_off(od_pkg::od_cfg_t c, logic [31:0] a, od_pkg::od_region_e r);
+    return ((r == od_pkg::REGION_AXI) || (r == od_pkg::REGION_PERIPH)) ? a[TCM_AW-1:0] :
+        tcm_off(c, a, region_tcm(r));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

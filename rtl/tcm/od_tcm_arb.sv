@@ -12,7 +12,8 @@
 // fetch grant. A partial write of another requester is held back while it could make a
 // candidate late.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
-// fetch grant depend on registered state only. Drain, slave and debug hold their request until
+// fetch grant depend on registered state only. The core port of a DTCM carries one read per
+// bank (both banks in one cycle for a halfword-aligned 32-bit load); the ITCM's carries one. Drain, slave and debug hold their request until
 // granted.
 // Latency: read data on the requester's response (rvalid) in the cycle after the grant.
 // A DTCM arbiter does not read its fetch port, and only the ITCM reads the upper line-address
@@ -22,19 +23,22 @@ module od_tcm_arb
   import od_pkg::*;
   import od_tcm_pkg::*;
 #(
-    parameter  od_pkg::od_cfg_t     Cfg   = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter  od_tcm_pkg::od_tcm_e Tcm   = od_tcm_pkg::TCM_XDTCM,
-    parameter  type                 req_t = od_tcm_pkg::od_dtcm_req_t,
-    parameter  type                 rsp_t = od_tcm_pkg::od_dtcm_rsp_t,
-    localparam int unsigned         NB    = od_tcm_pkg::TCM_NUM_BANKS
+    parameter  od_pkg::od_cfg_t     Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter  od_tcm_pkg::od_tcm_e Tcm        = od_tcm_pkg::TCM_XDTCM,
+    parameter  type                 req_t      = od_tcm_pkg::od_dtcm_req_t,
+    parameter  type                 rsp_t      = od_tcm_pkg::od_dtcm_rsp_t,
+    // Core port: req_t/rsp_t (one request, bank by address) or one per bank (DTCM core port)
+    parameter  type                 core_req_t = req_t,
+    parameter  type                 core_rsp_t = rsp_t,
+    localparam int unsigned         NB         = od_tcm_pkg::TCM_NUM_BANKS
 ) (
     // Clock and reset
     input  logic                        clk_i,           // clock
     input  logic                        rst_ni,          // asynchronous reset, active low
     // Core port: LSU E1 loads (DTCM) or the data-side ITCM load (ITCM); reads only
-    input  req_t                        core_req_i,      // core read
+    input  core_req_t                   core_req_i,      // core read(s)
     output logic                        core_gnt_o,      // accepted (registered state only)
-    output rsp_t                        core_rsp_o,      // read data, cycle after the grant
+    output core_rsp_t                   core_rsp_o,      // read data, cycle after the grant
     // Fetch port (ITCM only; tied off on a DTCM)
     input  od_itcm_fetch_req_t          fetch_req_i,     // line request in F1
     output od_itcm_fetch_rsp_t          fetch_rsp_o,     // gnt (registered), rdata in F2
@@ -91,6 +95,16 @@ module od_tcm_arb
   end
   if (RspBits != RspW) begin : g_check_rsp
     $error("od_tcm_arb: rsp_t does not match the bank word width");
+  end
+  // Core requests: one, decoded by its bank bit, or one per bank
+  localparam int unsigned CoreN = $bits(core_req_t) / ReqW;
+
+  if (((CoreN != 1) && (CoreN != NB)) || ($bits(
+          core_req_t
+      ) != CoreN * ReqW) || ($bits(
+          core_rsp_t
+      ) != CoreN * RspW)) begin : g_check_core
+    $error("od_tcm_arb: core_req_t/core_rsp_t must hold one request/response or one per bank");
   end
   if (IsItcm && (DataW != od_pkg::FETCH_W)) begin : g_check_fetch
     $error("od_tcm_arb: ITCM bank word must be one fetch line");
@@ -159,13 +173,44 @@ module od_tcm_arb
   end
 
   // -----------------------------------------------------------------------------------------------
+  // Core requests per bank: one request goes to the bank its address selects; a DTCM core port
+  // holds one request per bank, and both banks may be read in the same cycle
+  // -----------------------------------------------------------------------------------------------
+  req_t [CoreN-1:0] core_vec;  // the core port as requests
+  rsp_t [CoreN-1:0] core_rsp_vec;
+  req_t [   NB-1:0] core_bank;  // the core request of each bank
+  logic [   NB-1:0] core_valid;  // ... present
+  logic             core_any;  // a core request is present
+
+  assign core_vec   = core_req_i;
+  assign core_rsp_o = core_rsp_vec;
+
+  if (CoreN == 1) begin : g_core_one
+    always_comb begin
+      for (int unsigned b = 0; b < NB; b++) begin
+        core_bank[b]  = core_vec[0];
+        core_valid[b] = core_vec[0].valid & on_bank(core_vec[0].addr, 1'(b));
+      end
+    end
+    assign core_any = core_vec[0].valid;
+  end else begin : g_core_bank
+    always_comb begin
+      for (int unsigned b = 0; b < NB; b++) begin
+        core_bank[b]  = core_vec[b];
+        core_valid[b] = core_vec[b].valid;
+      end
+    end
+    assign core_any = |core_valid;
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Core-class grants: registered state only
   // -----------------------------------------------------------------------------------------------
   logic drain_urgent;  // full store buffer with a drain request at this TCM
 
   assign drain_urgent = drain_first_i & drain_req_i.valid;
   assign core_gnt_o   = ~force_q & ~drain_urgent;
-  assign fetch_gnt    = IsItcm & ~force_q & ~drain_urgent & ~core_req_i.valid;
+  assign fetch_gnt    = IsItcm & ~force_q & ~drain_urgent & ~core_any;
 
   // -----------------------------------------------------------------------------------------------
   // Per-bank requests
@@ -206,7 +251,7 @@ module od_tcm_arb
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      c_req[b]   = core_req_i.valid & core_gnt_o & on_bank(core_req_i.addr, 1'(b));
+      c_req[b]   = core_valid[b] & core_gnt_o;
       f_req[b]   = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
       d_req[b]   = drain_req_i.valid & on_bank(drain_req_i.addr, 1'(b));
       s_req[b]   = slv_req_i[b].valid;
@@ -342,7 +387,7 @@ module od_tcm_arb
                             ({ReqW{other_sel[b][P_SLV]}} & ReqW'(slv_req_i[b])) |
                             ({ReqW{other_sel[b][P_DBG]}} & ReqW'(dbg_req_i)));
       if (c_req[b]) begin
-        bank_req_o[b] = core_req_i;
+        bank_req_o[b] = core_bank[b];
       end else if (f_req[b]) begin
         bank_req_o[b] = fetch_bank_req;
       end else begin
@@ -373,16 +418,17 @@ module od_tcm_arb
     end
   end
 
+  // A per-bank core port gets the response of each bank; a single request that of its bank
   always_comb begin
-    core_rsp_o = '0;
-    dbg_rsp_o  = '0;
+    core_rsp_vec = '0;
+    dbg_rsp_o    = '0;
     for (int unsigned b = 0; b < NB; b++) begin
       slv_rsp_o[b]        = '0;
       slv_rsp_o[b].rvalid = rd_sel_q[b][P_SLV];
       slv_rsp_o[b].rdata  = bank_rsp_i[b].rdata;
       if (rd_sel_q[b][P_CORE]) begin
-        core_rsp_o.rvalid = 1'b1;
-        core_rsp_o.rdata  = bank_rsp_i[b].rdata;
+        core_rsp_vec[(CoreN==1)?0 : b].rvalid = 1'b1;
+        core_rsp_vec[(CoreN==1)?0 : b].rdata  = bank_rsp_i[b].rdata;
       end
       if (rd_sel_q[b][P_DBG]) begin
         dbg_rsp_o.rvalid = 1'b1;
@@ -476,7 +522,7 @@ module od_tcm_arb
     end
   end
 
-  assign evt_conflict_o = (core_req_i.valid & ~core_gnt_o) | (fetch_req.valid & ~fetch_gnt) |
+  assign evt_conflict_o = (core_any & ~core_gnt_o) | (fetch_req.valid & ~fetch_gnt) |
                           (drain_req_i.valid & ~drain_gnt_o) | slv_refused |
                           (dbg_req_i.valid & ~dbg_gnt_o);
 
@@ -578,22 +624,26 @@ module od_tcm_arb
     else $error("od_tcm_arb: slave offset beyond the TCM size");
   end
 
-  // The core port reads only.
-  a_core_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) core_req_i.valid |-> !core_req_i.we)
-  else $error("od_tcm_arb: core port write");
+  for (genvar b = 0; b < NB; b++) begin : g_sva_core
+    // The core port reads only, inside the TCM, and a per-bank request addresses its bank.
+    a_core_read :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      core_valid[b] |-> !core_bank[b].we && (32'(core_bank[b].addr) < Bytes)
+    )
+    else $error("od_tcm_arb: core port write or offset beyond the TCM size at bank %0d", b);
 
-  a_core_range :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    core_req_i.valid |-> (32'(core_req_i.addr) < Bytes)
-  )
-  else $error("od_tcm_arb: core offset beyond the TCM size");
+    a_core_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) core_valid[b] |-> on_bank(
+        core_bank[b].addr, 1'(b)
+    ))
+    else $error("od_tcm_arb: core request %0d for the other bank", b);
+  end
 
   // On a DTCM the core request is never refused: the LSU holds its load itself.
   if (!IsItcm) begin : g_sva_dtcm
     a_core_no_refuse :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) core_req_i.valid |-> core_gnt_o)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) core_any |-> core_gnt_o)
     else $error("od_tcm_arb: DTCM core request in a refused cycle");
 
     a_no_fetch :

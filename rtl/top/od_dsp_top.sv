@@ -97,6 +97,9 @@ module od_dsp_top
   typedef od_tcm_pkg::od_itcm_rsp_t itcm_rsp_t;
   typedef od_tcm_pkg::od_dtcm_req_t dtcm_req_t;
   typedef od_tcm_pkg::od_dtcm_rsp_t dtcm_rsp_t;
+  // Core port of a DTCM: one read per bank
+  typedef od_tcm_pkg::od_dtcm_core_req_t dtcm_core_req_t;
+  typedef od_tcm_pkg::od_dtcm_core_rsp_t dtcm_core_rsp_t;
 
   od_itcm_fetch_req_t         fetch_req;
   od_itcm_fetch_rsp_t         fetch_rsp;
@@ -104,14 +107,14 @@ module od_dsp_top
   logic                       line_req_ready;
   od_line_rsp_t               line_rsp;
 
-  dtcm_req_t                  x_core_req;
+  dtcm_core_req_t             x_core_req;
   logic                       x_core_gnt;
-  dtcm_rsp_t                  x_core_rsp;
+  dtcm_core_rsp_t             x_core_rsp;
   dtcm_req_t                  x_drain_req;
   logic                       x_drain_gnt;
-  dtcm_req_t                  y_core_req;
+  dtcm_core_req_t             y_core_req;
   logic                       y_core_gnt;
-  dtcm_rsp_t                  y_core_rsp;
+  dtcm_core_rsp_t             y_core_rsp;
   dtcm_req_t                  y_drain_req;
   logic                       y_drain_gnt;
   itcm_req_t                  i_core_req;
@@ -474,10 +477,12 @@ module od_dsp_top
   );
 
   od_tcm_arb #(
-      .Cfg  (Cfg),
-      .Tcm  (od_tcm_pkg::TCM_XDTCM),
-      .req_t(dtcm_req_t),
-      .rsp_t(dtcm_rsp_t)
+      .Cfg       (Cfg),
+      .Tcm       (od_tcm_pkg::TCM_XDTCM),
+      .req_t     (dtcm_req_t),
+      .rsp_t     (dtcm_rsp_t),
+      .core_req_t(dtcm_core_req_t),
+      .core_rsp_t(dtcm_core_rsp_t)
   ) u_xdtcm_arb (
       .clk_i         (clk_i),
       .rst_ni        (rst_core_n),
@@ -508,10 +513,12 @@ module od_dsp_top
   );
 
   od_tcm_arb #(
-      .Cfg  (Cfg),
-      .Tcm  (od_tcm_pkg::TCM_YDTCM),
-      .req_t(dtcm_req_t),
-      .rsp_t(dtcm_rsp_t)
+      .Cfg       (Cfg),
+      .Tcm       (od_tcm_pkg::TCM_YDTCM),
+      .req_t     (dtcm_req_t),
+      .rsp_t     (dtcm_rsp_t),
+      .core_req_t(dtcm_core_req_t),
+      .core_rsp_t(dtcm_core_rsp_t)
   ) u_ydtcm_arb (
       .clk_i         (clk_i),
       .rst_ni        (rst_core_n),
