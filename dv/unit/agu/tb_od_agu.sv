@@ -40,6 +40,10 @@ module tb_od_agu;
   od_region_e           region_x;
   word_t                addr_y;
   od_region_e           region_y;
+  word_t                addr_x2;
+  od_region_e           region_x2;
+  word_t                addr_y2;
+  od_region_e           region_y2;
   word_t                rd_value;
   logic           [1:0] ar_we;
   ar_idx_t        [1:0] ar_idx;
@@ -66,6 +70,10 @@ module tb_od_agu;
       .region_x_o   (region_x),
       .addr_y_o     (addr_y),
       .region_y_o   (region_y),
+      .addr_x2_o    (addr_x2),
+      .region_x2_o  (region_x2),
+      .addr_y2_o    (addr_y2),
+      .region_y2_o  (region_y2),
       .rd_value_o   (rd_value),
       .e2_ar_we_o   (ar_we),
       .e2_ar_idx_o  (ar_idx),
@@ -94,6 +102,14 @@ module tb_od_agu;
       c    = (a[i] & s[i]) | (a[i] & c) | (s[i] & c);
     end
     return r;
+  endfunction
+
+  // Upper-halfword address of a 32-bit load (instruction-set page, 32-bit loads in the DTCMs):
+  // upd(a, t + 2) for an access formed with step t (0 for POST and dual), access + 2 when the
+  // register is bit-reversed
+  function automatic word_t model_a2(int i, word_t a, word_t t, word_t acc);
+    if (rbrev[i]) return acc + 32'd2;
+    return model_upd(i, a, t + 32'd2);
   endfunction
 
   function automatic word_t model_upd(int i, word_t a, word_t s);
@@ -141,6 +157,8 @@ module tb_od_agu;
     logic        chk_rd;
     word_t       exp_addr_x;
     word_t       exp_addr_y;
+    word_t       exp_addr_x2;   // upper-halfword addresses
+    word_t       exp_addr_y2;
     word_t       exp_rd;
     logic [1:0]  exp_we;
     ar_idx_t     exp_idx[2];
@@ -292,6 +310,7 @@ module tb_od_agu;
         t.r.offset   = (rnd(2) != 0) ? word_t'(rnd(2048)) : -word_t'(rnd(2048));
         t.chk_addr_x = 1'b1;
         t.exp_addr_x = t.r.base + t.r.offset;
+        t.exp_addr_x2 = t.exp_addr_x + 32'd2;
       end
       1, 2: begin  // dual load
         j              = (i + 1 + int'(rnd(7))) % 8;
@@ -301,6 +320,8 @@ module tb_od_agu;
         t.chk_addr_y   = 1'b1;
         t.exp_addr_x   = ra[i];
         t.exp_addr_y   = ra[j];
+        t.exp_addr_x2  = model_a2(i, ra[i], 32'd0, ra[i]);
+        t.exp_addr_y2  = model_a2(j, ra[j], 32'd0, ra[j]);
         t.exp_idx[1]   = ar_idx_t'(j);
         t.exp_wdata[0] = model_upd(i, ra[i], rm[i]);
         t.exp_wdata[1] = model_upd(j, ra[j], rm[j]);
@@ -353,6 +374,11 @@ module tb_od_agu;
           AM_POSTM, AM_POSTI: t.exp_addr_x = ra[i];
           AM_PREM, AM_PREI:   t.exp_addr_x = na;
           default:            t.exp_addr_x = ra[i] + s;
+        endcase
+        unique case (t.r.amode)
+          AM_POSTM, AM_POSTI: t.exp_addr_x2 = model_a2(i, ra[i], 32'd0, t.exp_addr_x);
+          AM_PREM, AM_PREI:   t.exp_addr_x2 = model_a2(i, ra[i], s, t.exp_addr_x);
+          default:            t.exp_addr_x2 = t.exp_addr_x + 32'd2;
         endcase
         t.exp_wdata[0] = na;
         if ((t.r.amode <= AM_PREI) && !t.pred_off && !t.fault) begin
@@ -407,6 +433,7 @@ module tb_od_agu;
       t.chk_addr_x   = 1'b1;
       // element k of the table in bit-reversed order of its 4-bit index
       t.exp_addr_x   = Cfg.xdtcm_base + 32'h100 + 32'({k[0], k[1], k[2], k[3]}) * 4;
+      t.exp_addr_x2  = t.exp_addr_x + 32'd2;
       t.exp_we       = 2'b01;
       t.exp_wdata[0] = model_upd(0, ra[0], rm[0]);
       if (t.exp_addr_x != ra[0]) begin
@@ -518,6 +545,13 @@ module tb_od_agu;
         if (prog[e1_i].chk_addr_x) begin
           checks++;
           if (addr_x !== prog[e1_i].exp_addr_x) fail("addr_x", e1_i, addr_x, prog[e1_i].exp_addr_x);
+          if (addr_x2 !== prog[e1_i].exp_addr_x2) begin
+            fail("addr_x2", e1_i, addr_x2, prog[e1_i].exp_addr_x2);
+          end
+          if (region_x2 !== model_region(prog[e1_i].exp_addr_x2)) begin
+            fail("region_x2", e1_i, word_t'(region_x2),
+                 word_t'(model_region(prog[e1_i].exp_addr_x2)));
+          end
           if (region_x !== model_region(prog[e1_i].exp_addr_x)) begin
             fail("region_x", e1_i, word_t'(region_x), word_t'(model_region(prog[e1_i].exp_addr_x)));
           end
@@ -525,6 +559,13 @@ module tb_od_agu;
         if (prog[e1_i].chk_addr_y) begin
           checks++;
           if (addr_y !== prog[e1_i].exp_addr_y) fail("addr_y", e1_i, addr_y, prog[e1_i].exp_addr_y);
+          if (addr_y2 !== prog[e1_i].exp_addr_y2) begin
+            fail("addr_y2", e1_i, addr_y2, prog[e1_i].exp_addr_y2);
+          end
+          if (region_y2 !== model_region(prog[e1_i].exp_addr_y2)) begin
+            fail("region_y2", e1_i, word_t'(region_y2),
+                 word_t'(model_region(prog[e1_i].exp_addr_y2)));
+          end
           if (region_y !== model_region(prog[e1_i].exp_addr_y)) begin
             fail("region_y", e1_i, word_t'(region_y), word_t'(model_region(prog[e1_i].exp_addr_y)));
           end

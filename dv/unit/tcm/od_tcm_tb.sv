@@ -17,17 +17,43 @@ module od_tcm_tb;
 
   od_tcm_if u_if (.clk_i(clk));
 
+  // Core port as od_dsp_top connects it: a DTCM takes one request per bank (the bench's core
+  // request goes to the entry of its bank), the ITCM one request
+  localparam int unsigned CoreN = IsItcm ? 1 : NB;
+  typedef req_t [CoreN-1:0] core_req_t;
+  typedef rsp_t [CoreN-1:0] core_rsp_t;
+
+  core_req_t core_req;
+  core_rsp_t core_rsp;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CoreN; c++) begin
+      core_req[c] = '0;
+      if ((CoreN == 1) || (u_if.core_req_i.addr[BankBit] == 1'(c))) begin
+        core_req[c] = u_if.core_req_i;
+      end
+    end
+    u_if.core_rsp_o = '0;
+    for (int unsigned c = 0; c < CoreN; c++) begin
+      if (core_rsp[c].rvalid) begin
+        u_if.core_rsp_o = core_rsp[c];
+      end
+    end
+  end
+
   od_tcm_arb #(
-    .Cfg  (Cfg),
-    .Tcm  (Tcm),
-    .req_t(req_t),
-    .rsp_t(rsp_t)
+    .Cfg       (Cfg),
+    .Tcm       (Tcm),
+    .req_t     (req_t),
+    .rsp_t     (rsp_t),
+    .core_req_t(core_req_t),
+    .core_rsp_t(core_rsp_t)
   ) u_arb (
     .clk_i         (clk),
     .rst_ni        (u_if.rst_ni),
-    .core_req_i    (u_if.core_req_i),
+    .core_req_i    (core_req),
     .core_gnt_o    (u_if.core_gnt_o),
-    .core_rsp_o    (u_if.core_rsp_o),
+    .core_rsp_o    (core_rsp),
     .fetch_req_i   (u_if.fetch_req_i),
     .fetch_rsp_o   (u_if.fetch_rsp_o),
     .drain_req_i   (u_if.drain_req_i),
