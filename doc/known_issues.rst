@@ -18,9 +18,10 @@ layout                                 no ``make pnr`` of the design has been ru
 loop setup without refetch             LPSETUP still serializes and refetches its successor
                                        (see the FIR line below); the architecture's early,
                                        speculative loop-register write is not built
-halfword-aligned packed loads          a packed 2x16 load must be word aligned; a load spanning
-                                       both DTCM banks in one cycle and ``loop_fir_circ`` are not
-                                       built
+halfword-aligned packed loads          built (32-bit loads at halfword-aligned DTCM addresses,
+                                       both banks in one cycle, modulo wrap of the upper
+                                       halfword); ``loop_fir_circ`` and the alignment tests of
+                                       the top-level suite are not yet in the suite
 =====================================  ========================================================
 
 Failing tests
@@ -116,6 +117,22 @@ hour                                               ``.ci/run`` of this tree's pr
 
 Known weaknesses
 ----------------
+
+* A 32-bit DTCM load whose modulo wrap puts its upper halfword in another word of the bank of
+  its lower halfword (the last halfword of a buffer whose end and base agree in address bit 2,
+  for example a word-aligned buffer of 12 bytes) costs one E2 cycle for the second read: a
+  single-port bank cannot read two words in one cycle. Buffers whose length is a multiple of 8
+  bytes (word-aligned base) never pay it (instruction-set page, 32-bit loads in the DTCMs).
+* A halfword-aligned 32-bit load holds both banks of its DTCM, so the AXI slave gets no slot of
+  that DTCM in that cycle outside forced slots; the 0.5 beats per cycle of ``fir_axi`` assume a
+  FIR whose Y loads are word aligned (one bank per cycle). A FIR reading Y at halfword-aligned
+  addresses every cycle leaves the slave only its forced slots (one in limit + 1).
+* The TCM unit bench (``dv/unit/tcm``) drives the DTCM arbiter's per-bank core port with one
+  bank per cycle: its reference model has one core request, so a core cycle holding both banks
+  is checked only at the top level.
+* The PMP page (doc/pmp.rst) still describes two data check ports and naturally aligned data
+  accesses; ``od_core`` now connects four (the upper halfword of each half of a 32-bit DTCM
+  load, load-store unit page).
 
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
   fetch line costs four cycles instead of three (the second line needs one more fetch); a

@@ -6,7 +6,8 @@ generation unit ``od_agu`` (address registers, pointer forwarding, address arith
 pointer-update adder ``od_agu_upd``, the store buffer ``od_store_buffer``, the DTCM
 request and response path ``od_lsu_dtcm`` (both banks of a DTCM in one cycle, the second read of
 a wrapped load), the data-side ITCM and AXI load path ``od_lsu_ext`` (BIU load port), the fault
-logic ``od_lsu_fault`` (E1 alignment and region checks, the E2 fault priority) and the
+logic ``od_lsu_fault`` (E1 alignment and region checks, the E2 fault priority), the E2 load
+data path ``od_lsu_data`` (store-to-load forwarding, merge, halfword assembly, alignment) and the
 core-local port ``od_lsu_periph`` (store register and load issue of the register port). Instruction
 semantics are those of the instruction-set page (address registers and update rules,
 address-register loads and stores, dual X/Y load); the pipeline signals are those of the
@@ -500,6 +501,13 @@ above: E2 inputs (the E2 access kinds, address, size, the overlap terms, the PMP
 lower address and its registered copy, ``e2_done_i``, ``e2_chg_i``, ``kill_e2_i``), outputs
 ``itcm_wait_o``, ``ax_wait_o``, the data-cycle flags, the selected raw word and ``ax_err_o``; the
 ITCM core port and the BIU load port.
+
+``od_lsu_data`` (parameter ``Cfg``; instance ``u_data``): the E2 record (region, dual, 32-bit
+load, size, extension, the four addresses, first cycle, the second-read flags, capture and done
+strobes), the read words of this cycle (X and Y DTCM lower and upper words, the ITCM, AXI and
+register-port words), the W store (``w_st_i``, ``w_ext_i``, ``w_entry_i``); the four store-buffer
+lookup keys out and their results in; ``rdata_x_o`` and ``rdata_y_o`` (held results while E2 is
+held). ``od_lsu`` keeps the stage registers, the stalls, the W register and the instances.
 
 ``od_lsu_fault`` (parameter ``Cfg``; combinational; instance ``u_fault``): the E1 checks (the
 misaligned rule, the dual load's regions) from the AGU addresses and regions, giving ``fault``,
