@@ -445,6 +445,13 @@ arbiter (0.15 ns), RAM address setup: about 1.9 ns of 2.5 ns. ``e = b + l`` is n
 path: it is precomputed when ``b`` or ``l`` is written (an add in E1 for ARWR, into the E2
 register, or in the W cycle of a CSR write, into the register file).
 
+Upper-halfword address, measured with ``make synth-unit UNIT=od_agu CFG=npu`` (ASAP7 slow
+corner, 2.5 ns, ports timed as registered, after synthesis): before the two ``Bias`` = 2 units
++1164 ps worst slack, 21,904 cells; with them +973 ps, 24,992 cells, the worst path now from the
+E2 forwarding record through the access address ``addr_x_o`` (the extra load on the forwarded
+operands), not through ``addr_x2_o``. ``make synth-unit UNIT=od_lsu CFG=npu`` before this change:
++1000 ps, 27,867 cells; the figure after it was not yet measured when this page was written.
+
 Sub-unit ports
 --------------
 
