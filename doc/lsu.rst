@@ -450,7 +450,9 @@ corner, 2.5 ns, ports timed as registered, after synthesis): before the two ``Bi
 +1164 ps worst slack, 21,904 cells; with them +973 ps, 24,992 cells, the worst path now from the
 E2 forwarding record through the access address ``addr_x_o`` (the extra load on the forwarded
 operands), not through ``addr_x2_o``. ``make synth-unit UNIT=od_lsu CFG=npu`` before this change:
-+1000 ps, 27,867 cells; the figure after it was not yet measured when this page was written.
++1000 ps, 27,867 cells; after it +699 ps, 33,884 cells, the worst path from the E2 forwarding
+record through the access and upper-halfword addresses, their regions and the 32-bit load's
+misaligned check into the AGU's E2 cancel register (a fault term, not the DTCM address).
 
 Sub-unit ports
 --------------
