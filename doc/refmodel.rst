@@ -162,7 +162,20 @@ accesses:
   interrupt): a store never takes the design's trap, and the model keeps the stored bytes;
 * the dual load: X pointer in X DTCM and Y pointer in Y DTCM only, else load access fault.
 
-Misaligned loads and stores raise address-misaligned (checked before the region). The model's
+Misaligned loads and stores raise address-misaligned (checked before the region), except for
+the 32-bit loads of ``doc/isa.rst`` (32-bit loads in the DTCMs): LW, C.LW, C.LWSP, FLW, C.FLW,
+C.FLWSP, the address-register word load and each half of the dual load
+(``Model::ld32_fault``, ``Model::ld32``, ``od_ref_mem.cc``). Each has an access address ``A``
+and an upper-halfword address ``A2``: ``A + 2`` for the RV forms, IDXR, IDXI and bit-reversed
+registers; ``upd(a, 2)`` for POSTM, POSTI and the dual-load halves; ``upd(a, s + 2)`` for PREM
+(``s = m``) and PREI (``s = off * 4``), with the sign of ``s + 2`` deciding the correction; so
+a modulo buffer wraps inside the access. With ``A`` in the X or Y DTCM the load reads
+``{mem16[A2], mem16[A]}`` and is misaligned when ``A`` or ``A2`` is odd or ``A2`` lies in
+another region than ``A``; the PMP checks the halfword at ``A``, then the halfword at ``A2``. With
+``A`` anywhere else the word rule applies (``A`` word aligned, the region rules above, PMP of
+the word). ``mtval`` is ``A`` for every cause, also when it lies in the upper halfword. The
+record's ``mem`` entry is the access at ``A`` with size 2 (4 bytes) and the assembled word.
+Stores and sub-word loads keep natural alignment and never wrap. The model's
 fetch always sees the current memory contents (FENCE.I has no effect in the model).
 
 PMP
@@ -726,7 +739,13 @@ Where the specification is silent or could be read two ways, the model does the 
   parcel is delivered as 0x0000 by the fetch path of doc/align.rst); the field has no
   architectural meaning for a trapping instruction.
 * GPRs and FPRs have no specified reset value: the model starts them at 0.
-* Dual-load exception order: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM.
+* Dual-load exception order: X misaligned, X outside X DTCM, X PMP denial (lower, then upper
+  halfword), Y misaligned, Y outside Y DTCM, Y PMP denial; misaligned by the 32-bit load rule
+  of each half, so a halfword-aligned pointer in the wrong DTCM is an access fault and one in
+  the ITCM is misaligned.
+* A 32-bit load whose upper-halfword address comes from the modulo rule is computed with the
+  table of ``doc/isa.rst`` also outside the rule's limits (``a`` outside the buffer, ``l < 2``):
+  the page says that is what the hardware computes.
 * Dual MAC operations set each accumulator's V from its own lane (its saturation or its
   ``-1 x -1`` product).
 * The hardware-loop end rule sees the instruction's own writes; an LPSETUP with count zero and
@@ -779,6 +798,20 @@ its limits; bit-reversed order for N = 8 words and N = 16 halfwords; the dual lo
 exception; address-register control and LBCTL; loops (single, count zero and one, nested, shared
 end address, loop 0 before loop 1, taken branch or trap as last instruction, predicated-off and
 RVC last instruction, CSR-programmed); static and dynamic predicates; compares, flag logic, BRF;
+32-bit loads (``od_ref_test_ld32.cc``): LW, C.LW, C.LWSP, FLW, C.FLW and C.FLWSP at
+halfword-aligned X and Y DTCM addresses at both word parities; every address-register mode
+with the modulo wrap inside the access (buffer at an unaligned base with a length that is not a
+power of two; POSTM, POSTI, PREM and PREI wrapping, IDXI and IDXR reading past the buffer, the
+pointer updates); a buffer ending at the X DTCM end (performed where the linear load faults);
+an odd buffer end (wrap to an odd address: misaligned, no update; no wrap: performed);
+bit-reversed and linear registers; the dual load with each half at each of the four halfword
+positions, with modulo wraps forward and backward on both halves, and its faults (odd wrap in
+either half, a DTCM end, the ITCM, the wrong DTCM, X first); the faults that remain (ITCM, AXI,
+core-local region, both DTCM ends, odd addresses, LH/LHU odd, SW and FSW at halfword
+addresses); predicated-off forms. The PMP cases check the upper halfword denied, the lower
+halfword denied and the dual load at halfword addresses. Expected words are assembled by hand
+from halfword patterns the tests write.
+
 PMP (``od_ref_test_pmp.cc``: CSR existence and privilege, WARL read-back in both configurations,
 every lock rule, every address mode at its boundaries and NAPOT sizes from 8 bytes to the whole
 space, the decision rules, loads, stores, every fault order of the dual load, address-register

@@ -327,6 +327,13 @@ class Model {
   bool fetch16(uint32_t addr, uint32_t& half) const;
   uint32_t load(uint32_t addr, unsigned bytes) const;
   void store_periph(uint32_t addr, uint32_t data);
+  // 32-bit loads (doc/isa.rst, 32-bit loads in the DTCMs): access address a, upper-halfword
+  // address a2. In a DTCM the halfwords at a and a2 are read; elsewhere the word at a.
+  static bool is_dtcm(Region rg) { return rg == REGION_XDTCM || rg == REGION_YDTCM; }
+  bool ld32_misaligned(uint32_t a, uint32_t a2) const;
+  bool ld32_pmp_allows(uint32_t a, uint32_t a2) const;
+  int ld32_fault(uint32_t a, uint32_t a2) const;  // -1 or exception code (mtval is a)
+  uint32_t ld32(uint32_t a, uint32_t a2) const;    // data of a load that passed ld32_fault()
 
   // od_ref_irq.cc: interrupt entry and return, shadow stack, its CSRs
   struct SsEntry {

@@ -49,25 +49,29 @@ void Model::exec_dual_load(uint32_t in) {
   if (!predicate(in, PRED_GPR, rdx)) return;
   const uint32_t ax = ar_a_[arx];
   const uint32_t ay = ar_a_[ary];
-  // X half first; each half: misaligned, then outside its DTCM or denied by the PMP.
-  if (ax & 3u) {
+  // Each half is a 32-bit load at a with its upper halfword at upd(a, 2) (the modulo wrap of
+  // its own register). X half first; each half: misaligned by the 32-bit load rule, then
+  // outside its DTCM, then denied by the PMP (lower halfword, then upper); mtval is a.
+  const uint32_t ax2 = bit(armode_, arx) ? ax + 2u : upd(arx, ax, 2);
+  const uint32_t ay2 = bit(armode_, ary) ? ay + 2u : upd(ary, ay, 2);
+  if (ld32_misaligned(ax, ax2)) {
     raise(EXC_LOAD_MISALIGNED, ax);
     return;
   }
-  if (mem_.region(ax) != REGION_XDTCM || !pmp_allows(ax, 4, Pmp::ACC_LOAD)) {
+  if (mem_.region(ax) != REGION_XDTCM || !ld32_pmp_allows(ax, ax2)) {
     raise(EXC_LOAD_ACCESS, ax);
     return;
   }
-  if (ay & 3u) {
+  if (ld32_misaligned(ay, ay2)) {
     raise(EXC_LOAD_MISALIGNED, ay);
     return;
   }
-  if (mem_.region(ay) != REGION_YDTCM || !pmp_allows(ay, 4, Pmp::ACC_LOAD)) {
+  if (mem_.region(ay) != REGION_YDTCM || !ld32_pmp_allows(ay, ay2)) {
     raise(EXC_LOAD_ACCESS, ay);
     return;
   }
-  const uint32_t vx = mem_.read(ax, 4);
-  const uint32_t vy = mem_.read(ay, 4);
+  const uint32_t vx = ld32(ax, ax2);
+  const uint32_t vy = ld32(ay, ay2);
   rec_mem(0, MEMK_LOAD, ax, 4, 0, vx);
   rec_mem(1, MEMK_LOAD, ay, 4, 0, vy);
   wr_ar(0, arx, upd(arx, ax, ar_m_[arx]));
@@ -109,7 +113,20 @@ void Model::exec_ar_mem(uint32_t in) {
     case 4: addr = a + x_[off_lo]; break;                                      // IDXR
     default: addr = a + step; break;                                           // IDXI
   }
-  const int fault = data_fault(addr, bytes, store);
+  // Upper-halfword address of the word load (doc/isa.rst, 32-bit loads in the DTCMs): the
+  // update rule applied to the access's own step plus 2 for the update modes, so that a modulo
+  // buffer wraps inside the access; addr + 2 for the indexed modes and bit-reversed registers.
+  uint32_t addr2 = addr + 2u;
+  if (!bit(armode_, ar)) {
+    switch (mode) {
+      case 0: case 1: addr2 = upd(ar, a, 2); break;                              // POSTM, POSTI
+      case 2: addr2 = upd(ar, a, ar_m_[ar] + 2u); break;                         // PREM
+      case 3: addr2 = upd(ar, a, step + 2u); break;                              // PREI
+      default: break;
+    }
+  }
+  const bool word_load = !store && bytes == 4;
+  const int fault = word_load ? ld32_fault(addr, addr2) : data_fault(addr, bytes, store);
   if (fault >= 0) {
     raise(static_cast<uint8_t>(fault), addr);
     return;
@@ -121,7 +138,7 @@ void Model::exec_ar_mem(uint32_t in) {
     store_periph(addr, d);
     rec_mem(0, MEMK_STORE, addr, bytes, d, 0);
   } else {
-    uint32_t v = load(addr, bytes);
+    uint32_t v = word_load ? ld32(addr, addr2) : load(addr, bytes);
     if (f3 == 0) v = static_cast<uint32_t>(sext(v, 8));
     if (f3 == 1) v = static_cast<uint32_t>(sext(v, 16));
     rec_mem(0, MEMK_LOAD, addr, bytes, 0, v);

@@ -116,12 +116,13 @@ void Model::exec_load(uint32_t in) {
       return;
   }
   const uint32_t addr = x_[f_rs1(in)] + static_cast<uint32_t>(sext(bits(in, 31, 20), 12));
-  int fault = data_fault(addr, bytes, false);
+  // LW (and C.LW, C.LWSP): a 32-bit load, its upper halfword at addr + 2
+  int fault = (bytes == 4) ? ld32_fault(addr, addr + 2) : data_fault(addr, bytes, false);
   if (fault >= 0) {
     raise(static_cast<uint8_t>(fault), addr);
     return;
   }
-  uint32_t v = load(addr, bytes);
+  uint32_t v = (bytes == 4) ? ld32(addr, addr + 2) : load(addr, bytes);
   if (f3 == 0) v = static_cast<uint32_t>(sext(v, 8));
   if (f3 == 1) v = static_cast<uint32_t>(sext(v, 16));
   rec_mem(0, MEMK_LOAD, addr, bytes, 0, v);

@@ -494,12 +494,13 @@ void Model::exec_load_fp(uint32_t in) {
     return;
   }
   const uint32_t addr = x_[f_rs1(in)] + static_cast<uint32_t>(sext(bits(in, 31, 20), 12));
-  int fault = data_fault(addr, 4, false);
+  // FLW (and C.FLW, C.FLWSP): a 32-bit load, its upper halfword at addr + 2
+  int fault = ld32_fault(addr, addr + 2);
   if (fault >= 0) {
     raise(static_cast<uint8_t>(fault), addr);
     return;
   }
-  const uint32_t v = load(addr, 4);
+  const uint32_t v = ld32(addr, addr + 2);
   rec_mem(0, MEMK_LOAD, addr, 4, 0, v);
   wr_fpr(f_rd(in), v);
   fs_ = FS_DIRTY;

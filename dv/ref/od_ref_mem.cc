@@ -113,6 +113,37 @@ uint32_t Model::load(uint32_t addr, unsigned bytes) const {
   return (word >> (8 * (off & 3u))) & mask;
 }
 
+// 32-bit load rule (doc/isa.rst, 32-bit loads in the DTCMs). With a in the X or Y DTCM the load
+// is two halfwords, at a (bits 15:0) and at the upper-halfword address a2 (bits 31:16, the
+// modulo wrap of a + 2 for the address-register forms): misaligned when either is odd or a2 is
+// not in the DTCM of a. Anywhere else it is the word at a, misaligned unless a is word aligned.
+bool Model::ld32_misaligned(uint32_t a, uint32_t a2) const {
+  if (a & 1u) return true;
+  const Region rg = mem_.region(a);
+  if (is_dtcm(rg)) return (a2 & 1u) != 0 || mem_.region(a2) != rg;
+  return (a & 2u) != 0;
+}
+
+// The PMP sees a DTCM load as the halfword at a, then the halfword at a2 (each checked with the
+// word that holds it: the grain is 4 bytes); any other 32-bit load as the word at a.
+bool Model::ld32_pmp_allows(uint32_t a, uint32_t a2) const {
+  if (!is_dtcm(mem_.region(a))) return pmp_allows(a, 4, Pmp::ACC_LOAD);
+  return pmp_allows(a, 2, Pmp::ACC_LOAD) && pmp_allows(a2, 2, Pmp::ACC_LOAD);
+}
+
+// Misaligned first, then region and PMP (the same cause and mtval = a, also when the cause lies
+// in the upper halfword). Outside the DTCMs this is the word rule of data_fault().
+int Model::ld32_fault(uint32_t a, uint32_t a2) const {
+  if (ld32_misaligned(a, a2)) return EXC_LOAD_MISALIGNED;
+  if (!is_dtcm(mem_.region(a))) return data_fault(a, 4, false);
+  return ld32_pmp_allows(a, a2) ? -1 : EXC_LOAD_ACCESS;
+}
+
+uint32_t Model::ld32(uint32_t a, uint32_t a2) const {
+  if (!is_dtcm(mem_.region(a))) return load(a, 4);
+  return mem_.read(a, 2) | (mem_.read(a2, 2) << 16);
+}
+
 // Store to the core-local region: the model keeps MSIP [0] (the byte at offset 0 holds it).
 void Model::store_periph(uint32_t addr, uint32_t data) {
   if (mem_.region(addr) != REGION_PERIPH) return;

@@ -225,12 +225,9 @@ TEST_CASE(agu_bit_reverse_literal_order) {
   const uint32_t offs[] = {0x00, 0x10, 0x08, 0x18, 0x04, 0x14, 0x0C, 0x1C, 0x02};
   for (uint32_t o : offs) {
     const od_ref::Retire& r = t.step();
-    if (o == 0x02) {
-      CHECK(r.trap);  // 0x20402 is not word aligned
-      CHECK_EQ(r.trap_cause, 4);
-    } else {
-      CHECK_EQ(r.mem[0].addr, XD + 0x400 + o);
-    }
+    // 0x20402 is halfword aligned in X DTCM: a 32-bit load, upper halfword at 0x20404
+    CHECK(!r.trap);
+    CHECK_EQ(r.mem[0].addr, XD + 0x400 + o);
   }
   // ARADDI also uses the reverse-carry update: 0x20400 +r 0x10
   Rig u;
@@ -282,12 +279,18 @@ TEST_CASE(agu_dual_load_faults) {
     uint32_t tval;
   };
   const F fs[] = {
-      {XD + 2, YD + 4, 4, XD + 2},  // X misaligned
+      {XD + 1, YD + 4, 4, XD + 1},  // X misaligned (odd)
+      {XD + 3, YD + 4, 4, XD + 3},
       {YD + 0, YD + 4, 5, YD + 0},  // X pointer in Y DTCM
-      {XD + 0, YD + 6, 4, YD + 6},  // Y misaligned
+      {YD + 2, YD + 4, 5, YD + 2},  // halfword aligned in a DTCM: not misaligned, wrong DTCM
+      {XD + 0, YD + 7, 4, YD + 7},  // Y misaligned (odd)
       {XD + 0, XD + 8, 5, XD + 8},  // Y pointer in X DTCM
       {XD + 1, XD + 9, 4, XD + 1},  // X half first
       {0x00000100u, YD, 5, 0x00000100u},  // ITCM is not X DTCM
+      {0x00000102u, YD, 4, 0x00000102u},  // halfword aligned outside the DTCMs: misaligned
+      {XD + 0xFFFEu, YD, 4, XD + 0xFFFEu},  // X upper halfword past the X DTCM end (in Y)
+      {XD, YD + 0xFFFEu, 4, YD + 0xFFFEu},  // Y upper halfword past the Y DTCM end
+      {XD + 0xFFFEu, YD + 1, 4, XD + 0xFFFEu},  // X half first
   };
   for (const F& f : fs) {
     Rig t;

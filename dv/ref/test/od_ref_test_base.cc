@@ -543,13 +543,13 @@ TEST_CASE(csr_counters) {
 TEST_CASE(trap_memory_faults) {
   Rig t;
   t.m.set_csr(0x305, 0x200);
-  t.m.set_gpr(1, 0x00020002u);
+  t.m.set_gpr(1, 0x00020002u);  // LW at 0x20002 is performed (X DTCM): LW at 0x20003 faults
   t.m.set_gpr(2, 0x00040F10u);  // core-local region outside the register map
   t.m.set_gpr(3, 0x80000000u);
-  t.ops({rv::lw(5, 1, 0), rv::sw(5, 1, 1), rv::i(1, 1, 1, 5, 0x03), rv::lw(5, 2, 0),
+  t.ops({rv::lw(5, 1, 1), rv::sw(5, 1, 1), rv::i(1, 1, 1, 5, 0x03), rv::lw(5, 2, 0),
          rv::sw(5, 2, 0), rv::lw(5, 3, 0), rv::sw(5, 3, 4)});
   const uint8_t causes[] = {4, 6, 4, 5, 7, 5, 7};
-  const uint32_t tvals[] = {0x00020002u, 0x00020003u, 0x00020003u, 0x00040F10u, 0x00040F10u,
+  const uint32_t tvals[] = {0x00020003u, 0x00020003u, 0x00020003u, 0x00040F10u, 0x00040F10u,
                             0x80000000u, 0x80000004u};
   for (unsigned k = 0; k < 7; ++k) {
     t.m.set_csr(0x341, 0);

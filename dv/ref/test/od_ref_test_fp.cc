@@ -847,7 +847,7 @@ TEST_CASE(fp_mstatus_fs_dirty) {
       {rv::csrrs(3, 0x002, 5), true},          // csrrs frm with a source: a write
       {rv::csrrci(3, 0x003, 1), true},         // csrrci fcsr, 1
       {opfp(0x00, 2, 1, 5, 3), false},         // rm = 5: illegal, traps
-      {rv::i(0x002, 2, 2, 5, 0x07), false},    // misaligned flw: traps
+      {rv::i(0x003, 2, 2, 5, 0x07), false},    // misaligned flw (odd address): traps
   };
   const uint32_t start_fs[] = {1u, 2u};
   for (uint32_t fs : start_fs) {

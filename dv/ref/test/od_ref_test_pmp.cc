@@ -336,8 +336,11 @@ TEST_CASE(pmp_model_loads_stores) {
          rv::s(15, 3, 2, 0, 0x23),         // SB last byte of TOR: allowed
          rv::s(16, 3, 2, 0, 0x23),         // SB first byte after TOR: denied
          rv::i(14, 2, 5, 7, 0x03),         // LHU last halfword of TOR: allowed
-         rv::i(2, 2, 2, 7, 0x03),          // misaligned LW: cause 4 (the word is allowed)
-         rv::s(1, 3, 1, 2, 0x23)});        // misaligned SW in a denied word: cause 6
+         rv::i(14, 2, 2, 7, 0x03),         // LW at 0x2020E: upper halfword denied, cause 5
+         rv::s(1, 3, 1, 2, 0x23),          // misaligned SW in a denied word: cause 6
+         rv::i(10, 2, 2, 7, 0x03),         // LW at 0x2020A: both halfwords allowed
+         rv::i(-2, 1, 2, 7, 0x03),         // LW at 0x200FE: lower halfword denied, cause 5
+         rv::i(3, 2, 2, 7, 0x03)});        // LW at 0x20203: misaligned, cause 4
   CHECK(!t.step().trap);
   CHECK_EQ(t.m.gpr(5), 0xA1B2C3D4u);
   CHECK_EQ(t.step().mem[0].rdata, 0xA1u);
@@ -369,14 +372,30 @@ TEST_CASE(pmp_model_loads_stores) {
   const od_ref::Retire& lh = t.step();
   CHECK(!lh.trap);
   CHECK_EQ(lh.gpr_wdata, 0x4466u);
-  const od_ref::Retire& mis = t.step();
-  CHECK_EQ(mis.trap_cause, 4);
-  CHECK_EQ(mis.trap_tval, 0x20202u);
-  t.m.set_csr(0x341, mis.pc + 4);
+  // 32-bit loads in the DTCM are checked as two halfwords (doc/isa.rst): mtval is the access
+  // address also when the upper halfword is denied
+  const od_ref::Retire& up = t.step();
+  CHECK_EQ(up.trap_cause, 5);
+  CHECK_EQ(up.trap_tval, 0x2020Eu);
+  t.m.set_csr(0x341, up.pc + 4);
   t.step();
   const od_ref::Retire& mis2 = t.step();
   CHECK_EQ(mis2.trap_cause, 6);
   CHECK_EQ(mis2.trap_tval, 0x20101u);
+  t.m.set_csr(0x341, mis2.pc + 4);
+  t.step();
+  const od_ref::Retire& hw = t.step();
+  CHECK(!hw.trap);
+  CHECK_EQ(hw.mem[0].addr, 0x2020Au);
+  CHECK_EQ(hw.gpr_wdata, 0x77880000u);  // {mem16[0x2020C], mem16[0x2020A]}
+  const od_ref::Retire& lo = t.step();
+  CHECK_EQ(lo.trap_cause, 5);
+  CHECK_EQ(lo.trap_tval, 0x200FEu);
+  t.m.set_csr(0x341, lo.pc + 4);
+  t.step();
+  const od_ref::Retire& odd = t.step();
+  CHECK_EQ(odd.trap_cause, 4);
+  CHECK_EQ(odd.trap_tval, 0x20203u);
 }
 
 TEST_CASE(pmp_model_machine_locked) {
@@ -531,15 +550,20 @@ TEST_CASE(pmp_model_dual_load) {
     uint32_t xperm;
     uint8_t cause;
     uint32_t tval;
+    uint32_t wx;  // the two loaded words when it does not trap
+    uint32_t wy;
   };
   const Case cs[] = {
-      {0x20000, 0x30000, R, R, 0, 0},
-      {0x20000, 0x30000, 0, R, 5, 0x30000},        // Y denied
-      {0x20000, 0x30000, R, 0, 5, 0x20000},        // X denied
-      {0x20000, 0x30000, 0, 0, 5, 0x20000},        // both: X first
-      {0x20000, 0x30002, R, 0, 5, 0x20000},        // X denied before Y misaligned
-      {0x20000, 0x30002, R, R, 4, 0x30002},        // Y misaligned
-      {0x20002, 0x30000, 0, 0, 4, 0x20002},        // X misaligned first
+      {0x20000, 0x30000, R, R, 0, 0, 0x1111u, 0x2222u},
+      {0x20000, 0x30000, 0, R, 5, 0x30000, 0, 0},  // Y denied
+      {0x20000, 0x30000, R, 0, 5, 0x20000, 0, 0},  // X denied
+      {0x20000, 0x30000, 0, 0, 5, 0x20000, 0, 0},  // both: X first
+      {0x20000, 0x30003, R, 0, 5, 0x20000, 0, 0},  // X denied before Y misaligned
+      {0x20000, 0x30001, R, R, 4, 0x30001, 0, 0},  // Y misaligned
+      {0x20001, 0x30000, 0, 0, 4, 0x20001, 0, 0},  // X misaligned first
+      {0x20002, 0x30000, 0, 0, 5, 0x20002, 0, 0},  // X halfword aligned and denied
+      {0x20000, 0x30002, R, 0, 5, 0x20000, 0, 0},  // X denied before Y
+      {0x20002, 0x30002, R, R, 0, 0, 0x44440000u, 0x33330000u},  // both halfword aligned
   };
   for (const Case& k : cs) {
     Rig t;
@@ -554,7 +578,9 @@ TEST_CASE(pmp_model_dual_load) {
     t.m.set_csr(0x818, 4);
     t.m.set_csr(0x819, 4);
     t.put32(0x20000, 0x1111u);
+    t.put32(0x20004, 0x4444u);
     t.put32(0x30000, 0x2222u);
+    t.put32(0x30004, 0x3333u);
     to_user(t, 0x40);
     t.put32(0x40, dl);
     const od_ref::Retire& r = t.step();
@@ -565,8 +591,8 @@ TEST_CASE(pmp_model_dual_load) {
       CHECK_EQ(r.ar_we, 0);
       CHECK_EQ(t.m.csr(0x810), k.ax);  // no pointer update
     } else {
-      CHECK_EQ(r.gpr_wdata, 0x1111u);
-      CHECK_EQ(r.gpr2_wdata, 0x2222u);
+      CHECK_EQ(r.gpr_wdata, k.wx);
+      CHECK_EQ(r.gpr2_wdata, k.wy);
     }
   }
 }
