@@ -269,6 +269,121 @@ DSP extension
      - N S
      - ``cg_hazard.x_kind_dist.load_*``, ``cg_class.cp_class_slot.store_*``
 
+Halfword-aligned loads and the circular FIR
+-------------------------------------------
+
+32-bit loads at halfword-aligned DTCM addresses (doc/isa.rst, 32-bit loads in the DTCMs;
+doc/lsu.rst, DTCM loads). The reference model's side is checked first by its unit tests
+(doc/refmodel.rst, Tests: ``od_ref_test_ld32.cc``); the top-level tests below compare every
+retired load with the model and check hand-assembled words with ``check_eq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - cover points
+   * - LW, C.LW, C.LWSP, FLW, C.FLW, C.FLWSP at halfword-aligned X and Y DTCM addresses, both
+       word parities (the halfwords in bank 0 then 1 and in bank 1 then 0), load-use
+     - dsp_ld32 (section 1)
+     - N S
+     - ``cg_class.cp_class_slot.load_*``
+   * - address-register word load in POSTM, POSTI, PREM, PREI, IDXI, IDXR on a modulo buffer
+       whose base (6, 4, 2 mod 8) and length (14, 12, 10 bytes) are not powers of two; the load
+       at the last halfword wraps inside the access, its upper word in the other bank and in the
+       same bank (second read), forward and backward; pointer update of the post-modify with
+       the wrap; two passes one load per cycle
+     - dsp_ld32 (section 2)
+     - N S
+     - ``cg_amode.cp_mode_dir.*_load``, ``cg_update.cp_update.wrap_fwd``, ``wrap_bwd``
+   * - dual X/Y load with each half at each of the four halfword positions (16 combinations),
+       back to back, both halves wrapping in one instruction (X other bank, Y same bank),
+       35 more with a wrap in most of them
+     - dsp_ld32 (section 3), loop_fir_circ, fir_circ_axi
+     - N S
+     - ``cg_amode.cp_mode_dir.dual_load``
+   * - store-buffer forwarding into halfword-aligned loads: a store overlapping the upper word
+       only, the lower word only, both, halfword and byte stores, the youngest of two stores,
+       the wrapped upper halfword (same and other bank), both halves of a dual load; the
+       circular FIR's last dual load of each output reads the sample stored by that output
+     - dsp_ld32 (section 4), loop_fir_circ
+     - N S
+     - ``cg_hazard.x_kind_dist.load_*``
+   * - misaligned faults that remain, mtval = the access address, no write, no pointer update:
+       data-side ITCM, AXI space, core-local region, crossing the X DTCM end and the Y DTCM end
+       (LW, FLW, AR word load, each dual-load half), odd addresses, LH/LHU odd, SW, FSW and SH,
+       a modulo wrap to an odd address (buffer end odd), PREM onto an odd address, a dual-load
+       half in the ITCM; a halfword-aligned X half in Y DTCM is an access fault
+     - dsp_ld32 (section 5)
+     - N S
+     - ``cg_trap.cp_cause.load_misaligned``, ``store_misaligned``, ``load_access``
+   * - predicated-off halfword-aligned and would-fault loads (dynamic and static predicates):
+       no access, no fault, no pointer update
+     - dsp_ld32 (section 6)
+     - N S
+     - ``cg_pred.x_kind_truth.*``
+
+No cover point of ``od_coverage`` distinguishes a load's halfword alignment or a wrap inside
+the access; the sections of ``dsp_ld32`` reach each case by construction (fixed addresses).
+
+Circular FIR (``loop_fir_circ``, program ``dv/tests/cases/loop_fir_circ.S`` with
+``dv/tests/cases/fir_circ_kernel.inc``): the requirements' 64-tap Q15 FIR over 256 outputs
+with its delay line as a modulo buffer in X DTCM (base 2 mod 8, length 140 bytes), one new
+sample per output stored through a modulo post-increment, the window start advancing one
+halfword per output, so the packed dual loads alternate between word and halfword alignment
+and wrap inside the access at the buffer end (its last halfword and its base are in different
+banks: no extra cycle by the rule of the instruction-set page); coefficients in Y DTCM, outputs
+to Y DTCM. Samples and coefficients come from a linear congruential generator in the program;
+the 256 outputs are compared one by one, and by their checksum, with the same filter in plain
+RV32IM in the same program (``circ_ref``: LH, MUL, ADD, SRAI and compares, no extension
+instruction). Measured as ``loop_fir`` (three runs, the difference of the 64-tap and 16-tap
+runs isolates the inner loop):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 18 18
+
+   * - figure
+     - test, index
+     - limit
+     - measured
+   * - inner-loop instructions per cycle x 100
+     - loop_fir_circ #0
+     - >= 190
+     - see below
+   * - inner-loop MACs per cycle x 100 (three MACDs of two MACs per three cycles at one bundle
+       per cycle; in this kernel the figure equals #0)
+     - loop_fir_circ #1
+     - >= 200
+     - see below
+   * - ITCM line reads after the first pass of the output loop
+     - loop_fir_circ #2
+     - = 0
+     - see below
+   * - whole-filter cycles per tap x 100, cycles of the filter, loop-buffer hits, ITCM reads with
+       the loop exit, output checksum
+     - loop_fir_circ #3 to #7
+     - informative
+     - see below
+
+FIR under slave bursts with the circular filter (``fir_circ_axi``, class ``fir_axi``, program
+``dv/tests/cases/fir_circ_axi.S``): the program of ``fir_axi`` with the circular kernel; the
+same five runs, windows, commands and figures, and the same limits (slowdown <= 1000, beats per
+cycle >= 500 in each traffic window). The reference outputs are computed once by ``circ_ref``;
+every run's outputs are checked against their checksum. The delay line's halfword-aligned dual
+loads hold both X DTCM banks in half of the outputs; the traffic goes to the Y banks the
+coefficient reads use.
+
+Results (``make -j2 DV_JOBS=2 DV_BUILD=... <build>/run/<cfg>/<test>.result``):
+
+* with the RTL of this tree, before the load change of the load-store unit is built: every one
+  of these tests fails at its first halfword-aligned load, which the design still faults
+  (expected until the design lands);
+* with the load-store unit's change merged: see doc/known_issues.rst and the figures above,
+  filled in when measured.
+
 F extension
 -----------
 
