@@ -203,6 +203,7 @@ main:
   arwr 0, ARSEL_B, zero
   arwr 0, ARSEL_L, zero
   arwr 1, ARSEL_M, zero
+  arwr 1, ARSEL_L, zero
   li a4, 0
   li s3, 0
 2:
@@ -424,6 +425,9 @@ main:
   /* ---- 6. predicated off: no access, no fault, no update -------------------------------- */
   li a0, 0                   /* Z(a0) = 1 */
   ar_sym 0, ARSEL_A, xmod + 12
+  ar_val 0, ARSEL_M, 2
+  ar_sym 0, ARSEL_B, xmod
+  ar_val 0, ARSEL_L, 14
   arlw a0, 0, AM_POSTM, 0, PRED_NZ
   check_eq a0, 0, 310
   check_ar 0, xmod + 12, 311
