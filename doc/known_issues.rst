@@ -130,9 +130,9 @@ Known weaknesses
 * The TCM unit bench (``dv/unit/tcm``) drives the DTCM arbiter's per-bank core port with one
   bank per cycle: its reference model has one core request, so a core cycle holding both banks
   is checked only at the top level.
-* The PMP page (doc/pmp.rst) still describes two data check ports and naturally aligned data
-  accesses; ``od_core`` now connects four (the upper halfword of each half of a 32-bit DTCM
-  load, load-store unit page).
+* The PMP page's timing figures (``make synth-unit UNIT=od_core CFG=npu``) were measured with
+  two data check ports; ``od_core`` now connects four (the upper halfword of each half of a
+  32-bit DTCM load) and the run was not repeated.
 
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
   fetch line costs four cycles instead of three (the second line needs one more fetch); a

@@ -163,12 +163,12 @@ Stalls
 The E1 hold is conservative: it uses the instruction class, not the address, so every term is a
 few gates from flops. While ``e1_hold_o`` or ``e2_hold_o`` is set, the LSU issues no TCM read.
 
-``e2_hold_o``: a DTCM load in E2 whose second read (a wrapped upper halfword in the bank of
-its lower halfword) has not yet been granted, a data-side ITCM load in E2 whose read has not yet
+``e2_hold_o``: a DTCM load in E2 whose second read (a wrapped upper halfword in the bank of its
+lower halfword) has not yet been granted, a data-side ITCM load in E2 whose read has not yet
 returned, an AXI load in E2 whose BIU response has not arrived, or a core-local load in E2 before
-its response cycle (all below). All are functions of flops: the E2 register, the LSU's request state and the BIU's
-registered response valid. The core-local hold does not use the offset decode (an unmapped load
-takes the same hold cycle), so the decode is not on the hold path.
+its response cycle (all below). All are functions of flops: the E2 register, the LSU's request state
+and the BIU's registered response valid. The core-local hold does not use the offset decode (an
+unmapped load takes the same hold cycle), so the decode is not on the hold path.
 
 Regions and faults
 ------------------
@@ -198,21 +198,21 @@ AXI space          loads: through the BIU, holding E2 until the response (below)
 dual load          load access fault unless ``a_x`` is in X DTCM and ``a_y`` in Y DTCM
 =================  ==============================================================================
 
-PMP (``od_pmp``, doc/pmp.rst) checks every access in E2 from the E2 registers: ``pmp_x_req_o``
-the X or single address, ``pmp_y_req_o`` the Y address of the dual load, each with its size and
-kind (loads R, stores W). A 32-bit DTCM load is checked as two halfwords (the PMP grain is 4
-bytes, so each halfword is checked with the word that holds it): ``pmp_x_req_o`` at ``A``,
-``pmp_xu_req_o`` at ``A2`` (``pmp_y_req_o`` and ``pmp_yu_req_o`` for the Y half), each a
-naturally aligned halfword; a word-aligned load without a wrap checks the word at ``A`` and its
-upper halfword, which is the same grain. The upper-halfword checks rank after the lower-halfword
-check of the same half, and their denials report ``tval`` = ``A`` (or ``a_y``); a record that reads or writes memory is always checked, so every
-access kind the unit performs is covered by construction. A denial is a load or store access
-fault with ``tval`` the denied address. Fault order: an E1 fault of the X address (misaligned,
-region), a PMP denial of it, an E1 fault of the Y address, a PMP denial of it, then the AXI bus
-error of an allowed load. A denied load's TCM data is discarded; a denied AXI load is never
-requested from the BIU (the request is raised at the end of the first E2 cycle only when
-allowed, and the hold ends in the second cycle on the registered denial); a denied store is not
-entered into the buffer (the W record's store bit excludes it).
+PMP (``od_pmp``, doc/pmp.rst) checks every access in E2 from the E2 registers: ``pmp_x_req_o`` the
+X or single address, ``pmp_y_req_o`` the Y address of the dual load, each with its size and kind
+(loads R, stores W). A 32-bit DTCM load is checked as two halfwords (the PMP grain is 4 bytes, so
+each halfword is checked with the word that holds it): ``pmp_x_req_o`` at ``A``, ``pmp_xu_req_o``
+at ``A2`` (``pmp_y_req_o`` and ``pmp_yu_req_o`` for the Y half), each a naturally aligned halfword;
+a word-aligned load without a wrap checks the word at ``A`` and its upper halfword, which is the
+same grain. The upper-halfword checks rank after the lower-halfword check of the same half, and
+their denials report ``tval`` = ``A`` (or ``a_y``); a record that reads or writes memory is always
+checked, so every access kind the unit performs is covered by construction. A denial is a load or
+store access fault with ``tval`` the access address of the denied half. Fault order: an E1 fault of
+the X address (misaligned, region), a PMP denial of it, an E1 fault of the Y address, a PMP denial
+of it, then the AXI bus error of an allowed load. A denied load's TCM data is discarded; a denied
+AXI load is never requested from the BIU (the request is raised at the end of the first E2 cycle
+only when allowed, and the hold ends in the second cycle on the registered denial); a denied store
+is not entered into the buffer (the W record's store bit excludes it).
 
 A core-local access is checked like any other (the PMP covers the whole address space). A denied
 core-local load is never requested from the register port: ``od_lsu_periph``'s issue is gated with
@@ -380,11 +380,12 @@ of the merge is the RAM data through a 2:1 byte mux. A load's merged word is com
 cycle its read data arrives and kept in a register while E2 is held, so drains and commits that
 happen later cannot change it.
 
-Why this is complete: a load reads the RAM in E1 (cycle ``t``; for a second read, the cycle of
-its grant, and the upper word is merged with the buffer and the W store of the cycle after). A store older than the load is,
-at ``t+1``, in W or in the buffer, or was written to the RAM before ``t`` (the core port owns the
-bank at ``t``, so no drain to that bank happens at ``t``). Entries drained at ``t+1`` are still in
-the buffer in that cycle. Partial writes are visible through the bank bypass.
+Why this is complete: a load reads the RAM in E1 (cycle ``t``; for a second read, the cycle of its
+grant, and the upper word is merged with the buffer and the W store of the cycle after). A store
+older than the load is, at ``t+1``, in W or in the buffer, or was written to the RAM before ``t``
+(the core port owns the bank at ``t``, so no drain to that bank happens at ``t``). Entries drained
+at ``t+1`` are still in the buffer in that cycle. Partial writes are visible through the bank
+bypass.
 
 Address generation (od_agu)
 ---------------------------

@@ -20,7 +20,7 @@ Summary
   grants its permissions.
 * Checked: every instruction fetch (per 2-byte parcel, ITCM, loop-buffer hits and AXI space
   alike) and every load and store of the load-store unit (TCM, core-local region and AXI space;
-  both addresses of the dual X/Y load). Not checked: debug accesses, the AXI slave port, the
+  both halves of the dual X/Y load, and both halfwords of a 32-bit load in a DTCM). Not checked: debug accesses, the AXI slave port, the
   store-buffer drain (its stores were checked before they entered) and the interrupt
   vector-table read.
 * Faults are precise: instruction access fault (cause 1) on the instruction that reaches W, load
@@ -152,12 +152,20 @@ Loads and stores
   space. The region rules of the load-store page still apply (a dual load outside X/Y DTCM,
   an access to an unmapped core-local offset): they give the same access-fault cause and
   ``mtval`` as a PMP denial.
-* Loads and stores are naturally aligned and at most 4 bytes wide: a misaligned access takes
-  the address-misaligned exception (cause 4 or 6) and is never performed, so the PMP is not
-  consulted for it. With the 4-byte grain an aligned access lies in one grain, so partial
-  matches cannot occur.
-* The dual X/Y load is two 4-byte loads (X address and Y address); both are checked, with
-  R permission.
+* Loads and stores are at most 4 bytes wide. Stores and sub-word loads are naturally aligned,
+  and so is every 32-bit load outside the X and Y DTCM; a misaligned access takes the
+  address-misaligned exception (cause 4 or 6) and is never performed, so the PMP is not
+  consulted for it. A 32-bit load in a DTCM (LW, FLW, the address-register word load, each half
+  of the dual load) needs only a halfword-aligned address ``A``, and its upper halfword is read
+  at the upper-halfword address ``A2`` (``A + 2``, or the modulo wrap of it; instruction-set
+  page, *32-bit loads in the DTCMs*). Such a load is checked as two accesses: the halfword at
+  ``A`` and the halfword at ``A2``, each a naturally aligned 2-byte access with R permission. A
+  word-aligned load without a wrap is checked as the word at ``A`` and its upper halfword, which
+  lie in the same grain. With the 4-byte grain every checked access lies in one grain, so
+  partial matches cannot occur; a halfword-aligned load whose two halfwords lie in two grains,
+  or a wrapped one, is allowed only when both grains allow it.
+* The dual X/Y load is two 32-bit loads (X address and Y address), each checked as above: four
+  checks, the lower and upper halfword of the X half and of the Y half.
 * A predicated-off instruction performs no access and is not checked (no fault).
 * Effects of a denied access: a load writes no register and no pointer; the TCM read done in E1
   (or the data-side ITCM read) is discarded; an AXI-space load is not sent to the BIU (no AXI
@@ -215,12 +223,14 @@ fetch               instruction access fault is the highest-priority      ``pc``
                     instruction, ECALL, EBREAK); first parcel before the
                     second
 load, store         1. address misaligned (cause 4 / 6); 2. access fault  the access's byte address
-                    (cause 5 / 7): region rule or PMP denial (same        (``addr``)
-                    cause and ``mtval``, so their order is not
-                    visible); 3. AXI bus error of the load (cause 5),
+                    (cause 5 / 7): region rule or PMP denial (same        (``addr``), also when the
+                    cause and ``mtval``, so their order is not            denied halfword is the
+                    visible; a 32-bit DTCM load: lower halfword, then     upper one (``A2``)
+                    upper); 3. AXI bus error of the load (cause 5),
                     only for an allowed load
-dual X/Y load       1. X misaligned; 2. X access fault (region or PMP);   the X or the Y address
-                    3. Y misaligned; 4. Y access fault (region or PMP)    of the fault
+dual X/Y load       1. X misaligned; 2. X access fault (region or PMP,    the X or the Y address
+                    lower then upper halfword); 3. Y misaligned; 4. Y     of the faulting half
+                    access fault (region or PMP, lower then upper)        (``a_x`` or ``a_y``)
 ==================  ====================================================  ===========================
 
 All these faults are precise: the instruction does not commit, nothing younger commits, every
@@ -298,7 +308,8 @@ Ports
 Parameters: ``Cfg``; ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t`` (defaults the od_pkg CSR
 bus structs); ``fetch_req_t`` (default ``od_pmp_pkg::od_pmp_fetch_req_t``: ``valid``, ``addr``
 of type ``line_addr_t``); ``data_req_t`` (default ``od_pmp_pkg::od_pmp_data_req_t``:
-``valid``, ``addr``, ``size`` log2 bytes, ``store``); ``NumData`` (data check ports, default 2).
+``valid``, ``addr``, ``size`` log2 bytes, ``store``); ``NumData`` (data check ports, default 2;
+``od_core`` sets 4).
 
 =====================  ====  ==============================  ===================================
 port                   dir   type                            meaning
@@ -334,8 +345,8 @@ holds reserved bits or R = 0 with W = 1.
 Connection to the pipeline
 --------------------------
 
-The unit is instantiated once in ``od_core`` (``u_pmp``): the fetch port and the two data ports
-share the entry state.
+The unit is instantiated once in ``od_core`` (``u_pmp``, ``NumData`` = 4): the fetch port and
+the four data ports share the entry state.
 
 * CSRs: ``csr_rd_req_i`` is the E1 CSR read request, ``csr_rd_rsp_o`` the seventh element of
   ``od_csr``'s ``unit_rsp_i`` (``NumRsp`` = 7: branch file, LSU, MAC unit, hardware loops,
@@ -371,11 +382,17 @@ share the entry state.
   first-parcel fault is the bit of the word that holds its first parcel, its second-parcel fault
   that of the word of its second parcel (possibly in the next line); ``fault`` and
   ``fault_upper`` keep their meaning, and decode gives ``mtval`` = ``pc`` or ``pc + 2``.
-* Load-store unit (``od_lsu``), E2: ``pmp_x_req_o`` = the X or single access (``valid`` for a
-  load or store record that is not predicated off and has no E1 fault of that address; its
-  address, size and store bit), ``pmp_y_req_o`` = the Y address of the dual load (valid without
-  any E1 fault); both from E2 registers only. ``rsp_o.fault`` adds the two denials with the order
-  of the fault table (one more E2 bit, ``fault_y``, says an E1 fault is on the Y address).
+* Load-store unit (``od_lsu``), E2, four data ports (``data_req_i`` elements 0 to 3):
+  ``pmp_x_req_o`` = the X or single access (``valid`` for a load or store record that is not
+  predicated off and has no E1 fault of that address; its address and store bit; its size, or a
+  halfword for a 32-bit load at a halfword-aligned address), ``pmp_y_req_o`` = the Y address of
+  the dual load (valid without any E1 fault; a word, or a halfword when the address is halfword
+  aligned), ``pmp_xu_req_o`` = the upper halfword ``A2`` of a 32-bit DTCM load of the X or
+  single access, ``pmp_yu_req_o`` = the upper halfword of the Y half (each a halfword load with
+  the validity of its lower check); all from E2 registers only. ``rsp_o.fault`` adds the four
+  denials with the order of the fault table (the upper check of a half after its lower one,
+  ``mtval`` the access address of the half in both cases; one more E2 bit, ``fault_y``, says an
+  E1 fault is on the Y address).
   The W record's ``st`` (the store enters the buffer at commit) excludes a denied store. The
   store-buffer room count that feeds ``e1_hold_o`` still counts a denied store in E2 (it stays a
   function of registers; at most one cycle of hold before the trap flushes the pipeline).
@@ -408,7 +425,9 @@ Timing of the connection:
   suppression do not see the check.
 
 Measured (timing page, PMP in the pipeline; ``make synth-unit UNIT=od_core CFG=npu`` with and
-without the connection, and ``make synth CFG=sensor``, WC after synthesis): the E2 check into
+without the connection, and ``make synth CFG=sensor``, WC after synthesis; these runs had the two
+data ports of the X and Y address and were not repeated with the four ports; the upper-halfword
+checks are two more copies of the same check on E2 registers, in parallel with the others): the E2 check into
 the W record +1,230 ps (+1,228 ps without PMP), the load data paths from the DTCM read data
 unchanged (+1,724 / +1,678 ps against +1,725 / +1,691 ps), the AGU address path +582 ps (+414 ps
 without PMP: mapping noise, the path does not pass the check); the F1 check into

@@ -186,15 +186,15 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
   back. Full writes and reads are never held back; the forced
   and starving winners are exempt.
 
-``drain_gnt_o``, ``slv_gnt_o[b]`` and ``dbg_gnt_o`` are set when their request was selected at
-its bank. A core request that holds both banks of a DTCM leaves the AXI slave no slot of that
-DTCM in that cycle; the starvation guarantee is unchanged, since a forced cycle refuses
-``core_gnt_o`` for both banks at once (the load-store unit holds its E1 load), and the wait, need
-and urgency terms already assume that the core takes every cycle it is granted. A core request on a DTCM is never refused: the load-store unit presents it only when
-``core_gnt_o`` is set (asserted in the arbiter); it holds its E1 load itself in forced cycles and
-while the store buffer is full, so that the drain and the slave get the bank without any
-combinational grant reaching the pipeline. A data-side ITCM request that is not granted stays
-presented (the load waits in E2).
+``drain_gnt_o``, ``slv_gnt_o[b]`` and ``dbg_gnt_o`` are set when their request was selected at its
+bank. A core request that holds both banks of a DTCM leaves the AXI slave no slot of that DTCM in
+that cycle; the starvation guarantee is unchanged, since a forced cycle refuses ``core_gnt_o`` for
+both banks at once (the load-store unit holds its E1 load), and the wait, need and urgency terms
+already assume that the core takes every cycle it is granted. A core request on a DTCM is never
+refused: the load-store unit presents it only when ``core_gnt_o`` is set (asserted in the arbiter);
+it holds its E1 load itself in forced cycles and while the store buffer is full, so that the drain
+and the slave get the bank without any combinational grant reaching the pipeline. A data-side ITCM
+request that is not granted stays presented (the load waits in E2).
 
 Starvation counters and forced slot
 -----------------------------------

@@ -5,9 +5,9 @@
 // enables), or an AXI-space entry through the BIU store port, and leaves when that port is
 // granted. An AXI-space entry keeps the low address bits in the entry's offset field and the bits
 // above the TCM offset in addr_hi. NumLkup lookup ports (the words of a load in E2: the lower and
-// upper word of the X/single access and of the Y half) return, per byte lane, whether an entry holds that byte and the byte of the youngest such
-// entry; TCM lookups match TCM entries, AXI lookups AXI entries; all compares use registered
-// values.
+// upper word of the X/single access and of the Y half) return, per byte lane, whether an entry
+// holds that byte and the byte of the youngest such entry; TCM lookups match TCM entries, AXI
+// lookups AXI entries; all compares use registered values.
 // Handshakes: push_i only when not full (the LSU's E1 store stall guarantees it); drain request
 // valid while not empty and stable until granted.
 // Latency: a pushed entry can forward and drain from the next cycle; count_o, full_o and empty_o

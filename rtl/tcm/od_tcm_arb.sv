@@ -13,8 +13,8 @@
 // candidate late.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
 // fetch grant depend on registered state only. The core port of a DTCM carries one read per
-// bank (both banks in one cycle for a halfword-aligned 32-bit load); the ITCM's carries one. Drain, slave and debug hold their request until
-// granted.
+// bank (both banks in one cycle for a halfword-aligned 32-bit load); the ITCM's carries one.
+// Drain, slave and debug hold their request until granted.
 // Latency: read data on the requester's response (rvalid) in the cycle after the grant.
 // A DTCM arbiter does not read its fetch port, and only the ITCM reads the upper line-address
 // bits of the fetch request: the waiver covers the port list.
