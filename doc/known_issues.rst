@@ -79,6 +79,16 @@ AXI slave during the FIR: >= 0.5 beats per cycle,  met (``fir_axi``, ``make test
 core slowed <= 10 %                                npu-control): 0.661 to 0.683 beats per
                                                    cycle, the filter 0.02 % slower; streaming
                                                    full-strobe bursts only
+the same FIR with its delay line as a modulo       met in ``loop_fir_circ`` and
+buffer (halfword-aligned packed loads): two MACs,  ``fir_circ_axi`` (npu-control, on the
+>= 1.9 IPC, no ITCM reads after the first          design with the load-store unit's
+iteration; AXI slave >= 0.5 beats per cycle,       halfword-aligned 32-bit loads; make
+core slowed <= 10 %                                ``<build>/run/npu/<test>.result``): 2.0
+                                                   IPC and 2.0 MACs per cycle in the inner
+                                                   loop, 0 ITCM reads, 0.679 to 0.707 beats
+                                                   per cycle, no slowdown. A design that
+                                                   faults halfword-aligned DTCM loads fails
+                                                   both tests and ``dsp_ld32``
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
                                                    wires; ``make synth``, ``make synth
                                                    CFG=sensor``, doc/timing.rst): met on the
@@ -116,6 +126,20 @@ hour                                               ``.ci/run`` of this tree's pr
 
 Known weaknesses
 ----------------
+
+* Nine top-level programs written for the earlier rule still expect a 32-bit load at a
+  halfword-aligned DTCM address to raise load address misaligned, which the instruction-set page
+  (32-bit loads in the DTCMs) and the reference model now perform: ``exceptions`` (LW and the
+  address-register word load at ``buf + 2``), ``dsp_dual_load`` (X at ``xsrc + 2``, Y at ``ysrc +
+  6``), ``dsp_mac`` (LW at ``xbuf + 2``), ``f_ldst_fault`` (FLW at ``xbuf + 2``, C.FLW at ``xbuf +
+  6``), ``div_cancel`` and ``f_cancel`` (LW at ``buf + 2``), ``f_fs`` (FLW at ``2(s0)``),
+  ``pmp_data`` (dual load with Y at ``yb + 22``), ``pmp_match`` (LW at ``xb + 50``). They fail until
+  those accesses use an odd address or one that crosses a DTCM end (found with ``make dv-ref-run``:
+  they pass on the earlier model and fail on this one in both configurations; on the design with the
+  new loads, npu-control, ``exceptions``, ``dsp_dual_load``, ``dsp_mac``, ``f_ldst_fault``,
+  ``f_cancel``, ``f_fs`` and ``pmp_match`` fail at those program checks).
+* No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
+  the access or a second read; ``dsp_ld32`` reaches each case by construction.
 
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
   fetch line costs four cycles instead of three (the second line needs one more fetch); a

@@ -352,21 +352,33 @@ runs isolates the inner loop):
    * - inner-loop instructions per cycle x 100
      - loop_fir_circ #0
      - >= 190
-     - see below
+     - 200
    * - inner-loop MACs per cycle x 100 (three MACDs of two MACs per three cycles at one bundle
        per cycle; in this kernel the figure equals #0)
      - loop_fir_circ #1
      - >= 200
-     - see below
+     - 200
    * - ITCM line reads after the first pass of the output loop
      - loop_fir_circ #2
      - = 0
-     - see below
+     - 0
    * - whole-filter cycles per tap x 100, cycles of the filter, loop-buffer hits, ITCM reads with
        the loop exit, output checksum
      - loop_fir_circ #3 to #7
      - informative
-     - see below
+     - 91, 14872, 11511, 5, -19014
+   * - circular FIR slowed by writes / reads / both
+     - fir_circ_axi #0, #1, #2
+     - <= 1000
+     - 0, 0, 0
+   * - beats per cycle into Y DTCM during the circular FIR: writes / reads / both
+     - fir_circ_axi #3, #4, #5
+     - >= 500
+     - 679, 679, 707
+   * - core cycles of the circular FIR without traffic, with writes / reads / both
+     - fir_circ_axi #6 to #9
+     - informative
+     - 14872 in all four
 
 FIR under slave bursts with the circular filter (``fir_circ_axi``, class ``fir_axi``, program
 ``dv/tests/cases/fir_circ_axi.S``): the program of ``fir_axi`` with the circular kernel; the
@@ -376,13 +388,12 @@ every run's outputs are checked against their checksum. The delay line's halfwor
 loads hold both X DTCM banks in half of the outputs; the traffic goes to the Y banks the
 coefficient reads use.
 
-Results (``make -j2 DV_JOBS=2 DV_BUILD=... <build>/run/<cfg>/<test>.result``):
-
-* with the RTL of this tree, before the load change of the load-store unit is built: every one
-  of these tests fails at its first halfword-aligned load, which the design still faults
-  (expected until the design lands);
-* with the load-store unit's change merged: see doc/known_issues.rst and the figures above,
-  filled in when measured.
+Measured with ``make DV_BUILD=<build> <build>/run/<cfg>/<test>.result`` for ``dsp_ld32`` (N,
+S), ``loop_fir_circ`` and ``fir_circ_axi`` (N) on the design with the load-store unit's
+halfword-aligned loads built: all passed, with the figures above. The model-only runs
+(``make dv-ref-run``) of the three programs pass in both configurations. On a design without
+that change the three tests fail at their first halfword-aligned 32-bit load, which such a
+design faults while the model performs it.
 
 F extension
 -----------
