@@ -41,7 +41,7 @@ main:
   check_eq t0, 5, 6
 
   /* back-to-back divides behind a trapping load: the second one must still run */
-  lw a1, 2(s1)
+  lw a1, 3(s1)
   remu a0, s4, s5
   div a2, s3, s5
   check_eq a0, 10, 7

@@ -136,20 +136,20 @@ t_x_in_y:
   dld a0, a1, 6, 7
   expect_trap 3, EXC_LOAD_ACCESS, 40
   expect_tval itcm_word, 42
-  la t0, xsrc + 2            /* both wrong: misaligned X is reported first */
+  la t0, xsrc + 1            /* both wrong: misaligned X is reported first */
   arwr 6, ARSEL_A, t0
   la t0, xsrc + 12
   arwr 7, ARSEL_A, t0
   dld a0, a1, 6, 7
   expect_trap 4, EXC_LOAD_MISALIGNED, 50
-  expect_tval xsrc + 2, 52
+  expect_tval xsrc + 1, 52
   la t0, xsrc
   arwr 6, ARSEL_A, t0
-  la t0, ysrc + 6            /* misaligned Y */
+  la t0, __ydtcm_end - 2     /* misaligned Y: halfword aligned, crossing the Y DTCM end */
   arwr 7, ARSEL_A, t0
   dld a0, a1, 6, 7
   expect_trap 5, EXC_LOAD_MISALIGNED, 60
-  expect_tval ysrc + 6, 62
+  expect_tval __ydtcm_end - 2, 62
   check_eq a0, 0x99, 63
   /* illegal encodings */
   dld a0, a1, 3, 3

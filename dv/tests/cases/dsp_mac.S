@@ -1118,7 +1118,7 @@ main:
   macl 0, s0, s0
   expect_trap 1, EXC_LOAD_MISALIGNED, 6101
   jal chk_acc0
-  lw t1, 2(s4)
+  lw t1, 5(s4)
   addi t2, zero, 1
   macl 0, s0, s0
   macl 0, s0, s0

@@ -95,9 +95,10 @@ t_lh_odd:
 t_lhu_odd:
   lhu a0, 3(s0)
   expect_trap_a 16, EXC_LOAD_MISALIGNED, buf + 3, t_lhu_odd, 160
+  la t3, __xdtcm_end         /* halfword aligned, crossing the X DTCM end: misaligned */
 t_lw_2:
-  lw a0, 2(s0)
-  expect_trap_a 17, EXC_LOAD_MISALIGNED, buf + 2, t_lw_2, 170
+  lw a0, -2(t3)
+  expect_trap_a 17, EXC_LOAD_MISALIGNED, __xdtcm_end - 2, t_lw_2, 170
 t_lw_1:
   lw a0, 5(s0)
   expect_trap_a 18, EXC_LOAD_MISALIGNED, buf + 5, t_lw_1, 180
@@ -115,16 +116,16 @@ t_sh_odd:
   lw a2, 4(s0)
   or a1, a1, a2
   check_eq a1, 0, 205
-  /* AR load misaligned: no pointer update */
-  la t0, buf + 2
+  /* AR load misaligned (halfword aligned, crossing the X DTCM end): no pointer update */
+  la t0, __xdtcm_end - 2
   arwr 1, ARSEL_A, t0
   li t0, 4
   arwr 1, ARSEL_M, t0
 t_arlw_mis:
   arlw a0, 1, AM_POSTM
-  expect_trap_a 21, EXC_LOAD_MISALIGNED, buf + 2, t_arlw_mis, 210
+  expect_trap_a 21, EXC_LOAD_MISALIGNED, __xdtcm_end - 2, t_arlw_mis, 210
   arrd a3, 1, ARSEL_A
-  check_eq_addr a3, buf + 2, 215
+  check_eq_addr a3, __xdtcm_end - 2, 215
 
   /* access faults in the core-local region: offsets outside the register map */
   li s2, 0x00044000

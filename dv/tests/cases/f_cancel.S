@@ -53,7 +53,7 @@ main:
   csrwi fflags, 0
 
   /* back-to-back FDIV and FSQRT behind a trapping load: both run, in order */
-  lw a1, 2(s1)
+  lw a1, 3(s1)
   fdiv.s f7, f9, f9
   fsqrt.s f8, f7
   check_f f7, ONE, 11

@@ -182,7 +182,7 @@ main:
   ill .insn r 0x53, 5, 0x00, f3, f2, f2
   ill .insn r 0x53, 6, 0x00, f3, f2, f2
   check_fs FS_CLEAN
-  flw f4, 2(s0)
+  flw f4, 1(s0)
   addi s7, s7, 1
   check_fs FS_CLEAN
   /* a trap and MRET keep FS (the skip handler returns with MRET) */

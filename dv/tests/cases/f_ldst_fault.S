@@ -72,12 +72,14 @@ main:
   check_eq a0, 0x3f, 8
   check_fflags 0, 9
 
-  /* misaligned FLW at offsets 1, 2, 3: cause 4, the FPR keeps its value */
+  /* misaligned FLW at offsets 1 and 3 and at a halfword address crossing the X DTCM end:
+     cause 4, the FPR keeps its value */
   fli f11, 0x11111111
   flw f11, 1(s1)
   check_trap_a 1, 4, xbuf + 1, 10
-  flw f11, 2(s1)
-  check_trap_a 2, 4, xbuf + 2, 13
+  la t1, __xdtcm_end
+  flw f11, -2(t1)
+  check_trap_a 2, 4, __xdtcm_end - 2, 13
   flw f11, 3(s1)
   check_trap_a 3, 4, xbuf + 3, 16
   check_f f11, 0x11111111, 19
@@ -94,9 +96,9 @@ main:
   fsw f1, 1(s0)
   check_trap 6, 6, 0x80000001, 28
   /* compressed forms with a misaligned base */
-  addi a4, s1, 2
+  addi a4, s1, 1
   c.flw f12, 4(a4)
-  check_trap_a 7, 4, xbuf + 6, 31
+  check_trap_a 7, 4, xbuf + 5, 31
   mv t1, sp
   addi sp, sp, -30
   c.fswsp f1, 4(sp)

@@ -163,7 +163,7 @@ u6:
   bad EXC_LOAD_ACCESS, xb+20, 39, dld t1, t2, 0, 1      /* both denied: X first */
   to_machine
   /* X denied with a misaligned Y pointer: X access fault first; X misaligned first of all */
-  la t0, yb + 22
+  la t0, yb + 23
   arwr 1, ARSEL_A, t0
   to_user u7
 u7:
@@ -172,7 +172,7 @@ u7:
   set_cfg0 PMP_NAPOT | PMP_R, PMP_NAPOT, PMP_NAPOT | PMP_R | PMP_W
   to_user u8
 u8:
-  bad EXC_LOAD_MISALIGNED, yb+22, 41, dld t1, t2, 0, 1   /* X allowed, Y misaligned */
+  bad EXC_LOAD_MISALIGNED, yb+23, 41, dld t1, t2, 0, 1   /* X allowed, Y misaligned */
   to_machine
   la t0, xb + 21
   arwr 0, ARSEL_A, t0

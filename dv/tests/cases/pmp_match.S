@@ -173,7 +173,7 @@ u6:
   bad EXC_STORE_ACCESS, xb+48, 45, sw t0, 48(a0)
   /* misaligned: cause 4 / 6 before the PMP, inside and outside the region */
   bad EXC_LOAD_MISALIGNED, xb+45, 46, lh t0, 45(a0)
-  bad EXC_LOAD_MISALIGNED, xb+50, 47, lw t0, 50(a0)
+  bad EXC_LOAD_MISALIGNED, xb+49, 47, lw t0, 49(a0)
   bad EXC_STORE_MISALIGNED, xb+13, 48, sh t0, 13(a0)
   /* address registers: the access address is checked (a0 post-modify from xb + 44: allowed,
      then xb + 48 denied without a pointer update; a1 post-modify from xb + 16 to xb + 14, a
