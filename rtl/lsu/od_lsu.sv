@@ -722,6 +722,7 @@ module od_lsu
       .Cfg(Cfg)
   ) u_data (
       .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
       .region_i      (e2_q.region_x),
       .dual_i        (e2_q.dual),
       .ld32_i        (e2_q.ld32),

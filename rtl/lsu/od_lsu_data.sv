@@ -10,6 +10,8 @@
 // Latency: combinational from the read data to rdata_*_o; the registers hold results in E2.
 // Handshakes: none. Every compare uses registered values (E2 addresses, the W store, the buffer
 // entries); the only late inputs are the RAM words, through the bank select and the byte merge.
+// The registers are datapath registers without reset; rst_ni only disables the assertions
+// (the E2 flags that qualify them are random before the first reset edge).
 module od_lsu_data
   import od_pkg::*;
   import od_tcm_pkg::*;
@@ -19,6 +21,9 @@ module od_lsu_data
     localparam int unsigned     HiW     = XLEN - TCM_AW
 ) (
     input  logic                                clk_i,           // clock
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                rst_ni,          // reset (assertions only)
+    /* verilator lint_on UNUSEDSIGNAL */
     // E2 record (E2 registers of od_lsu)
     input  od_region_e                          region_i,        // region of the access
     input  logic                                dual_i,          // dual X/Y load
@@ -216,13 +221,13 @@ module od_lsu_data
 `ifndef SYNTHESIS
   // A second read belongs to a 32-bit load, and its first-cycle results are in place.
   a_sec_ld32 :
-  assert property (@(posedge clk_i) sec_i |-> ld32_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sec_i |-> ld32_i)
   else $error("od_lsu_data: second read for a load that is not a 32-bit load");
 
   // Outside the DTCMs the upper-halfword address is in the word of the access address.
   a_hi_same_word :
   assert property (
-    @(posedge clk_i)
+    @(posedge clk_i) disable iff (!rst_ni)
     first_i && (region_i != REGION_XDTCM) && (region_i != REGION_YDTCM) |->
         (addr_x2_i[XLEN-1:2] == addr_x_i[XLEN-1:2])
   )
