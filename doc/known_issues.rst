@@ -15,9 +15,6 @@ interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 reque
                                        two FDIVs and two FSQRTs (each take cancels one, which is
                                        replayed); it does not sweep every cycle of an iteration
 layout                                 no ``make pnr`` of the design has been run
-halfword-aligned packed loads          a packed 2x16 load must be word aligned; a load spanning
-                                       both DTCM banks in one cycle and ``loop_fir_circ`` are not
-                                       built
 =====================================  ========================================================
 
 Failing tests
@@ -83,6 +80,16 @@ core slowed <= 10 %                                npu-control): 0.530 to 0.553 
                                                    cycle, the filter not slower (9,743
                                                    cycles in every window); streaming
                                                    full-strobe bursts only
+the same FIR with its delay line as a modulo       met in ``loop_fir_circ`` and
+buffer (halfword-aligned packed loads): two MACs,  ``fir_circ_axi`` (npu-control, on the
+>= 1.9 IPC, no ITCM reads after the first          design with the load-store unit's
+iteration; AXI slave >= 0.5 beats per cycle,       halfword-aligned 32-bit loads; make
+core slowed <= 10 %                                ``<build>/run/npu/<test>.result``): 2.0
+                                                   IPC and 2.0 MACs per cycle in the inner
+                                                   loop, 0 ITCM reads, 0.679 to 0.707 beats
+                                                   per cycle, no slowdown. A design that
+                                                   faults halfword-aligned DTCM loads fails
+                                                   both tests and ``dsp_ld32``
 400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
                                                    wires; ``make synth``, ``make synth
                                                    CFG=sensor``, doc/timing.rst): met on the
@@ -131,6 +138,34 @@ Known weaknesses
   benches of the align unit and the loop buffer tie the pair inputs off; pairs are exercised at
   the top level only. A data-side ITCM access that holds the bank also delays fetch (a pair as a
   single line).
+* A 32-bit DTCM load whose modulo wrap puts its upper halfword in another word of the bank of
+  its lower halfword (the last halfword of a buffer whose end and base agree in address bit 2,
+  for example a word-aligned buffer of 12 bytes) costs one E2 cycle for the second read: a
+  single-port bank cannot read two words in one cycle. Buffers whose length is a multiple of 8
+  bytes (word-aligned base) never pay it (instruction-set page, 32-bit loads in the DTCMs).
+* A halfword-aligned 32-bit load holds both banks of its DTCM, so the AXI slave gets no slot of
+  that DTCM in that cycle outside forced slots; the 0.5 beats per cycle of ``fir_axi`` assume a
+  FIR whose Y loads are word aligned (one bank per cycle). A FIR reading Y at halfword-aligned
+  addresses every cycle leaves the slave only its forced slots (one in limit + 1).
+* The TCM unit bench (``dv/unit/tcm``) drives the DTCM arbiter's per-bank core port with one
+  bank per cycle: its reference model has one core request, so a core cycle holding both banks
+  is checked only at the top level.
+* The PMP page's timing figures (``make synth-unit UNIT=od_core CFG=npu``) were measured with
+  two data check ports; ``od_core`` now connects four (the upper halfword of each half of a
+  32-bit DTCM load) and the run was not repeated.
+* Nine top-level programs written for the earlier rule still expect a 32-bit load at a
+  halfword-aligned DTCM address to raise load address misaligned, which the instruction-set page
+  (32-bit loads in the DTCMs) and the reference model now perform: ``exceptions`` (LW and the
+  address-register word load at ``buf + 2``), ``dsp_dual_load`` (X at ``xsrc + 2``, Y at ``ysrc +
+  6``), ``dsp_mac`` (LW at ``xbuf + 2``), ``f_ldst_fault`` (FLW at ``xbuf + 2``, C.FLW at ``xbuf +
+  6``), ``div_cancel`` and ``f_cancel`` (LW at ``buf + 2``), ``f_fs`` (FLW at ``2(s0)``),
+  ``pmp_data`` (dual load with Y at ``yb + 22``), ``pmp_match`` (LW at ``xb + 50``). They fail until
+  those accesses use an odd address or one that crosses a DTCM end (found with ``make dv-ref-run``:
+  they pass on the earlier model and fail on this one in both configurations; on the design with the
+  new loads, npu-control, ``exceptions``, ``dsp_dual_load``, ``dsp_mac``, ``f_ldst_fault``,
+  ``f_cancel``, ``f_fs`` and ``pmp_match`` fail at those program checks).
+* No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
+  the access or a second read; ``dsp_ld32`` reaches each case by construction.
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
