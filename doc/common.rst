@@ -3,7 +3,8 @@ Common cells
 
 ``rtl/common`` holds the technology wrappers and the small shared cells of the core complex:
 synchronizers, the reset synchronizer, the handshake clock-domain crossing, the FIFO, the two
-arbiters, the leading-zero count, the clock gate and the two RAM wrappers. Every clock or reset
+arbiters, the leading-zero count, the carry-save reduction tree, the clock gate and the two RAM
+wrappers. Every clock or reset
 crossing, every RAM and every clock gate of the design goes through these cells, so the technology
 mapping and the crossing rules live in one place. ``rtl/common/common.f`` lists the files in
 dependency order.
@@ -19,7 +20,7 @@ Conventions shared by all cells:
 * The cells are generic: they take no ``Cfg`` parameter. Parameters are checked at elaboration
   (generate ``$error``). Concurrent assertions sit at the end of each module under
   ``ifndef SYNTHESIS``; the combinational cells (``od_lzc``, ``od_arb_fixed``) use deferred
-  immediate assertions (``assert final``) because they have no clock.
+  immediate assertions (``assert final``) because they have no clock; so does ``od_csa_tree``.
 * No cell uses ``/`` or ``%`` on signals, and no cell searches an array: priority selection is a
   log-depth prefix tree.
 
@@ -220,6 +221,47 @@ to the next power of two and reduced by a binary tree: each node holds a valid b
 inside its half and takes the lower half when that half has a set bit (one OR and one 2:1 mux per
 level, ``$clog2(Width)`` levels). For Width a power of two the all-ones count of an empty input is
 Width-1; ``od_alu`` relies on that for the sign counts.
+
+Carry-save reduction tree: od_csa_tree
+--------------------------------------
+
+=============================  =============================================================
+port                           meaning
+=============================  =============================================================
+``rows_i[Rows][Width]``        operand rows
+``sum_o[Width]``               sum row
+``carry_o[Width]``             carry row (already shifted one bit to the left)
+=============================  =============================================================
+
+Parameters: ``Rows`` (at least 1), ``Width`` (at least 2). ``sum_o + carry_o`` equals the sum of
+the rows modulo 2^Width: each compressor drops the carry out of the top bit. When every row is
+non-negative and their sum is below 2^Width the pair is exact (no compressor then has a carry out
+of its top bit), which the FMA relies on. Combinational; the users register the pair.
+
+The tree is built of levels of whole-row 3:2 compressors (sum ``x ^ y ^ z``, carry
+``maj(x, y, z) << 1``, two XOR delays). Each level takes its rows in groups of three in index
+order and passes the one or two rows left over on; the level count follows from ``Rows`` at
+elaboration. The shapes used:
+
+==========================  ======  =====================================  ==============
+user                        rows    rows after each level                  levels
+==========================  ======  =====================================  ==============
+``od_mul`` (33 x 33 Booth)  19      13, 9, 6, 4, 3, 2                      6
+``od_mac_mul`` (16 x 16)    9       6, 4, 3, 2                             4
+``od_mac_mul`` (9 x 9)      6       4, 3, 2                                3
+``od_fma`` (24 x 24 AND)    24      16, 11, 8, 6, 4, 3, 2                  7
+==========================  ======  =====================================  ==============
+
+Levels of 4:2 compressors (three XOR delays for two 3:2 levels), chosen level by level for the
+fewest XOR delays (11 instead of 14 for 24 rows, 11 instead of 12 for 19), were built and
+synthesized (``make synth-unit`` of ``od_mul``, ``od_mac_mul`` and ``od_fma``, npu-control):
+the FMA had 124 ps less slack from its operands into the E1/E2 register, ``od_mul`` 25 ps
+and ``od_mac_mul`` 18 ps less. The same runs moved paths whose logic had not changed (the FMA's
+E2 adder) by up to 76 ps, so the figures show no gain; the tree stays in 3:2 levels, the form
+the FMA tree had before it became this cell.
+
+Assertion: the two rows add up to the behavioural sum of the inputs modulo 2^Width (deferred
+immediate assertion, inputs known).
 
 Clock gate: od_clk_gate
 -----------------------

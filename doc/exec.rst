@@ -110,8 +110,9 @@ port             dir     type                meaning
 E1: both operands are extended to 33 bits (sign or zero per operand and operation), the
 multiplier is recoded radix-4 Booth (17 digits), giving 17 partial products of 34 bits. Sign
 extension is replaced by flipping each row's sign bit and adding one constant row; the
-negation +1 bits form one more row. The 19 rows are reduced by a carry-save tree of 3:2
-compressors (six levels) to a sum row and a carry row of 64 bits. These and the high/low select
+negation +1 bits form one more row. The 19 rows are reduced by the carry-save tree
+``od_csa_tree`` (doc/common.rst: six levels of 3:2 compressors) to a sum
+row and a carry row of 64 bits. These and the high/low select
 are registered when ``e1_adv_i`` and ``valid_i`` (enable-driven datapath registers; they hold
 while E2 is held because ``e1_adv_i`` is then low).
 

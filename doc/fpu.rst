@@ -27,7 +27,6 @@ file                       content
                            result multiplexers, fflags/frm/fcsr, clock gates
 ``od_fpu_classify.sv``     class of one operand (zero, subnormal, normal, infinity, NaN kinds) and
                            its unpacked significand and exponent
-``od_fpu_csa_tree.sv``     carry-save reduction tree of N rows to two (3:2 compressors)
 ``od_fma.sv``              fused multiply-add front part: E1 product tree and addend alignment,
                            E2 addition; the window handed to the rounder
 ``od_fpu_round.sv``        W normalization (leading-zero count, limited left shift) and FW
@@ -52,7 +51,8 @@ stage       work (estimated depth at the ASAP7 slow corner, 2.5 ns cycle)
 ==========  ========================================================================================
 E1          operand unpack (class, hidden bit, effective exponent) behind the core's forwarding
             multiplexer (0.2 ns + 0.3 ns). FMA: 24 x 24 AND array of 24 partial products
-            reduced by a 3:2 carry-save tree (seven levels) to two 48-bit rows (1.1 ns); in
+            reduced by the carry-save tree ``od_csa_tree`` of the common cells (seven levels of
+            3:2 compressors) to two 48-bit rows (1.1 ns); in
             parallel the alignment distance ``ea + eb - ec - 100`` (0.4 ns), its clamp, and the
             right shift of the addend significand into the 76-bit window with the sticky bit of
             the bits shifted out (0.7 ns); operand specials (NaN, infinity, invalid). FCVT.S.W(U):

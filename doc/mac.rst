@@ -412,9 +412,9 @@ removed by synthesis).
 * 16 x 16 product (``od_mac_mul``, OpW = 16): radix-4 Booth recoding of the multiplier (8
   digits), partial products with the sign bit flipped and one constant row for the sign
   extension; the +1 of a negative digit is placed in the free low bits of the next row (the last
-  one in the constant row), so the tree reduces 9 rows to a sum and a carry row in four levels of
-  3:2 compressors. Negation for MSUD and MSUS inverts the sign of every Booth digit, so
-  ``-(x * y)`` costs no extra row and no +1.
+  one in the constant row), so the tree (``od_csa_tree`` of the common cells) reduces 9 rows to a
+  sum and a carry row in four levels of 3:2 compressors. Negation for MSUD and MSUS inverts the
+  sign of every Booth digit, so ``-(x * y)`` costs no extra row and no +1.
 * Fractional mode: the pair is shifted left by one (wiring through a 2:1 multiplexer); when both
   lane operands are 0x8000 (compares on the operands, in parallel with the multiplier) the pair
   is replaced by ``(+/-(2^31 - 1), 0)`` and the lane's product saturation bit is set.

@@ -1,9 +1,9 @@
 // od_mul: two-stage 32 x 32 multiplier for MUL, MULH, MULHSU and MULHU (slot 1).
 // Function: E1 extends both operands to 33 bits (signed or unsigned per operation), recodes the
 // multiplier radix-4 Booth (17 digits) and reduces the 17 partial products, the negation row and
-// the sign-extension constant row to a sum row and a carry row with a carry-save tree of 3:2
-// compressors (six levels). E2 adds the two rows (one 64-bit carry-propagate add) and selects the
-// low or high word.
+// the sign-extension constant row to a sum row and a carry row with the carry-save tree od_csa_tree
+// (six levels of 3:2 compressors). E2 adds the two rows (one 64-bit carry-propagate add) and
+// selects the low or high word.
 // Latency: two cycles, fully pipelined. The E1 rows are captured when e1_adv_i and valid_i
 // (enable-driven datapath registers that hold while E2 is held); result_o is combinational from
 // them during E2 and is registered into W by od_core. valid_o marks an E2 multiply.
@@ -123,67 +123,20 @@ module od_mul
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Carry-save reduction tree: each level replaces groups of three rows by a sum and a carry row
-  // (3:2 compressors on whole words) and passes the remaining rows through; 19 rows need six
-  // levels to reach two.
+  // Carry-save reduction of the 19 rows to a sum and a carry row (od_csa_tree: six levels of 3:2
+  // compressors); the rows add up modulo 2^ProdW
   // -----------------------------------------------------------------------------------------------
-  function automatic int unsigned rows_after(int unsigned n);
-    return (n / 3) * 2 + (n % 3);
-  endfunction
-
-  // rows entering level l of the tree (level 0: the partial products)
-  function automatic int unsigned rows_at(int unsigned l);
-    int unsigned r;
-    r = Rows;
-    for (int unsigned k = 0; k < l; k++) begin
-      r = rows_after(r);
-    end
-    return r;
-  endfunction
-
-  function automatic int unsigned csa_levels();
-    int unsigned l;
-    l = 0;
-    while (rows_at(
-        l
-    ) > 2) begin
-      l++;
-    end
-    return l;
-  endfunction
-
-  localparam int unsigned Levels = csa_levels();
-
-  for (genvar l = 0; l <= Levels; l++) begin : g_lvl
-    localparam int unsigned N = rows_at(l);
-
-    logic [N-1:0][ProdW-1:0] row;
-
-    if (l == 0) begin : g_pp
-      assign row = pp;
-    end else begin : g_csa
-      localparam int unsigned Np = rows_at(l - 1);  // rows of the previous level
-      localparam int unsigned G = Np / 3;  // 3:2 compressor groups
-      localparam int unsigned R = Np % 3;  // rows passed through
-
-      for (genvar g = 0; g < G; g++) begin : g_grp
-        assign row[2*g] = g_lvl[l-1].row[3*g] ^ g_lvl[l-1].row[3*g+1] ^ g_lvl[l-1].row[3*g+2];
-        assign row[2*g+1] = ((g_lvl[l-1].row[3*g] & g_lvl[l-1].row[3*g+1])
-                           | (g_lvl[l-1].row[3*g] & g_lvl[l-1].row[3*g+2])
-                           | (g_lvl[l-1].row[3*g+1] & g_lvl[l-1].row[3*g+2])) << 1;
-      end
-      for (genvar r = 0; r < R; r++) begin : g_pass
-        assign row[2*G+r] = g_lvl[l-1].row[3*G+r];
-      end
-    end
-  end
-
-  // the two rows left by the tree
   logic [ProdW-1:0] tree_sum;
   logic [ProdW-1:0] tree_carry;
 
-  assign tree_sum   = g_lvl[Levels].row[0];
-  assign tree_carry = g_lvl[Levels].row[1];
+  od_csa_tree #(
+      .Rows (Rows),
+      .Width(ProdW)
+  ) u_tree (
+      .rows_i (pp),
+      .sum_o  (tree_sum),
+      .carry_o(tree_carry)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // E1/E2 registers: datapath with enable, valid bit reset

@@ -1,6 +1,5 @@
 rtl/fpu/od_fpu_pkg.sv
 rtl/fpu/od_fpu_classify.sv
-rtl/fpu/od_fpu_csa_tree.sv
 rtl/fpu/od_fma.sv
 rtl/fpu/od_fpu_round.sv
 rtl/fpu/od_fpu_cvt.sv

@@ -1,7 +1,7 @@
 // od_fma: fused multiply-add datapath of the FPU, E1 and E2 (doc/fpu.rst, Datapath).
 // Function: x * y + z with the signs sp_i (product) and sz_i (addend) already adjusted by the
 // operation, exact until the single rounding in od_fpu_round. E1: 24 x 24 AND array reduced by
-// od_fpu_csa_tree to two product rows; in parallel the alignment distance and the right shift
+// od_csa_tree to two product rows; in parallel the alignment distance and the right shift
 // of the addend into the 76-bit window with its sticky bit; the operand special cases. E2: one
 // 3:2 compressor and a compound adder (sum and sum + 1) give the magnitude and sign of the
 // window. A direct request (dir_i: FCVT.S.W(U), FDIV, FSQRT) passes a preformed window through
@@ -97,7 +97,7 @@ module od_fma
     assign pp[i] = FPU_PROD_W'(y_i.mant & {FP_MANT_W{x_i.mant[i]}}) << i;
   end
 
-  od_fpu_csa_tree #(
+  od_csa_tree #(
       .Rows (FP_MANT_W),
       .Width(FPU_PROD_W)
   ) u_tree (

@@ -6,7 +6,7 @@
 // digit, so it needs no extra row. Each row has its sign bit flipped and one constant row
 // compensates the flips (sign extension without extension bits); the +1 of a negative digit is
 // placed in the free low bits of the next row, the last one in the constant row. Digits + 1
-// rows are reduced by 3:2 compressors to two.
+// rows are reduced to two by od_csa_tree.
 // Latency: combinational (E1). Handshakes: none.
 module od_mac_mul
   import od_pkg::*;
@@ -100,61 +100,17 @@ module od_mac_mul
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Carry-save reduction: each level replaces groups of three rows by a sum and a carry row and
-  // passes the remaining rows through, until two rows are left.
+  // Carry-save reduction of the rows to two (od_csa_tree: levels of 3:2 compressors); the
+  // rows add up modulo 2^MAC_SUM_W
   // -----------------------------------------------------------------------------------------------
-  function automatic int unsigned rows_after(int unsigned n);
-    return (n / 3) * 2 + (n % 3);
-  endfunction
-
-  function automatic int unsigned rows_at(int unsigned l);
-    int unsigned r;
-    r = Rows;
-    for (int unsigned k = 0; k < l; k++) begin
-      r = rows_after(r);
-    end
-    return r;
-  endfunction
-
-  function automatic int unsigned csa_levels();
-    int unsigned l;
-    l = 0;
-    for (int unsigned k = 0; k < Rows; k++) begin
-      if (rows_at(l) > 2) begin
-        l++;
-      end
-    end
-    return l;
-  endfunction
-
-  localparam int unsigned Levels = csa_levels();
-
-  for (genvar l = 0; l <= Levels; l++) begin : g_lvl
-    localparam int unsigned N = rows_at(l);
-
-    mac_sum_t [N-1:0] row;
-
-    if (l == 0) begin : g_pp
-      assign row = pp;
-    end else begin : g_csa
-      localparam int unsigned Np = rows_at(l - 1);  // rows of the previous level
-      localparam int unsigned G = Np / 3;  // 3:2 compressor groups
-      localparam int unsigned R = Np % 3;  // rows passed through
-
-      for (genvar g = 0; g < G; g++) begin : g_grp
-        od_mac_cs_t cs;
-        assign cs         = csa3(g_lvl[l-1].row[3*g], g_lvl[l-1].row[3*g+1], g_lvl[l-1].row[3*g+2]);
-        assign row[2*g]   = cs.sum;
-        assign row[2*g+1] = cs.carry;
-      end
-      for (genvar r = 0; r < R; r++) begin : g_pass
-        assign row[2*G+r] = g_lvl[l-1].row[3*G+r];
-      end
-    end
-  end
-
-  assign sum_o   = g_lvl[Levels].row[0];
-  assign carry_o = g_lvl[Levels].row[1];
+  od_csa_tree #(
+      .Rows (Rows),
+      .Width(W)
+  ) u_tree (
+      .rows_i (pp),
+      .sum_o  (sum_o),
+      .carry_o(carry_o)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Assertions

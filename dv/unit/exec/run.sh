@@ -11,7 +11,7 @@ cd "$root"
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Irtl/pkg -O2 -CFLAGS "-O2 -std=c++17" \
     --top-module od_exec_tb --Mdir "$out/obj" -o exec_test \
-    rtl/pkg/od_pkg.sv rtl/pkg/od_isa_pkg.sv rtl/common/od_lzc.sv \
+    rtl/pkg/od_pkg.sv rtl/pkg/od_isa_pkg.sv rtl/common/od_lzc.sv rtl/common/od_csa_tree.sv \
     rtl/exec/od_alu.sv rtl/exec/od_mul.sv rtl/exec/od_div.sv \
     dv/unit/exec/od_exec_tb.sv dv/unit/exec/exec_test.cc dv/unit/exec/exec_ref.cc \
     > "$out/build.log" 2>&1; then

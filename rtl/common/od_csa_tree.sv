@@ -1,16 +1,18 @@
-// od_fpu_csa_tree: carry-save reduction of Rows non-negative rows to a sum row and a carry row.
-// Function: sum_o + carry_o equals the sum of rows_i exactly as long as that sum is below
-// 2^Width (the carry out of the top bit of each compressor is then always zero, so no row ever
-// wraps). Structure: levels of 3:2 compressors; each level takes the rows in groups of three
-// and passes the remaining one or two rows on, so Rows = 24 needs seven levels
-// (24, 16, 11, 8, 6, 4, 3, 2), each two XOR delays deep.
-// Latency: combinational.
-module od_fpu_csa_tree #(
+// od_csa_tree: carry-save reduction of Rows rows of Width bits to a sum row and a carry row, the
+// shared tree of the integer multiplier (od_mul), the MAC multipliers (od_mac_mul) and the FMA.
+// Function: sum_o + carry_o equals the sum of rows_i modulo 2^Width (the carry out of the top
+// bit of each compressor is dropped). For non-negative rows whose sum is below 2^Width the pair
+// is exact: no compressor then has a carry out of its top bit, so no row ever wraps.
+// Structure: levels of 3:2 compressors on whole rows; each level takes the rows in groups of
+// three and passes the remaining one or two rows on (Rows = 24: seven levels 24, 16, 11, 8, 6,
+// 4, 3, 2; 19: six levels; 9: four levels), each two XOR delays deep.
+// Latency: combinational. Handshakes: none.
+module od_csa_tree #(
     parameter int unsigned Rows  = 24,  // input rows, at least 1
     parameter int unsigned Width = 48   // row width
 ) (
     // Rows
-    input  logic [ Rows-1:0][Width-1:0] rows_i,  // non-negative operands
+    input  logic [ Rows-1:0][Width-1:0] rows_i,  // operands
     // Carry-save result
     output logic [Width-1:0]            sum_o,   // sum row
     output logic [Width-1:0]            carry_o  // carry row (already shifted)
@@ -20,10 +22,10 @@ module od_fpu_csa_tree #(
   // Parameter checks and level geometry (elaboration-time arithmetic only)
   // -----------------------------------------------------------------------------------------------
   if (Rows < 1) begin : g_check_rows
-    $error("od_fpu_csa_tree: Rows must be at least 1");
+    $error("od_csa_tree: Rows must be at least 1");
   end
   if (Width < 2) begin : g_check_width
-    $error("od_fpu_csa_tree: Width must be at least 2");
+    $error("od_csa_tree: Width must be at least 2");
   end
 
   function automatic int unsigned next_rows(int unsigned n);
@@ -110,7 +112,7 @@ module od_fpu_csa_tree #(
   always_comb begin
     a_csa_tree_sum :
     assert final ($isunknown(rows_i) || ((sum_o + carry_o) == ref_sum(rows_i)))
-    else $error("od_fpu_csa_tree: sum and carry rows do not add up to the rows");
+    else $error("od_csa_tree: sum and carry rows do not add up to the rows");
   end
 `endif
 
