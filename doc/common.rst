@@ -3,8 +3,8 @@ Common cells
 
 ``rtl/common`` holds the technology wrappers and the small shared cells of the core complex:
 synchronizers, the reset synchronizer, the handshake clock-domain crossing, the FIFO, the two
-arbiters, the leading-zero count, the carry-save reduction tree, the clock gate and the two RAM
-wrappers. Every clock or reset
+arbiters, the leading-zero count, the carry-save reduction tree, the iteration sequencer, the
+clock gate and the two RAM wrappers. Every clock or reset
 crossing, every RAM and every clock gate of the design goes through these cells, so the technology
 mapping and the crossing rules live in one place. ``rtl/common/common.f`` lists the files in
 dependency order.
@@ -262,6 +262,45 @@ the FMA tree had before it became this cell.
 
 Assertion: the two rows add up to the behavioural sum of the inputs modulo 2^Width (deferred
 immediate assertion, inputs known).
+
+Iteration sequencer: od_iter_ctrl
+---------------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``, ``rst_ni``  clock and reset
+``start_i``            the stage holds an operation (a level); sampled only while idle
+``cancel_i``           abandon the operation (the kill of the stage), in any cycle
+``leave_i``            the stage advances: a finished operation leaves
+``idle_o``             no operation accepted
+``accept_o``           the start is accepted this cycle (cycle 1): the user loads its operands
+``setup_o``            the set-up cycle (cycle 2, ``Setup`` = 1 only)
+``run_o``              an iteration cycle
+``last_o``             the last iteration cycle
+``busy_o``             accepted and not left (cycle 2 onward), from the state register
+``done_o``             the result is final (cycle ``Setup + Iters + 2`` onward), from the
+                       state register
+=====================  =====================================================================
+
+Parameters: ``Iters`` (iteration cycles, at least 2), ``Setup`` (set-up cycles after the start, 0
+or 1). The control of a fixed-length iterative operation that stays in one pipeline stage from
+its start to its result: the integer divider (``od_div``: ``Iters`` = 32, ``Setup`` = 0, 34
+cycles) and the FP divide and square root (``od_fdivsqrt``: ``Iters`` = 27, ``Setup`` = 1, 30
+cycles). States IDLE, SETUP, RUN and DONE (2-bit register, reset to IDLE) and a
+``$clog2(Iters)``-bit iteration count that runs in RUN and is cleared in every other state.
+
+* ``accept_o = idle & start_i & ~cancel_i``; IDLE goes to SETUP (``Setup`` = 1) or RUN on
+  ``start_i``; SETUP goes to RUN; RUN goes to DONE in the cycle of ``last_o`` (count
+  ``Iters - 1``); DONE goes to IDLE on ``leave_i``.
+* ``cancel_i`` returns to IDLE at the end of any cycle, including the start cycle and DONE, and
+  has priority over ``start_i``; a start in the next cycle is accepted.
+* ``busy_o`` and ``done_o`` are decodes of the state register, so a stage hold formed from them
+  (the stage holds the operation and not ``done_o``) is registered-state based.
+
+Assertions: ``leave_i`` never comes in the start, set-up or iteration cycles; without a cancel
+``done_o`` rises exactly in cycle ``Setup + Iters + 2``, not earlier; a cancel leaves the
+sequencer idle; the state is legal.
 
 Clock gate: od_clk_gate
 -----------------------

@@ -159,6 +159,8 @@ Cycle numbering, counting the cycle of the accepted start (``start_i`` while idl
   fix-up (a conditional negation by incrementer, combinational from the registers). ``done_o``
   and ``result_o`` stay until ``e1_adv_i`` (the E1 stage may be held by a later stage).
 
+The sequence (start, cancel, 32 iterations, done until E1 advances) is the common iteration
+sequencer ``od_iter_ctrl`` (doc/common.rst) with ``Iters`` = 32 and no set-up cycle.
 ``od_core`` holds E1 while slot 1 holds a divide and ``done_o`` is 0; both are registered, so the
 hold is registered-state based. ``busy_o`` is 1 from cycle 2 until the divide leaves E1 or is
 cancelled.

@@ -280,7 +280,9 @@ Divide and square root (``od_fdivsqrt``): iterative, one result bit per cycle, a
   next ``e1_adv_i`` and is rounded in W and FW like an FMA.
 
 Special operands (NaN, zero, infinity, negative square root) run the same 30 cycles; their result
-is selected in FW.
+is selected in FW. The sequence (start, cancel, set-up, 27 iterations, done until E1 advances) is
+the common iteration sequencer ``od_iter_ctrl`` (doc/common.rst) with ``Iters`` = 27 and one
+set-up cycle.
 
 Ports
 -----

@@ -3,6 +3,7 @@ rtl/common/od_rst_sync.sv
 rtl/common/od_cdc_handshake.sv
 rtl/common/od_lzc.sv
 rtl/common/od_csa_tree.sv
+rtl/common/od_iter_ctrl.sv
 rtl/common/od_arb_fixed.sv
 rtl/common/od_arb_rr.sv
 rtl/common/od_fifo.sv

@@ -5,7 +5,7 @@
 // Latency: od_pkg::DIV_CYCLES = 34 cycles in E1, independent of the operands. Cycle 1 is the
 // accepted start (start_i while idle): operand magnitudes and signs are registered. Cycles 2 to
 // 33 iterate. From cycle 34 done_o is set and result_o holds the fixed-up result until the
-// instruction leaves E1 (e1_adv_i).
+// instruction leaves E1 (e1_adv_i). The sequence is od_iter_ctrl's.
 // Handshakes: start_i is a level ("E1 holds a divide"), sampled only while idle. cancel_i
 // (kill_e1) returns the divider to idle at the end of any cycle and has priority over start_i;
 // a start in the next cycle is accepted. busy_o and done_o are registered, so od_core's E1 hold
@@ -35,7 +35,6 @@ module od_div
   // Parameters and checks: one capture cycle, one iteration per quotient bit, one fix-up cycle
   // -----------------------------------------------------------------------------------------------
   localparam int unsigned Iters = XLEN;
-  localparam int unsigned CntW = $clog2(Iters);
 
   if (DIV_CYCLES != Iters + 2) begin : g_check_cycles
     $error("od_div: DIV_CYCLES must be XLEN + 2 (capture, XLEN iterations, fix-up)");
@@ -44,56 +43,35 @@ module od_div
     $error("od_div: illegal configuration");
   end
 
-  typedef enum logic [1:0] {
-    DIV_IDLE = 2'd0,  // no divide accepted
-    DIV_RUN  = 2'd1,  // iterating
-    DIV_DONE = 2'd2   // result final, waiting for the instruction to leave E1
-  } div_state_e;
-
   // -----------------------------------------------------------------------------------------------
-  // Control state
+  // Sequencer (od_iter_ctrl): capture, XLEN iterations, then done until E1 advances
   // -----------------------------------------------------------------------------------------------
-  div_state_e            state_q;
-  div_state_e            state_d;
-  logic       [CntW-1:0] cnt_q;  // iteration index
-  logic       [CntW-1:0] cnt_d;
-  logic                  accept;  // start accepted this cycle (cycle 1)
-  logic                  last_iter;  // the iteration of this cycle produces the last quotient bit
+  logic accept;  // start accepted this cycle (cycle 1)
+  logic run;  // iteration cycle (cycles 2 to 33)
+  // The divider has no set-up cycle, and the last-iteration mark is not needed (DONE follows)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic idle_unused;
+  logic setup_unused;
+  logic last_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign accept    = (state_q == DIV_IDLE) & start_i & ~cancel_i;
-  assign last_iter = (state_q == DIV_RUN) & (cnt_q == CntW'(Iters - 1));
-
-  always_comb begin
-    state_d = state_q;
-    if (cancel_i) begin
-      state_d = DIV_IDLE;
-    end else begin
-      unique case (state_q)
-        DIV_IDLE: if (start_i) state_d = DIV_RUN;
-        DIV_RUN:  if (last_iter) state_d = DIV_DONE;
-        DIV_DONE: if (e1_adv_i) state_d = DIV_IDLE;
-        default:  state_d = DIV_IDLE;
-      endcase
-    end
-  end
-
-  always_comb begin
-    if (state_q == DIV_RUN) begin
-      cnt_d = cnt_q + 1'b1;
-    end else begin
-      cnt_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= DIV_IDLE;
-      cnt_q   <= '0;
-    end else begin
-      state_q <= state_d;
-      cnt_q   <= cnt_d;
-    end
-  end
+  od_iter_ctrl #(
+      .Iters(Iters),
+      .Setup(0)
+  ) u_seq (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (start_i),
+      .cancel_i(cancel_i),
+      .leave_i (e1_adv_i),
+      .idle_o  (idle_unused),
+      .accept_o(accept),
+      .setup_o (setup_unused),
+      .run_o   (run),
+      .last_o  (last_unused),
+      .busy_o  (busy_o),
+      .done_o  (done_o)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Operand capture (cycle 1): magnitudes for the signed operations, result signs. A zero
@@ -144,7 +122,7 @@ module od_div
       rem_sel_q  <= op_rem;
       neg_quot_q <= neg_quot;
       neg_rem_q  <= neg_rem;
-    end else if (state_q == DIV_RUN) begin
+    end else if (run) begin
       rem_q <= rem_next;
       quo_q <= quo_next;
     end
@@ -159,46 +137,17 @@ module od_div
   assign sel      = rem_sel_q ? rem_q : quo_q;
   assign sel_neg  = rem_sel_q ? neg_rem_q : neg_quot_q;
   assign result_o = sel_neg ? (~sel + 1'b1) : sel;
-  assign done_o   = (state_q == DIV_DONE);
-  assign busy_o   = (state_q != DIV_IDLE);
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The sequencer asserts the E1 hold, the fixed latency and the cancel (od_iter_ctrl).
   // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
   /* verilator lint_off SYNCASYNCNET */
-  // E1 is held while the divide runs: the instruction cannot leave before done_o.
-  a_div_hold :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    (accept || (state_q == DIV_RUN)) |-> !e1_adv_i
-  )
-  else $error("od_div: E1 advanced before the divide finished");
-
-  // Fixed latency: without a cancel, done_o rises in cycle DIV_CYCLES counting the start as 1.
-  a_div_latency :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    accept ##1 (!cancel_i [*(DIV_CYCLES-2)]) |=> done_o
-  )
-  else $error("od_div: done_o not in cycle DIV_CYCLES");
-
-  a_div_not_early :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> !done_o [* (DIV_CYCLES - 2)])
-  else $error("od_div: done_o before cycle DIV_CYCLES");
-
-  // A cancel always leaves the divider idle in the next cycle.
-  a_div_cancel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_i |=> (state_q == DIV_IDLE))
-  else $error("od_div: cancel did not return to idle");
-
-  a_div_state_legal :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {DIV_IDLE, DIV_RUN, DIV_DONE}
-  )
-  else $error("od_div: illegal state");
+  a_div_result_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !$isunknown(result_o))
+  else $error("od_div: unknown result of a finished divide");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -10,7 +10,7 @@
 // the instruction leaves E1 (e1_adv_i).
 // Handshakes: start_i is a level ("E1 holds an FDIV/FSQRT"), sampled only while idle. cancel_i
 // (kill of E1) returns the unit to idle at the end of any cycle and has priority over start_i;
-// a start in the next cycle is accepted. busy_o and done_o are registered.
+// a start in the next cycle is accepted. busy_o and done_o are registered (od_iter_ctrl).
 // Clock gating: od_clk_gate on the datapath registers, enabled while they load.
 module od_fdivsqrt
   import od_pkg::*;
@@ -38,7 +38,6 @@ module od_fdivsqrt
   // -----------------------------------------------------------------------------------------------
   // Parameters and checks
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned CntW = $clog2(FPU_DS_ITERS);
   localparam int unsigned LzW = $clog2(FP_MANT_W);
   localparam int unsigned QW = FPU_DS_ITERS;  // quotient or root bits
   localparam int unsigned RemW = 30;  // partial remainder (root: below 2^28 before the shift)
@@ -55,61 +54,36 @@ module od_fdivsqrt
     $error("od_fdivsqrt: the remainder must hold the root recurrence");
   end
 
-  typedef enum logic [1:0] {
-    DS_IDLE = 2'd0,  // no operation accepted
-    DS_NORM = 2'd1,  // normalize and set up (cycle 2)
-    DS_RUN  = 2'd2,  // iterating (cycles 3 to 29)
-    DS_DONE = 2'd3   // result final, waiting for the instruction to leave E1
-  } ds_state_e;
-
   // -----------------------------------------------------------------------------------------------
-  // Control state
+  // Sequencer (od_iter_ctrl): capture, one set-up cycle, FPU_DS_ITERS iterations, then done until
+  // E1 advances
   // -----------------------------------------------------------------------------------------------
-  ds_state_e            state_q;
-  ds_state_e            state_d;
-  logic      [CntW-1:0] cnt_q;
-  logic      [CntW-1:0] cnt_d;
-  logic                 accept;
-  logic                 last_iter;
+  logic idle;  // no operation accepted
+  logic accept;  // start accepted this cycle (cycle 1)
+  logic setup;  // normalize and set up (cycle 2)
+  logic run;  // iteration cycle (cycles 3 to 29)
+  // The last-iteration mark is not needed (DONE follows)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic last_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign accept    = (state_q == DS_IDLE) & start_i & ~cancel_i;
-  assign last_iter = (state_q == DS_RUN) & (cnt_q == CntW'(FPU_DS_ITERS - 1));
-
-  always_comb begin
-    state_d = state_q;
-    if (cancel_i) begin
-      state_d = DS_IDLE;
-    end else begin
-      unique case (state_q)
-        DS_IDLE: if (start_i) state_d = DS_NORM;
-        DS_NORM: state_d = DS_RUN;
-        DS_RUN:  if (last_iter) state_d = DS_DONE;
-        DS_DONE: if (e1_adv_i) state_d = DS_IDLE;
-        default: state_d = DS_IDLE;
-      endcase
-    end
-  end
-
-  always_comb begin
-    if (state_q == DS_RUN) begin
-      cnt_d = cnt_q + 1'b1;
-    end else begin
-      cnt_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= DS_IDLE;
-      cnt_q   <= '0;
-    end else begin
-      state_q <= state_d;
-      cnt_q   <= cnt_d;
-    end
-  end
-
-  assign busy_o = (state_q != DS_IDLE);
-  assign done_o = (state_q == DS_DONE);
+  od_iter_ctrl #(
+      .Iters(FPU_DS_ITERS),
+      .Setup(1)
+  ) u_seq (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (start_i),
+      .cancel_i(cancel_i),
+      .leave_i (e1_adv_i),
+      .idle_o  (idle),
+      .accept_o(accept),
+      .setup_o (setup),
+      .run_o   (run),
+      .last_o  (last_unused),
+      .busy_o  (busy_o),
+      .done_o  (done_o)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Cycle 2: classify and normalize the captured operands
@@ -278,7 +252,7 @@ module od_fdivsqrt
   // The clock enable leaves out the cancel (a late E1 kill): a cancelled start pulses the clock
   // without loading (accept stays the load enable); set-up and steps of a cancelled operation
   // load values nobody reads
-  assign dp_en = ((state_q == DS_IDLE) & start_i) | (state_q == DS_NORM) | (state_q == DS_RUN);
+  assign dp_en = (idle & start_i) | setup | run;
 
   od_clk_gate u_cg_dp (
       .clk_i    (clk_i),
@@ -296,7 +270,7 @@ module od_fdivsqrt
   end
 
   always_ff @(posedge clk_dp) begin
-    if (state_q == DS_NORM) begin
+    if (setup) begin
       rem_q  <= rem_init;
       q_q    <= '0;
       d_q    <= d_init;
@@ -305,7 +279,7 @@ module od_fdivsqrt
       tiny_q <= lim_full[FPU_EXP_W-1];
       sign_q <= res_sign;
       spec_q <= spec_d;
-    end else if (state_q == DS_RUN) begin
+    end else if (run) begin
       rem_q <= rem_step;
       q_q   <= {q_q[QW-2:0], bit_step};
       d_q   <= d_step;
@@ -340,34 +314,7 @@ module od_fdivsqrt
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
   /* verilator lint_off SYNCASYNCNET */
-  // E1 is held while the operation runs: the instruction cannot leave before done_o.
-  a_ds_hold :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    (accept || (state_q == DS_NORM) || (state_q == DS_RUN)) |-> !e1_adv_i
-  )
-  else $error("od_fdivsqrt: E1 advanced before the operation finished");
-
-  // Fixed latency: without a cancel, done_o rises in cycle FPU_DS_CYCLES counting the start as 1.
-  a_ds_latency :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    accept ##1 (!cancel_i [*(FPU_DS_CYCLES-2)]) |=> done_o
-  )
-  else $error("od_fdivsqrt: done_o not in cycle FPU_DS_CYCLES");
-
-  a_ds_not_early :
-  assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    accept |=> !done_o [* (FPU_DS_CYCLES - 2)]
-  )
-  else $error("od_fdivsqrt: done_o before cycle FPU_DS_CYCLES");
-
-  // A cancel always leaves the unit idle in the next cycle.
-  a_ds_cancel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_i |=> (state_q == DS_IDLE))
-  else $error("od_fdivsqrt: cancel did not return to idle");
-
+  // The sequencer asserts the E1 hold, the fixed latency and the cancel (od_iter_ctrl).
   // The operation stays in E1 until it leaves: a finished result always has its request.
   a_ds_done_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> start_i)
@@ -377,7 +324,7 @@ module od_fdivsqrt
   a_ds_div_rem :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    (state_q == DS_RUN) && !sqrt_q && !spec_q.valid |->
+    run && !sqrt_q && !spec_q.valid |->
         (rem_q < RemW'({d_q[FP_MANT_W-1:0], 1'b0}))
   )
   else $error("od_fdivsqrt: divide remainder out of range");

@@ -12,6 +12,7 @@ if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial un
     -Wno-fatal -Irtl/pkg -O2 -CFLAGS "-O2 -std=c++17" \
     --top-module od_exec_tb --Mdir "$out/obj" -o exec_test \
     rtl/pkg/od_pkg.sv rtl/pkg/od_isa_pkg.sv rtl/common/od_lzc.sv rtl/common/od_csa_tree.sv \
+    rtl/common/od_iter_ctrl.sv \
     rtl/exec/od_alu.sv rtl/exec/od_mul.sv rtl/exec/od_div.sv \
     dv/unit/exec/od_exec_tb.sv dv/unit/exec/exec_test.cc dv/unit/exec/exec_ref.cc \
     > "$out/build.log" 2>&1; then
