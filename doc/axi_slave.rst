@@ -10,10 +10,11 @@ on their per-bank slave ports. Files, in ``rtl/tcm/tcm.f`` order:
 file                       content
 =========================  =====================================================================
 ``od_axi_slave_pkg.sv``    internal structs (address request, beat, bank-lane words), depths
+``od_axi_slave_ax.sv``     AR or AW request queue: FIFO behind the outstanding-burst limit
 ``od_axi_slave_burst.sv``  decode and legality of one AW or AR request, beat generation
 ``od_axi_slave_port.sv``   the slave ports of one TCM: read and write lane heads to the banks
-``od_axi_slave_rd.sv``     read path: AR FIFO, read lanes, descriptors, data buffers, R
-``od_axi_slave_wr.sv``     write path: AW and W FIFOs, write lanes, B tracking
+``od_axi_slave_rd.sv``     read path: AR queue, read lanes, descriptors, data buffers, R
+``od_axi_slave_wr.sv``     write path: AW queue, W FIFO, write lanes, B tracking
 ``od_axi_slave.sv``        top: both paths and the three ports
 =========================  =====================================================================
 
@@ -150,6 +151,18 @@ burst lies in one TCM, so one queue per lane (rather than per TCM and lane) keep
 words in burst order and costs nothing while bursts alternate TCMs: the head moves to the next
 TCM's port in the cycle after its grant.
 
+Request queues (od_axi_slave_ax)
+--------------------------------
+
+Both paths take their address requests through the same cell, one instance each (``u_ar`` in
+the read path, ``u_aw`` in the write path): a FIFO of ``AX_DEPTH`` = 2 entries (ID and address
+fields) and a counter of the bursts of that direction that are accepted and not yet answered.
+``ax_ready`` is ``FIFO not full AND count below Cfg.axis_outstanding``, both registers. The count
+rises with every accepted request and falls with every ``burst_done`` (the last R beat taken, or
+B taken); both in one cycle leave it unchanged. The FIFO head goes to ``od_axi_slave_burst``.
+Assertions: the count never exceeds the limit; no burst is answered with none outstanding; the
+AXI master holds a presented request unchanged until it is taken.
+
 Decode and beat generation (od_axi_slave_burst)
 -----------------------------------------------
 
@@ -169,8 +182,9 @@ for FIXED. There is no divide or modulo. Bits 16:12 of the offset do not change 
 Write path (od_axi_slave_wr)
 ----------------------------
 
-* AW enters its FIFO while fewer than ``Cfg.axis_outstanding`` write bursts are between AW and
-  B (``aw_ready`` = FIFO not full AND count below the limit, both registers). W enters its own
+* AW enters its queue (``od_axi_slave_ax``) while fewer than ``Cfg.axis_outstanding`` write
+  bursts are between AW and B (``aw_ready`` = FIFO not full AND count below the limit, both
+  registers). W enters its own
   FIFO independently (``w_ready`` = not full), so W may arrive before its AW and the W data of
   the next burst is taken while earlier bursts drain.
 * A beat moves (W FIFO pop, burst advance) when its W data is there and every lane it needs has
@@ -192,7 +206,8 @@ Write path (od_axi_slave_wr)
 Read path (od_axi_slave_rd)
 ---------------------------
 
-* AR enters its FIFO under the same outstanding limit (from AR to the last R beat).
+* AR enters its queue (``od_axi_slave_ax``) under the same outstanding limit (from AR to the
+  last R beat).
 * A beat needs the words holding its byte lanes: a full DTCM beat both lanes, a narrow one the
   lane of its word; an ITCM beat lane ``addr[3]``. It moves when each needed lane's request
   queue has room and an R descriptor (ID, last, error, needed lanes, ITCM flag) is free; an err

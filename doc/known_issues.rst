@@ -177,10 +177,9 @@ Known weaknesses
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
-* Logic written more than once, to fold into shared cells: the request queues of ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by
-  the ``duplicates`` tool, not yet reworked). Also the simulation backdoor of the macro tiles,
-  written in both ``od_ram_1p`` and ``od_ram_1r1w`` (a function of ``od_macro_pkg`` could serve
-  both), and the three fakeregfile models in ``dv/macros``, which differ only in name and depth
+* Logic written more than once, to fold into shared cells: the simulation backdoor of the macro
+  tiles, written in both ``od_ram_1p`` and ``od_ram_1r1w`` (a function of ``od_macro_pkg`` could
+  serve both), and the three fakeregfile models in ``dv/macros``, which differ only in name and depth
   (one parameterized model behind three named modules could serve them). The ``duplicates``
   tool also names, among the files added with the debug port, coverage and formal: the reset
   and first-cycle idiom of every ``dv/formal`` property module (about ten lines each), the

@@ -1,14 +1,13 @@
 // od_axi_slave_rd: read path of the AXI4 slave (AR and R channels).
-// Function: AR requests enter a FIFO; the burst generator walks the oldest. Each beat needs one
-// bank word per lane it covers (DTCM: lane 0 for the low word, lane 1 for the high word, only
-// the words holding its byte lanes; ITCM: the line in lane addr[3]). A beat moves when each lane
-// it needs has request-queue room and an R descriptor is free (an err beat needs only the
+// Function: AR requests enter a queue (od_axi_slave_ax); the burst generator walks the oldest. Each
+// beat needs one bank word per lane it covers (DTCM: lane 0 for the low word, lane 1 for the high
+// word, only the words holding its byte lanes; ITCM: the line in lane addr[3]). A beat moves when
+// each lane it needs has request-queue room and an R descriptor is free (an err beat needs only the
 // descriptor). The descriptors are the read credits: a beat takes at most one word per lane and
-// each lane's data buffer has a word per descriptor, so a bank read is only requested with room
-// for its data, and R back-pressure never holds a bank. Read data returns per lane in request
-// order (one request presented per lane at a time) into the lane's buffer; an R beat is
-// presented when its descriptor is the oldest and every word it needs is buffered. R beats are
-// in AR order.
+// each lane's data buffer has a word per descriptor, so a bank read is only requested with room for
+// its data, and R back-pressure never holds a bank. Read data returns per lane in request order
+// (one request presented per lane at a time) into the lane's buffer; an R beat is presented when
+// its descriptor is the oldest and every word it needs is buffered. R beats are in AR order.
 // Handshakes: AXI4 valid/ready; ar_ready and r_valid come from registers. Lane requests are
 // presented from the lane FIFO heads and leave on lane_pop_i (their bank's grant); lane data
 // arrives on lane_rvalid_i in the cycle after the grant.
@@ -42,8 +41,6 @@ module od_axi_slave_rd
   // Geometry and parameter checks
   // -----------------------------------------------------------------------------------------------
   localparam int unsigned IdW = $bits(axi_req_i.ar.id);
-  localparam int unsigned NOut = Cfg.axis_outstanding;
-  localparam int unsigned OutW = $clog2(NOut + 1);
 
   // Bank-select bits of the bank-word offsets (doc/tcm.rst)
   localparam int unsigned ItcmBankBit = tcm_bank_bit(TCM_ITCM);
@@ -64,12 +61,6 @@ module od_axi_slave_rd
   end
 
   typedef logic [IdW-1:0] id_t;
-  typedef logic [OutW-1:0] out_cnt_t;
-
-  typedef struct packed {
-    id_t id;
-    ax_t ax;
-  } ar_entry_t;
 
   // One R beat in flight: its response fields and the lanes whose words it takes
   typedef struct packed {
@@ -83,43 +74,35 @@ module od_axi_slave_rd
   // -----------------------------------------------------------------------------------------------
   // AR input: taken while fewer than NOut bursts are between AR and the last R beat
   // -----------------------------------------------------------------------------------------------
-  out_cnt_t  out_q;
-  out_cnt_t  out_d;
-  logic      ar_room;
-  logic      ar_fifo_ready;
-  logic      ar_take;
-  ar_entry_t ar_in;
-  logic      ar_head_valid;
-  logic      ar_head_ready;
-  ar_entry_t ar_head;
-  logic      r_take;
-  logic      r_last_take;
+  logic ar_ready;
+  ax_t  ar_in;
+  logic ar_head_valid;
+  logic ar_head_ready;
+  id_t  ar_head_id;
+  ax_t  ar_head;
+  logic r_take;
+  logic r_last_take;
 
-  assign ar_room        = (out_q != out_cnt_t'(NOut));
-  assign ar_take        = axi_req_i.ar_valid & ar_room & ar_fifo_ready;
-  assign ar_in.id       = axi_req_i.ar.id;
-  assign ar_in.ax.addr  = axi_req_i.ar.addr;
-  assign ar_in.ax.len   = axi_req_i.ar.len;
-  assign ar_in.ax.size  = axi_req_i.ar.size;
-  assign ar_in.ax.burst = axi_req_i.ar.burst;
+  assign ar_in.addr  = axi_req_i.ar.addr;
+  assign ar_in.len   = axi_req_i.ar.len;
+  assign ar_in.size  = axi_req_i.ar.size;
+  assign ar_in.burst = axi_req_i.ar.burst;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // FIFO fill levels are not needed: room checks use in_ready, the descriptors cover the data
-  od_fifo #(
-      .Depth      (AX_DEPTH),
-      .T          (ar_entry_t),
-      .FallThrough(1'b0)
-  ) u_ar_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (axi_req_i.ar_valid & ar_room),
-      .in_ready_o (ar_fifo_ready),
-      .in_data_i  (ar_in),
-      .out_valid_o(ar_head_valid),
-      .out_ready_i(ar_head_ready),
-      .out_data_o (ar_head),
-      .count_o    ()
+  od_axi_slave_ax #(
+      .Cfg (Cfg),
+      .id_t(id_t)
+  ) u_ar (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ax_valid_i  (axi_req_i.ar_valid),
+      .ax_ready_o  (ar_ready),
+      .ax_id_i     (axi_req_i.ar.id),
+      .ax_i        (ar_in),
+      .head_valid_o(ar_head_valid),
+      .head_ready_i(ar_head_ready),
+      .head_id_o   (ar_head_id),
+      .head_o      (ar_head),
+      .burst_done_i(r_last_take)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -138,8 +121,8 @@ module od_axi_slave_rd
       .rst_ni      (rst_ni),
       .ax_valid_i  (ar_head_valid),
       .ax_ready_o  (ar_head_ready),
-      .ax_i        (ar_head.ax),
-      .ax_id_i     (ar_head.id),
+      .ax_i        (ar_head),
+      .ax_id_i     (ar_head_id),
       .beat_valid_o(beat_valid),
       .beat_o      (beat),
       .beat_id_o   (beat_id),
@@ -196,6 +179,8 @@ module od_axi_slave_rd
   logic       [NB-1:0] data_room;
   beat_data_t [NB-1:0] data_head;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // FIFO fill levels are not needed: room checks use in_ready, the descriptors cover the data
   for (genvar b = 0; b < NB; b++) begin : g_lane
     od_fifo #(
         .Depth      (RD_LANE_DEPTH),
@@ -279,21 +264,12 @@ module od_axi_slave_rd
 
   always_comb begin
     axi_rsp_o          = '0;
-    axi_rsp_o.ar_ready = ar_room & ar_fifo_ready;
+    axi_rsp_o.ar_ready = ar_ready;
     axi_rsp_o.r_valid  = r_valid;
     axi_rsp_o.r.id     = desc.id;
     axi_rsp_o.r.data   = r_data;
     axi_rsp_o.r.resp   = desc.err ? 2'(od_axi_pkg::RESP_SLVERR) : 2'(od_axi_pkg::RESP_OKAY);
     axi_rsp_o.r.last   = desc.last;
-  end
-
-  always_comb begin
-    out_d = out_q;
-    if (ar_take && !r_last_take) begin
-      out_d = out_q + out_cnt_t'(1);
-    end else if (r_last_take && !ar_take) begin
-      out_d = out_q - out_cnt_t'(1);
-    end
   end
 
   // Not used by a TCM: cache, protection and QoS attributes; lock (an exclusive read is a
@@ -303,17 +279,6 @@ module od_axi_slave_rd
   assign unused_ar = ^{axi_req_i.ar.lock, axi_req_i.ar.cache, axi_req_i.ar.prot,
                        axi_req_i.ar.qos, axi_req_i.aw, axi_req_i.aw_valid, axi_req_i.w,
                        axi_req_i.w_valid, axi_req_i.b_ready, data_room};
-
-  // -----------------------------------------------------------------------------------------------
-  // Registers
-  // -----------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q <= '0;
-    end else begin
-      out_q <= out_d;
-    end
-  end
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -345,13 +310,6 @@ module od_axi_slave_rd
     a_lane_pop :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_pop_i[b] |-> lane_valid_o[b])
     else $error("od_axi_slave_rd: grant of an empty lane %0d", b);
-  end
-
-  // The range check exists only where the counter can hold values above the limit
-  if ((1 << OutW) - 1 > NOut) begin : g_out_range
-    a_out_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) out_q <= out_cnt_t'(NOut))
-    else $error("od_axi_slave_rd: more bursts outstanding than configured");
   end
 
   // An ITCM beat takes exactly one lane; an err beat none

@@ -1,14 +1,14 @@
 // od_axi_slave_wr: write path of the AXI4 slave (AW, W and B channels).
-// Function: AW requests and W beats enter their own FIFOs (W may run ahead of AW). The burst
-// generator walks the oldest AW request; each W beat is split into bank-lane words (DTCM: the
-// low word to lane 0, the high word to lane 1; ITCM: the line to lane addr[3]) with byte enables
-// = WSTRB AND the beat's byte lanes; a word without enables is not queued. A beat moves when
-// every lane it needs has room, so both halves of a DTCM beat enter their lanes together and the
-// lanes then drain independently, each into whichever cycle its bank is free. An err burst
+// Function: AW requests enter a queue (od_axi_slave_ax), W beats their own FIFO (W may run ahead of
+// AW). The burst generator walks the oldest AW request; each W beat is split into bank-lane words
+// (DTCM: the low word to lane 0, the high word to lane 1; ITCM: the line to lane addr[3]) with byte
+// enables = WSTRB AND the beat's byte lanes; a word without enables is not queued. A beat moves
+// when every lane it needs has room, so both halves of a DTCM beat enter their lanes together and
+// the lanes then drain independently, each into whichever cycle its bank is free. An err burst
 // consumes its W beats and queues nothing. When the last beat moves, a B entry records the words
-// still queued per lane; every grant of a lane counts it down, and B is sent when both counts
-// are zero: all words of the burst and of every older burst have been granted (a write is
-// complete at its grant). B responses are in AW order.
+// still queued per lane; every grant of a lane counts it down, and B is sent when both counts are
+// zero: all words of the burst and of every older burst have been granted (a write is complete at
+// its grant). B responses are in AW order.
 // Handshakes: AXI4 valid/ready; aw_ready, w_ready and b_valid come from registers. Lane words
 // are presented from the lane FIFO heads and leave on lane_pop_i (their bank's grant).
 // Latency: an AW and its first W beat entering in cycle t queue their words at t+2 at the
@@ -67,11 +67,6 @@ module od_axi_slave_wr
   typedef logic [OutW-1:0] out_cnt_t;
 
   typedef struct packed {
-    id_t id;
-    ax_t ax;
-  } aw_entry_t;
-
-  typedef struct packed {
     beat_data_t data;
     beat_strb_t strb;
     logic       last;
@@ -88,42 +83,34 @@ module od_axi_slave_wr
   // -----------------------------------------------------------------------------------------------
   // AW input: taken while fewer than NOut bursts are between AW and B
   // -----------------------------------------------------------------------------------------------
-  out_cnt_t  out_q;  // bursts accepted and not yet answered on B
-  out_cnt_t  out_d;
-  logic      aw_room;
-  logic      aw_fifo_ready;
-  logic      aw_take;
-  aw_entry_t aw_in;
-  logic      aw_head_valid;
-  logic      aw_head_ready;
-  aw_entry_t aw_head;
-  logic      b_take;
+  logic aw_ready;
+  ax_t  aw_in;
+  logic aw_head_valid;
+  logic aw_head_ready;
+  id_t  aw_head_id;
+  ax_t  aw_head;
+  logic b_take;
 
-  assign aw_room        = (out_q != out_cnt_t'(NOut));
-  assign aw_take        = axi_req_i.aw_valid & aw_room & aw_fifo_ready;
-  assign aw_in.id       = axi_req_i.aw.id;
-  assign aw_in.ax.addr  = axi_req_i.aw.addr;
-  assign aw_in.ax.len   = axi_req_i.aw.len;
-  assign aw_in.ax.size  = axi_req_i.aw.size;
-  assign aw_in.ax.burst = axi_req_i.aw.burst;
+  assign aw_in.addr  = axi_req_i.aw.addr;
+  assign aw_in.len   = axi_req_i.aw.len;
+  assign aw_in.size  = axi_req_i.aw.size;
+  assign aw_in.burst = axi_req_i.aw.burst;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The FIFO fill levels are not needed: the room checks use in_ready
-  od_fifo #(
-      .Depth      (AX_DEPTH),
-      .T          (aw_entry_t),
-      .FallThrough(1'b0)
-  ) u_aw_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (axi_req_i.aw_valid & aw_room),
-      .in_ready_o (aw_fifo_ready),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_head_valid),
-      .out_ready_i(aw_head_ready),
-      .out_data_o (aw_head),
-      .count_o    ()
+  od_axi_slave_ax #(
+      .Cfg (Cfg),
+      .id_t(id_t)
+  ) u_aw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ax_valid_i  (axi_req_i.aw_valid),
+      .ax_ready_o  (aw_ready),
+      .ax_id_i     (axi_req_i.aw.id),
+      .ax_i        (aw_in),
+      .head_valid_o(aw_head_valid),
+      .head_ready_i(aw_head_ready),
+      .head_id_o   (aw_head_id),
+      .head_o      (aw_head),
+      .burst_done_i(b_take)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -139,6 +126,8 @@ module od_axi_slave_wr
   assign w_in.strb = axi_req_i.w.strb;
   assign w_in.last = axi_req_i.w.last;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The FIFO fill level is not needed: the room check uses in_ready
   od_fifo #(
       .Depth      (W_DEPTH),
       .T          (w_entry_t),
@@ -173,8 +162,8 @@ module od_axi_slave_wr
       .rst_ni      (rst_ni),
       .ax_valid_i  (aw_head_valid),
       .ax_ready_o  (aw_head_ready),
-      .ax_i        (aw_head.ax),
-      .ax_id_i     (aw_head.id),
+      .ax_i        (aw_head),
+      .ax_id_i     (aw_head_id),
       .beat_valid_o(beat_valid),
       .beat_o      (beat),
       .beat_id_o   (beat_id),
@@ -313,21 +302,12 @@ module od_axi_slave_wr
     end
   end
 
-  always_comb begin
-    out_d = out_q;
-    if (aw_take && !b_take) begin
-      out_d = out_q + out_cnt_t'(1);
-    end else if (b_take && !aw_take) begin
-      out_d = out_q - out_cnt_t'(1);
-    end
-  end
-
   // -----------------------------------------------------------------------------------------------
   // AXI responses
   // -----------------------------------------------------------------------------------------------
   always_comb begin
     axi_rsp_o          = '0;
-    axi_rsp_o.aw_ready = aw_room & aw_fifo_ready;
+    axi_rsp_o.aw_ready = aw_ready;
     axi_rsp_o.w_ready  = w_fifo_ready;
     axi_rsp_o.b_valid  = b_valid;
     axi_rsp_o.b.id     = b_head.id;
@@ -346,12 +326,10 @@ module od_axi_slave_wr
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q    <= '0;
       b_head_q <= '0;
       b_tail_q <= '0;
       b_cnt_q  <= '0;
     end else begin
-      out_q    <= out_d;
       b_head_q <= b_head_d;
       b_tail_q <= b_tail_d;
       b_cnt_q  <= b_cnt_d;
@@ -376,16 +354,9 @@ module od_axi_slave_wr
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset for the assertions only
   /* verilator lint_off SYNCASYNCNET */
-  // The range check exists only where the counter can hold values above the limit
-  if ((1 << OutW) - 1 > NOut) begin : g_out_range
-    a_out_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) out_q <= out_cnt_t'(NOut))
-    else $error("od_axi_slave_wr: more bursts outstanding than configured");
-  end
-
   // Every burst between its last beat and B is also counted as outstanding
   a_b_cnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_cnt_q <= out_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_cnt_q <= u_aw.out_q)
   else $error("od_axi_slave_wr: B entries exceed the outstanding bursts");
 
   a_b_no_overflow :
