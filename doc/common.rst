@@ -473,7 +473,9 @@ Simulation of the macro build: with ``OD_ASAP7_MACROS`` defined the wrappers ins
 macros in simulation exactly as in synthesis, and the bench compiles simulation models of them
 (``dv/macros``, one module per file, named and pinned as the platform's macros: the nine fakeram7
 and the three fakeregfile macros the wrappers can instantiate; ``dv/macros/macros.f`` lists
-them). The models are written from the platform views in ``$FLOW_HOME/platforms/asap7`` (no
+them). The three fakeregfile models differ only in depth and width: each is its pins and an
+instance ``u_model`` of the one parameterized model ``od_fakeregfile_model`` (``Words``,
+``Bits``, ``Name`` for the messages), which holds the behaviour below. The models are written from the platform views in ``$FLOW_HOME/platforms/asap7`` (no
 platform file is copied):
 
 * Pins and widths come from the LEF views (``clk``, ``ce_in``, ``we_in``, ``addr_in``,
@@ -500,9 +502,15 @@ platform file is copied):
   models follow the LEF and Liberty views, as synthesis does.
 * Contents: each model keeps its words in an ``od_macro_pkg::od_macro_array`` object, filled
   with random words from the simulation seed (no initial value is relied on; the 2-state
-  simulation has no X). The object registers itself under the model's instance name. The
-  wrapper's ``sim_write`` and ``sim_read`` look the tiles' objects up by name at the first
-  backdoor access and split or assemble the word over the columns of the addressed row, so the
+  simulation has no X). The object registers itself under the model's instance name (for a
+  fakeregfile the instance ``u_model`` inside the named model). Both wrappers' backdoors are one
+  class of the package, ``od_macro_pkg::od_macro_tiles``, one object per wrapper (``tiles`` in
+  its ``g_macro`` block) built with the wrapper's instance name, the model's name inside each
+  tile (``u_macro`` for fakeram, ``u_macro.u_model`` for fakeregfile) and the tile shape: its
+  ``write`` and ``read`` look the tiles' objects up by name at the first backdoor access and
+  split or assemble the word over the columns of the addressed row (row ``addr >> log2(depth)``,
+  word ``addr & (depth - 1)``, column ``c`` holding bits ``[c * bits +: bits]``; rows up to
+  ``MaxRowBits`` = 1024 bits). The wrapper's ``sim_write`` and ``sim_read`` call them, so the
   bench's program loading (``dv/tb/od_tb_backdoor_if.sv``, which calls ``sim_write`` and
   ``sim_read``) reaches the macro contents without a second copy.
 
@@ -524,7 +532,7 @@ rows, padded columns, masks and same-address reads and writes.
 Simulation access (``ifndef SYNTHESIS``, both wrappers, every simulation build): the functions
 ``sim_write(int unsigned addr, logic [Width-1:0] data)`` and ``sim_read(int unsigned addr)`` load
 and read words through hierarchical calls (``u_ram.sim_write(a, d)``), on the flop array
-(``u_ram.g_flop.mem``) or on the macro models' arrays.
+(``u_ram.g_flop.mem``) or on the macro models' arrays (through ``od_macro_tiles``).
 
 Assertions: address below ``Depth`` (where the address can exceed it), no unknown request, write
 enable or address.

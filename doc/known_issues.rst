@@ -177,14 +177,11 @@ Known weaknesses
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
-* Logic written more than once, to fold into shared cells: the simulation backdoor of the macro
-  tiles, written in both ``od_ram_1p`` and ``od_ram_1r1w`` (a function of ``od_macro_pkg`` could
-  serve both), and the three fakeregfile models in ``dv/macros``, which differ only in name and depth
-  (one parameterized model behind three named modules could serve them). The ``duplicates``
-  tool also names, among the files added with the debug port, coverage and formal: the reset
-  and first-cycle idiom of every ``dv/formal`` property module (about ten lines each), the
-  bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the measured branch block
-  of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not identical).
+* The ``duplicates`` tool names, among the files added with the debug port, coverage and
+  formal: the reset and first-cycle idiom of every ``dv/formal`` property module (about ten
+  lines each), the bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the
+  measured branch block of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not
+  identical).
 * Modules past about 600 lines without comments and blank lines, due for a split:
   ``od_core`` (1040, most of them port connections of its sub-units; the debug glue is its own
   ``od_core_dbg``), ``od_trap`` (677: the exception path, the interrupt sequencer and its CSRs),

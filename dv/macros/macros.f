@@ -1,4 +1,5 @@
 dv/macros/od_macro_pkg.sv
+dv/macros/od_fakeregfile_model.sv
 dv/macros/fakeram7_2048x39.sv
 dv/macros/fakeram7_256x32.sv
 dv/macros/fakeram7_256x34.sv

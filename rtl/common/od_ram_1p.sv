@@ -196,10 +196,11 @@ module od_ram_1p #(
     // Write data; bits above Width in the last column are tied low.
     logic [TileW-1:0] tile_wd;
 `ifndef SYNTHESIS
-    // Backdoor: the arrays of the macro models (od_macro_pkg), index row * NumCols + column,
-    // found by instance name at the first backdoor access
-    od_macro_pkg::od_macro_array_base tile_array                  [NumRows*NumCols];
-    string                            tile_path = $sformatf("%m");
+    // Backdoor: the arrays of the macro models (od_macro_pkg), found by instance name at the
+    // first backdoor access
+    od_macro_pkg::od_macro_tiles tiles = new(
+        $sformatf("%m"), "u_macro", NumRows, NumCols, MacroDepth, MacroWidth
+    );
 `endif
 
     if (TileW > Width) begin : g_wd_pad
@@ -301,8 +302,8 @@ module od_ram_1p #(
   // Simulation access for testbenches
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Backdoor of the flop array or of the macro tiles: word addr of the wrapper is word
-  // addr & (MacroDepth - 1) of every macro of row addr >> MacroAddrW.
+  // Backdoor of the flop array or of the macro tiles (od_macro_pkg::od_macro_tiles: wrapper
+  // word addr is word addr & (MacroDepth - 1) of every macro of row addr >> MacroAddrW).
   if (!UseMacro) begin : g_bd
     function automatic void write(logic [AddrW-1:0] addr, logic [Width-1:0] data);
       g_flop.mem[addr] = data;
@@ -313,27 +314,9 @@ module od_ram_1p #(
     endfunction
   end else begin : g_bd
     // Elaborated only with OD_ASAP7_MACROS (UseMacro is clear without it)
-`ifdef OD_ASAP7_MACROS
-    // Array object of the macro of row r and column c, looked up by name at the first access
-    function automatic od_macro_pkg::od_macro_array_base tile(int unsigned r, int unsigned c);
-      if (g_macro.tile_array[r*NumCols+c] == null) begin
-        g_macro.tile_array[r*NumCols+c] = od_macro_pkg::find(
-            $sformatf("%s.g_row[%0d].g_col[%0d].g_cell.u_macro", g_macro.tile_path, r, c));
-      end
-      return g_macro.tile_array[r*NumCols+c];
-    endfunction
-`endif
-
     function automatic void write(logic [AddrW-1:0] addr, logic [Width-1:0] data);
 `ifdef OD_ASAP7_MACROS
-      od_macro_pkg::od_macro_array_base             h;
-      logic                             [TileW-1:0] word;
-      word = TileW'(data);
-      for (int unsigned c = 0; c < NumCols; c++) begin
-        h = tile(32'(addr) >> MacroAddrW, c);
-        h.write_word(32'(addr) & (MacroDepth - 1),
-                     od_macro_pkg::word_t'(word[c*MacroWidth+:MacroWidth]));
-      end
+      g_macro.tiles.write(32'(addr), od_macro_pkg::row_word_t'(data));
 `else
       $fatal(1, "od_ram_1p: macro backdoor write without OD_ASAP7_MACROS");
 `endif
@@ -341,16 +324,7 @@ module od_ram_1p #(
 
     function automatic logic [Width-1:0] read(logic [AddrW-1:0] addr);
 `ifdef OD_ASAP7_MACROS
-      od_macro_pkg::od_macro_array_base             h;
-      // Bits above Width in the last column are not part of the word
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic                             [TileW-1:0] word;
-      /* verilator lint_on UNUSEDSIGNAL */
-      for (int unsigned c = 0; c < NumCols; c++) begin
-        h                              = tile(32'(addr) >> MacroAddrW, c);
-        word[c*MacroWidth+:MacroWidth] = MacroWidth'(h.read_word(32'(addr) & (MacroDepth - 1)));
-      end
-      return word[Width-1:0];
+      return Width'(g_macro.tiles.read(32'(addr)));
 `else
       $fatal(1, "od_ram_1p: macro backdoor read without OD_ASAP7_MACROS");
       return 'x;
