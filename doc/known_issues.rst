@@ -184,8 +184,7 @@ Known weaknesses
   identical).
 * Modules past about 600 lines without comments and blank lines, due for a split:
   ``od_core`` (1040, most of them port connections of its sub-units; the debug glue is its own
-  ``od_core_dbg``), ``od_trap`` (677: the exception path, the interrupt sequencer and its CSRs),
-  ``od_lsu`` (708); ``od_fetch`` is at 599.
+  ``od_core_dbg``), ``od_lsu`` (708); ``od_fetch`` is at 599.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * The retire record's extension-state fields (``xs_*``) carry the loop setup, ARWR and LBCTL

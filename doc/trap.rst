@@ -1,8 +1,9 @@
 CSRs and trap unit
 ==================
 
-This page is the microarchitecture of ``rtl/trap``: the CSR file ``od_csr`` and the trap
-sequencer ``od_trap``. The architectural content of each CSR is on the registers page; causes
+This page is the microarchitecture of ``rtl/trap``: the CSR file ``od_csr`` and the trap unit
+``od_trap`` with its two submodules, the interrupt sequencer ``od_trap_seq`` and the trap unit's
+own CSRs with the shadow stack, ``od_trap_regs``. The architectural content of each CSR is on the registers page; causes
 and CSR numbers are in ``rtl/pkg/od_isa_pkg.sv``. ``rtl/trap/trap.f`` lists the files.
 
 Partition
@@ -304,8 +305,8 @@ chained source; that MRET's ``next_pc`` is the chained handler's address. The re
 performs the entry (or the chain) from these fields, checks its legality against its own state,
 and compares every retired instruction as usual.
 
-The trap sequencer (od_trap)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The trap sequencer (od_trap_seq)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 States: ``IDLE``, ``ENTRY`` (from the take to the push), ``OVF`` (overflow: from the take to the
 exception entry), ``FIRST`` (from the push, the chain or the overflow entry until the first
@@ -501,8 +502,32 @@ redirect supersedes a vector read in progress.
 Sequencer implementation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``od_trap`` holds the sequencer, the six CSRs and the architectural next PC; ``od_shadow_stack``
-(instantiated as ``u_ss``) holds the entries. Types are in ``rtl/trap/od_trap_pkg.sv``
+``od_trap`` is split by function into three modules, connected by name; the ports below and
+above are those of ``od_trap``, which instantiates the other two:
+
+=====================  ===========================================================================
+module (instance)      content
+=====================  ===========================================================================
+``od_trap``            W-event decode and the exception path (cause, ``trap_*`` update, underflow
+                       and overflow entries), the MRET classification (standard, pop, chain,
+                       underflow), the ``irq_*`` updates to ``od_csr``, the registered redirect,
+                       the architectural next PC ``arch_pc``, WFI, and the outputs
+``od_trap_seq``        the sequencer: take, late arrival, old-instruction tracking, the states,
+(``u_seq``)            the vector-word flag, the push and overflow-entry pulses, the latched
+                       source, claim and complete
+``od_trap_regs``       ``odlevel``, ``odthresh``, ``odvtab``, ``odssctl`` (``EXC``, commands),
+(``u_regs``)           ``odssidx``, ``odssdata``: write decode, the level and ``EXC`` updates, the
+                       E1 read answer, the push entry, and ``od_shadow_stack`` (``u_regs.u_ss``),
+                       which holds the entries
+=====================  ===========================================================================
+
+The sequencer receives the W events and the MRET's pop or chain decision from ``od_trap`` and
+returns the take, the state decodes (``ENTRY`` or ``OVF``, ``OVF``, ``FIRST``), the push and
+overflow-entry registers and the latched source; ``od_trap_regs`` receives the updates (push,
+pop, chain, exception entry, standard MRET) and the push context and returns the levels,
+``EXC``, the vector-table base and the shadow stack's top entry and counts. The MRET decision
+is formed in ``od_trap`` from registers of both (``EXC``, the counts, the top entry,
+``odthresh``, ``FIRST``) and the candidate. Types are in ``rtl/trap/od_trap_pkg.sv``
 (``od_ss_entry_t``, the word view ``ss_word``/``ss_word_write``).
 
 Ports beside the core hooks above, all ``od_core`` connections:
@@ -547,7 +572,7 @@ exception). ``trap_mret_o`` is the standard MRET update only (exception return, 
 none spilled); a pop, a chain and an underflow raise ``irq_return_o``, ``irq_chain_o`` and
 ``trap_enter_o``. ``od_csr`` applies the interrupt updates with the same priority as the trap
 updates (over a CSR write, which never coincides, asserted). ``odssctl.EXC`` is a register of
-``od_trap`` only.
+``od_trap_regs`` only.
 
 Registers and decisions:
 
@@ -630,15 +655,18 @@ Verification
 The CSR and trap behaviour is checked at the top level against the reference model (retire
 records of CSR instructions, ECALL, MRET and faults). Each module carries concurrent assertions:
 one responder hit at most, trap update and CSR write exclusive, exception and MRET exclusive,
-W-event redirects never back to back; ``od_trap`` adds the sequencer's: state known, take only
-in ``IDLE``, claim and complete one-cycle pulses, issue hold during the push, push and overflow
-entry only with E2 and W empty, no MRET or WFI at W during an entry, one CSR update per cycle
-and none with a CSR write, context restore and chain clear only with the MRET alone in W,
-context clear of the push with no instruction leaving W, ``vec_done_i`` only during a sequence;
+W-event redirects never back to back; ``od_trap`` adds no MRET or WFI at W during an entry,
+one CSR update per cycle and none with a CSR write, context restore and chain clear only with
+the MRET alone in W; ``od_trap_seq`` the sequencer's: state known, take only in ``IDLE``, claim
+and complete one-cycle pulses, issue hold during the push, push and overflow entry only with E2
+and W empty, context clear of the push with no instruction leaving W, ``vec_done_i`` only during
+a sequence, no pop or chain during an entry; ``od_trap_regs`` one level or ``EXC`` update per
+cycle and none with its CSR write;
 ``od_shadow_stack`` one operation per cycle, no push when full, no pop or ID update when empty,
 count within the depth, top consistent with bottom and count.
 
-``dv/unit/trap/run.sh`` is a designer's bench (``od_trap``, ``od_shadow_stack`` and ``od_csr``
+``dv/unit/trap/run.sh`` is a designer's bench (``od_trap`` with ``od_trap_seq``, ``od_trap_regs``
+and ``od_shadow_stack``, and ``od_csr``
 with the pipeline and controller driven by directed sequences; both configurations): entry with
 the drain and the vector read at the cycles of the latency table, pop, tail chain, late arrival,
 cancel by an exception of an old instruction, a refetch during an entry, a take in the cycle

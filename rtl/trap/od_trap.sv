@@ -1,12 +1,12 @@
-// od_trap: trap unit at W: exceptions, MRET, refetch, WFI, and the interrupt sequencer with the
-// shadow stack and its CSRs (doc/trap.rst: od_trap, Interrupt entry and return, Core hooks).
+// od_trap: trap unit at W: exceptions, MRET, refetch, WFI, and the interrupt entry and return
+// (doc/trap.rst: od_trap, Interrupt entry and return, Core hooks).
 // Function: W events give the CSR update for od_csr, the flush of everything younger than W and
 // the registered redirect (exception -> mtvec, MRET -> mepc or the popped return PC, refetch ->
-// next PC). The sequencer (IDLE, ENTRY, OVF, FIRST) takes an interrupt between instructions:
-// kill of D and E1, vector redirect, drain of E2 and W, then push and claim in one cycle, or the
-// shadow-stack overflow exception when the stack is full; MRET pops (interrupt return), chains,
-// raises the underflow exception or returns as standard. Owns odlevel, odthresh, odvtab,
-// odssctl, odssidx, odssdata (CSR unit response) and the architectural next PC (return PC).
+// next PC); an MRET is classified as a standard return, a pop, a tail chain or the underflow
+// exception. The interrupt sequencer (od_trap_seq: take, drain, vector read, push or overflow
+// exception) and the own CSRs with the shadow stack (od_trap_regs: odlevel, odthresh, odvtab,
+// odssctl, odssidx, odssdata) are submodules; this module holds the architectural next PC
+// (return PC), the redirect and the CSR updates of all three.
 // Latency: flush_o and the W CSR updates are combinational in the W cycle (effect at its edge);
 // redirect_o, claim_o, complete_o are registered (valid for one cycle, the cycle after); the
 // push is registered state only. irq_kill_o is the only output combinational from irq_req_i.
@@ -151,22 +151,9 @@ module od_trap
   end
 
   localparam logic [1:0] PrivM = 2'b11;
-  localparam int unsigned ItcmAw = $clog2(Cfg.itcm_bytes);  // ITCM offset bits
-  localparam int unsigned VtabW = ItcmAw - VTAB_LSB;  // odvtab bits kept
   localparam int unsigned IdN = Cfg.irq_sources;
   localparam irq_id_t IdTimer = irq_id_t'(IdN + od_irq_pkg::IRQ_INT_TIMER);
   localparam irq_id_t IdSoft = irq_id_t'(IdN + od_irq_pkg::IRQ_INT_SOFT);
-
-  if (VtabW < 1) begin : g_check_vtab
-    $error("od_trap: the ITCM must be larger than one 512-byte vector table");
-  end
-
-  typedef enum logic [1:0] {
-    SEQ_IDLE  = 2'd0,  // takes allowed
-    SEQ_ENTRY = 2'd1,  // from the take to the push
-    SEQ_OVF   = 2'd2,  // from the take to the overflow exception entry
-    SEQ_FIRST = 2'd3   // until the first instruction after the entry leaves W
-  } seq_e;
 
   // mcause of an interrupt of source id
   function automatic word_t irq_cause(irq_id_t id);
@@ -178,47 +165,34 @@ module od_trap
   endfunction
 
   // -----------------------------------------------------------------------------------------------
-  // Registered state (declarations; next state below, by function)
+  // State of the submodules and the exception path (declarations)
   // -----------------------------------------------------------------------------------------------
-  seq_e                           seq_q;  // sequencer state
-  irq_id_t                        id_q;  // latched source (take, late arrival)
-  irq_prio_t                      prio_q;  // its priority
-  logic                           mark_q;  // FIRST: mark the next record (0 after a chain)
-  logic                           ovf_q;  // FIRST: the entry was the overflow trap
-  logic                           old_e2_q;  // E2 holds an old instruction
-  logic                           old_w_q;  // W holds an old instruction
-  logic                           vec_seen_q;  // the vector word of the latest redirect was read
+  word_t                          arch_pc_q;  // next PC after the last committed instruction
+  // Sequencer (od_trap_seq)
+  logic                           take;  // cycle c
+  logic                           late;  // late arrival in ENTRY
+  logic                           revector;  // refetch in ENTRY: the vector redirect again
+  logic                           seq_busy;  // ENTRY or OVF
+  logic                           seq_ovf;  // OVF
+  logic                           seq_first;  // FIRST
   logic                           push_q;  // push and claim this cycle (cycle p)
   logic                           ovf_go_q;  // overflow exception entry this cycle
-  logic                           claim_q;
-  irq_id_t                        claim_id_q;
-  logic                           complete_q;
-  irq_id_t                        complete_id_q;
-  word_t                          arch_pc_q;  // next PC after the last committed instruction
+  irq_id_t                        id_q;  // latched source
+  irq_prio_t                      prio_q;  // its priority
+  // Own CSRs and shadow stack (od_trap_regs)
   irq_prio_t                      level_q;  // odlevel
   irq_prio_t                      thresh_q;  // odthresh
-  logic         [      VtabW-1:0] vtab_q;  // odvtab ITCM offset bits [ItcmAw-1:9]
-  ss_idx_t                        ssidx_q;  // odssidx
   logic                           exc_q;  // odssctl.EXC
-
-  // Shadow stack
+  logic         [XLEN-1:VTAB_LSB] vtab_hi;  // odvtab[31:9]
+  // The top entry's EXC bit is restored in od_trap_regs
+  /* verilator lint_off UNUSEDSIGNAL */
   od_ss_entry_t                   ss_top;
-  od_ss_entry_t                   ss_push_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           ss_empty;
   logic                           ss_full;
-  logic         [SSCTL_CNT_W-1:0] ss_count;
   logic         [SSCTL_SPL_W-1:0] ss_spilled;
-  word_t                          ss_win_rdata;
-
-  word_t                          vtab_base;  // odvtab as read
-
-  assign vtab_base = Cfg.itcm_base | (word_t'(vtab_q) << VTAB_LSB);
 
   // Vector-table entry of source id: {odvtab[31:9], id, 2'b00}
-  logic [XLEN-1:VTAB_LSB] vtab_hi;
-
-  assign vtab_hi = vtab_base[XLEN-1:VTAB_LSB];
-
   function automatic word_t vec_addr(logic [XLEN-1:VTAB_LSB] hi, irq_id_t id);
     return {hi, id, 2'b00};
   endfunction
@@ -268,7 +242,7 @@ module od_trap
   // An MRET that is itself the first instruction after an entry (FIRST) does not chain: its
   // record already carries the entry (intr_before); it pops, and the candidate is taken after.
   assign chain_ok   = cand_valid_i & cand_cls_en & (cand_prio_i > ss_top.level) &
-                      (cand_prio_i > thresh_q) & (seq_q != SEQ_FIRST);
+                      (cand_prio_i > thresh_q) & ~seq_first;
   assign mret_std = w_mret & (exc_q | (ss_empty & (ss_spilled == '0)));
   assign mret_irq = w_mret & ~exc_q & ~ss_empty;
   assign mret_ufl = w_mret & ~exc_q & ss_empty & (ss_spilled != '0);
@@ -276,160 +250,48 @@ module od_trap
   assign mret_pop = mret_irq & ~chain_ok;
 
   // -----------------------------------------------------------------------------------------------
-  // Take and late arrival
+  // Interrupt entry and return sequencer
   // -----------------------------------------------------------------------------------------------
-  logic take;  // cycle c
-  logic late;  // late arrival in ENTRY
-  logic seq_busy;  // ENTRY or OVF
-  logic drained_d;  // no old instruction in E2 or W next cycle
-
-  assign seq_busy = (seq_q == SEQ_ENTRY) || (seq_q == SEQ_OVF);
-  assign take = irq_req_i & mstatus_mie_i & (seq_q == SEQ_IDLE) & ~w_event & ~serial_e2w_i;
-  assign late = irq_req_i & mstatus_mie_i & (seq_q == SEQ_ENTRY) & ~vec_seen_q & ~w_exc &
-                (cand_prio_i > prio_q) & (cand_id_i != id_q);
-
-  // -----------------------------------------------------------------------------------------------
-  // Old-instruction tracking: E2 and W at the take, following the stage advance. A refetch at W
-  // commits the W instruction and flushes the younger old ones (re-executed after the return).
-  // -----------------------------------------------------------------------------------------------
-  logic old_e2_d;
-  logic old_w_d;
-
-  always_comb begin : p_old
-    old_e2_d = 1'b0;
-    old_w_d  = 1'b0;
-    if (take) begin
-      old_w_d  = (w_any_i & ~w_adv_i) | (e2_any_i & e2_adv_i);
-      old_e2_d = e2_any_i & ~e2_adv_i;
-    end else if (seq_busy && !w_refetch) begin
-      old_w_d  = (old_w_q & ~w_adv_i) | (old_e2_q & e2_adv_i);
-      old_e2_d = old_e2_q & ~e2_adv_i;
-    end
-  end
-
-  assign drained_d = ~old_e2_d & ~old_w_d;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_old_q
-    if (!rst_ni) begin
-      old_e2_q <= 1'b0;
-      old_w_q  <= 1'b0;
-    end else begin
-      old_e2_q <= old_e2_d;
-      old_w_q  <= old_w_d;
-    end
-  end
-
-  // -----------------------------------------------------------------------------------------------
-  // Sequencer state
-  // -----------------------------------------------------------------------------------------------
-  seq_e seq_d;
-  logic mark_d;
-  logic ovf_d;
-
-  always_comb begin : p_seq
-    seq_d  = seq_q;
-    mark_d = mark_q;
-    ovf_d  = ovf_q;
-    unique case (seq_q)
-      SEQ_IDLE: begin
-        if (take) begin
-          seq_d = ss_full ? SEQ_OVF : SEQ_ENTRY;
-        end else if (mret_chain) begin
-          seq_d  = SEQ_FIRST;
-          mark_d = 1'b0;
-          ovf_d  = 1'b0;
-        end
-      end
-      SEQ_ENTRY: begin
-        if (w_exc) begin
-          seq_d = SEQ_IDLE;
-        end else if (push_q) begin
-          seq_d  = SEQ_FIRST;
-          mark_d = 1'b1;
-          ovf_d  = 1'b0;
-        end
-      end
-      SEQ_OVF: begin
-        if (w_exc) begin
-          seq_d = SEQ_IDLE;
-        end else if (ovf_go_q) begin
-          seq_d  = SEQ_FIRST;
-          mark_d = 1'b1;
-          ovf_d  = 1'b1;
-        end
-      end
-      SEQ_FIRST: begin
-        if (w_retire_i) begin
-          seq_d = SEQ_IDLE;
-        end
-      end
-      default: seq_d = SEQ_IDLE;
-    endcase
-  end
-
-  // Vector word seen for the latest vector redirect; a new vector redirect forgets it
-  logic revector;  // refetch at W in ENTRY: the vector redirect is registered again
-  logic vec_seen_d;
-  logic push_d;
-  logic ovf_go_d;
-
-  assign revector   = w_refetch & (seq_q == SEQ_ENTRY);
-  assign vec_seen_d = (seq_d == SEQ_ENTRY) & ~take & ~late & ~revector & (vec_seen_q | vec_done_i);
-  // Cycle p is the first cycle with the drain complete and the vector word read; the condition
-  // is computed one cycle ahead so that the push, the claim and the issue hold are registers.
-  assign push_d     = (seq_d == SEQ_ENTRY) & vec_seen_d & drained_d & ~push_q;
-  assign ovf_go_d   = (seq_d == SEQ_OVF) & drained_d & ~ovf_go_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_seq_q
-    if (!rst_ni) begin
-      seq_q      <= SEQ_IDLE;
-      mark_q     <= 1'b0;
-      ovf_q      <= 1'b0;
-      vec_seen_q <= 1'b0;
-      push_q     <= 1'b0;
-      ovf_go_q   <= 1'b0;
-    end else begin
-      seq_q      <= seq_d;
-      mark_q     <= mark_d;
-      ovf_q      <= ovf_d;
-      vec_seen_q <= vec_seen_d;
-      push_q     <= push_d;
-      ovf_go_q   <= ovf_go_d;
-    end
-  end
-
-  // Latched source: take, late arrival
-  always_ff @(posedge clk_i) begin : p_src_q
-    if (take || late) begin
-      id_q   <= cand_id_i;
-      prio_q <= cand_prio_i;
-    end
-  end
-
-  // -----------------------------------------------------------------------------------------------
-  // Claim and complete (registers)
-  // -----------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_cc_q
-    if (!rst_ni) begin
-      claim_q    <= 1'b0;
-      complete_q <= 1'b0;
-    end else begin
-      claim_q    <= push_d | mret_chain;
-      complete_q <= mret_pop | mret_chain;
-    end
-  end
-
-  // In the cycle before p the latched source is final (no late arrival once the word is read).
-  always_ff @(posedge clk_i) begin : p_cc_id_q
-    if (mret_chain) begin
-      claim_id_q <= cand_id_i;
-    end else if (push_d) begin
-      claim_id_q <= id_q;
-    end
-    if (mret_pop || mret_chain) begin
-      complete_id_q <= ss_top.id;
-    end
-  end
+  od_trap_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .irq_req_i    (irq_req_i),
+      .cand_id_i    (cand_id_i),
+      .cand_prio_i  (cand_prio_i),
+      .mstatus_mie_i(mstatus_mie_i),
+      .w_event_i    (w_event),
+      .w_exc_i      (w_exc),
+      .w_refetch_i  (w_refetch),
+      .mret_pop_i   (mret_pop),
+      .mret_chain_i (mret_chain),
+      .serial_e2w_i (serial_e2w_i),
+      .e2_any_i     (e2_any_i),
+      .w_any_i      (w_any_i),
+      .e2_adv_i     (e2_adv_i),
+      .w_adv_i      (w_adv_i),
+      .w_retire_i   (w_retire_i),
+      .vec_done_i   (vec_done_i),
+      .ss_full_i    (ss_full),
+      .ss_top_id_i  (ss_top.id),
+      .take_o       (take),
+      .late_o       (late),
+      .revector_o   (revector),
+      .busy_o       (seq_busy),
+      .ovf_state_o  (seq_ovf),
+      .first_o      (seq_first),
+      .push_o       (push_q),
+      .ovf_go_o     (ovf_go_q),
+      .id_o         (id_q),
+      .prio_o       (prio_q),
+      .mark_o       (intr_mark_o),
+      .ovf_o        (intr_ovf_o),
+      .claim_o      (claim_o),
+      .claim_id_o   (claim_id_o),
+      .complete_o   (complete_o),
+      .complete_id_o(complete_id_o)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Exception entry (W exception, underflow at W, overflow after the drain) and standard MRET
@@ -511,7 +373,7 @@ module od_trap
     end else if (mret_chain) begin
       redirect_d.pc    = vec_addr(vtab_hi, cand_id_i);
       redirect_d.cause = REDIR_VECTOR;
-    end else if ((w_refetch && (seq_q == SEQ_OVF)) || (take && ss_full)) begin
+    end else if ((w_refetch && seq_ovf) || (take && ss_full)) begin
       redirect_d.pc    = mtvec_i;
       redirect_d.cause = REDIR_TRAP;
       seq_redir_d      = 1'b1;
@@ -563,169 +425,52 @@ module od_trap
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Own CSRs: write decode (W)
+  // Own CSRs and the shadow stack
   // -----------------------------------------------------------------------------------------------
-  function automatic logic wr_to(logic we, logic [11:0] addr, logic [11:0] num);
-    return we && (addr == num);
-  endfunction
-
-  word_t wd;
-  logic  wr_level;
-  logic  wr_thresh;
-  logic  wr_ssctl;
-  logic  wr_vtab;
-  logic  wr_ssidx;
-  logic  wr_ssdata;
-  logic  cmd_spill;
-  logic  cmd_fill;
-
-  assign wd        = csr_wr_i.wdata;
-  assign wr_level  = wr_to(csr_wr_i.we, csr_wr_i.addr, od_isa_pkg::CSR_ODLEVEL);
-  assign wr_thresh = wr_to(csr_wr_i.we, csr_wr_i.addr, od_isa_pkg::CSR_ODTHRESH);
-  assign wr_ssctl  = wr_to(csr_wr_i.we, csr_wr_i.addr, od_isa_pkg::CSR_ODSSCTL);
-  assign wr_vtab   = wr_to(csr_wr_i.we, csr_wr_i.addr, od_isa_pkg::CSR_ODVTAB);
-  assign wr_ssidx  = wr_to(csr_wr_i.we, csr_wr_i.addr, od_isa_pkg::CSR_ODSSIDX);
-  assign wr_ssdata = wr_to(csr_wr_i.we, csr_wr_i.addr, od_isa_pkg::CSR_ODSSDATA);
-  // SPILL and FILL together do nothing
-  assign cmd_spill = wr_ssctl & wd[od_isa_pkg::SSCTL_SPILL] & ~wd[od_isa_pkg::SSCTL_FILL];
-  assign cmd_fill  = wr_ssctl & wd[od_isa_pkg::SSCTL_FILL] & ~wd[od_isa_pkg::SSCTL_SPILL];
-
-  // odlevel: CSR write, entry, chain, return; EXC: exception entry, exception return, entry,
-  // return, CSR write (never two in one cycle, asserted)
-  irq_prio_t level_d;
-  logic      exc_d;
-
-  always_comb begin : p_level
-    level_d = level_q;
-    if (push_q) begin
-      level_d = prio_q;
-    end else if (mret_chain) begin
-      level_d = cand_prio_i;
-    end else if (mret_pop) begin
-      level_d = ss_top.level;
-    end else if (wr_level) begin
-      level_d = wd[od_irq_pkg::IRQ_PRIO_W-1:0];
-    end
-  end
-
-  always_comb begin : p_exc
-    exc_d = exc_q;
-    if (exc_enter) begin
-      exc_d = 1'b1;
-    end else if (mret_std || push_q) begin
-      exc_d = 1'b0;
-    end else if (mret_pop) begin
-      exc_d = ss_top.exc;
-    end else if (wr_ssctl) begin
-      exc_d = wd[od_isa_pkg::SSCTL_EXC];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_csr_q
-    if (!rst_ni) begin
-      level_q  <= '0;
-      thresh_q <= '0;
-      exc_q    <= 1'b0;
-      vtab_q   <= '0;  // odvtab reads the ITCM base
-      ssidx_q  <= '0;
-    end else begin
-      level_q <= level_d;
-      exc_q   <= exc_d;
-      if (wr_thresh) begin
-        thresh_q <= wd[od_irq_pkg::IRQ_PRIO_W-1:0];
-      end
-      if (wr_vtab) begin
-        vtab_q <= wd[ItcmAw-1:VTAB_LSB];
-      end
-      if (wr_ssidx) begin
-        ssidx_q <= wd[SS_IDX_W-1:0];
-      end
-    end
-  end
-
-  // -----------------------------------------------------------------------------------------------
-  // Own CSRs: E1 read
-  // -----------------------------------------------------------------------------------------------
-  word_t ssctl_value;
-
-  always_comb begin : p_ssctl
-    ssctl_value                                         = '0;
-    ssctl_value[od_isa_pkg::SSCTL_COUNT+:SSCTL_CNT_W]   = ss_count;
-    ssctl_value[od_isa_pkg::SSCTL_DEPTH+:SSCTL_CNT_W]   = SSCTL_CNT_W'(Cfg.shadow_depth);
-    ssctl_value[od_isa_pkg::SSCTL_SPILLED+:SSCTL_SPL_W] = ss_spilled;
-    ssctl_value[od_isa_pkg::SSCTL_EXC]                  = exc_q;
-  end
-
-  always_comb begin : p_csr_rd
-    csr_rd_rsp_o       = '0;
-    csr_rd_rsp_o.hit   = 1'b1;
-    csr_rd_rsp_o.rdata = '0;
-    unique case (csr_rd_req_i.addr)
-      od_isa_pkg::CSR_ODLEVEL:  csr_rd_rsp_o.rdata = word_t'(level_q);
-      od_isa_pkg::CSR_ODTHRESH: csr_rd_rsp_o.rdata = word_t'(thresh_q);
-      od_isa_pkg::CSR_ODSSCTL:  csr_rd_rsp_o.rdata = ssctl_value;
-      od_isa_pkg::CSR_ODVTAB:   csr_rd_rsp_o.rdata = vtab_base;
-      od_isa_pkg::CSR_ODSSIDX:  csr_rd_rsp_o.rdata = word_t'(ssidx_q);
-      od_isa_pkg::CSR_ODSSDATA: csr_rd_rsp_o.rdata = ss_win_rdata;
-      default:                  csr_rd_rsp_o.hit = 1'b0;
-    endcase
-  end
-
-  // -----------------------------------------------------------------------------------------------
-  // Shadow stack
-  // -----------------------------------------------------------------------------------------------
-  always_comb begin : p_push_entry
-    ss_push_entry             = '0;
-    ss_push_entry.ret_pc      = arch_pc_q[XLEN-1:1];
-    ss_push_entry.mepc        = mepc_i[XLEN-1:1];
-    ss_push_entry.mcause_irq  = mcause_i[XLEN-1];
-    ss_push_entry.mcause_code = mcause_i[MCAUSE_CODE_W-1:0];
-    ss_push_entry.id          = id_q;
-    ss_push_entry.level       = level_q;
-    ss_push_entry.priv        = priv_i;
-    ss_push_entry.mpie        = mstatus_mpie_i;
-    ss_push_entry.mpp         = mstatus_mpp_i;
-    ss_push_entry.exc         = exc_q;
-    ss_push_entry.ctx         = ctx_i;
-  end
-
-  od_shadow_stack #(
-      .Cfg(Cfg)
-  ) u_ss (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (push_q),
-      .push_entry_i(ss_push_entry),
-      .pop_i       (mret_pop),
-      .upd_id_i    (mret_chain),
-      .upd_id_val_i(cand_id_i),
-      .spill_i     (cmd_spill),
-      .fill_i      (cmd_fill),
-      .stg_we_i    (wr_ssdata),
-      .stg_idx_i   (ssidx_q),
-      .stg_wdata_i (wd),
-      .win_idx_i   (ssidx_q),
-      .win_rdata_o (ss_win_rdata),
-      .top_o       (ss_top),
-      .empty_o     (ss_empty),
-      .full_o      (ss_full),
-      .count_o     (ss_count),
-      .spilled_o   (ss_spilled)
+  od_trap_regs #(
+      .Cfg         (Cfg),
+      .csr_rd_req_t(csr_rd_req_t),
+      .csr_rd_rsp_t(csr_rd_rsp_t),
+      .csr_wr_t    (csr_wr_t)
+  ) u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_rd_req_i  (csr_rd_req_i),
+      .csr_rd_rsp_o  (csr_rd_rsp_o),
+      .csr_wr_i      (csr_wr_i),
+      .push_i        (push_q),
+      .push_id_i     (id_q),
+      .push_prio_i   (prio_q),
+      .pop_i         (mret_pop),
+      .chain_i       (mret_chain),
+      .cand_id_i     (cand_id_i),
+      .cand_prio_i   (cand_prio_i),
+      .exc_enter_i   (exc_enter),
+      .mret_std_i    (mret_std),
+      .ret_pc_i      (arch_pc_q),
+      .mepc_i        (mepc_i),
+      .mcause_i      (mcause_i),
+      .priv_i        (priv_i),
+      .mstatus_mpie_i(mstatus_mpie_i),
+      .mstatus_mpp_i (mstatus_mpp_i),
+      .ctx_i         (ctx_i),
+      .level_o       (level_q),
+      .thresh_o      (thresh_q),
+      .exc_o         (exc_q),
+      .vtab_hi_o     (vtab_hi),
+      .ss_top_o      (ss_top),
+      .ss_empty_o    (ss_empty),
+      .ss_full_o     (ss_full),
+      .ss_spilled_o  (ss_spilled)
   );
 
   // -----------------------------------------------------------------------------------------------
   // Outputs to the controller, the pipeline, the retire record and the context units
   // -----------------------------------------------------------------------------------------------
-  assign claim_o       = claim_q;
-  assign claim_id_o    = claim_id_q;
-  assign complete_o    = complete_q;
-  assign complete_id_o = complete_id_q;
   assign level_o       = level_q;
   assign thresh_o      = thresh_q;
   assign irq_kill_o    = take;
   assign issue_hold_o  = seq_busy;
-  assign intr_mark_o   = (seq_q == SEQ_FIRST) & mark_q;
-  assign intr_ovf_o    = ovf_q;
   assign intr_id_o     = mret_chain ? cand_id_i : id_q;
   assign intr_prio_o   = mret_chain ? cand_prio_i : prio_q;
   assign mret_chain_o  = mret_chain;
@@ -802,46 +547,12 @@ module od_trap
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o |=> !flush_o)
   else $error("od_trap: flush in two consecutive cycles");
 
-  a_trap_seq_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(seq_q))
-  else $error("od_trap: sequencer state unknown");
-
-  a_trap_take_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_kill_o |-> (seq_q == SEQ_IDLE))
-  else $error("od_trap: take outside IDLE");
-
-  a_trap_claim_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |=> !claim_o)
-  else $error("od_trap: claim in two consecutive cycles");
-
-  a_trap_complete_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) complete_o |=> !complete_o)
-  else $error("od_trap: complete in two consecutive cycles");
-
-  a_trap_push_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_q |-> issue_hold_o)
-  else $error("od_trap: push without the issue hold");
-
-  a_trap_push_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (push_q || ovf_go_q) |-> (!w_any_i && !e2_any_i && !w_retire_i && !w_event))
-  else $error("od_trap: push or overflow entry with instructions in E2 or W");
-
-  a_trap_push_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (push_q || ovf_go_q) |-> (seq_q == (push_q ? SEQ_ENTRY : SEQ_OVF)))
-  else $error("od_trap: push or overflow entry outside its state");
-
   // The pop and the chain happen in the W cycle of the MRET, which is alone in W and writes no
   // DSP state; the push happens with W empty: no other instruction commits with a restore.
   a_trap_ctx_restore_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ctx_restore_o || (ctx_clear_o && !push_q)) |-> trap_req_i.mret)
   else $error("od_trap: context restore or chain clear without the MRET alone in W");
-
-  a_trap_ctx_clear_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_q |-> !w_retire_i)
-  else $error("od_trap: context clear in a cycle in which an instruction commits");
 
   a_trap_busy_no_mret :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -859,14 +570,6 @@ module od_trap
     (trap_enter_o || w_mret || irq_enter_o) |-> !csr_wr_i.we)
   else $error("od_trap: trap or interrupt update together with a CSR write");
 
-  a_trap_vec_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vec_done_i |-> (seq_q != SEQ_IDLE))
-  else $error("od_trap: vector word read without a vector redirect");
-
-  a_trap_claim_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    claim_o |-> ((seq_q == SEQ_FIRST) || push_q))
-  else $error("od_trap: claim outside the push cycle and FIRST");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -21,7 +21,8 @@ for cfg in npu sensor; do
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
        --x-assign unique --x-initial unique --build-jobs 2 $defs \
        -f rtl/pkg/pkg.f rtl/irq/od_irq_pkg.sv rtl/trap/od_trap_pkg.sv \
-       rtl/trap/od_shadow_stack.sv rtl/trap/od_trap.sv rtl/trap/od_csr.sv \
+       rtl/trap/od_shadow_stack.sv rtl/trap/od_trap_seq.sv rtl/trap/od_trap_regs.sv \
+       rtl/trap/od_trap.sv rtl/trap/od_csr.sv \
        dv/unit/trap/od_trap_tb.sv \
        --top-module od_trap_tb -Mdir "$obj" -o Vod_trap_tb > "$out/build_$cfg.log" 2>&1; then
     tail -30 "$out/build_$cfg.log"
