@@ -177,6 +177,13 @@ Known weaknesses
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
+* After the shared cells (``od_csa_tree``, ``od_iter_ctrl``, ``od_axi_slave_ax``,
+  ``od_macro_pkg::od_macro_tiles``, ``od_fakeregfile_model``) the ``duplicates`` tool still
+  pairs the simulation-access glue of ``od_ram_1p`` and ``od_ram_1r1w`` (the flop or macro
+  dispatch of ``sim_write``/``sim_read``, about 60 lines each, the macro part one call of the
+  package class), the ``od_axi_slave_ax`` instances with their field assignments in
+  ``od_axi_slave_rd`` and ``od_axi_slave_wr``, and the pin lists of the three named fakeregfile
+  models around their ``od_fakeregfile_model`` instance.
 * The ``duplicates`` tool names, among the files added with the debug port, coverage and
   formal: the reset and first-cycle idiom of every ``dv/formal`` property module (about ten
   lines each), the bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the
