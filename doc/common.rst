@@ -3,7 +3,8 @@ Common cells
 
 ``rtl/common`` holds the technology wrappers and the small shared cells of the core complex:
 synchronizers, the reset synchronizer, the handshake clock-domain crossing, the FIFO, the two
-arbiters, the leading-zero count, the clock gate and the two RAM wrappers. Every clock or reset
+arbiters, the leading-zero count, the carry-save reduction tree, the iteration sequencer, the
+clock gate and the two RAM wrappers. Every clock or reset
 crossing, every RAM and every clock gate of the design goes through these cells, so the technology
 mapping and the crossing rules live in one place. ``rtl/common/common.f`` lists the files in
 dependency order.
@@ -19,7 +20,7 @@ Conventions shared by all cells:
 * The cells are generic: they take no ``Cfg`` parameter. Parameters are checked at elaboration
   (generate ``$error``). Concurrent assertions sit at the end of each module under
   ``ifndef SYNTHESIS``; the combinational cells (``od_lzc``, ``od_arb_fixed``) use deferred
-  immediate assertions (``assert final``) because they have no clock.
+  immediate assertions (``assert final``) because they have no clock; so does ``od_csa_tree``.
 * No cell uses ``/`` or ``%`` on signals, and no cell searches an array: priority selection is a
   log-depth prefix tree.
 
@@ -221,6 +222,86 @@ inside its half and takes the lower half when that half has a set bit (one OR an
 level, ``$clog2(Width)`` levels). For Width a power of two the all-ones count of an empty input is
 Width-1; ``od_alu`` relies on that for the sign counts.
 
+Carry-save reduction tree: od_csa_tree
+--------------------------------------
+
+=============================  =============================================================
+port                           meaning
+=============================  =============================================================
+``rows_i[Rows][Width]``        operand rows
+``sum_o[Width]``               sum row
+``carry_o[Width]``             carry row (already shifted one bit to the left)
+=============================  =============================================================
+
+Parameters: ``Rows`` (at least 1), ``Width`` (at least 2). ``sum_o + carry_o`` equals the sum of
+the rows modulo 2^Width: each compressor drops the carry out of the top bit. When every row is
+non-negative and their sum is below 2^Width the pair is exact (no compressor then has a carry out
+of its top bit), which the FMA relies on. Combinational; the users register the pair.
+
+The tree is built of levels of whole-row 3:2 compressors (sum ``x ^ y ^ z``, carry
+``maj(x, y, z) << 1``, two XOR delays). Each level takes its rows in groups of three in index
+order and passes the one or two rows left over on; the level count follows from ``Rows`` at
+elaboration. The shapes used:
+
+==========================  ======  =====================================  ==============
+user                        rows    rows after each level                  levels
+==========================  ======  =====================================  ==============
+``od_mul`` (33 x 33 Booth)  19      13, 9, 6, 4, 3, 2                      6
+``od_mac_mul`` (16 x 16)    9       6, 4, 3, 2                             4
+``od_mac_mul`` (9 x 9)      6       4, 3, 2                                3
+``od_fma`` (24 x 24 AND)    24      16, 11, 8, 6, 4, 3, 2                  7
+==========================  ======  =====================================  ==============
+
+Levels of 4:2 compressors (three XOR delays for two 3:2 levels), chosen level by level for the
+fewest XOR delays (11 instead of 14 for 24 rows, 11 instead of 12 for 19), were built and
+synthesized (``make synth-unit`` of ``od_mul``, ``od_mac_mul`` and ``od_fma``, npu-control):
+the FMA had 124 ps less slack from its operands into the E1/E2 register, ``od_mul`` 25 ps
+and ``od_mac_mul`` 18 ps less. The same runs moved paths whose logic had not changed (the FMA's
+E2 adder) by up to 76 ps, so the figures show no gain; the tree stays in 3:2 levels, the form
+the FMA tree had before it became this cell.
+
+Assertion: the two rows add up to the behavioural sum of the inputs modulo 2^Width (deferred
+immediate assertion, inputs known).
+
+Iteration sequencer: od_iter_ctrl
+---------------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``, ``rst_ni``  clock and reset
+``start_i``            the stage holds an operation (a level); sampled only while idle
+``cancel_i``           abandon the operation (the kill of the stage), in any cycle
+``leave_i``            the stage advances: a finished operation leaves
+``idle_o``             no operation accepted
+``accept_o``           the start is accepted this cycle (cycle 1): the user loads its operands
+``setup_o``            the set-up cycle (cycle 2, ``Setup`` = 1 only)
+``run_o``              an iteration cycle
+``last_o``             the last iteration cycle
+``busy_o``             accepted and not left (cycle 2 onward), from the state register
+``done_o``             the result is final (cycle ``Setup + Iters + 2`` onward), from the
+                       state register
+=====================  =====================================================================
+
+Parameters: ``Iters`` (iteration cycles, at least 2), ``Setup`` (set-up cycles after the start, 0
+or 1). The control of a fixed-length iterative operation that stays in one pipeline stage from
+its start to its result: the integer divider (``od_div``: ``Iters`` = 32, ``Setup`` = 0, 34
+cycles) and the FP divide and square root (``od_fdivsqrt``: ``Iters`` = 27, ``Setup`` = 1, 30
+cycles). States IDLE, SETUP, RUN and DONE (2-bit register, reset to IDLE) and a
+``$clog2(Iters)``-bit iteration count that runs in RUN and is cleared in every other state.
+
+* ``accept_o = idle & start_i & ~cancel_i``; IDLE goes to SETUP (``Setup`` = 1) or RUN on
+  ``start_i``; SETUP goes to RUN; RUN goes to DONE in the cycle of ``last_o`` (count
+  ``Iters - 1``); DONE goes to IDLE on ``leave_i``.
+* ``cancel_i`` returns to IDLE at the end of any cycle, including the start cycle and DONE, and
+  has priority over ``start_i``; a start in the next cycle is accepted.
+* ``busy_o`` and ``done_o`` are decodes of the state register, so a stage hold formed from them
+  (the stage holds the operation and not ``done_o``) is registered-state based.
+
+Assertions: ``leave_i`` never comes in the start, set-up or iteration cycles; without a cancel
+``done_o`` rises exactly in cycle ``Setup + Iters + 2``, not earlier; a cancel leaves the
+sequencer idle; the state is legal.
+
 Clock gate: od_clk_gate
 -----------------------
 
@@ -392,7 +473,9 @@ Simulation of the macro build: with ``OD_ASAP7_MACROS`` defined the wrappers ins
 macros in simulation exactly as in synthesis, and the bench compiles simulation models of them
 (``dv/macros``, one module per file, named and pinned as the platform's macros: the nine fakeram7
 and the three fakeregfile macros the wrappers can instantiate; ``dv/macros/macros.f`` lists
-them). The models are written from the platform views in ``$FLOW_HOME/platforms/asap7`` (no
+them). The three fakeregfile models differ only in depth and width: each is its pins and an
+instance ``u_model`` of the one parameterized model ``od_fakeregfile_model`` (``Words``,
+``Bits``, ``Name`` for the messages), which holds the behaviour below. The models are written from the platform views in ``$FLOW_HOME/platforms/asap7`` (no
 platform file is copied):
 
 * Pins and widths come from the LEF views (``clk``, ``ce_in``, ``we_in``, ``addr_in``,
@@ -419,9 +502,15 @@ platform file is copied):
   models follow the LEF and Liberty views, as synthesis does.
 * Contents: each model keeps its words in an ``od_macro_pkg::od_macro_array`` object, filled
   with random words from the simulation seed (no initial value is relied on; the 2-state
-  simulation has no X). The object registers itself under the model's instance name. The
-  wrapper's ``sim_write`` and ``sim_read`` look the tiles' objects up by name at the first
-  backdoor access and split or assemble the word over the columns of the addressed row, so the
+  simulation has no X). The object registers itself under the model's instance name (for a
+  fakeregfile the instance ``u_model`` inside the named model). Both wrappers' backdoors are one
+  class of the package, ``od_macro_pkg::od_macro_tiles``, one object per wrapper (``tiles`` in
+  its ``g_macro`` block) built with the wrapper's instance name, the model's name inside each
+  tile (``u_macro`` for fakeram, ``u_macro.u_model`` for fakeregfile) and the tile shape: its
+  ``write`` and ``read`` look the tiles' objects up by name at the first backdoor access and
+  split or assemble the word over the columns of the addressed row (row ``addr >> log2(depth)``,
+  word ``addr & (depth - 1)``, column ``c`` holding bits ``[c * bits +: bits]``; rows up to
+  ``MaxRowBits`` = 1024 bits). The wrapper's ``sim_write`` and ``sim_read`` call them, so the
   bench's program loading (``dv/tb/od_tb_backdoor_if.sv``, which calls ``sim_write`` and
   ``sim_read``) reaches the macro contents without a second copy.
 
@@ -443,7 +532,7 @@ rows, padded columns, masks and same-address reads and writes.
 Simulation access (``ifndef SYNTHESIS``, both wrappers, every simulation build): the functions
 ``sim_write(int unsigned addr, logic [Width-1:0] data)`` and ``sim_read(int unsigned addr)`` load
 and read words through hierarchical calls (``u_ram.sim_write(a, d)``), on the flop array
-(``u_ram.g_flop.mem``) or on the macro models' arrays.
+(``u_ram.g_flop.mem``) or on the macro models' arrays (through ``od_macro_tiles``).
 
 Assertions: address below ``Depth`` (where the address can exceed it), no unknown request, write
 enable or address.

@@ -232,21 +232,21 @@ Known weaknesses
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
-* Logic written more than once, to fold into shared cells: the carry-save reduction tree of
-  ``od_mul``, ``od_mac_mul`` and ``od_fpu_csa_tree``; the iteration control of ``od_div`` and
-  ``od_fdivsqrt``; the request queues of ``od_axi_slave_rd`` and ``od_axi_slave_wr`` (found by
-  the ``duplicates`` tool, not yet reworked). Also the simulation backdoor of the macro tiles,
-  written in both ``od_ram_1p`` and ``od_ram_1r1w`` (a function of ``od_macro_pkg`` could serve
-  both), and the three fakeregfile models in ``dv/macros``, which differ only in name and depth
-  (one parameterized model behind three named modules could serve them). The ``duplicates``
-  tool also names, among the files added with the debug port, coverage and formal: the reset
-  and first-cycle idiom of every ``dv/formal`` property module (about ten lines each), the
-  bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the measured branch block
-  of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not identical).
+* After the shared cells (``od_csa_tree``, ``od_iter_ctrl``, ``od_axi_slave_ax``,
+  ``od_macro_pkg::od_macro_tiles``, ``od_fakeregfile_model``) the ``duplicates`` tool still
+  pairs the simulation-access glue of ``od_ram_1p`` and ``od_ram_1r1w`` (the flop or macro
+  dispatch of ``sim_write``/``sim_read``, about 60 lines each, the macro part one call of the
+  package class), the ``od_axi_slave_ax`` instances with their field assignments in
+  ``od_axi_slave_rd`` and ``od_axi_slave_wr``, and the pin lists of the three named fakeregfile
+  models around their ``od_fakeregfile_model`` instance.
+* The ``duplicates`` tool names, among the files added with the debug port, coverage and
+  formal: the reset and first-cycle idiom of every ``dv/formal`` property module (about ten
+  lines each), the bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the
+  measured branch block of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not
+  identical).
 * Modules past about 600 lines without comments and blank lines, due for a split:
   ``od_core`` (1040, most of them port connections of its sub-units; the debug glue is its own
-  ``od_core_dbg``), ``od_trap`` (677: the exception path, the interrupt sequencer and its CSRs),
-  ``od_lsu`` (708); ``od_fetch`` (659 lines of code, with the line pairs).
+  ``od_core_dbg``); ``od_fetch`` (659 lines of code, with the line pairs).
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * The retire record's extension-state fields (``xs_*``) carry the loop setup, ARWR and LBCTL
