@@ -29,22 +29,41 @@ Failing tests
 Listed in ``dv/tests/known_failures.list``; they run in every ``make test``, are reported as known
 failures and do not fail CI.
 
-==================  =======  ==================================================================
-test                config   reason
-==================  =======  ==================================================================
-ctrl_ipc            npu      table-driven control code (command sequencer with jump-table
-                             dispatch and a table-driven state machine, gcc -O2): IPC 1.05,
-                             target 1.1. 701 mispredicts in 21,003 cycles (jump-table JALRs
-                             with a changing target, one BTB target per entry; data-dependent
-                             byte compares) and 1,955 interlock cycles (descriptor load, index,
-                             table load, JALR chain)
-ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.02
-                             (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
-dbg_lb_lock         both     with loop-buffer lock mode on, lines fetched only on a wrong path
-                             (the fall-through of mispredicted taken branches) are allocated
-                             and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
-                             no committed instruction (the weakness listed below)
-==================  =======  ==================================================================
+======================  =======  ==================================================================
+test                    config   reason
+======================  =======  ==================================================================
+ctrl_ipc                npu      table-driven control code (command sequencer with jump-table
+                                 dispatch and a table-driven state machine, gcc -O2): IPC 1.05,
+                                 target 1.1. 701 mispredicts in 21,003 cycles (jump-table JALRs
+                                 with a changing target, one BTB target per entry; data-dependent
+                                 byte compares) and 1,955 interlock cycles (descriptor load, index,
+                                 table load, JALR chain)
+ctrl_ipc_asm            npu      the same work in assembly with threaded dispatch: IPC 1.02
+                                 (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
+dbg_lb_lock             both     with loop-buffer lock mode on, lines fetched only on a wrong path
+                                 (the fall-through of mispredicted taken branches) are allocated
+                                 and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
+                                 no committed instruction (the weakness listed below)
+perf_mispredict_align   both     a mispredict to a 32-bit target at the last halfword of a line
+                                 costs four cycles (figures 3, 11, 19: 400) and five when the
+                                 target comes from the loop buffer (figure 27: 500), limit three:
+                                 fetch reads the target line alone and its successor a cycle later
+                                 (line pairs, doc/fetch.rst, are not built)
+irq_entry_align         both     a handler whose 32-bit first instruction straddles two lines
+                                 enters one cycle later than an aligned one (figure 2: 1, limit 0;
+                                 the monitor measures 8 cycles against 7): the handler redirect
+                                 reads one line per cycle
+loop_setup_close        both     LPSETUP and LPSETUPI serialize and refetch their successor: 8
+                                 cycles beyond the issue slot (800; 900 with the setup at halfword
+                                 1, whose successor straddles two lines), limit three cycles for a
+                                 close body and a count of zero
+loop_setup_far          both     the same 8 (9) cycles for a far body, limit 0 (the early loop-
+                                 register write of doc/hwloop.rst, Loop setup, is not built)
+loop_fir                npu      the whole 64-tap FIR takes 0.87 cycles per tap (figure 3: 87,
+                                 limit 65; 14,099 cycles for 16,384 taps): the inner loop runs at
+                                 2.0 IPC, the rest is per-output overhead, in which every inner
+                                 block's LPSETUP costs 8 cycles
+======================  =======  ==================================================================
 
 Targets not met or not measured
 -------------------------------
@@ -122,6 +141,15 @@ Known weaknesses
   static, documented rule. The same holds for a handler whose first instruction straddles two
   lines (+1 on the interrupt entry). A data-side ITCM access that holds the bank also delays
   fetch.
+* Front-end timing tests (doc/testplan.rst, Front-end timing): ``od_coverage`` has no bins for
+  the halfword of a redirect target, the handler alignment or the loop-setup distance (the
+  figures stand for them); the mispredict figures follow the target with a dependency chain, so
+  the pairing of the first bundles after a target is not measured; the loop-buffer blocks of
+  ``perf_mispredict_align`` accept up to 15 ITCM reads over their 16 measured passes (the
+  calls' code around the loop), not exactly zero; ``irq_entry_align`` measures the straddling
+  entry against an aligned one (the absolute figure is the monitor's); the loop-setup costs
+  are measured in dependency chains only (fetch as far ahead as the queue allows), not in
+  paired code, under AXI traffic or for bodies fetched over AXI.
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the

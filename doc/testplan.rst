@@ -450,6 +450,132 @@ Measured by ``make dv-test`` with the design in the tree (npu-control): ``f_perf
 #1 to #6 200 each, #7 400; ``f_perf_ds`` 3000, 3300, 3000, 3300, 3000; ``f_perf_lat`` 200,
 400, 600, 600, 200: every figure at the specification's value.
 
+Front-end timing
+----------------
+
+Programs written from the specification of the front end (doc/fetch.rst, E1 mispredict, Line
+pairs and Interrupt vector read; doc/align.rst; doc/loop_buffer.rst; doc/hwloop.rst, Loop
+setup; doc/trap.rst, Entry and return latency, cycle by cycle). Each figure is measured with
+``mcycle`` by the program and checked by the test bench against the specification's value
+(``+result_min`` / ``+result_max`` in the test list); every retired instruction is compared with
+the reference model, and the programs check their loop results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 8 24
+
+   * - cover point (specification)
+     - test, figures
+     - cfg
+     - limit (hundredths of a cycle)
+   * - mispredicted forward conditional branch, target at halfword 0, 1, 2, 3 of its line,
+       32-bit target instruction (at halfword 3 it straddles two lines): three cycles
+     - perf_mispredict_align #0..#3
+     - N S
+     - = 300 each
+   * - the same with a 16-bit target instruction
+     - perf_mispredict_align #4..#7
+     - N S
+     - = 300 each
+   * - mispredicted backward branch (taken, BTB miss), 32-bit and 16-bit targets at halfwords 0
+       to 3
+     - perf_mispredict_align #8..#15
+     - N S
+     - = 300 each
+   * - mispredicted JALR (BTB miss), 32-bit and 16-bit targets at halfwords 0 to 3
+     - perf_mispredict_align #16..#23
+     - N S
+     - = 300 each
+   * - mispredicted forward branch inside a hardware-loop body held by the loop buffer: the
+       target line and its successor from the buffer (the 16 measured passes read fewer than 16
+       ITCM lines, a program check), 32-bit and 16-bit targets at halfwords 0 to 3
+     - perf_mispredict_align #24..#31
+     - N S
+     - = 300 each
+   * - interrupt entry to a handler whose 32-bit first instruction is at halfword 1, 2 or 3 (3:
+       straddling two lines), against the aligned handler: the same entry cycles
+     - irq_entry_align #0..#2
+     - N S
+     - = 0 each (cycles); every entry also held to 12 by the interrupt monitor
+   * - LPSETUP (loop 0, count in x[rs1]) with the body's last parcel 0 to 4 lines after the
+       setup's line (close): three cycles beyond the issue slot
+     - loop_setup_close #0..#4
+     - N S
+     - = 300 each
+   * - the same with LPSETUPI (loop 1)
+     - loop_setup_close #5..#9
+     - N S
+     - = 300 each
+   * - the boundary of the distance rule on the close side (setup at halfword 2 with offset 36,
+       halfword 1 with 38, halfword 0 with 40), LPSETUP and LPSETUPI
+     - loop_setup_close #10..#15
+     - N S
+     - = 300 each
+   * - count zero (LPSETUP with x[rs1] = 0, LPSETUPI 0), body close and far: three cycles
+     - loop_setup_close #16..#19
+     - N S
+     - = 300 each
+   * - inner setup (LPSETUP, LPSETUPI of loop 0) with a close body inside the body of an outer
+       loop, per inner setup
+     - loop_setup_close #20, #21
+     - N S
+     - = 300 each
+   * - LPSETUP (loop 0) and LPSETUPI (loop 1) with the body's last parcel 5, 6, 7 lines away
+       (far): no cost beyond the issue slot, first and later back edges free
+     - loop_setup_far #0..#5
+     - N S
+     - = 0 each
+   * - the boundary on the far side (halfword 3 with offset 36, 2 with 38, 1 with 40), LPSETUP
+       and LPSETUPI
+     - loop_setup_far #6..#11
+     - N S
+     - = 0 each
+   * - inner setup with a far body inside an outer loop, LPSETUP and LPSETUPI
+     - loop_setup_far #12, #13
+     - N S
+     - = 0 each
+   * - the whole 64-tap Q15 FIR over 256 samples, per-output overhead included: at most 0.65
+       cycles per tap
+     - loop_fir #3
+     - N
+     - <= 65
+
+How the figures are isolated:
+
+* ``perf_mispredict_align`` runs in static prediction (``odcfg[0]``), so every prediction
+  follows from the code and the BTB, which a routine of 64 lines of jumps to their own
+  fall-through overwrites before every measured pass (no measured backward branch or JALR
+  hits). A block is four units ``[T: fill, fill, fill, branch]``; the three fills have the
+  target's length and are a dependency chain, so the time after the target does not depend on
+  how the target's line pairs instructions (the one-instruction bundle after a target at
+  halfword 3 is a pairing rule of the fetch page, not mispredict cost); the reference is the same
+  instructions in the same bundles, straight-line (branches not taken, a JALR to its own
+  fall-through). Figure = 100 x (block - reference) / 4. The loop-buffer blocks compare 18 with
+  2 passes of a hardware loop (16 mispredicts) against the same for a straight-line body.
+* ``irq_entry_align`` reads ``mcycle`` just before asking the interrupt agent for a pulse 16
+  cycles after the command, then runs straight-line ALU pairs in which the request is taken; the
+  handler's first instruction reads ``mcycle``. Three runs per handler must agree; the figures
+  are the differences to the aligned handler.
+* The loop-setup blocks are dependency chains (one instruction per cycle, fetch as far ahead as
+  the queue allows, the case of the distance rule); the reference has a chain increment of zero
+  in the setup's place (it issues alone, as a setup does) and the body written out count times.
+  Figure = 100 x (block - reference) / setups, over eight calls after a warm-up call.
+
+The covergroups of ``od_coverage`` have no bins for the halfword of a redirect target or for
+the loop-setup distance: the figures above are these features' cover points (each case is one
+figure with its limit). The tests also hit ``cg_branch.cp_branch.branch_taken_forward``,
+``branch_taken_backward``, ``cg_class.cp_class_slot.jalr_slot0`` and
+``cg_irq_entry.cp_class.ext_edge``.
+
+Measured with the design in the tree (``make test`` runs restricted to these tests,
+``dv/scripts/run_test.py`` without limits to see every figure; npu-control and sensor-hub
+alike): ``perf_mispredict_align`` 300 in every case but a 32-bit target at halfword 3, 400
+(#3, #11, #19) and 500 from the loop buffer (#27); ``irq_entry_align`` 0, 0, 1 (the monitor:
+7, 7, 7 and 8 cycles); ``loop_setup_close`` and ``loop_setup_far`` 800 in every case (900 for a
+setup at halfword 1, whose successor then straddles two lines): LPSETUP serializes and
+refetches; ``loop_fir`` #3 87. All four programs and ``loop_fir`` fail and are listed in
+``dv/tests/known_failures.list``.
+
 Control-code IPC
 ----------------
 
