@@ -45,10 +45,10 @@ dbg_lb_lock             both     with loop-buffer lock mode on, lines fetched on
                                  and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
                                  no committed instruction (the weakness listed below)
 perf_mispredict_align   both     a mispredict to a 32-bit target at the last halfword of a line
-                                 costs four cycles (figures 3, 11, 19: 400) and five when the
-                                 target comes from the loop buffer (figure 27: 500), limit three:
-                                 fetch reads the target line alone and its successor a cycle later
-                                 (line pairs, doc/fetch.rst, are not built)
+                                 costs four cycles, from the ITCM and from the loop buffer
+                                 (figures 3, 11, 19, 27: 400), limit three: fetch reads the target
+                                 line alone and its successor a cycle later (line pairs,
+                                 doc/fetch.rst, are not built)
 irq_entry_align         both     a handler whose 32-bit first instruction straddles two lines
                                  enters one cycle later than an aligned one (figure 2: 1, limit 0;
                                  the monitor measures 8 cycles against 7): the handler redirect

@@ -551,7 +551,10 @@ How the figures are isolated:
   halfword 3 is a pairing rule of the fetch page, not mispredict cost); the reference is the same
   instructions in the same bundles, straight-line (branches not taken, a JALR to its own
   fall-through). Figure = 100 x (block - reference) / 4. The loop-buffer blocks compare 18 with
-  2 passes of a hardware loop (16 mispredicts) against the same for a straight-line body.
+  2 passes of a hardware loop (16 mispredicts) against the same for a straight-line body; the
+  body starts with a chain increment, which never pairs with the last fill of the previous
+  pass, so the pairing across the back edge does not depend on the line of that fill (by the
+  align page a younger instruction in the line after the two that hold the older one waits).
 * ``irq_entry_align`` reads ``mcycle`` just before asking the interrupt agent for a pulse 16
   cycles after the command, then runs straight-line ALU pairs in which the request is taken; the
   handler's first instruction reads ``mcycle``. Three runs per handler must agree; the figures
@@ -570,7 +573,7 @@ figure with its limit). The tests also hit ``cg_branch.cp_branch.branch_taken_fo
 Measured with the design in the tree (``make test`` runs restricted to these tests,
 ``dv/scripts/run_test.py`` without limits to see every figure; npu-control and sensor-hub
 alike): ``perf_mispredict_align`` 300 in every case but a 32-bit target at halfword 3, 400
-(#3, #11, #19) and 500 from the loop buffer (#27); ``irq_entry_align`` 0, 0, 1 (the monitor:
+(#3, #11, #19, #27); ``irq_entry_align`` 0, 0, 1 (the monitor:
 7, 7, 7 and 8 cycles); ``loop_setup_close`` and ``loop_setup_far`` 800 in every case (900 for a
 setup at halfword 1, whose successor then straddles two lines): LPSETUP serializes and
 refetches; ``loop_fir`` #3 87. All four programs and ``loop_fir`` fail and are listed in

@@ -16,8 +16,8 @@
      mispredicted (predicted not taken, taken).
    * J, JALR: jalr x0 to the next unit's target through t3, t4, t5, a7, loaded before the
      window; after btb_flush the JALR misses, is not predicted and is mispredicted.
-   * L, the loop buffer: hardware loop 0 around a body whose first instruction is a forward
-     beq to a target in the next line; the last instruction of the body follows the target.
+   * L, the loop buffer: hardware loop 0 around a body [chain increment, forward beq to a
+     target in the next line, the target unit's three fills, the last of which ends the body].
      The body (at most four lines) fits in the loop buffer of both configurations, so from the
      second pass on every target line, and its successor, come from the buffer; the program
      checks that the 16 extra passes read fewer than 16 ITCM lines (mhpmcounter3).
@@ -217,7 +217,9 @@
 .endm
 
 /* ---- L: hardware loop 0, a5 passes, a body held by the loop buffer; a0 = cycles, a6 = ITCM
-   line reads of the call, a1 = 3 x passes ---- */
+   line reads of the call, a1 = 4 x passes. The body starts with a chain increment (it reads the
+   last fill of the previous pass, so it never pairs across the back edge, whatever the line of
+   that fill) and the branch, which pairs with it ---- */
 .macro blk_l name, c, k
   .balign 8
 \name:
@@ -225,6 +227,7 @@
   csrr a6, CSR_MHPMCOUNTER3
   csrr t0, mcycle
   lpsetup 0, a5, \name\()_end
+  addi a1, a1, 1
   beq zero, zero, \name\()_t1
   pad \k
 \name\()_t1:
@@ -244,6 +247,7 @@
   csrr a6, CSR_MHPMCOUNTER3
   csrr t0, mcycle
   lpsetup 0, a5, \name\()_end
+  addi a1, a1, 1
   bne zero, zero, .
   fill3 \c
 \name\()_end:
@@ -276,12 +280,12 @@
 .macro figure_l blk, ref, id
   li a5, LOOP_N1
   jal ra, \blk
-  check_eq a1, 3 * LOOP_N1, 40 + \id
+  check_eq a1, 4 * LOOP_N1, 40 + \id
   mv s2, a0
   mv s3, a6
   li a5, LOOP_N2
   jal ra, \blk
-  check_eq a1, 3 * LOOP_N2, 40 + \id
+  check_eq a1, 4 * LOOP_N2, 40 + \id
   sub a0, a0, s2
   sub a6, a6, s3
   li t2, LOOP_N2 - LOOP_N1
@@ -302,12 +306,12 @@
 .macro ref_loop blk, out
   li a5, LOOP_N1
   jal ra, \blk
-  check_eq a1, 3 * LOOP_N1, 38
+  check_eq a1, 4 * LOOP_N1, 38
   mv s2, a0
   mv s3, a6
   li a5, LOOP_N2
   jal ra, \blk
-  check_eq a1, 3 * LOOP_N2, 39
+  check_eq a1, 4 * LOOP_N2, 39
   sub \out, a0, s2
   sub a6, a6, s3
   li t2, LOOP_N2 - LOOP_N1
