@@ -570,11 +570,11 @@ figure with its limit). The tests also hit ``cg_branch.cp_branch.branch_taken_fo
 ``branch_taken_backward``, ``cg_class.cp_class_slot.jalr_slot0`` and
 ``cg_irq_entry.cp_class.ext_edge``.
 
-Measured with the design in the tree (``make test`` runs restricted to these tests,
-``dv/scripts/run_test.py`` without limits to see every figure; npu-control and sensor-hub
-alike): ``perf_mispredict_align`` 300 in every case but a 32-bit target at halfword 3, 400
-(#3, #11, #19, #27); ``irq_entry_align`` 0, 0, 1 (the monitor:
-7, 7, 7 and 8 cycles); ``loop_setup_close`` and ``loop_setup_far`` 800 in every case (900 for a
+Measured with the design in the tree, npu-control and sensor-hub alike (the result targets
+``build/<dir>/run/<cfg>/<test>.result`` of these tests, which stop at the first figure out of
+its limits, and ``dv/scripts/run_test.py`` without the limits to see every figure):
+``perf_mispredict_align`` 300 in every case but a 32-bit target at halfword 3, 400 (#3, #11,
+#19, #27); ``irq_entry_align`` 0, 0, 1 (the monitor: 7, 7, 7 and 8 cycles); ``loop_setup_close`` and ``loop_setup_far`` 800 in every case (900 for a
 setup at halfword 1, whose successor then straddles two lines): LPSETUP serializes and
 refetches; ``loop_fir`` #3 87. All four programs and ``loop_fir`` fail and are listed in
 ``dv/tests/known_failures.list``.
