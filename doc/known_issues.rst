@@ -93,7 +93,11 @@ table-driven control code IPC >= 1.1               missed (``ctrl_ipc``, ``make 
                                                    (assembly); failing tests above
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
-                                                   a target straddling two lines costs 4
+                                                   a target straddling two lines costs 4:
+                                                   missed there (``perf_mispredict_align``,
+                                                   both configurations: 3 cycles at every
+                                                   other alignment, branch kind and source,
+                                                   4 for a 32-bit target at halfword 3)
 AXI slave during the FIR: >= 0.5 beats per cycle,  met (``fir_axi``, ``make test``,
 core slowed <= 10 %                                npu-control): 0.661 to 0.683 beats per
                                                    cycle, the filter 0.02 % slower; streaming
