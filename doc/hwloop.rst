@@ -517,6 +517,12 @@ loop CSRs, a branch out of a body, a predicated-off last instruction, exceptions
 its last instruction, a call from a body, an end in the middle of a 32-bit instruction, which
 makes fetch raise ``hwl_undo_i`` once), ``loop_lb`` (LBCTL and ``odlbctl``), ``loop_fir``
 (nested loops around a zero-overhead FIR inner loop, 2.00 instructions per cycle there) and the
-random ``hwloop_mix`` streams (seeds 1 and 2). In all of them the commit side found no mismatch
-with fetch (no loop refetch other than those of loop-state changes). Still not covered at the top
-level: loop bodies fetched over AXI, and interrupts inside a body (no interrupt inputs yet).
+random ``hwloop_mix`` streams (seeds 1 and 2); ``ind_hwloop`` and ``ind_hwloop_axi_slow``
+(independent loop tests, the second with bodies fetched over a slow AXI master),
+``dbg_loop_step`` and ``dbg_loop_halt`` (single step across setups and loop ends, halts in a loop
+nest), ``irq_corner_loop`` and ``irq_storm_hwloop`` (interrupts between setup and body and on
+loop ends, shadow-stack save and restore). With the speculative setup these, the other ``irq_*``
+tests, ``dsp_mac_perf``, ``fir_axi`` and several random streams pass in both configurations. How
+many mismatch refetches the commit side makes at the top level is not counted; the loop
+figures of ``loop_fir`` (a 50-cycle output, the breakdown of the known-issues page) show none
+there.
