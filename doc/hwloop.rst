@@ -518,7 +518,7 @@ its last instruction, a call from a body, an end in the middle of a 32-bit instr
 makes fetch raise ``hwl_undo_i`` once), ``loop_lb`` (LBCTL and ``odlbctl``), ``loop_fir``
 (nested loops around a zero-overhead FIR inner loop, 2.00 instructions per cycle there) and the
 random ``hwloop_mix`` streams (seeds 1 and 2); ``ind_hwloop`` and ``ind_hwloop_axi_slow``
-(independent loop tests, the second with bodies fetched over a slow AXI master),
+(the independent loop test; the second runs its loops in AXI space behind a slow AXI master),
 ``dbg_loop_step`` and ``dbg_loop_halt`` (single step across setups and loop ends, halts in a loop
 nest), ``irq_corner_loop`` and ``irq_storm_hwloop`` (interrupts between setup and body and on
 loop ends, shadow-stack save and restore). With the speculative setup these, the other ``irq_*``
