@@ -367,7 +367,8 @@ does not trap when it waits), so there is no combinational loop. LBCTL and write
 or ``odlbctl`` refetch their successor; LPSETUP and LPSETUPI do not: when one leaves E1,
 od_core_ex gives od_hwloop its loop, start, end and count (``e1_lp_*``) for the fetch-side copy
 and raises its own E1 redirect for a close body or a count of zero (doc/hwloop.rst, *Loop
-setup*); od_core gives od_hwloop the E2 setup (``e2_lp_valid``, ``e2_lp_lid``: an LPSETUP in E2 and its loop) and
+setup*); od_core gives od_hwloop the E2 setup (``e2_lp_valid``, ``e2_lp_lid``: an LPSETUP in
+E2 and its loop) and
 the E2 flush. Rebuild: ``rb_valid`` is the OR of
 the two registered redirects; ``rb_marks`` are the marks of the valid E2 instructions and of W
 instructions that stay in W (only a WFI holds W), all masked with the flush of the cycle.
@@ -765,7 +766,8 @@ from a body, an end inside a 32-bit instruction), ``loop_lb`` (loop buffer: a bo
 invalidate through LBCTL and odlbctl, measured with ``mhpmcounter3``/``4``), ``loop_fir`` (the
 64-tap FIR with a zero-overhead inner loop: 2.00 instructions per cycle in the inner loop, no ITCM
 read of the output loop after its first pass, 0.79 cycles per tap for the whole filter, which
-pays a close loop setup, three cycles, per output) and the random ``hwloop_mix`` streams on two seeds. The F
+pays a close loop setup, three cycles, per output) and the random ``hwloop_mix`` streams on two
+seeds. The F
 programs (the ``f_*`` directed programs and the ``rand_fp_*`` streams, listed on the verification
 pages) run the F extension through this pipeline in both configurations against the reference
 model, and the user-level ones against QEMU.

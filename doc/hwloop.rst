@@ -68,8 +68,6 @@ port                    dir   type                       meaning
                                                          predicated off leaves E1 this cycle (E1
                                                          not held, not discarded)
 ``e1_lp_lid_i``         in    ``logic``                  its loop (``[7]``)
-``e1_lp_mark_i``        in    ``logic``                  fetch marked it with the back edge of
-                                                         its own loop (``loop_end[lid]``)
 ``e1_lp_start_i``       in    ``word_t``                 its start, ``pc + 4``
 ``e1_lp_end_i``         in    ``word_t``                 its end (``pc + offset``)
 ``e1_lp_count_i``       in    ``word_t``                 its count (forwarded ``x[rs1]`` or the
@@ -223,15 +221,20 @@ Fetch-side state
 
 Per loop ``i``: ``fstart[i]``, ``flast[i]``, ``fcount[i]`` (the fetch-side copy of ``start``,
 ``last`` and ``count``), ``infl[i]`` (4 bits) the back edges of loop ``i`` taken by fetch whose
-instructions have not yet left W, ``old[i]`` (4 bits) how many of them belong to the loop
-instance before a setup of loop ``i`` that has left E1 and not yet committed (marks on the setup
-itself and on older instructions), and ``arm[i]``. ``hwl_start_o = fstart``, ``hwl_last_o =
-flast``, ``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount - (infl - old)``:
-the back edge at the next arrival is taken when it is above 1, i.e.
-``arm[i] = fcount[i] > infl[i] - old[i] + 1``.
+instructions have not yet left W, and ``arm[i]``. ``hwl_start_o = fstart``, ``hwl_last_o =
+flast``, ``hwl_arm_o = arm``, all registers. Fetch's remaining count is ``fcount - infl``: the
+back edge at the next arrival is taken when it is above 1, i.e.
+``arm[i] = fcount[i] > infl[i] + 1``. ``infl`` counts every back edge in flight, also those that
+fetch took for the loop instance before a setup that has left E1 and not yet committed (marks on
+the setup itself, or on an older instruction still in E2): ``arm`` is then pessimistic until they
+have left W, never optimistic. Such marks exist only when the setup is the first or the last
+instruction of an old body of its own loop; the cost is at most a W refetch (a missed back
+edge).
 
-``pend[i] = e2_lp_valid_i & (e2_lp_lid_i == i) & !e2_flush_i``: a loop setup of loop ``i`` that has
-written the fetch-side copy is in E2 and survives. Each cycle, in this order (``rb_valid_i`` and
+``pend[i] = e2_lp_valid_i & (e2_lp_lid_i == i) & !e2_flush_i``: a loop setup of loop ``i``
+that has written the fetch-side copy is in E2 and survives (when a W refetch or trap discards
+it, the copy returns to the committed state in that cycle, so that the F1 compare of the
+redirect's first cycle already uses it). Each cycle, in this order (``rb_valid_i`` and
 ``e1_lp_wr_i`` never come together: a redirect discards the bundle issuing from D, so a setup
 reaching E1 leaves E1 at the earliest one cycle after the redirect):
 
@@ -243,18 +246,11 @@ reaching E1 leaves E1 at the earliest one cycle after the redirect):
 * ``infl``: on ``rb_valid_i``, the number of ``rb_marks_i`` entries with bit ``i`` set (back
   edges of instructions that will still commit; everything younger is discarded by the
   redirect); else ``infl[i] + hwl_edge_i[i] - hwl_undo_i[i]`` minus the number of W instructions
-  with mark bit ``i`` that leave W (``w_commit_i``), as without loop setups;
-* ``old``: on ``rb_valid_i``, the same count of surviving marks if ``pend[i]`` (a setup alone in
-  E2 survives only its own E1 redirect: every surviving mark is on it or older), else 0; if
-  ``e1_lp_wr_i`` for loop ``i``, the marks of loop ``i`` in E2 and of W instructions that stay in
-  W (``rb_marks_i``, which od_core drives in every cycle) plus the setup's own mark of loop
-  ``i`` (``e1_lp_mark_i``); else ``old[i]`` minus the marks of loop ``i`` leaving W, not below 0.
-  Instructions leave W in program order, so the old marks leave before any mark of the new
-  instance, and ``old`` is 0 by the time the setup commits;
-* a write of ``lp{i}cnt``, a restore or a clear sets ``infl[i] = old[i] = 0`` (the refetch or
-  redirect that follows rebuilds them as well);
-* ``arm[i]`` is computed from ``fcount``, ``infl`` and ``old`` after these updates, and is 0 in the
-  cycle after an ``e1_lp_wr_i`` of loop ``i``: the F2 line of that cycle was compared in F1 with
+  with mark bit ``i`` that leave W (``w_commit_i``); a loop setup does not change it;
+* a write of ``lp{i}cnt``, a restore or a clear sets ``infl[i] = 0`` (the refetch or redirect
+  that follows rebuilds it as well);
+* ``arm[i]`` is computed from ``fcount`` and ``infl`` after these updates, and is 0 in the cycle
+  after an ``e1_lp_wr_i`` of loop ``i``: the F2 line of that cycle was compared in F1 with
   the old ``flast``, and must not meet the new ``arm``.
 
 ``hwl_start_o`` and ``hwl_last_o`` change at a loop setup leaving E1, at the commit of a CSR
@@ -263,7 +259,7 @@ differs from the copy (a setup discarded in E1 or E2), so fetch never combines a
 against one ``flast`` with an ``arm`` computed for another: the setup masks ``arm`` for one
 cycle, and the other two come with a redirect that kills the F2 line of the cycle after.
 
-``rb_marks_i`` (od_core, every cycle): bit ``i`` of a position is set when the stage holds a
+``rb_marks_i`` (od_core): at a redirect, bit ``i`` of a position is set when the stage holds a
 valid instruction with mark ``i`` that is not discarded in this cycle and does not leave W in
 this cycle. Marks of taken control transfers count too: every mark is subtracted again when its
 instruction leaves W, so ``fcount - infl`` stays the count fetch works with minus the back edges
@@ -284,16 +280,16 @@ makes them agree again; the cost is a refetch, never a wrong result.
 Loop setup
 ----------
 
-Issue. ``LPSETUP`` and ``LPSETUPI`` go to slot 0 and issue without a partner: the older
-instruction of a bundle that holds a setup as the younger issues alone, and a setup as the older
-issues alone; the instruction after it may issue in the next cycle (as the older of its bundle).
-They do not serialize: they do not wait for older instructions to leave E1, E2 and W, and younger
-ones do not wait for them. They read ``x[rs1]`` with the normal forwarding and interlocks (a
-count loaded or extracted by the bundle before stalls one cycle, as for any consumer). Issuing
-without a partner costs at most one issue slot; it keeps every stage that holds a setup free of
-other instructions, so in E1, E2 and W every other instruction is wholly older or younger than
-it, which the fetch-side rules above (``pend``, the old-instance count) and the E1 redirect
-rely on, and the redirect never discards a partner that issued with the setup.
+Issue. ``LPSETUP`` and ``LPSETUPI`` go to slot 0 and issue without a partner: the older instruction
+of a bundle that holds a setup as the younger issues alone, and a setup as the older issues alone;
+the instruction after it may issue in the next cycle (as the older of its bundle). They do not
+serialize: they do not wait for older instructions to leave E1, E2 and W, and younger ones do not
+wait for them. They read ``x[rs1]`` with the normal forwarding and interlocks (a count loaded or
+extracted by the bundle before stalls one cycle, as for any consumer). Issuing without a partner
+costs at most one issue slot; it keeps every stage that holds a setup free of other instructions, so
+in E1, E2 and W every other instruction is wholly older or younger than it, which the fetch-side
+rule above (``pend``) and the E1 redirect rely on, and the redirect never discards a partner that
+issued with the setup.
 
 E1. When the setup leaves E1 (the cycle a branch there would resolve: E1 not held, not
 discarded, predicate true), ``od_core_ex`` gives od_hwloop its loop, start, end and count
@@ -439,7 +435,7 @@ unit's registered-port delays), which leaves room for the real arrival of the fo
 late in E1.
 
 Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
-``rb_valid_i``; ``old`` never exceeds ``infl``; ``w_mark_i`` entries are one-hot or zero; the
+``rb_valid_i``; ``w_mark_i`` entries are one-hot or zero; the
 younger does not leave W when ``cm_kill_young_o``; ``infl`` neither overflows nor underflows; every
 loop-state write by an ``LBCTL`` or a CSR write is followed by ``rb_valid_i`` in the next cycle;
 ``LPSETUP``, ``LBCTL`` and CSR writes are never accompanied by a younger committing instruction;
@@ -468,37 +464,34 @@ Verification
 ------------
 
 ``dv/unit/hwloop/run.sh`` builds ``od_hwloop_tb`` with Verilator (assertions on, random initial
-state) and runs seven named seeds of 40,000 cycles each; it ends with ``N passed, N failed``.
-The testbench (one class per file: ``od_hwloop_rng``, ``od_hwloop_prog``, ``od_hwloop_iss``,
-and the module ``od_hwloop_tb``) generates programs of nested loops (both loop ids, counts 0 to
-6, one-instruction bodies, inner and outer loops with a shared end, a loop setup as the last
-instruction of a body, bodies that write their own count or end register), forward jumps,
-``LBCTL`` and CSR writes, and models around the design the front end and pipeline the ports
-above describe: fetch following ``hwl_*`` and predicting jumps taken or not, a four-entry
-queue, issue with serialization (loop setups alone, not serializing) and random stalls, E1
-jump resolution with the mispredict redirect, a loop setup leaving E1 with ``e1_lp_*`` and its
-own redirect for a close body or a count of zero, ``e2_lp_*`` and the E2 marks in every cycle,
-E2 holds, commit of up to two instructions in age order, and the rebuild on every redirect. The
-bench's fetch reads one instruction per cycle, so its distance rule is instruction-granular
-(close when ``end - pc < 30``: at most six instructions of 24 bytes are read with the old copy,
-the masked cycle included); the 13-bit line rule of ``od_core_ex`` is covered by the top-level
-tests. Expected values come from ``od_hwloop_iss``, an architectural model written from the
-instruction-set and registers pages: every committed instruction must be the model's next
+state) and runs seven named seeds of 40,000 cycles each; it ends with ``N passed, N failed``. The
+testbench (one class per file: ``od_hwloop_rng``, ``od_hwloop_prog``, ``od_hwloop_iss``, and the
+module ``od_hwloop_tb``) generates programs of nested loops (both loop ids, counts 0 to 6,
+one-instruction bodies, inner and outer loops with a shared end, a loop setup as the last
+instruction of a body, bodies that write their own count or end register), forward jumps, ``LBCTL``
+and CSR writes, and models around the design the front end and pipeline the ports above describe:
+fetch following ``hwl_*`` and predicting jumps taken or not, a four-entry queue, issue with
+serialization (loop setups alone, not serializing) and random stalls, E1 jump resolution with the
+mispredict redirect, a loop setup leaving E1 with ``e1_lp_*`` and its own redirect for a close body
+or a count of zero, ``e2_lp_*``, E2 holds, commit of up to two instructions in age order, and the
+rebuild on every redirect. The bench's fetch reads one instruction per cycle, so its distance rule
+is instruction-granular (close when ``end - pc < 30``: at most six instructions of 24 bytes are read
+with the old copy, the masked cycle included); the 13-bit line rule of ``od_core_ex`` is covered by
+the top-level tests. Expected values come from ``od_hwloop_iss``, an architectural model written
+from the instruction-set and registers pages: every committed instruction must be the model's next
 instruction, with its back edge, next PC, refetch request, loop-buffer pulses; every cycle a CSR
-read and the lock mode must show the model's state, and outside redirect cycles ``hwl_arm_o``
-must equal ``count > (marked instructions in flight) + 1``, ``hwl_start_o``/``hwl_last_o`` the
-model's start and end - 2, where count, start and end are those of the youngest setup past E1
-that has not committed and the marks those younger than it, and ``arm`` is 0 in the cycle after
-a setup left E1. Seeds ``plain_a`` to ``plain_c`` run the fetch model as specified; their only
-mismatch refetches are the cases of *Loop setup* (a forward jump inside a far body that brings
-fetch to its end before the setup leaves E1, an end shared with an old loop), 1, 4 and 6 per
-seed; ``miss_edges``,
-``bogus_edges`` and ``miss_bogus`` make fetch miss armed ends or take back edges at unarmed
-ends, which the commit side must repair; ``reset_traffic`` resets at random cycles. Each seed
-fails if one of the events it was written for did not occur (back edges of both loops, skips,
-mispredicts, rebuilds with surviving marks, dual commits, two instructions ending the same loop
-in one cycle, own-count writes, CSR writes, ``LBCTL``, far setups and close or skipping
-setups).
+read and the lock mode must show the model's state, and outside redirect cycles ``hwl_arm_o`` must
+equal ``count > (marked instructions in flight) + 1``, ``hwl_start_o``/``hwl_last_o`` the model's
+start and end - 2, where count, start and end are those of the youngest setup past E1 that has not
+committed, and ``arm`` is 0 in the cycle after a setup left E1. Seeds ``plain_a`` to ``plain_c`` run
+the fetch model as specified; their only mismatch refetches are the cases of *Loop setup* (a forward
+jump inside a far body that brings fetch to its end before the setup leaves E1, an end shared with
+an old loop), 1, 4 and 6 per seed; ``miss_edges``, ``bogus_edges`` and ``miss_bogus`` make fetch
+miss armed ends or take back edges at unarmed ends, which the commit side must repair;
+``reset_traffic`` resets at random cycles. Each seed fails if one of the events it was written for
+did not occur (back edges of both loops, skips, mispredicts, rebuilds with surviving marks, dual
+commits, two instructions ending the same loop in one cycle, own-count writes, CSR writes,
+``LBCTL``, far setups and close or skipping setups).
 
 Ten single-line faults were run against two seeds: seven were caught; the three that survive
 are the W-stage positions of ``rb_marks_i`` (the model's W never holds an instruction over a

@@ -187,7 +187,6 @@ module od_core #(
   // loop setup leaving E1 and in E2 (the fetch-side loop copy of od_hwloop)
   logic                                              e1_lp_wr;
   logic                                              e1_lp_lid;
-  logic                                              e1_lp_mark;
   word_t                                             e1_lp_start;
   word_t                                             e1_lp_end;
   word_t                                             e1_lp_count;
@@ -464,7 +463,6 @@ module od_core #(
       .hw_mark_i       (hw_mark),
       .hw_e1_lp_wr_i   (e1_lp_wr),
       .hw_e1_lp_lid_i  (e1_lp_lid),
-      .hw_e1_lp_mark_i (e1_lp_mark),
       .hw_e1_lp_start_i(e1_lp_start),
       .hw_e1_lp_end_i  (e1_lp_end),
       .hw_e1_lp_count_i(e1_lp_count),
@@ -649,7 +647,6 @@ module od_core #(
       .mispredict_o   (mispredict),
       .lp_wr_o        (e1_lp_wr),
       .lp_lid_o       (e1_lp_lid),
-      .lp_mark_o      (e1_lp_mark),
       .lp_start_o     (e1_lp_start),
       .lp_end_o       (e1_lp_end),
       .lp_count_o     (e1_lp_count),

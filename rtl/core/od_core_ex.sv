@@ -87,7 +87,6 @@ module od_core_ex
     // Loop setup leaving E1 (od_hwloop fetch-side copy) and its redirect
     output logic                                lp_wr_o,          // setup leaves E1
     output logic                                lp_lid_o,         // its loop
-    output logic                                lp_mark_o,        // marked with its own loop
     output word_t                               lp_start_o,       // pc + 4
     output word_t                               lp_end_o,         // pc + offset
     output word_t                               lp_count_o,       // count
@@ -369,7 +368,6 @@ module od_core_ex
 
   assign lp_wr_o    = lp_go;
   assign lp_lid_o   = e1_q[0].dec.lp_id;
-  assign lp_mark_o  = e1_q[0].loop_end[e1_q[0].dec.lp_id];
   assign lp_start_o = e1_q[0].seq_pc;
   assign lp_end_o   = lp_end;
   assign lp_count_o = lp_count;

@@ -70,7 +70,6 @@ module od_core_fe
     // Hardware loops, loop setup leaving E1 (od_core_ex) and in E2 (od_core)
     input logic hw_e1_lp_wr_i,  // setup leaves E1
     input logic hw_e1_lp_lid_i,  // its loop
-    input logic hw_e1_lp_mark_i,  // fetch marked it with its own loop
     input word_t hw_e1_lp_start_i,  // pc + 4
     input word_t hw_e1_lp_end_i,  // pc + offset
     input word_t hw_e1_lp_count_i,  // count
@@ -271,7 +270,6 @@ module od_core_fe
       .hwl_undo_i     (hwl_undo),
       .e1_lp_wr_i     (hw_e1_lp_wr_i),
       .e1_lp_lid_i    (hw_e1_lp_lid_i),
-      .e1_lp_mark_i   (hw_e1_lp_mark_i),
       .e1_lp_start_i  (hw_e1_lp_start_i),
       .e1_lp_end_i    (hw_e1_lp_end_i),
       .e1_lp_count_i  (hw_e1_lp_count_i),

@@ -34,7 +34,6 @@ module od_hwloop #(
     // E1 loop setup (from od_core_ex): leaves E1 this cycle, predicate true
     input logic e1_lp_wr_i,  // write the fetch-side copy
     input logic e1_lp_lid_i,  // its loop
-    input logic e1_lp_mark_i,  // fetch marked it with its own loop
     // Loop addresses are halfword aligned: bit 0 of start and end is not used.
     /* verilator lint_off UNUSEDSIGNAL */
     input od_pkg::word_t e1_lp_start_i,  // pc + 4
@@ -121,7 +120,6 @@ module od_hwloop #(
   word_t    [NL-1:0]         cnt_q;
   logic                      lock_q;
   infl_t    [NL-1:0]         infl_q;  // fetch back edges not yet out of W
-  infl_t    [NL-1:0]         old_q;  // ... of them, on a setup of loop i or older than it
   hw_addr_t [NL-1:0]         fstart_q;  // fetch-side copy of start
   hw_addr_t [NL-1:0]         flast_q;  // fetch-side copy of last
   word_t    [NL-1:0]         fcnt_q;  // fetch-side copy of count
@@ -369,14 +367,11 @@ module od_hwloop #(
   logic      [NL-1:0] arm_d;
   logic               disarm_d;
 
-  infl_t     [NL-1:0] old_d;
-  infl_t     [NL-1:0] young;  // back edges fetch took for the current fetch-side instance
-
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
       logic [2:0] surv;
       logic [1:0] leave;
-      // E2 marks and W marks that stay (od_core drives them every cycle, masked with the flush)
+      // rebuild: the surviving E2 marks and the W marks that stay
       surv = 3'(rb_marks_i[0][i]) + 3'(rb_marks_i[1][i]) + 3'(rb_marks_i[2][i]) +
              3'(rb_marks_i[3][i]);
       leave = 2'(w_commit_i[0] && w_mark_i[0][i]) + 2'(w_commit_i[1] && w_mark_i[1][i]);
@@ -394,22 +389,11 @@ module od_hwloop #(
       end else begin
         infl_d[i] = infl_sum[i][InflW-1:0];
       end
-      // Marks of the old instance: those on the setup and on older instructions (E2, W), which
-      // leave W before any younger one; a surviving setup in E2 at a rebuild has only those.
-      if (rb_valid_i) begin
-        old_d[i] = pend[i] ? infl_t'(surv) : '0;
-      end else if (!infl_hold[i]) begin
-        old_d[i] = '0;
-      end else if (spec_wr[i]) begin
-        old_d[i] = infl_t'(surv) + infl_t'(e1_lp_mark_i);
-      end else if (infl_t'(leave) >= old_q[i]) begin
-        old_d[i] = '0;
-      end else begin
-        old_d[i] = old_q[i] - infl_t'(leave);
-      end
-      young[i] = infl_d[i] - old_d[i];
+      // Every back edge in flight counts against fcount, also those taken for the instance
+      // before a setup still in flight (on the setup or older instructions): arm is then
+      // pessimistic until they leave W, never optimistic.
       // The F2 line of the cycle after a setup write was compared with the old flast in F1.
-      arm_d[i] = !disarm_d && !spec_wr[i] && (fcnt_d[i] > (word_t'(young[i]) + word_t'(1)));
+      arm_d[i] = !disarm_d && !spec_wr[i] && (fcnt_d[i] > (word_t'(infl_d[i]) + word_t'(1)));
     end
   end
 
@@ -427,7 +411,6 @@ module od_hwloop #(
       cnt_q    <= '0;
       lock_q   <= 1'b0;
       infl_q   <= '0;
-      old_q    <= '0;
       fstart_q <= '0;
       flast_q  <= '1;
       fcnt_q   <= '0;
@@ -441,7 +424,6 @@ module od_hwloop #(
       cnt_q    <= cnt_d;
       lock_q   <= lock_d;
       infl_q   <= infl_d;
-      old_q    <= old_d;
       fstart_q <= fstart_d;
       flast_q  <= flast_d;
       fcnt_q   <= fcnt_d;
@@ -529,10 +511,6 @@ module od_hwloop #(
   else $error("od_hwloop: loop setup, LBCTL or CSR write not alone in W");
 
   for (genvar i = 0; i < NL; i++) begin : g_a_infl
-    a_old_le_infl :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) old_q[i] <= infl_q[i])
-    else $error("od_hwloop: more old-instance back edges than back edges in flight");
-
     a_infl_range :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni) infl_hold[i] |-> (infl_sum[i][InflW+1:InflW] == 2'b00)

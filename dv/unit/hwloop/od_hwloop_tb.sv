@@ -9,9 +9,8 @@
 // values come from od_hwloop_iss (the instruction-set page): every committed instruction must be
 // the next one of the architectural model, with its back edge, next PC and refetch request; CSR
 // reads and loop-buffer controls must show the architectural state; outside redirect cycles
-// hwl_arm_o must equal count - (marked instructions in flight) > 1, with the count and the marks
-// of the youngest loop setup past E1 while it has not committed, and 0 in the cycle after it left
-// E1. The bench's fetch reads one instruction per cycle with a four-entry queue, so its distance
+// hwl_arm_o must equal count - (marked instructions in flight) > 1, with the count of the
+// youngest loop setup past E1 while it has not committed, and 0 in the cycle after it left E1. The bench's fetch reads one instruction per cycle with a four-entry queue, so its distance
 // rule is instruction-granular: close when end - pc < 30 (at most six instructions, 24 bytes,
 // after the setup are fetched with the old state, counting the cycle after the write).
 // Plusargs: +seed=<name> +cycles=<n> +miss=<pct> (fetch misses an armed end) +bogus=<pct> (fetch
@@ -57,7 +56,6 @@ module od_hwloop_tb;
   logic                                  lb_inval_all;
   logic                                  e1_lp_wr;
   logic                                  e1_lp_lid;
-  logic                                  e1_lp_mark;
   word_t                                 e1_lp_start;
   word_t                                 e1_lp_end;
   word_t                                 e1_lp_count;
@@ -77,7 +75,6 @@ module od_hwloop_tb;
       .hwl_undo_i     (hwl_undo),
       .e1_lp_wr_i     (e1_lp_wr),
       .e1_lp_lid_i    (e1_lp_lid),
-      .e1_lp_mark_i   (e1_lp_mark),
       .e1_lp_start_i  (e1_lp_start),
       .e1_lp_end_i    (e1_lp_end),
       .e1_lp_count_i  (e1_lp_count),
@@ -186,7 +183,7 @@ module od_hwloop_tb;
   endfunction
 
   // Fetch-side view of loop l: the youngest setup past E1 that has not committed, else the
-  // architectural state; the marks counted are those younger than that setup.
+  // architectural state; every marked instruction in flight counts.
   function automatic void fetch_view(int l, output int unsigned cnt, output int unsigned st,
                                      output int unsigned en, output int unsigned n);
     cnt = iss.cnt[l];
@@ -199,12 +196,6 @@ module od_hwloop_tb;
       cnt = p.ins.count;
       st  = p.pc + 4;
       en  = p.ins.end_pc;
-      n   = 0;
-      foreach (q[k]) n += q[k].mark[l];
-      for (int j = 0; j < 2; j++) begin
-        n += e1[j].v && e1[j].mark[l];
-        if (!is_lp(e2[0], l)) n += e2[j].v && e2[j].mark[l];
-      end
     end
   endfunction
 
@@ -280,8 +271,8 @@ module od_hwloop_tb;
     restart = 0;
     // ---- phase A: inputs that depend only on the model state
     rb_valid = rb_pend;
-    // E2 marks every cycle, as od_core drives them (masked below with a W refetch); the
-    // bench's W never holds an instruction over a cycle
+    // E2 marks, as od_core drives them (masked below with a W refetch; used by the rebuild);
+    // the bench's W never holds an instruction over a cycle
     rb_marks    = '0;
     rb_marks[0] = e2[0].v ? e2[0].mark : 2'b00;
     rb_marks[1] = e2[1].v ? e2[1].mark : 2'b00;
@@ -473,7 +464,6 @@ module od_hwloop_tb;
         if (e1[1].v) fail("loop setup paired in E1");
         e1_lp_wr    = 1'b1;
         e1_lp_lid   = e1[0].ins.lid[0];
-        e1_lp_mark  = e1[0].mark[e1[0].ins.lid];
         e1_lp_start = e1[0].pc + 4;
         e1_lp_end   = e1[0].ins.end_pc;
         e1_lp_count = e1[0].ins.count;
