@@ -69,7 +69,8 @@ port                    dir   type                       meaning
                                                          not held, not discarded)
 ``e1_lp_lid_i``         in    ``logic``                  its loop (``[7]``)
 ``e1_lp_start_i``       in    ``word_t``                 its start, ``pc + 4``
-``e1_lp_end_i``         in    ``word_t``                 its end (``pc + offset``)
+``e1_lp_last_i``        in    ``word_t``                 its last parcel (``pc + offset - 2``,
+                                                         an adder of its own in E1)
 ``e1_lp_count_i``       in    ``word_t``                 its count (forwarded ``x[rs1]`` or the
                                                          immediate)
 *E2 loop setup (from od_core)*
@@ -239,7 +240,7 @@ redirect's first cycle already uses it). Each cycle, in this order (``rb_valid_i
 reaching E1 leaves E1 at the earliest one cycle after the redirect):
 
 * the copy: if ``e1_lp_wr_i`` for loop ``i``, ``fstart = e1_lp_start_i``,
-  ``flast = e1_lp_end_i - 2``, ``fcount = e1_lp_count_i``; else if ``pend[i]``, it is kept (the
+  ``flast = e1_lp_last_i``, ``fcount = e1_lp_count_i``; else if ``pend[i]``, it is kept (the
   architectural registers still hold the old instance, which the older instructions in W see);
   else it is the architectural next state (``start_d``, ``end_d - 2``, ``cnt_d``: committed
   state after this cycle's commits, CSR writes, restore or clear);
@@ -417,8 +418,9 @@ Timing
   ``count > infl + 1``: a 32-bit decrement and a zero detect of the upper 27 bits with a 5-bit
   compare, ending in the arm flops (about 20 levels from W registers).
 * E1 setup write: the forwarded count (``e1_lp_count_i``) through ``fcount > infl + 1`` into the
-  arm flop and the end adder's result minus 2 into ``flast``: a 32-bit zero detect after the E1
-  forwarding mux, and a 31-bit decrement after the E1 end adder. The E1 redirect decision in
+  arm flop, a 32-bit zero detect after the E1 forwarding mux; ``pc + offset - 2`` from an adder
+  of its own (the 12-bit ``offset - 2`` comes from the D/E1 register) through a 2:1 multiplexer
+  into ``flast``. The E1 redirect decision in
   ``od_core_ex`` is a zero detect of the same count and a 13-bit compare of
   ``{pc[2:1], 0} + offset``, ending in the redirect register and the D kill, like a branch
   resolution.

@@ -188,7 +188,7 @@ module od_core #(
   logic                                              e1_lp_wr;
   logic                                              e1_lp_lid;
   word_t                                             e1_lp_start;
-  word_t                                             e1_lp_end;
+  word_t                                             e1_lp_last;
   word_t                                             e1_lp_count;
   logic                                              lp_kill;
   logic                                              e2_lp_valid;
@@ -464,7 +464,7 @@ module od_core #(
       .hw_e1_lp_wr_i   (e1_lp_wr),
       .hw_e1_lp_lid_i  (e1_lp_lid),
       .hw_e1_lp_start_i(e1_lp_start),
-      .hw_e1_lp_end_i  (e1_lp_end),
+      .hw_e1_lp_last_i (e1_lp_last),
       .hw_e1_lp_count_i(e1_lp_count),
       .hw_e2_lp_valid_i(e2_lp_valid),
       .hw_e2_lp_lid_i  (e2_lp_lid),
@@ -648,7 +648,7 @@ module od_core #(
       .lp_wr_o        (e1_lp_wr),
       .lp_lid_o       (e1_lp_lid),
       .lp_start_o     (e1_lp_start),
-      .lp_end_o       (e1_lp_end),
+      .lp_last_o      (e1_lp_last),
       .lp_count_o     (e1_lp_count),
       .lp_kill_o      (lp_kill),
       .redirect_br_o  (redirect_br),

@@ -88,7 +88,7 @@ module od_core_ex
     output logic                                lp_wr_o,          // setup leaves E1
     output logic                                lp_lid_o,         // its loop
     output word_t                               lp_start_o,       // pc + 4
-    output word_t                               lp_end_o,         // pc + offset
+    output word_t                               lp_last_o,        // pc + offset - 2
     output word_t                               lp_count_o,       // count
     output logic                                lp_kill_o,        // its redirect: kill D
     // Fetch
@@ -339,12 +339,14 @@ module od_core_ex
   logic     lp_close;
   lp_dist_t lp_dist;
   word_t    lp_end;
+  word_t    lp_last;  // last parcel of the body, from its own adder (no decrement after it)
   word_t    lp_count;
   logic     lp_redir;
   logic     lp_redir_q;
   word_t    lp_redir_pc_q;
 
   assign lp_end   = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off};
+  assign lp_last  = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off - 12'd2};
   assign lp_count = e1_q[0].dec.lp_cnt_imm ? e1_q[0].dec.imm : fwd_a[0];
   assign lp_go    = e1_valid_q[0] && e1_q[0].dec.lp_setup && !pred_off[0] && br_resolve;
   assign lp_zero  = (lp_count == '0);
@@ -369,7 +371,7 @@ module od_core_ex
   assign lp_wr_o    = lp_go;
   assign lp_lid_o   = e1_q[0].dec.lp_id;
   assign lp_start_o = e1_q[0].seq_pc;
-  assign lp_end_o   = lp_end;
+  assign lp_last_o  = lp_last;
   assign lp_count_o = lp_count;
   assign lp_kill_o  = lp_redir;
 

@@ -71,7 +71,7 @@ module od_core_fe
     input logic hw_e1_lp_wr_i,  // setup leaves E1
     input logic hw_e1_lp_lid_i,  // its loop
     input word_t hw_e1_lp_start_i,  // pc + 4
-    input word_t hw_e1_lp_end_i,  // pc + offset
+    input word_t hw_e1_lp_last_i,  // pc + offset - 2
     input word_t hw_e1_lp_count_i,  // count
     input logic hw_e2_lp_valid_i,  // E2 holds a loop setup
     input logic hw_e2_lp_lid_i,  // its loop
@@ -271,7 +271,7 @@ module od_core_fe
       .e1_lp_wr_i     (hw_e1_lp_wr_i),
       .e1_lp_lid_i    (hw_e1_lp_lid_i),
       .e1_lp_start_i  (hw_e1_lp_start_i),
-      .e1_lp_end_i    (hw_e1_lp_end_i),
+      .e1_lp_last_i   (hw_e1_lp_last_i),
       .e1_lp_count_i  (hw_e1_lp_count_i),
       .e2_lp_valid_i  (hw_e2_lp_valid_i),
       .e2_lp_lid_i    (hw_e2_lp_lid_i),

@@ -34,10 +34,10 @@ module od_hwloop #(
     // E1 loop setup (from od_core_ex): leaves E1 this cycle, predicate true
     input logic e1_lp_wr_i,  // write the fetch-side copy
     input logic e1_lp_lid_i,  // its loop
-    // Loop addresses are halfword aligned: bit 0 of start and end is not used.
+    // Loop addresses are halfword aligned: bit 0 of start and last is not used.
     /* verilator lint_off UNUSEDSIGNAL */
     input od_pkg::word_t e1_lp_start_i,  // pc + 4
-    input od_pkg::word_t e1_lp_end_i,  // pc + offset
+    input od_pkg::word_t e1_lp_last_i,  // pc + offset - 2: last parcel
     /* verilator lint_on UNUSEDSIGNAL */
     input od_pkg::word_t e1_lp_count_i,  // forwarded count
     // E2 loop setup (from od_core)
@@ -342,7 +342,7 @@ module od_hwloop #(
       pend[i]    = e2_lp_valid_i && (e2_lp_lid_i == 1'(i)) && !e2_flush_i;
       if (spec_wr[i]) begin
         fstart_d[i] = e1_lp_start_i[31:1];
-        flast_d[i]  = e1_lp_end_i[31:1] - hw_addr_t'(1);
+        flast_d[i]  = e1_lp_last_i[31:1];
         fcnt_d[i]   = e1_lp_count_i;
       end else if (pend[i]) begin
         fstart_d[i] = fstart_q[i];

@@ -57,7 +57,7 @@ module od_hwloop_tb;
   logic                                  e1_lp_wr;
   logic                                  e1_lp_lid;
   word_t                                 e1_lp_start;
-  word_t                                 e1_lp_end;
+  word_t                                 e1_lp_last;
   word_t                                 e1_lp_count;
   logic                                  e2_lp_valid;
   logic                                  e2_lp_lid;
@@ -76,7 +76,7 @@ module od_hwloop_tb;
       .e1_lp_wr_i     (e1_lp_wr),
       .e1_lp_lid_i    (e1_lp_lid),
       .e1_lp_start_i  (e1_lp_start),
-      .e1_lp_end_i    (e1_lp_end),
+      .e1_lp_last_i   (e1_lp_last),
       .e1_lp_count_i  (e1_lp_count),
       .e2_lp_valid_i  (e2_lp_valid),
       .e2_lp_lid_i    (e2_lp_lid),
@@ -465,7 +465,7 @@ module od_hwloop_tb;
         e1_lp_wr    = 1'b1;
         e1_lp_lid   = e1[0].ins.lid[0];
         e1_lp_start = e1[0].pc + 4;
-        e1_lp_end   = e1[0].ins.end_pc;
+        e1_lp_last  = e1[0].ins.end_pc - 2;
         e1_lp_count = e1[0].ins.count;
         wr_last[e1[0].ins.lid] = 1'b1;
         close = (e1[0].ins.end_pc - e1[0].pc < LpFarBytes) && (e1[0].mark == 0);
