@@ -429,12 +429,11 @@ Timing
   the F2 register; the back-edge decision in F2 uses registered match and arm bits only.
 
 Measured (``make -f syn/syn.mk synth-unit UNIT=od_hwloop CFG=npu``, ORFS synthesis, slow corner,
-ports timed as registered): 4,728 cells, worst slack 1,310 ps (CSR write data through the end
-register's next state and the decrement into the fetch-side ``flast``; into the ``arm`` flops
-1,366 ps); register-to-output slack 1,638 ps (the W outputs about 0.8 ns after the clock edge).
-The E1 setup inputs are not among the twenty worst distinct paths (all above 1,975 ps with the
-unit's registered-port delays), which leaves room for the real arrival of the forwarded count
-late in E1.
+ports timed as registered): 4,826 cells, worst slack 1,463 ps (CSR write data through the count
+and the fetch-side copy into an ``arm`` flop; into ``flast`` 1,466 ps); register-to-output slack
+1,656 ps (the W outputs about 0.8 ns after the clock edge). The E1 setup inputs are not among the
+twenty worst distinct paths (all above 1,700 ps with the unit's registered-port delays), which
+leaves room for their real arrival after the E1 adder and forwarding multiplexer.
 
 Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
 ``rb_valid_i``; ``w_mark_i`` entries are one-hot or zero; the
