@@ -429,10 +429,10 @@ Timing
   the F2 register; the back-edge decision in F2 uses registered match and arm bits only.
 
 Measured (``make -f syn/syn.mk synth-unit UNIT=od_hwloop CFG=npu``, ORFS synthesis, slow corner,
-ports timed as registered): 4,826 cells, worst slack 1,463 ps (CSR write data through the count
-and the fetch-side copy into an ``arm`` flop; into ``flast`` 1,466 ps); register-to-output slack
-1,656 ps (the W outputs about 0.8 ns after the clock edge). The E1 setup inputs are not among the
-twenty worst distinct paths (the twentieth has 1,837 ps with the unit's registered-port delays), which
+ports timed as registered): 4,826 cells, worst slack 1,463 ps (CSR write data through the count and
+the fetch-side copy into an ``arm`` flop; into ``flast`` 1,466 ps); register-to-output slack 1,656
+ps (the W outputs about 0.8 ns after the clock edge). The E1 setup inputs are not among the twenty
+worst distinct paths (the twentieth has 1,837 ps with the unit's registered-port delays), which
 leaves room for their real arrival after the E1 adder and forwarding multiplexer.
 
 Assertions (``ifndef SYNTHESIS``): ``hwl_edge_i`` has at most one bit and never comes with
