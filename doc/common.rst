@@ -550,6 +550,12 @@ the clock gate). They cover backpressure, flushes, reset under traffic, several 
 both RAM builds and the throughput figures above. The FIFO and arbiter testbenches also run the
 property modules of ``dv/formal/common`` as concurrent assertions.
 
+``od_csa_tree`` and ``od_iter_ctrl`` have no testbench of their own here: they run in the benches
+of their users (``dv/unit/exec``: ``od_mul`` and ``od_div`` against the execute model;
+``dv/unit/mac``; ``dv/unit/fpu``: the FMA, FDIV and FSQRT) and in the top-level tests, with
+their assertions on (the tree's two rows against the behavioural sum of its inputs; the
+sequencer's fixed latency, hold and cancel).
+
 Macro build (``make dv-macro-test``, run on 2026-12-19 on the RTL of that day): the macro count
 agrees in both configurations (24; 16 + 12) and ``check -assert`` passes on both macro netlists;
 the 17 runs of ``DV_MACRO_TESTS`` pass. The whole test list was also run once on the macro build
