@@ -16,21 +16,30 @@ Structure
 
 ::
 
+   od_core_front ................  od_core_exec ..........................................
    od_core_fe --------bundle-> od_core_id ------------> od_core_ex ------> od_core_wb
    od_fetch (F1, F2)  consume  2 x od_decode  D/E1 reg  E1: 2 x od_alu     E2: results
    od_loop_buffer              od_issue                 od_branch_unit     E2/W reg
    od_align (queue, RVC)       od_scoreboard            od_mul, od_div     W: commit, trap
    od_hwloop                   od_regfile (W writes)    LSU, MAC requests  od_core_retire:
                                                         CSR, E1/E2 reg     retire records
-        shared: od_lsu (slot 0, E1..W), od_mac (slot 1, E1..W, accumulators),
-                od_branch_file (flags), od_csr, od_trap (with od_shadow_stack)
+        shared (od_core_exec): od_lsu (slot 0, E1..W), od_mac (slot 1, E1..W, accumulators),
+                               od_core_fp (od_fpu), od_branch_file (flags)
+        od_core_cs: od_csr, od_trap (with od_shadow_stack), od_pmp, od_core_dbg
 
-``od_core_fe`` is the front end (fetch, loop buffer, align unit and the hardware loops, whose
-fetch side steers F2); ``od_core_retire`` forms the retire records inside ``od_core_wb``.
-``od_core_dbg`` is the debug glue (halted state, debug PC, resume redirect, the debug
-multiplexers of the register ports and the CSR bus).
-``od_core`` holds no logic but the stage-control equations, the loop-state rebuild marks, the
-occupancy signals for ``od_trap`` and the event registers; every
+``od_core`` holds three sub-units, each one module per file in ``rtl/core``: ``od_core_front``
+(F1 to D: ``od_core_fe``, the front end with fetch, loop buffer and the hardware loops, whose
+fetch side steers F2; ``od_align``; the D stage ``od_core_id``; and the rebuild marks of the
+fetch-side loop state taken from the E2 and W records), ``od_core_exec`` (E1 to W: ``od_core_ex``,
+``od_core_wb`` with ``od_core_retire`` forming the retire records, and the shared units
+``od_lsu``, ``od_mac``, ``od_core_fp`` and ``od_branch_file``) and ``od_core_cs`` (control and
+status: ``od_csr``, ``od_trap``, ``od_pmp``, the debug glue ``od_core_dbg`` with the halted state,
+debug PC, resume redirect and the debug multiplexers of the register ports and the CSR bus, and
+the registered event pulses of the counters). The cut follows the stage boundaries and the
+control-and-status side; the sub-units are connected by name in ``od_core`` with the same cycle
+timing as a flat connection (no register is added at a sub-unit boundary).
+``od_core`` holds no logic but the stage-control equations, the occupancy signals and the debug
+status outputs; every
 stage module owns the pipeline register at its input side: ``od_core_ex`` the D/E1 and E1/E2
 registers, ``od_core_wb`` the E2/W register. Each stage has one record per slot; each record
 carries the ``older`` flag that says whether it is the older instruction of its bundle (an
@@ -137,7 +146,7 @@ instruction with it is not done either: the two slots advance in lockstep, so th
 stay in E1 with the divide for ``DIV_CYCLES`` and its result would reach its consumers that much
 later, while issuing it alone first costs the divide one cycle.
 
-Events (registered in ``od_core`` before ``od_csr``): ``HPM_DUAL_ISSUE`` counts cycles in which
+Events (registered in ``od_core_cs`` before ``od_csr``): ``HPM_DUAL_ISSUE`` counts cycles in which
 two instructions enter E1; ``HPM_INTERLOCK`` counts cycles in which D holds a valid instruction,
 E1 could take it, and it does not issue (scoreboard interlock or serialization wait).
 
@@ -742,7 +751,7 @@ port                       dir   type                       meaning
 The debug type parameters ``dbg_rf_req_t``, ``dbg_rf_rsp_t``, ``dbg_pc_wr_t`` and ``dbg_acc_t``
 default to the ``od_dbg_pkg`` structs; ``NumWp`` is ``max(1, Cfg.num_watchpoints)``. The debug
 ports and their timing are specified on the debug page (doc/debug.rst, od_dbg_core ports and
-Integration into the core and the top level); ``od_core_dbg`` (``u_dbg``) holds the halted
+Integration into the core and the top level); ``od_core_dbg`` (``u_cs.u_dbg``) holds the halted
 state, the debug PC, the resume redirect and the multiplexers of the register ports and the
 CSR bus.
 

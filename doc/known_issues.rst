@@ -245,8 +245,10 @@ Known weaknesses
   measured branch block of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not
   identical).
 * Modules past about 600 lines without comments and blank lines, due for a split:
-  ``od_core`` (1040, most of them port connections of its sub-units; the debug glue is its own
-  ``od_core_dbg``); ``od_fetch`` (659 lines of code, with the line pairs).
+  ``od_core`` (697 after its split into ``od_core_front``, ``od_core_exec`` and ``od_core_cs``:
+  90 port declarations, about 150 declarations of the signals between the sub-units and about
+  370 lines of their port connections; a further cut needs the sub-unit interfaces bundled into
+  structs); ``od_fetch`` (659 lines of code, with the line pairs).
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * The retire record's extension-state fields (``xs_*``) carry the loop setup, ARWR and LBCTL

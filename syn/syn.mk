@@ -140,7 +140,8 @@ synth-unit-%:
 # The release takes the smallest shipped configuration (sensor) to routed layout, whole or, past
 # 40,000 cells, unit by unit from one config and SDC with a repeated unit once. The sensor top
 # synthesizes to more than 100,000 cells, so make pnr runs the units of SYN_PNR_UNITS (the units
-# od_core and od_dsp_top instantiate; keep the list in step with them), each as the top with
+# od_dsp_top and od_core's sub-units od_core_front, od_core_exec and od_core_cs instantiate;
+# keep the list in step with them), each as the top with
 # syn/unit/config.mk and syn/od_unit.sdc; UNIT=<module> runs one unit, SYN_PNR_WHOLE=1
 # the whole top with syn/<cfg>/config.mk. A unit's ports get SYN_PNR_IO_PCT (30) % of the period
 # as input and output delay, the block-boundary budget of syn/od_dsp.sdc: the registered-port

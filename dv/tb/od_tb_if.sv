@@ -86,7 +86,7 @@ interface od_tb_if (
   logic                      irq_rsp_valid;
   logic [31:0]               irq_rsp_rdata;
   logic                      irq_rsp_err;
-  // od_trap (u_core.u_trap) ports: take (D and E1 killed), issue hold, retire mark, chain,
+  // od_trap (u_core.u_cs.u_trap) ports: take (D and E1 killed), issue hold, retire mark, chain,
   // vector word read, the W-stage events and the redirect to fetch
   logic                      trap_kill;
   logic                      trap_hold;
@@ -101,11 +101,11 @@ interface od_tb_if (
   logic                      trap_redir_valid;
   logic [2:0]                trap_redir_cause;
   logic [31:0]               trap_redir_pc;
-  // od_csr (u_core.u_csr): mstatus.MIE and the privilege
+  // od_csr (u_core.u_cs.u_csr): mstatus.MIE and the privilege
   logic                      csr_mie;
   logic [1:0]                csr_priv;
-  // D stage: the bundle of od_align (u_core.u_align.bundle_o), valid and PC per slot, and the
-  // loop-end marks
+  // D stage: the bundle of od_align (u_core.u_front.u_align.bundle_o), valid and PC per slot,
+  // and the loop-end marks
   logic [1:0]                d_valid;
   logic [1:0][31:0]          d_pc;
   logic [1:0]                d_loop_end;

@@ -4,9 +4,9 @@
 // names are those of the unit's specification page):
 //   dut.u_irq             od_irq_ctrl (doc/irq.rst, od_irq_ctrl ports and Trap unit interface)
 //   dut.u_irq.u_sync.q_o  the synchronized external inputs, s(t) of doc/irq.rst
-//   dut.u_core.u_trap     od_trap (doc/trap.rst, od_trap and Core hooks)
-//   dut.u_core.u_csr      od_csr (mstatus_mie_o, priv_o)
-//   dut.u_core.u_align    od_align bundle_o (doc/align.rst): the D stage
+//   dut.u_core.u_cs.u_trap     od_trap (doc/trap.rst, od_trap and Core hooks)
+//   dut.u_core.u_cs.u_csr      od_csr (mstatus_mie_o, priv_o)
+//   dut.u_core.u_front.u_align    od_align bundle_o (doc/align.rst): the D stage
 //   dut.sb_full, dut.i_drain_req   store buffer full and its ITCM drain request (od_dsp_top)
 // The probes are compiled when OD_TB_IRQ_PROBES is defined (dv/dv.mk defines it when the top
 // level has the interrupt controller and the trap unit its interrupt hooks); without them every
@@ -44,26 +44,26 @@
   assign tb_if.irq_rsp_rdata    = dut.u_irq.reg_rsp_o.rdata;
   assign tb_if.irq_rsp_err      = dut.u_irq.reg_rsp_o.err;
 
-  assign tb_if.trap_kill        = dut.u_core.u_trap.irq_kill_o;
-  assign tb_if.trap_hold        = dut.u_core.u_trap.issue_hold_o;
-  assign tb_if.trap_mark        = dut.u_core.u_trap.intr_mark_o;
-  assign tb_if.trap_mark_ovf    = dut.u_core.u_trap.intr_ovf_o;
-  assign tb_if.trap_chain       = dut.u_core.u_trap.mret_chain_o;
-  assign tb_if.trap_vec_done    = dut.u_core.u_trap.vec_done_i;
-  assign tb_if.trap_exc         = dut.u_core.u_trap.trap_req_i.exc;
-  assign tb_if.trap_mret        = dut.u_core.u_trap.trap_req_i.mret;
-  assign tb_if.trap_wfi         = dut.u_core.u_trap.trap_req_i.wfi;
-  assign tb_if.trap_serial      = dut.u_core.u_trap.serial_e2w_i;
-  assign tb_if.trap_redir_valid = dut.u_core.u_trap.redirect_o.valid;
-  assign tb_if.trap_redir_cause = 3'(dut.u_core.u_trap.redirect_o.cause);
-  assign tb_if.trap_redir_pc    = dut.u_core.u_trap.redirect_o.pc;
-  assign tb_if.csr_mie          = dut.u_core.u_csr.mstatus_mie_o;
-  assign tb_if.csr_priv         = dut.u_core.u_csr.priv_o;
+  assign tb_if.trap_kill        = dut.u_core.u_cs.u_trap.irq_kill_o;
+  assign tb_if.trap_hold        = dut.u_core.u_cs.u_trap.issue_hold_o;
+  assign tb_if.trap_mark        = dut.u_core.u_cs.u_trap.intr_mark_o;
+  assign tb_if.trap_mark_ovf    = dut.u_core.u_cs.u_trap.intr_ovf_o;
+  assign tb_if.trap_chain       = dut.u_core.u_cs.u_trap.mret_chain_o;
+  assign tb_if.trap_vec_done    = dut.u_core.u_cs.u_trap.vec_done_i;
+  assign tb_if.trap_exc         = dut.u_core.u_cs.u_trap.trap_req_i.exc;
+  assign tb_if.trap_mret        = dut.u_core.u_cs.u_trap.trap_req_i.mret;
+  assign tb_if.trap_wfi         = dut.u_core.u_cs.u_trap.trap_req_i.wfi;
+  assign tb_if.trap_serial      = dut.u_core.u_cs.u_trap.serial_e2w_i;
+  assign tb_if.trap_redir_valid = dut.u_core.u_cs.u_trap.redirect_o.valid;
+  assign tb_if.trap_redir_cause = 3'(dut.u_core.u_cs.u_trap.redirect_o.cause);
+  assign tb_if.trap_redir_pc    = dut.u_core.u_cs.u_trap.redirect_o.pc;
+  assign tb_if.csr_mie          = dut.u_core.u_cs.u_csr.mstatus_mie_o;
+  assign tb_if.csr_priv         = dut.u_core.u_cs.u_csr.priv_o;
 
   for (genvar s = 0; s < 2; s++) begin : g_d_probe
-    assign tb_if.d_valid[s]    = dut.u_core.u_align.bundle_o[s].valid;
-    assign tb_if.d_pc[s]       = dut.u_core.u_align.bundle_o[s].pc;
-    assign tb_if.d_loop_end[s] = |dut.u_core.u_align.bundle_o[s].loop_end;
+    assign tb_if.d_valid[s]    = dut.u_core.u_front.u_align.bundle_o[s].valid;
+    assign tb_if.d_pc[s]       = dut.u_core.u_front.u_align.bundle_o[s].pc;
+    assign tb_if.d_loop_end[s] = |dut.u_core.u_front.u_align.bundle_o[s].loop_end;
   end
   assign tb_if.sb_full       = dut.sb_full;
   assign tb_if.sb_itcm_drain = dut.i_drain_req.valid;

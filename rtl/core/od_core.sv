@@ -178,204 +178,142 @@ module od_core #(
   // commit, whose redirect reaches the trap request through other bits of the same vectors and
   // structs: no loop bit by bit (the Yosys elaboration checks it); Verilator sees them whole.
   /* verilator lint_off UNOPTFLAT */
-  logic                                              stall_w;
+  logic                                        stall_w;
   /* verilator lint_on UNOPTFLAT */
-  logic                                              stall_e2;
-  logic                                              stall_e1;
-  logic                                              flush;
-  logic                                              mispredict;
-  logic                                              pipe_empty;
-  logic                                              serial_busy;
+  logic                                        stall_e2;
+  logic                                        stall_e1;
+  logic                                        flush;
+  logic                                        mispredict;
+  logic                                        pipe_empty;
+  logic                                        serial_busy;
   // loop setup leaving E1 and in E2 (the fetch-side loop copy of od_hwloop)
-  logic                                              e1_lp_wr;
-  logic                                              e1_lp_lid;
-  logic                                              e1_lp_mark;
-  word_t                                             e1_lp_start;
-  word_t                                             e1_lp_end;
-  word_t                                             e1_lp_count;
-  logic                                              lp_kill;
-  logic                                              e2_lp_valid;
-  logic                                              e2_lp_lid;
+  logic                                        e1_lp_wr;
+  logic                                        e1_lp_lid;
+  logic                                        e1_lp_mark;
+  word_t                                       e1_lp_start;
+  word_t                                       e1_lp_end;
+  word_t                                       e1_lp_count;
+  logic                                        lp_kill;
   // front end
-  od_redirect_t                                      redirect_trap;
-  od_redirect_t                                      redirect_br;
-  od_bp_update_t                                     bp_update_br;
-  od_bp_update_t                                     bp_update_w;
-  od_bundle_t                                        bundle;
-  logic                         [          1:0]      consume;
-  logic                                              itcm_read;
+  od_redirect_t                                redirect_trap;
+  od_redirect_t                                redirect_br;
+  od_bp_update_t                               bp_update_br;
+  od_bp_update_t                               bp_update_w;
+  od_bundle_t                                  bundle;
+  logic                                        itcm_read;
   // D/E1
-  logic                         [ NUM_SLOT-1:0]      d_valid;
-  od_e1_rec_t                   [ NUM_SLOT-1:0]      d_rec;
-  logic                                              ev_dual;
-  logic                                              ev_stall;
+  logic                         [NUM_SLOT-1:0] d_valid;
+  od_e1_rec_t                   [NUM_SLOT-1:0] d_rec;
+  logic                                        ev_dual;
+  logic                                        ev_stall;
   // E1
-  logic                         [ NUM_SLOT-1:0]      e1_valid;
-  logic                                              e1_serial;
-  logic                         [ NUM_SLOT-1:0]      e1_wr_ok;
-  logic                         [ NUM_SLOT-1:0]      e1_kill;
-  logic                                              div_wait;
-  logic                                              mul_valid;
-  word_t                                             mul_result;
+  logic                         [NUM_SLOT-1:0] e1_valid;
+  logic                                        e1_serial;
+  logic                         [NUM_SLOT-1:0] e1_wr_ok;
+  logic                         [NUM_SLOT-1:0] e1_kill;
+  logic                                        div_wait;
   // E2 and W
-  logic                         [ NUM_SLOT-1:0]      e2_valid;
-  od_e2_rec_t                   [ NUM_SLOT-1:0]      e2_rec;
-  logic                         [ NUM_SLOT-1:0]      w_valid;
-  od_w_rec_t                    [ NUM_SLOT-1:0]      w_rec;
-  logic                                              w_serial;
-  logic                         [          2:0]      w_rf_we;
-  reg_idx_t                     [          2:0]      w_rf_waddr;
-  word_t                        [          2:0]      w_rf_wdata;
-  logic                         [          2:0]      rf_we;
-  reg_idx_t                     [          2:0]      rf_waddr;
-  word_t                        [          2:0]      rf_wdata;
+  logic                         [NUM_SLOT-1:0] e2_valid;
+  od_e2_rec_t                   [NUM_SLOT-1:0] e2_rec;
+  logic                         [NUM_SLOT-1:0] w_valid;
+  od_w_rec_t                    [NUM_SLOT-1:0] w_rec;
+  logic                                        w_serial;
+  logic                         [         2:0] w_rf_we;
+  reg_idx_t                     [         2:0] w_rf_waddr;
+  word_t                        [         2:0] w_rf_wdata;
+  logic                         [         2:0] rf_we;
+  reg_idx_t                     [         2:0] rf_waddr;
+  word_t                        [         2:0] rf_wdata;
   // branch file
-  logic                         [ NUM_SLOT-1:0]      sf_we;
-  sflag_idx_t                   [ NUM_SLOT-1:0]      sf_idx;
-  logic                         [ NUM_SLOT-1:0]      sf_val;
-  logic                         [          2:0]      w_df_we;
-  reg_idx_t                     [          2:0]      w_df_waddr;
-  od_dflags_t                   [          2:0]      w_df_flags;
-  logic                         [          2:0]      df_we;
-  reg_idx_t                     [          2:0]      df_waddr;
-  od_dflags_t                   [          2:0]      df_flags;
-  logic                         [NUM_SFLAG-1:0]      sflags;
-  reg_idx_t                     [ NUM_SLOT-1:0]      pr_idx;
-  od_dflags_t                   [ NUM_SLOT-1:0]      pr_dflags;
-  logic                         [ NUM_SLOT-1:0][4:0] pe_pred;
-  logic                         [NUM_SFLAG-1:0]      e1_sflags;
-  od_dflags_t                   [ NUM_SLOT-1:0]      pe_dflags;
-  logic                         [ NUM_SLOT-1:0]      pe_true;
-  od_flog_op_e                  [ NUM_SLOT-1:0]      fl_op;
-  sflag_idx_t                   [ NUM_SLOT-1:0]      fl_fs1;
-  sflag_idx_t                   [ NUM_SLOT-1:0]      fl_fs2;
-  logic                         [ NUM_SLOT-1:0]      fl_result;
+  logic                         [         2:0] w_df_we;
+  reg_idx_t                     [         2:0] w_df_waddr;
+  od_dflags_t                   [         2:0] w_df_flags;
+  logic                         [         2:0] df_we;
+  reg_idx_t                     [         2:0] df_waddr;
+  od_dflags_t                   [         2:0] df_flags;
   // CSR bus
-  od_csr_rd_req_t                                    csr_rd_req;
-  logic                                              csr_rd_we;
-  od_csr_rd_req_t                                    e1_csr_rd_req;
-  logic                                              e1_csr_rd_we;
-  od_csr_wr_t                                        w_csr_wr;
-  word_t                                             csr_rdata;
-  logic                                              csr_illegal;
-  // [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap, [5] FPU, [6] PMP
-  od_csr_rd_rsp_t               [          6:0]      csr_unit_rsp;
-  od_csr_wr_t                                        csr_wr;
-  od_csr_rd_req_t                                    csr_rb;
-  logic                         [          1:0]      priv;
-  word_t                                             mtvec;
-  word_t                                             mepc;
-  logic                                              irq_wake;
-  logic                                              static_pred;
-  logic                         [          1:0]      instret_inc;
+  od_csr_rd_req_t                              csr_rd_req;
+  od_csr_rd_req_t                              e1_csr_rd_req;
+  logic                                        e1_csr_rd_we;
+  od_csr_wr_t                                  w_csr_wr;
+  word_t                                       csr_rdata;
+  logic                                        csr_illegal;
+  od_csr_rd_rsp_t                              csr_bf_rsp;
+  od_csr_rd_rsp_t                              csr_lsu_rsp;
+  od_csr_rd_rsp_t                              csr_mac_rsp;
+  od_csr_rd_rsp_t                              csr_loop_rsp;
+  od_csr_rd_rsp_t                              csr_fpu_rsp;
+  od_csr_wr_t                                  csr_wr;
+  logic                         [         1:0] priv;
+  word_t                                       mtvec;
+  logic                                        static_pred;
+  logic                         [         1:0] instret_inc;
   // trap unit
-  od_trap_req_t                                      trap_req;
-  logic                                              refetch;
-  word_t                                             refetch_pc;
-  logic                                              trap_enter;
-  word_t                                             trap_mcause;
-  word_t                                             trap_mepc;
-  word_t                                             trap_mtval;
-  logic                                              trap_mret;
-  logic                                              wfi_stall;
+  od_trap_req_t                                trap_req;
+  logic                                        refetch;
+  word_t                                       refetch_pc;
+  logic                                        wfi_stall;
   // interrupt sequences (od_trap)
-  logic                                              irq_kill;
-  logic                                              issue_hold;
-  logic                                              intr_mark;
-  logic                                              intr_ovf;
-  od_irq_pkg::irq_id_t                               intr_id;
-  od_irq_pkg::irq_prio_t                             intr_prio;
-  logic                                              mret_chain;
-  logic                                              mret_ufl;
-  word_t                                             mret_next_pc;
-  logic                                              irq_enter;
-  logic                                              irq_return;
-  logic                                              irq_chain;
-  word_t                                             irq_mepc;
-  word_t                                             irq_mcause;
-  logic                         [          1:0]      irq_priv;
-  logic                                              irq_mpie;
-  logic                         [          1:0]      irq_mpp;
-  logic                                              mstatus_mie;
-  logic                                              mstatus_mpie;
-  logic                         [          1:0]      mstatus_mpp;
-  word_t                                             mcause;
-  logic                                              w_retire;
-  word_t                                             w_next_pc;
-  logic                                              vec_done;
-  logic                                              vec_valid;
-  word_t                                             vec_pc;
+  logic                                        irq_kill;
+  logic                                        issue_hold;
+  logic                                        intr_mark;
+  logic                                        intr_ovf;
+  od_irq_pkg::irq_id_t                         intr_id;
+  od_irq_pkg::irq_prio_t                       intr_prio;
+  logic                                        mret_chain;
+  logic                                        mret_ufl;
+  word_t                                       mret_next_pc;
+  logic                                        w_retire;
+  word_t                                       w_next_pc;
+  logic                                        vec_done;
+  logic                                        vec_valid;
+  word_t                                       vec_pc;
   // DSP context of the shadow stack
-  od_ss_ctx_t                                        ctx;
-  od_ss_ctx_t                                        ctx_rst;
-  logic                                              ctx_restore;
-  logic                                              ctx_clear;
+  od_ss_ctx_t                                  ctx;
+  od_ss_ctx_t                                  ctx_rst;
+  logic                                        ctx_restore;
+  logic                                        ctx_clear;
   // load-store unit
-  od_lsu_req_t                                       lsu_req;
-  od_lsu_rsp_t                                       lsu_rsp;
-  logic                                              lsu_pred_off;
-  logic                                              lsu_e1_hold;
-  logic                                              lsu_e2_hold;
-  logic                                              lsu_commit;
+  logic                                        lsu_e1_hold;
+  logic                                        lsu_e2_hold;
   // PMP checks (od_pmp)
-  line_addr_t                                        pmp_fetch_line;
-  logic                         [          1:0]      pmp_fetch_priv;
-  logic                         [          1:0]      pmp_fetch_allow;
-  od_pmp_pkg::od_pmp_data_req_t                      pmp_x_req;
-  od_pmp_pkg::od_pmp_data_req_t                      pmp_y_req;
-  od_pmp_pkg::od_pmp_data_req_t                      pmp_xu_req;
-  od_pmp_pkg::od_pmp_data_req_t                      pmp_yu_req;
-  logic                                              pmp_x_allow;
-  logic                                              pmp_y_allow;
-  logic                                              pmp_xu_allow;
-  logic                                              pmp_yu_allow;
+  line_addr_t                                  pmp_fetch_line;
+  logic                         [         1:0] pmp_fetch_priv;
+  logic                         [         1:0] pmp_fetch_allow;
+  od_pmp_pkg::od_pmp_data_req_t                pmp_x_req;
+  od_pmp_pkg::od_pmp_data_req_t                pmp_y_req;
+  od_pmp_pkg::od_pmp_data_req_t                pmp_xu_req;
+  od_pmp_pkg::od_pmp_data_req_t                pmp_yu_req;
+  logic                                        pmp_x_allow;
+  logic                                        pmp_y_allow;
+  logic                                        pmp_xu_allow;
+  logic                                        pmp_yu_allow;
   // MAC unit
-  od_mac_req_t                                       mac_req;
-  logic                                              mac_pred_off;
-  od_dflags_t                                        mac_pr_dflags;
-  logic                                              mac_e2_valid;
-  word_t                                             mac_result;
   // z and s of the MAC GPR result are derived from the W value like every GPR result's flags;
   // only v comes from the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  od_dflags_t                                        mac_dflags;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         [  NUM_ACC-1:0]      mac_acc_we;
-  acc_t                         [          1:0]      mac_acc_wdata;
-  logic                                              mac_commit;
-  logic                         [  NUM_ACC-1:0]      acc_v;
   // FP side
-  logic                                              fs_off;
-  logic                                              fs_dirty;
-  logic                         [          2:0]      frm;
-  logic                         [          4:0]      fflags;
-  od_fp_e1_t                    [ NUM_SLOT-1:0]      d_fp;
-  word_t                                             fp_st_data;
-  logic                                              fpu_valid;
-  logic                         [         31:0]      fpu_instr;
-  od_fpu_pkg::od_fpu_op_e                            fpu_op;
-  word_t                                             fpu_gpr_a;
-  logic                                              fpu_hold;
-  logic                                              fpu_e2_gpr;
-  word_t                                             fpu_e2_result;
-  logic                                              fpr_we;
-  reg_idx_t                                          fpr_waddr;
-  word_t                                             fpr_wdata;
-  logic                         [          4:0]      fpr_fflags;
-  logic                                              fl_we;
-  reg_idx_t                                          fl_waddr;
-  word_t                                             fl_wdata;
-  logic                                              w_fl_we;
-  reg_idx_t                                          w_fl_waddr;
-  word_t                                             w_fl_wdata;
+  logic                                        fs_off;
+  logic                                        fs_dirty;
+  logic                         [         2:0] frm;
+  od_fp_e1_t                    [NUM_SLOT-1:0] d_fp;
+  logic                                        fpu_hold;
+  logic                                        fpr_we;
+  reg_idx_t                                    fpr_waddr;
+  word_t                                       fpr_wdata;
+  logic                                        fl_we;
+  reg_idx_t                                    fl_waddr;
+  word_t                                       fl_wdata;
+  logic                                        w_fl_we;
+  reg_idx_t                                    w_fl_waddr;
+  word_t                                       w_fl_wdata;
   // debug
-  logic                                              dbg_halted;
-  word_t                                             dbg_gpr_rdata;
-  word_t                                             dbg_fpr_rdata;
-  logic                                              dbg_ebreak;
-  logic                                              arch_pc_wr;
-  logic                                              dbg_resume;
-  od_dbg_pkg::od_dbg_acc_t                           e2_acc;
+  logic                                        dbg_halted;
+  word_t                                       dbg_gpr_rdata;
+  word_t                                       dbg_fpr_rdata;
+  logic                                        dbg_ebreak;
+  od_dbg_pkg::od_dbg_acc_t                     e2_acc;
 
   // -----------------------------------------------------------------------------------------------
   // Stage control
@@ -390,23 +328,7 @@ module od_core #(
   // -----------------------------------------------------------------------------------------------
   // Front end: F1, F2, loop buffer and hardware loops (od_core_fe), align unit
   // -----------------------------------------------------------------------------------------------
-  logic                                        fl_valid;
-  line_addr_t                                  fl_addr;
-  logic         [         1:0]                 fl_start;
-  logic         [         1:0]                 fl_end;
-  logic         [ FETCH_W-1:0]                 fl_data;
-  logic         [         1:0]                 fl_fault;
-  logic                                        fl_taken;
-  logic         [        31:0]                 fl_target;
-  logic         [         1:0]                 fl_loop_end;
-  logic         [         2:0]                 fq_count;
-  logic                                        fl2_valid;
-  logic         [ FETCH_W-1:0]                 fl2_data;
-  logic         [         1:0]                 fl2_fault;
-  line_addr_t   [NUM_SLOT-1:0]                 hw_commit_line;
   logic                                        lb_hit_evt;
-  logic         [         3:0][NUM_HWLOOP-1:0] rb_marks;
-  logic                                        fencei_commit;
   word_t        [NUM_SLOT-1:0]                 hw_e2_end_pc;
   logic                                        hw_w_load;
   // The younger's commit depends on od_hwloop's kill, which depends on the older's commit only:
@@ -428,309 +350,182 @@ module od_core #(
 
 
 
-  od_core_fe #(
+  od_core_front #(
       .Cfg             (Cfg),
       .itcm_fetch_req_t(itcm_fetch_req_t),
       .itcm_fetch_rsp_t(itcm_fetch_rsp_t),
       .line_req_t      (line_req_t),
-      .line_rsp_t      (line_rsp_t)
-  ) u_fe (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .test_mode_i     (test_mode_i),
-      .boot_addr_i     (boot_addr_i),
-      .redirect_trap_i (redirect_trap),
-      .redirect_br_i   (redirect_br),
-      .bp_update_i     (bp_update_w.valid ? bp_update_w : bp_update_br),
-      .static_pred_i   (static_pred),
-      .itcm_fetch_req_o(itcm_fetch_req_o),
-      .itcm_fetch_rsp_i(itcm_fetch_rsp_i),
-      .line_req_o      (line_req_o),
-      .line_req_ready_i(line_req_ready_i),
-      .line_rsp_i      (line_rsp_i),
-      .fl_valid_o      (fl_valid),
-      .fl_addr_o       (fl_addr),
-      .fl_start_o      (fl_start),
-      .fl_end_o        (fl_end),
-      .fl_data_o       (fl_data),
-      .fl_fault_o      (fl_fault),
-      .fl_taken_o      (fl_taken),
-      .fl_target_o     (fl_target),
-      .fl_loop_end_o   (fl_loop_end),
-      .fl2_valid_o     (fl2_valid),
-      .fl2_data_o      (fl2_data),
-      .fl2_fault_o     (fl2_fault),
-      .fq_count_i      (fq_count),
-      .vec_done_o      (vec_done),
-      .vec_valid_o     (vec_valid),
-      .vec_pc_o        (vec_pc),
-      .priv_i          (priv),
-      .pmp_line_o      (pmp_fetch_line),
-      .pmp_priv_o      (pmp_fetch_priv),
-      .pmp_allow_i     (pmp_fetch_allow),
-      .rb_marks_i      (rb_marks),
-      .fencei_commit_i (fencei_commit),
-      .hw_e2_end_pc_i  (hw_e2_end_pc),
-      .hw_w_load_i     (hw_w_load),
-      .hw_commit_i     (hw_commit),
-      .hw_commit_line_i(hw_commit_line),
-      .hw_taken_i      (hw_taken),
-      .hw_mark_i       (hw_mark),
-      .hw_e1_lp_wr_i   (e1_lp_wr),
-      .hw_e1_lp_lid_i  (e1_lp_lid),
-      .hw_e1_lp_mark_i (e1_lp_mark),
-      .hw_e1_lp_start_i(e1_lp_start),
-      .hw_e1_lp_end_i  (e1_lp_end),
-      .hw_e1_lp_count_i(e1_lp_count),
-      .hw_e2_lp_valid_i(e2_lp_valid),
-      .hw_e2_lp_lid_i  (e2_lp_lid),
-      .hw_e2_flush_i   (flush),
-      .hw_lp_valid_i   (hw_lp_valid),
-      .hw_lp_lid_i     (hw_lp_lid),
-      .hw_lp_end_i     (hw_lp_end),
-      .hw_lp_count_i   (hw_lp_count),
-      .hw_lbctl_valid_i(hw_lbctl_valid),
-      .hw_lbctl_op_i   (hw_lbctl_op),
-      .hw_next_pc_o    (hw_next_pc),
-      .hw_kill_young_o (hw_kill_young),
-      .hw_redirect_o   (hw_redirect),
-      .csr_rd_req_i    (csr_rd_req),
-      .csr_rd_rsp_o    (csr_unit_rsp[3]),
-      .csr_wr_i        (csr_wr),
-      .ss_start_o      (ctx.lp_start),
-      .ss_end_o        (ctx.lp_end),
-      .ss_count_o      (ctx.lp_count),
-      .ss_lock_o       (ctx.lb_lock),
-      .ss_restore_i    (ctx_restore),
-      .ss_start_i      (ctx_rst.lp_start),
-      .ss_end_i        (ctx_rst.lp_end),
-      .ss_count_i      (ctx_rst.lp_count),
-      .ss_lock_i       (ctx_rst.lb_lock),
-      .ss_clear_i      (ctx_clear),
-      .dbg_lb_inval_i  (dbg_lb_inval_i),
-      .dbg_lb_req_i    (dbg_lb_req_i),
-      .dbg_lb_set_i    (dbg_lb_set_i),
-      .dbg_lb_way_i    (dbg_lb_way_i),
-      .dbg_lb_valid_o  (dbg_lb_valid_o),
-      .dbg_lb_line_o   (dbg_lb_line_o),
-      .dbg_lb_v_o      (dbg_lb_v_o),
-      .dbg_lb_e_o      (dbg_lb_e_o),
-      .dbg_lb_l_o      (dbg_lb_l_o),
-      .dbg_lb_data_o   (dbg_lb_data_o),
-      .itcm_read_o     (itcm_read),
-      .lb_hit_o        (lb_hit_evt)
-  );
-
-  // The align unit is emptied by the registered redirects; the handler redirect of a vector read
-  // finds it empty (the vector line is not written to the queue).
-  od_align #(
-      .Cfg(Cfg)
-  ) u_align (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fl_valid_i   (fl_valid),
-      .fl_addr_i    (fl_addr),
-      .fl_start_i   (fl_start),
-      .fl_end_i     (fl_end),
-      .fl_data_i    (fl_data),
-      .fl_fault_i   (fl_fault),
-      .fl_taken_i   (fl_taken),
-      .fl_target_i  (fl_target),
-      .fl_loop_end_i(fl_loop_end),
-      .fl2_valid_i  (fl2_valid),
-      .fl2_data_i   (fl2_data),
-      .fl2_fault_i  (fl2_fault),
-      .fq_count_o   (fq_count),
-      .flush_i      (redirect_trap.valid || redirect_br.valid),
-      .bundle_o     (bundle),
-      .consume_i    (consume)
-  );
-
-  // Rebuild of the fetch-side loop state when a registered redirect reaches F1: the marks of
-  // the E2 and W instructions that survive this cycle (not flushed from W, and for W not leaving
-  // it; W is only held by a WFI).
-  logic e2_old_s;  // slot of the older E2 instruction
-  logic w_old_s;  // slot of the older W instruction
-
-  assign e2_old_s = e2_valid[1] && e2_rec[1].older;
-  assign w_old_s  = w_valid[1] && w_rec[1].ins.older;
-
-  always_comb begin : p_rb_marks
-    rb_marks[0] = (e2_valid[e2_old_s] && !flush) ? e2_rec[e2_old_s].loop_end : '0;
-    rb_marks[1] = (e2_valid[!e2_old_s] && !flush) ? e2_rec[!e2_old_s].loop_end : '0;
-    rb_marks[2] = (w_valid[w_old_s] && !flush && stall_w) ? w_rec[w_old_s].ins.loop_end : '0;
-    rb_marks[3] = (w_valid[!w_old_s] && !flush && stall_w) ? w_rec[!w_old_s].ins.loop_end : '0;
-  end
-
-  // Loop setups in E2 (slot 0 only, issued alone): their fetch-side copy stays until they commit
-  assign e2_lp_valid   = e2_valid[0] && e2_rec[0].lp_valid;
-  assign e2_lp_lid     = e2_rec[0].lp_lid;
-
-  // lines of the W instructions in age order, for the loop buffer's lock at commit
-  assign hw_commit_line[0] = w_rec[w_old_s].ins.pc[31:3];
-  assign hw_commit_line[1] = w_rec[!w_old_s].ins.pc[31:3];
-
-  // a committing FENCE.I (serializing, so the older W instruction) invalidates the loop buffer
-  assign fencei_commit     = hw_commit[0] && w_rec[w_old_s].ins.fencei;
-
-  // -----------------------------------------------------------------------------------------------
-  // D stage
-  // -----------------------------------------------------------------------------------------------
-  od_core_id #(
-      .Cfg(Cfg)
-  ) u_id (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .bundle_i       (bundle),
-      .consume_o      (consume),
-      .umode_i        (priv == 2'b00),
-      .fs_off_i       (fs_off),
-      .frm_i          (frm),
-      .e1_hold_i      (stall_e1),
-      .e2_hold_i      (stall_e2),
-      .w_hold_i       (stall_w),
-      .flush_i        (flush),
-      .iss_kill_i     (flush || mispredict || lp_kill || irq_kill),
-      .issue_hold_i   (issue_hold),
-      .d_block_i      (dbg_issue_block_i),
-      .pipe_empty_i   (pipe_empty),
-      .serial_busy_i  (serial_busy),
-      .e1_wr_ok_i     (e1_wr_ok),
-      .e1_kill_i      (e1_kill),
-      .rf_we_i        (rf_we),
-      .rf_waddr_i     (rf_waddr),
-      .rf_wdata_i     (rf_wdata),
-      .fl_we_i        (fl_we),
-      .fl_waddr_i     (fl_waddr),
-      .fl_wdata_i     (fl_wdata),
-      .fw_we_i        (fpr_we),
-      .fw_waddr_i     (fpr_waddr),
-      .fw_wdata_i     (fpr_wdata),
-      .dbg_rd_i       (dbg_halted),
-      .dbg_gpr_idx_i  (dbg_gpr_req_i.idx),
-      .dbg_gpr_rdata_o(dbg_gpr_rdata),
-      .dbg_fpr_idx_i  (dbg_fpr_req_i.idx),
-      .dbg_fpr_rdata_o(dbg_fpr_rdata),
-      .d_valid_o      (d_valid),
-      .d_rec_o        (d_rec),
-      .d_fp_o         (d_fp),
-      .ev_dual_o      (ev_dual),
-      .ev_stall_o     (ev_stall)
-  );
-
-  // -----------------------------------------------------------------------------------------------
-  // E1 stage
-  // -----------------------------------------------------------------------------------------------
-  od_core_ex #(
-      .Cfg(Cfg)
-  ) u_ex (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .d_valid_i      (d_valid),
-      .d_rec_i        (d_rec),
-      .stall_e1_i     (stall_e1),
-      .stall_e2_i     (stall_e2),
-      .flush_i        (flush),
-      .irq_kill_i     (irq_kill),
-      .w_valid_i      (w_valid),
-      .w_rec_i        (w_rec),
-      .sflags_i       (sflags),
-      .pr_idx_o       (pr_idx),
-      .pr_dflags_i    (pr_dflags),
-      .pe_pred_o      (pe_pred),
-      .e1_sflags_o    (e1_sflags),
-      .pe_dflags_o    (pe_dflags),
-      .pe_true_i      (pe_true),
-      .fl_op_o        (fl_op),
-      .fl_fs1_o       (fl_fs1),
-      .fl_fs2_o       (fl_fs2),
-      .fl_result_i    (fl_result),
-      .csr_rb_i       (csr_rb),
-      .csr_rd_req_o   (e1_csr_rd_req),
-      .csr_rd_we_o    (e1_csr_rd_we),
-      .csr_rdata_i    (csr_rdata),
-      .csr_illegal_i  (csr_illegal),
-      .lsu_req_o      (lsu_req),
-      .lsu_pred_off_o (lsu_pred_off),
-      .fp_st_data_i   (fp_st_data),
-      .fpu_valid_o    (fpu_valid),
-      .fpu_instr_o    (fpu_instr),
-      .fpu_op_o       (fpu_op),
-      .fpu_gpr_a_o    (fpu_gpr_a),
-      .mul_valid_o    (mul_valid),
-      .mul_result_o   (mul_result),
-      .mac_req_o      (mac_req),
-      .mac_pred_off_o (mac_pred_off),
-      .mac_pr_dflags_i(mac_pr_dflags),
-      .div_wait_o     (div_wait),
-      .e1_valid_o     (e1_valid),
-      .e1_serial_o    (e1_serial),
-      .e1_wr_ok_o     (e1_wr_ok),
-      .e1_kill_o      (e1_kill),
-      .mispredict_o   (mispredict),
-      .lp_wr_o        (e1_lp_wr),
-      .lp_lid_o       (e1_lp_lid),
-      .lp_mark_o      (e1_lp_mark),
-      .lp_start_o     (e1_lp_start),
-      .lp_end_o       (e1_lp_end),
-      .lp_count_o     (e1_lp_count),
-      .lp_kill_o      (lp_kill),
-      .redirect_br_o  (redirect_br),
-      .bp_update_o    (bp_update_br),
-      .e2_valid_o     (e2_valid),
-      .e2_rec_o       (e2_rec)
-  );
-
-  // -----------------------------------------------------------------------------------------------
-  // E2 and W stages
-  // -----------------------------------------------------------------------------------------------
-  od_core_wb #(
-      .Cfg(Cfg)
-  ) u_wb (
+      .line_rsp_t      (line_rsp_t),
+      .dbg_rf_req_t    (dbg_rf_req_t)
+  ) u_front (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
+      .boot_addr_i      (boot_addr_i),
+      .redirect_trap_i  (redirect_trap),
+      .redirect_br_i    (redirect_br),
+      .bp_update_w_i    (bp_update_w),
+      .bp_update_br_i   (bp_update_br),
+      .static_pred_i    (static_pred),
+      .itcm_fetch_req_o (itcm_fetch_req_o),
+      .itcm_fetch_rsp_i (itcm_fetch_rsp_i),
+      .line_req_o       (line_req_o),
+      .line_req_ready_i (line_req_ready_i),
+      .line_rsp_i       (line_rsp_i),
+      .vec_done_o       (vec_done),
+      .vec_valid_o      (vec_valid),
+      .vec_pc_o         (vec_pc),
+      .priv_i           (priv),
+      .pmp_fetch_line_o (pmp_fetch_line),
+      .pmp_fetch_priv_o (pmp_fetch_priv),
+      .pmp_fetch_allow_i(pmp_fetch_allow),
+      .hw_e2_end_pc_i   (hw_e2_end_pc),
+      .hw_w_load_i      (hw_w_load),
+      .hw_commit_i      (hw_commit),
+      .hw_taken_i       (hw_taken),
+      .hw_mark_i        (hw_mark),
+      .e1_lp_wr_i       (e1_lp_wr),
+      .e1_lp_lid_i      (e1_lp_lid),
+      .e1_lp_mark_i     (e1_lp_mark),
+      .e1_lp_start_i    (e1_lp_start),
+      .e1_lp_end_i      (e1_lp_end),
+      .e1_lp_count_i    (e1_lp_count),
+      .flush_i          (flush),
+      .hw_lp_valid_i    (hw_lp_valid),
+      .hw_lp_lid_i      (hw_lp_lid),
+      .hw_lp_end_i      (hw_lp_end),
+      .hw_lp_count_i    (hw_lp_count),
+      .hw_lbctl_valid_i (hw_lbctl_valid),
+      .hw_lbctl_op_i    (hw_lbctl_op),
+      .hw_next_pc_o     (hw_next_pc),
+      .hw_kill_young_o  (hw_kill_young),
+      .hw_redirect_o    (hw_redirect),
+      .csr_rd_req_i     (csr_rd_req),
+      .csr_loop_rsp_o   (csr_loop_rsp),
+      .csr_wr_i         (csr_wr),
+      .ctx_lp_start_o   (ctx.lp_start),
+      .ctx_lp_end_o     (ctx.lp_end),
+      .ctx_lp_count_o   (ctx.lp_count),
+      .ctx_lb_lock_o    (ctx.lb_lock),
+      .ctx_restore_i    (ctx_restore),
+      .ctx_rst_i        (ctx_rst),
+      .ctx_clear_i      (ctx_clear),
+      .dbg_lb_inval_i   (dbg_lb_inval_i),
+      .dbg_lb_req_i     (dbg_lb_req_i),
+      .dbg_lb_set_i     (dbg_lb_set_i),
+      .dbg_lb_way_i     (dbg_lb_way_i),
+      .dbg_lb_valid_o   (dbg_lb_valid_o),
+      .dbg_lb_line_o    (dbg_lb_line_o),
+      .dbg_lb_v_o       (dbg_lb_v_o),
+      .dbg_lb_e_o       (dbg_lb_e_o),
+      .dbg_lb_l_o       (dbg_lb_l_o),
+      .dbg_lb_data_o    (dbg_lb_data_o),
+      .itcm_read_o      (itcm_read),
+      .lb_hit_evt_o     (lb_hit_evt),
+      .bundle_o         (bundle),
       .e2_valid_i       (e2_valid),
       .e2_rec_i         (e2_rec),
-      .lsu_rsp_i        (lsu_rsp),
-      .mul_valid_i      (mul_valid),
-      .mul_result_i     (mul_result),
-      .mac_valid_i      (mac_e2_valid),
-      .mac_result_i     (mac_result),
-      .mac_v_i          (mac_dflags.v),
-      .fpu_gpr_i        (fpu_e2_gpr),
-      .fpu_result_i     (fpu_e2_result),
-      .mac_acc_we_i     (mac_acc_we),
-      .mac_acc_wdata_i  (mac_acc_wdata),
-      .stall_e2_i       (stall_e2),
+      .w_valid_i        (w_valid),
+      .w_rec_i          (w_rec),
       .stall_w_i        (stall_w),
+      .fs_off_i         (fs_off),
+      .frm_i            (frm),
+      .stall_e1_i       (stall_e1),
+      .stall_e2_i       (stall_e2),
+      .mispredict_i     (mispredict),
+      .lp_kill_i        (lp_kill),
+      .irq_kill_i       (irq_kill),
+      .issue_hold_i     (issue_hold),
+      .dbg_issue_block_i(dbg_issue_block_i),
+      .pipe_empty_i     (pipe_empty),
+      .serial_busy_i    (serial_busy),
+      .e1_wr_ok_i       (e1_wr_ok),
+      .e1_kill_i        (e1_kill),
+      .rf_we_i          (rf_we),
+      .rf_waddr_i       (rf_waddr),
+      .rf_wdata_i       (rf_wdata),
+      .fl_we_i          (fl_we),
+      .fl_waddr_i       (fl_waddr),
+      .fl_wdata_i       (fl_wdata),
+      .fpr_we_i         (fpr_we),
+      .fpr_waddr_i      (fpr_waddr),
+      .fpr_wdata_i      (fpr_wdata),
+      .dbg_halted_i     (dbg_halted),
+      .dbg_gpr_req_i    (dbg_gpr_req_i),
+      .dbg_gpr_rdata_o  (dbg_gpr_rdata),
+      .dbg_fpr_req_i    (dbg_fpr_req_i),
+      .dbg_fpr_rdata_o  (dbg_fpr_rdata),
+      .d_valid_o        (d_valid),
+      .d_rec_o          (d_rec),
+      .d_fp_o           (d_fp),
+      .ev_dual_o        (ev_dual),
+      .ev_stall_o       (ev_stall)
+  );
+
+  od_core_exec #(
+      .Cfg            (Cfg),
+      .dtcm_req_t     (dtcm_req_t),
+      .dtcm_core_req_t(dtcm_core_req_t),
+      .dtcm_core_rsp_t(dtcm_core_rsp_t),
+      .itcm_req_t     (itcm_req_t),
+      .itcm_rsp_t     (itcm_rsp_t),
+      .retire_t       (retire_t),
+      .biu_ld_req_t   (biu_ld_req_t),
+      .biu_ld_rsp_t   (biu_ld_rsp_t),
+      .biu_st_req_t   (biu_st_req_t),
+      .reg_req_t      (reg_req_t),
+      .reg_rsp_t      (reg_rsp_t)
+  ) u_exec (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .test_mode_i      (test_mode_i),
+      .d_valid_i        (d_valid),
+      .d_rec_i          (d_rec),
+      .stall_e1_i       (stall_e1),
+      .stall_e2_i       (stall_e2),
       .flush_i          (flush),
+      .irq_kill_i       (irq_kill),
+      .e1_csr_rd_req_o  (e1_csr_rd_req),
+      .e1_csr_rd_we_o   (e1_csr_rd_we),
+      .csr_rdata_i      (csr_rdata),
+      .csr_illegal_i    (csr_illegal),
+      .div_wait_o       (div_wait),
+      .e1_valid_o       (e1_valid),
+      .e1_serial_o      (e1_serial),
+      .e1_wr_ok_o       (e1_wr_ok),
+      .e1_kill_o        (e1_kill),
+      .mispredict_o     (mispredict),
+      .e1_lp_wr_o       (e1_lp_wr),
+      .e1_lp_lid_o      (e1_lp_lid),
+      .e1_lp_mark_o     (e1_lp_mark),
+      .e1_lp_start_o    (e1_lp_start),
+      .e1_lp_end_o      (e1_lp_end),
+      .e1_lp_count_o    (e1_lp_count),
+      .lp_kill_o        (lp_kill),
+      .redirect_br_o    (redirect_br),
+      .bp_update_br_o   (bp_update_br),
+      .e2_valid_o       (e2_valid),
+      .e2_rec_o         (e2_rec),
       .w_valid_o        (w_valid),
       .w_rec_o          (w_rec),
+      .stall_w_i        (stall_w),
       .w_serial_o       (w_serial),
-      .rf_we_o          (w_rf_we),
-      .rf_waddr_o       (w_rf_waddr),
-      .rf_wdata_o       (w_rf_wdata),
-      .sf_we_o          (sf_we),
-      .sf_idx_o         (sf_idx),
-      .sf_val_o         (sf_val),
-      .df_we_o          (w_df_we),
-      .df_waddr_o       (w_df_waddr),
-      .df_flags_o       (w_df_flags),
-      .sflags_i         (sflags),
-      .fl_we_o          (w_fl_we),
-      .fl_waddr_o       (w_fl_waddr),
-      .fl_wdata_o       (w_fl_wdata),
+      .w_rf_we_o        (w_rf_we),
+      .w_rf_waddr_o     (w_rf_waddr),
+      .w_rf_wdata_o     (w_rf_wdata),
+      .w_df_we_o        (w_df_we),
+      .w_df_waddr_o     (w_df_waddr),
+      .w_df_flags_o     (w_df_flags),
+      .w_fl_we_o        (w_fl_we),
+      .w_fl_waddr_o     (w_fl_waddr),
+      .w_fl_wdata_o     (w_fl_wdata),
       .fs_dirty_o       (fs_dirty),
-      .fpr_we_i         (fpr_we),
-      .fpr_wdata_i      (fpr_wdata),
-      .fpr_fflags_i     (fpr_fflags),
-      .fflags_i         (fflags),
-      .lb_lock_i        (ctx.lb_lock),
-      .csr_wr_o         (w_csr_wr),
+      .ctx_lb_lock_i    (ctx.lb_lock),
+      .w_csr_wr_o       (w_csr_wr),
       .trap_req_o       (trap_req),
       .refetch_o        (refetch),
       .refetch_pc_o     (refetch_pc),
-      .trap_pc_i        ({mtvec[31:2], 2'b00}),
+      .mtvec_i          (mtvec),
       .hw_e2_end_pc_o   (hw_e2_end_pc),
       .hw_w_load_o      (hw_w_load),
       .hw_commit_o      (hw_commit),
@@ -745,11 +540,7 @@ module od_core #(
       .hw_next_pc_i     (hw_next_pc),
       .hw_kill_young_i  (hw_kill_young),
       .hw_redirect_i    (hw_redirect),
-      .lsu_commit_o     (lsu_commit),
-      .mac_commit_o     (mac_commit),
-      .bp_update_o      (bp_update_w),
-      .csr_rb_o         (csr_rb),
-      .csr_rdata_i      (csr_rdata),
+      .bp_update_w_o    (bp_update_w),
       .intr_mark_i      (intr_mark),
       .intr_ovf_i       (intr_ovf),
       .intr_id_i        (intr_id),
@@ -763,86 +554,33 @@ module od_core #(
       .w_next_pc_o      (w_next_pc),
       .instret_inc_o    (instret_inc),
       .retire_o         (retire_o),
-      .dbg_e2_acc_o     (e2_acc),
+      .e2_acc_o         (e2_acc),
       .dbg_wp_hit_i     (dbg_wp_hit_i),
       .dbg_wp_commit_o  (dbg_wp_commit_o),
       .dbg_ebreak_halt_i(dbg_ebreak_halt_i),
-      .dbg_ebreak_o     (dbg_ebreak)
-  );
-
-  assign dbg_e2_acc_o = dbg_acc_t'(e2_acc);
-  assign dbg_ebreak_o = dbg_ebreak;
-
-  // -----------------------------------------------------------------------------------------------
-  // Branch file
-  // -----------------------------------------------------------------------------------------------
-  od_branch_file #(
-      .Cfg(Cfg)
-  ) u_branch_file (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .sf_we_i     (sf_we),
-      .sf_idx_i    (sf_idx),
-      .sf_val_i    (sf_val),
-      .gpr_we_i    (df_we),
-      .gpr_waddr_i (df_waddr),
-      .gpr_dflags_i(df_flags),
-      .csr_rd_req_i(csr_rd_req),
-      .csr_rd_rsp_o(csr_unit_rsp[0]),
-      .csr_wr_i    (csr_wr),
-      .acc_v_i     (acc_v),
-      .sflags_o    (sflags),
-      .pr_idx_i    (pr_idx),
-      .pr_dflags_o (pr_dflags),
-      .pe_pred_i   (pe_pred),
-      .e1_sflags_i (e1_sflags),
-      .pe_dflags_i (pe_dflags),
-      .pe_true_o   (pe_true),
-      .fl_op_i     (fl_op),
-      .fl_fs1_i    (fl_fs1),
-      .fl_fs2_i    (fl_fs2),
-      .fl_result_o (fl_result),
-      .ss_sflags_o (ctx.sflags),
-      .ss_gpr_z_o  (ctx.gpr_z),
-      .ss_gpr_s_o  (ctx.gpr_s),
-      .ss_gpr_v_o  (ctx.gpr_v),
-      .ss_restore_i(ctx_restore),
-      .ss_sflags_i (ctx_rst.sflags),
-      .ss_gpr_z_i  (ctx_rst.gpr_z),
-      .ss_gpr_s_i  (ctx_rst.gpr_s),
-      .ss_gpr_v_i  (ctx_rst.gpr_v)
-  );
-
-  // -----------------------------------------------------------------------------------------------
-  // Load-store unit
-  // -----------------------------------------------------------------------------------------------
-  od_lsu #(
-      .Cfg            (Cfg),
-      .dtcm_req_t     (dtcm_req_t),
-      .dtcm_core_req_t(dtcm_core_req_t),
-      .dtcm_core_rsp_t(dtcm_core_rsp_t),
-      .itcm_req_t     (itcm_req_t),
-      .itcm_rsp_t     (itcm_rsp_t),
-      .biu_ld_req_t   (biu_ld_req_t),
-      .biu_ld_rsp_t   (biu_ld_rsp_t),
-      .biu_st_req_t   (biu_st_req_t)
-  ) u_lsu (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .e1_adv_i         (!stall_e1),
-      .e2_adv_i         (!stall_e2),
-      .w_adv_i          (!stall_w),
-      .kill_e1_i        (flush || irq_kill),
-      .kill_e2_i        (flush),
-      .commit_i         (lsu_commit),
-      .e1_pred_off_i    (lsu_pred_off),
-      .e1_hold_o        (lsu_e1_hold),
-      .e2_hold_o        (lsu_e2_hold),
-      .req_i            (lsu_req),
-      .rsp_o            (lsu_rsp),
+      .dbg_ebreak_o     (dbg_ebreak),
+      .fpr_we_o         (fpr_we),
+      .fpr_wdata_o      (fpr_wdata),
+      .d_fp_i           (d_fp),
+      .fpu_hold_o       (fpu_hold),
+      .fpr_waddr_o      (fpr_waddr),
+      .frm_o            (frm),
+      .csr_fpu_rsp_o    (csr_fpu_rsp),
+      .df_we_i          (df_we),
+      .df_waddr_i       (df_waddr),
+      .df_flags_i       (df_flags),
       .csr_rd_req_i     (csr_rd_req),
-      .csr_rd_rsp_o     (csr_unit_rsp[1]),
+      .csr_bf_rsp_o     (csr_bf_rsp),
       .csr_wr_i         (csr_wr),
+      .ctx_sflags_o     (ctx.sflags),
+      .ctx_gpr_z_o      (ctx.gpr_z),
+      .ctx_gpr_s_o      (ctx.gpr_s),
+      .ctx_gpr_v_o      (ctx.gpr_v),
+      .ctx_restore_i    (ctx_restore),
+      .ctx_rst_i        (ctx_rst),
+      .lsu_e1_hold_o    (lsu_e1_hold),
+      .lsu_e2_hold_o    (lsu_e2_hold),
+      .csr_lsu_rsp_o    (csr_lsu_rsp),
       .xdtcm_core_req_o (xdtcm_core_req_o),
       .xdtcm_core_gnt_i (xdtcm_core_gnt_i),
       .xdtcm_core_rsp_i (xdtcm_core_rsp_i),
@@ -876,344 +614,151 @@ module od_core #(
       .pmp_x_allow_i    (pmp_x_allow),
       .pmp_y_allow_i    (pmp_y_allow),
       .pmp_xu_allow_i   (pmp_xu_allow),
-      .pmp_yu_allow_i   (pmp_yu_allow)
+      .pmp_yu_allow_i   (pmp_yu_allow),
+      .csr_mac_rsp_o    (csr_mac_rsp),
+      .ctx_acc_o        (ctx.acc),
+      .ctx_acc_v_o      (ctx.acc_v)
   );
 
-  // -----------------------------------------------------------------------------------------------
-  // Physical memory protection: one entry file for the fetch check (F1 line, registered into F2
-  // by od_fetch) and the four data checks (E2 registers of od_lsu: the X or single access and the
-  // Y half, each with the upper halfword of a 32-bit DTCM load); CSRs through od_csr
-  // -----------------------------------------------------------------------------------------------
-  od_pmp_pkg::od_pmp_fetch_req_t pmp_fetch_req;
+  assign dbg_e2_acc_o = dbg_acc_t'(e2_acc);
+  assign dbg_ebreak_o = dbg_ebreak;
 
-  assign pmp_fetch_req.valid = 1'b1;
-  assign pmp_fetch_req.addr  = pmp_fetch_line;
 
-  od_pmp #(
-      .Cfg    (Cfg),
-      .NumData(4)
-  ) u_pmp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .csr_rd_req_i (csr_rd_req),
-      .csr_rd_rsp_o (csr_unit_rsp[6]),
-      .csr_wr_i     (csr_wr),
-      .priv_i       (priv),
-      .fetch_priv_i (pmp_fetch_priv),
-      .fetch_req_i  (pmp_fetch_req),
-      .fetch_allow_o(pmp_fetch_allow),
-      .data_req_i   ({pmp_yu_req, pmp_xu_req, pmp_y_req, pmp_x_req}),
-      .data_allow_o ({pmp_yu_allow, pmp_xu_allow, pmp_y_allow, pmp_x_allow})
+  od_core_cs #(
+      .Cfg         (Cfg),
+      .dbg_rf_req_t(dbg_rf_req_t),
+      .dbg_rf_rsp_t(dbg_rf_rsp_t),
+      .dbg_pc_wr_t (dbg_pc_wr_t)
+  ) u_cs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .pmp_fetch_line_i   (pmp_fetch_line),
+      .itcm_read_i        (itcm_read),
+      .lb_hit_evt_i       (lb_hit_evt),
+      .ev_dual_i          (ev_dual),
+      .mispredict_i       (mispredict),
+      .lp_kill_i          (lp_kill),
+      .evt_bank_conflict_i(evt_bank_conflict_i),
+      .evt_stolen_slot_i  (evt_stolen_slot_i),
+      .ev_stall_i         (ev_stall),
+      .w_serial_i         (w_serial),
+      .e2_valid_i         (e2_valid),
+      .e2_rec_i           (e2_rec),
+      .csr_rd_req_o       (csr_rd_req),
+      .csr_wr_o           (csr_wr),
+      .boot_addr_i        (boot_addr_i),
+      .dbg_halted_o       (dbg_halted),
+      .pipe_empty_i       (pipe_empty),
+      .vec_valid_i        (vec_valid),
+      .vec_pc_i           (vec_pc),
+      .dbg_ebreak_i       (dbg_ebreak),
+      .dbg_dpc_wr_i       (dbg_dpc_wr_i),
+      .dbg_gpr_req_i      (dbg_gpr_req_i),
+      .dbg_gpr_rsp_o      (dbg_gpr_rsp_o),
+      .dbg_gpr_rdata_i    (dbg_gpr_rdata),
+      .dbg_fpr_req_i      (dbg_fpr_req_i),
+      .dbg_fpr_rsp_o      (dbg_fpr_rsp_o),
+      .dbg_fpr_rdata_i    (dbg_fpr_rdata),
+      .w_rf_we_i          (w_rf_we),
+      .w_rf_waddr_i       (w_rf_waddr),
+      .w_rf_wdata_i       (w_rf_wdata),
+      .rf_we_o            (rf_we),
+      .rf_waddr_o         (rf_waddr),
+      .rf_wdata_o         (rf_wdata),
+      .w_df_we_i          (w_df_we),
+      .w_df_waddr_i       (w_df_waddr),
+      .w_df_flags_i       (w_df_flags),
+      .df_we_o            (df_we),
+      .df_waddr_o         (df_waddr),
+      .df_flags_o         (df_flags),
+      .w_fl_we_i          (w_fl_we),
+      .w_fl_waddr_i       (w_fl_waddr),
+      .w_fl_wdata_i       (w_fl_wdata),
+      .fl_we_o            (fl_we),
+      .fl_waddr_o         (fl_waddr),
+      .fl_wdata_o         (fl_wdata),
+      .e1_csr_rd_req_i    (e1_csr_rd_req),
+      .e1_csr_rd_we_i     (e1_csr_rd_we),
+      .dbg_csr_rd_req_i   (dbg_csr_rd_req_i),
+      .dbg_csr_rd_we_i    (dbg_csr_rd_we_i),
+      .w_csr_wr_i         (w_csr_wr),
+      .dbg_csr_wr_i       (dbg_csr_wr_i),
+      .priv_o             (priv),
+      .hart_id_i          (hart_id_i),
+      .csr_rdata_o        (csr_rdata),
+      .csr_illegal_o      (csr_illegal),
+      .dbg_csr_illegal_o  (dbg_csr_illegal_o),
+      .instret_inc_i      (instret_inc),
+      .fs_dirty_i         (fs_dirty),
+      .fs_off_o           (fs_off),
+      .irq_msip_i         (irq_msip_i),
+      .irq_mtip_i         (irq_mtip_i),
+      .irq_meip_i         (irq_meip_i),
+      .irq_msie_o         (irq_msie_o),
+      .irq_mtie_o         (irq_mtie_o),
+      .irq_meie_o         (irq_meie_o),
+      .mtvec_o            (mtvec),
+      .static_pred_o      (static_pred),
+      .csr_bf_rsp_i       (csr_bf_rsp),
+      .csr_lsu_rsp_i      (csr_lsu_rsp),
+      .csr_mac_rsp_i      (csr_mac_rsp),
+      .csr_loop_rsp_i     (csr_loop_rsp),
+      .csr_fpu_rsp_i      (csr_fpu_rsp),
+      .pmp_fetch_priv_i   (pmp_fetch_priv),
+      .pmp_fetch_allow_o  (pmp_fetch_allow),
+      .pmp_yu_req_i       (pmp_yu_req),
+      .pmp_xu_req_i       (pmp_xu_req),
+      .pmp_y_req_i        (pmp_y_req),
+      .pmp_x_req_i        (pmp_x_req),
+      .pmp_yu_allow_o     (pmp_yu_allow),
+      .pmp_xu_allow_o     (pmp_xu_allow),
+      .pmp_y_allow_o      (pmp_y_allow),
+      .pmp_x_allow_o      (pmp_x_allow),
+      .flush_o            (flush),
+      .irq_kill_o         (irq_kill),
+      .trap_req_i         (trap_req),
+      .refetch_i          (refetch),
+      .refetch_pc_i       (refetch_pc),
+      .w_valid_i          (w_valid),
+      .stall_e2_i         (stall_e2),
+      .stall_w_i          (stall_w),
+      .w_retire_i         (w_retire),
+      .w_next_pc_i        (w_next_pc),
+      .dbg_dpc_o          (dbg_dpc_o),
+      .vec_done_i         (vec_done),
+      .dbg_halt_req_i     (dbg_halt_req_i),
+      .irq_req_i          (irq_req_i),
+      .dbg_irq_mask_i     (dbg_irq_mask_i),
+      .irq_cand_valid_i   (irq_cand_valid_i),
+      .irq_cand_id_i      (irq_cand_id_i),
+      .irq_cand_prio_i    (irq_cand_prio_i),
+      .irq_claim_o        (irq_claim_o),
+      .irq_claim_id_o     (irq_claim_id_o),
+      .irq_complete_o     (irq_complete_o),
+      .irq_complete_id_o  (irq_complete_id_o),
+      .irq_level_o        (irq_level_o),
+      .irq_thresh_o       (irq_thresh_o),
+      .redirect_trap_o    (redirect_trap),
+      .wfi_stall_o        (wfi_stall),
+      .sleep_o            (sleep_o),
+      .issue_hold_o       (issue_hold),
+      .intr_mark_o        (intr_mark),
+      .intr_ovf_o         (intr_ovf),
+      .intr_id_o          (intr_id),
+      .intr_prio_o        (intr_prio),
+      .mret_chain_o       (mret_chain),
+      .mret_ufl_o         (mret_ufl),
+      .mret_next_pc_o     (mret_next_pc),
+      .ctx_i              (ctx),
+      .ctx_restore_o      (ctx_restore),
+      .ctx_rst_o          (ctx_rst),
+      .ctx_clear_o        (ctx_clear)
   );
 
-  // -----------------------------------------------------------------------------------------------
-  // MAC unit (slot 1): accumulators, their CSRs and V flags, the accumulator predicate port
-  // -----------------------------------------------------------------------------------------------
-  // The in-flight write masks serve nothing here: the predicate interlock uses the decoded
-  // accumulator writes of the E1 record (registered in the scoreboard), and no accumulator data
-  // hazard stalls. busy_o is not needed: the interrupt entry drains E2 and W by the stage state.
-  od_mac #(
-      .Cfg(Cfg)
-  ) u_mac (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .test_en_i    (test_mode_i),
-      .e1_adv_i     (!stall_e1),
-      .e2_adv_i     (!stall_e2),
-      .w_adv_i      (!stall_w),
-      .kill_e1_i    (e1_kill[1]),
-      .kill_e2_i    (flush),
-      .commit_i     (mac_commit),
-      .e1_pred_off_i(mac_pred_off),
-      .req_i        (mac_req),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .acc_wr_e1_o  (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .e2_valid_o   (mac_e2_valid),
-      .e2_result_o  (mac_result),
-      .e2_dflags_o  (mac_dflags),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .acc_wr_e2_o  (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .w_acc_we_o   (mac_acc_we),
-      .w_acc_wdata_o(mac_acc_wdata),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .busy_o       (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .pr_idx_i     (pr_idx[1][1:0]),
-      .pr_dflags_o  (mac_pr_dflags),
-      .csr_rd_req_i (csr_rd_req),
-      .csr_rd_rsp_o (csr_unit_rsp[2]),
-      .csr_wr_i     (csr_wr),
-      .acc_v_o      (acc_v),
-      .ss_acc_o     (ctx.acc),
-      .ss_restore_i (ctx_restore),
-      .ss_acc_i     (ctx_rst.acc),
-      .ss_v_i       (ctx_rst.acc_v)
-  );
 
-  // -----------------------------------------------------------------------------------------------
-  // FP side (slot 1 FPU, slot 0 FSW data): its E1 kill is the slot-1 kill that also cancels the
-  // divider (flush, interrupt take, mispredict of an older branch), so every cause that cancels a
-  // DIV cancels an FDIV/FSQRT
-  // -----------------------------------------------------------------------------------------------
-  od_core_fp #(
-      .Cfg(Cfg)
-  ) u_fp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .test_en_i   (test_mode_i),
-      .d_fp_i      (d_fp),
-      .stall_e1_i  (stall_e1),
-      .stall_e2_i  (stall_e2),
-      .stall_w_i   (stall_w),
-      .flush_i     (flush),
-      .kill_e1_i   (e1_kill[1]),
-      .commit_i    (mac_commit),
-      .e1_fpu_i    (fpu_valid),
-      .e1_instr_i  (fpu_instr),
-      .e1_op_i     (fpu_op),
-      .e1_gpr_a_i  (fpu_gpr_a),
-      .w_ld_data_i (w_rec[0].ins.result),
-      .st_data_o   (fp_st_data),
-      .e1_hold_o   (fpu_hold),
-      .e2_gpr_o    (fpu_e2_gpr),
-      .e2_result_o (fpu_e2_result),
-      .fpr_we_o    (fpr_we),
-      .fpr_waddr_o (fpr_waddr),
-      .fpr_wdata_o (fpr_wdata),
-      .fpr_fflags_o(fpr_fflags),
-      .frm_o       (frm),
-      .fflags_o    (fflags),
-      .csr_rd_req_i(csr_rd_req),
-      .csr_rd_rsp_o(csr_unit_rsp[5]),
-      .csr_wr_i    (csr_wr)
-  );
 
-  // -----------------------------------------------------------------------------------------------
-  // CSRs and trap unit
-  // -----------------------------------------------------------------------------------------------
-  logic [NUM_HPM-1:0] hpm_d;
-  logic [NUM_HPM-1:0] hpm_q;
 
-  always_comb begin : p_hpm
-    hpm_d                  = '0;
-    hpm_d[HPM_ITCM_READ]   = itcm_read;
-    hpm_d[HPM_LB_HIT]      = lb_hit_evt;
-    hpm_d[HPM_DUAL_ISSUE]  = ev_dual && !flush && !mispredict && !lp_kill && !irq_kill;
-    hpm_d[HPM_MISPREDICT]  = mispredict;
-    hpm_d[HPM_BANK_CONFL]  = evt_bank_conflict_i;
-    hpm_d[HPM_STOLEN_SLOT] = evt_stolen_slot_i;
-    hpm_d[HPM_INTERLOCK]   = ev_stall;
-  end
 
-  // event pulses are registered: od_csr adds them with incrementers on register inputs
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_hpm_q
-    if (!rst_ni) begin
-      hpm_q <= '0;
-    end else begin
-      hpm_q <= hpm_d;
-    end
-  end
-
-  od_csr #(
-      .Cfg   (Cfg),
-      .NumRsp(7)
-  ) u_csr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .hart_id_i     (hart_id_i),
-      .rd_req_i      (csr_rd_req),
-      .rd_we_i       (csr_rd_we),
-      .unit_rsp_i    (csr_unit_rsp),
-      .rdata_o       (csr_rdata),
-      .illegal_o     (csr_illegal),
-      .illegal_m_o   (dbg_csr_illegal_o),
-      .wr_i          (csr_wr),
-      .trap_enter_i  (trap_enter),
-      .trap_mcause_i (trap_mcause),
-      .trap_mepc_i   (trap_mepc),
-      .trap_mtval_i  (trap_mtval),
-      .trap_mret_i   (trap_mret),
-      .irq_enter_i   (irq_enter),
-      .irq_return_i  (irq_return),
-      .irq_chain_i   (irq_chain),
-      .irq_mepc_i    (irq_mepc),
-      .irq_mcause_i  (irq_mcause),
-      .irq_priv_i    (irq_priv),
-      .irq_mpie_i    (irq_mpie),
-      .irq_mpp_i     (irq_mpp),
-      .instret_inc_i (instret_inc),
-      .hpm_event_i   (hpm_q),
-      .fs_dirty_i    (fs_dirty),
-      .fs_off_o      (fs_off),
-      .irq_software_i(irq_msip_i),
-      .irq_timer_i   (irq_mtip_i),
-      .irq_external_i(irq_meip_i),
-      .priv_o        (priv),
-      .mstatus_mie_o (mstatus_mie),
-      .mstatus_mpie_o(mstatus_mpie),
-      .mstatus_mpp_o (mstatus_mpp),
-      .mcause_o      (mcause),
-      .msie_o        (irq_msie_o),
-      .mtie_o        (irq_mtie_o),
-      .meie_o        (irq_meie_o),
-      .mtvec_o       (mtvec),
-      .mepc_o        (mepc),
-      .irq_wake_o    (irq_wake),
-      .static_pred_o (static_pred)
-  );
-
-  // The accumulator V flags of the saved context (od_mac's status, also read by the branch file)
-  assign ctx.acc_v = acc_v;
-
-  // Occupancy of E2 and W for the interrupt drain, from the stage registers
-  logic serial_e2w;
-
-  assign serial_e2w = w_serial || (e2_valid[0] && e2_rec[0].serial) ||
-                      (e2_valid[1] && e2_rec[1].serial);
-
-  od_trap #(
-      .Cfg(Cfg)
-  ) u_trap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .trap_req_i    (trap_req),
-      .refetch_i     (refetch),
-      .refetch_pc_i  (refetch_pc),
-      .serial_e2w_i  (serial_e2w),
-      .e2_any_i      (e2_valid != '0),
-      .w_any_i       (w_valid != '0),
-      .e2_adv_i      (!stall_e2),
-      .w_adv_i       (!stall_w),
-      .w_retire_i    (w_retire),
-      .w_next_pc_i   (w_next_pc),
-      .pc_wr_i       (arch_pc_wr),
-      .pc_wr_pc_i    (dbg_dpc_o),
-      .dbg_resume_i  (dbg_resume),
-      .vec_done_i    (vec_done),
-      .priv_i        (priv),
-      .mtvec_i       (mtvec),
-      .mepc_i        (mepc),
-      .irq_wake_i    (irq_wake || dbg_halt_req_i),
-      .mstatus_mie_i (mstatus_mie),
-      .mstatus_mpie_i(mstatus_mpie),
-      .mstatus_mpp_i (mstatus_mpp),
-      .mcause_i      (mcause),
-      .msie_i        (irq_msie_o),
-      .mtie_i        (irq_mtie_o),
-      .meie_i        (irq_meie_o),
-      .trap_enter_o  (trap_enter),
-      .trap_mcause_o (trap_mcause),
-      .trap_mepc_o   (trap_mepc),
-      .trap_mtval_o  (trap_mtval),
-      .trap_mret_o   (trap_mret),
-      .irq_enter_o   (irq_enter),
-      .irq_return_o  (irq_return),
-      .irq_chain_o   (irq_chain),
-      .irq_mepc_o    (irq_mepc),
-      .irq_mcause_o  (irq_mcause),
-      .irq_priv_o    (irq_priv),
-      .irq_mpie_o    (irq_mpie),
-      .irq_mpp_o     (irq_mpp),
-      .csr_rd_req_i  (csr_rd_req),
-      .csr_rd_rsp_o  (csr_unit_rsp[4]),
-      .csr_wr_i      (csr_wr),
-      .irq_req_i     (irq_req_i && !dbg_irq_mask_i),
-      .cand_valid_i  (irq_cand_valid_i && !dbg_irq_mask_i),
-      .cand_id_i     (irq_cand_id_i),
-      .cand_prio_i   (irq_cand_prio_i),
-      .claim_o       (irq_claim_o),
-      .claim_id_o    (irq_claim_id_o),
-      .complete_o    (irq_complete_o),
-      .complete_id_o (irq_complete_id_o),
-      .level_o       (irq_level_o),
-      .thresh_o      (irq_thresh_o),
-      .flush_o       (flush),
-      .redirect_o    (redirect_trap),
-      .wfi_stall_o   (wfi_stall),
-      .sleep_o       (sleep_o),
-      .irq_kill_o    (irq_kill),
-      .issue_hold_o  (issue_hold),
-      .intr_mark_o   (intr_mark),
-      .intr_ovf_o    (intr_ovf),
-      .intr_id_o     (intr_id),
-      .intr_prio_o   (intr_prio),
-      .mret_chain_o  (mret_chain),
-      .mret_ufl_o    (mret_ufl),
-      .mret_next_pc_o(mret_next_pc),
-      .ctx_i         (ctx),
-      .ctx_restore_o (ctx_restore),
-      .ctx_o         (ctx_rst),
-      .ctx_clear_o   (ctx_clear)
-  );
-
-  // -----------------------------------------------------------------------------------------------
-  // Debug: halted state, debug PC and resume redirect, and the multiplexers of the register
-  // write ports, the CSR read port and the CSR write broadcast. Interrupts are masked at od_trap's
-  // request and candidate inputs; a halt request wakes a WFI (its irq_wake_i).
-  // -----------------------------------------------------------------------------------------------
-  od_core_dbg #(
-      .Cfg     (Cfg),
-      .rf_req_t(dbg_rf_req_t),
-      .rf_rsp_t(dbg_rf_rsp_t),
-      .pc_wr_t (dbg_pc_wr_t)
-  ) u_dbg (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .boot_addr_i     (boot_addr_i),
-      .halt_req_i      (dbg_halt_req_i),
-      .halted_o        (dbg_halted),
-      .pipe_empty_i    (pipe_empty),
-      .entry_busy_i    (issue_hold),
-      .redirect_trap_i (redirect_trap),
-      .resume_o        (dbg_resume),
-      .vec_valid_i     (vec_valid),
-      .vec_pc_i        (vec_pc),
-      .w_retire_i      (w_retire),
-      .w_next_pc_i     (w_next_pc),
-      .trap_enter_i    (trap_enter),
-      .mtvec_i         (mtvec),
-      .irq_enter_i     (irq_enter),
-      .ebreak_i        (dbg_ebreak),
-      .ebreak_pc_i     (trap_req.pc),
-      .dpc_o           (dbg_dpc_o),
-      .arch_pc_wr_o    (arch_pc_wr),
-      .dpc_wr_i        (dbg_dpc_wr_i),
-      .gpr_req_i       (dbg_gpr_req_i),
-      .gpr_rsp_o       (dbg_gpr_rsp_o),
-      .gpr_rdata_i     (dbg_gpr_rdata),
-      .fpr_req_i       (dbg_fpr_req_i),
-      .fpr_rsp_o       (dbg_fpr_rsp_o),
-      .fpr_rdata_i     (dbg_fpr_rdata),
-      .w_rf_we_i       (w_rf_we),
-      .w_rf_waddr_i    (w_rf_waddr),
-      .w_rf_wdata_i    (w_rf_wdata),
-      .rf_we_o         (rf_we),
-      .rf_waddr_o      (rf_waddr),
-      .rf_wdata_o      (rf_wdata),
-      .w_df_we_i       (w_df_we),
-      .w_df_waddr_i    (w_df_waddr),
-      .w_df_flags_i    (w_df_flags),
-      .df_we_o         (df_we),
-      .df_waddr_o      (df_waddr),
-      .df_flags_o      (df_flags),
-      .w_fl_we_i       (w_fl_we),
-      .w_fl_waddr_i    (w_fl_waddr),
-      .w_fl_wdata_i    (w_fl_wdata),
-      .fl_we_o         (fl_we),
-      .fl_waddr_o      (fl_waddr),
-      .fl_wdata_o      (fl_wdata),
-      .e1_csr_rd_req_i (e1_csr_rd_req),
-      .e1_csr_rd_we_i  (e1_csr_rd_we),
-      .dbg_csr_rd_req_i(dbg_csr_rd_req_i),
-      .dbg_csr_rd_we_i (dbg_csr_rd_we_i),
-      .csr_rd_req_o    (csr_rd_req),
-      .csr_rd_we_o     (csr_rd_we),
-      .w_csr_wr_i      (w_csr_wr),
-      .dbg_csr_wr_i    (dbg_csr_wr_i),
-      .csr_wr_o        (csr_wr)
-  );
 
   assign dbg_halted_o     = dbg_halted;
   assign dbg_issue_o      = d_valid != '0;
