@@ -26,8 +26,8 @@ Summary
 * F2: on a hit, the line data comes from the buffer (``f2_rdata_o``); on a miss of an ITCM line,
   the line is allocated into a replaceable way at the end of F2 with the ITCM data, or passes
   through when no way is replaceable.
-* A line is replaceable when it is invalid, or executed and unlocked. A line used while a
-  hardware loop with remaining iterations contains it stays unexecuted.
+* A line is replaceable when it is invalid, or executed, unlocked and not lock-pending. A line
+  used while a hardware loop with remaining iterations contains it stays unexecuted.
 * Lock mode (``odlbctl[0]``): a line allocated or used while it is on becomes lock-pending
   (``P``) and is locked (``L``) when an instruction that starts in it commits; a line fetched
   only on a wrong path is never locked. Unlock all, invalidate all.
@@ -165,8 +165,8 @@ inputs of ``t``; all updates happen at the end of ``t`` in the order given.
   ``hwl_start_i[i][31:3] <= f2_line <= hwl_last_i[i][31:3]`` (unsigned line compares).
 * ``use = f2_valid & f2_hit & !f2_kill_i & !f2_fault_i``.
 * ``miss = f2_valid & !f2_hit & in2 & !f2_kill_i & !f2_fault_i``.
-* Replaceable ways of set ``s2``: ``repl[w] = !V[s2][w] | (E[s2][w] & !L[s2][w])``; invalid ways:
-  ``inv[w] = !V[s2][w]``.
+* Replaceable ways of set ``s2``: ``repl[w] = !V[s2][w] | (E[s2][w] & !L[s2][w] & !P[s2][w])``;
+  invalid ways: ``inv[w] = !V[s2][w]``.
 * Victim: the first way ``w`` with ``inv[w]`` in the circular order ``ptr[s2], ptr[s2]+1, ...``
   (modulo ``lb_ways``); if there is none, the first way with ``repl[w]`` in the same order.
 * ``alloc = miss & (repl != 0)``. A miss with no replaceable way passes through: nothing in the
@@ -203,15 +203,19 @@ same bit):
    f2_pair & f2_hit2``, ``f2_rdata2_o = data[set(f2_line + 1)][f2_way2]``. The second line of a
    pair takes part in nothing else: fetch reads ``f2_line + 1`` again in the next F1, which
    allocates or uses it.
-2. Use: if ``use``, ``E[s2][f2_way] = !hold``, and ``P[s2][f2_way] = 1`` if ``lock_mode_i`` and
-   ``L`` is 0 (``V``, ``L``, tag and data unchanged).
+2. Use: if ``use``, ``E[s2][f2_way] = !hold``, and ``P[s2][f2_way] = 1`` if ``lock_mode_i``,
+   ``V`` is 1 (a line invalidated since its F1 hit stays invalid and not pending) and ``L`` is 0
+   (``V``, ``L``, tag and data unchanged).
 3. Allocation: if ``alloc``, at the victim ``v`` of set ``s2``: ``tag = tag(f2_line)``,
    ``V = 1``, ``E = !hold``, ``L = 0``, ``P = lock_mode_i``, ``data = f2_wdata_i``;
    ``ptr[s2] = (v + 1) mod lb_ways``.
-4. Lock at commit: for each ``k`` with ``cm_valid_q[k]``, the way ``w`` of set
-   ``set(cm_line_q[k])`` with ``V``, ``P`` and ``tag == tag(cm_line_q[k])`` (at most one)
+4. Lock at commit: for each ``k`` with ``cm_valid_q[k]`` and ``in_itcm(cm_line_q[k])`` (an
+   instruction fetched from AXI space whose set and tag bits equal those of a buffered line
+   locks nothing), the way ``w`` of set ``set(cm_line_q[k])`` with ``V``, ``P`` and
+   ``tag == tag(cm_line_q[k])`` (at most one)
    gets ``L = 1``, ``P = 0``, unless it is the victim of this cycle's allocation (item 3; that
-   way holds another line from now on).
+   way holds another line from now on; a victim is never pending, so this exclusion only
+   keeps the rule local).
 5. Release: if no ``hwl_arm_i`` bit is set, every ``E`` becomes 1 (no loop has remaining
    iterations, so no line is held).
 6. Pending end: if ``lock_mode_i`` is 0, or ``unlock_all_i`` or ``inval_all_i`` is 1, every ``P``
@@ -262,18 +266,22 @@ ahead of a trap) is never locked, and a pending line whose instructions commit a
 ended is not locked. A 32-bit instruction that starts at the last halfword of a line locks the
 line of its first parcel; the next line is locked by its own instructions (or stays unlocked).
 
-Replacement is unchanged by ``P``: a line is replaceable when invalid, or executed and unlocked;
-a pending line is an unlocked line. The victim order (invalid ways first, from the fill pointer)
-makes a freshly allocated pending line the last choice of its set, so it can only be replaced
-before its instruction commits (a few cycles) when every other way of the set is locked or held
-and another line of that set is allocated in between; it then stays unlocked. All of ``P``'s
-inputs (allocations, uses, commits, lock mode) are functions of the program, so locking is as
-deterministic as the rest of the buffer, and it never changes a cycle count. The debug read port
+A pending line is not replaceable (``repl`` above): while lock mode is on, a line is
+replaceable when invalid, or executed, unlocked and not pending. Fetch runs a few cycles ahead
+of commit, so without this a line of the locking pass could be evicted by a later line of the
+same set (fetched ahead, or on a wrong path) before its own instruction commits, and a loop run
+once in lock mode would not have all its lines locked. A line fetched only on a wrong path
+therefore holds its way until lock mode ends (as a locked line would), and is then an ordinary
+unlocked line: the allocations made while lock mode is on are those of a buffer whose every
+line allocated or used in lock mode is locked, and at the end of lock mode exactly the lines
+holding a committed instruction keep ``L``. When every way of a set is locked, pending or
+held, lines of that set pass through. All of ``P``'s inputs (allocations, uses, commits, lock
+mode) are functions of the program, so locking is as deterministic as the rest of the buffer,
+and it never changes a cycle count. The debug read port
 shows ``L`` (not ``P``). Software that locks a while-loop therefore invalidates (or unlocks)
 first, sets lock mode, runs the loop once (allocating its lines and committing them), and
 clears lock mode; ``od_hwloop`` refetches after every
-``LBCTL`` and ``odlbctl`` write, so the mode applies from the next instruction on. When every way
-of a set is locked or held, lines of that set pass through.
+``LBCTL`` and ``odlbctl`` write, so the mode applies from the next instruction on.
 
 Debug read port
 ---------------

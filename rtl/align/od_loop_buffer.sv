@@ -4,9 +4,10 @@
 // F1: lookup of every registered next-PC candidate of fetch in parallel; lk_sel_i picks the one
 // that is the F1 address, so lk_hit_o (ITCM read suppression) is ready early in the cycle.
 // F2: a hit delivers the line from the data array (f2_rdata_o); a miss of an ITCM line is
-// allocated at the end of F2 into the first invalid, else first executed and unlocked, way from
-// the set's fill pointer, or passes through when no way is replaceable. A use inside a hardware
-// loop with remaining iterations leaves the line unexecuted; with no loop armed every line is
+// allocated at the end of F2 into the first invalid, else first executed, unlocked and not
+// lock-pending, way from the set's fill pointer, or passes through when no way is replaceable.
+// A use inside a hardware loop with remaining iterations leaves the line unexecuted; with no
+// loop armed every line is
 // executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated or
 // used in lock mode is lock-pending and gets L in the cycle after an instruction of it commits
 // (cm_*_i, registered). Line pairs: the line after the F1 line is looked up too (lk_pair_i); it
@@ -196,7 +197,9 @@ module od_loop_buffer #(
   assign use_f2     = f2_valid_q && f2_hit_q && !f2_kill_i && !f2_fault_i;
   assign miss_f2    = f2_valid_q && !f2_hit_q && in_itcm(f2_line_q) && !f2_kill_i && !f2_fault_i;
   assign inv2       = ~v_q[s2];
-  assign repl2      = ~v_q[s2] | (e_q[s2] & ~l_q[s2]);
+  // a pending line is kept until its instruction commits or lock mode ends, so a line fetched
+  // ahead in the locking pass never evicts one whose instruction has yet to commit
+  assign repl2      = ~v_q[s2] | (e_q[s2] & ~l_q[s2] & ~p_q[s2]);
   assign victim     = first_from((inv2 != '0) ? inv2 : repl2, ptr_q[s2]);
   assign alloc      = miss_f2 && (repl2 != '0);
 
@@ -331,7 +334,8 @@ module od_loop_buffer #(
 
   // -----------------------------------------------------------------------------------------------
   // Lock at commit: the pending way of each committed instruction's line (the ways of one set
-  // compared in parallel, at most one matches).
+  // compared in parallel, at most one matches). The tag holds only the address bits inside the
+  // ITCM, so a committed instruction outside the ITCM is excluded by its upper bits.
   // -----------------------------------------------------------------------------------------------
   way_mask_t [1:0] cm_hit;  // per commit, the pending way that holds its line
   idx_t      [1:0] cm_set;
@@ -341,8 +345,9 @@ module od_loop_buffer #(
       cm_set[k] = set_of(cm_line_q[k]);
       for (int unsigned w = 0; w < Ways; w++) begin
         // the way this cycle's allocation overwrites holds another line from now on
-        cm_hit[k][w] = cm_valid_q[k] && v_q[cm_set[k]][w] && p_q[cm_set[k]][w] &&
-            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) && !(victim_mask[w] && (cm_set[k] == s2));
+        cm_hit[k][w] = cm_valid_q[k] && in_itcm(cm_line_q[k]) && v_q[cm_set[k]][w] &&
+            p_q[cm_set[k]][w] && (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) &&
+            !(victim_mask[w] && (cm_set[k] == s2));
       end
     end
   end
@@ -404,7 +409,8 @@ module od_loop_buffer #(
 
   always_comb begin
     p_d = p_q;
-    if (use_f2 && lock_mode_i && !l_q[s2][f2_way_q]) begin
+    // a line invalidated since its F1 hit still delivers its data but does not become pending
+    if (use_f2 && lock_mode_i && v_q[s2][f2_way_q] && !l_q[s2][f2_way_q]) begin
       p_d[s2][f2_way_q] = 1'b1;
     end
     if (alloc) begin
@@ -580,6 +586,10 @@ module od_loop_buffer #(
       lk_line_i + line_addr_t'(1)
   ))
   else $error("od_loop_buffer: pair whose second line is outside the ITCM");
+
+  a_pending_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (p_q & ~v_q) == '0)
+  else $error("od_loop_buffer: an invalid line is lock-pending");
 
   a_lock_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (p_q & l_q) == '0)

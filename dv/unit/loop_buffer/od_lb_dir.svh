@@ -4,13 +4,15 @@
 //   1 one-line loop: second fetch hits through the bypass, E stays 0 while armed, 1 after release
 //   2 fill order: invalid ways first from the fill pointer, then the oldest executed line
 //   3 held lines are not replaced: a miss in a set full of held lines passes through
-//   4 locked lines are not replaced until unlock all
+//   4 locked lines are not replaced until unlock all (each line of the locked pass commits in
+//     the cycle it is allocated, so it is locked in the next cycle)
 //   5 a hit in the cycle of invalidate all still delivers its data; the line misses after
 //   6 the way the F2 allocation overwrites does not hit in that cycle
 //   7 a non-ITCM line with the set and tag of a held line misses
 //   8 reset empties the buffer
 //   9 a debug read in the allocation cycle shows the line before the allocation
-//  10 unlock all and invalidate all also act on the line allocated in their cycle
+//  10 unlock all and invalidate all also act on the line allocated in their cycle (it is
+//     left unlocked: both end the lock-pending state)
 class od_lb_dir;
   local od_lb_rng    rng;
   local int unsigned sidx;
@@ -236,7 +238,9 @@ class od_lb_dir;
     read(q, (Ways == 2) ? 0 : 2, 1'b1, 1'b1, 1'b0, ln(90), 1'b1);
     fetch(q, ln(91), 1'b0);
     ctl(q, 1'b1, 1'b0);
-    read(q, (Ways == 2) ? 1 : 3, 1'b0, 1'b1, 1'b1, ln(91), 1'b1);
+    // the invalidate also ends the pending state of ln(91), allocated in lock mode in its cycle:
+    // never locked
+    read(q, (Ways == 2) ? 1 : 3, 1'b0, 1'b1, 1'b0, ln(91), 1'b1);
     lock = 1'b0;
     fetch(q, ln(91), 1'b0);
     idle(q, 3);

@@ -12,12 +12,9 @@ class od_lb_model;
   bit            e[Sets][Ways];
   bit            l[Sets][Ways];
   bit            p[Sets][Ways];  // lock pending
-  // commit register of the design (the commits of the previous cycle), and the commit the test
-  // presents next: the line that reached the queue in the last cycle (used or allocated)
+  // commit register of the design (the commits of the previous cycle)
   bit            cm_valid_q;
   line_t         cm_line_q;
-  bit            cmi_valid;
-  line_t         cmi_line;
   bit            known[Sets][Ways];
   data_t         data[Sets][Ways];
   int unsigned   ptr[Sets];
@@ -104,7 +101,7 @@ class od_lb_model;
     d.miss  = f2_valid && !f2_hit && d.in2 && !in.kill && !in.fault;
     for (int k = 0; k < Ways; k++) begin
       d.inv[k]  = !v[d.s2][k];
-      d.repl[k] = !v[d.s2][k] || (e[d.s2][k] && !l[d.s2][k]);
+      d.repl[k] = !v[d.s2][k] || (e[d.s2][k] && !l[d.s2][k] && !p[d.s2][k]);
     end
     found = 1'b0;
     for (int k = 0; k < Ways; k++) begin
@@ -207,8 +204,6 @@ class od_lb_model;
     f2_valid  = 1'b0;
     cm_valid_q = 1'b0;
     cm_line_q  = '0;
-    cmi_valid  = 1'b0;
-    cmi_line   = '0;
     rsp_valid = 1'b0;
     rsp_have  = 1'b0;
     rsp_known = 1'b0;
@@ -254,7 +249,7 @@ class od_lb_model;
     // not the way this cycle's allocation overwrites
     cm_s = set_of(cm_line_q);
     cm_w = -1;
-    if (cm_valid_q) begin
+    if (cm_valid_q && in_itcm(cm_line_q)) begin
       for (int w = 0; w < Ways; w++) begin
         if (v[cm_s][w] && p[cm_s][w] && (tag[cm_s][w] == tag_of(cm_line_q)) &&
             !(d.alloc && (cm_s == d.s2) && (w == int'(d.victim)))) cm_w = w;
@@ -263,7 +258,7 @@ class od_lb_model;
     // 2: use
     if (d.use_) begin
       e[d.s2][f2_way] = !d.hold;
-      if (in.lock_mode && !l[d.s2][f2_way]) p[d.s2][f2_way] = 1'b1;
+      if (in.lock_mode && v[d.s2][f2_way] && !l[d.s2][f2_way]) p[d.s2][f2_way] = 1'b1;
     end
     // 3: allocation
     if (d.alloc) begin
@@ -289,11 +284,9 @@ class od_lb_model;
     if (!in.lock_mode || in.unlock_all || in.inval_all) begin
       for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) p[s][w] = 1'b0;
     end
-    // 9: commit register; the test's next commit is the line that reached the queue now
+    // 9: commit register
     cm_valid_q = in.cm_valid;
     cm_line_q  = in.cm_line;
-    cmi_valid  = d.use_ || d.alloc;
-    cmi_line   = f2_line;
     // 7, 8: unlock all, invalidate all
     if (in.unlock_all) begin
       for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) l[s][w] = 1'b0;

@@ -60,8 +60,7 @@ class od_lb_test;
     vif.dbg_req_i    = i.dbg_req;
     vif.dbg_set_i    = i.dbg_set;
     vif.dbg_way_i    = i.dbg_way;
-    // line pairs are exercised at the top level only; every line that reaches the queue from
-    // the buffer or by allocation commits in the next cycle (slot 0)
+    // line pairs are exercised at the top level only; commits come on slot 0 (run)
     vif.lk_pair_i    = 1'b0;
     vif.cm_valid_i   = {1'b0, i.cm_valid};
     vif.cm_line_i    = {i.cm_line, i.cm_line};
@@ -217,6 +216,7 @@ class od_lb_test;
   // Run
   // ---------------------------------------------------------------------------------------------
   task run();
+    od_lb_f2_t commit;  // the F2 decision of the cycle, for its commit
     // The asynchronous reset acts on its falling edge: start with it released for one time step
     // (registers hold their random initial values), then assert it
     in       = gen.idle();
@@ -235,8 +235,13 @@ class od_lb_test;
     end
     while (!failed && cycle < cfg.cycles) begin
       in = gen.next();
-      in.cm_valid = model.cmi_valid;
-      in.cm_line  = model.cmi_line;
+      // Every line that reaches the queue (used or allocated) commits in that same cycle, the
+      // earliest a commit can come: a control write that follows the last line of a locked
+      // pass (the bench's stand-in for the LBCTL that the core commits after every older
+      // instruction) then finds that line committed, as in the core.
+      commit = model.f2_decide(in);
+      in.cm_valid = in.rst_n && (commit.use_ || commit.alloc);
+      in.cm_line  = model.f2_line;
       if (!in.rst_n && model.f2_valid) count("reset_traffic");
       drive(in);
       if (!in.rst_n) model.reset();
