@@ -28,7 +28,7 @@ Summary
   through when no way is replaceable.
 * A line is replaceable when it is invalid, or executed, unlocked and not lock-pending. A line
   used while a hardware loop with remaining iterations contains it stays unexecuted.
-* Lock mode (``odlbctl[0]``): a line allocated or used while it is on becomes lock-pending
+* Lock mode (``odlbctl[0]``): a line allocated while it is on becomes lock-pending
   (``P``) and is locked (``L``) when an instruction that starts in it commits; a line fetched
   only on a wrong path is never locked. Unlock all, invalidate all.
 * Line pairs of fetch: the second line ``L + 1`` of a pair is looked up as well and supplies its
@@ -203,9 +203,7 @@ same bit):
    f2_pair & f2_hit2``, ``f2_rdata2_o = data[set(f2_line + 1)][f2_way2]``. The second line of a
    pair takes part in nothing else: fetch reads ``f2_line + 1`` again in the next F1, which
    allocates or uses it.
-2. Use: if ``use``, ``E[s2][f2_way] = !hold``, and ``P[s2][f2_way] = 1`` if ``lock_mode_i``,
-   ``V`` is 1 (a line invalidated since its F1 hit stays invalid and not pending) and ``L`` is 0
-   (``V``, ``L``, tag and data unchanged).
+2. Use: if ``use``, ``E[s2][f2_way] = !hold`` (``V``, ``L``, ``P``, tag and data unchanged).
 3. Allocation: if ``alloc``, at the victim ``v`` of set ``s2``: ``tag = tag(f2_line)``,
    ``V = 1``, ``E = !hold``, ``L = 0``, ``P = lock_mode_i``, ``data = f2_wdata_i``;
    ``ptr[s2] = (v + 1) mod lb_ways``.
@@ -256,9 +254,10 @@ allocated during its first iteration, is not evicted by its own later lines.
 Lock mode, unlock, invalidate
 -----------------------------
 
-A line is locked only if the program executes it. ``lock_mode_i`` is sampled at the allocation
-and at every use: a line allocated or used while it is 1 becomes lock-pending (``P = 1``, ``L``
-still 0). A pending line gets ``L = 1`` (and ``P = 0``) in the cycle after an instruction whose
+A line is locked only if the program executes it. ``lock_mode_i`` is sampled at the allocation:
+a line allocated while it is 1 becomes lock-pending (``P = 1``, ``L`` still 0); a line that hits
+while lock mode is on keeps its ``L`` and ``P`` (a line already in the buffer when lock mode
+starts is not locked, as without the pending state). A pending line gets ``L = 1`` (and ``P = 0``) in the cycle after an instruction whose
 first parcel lies in it commits at W; from then on it is never replaced until ``unlock_all_i``.
 Every ``P`` is cleared while lock mode is off and by unlock all and invalidate all, so a line
 fetched only on a wrong path (the fall-through of a mispredicted taken branch, lines fetched
@@ -273,10 +272,10 @@ same set (fetched ahead, or on a wrong path) before its own instruction commits,
 once in lock mode would not have all its lines locked. A line fetched only on a wrong path
 therefore holds its way until lock mode ends (as a locked line would), and is then an ordinary
 unlocked line: the allocations made while lock mode is on are those of a buffer whose every
-line allocated or used in lock mode is locked, and at the end of lock mode exactly the lines
-holding a committed instruction keep ``L``. When every way of a set is locked, pending or
-held, lines of that set pass through. All of ``P``'s inputs (allocations, uses, commits, lock
-mode) are functions of the program, so locking is as deterministic as the rest of the buffer,
+line allocated in lock mode is locked at its allocation, and at the end of lock mode exactly the
+allocated lines holding a committed instruction keep ``L``. When every way of a set is locked, pending or
+held, lines of that set pass through. All of ``P``'s inputs (allocations, commits, lock mode) are
+functions of the program, so locking is as deterministic as the rest of the buffer,
 and it never changes a cycle count. The debug read port
 shows ``L`` (not ``P``). Software that locks a while-loop therefore invalidates (or unlocks)
 first, sets lock mode, runs the loop once (allocating its lines and committing them), and

@@ -8,8 +8,8 @@
 // lock-pending, way from the set's fill pointer, or passes through when no way is replaceable.
 // A use inside a hardware loop with remaining iterations leaves the line unexecuted; with no
 // loop armed every line is
-// executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated or
-// used in lock mode is lock-pending and gets L in the cycle after an instruction of it commits
+// executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated in
+// lock mode is lock-pending and gets L in the cycle after an instruction of it commits
 // (cm_*_i, registered). Line pairs: the line after the F1 line is looked up too (lk_pair_i); it
 // supplies f2_rdata2_o on a hit and is never allocated or used by the pair.
 // Latency: lookup combinational in F1, data in F2 (the cycle after lk_fire_i); a line allocated
@@ -52,7 +52,7 @@ module od_loop_buffer #(
     input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_start_i,  // loop start
     input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_last_i,  // last parcel
     // Control (odlbctl and LBCTL, from od_hwloop)
-    input logic lock_mode_i,  // allocations and uses become lock-pending
+    input logic lock_mode_i,  // allocations become lock-pending
     input logic unlock_all_i,  // clear every L
     input logic inval_all_i,  // clear every V
     // Debug read port
@@ -158,7 +158,7 @@ module od_loop_buffer #(
   way_mask_t [Sets-1:0] v_q;  // valid
   way_mask_t [Sets-1:0] e_q;  // executed
   way_mask_t [Sets-1:0] l_q;  // locked
-  way_mask_t [Sets-1:0] p_q;  // lock pending: allocated or used in lock mode, not yet committed
+  way_mask_t [Sets-1:0] p_q;  // lock pending: allocated in lock mode, not yet committed
   way_t [Sets-1:0] ptr_q;  // fill pointer per set
   line_data_t data_q[Sets][Ways];  // on the gated array clock
 
@@ -392,8 +392,8 @@ module od_loop_buffer #(
 
   assign pend_end = !lock_mode_i || unlock_all_i || inval_all_i;
 
-  // A line is locked only when an instruction that starts in it commits: allocation and use in
-  // lock mode only make it pending, so lines fetched on a wrong path never get L.
+  // A line is locked only when an instruction that starts in it commits: an allocation in lock
+  // mode only makes it pending, so lines fetched on a wrong path never get L.
   always_comb begin
     l_d = l_q;
     if (alloc) begin
@@ -409,10 +409,6 @@ module od_loop_buffer #(
 
   always_comb begin
     p_d = p_q;
-    // a line invalidated since its F1 hit still delivers its data but does not become pending
-    if (use_f2 && lock_mode_i && v_q[s2][f2_way_q] && !l_q[s2][f2_way_q]) begin
-      p_d[s2][f2_way_q] = 1'b1;
-    end
     if (alloc) begin
       p_d[s2][victim] = lock_mode_i;
     end

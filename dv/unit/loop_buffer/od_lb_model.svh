@@ -256,10 +256,7 @@ class od_lb_model;
       end
     end
     // 2: use
-    if (d.use_) begin
-      e[d.s2][f2_way] = !d.hold;
-      if (in.lock_mode && v[d.s2][f2_way] && !l[d.s2][f2_way]) p[d.s2][f2_way] = 1'b1;
-    end
+    if (d.use_) e[d.s2][f2_way] = !d.hold;
     // 3: allocation
     if (d.alloc) begin
       tag[d.s2][d.victim]   = tag_of(f2_line);
