@@ -38,8 +38,9 @@ ctrl_ipc            npu      table-driven control code (command sequencer with j
                              with a changing target, one BTB target per entry; data-dependent
                              byte compares) and 1,955 interlock cycles (descriptor load, index,
                              table load, JALR chain)
-ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.02
-                             (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
+ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.04 with
+                             the line pairs (1.02 before them: 545 mispredicts in 14,653
+                             cycles, 2,342 interlock cycles)
 dbg_lb_lock         sensor   passes on npu-control with the lock at commit (doc/loop_buffer.rst);
                              not yet run on sensor-hub after that change (it failed before with
                              5 locked lines holding no committed instruction)
@@ -69,15 +70,15 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    (ITCM load or store drains at the vector
                                                    read) were not observed in any run
 table-driven control code IPC >= 1.1               missed (``ctrl_ipc``, ``make test``,
-                                                   npu-control): 1.05 (C, -O2), 1.02
+                                                   npu-control): 1.05 (C, -O2), 1.04
                                                    (assembly); failing tests above
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``, 8-byte aligned
                                                    targets): 0 bubbles, 3 cycles; a target at
                                                    the last halfword of a line is read as a
                                                    line pair (doc/fetch.rst), not yet measured
-                                                   at every alignment (the test's coverage of
-                                                   target alignments is being written)
+                                                   at every alignment (``perf_mispredict``
+                                                   has 8-byte aligned targets only)
 AXI slave during the FIR: >= 0.5 beats per cycle,  met (``fir_axi``, ``make test``,
 core slowed <= 10 %                                npu-control): 0.661 to 0.683 beats per
                                                    cycle, the filter 0.02 % slower; streaming
@@ -137,11 +138,12 @@ Known weaknesses
   with that reason.
 * Each LPSETUP costs its serialization plus a two-cycle refetch of its successor; the 64-tap FIR
   spends 0.87 cycles per tap over the whole filter (2.0 IPC in the inner loop).
-* Loop-buffer lock (doc/loop_buffer.rst): a pending line is replaceable like any unlocked line,
-  so a line of a locking pass can be evicted before its instruction commits when the other ways
-  of its set are locked or held; it then stays unlocked. The debug port shows ``L``, not the
-  pending bit. A 32-bit instruction at a line's last halfword locks the line of its first parcel
-  only.
+* Loop-buffer lock (doc/loop_buffer.rst): a line allocated on a wrong path while lock mode is on
+  is lock-pending and holds its way until lock mode ends (it is then unlocked), so in a small
+  buffer it can make a later line of the locking pass pass through unlocked, as a locked line
+  would. The debug port shows ``L``, not the pending bit. A 32-bit instruction at a line's last
+  halfword locks the line of its first parcel only. A line already in the buffer when lock mode
+  starts is not locked (software invalidates first).
 * A tail chain is decided at the MRET with the candidate of that cycle; a higher request that
   arrives during the chain's vector read preempts only after the chained handler's first
   instruction has committed (see the entry-latency line above).

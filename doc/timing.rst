@@ -312,12 +312,12 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - speculative stack-control register update
    * - ``od_fetch``
-     - +1377
-     - +1604
-     - 36,082
+     - +1373
+     -
+     - 37,157
      - 2026-12-19
-     - F2 prediction record (``bp_rvc_q``) into the BTB valid bits (allocation and invalidate);
-       next, the return-stack control into the F1 PC
+     - with the line pairs: F2 prediction record (``bp_pc_q``) into the BTB valid bits
+       (allocation and invalidate); before the pairs +1377 (npu, 36,082 cells), +1604 (sensor)
    * - ``od_rvc_expand``
      - +2008
      -
@@ -338,12 +338,13 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - F2 line register through the tag compare of its set (allocation) into the enable latch
        of the data clock gate
    * - ``od_align``
-     - +1179
-     - +1179
-     - 16,468
-     - 2026-12-18
-     - fetch-queue head pointer through the queue read, 16/32-bit realignment and RVC expansion
-       into the D bundle register (``bundle_o``)
+     - +1153
+     -
+     - 18,149
+     - 2026-12-19
+     - with the line pairs (second queue write and its bypass): fetch-queue head pointer through
+       the queue read and realignment into the position registers (``pos_q``); before the pairs
+       +1179 (both configurations, 16,468 cells, into ``bundle_o``)
    * - ``od_decode``
      - +1829
      - +1802
