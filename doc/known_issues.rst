@@ -23,7 +23,24 @@ Failing tests
 Listed in ``dv/tests/known_failures.list``; they run in every ``make test``, are reported as known
 failures and do not fail CI.
 
-==================  =======  ===========================================================
+=======
+==================  =======  ==================================================================
+test                config   reason
+==================  =======  ==================================================================
+ctrl_ipc            npu      table-driven control code (command sequencer with jump-table
+                             dispatch and a table-driven state machine, gcc -O2): IPC 1.05,
+                             target 1.1. 701 mispredicts in 21,003 cycles (jump-table JALRs
+                             with a changing target, one BTB target per entry; data-dependent
+                             byte compares) and 1,955 interlock cycles (descriptor load, index,
+                             table load, JALR chain)
+ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.04 with
+                             the line pairs (1.02 before them: 545 mispredicts in 14,653
+                             cycles, 2,342 interlock cycles)
+dbg_lb_lock         sensor   passes on npu-control with the lock at commit (doc/loop_buffer.rst);
+                             not yet run on sensor-hub after that change (it failed before with
+                             5 locked lines holding no committed instruction)
+==================  =======  ==================================================================
+
 Targets not met or not measured
 -------------------------------
 
@@ -51,7 +68,7 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    (ITCM load or store drains at the vector
                                                    read) were not observed in any run
 table-driven control code IPC >= 1.1               missed (``ctrl_ipc``, ``make test``,
-                                                   npu-control): 1.05 (C, -O2), 1.02
+                                                   npu-control): 1.05 (C, -O2), 1.04
                                                    (assembly); failing tests above
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``,
@@ -176,11 +193,12 @@ Known weaknesses
   iterations remaining, or an old loop that shares its end with a new setup of the same loop,
   can make fetch take a stale back edge before the setup leaves E1 (a W refetch). The unit
   bench counts these (1 to 6 per 40,000-cycle seed).
-* Loop-buffer lock (doc/loop_buffer.rst): a pending line is replaceable like any unlocked line,
-  so a line of a locking pass can be evicted before its instruction commits when the other ways
-  of its set are locked or held; it then stays unlocked. The debug port shows ``L``, not the
-  pending bit. A 32-bit instruction at a line's last halfword locks the line of its first parcel
-  only.
+* Loop-buffer lock (doc/loop_buffer.rst): a line allocated on a wrong path while lock mode is on
+  is lock-pending and holds its way until lock mode ends (it is then unlocked), so in a small
+  buffer it can make a later line of the locking pass pass through unlocked, as a locked line
+  would. The debug port shows ``L``, not the pending bit. A 32-bit instruction at a line's last
+  halfword locks the line of its first parcel only. A line already in the buffer when lock mode
+  starts is not locked (software invalidates first).
 * A tail chain is decided at the MRET with the candidate of that cycle; a higher request that
   arrives during the chain's vector read preempts only after the chained handler's first
   instruction has committed (see the entry-latency line above).

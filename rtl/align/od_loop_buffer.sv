@@ -4,11 +4,12 @@
 // F1: lookup of every registered next-PC candidate of fetch in parallel; lk_sel_i picks the one
 // that is the F1 address, so lk_hit_o (ITCM read suppression) is ready early in the cycle.
 // F2: a hit delivers the line from the data array (f2_rdata_o); a miss of an ITCM line is
-// allocated at the end of F2 into the first invalid, else first executed and unlocked, way from
-// the set's fill pointer, or passes through when no way is replaceable. A use inside a hardware
-// loop with remaining iterations leaves the line unexecuted; with no loop armed every line is
-// executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated or
-// used in lock mode is lock-pending and gets L in the cycle after an instruction of it commits
+// allocated at the end of F2 into the first invalid, else first executed, unlocked and not
+// lock-pending, way from the set's fill pointer, or passes through when no way is replaceable.
+// A use inside a hardware loop with remaining iterations leaves the line unexecuted; with no
+// loop armed every line is
+// executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated in
+// lock mode is lock-pending and gets L in the cycle after an instruction of it commits
 // (cm_*_i, registered). Line pairs: the line after the F1 line is looked up too (lk_pair_i); it
 // supplies f2_rdata2_o on a hit and is never allocated or used by the pair.
 // Latency: lookup combinational in F1, data in F2 (the cycle after lk_fire_i); a line allocated
@@ -51,7 +52,7 @@ module od_loop_buffer #(
     input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_start_i,  // loop start
     input logic [od_pkg::NUM_HWLOOP-1:0][31:1] hwl_last_i,  // last parcel
     // Control (odlbctl and LBCTL, from od_hwloop)
-    input logic lock_mode_i,  // allocations and uses become lock-pending
+    input logic lock_mode_i,  // allocations become lock-pending
     input logic unlock_all_i,  // clear every L
     input logic inval_all_i,  // clear every V
     // Debug read port
@@ -157,7 +158,7 @@ module od_loop_buffer #(
   way_mask_t [Sets-1:0] v_q;  // valid
   way_mask_t [Sets-1:0] e_q;  // executed
   way_mask_t [Sets-1:0] l_q;  // locked
-  way_mask_t [Sets-1:0] p_q;  // lock pending: allocated or used in lock mode, not yet committed
+  way_mask_t [Sets-1:0] p_q;  // lock pending: allocated in lock mode, not yet committed
   way_t [Sets-1:0] ptr_q;  // fill pointer per set
   line_data_t data_q[Sets][Ways];  // on the gated array clock
 
@@ -196,7 +197,9 @@ module od_loop_buffer #(
   assign use_f2     = f2_valid_q && f2_hit_q && !f2_kill_i && !f2_fault_i;
   assign miss_f2    = f2_valid_q && !f2_hit_q && in_itcm(f2_line_q) && !f2_kill_i && !f2_fault_i;
   assign inv2       = ~v_q[s2];
-  assign repl2      = ~v_q[s2] | (e_q[s2] & ~l_q[s2]);
+  // a pending line is kept until its instruction commits or lock mode ends, so a line fetched
+  // ahead in the locking pass never evicts one whose instruction has yet to commit
+  assign repl2      = ~v_q[s2] | (e_q[s2] & ~l_q[s2] & ~p_q[s2]);
   assign victim     = first_from((inv2 != '0) ? inv2 : repl2, ptr_q[s2]);
   assign alloc      = miss_f2 && (repl2 != '0);
 
@@ -331,7 +334,8 @@ module od_loop_buffer #(
 
   // -----------------------------------------------------------------------------------------------
   // Lock at commit: the pending way of each committed instruction's line (the ways of one set
-  // compared in parallel, at most one matches).
+  // compared in parallel, at most one matches). The tag holds only the address bits inside the
+  // ITCM, so a committed instruction outside the ITCM is excluded by its upper bits.
   // -----------------------------------------------------------------------------------------------
   way_mask_t [1:0] cm_hit;  // per commit, the pending way that holds its line
   idx_t      [1:0] cm_set;
@@ -341,8 +345,9 @@ module od_loop_buffer #(
       cm_set[k] = set_of(cm_line_q[k]);
       for (int unsigned w = 0; w < Ways; w++) begin
         // the way this cycle's allocation overwrites holds another line from now on
-        cm_hit[k][w] = cm_valid_q[k] && v_q[cm_set[k]][w] && p_q[cm_set[k]][w] &&
-            (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) && !(victim_mask[w] && (cm_set[k] == s2));
+        cm_hit[k][w] = cm_valid_q[k] && in_itcm(cm_line_q[k]) && v_q[cm_set[k]][w] &&
+            p_q[cm_set[k]][w] && (tag_q[cm_set[k]][w] == tag_of(cm_line_q[k])) &&
+            !(victim_mask[w] && (cm_set[k] == s2));
       end
     end
   end
@@ -387,8 +392,8 @@ module od_loop_buffer #(
 
   assign pend_end = !lock_mode_i || unlock_all_i || inval_all_i;
 
-  // A line is locked only when an instruction that starts in it commits: allocation and use in
-  // lock mode only make it pending, so lines fetched on a wrong path never get L.
+  // A line is locked only when an instruction that starts in it commits: an allocation in lock
+  // mode only makes it pending, so lines fetched on a wrong path never get L.
   always_comb begin
     l_d = l_q;
     if (alloc) begin
@@ -404,9 +409,6 @@ module od_loop_buffer #(
 
   always_comb begin
     p_d = p_q;
-    if (use_f2 && lock_mode_i && !l_q[s2][f2_way_q]) begin
-      p_d[s2][f2_way_q] = 1'b1;
-    end
     if (alloc) begin
       p_d[s2][victim] = lock_mode_i;
     end
@@ -580,6 +582,10 @@ module od_loop_buffer #(
       lk_line_i + line_addr_t'(1)
   ))
   else $error("od_loop_buffer: pair whose second line is outside the ITCM");
+
+  a_pending_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (p_q & ~v_q) == '0)
+  else $error("od_loop_buffer: an invalid line is lock-pending");
 
   a_lock_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (p_q & l_q) == '0)
