@@ -143,19 +143,13 @@ Known weaknesses
 * The PMP page's timing figures (``make synth-unit UNIT=od_core CFG=npu``) were measured with
   two data check ports; ``od_core`` now connects four (the upper halfword of each half of a
   32-bit DTCM load) and the run was not repeated.
-* Nine top-level programs written for the earlier rule still expect a 32-bit load at a
-  halfword-aligned DTCM address to raise load address misaligned, which the instruction-set page
-  (32-bit loads in the DTCMs) and the reference model now perform: ``exceptions`` (LW and the
-  address-register word load at ``buf + 2``), ``dsp_dual_load`` (X at ``xsrc + 2``, Y at ``ysrc +
-  6``), ``dsp_mac`` (LW at ``xbuf + 2``), ``f_ldst_fault`` (FLW at ``xbuf + 2``, C.FLW at ``xbuf +
-  6``), ``div_cancel`` and ``f_cancel`` (LW at ``buf + 2``), ``f_fs`` (FLW at ``2(s0)``),
-  ``pmp_data`` (dual load with Y at ``yb + 22``), ``pmp_match`` (LW at ``xb + 50``). They fail until
-  those accesses use an odd address or one that crosses a DTCM end (found with ``make dv-ref-run``:
-  they pass on the earlier model and fail on this one in both configurations; on the design with the
-  new loads, npu-control, ``exceptions``, ``dsp_dual_load``, ``dsp_mac``, ``f_ldst_fault``,
-  ``f_cancel``, ``f_fs`` and ``pmp_match`` fail at those program checks).
 * No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
   the access or a second read; ``dsp_ld32`` reaches each case by construction.
+* No directed top-level test has the PMP deny the upper halfword of a 32-bit DTCM load while
+  allowing its lower halfword (a halfword-aligned load across a region boundary, or a wrapped
+  load), and no cover point records it: the random PMP streams (``rand_pmp_mix_*``) may reach
+  it, the reference model's own tests check the split decision, but the upper-halfword checks
+  of the load-store unit (``pmp_xu_req_o``, ``pmp_yu_req_o``) are not shown to decide alone.
 
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
   fetch line costs four cycles instead of three (the second line needs one more fetch); a
