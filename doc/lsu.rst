@@ -512,12 +512,14 @@ lower address and its registered copy, ``e2_done_i``, ``e2_chg_i``, ``kill_e2_i`
 ``itcm_wait_o``, ``ax_wait_o``, the data-cycle flags, the selected raw word and ``ax_err_o``; the
 ITCM core port and the BIU load port.
 
-``od_lsu_data`` (parameter ``Cfg``; instance ``u_data``): the E2 record (region, dual, 32-bit
-load, size, extension, the four addresses, first cycle, the second-read flags, capture and done
-strobes), the read words of this cycle (X and Y DTCM lower and upper words, the ITCM, AXI and
-register-port words), the W store (``w_st_i``, ``w_ext_i``, ``w_entry_i``); the four store-buffer
-lookup keys out and their results in; ``rdata_x_o`` and ``rdata_y_o`` (held results while E2 is
-held). ``od_lsu`` keeps the stage registers, the stalls, the W register and the instances.
+``od_lsu_data`` (parameter ``Cfg``; instance ``u_data``): ``clk_i``, ``rst_ni`` (its registers hold
+datapath values and have no reset; the reset only disables its assertions); the E2 record (region,
+dual, 32-bit load, size, extension, the four addresses, first cycle, the second-read flags, capture
+and done strobes), the read words of this cycle (X and Y DTCM lower and upper words, the ITCM, AXI
+and register-port words), the W store (``w_st_i``, ``w_ext_i``, ``w_entry_i``); the four
+store-buffer lookup keys out and their results in; ``rdata_x_o`` and ``rdata_y_o`` (held results
+while E2 is held). ``od_lsu`` keeps the stage registers, the stalls, the W register and the
+instances.
 
 ``od_lsu_fault`` (parameter ``Cfg``; combinational; instance ``u_fault``): the E1 checks (the
 misaligned rule, the dual load's regions) from the AGU addresses and regions, giving ``fault``,
