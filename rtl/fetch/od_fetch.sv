@@ -1,10 +1,10 @@
 // od_fetch: F1 and F2 of the front end: next fetch address, branch prediction, ITCM and AXI line
 // requests, and the line write into the align unit's fetch queue. Specification: doc/fetch.rst.
 // F1: next-PC priority boot > trap/return/debug redirect > E1 mispredict > refetch > hardware-loop
-// back edge > F2 predicted target > held/sequential; BTB, bimodal and loop-end lookup; loop-buffer
-// lookup of every registered candidate; one line request per cycle (ITCM fetch port, read
-// suppressed on a loop-buffer hit, or the line-request interface) when the queue has room.
-// F2: taken decision from registered BTB/bimodal/return-stack/loop state steers F1 in the same
+// back edge > F2 predicted target > held/sequential; prediction (od_bpred) and loop-end lookup;
+// loop-buffer lookup of every registered candidate; one line request per cycle (ITCM fetch port,
+// read suppressed on a loop-buffer hit, or the line-request interface) when the queue has room.
+// F2: taken decision of od_bpred and the loop-end state (registered) steers F1 in the same
 // cycle; ITCM lines (bank or loop buffer) are written at the end of F2, AXI lines when their
 // in-order responses arrive. A prediction or loop end that splits a 32-bit instruction refetches.
 // Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word, then waits; F2 selects
@@ -95,8 +95,6 @@ module od_fetch #(
   localparam int unsigned OutW = $clog2(MaxOut + 1);
   localparam int unsigned RoomW = OutW + 2;
 
-  localparam int unsigned BhtRowW = $clog2(Cfg.bht_entries / 4);
-
   localparam logic [OutW-1:0] OutMax = OutW'(MaxOut);
   localparam logic [RoomW-1:0] RoomFull = RoomW'(FqLines);
 
@@ -144,32 +142,21 @@ module od_fetch #(
   // -----------------------------------------------------------------------------------------------
   // F2 registers (loaded when F1 fires)
   // -----------------------------------------------------------------------------------------------
-  logic                              f2_valid_q;
-  logic        [          31:1]      f2_pc_q;
-  fetch_src_e                        f2_src_q;
-  logic                              f2_hit_q;
-  logic        [           1:0]      f2_pos_q;
-  od_cf_kind_e                       f2_kind_q;
-  logic        [          31:1]      f2_btb_target_q;
-  logic                              f2_bwd_q;
-  logic        [           3:0][1:0] f2_ctr_q;
-  logic        [NUM_HWLOOP-1:0]      f2_endm_q;  // the line holds the last parcel of loop i
-  logic        [           1:0]      f2_allow_q;  // PMP result of the F2 line, per word
+  logic                        f2_valid_q;
+  logic       [          31:1] f2_pc_q;
+  fetch_src_e                  f2_src_q;
+  logic       [NUM_HWLOOP-1:0] f2_endm_q;  // the line holds the last parcel of loop i
+  logic       [           1:0] f2_allow_q;  // PMP result of the F2 line, per word
 
   // -----------------------------------------------------------------------------------------------
-  // F2 taken decision (registered inputs only) and return stack
+  // F2 taken decision of od_bpred (registered inputs only; instance below)
   // -----------------------------------------------------------------------------------------------
-  logic                              ras_valid;
-  logic        [          31:1]      ras_top;
-  logic                              f2_live;  // F2 holds a line that is kept
-  logic                              f2_cond_taken;
-  logic                              f2_taken;  // the line in F2 is predicted taken at f2_pos_q
-  logic        [          31:1]      f2_target;
+  logic                        f2_live;  // F2 holds a line that is kept
+  logic                        f2_taken;  // the line in F2 is predicted taken at f2_pos
+  logic       [           1:0] f2_pos;  // halfword index of the predicted last parcel
+  logic       [          31:1] f2_target;
 
-  assign f2_live       = f2_valid_q && !kill_f2;
-  assign f2_cond_taken = static_pred_i ? f2_bwd_q : f2_ctr_q[f2_pos_q][1];
-  assign f2_taken      = f2_valid_q && f2_hit_q && ((f2_kind_q != CF_BRANCH) || f2_cond_taken);
-  assign f2_target     = ((f2_kind_q == CF_RET) && ras_valid) ? ras_top : f2_btb_target_q;
+  assign f2_live = f2_valid_q && !kill_f2;
 
   // -----------------------------------------------------------------------------------------------
   // Interrupt vector read. vec_pend_q: a REDIR_VECTOR arrived and its line has not been fetched
@@ -217,7 +204,7 @@ module od_fetch #(
 
   assign lp_pos     = lp_win[1] ? hwl_last_i[1][2:1] : hwl_last_i[0][2:1];
   assign lp_target  = lp_win[1] ? hwl_start_i[1] : hwl_start_i[0];
-  assign f2_loop    = f2_valid_q && (lp_win != '0) && !(f2_taken && (f2_pos_q <= lp_pos));
+  assign f2_loop    = f2_valid_q && (lp_win != '0) && !(f2_taken && (f2_pos <= lp_pos));
   assign f2_pred    = f2_taken && !f2_loop;
 
   assign hwl_edge_o = (f2_live && f2_loop) ? lp_win : '0;
@@ -403,66 +390,6 @@ module od_fetch #(
   end
 
   // -----------------------------------------------------------------------------------------------
-  // BTB and bimodal lookup on the F1 address
-  // -----------------------------------------------------------------------------------------------
-  logic                    btb_hit;
-  logic        [ 1:0]      btb_pos;
-  od_cf_kind_e             btb_kind;
-  logic        [31:1]      btb_target;
-  logic                    btb_bwd;
-  logic        [ 3:0][1:0] bht_ctr;
-
-  // Prediction update signals (registered resolution, below)
-  logic                    btb_wr;
-  line_addr_t              upd_line;
-  logic        [ 1:0]      upd_pos;
-  logic        [31:1]      upd_lp_hw;  // halfword address of the resolved instruction's last parcel
-  logic                    upd_bwd;
-  logic                    btb_inv;
-  line_addr_t              btb_inv_line;
-  logic                    bht_upd;
-  logic                    bp_valid_q;  // registered E1 resolution
-  logic        [31:1]      bp_pc_q;
-  logic                    bp_rvc_q;
-  od_cf_kind_e             bp_kind_q;
-  logic                    bp_taken_q;
-  logic        [31:1]      bp_target_q;
-  logic                    bp_mispredict_q;
-
-  od_btb #(
-      .Cfg(Cfg)
-  ) u_btb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lookup_pc_i (f1_addr),
-      .hit_o       (btb_hit),
-      .hit_pos_o   (btb_pos),
-      .hit_kind_o  (btb_kind),
-      .hit_target_o(btb_target),
-      .hit_bwd_o   (btb_bwd),
-      .wr_valid_i  (btb_wr),
-      .wr_line_i   (upd_line),
-      .wr_pos_i    (upd_pos),
-      .wr_kind_i   (bp_kind_q),
-      .wr_target_i (bp_target_q),
-      .wr_bwd_i    (upd_bwd),
-      .inv_valid_i (btb_inv),
-      .inv_line_i  (btb_inv_line)
-  );
-
-  od_bht #(
-      .Cfg(Cfg)
-  ) u_bht (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lookup_row_i(f1_addr[BhtRowW+2:3]),
-      .lookup_ctr_o(bht_ctr),
-      .upd_valid_i (bht_upd),
-      .upd_idx_i   (upd_lp_hw[BhtRowW+2:1]),
-      .upd_taken_i (bp_taken_q)
-  );
-
-  // -----------------------------------------------------------------------------------------------
   // F1 and F2 registers
   // -----------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,17 +434,11 @@ module od_fetch #(
 
   always_ff @(posedge clk_i) begin
     if (f1_fire) begin
-      f2_pc_q         <= f1_addr;
-      f2_src_q        <= f1_src;
-      // a vector line predicts nothing: no BTB hit and no loop end
-      f2_hit_q        <= btb_hit && !vec_f1;
-      f2_pos_q        <= btb_pos;
-      f2_kind_q       <= btb_kind;
-      f2_btb_target_q <= btb_target;
-      f2_bwd_q        <= btb_bwd;
-      f2_ctr_q        <= bht_ctr;
-      f2_endm_q       <= vec_f1 ? '0 : f1_endm;
-      f2_allow_q      <= pmp_allow_i;
+      f2_pc_q    <= f1_addr;
+      f2_src_q   <= f1_src;
+      // a vector line predicts nothing: no loop end (and no prediction, od_bpred)
+      f2_endm_q  <= vec_f1 ? '0 : f1_endm;
+      f2_allow_q <= pmp_allow_i;
     end
   end
 
@@ -537,7 +458,7 @@ module od_fetch #(
   assign f2_meta.addr   = f2_pc_q[31:3];
   assign f2_meta.start  = f2_pc_q[2:1];
   assign f2_meta.taken  = f2_pred || f2_loop;
-  assign f2_meta.pos    = f2_loop ? lp_pos : f2_pos_q;
+  assign f2_meta.pos    = f2_loop ? lp_pos : f2_pos;
   assign f2_meta.target = f2_loop ? lp_target : f2_target;
   assign f2_meta.loop   = f2_loop ? lp_win : '0;
   assign f2_meta.allow  = f2_allow_q;
@@ -694,55 +615,28 @@ module od_fetch #(
   assign hwl_undo_o = refetch_q ? refetch_loop_q : '0;
 
   // -----------------------------------------------------------------------------------------------
-  // Prediction update. The BTB and the bimodal table take the registered E1 resolution. The
-  // resolved return stack takes it unregistered (valid and kind come from E1 pipeline registers),
-  // so a restore sees the update whether it arrives in the cycle before the redirect or with it.
+  // Prediction (doc/fetch.rst, Predictor): lookup of the F1 address, F2 decision, update from E1
   // -----------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bp_valid_q <= 1'b0;
-    end else begin
-      bp_valid_q <= bp_update_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (bp_update_i.valid) begin
-      bp_pc_q         <= bp_update_i.pc[31:1];
-      bp_rvc_q        <= bp_update_i.rvc;
-      bp_kind_q       <= bp_update_i.kind;
-      bp_taken_q      <= bp_update_i.taken;
-      bp_target_q     <= bp_update_i.target[31:1];
-      bp_mispredict_q <= bp_update_i.mispredict;
-    end
-  end
-
-  logic bp_inv;  // a non-control-flow instruction was predicted taken
-
-  assign upd_lp_hw    = bp_pc_q + (bp_rvc_q ? 31'd0 : 31'd1);
-  assign upd_line     = upd_lp_hw[31:3];
-  assign upd_pos      = upd_lp_hw[2:1];
-  assign upd_bwd      = (bp_target_q < bp_pc_q);
-  assign btb_wr       = bp_valid_q && bp_taken_q && (bp_kind_q != CF_NONE);
-  assign bp_inv       = bp_valid_q && (bp_kind_q == CF_NONE) && bp_mispredict_q;
-  assign btb_inv      = bp_inv || (refetch_q && refetch_btb_q);
-  assign btb_inv_line = bp_inv ? upd_line : refetch_line_q;
-  assign bht_upd      = bp_valid_q && (bp_kind_q == CF_BRANCH);
-
-  od_ras #(
+  od_bpred #(
       .Cfg(Cfg)
-  ) u_ras (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .spec_push_i     (f2_live && f2_pred && (f2_kind_q == CF_CALL)),
-      .spec_pop_i      (f2_live && f2_pred && (f2_kind_q == CF_RET)),
-      .spec_push_addr_i({f2_pc_q[31:3], f2_pos_q} + 31'd1),
-      .spec_valid_o    (ras_valid),
-      .spec_top_o      (ras_top),
-      .res_push_i      (bp_update_i.valid && (bp_update_i.kind == CF_CALL)),
-      .res_pop_i       (bp_update_i.valid && (bp_update_i.kind == CF_RET)),
-      .res_push_addr_i (bp_update_i.pc[31:1] + (bp_update_i.rvc ? 31'd1 : 31'd2)),
-      .restore_i       (kill_f2)
+  ) u_bpred (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_pc_i   (f1_addr),
+      .lookup_fire_i (f1_fire),
+      .lookup_en_i   (!vec_f1),
+      .f2_valid_i    (f2_valid_q),
+      .f2_live_i     (f2_live),
+      .f2_line_i     (f2_pc_q[31:3]),
+      .take_i        (f2_pred),
+      .static_pred_i (static_pred_i),
+      .taken_o       (f2_taken),
+      .pos_o         (f2_pos),
+      .target_o      (f2_target),
+      .restore_i     (kill_f2),
+      .bp_update_i   (bp_update_i),
+      .refetch_inv_i (refetch_q && refetch_btb_q),
+      .refetch_line_i(refetch_line_q)
   );
 
   // -----------------------------------------------------------------------------------------------
