@@ -32,14 +32,14 @@ failures and do not fail CI.
 ==================  =======  ==================================================================
 test                config   reason
 ==================  =======  ==================================================================
-ctrl_ipc            npu      table-driven control code (command sequencer with jump-table
-                             dispatch and a table-driven state machine, gcc -O2): IPC 1.05,
-                             target 1.1. 701 mispredicts in 21,003 cycles (jump-table JALRs
-                             with a changing target, one BTB target per entry; data-dependent
-                             byte compares) and 1,955 interlock cycles (descriptor load, index,
-                             table load, JALR chain)
-ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.02
-                             (545 mispredicts in 14,653 cycles, 2,342 interlock cycles)
+ctrl_ipc_asm        npu      table-driven control code in assembly with threaded dispatch:
+                             IPC 1.06, target 1.1 (``make test``): 402 mispredicts in 14,144
+                             cycles (before the indirect target table: 545 in 14,653, IPC
+                             1.02) and 2,342 interlock cycles (load, index, table load, jump
+                             chains). The decoder's dispatch mispredicts most: its target
+                             follows from a class-table load and no branch, so the path
+                             history tells only the state, not the input class; 1.1 needs
+                             fewer interlock cycles as well
 dbg_lb_lock         both     with loop-buffer lock mode on, lines fetched only on a wrong path
                              (the fall-through of mispredicted taken branches) are allocated
                              and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
@@ -69,9 +69,13 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    cycle variations the trap page lists
                                                    (ITCM load or store drains at the vector
                                                    read) were not observed in any run
-table-driven control code IPC >= 1.1               missed (``ctrl_ipc``, ``make test``,
-                                                   npu-control): 1.05 (C, -O2), 1.02
-                                                   (assembly); failing tests above
+table-driven control code IPC >= 1.1               met by ``ctrl_ipc`` (C, -O2; ``make
+                                                   test``, npu-control): 1.10, 22,121
+                                                   instructions in 20,000 cycles (the limit
+                                                   allows 20,110), 412 mispredicts, 1,955
+                                                   interlock cycles; missed by the assembly
+                                                   version ``ctrl_ipc_asm``: 1.06 (failing
+                                                   tests above)
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``): 0 bubbles, 3 cycles;
                                                    a target straddling two lines costs 4
@@ -122,8 +126,14 @@ Known weaknesses
   static, documented rule. The same holds for a handler whose first instruction straddles two
   lines (+1 on the interrupt entry). A data-side ITCM access that holds the bank also delays
   fetch.
-* The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
-  an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch).
+* The BTB is two-way set-associative: a third taken branch on one set replaces one of the two
+  held. FENCE.I does not flush the BTB (a stale entry costs a mispredict or a refetch at its next
+  use and is invalidated then).
+* The indirect target table is untagged and has ``btb_entries`` entries (64, 8): jumps whose
+  history and line fold to one index share a target, and a dispatch with more path contexts
+  than entries keeps missing. In ``ctrl_ipc`` the sequencer's jump-table JALR still mispredicts
+  on most of its dispatches (the state machine's on few); ``ctrl_ipc`` passes with 110 cycles
+  (0.5 %) to spare, so a code-layout change can make it fail again.
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
   covergroup bin of a DIV in slot 1 can never be hit and is excluded from the cover-point check
   with that reason.

@@ -504,54 +504,56 @@ the first figure out of its limits):
      - interl.
      - bank
    * - ctrl_ipc (npu-control)
-     - 105
-     - 104
-     - 105
+     - 110
+     - 106
+     - 112
      - 22121
-     - 21003
-     - 701
+     - 20000
+     - 412
      - 1955
      - 48
    * - ctrl_ipc_asm (npu-control)
-     - 102
-     - 122
-     - 95
+     - 106
+     - 132
+     - 99
      - 15072
-     - 14653
-     - 545
+     - 14144
+     - 402
      - 2342
      - 192
    * - ctrl_ipc_sensor (sensor-hub)
-     - 103
-     - 99
-     - 104
+     - 105
+     - 100
+     - 107
      - 22121
-     - 21422
-     - 838
-     - 1955
-     - 48
+     - 21018
+     - 726
+     - 1956
+     - 60
    * - ctrl_ipc_asm_sensor (sensor-hub)
-     - 101
-     - 121
-     - 94
+     - 102
+     - 120
+     - 96
      - 15072
-     - 14812
-     - 594
+     - 14644
+     - 551
      - 2347
      - 192
 
-Both npu-control tests miss the 1.1 and fail (listed in ``dv/tests/known_failures.list``).
-Every retired instruction matched the reference model. Where the cycles go in region #0 of
-``ctrl_ipc``: 701 mispredicts at three bubbles each are 2103 cycles (10 %), 1955 interlock
-cycles (9 %); without the mispredicts the region would run at 22121 / 18900 = 1.17. The mispredicts
-come from the jump-table dispatch (one shared JALR whose target changes with the opcode or the
-action; the BTB keeps one target per fetch line, so a changing target mispredicts however well
-the line is trained) and from the data-dependent compares of the input byte; the interlocks from
-the dependent chain descriptor load, index, jump-table load, JALR. The threaded dispatch of
-``ctrl_ipc_asm`` gives the sequencer 1.22 (one JALR per handler predicts the next opcode from
-the current one) but its decoder, one dispatch JALR per input byte with a short handler, runs at
-0.95. On sensor-hub the 8-entry BTB and the 64-counter bimodal table add aliasing (838 and 594
-mispredicts).
+``ctrl_ipc`` meets the 1.1 (110 cycles to spare); ``ctrl_ipc_asm`` misses it and fails (listed
+in ``dv/tests/known_failures.list``). Every retired instruction matched the reference model.
+The figures are those of the predictor with the two-way BTB and the indirect target table
+(doc/fetch.rst); with the direct-mapped BTB alone they were 105 (701 mispredicts in 21003
+cycles) and 102 (545 in 14653), on sensor-hub 103 (838) and 101 (594). Where the cycles go in
+region #0 of ``ctrl_ipc``: 412 mispredicts at three bubbles each are 1236 cycles (6 %), 1955
+interlock cycles (10 %). The mispredicts left come from the sequencer's jump-table dispatch (one
+shared JALR whose target, the next opcode, depends on more path contexts than the table has
+entries), from the data-dependent compares of the input byte and, less, from the state
+machine's dispatch; the interlocks from the dependent chain descriptor load, index, jump-table
+load, JALR. The threaded dispatch of ``ctrl_ipc_asm`` gives the sequencer 1.32, but its decoder,
+one dispatch JALR per input byte whose target follows from a class-table load (no branch tells
+the path history the input class), runs at 0.99. On sensor-hub the 8-entry BTB and table and the
+64-counter bimodal table add aliasing (726 and 551 mispredicts).
 
 AXI4 slave port
 ---------------

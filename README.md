@@ -39,7 +39,8 @@ doc/known_issues.rst lists every open point.
 ## Features that work
 
 - Six-stage pipeline F1, F2, D, E1, E2, W with two lockstep slots and commit at W.
-- Fetch of one 64-bit line per cycle from the ITCM; BTB, bimodal table and return stack;
+- Fetch of one 64-bit line per cycle from the ITCM; two-way set-associative BTB, bimodal table,
+  return stack and an indirect target table indexed with the path history of taken transfers;
   static-prediction mode (CSR `odcfg`); line-request interface for fetches outside the ITCM.
 - Align unit: four-line fetch queue, 16/32-bit realignment at every halfword, RVC expansion.
 - Two nested zero-overhead hardware loops: fetch takes the back edge with no bubble, counts
@@ -133,7 +134,7 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | figure | target | measured |
 |---|---|---|
 | mispredicted branch penalty | 3 cycles | 3 cycles |
-| table-driven control code (`ctrl_ipc`: jump-table command sequencer and table-driven state machine, gcc -O2; `ctrl_ipc_asm`: assembly) | IPC >= 1.1 | 1.05 and 1.02: missed (doc/known_issues.rst) |
+| table-driven control code (`ctrl_ipc`: jump-table command sequencer and table-driven state machine, gcc -O2; `ctrl_ipc_asm`: assembly) | IPC >= 1.1 | 1.10 (`ctrl_ipc`): met; 1.06 (`ctrl_ipc_asm`): missed (doc/known_issues.rst) |
 | predicted-taken branch | at most 1 bubble | 0 bubbles |
 | dual-issue rate, pairable ALU/load/branch mixes | | 2.0 instructions per cycle |
 | Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
