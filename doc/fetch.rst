@@ -18,8 +18,7 @@ Summary
 * A predicted-taken branch found by the BTB lookup in F1 steers F1 from F2: the target line is
   requested in the cycle after the branch line, so a correctly predicted taken branch loses no
   fetch cycle (at most one bubble in D, from target alignment or a full fetch queue).
-* The BTB is two-way set-associative, so two branches of one fetch line have an entry each; an
-  indirect jump (and a return when the return stack is empty) takes its target from the
+* An indirect jump (and a return when the return stack is empty) takes its target from the
   indirect target table, indexed with the path history of taken transfers.
 * An E1 mispredict redirect arrives registered and is used by F1 in the same cycle: exactly three
   bubbles between the branch in E1 and the target in E1.
@@ -192,17 +191,15 @@ sample a request only when it is accepted).
 F2: prediction and queue write
 ------------------------------
 
-The BTB (both ways of the line's set), the bimodal row, the indirect target table entry and the
-loop-end match are looked up on ``f1_addr`` in F1 and registered into F2 when F1 fires (in
-``od_bpred``, section below). In F2:
+The BTB, the bimodal row, the indirect target table entry and the loop-end match are looked up
+on ``f1_addr`` in F1 and registered into F2 when F1 fires (in ``od_bpred``, section below). In
+F2:
 
-* *Taken decision* (registered inputs only): a way is taken when it hits and it is a jump, call or
-  return, or a conditional branch whose counter (the counter of the way's halfword, its bit 1;
-  in static mode the way's backward bit) says taken. Of two taken ways the one at the lower
-  position wins (it comes first in program order); a not-taken conditional branch of one way does
-  not hide a taken transfer of the other way later in the line. The target is the return-stack
-  top for a return when the stack is not empty; else, for an indirect jump or a return outside
-  static mode, the indirect target table entry when it is valid; else the BTB target of the way.
+* *Taken decision* (registered inputs only): BTB hit, and for a conditional branch the counter of
+  the branch's halfword (its bit 1), or in static mode the entry's backward bit. Jumps, calls and
+  returns are taken on a hit. The target is the return-stack top for a return when the stack is
+  not empty; else, for an indirect jump or a return outside static mode, the indirect target
+  table entry when it is valid; else the BTB target.
 * A taken decision steers F1 in the same cycle (source 6), pushes the return address
   (``{line, pos} + 2``, the halfword after the call's last parcel) on a call, pops on a return,
   and shifts the transfer into the speculative path history.
@@ -241,41 +238,39 @@ Predictor (od_bpred)
 F2 taken decision and the registered update; ``od_fetch`` gives it the F1 address and fire, the
 F2 line state and the redirect (``restore_i`` = ``kill_f2``) and takes the decision (taken,
 position, kind, target). Lookup is enabled for every line but the vector line (which predicts
-nothing). Every structure is in flops, every control bit (valid bits, counters, replacement
-bits, stack pointers, histories) is reset: the predictor state, and with it the cycle count, is a
+nothing). Every structure is in flops, every control bit (valid bits, counters, stack
+pointers, histories) is reset: the predictor state, and with it the cycle count, is a
 function of the program executed since reset.
 
 Branch target buffer (od_btb)
 -----------------------------
 
-``Cfg.btb_entries`` entries (64 npu-control, 8 sensor-hub), two-way set-associative:
-``btb_entries / 2`` sets (32 / 4) indexed by the low bits of the line address, two ways per set,
-one replacement bit per set. Entry: valid, tag (the remaining line-address bits), position
-(halfword index of the branch's last parcel in its line), kind (``CF_BRANCH``, ``CF_JAL``,
-``CF_JALR``, ``CF_CALL``, ``CF_RET``), target ``[31:1]`` and a backward bit (target below the
-branch PC). The entry belongs to the line that holds the last parcel, so a 32-bit branch that
-straddles two lines is predicted when the second line is fetched. Lookup (F1, combinational):
-both ways of the set are read and compared in parallel; a way hits when it is valid, its tag
-matches and its position is at or after the F1 offset. Two branches of one line can be held at
-once (one per way); the F2 decision above picks between them.
+``Cfg.btb_entries`` entries (64 npu-control, 8 sensor-hub), direct mapped on the low bits of the
+line address, in flops. Entry: valid, full tag (remaining line-address bits), position (halfword
+index of the branch's last parcel in its line), kind (``CF_BRANCH``, ``CF_JAL``, ``CF_JALR``,
+``CF_CALL``, ``CF_RET``), target ``[31:1]`` and a backward bit (target below the branch PC). The
+entry belongs to the line that holds the last parcel, so a 32-bit branch that straddles two lines
+is predicted when the second line is fetched. Lookup (F1, combinational): hit when valid, the tag
+matches and the position is at or after the F1 offset. One branch per line is predicted; two
+taken branches in one line share the entry. FENCE.I does not clear the BTB: an entry left by
+changed code costs one mispredict or refetch at its next use and is invalidated then (the
+CF_NONE update below), which keeps that path testable.
 
-Write (a taken resolution, the registered update): the way of the set that holds the same line
-and position is rewritten; else an invalid way (way 0 first); else the way the replacement bit
-names. After a write the replacement bit names the other way (the least recently written one is
-replaced). Invalidate (an instruction that is not a branch was predicted taken, or an
-inconsistent prediction): every way of the set whose tag matches the line is cleared. A write
-and an invalidate of one set in one cycle: the invalidate applies to the state before the
-write, the write wins on its own way. FENCE.I does not clear the BTB: an entry left by changed
-code costs one mispredict or refetch at its next use and is invalidated then (the CF_NONE
-update below), which keeps that path testable.
+Why direct mapped: a two-way set-associative organisation of the same entries (both ways of a
+set read and compared in parallel, two branches of a line held at once) was built and measured.
+It removed 5 (npu-control) and 8 mispredicts of ``ctrl_ipc`` and ``ctrl_ipc_asm`` in a trace
+model of this predictor, and it halves the number of indices: in sensor-hub (4 sets) a call of
+the main program evicted the return of ``loop_lb``'s measured routine, whose first pass then
+read two wrong-path lines (``loop_lb_sensor`` figure #2: 514 ITCM reads, limit 512; ``make
+test``). The gain did not pay for the aliasing and the 3,700 cells.
 
-Since every taken resolution writes an entry of its line's set, a third taken branch on a set
-replaces one of the two held, and which branches share a set depends on ``Cfg.btb_entries``: the
-same code can keep a loop branch predicted in npu-control and lose its entry on every pass in
-sensor-hub, or the reverse. A test that counts mispredicts therefore places a branch whose
-prediction it relies on at an index that at most one other taken branch of the measured code
-uses in any configuration (for example, that branch on an odd line and all others on even lines:
-bit 0 of the line address is an index bit of every BTB size).
+Since every taken resolution writes the entry of its line's index, a taken branch on the same
+index as another replaces that branch's entry, and which branches share an index depends on
+``Cfg.btb_entries``: the same code can keep a loop branch predicted in npu-control and lose its
+entry on every pass in sensor-hub, or the reverse. A test that counts mispredicts therefore
+places a branch whose prediction it relies on at an index that no other taken branch of the
+measured code uses in any configuration (for example, that branch on an odd line and all others
+on even lines: bit 0 of the line address is an index bit of every BTB size).
 
 Indirect target table and path history (od_itt)
 -----------------------------------------------
@@ -346,12 +341,12 @@ non-control-flow instruction that was predicted taken (``kind = CF_NONE``, ``mis
 which the branch unit must treat as a mispredict to ``pc + len``). The return stack takes it at
 once; for the BTB and the bimodal table it is registered and applied the next cycle:
 
-* taken with any kind but ``CF_NONE``: a BTB entry of the last parcel's line is written
+* taken with any kind but ``CF_NONE``: the BTB entry of the last parcel's line is written
   (position, kind, target, backward bit ``target < pc``) and the resolved path history steps;
 * taken ``CF_JALR`` or ``CF_RET``: the indirect target table entry of the resolved history and
   the line is written with the target;
 * ``CF_BRANCH``: the counter is incremented when taken, decremented when not;
-* ``CF_NONE`` with ``mispredict``: the BTB ways holding that line are invalidated;
+* ``CF_NONE`` with ``mispredict``: the BTB entry of that line is invalidated if its tag matches;
 * ``CF_CALL``: push ``pc + 2`` (RVC) or ``pc + 4`` on the resolved stack; ``CF_RET``: pop.
 
 Kinds as decode must classify them (RISC-V link-register hints, link = x1 or x5):
@@ -415,17 +410,17 @@ Timing
 
 The F1 address multiplexer has registered selects (boot, the two redirects, refetch, F2 taken
 decision from registered BTB, counter, static-mode, table and stack state). ``f1_addr`` then
-feeds the ITCM address, the region decode (compare with constants), the BTB read (a
-``btb_entries / 2``:1 multiplexer per way and two tag compares in parallel), the bimodal row read,
+feeds the ITCM address, the region decode (compare with constants), the BTB read
+(``btb_entries``:1 multiplexer and tag compare), the bimodal row read,
 the indirect target table read (its index: the speculative history's next value, an exclusive or
 of registers selected by the registered F2 decision, folded with ``f1_addr``'s line bits in three
 levels of exclusive or, then a ``btb_entries``:1 multiplexer) and the line incrementer, all ending
-in registers. The F2 decision adds to the one-way decision a 2-bit position compare between the
-ways and a 2:1 target multiplexer. The ITCM ``gnt`` and the BIU ``ready`` only enable registers.
-The consistency check (two bits per halfword, four halfwords) follows the ITCM data in F2 and
-ends in the queue registers and the refetch register. No path has more than one 29-bit
-incrementer or one tag compare. Measured by ``make synth-unit UNIT=od_btb CFG=npu`` and
-``UNIT=od_fetch`` (doc/known_issues.rst gives the figures).
+in registers. The F2 target is a 3:1 multiplexer of registers (stack top, table, BTB). The ITCM
+``gnt`` and the BIU ``ready`` only enable registers. The consistency check (two bits per
+halfword, four halfwords) follows the ITCM data in F2 and ends in the queue registers and the
+refetch register. No path has more than one 29-bit incrementer or one tag compare. Measured by
+``make synth-unit UNIT=od_fetch CFG=npu`` (and ``UNIT=od_bpred``, ``UNIT=od_itt``;
+doc/timing.rst gives the figures).
 
 Assertions
 ----------
@@ -433,8 +428,8 @@ Assertions
 Redirect PCs are halfword aligned; no response without an outstanding request; outstanding and
 drop counts within range; at most one queue write per cycle and never into a full queue; ITCM and
 AXI queue writes never coincide; the F1 source select is one-hot; return-stack push and pop never
-coincide; the two ways of a BTB set never hold the same line and position; a predicted position
-is at or after the F1 offset.
+coincide; a used prediction has a taken decision; an indirect target table write comes with a
+step of the resolved history.
 
 Hardware loops
 --------------
