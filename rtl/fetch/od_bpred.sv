@@ -1,11 +1,11 @@
-// od_bpred: branch predictor of the fetch unit: BTB (od_btb, two ways), bimodal table (od_bht),
+// od_bpred: branch predictor of the fetch unit: BTB (od_btb), bimodal table (od_bht),
 // return stack (od_ras) and indirect target table with path history (od_itt).
 // Function: looks up the F1 address in every structure, registers the results into F2 when F1
-// fires, and in F2 decides from registered state only: a way is taken when it hits and is a
-// jump, call or return, or a conditional branch whose counter (static mode: backward bit) says
-// taken; the taken way at the lower position wins. The target is the return-stack top for a
-// return with a non-empty stack, else the table target for an indirect jump or return (not in
-// static mode) when valid, else the way's BTB target. A used prediction (take_i) pushes or pops
+// fires, and in F2 decides from registered state only: the line is taken when the BTB hits with
+// a jump, call or return, or with a conditional branch whose counter (static mode: backward bit)
+// says taken. The target is the return-stack top for a return with a non-empty stack, else the
+// table target for an indirect jump or return (not in static mode) when valid, else the BTB
+// target. A used prediction (take_i) pushes or pops
 // the speculative stack and steps the speculative history. The E1 resolution is registered and
 // applied to the BTB, the bimodal table, the resolved history and the table the next cycle;
 // the resolved stack takes it at once.
@@ -40,7 +40,6 @@ module od_bpred #(
 
   import od_pkg::*;
 
-  localparam int unsigned Ways = 2;
   localparam int unsigned BhtRowW = $clog2(Cfg.bht_entries / 4);
 
   // -----------------------------------------------------------------------------------------------
@@ -53,38 +52,38 @@ module od_bpred #(
   // -----------------------------------------------------------------------------------------------
   // F1 lookup
   // -----------------------------------------------------------------------------------------------
-  logic        [Ways-1:0]       btb_hit;
-  logic        [Ways-1:0][ 1:0] btb_pos;
-  od_cf_kind_e [Ways-1:0]       btb_kind;
-  logic        [Ways-1:0][31:1] btb_target;
-  logic        [Ways-1:0]       btb_bwd;
-  logic        [     3:0][ 1:0] bht_ctr;
-  logic                         itt_valid;
-  logic        [    31:1]       itt_target;
+  logic                    btb_hit;
+  logic        [ 1:0]      btb_pos;
+  od_cf_kind_e             btb_kind;
+  logic        [31:1]      btb_target;
+  logic                    btb_bwd;
+  logic        [ 3:0][1:0] bht_ctr;
+  logic                    itt_valid;
+  logic        [31:1]      itt_target;
 
   // Registered update (below)
-  logic                         bp_valid_q;
-  logic        [    31:1]       bp_pc_q;
-  logic                         bp_rvc_q;
-  od_cf_kind_e                  bp_kind_q;
-  logic                         bp_taken_q;
-  logic        [    31:1]       bp_target_q;
-  logic                         bp_mispredict_q;
-  logic        [    31:1]       upd_lp_hw;  // halfword address of the last parcel
-  line_addr_t                   upd_line;
-  logic        [     1:0]       upd_pos;
-  logic                         upd_bwd;
-  logic                         btb_wr;
-  logic                         btb_inv;
-  line_addr_t                   btb_inv_line;
-  logic                         bht_upd;
-  logic                         res_step;
-  logic                         itt_wr;
+  logic                    bp_valid_q;
+  logic        [31:1]      bp_pc_q;
+  logic                    bp_rvc_q;
+  od_cf_kind_e             bp_kind_q;
+  logic                    bp_taken_q;
+  logic        [31:1]      bp_target_q;
+  logic                    bp_mispredict_q;
+  logic        [31:1]      upd_lp_hw;  // halfword address of the last parcel
+  line_addr_t              upd_line;
+  logic        [ 1:0]      upd_pos;
+  logic                    upd_bwd;
+  logic                    btb_wr;
+  logic                    btb_inv;
+  line_addr_t              btb_inv_line;
+  logic                    bht_upd;
+  logic                    res_step;
+  logic                    itt_wr;
 
   // F2 decision (below)
-  logic                         ras_valid;
-  logic        [    31:1]       ras_top;
-  logic                         spec_step;
+  logic                    ras_valid;
+  logic        [31:1]      ras_top;
+  logic                    spec_step;
 
   od_btb #(
       .Cfg(Cfg)
@@ -140,18 +139,18 @@ module od_bpred #(
   // -----------------------------------------------------------------------------------------------
   // F2 registers (loaded when F1 fires; a line that may not predict registers no hit)
   // -----------------------------------------------------------------------------------------------
-  logic        [Ways-1:0]       f2_hit_q;
-  logic        [Ways-1:0][ 1:0] f2_pos_q;
-  od_cf_kind_e [Ways-1:0]       f2_kind_q;
-  logic        [Ways-1:0][31:1] f2_btb_target_q;
-  logic        [Ways-1:0]       f2_bwd_q;
-  logic        [     3:0][ 1:0] f2_ctr_q;
-  logic                         f2_itt_valid_q;
-  logic        [    31:1]       f2_itt_target_q;
+  logic                    f2_hit_q;
+  logic        [ 1:0]      f2_pos_q;
+  od_cf_kind_e             f2_kind_q;
+  logic        [31:1]      f2_btb_target_q;
+  logic                    f2_bwd_q;
+  logic        [ 3:0][1:0] f2_ctr_q;
+  logic                    f2_itt_valid_q;
+  logic        [31:1]      f2_itt_target_q;
 
   always_ff @(posedge clk_i) begin
     if (lookup_fire_i) begin
-      f2_hit_q        <= lookup_en_i ? btb_hit : '0;
+      f2_hit_q        <= btb_hit && lookup_en_i;
       f2_pos_q        <= btb_pos;
       f2_kind_q       <= btb_kind;
       f2_btb_target_q <= btb_target;
@@ -163,25 +162,16 @@ module od_bpred #(
   end
 
   // -----------------------------------------------------------------------------------------------
-  // F2 taken decision (registered inputs only): per way, then the way first in program order
+  // F2 taken decision (registered inputs only)
   // -----------------------------------------------------------------------------------------------
-  logic        [Ways-1:0] way_taken;
-  logic                   sel_way;  // the predicted transfer is way 1's
-  logic                   use_itt;  // its target comes from the indirect target table
-  od_cf_kind_e            kind_o;  // kind of the predicted transfer
+  logic        cond_taken;  // the conditional branch's counter, or its backward bit (static)
+  logic        use_itt;  // the target comes from the indirect target table
+  od_cf_kind_e kind_o;  // kind of the predicted transfer
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way_taken
-    logic cond_taken;
-
-    assign cond_taken   = static_pred_i ? f2_bwd_q[w] : f2_ctr_q[f2_pos_q[w]][1];
-    assign way_taken[w] = f2_hit_q[w] && ((f2_kind_q[w] != CF_BRANCH) || cond_taken);
-  end
-
-  // two hits are different branches of one line, so their positions differ
-  assign sel_way = way_taken[1] && (!way_taken[0] || (f2_pos_q[1] < f2_pos_q[0]));
-  assign taken_o = f2_valid_i && (way_taken != '0);
-  assign pos_o   = f2_pos_q[sel_way];
-  assign kind_o  = f2_kind_q[sel_way];
+  assign cond_taken = static_pred_i ? f2_bwd_q : f2_ctr_q[f2_pos_q][1];
+  assign taken_o = f2_valid_i && f2_hit_q && ((f2_kind_q != CF_BRANCH) || cond_taken);
+  assign pos_o = f2_pos_q;
+  assign kind_o = f2_kind_q;
   assign use_itt = !static_pred_i && f2_itt_valid_q && ((kind_o == CF_JALR) || (kind_o == CF_RET));
 
   always_comb begin
@@ -190,7 +180,7 @@ module od_bpred #(
     end else if (use_itt) begin
       target_o = f2_itt_target_q;
     end else begin
-      target_o = f2_btb_target_q[sel_way];
+      target_o = f2_btb_target_q;
     end
   end
 
