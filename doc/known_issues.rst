@@ -126,9 +126,10 @@ Known weaknesses
   static, documented rule. The same holds for a handler whose first instruction straddles two
   lines (+1 on the interrupt entry). A data-side ITCM access that holds the bank also delays
   fetch.
-* The BTB is two-way set-associative: a third taken branch on one set replaces one of the two
-  held. FENCE.I does not flush the BTB (a stale entry costs a mispredict or a refetch at its next
-  use and is invalidated then).
+* The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
+  an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch). A
+  two-way set-associative BTB of the same entries was built and dropped (doc/fetch.rst, Branch
+  target buffer): it gained a few mispredicts and made ``loop_lb_sensor`` fail by index aliasing.
 * The indirect target table is untagged and has ``btb_entries`` entries (64, 8): jumps whose
   history and line fold to one index share a target, and a dispatch with more path contexts
   than entries keeps missing. In ``ctrl_ipc`` the sequencer's jump-table JALR still mispredicts

@@ -166,16 +166,16 @@ module od_bpred #(
   // -----------------------------------------------------------------------------------------------
   logic        cond_taken;  // the conditional branch's counter, or its backward bit (static)
   logic        use_itt;  // the target comes from the indirect target table
-  od_cf_kind_e kind_o;  // kind of the predicted transfer
+  od_cf_kind_e f2_kind;  // kind of the predicted transfer
 
   assign cond_taken = static_pred_i ? f2_bwd_q : f2_ctr_q[f2_pos_q][1];
   assign taken_o = f2_valid_i && f2_hit_q && ((f2_kind_q != CF_BRANCH) || cond_taken);
   assign pos_o = f2_pos_q;
-  assign kind_o = f2_kind_q;
-  assign use_itt = !static_pred_i && f2_itt_valid_q && ((kind_o == CF_JALR) || (kind_o == CF_RET));
+  assign f2_kind = f2_kind_q;
+  assign use_itt = !static_pred_i && f2_itt_valid_q && ((f2_kind == CF_JALR) || (f2_kind == CF_RET));
 
   always_comb begin
-    if ((kind_o == CF_RET) && ras_valid) begin
+    if ((f2_kind == CF_RET) && ras_valid) begin
       target_o = ras_top;
     end else if (use_itt) begin
       target_o = f2_itt_target_q;
@@ -191,8 +191,8 @@ module od_bpred #(
   ) u_ras (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .spec_push_i     (spec_step && (kind_o == CF_CALL)),
-      .spec_pop_i      (spec_step && (kind_o == CF_RET)),
+      .spec_push_i     (spec_step && (f2_kind == CF_CALL)),
+      .spec_pop_i      (spec_step && (f2_kind == CF_RET)),
       .spec_push_addr_i({f2_line_i, pos_o} + 31'd1),
       .spec_valid_o    (ras_valid),
       .spec_top_o      (ras_top),
@@ -253,7 +253,7 @@ module od_bpred #(
   else $error("od_bpred: a prediction used without a taken decision");
 
   a_target_aligned_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o |-> (kind_o != CF_NONE))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o |-> (f2_kind != CF_NONE))
   else $error("od_bpred: taken decision without a control-flow kind");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -39,9 +39,9 @@ doc/known_issues.rst lists every open point.
 ## Features that work
 
 - Six-stage pipeline F1, F2, D, E1, E2, W with two lockstep slots and commit at W.
-- Fetch of one 64-bit line per cycle from the ITCM; two-way set-associative BTB, bimodal table,
-  return stack and an indirect target table indexed with the path history of taken transfers;
-  static-prediction mode (CSR `odcfg`); line-request interface for fetches outside the ITCM.
+- Fetch of one 64-bit line per cycle from the ITCM; BTB, bimodal table, return stack and an
+  indirect target table indexed with the path history of taken transfers; static-prediction
+  mode (CSR `odcfg`); line-request interface for fetches outside the ITCM.
 - Align unit: four-line fetch queue, 16/32-bit realignment at every halfword, RVC expansion.
 - Two nested zero-overhead hardware loops: fetch takes the back edge with no bubble, counts
   decrement at commit; loop buffer (set-associative, executed and lock bits) that supplies loop
