@@ -258,11 +258,13 @@ CF_NONE update below), which keeps that path testable.
 
 Why direct mapped: a two-way set-associative organisation of the same entries (both ways of a
 set read and compared in parallel, two branches of a line held at once) was built and measured.
-It removed 5 (npu-control) and 8 mispredicts of ``ctrl_ipc`` and ``ctrl_ipc_asm`` in a trace
-model of this predictor, and it halves the number of indices: in sensor-hub (4 sets) a call of
-the main program evicted the return of ``loop_lb``'s measured routine, whose first pass then
-read two wrong-path lines (``loop_lb_sensor`` figure #2: 514 ITCM reads, limit 512; ``make
-test``). The gain did not pay for the aliasing and the 3,700 cells.
+With the indirect target table it gave ``ctrl_ipc`` 412 mispredicts in 20,000 cycles and
+``ctrl_ipc_asm`` 402 in 14,144, against 421 in 20,031 and 410 in 14,168 direct mapped (``make
+test``, npu-control; sensor-hub 726 and 551 against 714 and 550). It halves the number of
+indices: in sensor-hub (4 sets) a call of the main program evicted the return of ``loop_lb``'s
+measured routine, whose first pass then read two wrong-path lines (``loop_lb_sensor`` figure
+#2: 514 ITCM reads, limit 512). The gain did not pay for the aliasing and the 3,700 cells
+(``make synth-unit UNIT=od_btb CFG=npu``: 28,365 cells against 24,672).
 
 Since every taken resolution writes the entry of its line's index, a taken branch on the same
 index as another replaces that branch's entry, and which branches share an index depends on

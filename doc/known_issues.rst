@@ -33,7 +33,7 @@ failures and do not fail CI.
 test                config   reason
 ==================  =======  ==================================================================
 ctrl_ipc_asm        npu      table-driven control code in assembly with threaded dispatch:
-                             IPC 1.06, target 1.1 (``make test``): 402 mispredicts in 14,144
+                             IPC 1.06, target 1.1 (``make test``): 410 mispredicts in 14,168
                              cycles (before the indirect target table: 545 in 14,653, IPC
                              1.02) and 2,342 interlock cycles (load, index, table load, jump
                              chains). The decoder's dispatch mispredicts most: its target
@@ -71,8 +71,8 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    read) were not observed in any run
 table-driven control code IPC >= 1.1               met by ``ctrl_ipc`` (C, -O2; ``make
                                                    test``, npu-control): 1.10, 22,121
-                                                   instructions in 20,000 cycles (the limit
-                                                   allows 20,110), 412 mispredicts, 1,955
+                                                   instructions in 20,031 cycles (the limit
+                                                   allows 20,110), 421 mispredicts, 1,955
                                                    interlock cycles; missed by the assembly
                                                    version ``ctrl_ipc_asm``: 1.06 (failing
                                                    tests above)
@@ -133,8 +133,8 @@ Known weaknesses
 * The indirect target table is untagged and has ``btb_entries`` entries (64, 8): jumps whose
   history and line fold to one index share a target, and a dispatch with more path contexts
   than entries keeps missing. In ``ctrl_ipc`` the sequencer's jump-table JALR still mispredicts
-  on most of its dispatches (the state machine's on few); ``ctrl_ipc`` passes with 110 cycles
-  (0.5 %) to spare, so a code-layout change can make it fail again.
+  on most of its dispatches (the state machine's on few); ``ctrl_ipc`` passes with 79 cycles
+  (0.4 %) to spare, so a code-layout change can make it fail again.
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
   covergroup bin of a DIV in slot 1 can never be hit and is excluded from the cover-point check
   with that reason.

@@ -508,26 +508,26 @@ the first figure out of its limits):
      - 106
      - 112
      - 22121
-     - 20000
-     - 412
+     - 20031
+     - 421
      - 1955
      - 48
    * - ctrl_ipc_asm (npu-control)
      - 106
      - 132
-     - 99
+     - 98
      - 15072
-     - 14144
-     - 402
+     - 14168
+     - 410
      - 2342
      - 192
    * - ctrl_ipc_sensor (sensor-hub)
      - 105
-     - 100
+     - 101
      - 107
      - 22121
-     - 21018
-     - 726
+     - 20982
+     - 714
      - 1956
      - 60
    * - ctrl_ipc_asm_sensor (sensor-hub)
@@ -535,25 +535,25 @@ the first figure out of its limits):
      - 120
      - 96
      - 15072
-     - 14644
-     - 551
+     - 14640
+     - 550
      - 2347
      - 192
 
-``ctrl_ipc`` meets the 1.1 (110 cycles to spare); ``ctrl_ipc_asm`` misses it and fails (listed
+``ctrl_ipc`` meets the 1.1 (79 cycles to spare); ``ctrl_ipc_asm`` misses it and fails (listed
 in ``dv/tests/known_failures.list``). Every retired instruction matched the reference model.
-The figures are those of the predictor with the two-way BTB and the indirect target table
-(doc/fetch.rst); with the direct-mapped BTB alone they were 105 (701 mispredicts in 21003
+The figures are those of the predictor with the indirect target table (doc/fetch.rst); with the
+BTB, the bimodal table and the return stack alone they were 105 (701 mispredicts in 21003
 cycles) and 102 (545 in 14653), on sensor-hub 103 (838) and 101 (594). Where the cycles go in
-region #0 of ``ctrl_ipc``: 412 mispredicts at three bubbles each are 1236 cycles (6 %), 1955
+region #0 of ``ctrl_ipc``: 421 mispredicts at three bubbles each are 1263 cycles (6 %), 1955
 interlock cycles (10 %). The mispredicts left come from the sequencer's jump-table dispatch (one
 shared JALR whose target, the next opcode, depends on more path contexts than the table has
 entries), from the data-dependent compares of the input byte and, less, from the state
 machine's dispatch; the interlocks from the dependent chain descriptor load, index, jump-table
 load, JALR. The threaded dispatch of ``ctrl_ipc_asm`` gives the sequencer 1.32, but its decoder,
 one dispatch JALR per input byte whose target follows from a class-table load (no branch tells
-the path history the input class), runs at 0.99. On sensor-hub the 8-entry BTB and table and the
-64-counter bimodal table add aliasing (726 and 551 mispredicts).
+the path history the input class), runs at 0.98. On sensor-hub the 8-entry BTB and table and the
+64-counter bimodal table add aliasing (714 and 550 mispredicts).
 
 AXI4 slave port
 ---------------
