@@ -311,13 +311,29 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 1,317
      - 2026-12-18
      - speculative stack-control register update
-   * - ``od_fetch``
-     - +1377
-     - +1604
-     - 36,082
+   * - ``od_itt``
+     - +1677
+     -
+     - 11,397
      - 2026-12-19
-     - F2 prediction record (``bp_rvc_q``) into the BTB valid bits (allocation and invalidate);
-       next, the return-stack control into the F1 PC
+     - resolved history through the restore select and the index fold into the table read
+       (``lookup_target_o``); sensor-hub not run
+   * - ``od_bpred``
+     - +1435
+     -
+     - 45,398
+     - 2026-12-19
+     - registered update (``bp_pc_q``) through the last-parcel increment and the tag compare into
+       the BTB valid bits; sensor-hub not run
+   * - ``od_fetch``
+     - +1326
+     - +1604
+     - 46,690
+     - 2026-12-19
+     - return-stack control through the F2 target, the F1 address and the BTB lookup into
+       ``f2_hit_q`` (the F2-to-F1 loop; through the history step and the indirect target table
+       index into ``f2_itt_target_q`` +1345); the sensor-hub figure is of the tree before the
+       indirect target table
    * - ``od_rvc_expand``
      - +2008
      -
