@@ -287,8 +287,9 @@ Path history: a 16-bit register that takes one step per taken control transfer (
 call, return; never a hardware-loop back edge, which the branch unit does not resolve):
 ``h' = (h << 5) ^ c``, with the 12-bit contribution
 ``c = target[12:1] ^ {lp[10:0], 1'b0}``, ``lp`` the halfword address of the transfer's last
-parcel. The register therefore describes the last three taken transfers and the low bits of a
-fourth, by the addresses of both ends of each. Two copies, as for the return stack:
+parcel. The register therefore holds 12 bits of the last taken transfer, 11 of the one before,
+6 and 1 of the two before that, from the addresses of both ends of each. Two copies, as for the
+return stack:
 
 * the speculative history, stepped in F2 by a taken prediction that is used (``f2_live``, not a
   loop back edge), with the predicted target;
@@ -341,7 +342,8 @@ take sends no update and no redirect and counts no mispredict event; one on the 
 is fetched again, after a return from the interrupt for a take, and resolves then), and for a
 non-control-flow instruction that was predicted taken (``kind = CF_NONE``, ``mispredict = 1``,
 which the branch unit must treat as a mispredict to ``pc + len``). The return stack takes it at
-once; for the BTB and the bimodal table it is registered and applied the next cycle:
+once; for the BTB, the bimodal table, the resolved path history and the indirect target table
+it is registered and applied the next cycle:
 
 * taken with any kind but ``CF_NONE``: the BTB entry of the last parcel's line is written
   (position, kind, target, backward bit ``target < pc``) and the resolved path history steps;
