@@ -327,13 +327,12 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        the BTB valid bits; sensor-hub not run
    * - ``od_fetch``
      - +1326
-     - +1604
+     - +1477
      - 46,690
      - 2026-12-19
      - return-stack control through the F2 target, the F1 address and the BTB lookup into
        ``f2_hit_q`` (the F2-to-F1 loop; through the history step and the indirect target table
-       index into ``f2_itt_target_q`` +1345); the sensor-hub figure is of the tree before the
-       indirect target table
+       index into ``f2_itt_target_q`` +1345)
    * - ``od_rvc_expand``
      - +2008
      -
