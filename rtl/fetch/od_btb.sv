@@ -2,7 +2,7 @@
 // Function: Cfg.btb_entries entries of valid, full tag, position (halfword index of the branch's
 // last parcel in its line), kind, target and backward bit. A lookup hits when the entry is valid,
 // the tag matches and the position is at or after the first fetched halfword of the line.
-// Latency: lookup combinational (F1, registered by od_fetch into F2); write and invalidate take
+// Latency: lookup combinational (F1, registered by od_bpred into F2); write and invalidate take
 // effect at the end of the cycle (visible to the next lookup).
 // Handshakes: none. A write and an invalidate of the same entry in one cycle: the write wins.
 module od_btb #(
