@@ -41,9 +41,6 @@ ctrl_ipc            npu      table-driven control code (command sequencer with j
 ctrl_ipc_asm        npu      the same work in assembly with threaded dispatch: IPC 1.04 with
                              the line pairs (1.02 before them: 545 mispredicts in 14,653
                              cycles, 2,342 interlock cycles)
-dbg_lb_lock         sensor   passes on npu-control with the lock at commit (doc/loop_buffer.rst);
-                             not yet run on sensor-hub after that change (it failed before with
-                             5 locked lines holding no committed instruction)
 ==================  =======  ==================================================================
 
 Targets not met or not measured

@@ -148,8 +148,9 @@ For each line ``(s, w)`` (set ``s``, way ``w``): ``tag[s][w]`` (``TagW`` bits), 
 The F2 register: ``f2_valid``, ``f2_hit``, ``f2_way``, ``f2_line``. Debug response register.
 
 Reset: every ``V``, ``E``, ``L``, ``P`` is 0, every ``ptr`` is 0, ``f2_valid``, ``f2_pair``,
-``cm_valid_q`` and ``dbg_valid_o`` are 0. Tags and data are not reset: a line that was never allocated since reset has an
-undefined tag and data (unknown in simulation), which only the debug port can show.
+``cm_valid_q`` and ``dbg_valid_o`` are 0. Tags and data are not reset: a line that was never
+allocated since reset has an undefined tag and data (unknown in simulation), which only the debug
+port can show.
 
 Cycle model
 -----------
@@ -240,47 +241,47 @@ Consequences the rules are written for:
 Executed bit and hardware loops
 -------------------------------
 
-A line is *used* when it reaches the fetch queue from the buffer (item 2) or is allocated
-(item 3); the second line of a fetch pair is neither (its next fetch is). ``hold`` says that the line lies inside a hardware loop that, as fetch sees it, will
-pass its end again (``hwl_arm_i``: the fetch-side count is above 1). For nested loops this is
-the OR over both loops, so a line of an inner body stays held by the outer loop during the
-inner loop's last pass. A held use clears ``E`` (also for a line that was executed before: a
-body that was already in the buffer when its loop started becomes protected in its second
-iteration); the use in the last pass sets ``E``. When no loop is armed every ``E`` is set
-(item 4), which also releases body lines that the last pass did not fetch. The fill pointer
-makes replacement FIFO-like within a set, so a body of up to ``lb_lines`` contiguous lines,
-allocated during its first iteration, is not evicted by its own later lines.
+A line is *used* when it reaches the fetch queue from the buffer (item 2) or is allocated (item 3);
+the second line of a fetch pair is neither (its next fetch is). ``hold`` says that the line lies
+inside a hardware loop that, as fetch sees it, will pass its end again (``hwl_arm_i``: the
+fetch-side count is above 1). For nested loops this is the OR over both loops, so a line of an inner
+body stays held by the outer loop during the inner loop's last pass. A held use clears ``E`` (also
+for a line that was executed before: a body that was already in the buffer when its loop started
+becomes protected in its second iteration); the use in the last pass sets ``E``. When no loop is
+armed every ``E`` is set (item 4), which also releases body lines that the last pass did not fetch.
+The fill pointer makes replacement FIFO-like within a set, so a body of up to ``lb_lines``
+contiguous lines, allocated during its first iteration, is not evicted by its own later lines.
 
 Lock mode, unlock, invalidate
 -----------------------------
 
-A line is locked only if the program executes it. ``lock_mode_i`` is sampled at the allocation:
-a line allocated while it is 1 becomes lock-pending (``P = 1``, ``L`` still 0); a line that hits
-while lock mode is on keeps its ``L`` and ``P`` (a line already in the buffer when lock mode
-starts is not locked, as without the pending state). A pending line gets ``L = 1`` (and ``P = 0``) in the cycle after an instruction whose
-first parcel lies in it commits at W; from then on it is never replaced until ``unlock_all_i``.
-Every ``P`` is cleared while lock mode is off and by unlock all and invalidate all, so a line
-fetched only on a wrong path (the fall-through of a mispredicted taken branch, lines fetched
-ahead of a trap) is never locked, and a pending line whose instructions commit after lock mode
-ended is not locked. A 32-bit instruction that starts at the last halfword of a line locks the
-line of its first parcel; the next line is locked by its own instructions (or stays unlocked).
+A line is locked only if the program executes it. ``lock_mode_i`` is sampled at the allocation: a
+line allocated while it is 1 becomes lock-pending (``P = 1``, ``L`` still 0); a line that hits while
+lock mode is on keeps its ``L`` and ``P`` (a line already in the buffer when lock mode starts is not
+locked, as without the pending state). A pending line gets ``L = 1`` (and ``P = 0``) in the cycle
+after an instruction whose first parcel lies in it commits at W; from then on it is never replaced
+until ``unlock_all_i``. Every ``P`` is cleared while lock mode is off and by unlock all and
+invalidate all, so a line fetched only on a wrong path (the fall-through of a mispredicted taken
+branch, lines fetched ahead of a trap) is never locked, and a pending line whose instructions commit
+after lock mode ended is not locked. A 32-bit instruction that starts at the last halfword of a line
+locks the line of its first parcel; the next line is locked by its own instructions (or stays
+unlocked).
 
-A pending line is not replaceable (``repl`` above): while lock mode is on, a line is
-replaceable when invalid, or executed, unlocked and not pending. Fetch runs a few cycles ahead
-of commit, so without this a line of the locking pass could be evicted by a later line of the
-same set (fetched ahead, or on a wrong path) before its own instruction commits, and a loop run
-once in lock mode would not have all its lines locked. A line fetched only on a wrong path
-therefore holds its way until lock mode ends (as a locked line would), and is then an ordinary
-unlocked line: the allocations made while lock mode is on are those of a buffer whose every
-line allocated in lock mode is locked at its allocation, and at the end of lock mode exactly the
-allocated lines holding a committed instruction keep ``L``. When every way of a set is locked, pending or
-held, lines of that set pass through. All of ``P``'s inputs (allocations, commits, lock mode) are
-functions of the program, so locking is as deterministic as the rest of the buffer,
-and it never changes a cycle count. The debug read port
-shows ``L`` (not ``P``). Software that locks a while-loop therefore invalidates (or unlocks)
-first, sets lock mode, runs the loop once (allocating its lines and committing them), and
-clears lock mode; ``od_hwloop`` refetches after every
-``LBCTL`` and ``odlbctl`` write, so the mode applies from the next instruction on.
+A pending line is not replaceable (``repl`` above): while lock mode is on, a line is replaceable
+when invalid, or executed, unlocked and not pending. Fetch runs a few cycles ahead of commit, so
+without this a line of the locking pass could be evicted by a later line of the same set (fetched
+ahead, or on a wrong path) before its own instruction commits, and a loop run once in lock mode
+would not have all its lines locked. A line fetched only on a wrong path therefore holds its way
+until lock mode ends (as a locked line would), and is then an ordinary unlocked line: the
+allocations made while lock mode is on are those of a buffer whose every line allocated in lock mode
+is locked at its allocation, and at the end of lock mode exactly the allocated lines holding a
+committed instruction keep ``L``. When every way of a set is locked, pending or held, lines of that
+set pass through. All of ``P``'s inputs (allocations, commits, lock mode) are functions of the
+program, so locking is as deterministic as the rest of the buffer, and it never changes a cycle
+count. The debug read port shows ``L`` (not ``P``). Software that locks a while-loop therefore
+invalidates (or unlocks) first, sets lock mode, runs the loop once (allocating its lines and
+committing them), and clears lock mode; ``od_hwloop`` refetches after every ``LBCTL`` and
+``odlbctl`` write, so the mode applies from the next instruction on.
 
 Debug read port
 ---------------
@@ -362,23 +363,25 @@ Interface notes for od_fetch and od_core
 Verification
 ------------
 
-The loop buffer's own testbench is written from this page by another engineer (planned in
-``dv/unit``, not part of this page's deliverable). The designer ran only a directed smoke test
-outside the repository (one-line loop with the bypass hit, FIFO victim order, held use clearing
-``E``, lock mode, invalidate, debug reads, data through the gated array clock in Verilator).
-Lint (Verilator ``-Wall``, slang) and the Yosys elaboration check are clean in both
-configurations with the unit instantiated standalone.
+The loop buffer's own testbench (``dv/unit/loop_buffer``, ``make unit-test``, verdict in
+``build/unit/loop_buffer.verdict``) checks the unit against a cycle model of this page, with
+directed scenarios worked out by hand and random and program-shaped streams, in both
+configurations; every line that reaches the fetch queue commits in the same cycle, so the lock
+at commit is exercised, and the pair inputs are tied off (pairs are exercised at the top level).
+On 2026-12-19 its 32 seeds passed on the RTL with lock at commit and non-replaceable pending
+lines. Lint (Verilator ``-Wall``, slang) and the Yosys elaboration check are clean in both
+configurations.
 
-Top-level tests (od_core integration): ``loop_lb`` (both configurations) measures with
-``mhpmcounter3`` (ITCM reads) and ``mhpmcounter4`` (hits): a four-line hardware-loop body run 66
-times instead of 2 after an invalidate costs 0 more ITCM reads and gives 256 more hits; a
-while-loop whose every pass calls a 64-line routine costs 507 (npu-control) or 506 (sensor-hub)
-ITCM reads per 8 passes with its lines locked and 528 without (the two while-loop lines are
-evicted by the routine each pass); unlock all brings it back to 525 or 524. ``loop_fir`` (npu-control)
-reads no ITCM line in its output loop after the first pass. ``dbg_lb_lock`` (both
-configurations) checks that every locked line holds a committed instruction after mispredicted
-transfers whose wrong paths are whole lines.
-od_core drives ``inval_all_i`` with od_hwloop's ``lb_inval_all_o`` or a committing FENCE.I (the
-buffer would otherwise keep instructions that a store, or the AXI slave, replaced in the ITCM);
-``loop_lb`` rewrites an instruction of a buffered loop body, executes FENCE.I and checks that the
-new instruction runs (on npu-control it fails without the FENCE.I invalidation).
+Top-level tests (od_core integration, ``make test``; figures of 2026-12-19 with lock at commit and
+line pairs): ``loop_lb`` (both configurations) measures with ``mhpmcounter3`` (ITCM reads) and
+``mhpmcounter4`` (hits): a four-line hardware-loop body run 66 times instead of 2 after an
+invalidate costs 0 more ITCM reads and gives 256 more hits; a while-loop whose every pass calls a
+64-line routine costs 507 (npu-control) or 506 (sensor-hub) ITCM reads per 8 passes with its lines
+locked and 528 without (the two while-loop lines are evicted by the routine each pass); unlock all
+brings it back to 525 or 524. ``loop_fir`` (npu-control) reads no ITCM line in its output loop after
+the first pass. ``dbg_lb_lock`` (both configurations) checks that every locked line holds a
+committed instruction after mispredicted transfers whose wrong paths are whole lines. od_core drives
+``inval_all_i`` with od_hwloop's ``lb_inval_all_o`` or a committing FENCE.I (the buffer would
+otherwise keep instructions that a store, or the AXI slave, replaced in the ITCM); ``loop_lb``
+rewrites an instruction of a buffered loop body, executes FENCE.I and checks that the new
+instruction runs (on npu-control it fails without the FENCE.I invalidation).

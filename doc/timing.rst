@@ -331,12 +331,13 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - head pointer into the entry write enables
    * - ``od_loop_buffer``
-     - +636
-     - +744
-     - 22,421
+     - +1511
+     -
+     - 32,326
      - 2026-12-19
-     - F2 line register through the tag compare of its set (allocation) into the enable latch
-       of the data clock gate
+     - with the pair lookup and the lock at commit: F2 line register through the victim
+       select of its set into the lock bits (``l_q``); before them +636 (npu, 22,421 cells),
+       +744 (sensor), into the enable latch of the data clock gate
    * - ``od_align``
      - +1153
      -
