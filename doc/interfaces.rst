@@ -65,10 +65,12 @@ control-flow instruction mispredicts to ``pc + len`` and reports ``kind = CF_NON
 ``mispredict = 1``. The align unit is flushed by either redirect
 (``flush = redirect_trap.valid | redirect_br.valid``).
 
-Mispredict penalty: three bubbles. The static exception, as in the reference's align unit: when
-the target is a 32-bit instruction that straddles two fetch lines (it starts in the last
-halfword of a line), the second line costs one more cycle. A data-side ITCM access that holds
-the bank also delays fetch; both depend only on the program.
+Mispredict penalty: three bubbles at every target alignment. A target in the last halfword of an
+ITCM line is fetched as a line pair (doc/fetch.rst, Line pairs), so a 32-bit instruction that
+straddles two lines costs no extra cycle; the exceptions, each a static function of the code
+layout, are listed there (an armed hardware-loop end at halfword 0 of the second line, AXI
+fetch). A data-side ITCM access that holds the bank also delays fetch; it depends only on the
+program.
 
 ``pred_taken``/``pred_target`` travel with the instruction; the branch unit compares the
 resolved next PC against ``pred_target`` (or ``pc + len`` when not predicted taken) and raises
