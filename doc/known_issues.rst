@@ -35,9 +35,6 @@ ctrl_ipc_asm        npu      table-driven control code in assembly with threaded
                              follows from a class-table load and no branch, so the path
                              history tells only the state, not the input class; 1.1 needs
                              fewer interlock cycles as well
-dbg_lb_lock         sensor   passes on npu-control with the lock at commit (doc/loop_buffer.rst);
-                             not yet run on sensor-hub after that change (it failed before with
-                             5 locked lines holding no committed instruction)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
