@@ -388,12 +388,14 @@ every run's outputs are checked against their checksum. The delay line's halfwor
 loads hold both X DTCM banks in half of the outputs; the traffic goes to the Y banks the
 coefficient reads use.
 
-Measured with ``make DV_BUILD=<build> <build>/run/<cfg>/<test>.result`` for ``dsp_ld32`` (N,
-S), ``loop_fir_circ`` and ``fir_circ_axi`` (N) on the design with the load-store unit's
-halfword-aligned loads built: all passed, with the figures above. The model-only runs
+Measured with ``make DV_BUILD=<build> <build>/run/<cfg>/<test>.result`` on the design with the
+load-store unit's halfword-aligned loads built: ``dsp_ld32`` (N), ``loop_fir_circ`` and
+``fir_circ_axi`` passed, with the figures above; ``dsp_ld32`` (S) stops at the first clock edge
+on an assertion of the load-store unit under its seed's random initial state (known failure,
+doc/known_issues.rst) and passed with seeds 11, 12 and 13 run by hand. The model-only runs
 (``make dv-ref-run``) of the three programs pass in both configurations. On a design without
-that change the three tests fail at their first halfword-aligned 32-bit load, which such a
-design faults while the model performs it.
+that change the three tests fail (npu-control, run) at their first halfword-aligned 32-bit
+load, which such a design faults while the model performs it.
 
 F extension
 -----------
