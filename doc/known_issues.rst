@@ -148,9 +148,6 @@ Known weaknesses
   ``f_cancel``, ``f_fs`` and ``pmp_match`` fail at those program checks).
 * No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
   the access or a second read; ``dsp_ld32`` reaches each case by construction.
-* The PMP checks of the two halfwords of a 32-bit DTCM load (upper halfword denied, lower
-  halfword denied, mtval the access address) are checked in the reference model's unit tests
-  only (``od_ref_test_pmp.cc``); no top-level program denies one halfword of such a load.
 
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
   fetch line costs four cycles instead of three (the second line needs one more fetch); a

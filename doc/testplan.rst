@@ -324,6 +324,15 @@ retired load with the model and check hand-assembled words with ``check_eq``.
      - dsp_ld32 (section 6)
      - N S
      - ``cg_pred.x_kind_truth.*``
+   * - PMP of the two halfwords in user mode (NA4 entries around denied words): LW and FLW with
+       the lower or the upper halfword denied, the address-register word load whose modulo
+       wrap puts the upper halfword in a denied word (the linear load at the same address
+       allowed), the dual load with the X or the Y upper halfword denied and both halves
+       denied (X reported); mtval the access address, nothing written, no pointer update; the
+       same loads performed in machine mode
+     - dsp_ld32_pmp
+     - N S
+     - ``cg_trap.cp_cause.load_access``
 
 No cover point of ``od_coverage`` distinguishes a load's halfword alignment or a wrap inside
 the access; the sections of ``dsp_ld32`` reach each case by construction (fixed addresses).
