@@ -388,23 +388,29 @@ runs isolates the inner loop):
      - fir_circ_axi #6 to #9
      - informative
      - 14872 in all four
+   * - sensor-hub: circular FIR slowdowns, beats per cycle, cycles (no limits)
+     - fir_circ_axi_sensor #0 to #9
+     - informative
+     - 0, 2, 2; 665, 660, 706; 14872, 14872, 14876, 14876
 
 FIR under slave bursts with the circular filter (``fir_circ_axi``, class ``fir_axi``, program
 ``dv/tests/cases/fir_circ_axi.S``): the program of ``fir_axi`` with the circular kernel; the
-same five runs, windows, commands and figures, and the same limits (slowdown <= 1000, beats per
-cycle >= 500 in each traffic window). The reference outputs are computed once by ``circ_ref``;
+same five runs, windows, commands and figures, and the same limits in npu-control (slowdown <=
+1000, beats per cycle >= 500 in each traffic window); the sensor-hub run
+(``fir_circ_axi_sensor``) reports its figures without limits, as ``fir_axi_sensor``. The reference outputs are computed once by ``circ_ref``;
 every run's outputs are checked against their checksum. The delay line's halfword-aligned dual
 loads hold both X DTCM banks in half of the outputs; the traffic goes to the Y banks the
 coefficient reads use.
 
 Measured with ``make DV_BUILD=<build> <build>/run/<cfg>/<test>.result`` on the design with the
-load-store unit's halfword-aligned loads built: ``dsp_ld32`` (N), ``loop_fir_circ`` and
-``fir_circ_axi`` passed, with the figures above; ``dsp_ld32`` (S) stops at the first clock edge
+load-store unit's halfword-aligned loads built: ``dsp_ld32`` (N), ``dsp_ld32_pmp`` (N, S),
+``loop_fir_circ``, ``fir_circ_axi`` and ``fir_circ_axi_sensor`` passed, with the figures above; ``dsp_ld32`` (S) stops at the first clock edge
 on an assertion of the load-store unit under its seed's random initial state (known failure,
 doc/known_issues.rst) and passed with seeds 11, 12 and 13 run by hand. The model-only runs
-(``make dv-ref-run``) of the three programs pass in both configurations. On a design without
-that change the three tests fail (npu-control, run) at their first halfword-aligned 32-bit
-load, which such a design faults while the model performs it.
+of the four programs pass in both configurations. On a design without that change
+``dsp_ld32``, ``dsp_ld32_pmp``, ``loop_fir_circ`` and ``fir_circ_axi`` fail (npu-control,
+run) at their first
+halfword-aligned 32-bit load, which such a design faults while the model performs it.
 
 F extension
 -----------
