@@ -47,9 +47,10 @@ dbg_lb_lock         both     with loop-buffer lock mode on, lines fetched only o
 dsp_ld32            sensor   on the design with the halfword-aligned 32-bit loads: the
                              load-store unit's assertion ``a_hi_same_word`` (``od_lsu_data``)
                              fires at the first clock edge, inside reset, under the random
-                             initial state (it has no reset disable); the same stops
-                             ``div_cancel``, ``pmp_data`` and ``rand_dsp_mem_2`` on
-                             npu-control. ``dsp_ld32`` passes on npu-control, and on
+                             initial state (it and ``a_sec_ld32`` have no reset disable); the
+                             same stops ``div_cancel``, ``pmp_data``, ``rand_dsp_mem_2`` and
+                             ``rand_fp_exc_2`` on npu-control and ``rand_dsp_mem_1`` on
+                             sensor-hub. ``dsp_ld32`` passes on npu-control, and on
                              sensor-hub with the initial state of seeds 11, 12 and 13 (run
                              by hand)
 ==================  =======  ==================================================================
