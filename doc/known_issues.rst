@@ -45,15 +45,6 @@ dbg_lb_lock         both     with loop-buffer lock mode on, lines fetched only o
                              (the fall-through of mispredicted taken branches) are allocated
                              and locked: 8 (npu-control) and 5 (sensor-hub) locked lines hold
                              no committed instruction (the weakness listed below)
-dsp_ld32            sensor   on the design with the halfword-aligned 32-bit loads: the
-                             load-store unit's assertion ``a_hi_same_word`` (``od_lsu_data``)
-                             fires at the first clock edge, inside reset, under the random
-                             initial state (it and ``a_sec_ld32`` have no reset disable); the
-                             same stops ``div_cancel``, ``pmp_data``, ``rand_dsp_mem_2`` and
-                             ``rand_fp_exc_2`` on npu-control and ``rand_dsp_mem_1`` on
-                             sensor-hub. ``dsp_ld32`` passes on npu-control, and on
-                             sensor-hub with the initial state of seeds 11, 12 and 13 (run
-                             by hand)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
@@ -154,12 +145,6 @@ Known weaknesses
   32-bit DTCM load) and the run was not repeated.
 * No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
   the access or a second read; ``dsp_ld32`` reaches each case by construction.
-* No directed top-level test has the PMP deny the upper halfword of a 32-bit DTCM load while
-  allowing its lower halfword (a halfword-aligned load across a region boundary, or a wrapped
-  load), and no cover point records it: the random PMP streams (``rand_pmp_mix_*``) may reach
-  it, the reference model's own tests check the split decision, but the upper-halfword checks
-  of the load-store unit (``pmp_xu_req_o``, ``pmp_yu_req_o``) are not shown to decide alone.
-
 * A mispredicted branch whose target is a 32-bit instruction starting in the last halfword of a
   fetch line costs four cycles instead of three (the second line needs one more fetch); a
   static, documented rule. The same holds for a handler whose first instruction straddles two

@@ -404,9 +404,9 @@ coefficient reads use.
 
 Measured with ``make DV_BUILD=<build> <build>/run/<cfg>/<test>.result`` on the design with the
 load-store unit's halfword-aligned loads built: ``dsp_ld32`` (N), ``dsp_ld32_pmp`` (N, S),
-``loop_fir_circ``, ``fir_circ_axi`` and ``fir_circ_axi_sensor`` passed, with the figures above; ``dsp_ld32`` (S) stops at the first clock edge
-on an assertion of the load-store unit under its seed's random initial state (known failure,
-doc/known_issues.rst) and passed with seeds 11, 12 and 13 run by hand. The model-only runs
+``loop_fir_circ``, ``fir_circ_axi`` and ``fir_circ_axi_sensor`` passed, with the figures above;
+``dsp_ld32`` (S) passes since the load-store unit's assertions are disabled in reset (before,
+they fired at the first clock edge under some seeds' random initial state). The model-only runs
 of the four programs pass in both configurations. On a design without that change
 ``dsp_ld32``, ``dsp_ld32_pmp``, ``loop_fir_circ`` and ``fir_circ_axi`` fail (npu-control,
 run) at their first
