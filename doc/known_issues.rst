@@ -166,11 +166,6 @@ Known weaknesses
   entry against an aligned one (the absolute figure is the monitor's); the loop-setup costs
   are measured in dependency chains only (fetch as far ahead as the queue allows), not in
   paired code, under AXI traffic or for bodies fetched over AXI.
-* No directed top-level test has the PMP deny the upper halfword of a 32-bit DTCM load while
-  allowing its lower halfword (a halfword-aligned load across a region boundary, or a wrapped
-  load), and no cover point records it: the random PMP streams (``rand_pmp_mix_*``) may reach
-  it, the reference model's own tests check the split decision, but the upper-halfword checks
-  of the load-store unit (``pmp_xu_req_o``, ``pmp_yu_req_o``) are not shown to decide alone.
 * The BTB is direct-mapped with one branch per fetch line; two taken branches in one line share
   an entry. FENCE.I does not flush the BTB (stale entries cost a mispredict or a refetch). A
   two-way set-associative BTB of the same entries was built and dropped (doc/fetch.rst, Branch
