@@ -132,10 +132,29 @@ set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
 od_line $rpt "total negative setup slack: [format %.1f $tns] ps"
 od_line $sum "tns_setup [format %.1f $tns]"
 if {$od_hold} {
+  # Hold per corner (the fast corner usually decides), then the worst over all corners
+  foreach corner $od_corners {
+    if {[llength $od_corners] > 1} {
+      set hends [find_timing_paths -path_delay min -scenes $corner -group_path_count 1 \
+                   -sort_by_slack]
+    } else {
+      set hends [find_timing_paths -path_delay min -group_path_count 1 -sort_by_slack]
+    }
+    set whs [expr {[llength $hends] > 0 ? [od_slack [lindex $hends 0]] : "none"}]
+    od_line $rpt "worst hold slack at $corner: $whs ps"
+    od_line $sum "wns_hold_$corner $whs"
+  }
   set hends [find_timing_paths -path_delay min -group_path_count 1 -sort_by_slack]
   set whs [expr {[llength $hends] > 0 ? [od_slack [lindex $hends 0]] : "none"}]
   od_line $rpt "worst hold slack: $whs ps"
   od_line $sum "wns_hold $whs"
+  if {[llength $hends] > 0} {
+    set pe [lindex $hends 0]
+    set hp "[od_kind $pe] [od_name [get_property $pe startpoint]] ->\
+      [od_name [get_property $pe endpoint]]"
+    od_line $rpt "  worst hold path: $hp"
+    od_line $sum "hold1 $whs $hp"
+  }
 }
 
 # ------------------------------------------------------------------------------------------------
@@ -354,9 +373,11 @@ report_checks -path_delay max -group_path_count $od_paths -endpoint_path_count 1
 # ------------------------------------------------------------------------------------------------
 # Size
 # ------------------------------------------------------------------------------------------------
+# Fillers, decaps and tap cells of a placed design are counted apart from the logic cells.
 set block [ord::get_db_block]
 set n_std 0
 set n_macro 0
+set n_phys 0
 set a_std 0.0
 set a_macro 0.0
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
@@ -372,6 +393,8 @@ foreach inst [$block getInsts] {
       set masters($name) 0
     }
     incr masters($name)
+  } elseif {[regexp {^(FILLER|DECAP|TAPCELL)} [$m getName]]} {
+    incr n_phys
   } else {
     incr n_std
     set a_std [expr {$a_std + $a}]
@@ -386,11 +409,36 @@ foreach name [lsort [array names masters]] {
 }
 close $fh
 od_line $sum "std_cells $n_std"
+od_line $sum "physical_cells $n_phys"
 od_line $sum "std_area_um2 [format %.1f $a_std]"
 od_line $sum "macros $n_macro"
 od_line $sum "macro_area_um2 [format %.1f $a_macro]"
 foreach name [lsort [array names masters]] {
   od_line $sum "macro_$name $masters($name)"
+}
+
+# After routing (parasitics given): every signal net with two or more pins must have a wire.
+if {$od_spef ne ""} {
+  set n_open 0
+  set rpt_open [open $od_out/unrouted.rpt w]
+  foreach net [$block getNets] {
+    set t [$net getSigType]
+    if {$t eq "POWER" || $t eq "GROUND"} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr n_open
+      if {$n_open <= 20} {
+        od_line $rpt_open "unrouted net [$net getName]"
+      }
+    }
+  }
+  od_line $rpt_open "$n_open signal nets of two or more pins without a wire"
+  close $rpt_open
+  od_line $sum "unrouted_nets $n_open"
 }
 close $sum
 report_cell_usage -file $od_out/cell_usage.rpt

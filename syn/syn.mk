@@ -10,6 +10,9 @@
 #   make pnr [CFG=sensor] [UNIT=<module>]   ORFS to a routed layout (unit by unit, see below),
 #                                           then both corners with parasitics (setup and hold);
 #                                           fails on a router DRC or a negative slack. Hours.
+#   make gls [GLS_TEST=<test>]              the sensor netlist of make synth CFG=sensor runs a
+#                                           top-level test program in Icarus from X; every
+#                                           control output known after reset (build/syn/gls/)
 # Options: SYN_NUM_CORES (2), SYN_PATHS (20 paths in the report), SYN_STRICT=1 (synth fails on a
 # negative slack), OD_UNIT_IO_PCT (unit ports get that share of the period as I/O delay),
 # SYN_HIER=1 (hierarchical synthesis, to locate a path in the units), SYN_ABC_PS (ABC target).
@@ -65,16 +68,18 @@ syn_diag = cd $(SYN_ROOT) && $(SLANG) --quiet -DSYNTHESIS -DOD_ASAP7_MACROS -DOD
              --ignore-unknown-modules -f rtl/od_dsp.f --top $(1) 2>&1 | grep -A3 'error:' | head -24
 
 # Verdict from a summary: fails when SYN_STRICT=1 (or for pnr) and a slack is negative, on a
-# combinational loop, which makes the figures meaningless, or on a path between two clocks that
-# no crossing constraint of the SDC names (crossings.rpt).
+# combinational loop, which makes the figures meaningless, on a path between two clocks that
+# no crossing constraint of the SDC names (crossings.rpt), or on an unrouted net (pnr).
 syn_verdict = awk -v strict=$(2) \
   '/^wns_setup_|^wns_hold/ { if ($$2 != "none" && $$2 < 0) bad = 1 } \
   /^comb_loops/ { if ($$2 > 0) loop = 1 } /^xing_other/ { if ($$2 > 0) xing = 1 } \
+  /^unrouted_nets/ { if ($$2 > 0) unr = 1 } \
   { print "  " $$0 } \
   END { if (loop) print "  COMBINATIONAL LOOPS (see check_setup.rpt): timing not valid"; \
   if (xing) print "  CLOCK CROSSINGS OUTSIDE THE NAMED CROSSINGS (see crossings.rpt)"; \
+  if (unr) print "  UNROUTED NETS (see unrouted.rpt)"; \
   if (bad) print "  TIMING MISSED (negative slack)"; else if (!loop) print "  timing met"; \
-  exit ((bad || loop || xing) && strict) ? 1 : 0 }' $(1)
+  exit ((bad || loop || xing || unr) && strict) ? 1 : 0 }' $(1)
 
 .PHONY: synth synth-unit synth-units synth-clean pnr
 
@@ -139,17 +144,18 @@ synth-unit-%:
 # ------------------------------------------------------------------------------------------------
 # The release takes the smallest shipped configuration (sensor) to routed layout, whole or, past
 # 40,000 cells, unit by unit from one config and SDC with a repeated unit once. The sensor top
-# synthesizes to more than 100,000 cells, so make pnr runs the units of SYN_PNR_UNITS (the units
-# od_core and od_dsp_top instantiate; keep the list in step with them), each as the top with
-# syn/unit/config.mk and syn/od_unit.sdc; UNIT=<module> runs one unit, SYN_PNR_WHOLE=1
-# the whole top with syn/<cfg>/config.mk. A unit's ports get SYN_PNR_IO_PCT (30) % of the period
-# as input and output delay, the block-boundary budget of syn/od_dsp.sdc: the registered-port
-# model of synth-unit has no clock insertion delay at its inputs and would show false hold
-# violations once the clock tree exists.
+# synthesizes to more than 100,000 cells, so make pnr runs the units of SYN_PNR_UNITS, each as
+# the top with syn/unit/config.mk and syn/od_unit.sdc; UNIT=<module> runs one unit,
+# SYN_PNR_WHOLE=1 the whole top with syn/<cfg>/config.mk. The list is every module od_core and
+# od_dsp_top instantiate (keep it in step with them), smallest first so that the short runs
+# report early; od_tcm_bank and od_tcm_arb run with their default parameters (the X DTCM).
+# A unit's ports get SYN_PNR_IO_PCT (30) % of the period as input and output delay, the
+# block-boundary budget of syn/od_dsp.sdc: the registered-port model of synth-unit has no clock
+# insertion delay at its inputs and would show false hold violations once the clock tree exists.
 SYN_PNR_IO_PCT ?= 30
-SYN_PNR_UNITS ?= od_fetch od_loop_buffer od_align od_hwloop od_core_id od_core_ex od_mac \
-                 od_core_wb od_branch_file od_lsu od_csr od_trap od_tcm_arb od_tcm_bank \
-                 od_axi_slave
+SYN_PNR_UNITS ?= od_rst_sync od_trap od_tcm_bank od_tcm_arb od_branch_file od_pmp od_biu \
+                 od_core_dbg od_dbg od_csr od_axi_slave od_mac od_core_wb od_core_fp od_align \
+                 od_irq_ctrl od_core_id od_core_fe od_core_ex od_lsu
 SYN_PNR_WHOLE ?= 0
 SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
 SYN_PNR_NAME = $(if $(UNIT),$(UNIT)_$(SYN_PNR_CFG),od_dsp_$(SYN_PNR_CFG))
@@ -173,18 +179,78 @@ pnr-unit-%:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-one UNIT=$* \
 	  CFG=$(SYN_PNR_CFG)
 
+# A unit's figures: summary.txt (report.tcl, then the router DRC count and the run time) and one
+# line in line.txt; the flow log of a failed step is named.
+SYN_PNR_LOGS = $(SYN_PNR_WORK)/logs/asap7/$(SYN_PNR_NAME)/base
 pnr-one:
-	@rm -rf $(SYN_PNR_DIR) && mkdir -p $(SYN_PNR_DIR)
+	@rm -rf $(SYN_PNR_DIR) && mkdir -p $(SYN_PNR_DIR) && date +%s > $(SYN_PNR_DIR)/start.txt
 	@echo "pnr $(SYN_PNR_NAME): ORFS to the final layout (log: $(SYN_PNR_DIR)/flow.log)"
 	@$(call syn_orfs,$(SYN_PNR_MK),$(SYN_PNR_WORK),finish,$(SYN_PNR_VARS)) \
 	  > $(SYN_PNR_DIR)/flow.log 2>&1 || \
 	  { grep -E 'ERROR|[Ee]rror:' $(SYN_PNR_DIR)/flow.log | head -20; \
+	    echo "  last step: $$(ls -t $(SYN_PNR_LOGS)/*.log 2>/dev/null | head -1)"; \
+	    echo "  run time: $$(( $$(date +%s) - $$(cat $(SYN_PNR_DIR)/start.txt) )) s"; \
 	    echo "pnr $(SYN_PNR_NAME): FAILED"; exit 1; }
 	@$(call syn_report,SYN_PNR)
 	@test -f $(SYN_PNR_RPT)/5_route_drc.rpt || { echo "  no router DRC report"; exit 1; }
-	@drc=$$(grep -c 'violation type' $(SYN_PNR_RPT)/5_route_drc.rpt || true); \
-	  echo "  router DRC violations: $$drc"; test "$$drc" -eq 0
+	@echo "drc_violations $$(grep -c 'violation type' $(SYN_PNR_RPT)/5_route_drc.rpt)" \
+	  >> $(SYN_PNR_DIR)/summary.txt; \
+	  echo "run_time_s $$(( $$(date +%s) - $$(cat $(SYN_PNR_DIR)/start.txt) ))" \
+	  >> $(SYN_PNR_DIR)/summary.txt
+	@awk '{ v[$$1] = $$2 } END { printf "%-16s cells %7s area %9s um2 setup WC %8s BC %8s" \
+	  " hold WC %8s BC %8s drc %s unrouted %s %s s\n", "$(SYN_PNR_NAME)", v["std_cells"], \
+	  v["std_area_um2"], v["wns_setup_WC"], v["wns_setup_BC"], v["wns_hold_WC"], \
+	  v["wns_hold_BC"], v["drc_violations"], v["unrouted_nets"], v["run_time_s"] }' \
+	  $(SYN_PNR_DIR)/summary.txt | tee $(SYN_PNR_DIR)/line.txt
+	@test "$$(awk '$$1 == "drc_violations" { print $$2 }' $(SYN_PNR_DIR)/summary.txt)" -eq 0 || \
+	  { echo "  ROUTER DRC VIOLATIONS ($(SYN_PNR_RPT)/5_route_drc.rpt)"; exit 1; }
 	@$(call syn_verdict,$(SYN_PNR_DIR)/summary.txt,1)
+
+# ------------------------------------------------------------------------------------------------
+# Gate-level check of the sensor-hub netlist (release check beside make pnr; not part of CI)
+# ------------------------------------------------------------------------------------------------
+# make gls [GLS_TEST=<test>] runs the netlist of make synth CFG=sensor (run that first) in Icarus
+# with the platform's cell models, read in place, and the macro models of syn/gls: every flop
+# starts unknown, the program of a top-level test of the sensor-hub suite runs from the TCMs to
+# its store to tohost (limit: the test's cycle count in dv/tests/tests.list), and every control
+# output must be known from the reset release on (syn/gls/od_gls_tb.sv). The test's plusargs
+# other than its limits are not applied. Writes $(GLS_DIR)/sim.log; fails unless "GLS PASS".
+GLS_TEST       ?= rv32i_alu
+GLS_DIR         = $(SYN_BUILD)/gls/$(GLS_TEST)_sensor
+GLS_NETLIST     = $(SYN_BUILD)/sensor/orfs/results/asap7/od_dsp_sensor/base/1_2_yosys.v
+GLS_CELL_DIR    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS       = $(addprefix $(GLS_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v \
+                    INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v \
+                    SIMPLE_RVT_TT_201020.v)
+GLS_MACROS      = $(patsubst %,$(SYN_ROOT)/syn/gls/%.v,\
+                    $(shell sed -n 's/^OD_MACROS *= *//p' $(SYN_ROOT)/syn/sensor/macros.mk))
+GLS_MAX_CYCLES  = $(shell awk '$$1 == "$(GLS_TEST)" && $$3 ~ /sensor/ { print $$4 }' \
+                    $(SYN_ROOT)/dv/tests/tests.list)
+GLS_PROG        = $(DV_BUILD)/sw/sensor/$(GLS_TEST)
+IVERILOG       ?= iverilog
+VVP            ?= vvp
+
+.PHONY: gls
+gls: $(GLS_PROG).args
+	@test -n "$(GLS_MAX_CYCLES)" || \
+	  { echo "gls: $(GLS_TEST) is no sensor-hub test of dv/tests/tests.list"; exit 1; }
+	@test -f $(GLS_NETLIST) || \
+	  { echo "gls: no sensor-hub netlist ($(GLS_NETLIST)); run make synth CFG=sensor"; exit 1; }
+	@rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
+	@$(YOSYS) -q -l $(GLS_DIR)/ports.log -p "read_slang -f $(SYN_ROOT)/rtl/pkg/pkg.f \
+	  $(SYN_ROOT)/syn/gls/od_gls_ports.sv --top od_gls_ports; proc; opt_clean; \
+	  write_verilog -noattr $(GLS_DIR)/od_gls_ports.v"
+	@python3 $(SYN_ROOT)/syn/gls/gls_prep.py $(GLS_NETLIST) $(GLS_PROG) $(GLS_DIR) \
+	  $(DV_REGIONS_sensor)
+	@echo "gls $(GLS_TEST): compiling the netlist (log: $(GLS_DIR)/compile.log)"
+	@$(IVERILOG) -g2012 -o $(GLS_DIR)/sim.vvp -I $(GLS_DIR) -s od_gls_tb $(GLS_CELLS) \
+	  $(GLS_MACROS) $(GLS_DIR)/od_gls_ports.v $(GLS_NETLIST) $(SYN_ROOT)/syn/gls/od_gls_tb.sv \
+	  > $(GLS_DIR)/compile.log 2>&1 || { grep -v '^.*sorry: ifnone' $(GLS_DIR)/compile.log \
+	  | head -20; echo "gls $(GLS_TEST): FAILED (compile)"; exit 1; }
+	@echo "gls $(GLS_TEST): simulating (log: $(GLS_DIR)/sim.log)"
+	@$(VVP) -n $(GLS_DIR)/sim.vvp $$(cat $(GLS_PROG).args) +max_cycles=$(GLS_MAX_CYCLES) \
+	  > $(GLS_DIR)/sim.log 2>&1; tail -4 $(GLS_DIR)/sim.log
+	@grep -q '^GLS PASS' $(GLS_DIR)/sim.log
 
 synth-clean:
 	rm -rf $(SYN_BUILD)

@@ -24,6 +24,9 @@ export DESIGN_NICKNAME    = $(OD_UNIT)_$(OD_CFG)
 export VERILOG_TOP_PARAMS = $(if $(OD_UNIT_HAS_CFG),Cfg $(OD_CFG_STRUCT_$(OD_CFG)))
 export SDC_FILE           = $(OD_SYN_DIR)/od_unit.sdc
 
-# Floorplan for make pnr of one unit.
-export CORE_UTILIZATION   ?= 40
+# Floorplan for make pnr of one unit. A unit of a few cells at 40 % gets a die of a few microns,
+# whose rows have no room for a flop beside the tap cells (detailed placement fails): such units
+# get a utilization of their own.
+OD_PNR_UTIL_od_rst_sync   = 2
+export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
