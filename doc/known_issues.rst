@@ -176,10 +176,9 @@ Known weaknesses
   on most of its dispatches (the state machine's on few); ``ctrl_ipc`` passes with 79 cycles
   (0.4 %) to spare, so a code-layout change can make it fail again.
 * The indirect target table is storage beside the sizes the requirements give for the
-  predictor (BTB, bimodal table, return stack): ``btb_entries`` 31-bit targets with valid bits (64 in
-  npu-control, 8 in sensor-hub) and two 16-bit path histories (fetch side, resolved); the
-  configuration struct has no field
-  of its own for it.
+  predictor (BTB, bimodal table, return stack): ``btb_entries`` 31-bit targets with valid bits
+  (64 in npu-control, 8 in sensor-hub) and two 16-bit path histories (fetch side, resolved); the
+  configuration struct has no field of its own for it.
 * DIV and REM issue without a partner, by design (doc/core.rst gives the reason); the
   covergroup bin of a DIV in slot 1 can never be hit and is excluded from the cover-point check
   with that reason.
