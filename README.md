@@ -41,11 +41,16 @@ doc/known_issues.rst lists every open point.
 - Six-stage pipeline F1, F2, D, E1, E2, W with two lockstep slots and commit at W.
 - Fetch of one 64-bit line per cycle from the ITCM; BTB, bimodal table, return stack and an
   indirect target table indexed with the path history of taken transfers; static-prediction
-  mode (CSR `odcfg`); line-request interface for fetches outside the ITCM.
+  mode (CSR `odcfg`); line-request interface for fetches outside the ITCM. A fetch that starts
+  at the last halfword of a line reads the line and its successor from both ITCM banks (or the
+  loop buffer) in one cycle, so a mispredict costs three cycles at every target alignment.
 - Align unit: four-line fetch queue, 16/32-bit realignment at every halfword, RVC expansion.
 - Two nested zero-overhead hardware loops: fetch takes the back edge with no bubble, counts
-  decrement at commit; loop buffer (set-associative, executed and lock bits) that supplies loop
-  bodies without ITCM reads; its hit never changes the cycle count.
+  decrement at commit; LPSETUP/LPSETUPI write the fetch-side loop registers when they leave E1
+  and cost their issue slot for a body that ends five fetch lines or more after them (three
+  cycles more when closer); loop buffer (set-associative, executed and lock bits, a line locked
+  only once an instruction of it commits) that supplies loop bodies without ITCM reads; its hit
+  never changes the cycle count.
 - Decode of RV32IMC, Zicsr, Zifencei and the DSP extension classes of the built units;
   steering by type with both slot orders pairing; scoreboard, load-use and define-use
   interlocks, forwarding from E1, E2 and W.
@@ -58,7 +63,9 @@ doc/known_issues.rst lists every open point.
 - Branch file: eight static flags, per-register zero/sign/saturation flags, predication of every
   extension instruction, branches on predicates.
 - Address registers with pre/post-modify, indexed, modulo (any base, any length) and
-  bit-reversed modes; dual X/Y load at one per cycle; four-entry store buffer with forwarding.
+  bit-reversed modes; dual X/Y load at one per cycle; 32-bit loads at halfword-aligned DTCM
+  addresses (each half of a dual load too, with the modulo wrap inside the access) read both
+  banks in one cycle; four-entry store buffer with forwarding.
 - ITCM, X and Y DTCM, two banks each, read-modify-write for partial writes, per-bank
   arbitration with starvation counters for the AXI-slave and debug ports.
 - AXI4 64-bit master (BIU) for fetches and data accesses outside the TCMs: credit-counted
