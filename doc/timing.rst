@@ -612,7 +612,9 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      -
      - 3,479
      - 2026-12-19
-     - comb: partial-product rows through the carry-save tree
+     - comb: partial-product rows through the carry-save tree (measured before the tree became the
+       common cell ``od_csa_tree``, which ``od_fma``, ``od_mul`` and ``od_mac_mul`` now instantiate;
+       the module of this row no longer exists)
    * - ``od_fpu_cvt``
      - +1115
      -
