@@ -28,9 +28,10 @@ failures and do not fail CI.
 test                config   reason
 ==================  =======  ==================================================================
 ctrl_ipc_asm        npu      table-driven control code in assembly with threaded dispatch:
-                             IPC 1.06, target 1.1 (``make test``): 410 mispredicts in 14,168
-                             cycles (before the indirect target table: 545 in 14,653, IPC
-                             1.02) and 2,342 interlock cycles (load, index, table load, jump
+                             IPC 1.07, target 1.1 (``make test``, with the line pairs; 1.06
+                             before them: 410 mispredicts in 14,168 cycles; before the
+                             indirect target table: 545 in 14,653, IPC 1.02) and 2,342
+                             interlock cycles (load, index, table load, jump
                              chains). The decoder's dispatch mispredicts most: its target
                              follows from a class-table load and no branch, so the path
                              history tells only the state, not the input class; 1.1 needs
@@ -65,10 +66,10 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    read) were not observed in any run
 table-driven control code IPC >= 1.1               met by ``ctrl_ipc`` (C, -O2; ``make
                                                    test``, npu-control): 1.10, 22,121
-                                                   instructions in 20,031 cycles (the limit
-                                                   allows 20,110), 421 mispredicts, 1,955
+                                                   instructions in 20,087 cycles (the limit
+                                                   allows 20,110), 421 mispredicts, 1,959
                                                    interlock cycles; missed by the assembly
-                                                   version ``ctrl_ipc_asm``: 1.06 (failing
+                                                   version ``ctrl_ipc_asm``: 1.07 (failing
                                                    tests above)
 predicted-taken branch <= 1 bubble; mispredict     met (``perf_taken_branch``,
 3 cycles                                           ``perf_mispredict``,
@@ -173,8 +174,8 @@ Known weaknesses
 * The indirect target table is untagged and has ``btb_entries`` entries (64, 8): jumps whose
   history and line fold to one index share a target, and a dispatch with more path contexts
   than entries keeps missing. In ``ctrl_ipc`` the sequencer's jump-table JALR still mispredicts
-  on most of its dispatches (the state machine's on few); ``ctrl_ipc`` passes with 79 cycles
-  (0.4 %) to spare, so a code-layout change can make it fail again.
+  on most of its dispatches (the state machine's on few); ``ctrl_ipc`` passes with 23 cycles
+  (0.1 %) to spare, so a code-layout change can make it fail again.
 * The indirect target table is storage beside the sizes the requirements give for the
   predictor (BTB, bimodal table, return stack): ``btb_entries`` 31-bit targets with valid bits
   (64 in npu-control, 8 in sensor-hub) and two 16-bit path histories (fetch side, resolved); the

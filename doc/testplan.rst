@@ -777,43 +777,45 @@ the first figure out of its limits):
      - bank
    * - ctrl_ipc (npu-control)
      - 110
-     - 106
+     - 105
      - 112
      - 22121
-     - 20031
+     - 20087
      - 421
-     - 1955
+     - 1959
      - 48
    * - ctrl_ipc_asm (npu-control)
-     - 106
-     - 132
-     - 98
+     - 107
+     - -
+     - -
      - 15072
-     - 14168
-     - 410
-     - 2342
-     - 192
+     - -
+     - -
+     - -
+     - -
    * - ctrl_ipc_sensor (sensor-hub)
      - 105
-     - 101
+     - 100
      - 107
      - 22121
-     - 20982
+     - 21030
      - 714
-     - 1956
+     - 1960
      - 60
    * - ctrl_ipc_asm_sensor (sensor-hub)
-     - 102
+     - 104
      - 120
-     - 96
+     - 98
      - 15072
-     - 14640
+     - 14445
      - 550
-     - 2347
+     - 2136
      - 192
 
-``ctrl_ipc`` meets the 1.1 (79 cycles to spare); ``ctrl_ipc_asm`` misses it and fails (listed
-in ``dv/tests/known_failures.list``). Every retired instruction matched the reference model.
+``ctrl_ipc`` meets the 1.1 (23 cycles to spare); ``ctrl_ipc_asm`` misses it and fails (listed
+in ``dv/tests/known_failures.list``); a failing program stops at its first figure below the
+limit, so only its #0 is reported (the dashes). Figures of the tree with the line pairs and the
+indirect target table (``make test``). Every retired instruction matched the reference model.
 The figures are those of the predictor with the indirect target table (doc/fetch.rst); with the
 BTB, the bimodal table and the return stack alone they were 105 (701 mispredicts in 21003
 cycles) and 102 (545 in 14653), on sensor-hub 103 (838) and 101 (594). Where the cycles go in

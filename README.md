@@ -140,8 +140,8 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 
 | figure | target | measured |
 |---|---|---|
-| mispredicted branch penalty | 3 cycles | 3 cycles |
-| table-driven control code (`ctrl_ipc`: jump-table command sequencer and table-driven state machine, gcc -O2; `ctrl_ipc_asm`: assembly) | IPC >= 1.1 | 1.10 (`ctrl_ipc`): met; 1.06 (`ctrl_ipc_asm`): missed (doc/known_issues.rst) |
+| mispredicted branch penalty (`perf_mispredict`, `perf_mispredict_align`: every target alignment, both configurations) | 3 cycles | 3 cycles |
+| table-driven control code (`ctrl_ipc`: jump-table command sequencer and table-driven state machine, gcc -O2; `ctrl_ipc_asm`: assembly) | IPC >= 1.1 | 1.10 (`ctrl_ipc`): met; 1.07 (`ctrl_ipc_asm`): missed (doc/known_issues.rst) |
 | predicted-taken branch | at most 1 bubble | 0 bubbles |
 | dual-issue rate, pairable ALU/load/branch mixes | | 2.0 instructions per cycle |
 | Q15 dot product inner loop (dual load + dual MAC pairs, `dsp_mac_perf`) | | 0.5 cycles per tap, 2.0 IPC |
