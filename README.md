@@ -148,6 +148,9 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | 64-tap Q15 FIR over 256 samples, inner loop (`loop_fir`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle |
 | same, ITCM reads after the first pass (`loop_fir`) | 0 | 0 |
 | same, whole filter (`loop_fir`, `make test`) | 0.65 cycles per tap | 0.60 cycles per tap |
+| the same FIR over a modulo delay line in X DTCM, packed loads at both halfword alignments, inner loop (`loop_fir_circ`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle, 0 ITCM reads after the first pass |
+| loop setup (LPSETUP/LPSETUPI) with the body ending five lines or more after it (`loop_setup_far`, both configurations) | its issue slot | its issue slot |
+| loop setup with a closer body or a count of zero (`loop_setup_close`, both configurations) | 3 cycles (doc/hwloop.rst) | 3 cycles |
 | interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; worst 9 over the suite (a take waiting for a CSR instruction in E2 or W); the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end; 48 request phases) 7 |
 | interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
 | tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
@@ -157,7 +160,9 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 Measured by `make test` (`fir_axi`, npu-control): the AXI master agent streams 16-beat INCR
 bursts into Y DTCM while the 64-tap FIR runs: 0.530 beats per cycle (writes), 0.530 (reads of
 the coefficients the filter reads), 0.553 (both); the filter's cycle count stays at 9,743
-(target at least 0.5 beats per cycle and at most 10 % slowdown).
+(target at least 0.5 beats per cycle and at most 10 % slowdown). With the modulo delay line of
+`loop_fir_circ` (`fir_circ_axi`): 0.650, 0.650 and 0.679 beats per cycle, the filter's 13,584
+cycles unchanged.
 
 Measured by `make test` (debug tests `dbg_*`, APB agent; access phase in debug cycles, both
 configurations): local register 2, core-side debug register 6 (7 at 7.31 ns), GPR of a halted
