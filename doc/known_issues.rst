@@ -257,11 +257,20 @@ Known weaknesses
   lines each), the bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the
   measured branch block of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not
   identical).
-* Modules past about 600 lines without comments and blank lines, due for a split:
-  ``od_core`` (697 after its split into ``od_core_front``, ``od_core_exec`` and ``od_core_cs``:
-  90 port declarations, about 150 declarations of the signals between the sub-units and about
-  370 lines of their port connections; a further cut needs the sub-unit interfaces bundled into
-  structs); ``od_fetch`` (659 lines of code, with the line pairs).
+* Modules past about 600 lines without comments and blank lines: ``od_lsu`` (719, of which 214
+  are the port connections of its sub-units ``od_lsu_dtcm``, ``od_lsu_ext``, ``od_lsu_fault``,
+  ``od_lsu_data``, ``od_agu`` and ``od_store_buffer``, and 50 port declarations), ``od_core`` (702
+  after its split into ``od_core_front``, ``od_core_exec`` and ``od_core_cs``: about 90 port
+  declarations, 150 declarations of the signals between the sub-units and 370 lines of their
+  port connections; a further cut needs the sub-unit interfaces bundled into structs) and
+  ``od_dsp_top`` (611, 350 of them port connections). ``od_fetch`` is at 568 with the predictor
+  in ``od_bpred``. Counted on the merged tree with ``grep -v`` of comment and blank lines.
+* Written twice and not folded, named by the ``duplicates`` tool on this tree: the two Icarus
+  macro models of the gate-level check (``syn/gls/fakeram7_128x64.v`` and
+  ``fakeram7_256x32.v``, the same body at another width), the mailbox and window code that
+  ``fir_circ_axi.S`` shares with ``fir_axi.S``, the measuring blocks of ``loop_setup_close.S``
+  and ``loop_setup_far.S`` beside their shared ``loop_setup.inc``, and the port lists that
+  ``od_core_front``, ``od_core_exec`` and ``od_core_cs`` repeat from the units they hold.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
   concurrent choice).
 * The retire record's extension-state fields (``xs_*``) carry the loop setup, ARWR and LBCTL
