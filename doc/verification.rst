@@ -965,13 +965,13 @@ bin hit except the five excluded with their reasons. The new classes of ``dv/env
 and ``dv/tests`` give no warning under ``make lint-tb``.
 
 Whole suite with the line pairs, the loop setup that costs its issue slot, the indirect target
-table, the halfword-aligned DTCM loads, the shared cells and the splits of ``od_core``,
-``od_trap`` and ``od_lsu`` (the merged tree of 2026-12-19, run by hand with the same targets):
-``make dv-test`` 290 passed, 0 failed, and 1 known failure (``ctrl_ipc_asm``; doc/known_issues.rst);
-``make unit-test`` 16 passed; ``make dv-qemu`` 48 passed; ``make dv-macro-test`` 17 passed;
-``make lint`` and ``make elab`` clean; ``make formal`` 35 passed; ``make coverage`` 99.9 % of the line
-points and 99.6 % of the branch points of the RTL after the exclusions, 428 of 428 covergroup
-bins hit (5 excluded with their reasons). The new tests of that tree (``perf_mispredict_align``,
+table, the halfword-aligned DTCM loads, the shared cells and the splits of ``od_core``, ``od_trap``
+and ``od_lsu`` (the merged tree of 2026-12-19, run by hand with the same targets): ``make dv-test``
+290 passed, 0 failed, and 1 known failure (``ctrl_ipc_asm``; doc/known_issues.rst); ``make
+unit-test`` 16 passed; ``make dv-qemu`` 48 passed; ``make dv-macro-test`` 17 passed; ``make lint``
+and ``make elab`` clean; ``make formal`` 35 passed; ``make coverage`` 99.9 % of the line points and
+99.6 % of the branch points of the RTL after the exclusions, 428 of 428 covergroup bins hit (5
+excluded with their reasons). The new tests of that tree (``perf_mispredict_align``,
 ``irq_entry_align``, ``loop_setup_close``, ``loop_setup_far``, ``dsp_ld32``, ``dsp_ld32_pmp``,
 ``loop_fir_circ``, ``fir_circ_axi``) are in that count. ``make mutants`` was not completed in that
 run (stopped after 12 rows, all killed, to free the machine); the clean-clone ``.ci/run`` runs it.
