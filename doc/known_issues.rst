@@ -14,7 +14,13 @@ feature                                state and reason
 interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 request phases over
                                        two FDIVs and two FSQRTs (each take cancels one, which is
                                        replayed); it does not sweep every cycle of an iteration
-layout                                 no ``make pnr`` of the design has been run
+layout                                 ``make pnr`` (sensor-hub, unit by unit) has routed 2
+                                       of its 20 units (``od_rst_sync``, ``od_trap``)
+                                       (doc/timing.rst, Layout); the other units did not run
+                                       in the session (one flow at a time on a shared machine,
+                                       about 1.5 hours for a 12,000-cell unit); the glue logic
+                                       of ``od_core`` and ``od_dsp_top`` and the ITCM instances
+                                       of ``od_tcm_bank`` and ``od_tcm_arb`` are in no unit
 loop setup without refetch             LPSETUP still serializes and refetches its successor
                                        (see the FIR line below); the architecture's early,
                                        speculative loop-register write is not built
@@ -87,9 +93,21 @@ core slowed <= 10 %                                npu-control): 0.661 to 0.683 
                                                    last debug fixes), worst +256.7 ps
                                                    (npu-control), +201.1 ps (sensor-hub,
                                                    ``boot_addr_i`` into the fetch PC); the
-                                                   debug clock +6144 ps at 10 ns; the final
-                                                   landed RTL was not synthesized again; no
-                                                   layout
+                                                   debug clock +6144 ps at 10 ns; the landed
+                                                   tree (``2dd0192``) in sensor-hub +379.1 ps
+                                                   (``make synth CFG=sensor``; the W record
+                                                   into the multiplier's E1 register enable),
+                                                   npu-control not synthesized again; after
+                                                   layout (``make pnr``, WC and BC, setup and
+                                                   hold) only the units of doc/timing.rst,
+                                                   Layout: ``od_rst_sync`` and ``od_trap``
+                                                   met at WC and BC (``od_trap`` hold +0.6 ps
+                                                   at BC); 18 units have no layout
+sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
+leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
+known                                              in 1,075 cycles, every control output
+                                                   known from the reset release on; zero-delay
+                                                   simulation, one test
 starvation guarantee: at most one lost core        the slave and debug are granted within
 cycle in limit + 1, the slave granted within the   limit + 1 in every case (``axi_starve``,
 limit, partial writes included                     ``dv/unit/tcm``), but a stream of
@@ -169,10 +187,22 @@ Known weaknesses
   predate the clock-gate cell; +2051 ps at the cell's enable in ``make synth-unit UNIT=od_mac``),
   the address-register index fan-out into the DTCM address, the 64-bit counter carry chain.
 * ``od_clk_gate`` maps to the platform's integrated clock-gate cell in synthesis only
-  (``OD_ASAP7_CELLS``); the cell is never simulated (its match with the latch-and-AND model
-  rests on its Liberty function); the whole design has not been synthesized with the cell, so the
-  whole-design figures of doc/timing.rst are with the model; the ENA hold margin of the
-  accumulator gate is +39 ps with ideal clocks (``make synth-unit UNIT=od_mac``).
+  (``OD_ASAP7_CELLS``); the RTL benches simulate the latch-and-AND model, and the cell itself
+  (the platform's cell model) only in the gate-level check (``make gls``, one test, zero delays);
+  the ENA hold margin of the accumulator gate is +39 ps with ideal clocks (``make synth-unit
+  UNIT=od_mac``).
+* Synthesis removes the third macro column of each ITCM bank RAM (four ``fakeram7_256x32``,
+  the bits above the 64 data bits kept for check bits), which nothing reads: the sensor-hub
+  netlist has 24 macros, ``syn/sensor/macros.mk`` and ``make dv-macro-count`` count the 28 of
+  the RTL (doc/timing.rst, Whole design). SECDED of the next release reads them.
+* The gate-level check (``make gls``) runs one program with idle AXI, APB and interrupt inputs;
+  it does not cover the AXI ports, debug or interrupts at gate level.
+* Hold after layout is repaired by the flow to zero margin (``HOLD_SLACK_MARGIN`` is not set):
+  ``od_trap`` meets hold at BC by +0.6 ps (``make pnr UNIT=od_trap``), with no margin kept for
+  extraction error or on-chip variation.
+* ``make pnr`` unit by unit times each unit's ports against the 30 % block budget, not against
+  the neighbouring units: a path that crosses units is timed only by ``make synth`` (ideal
+  clocks, no wires).
 * Without ``SYNTHESIS`` (assertions compiled), slang's extra warnings flag a redundant cast in
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
 * The elaboration check flattens the design before the loop check; an earlier version did not

@@ -61,11 +61,35 @@ a shared machine; each uses ``SYN_NUM_CORES`` (2) threads.
 ``make pnr [CFG=sensor] [UNIT=<module>] [SYN_PNR_WHOLE=1]``
     The release check: ORFS to a routed layout (``finish``), then setup and hold at WC and BC
     with propagated clocks and extracted parasitics; fails on a router DRC violation or a negative
-    slack. The sensor-hub top synthesizes to about 137,000 cells, past the 40,000 for which the
-    requirement allows a whole-block layout, so by default ``make pnr`` takes the units of
-    ``SYN_PNR_UNITS`` (the units ``od_core`` and ``od_dsp_top`` instantiate) one by one with
-    ``syn/unit/config.mk`` and ``syn/od_unit.sdc`` (a repeated unit once), the ports with the
-    30 % budget of ``syn/od_dsp.sdc``. It runs for hours; it is not part of CI.
+    setup or hold slack at either corner. The sensor-hub top synthesizes to about 212,000 cells,
+    past the 40,000 for which the requirement allows a whole-block layout, so by default
+    ``make pnr`` takes the units of ``SYN_PNR_UNITS`` one by one with ``syn/unit/config.mk`` and
+    ``syn/od_unit.sdc`` (a repeated unit once), the ports with the 30 % budget of
+    ``syn/od_dsp.sdc``. The list is every module ``od_core`` and ``od_dsp_top`` instantiate,
+    smallest first; ``od_tcm_bank`` and ``od_tcm_arb`` run with their default parameters (the X
+    DTCM bank and arbiter; the Y DTCM instances are the same module and parameters, the ITCM
+    instances are not covered). The glue logic of ``od_core`` and ``od_dsp_top`` themselves (the
+    registered retire port, the reset synchronizers' wiring) is in no unit. Each unit writes
+    ``build/syn/pnr/<module>_sensor/summary.txt`` (the figures of ``make synth`` plus the hold
+    slack per corner, the worst hold path, the router DRC count and the run time) and one line in
+    ``line.txt``; a failed flow step is named with its log. ``make -k pnr`` goes on after a failing
+    unit. It runs for hours; it is not part of CI.
+
+``make gls [GLS_TEST=<test>]``
+    The gate-level check of the requirement on the sensor-hub netlist of ``make synth
+    CFG=sensor`` (run that first; without the netlist the target fails). Icarus simulates the
+    netlist with the platform's cell models (read in place from the ORFS platform folder) and the
+    macro models of ``syn/gls`` (the bench's macro models of ``dv/macros`` need class support
+    Icarus lacks). Every flop starts unknown (X); both resets are asserted from time 0, the TCM
+    macros are loaded after eight clock edges with the program images of the top-level test
+    (default ``rv32i_alu``; zero elsewhere, as the RTL bench loads them), and the resets are
+    released. From the release on, every control output (the valid and ready bits of both AXI
+    ports, ``pready``, ``sleep_o``, ``halted_o``, ``bus_err_o`` and the two retire valid bits;
+    ``syn/gls/od_gls_ports.sv``) is checked at every falling clock edge; one unknown bit fails.
+    The test passes as on the RTL bench, by the program's store of 1 to ``tohost`` (read from
+    the retire trace port) within the test's cycle limit of ``dv/tests/tests.list``; the AXI,
+    APB and interrupt inputs stay idle, and the test's other plusargs are not applied. Writes
+    ``build/syn/gls/<test>_sensor/sim.log``.
 
 Flow settings
 -------------
@@ -87,6 +111,9 @@ Flow settings
   paths and max delays of ``syn/od_dsp.sdc`` name only the crossing flops and the debug reset
   port, see "Constraint file"). The report (``syn/report.tcl``) counts these end points in the
   worst slack and the path tables, not under "to flops" or "to latches".
+* Layout of a unit (``syn/unit/config.mk``): core utilization 40 %, placement density 0.60;
+  ``od_rst_sync`` (a few cells) gets 2 %, since at 40 % its die is a few microns wide and
+  detailed placement finds no row with room for a flop beside the tap cells.
 * ``syn/od_dsp_flow.sdc`` is the flow's entry constraint file: it supplies
   ``remove_from_collection``, which OpenSTA lacks, and reads ``syn/od_dsp.sdc``.
 
@@ -109,12 +136,14 @@ The whole-design figures below were measured on 2026-12-19 with ``make synth`` (
 and ``make synth CFG=sensor``; the unit figures were measured on 2026-12-18 and 2026-12-19 with
 ``make synth-unit UNIT=<module> CFG=<cfg>`` on the RTL of those days, while units were still
 landing, and each table gives the date of its figures. Slacks are worst setup slacks at WC, after
-synthesis. No layout (``make pnr``) has run on the whole design.
+synthesis. The layout figures ("Layout") are those of ``make pnr``, unit by unit; no layout of
+the whole design has run.
 
 Whole design
 ~~~~~~~~~~~~
 
-Two trees were synthesized in both configurations on 2026-12-19:
+Three trees were synthesized on 2026-12-19, the first two in both configurations, the landed
+tree in sensor-hub:
 
 * the merged pipeline, commit ``e2371d4`` (2026-12-19 05:08 UTC): FPU, interrupt controller, PMP,
   BIU and AXI slave at the top level, without the debug unit (the APB port answered PSLVERR),
@@ -122,7 +151,9 @@ Two trees were synthesized in both configurations on 2026-12-19:
 * the merged tree with the debug unit: the same RTL with ``od_dbg`` in ``od_dsp_top`` and the
   third reset synchronizer (the integration steps of the debug unit's page), the RTL of
   2026-12-19 05:59 UTC, before it was committed, timed with the crossing constraints of
-  "Constraint file" below.
+  "Constraint file" below;
+* the landed tree, commit ``2dd0192`` (the debug unit and its later fixes, the final RTL of
+  every unit), ``make synth CFG=sensor`` on a shared machine at the lowest priority, 35 minutes.
 
 ``od_clk_gate`` is the platform cell ``ICGx1_ASAP7_75t_R`` in every run: there is no latch end
 point, and a clock-gate enable is a clock-gating setup check to the rising edge, counted with
@@ -183,6 +214,39 @@ worst setup path to the ``ENA`` pins).
        address-register index path into the Y DTCM macro write data, +250.2 ps, and addresses,
        +261.4 ps. Into the core-side debug registers: the LSU request through the TCM grant into
        ``u_dbg.u_core.u_access.op_rdata_o``, +337.3 ps.
+
+The landed tree in sensor-hub (``make synth CFG=sensor``, commit ``2dd0192``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 13 13 46
+
+   * - configuration, tree
+     - slack (core clock)
+     - cells
+     - area (um2)
+     - critical paths
+   * - sensor-hub, landed (``2dd0192``)
+     - +379.1 ps, met; TNS 0; register to register +379.1 ps; inputs +467.7 ps; outputs
+       +1,260.2 ps
+     - 212,452 cells, 24 macros
+     - 26,847 cells, 8,587 macros
+     - (1) The W record register (``u_core.u_wb.w_rec_o``, bit 1393) into the load enable of
+       the multiplier's E1 carry-save registers (``u_core.u_ex.u_mul.sum_q``; the last cells
+       are the enable's fan-out to every bit), 42 cell levels, +379.1 ps; the same start into
+       ``u_mul.valid_o`` +401.5 ps, the FP divide operand registers
+       (``u_core.u_fp.u_fpu.u_ds.a_q``) +417.0 ps, the divider registers from +431.2 ps and the
+       scoreboards' E1 state +443.5 ps. (2) The address-register index of the E1 LSU request
+       (``u_core.u_ex.lsu_req_o[133]``) into the X DTCM bank's registers (``hdata_q``,
+       ``hidx_q``) +390.3 ps, the macro write data +392.1 ps and write enables +417.3 ps.
+       (3) ``boot_addr_i`` into ``f1_pc_q``, +467.7 ps.
+
+In the landed tree ``check_setup`` lists no item and no combinational loop; every timed path
+between the clocks is under its crossing max delay (core to debug clock 68 end points, worst
++8,711.2 ps of 10,000 ps; debug to core clock 241 end points, worst +1,868.6 ps of 2,500 ps;
+no other crossing path). The synthesis keeps 24 of the 28 macros that ``syn/sensor/macros.mk``
+lists: the third column of each ITCM bank RAM (``fakeram7_256x32``, the bits above the 64 data
+bits, room for check bits) is read by nothing and is removed, four macros in all.
 
 The debug clock, in both configurations with the debug unit (OpenSTA on the same databases,
 worst setup path of the ``dbg_clk`` path group): +6,144.4 ps (npu-control) and +6,139.7 ps
@@ -820,11 +884,90 @@ figures (+1,018 ps, 10,400 cells), and ``make synth-unit UNIT=od_clk_gate`` maps
 the one cell (see "Units"). The whole-design runs of "Whole design" use the cell; there the
 accumulator gate enable is the worst clock-gate enable (npu-control, +685.9 ps).
 
-Both configurations of both trees and every unit meet 2.5 ns after synthesis, and the debug
-clock meets 10 ns; no target is missing. ``make pnr`` has not run on the design; it ran on
-``od_ras`` (sensor-hub) as a smoke test of the flow: routed in 3.5 minutes with no router DRC
-violation, setup slack +1128 ps at WC and +1420 ps at BC, hold slack +2 ps, with the 30 % port
-budget. No other figure on this page includes wires, the clock tree or hold.
+Layout
+~~~~~~
+
+The first ``make pnr`` (sensor-hub, unit by unit) ran on 2026-12-19 on the landed tree
+(``2dd0192``, with the flow settings of this page), one unit at a time, at the lowest priority
+on a machine shared by eight engineers (load average about 29 on 8 cores), two threads per
+flow. Each row was measured with ``make pnr UNIT=<module>`` (the list run executes the same
+target per unit); slacks are the worst after routing, with propagated clocks and extracted
+parasitics, at WC and BC; cells are logic cells (without fillers, decaps and tap cells), area
+their area; DRC is the router's violation count, unrouted the signal nets of two or more pins
+without a wire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 9 9 11 11 7 9 20
+
+   * - unit (``make pnr UNIT=``)
+     - result
+     - cells
+     - area (um2)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - run time
+     - worst paths
+   * - ``od_rst_sync``
+     - passed
+     - 16
+     - 1.7
+     - +845.3 / +901.2
+     - +65.0 / +3.3
+     - 0, 0 unrouted
+     - 212 s
+     - setup: ``test_mode_i`` to ``rst_no`` (port to port, the scan bypass); hold: the
+       synchronizer's first flop into the second. The first run, at 40 % utilization, failed in
+       detailed placement (DPL-0036, no room for the two flops in a die of 3.6 um) after 283 s;
+       passed at 2 % ("Flow settings")
+   * - ``od_trap``
+     - passed
+     - 12,130
+     - 1,609.8
+     - +266.1 / +651.6
+     - +52.6 / +0.6
+     - 0, 0 unrouted
+     - 7,219 s
+     - setup: ``trap_req_i`` to ``irq_mcause_o`` and ``mret_next_pc_o``, port to port through
+       the unit (13 levels in the 1,000 ps the two 750 ps port budgets leave); register to
+       register +1,149.1 ps (the shadow stack's ``u_ss.top_q`` into ``u_ss.ent_q``). Hold:
+       ``u_ss.ent_q[228]`` into itself (the hold path of a load-enable register) at BC, +0.6 ps:
+       the flow repairs hold to zero margin. 1,597 ports; detailed routing took 83 minutes
+       (3,155 violations after the first pass, 0 after the fifth)
+   * - ``od_tcm_bank``
+     - not finished
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - @TCM_BANK@
+
+Not run (the session ended first): ``od_tcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``,
+``od_core_dbg``, ``od_dbg``, ``od_csr``, ``od_axi_slave``, ``od_mac``, ``od_core_wb``,
+``od_core_fp``, ``od_align``, ``od_irq_ctrl``, ``od_core_id``, ``od_core_fe``, ``od_core_ex`` and
+``od_lsu``, 17 of the 20 units, among them every unit above 12,000 cells and every unit with a
+thin synthesis margin. The requirement's layout check is therefore not passed: two units are
+routed and meet setup and hold at both corners with no DRC violation, the rest have no layout.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gls`` (default ``GLS_TEST=rv32i_alu``) on the netlist of ``make synth CFG=sensor`` of the
+landed tree (``2dd0192``), 2026-12-19, Icarus Verilog 13.0: passed. From X, with both resets
+asserted from time 0 and released after eight core clock edges, every control output was known at
+every falling edge from the release to the end of the test, and the program stored 1 to
+``tohost`` after 1,075 core cycles (1,230 retire records; limit 20,000). The run took 12.5
+minutes at the lowest priority, most of it compiling the 212,452-cell netlist; the integrated
+clock-gate cells ``ICGx1_ASAP7_75t_R`` of the netlist are simulated with the platform's cell
+model. The simulation has zero delays (no SDF): it checks function and X propagation from reset,
+not timing. One test was run; no other test program was run on the netlist.
+
+Synthesis figures: both configurations of the two earlier trees, sensor-hub of the landed tree
+and every unit meet 2.5 ns after synthesis, and the debug clock meets 10 ns. No figure on this
+page other than those of "Layout" includes wires, the clock tree or hold.
 
 Paths to fix or watch
 ---------------------
