@@ -116,7 +116,14 @@ core slowed <= 10 %                                ``<build>/run/npu/<test>.resu
                                                    hold) only the units of doc/timing.rst,
                                                    Layout: ``od_rst_sync`` and ``od_trap``
                                                    met at WC and BC (``od_trap`` hold +0.6 ps
-                                                   at BC); 18 units have no layout
+                                                   at BC); 18 units have no layout. The tree
+                                                   with the line pairs, the loop setup, the
+                                                   indirect target table, the halfword-aligned
+                                                   loads, the shared cells and the splits was
+                                                   synthesized unit by unit only (``make
+                                                   synth-unit`` of the changed units, npu-control,
+                                                   every slack positive, doc/timing.rst); the
+                                                   whole design was not synthesized again
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
 leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
 known                                              in 1,075 cycles, every control output
