@@ -14,8 +14,9 @@ feature                                state and reason
 interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 request phases over
                                        two FDIVs and two FSQRTs (each take cancels one, which is
                                        replayed); it does not sweep every cycle of an iteration
-layout                                 ``make pnr`` (sensor-hub, unit by unit) has routed 2
-                                       of its 20 units (``od_rst_sync``, ``od_trap``)
+layout                                 ``make pnr`` (sensor-hub, unit by unit) has routed 3
+                                       of its 20 units (``od_rst_sync``, ``od_trap``,
+                                       ``od_tcm_bank``; all met at WC and BC, no DRC)
                                        (doc/timing.rst, Layout); the other units did not run
                                        in the session (one flow at a time on a shared machine,
                                        about 1.5 hours for a 12,000-cell unit); the glue logic
@@ -102,7 +103,9 @@ core slowed <= 10 %                                npu-control): 0.661 to 0.683 
                                                    hold) only the units of doc/timing.rst,
                                                    Layout: ``od_rst_sync`` and ``od_trap``
                                                    met at WC and BC (``od_trap`` hold +0.6 ps
-                                                   at BC); 18 units have no layout
+                                                   at BC), ``od_tcm_bank`` met with the 20 ps
+                                                   hold margin (+13.6 ps at BC; -1.4 ps
+                                                   without it); 17 units have no layout
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
 leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
 known                                              in 1,075 cycles, every control output
@@ -197,9 +200,10 @@ Known weaknesses
   the RTL (doc/timing.rst, Whole design). SECDED of the next release reads them.
 * The gate-level check (``make gls``) runs one program with idle AXI, APB and interrupt inputs;
   it does not cover the AXI ports, debug or interrupts at gate level.
-* Hold after layout is repaired by the flow to zero margin (``HOLD_SLACK_MARGIN`` is not set):
-  ``od_trap`` meets hold at BC by +0.6 ps (``make pnr UNIT=od_trap``), with no margin kept for
-  extraction error or on-chip variation.
+* Hold after layout: ``od_rst_sync`` and ``od_trap`` were routed with the flow's hold repair to
+  zero margin (``od_trap`` +0.6 ps at BC, ``make pnr UNIT=od_trap``); the 20 ps margin of
+  ``syn/common.mk`` was set after ``od_tcm_bank`` missed hold by 1.4 ps and has run on that
+  unit only.
 * ``make pnr`` unit by unit times each unit's ports against the 30 % block budget, not against
   the neighbouring units: a path that crosses units is timed only by ``make synth`` (ideal
   clocks, no wires).

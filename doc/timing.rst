@@ -111,6 +111,9 @@ Flow settings
   paths and max delays of ``syn/od_dsp.sdc`` name only the crossing flops and the debug reset
   port, see "Constraint file"). The report (``syn/report.tcl``) counts these end points in the
   worst slack and the path tables, not under "to flops" or "to latches".
+* Hold repair keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``, ``syn/common.mk``): the flow
+  repairs hold on estimated parasitics, and the extracted wires of the routed layout moved the
+  fast-corner hold slack of ``od_tcm_bank`` from zero to -1.4 ps.
 * Layout of a unit (``syn/unit/config.mk``): core utilization 40 %, placement density 0.60;
   ``od_rst_sync`` (a few cells) gets 2 %, since at 40 % its die is a few microns wide and
   detailed placement finds no row with room for a flop beside the tap cells.
@@ -936,21 +939,31 @@ without a wire.
        the flow repairs hold to zero margin. 1,597 ports; detailed routing took 83 minutes
        (3,155 violations after the first pass, 0 after the fifth)
    * - ``od_tcm_bank``
-     - not finished
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - @TCM_BANK@
+     - passed
+     - 1,953, 4 macros
+     - 239.5, macros 1,444.6
+     - +948.4 / +1,290.2
+     - +89.2 / +13.6
+     - 0, 0 unrouted
+     - 1,234 s
+     - with the 20 ps hold margin. Hold at BC: the read-data hold register of the RAM wrapper
+       (``u_ram.g_macro.rd_fresh_q`` into ``rd_hold_q``). Setup: ``rd_row_q`` through the
+       read-row select to ``rsp_o``. The four ``fakeram7_128x64`` macros placed with the 2 um
+       halo at 40 % utilization. The first run, without the margin (1,213 s; 1,658 cells):
+       setup +946.7 / +1,288.5 ps, hold +54.1 / -1.4 ps, failed on hold at BC,
+       ``mrg_idx_q[7]`` into ``hidx_q[7]`` (flop to flop in the bank's merge buffer) after the
+       flow's repair to zero margin: a flow setting, not the RTL ("Flow settings")
 
-Not run (the session ended first): ``od_tcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``,
-``od_core_dbg``, ``od_dbg``, ``od_csr``, ``od_axi_slave``, ``od_mac``, ``od_core_wb``,
-``od_core_fp``, ``od_align``, ``od_irq_ctrl``, ``od_core_id``, ``od_core_fe``, ``od_core_ex`` and
-``od_lsu``, 17 of the 20 units, among them every unit above 12,000 cells and every unit with a
-thin synthesis margin. The requirement's layout check is therefore not passed: two units are
-routed and meet setup and hold at both corners with no DRC violation, the rest have no layout.
+Only ``od_tcm_bank`` was run with the 20 ps hold margin; ``od_rst_sync`` and ``od_trap`` were
+routed before it was set (their hold slacks above are without it).
+
+Not run (the session ended first; ``od_tcm_arb`` was stopped in its first step):
+``od_tcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``, ``od_core_dbg``, ``od_dbg``,
+``od_csr``, ``od_axi_slave``, ``od_mac``, ``od_core_wb``, ``od_core_fp``, ``od_align``,
+``od_irq_ctrl``, ``od_core_id``, ``od_core_fe``, ``od_core_ex`` and ``od_lsu``, 17 of the 20
+units, among them every unit larger than ``od_trap``. The requirement's layout check is therefore not passed: three units are
+routed with no router DRC violation and no unrouted net and meet setup and hold at both corners,
+and the rest have no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

@@ -38,6 +38,11 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair (clock-tree and global-route steps) works on estimated parasitics and stops at
+# zero slack; the extracted wires of the routed layout move the fast-corner hold slack by a few
+# picoseconds (od_tcm_bank: -1.4 ps at BC after a repair to zero). The repair keeps 20 ps.
+export HOLD_SLACK_MARGIN   = 20
+
 # Macros: OD_MACROS (set by the configuration's macros.mk) names the fakeram7 macros the RAM
 # wrapper instantiates in that configuration.
 OD_MACRO_LEF_DIR           = $(PLATFORM_DIR)/lef

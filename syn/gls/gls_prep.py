@@ -114,7 +114,8 @@ def main():
                 index = row * depth + a
                 unit = index * NUM_BANKS + bank
                 value = unit_value(unit) if unit < units else 0
-                lines.append(f'{(value >> (col * width)) & ((1 << width) - 1):0{(width + 3) // 4}x}')
+                tile = (value >> (col * width)) & ((1 << width) - 1)
+                lines.append(f'{tile:0{(width + 3) // 4}x}')
                 if unit < units and col * width < data_w:
                     covered[(unit, col)] = True
             fname = f'{name}_b{bank}_r{row}_c{col}.hex'
