@@ -58,7 +58,7 @@ port                   dir   type                       meaning
 ``fl_target_i``        in    ``logic [31:0]``           predicted target (bit 0 is 0)
 ``fl_loop_end_i``      in    ``logic [1:0]``            hardware-loop back edge taken after the
                                                         instruction that ends the line (L1, L0)
-*second line of a pair*
+*pair: next line*
 ``fl2_valid_i``        in    ``logic``                  a second line is written after the first
                                                         (only with ``fl_valid_i``)
 ``fl2_data_i``         in    ``logic [63:0]``           its data; its address is

@@ -74,6 +74,7 @@ port                    dir   type                       meaning
 ``e1_lp_count_i``       in    ``word_t``                 its count (forwarded ``x[rs1]`` or the
                                                          immediate)
 *E2 loop setup (from od_core)*
+---------------------------------------------------------------------------------------------------
 ``e2_lp_valid_i``       in    ``logic``                  E2 holds an ``LPSETUP``/``LPSETUPI`` that
                                                          is not predicated off
 ``e2_lp_lid_i``         in    ``logic``                  its loop

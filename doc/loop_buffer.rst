@@ -223,8 +223,9 @@ same bit):
 8. ``inval_all_i``: every ``V`` becomes 0 (also that of a line allocated in this cycle). Tags,
    data, ``E``, ``L`` and the fill pointers are kept.
 9. Commit register: ``cm_valid_q = cm_valid_i``, ``cm_line_q = cm_line_i``.
-10. Debug: if ``dbg_req_i``, the response register takes the line ``(dbg_set_i, dbg_way_i)`` as it
-   was during cycle ``t`` (before items 2 to 6); ``dbg_valid_o`` is ``dbg_req_i`` of cycle ``t``.
+10. Debug: if ``dbg_req_i``, the response register takes the line ``(dbg_set_i, dbg_way_i)`` as
+    it was during cycle ``t`` (before items 2 to 6); ``dbg_valid_o`` is ``dbg_req_i`` of cycle
+    ``t``.
 
 Consequences the rules are written for:
 
