@@ -127,6 +127,8 @@ make formal    # SymbiYosys proofs of dv/formal (FIFOs, arbiters, BIU counters, 
                # reset synchronizer, CDC handshake)
 make mutants   # 30 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
+make pnr       # layout of sensor-hub unit by unit, both corners (not part of CI; hours)
+make gls       # one top-level test on the synthesized sensor-hub netlist in Icarus (not in CI)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys with yices,
@@ -176,18 +178,24 @@ bank the core reads in every cycle are granted within 11 cycles (limit + 1); the
 820 / 10,000 of its cycles there (limit 909).
 
 Measured by `make synth` and `make synth CFG=sensor` (OpenROAD-flow-scripts synthesis, ASAP7 slow
-corner, ideal clocks and no wire parasitics, so not a sign-off figure; no layout has been run;
-doc/timing.rst). The runs are of the merged tree with the debug unit, its RTL as of 05:59 UTC on
-2026-12-19; the debug fixes made after that (a registered resume redirect, the EBREAK decision
-from a W-side register, PSLVERR only with PREADY) were not synthesized again:
+corner, ideal clocks and no wire parasitics, so not a sign-off figure; doc/timing.rst). The
+first two rows are of the tree with the debug unit, its RTL as of 05:59 UTC on 2026-12-19; the
+third is of the tree before the line pairs, the loop setup, the indirect target table, the
+halfword-aligned loads and the shared cells, which were synthesized unit by unit only (`make
+synth-unit`, every slack positive):
 
 | run | target | worst setup slack | cells |
 |---|---|---|---|
 | `make synth` (npu-control) | 2.5 ns / 10 ns | +256.7 ps (register to register +335.6 ps); debug clock +6144 ps | 282,664 + 24 macros |
 | `make synth CFG=sensor` (sensor-hub) | 2.5 ns / 10 ns | +201.1 ps (`boot_addr_i` into the fetch PC); debug clock +6140 ps | 206,472 + 24 macros |
+| `make synth CFG=sensor`, later tree | 2.5 ns / 10 ns | +379.1 ps (the W record into the multiplier's E1 register enable) | 212,452 + 24 macros |
 
 Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
-(crossing report of `make synth`: no unconstrained crossing).
+(crossing report of `make synth`: no unconstrained crossing). `make pnr` (sensor-hub, unit by
+unit) has routed 3 of its 20 units (`od_rst_sync`, `od_trap`, `od_tcm_bank`), each with no router
+DRC violation and setup and hold met at the slow and fast corners; the other units have no layout
+yet. `make gls` runs `rv32i_alu` on the sensor-hub netlist in Icarus from X: it passes, every
+control output known after reset.
 
 Measured by `make coverage` (both configurations, the 275 passing test runs of the suite,
 Verilator line and branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`,
