@@ -197,10 +197,10 @@ DRC violation and setup and hold met at the slow and fast corners; the other uni
 yet. `make gls` runs `rv32i_alu` on the sensor-hub netlist in Icarus from X: it passes, every
 control output known after reset.
 
-Measured by `make coverage` (both configurations, the 275 passing test runs of the suite,
-Verilator line and branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`,
-each with its reason; limit 90 %): 4,057 of 4,061 line points (99.9 %), 1,513 of 1,522 branch
-points (99.4 %); every covergroup bin hit except five excluded with their reasons. `make
+Measured by `make coverage` (both configurations, the test runs of the suite, Verilator line and
+branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its
+reason; limit 90 %): 4,245 of 4,249 line points (99.9 %), 1,573 of 1,580 branch points
+(99.6 %); 428 of 428 covergroup bins hit, five more excluded with their reasons. `make
 formal`: 35 of 35 proof tasks pass (doc/verification.rst, Formal). `make mutants`: 28 of 30
 faults killed, 2 waived with their reasons (doc/verification.rst, Mutants).
 
