@@ -144,15 +144,14 @@ limit, partial writes included                     ``dv/unit/tcm``), but a strea
                                                    cycles of a one-port macro without byte
                                                    writes; doc/tcm.rst shows that no
                                                    arbitration meets both figures there
-CI with coverage, formal and mutants in half an    not measured whole: a clean-clone
-hour                                               ``.ci/run`` of this tree's predecessor
-                                                   finished lint, test, elab, formal and
-                                                   coverage in 20.6 minutes and stopped at
-                                                   four coverage bins since excluded; the
-                                                   mutant stage alone (``make -j8 mutants``,
-                                                   final tree) 12 min 18 s: 28 killed, 2
-                                                   waived, 0 errors; together about 33
-                                                   minutes, past the half hour
+CI with coverage, formal and mutants in half an    missed: a clean-clone ``.ci/run`` with an
+hour                                               empty HOME passed (lint, test, elab,
+                                                   coverage, formal, mutants: 28 killed, 2
+                                                   waived, 0 errors) in 38 min 15 s, on a
+                                                   machine also running a layout flow and
+                                                   other simulations (load average 10 to
+                                                   20 on 8 cores); the run before, on a
+                                                   quieter machine, took 26 minutes
 =================================================  ===========================================
 
 Known weaknesses
