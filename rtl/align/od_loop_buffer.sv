@@ -6,12 +6,11 @@
 // F2: a hit delivers the line from the data array (f2_rdata_o); a miss of an ITCM line is
 // allocated at the end of F2 into the first invalid, else first executed, unlocked and not
 // lock-pending, way from the set's fill pointer, or passes through when no way is replaceable.
-// A use inside a hardware loop with remaining iterations leaves the line unexecuted; with no
-// loop armed every line is
-// executed. Lock mode, unlock all and invalidate all come from od_hwloop: a line allocated in
-// lock mode is lock-pending and gets L in the cycle after an instruction of it commits
-// (cm_*_i, registered). Line pairs: the line after the F1 line is looked up too (lk_pair_i); it
-// supplies f2_rdata2_o on a hit and is never allocated or used by the pair.
+// A use inside a hardware loop with remaining iterations leaves the line unexecuted; with no loop
+// armed every line is executed. Lock mode, unlock all and invalidate all come from od_hwloop: a
+// line allocated in lock mode is lock-pending and gets L in the cycle after an instruction of it
+// commits (cm_*_i, registered). Line pairs: the line after the F1 line is looked up too
+// (lk_pair_i); it supplies f2_rdata2_o on a hit and is never allocated or used by the pair.
 // Latency: lookup combinational in F1, data in F2 (the cycle after lk_fire_i); a line allocated
 // at the end of F2 hits in the same cycle's F1 (bypass) and in every later one. Debug reads
 // answer in the next cycle and change nothing. Hit or miss never changes the cycle count.
