@@ -28,34 +28,7 @@
 #define FIR_COEF_ALIGN 256
 #include "fir_circ_kernel.inc"
 
-/* ---- test-bench commands (od_axi_mbox): mscratch = (argument << 8) | command ------------- */
-#define TB_REGION  0x01
-#define TB_SIZE    0x02
-#define TB_START   0x10
-#define TB_STOP    0x11
-#define TB_BEGIN   0x20
-#define TB_END     0x21
-#define TB_FIGURES 0x30
-#define TB_MODBASE 0x41
-.macro tb_cmd cmd, arg=0
-  li t6, (((\arg) << 8) | (\cmd))
-  csrw mscratch, t6
-.endm
-.macro tb_region sym, size
-  la t6, \sym
-  ori t6, t6, TB_REGION
-  csrw mscratch, t6
-  li t6, ((\size) | TB_SIZE)
-  csrw mscratch, t6
-.endm
-
-/* about n cycles without memory access */
-.macro delay n
-  li t0, \n
-98:
-  addi t0, t0, -1
-  bnez t0, 98b
-.endm
+#include "fir_axi_mbox.inc"
 
 /* the 64-tap filter over 256 outputs, cycles to reg, the outputs' checksum against the
    reference's (s11; fail code 1 + k) */
