@@ -306,8 +306,9 @@ Known weaknesses
   in ``od_bpred``. Counted on the merged tree with ``grep -v`` of comment and blank lines.
 * Written twice and not folded, named by the ``duplicates`` tool on this tree: the two Icarus
   macro models of the gate-level check (``syn/gls/fakeram7_128x64.v`` and
-  ``fakeram7_256x32.v``, the same body at another width), the mailbox and window code that
-  ``fir_circ_axi.S`` shares with ``fir_axi.S``, the measuring blocks of ``loop_setup_close.S``
+  ``fakeram7_256x32.v``, the same body at another width), the window sequence of
+  ``fir_circ_axi.S`` and ``fir_axi.S`` (their test-bench commands come from one include,
+  ``fir_axi_mbox.inc``), the measuring blocks of ``loop_setup_close.S``
   and ``loop_setup_far.S`` beside their shared ``loop_setup.inc``, and the port lists that
   ``od_core_front``, ``od_core_exec`` and ``od_core_cs`` repeat from the units they hold.
 * The AXI slave returns responses in order per direction across all IDs (legal, not the most
