@@ -57,6 +57,14 @@ package od_pkg;
     int unsigned axis_outstanding;  // AXI slave transactions outstanding
     int unsigned fq_lines;  // fetch-queue lines
     int unsigned sb_entries;  // store-buffer entries
+    // Next-release features (doc/architecture.rst, Next release). Each is on in both shipped
+    // configurations; a unit that implements one checks its field at elaboration.
+    logic ecc_en;  // SECDED (39,32) on the ITCM, X and Y DTCM (doc/tcm.rst, ECC)
+    int unsigned icache_bytes;  // instruction cache size (2 ways, 32-byte lines; doc/icache.rst)
+    int unsigned icache_ways;  // instruction cache associativity (2)
+    int unsigned trace_ram_bytes;  // trace encoder's on-chip trace RAM (doc/trace.rst)
+    logic cmac_en;  // complex multiply-accumulate in the MAC unit (doc/mac.rst)
+    logic bf16_en;  // BF16 dot product and conversions in the FPU (doc/fpu.rst)
   } od_cfg_t;
 
   localparam od_cfg_t OD_CFG_NPU_CONTROL = '{
@@ -82,7 +90,13 @@ package od_pkg;
       axim_wr_outstanding: 32'd4,
       axis_outstanding: 32'd4,
       fq_lines: 32'd4,
-      sb_entries: 32'd4
+      sb_entries: 32'd4,
+      ecc_en: 1'b1,
+      icache_bytes: 32'd16384,
+      icache_ways: 32'd2,
+      trace_ram_bytes: 32'd8192,
+      cmac_en: 1'b1,
+      bf16_en: 1'b1
   };
 
   localparam od_cfg_t OD_CFG_SENSOR_HUB = '{
@@ -108,7 +122,13 @@ package od_pkg;
       axim_wr_outstanding: 32'd2,
       axis_outstanding: 32'd2,
       fq_lines: 32'd4,
-      sb_entries: 32'd4
+      sb_entries: 32'd4,
+      ecc_en: 1'b1,
+      icache_bytes: 32'd4096,
+      icache_ways: 32'd2,
+      trace_ram_bytes: 32'd1024,
+      cmac_en: 1'b1,
+      bf16_en: 1'b1
   };
 
   function automatic bit is_pow2(int unsigned v);
@@ -145,6 +165,10 @@ package od_pkg;
     ok &= (c.axis_outstanding >= 32'd1) && (c.axis_outstanding <= 32'd8);
     ok &= (c.fq_lines == 32'd4);
     ok &= is_pow2(c.sb_entries) && (c.sb_entries >= 32'd2) && (c.sb_entries <= 32'd8);
+    ok &= is_pow2(c.icache_bytes) && (c.icache_bytes >= 32'd2048) && (c.icache_bytes <= 32'd65536);
+    ok &= (c.icache_ways == 32'd2);
+    ok &= is_pow2(c.trace_ram_bytes) && (c.trace_ram_bytes >= 32'd512);
+    ok &= (c.trace_ram_bytes <= 32'd65536);
     return ok;
   endfunction
 

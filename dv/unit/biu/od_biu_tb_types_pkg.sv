@@ -30,7 +30,13 @@ package od_biu_tb_types_pkg;
       axim_wr_outstanding: 32'd1,
       axis_outstanding: 32'd2,
       fq_lines: 32'd4,
-      sb_entries: 32'd4
+      sb_entries: 32'd4,
+      ecc_en: 1'b1,
+      icache_bytes: 32'd4096,
+      icache_ways: 32'd2,
+      trace_ram_bytes: 32'd1024,
+      cmac_en: 1'b1,
+      bf16_en: 1'b1
   };
   localparam string Variant = "min";
 `elsif OD_TB_ODD
@@ -57,7 +63,13 @@ package od_biu_tb_types_pkg;
       axim_wr_outstanding: 32'd3,
       axis_outstanding: 32'd2,
       fq_lines: 32'd4,
-      sb_entries: 32'd4
+      sb_entries: 32'd4,
+      ecc_en: 1'b1,
+      icache_bytes: 32'd4096,
+      icache_ways: 32'd2,
+      trace_ram_bytes: 32'd1024,
+      cmac_en: 1'b1,
+      bf16_en: 1'b1
   };
   localparam string Variant = "odd";
 `else
