@@ -130,6 +130,38 @@ f3     f2    mnemonic   semantics
 100    10    BFINS      bit-field insert
 =====  ====  =========  ===============================================================================
 
+BF16 operations: ``f3 = 101``, ``f2`` = ``01``, ``10``, ``11`` (present when ``Cfg.bf16_en``,
+else illegal; class FP, slot 1, executed by the FPU, not ALU operations). BF16 is the upper half
+of an IEEE 754 single: sign, 8 exponent bits, 7 fraction bits; a packed BF16 word holds two,
+``lo = x[15:0]`` and ``hi = x[31:16]``. All three are illegal while ``mstatus.FS`` is Off and, like
+every F instruction with the dynamic rounding mode, while ``frm`` holds 5, 6 or 7; they round by
+``frm``. They accrue ``fflags`` and set ``FS`` Dirty as FPU instructions do. Results and flags
+follow the F extension: subnormal inputs and results are kept (no flushing), a NaN result is the
+canonical NaN (``0x7FC00000``, BF16 ``0x7FC0``), a signaling NaN input raises NV, tininess is
+detected after rounding.
+
+=====  ==============  =======================================================================
+f2     mnemonic        semantics
+=====  ==============  =======================================================================
+01     BFDOT           ``fd = fd + a.hi * b.hi + a.lo * b.lo`` with ``fd = [11:7]`` (an FPR,
+                       read and written), ``a = x[rs1]``, ``b = x[rs2]`` (packed BF16). The two
+                       products and the sum are exact; the single result is rounded once to
+                       single precision. NV for ``inf * 0``, for a sum of infinities of opposite
+                       signs, or any signaling NaN among the five inputs; OF, UF, NX from the one
+                       rounding. When the exact sum is zero: the common sign when the three terms
+                       (both products and ``fd``) are zeros of one sign, else ``+0``, or ``-0``
+                       when rounding down (RDN), as IEEE 754 sums. FPR latency
+                       (``FPU_LAT_FPR``), one per cycle. Static predicates only.
+10     BFCVT.BF16.S    ``rd = {bf16(f[rs2]), bf16(f[rs1])}``: two singles rounded to BF16 by
+                       ``frm`` (overflow gives infinity or the largest finite value by the
+                       rounding mode, OF and NX; UF for a tiny inexact result). GPR latency
+                       (``FPU_LAT_GPR``). The predicate register is ``rd``.
+11     BFCVT.S.BF16    ``fd = f32(x[rs1].lo)`` when ``[24:20]`` = 0, ``f32(x[rs1].hi)`` when it is
+                       1 (other values reserved); ``fd = [11:7]``. Exact (a BF16 value widened
+                       with 16 zero bits), except that a NaN gives the canonical NaN and a
+                       signaling NaN raises NV. FPR latency. Static predicates only.
+=====  ==============  =======================================================================
+
 Rounding shift right of a lane ``x`` by ``sh``: ``(x + (sh ? 2^(sh-1) : 0)) >>> sh`` computed one bit
 wider than the lane, result truncated to the lane (it always fits). ``sh = 0`` returns ``x``.
 
@@ -395,6 +427,34 @@ Accumulators are 40-bit two's-complement (8 guard bits over Q31). Each accumulat
 exactly and saturated to the 40-bit range; saturation sets V. An odd ``a`` for a dual operation is
 illegal. The predicate of a dual operation tests ``acc[a]``.
 
+**Complex MAC** (``f3 = 110``, ``op4`` = ``1011``, ``1100``, ``1101``; slot 1; present when
+``Cfg.cmac_en``, else illegal). The operands are packed Q15 (or 16-bit integer) complex values,
+real part in the low halfword: ``x = lo1 + j*hi1`` from ``rs1``, ``y = lo2 + j*hi2`` from ``rs2``.
+The destination is the accumulator pair ``re = acc[2p]``, ``im = acc[2p+1]`` with ``p = [8]``
+(``a0``/``a1`` or ``a2``/``a3``); ``c = [7]`` selects the conjugate form ``x * conj(y)``.
+``frac = [26]`` and ``P`` are those of the MAC table. The two parts of the product are:
+
+* ``c = 0`` (``x * y``): ``R = P(lo1, lo2) - P(hi1, hi2)``, ``I = P(lo1, hi2) + P(hi1, lo2)``;
+* ``c = 1`` (``x * conj(y)``): ``R = P(lo1, lo2) + P(hi1, hi2)``, ``I = P(hi1, lo2) - P(lo1, hi2)``.
+
+=====  ===============  ========================================================================
+op4    mnemonic         operation
+=====  ===============  ========================================================================
+1011   CMAC, CMACJ      ``re += R``; ``im += I`` (CMACJ: ``c = 1``)
+1100   CMSU, CMSUJ      ``re -= R``; ``im -= I``
+1101   CMUL, CMULJ      ``re = R``; ``im = I``
+=====  ===============  ========================================================================
+
+``R`` and ``I`` and each accumulate are computed exactly from the four products (each product
+saturated first in the fractional ``-1 x -1`` case, which sets V of the accumulator it feeds) and
+saturated to the 40-bit range; saturation sets V of that accumulator. Both accumulators are
+written (the retire record's ``acc_we`` has both bits, ``acc_wdata[0]`` the real part). The
+predicate register is ``re``. Class MAC with the latency of the dual MAC: back-to-back complex
+MACs on one pair issue every cycle through the accumulator forwarding, and a complex MAC pairs
+with any slot-0 instruction (a dual X/Y load included). ``op4`` = ``1110`` and ``1111`` are
+reserved. A packed complex result is extracted with ``EXTRP`` from ``s = 2p`` (below): real part
+to the low halfword, with truncation or either rounding, and 16-bit saturation setting V.
+
 **Accumulator operations** (``f3 = 111``; slot 1), by ``f2``. ``s = [16:15]`` source accumulator,
 ``d = [8:7]`` destination accumulator, ``sh = [24:20]``, ``rnd = [18:17]``, ``sat = [19]``.
 
@@ -429,9 +489,10 @@ class                      slot    instructions
 ALU                        0 or 1  RV OP/OP-IMM (not M), LUI, AUIPC, SIMD ALU, compare, flag logic
 MUL                        1       MUL, MULH, MULHSU, MULHU
 DIV                        1       DIV, DIVU, REM, REMU (iterative)
-MAC                        1       MAC and accumulator operations
+MAC                        1       MAC, complex MAC and accumulator operations
 FP                         1       F extension: arithmetic, FMA, FDIV/FSQRT (iterative), compares,
-                                   conversions, moves, FSGNJ*, FMIN/FMAX, FCLASS
+                                   conversions, moves, FSGNJ*, FMIN/FMAX, FCLASS; BFDOT,
+                                   BFCVT.BF16.S, BFCVT.S.BF16
 load/store                 0       RV loads/stores, FLW/FSW, AR loads/stores, dual load
 control                    0       branches, JAL, JALR, BRF
 address-register control   0       ARWR, ARRD, ARADDI
