@@ -73,7 +73,8 @@ through ``od_core``'s ``dbg_*`` ports, the TCMs through the debug requester port
 and AXI space through the BIU's debug port.
 ``retire_o`` is registered: it shows the instructions two cycles after they leave W (``od_core``
 registers the records once, to add the FPU results written one cycle after W, and the port once
-more). ``halted_o`` has the same two-cycle delay: the record of the last instruction
+more, in ``u_retire_port``: ``od_retire_port``, which also holds the two-register delay of
+``halted_o``). ``halted_o`` has the same two-cycle delay: the record of the last instruction
 before a halt is on ``retire_o`` before ``halted_o`` rises, no record appears while it is set,
 and the first record after a resume appears several cycles after it falls.
 

@@ -8,8 +8,10 @@
 #   make synth-units [CFG=]                 synth-unit for every module of SYN_UNITS, one line each;
 #                                           at most two at once with -j2
 #   make pnr [CFG=sensor] [UNIT=<module>]   ORFS to a routed layout (unit by unit, see below),
-#                                           then both corners with parasitics (setup and hold);
-#                                           fails on a router DRC or a negative slack. Hours.
+#                                           then syn/pnr_report.tcl: both corners with parasitics
+#                                           (setup and hold), routed nets, router DRC; fails on
+#                                           a missing figure, a DRC, an open or a negative
+#                                           slack. Hours.
 #   make gls [GLS_TEST=<test>]              the sensor netlist of make synth CFG=sensor runs a
 #                                           top-level test program in Icarus from X; every
 #                                           control output known after reset (build/syn/gls/)
@@ -148,15 +150,17 @@ synth-unit-%:
 # the top with syn/unit/config.mk and syn/od_unit.sdc; UNIT=<module> runs one unit,
 # SYN_PNR_WHOLE=1 the whole top with syn/<cfg>/config.mk. The list is every module od_dsp_top
 # and od_core's sub-units (od_core_front, od_core_exec, od_core_cs) instantiate (keep it in step
-# with them), smallest first so that the short runs report early; od_tcm_bank and od_tcm_arb run
-# with their default parameters (the X DTCM).
+# with them); od_tcm_bank and od_tcm_arb run with their default parameters (the X DTCM), their
+# ITCM instances through the wrappers syn/unit/od_pnr_itcm_bank.sv and od_pnr_itcm_arb.sv
+# (no logic of their own), and od_retire_port holds the top level's registers.
 # A unit's ports get SYN_PNR_IO_PCT (30) % of the period as input and output delay, the
 # block-boundary budget of syn/od_dsp.sdc: the registered-port model of synth-unit has no clock
 # insertion delay at its inputs and would show false hold violations once the clock tree exists.
 SYN_PNR_IO_PCT ?= 30
-SYN_PNR_UNITS ?= od_rst_sync od_trap od_tcm_bank od_tcm_arb od_branch_file od_pmp od_biu \
-                 od_core_dbg od_dbg od_csr od_axi_slave od_mac od_core_wb od_core_fp od_align \
-                 od_irq_ctrl od_core_id od_core_fe od_core_ex od_lsu
+SYN_PNR_UNITS ?= od_rst_sync od_retire_port od_trap od_tcm_bank od_pnr_itcm_bank od_tcm_arb \
+                 od_pnr_itcm_arb od_branch_file od_pmp od_biu od_core_dbg od_dbg od_csr \
+                 od_axi_slave od_mac od_core_wb od_core_fp od_align od_irq_ctrl od_core_id \
+                 od_core_fe od_core_ex od_lsu
 SYN_PNR_WHOLE ?= 0
 SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
 SYN_PNR_NAME = $(if $(UNIT),$(UNIT)_$(SYN_PNR_CFG),od_dsp_$(SYN_PNR_CFG))
@@ -167,22 +171,24 @@ SYN_PNR_VARS = $(if $(UNIT),OD_UNIT=$(UNIT) OD_CFG=$(SYN_PNR_CFG) OD_UNIT_IO_PCT
 SYN_PNR_RES  = $(SYN_PNR_WORK)/results/asap7/$(SYN_PNR_NAME)/base
 SYN_PNR_RPT  = $(SYN_PNR_WORK)/reports/asap7/$(SYN_PNR_NAME)/base
 SYN_PNR_ODB  = $(SYN_PNR_RES)/6_final.odb
-SYN_PNR_TTL  = $(SYN_PNR_NAME) routed (propagated clocks, extracted parasitics)
-SYN_PNR_ENV  = OD_CORNERS="WC BC" OD_HOLD=1 OD_PROPAGATED=1 OD_SPEF=$(SYN_PNR_RES)/6_final.spef \
-               OD_SDC=$(SYN_PNR_RES)/6_final.sdc
 SYN_PNR_ONE  = $(UNIT)$(filter 1,$(SYN_PNR_WHOLE))
 SYN_PNR_ALL  = $(if $(SYN_PNR_ONE),pnr-one,$(addprefix pnr-unit-,$(SYN_PNR_UNITS)))
 
-.PHONY: pnr-one
+.PHONY: pnr-one pnr-report
 pnr: $(SYN_PNR_ALL)
 
 pnr-unit-%:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-one UNIT=$* \
 	  CFG=$(SYN_PNR_CFG)
 
-# A unit's figures: summary.txt (report.tcl, then the router DRC count and the run time) and one
-# line in line.txt; the flow log of a failed step is named.
+# A unit's figures: syn/pnr_report.tcl reads the final database with the extracted parasitics,
+# the final SDC and the router's DRC report and writes summary.txt (setup and hold per corner
+# with the worst paths, routed and unrouted signal nets, router DRC violations, run time) and
+# paths.rpt; the recipe fails when a figure is missing (a result or report the flow did not
+# write, a script error), on a DRC violation, an unrouted net or a negative slack.
 SYN_PNR_LOGS = $(SYN_PNR_WORK)/logs/asap7/$(SYN_PNR_NAME)/base
+SYN_PNR_KEYS = $(foreach c,WC BC,wns_setup_$(c) path_setup_$(c) wns_hold_$(c) path_hold_$(c)) \
+               signal_nets unrouted_nets std_cells drc_violations run_time_s
 pnr-one:
 	@rm -rf $(SYN_PNR_DIR) && mkdir -p $(SYN_PNR_DIR) && date +%s > $(SYN_PNR_DIR)/start.txt
 	@echo "pnr $(SYN_PNR_NAME): ORFS to the final layout (log: $(SYN_PNR_DIR)/flow.log)"
@@ -192,20 +198,28 @@ pnr-one:
 	    echo "  last step: $$(ls -t $(SYN_PNR_LOGS)/*.log 2>/dev/null | head -1)"; \
 	    echo "  run time: $$(( $$(date +%s) - $$(cat $(SYN_PNR_DIR)/start.txt) )) s"; \
 	    echo "pnr $(SYN_PNR_NAME): FAILED"; exit 1; }
-	@$(call syn_report,SYN_PNR)
-	@test -f $(SYN_PNR_RPT)/5_route_drc.rpt || { echo "  no router DRC report"; exit 1; }
-	@echo "drc_violations $$(grep -c 'violation type' $(SYN_PNR_RPT)/5_route_drc.rpt)" \
-	  >> $(SYN_PNR_DIR)/summary.txt; \
-	  echo "run_time_s $$(( $$(date +%s) - $$(cat $(SYN_PNR_DIR)/start.txt) ))" \
-	  >> $(SYN_PNR_DIR)/summary.txt
-	@awk '{ v[$$1] = $$2 } END { printf "%-16s cells %7s area %9s um2 setup WC %8s BC %8s" \
-	  " hold WC %8s BC %8s drc %s unrouted %s %s s\n", "$(SYN_PNR_NAME)", v["std_cells"], \
-	  v["std_area_um2"], v["wns_setup_WC"], v["wns_setup_BC"], v["wns_hold_WC"], \
-	  v["wns_hold_BC"], v["drc_violations"], v["unrouted_nets"], v["run_time_s"] }' \
+	@$(MAKE) --no-print-directory pnr-report UNIT=$(UNIT) CFG=$(SYN_PNR_CFG) \
+	  OD_START=$$(cat $(SYN_PNR_DIR)/start.txt)
+
+# The report of a finished layout (also alone: make pnr-report UNIT=<module> OD_START=<epoch>)
+pnr-report:
+	@OD_ODB=$(SYN_PNR_ODB) OD_SPEF=$(SYN_PNR_RES)/6_final.spef OD_SDC=$(SYN_PNR_RES)/6_final.sdc \
+	  OD_DRC=$(SYN_PNR_RPT)/5_route_drc.rpt OD_OUT=$(SYN_PNR_DIR) OD_CORNERS="WC BC" \
+	  OD_START=$(or $(OD_START),$$(cat $(SYN_PNR_DIR)/start.txt)) \
+	  $(call syn_orfs,$(SYN_PNR_MK),$(SYN_PNR_WORK),run,RUN_SCRIPT=$(SYN_ROOT)/syn/pnr_report.tcl \
+	  $(SYN_PNR_VARS)) > $(SYN_PNR_DIR)/report.log 2>&1; \
+	  grep 'pnr_report:' $(SYN_PNR_DIR)/report.log | grep -v summary.txt; \
+	  for k in $(SYN_PNR_KEYS); do grep -q "^$$k " $(SYN_PNR_DIR)/summary.txt 2>/dev/null || \
+	    { echo "pnr $(SYN_PNR_NAME): no $$k in the report (log: $(SYN_PNR_DIR)/report.log)"; \
+	      exit 1; }; done
+	@awk '{ k = $$1; $$1 = ""; v[k] = substr($$0, 2) } END { printf "%-22s cells %7s setup WC" \
+	  " %8s BC %8s hold WC %8s BC %8s drc %s nets %s unrouted %s %s s\n", "$(SYN_PNR_NAME)", \
+	  v["std_cells"], v["wns_setup_WC"], v["wns_setup_BC"], v["wns_hold_WC"], v["wns_hold_BC"], \
+	  v["drc_violations"], v["signal_nets"], v["unrouted_nets"], v["run_time_s"] }' \
 	  $(SYN_PNR_DIR)/summary.txt | tee $(SYN_PNR_DIR)/line.txt
-	@test "$$(awk '$$1 == "drc_violations" { print $$2 }' $(SYN_PNR_DIR)/summary.txt)" -eq 0 || \
-	  { echo "  ROUTER DRC VIOLATIONS ($(SYN_PNR_RPT)/5_route_drc.rpt)"; exit 1; }
-	@$(call syn_verdict,$(SYN_PNR_DIR)/summary.txt,1)
+	@awk '/^wns_/ { if ($$2 < 0) bad = 1 } /^drc_violations|^unrouted_nets/ { if ($$2 > 0) bad = 1 } \
+	  END { if (bad) { print "  LAYOUT CHECK FAILED"; exit 1 } print "  layout check met" }' \
+	  $(SYN_PNR_DIR)/summary.txt
 
 # ------------------------------------------------------------------------------------------------
 # Gate-level check of the sensor-hub netlist (release check beside make pnr; not part of CI)

@@ -10,7 +10,7 @@
 // doc/integration.rst lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // retire_o leaves two cycles after the instructions leave W (od_core registers the records for the
-// FPU results of FW, this registered trace port once more).
+// FPU results of FW, od_retire_port once more).
 // Handshakes: AXI4 and APB per their protocols; retire_o is a trace port without back-pressure.
 module od_dsp_top
   import od_pkg::*;
@@ -595,40 +595,16 @@ module od_dsp_top
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Retire trace port: registered, so the port sees a flop output and the SoC gets the full cycle
-  // (the W-stage age select that orders the two records fans out to every field). The valid bits
-  // are reset; the record payloads load only with their valid.
+  // Retire trace port and halted status, registered (od_retire_port)
   // ---------------------------------------------------------------------------------------------
-  od_retire_bundle_t                retire_q;
-  logic              [NUM_SLOT-1:0] retire_valid_q;
-  od_retire_bundle_t                retire_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      retire_valid_q <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLOT; s++) begin
-        retire_valid_q[s] <= core_retire[s].valid;
-      end
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SLOT; s++) begin : g_retire_q
-    always_ff @(posedge clk_i) begin
-      if (core_retire[s].valid) begin
-        retire_data_q[s] <= core_retire[s];
-      end
-    end
-  end
-
-  always_comb begin
-    retire_q = retire_data_q;
-    for (int s = 0; s < NUM_SLOT; s++) begin
-      retire_q[s].valid = retire_valid_q[s];
-    end
-  end
-
-  assign retire_o = retire_q;
+  od_retire_port u_retire_port (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_core_n),
+      .core_retire_i(core_retire),
+      .halted_i     (dbg_halted),
+      .retire_o     (retire_o),
+      .halted_o     (halted_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Debug unit: APB slave (debug clock), run control and access ports (core clock). step_o is
@@ -697,22 +673,7 @@ module od_dsp_top
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // halted_o is the core's halted register delayed by the two registers of the retire trace
-  // (od_core's record register and retire_q below): the record of the last instruction before a
-  // halt is on retire_o before halted_o rises, and none appears while it is set.
-  logic [1:0] halted_q;
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin : p_halted_q
-    if (!rst_core_n) begin
-      halted_q <= '0;
-    end else begin
-      halted_q <= {halted_q[0], dbg_halted};
-    end
-  end
-
-  assign halted_o = halted_q[1];
-
   // bus_err_o is the controller's BERRST pending bit.
-  assign sleep_o  = core_sleep;
+  assign sleep_o = core_sleep;
 
 endmodule

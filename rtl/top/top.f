@@ -1,1 +1,2 @@
+rtl/top/od_retire_port.sv
 rtl/top/od_dsp_top.sv

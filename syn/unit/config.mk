@@ -12,6 +12,9 @@ OD_MACROS = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.l
 OD_UNIT_LIST  := $(firstword $(shell grep -l '/$(OD_UNIT)\.sv$$' $(OD_ROOT)/rtl/*/*.f 2>/dev/null))
 OD_UNIT_FILES := $(addprefix $(OD_ROOT)/,$(filter %.sv,$(shell cat $(OD_UNIT_LIST) 2>/dev/null)))
 OD_SV_FILES   += $(filter-out $(OD_SV_FILES),$(OD_UNIT_FILES))
+# Layout wrappers of unit instances with other parameters than the unit's defaults (the ITCM
+# bank controller and arbiter): syn/unit/<name>.sv, only when that name is the unit.
+OD_SV_FILES   += $(wildcard $(OD_SYN_DIR)/unit/$(OD_UNIT).sv)
 
 OD_CFG_STRUCT_npu    = od_pkg::OD_CFG_NPU_CONTROL
 OD_CFG_STRUCT_sensor = od_pkg::OD_CFG_SENSOR_HUB
