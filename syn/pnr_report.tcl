@@ -4,7 +4,8 @@
 # $OD_OUT/paths.rpt (the worst setup and hold path of each corner, full). Fails (exit 1) when a
 # result, a report or a figure is missing or cannot be read.
 # Environment: OD_ODB (6_final.odb), OD_SPEF, OD_SDC (6_final.sdc), OD_DRC (5_route_drc.rpt),
-# OD_OUT, OD_START (epoch seconds of the start of the flow), OD_CORNERS (WC BC).
+# OD_OUT, OD_START (epoch seconds of the start of the flow; the run time ends with the final
+# database), OD_CORNERS (WC BC).
 proc od_fail {msg} {
   puts "pnr_report: $msg"
   exit 1
@@ -86,6 +87,6 @@ set fh [open $::env(OD_DRC) r]
 set n_drc [regexp -all -line {violation type} [read $fh]]
 close $fh
 puts $sum "drc_violations $n_drc"
-puts $sum "run_time_s [expr {[clock seconds] - $::env(OD_START)}]"
+puts $sum "run_time_s [expr {[file mtime $::env(OD_ODB)] - $::env(OD_START)}]"
 close $sum
 puts "pnr_report: $::env(OD_OUT)/summary.txt"

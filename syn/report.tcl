@@ -9,11 +9,10 @@
 #   $OD_OUT/check_setup.rpt unclocked registers, unconstrained end points and ports, loops;
 #   $OD_OUT/summary.txt one "key value" line per figure, for doc/timing.rst and the make targets.
 # Environment (beside the flow's): OD_ODB (database), OD_OUT (folder), OD_CORNERS (WC, or WC BC),
-# OD_PATHS (number of paths), OD_TITLE (first line of the report), OD_HOLD (1: hold slack and the
-# reset recovery/removal checks too), OD_SDC (constraints; default the synthesis SDC), OD_SPEF
-# (parasitics) and OD_PROPAGATED (1: clocks propagated through the built clock tree).
-# Before placement there is no clock tree and no reset buffering: clocks are ideal and the
-# asynchronous reset (recovery and removal) checks are left out, so only data pins are timed.
+# OD_PATHS (number of paths), OD_TITLE (first line of the report), OD_SDC (constraints; default
+# the synthesis SDC). It times synthesized netlists (make synth, make synth-unit): there is no
+# clock tree and no reset buffering, so clocks are ideal and the asynchronous reset (recovery and
+# removal) checks are left out; only data pins are timed. Layouts: syn/pnr_report.tcl.
 
 proc od_env {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -27,9 +26,7 @@ set od_out     $::env(OD_OUT)
 set od_corners [od_env OD_CORNERS WC]
 set od_paths   [od_env OD_PATHS 20]
 set od_title   [od_env OD_TITLE $::env(DESIGN_NAME)]
-set od_hold    [od_env OD_HOLD 0]
 set od_sdc     [od_env OD_SDC $::env(RESULTS_DIR)/1_synth.sdc]
-set od_spef    [od_env OD_SPEF ""]
 file mkdir $od_out
 
 # ------------------------------------------------------------------------------------------------
@@ -49,15 +46,7 @@ if {[llength $od_corners] > 1} {
   }
 }
 read_sdc $od_sdc
-if {$od_spef ne ""} {
-  read_spef $od_spef
-}
-if {[od_env OD_PROPAGATED 0]} {
-  set_propagated_clock [all_clocks]
-}
-if {$od_hold == 0} {
-  sta::set_recovery_removal_checks_enabled 0
-}
+sta::set_recovery_removal_checks_enabled 0
 
 set rpt [open $od_out/timing.rpt w]
 set sum [open $od_out/summary.txt w]
@@ -131,32 +120,6 @@ foreach corner $od_corners {
 set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
 od_line $rpt "total negative setup slack: [format %.1f $tns] ps"
 od_line $sum "tns_setup [format %.1f $tns]"
-if {$od_hold} {
-  # Hold per corner (the fast corner usually decides), then the worst over all corners
-  foreach corner $od_corners {
-    if {[llength $od_corners] > 1} {
-      set hends [find_timing_paths -path_delay min -scenes $corner -group_path_count 1 \
-                   -sort_by_slack]
-    } else {
-      set hends [find_timing_paths -path_delay min -group_path_count 1 -sort_by_slack]
-    }
-    set whs [expr {[llength $hends] > 0 ? [od_slack [lindex $hends 0]] : "none"}]
-    od_line $rpt "worst hold slack at $corner: $whs ps"
-    od_line $sum "wns_hold_$corner $whs"
-  }
-  set hends [find_timing_paths -path_delay min -group_path_count 1 -sort_by_slack]
-  set whs [expr {[llength $hends] > 0 ? [od_slack [lindex $hends 0]] : "none"}]
-  od_line $rpt "worst hold slack: $whs ps"
-  od_line $sum "wns_hold $whs"
-  if {[llength $hends] > 0} {
-    set pe [lindex $hends 0]
-    set hp "[od_kind $pe] [od_name [get_property $pe startpoint]] ->\
-      [od_name [get_property $pe endpoint]]"
-    od_line $rpt "  worst hold path: $hp"
-    od_line $sum "hold1 $whs $hp"
-  }
-}
-
 # ------------------------------------------------------------------------------------------------
 # Worst path of each kind (port or register at each end)
 # ------------------------------------------------------------------------------------------------
@@ -417,29 +380,6 @@ foreach name [lsort [array names masters]] {
   od_line $sum "macro_$name $masters($name)"
 }
 
-# After routing (parasitics given): every signal net with two or more pins must have a wire.
-if {$od_spef ne ""} {
-  set n_open 0
-  set rpt_open [open $od_out/unrouted.rpt w]
-  foreach net [$block getNets] {
-    set t [$net getSigType]
-    if {$t eq "POWER" || $t eq "GROUND"} {
-      continue
-    }
-    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
-      continue
-    }
-    if {[$net getWire] eq "NULL"} {
-      incr n_open
-      if {$n_open <= 20} {
-        od_line $rpt_open "unrouted net [$net getName]"
-      }
-    }
-  }
-  od_line $rpt_open "$n_open signal nets of two or more pins without a wire"
-  close $rpt_open
-  od_line $sum "unrouted_nets $n_open"
-}
 close $sum
 report_cell_usage -file $od_out/cell_usage.rpt
 puts "report: $od_out/timing.rpt"
