@@ -940,16 +940,18 @@ without a wire.
      - worst paths
    * - ``od_rst_sync``
      - passed
-     - 16
-     - 1.7
+     - 18
+     - 1.9
      - +845.3 / +901.2
-     - +65.0 / +3.3
-     - 0, 0 unrouted
-     - 212 s
-     - setup: ``test_mode_i`` to ``rst_no`` (port to port, the scan bypass); hold: the
-       synchronizer's first flop into the second. The first run, at 40 % utilization, failed in
-       detailed placement (DPL-0036, no room for the two flops in a die of 3.6 um) after 283 s;
-       passed at 2 % ("Flow settings")
+     - +109.6 / +25.7
+     - 0, 0 unrouted (21 nets)
+     - 482 s
+     - rerun on 2026-12-19 with the 20 ps hold margin (RTL unchanged since ``2dd0192``),
+       figures of ``syn/pnr_report.tcl``. Setup: ``test_mode_i`` to ``rst_no`` (port to port,
+       the scan bypass); hold: the synchronizer's first flop into the second. The run before
+       the margin: 16 cells, hold +65.0 / +3.3 ps, 212 s. The first run, at 40 % utilization,
+       failed in detailed placement (DPL-0036, no room for the two flops in a die of 3.6 um)
+       after 283 s; passed at 2 % ("Flow settings")
    * - ``od_trap``
      - passed
      - 12,130
@@ -980,8 +982,8 @@ without a wire.
        ``mrg_idx_q[7]`` into ``hidx_q[7]`` (flop to flop in the bank's merge buffer) after the
        flow's repair to zero margin: a flow setting, not the RTL ("Flow settings")
 
-Only ``od_tcm_bank`` was run with the 20 ps hold margin; ``od_rst_sync`` and ``od_trap`` were
-routed before it was set (their hold slacks above are without it).
+``od_tcm_bank`` and ``od_rst_sync`` were run with the 20 ps hold margin; ``od_trap`` was
+routed before it was set (its hold slack above is without it).
 
 Not run (``od_tcm_arb`` was stopped in its first step):
 ``od_tcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``, ``od_core_dbg``, ``od_dbg``,
