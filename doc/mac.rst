@@ -3,7 +3,8 @@ MAC unit
 
 This page is the microarchitecture of ``rtl/mac``: the MAC unit ``od_mac`` of slot 1 with its four
 40-bit accumulators, and its sub-modules. Instruction semantics are those of the instruction-set
-page (MAC, custom-3 ``f3 = 110``, and accumulator operations, ``f3 = 111``; dynamic flags); the
+page (MAC and complex MAC, custom-3 ``f3 = 110``, and accumulator operations, ``f3 = 111``;
+dynamic flags); the
 CSRs are those of the registers page (``acc0l`` to ``acc3h`` at 0x830 to 0x837, ``odflags``
 [11:8]); the pipeline controls are those of the inter-unit interfaces page. Saturation, rounding
 and the fractional left shift follow the thesis "Scalable DSP Core Architecture Addressing
@@ -24,10 +25,12 @@ file                   content
                        E1/E2 record, carry-save helpers, ``mac_req_from_instr()``
 ``od_mac_mul.sv``      signed radix-4 Booth multiplier to a carry-save pair (16 x 16 and 9 x 9
                        instances), with product negation
-``od_mac_lane.sv``     one 16-bit lane of E1: a 16 x 16 product with the fractional shift and the
-                       ``-1 x -1`` saturation, and the sum of the lane's two byte products
-``od_mac_e1.sv``       E1 datapath: operand crossbar, both lanes, product reduction, move rows, the
-                       decoded E2 controls
+``od_mac_lane.sv``     one 16 x 16 multiplier lane of E1: the product with the fractional shift,
+                       the ``-1 x -1`` saturation and the negation; in lanes 0 and 1
+                       (``Bytes = 1``) also the sum of the lane's two byte products
+``od_mac_e1.sv``       E1 datapath: operand crossbar, the four multiplier lanes (lanes 2 and 3
+                       only with ``Cfg.cmac_en``), the product reduction of each accumulate
+                       lane, move rows, the decoded E2 controls
 ``od_mac_acc.sv``      E2 accumulate of one lane: 3:2 compressor, 41-bit add, 40-bit saturation
 ``od_mac_extract.sv``  E2 extract of one accumulator: shift, rounding, saturation to 32 or 16 bits
 ``od_mac.sv``          pipeline registers, accumulator file, forwarding, predicate read port, CSRs,
@@ -38,21 +41,27 @@ Stage summary
 -------------
 
 ====  ==========================================================================================
-E1    lane operand crossbar; two 16 x 16 Booth multipliers and four 9 x 9 byte multipliers, each
-      reduced to a carry-save pair; fractional doubling and the ``-1 x -1`` case; product sums
-      (4:2 compressors); move rows for accumulator writes; all kept in carry-save form and
-      registered at ``e1_adv_i`` with the predicate result ``e1_pred_off_i``
-E2    accumulator read (W result forwarded, else committed), per lane a 3:2 compressor, one 41-bit
-      add and the 40-bit saturation select; the extract (shift 0 to 31, rounding, saturation to 32
-      or 16 bits, packed pair) and accumulator reads to the GPR result; the E2 result is
-      registered into the unit's speculative W stage at ``e2_adv_i``
+E1    lane operand crossbar; four 16 x 16 Booth multipliers (multiplier lanes 0 to 3) and four
+      9 x 9 byte multipliers, each reduced to a carry-save pair; fractional doubling and the
+      ``-1 x -1`` case; per-product negation; product sums (one 4:2 compressor per accumulate
+      lane); move rows for accumulator writes; all kept in carry-save form and registered at
+      ``e1_adv_i`` with the predicate result ``e1_pred_off_i``
+E2    accumulator read (W result forwarded, else committed), per accumulate lane (0 and 1) a 3:2
+      compressor, one 41-bit add and the 40-bit saturation select; the extract (shift 0 to 31,
+      rounding, saturation to 32 or 16 bits, packed pair) and accumulator reads to the GPR
+      result; the E2 result is registered into the unit's speculative W stage at ``e2_adv_i``
 W     the speculative accumulator results (forwarded to E2 and to the predicate read port, shown
       on the retire outputs); they become architectural when the instruction leaves W with
       ``commit_i``
 ====  ==========================================================================================
 
-Latencies (instruction-set and architecture pages): a MAC or accumulator write followed by any
-instruction reading that accumulator's value (MAC, extract, move) issues back to back; an
+Two kinds of lane: the four *multiplier lanes* of E1 (one 16 x 16 product each) and the two
+*accumulate lanes* of E2, W and the read ports (one accumulator each: lane 0 the destination
+``dst``, lane 1 ``dst | 1``). Where this page says "lane" alone it means an accumulate lane.
+
+Latencies (instruction-set and architecture pages): a MAC, complex MAC or accumulator write
+followed by any instruction reading that accumulator's value (MAC, extract, move) issues back
+to back; an
 extract or accumulator read (ACCRL, ACCRH) to a GPR has latency 2 (result at the end of E2,
 forwarded from W by ``od_core``); a dynamically predicated instruction testing an accumulator
 written by the instruction just before it waits one cycle (flags are read in E1, see
@@ -149,7 +158,8 @@ field       type                meaning
 ``op``      ``od_mac_op_e``     operation (table below)
 ``frac``    ``logic``           fractional (Q15) products, instruction bit [26] of the MAC group
 ``acc_d``   ``acc_idx_t``       destination accumulator ``[8:7]`` (``a`` of the MAC group, ``d``
-                                of the accumulator group)
+                                of the accumulator group); for a complex MAC ``{p, c}``: pair
+                                ``p`` (``acc[2p]``, ``acc[2p+1]``) and the conjugate bit ``c``
 ``acc_s``   ``acc_idx_t``       source accumulator ``[16:15]`` (extracts, ACCRL, ACCRH, ACCMV)
 ``sh``      ``logic [4:0]``     extract shift ``[24:20]``
 ``rnd``     ``logic [1:0]``     extract rounding ``[18:17]``: 00 truncate, 01 two's complement,
@@ -176,6 +186,9 @@ value   name              instruction
 0x08    ``MOP_DOTSS``     DOTSS
 0x09    ``MOP_DOTUU``     DOTUU
 0x0A    ``MOP_DOTSU``     DOTSU (``op4`` 1010)
+0x0B    ``MOP_CMAC``      CMAC, CMACJ (``op4`` 1011; ``Cfg.cmac_en``)
+0x0C    ``MOP_CMSU``      CMSU, CMSUJ (``op4`` 1100)
+0x0D    ``MOP_CMUL``      CMUL, CMULJ (``op4`` 1101)
 0x10    ``MOP_EXTR``      EXTR (``f2`` 00)
 0x11    ``MOP_EXTRH``     EXTRH (``f2`` 01)
 0x12    ``MOP_EXTRP``     EXTRP (``f2`` 10)
@@ -189,9 +202,9 @@ value   name              instruction
 
 ``od_mac_pkg::mac_req_from_instr(valid, instr, rs1, rs2)`` builds the whole request from the
 32-bit instruction bits (MAC-class instructions have no RVC form) and the forwarded operands.
-Legality is decode's: the unit is never given an illegal encoding (``op4`` above 10, a dual
-operation or EXTRP with an odd index, ``frac`` with a dot product, ``rnd = 11``, an ACCMOV
-operation above 5). For such a request the unit's behaviour is not specified; assertions flag
+Legality is decode's: the unit is never given an illegal encoding (``op4`` 1110 or 1111,
+``op4`` 1011 to 1101 without ``Cfg.cmac_en``, a dual operation or EXTRP with an odd index,
+``frac`` with a dot product, ``rnd = 11``, an ACCMOV operation above 5). For such a request the unit's behaviour is not specified; assertions flag
 them.
 
 Pipeline behaviour
@@ -261,6 +274,25 @@ cycle  E1    E2    W     E2 operand of acc0
 4            M3    M2    M2's W value (M1 committed at the end of cycle 3)
 5                  M3
 =====  ====  ====  ====  ==========================================================================
+
+Back-to-back complex MACs on pair 0 (``C1``, ``C2``, ``C3``; each reads and writes ``acc0`` in
+accumulate lane 0 and ``acc1`` in lane 1). Read port 0 reads ``src`` = ``acc0`` and port 1
+``src | 1`` = ``acc1``; each port matches both W lanes by index, so the forwarding is the dual
+MACs' and costs nothing extra:
+
+=====  ====  ====  ====  ==========================================================================
+cycle  E1    E2    W     E2 operands of acc0 (port 0) and acc1 (port 1)
+=====  ====  ====  ====  ==========================================================================
+1      C1
+2      C2    C1          committed acc0, acc1
+3      C3    C2    C1    C1's W lane 0 and lane 1 values
+4            C3    C2    C2's W lane 0 and lane 1 values
+5                  C3    (both accumulators of C3 commit at the end of cycle 5)
+=====  ====  ====  ====  ==========================================================================
+
+A complex MAC on pair 1 after one on pair 0 (or a MAC into ``acc2`` after a complex MAC on pair
+0) finds no W match and reads the committed values; a dual MAC on ``acc0``/``acc1`` after a
+complex MAC on pair 0, and the reverse, forward lane by lane the same way.
 
 MAC, extract, consumer (the extract reads ``acc0`` in E2 from W; its GPR result is late):
 
@@ -382,9 +414,15 @@ Lanes: ``lo`` = bits [15:0], ``hi`` = bits [31:16] of ``rs1`` (``lo1``, ``hi1``)
   used.
 * DOTSS, DOTUU, DOTSU: ``acc[a] + sum_j b_j(rs1) * b_j(rs2)`` with both bytes signed, both
   unsigned, or ``rs1`` signed and ``rs2`` unsigned; ``frac`` is 0. V is the accumulate saturation.
+* CMAC, CMSU, CMUL (``Cfg.cmac_en``; ``acc_d = {p, c}``, ``re = acc[2p]``, ``im = acc[2p+1]``):
+  ``c = 0``: ``R = P(lo1, lo2) - P(hi1, hi2)``, ``I = P(lo1, hi2) + P(hi1, lo2)``; ``c = 1``:
+  ``R = P(lo1, lo2) + P(hi1, hi2)``, ``I = P(hi1, lo2) - P(lo1, hi2)``. Lane 0 computes
+  ``re (+/-) R`` (CMUL: ``R``), lane 1 ``im (+/-) I`` (CMUL: ``I``), each sum exact. The V of
+  ``re`` is its accumulate saturation or the saturation of ``P(lo1, lo2)`` or ``P(hi1, hi2)``;
+  the V of ``im`` its accumulate saturation or that of ``P(lo1, hi2)`` or ``P(hi1, lo2)``.
 * The accumulate ``t = acc + p`` (or ``acc - p``) is exact; the written value is
   ``sat40(t)`` = ``t`` clamped to ``[-2^39, 2^39 - 1]``, and clamping is an *accumulate
-  saturation*. MULD and MULS write ``p`` (it always fits).
+  saturation*. MULD, MULS and CMUL write ``p`` (it always fits: ``|R|, |I| <= 2^32``).
 * Moves: ACCWL ``acc[d] = sext40(rs1)``; ACCWH ``acc[d] = {rs1[7:0], acc[d][31:0]}``; ACCCLR
   ``acc[d] = 0``; ACCMV ``acc[d] = acc[s]``. V = 0.
 * Extract of ``t = acc[s]`` (EXTRP: ``acc[s]`` and ``acc[s+1]``) with ``sh``, ``rnd``, ``sat``:
@@ -405,10 +443,42 @@ is exact and its two top bits decide the 40-bit saturation. Carry-save pairs can
 extended, so every partial product row is built at 41 bits from the start (constant upper bits,
 removed by synthesis).
 
-**E1, organised in 16-bit lanes** (``od_mac_e1``, two ``od_mac_lane``):
+**E1, organised in four 16-bit multiplier lanes** (``od_mac_e1``, four ``od_mac_lane``):
+
+======  ===================  ==================  =========================================
+lane    operands             byte products       used by
+======  ===================  ==================  =========================================
+0       ``lo1 x lo2``        ``b0``, ``b1``      every MAC; ``lo1 x hi2`` for MACXS
+1       ``hi1 x hi2``        ``b2``, ``b3``      dual, summed and complex MACs; ``hi1 x lo2``
+                                                 for MACXS
+2       ``lo1 x hi2``        none                complex MAC (imaginary part)
+3       ``hi1 x lo2``        none                complex MAC (imaginary part)
+======  ===================  ==================  =========================================
+
+Lanes 2 and 3 exist only when ``Cfg.cmac_en`` is 1 (a generate block; otherwise their products
+are constant zero and synthesis removes them). Their operands are wired (no crossbar); MACXS
+keeps its crossbar in lanes 0 and 1, so the first-release operations use exactly the first
+release's lanes and paths.
 
 * Operand crossbar: lane 0 multiplies ``lo1`` by ``lo2`` (``hi2`` for MACXS), lane 1 ``hi1`` by
   ``hi2`` (``lo2`` for MACXS). The select is decoded from the E1 register (early).
+* Negation per lane: each lane has its own negate input (Booth digit signs below). MSUD and MSUS
+  negate lanes 0 and 1. For the complex MAC, with ``sub`` = 1 for CMSU and ``c`` =
+  ``acc_d[0]``, the lanes carry the signs of ``R`` and ``I`` and CMSU negates all four:
+
+  ======  ========================  ========================  ==========================
+  lane    product                   ``c = 0`` (``x * y``)     ``c = 1`` (``x * conj y``)
+  ======  ========================  ========================  ==========================
+  0       ``P(lo1, lo2)`` into R    ``sub``                   ``sub``
+  1       ``P(hi1, hi2)`` into R    ``not sub``               ``sub``
+  2       ``P(lo1, hi2)`` into I    ``sub``                   ``not sub``
+  3       ``P(hi1, lo2)`` into I    ``sub``                   ``sub``
+  ======  ========================  ========================  ==========================
+
+  (negate lane 1 = ``not (sub xor c)``, lane 2 = ``sub xor c``, lanes 0 and 3 = ``sub``). A
+  negated product costs nothing: the Booth digits change sign. A saturated fractional product
+  is negated with it (``-(2^31 - 1)``), so each product is saturated before it is summed, as
+  the instruction-set page requires.
 * 16 x 16 product (``od_mac_mul``, OpW = 16): radix-4 Booth recoding of the multiplier (8
   digits), partial products with the sign bit flipped and one constant row for the sign
   extension; the +1 of a negative digit is placed in the free low bits of the next row (the last
@@ -421,27 +491,50 @@ removed by synthesis).
 * Byte products (``od_mac_mul``, OpW = 9): each lane has two 9 x 9 signed multipliers for its
   two bytes, the bytes sign- or zero-extended per operand (DOTSS, DOTUU, DOTSU); the two pairs
   are added with a 4:2 compressor. They run beside the 16 x 16 multiplier, so the dot product
-  costs no extra stage; in the next release they also serve the 8-bit significands of the BF16
-  dot products.
-* Lane 0 result pair: a 4:2 compressor of term A and term B. A is the lane-0 16 x 16 pair, or the
-  lane-0 byte sum for the dot products; B is the lane-1 16 x 16 pair for MACS, MSUS, MULS, MACXS,
-  the lane-1 byte sum for the dot products, and zero for the dual operations and MACL. Moves
-  replace the pair by a move row: ``(sext41(rs1), 0)`` for ACCWL, ``(sext41({rs1[7:0], 32'b0}),
-  0)`` for ACCWH, ``(0, 0)`` for ACCCLR and ACCMV. Lane 1 result pair: the lane-1 16 x 16 pair
-  (dual operations only).
-* Decoded E2 controls: accumulator operand mode (``zero`` for MULD, MULS, ACCWL, ACCCLR;
+  costs no extra stage. Lanes 2 and 3 have none (``Bytes = 0``). (The BF16 dot products of the
+  architecture's next release are FPU instructions, doc/fpu.rst; they do not use this unit.)
+* Accumulate lane 0 result pair: a 4:2 compressor of term A and term B. A is the
+  multiplier-lane-0 pair, or the lane-0 byte sum for the dot products; B is the lane-1 pair for
+  MACS, MSUS, MULS, MACXS and the complex MAC (the real part), the lane-1 byte sum for the dot
+  products, and zero for the dual operations and MACL. Moves replace the pair by a move row:
+  ``(sext41(rs1), 0)`` for ACCWL, ``(sext41({rs1[7:0], 32'b0}), 0)`` for ACCWH, ``(0, 0)`` for
+  ACCCLR and ACCMV. Accumulate lane 1 result pair: the multiplier-lane-1 pair for the dual
+  operations, or the 4:2 compressor of the lane-2 and lane-3 pairs for the complex MAC (the
+  imaginary part), selected by a 2:1 multiplexer after the compressor.
+* Decoded E2 controls: accumulator operand mode (``zero`` for MULD, MULS, CMUL, ACCWL, ACCCLR;
   ``low`` = ``{8'b0, acc[31:0]}`` for ACCWH; ``full`` otherwise), read index ``src`` (``acc_s``
-  for extracts, reads and ACCMV, else ``acc_d``), write index ``acc_d``, lane write enables
-  (lane 0 for every MAC and accumulator write, lane 1 for dual operations), the V pre-bits
-  (product saturations per the rules above), the GPR result kind and the extract parameters.
+  for extracts, reads and ACCMV, ``{p, 0}`` for the complex MAC, else ``acc_d``), write index
+  ``dst`` (``{p, 0}`` for the complex MAC, else ``acc_d``), lane write enables (lane 0 for
+  every MAC and accumulator write, lane 1 for the dual operations and the complex MAC), the V
+  pre-bits (product saturations per the rules above; for the complex MAC lanes 0 and 1 into
+  ``re``, lanes 2 and 3 into ``im``), the GPR result kind and the extract parameters. The E1/E2
+  record has the first release's layout and width: the complex MAC's second part travels in the
+  lane-1 row pair that the dual operations use.
+
+**Where the complex MAC's adder trees sit.** Each part (``R``, ``I``) is the sum of two products
+and an accumulator. The tree of each part is split over the two stages: in E1 the two product
+pairs are compressed into one carry-save pair (the 4:2 compressor above, exactly as MACS sums its
+two products); in E2 the accumulate lane of that part adds the pair to its accumulator operand
+(3:2 compressor, one 41-bit carry-propagate adder, saturation). So the pair ``re``/``im`` has two
+trees, one per accumulate lane, and both end in E2 on the lanes the dual MACs already use. The
+4:2 compressor stays in E1 on purpose: the E2 add is the accumulator feedback loop, which back-
+to-back MACs close every cycle and which no extra stage can break; moving the product sum there
+would add two 3:2 levels (about 0.25 ns) to it, while E1 has the room (below).
 
 The E1 path: ``od_core``'s forwarding multiplexer (about 0.2 ns), the crossbar (0.05 ns), Booth
 recoding and row select (0.25 ns), four 3:2 levels (0.5 ns), the fractional multiplexers
 (0.1 ns), the 4:2 compressor (0.25 ns) and the move multiplexer (0.05 ns): about 1.4 ns. The dot
 product path (three 3:2 levels and two 4:2 compressors after the 9 x 9 Booth) is about the same.
-The multipliers are alone in E1; no carry-propagate adder is in E1.
+The complex MAC's imaginary part takes the same path without the crossbar and ends in the 2:1
+lane-1 multiplexer instead of the move multiplexer (about 1.4 ns); the negate selects of the
+lanes come from the request's operation bits, which are registered and settle before the
+forwarded operands. Each operand half now drives three multiplier inputs instead of two (for
+example ``lo1`` feeds lanes 0 and 2 and a byte multiplier), about 0.05 ns of extra buffering:
+E1 stays near 1.45 ns of the 2.5 ns period. The multipliers are alone in E1; no carry-propagate
+adder is in E1.
 
-**E2 accumulate** (``od_mac_acc``, one per lane): the operand (forwarded read, masked by the
+**E2 accumulate** (``od_mac_acc``, one per accumulate lane; the complex MAC adds no logic to
+E2): the operand (forwarded read, masked by the
 mode), the sum row and the carry row enter one 3:2 compressor; one 41-bit carry-propagate adder
 gives ``t``; ``t[40] != t[39]`` selects ``t[40] ? -2^39 : 2^39 - 1``; V = that select or the V
 pre-bit. The accumulator feedback path is: W register, 5:1 AND-OR operand multiplexer on
@@ -465,7 +558,9 @@ same register enables. The predicate port selects the W lane value or the commit
 (index compares on registers) and then derives ``z`` with one 40-bit zero detect and ``s`` from
 bit 39: about 0.5 ns from the registers, ahead of the predicate evaluation in E1.
 
-**Clock gating**: three ``od_clk_gate`` cells gate the datapath registers: the E1/E2 record (enable
+**Clock gating** (the same with the complex MAC: its E1 result is in the same E1/E2 record, its
+W values in the same W lanes): three ``od_clk_gate`` cells gate the datapath registers: the E1/E2
+record (enable
 ``e1_adv_i & req_i.valid``), the W lane values, indices and V bits (enable ``e2_adv_i & E2.valid``)
 and the accumulator file (enable: a commit with a write, a CSR write of ``acc{i}l`` or ``acc{i}h``,
 or ``ss_restore_i``). The enables are the same conditions as the registers' own load enables, which
@@ -505,7 +600,8 @@ port                 source
 Decode fields to request fields (what ``mac_req_from_instr`` does; ``ins`` = the instruction):
 ``op`` = ``{0, ins[25], ins[11:9]}`` when ``ins[14:12] = 110``; else ``{100, ins[26:25]}`` when
 ``ins[26:25] != 11``; else ``{11, ins[22:20]}``. ``frac`` = ``ins[26]`` (MAC group only, else 0);
-``acc_d`` = ``ins[8:7]``; ``acc_s`` = ``ins[16:15]``; ``sh`` = ``ins[24:20]``; ``rnd`` =
+``acc_d`` = ``ins[8:7]`` (for a complex MAC ``{p, c}``, which ``od_mac_e1`` splits); ``acc_s`` =
+``ins[16:15]``; ``sh`` = ``ins[24:20]``; ``rnd`` =
 ``ins[18:17]``; ``sat`` = ``ins[19]``; ``rs1`` = operand A (``x[rs1]``), ``rs2`` = operand B
 (``x[rs2]``). Decode already sets ``ra_en``/``rb_en`` for the MAC group, ``ra_en`` for ACCWL and
 ACCWH, ``rd`` and ``late`` for the GPR results, ``acc_rd``/``acc_wr`` and ``pred_acc``.
@@ -518,16 +614,46 @@ predicate rule above; ``UNIT_MAC`` joins the late units of the E2 forwarding ass
 accumulator data dependences need no interlock and no intra-bundle rule beyond the one slot-1
 instruction per bundle.
 
-Next release: BF16 and complex MAC
-----------------------------------
+Complex MAC: decode, issue and the inner loop
+---------------------------------------------
 
-The datapath is two 16-bit lanes, each with one 16 x 16 and two byte multipliers, feeding
-41-bit carry-save pairs into per-lane accumulate adders and per-port extract units. BF16 packed
-dot products reuse the byte multipliers for the 8-bit significands (implicit one added) beside
-an exponent path per lane; complex multiply-accumulate uses the operand crossbar (already
-straight or crossed per lane) with two passes or two more 16 x 16 multipliers and the dual write
-of lanes 0 and 1 into an even/odd accumulator pair, which the W register, the forwarding and the
-retire record already carry.
+Decode (``od_decode_ext``, MAC group, ``op4 = {[25], [11:9]}``):
+
+* ``op4`` 1011 (CMAC, CMACJ), 1100 (CMSU, CMSUJ), 1101 (CMUL, CMULJ) are legal when
+  ``Cfg.cmac_en`` is 1 and raise illegal instruction when it is 0; 1110 and 1111 are always
+  illegal. ``frac`` (``[26]``) is legal with all three. The pair is the single bit ``p = [8]``
+  and ``[7]`` is the conjugate bit ``c``, so no index of the pair is odd and there is no
+  odd-index rule (unlike MACD, MSUD and MULD, whose ``a = [8:7]`` must be even).
+* ``acc_wr`` = ``acc[2p]`` and ``acc[2p+1]``; ``acc_rd`` = the same two for CMAC and CMSU, none
+  for CMUL (it overwrites both).
+* The predicate register is ``re = acc[2p]``: ``od_decode_ext`` returns it in ``pred_reg``
+  (``{p, 0}``), and ``od_decode`` takes ``pred_reg`` from ``od_decode_ext`` for every
+  accumulator predicate register (for the other MAC-class instructions it is ``[11:7]`` as
+  before, whose bits [1:0] are the accumulator ``[8:7]``). A dynamically predicated complex MAC
+  thus tests the flags of ``re``; the predicate port reads ``pr_idx_i = {p, 0}``.
+
+Issue and scoreboard: class MAC, slot 1 (``slot1_ok``), like the dual MAC; steering by type, so
+"complex MAC; dual load" and "dual load; complex MAC" both pair, subject to the rules of every
+bundle (the younger does not read a GPR the older writes). The accumulator predicate interlock
+(`Accumulator predicate read port`_) uses the decoded ``acc_wr`` of the E1 record, which holds
+both accumulators of the pair: an instruction predicated on ``acc[2p]`` or ``acc[2p+1]`` waits one
+cycle after a complex MAC on pair ``p``, as after a dual MAC. Accumulator data dependences need
+no interlock (forwarding above). The retire record of a complex MAC has both ``acc_we`` bits of
+its pair, ``acc_wdata[0]`` = ``re`` (lane 0, the lower index) and ``acc_wdata[1]`` = ``im``.
+
+A complex FIR inner loop runs one complex MAC per cycle at two instructions per cycle in the
+form of the real FIR kernel (``dv/tests/cases/fir_kernel.inc``): each bundle is a dual X/Y load
+and a complex MAC on one pair; three register pairs rotate, each loaded two bundles before the
+complex MAC that reads it (load results are available from the end of E2), and the complex MACs
+accumulate into the pair back to back through the forwarding::
+
+    dld  a0, a1, 0, 1      ;  cmac p0, a2, a3
+    dld  a2, a3, 0, 1      ;  cmac p0, a4, a5
+    dld  a4, a5, 0, 1      ;  cmac p0, a0, a1
+
+``EXTRP rd, 2p`` then gives the packed Q15 output (two cycles after the last complex MAC,
+GPR latency 2). This rate follows from the rules above; no test of this change measures it
+(the complex-MAC kernels and their figures belong to the verification of the unit).
 
 Assertions
 ----------
@@ -535,13 +661,15 @@ Assertions
 In ``od_mac``: the lockstep rules, ``kill_e2_i`` implies ``kill_e1_i``, a non-committing W
 instruction comes with ``kill_e2_i``, CSR writes and restores only on an empty unit, distinct lane
 write indices, the forwarding selects of each read port at most one-hot, legal requests (even index
-for dual operations and EXTRP, no ``frac`` with dot products, ``rnd != 11``, a known operation).
+for dual operations and EXTRP, no ``frac`` with dot products, ``rnd != 11``, a known operation;
+the complex MAC only with ``Cfg.cmac_en``).
 The combinational sub-modules carry deferred immediate assertions (``assert final``) on their
 settled values: ``od_mac_mul``, the carry-save pair sums to the behavioural (negated) product;
 ``od_mac_lane``, the lane product equals ``P(x, y)`` (fractional shift, ``-1 x -1``, negation) and
 the byte pair equals its dot product; ``od_mac_e1``, one operation class at most, lane 1 never
-writes without lane 0, and the lane-0 pair equals the operation's product sum, dot product or ACCWL
-value; ``od_mac_acc``, the compressed sum equals the three-operand sum; ``od_mac_extract``, the
+writes without lane 0, the lane-0 pair equals the operation's product sum, dot product, ACCWL
+value or complex real part, and for a complex MAC the lane-1 pair equals the imaginary part
+(both from a behavioural ``P`` and the sign rules of the instruction-set page); ``od_mac_acc``, the compressed sum equals the three-operand sum; ``od_mac_extract``, the
 two's-complement rounding equals ``(t + 2^(sh-1)) >>> sh``. All are guarded by ``SYNTHESIS``.
 
 Verification
