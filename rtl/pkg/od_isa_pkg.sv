@@ -185,6 +185,10 @@ package od_isa_pkg;
   localparam logic [3:0] MAC_DOTSS = 4'd8;
   localparam logic [3:0] MAC_DOTUU = 4'd9;
   localparam logic [3:0] MAC_DOTSU = 4'd10;
+  // complex MAC (Cfg.cmac_en): [8] pair p (acc[2p] real, acc[2p+1] imaginary), [7] conjugate
+  localparam logic [3:0] MAC_CMAC = 4'd11;  // CMAC, CMACJ
+  localparam logic [3:0] MAC_CMSU = 4'd12;  // CMSU, CMSUJ
+  localparam logic [3:0] MAC_CMUL = 4'd13;  // CMUL, CMULJ
 
   // accumulator group, funct2
   localparam logic [1:0] ACC_EXTR = 2'b00;  // rd, [16:15] acc, [18:17] rnd, [19] sat, sh
