@@ -443,7 +443,9 @@ module od_decode
     dec_o.pred     = is_ext ? fld_pred : PRED_ALWAYS;
     dec_o.pred_dyn = pred_dyn;
     dec_o.pred_acc = pred_dyn & pr_acc;
-    dec_o.pred_reg = f_rd;
+    // GPR predicate registers are rd; an accumulator one comes from od_decode_ext (the real
+    // accumulator of a complex MAC's pair is not [8:7])
+    dec_o.pred_reg = pr_acc ? dec_sel.pred_reg : f_rd;
     if (pred_static) begin
       dec_o.sf_rd = dec_sel.sf_rd | (sf_bit(fld_pred[2:0]));
     end

@@ -26,7 +26,7 @@ module od_decode_ext
   import od_isa_pkg::*;
 
   // -----------------------------------------------------------------------------------------------
-  // Parameter checks (the decoder uses no configuration field; Cfg is kept for uniformity)
+  // Parameter checks (the decoder uses Cfg.cmac_en; the other fields are checked for uniformity)
   // -----------------------------------------------------------------------------------------------
   if (Cfg.fq_lines != 32'd4) begin : g_check_cfg
     $error("od_decode_ext: unsupported configuration");
@@ -307,13 +307,17 @@ module od_decode_ext
   acc_idx_t       acc_s;
   logic     [3:0] mac_op4;
   logic           mac_dual;
+  logic           mac_cmplx;  // CMAC, CMSU, CMUL (and their conjugate forms)
   logic           mac_accum;
+  acc_idx_t       mac_re;  // complex MAC: real accumulator acc[2p], p = [8]
 
   assign mac_acc   = ins[8:7];
   assign acc_s     = ins[16:15];
   assign mac_op4   = {ins[25], ins[11:9]};
   assign mac_dual  = (mac_op4 <= MAC_MULD);
-  assign mac_accum = (mac_op4 != MAC_MULD) && (mac_op4 != MAC_MULS);
+  assign mac_cmplx = (mac_op4 >= MAC_CMAC) && (mac_op4 <= MAC_CMUL);
+  assign mac_accum = (mac_op4 != MAC_MULD) && (mac_op4 != MAC_MULS) && (mac_op4 != MAC_CMUL);
+  assign mac_re    = {ins[8], 1'b0};
 
   always_comb begin : p_mac
     dec_mac          = '0;
@@ -323,16 +327,24 @@ module od_decode_ext
     dec_mac.unit     = UNIT_MAC;
     dec_mac.acc_f2   = f2;
     dec_mac.acc_sub  = f_rs2;
+    dec_mac.pred_reg = f_rd;  // accumulator predicate register [8:7] (od_decode takes it)
     if (f3 == C3_MAC) begin
-      mac_pr_acc = 1'b1;
-      dec_mac.ra_en = 1'b1;
-      dec_mac.rb_en = 1'b1;
-      dec_mac.mac_op = mac_op4;
+      mac_pr_acc       = 1'b1;
+      dec_mac.ra_en    = 1'b1;
+      dec_mac.rb_en    = 1'b1;
+      dec_mac.mac_op   = mac_op4;
       dec_mac.mac_frac = ins[26];
-      dec_mac.acc_wr = mac_dual ? (acc_bit(mac_acc) | acc_bit(mac_acc + 2'd1)) : acc_bit(mac_acc);
+      dec_mac.acc_wr   = mac_dual ? (acc_bit(mac_acc) | acc_bit(mac_acc + 2'd1)) : acc_bit(mac_acc);
+      // a complex MAC writes (and CMAC, CMSU read) both accumulators of pair [8]; [7] is the
+      // conjugate bit, and the predicate register is the real accumulator
+      if (mac_cmplx) begin
+        dec_mac.acc_wr   = acc_bit(mac_re) | acc_bit(mac_re + 2'd1);
+        dec_mac.pred_reg = reg_idx_t'(mac_re);
+      end
       dec_mac.acc_rd = mac_accum ? dec_mac.acc_wr : '0;
-      ill_mac          = (mac_op4 > MAC_DOTSU) || (mac_dual && mac_acc[0]) ||
-                         ((mac_op4 >= MAC_DOTSS) && ins[26]);
+      ill_mac          = ((mac_op4 > MAC_DOTSU) && !(mac_cmplx && Cfg.cmac_en)) ||
+                         (mac_dual && mac_acc[0]) ||
+                         ((mac_op4 >= MAC_DOTSS) && (mac_op4 <= MAC_DOTSU) && ins[26]);
     end else if (f2 != ACC_MOV) begin
       // EXTR, EXTRH, EXTRP: rd = extract of acc[s] (EXTRP: acc[s+1] and acc[s], s even)
       dec_mac = with_rd(dec_mac, f_rd);
