@@ -1,8 +1,9 @@
 // od_mac: MAC unit of slot 1 with the four 40-bit accumulators (doc/mac.rst).
-// Function: E1 (od_mac_e1) computes the lane products and their sums in carry-save form; E2
-// reads each accumulator operand (the W result when the W instruction writes it, else the
-// committed value), accumulates with one 41-bit add and 40-bit saturation per lane (od_mac_acc)
-// and extracts to the GPR result (od_mac_extract); W holds the speculative accumulator results,
+// Function: E1 (od_mac_e1) computes four 16 x 16 lane products (byte products beside two of
+// them) and their sums in carry-save form; E2 reads each accumulator operand (the W result when
+// the W instruction writes it, else the committed value), accumulates with one 41-bit add and
+// 40-bit saturation per accumulate lane (od_mac_acc; a complex MAC uses both for its pair) and
+// extracts to the GPR result (od_mac_extract); W holds the speculative accumulator results,
 // which become architectural with commit_i. CSRs acc0l..acc3h and odflags [11:8] (V flags), the
 // accumulator predicate read port, the in-flight write masks and the shadow-stack hooks.
 // Latency: MAC to MAC on one accumulator back to back (E2 to E2 forwarding through the W
@@ -530,7 +531,8 @@ module od_mac
     req_known = req.op inside {MOP_MACD, MOP_MSUD, MOP_MULD, MOP_MACS, MOP_MSUS, MOP_MULS,
                                MOP_MACXS, MOP_MACL, MOP_DOTSS, MOP_DOTUU, MOP_DOTSU, MOP_EXTR,
                                MOP_EXTRH, MOP_EXTRP, MOP_ACCRL, MOP_ACCRH, MOP_ACCWL, MOP_ACCWH,
-                               MOP_ACCCLR, MOP_ACCMV};
+                               MOP_ACCCLR, MOP_ACCMV} ||
+        (Cfg.cmac_en && (req.op inside {MOP_CMAC, MOP_CMSU, MOP_CMUL}));
     req_legal = req_known &&
         !((req.op inside {MOP_MACD, MOP_MSUD, MOP_MULD}) && req.acc_d[0]) &&
         !((req.op == MOP_EXTRP) && req.acc_s[0]) &&

@@ -1,10 +1,13 @@
 // od_mac_e1: E1 datapath of the MAC unit (doc/mac.rst, E1).
 // Function: decodes the request into the E2 controls and computes, in carry-save form, the value
-// each lane adds to its accumulator operand in E2: the operand crossbar (straight, or crossed for
-// MACXS), two od_mac_lane instances (16 x 16 product and byte-product sum per lane), the 4:2
-// reduction of lane 0 (product sums, dot products) and the move rows of the accumulator writes.
-// No carry-propagate adder and no accumulator value are used here: the multipliers are alone in
-// the stage. wr_mask_o is the set of accumulators the request writes (before predication).
+// each accumulate lane adds to its accumulator operand in E2: the operand crossbar (straight, or
+// crossed for MACXS), four od_mac_lane multiplier lanes (0: lo1 x lo2, 1: hi1 x hi2 with the byte
+// products; 2: lo1 x hi2, 3: hi1 x lo2 for the complex MAC when Cfg.cmac_en), a 4:2 reduction per
+// accumulate lane (lane 0: product sums, dot products, the real part; lane 1: the imaginary part),
+// and the move rows of the accumulator writes. Per-lane product negation gives the complex and
+// conjugate signs. No carry-propagate adder and no accumulator value are used here: the
+// multipliers are alone in the stage. wr_mask_o: accumulators the request writes (before
+// predication).
 // Latency: combinational (E1); od_mac registers e2_o at e1_adv. Handshakes: none.
 module od_mac_e1
   import od_pkg::*;
@@ -23,8 +26,9 @@ module od_mac_e1
   if (!od_cfg_check(Cfg)) begin : g_check_cfg
     $error("od_mac_e1: illegal configuration");
   end
-  if ((MAC_LANES != 2) || (MAC_LANE_W * MAC_LANES != XLEN)) begin : g_check_lanes
-    $error("od_mac_e1: built for two 16-bit lanes of a 32-bit operand");
+  if ((MAC_LANES != 2) || (MAC_LANE_W * MAC_LANES != XLEN) ||
+      (MAC_MUL_LANES != 2 * MAC_LANES)) begin : g_check_lanes
+    $error("od_mac_e1: built for two 16-bit halves, four multiplier lanes, two accumulate lanes");
   end
 
   localparam int unsigned AccGuardW = ACC_W - XLEN;  // guard bits above the 32-bit value
@@ -37,6 +41,9 @@ module od_mac_e1
   logic is_macl;  // MACL: lane 0 product into acc[a]
   logic is_dot;  // DOTSS, DOTUU, DOTSU
   logic is_move;  // ACCWL, ACCWH, ACCCLR, ACCMV
+  logic is_cmplx;  // CMAC, CMSU, CMUL (Cfg.cmac_en)
+  logic cx_sub;  // CMSU
+  logic cx_conj;  // conjugate form x * conj(y): instruction bit [7], acc_d[0]
   logic neg;  // MSUD, MSUS
   logic crossed;  // MACXS operand crossbar
   logic xb_signed;  // rs1 bytes signed
@@ -48,6 +55,8 @@ module od_mac_e1
     is_macl   = 1'b0;
     is_dot    = 1'b0;
     is_move   = 1'b0;
+    is_cmplx  = 1'b0;
+    cx_sub    = 1'b0;
     neg       = 1'b0;
     crossed   = 1'b0;
     xb_signed = 1'b0;
@@ -79,6 +88,11 @@ module od_mac_e1
         xb_signed = 1'b1;
       end
       MOP_ACCWL, MOP_ACCWH, MOP_ACCCLR, MOP_ACCMV: is_move = 1'b1;
+      MOP_CMAC, MOP_CMUL:                          is_cmplx = Cfg.cmac_en;
+      MOP_CMSU: begin
+        is_cmplx = Cfg.cmac_en;
+        cx_sub   = 1'b1;
+      end
       // extracts and accumulator reads use no E1 arithmetic
       MOP_EXTR, MOP_EXTRH, MOP_EXTRP, MOP_ACCRL, MOP_ACCRH: begin
       end
@@ -88,40 +102,54 @@ module od_mac_e1
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Lanes: operand crossbar, 16 x 16 products, byte-product sums
+  // Multiplier lanes: operand crossbar, 16 x 16 products, byte-product sums (lanes 0 and 1).
+  // Complex product signs (doc/isa.rst, Complex MAC), negated as a whole for CMSU:
+  //   x * y:       R = P(lo1, lo2) - P(hi1, hi2)   I = P(lo1, hi2) + P(hi1, lo2)
+  //   x * conj(y): R = P(lo1, lo2) + P(hi1, hi2)   I = P(hi1, lo2) - P(lo1, hi2)
   // -----------------------------------------------------------------------------------------------
-  logic       [MAC_LANE_W-1:0] lo1;
-  logic       [MAC_LANE_W-1:0] hi1;
-  logic       [MAC_LANE_W-1:0] lo2;
-  logic       [MAC_LANE_W-1:0] hi2;
-  logic       [MAC_LANE_W-1:0] lane_x   [MAC_LANES];
-  logic       [MAC_LANE_W-1:0] lane_y   [MAC_LANES];
-  logic       [MAC_LANE_W-1:0] lane_xb  [MAC_LANES];
-  logic       [MAC_LANE_W-1:0] lane_yb  [MAC_LANES];
-  od_mac_cs_t [ MAC_LANES-1:0] prod;
-  logic       [ MAC_LANES-1:0] prod_sat;
-  od_mac_cs_t [ MAC_LANES-1:0] dot;
+  logic       [   MAC_LANE_W-1:0] lo1;
+  logic       [   MAC_LANE_W-1:0] hi1;
+  logic       [   MAC_LANE_W-1:0] lo2;
+  logic       [   MAC_LANE_W-1:0] hi2;
+  logic       [   MAC_LANE_W-1:0] lane_x   [MAC_MUL_LANES];
+  logic       [   MAC_LANE_W-1:0] lane_y   [MAC_MUL_LANES];
+  logic       [MAC_MUL_LANES-1:0] lane_neg;
+  logic       [   MAC_LANE_W-1:0] lane_xb  [    MAC_LANES];
+  logic       [   MAC_LANE_W-1:0] lane_yb  [    MAC_LANES];
+  od_mac_cs_t [MAC_MUL_LANES-1:0] prod;
+  logic       [MAC_MUL_LANES-1:0] prod_sat;
+  od_mac_cs_t [    MAC_LANES-1:0] dot;
 
-  assign lo1        = req_i.rs1[MAC_LANE_W-1:0];
-  assign hi1        = req_i.rs1[XLEN-1:MAC_LANE_W];
-  assign lo2        = req_i.rs2[MAC_LANE_W-1:0];
-  assign hi2        = req_i.rs2[XLEN-1:MAC_LANE_W];
-  assign lane_x[0]  = lo1;
-  assign lane_y[0]  = crossed ? hi2 : lo2;
-  assign lane_x[1]  = hi1;
-  assign lane_y[1]  = crossed ? lo2 : hi2;
-  assign lane_xb[0] = lo1;
-  assign lane_yb[0] = lo2;
-  assign lane_xb[1] = hi1;
-  assign lane_yb[1] = hi2;
+  assign cx_conj     = req_i.acc_d[0];
+  assign lo1         = req_i.rs1[MAC_LANE_W-1:0];
+  assign hi1         = req_i.rs1[XLEN-1:MAC_LANE_W];
+  assign lo2         = req_i.rs2[MAC_LANE_W-1:0];
+  assign hi2         = req_i.rs2[XLEN-1:MAC_LANE_W];
+  assign lane_x[0]   = lo1;
+  assign lane_y[0]   = crossed ? hi2 : lo2;
+  assign lane_x[1]   = hi1;
+  assign lane_y[1]   = crossed ? lo2 : hi2;
+  assign lane_x[2]   = lo1;
+  assign lane_y[2]   = hi2;
+  assign lane_x[3]   = hi1;
+  assign lane_y[3]   = lo2;
+  assign lane_neg[0] = is_cmplx ? cx_sub : neg;
+  assign lane_neg[1] = is_cmplx ? !(cx_sub ^ cx_conj) : neg;
+  assign lane_neg[2] = cx_sub ^ cx_conj;
+  assign lane_neg[3] = cx_sub;
+  assign lane_xb[0]  = lo1;
+  assign lane_yb[0]  = lo2;
+  assign lane_xb[1]  = hi1;
+  assign lane_yb[1]  = hi2;
 
   for (genvar k = 0; k < MAC_LANES; k++) begin : g_lane
     od_mac_lane #(
-        .Cfg(Cfg)
+        .Cfg  (Cfg),
+        .Bytes(1'b1)
     ) u_lane (
         .x_i        (lane_x[k]),
         .y_i        (lane_y[k]),
-        .neg_i      (neg),
+        .neg_i      (lane_neg[k]),
         .frac_i     (req_i.frac && !is_dot),
         .prod_o     (prod[k]),
         .prod_sat_o (prod_sat[k]),
@@ -133,20 +161,50 @@ module od_mac_e1
     );
   end
 
+  // Lanes 2 and 3 serve only the complex MAC; without Cfg.cmac_en they are not built.
+  if (Cfg.cmac_en) begin : g_cmplx
+    for (genvar k = MAC_LANES; k < MAC_MUL_LANES; k++) begin : g_cx_lane
+      /* verilator lint_off PINCONNECTEMPTY */
+      od_mac_lane #(
+          .Cfg  (Cfg),
+          .Bytes(1'b0)
+      ) u_lane (
+          .x_i        (lane_x[k]),
+          .y_i        (lane_y[k]),
+          .neg_i      (lane_neg[k]),
+          .frac_i     (req_i.frac),
+          .prod_o     (prod[k]),
+          .prod_sat_o (prod_sat[k]),
+          .xb_i       ('0),
+          .yb_i       ('0),
+          .xb_signed_i(1'b0),
+          .yb_signed_i(1'b0),
+          .dot_o      ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  end else begin : g_no_cmplx
+    assign prod[MAC_MUL_LANES-1:MAC_LANES]     = '0;
+    assign prod_sat[MAC_MUL_LANES-1:MAC_LANES] = '0;
+  end
+
   // -----------------------------------------------------------------------------------------------
-  // Lane 0: 4:2 reduction of term A (lane-0 product or byte sum) and term B (lane-1 product for
-  // the summed operations, lane-1 byte sum for the dot products, else zero); moves replace it
+  // Accumulate lane 0: 4:2 reduction of term A (lane-0 product or byte sum) and term B (lane-1
+  // product for the summed operations and the real part, lane-1 byte sum for the dot products,
+  // else zero); moves replace it. Accumulate lane 1: the lane-1 product (dual operations) or the
+  // 4:2 reduction of lanes 2 and 3 (the imaginary part).
   // -----------------------------------------------------------------------------------------------
   od_mac_cs_t term_a;
   od_mac_cs_t term_b;
   od_mac_cs_t lane0_sum;
+  od_mac_cs_t lane1_sum;
   od_mac_cs_t move_row;
 
   always_comb begin : p_terms
     term_a = is_dot ? dot[0] : prod[0];
     if (is_dot) begin
       term_b = dot[1];
-    end else if (is_sum) begin
+    end else if (is_sum || is_cmplx) begin
       term_b = prod[1];
     end else begin
       term_b = '0;
@@ -154,6 +212,7 @@ module od_mac_e1
   end
 
   assign lane0_sum = csa42(term_a, term_b);
+  assign lane1_sum = csa42(prod[2], prod[3]);
 
   always_comb begin : p_move
     move_row = '0;
@@ -169,11 +228,12 @@ module od_mac_e1
   // -----------------------------------------------------------------------------------------------
   always_comb begin : p_record
     e2_o.rows[0] = is_move ? move_row : lane0_sum;
-    e2_o.rows[1] = prod[1];
+    e2_o.rows[1] = is_cmplx ? lane1_sum : prod[1];
     // product saturations used by each lane's result
-    e2_o.vpre[0] = (is_dual || is_macl) ? prod_sat[0] : (is_sum && (prod_sat[0] || prod_sat[1]));
-    e2_o.vpre[1] = is_dual && prod_sat[1];
-    if (req_i.op inside {MOP_MULD, MOP_MULS, MOP_ACCWL, MOP_ACCCLR}) begin
+    e2_o.vpre[0] = (is_dual || is_macl) ? prod_sat[0] :
+        ((is_sum || is_cmplx) && (prod_sat[0] || prod_sat[1]));
+    e2_o.vpre[1] = (is_dual && prod_sat[1]) || (is_cmplx && (prod_sat[2] || prod_sat[3]));
+    if (req_i.op inside {MOP_MULD, MOP_MULS, MOP_CMUL, MOP_ACCWL, MOP_ACCCLR}) begin
       e2_o.opnd = OPND_ZERO;
     end else if (req_i.op == MOP_ACCWH) begin
       e2_o.opnd = OPND_LOW;
@@ -182,12 +242,15 @@ module od_mac_e1
     end
     if (req_i.op inside {MOP_EXTR, MOP_EXTRH, MOP_EXTRP, MOP_ACCRL, MOP_ACCRH, MOP_ACCMV}) begin
       e2_o.src = req_i.acc_s;
+    end else if (is_cmplx) begin
+      e2_o.src = {req_i.acc_d[1], 1'b0};
     end else begin
       e2_o.src = req_i.acc_d;
     end
-    e2_o.dst   = req_i.acc_d;
-    e2_o.we[0] = is_dual || is_sum || is_macl || is_dot || is_move;
-    e2_o.we[1] = is_dual;
+    // a complex MAC writes the pair {p, 0}, {p, 1}: bit [7] of acc_d is its conjugate bit
+    e2_o.dst   = is_cmplx ? {req_i.acc_d[1], 1'b0} : req_i.acc_d;
+    e2_o.we[0] = is_dual || is_sum || is_macl || is_dot || is_move || is_cmplx;
+    e2_o.we[1] = is_dual || is_cmplx;
     if (req_i.op == MOP_EXTR) begin
       e2_o.res = RES_EXTR;
     end else if (req_i.op == MOP_EXTRH) begin
@@ -209,10 +272,10 @@ module od_mac_e1
   always_comb begin : p_wr_mask
     wr_mask_o = '0;
     if (req_i.valid && e2_o.we[0]) begin
-      wr_mask_o[req_i.acc_d] = 1'b1;
+      wr_mask_o[e2_o.dst] = 1'b1;
     end
     if (req_i.valid && e2_o.we[1]) begin
-      wr_mask_o[req_i.acc_d|2'd1] = 1'b1;
+      wr_mask_o[e2_o.dst|2'd1] = 1'b1;
     end
   end
 
@@ -248,6 +311,22 @@ module od_mac_e1
   endfunction
 
   mac_sum_t ref_lane0;  // value lane 0 adds to its accumulator operand
+  mac_sum_t ref_re;  // complex product x * y or x * conj(y), real and imaginary parts
+  mac_sum_t ref_im;
+
+  always_comb begin
+    if (req_i.acc_d[0]) begin
+      ref_re = ref_p(lo1, lo2, req_i.frac) + ref_p(hi1, hi2, req_i.frac);
+      ref_im = ref_p(hi1, lo2, req_i.frac) - ref_p(lo1, hi2, req_i.frac);
+    end else begin
+      ref_re = ref_p(lo1, lo2, req_i.frac) - ref_p(hi1, hi2, req_i.frac);
+      ref_im = ref_p(lo1, hi2, req_i.frac) + ref_p(hi1, lo2, req_i.frac);
+    end
+    if (req_i.op == MOP_CMSU) begin
+      ref_re = -ref_re;
+      ref_im = -ref_im;
+    end
+  end
 
   always_comb begin
     ref_lane0 = '0;
@@ -261,6 +340,7 @@ module od_mac_e1
       MOP_DOTUU: ref_lane0 = ref_dot(req_i.rs1, req_i.rs2, 1'b0, 1'b0);
       MOP_DOTSU: ref_lane0 = ref_dot(req_i.rs1, req_i.rs2, 1'b1, 1'b0);
       MOP_ACCWL: ref_lane0 = mac_sum_t'($signed(req_i.rs1));
+      MOP_CMAC, MOP_CMSU, MOP_CMUL: ref_lane0 = ref_re;
       // extracts and the other moves: lane 0 is not used or adds zero
       default: ref_lane0 = e2_o.rows[0].sum + e2_o.rows[0].carry;
     endcase
@@ -268,7 +348,11 @@ module od_mac_e1
 
   always_comb begin
     a_mac_e1_class :
-    assert final ($isunknown(req_i.op) || $onehot0({is_dual, is_sum, is_macl, is_dot, is_move}))
+    assert final ($isunknown(
+        req_i.op
+    ) || $onehot0(
+        {is_dual, is_sum, is_macl, is_dot, is_move, is_cmplx}
+    ))
     else $error("od_mac_e1: operation in more than one class");
     a_mac_e1_lane_we :
     assert final ($isunknown(req_i.op) || !e2_o.we[1] || e2_o.we[0])
@@ -278,6 +362,11 @@ module od_mac_e1
         {req_i.op, req_i.frac, req_i.rs1, req_i.rs2}
     ) || ((e2_o.rows[0].sum + e2_o.rows[0].carry) == ref_lane0))
     else $error("od_mac_e1: lane-0 sum differs from the operation's product sum");
+    a_mac_e1_cmplx_im :
+    assert final ($isunknown(
+        {req_i.op, req_i.frac, req_i.acc_d, req_i.rs1, req_i.rs2}
+    ) || !is_cmplx || ((e2_o.rows[1].sum + e2_o.rows[1].carry) == ref_im))
+    else $error("od_mac_e1: lane-1 sum differs from the complex imaginary part");
   end
 `endif
 

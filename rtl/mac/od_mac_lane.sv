@@ -1,8 +1,9 @@
 // od_mac_lane: one 16-bit lane of the MAC unit's E1 stage.
 // Function: the lane's 16 x 16 signed product P(x, y) in carry-save form, negated on request
 // (MSUD, MSUS); in fractional mode doubled, and 2^31 - 1 (negated: -(2^31 - 1)) when both
-// operands are -32768, flagged on prod_sat_o. Beside it the sum of the lane's two byte products
-// (dot products), each byte sign- or zero-extended to 9 bits, added with a 4:2 compressor.
+// operands are -32768, flagged on prod_sat_o. Beside it (Bytes = 1, multiplier lanes 0 and 1)
+// the sum of the lane's two byte products (dot products), each byte sign- or zero-extended to 9
+// bits, added with a 4:2 compressor; lanes 2 and 3 (Bytes = 0) have no byte products (dot_o = 0).
 // Everything modulo 2^MAC_SUM_W. The -32768 compares run in parallel with the multiplier; the
 // fractional shift and the saturation replace the pair after it (one 3:1 multiplexer).
 // Latency: combinational (E1). Handshakes: none.
@@ -10,7 +11,8 @@ module od_mac_lane
   import od_pkg::*;
   import od_mac_pkg::*;
 #(
-    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
+    parameter od_pkg::od_cfg_t Cfg   = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter bit              Bytes = 1'b1                         // byte multipliers present
 ) (
     // 16 x 16 product
     input  logic       [MAC_LANE_W-1:0] x_i,          // first operand (rs1 half)
@@ -76,27 +78,36 @@ module od_mac_lane
   // -----------------------------------------------------------------------------------------------
   // Byte products and their sum
   // -----------------------------------------------------------------------------------------------
-  od_mac_cs_t [1:0] pb;
+  if (Bytes) begin : g_bytes
+    od_mac_cs_t [1:0] pb;
 
-  for (genvar j = 0; j < 2; j++) begin : g_byte
-    logic [MAC_BYTE_W-1:0] xb;
-    logic [MAC_BYTE_W-1:0] yb;
-    assign xb = xb_i[MAC_BYTE_W*j+:MAC_BYTE_W];
-    assign yb = yb_i[MAC_BYTE_W*j+:MAC_BYTE_W];
+    for (genvar j = 0; j < 2; j++) begin : g_byte
+      logic [MAC_BYTE_W-1:0] xb;
+      logic [MAC_BYTE_W-1:0] yb;
+      assign xb = xb_i[MAC_BYTE_W*j+:MAC_BYTE_W];
+      assign yb = yb_i[MAC_BYTE_W*j+:MAC_BYTE_W];
 
-    od_mac_mul #(
-        .Cfg(Cfg),
-        .OpW(ByteOpW)
-    ) u_mul8 (
-        .a_i    ({xb_signed_i & xb[MAC_BYTE_W-1], xb}),
-        .b_i    ({yb_signed_i & yb[MAC_BYTE_W-1], yb}),
-        .neg_i  (1'b0),
-        .sum_o  (pb[j].sum),
-        .carry_o(pb[j].carry)
-    );
+      od_mac_mul #(
+          .Cfg(Cfg),
+          .OpW(ByteOpW)
+      ) u_mul8 (
+          .a_i    ({xb_signed_i & xb[MAC_BYTE_W-1], xb}),
+          .b_i    ({yb_signed_i & yb[MAC_BYTE_W-1], yb}),
+          .neg_i  (1'b0),
+          .sum_o  (pb[j].sum),
+          .carry_o(pb[j].carry)
+      );
+    end
+
+    assign dot_o = csa42(pb[0], pb[1]);
+  end else begin : g_no_bytes
+    // a complex-only lane: the byte inputs are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_bytes;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_bytes = ^{xb_i, yb_i, xb_signed_i, yb_signed_i};
+    assign dot_o        = '0;
   end
-
-  assign dot_o = csa42(pb[0], pb[1]);
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -131,6 +142,9 @@ module od_mac_lane
       ys = MAC_SUM_W'(
           $signed({yb_signed_i & yb_i[MAC_BYTE_W*j+MAC_BYTE_W-1], yb_i[MAC_BYTE_W*j+:MAC_BYTE_W]}));
       ref_dot = ref_dot + $unsigned(xs * ys);
+    end
+    if (!Bytes) begin
+      ref_dot = '0;
     end
   end
 

@@ -12,7 +12,8 @@ package od_mac_pkg;
   // Widths
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned MAC_SUM_W = ACC_W + 1;  // exact accumulate width
-  localparam int unsigned MAC_LANES = 2;  // 16-bit lanes of the datapath
+  localparam int unsigned MAC_LANES = 2;  // accumulate lanes (E2 adders, W values, read ports)
+  localparam int unsigned MAC_MUL_LANES = 4;  // 16 x 16 multiplier lanes of E1
   localparam int unsigned MAC_LANE_W = 16;  // lane width
   localparam int unsigned MAC_BYTE_W = 8;  // byte lane width (dot products)
   localparam int unsigned MAC_SH_W = 5;  // extract shift field
@@ -40,6 +41,9 @@ package od_mac_pkg;
     MOP_DOTSS  = 5'h08,
     MOP_DOTUU  = 5'h09,
     MOP_DOTSU  = 5'h0A,
+    MOP_CMAC   = 5'h0B,  // CMAC, CMACJ: acc_d = {p, c}
+    MOP_CMSU   = 5'h0C,  // CMSU, CMSUJ
+    MOP_CMUL   = 5'h0D,  // CMUL, CMULJ
     MOP_EXTR   = 5'h10,
     MOP_EXTRH  = 5'h11,
     MOP_EXTRP  = 5'h12,
@@ -65,7 +69,7 @@ package od_mac_pkg;
     logic                valid;  // slot 1 in E1 holds a MAC-class instruction
     od_mac_op_e          op;     // operation
     logic                frac;   // fractional (Q15) products
-    acc_idx_t            acc_d;  // destination accumulator [8:7]
+    acc_idx_t            acc_d;  // destination accumulator [8:7] (complex MAC: {p, c})
     acc_idx_t            acc_s;  // source accumulator [16:15]
     logic [MAC_SH_W-1:0] sh;     // extract shift [24:20]
     logic [1:0]          rnd;    // extract rounding [18:17]
@@ -79,7 +83,7 @@ package od_mac_pkg;
   // ---------------------------------------------------------------------------------------------
   // Accumulator operand of the E2 add
   typedef enum logic [1:0] {
-    OPND_ZERO = 2'd0,  // MULD, MULS, ACCWL, ACCCLR
+    OPND_ZERO = 2'd0,  // MULD, MULS, CMUL, ACCWL, ACCCLR
     OPND_FULL = 2'd1,  // MAC, ACCMV
     OPND_LOW  = 2'd2   // ACCWH: {8'b0, acc[31:0]}
   } od_mac_opnd_e;
