@@ -532,14 +532,19 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - comb: shift amount through the extract shifter to the 16-bit result
    * - ``od_mac``
-     - +1018
-     - +1018
-     - 10,400
+     - +997
+     -
+     - 12,972
      - 2026-12-19
-     - W write enables (``w_we_q``) to the ``e2_dflags_o`` port; the clock-gate enables are
-       clock-gating checks of the cell from +2,022 ps ("Clock-gate cell"). With the
-       latch-and-AND model (2026-12-18): +767, the W write enable into the enable latch of the
-       accumulator clock gate (``u_cg_acc``)
+     - with the complex MAC (four 16 x 16 multiplier lanes; ``make synth-unit UNIT=od_mac
+       CFG=npu``, 1,537.7 um2): the E2 read index (``e2_q``, ``src``) through the extract and
+       the GPR result flags to the ``e2_dflags_o`` port; register to register +1,077, the
+       accumulator feedback (read index, W forwarding match, operand multiplexer, 3:2
+       compressor, 41-bit add, saturation into ``w_acc_wdata_o``, 1,364 ps arrival); request
+       port into the E1/E2 record +1,228 (the operation bits through the lane negate selects
+       and the multiplier tree); clock-gate enables from +2,015. Sensor-hub was not run on this
+       RTL (+1,018 before the complex MAC, 10,400 cells; npu-control then +1,018, with the
+       latch-and-AND model of 2026-12-18 +767 at the accumulator gate's enable latch)
    * - ``od_hwloop``
      - +1373
      - +1373
