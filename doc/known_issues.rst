@@ -366,3 +366,8 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
   in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
+* The complex MAC (``op4`` 1011 to 1101, doc/mac.rst) is built in decode and ``od_mac``, but the
+  reference model (``dv/ref``) and the MAC unit testbench of this tree do not implement it: a
+  program with a complex MAC mismatches the model at the first one, and no test of
+  ``dv/tests/tests.list`` runs one. It was checked by smoke runs outside the repository only
+  (doc/mac.rst, Verification); the one-complex-MAC-per-cycle figure of a complex FIR has no test.

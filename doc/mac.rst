@@ -204,8 +204,8 @@ value   name              instruction
 32-bit instruction bits (MAC-class instructions have no RVC form) and the forwarded operands.
 Legality is decode's: the unit is never given an illegal encoding (``op4`` 1110 or 1111,
 ``op4`` 1011 to 1101 without ``Cfg.cmac_en``, a dual operation or EXTRP with an odd index,
-``frac`` with a dot product, ``rnd = 11``, an ACCMOV operation above 5). For such a request the unit's behaviour is not specified; assertions flag
-them.
+``frac`` with a dot product, ``rnd = 11``, an ACCMOV operation above 5). For such a request
+the unit's behaviour is not specified; assertions flag them.
 
 Pipeline behaviour
 ------------------
@@ -669,8 +669,9 @@ settled values: ``od_mac_mul``, the carry-save pair sums to the behavioural (neg
 the byte pair equals its dot product; ``od_mac_e1``, one operation class at most, lane 1 never
 writes without lane 0, the lane-0 pair equals the operation's product sum, dot product, ACCWL
 value or complex real part, and for a complex MAC the lane-1 pair equals the imaginary part
-(both from a behavioural ``P`` and the sign rules of the instruction-set page); ``od_mac_acc``, the compressed sum equals the three-operand sum; ``od_mac_extract``, the
-two's-complement rounding equals ``(t + 2^(sh-1)) >>> sh``. All are guarded by ``SYNTHESIS``.
+(both from a behavioural ``P`` and the sign rules of the instruction-set page); ``od_mac_acc``,
+the compressed sum equals the three-operand sum; ``od_mac_extract``, the two's-complement
+rounding equals ``(t + 2^(sh-1)) >>> sh``. All are guarded by ``SYNTHESIS``.
 
 Verification
 ------------
@@ -685,18 +686,39 @@ configurations: Verilator ``--lint-only -Wall`` (with and without ``SYNTHESIS``)
 ``-Wextra`` (no warning; ``-Weverything`` adds only enumeration values left to a ``default``
 and the request builder, which ``od_core`` will call), Verible's format check, and Yosys
 ``read_slang``, ``proc`` and ``check -assert`` with no latch but the three clock-gate latches.
-A designer's smoke check (not part of the repository) drove random instruction streams with
+Before the complex MAC, a smoke check outside the repository drove random instruction streams with
 holds, kills, flushes, CSR accesses and restores through the unit under Verilator with
 assertions on and compared every commit, and the committed state every cycle, against the
 reference model (``dv/ref``); it is not a substitute for the unit testbench.
 
-Synthesis of ``od_mac`` alone (npu-control, ORFS synthesis with the unit constraints: ports timed
-as registered, ideal clocks, slow corner; ``make synth-unit UNIT=od_mac`` with a file list of
-the package, common and MAC folders, because the unit is not yet in ``rtl/od_dsp.f``): 10,319
-cells, 1,215 um2, no negative slack. Register-to-register paths: the accumulator feedback (W
-register through the operand multiplexer, 3:2 compressor, 41-bit adder and saturation into the
-W register) about 1.39 ns, 1.11 ns of slack; E1 from the request port into the E1/E2 record
-about 1.22 ns (``od_core``'s forwarding multiplexer comes on top); the extract from the W
-register to the GPR result port about 1.54 ns. The worst slack reported (767 ps) is the
-clock-gate enable of the accumulator file, checked against the latch's opening edge. Layout was
-not run.
+Complex MAC. The MAC unit testbench and the reference model (``dv/ref``) of this tree do not
+know the complex MAC yet (their MAC tables end at DOTSU); the 14 tests above pass on this RTL
+but exercise the first-release operations only, which keep their lanes, paths and cycle counts.
+Run besides, outside the repository: a Verilator bench of ``od_mac`` alone (npu-control,
+assertions on, random initial state) that issued random streams of CMAC, CMSU and CMUL in both
+conjugate forms on both pairs, integer and fractional with the ``-1 x -1`` operands, mixed with
+MACD, MSUS, MACXS, DOTSS, MULD and EXTRP, back to back and with random holds, and compared every
+W write, the V flags after every commit and every EXTRP result with a behavioural model written
+from the instruction-set page: 173,272 checks (94,229 complex MACs), no error; and a top-level
+program (``od_dsp_top``, npu-control) with hand-computed expected values for every complex form,
+both pairs, a dynamic predicate on ``re``, the fractional V flags, EXTRP and ACCRL/ACCRH reads:
+its own checks passed, while the scoreboard reported a mismatch at each complex MAC, where the
+model raises illegal instruction. In the same program 24 bundles of a dual load and a complex
+MAC (three register pairs in rotation) took 12 cycles more than 12 bundles: one complex MAC and
+two instructions per cycle.
+
+Synthesis of ``od_mac`` alone with the complex MAC (``make synth-unit UNIT=od_mac CFG=npu
+SYN_NUM_CORES=2``, 2026-12-19; ORFS synthesis with the unit constraints: ports timed as
+registered, ideal clocks, slow corner, 2.5 ns with 50 ps uncertainty, ``od_clk_gate`` as the
+ASAP7 clock-gate cell): 12,972 cells (10,400 before the two multiplier lanes), 1,537.7 um2, no
+negative slack, worst +997.2 ps. The worst path runs from the E2 read index (``e2_q``, ``src``)
+through the W forwarding match, the extract and the result flags to the ``e2_dflags_o`` port
+(``od_core`` registers it into W). Register to register +1,076.9 ps: the accumulator feedback
+(read index, W match, operand multiplexer, 3:2 compressor, 41-bit adder and saturation into the
+W value register) arrives at 1,364 ps, as before the complex MAC (about 1.39 ns then): E2 is
+unchanged. The request port into the E1/E2 record has +1,227.5 ps (about 1.21 ns; 1.22 ns
+before), the worst E1 path starting at the operation bits (lane negate selects, Booth digits,
+tree, 4:2 compressor); ``od_core``'s forwarding multiplexer on the operands comes on top, about
+0.2 ns, so E1 stays near 1.45 ns as estimated above. The clock-gate enables have +2,015 ps or
+more. Sensor-hub was not synthesized on this RTL (both configurations build the same unit).
+Layout was not run.
