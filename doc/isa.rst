@@ -451,9 +451,11 @@ saturated to the 40-bit range; saturation sets V of that accumulator. Both accum
 written (the retire record's ``acc_we`` has both bits, ``acc_wdata[0]`` the real part). The
 predicate register is ``re``. Class MAC with the latency of the dual MAC: back-to-back complex
 MACs on one pair issue every cycle through the accumulator forwarding, and a complex MAC pairs
-with any slot-0 instruction (a dual X/Y load included). ``op4`` = ``1110`` and ``1111`` are
-reserved. A packed complex result is extracted with ``EXTRP`` from ``s = 2p`` (below): real part
-to the low halfword, with truncation or either rounding, and 16-bit saturation setting V.
+with a slot-0 instruction (a dual X/Y load included) in either order under the bundle rules of
+every instruction (core page, *Issue and steering*): not with an older instruction that writes
+one of its source registers. ``op4`` = ``1110`` and ``1111`` are reserved. A packed complex
+result is extracted with ``EXTRP`` from ``s = 2p`` (below): real part to the low halfword, with
+truncation or either rounding, and 16-bit saturation setting V.
 
 **Accumulator operations** (``f3 = 111``; slot 1), by ``f2``. ``s = [16:15]`` source accumulator,
 ``d = [8:7]`` destination accumulator, ``sh = [24:20]``, ``rnd = [18:17]``, ``sat = [19]``.
