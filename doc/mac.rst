@@ -720,5 +720,7 @@ unchanged. The request port into the E1/E2 record has +1,227.5 ps (about 1.21 ns
 before), the worst E1 path starting at the operation bits (lane negate selects, Booth digits,
 tree, 4:2 compressor); ``od_core``'s forwarding multiplexer on the operands comes on top, about
 0.2 ns, so E1 stays near 1.45 ns as estimated above. The clock-gate enables have +2,015 ps or
-more. Sensor-hub was not synthesized on this RTL (both configurations build the same unit).
+more. ``make synth-unit UNIT=od_mac CFG=sensor`` gives the same figures (+997.2 ps, 12,972
+cells): both configurations build the same unit. ``od_mac_e1`` alone (``make synth-unit
+UNIT=od_mac_e1 CFG=npu``): +1,380.2 ps, 7,425 cells (comb, input to output).
 Layout was not run.

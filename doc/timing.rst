@@ -514,11 +514,14 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - comb: lane operand to the dot-product sum
    * - ``od_mac_e1``
-     - +1335
+     - +1380
      -
-     - 6,043
-     - 2026-12-18
-     - comb: request through the E1 multiplier stage to the E2 record
+     - 7,425
+     - 2026-12-19
+     - comb: with the complex MAC's two multiplier lanes (``make synth-unit UNIT=od_mac_e1
+       CFG=npu``): the request's operation bits through the lane negate selects, the lane-0
+       multiplier and its 4:2 compressor to the E2 record (``rows[0]``). Before the complex
+       MAC (2026-12-18): +1335, 6,043 cells
    * - ``od_mac_acc``
      - +1591
      -
@@ -533,7 +536,7 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - comb: shift amount through the extract shifter to the 16-bit result
    * - ``od_mac``
      - +997
-     -
+     - +997
      - 12,972
      - 2026-12-19
      - with the complex MAC (four 16 x 16 multiplier lanes; ``make synth-unit UNIT=od_mac
@@ -542,9 +545,9 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        accumulator feedback (read index, W forwarding match, operand multiplexer, 3:2
        compressor, 41-bit add, saturation into ``w_acc_wdata_o``, 1,364 ps arrival); request
        port into the E1/E2 record +1,228 (the operation bits through the lane negate selects
-       and the multiplier tree); clock-gate enables from +2,015. Sensor-hub was not run on this
-       RTL (+1,018 before the complex MAC, 10,400 cells; npu-control then +1,018, with the
-       latch-and-AND model of 2026-12-18 +767 at the accumulator gate's enable latch)
+       and the multiplier tree); clock-gate enables from +2,015. Sensor-hub (``CFG=sensor``)
+       the same, 12,972 cells. Before the complex MAC: +1,018 in both, 10,400 cells; with the
+       latch-and-AND model of 2026-12-18 +767 at the accumulator gate's enable latch
    * - ``od_hwloop``
      - +1373
      - +1373
