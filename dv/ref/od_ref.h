@@ -41,6 +41,9 @@ struct Config {
   bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
   bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
   unsigned pmp_regions = 8;  // Cfg.pmp_regions: implemented PMP entries, 1..16
+  // Next-release features, on in both shipped configurations (od_pkg: cmac_en, bf16_en).
+  bool has_cmac = true;  // complex MAC (custom-3 MAC op4 1011..1101), else illegal
+  bool has_bf16 = true;  // BF16 operations (custom-0 f3 = 101, f2 != 0); they also need the FPU
 };
 
 // True when the configuration obeys the rules of od_pkg::od_cfg_check() that the model depends
@@ -219,6 +222,15 @@ struct Result {
 // rm must be RM_RNE..RM_RMM (it is ignored by the operations that do not round).
 Result compute(Op op, uint32_t a, uint32_t b, uint32_t c, unsigned rm);
 
+// BF16 operations (doc/isa.rst, BF16 operations), computed apart from the operations above: the
+// exact sum in a wide fixed-point integer and one rounding of their own (od_ref_fp.cc).
+// bfdot: c + a.hi * b.hi + a.lo * b.lo (a, b packed BF16, c single), one rounding by rm.
+Result bfdot(uint32_t a, uint32_t b, uint32_t c, unsigned rm);
+// Two singles rounded to BF16 by rm: {bf16(hi), bf16(lo)}; flags of both conversions.
+Result bf16_pack(uint32_t lo, uint32_t hi, unsigned rm);
+// One BF16 value (the low 16 bits of h) widened to single: exact, canonical NaN, NV for sNaN.
+Result bf16_to_s(uint32_t h);
+
 }  // namespace fp
 
 class Model {
@@ -373,6 +385,7 @@ class Model {
   bool fp_enabled() const { return cfg_.has_fpu && fs_ != FS_OFF; }  // F legal (FS not Off)
   void wr_fpr(unsigned rd, uint32_t v);
   void fpu_done(uint8_t flags);  // accrues the flags of an FPU instruction, records, dirties FS
+  void exec_bf16(uint32_t in);   // custom-0 f3 = 101, f2 = 01, 10, 11
 
   // od_ref_csr.cc
   void exec_csr(uint32_t in);
@@ -397,8 +410,9 @@ class Model {
   void exec_brf(uint32_t in);
   void exec_lpsetup(uint32_t in, bool imm_form);
 
-  // od_ref_mac.cc: MAC and accumulator operations
+  // od_ref_mac.cc: MAC, complex MAC and accumulator operations
   void exec_mac(uint32_t in);
+  void exec_cmac(uint32_t in);
   void exec_acc(uint32_t in);
 
   Config cfg_;

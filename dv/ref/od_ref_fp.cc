@@ -428,6 +428,254 @@ uint32_t cvt_from_int(uint32_t v, bool is_signed, unsigned rm, uint8_t& fl) {
   return round_pack(neg, 0, mag, false, rm, fl);
 }
 
+// ---- BF16 (doc/isa.rst, BF16 operations) ----------------------------------------------------
+// Computed apart from the single-precision operations above: every finite term is added
+// exactly into one wide two's-complement fixed-point integer, and the exact sum is rounded
+// once by a rounding of its own (round_wide) to p significand bits. No term is aligned with a
+// sticky bit, so there is no argument about jammed bits to make: the sum is exact.
+//
+// Frame: 640 bits, LSB weight 2^-320. The smallest term is the product of two BF16
+// subnormals, 1 * 2^-133 * 1 * 2^-133 = 2^-266 (bit 54); the largest a product of two
+// maximal BF16 values, below 2^256 (bit 576), a single below 2^128; the sum of three terms
+// stays below 2^258 (bit 578). Every bit of every term lies inside the frame.
+class Wide {
+ public:
+  static constexpr int kWords = 20;
+  static constexpr int kLsb = -320;  // weight of bit 0
+
+  // Adds (or subtracts, neg) mag * 2^exp; mag < 2^32.
+  void add(uint32_t mag, int exp, bool neg) {
+    uint32_t t[kWords] = {};
+    const int pos = exp - kLsb;
+    const uint64_t m = static_cast<uint64_t>(mag) << (pos % 32);
+    t[pos / 32] = static_cast<uint32_t>(m);
+    if (pos / 32 + 1 < kWords) t[pos / 32 + 1] = static_cast<uint32_t>(m >> 32);
+    uint64_t carry = neg ? 1u : 0u;
+    for (int k = 0; k < kWords; ++k) {
+      const uint64_t s = static_cast<uint64_t>(w_[k]) + (neg ? ~t[k] : t[k]) + carry;
+      w_[k] = static_cast<uint32_t>(s);
+      carry = s >> 32;
+    }
+  }
+  bool negative() const { return (w_[kWords - 1] >> 31) != 0; }
+  void negate() {
+    uint64_t carry = 1;
+    for (int k = 0; k < kWords; ++k) {
+      const uint64_t s = static_cast<uint64_t>(~w_[k]) + carry;
+      w_[k] = static_cast<uint32_t>(s);
+      carry = s >> 32;
+    }
+  }
+  // Index of the highest set bit, -1 for zero.
+  int top() const {
+    for (int k = kWords - 1; k >= 0; --k) {
+      if (w_[k] != 0) return 32 * k + 31 - __builtin_clz(w_[k]);
+    }
+    return -1;
+  }
+  bool bit_at(int i) const { return i >= 0 && ((w_[i / 32] >> (i % 32)) & 1u) != 0; }
+  bool any_below(int i) const {  // a set bit at an index < i
+    for (int k = 0; k < i && k < 32 * kWords; ++k) {
+      if (bit_at(k)) return true;
+    }
+    return false;
+  }
+  // Bits [i + n - 1 : i] as an integer (n <= 32, i >= 0).
+  uint64_t field(int i, int n) const {
+    uint64_t v = 0;
+    for (int k = n - 1; k >= 0; --k) v = (v << 1) | (bit_at(i + k) ? 1u : 0u);
+    return v;
+  }
+
+ private:
+  uint32_t w_[kWords] = {};
+};
+
+bool rounds_up(unsigned rm, bool neg, bool lsb, bool rnd, bool sticky) {
+  switch (rm) {
+    case RM_RNE: return rnd && (sticky || lsb);
+    case RM_RTZ: return false;
+    case RM_RDN: return neg && (rnd || sticky);
+    case RM_RUP: return !neg && (rnd || sticky);
+    default: return rnd;
+  }
+}
+
+// Rounds the nonzero magnitude m (sign neg) to a binary format of p significand bits with the
+// exponent range of binary32 (emin -126, emax 127, bias 127; both binary32, p = 24, and BF16,
+// p = 8, have it) and returns its encoding: sign at bit p + 7, exponent at bits p + 6..p - 1.
+// Overflow gives infinity or the largest finite value by the direction; tininess is detected
+// after rounding (the value rounded to p bits with an unbounded exponent is below 2^-126); UF
+// needs a tiny inexact result.
+uint32_t round_wide(const Wide& m, bool neg, int p, unsigned rm, uint8_t& fl) {
+  constexpr int emin = -126;
+  constexpr int emax = 127;
+  const int top = m.top();
+  const int lead = top + Wide::kLsb;  // weight of the leading one
+  // Tininess: round at the unbounded-exponent position.
+  bool tiny = lead < emin;
+  if (lead == emin - 1) {
+    const int u = top - (p - 1);
+    const uint64_t q = m.field(u, p);
+    if (rounds_up(rm, neg, (q & 1u) != 0, m.bit_at(u - 1), m.any_below(u - 1)) &&
+        q == (1ull << p) - 1u) {
+      tiny = false;
+    }
+  }
+  // The result's LSB: p bits below the leading one, not below the subnormal LSB.
+  const int lsb_w = (lead - (p - 1) > emin - (p - 1)) ? lead - (p - 1) : emin - (p - 1);
+  const int lsb = lsb_w - Wide::kLsb;
+  uint64_t q = (top >= lsb) ? m.field(lsb, top - lsb + 1) : 0u;
+  const bool rnd = m.bit_at(lsb - 1);
+  const bool sticky = m.any_below(lsb - 1);
+  if (rounds_up(rm, neg, (q & 1u) != 0, rnd, sticky)) ++q;
+  int e = lsb_w;  // value = q * 2^e
+  if (q == (1ull << p)) {
+    q >>= 1;
+    ++e;
+  }
+  const uint32_t s = neg ? (1u << (p + 7)) : 0u;
+  const bool inexact = rnd || sticky;
+  if (inexact) fl |= FLAG_NX;
+  if (tiny && inexact) fl |= FLAG_UF;
+  if (q == 0) return s;  // a tiny value rounded to zero
+  if (q < (1ull << (p - 1))) return s | static_cast<uint32_t>(q);  // subnormal
+  const int exp_lead = e + p - 1;
+  if (exp_lead > emax) {
+    fl |= FLAG_OF | FLAG_NX;
+    const bool to_inf = rm == RM_RNE || rm == RM_RMM || (rm == RM_RUP && !neg) ||
+                        (rm == RM_RDN && neg);
+    const uint32_t inf = 0xFFu << (p - 1);
+    return s | (to_inf ? inf : inf - 1u);
+  }
+  return s | (static_cast<uint32_t>(exp_lead + 127) << (p - 1)) |
+         (static_cast<uint32_t>(q) - (1u << (p - 1)));
+}
+
+// A BF16 value: class and, for finite nonzero values, sig * 2^exp.
+struct Bf {
+  bool neg;
+  bool nan;
+  bool snan;
+  bool inf;
+  bool zero;
+  uint32_t sig;
+  int exp;
+};
+
+Bf bf_unpack(uint32_t h) {
+  Bf v{};
+  const uint32_t e = bits(h, 14, 7);
+  const uint32_t f = h & 0x7Fu;
+  v.neg = bit(h, 15) != 0;
+  v.nan = e == 0xFF && f != 0;
+  v.snan = v.nan && bit(h, 6) == 0;
+  v.inf = e == 0xFF && f == 0;
+  v.zero = e == 0 && f == 0;
+  v.sig = (e != 0) ? (0x80u | f) : f;
+  v.exp = (e != 0) ? static_cast<int>(e) - 134 : -133;
+  return v;
+}
+
+}  // namespace
+
+// fd + a.hi * b.hi + a.lo * b.lo. Special cases in this order: NV for any signaling NaN among
+// the five inputs and for inf x 0 in either product (with any other operand, a quiet NaN
+// included); a NaN result (canonical) for a NaN input or inf x 0; NV and NaN for infinities of
+// opposite signs among the two products and fd when no term is a NaN; else an infinity. Finite
+// terms: the exact sum, rounded once; an exact zero sum is the common sign of three zero terms
+// of one sign, else +0 (-0 under RDN).
+Result bfdot(uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
+  const Bf x[2] = {bf_unpack(a & 0xFFFFu), bf_unpack(a >> 16)};
+  const Bf y[2] = {bf_unpack(b & 0xFFFFu), bf_unpack(b >> 16)};
+  uint8_t fl = 0;
+  const bool c_nan = is_nan(c);
+  bool any_nan = c_nan;
+  bool inv = false;
+  if (is_snan(c)) fl |= FLAG_NV;
+  for (unsigned k = 0; k < 2; ++k) {
+    if (x[k].snan || y[k].snan) fl |= FLAG_NV;
+    if (x[k].nan || y[k].nan) any_nan = true;
+    if ((x[k].inf && y[k].zero) || (x[k].zero && y[k].inf)) inv = true;
+  }
+  if (inv) return {kCanonicalNaN, static_cast<uint8_t>(fl | FLAG_NV)};
+  if (any_nan) return {kCanonicalNaN, fl};
+  // Infinities: a product is infinite when either factor is (the other is not zero here).
+  bool pos_inf = is_inf(c) && !sign_of(c);
+  bool neg_inf = is_inf(c) && sign_of(c);
+  bool p_neg[2];
+  bool p_zero[2];
+  for (unsigned k = 0; k < 2; ++k) {
+    p_neg[k] = x[k].neg != y[k].neg;
+    p_zero[k] = x[k].zero || y[k].zero;
+    if (x[k].inf || y[k].inf) {
+      if (p_neg[k]) {
+        neg_inf = true;
+      } else {
+        pos_inf = true;
+      }
+    }
+  }
+  if (pos_inf && neg_inf) return {kCanonicalNaN, FLAG_NV};
+  if (pos_inf) return {kInf, 0};
+  if (neg_inf) return {kSign | kInf, 0};
+  // Finite: the exact sum.
+  Wide sum;
+  for (unsigned k = 0; k < 2; ++k) {
+    if (!p_zero[k]) sum.add(x[k].sig * y[k].sig, x[k].exp + y[k].exp, p_neg[k]);
+  }
+  if (!is_zero(c)) {
+    const uint32_t e = bits(c, 30, 23);
+    const uint32_t f = c & kFracMask;
+    sum.add((e != 0) ? (kHidden | f) : f, (e != 0) ? static_cast<int>(e) - 150 : kLsbSub,
+            sign_of(c));
+  }
+  if (sum.top() < 0) {
+    const bool all_zero = p_zero[0] && p_zero[1] && is_zero(c);
+    if (all_zero && p_neg[0] == p_neg[1] && p_neg[0] == sign_of(c)) {
+      return {signed_zero(sign_of(c)), 0};
+    }
+    return {signed_zero(rm == RM_RDN), 0};
+  }
+  const bool neg = sum.negative();
+  if (neg) sum.negate();
+  const uint32_t v = round_wide(sum, neg, 24, rm, fl);
+  return {v, fl};
+}
+
+namespace {
+
+// One single rounded to BF16 (16-bit encoding): NaN gives 0x7FC0 (NV for a signaling one).
+uint32_t s_to_bf16(uint32_t v, unsigned rm, uint8_t& fl) {
+  if (is_nan(v)) {
+    if (is_snan(v)) fl |= FLAG_NV;
+    return 0x7FC0u;
+  }
+  if (is_inf(v) || is_zero(v)) return v >> 16;  // exact
+  Wide m;
+  const uint32_t e = bits(v, 30, 23);
+  const uint32_t f = v & kFracMask;
+  m.add((e != 0) ? (kHidden | f) : f, (e != 0) ? static_cast<int>(e) - 150 : kLsbSub, false);
+  return round_wide(m, sign_of(v), 8, rm, fl);
+}
+
+}  // namespace
+
+Result bf16_pack(uint32_t lo, uint32_t hi, unsigned rm) {
+  uint8_t fl = 0;
+  const uint32_t l = s_to_bf16(lo, rm, fl);
+  const uint32_t h = s_to_bf16(hi, rm, fl);
+  return {(h << 16) | l, fl};
+}
+
+Result bf16_to_s(uint32_t h) {
+  const Bf v = bf_unpack(h & 0xFFFFu);
+  if (v.nan) return {kCanonicalNaN, static_cast<uint8_t>(v.snan ? FLAG_NV : 0)};
+  return {(h & 0xFFFFu) << 16, 0};
+}
+
+namespace {
+
 }  // namespace
 
 Result compute(Op op, uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
@@ -664,6 +912,38 @@ void Model::exec_fma(uint32_t in) {
                                      static_cast<unsigned>(rm));
   fpu_done(res.flags);
   wr_fpr(f_rd(in), res.value);
+}
+
+// BF16 operations (custom-0, f3 = 101, f2 = 01 BFDOT, 10 BFCVT.BF16.S, 11 BFCVT.S.BF16). Decode
+// checks first (illegal: no BF16 in the configuration, no FPU, FS Off, frm 5..7, a BFCVT.S.BF16
+// selector other than 0 and 1, a dynamic predicate on BFDOT or BFCVT.S.BF16), then the
+// predicate (BFCVT.BF16.S: its GPR rd). A predicated-off instruction writes nothing, accrues no
+// flag and leaves FS as it is. All three round by (or, for the exact widening, are checked
+// against) frm, accrue fflags and set FS Dirty like the other FPU instructions.
+void Model::exec_bf16(uint32_t in) {
+  const unsigned f2 = f_funct2(in);
+  const unsigned sel = f_rs2(in);
+  if (!cfg_.has_bf16 || !fp_enabled() || frm_ > fp::RM_RMM || (f2 == 3 && sel > 1)) {
+    illegal();
+    return;
+  }
+  const unsigned rd = f_rd(in);
+  if (!predicate(in, (f2 == 2) ? PRED_GPR : PRED_STATIC_ONLY, rd)) return;
+  const unsigned rm = frm_;
+  if (f2 == 1) {
+    const fp::Result res = fp::bfdot(x_[f_rs1(in)], x_[sel], f_[rd], rm);
+    fpu_done(res.flags);
+    wr_fpr(rd, res.value);
+  } else if (f2 == 2) {
+    const fp::Result res = fp::bf16_pack(f_[f_rs1(in)], f_[sel], rm);
+    fpu_done(res.flags);
+    wr_gpr(rd, res.value, false);
+  } else {
+    const uint32_t src = x_[f_rs1(in)];
+    const fp::Result res = fp::bf16_to_s((sel == 0) ? (src & 0xFFFFu) : (src >> 16));
+    fpu_done(res.flags);
+    wr_fpr(rd, res.value);
+  }
 }
 
 }  // namespace od_ref

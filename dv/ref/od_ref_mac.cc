@@ -1,6 +1,7 @@
 // MAC unit operations (custom-3, f3 = 110) and accumulator operations (f3 = 111): dual and
-// summed 16x16 multiply-accumulate with Q15 fractional mode, 4x8 dot products, 40-bit
-// saturation, extraction with shift, rounding and saturation, and accumulator moves.
+// summed 16x16 multiply-accumulate with Q15 fractional mode, 4x8 dot products, the complex MAC
+// into an accumulator pair, 40-bit saturation, extraction with shift, rounding and saturation,
+// and accumulator moves.
 #include "od_ref.h"
 #include "od_ref_defs.h"
 
@@ -91,6 +92,10 @@ void Model::exec_mac(uint32_t in) {
   const unsigned op4 = (bit(in, 25) << 3) | bits(in, 11, 9);
   const bool frac = bit(in, 26) != 0;
   const bool dual = op4 <= 2;
+  if (op4 >= 11 && op4 <= 13) {
+    exec_cmac(in);
+    return;
+  }
   if (op4 > 10 || (op4 >= 8 && frac) || (dual && (a & 1u))) {
     illegal();
     return;
@@ -139,6 +144,51 @@ void Model::exec_mac(uint32_t in) {
     default: r = sat40(acc_[a] + dot4(x, y, true, false), v); break;
   }
   wr_acc(a, r, v);
+}
+
+// Complex MAC (doc/isa.rst, Complex MAC): op4 1011 CMAC, 1100 CMSU, 1101 CMUL; p = [8] selects
+// the pair re = acc[2p], im = acc[2p + 1]; c = [7] the conjugate form x * conj(y). Each of the
+// four products is P() of the MAC table (its fractional -1 x -1 saturation sets V of the
+// accumulator it feeds); R and I and the accumulates are exact (64-bit) and saturated to 40 bits
+// once. CMUL writes R and I unsaturated (|R|, |I| <= 2^32 fit). The predicate register is re.
+void Model::exec_cmac(uint32_t in) {
+  const unsigned op4 = (bit(in, 25) << 3) | bits(in, 11, 9);
+  const unsigned re = 2u * bit(in, 8);
+  const bool conj = bit(in, 7) != 0;
+  const bool frac = bit(in, 26) != 0;
+  if (!cfg_.has_cmac) {
+    illegal();
+    return;
+  }
+  if (!predicate(in, PRED_ACC, re)) return;
+  const uint32_t x = x_[f_rs1(in)];
+  const uint32_t y = x_[f_rs2(in)];
+  const int64_t lo1 = lane16(x, 0);
+  const int64_t hi1 = lane16(x, 1);
+  const int64_t lo2 = lane16(y, 0);
+  const int64_t hi2 = lane16(y, 1);
+  bool v_re = false;
+  bool v_im = false;
+  const int64_t ll = product(lo1, lo2, frac, v_re);
+  const int64_t hh = product(hi1, hi2, frac, v_re);
+  const int64_t lh = product(lo1, hi2, frac, v_im);
+  const int64_t hl = product(hi1, lo2, frac, v_im);
+  const int64_t r = conj ? ll + hh : ll - hh;
+  const int64_t i = conj ? hl - lh : lh + hl;
+  int64_t nre;
+  int64_t nim;
+  if (op4 == 11) {
+    nre = sat40(acc_[re] + r, v_re);
+    nim = sat40(acc_[re + 1] + i, v_im);
+  } else if (op4 == 12) {
+    nre = sat40(acc_[re] - r, v_re);
+    nim = sat40(acc_[re + 1] - i, v_im);
+  } else {
+    nre = r;
+    nim = i;
+  }
+  wr_acc(re, nre, v_re);      // acc_wdata[0]: the real part
+  wr_acc(re + 1, nim, v_im);  // acc_wdata[1]: the imaginary part
 }
 
 void Model::exec_acc(uint32_t in) {

@@ -62,6 +62,11 @@ void Model::exec_simd(uint32_t in) {
   const int32_t sa = static_cast<int32_t>(a);
   bool v = false;
   uint32_t r = 0;
+  // BF16 operations share f3 = 101 with the unary group (f2 = 00); the FPU executes them.
+  if (f3 == 5 && f2 != 0) {
+    exec_bf16(in);
+    return;
+  }
   // Decode legality first: reserved f2 of the bit-field group, unary selector, imm[4].
   if (f3 == 4 && f2 == 3) {
     illegal();

@@ -301,7 +301,7 @@ TEST_CASE(mac_illegal_encodings) {
       mac(MULD, 3, 1, 2, true),
       mac(DOTSS, 0, 1, 2, true),   // dot product with frac
       mac(DOTSU, 2, 1, 2, true),
-      mac(11, 0, 1, 2, false),     // reserved op4
+      mac(14, 0, 1, 2, false),     // reserved op4 (1011..1101 are the complex MAC)
       mac(15, 0, 1, 2, false),
       extr(0, 5, 0, 4, 3, false),  // rnd = 11
       extr(2, 5, 1, 0, 0, false),  // EXTRP odd source

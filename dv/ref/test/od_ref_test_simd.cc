@@ -146,7 +146,7 @@ TEST_CASE(simd_rd_x0_discards) {
 TEST_CASE(simd_illegal_encodings) {
   const uint32_t bad[] = {
       simd(4, 3, 3, 1, 2),   // bit-field group f2 = 11 reserved
-      simd(5, 1, 3, 1, 0),   // unary with f2 != 0
+      simd(5, 1, 3, 1, 0),   // f2 != 0: BF16 (BFDOT), illegal without the FPU (this rig)
       simd(5, 0, 3, 1, 10),  // unary selector 10
       simd(5, 0, 3, 1, 31),
       simd(6, 0, 3, 1, 16),  // SLLI16 imm[4] = 1
