@@ -569,6 +569,63 @@
   od_mac 7, 1, \acc, \rs1, \rs2, \pred
 .endm
 
+/* ---- custom-3: complex MAC, op4 1011 CMAC, 1100 CMSU, 1101 CMUL; p = [8], c = [7] -------- */
+/* p selects the pair a0/a1 (0) or a2/a3 (1); the J forms multiply by conj(rs2) */
+.macro od_cmac op4, frac, p, c, rs1, rs2, pred
+  od_mac \op4, \frac, ((((\p) & 1) << 1) | ((\c) & 1)), \rs1, \rs2, \pred
+.endm
+.macro cmac p, rs1, rs2, pred=0
+  od_cmac 11, 0, \p, 0, \rs1, \rs2, \pred
+.endm
+.macro cmacj p, rs1, rs2, pred=0
+  od_cmac 11, 0, \p, 1, \rs1, \rs2, \pred
+.endm
+.macro cmsu p, rs1, rs2, pred=0
+  od_cmac 12, 0, \p, 0, \rs1, \rs2, \pred
+.endm
+.macro cmsuj p, rs1, rs2, pred=0
+  od_cmac 12, 0, \p, 1, \rs1, \rs2, \pred
+.endm
+.macro cmul p, rs1, rs2, pred=0
+  od_cmac 13, 0, \p, 0, \rs1, \rs2, \pred
+.endm
+.macro cmulj p, rs1, rs2, pred=0
+  od_cmac 13, 0, \p, 1, \rs1, \rs2, \pred
+.endm
+.macro cmac.f p, rs1, rs2, pred=0
+  od_cmac 11, 1, \p, 0, \rs1, \rs2, \pred
+.endm
+.macro cmacj.f p, rs1, rs2, pred=0
+  od_cmac 11, 1, \p, 1, \rs1, \rs2, \pred
+.endm
+.macro cmsu.f p, rs1, rs2, pred=0
+  od_cmac 12, 1, \p, 0, \rs1, \rs2, \pred
+.endm
+.macro cmsuj.f p, rs1, rs2, pred=0
+  od_cmac 12, 1, \p, 1, \rs1, \rs2, \pred
+.endm
+.macro cmul.f p, rs1, rs2, pred=0
+  od_cmac 13, 1, \p, 0, \rs1, \rs2, \pred
+.endm
+.macro cmulj.f p, rs1, rs2, pred=0
+  od_cmac 13, 1, \p, 1, \rs1, \rs2, \pred
+.endm
+
+/* ---- custom-0: BF16 operations, f3 = 101, f2 = 01, 10, 11 (FPU, slot 1) ------------------- */
+/* bfdot fd, rs1, rs2: fd = fd + rs1.hi * rs2.hi + rs1.lo * rs2.lo (fd an FPR, rs1/rs2 GPRs) */
+.macro bfdot fd, rs1, rs2, pred=0
+  .insn r OPC_CUSTOM0, 5, ((((\pred) & 0x1f) << 2) | 1), \fd, \rs1, \rs2
+.endm
+/* bfcvt.bf16.s rd, fs1, fs2: rd = {bf16(fs2), bf16(fs1)} (rd a GPR) */
+.macro bfcvt.bf16.s rd, fs1, fs2, pred=0
+  .insn r OPC_CUSTOM0, 5, ((((\pred) & 0x1f) << 2) | 2), \rd, \fs1, \fs2
+.endm
+/* bfcvt.s.bf16 fd, rs1, sel: fd = f32(rs1.lo) (sel 0) or f32(rs1.hi) (sel 1); the selector is
+   the [24:20] field (2..31 reserved) */
+.macro bfcvt.s.bf16 fd, rs1, sel, pred=0
+  .insn r OPC_CUSTOM0, 5, ((((\pred) & 0x1f) << 2) | 3), \fd, \rs1, x\sel
+.endm
+
 /* ---- custom-3: accumulator operations ---------------------------------------------------- */
 /* s = [16:15], d = [8:7], sh = [24:20], rnd = [18:17], sat = [19] */
 .macro od_accx f2, rd, s, sh, rnd, sat, pred
