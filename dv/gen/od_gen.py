@@ -29,6 +29,15 @@ What the streams contain:
     register); fp_mix mixes them with the integer and DSP streams, fp_exc adds F exceptions
     (misaligned and faulting FLW/FSW, reserved rounding modes, a trapping load before FDIV or
     FSQRT), fp_user is user-level.
+  * complex MAC and BF16 profile (cmac_bf16_mix): CMAC, CMSU, CMUL and their conjugate forms on
+    both accumulator pairs, integer and Q15, on random, extreme (-1, +1 - 2^-15) and dual-loaded
+    operands, often followed by EXTRP of the pair or another MAC; BFDOT accumulation chains,
+    BFCVT.BF16.S and BFCVT.S.BF16 on packed BF16 operands drawn from a pool of special values
+    (signed zeros, infinities, quiet and signaling NaNs, subnormals, the range limits, ties)
+    and from the FPRs; every frm; illegal forms (reserved op4, reserved selector, dynamic
+    predicates where only static ones are allowed, reserved frm, FS Off) resumed by
+    od_skip_handler; mixed with the MAC, SIMD, dual-load and F streams. The other profiles do
+    not draw these kinds, so their streams are unchanged.
   * PMP profile (pmp_mix, class GenPmp): episodes that program the PMP entries with random
     modes, addresses and permissions over four data windows (X DTCM, Y DTCM, ITCM data, AXI
     space) and a block of small functions, then run loads, stores, dual loads and
@@ -86,6 +95,11 @@ PROFILES = {
     'fp_user':      (True,  {'alu': 12, 'alui': 8, 'mul': 2, 'mem': 6, 'br': 4, 'loop': 1,
                              'call': 1, 'fp': 30, 'fma': 12, 'fpds': 1, 'fpmem': 12, 'fpmv': 10,
                              'fpcsr': 3}),
+    # complex MAC and BF16 with the MAC, SIMD, dual-load and F streams
+    'cmac_bf16_mix': (False, {'alu': 8, 'alui': 5, 'mem': 5, 'br': 2, 'simd': 5, 'arls': 4,
+                              'dld': 6, 'mac': 6, 'acc': 6, 'pred': 2, 'fp': 6, 'fma': 3,
+                              'fpmv': 6, 'fpcsr': 3, 'cmac': 20, 'bf16': 20, 'cbfexc': 2,
+                              'exc': 1}),
     # PMP episodes (GenPmp): random regions, then loads, stores, dual loads, address-register
     # accesses and fetches in user or machine mode
     'pmp_mix':      (False, {'pmp': 1}),
@@ -121,6 +135,15 @@ FP_VALUES = [0x00000000, 0x80000000, 0x3f800000, 0xbf800000, 0x40000000, 0x40400
              0x007fffff, 0x3f800001, 0x3f7fffff, 0x33800000, 0x4effffff, 0x4f000000, 0xcf000000,
              0x4f800000, 0x3eaaaaab, 0x00400000, 0x0b800000, 0x5f800000, 0x1f800000]
 NUM_FPR = 32
+CMAC = ['cmac', 'cmacj', 'cmsu', 'cmsuj', 'cmul', 'cmulj']
+# packed complex operands at the extremes of Q15 (real part low)
+CMAC_VALUES = [0x80008000, 0x7fff7fff, 0x80007fff, 0x7fff8000, 0x00008000, 0x80000000,
+               0x00007fff, 0x7fff0000, 0x00010001, 0xffffffff]
+# BF16 values: zeros, +-1, infinities, quiet and signaling NaNs, the largest finite values,
+# the smallest normal, subnormals, 1 + 2^-7, 2^-12 (its square is half an ulp of 1.0), 2^-75,
+# 2, 2^64, 2^-70
+BF16_VALUES = [0x0000, 0x8000, 0x3f80, 0xbf80, 0x7f80, 0xff80, 0x7fc0, 0x7f81, 0xffa0, 0x7f7f,
+               0xff7f, 0x0080, 0x0001, 0x807f, 0x3f81, 0x3980, 0x1a00, 0x4000, 0x5f80, 0x1c80]
 DYN_PRED = ['PRED_Z', 'PRED_NZ', 'PRED_S', 'PRED_NS', 'PRED_V', 'PRED_NV', 'PRED_P', 'PRED_NP']
 AR_LD = {'arlb': 1, 'arlbu': 1, 'arlh': 2, 'arlhu': 2, 'arlw': 4}
 AR_ST = {'arsb': 1, 'arsh': 2, 'arsw': 4}
@@ -497,6 +520,99 @@ class Gen:
         self.emit('nop')
         self.raw(f'{end}:')
         self.loop_depth -= 1
+
+    # ---- complex MAC and BF16 -----------------------------------------------------------------
+    def g_cmac(self):
+        r = self.rng.random()
+        p = self.rng.randrange(2)
+        op = self.rng.choice(CMAC) + ('.f' if self.rng.random() < 0.5 else '')
+        if r < 0.15:
+            # an extreme operand
+            d = self.dst()
+            self.emit(f'li {d}, 0x{self.rng.choice(CMAC_VALUES):08x}\n'
+                      f'  {op} {p}, {d}, {self.src()}{self.pred()}')
+        elif r < 0.35:
+            # operands of a dual load, the complex MAC right behind it
+            rx = self.dst()
+            ry = self.dst()
+            while ry == rx:
+                ry = self.rng.choice(POOL)
+            self.emit(f'dld {rx}, {ry}, {self.rng.choice([0, 2, 4])}, '
+                      f'{self.rng.choice([1, 3, 5])}\n  {op} {p}, {rx}, {ry}{self.pred()}')
+        else:
+            self.emit(f'{op} {p}, {self.src()}, {self.src()}{self.pred()}')
+        r = self.rng.random()
+        if r < 0.2:
+            self.emit(f'extrp {self.dst()}, {2 * p}, {self.rng.randint(0, 31)}, '
+                      f'{self.rng.randrange(3)}, {self.rng.randrange(2)}')
+        elif r < 0.3:
+            self.emit(f'macd {2 * p}, {self.src()}, {self.src()}')
+
+    def bf16val(self):
+        # a special value of the pool, or a moderate one (products and sums then stay finite
+        # most of the time, and NaN results do not take over the accumulation chains)
+        if self.rng.random() < 0.25:
+            return self.rng.choice(BF16_VALUES)
+        return ((self.rng.getrandbits(1) << 15) | (self.rng.randint(100, 154) << 7) |
+                self.rng.getrandbits(7))
+
+    def bf16pair(self):
+        d = self.dst()
+        v = (self.bf16val() << 16) | self.bf16val()
+        self.emit(f'li {d}, 0x{v:08x}')
+        return d
+
+    def g_bf16(self):
+        r = self.rng.random()
+        if r < 0.5:
+            # fd often the last FP destination (accumulation chains); operands often fresh
+            # packed BF16 values
+            a = self.bf16pair() if self.rng.random() < 0.6 else self.src()
+            b = self.bf16pair() if self.rng.random() < 0.4 else self.src()
+            fd = self.fsrc() if self.rng.random() < 0.4 else self.fdst()
+            self.frecent = (self.frecent + [fd])[-4:]
+            if self.rng.random() < 0.3:
+                # a moderate fd, so that chains restart from finite values
+                d = self.dst()
+                v = ((self.rng.getrandbits(1) << 31) | (self.rng.randint(100, 154) << 23) |
+                     self.rng.getrandbits(23))
+                self.emit(f'li {d}, 0x{v:08x}\n  fmv.w.x {fd}, {d}')
+            self.emit(f'bfdot {fd}, {a}, {b}{self.pred(dyn_ok=False)}')
+        elif r < 0.7:
+            self.emit(f'bfcvt.bf16.s {self.dst()}, {self.fsrc()}, {self.fsrc()}{self.pred()}')
+        elif r < 0.85:
+            a = self.bf16pair() if self.rng.random() < 0.3 else self.src()
+            self.emit(f'bfcvt.s.bf16 {self.fdst()}, {a}, {self.rng.randrange(2)}'
+                      f'{self.pred(dyn_ok=False)}')
+        else:
+            # a moderate single through a GPR, so that chains restart from finite values
+            v = self.fpval()
+            d = self.dst()
+            self.emit(f'li {d}, 0x{v:08x}\n  fmv.w.x {self.fdst()}, {d}')
+
+    def g_cbfexc(self):
+        # illegal complex MAC and BF16 forms, resumed after the instruction by od_skip_handler
+        k = self.rng.randrange(6)
+        if k == 0:
+            self.emit(f'od_mac {self.rng.choice([14, 15])}, {self.rng.randrange(2)}, '
+                      f'{self.rng.randrange(4)}, {self.src()}, {self.src()}, 0')
+        elif k == 1:
+            self.emit(f'bfcvt.s.bf16 {self.fdst()}, {self.src()}, {self.rng.randint(2, 31)}')
+        elif k == 2:
+            self.emit(f'bfdot {self.fdst()}, {self.src()}, {self.src()}, '
+                      f'{self.rng.choice(DYN_PRED)}')
+        elif k == 3:
+            self.emit(f'bfcvt.s.bf16 {self.fdst()}, {self.src()}, {self.rng.randrange(2)}, '
+                      f'{self.rng.choice(DYN_PRED)}')
+        elif k == 4:
+            self.emit(f'fsrmi {self.rng.randrange(5, 8)}\n  bfdot {self.fdst()}, {self.src()}, '
+                      f'{self.src()}\n  bfcvt.bf16.s {self.dst()}, {self.fsrc()}, {self.fsrc()}'
+                      f'\n  fsrmi {self.rng.randrange(5)}')
+        else:
+            # FS Off, then Dirty again (t0 is a pool register)
+            self.emit(f'li t0, 0x6000\n  csrc mstatus, t0\n  bfdot {self.fdst()}, {self.src()}, '
+                      f'{self.src()}\n  bfcvt.s.bf16 {self.fdst()}, {self.src()}, 1\n'
+                      f'  li t0, 0x6000\n  csrs mstatus, t0')
 
     # ---- F extension -------------------------------------------------------------------------
     def fdst(self):
