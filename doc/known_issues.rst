@@ -152,6 +152,16 @@ hour                                               empty HOME passed (lint, test
                                                    other simulations (load average 10 to
                                                    20 on 8 cores); the run before, on a
                                                    quieter machine, took 26 minutes
+complex FIR inner loop: one complex MAC per        not measured: ``cfir`` (npu-control; limits
+cycle at >= 1.9 IPC, no ITCM reads after the       IPC >= 1.90, complex MACs per cycle >=
+first pass (next release)                          0.95, 0 ITCM reads for outputs 5 to 128)
+                                                   passes on the reference model alone; this
+                                                   tree's design has no complex MAC, so the
+                                                   test fails on it until that RTL lands
+BF16 dot product with four accumulators: two       not measured: ``bf16_dot`` (npu-control;
+BF16 MACs per cycle in the inner loop (next        limit 2.00) passes on the reference model
+release)                                           alone; fails on this tree's design (no
+                                                   BF16) until that RTL lands
 =================================================  ===========================================
 
 Known weaknesses
@@ -366,3 +376,9 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
   in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
+* Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): the programs ran on the
+  reference model alone, not yet on a design with the features. The instruction-set page does
+  not say whether BFDOT raises NV for infinities of opposite signs when a third term is a quiet
+  NaN; the model raises none (doc/refmodel.rst, Complex MAC and BF16) and no program tests the
+  case. No covergroup samples the new instructions; interrupts and debug halts at them are not
+  aimed at by any test.

@@ -27,6 +27,11 @@ Scope
   compares, flag logic, BRF, dual X/Y load, address registers with every mode and update rule,
   address-register control, LBCTL, MAC operations, accumulator extraction and moves, hardware
   loops, and every CSR of ``doc/registers.rst``.
+* The next-release complex MAC and BF16 operations (see `Complex MAC and BF16`_), behind the
+  configuration switches ``Config::has_cmac`` and ``Config::has_bf16`` (``cmac_en`` and
+  ``bf16_en`` of ``od_pkg``; default on, as in both shipped configurations; the DPI-C
+  constructors leave them at the default). Without them the encodings are illegal; the BF16
+  operations also need the FPU.
 * Interrupt entry and return as ``doc/trap.rst`` (Interrupt entry and return) specifies them:
   the entry with the push of the whole shadow-stack entry, the shadow-stack overflow trap, the
   exception return, the interrupt return with pop, the tail chain, the underflow trap, the
@@ -71,11 +76,12 @@ od_ref_base.cc         RV32IM, loads, stores, branches, FENCE, ECALL/EBREAK/MRET
 od_ref_fp.cc           F extension: single-precision arithmetic (``od_ref::fp``), F loads and
                        stores, OP-FP, fused multiply-add, rounding-mode field
 od_ref_csr.cc          CSR file and Zicsr instructions
-od_ref_simd.cc         custom-0 SIMD ALU operations
+od_ref_simd.cc         custom-0 SIMD ALU operations (f3 = 101 with f2 != 00 goes to the BF16
+                       operations of od_ref_fp.cc)
 od_ref_agu.cc          pointer update rule, dual load, AR loads and stores, AR control
 od_ref_ctrl.cc         custom-3 dispatch, compare, flag logic, BRF, loop setup
 od_ref_irq.cc          interrupt entry, the MRET kinds, shadow stack, SPILL/FILL, event checks
-od_ref_mac.cc          MAC operations and accumulator operations
+od_ref_mac.cc          MAC operations, complex MAC and accumulator operations
 od_ref_dbg.cc          debug hooks: GPR write with its flags, debug CSR legality and
                        predictability (see `Debug`_)
 od_ref_dpi.cc          DPI-C functions (C linkage, scalar arguments)
@@ -231,7 +237,11 @@ Retire record
   on ``fflags``, ``frm`` and ``fcsr`` report ``csr_*`` as below. F instructions never set
   ``csr_*``.
 * ``acc_we`` mask and ``acc_wdata``: ``acc_wdata[0]`` is the lower written index, ``[1]`` the upper
-  (dual MAC operations); 40-bit values.
+  (dual MAC operations; the complex MAC: both bits of its pair, ``[0]`` the real part); 40-bit
+  values.
+* BF16 operations: BFDOT and BFCVT.S.BF16 set ``fpr_*``, BFCVT.BF16.S ``gpr_*`` (not for
+  ``rd`` = x0; V of the register cleared); all three set ``fflags_we``/``fflags_wdata`` like the
+  other FPU instructions. A predicated-off one sets none of them.
 * ``ar_we/ar_idx/ar_wdata``: pointer updates by AR loads and stores (update modes, also when
   the value does not change), ARADDI, ARWR of ``a``, and the dual load (``[0]`` X, ``[1]`` Y).
 * ``xs_we/xs_idx/xs_wdata``: extension-state writes without a field of their own, register named
@@ -774,6 +784,48 @@ Where the specification is silent or could be read two ways, the model does the 
 * The dynamic flags of x0 as a predicate register: Z = 1, S = 0, V = 0.
 * Data loads and stores may target the ITCM; fetch from the DTCMs faults.
 
+Complex MAC and BF16
+--------------------
+
+Complex MAC (``Model::exec_cmac``, ``od_ref_mac.cc``): MAC op4 1011, 1100, 1101 of custom-3
+f3 = 110 (op4 1110 and 1111 stay illegal); ``p`` = [8] selects the pair ``re`` = acc[2p], ``im`` =
+acc[2p + 1], ``c`` = [7] the conjugate form. The four products are ``P()`` of the MAC table
+(fractional -1 x -1 = 2^31 - 1); the flag of a saturated product goes to the V of the
+accumulator it feeds (``P(lo1, lo2)`` and ``P(hi1, hi2)`` to ``re``, ``P(lo1, hi2)`` and
+``P(hi1, lo2)`` to ``im``). R, I and the accumulates are exact in 64 bits and saturated to 40 bits
+once per accumulator (CMAC, CMSU), which sets that accumulator's V; CMUL writes R and I, which
+always fit. The predicate register is ``re`` (its Z, S and V), checked after the decode (illegal
+precedes predication). Both accumulators are written, ``re`` first (``acc_wdata[0]``).
+
+BF16 (``Model::exec_bf16`` and ``fp::bfdot``, ``fp::bf16_pack``, ``fp::bf16_to_s``,
+``od_ref_fp.cc``): custom-0 f3 = 101 with f2 = 01 BFDOT, 10 BFCVT.BF16.S, 11 BFCVT.S.BF16. Decode
+order: illegal without ``has_bf16``, without the FPU, with ``mstatus.FS`` Off, with ``frm`` 5, 6
+or 7 (all three forms, BFCVT.S.BF16 included), with a BFCVT.S.BF16 selector ([24:20]) other than
+0 and 1, with a reserved predicate, and with a dynamic predicate on BFDOT or BFCVT.S.BF16 (no
+predicate register); then the predicate (BFCVT.BF16.S: its GPR ``rd``). Executed, each accrues
+its flags, reports ``fflags`` and sets FS Dirty; predicated off, it changes nothing.
+
+The BF16 arithmetic shares no code with the single-precision operations: every finite term
+(the two products, each an exact 16-bit significand times a power of two, and ``fd``) is added
+exactly into one 640-bit two's-complement fixed-point integer whose LSB weighs 2^-320 (the
+smallest term, a product of two BF16 subnormals, is 2^-266; the largest sum is below 2^258), so
+the sum is exact without any sticky-bit argument, and one rounding of its own (``round_wide``)
+rounds it to 24 bits (BFDOT) or 8 bits (BFCVT.BF16.S) in the binary32 exponent range: overflow
+to infinity or the largest finite value by the direction, subnormal results kept, tininess after
+rounding (rounded to p bits with an unbounded exponent, below 2^-126), UF only with an inexact
+tiny result. Special cases of BFDOT, in this order: NV for a signaling NaN among the five
+inputs and for inf x 0 in either product (whatever the other operands, a quiet NaN included,
+as the F extension's fused multiply-add); the canonical NaN for inf x 0 or any NaN input; NV
+and the canonical NaN for infinities of opposite signs among the two products and ``fd`` when
+no term is a NaN; else the infinity. An exact zero sum is the common sign when all three terms
+are zeros of one sign, else +0 (-0 under RDN). Where the page leaves a choice the model takes
+one reading: infinities of opposite signs together with a quiet NaN give the canonical NaN
+without NV (a NaN term makes the sum a NaN before any sum of infinities is formed).
+BFCVT.BF16.S rounds ``f[rs1]`` into the low half and ``f[rs2]`` into the high half (a NaN gives
+0x7FC0, NV for a signaling one; infinities and zeros exact) and or's the flags of both;
+BFCVT.S.BF16 widens one half with 16 zero bits (a NaN gives the canonical NaN, NV for a
+signaling one).
+
 Tests
 -----
 
@@ -887,6 +939,30 @@ unmapped and misaligned accesses, address-register loads,
 the dual load, dropped byte writes; the vector read with ``odvtab`` moved; AXI load and fetch
 bus errors taken from the design's trap, and ignored for another address, a TCM load and a
 store. Not covered: the spilled count saturating at 255.
+
+Complex MAC cases (``od_ref_test_cmac.cc``, values worked out by hand from the page): every form
+(CMAC, CMSU, CMUL, each with and without the conjugate) on both pairs with the retire record's
+``acc_we`` and ``acc_wdata``; signed and extreme lanes in integer mode; Q15 products; the
+fractional -1 x -1 product in the real and in the imaginary part and its V; 40-bit saturation
+of each part at both signs and V cleared by the next write; static and dynamic predicates on
+``re`` (not ``im``); EXTRP of a pair with each rounding and saturation of either half; op4 1110
+and 1111 and reserved predicates illegal; every form illegal with ``has_cmac`` off.
+
+BF16 cases (``od_ref_test_bf16.cc``): 94 BFDOT rows and 48 BFCVT.BF16.S rows of corner values
+worked out by hand (each in the rounding modes it names: ties in every mode, a tie decided by
+the second product alone, exact cancellation of products beyond the single range, exact zero
+signs, NaNs in each of the five inputs, inf x 0 with a quiet NaN, infinities, overflow by mode
+and sign, subnormal inputs and results, tininess after rounding on both sides of 2^-126),
+BFCVT.S.BF16 widening; the instructions' retire records, FS Dirty, fflags accrual, rounding by
+``frm``, predication (predicated off: no write, no flag, FS unchanged) and every illegal case
+(FS Off, ``frm`` 5 to 7, selectors 2 to 31, dynamic predicates, reserved predicates, no FPU, no
+BF16). Two randomized comparisons with the host's IEEE 754 arithmetic: 200,000 BFDOTs with one
+product zero against the host's single-precision fused multiply-add of the widened operands
+(RNE, RTZ, RDN, RUP, results and flags), and 400,000 draws with both products nonzero of which
+those whose double-precision sum is exact (two error-free additions show a zero error; all of
+them for the exponent ranges drawn) are compared with the host's conversion of that sum to
+single under the same modes. A fault planted in the rounding (RNE without the sticky bit) fails
+both comparisons and the corner tables.
 
 Debug hooks (``od_ref_test_dbg.cc``): the debug GPR write clears V and ignores x0, ``set_pc``
 redirects the next step, the CSR rules (a writable CSR, a read-only number read and written, an

@@ -1488,6 +1488,110 @@ model (every retired instruction) and the programs' checks of values taken from 
      - the function's sums before the patch (branch taken), twice after it (all three ADDIs
        run) and after the branch is restored; every instruction against the model
 
+Complex MAC and BF16
+--------------------
+
+The next-release complex MAC and BF16 operations (doc/isa.rst, Complex MAC and BF16 operations;
+doc/architecture.rst, next release). The reference model's side (``dv/ref``,
+doc/refmodel.rst) is checked first by its self-tests (``dv/ref/test/run.sh``: the cases
+``cmac_*`` and ``bf16_*`` of ``od_ref_test_cmac.cc`` and ``od_ref_test_bf16.cc``, hand-worked
+corner values, and a randomized comparison of BFDOT with the host's IEEE 754 arithmetic). The
+programs below compare their results with expected values computed apart from the model (hand
+worked, or by ``dv/gen/od_gen_cmac.py`` and ``dv/gen/od_gen_kdata.py`` from the page's
+formulas with exact arithmetic), on top of the scoreboard's comparison of every record with the
+model. No cover point of ``od_coverage`` samples these instructions yet: the coverage of the
+forms below comes from the programs' construction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 8 27
+
+   * - feature
+     - tests
+     - cfg
+     - checks
+   * - CMUL, CMULJ, CMAC, CMACJ, CMSU, CMSUJ in integer mode on a0/a1 and a2/a3, signed lanes
+       and the lane extremes (-32768 x -32768 = 2^30, no V), sums into the guard bits
+     - dsp_cmac_int
+     - N S
+     - 62 pair checks (ACCRL/ACCRH right behind each instruction, odflags V bits)
+   * - the same forms in Q15 fractional mode; the -1 x -1 product (2^31 - 1) in each of the
+       four product positions, V of the accumulator it feeds (real: P(lo1, lo2), P(hi1, hi2);
+       imaginary: P(lo1, hi2), P(hi1, lo2))
+     - dsp_cmac_frac
+     - N S
+     - 78 pair checks
+   * - 40-bit saturation at both signs, of the real part, the imaginary part and both, from
+       accumulators at and next to both bounds; accumulation on saturated values; CMUL
+     - dsp_cmac_sat
+     - N S
+     - 50 pair checks
+   * - EXTRP of both pairs: truncation, round half up, convergent rounding, shifts 0, 1, 15,
+       16, 31, with and without 16-bit saturation (V of rd when either half saturates), and
+       EXTRP right behind a complex MAC
+     - dsp_cmac_extr
+     - N S
+     - 294 checks of rd and its V flag
+   * - static and dynamic predicates (Z, S, P, V and their inversions) on re = acc[2p]; a
+       predicated-off complex MAC writes nothing and keeps V; back-to-back complex MACs on one
+       pair with readers right behind (EXTRP, ACCRL, MACD, MACL, ACCMV); complex MACs paired with
+       dual X/Y loads in both orders; reserved op4 1110 and 1111 and reserved predicates
+       illegal (also predicated off)
+     - dsp_cmac_pred
+     - N S
+     - checks with failure codes 1 to 66 (the traps: count, mcause, mtval)
+   * - BFDOT under every frm: ties, a tie decided by the second product only, exact
+       cancellation beyond the single range, exact zero signs, NaN (quiet, signaling) in each of
+       the five inputs, inf x 0 (also with a quiet NaN), infinities of equal and opposite signs,
+       overflow to infinity or the largest finite value by mode, subnormal inputs and results,
+       tininess after rounding; BFCVT.BF16.S of the same kinds in both halves, each result
+       widened back; BFCVT.S.BF16 of both halves; accumulation chains, BFCVT.BF16.S feeding
+       BFDOT, BF16 from a dual load
+     - f_bf16
+     - N S
+     - 312 checks of the result bits and the raised fflags
+   * - illegal: FS Off (also predicated off), frm 5 to 7 (all three forms), BFCVT.S.BF16
+       selectors 2 to 31, dynamic predicates on BFDOT and BFCVT.S.BF16, reserved predicates;
+       legal: frm 4, dynamic predicates on BFCVT.BF16.S (its rd, x0 included); predicated off
+       writes nothing, raises no flag and leaves FS Clean; executed forms set FS Dirty
+     - f_bf16_illegal
+     - N S
+     - checks with failure codes 1 to 90 (the traps: count, mcause, mtval)
+   * - random streams: the complex MAC and BF16 forms with extreme, dual-loaded and pooled
+       special operands, EXTRP and MACD behind them, BFDOT chains, every frm, the illegal forms
+       (resumed by ``od_skip_handler``), mixed with MAC, SIMD, dual-load and F instructions
+     - rand_cmac_bf16_1, rand_cmac_bf16_2 (profile ``cmac_bf16_mix``)
+     - N S
+     - every record against the model
+   * - complex FIR, 32 taps over 128 complex Q15 samples, hardware loops, one dual load and one
+       CMAC.f per bundle: inner-loop IPC >= 1.9 (#0 >= 190), complex MACs per cycle >= 0.95
+       (#1 >= 95: one per bundle at 1.9 IPC), no ITCM reads after the first output (#2 = 0);
+       cycles, loop-buffer hits and ITCM reads of the filter (#3 to #5, informative)
+     - cfir
+     - N
+     - the sum of the 128 outputs
+   * - BF16 dot product of 256 elements with four accumulators, one dual load and one BFDOT
+       per bundle: two BF16 MACs per cycle in the inner loop (#0 >= 200); IPC, cycles and ITCM
+       reads (#1 to #3, informative)
+     - bf16_dot
+     - N
+     - the four accumulators and their sum
+   * - one radix-2 stage of a 128-point FFT (64 butterflies: CMUL.f, EXTRP, SRARI16, ADD16,
+       SUB16, dual and address-register loads and stores): cycles per butterfly (#0), IPC (#1),
+       cycles of the stage (#2), all informative (the specification gives no figure)
+     - fft_bfly
+     - N
+     - the sum of the 128 points
+
+Run so far: every program above on the reference model alone (``tb_ref_only``, the
+``dv-ref-run`` flow, in each configuration of its test-list entry): all pass. Not run: the
+design, which in this tree has neither feature (the encodings are illegal there), so the
+figures of ``cfir``, ``bf16_dot`` and ``fft_bfly`` are not measured yet (the model-only bench
+reads 0 from the counters). Not tested: a configuration with ``cmac_en`` or ``bf16_en`` off
+(both are on in the shipped configurations; the model's configuration switches are checked by
+its self-tests only); interrupts and debug halts at a complex MAC or BF16 instruction (no
+directed program aims at them; the interrupt storms do not draw these kinds).
+
 Cover-point status
 ------------------
 
