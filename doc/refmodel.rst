@@ -824,7 +824,11 @@ without NV (a NaN term makes the sum a NaN before any sum of infinities is forme
 BFCVT.BF16.S rounds ``f[rs1]`` into the low half and ``f[rs2]`` into the high half (a NaN gives
 0x7FC0, NV for a signaling one; infinities and zeros exact) and or's the flags of both;
 BFCVT.S.BF16 widens one half with 16 zero bits (a NaN gives the canonical NaN, NV for a
-signaling one).
+signaling one). Unit testbenches reach the three operations without a model handle through
+the DPI-C functions ``od_ref_bf16_result`` and ``od_ref_bf16_flags`` (``od_ref_pkg``, kind
+``od_ref_bf16_op_e``: 0 BFDOT with a, b packed and c = fd, 1 BFCVT.BF16.S with a for the low and
+b for the high half, 2 BFCVT.S.BF16 of a[15:0]; an unknown kind or rounding mode gives result 0
+and flags 0xFFFFFFFF).
 
 Tests
 -----

@@ -5,7 +5,7 @@
 // od_ref_new and od_ref_new_opt return a null handle for a memory map that violates
 // od_cfg_check().
 // od_ref_fp_result/od_ref_fp_flags give one single-precision operation of od_ref::fp without
-// a model handle, for unit testbenches.
+// a model handle, for unit testbenches; od_ref_bf16_result/od_ref_bf16_flags one BF16 operation.
 #include "od_ref.h"
 
 using od_ref::Model;
@@ -225,6 +225,33 @@ unsigned od_ref_fp_result(unsigned op, unsigned a, unsigned b, unsigned c, unsig
 unsigned od_ref_fp_flags(unsigned op, unsigned a, unsigned b, unsigned c, unsigned rm) {
   if (op >= od_ref::fp::NUM_OPS || rm > od_ref::fp::RM_RMM) return 0xFFFFFFFFu;
   return od_ref::fp::compute(static_cast<od_ref::fp::Op>(op), a, b, c, rm).flags;
+}
+
+// BF16 operation of od_ref::fp for unit testbenches: kind 0 BFDOT (a, b packed BF16, c = fd),
+// 1 BFCVT.BF16.S (a = the single for the low half, b = the one for the high half), 2
+// BFCVT.S.BF16 (a[15:0] = the BF16 value); rm 0..4. Another kind or rm gives result 0 and flags
+// 0xFFFFFFFF.
+namespace {
+bool bf16_op(unsigned kind, unsigned a, unsigned b, unsigned c, unsigned rm,
+             od_ref::fp::Result& r) {
+  if (kind > 2 || rm > od_ref::fp::RM_RMM) return false;
+  if (kind == 0) {
+    r = od_ref::fp::bfdot(a, b, c, rm);
+  } else if (kind == 1) {
+    r = od_ref::fp::bf16_pack(a, b, rm);
+  } else {
+    r = od_ref::fp::bf16_to_s(a & 0xFFFFu);
+  }
+  return true;
+}
+}  // namespace
+unsigned od_ref_bf16_result(unsigned kind, unsigned a, unsigned b, unsigned c, unsigned rm) {
+  od_ref::fp::Result r{0, 0};
+  return bf16_op(kind, a, b, c, rm, r) ? r.value : 0u;
+}
+unsigned od_ref_bf16_flags(unsigned kind, unsigned a, unsigned b, unsigned c, unsigned rm) {
+  od_ref::fp::Result r{0, 0};
+  return bf16_op(kind, a, b, c, rm, r) ? r.flags : 0xFFFFFFFFu;
 }
 
 }  // extern "C"

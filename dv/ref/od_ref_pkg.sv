@@ -279,6 +279,28 @@ package od_ref_pkg;
     input int unsigned c,
     input int unsigned rm
   );
+  // BF16 operations (doc/isa.rst, BF16 operations) for unit testbenches: kind 0 BFDOT (a, b
+  // packed BF16, c = fd), 1 BFCVT.BF16.S (a low-half single, b high-half single), 2 BFCVT.S.BF16
+  // (a[15:0]); an unknown kind or rm gives result 0 and flags 'hFFFFFFFF
+  typedef enum int unsigned {
+    OD_REF_BF16_DOT = 0,
+    OD_REF_BF16_CVT_BF16_S = 1,
+    OD_REF_BF16_CVT_S_BF16 = 2
+  } od_ref_bf16_op_e;
+  import "DPI-C" function int unsigned od_ref_bf16_result(
+    input int unsigned kind,
+    input int unsigned a,
+    input int unsigned b,
+    input int unsigned c,
+    input int unsigned rm
+  );
+  import "DPI-C" function int unsigned od_ref_bf16_flags(
+    input int unsigned kind,
+    input int unsigned a,
+    input int unsigned b,
+    input int unsigned c,
+    input int unsigned rm
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Model handle class

@@ -355,6 +355,23 @@ TEST_CASE(bf16_widen) {
   }
 }
 
+extern "C" {
+unsigned od_ref_bf16_result(unsigned kind, unsigned a, unsigned b, unsigned c, unsigned rm);
+unsigned od_ref_bf16_flags(unsigned kind, unsigned a, unsigned b, unsigned c, unsigned rm);
+}
+
+TEST_CASE(bf16_dpi) {
+  CHECK_EQ(od_ref_bf16_result(0, pk(B2M12, BP0), pk(B2M12, BP0), ONE, RUP), 0x3F800001u);
+  CHECK_EQ(od_ref_bf16_flags(0, pk(B2M12, BP0), pk(B2M12, BP0), ONE, RUP), NX);
+  CHECK_EQ(od_ref_bf16_result(1, 0x3F808000u, SIGNAN, 0, RMM), 0x7FC03F81u);
+  CHECK_EQ(od_ref_bf16_flags(1, 0x3F808000u, SIGNAN, 0, RMM), NV | NX);
+  CHECK_EQ(od_ref_bf16_result(2, 0xFFFF0001u, 0, 0, RNE), 0x00010000u);
+  CHECK_EQ(od_ref_bf16_flags(2, BSNAN, 0, 0, RNE), NV);
+  CHECK_EQ(od_ref_bf16_result(3, 0, 0, 0, RNE), 0u);
+  CHECK_EQ(od_ref_bf16_flags(3, 0, 0, 0, RNE), 0xFFFFFFFFu);
+  CHECK_EQ(od_ref_bf16_flags(0, 0, 0, 0, 5), 0xFFFFFFFFu);
+}
+
 namespace {
 
 // custom-0 f3 = 101: f2 01 BFDOT (fd = rd, FPR), 10 BFCVT.BF16.S (rd GPR, rs1/rs2 FPRs),
