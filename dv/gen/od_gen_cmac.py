@@ -135,8 +135,9 @@ class Prog:
             f.write('\n'.join(self.out) + '\n')
             f.write('  OD_RESULT s10\n  OD_PASS\n\n#include "cmac_check.inc"\n\n')
             f.write('  .section .ydata, "aw", @progbits\n  .balign 4\n')
-            f.write('/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word, ACCRH of\n'
-                    '   acc[2p+1], V flags of a0..a3 (odflags[11:8]) */\nexpect_acc:\n')
+            f.write('/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word,\n'
+                    '   ACCRH of acc[2p+1], V flags of a0..a3 (odflags[11:8]) */\n'
+                    'expect_acc:\n')
             f.write('\n'.join(self.tab) + '\n' if self.tab else '  .word 0\n')
             f.write('/* per EXTRP check: the packed result, V of the destination */\nexpect_gpr:\n')
             f.write('\n'.join(self.gtab) + '\n' if self.gtab else '  .word 0\n')
@@ -212,8 +213,8 @@ print('frac', n)
 g = Prog()
 starts = [(AMAX - 5, AMIN + 5), (AMIN + 5, AMAX - 5), (AMAX, AMAX), (AMIN, AMIN),
           (0, AMAX - 1), (AMIN + 1, 0)]
-g.comment('each start: a saturating form (fractional, large products), then an integer CMAC on '
-          'the saturated values')
+g.comment('each start: a saturating form (fractional, large products), then an integer\n'
+          '     CMAC on the saturated values')
 k = 0
 for (a, b) in starts:
     for (o, c) in [('mac', 0), ('mac', 1), ('msu', 0), ('msu', 1)]:
@@ -231,7 +232,8 @@ g.write(f'{d}/dsp_cmac_sat.S', HEAD.format(name='dsp_cmac_sat', n=n, what=
         'saturation of the complex MAC to the 40-bit range at both signs\n'
         '   (doc/isa.rst, Complex MAC): CMAC, CMACJ, CMSU, CMSUJ from accumulators at and near\n'
         '   both bounds, the real part, the imaginary part and both saturating (V of each\n'
-        '   accumulator from its own part), accumulation continuing on saturated values, and CMUL.'))
+        '   accumulator from its own part), accumulation continuing on saturated values, and\n'
+        '   CMUL.'))
 print('sat', n)
 
 # extraction
@@ -239,8 +241,8 @@ g = Prog()
 ext_cases = [(0x18000, -0x18000), (0x17fff, -0x17fff), (0x28000, -0x28000),
              (0x7fffffff, -0x80000000), (AMAX, AMIN), (0x12345678, -0x0edcba98),
              (0x7fff8000, -0x7fff8000), (1, -1)]
-g.comment('EXTRP t2 of a0/a1 or a2/a3: shifts 0, 1, 15, 16, 31, truncation and both roundings, '
-          'with and without 16-bit saturation')
+g.comment('EXTRP t2 of a0/a1 or a2/a3: shifts 0, 1, 15, 16, 31, truncation and both\n'
+          '     roundings, with and without 16-bit saturation')
 for k, (a, b) in enumerate(ext_cases):
     p = k % 2
     g.setacc(2 * p, a)

@@ -21,7 +21,8 @@ main:
   la s11, expect_acc
   la s9, expect_gpr
   li s10, 0
-  /* EXTRP t2 of a0/a1 or a2/a3: shifts 0, 1, 15, 16, 31, truncation and both roundings, with and without 16-bit saturation */
+  /* EXTRP t2 of a0/a1 or a2/a3: shifts 0, 1, 15, 16, 31, truncation and both
+     roundings, with and without 16-bit saturation */
   li t0, 0x00018000
   li t1, 0x00000000
   accwl 0, t0
@@ -736,8 +737,8 @@ main:
 
   .section .ydata, "aw", @progbits
   .balign 4
-/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word, ACCRH of
-   acc[2p+1], V flags of a0..a3 (odflags[11:8]) */
+/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word,
+   ACCRH of acc[2p+1], V flags of a0..a3 (odflags[11:8]) */
 expect_acc:
   .word 0
 /* per EXTRP check: the packed result, V of the destination */

@@ -342,8 +342,8 @@ main:
 
   .section .ydata, "aw", @progbits
   .balign 4
-/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word, ACCRH of
-   acc[2p+1], V flags of a0..a3 (odflags[11:8]) */
+/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word,
+   ACCRH of acc[2p+1], V flags of a0..a3 (odflags[11:8]) */
 expect_acc:
   .word 0x30000000, 0x00000000, 0xf0000000, 0xffffffff, 0x0
   .word 0x10000000, 0x00000000, 0x30000000, 0x00000000, 0x0

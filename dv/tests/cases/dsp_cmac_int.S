@@ -316,8 +316,8 @@ main:
 
   .section .ydata, "aw", @progbits
   .balign 4
-/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word, ACCRH of
-   acc[2p+1], V flags of a0..a3 (odflags[11:8]) */
+/* per check: acc[2p] low word, ACCRH of acc[2p], acc[2p+1] low word,
+   ACCRH of acc[2p+1], V flags of a0..a3 (odflags[11:8]) */
 expect_acc:
   .word 0xfffffff7, 0xffffffff, 0x00000026, 0x00000000, 0x0
   .word 0x00000027, 0x00000000, 0x00000002, 0x00000000, 0x0
