@@ -1186,8 +1186,8 @@ main:
   /* fractional DOTSU */
   od_mac 10, 1, 0, s0, s0, 0
   expect_trap 7, EXC_ILLEGAL, 6207
-  /* op4 = 1011 */
-  od_mac 11, 0, 0, s0, s0, 0
+  /* op4 = 1110 (1011 to 1101 are the complex MAC) */
+  od_mac 14, 0, 0, s0, s0, 0
   expect_trap 8, EXC_ILLEGAL, 6209
   /* op4 = 1111 */
   od_mac 15, 0, 0, s0, s0, 0
