@@ -1577,8 +1577,9 @@ forms below comes from the programs' construction.
      - N
      - the four accumulators and their sum
    * - one radix-2 stage of a 128-point FFT (64 butterflies: CMUL.f, EXTRP, SRARI16, ADD16,
-       SUB16, dual and address-register loads and stores): cycles per butterfly (#0), IPC (#1),
-       cycles of the stage (#2), all informative (the specification gives no figure)
+       SUB16, dual and address-register loads and stores; two butterflies per pass of a
+       two-stage software pipeline, nine bundles): cycles per butterfly (#0), IPC (#1), cycles
+       of the stage (#2), all informative (the specification gives no figure)
      - fft_bfly
      - N
      - the sum of the 128 points
