@@ -380,5 +380,5 @@ Known weaknesses
   reference model alone, not yet on a design with the features. The instruction-set page does
   not say whether BFDOT raises NV for infinities of opposite signs when a third term is a quiet
   NaN; the model raises none (doc/refmodel.rst, Complex MAC and BF16) and no program tests the
-  case. No covergroup samples the new instructions; interrupts and debug halts at them are not
-  aimed at by any test.
+  case. No covergroup samples the new instructions; interrupts reach them only through the
+  random entries of ``irq_storm_cmac_bf16``, debug halts not at all.

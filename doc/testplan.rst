@@ -1563,6 +1563,11 @@ forms below comes from the programs' construction.
      - rand_cmac_bf16_1, rand_cmac_bf16_2 (profile ``cmac_bf16_mix``)
      - N S
      - every record against the model
+   * - the first stream under an interrupt storm (eight sources, edge and level, nesting past
+       the shadow-stack depth): entries between and during complex MACs and BFDOTs in flight
+     - irq_storm_cmac_bf16
+     - N S
+     - every record and entry against the model, at least 8 entries
    * - complex FIR, 32 taps over 128 complex Q15 samples, hardware loops, one dual load and one
        CMAC.f per bundle: inner-loop IPC >= 1.9 (#0 >= 190), complex MACs per cycle >= 0.95
        (#1 >= 95: one per bundle at 1.9 IPC), no ITCM reads after the first output (#2 = 0);
@@ -1588,10 +1593,11 @@ Run so far: every program above on the reference model alone (``tb_ref_only``, t
 ``dv-ref-run`` flow, in each configuration of its test-list entry): all pass. Not run: the
 design, which in this tree has neither feature (the encodings are illegal there), so the
 figures of ``cfir``, ``bf16_dot`` and ``fft_bfly`` are not measured yet (the model-only bench
-reads 0 from the counters). Not tested: a configuration with ``cmac_en`` or ``bf16_en`` off
-(both are on in the shipped configurations; the model's configuration switches are checked by
-its self-tests only); interrupts and debug halts at a complex MAC or BF16 instruction (no
-directed program aims at them; the interrupt storms do not draw these kinds).
+reads 0 from the counters; ``irq_storm_cmac_bf16`` ran there without its interrupts). Not
+tested: a configuration with ``cmac_en`` or ``bf16_en`` off (both are on in the shipped
+configurations; the model's configuration switches are checked by its self-tests only); an
+interrupt at a chosen cycle of a complex MAC or BFDOT (only the storm's random entries) and debug
+halts at them.
 
 Cover-point status
 ------------------
