@@ -44,6 +44,15 @@ ctrl_ipc_asm        npu      table-driven control code in assembly with threaded
                              fewer interlock cycles as well
 ==================  =======  ==================================================================
 
+The complex-MAC and BF16 tests fail on this tree's design, which has neither feature: the
+design takes the first complex MAC or BF16 instruction as illegal, the model executes it, and
+the scoreboard stops there (seen in ``dsp_cmac_int``, ``f_bf16`` and ``cfir``, npu-control).
+Listed in ``dv/tests/known_failures.list`` as one block, to be removed with the RTL of the two
+features: ``dsp_cmac_int``, ``dsp_cmac_frac``, ``dsp_cmac_sat``, ``dsp_cmac_extr``,
+``dsp_cmac_pred``, ``f_bf16``, ``f_bf16_illegal``, ``rand_cmac_bf16_1``, ``rand_cmac_bf16_2``,
+``irq_storm_cmac_bf16`` (npu, sensor) and ``cfir``, ``bf16_dot``, ``fft_bfly`` (npu). All of them
+pass on the reference model alone (doc/testplan.rst, Complex MAC and BF16).
+
 Targets not met or not measured
 -------------------------------
 

@@ -1590,10 +1590,12 @@ forms below comes from the programs' construction.
      - the sum of the 128 points
 
 Run so far: every program above on the reference model alone (``tb_ref_only``, the
-``dv-ref-run`` flow, in each configuration of its test-list entry): all pass. Not run: the
-design, which in this tree has neither feature (the encodings are illegal there), so the
-figures of ``cfir``, ``bf16_dot`` and ``fft_bfly`` are not measured yet (the model-only bench
-reads 0 from the counters; ``irq_storm_cmac_bf16`` ran there without its interrupts). Not
+``dv-ref-run`` flow, in each configuration of its test-list entry): all pass
+(``irq_storm_cmac_bf16`` there without its interrupts). The design of this tree has neither
+feature: ``dsp_cmac_int``, ``f_bf16`` and ``cfir`` were run on it (npu-control) and stop at
+the first new instruction, which the design takes as illegal (the tests are listed as known
+failures until the RTL lands). The figures of ``cfir``, ``bf16_dot`` and ``fft_bfly`` are
+therefore not measured yet (the model-only bench reads 0 from the counters). Not
 tested: a configuration with ``cmac_en`` or ``bf16_en`` off (both are on in the shipped
 configurations; the model's configuration switches are checked by its self-tests only); an
 interrupt at a chosen cycle of a complex MAC or BFDOT (only the storm's random entries) and debug
