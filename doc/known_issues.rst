@@ -44,6 +44,15 @@ ctrl_ipc_asm        npu      table-driven control code in assembly with threaded
                              fewer interlock cycles as well
 ==================  =======  ==================================================================
 
+The complex-MAC and BF16 tests fail on this tree's design, which has neither feature: the
+design takes the first complex MAC or BF16 instruction as illegal, the model executes it, and
+the scoreboard stops there (seen in ``dsp_cmac_int``, ``f_bf16`` and ``cfir``, npu-control).
+Listed in ``dv/tests/known_failures.list`` as one block, to be removed with the RTL of the two
+features: ``dsp_cmac_int``, ``dsp_cmac_frac``, ``dsp_cmac_sat``, ``dsp_cmac_extr``,
+``dsp_cmac_pred``, ``f_bf16``, ``f_bf16_illegal``, ``rand_cmac_bf16_1``, ``rand_cmac_bf16_2``,
+``irq_storm_cmac_bf16`` (npu, sensor) and ``cfir``, ``bf16_dot``, ``fft_bfly`` (npu). All of them
+pass on the reference model alone (doc/testplan.rst, Complex MAC and BF16).
+
 Targets not met or not measured
 -------------------------------
 
@@ -152,6 +161,16 @@ hour                                               empty HOME passed (lint, test
                                                    other simulations (load average 10 to
                                                    20 on 8 cores); the run before, on a
                                                    quieter machine, took 26 minutes
+complex FIR inner loop: one complex MAC per        not measured: ``cfir`` (npu-control; limits
+cycle at >= 1.9 IPC, no ITCM reads after the       IPC >= 1.90, complex MACs per cycle >=
+first pass (next release)                          0.95, 0 ITCM reads for outputs 5 to 128)
+                                                   passes on the reference model alone; this
+                                                   tree's design has no complex MAC, so the
+                                                   test fails on it until that RTL lands
+BF16 dot product with four accumulators: two       not measured: ``bf16_dot`` (npu-control;
+BF16 MACs per cycle in the inner loop (next        limit 2.00) passes on the reference model
+release)                                           alone; fails on this tree's design (no
+                                                   BF16) until that RTL lands
 =================================================  ===========================================
 
 Known weaknesses
@@ -366,8 +385,9 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
   in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
-* The complex MAC (``op4`` 1011 to 1101, doc/mac.rst) is built in decode and ``od_mac``, but the
-  reference model (``dv/ref``) and the MAC unit testbench of this tree do not implement it: a
-  program with a complex MAC mismatches the model at the first one, and no test of
-  ``dv/tests/tests.list`` runs one. It was checked by smoke runs outside the repository only
-  (doc/mac.rst, Verification); the one-complex-MAC-per-cycle figure of a complex FIR has no test.
+* Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): the programs ran on the
+  reference model alone, not yet on a design with the features. The instruction-set page does
+  not say whether BFDOT raises NV for infinities of opposite signs when a third term is a quiet
+  NaN; the model raises none (doc/refmodel.rst, Complex MAC and BF16) and no program tests the
+  case. No covergroup samples the new instructions; interrupts reach them only through the
+  random entries of ``irq_storm_cmac_bf16``, debug halts not at all.
