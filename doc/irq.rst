@@ -217,28 +217,33 @@ The controller presents its best candidate every cycle and changes source state 
 and complete, so the trap unit drives the sequences:
 
 1. Take, cycle ``c``: ``irq_req_o``, ``mstatus.MIE``, no exception, MRET or refetch at W, no
-   entry or return sequence in progress. D and E1 are killed (a divide in E1 is cancelled and
-   replayed later); E2 and W complete normally. The trap unit latches ``cand_id_o`` and
-   ``cand_prio_o`` and registers a vector redirect to ``vtab + 4 * ID`` (``vtab`` a vector-table
-   base CSR, aligned to 512 bytes so the address is ``{vtab[31:9], ID, 2'b00}``). The shadow-stack
-   push follows when E2 and W have committed.
-2. Late arrival, cycles ``c+1`` until fetch has read the vector word (``vec_done``): when
-   ``irq_req_o`` shows a different ID with ``cand_prio_o`` above the latched priority, the trap
-   unit re-latches and issues a new vector redirect. The source entered first stays pending.
-3. Claim: in the push cycle (the first cycle in which the instructions older than the interrupt
-   point have left W and the vector word has been read; doc/trap.rst, The trap sequencer) the
-   trap unit asserts ``claim_i`` with the latched ID from a register, writing ``odlevel`` with
-   the latched priority and ``mcause`` at the end of the same cycle. In the claim cycle
-   ``irq_req_o`` still shows the entered source at the old level: the trap unit considers no
-   take until the handler's first instruction has left W. From then on ``irq_req_o`` means
-   preemption (nesting).
+   entry in progress before its push (after the push, and after a tail chain, takes and late
+   arrivals follow the rules of the trap page, doc/trap.rst, The trap sequencer). D and E1 are
+   killed (a divide in E1 is cancelled and replayed later); E2 and W complete normally. The trap
+   unit latches ``cand_id_o`` and ``cand_prio_o`` and registers a vector redirect to
+   ``vtab + 4 * ID`` (``vtab`` a vector-table base CSR, aligned to 512 bytes so the address is
+   ``{vtab[31:9], ID, 2'b00}``). The shadow-stack push follows when E2 and W have committed.
+2. Late arrival, while the entry or chain is *provisional*: an entry from the cycle after its
+   take until the handler's first instruction is in E2, a chain from its MRET until fetch has
+   read the chained vector word (``vec_done``). When ``irq_req_o`` shows a different ID with
+   ``cand_prio_o`` above the latched priority, the trap unit re-latches and issues a new vector
+   redirect; after the push or the chain it also gives the shadow-stack entry, ``odlevel`` and
+   ``mcause`` the new source. The source entered first stays pending and unclaimed.
+3. Claim: in the cycle after the sequence stops being provisional, the trap unit asserts
+   ``claim_i`` with the latched ID from a register. The push (the first cycle in which the
+   instructions older than the interrupt point have left W and the vector word has been read)
+   writes ``odlevel`` with the latched priority and ``mcause`` at its end, without a claim: from
+   the next cycle the unclaimed entered source does not request (its priority is not above
+   ``odlevel``) unless it morphs up, and it is not re-latched then (same ID). From the push on,
+   ``irq_req_o`` means a late arrival or a preemption (nesting).
 4. Return: the return pops the shadow stack, restores ``odlevel`` and asserts ``complete_i``
    with the ID of the entry (from the popped entry) from a register.
 5. Tail-chaining: at the return, when ``cand_valid_o`` and ``cand_prio_o`` is above the level
    being returned to and the threshold (and its class is enabled), the trap unit completes the
-   returning ID and enters the candidate directly (vector redirect, no pop and push) and claims
-   it in the next cycle. The compare is the trap unit's, with the popped level; the chained
-   source is fixed at the return (no late arrival in a chain).
+   returning ID in the next cycle and enters the candidate directly (vector redirect, no pop and
+   push). The compare is the trap unit's, with the popped level. The chained source is the newest
+   best candidate until the chained vector word is read (late arrival into the chain, item 2);
+   the final one is claimed in the cycle after that read.
 
 Entry latency budget
 --------------------
@@ -276,7 +281,11 @@ is cycles 2 to 7. The worst case of the requirement:
 * the handler's first instruction is 32-bit and starts in the last halfword of a line: one
   cycle (handlers aligned to 8 bytes avoid it).
 
-That is at most 11 cycles, one below the bound. Forced slots of the AXI slave or the debug
+That is at most 11 cycles, one below the bound. A request whose cycle 2 falls during another
+entry, a return, a tail chain or the first cycles of a handler is served in its cycle 2 as well
+(late arrival, or a take in the other handler's first cycles), or in cycle 3 or 4 behind an MRET
+in E2; the trap page lists those cases cycle by cycle (doc/trap.rst, Entry and return latency)
+and their worst case, 12 cycles. Forced slots of the AXI slave or the debug
 requester at the ITCM can take further ITCM cycles: one for full writes and reads, up to four in
 a row for contending partial writes (TCM page); AXI traffic is an allowed source of variation, and an access to AXI space waiting in E2 is
 outside the bound, as the architecture states. The trap and fetch pages must state the same

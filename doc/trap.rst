@@ -267,8 +267,16 @@ Architectural rules
   entered into the same entry (its ID field becomes ``ID2``; everything else it holds stays),
   ``mcause`` <- ``16 + ID2``, ``odlevel`` <- ``Q``, both loop counts and the lock mode <- 0, and
   execution continues at the word at ``odvtab + 4 * ID2``. ``mepc``, the privilege, ``MPIE``,
-  ``MPP`` and ``EXC`` are not changed. The chained source is fixed at the MRET (no late arrival
-  in a chain).
+  ``MPP`` and ``EXC`` are not changed. The chained source is the newest best candidate until the
+  chained vector word is read (late arrival into a chain, below).
+* Late arrival: an entry is *provisional* from its take until the handler's first instruction
+  is in E2, a tail chain from its MRET until the chained vector word is read. While it is
+  provisional, a request of another source whose priority is above the entered (or chained)
+  one replaces it: the new source is entered instead, into the same interrupt point and the same
+  shadow-stack entry (the entry's saved context is the interrupted context in both cases; its ID
+  field, ``mcause`` and ``odlevel`` become the new source's), and no instruction of the replaced
+  source's handler commits. The replaced source stays pending and unclaimed. A source is claimed
+  (becomes in service) only when its sequence is no longer provisional.
 * Exceptions: every exception entry (including causes 24 and 25) sets ``odssctl.EXC``; an MRET
   with ``EXC`` = 1 is an exception return (standard MRET: PC <- ``mepc``, privilege <- ``MPP``,
   ``MIE`` <- ``MPIE``, ``MPIE`` <- 1, ``MPP`` <- U) and clears ``EXC``. An MRET with ``EXC`` = 0
@@ -285,9 +293,13 @@ Architectural rules
 * Underflow: an MRET with ``EXC`` = 0, no hardware entry and at least one spilled entry raises
   the shadow-stack underflow exception instead of returning: cause 25, ``mepc`` <- the PC of the
   MRET, ``mtval`` <- 0. Its handler fills one entry and returns to the MRET, which then pops.
-* Handlers run in machine mode with ``mstatus.MIE`` = 1: a request above ``odlevel`` preempts
-  (nests) after the handler's first instruction has committed. Software masks preemption by
-  raising ``odthresh`` or ``odlevel``, or by clearing ``mstatus.MIE``.
+* Handlers run in machine mode with ``mstatus.MIE`` = 1: a request above ``odlevel`` that comes
+  too late to replace the entered source preempts (nests). After an entry the nested interrupt
+  point follows the handler's first instruction (the instructions of the handler that are in E2
+  or W at the take commit first; the nested take does not wait for them to commit). After a tail
+  chain whose vector word has been read the nested interrupt point may precede the chained
+  handler's first instruction: the return PC is then the chained handler's address. Software
+  masks preemption by raising ``odthresh`` or ``odlevel``, or by clearing ``mstatus.MIE``.
 * The vector table is in the ITCM: ``odvtab`` keeps only the ITCM offset bits above bit 8 (WARL;
   the bits above the ITCM size read as the ITCM base, bits [8:0] read 0); reset value the ITCM
   base. A store to the table is seen by the vector read only after a FENCE (the vector read does
@@ -298,11 +310,18 @@ Retire record
 
 The entry is reported on the first instruction that leaves W after it (the handler's first,
 committed, predicated off or trapping): ``intr_before`` = 1, ``intr_id``, ``intr_prio`` (the
-priority written to ``odlevel``); for an overflow trap also ``intr_ovf`` = 1 (``intr_id`` and
+priority written to ``odlevel``; after late arrivals the source finally entered, a replaced
+source is not reported); for an overflow trap also ``intr_ovf`` = 1 (``intr_id`` and
 ``intr_prio`` of the source whose entry was refused; the record's PC is ``mtvec``). A tail chain
 is reported on the MRET itself: ``tail_chain`` = 1 with ``intr_id`` and ``intr_prio`` of the
-chained source; that MRET's ``next_pc`` is the chained handler's address. The reference model
-performs the entry (or the chain) from these fields, checks its legality against its own state,
+chained source (after late arrivals into the chain, the source finally chained); that MRET's
+``next_pc`` is the chained handler's address. The MRET's record leaves when the final chained
+vector word is known, before any later record. A nested entry taken after a chain before the
+chained handler's first instruction is reported on the nested handler's first record as any
+entry; its return PC is the MRET's ``next_pc``. Each record carries at most one entry: the
+design never makes two entries without an instruction leaving W between them (a late arrival
+replaces, it does not nest). The reference model performs the entry (or the chain) from these
+fields, checks its legality against its own state,
 and compares every retired instruction as usual.
 
 The trap sequencer (od_trap_seq)
@@ -310,65 +329,116 @@ The trap sequencer (od_trap_seq)
 
 States: ``IDLE``, ``ENTRY`` (from the take to the push), ``OVF`` (overflow: from the take to the
 exception entry), ``FIRST`` (from the push, the chain or the overflow entry until the first
-instruction after it leaves W). Takes are considered only in ``IDLE``.
+instruction after it leaves W). Flags beside the state: ``prov`` (the sequence is provisional:
+late arrival allowed), ``chain`` (``FIRST`` was entered by a tail chain), the pending mark
+(``mk``, with its own ID, priority and ``ovf``) and ``hold`` (issue hold of the cycle after a
+late arrival in ``FIRST``).
 
-Take, cycle ``c``, all of: ``irq_req_i`` (controller), ``mstatus.MIE``, state ``IDLE``, no W
-event this cycle (exception, MRET, refetch: the W-stage decode that forms ``flush_o``), no
+Take, cycle ``c``, all of: ``irq_req_i`` (controller), ``mstatus.MIE``, the state allows it, no
+W event this cycle (exception, MRET, refetch: the W-stage decode that forms ``flush_o``), no
 serializing instruction in E2 or W (``serial_e2w_i``, from stage registers; so CSR writes to
 ``mie``, ``mstatus``, ``odlevel`` and ``odthresh`` act before any take that follows them, and a
-WFI first retires). In the take cycle ``irq_kill_o`` kills D and E1: D issues nothing, E1's
-instructions do not enter E2, the divider (and the FP divider) is cancelled, E1's mispredict
-redirect and predictor update are suppressed, the LSU's and MAC's E1 requests are dropped. E2
-and W proceed normally. The sequencer latches ``cand_id_i``/``cand_prio_i`` and registers
-either ``REDIR_VECTOR`` to ``{odvtab[31:9], ID, 2'b00}`` (state ``ENTRY``) or, when the stack is
-full, ``REDIR_TRAP`` to ``mtvec`` (state ``OVF``). It also records which of E2 and W hold
-instructions (the *old* instructions); ``old`` tracking follows the stage advance, and the
-*drain* is complete in the first cycle in which neither E2 nor W holds an old instruction.
+WFI first retires). The state allows a take in ``IDLE``; in ``FIRST`` after an entry (not after
+an overflow entry) when E2 or W holds an instruction (``e2_any_i`` or ``w_any_i``: the handler's
+first instructions, which become the old instructions); in ``FIRST`` after a chain when ``prov``
+is 0 (the chained vector word has been read). In the take cycle ``irq_kill_o`` kills D and E1:
+D issues nothing, E1's instructions do not enter E2, the divider (and the FP divider) is
+cancelled, E1's mispredict redirect and predictor update are suppressed, the LSU's and MAC's E1
+requests are dropped. E2 and W proceed normally. The sequencer latches
+``cand_id_i``/``cand_prio_i`` and registers either ``REDIR_VECTOR`` to ``{odvtab[31:9], ID,
+2'b00}`` (state ``ENTRY``) or, when the stack is full, ``REDIR_TRAP`` to ``mtvec`` (state
+``OVF``). It also records which of E2 and W hold instructions (the *old* instructions); ``old``
+tracking follows the stage advance, and the *drain* is complete in the first cycle in which
+neither E2 nor W holds an old instruction. A take in ``FIRST`` keeps the pending mark: the first
+old instruction to leave W carries the earlier entry's mark (its ID and priority, not the new
+take's).
+
+Late arrival, cycle ``l``, all of: ``irq_req_i``, ``mstatus.MIE``, no exception at W,
+``cand_id_i`` different from the latched ID and ``cand_prio_i`` above the latched priority, and
+the sequence provisional: state ``ENTRY`` (any cycle from the one after the take to ``p``
+inclusive), or state ``FIRST`` with ``prov`` = 1 and, after an entry, neither E2 nor W holding
+an instruction. The sequencer re-latches the candidate and registers ``REDIR_VECTOR`` to its
+vector; ``vec_done`` is forgotten. By the cycle:
+
+* in ``ENTRY`` before ``p``: nothing else (the push has not happened);
+* in ``p`` (``push_o``): the push writes the new ID, and ``odlevel`` and ``mcause`` of the entry
+  take the new source's priority and cause;
+* in ``FIRST`` (after the push or after a chain): the replacement update, which is the chain's
+  update without a complete: the top entry's ID <- the new ID, ``odlevel`` <- its priority,
+  ``mcause`` <- ``16 + ID`` (``irq_chain_o``), at the end of ``l``; ``irq_kill_o`` kills D and E1
+  as for a take (the replaced handler's instructions, a divide cancelled); ``issue_hold_o`` is 1
+  in ``l + 1``. No context is cleared (nothing has committed since the push or the chain).
 
 ``ENTRY``:
 
-* late arrival: until fetch reports the vector word read (``vec_done_i``, the F2 cycle of the
-  vector line), a cycle with ``irq_req_i`` and ``cand_prio_i`` above the latched priority
-  re-latches and registers a new ``REDIR_VECTOR`` (``vec_done`` is forgotten);
+* late arrival as above;
 * an exception at W (an old instruction faults) cancels the entry: back to ``IDLE``, nothing is
   pushed or claimed; its ``REDIR_TRAP`` supersedes the vector fetch;
-* push and claim, cycle ``p``: the first cycle with the drain complete and ``vec_done`` seen
-  (registered state only): the entry is written from ``ctx_i`` and the CSR state, the CSR
-  updates of the entry take effect at the end of ``p`` (``mepc``, ``mcause``, ``odlevel``,
-  ``MPP``, ``MPIE``, privilege, ``EXC``), ``ctx_clear_o`` clears the loop counts and the lock
-  mode, ``claim_o`` (a register) claims the latched ID. Then ``FIRST``.
+* push, cycle ``p``: the first cycle with the drain complete and ``vec_done`` seen (registered
+  state only): the entry is written from ``ctx_i`` and the CSR state, the CSR updates of the
+  entry take effect at the end of ``p`` (``mepc``, ``mcause``, ``odlevel``, ``MPP``, ``MPIE``,
+  privilege, ``EXC``), ``ctx_clear_o`` clears the loop counts and the lock mode. Then ``FIRST``
+  with ``prov`` = 1, ``chain`` = 0 and the mark pending. The push does not claim.
 * ``issue_hold_o`` is 1 from the take to ``p`` inclusive: D issues nothing before the push, so
   the handler's first instruction is decoded in machine mode and reads the cleared loop state.
 
 ``OVF``: at the first cycle with the drain complete the overflow exception is entered (CSR update
 as an exception with cause 24, ``mepc`` = return PC, ``mtval`` = ID); an exception at W before
-cancels it. ``issue_hold_o`` as for ``ENTRY``. Then ``FIRST``.
+cancels it. ``issue_hold_o`` as for ``ENTRY``. Then ``FIRST`` with ``prov`` = 0 and the mark
+pending with ``ovf``; no late arrival and no take in this ``FIRST`` (the exception entry has
+cleared ``mstatus.MIE``).
 
-``FIRST``: the next instruction to leave W is marked in the retire record (``intr_mark_o`` with
-the ID, priority and ``ovf``); back to ``IDLE`` when it leaves W. Preemption is therefore
-possible from the cycle after the handler's first instruction left W.
+``FIRST``: back to ``IDLE`` when an instruction leaves W. Late arrival and take as above.
+``prov`` ends:
+
+* after an entry, in the first cycle in which E2 holds an instruction (the handler's first has
+  left E1 and can no longer be killed by a late arrival): ``claim_o`` (a register) claims the
+  latched ID in the next cycle;
+* after a chain, in the cycle in which fetch reads the vector word (``vec_done_i``) without a late
+  arrival in that cycle: ``claim_o`` claims the chained ID in the next cycle.
+
+The pending mark: the next instruction to leave W is marked in the retire record
+(``intr_mark_o`` with the mark's ID, priority and ``ovf``); the mark is set at ``p`` and at the
+overflow entry, follows a late arrival in ``p`` or ``FIRST``, and is cleared when an instruction
+leaves W (in ``FIRST`` or, after a take in ``FIRST``, in ``ENTRY`` or ``OVF``). A push or an
+overflow entry never finds the mark pending (asserted): a take in ``FIRST`` after an entry
+needs an instruction in E2 or W, and that instruction leaves W before the drain completes.
+
+Architectural next PC after a chain: ``arch_pc`` is loaded with the handler address (``vec_pc_i``)
+in a ``FIRST`` cycle after a chain with the handler redirect (``vec_valid_i``), so a take in that
+``FIRST`` before the chained handler's first instruction returns to the chained handler.
 
 Return, in the W cycle of an MRET with ``EXC`` = 0 and a hardware entry: the chain test uses
 ``cand_*_i``, the top entry's saved level, ``odthresh`` and the ``mie`` bits (all registers).
 Pop: the CSR restore and ``ctx_restore_o`` with the entry's context take effect at the end of the
 cycle, ``REDIR_XRET`` to the return PC, ``complete_o`` (register) with the entry's ID in the next
 cycle. Chain: ``REDIR_VECTOR`` to the chained vector, ``mcause``/``odlevel``/entry ID updated and
-``ctx_clear_o`` at the end of the cycle, ``complete_o`` of the old ID and ``claim_o`` of the new
-ID in the next cycle, state ``FIRST`` once the vector word is read (no late arrival). The
-``retire`` record of the MRET carries ``tail_chain`` (``mret_chain_o`` with the ID and priority,
-combinational in the W cycle). An MRET with ``EXC`` = 0, no hardware entry and a spilled entry
-raises cause 25 at W through the exception path.
+``ctx_clear_o`` at the end of the cycle, ``complete_o`` of the old ID in the next cycle, state
+``FIRST`` with ``chain`` = 1 and ``prov`` = 1 at once; the candidate is latched (ID and
+priority). The chained ID is claimed when ``prov`` ends. The ``retire`` record of the MRET
+carries ``tail_chain`` (``mret_chain_o``), and ``od_core`` holds it until the handler redirect
+of the final vector read (``vec_valid``): its ``intr_id`` and ``intr_prio`` are those of
+``intr_id_o``/``intr_prio_o`` in that cycle (the latched, final chained source), its ``next_pc``
+the handler address. An MRET with ``EXC`` = 0, no hardware entry and a spilled entry raises
+cause 25 at W through the exception path.
 
-Timing: ``irq_kill_o`` is ``irq_req_i`` (a few gates from the controller's flops) ANDed with
-registered state and the W event decode; every other sequencer output is a register or a few
-gates from registers.
+Timing: ``irq_kill_o`` and the late-arrival selects (the push's ID and priority in ``p``, the
+replacement update) are ``irq_req_i`` and the candidate registers (a few gates from the
+controller's flops) ANDed with registered state, ``e2_any_i``/``w_any_i`` (stage registers) and
+the W event decode; every other sequencer output is a register or a few gates from registers.
+``claim_o``, ``complete_o``, ``issue_hold_o`` stay registers.
 
 Entry and return latency, cycle by cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Entry, from cycle 0, the first cycle in which the synchronized request reaches the controller,
-to the first cycle in which the handler's first instruction is valid in D (the controller's
-cycles 0 to 2 are on its page):
+Every entry is counted from cycle 0, the first cycle in which the synchronized request of the
+entered source reaches the controller while that source is the highest enabled pending one
+above ``odlevel`` and ``odthresh`` (``irq_req_o`` in cycle 2; the controller's cycles 0 to 2 are
+on its page), to the first cycle in which its handler's first instruction is valid in D. The
+bound of 12 cycles holds for every such request, whatever sequence is in progress in cycle 2:
+the lists below give each case. A redirect registered in cycle ``r`` reads F1 in ``r + 1``.
+
+Entry (no sequence in progress in cycle 2):
 
 ======  ======================================================================================
 cycle   event
@@ -378,17 +448,91 @@ cycle   event
 3       F1 reads the ITCM line of the vector; E2's old instruction is in W and commits
 4       F2 selects the vector word (``vec_done``) and registers the handler redirect; drain
         complete (the old instructions left W at the end of cycle 3)
-5       push and claim (``p``); F1 reads the handler's first line
+5       push (``p``); F1 reads the handler's first line
 6       F2: the line enters the fetch queue
 7       the handler's first instruction is valid in D (issues in cycle 7: ``p`` < 7)
+8, 9    E1; E2: the entry is no longer provisional
+10      claim
 ======  ======================================================================================
 
-Seven cycles nominal; the bound is 12. The variations of the worst case: a data-side ITCM load
-in E2 at the take holds the ITCM bank in cycle 3 (+1); store-buffer drains to the ITCM at the
-vector and handler reads (+2 at most); a handler whose first instruction is 32-bit and starts in
-the last halfword of a line (+1 until fetch reads both lines of a redirect); a divide in E1 is
-cancelled (no cycle); a MAC in E2 commits during the drain (no cycle); a loop end in E2 or W
-commits during the drain (no cycle). A drain held by an access to AXI space is outside the bound.
+Entry during another entry (state ``ENTRY`` in cycle 2, the other entry's push cycle
+included): late arrival.
+
+======  ======================================================================================
+cycle   event
+======  ======================================================================================
+2       late arrival: the candidate re-latched, ``REDIR_VECTOR`` registered; when cycle 2 is the
+        other entry's ``p``, its push writes this source's ID, priority and cause
+3       F1 reads the vector line
+4       F2: vector word, handler redirect
+5       push, unless it happened in 2 (the other entry's old instructions left W by then: they
+        were in E2 or W before cycle 2); F1 reads the handler's first line
+6       F2
+7       the handler's first instruction is valid in D
+======  ======================================================================================
+
+Entry in the first cycles of a handler (state ``FIRST`` after an entry in cycle 2):
+
+======  ======================================================================================
+cycle   event
+======  ======================================================================================
+2       the handler's first instruction is not yet in E2 (it is in D or E1, or not fetched):
+        late arrival with the replacement update (top entry's ID, ``odlevel``, ``mcause``), D
+        and E1 killed, ``REDIR_VECTOR`` registered. Otherwise (instructions of the handler in
+        E2 or W): take in ``FIRST``, they are the old instructions and commit in 2 and 3 (the
+        first to leave W carries the other entry's mark)
+3       F1 reads the vector line (``issue_hold_o`` after a late arrival)
+4       F2: vector word, handler redirect; drain complete after a take
+5       push after a take (none after a replacement); F1 reads the handler's first line
+6       F2
+7       the handler's first instruction is valid in D
+======  ======================================================================================
+
+Entry during a return (an MRET of the interrupted handler in the pipeline in cycle 2):
+
+======  ======================================================================================
+cycle   event
+======  ======================================================================================
+2       MRET in D or E1: take, the MRET is killed (it is executed again after the new
+        handler); then as the entry table: D in 7. MRET in W: its chain test sees this
+        candidate and chains to it, ``REDIR_VECTOR`` registered; then as the chain table
+        below from its cycle 3: D in 7. MRET in E2 (serializing, no take): nothing
+3       MRET in E2 in 2: it is in W and chains to this candidate (``REDIR_VECTOR``), or, when it
+        is itself the first instruction of its handler (state ``FIRST``: no chain), pops
+4       chain: F1 reads the vector line. Pop: take in ``IDLE``
+5..8    chain: F2 in 5, handler F1 in 6, F2 in 7, D in 8. Pop: as the entry table shifted by
+        two cycles, D in 9
+======  ======================================================================================
+
+Entry during a tail chain (a chaining MRET left W in cycle ``t`` < 2, to another source):
+
+======  ======================================================================================
+cycle   event
+======  ======================================================================================
+2       ``t + 2`` or earlier (the chain's vector word not read before cycle 2): late arrival
+        into the chain, replacement update, ``REDIR_VECTOR`` registered; the MRET's record will
+        carry this source. Later: take in ``FIRST`` after the chain (return PC the chained
+        handler's address, or after the chained handler's instructions in E2 and W, which
+        commit as old instructions)
+3       F1 reads the vector line
+4       F2: vector word, handler redirect
+5       push after a take; F1 reads the handler's first line
+6       F2
+7       the handler's first instruction is valid in D
+======  ======================================================================================
+
+Seven cycles nominal in every case but the two of an MRET in E2 in cycle 2 (8 when it chains,
+9 when it pops); the bound is 12. The variations of the worst case, each counted once: a
+data-side ITCM load in E2 at the take holds the ITCM bank in cycle 3 (+1; not after an MRET,
+which leaves the pipeline empty); store-buffer drains to the ITCM at the vector and handler reads
+(+2 at most); a handler whose first instruction is 32-bit and starts in the last halfword of a
+line (+1 until fetch reads both lines of a redirect); a serializing instruction in E2 or W in
+cycle 2 defers the take until it has left W (+2 at most; the MRET of the return table is one);
+a divide in E1 is cancelled (no cycle); a MAC in E2 commits during the drain (no cycle); a loop
+end in E2 or W commits during the drain (no cycle). So 12 at most (9 + 2 + 1 for the popping
+MRET, 7 + 2 + 2 + 1 for a serializing instruction). A drain held by an access to AXI space is
+outside the bound; so is a request that arrives while the stack is full (the overflow trap is
+taken, its handler runs with ``mstatus.MIE`` = 0) and a request masked by a debug halt.
 
 Return, from the cycle the MRET issues (leaves D) to the first cycle in which the instruction at
 the return PC is valid in D: MRET in E1 (1), E2 (2), W with the pop (3), ``REDIR_XRET`` in F1
@@ -398,8 +542,8 @@ handler's first instruction in D in cycle 8 (vector read in 4 and 5).
 A take is allowed from the cycle after the MRET left W (a source that becomes the candidate too
 late to be chained): it cuts the return, the entry's return PC is the MRET's target, which
 reaches D only after that handler returns; the return bound does not apply to a cut return. A
-request that arrives while an MRET is in E2 or W, or during ``FIRST`` after a chain, waits for
-that sequence (it is a request during another sequence, outside the entry bound).
+chain whose source is replaced by a late arrival, or a chained handler preempted before its
+first instruction, is a cut return too: the entry bound of the new source applies instead.
 
 Shadow stack (od_shadow_stack)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -473,7 +617,11 @@ port                     dir   type                 meaning
 ``dbg_resume_i``         in    ``logic``            a debug halt ends: register a ``REDIR_DEBUG``
                                                      redirect to ``pc_wr_pc_i`` (alone, asserted)
 ``vec_done_i``           in    ``logic``            fetch read the vector word (F2)
-``irq_kill_o``           out   ``logic``            take: kill D and E1 this cycle
+``vec_valid_i``          in    ``logic``            handler redirect of a vector read (F1 source,
+                                                    not superseded)
+``vec_pc_i``             in    ``word_t``           its address (held register of fetch)
+``irq_kill_o``           out   ``logic``            take or late arrival in ``FIRST``: kill D
+                                                    and E1 this cycle
 ``issue_hold_o``         out   ``logic``            D must not issue
 ``intr_mark_o``          out   ``logic``            mark the next record leaving W
 ``intr_ovf_o``           out   ``logic``            ... as an overflow trap
@@ -603,10 +751,22 @@ them):
   is the refetch PC), and the sequencer registers its redirect again (``REDIR_VECTOR``, or
   ``REDIR_TRAP`` in ``OVF``) in place of ``REDIR_FENCEI``; ``vec_done`` is forgotten.
 * Late arrival needs a different ID as well as a higher priority (as on the interrupt-controller
-  page): a latched source whose priority morphs up during the entry is not re-latched.
+  page): a latched source whose priority morphs up during the entry is not re-latched. The
+  latched source is not claimed before its sequence stops being provisional, so it keeps
+  requesting (at a priority not above ``odlevel`` after the push or chain) and its morphing
+  keeps running until the claim restarts it; a second edge of an edge-triggered source before
+  the claim merges with the pending one.
 * A tail chain goes to ``FIRST`` at once (no instruction can leave W before the chained
-  handler's first one, so this is the same as waiting for the vector word), and ``FIRST`` after a
-  chain marks nothing: the chain is reported on the MRET's record only.
+  handler's first one), and ``FIRST`` after a chain marks nothing: the chain is reported on the
+  MRET's record only.
+* Why two ways to serve a request in ``FIRST``: after an entry a nested take with no
+  instruction of the first handler committed would need two entries in one retire record, so
+  until the handler's first instruction is in E2 the request replaces the entered source (no
+  handler instruction has committed, the pushed entry holds the interrupted context, which is
+  also the new source's); from then on the handler's first instruction commits before the
+  nested interrupt point. After a chain, whose record is the MRET's, the replacement lasts only
+  until the MRET's record can leave (the vector word read); a nested take before the chained
+  handler's first instruction then returns to the chained handler's address.
 * An MRET that is itself the first instruction after an entry or a chain (state ``FIRST``) does
   not chain: it pops (or returns as the other cases say), and a pending candidate is then taken
   as a new entry. After an entry its record already carries ``intr_before``, which cannot share
@@ -657,7 +817,9 @@ records of CSR instructions, ECALL, MRET and faults). Each module carries concur
 one responder hit at most, trap update and CSR write exclusive, exception and MRET exclusive,
 W-event redirects never back to back; ``od_trap`` adds no MRET or WFI at W during an entry,
 one CSR update per cycle and none with a CSR write, context restore and chain clear only with
-the MRET alone in W; ``od_trap_seq`` the sequencer's: state known, take only in ``IDLE``, claim
+the MRET alone in W; ``od_trap_seq`` the sequencer's: state known, take only in ``IDLE`` or
+``FIRST`` (after an entry only with an instruction in E2 or W), late arrival only while
+provisional and never with a take, no push or overflow entry with the mark pending, claim
 and complete one-cycle pulses, issue hold during the push, push and overflow entry only with E2
 and W empty, context clear of the push with no instruction leaving W, ``vec_done_i`` only during
 a sequence, no pop or chain during an entry; ``od_trap_regs`` one level or ``EXC`` update per
