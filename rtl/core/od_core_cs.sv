@@ -319,6 +319,8 @@ module od_core_cs
       .pc_wr_pc_i    (dbg_dpc_o),
       .dbg_resume_i  (dbg_resume),
       .vec_done_i    (vec_done_i),
+      .vec_valid_i   (vec_valid_i),
+      .vec_pc_i      (vec_pc_i),
       .priv_i        (priv_o),
       .mtvec_i       (mtvec_o),
       .mepc_i        (mepc),

@@ -263,9 +263,13 @@ module od_core_retire
       retire_w[0]           = rb_rec_q;
       retire_w[0].csr_wdata = csr_rdata_i;
     end
+    // the chained source may have been replaced by a late arrival until the vector word was
+    // read: od_trap shows the final one while the record waits
     if (ch_out) begin
-      retire_w[0]         = ch_rec_q;
-      retire_w[0].next_pc = vec_pc_i;
+      retire_w[0]           = ch_rec_q;
+      retire_w[0].next_pc   = vec_pc_i;
+      retire_w[0].intr_id   = intr_id_i;
+      retire_w[0].intr_prio = intr_prio_i;
     end
     csr_rb_o.re   = rb_valid_q;
     csr_rb_o.addr = rb_rec_q.csr_addr;

@@ -9,7 +9,8 @@
 // (return PC), the redirect and the CSR updates of all three.
 // Latency: flush_o and the W CSR updates are combinational in the W cycle (effect at its edge);
 // redirect_o, claim_o, complete_o are registered (valid for one cycle, the cycle after); the
-// push is registered state only. irq_kill_o is the only output combinational from irq_req_i.
+// push is registered state only. irq_kill_o and a late arrival's updates (irq_chain_o, mcause,
+// the pushed ID) are the only outputs combinational from irq_req_i.
 // Handshakes: trap_req_i.exc/.mret and refetch_i are events of the cycle the instruction leaves
 // W, .wfi a level; vec_done_i a pulse per vector read; claim_o/complete_o one-cycle pulses.
 module od_trap
@@ -43,6 +44,8 @@ module od_trap
     input  logic                        dbg_resume_i,    // debug halt ends: redirect to pc_wr_pc_i
     // Fetch
     input  logic                        vec_done_i,      // fetch read the vector word (F2)
+    input  logic                        vec_valid_i,     // handler redirect of a vector read
+    input  word_t                       vec_pc_i,        // its address (held register)
     // CSR state (od_csr)
     input  logic                  [1:0] priv_i,          // current privilege, 11 M, 00 U
     input  word_t                       mtvec_i,         // exception entry address
@@ -93,7 +96,7 @@ module od_trap
     output redirect_t                   redirect_o,      // registered redirect to F1
     output logic                        wfi_stall_o,     // hold W: WFI waits for an interrupt
     output logic                        sleep_o,         // registered: sleeping in WFI
-    output logic                        irq_kill_o,      // take: kill D and E1 this cycle
+    output logic                        irq_kill_o,      // take, late in FIRST: kill D and E1
     output logic                        issue_hold_o,    // D must not issue (register)
     // Retire record
     output logic                        intr_mark_o,     // mark the next record leaving W
@@ -170,9 +173,19 @@ module od_trap
   word_t                          arch_pc_q;  // next PC after the last committed instruction
   // Sequencer (od_trap_seq)
   logic                           take;  // cycle c
-  logic                           late;  // late arrival in ENTRY
+  logic                           late;  // late arrival (ENTRY or FIRST)
+  logic                           late_first;  // late arrival in FIRST: replacement update
+  logic                           seq_hold;  // issue hold (ENTRY, OVF, after a late arrival)
+  logic                           seq_first_chn;  // FIRST after a tail chain
+  irq_id_t                        mark_id;  // source of the pending mark
+  irq_prio_t                      mark_prio;  // its priority
+  irq_id_t                        src_id;  // source pushed in p (the candidate on a late arrival)
+  irq_prio_t                      src_prio;  // its priority
   logic                           revector;  // refetch in ENTRY: the vector redirect again
+  // seq_busy is read by the assertions only (no MRET or WFI at W during an entry)
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                           seq_busy;  // ENTRY or OVF
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                           seq_ovf;  // OVF
   logic                           seq_first;  // FIRST
   logic                           push_q;  // push and claim this cycle (cycle p)
@@ -277,16 +290,21 @@ module od_trap
       .ss_top_id_i  (ss_top.id),
       .take_o       (take),
       .late_o       (late),
+      .late_first_o (late_first),
       .revector_o   (revector),
       .busy_o       (seq_busy),
+      .hold_o       (seq_hold),
       .ovf_state_o  (seq_ovf),
       .first_o      (seq_first),
+      .first_chain_o(seq_first_chn),
       .push_o       (push_q),
       .ovf_go_o     (ovf_go_q),
       .id_o         (id_q),
       .prio_o       (prio_q),
       .mark_o       (intr_mark_o),
       .ovf_o        (intr_ovf_o),
+      .mark_id_o    (mark_id),
+      .mark_prio_o  (mark_prio),
       .claim_o      (claim_o),
       .claim_id_o   (claim_id_o),
       .complete_o   (complete_o),
@@ -320,9 +338,13 @@ module od_trap
   // -----------------------------------------------------------------------------------------------
   // Interrupt entry (cycle p), return (pop) and chain: CSR updates
   // -----------------------------------------------------------------------------------------------
+  // A late arrival in the push cycle pushes the candidate; one in FIRST is the chain's update
+  // (top entry's ID, odlevel, mcause) without a complete.
+  assign src_id       = late ? cand_id_i : id_q;
+  assign src_prio     = late ? cand_prio_i : prio_q;
   assign irq_enter_o  = push_q;
   assign irq_return_o = mret_pop;
-  assign irq_chain_o  = mret_chain;
+  assign irq_chain_o  = mret_chain | late_first;
   assign irq_mepc_o   = push_q ? arch_pc_q : {ss_top.mepc, 1'b0};
   assign irq_priv_o   = ss_top.priv;
   assign irq_mpie_o   = ss_top.mpie;
@@ -330,8 +352,8 @@ module od_trap
 
   always_comb begin : p_irq_cause
     if (push_q) begin
-      irq_mcause_o = irq_cause(id_q);
-    end else if (mret_chain) begin
+      irq_mcause_o = irq_cause(src_id);
+    end else if (mret_chain || late_first) begin
       irq_mcause_o = irq_cause(cand_id_i);
     end else begin
       irq_mcause_o                    = '0;
@@ -419,6 +441,9 @@ module od_trap
       arch_pc_q <= refetch_pc_i;
     end else if (w_retire_i && !w_mret) begin
       arch_pc_q <= w_next_pc_i;
+    end else if (seq_first_chn && vec_valid_i) begin
+      // after a chain, before the chained handler's first instruction: its address
+      arch_pc_q <= vec_pc_i;
     end else if (pc_wr_i) begin
       arch_pc_q <= pc_wr_pc_i;
     end
@@ -439,10 +464,10 @@ module od_trap
       .csr_rd_rsp_o  (csr_rd_rsp_o),
       .csr_wr_i      (csr_wr_i),
       .push_i        (push_q),
-      .push_id_i     (id_q),
-      .push_prio_i   (prio_q),
+      .push_id_i     (src_id),
+      .push_prio_i   (src_prio),
       .pop_i         (mret_pop),
-      .chain_i       (mret_chain),
+      .chain_i       (mret_chain | late_first),
       .cand_id_i     (cand_id_i),
       .cand_prio_i   (cand_prio_i),
       .exc_enter_i   (exc_enter),
@@ -469,10 +494,10 @@ module od_trap
   // -----------------------------------------------------------------------------------------------
   assign level_o       = level_q;
   assign thresh_o      = thresh_q;
-  assign irq_kill_o    = take;
-  assign issue_hold_o  = seq_busy;
-  assign intr_id_o     = mret_chain ? cand_id_i : id_q;
-  assign intr_prio_o   = mret_chain ? cand_prio_i : prio_q;
+  assign irq_kill_o    = take | late_first;
+  assign issue_hold_o  = seq_hold;
+  assign intr_id_o     = mret_chain ? cand_id_i : (intr_mark_o ? mark_id : id_q);
+  assign intr_prio_o   = mret_chain ? cand_prio_i : (intr_mark_o ? mark_prio : prio_q);
   assign mret_chain_o  = mret_chain;
   assign mret_ufl_o    = mret_ufl;
   assign ctx_restore_o = mret_pop;

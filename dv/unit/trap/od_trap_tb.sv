@@ -1,7 +1,9 @@
 // od_trap_tb: designer's bench of the trap unit (od_trap with od_shadow_stack and od_csr),
 // directed sequences of doc/trap.rst (Interrupt entry and return, the trap sequencer): entry with
-// the drain and the vector read, pop, tail chain, late arrival, cancel by an exception at W,
-// overflow, spill and underflow with fill through the CSR window. The pipeline and the
+// the drain and the vector read, pop, tail chain, late arrival (before the push, in the push
+// cycle, in FIRST, into a chain), takes in FIRST (after an entry, after a chain), the claim at the
+// end of the provisional window, cancel by an exception at W, overflow, spill and underflow with
+// fill through the CSR window. The pipeline and the
 // controller are driven by the tasks below; expected values are written from the specification.
 // A second od_shadow_stack runs random operations against a queue model (p_rs).
 // Not the unit's verification: the top-level tests against the reference model are.
@@ -31,6 +33,8 @@ module od_trap_tb;
   logic serial_e2w, e2_any, w_any, e2_adv, w_adv, w_retire;
   word_t w_next_pc;
   logic  vec_done;
+  logic  vec_valid;
+  word_t vec_pc;
   logic irq_req, cand_valid;
   od_irq_pkg::irq_id_t         cand_id;
   od_irq_pkg::irq_prio_t       cand_prio;
@@ -125,6 +129,8 @@ module od_trap_tb;
       .pc_wr_pc_i    ('0),
       .dbg_resume_i  (1'b0),
       .vec_done_i    (vec_done),
+      .vec_valid_i   (vec_valid),
+      .vec_pc_i      (vec_pc),
       .priv_i        (priv),
       .mtvec_i       (mtvec),
       .mepc_i        (mepc),
@@ -369,6 +375,7 @@ module od_trap_tb;
     w_retire   = 1'b0;
     w_next_pc  = '0;
     vec_done   = 1'b0;
+    vec_valid  = 1'b0;
     irq_req    = 1'b0;
     csr_wr     = '0;
     csr_rd_req = '0;
@@ -416,6 +423,47 @@ module od_trap_tb;
     return Vtab + 32'(4 * id);
   endfunction
 
+  function automatic word_t cause_of(input int id);
+    return 32'h8000_0000 | 32'(16 + id);
+  endfunction
+
+  // The handler's first instruction is in E2 for one cycle: the entry is final, the claim of id
+  // follows in the next cycle (the cycle returned in)
+  task automatic first_e2(input int id);
+    e2_any = 1'b1;
+    settle();
+    chk(!claim, "no claim before the handler's first instruction is in E2");
+    step();
+    chk(claim && claim_id == 7'(id), $sformatf(
+        "claim of %0d after the first handler instruction is in E2 (claim %b id %0d)",
+        id,
+        claim,
+        claim_id
+        ));
+  endtask
+
+  // Take of id with one old instruction leaving W (return PC ret), no late arrival, up to the
+  // push; returns in the first FIRST cycle
+  task automatic take_to_first(input int id, input int prio, input word_t ret);
+    irq_req    = 1'b1;
+    cand_valid = 1'b1;
+    cand_id    = 7'(id);
+    cand_prio  = 4'(prio);
+    w_any      = 1'b1;
+    w_retire   = 1'b1;
+    w_next_pc  = ret;
+    settle();
+    chk(irq_kill, "take");
+    step();
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(id), "vector");
+    step();
+    vec_done = 1'b1;
+    step();
+    chk(irq_enter && !claim && irq_mepc == ret, $sformatf("push without a claim, mepc %h", irq_mepc
+        ));
+    step();
+  endtask
+
   // Take with one old instruction in W and one in E2 (cycle c), return PC ret. The controller
   // keeps requesting the same source during the entry. Checks the cycle-by-cycle table.
   task automatic take_entry(input int id, input int prio, input word_t ret, input bit late_hi,
@@ -461,9 +509,9 @@ module od_trap_tb;
     settle();
     chk(!irq_enter && !claim, "no push before the vector word is read");
     step();
-    // c+3: push and claim
-    chk(irq_enter && claim && claim_id == 7'(exp_id) && ctx_clear && issue_hold, $sformatf(
-        "push and claim (enter %b claim %b id %0d)", irq_enter, claim, claim_id));
+    // c+3: push (the claim waits for the handler's first instruction in E2)
+    chk(irq_enter && !claim && ctx_clear && issue_hold, $sformatf(
+        "push (enter %b claim %b)", irq_enter, claim));
     chk(irq_mepc == ret, $sformatf("entry mepc %h", irq_mepc));
     step();
     // handler: state FIRST
@@ -475,6 +523,7 @@ module od_trap_tb;
     chk(intr_mark && !intr_ovf && intr_id == 7'(exp_id) && intr_prio == 4'(exp_prio),
         "mark of the first handler instruction");
     cand_valid = 1'b0;
+    first_e2(exp_id);
     retire(32'h0000_2004);
     chk(!intr_mark, "mark only on the first instruction");
   endtask
@@ -558,22 +607,19 @@ module od_trap_tb;
     chk(mret_next_pc == vec(9), "chain next PC is the vector entry");
     step();
     chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(9), "chain vector");
-    chk(claim && claim_id == 7'd9 && complete && complete_id == 7'd5, "claim and complete");
+    chk(!claim && complete && complete_id == 7'd5, "complete at the chain, no claim yet");
     chk(level == 4'd4 && mcause == (32'h8000_0000 | 32'd25), "chain level and mcause");
     chk(!intr_mark, "no mark after a chain");
+    irq_req = 1'b1;  // the chained source itself: neither a late arrival nor a take
+    settle();
+    chk(!irq_kill && !irq_chain, "no late arrival of the chained source");
     cand_valid = 1'b0;
     step();
     vec_done = 1'b1;
     step();
+    chk(claim && claim_id == 7'd9, "claim of the chained source after its vector read");
     step();
     chk(!intr_mark, "no mark after a chain (handler)");
-    irq_req    = 1'b1;  // no take before the chained handler's first instruction left W
-    cand_valid = 1'b1;
-    cand_id    = 7'd11;
-    cand_prio  = 4'd6;
-    settle();
-    chk(!irq_kill, "no take in FIRST");
-    cand_valid = 1'b0;
     retire(32'h0000_2104);
     mret(32'h0000_2108);
     chk(irq_return && mret_next_pc == 32'h308, "pop after the chain");
@@ -686,10 +732,11 @@ module od_trap_tb;
     step();
     vec_done = 1'b1;
     step();
-    chk(irq_enter && claim && claim_id == 7'd6 && irq_mepc == 32'h860, $sformatf(
+    chk(irq_enter && !claim && irq_mepc == 32'h860, $sformatf(
         "push after the refetch, mepc %h", irq_mepc));
     cand_valid = 1'b0;  // the entered source is in service: no longer a candidate
     step();
+    first_e2(6);
     retire(32'h0000_2004);
     mret(32'h0000_2008);
     chk(irq_return && mret_next_pc == 32'h860, $sformatf(
@@ -724,10 +771,10 @@ module od_trap_tb;
     step();
     vec_done = 1'b1;
     step();
-    chk(irq_enter && claim_id == 7'd14 && irq_mepc == 32'hb08, $sformatf(
-        "push after the pop, mepc %h", irq_mepc));
+    chk(irq_enter && irq_mepc == 32'hb08, $sformatf("push after the pop, mepc %h", irq_mepc));
     cand_valid = 1'b0;
     step();
+    first_e2(14);
     retire(32'h0000_2004);
     mret(32'h0000_2600);
     chk(irq_return && mret_next_pc == 32'hb08, "pop to the first handler");
@@ -736,6 +783,184 @@ module od_trap_tb;
     mret(32'h0000_2700);
     chk(irq_return && mret_next_pc == 32'ha08, "pop to the interrupted code");
     step();
+    step();
+
+    // 4d. Late arrival in FIRST after an entry, nothing of the handler in E2 or W: replacement
+    retire(32'h0000_0c00);
+    take_to_first(8, 3, 32'h0000_0c08);
+    chk(intr_mark && intr_id == 7'd8 && level == 4'd3, "mark pending after the push");
+    irq_req   = 1'b1;
+    cand_id   = 7'd12;
+    cand_prio = 4'd7;
+    settle();
+    chk(irq_kill && irq_chain && !complete && !ctx_clear && !irq_enter && irq_mcause == cause_of(12
+        ), "replacement in FIRST: D and E1 killed, chain update");
+    step();
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(12),
+        "vector of the replacing source");
+    chk(issue_hold && !claim && !complete, "issue hold after the replacement, no claim");
+    chk(level == 4'd7 && mcause == cause_of(12), "odlevel and mcause of the replacing source");
+    chk(intr_mark && intr_id == 7'd12 && intr_prio == 4'd7,
+        "the mark carries the replacing source");
+    step();
+    chk(!issue_hold, "issue hold for one cycle");
+    vec_done = 1'b1;
+    step();
+    cand_valid = 1'b0;
+    first_e2(12);
+    retire(32'h0000_3004);
+    chk(!intr_mark, "mark consumed");
+    mret(32'h0000_3010);
+    chk(irq_return && mret_next_pc == 32'hc08, "pop of the replaced entry to the interrupted code");
+    step();
+    chk(complete && complete_id == 7'd12 && level == 4'd0, "complete of the replacing source");
+    step();
+
+    // 4e. Take in FIRST with the handler's first instruction in E2: it is an old instruction,
+    // commits with the first entry's mark, the nested entry returns after it
+    retire(32'h0000_0d00);
+    take_to_first(8, 3, 32'h0000_0d08);
+    e2_any     = 1'b1;
+    irq_req    = 1'b1;
+    cand_valid = 1'b1;
+    cand_id    = 7'd13;
+    cand_prio  = 4'd9;
+    settle();
+    chk(irq_kill && !irq_chain, "take in FIRST with the handler's first instruction in E2");
+    step();
+    chk(claim && claim_id == 7'd8, "claim of the first source (its entry is final)");
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(13),
+        "nested vector");
+    chk(issue_hold, "issue hold of the nested entry");
+    w_any     = 1'b1;
+    w_retire  = 1'b1;
+    w_next_pc = 32'h0000_2004;
+    settle();
+    chk(intr_mark && intr_id == 7'd8 && intr_prio == 4'd3,
+        "the old handler instruction carries the first entry's mark");
+    step();
+    chk(!intr_mark, "first mark consumed");
+    vec_done = 1'b1;
+    step();
+    chk(irq_enter && !claim && irq_mepc == 32'h2004 && irq_mcause == cause_of(13), $sformatf(
+        "nested push after the first handler instruction, mepc %h", irq_mepc));
+    step();
+    chk(intr_mark && intr_id == 7'd13 && level == 4'd9, "nested mark and level");
+    cand_valid = 1'b0;
+    first_e2(13);
+    retire(32'h0000_3104);
+    mret(32'h0000_3108);
+    chk(irq_return && mret_next_pc == 32'h2004, "pop to the first handler");
+    step();
+    chk(complete && complete_id == 7'd13 && level == 4'd3, "complete of the nested source");
+    step();
+    mret(32'h0000_2008);
+    chk(irq_return && mret_next_pc == 32'hd08, "pop to the interrupted code");
+    step();
+    chk(complete && complete_id == 7'd8 && level == 4'd0, "complete of the first source");
+    step();
+
+    // 4f. Late arrival in the push cycle: the push enters the new source
+    retire(32'h0000_0e00);
+    irq_req    = 1'b1;
+    cand_valid = 1'b1;
+    cand_id    = 7'd8;
+    cand_prio  = 4'd3;
+    w_any      = 1'b1;
+    w_retire   = 1'b1;
+    w_next_pc  = 32'h0000_0e08;
+    settle();
+    chk(irq_kill, "take before a late arrival in p");
+    step();
+    step();
+    vec_done = 1'b1;
+    step();
+    irq_req   = 1'b1;
+    cand_id   = 7'd14;
+    cand_prio = 4'd10;
+    settle();
+    chk(irq_enter && !irq_kill && !irq_chain && irq_mcause == cause_of(14) && irq_mepc == 32'he08,
+        "late arrival in the push cycle: the push enters the new source");
+    step();
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(14),
+        "vector of the late source after p");
+    chk(issue_hold && level == 4'd10 && mcause == cause_of(14),
+        "issue hold, odlevel and mcause of the late source");
+    chk(intr_mark && intr_id == 7'd14 && intr_prio == 4'd10, "mark of the late source");
+    step();
+    vec_done = 1'b1;
+    step();
+    cand_valid = 1'b0;
+    first_e2(14);
+    retire(32'h0000_3204);
+    mret(32'h0000_3208);
+    chk(irq_return && mret_next_pc == 32'he08, "pop of the late source's entry");
+    step();
+    chk(complete && complete_id == 7'd14 && level == 4'd0, "complete of the late source");
+    step();
+
+    // 4g. Late arrival into a chain, then a take in FIRST after the chain's vector read with the
+    // pipeline empty: the nested entry returns to the chained handler's address
+    retire(32'h0000_0f00);
+    take_entry(5, 3, 32'h0000_0f08, 1'b0, 0, 0);
+    cand_valid = 1'b1;
+    cand_id    = 7'd9;
+    cand_prio  = 4'd4;
+    mret(32'h0000_2020);
+    chk(mret_chain && intr_id == 7'd9, "chain to 9");
+    step();
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(9), "chain vector");
+    chk(complete && complete_id == 7'd5 && !claim, "complete of 5, no claim while provisional");
+    irq_req   = 1'b1;
+    cand_id   = 7'd11;
+    cand_prio = 4'd6;
+    settle();
+    chk(irq_kill && irq_chain && !ctx_clear && irq_mcause == cause_of(11),
+        "late arrival into the chain");
+    step();
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(11),
+        "vector of the late source");
+    chk(level == 4'd6 && !complete && !claim, "odlevel of the late source, no claim");
+    chk(!intr_mark && intr_id == 7'd11 && intr_prio == 4'd6,
+        "no mark after a chain; the record's chained source is the late one");
+    cand_valid = 1'b0;
+    step();
+    vec_done = 1'b1;
+    step();
+    chk(claim && claim_id == 7'd11, "claim of the final chained source");
+    vec_valid = 1'b1;
+    vec_pc    = 32'h0000_4000;
+    step();
+    irq_req    = 1'b1;
+    cand_valid = 1'b1;
+    cand_id    = 7'd13;
+    cand_prio  = 4'd9;
+    settle();
+    chk(irq_kill && !irq_chain, "take in FIRST after the chain's vector read");
+    step();
+    chk(redirect.valid && redirect.cause == REDIR_VECTOR && redirect.pc == vec(13),
+        "vector of the nested source");
+    step();
+    vec_done = 1'b1;
+    step();
+    chk(irq_enter && irq_mepc == 32'h4000, $sformatf(
+        "nested push returns to the chained handler, mepc %h", irq_mepc));
+    step();
+    chk(intr_mark && intr_id == 7'd13, "nested mark");
+    cand_valid = 1'b0;
+    first_e2(13);
+    retire(32'h0000_5004);
+    mret(32'h0000_5008);
+    chk(irq_return && mret_next_pc == 32'h4000, "pop to the chained handler");
+    step();
+    chk(complete && complete_id == 7'd13 && level == 4'd6, "complete of the nested source");
+    step();
+    retire(32'h0000_4004);
+    chk(!intr_mark, "no mark on the chained handler's first instruction");
+    mret(32'h0000_4008);
+    chk(irq_return && mret_next_pc == 32'hf08, "pop of the chained entry");
+    step();
+    chk(complete && complete_id == 7'd11 && level == 4'd0, "complete of the chained source");
     step();
 
     // 5. Overflow, spill, underflow, fill
