@@ -60,13 +60,15 @@ interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt
                                                    ``make dv-irq-latency``): entry 7 nominal,
                                                    worst 9 over the suite; the worst-case
                                                    program ``irq_latency`` 7; return worst 7.
-                                                   The bound does not cover a request that
-                                                   arrives while another entry or return
-                                                   sequence is in progress (it waits for
-                                                   it): worst seen 13 cycles, a request
-                                                   arriving one or two cycles before an MRET
-                                                   that tail-chains to an older candidate
-                                                   (no late arrival in a chain). The +1/+2
+                                                   A request that arrives during another
+                                                   entry, a return, a tail chain or a
+                                                   handler's first cycles is served by late
+                                                   arrival or a take in FIRST (doc/trap.rst
+                                                   lists each case, worst 12): the interrupt
+                                                   tests in both configurations measured 7
+                                                   for every such entry; the monitor prints
+                                                   them as "during a sequence" and does not
+                                                   yet hold them to 12. The +1/+2
                                                    cycle variations the trap page lists
                                                    (ITCM load or store drains at the vector
                                                    read) were not observed in any run
@@ -226,9 +228,6 @@ Known weaknesses
   would. The debug port shows ``L``, not the pending bit. A 32-bit instruction at a line's last
   halfword locks the line of its first parcel only. A line already in the buffer when lock mode
   starts is not locked (software invalidates first).
-* A tail chain is decided at the MRET with the candidate of that cycle; a higher request that
-  arrives during the chain's vector read preempts only after the chained handler's first
-  instruction has committed (see the entry-latency line above).
 * The overflow trap overwrites ``mepc``, ``mcause`` and ``mstatus.MPP/MPIE`` of the interrupted
   handler like any exception (doc/trap.rst); a handler that reads them after a nested return may
   read cause 24.
@@ -236,7 +235,8 @@ Known weaknesses
   in-service check assumes software fills in the order it spilled.
 * The retire port shows an instruction two cycles after it leaves W (the FPU results are filled
   into a registered retire stage); a tail-chaining MRET's record leaves three cycles after the
-  MRET left W, when the vector word is known.
+  MRET left W, when the vector word is known (later after a late arrival into the chain: when
+  the final vector word is known).
 * ``mstatus.FS`` becomes Dirty on every committed FPU instruction, even one that changes no
   state (allowed by the privileged architecture); FPRs are not reset (software initialises them).
 * A reader stalls one extra cycle when a younger FLW in E2 and an older FPU instruction in W write
@@ -366,3 +366,16 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
   in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
+* Interrupt late arrival and takes in ``FIRST`` (doc/trap.rst, The trap sequencer): an entered
+  source is claimed only when its handler's first instruction is in E2 (a chained one when its
+  vector word is read), so until then its morphing keeps running and a second edge of an
+  edge-triggered source merges with the pending one. The new cases (late arrival in the push
+  cycle, replacement in ``FIRST``, a take in ``FIRST`` with the handler's first instruction in
+  E2, late arrival into a chain, a take before the chained handler's first instruction) are
+  directed only by the trap unit bench (a designer's bench); at the top level they occur only in
+  the random interrupt programs, no test directs each row of the cycle lists, and the worst
+  cases of those lists (9 cycles behind a popping MRET in E2, 12 with the variations) were not
+  produced by a run. The interrupt monitor's rule that a kill between an MRET's issue and its
+  record cuts the return (a late arrival into a chain) was added with the design change. A
+  request while the shadow stack is full (the overflow trap) or masked by a debug halt stays
+  outside the bound. ``od_trap`` was synthesized again for sensor-hub only.

@@ -806,8 +806,12 @@ entry write enables); the ``odssdata`` window read (bottom index, entry and word
 to ``csr_rd_rsp_o`` +1759 ps; the top entry (pop, chain test) into ``odlevel`` +1792 ps and into
 ``arch_pc`` +1796 ps; ``irq_req_i`` to ``irq_kill_o`` +1895 ps. 20,274 cells, 2,537 square
 micrometres, 2,877 flops (the four entries of 548 bits and the staging entry are 2,740 of them).
-Sensor-hub (``CFG=sensor``): worst slack +1788 ps, 11,498 cells, 1,776 flops. Placement and
-routing were not run for this unit.
+Sensor-hub (``CFG=sensor``): worst slack +1788 ps, 11,498 cells, 1,776 flops. These figures
+are from before the late arrival into chains and handlers' first cycles; after it, sensor-hub
+(``make synth-unit UNIT=od_trap CFG=sensor``): worst slack +1783 ps (the same path), inputs to
+registers +1859 ps (``irq_req_i`` and the candidate into the late-arrival selects and the
+sequencer state), registers to outputs +1815 ps, 11,707 cells, 1,791 flops; npu-control was not
+synthesized again. Placement and routing were not run for this unit.
 
 Verification
 ------------

@@ -16,7 +16,10 @@
 // * Return: from the cycle in which the MRET leaves D (the last cycle its PC is valid in D before
 //   it leaves W) to the first cycle in which the instruction at the record's next_pc is valid in
 //   D. Interrupt returns (complete_o in the cycle after W) and tail chains (record tail_chain)
-//   must take at most 8 cycles; exception returns are measured and printed.
+//   must take at most 8 cycles; exception returns are measured and printed. A return cut by a
+//   take or an exception before its target reached D, or by a kill between the MRET's issue and
+//   its record (a late arrival into a chain, a take before the chained handler's first
+//   instruction), is printed and not bounded.
 // Each measurement is printed as an IRQ line; the worst cases per test are printed at the end.
 class od_irq_monitor;
 
@@ -74,6 +77,7 @@ class od_irq_monitor;
   longint              run_hist[4][MaxSrc];
   longint              last_busy;
   bit                  prev_kill;
+  longint              last_kill;     // last cycle with a take or a late arrival in FIRST
   bit                  prev_cut;      // a take or an exception in the previous cycle
   bit                  prev_complete; // complete_o in the previous cycle
   bit                  prev_chain;
@@ -141,6 +145,7 @@ class od_irq_monitor;
     cycle = 0;
     last_busy = -1;
     prev_kill = 1'b0;
+    last_kill = -1;
     prev_cut = 1'b0;
     prev_complete = 1'b0;
     prev_chain = 1'b0;
@@ -315,6 +320,9 @@ class od_irq_monitor;
       st.fail("irq monitor", $sformatf("cycle %0d: the MRET at %08h was never seen in D", t, r.pc));
       return;
     end
+    // a kill after the MRET issued and before its record: a late arrival into a chain or a take
+    // in the chained handler's first cycles (doc/trap.rst: a cut return, not bounded)
+    if (last_kill > rt.issue) rt.cut = 1'b1;
     // the MRET's W cycle is a W event for every take whose request came before it (known from
     // the record, RetireLag cycles after W)
     if (rt.w > last_busy) last_busy = rt.w;
@@ -491,6 +499,7 @@ class od_irq_monitor;
                vif.trap_chain || chain_first;
     if (busy_now) last_busy = cycle;
     prev_kill = vif.trap_kill;
+    if (vif.trap_kill) last_kill = cycle;
     prev_cut = vif.trap_kill || vif.trap_exc;
     prev_complete = vif.irq_complete;
     prev_chain = vif.trap_mret && vif.trap_chain;
