@@ -415,7 +415,8 @@ Interrupts
 ``od_trap`` sequences interrupt entry and return (trap page, "Interrupt entry and return" and
 "The trap sequencer"); the pipeline side is:
 
-* Take (``irq_kill_o``, cycle ``c``): D issues nothing (``iss_kill``, like a mispredict; the
+* Take (``irq_kill_o``, cycle ``c``; also raised by a late arrival in ``FIRST``, which kills the
+  replaced handler's instructions in D and E1 the same way): D issues nothing (``iss_kill``, like a mispredict; the
   align unit is emptied by the ``REDIR_VECTOR`` or overflow ``REDIR_TRAP`` redirect of the next
   cycle). ``od_core_ex`` clears the E1 valid bits even while E1 is held (a divide, an LSU E1
   hold, a held E2), sends bubbles to E2 (``kill`` of both slots), cancels the divider
@@ -430,14 +431,16 @@ Interrupts
   proceed; they are the *old* instructions whose commit the push waits for.
 * Issue hold: ``issue_hold_o`` (a register) makes E1 look occupied to ``od_issue``, so nothing
   issues and nothing is consumed from the align unit from the take to the push cycle ``p``
-  inclusive; the handler's first instruction is decoded in machine mode with the cleared loop
-  state.
+  inclusive, and in the cycle after a late arrival in ``p`` or ``FIRST``; the handler's first
+  instruction is decoded in machine mode with the cleared loop state.
 * Occupancy for the drain, from stage registers: ``serial_e2w_i`` (a serializing instruction in
   E2 or W), ``e2_any_i``, ``w_any_i``, ``e2_adv_i = !stall_e2``, ``w_adv_i = !stall_w``;
   ``w_retire_i`` (the older W instruction leaves W, whatever its outcome) and ``w_next_pc_i``
   (the retire record's next PC of the youngest instruction leaving W, od_hwloop's loop start
   after a back edge), from which ``od_trap`` keeps the return PC.
-* Vector read: ``vec_done_i`` is od_fetch's ``vec_done_o`` (fetch page, "Interrupt vector read").
+* Vector read: ``vec_done_i`` is od_fetch's ``vec_done_o`` (fetch page, "Interrupt vector read");
+  ``vec_valid_i``/``vec_pc_i`` are its handler redirect and handler address (``arch_pc`` after a
+  tail chain).
 * DSP context: ``ctx_i`` is gathered from ``od_hwloop`` (starts, ends, counts, lock mode),
   ``od_branch_file`` (static flags, z/s/v of x1..x31) and ``od_mac`` (accumulators; their V
   flags are ``acc_v_o``), all committed registers. ``ctx_o`` with ``ctx_restore_o`` goes to the
@@ -571,9 +574,10 @@ signal          equation and timing
                 its consumer enters E1 (the forwarding selects assume it)
 ``flush``       ``od_trap.flush_o``: discards D, E1, E2 and the younger W instruction
 ``mispredict``  E1 resolution: discards the D bundle and the younger E1 slot
-``irq_kill``    ``od_trap.irq_kill_o`` (interrupt take): discards the D bundle and E1, also a held
-                E1; E2 and W continue
+``irq_kill``    ``od_trap.irq_kill_o`` (interrupt take, late arrival in ``FIRST``): discards the D
+                bundle and E1, also a held E1; E2 and W continue
 ``issue_hold``  ``od_trap.issue_hold_o`` (register): D issues nothing, from the take to the push
+                and in the cycle after a late arrival in the push cycle or in ``FIRST``
 ==============  ==============================================================================
 
 All holds come from registers: the LSU holds are registered-state based, ``done_o`` of the divider

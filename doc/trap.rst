@@ -356,8 +356,8 @@ take's).
 Late arrival, cycle ``l``, all of: ``irq_req_i``, ``mstatus.MIE``, no exception at W,
 ``cand_id_i`` different from the latched ID and ``cand_prio_i`` above the latched priority, and
 the sequence provisional: state ``ENTRY`` (any cycle from the one after the take to ``p``
-inclusive), or state ``FIRST`` with ``prov`` = 1 and, after an entry, neither E2 nor W holding
-an instruction. The sequencer re-latches the candidate and registers ``REDIR_VECTOR`` to its
+inclusive), or state ``FIRST`` with ``prov`` = 1 and neither E2 nor W holding an instruction
+(after a chain this always holds while ``prov`` is 1). The sequencer re-latches the candidate and registers ``REDIR_VECTOR`` to its
 vector; ``vec_done`` is forgotten. By the cycle:
 
 * in ``ENTRY`` before ``p``: nothing else (the push has not happened);
@@ -834,8 +834,11 @@ count within the depth, top consistent with bottom and count.
 ``dv/unit/trap/run.sh`` is a designer's bench (``od_trap`` with ``od_trap_seq``, ``od_trap_regs``
 and ``od_shadow_stack``, and ``od_csr``
 with the pipeline and controller driven by directed sequences; both configurations): entry with
-the drain and the vector read at the cycles of the latency table, pop, tail chain, late arrival,
-cancel by an exception of an old instruction, a refetch during an entry, a take in the cycle
+the drain and the vector read at the cycles of the latency table, pop, tail chain, late arrival
+(before the push, in the push cycle, in ``FIRST`` by the replacement update, into a chain),
+takes in ``FIRST`` (the handler's first instruction in E2, and before a chained handler's first
+instruction with the return PC from ``vec_pc_i``), the claim at the end of the provisional
+window, cancel by an exception of an old instruction, a refetch during an entry, a take in the cycle
 after a pop, no chain into a disabled class or at the threshold, overflow, spill, underflow and
 fill through the window; and a second ``od_shadow_stack`` under 4,000 random operations (push,
 pop, ID update, spill and fill, ignored ones included, staging writes) against a queue model,
