@@ -373,9 +373,13 @@ Known weaknesses
   cycle, replacement in ``FIRST``, a take in ``FIRST`` with the handler's first instruction in
   E2, late arrival into a chain, a take before the chained handler's first instruction) are
   directed only by the trap unit bench (a designer's bench); at the top level they occur only in
-  the random interrupt programs, no test directs each row of the cycle lists, and the worst
-  cases of those lists (9 cycles behind a popping MRET in E2, 12 with the variations) were not
-  produced by a run. The interrupt monitor's rule that a kill between an MRET's issue and its
+  the random interrupt programs (counted once with a temporary probe, not in the tree, over nine
+  interrupt programs in sensor-hub: 2 late arrivals in the push cycle, 6 replacements in
+  ``FIRST``, 1 late arrival into a chain, 3 takes in ``FIRST`` after an entry, 12 takes before a
+  chained handler's first instruction; none in ``ENTRY`` between the vector read and the push,
+  all passing against the reference model), no test directs each row of the cycle lists, and
+  the worst cases of those lists (9 cycles behind a popping MRET in E2, 12 with the variations)
+  were not produced by a run. The interrupt monitor's rule that a kill between an MRET's issue and its
   record cuts the return (a late arrival into a chain) was added with the design change. A
   request while the shadow stack is full (the overflow trap) or masked by a debug halt stays
   outside the bound. ``od_trap`` was synthesized again for sensor-hub only.
