@@ -96,7 +96,8 @@ $(DV_BUILD)/tests.mk: $(DV_DIR)/tests/tests.list $(DV_DIR)/scripts/dv_tests.py
 -include $(DV_BUILD)/tests.mk
 
 # ---------------------------------------------------------------------------------------------
-# Programs: ELF, per-region images (elf2img.py) and the symbol plusargs (nm)
+# Programs: ELF, per-region images (elf2img.py) and the symbol plusargs (nm): tohost, result,
+# and the event instructions of the interrupt sweep tests (sweep_at, sweep_op0..2: od_irq_sweep)
 # ---------------------------------------------------------------------------------------------
 define DV_SW_RULES
 $(DV_BUILD)/sw/$(1)/%.elf: $(DV_DIR)/tests/cases/%.S $(DV_SW_DEPS) $(DV_DIR)/sw/od_$(1).ld
@@ -138,7 +139,8 @@ $(DV_BUILD)/sw/$(1)-qemu/%.elf: $(DV_DIR)/tests/cases/%.c $(DV_SW_DEPS) $(DV_DIR
 $(DV_BUILD)/sw/$(1)/%.args: $(DV_BUILD)/sw/$(1)/%.elf
 	$(DV_PYTHON) $(DV_DIR)/sw/elf2img.py $$< $$(basename $$@) $(DV_REGIONS_$(1))
 	$(DV_NM) $$< | awk '$$$$3 == "tohost" { printf "+tohost=%s ", $$$$1 } \
-	  $$$$3 == "result" { printf "+result=%s ", $$$$1 } END { print "" }' > $$@
+	  $$$$3 == "result" { printf "+result=%s ", $$$$1 } \
+	  $$$$3 ~ /^sweep_(at|op[012])/ { printf "+irq_%s=%s ", $$$$3, $$$$1 } END { print "" }' > $$@
 	@grep -q tohost $$@ || { echo "$$<: no tohost symbol"; rm -f $$@; exit 1; }
 endef
 $(foreach c,npu sensor,$(eval $(call DV_SW_RULES,$(c))))

@@ -77,6 +77,7 @@ package od_env_pkg;
   `include "od_irq_mbox.svh"
   `include "od_irq_ctrl_checker.svh"
   `include "od_irq_coverage.svh"
+  `include "od_irq_sweep.svh"
   `include "od_irq_monitor.svh"
   `include "od_irq_agent.svh"
   `include "od_apb_txn.svh"

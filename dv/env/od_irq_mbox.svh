@@ -18,7 +18,10 @@
 //   0x59 EXPECT  [27:8] the program expects at least this many interrupt entries by the end of
 //                the test (checked against the monitor's count)
 //   0x5A PAIR    [14:8] pin A, [21:15] pin B, [27:22] gap: a pulse on A 16 cycles after the
-//                command and one on B `gap` cycles after that (two requests at a fixed distance)
+//                command (or the PBASE delay) and one on B `gap` cycles after that (two
+//                requests at a fixed distance)
+//   0x5B PBASE   [27:8] the delay of pin A in the PAIR commands that follow; 0 restores 16
+//   0x5C PSKEW   [27:8] cycles added to the gap of the PAIR commands that follow (default 0)
 class od_irq_mbox extends od_retire_listener;
 
   localparam bit [11:0] CSR_MSCRATCH = 12'h340;
@@ -34,6 +37,8 @@ class od_irq_mbox extends od_retire_listener;
   localparam bit [7:0] CMD_LOWALL = 8'h58;
   localparam bit [7:0] CMD_EXPECT = 8'h59;
   localparam bit [7:0] CMD_PAIR = 8'h5A;
+  localparam bit [7:0] CMD_PBASE = 8'h5B;
+  localparam bit [7:0] CMD_PSKEW = 8'h5C;
   localparam longint unsigned PairDelay = 16;
 
   od_test_status   st;
@@ -43,6 +48,8 @@ class od_irq_mbox extends od_retire_listener;
   int              phase_ps;
   longint unsigned n_cmds;
   int unsigned     expect_entries;
+  longint unsigned pair_delay;
+  longint unsigned pair_skew;
 
   function new(od_test_status s, od_irq_driver d, od_irq_storm r);
     st = s;
@@ -52,6 +59,8 @@ class od_irq_mbox extends od_retire_listener;
     phase_ps = -1;
     n_cmds = 0;
     expect_entries = 0;
+    pair_delay = PairDelay;
+    pair_skew = 0;
   endfunction
 
   static function bit is_cmd(bit [31:0] v);
@@ -89,9 +98,12 @@ class od_irq_mbox extends od_retire_listener;
       end
       CMD_EXPECT: expect_entries = 32'(arg);
       CMD_PAIR: begin
-        drv.pulse_at(pin, PairDelay, width, phase_ps);
-        drv.pulse_at(32'(arg[13:7]), PairDelay + longint'(arg[19:14]), width, phase_ps);
+        drv.pulse_at(pin, pair_delay, width, phase_ps);
+        drv.pulse_at(32'(arg[13:7]), pair_delay + pair_skew + longint'(arg[19:14]), width,
+                     phase_ps);
       end
+      CMD_PBASE: pair_delay = (arg == 0) ? PairDelay : longint'(arg);
+      CMD_PSKEW: pair_skew = longint'(arg);
       default: st.fail("irq mailbox", $sformatf("unknown interrupt command %08h", v));
     endcase
   endfunction

@@ -8,11 +8,17 @@
 //   that arrives masked counts from the cycle it becomes takeable), to the first cycle in which
 //   the handler's first instruction is valid in D (od_align bundle_o, either slot, PC equal to
 //   the record marked intr_before). The take is the cycle of irq_kill_o; a later vector redirect
-//   without a take is a late arrival. An entry whose cycle 0 falls while another interrupt
-//   sequence is in progress (issue hold, the FIRST mark, a take, an exception or MRET at W)
-//   waits for it by the specification (preemption after the first handler instruction): it is
-//   measured and printed as "during a sequence" but not held to the bound. Every other entry
-//   must take at most 12 cycles (overflow-trap entries included).
+//   without a take is a late arrival (into an entry or into a tail chain). Every entry must take
+//   at most 12 cycles: late arrivals, overflow-trap entries and entries whose cycle 0 falls
+//   while another interrupt sequence is in progress (another entry, a return, a tail chain, the
+//   first cycles of a handler: architecture, decisions of the second design review) included;
+//   the last are counted and marked "began during another sequence". A tail chain into a source
+//   that was already takeable before the chaining MRET left W is also an entry of that source:
+//   from its cycle 0 to the chained handler's first instruction in D, at most 12 cycles.
+//   A source that stays takeable for more than 12 cycles without a take, a late arrival or a
+//   chain to it fails (it cannot be entered within the bound), and so does a take that is never
+//   followed by its handler's first instruction (unless an exception or a later redirect
+//   cancelled it).
 // * Return: from the cycle in which the MRET leaves D (the last cycle its PC is valid in D before
 //   it leaves W) to the first cycle in which the instruction at the record's next_pc is valid in
 //   D. Interrupt returns (complete_o in the cycle after W) and tail chains (record tail_chain)
@@ -43,6 +49,7 @@ class od_irq_monitor;
     longint      rise;
     bit          late;
     bit          busy;
+    bit          cancel;      // an exception or a later vector redirect came after the take
   } take_t;
 
   typedef struct {
@@ -53,6 +60,7 @@ class od_irq_monitor;
     int          kind;
     int unsigned id;
     bit          cut;         // a take or an exception came before the target reached D
+    longint      req_start;   // chain: cycle 0 of the chained source when it was takeable
   } ret_t;
 
   virtual od_tb_if     vif;
@@ -60,6 +68,7 @@ class od_irq_monitor;
   od_test_status       st;
   od_irq_ctrl_checker  chk;
   od_irq_coverage      cov;
+  od_irq_sweep         sweep;
   int unsigned         n_ext;
   int unsigned         nsrc;
   longint              cycle;
@@ -72,6 +81,8 @@ class od_irq_monitor;
   longint              last_rise[MaxSrc];
   longint              run_start[MaxSrc];
   longint              run_hist[4][MaxSrc];
+  longint              last_take[MaxSrc]; // last take, late arrival or chain of the source
+  longint              wd_run[MaxSrc];    // run start already reported as not taken
   longint              last_busy;
   bit                  prev_kill;
   bit                  prev_cut;      // a take or an exception in the previous cycle
@@ -91,6 +102,11 @@ class od_irq_monitor;
   int unsigned         n_entry;
   int unsigned         n_checked;
   int unsigned         n_deferred;
+  int unsigned         n_chain_entry;
+  int unsigned         n_starved;
+  bit                  keep_going;    // +irq_keep_going: bound violations fail at the end
+  int unsigned         n_viol;
+  string               first_viol;
   int unsigned         n_late;
   int unsigned         n_ovf;
   int unsigned         n_unf;
@@ -119,6 +135,8 @@ class od_irq_monitor;
     n_entry = 0;
     n_checked = 0;
     n_deferred = 0;
+    n_chain_entry = 0;
+    n_starved = 0;
     n_late = 0;
     n_ovf = 0;
     n_unf = 0;
@@ -134,6 +152,10 @@ class od_irq_monitor;
     worst_exc_ret = 0;
     n_div_replay = 0;
     n_cut = 0;
+    sweep = new();
+    keep_going = $test$plusargs("irq_keep_going");
+    n_viol = 0;
+    first_viol = "";
     clear();
   endfunction
 
@@ -157,6 +179,8 @@ class od_irq_monitor;
       s_q[k] = 1'b0;
       last_rise[k] = -1;
       run_start[k] = -1;
+      last_take[k] = -1;
+      wd_run[k] = -1;
       for (int h = 0; h < 4; h++) run_hist[h][k] = -1;
     end
     for (int unsigned i = 0; i < Hist; i++) begin
@@ -164,6 +188,7 @@ class od_irq_monitor;
       hv[i][1] = 1'b0;
       hdrain[i] = 1'b0;
     end
+    if (sweep != null) sweep.clear();
   endfunction
 
   local function bit in_d(longint c, bit [31:0] pc);
@@ -201,6 +226,41 @@ class od_irq_monitor;
     // branches, jumps, SYSTEM, and the custom-3 BRF and loop setups (not MAC, ACC, AR control)
     return raw[6:0] inside {7'h63, 7'h6f, 7'h67, 7'h73} ||
            (raw[6:0] == 7'h7b && !(raw[14:12] inside {3'd5, 3'd6, 3'd7}));
+  endfunction
+
+  // a latency above its bound: the test fails at once, or with +irq_keep_going at its end (every
+  // violation is printed as an IRQ VIOLATION line, so a sweep reports all of them)
+  local function void bound_fail(string msg);
+    if (!keep_going) begin
+      st.fail("irq monitor", msg);
+      return;
+    end
+    n_viol++;
+    if (n_viol == 1) first_viol = msg;
+    $display("IRQ VIOLATION %s %s: %s", cfg.test_name, cfg.cfg_name, msg);
+  endfunction
+
+  // End of an interrupt test: the violations kept with +irq_keep_going
+  function void final_check();
+    if (n_viol == 0) return;
+    st.fail("irq monitor", $sformatf({"%0d latencies above their bounds (worst entry %0d, ",
+                                      "interrupt return %0d, tail chain %0d cycles); the ",
+                                      "first: %s"}, n_viol, worst_entry, worst_pop, worst_chain,
+                                     first_viol));
+  endfunction
+
+  // cycle 0 of a take in cycle `take` of source `id`: the start of the source's takeable run as
+  // seen two cycles before the take (the controller's stages), else one cycle before, else in
+  // the take cycle itself (a source that became takeable then, such as after a return lowered
+  // odlevel); without any, two cycles before the take
+  local function longint take_start(int unsigned id, longint take);
+    for (longint h = 2; h >= 0; h--) begin
+      longint v;
+      if (take - h < 1 || take - h < cycle - 3) continue;
+      v = run_hist[int'((take - h) % 4)][id];
+      if (v >= 0) return v;
+    end
+    return take - 2;
   endfunction
 
   local function void entry_seen(od_pkg::od_retire_t r, longint t);
@@ -252,7 +312,7 @@ class od_irq_monitor;
     if (tk.late) n_late++;
     ovf_s = r.intr_ovf ? ", overflow trap" : "";
     late_s = tk.late ? ", late arrival" : "";
-    busy_s = tk.busy ? " (during a sequence, not bounded)" : "";
+    busy_s = tk.busy ? " (began during another sequence)" : "";
     $display("%s", $sformatf({"IRQ ENTRY %s %s #%0d: source %0d prio %0d from level %0d%s%s, ",
               "request cycle %0d ",
               "(input rose %0d), take %0d, handler %08h in D %0d: %0d cycles%s"},
@@ -261,17 +321,16 @@ class od_irq_monitor;
     if (tk.busy) begin
       n_deferred++;
       if (lat > worst_deferred) worst_deferred = lat;
-    end else begin
-      n_checked++;
-      if (lat > worst_entry) begin
-        worst_entry = lat;
-        worst_entry_at = tk.take;
-      end
-      if (lat > EntryBound) begin
-        st.fail("irq monitor", $sformatf({"entry of source %0d took %0d cycles (request cycle ",
-                                          "%0d, D cycle %0d), above the bound of %0d"}, tk.id,
-                                         lat, tk.start, d, EntryBound));
-      end
+    end
+    n_checked++;
+    if (lat > worst_entry) begin
+      worst_entry = lat;
+      worst_entry_at = tk.take;
+    end
+    if (lat > EntryBound) begin
+      bound_fail($sformatf({"entry of source %0d took %0d cycles (request cycle ",
+                            "%0d, D cycle %0d%s%s), above the bound of %0d"}, tk.id,
+                           lat, tk.start, d, late_s, busy_s, EntryBound));
     end
     if (cov != null) begin
       bit drain;
@@ -319,8 +378,18 @@ class od_irq_monitor;
     // the record, RetireLag cycles after W)
     if (rt.w > last_busy) last_busy = rt.w;
     foreach (takes[i]) if (takes[i].start <= rt.w) takes[i].busy = 1'b1;
+    rt.req_start = -1;
     if (r.tail_chain) begin
       rt.kind = KindChain;
+      if (32'(r.intr_id) < MaxSrc) begin
+        // the chained source's takeable run at the MRET's W cycle (or the cycle before)
+        for (longint c = rt.w - 1; c <= rt.w; c++) begin
+          if (c >= 1 && c >= cycle - 3 && rt.req_start < 0) begin
+            rt.req_start = run_hist[int'(c % 4)][32'(r.intr_id)];
+          end
+        end
+        last_take[32'(r.intr_id)] = rt.w;
+      end
       last_chain_id = 32'(r.intr_id);
       last_chain_w = rt.w;
       chain_first = 1'b1;
@@ -331,6 +400,30 @@ class od_irq_monitor;
       rt.kind = KindExc;
     end
     rets.push_back(rt);
+  endfunction
+
+  // a tail chain into a source that was takeable before the chaining MRET left W: its entry,
+  // from cycle 0 to the chained handler's first instruction in D (cycle t)
+  local function void chain_entry(ret_t rt, longint t);
+    int unsigned lat;
+    lat = int'(t - rt.req_start);
+    n_checked++;
+    n_chain_entry++;
+    n_deferred++;
+    if (lat > worst_deferred) worst_deferred = lat;
+    if (lat > worst_entry) begin
+      worst_entry = lat;
+      worst_entry_at = rt.w;
+    end
+    $display("%s", $sformatf({"IRQ ENTRY %s %s chain #%0d: source %0d by a tail chain (MRET W ",
+              "%0d), request cycle %0d, handler %08h in D %0d: %0d cycles (began during another ",
+              "sequence)"}, cfg.test_name, cfg.cfg_name, n_chain_entry, rt.id, rt.w, rt.req_start,
+             rt.target, t, lat));
+    if (lat > EntryBound) begin
+      bound_fail($sformatf({"entry of source %0d by a tail chain took %0d cycles ",
+                            "(request cycle %0d, D cycle %0d), above the bound of ",
+                            "%0d"}, rt.id, lat, rt.req_start, t, EntryBound));
+    end
   endfunction
 
   local function void resolve_returns(longint t);
@@ -361,6 +454,7 @@ class od_irq_monitor;
             n_chain++;
             if (lat > worst_chain) worst_chain = lat;
             if (cov != null) cov.sample_event("tail_chain");
+            if (rt.req_start >= 0) chain_entry(rt, t);
           end
           default: begin
             n_exc_ret++;
@@ -368,9 +462,9 @@ class od_irq_monitor;
           end
         endcase
         if (!rt.cut && rt.kind != KindExc && lat > ReturnBound) begin
-          st.fail("irq monitor", $sformatf({"%s to %08h took %0d cycles (MRET issue %0d), above ",
-                                            "the bound of %0d"}, kind, rt.target, lat, rt.issue,
-                                           ReturnBound));
+          bound_fail($sformatf({"%s to %08h took %0d cycles (MRET issue %0d), above ",
+                                "the bound of %0d"}, kind, rt.target, lat, rt.issue,
+                               ReturnBound));
         end
       end else if (t - rt.w > longint'(Timeout)) begin
         // a return cut by a new entry reaches its target only after that handler: not measured
@@ -382,6 +476,19 @@ class od_irq_monitor;
       end
     end
     rets = keep;
+  endfunction
+
+  // takes whose handler never reached D: a failure unless they were cancelled
+  local function void check_stale_takes();
+    while (takes.size() != 0 && cycle - takes[0].take > longint'(Timeout)) begin
+      take_t tk;
+      tk = takes.pop_front();
+      if (!tk.cancel) begin
+        st.fail("irq monitor", $sformatf({"take of source %0d in cycle %0d (request cycle %0d): ",
+                                          "no first handler instruction reported within %0d ",
+                                          "cycles"}, tk.id, tk.take, tk.start, Timeout));
+      end
+    end
   endfunction
 
   // One cycle, sampled on the agents' strobe, after the checker has evaluated the model
@@ -402,12 +509,16 @@ class od_irq_monitor;
     hpc[idx][0] = vif.d_pc[0];
     hpc[idx][1] = vif.d_pc[1];
     hdrain[idx] = vif.sb_itcm_drain;
+    sweep.d_stage(cycle, vif.d_valid[0], vif.d_pc[0], vif.d_valid[1], vif.d_pc[1]);
 
     // source inputs and the takeable run of the model's winner
     for (int unsigned k = 0; k < nsrc; k++) begin
       bit s;
       s = src_input(k);
-      if (s && !s_q[k]) last_rise[k] = cycle;
+      if (s && !s_q[k]) begin
+        last_rise[k] = cycle;
+        sweep.rise(k, cycle);
+      end
       s_q[k] = s;
     end
     w = chk.model.win_id;
@@ -432,12 +543,14 @@ class od_irq_monitor;
       tk.level = 32'(vif.irq_level);
       tk.priv = vif.csr_priv;
       tk.take = cycle;
-      tk.start = (cycle >= 3) ? run_hist[int'((cycle - 2) % 4)][tk.id] : -1;
-      if (tk.start < 0) tk.start = cycle - 2;
+      tk.start = take_start(tk.id, cycle);
       tk.rise = last_rise[tk.id];
       tk.late = 1'b0;
       tk.busy = last_busy >= tk.start;
+      tk.cancel = 1'b0;
       takes.push_back(tk);
+      if (tk.id < MaxSrc) last_take[tk.id] = cycle;
+      sweep.take(cycle);
       ctx_mac = 1'b0;
       ctx_loop = 1'b0;
     end else if (vif.trap_redir_valid && vif.trap_redir_cause == 3'(od_pkg::REDIR_VECTOR) &&
@@ -448,12 +561,17 @@ class od_irq_monitor;
       tk.level = 32'(vif.irq_level);
       tk.priv = vif.csr_priv;
       tk.take = cycle - 1;
-      tk.start = (cycle >= 4) ? run_hist[int'((cycle - 3) % 4)][tk.id] : -1;
-      if (tk.start < 0) tk.start = cycle - 3;
+      tk.start = take_start(tk.id, cycle - 1);
       tk.rise = last_rise[tk.id];
       tk.late = 1'b1;
       tk.busy = 1'b1;
+      tk.cancel = 1'b0;
+      // the redirect supersedes the entry in progress, and a tail chain whose handler has not
+      // reached D yet (late arrival into a chain): the new source's entry is measured instead
+      foreach (takes[i]) takes[i].cancel = 1'b1;
+      foreach (rets[i]) if (rets[i].kind == KindChain) rets[i].cut = 1'b1;
       takes.push_back(tk);
+      if (tk.id < MaxSrc) last_take[tk.id] = cycle - 1;
     end
 
     // retire records (the instructions that left W RetireLag cycles ago)
@@ -485,7 +603,20 @@ class od_irq_monitor;
     if (vif.trap_kill || vif.trap_exc) begin
       foreach (rets[i]) if (rets[i].w < cycle) rets[i].cut = 1'b1;
     end
+    // an exception at W cancels an entry in progress (its source stays pending)
+    if (vif.trap_exc) foreach (takes[i]) takes[i].cancel = 1'b1;
     resolve_returns(cycle);
+    check_stale_takes();
+    // a takeable source that was neither taken nor chained within the bound
+    if (elig && run_start[w] >= 0 && cycle - run_start[w] > longint'(EntryBound) &&
+        last_take[w] < run_start[w] && wd_run[w] != run_start[w]) begin
+      wd_run[w] = run_start[w];
+      n_starved++;
+      bound_fail($sformatf({"source %0d takeable since cycle %0d (prio %0d, level ",
+                            "%0d) has no take, late arrival or chain by cycle %0d: ",
+                            "above the bound of %0d"}, w, run_start[w],
+                           chk.model.eff[w], vif.irq_level, cycle, EntryBound));
+    end
 
     busy_now = vif.trap_hold || vif.trap_mark || vif.trap_exc || vif.trap_mret || vif.trap_kill ||
                vif.trap_chain || chain_first;
@@ -500,10 +631,12 @@ class od_irq_monitor;
   function void report();
     $display("%s", $sformatf({"IRQ LATENCY %s %s: %0d entries, %0d held to the bound of %0d ",
               "(worst %0d cycles, ",
-              "take in cycle %0d), %0d during another sequence (worst %0d); %0d late arrivals, ",
-              "%0d overflow traps, %0d underflows"}, cfg.test_name, cfg.cfg_name, n_entry,
+              "take in cycle %0d), %0d of them began during another sequence (worst %0d), ",
+              "%0d by a tail chain; %0d late arrivals, ",
+              "%0d overflow traps, %0d underflows; %0d requests not taken within the bound"},
+             cfg.test_name, cfg.cfg_name, n_entry,
              n_checked, EntryBound, worst_entry, worst_entry_at, n_deferred, worst_deferred,
-             n_late, n_ovf, n_unf));
+             n_chain_entry, n_late, n_ovf, n_unf, n_starved));
     $display("%s", $sformatf({"IRQ LATENCY %s %s: %0d interrupt returns (worst %0d cycles), ",
               "%0d tail chains (worst %0d), bound %0d; %0d exception returns (worst %0d); ",
               "%0d returns cut by a new entry; %0d divides replayed after a return"},

@@ -10,8 +10,10 @@
  *                                  in [31:28]; od_irq_mbox): IRQC_* codes below; uses t6
  *   irq_raise pin, delay / irq_lower / irq_pulse   pin commands, delay in cycles from the
  *                                  command's retirement
- *   irq_pair a, b, gap             pulses on pin a (16 cycles after the command) and on pin b
- *                                  `gap` cycles later
+ *   irq_pair a, b, gap             pulses on pin a (16 cycles after the command, or the delay
+ *                                  of irq_pbase) and on pin b `gap` cycles later
+ *   irq_pbase delay                delay of pin a in the irq_pair commands that follow (0: 16)
+ *   irq_pskew n                    n cycles added to the gap of the irq_pair commands that follow
  *   irq_expect n                   at least n entries must have been measured by the end
  *   preg_wr off, value / preg_rd rd, off   core-local register store / load (32-bit, t5, t6)
  *   irq_src id, prio, flags        CTRL[id] = EN | PRIO(prio) | flags
@@ -57,6 +59,8 @@
 #define IRQC_LOWALL 0x58
 #define IRQC_EXPECT 0x59
 #define IRQC_PAIR   0x5A
+#define IRQC_PBASE  0x5B
+#define IRQC_PSKEW  0x5C
 
 #ifdef __ASSEMBLER__
 
@@ -79,6 +83,14 @@
 
 .macro irq_pair pina, pinb, gap
   irq_cmd IRQC_PAIR, ((\pina) & 0x7F) | (((\pinb) & 0x7F) << 7) | (((\gap) & 0x3F) << 14)
+.endm
+
+.macro irq_pbase delay
+  irq_cmd IRQC_PBASE, \delay
+.endm
+
+.macro irq_pskew n
+  irq_cmd IRQC_PSKEW, \n
 .endm
 
 .macro irq_expect n

@@ -5,6 +5,9 @@
 //   +irq_axi_err=BASE:SIZE   bursts touching [BASE, BASE + SIZE) get SLVERR (hex)
 //   +irq_min_entries=N  +irq_min_late=N  +irq_min_chain=N  +irq_min_ovf=N  +irq_min_unf=N
 //   +irq_min_pop=N      (interrupt returns)
+//   +irq_sweep=...      request-phase coverage of the sweep tests (od_irq_sweep)
+//   +irq_keep_going     latencies above their bounds are printed and fail the test at its end
+//                       (a sweep reports every violation), not at the first one
 // Every latency the monitor measures is checked against the bounds of doc/trap.rst.
 class od_test_irq extends od_test_base;
 
@@ -41,6 +44,8 @@ class od_test_irq extends od_test_base;
     need("overflow traps", "irq_min_ovf", env.irq.mon.n_ovf);
     need("underflows", "irq_min_unf", env.irq.mon.n_unf);
     need("interrupt returns", "irq_min_pop", env.irq.mon.n_pop);
+    env.irq.mon.sweep.check(env.st, cfg.test_name);
+    env.irq.mon.final_check();
   endtask
 
 endclass
