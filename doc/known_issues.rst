@@ -11,9 +11,6 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-interrupt during FDIV/FSQRT            ``irq_fdiv`` takes interrupts at 48 request phases over
-                                       two FDIVs and two FSQRTs (each take cancels one, which is
-                                       replayed); it does not sweep every cycle of an iteration
 layout                                 ``make pnr`` (sensor-hub, unit by unit) has routed 3
                                        of its 20 units (``od_rst_sync``, ``od_trap``,
                                        ``od_tcm_bank``; all met at WC and BC, no DRC)
@@ -42,6 +39,35 @@ ctrl_ipc_asm        npu      table-driven control code in assembly with threaded
                              follows from a class-table load and no branch, so the path
                              history tells only the state, not the input class; 1.1 needs
                              fewer interlock cycles as well
+irq_sweep_entry     npu,     entries above 12 cycles (``make build/dv/run/CFG/TEST.result``,
+                    sensor   interrupt monitor with ``+irq_keep_going``; 231 violations, worst
+                             46): a request above the entry in progress that comes after its
+                             vector word was read waits until the handler's first instruction
+                             (a DIV, 34 cycles in E1) has left W: 110 entries of 37 to 46
+                             cycles, each also reported as not taken within 12 cycles; A
+                             (priority 6) three cycles after B (priority 3) was taken: 11
+                             entries of 13. The sequencer takes only in IDLE and preempts only
+                             after the first handler instruction committed (doc/trap.rst, The
+                             trap sequencer), against the decision of the second design review
+irq_sweep_first     npu,     entries above 12 cycles (62 violations, worst 46): a request above
+                    sensor   the handler arriving during its first instruction (a DIV) waits for
+                             that instruction to leave W: 13 to 46 cycles, and 28 requests are
+                             not taken within 12 cycles at all; same cause
+irq_sweep_chain     npu,     entries above 12 cycles (6 violations, worst 15): a request above
+                    sensor   the chained source but below the returning one (priority 5 against
+                             4) that arrives just after the chaining MRET's decision waits for
+                             the chained handler's first instruction, 13 cycles (no late
+                             arrival into a chain); a request above both arriving then, 13 to
+                             15 cycles
+irq_chain_late      npu,     an entry of 13 cycles (the first violation stops the test): the
+                    sensor   high-priority pulse 3 cycles after the low one comes after the
+                             vector word was read and waits for the first handler instruction;
+                             before the monitor held such entries to the bound the test passed
+irq_storm_dsp_mix   npu      an entry of 13 cycles (the first violation stops the test): a
+                             priority-7 request one cycle after the take of a priority-4 one
+                             waits for that handler's first instruction; it passed before the
+                             monitor held entries during another sequence to the bound
+                             (sensor-hub passes, worst 11)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
@@ -56,17 +82,18 @@ iteration                                          0 ITCM reads after the first 
 the whole 64-tap FIR over 256 samples at most      met in ``loop_fir`` (``make test``,
 0.65 cycles per tap                                npu-control): 0.60 (result #3, 9,743
                                                    cycles, 38 per output)
-interrupt entry <= 12 cycles, return <= 8          met (``make test``, interrupt monitor;
+interrupt entry <= 12 cycles, return <= 8          not met for every request (``make test``,
+                                                   interrupt monitor, every entry held to 12;
                                                    ``make dv-irq-latency``): entry 7 nominal,
-                                                   worst 9 over the suite; the worst-case
-                                                   program ``irq_latency`` 7; return worst 7.
-                                                   The bound does not cover a request that
-                                                   arrives while another entry or return
-                                                   sequence is in progress (it waits for
-                                                   it): worst seen 13 cycles, a request
-                                                   arriving one or two cycles before an MRET
-                                                   that tail-chains to an older candidate
-                                                   (no late arrival in a chain). The +1/+2
+                                                   the worst-case program ``irq_latency`` 7,
+                                                   ``irq_sweep_div`` 9, ``irq_sweep_ret`` 7;
+                                                   return worst 7, tail chain 8. A request
+                                                   that arrives during another entry, a tail
+                                                   chain or the first instruction of a handler
+                                                   waits for that sequence: 13 to 46 cycles in
+                                                   ``irq_sweep_entry``, ``irq_sweep_first``,
+                                                   ``irq_sweep_chain`` and ``irq_chain_late``
+                                                   (failing tests above). The +1/+2
                                                    cycle variations the trap page lists
                                                    (ITCM load or store drains at the vector
                                                    read) were not observed in any run

@@ -1096,17 +1096,18 @@ design in the tree, the same in both configurations unless noted:
      - 7
      - 8
    * - irq_chain_late
-     - 13 (7; the late arrivals and preemptions wait for the sequence in progress)
-     - 7
+     - fails at its fourth entry: 13 cycles (a preemption that waits for the sequence in
+       progress; doc/known_issues.rst)
+     - 13
      - 6
      - 8
    * - irq_nest
-     - 14 (11) / 10 (7)
+     - 14 (14) / 10 (10)
      - 7
      - 6
      - \-
    * - irq_corner_loop, irq_corner_mac, irq_corner_ovf_morph
-     - 64, 40, 6 (5) / 64, 40, 4 (3)
+     - 64, 40, 6 (6) / 64, 40, 4 (4)
      - 7
      - 7
      - \-
@@ -1115,11 +1116,112 @@ design in the tree, the same in both configurations unless noted:
      - 9 (sensor: 7 to 9)
      - 7
      - 8
+   * - irq_sweep_entry (fails: 231 violations)
+     - 510 (510; 176 began during another sequence)
+     - 46
+     - 6
+     - 8
+   * - irq_sweep_first (fails: 62 violations)
+     - 124 (124; 40)
+     - 46
+     - 6
+     - 8
+   * - irq_sweep_ret
+     - 222 (222; 2)
+     - 7
+     - 6
+     - 8
+   * - irq_sweep_chain (fails: 6 violations)
+     - 217 (217; 26)
+     - 15
+     - 6
+     - 8
+   * - irq_sweep_div
+     - 168 (168)
+     - 9
+     - 6
+     - \-
+
+The monitor holds every entry to the bound, those that begin during another sequence included
+(doc/verification.rst, Latency monitor). With it, irq_latency, irq_fdiv, irq_chain_late,
+irq_nest, irq_preempt, irq_basic, irq_corner_ovf_morph, irq_mask_race, irq_storm_dsp_mix,
+dbg_irq and the sweep tests were run in both configurations (``make
+build/dv/run/CFG/TEST.result``): the figures above, the same in both configurations except
+irq_storm_dsp_mix, which fails in npu-control (an entry of 13 cycles; sensor-hub passes with a
+worst entry of 11, 3 entries during another sequence) and irq_chain_late, which fails in both
+(13). The sweep rows are the design in the tree before the sequencer was changed for the
+decision of the second design review. The other rows were measured with the earlier monitor,
+which did not hold entries during another sequence to the bound, and were not rerun.
 
 The nominal figures of the specification's cycle table are 7 (entry), 6 (return) and 8 (tail
 chain); the worst cases of 9 (storms, irq_mask_race) are entries whose take waited for a
 serializing instruction (a CSR access) in E2 or W, which the take rule of doc/trap.rst requires
 (one storm entry of this kind was traced instruction by instruction).
+
+Interrupt sweeps
+~~~~~~~~~~~~~~~~
+
+The entry bound holds for every request that is the highest enabled pending one when it
+arrives synchronized, including one that arrives during another entry, a return, a tail chain
+or the first cycles of a handler (architecture, decisions of the second design review). The
+monitor holds every entry to 12 cycles, those that begin during another sequence and the
+entries made by a tail chain included (doc/verification.rst, Latency monitor); the sweep tests
+place a second request at every cycle around each kind of sequence. Programs
+``dv/tests/cases/irq_sweep_*.S``; the first four share ``irq_sweep.inc``. Request A is source 8
+(priority 6), request B source 9 (below A: priority 3, 5 in ``irq_sweep_chain``) or source 10
+(above A: priority 9); both pulses come from one PAIR command (with PBASE), so their distance is
+exact. A interrupts the worst-case load of ``irq_latency`` (a hardware loop with a divide, two
+MACs, four ITCM stores filling the store buffer, an ITCM load and the loop end); A's handler
+starts with a divide, a MAC and two ITCM stores and ends with a two-iteration loop of the same
+kind whose loop end is the instruction before its MRET. Each trial checks that the loop ran all
+its iterations and that A, B (and C) were entered once. The phases are checked on the design by
+``od_irq_sweep`` (``IRQSWEEP`` lines): an offset counts from the event of an undisturbed trial
+(calibration trials without B), and every offset from -4 to +12 must be reached for both
+levels. Limits: every entry 12 cycles, every interrupt return and tail chain 8 (the monitor);
+every record against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 8 32
+
+   * - feature
+     - tests
+     - cfg
+     - checks, cover points
+   * - B from 4 cycles before to 12 after A's synchronized request (an entry in progress), at 11
+       phases of A in the loaded loop body: late arrival or preemption (B above), waiting for A's
+       return and a tail chain or a take (B below); 378 trials
+     - irq_sweep_entry
+     - N S
+     - bounds; ``IRQSWEEP`` offsets -4..12 of ``rise`` for sources 9 and 10
+   * - B at gaps 0 to 40 from A, covering 4 cycles before to 12 after A's first handler
+       instruction in D (a divide): preemption of the handler's first instructions (above),
+       a tail chain at A's return (below); 86 trials
+     - irq_sweep_first
+     - N S
+     - bounds; ``IRQSWEEP`` offsets -4..12 of ``first``
+   * - B at gaps 0 to 63 from A, covering 4 cycles before to 12 after the issue of A's MRET,
+       which pops back to the loaded loop: preemption of the handler's loaded loop or of the
+       return (above), a tail chain or a take right after the pop (below); 132 trials
+     - irq_sweep_ret
+     - N S
+     - bounds; ``IRQSWEEP`` offsets -4..12 of ``mret``
+   * - the same around an MRET that tail-chains to C (source 11, priority 4, pending from A's
+       handler): B below A and above C is the newest best candidate of the chain (late arrival
+       into the chain, or a preemption of C's first instructions); B above A preempts; 132
+       trials
+     - irq_sweep_chain
+     - N S
+     - bounds, the chained entry from its request when the source was takeable before the MRET;
+       ``IRQSWEEP`` offsets -4..12 of ``mret``
+   * - a take in every E1 cycle of an FDIV.S, an FSQRT.S and a DIV, 56 request delays each
+       behind a 12-addition delay chain: before the issue, the start cycle (cycle 1, the first
+       cancel point), every iteration cycle, the done cycle (30 and 34, the last cancel point)
+       and after it; the replayed result and flags
+     - irq_sweep_div
+     - N S
+     - bounds; every record (the replayed operation's) against the model; program checks of
+       the results and fflags; ``IRQSWEEP`` phases 1..30, 1..30, 1..34 of ``ops``
 
 Independent comparison
 ----------------------

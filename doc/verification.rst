@@ -559,7 +559,8 @@ request at a chosen cycle offset from its own instructions (``dv/sw/od_irq.h`` h
 0x50 RAISE and 0x51 LOWER (pin, delay), 0x52 PULSE (pin, delay; width set by 0x53 WIDTH), 0x54
 PHASE (fixed phase in ps, 0 random), 0x55 STORM (mean interval, 0 stops), 0x56 EMASK and 0x57
 LMASK (the storm's edge and level pins), 0x58 LOWALL, 0x59 EXPECT (at least this many entries by
-the end), 0x5A PAIR (pulses on two pins at a distance of 0 to 63 cycles, for late arrival). A
+the end), 0x5A PAIR (pulses on two pins at a distance of 0 to 63 cycles, for late arrival),
+0x5B PBASE (the delay of the first PAIR pulse, 16 by default). A
 directed schedule can also be given as ``+irq_sched=pin:cycle:width,...`` and a storm as
 ``+irq_storm=MEAN +irq_edge_mask=HEX +irq_level_mask=HEX``.
 
@@ -583,10 +584,21 @@ Latency monitor. End points as doc/trap.rst (Entry and return latency, cycle by 
   class enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it
   becomes takeable. The end is the first cycle in which the handler's first instruction (the
   record marked ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector
-  redirect without a take is a late arrival. Entries whose cycle 0 falls inside another interrupt
-  sequence (issue hold, the retire mark, a take, an exception or MRET at W) wait for it by the
-  specification; they are printed ``during a sequence`` and not held to the bound. Every other
-  entry, overflow-trap entries included, must take at most 12 cycles.
+  redirect without a take is a late arrival (into an entry, or into a tail chain whose handler
+  has not reached D). Every entry must take at most 12 cycles (architecture, decisions of the
+  second design review: the bound holds for every request that is the highest enabled pending
+  one when it arrives synchronized): late arrivals, overflow-trap entries and entries whose
+  cycle 0 falls inside another interrupt sequence (another entry, a return, a tail chain, the
+  first cycles of a handler) included; the last are printed ``began during another sequence``
+  and counted, but bounded like the others. Cycle 0 of a take is the start of the source's
+  takeable run as seen two cycles before the take (the controller's two stages), else one
+  cycle before or in the take cycle (a source that became takeable when a return lowered
+  ``odlevel``). A tail chain into a source that was takeable before the chaining MRET left W is
+  also an entry of that source, measured from its cycle 0 to the chained handler's first
+  instruction in D. Two more failures: a source that stays takeable for more than 12 cycles
+  without a take, a late arrival or a chain to it, and a take whose handler's first instruction
+  is not reported within 400 cycles unless an exception at W or a later vector redirect
+  cancelled it.
 * return: from the last cycle in which the MRET is valid in D before it leaves W (its issue) to
   the first cycle in which the instruction at the record's ``next_pc`` is valid in D. Interrupt
   returns (``complete_o`` the cycle after W) and tail chains (record ``tail_chain``) must take at
@@ -599,8 +611,27 @@ test prints ``IRQ LATENCY`` summaries and ``IRQWORST name cfg entry=E return=R c
 worst bounded entry, interrupt return and tail chain of the test). Test class ``od_test_irq``
 (``+test=irq``) requires the probes, optionally declares an AXI error region on the master port
 (``+irq_axi_err=BASE:SIZE``, SLVERR) and fails when fewer events than
-``+irq_min_entries/_late/_chain/_ovf/_unf/_pop`` were measured; ``od_test_irq_reset``
+``+irq_min_entries/_late/_chain/_ovf/_unf/_pop`` were measured, or when the request-phase
+coverage of a sweep test (``od_irq_sweep``, ``+irq_sweep=...``, below) is incomplete;
+``od_test_irq_reset``
 (``+test=irq_reset``) is the reset test with the agent required.
+
+Sweep coverage (``od_irq_sweep``, fed by the monitor, checked at the end of an ``irq`` test
+that passes ``+irq_sweep``): the phases a sweep test is written for must all have been reached,
+measured on the design rather than assumed from the program. ``+irq_sweep=rise|first|mret``:
+every trial is a request of A (``+irq_sweep_ref``) and at most one request B of a probe source
+(``+irq_sweep_lo``, ``+irq_sweep_hi``) within 64 cycles of it; the event is A's synchronized
+request (``rise``), the first cycle in D of the instruction at the program symbol ``sweep_at``
+(``first``) or its last cycle in D, its issue (``mret``). Trials without B calibrate the distance
+from A's request to the event, which must be the same in every calibration trial after the
+first two; a trial with B at gap ``g`` from A covers the offset ``g`` minus that distance, the
+phase of B against the event of an undisturbed trial (B itself changes what follows). Every
+offset of ``+irq_sweep_win`` (default -4 to 12) must be covered for both probes.
+``+irq_sweep=ops``: at every take, the phase of each operation (program symbols ``sweep_op0``
+to ``sweep_op2``) is the take cycle minus the last cycle the operation was in D, so phase 1 is
+its start cycle in E1; the phases 1 to N of ``+irq_sweep_done=N0,N1,N2`` must all be reached.
+``dv/dv.mk`` passes the ``sweep_*`` symbols of a program as ``+irq_sweep_*`` plusargs. Each result
+is an ``IRQSWEEP`` line of the log.
 
 Interrupt coverage (``od_irq_coverage``, sampled by the monitor): ``cg_irq_entry`` (source class:
 external level, external edge, bus error, timer, software; priority 1 to 15), ``cg_irq_pair``
