@@ -68,6 +68,10 @@ irq_storm_dsp_mix   npu      an entry of 13 cycles (the first violation stops th
                              waits for that handler's first instruction; it passed before the
                              monitor held entries during another sequence to the bound
                              (sensor-hub passes, worst 11)
+irq_storm_mac_mix   sensor   an entry of 13 cycles (the first violation stops the test): a
+                             priority-4 request one cycle after the take of a priority-1 one
+                             waits for that handler's first instruction; it passed before the
+                             monitor held entries during another sequence to the bound
 ==================  =======  ==================================================================
 
 Targets not met or not measured

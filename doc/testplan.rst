@@ -1040,7 +1040,8 @@ fails when the events it was written for did not happen (``+irq_min_*``). Progra
      - bounds; ``cg_irq_ctx.cp_ctx.*``
    * - entries during FDIV.S and FSQRT.S in E1 (a chain of two of each and a dependent FADD,
        48 request phases two cycles apart): the take cancels the iteration, the instruction is
-       replayed after the return, its result and flags as without the interrupt
+       replayed after the return, its result and flags as without the interrupt; every E1 cycle of
+       an FDIV.S, an FSQRT.S and a DIV: irq_sweep_div (Interrupt sweeps)
      - irq_fdiv
      - N S
      - bounds; every record against the model; program checks of results and fflags

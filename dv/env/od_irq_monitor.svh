@@ -83,6 +83,7 @@ class od_irq_monitor;
   longint              run_hist[4][MaxSrc];
   longint              last_take[MaxSrc]; // last take, late arrival or chain of the source
   longint              wd_run[MaxSrc];    // run start already reported as not taken
+  longint              chain_start[MaxSrc]; // takeable run of a chained source at the chain's W
   longint              last_busy;
   bit                  prev_kill;
   bit                  prev_cut;      // a take or an exception in the previous cycle
@@ -181,6 +182,7 @@ class od_irq_monitor;
       run_start[k] = -1;
       last_take[k] = -1;
       wd_run[k] = -1;
+      chain_start[k] = -1;
       for (int h = 0; h < 4; h++) run_hist[h][k] = -1;
     end
     for (int unsigned i = 0; i < Hist; i++) begin
@@ -382,13 +384,10 @@ class od_irq_monitor;
     if (r.tail_chain) begin
       rt.kind = KindChain;
       if (32'(r.intr_id) < MaxSrc) begin
-        // the chained source's takeable run at the MRET's W cycle (or the cycle before)
-        for (longint c = rt.w - 1; c <= rt.w; c++) begin
-          if (c >= 1 && c >= cycle - 3 && rt.req_start < 0) begin
-            rt.req_start = run_hist[int'(c % 4)][32'(r.intr_id)];
-          end
-        end
-        last_take[32'(r.intr_id)] = rt.w;
+        // the chained source's takeable run in the chaining MRET's W cycle (probed then: the
+        // record comes some cycles later)
+        rt.req_start = chain_start[32'(r.intr_id)];
+        chain_start[32'(r.intr_id)] = -1;
       end
       last_chain_id = 32'(r.intr_id);
       last_chain_w = rt.w;
@@ -621,6 +620,11 @@ class od_irq_monitor;
     busy_now = vif.trap_hold || vif.trap_mark || vif.trap_exc || vif.trap_mret || vif.trap_kill ||
                vif.trap_chain || chain_first;
     if (busy_now) last_busy = cycle;
+    // the W cycle of a chaining MRET: the chained source (the candidate) counts as taken
+    if (vif.trap_mret && vif.trap_chain && 32'(vif.irq_cand_id) < MaxSrc) begin
+      chain_start[32'(vif.irq_cand_id)] = run_start[32'(vif.irq_cand_id)];
+      last_take[32'(vif.irq_cand_id)] = cycle;
+    end
     prev_kill = vif.trap_kill;
     prev_cut = vif.trap_kill || vif.trap_exc;
     prev_complete = vif.irq_complete;
