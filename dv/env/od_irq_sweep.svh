@@ -15,11 +15,11 @@
 //                                    ops sweep and their done cycles (E1 cycles 1 to N)
 // rise, first, mret: a trial is a request of A and at most one request of B within the span
 // (the PAIR command): B belongs to the nearest request of A (rise, where B may come first) or to
-// the latest one before it (first, mret). Trials without B calibrate: the distance from A's request to the event
-// (0 for rise) must be the same in every calibration trial after the first two (the predictors
-// are warm then). A trial with B at distance g from A covers offset g - distance, the phase of B
-// against the event of an undisturbed trial. Every offset of the window must be covered for
-// both probes.
+// the latest one before it (first, mret). Trials without B calibrate: the distance from A's
+// request to the event (0 for rise) must be the same in every calibration trial after the first
+// two (the predictors are warm then). A trial with B at distance g from A covers offset g -
+// distance, the phase of B against the event of an undisturbed trial. Every offset of the
+// window must be covered for both probes.
 // ops: at each take, the phase of each operation is the take cycle minus the last cycle its
 // instruction was in D (0: killed in D); phases 1 to N must all be reached for each operation.
 class od_irq_sweep;
