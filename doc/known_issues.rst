@@ -72,6 +72,14 @@ irq_storm_mac_mix   sensor   an entry of 13 cycles (the first violation stops th
                              priority-4 request one cycle after the take of a priority-1 one
                              waits for that handler's first instruction; it passed before the
                              monitor held entries during another sequence to the bound
+irq_storm_mem_alias npu      an entry of 13 cycles, the same case (priority 7 one cycle after
+                             the take of priority 5); passed before the monitor change
+irq_storm_hwloop    npu      an entry of 13 cycles, the same case (priority 5 one cycle after
+                             the take of priority 3); passed before the monitor change
+irq_storm_exc_mix   npu      an entry of 14 cycles: a priority-7 request three cycles after the
+                             issue of a tail-chaining MRET waits for the chained handler's first
+                             instruction (no late arrival into a chain); passed before the
+                             monitor change
 ==================  =======  ==================================================================
 
 Targets not met or not measured

@@ -1147,12 +1147,14 @@ The monitor holds every entry to the bound, those that begin during another sequ
 (doc/verification.rst, Latency monitor). With it, irq_latency, irq_fdiv, irq_chain_late,
 irq_nest, irq_preempt, irq_basic, irq_corner_ovf_morph, irq_mask_race, irq_storm_dsp_mix,
 dbg_irq and the sweep tests were run in both configurations (``make
-build/dv/run/CFG/TEST.result``), and irq_mask, irq_berr, irq_morph, irq_regs, irq_corner_loop,
-irq_corner_mac, the other four storms, irq_reset, pmp_irq, mut_irq_mispredict, irq_entry_align,
-dbg_irq_r and exceptions in sensor-hub: the figures above, the same in both configurations,
-except irq_chain_late, which fails in both (13 cycles), irq_storm_dsp_mix, which fails in
-npu-control (13; sensor-hub passes with a worst entry of 11, 3 entries during another
-sequence), and irq_storm_mac_mix, which fails in sensor-hub (13). The sweep rows are the design
+build/dv/run/CFG/TEST.result``), irq_mask, irq_corner_loop, irq_corner_mac, the other four
+storms, pmp_irq, mut_irq_mispredict and irq_entry_align in both, and irq_berr, irq_morph,
+irq_regs, irq_reset, dbg_irq_r and exceptions in sensor-hub: the figures above, the same in
+both configurations, except irq_chain_late, which fails in both (13 cycles), the storms
+dsp_mix, mem_alias, hwloop (13) and exc_mix (14), which fail in npu-control (sensor-hub passes
+them, dsp_mix with a worst entry of 11), and irq_storm_mac_mix, which fails in sensor-hub (13;
+npu-control passes). All these failures are entries that begin during another sequence
+(doc/known_issues.rst). The sweep rows are the design
 in the tree before the sequencer was changed for the decision of the second design review. The
 other rows were measured with the earlier monitor, which did not hold entries during another
 sequence to the bound, and were not rerun.
