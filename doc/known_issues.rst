@@ -27,60 +27,60 @@ Failing tests
 Listed in ``dv/tests/known_failures.list``; they run in every ``make test``, are reported as known
 failures and do not fail CI.
 
-==================  =======  ==================================================================
-test                config   reason
-==================  =======  ==================================================================
-ctrl_ipc_asm        npu      table-driven control code in assembly with threaded dispatch:
-                             IPC 1.07, target 1.1 (``make test``, with the line pairs; 1.06
-                             before them: 410 mispredicts in 14,168 cycles; before the
-                             indirect target table: 545 in 14,653, IPC 1.02) and 2,342
-                             interlock cycles (load, index, table load, jump
-                             chains). The decoder's dispatch mispredicts most: its target
-                             follows from a class-table load and no branch, so the path
-                             history tells only the state, not the input class; 1.1 needs
-                             fewer interlock cycles as well
-irq_sweep_entry     npu,     entries above 12 cycles (``make build/dv/run/CFG/TEST.result``,
-                    sensor   interrupt monitor with ``+irq_keep_going``; 231 violations, worst
-                             46): a request above the entry in progress that comes after its
-                             vector word was read waits until the handler's first instruction
-                             (a DIV, 34 cycles in E1) has left W: 110 entries of 37 to 46
-                             cycles, each also reported as not taken within 12 cycles; A
-                             (priority 6) three cycles after B (priority 3) was taken: 11
-                             entries of 13. The sequencer takes only in IDLE and preempts only
-                             after the first handler instruction committed (doc/trap.rst, The
-                             trap sequencer), against the decision of the second design review
-irq_sweep_first     npu,     entries above 12 cycles (62 violations, worst 46): a request above
-                    sensor   the handler arriving during its first instruction (a DIV) waits for
-                             that instruction to leave W: 13 to 46 cycles, and 28 requests are
-                             not taken within 12 cycles at all; same cause
-irq_sweep_chain     npu,     entries above 12 cycles (6 violations, worst 15): a request above
-                    sensor   the chained source but below the returning one (priority 5 against
-                             4) that arrives just after the chaining MRET's decision waits for
-                             the chained handler's first instruction, 13 cycles (no late
-                             arrival into a chain); a request above both arriving then, 13 to
-                             15 cycles
-irq_chain_late      npu,     an entry of 13 cycles (the first violation stops the test): the
-                    sensor   high-priority pulse 3 cycles after the low one comes after the
-                             vector word was read and waits for the first handler instruction;
-                             before the monitor held such entries to the bound the test passed
-irq_storm_dsp_mix   npu      an entry of 13 cycles (the first violation stops the test): a
-                             priority-7 request one cycle after the take of a priority-4 one
-                             waits for that handler's first instruction; it passed before the
-                             monitor held entries during another sequence to the bound
-                             (sensor-hub passes, worst 11)
-irq_storm_mac_mix   sensor   an entry of 13 cycles (the first violation stops the test): a
-                             priority-4 request one cycle after the take of a priority-1 one
-                             waits for that handler's first instruction; it passed before the
-                             monitor held entries during another sequence to the bound
-irq_storm_mem_alias npu      an entry of 13 cycles, the same case (priority 7 one cycle after
-                             the take of priority 5); passed before the monitor change
-irq_storm_hwloop    npu      an entry of 13 cycles, the same case (priority 5 one cycle after
-                             the take of priority 3); passed before the monitor change
-irq_storm_exc_mix   npu      an entry of 14 cycles: a priority-7 request three cycles after the
-                             issue of a tail-chaining MRET waits for the chained handler's first
-                             instruction (no late arrival into a chain); passed before the
-                             monitor change
-==================  =======  ==================================================================
+====================  =======  ==================================================================
+test                  config   reason
+====================  =======  ==================================================================
+ctrl_ipc_asm          npu      table-driven control code in assembly with threaded dispatch:
+                               IPC 1.07, target 1.1 (``make test``, with the line pairs; 1.06
+                               before them: 410 mispredicts in 14,168 cycles; before the
+                               indirect target table: 545 in 14,653, IPC 1.02) and 2,342
+                               interlock cycles (load, index, table load, jump
+                               chains). The decoder's dispatch mispredicts most: its target
+                               follows from a class-table load and no branch, so the path
+                               history tells only the state, not the input class; 1.1 needs
+                               fewer interlock cycles as well
+irq_sweep_entry       npu,     entries above 12 cycles (``make build/dv/run/CFG/TEST.result``,
+                      sensor   interrupt monitor with ``+irq_keep_going``; 231 violations, worst
+                               46): a request above the entry in progress that comes after its
+                               vector word was read waits until the handler's first instruction
+                               (a DIV, 34 cycles in E1) has left W: 110 entries of 37 to 46
+                               cycles, each also reported as not taken within 12 cycles; A
+                               (priority 6) three cycles after B (priority 3) was taken: 11
+                               entries of 13. The sequencer takes only in IDLE and preempts only
+                               after the first handler instruction committed (doc/trap.rst, The
+                               trap sequencer), against the decision of the second design review
+irq_sweep_first       npu,     entries above 12 cycles (62 violations, worst 46): a request above
+                      sensor   the handler arriving during its first instruction (a DIV) waits for
+                               that instruction to leave W: 13 to 46 cycles, and 28 requests are
+                               not taken within 12 cycles at all; same cause
+irq_sweep_chain       npu,     entries above 12 cycles (6 violations, worst 15): a request above
+                      sensor   the chained source but below the returning one (priority 5 against
+                               4) that arrives just after the chaining MRET's decision waits for
+                               the chained handler's first instruction, 13 cycles (no late
+                               arrival into a chain); a request above both arriving then, 13 to
+                               15 cycles
+irq_chain_late        npu,     an entry of 13 cycles (the first violation stops the test): the
+                      sensor   high-priority pulse 3 cycles after the low one comes after the
+                               vector word was read and waits for the first handler instruction;
+                               before the monitor held such entries to the bound the test passed
+irq_storm_dsp_mix     npu      an entry of 13 cycles (the first violation stops the test): a
+                               priority-7 request one cycle after the take of a priority-4 one
+                               waits for that handler's first instruction; it passed before the
+                               monitor held entries during another sequence to the bound
+                               (sensor-hub passes, worst 11)
+irq_storm_mac_mix     sensor   an entry of 13 cycles (the first violation stops the test): a
+                               priority-4 request one cycle after the take of a priority-1 one
+                               waits for that handler's first instruction; it passed before the
+                               monitor held entries during another sequence to the bound
+irq_storm_mem_alias   npu      an entry of 13 cycles, the same case (priority 7 one cycle after
+                               the take of priority 5); passed before the monitor change
+irq_storm_hwloop      npu      an entry of 13 cycles, the same case (priority 5 one cycle after
+                               the take of priority 3); passed before the monitor change
+irq_storm_exc_mix     npu      an entry of 14 cycles: a priority-7 request three cycles after the
+                               issue of a tail-chaining MRET waits for the chained handler's first
+                               instruction (no late arrival into a chain); passed before the
+                               monitor change
+====================  =======  ==================================================================
 
 Targets not met or not measured
 -------------------------------
