@@ -98,7 +98,7 @@ interrupt entry <= 12 cycles, return <= 8          not met for every request (``
                                                    interrupt monitor, every entry held to 12;
                                                    ``make dv-irq-latency``): entry 7 nominal,
                                                    the worst-case program ``irq_latency`` 7,
-                                                   ``irq_sweep_div`` 9, ``irq_sweep_ret`` 7;
+                                                   ``irq_sweep_div`` 9, ``irq_sweep_ret`` 8;
                                                    return worst 7, tail chain 8. A request
                                                    that arrives during another entry, a tail
                                                    chain or the first instruction of a handler

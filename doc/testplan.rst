@@ -1128,8 +1128,8 @@ design in the tree, the same in both configurations unless noted:
      - 6
      - 8
    * - irq_sweep_ret
-     - 222 (222; 2)
-     - 7
+     - 222 and 2 by a tail chain (224; 4)
+     - 8
      - 6
      - 8
    * - irq_sweep_chain (fails: 6 violations)
