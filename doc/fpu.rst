@@ -35,6 +35,9 @@ file                       content
 ``od_fpu_cmp.sv``          FEQ, FLT, FLE, FMIN, FMAX
 ``od_fpu_cvt.sv``          FCVT.W.S / FCVT.WU.S (E1 shift, E2 rounding and saturation) and the
                            integer operand of FCVT.S.W / FCVT.S.WU
+``od_fpu_bfdot.sv``        BFDOT: E1 products, term order and alignment, E2 three-term sum,
+                           W window selection (section BF16 operations)
+``od_fpu_bfcvt.sv``        BFCVT.BF16.S and BFCVT.S.BF16 and the special results of BFDOT (E1)
 =========================  =========================================================================
 
 Stages and latencies
@@ -82,11 +85,12 @@ result           latency ``L``             operations
 ===============  ========================  =========================================================
 FPR              ``FPU_LAT_FPR`` = 4       FADD.S, FSUB.S, FMUL.S, FMADD.S, FMSUB.S, FNMSUB.S,
                                            FNMADD.S, FCVT.S.W, FCVT.S.WU, FSGNJ.S, FSGNJN.S,
-                                           FSGNJX.S, FMIN.S, FMAX.S, FMV.W.X: written at the end of
-                                           FW, forwarded from ``fpr_fwd_*`` (FW + 1)
+                                           FSGNJX.S, FMIN.S, FMAX.S, FMV.W.X, BFDOT, BFCVT.S.BF16:
+                                           written at the end of FW, forwarded from ``fpr_fwd_*``
+                                           (FW + 1)
 GPR              ``FPU_LAT_GPR`` = 2       FEQ.S, FLT.S, FLE.S, FCLASS.S, FMV.X.W, FCVT.W.S,
-                                           FCVT.WU.S: result at the end of E2 (a ``late`` writer,
-                                           like MUL)
+                                           FCVT.WU.S, BFCVT.BF16.S: result at the end of E2 (a
+                                           ``late`` writer, like MUL)
 FPR, iterative   E1 occupancy              FDIV.S, FSQRT.S: like the FPR class once the unit is done
                  ``FPU_DS_CYCLES`` = 30,
                  then 4 from the last E1
@@ -284,6 +288,129 @@ is selected in FW. The sequence (start, cancel, set-up, 27 iterations, done unti
 the common iteration sequencer ``od_iter_ctrl`` (doc/common.rst) with ``Iters`` = 27 and one
 set-up cycle.
 
+BF16 operations
+---------------
+
+BFDOT, BFCVT.BF16.S and BFCVT.S.BF16 (Instruction set page, *BF16 operations*, present when
+``Cfg.bf16_en``) are slot-1 FP instructions of this unit. They round by ``frm`` (the request
+carries it resolved: ``fpu_req_from_instr`` and ``od_core_fp`` give these operations ``frm``,
+never the instruction's ``funct3``). Operations and operands:
+
+==================  ==========================================================================
+operation           request
+==================  ==========================================================================
+``FOP_BFDOT``       ``a = x[rs1]``, ``b = x[rs2]`` (GPRs, packed BF16), ``c = f[rd]`` (FPR,
+                    read and written); ``rd`` is the destination FPR
+``FOP_BFCVT_BS``    BFCVT.BF16.S: ``a = f[rs1]``, ``b = f[rs2]``; GPR destination ``rd``
+``FOP_BFCVT_SBL``   BFCVT.S.BF16 of ``x[rs1][15:0]`` (``[24:20]`` = 0): ``a = x[rs1]``
+``FOP_BFCVT_SBH``   BFCVT.S.BF16 of ``x[rs1][31:16]`` (``[24:20]`` = 1): ``a = x[rs1]``
+==================  ==========================================================================
+
+Latencies and rate: BFDOT and BFCVT.S.BF16 are FPR results (``FPU_LAT_FPR`` = 4, written at the
+end of FW in issue order with every other FPR result); BFCVT.BF16.S is a GPR result at the end of
+E2 (``FPU_LAT_GPR`` = 2). All three issue one per cycle, in any mix with the other pipelined
+operations, and their latency does not depend on the operands. Back-to-back BFDOTs into one ``fd``
+wait for the FPR (four cycles apart); with four accumulating FPRs a BFDOT issues every cycle.
+
+Flags: BFDOT's NV (special cases below) and OF, UF, NX (from its one rounding); BFCVT.BF16.S the OR
+of the flags of its two conversions; BFCVT.S.BF16 NV for a signaling NaN only. They are accrued
+like those of the other operations of their destination kind (FPR results in FW, the GPR result
+at the W commit), and each sets ``mstatus.FS`` Dirty when it commits. A predicated-off
+instruction (``pred_off_i`` in E1, registered with the instruction) passes E2 and W like the
+others but writes nothing: no FW write, no flag accrual, no FS Dirty.
+
+Conversions (``od_fpu_bfcvt``, E1, results in the E2 record as bypass values):
+
+* BFCVT.S.BF16: ``{h, 16'h0}`` of the selected half ``h``; a NaN gives ``0x7FC0_0000``, NV when it
+  is signaling. Exact otherwise (subnormal BF16 values are subnormal singles).
+* BFCVT.BF16.S, per single ``x``: BF16 and binary32 have the same exponent field, so the
+  conversion rounds the 31-bit ``{exponent, fraction}`` at fraction bit 16: guard bit ``x[15]``,
+  sticky ``x[14:0]``, the increment of the rounding mode added to ``x[30:16]`` (a carry moves a
+  subnormal to the minimum normal and ``0x7F7F`` plus one to overflow). Overflow (exponent field
+  ``0xFF`` after the increment) gives infinity or ``0x7F7F`` with the sign by the rounding mode,
+  with OF and NX. NX when ``x[15:0] != 0``; UF when the result is tiny and inexact, tininess
+  after rounding as in the rounder: an exponent field of 0 is tiny unless ``x[22:15]`` are all
+  ones and rounding at fraction bit 15 (guard ``x[14]``) carries. Infinities convert exactly; a
+  NaN gives ``0x7FC0``, NV when signaling. Two 15-bit increments in parallel (0.7 ns).
+
+BFDOT terms. ``V = c + p1 + p2`` with ``p1 = a.hi * b.hi`` and ``p2 = a.lo * b.lo``. A BF16 value
+has the significand ``m`` = ``{exp != 0, frac}`` (8 bits) and the effective exponent
+``max(exp, 1)``; subnormal inputs are not normalized. Each product is the exact 16-bit integer
+``ma * mb`` (E1: an 8 x 8 AND array in ``od_csa_tree`` and a 16-bit adder, 0.8 ns). Each term has
+a *top exponent* ``Q``, the biased exponent of its field's top bit: ``Q = exp_c`` (effective) for
+``c`` with its 24-bit field, ``Q = ea + eb - 126`` for a product with its 16-bit field. ``Q`` is
+an upper bound of the term (``|t| < 2^(Q - 126)``); a normal ``c`` is at least ``2^(Q - 127)``, a
+product with at most one subnormal factor at least ``2^(Q - 135)``. Zero terms take no part in
+the order below and add nothing.
+
+Order and alignment (E1). The three pairwise differences of ``Q`` are formed directly from the
+exponent fields (three- and four-input adds, 0.5 ns); with the zero flags they give the order
+``A >= B >= C`` of the terms (ties: ``c``, then ``p1``, then ``p2``) and ``g = Q_A - Q_B``. The
+sum is formed in the 76-bit window of the multiply-add (bit 75 on top): the reference term's
+field top sits at bit 73, each other term is shifted right by its ``Q`` distance to the reference
+(clamped at 74, which already shifts any field out), and the bits that leave bit 0 form that
+term's out bit. One of four modes is chosen, each placing at most one term partly or wholly
+below bit 0:
+
+==========  ===========================================  ============================================
+mode        condition                                    window
+==========  ===========================================  ============================================
+far         ``c != 0``, ``B != 0``, ``g >= 49``           reference ``B``; ``A`` is left out; the sum
+                                                         is ``Y = B + C``
+floor       ``c = 0`` and ``Q_A < -1``                    reference ``F = -1`` (every term shifted
+                                                         by ``F - Q``), so that the left-shift
+                                                         limit of the normalizer is not negative
+tiny        floor with ``Q_A < -57``                      reference ``A``: only the sign of ``V``
+                                                         and whether it is zero are used
+normal      otherwise                                    reference ``A``
+==========  ===========================================  ============================================
+
+In normal mode ``B`` always fits (``g <= 48``: its field ends at bit 2 or higher), so only ``C``
+can have an out bit; with ``c = 0`` only two terms exist, and in floor mode ``A`` fits (its
+shift is at most 56). A term below the reference sign is inverted (one's complement); the value
+below bit 0 of the one term with an out bit is kept as the floor of the sum plus a sticky
+fraction, exactly as the multiply-add keeps its addend: the E2 carry-in rules (below) make the
+77-bit sum the floor ``X`` of the signed sum and give ``X - 1`` where the magnitude needs it. The
+signs are taken relative to the reference term (``A``, or ``B`` in far mode).
+
+E2: one 3:2 compressor of the three rows (the carry row's free bit 0 takes one +1: the inverted
+term without an out bit when an out bit exists, else 1 when two terms are inverted), the
+compound adder of the multiply-add's kind (``sum``, ``sum + 1``; ``sum + 1`` is the floor when
+no out bit exists and a term is inverted), magnitude ``~sum`` for a negative result, else the
+floor (1.5 ns). Then two zero detects of the magnitude: all 76 bits, and bits ``[75:30]``
+(0.3 ns).
+
+W: the window for ``od_fpu_round`` is selected from registered values (0.2 ns before the
+normalizer's leading-zero count):
+
+* normal: the sum, its sticky bit (the out bit), the exponent of the reference. If ``Q_A >= 50``,
+  an out bit exists and bits ``[75:30]`` are zero, ``A + B`` cancelled exactly: ``V = C``, and
+  the window is ``C`` alone, placed at bit 73 with the reference ``max(Q_C, F)`` (its own out
+  bit as sticky), which E1 forms with a fourth shifter. (Otherwise ``A + B`` is either 0 or at
+  least ``2^41`` window units while ``C < 2^23`` units, so the detect cannot mistake one for the
+  other; below ``Q_A = 50`` the window already reaches the binary32 subnormal rounding position
+  and the sum is correct as it stands.)
+* far: ``|Y| < 2^26`` window units, below every rounding position of ``A`` (whose guard bit is at
+  window bit 40 or higher), so ``V`` rounds like ``A`` plus or minus a tiny amount: the window
+  is ``A`` alone at bit 73 and exact when ``Y = 0``; ``A`` with sticky when ``Y`` has the sign of
+  ``A``; else ``A - 1`` (window units: the decremented field with ones below it) with sticky.
+* tiny: ``|V| < 2^-183``: an empty window with sticky ``V != 0`` and the sign of ``V`` at the floor
+  reference, so the rounder returns a zero or the smallest subnormal by the mode, with UF and NX.
+* an exact zero sum (magnitude 0, no out bit) of nonzero terms is ``+0``, or ``-0`` under RDN.
+
+Special results (``od_fpu_bfcvt``, E1, bypass like the multiply-add's): any NaN among the five
+inputs gives the canonical NaN, NV when one of them is signaling; NV and NaN for ``inf * 0`` in
+either product, and for two infinite terms (products of non-NaN factors, or ``c``) of opposite
+signs even when another input is a quiet NaN; otherwise an infinite term gives that infinity;
+three zero terms give the zero of their common sign, else ``+0`` (``-0`` under RDN).
+
+Stage depth estimates at the slow corner (2.5 ns): E1 0.2 ns forwarding, 0.2 ns unpack, 0.5 ns
+differences, 0.3 ns order and mode, 0.2 ns shift select, 0.6 ns shifters (2.0 ns; the products
+are ready after 1.2 ns); E2 1.8 ns; W 0.2 ns in front of the shared 1.6 ns normalization; FW the
+shared rounder. The BF16 records (E2: three rows, the ``C``-alone or ``A`` window, the
+decremented ``A`` field, exponents and mode bits; W: the magnitude, the alternative window and
+the detects) load only for BFDOT and use the clock gates of the FMA's records.
+
 Ports
 -----
 
@@ -307,6 +434,8 @@ port                   dir  type                   meaning
 ``kill_e2_i``          in   ``logic``              the slot-1 instruction in E2 is discarded
 ``commit_i``           in   ``logic``              the slot-1 instruction in W commits (with
                                                    ``w_adv_i``)
+``pred_off_i``         in   ``logic``              the E1 instruction is predicated off (late;
+                                                   registered with it: no FPR write, no flags)
 *E1 request*
 ``req_i``              in   ``fpu_req_t``          slot-1 FP instruction in E1 with its operands
                                                    after forwarding (not masked with the kills)
@@ -388,16 +517,20 @@ value   name                destination       value   name                destin
 0x09    ``FOP_SGNJ``        FPR               0x15    ``FOP_CVT_S_WU``    FPR
 0x0A    ``FOP_SGNJN``       FPR               0x16    ``FOP_MV_X_W``      GPR
 0x0B    ``FOP_SGNJX``       FPR               0x17    ``FOP_MV_W_X``      FPR
+0x18    ``FOP_BFDOT``       FPR               0x1A    ``FOP_BFCVT_SBL``   FPR
+0x19    ``FOP_BFCVT_BS``    GPR               0x1B    ``FOP_BFCVT_SBH``   FPR
 ======  ==================  ================  ======  ==================  ================
 
-Values 0x18 to 0x1F are never presented (asserted). Helpers in ``od_fpu_pkg`` for decode and
+Values 0x1C to 0x1F are never presented (asserted). Helpers in ``od_fpu_pkg`` for decode and
 ``od_core``:
 
 * ``fpu_req_from_instr(valid, instr, frm, rs1, rs2, rs3)``: the whole request from the 32-bit
-  instruction (OP-FP, MADD, MSUB, NMSUB, NMADD), the committed ``frm`` and the forwarded operand
-  values; legality is decode's;
+  instruction (OP-FP, MADD, MSUB, NMSUB, NMADD, and the custom-0 BF16 operations), the committed
+  ``frm`` and the forwarded operand values; legality is decode's;
 * ``fpu_op_from_instr(instr)``; ``fpu_dst_gpr(op)`` (GPR destination); ``fpu_src_gpr(op)``
-  (operand ``a`` is a GPR: FCVT.S.W, FCVT.S.WU, FMV.W.X); ``fpu_reads_b(op)``, ``fpu_reads_c(op)``
+  (operand ``a`` is a GPR: FCVT.S.W, FCVT.S.WU, FMV.W.X, BFDOT, BFCVT.S.BF16);
+  ``fpu_src_gpr_b(op)`` (operand ``b`` is a GPR: BFDOT); ``fpu_is_bf16(op)`` (rounds by
+  ``frm``); ``fpu_reads_b(op)``, ``fpu_reads_c(op)``
   (FPR operands read); ``fpu_is_ds(op)`` (FDIV, FSQRT); ``fpu_uses_rm(op)`` (the instruction's rm
   field is a rounding mode, so DYN with a reserved ``frm`` is illegal); ``fpu_latency(op)``.
 
@@ -411,7 +544,8 @@ square root in E1. The valid bits are reset to 0. At each rising clock edge:
   E2.valid``; on ``e1_adv_i`` with ``req_i.valid`` the E2 records capture the E1 computation;
 * ``W.valid <= w_adv_i ? (e2_adv_i & E2.valid & ~kill_e2_i) : W.valid``; on ``e2_adv_i`` the W
   records capture the E2 results;
-* ``FW.valid <= w_adv_i & W.valid & commit_i & (W has an FPR destination)``; FW is valid for
+* ``FW.valid <= w_adv_i & W.valid & commit_i & (W has an FPR destination) & ~(W predicated
+  off)``; FW is valid for
   exactly one cycle; ``fpr_we_o`` is ``FW.valid``;
 * ``fflags`` accumulates as described above.
 
@@ -574,6 +708,17 @@ pieces and the rules they follow:
 * retire record: the FPR value of an FP instruction is known in FW, one cycle after it leaves W;
   ``od_core_wb`` registers the retire bundle once more and fills ``fpr_wdata`` and
   ``fflags_wdata`` in that cycle (Interfaces page, Retire interface).
+
+BF16 operations in the pipeline: decoded by ``od_decode_ext`` (custom-0, ``f3 = 101``,
+``f2 != 00``; illegal without ``Cfg.bf16_en``, while ``mstatus.FS`` is Off and while ``frm``
+holds 5, 6 or 7); FP class, slot 1, pairing as the other FP instructions. BFDOT reads GPRs
+``rs1`` and ``rs2`` (ports A and B of slot 1, with the integer forwarding and interlocks) and FPR
+``rd`` as operand ``c`` (``fc = rd``, the FP scoreboard's third source) and writes FPR ``rd``;
+BFCVT.S.BF16 reads GPR ``rs1`` and writes FPR ``rd``; BFCVT.BF16.S reads FPRs ``rs1`` and
+``rs2`` and writes GPR ``rd`` as a ``late`` writer. BFDOT and BFCVT.S.BF16 allow static
+predicates only; the predicate register of BFCVT.BF16.S is ``rd``. The slot-1 predicate outcome
+reaches ``pred_off_i``; ``od_core_wb`` sets FS Dirty only for a committed FPU instruction that is
+not predicated off, and the retire record's ``fflags_we`` is clear for a predicated-off one.
 
 Decode (``od_decode``, class enable ``DEC_EN_FP`` set): every F instruction fills the FPR sources
 (``fa``/``fb``/``fc`` with enables; ``rs1`` from the GPR file for FCVT.S.W(U) and FMV.W.X), the
