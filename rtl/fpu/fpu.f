@@ -4,5 +4,7 @@ rtl/fpu/od_fma.sv
 rtl/fpu/od_fpu_round.sv
 rtl/fpu/od_fpu_cvt.sv
 rtl/fpu/od_fpu_cmp.sv
+rtl/fpu/od_fpu_bfcvt.sv
+rtl/fpu/od_fpu_bfdot.sv
 rtl/fpu/od_fdivsqrt.sv
 rtl/fpu/od_fpu.sv

@@ -3,7 +3,9 @@
 // the stage records (E2, W, FW) with their valid bits, the result multiplexers, the CSRs
 // fflags/frm/fcsr with the flag accumulation at completion. Units: od_fpu_classify (operands),
 // od_fma (E1, E2), od_fpu_round (W, FW), od_fdivsqrt (iterative, in E1), od_fpu_cmp,
-// od_fpu_cvt. Subnormals are handled in hardware; NaN results are canonical.
+// od_fpu_cvt, od_fpu_bfdot (BFDOT, E1 to W), od_fpu_bfcvt (BF16 conversions). Subnormals are
+// handled in hardware; NaN results are canonical. A predicated-off instruction (pred_off_i,
+// registered with it) writes no FPR and accrues no flags.
 // Latency (od_fpu_pkg): FPR results FPU_LAT_FPR = 4 (FPR write at the end of FW, one cycle after
 // W; forwarded from fpr_fwd_*); GPR results FPU_LAT_GPR = 2 (e2_result_o); FDIV/FSQRT hold E1
 // for FPU_DS_CYCLES = 30, then as FPR results. Every latency is operand independent.
@@ -32,6 +34,7 @@ module od_fpu
     input  logic                          kill_e1_i,       // discard E1 (cancels FDIV/FSQRT)
     input  logic                          kill_e2_i,       // discard E2
     input  logic                          commit_i,        // the slot-1 W instruction commits
+    input  logic                          pred_off_i,      // E1 instruction predicated off
     // E1 request
     input  fpu_req_t                      req_i,           // slot-1 FP instruction in E1
     output logic                          e1_hold_o,       // FDIV/FSQRT in E1 not finished
@@ -116,6 +119,8 @@ module od_fpu
   // Stage records kept by the top: destination, result kind and the bypass (special) result
   typedef struct packed {
     logic           dst_gpr;  // GPR destination
+    logic           nop;      // predicated off: no FPR write, no flags
+    logic           bfdot;    // the window comes from od_fpu_bfdot
     logic           f2i;      // GPR result of od_fpu_cvt
     reg_idx_t       rd;
     od_fpu_bypass_t byp;      // special or bypass result
@@ -128,6 +133,7 @@ module od_fpu
   logic                op_i2f;  // FCVT.S.W(U)
   logic                op_f2i;  // FCVT.W(U).S
   logic                op_addsub;
+  logic                op_bfdot;
   od_fpu_class_t       ca;
   od_fpu_class_t       cb;
   od_fpu_class_t       cc;
@@ -139,6 +145,7 @@ module od_fpu
   assign op_i2f    = req.op inside {FOP_CVT_S_W, FOP_CVT_S_WU};
   assign op_f2i    = req.op inside {FOP_CVT_W_S, FOP_CVT_WU_S};
   assign op_addsub = req.op inside {FOP_ADD, FOP_SUB};
+  assign op_bfdot  = (req.op == FOP_BFDOT);
 
   od_fpu_classify u_cls_a (
       .x_i     (req.a),
@@ -296,6 +303,42 @@ module od_fpu
   );
 
   // -----------------------------------------------------------------------------------------------
+  // E1 to W: BF16 conversions (complete in E1) and the BFDOT datapath
+  // -----------------------------------------------------------------------------------------------
+  od_fpu_bypass_t  bf_cvt_bs;
+  od_fpu_bypass_t  bf_cvt_sb;
+  od_fpu_bypass_t  bf_special;
+  od_fpu_win_rec_t bf_w_win;
+  logic            bf_ld_e2;
+  logic            bf_ld_w;
+
+  od_fpu_bfcvt u_bfcvt (
+      .a_i      (req.a),
+      .b_i      (req.b),
+      .cc_i     (cc),
+      .hi_i     (req.op == FOP_BFCVT_SBH),
+      .rm_i     (req.rm),
+      .cvt_bs_o (bf_cvt_bs),
+      .cvt_sb_o (bf_cvt_sb),
+      .special_o(bf_special)
+  );
+
+  od_fpu_bfdot u_bfdot (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .ld_e2_i  (bf_ld_e2),
+      .ld_w_i   (bf_ld_w),
+      .cg_e2_i  (cg_e2),
+      .cg_w_i   (cg_w),
+      .a_i      (req.a),
+      .b_i      (req.b),
+      .c_i      (cc),
+      .rm_i     (req.rm),
+      .w_rec_o  (bf_w_win)
+  );
+
+  // -----------------------------------------------------------------------------------------------
   // E1: bypass result of every operation that is not rounded (or rounded in E2 by od_fpu_cvt)
   // -----------------------------------------------------------------------------------------------
   info_t e2_d;
@@ -304,6 +347,8 @@ module od_fpu
     e2_d         = '0;
     e2_d.dst_gpr = fpu_dst_gpr(req.op);
     e2_d.f2i     = op_f2i;
+    e2_d.nop     = pred_off_i;
+    e2_d.bfdot   = op_bfdot;
     e2_d.rd      = req.rd;
     unique case (req.op)
       FOP_ADD, FOP_SUB, FOP_MUL, FOP_MADD, FOP_MSUB, FOP_NMSUB, FOP_NMADD: begin
@@ -335,7 +380,10 @@ module od_fpu
         e2_d.byp.valid = 1'b1;
         e2_d.byp.value = req.a;
       end
-      default:           e2_d.byp = '0;  // conversions: rounded by od_fpu_cvt or od_fpu_round
+      FOP_BFDOT: e2_d.byp = bf_special;
+      FOP_BFCVT_BS: e2_d.byp = bf_cvt_bs;
+      FOP_BFCVT_SBL, FOP_BFCVT_SBH: e2_d.byp = bf_cvt_sb;
+      default: e2_d.byp = '0;  // conversions: rounded by od_fpu_cvt or od_fpu_round
     endcase
   end
 
@@ -356,16 +404,18 @@ module od_fpu
   info_t fw_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign e2_load = e1_adv_i & req.valid;
-  assign w_load  = e2_adv_i & e2_valid_q;
-  assign fw_load = w_adv_i & w_valid_q;
+  assign e2_load  = e1_adv_i & req.valid;
+  assign w_load   = e2_adv_i & e2_valid_q;
+  assign fw_load  = w_adv_i & w_valid_q;
   // Clock enables of the stage records: registered supersets of the load enables (the stage
   // holds an FP instruction), so no stall or kill of the cycle reaches a clock-gate latch; the
   // load enables stay exact, so a held cycle pulses the clock without loading (an iterating
   // divide or square root, whose hold is known from the divider's registers, keeps it stopped)
-  assign cg_e2   = req.valid & (~op_ds | ds_done_o);  // not while FDIV/FSQRT iterates
-  assign cg_w    = e2_valid_q;
-  assign cg_fw   = w_valid_q;
+  assign cg_e2    = req.valid & (~op_ds | ds_done_o);  // not while FDIV/FSQRT iterates
+  assign cg_w     = e2_valid_q;
+  assign cg_fw    = w_valid_q;
+  assign bf_ld_e2 = e2_load & op_bfdot;
+  assign bf_ld_w  = w_load & e2_q.bfdot;
 
   always_comb begin
     if (e1_adv_i) begin
@@ -385,8 +435,9 @@ module od_fpu
     end
   end
 
-  // FW holds only committed instructions with an FPR destination, for exactly one cycle.
-  assign fw_valid_d = fw_load & commit_i & ~w_q.dst_gpr;
+  // FW holds only committed instructions with an FPR destination that are not predicated off,
+  // for exactly one cycle.
+  assign fw_valid_d = fw_load & commit_i & ~w_q.dst_gpr & ~w_q.nop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,22 +485,25 @@ module od_fpu
   // -----------------------------------------------------------------------------------------------
   // W to FW: normalization and rounding
   // -----------------------------------------------------------------------------------------------
-  word_t         round_result;
-  od_fpu_flags_t round_flags;
-  logic          round_load;  // W moves to FW with a rounded FPR result
-  logic          cg_round;  // its clock enable (registered state only)
+  word_t           round_result;
+  od_fpu_flags_t   round_flags;
+  logic            round_load;  // W moves to FW with a rounded FPR result
+  logic            cg_round;  // its clock enable (registered state only)
+  od_fpu_win_rec_t w_round;
 
   // Special and bypass results (moves, sign injection, min/max, NaN, infinity, exact zero) and
   // GPR results never use the rounder, whose window is then not defined: its FW record loads
   // only for a rounded result
   assign round_load = fw_load & ~w_q.byp.valid & ~w_q.dst_gpr;
   assign cg_round   = w_valid_q & ~w_q.byp.valid & ~w_q.dst_gpr;
+  // the window of the W instruction: BFDOT's or the multiply-add's (registered select)
+  assign w_round    = w_q.bfdot ? bf_w_win : w_win;
 
   od_fpu_round u_round (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
-      .w_rec_i  (w_win),
+      .w_rec_i  (w_round),
       .ld_fw_i  (round_load),
       .cg_fw_i  (cg_round),
       .result_o (round_result),
@@ -552,7 +606,7 @@ module od_fpu
   logic                     csr_frm_we;
   logic                     w_commit_gpr;
 
-  assign w_commit_gpr  = w_adv_i & commit_i & w_valid_q & w_q.dst_gpr;
+  assign w_commit_gpr  = w_adv_i & commit_i & w_valid_q & w_q.dst_gpr & ~w_q.nop;
   assign acc_flags     = (w_commit_gpr ? w_q.byp.flags : '0) | fw_flags;
   assign csr_fflags_we = csr_wr.we & ((csr_wr.addr == CSR_FFLAGS) | (csr_wr.addr == CSR_FCSR));
   assign csr_frm_we    = csr_wr.we & ((csr_wr.addr == CSR_FRM) | (csr_wr.addr == CSR_FCSR));

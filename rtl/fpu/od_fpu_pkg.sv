@@ -52,33 +52,37 @@ package od_fpu_pkg;
   // Operation and rounding-mode encodings
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [4:0] {
-    FOP_ADD      = 5'h00,
-    FOP_SUB      = 5'h01,
-    FOP_MUL      = 5'h02,
-    FOP_MADD     = 5'h03,
-    FOP_MSUB     = 5'h04,
-    FOP_NMSUB    = 5'h05,
-    FOP_NMADD    = 5'h06,
-    FOP_DIV      = 5'h07,
-    FOP_SQRT     = 5'h08,
-    FOP_SGNJ     = 5'h09,
-    FOP_SGNJN    = 5'h0A,
-    FOP_SGNJX    = 5'h0B,
-    FOP_MIN      = 5'h0C,
-    FOP_MAX      = 5'h0D,
-    FOP_EQ       = 5'h0E,
-    FOP_LT       = 5'h0F,
-    FOP_LE       = 5'h10,
-    FOP_CLASS    = 5'h11,
-    FOP_CVT_W_S  = 5'h12,
-    FOP_CVT_WU_S = 5'h13,
-    FOP_CVT_S_W  = 5'h14,
-    FOP_CVT_S_WU = 5'h15,
-    FOP_MV_X_W   = 5'h16,
-    FOP_MV_W_X   = 5'h17
+    FOP_ADD       = 5'h00,
+    FOP_SUB       = 5'h01,
+    FOP_MUL       = 5'h02,
+    FOP_MADD      = 5'h03,
+    FOP_MSUB      = 5'h04,
+    FOP_NMSUB     = 5'h05,
+    FOP_NMADD     = 5'h06,
+    FOP_DIV       = 5'h07,
+    FOP_SQRT      = 5'h08,
+    FOP_SGNJ      = 5'h09,
+    FOP_SGNJN     = 5'h0A,
+    FOP_SGNJX     = 5'h0B,
+    FOP_MIN       = 5'h0C,
+    FOP_MAX       = 5'h0D,
+    FOP_EQ        = 5'h0E,
+    FOP_LT        = 5'h0F,
+    FOP_LE        = 5'h10,
+    FOP_CLASS     = 5'h11,
+    FOP_CVT_W_S   = 5'h12,
+    FOP_CVT_WU_S  = 5'h13,
+    FOP_CVT_S_W   = 5'h14,
+    FOP_CVT_S_WU  = 5'h15,
+    FOP_MV_X_W    = 5'h16,
+    FOP_MV_W_X    = 5'h17,
+    FOP_BFDOT     = 5'h18,  // fd = fd + a.hi * b.hi + a.lo * b.lo (a, b GPRs of packed BF16)
+    FOP_BFCVT_BS  = 5'h19,  // BFCVT.BF16.S: rd = {bf16(b), bf16(a)}
+    FOP_BFCVT_SBL = 5'h1A,  // BFCVT.S.BF16 of x[rs1][15:0]
+    FOP_BFCVT_SBH = 5'h1B   // BFCVT.S.BF16 of x[rs1][31:16]
   } od_fpu_op_e;
 
-  localparam od_fpu_op_e FOP_LAST = FOP_MV_W_X;
+  localparam od_fpu_op_e FOP_LAST = FOP_BFCVT_SBH;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [2:0] {
@@ -154,6 +158,33 @@ package od_fpu_pkg;
     return ((x & y) | (x & z) | (y & z)) << 1;
   endfunction
 
+  // Rounding increment of a truncated magnitude: the rounding mode, the sign, the kept lsb, the
+  // guard bit and the sticky bit (bits below the guard). Used by the BF16 conversion.
+  function automatic logic fpu_round_up(od_fpu_rm_e rm, logic sign, logic lsb, logic g, logic s);
+    logic up;
+    unique case (rm)
+      RM_RNE:  up = g & (s | lsb);
+      RM_RTZ:  up = 1'b0;
+      RM_RDN:  up = sign & (g | s);
+      RM_RUP:  up = ~sign & (g | s);
+      RM_RMM:  up = g;
+      default: up = 1'b0;
+    endcase
+    return up;
+  endfunction
+
+  // Overflow gives infinity (else the largest finite value) in this rounding mode
+  function automatic logic fpu_ovf_inf(od_fpu_rm_e rm, logic sign);
+    logic to_inf;
+    unique case (rm)
+      RM_RTZ:  to_inf = 1'b0;
+      RM_RDN:  to_inf = sign;
+      RM_RUP:  to_inf = ~sign;
+      default: to_inf = 1'b1;
+    endcase
+    return to_inf;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Decode helpers
   // ---------------------------------------------------------------------------------------------
@@ -168,6 +199,14 @@ package od_fpu_pkg;
     rs2_lsb = instr[20];
     op      = FOP_ADD;
     unique case (instr[6:0])
+      // custom-0 f3 = 101: f2 = 01 BFDOT, 10 BFCVT.BF16.S, 11 BFCVT.S.BF16 (rs2 field: half)
+      od_isa_pkg::OPC_CUSTOM0: begin
+        unique case (instr[26:25])
+          2'b01:   op = FOP_BFDOT;
+          2'b10:   op = FOP_BFCVT_BS;
+          default: op = rs2_lsb ? FOP_BFCVT_SBH : FOP_BFCVT_SBL;
+        endcase
+      end
       od_isa_pkg::OPC_MADD:  op = FOP_MADD;
       od_isa_pkg::OPC_MSUB:  op = FOP_MSUB;
       od_isa_pkg::OPC_NMSUB: op = FOP_NMSUB;
@@ -196,24 +235,36 @@ package od_fpu_pkg;
 
   // GPR destination (FEQ, FLT, FLE, FCLASS, FMV.X.W, FCVT.W.S, FCVT.WU.S)
   function automatic logic fpu_dst_gpr(od_fpu_op_e op);
-    return op inside {FOP_EQ, FOP_LT, FOP_LE, FOP_CLASS, FOP_MV_X_W, FOP_CVT_W_S, FOP_CVT_WU_S};
+    return op inside {FOP_EQ, FOP_LT, FOP_LE, FOP_CLASS, FOP_MV_X_W, FOP_CVT_W_S, FOP_CVT_WU_S,
+                      FOP_BFCVT_BS};
   endfunction
 
-  // Operand a comes from the GPR file (FCVT.S.W, FCVT.S.WU, FMV.W.X)
+  // Operand a comes from the GPR file (FCVT.S.W, FCVT.S.WU, FMV.W.X, BFDOT, BFCVT.S.BF16)
   function automatic logic fpu_src_gpr(od_fpu_op_e op);
-    return op inside {FOP_CVT_S_W, FOP_CVT_S_WU, FOP_MV_W_X};
+    return op inside {FOP_CVT_S_W, FOP_CVT_S_WU, FOP_MV_W_X, FOP_BFDOT, FOP_BFCVT_SBL,
+                      FOP_BFCVT_SBH};
+  endfunction
+
+  // Operand b comes from the GPR file (BFDOT)
+  function automatic logic fpu_src_gpr_b(od_fpu_op_e op);
+    return op == FOP_BFDOT;
+  endfunction
+
+  // BF16 operations: they round by frm (the instruction has no rounding-mode field)
+  function automatic logic fpu_is_bf16(od_fpu_op_e op);
+    return op inside {FOP_BFDOT, FOP_BFCVT_BS, FOP_BFCVT_SBL, FOP_BFCVT_SBH};
   endfunction
 
   // FPR operand b (rs2) is read
   function automatic logic fpu_reads_b(od_fpu_op_e op);
     return op inside {FOP_ADD, FOP_SUB, FOP_MUL, FOP_MADD, FOP_MSUB, FOP_NMSUB, FOP_NMADD,
                       FOP_DIV, FOP_SGNJ, FOP_SGNJN, FOP_SGNJX, FOP_MIN, FOP_MAX, FOP_EQ,
-                      FOP_LT, FOP_LE};
+                      FOP_LT, FOP_LE, FOP_BFCVT_BS};
   endfunction
 
-  // FPR operand c (rs3) is read
+  // FPR operand c (rs3; fd of BFDOT) is read
   function automatic logic fpu_reads_c(od_fpu_op_e op);
-    return op inside {FOP_MADD, FOP_MSUB, FOP_NMSUB, FOP_NMADD};
+    return op inside {FOP_MADD, FOP_MSUB, FOP_NMSUB, FOP_NMADD, FOP_BFDOT};
   endfunction
 
   // Iterative divide or square root (holds E1 for FPU_DS_CYCLES)
@@ -224,7 +275,8 @@ package od_fpu_pkg;
   // The instruction's funct3 is a rounding mode (DYN with a reserved frm is illegal)
   function automatic logic fpu_uses_rm(od_fpu_op_e op);
     return op inside {FOP_ADD, FOP_SUB, FOP_MUL, FOP_MADD, FOP_MSUB, FOP_NMSUB, FOP_NMADD,
-                      FOP_DIV, FOP_SQRT, FOP_CVT_W_S, FOP_CVT_WU_S, FOP_CVT_S_W, FOP_CVT_S_WU};
+                      FOP_DIV, FOP_SQRT, FOP_CVT_W_S, FOP_CVT_WU_S, FOP_CVT_S_W, FOP_CVT_S_WU,
+                      FOP_BFDOT, FOP_BFCVT_BS};
   endfunction
 
   // Issue distance to a consumer (FDIV/FSQRT: counted from their last E1 cycle)
@@ -234,7 +286,8 @@ package od_fpu_pkg;
 
   // ---------------------------------------------------------------------------------------------
   // Request builder: the 32-bit FP instruction, the committed frm and the forwarded operands.
-  // The rounding mode is resolved here: DYN takes frm; operations without rounding get RNE.
+  // The rounding mode is resolved here: DYN takes frm, and so do the BF16 operations (whose
+  // funct3 is an opcode field); operations without rounding get RNE.
   // ---------------------------------------------------------------------------------------------
   function automatic od_fpu_req_t fpu_req_from_instr(
       logic valid, logic [31:0] instr, logic [2:0] frm, word_t rs1, word_t rs2, word_t rs3);
@@ -242,7 +295,7 @@ package od_fpu_pkg;
     logic        [2:0] rm_field;
     r.valid  = valid;
     r.op     = fpu_op_from_instr(instr);
-    rm_field = (instr[14:12] == RM_DYN) ? frm : instr[14:12];
+    rm_field = ((instr[14:12] == RM_DYN) || fpu_is_bf16(r.op)) ? frm : instr[14:12];
     r.rm     = fpu_uses_rm(r.op) ? od_fpu_rm_e'(rm_field) : RM_RNE;
     r.rd     = instr[11:7];
     r.a      = rs1;

@@ -29,6 +29,7 @@ module od_fpu_tb;
     .kill_e1_i     (u_if.kill_e1_i),
     .kill_e2_i     (u_if.kill_e2_i),
     .commit_i      (u_if.commit_i),
+    .pred_off_i    (1'b0),  // the bench runs F instructions only (never predicated)
     .req_i         (u_if.req_i),
     .e1_hold_o     (u_if.e1_hold_o),
     .ds_busy_o     (u_if.ds_busy_o),
