@@ -274,6 +274,8 @@ module od_decode
       .Cfg(Cfg)
   ) u_ext (
       .ins_i   (ins),
+      .fs_off_i(fs_off_i),
+      .frm_i   (frm_i),
       .dec_o   (dec_ext),
       .ill_o   (ill_ext),
       .has_pr_o(ext_has_pr),

@@ -1,7 +1,10 @@
 // od_decode_ext: decoder of the Omaha-DSP extension in the custom opcodes (doc/isa.rst): SIMD
 // ALU (custom-0), dual X/Y load (custom-1), address-register loads and stores (custom-2),
 // compares, flag logic, BRF, loop setup, address-register control, MAC and accumulator
-// operations (custom-3).
+// operations (custom-3). The BF16 operations of custom-0 (f3 = 101, f2 != 00) are FP class for
+// the FPU in slot 1: illegal without Cfg.bf16_en, while mstatus.FS is Off (fs_off_i) and while
+// frm holds 5, 6 or 7 (frm_i); both inputs are registers changed only by serializing
+// instructions.
 // Function: combinational, used by od_decode for one bundle position. Produces the decoded
 // record without the predicate and exception fields (od_decode adds them), the illegal flag for
 // every reserved encoding and nonzero "0" field of the formats, whether the instruction has a
@@ -16,6 +19,9 @@ module od_decode_ext
 ) (
     // Instruction (32-bit form, custom opcode)
     input  logic    [31:0] ins_i,     // instruction bits
+    // FP state for the BF16 operations
+    input  logic           fs_off_i,  // mstatus.FS is Off: FP instructions are illegal
+    input  logic    [ 2:0] frm_i,     // committed frm (the BF16 operations round by it)
     // Decoded extension instruction
     output od_dec_t        dec_o,     // record (predicate and exception fields zero)
     output logic           ill_o,     // reserved encoding or field, or class not enabled
@@ -26,7 +32,7 @@ module od_decode_ext
   import od_isa_pkg::*;
 
   // -----------------------------------------------------------------------------------------------
-  // Parameter checks (the decoder uses no configuration field; Cfg is kept for uniformity)
+  // Parameter checks (the decoder reads Cfg.bf16_en)
   // -----------------------------------------------------------------------------------------------
   if (Cfg.fq_lines != 32'd4) begin : g_check_cfg
     $error("od_decode_ext: unsupported configuration");
@@ -104,6 +110,56 @@ module od_decode_ext
         dec_c0.opb_sel = OPB_IMM;
         dec_c0.imm     = {27'b0, f_rs2};
         dec_c0.alu_op  = alu_plus(ALU_CLIP, {1'b0, f2});
+      end
+    endcase
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // custom-0 BF16 operations (FP class, slot 1): BFDOT reads GPRs rs1, rs2 and FPR rd (operand c)
+  // and writes FPR rd; BFCVT.BF16.S reads FPRs rs1, rs2 and writes GPR rd (late, predicate
+  // register rd); BFCVT.S.BF16 reads GPR rs1 and writes FPR rd. BFDOT and BFCVT.S.BF16 allow
+  // static predicates only.
+  // -----------------------------------------------------------------------------------------------
+  od_dec_t                dec_bf;
+  logic                   ill_bf;
+  logic                   bf_has_pr;
+  logic                   is_bf;  // custom-0 f3 = 101 with f2 != 00
+  od_fpu_pkg::od_fpu_op_e bf_op;
+
+  assign is_bf = (opc == OPC_CUSTOM0) && (f3 == C0_UNARY) && (f2 != 2'b00);
+  assign bf_op = od_fpu_pkg::fpu_op_from_instr(ins);
+
+  always_comb begin : p_bf
+    dec_bf          = '0;
+    dec_bf.slot1_ok = 1'b1;
+    dec_bf.unit     = UNIT_FPU;
+    dec_bf.fp_op    = 1'b1;
+    dec_bf.fpu_op   = bf_op;
+    bf_has_pr       = 1'b0;
+    ill_bf          = !Cfg.bf16_en || fs_off_i || (frm_i > 3'b100) || !DEC_EN_FP;
+    case (f2)
+      C0B_BFDOT: begin
+        dec_bf.ra_en  = 1'b1;
+        dec_bf.rb_en  = 1'b1;
+        dec_bf.fc_en  = 1'b1;
+        dec_bf.fc     = f_rd;
+        dec_bf.frd_we = 1'b1;
+        dec_bf.frd    = f_rd;
+      end
+      C0B_BFCVT_BS: begin
+        bf_has_pr    = 1'b1;
+        dec_bf       = with_rd(dec_bf, f_rd);
+        dec_bf.late  = 1'b1;
+        dec_bf.fa_en = 1'b1;
+        dec_bf.fa    = f_rs1;
+        dec_bf.fb_en = 1'b1;
+        dec_bf.fb    = f_rs2;
+      end
+      default: begin  // C0B_BFCVT_SB
+        dec_bf.ra_en  = 1'b1;
+        dec_bf.frd_we = 1'b1;
+        dec_bf.frd    = f_rd;
+        ill_bf        = ill_bf || (f_rs2 > 5'd1);
       end
     endcase
   end
@@ -370,7 +426,11 @@ module od_decode_ext
     ill_o    = ill_c3;
     has_pr_o = c3_has_pr;
     pr_acc_o = 1'b0;
-    if (opc == OPC_CUSTOM0) begin
+    if (is_bf) begin
+      dec_o    = dec_bf;
+      ill_o    = ill_bf;
+      has_pr_o = bf_has_pr;
+    end else if (opc == OPC_CUSTOM0) begin
       dec_o    = dec_c0;
       ill_o    = ill_c0;
       has_pr_o = 1'b1;

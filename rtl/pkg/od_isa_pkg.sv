@@ -64,7 +64,7 @@ package od_isa_pkg;
   localparam logic [2:0] C0_MINMAX = 3'b010;  // f2: MIN16 MAX16 MIN8 MAX8
   localparam logic [2:0] C0_PACKSH = 3'b011;  // f2: PKLL16 PKHH16 SRAR16 SRAR
   localparam logic [2:0] C0_BITFLD = 3'b100;  // f2: BFEXT BFEXTU BFINS (3 reserved)
-  localparam logic [2:0] C0_UNARY = 3'b101;  // f2 = 0, rs2 field selects C0U_*
+  localparam logic [2:0] C0_UNARY = 3'b101;  // f2 = 0, rs2 field selects C0U_*; f2 != 0: BF16
   localparam logic [2:0] C0_SHIFTI = 3'b110;  // f2: SLLI16 SRAI16 SRARI16 SRARI
   localparam logic [2:0] C0_CLIPQ = 3'b111;  // f2: CLIPI CLIPUI QNT8 QNT16
 
@@ -78,6 +78,11 @@ package od_isa_pkg;
   localparam logic [4:0] C0U_UNPKL8U = 5'd7;
   localparam logic [4:0] C0U_UNPKH8U = 5'd8;
   localparam logic [4:0] C0U_SWAP16 = 5'd9;
+
+  // BF16 operations: f3 = C0_UNARY, f2 != 0 (FP class, slot 1, present when Cfg.bf16_en)
+  localparam logic [1:0] C0B_BFDOT = 2'b01;  // fd = fd + a.hi * b.hi + a.lo * b.lo
+  localparam logic [1:0] C0B_BFCVT_BS = 2'b10;  // BFCVT.BF16.S rd = {bf16(f[rs2]), bf16(f[rs1])}
+  localparam logic [1:0] C0B_BFCVT_SB = 2'b11;  // BFCVT.S.BF16 fd = f32(x[rs1] half [24:20])
 
   // ---------------------------------------------------------------------------------------------
   // CUSTOM-1: dual X/Y load (slot 0)
