@@ -70,6 +70,7 @@ module od_core_ex
     output logic           [         31:0]      fpu_instr_o,      // its instruction
     output od_fpu_op_e                          fpu_op_o,         // its operation (from D)
     output word_t                               fpu_gpr_a_o,      // forwarded GPR rs1
+    output word_t                               fpu_gpr_b_o,      // forwarded GPR rs2 (BFDOT)
     // Multiplier result in E2 (slot 1)
     output logic                                mul_valid_o,      // E2 holds a multiply
     output word_t                               mul_result_o,     // its result
@@ -496,6 +497,7 @@ module od_core_ex
   assign fpu_instr_o = e1_q[1].raw;
   assign fpu_op_o = e1_q[1].dec.fpu_op;
   assign fpu_gpr_a_o = fwd_a[1];
+  assign fpu_gpr_b_o = fwd_b[1];
 
   // -----------------------------------------------------------------------------------------------
   // E1 results and the E2 records

@@ -212,6 +212,7 @@ module od_core_exec
   logic                   [         31:0]      fpu_instr;
   od_fpu_pkg::od_fpu_op_e                      fpu_op;
   word_t                                       fpu_gpr_a;
+  word_t                                       fpu_gpr_b;
   logic                                        mul_valid;
   word_t                                       mul_result;
   od_mac_req_t                                 mac_req;
@@ -277,6 +278,7 @@ module od_core_exec
       .fpu_instr_o    (fpu_instr),
       .fpu_op_o       (fpu_op),
       .fpu_gpr_a_o    (fpu_gpr_a),
+      .fpu_gpr_b_o    (fpu_gpr_b),
       .mul_valid_o    (mul_valid),
       .mul_result_o   (mul_result),
       .mac_req_o      (mac_req),
@@ -547,34 +549,36 @@ module od_core_exec
   od_core_fp #(
       .Cfg(Cfg)
   ) u_fp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .test_en_i   (test_mode_i),
-      .d_fp_i      (d_fp_i),
-      .stall_e1_i  (stall_e1_i),
-      .stall_e2_i  (stall_e2_i),
-      .stall_w_i   (stall_w_i),
-      .flush_i     (flush_i),
-      .kill_e1_i   (e1_kill_o[1]),
-      .commit_i    (mac_commit),
-      .e1_fpu_i    (fpu_valid),
-      .e1_instr_i  (fpu_instr),
-      .e1_op_i     (fpu_op),
-      .e1_gpr_a_i  (fpu_gpr_a),
-      .w_ld_data_i (w_rec_o[0].ins.result),
-      .st_data_o   (fp_st_data),
-      .e1_hold_o   (fpu_hold_o),
-      .e2_gpr_o    (fpu_e2_gpr),
-      .e2_result_o (fpu_e2_result),
-      .fpr_we_o    (fpr_we_o),
-      .fpr_waddr_o (fpr_waddr_o),
-      .fpr_wdata_o (fpr_wdata_o),
-      .fpr_fflags_o(fpr_fflags),
-      .frm_o       (frm_o),
-      .fflags_o    (fflags),
-      .csr_rd_req_i(csr_rd_req_i),
-      .csr_rd_rsp_o(csr_fpu_rsp_o),
-      .csr_wr_i    (csr_wr_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .test_en_i    (test_mode_i),
+      .d_fp_i       (d_fp_i),
+      .stall_e1_i   (stall_e1_i),
+      .stall_e2_i   (stall_e2_i),
+      .stall_w_i    (stall_w_i),
+      .flush_i      (flush_i),
+      .kill_e1_i    (e1_kill_o[1]),
+      .commit_i     (mac_commit),
+      .e1_fpu_i     (fpu_valid),
+      .e1_instr_i   (fpu_instr),
+      .e1_op_i      (fpu_op),
+      .e1_gpr_a_i   (fpu_gpr_a),
+      .e1_gpr_b_i   (fpu_gpr_b),
+      .e1_pred_off_i(mac_pred_off),
+      .w_ld_data_i  (w_rec_o[0].ins.result),
+      .st_data_o    (fp_st_data),
+      .e1_hold_o    (fpu_hold_o),
+      .e2_gpr_o     (fpu_e2_gpr),
+      .e2_result_o  (fpu_e2_result),
+      .fpr_we_o     (fpr_we_o),
+      .fpr_waddr_o  (fpr_waddr_o),
+      .fpr_wdata_o  (fpr_wdata_o),
+      .fpr_fflags_o (fpr_fflags),
+      .frm_o        (frm_o),
+      .fflags_o     (fflags),
+      .csr_rd_req_i (csr_rd_req_i),
+      .csr_rd_rsp_o (csr_fpu_rsp_o),
+      .csr_wr_i     (csr_wr_i)
   );
   // The accumulator V flags of the saved context (od_mac's status, also read by the branch file)
   assign ctx_acc_v_o = acc_v;

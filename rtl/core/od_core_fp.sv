@@ -20,44 +20,46 @@ module od_core_fp
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                             clk_i,         // clock
-    input  logic                             rst_ni,        // reset, active low
-    input  logic                             test_en_i,     // scan: clock gates on
+    input  logic                             clk_i,          // clock
+    input  logic                             rst_ni,         // reset, active low
+    input  logic                             test_en_i,      // scan: clock gates on
     // D/E1: FPR operands per slot (od_core_id)
-    input  od_fp_e1_t      [   NUM_SLOT-1:0] d_fp_i,        // values and selects
+    input  od_fp_e1_t      [   NUM_SLOT-1:0] d_fp_i,         // values and selects
     // Stage control
-    input  logic                             stall_e1_i,    // E1 is held
-    input  logic                             stall_e2_i,    // E2 is held
-    input  logic                             stall_w_i,     // W is held
-    input  logic                             flush_i,       // trap flush from W
-    input  logic                             kill_e1_i,     // slot-1 E1 kill (as DIV)
-    input  logic                             commit_i,      // slot-1 W commits
+    input  logic                             stall_e1_i,     // E1 is held
+    input  logic                             stall_e2_i,     // E2 is held
+    input  logic                             stall_w_i,      // W is held
+    input  logic                             flush_i,        // trap flush from W
+    input  logic                             kill_e1_i,      // slot-1 E1 kill (as DIV)
+    input  logic                             commit_i,       // slot-1 W commits
     // E1 slot 1 (od_core_ex)
-    input  logic                             e1_fpu_i,      // E1 holds an FPU operation
+    input  logic                             e1_fpu_i,       // E1 holds an FPU operation
     // only rd and rm are used for the request; the other bits serve the assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [           31:0] e1_instr_i,    // its instruction bits
+    input  logic           [           31:0] e1_instr_i,     // its instruction bits
     /* verilator lint_on UNUSEDSIGNAL */
-    input  od_fpu_op_e                       e1_op_i,       // its operation (from D)
-    input  word_t                            e1_gpr_a_i,    // forwarded GPR rs1
+    input  od_fpu_op_e                       e1_op_i,        // its operation (from D)
+    input  word_t                            e1_gpr_a_i,     // forwarded GPR rs1
+    input  word_t                            e1_gpr_b_i,     // forwarded GPR rs2 (BFDOT)
+    input  logic                             e1_pred_off_i,  // slot-1 E1 predicated off (late)
     // Forwarding source: W result register of slot 0 (FLW data)
-    input  word_t                            w_ld_data_i,   // w_rec[0].ins.result
+    input  word_t                            w_ld_data_i,    // w_rec[0].ins.result
     // E1 slot 0: FSW store data
-    output word_t                            st_data_o,     // forwarded FPR rs2
+    output word_t                            st_data_o,      // forwarded FPR rs2
     // FPU status and results
-    output logic                             e1_hold_o,     // FDIV/FSQRT not finished
-    output logic                             e2_gpr_o,      // E2 GPR result valid
-    output word_t                            e2_result_o,   // its value
-    output logic                             fpr_we_o,      // FW write
-    output reg_idx_t                         fpr_waddr_o,   // its FPR (registered)
-    output word_t                            fpr_wdata_o,   // its value (late)
-    output logic           [FPU_FLAGS_W-1:0] fpr_fflags_o,  // its flags
-    output logic           [            2:0] frm_o,         // committed frm
-    output logic           [FPU_FLAGS_W-1:0] fflags_o,      // committed fflags
+    output logic                             e1_hold_o,      // FDIV/FSQRT not finished
+    output logic                             e2_gpr_o,       // E2 GPR result valid
+    output word_t                            e2_result_o,    // its value
+    output logic                             fpr_we_o,       // FW write
+    output reg_idx_t                         fpr_waddr_o,    // its FPR (registered)
+    output word_t                            fpr_wdata_o,    // its value (late)
+    output logic           [FPU_FLAGS_W-1:0] fpr_fflags_o,   // its flags
+    output logic           [            2:0] frm_o,          // committed frm
+    output logic           [FPU_FLAGS_W-1:0] fflags_o,       // committed fflags
     // CSR bus (fflags, frm, fcsr)
-    input  od_csr_rd_req_t                   csr_rd_req_i,  // E1 read
-    output od_csr_rd_rsp_t                   csr_rd_rsp_o,  // answer
-    input  od_csr_wr_t                       csr_wr_i       // W write
+    input  od_csr_rd_req_t                   csr_rd_req_i,   // E1 read
+    output od_csr_rd_rsp_t                   csr_rd_rsp_o,   // answer
+    input  od_csr_wr_t                       csr_wr_i        // W write
 );
 
   import od_dec_pkg::FPSEL_OPND;
@@ -116,7 +118,10 @@ module od_core_fp
   od_fpu_req_t       fpu_req;
   logic        [2:0] rm_field;
 
-  assign rm_field = (e1_instr_i[14:12] == RM_DYN) ? frm_o : e1_instr_i[14:12];
+  // the BF16 operations round by frm (their funct3 is an opcode field)
+  assign rm_field = ((e1_instr_i[14:12] == RM_DYN) || fpu_is_bf16(
+      e1_op_i
+  )) ? frm_o : e1_instr_i[14:12];
 
   always_comb begin : p_req
     fpu_req.valid = e1_fpu_i;
@@ -124,7 +129,7 @@ module od_core_fp
     fpu_req.rm    = fpu_uses_rm(e1_op_i) ? od_fpu_rm_e'(rm_field) : RM_RNE;
     fpu_req.rd    = e1_instr_i[11:7];
     fpu_req.a     = fpu_src_gpr(e1_op_i) ? e1_gpr_a_i : fwd_a[1];
-    fpu_req.b     = fwd_b[1];
+    fpu_req.b     = fpu_src_gpr_b(e1_op_i) ? e1_gpr_b_i : fwd_b[1];
     fpu_req.c     = fwd_c[1];
   end
 
@@ -153,6 +158,7 @@ module od_core_fp
       .kill_e1_i     (kill_e1_i),
       .kill_e2_i     (flush_i),
       .commit_i      (commit_i),
+      .pred_off_i    (e1_pred_off_i),
       .req_i         (fpu_req),
       .e1_hold_o     (e1_hold_o),
       .ds_busy_o     (fpu_ds_busy),

@@ -135,7 +135,7 @@ module od_core_retire
     r.fpr_we     = cmt && w.ins.frd_we;
     r.fpr_waddr  = w.ins.frd;
     r.fpr_wdata  = w.ins.result;
-    r.fflags_we  = cmt && (w.ins.unit == UNIT_FPU);
+    r.fflags_we  = cmt && (w.ins.unit == UNIT_FPU) && !w.ins.pred_off;
     r.ar_we      = cmt ? w.ar_we : 2'b00;
     r.ar_idx     = w.ar_idx;
     r.ar_wdata   = w.ar_wdata;

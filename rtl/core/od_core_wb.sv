@@ -473,10 +473,12 @@ module od_core_wb
   assign mac_commit_o = commit[1];
 
   // FLW (slot 0): FPR write at commit, data from the W result register
-  assign fl_we_o      = commit[0] && w_q[0].ins.frd_we;
-  assign fl_waddr_o   = w_q[0].ins.frd;
-  assign fl_wdata_o   = w_q[0].ins.result;
-  assign fs_dirty_o   = fl_we_o || (commit[1] && (w_q[1].ins.unit == UNIT_FPU));
+  assign fl_we_o = commit[0] && w_q[0].ins.frd_we;
+  assign fl_waddr_o = w_q[0].ins.frd;
+  assign fl_wdata_o = w_q[0].ins.result;
+  // a predicated-off FPU instruction writes no FP state and leaves FS unchanged
+  assign fs_dirty_o   = fl_we_o ||
+                        (commit[1] && (w_q[1].ins.unit == UNIT_FPU) && !w_q[1].ins.pred_off);
 
   // -----------------------------------------------------------------------------------------------
   // Retired-instruction count (registered for od_csr). An instruction that writes minstret
