@@ -590,10 +590,21 @@ cycle  E1     E2     W      FW     note
 Timing
 ------
 
-Measured after synthesis (``make -f syn/syn.mk synth-unit UNIT=od_fpu``: ORFS, ASAP7 slow corner,
-ideal clocks and wires, ``od_fpu`` as the top with registered ports, ``syn/od_unit.sdc``),
-npu-control (the unit does not depend on the configuration): 11,211 cells, worst setup slack
-767 ps against 2.5 ns. Worst slack per stage:
+With the BF16 operations (``make synth-unit UNIT=od_fpu CFG=npu SYN_NUM_CORES=2``: ORFS, ASAP7
+slow corner, ideal clocks and wires, registered ports, ``syn/od_unit.sdc``; npu-control only):
+18,539 cells, worst setup slack +676 ps against 2.5 ns, on the BFDOT E2 path (E2 record, 3:2
+compressor, compound adder, magnitude, zero detect, W record). Worst slack per group of that
+run: BFDOT E2 +676 ps; BFDOT E1 (request, products, order and mode, shifters, E2 record)
++749 ps; FMA E2 +897 ps; FMA E1 +986 ps; divide/square-root recurrence +1,005 ps; BFDOT W
+window into the rounder's FW record (selection, leading-zero count, limited shift) +1,027 ps;
+FW rounding into the forwarding register +1,165 ps. The E1 figures do not include the core's
+forwarding multiplexer in front of ``req_i`` (about 0.2 ns). The table below is the run before
+the BF16 operations.
+
+Before the BF16 operations (``make -f syn/syn.mk synth-unit UNIT=od_fpu``: ORFS, ASAP7 slow
+corner, ideal clocks and wires, ``od_fpu`` as the top with registered ports,
+``syn/od_unit.sdc``), npu-control (the unit does not depend on the configuration): 11,211
+cells, worst setup slack 767 ps against 2.5 ns. Worst slack per stage:
 
 ===============================================================  ============
 path                                                             slack

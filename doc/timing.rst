@@ -708,11 +708,17 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-19
      - iteration state into the enable latch of the datapath clock gate
    * - ``od_fpu``
-     - +767
-     - +767
-     - 11,211
+     - +676
+     - -
+     - 18,539
      - 2026-12-19
-     - request into the enable latch of the divide/square-root datapath clock gate
+     - with the BF16 operations (``make synth-unit UNIT=od_fpu CFG=npu SYN_NUM_CORES=2``):
+       BFDOT E2, the E2 record through the 3:2 compressor, the compound adder, the magnitude
+       and its zero detect into the W record; BFDOT E1 (request to the E2 record) +749 ps,
+       BFDOT W window into the rounder's FW record +1027 ps, FMA E2 +897 ps; sensor-hub not
+       run on this RTL (the unit does not depend on the configuration). Before the BF16
+       operations: +767 ps in both configurations, 11,211 cells, request into the enable latch
+       of the divide/square-root datapath clock gate
    * - ``od_dbg_apb``
      - +1910
      -
