@@ -692,9 +692,9 @@ pieces and the rules they follow:
   instruction is ``UNIT_FPU`` and ``e2_gpr_o``; these operations are ``late`` GPR writers
   (latency 2, forwarded from W like MUL);
 * FPR file ``od_fpr_file`` (``rtl/decode``, in ``od_core_id``): 32 x 32 bits, not reset. Four
-  read ports in D: ports 0, 1, 2 read ``rs1``, ``rs2``, ``rs3`` of the FPU operation of the bundle
-  (it can only go to slot 1), port 3 the store data ``rs2`` of the FSW (slot 0 only), so an FMA in
-  slot 1 and an FSW in slot 0 read in one cycle. Write port 0 is the FLW at W commit, with
+  read ports in D: ports 0, 1, 2 read ``rs1``, ``rs2``, ``rs3`` (``rd`` for BFDOT) of the FPU
+  operation of the bundle (it can only go to slot 1), port 3 the store data ``rs2`` of the FSW
+  (slot 0 only), so an FMA in slot 1 and an FSW in slot 0 read in one cycle. Write port 0 is the FLW at W commit, with
   write-through into the D read; write port 1 is ``fpr_we_o``/``fpr_waddr_o``/``fpr_wdata_o``
   (FW, late data, no write-through); port 0 wins when both write one register;
 * FPR scoreboard ``od_fp_scoreboard`` (``rtl/decode``, in ``od_core_id``): FLW is a late writer
