@@ -147,8 +147,9 @@ f2     mnemonic        semantics
                        read and written), ``a = x[rs1]``, ``b = x[rs2]`` (packed BF16). The two
                        products and the sum are exact; the single result is rounded once to
                        single precision. NV for ``inf * 0``, for a sum of infinities of opposite
-                       signs, or any signaling NaN among the five inputs; OF, UF, NX from the one
-                       rounding. When the exact sum is zero: the common sign when the three terms
+                       signs, or any signaling NaN among the five inputs (the first two also when
+                       another input is a quiet NaN, as for FMADD's ``0 * inf``); OF, UF, NX from
+                       the one rounding. When the exact sum is zero: the common sign when the three terms
                        (both products and ``fd``) are zeros of one sign, else ``+0``, or ``-0``
                        when rounding down (RDN), as IEEE 754 sums. FPR latency
                        (``FPU_LAT_FPR``), one per cycle. Static predicates only.
