@@ -149,9 +149,9 @@ f2     mnemonic        semantics
                        single precision. NV for ``inf * 0``, for a sum of infinities of opposite
                        signs, or any signaling NaN among the five inputs (the first two also when
                        another input is a quiet NaN, as for FMADD's ``0 * inf``); OF, UF, NX from
-                       the one rounding. When the exact sum is zero: the common sign when the three terms
-                       (both products and ``fd``) are zeros of one sign, else ``+0``, or ``-0``
-                       when rounding down (RDN), as IEEE 754 sums. FPR latency
+                       the one rounding. When the exact sum is zero: the common sign when the
+                       three terms (both products and ``fd``) are zeros of one sign, else ``+0``,
+                       or ``-0`` when rounding down (RDN), as IEEE 754 sums. FPR latency
                        (``FPU_LAT_FPR``), one per cycle. Static predicates only.
 10     BFCVT.BF16.S    ``rd = {bf16(f[rs2]), bf16(f[rs1])}``: two singles rounded to BF16 by
                        ``frm`` (overflow gives infinity or the largest finite value by the
