@@ -352,18 +352,18 @@ field top sits at bit 73, each other term is shifted right by its ``Q`` distance
 term's out bit. One of four modes is chosen, each placing at most one term partly or wholly
 below bit 0:
 
-==========  ===========================================  ============================================
-mode        condition                                    window
-==========  ===========================================  ============================================
-far         ``c != 0``, ``B != 0``, ``g >= 49``           reference ``B``; ``A`` is left out; the sum
-                                                         is ``Y = B + C``
-floor       ``c = 0`` and ``Q_A < -1``                    reference ``F = -1`` (every term shifted
-                                                         by ``F - Q``), so that the left-shift
-                                                         limit of the normalizer is not negative
-tiny        floor with ``Q_A < -57``                      reference ``A``: only the sign of ``V``
-                                                         and whether it is zero are used
-normal      otherwise                                    reference ``A``
-==========  ===========================================  ============================================
+======  ======================================  ==============================================
+mode    condition                               window
+======  ======================================  ==============================================
+far     ``c != 0``, ``B != 0``, ``g >= 49``     reference ``B``; ``A`` is left out; the sum is
+                                                ``Y = B + C``
+floor   ``c = 0`` and ``Q_A < -1``              reference ``F = -1`` (every term shifted by
+                                                ``F - Q``), so that the left-shift limit of
+                                                the normalizer is not negative
+tiny    floor with ``Q_A < -57``                reference ``A``: only the sign of ``V`` and
+                                                whether it is zero are used
+normal  otherwise                               reference ``A``
+======  ======================================  ==============================================
 
 In normal mode ``B`` always fits (``g <= 48``: its field ends at bit 2 or higher), so only ``C``
 can have an out bit; with ``c = 0`` only two terms exist, and in floor mode ``A`` fits (its
@@ -694,8 +694,8 @@ pieces and the rules they follow:
 * FPR file ``od_fpr_file`` (``rtl/decode``, in ``od_core_id``): 32 x 32 bits, not reset. Four
   read ports in D: ports 0, 1, 2 read ``rs1``, ``rs2``, ``rs3`` (``rd`` for BFDOT) of the FPU
   operation of the bundle (it can only go to slot 1), port 3 the store data ``rs2`` of the FSW
-  (slot 0 only), so an FMA in slot 1 and an FSW in slot 0 read in one cycle. Write port 0 is the FLW at W commit, with
-  write-through into the D read; write port 1 is ``fpr_we_o``/``fpr_waddr_o``/``fpr_wdata_o``
+  (slot 0 only), so an FMA in slot 1 and an FSW in slot 0 read in one cycle. Write port 0 is
+  the FLW at W commit, with write-through into the D read; write port 1 is ``fpr_we_o``/``fpr_waddr_o``/``fpr_wdata_o``
   (FW, late data, no write-through); port 0 wins when both write one register;
 * FPR scoreboard ``od_fp_scoreboard`` (``rtl/decode``, in ``od_core_id``): FLW is a late writer
   (load-in-use: a reader waits while the FLW is in E1; from E2 the reader takes the slot-0 W
