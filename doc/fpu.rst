@@ -695,8 +695,9 @@ pieces and the rules they follow:
   read ports in D: ports 0, 1, 2 read ``rs1``, ``rs2``, ``rs3`` (``rd`` for BFDOT) of the FPU
   operation of the bundle (it can only go to slot 1), port 3 the store data ``rs2`` of the FSW
   (slot 0 only), so an FMA in slot 1 and an FSW in slot 0 read in one cycle. Write port 0 is
-  the FLW at W commit, with write-through into the D read; write port 1 is ``fpr_we_o``/``fpr_waddr_o``/``fpr_wdata_o``
-  (FW, late data, no write-through); port 0 wins when both write one register;
+  the FLW at W commit, with write-through into the D read; write port 1 is
+  ``fpr_we_o``/``fpr_waddr_o``/``fpr_wdata_o`` (FW, late data, no write-through); port 0 wins
+  when both write one register;
 * FPR scoreboard ``od_fp_scoreboard`` (``rtl/decode``, in ``od_core_id``): FLW is a late writer
   (load-in-use: a reader waits while the FLW is in E1; from E2 the reader takes the slot-0 W
   result register, from W the write-through); an FPU instruction with an FPR destination blocks
