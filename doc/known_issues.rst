@@ -42,6 +42,10 @@ ctrl_ipc_asm        npu      table-driven control code in assembly with threaded
                              follows from a class-table load and no branch, so the path
                              history tells only the state, not the input class; 1.1 needs
                              fewer interlock cycles as well
+fpu_bf16_smoke      npu,     the reference model does not implement the BF16 operations yet: it
+                    sensor   raises illegal instruction at the first BFDOT, where the design
+                             executes it; run with ``+max_errors=100000`` the program's own
+                             checks all pass in the design (sensor-hub)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
