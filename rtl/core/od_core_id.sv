@@ -199,23 +199,26 @@ module od_core_id
   // turns out illegal the value read is never used.
   // The BF16 operations (custom-0, f3 = 101, f2 != 00) are FPU operations; BFDOT reads its
   // operand c from FPR rd (bits [11:7]) instead of rs3 (bits [31:27]).
-  function automatic logic is_bf16_ins(logic [31:0] ins);
-    return (ins[6:0] == od_isa_pkg::OPC_CUSTOM0) && (ins[14:12] == od_isa_pkg::C0_UNARY) &&
-        (ins[26:25] != 2'b00);
+  function automatic logic is_bf16_ins(logic [6:0] opc, logic [2:0] f3, logic [1:0] f2);
+    return (opc == od_isa_pkg::OPC_CUSTOM0) && (f3 == od_isa_pkg::C0_UNARY) && (f2 != 2'b00);
   endfunction
 
-  function automatic logic is_fpu_ins(logic [31:0] ins);
-    return (ins[6:0] inside {od_isa_pkg::OPC_OP_FP, od_isa_pkg::OPC_MADD, od_isa_pkg::OPC_MSUB,
-                                 od_isa_pkg::OPC_NMSUB, od_isa_pkg::OPC_NMADD}) || is_bf16_ins(ins);
+  function automatic logic is_fpu_ins(logic [6:0] opc, logic [2:0] f3, logic [1:0] f2);
+    return (opc inside {od_isa_pkg::OPC_OP_FP, od_isa_pkg::OPC_MADD, od_isa_pkg::OPC_MSUB,
+                            od_isa_pkg::OPC_NMSUB, od_isa_pkg::OPC_NMADD}) ||
+        is_bf16_ins(opc, f3, f2);
   endfunction
 
-  assign fpu_pos = !is_fpu_ins(bundle_i[0].instr);
+  assign fpu_pos = !is_fpu_ins(
+      bundle_i[0].instr[6:0], bundle_i[0].instr[14:12], bundle_i[0].instr[26:25]
+  );
   assign fst_pos = (bundle_i[0].instr[6:0] != od_isa_pkg::OPC_STORE_FP);
 
   always_comb begin : p_fp_raddr
     fp_raddr[0] = dbg_rd_i ? dbg_fpr_idx_i : bundle_i[fpu_pos].instr[19:15];
     fp_raddr[1] = bundle_i[fpu_pos].instr[24:20];
-    fp_raddr[2] = is_bf16_ins(bundle_i[fpu_pos].instr) ? bundle_i[fpu_pos].instr[11:7] :
+    fp_raddr[2] = is_bf16_ins(bundle_i[fpu_pos].instr[6:0], bundle_i[fpu_pos].instr[14:12],
+                              bundle_i[fpu_pos].instr[26:25]) ? bundle_i[fpu_pos].instr[11:7] :
         bundle_i[fpu_pos].instr[31:27];
     fp_raddr[3] = bundle_i[fst_pos].instr[24:20];
   end
