@@ -45,7 +45,7 @@ ctrl_ipc_asm        npu      table-driven control code in assembly with threaded
 fpu_bf16_smoke      npu,     the reference model does not implement the BF16 operations yet: it
                     sensor   raises illegal instruction at the first BFDOT, where the design
                              executes it; run with ``+max_errors=100000`` the program's own
-                             checks all pass in the design (sensor-hub)
+                             checks all pass in the design (both configurations)
 ==================  =======  ==================================================================
 
 Targets not met or not measured
