@@ -424,12 +424,13 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
   in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
-* Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): the programs ran on the
-  reference model alone, not yet on a design with the features. The instruction-set page does
-  not say whether BFDOT raises NV for infinities of opposite signs when a third term is a quiet
-  NaN; the model raises none (doc/refmodel.rst, Complex MAC and BF16) and no program tests the
-  case. No covergroup samples the new instructions; interrupts reach them only through the
-  random entries of ``irq_storm_cmac_bf16``, debug halts not at all.
+* Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): no program tests BFDOT with
+  infinities of opposite signs and a quiet NaN among the other inputs (NV by the instruction-set
+  page, and in the model). No covergroup samples the new instructions; interrupts reach them
+  only through the random entries of ``irq_storm_cmac_bf16``, debug halts not at all; the MAC
+  and FPU unit benches do not generate them (the FPU's BF16 datapath was checked by its
+  designer against an exact model outside the repository). No configuration with
+  ``Cfg.cmac_en`` or ``Cfg.bf16_en`` off is built.
 * Interrupt late arrival and takes in ``FIRST`` (doc/trap.rst, The trap sequencer): an entered
   source is claimed only when its handler's first instruction is in E2 (a chained one when its
   vector word is read), so until then its morphing keeps running and a second edge of an

@@ -815,12 +815,11 @@ to infinity or the largest finite value by the direction, subnormal results kept
 rounding (rounded to p bits with an unbounded exponent, below 2^-126), UF only with an inexact
 tiny result. Special cases of BFDOT, in this order: NV for a signaling NaN among the five
 inputs and for inf x 0 in either product (whatever the other operands, a quiet NaN included,
-as the F extension's fused multiply-add); the canonical NaN for inf x 0 or any NaN input; NV
-and the canonical NaN for infinities of opposite signs among the two products and ``fd`` when
-no term is a NaN; else the infinity. An exact zero sum is the common sign when all three terms
-are zeros of one sign, else +0 (-0 under RDN). Where the page leaves a choice the model takes
-one reading: infinities of opposite signs together with a quiet NaN give the canonical NaN
-without NV (a NaN term makes the sum a NaN before any sum of infinities is formed).
+as the F extension's fused multiply-add); NV and the canonical NaN for infinities of opposite
+signs among the two products and ``fd``, also when another input is a quiet NaN (the
+instruction-set page states it; a product with a NaN factor is a NaN, not an infinity); the
+canonical NaN for inf x 0 or any NaN input; else the infinity. An exact zero sum is the common
+sign when all three terms are zeros of one sign, else +0 (-0 under RDN).
 BFCVT.BF16.S rounds ``f[rs1]`` into the low half and ``f[rs2]`` into the high half (a NaN gives
 0x7FC0, NV for a signaling one; infinities and zeros exact) and or's the flags of both;
 BFCVT.S.BF16 widens one half with 16 zero bits (a NaN gives the canonical NaN, NV for a

@@ -581,8 +581,9 @@ Bf bf_unpack(uint32_t h) {
 
 // fd + a.hi * b.hi + a.lo * b.lo. Special cases in this order: NV for any signaling NaN among
 // the five inputs and for inf x 0 in either product (with any other operand, a quiet NaN
-// included); a NaN result (canonical) for a NaN input or inf x 0; NV and NaN for infinities of
-// opposite signs among the two products and fd when no term is a NaN; else an infinity. Finite
+// included); NV and NaN for infinities of opposite signs among the two products and fd (a
+// quiet NaN among the other inputs included); a NaN result (canonical) for a NaN input or
+// inf x 0; else an infinity. Finite
 // terms: the exact sum, rounded once; an exact zero sum is the common sign of three zero terms
 // of one sign, else +0 (-0 under RDN).
 Result bfdot(uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
@@ -599,8 +600,9 @@ Result bfdot(uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
     if ((x[k].inf && y[k].zero) || (x[k].zero && y[k].inf)) inv = true;
   }
   if (inv) return {kCanonicalNaN, static_cast<uint8_t>(fl | FLAG_NV)};
-  if (any_nan) return {kCanonicalNaN, fl};
-  // Infinities: a product is infinite when either factor is (the other is not zero here).
+  // Infinities: a product is infinite when either factor is (the other is not zero here) and
+  // neither is a NaN. Infinities of opposite signs raise NV also when another term is a quiet
+  // NaN (instruction-set page, BFDOT).
   bool pos_inf = is_inf(c) && !sign_of(c);
   bool neg_inf = is_inf(c) && sign_of(c);
   bool p_neg[2];
@@ -608,7 +610,7 @@ Result bfdot(uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
   for (unsigned k = 0; k < 2; ++k) {
     p_neg[k] = x[k].neg != y[k].neg;
     p_zero[k] = x[k].zero || y[k].zero;
-    if (x[k].inf || y[k].inf) {
+    if ((x[k].inf || y[k].inf) && !x[k].nan && !y[k].nan) {
       if (p_neg[k]) {
         neg_inf = true;
       } else {
@@ -616,7 +618,8 @@ Result bfdot(uint32_t a, uint32_t b, uint32_t c, unsigned rm) {
       }
     }
   }
-  if (pos_inf && neg_inf) return {kCanonicalNaN, FLAG_NV};
+  if (pos_inf && neg_inf) return {kCanonicalNaN, static_cast<uint8_t>(fl | FLAG_NV)};
+  if (any_nan) return {kCanonicalNaN, fl};
   if (pos_inf) return {kInf, 0};
   if (neg_inf) return {kSign | kInf, 0};
   // Finite: the exact sum.
