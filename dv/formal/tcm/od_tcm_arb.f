@@ -1,0 +1,11 @@
+// Sources of the od_tcm_arb proofs, in compilation order (names as copied by SymbiYosys)
+od_pkg.sv
+od_tcm_pkg.sv
+od_ram_pkg.sv
+od_ram_1p.sv
+od_tcm_bank.sv
+od_tcm_arb.sv
+od_tcm_arb_props.sv
+od_tcm_arb_bind.sv
+od_tcm_arb_dtcm_formal_top.sv
+od_tcm_arb_itcm_formal_top.sv

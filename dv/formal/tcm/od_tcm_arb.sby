@@ -1,0 +1,47 @@
+# Proof of the TCM bank arbiter (od_tcm_arb) with its two bank controllers (od_tcm_bank, their
+# read-modify-write merge and write-back buffer) through the checker bound by od_tcm_arb_bind.sv.
+# Every requester, the limit write and the other arbiters' starve_o are free.
+# gnt tasks (OD_FORMAL_GROUP=1): grants exclusive per bank and only to present requests, core
+# and fetch grants by their formulas of doc/tcm.rst, so neither in a forced cycle.
+# bound tasks (OD_FORMAL_GROUP=2): every slave-port and debug request, reads, full and partial
+# writes, granted within max(L, 4) + 1 cycles of its presentation for any limit L != 0 (a
+# request at a bank where a candidate waited across a limit write is excused until the bank has
+# no candidate waiting). These FAIL: PDR finds a request granted in its sixth cycle at L = 4
+# (doc/known_issues.rst, Targets): the second candidate's need misses the write-back that the
+# first candidate's partial write forces when fill_q is still set and the bank is not busy.
+# Tasks: X DTCM and ITCM (fetch with pairs), sensor-hub sizes. abc pdr.
+# Run: sby -f od_tcm_arb.sby (or dv/formal/run.sh for all proofs).
+[tasks]
+dtcm_gnt_sensor dtcm
+itcm_gnt_sensor itcm
+dtcm_bound_sensor dtcm
+itcm_bound_sensor itcm
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+dtcm_bound_sensor: read_slang -D FORMAL -D OD_FORMAL_GROUP=2 -f od_tcm_arb.f --top od_tcm_arb_dtcm_formal_top -G Sensor=1
+itcm_bound_sensor: read_slang -D FORMAL -D OD_FORMAL_GROUP=2 -f od_tcm_arb.f --top od_tcm_arb_itcm_formal_top -G Sensor=1
+dtcm_gnt_sensor: read_slang -D FORMAL -D OD_FORMAL_GROUP=1 -f od_tcm_arb.f --top od_tcm_arb_dtcm_formal_top -G Sensor=1
+itcm_gnt_sensor: read_slang -D FORMAL -D OD_FORMAL_GROUP=1 -f od_tcm_arb.f --top od_tcm_arb_itcm_formal_top -G Sensor=1
+dtcm: prep -top od_tcm_arb_dtcm_formal_top
+itcm: prep -top od_tcm_arb_itcm_formal_top
+memory_map
+opt_clean
+
+[files]
+od_tcm_arb.f
+../../../rtl/pkg/od_pkg.sv
+../../../rtl/pkg/od_tcm_pkg.sv
+../../../rtl/common/od_ram_pkg.sv
+../../../rtl/common/od_ram_1p.sv
+../../../rtl/tcm/od_tcm_bank.sv
+../../../rtl/tcm/od_tcm_arb.sv
+od_tcm_arb_props.sv
+od_tcm_arb_bind.sv
+od_tcm_arb_dtcm_formal_top.sv
+od_tcm_arb_itcm_formal_top.sv
