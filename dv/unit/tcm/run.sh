@@ -2,8 +2,10 @@
 # TCM arbitration testbench: builds od_tcm_tb (od_tcm_arb with two od_tcm_bank) with Verilator
 # (assertions on, random initial state) in three variants -- X DTCM and ITCM (with the fetch
 # port) of npu-control, Y DTCM of sensor-hub -- and runs every named seed each variant lists
-# (+list). One line per run, then 'N passed, N failed'; exits nonzero on any failure, including
-# a build that fails. Build output: $OD_UNIT_BUILD/tcm (default build/unittb/tcm).
+# (+list), with the property checker of the arbiter's proof (dv/formal/tcm) bound into
+# od_tcm_arb as concurrent assertions. One line per run, then 'N passed, N failed'; exits
+# nonzero on any failure, including a build that fails. Build output: $OD_UNIT_BUILD/tcm
+# (default build/unittb/tcm).
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
@@ -26,7 +28,8 @@ for v in $variants; do
        --x-assign unique --x-initial unique --build-jobs "$jobs" ${!defs_var} \
        -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/tcm/tcm.f \
        -Idv/unit/tcm dv/unit/tcm/od_tcm_tb_types_pkg.sv dv/unit/tcm/od_tcm_if.sv \
-       dv/unit/tcm/od_tcm_tb_pkg.sv dv/unit/tcm/od_tcm_tb.sv --top-module od_tcm_tb \
+       dv/unit/tcm/od_tcm_tb_pkg.sv dv/unit/tcm/od_tcm_tb.sv dv/formal/tcm/od_tcm_arb_props.sv \
+       dv/formal/tcm/od_tcm_arb_bind.sv --top-module od_tcm_tb \
        -Mdir "$vout/obj" -o Vod_tcm_tb > "$vout/build.log" 2>&1; then
     tail -30 "$vout/build.log"
     echo "FAIL build $v (see $vout/build.log)"
