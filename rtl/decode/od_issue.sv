@@ -171,6 +171,55 @@ module od_issue
       else $error("od_issue: younger instruction steered to a slot it cannot use");
     end
   end
+
+  // Issue rules of doc/core.rst (Issue and steering), checked on the outputs
+  logic [1:0] n_slot;  // slots that receive an instruction
+  logic       y_dep;  // the younger depends on the older (GPR, FPR or accumulator)
+
+  assign n_slot = 2'(slot_valid_o[0]) + 2'(slot_valid_o[1]);
+
+  // A GPR the older writes (x0 excluded) that the younger reads on A or B or writes
+  function automatic logic a_gpr_dep(logic we, reg_idx_t r);
+    return we && (r != '0) && ((y.ra_en && (y.ra == r)) || (y.rb_en && (y.rb == r)) ||
+                               (y.rd_we && (y.rd == r)) || (y.rd2_we && (y.rd2 == r)));
+  endfunction
+
+  assign y_dep = a_gpr_dep(
+      o.rd_we, o.rd
+  ) || a_gpr_dep(
+      o.rd2_we, o.rd2
+  ) || (o.frd_we && ((y.fa_en && (y.fa == o.frd)) || (y.fb_en && (y.fb == o.frd)) ||
+                     (y.fc_en && (y.fc == o.frd)) || (y.frd_we && (y.frd == o.frd)))) ||
+      ((o.acc_wr & (y.acc_rd | y.acc_wr)) != '0);
+
+  always_comb begin : p_assert_rules
+    a_issue_consume :
+    assert final ((consume_o != 2'd3) && (2'(consume_o) == n_slot) && (ev_dual_o == (n_slot == 2)))
+    else $error("od_issue: consume %0d against %0d slots", consume_o, n_slot);
+    a_issue_older_slot :
+    assert final (slot_older_o == (swap_o ? 2'b10 : 2'b01))
+    else $error("od_issue: older-slot mark does not follow the steering");
+    // No issue under an interlock, a full E1, a serialization wait or a debug block
+    a_issue_interlock :
+    assert final (consume_o == 2'd0 || (o.valid && !d_stall_i[0] && !d_block_i[0] && e1_free_i &&
+                                       !serial_busy_i && (!o.serial || pipe_empty_i)))
+    else $error("od_issue: older instruction issued under an interlock");
+    // Pairing: both valid, the younger ready and unblocked, neither serializing nor no_pair, no
+    // dependency of the younger on the older
+    a_issue_pair :
+    assert final (consume_o != 2'd2 || (y.valid && !d_stall_i[1] && !d_block_i[1] && !o.serial &&
+                                       !y.serial && !o.no_pair && !y.no_pair && !y_dep))
+    else $error("od_issue: pair issued against the pairing rules");
+    // Steering: an instruction allowed in both slots takes slot 0 unless the younger can only
+    // use slot 0; a serializing instruction issues alone into slot 0
+    a_issue_steer :
+    assert final (consume_o == 2'd0 || !(o.slot0_ok && o.slot1_ok) ||
+                  (swap_o == (y.valid && y.slot0_ok && !y.slot1_ok)))
+    else $error("od_issue: instruction for both slots steered against the rule");
+    a_issue_serial :
+    assert final (consume_o == 2'd0 || !o.serial || ((consume_o == 2'd1) && !swap_o))
+    else $error("od_issue: serializing instruction paired or not in slot 0");
+  end
 `endif
 
 endmodule
