@@ -490,6 +490,56 @@ module od_decode
       else $error("od_decode: two writes to one register");
     end
   end
+
+  // One class per instruction and the slot, pairing and serializing rules of the classes
+  // (doc/core.rst, Decode, Issue and steering)
+  logic [8:0] dec_class;  // LSU, control flow, MUL/DIV, CSR, MAC, FPU, system, loop setup, LBCTL
+
+  assign dec_class = {
+    dec_o.lsu_op != LSU_NONE,
+    dec_o.cf,
+    (dec_o.unit == UNIT_MUL) || (dec_o.unit == UNIT_DIV),
+    dec_o.unit == UNIT_CSR,
+    dec_o.unit == UNIT_MAC,
+    dec_o.unit == UNIT_FPU,
+    dec_o.mret || dec_o.wfi || dec_o.fencei,
+    dec_o.lp_setup,
+    dec_o.lbctl
+  };
+
+  always_comb begin : p_assert_class
+    if (inst_i.valid) begin
+      a_dec_one_class :
+      assert final ((dec_class & (dec_class - 9'd1)) == '0)
+      else $error("od_decode: instruction of more than one class (%b)", dec_class);
+      a_dec_lsu_unit :
+      assert final ((dec_o.unit != UNIT_LSU) || (dec_o.lsu_op != LSU_NONE))
+      else $error("od_decode: LSU unit without an LSU operation");
+      a_dec_br_unit :
+      assert final (dec_o.cf == (dec_o.unit == UNIT_BR))
+      else $error("od_decode: control flow and branch unit disagree");
+      a_dec_slot0_only :
+      assert final (!((dec_o.lsu_op != LSU_NONE) || dec_o.cf || dec_o.serial || dec_o.lp_setup)
+                    || !dec_o.slot1_ok)
+      else $error("od_decode: slot-0 class allowed in slot 1");
+      a_dec_slot1_only :
+      assert final (!((dec_o.unit == UNIT_MAC) || (dec_o.unit == UNIT_FPU)) || !dec_o.slot0_ok)
+      else $error("od_decode: slot-1 class allowed in slot 0");
+      a_dec_serial :
+      assert final (!((dec_o.unit == UNIT_CSR) || dec_o.mret || dec_o.wfi || dec_o.fencei ||
+                      dec_o.lbctl || dec_o.exc) || dec_o.serial)
+      else $error("od_decode: serializing class not marked serializing");
+      a_dec_no_pair :
+      assert final (!((dec_o.unit == UNIT_DIV) || dec_o.lp_setup) || dec_o.no_pair)
+      else $error("od_decode: DIV or loop setup allowed to pair");
+      // An excepting (illegal, faulting, ECALL, EBREAK) instruction is never paired: serializing,
+      // slot 0 only, no unit and no class
+      a_dec_exc_alone :
+      assert final (!dec_o.exc || (dec_o.serial && dec_o.slot0_ok && !dec_o.slot1_ok &&
+                                   (dec_o.unit == UNIT_NONE) && (dec_class == '0)))
+      else $error("od_decode: excepting instruction may pair or has a class");
+    end
+  end
 `endif
 
 endmodule
