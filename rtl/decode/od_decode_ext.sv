@@ -386,4 +386,54 @@ module od_decode_ext
     end
   end
 
+  // -----------------------------------------------------------------------------------------------
+  // Assertions (combinational: the module has no clock; deferred immediate assertions on the
+  // settled values of a legal custom-opcode instruction, doc/isa.rst and doc/core.rst)
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic       ext_legal;  // a custom opcode without a reserved field
+  logic [5:0] ext_class;  // LSU, control flow, MAC, loop setup, LBCTL, flag logic
+
+  assign ext_legal = ((opc == OPC_CUSTOM0) || (opc == OPC_CUSTOM1) || (opc == OPC_CUSTOM2) ||
+                      (opc == OPC_CUSTOM3)) && !ill_o;
+  assign ext_class = {
+    dec_o.lsu_op != LSU_NONE,
+    dec_o.cf,
+    dec_o.unit == UNIT_MAC,
+    dec_o.lp_setup,
+    dec_o.lbctl,
+    dec_o.unit == UNIT_FLOG
+  };
+
+  always_comb begin : p_assert
+    if (ext_legal) begin
+      a_ext_one_class :
+      assert final ((ext_class & (ext_class - 6'd1)) == '0)
+      else $error("od_decode_ext: instruction of more than one class (%b)", ext_class);
+      a_ext_slot :
+      assert final (dec_o.slot0_ok || dec_o.slot1_ok)
+      else $error("od_decode_ext: instruction has no slot");
+      a_ext_slot0_only :
+      assert final (!((dec_o.lsu_op != LSU_NONE) || dec_o.cf || dec_o.lp_setup || dec_o.lbctl) ||
+                    !dec_o.slot1_ok)
+      else $error("od_decode_ext: slot-0 class allowed in slot 1");
+      a_ext_slot1_only :
+      assert final ((dec_o.unit != UNIT_MAC) || !dec_o.slot0_ok)
+      else $error("od_decode_ext: MAC class allowed in slot 0");
+      a_ext_lp_setup :
+      assert final (!dec_o.lp_setup || dec_o.no_pair)
+      else $error("od_decode_ext: loop setup allowed to pair");
+      a_ext_lbctl :
+      assert final (!dec_o.lbctl || dec_o.serial)
+      else $error("od_decode_ext: LBCTL not serializing");
+      a_ext_no_exc :
+      assert final (!dec_o.exc && (dec_o.pred == '0))
+      else $error("od_decode_ext: exception or predicate field set (od_decode adds them)");
+      a_ext_pr_acc :
+      assert final (!pr_acc_o || has_pr_o)
+      else $error("od_decode_ext: accumulator predicate register without a predicate register");
+    end
+  end
+`endif
+
 endmodule
