@@ -335,4 +335,64 @@ module od_core_fe
       .ss_clear_i     (ss_clear_i)
   );
 
+  // -----------------------------------------------------------------------------------------------
+  // Assertions: handshakes between fetch, the loop buffer and the hardware loops (doc/fetch.rst,
+  // doc/loop_buffer.rst, doc/hwloop.rst) and the ITCM pair rule (doc/tcm.rst)
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  // F2 takes the back edge of at most one loop, and only of an armed one
+  a_fe_edge_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hwl_edge))
+  else $error("od_core_fe: back edge of two loops in one cycle");
+
+  a_fe_edge_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (hwl_edge & ~hwl_arm) == '0)
+  else $error("od_core_fe: back edge of a loop that is not armed");
+
+  // A back edge is undone only in the cycle after it was taken
+  for (genvar i = 0; i < NUM_HWLOOP; i++) begin : g_sva_undo
+    a_fe_undo :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !hwl_edge[i] |=> !hwl_undo[i])
+    else $error("od_core_fe: loop %0d back edge undone without one taken last cycle", i);
+  end
+
+  // The F1 candidate select is one-hot (zero for the boot address); a second-line hit only for
+  // a pair, and the F2 second-line hit only after a fired pair lookup that hit
+  a_fe_lk_sel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lk_sel))
+  else $error("od_core_fe: loop-buffer candidate select not one-hot");
+
+  a_fe_lk_hit2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lk_hit2 |-> lk_pair)
+  else $error("od_core_fe: second-line hit without a pair lookup");
+
+  a_fe_f2_hit2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(lk_fire && lk_pair && lk_hit2) |=> !lb_f2_hit2)
+  else $error("od_core_fe: F2 second-line hit without a fired pair lookup that hit");
+
+  // The loop-buffer debug read answers in the next cycle, once per request
+  a_fe_dbg_lb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_lb_req_i |=> dbg_lb_valid_o)
+  else $error("od_core_fe: loop-buffer debug read not answered in the next cycle");
+
+  a_fe_dbg_lb_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_lb_req_i |=> !dbg_lb_valid_o)
+  else $error("od_core_fe: loop-buffer debug response without a request");
+
+  // A pair reads the line after the first one; the second line is written only with the first
+  a_fe_pair_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    itcm_fetch_req_o.req && itcm_fetch_req_o.pair |->
+        (itcm_fetch_req_o.addr2 == itcm_fetch_req_o.addr + 1'b1))
+  else $error("od_core_fe: ITCM pair whose second line is not the next line");
+
+  a_fe_fl2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fl2_valid_o |-> fl_valid_o)
+  else $error("od_core_fe: second line written without the first");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
