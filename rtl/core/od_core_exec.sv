@@ -579,4 +579,34 @@ module od_core_exec
   // The accumulator V flags of the saved context (od_mac's status, also read by the branch file)
   assign ctx_acc_v_o = acc_v;
 
+  // -----------------------------------------------------------------------------------------------
+  // Assertions: handshakes between od_core_ex, od_core_wb and the shared units (doc/core.rst):
+  // the LSU request comes from slot 0 of E1, the MAC and FPU requests from slot 1 of E1 and never
+  // together, the MAC's E2 result from slot 1 of E2
+  // -----------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_exec_lsu_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_req.valid |-> e1_valid_o[0])
+  else $error("od_core_exec: LSU request without a slot-0 E1 instruction");
+
+  a_exec_mac_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mac_req.valid |-> e1_valid_o[1])
+  else $error("od_core_exec: MAC request without a slot-1 E1 instruction");
+
+  a_exec_fpu_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_valid |-> e1_valid_o[1])
+  else $error("od_core_exec: FPU request without a slot-1 E1 instruction");
+
+  a_exec_slot1_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mac_req.valid && fpu_valid))
+  else $error("od_core_exec: MAC and FPU requests from one slot-1 instruction");
+
+  a_exec_mac_e2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mac_e2_valid |-> e2_valid_o[1])
+  else $error("od_core_exec: MAC E2 result without a slot-1 E2 instruction");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
