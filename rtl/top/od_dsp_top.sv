@@ -715,4 +715,31 @@ module od_dsp_top
   // bus_err_o is the controller's BERRST pending bit.
   assign sleep_o  = core_sleep;
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions: handshakes between the sub-units (doc/tcm.rst, Starvation counters and forced
+  // slot; doc/debug.rst): the three arbiters take the same limit write and the same force_i, so
+  // they hold the same limit and forced-slot state; the debug unit has at most one TCM access
+  // presented at a time
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
+  /* verilator lint_off SYNCASYNCNET */
+  a_top_force_same :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    (u_itcm_arb.force_o == tcm_force) && (u_ydtcm_arb.force_o == tcm_force))
+  else $error("od_dsp_top: the TCM arbiters disagree on the forced slot");
+
+  a_top_limit_same :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+    (u_xdtcm_arb.limit_o == itcm_limit) && (u_ydtcm_arb.limit_o == itcm_limit))
+  else $error("od_dsp_top: the TCM arbiters disagree on the starvation limit");
+
+  a_top_dbg_one :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) $onehot0(
+      {itcm_dbg_req.valid, xdtcm_dbg_req.valid, ydtcm_dbg_req.valid}
+  ))
+  else $error("od_dsp_top: debug requests at two TCMs");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
