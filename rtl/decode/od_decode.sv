@@ -492,8 +492,9 @@ module od_decode
   end
 
   // One class per instruction and the slot, pairing and serializing rules of the classes
-  // (doc/core.rst, Decode, Issue and steering)
-  logic [8:0] dec_class;  // LSU, control flow, MUL/DIV, CSR, MAC, FPU, system, loop setup, LBCTL
+  // (doc/core.rst, Decode, Issue and steering). FENCE.I is not a class of its own: it is an
+  // LSU operation (the store-buffer drain) with its refetch flag.
+  logic [8:0] dec_class;  // LSU, control flow, MUL/DIV, CSR, MAC, FPU, MRET/WFI, loop setup, LBCTL
 
   assign dec_class = {
     dec_o.lsu_op != LSU_NONE,
@@ -502,7 +503,7 @@ module od_decode
     dec_o.unit == UNIT_CSR,
     dec_o.unit == UNIT_MAC,
     dec_o.unit == UNIT_FPU,
-    dec_o.mret || dec_o.wfi || dec_o.fencei,
+    dec_o.mret || dec_o.wfi,
     dec_o.lp_setup,
     dec_o.lbctl
   };
@@ -515,9 +516,10 @@ module od_decode
       a_dec_lsu_unit :
       assert final ((dec_o.unit != UNIT_LSU) || (dec_o.lsu_op != LSU_NONE))
       else $error("od_decode: LSU unit without an LSU operation");
+      // The branch unit's result (the JAL/JALR link) only for a control transfer
       a_dec_br_unit :
-      assert final (dec_o.cf == (dec_o.unit == UNIT_BR))
-      else $error("od_decode: control flow and branch unit disagree");
+      assert final ((dec_o.unit != UNIT_BR) || dec_o.cf)
+      else $error("od_decode: branch-unit result without a control transfer");
       a_dec_slot0_only :
       assert final (!((dec_o.lsu_op != LSU_NONE) || dec_o.cf || dec_o.serial || dec_o.lp_setup)
                     || !dec_o.slot1_ok)
