@@ -659,9 +659,19 @@ emptied, one exception at a time, the CSR read-back alone, mispredict redirects 
 never in two consecutive cycles, the consume count within the valid instructions, accumulator
 predicates only in slot 1, a MAC-class instruction in E2 always with the unit's result, and
 accumulator writes in a retire record only from a MAC-class instruction in W slot 1 (``od_mac`` adds
-its own lockstep, kill and commit assertions). ``od_decode`` and ``od_issue`` are combinational and
-use deferred immediate assertions (slot constraints, serializing instructions in slot 0,
-side-effect-free exceptions).
+its own lockstep, kill and commit assertions). ``od_decode``, ``od_decode_ext`` and ``od_issue``
+are combinational and use deferred immediate assertions (slot constraints, serializing
+instructions in slot 0, side-effect-free exceptions; one class per instruction, LSU and
+control-flow classes in slot 0 only, MAC and FPU in slot 1 only, DIV and loop setup without a
+partner, an excepting instruction serializing, slot 0 only and of no class; in ``od_issue`` the
+consume count against the slots, no issue under an interlock, a serialization wait, a full E1
+or a debug block, a pair only of independent instructions that may pair, and the steering rule
+above). ``od_core_fe`` asserts the front-end handshakes (at most one back edge and only of an
+armed loop, an undo only in the cycle after its edge, a one-hot loop-buffer candidate select,
+second-line hits only for a fired pair lookup, the loop-buffer debug read answered in the next
+cycle, a pair's second line the next line) and ``od_core_exec`` the unit requests (the LSU
+request from slot 0 of E1, MAC and FPU requests from slot 1 and never together, the MAC's E2
+result with slot 1 of E2).
 
 od_core ports
 -------------

@@ -152,6 +152,21 @@ hour                                               empty HOME passed (lint, test
                                                    other simulations (load average 10 to
                                                    20 on 8 cores); the run before, on a
                                                    quieter machine, took 26 minutes
+starvation guarantee, proved (``make formal``,     missed by one cycle: PDR finds a debug
+``od_tcm_arb_dtcm_bound_sensor``,                  partial write granted in its sixth cycle
+``od_tcm_arb_itcm_bound_sensor``)                  at L = 4 (X DTCM; on the ITCM a slave
+                                                   partial write). The first candidate's
+                                                   partial write is granted to a bank that
+                                                   is not busy while ``fill_q`` is still set;
+                                                   its merge makes the bank full, so the
+                                                   second candidate's partial write waits
+                                                   for a write-back that its need (doc/tcm.rst
+                                                   lists "full already, or busy and filled by
+                                                   the first one's partial write") does not
+                                                   count. The two tasks fail ``make formal``
+                                                   until the need term (``wb_second`` in
+                                                   ``od_tcm_arb``) and the page count this
+                                                   case; no simulation has hit it
 =================================================  ===========================================
 
 Known weaknesses
@@ -358,9 +373,12 @@ Known weaknesses
   ``od_lsu`` branches need E2 held in the cycle AXI load data arrive and may be unreachable;
   Verilator never counts a block that ends in ``return`` (such lines are excluded as
   unmeasurable); regular-expression exclusions that stop matching warn without failing.
-* Formal (``make formal``): the AXI slave's request queues and the BIU write side's properties
-  at 8 outstanding (both groups; PDR runs past the time limit there) are not proved; the bind files name BIU and interrupt-tree
-  internals, so renaming one breaks the bench build.
+* Formal (``make formal``): the BIU write side's properties at 8 outstanding (both groups; PDR
+  runs past the time limit there) are not proved; nor are the AXI slave's read path (no group
+  decided within 15 minutes) and the order properties of its write path (W beats per burst,
+  last beat, B ID; past 15 minutes): these run as bound assertions in every top-level test
+  only. The TCM arbiter's starvation bound fails (Targets above). The bind files name BIU,
+  interrupt-tree and AXI-slave internals, so renaming one breaks the bench build.
 * Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
   debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons

@@ -223,7 +223,8 @@ limit ``L``. ``L = 0`` disables forcing, the starving priority and the partial-w
   testbench of one arbiter connects ``force_i`` = ``starve_o`` OR a stand-in for the other two).
 * ``force_q`` (reset 0), decided one cycle ahead: next value ``force_i && L != 0``. Forced cycles
   therefore follow one another while a candidate anywhere is urgent and not yet granted (a
-  *burst*); all three arbiters see the same ``force_i`` and hold the same ``force_q``.
+  *burst*); all three arbiters see the same ``force_i`` and hold the same ``force_q`` (asserted in
+  ``od_dsp_top``, with the limit).
 
 In a forced cycle ``core_gnt_o`` and the fetch grant are 0 (the load-store unit holds its E1
 load, seen by ``od_core`` as the registered ``e1_hold``), and every bank gives the cycle to its

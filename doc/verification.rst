@@ -42,7 +42,8 @@ folder                 content
 ``dv/ref``             the reference model (its own document)
 ``dv/coverage``        ``exclusions.tsv``, the code-coverage exclusions with their reasons
 ``dv/formal``          ``run.sh`` (every proof); per unit the SymbiYosys files, property
-                       modules, formal harnesses and bind files (``common``, ``biu``)
+                       modules, formal harnesses and bind files (``common``, ``biu``,
+                       ``irq``, ``tcm``, ``trap``)
 =====================  =========================================================================
 
 Environment architecture
@@ -304,8 +305,9 @@ own SymbiYosys run in prove mode (four at a time, ``OD_FORMAL_JOBS``), work fold
 ``build/formal``. It prints one line per task and ``N passed, N failed``, and fails on any task
 that ends in FAIL, ERROR or UNKNOWN, that runs past ``OD_FORMAL_TIMEOUT`` (600 s), or when sby,
 yosys or yosys-abc is missing. The proofs are unbounded: ``abc pdr`` (property-directed
-reachability) for the BIU and common-cell tasks, k-induction (``smtbmc yices``) for the
-interrupt arbitration tree, whose stage-A property makes the candidate's inductive. The BIU
+reachability) for the BIU, common-cell, shadow-stack, AXI-slave and TCM-arbiter tasks,
+k-induction (``smtbmc yices``) for the interrupt arbitration tree, whose stage-A property makes
+the candidate's inductive. The BIU
 checkers include the debug port (reads and writes with the debug ID, doc/biu.rst): the read
 side counts debug reads outstanding per ID and checks the three grants exclusive; the write
 side counts debug writes apart from the stores (no write-table entry, the credit counter covers
@@ -367,6 +369,38 @@ od_cdc_handshake  two free clocks (``multiclock on``, every phase and ratio): a 
                   relies on); ``dst_valid_o`` within SyncStages destination edges
                   and ``src_ready_o`` within SyncStages source edges. Assumed: one
                   reset for both domains, as the module requires
+od_shadow_stack   count, ``empty_o`` and ``full_o`` equal to a reference count       depth
+                  (push +1, pop -1, SPILL -1 with an entry, FILL +1 with a free      1, 2, 4,
+                  one), count within the depth, spilled count equal to its           15 (4)
+                  reference (saturating at 255, not below 0), window word 0 with
+                  no entry. Assumed: one operation per cycle, push only with a
+                  free entry, pop and ID update only with one
+od_axi_slave_ax   ``ax_ready`` exactly "FIFO room and fewer than                     outstanding
+                  ``axis_outstanding`` bursts outstanding" (neither overflows);      1, 2, 4, 8
+                  head valid exactly with a queued request and equal to the oldest   (4)
+                  accepted one, ID and fields (order). Assumed: ``burst_done`` only
+                  for a burst that has left the head (asserted in the write-path
+                  proof and in simulation)
+od_axi_slave_wr   at most ``axis_outstanding`` bursts from AW to B; the W FIFO       outstanding
+(group 1)         within ``W_DEPTH``; each lane within ``WR_LANE_DEPTH`` and valid   2 (sensor-
+                  exactly with a word; B valid exactly when the oldest burst's       hub map),
+                  last beat has moved and every word of each lane up to it (its      4 (2)
+                  own and every older burst's) has been granted: no response
+                  before its bank access; the AW queue's ``burst_done`` rule.
+                  Assumed: a lane granted only while it presents a word
+od_tcm_arb with   gnt: per bank at most one grant among core, fetch (a pair holds    X DTCM,
+two od_tcm_bank   both banks), drain, slave and debug; grants only to present        ITCM,
+                  requests; ``core_gnt_o`` and the fetch grant by their formulas     sensor-hub
+                  of doc/tcm.rst, so neither in a forced cycle. bound: every slave   (gnt 2,
+                  and debug request, reads, full and partial writes, granted within  bound 2)
+                  max(L, 4) + 1 cycles for any limit L != 0 (a bank where a
+                  candidate waited across a limit write is excused until it has no
+                  candidate waiting). Assumed: the requester rules of doc/tcm.rst
+                  (drain, slave and debug held until granted, inside the TCM, the
+                  slave on its bank, the drain writing, DTCM core reads only with
+                  ``core_gnt_o``, a pair's second line the next), ``force_i`` set
+                  with ``starve_o``; every requester, the limit write and the other
+                  arbiters' ``starve_o`` free
 ================  =================================================================  ==========
 
 Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
@@ -375,8 +409,32 @@ bound into the top-level bench (``dv/dv.mk`` compiles every ``dv/formal/*/NAME_b
 ``NAME_props.sv``), so they run in every top-level test, with the bench's AXI memory checked
 against the environment rules the proofs assume. ``od_cdc_handshake`` has no instance at the top
 level until the debug unit is instantiated there; its concurrent form then runs with it. The AXI
-slave's request queues (``rtl/tcm``) are not proved: its RTL was being changed while these
-proofs were written; its unit bench checks it against a model.
+slave's request queues, read and write paths and the three TCM arbiters carry the checkers of
+``dv/formal/tcm`` and the shadow stack that of ``dv/formal/trap``, all bound into the top-level
+bench (the arbiter's also into the TCM unit bench, ``dv/unit/tcm/run.sh``); the read-path
+checker (``od_axi_slave_rd_props``: outstanding limit, R in AR order with
+length + 1 beats and RLAST on the last, lane words within the beats in flight, R taking a word
+only after the bank returned it, OKAY/SLVERR against the words taken) and the write path's
+group 2 (a beat only for an accepted burst, the last beat the length + 1-th, B with the oldest
+ID and after all its W beats) are not proved: PDR did not decide any of them within 15 minutes
+(the credit and order invariants relate the descriptor, lane and data FIFOs' storage); they run
+in every top-level test only.
+
+The starvation-bound tasks of ``od_tcm_arb`` fail. On the X DTCM, PDR finds at L = 4 a slave
+and a debug partial write presented together at bank 0 while ``fill_q[0]`` is still set from an
+earlier forced partial write and the bank is not busy (the core and the drain keep it from a
+request-free cycle): the slave goes first and is granted in a forced cycle; its merge makes the
+bank busy and, with ``fill_q``, full, so the next forced cycle writes a word back and the debug
+write is granted in its sixth cycle (bound 5). On the ITCM the same happens to a slave write
+behind a debug write. doc/tcm.rst counts the second candidate's extra write-back when the bank
+is "full already, or busy and filled by the first one's partial write", and ``od_tcm_arb``'s
+``wb_second`` follows that list; the case "filled already and made busy by the first one's
+partial write" is missing from both. The unit bench of ``dv/unit/tcm`` (with the checker bound,
+X DTCM variant) and the top-level tests run did not reach the case. doc/known_issues.rst lists
+it. A first version of the property counted only requests waiting across a limit write as
+excused; PDR then showed a later request delayed by an older one at its bank whose wait counter
+a limit of 0 had cleared, which the current excuse covers (doc/tcm.rst states the bound for a
+fixed limit).
 
 Run (``make formal``, 2026-12-19, 8 cores shared with other builds and two bench builds of this
 checkout, load average about 27): 36 tasks, 36 passed, 137 s of wall time at four at a time;
@@ -396,6 +454,23 @@ same way: with the error-address fault in a copy of ``od_biu_wr``, the sensor-hu
 ``ind_biu`` and ``ind_biu_slow`` on ``a_err_report`` (reported address 0x80001014, expected
 0x80001016); with the RTL as it is, the whole suite of both configurations passes with every
 bound checker in place (Code coverage, figures).
+
+Run with the shadow-stack, AXI-slave and TCM-arbiter proofs (``make formal`` with
+``OD_FORMAL_JOBS=3``, 2026-12-19, 8 cores shared with two layout flows and the bench builds of
+other checkouts, load average 30 to 40): 49 tasks, 47 passed, 2 failed (the two
+``od_tcm_arb_*_bound_sensor`` tasks, FAIL with a counterexample after 237 s and 468 s), 1,128 s
+of wall time. The new tasks: ``od_shadow_stack_depth1``/``2``/``4``/``15`` 29, 31, 51 and 136 s;
+``od_axi_slave_ax_out1``/``2``/``4``/``8`` 25, 35, 41 and 49 s; ``od_axi_slave_path_wr_cnt_out2``
+and ``_out4`` 61 and 253 s; ``od_tcm_arb_dtcm_gnt_sensor`` and ``od_tcm_arb_itcm_gnt_sensor`` 62
+and 81 s (the older tasks took two to four times their earlier times at this load,
+``od_biu_wr_track_out4`` 525 s). Planted faults, each in a temporary edit of the RTL: a FILL
+that ignores a full stack (``f_range`` of ``od_shadow_stack`` fails at step 4) and a request
+queue whose room compare lets one burst too many in (``f_ready`` of ``od_axi_slave_ax`` fails at
+step 3). The starvation-bound tasks were also run on a copy of the RTL with a candidate fix of
+the need term (``wb_second`` also set when ``fill_q`` is set and the first candidate is a
+partial write); neither had decided when stopped after 16 minutes, so the fix is not proved.
+The TCM unit bench with the arbiter's checker bound (``dv/unit/tcm/run.sh``): 31 passed, 0
+failed.
 
 AXI agents
 ----------
