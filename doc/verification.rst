@@ -470,7 +470,11 @@ step 3). The starvation-bound tasks were also run on a copy of the RTL with a ca
 the need term (``wb_second`` also set when ``fill_q`` is set and the first candidate is a
 partial write); neither had decided when stopped after 16 minutes, so the fix is not proved.
 The TCM unit bench with the arbiter's checker bound (``dv/unit/tcm/run.sh``): 31 passed, 0
-failed.
+failed. Top level with every checker bound and the module assertions of ``od_issue``,
+``od_decode``, ``od_decode_ext``, ``od_core_fe``, ``od_core_exec`` and ``od_dsp_top``: 38
+sensor-hub and 40 npu-control tests (base ISA, DSP, loops, FIR, FPU, random streams, AXI slave
+and starvation, interrupts, debug, resets; ``make <build>/run/<cfg>/<test>.result``), all
+passed with no assertion message; the whole suite was not run.
 
 AXI agents
 ----------
