@@ -223,8 +223,10 @@ starvation guarantee, proved (``make formal``,     missed by one cycle: PDR find
                                                    for a write-back that its need (doc/tcm.rst
                                                    lists "full already, or busy and filled by
                                                    the first one's partial write") does not
-                                                   count. The two tasks fail ``make formal``
-                                                   until the need term (``wb_second`` in
+                                                   count. The two tasks fail; they run in
+                                                   every ``make formal`` as known failures
+                                                   (``dv/formal/known_failures.list``) until
+                                                   the need term (``wb_second`` in
                                                    ``od_tcm_arb``) and the page count this
                                                    case; no simulation has hit it
 =================================================  ===========================================

@@ -302,7 +302,7 @@ Formal
 
 ``make formal`` runs ``dv/formal/run.sh``: every task of every ``dv/formal/*/*.sby`` file as its
 own SymbiYosys run in prove mode (four at a time, ``OD_FORMAL_JOBS``), work folders under
-``build/formal``. It prints one line per task and ``N passed, N failed``, and fails on any task
+``build/formal``. It prints one line per task and ``N passed, N failed, N known failures``, and fails on any task
 that ends in FAIL, ERROR or UNKNOWN, that runs past ``OD_FORMAL_TIMEOUT`` (600 s), or when sby,
 yosys or yosys-abc is missing. The proofs are unbounded: ``abc pdr`` (property-directed
 reachability) for the BIU, common-cell, shadow-stack, AXI-slave and TCM-arbiter tasks,

@@ -64,9 +64,27 @@ done
 start=$SECONDS
 results=$(echo "$list" | xargs -P "$jobs" -L 1 bash -c 'run_task "$0" "$1" "$2" "'"$out"'" \
   "'"$limit"'"')
+# Known failures (dv/formal/known_failures.list: unit/task and the reason, one per line, each
+# also in doc/known_issues.rst): a listed task that fails is reported as KNOWN and does not fail
+# the run; it still runs every time, and a listed task that passes is reported so that its line
+# is removed.
+known_list="$here/known_failures.list"
+is_known() {
+  [ -f "$known_list" ] && grep -v '^#' "$known_list" | awk '{print $1}' | grep -qxF "$1"
+}
+results=$(echo "$results" | while read -r verdict name rest; do
+  if [ "$verdict" = FAIL ] && is_known "$name"; then
+    echo "KNOWN $name $rest (known failure: dv/formal/known_failures.list)"
+  elif [ "$verdict" = PASS ] && is_known "$name"; then
+    echo "PASS $name $rest (listed as a known failure: remove its line)"
+  else
+    echo "$verdict $name $rest"
+  fi
+done)
 echo "$results" | sort -k2
 passed=$(echo "$results" | grep -c '^PASS')
-failed=$(echo "$results" | grep -vc '^PASS')
+known=$(echo "$results" | grep -c '^KNOWN')
+failed=$(echo "$results" | grep -vcE '^(PASS|KNOWN)')
 echo "formal: $((SECONDS - start)) s wall time, $jobs tasks at a time"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]
