@@ -90,7 +90,8 @@ What happens when one side is reset alone:
   the arbiters and the BIU, which are reset too). ``od_dbg_exec`` sees the reset through the
   reset-domain synchronizer within two cycles and answers the request in progress, and every
   request that needs the core while it stays in reset, with ``ERR_RESET``; the APB transfer
-  completes with PSLVERR. ``CTRL``, breakpoint and watchpoint accesses keep working during the
+  completes with PSLVERR. ``CMD`` writes during the reset are answered as the next section
+  gives. ``CTRL``, breakpoint and watchpoint accesses keep working during the
   core reset. ``STATUS.IN_RESET`` is set while the core is in reset and ``STATUS.CORE_RESET``
   stays set until ``CMD.CLR_RESET`` (after power-on it is set too). The core reset lasts at
   least two core cycles after its release is requested (``od_rst_sync``), and the flag that
@@ -102,6 +103,33 @@ What happens when one side is reset alone:
   debug PC and runs on; an operation in progress is abandoned. An APB transfer whose access
   phase continues across the reset is handled as a new access after the reset. A debug write
   that is in its one write cycle when the reset asserts may or may not take place.
+
+Commands while the core is held in reset. ``od_dbg_exec`` decides each ``CMD`` write with the
+core-live flag of the reset-domain synchronizer: the core is in reset for the command when that
+flag is low in the cycle the request is decided. Every such write is answered at once, with the
+latency of a core-side debug register (it never waits for the end of the reset), and a refused
+write changes nothing:
+
+=================================  ============  ==============================================
+``CMD`` write, core in reset       answer        effect
+=================================  ============  ==============================================
+two or more of HALT, RESUME,       ERR_ILLEGAL   none (as in every state; a CLR_RESET bit in
+STEP                                             the same write is not performed)
+HALT, RESUME or STEP alone, with   ERR_RESET     none: no halt request is recorded, a step is
+or without CLR_RESET                             not started, the CLR_RESET bit is not performed
+CLR_RESET alone                    ERR_RESET     none: ``STATUS.CORE_RESET`` stays set (it
+                                                 would be set again in the next cycle)
+no bit set (``CMD`` = 0)           ERR_NONE      none
+=================================  ============  ==============================================
+
+A debugger that wants the core halted at its first instruction after the reset sets
+``CTRL.HALT_ON_RESET`` (which works during the reset) instead of sending HALT; a RESUME refused
+during the reset does not cancel that halt. ``CLR_RESET`` is sent once ``STATUS.IN_RESET`` reads
+0. A command decided in the cycles in which the reset starts or ends gets either the in-reset
+answer or the answer of a running core; a run command whose operation has started when the
+core is reset ends with ``ERR_RESET`` (above). ``CLR_RESET`` together with a run command
+takes effect only when that command succeeds (``ERR_NONE``), so that a refused write changes
+nothing in any state; alone, it takes effect when it is decided.
 
 Reset-domain crossing inside the core clock domain: ``od_dbg_exec`` (debug reset) must not
 sample signals that a core reset changes asynchronously. The core-live flag (a register reset
@@ -135,7 +163,9 @@ offset             name        access       content
                                             since the last CLR_RESET), [3] IN_RESET (the core is
                                             in reset now); synchronized from the core domain
 ``0x0008``         CMD         W, core      [0] HALT, [1] RESUME, [2] STEP, [3] CLR_RESET; at
-                                            most one of [2:0] per write (else ERR_ILLEGAL)
+                                            most one of [2:0] per write (else ERR_ILLEGAL);
+                                            while the core is in reset: Resets, Commands
+                                            while the core is held in reset
 ``0x000C``         CTRL        RW, core     [0] HALT_ON_RESET, [1] EBREAK_HALT (an EBREAK
                                             halts instead of trapping)
 ``0x0010``         CAUSE       R, core      [2:0] cause of the last halt (below), [9:8] index
@@ -153,7 +183,9 @@ offset             name        access       content
 ``0x0204 + 16n``   WP_MASK[n]  RW, core     a 1 excludes that address bit from the compare
 ``0x0208 + 16n``   WP_CTRL[n]  RW, core     [0] LOAD, [1] STORE (match enables)
 ``0x1000 + 4n``    GPR x[n]    RW, halted   x0 reads 0 and ignores writes
-``0x1080 + 4n``    FPR f[n]    RW, halted   ERR_ILLEGAL while the core has no FPU
+``0x1080 + 4n``    FPR f[n]    RW, halted   ERR_ILLEGAL while the core has no FPU;
+                                            reachable whatever ``mstatus.FS`` (Off
+                                            included); a write leaves FS unchanged
 ``0x1100``         DPC         RW, halted   PC of the next instruction; a write sets where the
                                             core resumes (bit 0 set: ERR_ILLEGAL)
 ``0x2000 + 16i``   LB[i].TAG   R, core      {line address [31:3], L, E, V} of loop-buffer
@@ -162,10 +194,23 @@ offset             name        access       content
 ``0x2004 + 16i``   LB[i].LO    R, core      line data [31:0]
 ``0x2008 + 16i``   LB[i].HI    R, core      line data [63:32]
 ``0x4000 + 4n``    CSR n       RW, halted   CSR number n (0 to 4095), with machine privilege;
-                                            an illegal access gives ERR_ILLEGAL
+                                            an illegal access gives ERR_ILLEGAL; fflags, frm
+                                            and fcsr, reads included, are illegal while
+                                            ``mstatus.FS`` is Off, and a write of one of
+                                            them sets FS to Dirty (below)
 =================  ==========  ===========  =================================================
 
 Debugger software: ``sw/include/od_dbg_regs.h`` gives the offsets and fields of this map.
+
+Floating-point state and ``mstatus.FS``. The FPR window is a port of the FPR file, like the GPR
+window: it reads and writes f0 to f31 of a halted core whatever ``mstatus.FS`` holds, Off
+included, and never changes FS (a debugger that changes an FPR of a program that relies on FS
+for lazy saving writes FS = Dirty through the CSR window itself). The CSR window behaves like a
+CSR instruction with machine privilege: while FS is Off, every access of ``fflags``, ``frm`` and
+``fcsr``, reads included, ends with ``ERR_ILLEGAL`` and changes nothing, as the registers page
+gives for instructions; with FS not Off, a write of one of them sets FS to Dirty, like the CSR
+instruction (it is the same W write broadcast). To reach them with FS Off, the debugger writes
+``mstatus.FS`` (Initial, for example), makes the access and writes the old ``mstatus`` back.
 
 Reset values: every register 0 except ``MEM_CTRL`` (0x2) and ``STATUS.CORE_RESET`` (set when the
 core was in reset after the debug side left reset, which is the case at power-on).
@@ -184,10 +229,13 @@ code   name                meaning
 =====  ==================  ================================================================
 0      ERR_NONE            no error
 1      ERR_NOT_HALTED      GPR, FPR, CSR or DPC access, or STEP, while the core runs
-2      ERR_ILLEGAL         illegal CSR access, FPR without FPU, odd DPC, two run commands in
-                           one CMD write, MEM_CTRL size 3
+2      ERR_ILLEGAL         illegal CSR access (fflags, frm, fcsr while ``mstatus.FS`` is Off
+                           included), FPR without FPU, odd DPC, two run commands in one CMD
+                           write (in every state), MEM_CTRL size 3
 3      ERR_ACCESS          memory access to the core-local region, or a bus error of the BIU
-4      ERR_RESET           the core is in reset (or was reset during the access)
+4      ERR_RESET           the core is in reset (or was reset during the access); every CMD
+                           write with a bit set and not ERR_ILLEGAL while the core is in
+                           reset
 5      ERR_DECODE          undefined address or direction, misaligned PADDR, partial PSTRB
 6      ERR_ALIGN           MEM_ADDR not aligned to the access size
 =====  ==================  ================================================================
@@ -226,8 +274,10 @@ it. The region of the address (``od_pkg::addr_region``) picks the path:
 * ITCM, X DTCM, Y DTCM: the debug requester port of that TCM's arbiter (doc/tcm.rst): the
   request (byte offset, byte enables, data in its lanes; for the ITCM the word placed in its
   half of the 64-bit line) is held until granted, read data arrive in the cycle after the grant.
-  Debug has the lowest priority and no starvation guarantee: while the core, the drain and the
-  AXI slave take a bank in every cycle, the APB transfer waits. A partial write is a
+  Debug has the lowest priority, and like the AXI slave it has a wait counter and the forced
+  slot of the arbiter (doc/tcm.rst, Starvation counters and forced slot): even while the core
+  takes the bank in every cycle, a debug request is granted within ``L + 1`` core cycles of
+  being presented (``L`` = 10 at reset: 11), reads and writes, partial writes included. A partial write is a
   read-modify-write in the bank controller. One cycle after the grant of an ITCM write,
   ``lb_inval_o`` invalidates the loop buffer, which may hold the old line.
 * The core-local region: ``ERR_ACCESS`` (the interrupt controller, timer and bus-error capture

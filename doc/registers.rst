@@ -8,9 +8,12 @@ Illegal CSR accesses raise illegal instruction with the instruction bits in mtva
 
 A debugger reaches every CSR of these tables while the core is halted through the CSR window of
 the debug port (doc/debug.rst, Register map: ``0x4000 + 4n``), with machine privilege and
-without the ``mcounteren`` check; the read-only and ``mstatus.FS`` rules still apply, and an
-illegal access ends with ``ERR_ILLEGAL``. The write takes the value as written, through the same
-write broadcast as a CSR instruction at W, with the same WARL rules. The debug PC (``DPC``) is
+without the ``mcounteren`` check; the read-only and ``mstatus.FS`` rules still apply (while FS
+is Off every debug access of ``fflags``, ``frm`` and ``fcsr``, reads included, is illegal), and
+an illegal access ends with ``ERR_ILLEGAL``. The write takes the value as written, through the
+same write broadcast as a CSR instruction at W, with the same WARL rules; a debug write of an FP
+CSR therefore sets FS to Dirty. The FPRs are reached through the debug port's FPR window, which
+the FS rule does not restrict (doc/debug.rst, Floating-point state and ``mstatus.FS``). The debug PC (``DPC``) is
 not a CSR: it is the debug port's own register.
 
 Standard CSRs
