@@ -7,8 +7,8 @@
 // access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation of
 // od_dbg_access: a level op_start_o with a tag that alternates per operation; the result counts
 // when the synchronized done flag shows the same tag. While the core is in reset, and when it
-// is reset during an operation, the request is answered with ERR_RESET, so the APB side never
-// waits for a core that does not run. A request is taken from its crossing in the cycle its
+// is reset during an operation, the request is answered with ERR_RESET (a run command or
+// CLR_RESET included), so the APB side never waits for a core that does not run. A request is taken from its crossing in the cycle its
 // response enters the other crossing.
 // Latency: a local register answers 2 cycles after the request arrives; an operation adds the
 // operation itself and 2 cycles of the reset-domain synchronizer on its done flag.
@@ -163,6 +163,8 @@ module od_dbg_exec
         if (off == REG_CMD && req.we) begin
           if ((run_bits & (run_bits - 3'd1)) != '0) begin  // more than one run command
             dec_err = ERR_ILLEGAL;
+          end else if ((run_bits == '0) && !core_live_i && req.wdata[CMD_CLR_RESET]) begin
+            dec_err = ERR_RESET;  // the flag cannot be cleared while the reset lasts
           end else begin
             clr_reset = req.wdata[CMD_CLR_RESET];
             dec_op    = (run_bits != '0);
@@ -336,12 +338,28 @@ module od_dbg_exec
   // -----------------------------------------------------------------------------------------------
   // Status: the reset flag is set while the core is in reset and cleared by CMD.CLR_RESET
   // -----------------------------------------------------------------------------------------------
+  // CLR_RESET alone clears the flag when it is decided; together with a run command, when that
+  // command's operation succeeds (a refused command changes nothing)
+  logic clr_pending_q;  // the operation in progress carries CLR_RESET
+  logic clr_now;  // the reset flag is cleared in this cycle
+
+  assign clr_now = (start && clr_reset && !dec_op) ||
+                   ((state_q == X_OP) && op_result && clr_pending_q && (op_err_i == ERR_NONE));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_clr_pending
+    if (!rst_ni) begin
+      clr_pending_q <= 1'b0;
+    end else if (start) begin
+      clr_pending_q <= clr_reset && dec_op;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_reset_seen
     if (!rst_ni) begin
       reset_seen_q <= 1'b0;
     end else if (!core_live_i) begin
       reset_seen_q <= 1'b1;
-    end else if (start && clr_reset) begin
+    end else if (clr_now) begin
       reset_seen_q <= 1'b0;
     end
   end

@@ -103,10 +103,24 @@ class od_dbg_test_err extends od_dbg_test;
     env.expect_err(1'b0, od_dbg_pkg::WIN_LB, '0, od_dbg_pkg::ERR_RESET, "loop buffer in reset");
     env.rd_exp(od_dbg_pkg::WIN_BP, 32'h0000_0F01, "BP0 kept and readable in core reset");
     env.wr(od_dbg_pkg::REG_CTRL, 32'h0, "CTRL in core reset");
-    env.wr(od_dbg_pkg::REG_CMD, 32'h1 << od_dbg_pkg::CMD_CLR_RESET, "CLR_RESET in core reset");
+    // CMD while the core is in reset (doc/debug.rst, Commands while the core is held in reset)
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'h1 << od_dbg_pkg::CMD_CLR_RESET,
+                   od_dbg_pkg::ERR_RESET, "CLR_RESET in core reset");
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'h2, od_dbg_pkg::ERR_RESET, "RESUME in reset");
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'h4, od_dbg_pkg::ERR_RESET, "STEP in reset");
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'hA, od_dbg_pkg::ERR_RESET,
+                   "RESUME with CLR_RESET in reset");
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'h3, od_dbg_pkg::ERR_ILLEGAL,
+                   "two run commands in reset");
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'hE, od_dbg_pkg::ERR_ILLEGAL,
+                   "two run commands with CLR_RESET in reset");
     env.rd_exp(od_dbg_pkg::REG_STATUS, 32'hC, "reset flag stays set while in reset");
     wait (env.cif.rst_core_n);
     env.core_cycles(10);
+    // a refused command with CLR_RESET changes nothing: STEP of a running core
+    env.expect_err(1'b1, od_dbg_pkg::REG_CMD, 32'hC, od_dbg_pkg::ERR_NOT_HALTED,
+                   "STEP with CLR_RESET, core running");
+    env.rd_exp(od_dbg_pkg::REG_STATUS, 32'h4, "reset flag kept after a refused CLR_RESET");
     env.cmd(od_dbg_pkg::CMD_CLR_RESET, "CLR_RESET after the core reset");
     env.rd_exp(od_dbg_pkg::REG_STATUS, 32'h0, "STATUS after the core reset");
     env.wr(od_dbg_pkg::WIN_BP, 32'h0, "BP0 off");
