@@ -100,7 +100,7 @@ class od_ref_adapter;
   endfunction
 
   function void write_csr(bit [11:0] addr, bit [31:0] v);
-    void'(model.set_csr(addr, v));
+    model.dbg_write_csr(addr, v);
   endfunction
 
   function void write_pc(bit [31:0] v);

@@ -270,10 +270,14 @@ class Model {
   void dbg_write_gpr(unsigned i, uint32_t v);
   void set_pc(uint32_t v) { pc_ = v; }
   // Legality of a debug CSR access with machine privilege and without the counter-enable
-  // check: DBG_CSR_OK, DBG_CSR_ILLEGAL (no such CSR, or a write of a read-only number), or
-  // DBG_CSR_EITHER where the specification does not fix it (an FP CSR while mstatus.FS is Off).
+  // check: DBG_CSR_OK or DBG_CSR_ILLEGAL (no such CSR, a write of a read-only number, or
+  // fflags, frm or fcsr while mstatus.FS is Off). DBG_CSR_EITHER (the outcome is not fixed) is
+  // returned for no CSR today; the code stays for the predictor's interface.
   enum DbgCsr : uint8_t { DBG_CSR_OK = 0, DBG_CSR_ILLEGAL = 1, DBG_CSR_EITHER = 2 };
   DbgCsr dbg_csr_access(uint16_t addr, bool write) const;
+  // A debug CSR write: the CSR's write semantics, and a write of fflags, frm or fcsr sets
+  // mstatus.FS to Dirty as the CSR instruction does (doc/debug.rst, Register map).
+  void dbg_write_csr(uint16_t addr, uint32_t v);
   // True when a debug read of the CSR has a value the model predicts: false for mip and for
   // cycle, mcycle and the event counters 3 to 9 (and their high halves and user shadows),
   // whose values the scoreboard takes from the design.

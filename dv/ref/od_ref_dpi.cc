@@ -202,6 +202,9 @@ unsigned od_ref_set_csr(void* h, unsigned addr, unsigned v) {
 // or 4 and addr naturally aligned. od_ref_dbg_csr_access returns 0 legal, 1 illegal, 2 either.
 void od_ref_dbg_write_gpr(void* h, unsigned i, unsigned v) { m(h)->dbg_write_gpr(i, v); }
 void od_ref_set_pc(void* h, unsigned v) { m(h)->set_pc(v); }
+void od_ref_dbg_write_csr(void* h, unsigned addr, unsigned v) {
+  m(h)->dbg_write_csr(static_cast<uint16_t>(addr & 0xFFFu), v);
+}
 unsigned od_ref_dbg_csr_access(void* h, unsigned addr, unsigned write) {
   return m(h)->dbg_csr_access(static_cast<uint16_t>(addr & 0xFFFu), write != 0);
 }

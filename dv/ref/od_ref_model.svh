@@ -212,8 +212,13 @@ class od_ref_model;
     od_ref_set_pc(h, v);
   endfunction
 
-  // Legality of a debug CSR access with machine privilege: 0 legal, 1 illegal, 2 either (the
-  // specification does not fix it: an FP CSR while mstatus.FS is Off).
+  // A debug CSR write: write semantics; an FP CSR write sets mstatus.FS Dirty (FS not Off).
+  function void dbg_write_csr(logic [11:0] addr, logic [31:0] v);
+    od_ref_dbg_write_csr(h, {20'd0, addr}, v);
+  endfunction
+
+  // Legality of a debug CSR access with machine privilege: 0 legal, 1 illegal (2, either, is
+  // returned for no CSR: the specification fixes every case).
   function int unsigned dbg_csr_access(logic [11:0] addr, bit write);
     return od_ref_dbg_csr_access(h, {20'd0, addr}, 32'(write));
   endfunction

@@ -217,6 +217,11 @@ package od_ref_pkg;
     input chandle h,
     input int unsigned v
   );
+  import "DPI-C" function void od_ref_dbg_write_csr(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned v
+  );
   import "DPI-C" function int unsigned od_ref_dbg_csr_access(
     input chandle h,
     input int unsigned addr,

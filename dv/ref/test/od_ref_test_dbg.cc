@@ -46,14 +46,22 @@ TEST_CASE(dbg_csr_rules) {
   CHECK(t.m.dbg_csr_predicted(0xB0A));   // mhpmcounter10 reads 0
 }
 
-TEST_CASE(dbg_csr_fp_off_either) {
+TEST_CASE(dbg_csr_fp_off_illegal) {
   od_ref::Config c = npu_cfg();
   c.has_fpu = true;
   od_ref::Model m(c);
   using M = od_ref::Model;
-  CHECK_EQ(m.dbg_csr_access(0x003, false), M::DBG_CSR_EITHER);  // fcsr, FS Off after reset
-  m.set_csr(0x300, 1u << 13);                                    // FS Initial
+  CHECK_EQ(m.dbg_csr_access(0x003, false), M::DBG_CSR_ILLEGAL);  // fcsr, FS Off after reset
+  CHECK_EQ(m.dbg_csr_access(0x001, true), M::DBG_CSR_ILLEGAL);   // fflags write
+  CHECK_EQ(m.dbg_csr_access(0x002, false), M::DBG_CSR_ILLEGAL);  // frm read
+  m.set_csr(0x300, 1u << 13);                                     // FS Initial
   CHECK_EQ(m.dbg_csr_access(0x003, true), M::DBG_CSR_OK);
+  m.dbg_write_csr(0x002, 3u);                                     // frm: FS becomes Dirty
+  CHECK_EQ((m.csr(0x300) >> 13) & 3u, 3u);
+  CHECK_EQ(m.csr(0x002), 3u);
+  m.set_csr(0x300, 1u << 13);
+  m.dbg_write_csr(0x340, 5u);                                     // mscratch: FS unchanged
+  CHECK_EQ((m.csr(0x300) >> 13) & 3u, 1u);
   od_ref::Model n(npu_cfg());  // without the FPU the FP CSRs do not exist
   CHECK_EQ(n.dbg_csr_access(0x003, false), M::DBG_CSR_ILLEGAL);
 }
