@@ -8,8 +8,12 @@
 //   does not reset (GPRs, FPRs, fcsr, the extension's datapath CSRs) until written since reset;
 //   memory reads of TCM bytes against the model while the core is known to be halted, and
 //   while it runs only for bytes that no retired program store has written since reset and
-//   that lie outside every region reserved for the AXI agent; AXI-space reads and loop-buffer
-//   reads are not predicted.
+//   that lie outside every region reserved for the AXI agent; AXI-space reads for bytes that a
+//   debug write has written since the core reset (or a retired program store, while halted),
+//   outside the reserved regions (the AXI agent's memory holds an address pattern elsewhere,
+//   which the model does not know); loop-buffer reads are not predicted. With strict_reads set
+//   (a sequence that reads only predictable state) a GPR, FPR, CSR or MEM_DATA read that is
+//   not predicted fails the test instead of being skipped.
 //   Writes: GPR (with its Z and S flags, V = 0), FPR, CSR, DPC (the model's next PC) and memory
 //   (TCM and AXI space) are applied to the model, so that the scoreboard goes on comparing after
 //   the resume.
@@ -131,6 +135,8 @@ class od_dbg_predictor extends od_retire_listener;
   bit                dpc_pending_valid;
   bit [31:0]         dpc_model;        // the model's next PC at that read
   bit                stored[bit [31:0]]; // bytes written by retired program stores
+  bit                dbg_written[bit [31:0]]; // bytes written by debug MEM_DATA writes
+  bit                strict_reads;     // an unpredicted model read fails (set by a sequence)
   // Registers the design does not reset (GPRs, FPRs, and the datapath CSRs of the extension and
   // fcsr, doc/verification.rst, Program flow): predicted only once written since the core reset
   bit [31:0]         gpr_def;
@@ -145,6 +151,7 @@ class od_dbg_predictor extends od_retire_listener;
   longint unsigned   n_halts;
   longint unsigned   n_steps;
   longint unsigned   n_skipped;
+  longint unsigned   n_axi_checked;    // AXI-space reads checked against the model
 
   function new(od_tb_cfg c, od_test_status s, virtual od_tb_if v, od_scoreboard b,
                od_axi_mbox m, od_apb_monitor am);
@@ -168,6 +175,8 @@ class od_dbg_predictor extends od_retire_listener;
     n_halts = 0;
     n_steps = 0;
     n_skipped = 0;
+    n_axi_checked = 0;
+    strict_reads = 1'b0;
     debug_reset();
     core_reset();
     any_rec = 1'b0;
@@ -207,6 +216,7 @@ class od_dbg_predictor extends od_retire_listener;
     reset_since_halt = 1'b1;
     records_since_reset = 1'b0;
     stored.delete();
+    dbg_written.delete();
     gpr_def = 32'h1;
     fpr_def = '0;
     csr_def.delete();
@@ -700,10 +710,14 @@ class od_dbg_predictor extends od_retire_listener;
         chk = mem_predicted(mem_addr, mem_size);
         if (chk) e = model().mem_read(mem_addr, mem_size);
         else n_skipped++;
+        if (chk && region(mem_addr) == od_pkg::REGION_AXI) n_axi_checked++;
         if (mem_autoinc) mem_addr += 32'd1 << mem_size;
       end
       default: chk = 1'b0;  // loop-buffer lines are not modelled
     endcase
+    if (strict_reads && !chk && k inside {K_GPR, K_FPR, K_CSR, K_MEM_DATA}) begin
+      fail($sformatf("%s: read not predicted by the model (strict_reads)", t.sprint()));
+    end
     if (chk) begin
       n_checked_reads++;
       if (t.rdata != e) begin
@@ -718,6 +732,13 @@ class od_dbg_predictor extends od_retire_listener;
   function bit mem_predicted(bit [31:0] a, bit [1:0] size);
     od_pkg::od_region_e rg;
     rg = region(a);
+    if (rg == od_pkg::REGION_AXI) begin
+      for (int unsigned b = 0; b < (32'd1 << size); b++) begin
+        if (axi_reserved(a + b)) return 1'b0;
+        if (!dbg_written.exists(a + b) && !(known_halted && stored.exists(a + b))) return 1'b0;
+      end
+      return 1'b1;
+    end
     if (!(rg inside {od_pkg::REGION_ITCM, od_pkg::REGION_XDTCM, od_pkg::REGION_YDTCM})) begin
       return 1'b0;
     end
@@ -746,6 +767,7 @@ class od_dbg_predictor extends od_retire_listener;
         rg = region(mem_addr);
         if (rg != od_pkg::REGION_PERIPH) begin
           model().mem_write(mem_addr, mem_size, t.wdata);
+          for (int unsigned b = 0; b < (32'd1 << mem_size); b++) dbg_written[mem_addr + b] = 1'b1;
           n_applied_writes++;
         end
         if (mem_autoinc) mem_addr += 32'd1 << mem_size;
@@ -826,8 +848,9 @@ class od_dbg_predictor extends od_retire_listener;
   function string summary();
     return $sformatf({"DEBUG PREDICTOR: %0d transfers, %0d reads checked against the model or ",
                       "the registers, %0d writes applied to the model, %0d outcomes checked, %0d ",
-                      "halts (%0d steps), %0d not predicted"}, n_txn, n_checked_reads,
-                     n_applied_writes, n_err_checked, n_halts, n_steps, n_skipped);
+                      "halts (%0d steps), %0d not predicted, %0d AXI-space reads checked"},
+                     n_txn, n_checked_reads, n_applied_writes, n_err_checked, n_halts, n_steps,
+                     n_skipped, n_axi_checked);
   endfunction
 
 endclass

@@ -6,7 +6,8 @@
 // than the sequence saw.
 //   +dbg_seq=NAME          regs, err, halt, step, bp, wp, ebreak, mem, mem_starve, reset, cdc,
 //                          random; loop_step, loop_halt, lb_inspect, lb_lock, irq (loops,
-//                          loop buffer and interrupts under debug)
+//                          loop buffer and interrupts under debug); reset_cmd, fs, irq_chain,
+//                          mem_force (commands in reset, FP state, handlers, forced slot)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -100,6 +101,26 @@ class od_test_dbg extends od_test_base;
       end
       "irq": begin
         od_test_dbg_irq s;
+        s = new();
+        return s;
+      end
+      "reset_cmd": begin
+        od_test_dbg_reset_cmd s;
+        s = new();
+        return s;
+      end
+      "fs": begin
+        od_test_dbg_fs s;
+        s = new();
+        return s;
+      end
+      "irq_chain": begin
+        od_test_dbg_irq_chain s;
+        s = new();
+        return s;
+      end
+      "mem_force": begin
+        od_test_dbg_mem_force s;
         s = new();
         return s;
       end

@@ -26,6 +26,7 @@ package od_test_pkg;
   `include "od_test_dbg_mem_starve.svh"
   `include "od_test_dbg_reset.svh"
   `include "od_test_dbg_cdc.svh"
+  `include "od_test_dbg_random_mon.svh"
   `include "od_test_dbg_random.svh"
   `include "od_test_dbg_loop_lb.svh"
   `include "od_test_dbg_loop_step.svh"
@@ -35,6 +36,10 @@ package od_test_pkg;
   `include "od_test_dbg_lb_lock.svh"
   `include "od_test_dbg_irq_mon.svh"
   `include "od_test_dbg_irq.svh"
+  `include "od_test_dbg_reset_cmd.svh"
+  `include "od_test_dbg_fs.svh"
+  `include "od_test_dbg_irq_chain.svh"
+  `include "od_test_dbg_mem_force.svh"
   `include "od_test_dbg.svh"
   `include "od_test_factory.svh"
 
