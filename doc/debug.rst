@@ -595,7 +595,7 @@ this page:
 
 Tests: ``regs`` (every register, reset values, every writable bit, the GPR, FPR, CSR, DPC and
 loop-buffer windows against the models), ``err`` (every PSLVERR case with its ERR code,
-including accesses while the core is held in reset), ``cdc`` (round-trip latency of local,
+including accesses and every kind of ``CMD`` write while the core is held in reset), ``cdc`` (round-trip latency of local,
 core-side and operation accesses; 600 back-to-back mixed accesses returning the last value
 written), ``halt`` (halt and resume handshakes with drains of random length, no commit while
 halted, DPC, HALT/RESUME races, halt on reset), ``step`` (one instruction per step through
@@ -609,7 +609,9 @@ and a BIU response wait, of a halted core, debug reset of a halted core and duri
 24 random resets of either or both sides under random traffic) and ``random`` (a mixed random
 sequence with every check). Measured figures are in the latency table above. Result: 20 of
 20 runs pass (run again after the EBREAK_HALT change of ``od_dbg_exec`` and ``od_dbg_run``:
-20 of 20); the 100 runs of every test on five further seeds in both configurations passed
+20 of 20; and after the change of the in-reset ``CMD`` answers, with ``err`` extended by the
+RESUME, STEP, CLR_RESET and two-command writes in reset and a refused STEP with CLR_RESET of
+a running core: 20 of 20); the 100 runs of every test on five further seeds in both configurations passed
 before that change and were not repeated.
 Six one-line faults planted in the RTL (no breakpoint skip after a step, a breakpoint that
 ignores the empty-pipeline condition, a step that lets the younger instruction issue, no size

@@ -257,7 +257,8 @@ Known weaknesses
   (doc/tcm.rst). Forced cycles can come in bursts of up to four, which can add cycles to an
   interrupt entry under AXI or debug partial-write traffic into the ITCM (doc/irq.rst).
   ``dbg_mem_starve`` keeps the core on the bank in 85 % of the cycles only, so its debug reads
-  never needed a forced cycle.
+  never needed a forced cycle; ``dbg_mem_force`` (no AXI traffic, a hardware-loop hammer)
+  requires one during every debug access.
 * Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
   MAC clock-gate enable (time borrowed at the behavioural latch in the whole-design runs, which
   predate the clock-gate cell; +2051 ps at the cell's enable in ``make synth-unit UNIT=od_mac``),
@@ -337,22 +338,25 @@ Known weaknesses
   units' designers (against models written from the units' pages). Top-level tests written from
   the specification by other engineers cover the interrupt path, PMP, the FPU, the debug port
   (``dbg_*``: the APB agent, the debug predictor on the model) and (``ind_*``) the AXI slave,
-  BIU, hardware loops and AGU; the BIU's debug port is reached by ``dbg_mem`` only.
-* Debug (doc/debug.rst): ``mcycle`` and the event counters count while the core is halted; a
-  debug FPR write does not make ``mstatus.FS`` Dirty; fetch keeps filling its queue while halted
-  (the resume redirect discards it); ``halted_o`` is delayed two cycles to agree with the retire
-  port. The page does not say how run commands other than HALT are answered while the core is
-  held in reset, so they are not tested (4 of 15 command-by-state bins empty), nor whether FP
-  CSRs are reachable with ``mstatus.FS`` Off (the predictor accepts either). The latency bounds
-  of the 7.31 ns tests are derived from the page's description of the round trip; at exactly
-  400:100 the phase does not drift within a run. ``dbg_random`` writes GPRs with their own
-  values and makes no memory writes or AXI accesses; the predictor accepts any of the causes
-  that can start a halt and does not predict ``ERR_RESET``; a tail chain during a stepped MRET
-  and breakpoints or watchpoints inside a handler are not tested; the loop-buffer comparison of
-  ``dbg_loop_step`` is set by set at four points; the entry latency after a resume is measured
-  from the fall of ``halted_o`` (possibly one cycle optimistic). FPR access without an FPU is
-  not testable (both configurations have one). ``make dv-ref-run`` cannot run the debug
-  programs (they wait for the debugger).
+  BIU, hardware loops and AGU; the BIU's debug port is reached by ``dbg_mem`` and
+  ``dbg_random`` only.
+* Debug (doc/debug.rst): ``mcycle`` and the event counters count while the core is halted;
+  fetch keeps filling its queue while halted (the resume redirect discards it); ``halted_o`` is
+  delayed two cycles to agree with the retire port. A debug FPR write leaves ``mstatus.FS`` as
+  it is (specified: the debugger sets Dirty itself where software relies on FS). The latency
+  bounds of the 7.31 ns tests are derived from the page's description of the round trip; at
+  exactly 400:100 the phase does not drift within a run. ``dbg_random`` writes random values
+  only into the generator's data registers (the others with their own values), writes memory
+  only while halted and only into words the program loads, and reads AXI space only where it
+  wrote (the AXI agent's memory holds an address pattern elsewhere, which the model does not
+  know); its loop-buffer reads are not predicted. The predictor accepts any of the causes that
+  can start a halt and does not predict ``ERR_RESET`` (``dbg_reset_cmd`` checks the in-reset
+  answers itself); the loop-buffer comparison of ``dbg_loop_step`` is set by set at four
+  points; the entry latency after a resume is measured from the fall of ``halted_o`` (possibly
+  one cycle optimistic). ``dbg_irq_chain`` steps an MRET with a lower-priority source pending
+  (a tail chain that the step must not start), not with a request that arrives during the
+  step. FPR access without an FPU is not testable (both configurations have one). ``make
+  dv-ref-run`` cannot run the debug programs (they wait for the debugger).
 * Coverage (``make coverage``): the unit benches' coverage is not merged into the figures
   (``dv/unit/debug`` built by hand: 99.0 % of its line points, 95.9 % of branches); three
   ``od_lsu`` branches need E2 held in the cycle AXI load data arrive and may be unreachable;

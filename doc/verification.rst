@@ -732,7 +732,18 @@ debug period ``Td`` the bound follows the page's description of the round trip: 
 on the APB side plus one for the response synchronizer, the rest counted in core cycles (8, 16
 and 20 for the three kinds, which gives the page's bounds at 10 ns): ``7 + ceil(C Tc / Td)``
 with ``Tc`` = 2.5 ns. ``dbg_mem_starve`` adds the starvation guarantee of doc/tcm.rst for a
-requester that waits at a bank with the slave: ``L + 1`` core cycles with ``L`` = 10.
+requester that waits at a bank with the slave: ``L + 1`` core cycles with ``L`` = 10;
+``dbg_mem_force`` holds debug alone to the same bound at a bank the core reads in every cycle,
+and requires a forced cycle (the arbiter's ``force_o``) during every access, so that each one
+is shown to have needed the forced slot. ``dbg_reset_cmd`` holds every ``CMD`` write answered
+while the core is in reset to the bound of a core-side debug register.
+
+Strict reads. A sequence that reads only state the model predicts sets the predictor's
+``strict_reads``: a GPR, FPR, CSR or ``MEM_DATA`` read that the predictor cannot predict then
+fails the test instead of being counted as not predicted. ``dbg_random`` runs so: its GPR reads
+pick registers written since reset, its FPR reads follow its own writes, its memory reads are
+ITCM code, words the program loads (while halted) and AXI-space words it wrote itself (the AXI
+agent's memory holds an address pattern elsewhere, which the model does not know).
 
 Debug coverage (``od_dbg_coverage``): ``cg_dbg_cmd`` (HALT, RESUME, STEP, CLR_RESET, two run
 commands in one write, crossed with the core running, halted or in reset), ``cg_dbg_err`` (the
