@@ -1136,8 +1136,8 @@ Debug port
 Test class ``od_test_dbg`` (``+test=dbg``, sequences ``od_test_dbg_*``, programs
 ``dv/tests/cases/dbg_*.S``; doc/verification.rst, APB agent and debug tests), written from
 doc/debug.rst, doc/integration.rst and doc/tcm.rst. Every test runs in both configurations at
-400:100 with a random debug-clock phase; ``dbg_cdc``, ``dbg_random`` and ``dbg_mem_starve``
-also at 7.31 ns (``_r731``). In every test the APB checker applies the APB4 rules and the
+400:100 with a random debug-clock phase; ``dbg_cdc``, ``dbg_random``, ``dbg_mem_starve`` and
+``dbg_mem_force`` also at 7.31 ns (``_r731``). In every test the APB checker applies the APB4 rules and the
 port's PREADY rule, the mailbox fails a record retired while the core is halted, every halt is
 checked for its cause and DPC (the next PC of the last retired instruction) and every resume
 for STATUS and the first retired PC; the scoreboard compares every retired instruction with the
@@ -1223,11 +1223,44 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_cdc, dbg_cdc_r731
      - N S
      - \-
-   * - mixed random sequence over a random stream (halts, steps, register reads and writes,
-       ITCM reads against the image, loop-buffer reads, breakpoints on retired PCs)
+   * - mixed random sequence over a random stream (halts, steps, GPR writes of random values
+       into the stream's data registers, FPR writes and reads, memory writes of every size into
+       the words the program loads and reads of them, AXI-space writes and reads through the
+       BIU, ITCM reads against the image, loop-buffer reads, breakpoints on retired PCs); the
+       predictor runs with ``strict_reads``: every GPR, FPR, CSR and memory read is checked
+       against the model
      - dbg_random, dbg_random_r731
      - N S
      - every debug point above
+   * - ``CMD`` writes while the core is held in reset: HALT, RESUME, STEP, CLR_RESET alone and
+       with CLR_RESET give ERR_RESET, two or three run commands ERR_ILLEGAL, ``CMD`` = 0 no
+       error; each within the core-side debug register bound, nothing changed (STATUS);
+       HALT_ON_RESET set during the reset halts the core at the release despite a refused
+       RESUME; CLR_RESET after the release
+     - dbg_reset_cmd
+     - N S
+     - ``cg_dbg_cmd.x_cmd_state`` (every command in_reset)
+   * - FP state with ``mstatus.FS`` Off: fflags, frm and fcsr reads and writes refused with
+       ERR_ILLEGAL, mstatus unchanged; FPR writes and reads complete and leave FS Off; with FS
+       Initial an fcsr write completes and sets FS Dirty (SD); the program reads back f5, frm
+       and fflags after the resume
+     - dbg_fs
+     - N S
+     - ``cg_dbg_err.cp_code.illegal``
+   * - breakpoints and a watchpoint inside an interrupt handler (cause, index, DPC, odlevel,
+       mcause); a single step of the handler's MRET with a lower-priority source pending: the
+       MRET alone retires, DPC is mepc (no tail chain during the step), no entry; the source
+       is taken once after the resume
+     - dbg_irq_chain
+     - N S
+     - ``cg_dbg_halt.cp_cause.breakpoint``, ``watchpoint``, ``step``
+   * - debug reads, word writes and partial writes of a Y DTCM bank the core reads in every
+       cycle (hardware-loop hammer, no AXI traffic): each access within ``7 + ceil((20 + (L +
+       1)) Tc / Td)`` debug cycles and with a forced cycle of the arbiter during it (it needed
+       the forced slot); values against the program's sequence and the bytes written
+     - dbg_mem_force, dbg_mem_force_r731
+     - N S
+     - \-
    * - lock mode and wrong paths (doc/loop_buffer.rst, Lock mode, unlock, invalidate): with lock
        mode on, mispredicted transfers (JAL and taken branch missing in the BTB, an always-taken
        forward branch in a software loop and in a hardware-loop body, the software loop's exit)
@@ -1246,7 +1279,13 @@ table: 2, 6 to 7, 8, 8; the ratio is exact, so the phase does not drift within a
 in the cycle after the previous one completed. Debug reads of the hammered bank: at most 10
 debug cycles at 10 ns (bound 23) and 12 at 7.31 ns (bound 29), with the core on bank 0 in 85 %
 of the cycles; the reads never waited long enough to reach a forced slot of the starvation
-counter, so these runs show the bound held, not that the counter was exercised. The random
+counter, so these runs show the bound held, not that the counter was exercised.
+``dbg_mem_force`` exercises it (``MEMFORCE`` lines): 64 accesses per run, each with a forced
+cycle during it, at most 10 debug cycles at 10 ns (bound 15) and 12 at 7.31 ns (bound 18) in
+both configurations; over the measurement (about 5,400 core cycles at 10 ns, 4,400 at 7.31 ns)
+the core requested bank 0 in every cycle that was not forced (73 to 81 forced cycles, no free
+cycle). ``dbg_reset_cmd``: every ``CMD`` write in reset answered within 6 debug cycles (bound
+9). The random
 sequence ran over 1100 operations with about 110 halts (60 at breakpoints) and 280 steps per
 run.
 
@@ -1266,15 +1305,40 @@ handler retiring while halted after a step of a trapping instruction (``dbg_step
 
 Debug coverage over these runs: every bin of ``cg_dbg_err``, ``cg_dbg_halt``, ``cg_dbg_mem``
 and ``cg_dbg_window`` (the 34 window and direction pairs), and 11 of the 15 command and state
-pairs of ``cg_dbg_cmd``: RESUME, STEP, CLR_RESET and two run commands in one write are not
-issued while the core is held in reset (the page does not say how they are answered then).
+pairs of ``cg_dbg_cmd``. The four pairs left (RESUME, STEP, CLR_RESET and two run commands in
+one write, each while the core is held in reset) are hit by ``dbg_reset_cmd`` (its
+``COVERAGE dbg`` line, both configurations), so the four exclusions of
+``dv/coverage/exclusions.tsv`` that rested on the open specification are gone.
+
+Results of the later rows (``dbg_reset_cmd``, ``dbg_fs``, ``dbg_irq_chain``, ``dbg_mem_force``,
+``dbg_mem_force_r731``, and ``dbg_random`` with memory, AXI-space and strict reads), run one
+by one (``dv/scripts/run_test.py``) in both configurations together with every earlier
+``dbg_*`` row: all 56 runs (28 rows, two configurations) pass. The earlier rows,
+``dbg_reset_cmd`` and ``dbg_irq_chain`` ran on the benches built from this branch at 15:50 UTC
+(npu-control) and 15:57 UTC (sensor-hub); ``dbg_fs``, ``dbg_mem_force`` and
+``dbg_mem_force_r731`` on the benches of 16:29 and 16:26 UTC, after two corrections of their
+sequences (a missing wait for the program's first point, a word write at a halfword offset);
+``dbg_random`` and ``dbg_random_r731`` on the benches of 15:50 and 16:26 UTC. The last
+changes of ``dbg_random`` (more memory writes per halted operation, its progress and
+end-of-program log lines) and of the ``MEMFORCE`` log line of ``dbg_mem_force`` came after
+that: not run when this was written. In the runs above ``dbg_random`` did about 1,850 debug
+operations per run in npu-control and 600 to 850 in sensor-hub (its shorter stream ends
+first); its memory writes
+start only when the program has retired its first loads, after the start-up code (none in the
+first 500 operations), so a run made 24 to 26 of them in npu-control and only 3 to 5 in
+sensor-hub (``random:`` lines of the log); 144 to 146 (npu-control) and 50 to 74 (sensor-hub)
+AXI-space reads per run were checked against the model, and every GPR, FPR, CSR and memory
+read of every run was predicted (``strict_reads``; the one transfer per run counted as not
+predicted is one that the predictor leaves out as too close to the reset release).
+``dbg_irq_chain``: DPC after the stepped MRET equal to the mepc read at the breakpoint before
+it in both configurations. The unit bench ``dv/unit/debug`` (20 of 20),
+``make lint`` and ``make elab`` (both configurations clean) ran on this tree.
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
-asserted in the single write cycle of a debug write (the page leaves its outcome open), the
-starvation counter forcing a slot for a debug request (the hammered bank still leaves debug a
-free cycle within 8 core cycles: see above), metastability (the simulation samples exactly), and
-the single step across a loop end and the debug tests of loops, the loop buffer and interrupts
-(their own rows).
+asserted in the single write cycle of a debug write (the page leaves its outcome open), an
+interrupt request that arrives during a step (``dbg_irq_chain`` has its source pending before
+the step), metastability (the simulation samples exactly), and the single step across a loop
+end and the debug tests of loops, the loop buffer and interrupts (their own rows).
 
 Corner cases of the requirements
 --------------------------------

@@ -158,11 +158,17 @@ class od_test_dbg_mem_force extends od_test_dbg_seq;
     end
     sampling = 1'b0;
     check(mb.cmds.size() == 0, "the program left its hammer before the last debug access");
-    $display({"MEMFORCE %s %s period %0d ps: worst %0d debug cycles of %0d accesses (bound %0d;",
-              " %0d yham reads, %0d word writes, %0d partial writes, %0d yscr reads); %0d core ",
-              "cycles: core on bank 0 in %0d, forced %0d, neither %0d"},
-             cfg.test_name, cfg.cfg_name, dbg_period_ps, worst, NumOps, bound, n_kind[0],
-             n_kind[1], n_kind[2], n_kind[3], n_core_cyc, n_core_bank0, n_force, n_free);
+    begin
+      string m;
+      m = $sformatf("MEMFORCE %s %s period %0d ps: worst %0d debug cycles of %0d accesses ",
+                    cfg.test_name, cfg.cfg_name, dbg_period_ps, worst, NumOps);
+      m = {m, $sformatf("(bound %0d; %0d yham reads, %0d word writes, %0d partial writes, ",
+                        bound, n_kind[0], n_kind[1], n_kind[2])};
+      m = {m, $sformatf("%0d yscr reads); %0d core cycles: core on bank 0 in %0d, ", n_kind[3],
+                        n_core_cyc, n_core_bank0)};
+      m = {m, $sformatf("forced %0d, neither %0d", n_force, n_free)};
+      $display("%s", m);
+    end
     halt_at(2);
     resume_checked();
   endtask

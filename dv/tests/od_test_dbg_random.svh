@@ -13,9 +13,10 @@
 // with it) and runs with strict_reads: every GPR, FPR, CSR and memory read is checked against
 // the model (a read it cannot predict fails the test). A breakpoint halt may come at any time:
 // the next halt then finds the core halted with cause BP and DPC at one of the planted
-// addresses. The sequence counts as finished after MinOps operations with at least MinHalts
-// halts, MinSteps steps, one breakpoint halt, MinMem memory writes and MinAxi AXI-space reads,
-// and goes on until the program ends.
+// addresses. The sequence reports when it has done MinOps operations with at least MinHalts
+// halts, MinSteps steps, one breakpoint halt, MinMem memory writes and MinAxi AXI-space reads
+// (a figure of the log, not a pass condition: memory writes start only once the program has
+// retired its first loads, after its start-up code), and goes on until the program ends.
 class od_test_dbg_random extends od_test_dbg_seq;
 
   typedef od_env_pkg::od_dbg_api api;
@@ -249,7 +250,7 @@ class od_test_dbg_random extends od_test_dbg_seq;
     bit [31:0] v;
     bit e;
     int unsigned n;
-    case ($urandom_range(13))
+    case ($urandom_range(15))
       0, 1: begin
         n = defined_gpr();
         dbg.read_gpr(n, v, e);
@@ -269,7 +270,7 @@ class od_test_dbg_random extends od_test_dbg_seq;
         dbg.read_fpr(n, v, e);
         expect_ok(e, "FPR read");
       end
-      10: data_write();
+      10, 14, 15: data_write();
       11: data_read();
       12: axi_write();
       13: axi_read();
@@ -330,7 +331,14 @@ class od_test_dbg_random extends od_test_dbg_seq;
   virtual task body();
     wait_dbg_cycles(8);
     forever begin
-      if (env.st.done) return;
+      if (env.st.done) begin
+        string m;
+        m = $sformatf("[%0t] random: %0d operations, %0d memory writes, ", $time, n_ops, n_mem_wr);
+        m = {m, $sformatf("%0d AXI-space writes, %0d AXI-space reads at the end of the program",
+                          n_axi_wr, n_axi_rd)};
+        $display("%s", m);
+        return;
+      end
       if (!halted) begin
         if ($urandom_range(3) == 0) halt_any();
         else running_op();
