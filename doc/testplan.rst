@@ -1318,18 +1318,18 @@ by one (``dv/scripts/run_test.py``) in both configurations together with every e
 (npu-control) and 15:57 UTC (sensor-hub); ``dbg_fs``, ``dbg_mem_force`` and
 ``dbg_mem_force_r731`` on the benches of 16:29 and 16:26 UTC, after two corrections of their
 sequences (a missing wait for the program's first point, a word write at a halfword offset);
-``dbg_random`` and ``dbg_random_r731`` on the benches of 15:50 and 16:26 UTC. The last
-changes of ``dbg_random`` (more memory writes per halted operation, its progress and
-end-of-program log lines) and of the ``MEMFORCE`` log line of ``dbg_mem_force`` came after
-that: not run when this was written. In the runs above ``dbg_random`` did about 1,850 debug
-operations per run in npu-control and 600 to 850 in sensor-hub (its shorter stream ends
-first); its memory writes
-start only when the program has retired its first loads, after the start-up code (none in the
-first 500 operations), so a run made 24 to 26 of them in npu-control and only 3 to 5 in
-sensor-hub (``random:`` lines of the log); 144 to 146 (npu-control) and 50 to 74 (sensor-hub)
-AXI-space reads per run were checked against the model, and every GPR, FPR, CSR and memory
-read of every run was predicted (``strict_reads``; the one transfer per run counted as not
-predicted is one that the predictor leaves out as too close to the reset release).
+``dbg_random`` and ``dbg_random_r731`` first on the benches of 15:50 and 16:26 UTC. The last
+changes of ``dbg_random`` (more memory writes per halted operation, its progress lines) and of
+the ``MEMFORCE`` log line of ``dbg_mem_force`` came after that: ``dbg_random``,
+``dbg_random_r731``, ``dbg_mem_force`` and ``dbg_mem_force_r731`` ran again on the benches of
+17:13 (npu-control) and 17:11 UTC (sensor-hub) built from the final tree, and pass (8 of 8),
+with the figures above. In those runs ``dbg_random`` did about 400 to 1,100 debug operations
+per run (it goes on until its program ends); its memory writes start only when the program has
+retired its first loads, after the start-up code, and a run made 27 to 62 of them (``random:``
+lines of the log); 27 to 83 AXI-space reads per run were checked against the model, and every
+GPR, FPR, CSR and memory read of every run was predicted (``strict_reads``; the one transfer
+per run counted as not predicted is one that the predictor leaves out as too close to the
+reset release). With the earlier weights the runs made only 3 to 26 memory writes.
 ``dbg_irq_chain``: DPC after the stepped MRET equal to the mepc read at the breakpoint before
 it in both configurations. The unit bench ``dv/unit/debug`` (20 of 20),
 ``make lint`` and ``make elab`` (both configurations clean) ran on this tree.
