@@ -35,6 +35,10 @@ Features
   core-local peripheral region included, is out of range.
 * SLVERR on every beat of a burst that is out of range or illegal (below); such a burst reads
   no bank and writes nothing; all its W beats are still taken.
+* ECC (doc/tcm.rst, ECC): a read beat that reads an uncorrectable word answers SLVERR (that beat
+  only, data as read); a write burst whose partial-strobe word met an uncorrectable base word
+  (that word is not written) answers SLVERR, its B sent at the earliest in the cycle after the
+  merge of its last partial word. A corrected word costs nothing.
 * Exclusive accesses (``lock``) are normal accesses answered OKAY (exclusives not supported, as
   AXI4 allows); an exclusive write is performed. ``cache``, ``prot`` and ``qos`` are ignored.
 * The slave never waits for the core pipeline or the AXI master port: its only dependencies are

@@ -190,6 +190,8 @@ code   name                meaning
 4      ERR_RESET           the core is in reset (or was reset during the access)
 5      ERR_DECODE          undefined address or direction, misaligned PADDR, partial PSTRB
 6      ERR_ALIGN           MEM_ADDR not aligned to the access size
+7      ERR_ECC             the TCM word read (or the base word of a partial write) has an
+                           uncorrectable ECC error; a write is not performed (doc/tcm.rst, ECC)
 =====  ==================  ================================================================
 
 Accesses and latency

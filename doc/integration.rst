@@ -37,6 +37,14 @@ port               dir  domain                  meaning
 ``test_mode_i``    in   static                  scan test: reset synchronizers bypassed; tie 0
 ``boot_addr_i``    in   static                  first instruction address, sampled at reset
 ``hart_id_i``      in   static                  ``mhartid``, sampled at reset
+``ecc_init_i``     in   static                  1: after reset release every TCM's ECC
+                                                initialization engine writes 0 with valid check
+                                                bits to every word (doc/tcm.rst, ECC); the TCMs
+                                                grant no request meanwhile: 4096 cycles
+                                                (ITCM) and 8192 (X, Y DTCM) in npu-control,
+                                                512 in sensor-hub; sampled in the first cycle
+                                                after the core reset release. Tie 0 when the
+                                                TCMs are loaded before the core runs
 ``axim_req_o``     out  core                    AXI4 master request channels (AW, W, AR, ready
                                                 of B and R)
 ``axim_rsp_i``     in   core                    AXI4 master response channels

@@ -14,7 +14,7 @@ Summary
 
 * ``Cfg.irq_sources`` external sources (64 in npu-control, 16 in sensor-hub), asynchronous, each
   through one ``od_sync`` bit, then level or edge detection; three internal sources after them:
-  imprecise bus error, machine timer, software interrupt.
+  imprecise bus error, machine timer, software interrupt, ECC corrected, ECC uncorrectable.
 * Per source: enable, level or edge, 4-bit base priority, priority morphing (enable, direction,
   step interval in cycles, limit), pending, in service.
 * Every cycle the controller presents one candidate (ID, effective priority) and the request
@@ -30,15 +30,19 @@ Sources and IDs
 
 Let ``N = Cfg.irq_sources``. IDs ``0 .. N-1`` are the external inputs ``irq_i[ID]``. The
 internal sources follow: ``N`` is the imprecise bus error (``BERR``), ``N+1`` the machine timer
-(``MTI``), ``N+2`` the software interrupt (``MSI``). ``NSRC = N + 3`` sources in all: 67 in
-npu-control, 19 in sensor-hub. IDs travel as ``irq_id_t`` (7 bits) on every port.
+(``MTI``), ``N+2`` the software interrupt (``MSI``), ``N+3`` ECC corrected (``ECCCE``), ``N+4``
+ECC uncorrectable (``ECCUE``). ``NSRC = N + 5`` sources in all: 69 in npu-control, 21 in
+sensor-hub. IDs travel as ``irq_id_t`` (7 bits) on every port.
 
 Each source belongs to a class used for the ``mie`` gating and ``mip``: external (IDs ``0`` to
-``N``, the bus error included), timer (``N+1``), software (``N+2``).
+``N``, the bus error included, and ``N+3``, ``N+4``, the ECC sources), timer (``N+1``), software
+(``N+2``). ``mip.MEIP`` is the OR of the pending and enabled sources of the external class.
 
 The *input* of a source in cycle ``t``, ``s(t)``, is the output of its ``od_sync`` bit for an
 external source (two flops from ``irq_i``; reset value 0), the bus-error status bit, the timer's
-``mtip`` or the ``msip`` bit for the internal ones. Every latency on this page counts from the
+``mtip``, the ``msip`` bit, or the ECC status bits ``ECCSTAT.CEP`` and ``ECCSTAT.UEP``
+(``od_tcm_ecc``, doc/tcm.rst, ECC) for the internal ones. The ECC sources are level sources by
+reset, like the bus error: the handler clears the status bit. Every latency on this page counts from the
 first cycle in which ``s`` shows a request, which is the cycle in which the synchronized request
 reaches the controller. From the pin of an external source there are two more cycles (the
 synchronizer; up to one more of sampling uncertainty in silicon).
@@ -114,7 +118,8 @@ chosen in two steps:
 
 A source is dropped in a cycle in which it is claimed, its ``CTRL`` or ``MINT`` word is written,
 or the ``PCLR`` word that holds its pending bit is written; for the internal sources also a write
-of ``BERRST`` (bus error), of either half of ``MTIME`` or ``MTIMECMP`` (timer), or of ``MSIP``
+of ``BERRST`` (bus error), of ``ECCSTAT`` (both ECC sources), of either half of ``MTIME`` or
+``MTIMECMP`` (timer), or of ``MSIP``
 (software). These are the events that can lower a source's request or priority at the end of the
 cycle; dropping it for that one cycle means a claim or a write is never followed by a request
 that the new state would not make.
@@ -326,7 +331,8 @@ offset           name        acc   content
                                    source (ignored for level sources)
 0x0900 + 4*w     INSERV[w]   RO    bit ``i``: ID ``32w+i`` is in service
 0x0C00           INFO        RO    [7:0] ``NSRC``; [15:8] ``N`` (ID of the bus-error source);
-                                   [23:16] morph counter bits (16); [27:24] candidate latency (2)
+                                   [23:16] morph counter bits (16); [27:24] candidate latency (2);
+                                   [28] ECC present (``Cfg.ecc_en``)
 0x0C04           CAND        RO    [0] candidate valid; [1] ``irq_req_o``; [7:4] candidate
                                    priority; [14:8] candidate ID (fields 0 when not valid)
 0x1000           BERRST      RW    [0] bus error pending (write 1 clears); [1] overflow: another
@@ -341,9 +347,36 @@ offset           name        acc   content
                                    arbiters' (``limit_q``): a write with ``be[0]`` drives
                                    ``tcm_limit_wr_o`` for one cycle, a read returns
                                    ``tcm_limit_i``
+0x3100           ECCCTRL     RW    [0] ITCM, [1] X DTCM, [2] Y DTCM check enable; reset 0x7.
+                                   Encoding is always on.
+0x3104           ECCSTAT     RW    [0] ``CEP``: a corrected word was seen (input of ECCCE);
+                                   [1] ``UEP``: a core partial store merged into an
+                                   uncorrectable word (input of ECCUE); write 1 clears; an
+                                   event wins over a clear of the same cycle
+0x3108           ECCINIT     RW    write: a 1 in bit ``t`` starts the initialization engine of
+                                   TCM ``t`` (0 ITCM, 1 X, 2 Y; ignored while it runs); read:
+                                   [2:0] running, [10:8] done (set when that engine finishes,
+                                   cleared when it starts)
+0x3110 + 4*t     ECCCNT[t]   RW    TCM ``t`` (0..2): [15:0] corrected, [31:16] uncorrectable
+                                   code words, each saturating at 0xFFFF; any write clears
+                                   both
+0x3120           ECCREC      RW    first error: [0] valid (write 1 clears), [1] uncorrectable,
+                                   [3:2] TCM, [4] bank, [5] half of the ITCM line, [6] the
+                                   read of a partial write (merge), [10:8] requester (0 core
+                                   load, 1 fetch, 2 drain, 3 AXI slave, 4 debug), [22:16]
+                                   syndrome; fields 0 while [0] is 0
+0x3124           ECCRECOFF   RO    [16:0] byte offset in its TCM of the recorded 32-bit word
+0x3130           ECCINJ      RW    [0] ``ARM`` (write 1 arms, 0 disarms; reads 1 until used),
+                                   [2:1] TCM (3: none), [3] bank, [4] half (ITCM)
+0x3134           ECCINJLO    RW    flip mask of the data bits [31:0] of the code word
+0x3138           ECCINJHI    RW    [6:0] flip mask of the check bits
 ===============  ==========  ====  ============================================================
 
-Every other offset of the region answers with ``err``.
+Every other offset of the region answers with ``err`` (0x310C, 0x311C, 0x3128, 0x312C and
+0x313C to 0x31FF included). The ECC registers (0x3100 to 0x313B) are those of ``od_tcm_ecc``
+(doc/tcm.rst, ECC), instantiated in ``od_dsp_top``: it decodes the same register request and
+answers ``ecc_hit_i``/``ecc_rdata_i`` of ``od_irq_ctrl`` in the request cycle, as ``od_mtimer``
+does inside the controller; ``od_irq_regs`` registers the answer.
 
 Machine timer and software interrupt (od_mtimer)
 ------------------------------------------------
@@ -389,6 +422,11 @@ trap unit ports        \-    \-                                see the table abo
                                                                ``limit``) to the limit
                                                                inputs of the TCM arbiters
 ``tcm_limit_i``        in    ``od_tcm_pkg::starve_cnt_t``      the ITCM arbiter's ``limit_o``
+``ecc_hit_i``          in    ``logic``                         the request addresses an ECC
+                                                               register (``od_tcm_ecc``)
+``ecc_rdata_i``        in    ``word_t``                        its read data
+``ecc_ce_i``           in    ``logic``                         ``ECCSTAT.CEP``: input of N+3
+``ecc_ue_i``           in    ``logic``                         ``ECCSTAT.UEP``: input of N+4
 =====================  ====  ================================  ================================
 
 Sub-modules: ``u_sync`` (``od_sync``, ``Width = N``), ``g_src[ID].u_src`` (``od_irq_src``),

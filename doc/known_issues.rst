@@ -366,3 +366,6 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
   in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
+* TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
+  recorded, no fault). A scrub is made only when the bank holds no other word and no write is
+  presented in the response cycle; otherwise the word is corrected again at its next read.

@@ -209,7 +209,11 @@ their denials report ``tval`` = ``A`` (or ``a_y``); a record that reads or write
 checked, so every access kind the unit performs is covered by construction. A denial is a load or
 store access fault with ``tval`` the access address of the denied half. Fault order: an E1 fault of
 the X address (misaligned, region), a PMP denial of it, an E1 fault of the Y address, a PMP denial
-of it, then the AXI bus error of an allowed load. A denied load's TCM data is discarded; a denied
+of it, then the AXI bus error of an allowed load or an uncorrectable ECC word of an allowed
+TCM load (doc/tcm.rst, ECC: ``err`` of a DTCM or data-side ITCM response; for a dual load the X
+half before the Y half, ``tval`` the access address of the half; the error of a first read is
+kept with its data while a load in a modulo wrap reads its second word). A denied load's TCM data
+is discarded; a denied
 AXI load is never requested from the BIU (the request is raised at the end of the first E2 cycle
 only when allowed, and the hold ends in the second cycle on the registered denial); a denied store
 is not entered into the buffer (the W record's store bit excludes it).

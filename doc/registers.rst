@@ -145,8 +145,11 @@ Core-local memory-mapped registers
 
 The core-local region starts at ``periph_base`` (0x0004_0000 in both shipped configurations, 64 KB).
 It holds the interrupt controller, the machine timer, the software interrupt, the bus-error
-capture registers and the TCM control register; the register map is on the interrupt-controller
-page (doc/irq.rst, Register map). The debug port does not reach this region (a memory access to
+capture registers, the TCM starvation limit and the TCM ECC registers (``ECCCTRL``, ``ECCSTAT``,
+``ECCINIT``, ``ECCCNT[0..2]``, ``ECCREC``, ``ECCRECOFF``, ``ECCINJ``, ``ECCINJLO``, ``ECCINJHI`` at
+0x3100 to 0x3138; doc/tcm.rst, ECC); the register map is on the interrupt-controller page
+(doc/irq.rst, Register map). ``sw/include/od_dsp_regs.h`` names every offset and field;
+``sw/include/od_dsp_drv.h`` has the ECC helpers (``od_ecc_inject``, ``od_ecc_init``). The debug port does not reach this region (a memory access to
 it ends with ``ERR_ACCESS``). The LSU reaches it through the controller's register port:
 32-bit, 16-bit and 8-bit loads and stores; an offset outside the map raises a precise load or
 store access fault (mtval the address). Loads have no side effects. A store takes effect in the

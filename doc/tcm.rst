@@ -97,12 +97,9 @@ Reset clears the merge and the buffer: merged words not yet written to the RAM w
 are lost (a word of a partial write that was granted but not yet written may keep its old value;
 the RAM itself is not reset).
 
-SECDED preparation: the RAM word is ``DataW + CheckW`` bits (``od_tcm_pkg``: 32 + 7 = 39 bits for
-a DTCM word, 64 + 8 = 72 bits for an ITCM line; the 39-bit width matches the ASAP7 2048x39
-macro). The check bits are written as zero and not read in this release. Every RAM write is a
-whole word (partial writes go through the merge), so the next release adds the Hsiao encoder in
-front of the RAM write data and the decoder/corrector on the merge and read paths without
-changing the bank protocol.
+Check bits: every RAM write is a whole word (partial writes go through the merge), so the
+SECDED encoder sits in front of the RAM write data and the decoder on the RAM read data, and
+the bank protocol above is unchanged (section ECC below).
 
 Requesters and priority
 -----------------------
@@ -301,6 +298,188 @@ Ordering guarantees
 * Nothing is ordered across banks, across TCMs, or between different ports beyond grant order.
   Ordering between the core and the AXI slave or debug is software's concern; ordering between
   core loads and the store buffer is the load-store unit's (store-to-load forwarding).
+
+ECC
+---
+
+With ``Cfg.ecc_en`` (set in both shipped configurations; checked at elaboration by
+``od_tcm_bank``, ``od_tcm_ecc`` and ``od_cfg_check``) every 32-bit word of the three TCMs carries
+a (39,32) single-error-correcting, double-error-detecting code of the Hsiao kind: each X and Y
+DTCM bank word, and each 32-bit half of an ITCM line (the two halves are independent code
+words). Encoder ``od_ecc_enc`` and decoder ``od_ecc_dec`` (``rtl/tcm``) sit in the bank
+controller, so fetch, core loads (both halves of a dual load, both words of a halfword-aligned
+32-bit load), the store-buffer drain, the AXI slave, debug and the read-modify-write merge all
+pass the one checked path. With ``Cfg.ecc_en`` clear the check bits are written zero and never
+read (the first-release behaviour); the rest of this section assumes it set.
+
+Code
+~~~~
+
+A code word is ``{c[6:0], d[31:0]}`` (bit ``32+i`` is check bit ``c[i]``). Data bit ``j`` has the
+7-bit column ``H[j]``: the ``j``-th value, counted from 0 in ascending numeric order, among the
+7-bit values with exactly three bits set (the first 32 of the 35; ``0x64``, ``0x68`` and
+``0x70`` are not used). Check bit ``i`` has the column with only bit ``i`` set::
+
+    H[0..31] = 0x07 0x0B 0x0D 0x0E 0x13 0x15 0x16 0x19 0x1A 0x1C 0x23 0x25 0x26 0x29 0x2A 0x2C
+               0x31 0x32 0x34 0x38 0x43 0x45 0x46 0x49 0x4A 0x4C 0x51 0x52 0x54 0x58 0x61 0x62
+
+* Encoding: ``c[i]`` is the XOR of the ``d[j]`` whose ``H[j]`` has bit ``i`` set (15, 15, 14, 14,
+  14, 12, 12 data bits for ``i`` = 0..6). The word 0 has the check bits 0.
+* Syndrome of a read word ``{c', d'}``: ``s = c' XOR enc(d')`` (7 bits).
+* Decoding: ``s = 0``: no error. ``s = H[j]``: data bit ``j`` is flipped back (corrected).
+  ``s`` with exactly one bit set: a check bit is in error, the data is right (corrected). Any
+  other ``s`` (even weight, the three unused weight-3 values, weight 5 or 7): uncorrectable;
+  the data is passed on as read, flagged.
+* Poison: ``c = enc(d) XOR 0x03``. It decodes as uncorrectable with syndrome ``0x03`` until the
+  word is written again.
+
+RAM word layout (``od_tcm_pkg``: ``ECC_CW_W`` = 39, ``DTCM_CHECK_W`` = 7, ``ITCM_CHECK_W`` = 14):
+a DTCM bank word is one code word, 39 bits (one ``fakeram7_2048x39`` column in npu-control);
+an ITCM line is ``{cw_hi, cw_lo}``, 78 bits, ``cw_lo = {c_lo, line[31:0]}`` in bits [38:0] and
+``cw_hi = {c_hi, line[63:32]}`` in bits [77:39]. npu-control tiles an ITCM bank of 4096 x 78
+onto 2 x 2 ``fakeram7_2048x39`` (one code word per column), sensor-hub onto 2 x 3
+``fakeram7_256x32`` (96 bits, 18 tied low); synthesis removes no macro column
+(``syn/*/macros.mk``).
+
+Checked accesses
+~~~~~~~~~~~~~~~~
+
+A RAM read is checked when the TCM's check enable (``ECCCTRL``, reset on) is set. A read served
+from the write-back buffer (bypass) is not checked: a buffered word was built by the bank and is
+never in error. Per access, each code word read from the RAM is in one of three states: clean,
+corrected, uncorrectable. With the check enable clear the data is passed on as read, nothing is
+reported, and merges use the data as read; the encoder still writes valid check bits.
+
+Reads (``rsp.rvalid``): ``rsp.rdata`` carries the corrected data in the cycle after the grant, as
+without ECC: the decoder and corrector are in line on the RAM output (before the bypass
+multiplexer), so **a corrected read costs no cycle** and an error-free read costs no cycle. The
+response carries ``err`` (``od_dtcm_rsp_t.err``: 1 bit; ``od_itcm_rsp_t.err``: 2 bits, ``[k]`` for
+the half ``k`` of the line): the code word is uncorrectable. The fetch port has ``err`` and
+``err2`` (2 bits each, lines ``addr`` and ``addr2``). What each requester does with ``err``:
+
+==================  ============================================================================
+requester           uncorrectable word
+==================  ============================================================================
+core load           precise load access fault, ``mtval`` = the load's access address (of the
+                    half for a dual load; the access address also when only the word of the
+                    upper halfword is in error), in the priority of doc/lsu.rst after the PMP
+                    denials and with the AXI bus error. Every word read for the load counts,
+                    those whose bytes the store buffer forwards included. A data-side ITCM load
+                    checks the half of the line that holds its word.
+fetch               the 4-byte fetch word of the half is a fault word (``fl_fault_o``, zero
+                    data), exactly like a PMP-denied word: an instruction with a parcel in it
+                    takes an instruction access fault when it reaches W and would commit
+                    (``mtval`` its PC); nothing happens on a wrong path. A fault word is never
+                    kept in the loop buffer as valid code (doc/loop_buffer.rst: lines with a
+                    fault word are not allocated).
+AXI slave read      that beat only answers SLVERR (data as read); the other beats OKAY
+debug read          the access ends with ``ERR_ECC`` (code 7, doc/debug.rst)
+==================  ============================================================================
+
+Partial writes. The merge builds the merged word from the write's bytes and the corrected base
+word (from the write-back buffer when it holds the index, else the decoded RAM word), and the
+encoder computes the check bits of the merged word. When the base RAM word is uncorrectable:
+
+* drain (core partial store, imprecise): the merged word is written with poisoned check bits, so
+  it stays uncorrectable; ``ECCSTAT.UEP`` is set, which raises the ECC-uncorrectable interrupt
+  source (ID ``N+4``) when enabled. The store itself has committed long before;
+* AXI slave: the word is not written (it stays as it was); the bank answers ``err`` on the
+  slave response of the bank (``rvalid`` 0) in the merge cycle; the burst's B response is SLVERR
+  and is sent at the earliest in the cycle after the merge of the burst's last partial word;
+* debug: the word is not written; the access ends with ``ERR_ECC``.
+
+Scrub. A read (any requester) whose RAM word was corrected, with no uncorrectable half, writes
+the corrected word back through the bank's write-back buffer: in the response cycle the
+corrected word enters the buffer as a held word when the bank holds nothing (no merge, no held
+word) and is presented no write in that cycle; otherwise no scrub is made (the word is corrected
+again at its next read). A scrub word is a held word like a merged one: ``busy_o`` is set until
+it is written in the bank's next cycle without a request, reads of its index bypass to it, a
+partial write merges into it, a full write drops it. The arbiter's rules therefore apply
+unchanged: a scrub never delays a core-class read, and it costs the drain, slave and debug at
+most the one write-back cycle a held word costs. The merge of a partial write never scrubs
+separately: its merged word, encoded afresh, is the correction.
+
+Cost, for the interrupt-latency worst case (doc/trap.rst): a corrected access costs **0
+cycles** for every requester; the scrub write-back of a corrected vector or handler line makes
+the ITCM bank busy for one cycle, which can delay a store-buffer drain to that bank by one bank
+cycle exactly like a held merged word (the drain variation the trap page already lists).
+
+Interrupt vector read: the vector word is taken from the fetch line like any fetch word; an
+uncorrectable vector word is used as read (no fault is defined for the implicit read); it is
+counted and recorded (requester fetch) like every error. Software that cares checks ``ECCREC``
+in the handlers it can reach.
+
+Error reporting: ``od_tcm_ecc``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every bank reports, in the cycle its decoder sees it, each corrected or uncorrectable code word
+(``evt_o``: corrected, uncorrectable, syndrome and half of the first failing half, RAM index,
+requester, merge). Requester codes (``od_tcm_pkg::od_tcm_src_e``): 0 core load, 1 fetch, 2 drain,
+3 AXI slave, 4 debug. Fetches on a wrong path and loads killed in E2 are reported too (the RAM
+was read). ``od_tcm_ecc`` (one instance in ``od_dsp_top``) holds the core-local registers of the
+ECC (offsets ``0x3100`` to ``0x31FF``, doc/irq.rst, Register map), the injection, the
+initialization commands and the two interrupt source inputs:
+
+* counters ``ECCCNT[t]`` per TCM ``t`` (0 ITCM, 1 X DTCM, 2 Y DTCM): corrected and uncorrectable
+  code words, 16 bits each, saturating at ``0xFFFF``; a cycle adds the number of code words of
+  that kind reported by the TCM's banks in that cycle (0 to 4 for the ITCM, 0 to 2 for a DTCM);
+* ``ECCSTAT.CEP`` is set by every corrected word (input of source ``N+3``, ECCCE);
+  ``ECCSTAT.UEP`` by an uncorrectable base word of a drain merge (input of source ``N+4``,
+  ECCUE), the only uncorrectable error no requester is told of. Both are cleared by writing 1;
+  an event wins over a clear in the same cycle;
+* the record ``ECCREC``/``ECCRECOFF``: the first error after the record was clear, replaced once
+  by a later uncorrectable error when it holds a corrected one. Of several errors in one cycle
+  the record takes an uncorrectable one before a corrected one, then the lower TCM number, the
+  lower bank, the lower half;
+* injection: ``ECCINJ`` arms a one-shot error: at the next RAM write (any origin: full write,
+  merged word, held-word write-back, scrub, initialization) of the selected bank of the selected
+  TCM, the 39-bit code word of the selected half (ITCM; a DTCM word has one) is written XOR the
+  39-bit mask ``{ECCINJHI[6:0], ECCINJLO}``, and ``ECCINJ.ARM`` clears at the end of that cycle.
+  A mask with one bit set gives a corrected word, with two an uncorrectable one. Tests inject
+  through these registers; the backdoor writes valid check bits only.
+
+Initialization engine
+~~~~~~~~~~~~~~~~~~~~~
+
+One engine per TCM (in each ``od_tcm_bank``, both banks of a TCM in lockstep) writes the word 0
+with its check bits (0) to every word of both banks, RAM index 0 upward, one word per bank and
+cycle. It runs
+
+* after reset release when the boot input ``ecc_init_i`` of ``od_dsp_top`` is 1 (sampled in the
+  first cycle after the core reset is released, like ``boot_addr_i``), for all three TCMs;
+* on a core-local command (``ECCINIT``: a write with bit ``t`` set starts TCM ``t``; ignored while
+  that engine runs).
+
+While an engine runs (``init_busy``), its TCM's arbiter grants nothing to anyone (core, fetch,
+drain, AXI slave, debug): the requests wait; the wait counters stand still and no forced cycle
+is raised for that TCM; the AXI slave keeps accepting AXI requests into its queues and never
+waits on the AXI master port. The start drops the bank's merge and held words (they would be
+overwritten by zero). Fixed time, ``W`` = words per bank (npu-control: ITCM 4096, X and Y DTCM
+8192; sensor-hub: 512 each):
+
+* after reset: the engine writes index ``k`` in cycle ``k`` (cycle 0 is the first cycle after the
+  core reset release), and the TCM grants requests from cycle ``W`` on: 4096 / 8192 cycles in
+  npu-control, 512 in sensor-hub. With ``ecc_init_i`` = 1 the first fetch from the ITCM is
+  granted in cycle 4096 (512), so a program in the ITCM must be loaded through the AXI slave
+  after that (or the core boots from AXI space);
+* on a command written in cycle ``c`` (the register write acts at the end of ``c``): index ``k``
+  in cycle ``c + 1 + k``, the TCM grants from cycle ``c + 1 + W``. A request granted in cycle
+  ``c`` completes normally; a partial write granted in cycle ``c`` or a merged word still held is
+  lost (the word becomes 0 anyway). ``ECCINIT`` shows the engine running and, from the cycle
+  after it ends, done. Software that initializes the ITCM runs from AXI space.
+
+Ports added to the bank and arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``od_tcm_bank``: ``src_i`` (``od_tcm_src_e``, the arbiter's requester of ``req_i``), ``chk_en_i``
+(the TCM's check enable), ``inj_i`` (``od_tcm_inj_t``: valid for this bank, half, mask),
+``inj_used_o`` (the injection was applied this cycle), ``init_start_i`` (pulse), ``boot_init_i``
+(``ecc_init_i``), ``init_busy_o`` (registered, or the boot request in the first cycle),
+``evt_o`` (``od_tcm_ecc_evt_t``). ``rsp_o.err`` as above. ``od_tcm_arb``: ``bank_src_o``
+(requester per bank), ``hold_i`` (the TCM's ``init_busy``: no grant, counters frozen; from
+registers), and every response port passes ``err`` of its bank: a read's ``err`` with
+``rvalid``, a partial write's merge ``err`` (``rvalid`` 0) to the port whose partial write was
+granted in the previous cycle.
 
 Timing
 ------

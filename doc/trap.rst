@@ -216,7 +216,13 @@ Behaviour in the W cycle (priority exception > MRET > refetch; at most one is ex
 The interrupt sequences, the shadow stack and the priority levels are specified in the
 sections below; PMP (``od_pmp``) answers its CSRs through ``unit_rsp_i`` and reports its faults as
 ordinary access-fault exceptions in ``trap_req_i`` (instruction access fault from D, load and
-store access faults from the LSU's E2 response). The privilege of the PMP data checks is
+store access faults from the LSU's E2 response). The TCM ECC (doc/tcm.rst, ECC) uses the same
+two causes: an uncorrectable word read by a core load is a precise load access fault (cause 5,
+``mtval`` the load's access address, decided in E2 with the PMP and bus-error faults); an
+uncorrectable fetch word is a fault word of fetch, an instruction access fault (cause 1,
+``mtval`` the PC) when the instruction that holds it reaches W and would commit. The
+uncorrectable base word of a core partial store is imprecise: it raises the ECCUE interrupt
+source (``N+4``), the store has committed. The privilege of the PMP data checks is
 ``priv_o``; it changes only at an exception entry, MRET, an interrupt entry's push and an
 interrupt return, each of which flushes every younger instruction and redirects fetch, so each
 access is checked with the privilege of its own instruction. The fetch check follows the fetch
@@ -388,7 +394,10 @@ in E2 at the take holds the ITCM bank in cycle 3 (+1); store-buffer drains to th
 vector and handler reads (+2 at most); a handler whose first instruction is 32-bit and starts in
 the last halfword of a line (+1 until fetch reads both lines of a redirect); a divide in E1 is
 cancelled (no cycle); a MAC in E2 commits during the drain (no cycle); a loop end in E2 or W
-commits during the drain (no cycle). A drain held by an access to AXI space is outside the bound.
+commits during the drain (no cycle); a corrected ECC error in the vector or handler line or in a
+load in E2 (no cycle: the correction is in line, doc/tcm.rst, ECC; the scrub write-back of the
+corrected line is a held word of the ITCM bank and is one of the drain variations above, it
+adds no cycle of its own). A drain held by an access to AXI space is outside the bound.
 
 Return, from the cycle the MRET issues (leaves D) to the first cycle in which the instruction at
 the return PC is valid in D: MRET in E1 (1), E2 (2), W with the pop (3), ``REDIR_XRET`` in F1
