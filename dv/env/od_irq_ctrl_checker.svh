@@ -31,7 +31,7 @@ class od_irq_ctrl_checker;
     cfg = c;
     st = s;
     n_ext = c.dut_cfg.irq_sources;
-    nsrc = n_ext + 3;
+    nsrc = n_ext + 5;
     model = new(n_ext, c.dut_cfg.periph_bytes);
     cycle = 0;
     n_checked = 0;

@@ -115,7 +115,7 @@ class od_irq_monitor;
     chk = k;
     cov = cv;
     n_ext = c.dut_cfg.irq_sources;
-    nsrc = n_ext + 3;
+    nsrc = n_ext + 5;
     n_entry = 0;
     n_checked = 0;
     n_deferred = 0;

@@ -146,7 +146,7 @@ constexpr uint32_t MIE_MEIE = 1u << 11;        // external class (bus error incl
 constexpr uint32_t MCAUSE_MASK = 0x8000007Fu;  // interrupt bit and a 7-bit code
 constexpr uint32_t MCAUSE_INTR = 0x80000000u;
 constexpr unsigned IRQ_CAUSE_BASE = 16;        // interrupt code = 16 + source ID
-constexpr unsigned IRQ_NUM_INT = 3;            // bus error N, timer N+1, software N+2
+constexpr unsigned IRQ_NUM_INT = 5;  // bus error N, timer N+1, software N+2, ECC N+3 and N+4
 
 // odssctl fields
 constexpr unsigned SSCTL_COUNT = 0;    // [3:0]

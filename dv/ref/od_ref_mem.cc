@@ -152,7 +152,7 @@ void Model::store_periph(uint32_t addr, uint32_t data) {
 }
 
 // Offset decode of the register map of doc/irq.rst: CTRL and MINT for every ID below
-// NSRC = N + 3, PEND, PCLR and INSERV for every word w below ceil(NSRC / 32), and the single
+// NSRC = N + 5, PEND, PCLR and INSERV for every word w below ceil(NSRC / 32), and the single
 // registers. Bits [1:0] of the offset select a byte of the word and are not decoded.
 bool Model::periph_mapped(uint32_t addr) const {
   const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u) & ~3u;

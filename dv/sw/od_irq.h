@@ -40,7 +40,7 @@
 #define IRQ_N      64
 #define IRQ_DEPTH  4
 #endif
-#define IRQ_NSRC   (IRQ_N + 3)
+#define IRQ_NSRC   (IRQ_N + 5)
 #define IRQ_BERR   (IRQ_N)
 #define IRQ_TIMER  (IRQ_N + 1)
 #define IRQ_SOFT   (IRQ_N + 2)

@@ -6,31 +6,32 @@
 //                                       index = (line offset within ITCM) >> 1
 //   tb_top.dut.g_xdtcm[b].u_bank.u_ram  32-bit words, bank b = word address bit 0,
 //   tb_top.dut.g_ydtcm[b].u_bank.u_ram  index = (word offset within the DTCM) >> 1
-// Bits of a RAM word above the data (room for check bits) are written zero.
+// Every word is written with valid check bits from the bench's own encoder (od_tb_ecc_pkg, the
+// RAM word layouts of doc/tcm.rst, ECC); reads return the data bits.
 interface od_tb_backdoor_if;
 
-  // RAM word widths of the banks: data and room for check bits (od_tcm_bank)
-  localparam int unsigned ItcmRamW = od_tcm_pkg::ITCM_W + od_tcm_pkg::ITCM_CHECK_W;
-  localparam int unsigned DtcmRamW = od_tcm_pkg::DTCM_W + od_tcm_pkg::DTCM_CHECK_W;
+  import od_tb_ecc_pkg::*;
 
   function automatic void itcm_write_line(int unsigned line, logic [63:0] data);
     if (line[0] == 1'b0) begin
-      tb_top.dut.g_itcm[0].u_bank.u_ram.sim_write(line >> 1, ItcmRamW'(data));
+      tb_top.dut.g_itcm[0].u_bank.u_ram.sim_write(line >> 1, tb_ecc_itcm_word(data));
     end else begin
-      tb_top.dut.g_itcm[1].u_bank.u_ram.sim_write(line >> 1, ItcmRamW'(data));
+      tb_top.dut.g_itcm[1].u_bank.u_ram.sim_write(line >> 1, tb_ecc_itcm_word(data));
     end
   endfunction
 
   function automatic logic [63:0] itcm_read_line(int unsigned line);
-    if (line[0] == 1'b0) return 64'(tb_top.dut.g_itcm[0].u_bank.u_ram.sim_read(line >> 1));
-    return 64'(tb_top.dut.g_itcm[1].u_bank.u_ram.sim_read(line >> 1));
+    if (line[0] == 1'b0) begin
+      return tb_ecc_itcm_data(tb_top.dut.g_itcm[0].u_bank.u_ram.sim_read(line >> 1));
+    end
+    return tb_ecc_itcm_data(tb_top.dut.g_itcm[1].u_bank.u_ram.sim_read(line >> 1));
   endfunction
 
   function automatic void xdtcm_write_word(int unsigned word, logic [31:0] data);
     if (word[0] == 1'b0) begin
-      tb_top.dut.g_xdtcm[0].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
+      tb_top.dut.g_xdtcm[0].u_bank.u_ram.sim_write(word >> 1, tb_ecc_dtcm_word(data));
     end else begin
-      tb_top.dut.g_xdtcm[1].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
+      tb_top.dut.g_xdtcm[1].u_bank.u_ram.sim_write(word >> 1, tb_ecc_dtcm_word(data));
     end
   endfunction
 
@@ -41,9 +42,9 @@ interface od_tb_backdoor_if;
 
   function automatic void ydtcm_write_word(int unsigned word, logic [31:0] data);
     if (word[0] == 1'b0) begin
-      tb_top.dut.g_ydtcm[0].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
+      tb_top.dut.g_ydtcm[0].u_bank.u_ram.sim_write(word >> 1, tb_ecc_dtcm_word(data));
     end else begin
-      tb_top.dut.g_ydtcm[1].u_bank.u_ram.sim_write(word >> 1, DtcmRamW'(data));
+      tb_top.dut.g_ydtcm[1].u_bank.u_ram.sim_write(word >> 1, tb_ecc_dtcm_word(data));
     end
   endfunction
 

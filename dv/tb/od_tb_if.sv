@@ -18,6 +18,7 @@ interface od_tb_if (
   logic                      dbg_rst_n = 1'b0;
   logic [31:0]               boot_addr;
   logic [31:0]               hart_id;
+  logic                      ecc_init = 1'b0;    // od_dsp_top ecc_init_i (a test may set it)
   od_pkg::od_retire_bundle_t retire;
   logic                      sleep;
   logic                      halted;

@@ -115,6 +115,7 @@ module tb_top;
     .test_mode_i(1'b0),
     .boot_addr_i(tb_if.boot_addr),
     .hart_id_i  (tb_if.hart_id),
+    .ecc_init_i (tb_if.ecc_init),
     .axim_req_o (tb_if.axim_req),
     .axim_rsp_i (tb_if.axim_rsp),
     .axis_req_i (tb_if.axis_req),

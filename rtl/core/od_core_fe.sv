@@ -153,6 +153,7 @@ module od_core_fe
   logic                              lb_f2_hit2;
   logic       [   FETCH_W-1:0]       lb_f2_rdata2;
   logic                              lb_f2_kill;
+  logic                              lb_f2_fault;
   logic       [   FETCH_W-1:0]       lb_f2_wdata;
   logic                              lb_f2_hit;
   logic       [   FETCH_W-1:0]       lb_f2_rdata;
@@ -214,6 +215,7 @@ module od_core_fe
       .lk_pair_o       (lk_pair),
       .lk_hit2_i       (lk_hit2),
       .lb_f2_kill_o    (lb_f2_kill),
+      .lb_f2_fault_o   (lb_f2_fault),
       .lb_f2_wdata_o   (lb_f2_wdata),
       .lb_f2_hit_i     (lb_f2_hit),
       .lb_f2_rdata_i   (lb_f2_rdata),
@@ -232,8 +234,9 @@ module od_core_fe
   // -----------------------------------------------------------------------------------------------
   // Loop buffer: lookup of fetch's F1 candidates, line data in F2. The debug read port waits for
   // the debug module. PMP does not enter the buffer: every fetch, hit or not, is checked on its
-  // F1 address, so f2_fault_i (a line the buffer must neither use nor allocate) stays 0; fault
-  // lines of the non-executable regions and of AXI space never reach it.
+  // F1 address; f2_fault_i (a line the buffer must neither use nor allocate) is an uncorrectable
+  // ECC word of the F2 ITCM line; fault lines of the non-executable regions and of AXI space never
+  // reach it.
   // -----------------------------------------------------------------------------------------------
   od_loop_buffer #(
       .Cfg      (Cfg),
@@ -250,7 +253,7 @@ module od_core_fe
       .lk_pair_i   (lk_pair),
       .lk_hit2_o   (lk_hit2),
       .f2_kill_i   (lb_f2_kill),
-      .f2_fault_i  (1'b0),
+      .f2_fault_i  (lb_f2_fault),
       .f2_wdata_i  (lb_f2_wdata),
       .f2_hit_o    (lb_f2_hit),
       .f2_rdata_o  (lb_f2_rdata),

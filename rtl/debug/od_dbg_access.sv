@@ -8,7 +8,9 @@
 // ERR_NOT_HALTED) and takes one cycle on the core's ports (two for a CSR write: the legality
 // check, then the write broadcast). A memory access decodes the region of its address: ITCM,
 // X DTCM and Y DTCM go to the TCM debug ports (request held until granted, read data in the
-// cycle after the grant), other addresses but the core-local region go to the BIU port (request
+// cycle after the grant; a partial write waits one cycle for the bank's merge, whose
+// uncorrectable base word ends it with ERR_ECC, as does an uncorrectable read word), other
+// addresses but the core-local region go to the BIU port (request
 // held until granted, one response). An ITCM write pulses lb_inval_o one cycle after its grant.
 // Resume and step of a halted core complete when the core has left the halted state.
 // Latency: register operations 2 to 3 cycles, memory operations 3 cycles plus the grant wait
@@ -301,6 +303,9 @@ module od_dbg_access
   od_dtcm_rsp_t    ydtcm_rsp;
   logic            tcm_gnt;  // the grant of the target TCM
   logic            tcm_rvalid;  // the read data of the target TCM
+  logic            tcm_rerr;  // ... has an uncorrectable ECC word in the accessed word
+  logic            tcm_werr;  // the partial write granted last cycle was dropped (ECC)
+  logic            tcm_part;  // the write is partial (a read-modify-write in the bank)
   od_dbg_biu_rsp_t biu_rsp;
 
   assign biu_rsp   = od_dbg_biu_rsp_t'(biu_rsp_i);
@@ -337,21 +342,33 @@ module od_dbg_access
         tcm_gnt    = itcm_gnt_i;
         tcm_rvalid = itcm_rsp.rvalid;
         rword      = opq.addr[2] ? itcm_rsp.rdata[63:32] : itcm_rsp.rdata[31:0];
+        tcm_rerr   = itcm_rsp.err[opq.addr[2]];
+        tcm_werr   = itcm_rsp.err != '0;
+        tcm_part   = 1'b1;
       end
       TGT_XDTCM: begin
         tcm_gnt    = xdtcm_gnt_i;
         tcm_rvalid = xdtcm_rsp.rvalid;
         rword      = xdtcm_rsp.rdata;
+        tcm_rerr   = xdtcm_rsp.err[0];
+        tcm_werr   = xdtcm_rsp.err[0];
+        tcm_part   = be4 != 4'hF;
       end
       TGT_YDTCM: begin
         tcm_gnt    = ydtcm_gnt_i;
         tcm_rvalid = ydtcm_rsp.rvalid;
         rword      = ydtcm_rsp.rdata;
+        tcm_rerr   = ydtcm_rsp.err[0];
+        tcm_werr   = ydtcm_rsp.err[0];
+        tcm_part   = be4 != 4'hF;
       end
       default: begin
         tcm_gnt    = 1'b0;
         tcm_rvalid = 1'b0;
         rword      = biu_rsp.rdata;
+        tcm_rerr   = 1'b0;
+        tcm_werr   = 1'b0;
+        tcm_part   = 1'b0;
       end
     endcase
   end
@@ -519,7 +536,7 @@ module od_dbg_access
       end
       P_TCM: begin
         if (tcm_gnt) begin
-          if (opq.we) begin
+          if (opq.we && !tcm_part) begin
             state_d = P_IDLE;
             fin     = 1'b1;
             fin_set = 1'b1;
@@ -529,11 +546,22 @@ module od_dbg_access
         end
       end
       P_TCM_RD: begin
-        if (tcm_rvalid) begin
+        // a read's data, or the merge of a partial write, one cycle after the grant
+        if (opq.we) begin
+          state_d = P_IDLE;
+          fin     = 1'b1;
+          fin_set = 1'b1;
+          if (tcm_werr) begin
+            fin_err = ERR_ECC;
+          end
+        end else if (tcm_rvalid) begin
           state_d   = P_IDLE;
           fin       = 1'b1;
           fin_set   = 1'b1;
           fin_rdata = dbg_extract(rword, opq.size, opq.addr[1:0]);
+          if (tcm_rerr) begin
+            fin_err = ERR_ECC;
+          end
         end
       end
       P_BIU: begin

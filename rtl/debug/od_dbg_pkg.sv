@@ -97,7 +97,8 @@ package od_dbg_pkg;
     ERR_ACCESS     = 3'd3,  // memory region without debug access, or bus error
     ERR_RESET      = 3'd4,  // the core is in reset
     ERR_DECODE     = 3'd5,  // undefined address or direction, partial strobes
-    ERR_ALIGN      = 3'd6   // memory address not aligned to the access size
+    ERR_ALIGN      = 3'd6,  // memory address not aligned to the access size
+    ERR_ECC        = 3'd7   // uncorrectable ECC word of a TCM (read, or base of a partial write)
   } od_dbg_err_e;
 
   // ---------------------------------------------------------------------------------------------

@@ -77,6 +77,7 @@ module od_fetch #(
     output logic lk_pair_o,  // F1 fetches a pair (the line after lk_line_o as well)
     input logic lk_hit2_i,  // the second line is in the buffer
     output logic lb_f2_kill_o,  // the F2 line is discarded
+    output logic lb_f2_fault_o,  // the F2 ITCM line has an uncorrectable ECC word: not allocated
     output logic [od_pkg::FETCH_W-1:0] lb_f2_wdata_o,  // ITCM data of the F2 line
     input logic lb_f2_hit_i,  // the F2 line comes from the buffer
     input logic [od_pkg::FETCH_W-1:0] lb_f2_rdata_i,  // its data
@@ -554,13 +555,20 @@ module od_fetch #(
   logic       [ 1:0] wr_fault;  // per 4-byte word
   logic       [63:0] wr_raw;  // line data before the fault words are cleared
 
+  // Uncorrectable ECC words of the F2 ITCM lines (the bank reads nothing on a loop-buffer hit)
+  logic       [ 1:0] itcm_f2_err;
+  logic       [ 1:0] itcm_f2_err2;
+
   assign wr_f2        = f2_live && !f2_vec_q && (f2_src_q != SRC_AXI);
   assign itcm_f2_data = lb_f2_hit_i ? lb_f2_rdata_i : itcm_rsp_i.rdata;
+  assign itcm_f2_err  = lb_f2_hit_i ? 2'b00 : itcm_rsp_i.err;
+  assign itcm_f2_err2 = lb_f2_hit2_i ? 2'b00 : itcm_rsp_i.err2;
 
   // The data select is the FIFO's valid flag (registered state or F2): ITCM and fault lines are
   // fetched only while no AXI line is live, so the two never wait at the same time. A word is a
-  // fault word when the line faults (bus error, non-executable region) or the PMP denies it; its
-  // data is cleared so that nothing of it is decoded (the clear is an AND with registered bits).
+  // fault word when the line faults (bus error, non-executable region), the PMP denies it or its
+  // ITCM code word is uncorrectable (doc/tcm.rst, ECC); its data is cleared so that nothing of it
+  // is decoded (an AND with registered bits, and with the bank's err, which arrives with the data).
   always_comb begin
     if (axi_meta_valid) begin
       wr_meta  = axi_meta;
@@ -569,7 +577,7 @@ module od_fetch #(
     end else begin
       wr_meta  = f2_meta;
       wr_raw   = itcm_f2_data;
-      wr_fault = {2{f2_src_q != SRC_ITCM}};
+      wr_fault = (f2_src_q != SRC_ITCM) ? 2'b11 : itcm_f2_err;
     end
     wr_fault = wr_fault | ~wr_meta.allow;
     wr_data  = {wr_fault[1] ? 32'd0 : wr_raw[63:32], wr_fault[0] ? 32'd0 : wr_raw[31:0]};
@@ -611,32 +619,35 @@ module od_fetch #(
   logic        pair_second;  // its halfword 0 is the second parcel of a 32-bit instruction
   logic        pair_first32;  // its halfword 0 starts a 32-bit instruction
 
-  assign wr_f2_pair    = wr_f2 && f2_pair_q && !wr_meta.taken;
+  assign wr_f2_pair = wr_f2 && f2_pair_q && !wr_meta.taken;
   assign itcm_f2_data2 = lb_f2_hit2_i ? lb_f2_rdata2_i : itcm_rsp_i.rdata2;
-  assign fault2        = !pmp_allow_i[0];
-  assign pair_second   = hw_first32[3];
-  assign pair_first32  = !pair_second && (itcm_f2_data2[1:0] == 2'b11);
+  assign fault2 = !pmp_allow_i[0] || itcm_f2_err2[0];
+  assign pair_second = hw_first32[3];
+  assign pair_first32 = !pair_second && (itcm_f2_data2[1:0] == 2'b11);
 
-  assign fl2_valid_o   = wr_f2_pair;
-  assign fl2_data_o    = {itcm_f2_data2[63:32], fault2 ? 32'd0 : itcm_f2_data2[31:0]};
-  assign fl2_fault_o   = {1'b0, fault2};
+  assign fl2_valid_o = wr_f2_pair;
+  assign fl2_data_o = {
+    itcm_f2_err2[1] ? 32'd0 : itcm_f2_data2[63:32], fault2 ? 32'd0 : itcm_f2_data2[31:0]
+  };
+  assign fl2_fault_o = {itcm_f2_err2[1], fault2};
 
-  assign consistent    = !hw_first32[wr_meta.pos];
-  assign wr_end        = wr_meta.taken ? wr_meta.pos : 2'd3;
-  assign wr_taken      = wr_meta.taken && consistent;
+  assign consistent = !hw_first32[wr_meta.pos];
+  assign wr_end = wr_meta.taken ? wr_meta.pos : 2'd3;
+  assign wr_taken = wr_meta.taken && consistent;
 
-  assign fl_valid_o    = wr_f2 || rsp_write;
-  assign fl_addr_o     = wr_meta.addr;
-  assign fl_start_o    = wr_meta.start;
-  assign fl_end_o      = wr_end;
-  assign fl_data_o     = wr_data;
-  assign fl_fault_o    = wr_fault;
-  assign fl_taken_o    = wr_taken;
-  assign fl_target_o   = wr_taken ? {wr_meta.target, 1'b0} : 32'd0;
+  assign fl_valid_o = wr_f2 || rsp_write;
+  assign fl_addr_o = wr_meta.addr;
+  assign fl_start_o = wr_meta.start;
+  assign fl_end_o = wr_end;
+  assign fl_data_o = wr_data;
+  assign fl_fault_o = wr_fault;
+  assign fl_taken_o = wr_taken;
+  assign fl_target_o = wr_taken ? {wr_meta.target, 1'b0} : 32'd0;
   assign fl_loop_end_o = wr_taken ? wr_meta.loop : 2'b00;
 
   // The loop buffer sees the F2 line with fetch's kill; only ITCM lines are allocated there.
-  assign lb_f2_kill_o  = kill_f2 || f2_vec_q;
+  assign lb_f2_kill_o = kill_f2 || f2_vec_q;
+  assign lb_f2_fault_o = |itcm_f2_err;
   assign lb_f2_wdata_o = itcm_rsp_i.rdata;
 
   // -----------------------------------------------------------------------------------------------

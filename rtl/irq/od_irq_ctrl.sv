@@ -1,5 +1,6 @@
 // od_irq_ctrl: core-local interrupt controller: N = Cfg.irq_sources external sources (od_sync,
-// then level or edge) and internal sources N bus error, N+1 timer (od_mtimer), N+2 software;
+// then level or edge) and internal sources N bus error, N+1 timer (od_mtimer), N+2 software,
+// N+3 ECC corrected and N+4 ECC uncorrectable (status bits of od_tcm_ecc);
 // per-source morphing (od_irq_src); arbitration of the highest effective priority, lowest ID on a
 // tie, in two register stages (od_irq_arb_tree); register port for the core-local region.
 // Register map (offsets in the region, 32-bit words; doc/irq.rst):
@@ -9,7 +10,8 @@
 //   0x0880+4*w PCLR (write 1 clears)   0x0900+4*w INSERV   0x0C00 INFO   0x0C04 CAND
 //   0x1000 BERRST [1] ovf [0] pend (write 1 clears)   0x1004 BERRADDR   0x2000 MSIP
 //   0x2008/0x200C MTIMECMP lo/hi   0x2010/0x2014 MTIME lo/hi   0x3000 TCMSTARVE [7:0] limit of
-//   the TCM arbiters (written through tcm_limit_wr_o, read from tcm_limit_i); else err
+//   the TCM arbiters (written through tcm_limit_wr_o, read from tcm_limit_i); 0x3100-0x3138 the
+//   ECC registers (od_tcm_ecc, read through ecc_rdata_i); else err
 // irq_req_o: the candidate is above level_i and thresh_i and its class is enabled in mie.
 // Latency: source input (synchronized) to candidate and irq_req_o 2 cycles; register response
 // the cycle after the request (read data of the request cycle); writes act at its end.
@@ -59,7 +61,11 @@ module od_irq_ctrl
     output logic meip_o,  // mip.MEIP
     // TCM arbiters: starvation limit (TCMSTARVE)
     output limit_wr_t tcm_limit_wr_o,  // write, to all three arbiters
-    input od_tcm_pkg::starve_cnt_t tcm_limit_i  // current limit (ITCM arbiter)
+    input od_tcm_pkg::starve_cnt_t tcm_limit_i,  // current limit (ITCM arbiter)
+    // TCM ECC (od_tcm_ecc): register read data and the two status bits
+    input word_t ecc_rdata_i,  // read data of the addressed ECC register
+    input logic ecc_ce_i,  // ECCSTAT.CEP: input of source N+3
+    input logic ecc_ue_i  // ECCSTAT.UEP: input of source N+4
 );
 
   localparam int unsigned NExt = Cfg.irq_sources;
@@ -68,6 +74,8 @@ module od_irq_ctrl
   localparam int unsigned IdBerr = NExt + IRQ_INT_BERR;
   localparam int unsigned IdTimer = NExt + IRQ_INT_TIMER;
   localparam int unsigned IdSoft = NExt + IRQ_INT_SOFT;
+  localparam int unsigned IdEccCe = NExt + IRQ_INT_ECCCE;
+  localparam int unsigned IdEccUe = NExt + IRQ_INT_ECCUE;
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
@@ -134,6 +142,7 @@ module od_irq_ctrl
   logic      [IdW-1:0] tree_id;
   irq_prio_t           tree_prio;
   logic                irq_req;
+  logic                ecc_stat_wr;
 
   od_mtimer #(
       .Cfg      (Cfg),
@@ -184,7 +193,9 @@ module od_irq_ctrl
       .berr_pend_o   (berr_pend),
       .berr_wr_o     (berr_wr),
       .tcm_limit_wr_o(tcm_limit_wr_o),
-      .tcm_limit_i   (tcm_limit_i)
+      .tcm_limit_i   (tcm_limit_i),
+      .ecc_rdata_i   (ecc_rdata_i),
+      .ecc_stat_wr_o (ecc_stat_wr)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -207,9 +218,15 @@ module od_irq_ctrl
     end else if (k == IdTimer) begin : g_timer
       assign src_in[k] = mtip;
       assign cls_en[k] = mtie_i;
-    end else begin : g_soft
+    end else if (k == IdSoft) begin : g_soft
       assign src_in[k] = msip;
       assign cls_en[k] = msie_i;
+    end else if (k == IdEccCe) begin : g_ecc_ce
+      assign src_in[k] = ecc_ce_i;
+      assign cls_en[k] = meie_i;
+    end else begin : g_ecc_ue
+      assign src_in[k] = ecc_ue_i;
+      assign cls_en[k] = meie_i;
     end
 
     assign claim_hit[k]    = claim_i & (claim_id_i == IRQ_ID_W'(k));
@@ -245,6 +262,8 @@ module od_irq_ctrl
     drop[IdBerr]  = drop[IdBerr] | berr_wr;
     drop[IdTimer] = drop[IdTimer] | timer_wr;
     drop[IdSoft]  = drop[IdSoft] | soft_wr;
+    drop[IdEccCe] = drop[IdEccCe] | ecc_stat_wr;
+    drop[IdEccUe] = drop[IdEccUe] | ecc_stat_wr;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -299,6 +318,8 @@ module od_irq_ctrl
     for (int unsigned k = 0; k <= IdBerr; k++) begin
       meip_d = meip_d | (src_pending[k] & src_ctrl[k].en);
     end
+    meip_d = meip_d | (src_pending[IdEccCe] & src_ctrl[IdEccCe].en) |
+        (src_pending[IdEccUe] & src_ctrl[IdEccUe].en);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,5 +1,6 @@
 // od_irq_pkg: types, constants and the register map of the interrupt controller (doc/irq.rst).
-// Function: source IDs (external, then bus error, machine timer, software), priority and ID
+// Function: source IDs (external, then bus error, machine timer, software, ECC corrected, ECC
+// uncorrectable), priority and ID
 // widths, the per-source control word layout with its pack and unpack functions, the offsets of
 // the core-local registers (TCMSTARVE included: the TCM arbiters' limit, mapped here), the
 // register-port request and response structs and the offset decode irq_reg_mapped() that the LSU
@@ -13,12 +14,14 @@ package od_irq_pkg;
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned IRQ_PRIO_W = 4;  // 16 priority levels, 15 the most urgent
   localparam int unsigned IRQ_LEVELS = 1 << IRQ_PRIO_W;
-  localparam int unsigned IRQ_ID_W = 7;  // port width of an ID: up to 64 + 3 sources
+  localparam int unsigned IRQ_ID_W = 7;  // port width of an ID: up to 64 + 5 sources
   localparam int unsigned IRQ_MORPH_W = 16;  // morph interval and counter bits
-  localparam int unsigned IRQ_NUM_INT = 3;  // internal sources after the external ones
+  localparam int unsigned IRQ_NUM_INT = 5;  // internal sources after the external ones
   localparam int unsigned IRQ_INT_BERR = 0;  // ID N: imprecise bus error
   localparam int unsigned IRQ_INT_TIMER = 1;  // ID N+1: machine timer
   localparam int unsigned IRQ_INT_SOFT = 2;  // ID N+2: software interrupt
+  localparam int unsigned IRQ_INT_ECCCE = 3;  // ID N+3: TCM ECC corrected (ECCSTAT.CEP)
+  localparam int unsigned IRQ_INT_ECCUE = 4;  // ID N+4: TCM ECC uncorrectable (ECCSTAT.UEP)
   localparam int unsigned IRQ_GROUP = 8;  // sources per group of arbitration stage A
   localparam int unsigned IRQ_GROUP_W = 3;  // index bits within a group
   localparam int unsigned IRQ_CAND_LATENCY = 2;  // source state to candidate, cycles
@@ -100,6 +103,17 @@ package od_irq_pkg;
   localparam logic [15:0] IRQ_OFF_MTIME_LO = 16'h2010;
   localparam logic [15:0] IRQ_OFF_MTIME_HI = 16'h2014;
   localparam logic [15:0] IRQ_OFF_TCMSTARVE = 16'h3000;  // TCM arbiters' starvation limit
+  // TCM ECC registers (od_tcm_ecc; doc/tcm.rst, ECC)
+  localparam logic [15:0] IRQ_OFF_ECCCTRL = 16'h3100;  // check enable per TCM
+  localparam logic [15:0] IRQ_OFF_ECCSTAT = 16'h3104;  // CEP, UEP
+  localparam logic [15:0] IRQ_OFF_ECCINIT = 16'h3108;  // initialization command and status
+  localparam logic [15:0] IRQ_OFF_ECCCNT = 16'h3110;  // + 4 * TCM: error counters
+  localparam logic [15:0] IRQ_OFF_ECCREC = 16'h3120;  // first error record
+  localparam logic [15:0] IRQ_OFF_ECCRECOFF = 16'h3124;  // its byte offset in the TCM
+  localparam logic [15:0] IRQ_OFF_ECCINJ = 16'h3130;  // injection control
+  localparam logic [15:0] IRQ_OFF_ECCINJLO = 16'h3134;  // injection mask, data bits
+  localparam logic [15:0] IRQ_OFF_ECCINJHI = 16'h3138;  // injection mask, check bits
+  localparam int unsigned ECC_NUM_TCM = 3;  // ECCCNT words
   localparam int unsigned IRQ_BLOCK_W = 10;  // CTRL and MINT blocks: 1 KB, 256 IDs
   localparam int unsigned IRQ_VEC_W = 7;  // PEND, PCLR, INSERV blocks: 128 bytes, 8 words
 
@@ -134,6 +148,14 @@ package od_irq_pkg;
     return (irq_num_src(c) + 31) >> 5;
   endfunction
 
+  // 1 when the word offset off is an ECC register (od_tcm_ecc)
+  function automatic bit irq_ecc_mapped(logic [15:0] off);
+    return (off == IRQ_OFF_ECCCTRL) || (off == IRQ_OFF_ECCSTAT) || (off == IRQ_OFF_ECCINIT) ||
+        ((off >= IRQ_OFF_ECCCNT) && (off < IRQ_OFF_ECCCNT + 16'(4 * ECC_NUM_TCM))) ||
+        (off == IRQ_OFF_ECCREC) || (off == IRQ_OFF_ECCRECOFF) || (off == IRQ_OFF_ECCINJ) ||
+        (off == IRQ_OFF_ECCINJLO) || (off == IRQ_OFF_ECCINJHI);
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Offset decode: 1 when the word at addr (inside the core-local region) is a register.
   // ---------------------------------------------------------------------------------------------
@@ -158,7 +180,7 @@ package od_irq_pkg;
       hit &= (off == IRQ_OFF_INFO) || (off == IRQ_OFF_CAND) || (off == IRQ_OFF_BERRST) ||
           (off == IRQ_OFF_BERRADDR) || (off == IRQ_OFF_MSIP) || (off == IRQ_OFF_MTIMECMP_LO) ||
           (off == IRQ_OFF_MTIMECMP_HI) || (off == IRQ_OFF_MTIME_LO) || (off == IRQ_OFF_MTIME_HI) ||
-          (off == IRQ_OFF_TCMSTARVE);
+          (off == IRQ_OFF_TCMSTARVE) || irq_ecc_mapped(off);
     end
     return hit;
   endfunction

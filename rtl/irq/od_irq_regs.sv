@@ -6,7 +6,9 @@
 // pending, in-service, INFO, CAND, bus error, or the od_mtimer block's answer). The response
 // register holds valid, read data and err (unmapped offset) for the cycle after the request.
 // TCMSTARVE: a write with be[0] drives tcm_limit_wr_o (the arbiters hold the limit); a read
-// returns tcm_limit_i (the ITCM arbiter's limit_o).
+// returns tcm_limit_i (the ITCM arbiter's limit_o). ECC registers (0x3100 to 0x3138): decoded
+// here, read data from ecc_rdata_i (od_tcm_ecc, which takes the writes itself); ecc_stat_wr_o
+// flags a write of ECCSTAT.
 // Bus error: bus_err_i sets the pending bit and, when it was clear, captures bus_err_addr_i; a
 // second error while pending sets overflow; a new error wins over a clear of the same cycle.
 // Latency: response one cycle after the request; writes act at the end of the request cycle.
@@ -58,7 +60,10 @@ module od_irq_regs
     output logic berr_wr_o,  // BERRST is written this cycle
     // TCM starvation limit (TCMSTARVE)
     output limit_wr_t tcm_limit_wr_o,  // write of the limit, to all three arbiters
-    input od_tcm_pkg::starve_cnt_t tcm_limit_i  // current limit (ITCM arbiter)
+    input od_tcm_pkg::starve_cnt_t tcm_limit_i,  // current limit (ITCM arbiter)
+    // TCM ECC registers (od_tcm_ecc)
+    input word_t ecc_rdata_i,  // read data of the addressed ECC register
+    output logic ecc_stat_wr_o  // ECCSTAT is written this cycle
 );
 
   localparam int unsigned IdW = $clog2(N);
@@ -102,6 +107,7 @@ module od_irq_regs
   logic               sel_berrst;
   logic               sel_berraddr;
   logic               sel_starve;
+  logic               sel_ecc;
   logic               hit;
 
   assign off = {reg_req_i.addr[OffW-1:2], 2'b00};
@@ -121,9 +127,10 @@ module od_irq_regs
   assign sel_berrst = in_map && (off == IRQ_OFF_BERRST);
   assign sel_berraddr = in_map && (off == IRQ_OFF_BERRADDR);
   assign sel_starve = in_map && (off == IRQ_OFF_TCMSTARVE);
+  assign sel_ecc = in_map && irq_ecc_mapped(off);
 
   assign hit = sel_ctrl | sel_mint | sel_pend | sel_pclr | sel_insv | sel_info | sel_cand |
-      sel_berrst | sel_berraddr | sel_starve | tmr_hit_i;
+      sel_berrst | sel_berraddr | sel_starve | sel_ecc | tmr_hit_i;
 
   // -----------------------------------------------------------------------------------------------
   // Write strobes to the sources
@@ -160,6 +167,7 @@ module od_irq_regs
   logic  berr_capture;
 
   assign berr_wr_o     = wr & sel_berrst;
+  assign ecc_stat_wr_o = wr & sel_ecc & (off == IRQ_OFF_ECCSTAT);
   assign berr_clr_pend = berr_wr_o & reg_req_i.be[0] & reg_req_i.wdata[0];
   assign berr_clr_ovf  = berr_wr_o & reg_req_i.be[0] & reg_req_i.wdata[1];
   assign berr_capture  = bus_err_i & (~berr_pend_q | berr_clr_pend);
@@ -264,6 +272,7 @@ module od_irq_regs
       sel_berrst:   rdata = {30'd0, berr_ovf_q, berr_pend_q};
       sel_berraddr: rdata = berr_addr_q;
       sel_starve:   rdata = 32'(tcm_limit_i);
+      sel_ecc:      rdata = ecc_rdata_i;
       tmr_hit_i:    rdata = tmr_data_i;
       default:      rdata = '0;
     endcase
@@ -318,6 +327,7 @@ module od_irq_regs
         sel_berrst,
         sel_berraddr,
         sel_starve,
+        sel_ecc,
         tmr_hit_i
       }
   ))

@@ -354,6 +354,8 @@ module od_lsu
   logic        pmp_deny_yu;  // ... its upper halfword
   logic        ax_err;  // the E2 load takes a load access fault from the bus
   logic        e2_unmapped;  // unmapped core-local offset
+  logic        ecc_x;  // an uncorrectable TCM word of the X or single load (doc/tcm.rst, ECC)
+  logic        ecc_y;  // ... of the Y half of the dual load
   logic        rsp_fault;
   logic  [5:0] rsp_cause;
   word_t       rsp_tval;
@@ -392,6 +394,8 @@ module od_lsu
       .deny_yu_i    (pmp_deny_yu),
       .ax_err_i     (ax_err),
       .unmapped_i   (e2_unmapped),
+      .ecc_x_i      (ecc_x),
+      .ecc_y_i      (ecc_y),
       .fault_o      (rsp_fault),
       .cause_o      (rsp_cause),
       .tval_o       (rsp_tval)
@@ -757,6 +761,41 @@ module od_lsu
       .rdata_x_o     (rdata_x),
       .rdata_y_o     (rdata_y)
   );
+
+  // Uncorrectable ECC words of the E2 load. The core ports carry err only for the banks the
+  // core read in the previous cycle, which in the E2 load's first cycle and in its second-read
+  // data cycle are its own reads; a single Y DTCM load takes the Y port for its X result. The
+  // error of a first read is kept until E2 changes (a load in a modulo wrap reads again).
+  logic x_port_err;  // an uncorrectable word on the X DTCM core port
+  logic y_port_err;
+  logic e2_dtcm_rd;  // the E2 load's DTCM read data is on the ports
+  logic ecc_x_now;
+  logic ecc_y_now;
+  logic ecc_x_q;
+  logic ecc_y_q;
+
+  assign x_port_err = xdtcm_core_rsp_i[0].err[0] | xdtcm_core_rsp_i[1].err[0];
+  assign y_port_err = ydtcm_core_rsp_i[0].err[0] | ydtcm_core_rsp_i[1].err[0];
+  assign e2_dtcm_rd = e2_mem & e2_q.load & (e2_first_q | sec_data);
+  assign ecc_x_now = (e2_dtcm_rd & ((e2_q.region_x == REGION_XDTCM) ? x_port_err :
+                                    (~e2_q.dual & (e2_q.region_x == REGION_YDTCM) & y_port_err))) |
+      (e2_itcm & itcm_gnt & ~e2_done_q & itcm_core_rsp_i.err[e2_q.addr_x[2]]);
+  assign ecc_y_now = e2_dtcm_rd & e2_q.dual & y_port_err;
+  assign ecc_x = ecc_x_now | ecc_x_q;
+  assign ecc_y = ecc_y_now | ecc_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_x_q <= 1'b0;
+      ecc_y_q <= 1'b0;
+    end else if (e2_chg) begin
+      ecc_x_q <= 1'b0;
+      ecc_y_q <= 1'b0;
+    end else begin
+      ecc_x_q <= ecc_x;
+      ecc_y_q <= ecc_y;
+    end
+  end
 
   // An AXI bus error is captured with the load's result.
   logic hold_err_q;

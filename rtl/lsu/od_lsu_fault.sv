@@ -6,7 +6,8 @@
 // X half first. The result is registered by od_lsu with E2. In E2, the priority of the registered
 // E1 fault, the PMP denials (lower then upper halfword of each half), the AXI bus error and the
 // unmapped core-local offset gives the precise fault, its cause and mtval (the access address of
-// the half: a fault of the upper halfword reports the access address too).
+// the half: a fault of the upper halfword reports the access address too); an uncorrectable ECC
+// word of the X (or single) result ranks with the bus error, one of the Y half after it.
 // Latency: combinational. The E1 part ends in the E2 register (it is not on the DTCM address
 // path); the E2 part reads E2 registers and the PMP results.
 // Handshakes: none.
@@ -51,6 +52,8 @@ module od_lsu_fault
     input  logic             deny_yu_i,      // PMP denies the Y upper halfword
     input  logic             ax_err_i,       // AXI bus error of an allowed load
     input  logic             unmapped_i,     // unmapped core-local offset
+    input  logic             ecc_x_i,        // uncorrectable TCM word of the X or single load
+    input  logic             ecc_y_i,        // uncorrectable Y DTCM word of the dual load
     // E2 result
     output logic             fault_o,        // precise fault of the E2 instruction
     output logic       [5:0] cause_o,        // mcause
@@ -144,7 +147,7 @@ module od_lsu_fault
   assign acc_cause = e2_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
   assign fault_o    = e2_valid_i & ~e2_pred_off_i &
                       (e2_fault_i | deny_xl_i | deny_xu_i | deny_yl_i | deny_yu_i | ax_err_i |
-                       unmapped_i);
+                       unmapped_i | ecc_x_i | ecc_y_i);
 
   always_comb begin
     if (e2_fault_x) begin
@@ -159,8 +162,12 @@ module od_lsu_fault
     end else if (deny_yl_i || deny_yu_i) begin
       cause_o = EXC_LOAD_ACCESS;
       tval_o  = e2_addr_y_i;
+    end else if (ecc_y_i && !ecc_x_i && !ax_err_i && !unmapped_i) begin
+      // uncorrectable word of the Y half only
+      cause_o = EXC_LOAD_ACCESS;
+      tval_o  = e2_addr_y_i;
     end else begin
-      // AXI bus error of an allowed load, unmapped core-local offset
+      // AXI bus error of an allowed load, unmapped core-local offset, uncorrectable word of X
       cause_o = acc_cause;
       tval_o  = e2_addr_x_i;
     end

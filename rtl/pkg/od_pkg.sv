@@ -223,6 +223,8 @@ package od_pkg;
     logic               gnt;
     logic [FETCH_W-1:0] rdata;   // line addr
     logic [FETCH_W-1:0] rdata2;  // line addr2 of a pair
+    logic [1:0]         err;     // [k]: 32-bit word k of line addr is uncorrectable (ECC)
+    logic [1:0]         err2;    // the same for line addr2
   } od_itcm_fetch_rsp_t;
 
   // ---------------------------------------------------------------------------------------------

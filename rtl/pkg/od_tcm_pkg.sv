@@ -14,10 +14,36 @@ package od_tcm_pkg;
   localparam int unsigned DTCM_W = 32;  // X/Y DTCM bank word
   localparam int unsigned ITCM_BE_W = ITCM_W / 8;
   localparam int unsigned DTCM_BE_W = DTCM_W / 8;
-  // SECDED check bits reserved in every macro word (Hsiao code: 8 for 64 bits, 7 for 32 bits).
-  // They are written as zero until the ECC of the next release fills them.
-  localparam int unsigned ITCM_CHECK_W = 8;
-  localparam int unsigned DTCM_CHECK_W = 7;
+  // SECDED (doc/tcm.rst, ECC): a (39,32) Hsiao code word per 32-bit word, {check, data}. A DTCM
+  // bank word is one code word; an ITCM line is two, {cw_hi, cw_lo} (line bits [63:32] and
+  // [31:0]), so an ITCM RAM word is 78 bits.
+  localparam int unsigned ECC_DATA_W = 32;  // data bits of a code word
+  localparam int unsigned ECC_CHECK_W = 7;  // check bits of a code word
+  localparam int unsigned ECC_CW_W = ECC_DATA_W + ECC_CHECK_W;  // code word
+  localparam int unsigned ITCM_CW_N = ITCM_W / ECC_DATA_W;  // code words per ITCM line
+  localparam int unsigned ITCM_CHECK_W = ITCM_CW_N * ECC_CHECK_W;
+  localparam int unsigned DTCM_CHECK_W = ECC_CHECK_W;
+  // Check bits of a poisoned word: enc(data) XOR this; it decodes as uncorrectable (syndrome 0x03)
+  localparam logic [ECC_CHECK_W-1:0] ECC_POISON = 7'h03;
+
+  typedef logic [ECC_CHECK_W-1:0] ecc_syn_t;
+  typedef logic [ECC_CW_W-1:0] ecc_cw_t;
+
+  // Column of data bit j in the parity-check matrix: the j-th 7-bit value with exactly three
+  // bits set, in ascending order (elaboration-time constant).
+  function automatic ecc_syn_t ecc_col(int unsigned j);
+    int unsigned n;
+    n = 0;
+    for (int unsigned v = 0; v < (1 << ECC_CHECK_W); v++) begin
+      if ($countones(v) == 3) begin
+        if (n == j) begin
+          return ecc_syn_t'(v);
+        end
+        n++;
+      end
+    end
+    return '0;
+  endfunction
 
   typedef logic [TCM_AW-1:0] tcm_addr_t;
 
@@ -41,9 +67,12 @@ package od_tcm_pkg;
     logic [ITCM_W-1:0]    wdata;  // write data, byte lanes in place
   } od_itcm_req_t;
 
+  // err: [k] the code word of line half k is uncorrectable; with rvalid for a read, without it
+  // for the merge of the port's partial write granted last cycle (the write was not performed)
   typedef struct packed {
-    logic              rvalid;  // rdata holds the word read by the request granted last cycle
-    logic [ITCM_W-1:0] rdata;
+    logic                 rvalid;  // rdata holds the word read by the request granted last cycle
+    logic [ITCM_W-1:0]    rdata;
+    logic [ITCM_CW_N-1:0] err;     // uncorrectable ECC error (doc/tcm.rst, ECC)
   } od_itcm_rsp_t;
 
   typedef struct packed {
@@ -57,12 +86,44 @@ package od_tcm_pkg;
   typedef struct packed {
     logic              rvalid;
     logic [DTCM_W-1:0] rdata;
+    logic [0:0]        err;     // uncorrectable ECC error (as for the ITCM)
   } od_dtcm_rsp_t;
 
   // Core port of a DTCM: one read per bank in a cycle (request b reads bank b; its addr selects
   // bank b), so a 32-bit load at a halfword-aligned address reads both words in one cycle.
   typedef od_dtcm_req_t [TCM_NUM_BANKS-1:0] od_dtcm_core_req_t;
   typedef od_dtcm_rsp_t [TCM_NUM_BANKS-1:0] od_dtcm_core_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // ECC side band between the arbiter, the banks and od_tcm_ecc (doc/tcm.rst, ECC)
+  // ---------------------------------------------------------------------------------------------
+  // Requester of a bank access (also the requester field of the error record)
+  typedef enum logic [2:0] {
+    TCM_SRC_CORE  = 3'd0,  // core load
+    TCM_SRC_FETCH = 3'd1,  // fetch
+    TCM_SRC_DRAIN = 3'd2,  // store-buffer drain
+    TCM_SRC_SLV   = 3'd3,  // AXI slave
+    TCM_SRC_DBG   = 3'd4   // debug
+  } od_tcm_src_e;
+
+  // One-shot error injection for one bank: the next RAM write XORs mask into the code word of
+  // the selected half
+  typedef struct packed {
+    logic    valid;  // armed for this bank
+    logic    half;   // ITCM: the code word of line bits [63:32]; ignored for a DTCM
+    ecc_cw_t mask;   // {check, data} flip mask
+  } od_tcm_inj_t;
+
+  // Errors a bank saw this cycle (its decoder on the RAM read data of last cycle's read)
+  typedef struct packed {
+    logic [1:0]  ce_n;   // corrected code words (0 to 2)
+    logic [1:0]  ue_n;   // uncorrectable code words (0 to 2)
+    logic        half;   // half of the reported word: the first uncorrectable, else corrected
+    ecc_syn_t    syn;    // its syndrome
+    tcm_addr_t   idx;    // RAM word index in the bank (zero-extended)
+    od_tcm_src_e src;    // requester of the access
+    logic        merge;  // the read of a partial write
+  } od_tcm_ecc_evt_t;
 
   // ---------------------------------------------------------------------------------------------
   // Store-buffer entry (load-store unit): one committed store of up to 32 bits, drained to the

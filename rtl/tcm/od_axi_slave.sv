@@ -6,7 +6,8 @@
 // cycle its bank is free; od_axi_slave_port presents the read and write lane heads at the slave
 // ports of the three od_tcm_arb. Out-of-range addresses (outside the three TCMs, including the
 // core-local region) and illegal bursts get SLVERR on every beat and touch no bank. Exclusive
-// accesses are normal accesses answered OKAY. Responses are in request order per direction
+// accesses are normal accesses answered OKAY. ECC (doc/tcm.rst): a beat with an uncorrectable
+// word answers SLVERR; a burst whose partial word met one answers SLVERR on B. Responses are in request order per direction
 // (hence in order per ID). The slave never waits for the core pipeline or the AXI master port.
 // Handshakes: AXI4 valid/ready; aw_ready, w_ready, ar_ready, b_valid and r_valid come from
 // registers. Bank ports per doc/tcm.rst: held until granted, read data one cycle after the grant.
@@ -75,6 +76,8 @@ module od_axi_slave
   logic       [NB-1:0] wr_lane_valid;
   wr_word_t   [NB-1:0] wr_lane_word;
   logic       [NB-1:0] wr_lane_pop;
+  logic       [NB-1:0] wr_lane_err;  // the partial word granted last cycle was dropped (ECC)
+  logic       [NB-1:0] rd_lane_rerr;  // the lane's read data has an uncorrectable ECC word
 
   od_axi_slave_rd #(
       .Cfg      (Cfg),
@@ -89,7 +92,8 @@ module od_axi_slave
       .lane_word_o  (rd_lane_word),
       .lane_pop_i   (rd_lane_pop),
       .lane_rvalid_i(rd_lane_rvalid),
-      .lane_rdata_i (rd_lane_rdata)
+      .lane_rdata_i (rd_lane_rdata),
+      .lane_rerr_i  (rd_lane_rerr)
   );
 
   od_axi_slave_wr #(
@@ -103,7 +107,8 @@ module od_axi_slave
       .axi_rsp_o   (wr_rsp),
       .lane_valid_o(wr_lane_valid),
       .lane_word_o (wr_lane_word),
-      .lane_pop_i  (wr_lane_pop)
+      .lane_pop_i  (wr_lane_pop),
+      .lane_err_i  (wr_lane_err)
   );
 
   always_comb begin
@@ -128,6 +133,12 @@ module od_axi_slave
   logic       [NB-1:0] i_rd_pop;
   logic       [NB-1:0] x_rd_pop;
   logic       [NB-1:0] y_rd_pop;
+  logic       [NB-1:0] i_rerr;
+  logic       [NB-1:0] x_rerr;
+  logic       [NB-1:0] y_rerr;
+  logic       [NB-1:0] i_wr_err;
+  logic       [NB-1:0] x_wr_err;
+  logic       [NB-1:0] y_wr_err;
   logic       [NB-1:0] i_wr_pop;
   logic       [NB-1:0] x_wr_pop;
   logic       [NB-1:0] y_wr_pop;
@@ -151,9 +162,11 @@ module od_axi_slave
       .rd_pop_o   (i_rd_pop),
       .rd_rvalid_o(i_rvalid),
       .rd_rdata_o (i_rdata),
+      .rd_rerr_o  (i_rerr),
       .wr_valid_i (wr_lane_valid),
       .wr_word_i  (wr_lane_word),
       .wr_pop_o   (i_wr_pop),
+      .wr_err_o   (i_wr_err),
       .req_o      (itcm_req_o),
       .gnt_i      (itcm_gnt_i),
       .rsp_i      (itcm_rsp_i)
@@ -172,9 +185,11 @@ module od_axi_slave
       .rd_pop_o   (x_rd_pop),
       .rd_rvalid_o(x_rvalid),
       .rd_rdata_o (x_rdata),
+      .rd_rerr_o  (x_rerr),
       .wr_valid_i (wr_lane_valid),
       .wr_word_i  (wr_lane_word),
       .wr_pop_o   (x_wr_pop),
+      .wr_err_o   (x_wr_err),
       .req_o      (xdtcm_req_o),
       .gnt_i      (xdtcm_gnt_i),
       .rsp_i      (xdtcm_rsp_i)
@@ -193,9 +208,11 @@ module od_axi_slave
       .rd_pop_o   (y_rd_pop),
       .rd_rvalid_o(y_rvalid),
       .rd_rdata_o (y_rdata),
+      .rd_rerr_o  (y_rerr),
       .wr_valid_i (wr_lane_valid),
       .wr_word_i  (wr_lane_word),
       .wr_pop_o   (y_wr_pop),
+      .wr_err_o   (y_wr_err),
       .req_o      (ydtcm_req_o),
       .gnt_i      (ydtcm_gnt_i),
       .rsp_i      (ydtcm_rsp_i)
@@ -206,6 +223,8 @@ module od_axi_slave
   assign rd_lane_pop    = i_rd_pop | x_rd_pop | y_rd_pop;
   assign wr_lane_pop    = i_wr_pop | x_wr_pop | y_wr_pop;
   assign rd_lane_rvalid = i_rvalid | x_rvalid | y_rvalid;
+  assign rd_lane_rerr   = i_rerr | x_rerr | y_rerr;
+  assign wr_lane_err    = i_wr_err | x_wr_err | y_wr_err;
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin

@@ -29,6 +29,7 @@ package od_axi_slave_pkg;
   localparam int unsigned AX_DEPTH = 2;  // AW and AR input FIFOs
   localparam int unsigned W_DEPTH = 2;  // W input FIFO
   localparam int unsigned WR_LANE_DEPTH = 2;  // write word queue per bank lane
+  localparam int unsigned B_TAG_W = 4;  // burst tag of a lane word: B entry index (up to 16)
   localparam int unsigned RD_LANE_DEPTH = 2;  // read request queue per bank lane
   // R beats in flight (descriptors), and read data words buffered per bank lane: a beat takes at
   // most one word per lane, so equal depths make the descriptors the read credits
@@ -64,10 +65,11 @@ package od_axi_slave_pkg;
   } rd_word_t;
 
   typedef struct packed {
-    od_tcm_e    tcm;
-    tcm_addr_t  addr;
-    beat_strb_t be;    // byte enables (a DTCM word uses bits 3:0)
+    od_tcm_e tcm;
+    tcm_addr_t addr;
+    beat_strb_t be;  // byte enables (a DTCM word uses bits 3:0)
     beat_data_t data;  // write data (a DTCM word uses bits 31:0)
+    logic [B_TAG_W-1:0] tag;  // B entry of its burst (the merge error of a partial word goes there)
   } wr_word_t;
 
   /* verilator lint_on UNUSEDPARAM */

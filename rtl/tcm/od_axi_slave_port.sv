@@ -4,7 +4,9 @@
 // alternate, one grant each (own_wr_q). A presented request keeps being presented, unchanged,
 // until granted: the choice is a function of registers only and changes only after a grant.
 // The grant pops the presented lane head. Read data of the bank (rsp_i[b], the cycle after a
-// read grant) is passed to read lane b as a 64-bit lane word (a DTCM word in bits 31:0).
+// read grant) is passed to read lane b as a 64-bit lane word (a DTCM word in bits 31:0), with
+// its uncorrectable-ECC flag; a bank's err without rvalid (the merge of a partial write granted
+// to this port in the previous cycle found an uncorrectable word) goes to write lane b.
 // Handshakes: req_o[b].valid with gnt_i[b] in the same cycle (od_tcm_arb); gnt_i is late in the
 // cycle and only advances registered state (lane FIFO pointers, own_wr_q, B counts).
 // Latency: none (combinational from the lane FIFO heads); read data one cycle after the grant.
@@ -27,10 +29,12 @@ module od_axi_slave_port
     output logic       [NB-1:0] rd_pop_o,     // granted at this TCM
     output logic       [NB-1:0] rd_rvalid_o,  // read data of lane b from this TCM
     output beat_data_t [NB-1:0] rd_rdata_o,   // the data (zero without rd_rvalid_o)
+    output logic       [NB-1:0] rd_rerr_o,    // the data has an uncorrectable ECC word
     // Write lanes (heads of the write word FIFOs)
     input  logic       [NB-1:0] wr_valid_i,   // lane b holds a word
     input  wr_word_t   [NB-1:0] wr_word_i,    // its word
     output logic       [NB-1:0] wr_pop_o,     // granted at this TCM
+    output logic       [NB-1:0] wr_err_o,     // the partial word granted last cycle was dropped
     // Slave ports of this TCM's od_tcm_arb
     output req_t       [NB-1:0] req_o,        // request of bank b
     input  logic       [NB-1:0] gnt_i,        // accepted
@@ -50,7 +54,7 @@ module od_axi_slave_port
   if ($bits(req_t) != 2 + TCM_AW + BeW + DataW) begin : g_check_req
     $error("od_axi_slave_port: req_t does not match the bank word width");
   end
-  if ($bits(rsp_t) != 1 + DataW) begin : g_check_rsp
+  if ($bits(rsp_t) != 1 + DataW + DataW / ECC_DATA_W) begin : g_check_rsp
     $error("od_axi_slave_port: rsp_t does not match the bank word width");
   end
   if (DataW > BEAT_W) begin : g_check_w
@@ -115,12 +119,15 @@ module od_axi_slave_port
     for (int unsigned b = 0; b < NB; b++) begin
       rd_rvalid_o[b] = rsp_i[b].rvalid;
       rd_rdata_o[b]  = rsp_i[b].rvalid ? beat_data_t'(rsp_i[b].rdata) : '0;
+      rd_rerr_o[b]   = rsp_i[b].rvalid & (rsp_i[b].err != '0);
+      wr_err_o[b]    = ~rsp_i[b].rvalid & (rsp_i[b].err != '0);
     end
   end
 
   // A DTCM word uses the low half of the lane word's data and enables
   logic unused_word;
-  assign unused_word = ^{wr_word_i[0].data, wr_word_i[1].data, wr_word_i[0].be, wr_word_i[1].be};
+  assign unused_word = ^{wr_word_i[0].data, wr_word_i[1].data, wr_word_i[0].be, wr_word_i[1].be,
+                         wr_word_i[0].tag, wr_word_i[1].tag};
 
   // -----------------------------------------------------------------------------------------------
   // Registers

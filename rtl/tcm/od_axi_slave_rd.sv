@@ -7,7 +7,8 @@
 // each lane's data buffer has a word per descriptor, so a bank read is only requested with room for
 // its data, and R back-pressure never holds a bank. Read data returns per lane in request order
 // (one request presented per lane at a time) into the lane's buffer; an R beat is presented when
-// its descriptor is the oldest and every word it needs is buffered. R beats are in AR order.
+// its descriptor is the oldest and every word it needs is buffered. R beats are in AR order; a
+// beat with an uncorrectable ECC word among those it needs answers SLVERR.
 // Handshakes: AXI4 valid/ready; ar_ready and r_valid come from registers. Lane requests are
 // presented from the lane FIFO heads and leave on lane_pop_i (their bank's grant); lane data
 // arrives on lane_rvalid_i in the cycle after the grant.
@@ -34,7 +35,8 @@ module od_axi_slave_rd
     input  logic       [NB-1:0] lane_pop_i,     // that request was granted by its bank
     // Bank-lane read data, the cycle after the grant
     input  logic       [NB-1:0] lane_rvalid_i,  // lane b returns a word
-    input  beat_data_t [NB-1:0] lane_rdata_i    // the word (DTCM: bits 31:0)
+    input  beat_data_t [NB-1:0] lane_rdata_i,   // the word (DTCM: bits 31:0)
+    input  logic       [NB-1:0] lane_rerr_i     // ... has an uncorrectable ECC word
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -175,9 +177,18 @@ module od_axi_slave_rd
   // -----------------------------------------------------------------------------------------------
   // Lane request FIFOs and data buffers
   // -----------------------------------------------------------------------------------------------
+  // A returned lane word with its uncorrectable-ECC flag
+  typedef struct packed {
+    logic       err;
+    beat_data_t data;
+  } rdata_t;
+
   logic       [NB-1:0] data_valid;
   logic       [NB-1:0] data_room;
   beat_data_t [NB-1:0] data_head;
+  logic       [NB-1:0] data_err;
+  rdata_t     [NB-1:0] data_in;
+  rdata_t     [NB-1:0] data_out;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // FIFO fill levels are not needed: room checks use in_ready, the descriptors cover the data
@@ -199,9 +210,14 @@ module od_axi_slave_rd
         .count_o    ()
     );
 
+    assign data_in[b].err  = lane_rerr_i[b];
+    assign data_in[b].data = lane_rdata_i[b];
+    assign data_head[b]    = data_out[b].data;
+    assign data_err[b]     = data_out[b].err;
+
     od_fifo #(
         .Depth      (RD_DEPTH),
-        .T          (beat_data_t),
+        .T          (rdata_t),
         .FallThrough(1'b0)
     ) u_data_fifo (
         .clk_i      (clk_i),
@@ -209,10 +225,10 @@ module od_axi_slave_rd
         .flush_i    (1'b0),
         .in_valid_i (lane_rvalid_i[b]),
         .in_ready_o (data_room[b]),
-        .in_data_i  (lane_rdata_i[b]),
+        .in_data_i  (data_in[b]),
         .out_valid_o(data_valid[b]),
         .out_ready_i(data_pop[b]),
-        .out_data_o (data_head[b]),
+        .out_data_o (data_out[b]),
         .count_o    ()
     );
   end
@@ -263,13 +279,14 @@ module od_axi_slave_rd
   end
 
   always_comb begin
-    axi_rsp_o          = '0;
+    axi_rsp_o = '0;
     axi_rsp_o.ar_ready = ar_ready;
-    axi_rsp_o.r_valid  = r_valid;
-    axi_rsp_o.r.id     = desc.id;
-    axi_rsp_o.r.data   = r_data;
-    axi_rsp_o.r.resp   = desc.err ? 2'(od_axi_pkg::RESP_SLVERR) : 2'(od_axi_pkg::RESP_OKAY);
-    axi_rsp_o.r.last   = desc.last;
+    axi_rsp_o.r_valid = r_valid;
+    axi_rsp_o.r.id = desc.id;
+    axi_rsp_o.r.data = r_data;
+    axi_rsp_o.r.resp   = (desc.err || ((desc.need & data_err) != '0)) ?
+        2'(od_axi_pkg::RESP_SLVERR) : 2'(od_axi_pkg::RESP_OKAY);
+    axi_rsp_o.r.last = desc.last;
   end
 
   // Not used by a TCM: cache, protection and QoS attributes; lock (an exclusive read is a

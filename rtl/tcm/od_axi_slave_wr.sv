@@ -8,7 +8,9 @@
 // consumes its W beats and queues nothing. When the last beat moves, a B entry records the words
 // still queued per lane; every grant of a lane counts it down, and B is sent when both counts are
 // zero: all words of the burst and of every older burst have been granted (a write is complete at
-// its grant). B responses are in AW order.
+// its grant). B responses are in AW order. ECC: a partial word counts down one cycle after its
+// grant, with the bank's merge result (lane_err_i); a dropped word makes its burst's B SLVERR
+// (each lane word carries its burst's B entry index).
 // Handshakes: AXI4 valid/ready; aw_ready, w_ready and b_valid come from registers. Lane words
 // are presented from the lane FIFO heads and leave on lane_pop_i (their bank's grant).
 // Latency: an AW and its first W beat entering in cycle t queue their words at t+2 at the
@@ -31,7 +33,8 @@ module od_axi_slave_wr
     // Bank-lane write words
     output logic     [NB-1:0] lane_valid_o,  // lane b holds a word
     output wr_word_t [NB-1:0] lane_word_o,   // the oldest word of lane b
-    input  logic     [NB-1:0] lane_pop_i     // that word was granted by its bank
+    input  logic     [NB-1:0] lane_pop_i,    // that word was granted by its bank
+    input  logic     [NB-1:0] lane_err_i     // the partial word granted last cycle was dropped
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -42,6 +45,10 @@ module od_axi_slave_wr
   localparam int unsigned OutW = $clog2(NOut + 1);
   localparam int unsigned LaneCntW = $clog2(WR_LANE_DEPTH + 1);
   localparam int unsigned BPtrW = (NOut > 1) ? $clog2(NOut) : 1;
+
+  if (BPtrW > B_TAG_W) begin : g_check_tag
+    $error("od_axi_slave_wr: more outstanding bursts than the lane word tag holds");
+  end
 
   // Bank-select bits of the bank-word offsets (doc/tcm.rst)
   localparam int unsigned ItcmBankBit = tcm_bank_bit(TCM_ITCM);
@@ -173,6 +180,7 @@ module od_axi_slave_wr
   // -----------------------------------------------------------------------------------------------
   // Split of a beat into lane words
   // -----------------------------------------------------------------------------------------------
+  bptr_t               b_tail_q;  // B entry of the burst being split (next to be pushed)
   beat_strb_t          be;  // enabled bytes: strobes inside the beat's byte lanes
   logic       [NB-1:0] need;  // lane b receives a word
   logic       [NB-1:0] lane_room;  // lane b can take a word (registered)
@@ -203,6 +211,7 @@ module od_axi_slave_wr
       lane_in[b]      = '0;
       lane_in[b].tcm  = beat.tcm;
       lane_in[b].addr = beat.addr & ~tcm_addr_t'(BEAT_BYTES - 1);
+      lane_in[b].tag  = B_TAG_W'(b_tail_q);
       if (is_itcm) begin
         lane_in[b].be   = be;
         lane_in[b].data = w_head.data;
@@ -246,7 +255,6 @@ module od_axi_slave_wr
   b_entry_t [NOut-1:0] b_d;
   bptr_t               b_head_q;
   bptr_t               b_head_d;
-  bptr_t               b_tail_q;
   bptr_t               b_tail_d;
   out_cnt_t            b_cnt_q;  // entries held
   out_cnt_t            b_cnt_d;
@@ -261,6 +269,62 @@ module od_axi_slave_wr
 
   assign b_push = beat_go & beat.last;
 
+  // Partial words count down in the cycle after their grant, when the bank's merge tells whether
+  // the word was written (doc/tcm.rst, ECC); full words at their grant. A lane can count down two
+  // words in one cycle (last cycle's partial word, this cycle's full word): an entry waiting for
+  // k words loses min(k, 2), the oldest words of the lane. An entry pushed in the cycle of the
+  // partial word's grant did not count it (it counts the words left in the lanes).
+  logic      [  NB-1:0] pop_part;  // the popped word is a partial write
+  logic      [  NB-1:0] part_q;  // a partial word was popped last cycle
+  bptr_t     [  NB-1:0] part_tag_q;  // ... its burst's B entry
+  lane_cnt_t [  NB-1:0] n_now;  // words lane b counts down now for their grant this cycle
+  logic                 push_q;  // an entry was pushed last cycle
+  bptr_t                push_idx_q;  // ... this one
+  logic      [NOut-1:0] werr_q;  // a word of the burst of entry e was dropped
+  logic      [NOut-1:0] werr_d;
+  logic      [NOut-1:0] part_wait;  // entry e waits for a partial word's merge result
+
+  // A DTCM word's enables are bits [3:0] of be (the rest are 0)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_part_word(od_tcm_e tcm, beat_strb_t wbe);
+    return (tcm == TCM_ITCM) ? (wbe != '1) : (wbe[DTCM_BE_W-1:0] != '1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      pop_part[b] = lane_pop_i[b] & is_part_word(lane_word_o[b].tcm, lane_word_o[b].be);
+      n_now[b]    = (lane_pop_i[b] && !pop_part[b]) ? lane_cnt_t'(1) : '0;
+    end
+  end
+
+  // Entries waiting for a merge result (registered state only: B valid depends on it)
+  always_comb begin
+    part_wait = '0;
+    for (int unsigned e = 0; e < NOut; e++) begin
+      for (int unsigned b = 0; b < NB; b++) begin
+        if (part_q[b] && (part_tag_q[b] == bptr_t'(e))) begin
+          part_wait[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A dropped word marks its entry; the mark is cleared when the entry's B is taken
+  always_comb begin
+    werr_d = werr_q;
+    for (int unsigned e = 0; e < NOut; e++) begin
+      if (b_take && (bptr_t'(e) == b_head_q)) begin
+        werr_d[e] = 1'b0;
+      end
+      for (int unsigned b = 0; b < NB; b++) begin
+        if (part_q[b] && (part_tag_q[b] == bptr_t'(e)) && lane_err_i[b]) begin
+          werr_d[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   // The new entry waits for every word queued after this cycle's push and pop in each lane.
   always_comb begin
     b_new.id  = beat_id;
@@ -273,11 +337,18 @@ module od_axi_slave_wr
   // Every grant of a lane counts down each waiting entry of that lane (a granted word is the
   // oldest of its lane, so it is one of the words every entry with a nonzero count waits for).
   always_comb begin
+    lane_cnt_t n_dec;  // words entry e loses in lane b this cycle
     for (int unsigned e = 0; e < NOut; e++) begin
       b_d[e] = b_q[e];
       for (int unsigned b = 0; b < NB; b++) begin
-        if (lane_pop_i[b] && (b_q[e].pend[b] != '0)) begin
-          b_d[e].pend[b] = b_q[e].pend[b] - lane_cnt_t'(1);
+        n_dec = n_now[b];
+        if (part_q[b] && !(push_q && (push_idx_q == bptr_t'(e)))) begin
+          n_dec = n_dec + lane_cnt_t'(1);
+        end
+        if (b_q[e].pend[b] > n_dec) begin
+          b_d[e].pend[b] = b_q[e].pend[b] - n_dec;
+        end else begin
+          b_d[e].pend[b] = '0;
         end
       end
       if (b_push && (bptr_t'(e) == b_tail_q)) begin
@@ -287,7 +358,7 @@ module od_axi_slave_wr
   end
 
   assign b_head   = b_q[b_head_q];
-  assign b_valid  = (b_cnt_q != '0) && (b_head.pend == '0);
+  assign b_valid  = (b_cnt_q != '0) && (b_head.pend == '0) && !part_wait[b_head_q];
   assign b_take   = b_valid & axi_req_i.b_ready;
 
   assign b_head_d = b_take ? bptr_inc(b_head_q) : b_head_q;
@@ -306,12 +377,13 @@ module od_axi_slave_wr
   // AXI responses
   // -----------------------------------------------------------------------------------------------
   always_comb begin
-    axi_rsp_o          = '0;
+    axi_rsp_o = '0;
     axi_rsp_o.aw_ready = aw_ready;
-    axi_rsp_o.w_ready  = w_fifo_ready;
-    axi_rsp_o.b_valid  = b_valid;
-    axi_rsp_o.b.id     = b_head.id;
-    axi_rsp_o.b.resp   = b_head.err ? 2'(od_axi_pkg::RESP_SLVERR) : 2'(od_axi_pkg::RESP_OKAY);
+    axi_rsp_o.w_ready = w_fifo_ready;
+    axi_rsp_o.b_valid = b_valid;
+    axi_rsp_o.b.id = b_head.id;
+    axi_rsp_o.b.resp   = (b_head.err || werr_q[b_head_q]) ? 2'(od_axi_pkg::RESP_SLVERR) :
+        2'(od_axi_pkg::RESP_OKAY);
   end
 
   // Not used by a TCM: cache, protection and QoS attributes; lock (an exclusive write is done
@@ -329,10 +401,27 @@ module od_axi_slave_wr
       b_head_q <= '0;
       b_tail_q <= '0;
       b_cnt_q  <= '0;
+      part_q   <= '0;
+      werr_q   <= '0;
+      push_q   <= 1'b0;
     end else begin
       b_head_q <= b_head_d;
       b_tail_q <= b_tail_d;
       b_cnt_q  <= b_cnt_d;
+      part_q   <= pop_part;
+      werr_q   <= werr_d;
+      push_q   <= b_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_push) begin
+      push_idx_q <= b_tail_q;
+    end
+    for (int unsigned b = 0; b < NB; b++) begin
+      if (pop_part[b]) begin
+        part_tag_q[b] <= bptr_t'(lane_word_o[b].tag);
+      end
     end
   end
 
@@ -340,7 +429,7 @@ module od_axi_slave_wr
   // outside the occupied range are don't-care and never read as a response.
   logic b_upd;
 
-  assign b_upd = b_push | (|lane_pop_i);
+  assign b_upd = b_push | (|lane_pop_i) | (|part_q);
 
   always_ff @(posedge clk_i) begin
     if (b_upd) begin

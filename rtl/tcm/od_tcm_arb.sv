@@ -15,7 +15,9 @@
 // fetch grant depend on registered state only. The core port of a DTCM carries one read per
 // bank (both banks in one cycle for a halfword-aligned 32-bit load); the ITCM's carries one.
 // Drain, slave and debug hold their request until granted.
-// Latency: read data on the requester's response (rvalid) in the cycle after the grant.
+// Latency: read data on the requester's response (rvalid) in the cycle after the grant; err of
+// a bank (ECC) goes to the port that read it, or whose partial write it merged, in that cycle.
+// hold_i (the TCM's initialization engine runs) refuses every request.
 // A DTCM arbiter does not read its fetch port, and only the ITCM reads the upper line-address
 // bits of the fetch request: the waiver covers the port list.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -56,8 +58,10 @@ module od_tcm_arb
     output rsp_t                        dbg_rsp_o,       // read data
     // Bank controllers
     output req_t               [NB-1:0] bank_req_o,      // selected request per bank
+    output od_tcm_src_e        [NB-1:0] bank_src_o,      // its requester (ECC record)
     input  logic               [NB-1:0] bank_busy_i,     // merged word not yet written (registered)
-    input  rsp_t               [NB-1:0] bank_rsp_i,      // bank read data
+    input  rsp_t               [NB-1:0] bank_rsp_i,      // bank read data and ECC err
+    input  logic                        hold_i,          // initialization: grant nothing
     // Forced slave slot
     output logic                        starve_o,        // a slave request reached its limit
     input  logic                        force_i,         // OR of starve_o of all arbiters
@@ -80,7 +84,8 @@ module od_tcm_arb
   localparam int unsigned BankBit = tcm_bank_bit(Tcm);
   localparam int unsigned Bytes = tcm_bytes(Cfg, Tcm);
   localparam int unsigned ReqW = 2 + TCM_AW + BeW + DataW;
-  localparam int unsigned RspW = 1 + DataW;
+  localparam int unsigned NCw = DataW / ECC_DATA_W;  // ECC code words per bank word
+  localparam int unsigned RspW = 1 + DataW + NCw;
   localparam int unsigned ReqBits = $bits(req_t);
   localparam int unsigned RspBits = $bits(rsp_t);
 
@@ -153,6 +158,8 @@ module od_tcm_arb
   logic        [NB-1:0] gprio_d;
   port_sel_t   [NB-1:0] rd_sel_q;  // port whose read each bank did last cycle
   port_sel_t   [NB-1:0] rd_sel_d;
+  port_sel_t   [NB-1:0] pw_sel_q;  // port whose partial write each bank took last cycle
+  port_sel_t   [NB-1:0] pw_sel_d;
 
   // -----------------------------------------------------------------------------------------------
   // Fetch request as a TCM read (ITCM); on a DTCM the fetch port is unused
@@ -221,8 +228,8 @@ module od_tcm_arb
   logic drain_urgent;  // full store buffer with a drain request at this TCM
 
   assign drain_urgent = drain_first_i & drain_req_i.valid;
-  assign core_gnt_o   = ~force_q & ~drain_urgent;
-  assign fetch_gnt    = IsItcm & ~force_q & ~drain_urgent & ~core_any;
+  assign core_gnt_o   = ~force_q & ~drain_urgent & ~hold_i;
+  assign fetch_gnt    = IsItcm & ~force_q & ~drain_urgent & ~core_any & ~hold_i;
 
   // -----------------------------------------------------------------------------------------------
   // Per-bank requests
@@ -267,9 +274,9 @@ module od_tcm_arb
       c_req[b]   = core_valid[b] & core_gnt_o;
       f_req[b]   = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
       f_req2[b]  = fetch_req2.valid & fetch_gnt & ~on_bank(fetch_req.addr, 1'(b));
-      d_req[b]   = drain_req_i.valid & on_bank(drain_req_i.addr, 1'(b));
-      s_req[b]   = slv_req_i[b].valid;
-      g_req[b]   = dbg_req_i.valid & on_bank(dbg_req_i.addr, 1'(b));
+      d_req[b]   = drain_req_i.valid & ~hold_i & on_bank(drain_req_i.addr, 1'(b));
+      s_req[b]   = slv_req_i[b].valid & ~hold_i;
+      g_req[b]   = dbg_req_i.valid & ~hold_i & on_bank(dbg_req_i.addr, 1'(b));
       s_part[b]  = is_part(slv_req_i[b].we, slv_req_i[b].be);
       s_starv[b] = s_req[b] & lim_on & (wait_q[b] >= limit_q);
       g_starv[b] = g_req[b] & lim_on & (dwait_q >= limit_q);
@@ -428,11 +435,39 @@ module od_tcm_arb
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
       rd_sel_d[b] = '0;
+      pw_sel_d[b] = '0;
       if (!bank_req_o[b].we) begin
         rd_sel_d[b] = sel[b];
+      end else if (is_part(1'b1, bank_req_o[b].be)) begin
+        pw_sel_d[b] = sel[b];
       end
     end
   end
+
+  // Requester code of each bank's request, for the bank's ECC report
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      bank_src_o[b] = TCM_SRC_CORE;
+      if (sel[b][P_FETCH]) begin
+        bank_src_o[b] = TCM_SRC_FETCH;
+      end else if (sel[b][P_DRAIN]) begin
+        bank_src_o[b] = TCM_SRC_DRAIN;
+      end else if (sel[b][P_SLV]) begin
+        bank_src_o[b] = TCM_SRC_SLV;
+      end else if (sel[b][P_DBG]) begin
+        bank_src_o[b] = TCM_SRC_DBG;
+      end
+    end
+  end
+
+  // ECC err of bank b for port p: its read of last cycle, or its partial write merged now
+  function automatic logic [NCw-1:0] port_err(int unsigned b, port_sel_t p);
+    return ((rd_sel_q[b] | pw_sel_q[b]) & p) != '0 ? bank_rsp_i[b].err : '0;
+  endfunction
+
+  localparam port_sel_t PortFetch = port_sel_t'(1 << P_FETCH);
+  localparam port_sel_t PortSlv = port_sel_t'(1 << P_SLV);
+  localparam port_sel_t PortDbg = port_sel_t'(1 << P_DBG);
 
   // A per-bank core port gets the response of each bank; a single request that of its bank
   always_comb begin
@@ -442,13 +477,16 @@ module od_tcm_arb
       slv_rsp_o[b]        = '0;
       slv_rsp_o[b].rvalid = rd_sel_q[b][P_SLV];
       slv_rsp_o[b].rdata  = bank_rsp_i[b].rdata;
+      slv_rsp_o[b].err    = port_err(b, PortSlv);
       if (rd_sel_q[b][P_CORE]) begin
         core_rsp_vec[(CoreN==1)?0 : b].rvalid = 1'b1;
         core_rsp_vec[(CoreN==1)?0 : b].rdata  = bank_rsp_i[b].rdata;
+        core_rsp_vec[(CoreN==1)?0 : b].err    = bank_rsp_i[b].err;
       end
-      if (rd_sel_q[b][P_DBG]) begin
-        dbg_rsp_o.rvalid = 1'b1;
+      if (rd_sel_q[b][P_DBG] || pw_sel_q[b][P_DBG]) begin
+        dbg_rsp_o.rvalid = rd_sel_q[b][P_DBG];
         dbg_rsp_o.rdata  = bank_rsp_i[b].rdata;
+        dbg_rsp_o.err    = port_err(b, PortDbg);
       end
     end
   end
@@ -459,6 +497,8 @@ module od_tcm_arb
       fetch_rsp_o.gnt    = fetch_gnt;
       fetch_rsp_o.rdata  = fetch_bank_q ? bank_rsp_i[1].rdata : bank_rsp_i[0].rdata;
       fetch_rsp_o.rdata2 = fetch_bank_q ? bank_rsp_i[0].rdata : bank_rsp_i[1].rdata;
+      fetch_rsp_o.err    = fetch_bank_q ? port_err(1, PortFetch) : port_err(0, PortFetch);
+      fetch_rsp_o.err2   = fetch_bank_q ? port_err(0, PortFetch) : port_err(1, PortFetch);
     end
   end else begin : g_no_fetch
     assign fetch_rsp_o = '0;
@@ -472,7 +512,7 @@ module od_tcm_arb
   logic          dbg_req;  // debug request present
   logic          dbg_sel;  // debug granted at its bank
 
-  assign dbg_req = dbg_req_i.valid;
+  assign dbg_req = dbg_req_i.valid & ~hold_i;
   assign dbg_sel = dbg_gnt_o;
 
   always_comb begin
@@ -552,6 +592,7 @@ module od_tcm_arb
       limit_q      <= STARVE_LIMIT_RST;
       wait_q       <= '0;
       rd_sel_q     <= '0;
+      pw_sel_q     <= '0;
       fetch_bank_q <= 1'b0;
       dwait_q      <= '0;
       gprio_q      <= '0;
@@ -561,6 +602,7 @@ module od_tcm_arb
       limit_q  <= limit_d;
       wait_q   <= wait_d;
       rd_sel_q <= rd_sel_d;
+      pw_sel_q <= pw_sel_d;
       if (fetch_req.valid && fetch_gnt) begin
         fetch_bank_q <= fetch_req.addr[BankBit];
       end
@@ -728,6 +770,10 @@ module od_tcm_arb
         !limit_wr_i.we |-> dbg_sel
   )
   else $error("od_tcm_arb: debug request not granted within limit + 1");
+
+  a_hold_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> (sel == '0))
+  else $error("od_tcm_arb: grant during initialization");
 
   a_force_core :
   assert property (@(posedge clk_i) disable iff (!rst_ni) force_q |-> !core_gnt_o && !fetch_gnt)

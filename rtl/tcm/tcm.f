@@ -1,4 +1,7 @@
+rtl/tcm/od_ecc_enc.sv
+rtl/tcm/od_ecc_dec.sv
 rtl/tcm/od_tcm_bank.sv
+rtl/tcm/od_tcm_ecc.sv
 rtl/tcm/od_tcm_arb.sv
 rtl/tcm/od_axi_slave_pkg.sv
 rtl/tcm/od_axi_slave_ax.sv

@@ -3,7 +3,7 @@
 // one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave), the AXI4 master (od_biu, fetches and
 // data accesses outside the TCMs), the core-local interrupt controller (od_irq_ctrl: the LSU's
 // register port, the trap unit's interrupt signals, the BIU's write errors, the TCM arbiters'
-// starvation limit), the debug unit (od_dbg: APB slave in the debug clock domain, run control,
+// starvation limit; the ECC registers of od_tcm_ecc through it), the debug unit (od_dbg: APB slave in the debug clock domain, run control,
 // register access through od_core's debug ports, memory access through the debug requesters of
 // the three TCM arbiters and the BIU) and the reset synchronizers: the core reset in clk_i, the
 // debug reset in dbg_clk_i and, for the core-side half of the debug unit, in clk_i.
@@ -34,6 +34,7 @@ module od_dsp_top
     // Boot configuration, sampled when reset is released
     input logic [31:0] boot_addr_i,  // first instruction address
     input logic [31:0] hart_id_i,  // mhartid value
+    input logic ecc_init_i,  // initialize every TCM word with valid check bits (doc/tcm.rst, ECC)
     // AXI4 master (instruction and data accesses outside the TCMs)
     output axim_req_t axim_req_o,
     input axim_rsp_t axim_rsp_i,
@@ -124,6 +125,7 @@ module od_dsp_top
   logic                       i_drain_gnt;
   logic                       sb_full;
   logic                       tcm_force;
+  logic                       x_force;  // forced slot (X DTCM arbiter; all three are equal)
   logic                       core_sleep;
   od_retire_bundle_t          core_retire;
   logic                       evt_conflict;
@@ -337,6 +339,43 @@ module od_dsp_top
   od_tcm_pkg::od_tcm_limit_wr_t limit_wr;
   od_tcm_pkg::starve_cnt_t      itcm_limit;
 
+  // TCM ECC: registers (od_tcm_ecc) and the side band of the banks, index t: 0 ITCM, 1 X, 2 Y
+  localparam int unsigned NT = od_irq_pkg::ECC_NUM_TCM;
+
+  word_t                                        ecc_rdata;
+  logic                                         ecc_ce;
+  logic                                         ecc_ue;
+  logic                        [NT-1:0]         ecc_chk_en;
+  od_tcm_pkg::od_tcm_inj_t     [NT-1:0][NB-1:0] ecc_inj;
+  logic                        [NT-1:0][NB-1:0] ecc_inj_used;
+  logic                        [NT-1:0]         ecc_init_start;
+  logic                        [NT-1:0][NB-1:0] ecc_bank_busy;
+  logic                        [NT-1:0]         ecc_init_busy;
+  od_tcm_pkg::od_tcm_ecc_evt_t [NT-1:0][NB-1:0] ecc_evt;
+  od_tcm_pkg::od_tcm_src_e     [NT-1:0][NB-1:0] bank_src;
+
+  // A TCM's two engines run in lockstep; the arbiter takes their OR
+  for (genvar t = 0; t < NT; t++) begin : g_ecc_busy
+    assign ecc_init_busy[t] = |ecc_bank_busy[t];
+  end
+
+  od_tcm_ecc #(
+      .Cfg(Cfg)
+  ) u_ecc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .reg_req_i   (periph_req),
+      .rdata_o     (ecc_rdata),
+      .ce_pend_o   (ecc_ce),
+      .ue_pend_o   (ecc_ue),
+      .chk_en_o    (ecc_chk_en),
+      .inj_o       (ecc_inj),
+      .inj_used_i  (ecc_inj_used),
+      .init_start_o(ecc_init_start),
+      .init_busy_i (ecc_init_busy),
+      .evt_i       (ecc_evt)
+  );
+
   od_irq_ctrl #(
       .Cfg(Cfg)
   ) u_irq (
@@ -365,7 +404,10 @@ module od_dsp_top
       .mtip_o        (irq_mtip),
       .meip_o        (irq_meip),
       .tcm_limit_wr_o(limit_wr),
-      .tcm_limit_i   (itcm_limit)
+      .tcm_limit_i   (itcm_limit),
+      .ecc_rdata_i   (ecc_rdata),
+      .ecc_ce_i      (ecc_ce),
+      .ecc_ue_i      (ecc_ue)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -465,8 +507,10 @@ module od_dsp_top
       .dbg_gnt_o     (itcm_dbg_gnt),
       .dbg_rsp_o     (itcm_dbg_rsp),
       .bank_req_o    (itcm_bank_req),
+      .bank_src_o    (bank_src[0]),
       .bank_busy_i   (itcm_bank_busy),
       .bank_rsp_i    (itcm_bank_rsp),
+      .hold_i        (ecc_init_busy[0]),
       .starve_o      (itcm_starve),
       .force_i       (tcm_force_any),
       .force_o       (),
@@ -501,11 +545,13 @@ module od_dsp_top
       .dbg_gnt_o     (xdtcm_dbg_gnt),
       .dbg_rsp_o     (xdtcm_dbg_rsp),
       .bank_req_o    (xdtcm_bank_req),
+      .bank_src_o    (bank_src[1]),
       .bank_busy_i   (xdtcm_bank_busy),
       .bank_rsp_i    (xdtcm_bank_rsp),
+      .hold_i        (ecc_init_busy[1]),
       .starve_o      (xdtcm_starve),
       .force_i       (tcm_force_any),
-      .force_o       (tcm_force),
+      .force_o       (x_force),
       .limit_wr_i    (limit_wr),
       .limit_o       (),
       .evt_conflict_o(xdtcm_conflict),
@@ -537,8 +583,10 @@ module od_dsp_top
       .dbg_gnt_o     (ydtcm_dbg_gnt),
       .dbg_rsp_o     (ydtcm_dbg_rsp),
       .bank_req_o    (ydtcm_bank_req),
+      .bank_src_o    (bank_src[2]),
       .bank_busy_i   (ydtcm_bank_busy),
       .bank_rsp_i    (ydtcm_bank_rsp),
+      .hold_i        (ecc_init_busy[2]),
       .starve_o      (ydtcm_starve),
       .force_i       (tcm_force_any),
       .force_o       (),
@@ -556,11 +604,19 @@ module od_dsp_top
         .req_t(itcm_req_t),
         .rsp_t(itcm_rsp_t)
     ) u_bank (
-        .clk_i (clk_i),
-        .rst_ni(rst_core_n),
-        .req_i (itcm_bank_req[b]),
-        .busy_o(itcm_bank_busy[b]),
-        .rsp_o (itcm_bank_rsp[b])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_core_n),
+        .req_i       (itcm_bank_req[b]),
+        .src_i       (bank_src[0][b]),
+        .busy_o      (itcm_bank_busy[b]),
+        .rsp_o       (itcm_bank_rsp[b]),
+        .chk_en_i    (ecc_chk_en[0]),
+        .inj_i       (ecc_inj[0][b]),
+        .inj_used_o  (ecc_inj_used[0][b]),
+        .init_start_i(ecc_init_start[0]),
+        .boot_init_i (ecc_init_i),
+        .init_busy_o (ecc_bank_busy[0][b]),
+        .evt_o       (ecc_evt[0][b])
     );
   end
 
@@ -571,11 +627,19 @@ module od_dsp_top
         .req_t(dtcm_req_t),
         .rsp_t(dtcm_rsp_t)
     ) u_bank (
-        .clk_i (clk_i),
-        .rst_ni(rst_core_n),
-        .req_i (xdtcm_bank_req[b]),
-        .busy_o(xdtcm_bank_busy[b]),
-        .rsp_o (xdtcm_bank_rsp[b])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_core_n),
+        .req_i       (xdtcm_bank_req[b]),
+        .src_i       (bank_src[1][b]),
+        .busy_o      (xdtcm_bank_busy[b]),
+        .rsp_o       (xdtcm_bank_rsp[b]),
+        .chk_en_i    (ecc_chk_en[1]),
+        .inj_i       (ecc_inj[1][b]),
+        .inj_used_o  (ecc_inj_used[1][b]),
+        .init_start_i(ecc_init_start[1]),
+        .boot_init_i (ecc_init_i),
+        .init_busy_o (ecc_bank_busy[1][b]),
+        .evt_o       (ecc_evt[1][b])
     );
   end
 
@@ -586,11 +650,19 @@ module od_dsp_top
         .req_t(dtcm_req_t),
         .rsp_t(dtcm_rsp_t)
     ) u_bank (
-        .clk_i (clk_i),
-        .rst_ni(rst_core_n),
-        .req_i (ydtcm_bank_req[b]),
-        .busy_o(ydtcm_bank_busy[b]),
-        .rsp_o (ydtcm_bank_rsp[b])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_core_n),
+        .req_i       (ydtcm_bank_req[b]),
+        .src_i       (bank_src[2][b]),
+        .busy_o      (ydtcm_bank_busy[b]),
+        .rsp_o       (ydtcm_bank_rsp[b]),
+        .chk_en_i    (ecc_chk_en[2]),
+        .inj_i       (ecc_inj[2][b]),
+        .inj_used_o  (ecc_inj_used[2][b]),
+        .init_start_i(ecc_init_start[2]),
+        .boot_init_i (ecc_init_i),
+        .init_busy_o (ecc_bank_busy[2][b]),
+        .evt_o       (ecc_evt[2][b])
     );
   end
 
@@ -710,9 +782,13 @@ module od_dsp_top
     end
   end
 
-  assign halted_o = halted_q[1];
+  assign halted_o  = halted_q[1];
+
+  // The load-store unit holds its E1 DTCM loads in a forced cycle and while the X or Y DTCM
+  // initialization engine runs (both flags are registered state or the static boot input).
+  assign tcm_force = x_force | ecc_init_busy[1] | ecc_init_busy[2];
 
   // bus_err_o is the controller's BERRST pending bit.
-  assign sleep_o  = core_sleep;
+  assign sleep_o   = core_sleep;
 
 endmodule

@@ -146,4 +146,26 @@ static inline void od_tcm_starve_limit(unsigned limit) {
   OD_PERIPH_REG(OD_TCMSTARVE) = limit & 0xFFu;
 }
 
+/* TCM ECC (TCM page, ECC). Arm a one-shot error for the next RAM write of bank `bank` of TCM `tcm`
+   (ITCM: `half` selects the code word of line bits [63:32]); mask_lo flips data bits, mask_hi
+   check bits. One bit set: a corrected error at the next read; two: an uncorrectable one. */
+static inline void od_ecc_inject(unsigned tcm, unsigned bank, unsigned half, uint32_t mask_lo,
+                                 uint32_t mask_hi) {
+  OD_PERIPH_REG(OD_ECCINJLO) = mask_lo;
+  OD_PERIPH_REG(OD_ECCINJHI) = mask_hi & 0x7Fu;
+  OD_PERIPH_REG(OD_ECCINJ) = OD_ECCINJ_ARM | OD_ECCINJ_TCM(tcm) | OD_ECCINJ_BANK(bank) |
+                             OD_ECCINJ_HALF(half);
+}
+
+/* Initialize TCM `tcm` (zero with valid check bits) and wait until done; not for the TCM the
+   caller runs from or uses as stack. */
+static inline void od_ecc_init(unsigned tcm) {
+  OD_PERIPH_REG(OD_ECCINIT) = OD_ECCINIT_RUN(tcm);
+  while ((OD_PERIPH_REG(OD_ECCINIT) & OD_ECCINIT_DONE(tcm)) == 0u) {
+  }
+}
+
+/* Error counters of TCM `tcm`: corrected in the low half, uncorrectable in the high half. */
+static inline uint32_t od_ecc_counts(unsigned tcm) { return OD_PERIPH_REG(OD_ECCCNT(tcm)); }
+
 #endif /* OD_DSP_DRV_H */

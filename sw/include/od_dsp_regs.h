@@ -98,7 +98,8 @@
 #define OD_MSTATUS_MPP_SHIFT 11
 
 /* Interrupt sources per configuration: N external inputs 0..N-1, then the bus error (N), the
-   machine timer (N + 1) and the software interrupt (N + 2); shadow-stack depth */
+   machine timer (N + 1), the software interrupt (N + 2), ECC corrected (N + 3) and ECC
+   uncorrectable (N + 4): N + 5 sources; shadow-stack depth */
 #define OD_NPU_IRQ_SOURCES  64
 #define OD_SH_IRQ_SOURCES   16
 #define OD_NPU_SS_DEPTH     4
@@ -106,6 +107,9 @@
 #define OD_IRQ_ID_BERR(n)   (n)
 #define OD_IRQ_ID_TIMER(n)  ((n) + 1)
 #define OD_IRQ_ID_SOFT(n)   ((n) + 2)
+#define OD_IRQ_ID_ECCCE(n)  ((n) + 3)
+#define OD_IRQ_ID_ECCUE(n)  ((n) + 4)
+#define OD_IRQ_NSRC(n)      ((n) + 5)
 
 /* Core-local registers: offsets from OD_PERIPH_BASE (interrupt controller page, Register map) */
 #define OD_IRQ_CTRL(id)     (0x0000 + 4 * (id)) /* control word of source id */
@@ -123,6 +127,37 @@
 #define OD_IRQ_MTIME_LO     0x2010
 #define OD_IRQ_MTIME_HI     0x2014
 #define OD_TCMSTARVE        0x3000 /* [7:0] starvation limit of the TCM arbiters (reset 10) */
+
+/* TCM ECC registers (TCM page, ECC). TCM numbers: 0 ITCM, 1 X DTCM, 2 Y DTCM */
+#define OD_ECC_TCM_ITCM     0
+#define OD_ECC_TCM_XDTCM    1
+#define OD_ECC_TCM_YDTCM    2
+#define OD_ECCCTRL          0x3100 /* [t] check enable of TCM t (reset 0x7) */
+#define OD_ECCSTAT          0x3104 /* [0] CEP, [1] UEP; write 1 clears */
+#define OD_ECCSTAT_CEP      (1 << 0)
+#define OD_ECCSTAT_UEP      (1 << 1)
+#define OD_ECCINIT          0x3108 /* write [t]=1: start TCM t; read [2:0] running, [10:8] done */
+#define OD_ECCINIT_RUN(t)   (1u << (t))
+#define OD_ECCINIT_DONE(t)  (1u << (8 + (t)))
+#define OD_ECCCNT(t)        (0x3110 + 4 * (t)) /* [15:0] corrected, [31:16] uncorrectable */
+#define OD_ECCREC           0x3120 /* first error record, fields below; write 1 to [0] clears */
+#define OD_ECCREC_VALID     (1u << 0)
+#define OD_ECCREC_UE        (1u << 1)
+#define OD_ECCREC_TCM(r)    (((r) >> 2) & 0x3u)
+#define OD_ECCREC_BANK(r)   (((r) >> 4) & 0x1u)
+#define OD_ECCREC_HALF(r)   (((r) >> 5) & 0x1u)
+#define OD_ECCREC_MERGE(r)  (((r) >> 6) & 0x1u)
+#define OD_ECCREC_SRC(r)    (((r) >> 8) & 0x7u) /* 0 core load, 1 fetch, 2 drain, 3 AXI, 4 debug */
+#define OD_ECCREC_SYN(r)    (((r) >> 16) & 0x7Fu)
+#define OD_ECCRECOFF        0x3124 /* [16:0] byte offset of the recorded word in its TCM */
+#define OD_ECCINJ           0x3130 /* [0] ARM, [2:1] TCM, [3] bank, [4] ITCM half */
+#define OD_ECCINJ_ARM       (1u << 0)
+#define OD_ECCINJ_TCM(t)    (((t) & 0x3u) << 1)
+#define OD_ECCINJ_BANK(b)   (((b) & 0x1u) << 3)
+#define OD_ECCINJ_HALF(h)   (((h) & 0x1u) << 4)
+#define OD_ECCINJLO         0x3134 /* flip mask of data bits [31:0] */
+#define OD_ECCINJHI         0x3138 /* [6:0] flip mask of the check bits */
+#define OD_ECC_POISON_SYN   0x03   /* syndrome of a poisoned word */
 
 /* Control word fields */
 #define OD_IRQ_CTRL_EN        (1 << 0)

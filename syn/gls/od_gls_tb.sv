@@ -67,6 +67,7 @@ module od_gls_tb;
       .test_mode_i(1'b0),
       .boot_addr_i(32'h0000_0000),
       .hart_id_i  (hart_id),
+      .ecc_init_i (1'b0),
       .axim_req_o (axim_req),
       .axim_rsp_i ({`OD_GLS_W_axim_rsp_i{1'b0}}),
       .axis_req_i ({`OD_GLS_W_axis_req_i{1'b0}}),

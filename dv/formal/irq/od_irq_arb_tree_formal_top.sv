@@ -1,7 +1,7 @@
 // od_irq_arb_tree_formal_top: formal harness of od_irq_arb_tree. Every input is free (chosen by
 // the solver in every cycle); the checker bound by od_irq_arb_tree_bind.sv holds the model and
-// the assertions. Sensor selects the sensor-hub configuration (16 + 3 sources, three groups),
-// else npu-control (64 + 3 sources, nine groups).
+// the assertions. Sensor selects the sensor-hub configuration (16 + 5 sources, three groups),
+// else npu-control (64 + 5 sources, nine groups).
 module od_irq_arb_tree_formal_top
   import od_irq_pkg::*;
 #(

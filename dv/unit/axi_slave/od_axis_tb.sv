@@ -96,8 +96,10 @@ module od_axis_tb;
     .dbg_gnt_o     (),
     .dbg_rsp_o     (),
     .bank_req_o    (i_bank_req),
+    .bank_src_o    (bank_src[0]),
     .bank_busy_i   (i_bank_busy),
     .bank_rsp_i    (i_bank_rsp),
+    .hold_i        (1'b0),
     .starve_o      (i_starve),
     .force_i       (force_any),
     .force_o       (),
@@ -130,8 +132,10 @@ module od_axis_tb;
     .dbg_gnt_o     (),
     .dbg_rsp_o     (),
     .bank_req_o    (x_bank_req),
+    .bank_src_o    (bank_src[1]),
     .bank_busy_i   (x_bank_busy),
     .bank_rsp_i    (x_bank_rsp),
+    .hold_i        (1'b0),
     .starve_o      (x_starve),
     .force_i       (force_any),
     .force_o       (u_if.force_slot),
@@ -164,8 +168,10 @@ module od_axis_tb;
     .dbg_gnt_o     (),
     .dbg_rsp_o     (),
     .bank_req_o    (y_bank_req),
+    .bank_src_o    (bank_src[2]),
     .bank_busy_i   (y_bank_busy),
     .bank_rsp_i    (y_bank_rsp),
+    .hold_i        (1'b0),
     .starve_o      (y_starve),
     .force_i       (force_any),
     .force_o       (),
@@ -175,6 +181,9 @@ module od_axis_tb;
     .evt_stolen_o  ()
   );
 
+  // ECC side band of the banks: requester codes; checks on, no injection, no initialization
+  od_tcm_pkg::od_tcm_src_e [2:0][NB-1:0] bank_src;
+
   for (genvar b = 0; b < NB; b++) begin : g_itcm
     od_tcm_bank #(
       .Cfg  (Cfg),
@@ -182,11 +191,19 @@ module od_axis_tb;
       .req_t(itcm_req_t),
       .rsp_t(itcm_rsp_t)
     ) u_bank (
-      .clk_i (clk),
-      .rst_ni(u_if.rst_ni),
-      .req_i (i_bank_req[b]),
-      .busy_o(i_bank_busy[b]),
-      .rsp_o (i_bank_rsp[b])
+      .clk_i       (clk),
+      .rst_ni      (u_if.rst_ni),
+      .req_i       (i_bank_req[b]),
+      .src_i       (bank_src[0][b]),
+      .busy_o      (i_bank_busy[b]),
+      .rsp_o       (i_bank_rsp[b]),
+      .chk_en_i    (1'b1),
+      .inj_i       ('0),
+      .inj_used_o  (),
+      .init_start_i(1'b0),
+      .boot_init_i (1'b0),
+      .init_busy_o (),
+      .evt_o       ()
     );
   end
 
@@ -197,11 +214,19 @@ module od_axis_tb;
       .req_t(dtcm_req_t),
       .rsp_t(dtcm_rsp_t)
     ) u_bank (
-      .clk_i (clk),
-      .rst_ni(u_if.rst_ni),
-      .req_i (x_bank_req[b]),
-      .busy_o(x_bank_busy[b]),
-      .rsp_o (x_bank_rsp[b])
+      .clk_i       (clk),
+      .rst_ni      (u_if.rst_ni),
+      .req_i       (x_bank_req[b]),
+      .src_i       (bank_src[1][b]),
+      .busy_o      (x_bank_busy[b]),
+      .rsp_o       (x_bank_rsp[b]),
+      .chk_en_i    (1'b1),
+      .inj_i       ('0),
+      .inj_used_o  (),
+      .init_start_i(1'b0),
+      .boot_init_i (1'b0),
+      .init_busy_o (),
+      .evt_o       ()
     );
   end
 
@@ -212,11 +237,19 @@ module od_axis_tb;
       .req_t(dtcm_req_t),
       .rsp_t(dtcm_rsp_t)
     ) u_bank (
-      .clk_i (clk),
-      .rst_ni(u_if.rst_ni),
-      .req_i (y_bank_req[b]),
-      .busy_o(y_bank_busy[b]),
-      .rsp_o (y_bank_rsp[b])
+      .clk_i       (clk),
+      .rst_ni      (u_if.rst_ni),
+      .req_i       (y_bank_req[b]),
+      .src_i       (bank_src[2][b]),
+      .busy_o      (y_bank_busy[b]),
+      .rsp_o       (y_bank_rsp[b]),
+      .chk_en_i    (1'b1),
+      .inj_i       ('0),
+      .inj_used_o  (),
+      .init_start_i(1'b0),
+      .boot_init_i (1'b0),
+      .init_busy_o (),
+      .evt_o       ()
     );
   end
 
@@ -231,7 +264,8 @@ module od_axis_tb;
 
   // -----------------------------------------------------------------------------------------------
   // RAM backdoor of the wrapper inside each bank (simulation only). Word i of bank b of TCM t
-  // holds the bytes at offset i * 2 * word_bytes(t) + b * word_bytes(t); check bits above them.
+  // holds the bytes at offset i * 2 * word_bytes(t) + b * word_bytes(t), with the bench's check
+  // bits (od_tb_ecc_pkg; doc/tcm.rst, ECC: RAM word layout).
   // -----------------------------------------------------------------------------------------------
   function automatic void ram_write(int unsigned t, int unsigned b, int unsigned i,
                                     logic [IW+ICW-1:0] w);
@@ -260,6 +294,17 @@ module od_axis_tb;
     return i * NB * word_bytes(t) + b * word_bytes(t);
   endfunction
 
+  // RAM word of a bank word of TCM t with its check bits, and the data bits of a RAM word
+  function automatic logic [IW+ICW-1:0] ram_encode(int unsigned t, logic [63:0] d);
+    if (t == 0) return od_tb_ecc_pkg::tb_ecc_itcm_word(d);
+    return (IW + ICW)'(od_tb_ecc_pkg::tb_ecc_dtcm_word(d[31:0]));
+  endfunction
+
+  function automatic logic [63:0] ram_data(int unsigned t, logic [IW+ICW-1:0] w);
+    if (t == 0) return od_tb_ecc_pkg::tb_ecc_itcm_data(w);
+    return 64'(w[DW-1:0]);
+  endfunction
+
   function automatic logic [IW+ICW-1:0] model_word(od_axis_test test, int unsigned t,
                                                    int unsigned b, int unsigned i);
     logic [IW+ICW-1:0] w;
@@ -267,7 +312,7 @@ module od_axis_tb;
     w   = '0;
     off = word_off(t, b, i);
     for (int j = 0; j < word_bytes(t); j++) w[8*j+:8] = test.model.mem[t][off+j];
-    return w;
+    return ram_encode(t, 64'(w));
   endfunction
 
   // -----------------------------------------------------------------------------------------------
@@ -281,7 +326,6 @@ module od_axis_tb;
     bit                ok;
     logic [IW+ICW-1:0] w;
     string             m;
-    int unsigned       dw;
     ok = 1'b0;
     if ($test$plusargs("list")) begin
       od_axis_cfg::names(names);
@@ -309,15 +353,16 @@ module od_axis_tb;
         end
       end
       test.run();
-      // Every RAM word against the reference memory; check bits are zero
+      // Every RAM word against the reference memory, with valid check bits
       for (int t = 0; t < NumTcm && !test.st.failed(); t++) begin
-        dw = (t == 0) ? IW : DW;
         for (int b = 0; b < NB && !test.st.failed(); b++) begin
           for (int i = 0; i < bank_words(t) && !test.st.failed(); i++) begin
             w = ram_read(t, b, i);
-            m = test.model.check_word(t, word_off(t, b, i), 64'(w), word_bytes(t));
+            m = test.model.check_word(t, word_off(t, b, i), ram_data(t, w), word_bytes(t));
             if (m != "") test.st.error({"RAM at the end: ", m});
-            if ((w >> dw) != '0) test.st.error($sformatf("RAM check bits set at TCM %0d", t));
+            if (w != ram_encode(t, ram_data(t, w))) begin
+              test.st.error($sformatf("RAM check bits not valid at TCM %0d", t));
+            end
           end
         end
       end

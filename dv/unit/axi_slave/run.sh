@@ -25,8 +25,8 @@ for v in $variants; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
        --x-assign unique --x-initial unique --build-jobs "$jobs" ${!defs_var} \
-       -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/tcm/tcm.f \
-       -Idv/unit/axi_slave dv/unit/axi_slave/od_axis_tb_types_pkg.sv \
+       -f rtl/pkg/pkg.f -f rtl/common/common.f rtl/irq/od_irq_pkg.sv -f rtl/tcm/tcm.f \
+       -Idv/unit/axi_slave dv/tb/od_tb_ecc_pkg.sv dv/unit/axi_slave/od_axis_tb_types_pkg.sv \
        dv/unit/axi_slave/od_axis_if.sv dv/unit/axi_slave/od_axis_tb_pkg.sv \
        dv/unit/axi_slave/od_axis_tb.sv --top-module od_axis_tb \
        -Mdir "$vout/obj" -o Vod_axis_tb > "$vout/build.log" 2>&1; then

@@ -78,7 +78,7 @@ class od_irq_model;
 
   function new(int unsigned n_ext_i, int unsigned periph_bytes_i);
     n_ext        = n_ext_i;
-    nsrc         = n_ext + 3;
+    nsrc         = n_ext + 5;
     nw           = (nsrc + 31) / 32;
     id_berr      = n_ext;
     id_timer     = n_ext + 1;
@@ -184,8 +184,10 @@ class od_irq_model;
     if (off >= 'h800 && off < 'h820) return ((off - 'h800) / 4) < nw;
     if (off >= 'h880 && off < 'h8A0) return ((off - 'h880) / 4) < nw;
     if (off >= 'h900 && off < 'h920) return ((off - 'h900) / 4) < nw;
+    // the ECC registers of od_tcm_ecc (0x3100 to 0x3138) read through ecc_rdata_i (0 here)
     return off inside {'hC00, 'hC04, 'h1000, 'h1004, 'h2000, 'h2008, 'h200C, 'h2010, 'h2014,
-                       'h3000};
+                       'h3000, 'h3100, 'h3104, 'h3108, 'h3110, 'h3114, 'h3118, 'h3120, 'h3124,
+                       'h3130, 'h3134, 'h3138};
   endfunction
 
   function bit [31:0] vec_word(int unsigned w, bit pick_ins);
@@ -267,7 +269,8 @@ class od_irq_model;
       if (k < n_ext) s[k] = sync2[k];
       else if (k == id_berr) s[k] = berr_pend;
       else if (k == id_timer) s[k] = mtip;
-      else s[k] = msip;
+      else if (k == id_soft) s[k] = msip;
+      else s[k] = 0;  // ECC sources N+3, N+4: inputs from od_tcm_ecc, 0 in the unit bench
       rise[k] = s[k] && !s_prev[k];
       pend[k] = edge_trig[k] ? (epend[k] || rise[k]) : s[k];
       req[k]  = pend[k] && en[k] && cls_en(k, in) && !ins[k];

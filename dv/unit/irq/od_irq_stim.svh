@@ -39,7 +39,7 @@ class od_irq_stim;
     rng        = rng_i;
     cfg        = cfg_i;
     n_ext      = n_ext_i;
-    nsrc       = n_ext_i + 3;
+    nsrc       = n_ext_i + 5;
     nw         = (nsrc + 31) / 32;
     base       = base_i;
     pins       = new[n_ext];

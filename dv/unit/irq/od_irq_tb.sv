@@ -46,7 +46,11 @@ module od_irq_tb;
       .mtip_o        (ifc.mtip),
       .meip_o        (ifc.meip),
       .tcm_limit_wr_o(ifc.limit_wr),
-      .tcm_limit_i   (ifc.limit)
+      .tcm_limit_i   (ifc.limit),
+      // ECC registers and status (od_tcm_ecc) are not part of this bench: read data 0, no error
+      .ecc_rdata_i   ('0),
+      .ecc_ce_i      (1'b0),
+      .ecc_ue_i      (1'b0)
   );
 
   // Stand-in for the ITCM arbiter's limit register (doc/tcm.rst: reset 10, loaded by the write)

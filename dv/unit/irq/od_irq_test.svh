@@ -31,7 +31,7 @@ class od_irq_test;
     model    = new(n_ext, periph_bytes);
     agent    = new(rng, cfg, n_ext, depth);
     stim     = new(rng, cfg, n_ext, base);
-    lat      = new(n_ext + 3);
+    lat      = new(n_ext + 5);
     errors   = 0;
     n_resets = 0;
   endfunction

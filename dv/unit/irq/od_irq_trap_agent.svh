@@ -40,7 +40,7 @@ class od_irq_trap_agent;
     rng       = rng_i;
     cfg       = cfg_i;
     n_ext     = n_ext_i;
-    nsrc      = n_ext_i + 3;
+    nsrc      = n_ext_i + 5;
     depth_max = depth_i;
     raw_ins   = new[nsrc];
     reset();

@@ -11,6 +11,8 @@ module od_tcm_tb;
 
   logic clk;
   rsp_t [NB-1:0] bank_rsp;
+  // ECC side band: requester codes; checks on, no injection, no initialization
+  od_tcm_pkg::od_tcm_src_e [NB-1:0] bank_src;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -66,8 +68,10 @@ module od_tcm_tb;
     .dbg_gnt_o     (u_if.dbg_gnt_o),
     .dbg_rsp_o     (u_if.dbg_rsp_o),
     .bank_req_o    (u_if.bank_req_o),
+    .bank_src_o    (bank_src),
     .bank_busy_i   (u_if.bank_busy),
     .bank_rsp_i    (bank_rsp),
+    .hold_i        (1'b0),
     .starve_o      (u_if.starve_o),
     .force_i       (u_if.starve_o | u_if.ext_force),
     .force_o       (u_if.force_o),
@@ -84,11 +88,19 @@ module od_tcm_tb;
       .req_t(req_t),
       .rsp_t(rsp_t)
     ) u_bank (
-      .clk_i (clk),
-      .rst_ni(u_if.rst_ni),
-      .req_i (u_if.bank_req_o[b]),
-      .busy_o(u_if.bank_busy[b]),
-      .rsp_o (bank_rsp[b])
+      .clk_i       (clk),
+      .rst_ni      (u_if.rst_ni),
+      .req_i       (u_if.bank_req_o[b]),
+      .src_i       (bank_src[b]),
+      .busy_o      (u_if.bank_busy[b]),
+      .rsp_o       (bank_rsp[b]),
+      .chk_en_i    (1'b1),
+      .inj_i       ('0),
+      .inj_used_o  (),
+      .init_start_i(1'b0),
+      .boot_init_i (1'b0),
+      .init_busy_o (),
+      .evt_o       ()
     );
   end
 
@@ -131,7 +143,7 @@ module od_tcm_tb;
       #1;
       for (int b = 0; b < NB; b++) begin
         for (int i = 0; i < Words; i++) begin
-          ram_write(b, i, {CW'(0), test.ref_m.mem[b][i]});
+          ram_write(b, i, ram_encode(test.ref_m.mem[b][i]));
         end
       end
       test.run();

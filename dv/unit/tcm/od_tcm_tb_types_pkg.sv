@@ -37,6 +37,18 @@ package od_tcm_tb_types_pkg;
   typedef logic [BEW-1:0]     be_t;
   typedef logic [DW+CW-1:0]   ram_word_t;
 
+  // RAM word of a data word with its check bits (the bench's encoder, od_tb_ecc_pkg), and the
+  // data bits of a RAM word (doc/tcm.rst, ECC: RAM word layout)
+  function automatic ram_word_t ram_encode(word_t d);
+    if (IsItcm) return ram_word_t'(od_tb_ecc_pkg::tb_ecc_itcm_word(64'(d)));
+    return ram_word_t'(od_tb_ecc_pkg::tb_ecc_dtcm_word(32'(d)));
+  endfunction
+
+  function automatic word_t ram_data(ram_word_t w);
+    if (IsItcm) return word_t'(od_tb_ecc_pkg::tb_ecc_itcm_data(78'(w)));
+    return word_t'(w);
+  endfunction
+
   // Bank and RAM word index of a TCM byte offset
   function automatic int unsigned bank_of(od_tcm_pkg::tcm_addr_t a);
     return 32'(a[BankBit]);

@@ -382,11 +382,12 @@ class od_tcm_test;
 
   // RAM word check after the run (called by the top with the backdoor value)
   function void check_ram(int unsigned b, int unsigned i, ram_word_t w);
-    if (w[DW+CW-1:DW] !== '0) begin
-      error($sformatf("RAM bank %0d word %0d check bits %0h, expected zero", b, i, w[DW+CW-1:DW]));
+    if (w !== ram_encode(ram_data(w))) begin
+      error($sformatf("RAM bank %0d word %0d is %0h, check bits not valid (expected %0h)", b, i, w,
+                      ram_encode(ram_data(w))));
     end
-    if (!ref_m.settle(b, i, w[DW-1:0])) begin
-      error($sformatf("RAM bank %0d word %0d holds %0h, expected %s", b, i, w[DW-1:0],
+    if (!ref_m.settle(b, i, ram_data(w))) begin
+      error($sformatf("RAM bank %0d word %0d holds %0h, expected %s", b, i, ram_data(w),
                       ref_m.candidates(b, i)));
     end
   endfunction

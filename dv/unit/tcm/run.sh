@@ -24,8 +24,8 @@ for v in $variants; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
        --x-assign unique --x-initial unique --build-jobs "$jobs" ${!defs_var} \
-       -f rtl/pkg/pkg.f -f rtl/common/common.f -f rtl/tcm/tcm.f \
-       -Idv/unit/tcm dv/unit/tcm/od_tcm_tb_types_pkg.sv dv/unit/tcm/od_tcm_if.sv \
+       -f rtl/pkg/pkg.f -f rtl/common/common.f rtl/irq/od_irq_pkg.sv -f rtl/tcm/tcm.f \
+       -Idv/unit/tcm dv/tb/od_tb_ecc_pkg.sv dv/unit/tcm/od_tcm_tb_types_pkg.sv dv/unit/tcm/od_tcm_if.sv \
        dv/unit/tcm/od_tcm_tb_pkg.sv dv/unit/tcm/od_tcm_tb.sv --top-module od_tcm_tb \
        -Mdir "$vout/obj" -o Vod_tcm_tb > "$vout/build.log" 2>&1; then
     tail -30 "$vout/build.log"
