@@ -424,18 +424,19 @@ fakeregfile_32x46        6.08 x 16.8             1R1W, bit mask
 =======================  ======================  ==================================
 
 The design's only arrays above 4,096 bits are the TCM bank RAMs (``od_tcm_bank``, one
-``od_ram_1p`` per bank, two banks per TCM). A bank word carries the data and the check bits
-reserved for SECDED (8 for a 64-bit ITCM line, 7 for a 32-bit DTCM word). No ``od_ram_1r1w``
+``od_ram_1p`` per bank, two banks per TCM). A bank word carries the data and its
+SECDED check bits (doc/tcm.rst, ECC: two code words of 39 bits for a 64-bit ITCM line, one for a
+32-bit DTCM word; every column is read, none is removed by synthesis). No ``od_ram_1r1w``
 instance of the design is large enough for a macro, so no fakeregfile is instantiated. Mapping per
 configuration (rows x columns of macros per bank):
 
 =====================  =====  ==========  ==============================  =========
 array                  banks  bank shape  macros per bank                 instances
 =====================  =====  ==========  ==============================  =========
-npu-control ITCM       2      4096 x 72   4 x fakeram7_2048x39 (2 x 2)    8
+npu-control ITCM       2      4096 x 78   4 x fakeram7_2048x39 (2 x 2)    8
 npu-control X DTCM     2      8192 x 39   4 x fakeram7_2048x39 (4 x 1)    8
 npu-control Y DTCM     2      8192 x 39   4 x fakeram7_2048x39 (4 x 1)    8
-sensor-hub ITCM        2      512 x 72    6 x fakeram7_256x32 (2 x 3)     12
+sensor-hub ITCM        2      512 x 78    6 x fakeram7_256x32 (2 x 3)     12
 sensor-hub X DTCM      2      512 x 39    4 x fakeram7_128x64 (4 x 1)     8
 sensor-hub Y DTCM      2      512 x 39    4 x fakeram7_128x64 (4 x 1)     8
 =====================  =====  ==========  ==============================  =========

@@ -230,7 +230,10 @@ it. The region of the address (``od_pkg::addr_region``) picks the path:
   half of the 64-bit line) is held until granted, read data arrive in the cycle after the grant.
   Debug has the lowest priority and no starvation guarantee: while the core, the drain and the
   AXI slave take a bank in every cycle, the APB transfer waits. A partial write is a
-  read-modify-write in the bank controller. One cycle after the grant of an ITCM write,
+  read-modify-write in the bank controller: the access ends one cycle after its grant, with the
+  merge's result (an uncorrectable base word: ``ERR_ECC``, nothing written; doc/tcm.rst, ECC);
+  a read whose word is uncorrectable ends with ``ERR_ECC`` and its data as read. (Every ITCM
+  write is partial: it writes one half of the line.) One cycle after the grant of an ITCM write,
   ``lb_inval_o`` invalidates the loop buffer, which may hold the old line.
 * The core-local region: ``ERR_ACCESS`` (the interrupt controller, timer and bus-error capture
   are reached by the LSU only).

@@ -331,8 +331,7 @@ offset           name        acc   content
                                    source (ignored for level sources)
 0x0900 + 4*w     INSERV[w]   RO    bit ``i``: ID ``32w+i`` is in service
 0x0C00           INFO        RO    [7:0] ``NSRC``; [15:8] ``N`` (ID of the bus-error source);
-                                   [23:16] morph counter bits (16); [27:24] candidate latency (2);
-                                   [28] ECC present (``Cfg.ecc_en``)
+                                   [23:16] morph counter bits (16); [27:24] candidate latency (2)
 0x0C04           CAND        RO    [0] candidate valid; [1] ``irq_req_o``; [7:4] candidate
                                    priority; [14:8] candidate ID (fields 0 when not valid)
 0x1000           BERRST      RW    [0] bus error pending (write 1 clears); [1] overflow: another
@@ -375,8 +374,10 @@ offset           name        acc   content
 Every other offset of the region answers with ``err`` (0x310C, 0x311C, 0x3128, 0x312C and
 0x313C to 0x31FF included). The ECC registers (0x3100 to 0x313B) are those of ``od_tcm_ecc``
 (doc/tcm.rst, ECC), instantiated in ``od_dsp_top``: it decodes the same register request and
-answers ``ecc_hit_i``/``ecc_rdata_i`` of ``od_irq_ctrl`` in the request cycle, as ``od_mtimer``
-does inside the controller; ``od_irq_regs`` registers the answer.
+answers ``ecc_rdata_i`` of ``od_irq_ctrl`` in the request cycle, as ``od_mtimer`` does inside
+the controller; ``od_irq_regs`` decodes the ECC offsets itself (they are in
+``irq_reg_mapped``), registers the answer and gives ``ecc_stat_wr`` (a write of ``ECCSTAT``,
+which drops both ECC sources for that cycle).
 
 Machine timer and software interrupt (od_mtimer)
 ------------------------------------------------
@@ -422,9 +423,8 @@ trap unit ports        \-    \-                                see the table abo
                                                                ``limit``) to the limit
                                                                inputs of the TCM arbiters
 ``tcm_limit_i``        in    ``od_tcm_pkg::starve_cnt_t``      the ITCM arbiter's ``limit_o``
-``ecc_hit_i``          in    ``logic``                         the request addresses an ECC
+``ecc_rdata_i``        in    ``word_t``                        read data of the addressed ECC
                                                                register (``od_tcm_ecc``)
-``ecc_rdata_i``        in    ``word_t``                        its read data
 ``ecc_ce_i``           in    ``logic``                         ``ECCSTAT.CEP``: input of N+3
 ``ecc_ue_i``           in    ``logic``                         ``ECCSTAT.UEP``: input of N+4
 =====================  ====  ================================  ================================

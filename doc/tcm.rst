@@ -451,8 +451,10 @@ cycle. It runs
   that engine runs).
 
 While an engine runs (``init_busy``), its TCM's arbiter grants nothing to anyone (core, fetch,
-drain, AXI slave, debug): the requests wait; the wait counters stand still and no forced cycle
-is raised for that TCM; the AXI slave keeps accepting AXI requests into its queues and never
+drain, AXI slave, debug): the requests wait (the load-store unit holds its E1 DTCM loads, its
+``tcm_force_i`` is ORed with the X and Y DTCM engines' busy); the TCM's wait counters see no
+request (they restart from 0, so the starvation bound counts from the end of the
+initialization) and no forced cycle is raised for that TCM; the AXI slave keeps accepting AXI requests into its queues and never
 waits on the AXI master port. The start drops the bank's merge and held words (they would be
 overwritten by zero). Fixed time, ``W`` = words per bank (npu-control: ITCM 4096, X and Y DTCM
 8192; sensor-hub: 512 each):
@@ -501,9 +503,15 @@ Measured with ``make -f syn/syn.mk synth-unit UNIT=od_tcm_arb`` and ``UNIT=od_tc
 npu-control, ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthesis): the arbiter
 +1342 ps worst slack, the slave wait counter through the order compare, the need and the
 priority terms to the debug wait counter; worst input-to-output path +1469 ps; 1,644 cells (the
-previous rules: +1653 ps, 1,258 cells). The bank +1802 ps, the merge index register through the
-buffer compare and the merge multiplexer to the RAM macro's write data; 1,509 cells including
-the macro tiles. The other two arbiters and banks and sensor-hub were not synthesized
+previous rules: +1653 ps, 1,258 cells). The bank with ECC (``make -f syn/syn.mk
+synth-unit UNIT=od_tcm_bank CFG=npu SYN_NUM_CORES=2``): +1002 ps, the RAM macro's read data
+through the decoder and corrector, the merge multiplexer and the encoder to the macro's write
+data; the read data through the decoder to ``rsp_o`` +1404 ps (registered-port budget), to the
+macro's write and chip enables (a dropped merge) +1157 ps; 2,546 cells including the macro tiles
+(before ECC: +1802 ps, the merge index register through the buffer compare to the write data,
+1,509 cells). The in-line correction therefore fits the bank's cycle with a third of it to spare;
+the load-store unit's and fetch's paths after the bank response were not re-timed by a
+whole-design run here. The other two arbiters and banks and sensor-hub were not synthesized
 separately.
 
 od_tcm_arb

@@ -1,6 +1,7 @@
 # Fakeram macros of the sensor-hub configuration, as od_ram_1p tiles its arrays with
-# OD_ASAP7_MACROS (doc/common.rst, "RAM wrappers"): the two ITCM banks of 512 x 72 (64 data and 8
-# check bits) on 2 x 3 fakeram7_256x32 each (12 instances), the four X/Y DTCM banks of 512 x 39
+# OD_ASAP7_MACROS (doc/common.rst, "RAM wrappers"): the two ITCM banks of 512 x 78 (two 39-bit
+# SECDED code words; the third column holds bits 64 to 77) on 2 x 3 fakeram7_256x32 each (12
+# instances, none removed by synthesis), the four X/Y DTCM banks of 512 x 39
 # (32 data and 7 check bits) on 4 x 1 fakeram7_128x64 each (16 instances); 28 macros in all, as
 # a Yosys (read_slang) elaboration of the macro build counts them (command in doc/common.rst).
 # A macro missing from OD_MACROS stops synthesis (unknown module); OD_MACRO_COUNT is checked by
