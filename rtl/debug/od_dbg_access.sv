@@ -684,9 +684,11 @@ module od_dbg_access
   ))
   else $error("od_dbg_access: two core ports used in one cycle");
 
-  // A TCM read returns its data in the cycle after the grant; a loop-buffer read likewise.
+  // A TCM read returns its data in the cycle after the grant (a partial write waits there for
+  // its merge, without data); a loop-buffer read likewise.
   a_tcm_rvalid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == P_TCM_RD) |-> tcm_rvalid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == P_TCM_RD) && !opq.we |-> tcm_rvalid)
   else $error("od_dbg_access: TCM read data missing in the cycle after the grant");
 
   a_lb_valid :
