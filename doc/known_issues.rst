@@ -369,3 +369,11 @@ Known weaknesses
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
+* TCM ECC verification state: no test of the suite injects an error yet. The reference model and
+  the interrupt-controller cycle model (``dv/unit/irq/od_irq_model.svh``, also the top-level
+  checker's) count ``NSRC = N + 5`` but do not model the ECC registers (the cycle model maps
+  0x3100 to 0x3138 and reads them as 0; the reference model does not map them), the inputs of
+  sources N+3 and N+4, nor the ECC faults; ``ecc_init_i`` = 1 is not run at the top level.
+* TCM ECC timing: ``make synth-unit UNIT=od_tcm_bank`` (+1002 ps) times the bank alone; the
+  decoder adds to the load data, fetch and load-fault paths after the bank response, which no
+  whole-design synthesis has timed yet.
