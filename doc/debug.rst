@@ -238,6 +238,8 @@ code   name                meaning
                            reset
 5      ERR_DECODE          undefined address or direction, misaligned PADDR, partial PSTRB
 6      ERR_ALIGN           MEM_ADDR not aligned to the access size
+7      ERR_ECC             the TCM word read (or the base word of a partial write) has an
+                           uncorrectable ECC error; a write is not performed (doc/tcm.rst, ECC)
 =====  ==================  ================================================================
 
 Accesses and latency
@@ -277,8 +279,12 @@ it. The region of the address (``od_pkg::addr_region``) picks the path:
   Debug has the lowest priority, and like the AXI slave it has a wait counter and the forced
   slot of the arbiter (doc/tcm.rst, Starvation counters and forced slot): even while the core
   takes the bank in every cycle, a debug request is granted within ``L + 1`` core cycles of
-  being presented (``L`` = 10 at reset: 11), reads and writes, partial writes included. A partial write is a
-  read-modify-write in the bank controller. One cycle after the grant of an ITCM write,
+  being presented (``L`` = 10 at reset: 11), reads and writes, partial writes included. A partial
+  write is a read-modify-write in the bank controller: the access ends one cycle after its
+  grant, with the merge's result (an uncorrectable base word: ``ERR_ECC``, nothing written;
+  doc/tcm.rst, ECC); a read whose word is uncorrectable ends with ``ERR_ECC`` and its data as
+  read. (Every ITCM write is partial: it writes one half of the line.) One cycle after the grant
+  of an ITCM write,
   ``lb_inval_o`` invalidates the loop buffer, which may hold the old line.
 * The core-local region: ``ERR_ACCESS`` (the interrupt controller, timer and bus-error capture
   are reached by the LSU only).

@@ -1321,10 +1321,11 @@ Rows and results (sensor-hub; ``line`` is the line in the RTL of the draw):
      - ``mut_btb_taken``
      - result limit (figure 300, limit 100)
    * - m23
-     - ``tcm/od_axi_slave_wr.sv:291``
+     - ``tcm/od_axi_slave_wr.sv:349`` (the drawn line as the ECC change rewrote it: the count of
+       a waiting entry drops by one more word than the grants give, the same fault)
      - control
-     - | ``b_d[e].pend[b] = b_q[e].pend[b] - lane_cnt_t'(1);``
-       | ``b_d[e].pend[b] = b_q[e].pend[b] - lane_cnt_t'(2);``
+     - | ``b_d[e].pend[b] = b_q[e].pend[b] - n_dec;``
+       | ``b_d[e].pend[b] = b_q[e].pend[b] - n_dec - lane_cnt_t'(1);``
      - ``axi_slave_traffic``
      - test: no AXI traffic in a window (B responses stop)
    * - m24
