@@ -750,7 +750,7 @@ module od_dsp_top
   assign tcm_force = x_force | ecc_init_busy[1] | ecc_init_busy[2];
 
   // bus_err_o is the controller's BERRST pending bit.
-  assign sleep_o = core_sleep;
+  assign sleep_o   = core_sleep;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions: handshakes between the sub-units (doc/tcm.rst, Starvation counters and forced
