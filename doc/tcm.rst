@@ -180,8 +180,9 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
 
   - first candidate: ``1 + (full && it is a partial write)`` (its grant, after a write-back);
   - second candidate: the first one's need, plus 1 (its grant), plus 1 when it is a partial
-    write and the bank is full at its turn (full already, or busy and filled by the first one's
-    partial write).
+    write and the bank is full at its turn (full already, or made full by the first one's
+    partial write: the bank busy or a word already buffered, ``fill_q``, when the first
+    candidate's partial write is granted).
 
   The need is 1 to 4 (``NeedMax`` = 4: a write-back, the first candidate's partial write, a
   write-back, the second candidate's partial write).

@@ -64,6 +64,7 @@ class od_irq_monitor;
     int unsigned id;
     bit          cut;         // a take or an exception came before the target reached D
     longint      req_start;   // chain: cycle 0 of the chained source when it was takeable
+    bit          late_entry;  // chain: a late arrival into it, measured as its entry
   } ret_t;
 
   virtual od_tb_if     vif;
@@ -389,6 +390,7 @@ class od_irq_monitor;
     if (rt.w > last_busy) last_busy = rt.w;
     foreach (takes[i]) if (takes[i].start <= rt.w) takes[i].busy = 1'b1;
     rt.req_start = -1;
+    rt.late_entry = 1'b0;
     if (r.tail_chain) begin
       rt.kind = KindChain;
       if (32'(r.intr_id) < MaxSrc) begin
@@ -396,6 +398,23 @@ class od_irq_monitor;
         // record comes some cycles later)
         rt.req_start = chain_start[32'(r.intr_id)];
         chain_start[32'(r.intr_id)] = -1;
+        // a late arrival into this chain (doc/trap.rst): the chaining MRET's record carries the
+        // late source and its handler's first instruction no entry mark, so the late take is
+        // measured as the chain's entry, from the start of the late source's takeable run
+        begin
+          take_t keep_t[$];
+          foreach (takes[i]) begin
+            if (takes[i].late && !takes[i].cancel && takes[i].id == 32'(r.intr_id)) begin
+              if (rt.req_start < 0 || takes[i].start < rt.req_start) begin
+                rt.req_start = takes[i].start;
+              end
+              rt.late_entry = 1'b1;
+            end else begin
+              keep_t.push_back(takes[i]);
+            end
+          end
+          takes = keep_t;
+        end
       end
       last_chain_id = 32'(r.intr_id);
       last_chain_w = rt.w;
@@ -451,6 +470,8 @@ class od_irq_monitor;
                  note);
         if (rt.cut) begin
           n_cut++;
+          // the return is cut by the late arrival into the chain; that entry is bounded
+          if (rt.late_entry && rt.req_start >= 0) chain_entry(rt, t);
         end else case (rt.kind)
           KindPop: begin
             n_pop++;

@@ -292,7 +292,8 @@ module od_tcm_arb
   // is full and the first candidate is a partial write, to the write-back of a buffered word.
   // The first candidate therefore needs 1 + (full and partial) forced cycles; the second needs
   // the first's cycles, its own grant, and one more when it is a partial write and the buffer
-  // is full at its turn (full already, or filled by the first one's partial write).
+  // is full at its turn (full already, or made full by the first one's partial write: the bank
+  // busy or a word already buffered).
   logic  [NB-1:0] first_part;  // the first candidate is a partial write
   logic  [NB-1:0] second_part;  // the second candidate (if any) is a partial write
   logic  [NB-1:0] wb_first;  // a buffered word is written back before the first candidate
@@ -310,7 +311,7 @@ module od_tcm_arb
       second_part[b] = s_first[b] ? g_part : s_part[b];
       full[b] = bank_busy_i[b] & fill_q[b];
       wb_first[b] = full[b] & first_part[b];
-      wb_second[b] = second_part[b] & (full[b] | (bank_busy_i[b] & first_part[b]));
+      wb_second[b] = second_part[b] & (full[b] | ((bank_busy_i[b] | fill_q[b]) & first_part[b]));
       need_first[b] = need_t'(1) + need_t'(wb_first[b]);
       need_second[b] = need_first[b] + need_t'(1) + need_t'(wb_second[b]);
       s_need[b] = s_first[b] ? need_first[b] : need_second[b];

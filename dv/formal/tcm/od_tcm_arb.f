@@ -3,6 +3,8 @@ od_pkg.sv
 od_tcm_pkg.sv
 od_ram_pkg.sv
 od_ram_1p.sv
+od_ecc_enc.sv
+od_ecc_dec.sv
 od_tcm_bank.sv
 od_tcm_arb.sv
 od_tcm_arb_props.sv

@@ -39,6 +39,8 @@ od_tcm_arb.f
 ../../../rtl/pkg/od_tcm_pkg.sv
 ../../../rtl/common/od_ram_pkg.sv
 ../../../rtl/common/od_ram_1p.sv
+../../../rtl/tcm/od_ecc_enc.sv
+../../../rtl/tcm/od_ecc_dec.sv
 ../../../rtl/tcm/od_tcm_bank.sv
 ../../../rtl/tcm/od_tcm_arb.sv
 od_tcm_arb_props.sv

@@ -33,5 +33,6 @@ bind od_tcm_arb od_tcm_arb_props #(
     .force_i      (force_i),
     .force_o      (force_o),
     .limit_we     (limit_wr_i.we),
-    .limit_o      (limit_o)
+    .limit_o      (limit_o),
+    .hold_i       (hold_i)
 );

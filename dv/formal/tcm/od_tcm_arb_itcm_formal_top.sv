@@ -32,6 +32,7 @@ module od_tcm_arb_itcm_formal_top
     output od_itcm_rsp_t                        dbg_rsp_o,
     // Forced slot and limit
     input  logic                                force_other_i,
+    input  logic                                chk_en_free,
     output logic                                force_o,
     input  od_tcm_limit_wr_t                    limit_wr_i,
     output starve_cnt_t                         limit_o
@@ -45,6 +46,12 @@ module od_tcm_arb_itcm_formal_top
   logic                  evt_conflict;
   logic                  evt_stolen;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ECC: the check enable is free (the solver chooses it in every cycle); no injection and no
+  // initialization (the engine holds every request, which the bound does not cover)
+  od_tcm_src_e [NB-1:0] bank_src;
+  logic                 chk_en_i;
+  assign chk_en_i = chk_en_free;
 
   od_tcm_arb #(
       .Cfg       (Cfg),
@@ -79,7 +86,9 @@ module od_tcm_arb_itcm_formal_top
       .limit_wr_i    (limit_wr_i),
       .limit_o       (limit_o),
       .evt_conflict_o(evt_conflict),
-      .evt_stolen_o  (evt_stolen)
+      .evt_stolen_o  (evt_stolen),
+      .bank_src_o    (bank_src),
+      .hold_i        (1'b0)
   );
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
@@ -91,9 +100,17 @@ module od_tcm_arb_itcm_formal_top
     ) u_bank (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i (bank_req[b]),
-        .busy_o(bank_busy[b]),
-        .rsp_o (bank_rsp[b])
+        .req_i       (bank_req[b]),
+        .src_i       (bank_src[b]),
+        .busy_o      (bank_busy[b]),
+        .rsp_o       (bank_rsp[b]),
+        .chk_en_i    (chk_en_i),
+        .inj_i       ('0),
+        .inj_used_o  (),
+        .init_start_i(1'b0),
+        .boot_init_i (1'b0),
+        .init_busy_o (),
+        .evt_o       ()
     );
   end
 

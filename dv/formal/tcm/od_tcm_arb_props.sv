@@ -57,7 +57,8 @@ module od_tcm_arb_props #(
     input logic                       force_i,
     input logic                       force_o,
     input logic                       limit_we,
-    input logic [ LimW-1:0]           limit_o
+    input logic [ LimW-1:0]           limit_o,
+    input logic                       hold_i  // initialization: the arbiter grants nothing
 );
 
   localparam int unsigned AddrW = 17;  // od_tcm_pkg::TCM_AW
@@ -137,6 +138,11 @@ module od_tcm_arb_props #(
       s_wait_q <= '0;
       g_wait_q <= '0;
       stale_q  <= '0;
+    end else if (hold_i) begin
+      // the arbiter restarts its wait counters after an initialization (doc/tcm.rst, ECC)
+      s_wait_q <= '0;
+      g_wait_q <= '0;
+      stale_q  <= '0;
     end else begin
       for (int unsigned b = 0; b < NB; b++) begin
         if (!s_req[b] || slv_gnt_o[b]) begin
@@ -174,6 +180,12 @@ module od_tcm_arb_props #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      past_q        <= 1'b0;
+      s_wait_prev_q <= '0;
+      d_wait_prev_q <= 1'b0;
+      g_wait_prev_q <= 1'b0;
+      c_wait_prev_q <= 1'b0;
+    end else if (hold_i) begin
       past_q        <= 1'b0;
       s_wait_prev_q <= '0;
       d_wait_prev_q <= 1'b0;
@@ -317,28 +329,28 @@ module od_tcm_arb_props #(
   // disable iff samples the asynchronous reset for the assertions only.
   /* verilator lint_off SYNCASYNCNET */
   a_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_excl)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &p_excl)
   else $error("od_tcm_arb_props: two requesters granted at one bank");
   a_slv_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_slv_req)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &p_slv_req)
   else $error("od_tcm_arb_props: slave grant without a request");
   a_dbg_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_dbg_req)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_dbg_req)
   else $error("od_tcm_arb_props: debug grant without a request");
   a_drain_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_drain_req)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_drain_req)
   else $error("od_tcm_arb_props: drain grant without a request");
   a_core_gnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_core_gnt)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_core_gnt)
   else $error("od_tcm_arb_props: core grant %0d against force %0d", core_gnt_o, force_o);
   a_fetch_gnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_fetch_gnt)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_fetch_gnt)
   else $error("od_tcm_arb_props: fetch grant %0d against force %0d", fetch_gnt, force_o);
   a_force :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_force)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_force)
   else $error("od_tcm_arb_props: core or fetch granted in a forced cycle");
   a_slv_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_slv_bound)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &p_slv_bound)
   else
     $error(
         "od_tcm_arb_props: slave request waits %0d/%0d cycles, limit %0d",
@@ -347,25 +359,25 @@ module od_tcm_arb_props #(
         limit_o
     );
   a_dbg_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_dbg_bound)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_dbg_bound)
   else $error("od_tcm_arb_props: debug request waits %0d cycles, limit %0d", g_wait_q, limit_o);
   a_env_slv :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &e_slv)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &e_slv)
   else $error("od_tcm_arb_props: slave request off its bank, outside the TCM or not held");
   a_env_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_drain)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) e_drain)
   else $error("od_tcm_arb_props: drain request not a write, outside the TCM or not held");
   a_env_dbg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_dbg)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) e_dbg)
   else $error("od_tcm_arb_props: debug request outside the TCM or not held");
   a_env_core :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &e_core)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &e_core)
   else $error("od_tcm_arb_props: core request breaks the core-port rules");
   a_env_fetch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_fetch)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) e_fetch)
   else $error("od_tcm_arb_props: fetch request breaks the fetch-port rules");
   a_env_force :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_force)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) e_force)
   else $error("od_tcm_arb_props: starve_o set without force_i");
   /* verilator lint_on SYNCASYNCNET */
 `endif
