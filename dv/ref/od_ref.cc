@@ -55,6 +55,13 @@ Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg), pmp_(cfg.pmp_regions) {
   exc_ = false;
   spilled_ = 0;
   msip_ = 0;
+  ecc_ctrl_ = 7;
+  ecc_inj_arm_ = false;
+  ecc_written_ = 0;
+  ecc_inj_sel_ = 0x3;  // TCM 3: none
+  ecc_inj_lo_ = 0;
+  ecc_inj_hi_ = 0;
+  ecc_flip_.clear();
   std::memset(&staging_, 0, sizeof(staging_));
   std::memset(&r_, 0, sizeof(r_));
   raw_ = 0;

@@ -327,6 +327,16 @@ class Model {
   bool fetch16(uint32_t addr, uint32_t& half) const;
   uint32_t load(uint32_t addr, unsigned bytes) const;
   void store_periph(uint32_t addr, uint32_t data);
+  // od_ref_ecc.cc: SECDED error state of the TCM words (doc/tcm.rst, ECC), as far as the
+  // model sees it: the ECC registers written by stores, the injection applied to the next core
+  // store (or initialization) of the selected bank, the flip mask of every 32-bit word, loads and
+  // fetches of uncorrectable words, the data of reads with the check disabled.
+  void store_mem(uint32_t addr, unsigned bytes, uint32_t d);  // core store into memory
+  bool ecc_locate(uint32_t addr, unsigned& tcm, unsigned& bank, unsigned& half) const;
+  bool ecc_ue(uint32_t addr) const;  // the word of addr is checked and uncorrectable
+  uint32_t ecc_read(uint32_t addr, unsigned bytes) const;  // memory data as the requester sees it
+  void ecc_store_periph(uint32_t off, uint32_t data);
+  bool ecc_periph_load(uint32_t off, uint32_t& word) const;  // false: the design's value
   // 32-bit loads (doc/isa.rst, 32-bit loads in the DTCMs): access address a, upper-halfword
   // address a2. In a DTCM the halfwords at a and a2 are read; elsewhere the word at a.
   static bool is_dtcm(Region rg) { return rg == REGION_XDTCM || rg == REGION_YDTCM; }
@@ -452,6 +462,14 @@ class Model {
   SsEntry staging_;                   // written through odssdata, inserted by FILL
   std::vector<uint8_t> spilled_ids_;  // IDs of the spilled entries, most recent last
   uint32_t msip_;                     // core-local MSIP [0]
+  // ECC (od_ref_ecc.cc)
+  uint32_t ecc_ctrl_;     // ECCCTRL [2:0] check enables
+  bool ecc_inj_arm_;      // ECCINJ.ARM as the model's own stores use it
+  uint32_t ecc_written_;  // [0] ECCINJ, [1] ECCINJLO, [2] ECCINJHI written by the program
+  uint32_t ecc_inj_sel_;  // ECCINJ [4:1]: TCM, bank, half
+  uint32_t ecc_inj_lo_;   // ECCINJLO
+  uint32_t ecc_inj_hi_;   // ECCINJHI [6:0]
+  std::unordered_map<uint32_t, uint64_t> ecc_flip_;  // word address -> stored XOR code word
 
   // Per-step working state
   Retire r_;

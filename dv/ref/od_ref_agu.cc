@@ -134,7 +134,7 @@ void Model::exec_ar_mem(uint32_t in) {
   if (store) {
     uint32_t d = x_[rs2];
     if (bytes < 4) d &= (1u << (8 * bytes)) - 1u;
-    mem_.write(addr, bytes, d);
+    store_mem(addr, bytes, d);
     store_periph(addr, d);
     rec_mem(0, MEMK_STORE, addr, bytes, d, 0);
   } else {

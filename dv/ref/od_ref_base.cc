@@ -145,7 +145,7 @@ void Model::exec_store(uint32_t in) {
   }
   uint32_t d = x_[f_rs2(in)];
   if (bytes < 4) d &= (1u << (8 * bytes)) - 1u;
-  mem_.write(addr, bytes, d);
+  store_mem(addr, bytes, d);
   store_periph(addr, d);
   rec_mem(0, MEMK_STORE, addr, bytes, d, 0);
 }

@@ -194,7 +194,16 @@ enum : uint32_t {
   PER_MTIMECMP_HI = 0x200C,
   PER_MTIME_LO = 0x2010,
   PER_MTIME_HI = 0x2014,
-  PER_TCMSTARVE = 0x3000
+  PER_TCMSTARVE = 0x3000,
+  PER_ECCCTRL = 0x3100,
+  PER_ECCSTAT = 0x3104,
+  PER_ECCINIT = 0x3108,
+  PER_ECCCNT = 0x3110,  // + 4 * t, t = 0..2
+  PER_ECCREC = 0x3120,
+  PER_ECCRECOFF = 0x3124,
+  PER_ECCINJ = 0x3130,
+  PER_ECCINJLO = 0x3134,
+  PER_ECCINJHI = 0x3138
 };
 constexpr uint32_t COUNTER_MASK = 0x3FDu;      // CY, IR, HPM3..9 (mcounteren, mcountinhibit)
 constexpr unsigned NUM_HPM = 7;                // mhpmcounter3..9 implemented

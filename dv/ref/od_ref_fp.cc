@@ -520,7 +520,7 @@ void Model::exec_store_fp(uint32_t in) {
     return;
   }
   const uint32_t d = f_[f_rs2(in)];
-  mem_.write(addr, 4, d);
+  store_mem(addr, 4, d);
   store_periph(addr, d);
   rec_mem(0, MEMK_STORE, addr, 4, d, 0);
 }

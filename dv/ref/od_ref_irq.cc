@@ -59,13 +59,14 @@ void Model::event_fail(const char* fmt, ...) {
   err_ += buf;
 }
 
-// Classes of doc/irq.rst, Sources and IDs: external 0..N (the bus error N included), timer
-// N+1, software N+2.
+// Classes of doc/irq.rst, Sources and IDs: external 0..N (the bus error N included) and the ECC
+// sources N+3 (corrected) and N+4 (uncorrectable), timer N+1, software N+2.
 bool Model::class_enabled(unsigned id) const {
   const unsigned n = cfg_.irq_sources;
   if (id <= n) return (mie_ & MIE_MEIE) != 0;
   if (id == n + 1) return (mie_ & MIE_MTIE) != 0;
   if (id == n + 2) return (mie_ & MIE_MSIE) != 0;
+  if (id == n + 3 || id == n + 4) return (mie_ & MIE_MEIE) != 0;
   return false;
 }
 

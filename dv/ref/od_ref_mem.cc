@@ -91,6 +91,8 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
             (rg == REGION_PERIPH && periph_mapped(addr));
   // Region rule and PMP denial give the same cause and mtval (doc/pmp.rst, fault order)
   ok = ok && pmp_allows(addr, bytes, store ? Pmp::ACC_STORE : Pmp::ACC_LOAD);
+  // An uncorrectable TCM word read by a core load: precise load access fault (doc/tcm.rst, ECC)
+  if (ok && !store && ecc_ue(addr)) return EXC_LOAD_ACCESS;
   if (ok) return -1;
   return store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
 }
@@ -100,7 +102,7 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
 // the two registers whose value the model knows: INFO (constant) and MSIP (written by stores
 // only).
 uint32_t Model::load(uint32_t addr, unsigned bytes) const {
-  if (mem_.region(addr) != REGION_PERIPH) return mem_.read(addr, bytes);
+  if (mem_.region(addr) != REGION_PERIPH) return ecc_read(addr, bytes);
   const uint32_t mask = (bytes == 4) ? 0xFFFFFFFFu : ((1u << (8 * bytes)) - 1u);
   const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u);
   const uint32_t nsrc = cfg_.irq_sources + IRQ_NUM_INT;
@@ -108,7 +110,9 @@ uint32_t Model::load(uint32_t addr, unsigned bytes) const {
   switch (off & ~3u) {
     case PER_INFO: word = nsrc | (cfg_.irq_sources << 8) | (16u << 16) | (2u << 24); break;
     case PER_MSIP: word = msip_; break;
-    default: return in_.load_rdata & mask;
+    default:
+      if (!ecc_periph_load(off & ~3u, word)) return in_.load_rdata & mask;
+      break;
   }
   return (word >> (8 * (off & 3u))) & mask;
 }
@@ -136,12 +140,14 @@ bool Model::ld32_pmp_allows(uint32_t a, uint32_t a2) const {
 int Model::ld32_fault(uint32_t a, uint32_t a2) const {
   if (ld32_misaligned(a, a2)) return EXC_LOAD_MISALIGNED;
   if (!is_dtcm(mem_.region(a))) return data_fault(a, 4, false);
-  return ld32_pmp_allows(a, a2) ? -1 : EXC_LOAD_ACCESS;
+  if (!ld32_pmp_allows(a, a2)) return EXC_LOAD_ACCESS;
+  // both words read for the load count (mtval a also when only the upper halfword's is in error)
+  return (ecc_ue(a) || ecc_ue(a2)) ? EXC_LOAD_ACCESS : -1;
 }
 
 uint32_t Model::ld32(uint32_t a, uint32_t a2) const {
   if (!is_dtcm(mem_.region(a))) return load(a, 4);
-  return mem_.read(a, 2) | (mem_.read(a2, 2) << 16);
+  return ecc_read(a, 2) | (ecc_read(a2, 2) << 16);
 }
 
 // Store to the core-local region: the model keeps MSIP [0] (the byte at offset 0 holds it).
@@ -149,6 +155,7 @@ void Model::store_periph(uint32_t addr, uint32_t data) {
   if (mem_.region(addr) != REGION_PERIPH) return;
   const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u);
   if (off == PER_MSIP) msip_ = data & 1u;
+  ecc_store_periph(off, data);
 }
 
 // Offset decode of the register map of doc/irq.rst: CTRL and MINT for every ID below
@@ -174,6 +181,17 @@ bool Model::periph_mapped(uint32_t addr) const {
     case PER_MTIME_LO:
     case PER_MTIME_HI:
     case PER_TCMSTARVE:
+    case PER_ECCCTRL:
+    case PER_ECCSTAT:
+    case PER_ECCINIT:
+    case PER_ECCCNT:
+    case PER_ECCCNT + 4:
+    case PER_ECCCNT + 8:
+    case PER_ECCREC:
+    case PER_ECCRECOFF:
+    case PER_ECCINJ:
+    case PER_ECCINJLO:
+    case PER_ECCINJHI:
       return true;
     default:
       return false;
@@ -191,7 +209,9 @@ bool Model::fetch16(uint32_t addr, uint32_t& half) const {
   // One parcel, X needed, at the privilege the instruction executes in: an interrupt entry has
   // switched to machine mode before the handler's first fetch (doc/pmp.rst, fetch privilege)
   if (!pmp_allows(addr, 2, Pmp::ACC_FETCH)) return false;
-  half = mem_.read(addr, 2);
+  // An uncorrectable ITCM word is a fault word of fetch, like a PMP-denied one
+  if (ecc_ue(addr)) return false;
+  half = ecc_read(addr, 2);
   return true;
 }
 

@@ -246,7 +246,9 @@ TEST_CASE(irq_illegal_entries_rejected) {
       {"priority below odthresh", 0x1808, 0x888, 0, 6, 3, 5, false},
       {"priority equal to odthresh", 0x1808, 0x888, 0, 5, 3, 5, false},
       {"priority 0", 0x1808, 0x888, 0, 0, 3, 0, false},
-      {"no such ID", 0x1808, 0x888, 0, 0, 67, 5, false},
+      {"ECC corrected is external", 0x1808, 0x088, 0, 0, 67, 5, false},
+      {"ECC uncorrectable is external", 0x1808, 0x088, 0, 0, 68, 5, false},
+      {"no such ID", 0x1808, 0x888, 0, 0, 69, 5, false},
       {"overflow with a free stack", 0x1808, 0x888, 0, 0, 3, 5, true},
   };
   for (const Bad& b : bad) {
@@ -627,10 +629,11 @@ TEST_CASE(periph_map_decode) {
     bool sensor;
   };
   const A map[] = {
-      {0x0000, true, true},    {0x0048, true, true},    {0x004C, true, false},
-      {0x0108, true, false},   {0x010C, false, false},  {0x03FC, false, false},
-      {0x0400, true, true},    {0x0448, true, true},    {0x044C, true, false},
-      {0x0508, true, false},   {0x050C, false, false},  {0x0800, true, true},
+      {0x0000, true, true},    {0x0048, true, true},    {0x0050, true, true},
+      {0x0054, true, false},   {0x0110, true, false},   {0x0114, false, false},
+      {0x03FC, false, false},  {0x0400, true, true},    {0x0450, true, true},
+      {0x0454, true, false},   {0x0510, true, false},   {0x0514, false, false},
+      {0x0800, true, true},
       {0x0804, true, false},   {0x0808, true, false},   {0x080C, false, false},
       {0x0880, true, true},    {0x0888, true, false},   {0x088C, false, false},
       {0x0900, true, true},    {0x0908, true, false},   {0x090C, false, false},
@@ -640,6 +643,13 @@ TEST_CASE(periph_map_decode) {
       {0x200C, true, true},    {0x2010, true, true},    {0x2014, true, true},
       {0x2018, false, false},  {0x3000, true, true},    {0x3004, false, false},
       {0x0C03, true, true},    {0x4000, false, false},  {0xFFFC, false, false},
+      // ECC registers of doc/irq.rst (0x3100 to 0x3138) and the holes between them
+      {0x3100, true, true},    {0x3104, true, true},    {0x3108, true, true},
+      {0x310C, false, false},  {0x3110, true, true},    {0x3114, true, true},
+      {0x3118, true, true},    {0x311C, false, false},  {0x3120, true, true},
+      {0x3124, true, true},    {0x3128, false, false},  {0x312C, false, false},
+      {0x3130, true, true},    {0x3134, true, true},    {0x3138, true, true},
+      {0x313C, false, false},  {0x31FC, false, false},
   };
   Rig n;
   Rig s(sensor_cfg());
@@ -795,7 +805,7 @@ TEST_CASE(periph_known_registers) {
          rv::i(0, 2, 4, 5, 0x03)});
   od_ref::StepIn junk;
   junk.load_rdata = 0xDEADBEEFu;
-  CHECK_EQ(n.m.step(junk).gpr_wdata, 0x02104043u);  // NSRC 67, N 64, 16 bits, latency 2
+  CHECK_EQ(n.m.step(junk).gpr_wdata, 0x02104045u);  // NSRC 69, N 64, 16 bits, latency 2
   CHECK_EQ(n.m.step(junk).gpr_wdata, 0x40u);        // lbu INFO + 1
   CHECK_EQ(n.m.step(junk).gpr_wdata, 0x0210u);      // lhu INFO + 2
   CHECK_EQ(n.m.step(junk).gpr_wdata, 0u);           // MSIP after reset
@@ -810,5 +820,5 @@ TEST_CASE(periph_known_registers) {
   Rig s(sensor_cfg());
   s.m.set_gpr(1, 0x00040C00u);
   s.op(rv::lw(5, 1, 0));
-  CHECK_EQ(s.m.step(junk).gpr_wdata, 0x02101013u);  // NSRC 19, N 16
+  CHECK_EQ(s.m.step(junk).gpr_wdata, 0x02101015u);  // NSRC 21, N 16
 }
