@@ -469,7 +469,8 @@ class Model {
   uint32_t ecc_inj_sel_;  // ECCINJ [4:1]: TCM, bank, half
   uint32_t ecc_inj_lo_;   // ECCINJLO
   uint32_t ecc_inj_hi_;   // ECCINJHI [6:0]
-  std::unordered_map<uint32_t, uint64_t> ecc_flip_;  // word address -> stored XOR code word
+  // word address -> stored bits XOR the code word; mutable: a checked read scrubs (below)
+  mutable std::unordered_map<uint32_t, uint64_t> ecc_flip_;
 
   // Per-step working state
   Retire r_;

@@ -70,6 +70,16 @@ void Model::exec_dual_load(uint32_t in) {
     raise(EXC_LOAD_ACCESS, ay);
     return;
   }
+  // An uncorrectable word read by either half (doc/tcm.rst, ECC): after the PMP denials of
+  // both halves, X half first; mtval the half's address
+  if (ecc_ue(ax) || ecc_ue(ax2)) {
+    raise(EXC_LOAD_ACCESS, ax);
+    return;
+  }
+  if (ecc_ue(ay) || ecc_ue(ay2)) {
+    raise(EXC_LOAD_ACCESS, ay);
+    return;
+  }
   const uint32_t vx = ld32(ax, ax2);
   const uint32_t vy = ld32(ay, ay2);
   rec_mem(0, MEMK_LOAD, ax, 4, 0, vx);

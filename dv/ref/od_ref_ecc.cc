@@ -13,10 +13,10 @@
 //    (clean), or, when the word is checked and uncorrectable, leaves it poisoned (ECCUE is the
 //    design's: imprecise); with the check disabled the merge uses the data as read;
 //  * a core load of a checked uncorrectable word takes the load access fault; a fetch of one
-//    is a fault word; a corrected word reads its true data; an unchecked word reads as stored.
+//    is a fault word; a corrected word reads its true data and is scrubbed (held clean from
+//    then on); an unchecked word reads as stored.
 // Not visible to the model, so taken from the design: the counters, the record, ECCSTAT,
-// ECCINIT, the cycle of a scrub (the model keeps a corrected word corrected, which reads the
-// same), writes by the AXI slave and the debug port, wrong-path fetches and killed loads.
+// ECCINIT, the cycle of a scrub and whether the bank was free to take it, writes by the AXI slave and the debug port, wrong-path fetches and killed loads.
 #include "od_ref.h"
 #include "od_ref_defs.h"
 #include "od_ref_ecc.h"
@@ -60,12 +60,22 @@ bool Model::ecc_ue(uint32_t addr) const {
 
 // Data of a TCM read: true data when checked (corrected or clean; an uncorrectable word faults
 // before its data is used), the stored data bits when the check is disabled.
+// A checked read of a corrected word (an ITCM line: with no uncorrectable half) is taken as
+// scrubbed: the model then holds the word clean. The design scrubs only when the bank holds no
+// merged or held word; the program makes sure it does (no store in flight before the read).
 uint32_t Model::ecc_read(uint32_t addr, unsigned bytes) const {
   uint32_t v = mem_.read(addr, bytes);
   unsigned t, b, h;
-  if (!ecc_locate(addr, t, b, h) || ((ecc_ctrl_ >> t) & 1u)) return v;
+  if (!ecc_locate(addr, t, b, h)) return v;
   auto it = ecc_flip_.find(addr & ~3u);
   if (it == ecc_flip_.end()) return v;
+  if ((ecc_ctrl_ >> t) & 1u) {
+    if (ecc::flip_kind(it->second) == ecc::CORRECTED) {
+      const bool other_ue = (t == 0) && ecc_ue((addr & ~3u) ^ 4u);
+      if (!other_ue) ecc_flip_.erase(it);
+    }
+    return v;
+  }
   const uint32_t dflip = static_cast<uint32_t>(it->second) >> (8 * (addr & 3u));
   const uint32_t m = (bytes == 4) ? 0xFFFFFFFFu : ((1u << (8 * bytes)) - 1u);
   return v ^ (dflip & m);
