@@ -709,6 +709,47 @@ mstatus.FS
 * ``Model::csr()`` (inspection) returns the FP CSRs whatever FS holds; ``set_csr(0x300, v)``
   sets FS like a CSR write. The C++ test rig starts F configurations with FS = Initial.
 
+TCM ECC
+-------
+
+``od_ref_ecc.cc`` and ``od_ref_ecc.h`` model the SECDED code of the TCMs (doc/tcm.rst, ECC) as far
+as it is visible to the program. ``od_ref_ecc.h`` is the (39,32) code written from the page's
+definition (data bit ``j``: the ``j``-th 7-bit value with three bits set; check bit ``i``:
+``1 << i``), independent of the design's encoder. The memory keeps the true data of every word;
+a map keeps, per 32-bit TCM word (DTCM bank word, half of an ITCM line), the 39-bit mask by which
+the stored code word differs from the code word of its data.
+
+* Registers: ``ECCCTRL`` (reset 0x7), ``ECCINJLO``, ``ECCINJHI`` and the fields [4:1] of
+  ``ECCINJ`` are written by the program's stores and predicted on loads (the last three only
+  once written: the specification gives no reset value). ``ECCINJ.ARM``, ``ECCSTAT``,
+  ``ECCINIT``, ``ECCCNT[t]``, ``ECCREC`` and ``ECCRECOFF`` take the design's value: they depend
+  on reads the model does not see (wrong-path fetches, loads killed in E2, the drain's merge
+  reads, the AXI slave and debug) and on the cycle of a scrub. Tests check them in the program
+  against the values the specification gives for their controlled sequences.
+* Injection: the armed mask applies to the next core store (program order) into the selected
+  bank of the selected TCM (ITCM: to the selected half of the stored line), or to index 0 of the
+  bank when an ``ECCINIT`` command starts that TCM's engine; the store disarms it. Writes of the
+  AXI slave and the debug port, scrubs and held-word write-backs are not seen: a test arms the
+  injection with no store in flight (FENCE) and stores to the bank right after.
+* Stores: a full word rewrites its word clean; a partial store merges into the corrected word
+  (clean) or, when the word is checked and uncorrectable, leaves it poisoned (uncorrectable);
+  with the check disabled the merge uses the data as stored (the flipped data bits enter the
+  memory). A store into the ITCM rewrites both halves of the line.
+* Loads: a checked uncorrectable word read by a core load is a load access fault with ``mtval``
+  the access address, after the region and PMP checks (a 32-bit DTCM load checks the words of
+  both halfwords; a dual load the words of both halves, X first, after the PMP checks of both);
+  a checked corrected word reads its true data and is then held clean (the scrub; the design
+  scrubs when the bank holds no other word, which the tests ensure with FENCE before the read);
+  an unchecked word reads as stored.
+* Fetch: a checked uncorrectable ITCM word is a fault word (``fetch16`` fails, as for a PMP
+  denial).
+* The ECC sources ``N+3`` and ``N+4`` are in the external class (``mie.MEIE``) for the
+  interrupt legality checks. ``periph_mapped`` includes the ECC registers (0x3100 to 0x3108,
+  0x3110 to 0x3118, 0x3120, 0x3124, 0x3130 to 0x3138).
+* Not modelled: a load whose word has a pending (forwarded) store in the store buffer reads the
+  RAM word, which may still be in error; the model has already applied the store. Tests read
+  after FENCE. The uncorrectable interrupt-vector word (used as read).
+
 Interpretations of the specification
 ------------------------------------
 

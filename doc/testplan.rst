@@ -1509,3 +1509,40 @@ are not yet sampled by any covergroup; they are added with the APB agent.
 
 The three code-coverage tests above pass in both configurations (``cov_btb_stale`` also
 invalidated the BTB entry: the only run of the suite that reaches that branch of ``od_btb``).
+
+ECC verification
+----------------
+
+SECDED ECC of the TCMs (doc/tcm.rst, ECC; doc/irq.rst, Register map): tests written from the
+specification, errors injected only through ``ECCINJ``; loads, faults and data against the
+reference model (doc/refmodel.rst, TCM ECC), the ECC registers checked by the program against
+the values the specification gives.
+
+* Code: ``od_ecc_dec`` proved against the specification's code (doc/verification.rst, Formal:
+  every single-bit error corrected, every double-bit error detected, poison, check disabled);
+  the model's independent code self-tested (``make unit-ref``: ``ecc_columns``,
+  ``ecc_single_double``).
+* ``ecc_v_dtcm`` (N S; program ``dv/tests/cases/ecc_v_dtcm.S``): backdoor-written data (two
+  256-byte tables, X and Y) and the program's fetches read with checking on: all counters 0, no
+  record, no status bit (the backdoor's check bits against the specification's code). Per X and
+  Y DTCM: single data-bit and check-bit errors in both banks (true data, corrected count, the
+  record with TCM, bank, requester core load, syndrome, ``ECCRECOFF``, ``ECCSTAT.CEP``,
+  ``ECCINJ.ARM`` cleared by use); the scrub (the word reads back right with the check
+  disabled, no new count when checked again); a double error (load access fault with
+  ``mtval`` and ``mepc``, uncorrectable count, the record replaced by it once, no ``UEP``); LBU
+  and a halfword-aligned LW with its upper halfword in the word (``mtval`` the access address);
+  a byte store into it (store drain: ``UEP`` set, the word stays uncorrectable, a full store
+  cleans it); a halfword store into a corrected word (the merged word is right; the record
+  shows requester drain with the merge bit); a disarmed injection. Dual load with the X and
+  then the Y half in error (fault, ``mtval`` the half's address, no register written). The two
+  interrupts: ``ECCCE`` (``N+3``) after a corrected load, ``ECCUE`` (``N+4``) after a byte store
+  into an uncorrectable word, each handler checking ``mcause`` and clearing its status bit.
+
+Not built (in the plan, not written for lack of time): fetch and loop-buffer fill errors in the
+ITCM (an instruction access fault only when the instruction would commit), the AXI slave read
+(SLVERR on the beat) and partial write (SLVERR, nothing written) through the AXI master agent,
+the debug read and partial write (``ERR_ECC``) through the APB agent, the initialization engine
+after reset with ``ecc_init_i`` = 1 (the bench has ``od_tb_if.ecc_init`` but no plusarg sets it)
+and on the ``ECCINIT`` command with traffic waiting, counter saturation, errors during
+``loop_fir`` and ``fir_axi``. The first-release figures (``loop_fir``, ``fir_axi``,
+``irq_latency``, ``perf_mispredict``) were not rerun on this branch.

@@ -367,7 +367,28 @@ od_cdc_handshake  two free clocks (``multiclock on``, every phase and ratio): a 
                   relies on); ``dst_valid_o`` within SyncStages destination edges
                   and ``src_ready_o`` within SyncStages source edges. Assumed: one
                   reset for both domains, as the module requires
+od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the        dec (1)
+                  checker from the page's column table (not from the design's
+                  encoder or package): for every data word, the clean word
+                  passes with no flag and syndrome 0; every single-bit error of
+                  the 39 bits is corrected (data, ``ce_o``, not ``ue_o``,
+                  syndrome the bit's column); every double-bit error is detected
+                  (``ue_o``, not ``ce_o``, syndrome the XOR of the columns); the
+                  poisoned word (check bits XOR 0x03) is uncorrectable with
+                  syndrome 0x03; with the check enable clear the data passes as
+                  read, unflagged, syndrome 0; never both flags. Combinational
+                  harness (``dv/formal/tcm``), engine ``abc pdr``
 ================  =================================================================  ==========
+
+``od_ecc_dec`` (``dv/formal/tcm/od_ecc_dec.sby``): run alone with sby on the ECC verification
+branch, 2026-12-19, load average above 25: PASS in 100 s with ``abc pdr`` (the same properties
+with ``smtbmc yices`` k-induction also passed, in 356 s, too close to the 600-s limit to keep).
+Its checker is instantiated by its harness, not bound into the bench (the property needs the
+true data word, which only the harness knows); the concurrent form of the same expressions is in
+``od_ecc_dec_props.sv`` and was not run under Verilator. The whole ``make formal`` was not run
+after it was added. The independent C++ code of the reference model (``dv/ref/od_ref_ecc.h``)
+is checked by ``make unit-ref`` (``ecc_columns``, ``ecc_single_double``: 200 random words,
+every single-bit error corrected, every double-bit error detected).
 
 Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
 ``dv/unit/common``; the BIU, interrupt-tree, ``od_rst_sync`` and ``od_cdc_handshake`` checkers are
