@@ -369,3 +369,10 @@ Known weaknesses
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
+* ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` were
+  assembled for both configurations but had not run on the top-level bench when this was
+  written (the bench build did not finish on the loaded machine); they are in
+  ``dv/tests/tests.list`` and their result is the first run's. The AXI-slave, debug,
+  loop-buffer, initialization-engine (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of
+  the plan are not written. The model cannot see scrubs, AXI-slave and debug writes: a test arms
+  an injection with no store in flight and reads after FENCE.

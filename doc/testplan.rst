@@ -1520,8 +1520,9 @@ the values the specification gives.
 
 * Code: ``od_ecc_dec`` proved against the specification's code (doc/verification.rst, Formal:
   every single-bit error corrected, every double-bit error detected, poison, check disabled);
-  the model's independent code self-tested (``make unit-ref``: ``ecc_columns``,
-  ``ecc_single_double``).
+  the model's independent code self-tested by ``dv/ref/test/run.sh`` (part of ``make
+  unit-test``): ``ecc_columns``, ``ecc_single_double``, and the model's ECC rules by
+  ``ecc_model_inject_load``.
 * ``ecc_v_dtcm`` (N S; program ``dv/tests/cases/ecc_v_dtcm.S``): backdoor-written data (two
   256-byte tables, X and Y) and the program's fetches read with checking on: all counters 0, no
   record, no status bit (the backdoor's check bits against the specification's code). Per X and
@@ -1538,8 +1539,15 @@ the values the specification gives.
   interrupts: ``ECCCE`` (``N+3``) after a corrected load, ``ECCUE`` (``N+4``) after a byte store
   into an uncorrectable word, each handler checking ``mcause`` and clearing its status bit.
 
-Not built (in the plan, not written for lack of time): fetch and loop-buffer fill errors in the
-ITCM (an instruction access fault only when the instruction would commit), the AXI slave read
+* ``ecc_v_itcm`` (N S; ``dv/tests/cases/ecc_v_itcm.S``): code written by the program into an
+  ITCM buffer with an injected error, then run: a single error in half 0 of a bank-0 line (the
+  instruction executes right, at least one corrected and no uncorrectable count, the record
+  with requester fetch and syndrome 0x19); a double error in half 0 of a bank-1 line
+  (instruction access fault, ``mtval`` and ``mepc`` its PC, the record kept); a double error in
+  half 1 of a line whose half 0 returns (fetched on a wrong path: no trap). Fetch counts depend
+  on refetches and are checked as at least one.
+
+Not built (in the plan, not written for lack of time): loop-buffer fill errors, the AXI slave read
 (SLVERR on the beat) and partial write (SLVERR, nothing written) through the AXI master agent,
 the debug read and partial write (``ERR_ECC``) through the APB agent, the initialization engine
 after reset with ``ecc_init_i`` = 1 (the bench has ``od_tb_if.ecc_init`` but no plusarg sets it)

@@ -387,8 +387,9 @@ Its checker is instantiated by its harness, not bound into the bench (the proper
 true data word, which only the harness knows); the concurrent form of the same expressions is in
 ``od_ecc_dec_props.sv`` and was not run under Verilator. The whole ``make formal`` was not run
 after it was added. The independent C++ code of the reference model (``dv/ref/od_ref_ecc.h``)
-is checked by ``make unit-ref`` (``ecc_columns``, ``ecc_single_double``: 200 random words,
-every single-bit error corrected, every double-bit error detected).
+is checked by ``dv/ref/test/run.sh`` (part of ``make unit-test``; cases ``ecc_columns`` and
+``ecc_single_double``: 200 random words, every single-bit error corrected, every double-bit
+error detected).
 
 Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
 ``dv/unit/common``; the BIU, interrupt-tree, ``od_rst_sync`` and ``od_cdc_handshake`` checkers are
