@@ -6,7 +6,7 @@
  *    ECCREC = valid, TCM 0, bank 0, half 0, requester fetch, syndrome 0x19.
  * 2. A double error (bits 0 and 1) in half 0 of a line of bank 1: the instruction takes an
  *    instruction access fault (mcause 1, mtval and mepc its PC); ECCCNT[0] counts at least one
- *    uncorrectable word; the record keeps the first error.
+ *    uncorrectable word; the record (holding the corrected error) is replaced by it.
  * 3. A double error in half 1 of a line whose half 0 returns (wrong path: fetched, never
  *    executed): no trap.
  * Fetch counts depend on refetches, so the counters are checked as at least one.
@@ -71,8 +71,9 @@ main:
   preg_rd t0, OD_ECCCNT(0)
   srli t1, t0, 16
   beqz t1, fail7
+  /* the corrected record replaced once by the uncorrectable fetch: bank 1, syndrome 0x0C */
   preg_rd t0, OD_ECCREC
-  check_eq t0, (1 | (1 << 8) | (0x19 << 16)), 8
+  check_eq t0, (1 | 2 | (1 << 4) | (1 << 8) | (0x0C << 16)), 8
   /* 3: wrong path: double error in half 1 behind a return */
   li t0, I_NOP
   sw t0, 20(s1)
