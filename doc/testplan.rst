@@ -1543,9 +1543,9 @@ the values the specification gives.
   ITCM buffer with an injected error, then run: a single error in half 0 of a bank-0 line (the
   instruction executes right, at least one corrected and no uncorrectable count, the record
   with requester fetch and syndrome 0x19); a double error in half 0 of a bank-1 line
-  (instruction access fault, ``mtval`` and ``mepc`` its PC, the record kept); a double error in
-  half 1 of a line whose half 0 returns (fetched on a wrong path: no trap). Fetch counts depend
-  on refetches and are checked as at least one.
+  (instruction access fault, ``mtval`` and ``mepc`` its PC, the record replaced by it); a
+  double error in half 1 of a line whose half 0 returns (fetched on a wrong path: no trap).
+  Fetch counts depend on refetches and are checked as at least one.
 
 Not built (in the plan, not written for lack of time): loop-buffer fill errors, the AXI slave read
 (SLVERR on the beat) and partial write (SLVERR, nothing written) through the AXI master agent,

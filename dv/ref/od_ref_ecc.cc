@@ -16,7 +16,8 @@
 //    is a fault word; a corrected word reads its true data and is scrubbed (held clean from
 //    then on); an unchecked word reads as stored.
 // Not visible to the model, so taken from the design: the counters, the record, ECCSTAT,
-// ECCINIT, the cycle of a scrub and whether the bank was free to take it, writes by the AXI slave and the debug port, wrong-path fetches and killed loads.
+// ECCINIT, the cycle of a scrub and whether the bank was free to take it, writes by the AXI
+// slave and the debug port, wrong-path fetches and killed loads.
 #include "od_ref.h"
 #include "od_ref_defs.h"
 #include "od_ref_ecc.h"
