@@ -384,9 +384,13 @@ od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the   
 branch, 2026-12-19, load average above 25: PASS in 100 s with ``abc pdr`` (the same properties
 with ``smtbmc yices`` k-induction also passed, in 356 s, too close to the 600-s limit to keep).
 Its checker is instantiated by its harness, not bound into the bench (the property needs the
-true data word, which only the harness knows); the concurrent form of the same expressions is in
-``od_ecc_dec_props.sv`` and was not run under Verilator. The whole ``make formal`` was not run
-after it was added. The independent C++ code of the reference model (``dv/ref/od_ref_ecc.h``)
+true data word, which only the harness knows). The concurrent form of the same expressions
+(``od_ecc_dec_props.sv`` without ``FORMAL``) runs in ``od_ecc_dec_sim_tb.sv`` under Verilator
+(command in its header, not part of a make target): 40,000 random cycles, no assertion failed;
+with the single-error expectation planted wrong (``ce_o`` expected low) it stopped at the first
+single error. Planted fault in the proof: the checker's column of data bit 0 changed to 0x70
+(the code no longer the design's): FAIL, as it must. The whole ``make formal`` was not run
+after the proof was added. The independent C++ code of the reference model (``dv/ref/od_ref_ecc.h``)
 is checked by ``dv/ref/test/run.sh`` (part of ``make unit-test``; cases ``ecc_columns`` and
 ``ecc_single_double``: 200 random words, every single-bit error corrected, every double-bit
 error detected).
