@@ -369,10 +369,16 @@ Known weaknesses
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
-* ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` were
-  assembled for both configurations but had not run on the top-level bench when this was
-  written (the bench build did not finish on the loaded machine); they are in
-  ``dv/tests/tests.list`` and their result is the first run's. The AXI-slave, debug,
-  loop-buffer, initialization-engine (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of
-  the plan are not written. The model cannot see scrubs, AXI-slave and debug writes: a test arms
-  an injection with no store in flight and reads after FENCE.
+* ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` fail
+  in sensor-hub (``make build/dv/run/sensor/ecc_v_dtcm.result``) at their first ECC register
+  read, in the test bench, not the design: the interrupt-controller checker
+  (``od_irq_ctrl_checker`` over ``dv/unit/irq/od_irq_model.svh``) reads every ECC register as 0
+  and keeps sources ``N+3``/``N+4`` at 0, while the design answers ``od_tcm_ecc``'s value
+  (``ECCCTRL`` = 7, as specified). The checker needs the controller's ``ecc_rdata_i``,
+  ``ecc_ce_i`` and ``ecc_ue_i`` as probed inputs. Until then every top-level test that reads an
+  ECC register or takes an ECC interrupt fails there; the reference model compared every
+  instruction up to that point without a mismatch. Not run in npu-control (the bench was not
+  built for it on the loaded machine). The AXI-slave, debug, loop-buffer,
+  initialization-engine (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of the plan are
+  not written. The model cannot see scrubs, AXI-slave and debug writes: a test arms an
+  injection with no store in flight and reads after FENCE.
