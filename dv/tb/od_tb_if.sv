@@ -78,6 +78,9 @@ interface od_tb_if (
   logic                      irq_meip;
   logic                      irq_berr_in;
   logic [31:0]               irq_berr_addr;
+  logic [31:0]               irq_ecc_rdata;    // od_irq_ctrl ecc_rdata_i, ecc_ce_i, ecc_ue_i
+  logic                      irq_ecc_ce;
+  logic                      irq_ecc_ue;
   logic                      irq_berr_out;
   logic                      irq_reg_valid;
   logic                      irq_reg_we;

@@ -34,6 +34,9 @@
   assign tb_if.irq_meip         = dut.u_irq.meip_o;
   assign tb_if.irq_berr_in      = dut.u_irq.bus_err_i;
   assign tb_if.irq_berr_addr    = dut.u_irq.bus_err_addr_i;
+  assign tb_if.irq_ecc_rdata    = dut.u_irq.ecc_rdata_i;
+  assign tb_if.irq_ecc_ce       = dut.u_irq.ecc_ce_i;
+  assign tb_if.irq_ecc_ue       = dut.u_irq.ecc_ue_i;
   assign tb_if.irq_berr_out     = dut.u_irq.bus_err_o;
   assign tb_if.irq_reg_valid    = dut.u_irq.reg_req_i.valid;
   assign tb_if.irq_reg_we       = dut.u_irq.reg_req_i.we;
@@ -89,6 +92,9 @@
   assign tb_if.irq_meip         = 1'b0;
   assign tb_if.irq_berr_in      = 1'b0;
   assign tb_if.irq_berr_addr    = '0;
+  assign tb_if.irq_ecc_rdata    = '0;
+  assign tb_if.irq_ecc_ce       = 1'b0;
+  assign tb_if.irq_ecc_ue       = 1'b0;
   assign tb_if.irq_berr_out     = 1'b0;
   assign tb_if.irq_reg_valid    = 1'b0;
   assign tb_if.irq_reg_we       = 1'b0;

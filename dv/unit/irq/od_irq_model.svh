@@ -184,7 +184,8 @@ class od_irq_model;
     if (off >= 'h800 && off < 'h820) return ((off - 'h800) / 4) < nw;
     if (off >= 'h880 && off < 'h8A0) return ((off - 'h880) / 4) < nw;
     if (off >= 'h900 && off < 'h920) return ((off - 'h900) / 4) < nw;
-    // the ECC registers of od_tcm_ecc (0x3100 to 0x3138) read through ecc_rdata_i (0 here)
+    // the ECC registers of od_tcm_ecc (0x3100 to 0x3138) read through ecc_rdata_i (in.ecc_rdata;
+    // 0 in the unit bench)
     return off inside {'hC00, 'hC04, 'h1000, 'h1004, 'h2000, 'h2008, 'h200C, 'h2010, 'h2014,
                        'h3000, 'h3100, 'h3104, 'h3108, 'h3110, 'h3114, 'h3118, 'h3120, 'h3124,
                        'h3130, 'h3134, 'h3138};
@@ -221,6 +222,10 @@ class od_irq_model;
     return w;
   endfunction
 
+  function bit ecc_stat_wr(od_irq_in_t in);
+    return in.req_valid && in.req_we && offset(in.req_addr) == 'h3104;
+  endfunction
+
   function bit [31:0] read(int unsigned off, od_irq_in_t in);
     bit [31:0] w;
     if (off < 'h400) return ctrl_word(off / 4);
@@ -248,6 +253,8 @@ class od_irq_model;
       'h2010:  return mtime[31:0];
       'h2014:  return mtime[63:32];
       'h3000:  return {24'd0, starve};
+      'h3100, 'h3104, 'h3108, 'h3110, 'h3114, 'h3118, 'h3120, 'h3124, 'h3130, 'h3134, 'h3138:
+      return in.ecc_rdata;
       default: return 0;
     endcase
   endfunction
@@ -270,7 +277,11 @@ class od_irq_model;
       else if (k == id_berr) s[k] = berr_pend;
       else if (k == id_timer) s[k] = mtip;
       else if (k == id_soft) s[k] = msip;
-      else s[k] = 0;  // ECC sources N+3, N+4: inputs from od_tcm_ecc, 0 in the unit bench
+      // ECC sources N+3, N+4: ECCSTAT.CEP and UEP of od_tcm_ecc (0 in the unit bench); a write
+      // of ECCSTAT drops both for its cycle (doc/irq.rst, Register map)
+      else if (k == id_berr + 3) s[k] = in.ecc_ce && !ecc_stat_wr(in);
+      else if (k == id_berr + 4) s[k] = in.ecc_ue && !ecc_stat_wr(in);
+      else s[k] = 0;
       rise[k] = s[k] && !s_prev[k];
       pend[k] = edge_trig[k] ? (epend[k] || rise[k]) : s[k];
       req[k]  = pend[k] && en[k] && cls_en(k, in) && !ins[k];

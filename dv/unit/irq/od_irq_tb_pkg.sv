@@ -22,6 +22,9 @@ package od_irq_tb_pkg;
     int unsigned complete_id;
     bit          bus_err;       // BIU write error pulse
     bit [31:0]   bus_err_addr;
+    bit [31:0]   ecc_rdata;     // od_tcm_ecc: read data of the addressed ECC register
+    bit          ecc_ce;        // ECCSTAT.CEP (input of source N+3)
+    bit          ecc_ue;        // ECCSTAT.UEP (input of source N+4)
   } od_irq_in_t;
 
   typedef struct {
