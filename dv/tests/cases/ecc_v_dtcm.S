@@ -194,7 +194,7 @@
   .globl main
 main:
   OD_DSP_INIT
-  OD_TRAP_INIT od_skip_handler
+  OD_TRAP_INIT ecc_skip
   IRQ_VTAB vtab, h_unexpected
   /* 0: backdoor-written words read with checking on */
   expect_reg OD_ECCCTRL, 7, 1
@@ -349,7 +349,29 @@ h_ue:
 h_unexpected:
   OD_FAIL(60)
 
-  OD_SKIP_HANDLER
+  /* exceptions: count and record like od_skip_handler, resume after the instruction; s10 and
+     s11 are the handler's own (mscratch is a test-bench mailbox) */
+  .balign 4
+ecc_skip:
+  la s11, od_trap_rec
+  lw s10, 0(s11)
+  addi s10, s10, 1
+  sw s10, 0(s11)
+  csrr s10, mcause
+  sw s10, 4(s11)
+  csrr s10, mtval
+  sw s10, 8(s11)
+  csrr s10, mepc
+  sw s10, 12(s11)
+  lhu s11, 0(s10)
+  andi s11, s11, 3
+  addi s11, s11, -3
+  bnez s11, 1f
+  addi s10, s10, 2
+1:
+  addi s10, s10, 2
+  csrw mepc, s10
+  mret
 
   .data
   .balign 8
@@ -357,6 +379,8 @@ xbuf:
   .space 64
 counts:
   .word 0, 0
+od_trap_rec:
+  .word 0, 0, 0, 0
   .balign 4
 xinit:
   .word 0x35B8CFAE, 0x42795307, 0x62A9701B, 0x06A3F5BE

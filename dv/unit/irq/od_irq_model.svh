@@ -277,10 +277,9 @@ class od_irq_model;
       else if (k == id_berr) s[k] = berr_pend;
       else if (k == id_timer) s[k] = mtip;
       else if (k == id_soft) s[k] = msip;
-      // ECC sources N+3, N+4: ECCSTAT.CEP and UEP of od_tcm_ecc (0 in the unit bench); a write
-      // of ECCSTAT drops both for its cycle (doc/irq.rst, Register map)
-      else if (k == id_berr + 3) s[k] = in.ecc_ce && !ecc_stat_wr(in);
-      else if (k == id_berr + 4) s[k] = in.ecc_ue && !ecc_stat_wr(in);
+      // ECC sources N+3, N+4: ECCSTAT.CEP and UEP of od_tcm_ecc (0 in the unit bench)
+      else if (k == id_berr + 3) s[k] = in.ecc_ce;
+      else if (k == id_berr + 4) s[k] = in.ecc_ue;
       else s[k] = 0;
       rise[k] = s[k] && !s_prev[k];
       pend[k] = edge_trig[k] ? (epend[k] || rise[k]) : s[k];
@@ -378,6 +377,9 @@ class od_irq_model;
     drop[id_berr]  |= wr && (off == 'h1000);
     drop[id_timer] |= timer_wr;
     drop[id_soft]  |= wr && (off == 'h2000);
+    // a write of ECCSTAT drops both ECC sources for its cycle (doc/irq.rst, Register map)
+    drop[id_berr+3] |= ecc_stat_wr(in);
+    drop[id_berr+4] |= ecc_stat_wr(in);
 
     // candidate of the next cycle: the best, by this cycle's state, of the group winners of the
     // previous cycle that still request and are not dropped in this cycle
@@ -399,9 +401,10 @@ class od_irq_model;
       gw_id_q[g]    = gw_id[g];
     end
 
+    // external class: IDs 0 to N (the bus error included) and the ECC sources N+3, N+4
     meip_next = 0;
-    for (int unsigned k = 0; k <= id_berr; k++) begin
-      meip_next |= pend[k] && en[k];
+    for (int unsigned k = 0; k < nsrc; k++) begin
+      if (k <= id_berr || k == id_berr + 3 || k == id_berr + 4) meip_next |= pend[k] && en[k];
     end
     meip = meip_next;
 
