@@ -369,16 +369,15 @@ Known weaknesses
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
-* ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` fail
-  in sensor-hub (``make build/dv/run/sensor/ecc_v_dtcm.result``) at their first ECC register
-  read, in the test bench, not the design: the interrupt-controller checker
-  (``od_irq_ctrl_checker`` over ``dv/unit/irq/od_irq_model.svh``) reads every ECC register as 0
-  and keeps sources ``N+3``/``N+4`` at 0, while the design answers ``od_tcm_ecc``'s value
-  (``ECCCTRL`` = 7, as specified). The checker needs the controller's ``ecc_rdata_i``,
-  ``ecc_ce_i`` and ``ecc_ue_i`` as probed inputs. Until then every top-level test that reads an
-  ECC register or takes an ECC interrupt fails there; the reference model compared every
-  instruction up to that point without a mismatch. Not run in npu-control (the bench was not
-  built for it on the loaded machine). The AXI-slave, debug, loop-buffer,
-  initialization-engine (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of the plan are
-  not written. The model cannot see scrubs, AXI-slave and debug writes: a test arms an
-  injection with no store in flight and reads after FENCE.
+* ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` pass
+  in sensor-hub (``make build/dv/run/sensor/<test>.result``) and were not run in npu-control (the
+  bench was not built for it on the loaded machine). They needed three fixes of the bench's
+  interrupt-controller checker (``dv/unit/irq/od_irq_model.svh``, ``od_irq_ctrl_checker``), which
+  had no ECC inputs: ECC register reads now take ``od_tcm_ecc``'s read data and sources
+  ``N+3``/``N+4`` follow the probed ``ECCSTAT.CEP``/``UEP``; both are in the external class of
+  ``mip.MEIP``; an ``ECCSTAT`` write drops them from the candidate for its cycle (read as the
+  drop of a ``BERRST`` write: forcing the sources low in that cycle made ``meip`` fall one cycle
+  before the design's). The AXI-slave, debug, loop-buffer, initialization-engine
+  (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of the plan are not written. The model
+  cannot see scrubs, AXI-slave and debug writes: a test arms an injection with no store in
+  flight and reads after FENCE.

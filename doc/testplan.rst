@@ -1547,6 +1547,8 @@ the values the specification gives.
   double error in half 1 of a line whose half 0 returns (fetched on a wrong path: no trap).
   Fetch counts depend on refetches and are checked as at least one.
 
+Run: both tests pass in sensor-hub (2026-12-19); npu-control not run.
+
 Not built (in the plan, not written for lack of time): loop-buffer fill errors, the AXI slave read
 (SLVERR on the beat) and partial write (SLVERR, nothing written) through the AXI master agent,
 the debug read and partial write (``ERR_ECC``) through the APB agent, the initialization engine
