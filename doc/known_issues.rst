@@ -381,3 +381,8 @@ Known weaknesses
   (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of the plan are not written. The model
   cannot see scrubs, AXI-slave and debug writes: a test arms an injection with no store in
   flight and reads after FENCE.
+* Interrupt-controller unit bench (``bash dv/unit/irq/run.sh``, 2026-12-19): 21 passed, 1 failed,
+  ``nesting`` in npu-control ("the test produced no take refused on a full stack"); it fails the
+  same way with the interrupt model as it was before the ECC checker fixes (run with
+  ``dv/unit/irq/run.sh nesting``), so it comes with the ECC branch's interrupt changes, not with
+  the checker fixes. Not investigated further.
