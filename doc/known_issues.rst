@@ -475,11 +475,20 @@ Known weaknesses
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
-* TCM ECC verification state: no test of the suite injects an error yet. The reference model and
-  the interrupt-controller cycle model (``dv/unit/irq/od_irq_model.svh``, also the top-level
-  checker's) count ``NSRC = N + 5`` but do not model the ECC registers (the cycle model maps
-  0x3100 to 0x3138 and reads them as 0; the reference model does not map them), the inputs of
-  sources N+3 and N+4, nor the ECC faults; ``ecc_init_i`` = 1 is not run at the top level.
-* TCM ECC timing: ``make synth-unit UNIT=od_tcm_bank`` (+1002 ps) times the bank alone; the
-  decoder adds to the load data, fetch and load-fault paths after the bank response, which no
-  whole-design synthesis has timed yet.
+* ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` pass
+  in sensor-hub (``make build/dv/run/sensor/<test>.result``) and were not run in npu-control (the
+  bench was not built for it on the loaded machine). They needed three fixes of the bench's
+  interrupt-controller checker (``dv/unit/irq/od_irq_model.svh``, ``od_irq_ctrl_checker``), which
+  had no ECC inputs: ECC register reads now take ``od_tcm_ecc``'s read data and sources
+  ``N+3``/``N+4`` follow the probed ``ECCSTAT.CEP``/``UEP``; both are in the external class of
+  ``mip.MEIP``; an ``ECCSTAT`` write drops them from the candidate for its cycle (read as the
+  drop of a ``BERRST`` write: forcing the sources low in that cycle made ``meip`` fall one cycle
+  before the design's). The AXI-slave, debug, loop-buffer, initialization-engine
+  (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of the plan are not written. The model
+  cannot see scrubs, AXI-slave and debug writes: a test arms an injection with no store in
+  flight and reads after FENCE.
+* Interrupt-controller unit bench (``bash dv/unit/irq/run.sh``, 2026-12-19): 21 passed, 1 failed,
+  ``nesting`` in npu-control ("the test produced no take refused on a full stack"); it fails the
+  same way with the interrupt model as it was before the ECC checker fixes (run with
+  ``dv/unit/irq/run.sh nesting``), so it comes with the ECC branch's interrupt changes, not with
+  the checker fixes. Not investigated further.

@@ -401,7 +401,33 @@ two od_tcm_bank   both banks), drain, slave and debug; grants only to present   
                   ``core_gnt_o``, a pair's second line the next), ``force_i`` set
                   with ``starve_o``; every requester, the limit write and the other
                   arbiters' ``starve_o`` free
+od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the        dec (1)
+                  checker from the page's column table (not from the design's
+                  encoder or package): for every data word, the clean word
+                  passes with no flag and syndrome 0; every single-bit error of
+                  the 39 bits is corrected (data, ``ce_o``, not ``ue_o``,
+                  syndrome the bit's column); every double-bit error is detected
+                  (``ue_o``, not ``ce_o``, syndrome the XOR of the columns); the
+                  poisoned word (check bits XOR 0x03) is uncorrectable with
+                  syndrome 0x03; with the check enable clear the data passes as
+                  read, unflagged, syndrome 0; never both flags. Combinational
+                  harness (``dv/formal/tcm``), engine ``abc pdr``
 ================  =================================================================  ==========
+
+``od_ecc_dec`` (``dv/formal/tcm/od_ecc_dec.sby``): run alone with sby on the ECC verification
+branch, 2026-12-19, load average above 25: PASS in 100 s with ``abc pdr`` (the same properties
+with ``smtbmc yices`` k-induction also passed, in 356 s, too close to the 600-s limit to keep).
+Its checker is instantiated by its harness, not bound into the bench (the property needs the
+true data word, which only the harness knows). The concurrent form of the same expressions
+(``od_ecc_dec_props.sv`` without ``FORMAL``) runs in ``od_ecc_dec_sim_tb.sv`` under Verilator
+(command in its header, not part of a make target): 40,000 random cycles, no assertion failed;
+with the single-error expectation planted wrong (``ce_o`` expected low) it stopped at the first
+single error. Planted fault in the proof: the checker's column of data bit 0 changed to 0x70
+(the code no longer the design's): FAIL, as it must. The whole ``make formal`` was not run
+after the proof was added. The independent C++ code of the reference model (``dv/ref/od_ref_ecc.h``)
+is checked by ``dv/ref/test/run.sh`` (part of ``make unit-test``; cases ``ecc_columns`` and
+``ecc_single_double``: 200 random words, every single-bit error corrected, every double-bit
+error detected).
 
 Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
 ``dv/unit/common``; the BIU, interrupt-tree, ``od_rst_sync`` and ``od_cdc_handshake`` checkers are

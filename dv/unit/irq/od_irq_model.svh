@@ -184,7 +184,8 @@ class od_irq_model;
     if (off >= 'h800 && off < 'h820) return ((off - 'h800) / 4) < nw;
     if (off >= 'h880 && off < 'h8A0) return ((off - 'h880) / 4) < nw;
     if (off >= 'h900 && off < 'h920) return ((off - 'h900) / 4) < nw;
-    // the ECC registers of od_tcm_ecc (0x3100 to 0x3138) read through ecc_rdata_i (0 here)
+    // the ECC registers of od_tcm_ecc (0x3100 to 0x3138) read through ecc_rdata_i (in.ecc_rdata;
+    // 0 in the unit bench)
     return off inside {'hC00, 'hC04, 'h1000, 'h1004, 'h2000, 'h2008, 'h200C, 'h2010, 'h2014,
                        'h3000, 'h3100, 'h3104, 'h3108, 'h3110, 'h3114, 'h3118, 'h3120, 'h3124,
                        'h3130, 'h3134, 'h3138};
@@ -221,6 +222,10 @@ class od_irq_model;
     return w;
   endfunction
 
+  function bit ecc_stat_wr(od_irq_in_t in);
+    return in.req_valid && in.req_we && offset(in.req_addr) == 'h3104;
+  endfunction
+
   function bit [31:0] read(int unsigned off, od_irq_in_t in);
     bit [31:0] w;
     if (off < 'h400) return ctrl_word(off / 4);
@@ -248,6 +253,8 @@ class od_irq_model;
       'h2010:  return mtime[31:0];
       'h2014:  return mtime[63:32];
       'h3000:  return {24'd0, starve};
+      'h3100, 'h3104, 'h3108, 'h3110, 'h3114, 'h3118, 'h3120, 'h3124, 'h3130, 'h3134, 'h3138:
+      return in.ecc_rdata;
       default: return 0;
     endcase
   endfunction
@@ -270,7 +277,10 @@ class od_irq_model;
       else if (k == id_berr) s[k] = berr_pend;
       else if (k == id_timer) s[k] = mtip;
       else if (k == id_soft) s[k] = msip;
-      else s[k] = 0;  // ECC sources N+3, N+4: inputs from od_tcm_ecc, 0 in the unit bench
+      // ECC sources N+3, N+4: ECCSTAT.CEP and UEP of od_tcm_ecc (0 in the unit bench)
+      else if (k == id_berr + 3) s[k] = in.ecc_ce;
+      else if (k == id_berr + 4) s[k] = in.ecc_ue;
+      else s[k] = 0;
       rise[k] = s[k] && !s_prev[k];
       pend[k] = edge_trig[k] ? (epend[k] || rise[k]) : s[k];
       req[k]  = pend[k] && en[k] && cls_en(k, in) && !ins[k];
@@ -367,6 +377,9 @@ class od_irq_model;
     drop[id_berr]  |= wr && (off == 'h1000);
     drop[id_timer] |= timer_wr;
     drop[id_soft]  |= wr && (off == 'h2000);
+    // a write of ECCSTAT drops both ECC sources for its cycle (doc/irq.rst, Register map)
+    drop[id_berr+3] |= ecc_stat_wr(in);
+    drop[id_berr+4] |= ecc_stat_wr(in);
 
     // candidate of the next cycle: the best, by this cycle's state, of the group winners of the
     // previous cycle that still request and are not dropped in this cycle
@@ -388,9 +401,10 @@ class od_irq_model;
       gw_id_q[g]    = gw_id[g];
     end
 
+    // external class: IDs 0 to N (the bus error included) and the ECC sources N+3, N+4
     meip_next = 0;
-    for (int unsigned k = 0; k <= id_berr; k++) begin
-      meip_next |= pend[k] && en[k];
+    for (int unsigned k = 0; k < nsrc; k++) begin
+      if (k <= id_berr || k == id_berr + 3 || k == id_berr + 4) meip_next |= pend[k] && en[k];
     end
     meip = meip_next;
 
