@@ -11,14 +11,31 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-layout                                 ``make pnr`` (sensor-hub, unit by unit) has routed 3
-                                       of its 20 units (``od_rst_sync``, ``od_trap``,
-                                       ``od_tcm_bank``; all met at WC and BC, no DRC)
-                                       (doc/timing.rst, Layout); the other units have not been
-                                       run (one flow at a time, about 1.5 hours for a
-                                       12,000-cell unit); the glue logic of ``od_core`` and
-                                       ``od_dsp_top`` and the ITCM instances of ``od_tcm_bank``
-                                       and ``od_tcm_arb`` are in no unit
+instruction cache (next release)       not built: ``Cfg.icache_bytes`` and ``icache_ways``
+                                       exist and are checked (16 KB, 4 KB, 2 ways), no unit
+                                       reads them; fetches outside the ITCM go to the BIU
+                                       uncached as in the first release
+instruction trace encoder (next        not built: ``Cfg.trace_ram_bytes`` exists and is
+release)                               checked (8 KB, 1 KB), no unit reads it; the retire port
+                                       of ``od_dsp_top`` (``od_retire_port``) is what it will
+                                       consume
+Spike commit-log comparison            the Python package ``spike`` gives a commit log at
+                                       rv32imfc (tried once, ``rv32i_alu`` relinked at
+                                       0x8000_0000, ``device-tree-compiler`` installed); no
+                                       make target compares the programs with it yet, QEMU
+                                       user mode stays the independent simulator
+layout                                 ``make pnr`` (sensor-hub, unit by unit) has 4 of its
+                                       23 units routed and met at WC and BC with no DRC
+                                       (``od_rst_sync`` with the 20 ps hold margin,
+                                       ``od_tcm_bank``; ``od_trap`` before the margin and
+                                       before the interrupt-bound change, so it is run
+                                       again) (doc/timing.rst, Layout); the others have not
+                                       finished: a flow takes one to several hours per unit
+                                       on the shared machine, and the release check is not
+                                       passed. The combinational glue of the core's wrapper
+                                       levels (``od_core``, ``od_core_front``,
+                                       ``od_core_exec``, ``od_core_cs``) and the gates of
+                                       ``od_dsp_top`` are in no laid-out unit
 =====================================  ========================================================
 
 Failing tests
@@ -39,57 +56,17 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
-irq_sweep_entry       npu,     entries above 12 cycles (``make build/dv/run/CFG/TEST.result``,
-                      sensor   interrupt monitor with ``+irq_keep_going``; 231 violations, worst
-                               46): a request above the entry in progress that comes after its
-                               vector word was read waits until the handler's first instruction
-                               (a DIV, 34 cycles in E1) has left W: 110 entries of 37 to 46
-                               cycles, each also reported as not taken within 12 cycles; A
-                               (priority 6) three cycles after B (priority 3) was taken: 11
-                               entries of 13. The sequencer takes only in IDLE and preempts only
-                               after the first handler instruction committed (doc/trap.rst, The
-                               trap sequencer), against the decision of the second design review
-irq_sweep_first       npu,     entries above 12 cycles (62 violations, worst 46): a request above
-                      sensor   the handler arriving during its first instruction (a DIV) waits for
-                               that instruction to leave W: 13 to 46 cycles, and 28 requests are
-                               not taken within 12 cycles at all; same cause
-irq_sweep_chain       npu,     entries above 12 cycles (6 violations, worst 15): a request above
-                      sensor   the chained source but below the returning one (priority 5 against
-                               4) that arrives just after the chaining MRET's decision waits for
-                               the chained handler's first instruction, 13 cycles (no late
-                               arrival into a chain); a request above both arriving then, 13 to
-                               15 cycles
-irq_chain_late        npu,     an entry of 13 cycles (the first violation stops the test): the
-                      sensor   high-priority pulse 3 cycles after the low one comes after the
-                               vector word was read and waits for the first handler instruction;
-                               before the monitor held such entries to the bound the test passed
-irq_storm_dsp_mix     npu      an entry of 13 cycles (the first violation stops the test): a
-                               priority-7 request one cycle after the take of a priority-4 one
-                               waits for that handler's first instruction; it passed before the
-                               monitor held entries during another sequence to the bound
-                               (sensor-hub passes, worst 11)
-irq_storm_mac_mix     sensor   an entry of 13 cycles (the first violation stops the test): a
-                               priority-4 request one cycle after the take of a priority-1 one
-                               waits for that handler's first instruction; it passed before the
-                               monitor held entries during another sequence to the bound
-irq_storm_mem_alias   npu      an entry of 13 cycles, the same case (priority 7 one cycle after
-                               the take of priority 5); passed before the monitor change
-irq_storm_hwloop      npu      an entry of 13 cycles, the same case (priority 5 one cycle after
-                               the take of priority 3); passed before the monitor change
-irq_storm_exc_mix     npu      an entry of 14 cycles: a priority-7 request three cycles after the
-                               issue of a tail-chaining MRET waits for the chained handler's first
-                               instruction (no late arrival into a chain); passed before the
-                               monitor change
+irq_sweep_chain       npu,     fails on the interrupt monitor, not on a bound: a request (source
+                      sensor   9) taken while a tail-chaining MRET is in the pipeline, whose chain
+                               then goes to that source (doc/trap.rst, Entry during a return), is
+                               reported by the design on the MRET's record (``tail_chain`` with the
+                               source) and its handler's first instruction carries no entry mark;
+                               the monitor waits for such a mark and stops after 400 cycles.
+                               The monitor measures a late arrival into a chain this way, not yet
+                               a take that the chain absorbs. The 40 entries before it met the
+                               bound (worst 7, returns 6, chains 8; ``make test``); the sweep's
+                               later phases do not run
 ====================  =======  ==================================================================
-
-The complex-MAC and BF16 tests fail on this tree's design, which has neither feature: the
-design takes the first complex MAC or BF16 instruction as illegal, the model executes it, and
-the scoreboard stops there (seen in ``dsp_cmac_int``, ``f_bf16`` and ``cfir``, npu-control).
-Listed in ``dv/tests/known_failures.list`` as one block, to be removed with the RTL of the two
-features: ``dsp_cmac_int``, ``dsp_cmac_frac``, ``dsp_cmac_sat``, ``dsp_cmac_extr``,
-``dsp_cmac_pred``, ``f_bf16``, ``f_bf16_illegal``, ``rand_cmac_bf16_1``, ``rand_cmac_bf16_2``,
-``irq_storm_cmac_bf16`` (npu, sensor) and ``cfir``, ``bf16_dot``, ``fft_bfly`` (npu). All of them
-pass on the reference model alone (doc/testplan.rst, Complex MAC and BF16).
 
 Targets not met or not measured
 -------------------------------
@@ -103,23 +80,21 @@ iteration                                          0 ITCM reads after the first 
 the whole 64-tap FIR over 256 samples at most      met in ``loop_fir`` (``make test``,
 0.65 cycles per tap                                npu-control): 0.60 (result #3, 9,743
                                                    cycles, 38 per output)
-interrupt entry <= 12 cycles, return <= 8          not met for every request (``make test``,
-                                                   interrupt monitor, every entry held to 12;
-                                                   ``make dv-irq-latency``): entry 7 nominal,
-                                                   worst 9 over the suite; the worst-case
-                                                   program ``irq_latency`` 7; return worst 7.
-                                                   A request that arrives during another
-                                                   entry, a return, a tail chain or a
-                                                   handler's first cycles is served by late
-                                                   arrival or a take in FIRST (doc/trap.rst
-                                                   lists each case, worst 12): the interrupt
-                                                   tests in both configurations measured 7
-                                                   for every such entry; the monitor prints
-                                                   them as "during a sequence" and does not
-                                                   yet hold them to 12. The +1/+2
-                                                   cycle variations the trap page lists
-                                                   (ITCM load or store drains at the vector
-                                                   read) were not observed in any run
+interrupt entry <= 12 cycles, return <= 8          met in every measured entry (``make test``,
+                                                   interrupt monitor, every entry held to 12,
+                                                   those during another sequence included;
+                                                   ``make dv-irq-latency``): entry 7 nominal;
+                                                   the worst-case program ``irq_latency`` 7;
+                                                   the sweeps ``irq_sweep_entry``,
+                                                   ``irq_sweep_first``, ``irq_sweep_ret``,
+                                                   ``irq_sweep_div`` pass at every request
+                                                   phase; return worst 6, tail chain 8.
+                                                   ``irq_sweep_chain`` stops on a monitor
+                                                   failure (failing tests above), so its later
+                                                   phases are not measured. The +1/+2 cycle
+                                                   variations the trap page lists (ITCM load
+                                                   or store drains at the vector read) were
+                                                   not observed in any run
 table-driven control code IPC >= 1.1               met by ``ctrl_ipc`` (C, -O2; ``make
                                                    test``, npu-control): 1.10, 22,121
                                                    instructions in 20,087 cycles (the limit
@@ -202,16 +177,13 @@ hour                                               empty HOME passed (lint, test
                                                    other simulations (load average 10 to
                                                    20 on 8 cores); the run before, on a
                                                    quieter machine, took 26 minutes
-complex FIR inner loop: one complex MAC per        not measured: ``cfir`` (npu-control; limits
-cycle at >= 1.9 IPC, no ITCM reads after the       IPC >= 1.90, complex MACs per cycle >=
-first pass (next release)                          0.95, 0 ITCM reads for outputs 5 to 128)
-                                                   passes on the reference model alone; this
-                                                   tree's design has no complex MAC, so the
-                                                   test fails on it until that RTL lands
-BF16 dot product with four accumulators: two       not measured: ``bf16_dot`` (npu-control;
-BF16 MACs per cycle in the inner loop (next        limit 2.00) passes on the reference model
-release)                                           alone; fails on this tree's design (no
-                                                   BF16) until that RTL lands
+complex FIR inner loop: one complex MAC per        met in ``cfir`` (``make test``,
+cycle at >= 1.9 IPC, no ITCM reads after the       npu-control): inner loop IPC 2.00, 1.00
+first pass (next release)                          complex MAC per cycle, 0 ITCM reads for
+                                                   outputs 5 to 128 (4,619 cycles in all)
+BF16 dot product with four accumulators: two       met in ``bf16_dot`` (``make test``,
+BF16 MACs per cycle in the inner loop (next        npu-control): 2.00 BF16 MACs per cycle,
+release)                                           IPC 2.00 (138 cycles for 256 elements)
 starvation guarantee, proved (``make formal``,     missed by one cycle: PDR finds a debug
 ``od_tcm_arb_dtcm_bound_sensor``,                  partial write granted in its sixth cycle
 ``od_tcm_arb_itcm_bound_sensor``)                  at L = 4 (X DTCM; on the ITCM a slave
@@ -239,7 +211,9 @@ Known weaknesses
   taken one costs a mispredict. An armed loop end at that parcel prevents the pair, so a redirect
   or back edge to a 32-bit last instruction of a loop body at a line's last halfword still costs
   one cycle more. The second line's PMP check is the combinational F1 check of the next cycle
-  feeding the fetch-queue write (not yet timed in a whole-design synthesis). The second line is
+  feeding the fetch-queue write (``make synth CFG=sensor``, tree ``a085876``: the PMP entries
+  into the align unit's registers +823.9 ps, the F1 PC through the fetch check +708.6 ps;
+  doc/timing.rst). The second line is
   read again by the next fetch (one more bank read unless the loop buffer holds it). The unit
   benches of the align unit and the loop buffer tie the pair inputs off; pairs are exercised at
   the top level only. A data-side ITCM access that holds the bank also delays fetch (a pair as a
@@ -257,8 +231,9 @@ Known weaknesses
   bank per cycle: its reference model has one core request, so a core cycle holding both banks
   is checked only at the top level.
 * The PMP page's timing figures (``make synth-unit UNIT=od_core CFG=npu``) were measured with
-  two data check ports; ``od_core`` now connects four (the upper halfword of each half of a
-  32-bit DTCM load) and the run was not repeated.
+  two data check ports; with the four of today the whole design was timed in sensor-hub only
+  (``make synth CFG=sensor``, tree ``a085876``: the PMP entries into the LSU's E2 registers
+  +1,014.0 ps; doc/timing.rst), npu-control not.
 * No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
   the access or a second read; ``dsp_ld32`` reaches each case by construction.
 * Front-end timing tests (doc/testplan.rst, Front-end timing): ``od_coverage`` has no bins for
@@ -321,8 +296,9 @@ Known weaknesses
   PMP CSR write is not observed directly; FLW/FSW under PMP and speculative-path fetch denials
   are not tested at the top level.
 * The core-local register-port load request is not registered in the LSU: the PMP data check
-  and the E2 kill sit on that path into the interrupt controller (doc/lsu.rst); it was not
-  among the worst paths of any synthesis run.
+  and the E2 kill sit on that path into the interrupt controller (doc/lsu.rst); timed in
+  sensor-hub (``make synth CFG=sensor``, tree ``a085876``): +859.3 ps into the controller's read
+  data register, 39 cell levels; npu-control not timed again.
 * The hardware-loop unit testbench ties off the shadow-stack context and vector-rebuild ports;
   they are exercised by the top-level interrupt tests only.
 * Starvation: the TCM reference model and bound checker of ``dv/unit/tcm`` were updated by the
@@ -335,8 +311,8 @@ Known weaknesses
   never needed a forced cycle; ``dbg_mem_force`` (no AXI traffic, a hardware-loop hammer)
   requires one during every debug access.
 * Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
-  MAC clock-gate enable (time borrowed at the behavioural latch in the whole-design runs, which
-  predate the clock-gate cell; +2051 ps at the cell's enable in ``make synth-unit UNIT=od_mac``),
+  MAC clock-gate enable (+1,020.2 ps at the platform cell's enable in ``make synth CFG=sensor``,
+  tree ``a085876``; +2051 ps in ``make synth-unit UNIT=od_mac``),
   the address-register index fan-out into the DTCM address, the 64-bit counter carry chain.
 * ``od_clk_gate`` maps to the platform's integrated clock-gate cell in synthesis only
   (``OD_ASAP7_CELLS``); the RTL benches simulate the latch-and-AND model, and the cell itself

@@ -244,6 +244,44 @@ The landed tree in sensor-hub (``make synth CFG=sensor``, commit ``2dd0192``):
        ``hidx_q``) +390.3 ps, the macro write data +392.1 ps and write enables +417.3 ps.
        (3) ``boot_addr_i`` into ``f1_pc_q``, +467.7 ps.
 
+The first-release tree of 2026-12-19 evening in sensor-hub (``make synth CFG=sensor``, commit
+``a085876``: the landed tree plus the line pairs, the loop setup, the indirect target table, the
+halfword-aligned loads, the shared cells and the splits; the first whole-design synthesis of
+those changes), run on a machine shared with two layout flows and simulations (load average 15
+to 48), about 1.5 hours:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 13 13 46
+
+   * - configuration, tree
+     - slack (core clock)
+     - cells
+     - area (um2)
+     - critical paths
+   * - sensor-hub, ``a085876``
+     - +133.1 ps, met; TNS 0; register to register +283.7 ps; inputs +133.1 ps; outputs
+       +1,260.2 ps
+     - 225,325 cells, 24 macros
+     - 28,337 cells, 8,587 macros
+     - (1) ``boot_addr_i`` (port, 750 ps input delay) through the F1 address select into the
+       align unit's bundle register (``u_core.u_front.u_align.bundle_o``) +133.1 ps, into
+       ``f1_pc_q`` +134.5 ps, the align position registers +157.3 ps. (2) Register to
+       register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the X DTCM macro
+       write data +283.7 ps and addresses +313.4 ps, the Y DTCM macros +326.1 ps, the LSU's E2
+       register +327.4 ps, the debug access result +336.4 ps. Clock-gate enables: the W record
+       (``u_core.u_exec.u_wb.w_rec_o``) into the MAC accumulator gate
+       (``u_core.u_exec.u_mac.u_cg_acc``, the platform's clock-gate cell) +1,020.2 ps, the worst
+       of the 12 gate enables. No combinational loop, no ``check_setup`` item; crossings: 68
+       and 241 end points under their max delays (worst +8,804.4 ps and +1,884.5 ps), none
+       other. Paths that no earlier whole-design run had timed (OpenSTA on the same database,
+       worst setup path between the named registers): the PMP entries
+       (``u_core.u_cs.u_pmp``) through the fetch check of both lines of a pair into the align
+       unit's registers +823.9 ps (33 levels), the F1 PC through that check +708.6 ps (35
+       levels); the PMP entries through the four data-check ports into the LSU's E2 registers
+       +1,014.0 ps; the LSU's registered request through the core-local register port into the
+       interrupt controller's read-data register +859.3 ps (39 levels)
+
 In the landed tree ``check_setup`` lists no item and no combinational loop; every timed path
 between the clocks is under its crossing max delay (core to debug clock 68 end points, worst
 +8,711.2 ps of 10,000 ps; debug to core clock 241 end points, worst +1,868.6 ps of 2,500 ps;

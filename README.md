@@ -8,6 +8,8 @@ two zero-overhead hardware loops with the loop buffer, the address-generation an
 units), the FPU, the TCMs with their bank arbitration, the AXI4 slave and master ports, the
 interrupt controller with vectored entry, nesting, tail-chaining and the shadow stack, CSRs,
 machine and user modes, PMP, precise exceptions and the APB debug unit in its own clock domain.
+Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate and the
+BF16 dot product and conversions; the instruction cache and the trace encoder are not built yet.
 doc/known_issues.rst lists every open point.
 
 ```
@@ -96,7 +98,23 @@ doc/known_issues.rst lists every open point.
   limit) and the BIU (its own AXI ID, errors reported); 4 (2) breakpoints, 2 (1) watchpoints;
   loop-buffer inspection without side effect.
 - TCM starvation guarantee: the AXI slave and debug are granted within limit + 1 cycles, partial
-  writes included (a write-back buffer per bank).
+  writes included (a write-back buffer per bank), in every simulated case; the formal proof of
+  the bound finds a counterexample (doc/known_issues.rst).
+- Interrupt entry within the bound for a request that arrives during another entry, a return, a
+  tail chain or the first cycles of a handler: late arrival into an entry and into a tail chain
+  (provisional entries), takes in a handler's first cycles (doc/trap.rst, cycle lists per case).
+- SECDED ECC (next release): a (39,32) Hsiao code over every DTCM word and each half of an ITCM
+  line, corrected in line at no cycle cost, scrub of corrected words through the write-back
+  buffer, precise load and fetch faults, SLVERR, poison on partial stores, error counters and
+  record, injection and two interrupt sources in the core-local region, an initialization engine
+  per TCM (``ecc_init_i`` and a command) (doc/tcm.rst, ECC).
+- Complex MAC (next release): CMAC, CMSU, CMUL and their conjugate forms on packed Q15 pairs into
+  an accumulator pair, four 16x16 multiplier lanes, one per cycle with accumulator forwarding,
+  paired with a dual X/Y load (doc/isa.rst, doc/mac.rst).
+- BF16 (next release): BFDOT (two exact products and the FP32 accumulator, one rounding) at one
+  per cycle with the FMA's latency, BFCVT.BF16.S and BFCVT.S.BF16 (doc/isa.rst, doc/fpu.rst).
+- Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
+  refused to the debugger while ``mstatus.FS`` is Off.
 
 ## Configurations
 
@@ -107,6 +125,8 @@ doc/known_issues.rst lists every open point.
 | loop buffer | 32 lines, 4 ways | 8 lines, 2 ways |
 | interrupt sources / shadow stack | 64 / 4 | 16 / 2 |
 | PMP regions | 8 | 4 |
+| SECDED ECC, complex MAC, BF16 | on | on |
+| instruction cache, trace RAM (fields only, the units are not built) | 16 KB, 8 KB | 4 KB, 1 KB |
 
 `od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
 one configuration struct; doc/integration.rst lists ports, clocks, resets and the memory map.
@@ -124,17 +144,23 @@ make dv-irq-latency  # after make test: worst interrupt entry, return and tail c
 make elab      # Yosys elaboration of both configurations: no latch, loop, undriven net
 make coverage  # line and branch coverage of the RTL over the suite (limit 90 %), covergroup bins
 make formal    # SymbiYosys proofs of dv/formal (FIFOs, arbiters, BIU counters, interrupt tree,
-               # reset synchronizer, CDC handshake)
+               # reset synchronizer, CDC handshake, shadow stack, AXI-slave queues and write
+               # path, TCM arbiter, ECC decoder); dv/formal/known_failures.list reported apart
 make mutants   # 30 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
-make pnr       # layout of sensor-hub unit by unit, both corners (not part of CI; hours)
+make pnr       # layout of sensor-hub unit by unit, both corners, syn/pnr_report.tcl (not part
+               # of CI; hours)
 make gls       # one top-level test on the synthesized sensor-hub netlist in Icarus (not in CI)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys with yices,
-`gcc-riscv64-unknown-elf`, `qemu-user`. Spike, which the requirements name for the commit-log comparison, is not served by
-any registry reachable here; QEMU user mode (`qemu-riscv32`) is used instead
-(doc/verification.rst says what is compared).
+`gcc-riscv64-unknown-elf`, `qemu-user`. The commit-log comparison that the requirements name
+Spike for runs against QEMU user mode (`qemu-riscv32`; doc/verification.rst says what is
+compared). Spike itself is served by the Python registry as the package `spike` (a wheel with
+the simulator): one program (`rv32i_alu`, relinked at 0x8000_0000 because Spike's debug module
+sits at address 0, with `device-tree-compiler` installed) gave a commit log with
+`--isa=rv32imfc_zicsr_zifencei --log-commits`; it is not yet part of `make test`
+(doc/known_issues.rst).
 
 ## Measured results
 
