@@ -33,6 +33,9 @@ class od_irq_cfg;
   int unsigned entry_min = 2;
   int unsigned entry_max = 8;
   int unsigned p_raw = 0;  // claims and completes outside the protocol
+  // nesting ladder: every ladder_gap cycles (0: never) the stimulus builds a full stack and one
+  // request above it (od_irq_stim, Nesting ladder)
+  int unsigned ladder_gap = 0;
   // other inputs
   int unsigned p_thresh = 4;
   int unsigned p_level = 2;
@@ -107,9 +110,10 @@ class od_irq_cfg;
         entry_min = 4;
         entry_max = 12;
         p_rise    = 25;
-        need_late = 1'b1;
-        need_tail = 1'b1;
-        need_full = 1'b1;
+        ladder_gap = 4000;
+        need_late  = 1'b1;
+        need_tail  = 1'b1;
+        need_full  = 1'b1;
       end
       "regs": begin
         p_reg      = 700;

@@ -3,7 +3,9 @@
 // register traffic (control words, intervals, pending set and clear, reads of every register,
 // unmapped offsets, timer and software-interrupt programming, bus-error clears, partial byte
 // enables), bus errors, threshold, level and mie changes. In latency mode it runs directed trials
-// instead: one source at a time from a quiet controller, for od_irq_latency to measure.
+// instead: one source at a time from a quiet controller, for od_irq_latency to measure. With
+// cfg.ladder_gap it also builds, every ladder_gap cycles, a full stack and one request above it
+// (nesting ladder, below).
 class od_irq_stim;
   od_irq_rng   rng;
   od_irq_cfg   cfg;
@@ -35,6 +37,20 @@ class od_irq_stim;
   int unsigned n_trials;
   bit          fire_now;  // the trial's request is made in the cycle being prepared
 
+  // nesting ladder
+  typedef enum {
+    L_OFF,
+    L_ARMED,
+    L_PROG,
+    L_SETTLE,
+    L_CLIMB
+  } ladder_e;
+  ladder_e     lstate;
+  int unsigned lcount;
+  int unsigned lids[$];  // the ladder's sources, in rising priority
+  int unsigned lfull0;  // the agent's refused takes when the climb started
+  int unsigned n_ladders;  // ladders that ended in a refused take
+
   function new(od_irq_rng rng_i, od_irq_cfg cfg_i, int unsigned n_ext_i, bit [31:0] base_i);
     rng        = rng_i;
     cfg        = cfg_i;
@@ -48,7 +64,8 @@ class od_irq_stim;
     for (int unsigned p = 0; p < n_ext; p++) begin
       pulse_kind[p] = rng.chance(cfg.pulse_frac);
     end
-    n_trials = 0;
+    n_trials  = 0;
+    n_ladders = 0;
     reset();
   endfunction
 
@@ -61,6 +78,9 @@ class od_irq_stim;
     thresh = 0;
     tstate = T_SETUP;
     tcount = 0;
+    lstate = L_OFF;
+    lcount = 0;
+    lids   = {};
     if (!cfg.latency_mode) begin
       for (int unsigned k = 0; k < nsrc; k++) begin
         ops.push_back(ctrl_op(k));
@@ -222,6 +242,7 @@ class od_irq_stim;
   // ---------------------------------------------------------------------------------------------
   function void pins_next(od_irq_in_t cur);
     for (int unsigned p = 0; p < n_ext; p++) begin
+      if (ladder_busy() && (p inside {lids})) continue;  // held by the ladder
       if (pins[p]) begin
         if (cur.claim && cur.claim_id == p && !pulse_kind[p] && hold[p] > 12) begin
           hold[p] = rng.range(1, 12);
@@ -233,6 +254,108 @@ class od_irq_stim;
         hold[p] = pulse_kind[p] ? rng.range(1, 3) : rng.range(cfg.hold_min, cfg.hold_max);
       end
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Nesting ladder. Random traffic reaches a full stack only by chance: the levels of nested
+  // entries climb to 15 within a few preemptions, and a refused take needs Cfg.shadow_depth
+  // entries below 15 plus a request above the last. The ladder builds that state by
+  // construction: it masks takes (mstatus.MIE) and stops the random traffic; when the trap unit
+  // is idle (empty stack, no entry, no return), it writes en = 0 into every other source and
+  // gives depth + 1 external level sources the base priorities 15 - depth .. 15 (no morphing),
+  // their pins low; then, with MIE, meie set, threshold and level 0 and the handlers held from
+  // returning, it raises the pin of ladder source j when the stack holds j entries and no entry
+  // is in progress. Each one preempts the one below (priority one above the level), so the
+  // stack fills in order and the last source requests above the full stack's level: the take
+  // is refused. Then the pins drop, returns are allowed again and every source is programmed
+  // anew at random, as after a reset.
+  // ---------------------------------------------------------------------------------------------
+  function bit ladder_busy();
+    return lstate != L_OFF;
+  endfunction
+
+  function void ladder_end(od_irq_trap_agent a);
+    a.hold_return = 0;
+    foreach (lids[i]) begin
+      pins[lids[i]] = 0;
+      hold[lids[i]] = 0;
+    end
+    lids = {};
+    for (int unsigned k = 0; k < nsrc; k++) ops.push_back(ctrl_op(k));
+    lstate = L_OFF;
+    lcount = 0;
+  endfunction
+
+  function void ladder_next(od_irq_trap_agent a);
+    int unsigned depth;
+    int unsigned r;
+    bit [31:0]   w;
+    depth = a.depth_max;
+    lcount++;
+    unique case (lstate)
+      L_OFF: begin
+        if (cfg.ladder_gap != 0 && depth + 1 <= n_ext && lcount >= cfg.ladder_gap) begin
+          lstate = L_ARMED;
+        end
+      end
+      L_ARMED: begin
+        // takes masked (mstatus.MIE = 0, no random traffic): the handlers return and the stack
+        // empties
+        a.mie_global = 0;
+        if (ops.size() == 0 && !a.in_entry && !a.complete_sent && a.id_stack.size() == 0) begin
+          lids = {};
+          while (lids.size() < depth + 1) begin
+            r = rng.below(n_ext);
+            if (!(r inside {lids})) lids.push_back(r);
+          end
+          foreach (lids[i]) pins[lids[i]] = 0;  // low until its step (a level may be held)
+          for (int unsigned k = 0; k < nsrc; k++) begin
+            w = 0;
+            foreach (lids[j]) begin
+              if (lids[j] == k) begin
+                w[0]   = 1'b1;
+                w[7:4] = 4'(15 - depth + j);
+              end
+            end
+            ops.push_back(req(1, 4 * k, w, 4'hF));
+          end
+          lstate = L_PROG;
+          lcount = 0;
+        end
+      end
+      L_PROG: begin
+        if (ops.size() == 0) begin
+          lstate = L_SETTLE;
+          lcount = 0;
+        end
+      end
+      L_SETTLE: begin
+        // the last write is in the cycle just driven; the candidate pipeline empties
+        if (lcount > 4) begin
+          a.mie_global  = 1;
+          a.hold_return = 1;
+          a.write_level(0);
+          thresh = 0;
+          meie   = 1;
+          lfull0 = a.n_full;
+          lstate = L_CLIMB;
+          lcount = 0;
+        end
+      end
+      L_CLIMB: begin
+        r = a.id_stack.size();
+        if (a.n_full != lfull0) begin
+          n_ladders++;
+          ladder_end(a);
+        end else if (lcount > cfg.ladder_gap) begin
+          ladder_end(a);  // not reached: the test's need_full reports it
+        end else if (!a.in_entry && r <= depth) begin
+          pins[lids[r]] = 1;
+          hold[lids[r]] = 1;
+        end
+      end
+      default: lstate = L_OFF;
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -308,18 +431,23 @@ class od_irq_stim;
       trial_next(m, a);
       berr_fire = fire_now && (tsrc == n_ext);
     end else begin
+      if (cfg.ladder_gap != 0) ladder_next(a);
       pins_next(cur);
-      if (ops.size() == 0 && rng.chance(cfg.p_reg)) random_op(m);
-      if (rng.chance(cfg.p_thresh)) thresh = rng.chance(700) ? rng.below(4) : rng.below(16);
-      if (rng.chance(cfg.p_mie)) begin
-        case (rng.below(3))
-          0:       msie = !msie || rng.chance(300);
-          1:       mtie = !mtie || rng.chance(300);
-          default: meie = !meie || rng.chance(300);
-        endcase
+      if (!ladder_busy()) begin
+        if (ops.size() == 0 && rng.chance(cfg.p_reg)) random_op(m);
+        if (rng.chance(cfg.p_thresh)) thresh = rng.chance(700) ? rng.below(4) : rng.below(16);
+        if (rng.chance(cfg.p_mie)) begin
+          case (rng.below(3))
+            0:       msie = !msie || rng.chance(300);
+            1:       mtie = !mtie || rng.chance(300);
+            default: meie = !meie || rng.chance(300);
+          endcase
+        end
+        if (rng.chance(cfg.p_mie_global)) a.mie_global = !a.mie_global || rng.chance(300);
+        if (rng.chance(cfg.p_level)) begin
+          a.write_level(rng.chance(700) ? rng.below(3) : rng.below(16));
+        end
       end
-      if (rng.chance(cfg.p_mie_global)) a.mie_global = !a.mie_global || rng.chance(300);
-      if (rng.chance(cfg.p_level)) a.write_level(rng.chance(700) ? rng.below(3) : rng.below(16));
       berr_fire = rng.chance(cfg.p_berr);
     end
     nxt.req_valid = 0;

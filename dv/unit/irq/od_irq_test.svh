@@ -218,9 +218,9 @@ class od_irq_test;
     $display("tb_od_irq: %s/%s cycles %0d takes %0d nested %0d claims %0d completes %0d late %0d",
              cfg.name, cfg_name, cycle, agent.n_takes, agent.n_nest, agent.n_claims,
              agent.n_completes, agent.n_late);
-    $display("  tail %0d full %0d raw %0d steps up %0d down %0d at-limit %0d edges %0d",
-             agent.n_tail, agent.n_full, agent.n_raw, model.n_step_up, model.n_step_down,
-             model.n_limit, model.n_edge);
+    $display("  tail %0d full %0d ladders %0d raw %0d steps up %0d down %0d at-limit %0d edges %0d",
+             agent.n_tail, agent.n_full, stim.n_ladders, agent.n_raw, model.n_step_up,
+             model.n_step_down, model.n_limit, model.n_edge);
     $display("  reads %0d writes %0d unmapped %0d drops %0d mtip %0d berr %0d resets %0d req %0d",
              model.n_reads, model.n_writes, model.n_err, model.n_drop, model.n_mtip,
              model.n_berr, n_resets, n_req_cycles);

@@ -4,6 +4,7 @@
 // end of the claim cycle, ignore irq_req_o in the claim cycle, complete and restore the level on
 // a return, and enter the candidate directly when it is above the restored level (tail chain).
 // In raw mode it also claims and completes IDs outside the protocol, as the controller allows.
+// hold_return (set by the stimulus) keeps the handlers from returning: the stack can only grow.
 class od_irq_trap_agent;
   od_irq_rng   rng;
   od_irq_cfg   cfg;
@@ -13,6 +14,7 @@ class od_irq_trap_agent;
 
   int unsigned level;
   bit          mie_global;
+  bit          hold_return;  // no return while set (the stimulus's nesting ladder)
   int unsigned lvl_stack[$];
   int unsigned id_stack[$];
   bit          in_entry;
@@ -49,6 +51,7 @@ class od_irq_trap_agent;
   function void reset();
     level             = 0;
     mie_global        = 1;
+    hold_return       = 0;
     lvl_stack         = {};
     id_stack          = {};
     in_entry          = 0;
@@ -153,7 +156,7 @@ class od_irq_trap_agent;
           takeable(o, cur)) begin
         start_entry(o);
         n_tail++;
-      end else if ((id_stack.size() != 0) && rng.chance(cfg.p_return)) begin
+      end else if ((id_stack.size() != 0) && !hold_return && rng.chance(cfg.p_return)) begin
         nxt.complete    = 1;
         nxt.complete_id = id_stack[$];
         complete_sent   = 1;
