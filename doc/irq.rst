@@ -13,7 +13,7 @@ Summary
 -------
 
 * ``Cfg.irq_sources`` external sources (64 in npu-control, 16 in sensor-hub), asynchronous, each
-  through one ``od_sync`` bit, then level or edge detection; three internal sources after them:
+  through one ``od_sync`` bit, then level or edge detection; five internal sources after them:
   imprecise bus error, machine timer, software interrupt, ECC corrected, ECC uncorrectable.
 * Per source: enable, level or edge, 4-bit base priority, priority morphing (enable, direction,
   step interval in cycles, limit), pending, in service.
@@ -537,7 +537,19 @@ output goes to ``build/unittb/irq`` (``OD_UNIT_BUILD`` moves it). The classes (o
   register traffic (control words with every field, intervals 0, 1 to 6, mid-size and any,
   pending set and clear, reads of every register, unmapped offsets, partial byte enables, timer
   programming around ``MTIME``, ``MTIME`` writes near a carry, ``MSIP``, bus-error clears), bus
-  errors, threshold, level and ``mie`` changes; directed latency trials.
+  errors, threshold, level and ``mie`` changes; directed latency trials; in ``nesting``, every
+  4,000 cycles a nesting ladder (below).
+* Nesting ladder: random traffic fills the stack only by chance (nested levels reach 15 within a
+  few preemptions, and a refused take needs ``Cfg.shadow_depth`` entries below 15 and a request
+  above the last), and a change of the random stream (two more sources) was enough to lose it in
+  npu-control. The ladder builds it by construction: takes masked (``mstatus.MIE``) and random
+  traffic stopped until the stack is empty; then every other source written with ``en = 0`` and
+  ``depth + 1`` external level sources given the base priorities ``15 - depth`` to 15 without
+  morphing; then, with ``MIE``, ``meie``, threshold and level 0 and the handlers held from
+  returning, the pin of ladder source ``j`` rises when the stack holds ``j`` entries and no entry
+  is in progress. Each preempts the one below, and the last requests above the full stack: the
+  take is refused. Then the pins fall, returns resume and every source is programmed anew at
+  random.
 * ``od_irq_latency``: latency measurement (below); ``od_irq_test``: the per-cycle loop.
 
 Checked every cycle against the model: ``cand_valid_o`` (and ID and priority when valid),
@@ -563,16 +575,18 @@ candidates, measured runs, and per test morph steps up or down and cycles at the
 arrivals, tail chains, refused takes, unmapped accesses, resets, timer compares, bus errors, raw
 claims).
 
-Results: 22 of 22 pass (both configurations). Measured latency: 2 cycles in every trial (122 to
-124 per configuration) and every measurement in random traffic (90 to 590 per test), 4 cycles
-from the pin. As a check of the testbench, 18 one-line faults planted in copies of the RTL
-(interval off by one, claim not clearing the edge latch, no restart on an interval write,
-in-service sources requesting, a limit compare off by one, no drop in stage B, no priority
-compare in stage A or in stage B, a stale or wrong candidate priority, ``PCLR`` reading
-in-service bits, a bus-error clear winning over a new error, no ``mtip`` suppression, a lost
-``MTIME`` carry, ``>=`` against the level, no timer drop, the wrong class enable, ``meip``
-ignoring the enable) are each caught by the reference model, with the design's assertions off,
-in at least two of eight tests.
+Results: 22 of 22 pass (both configurations; ``bash dv/unit/irq/run.sh``, 2026-12-19, with the
+nesting ladder: four ladders per configuration, each ending in a refused take). Measured
+latency: 2 cycles in every trial (122 to 124 per configuration) and every measurement in random
+traffic (140 to 667 per test), 4 cycles from the pin. As a check of the testbench, 18 one-line
+faults planted in copies of the RTL (interval off by one, claim not clearing the edge latch, no
+restart on an interval write, in-service sources requesting, a limit compare off by one, no drop
+in stage B, no priority compare in stage A or in stage B, a stale or wrong candidate priority,
+``PCLR`` reading in-service bits, a bus-error clear winning over a new error, no ``mtip``
+suppression, a lost ``MTIME`` carry, ``>=`` against the level, no timer drop, the wrong class
+enable, ``meip`` ignoring the enable) are each caught by the reference model, with the design's
+assertions off, in at least two of eight tests (run before the ECC sources and the ladder, not
+repeated since).
 
 Not covered: timing (see Timing); the trap unit, LSU and fetch sides of the integration; an
 interrupt input that changes faster than the synchronizer (the testbench drives the pins

@@ -491,4 +491,7 @@ Known weaknesses
   ``nesting`` in npu-control ("the test produced no take refused on a full stack"); it fails the
   same way with the interrupt model as it was before the ECC checker fixes (run with
   ``dv/unit/irq/run.sh nesting``), so it comes with the ECC branch's interrupt changes, not with
-  the checker fixes. Not investigated further.
+  the checker fixes. Resolved: no design or model error; the full stack was reached only by
+  chance (about one named stream in six failed before the ECC sources too), and the two new
+  sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
+  testbench, nesting ladder); 22 of 22 pass.
