@@ -31,5 +31,8 @@ export SDC_FILE           = $(OD_SYN_DIR)/od_unit.sdc
 # whose rows have no room for a flop beside the tap cells (detailed placement fails): such units
 # get a utilization of their own.
 OD_PNR_UTIL_od_rst_sync   = 2
+# od_retire_port has two retire records in and out (about 5,700 ports) for some 3,000 flops: at
+# 40 % its die edge has too few pin positions (IO placement, PPL-0024)
+OD_PNR_UTIL_od_retire_port = 8
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60

@@ -153,7 +153,25 @@ module od_axi_slave_wr_props #(
   assign p_w_fifo  = (32'(wfifo_q) <= WDepth);
   assign p_beat    = !beat_go || (pq_n_q < aq_n_q);
   assign p_last    = !beat_go || (b_push == (mv_q == cur.len));
-  assign p_b_valid = (b_valid == ((pq_n_q != '0) && (pq_q[0] == '0)));
+  // B of the oldest burst: never before every word of it (and of the older bursts) has been
+  // granted (no response before its bank access), and at the latest in the cycle after that, as
+  // doc/axi_slave.rst allows for a burst whose last partial-strobe word is still merging (the
+  // merge result decides OKAY or SLVERR, doc/tcm.rst, ECC). done_q: the same head was all
+  // granted in the previous cycle and its B was not taken then.
+  logic b_done;
+  logic done_q;
+
+  assign b_done = (pq_n_q != '0) && (pq_q[0] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= b_done && !b_hs;
+    end
+  end
+
+  assign p_b_valid = (!b_valid || b_done) && (!done_q || b_valid);
   assign p_b_id    = !b_valid || (b_id == aq_q[0].id);
   assign p_b_w     = !b_valid || (wacc_q > wcnt_t'(aq_q[0].len));
 

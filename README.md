@@ -179,11 +179,14 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | the same FIR over a modulo delay line in X DTCM, packed loads at both halfword alignments, inner loop (`loop_fir_circ`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle, 0 ITCM reads after the first pass |
 | loop setup (LPSETUP/LPSETUPI) with the body ending five lines or more after it (`loop_setup_far`, both configurations) | its issue slot | its issue slot |
 | loop setup with a closer body or a count of zero (`loop_setup_close`, both configurations) | 3 cycles (doc/hwloop.rst) | 3 cycles |
-| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; worst 9 over the suite (a take waiting for a CSR instruction in E2 or W); the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end; 48 request phases) 7 |
+| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, every entry held to the bound, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end) 7; request phases swept from 4 cycles before to 12 after an entry in progress, a handler's first instruction, a returning MRET, and every cycle of an FDIV, FSQRT and DIV (`irq_sweep_entry`, `_first`, `_ret`, `_div`, both configurations): all within 12; `irq_sweep_chain` stops on a monitor failure (doc/known_issues.rst) |
 | interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
 | tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
 | independent FMA issue rate (`f_perf_fma`) | | 1 per cycle; FP instruction paired with a slot-0 instruction in both orders: 2.0 IPC |
 | FDIV / FSQRT latency (`f_perf_ds`) | fixed (doc/fpu.rst) | 30 cycles issue to issue, 33 dependent, for every operand class |
+| complex FIR, 32 taps over 128 complex Q15 samples, inner loop (`cfir`, next release) | one complex MAC per cycle, >= 1.9 IPC, no ITCM reads after the first pass | 1.00 complex MAC per cycle, 2.00 IPC, 0 ITCM reads; 4,619 cycles in all |
+| radix-2 FFT butterfly loop (`fft_bfly`, next release) | | 4.5 cycles per butterfly, 2.0 IPC |
+| BF16 dot product of 256 elements, four accumulators, inner loop (`bf16_dot`, next release) | two BF16 MACs per cycle | 2.00 BF16 MACs per cycle, 2.0 IPC (138 cycles) |
 
 Measured by `make test` (`fir_axi`, npu-control): the AXI master agent streams 16-beat INCR
 bursts into Y DTCM while the 64-tap FIR runs: 0.530 beats per cycle (writes), 0.530 (reads of
@@ -206,22 +209,30 @@ bank the core reads in every cycle are granted within 11 cycles (limit + 1); the
 Measured by `make synth` and `make synth CFG=sensor` (OpenROAD-flow-scripts synthesis, ASAP7 slow
 corner, ideal clocks and no wire parasitics, so not a sign-off figure; doc/timing.rst). The
 first two rows are of the tree with the debug unit, its RTL as of 05:59 UTC on 2026-12-19; the
-third is of the tree before the line pairs, the loop setup, the indirect target table, the
-halfword-aligned loads and the shared cells, which were synthesized unit by unit only (`make
-synth-unit`, every slack positive):
+third is of the landed tree before the line pairs, the loop setup, the indirect target table,
+the halfword-aligned loads and the shared cells; the fourth is of the first-release tree with
+them (commit `a085876`). The next-release features (ECC, complex MAC, BF16) and the
+interrupt-bound change were synthesized unit by unit only (`make synth-unit`: `od_tcm_bank`
++1002 ps, `od_mac` +997 ps, `od_fpu` +676 ps, `od_trap` +1783 ps); no whole-design synthesis of
+the tree with them has finished, in either configuration:
 
 | run | target | worst setup slack | cells |
 |---|---|---|---|
 | `make synth` (npu-control) | 2.5 ns / 10 ns | +256.7 ps (register to register +335.6 ps); debug clock +6144 ps | 282,664 + 24 macros |
 | `make synth CFG=sensor` (sensor-hub) | 2.5 ns / 10 ns | +201.1 ps (`boot_addr_i` into the fetch PC); debug clock +6140 ps | 206,472 + 24 macros |
-| `make synth CFG=sensor`, later tree | 2.5 ns / 10 ns | +379.1 ps (the W record into the multiplier's E1 register enable) | 212,452 + 24 macros |
+| `make synth CFG=sensor`, landed tree `2dd0192` | 2.5 ns / 10 ns | +379.1 ps (the W record into the multiplier's E1 register enable) | 212,452 + 24 macros |
+| `make synth CFG=sensor`, first-release tree `a085876` | 2.5 ns / 10 ns | +133.1 ps (`boot_addr_i` into the align unit); register to register +283.7 ps | 225,325 + 24 macros |
 
 Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
 (crossing report of `make synth`: no unconstrained crossing). `make pnr` (sensor-hub, unit by
-unit) has routed 3 of its 20 units (`od_rst_sync`, `od_trap`, `od_tcm_bank`), each with no router
-DRC violation and setup and hold met at the slow and fast corners; the other units have no layout
-yet. `make gls` runs `rv32i_alu` on the sensor-hub netlist in Icarus from X: it passes, every
-control output known after reset.
+unit): PNR_STATUS. `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
+`2dd0192` in Icarus from X: it passes, every control output known after reset; it was not run
+on a later netlist.
+
+Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below, both
+syntheses of the debug-unit tree, `make synth CFG=sensor` of the first-release tree and `make
+gls` of the landed tree. Not passed: `make pnr` of every sensor-hub unit, `make synth` of
+npu-control on the first-release tree, `make gls` on its netlist (doc/known_issues.rst).
 
 Measured by `make coverage` (both configurations, the test runs of the suite, Verilator line and
 branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its
