@@ -194,6 +194,12 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
   candidate's own partial write only replaces a part of the second one's need and is never held
   back. Full writes and reads are never held back; the forced
   and starving winners are exempt.
+* Scrub rule: a scrub (ECC, below) puts a held word into a bank that held nothing, so it makes
+  the bank busy like the drain's partial write, and may add one to a candidate's need (the
+  second candidate's write-back when the first one's partial write then fills the buffer; the
+  first one's write-back when ``fill_q`` is still set). ``scrub_hold_o[b]``, the OR of the near
+  terms of the candidates of bank ``b`` (registered inputs only), therefore holds the bank's
+  scrubs back while a candidate of the bank is near.
 
 ``drain_gnt_o``, ``slv_gnt_o[b]`` and ``dbg_gnt_o`` are set when their request was selected at its
 bank. A core request that holds both banks of a DTCM leaves the AXI slave no slot of that DTCM in
@@ -229,16 +235,16 @@ load, seen by ``od_core`` as the registered ``e1_hold``), and every bank gives t
 forced winner or to the write-back of a buffered word.
 
 Requester side. Every forced cycle gives bank ``b`` one bank cycle, which it uses for the first
-candidate's grant or for the write-back that stands before it; either way the need
-of every candidate of the bank falls by one. So in a burst ``wait + need`` of a waiting candidate
-stays constant, outside a burst it grows by at most one per cycle (by exactly one when the core
-takes the bank), and the partial-write rule keeps another requester's partial write from adding
-to it once the candidate is near. A request presented in cycle ``P`` therefore becomes urgent,
-at the latest, in the cycle ``c`` with ``wait + need = L``; the cycles ``c + 1`` to
-``c + need`` are forced and the last one grants it: ``c + need = P + L``. Hence, for every
-requester other than the core, reads, full writes and partial writes alike, in every case of
-the bank (a full write-back buffer from the drain's or an earlier candidate's partial writes,
-the other candidate at the same bank, both):
+candidate's grant or for the write-back that stands before it; either way the need of every
+candidate of the bank falls by one. So in a burst ``wait + need`` of a waiting candidate stays
+constant, outside a burst it grows by at most one per cycle (by exactly one when the core takes the
+bank), and the partial-write and scrub rules keep another requester's partial write and a scrub from
+adding to it once the candidate is near. A request presented in cycle ``P`` therefore becomes
+urgent, at the latest, in the cycle ``c`` with ``wait + need = L``; the cycles ``c + 1`` to ``c +
+need`` are forced and the last one grants it: ``c + need = P + L``. Hence, for every requester other
+than the core, reads, full writes and partial writes alike, in every case of the bank (a full
+write-back buffer from the drain's or an earlier candidate's partial writes, the other candidate at
+the same bank, both):
 
 * with ``L >= NeedMax`` (4; the reset value is 10), a request is granted within ``L + 1``
   cycles of being presented, at the latest in its eleventh cycle with ``L`` = 10;
@@ -393,13 +399,18 @@ encoder computes the check bits of the merged word. When the base RAM word is un
 Scrub. A read (any requester) whose RAM word was corrected, with no uncorrectable half, writes
 the corrected word back through the bank's write-back buffer: in the response cycle the
 corrected word enters the buffer as a held word when the bank holds nothing (no merge, no held
-word) and is presented no write in that cycle; otherwise no scrub is made (the word is corrected
-again at its next read). A scrub word is a held word like a merged one: ``busy_o`` is set until
-it is written in the bank's next cycle without a request, reads of its index bypass to it, a
-partial write merges into it, a full write drops it. The arbiter's rules therefore apply
-unchanged: a scrub never delays a core-class read, and it costs the drain, slave and debug at
-most the one write-back cycle a held word costs. The merge of a partial write never scrubs
-separately: its merged word, encoded afresh, is the correction.
+word), is presented no write in that cycle and its arbiter does not hold scrubs
+(``scrub_hold_i``: a slave or debug candidate of the bank is near, scrub rule of the arbiter);
+otherwise no scrub is made (the word is corrected again at its next read). A scrub word is a
+held word like a merged one: ``busy_o`` is set until it is written in the bank's next cycle
+without a request, reads of its index bypass to it, a partial write merges into it, a full write
+drops it. A scrub never delays a core-class read, and it costs the drain, slave and debug at most
+the one write-back cycle a held word costs; since the arbiter does not choose it, the scrub rule
+keeps it from the cycles in which that write-back would make a candidate late (without the rule
+``od_tcm_arb_dtcm_bound_sensor`` finds a debug partial write granted in its sixth cycle at
+``L`` = 4, the only candidate of its bank: a scrub into the empty bank, made when its wait was 2
+and its need 1, set ``busy`` while ``fill_q`` was still set, and its need became 2). The merge of
+a partial write never scrubs separately: its merged word, encoded afresh, is the correction.
 
 Cost, for the interrupt-latency worst case (doc/trap.rst): a corrected access costs **0
 cycles** for every requester; the scrub write-back of a corrected vector or handler line makes
@@ -553,6 +564,7 @@ port                dir  type                     meaning
 ``bank_req_o``      out  ``req_t [NB-1:0]``       selected request per bank (to od_tcm_bank)
 ``bank_busy_i``     in   ``logic [NB-1:0]``       bank holds a merged word not yet written
 ``bank_rsp_i``      in   ``rsp_t [NB-1:0]``       bank read data
+``scrub_hold_o``    out  ``logic [NB-1:0]``       a candidate of the bank is near: no scrub
 ``starve_o``        out  ``logic``                a slave or debug request reached its limit
 ``force_i``         in   ``logic``                OR of ``starve_o`` of all arbiters
 ``force_o``         out  ``logic``                this cycle is a forced slot (``force_q``)
@@ -586,15 +598,16 @@ od_tcm_bank
 Parameters: ``Cfg``, ``Tcm``, ``req_t``, ``rsp_t`` (as for the arbiter). The RAM is
 ``od_ram_1p`` named ``u_ram`` with ``Depth`` = words per bank and ``Width`` = data plus check bits.
 
-==============  ===  ==========  =================================================================
-port            dir  type        meaning
-==============  ===  ==========  =================================================================
-``clk_i``       in   ``logic``   clock
-``rst_ni``      in   ``logic``   asynchronous reset, active low
-``req_i``       in   ``req_t``   request selected by the arbiter (bank bit of ``addr`` ignored)
-``busy_o``      out  ``logic``   registered: a merged word is not yet written to the RAM
-``rsp_o``       out  ``rsp_t``   ``rvalid``/``rdata`` the cycle after a read
-==============  ===  ==========  =================================================================
+================  ===  ==========  =================================================================
+port              dir  type        meaning
+================  ===  ==========  =================================================================
+``clk_i``         in   ``logic``   clock
+``rst_ni``        in   ``logic``   asynchronous reset, active low
+``req_i``         in   ``req_t``   request selected by the arbiter (bank bit of ``addr`` ignored)
+``busy_o``        out  ``logic``   registered: a merged word is not yet written to the RAM
+``scrub_hold_i``  in   ``logic``   the arbiter holds scrubs (a candidate of the bank is near)
+``rsp_o``         out  ``rsp_t``   ``rvalid``/``rdata`` the cycle after a read
+================  ===  ==========  =================================================================
 
 State: the merge (valid, word index, byte enables and data of the partial write that read its
 word in the previous cycle) and the write-back buffer (``HoldN`` = 2 entries of valid, word
@@ -615,10 +628,9 @@ Top-level connection
 --------------------
 
 ``od_dsp_top`` connects, per TCM: ``g_*[b].u_bank.req_i = bank_req_o[b]``, ``bank_busy_i[b] =
-busy_o``, ``bank_rsp_i[b] = rsp_o``; ``force_i`` of every arbiter is
-``u_itcm_arb.starve_o | u_xdtcm_arb.starve_o | u_ydtcm_arb.starve_o``; ``limit_wr_i`` is the same
-for all three (the ``TCMSTARVE`` write of ``u_irq``, which reads back ``u_itcm_arb.limit_o``);
-the load-store unit's
-``tcm_force_i`` is ``u_xdtcm_arb.force_o`` (all three are equal); ``drain_first_i`` of all three is
-the load-store unit's ``sb_full_o``. Until the debug unit is at the top level, the debug request
-ports are tied to ``'0``.
+busy_o``, ``bank_rsp_i[b] = rsp_o``, ``scrub_hold_i = scrub_hold_o[b]``; ``force_i`` of every
+arbiter is ``u_itcm_arb.starve_o | u_xdtcm_arb.starve_o | u_ydtcm_arb.starve_o``; ``limit_wr_i`` is
+the same for all three (the ``TCMSTARVE`` write of ``u_irq``, which reads back
+``u_itcm_arb.limit_o``); the load-store unit's ``tcm_force_i`` is ``u_xdtcm_arb.force_o`` (all three
+are equal); ``drain_first_i`` of all three is the load-store unit's ``sb_full_o``. Until the debug
+unit is at the top level, the debug request ports are tied to ``'0``.

@@ -9,8 +9,8 @@
 // wait plus need reaches the limit it raises starve_o, and the OR of all arbiters' starve_o
 // (force_i) forces the next cycle: forced cycles run back to back while one is needed, and
 // every candidate is granted within limit + 1 cycles. A forced cycle refuses core_gnt_o and the
-// fetch grant. A partial write of another requester is held back while it could make a
-// candidate late.
+// fetch grant. A partial write of another requester, and a scrub of the bank (scrub_hold_o), is
+// held back while it could make a candidate late.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
 // fetch grant depend on registered state only. The core port of a DTCM carries one read per
 // bank (both banks in one cycle for a halfword-aligned 32-bit load); the ITCM's carries one.
@@ -61,6 +61,7 @@ module od_tcm_arb
     output od_tcm_src_e        [NB-1:0] bank_src_o,      // its requester (ECC record)
     input  logic               [NB-1:0] bank_busy_i,     // merged word not yet written (registered)
     input  rsp_t               [NB-1:0] bank_rsp_i,      // bank read data and ECC err
+    output logic               [NB-1:0] scrub_hold_o,    // a candidate is near: no scrub
     input  logic                        hold_i,          // initialization: grant nothing
     // Forced slave slot
     output logic                        starve_o,        // a slave request reached its limit
@@ -344,6 +345,14 @@ module od_tcm_arb
   logic      [NB-1:0] sw_g;  // starving winner: debug
   port_sel_t [NB-1:0] other_sel;  // choice among drain, slave and debug
   port_sel_t [NB-1:0] sel;  // final choice
+
+  // A scrub makes the bank hold a word the need did not count (busy, or full with fill_q): like
+  // the drain's partial write it waits while a candidate of the bank is near.
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      scrub_hold_o[b] = s_near[b] | g_near[b];
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin

@@ -7,11 +7,12 @@
 // write of a buffered word merges into it. busy_o (registered) is set while a word is held.
 // ECC (doc/tcm.rst, ECC): od_ecc_enc on the RAM write data (per 32-bit code word), od_ecc_dec
 // on the RAM read data: reads return the corrected word in line with err for uncorrectable
-// halves; a corrected read is scrubbed through the buffer when the bank holds nothing; the
-// merge uses the corrected base (an uncorrectable base: the drain's word is written poisoned,
-// a slave or debug write is dropped with err); evt_o reports every error; inj_i flips bits of
-// the next RAM write; the initialization engine writes zero words (boot_init_i after reset,
-// init_start_i) and sets init_busy_o, while which the arbiter presents nothing.
+// halves; a corrected read is scrubbed through the buffer when the bank holds nothing and the
+// arbiter does not hold scrubs (scrub_hold_i); the merge uses the corrected base (an
+// uncorrectable base: the drain's word is written poisoned, a slave or debug write is dropped
+// with err); evt_o reports every error; inj_i flips bits of the next RAM write; the
+// initialization engine writes zero words (boot_init_i after reset, init_start_i) and sets
+// init_busy_o, while which the arbiter presents nothing.
 // Latency: read data (rsp_o.rvalid, rdata, err) in the cycle after the read request.
 // Handshakes: none; the arbiter presents at most one request per cycle and obeys busy_o.
 // The bank reads only the RAM-index bits of req_i.addr (the bank-select and byte bits are the
@@ -32,6 +33,7 @@ module od_tcm_bank
     input req_t req_i,  // selected request; the bank-select bit of addr is ignored
     input od_tcm_src_e src_i,  // its requester
     output logic busy_o,  // registered: a held word is not yet written to the RAM
+    input logic scrub_hold_i,  // a candidate of the bank is near: make no scrub
     // Read response
     output rsp_t rsp_o,  // rvalid, rdata and err in the cycle after a read
     // ECC control and status (od_tcm_ecc)
@@ -212,14 +214,15 @@ module od_tcm_bank
 
   // -----------------------------------------------------------------------------------------------
   // Scrub: a RAM read that was corrected (no uncorrectable half) puts the corrected word into the
-  // buffer when the bank holds nothing and no write is presented in this cycle
+  // buffer when the bank holds nothing, no write is presented in this cycle and the arbiter does
+  // not hold scrubs (a candidate of the bank is near its limit: the word would add to its need)
   // -----------------------------------------------------------------------------------------------
   logic rd_ram;  // the read of last cycle returns the RAM word
   logic scrub;  // the corrected word enters the buffer now
 
   assign rd_ram = rvalid_q & ~byp_q;
   assign scrub = rd_ram & (|dec_ce) & ~(|dec_ue) & (occ == '0) & ~(req_i.valid & req_i.we) &
-      ~init_run;
+      ~scrub_hold_i & ~init_run;
 
   // -----------------------------------------------------------------------------------------------
   // Where the merged word goes, and which buffer word is written back

@@ -423,12 +423,15 @@ module od_dsp_top
 
   itcm_req_t [NB-1:0] itcm_bank_req;
   logic      [NB-1:0] itcm_bank_busy;
+  logic      [NB-1:0] itcm_scrub_hold;
   itcm_rsp_t [NB-1:0] itcm_bank_rsp;
   dtcm_req_t [NB-1:0] xdtcm_bank_req;
   logic      [NB-1:0] xdtcm_bank_busy;
+  logic      [NB-1:0] xdtcm_scrub_hold;
   dtcm_rsp_t [NB-1:0] xdtcm_bank_rsp;
   dtcm_req_t [NB-1:0] ydtcm_bank_req;
   logic      [NB-1:0] ydtcm_bank_busy;
+  logic      [NB-1:0] ydtcm_scrub_hold;
   dtcm_rsp_t [NB-1:0] ydtcm_bank_rsp;
 
   // AXI-slave requester ports, one per bank of each TCM
@@ -509,6 +512,7 @@ module od_dsp_top
       .bank_req_o    (itcm_bank_req),
       .bank_src_o    (bank_src[0]),
       .bank_busy_i   (itcm_bank_busy),
+      .scrub_hold_o  (itcm_scrub_hold),
       .bank_rsp_i    (itcm_bank_rsp),
       .hold_i        (ecc_init_busy[0]),
       .starve_o      (itcm_starve),
@@ -547,6 +551,7 @@ module od_dsp_top
       .bank_req_o    (xdtcm_bank_req),
       .bank_src_o    (bank_src[1]),
       .bank_busy_i   (xdtcm_bank_busy),
+      .scrub_hold_o  (xdtcm_scrub_hold),
       .bank_rsp_i    (xdtcm_bank_rsp),
       .hold_i        (ecc_init_busy[1]),
       .starve_o      (xdtcm_starve),
@@ -585,6 +590,7 @@ module od_dsp_top
       .bank_req_o    (ydtcm_bank_req),
       .bank_src_o    (bank_src[2]),
       .bank_busy_i   (ydtcm_bank_busy),
+      .scrub_hold_o  (ydtcm_scrub_hold),
       .bank_rsp_i    (ydtcm_bank_rsp),
       .hold_i        (ecc_init_busy[2]),
       .starve_o      (ydtcm_starve),
@@ -609,6 +615,7 @@ module od_dsp_top
         .req_i       (itcm_bank_req[b]),
         .src_i       (bank_src[0][b]),
         .busy_o      (itcm_bank_busy[b]),
+        .scrub_hold_i(itcm_scrub_hold[b]),
         .rsp_o       (itcm_bank_rsp[b]),
         .chk_en_i    (ecc_chk_en[0]),
         .inj_i       (ecc_inj[0][b]),
@@ -632,6 +639,7 @@ module od_dsp_top
         .req_i       (xdtcm_bank_req[b]),
         .src_i       (bank_src[1][b]),
         .busy_o      (xdtcm_bank_busy[b]),
+        .scrub_hold_i(xdtcm_scrub_hold[b]),
         .rsp_o       (xdtcm_bank_rsp[b]),
         .chk_en_i    (ecc_chk_en[1]),
         .inj_i       (ecc_inj[1][b]),
@@ -655,6 +663,7 @@ module od_dsp_top
         .req_i       (ydtcm_bank_req[b]),
         .src_i       (bank_src[2][b]),
         .busy_o      (ydtcm_bank_busy[b]),
+        .scrub_hold_i(ydtcm_scrub_hold[b]),
         .rsp_o       (ydtcm_bank_rsp[b]),
         .chk_en_i    (ecc_chk_en[2]),
         .inj_i       (ecc_inj[2][b]),

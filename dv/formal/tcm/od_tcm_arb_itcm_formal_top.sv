@@ -40,6 +40,7 @@ module od_tcm_arb_itcm_formal_top
 
   od_itcm_req_t [NB-1:0] bank_req;
   logic         [NB-1:0] bank_busy;
+  logic         [NB-1:0] scrub_hold;
   od_itcm_rsp_t [NB-1:0] bank_rsp;
   logic                  starve;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,6 +80,7 @@ module od_tcm_arb_itcm_formal_top
       .dbg_rsp_o     (dbg_rsp_o),
       .bank_req_o    (bank_req),
       .bank_busy_i   (bank_busy),
+      .scrub_hold_o  (scrub_hold),
       .bank_rsp_i    (bank_rsp),
       .starve_o      (starve),
       .force_i       (starve | force_other_i),
@@ -103,6 +105,7 @@ module od_tcm_arb_itcm_formal_top
         .req_i       (bank_req[b]),
         .src_i       (bank_src[b]),
         .busy_o      (bank_busy[b]),
+        .scrub_hold_i(scrub_hold[b]),
         .rsp_o       (bank_rsp[b]),
         .chk_en_i    (chk_en_i),
         .inj_i       ('0),

@@ -35,12 +35,15 @@ module od_axis_tb;
   dtcm_rsp_t [NB-1:0] y_slv_rsp;
   itcm_req_t [NB-1:0] i_bank_req;
   logic      [NB-1:0] i_bank_busy;
+  logic      [NB-1:0] i_scrub_hold;
   itcm_rsp_t [NB-1:0] i_bank_rsp;
   dtcm_req_t [NB-1:0] x_bank_req;
   logic      [NB-1:0] x_bank_busy;
+  logic      [NB-1:0] x_scrub_hold;
   dtcm_rsp_t [NB-1:0] x_bank_rsp;
   dtcm_req_t [NB-1:0] y_bank_req;
   logic      [NB-1:0] y_bank_busy;
+  logic      [NB-1:0] y_scrub_hold;
   dtcm_rsp_t [NB-1:0] y_bank_rsp;
   logic               i_starve;
   logic               x_starve;
@@ -98,6 +101,7 @@ module od_axis_tb;
     .bank_req_o    (i_bank_req),
     .bank_src_o    (bank_src[0]),
     .bank_busy_i   (i_bank_busy),
+    .scrub_hold_o  (i_scrub_hold),
     .bank_rsp_i    (i_bank_rsp),
     .hold_i        (1'b0),
     .starve_o      (i_starve),
@@ -134,6 +138,7 @@ module od_axis_tb;
     .bank_req_o    (x_bank_req),
     .bank_src_o    (bank_src[1]),
     .bank_busy_i   (x_bank_busy),
+    .scrub_hold_o  (x_scrub_hold),
     .bank_rsp_i    (x_bank_rsp),
     .hold_i        (1'b0),
     .starve_o      (x_starve),
@@ -170,6 +175,7 @@ module od_axis_tb;
     .bank_req_o    (y_bank_req),
     .bank_src_o    (bank_src[2]),
     .bank_busy_i   (y_bank_busy),
+    .scrub_hold_o  (y_scrub_hold),
     .bank_rsp_i    (y_bank_rsp),
     .hold_i        (1'b0),
     .starve_o      (y_starve),
@@ -196,6 +202,7 @@ module od_axis_tb;
       .req_i       (i_bank_req[b]),
       .src_i       (bank_src[0][b]),
       .busy_o      (i_bank_busy[b]),
+      .scrub_hold_i(i_scrub_hold[b]),
       .rsp_o       (i_bank_rsp[b]),
       .chk_en_i    (1'b1),
       .inj_i       ('0),
@@ -219,6 +226,7 @@ module od_axis_tb;
       .req_i       (x_bank_req[b]),
       .src_i       (bank_src[1][b]),
       .busy_o      (x_bank_busy[b]),
+      .scrub_hold_i(x_scrub_hold[b]),
       .rsp_o       (x_bank_rsp[b]),
       .chk_en_i    (1'b1),
       .inj_i       ('0),
@@ -242,6 +250,7 @@ module od_axis_tb;
       .req_i       (y_bank_req[b]),
       .src_i       (bank_src[2][b]),
       .busy_o      (y_bank_busy[b]),
+      .scrub_hold_i(y_scrub_hold[b]),
       .rsp_o       (y_bank_rsp[b]),
       .chk_en_i    (1'b1),
       .inj_i       ('0),

@@ -13,6 +13,7 @@ module od_tcm_tb;
   rsp_t [NB-1:0] bank_rsp;
   // ECC side band: requester codes; checks on, no injection, no initialization
   od_tcm_pkg::od_tcm_src_e [NB-1:0] bank_src;
+  logic [NB-1:0] scrub_hold;  // arbiter to bank: no scrub while a candidate is near
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -70,6 +71,7 @@ module od_tcm_tb;
     .bank_req_o    (u_if.bank_req_o),
     .bank_src_o    (bank_src),
     .bank_busy_i   (u_if.bank_busy),
+    .scrub_hold_o  (scrub_hold),
     .bank_rsp_i    (bank_rsp),
     .hold_i        (1'b0),
     .starve_o      (u_if.starve_o),
@@ -93,6 +95,7 @@ module od_tcm_tb;
       .req_i       (u_if.bank_req_o[b]),
       .src_i       (bank_src[b]),
       .busy_o      (u_if.bank_busy[b]),
+      .scrub_hold_i(scrub_hold[b]),
       .rsp_o       (bank_rsp[b]),
       .chk_en_i    (1'b1),
       .inj_i       ('0),
