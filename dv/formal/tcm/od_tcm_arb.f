@@ -2,7 +2,7 @@
 od_pkg.sv
 od_tcm_pkg.sv
 od_ram_pkg.sv
-od_ram_1p.sv
+od_ram_1p_free.sv
 od_ecc_enc.sv
 od_ecc_dec.sv
 od_tcm_bank.sv

@@ -1,14 +1,18 @@
 # Proof of the TCM bank arbiter (od_tcm_arb) with its two bank controllers (od_tcm_bank, their
-# read-modify-write merge and write-back buffer) through the checker bound by od_tcm_arb_bind.sv.
-# Every requester, the limit write and the other arbiters' starve_o are free.
+# read-modify-write merge, write-back buffer and scrub) through the checker bound by
+# od_tcm_arb_bind.sv. Every requester, the limit write, the banks' ECC check enable and the other
+# arbiters' starve_o are free. The banks' RAM is od_ram_1p_free.sv: its read word is free in every
+# cycle, so every read and merge may see a clean, a corrected (scrub) or an uncorrectable word; an
+# over-approximation of the RAM (no property here depends on the data) that leaves the proof
+# about 400 state bits instead of some 40,600.
 # gnt tasks (OD_FORMAL_GROUP=1): grants exclusive per bank and only to present requests, core
 # and fetch grants by their formulas of doc/tcm.rst, so neither in a forced cycle.
 # bound tasks (OD_FORMAL_GROUP=2): every slave-port and debug request, reads, full and partial
 # writes, granted within max(L, 4) + 1 cycles of its presentation for any limit L != 0 (a
 # request at a bank where a candidate waited across a limit write is excused until the bank has
-# no candidate waiting). These FAIL: PDR finds a request granted in its sixth cycle at L = 4
-# (doc/known_issues.rst, Targets): the second candidate's need misses the write-back that the
-# first candidate's partial write forces when fill_q is still set and the bank is not busy.
+# no candidate waiting). Without the scrub rule (scrub_hold_o, doc/tcm.rst) PDR finds a debug
+# partial write granted in its sixth cycle at L = 4: a scrub into the empty bank set busy while
+# fill_q was still set, after the need of the request had been counted without it.
 # Tasks: X DTCM and ITCM (fetch with pairs), sensor-hub sizes. abc pdr.
 # Run: sby -f od_tcm_arb.sby (or dv/formal/run.sh for all proofs).
 [tasks]
@@ -38,7 +42,7 @@ od_tcm_arb.f
 ../../../rtl/pkg/od_pkg.sv
 ../../../rtl/pkg/od_tcm_pkg.sv
 ../../../rtl/common/od_ram_pkg.sv
-../../../rtl/common/od_ram_1p.sv
+od_ram_1p_free.sv
 ../../../rtl/tcm/od_ecc_enc.sv
 ../../../rtl/tcm/od_ecc_dec.sv
 ../../../rtl/tcm/od_tcm_bank.sv
