@@ -212,23 +212,22 @@ BF16 dot product with four accumulators: two       not measured: ``bf16_dot`` (n
 BF16 MACs per cycle in the inner loop (next        limit 2.00) passes on the reference model
 release)                                           alone; fails on this tree's design (no
                                                    BF16) until that RTL lands
-starvation guarantee, proved (``make formal``,     missed by one cycle: PDR finds a debug
-``od_tcm_arb_dtcm_bound_sensor``,                  partial write granted in its sixth cycle
-``od_tcm_arb_itcm_bound_sensor``)                  at L = 4 (X DTCM; on the ITCM a slave
-                                                   partial write). The first candidate's
-                                                   partial write is granted to a bank that
-                                                   is not busy while ``fill_q`` is still set;
-                                                   its merge makes the bank full, so the
-                                                   second candidate's partial write waits
-                                                   for a write-back that its need (doc/tcm.rst
-                                                   lists "full already, or busy and filled by
-                                                   the first one's partial write") does not
-                                                   count. The two tasks fail; they run in
-                                                   every ``make formal`` as known failures
-                                                   (``dv/formal/known_failures.list``) until
-                                                   the need term (``wb_second`` in
-                                                   ``od_tcm_arb``) and the page count this
-                                                   case; no simulation has hit it
+starvation guarantee, proved (``make formal``,     not decided: with the scrub rule of
+``od_tcm_arb_dtcm_bound_sensor``,                  doc/tcm.rst (``scrub_hold_o``: a scrub
+``od_tcm_arb_itcm_bound_sensor``)                  waits while a candidate of its bank is
+                                                   near) and the RAM seen as a free read word
+                                                   (``od_ram_1p_free.sv``), PDR had neither a
+                                                   proof nor a counterexample after 1,500 s (X
+                                                   DTCM frame 22, ITCM frame 10, load average
+                                                   30), past the 600 s limit of
+                                                   ``dv/formal/run.sh``. The counterexample
+                                                   before the rule: a scrub into the empty
+                                                   bank set ``busy`` while ``fill_q`` was
+                                                   still set and raised a near debug partial
+                                                   write's need from 1 to 2, granted in its
+                                                   sixth cycle at L = 4. The two tasks stay
+                                                   known failures
+                                                   (``dv/formal/known_failures.list``)
 =================================================  ===========================================
 
 Known weaknesses
