@@ -26,8 +26,11 @@ module od_pnr_itcm_arb
     output logic                        dbg_gnt_o,       // accepted
     output od_itcm_rsp_t                dbg_rsp_o,       // read data
     output od_itcm_req_t       [NB-1:0] bank_req_o,      // selected request per bank
+    output od_tcm_src_e        [NB-1:0] bank_src_o,      // its requester
     input  logic               [NB-1:0] bank_busy_i,     // merged word not yet written
     input  od_itcm_rsp_t       [NB-1:0] bank_rsp_i,      // bank read data
+    output logic               [NB-1:0] scrub_hold_o,    // a candidate is near: no scrub
+    input  logic                        hold_i,          // initialization: grant nothing
     output logic                        starve_o,        // a slave request reached its limit
     input  logic                        force_i,         // OR of the arbiters' starve_o
     output logic                        force_o,         // forced slot this cycle
@@ -59,8 +62,11 @@ module od_pnr_itcm_arb
       .dbg_gnt_o     (dbg_gnt_o),
       .dbg_rsp_o     (dbg_rsp_o),
       .bank_req_o    (bank_req_o),
+      .bank_src_o    (bank_src_o),
       .bank_busy_i   (bank_busy_i),
       .bank_rsp_i    (bank_rsp_i),
+      .scrub_hold_o  (scrub_hold_o),
+      .hold_i        (hold_i),
       .starve_o      (starve_o),
       .force_i       (force_i),
       .force_o       (force_o),

@@ -7,11 +7,20 @@ module od_pnr_itcm_bank
 #(
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_SENSOR_HUB
 ) (
-    input  logic                     clk_i,   // core clock
-    input  logic                     rst_ni,  // asynchronous reset, active low
-    input  od_tcm_pkg::od_itcm_req_t req_i,   // arbiter's request of this bank
-    output logic                     busy_o,  // merged word not yet written
-    output od_tcm_pkg::od_itcm_rsp_t rsp_o    // read data
+    input  logic                        clk_i,         // core clock
+    input  logic                        rst_ni,        // asynchronous reset, active low
+    input  od_tcm_pkg::od_itcm_req_t    req_i,         // arbiter's request of this bank
+    input  od_tcm_pkg::od_tcm_src_e     src_i,         // its requester
+    output logic                        busy_o,        // merged word not yet written
+    input  logic                        scrub_hold_i,  // a candidate is near: no scrub
+    output od_tcm_pkg::od_itcm_rsp_t    rsp_o,         // read data
+    input  logic                        chk_en_i,      // ECC check enable
+    input  od_tcm_pkg::od_tcm_inj_t     inj_i,         // injection armed for this bank
+    output logic                        inj_used_o,    // the injection was applied
+    input  logic                        init_start_i,  // start the initialization engine
+    input  logic                        boot_init_i,   // initialize after reset release
+    output logic                        init_busy_o,   // the engine runs
+    output od_tcm_pkg::od_tcm_ecc_evt_t evt_o          // errors seen this cycle
 );
   od_tcm_bank #(
       .Cfg  (Cfg),
@@ -19,10 +28,19 @@ module od_pnr_itcm_bank
       .req_t(od_tcm_pkg::od_itcm_req_t),
       .rsp_t(od_tcm_pkg::od_itcm_rsp_t)
   ) u_bank (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (req_i),
-      .busy_o(busy_o),
-      .rsp_o (rsp_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (req_i),
+      .src_i       (src_i),
+      .busy_o      (busy_o),
+      .scrub_hold_i(scrub_hold_i),
+      .rsp_o       (rsp_o),
+      .chk_en_i    (chk_en_i),
+      .inj_i       (inj_i),
+      .inj_used_o  (inj_used_o),
+      .init_start_i(init_start_i),
+      .boot_init_i (boot_init_i),
+      .init_busy_o (init_busy_o),
+      .evt_o       (evt_o)
   );
 endmodule
