@@ -333,6 +333,9 @@ Known weaknesses
   clocks, no wires).
 * Without ``SYNTHESIS`` (assertions compiled), slang's extra warnings flag a redundant cast in
   an ``od_store_buffer`` assertion; CI lints with ``SYNTHESIS`` defined and does not see it.
+* ``make elab`` (Yosys) crashed once with a segmentation fault in ``opt_clean`` after ``flatten``
+  (npu-control, 2026-12-19, machine load about 20) and was clean when run again; the cause was
+  not found (``lint/elab.sh`` raises the stack limit, a likely cause); a crash fails the check.
 * The elaboration check flattens the design before the loop check; an earlier version did not
   and passed a cross-module combinational loop that existed briefly in the work tree.
 * After the shared cells (``od_csa_tree``, ``od_iter_ctrl``, ``od_axi_slave_ax``,

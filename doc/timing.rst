@@ -1037,13 +1037,34 @@ without a wire.
 ``od_tcm_bank`` and ``od_rst_sync`` were run with the 20 ps hold margin; ``od_trap`` was
 routed before it was set (its hold slack above is without it).
 
-Not run (``od_tcm_arb`` was stopped in its first step):
-``od_tcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``, ``od_core_dbg``, ``od_dbg``,
-``od_csr``, ``od_axi_slave``, ``od_mac``, ``od_core_wb``, ``od_core_fp``, ``od_align``,
-``od_irq_ctrl``, ``od_core_id``, ``od_core_fe``, ``od_core_ex`` and ``od_lsu``, 17 of the 20
-units, among them every unit larger than ``od_trap``. The requirement's layout check is
-therefore not passed: three units are routed with no router DRC violation and no unrouted net and meet setup and hold at both corners,
-and the rest have no layout.
+The second ``make pnr`` session (2026-12-19, 15:18 to 19:10 UTC) ran on the first-release tree
+``a085876`` with the layout wrappers and the report of ``c25ca25`` and ``2715538`` and the
+interrupt-bound change (``345e719``, ``93a1847``) applied, on a machine shared with synthesis and
+simulation jobs (load average 14 to 48 on 8 cores), at low priority, two to four threads per
+flow. Its results:
+
+* ``od_rst_sync`` with the 20 ps margin: passed (table above).
+* ``od_retire_port``: the first run failed in IO placement (PPL-0024 after 1,761 s: its 5,700
+  ports do not fit the die edge of 40 % utilization); ``syn/unit/config.mk`` gives it 8 %; the
+  second run STATUS_RETIRE.
+* ``od_pnr_itcm_bank`` (the ITCM bank controller of the first-release tree, no ECC):
+  STATUS_ITCM_BANK.
+* ``od_core_fp`` (11,727 cells after synthesis): still in the first iteration of detailed
+  routing (80 % of it, 1,672 violations) after 3 hours 50 minutes when the session ended; no
+  result.
+* ``od_lsu`` (34,415 cells): stopped in placement after 2 hours 50 minutes, to give the machine
+  to the tests; no result.
+
+Not run: ``od_trap`` again (with the margin and the interrupt-bound change), ``od_tcm_arb``,
+``od_pnr_itcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``, ``od_core_dbg``, ``od_dbg``,
+``od_csr``, ``od_axi_slave``, ``od_mac``, ``od_core_wb``, ``od_align``, ``od_irq_ctrl``,
+``od_core_id``, ``od_core_fe`` and ``od_core_ex``. The units of the next-release features
+(``od_tcm_bank`` and ``od_tcm_arb`` with ECC, ``od_mac`` with the complex MAC, ``od_core_fp`` with
+BF16) have no layout of their current RTL. The requirement's layout check is therefore not
+passed. ``od_lsu`` at 34,415 cells is past what routes in about two hours here and is to be laid
+out as its sub-modules; the combinational glue of ``od_core``, ``od_core_front``,
+``od_core_exec``, ``od_core_cs`` and ``od_dsp_top`` (gates between the units) belongs to no
+laid-out unit yet.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

@@ -9,6 +9,10 @@ cfg=$1
 out=$2
 mkdir -p "$out"
 export TMPDIR=/tmp
+# Yosys crashed once (segmentation fault in opt_clean after flatten, npu-control, on a loaded
+# machine) and passed when run again; a stack overflow in its recursive passes over the flat
+# design is the likely cause (not confirmed), so the stack limit is raised. A crash still fails.
+ulimit -s unlimited 2>/dev/null || ulimit -s 262144 2>/dev/null || true
 log="$out/elab_$cfg.log"
 yosys -q -l "$log" -p "
   read_slang -DSYNTHESIS -f rtl/od_dsp.f lint/od_lint_$cfg.sv --top od_lint_$cfg
