@@ -24,15 +24,16 @@ Spike commit-log comparison            the Python package ``spike`` gives a comm
                                        0x8000_0000, ``device-tree-compiler`` installed); no
                                        make target compares the programs with it yet, QEMU
                                        user mode stays the independent simulator
-layout                                 ``make pnr`` (sensor-hub, unit by unit) has 4 of its
-                                       23 units routed and met at WC and BC with no DRC
-                                       (``od_rst_sync`` with the 20 ps hold margin,
-                                       ``od_tcm_bank``; ``od_trap`` before the margin and
-                                       before the interrupt-bound change, so it is run
-                                       again) (doc/timing.rst, Layout); the others have not
-                                       finished: a flow takes one to several hours per unit
-                                       on the shared machine, and the release check is not
-                                       passed. The combinational glue of the core's wrapper
+layout                                 ``make pnr`` (sensor-hub, unit by unit) has a passing
+                                       layout of 3 of its 23 units, met at WC and BC with no
+                                       DRC (``od_rst_sync`` and ``od_tcm_bank`` with the 20 ps
+                                       hold margin; ``od_trap`` before the margin and before
+                                       the interrupt-bound change, to be run again)
+                                       (doc/timing.rst, Layout); the others have no result: a
+                                       flow takes one to several hours per unit on the shared
+                                       machine (``od_core_fp``, ``od_lsu`` stopped unfinished),
+                                       ``od_lsu`` needs its sub-modules laid out, and the
+                                       release check is not passed. The combinational glue of the core's wrapper
                                        levels (``od_core``, ``od_core_front``,
                                        ``od_core_exec``, ``od_core_cs``) and the gates of
                                        ``od_dsp_top`` are in no laid-out unit

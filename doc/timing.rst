@@ -1046,12 +1046,12 @@ flow. Its results:
 * ``od_rst_sync`` with the 20 ps margin: passed (table above).
 * ``od_retire_port``: the first run failed in IO placement (PPL-0024 after 1,761 s: its 5,700
   ports do not fit the die edge of 40 % utilization); ``syn/unit/config.mk`` gives it 8 %; the
-  second run STATUS_RETIRE.
-* ``od_pnr_itcm_bank`` (the ITCM bank controller of the first-release tree, no ECC):
-  STATUS_ITCM_BANK.
-* ``od_core_fp`` (11,727 cells after synthesis): still in the first iteration of detailed
-  routing (80 % of it, 1,672 violations) after 3 hours 50 minutes when the session ended; no
-  result.
+  second run was in detailed placement when the session ended (no result).
+* ``od_pnr_itcm_bank`` (the ITCM bank controller of the first-release tree, no ECC): in global
+  routing when the session ended (no result).
+* ``od_core_fp`` (11,727 cells after synthesis): stopped in the first iteration of detailed
+  routing (80 % of it, 1,672 violations) after 3 hours 20 minutes, to give the machine to the
+  tests; no result.
 * ``od_lsu`` (34,415 cells): stopped in placement after 2 hours 50 minutes, to give the machine
   to the tests; no result.
 

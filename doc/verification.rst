@@ -481,7 +481,14 @@ same way: with the error-address fault in a copy of ``od_biu_wr``, the sensor-hu
 0x80001016); with the RTL as it is, the whole suite of both configurations passes with every
 bound checker in place (Code coverage, figures).
 
-Run with the shadow-stack, AXI-slave and TCM-arbiter proofs (``make formal`` with
+Run of the merged tree (``make formal`` inside ``make ci``, 2026-12-19 18:31 UTC, with the ECC
+decoder proof, the scrub rule of the arbiter, the free-RAM arbiter harness and the write path's
+B one cycle after the merge of a partial word; 8 cores shared with mutant and bench builds and
+two layout flows): 50 tasks, 48 passed, 0 failed, 2 known failures
+(``od_tcm_arb_dtcm_bound_sensor`` and ``od_tcm_arb_itcm_bound_sensor``: not decided within the
+600 s limit, ``dv/formal/known_failures.list``), 728 s of wall time at four at a time.
+
+The run before (with the shadow-stack, AXI-slave and TCM-arbiter proofs, ``make formal`` with
 ``OD_FORMAL_JOBS=3``, 2026-12-19, 8 cores shared with two layout flows and the bench builds of
 other checkouts, load average 30 to 40): 49 tasks, 47 passed, 2 failed (the two
 ``od_tcm_arb_*_bound_sensor`` tasks, FAIL with a counterexample after 237 s and 468 s), 1,128 s

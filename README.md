@@ -225,7 +225,10 @@ the tree with them has finished, in either configuration:
 
 Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
 (crossing report of `make synth`: no unconstrained crossing). `make pnr` (sensor-hub, unit by
-unit): PNR_STATUS. `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
+unit) has a passing layout of 3 of its 23 units (`od_rst_sync` and `od_tcm_bank` with the
+20 ps hold margin; `od_trap` before the margin and before the interrupt-bound change), each with
+no router DRC violation and setup and hold met at both corners; the others have no result yet
+(doc/timing.rst, Layout). `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
 `2dd0192` in Icarus from X: it passes, every control output known after reset; it was not run
 on a later netlist.
 
