@@ -32,8 +32,10 @@ layout                                 ``make pnr`` (sensor-hub, unit by unit) h
                                        (doc/timing.rst, Layout); the others have no result: a
                                        flow takes one to several hours per unit on the shared
                                        machine (``od_core_fp``, ``od_lsu`` stopped unfinished),
-                                       ``od_lsu`` needs its sub-modules laid out, and the
-                                       release check is not passed. The combinational glue of the core's wrapper
+                                       ``od_lsu`` needs its sub-modules laid out,
+                                       ``od_retire_port`` failed twice (IO placement at 40 %
+                                       utilization, the resizer's buffer limit in the clock
+                                       tree at 8 %), and the release check is not passed. The combinational glue of the core's wrapper
                                        levels (``od_core``, ``od_core_front``,
                                        ``od_core_exec``, ``od_core_cs``) and the gates of
                                        ``od_dsp_top`` are in no laid-out unit

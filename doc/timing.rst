@@ -1046,7 +1046,10 @@ flow. Its results:
 * ``od_rst_sync`` with the 20 ps margin: passed (table above).
 * ``od_retire_port``: the first run failed in IO placement (PPL-0024 after 1,761 s: its 5,700
   ports do not fit the die edge of 40 % utilization); ``syn/unit/config.mk`` gives it 8 %; the
-  second run was in detailed placement when the session ended (no result).
+  second run failed in clock-tree synthesis after 1,785 s (RSZ-0060, the resizer's buffer limit
+  reached: the repair buffers the long wires between the spread-out ports and the flops of the
+  large die). Two attempts, no layout; next: a utilization between the two, or a pin
+  placement that groups each record's bits.
 * ``od_pnr_itcm_bank`` (the ITCM bank controller of the first-release tree, no ECC): in global
   routing when the session ended (no result).
 * ``od_core_fp`` (11,727 cells after synthesis): stopped in the first iteration of detailed

@@ -1441,7 +1441,11 @@ m29 and m30 are waived with the reasons of the table; neither was proved equival
 masking argued in each reason spans several modules of the core; no eqy or mcy proof was
 attempted), so no row is marked equivalent.
 
-What was run. ``make -j8 mutants`` from an empty ``build/mutants``, with the table and tests
+Run of the merged tree (``make mutants`` inside ``make -j8 ci``, 2026-12-19 18:21 to 19:05 UTC,
+with the ECC, complex-MAC, BF16 and interrupt-bound RTL; m23 on its line as the ECC change
+rewrote it): 28 killed, 0 survived, 2 waived, 0 errors; every baseline passed.
+
+What was run before. ``make -j8 mutants`` from an empty ``build/mutants``, with the table and tests
 above, on the RTL of commit e2371d4: 28 killed, 0 survived, 2 waived, 0 error; all 23 baseline
 runs passed (20 top-level tests and the debug, loop-buffer and TCM benches on the unmutated
 copy); exit status 0. Wall time 17 min 24 s on the shared 8-core build machine with other jobs

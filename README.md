@@ -237,12 +237,18 @@ syntheses of the debug-unit tree, `make synth CFG=sensor` of the first-release t
 gls` of the landed tree. Not passed: `make pnr` of every sensor-hub unit, `make synth` of
 npu-control on the first-release tree, `make gls` on its netlist (doc/known_issues.rst).
 
-Measured by `make coverage` (both configurations, the test runs of the suite, Verilator line and
-branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its
-reason; limit 90 %): 4,245 of 4,249 line points (99.9 %), 1,573 of 1,580 branch points
-(99.6 %); 428 of 428 covergroup bins hit, five more excluded with their reasons. `make
-formal`: 35 of 35 proof tasks pass (doc/verification.rst, Formal). `make mutants`: 28 of 30
-faults killed, 2 waived with their reasons (doc/verification.rst, Mutants).
+Measured by `make ci` on the merged tree (2026-12-19, 18:21 to 19:10 UTC, on a machine shared
+with layout flows): `make test` 340 top-level runs passed, 0 failed, 3 known failures
+(`ctrl_ipc_asm`, `irq_sweep_chain` in both configurations), 16 of 16 unit benches, 48 of 48
+QEMU comparisons, 17 of 17 macro-build runs. `make coverage` (both configurations, the test
+runs of the suite, Verilator line and branch points of the RTL after the exclusions of
+`dv/coverage/exclusions.tsv`, each with its reason; limit 90 %): 4,657 of 4,663 line points
+(99.9 %), 1,798 of 1,810 branch points (99.3 %); 432 of 432 covergroup bins hit, one more
+excluded with its reason. `make formal`: 48 of 50 proof tasks pass, the other 2 (the TCM
+arbiter's starvation bound) are known failures, not decided within the limit (doc/verification.rst,
+Formal). `make elab` crashed once in that run (a Yosys segmentation fault, npu-control) and was
+clean when run again (doc/known_issues.rst). `make mutants`: 28 of 30 faults killed, 0 survived, 2 waived with their reasons, 0 errors
+(doc/verification.rst, Mutants).
 
 ## Documentation
 
