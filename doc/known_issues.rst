@@ -348,6 +348,12 @@ Known weaknesses
   package class), the ``od_axi_slave_ax`` instances with their field assignments in
   ``od_axi_slave_rd`` and ``od_axi_slave_wr``, and the pin lists of the three named fakeregfile
   models around their ``od_fakeregfile_model`` instance.
+* ``duplicates --change`` over this change (base ``a085876``) names, not mended: the common
+  block of ``od_axi_slave_rd_props`` and ``od_axi_slave_wr_props`` (about 50 lines), the two
+  TCM-arbiter formal harnesses (the DTCM and ITCM tops share their port and request blocks),
+  the bank-hammer loop of ``dbg_mem_force.S`` beside ``dbg_mem_starve.S`` and ``axi_starve.S``,
+  repeated sequences inside the trap unit bench, and the check blocks inside the generated
+  complex-MAC programs (``dv/gen/od_gen_cmac.py`` writes them).
 * The ``duplicates`` tool names, among the files added with the debug port, coverage and
   formal: the reset and first-cycle idiom of every ``dv/formal`` property module (about ten
   lines each), the bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the
