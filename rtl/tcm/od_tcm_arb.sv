@@ -346,17 +346,21 @@ module od_tcm_arb
   port_sel_t [NB-1:0] other_sel;  // choice among drain, slave and debug
   port_sel_t [NB-1:0] sel;  // final choice
 
-  // A scrub makes the bank hold a word the need did not count (busy, or full with fill_q): like
-  // the drain's partial write it waits while a candidate of the bank is near.
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      scrub_hold_o[b] = s_near[b] | g_near[b];
-    end
-  end
+  // A candidate of the bank is near its limit: a partial write of the drain and a scrub (each
+  // makes the bank hold a word the need did not count) wait meanwhile.
+  logic      [NB-1:0] cand_near;
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      d_ok[b] = d_req[b] & ~(d_part & (s_near[b] | g_near[b]));
+      cand_near[b] = s_near[b] | g_near[b];
+    end
+  end
+
+  assign scrub_hold_o = cand_near;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      d_ok[b] = d_req[b] & ~(d_part & cand_near[b]);
       s_ok[b] = s_req[b] & ~(s_part[b] & g_first[b] & g_near[b]);
       g_ok[b] = g_req[b] & ~(g_part & s_first[b] & s_near[b]);
       fw_s[b] = s_first[b] & (~full[b] | ~s_part[b]);
