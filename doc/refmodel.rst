@@ -915,8 +915,11 @@ access addresses, AXI space and the core-local region, fetch parcels with ``mtva
 2, the configuration); RV32IM results, loads and stores, RVC forms and reserved RVC encodings,
 illegal encodings, traps and user-mode restrictions, CSR access and write semantics, counters,
 fetch faults, the FPU and AXI options, the sensor-hub memory map; and a throughput check (at
-least two million instructions per second; the model runs at about 25 million on the development
-machine).
+least two million instructions per second, measured in processor time; ``dv/ref/test/run.sh``
+printed 4.5 million for the DSP loop and 4.7 million for the F loop on an idle 8-core machine on
+2026-12-19, after the PMP check was given decoded ranges and the ECC lookups a fast path for
+memory without errors: before that the two loops ran at 2.1 and 2.9 million, close enough to the
+limit that one loaded run fell below it).
 
 F extension cases (``od_ref_test_fp.cc``, ``od_ref_test_fp_host.cc``):
 

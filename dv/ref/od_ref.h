@@ -349,8 +349,14 @@ class Model {
   // fetches of uncorrectable words, the data of reads with the check disabled.
   void store_mem(uint32_t addr, unsigned bytes, uint32_t d);  // core store into memory
   bool ecc_locate(uint32_t addr, unsigned& tcm, unsigned& bank, unsigned& half) const;
-  bool ecc_ue(uint32_t addr) const;  // the word of addr is checked and uncorrectable
-  uint32_t ecc_read(uint32_t addr, unsigned bytes) const;  // memory data as the requester sees it
+  // the word of addr is checked and uncorrectable (no lookup while no word holds an error)
+  bool ecc_ue(uint32_t addr) const { return !ecc_flip_.empty() && ecc_ue_word(addr); }
+  bool ecc_ue_word(uint32_t addr) const;
+  // memory data as the requester sees it
+  uint32_t ecc_read(uint32_t addr, unsigned bytes) const {
+    return ecc_flip_.empty() ? mem_.read(addr, bytes) : ecc_read_word(addr, bytes);
+  }
+  uint32_t ecc_read_word(uint32_t addr, unsigned bytes) const;
   void ecc_store_periph(uint32_t off, uint32_t data);
   bool ecc_periph_load(uint32_t off, uint32_t& word) const;  // false: the design's value
   // 32-bit loads (doc/isa.rst, 32-bit loads in the DTCMs): access address a, upper-halfword

@@ -50,7 +50,7 @@ bool Model::ecc_locate(uint32_t addr, unsigned& tcm, unsigned& bank, unsigned& h
   return true;
 }
 
-bool Model::ecc_ue(uint32_t addr) const {
+bool Model::ecc_ue_word(uint32_t addr) const {
   unsigned t, b, h;
   if (!ecc_locate(addr, t, b, h)) return false;
   if (!((ecc_ctrl_ >> t) & 1u)) return false;
@@ -64,7 +64,7 @@ bool Model::ecc_ue(uint32_t addr) const {
 // A checked read of a corrected word (an ITCM line: with no uncorrectable half) is taken as
 // scrubbed: the model then holds the word clean. The design scrubs only when the bank holds no
 // merged or held word; the program makes sure it does (no store in flight before the read).
-uint32_t Model::ecc_read(uint32_t addr, unsigned bytes) const {
+uint32_t Model::ecc_read_word(uint32_t addr, unsigned bytes) const {
   uint32_t v = mem_.read(addr, bytes);
   unsigned t, b, h;
   if (!ecc_locate(addr, t, b, h)) return v;

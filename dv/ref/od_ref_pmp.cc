@@ -17,6 +17,17 @@ Pmp::Pmp(unsigned regions) : n_(valid_regions(regions) ? regions : kMaxEntries) 
     cfg_[i] = 0;
     addr_[i] = 0;
   }
+  decode();
+}
+
+void Pmp::decode() {
+  any_on_ = false;
+  for (unsigned i = 0; i < kMaxEntries; ++i) {
+    lo_[i] = 0;
+    hi_[i] = 0;
+    on_[i] = i < n_ && range(i, lo_[i], hi_[i]);
+    any_on_ = any_on_ || on_[i];
+  }
 }
 
 uint32_t Pmp::read(uint16_t a) const {
@@ -51,11 +62,13 @@ uint32_t Pmp::write(uint16_t a, uint32_t v) {
       if ((b & CFG_R) == 0) b &= static_cast<uint8_t>(~CFG_W);           // R = 0, W = 1
       cfg_[e] = b;
     }
+    decode();
     return read(a);
   }
   if (a >= kAddr0 && a <= kAddrLast) {
     const unsigned i = a - kAddr0;
     if (i < n_ && !addr_locked(i)) addr_[i] = v;
+    decode();
     return read(a);
   }
   return 0;
@@ -93,10 +106,11 @@ bool Pmp::range(unsigned i, uint64_t& lo, uint64_t& hi) const {
 bool Pmp::allow(uint32_t addr, unsigned bytes, Access acc, bool machine) const {
   const uint64_t a_lo = addr;
   const uint64_t a_hi = a_lo + bytes;
+  if (!any_on_) return machine;
   for (unsigned i = 0; i < n_; ++i) {
-    uint64_t lo;
-    uint64_t hi;
-    if (!range(i, lo, hi)) continue;
+    if (!on_[i]) continue;
+    const uint64_t lo = lo_[i];
+    const uint64_t hi = hi_[i];
     if (a_hi <= lo || a_lo >= hi) continue;  // holds no byte of the access
     if (a_lo < lo || a_hi > hi) return false;  // holds some bytes only
     if (machine && !locked(i)) return true;

@@ -46,6 +46,9 @@ class Pmp {
  private:
   // Byte range [lo, hi) of entry i in the 34-bit space; false when it matches nothing.
   bool range(unsigned i, uint64_t& lo, uint64_t& hi) const;
+  // Decodes every entry's range into lo_/hi_/on_ (after each CSR write): the access check
+  // then reads the decoded ranges, as the design's comparators do.
+  void decode();
   bool locked(unsigned i) const { return (cfg_[i] & CFG_L) != 0; }
   // pmpaddr i may not be written: its entry is locked, or entry i + 1 is a locked TOR entry.
   bool addr_locked(unsigned i) const;
@@ -53,6 +56,10 @@ class Pmp {
   unsigned n_;
   uint8_t cfg_[kMaxEntries];
   uint32_t addr_[kMaxEntries];
+  uint64_t lo_[kMaxEntries];
+  uint64_t hi_[kMaxEntries];
+  bool on_[kMaxEntries];
+  bool any_on_;  // some entry matches an address
 };
 
 }  // namespace od_ref
