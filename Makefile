@@ -85,7 +85,7 @@ elab-%:
 # run in parallel; each writes build/unit/<name>.log and a verdict file, the summary reads them.
 UNIT_NAMES := $(sort $(notdir $(patsubst %/run.sh,%,$(wildcard dv/unit/*/run.sh)))) ref
 
-test: unit-test dv-test dv-qemu dv-macro-test
+test: unit-test dv-test dv-qemu dv-spike dv-macro-test
 
 unit-test: $(addprefix $(BUILD)/unit/,$(addsuffix .verdict,$(UNIT_NAMES)))
 	@pass=0; fail=0; for n in $(UNIT_NAMES); do \

@@ -9,6 +9,9 @@
 #   make dv-qemu                compare user-level programs (base ISA and F) with QEMU: the
 #                               design's commit log and the reference model's
 #   make dv-qemu-ref            the same for the reference model alone (no design needed)
+#   make dv-spike               compare the same programs with Spike (--isa=rv32imfc
+#                               --log-commits): the design's commit log and the model's
+#   make dv-spike-ref           the same for the reference model alone (no design needed)
 #   make dv-ref-run             run every program on the reference model alone
 #   make dv-cov                 functional coverage of the last suite run (covergroup bins)
 #   make dv-irq-latency         worst interrupt entry, return and tail chain of every interrupt
@@ -26,6 +29,8 @@ DV_BUILD     ?= build/dv
 DV_PYTHON    ?= python3
 DV_VERILATOR ?= verilator
 DV_QEMU      ?= qemu-riscv32
+# Spike: the one that .ci/run installs into build/tools/spike (Python venv), else spike on PATH
+DV_SPIKE     ?= $(firstword $(wildcard build/tools/spike/bin/spike) spike)
 RV_PREFIX    ?= riscv64-unknown-elf-
 DV_MARCH     ?= rv32imfc_zicsr_zifencei
 DV_MABI      ?= ilp32f
@@ -83,7 +88,8 @@ DV_IRQ_PROBES ?= $(if $(and $(shell grep -lE '^\s*od_irq_ctrl\s*(#|u_)' rtl/top/
                    2>/dev/null)),1,0)
 DV_VDEFS_IRQ  := $(if $(filter 1,$(DV_IRQ_PROBES)),+define+OD_TB_IRQ_PROBES)
 
-.PHONY: dv-sw dv-build dv-test dv-qemu dv-qemu-ref dv-ref-run dv-cov dv-irq-latency dv-clean \
+.PHONY: dv-sw dv-build dv-test dv-qemu dv-qemu-ref dv-spike dv-spike-ref dv-ref-run dv-cov \
+        dv-irq-latency dv-clean \
         dv-force dv-macro-test dv-macro-count
 
 # ---------------------------------------------------------------------------------------------
@@ -261,6 +267,81 @@ dv-qemu: $(DV_BUILD)/ref_npu/simv \
          $(foreach t,$(DV_QEMU_TESTS),$(DV_BUILD)/qemu/$(word 2,$(subst :, ,$(t))).qemu.log \
            $(DV_BUILD)/run/npu/$(word 1,$(subst :, ,$(t))).result)
 	@$(DV_PYTHON) $(DV_DIR)/scripts/qemu_suite.py --mode all --build $(DV_BUILD) \
+	  --tests "$(DV_QEMU_TESTS)"
+
+# Spike comparison (the programs of the QEMU comparison, npu configuration). Spike's debug
+# module and boot ROM sit at address 0, so the program runs in supervisor mode under Sv32
+# translation: virtual 0 (the design's addresses) maps to Spike's memory at physical
+# 0x8000_0000 (dv/sw/od_spike_boot.S). The Spike image is the program linked with the boot code
+# (od_spike.ld), checked to hold the design's image byte for byte, with its sections' load
+# addresses moved up by DV_SPIKE_PHYS and the symbols tohost and fromhost (Spike's host
+# interface; fromhost is the double word after tohost and result, written only in answer to a
+# host call, never for an exit) at their physical addresses.
+# ---------------------------------------------------------------------------------------------
+DV_OBJCOPY         := $(RV_PREFIX)objcopy
+DV_SPIKE_PHYS      := 0x80000000
+DV_SPIKE_BOOT      := 0x90000000:0x4000
+DV_SPIKE_PC        := $(word 1,$(subst :, ,$(DV_SPIKE_BOOT)))
+DV_SPIKE_MAX_INSNS := 1000000
+DV_SPIKE_SRCS      := $(DV_DIR)/sw/od_spike_boot.S $(DV_DIR)/sw/od_spike.ld $(DV_DIR)/sw/od_npu.ld
+# Spike's memory: the regions of the npu map (DV_REGIONS_npu) at DV_SPIKE_PHYS + address, and
+# the boot region of od_spike.ld
+DV_SPIKE_MEM := $(shell for r in $(filter-out --region,$(DV_REGIONS_npu)); do \
+                  IFS=: read -r n a s <<< "$$r"; \
+                  printf '0x%x:0x%x,' $$(( $(DV_SPIKE_PHYS) + a )) $$s; \
+                done)$(DV_SPIKE_BOOT)
+
+$(DV_BUILD)/sw/npu-spike/%.lnk.elf: $(DV_DIR)/tests/cases/%.S $(DV_SW_DEPS) $(DV_SPIKE_SRCS)
+	@mkdir -p $(@D)
+	$(DV_CC) $(DV_CFLAGS) -DOD_CFG_npu -T$(DV_DIR)/sw/od_spike.ld $(DV_DIR)/sw/crt0.S $< \
+	  $(DV_SW_LIB) $(DV_DIR)/sw/od_spike_boot.S -o $@
+
+$(DV_BUILD)/sw/npu-spike/%.lnk.elf: $(DV_BUILD)/gen/npu/%.S $(DV_SW_DEPS) $(DV_SPIKE_SRCS)
+	@mkdir -p $(@D)
+	$(DV_CC) $(DV_CFLAGS) -DOD_CFG_npu -T$(DV_DIR)/sw/od_spike.ld $(DV_DIR)/sw/crt0.S $< \
+	  $(DV_SW_LIB) $(DV_DIR)/sw/od_spike_boot.S -o $@
+
+$(DV_BUILD)/sw/npu-spike/%.lnk.elf: $(DV_DIR)/tests/cases/%.c $(DV_SW_DEPS) $(DV_SPIKE_SRCS)
+	@mkdir -p $(@D)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CCFLAGS) -DOD_CFG_npu -T$(DV_DIR)/sw/od_spike.ld \
+	  $(DV_DIR)/sw/crt0.S $< $(DV_SW_LIB) $(DV_DIR)/sw/od_spike_boot.S -o $@
+
+# The program image (every loaded section but the boot code) must be the design's
+$(DV_BUILD)/sw/npu-spike/%.elf: $(DV_BUILD)/sw/npu-spike/%.lnk.elf $(DV_BUILD)/sw/npu/%.elf
+	$(DV_OBJCOPY) -O binary -R .spikeboot $< $(@:.elf=.img)
+	$(DV_OBJCOPY) -O binary $(DV_BUILD)/sw/npu/$*.elf $(@:.elf=.design.img)
+	@cmp -s $(@:.elf=.img) $(@:.elf=.design.img) || \
+	  { echo "$@: the program image differs from the design's ($(DV_BUILD)/sw/npu/$*.elf)"; \
+	    exit 1; }
+	@th=$$($(DV_NM) $< | awk '$$3 == "tohost" { print $$1 }'); \
+	test -n "$$th" || { echo "$<: no tohost symbol"; exit 1; }; \
+	th=$$(( 0x$$th + $(DV_SPIKE_PHYS) )); \
+	$(DV_OBJCOPY) --change-section-lma '*+$(DV_SPIKE_PHYS)' --change-section-lma .spikeboot+0 \
+	  --strip-symbol=tohost --add-symbol tohost=$$(printf '0x%x' $$th),global \
+	  --add-symbol fromhost=$$(printf '0x%x' $$(( th + 8 ))),global $< $@
+
+# A missing Spike, a failed or timed-out run or an empty log fails; spike_cmp.py checks that
+# the run stored the pass to tohost
+$(DV_BUILD)/spike/%.spike.log: $(DV_BUILD)/sw/npu-spike/%.elf
+	@mkdir -p $(@D)
+	@command -v $(DV_SPIKE) >/dev/null || \
+	  { echo "dv-spike: no Spike ($(DV_SPIKE)); .ci/run installs it"; exit 1; }
+	@timeout 120 $(DV_SPIKE) --isa=rv32imfc -m$(DV_SPIKE_MEM) --pc=$(DV_SPIKE_PC) \
+	  --instructions=$(DV_SPIKE_MAX_INSNS) --log-commits --log=$@ $< > $(@:.log=.out) 2>&1 \
+	  || { echo "$<: Spike run failed (exit $$?)"; cat $(@:.log=.out); rm -f $@; exit 1; }
+	@test -s $@ || { echo "$@: empty Spike log"; rm -f $@; exit 1; }
+
+DV_SPIKE_LOGS := $(foreach t,$(DV_QEMU_TESTS),\
+                   $(DV_BUILD)/spike/$(word 2,$(subst :, ,$(t))).spike.log)
+
+dv-spike-ref: $(DV_BUILD)/ref_npu/simv $(DV_SPIKE_LOGS) \
+              $(foreach t,$(DV_QEMU_TESTS),$(DV_BUILD)/sw/npu/$(word 2,$(subst :, ,$(t))).args)
+	@$(DV_PYTHON) $(DV_DIR)/scripts/spike_suite.py --mode ref --build $(DV_BUILD) \
+	  --tests "$(DV_QEMU_TESTS)"
+
+dv-spike: $(DV_BUILD)/ref_npu/simv $(DV_SPIKE_LOGS) \
+          $(foreach t,$(DV_QEMU_TESTS),$(DV_BUILD)/run/npu/$(word 1,$(subst :, ,$(t))).result)
+	@$(DV_PYTHON) $(DV_DIR)/scripts/spike_suite.py --mode all --build $(DV_BUILD) \
 	  --tests "$(DV_QEMU_TESTS)"
 
 # Every program of the suite on the reference model alone (no design needed)

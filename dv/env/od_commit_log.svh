@@ -1,5 +1,5 @@
-// od_commit_log: writes one line per retired instruction for the comparison with QEMU
-// (dv/scripts/qemu_cmp.py):
+// od_commit_log: writes one line per retired instruction for the comparisons with QEMU and Spike
+// (dv/scripts/qemu_cmp.py, dv/scripts/spike_cmp.py):
 //   <seq> <pc> <raw> <trap 0/1> <rd or -> <value or -> [<rd2> <value2>] [f<fd> <value>]
 //   [fcsr <value>] [xs<csr> <value> ...]
 // f<fd> is the FPR write. xs<csr> is an extension-state write (loop setup, ARWR of m, b, l,

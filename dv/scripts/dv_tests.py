@@ -5,7 +5,8 @@ tests.list, one test a line ('#' starts a comment, a trailing backslash continue
     name  program  configs  max_cycles  flags  [plusargs...]
   program   file stem in dv/tests/cases (NAME.S or NAME.c), or gen:SEED for a generated stream
   configs   comma list of npu, sensor
-  flags     '-' or a comma list: qemu (user-level program, base ISA or F, compared with QEMU)
+  flags     '-' or a comma list: qemu (user-level program, base ISA or F, compared with QEMU
+            and Spike)
   plusargs  passed to the simulation (+test=reset, +result_max=N, ...)
 
 Usage: dv_tests.py mk LIST OUT.mk   (rules for dv.mk)
