@@ -793,7 +793,7 @@ output per pass of the outer loop, a far inner setup that costs its issue slot, 
 in the free slots of the next output) and the random ``hwloop_mix`` streams on two seeds. The F
 programs (the ``f_*`` directed programs and the ``rand_fp_*`` streams, listed on the verification
 pages) run the F extension through this pipeline in both configurations against the reference
-model, and the user-level ones against QEMU.
+model, and the user-level ones against QEMU and Spike.
 
 Interrupts: the interrupt programs of the suite (``irq_*`` and the ``irq_storm_*`` streams, with
 the interrupt agent and its monitor) were run against the RTL of this page in both

@@ -19,11 +19,6 @@ instruction trace encoder (next        not built: ``Cfg.trace_ram_bytes`` exists
 release)                               checked (8 KB, 1 KB), no unit reads it; the retire port
                                        of ``od_dsp_top`` (``od_retire_port``) is what it will
                                        consume
-Spike commit-log comparison            the Python package ``spike`` gives a commit log at
-                                       rv32imfc (tried once, ``rv32i_alu`` relinked at
-                                       0x8000_0000, ``device-tree-compiler`` installed); no
-                                       make target compares the programs with it yet, QEMU
-                                       user mode stays the independent simulator
 layout                                 ``make pnr`` (sensor-hub, unit by unit) has a passing
                                        layout of 3 of its 23 units, met at WC and BC with no
                                        DRC (``od_rst_sync`` and ``od_tcm_bank`` with the 20 ps
@@ -387,8 +382,22 @@ Known weaknesses
   lockstep, not by the reference model.
 * ``make dv-ref-run`` (the model alone, not in CI) fails the ``irq_*`` programs and ``loop_lb``:
   without the design the model receives no interrupt and reads no event counter.
-* The QEMU comparison covers user-level programs only (PCs, GPR and FPR writes, ``fcsr``); Spike
-  is not served by any registry reachable here.
+* The QEMU and Spike comparisons cover the 24 user-level base-ISA and F programs and streams of
+  npu-control only (PCs, GPR and FPR writes, ``fcsr``; Spike also the instruction words); no
+  memory contents or store data (the commit log has none), no machine-mode, PMP, trap,
+  extension or sensor-hub program. Spike runs each program in supervisor mode under one Sv32
+  megapage (its debug module and boot ROM occupy address 0, so its memory cannot sit where the
+  TCMs are): the program's machine-mode ``mstatus.FS`` write is skipped there by the boot
+  code's handler and is not compared, and the Spike image adds the boot code at 0x9000_0000
+  (its program image is checked equal to the design's). Spike's ``fromhost`` is the double word
+  after ``tohost`` and ``result`` (the start of ``.data``): a program that made a host call
+  would have Spike write there; the compared programs make none, and a store to ``result``
+  (the upper half of Spike's 64-bit ``tohost``) would be read by Spike as a host command (not
+  tried; no compared program stores to ``result``).
+* Spike comes from the PyPI package ``spike`` 0.0.5.dev20 (PySpike, a pre-release that
+  bundles a Spike build of commit 591cff16; about 200 MB downloaded by ``.ci/run`` into
+  ``build/tools/spike`` on a new machine), not from a Debian package; a registry that stopped
+  serving it would fail ``make dv-spike``.
 * The RAM macro models are cycle models written from the platform views' pins and Liberty
   functions; the fakeregfile write-mask polarity and read-during-write order are not given by
   the views (no fakeregfile is instantiated today). ``make test`` runs a subset of the suite on

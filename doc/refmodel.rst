@@ -1018,4 +1018,5 @@ During development the RV32IMC part was also compared with QEMU user mode (``qem
 on randomly generated straight-line programs; that comparison is not part of ``run.sh``. The
 model's commit logs of the suite's user-level programs, F programs and F random streams
 included, are compared with QEMU by ``make dv-qemu-ref`` and ``make dv-qemu``
-(doc/verification.rst, QEMU comparison).
+(doc/verification.rst, QEMU comparison) and with Spike by ``make dv-spike-ref`` and ``make
+dv-spike`` (doc/verification.rst, Spike comparison).

@@ -5,7 +5,7 @@ Features of the specification (doc/isa.rst, doc/registers.rst, doc/architecture.
 the top-level tests of ``dv/tests/tests.list`` and to the cover points of ``od_coverage``
 (doc/verification.rst). Every test runs from random initial state with a fixed seed and is
 checked instruction by instruction against the reference model; tests marked (Q) are also
-compared with QEMU. Configurations: N = npu-control, S = sensor-hub. Cover point names are
+compared with QEMU and Spike. Configurations: N = npu-control, S = sensor-hub. Cover point names are
 ``covergroup.coverpoint.bin``; ``*`` stands for every bin of the point.
 
 The AXI slave port, the interrupts, PMP, the F extension and the debug port have their own
@@ -1234,7 +1234,9 @@ Independent comparison
 
 ``make dv-qemu`` compares the commit log of every (Q) test (design and model) with QEMU's
 per-instruction state log: PCs, GPR writes, FPR writes and ``fcsr`` (doc/verification.rst lists what
-is and is not compared). ``make dv-ref-run`` runs every program on the model alone; the directed
+is and is not compared). ``make dv-spike`` compares the same logs with Spike's
+(``--isa=rv32imfc --log-commits``): PCs, instruction words, GPR and FPR writes and ``fcsr``
+(doc/verification.rst, Spike comparison). ``make dv-ref-run`` runs every program on the model alone; the directed
 programs also check their results against values worked out from the specification, so a model error
 and a design error that agree are still caught.
 

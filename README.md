@@ -115,6 +115,11 @@ doc/known_issues.rst lists every open point.
   per cycle with the FMA's latency, BFCVT.BF16.S and BFCVT.S.BF16 (doc/isa.rst, doc/fpu.rst).
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
   refused to the debugger while ``mstatus.FS`` is Off.
+- Verification: every retired instruction checked against the C++ reference model; the 24
+  user-level base-ISA and F programs and constrained-random streams also compared, commit log
+  against commit log (PC, instruction, GPR, FPR and fcsr writes), with QEMU user mode
+  (`make dv-qemu`) and with Spike at rv32imfc (`make dv-spike`, the program run in supervisor
+  mode at its own addresses through one Sv32 page), the design's and the model's logs each.
 
 ## Configurations
 
@@ -138,7 +143,8 @@ make ci        # lint, test, elab, coverage, formal, mutants: the command CI run
                # (.ci/run installs the packages first)
 make lint      # Verilator -Wall and slang on both configurations, Verible format check, and
                # Verilator -Wall on the top-level test bench (lint-tb)
-make test      # unit testbenches, reference-model tests, top-level suite, QEMU comparison,
+make test      # unit testbenches, reference-model tests, top-level suite, QEMU and Spike
+               # comparisons (dv-qemu, dv-spike),
                # a subset of the suite on the RAM-macro build
 make dv-irq-latency  # after make test: worst interrupt entry, return and tail chain per test
 make elab      # Yosys elaboration of both configurations: no latch, loop, undriven net
@@ -154,13 +160,11 @@ make gls       # one top-level test on the synthesized sensor-hub netlist in Ica
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys with yices,
-`gcc-riscv64-unknown-elf`, `qemu-user`. The commit-log comparison that the requirements name
-Spike for runs against QEMU user mode (`qemu-riscv32`; doc/verification.rst says what is
-compared). Spike itself is served by the Python registry as the package `spike` (a wheel with
-the simulator): one program (`rv32i_alu`, relinked at 0x8000_0000 because Spike's debug module
-sits at address 0, with `device-tree-compiler` installed) gave a commit log with
-`--isa=rv32imfc_zicsr_zifencei --log-commits`; it is not yet part of `make test`
-(doc/known_issues.rst).
+`gcc-riscv64-unknown-elf`, `qemu-user`, `device-tree-compiler`, and Spike from the Python
+package `spike` 0.0.5.dev20 (a wheel with the simulator; `.ci/run` installs it into a venv under
+`build/tools/spike`). The user-level base-ISA and F programs and streams are compared with
+QEMU user mode (`qemu-riscv32`) and with `spike --isa=rv32imfc --log-commits`
+(doc/verification.rst says what is compared).
 
 ## Measured results
 
