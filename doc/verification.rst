@@ -1194,6 +1194,20 @@ excluded with their reasons). The new tests of that tree (``perf_mispredict_alig
 ``loop_fir_circ``, ``fir_circ_axi``) are in that count. ``make mutants`` was not completed in that
 run (stopped after 12 rows, all killed, to free the machine); the clean-clone ``.ci/run`` runs it.
 
+Spike comparison (2026-12-19, this tree, npu-control, benches built beforehand, ``HOME`` an empty
+folder, Spike installed by the lines of ``.ci/run`` into ``build/tools/spike`` in 21 s):
+``make -j2 DV_JOBS=2 dv-spike`` compared 24 programs (the seven base-ISA programs, the eight
+user-level F programs, ``f_c_kernels``, the six ``alu_dense``, ``mem_alias`` and
+``branch_loops`` streams and the two ``fp_user`` streams), the design's and the model's commit
+logs each: 48 passed, 0 failed, over 81,348 design and 81,324 model instructions (11,872 FPR and
+``fcsr`` values in the design's logs), and the four planted faults of the self-check each
+failed the comparison. Wall time 104 s on the shared machine (load about 19), of which the 24
+Spike runs take 4 s and the model runs with the comparisons 13 s; the rest is the 24 design runs
+of the suite. Also tried by hand: with ``DV_SPIKE`` naming a missing file the target fails at
+the first Spike log; a Spike log with an unparsed line, an empty one, and a design log with one
+FPR value or one ``fcsr`` value changed each fail ``spike_cmp.py``. Not run: ``make ci`` or
+``make test`` as a whole on this tree.
+
 Mutants
 -------
 

@@ -241,6 +241,10 @@ syntheses of the debug-unit tree, `make synth CFG=sensor` of the first-release t
 gls` of the landed tree. Not passed: `make pnr` of every sensor-hub unit, `make synth` of
 npu-control on the first-release tree, `make gls` on its netlist (doc/known_issues.rst).
 
+Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison added; not yet
+part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
+commit logs), 104 s with the benches built (doc/verification.rst, What was run).
+
 Measured by `make ci` on the merged tree (2026-12-19, 18:21 to 19:10 UTC, on a machine shared
 with layout flows): `make test` 340 top-level runs passed, 0 failed, 3 known failures
 (`ctrl_ipc_asm`, `irq_sweep_chain` in both configurations), 16 of 16 unit benches, 48 of 48
