@@ -1069,6 +1069,35 @@ out as its sub-modules; the combinational glue of ``od_core``, ``od_core_front``
 ``od_core_exec``, ``od_core_cs`` and ``od_dsp_top`` (gates between the units) belongs to no
 laid-out unit yet.
 
+The third ``make pnr`` session (2026-12-19, from 19:57 UTC) runs on the tree ``e50d2db`` (main
+with ECC, the complex MAC and BF16; the current RTL of every unit below), copied to a separate
+worktree, two flows at once at low priority with three threads each, beside synthesis and
+simulation jobs (load average 10 to 19 on 8 cores). Each row is ``make pnr UNIT=<module>
+CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (20 ps hold margin).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 13 13 9 9 22
+
+   * - unit (``make pnr UNIT=``)
+     - result
+     - cells
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - run time
+     - worst paths
+   * - ``od_tcm_bank`` (with ECC)
+     - passed
+     - 3,041, 4 macros
+     - +208.9 / +618.6
+     - +91.4 / +16.0
+     - 0, 0 unrouted (3,281 nets)
+     - 3,199 s
+     - setup: ``chk_en_i`` to ``inj_used_o`` (port to port through the unit, in the 1,000 ps
+       the two port budgets leave); hold WC: the RAM wrapper's ``rd_fresh_q`` into
+       ``rd_hold_q``; hold BC: ``mrg_data_q`` into the macro's write data
+
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
