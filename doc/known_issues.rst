@@ -187,22 +187,14 @@ first pass (next release)                          complex MAC per cycle, 0 ITCM
 BF16 dot product with four accumulators: two       met in ``bf16_dot`` (``make test``,
 BF16 MACs per cycle in the inner loop (next        npu-control): 2.00 BF16 MACs per cycle,
 release)                                           IPC 2.00 (138 cycles for 256 elements)
-starvation guarantee, proved (``make formal``,     not decided: with the scrub rule of
-``od_tcm_arb_dtcm_bound_sensor``,                  doc/tcm.rst (``scrub_hold_o``: a scrub
-``od_tcm_arb_itcm_bound_sensor``)                  waits while a candidate of its bank is
-                                                   near) and the RAM seen as a free read word
-                                                   (``od_ram_1p_free.sv``), PDR had neither a
-                                                   proof nor a counterexample after 1,500 s (X
-                                                   DTCM frame 22, ITCM frame 10, load average
-                                                   30), past the 600 s limit of
-                                                   ``dv/formal/run.sh``. The counterexample
-                                                   before the rule: a scrub into the empty
-                                                   bank set ``busy`` while ``fill_q`` was
-                                                   still set and raised a near debug partial
-                                                   write's need from 1 to 2, granted in its
-                                                   sixth cycle at L = 4. The two tasks stay
-                                                   known failures
-                                                   (``dv/formal/known_failures.list``)
+starvation guarantee, proved (``make formal``,     met: both tasks pass by k-induction of depth
+``od_tcm_arb_dtcm_bound_sensor``,                  4 with the checker's lemmas (the arbiter's
+``od_tcm_arb_itcm_bound_sensor``)                  wait counters equal the checker's waits
+                                                   saturated at the limit; wait plus need within
+                                                   the bound), with the scrub rule of doc/tcm.rst
+                                                   and the RAM seen as a free read word
+                                                   (``od_ram_1p_free.sv``); sensor-hub sizes only
+                                                   (doc/verification.rst, Formal)
 =================================================  ===========================================
 
 Known weaknesses
@@ -349,9 +341,9 @@ Known weaknesses
   ``od_axi_slave_rd`` and ``od_axi_slave_wr``, and the pin lists of the three named fakeregfile
   models around their ``od_fakeregfile_model`` instance.
 * ``duplicates --change`` over this change (base ``a085876``) names, not mended: the common
-  block of ``od_axi_slave_rd_props`` and ``od_axi_slave_wr_props`` (about 50 lines), the two
-  TCM-arbiter formal harnesses (the DTCM and ITCM tops share their port and request blocks),
-  the bank-hammer loop of ``dbg_mem_force.S`` beside ``dbg_mem_starve.S`` and ``axi_starve.S``,
+  block of ``od_axi_slave_rd_props`` and ``od_axi_slave_wr_props`` (about 50 lines: the
+  reference queue of accepted bursts; folding it needs a shared model module and the write
+  path's proofs run again), the bank-hammer loop of ``dbg_mem_force.S`` beside ``dbg_mem_starve.S`` and ``axi_starve.S``,
   repeated sequences inside the trap unit bench, and the check blocks inside the generated
   complex-MAC programs (``dv/gen/od_gen_cmac.py`` writes them).
 * The ``duplicates`` tool names, among the files added with the debug port, coverage and

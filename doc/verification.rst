@@ -305,9 +305,10 @@ own SymbiYosys run in prove mode (four at a time, ``OD_FORMAL_JOBS``), work fold
 ``build/formal``. It prints one line per task and ``N passed, N failed, N known failures``, and fails on any task
 that ends in FAIL, ERROR or UNKNOWN, that runs past ``OD_FORMAL_TIMEOUT`` (600 s), or when sby,
 yosys or yosys-abc is missing. The proofs are unbounded: ``abc pdr`` (property-directed
-reachability) for the BIU, common-cell, shadow-stack, AXI-slave and TCM-arbiter tasks,
-k-induction (``smtbmc yices``) for the interrupt arbitration tree, whose stage-A property makes
-the candidate's inductive. The BIU
+reachability) for the BIU, common-cell, shadow-stack, AXI-slave tasks and the TCM arbiter's grant
+tasks, k-induction (``smtbmc yices``) for the interrupt arbitration tree, whose stage-A property
+makes the candidate's inductive, and for the TCM arbiter's starvation bound, whose lemmas (below)
+make the bound inductive. The BIU
 checkers include the debug port (reads and writes with the debug ID, doc/biu.rst): the read
 side counts debug reads outstanding per ID and checks the three grants exclusive; the write
 side counts debug writes apart from the stores (no write-table entry, the credit counter covers
@@ -400,7 +401,9 @@ two od_tcm_bank   both banks), drain, slave and debug; grants only to present   
                   slave on its bank, the drain writing, DTCM core reads only with
                   ``core_gnt_o``, a pair's second line the next), ``force_i`` set
                   with ``starve_o``; every requester, the limit write and the other
-                  arbiters' ``starve_o`` free
+                  arbiters' ``starve_o`` free. bound: with its lemmas (the wait
+                  counters equal, wait plus need within the bound), k-induction;
+                  gnt: ``abc pdr``
 od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the        dec (1)
                   checker from the page's column table (not from the design's
                   encoder or package): for every data word, the clean word
@@ -446,21 +449,35 @@ ID and after all its W beats) are not proved: PDR did not decide any of them wit
 (the credit and order invariants relate the descriptor, lane and data FIFOs' storage); they run
 in every top-level test only.
 
-The starvation-bound tasks of ``od_tcm_arb`` fail. On the X DTCM, PDR finds at L = 4 a slave
-and a debug partial write presented together at bank 0 while ``fill_q[0]`` is still set from an
-earlier forced partial write and the bank is not busy (the core and the drain keep it from a
-request-free cycle): the slave goes first and is granted in a forced cycle; its merge makes the
-bank busy and, with ``fill_q``, full, so the next forced cycle writes a word back and the debug
-write is granted in its sixth cycle (bound 5). On the ITCM the same happens to a slave write
-behind a debug write. doc/tcm.rst counts the second candidate's extra write-back when the bank
-is "full already, or busy and filled by the first one's partial write", and ``od_tcm_arb``'s
-``wb_second`` follows that list; the case "filled already and made busy by the first one's
-partial write" is missing from both. The unit bench of ``dv/unit/tcm`` (with the checker bound,
-X DTCM variant) and the top-level tests run did not reach the case. doc/known_issues.rst lists
-it. A first version of the property counted only requests waiting across a limit write as
-excused; PDR then showed a later request delayed by an older one at its bank whose wait counter
-a limit of 0 had cleared, which the current excuse covers (doc/tcm.rst states the bound for a
-fixed limit).
+The starvation-bound tasks of ``od_tcm_arb`` (``od_tcm_arb_dtcm_bound_sensor``,
+``od_tcm_arb_itcm_bound_sensor``) are proved by k-induction of depth 4 (``smtbmc yices``). PDR
+had decided neither in 1,500 s: the invariant it needs relates 8- and 9-bit counters (the
+arbiter's and the checker's wait counts, the need and the limit) and the bank state. The checker
+states that invariant as lemmas, asserted and proved with the bound (base case and induction, so
+they hold in every reachable state): at a bank that is not stale the arbiter's wait counter of
+the slave request (and of debug) equals the wait the checker counts, saturated at the limit; a
+wait above 0 (in either counter) follows a cycle in which the request waited; and the wait plus
+the arbiter's need of the request (the forced bank cycles it may still need, its grant included)
+stays within max(L, 4), one above it in a forced cycle. The last implies the bound: a request
+still needs at least its grant. The lemmas read the arbiter's ``wait_q``, ``dwait_q``,
+``s_need`` and ``g_need`` through the bind; the bound and its assumptions are those of the
+earlier tasks, the RAM the same free word. Planted fault, in a copy of the RTL: the scrub rule
+removed (``scrub_hold_o`` tied to 0): at the tasks' depth 4 both end UNKNOWN (the induction
+fails; ``make formal`` counts that a failure), and at depth 10 the base case fails at step 4 on
+the debug request's lemma, in both tasks: a trace from reset under every assumption. The lemmas also run as concurrent SVA in the
+top-level bench and the TCM unit bench, like the other properties. Both tasks and the two grant
+tasks share one harness (``od_tcm_arb_formal_harness.sv`` with the arbiter and its two banks,
+every requester a slice of one free input) under ``od_tcm_arb_formal_top.sv`` (``Itcm`` selects
+the TCM and its request types). Alone (sby in a scratch folder, 2026-12-19, load average about
+12): ``dtcm_bound_sensor`` 29 to 40 s, ``itcm_bound_sensor`` 28 to 36 s, the grant tasks under
+a minute each. Before the scrub rule, PDR had found at L = 4 a debug partial write granted in its
+sixth cycle (a scrub into the empty bank set ``busy`` while ``fill_q`` was still set), and
+before that the second candidate's extra write-back missing from ``wb_second`` when the bank was
+filled already and made busy by the first one's partial write (both fixed in the RTL and in
+doc/tcm.rst). A first version of the property counted only requests waiting across a limit write
+as excused; PDR then showed a later request delayed by an older one at its bank whose wait
+counter a limit of 0 had cleared, which the current excuse covers (doc/tcm.rst states the bound
+for a fixed limit).
 
 Run (``make formal``, 2026-12-19, 8 cores shared with other builds and two bench builds of this
 checkout, load average about 27): 36 tasks, 36 passed, 137 s of wall time at four at a time;
@@ -480,6 +497,14 @@ same way: with the error-address fault in a copy of ``od_biu_wr``, the sensor-hu
 ``ind_biu`` and ``ind_biu_slow`` on ``a_err_report`` (reported address 0x80001014, expected
 0x80001016); with the RTL as it is, the whole suite of both configurations passes with every
 bound checker in place (Code coverage, figures).
+
+Run with the starvation bound by k-induction and the one TCM-arbiter harness (``time make formal
+OD_FORMAL_JOBS=2``, 2026-12-19 20:26 UTC, 8 cores shared with two layout flows, other
+engineers' bench builds and this checkout's bench build, load average 10 to 19): 50 tasks, 50
+passed, 0 failed, 0 known failures, 393 s of wall time at two tasks at a time (6 min 34 s for
+the make target); the longest ``od_axi_slave_path_wr_cnt_out4`` (169 s), ``od_ecc_dec_dec`` (94
+s), ``od_biu_wr_track_out4`` (79 s), ``od_tcm_arb_dtcm_bound_sensor`` (76 s) and
+``od_tcm_arb_itcm_bound_sensor`` (48 s); the grant tasks 6 and 8 s.
 
 Run of the merged tree (``make formal`` inside ``make ci``, 2026-12-19 18:31 UTC, with the ECC
 decoder proof, the scrub rule of the arbiter, the free-RAM arbiter harness and the write path's

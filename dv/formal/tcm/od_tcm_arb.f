@@ -9,5 +9,5 @@ od_tcm_bank.sv
 od_tcm_arb.sv
 od_tcm_arb_props.sv
 od_tcm_arb_bind.sv
-od_tcm_arb_dtcm_formal_top.sv
-od_tcm_arb_itcm_formal_top.sv
+od_tcm_arb_formal_harness.sv
+od_tcm_arb_formal_top.sv

@@ -34,5 +34,9 @@ bind od_tcm_arb od_tcm_arb_props #(
     .force_o      (force_o),
     .limit_we     (limit_wr_i.we),
     .limit_o      (limit_o),
-    .hold_i       (hold_i)
+    .hold_i       (hold_i),
+    .arb_wait_q   (wait_q),
+    .arb_dwait_q  (dwait_q),
+    .arb_s_need   (s_need),
+    .arb_g_need   (g_need)
 );

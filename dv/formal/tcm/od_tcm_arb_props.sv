@@ -19,6 +19,10 @@
 // a forced cycle refuses both; with a limit L != 0 a slave or debug request, partial writes
 // included, is granted at the latest in cycle max(L, NeedMax) after it was presented (within
 // L + 1 cycles for L >= NeedMax = 4, within 5 cycles below).
+// Lemmas (asserted with the bound, the invariants its k-induction needs): the arbiter's wait
+// counters equal the waits counted here, saturated at the limit, at a bank that is not stale; a
+// wait above 0 follows a waiting cycle; wait plus the arbiter's need of the request stays within
+// max(L, NeedMax), one more in a forced cycle.
 // Environment: slave, drain and debug requests held unchanged until granted, inside the TCM,
 // a slave request on its own bank, the drain writes only; core requests read only, inside the
 // TCM, on a DTCM per bank on that bank and only with core_gnt_o, on the ITCM held until granted;
@@ -58,7 +62,12 @@ module od_tcm_arb_props #(
     input logic                       force_o,
     input logic                       limit_we,
     input logic [ LimW-1:0]           limit_o,
-    input logic                       hold_i  // initialization: the arbiter grants nothing
+    input logic                       hold_i,  // initialization: the arbiter grants nothing
+    // Arbiter state read by the lemmas (the bound's induction invariants)
+    input logic [   NB-1:0][LimW-1:0] arb_wait_q,   // slave wait counters
+    input logic [ LimW-1:0]           arb_dwait_q,  // debug wait counter
+    input logic [   NB-1:0][     2:0] arb_s_need,   // forced cycles the slave request needs
+    input logic [   NB-1:0][     2:0] arb_g_need    // the same for debug at bank b
 );
 
   localparam int unsigned AddrW = 17;  // od_tcm_pkg::TCM_AW
@@ -283,6 +292,43 @@ module od_tcm_arb_props #(
                               : !fetch_req;
   assign e_force = !starve_o || force_i;
 
+  // -----------------------------------------------------------------------------------------------
+  // Lemmas of the bound: invariants that hold from reset and make the bound inductive
+  // -----------------------------------------------------------------------------------------------
+  // The arbiter's wait counters are the waits counted here, saturated at the limit, while the
+  // bank is not stale; a wait above 0 follows a cycle in which the request waited. Wait plus the
+  // arbiter's need (the forced cycles the request may still need, its grant included) stays
+  // within the bound, one above it in a forced cycle: a request at the bound is granted by then.
+  typedef logic [WaitW+1:0] sum_t;
+
+  wait_t         lim_w;
+  logic          dbank;  // bank of the debug request
+  logic [NB-1:0] l_swait;
+  logic [NB-1:0] l_sprev;
+  logic [NB-1:0] l_sbound;
+  logic          l_gwait;
+  logic          l_gprev;
+  logic          l_gbound;
+
+  assign lim_w = wait_t'(limit_o);
+  assign dbank = f_bank(dbg_req_i);
+
+  for (genvar b = 0; b < NB; b++) begin : g_lemma
+    assign l_swait[b] = stale_q[b] ||
+        (wait_t'(arb_wait_q[b]) == ((s_wait_q[b] > lim_w) ? lim_w : s_wait_q[b]));
+    assign l_sprev[b] = ((s_wait_q[b] != '0) == s_wait_prev_q[b]) &&
+        (!s_wait_prev_q[b] || past_q) && ((arb_wait_q[b] == '0) || s_wait_prev_q[b]);
+    assign l_sbound[b] = !s_req[b] || (limit_o == '0) || stale_q[b] ||
+        (sum_t'(s_wait_q[b]) + sum_t'(arb_s_need[b]) <= sum_t'(bound) + sum_t'(force_o));
+  end
+
+  assign l_gwait = !g_req || stale_q[dbank] ||
+      (wait_t'(arb_dwait_q) == ((g_wait_q > lim_w) ? lim_w : g_wait_q));
+  assign l_gprev = ((g_wait_q != '0) == g_wait_prev_q) && (!g_wait_prev_q || past_q) &&
+      ((arb_dwait_q == '0) || g_wait_prev_q);
+  assign l_gbound = !g_req || (limit_o == '0) || stale_q[dbank] ||
+      (sum_t'(g_wait_q) + sum_t'(arb_g_need[dbank]) <= sum_t'(bound) + sum_t'(force_o));
+
 `ifdef FORMAL
   // -----------------------------------------------------------------------------------------------
   // Formal: immediate assertions and assumptions; the first cycle is in reset
@@ -320,6 +366,12 @@ module od_tcm_arb_props #(
       if (Group == 0 || Group == 1) f_force : assert (p_force);
       if (Group == 0 || Group == 2) f_slv_bound : assert (&p_slv_bound);
       if (Group == 0 || Group == 2) f_dbg_bound : assert (p_dbg_bound);
+      if (Group == 0 || Group == 2) f_l_swait : assert (&l_swait);
+      if (Group == 0 || Group == 2) f_l_sprev : assert (&l_sprev);
+      if (Group == 0 || Group == 2) f_l_sbound : assert (&l_sbound);
+      if (Group == 0 || Group == 2) f_l_gwait : assert (l_gwait);
+      if (Group == 0 || Group == 2) f_l_gprev : assert (l_gprev);
+      if (Group == 0 || Group == 2) f_l_gbound : assert (l_gbound);
     end
   end
 `else
@@ -361,6 +413,24 @@ module od_tcm_arb_props #(
   a_dbg_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) p_dbg_bound)
   else $error("od_tcm_arb_props: debug request waits %0d cycles, limit %0d", g_wait_q, limit_o);
+  a_l_swait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &l_swait)
+  else $error("od_tcm_arb_props: slave wait counter differs from the wait seen");
+  a_l_sprev :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &l_sprev)
+  else $error("od_tcm_arb_props: slave wait above 0 without a waiting cycle");
+  a_l_sbound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &l_sbound)
+  else $error("od_tcm_arb_props: slave wait plus need above the bound");
+  a_l_gwait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) l_gwait)
+  else $error("od_tcm_arb_props: debug wait counter differs from the wait seen");
+  a_l_gprev :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) l_gprev)
+  else $error("od_tcm_arb_props: debug wait above 0 without a waiting cycle");
+  a_l_gbound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) l_gbound)
+  else $error("od_tcm_arb_props: debug wait plus need above the bound");
   a_env_slv :
   assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &e_slv)
   else $error("od_tcm_arb_props: slave request off its bank, outside the TCM or not held");
