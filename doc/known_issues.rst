@@ -59,16 +59,6 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
-irq_sweep_chain       npu,     fails on the interrupt monitor, not on a bound: a request (source
-                      sensor   9) taken while a tail-chaining MRET is in the pipeline, whose chain
-                               then goes to that source (doc/trap.rst, Entry during a return), is
-                               reported by the design on the MRET's record (``tail_chain`` with the
-                               source) and its handler's first instruction carries no entry mark;
-                               the monitor waits for such a mark and stops after 400 cycles.
-                               The monitor measures a late arrival into a chain this way, not yet
-                               a take that the chain absorbs. The 40 entries before it met the
-                               bound (worst 7, returns 6, chains 8; ``make test``); the sweep's
-                               later phases do not run
 ====================  =======  ==================================================================
 
 Targets not met or not measured
@@ -92,9 +82,11 @@ interrupt entry <= 12 cycles, return <= 8          met in every measured entry (
                                                    ``irq_sweep_first``, ``irq_sweep_ret``,
                                                    ``irq_sweep_div`` pass at every request
                                                    phase; return worst 6, tail chain 8.
-                                                   ``irq_sweep_chain`` stops on a monitor
-                                                   failure (failing tests above), so its later
-                                                   phases are not measured. The +1/+2 cycle
+                                                   ``irq_sweep_chain`` passes at every phase in
+                                                   both configurations (213 entries and 10 by a
+                                                   tail chain, 4 of them late arrivals into the
+                                                   chain, worst 8; tail chains 8, returns 6).
+                                                   The +1/+2 cycle
                                                    variations the trap page lists (ITCM load
                                                    or store drains at the vector read) were
                                                    not observed in any run

@@ -1073,8 +1073,8 @@ design in the tree, the same in both configurations unless noted:
      - worst chain
    * - irq_basic, irq_mask, irq_berr, irq_morph
      - 5, 7, 2, 2 (all)
-     - 7
-     - 7
+     - 7 (irq_morph 6)
+     - 6
      - \-
    * - irq_mask_race
      - 96 (96)
@@ -1084,7 +1084,7 @@ design in the tree, the same in both configurations unless noted:
    * - irq_latency (48 phases: divide, MAC, loop end, ITCM store drain)
      - 48 (48)
      - 7
-     - 7
+     - 6
      - \-
    * - irq_fdiv (48 phases over two FDIV.S and two FSQRT.S; every return goes to one of them)
      - 48 (48)
@@ -1094,12 +1094,11 @@ design in the tree, the same in both configurations unless noted:
    * - irq_preempt
      - 239 (239)
      - 7
-     - 7
+     - 6
      - 8
    * - irq_chain_late
-     - fails at its fourth entry: 13 cycles (a preemption that waits for the sequence in
-       progress; doc/known_issues.rst)
-     - 13
+     - 9 (9; 6 began during another sequence)
+     - 7
      - 6
      - 8
    * - irq_nest
@@ -1108,23 +1107,23 @@ design in the tree, the same in both configurations unless noted:
      - 6
      - \-
    * - irq_corner_loop, irq_corner_mac, irq_corner_ovf_morph
-     - 64, 40, 6 (6) / 64, 40, 4 (4)
+     - 64, 40, 6 (all) / 64, 40, 4 (all)
      - 7
-     - 7
+     - 6
      - \-
-   * - storms (dsp_mix, mem_alias, exc_mix, mac_mix, hwloop) and irq_reset
-     - 42 to 400 per test (npu), 10 to 145 (sensor)
-     - 9 (sensor: 7 to 9)
-     - 7
-     - 8
-   * - irq_sweep_entry (fails: 231 violations)
-     - 510 (510; 176 began during another sequence)
-     - 46
+   * - storms (dsp_mix, mem_alias, exc_mix, mac_mix, hwloop, cmac_bf16) and irq_reset
+     - 33 to 272 per test and 0 to 10 by a tail chain (npu), 15 to 138 and 0 to 5 (sensor)
+     - 9 (mac_mix 7; sensor cmac_bf16 8)
      - 6
      - 8
-   * - irq_sweep_first (fails: 62 violations)
-     - 124 (124; 40)
-     - 46
+   * - irq_sweep_entry
+     - 378 (378; 176 began during another sequence, 66 late arrivals)
+     - 7
+     - 6
+     - 8
+   * - irq_sweep_first
+     - 87 (87; 40)
+     - 7
      - 6
      - 8
    * - irq_sweep_ret
@@ -1132,9 +1131,9 @@ design in the tree, the same in both configurations unless noted:
      - 8
      - 6
      - 8
-   * - irq_sweep_chain (fails: 6 violations)
-     - 217 and 6 by a tail chain (223; 32)
-     - 15
+   * - irq_sweep_chain
+     - 213 and 10 by a tail chain, 4 of these late arrivals into the chain (223; 32)
+     - 8
      - 6
      - 8
    * - irq_sweep_div
@@ -1143,21 +1142,14 @@ design in the tree, the same in both configurations unless noted:
      - 6
      - \-
 
-The monitor holds every entry to the bound, those that begin during another sequence included
-(doc/verification.rst, Latency monitor). With it, irq_latency, irq_fdiv, irq_chain_late,
-irq_nest, irq_preempt, irq_basic, irq_corner_ovf_morph, irq_mask_race, irq_storm_dsp_mix,
-dbg_irq and the sweep tests were run in both configurations (``make
-build/dv/run/CFG/TEST.result``), irq_mask, irq_corner_loop, irq_corner_mac, the other four
-storms, pmp_irq, mut_irq_mispredict and irq_entry_align in both, and irq_berr, irq_morph,
-irq_regs, irq_reset, dbg_irq_r and exceptions in sensor-hub: the figures above, the same in
-both configurations, except irq_chain_late, which fails in both (13 cycles), the storms
-dsp_mix, mem_alias, hwloop (13) and exc_mix (14), which fail in npu-control (sensor-hub passes
-them, dsp_mix with a worst entry of 11), and irq_storm_mac_mix, which fails in sensor-hub (13;
-npu-control passes). All these failures are entries that begin during another sequence
-(doc/known_issues.rst). The sweep rows are the design
-in the tree before the sequencer was changed for the decision of the second design review. The
-other rows were measured with the earlier monitor, which did not hold entries during another
-sequence to the bound, and were not rerun.
+The monitor holds every entry to the bound, those that begin during another sequence and the
+late arrivals into a tail chain included (doc/verification.rst, Latency monitor). Run on this
+tree, 2026-12-19, with the monitor that measures a late arrival into a tail chain (reported on
+the chaining MRET's record) as the entry of the source finally chained: the 33 tests of the
+list with interrupts (the ``irq_*`` tests, ``pmp_irq``, ``dbg_irq``, ``dbg_irq_r``,
+``dbg_irq_chain``, ``mut_irq_mispredict``, ``ecc_v_dtcm``) in both configurations (``make -k
+-j2 build/dv/run/CFG/TEST.result``): 66 passed, 0 failed, no bound violation; the figures
+above, the same in both configurations unless noted; irq_regs makes no entry.
 
 The nominal figures of the specification's cycle table are 7 (entry), 6 (return) and 8 (tail
 chain); the worst cases of 9 (storms, irq_mask_race) are entries whose take waited for a

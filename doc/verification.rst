@@ -721,8 +721,13 @@ Latency monitor. End points as doc/trap.rst (Entry and return latency, cycle by 
   class enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it
   becomes takeable. The end is the first cycle in which the handler's first instruction (the
   record marked ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector
-  redirect without a take is a late arrival (into an entry, or into a tail chain whose handler
-  has not reached D). Every entry must take at most 12 cycles (architecture, decisions of the
+  redirect without a take is a late arrival into an entry; a kill while a tail chain is
+  provisional (from the chaining MRET's W cycle until fetch reads the chained vector word in a
+  cycle without a late arrival, ``vec_done``) is a late arrival into the chain, which the design
+  reports on the MRET's record (``tail_chain`` with the source finally chained), not on the
+  handler's first record. It is measured as that source's entry, from its cycle 0 to the
+  chained handler's first instruction in D (the record's ``next_pc``); the sources it replaced
+  are not reported, and the chain is a cut return (not held to 8). Every entry must take at most 12 cycles (architecture, decisions of the
   second design review: the bound holds for every request that is the highest enabled pending
   one when it arrives synchronized): late arrivals, overflow-trap entries and entries whose
   cycle 0 falls inside another interrupt sequence (another entry, a return, a tail chain, the

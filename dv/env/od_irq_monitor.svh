@@ -8,7 +8,10 @@
 //   that arrives masked counts from the cycle it becomes takeable), to the first cycle in which
 //   the handler's first instruction is valid in D (od_align bundle_o, either slot, PC equal to
 //   the record marked intr_before). The take is the cycle of irq_kill_o; a later vector redirect
-//   without a take is a late arrival (into an entry or into a tail chain). Every entry must take
+//   without a take is a late arrival into an entry, and a kill while a tail chain is provisional
+//   (from its MRET's W cycle until fetch reads the chained vector word) a late arrival into the
+//   chain: the MRET's record (tail_chain) carries the source finally chained, and its entry is
+//   measured to the chained handler's first instruction in D. Every entry must take
 //   at most 12 cycles: late arrivals, overflow-trap entries and entries whose cycle 0 falls
 //   while another interrupt sequence is in progress (another entry, a return, a tail chain, the
 //   first cycles of a handler: architecture, decisions of the second design review) included;
@@ -53,6 +56,7 @@ class od_irq_monitor;
     bit          late;
     bit          busy;
     bit          cancel;      // an exception or a later vector redirect came after the take
+    bit          chain_late;  // a late arrival into a tail chain (a kill while it is provisional)
   } take_t;
 
   typedef struct {
@@ -104,6 +108,11 @@ class od_irq_monitor;
   int unsigned         last_chain_id;
   longint              last_chain_w;
   bit                  chain_first;  // a chain's handler has not retired its first instruction
+  // a tail chain is provisional (doc/trap.rst, Late arrival): from the chaining MRET's W cycle to
+  // the cycle in which fetch reads the chained vector word without a late arrival; a kill in
+  // that time is a late arrival into the chain, reported on the MRET's record, not a take
+  bit                  chain_prov;
+  int unsigned         chain_w_id;    // the candidate a chaining MRET chained to in its W cycle
   // results
   int unsigned         n_entry;
   int unsigned         n_checked;
@@ -182,6 +191,8 @@ class od_irq_monitor;
     last_chain_id = '1;
     last_chain_w = -1;
     chain_first = 1'b0;
+    chain_prov = 1'b0;
+    chain_w_id = '1;
     for (int unsigned k = 0; k < MaxSrc; k++) begin
       s_q[k] = 1'b0;
       last_rise[k] = -1;
@@ -398,22 +409,32 @@ class od_irq_monitor;
         // record comes some cycles later)
         rt.req_start = chain_start[32'(r.intr_id)];
         chain_start[32'(r.intr_id)] = -1;
-        // a late arrival into this chain (doc/trap.rst): the chaining MRET's record carries the
-        // late source and its handler's first instruction no entry mark, so the late take is
-        // measured as the chain's entry, from the start of the late source's takeable run
+        // late arrivals into this chain (doc/trap.rst): the chaining MRET's record carries the
+        // source finally chained and its handler's first instruction no entry mark, so that
+        // late arrival is measured as the chain's entry, from the start of the late source's
+        // takeable run; the sources it replaced are not reported (they stay pending)
         begin
           take_t keep_t[$];
+          longint late_start;
+          late_start = -1;
           foreach (takes[i]) begin
-            if (takes[i].late && !takes[i].cancel && takes[i].id == 32'(r.intr_id)) begin
-              if (rt.req_start < 0 || takes[i].start < rt.req_start) begin
-                rt.req_start = takes[i].start;
+            if (takes[i].chain_late ||
+                (takes[i].late && !takes[i].cancel && takes[i].id == 32'(r.intr_id))) begin
+              if (!takes[i].cancel && takes[i].id == 32'(r.intr_id)) begin
+                if (late_start < 0 || takes[i].start < late_start) late_start = takes[i].start;
+                rt.late_entry = 1'b1;
               end
-              rt.late_entry = 1'b1;
             end else begin
               keep_t.push_back(takes[i]);
             end
           end
           takes = keep_t;
+          if (rt.late_entry) begin
+            // the chained source of the W cycle was replaced: its takeable run is not this one
+            n_late++;
+            rt.req_start = late_start;
+            if (chain_w_id < MaxSrc) chain_start[chain_w_id] = -1;
+          end
         end
       end
       last_chain_id = 32'(r.intr_id);
@@ -576,6 +597,14 @@ class od_irq_monitor;
       tk.late = 1'b0;
       tk.busy = last_busy >= tk.start;
       tk.cancel = 1'b0;
+      tk.chain_late = chain_prov;
+      if (chain_prov) begin
+        // a late arrival into a provisional tail chain: it replaces the chained source (and any
+        // source an earlier late arrival into this chain entered)
+        tk.late = 1'b1;
+        tk.busy = 1'b1;
+        foreach (takes[i]) if (takes[i].chain_late) takes[i].cancel = 1'b1;
+      end
       takes.push_back(tk);
       if (tk.id < MaxSrc) last_take[tk.id] = cycle;
       sweep.take(cycle);
@@ -594,6 +623,7 @@ class od_irq_monitor;
       tk.late = 1'b1;
       tk.busy = 1'b1;
       tk.cancel = 1'b0;
+      tk.chain_late = 1'b0;
       // the redirect supersedes the entry in progress, and a tail chain whose handler has not
       // reached D yet (late arrival into a chain): the new source's entry is measured instead
       foreach (takes[i]) takes[i].cancel = 1'b1;
@@ -649,6 +679,13 @@ class od_irq_monitor;
     busy_now = vif.trap_hold || vif.trap_mark || vif.trap_exc || vif.trap_mret || vif.trap_kill ||
                vif.trap_chain || chain_first;
     if (busy_now) last_busy = cycle;
+    // the chain stays provisional until fetch reads its vector word in a cycle without a late
+    // arrival (the sequencer forgets that read after a late arrival)
+    if (chain_prov && vif.trap_vec_done && !vif.trap_kill) chain_prov = 1'b0;
+    if (vif.trap_mret && vif.trap_chain) begin
+      chain_prov = 1'b1;
+      chain_w_id = 32'(vif.irq_cand_id);
+    end
     // the W cycle of a chaining MRET: the chained source (the candidate) counts as taken
     if (vif.trap_mret && vif.trap_chain && 32'(vif.irq_cand_id) < MaxSrc) begin
       chain_start[32'(vif.irq_cand_id)] = run_start[32'(vif.irq_cand_id)];

@@ -179,7 +179,7 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | the same FIR over a modulo delay line in X DTCM, packed loads at both halfword alignments, inner loop (`loop_fir_circ`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle, 0 ITCM reads after the first pass |
 | loop setup (LPSETUP/LPSETUPI) with the body ending five lines or more after it (`loop_setup_far`, both configurations) | its issue slot | its issue slot |
 | loop setup with a closer body or a count of zero (`loop_setup_close`, both configurations) | 3 cycles (doc/hwloop.rst) | 3 cycles |
-| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, every entry held to the bound, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end) 7; request phases swept from 4 cycles before to 12 after an entry in progress, a handler's first instruction, a returning MRET, and every cycle of an FDIV, FSQRT and DIV (`irq_sweep_entry`, `_first`, `_ret`, `_div`, both configurations): all within 12; `irq_sweep_chain` stops on a monitor failure (doc/known_issues.rst) |
+| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, every entry held to the bound, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end) 7; request phases swept from 4 cycles before to 12 after an entry in progress, a handler's first instruction, a returning MRET, and every cycle of an FDIV, FSQRT and DIV (`irq_sweep_entry`, `_first`, `_ret`, `_div`, both configurations): all within 12; around a chaining MRET (`irq_sweep_chain`, late arrivals into the chain included): 8 |
 | interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
 | tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
 | independent FMA issue rate (`f_perf_fma`) | | 1 per cycle; FP instruction paired with a slot-0 instruction in both orders: 2.0 IPC |
