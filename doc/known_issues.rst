@@ -171,7 +171,13 @@ hour                                               empty HOME passed (lint, test
                                                    machine also running a layout flow and
                                                    other simulations (load average 10 to
                                                    20 on 8 cores); the run before, on a
-                                                   quieter machine, took 26 minutes
+                                                   quieter machine, took 26 minutes. Stages
+                                                   timed one at a time later
+                                                   (doc/verification.rst, CI time): ``make lint``
+                                                   2 min 1 s, ``make elab`` 1 min 10 s,
+                                                   ``make formal`` 6 min 34 s at two tasks at
+                                                   a time; test, coverage and mutants not
+                                                   measured then
 complex FIR inner loop: one complex MAC per        met in ``cfir`` (``make test``,
 cycle at >= 1.9 IPC, no ITCM reads after the       npu-control): inner loop IPC 2.00, 1.00
 first pass (next release)                          complex MAC per cycle, 0 ITCM reads for

@@ -465,7 +465,10 @@ earlier tasks, the RAM the same free word. Planted fault, in a copy of the RTL: 
 removed (``scrub_hold_o`` tied to 0): at the tasks' depth 4 both end UNKNOWN (the induction
 fails; ``make formal`` counts that a failure), and at depth 10 the base case fails at step 4 on
 the debug request's lemma, in both tasks: a trace from reset under every assumption. The lemmas also run as concurrent SVA in the
-top-level bench and the TCM unit bench, like the other properties. Both tasks and the two grant
+top-level bench and the TCM unit bench, like the other properties: ``dv/unit/tcm/run.sh`` 31
+passed, 0 failed (X DTCM and ITCM of npu-control, Y DTCM of sensor-hub, so the lemmas also held
+in simulation at the npu-control sizes, which are not proved), and the 66 interrupt runs of
+doc/testplan.rst (the interrupt latency table) passed with no assertion message. Both tasks and the two grant
 tasks share one harness (``od_tcm_arb_formal_harness.sv`` with the arbiter and its two banks,
 every requester a slice of one free input) under ``od_tcm_arb_formal_top.sv`` (``Itcm`` selects
 the TCM and its request types). Alone (sby in a scratch folder, 2026-12-19, load average about
@@ -1072,6 +1075,56 @@ PMP entry, so a handler fetched with user privilege would take an instruction ac
 check of the program, a copy of the design whose ``od_fetch`` checks every fetch with the
 current privilege (``pmp_priv_o = priv_i``) was built and run: ``pmp_irq`` failed in npu-control
 (scoreboard mismatch at the edge-source handler's first instruction); with the rule it passes.
+
+CI time
+-------
+
+``make ci`` (``.ci/run`` runs ``make -j$(nproc) ci``) is lint, test, elab, coverage, formal and
+mutants; the requirements aim at half an hour for all of it. The whole ``make ci`` was not run
+for these figures (the machine is shared): the stages below were timed one at a time from this
+checkout on 2026-12-19 (8 cores shared with two layout flows and other engineers' bench builds,
+load average 10 to 19), each with its make target; the others are not measured here.
+
+==========  ===================================  ==================  =============================
+stage       make target                          wall time           how measured
+==========  ===================================  ==================  =============================
+lint        ``make lint``                        2 min 1 s           ``time make lint``: Verilator
+                                                                     and slang of both
+                                                                     configurations, the format
+                                                                     check, the bench lint; one
+                                                                     job
+elab        ``make elab``                        1 min 10 s          ``time make elab``: Yosys,
+                                                                     both configurations; one job
+formal      ``make formal``                      6 min 34 s          ``time make formal
+                                                                     OD_FORMAL_JOBS=2``: 50 tasks
+                                                                     at two at a time (CI runs
+                                                                     four at a time)
+test        ``make test``                        not measured        the whole suite not run; its
+                                                                     parts here: the bench build
+                                                                     (``make DV_JOBS=2
+                                                                     build/dv/sim_CFG/simv``) 11
+                                                                     min 55 s (npu-control) and
+                                                                     6 min 45 s (sensor-hub); the
+                                                                     66 interrupt runs (33 tests,
+                                                                     both configurations; ``make
+                                                                     -k -j2`` of their result
+                                                                     files) 11 min 49 s, 21.1
+                                                                     minutes of simulator wall
+                                                                     time summed
+coverage    ``make coverage``                    not measured        it reads the suite's result
+                                                                     files (merge and report 8 s
+                                                                     when they exist, Code
+                                                                     coverage)
+mutants     ``make mutants``                     not measured        no run in this checkout
+==========  ===================================  ==================  =============================
+
+Earlier records, not measured again: the whole suite 7.2 minutes (npu-control) and 8.4 minutes
+(sensor-hub) at two tests at a time, ``make -j2 coverage`` with the suite 10.1 minutes (Code
+coverage); ``make -j8 mutants`` 17 min 24 s (Mutants); a clean-clone ``.ci/run`` 38 min 15 s at
+load average 10 to 20 and 26 minutes on a quieter machine, ``make ci`` on the merged tree 18:21
+to 19:10 UTC (49 minutes, README). The three stages timed here take about 10 minutes one after
+the other; ``make ci`` runs them in parallel with the suite and the mutants, which share the
+same cores. The half-hour aim stays missed on this machine (doc/known_issues.rst).
 
 What was run
 ------------

@@ -250,6 +250,13 @@ Formal). `make elab` crashed once in that run (a Yosys segmentation fault, npu-c
 clean when run again (doc/known_issues.rst). `make mutants`: 28 of 30 faults killed, 0 survived, 2 waived with their reasons, 0 errors
 (doc/verification.rst, Mutants).
 
+After that run (2026-12-19, 20:15 to 21:00 UTC, stages run one at a time): `make formal` 50 of 50
+tasks pass, the starvation bound by k-induction with its lemmas (doc/verification.rst, Formal);
+`irq_sweep_chain` passes in both configurations with the interrupt monitor measuring late
+arrivals into a tail chain, and so do the other 32 interrupt tests of the list (66 runs);
+`make lint` and `make elab` clean (doc/verification.rst, CI time). `make test`, `make coverage`
+and `make mutants` were not run again.
+
 ## Documentation
 
 doc/architecture.rst, doc/isa.rst, doc/registers.rst, doc/interfaces.rst, doc/integration.rst,
