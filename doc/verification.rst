@@ -450,37 +450,36 @@ ID and after all its W beats) are not proved: PDR did not decide any of them wit
 in every top-level test only.
 
 The starvation-bound tasks of ``od_tcm_arb`` (``od_tcm_arb_dtcm_bound_sensor``,
-``od_tcm_arb_itcm_bound_sensor``) are proved by k-induction of depth 4 (``smtbmc yices``). PDR
-had decided neither in 1,500 s: the invariant it needs relates 8- and 9-bit counters (the
-arbiter's and the checker's wait counts, the need and the limit) and the bank state. The checker
-states that invariant as lemmas, asserted and proved with the bound (base case and induction, so
-they hold in every reachable state): at a bank that is not stale the arbiter's wait counter of
-the slave request (and of debug) equals the wait the checker counts, saturated at the limit; a
-wait above 0 (in either counter) follows a cycle in which the request waited; and the wait plus
-the arbiter's need of the request (the forced bank cycles it may still need, its grant included)
-stays within max(L, 4), one above it in a forced cycle. The last implies the bound: a request
-still needs at least its grant. The lemmas read the arbiter's ``wait_q``, ``dwait_q``,
-``s_need`` and ``g_need`` through the bind; the bound and its assumptions are those of the
-earlier tasks, the RAM the same free word. Planted fault, in a copy of the RTL: the scrub rule
-removed (``scrub_hold_o`` tied to 0): at the tasks' depth 4 both end UNKNOWN (the induction
-fails; ``make formal`` counts that a failure), and at depth 10 the base case fails at step 4 on
-the debug request's lemma, in both tasks: a trace from reset under every assumption. The lemmas also run as concurrent SVA in the
-top-level bench and the TCM unit bench, like the other properties: ``dv/unit/tcm/run.sh`` 31
-passed, 0 failed (X DTCM and ITCM of npu-control, Y DTCM of sensor-hub, so the lemmas also held
-in simulation at the npu-control sizes, which are not proved), and the 66 interrupt runs of
-doc/testplan.rst (the interrupt latency table) passed with no assertion message. Both tasks and the two grant
-tasks share one harness (``od_tcm_arb_formal_harness.sv`` with the arbiter and its two banks,
-every requester a slice of one free input) under ``od_tcm_arb_formal_top.sv`` (``Itcm`` selects
-the TCM and its request types). Alone (sby in a scratch folder, 2026-12-19, load average about
-12): ``dtcm_bound_sensor`` 29 to 40 s, ``itcm_bound_sensor`` 28 to 36 s, the grant tasks under
-a minute each. Before the scrub rule, PDR had found at L = 4 a debug partial write granted in its
-sixth cycle (a scrub into the empty bank set ``busy`` while ``fill_q`` was still set), and
-before that the second candidate's extra write-back missing from ``wb_second`` when the bank was
-filled already and made busy by the first one's partial write (both fixed in the RTL and in
-doc/tcm.rst). A first version of the property counted only requests waiting across a limit write
-as excused; PDR then showed a later request delayed by an older one at its bank whose wait
-counter a limit of 0 had cleared, which the current excuse covers (doc/tcm.rst states the bound
-for a fixed limit).
+``od_tcm_arb_itcm_bound_sensor``) are proved by k-induction of depth 4 (``smtbmc yices``). PDR had
+decided neither in 1,500 s: the invariant it needs relates 8- and 9-bit counters (the arbiter's and
+the checker's wait counts, the need and the limit) and the bank state. The checker states that
+invariant as lemmas, asserted and proved with the bound (base case and induction, so they hold in
+every reachable state): at a bank that is not stale the arbiter's wait counter of the slave request
+(and of debug) equals the wait the checker counts, saturated at the limit; a wait above 0 (in either
+counter) follows a cycle in which the request waited; and the wait plus the arbiter's need of the
+request (the forced bank cycles it may still need, its grant included) stays within max(L, 4), one
+above it in a forced cycle. The last implies the bound: a request still needs at least its grant.
+The lemmas read the arbiter's ``wait_q``, ``dwait_q``, ``s_need`` and ``g_need`` through the bind;
+the bound and its assumptions are those of the earlier tasks, the RAM the same free word. Planted
+fault, in a copy of the RTL: the scrub rule removed (``scrub_hold_o`` tied to 0): at the tasks'
+depth 4 both end UNKNOWN (the induction fails; ``make formal`` counts that a failure), and at depth
+10 the base case fails at step 4 on the debug request's lemma, in both tasks: a trace from reset
+under every assumption. The lemmas also run as concurrent SVA in the top-level bench and the TCM
+unit bench, like the other properties: ``dv/unit/tcm/run.sh`` 31 passed, 0 failed (X DTCM and ITCM
+of npu-control, Y DTCM of sensor-hub, so the lemmas also held in simulation at the npu-control
+sizes, which are not proved), and the 66 interrupt runs of doc/testplan.rst (the interrupt latency
+table) passed with no assertion message. Both tasks and the two grant tasks share one harness
+(``od_tcm_arb_formal_harness.sv`` with the arbiter and its two banks, every requester a slice of one
+free input) under ``od_tcm_arb_formal_top.sv`` (``Itcm`` selects the TCM and its request types).
+Alone (sby in a scratch folder, 2026-12-19, load average about 12): ``dtcm_bound_sensor`` 29 to 40
+s, ``itcm_bound_sensor`` 28 to 36 s, the grant tasks under a minute each. Before the scrub rule, PDR
+had found at L = 4 a debug partial write granted in its sixth cycle (a scrub into the empty bank set
+``busy`` while ``fill_q`` was still set), and before that the second candidate's extra write-back
+missing from ``wb_second`` when the bank was filled already and made busy by the first one's partial
+write (both fixed in the RTL and in doc/tcm.rst). A first version of the property counted only
+requests waiting across a limit write as excused; PDR then showed a later request delayed by an
+older one at its bank whose wait counter a limit of 0 had cleared, which the current excuse covers
+(doc/tcm.rst states the bound for a fixed limit).
 
 Run (``make formal``, 2026-12-19, 8 cores shared with other builds and two bench builds of this
 checkout, load average about 27): 36 tasks, 36 passed, 137 s of wall time at four at a time;
@@ -719,31 +718,30 @@ the inputs.
 Latency monitor. End points as doc/trap.rst (Entry and return latency, cycle by cycle):
 
 * entry: cycle 0 is the first cycle in which the entered source's input ``s(t)`` (synchronizer
-  output, bus-error status, ``mtip``, ``msip``) shows the request while the source can be taken
-  (the model's winner over all sources, effective priority above ``odlevel`` and ``odthresh``,
-  class enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it
-  becomes takeable. The end is the first cycle in which the handler's first instruction (the
-  record marked ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector
-  redirect without a take is a late arrival into an entry; a kill while a tail chain is
-  provisional (from the chaining MRET's W cycle until fetch reads the chained vector word in a
-  cycle without a late arrival, ``vec_done``) is a late arrival into the chain, which the design
-  reports on the MRET's record (``tail_chain`` with the source finally chained), not on the
-  handler's first record. It is measured as that source's entry, from its cycle 0 to the
-  chained handler's first instruction in D (the record's ``next_pc``); the sources it replaced
-  are not reported, and the chain is a cut return (not held to 8). Every entry must take at most 12 cycles (architecture, decisions of the
-  second design review: the bound holds for every request that is the highest enabled pending
-  one when it arrives synchronized): late arrivals, overflow-trap entries and entries whose
-  cycle 0 falls inside another interrupt sequence (another entry, a return, a tail chain, the
-  first cycles of a handler) included; the last are printed ``began during another sequence``
-  and counted, but bounded like the others. Cycle 0 of a take is the start of the source's
-  takeable run as seen two cycles before the take (the controller's two stages), else one
-  cycle before or in the take cycle (a source that became takeable when a return lowered
-  ``odlevel``). A tail chain into a source that was takeable before the chaining MRET left W is
-  also an entry of that source, measured from its cycle 0 to the chained handler's first
-  instruction in D. Two more failures: a source that stays takeable for more than 12 cycles
-  without a take, a late arrival or a chain to it, and a take whose handler's first instruction
-  is not reported within 400 cycles unless an exception at W or a later vector redirect
-  cancelled it.
+  output, bus-error status, ``mtip``, ``msip``) shows the request while the source can be taken (the
+  model's winner over all sources, effective priority above ``odlevel`` and ``odthresh``, class
+  enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it becomes
+  takeable. The end is the first cycle in which the handler's first instruction (the record marked
+  ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector redirect without a take
+  is a late arrival into an entry; a kill while a tail chain is provisional (from the chaining
+  MRET's W cycle until fetch reads the chained vector word in a cycle without a late arrival,
+  ``vec_done``) is a late arrival into the chain, which the design reports on the MRET's record
+  (``tail_chain`` with the source finally chained), not on the handler's first record. It is
+  measured as that source's entry, from its cycle 0 to the chained handler's first instruction in D
+  (the record's ``next_pc``); the sources it replaced are not reported, and the chain is a cut
+  return (not held to 8). Every entry must take at most 12 cycles (architecture, decisions of the
+  second design review: the bound holds for every request that is the highest enabled pending one
+  when it arrives synchronized): late arrivals, overflow-trap entries and entries whose cycle 0
+  falls inside another interrupt sequence (another entry, a return, a tail chain, the first cycles
+  of a handler) included; the last are printed ``began during another sequence`` and counted, but
+  bounded like the others. Cycle 0 of a take is the start of the source's takeable run as seen two
+  cycles before the take (the controller's two stages), else one cycle before or in the take cycle
+  (a source that became takeable when a return lowered ``odlevel``). A tail chain into a source that
+  was takeable before the chaining MRET left W is also an entry of that source, measured from its
+  cycle 0 to the chained handler's first instruction in D. Two more failures: a source that stays
+  takeable for more than 12 cycles without a take, a late arrival or a chain to it, and a take whose
+  handler's first instruction is not reported within 400 cycles unless an exception at W or a later
+  vector redirect cancelled it.
 * return: from the last cycle in which the MRET is valid in D before it leaves W (its issue) to
   the first cycle in which the instruction at the record's ``next_pc`` is valid in D. Interrupt
   returns (``complete_o`` the cycle after W) and tail chains (record ``tail_chain``) must take at
