@@ -278,7 +278,11 @@ Known weaknesses
 * The retire port shows an instruction two cycles after it leaves W (the FPU results are filled
   into a registered retire stage); a tail-chaining MRET's record leaves three cycles after the
   MRET left W, when the vector word is known (later after a late arrival into the chain: when
-  the final vector word is known).
+  the final vector word is known). The interrupt monitor takes an MRET's W cycle as its record's
+  cycle less the two-cycle lag, so for a tail chain the ``W`` it prints is three or more cycles
+  after the true one; the cycle serves only to label takes as ``began during another sequence``
+  and to find the MRET's issue (searched backwards from it), and the chain's provisional time is
+  taken from the probes' W cycle, so no bound depends on it.
 * ``mstatus.FS`` becomes Dirty on every committed FPU instruction, even one that changes no
   state (allowed by the privileged architecture); FPRs are not reset (software initialises them).
 * A reader stalls one extra cycle when a younger FLW in E2 and an older FPU instruction in W write
@@ -340,7 +344,8 @@ Known weaknesses
   models around their ``od_fakeregfile_model`` instance.
 * ``duplicates --change`` over this change (base ``a085876``) names, not mended: the common
   block of ``od_axi_slave_rd_props`` and ``od_axi_slave_wr_props`` (about 50 lines: the
-  reference queue of accepted bursts; folding it needs a shared model module and the write
+  reference queue of accepted bursts; folding it needs a shared model module, which the bench's
+  bind list, pairing each ``_props.sv`` with its ``_bind.sv``, does not take yet, and the write
   path's proofs run again), the bank-hammer loop of ``dbg_mem_force.S`` beside ``dbg_mem_starve.S`` and ``axi_starve.S``,
   repeated sequences inside the trap unit bench, and the check blocks inside the generated
   complex-MAC programs (``dv/gen/od_gen_cmac.py`` writes them).
@@ -435,20 +440,21 @@ Known weaknesses
 * Interrupt late arrival and takes in ``FIRST`` (doc/trap.rst, The trap sequencer): an entered
   source is claimed only when its handler's first instruction is in E2 (a chained one when its
   vector word is read), so until then its morphing keeps running and a second edge of an
-  edge-triggered source merges with the pending one. The new cases (late arrival in the push
-  cycle, replacement in ``FIRST``, a take in ``FIRST`` with the handler's first instruction in
-  E2, late arrival into a chain, a take before the chained handler's first instruction) are
-  directed only by the trap unit bench (a designer's bench); at the top level they occur only in
-  the random interrupt programs (counted once with a temporary probe, not in the tree, over nine
-  interrupt programs in sensor-hub: 2 late arrivals in the push cycle, 6 replacements in
-  ``FIRST``, 1 late arrival into a chain, 3 takes in ``FIRST`` after an entry, 12 takes before a
-  chained handler's first instruction; none in ``ENTRY`` between the vector read and the push,
-  all passing against the reference model), no test directs each row of the cycle lists, and
-  the worst cases of those lists (9 cycles behind a popping MRET in E2, 12 with the variations)
-  were not produced by a run. The interrupt monitor's rule that a kill between an MRET's issue and its
-  record cuts the return (a late arrival into a chain) was added with the design change. A
-  request while the shadow stack is full (the overflow trap) or masked by a debug halt stays
-  outside the bound. ``od_trap`` was synthesized again for sensor-hub only.
+  edge-triggered source merges with the pending one. The new cases (late arrival in the push cycle,
+  replacement in ``FIRST``, a take in ``FIRST`` with the handler's first instruction in E2, late
+  arrival into a chain, a take before the chained handler's first instruction) are directed only by
+  the trap unit bench (a designer's bench); at the top level they occur only in the random interrupt
+  programs (counted once with a temporary probe, not in the tree, over nine interrupt programs in
+  sensor-hub: 2 late arrivals in the push cycle, 6 replacements in ``FIRST``, 1 late arrival into a
+  chain, 3 takes in ``FIRST`` after an entry, 12 takes before a chained handler's first instruction;
+  none in ``ENTRY`` between the vector read and the push, all passing against the reference model;
+  ``irq_sweep_chain`` makes 4 late arrivals into a chain in each configuration, measured by the
+  monitor, worst 8 cycles), no test directs each row of the cycle lists, and the worst cases of
+  those lists (9 cycles behind a popping MRET in E2, 12 with the variations) were not produced by a
+  run. The interrupt monitor's rule that a kill between an MRET's issue and its record cuts the
+  return (a late arrival into a chain) was added with the design change. A request while the shadow
+  stack is full (the overflow trap) or masked by a debug halt stays outside the bound. ``od_trap``
+  was synthesized again for sensor-hub only.
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
