@@ -440,6 +440,8 @@ class od_irq_monitor;
       last_chain_id = 32'(r.intr_id);
       last_chain_w = rt.w;
       chain_first = 1'b1;
+      // the record leaves once the final vector word is known: the chain is no longer provisional
+      chain_prov = 1'b0;
     end else if (prev_complete) begin
       // complete_o is in the cycle after W, RetireLag - 1 cycles before the record
       rt.kind = KindPop;
