@@ -54,16 +54,6 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
-irq_sweep_chain       npu,     fails on the interrupt monitor, not on a bound: a request (source
-                      sensor   9) taken while a tail-chaining MRET is in the pipeline, whose chain
-                               then goes to that source (doc/trap.rst, Entry during a return), is
-                               reported by the design on the MRET's record (``tail_chain`` with the
-                               source) and its handler's first instruction carries no entry mark;
-                               the monitor waits for such a mark and stops after 400 cycles.
-                               The monitor measures a late arrival into a chain this way, not yet
-                               a take that the chain absorbs. The 40 entries before it met the
-                               bound (worst 7, returns 6, chains 8; ``make test``); the sweep's
-                               later phases do not run
 ====================  =======  ==================================================================
 
 Targets not met or not measured
@@ -87,9 +77,11 @@ interrupt entry <= 12 cycles, return <= 8          met in every measured entry (
                                                    ``irq_sweep_first``, ``irq_sweep_ret``,
                                                    ``irq_sweep_div`` pass at every request
                                                    phase; return worst 6, tail chain 8.
-                                                   ``irq_sweep_chain`` stops on a monitor
-                                                   failure (failing tests above), so its later
-                                                   phases are not measured. The +1/+2 cycle
+                                                   ``irq_sweep_chain`` passes at every phase in
+                                                   both configurations (213 entries and 10 by a
+                                                   tail chain, 4 of them late arrivals into the
+                                                   chain, worst 8; tail chains 8, returns 6).
+                                                   The +1/+2 cycle
                                                    variations the trap page lists (ITCM load
                                                    or store drains at the vector read) were
                                                    not observed in any run
@@ -174,7 +166,13 @@ hour                                               empty HOME passed (lint, test
                                                    machine also running a layout flow and
                                                    other simulations (load average 10 to
                                                    20 on 8 cores); the run before, on a
-                                                   quieter machine, took 26 minutes
+                                                   quieter machine, took 26 minutes. Stages
+                                                   timed one at a time later
+                                                   (doc/verification.rst, CI time): ``make lint``
+                                                   2 min 1 s, ``make elab`` 1 min 10 s,
+                                                   ``make formal`` 6 min 34 s at two tasks at
+                                                   a time; test, coverage and mutants not
+                                                   measured then
 complex FIR inner loop: one complex MAC per        met in ``cfir`` (``make test``,
 cycle at >= 1.9 IPC, no ITCM reads after the       npu-control): inner loop IPC 2.00, 1.00
 first pass (next release)                          complex MAC per cycle, 0 ITCM reads for
@@ -182,22 +180,14 @@ first pass (next release)                          complex MAC per cycle, 0 ITCM
 BF16 dot product with four accumulators: two       met in ``bf16_dot`` (``make test``,
 BF16 MACs per cycle in the inner loop (next        npu-control): 2.00 BF16 MACs per cycle,
 release)                                           IPC 2.00 (138 cycles for 256 elements)
-starvation guarantee, proved (``make formal``,     not decided: with the scrub rule of
-``od_tcm_arb_dtcm_bound_sensor``,                  doc/tcm.rst (``scrub_hold_o``: a scrub
-``od_tcm_arb_itcm_bound_sensor``)                  waits while a candidate of its bank is
-                                                   near) and the RAM seen as a free read word
-                                                   (``od_ram_1p_free.sv``), PDR had neither a
-                                                   proof nor a counterexample after 1,500 s (X
-                                                   DTCM frame 22, ITCM frame 10, load average
-                                                   30), past the 600 s limit of
-                                                   ``dv/formal/run.sh``. The counterexample
-                                                   before the rule: a scrub into the empty
-                                                   bank set ``busy`` while ``fill_q`` was
-                                                   still set and raised a near debug partial
-                                                   write's need from 1 to 2, granted in its
-                                                   sixth cycle at L = 4. The two tasks stay
-                                                   known failures
-                                                   (``dv/formal/known_failures.list``)
+starvation guarantee, proved (``make formal``,     met: both tasks pass by k-induction of depth
+``od_tcm_arb_dtcm_bound_sensor``,                  4 with the checker's lemmas (the arbiter's
+``od_tcm_arb_itcm_bound_sensor``)                  wait counters equal the checker's waits
+                                                   saturated at the limit; wait plus need within
+                                                   the bound), with the scrub rule of doc/tcm.rst
+                                                   and the RAM seen as a free read word
+                                                   (``od_ram_1p_free.sv``); sensor-hub sizes only
+                                                   (doc/verification.rst, Formal)
 =================================================  ===========================================
 
 Known weaknesses
@@ -283,7 +273,11 @@ Known weaknesses
 * The retire port shows an instruction two cycles after it leaves W (the FPU results are filled
   into a registered retire stage); a tail-chaining MRET's record leaves three cycles after the
   MRET left W, when the vector word is known (later after a late arrival into the chain: when
-  the final vector word is known).
+  the final vector word is known). The interrupt monitor takes an MRET's W cycle as its record's
+  cycle less the two-cycle lag, so for a tail chain the ``W`` it prints is three or more cycles
+  after the true one; the cycle serves only to label takes as ``began during another sequence``
+  and to find the MRET's issue (searched backwards from it), and the chain's provisional time is
+  taken from the probes' W cycle, so no bound depends on it.
 * ``mstatus.FS`` becomes Dirty on every committed FPU instruction, even one that changes no
   state (allowed by the privileged architecture); FPRs are not reset (software initialises them).
 * A reader stalls one extra cycle when a younger FLW in E2 and an older FPU instruction in W write
@@ -344,9 +338,10 @@ Known weaknesses
   ``od_axi_slave_rd`` and ``od_axi_slave_wr``, and the pin lists of the three named fakeregfile
   models around their ``od_fakeregfile_model`` instance.
 * ``duplicates --change`` over this change (base ``a085876``) names, not mended: the common
-  block of ``od_axi_slave_rd_props`` and ``od_axi_slave_wr_props`` (about 50 lines), the two
-  TCM-arbiter formal harnesses (the DTCM and ITCM tops share their port and request blocks),
-  the bank-hammer loop of ``dbg_mem_force.S`` beside ``dbg_mem_starve.S`` and ``axi_starve.S``,
+  block of ``od_axi_slave_rd_props`` and ``od_axi_slave_wr_props`` (about 50 lines: the
+  reference queue of accepted bursts; folding it needs a shared model module, which the bench's
+  bind list, pairing each ``_props.sv`` with its ``_bind.sv``, does not take yet, and the write
+  path's proofs run again), the bank-hammer loop of ``dbg_mem_force.S`` beside ``dbg_mem_starve.S`` and ``axi_starve.S``,
   repeated sequences inside the trap unit bench, and the check blocks inside the generated
   complex-MAC programs (``dv/gen/od_gen_cmac.py`` writes them).
 * The ``duplicates`` tool names, among the files added with the debug port, coverage and
@@ -454,20 +449,21 @@ Known weaknesses
 * Interrupt late arrival and takes in ``FIRST`` (doc/trap.rst, The trap sequencer): an entered
   source is claimed only when its handler's first instruction is in E2 (a chained one when its
   vector word is read), so until then its morphing keeps running and a second edge of an
-  edge-triggered source merges with the pending one. The new cases (late arrival in the push
-  cycle, replacement in ``FIRST``, a take in ``FIRST`` with the handler's first instruction in
-  E2, late arrival into a chain, a take before the chained handler's first instruction) are
-  directed only by the trap unit bench (a designer's bench); at the top level they occur only in
-  the random interrupt programs (counted once with a temporary probe, not in the tree, over nine
-  interrupt programs in sensor-hub: 2 late arrivals in the push cycle, 6 replacements in
-  ``FIRST``, 1 late arrival into a chain, 3 takes in ``FIRST`` after an entry, 12 takes before a
-  chained handler's first instruction; none in ``ENTRY`` between the vector read and the push,
-  all passing against the reference model), no test directs each row of the cycle lists, and
-  the worst cases of those lists (9 cycles behind a popping MRET in E2, 12 with the variations)
-  were not produced by a run. The interrupt monitor's rule that a kill between an MRET's issue and its
-  record cuts the return (a late arrival into a chain) was added with the design change. A
-  request while the shadow stack is full (the overflow trap) or masked by a debug halt stays
-  outside the bound. ``od_trap`` was synthesized again for sensor-hub only.
+  edge-triggered source merges with the pending one. The new cases (late arrival in the push cycle,
+  replacement in ``FIRST``, a take in ``FIRST`` with the handler's first instruction in E2, late
+  arrival into a chain, a take before the chained handler's first instruction) are directed only by
+  the trap unit bench (a designer's bench); at the top level they occur only in the random interrupt
+  programs (counted once with a temporary probe, not in the tree, over nine interrupt programs in
+  sensor-hub: 2 late arrivals in the push cycle, 6 replacements in ``FIRST``, 1 late arrival into a
+  chain, 3 takes in ``FIRST`` after an entry, 12 takes before a chained handler's first instruction;
+  none in ``ENTRY`` between the vector read and the push, all passing against the reference model;
+  ``irq_sweep_chain`` makes 4 late arrivals into a chain in each configuration, measured by the
+  monitor, worst 8 cycles), no test directs each row of the cycle lists, and the worst cases of
+  those lists (9 cycles behind a popping MRET in E2, 12 with the variations) were not produced by a
+  run. The interrupt monitor's rule that a kill between an MRET's issue and its record cuts the
+  return (a late arrival into a chain) was added with the design change. A request while the shadow
+  stack is full (the overflow trap) or masked by a debug halt stays outside the bound. ``od_trap``
+  was synthesized again for sensor-hub only.
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.

@@ -309,9 +309,10 @@ own SymbiYosys run in prove mode (four at a time, ``OD_FORMAL_JOBS``), work fold
 ``build/formal``. It prints one line per task and ``N passed, N failed, N known failures``, and fails on any task
 that ends in FAIL, ERROR or UNKNOWN, that runs past ``OD_FORMAL_TIMEOUT`` (600 s), or when sby,
 yosys or yosys-abc is missing. The proofs are unbounded: ``abc pdr`` (property-directed
-reachability) for the BIU, common-cell, shadow-stack, AXI-slave and TCM-arbiter tasks,
-k-induction (``smtbmc yices``) for the interrupt arbitration tree, whose stage-A property makes
-the candidate's inductive. The BIU
+reachability) for the BIU, common-cell, shadow-stack, AXI-slave tasks and the TCM arbiter's grant
+tasks, k-induction (``smtbmc yices``) for the interrupt arbitration tree, whose stage-A property
+makes the candidate's inductive, and for the TCM arbiter's starvation bound, whose lemmas (below)
+make the bound inductive. The BIU
 checkers include the debug port (reads and writes with the debug ID, doc/biu.rst): the read
 side counts debug reads outstanding per ID and checks the three grants exclusive; the write
 side counts debug writes apart from the stores (no write-table entry, the credit counter covers
@@ -404,7 +405,9 @@ two od_tcm_bank   both banks), drain, slave and debug; grants only to present   
                   slave on its bank, the drain writing, DTCM core reads only with
                   ``core_gnt_o``, a pair's second line the next), ``force_i`` set
                   with ``starve_o``; every requester, the limit write and the other
-                  arbiters' ``starve_o`` free
+                  arbiters' ``starve_o`` free. bound: with its lemmas (the wait
+                  counters equal, wait plus need within the bound), k-induction;
+                  gnt: ``abc pdr``
 od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the        dec (1)
                   checker from the page's column table (not from the design's
                   encoder or package): for every data word, the clean word
@@ -450,21 +453,37 @@ ID and after all its W beats) are not proved: PDR did not decide any of them wit
 (the credit and order invariants relate the descriptor, lane and data FIFOs' storage); they run
 in every top-level test only.
 
-The starvation-bound tasks of ``od_tcm_arb`` fail. On the X DTCM, PDR finds at L = 4 a slave
-and a debug partial write presented together at bank 0 while ``fill_q[0]`` is still set from an
-earlier forced partial write and the bank is not busy (the core and the drain keep it from a
-request-free cycle): the slave goes first and is granted in a forced cycle; its merge makes the
-bank busy and, with ``fill_q``, full, so the next forced cycle writes a word back and the debug
-write is granted in its sixth cycle (bound 5). On the ITCM the same happens to a slave write
-behind a debug write. doc/tcm.rst counts the second candidate's extra write-back when the bank
-is "full already, or busy and filled by the first one's partial write", and ``od_tcm_arb``'s
-``wb_second`` follows that list; the case "filled already and made busy by the first one's
-partial write" is missing from both. The unit bench of ``dv/unit/tcm`` (with the checker bound,
-X DTCM variant) and the top-level tests run did not reach the case. doc/known_issues.rst lists
-it. A first version of the property counted only requests waiting across a limit write as
-excused; PDR then showed a later request delayed by an older one at its bank whose wait counter
-a limit of 0 had cleared, which the current excuse covers (doc/tcm.rst states the bound for a
-fixed limit).
+The starvation-bound tasks of ``od_tcm_arb`` (``od_tcm_arb_dtcm_bound_sensor``,
+``od_tcm_arb_itcm_bound_sensor``) are proved by k-induction of depth 4 (``smtbmc yices``). PDR had
+decided neither in 1,500 s: the invariant it needs relates 8- and 9-bit counters (the arbiter's and
+the checker's wait counts, the need and the limit) and the bank state. The checker states that
+invariant as lemmas, asserted and proved with the bound (base case and induction, so they hold in
+every reachable state): at a bank that is not stale the arbiter's wait counter of the slave request
+(and of debug) equals the wait the checker counts, saturated at the limit; a wait above 0 (in either
+counter) follows a cycle in which the request waited; and the wait plus the arbiter's need of the
+request (the forced bank cycles it may still need, its grant included) stays within max(L, 4), one
+above it in a forced cycle. The last implies the bound: a request still needs at least its grant.
+The lemmas read the arbiter's ``wait_q``, ``dwait_q``, ``s_need`` and ``g_need`` through the bind;
+the bound and its assumptions are those of the earlier tasks, the RAM the same free word. Planted
+fault, in a copy of the RTL: the scrub rule removed (``scrub_hold_o`` tied to 0): at the tasks'
+depth 4 both end UNKNOWN (the induction fails; ``make formal`` counts that a failure), and at depth
+10 the base case fails at step 4 on the debug request's lemma, in both tasks: a trace from reset
+under every assumption. The lemmas also run as concurrent SVA in the top-level bench and the TCM
+unit bench, like the other properties: ``dv/unit/tcm/run.sh`` 31 passed, 0 failed (X DTCM and ITCM
+of npu-control, Y DTCM of sensor-hub, so the lemmas also held in simulation at the npu-control
+sizes, which are not proved), and the 66 interrupt runs of doc/testplan.rst (the interrupt latency
+table) passed with no assertion message. Both tasks and the two grant tasks share one harness
+(``od_tcm_arb_formal_harness.sv`` with the arbiter and its two banks, every requester a slice of one
+free input) under ``od_tcm_arb_formal_top.sv`` (``Itcm`` selects the TCM and its request types).
+Alone (sby in a scratch folder, 2026-12-19, load average about 12): ``dtcm_bound_sensor`` 29 to 40
+s, ``itcm_bound_sensor`` 28 to 36 s, the grant tasks under a minute each. Before the scrub rule, PDR
+had found at L = 4 a debug partial write granted in its sixth cycle (a scrub into the empty bank set
+``busy`` while ``fill_q`` was still set), and before that the second candidate's extra write-back
+missing from ``wb_second`` when the bank was filled already and made busy by the first one's partial
+write (both fixed in the RTL and in doc/tcm.rst). A first version of the property counted only
+requests waiting across a limit write as excused; PDR then showed a later request delayed by an
+older one at its bank whose wait counter a limit of 0 had cleared, which the current excuse covers
+(doc/tcm.rst states the bound for a fixed limit).
 
 Run (``make formal``, 2026-12-19, 8 cores shared with other builds and two bench builds of this
 checkout, load average about 27): 36 tasks, 36 passed, 137 s of wall time at four at a time;
@@ -484,6 +503,14 @@ same way: with the error-address fault in a copy of ``od_biu_wr``, the sensor-hu
 ``ind_biu`` and ``ind_biu_slow`` on ``a_err_report`` (reported address 0x80001014, expected
 0x80001016); with the RTL as it is, the whole suite of both configurations passes with every
 bound checker in place (Code coverage, figures).
+
+Run with the starvation bound by k-induction and the one TCM-arbiter harness (``time make formal
+OD_FORMAL_JOBS=2``, 2026-12-19 20:26 UTC, 8 cores shared with two layout flows, other
+engineers' bench builds and this checkout's bench build, load average 10 to 19): 50 tasks, 50
+passed, 0 failed, 0 known failures, 393 s of wall time at two tasks at a time (6 min 34 s for
+the make target); the longest ``od_axi_slave_path_wr_cnt_out4`` (169 s), ``od_ecc_dec_dec`` (94
+s), ``od_biu_wr_track_out4`` (79 s), ``od_tcm_arb_dtcm_bound_sensor`` (76 s) and
+``od_tcm_arb_itcm_bound_sensor`` (48 s); the grant tasks 6 and 8 s.
 
 Run of the merged tree (``make formal`` inside ``make ci``, 2026-12-19 18:31 UTC, with the ECC
 decoder proof, the scrub rule of the arbiter, the free-RAM arbiter harness and the write path's
@@ -695,26 +722,30 @@ the inputs.
 Latency monitor. End points as doc/trap.rst (Entry and return latency, cycle by cycle):
 
 * entry: cycle 0 is the first cycle in which the entered source's input ``s(t)`` (synchronizer
-  output, bus-error status, ``mtip``, ``msip``) shows the request while the source can be taken
-  (the model's winner over all sources, effective priority above ``odlevel`` and ``odthresh``,
-  class enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it
-  becomes takeable. The end is the first cycle in which the handler's first instruction (the
-  record marked ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector
-  redirect without a take is a late arrival (into an entry, or into a tail chain whose handler
-  has not reached D). Every entry must take at most 12 cycles (architecture, decisions of the
-  second design review: the bound holds for every request that is the highest enabled pending
-  one when it arrives synchronized): late arrivals, overflow-trap entries and entries whose
-  cycle 0 falls inside another interrupt sequence (another entry, a return, a tail chain, the
-  first cycles of a handler) included; the last are printed ``began during another sequence``
-  and counted, but bounded like the others. Cycle 0 of a take is the start of the source's
-  takeable run as seen two cycles before the take (the controller's two stages), else one
-  cycle before or in the take cycle (a source that became takeable when a return lowered
-  ``odlevel``). A tail chain into a source that was takeable before the chaining MRET left W is
-  also an entry of that source, measured from its cycle 0 to the chained handler's first
-  instruction in D. Two more failures: a source that stays takeable for more than 12 cycles
-  without a take, a late arrival or a chain to it, and a take whose handler's first instruction
-  is not reported within 400 cycles unless an exception at W or a later vector redirect
-  cancelled it.
+  output, bus-error status, ``mtip``, ``msip``) shows the request while the source can be taken (the
+  model's winner over all sources, effective priority above ``odlevel`` and ``odthresh``, class
+  enabled, ``mstatus.MIE`` set); a request that arrives masked counts from the cycle it becomes
+  takeable. The end is the first cycle in which the handler's first instruction (the record marked
+  ``intr_before``) is valid in D, after the take (``irq_kill_o``). A vector redirect without a take
+  is a late arrival into an entry; a kill while a tail chain is provisional (from the chaining
+  MRET's W cycle until fetch reads the chained vector word in a cycle without a late arrival,
+  ``vec_done``) is a late arrival into the chain, which the design reports on the MRET's record
+  (``tail_chain`` with the source finally chained), not on the handler's first record. It is
+  measured as that source's entry, from its cycle 0 to the chained handler's first instruction in D
+  (the record's ``next_pc``); the sources it replaced are not reported, and the chain is a cut
+  return (not held to 8). Every entry must take at most 12 cycles (architecture, decisions of the
+  second design review: the bound holds for every request that is the highest enabled pending one
+  when it arrives synchronized): late arrivals, overflow-trap entries and entries whose cycle 0
+  falls inside another interrupt sequence (another entry, a return, a tail chain, the first cycles
+  of a handler) included; the last are printed ``began during another sequence`` and counted, but
+  bounded like the others. Cycle 0 of a take is the start of the source's takeable run as seen two
+  cycles before the take (the controller's two stages), else one cycle before or in the take cycle
+  (a source that became takeable when a return lowered ``odlevel``). A tail chain into a source that
+  was takeable before the chaining MRET left W is also an entry of that source, measured from its
+  cycle 0 to the chained handler's first instruction in D. Two more failures: a source that stays
+  takeable for more than 12 cycles without a take, a late arrival or a chain to it, and a take whose
+  handler's first instruction is not reported within 400 cycles unless an exception at W or a later
+  vector redirect cancelled it.
 * return: from the last cycle in which the MRET is valid in D before it leaves W (its issue) to
   the first cycle in which the instruction at the record's ``next_pc`` is valid in D. Interrupt
   returns (``complete_o`` the cycle after W) and tail chains (record ``tail_chain``) must take at
@@ -1106,6 +1137,56 @@ PMP entry, so a handler fetched with user privilege would take an instruction ac
 check of the program, a copy of the design whose ``od_fetch`` checks every fetch with the
 current privilege (``pmp_priv_o = priv_i``) was built and run: ``pmp_irq`` failed in npu-control
 (scoreboard mismatch at the edge-source handler's first instruction); with the rule it passes.
+
+CI time
+-------
+
+``make ci`` (``.ci/run`` runs ``make -j$(nproc) ci``) is lint, test, elab, coverage, formal and
+mutants; the requirements aim at half an hour for all of it. The whole ``make ci`` was not run
+for these figures (the machine is shared): the stages below were timed one at a time from this
+checkout on 2026-12-19 (8 cores shared with two layout flows and other engineers' bench builds,
+load average 10 to 19), each with its make target; the others are not measured here.
+
+==========  ===================================  ==================  =============================
+stage       make target                          wall time           how measured
+==========  ===================================  ==================  =============================
+lint        ``make lint``                        2 min 1 s           ``time make lint``: Verilator
+                                                                     and slang of both
+                                                                     configurations, the format
+                                                                     check, the bench lint; one
+                                                                     job
+elab        ``make elab``                        1 min 10 s          ``time make elab``: Yosys,
+                                                                     both configurations; one job
+formal      ``make formal``                      6 min 34 s          ``time make formal
+                                                                     OD_FORMAL_JOBS=2``: 50 tasks
+                                                                     at two at a time (CI runs
+                                                                     four at a time)
+test        ``make test``                        not measured        the whole suite not run; its
+                                                                     parts here: the bench build
+                                                                     (``make DV_JOBS=2
+                                                                     build/dv/sim_CFG/simv``) 11
+                                                                     min 55 s (npu-control) and
+                                                                     6 min 45 s (sensor-hub); the
+                                                                     66 interrupt runs (33 tests,
+                                                                     both configurations; ``make
+                                                                     -k -j2`` of their result
+                                                                     files) 11 min 49 s, 21.1
+                                                                     minutes of simulator wall
+                                                                     time summed
+coverage    ``make coverage``                    not measured        it reads the suite's result
+                                                                     files (merge and report 8 s
+                                                                     when they exist, Code
+                                                                     coverage)
+mutants     ``make mutants``                     not measured        no run in this checkout
+==========  ===================================  ==================  =============================
+
+Earlier records, not measured again: the whole suite 7.2 minutes (npu-control) and 8.4 minutes
+(sensor-hub) at two tests at a time, ``make -j2 coverage`` with the suite 10.1 minutes (Code
+coverage); ``make -j8 mutants`` 17 min 24 s (Mutants); a clean-clone ``.ci/run`` 38 min 15 s at
+load average 10 to 20 and 26 minutes on a quieter machine, ``make ci`` on the merged tree 18:21
+to 19:10 UTC (49 minutes, README). The three stages timed here take about 10 minutes one after
+the other; ``make ci`` runs them in parallel with the suite and the mutants, which share the
+same cores. The half-hour aim stays missed on this machine (doc/known_issues.rst).
 
 What was run
 ------------

@@ -183,7 +183,7 @@ Measured by `make test` (programs `perf_*` of the top-level suite, npu-control):
 | the same FIR over a modulo delay line in X DTCM, packed loads at both halfword alignments, inner loop (`loop_fir_circ`) | >= 1.9 IPC, two MACs | 2.0 IPC, two MACs per cycle, 0 ITCM reads after the first pass |
 | loop setup (LPSETUP/LPSETUPI) with the body ending five lines or more after it (`loop_setup_far`, both configurations) | its issue slot | its issue slot |
 | loop setup with a closer body or a count of zero (`loop_setup_close`, both configurations) | 3 cycles (doc/hwloop.rst) | 3 cycles |
-| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, every entry held to the bound, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end) 7; request phases swept from 4 cycles before to 12 after an entry in progress, a handler's first instruction, a returning MRET, and every cycle of an FDIV, FSQRT and DIV (`irq_sweep_entry`, `_first`, `_ret`, `_div`, both configurations): all within 12; `irq_sweep_chain` stops on a monitor failure (doc/known_issues.rst) |
+| interrupt entry, synchronized request to the first handler instruction in D (`irq_*`, monitor of the interrupt agent, every entry held to the bound, `make dv-irq-latency` after `make test`) | <= 12 cycles | 7 nominal; the worst-case program `irq_latency` (divide in flight, MACs in E2, ITCM load, ITCM store drain, loop end) 7; request phases swept from 4 cycles before to 12 after an entry in progress, a handler's first instruction, a returning MRET, and every cycle of an FDIV, FSQRT and DIV (`irq_sweep_entry`, `_first`, `_ret`, `_div`, both configurations): all within 12; around a chaining MRET (`irq_sweep_chain`, late arrivals into the chain included): 8 |
 | interrupt return, MRET issue to the interrupted instruction in D (same) | <= 8 cycles | 6 nominal, worst 7 |
 | tail chain, MRET issue to the chained handler's first instruction in D (same) | | 8 |
 | independent FMA issue rate (`f_perf_fma`) | | 1 per cycle; FP instruction paired with a slot-0 instruction in both orders: 2.0 IPC |
@@ -257,6 +257,13 @@ arbiter's starvation bound) are known failures, not decided within the limit (do
 Formal). `make elab` crashed once in that run (a Yosys segmentation fault, npu-control) and was
 clean when run again (doc/known_issues.rst). `make mutants`: 28 of 30 faults killed, 0 survived, 2 waived with their reasons, 0 errors
 (doc/verification.rst, Mutants).
+
+After that run (2026-12-19, 20:15 to 21:00 UTC, stages run one at a time): `make formal` 50 of 50
+tasks pass, the starvation bound by k-induction with its lemmas (doc/verification.rst, Formal);
+`irq_sweep_chain` passes in both configurations with the interrupt monitor measuring late
+arrivals into a tail chain, and so do the other 32 interrupt tests of the list (66 runs);
+`make lint` and `make elab` clean (doc/verification.rst, CI time). `make test`, `make coverage`
+and `make mutants` were not run again.
 
 ## Documentation
 
