@@ -87,12 +87,19 @@ UNIT_NAMES := $(sort $(notdir $(patsubst %/run.sh,%,$(wildcard dv/unit/*/run.sh)
 
 test: unit-test dv-test dv-qemu dv-spike dv-macro-test
 
+# A bench named in dv/unit/known_failures.list (a new bench that fails on a listed design issue)
+# is reported KNOWN and does not fail the target; every other failure does.
+UNIT_KNOWN := dv/unit/known_failures.list
 unit-test: $(addprefix $(BUILD)/unit/,$(addsuffix .verdict,$(UNIT_NAMES)))
-	@pass=0; fail=0; for n in $(UNIT_NAMES); do \
+	@pass=0; fail=0; known=0; for n in $(UNIT_NAMES); do \
+	  listed=$$(awk -v n=$$n '$$1 == n' $(UNIT_KNOWN)); \
 	  if grep -q '^PASS' $(BUILD)/unit/$$n.verdict 2>/dev/null; then pass=$$((pass+1)); \
+	    test -z "$$listed" || echo "unit $$n passes but is listed in $(UNIT_KNOWN)"; \
+	  elif [ -n "$$listed" ]; then known=$$((known+1)); \
+	    echo "KNOWN unit $$n (log: build/unit/$$n.log; known failure: $(UNIT_KNOWN))"; \
 	  else fail=$$((fail+1)); echo "FAIL unit $$n (log: build/unit/$$n.log)"; \
 	       tail -20 $(BUILD)/unit/$$n.log; fi; \
-	done; echo "unit: $$pass passed, $$fail failed"; test $$fail -eq 0
+	done; echo "unit: $$pass passed, $$fail failed, $$known known failures"; test $$fail -eq 0
 
 $(BUILD)/unit/%.verdict: FORCE
 	@mkdir -p $(BUILD)/unit
