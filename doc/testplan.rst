@@ -1834,10 +1834,61 @@ the values the specification gives.
 
 Run: both tests pass in sensor-hub (2026-12-19); npu-control not run.
 
-Not built (in the plan, not written for lack of time): loop-buffer fill errors, the AXI slave read
-(SLVERR on the beat) and partial write (SLVERR, nothing written) through the AXI master agent,
-the debug read and partial write (``ERR_ECC``) through the APB agent, the initialization engine
-after reset with ``ecc_init_i`` = 1 (the bench has ``od_tb_if.ecc_init`` but no plusarg sets it)
-and on the ``ECCINIT`` command with traffic waiting, counter saturation, errors during
-``loop_fir`` and ``fir_axi``. The first-release figures (``loop_fir``, ``fir_axi``,
-``irq_latency``, ``perf_mispredict``) were not rerun on this branch.
+ECC through the other requesters (written from doc/tcm.rst ECC, doc/irq.rst 0x3100 to 0x3138,
+doc/debug.rst ``ERR_ECC``, doc/axi_slave.rst, doc/loop_buffer.rst; common buffers
+``dv/tests/cases/ecc_bufs.inc``: per DTCM a corrected word and an uncorrectable word in each
+bank, per ITCM line one corrected or uncorrectable half; syndromes from the column table).
+The AXI scoreboard (``od_axi_scoreboard::set_ue``) and the debug predictor
+(``od_dbg_predictor::set_ue``) are told which words the test made uncorrectable and expect
+SLVERR / ``ERR_ECC`` for exactly the accesses the pages name; every other beat and read is
+checked against the shadow or the model (the corrected data).
+
+* ``ecc_axi`` (N S; ``+test=ecc_axi``, ``od_test_ecc_axi``): single-beat reads of a corrected
+  word (OKAY, true data) and of an uncorrectable one (SLVERR) in X, Y and the ITCM; partial
+  writes (strobes) into a corrected word (OKAY, merged from the corrected word, read back) and
+  into an uncorrectable one (SLVERR, the word unchanged and still uncorrectable, then cleaned
+  by a full-strobe write); 4-beat reads with SLVERR on the one beat that reads an
+  uncorrectable word. The program checks ``ECCCNT`` per TCM after each phase (reads
+  0x00010001, writes 0x00020001), the record (requester AXI slave, the merge bit, the
+  corrected record replaced once by the uncorrectable one), ``ECCRECOFF``, ``ECCSTAT``.
+* ``ecc_dbg`` (N S; ``+test=dbg +dbg_seq=ecc``, ``od_test_dbg_ecc``): halted, debug reads of
+  corrected words (true data against the model) and of uncorrectable ones (``ERR_ECC``), a
+  halfword write into a corrected word (merged), a byte write into an uncorrectable one
+  (``ERR_ECC``, nothing written, read again ``ERR_ECC``), a DTCM word write that cleans it; the
+  same in the ITCM (sub-word writes). After the resume the program checks ``ECCCNT`` =
+  0x00030002 per TCM, the record (requester debug) and the merged words.
+* ``ecc_lb`` (N S): hardware-loop blocks copied into the ITCM with an injected error and run
+  against an error-free run of the same code: a corrected word in the body (same registers,
+  at least 248 loop-buffer hits, the record requester fetch, syndrome 0x43); an uncorrectable
+  word skipped by a jump in every pass (no trap; at least 64 uncorrectable counts: the line
+  is never allocated and is read from the ITCM in every pass); an executed uncorrectable word
+  (instruction access fault, ``mepc`` = ``mtval``).
+* ``ecc_icmd`` (N S; ``+test=ecc_axi``): ``ECCINIT`` of the Y DTCM while random AXI reads and
+  writes (full and partial strobes) run in a reserved Y region: a Y load behind the command
+  waits W cycles (result #0 = cycles - W, limits 1 to 40), reads 0; ``ECCINIT`` done; no R beat
+  of the Y DTCM while the engine runs; the slave's reads after the engine against a shadow
+  set to 0 at the command (reads that may have been served before it may return the old
+  bytes, writes completed before the engine's end are not predicted); no counter, no record.
+* ``ecc_boot`` (N S; ``+test=ecc_boot``, bench knob ``od_tb_if.ecc_init`` or ``+ecc_init``):
+  ``ecc_init_i`` = 1 at the reset release, the core held by ``CTRL.HALT_ON_RESET``: one read
+  per TCM issued at the release gets its first R beat in cycles W to W + 40; every byte of
+  the three TCMs reads 0 with OKAY; the image is written through the slave and the program
+  runs (``ECCINIT`` = 0x700, no counter, no record).
+* ``ecc_fir`` (N), ``ecc_fir_sensor`` (S): the 64-tap FIR of ``loop_fir`` three times, the last
+  after single-bit errors in 8 coefficient and 12 sample words: same checksum, result #0 =
+  cycles with errors minus cycles without, limit 0 (doc/tcm.rst, Cost); #4 per tap, limit 65
+  on npu-control.
+* ``ecc_sat`` (N S; ``+test=ecc_axi``): the uncorrectable counters of the three TCMs driven to
+  0xFFFF by 65,568 to 65,600 uncorrectable code words read with FIXED bursts (uncorrectable
+  words are never scrubbed): the count never decreases, stays 0xFFFF after more reads, any
+  write clears both halves. The corrected counters are not driven to saturation: a corrected
+  word is scrubbed at its first read when its bank is free, so each corrected count needs its
+  own ``ECCINJ`` injection by the program (about 15 cycles each, about 1,000,000 cycles for
+  65,535, above the suite's longest limit of 900,000): they are checked to stay 0 here and to
+  count one per injection in ``ecc_v_dtcm``.
+
+Not specified, so not tested: which half's base word counts for an ITCM partial write (AXI
+slave or debug) that meets an uncorrectable half it does not write, whether a zero-strobe word
+of a write burst meets its base word, and the PRDATA of a debug read ending with ``ERR_ECC``
+(doc/debug.rst gives 0 for every refused access and "its data as read" for this one; the
+sequence prints it). The coverage model (``od_coverage``) has no ECC cover point.

@@ -223,9 +223,10 @@ class od_axi_mst_agent;
 
   function string summary();
     return $sformatf({"AXI master agent: %0d writes, %0d reads issued; scoreboard %0d B, %0d R ",
-                      "bursts (%0d expected errors), %0d read bytes checked; at most %0d/%0d ",
+                      "bursts (%0d expected errors, %0d expected ECC SLVERR), %0d read bytes ",
+                      "checked; at most %0d/%0d ",
                       "write/read bursts outstanding; checker: %s"}, issued_w, issued_r,
-                     sb.n_writes, sb.n_reads, sb.n_err_exp, sb.bytes_checked, mon.max_out_w,
+                     sb.n_writes, sb.n_reads, sb.n_err_exp, sb.n_ecc_err, sb.bytes_checked, mon.max_out_w,
                      mon.max_out_r, chk.summary());
   endfunction
 

@@ -39,6 +39,9 @@ class od_axi_scoreboard extends od_retire_listener;
   bit              unknown[3][];      // written by a burst cut off by a reset
   old_t            hist[longint unsigned][$];
   region_t         regions[$];
+  bit              ecc_ue[bit [31:0]];  // uncorrectable words (word address), set by the test
+  longint unsigned forget_to;           // writes with B up to this cycle are forgotten
+  longint unsigned n_ecc_err;           // ECC SLVERR responses expected (beats and B)
   longint unsigned now;               // AXI agent cycle, set every cycle by the agent
   // counts
   longint unsigned n_reads;
@@ -68,6 +71,99 @@ class od_axi_scoreboard extends od_retire_listener;
     bytes_checked = 0;
     prog_stores = 0;
     errors = 0;
+    forget_to = 0;
+    n_ecc_err = 0;
+  endfunction
+
+  // ---- ECC expectations (set by a test from its own knowledge of the words) -----------------
+  function void set_ue(bit [31:0] a, bit ue);
+    bit [31:0] w;
+    w = {a[31:2], 2'b00};
+    if (ue) ecc_ue[w] = 1'b1;
+    else if (ecc_ue.exists(w)) ecc_ue.delete(w);
+  endfunction
+
+  function bit is_ue(bit [31:0] a);
+    return ecc_ue.exists({a[31:2], 2'b00});
+  endfunction
+
+  // An initialization engine zeroes TCM t at cycle `now`: reads starting up to old_to may still
+  // see the old bytes; writes whose B arrives up to forget_until are forgotten (they may have
+  // been granted before the start, then overwritten)
+  function void init_tcm(int t, longint unsigned old_to, longint unsigned forget_until);
+    int unsigned sz;
+    sz = (t == 0) ? c.itcm_bytes : (t == 1) ? c.xdtcm_bytes : c.ydtcm_bytes;
+    for (int unsigned off = 0; off < sz; off++) begin
+      old_t o;
+      o.v = get(t, off);
+      o.valid_to = old_to;
+      if (o.v != 8'd0) begin
+        hist[key(t, off)].push_back(o);
+        if (hist[key(t, off)].size() > 8) void'(hist[key(t, off)].pop_front());
+      end
+      put(t, off, 8'd0);
+    end
+    foreach (ecc_ue[w]) if (od_axi_txn::tcm_of(c, w) == t) ecc_ue.delete(w);
+    forget_to = forget_until;
+  endfunction
+
+  // The whole TCM t is 0 (an initialization the reads do not race), no history
+  function void zero_tcm(int t);
+    int unsigned sz;
+    sz = (t == 0) ? c.itcm_bytes : (t == 1) ? c.xdtcm_bytes : c.ydtcm_bytes;
+    for (int unsigned off = 0; off < sz; off++) begin
+      put(t, off, 8'd0);
+      if (hist.exists(key(t, off))) hist.delete(key(t, off));
+    end
+  endfunction
+
+  // Read beat n reads an uncorrectable word (a byte lane in it)
+  function bit beat_ue(od_axi_txn t, int unsigned n);
+    int unsigned lo;
+    int unsigned hi;
+    bit [31:0]   base;
+    t.lanes(n, lo, hi);
+    base = (t.beat_addr(n) / od_axi_txn::DATA_BYTES) * od_axi_txn::DATA_BYTES;
+    for (int unsigned l = lo; l <= hi; l++) if (is_ue(base + l)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Bank-request strobes of beat n for the word (DTCM) or line (ITCM) at byte address a
+  local function bit [7:0] req_strb(od_axi_txn t, int unsigned n, bit [31:0] a, bit itcm);
+    int unsigned lo;
+    int unsigned hi;
+    bit [7:0]    s;
+    t.lanes(n, lo, hi);
+    s = 8'h00;
+    for (int unsigned l = lo; l <= hi; l++) if (t.strb[n][l]) s[l] = 1'b1;
+    if (itcm) return s;
+    return a[2] ? {4'h0, s[7:4]} : {4'h0, s[3:0]};
+  endfunction
+
+  // Write beat n: per word of the beat, 1 when its request is a partial write into an
+  // uncorrectable word (the word is not written). Returns the mask of the 8 lanes not written.
+  function bit [7:0] beat_ue_lanes(od_axi_txn t, int unsigned n);
+    bit [31:0] base;
+    bit [7:0]  m;
+    int        tc;
+    base = (t.beat_addr(n) / od_axi_txn::DATA_BYTES) * od_axi_txn::DATA_BYTES;
+    tc = od_axi_txn::tcm_of(c, base);
+    m = 8'h00;
+    if (tc == 0) begin
+      bit [7:0] s;
+      s = req_strb(t, n, base, 1'b1);
+      if (s != 8'hff && s != 8'h00 &&
+          ((is_ue(base) && s[3:0] != 4'h0) || (is_ue(base + 4) && s[7:4] != 4'h0))) begin
+        m = 8'hff;
+      end
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        bit [7:0] s;
+        s = req_strb(t, n, base + 4 * h, 1'b0);
+        if (s[3:0] != 4'hf && s[3:0] != 4'h0 && is_ue(base + 4 * h)) m[4 * h +: 4] = 4'hf;
+      end
+    end
+    return m;
   endfunction
 
   // The program image, as loaded into the design and the model
@@ -185,30 +281,63 @@ class od_axi_scoreboard extends od_retire_listener;
     n_writes++;
     e = t.expect_error(c, why);
     if (e) n_err_exp++;
-    if (e && t.bresp != od_axi_pkg::RESP_SLVERR) begin
-      err($sformatf("%s: B %0d, expected SLVERR (%s)", t.sprint(), t.bresp, why));
-      return;
-    end
-    if (!e && t.bresp != od_axi_pkg::RESP_OKAY) begin
-      err($sformatf("%s: B %0d, expected OKAY", t.sprint(), t.bresp));
-      return;
-    end
-    if (e) return;
+    // ECC: partial-strobe requests into uncorrectable words (decided for every beat before the
+    // burst's full-strobe requests clean their words)
+    begin
+      bit ecc_e;
+      bit [7:0] nw[$];
+      bit fgt;
+      ecc_e = 1'b0;
+      if (!e) begin
+        for (int unsigned n = 0; n < t.beats(); n++) begin
+          bit [7:0] m;
+          m = beat_ue_lanes(t, n);
+          nw.push_back(m);
+          if (m != 8'h00) ecc_e = 1'b1;
+        end
+      end
+      if (ecc_e) n_ecc_err++;
+      if ((e || ecc_e) && t.bresp != od_axi_pkg::RESP_SLVERR) begin
+        err($sformatf("%s: B %0d, expected SLVERR (%s)", t.sprint(), t.bresp,
+                      e ? why : "partial write into an uncorrectable word"));
+        return;
+      end
+      if (!e && !ecc_e && t.bresp != od_axi_pkg::RESP_OKAY) begin
+        err($sformatf("%s: B %0d, expected OKAY", t.sprint(), t.bresp));
+        return;
+      end
+      if (e) return;
+      fgt = (forget_to != 0 && t.t_done <= forget_to);
+      if (fgt) begin
+        forget(t);
+        return;
+      end
     for (int unsigned n = 0; n < t.beats(); n++) begin
       int unsigned lo;
       int unsigned hi;
       bit [31:0]   base;
       t.lanes(n, lo, hi);
       base = (t.beat_addr(n) / od_axi_txn::DATA_BYTES) * od_axi_txn::DATA_BYTES;
+      // a full-strobe request rewrites its word clean
+      for (int h = 0; h < 2; h++) begin
+        int tcb;
+        tcb = od_axi_txn::tcm_of(c, base);
+        if (nw[n][4 * h +: 4] == 4'h0 && is_ue(base + 4 * h)) begin
+          bit [7:0] s;
+          s = req_strb(t, n, base + 4 * h, tcb == 0);
+          if ((tcb == 0 && s == 8'hff) || (tcb != 0 && s[3:0] == 4'hf)) set_ue(base + 4 * h, 1'b0);
+        end
+      end
       for (int unsigned l = lo; l <= hi; l++) begin
         bit [31:0] ba;
         int        tc;
-        if (!t.strb[n][l]) continue;
+        if (!t.strb[n][l] || nw[n][l]) continue;
         ba = base + l;
         tc = od_axi_txn::tcm_of(c, ba);
         put(tc, ba - tcm_base(tc), t.data[n][8 * l +: 8]);
         unknown[tc][ba - tcm_base(tc)] = 1'b0;
       end
+    end
     end
   endfunction
 
@@ -230,6 +359,15 @@ class od_axi_scoreboard extends od_retire_listener;
         err($sformatf("%s: beat %0d RRESP %0d, expected SLVERR (%s)", t.sprint(), n,
                       t.rresp[n], why));
         return;
+      end
+      if (!e && beat_ue(t, n)) begin
+        n_ecc_err++;
+        if (t.rresp[n] != od_axi_pkg::RESP_SLVERR) begin
+          err($sformatf("%s: beat %0d RRESP %0d, expected SLVERR (uncorrectable word)",
+                        t.sprint(), n, t.rresp[n]));
+          return;
+        end
+        continue;
       end
       if (!e && t.rresp[n] != od_axi_pkg::RESP_OKAY) begin
         err($sformatf("%s: beat %0d RRESP %0d, expected OKAY", t.sprint(), n, t.rresp[n]));

@@ -28,6 +28,12 @@
 //   CAUSE against the requests that can have started the halt, and for a breakpoint the DPC at
 //   that breakpoint's address (its instruction not retired), for a watchpoint the last retired
 //   access matching it (lowest index in both).
+//   ECC (doc/debug.rst ERR_ECC, doc/tcm.rst ECC): a test names the 32-bit TCM words it made
+//   uncorrectable (set_ue). A MEM_DATA read of such a word ends with ERR_ECC (its PRDATA is not
+//   checked: doc/debug.rst gives 0 for a refused access and the data as read for this one); a
+//   sub-word write into it ends with ERR_ECC and writes nothing; a DTCM word write rewrites it
+//   clean. An ITCM write into a line with such a half, other than a sub-word write into that
+//   half, may end either way (the page does not say which half's base word counts).
 // Transfers during or shortly after a core or debug reset are not predicted (doc/debug.rst,
 // Resets: the outcome depends on where the reset falls).
 class od_dbg_predictor extends od_retire_listener;
@@ -58,7 +64,8 @@ class od_dbg_predictor extends od_retire_listener;
   localparam bit [7:0] M_ACCESS = 8'h08;
   localparam bit [7:0] M_DECODE = 8'h20;
   localparam bit [7:0] M_ALIGN = 8'h40;
-  localparam bit [7:0] M_ERRS = 8'h7E;
+  localparam bit [7:0] M_ECC = 8'h80;
+  localparam bit [7:0] M_ERRS = 8'hFE;
 
   // Core cycles a record may trail the halted state (retire port register and the monitor's
   // falling-edge sample, doc/verification.rst) and margin of the debug-to-core conversion
@@ -111,6 +118,7 @@ class od_dbg_predictor extends od_retire_listener;
   bit                mem_autoinc;
   bit                err_known;
   bit [7:0]          err_set;      // codes the ERR register may hold
+  bit                ecc_ue[bit [31:0]];  // uncorrectable TCM words (word address), set by a test
 
   // run state
   bit                known_halted;     // a halt was observed and no run command since
@@ -280,6 +288,7 @@ class od_dbg_predictor extends od_retire_listener;
       4: return "RESET";
       5: return "DECODE";
       6: return "ALIGN";
+      7: return "ECC";
       default: return "?";
     endcase
   endfunction
@@ -591,12 +600,33 @@ class od_dbg_predictor extends od_retire_listener;
         if (rg == od_pkg::REGION_PERIPH) s = M_ACCESS;
         if (rg == od_pkg::REGION_AXI) s = M_OK | M_ACCESS;
         if (mis) s = (rg == od_pkg::REGION_PERIPH) ? (M_ALIGN | M_ACCESS) : M_ALIGN;
+        if (!mis && rg inside {od_pkg::REGION_ITCM, od_pkg::REGION_XDTCM, od_pkg::REGION_YDTCM})
+          s = ecc_outcome(t.write, rg == od_pkg::REGION_ITCM);
       end
       default: s = M_OK;
     endcase
     return s;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function void set_ue(bit [31:0] a, bit ue);
+    bit [31:0] w;
+    w = {a[31:2], 2'b00};
+    if (ue) ecc_ue[w] = 1'b1;
+    else if (ecc_ue.exists(w)) ecc_ue.delete(w);
+  endfunction
+
+  // Outcomes of a TCM MEM_DATA access at mem_addr by the ECC rules above
+  function bit [7:0] ecc_outcome(bit write, bit itcm);
+    bit [31:0] w;
+    bit [31:0] other;
+    w = {mem_addr[31:2], 2'b00};
+    other = w ^ 32'd4;
+    if (!write) return ecc_ue.exists(w) ? M_ECC : M_OK;
+    if (ecc_ue.exists(w) && mem_size != 2'd2) return M_ECC;
+    if (itcm && (ecc_ue.exists(w) || ecc_ue.exists(other))) return M_OK | M_ECC;
+    return M_OK;
+  endfunction
 
   function void apb_done(od_apb_txn t);
     kind_e k;
@@ -636,6 +666,7 @@ class od_dbg_predictor extends od_retire_listener;
     if (t.slverr) begin
       err_set = unsure ? M_ERRS : (ok_set & M_ERRS);
       err_known = !unsure;
+      if (!unsure && ok_set == M_ECC && !t.write) return;
       if (t.rdata != 0) fail($sformatf("%s: a refused access reads 0", t.sprint()));
       return;
     end
@@ -766,6 +797,7 @@ class od_dbg_predictor extends od_retire_listener;
         od_pkg::od_region_e rg;
         rg = region(mem_addr);
         if (rg != od_pkg::REGION_PERIPH) begin
+          if (mem_size == 2'd2) set_ue(mem_addr, 1'b0);
           model().mem_write(mem_addr, mem_size, t.wdata);
           for (int unsigned b = 0; b < (32'd1 << mem_size); b++) dbg_written[mem_addr + b] = 1'b1;
           n_applied_writes++;

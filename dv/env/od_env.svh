@@ -149,6 +149,7 @@ class od_env;
   task reset(int cycles);
     vif.rst_n = 1'b0;
     vif.dbg_rst_n = 1'b0;
+    vif.ecc_init = cfg.ecc_init;
     repeat (cycles) @(posedge vif.clk);
     @(negedge vif.clk);
     vif.rst_n = 1'b1;

@@ -13,6 +13,8 @@
 //   +commit_log=FILE    write the retired-instruction log (QEMU comparison)
 //   +trace              print every retired instruction
 //   +name=NAME          test name for the report                         default: test
+//   +ecc_init           ecc_init_i of od_dsp_top = 1 at the reset release (the initialization
+//                       engines zero the TCMs after reset, doc/tcm.rst)
 class od_tb_cfg;
 
   od_pkg::od_cfg_t dut_cfg;
@@ -39,6 +41,7 @@ class od_tb_cfg;
   longint unsigned reset_at;
   string           commit_log;
   bit              trace;
+  bit              ecc_init;
   string           config_error;   // set when the settings cannot be used
 
   function new(od_pkg::od_cfg_t c, string name);
@@ -88,6 +91,7 @@ class od_tb_cfg;
     void'($value$plusargs("boot_addr=%h", boot_addr));
     void'($value$plusargs("hart_id=%h", hart_id));
     trace = $test$plusargs("trace");
+    ecc_init = $test$plusargs("ecc_init");
   endfunction
 
   // Limits that apply to the k-th figure stored to result

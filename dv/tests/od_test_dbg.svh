@@ -7,7 +7,8 @@
 //   +dbg_seq=NAME          regs, err, halt, step, bp, wp, ebreak, mem, mem_starve, reset, cdc,
 //                          random; loop_step, loop_halt, lb_inspect, lb_lock, irq (loops,
 //                          loop buffer and interrupts under debug); reset_cmd, fs, irq_chain,
-//                          mem_force (commands in reset, FP state, handlers, forced slot)
+//                          mem_force (commands in reset, FP state, handlers, forced slot);
+//                          ecc (TCM words with ECC errors)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -51,6 +52,11 @@ class od_test_dbg extends od_test_base;
       end
       "ebreak": begin
         od_test_dbg_ebreak s;
+        s = new();
+        return s;
+      end
+      "ecc": begin
+        od_test_dbg_ecc s;
         s = new();
         return s;
       end

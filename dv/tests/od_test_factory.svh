@@ -59,6 +59,16 @@ class od_test_factory;
         t = new(c, v, b);
         return t;
       end
+      "ecc_axi": begin
+        od_test_ecc_axi t;
+        t = new(c, v, b);
+        return t;
+      end
+      "ecc_boot": begin
+        od_test_ecc_boot t;
+        t = new(c, v, b);
+        return t;
+      end
       "dbg": begin
         od_test_dbg t;
         t = new(c, v, b);

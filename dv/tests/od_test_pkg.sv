@@ -40,7 +40,10 @@ package od_test_pkg;
   `include "od_test_dbg_fs.svh"
   `include "od_test_dbg_irq_chain.svh"
   `include "od_test_dbg_mem_force.svh"
+  `include "od_test_dbg_ecc.svh"
   `include "od_test_dbg.svh"
+  `include "od_test_ecc_axi.svh"
+  `include "od_test_ecc_boot.svh"
   `include "od_test_factory.svh"
 
 endpackage

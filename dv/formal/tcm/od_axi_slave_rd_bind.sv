@@ -23,5 +23,6 @@ bind od_axi_slave_rd od_axi_slave_rd_props #(
     .lane_valid_o (lane_valid_o),
     .lane_pop_i   (lane_pop_i),
     .lane_rvalid_i(lane_rvalid_i),
-    .data_pop     (data_pop)
+    .data_pop     (data_pop),
+    .data_err     (data_err)
 );

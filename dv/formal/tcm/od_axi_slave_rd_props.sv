@@ -12,8 +12,10 @@
 // RLAST on the last (each beat answered once); at most RD_DEPTH beats in flight; per lane, the
 // words queued, in flight and buffered never exceed the beats in flight (a bank read only with
 // room for its data: no overflow of the data buffer); R takes a lane's word only after the bank
-// returned it (no response before its bank access); an OKAY beat takes at least one bank word,
-// an SLVERR beat none; the lane request is valid exactly when one is queued.
+// returned it (no response before its bank access); an OKAY beat takes at least one bank word
+// and none with an uncorrectable ECC code word; an SLVERR beat takes none (an illegal burst) or
+// one with an uncorrectable code word (doc/axi_slave.rst, ECC: that beat only, data as read);
+// the lane request is valid exactly when one is queued.
 // Environment: a lane is granted only while it presents a request; read data returns exactly in
 // the cycle after each grant (the bank protocol of doc/tcm.rst).
 module od_axi_slave_rd_props #(
@@ -41,7 +43,8 @@ module od_axi_slave_rd_props #(
     input logic [ NB-1:0] lane_valid_o,   // lane request presented
     input logic [ NB-1:0] lane_pop_i,     // lane request granted
     input logic [ NB-1:0] lane_rvalid_i,  // lane read data returns
-    input logic [ NB-1:0] data_pop        // R takes the lane's buffered word
+    input logic [ NB-1:0] data_pop,       // R takes the lane's buffered word
+    input logic [ NB-1:0] data_err        // ... which has an uncorrectable ECC code word
 );
 
   localparam int unsigned MW = 5;  // model counter bits (0 to 31)
@@ -128,7 +131,8 @@ module od_axi_slave_rd_props #(
   assign p_r_id    = !r_valid || (r_id == aq_q[0].id);
   assign p_r_last  = !r_valid || (r_last == (beat_q == aq_q[0].len));
   assign p_desc    = (32'(desc_q) <= Depth) && (!r_valid || (desc_q != '0));
-  assign p_r_okay  = !r_hs || ((r_resp == RespOkay) == (data_pop != '0));
+  assign p_r_okay  = !r_hs || ((r_resp == RespOkay) == ((data_pop != '0) &&
+                                                        ((data_pop & data_err) == '0)));
 
   for (genvar b = 0; b < NB; b++) begin : g_lane
     assign p_credit[b]     = (32'(req_q[b]) + 32'(fly_q[b]) + 32'(buf_q[b]) <= 32'(desc_q));
