@@ -69,6 +69,30 @@ irq_sweep_chain       npu,     fails on the interrupt monitor, not on a bound: a
                                a take that the chain absorbs. The 40 entries before it met the
                                bound (worst 7, returns 6, chains 8; ``make test``); the sweep's
                                later phases do not run
+ecc_boot              npu,     the AXI slave answers no read accepted in the first cycle after
+                      sensor   ``rst_ni`` rises (observed with ``ecc_init_i`` = 1: the read of
+                               each TCM issued one cycle after the release, AR handshakes in
+                               cycles 111 to 113): npu-control never answers the ITCM read (its
+                               engine ends at cycle 4096) and answers the X DTCM read at 8,306,
+                               ahead of the older ITCM read (R out of AR order, doc/axi_slave.rst:
+                               R in AR order); a lone X read issued there gets no R in 30,000
+                               cycles; sensor-hub accepts a third AR with two reads unanswered
+                               (limit ``axis_outstanding`` = 2). Likely cause: the slave is on
+                               the synchronized core reset (``u_rst_sync_core``) but its
+                               ``ar_ready`` is high in the cycles before that release, so the AR
+                               handshake completes and the reset drops the burst
+                               (``+ecc_boot_delay`` issues the reads later, see
+                               doc/testplan.rst, ECC verification). Issued five cycles later
+                               (sensor-hub) the reads meet the bound (R at W + 5 to W + 11),
+                               the TCMs read 0 and the image is loaded, but after RESUME the
+                               core executes the boot line fetched at cycle W (zeros: illegal
+                               instruction) instead of the loaded one; a debug ITCM write of
+                               word 0 before the resume (it invalidates the loop buffer) makes
+                               the program pass. Likely cause: the halted core's fetch of the
+                               boot line at cycle W is kept (loop buffer), and AXI-slave writes
+                               into the ITCM do not invalidate it, so the way of doc/tcm.rst
+                               (load the ITCM through the slave after the engines) does not
+                               boot without a debug ITCM write or a FENCE.I from AXI space
 ====================  =======  ==================================================================
 
 Targets not met or not measured
@@ -463,17 +487,30 @@ Known weaknesses
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
 * ECC verification (doc/testplan.rst, ECC verification): ``ecc_v_dtcm`` and ``ecc_v_itcm`` pass
-  in sensor-hub (``make build/dv/run/sensor/<test>.result``) and were not run in npu-control (the
-  bench was not built for it on the loaded machine). They needed three fixes of the bench's
-  interrupt-controller checker (``dv/unit/irq/od_irq_model.svh``, ``od_irq_ctrl_checker``), which
-  had no ECC inputs: ECC register reads now take ``od_tcm_ecc``'s read data and sources
-  ``N+3``/``N+4`` follow the probed ``ECCSTAT.CEP``/``UEP``; both are in the external class of
-  ``mip.MEIP``; an ``ECCSTAT`` write drops them from the candidate for its cycle (read as the
-  drop of a ``BERRST`` write: forcing the sources low in that cycle made ``meip`` fall one cycle
-  before the design's). The AXI-slave, debug, loop-buffer, initialization-engine
-  (``ecc_init_i``, ``ECCINIT``) and FIR-under-errors tests of the plan are not written. The model
+  in sensor-hub (``make build/dv/run/sensor/<test>.result``); they needed three fixes of the
+  bench's interrupt-controller checker (``dv/unit/irq/od_irq_model.svh``,
+  ``od_irq_ctrl_checker``), which had no ECC inputs: ECC register reads now take
+  ``od_tcm_ecc``'s read data and sources ``N+3``/``N+4`` follow the probed
+  ``ECCSTAT.CEP``/``UEP``; both are in the external class of ``mip.MEIP``; an ``ECCSTAT`` write
+  drops them from the candidate for its cycle (read as the drop of a ``BERRST`` write: forcing
+  the sources low in that cycle made ``meip`` fall one cycle before the design's). The model
   cannot see scrubs, AXI-slave and debug writes: a test arms an injection with no store in
-  flight and reads after FENCE.
+  flight and reads after FENCE; a TCM word that the AXI slave or debug rewrote after an
+  injection is never loaded by the program (the model would still predict its old error).
+* ECC through the AXI slave, debug, the loop buffer, ``ECCINIT``, the FIR and the counters
+  (``ecc_axi``, ``ecc_dbg``, ``ecc_lb``, ``ecc_icmd``, ``ecc_fir``/``ecc_fir_sensor``,
+  ``ecc_sat``): pass in both configurations; ``ecc_boot`` fails (Failing tests above).
+  Not reached: saturation of the corrected counters (65,535 injections, about 1,000,000 cycles;
+  doc/testplan.rst). The read-path checker ``od_axi_slave_rd_props`` (``a_r_okay``) required
+  an SLVERR beat to take no bank word, which doc/axi_slave.rst contradicts for an uncorrectable
+  word (SLVERR, data as read): it now takes the lanes' ECC flag (``data_err``), and an SLVERR
+  beat takes no word or one with an uncorrectable code word; the read path has no SymbiYosys
+  task (the file was parsed and elaborated with Yosys, not proved).
+* Specification gaps found by the ECC tests: doc/debug.rst gives PRDATA 0 for every refused
+  access and "its data as read" for a read ending with ``ERR_ECC`` (the design returns the data
+  as read); doc/tcm.rst does not say which half's base word counts for an AXI-slave or debug
+  ITCM write (a partial line) that meets an uncorrectable half it does not write, nor whether a
+  zero-strobe word of an AXI write burst is a request that meets its base word. Not tested.
 * Interrupt-controller unit bench (``bash dv/unit/irq/run.sh``, 2026-12-19): 21 passed, 1 failed,
   ``nesting`` in npu-control ("the test produced no take refused on a full stack"); it fails the
   same way with the interrupt model as it was before the ECC checker fixes (run with

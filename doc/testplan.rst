@@ -1887,6 +1887,21 @@ checked against the shadow or the model (the corrected data).
   65,535, above the suite's longest limit of 900,000): they are checked to stay 0 here and to
   count one per injection in ``ecc_v_dtcm``.
 
+Run (2026-12-19, ``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``): ``ecc_axi``, ``ecc_dbg``,
+``ecc_lb``, ``ecc_icmd``, ``ecc_sat`` pass in both configurations, ``ecc_fir`` (npu-control)
+and ``ecc_fir_sensor`` pass (result #0 = 0 cycles in both, #4 = 60 per tap x 100; 16 and 11
+corrected counts: some words were corrected more than once, their scrub not made);
+``ecc_icmd`` #0 = 12 in both; ``ecc_lb`` 257 (npu-control) and 255 (sensor-hub) loop-buffer
+hits. ``ecc_boot`` fails in both (doc/known_issues.rst, Failing tests): the AXI slave does not
+answer a read accepted in the first cycle after ``rst_ni`` rises. Issued five cycles later
+(``+ecc_boot_delay=5``, sensor-hub) the reads get their first R beat 517 to 523 cycles after
+the release (W = 512), every TCM byte reads 0, the image is written, and after the resume the
+core executes the word fetched at cycle W before the image was written (0x0000, an illegal
+instruction at the boot address) instead of refetching it (doc/debug.rst, Resume: a redirect
+to DPC); with a debug-port rewrite of ITCM word 0 before the resume as well
+(``+ecc_boot_dbg_touch``: a debug ITCM write invalidates the loop buffer) the program passes
+(``ECCINIT`` 0x700, no counter, no record, its data loaded through the slave).
+
 Not specified, so not tested: which half's base word counts for an ITCM partial write (AXI
 slave or debug) that meets an uncorrectable half it does not write, whether a zero-strobe word
 of a write burst meets its base word, and the PRDATA of a debug read ending with ``ERR_ECC``

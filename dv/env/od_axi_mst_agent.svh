@@ -226,8 +226,8 @@ class od_axi_mst_agent;
                       "bursts (%0d expected errors, %0d expected ECC SLVERR), %0d read bytes ",
                       "checked; at most %0d/%0d ",
                       "write/read bursts outstanding; checker: %s"}, issued_w, issued_r,
-                     sb.n_writes, sb.n_reads, sb.n_err_exp, sb.n_ecc_err, sb.bytes_checked, mon.max_out_w,
-                     mon.max_out_r, chk.summary());
+                     sb.n_writes, sb.n_reads, sb.n_err_exp, sb.n_ecc_err, sb.bytes_checked,
+                     mon.max_out_w, mon.max_out_r, chk.summary());
   endfunction
 
 endclass

@@ -8,8 +8,11 @@
 //     than W + 40;
 //   * every byte of the three TCMs then reads 0 through the slave with OKAY (the engine wrote
 //     the word 0 with its check bits everywhere; the backdoor had loaded the program before);
-//   * +ecc_boot_tcms=MASK (default 7): the TCMs that get that early read (bit t: TCM t), for
-//     the diagnosis of a failure;
+//   * +ecc_boot_tcms=MASK (default 7): the TCMs that get that early read (bit t: TCM t), and
+//     +ecc_boot_delay=N (default 1): the cycles after the release before they are issued, for
+//     the diagnosis of a failure; +ecc_boot_dbg_touch: before the resume, the debug port
+//     rewrites ITCM word 0 with its image value (a debug ITCM write invalidates the loop
+//     buffer, doc/debug.rst), also for diagnosis;
 //   * the program image is written through the slave, the core resumed; the program
 //     (ecc_boot.S) checks ECCINIT (done for all three, none running), the counters, the record
 //     and ECCSTAT, and runs against the reference model as every test does.
@@ -81,8 +84,11 @@ class od_test_ecc_boot extends od_test_axi_base;
     bit                    e;
     bit [31:0]             s;
     int unsigned           mask;
+    int unsigned           delay;
     mask = 7;
+    delay = 1;
     void'($value$plusargs("ecc_boot_tcms=%d", mask));
+    void'($value$plusargs("ecc_boot_delay=%d", delay));
     env.hold_reset(4);
     env.load_memories();
     if (!env.check_memories()) return;
@@ -102,7 +108,7 @@ class od_test_ecc_boot extends od_test_axi_base;
     for (int t = 0; t < 3; t++) env.axi_mst.sb.zero_tcm(t);
     env.axi_mst.drv.b_ready_pct = 100;
     env.axi_mst.drv.r_ready_pct = 100;
-    @(negedge vif.clk);
+    repeat (delay) @(negedge vif.clk);
     for (int t = 0; t < 3; t++) begin
       if (!mask[t]) continue;
       first[t] = mk(1'b0, tcm_base(t) + 32'h40 * (t + 1), 0, 3, od_axi_pkg::BURST_INCR,
@@ -131,6 +137,10 @@ class od_test_ecc_boot extends od_test_axi_base;
     env.dbg.wait_halted(2000, ok);
     if (!ok) fail("the core did not halt on reset");
     env.dbg.read_status(s, e);
+    if ($test$plusargs("ecc_boot_dbg_touch")) begin
+      env.dbg.mem_write(cfg.dut_cfg.itcm_base, 2, env.img.itcm[0], e);
+      if (e) fail("debug write of ITCM word 0 refused");
+    end
     env.dbg.cmd(od_env_pkg::od_dbg_api::CMD_CLR_RESET, e);
     env.dbg.cmd(od_env_pkg::od_dbg_api::CMD_RESUME, e);
     if (e) fail("RESUME refused");
