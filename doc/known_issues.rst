@@ -83,7 +83,7 @@ ecc_boot              npu,     the AXI slave answers no read accepted in the fir
                                handshake completes and the reset drops the burst
                                (``+ecc_boot_delay`` issues the reads later, see
                                doc/testplan.rst, ECC verification). Issued five cycles later
-                               (sensor-hub) the reads meet the bound (R at W + 5 to W + 11),
+                               the reads meet the bound (R at W + 4 to W + 11),
                                the TCMs read 0 and the image is loaded, but after RESUME the
                                core executes the boot line fetched at cycle W (zeros: illegal
                                instruction) instead of the loaded one; a debug ITCM write of

@@ -1894,13 +1894,17 @@ corrected counts: some words were corrected more than once, their scrub not made
 ``ecc_icmd`` #0 = 12 in both; ``ecc_lb`` 257 (npu-control) and 255 (sensor-hub) loop-buffer
 hits. ``ecc_boot`` fails in both (doc/known_issues.rst, Failing tests): the AXI slave does not
 answer a read accepted in the first cycle after ``rst_ni`` rises. Issued five cycles later
-(``+ecc_boot_delay=5``, sensor-hub) the reads get their first R beat 517 to 523 cycles after
-the release (W = 512), every TCM byte reads 0, the image is written, and after the resume the
+(``+ecc_boot_delay=5``) the reads get their first R beat 517 to 523 cycles after the release in
+sensor-hub (W = 512), 4,101 (ITCM), 8,196 and 8,197 (X, Y) in npu-control, every TCM byte
+reads 0, the image is written, and after the resume the
 core executes the word fetched at cycle W before the image was written (0x0000, an illegal
 instruction at the boot address) instead of refetching it (doc/debug.rst, Resume: a redirect
 to DPC); with a debug-port rewrite of ITCM word 0 before the resume as well
 (``+ecc_boot_dbg_touch``: a debug ITCM write invalidates the loop buffer) the program passes
-(``ECCINIT`` 0x700, no counter, no record, its data loaded through the slave).
+(``ECCINIT`` 0x700, no counter, no record, its data loaded through the slave), in both
+configurations. Also run with the new bench code: ``ecc_v_dtcm``, ``ecc_v_itcm``, ``dbg_mem``,
+``axi_slave_errors`` pass in both configurations, ``axi_slave_traffic``, ``dbg_err``,
+``fir_axi_sensor`` in sensor-hub.
 
 Not specified, so not tested: which half's base word counts for an ITCM partial write (AXI
 slave or debug) that meets an uncorrectable half it does not write, whether a zero-strobe word

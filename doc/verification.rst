@@ -545,7 +545,11 @@ class                             function
                                   from the retire records, the agent's writes at their B); checks
                                   every B and R response and the R data on every beat's byte lanes;
                                   at the end compares every byte the program never stored to with
-                                  the RAMs through the backdoor
+                                  the RAMs through the backdoor; ECC (``set_ue``): the words a test
+                                  made uncorrectable give SLVERR on the read beats that read them
+                                  and on a write burst whose partial-strobe word meets one (the
+                                  word not written); ``init_tcm`` zeroes a TCM's shadow for an
+                                  initialization engine
 ``od_axi_checker``                per port and channel: valid never unknown, low in reset, held with
                                   an unchanged payload until ready
 ``od_axi_mst_agent``              the slave port's agent: issues bursts from the test or a profile;

@@ -617,12 +617,12 @@ class od_dbg_predictor extends od_retire_listener;
   endfunction
 
   // Outcomes of a TCM MEM_DATA access at mem_addr by the ECC rules above
-  function bit [7:0] ecc_outcome(bit write, bit itcm);
+  function bit [7:0] ecc_outcome(bit wr, bit itcm);
     bit [31:0] w;
     bit [31:0] other;
     w = {mem_addr[31:2], 2'b00};
     other = w ^ 32'd4;
-    if (!write) return ecc_ue.exists(w) ? M_ECC : M_OK;
+    if (!wr) return ecc_ue.exists(w) ? M_ECC : M_OK;
     if (ecc_ue.exists(w) && mem_size != 2'd2) return M_ECC;
     if (itcm && (ecc_ue.exists(w) || ecc_ue.exists(other))) return M_OK | M_ECC;
     return M_OK;

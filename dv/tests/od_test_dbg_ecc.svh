@@ -18,8 +18,11 @@ class od_test_dbg_ecc extends od_test_dbg_seq;
     super.new("ecc");
   endfunction
 
+  // the data is checked by the debug predictor against the model
   task rd_ok(bit [31:0] a, int unsigned size, string what);
+    /* verilator lint_off UNUSEDSIGNAL */
     bit [31:0] v;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit        e;
     dbg.mem_read(a, size, v, e);
     expect_ok(e, $sformatf("%s: read at %08h", what, a));

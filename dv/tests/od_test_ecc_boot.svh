@@ -82,7 +82,6 @@ class od_test_ecc_boot extends od_test_axi_base;
     longint unsigned       t0;
     bit                    ok;
     bit                    e;
-    bit [31:0]             s;
     int unsigned           mask;
     int unsigned           delay;
     mask = 7;
@@ -136,7 +135,6 @@ class od_test_ecc_boot extends od_test_axi_base;
     if (!ok) fail("image bursts did not complete");
     env.dbg.wait_halted(2000, ok);
     if (!ok) fail("the core did not halt on reset");
-    env.dbg.read_status(s, e);
     if ($test$plusargs("ecc_boot_dbg_touch")) begin
       env.dbg.mem_write(cfg.dut_cfg.itcm_base, 2, env.img.itcm[0], e);
       if (e) fail("debug write of ITCM word 0 refused");
