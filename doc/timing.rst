@@ -1097,6 +1097,16 @@ CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (2
      - setup: ``chk_en_i`` to ``inj_used_o`` (port to port through the unit, in the 1,000 ps
        the two port budgets leave); hold WC: the RAM wrapper's ``rd_fresh_q`` into
        ``rd_hold_q``; hold BC: ``mrg_data_q`` into the macro's write data
+   * - ``od_pnr_itcm_bank`` (the ITCM bank controller, with ECC)
+     - passed
+     - 5,086, macros
+     - +51.7 / +570.1
+     - +92.3 / +18.5
+     - 0, 0 unrouted (5,354 nets)
+     - 5,187 s
+     - setup WC: the RAM wrapper's ``rd_fresh_q`` through the read select and the decoder to
+       ``inj_used_o`` (register to port); BC: ``chk_en_i`` to ``inj_used_o``; hold: the read-data
+       hold register ``rd_hold_q`` into itself (a load-enable register)
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
