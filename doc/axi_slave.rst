@@ -296,6 +296,13 @@ bits) is reset; storage is written with enables and not reset. Reset drops every
 flight. Writes cut off by a reset may be partly done; a partial write granted shortly before
 reset may be lost in its bank (``doc/tcm.rst``).
 
+The slave runs on the synchronized core reset, which is released two or more cycles after the
+system reset that the AXI master follows. A register set in the first cycle after that release
+(``run_q``) gates ``aw_ready``, ``w_ready`` and ``ar_ready`` and masks the three valid inputs
+before the paths, so no handshake completes while the slave is still in reset: a request that
+the master presents in the first cycle after the system reset waits, with its ready low, until
+the slave runs (the ``ecc_boot`` test issues its reads one cycle after ``rst_ni`` rises).
+
 Assertions
 ----------
 

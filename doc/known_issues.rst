@@ -54,30 +54,6 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
-ecc_boot              npu,     the AXI slave answers no read accepted in the first cycle after
-                      sensor   ``rst_ni`` rises (observed with ``ecc_init_i`` = 1: the read of
-                               each TCM issued one cycle after the release, AR handshakes in
-                               cycles 111 to 113): npu-control never answers the ITCM read (its
-                               engine ends at cycle 4096) and answers the X DTCM read at 8,306,
-                               ahead of the older ITCM read (R out of AR order, doc/axi_slave.rst:
-                               R in AR order); a lone X read issued there gets no R in 30,000
-                               cycles; sensor-hub accepts a third AR with two reads unanswered
-                               (limit ``axis_outstanding`` = 2). Likely cause: the slave is on
-                               the synchronized core reset (``u_rst_sync_core``) but its
-                               ``ar_ready`` is high in the cycles before that release, so the AR
-                               handshake completes and the reset drops the burst
-                               (``+ecc_boot_delay`` issues the reads later, see
-                               doc/testplan.rst, ECC verification). Issued five cycles later
-                               the reads meet the bound (R at W + 4 to W + 11),
-                               the TCMs read 0 and the image is loaded, but after RESUME the
-                               core executes the boot line fetched at cycle W (zeros: illegal
-                               instruction) instead of the loaded one; a debug ITCM write of
-                               word 0 before the resume (it invalidates the loop buffer) makes
-                               the program pass. Likely cause: the halted core's fetch of the
-                               boot line at cycle W is kept (loop buffer), and AXI-slave writes
-                               into the ITCM do not invalidate it, so the way of doc/tcm.rst
-                               (load the ITCM through the slave after the engines) does not
-                               boot without a debug ITCM write or a FENCE.I from AXI space
 ====================  =======  ==================================================================
 
 Targets not met or not measured
@@ -504,7 +480,10 @@ Known weaknesses
   injection is never loaded by the program (the model would still predict its old error).
 * ECC through the AXI slave, debug, the loop buffer, ``ECCINIT``, the FIR and the counters
   (``ecc_axi``, ``ecc_dbg``, ``ecc_lb``, ``ecc_icmd``, ``ecc_fir``/``ecc_fir_sensor``,
-  ``ecc_sat``): pass in both configurations; ``ecc_boot`` fails (Failing tests above).
+  ``ecc_sat``, ``ecc_boot``): pass in both configurations (``ecc_boot`` after two design
+  fixes: the AXI slave took handshakes before its synchronized reset ended, and AXI-slave
+  writes into the ITCM did not invalidate the loop buffer; doc/axi_slave.rst, Reset;
+  doc/loop_buffer.rst).
   Not reached: saturation of the corrected counters (65,535 injections, about 1,000,000 cycles;
   doc/testplan.rst). The read-path checker ``od_axi_slave_rd_props`` (``a_r_okay``) required
   an SLVERR beat to take no bank word, which doc/axi_slave.rst contradicts for an uncorrectable

@@ -382,7 +382,13 @@ locked and 528 without (the two while-loop lines are evicted by the routine each
 brings it back to 525 or 524. ``loop_fir`` (npu-control) reads no ITCM line in its output loop after
 the first pass. ``dbg_lb_lock`` (both configurations) checks that every locked line holds a
 committed instruction after mispredicted transfers whose wrong paths are whole lines. od_core drives
-``inval_all_i`` with od_hwloop's ``lb_inval_all_o`` or a committing FENCE.I (the buffer would
-otherwise keep instructions that a store, or the AXI slave, replaced in the ITCM); ``loop_lb``
+``inval_all_i`` with od_hwloop's ``lb_inval_all_o``, a committing FENCE.I (the buffer would
+otherwise keep instructions that a store replaced in the ITCM), and, one cycle after its grant,
+every ITCM write of the debug port or of the AXI slave (``od_dsp_top``): a loader that writes
+the program through the slave while the core is halted (or runs elsewhere) needs no FENCE.I, and
+a slave write into the ITCM while a loop runs from the buffer costs refills, not cycles, since a
+miss costs no cycle (locked lines are invalidated too and are locked again only by lock mode);
+``ecc_boot`` loads its image through the slave after the initialization engines and resumes a
+core whose boot line was fetched before the load; ``loop_lb``
 rewrites an instruction of a buffered loop body, executes FENCE.I and checks that the new
 instruction runs (on npu-control it fails without the FENCE.I invalidation).

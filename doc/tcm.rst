@@ -458,8 +458,12 @@ One engine per TCM (in each ``od_tcm_bank``, both banks of a TCM in lockstep) wr
 with its check bits (0) to every word of both banks, RAM index 0 upward, one word per bank and
 cycle. It runs
 
-* after reset release when the boot input ``ecc_init_i`` of ``od_dsp_top`` is 1 (sampled in the
-  first cycle after the core reset is released, like ``boot_addr_i``), for all three TCMs;
+* after reset release when the boot input ``ecc_init_i`` of ``od_dsp_top`` is 1, for all three
+  TCMs. The input is a boot strap: a register of ``od_dsp_top`` without reset takes it in every
+  clock cycle, in reset too, and the engines see the register, so the value that counts is the
+  port's in the last cycle before the core reset is released (the reset synchronizer releases
+  two clock cycles after ``rst_ni`` rises; the strap must be stable from before ``rst_ni`` rises
+  to the first cycle after the release). The port has no path to logic other than that register;
 * on a core-local command (``ECCINIT``: a write with bit ``t`` set starts TCM ``t``; ignored while
   that engine runs).
 

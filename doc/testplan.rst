@@ -1886,7 +1886,10 @@ Run (2026-12-19, ``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``): ``ecc_axi
 and ``ecc_fir_sensor`` pass (result #0 = 0 cycles in both, #4 = 60 per tap x 100; 16 and 11
 corrected counts: some words were corrected more than once, their scrub not made);
 ``ecc_icmd`` #0 = 12 in both; ``ecc_lb`` 257 (npu-control) and 255 (sensor-hub) loop-buffer
-hits. ``ecc_boot`` fails in both (doc/known_issues.rst, Failing tests): the AXI slave does not
+hits. ``ecc_boot`` failed in both on its first runs, on two design faults, and passes in both
+since they were fixed (the slave's ready outputs are held low until its synchronized reset has
+ended, doc/axi_slave.rst, Reset; an AXI-slave ITCM write invalidates the loop buffer as a debug
+ITCM write does, doc/loop_buffer.rst). Before the fixes: the AXI slave did not
 answer a read accepted in the first cycle after ``rst_ni`` rises. Issued five cycles later
 (``+ecc_boot_delay=5``) the reads get their first R beat 517 to 523 cycles after the release in
 sensor-hub (W = 512), 4,101 (ITCM), 8,196 and 8,197 (X, Y) in npu-control, every TCM byte

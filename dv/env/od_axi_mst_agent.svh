@@ -204,8 +204,9 @@ class od_axi_mst_agent;
       drv.drive();
       @(posedge vif.smp);
       // doc/axi_slave.rst: every ready and valid of the slave is a function of registers, so
-      // nothing it drives may change between the clock edges when the agent changes its inputs
-      if (vif.axis_rsp !== rsp_before) begin
+      // nothing it drives may change between the clock edges when the agent changes its inputs;
+      // a reset asserted in that window (asynchronous) may change them
+      if (vif.rst_n === 1'b1 && vif.axis_rsp !== rsp_before) begin
         st.fail("axi master agent", $sformatf({"cycle %0d: the slave's response channels ",
                                                "changed between clock edges with its inputs ",
                                                "(%0h -> %0h)"}, cycle, rsp_before,

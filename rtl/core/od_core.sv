@@ -139,7 +139,7 @@ module od_core #(
     output od_pkg::word_t dbg_dpc_o,  // PC of the next instruction
     input dbg_pc_wr_t dbg_dpc_wr_i,  // new next PC
     // Debug access to the loop buffer
-    input logic dbg_lb_inval_i,  // a debug ITCM write was granted last cycle
+    input logic dbg_lb_inval_i,  // an ITCM write (debug, AXI slave) was granted last cycle
     input logic dbg_lb_req_i,  // read one line (debug read port)
     input logic [LbIdxPW-1:0] dbg_lb_set_i,  // its set
     input logic [LbWayPW-1:0] dbg_lb_way_i,  // its way

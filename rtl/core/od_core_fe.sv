@@ -105,7 +105,7 @@ module od_core_fe
     input logic ss_lock_i,  // lock mode
     input logic ss_clear_i,  // counts, lock to 0
     // Loop-buffer debug read port and the debug invalidation (od_dbg)
-    input logic dbg_lb_inval_i,  // a debug ITCM write was granted last cycle
+    input logic dbg_lb_inval_i,  // an ITCM write (debug, AXI slave) was granted last cycle
     input logic dbg_lb_req_i,  // read one line
     input logic [LbIdxPW-1:0] dbg_lb_set_i,  // its set
     input logic [LbWayPW-1:0] dbg_lb_way_i,  // its way

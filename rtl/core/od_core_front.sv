@@ -77,7 +77,7 @@ module od_core_front
     input od_ss_ctx_t ctx_rst_i,  // loop start
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ctx_clear_i,  // counts, lock to 0
-    input logic dbg_lb_inval_i,  // a debug ITCM write was granted last cycle
+    input logic dbg_lb_inval_i,  // an ITCM write (debug, AXI slave) was granted last cycle
     input logic dbg_lb_req_i,  // read one line (debug read port)
     input logic [LbIdxPW-1:0] dbg_lb_set_i,  // its set
     input logic [LbWayPW-1:0] dbg_lb_way_i,  // its way

@@ -64,6 +64,30 @@ module od_axi_slave
   end
 
   // -----------------------------------------------------------------------------------------------
+  // Reset release: rst_ni is the synchronized core reset, released cycles after the system reset
+  // that the AXI master follows, and a master may present a request in the first cycle after its
+  // own reset. run_q holds the ready outputs low and hides the valid inputs from the paths until
+  // the first cycle after this release, so no handshake completes while the slave is in reset.
+  // -----------------------------------------------------------------------------------------------
+  logic     run_q;
+  axi_req_t axi_req;  // the request with its valids masked before run_q
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_run
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    axi_req          = axi_req_i;
+    axi_req.aw_valid = axi_req_i.aw_valid & run_q;
+    axi_req.w_valid  = axi_req_i.w_valid & run_q;
+    axi_req.ar_valid = axi_req_i.ar_valid & run_q;
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Read and write paths
   // -----------------------------------------------------------------------------------------------
   axi_rsp_t            rd_rsp;
@@ -86,7 +110,7 @@ module od_axi_slave
   ) u_rd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .axi_req_i    (axi_req_i),
+      .axi_req_i    (axi_req),
       .axi_rsp_o    (rd_rsp),
       .lane_valid_o (rd_lane_valid),
       .lane_word_o  (rd_lane_word),
@@ -103,7 +127,7 @@ module od_axi_slave
   ) u_wr (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .axi_req_i   (axi_req_i),
+      .axi_req_i   (axi_req),
       .axi_rsp_o   (wr_rsp),
       .lane_valid_o(wr_lane_valid),
       .lane_word_o (wr_lane_word),
@@ -113,11 +137,11 @@ module od_axi_slave
 
   always_comb begin
     axi_rsp_o          = '0;
-    axi_rsp_o.aw_ready = wr_rsp.aw_ready;
-    axi_rsp_o.w_ready  = wr_rsp.w_ready;
+    axi_rsp_o.aw_ready = wr_rsp.aw_ready & run_q;
+    axi_rsp_o.w_ready  = wr_rsp.w_ready & run_q;
     axi_rsp_o.b_valid  = wr_rsp.b_valid;
     axi_rsp_o.b        = wr_rsp.b;
-    axi_rsp_o.ar_ready = rd_rsp.ar_ready;
+    axi_rsp_o.ar_ready = rd_rsp.ar_ready & run_q;
     axi_rsp_o.r_valid  = rd_rsp.r_valid;
     axi_rsp_o.r        = rd_rsp.r;
   end

@@ -283,7 +283,7 @@ module od_dsp_top
       .dbg_csr_wr_i       (dbg_csr_wr),
       .dbg_dpc_o          (dbg_dpc),
       .dbg_dpc_wr_i       (dbg_dpc_wr),
-      .dbg_lb_inval_i     (dbg_lb_inval),
+      .dbg_lb_inval_i     (lb_inval_ext),
       .dbg_lb_req_i       (dbg_lb_req),
       .dbg_lb_set_i       (dbg_lb_set),
       .dbg_lb_way_i       (dbg_lb_way),
@@ -348,6 +348,16 @@ module od_dsp_top
   logic                        [NT-1:0]         ecc_chk_en;
   od_tcm_pkg::od_tcm_inj_t     [NT-1:0][NB-1:0] ecc_inj;
   logic                        [NT-1:0][NB-1:0] ecc_inj_used;
+  // ecc_init_i is a boot strap, stable around the reset release: a register takes it in every
+  // cycle, reset or not (it has no reset, so that the cycle after the release sees the value the
+  // port had before it), and the engines' boot request starts from that register instead of the
+  // port (doc/tcm.rst, ECC)
+  logic ecc_init_q;
+
+  always_ff @(posedge clk_i) begin : p_ecc_init
+    ecc_init_q <= ecc_init_i;
+  end
+
   logic                        [NT-1:0]         ecc_init_start;
   logic                        [NT-1:0][NB-1:0] ecc_bank_busy;
   logic                        [NT-1:0]         ecc_init_busy;
@@ -482,6 +492,26 @@ module od_dsp_top
       .ydtcm_gnt_i(ydtcm_slv_gnt),
       .ydtcm_rsp_i(ydtcm_slv_rsp)
   );
+
+  // An AXI-slave write into the ITCM invalidates the loop buffer one cycle after its grant, as a
+  // debug ITCM write does: the loop buffer may hold the old line (doc/loop_buffer.rst).
+  logic [NB-1:0] itcm_slv_wr_gnt;
+  logic          itcm_slv_wr_q;
+  logic          lb_inval_ext;  // an ITCM write by the debug port or the AXI slave, last cycle
+
+  for (genvar b = 0; b < NB; b++) begin : g_itcm_slv_wr
+    assign itcm_slv_wr_gnt[b] = itcm_slv_req[b].valid & itcm_slv_req[b].we & itcm_slv_gnt[b];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin : p_itcm_slv_wr
+    if (!rst_core_n) begin
+      itcm_slv_wr_q <= 1'b0;
+    end else begin
+      itcm_slv_wr_q <= |itcm_slv_wr_gnt;
+    end
+  end
+
+  assign lb_inval_ext = dbg_lb_inval | itcm_slv_wr_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Outputs left open: the X and Y DTCM copies of the limit and the ITCM and Y DTCM copies of
@@ -621,7 +651,7 @@ module od_dsp_top
         .inj_i       (ecc_inj[0][b]),
         .inj_used_o  (ecc_inj_used[0][b]),
         .init_start_i(ecc_init_start[0]),
-        .boot_init_i (ecc_init_i),
+        .boot_init_i (ecc_init_q),
         .init_busy_o (ecc_bank_busy[0][b]),
         .evt_o       (ecc_evt[0][b])
     );
@@ -645,7 +675,7 @@ module od_dsp_top
         .inj_i       (ecc_inj[1][b]),
         .inj_used_o  (ecc_inj_used[1][b]),
         .init_start_i(ecc_init_start[1]),
-        .boot_init_i (ecc_init_i),
+        .boot_init_i (ecc_init_q),
         .init_busy_o (ecc_bank_busy[1][b]),
         .evt_o       (ecc_evt[1][b])
     );
@@ -669,7 +699,7 @@ module od_dsp_top
         .inj_i       (ecc_inj[2][b]),
         .inj_used_o  (ecc_inj_used[2][b]),
         .init_start_i(ecc_init_start[2]),
-        .boot_init_i (ecc_init_i),
+        .boot_init_i (ecc_init_q),
         .init_busy_o (ecc_bank_busy[2][b]),
         .evt_o       (ecc_evt[2][b])
     );
