@@ -32,10 +32,14 @@ Block diagram
    (od_axi_slave)     |  +----------+  +--------------------+  +-----------+             |
                       |   od_tcm_arb per bank: core > drain > AXI slave > debug          |
    APB (dbg_clk) ---> | od_dbg_apb* --cdc--> od_dbg_core*                                |
+                      | retire_o --> od_trace (trace RAM, registers) -------------------------> trace_o
                       +---------------------------------------------------------------------+
 
 Units marked ``*`` are built as units with their own testbenches but not yet at the top level
 (doc/known_issues.rst).
+
+The instruction trace encoder ``od_trace`` (``rtl/trace``, doc/trace.rst) reads the registered
+retire records and writes packets into its trace RAM or out of ``trace_o``.
 
 Pipeline
 --------

@@ -193,6 +193,11 @@ offset             name        access       content
                                             i / sets)
 ``0x2004 + 16i``   LB[i].LO    R, core      line data [31:0]
 ``0x2008 + 16i``   LB[i].HI    R, core      line data [63:32]
+``0x3800 + x``     trace       RW, core     the trace encoder's registers (doc/trace.rst,
+                                            Registers), x = 0x00 .. 0x2C; answered by
+                                            ``u_trace`` through its own crossing (PSEL is
+                                            routed by ``od_dsp_top``); other offsets of
+                                            0x3800 .. 0x3FFF end with PSLVERR
 ``0x4000 + 4n``    CSR n       RW, halted   CSR number n (0 to 4095), with machine privilege;
                                             an illegal access gives ERR_ILLEGAL; fflags, frm
                                             and fcsr, reads included, are illegal while
@@ -200,7 +205,10 @@ offset             name        access       content
                                             them sets FS to Dirty (below)
 =================  ==========  ===========  =================================================
 
-Debugger software: ``sw/include/od_dbg_regs.h`` gives the offsets and fields of this map.
+Debugger software: ``sw/include/od_dbg_regs.h`` gives the offsets and fields of this map. The trace
+window is not part of ``od_dbg``: ``od_dsp_top`` gives the transfers of ``PADDR[15:11] = 00111``
+to ``od_trace_apb``; its error answers (unlisted offset, read of a write-only field, partial
+strobes) are PSLVERR without a change of ``ERR``.
 
 Floating-point state and ``mstatus.FS``. The FPR window is a port of the FPR file, like the GPR
 window: it reads and writes f0 to f31 of a halted core whatever ``mstatus.FS`` holds, Off

@@ -59,6 +59,12 @@ port               dir  domain                  meaning
 ``bus_err_o``      out  core                    an imprecise AXI write error is pending
                                                 (``BERRST[0]`` of the interrupt controller)
 ``retire_o``       out  core                    retire trace, ``od_pkg::od_retire_bundle_t``
+``trace_o``        out  core                    instruction trace words (``od_pkg::od_trace_port_t``:
+                                                ``valid``, ``data[63:0]``) of the trace encoder's
+                                                port sink (doc/trace.rst, Sinks); ``valid`` does
+                                                not depend on ``trace_ready_i``
+``trace_ready_i``  in   core                    the funnel takes ``trace_o.data``; tie 1 when
+                                                the port sink is not used
 =================  ===  ======================  ================================================
 
 State of the ports in this release: the AXI slave serves ``axis_req_i``/``axis_rsp_o``
@@ -85,6 +91,14 @@ more, in ``u_retire_port``: ``od_retire_port``, which also holds the two-registe
 ``halted_o``). ``halted_o`` has the same two-cycle delay: the record of the last instruction
 before a halt is on ``retire_o`` before ``halted_o`` rises, no record appears while it is set,
 and the first record after a resume appears several cycles after it falls.
+
+The trace encoder ``u_trace`` (``od_trace``, doc/trace.rst) takes ``retire_o`` and ``halted_o``
+from ``u_retire_port`` and ``u_core``'s ``trc_priv_o``, ``trc_lp_start_o``, ``trc_lp_end_o`` and
+``trc_lp_count_o``; its registers answer in the core-local region (0x3300 to 0x33FF, RAM window
+0x8000 to 0x9FFF) through ``u_irq``'s register block and at APB offsets 0x3800 to 0x3FFF:
+``od_dsp_top`` sends an APB transfer whose ``PADDR[15:11]`` is ``00111`` to ``u_trace`` (its own
+crossing into the core domain) and every other one to ``u_dbg``, and returns the selected
+slave's response. Its issue hold (stall mode) is ORed into ``u_core``'s ``dbg_issue_block_i``.
 
 Interrupt controller connections in ``od_dsp_top`` (``irq_*``, ``periph_*``: ports of
 ``u_core``):

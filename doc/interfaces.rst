@@ -219,6 +219,17 @@ that cycle: ``od_core``'s ``retire_o`` leaves one cycle after the instructions l
 ``od_dsp_top``'s registered port one cycle after that. The order and content of the records are
 unchanged by the delay.
 
+Trace encoder inputs
+--------------------
+
+``od_core`` outputs for the trace encoder (doc/trace.rst), all from registers of the core:
+``trc_priv_o`` (2 bits, ``od_csr``'s ``priv_o``: 11 machine, 00 user) and ``trc_lp_start_o``,
+``trc_lp_end_o``, ``trc_lp_count_o`` (``word_t`` per hardware loop, the committed loop registers
+of ``od_hwloop`` that the shadow stack saves). Both show the state in the cycle the instructions
+are in W, before their commit; ``od_trace`` delays them by two registers to line them up with
+``retire_o``. ``od_pkg::od_trace_port_t`` (``valid``, ``data[63:0]``) is the type of
+``od_dsp_top``'s ``trace_o``.
+
 Top-level structure and names
 -----------------------------
 

@@ -15,10 +15,14 @@ instruction cache (next release)       not built: ``Cfg.icache_bytes`` and ``ica
                                        exist and are checked (16 KB, 4 KB, 2 ways), no unit
                                        reads them; fetches outside the ITCM go to the BIU
                                        uncached as in the first release
-instruction trace encoder (next        not built: ``Cfg.trace_ram_bytes`` exists and is
-release)                               checked (8 KB, 1 KB), no unit reads it; the retire port
-                                       of ``od_dsp_top`` (``od_retire_port``) is what it will
-                                       consume
+instruction trace encoder (next        specified (doc/trace.rst); the RTL (``rtl/trace``) is
+release)                               not built yet
+trace: hardware-loop back edges        design decision against the architecture text (which
+                                       lists loop back edges among the branch map's bits): the
+                                       LCTX packet carries the committed loop registers at every
+                                       change other than a loop's own decrement, so back edges
+                                       and fall-throughs follow from the program and cost no
+                                       map bit; the lead may reverse it (doc/trace.rst, BMAP)
 Spike commit-log comparison            the Python package ``spike`` gives a commit log at
                                        rv32imfc (tried once, ``rv32i_alu`` relinked at
                                        0x8000_0000, ``device-tree-compiler`` installed); no

@@ -152,7 +152,10 @@ capture registers, the TCM starvation limit and the TCM ECC registers (``ECCCTRL
 ``ECCINIT``, ``ECCCNT[0..2]``, ``ECCREC``, ``ECCRECOFF``, ``ECCINJ``, ``ECCINJLO``, ``ECCINJHI`` at
 0x3100 to 0x3138; doc/tcm.rst, ECC); the register map is on the interrupt-controller page
 (doc/irq.rst, Register map). ``sw/include/od_dsp_regs.h`` names every offset and field;
-``sw/include/od_dsp_drv.h`` has the ECC helpers (``od_ecc_inject``, ``od_ecc_init``). The debug port does not reach this region (a memory access to
+The instruction trace registers are at 0x3300 to 0x332C and the trace RAM window at 0x8000 to
+0x8000 + ``Cfg.trace_ram_bytes`` - 1 (doc/trace.rst, Registers).
+``sw/include/od_dsp_drv.h`` has the ECC helpers (``od_ecc_inject``, ``od_ecc_init``) and the trace
+helpers (``od_trace_start``, ``od_trace_stop``, ``od_trace_drain``). The debug port does not reach this region (a memory access to
 it ends with ``ERR_ACCESS``). The LSU reaches it through the controller's register port:
 32-bit, 16-bit and 8-bit loads and stores; an offset outside the map raises a precise load or
 store access fault (mtval the address). Loads have no side effects. A store takes effect in the
@@ -164,5 +167,6 @@ Debug port registers
 The APB debug port (``apb_req_i``/``apb_rsp_o`` of ``od_dsp_top``, debug clock domain) has its
 own register map, 16-bit offsets: identification, status, run commands, control (halt on reset,
 EBREAK halt), halt cause, error code, memory access, breakpoints, watchpoints, the GPR, FPR,
-DPC and CSR windows of a halted core and the loop-buffer window. The map with every field and
+DPC and CSR windows of a halted core and the loop-buffer window; the trace encoder's registers
+are at 0x3800 to 0x382C (doc/trace.rst, Registers). The map with every field and
 reset value is on the debug page (doc/debug.rst, Register map).

@@ -1,0 +1,501 @@
+Instruction trace encoder
+=========================
+
+The trace encoder (``rtl/trace``, top ``od_trace``) turns the retire interface of ``od_dsp_top``
+into a compressed stream of byte-aligned packets from which a decoder that has the program image
+rebuilds the PC of every traced instruction in program order, with the trap entries, returns,
+tail chains, debug halts and resumes between them. The format is our own. It is written into an
+on-chip trace RAM or sent out of a 64-bit valid/ready port to an SoC trace funnel.
+
+Overview
+--------
+
+* Input: the two registered retire records of ``od_retire_port`` (``od_pkg::od_retire_bundle_t``)
+  with its ``halted_o``, and four core-state outputs of ``od_core`` added for the encoder:
+  ``trc_priv_o`` (current privilege) and ``trc_lp_start_o``, ``trc_lp_end_o``,
+  ``trc_lp_count_o`` (the committed hardware-loop registers, the values the shadow stack saves).
+  The trap events (exception entry, interrupt entry, return, tail chain) are read from the
+  records themselves: ``trap``/``trap_cause``, ``intr_before``/``intr_ovf``/``intr_id``,
+  ``tail_chain`` and the MRET instruction bits, with ``next_pc`` as the target of each.
+* Throughput: two records every cycle, sustained, without ever holding the core (unless the
+  stall mode is on, below). One packet is formed per cycle; the packet stream is packed into
+  64-bit words; the sink takes one word per cycle.
+* Loss: when the event queue is full, whole cycles of trace are dropped and counted; an overflow
+  packet and a sync follow when room returns. A stall mode (off at reset) holds issue instead,
+  which makes the trace lossless and changes the cycle figures of the program being traced.
+* Sinks: the trace RAM (``Cfg.trace_ram_bytes``: npu-control 8 KB, sensor-hub 1 KB; circular or
+  stop-when-full) or the trace port ``trace_o``/``trace_ready_i`` of ``od_dsp_top``.
+* Control and status: from machine-mode software (core-local region, offsets ``0x3300`` to
+  ``0x33FF``, RAM window ``0x8000`` to ``0x9FFF``) and from the debug APB (``0x3800`` to
+  ``0x3FFF``); the same register layout in both.
+* No interrupt source is used.
+
+Packet format
+-------------
+
+Every packet starts with a header byte; multi-byte fields are little-endian (least significant
+byte first). The low bit of the header selects a branch map (1); otherwise the low four bits are
+the packet type. Bits marked 0 are written 0; a decoder treats a header it does not know as a
+format error. Packets follow each other without gaps; ``PAD`` bytes fill the end of a 64-bit
+word when the stream is flushed.
+
+============  ========  =====================================================================
+header[3:0]   packet    bytes
+============  ========  =====================================================================
+``0000``      PAD       1
+``xxx1``      BMAP      1 + ceil(n / 8), n = 1 .. 32 outcome bits
+``0010``      ITGT      1 + k, k = 0 .. 4
+``0100``      EXC       3 + k1 + k2
+``0110``      INT       3 + k1 + k2
+``1000``      RET       1 + k
+``1010``      CHAIN     2 + k
+``1100``      SYNC      5, or 9 with the timestamp
+``1110``      EXT       2 or more: OVF, HALT, RESUME, OFF, LCTX, TS (subtype in header[7:4])
+============  ========  =====================================================================
+
+Compressed addresses
+~~~~~~~~~~~~~~~~~~~~
+
+An address field ``A(k)`` carries an instruction address ``a`` (bit 0 is always 0) against the
+reference address ``r``, the last address carried by any emitted packet (a SYNC's PC, or any
+``A(k)`` field; a packet with two fields updates ``r`` after each). Let ``v = a[31:1]`` and
+``u = r[31:1]`` (31 bits each). The encoder takes the smallest ``k`` in 0 .. 4 for which
+``v >> 8k == u >> 8k`` and writes the ``k`` low bytes of ``v`` (byte 0 first; for ``k = 4`` bit 31
+of the 32 bits is 0). The decoder forms ``v`` from ``u`` with its ``8k`` low bits replaced by the
+field, then ``a = {v, 1'b0}`` and ``r = a``. ``k = 0`` means the address equals the reference (the
+encoder's "inferable" case: for example an interrupt taken at the target of the last indirect
+jump). ``k`` sits in the header or the byte named in each table. ``r`` is undefined until the first
+SYNC; a decoder ignores every packet before the first SYNC.
+
+PAD
+~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [7:0]   0x00
+=====  ======  ============================================================================
+
+BMAP: branch map
+~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [0]     1
+0      [2:1]   0
+0      [7:3]   ``n - 1``: number of outcome bits, 1 to 32
+1 ..   [7:0]   outcome bit ``i`` (0 = oldest) in byte ``1 + i / 8``, bit ``i mod 8``;
+                1 = taken; unused high bits of the last byte are 0
+=====  ======  ============================================================================
+
+One outcome bit is recorded for every traced retired record that is a conditional branch:
+an RV branch (opcode ``BRANCH``), ``C.BEQZ``, ``C.BNEZ``, or a branch on predicate ``BRF``
+(custom-3, ``f3 = 010``, every predicate including "always"). The bit is 1 when ``next_pc`` differs
+from ``pc`` plus the instruction length (for a branch to the next instruction both outcomes give
+the same PC). Direct jumps (``JAL``, ``C.J``, ``C.JAL``) have no bit and no packet. A trapping
+branch is an exception, not a bit.
+
+Hardware-loop back edges are not bits of the map: the loop context packet (LCTX, below) gives
+the decoder the committed start, end and count of both loops wherever they change other than by
+the loops' own decrements, so each back edge and each fall-through follows from the program and
+the loop semantics of the ISA page (doc/isa.rst, Loop setup). This is a deviation from the
+architecture text, which lists loop back edges among the map's bits (doc/known_issues.rst).
+
+Flush rules: the map is emitted (1) as soon as it holds 32 bits, and (2) before any other packet,
+so every packet that is not a BMAP sees all older outcome bits delivered before it. A map is never
+emitted empty.
+
+ITGT: indirect target
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [3:0]   ``0010``
+0      [6:4]   ``k``
+0      [7]     0
+1 ..           ``A(k)``: ``next_pc`` of the jump
+=====  ======  ============================================================================
+
+Emitted for every traced ``JALR``, ``C.JR`` and ``C.JALR`` that does not trap (returns included;
+the packet does not say which it was).
+
+EXC: exception entry
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [3:0]   ``0100``
+0      [6:4]   ``k1``
+0      [7]     0
+1      [5:0]   exception cause (``mcause`` code; 24 and 25 are the shadow-stack traps)
+1      [7:6]   0
+2      [2:0]   ``k2``
+2      [7:3]   0
+3 ..           ``A(k1)``: PC of the trapping instruction (``mepc``)
+               ``A(k2)``: PC of the handler (``next_pc`` of the trapping record)
+=====  ======  ============================================================================
+
+Emitted for a traced record with ``trap`` set (the instruction did not retire). An MRET that
+finds the hardware shadow stack empty with spilled entries is such a record (cause 25).
+
+INT: interrupt entry
+~~~~~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [3:0]   ``0110``
+0      [6:4]   ``k1``
+0      [7]     O: the entry was refused for a full shadow stack and the shadow-stack
+                overflow trap (cause 24) was taken at the same point (``intr_ovf``)
+1      [6:0]   source ID (``intr_id``)
+1      [7]     0
+2      [2:0]   ``k2``
+2      [7:3]   0
+3 ..           ``A(k1)``: PC of the interrupted instruction (the first one not retired,
+               the ``next_pc`` of the last record before the entry)
+               ``A(k2)``: PC of the first handler instruction (the ``pc`` of the record
+               that carries ``intr_before``)
+=====  ======  ============================================================================
+
+Emitted before the packets of the record that carries ``intr_before``. Entry clears both loops
+(doc/trap.rst); an LCTX pair follows in the same event.
+
+RET: trap return
+~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [3:0]   ``1000``
+0      [6:4]   ``k``
+0      [7]     P: privilege after the return (1 machine, 0 user)
+1 ..           ``A(k)``: the return target (``next_pc`` of the MRET)
+=====  ======  ============================================================================
+
+Emitted for a traced MRET (``0x30200073``) that neither traps nor chains. The loops of the
+returned-to context are restored by the pop: an LCTX pair follows at the next traced cycle.
+
+CHAIN: tail chain
+~~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [3:0]   ``1010``
+0      [6:4]   ``k``
+0      [7]     0
+1      [6:0]   chained source ID (``intr_id``)
+1      [7]     0
+2 ..           ``A(k)``: PC of the chained handler (``next_pc`` of the MRET)
+=====  ======  ============================================================================
+
+Emitted for an MRET record with ``tail_chain``. An LCTX pair follows at the next traced cycle.
+
+SYNC: synchronization
+~~~~~~~~~~~~~~~~~~~~~
+
+=====  ======  ============================================================================
+byte   bits    field
+=====  ======  ============================================================================
+0      [3:0]   ``1100``
+0      [5:4]   0
+0      [6]     P: privilege (1 machine, 0 user)
+0      [7]     T: a timestamp follows
+1 .. 4         PC, 32 bits (bit 0 is 0); the reference address becomes this PC
+5 .. 8         timestamp, 32 bits (only with T)
+=====  ======  ============================================================================
+
+A SYNC gives the PC of the oldest record of the cycle it precedes; it is always followed in the
+same event by LCTX for loop 0 and loop 1. A decoder may start at any SYNC.
+
+EXT packets
+~~~~~~~~~~~
+
+Header ``[3:0] = 1110``, ``[7:4]`` the subtype.
+
+=======  ========  ========================================================================
+[7:4]    packet    bytes after the header
+=======  ========  ========================================================================
+0000     OVF       1..2: lost packet count, 16 bits, saturating at 0xFFFF
+0001     HALT      1: ``[2:0] k``, ``[7:3]`` 0; then ``A(k)``: the PC the core halted at (the
+                   ``next_pc`` of the last record before the halt)
+0010     RESUME    1: ``[2:0] k``, ``[6:3]`` 0, ``[7]`` P (privilege); then ``A(k)``: PC of the
+                   first record after the resume
+0011     OFF       1: ``[2:0] k``, ``[7:3]`` 0; then ``A(k)``: PC of the first instruction
+                   not traced
+0100     LCTX      1: ``[0]`` loop index, ``[6:1]`` 0, ``[7]`` A (active: count not 0); with A,
+                   12 more: start (32 bits), end (32 bits), count (32 bits) of the loop
+0101     TS        1: ``[2:0] m`` (1 to 4), ``[7:3]`` 0; then ``m`` bytes: the timestamp minus
+                   the last emitted timestamp (SYNC or TS)
+=======  ========  ========================================================================
+
+Subtypes 0110 to 1111 are reserved.
+
+Events and ordering
+-------------------
+
+The encoder works on retire cycles: the (one or two) records that appear together on
+``retire_o``. Each cycle that produces packets produces one *event*, a fixed sequence of packet
+slots, each present or absent, always in this order:
+
+1. BMAP: the outcome bits of earlier cycles, when any other packet is in the event; in an event
+   without other packets, the map when the cycle's bit (step 8) fills it to 32 bits;
+2. OVF: the first event after a drop;
+3. SYNC: at enable, when tracing resumes after a filter gap, after a drop, and when the packet
+   counter reaches the sync period;
+4. TS: with timestamps enabled, in an event that holds INT, EXC, RET, CHAIN, HALT or RESUME and
+   no SYNC;
+5. INT: the cycle's older record carries ``intr_before``;
+6. RESUME: the first traced cycle after a debug resume;
+7. LCTX loop 0, LCTX loop 1: with a SYNC, an INT or a RESUME, and in the first traced cycle after a
+   cycle that retired, without a trap, a loop-writing instruction: ``LPSETUP``, ``LPSETUPI``, a CSR
+   instruction (``CSRRW`` .. ``CSRRCI``) whose CSR number is ``lp0start`` .. ``lp1count``
+   (0x802 .. 0x807; recognised from the instruction bits, whether it writes or not), or an MRET
+   (RET or CHAIN); the values are the committed loop registers before the cycle's records;
+8. the cycle's own outcome bit (added to the map, which is emitted later);
+9. the cycle's control-transfer packet, at most one: ITGT, EXC, RET or CHAIN; or HALT or OFF.
+
+HALT and OFF are formed in cycles without packets of their own records. The encoder keeps the
+``next_pc`` of the last traced record. OFF is formed when tracing stops: in the first retire cycle
+that is not traced after a traced one, or when ``EN`` is cleared while tracing; it carries that
+``next_pc``. HALT is formed when ``halted_o`` rises while tracing, with the same ``next_pc``; the
+first traced cycle after the core resumes carries RESUME (or SYNC, if tracing had stopped). When
+``EN`` falls in the cycle ``halted_o`` rises, only OFF is formed.
+
+Branches, jumps, system instructions and MRET all issue in slot 0, so a cycle retires at most
+one of them; the encoder asserts that a cycle never has both an outcome bit and a packet of
+step 9.
+
+Decoder algorithm
+-----------------
+
+State: the PC ``p`` (undefined before the first SYNC), the reference address ``r``, a queue of
+outcome bits, the two loop registers (start, end, count), the privilege and the timestamp. The
+decoder reads packets in order; between packets it *walks* the program image.
+
+* SYNC: a decoder that is not yet synchronized (or is after an OVF) sets ``p = r = PC``; one that
+  is synchronized first walks, with the queue empty, until ``p`` equals the PC (a check), then
+  sets ``r``. Privilege and timestamp come from the packet; the LCTX pair that follows sets both
+  loops.
+* BMAP: append its ``n`` bits to the queue.
+* Walk step, from ``p``: decode the instruction at ``p`` from the image and report it retired at
+  ``p``. A conditional branch takes the oldest queued bit (taken: ``p`` = target; else the next
+  instruction); when the queue is empty the walk stops *before* the branch. A direct jump goes to
+  its target. An indirect jump or an MRET stops the walk before it (its packet follows). A
+  loop-writing instruction (list above, step 7) other than MRET is reported and stops the walk
+  after it with ``p`` unresolved. Any other instruction goes to ``p`` + length, then the loop rule
+  of the ISA page applies with the decoder's loop registers (loop 0 before loop 1: an instruction
+  whose end address equals ``end`` of a loop with count not 0 decrements the count and goes to
+  ``start`` when the count was above 1; a taken branch or jump at the end leaves the count).
+* ITGT, RET, CHAIN: walk until the walk stops at an indirect jump (ITGT) or an MRET (RET, CHAIN)
+  with the queue empty; report it; ``p`` = the carried address (RET: also the privilege; CHAIN:
+  the source).
+* EXC: walk, with the queue empty, until ``p`` equals the carried PC ``A(k1)``; that instruction
+  did not retire (report the trap and cause); ``p`` = the handler address.
+* INT: walk until the queue is empty and ``p`` equals the interrupted PC; report the entry and
+  source; ``p`` = the handler address; the LCTX pair that follows shows both loops inactive.
+* HALT: walk until the queue is empty and ``p`` equals the halt PC; the core is halted.
+  RESUME: ``p`` = the carried PC; privilege from the packet; the LCTX pair follows.
+* OFF: walk until the queue is empty and ``p`` equals the carried PC; the trace has a gap until
+  the next SYNC.
+* LCTX outside a SYNC, INT or RESUME group: walk, with the queue empty, until the walk stops at a
+  loop-writing instruction; set the loop registers from the pair; an unresolved ``p`` after a
+  loop setup of loop ``i`` becomes the loop's ``end`` when its count is 0 and its ``start``
+  otherwise; after a CSR instruction ``p`` is the next instruction. Inside a group: set the loop
+  registers.
+* EXC, INT, HALT or OFF while ``p`` is unresolved after a loop setup: the carried PC resolves it.
+* OVF: a gap; ignore everything up to the SYNC that follows (which comes in the same event).
+* TS: timestamp += delta. PAD: nothing.
+
+Walking "until ``p`` equals a PC with the queue empty" is unambiguous: once the last bit is
+used, the remaining path up to the event has no conditional branch and no indirect jump, and
+passes the PC once. A decoder reports a format error when a walk meets an instruction the rules
+cannot pass (an indirect jump while an EXC is expected, a branch with an empty queue while an
+ITGT is expected, and so on).
+
+Filters
+-------
+
+Tracing is on for a retire cycle when ``TRCTRL.EN`` is set and, for at least one of its records,
+the privilege filter and the address filter pass; the whole cycle is then traced (the boundary of
+a range can therefore include one instruction on the far side of it). Privilege filter:
+``TRCTRL.PRIVM`` traces machine mode, ``TRCTRL.PRIVU`` user mode. Address filter
+(``TRCTRL.FILT``):
+
+* ``00`` none;
+* ``01`` range: a record passes when ``TRSTART <= pc < TRSTOP`` (unsigned);
+* ``10`` trigger: a record with ``pc == TRSTART`` starts tracing (it passes), a record with
+  ``pc == TRSTOP`` passes and stops tracing after it; the two records of a cycle are evaluated
+  in order;
+* ``11`` reserved (behaves as ``00``).
+
+The two comparators per record are the encoder's own (not the debug unit's breakpoints). A cycle
+that is not traced forms no packet, except the OFF that ends a traced stretch; the next traced
+cycle starts with a SYNC.
+
+Timestamps
+----------
+
+A 32-bit counter counts core cycles divided by ``TRTSPRE + 1`` (it increments every
+``TRTSPRE + 1`` cycles; 0 counts every cycle); it runs while ``TRCTRL.TSEN`` is set and is
+cleared when the trace is enabled. With ``TSEN``, SYNC carries the full value and TS packets the
+difference to the last emitted value; each event is stamped with the counter value of its retire
+cycle.
+
+Overflow
+--------
+
+Events enter a queue of 16 entries (the *packet FIFO* of the architecture text, with the word
+FIFO behind the packer). An event that finds the queue full is dropped with every packet it
+holds; the outcome-bit map is cleared and the lost count grows by the number of packets dropped
+(the status register ``TRLOST`` accumulates, saturating). Dropping goes on until the queue has at
+most 8 entries; the next traced cycle then forms an event with OVF (the count since the last OVF)
+and SYNC, LCTX and LCTX. Outcome bits that were in the map at the drop are lost and not counted.
+
+Stall mode
+----------
+
+With ``TRCTRL.STALL`` set, the encoder holds issue (both D positions, through the issue-block
+input of ``od_core`` that the debug unit also drives: ``od_dsp_top`` ORs the trace hold into
+``dbg_issue_block``) while the event queue holds 6 or more entries. The hold is a register; at
+most 10 more events can arrive after it rises (the bundles in E1, E2 and W, the two retire
+registers and the encoder's input stages), so the queue never overflows and no packet is lost.
+While the hold is set the core does not issue: every cycle figure of the program (FIR IPC, branch
+and interrupt timing) changes, by the number of cycles the hold is set. The interrupt-latency
+bound of the architecture does not hold in stall mode. Stall mode is off at reset. With the port
+sink, a funnel that never raises ``trace_ready_i`` stops the core in stall mode.
+
+Sinks
+-----
+
+The word FIFO (4 entries of 64 bits) drains to the sink selected by ``TRCTRL.SINK``:
+
+* RAM (``SINK = 0``): ``Cfg.trace_ram_bytes`` of RAM (64-bit words, ``od_ram_1p``), one word
+  written per cycle at the write pointer ``TRWPTR``. A read by software or by the debug port takes
+  the RAM port for that cycle and the write waits one cycle. Mode ``TRCTRL.RAMMODE``: 0 circular
+  (the pointer wraps to 0 and ``TRSTAT.WRAP`` is set; the oldest data are overwritten), 1 stop
+  when full (when the pointer reaches the end, ``TRSTAT.FULL`` is set and further words are
+  discarded without being counted). Writing ``TRWPTR`` sets the pointer and clears ``WRAP`` and
+  ``FULL``. With ``WRAP`` set the oldest valid byte is at ``TRWPTR``; a decoder searches forward
+  from there for a SYNC (a SYNC header byte followed by a decodable stream).
+* Port (``SINK = 1``): ``trace_o.valid`` is the FIFO's not-empty flag and ``trace_o.data`` its
+  oldest word; the word leaves when ``trace_ready_i`` is high. ``valid`` does not depend on
+  ``trace_ready_i``; back-pressure fills the FIFO, then the event queue, then drops (or, in stall
+  mode, holds the core). Byte 0 of the stream is ``data[7:0]``.
+
+In both sinks byte ``j`` of a word is bits ``[8j+7:8j]``, the earlier byte in the lower lanes.
+Reading the RAM: stop the trace (``EN = 0``), wait for ``TRSTAT.BUSY = 0`` (everything formed
+has reached the sink, the last word padded with PAD bytes), then read ``TRWPTR`` bytes (or, with
+``WRAP``, the whole RAM starting at ``TRWPTR``). ``TRCTRL.FLUSH`` pads and writes the partial word
+while tracing.
+
+Throughput and figures
+----------------------
+
+* Two records per cycle are taken every cycle; the encoder never holds the core outside the stall
+  mode.
+* One packet is formed per cycle, at most 14 bytes; the packer and the sink move 8 bytes per
+  cycle. Full rate, the figure for the lossless claim: two records retire every cycle, the RAM sink
+  is selected, no RAM read occurs, and over every window of 64 cycles the packets formed average
+  at most 0.75 per cycle and 6 bytes per cycle (for example a loop of paired instructions with a
+  conditional branch every cycle, or an indirect jump every second cycle, with the sync period
+  at 256 packets). Target: no lost packet at full rate into the trace RAM. A stream above these
+  averages may drop (an indirect jump with a 4-byte address in every cycle of a long stretch,
+  or an interrupt every few cycles).
+* Latency: a record on ``retire_o`` in cycle ``t`` reaches the encoder's input register in
+  ``t + 1``, the event queue in ``t + 2``, the serializer's output in ``t + 3`` at the earliest,
+  the packer in ``t + 4`` and, once its word is complete, the RAM in ``t + 6``.
+
+These figures are targets of this page; what was measured is on the timing page (doc/timing.rst)
+and in the test plan.
+
+Pipeline
+--------
+
+``od_trace`` (unit top) holds, in stage order:
+
+1. ``od_trace_in``: input register of the retire fields the encoder uses, ``halted_o``, the
+   privilege and the loop registers (the last two delayed by two cycles so that they describe
+   the state before the records of the same cycle: they leave ``od_core`` at the W cycle, the
+   records two registers later), and the filter comparisons.
+2. ``od_trace_ev``: classification of the records, the filter state, the outcome-bit map, the
+   sync counter, the drop decision and the event; the event queue (``od_fifo``, 16 entries).
+3. ``od_trace_ser``: takes the oldest event and forms one packet per cycle (first present slot
+   not yet sent), with the address compression against the reference register and the timestamp
+   delta; output register of 16 bytes and a length.
+4. ``od_trace_pack``: appends the packet at the fill position (a byte shifter of 8 positions,
+   three levels of 2:1 multiplexers) into a 24-byte buffer and moves one complete 64-bit word per
+   cycle into the word FIFO; pads on flush.
+5. ``od_trace_sink``: the word FIFO, the RAM (``od_ram_1p``, ``Cfg.trace_ram_bytes / 8`` words
+   of 64 bits), the write pointer and flags, and the port.
+6. ``od_trace_regs``: the registers, the core-local port and the core side of the APB bridge;
+   ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake``.
+
+Registers
+---------
+
+The same map at core-local offset ``0x3300 + x`` (``Cfg.periph_base`` + offset; loads and stores
+of 32 bits; a byte or halfword store writes its lanes) and at debug APB offset ``0x3800 + x``
+(32-bit accesses, ``PSTRB = 4'hF``). Unlisted offsets in ``0x3300`` to ``0x33FF`` raise an access
+fault (core) or PSLVERR (APB). Reset values in the table; bits not listed read 0.
+
+=====  =========  ======  =======================================================  ==========
+x      name       access  fields                                                   reset
+=====  =========  ======  =======================================================  ==========
+0x00   TRCTRL     RW      [0] EN, [1] SINK (0 RAM, 1 port), [2] RAMMODE (0         0x0000_3000
+                          circular, 1 stop when full), [3] STALL, [4] TSEN,
+                          [5] FLUSH (write 1: pad and write the partial word;
+                          reads 0), [9:8] FILT, [12] PRIVM, [13] PRIVU
+0x04   TRSTAT     R/W1C   [0] BUSY (an event, packet or word is still on its way   0
+                          to the sink), [1] OVF (sticky: packets were lost;
+                          write 1 clears), [2] FULL, [3] WRAP (read only here;
+                          cleared by a write of TRWPTR), [4] HOLD (the stall
+                          mode holds issue now), [12:8] event queue entries
+0x08   TRLOST     R/W     lost packets since the last write (any write clears),    0
+                          saturating at 0xFFFF_FFFF
+0x0C   TRSYNC     RW      [15:0] sync period in packets (0: no periodic sync)      0x0000_0100
+0x10   TRTSPRE    RW      [15:0] timestamp prescale                                0
+0x14   TRTS       R       timestamp counter                                        0
+0x18   TRSTART    RW      [31:1] start address (range low bound, start trigger)    0
+0x1C   TRSTOP     RW      [31:1] stop address (range high bound, exclusive;        0
+                          stop trigger)
+0x20   TRWPTR     RW      byte offset of the next RAM word (multiple of 8, below   0
+                          ``Cfg.trace_ram_bytes``); a write sets it and clears
+                          WRAP and FULL
+0x24   TRRAMSZ    R       ``Cfg.trace_ram_bytes``                                  config
+0x28   TRRADDR    RW      byte offset of the next TRRDATA read (multiple of 4)     0
+0x2C   TRRDATA    R       the RAM word at TRRADDR; a read advances TRRADDR by 4,   —
+                          wrapping at ``Cfg.trace_ram_bytes``
+=====  =========  ======  =======================================================  ==========
+
+Trace RAM window: core-local offsets ``0x8000`` to ``0x8000 + Cfg.trace_ram_bytes - 1`` (8 KB
+npu-control, 1 KB sensor-hub) read the RAM as 32-bit words (byte offset ``o`` reads bytes
+``o .. o + 3`` of the stream; loads of 8 or 16 bits return their lanes). A store to the window
+and a load above the RAM size (up to ``0x9FFF``) raise an access fault. A RAM read in the same
+cycle as a sink write delays the write; reads are meant for a stopped trace.
+
+Integration
+-----------
+
+New ports of ``od_dsp_top`` (doc/integration.rst):
+
+* ``trace_o`` (``od_pkg::od_trace_port_t``: ``valid``, ``data[63:0]``), output, core clock;
+* ``trace_ready_i``, input, core clock; tie to 1 when the port sink is not used.
+
+Inside ``od_dsp_top``: ``u_trace`` (``od_trace``) takes ``retire_o`` and ``halted_o`` of
+``u_retire_port``, the new ``trc_*`` outputs of ``u_core``, the LSU's register request
+(``periph_req``) with its read data returned to ``u_irq`` (the register block answers as for the
+ECC registers; the RAM window data join the response one cycle later), and the APB transfers of
+``0x3800`` to ``0x3FFF`` (``od_dsp_top`` splits ``PSEL`` between ``u_dbg`` and ``u_trace`` by
+``PADDR``). Its hold output is ORed into ``u_core``'s ``dbg_issue_block_i``.
+
+Verification hooks
+------------------
+
+The bench keeps ``trace_ready_i`` at 1 unless a test changes it. A checker decodes the packets
+(from the RAM window, the APB or the port) with the program image and compares every PC with the
+retire records; the test plan lists the cases (doc/testplan.rst).
