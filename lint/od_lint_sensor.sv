@@ -21,29 +21,33 @@ module od_lint_sensor
     output logic                                                     sleep_o,
     output logic                                                     halted_o,
     output logic                                                     bus_err_o,
-    output od_retire_bundle_t                                        retire_o
+    output od_retire_bundle_t                                        retire_o,
+    output od_trace_port_t                                           trace_o,
+    input  logic                                                     trace_ready_i
 );
   od_dsp_top #(
       .Cfg(OD_CFG_SENSOR_HUB)
   ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .dbg_clk_i  (dbg_clk_i),
-      .dbg_rst_ni (dbg_rst_ni),
-      .test_mode_i(test_mode_i),
-      .boot_addr_i(boot_addr_i),
-      .hart_id_i  (hart_id_i),
-      .ecc_init_i (ecc_init_i),
-      .axim_req_o (axim_req_o),
-      .axim_rsp_i (axim_rsp_i),
-      .axis_req_i (axis_req_i),
-      .axis_rsp_o (axis_rsp_o),
-      .apb_req_i  (apb_req_i),
-      .apb_rsp_o  (apb_rsp_o),
-      .irq_i      (irq_i),
-      .sleep_o    (sleep_o),
-      .halted_o   (halted_o),
-      .bus_err_o  (bus_err_o),
-      .retire_o   (retire_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .dbg_clk_i    (dbg_clk_i),
+      .dbg_rst_ni   (dbg_rst_ni),
+      .test_mode_i  (test_mode_i),
+      .boot_addr_i  (boot_addr_i),
+      .hart_id_i    (hart_id_i),
+      .ecc_init_i   (ecc_init_i),
+      .axim_req_o   (axim_req_o),
+      .axim_rsp_i   (axim_rsp_i),
+      .axis_req_i   (axis_req_i),
+      .axis_rsp_o   (axis_rsp_o),
+      .apb_req_i    (apb_req_i),
+      .apb_rsp_o    (apb_rsp_o),
+      .irq_i        (irq_i),
+      .sleep_o      (sleep_o),
+      .halted_o     (halted_o),
+      .bus_err_o    (bus_err_o),
+      .retire_o     (retire_o),
+      .trace_o      (trace_o),
+      .trace_ready_i(trace_ready_i)
   );
 endmodule

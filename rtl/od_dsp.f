@@ -14,4 +14,5 @@
 -f rtl/tcm/tcm.f
 -f rtl/hwloop/hwloop.f
 -f rtl/core/core.f
+-f rtl/trace/trace.f
 -f rtl/top/top.f

@@ -19,6 +19,8 @@ interface od_tb_if (
   logic [31:0]               boot_addr;
   logic [31:0]               hart_id;
   logic                      ecc_init = 1'b0;    // od_dsp_top ecc_init_i (a test may set it)
+  logic                      trace_ready = 1'b1; // od_dsp_top trace_ready_i (a test may clear it)
+  od_pkg::od_trace_port_t    trace;              // od_dsp_top trace_o
   od_pkg::od_retire_bundle_t retire;
   logic                      sleep;
   logic                      halted;

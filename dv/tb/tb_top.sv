@@ -126,7 +126,9 @@ module tb_top;
     .sleep_o    (tb_if.sleep),
     .halted_o   (tb_if.halted),
     .bus_err_o  (tb_if.bus_err),
-    .retire_o   (tb_if.retire)
+    .retire_o   (tb_if.retire),
+    .trace_o    (tb_if.trace),
+    .trace_ready_i(tb_if.trace_ready)
   );
 
   initial begin

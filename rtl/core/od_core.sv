@@ -152,7 +152,12 @@ module od_core #(
     // Status
     output logic sleep_o,  // waiting in WFI (registered)
     // Retire interface
-    output retire_t retire_o  // instructions leaving W, rec[0] older
+    output retire_t retire_o,  // instructions leaving W, rec[0] older
+    // Trace encoder (doc/trace.rst): state in the cycle the instructions are in W (registers)
+    output logic [1:0] trc_priv_o,  // privilege (11 machine, 00 user)
+    output od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] trc_lp_start_o,  // committed loop start
+    output od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] trc_lp_end_o,  // committed loop end
+    output od_pkg::word_t [od_pkg::NUM_HWLOOP-1:0] trc_lp_count_o  // committed loop count
 );
 
   import od_pkg::*;
@@ -758,6 +763,10 @@ module od_core #(
 
 
   assign dbg_halted_o     = dbg_halted;
+  assign trc_priv_o       = priv;
+  assign trc_lp_start_o   = ctx.lp_start;
+  assign trc_lp_end_o     = ctx.lp_end;
+  assign trc_lp_count_o   = ctx.lp_count;
   assign dbg_issue_o      = d_valid != '0;
   assign dbg_pipe_empty_o = pipe_empty;
   assign dbg_csr_rdata_o  = csr_rdata;

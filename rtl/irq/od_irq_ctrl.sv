@@ -11,7 +11,7 @@
 //   0x1000 BERRST [1] ovf [0] pend (write 1 clears)   0x1004 BERRADDR   0x2000 MSIP
 //   0x2008/0x200C MTIMECMP lo/hi   0x2010/0x2014 MTIME lo/hi   0x3000 TCMSTARVE [7:0] limit of
 //   the TCM arbiters (written through tcm_limit_wr_o, read from tcm_limit_i); 0x3100-0x3138 the
-//   ECC registers (od_tcm_ecc, read through ecc_rdata_i); else err
+//   ECC registers (od_tcm_ecc, ecc_rdata_i); trace (od_trace, trc_*_i); else err
 // irq_req_o: the candidate is above level_i and thresh_i and its class is enabled in mie.
 // Latency: source input (synchronized) to candidate and irq_req_o 2 cycles; register response
 // the cycle after the request (read data of the request cycle); writes act at its end.
@@ -65,7 +65,11 @@ module od_irq_ctrl
     // TCM ECC (od_tcm_ecc): register read data and the two status bits
     input word_t ecc_rdata_i,  // read data of the addressed ECC register
     input logic ecc_ce_i,  // ECCSTAT.CEP: input of source N+3
-    input logic ecc_ue_i  // ECCSTAT.UEP: input of source N+4
+    input logic ecc_ue_i,  // ECCSTAT.UEP: input of source N+4
+    // Instruction trace registers (od_trace): read data, RAM data of the response cycle
+    input word_t trc_rdata_i,  // read data of the addressed trace register
+    input logic trc_late_i,  // this cycle's response carries trace RAM data
+    input word_t trc_late_rdata_i  // ... this word
 );
 
   localparam int unsigned NExt = Cfg.irq_sources;
@@ -165,37 +169,40 @@ module od_irq_ctrl
       .reg_rsp_t (reg_rsp_t),
       .limit_wr_t(limit_wr_t)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .reg_req_i     (reg_req_i),
-      .reg_rsp_o     (reg_rsp_o),
-      .ctrl_i        (src_ctrl),
-      .mint_i        (src_mint),
-      .pending_i     (src_pending),
-      .ins_i         (src_ins),
-      .req_i         (src_req),
-      .prio_i        (src_prio),
-      .cand_valid_i  (tree_valid),
-      .cand_id_i     (cand_id_o),
-      .cand_prio_i   (tree_prio),
-      .irq_req_i     (irq_req),
-      .tmr_hit_i     (tmr_hit),
-      .tmr_data_i    (tmr_data),
-      .ctrl_we_o     (ctrl_we),
-      .mint_we_o     (mint_we),
-      .pset_o        (pset),
-      .pclr_o        (pclr),
-      .pclr_wr_o     (pclr_wr),
-      .wdata_o       (wdata),
-      .be_o          (be),
-      .bus_err_i     (bus_err_i),
-      .bus_err_addr_i(bus_err_addr_i),
-      .berr_pend_o   (berr_pend),
-      .berr_wr_o     (berr_wr),
-      .tcm_limit_wr_o(tcm_limit_wr_o),
-      .tcm_limit_i   (tcm_limit_i),
-      .ecc_rdata_i   (ecc_rdata_i),
-      .ecc_stat_wr_o (ecc_stat_wr)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reg_req_i       (reg_req_i),
+      .reg_rsp_o       (reg_rsp_o),
+      .ctrl_i          (src_ctrl),
+      .mint_i          (src_mint),
+      .pending_i       (src_pending),
+      .ins_i           (src_ins),
+      .req_i           (src_req),
+      .prio_i          (src_prio),
+      .cand_valid_i    (tree_valid),
+      .cand_id_i       (cand_id_o),
+      .cand_prio_i     (tree_prio),
+      .irq_req_i       (irq_req),
+      .tmr_hit_i       (tmr_hit),
+      .tmr_data_i      (tmr_data),
+      .ctrl_we_o       (ctrl_we),
+      .mint_we_o       (mint_we),
+      .pset_o          (pset),
+      .pclr_o          (pclr),
+      .pclr_wr_o       (pclr_wr),
+      .wdata_o         (wdata),
+      .be_o            (be),
+      .bus_err_i       (bus_err_i),
+      .bus_err_addr_i  (bus_err_addr_i),
+      .berr_pend_o     (berr_pend),
+      .berr_wr_o       (berr_wr),
+      .tcm_limit_wr_o  (tcm_limit_wr_o),
+      .tcm_limit_i     (tcm_limit_i),
+      .ecc_rdata_i     (ecc_rdata_i),
+      .ecc_stat_wr_o   (ecc_stat_wr),
+      .trc_rdata_i     (trc_rdata_i),
+      .trc_late_i      (trc_late_i),
+      .trc_late_rdata_i(trc_late_rdata_i)
   );
 
   // -----------------------------------------------------------------------------------------------

@@ -114,6 +114,11 @@ package od_irq_pkg;
   localparam logic [15:0] IRQ_OFF_ECCINJLO = 16'h3134;  // injection mask, data bits
   localparam logic [15:0] IRQ_OFF_ECCINJHI = 16'h3138;  // injection mask, check bits
   localparam int unsigned ECC_NUM_TCM = 3;  // ECCCNT words
+  // Instruction trace encoder (od_trace; doc/trace.rst, Registers)
+  localparam logic [15:0] IRQ_OFF_TRC = 16'h3300;  // TRCTRL .. TRRDATA
+  localparam logic [15:0] IRQ_OFF_TRCLAST = 16'h332C;
+  localparam logic [15:0] IRQ_OFF_TRCRAM = 16'h8000;  // trace RAM read window
+  localparam int unsigned IRQ_TRCRAM_MAX = 8192;  // bytes of the window
   localparam int unsigned IRQ_BLOCK_W = 10;  // CTRL and MINT blocks: 1 KB, 256 IDs
   localparam int unsigned IRQ_VEC_W = 7;  // PEND, PCLR, INSERV blocks: 128 bytes, 8 words
 
@@ -156,6 +161,27 @@ package od_irq_pkg;
         (off == IRQ_OFF_ECCINJLO) || (off == IRQ_OFF_ECCINJHI);
   endfunction
 
+  // 1 when the word at addr (inside the core-local region) is a trace register
+  function automatic bit irq_trc_mapped(od_cfg_t c, word_t addr);
+    logic [15:0] off;
+    off = 16'(addr & (c.periph_bytes - 1));
+    return (((addr & (c.periph_bytes - 1)) >> 16) == 0) && (off[15:2] >= IRQ_OFF_TRC[15:2]) &&
+        (off[15:2] <= IRQ_OFF_TRCLAST[15:2]);
+  endfunction
+
+  // 1 when the word at addr is in the trace RAM window (the RAM's size from its base)
+  function automatic bit irq_trcram_mapped(od_cfg_t c, word_t addr);
+    logic [15:0] off;
+    off = 16'(addr & (c.periph_bytes - 1));
+    return (((addr & (c.periph_bytes - 1)) >> 16) == 0) && (off >= IRQ_OFF_TRCRAM) &&
+        (32'(off) < 32'(IRQ_OFF_TRCRAM) + c.trace_ram_bytes);
+  endfunction
+
+  // The trace RAM fits its window
+  function automatic bit irq_trc_fits(od_cfg_t c);
+    return c.trace_ram_bytes <= IRQ_TRCRAM_MAX;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Offset decode: 1 when the word at addr (inside the core-local region) is a register.
   // ---------------------------------------------------------------------------------------------
@@ -180,7 +206,8 @@ package od_irq_pkg;
       hit &= (off == IRQ_OFF_INFO) || (off == IRQ_OFF_CAND) || (off == IRQ_OFF_BERRST) ||
           (off == IRQ_OFF_BERRADDR) || (off == IRQ_OFF_MSIP) || (off == IRQ_OFF_MTIMECMP_LO) ||
           (off == IRQ_OFF_MTIMECMP_HI) || (off == IRQ_OFF_MTIME_LO) || (off == IRQ_OFF_MTIME_HI) ||
-          (off == IRQ_OFF_TCMSTARVE) || irq_ecc_mapped(off);
+          (off == IRQ_OFF_TCMSTARVE) || irq_ecc_mapped(off) || irq_trc_mapped(c, addr) ||
+          irq_trcram_mapped(c, addr);
     end
     return hit;
   endfunction

@@ -63,7 +63,12 @@ module od_irq_regs
     input od_tcm_pkg::starve_cnt_t tcm_limit_i,  // current limit (ITCM arbiter)
     // TCM ECC registers (od_tcm_ecc)
     input word_t ecc_rdata_i,  // read data of the addressed ECC register
-    output logic ecc_stat_wr_o  // ECCSTAT is written this cycle
+    output logic ecc_stat_wr_o,  // ECCSTAT is written this cycle
+    // Instruction trace registers (od_trace): read data in the request cycle; RAM data in the
+    // response cycle replace the registered data while trc_late_i is set
+    input word_t trc_rdata_i,  // read data of the addressed trace register
+    input logic trc_late_i,  // this cycle's response carries trace RAM data
+    input word_t trc_late_rdata_i  // ... this word
 );
 
   localparam int unsigned IdW = $clog2(N);
@@ -108,6 +113,7 @@ module od_irq_regs
   logic               sel_berraddr;
   logic               sel_starve;
   logic               sel_ecc;
+  logic               sel_trc;
   logic               hit;
 
   assign off = {reg_req_i.addr[OffW-1:2], 2'b00};
@@ -128,9 +134,10 @@ module od_irq_regs
   assign sel_berraddr = in_map && (off == IRQ_OFF_BERRADDR);
   assign sel_starve = in_map && (off == IRQ_OFF_TCMSTARVE);
   assign sel_ecc = in_map && irq_ecc_mapped(off);
+  assign sel_trc = irq_trc_mapped(Cfg, reg_req_i.addr) || irq_trcram_mapped(Cfg, reg_req_i.addr);
 
   assign hit = sel_ctrl | sel_mint | sel_pend | sel_pclr | sel_insv | sel_info | sel_cand |
-      sel_berrst | sel_berraddr | sel_starve | sel_ecc | tmr_hit_i;
+      sel_berrst | sel_berraddr | sel_starve | sel_ecc | sel_trc | tmr_hit_i;
 
   // -----------------------------------------------------------------------------------------------
   // Write strobes to the sources
@@ -273,6 +280,7 @@ module od_irq_regs
       sel_berraddr: rdata = berr_addr_q;
       sel_starve:   rdata = 32'(tcm_limit_i);
       sel_ecc:      rdata = ecc_rdata_i;
+      sel_trc:      rdata = trc_rdata_i;
       tmr_hit_i:    rdata = tmr_data_i;
       default:      rdata = '0;
     endcase
@@ -304,7 +312,7 @@ module od_irq_regs
   always_comb begin
     reg_rsp_o       = '0;
     reg_rsp_o.valid = rsp_valid_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
+    reg_rsp_o.rdata = trc_late_i ? trc_late_rdata_i : rsp_rdata_q;
     reg_rsp_o.err   = rsp_err_q;
   end
 
@@ -328,6 +336,7 @@ module od_irq_regs
         sel_berraddr,
         sel_starve,
         sel_ecc,
+        sel_trc,
         tmr_hit_i
       }
   ))

@@ -592,4 +592,11 @@ package od_pkg;
 
   typedef od_retire_t [NUM_SLOT-1:0] od_retire_bundle_t;
 
+  // Trace port of od_dsp_top (doc/trace.rst, Sinks): valid does not depend on the ready input;
+  // the word leaves when valid and ready are both set.
+  typedef struct packed {
+    logic        valid;
+    logic [63:0] data;   // stream bytes 0 .. 7 in lanes 0 .. 7
+  } od_trace_port_t;
+
 endpackage

@@ -50,8 +50,11 @@ module od_dsp_top
     output logic sleep_o,  // core waits in WFI
     output logic halted_o,  // core halted by debug
     output logic bus_err_o,  // imprecise bus error pending
-    // Retire trace (verification and the trace encoder of the next release)
-    output od_retire_bundle_t retire_o
+    // Retire trace (verification; the trace encoder's input)
+    output od_retire_bundle_t retire_o,
+    // Instruction trace port (doc/trace.rst, Sinks)
+    output od_trace_port_t trace_o,  // trace words; valid does not wait on ready
+    input logic trace_ready_i  // the SoC trace funnel takes the word
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -167,40 +170,48 @@ module od_dsp_top
   localparam int unsigned LbIdxPW = ($clog2(LbSets) > 0) ? $clog2(LbSets) : 1;
   localparam int unsigned LbWayPW = ($clog2(Cfg.lb_ways) > 0) ? $clog2(Cfg.lb_ways) : 1;
 
-  logic                                     dbg_halt_req;
-  logic                                     dbg_irq_mask;
-  logic                                     dbg_ebreak_halt;
-  logic                                     dbg_halted;
-  logic                                     dbg_issue;
-  logic                                     dbg_pipe_empty;
-  logic                       [        1:0] dbg_d_valid;
-  word_t                      [        1:0] dbg_d_pc;
-  logic                       [        1:0] dbg_issue_block;
-  od_dbg_pkg::od_dbg_acc_t                  dbg_e2_acc;
-  logic                       [  NumWp-1:0] dbg_wp_hit;
-  logic                       [  NumWp-1:0] dbg_wp_commit;
-  logic                                     dbg_ebreak;
-  od_dbg_pkg::od_dbg_rf_req_t               dbg_gpr_req;
-  od_dbg_pkg::od_dbg_rf_rsp_t               dbg_gpr_rsp;
-  od_dbg_pkg::od_dbg_rf_req_t               dbg_fpr_req;
-  od_dbg_pkg::od_dbg_rf_rsp_t               dbg_fpr_rsp;
-  od_csr_rd_req_t                           dbg_csr_rd_req;
-  logic                                     dbg_csr_rd_we;
-  word_t                                    dbg_csr_rdata;
-  logic                                     dbg_csr_illegal;
-  od_csr_wr_t                               dbg_csr_wr;
-  word_t                                    dbg_dpc;
-  od_dbg_pkg::od_dbg_pc_wr_t                dbg_dpc_wr;
-  logic                                     dbg_lb_inval;
-  logic                                     dbg_lb_req;
-  logic                       [LbIdxPW-1:0] dbg_lb_set;
-  logic                       [LbWayPW-1:0] dbg_lb_way;
-  logic                                     dbg_lb_valid;
-  line_addr_t                               dbg_lb_line;
-  logic                                     dbg_lb_v;
-  logic                                     dbg_lb_e;
-  logic                                     dbg_lb_l;
-  logic                       [       63:0] dbg_lb_data;
+  logic                                        dbg_halt_req;
+  logic                       [           1:0] core_issue_block;  // debug block or trace hold
+  logic                                        trc_hold;
+  logic                       [           1:0] trc_priv;
+  word_t                      [NUM_HWLOOP-1:0] trc_lp_start;
+  word_t                      [NUM_HWLOOP-1:0] trc_lp_end;
+  word_t                      [NUM_HWLOOP-1:0] trc_lp_count;
+  od_retire_bundle_t                           retire;
+  logic                                        halted;
+  logic                                        dbg_irq_mask;
+  logic                                        dbg_ebreak_halt;
+  logic                                        dbg_halted;
+  logic                                        dbg_issue;
+  logic                                        dbg_pipe_empty;
+  logic                       [           1:0] dbg_d_valid;
+  word_t                      [           1:0] dbg_d_pc;
+  logic                       [           1:0] dbg_issue_block;
+  od_dbg_pkg::od_dbg_acc_t                     dbg_e2_acc;
+  logic                       [     NumWp-1:0] dbg_wp_hit;
+  logic                       [     NumWp-1:0] dbg_wp_commit;
+  logic                                        dbg_ebreak;
+  od_dbg_pkg::od_dbg_rf_req_t                  dbg_gpr_req;
+  od_dbg_pkg::od_dbg_rf_rsp_t                  dbg_gpr_rsp;
+  od_dbg_pkg::od_dbg_rf_req_t                  dbg_fpr_req;
+  od_dbg_pkg::od_dbg_rf_rsp_t                  dbg_fpr_rsp;
+  od_csr_rd_req_t                              dbg_csr_rd_req;
+  logic                                        dbg_csr_rd_we;
+  word_t                                       dbg_csr_rdata;
+  logic                                        dbg_csr_illegal;
+  od_csr_wr_t                                  dbg_csr_wr;
+  word_t                                       dbg_dpc;
+  od_dbg_pkg::od_dbg_pc_wr_t                   dbg_dpc_wr;
+  logic                                        dbg_lb_inval;
+  logic                                        dbg_lb_req;
+  logic                       [   LbIdxPW-1:0] dbg_lb_set;
+  logic                       [   LbWayPW-1:0] dbg_lb_way;
+  logic                                        dbg_lb_valid;
+  line_addr_t                                  dbg_lb_line;
+  logic                                        dbg_lb_v;
+  logic                                        dbg_lb_e;
+  logic                                        dbg_lb_l;
+  logic                       [          63:0] dbg_lb_data;
 
   od_core #(
       .Cfg(Cfg)
@@ -267,7 +278,7 @@ module od_dsp_top
       .dbg_pipe_empty_o   (dbg_pipe_empty),
       .dbg_d_valid_o      (dbg_d_valid),
       .dbg_d_pc_o         (dbg_d_pc),
-      .dbg_issue_block_i  (dbg_issue_block),
+      .dbg_issue_block_i  (core_issue_block),
       .dbg_e2_acc_o       (dbg_e2_acc),
       .dbg_wp_hit_i       (dbg_wp_hit),
       .dbg_wp_commit_o    (dbg_wp_commit),
@@ -294,7 +305,11 @@ module od_dsp_top
       .dbg_lb_l_o         (dbg_lb_l),
       .dbg_lb_data_o      (dbg_lb_data),
       .sleep_o            (core_sleep),
-      .retire_o           (core_retire)
+      .retire_o           (core_retire),
+      .trc_priv_o         (trc_priv),
+      .trc_lp_start_o     (trc_lp_start),
+      .trc_lp_end_o       (trc_lp_end),
+      .trc_lp_count_o     (trc_lp_count)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -376,38 +391,45 @@ module od_dsp_top
       .evt_i       (ecc_evt)
   );
 
+  word_t trc_rdata;
+  logic  trc_late;
+  word_t trc_late_rdata;
+
   od_irq_ctrl #(
       .Cfg(Cfg)
   ) u_irq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_core_n),
-      .irq_i         (irq_i),
-      .bus_err_i     (biu_wr_err),
-      .bus_err_addr_i(biu_wr_err_addr),
-      .bus_err_o     (bus_err_o),
-      .reg_req_i     (periph_req),
-      .reg_rsp_o     (periph_rsp),
-      .level_i       (irq_level),
-      .thresh_i      (irq_thresh),
-      .msie_i        (irq_msie),
-      .mtie_i        (irq_mtie),
-      .meie_i        (irq_meie),
-      .cand_valid_o  (irq_cand_valid),
-      .cand_id_o     (irq_cand_id),
-      .cand_prio_o   (irq_cand_prio),
-      .irq_req_o     (irq_req),
-      .claim_i       (irq_claim),
-      .claim_id_i    (irq_claim_id),
-      .complete_i    (irq_complete),
-      .complete_id_i (irq_complete_id),
-      .msip_o        (irq_msip),
-      .mtip_o        (irq_mtip),
-      .meip_o        (irq_meip),
-      .tcm_limit_wr_o(limit_wr),
-      .tcm_limit_i   (itcm_limit),
-      .ecc_rdata_i   (ecc_rdata),
-      .ecc_ce_i      (ecc_ce),
-      .ecc_ue_i      (ecc_ue)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_core_n),
+      .irq_i           (irq_i),
+      .bus_err_i       (biu_wr_err),
+      .bus_err_addr_i  (biu_wr_err_addr),
+      .bus_err_o       (bus_err_o),
+      .reg_req_i       (periph_req),
+      .reg_rsp_o       (periph_rsp),
+      .level_i         (irq_level),
+      .thresh_i        (irq_thresh),
+      .msie_i          (irq_msie),
+      .mtie_i          (irq_mtie),
+      .meie_i          (irq_meie),
+      .cand_valid_o    (irq_cand_valid),
+      .cand_id_o       (irq_cand_id),
+      .cand_prio_o     (irq_cand_prio),
+      .irq_req_o       (irq_req),
+      .claim_i         (irq_claim),
+      .claim_id_i      (irq_claim_id),
+      .complete_i      (irq_complete),
+      .complete_id_i   (irq_complete_id),
+      .msip_o          (irq_msip),
+      .mtip_o          (irq_mtip),
+      .meip_o          (irq_meip),
+      .tcm_limit_wr_o  (limit_wr),
+      .tcm_limit_i     (itcm_limit),
+      .ecc_rdata_i     (ecc_rdata),
+      .ecc_ce_i        (ecc_ce),
+      .ecc_ue_i        (ecc_ue),
+      .trc_rdata_i     (trc_rdata),
+      .trc_late_i      (trc_late),
+      .trc_late_rdata_i(trc_late_rdata)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -683,9 +705,62 @@ module od_dsp_top
       .rst_ni       (rst_core_n),
       .core_retire_i(core_retire),
       .halted_i     (dbg_halted),
-      .retire_o     (retire_o),
-      .halted_o     (halted_o)
+      .retire_o     (retire),
+      .halted_o     (halted)
   );
+
+  assign retire_o = retire;
+  assign halted_o = halted;
+
+  // ---------------------------------------------------------------------------------------------
+  // Instruction trace encoder: the registered retire port, the core-local registers (answered
+  // through u_irq), the APB window 0x3800 to 0x3FFF (PSEL split by PADDR), the stall-mode hold
+  // of issue (ORed into the debug unit's issue block: both only delay issue) and trace_o
+  // ---------------------------------------------------------------------------------------------
+  apb_req_t apb_dbg_req;
+  apb_rsp_t apb_dbg_rsp;
+  apb_req_t apb_trc_req;
+  apb_rsp_t apb_trc_rsp;
+  logic     apb_trc_sel;
+
+  assign apb_trc_sel = apb_req_i.paddr[15:11] == 5'b00111;
+
+  always_comb begin : p_apb_split
+    apb_dbg_req      = apb_req_i;
+    apb_trc_req      = apb_req_i;
+    apb_dbg_req.psel = apb_req_i.psel && !apb_trc_sel;
+    apb_trc_req.psel = apb_req_i.psel && apb_trc_sel;
+    apb_rsp_o        = apb_trc_sel ? apb_trc_rsp : apb_dbg_rsp;
+  end
+
+  od_trace #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_trace (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_core_n),
+      .retire_i       (retire),
+      .halted_i       (halted),
+      .priv_i         (trc_priv),
+      .lp_start_i     (trc_lp_start),
+      .lp_end_i       (trc_lp_end),
+      .lp_count_i     (trc_lp_count),
+      .reg_req_i      (periph_req),
+      .reg_rdata_o    (trc_rdata),
+      .late_o         (trc_late),
+      .late_rdata_o   (trc_late_rdata),
+      .hold_o         (trc_hold),
+      .trace_o        (trace_o),
+      .trace_ready_i  (trace_ready_i),
+      .dbg_clk_i      (dbg_clk_i),
+      .dbg_rst_ni     (rst_dbg_n),
+      .dbg_core_rst_ni(rst_dbg_core_n),
+      .apb_req_i      (apb_trc_req),
+      .apb_rsp_o      (apb_trc_rsp)
+  );
+
+  assign core_issue_block = dbg_issue_block | {2{trc_hold}};
 
   // ---------------------------------------------------------------------------------------------
   // Debug unit: APB slave (debug clock), run control and access ports (core clock). step_o is
@@ -699,8 +774,8 @@ module od_dsp_top
   ) u_dbg (
       .dbg_clk_i      (dbg_clk_i),
       .dbg_rst_ni     (rst_dbg_n),
-      .apb_req_i      (apb_req_i),
-      .apb_rsp_o      (apb_rsp_o),
+      .apb_req_i      (apb_dbg_req),
+      .apb_rsp_o      (apb_dbg_rsp),
       .clk_i          (clk_i),
       .rst_ni         (rst_core_n),
       .dbg_core_rst_ni(rst_dbg_core_n),
