@@ -1841,3 +1841,83 @@ after reset with ``ecc_init_i`` = 1 (the bench has ``od_tb_if.ecc_init`` but no 
 and on the ``ECCINIT`` command with traffic waiting, counter saturation, errors during
 ``loop_fir`` and ``fir_axi``. The first-release figures (``loop_fir``, ``fir_axi``,
 ``irq_latency``, ``perf_mispredict``) were not rerun on this branch.
+
+Instruction trace
+-----------------
+
+The trace encoder (doc/trace.rst) against the retire stream of the same run: the trace checker
+(doc/verification.rst, Instruction trace checker) decodes the stream with the program image (a
+decoder written from doc/trace.rst, self-tested by ``dv/ref/test/run.sh``) and compares every
+traced instruction, trap, interrupt entry, return and tail chain, in order, with the records the
+filters trace. ``+trc_en``: the bench writes ``TRCTRL`` (EN, PRIVM, PRIVU; port sink, or RAM
+with ``+trc_sink=ram``) over the APB right after the release; ``+trc_sw``: the program
+programs the encoder at ``0x3300 ..`` (constants of ``dv/sw/od_trace_test.h``, from the page).
+Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow gaps,
+``TRLOST`` and bytes per traced instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - feature (doc/trace.rst)
+     - tests (``dv/tests/tests.list``)
+     - cfg
+   * - every packet of a program's run through the port at full rate: BMAP (RV branches,
+       RVC branches), ITGT, SYNC (periodic: ``+trc_sync=16``), OFF at the end
+     - ``trc_rv32i_alu`` (at least 80 % of the records traced), ``trc_rv32i_jump_call``,
+       ``trc_rvc_mixed`` (ready 50 %), ``trc_rand_branch_1`` (ready 70 %)
+     - N S
+   * - exceptions (EXC, cause), returns with privilege (RET P), user mode
+     - ``trc_exceptions``, ``trc_rand_exc_1``, ``trc_umode``
+     - N S
+   * - predication: BRF outcome bits, predicated-off records
+     - ``trc_dsp_cmp_pred``
+     - N S
+   * - hardware loops: LCTX after loop setups and CSR writes, back edges from the loop rule
+     - ``trc_loop_basic``, ``trc_rand_hwloop_1``, ``trc_loop_fir``
+     - N S
+   * - interrupts: INT (source, overflow trap flag), nesting with shadow-stack overflow and
+       underflow (EXC 24, 25), tail chains (CHAIN), late arrival, interrupts inside loops
+     - ``trc_irq_nest``, ``trc_irq_preempt``, ``trc_irq_morph``, ``trc_irq_chain_late``,
+       ``trc_irq_corner_loop``, ``trc_irq_storm_hwloop``
+     - N S
+   * - debug halt, resume, single step (HALT, RESUME)
+     - ``trc_dbg_halt``, ``trc_dbg_step``, ``trc_dbg_loop_step``
+     - N S
+   * - overflow: the port blocked for 3000 or 5000 cycles; OVF, SYNC after the drop, TRLOST;
+       the comparison resumes at the SYNC (a loss is required)
+     - ``trc_ovf_block``, ``trc_ovf_block_irq``
+     - N S / N
+   * - trace RAM read back over the APB (``TRRADDR``/``TRRDATA``, ``TRWPTR``, ``TRRAMSZ``);
+       circular RAM (``WRAP``: decoded from the first SYNC after ``TRWPTR``)
+     - ``trc_ram_apb`` (no loss allowed), ``trc_ram_apb_wrap``, ``trc_loop_fir_ram``
+     - N S
+   * - trace RAM read back by machine-mode software through the window ``0x8000 ..``; filters:
+       address range (``FILT = 01``), trigger (``10``), privilege (PRIVU alone); no loss
+     - ``trc_filter_range``, ``trc_filter_trig``, ``trc_filter_priv``
+     - N S
+   * - target: no lost packet at full rate into the trace RAM (a conditional branch in every
+       cycle's pair, an indirect jump every second instruction; sync period 256; no RAM read)
+     - ``trc_fullrate`` (``+trc_ovf=forbid``; the program checks ``TRLOST`` and
+       ``TRSTAT.OVF``)
+     - N S
+   * - the first-release figures with trace on: the encoder never holds the core
+     - ``trc_loop_fir``, ``trc_loop_fir_ram``, ``trc_ctrl_ipc`` with the limits of
+       ``loop_fir`` and ``ctrl_ipc``; ``make dv-trace-figures`` compares the RESULT lines and the
+       cycle at the end of the test of ``loop_fir``/``trc_loop_fir`` and
+       ``ctrl_ipc``/``trc_ctrl_ipc`` (equal required)
+     - N
+   * - timestamps (``TRCTRL.TSEN``: SYNC with T, TS packets)
+     - ``trc_timestamp``
+     - N S
+   * - stall mode (``TRCTRL.STALL``): the port blocked for 1000 cycles, no packet lost
+     - ``trc_stall_block`` (``+trc_ovf=forbid``)
+     - N S
+   * - figure: trace bytes per retired instruction (no limit in the page)
+     - ``TRACE`` line of ``trc_loop_fir`` and ``trc_ctrl_ipc`` (``trc_ctrl_ipc_sensor``)
+     - N S
+
+Not covered: the stop-when-full RAM mode, the timestamp values (the decoder follows them, nothing
+checks them against time) and ``TRTSPRE``, ``TRCTRL.FLUSH`` while tracing, the APB window's error answers
+beyond what the debug predictor checks in passing, reads of the RAM during tracing, reset with
+the trace on. Results: below (Instruction trace results).

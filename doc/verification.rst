@@ -78,6 +78,9 @@ Environment architecture
                           od_apb_if; od_dbg_api (registers and run control) on top of it;
                           od_dbg_mbox (program commands, retire-side view of a halt);
                           od_dbg_coverage (an APB listener)
+         od_trace_checker  (a retire listener; +trc_en or +trc_sw) --> od_trace_sink on
+                          trace_o / trace_ready_i; the trace RAM over the APB agent or from
+                          the program's loads; od_trc_dec (C++ decoder over DPI)
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once
@@ -1460,3 +1463,58 @@ after its run, only its test (m12, m13, m14, m19, m22, m24) or its waiver (m29, 
 any row in npu-control; eqy or mcy (no row is marked equivalent); the 30 faults on the RTL as
 changed after commit e2371d4 (a drawn line that changes makes its row stale: the run reports it
 as an error).
+
+Instruction trace checker
+-------------------------
+
+The trace encoder (doc/trace.rst) is checked against the retire stream of the same run, with a
+decoder written from doc/trace.rst alone (not from the RTL):
+
+* ``dv/ref/od_trace_dec.cc`` (``od_trc::Decoder``): parses the byte stream into the packets of
+  the page's tables (every reserved bit, reserved subtype, unknown header and truncated packet
+  is a format error), decodes the compressed addresses against the reference address, and walks
+  the program image per the page's decoder algorithm: outcome bits for RV branches,
+  ``C.BEQZ``/``C.BNEZ`` and ``BRF``; direct jumps; stops at indirect jumps (ITGT), MRET (RET,
+  CHAIN), ECALL/EBREAK and loop-writing instructions (LCTX resolves the PC of a loop setup);
+  the hardware-loop rule of doc/isa.rst with the decoder's loop registers; EXC, INT, HALT,
+  OFF, SYNC walk to their PC; OVF starts a gap up to the next SYNC. It reports every traced
+  instruction (retired, or trapping with its cause), every interrupt entry (source, overflow
+  flag), every RET and CHAIN, with the privilege the packets give. Where the page's walk is
+  ambiguous (a carried PC inside a hardware-loop body without branches is passed once per
+  iteration) the decoder stops where the loop counts equal those of the LCTX pair that
+  describes the same point later in the stream (after the matching RET for EXC and INT, after
+  RESUME for HALT, the SYNC's own pair); doc/known_issues.rst. A wrapped RAM is decoded from the
+  first SYNC after ``TRWPTR`` from which the rest decodes.
+* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (8 cases in ``dv/ref/test/run.sh``, part of
+  ``make unit-test``): streams built with an encoder of the page's tables over small programs:
+  the branch-loop, jump, RVC, exception and return walk with privileges; the address fields
+  k = 0 .. 4; a loop setup resolved by LCTX with an interrupt inside the body (the lookahead);
+  a tail chain, the overflow-trap flag and a count-0 setup; overflow gap and resync with a
+  periodic SYNC and timestamps; halt and resume with packets before the first SYNC ignored; the
+  wrapped-RAM search; five format errors.
+* ``dv/env/od_trace_sink.svh``: the agent of ``trace_o``/``trace_ready_i`` (ready in
+  ``+trc_ready`` % of the cycles, blocked by ``+trc_block`` or for ``+trc_block_len`` cycles
+  from ``+trc_block_at``); it takes every word with valid and ready.
+* ``dv/env/od_trace_checker.svh``: keeps every retired record with its privilege (from the
+  reference model) and a filter model of doc/trace.rst, Filters (privilege, range, trigger; a
+  cycle is traced when one record passes), fed by the bench's register values or by the
+  program's own stores to ``0x3300 ..`` (the 32 retire groups after such a store may go either
+  way: the page gives no latency for a register write). At the end (``od_env::trace_finish``)
+  it clears ``TRCTRL.EN`` over the APB, waits for ``TRSTAT.BUSY = 0``, drains the port, reads
+  ``TRLOST`` and ``TRSTAT``, and takes the stream from the port agent, from the RAM over the APB
+  (``TRRADDR``/``TRRDATA``) or from the program's loads of the window ``0x8000 ..``
+  (``+trc_readback=sw``, with the program's reads of ``TRSTAT`` and ``TRWPTR``). The
+  comparison: each segment of trace starts at a SYNC; every decoded instruction must be the
+  next record (PC, trap and cause, the interrupt entry before it with source and overflow flag,
+  RET and CHAIN against the MRET and ``tail_chain``, the privilege) and a record the filters
+  trace; records may be missing only before the first SYNC when the bench enabled the trace
+  (the APB write lands some cycles after the release) or in a wrapped RAM, after an OVF, and
+  where the filters do not trace; at the end no traced record may be left. ``+trc_ovf=forbid``
+  fails on any OVF packet, ``TRLOST`` or ``TRSTAT.OVF``; ``require`` needs a loss. It prints
+  ``TRACE <test> <cfg>: bytes, packets, records matched, gaps, TRLOST, bytes per traced
+  instruction`` (the figure of doc/testplan.rst, Instruction trace).
+* The interrupt controller checker leaves the trace encoder's offsets of the register port to
+  these checks (doc/trace.rst, Integration: the encoder answers through ``u_irq``), the
+  reference model maps the trace registers and the RAM window (loads only;
+  ``Config::trace_ram_bytes``, ``TRRAMSZ`` predicted) and the debug predictor the APB window
+  ``0x3800 ..`` (listed offsets complete, others end with PSLVERR, ``ERR`` unchanged).

@@ -13,6 +13,8 @@
 #   make dv-cov                 functional coverage of the last suite run (covergroup bins)
 #   make dv-irq-latency         worst interrupt entry, return and tail chain of every interrupt
 #                               test of the last suite run (IRQWORST lines of the logs)
+#   make dv-trace-figures       loop_fir and ctrl_ipc with and without the instruction trace:
+#                               equal figures required, trace bytes per instruction printed
 #   make dv-macro-test          the tests of DV_MACRO_TESTS on the macro build of the bench
 #                               (OD_ASAP7_MACROS, macro models of dv/macros), both configurations,
 #                               after dv-macro-count
@@ -45,7 +47,7 @@ DV_CFLAGS  := -march=$(DV_MARCH) -mabi=$(DV_MABI) -nostdlib -nostartfiles -stati
 # Shipped software linked into every program: the shadow-stack spill and fill handlers
 DV_SW_LIB  := sw/od_ss_handlers.S
 DV_SW_DEPS := $(DV_DIR)/sw/crt0.S $(DV_DIR)/sw/od_dsp_asm.h $(DV_DIR)/sw/od_test.h \
-              $(DV_DIR)/sw/od_irq.h $(DV_DIR)/sw/od_pmp_test.h \
+              $(DV_DIR)/sw/od_irq.h $(DV_DIR)/sw/od_pmp_test.h $(DV_DIR)/sw/od_trace_test.h \
               $(DV_DIR)/sw/od_sections.ld $(DV_DIR)/sw/elf2img.py \
               $(DV_SW_LIB) sw/include/od_dsp_regs.h sw/include/od_ss.h \
               $(wildcard $(DV_DIR)/tests/cases/*.inc)
@@ -84,7 +86,7 @@ DV_IRQ_PROBES ?= $(if $(and $(shell grep -lE '^\s*od_irq_ctrl\s*(#|u_)' rtl/top/
 DV_VDEFS_IRQ  := $(if $(filter 1,$(DV_IRQ_PROBES)),+define+OD_TB_IRQ_PROBES)
 
 .PHONY: dv-sw dv-build dv-test dv-qemu dv-qemu-ref dv-ref-run dv-cov dv-irq-latency dv-clean \
-        dv-force dv-macro-test dv-macro-count
+        dv-force dv-macro-test dv-macro-count dv-trace-figures
 
 # ---------------------------------------------------------------------------------------------
 # Suite rules generated from the test list
@@ -278,6 +280,13 @@ dv-irq-latency:
 	  { echo "dv-irq-latency: no interrupt test logs in $(DV_BUILD)/run"; exit 1; }; \
 	fail=0; for f in $$logs; do grep -h '^IRQWORST' $$f || { echo "$$f: no IRQWORST line"; \
 	  fail=1; }; done; test $$fail -eq 0
+
+# First-release figures with the trace on (doc/testplan.rst, Instruction trace): the figures of
+# loop_fir and ctrl_ipc equal with and without trace, and the trace bytes per instruction
+DV_TRACE_PAIRS := loop_fir:trc_loop_fir ctrl_ipc:trc_ctrl_ipc
+dv-trace-figures: $(foreach p,$(DV_TRACE_PAIRS),$(foreach t,$(subst :, ,$(p)),\
+                    $(DV_BUILD)/run/npu/$(t).result))
+	@$(DV_PYTHON) $(DV_DIR)/scripts/trace_figures.py $(DV_BUILD)/run/npu $(DV_TRACE_PAIRS)
 
 dv-clean:
 	rm -rf $(DV_BUILD)

@@ -83,7 +83,8 @@ class od_dbg_predictor extends od_retire_listener;
     K_FPR,
     K_DPC,
     K_LB,
-    K_CSR
+    K_CSR,
+    K_TRACE
   } kind_e;
 
   typedef struct {
@@ -305,6 +306,11 @@ class od_dbg_predictor extends od_retire_listener;
     nwp = dcfg().num_watchpoints;
     nlb = dcfg().lb_lines;
     idx = 0;
+    // the trace encoder's window (doc/debug.rst, doc/trace.rst, Registers): not od_dbg's
+    if (a >= 16'h3800 && a < 16'h4000) begin
+      idx = 32'(a - 16'h3800);
+      return K_TRACE;
+    end
     if (a[1:0] != 2'b00) return K_UNDEF;
     if (write && strb != 4'hF) return K_UNDEF;
     case (a)
@@ -620,6 +626,18 @@ class od_dbg_predictor extends od_retire_listener;
     t_setup = $realtime - real'(t.t_end - t.t_start + 1) * dbg_ps * 1ps;
     unsure = t.in_reset || reset_seen || vif.rst_n !== 1'b1 || vif.dbg_rst_n !== 1'b1 ||
              sb.ref_m == null || t_setup < release_time + 100ns;
+    // trace window: a listed offset (0x00 .. 0x2C, word aligned, full strobes on a write)
+    // completes, any other ends with PSLVERR; ERR does not change; values are not predicted
+    if (k == K_TRACE) begin
+      bit listed;
+      listed = idx <= 32'h2C && idx[1:0] == 2'b00 && (!t.write || t.strb == 4'hF);
+      if (!unsure && t.slverr == listed) begin
+        fail($sformatf("%s: trace window offset 0x%02h %s", t.sprint(), idx,
+                       listed ? "refused (a listed register)" : "completed (not listed)"));
+      end
+      reset_seen = 1'b0;
+      return;
+    end
     reset_seen = 1'b0;
     if (unsure) begin
       n_skipped++;

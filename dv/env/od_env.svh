@@ -8,7 +8,9 @@
 // test. The APB agent (apb) on the debug port, the debugger's register API on it (dbg), the
 // program-to-debugger mailbox (dbg_mbox, a retire listener) and the debug-port coverage
 // (dbg_cov, an APB listener) are built in every test; without a debug sequence the port stays
-// idle. tb_top sets apb_vif (the APB interface) before the test is created.
+// idle. tb_top sets apb_vif (the APB interface) before the test is created. The trace checker
+// (trc: trace port agent, decoder, comparison with the retire stream) runs with +trc_en or
+// +trc_sw; trace_finish() takes and checks the trace at the end of the test.
 class od_env;
 
   static virtual od_apb_if apb_vif;
@@ -35,6 +37,7 @@ class od_env;
   od_dbg_mbox                 dbg_mbox;     // program commands to the debugger
   od_dbg_coverage             dbg_cov;      // debug-port covergroups
   od_dbg_predictor            dbg_pred;     // debug reads and writes against the model
+  od_trace_checker            trc;          // instruction trace: port agent, decoder, check
   longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
   longint unsigned            run_retired;
 
@@ -94,6 +97,8 @@ class od_env;
     dbg_pred = new(cfg, st, vif, sb, axi_mbox, apb.mon);
     mon.add(dbg_pred);
     apb.mon.add_listener(dbg_pred.apb_side);
+    trc = new(cfg, st, vif, apb, sb, img, mon);
+    mon.add(trc);
     return 1'b1;
   endfunction
 
@@ -207,7 +212,13 @@ class od_env;
       apb.run();
       dbg_mbox.run();
       dbg_pred.run();
+      trc.run();
     join_none
+  endtask
+
+  // The trace check at the end of the test (od_trace_checker; nothing without +trc_*)
+  task trace_finish();
+    if (trc != null) trc.finish();
   endtask
 
   task wait_done();

@@ -7,7 +7,11 @@
 // bus_err_o and the register response (valid, err, read data; TCMSTARVE included).
 // It also checks the synchronizer: the synchronized input of cycle t is the pin of cycle t-2.
 // In reset every output must be inactive. The first mismatch fails the test with the cycle,
-// the field, both values and the inputs of the cycle.
+// the field, both values and the inputs of the cycle. A request to the trace encoder's offsets
+// (0x3300 .. 0x33FF and the RAM window 0x8000 .. 0x9FFF, doc/trace.rst, Integration) is not the
+// controller's: the model does not see it, and the response of the next cycle (registers) or of
+// the cycle after (RAM window) is not checked here (the trace checker and the reference model's
+// access rules check those accesses).
 class od_irq_ctrl_checker;
 
   virtual od_tb_if   vif;
@@ -25,6 +29,8 @@ class od_irq_ctrl_checker;
   longint unsigned   n_reg;
   longint unsigned   n_claims;
   longint unsigned   n_completes;
+  bit [2:0]          trace_skip;   // [0]: this cycle's response may be the trace encoder's
+  longint unsigned   n_trace;
 
   function new(virtual od_tb_if v, od_tb_cfg c, od_test_status s);
     vif = v;
@@ -38,11 +44,13 @@ class od_irq_ctrl_checker;
     n_reg = 0;
     n_claims = 0;
     n_completes = 0;
+    n_trace = 0;
     reset();
   endfunction
 
   function void reset();
     model.reset();
+    trace_skip = '0;
     pin_q1 = '0;
     pin_q2 = '0;
   endfunction
@@ -101,6 +109,22 @@ class od_irq_ctrl_checker;
     in.req_addr     = vif.irq_reg_addr;
     in.req_be       = vif.irq_reg_be;
     in.req_wdata    = vif.irq_reg_wdata;
+    // trace encoder's offsets: not a controller access
+    begin
+      bit [15:0] off;
+      bit        trc;
+      bit        win;
+      off = 16'(vif.irq_reg_addr);
+      trc = off >= 16'h3300 && off < 16'h3400;
+      win = off >= 16'h8000 && off < 16'hA000;
+      trace_skip = trace_skip >> 1;
+      if (in.req_valid && (trc || win)) begin
+        in.req_valid = 1'b0;
+        n_trace++;
+      end
+      if (vif.irq_reg_valid && trc) trace_skip[1] = 1'b1;
+      if (vif.irq_reg_valid && win) trace_skip[2:1] = 2'b11;
+    end
 
     exp = model.eval(in);
     n_checked++;
@@ -118,7 +142,9 @@ class od_irq_ctrl_checker;
     if (vif.irq_berr_out != exp.bus_err) begin
       mismatch("bus_err", 64'(exp.bus_err), 64'(vif.irq_berr_out));
     end
-    if (vif.irq_rsp_valid != exp.rsp_valid) begin
+    if (trace_skip[0] && !exp.rsp_valid) begin
+      // the trace encoder's response (checked elsewhere)
+    end else if (vif.irq_rsp_valid != exp.rsp_valid) begin
       mismatch("rsp_valid", 64'(exp.rsp_valid), 64'(vif.irq_rsp_valid));
     end else if (exp.rsp_valid && (vif.irq_rsp_err != exp.rsp_err ||
                                    vif.irq_rsp_rdata != exp.rsp_rdata)) begin

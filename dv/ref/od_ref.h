@@ -41,6 +41,9 @@ struct Config {
   bool axi_data = false;   // loads and stores to AXI space succeed (else load/store access fault)
   bool axi_fetch = false;  // instruction fetch from AXI space succeeds (else access fault)
   unsigned pmp_regions = 8;  // Cfg.pmp_regions: implemented PMP entries, 1..16
+  // Cfg.trace_ram_bytes: the trace encoder's registers and RAM window in the core-local region
+  // (doc/trace.rst); 0 leaves them unmapped
+  uint32_t trace_ram_bytes = 0;
   // Next-release features, on in both shipped configurations (od_pkg: cmac_en, bf16_en).
   bool has_cmac = true;  // complex MAC (custom-3 MAC op4 1011..1101), else illegal
   bool has_bf16 = true;  // BF16 operations (custom-0 f3 = 101, f2 != 0); they also need the FPU
@@ -309,6 +312,9 @@ class Model {
   uint32_t ss_word(unsigned k, unsigned w) const;
   // Core-local region: 1 when the word at addr (inside the region) is a register of the map.
   bool periph_mapped(uint32_t addr) const;
+  // Trace encoder map: registers (loads and stores), the RAM window (loads only)
+  bool trace_mapped(uint32_t addr, bool store) const;
+  void set_trace_ram(uint32_t bytes) { cfg_.trace_ram_bytes = bytes; }
 
   static constexpr uint64_t kAccMask = (1ull << 40) - 1;
 

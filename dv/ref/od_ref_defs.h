@@ -203,7 +203,13 @@ enum : uint32_t {
   PER_ECCRECOFF = 0x3124,
   PER_ECCINJ = 0x3130,
   PER_ECCINJLO = 0x3134,
-  PER_ECCINJHI = 0x3138
+  PER_ECCINJHI = 0x3138,
+  // Trace encoder (doc/trace.rst, Registers): TRCTRL .. TRRDATA, and the trace RAM window
+  PER_TRACE = 0x3300,
+  PER_TRACE_LAST = 0x332C,
+  PER_TRRAMSZ = 0x3324,
+  PER_TRWIN = 0x8000,
+  PER_TRWIN_END = 0xA000
 };
 constexpr uint32_t COUNTER_MASK = 0x3FDu;      // CY, IR, HPM3..9 (mcounteren, mcountinhibit)
 constexpr unsigned NUM_HPM = 7;                // mhpmcounter3..9 implemented

@@ -94,6 +94,8 @@ void* od_ref_new_cfg(unsigned itcm_base, unsigned itcm_bytes, unsigned xdtcm_bas
 // Cfg.pmp_regions (1..16) of a new model, before its first step: 1, or 0 when out of range.
 unsigned od_ref_set_pmp_regions(void* h, unsigned n) { return m(h)->set_pmp_regions(n) ? 1u : 0u; }
 
+void od_ref_set_trace_ram(void* h, unsigned bytes) { m(h)->set_trace_ram(bytes); }
+
 void od_ref_free(void* h) { delete m(h); }  // null is allowed
 
 void od_ref_write_byte(void* h, unsigned addr, unsigned data) {

@@ -88,7 +88,7 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
     return EXC_LOAD_ACCESS;
   }
   bool ok = rg <= REGION_YDTCM || (rg == REGION_AXI && cfg_.axi_data) ||
-            (rg == REGION_PERIPH && periph_mapped(addr));
+            (rg == REGION_PERIPH && (periph_mapped(addr) || trace_mapped(addr, store)));
   // Region rule and PMP denial give the same cause and mtval (doc/pmp.rst, fault order)
   ok = ok && pmp_allows(addr, bytes, store ? Pmp::ACC_STORE : Pmp::ACC_LOAD);
   // An uncorrectable TCM word read by a core load: precise load access fault (doc/tcm.rst, ECC)
@@ -110,6 +110,10 @@ uint32_t Model::load(uint32_t addr, unsigned bytes) const {
   switch (off & ~3u) {
     case PER_INFO: word = nsrc | (cfg_.irq_sources << 8) | (16u << 16) | (2u << 24); break;
     case PER_MSIP: word = msip_; break;
+    case PER_TRRAMSZ:
+      if (cfg_.trace_ram_bytes == 0u) return in_.load_rdata & mask;
+      word = cfg_.trace_ram_bytes;
+      break;
     default:
       if (!ecc_periph_load(off & ~3u, word)) return in_.load_rdata & mask;
       break;
@@ -156,6 +160,17 @@ void Model::store_periph(uint32_t addr, uint32_t data) {
   const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u);
   if (off == PER_MSIP) msip_ = data & 1u;
   ecc_store_periph(off, data);
+}
+
+// Trace encoder (doc/trace.rst, Registers): the twelve registers at 0x3300 .. 0x332C (any size;
+// a store to a read-only one is ignored by the design, not refused), the RAM window at 0x8000
+// for loads below Cfg.trace_ram_bytes; a store to the window faults
+bool Model::trace_mapped(uint32_t addr, bool store) const {
+  if (cfg_.trace_ram_bytes == 0u) return false;
+  const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u) & ~3u;
+  if (off >= PER_TRACE && off <= PER_TRACE_LAST) return true;
+  return !store && off >= PER_TRWIN && off < PER_TRWIN + cfg_.trace_ram_bytes &&
+         off < PER_TRWIN_END;
 }
 
 // Offset decode of the register map of doc/irq.rst: CTRL and MINT for every ID below

@@ -43,6 +43,7 @@ class od_ref_model;
     if (od_ref_set_pmp_regions(h, cfg.pmp_regions) == 0) begin
       $fatal(1, "od_ref_model: pmp_regions %0d is not 1 to 16", cfg.pmp_regions);
     end
+    od_ref_set_trace_ram(h, cfg.trace_ram_bytes);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -62,6 +62,11 @@ package od_ref_pkg;
     input int unsigned regions
   );
   import "DPI-C" function void od_ref_free(input chandle h);
+  // Cfg.trace_ram_bytes: maps the trace encoder's registers and RAM window (doc/trace.rst)
+  import "DPI-C" function void od_ref_set_trace_ram(
+    input chandle h,
+    input int unsigned bytes
+  );
   import "DPI-C" function void od_ref_write_byte(
     input chandle h,
     input int unsigned addr,
@@ -310,6 +315,54 @@ package od_ref_pkg;
   // ---------------------------------------------------------------------------------------------
   // Model handle class
   // ---------------------------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------------------------
+  // Trace decoder of doc/trace.rst (dv/ref/od_trace_dec.cc): image regions and words, the
+  // stream as 64-bit words (lo, hi) or bytes, run (start byte, search for a SYNC), then the
+  // decoded items (which: 0 kind, 1 pc, 2 aux, 3 privilege, 4 packet index) and the packet
+  // counts by type (od_trc::PType order: PAD BMAP ITGT EXC INT RET CHAIN SYNC OVF HALT RESUME
+  // OFF LCTX TS)
+  // ---------------------------------------------------------------------------------------------
+  import "DPI-C" function chandle od_trc_dec_new();
+  import "DPI-C" function void od_trc_dec_free(input chandle h);
+  import "DPI-C" function void od_trc_dec_region(
+    input chandle h,
+    input int unsigned base,
+    input int unsigned bytes
+  );
+  import "DPI-C" function void od_trc_dec_write_word(
+    input chandle h,
+    input int unsigned addr,
+    input int unsigned w
+  );
+  import "DPI-C" function void od_trc_dec_push_word(
+    input chandle h,
+    input int unsigned lo,
+    input int unsigned hi
+  );
+  import "DPI-C" function void od_trc_dec_push_byte(
+    input chandle h,
+    input int unsigned b
+  );
+  import "DPI-C" function void od_trc_dec_clear(input chandle h);
+  import "DPI-C" function int unsigned od_trc_dec_run(
+    input chandle h,
+    input int unsigned start,
+    input int unsigned search
+  );
+  import "DPI-C" function string od_trc_dec_error(input chandle h);
+  import "DPI-C" function int unsigned od_trc_dec_items(input chandle h);
+  import "DPI-C" function int unsigned od_trc_dec_item(
+    input chandle h,
+    input int unsigned i,
+    input int unsigned which
+  );
+  import "DPI-C" function int unsigned od_trc_dec_bytes(input chandle h);
+  import "DPI-C" function int unsigned od_trc_dec_count(
+    input chandle h,
+    input int unsigned ptype
+  );
+  import "DPI-C" function int unsigned od_trc_dec_start(input chandle h);
+
   `include "od_ref_model.svh"
 
 endpackage

@@ -511,6 +511,9 @@ bool Decoder::hint_after(size_t i, uint32_t out[2]) const {
   return false;
 }
 
+// The last item is a SYNC (nothing walked since)
+bool Decoder::just_synced() const { return !items_.empty() && items_.back().kind == IT_SYNC; }
+
 // A carried PC resolves a PC left unresolved by a loop setup
 bool Decoder::resolve_lw(uint32_t pc) {
   if (lw_ >= 0 && !pvalid_) {
@@ -604,7 +607,12 @@ bool Decoder::decode() {
         pk.a[0] = addr(pk.k[0], pk.f[0]);
         pk.a[1] = addr(pk.k[1], pk.f[1]);
         resolve_lw(pk.a[0]);
-        if (!walk_to_pc(pk.a[0], has_hint ? hint : nullptr, "INT")) return false;
+        // a SYNC of the same event may carry the handler's PC (the oldest record of the
+        // cycle) rather than the interrupted one: then there is nothing to walk
+        if (!(just_synced() && p_ == pk.a[1] && p_ != pk.a[0]) &&
+            !walk_to_pc(pk.a[0], has_hint ? hint : nullptr, "INT")) {
+          return false;
+        }
         priv_ = 3;
         report(IT_INT, pk.a[1], pk.cause | (pk.flag << 7));
         p_ = pk.a[1];
@@ -619,7 +627,9 @@ bool Decoder::decode() {
         break;
       case P_RESUME:
         pk.a[0] = addr(pk.k[0], pk.f[0]);
-        if (!halted) return fail("RESUME without HALT");
+        // without HALT only as the first packet after a SYNC at the same PC (the SYNC of a
+        // resume after a stopped trace, or a periodic one in the same event)
+        if (!halted && !(just_synced() && p_ == pk.a[0])) return fail("RESUME without HALT");
         halted = false;
         p_ = pk.a[0];
         pvalid_ = true;

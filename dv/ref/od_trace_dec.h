@@ -137,6 +137,7 @@ class Decoder {
   State save() const;
   void restore(const State& s);
   bool resolve_lw(uint32_t pc);
+  bool just_synced() const;
 
   std::vector<Region> regions_;
   std::vector<uint8_t> bytes_;

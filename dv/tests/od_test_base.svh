@@ -1,5 +1,6 @@
 // od_test_base: base class of the top-level tests. run() builds the environment, calls the
-// test's body() and prints the report; a test without a verdict fails.
+// test's body(), then the trace check (od_env::trace_finish, with +trc_* only), and prints the
+// report; a test without a verdict fails.
 virtual class od_test_base;
 
   od_env_pkg::od_tb_cfg     cfg;
@@ -19,7 +20,10 @@ virtual class od_test_base;
     env = new(cfg, vif, bd);
     $display("TEST %s %s: class %s, program %s", cfg.test_name, cfg.cfg_name, cfg.test_class,
              cfg.prog);
-    if (env.build()) body();
+    if (env.build()) begin
+      body();
+      env.trace_finish();
+    end
     env.report();
   endtask
 

@@ -1,0 +1,588 @@
+// od_trace_checker: the instruction-trace check of doc/trace.rst (Verification hooks). A retire
+// listener keeps every retired record of the run in order with its privilege (from the
+// reference model) and whether the trace filters, as the test programmed them, trace its
+// cycle (a filter model of doc/trace.rst, Filters). At the end of the test (finish()) it stops
+// the trace, takes the stream (trace port agent, the trace RAM read over the APB, or the RAM
+// words the program loaded from the core-local window), decodes it with the program image
+// (od_trace_dec, C++ over DPI) and compares: every record that the filters trace must appear,
+// in order, with its trap, interrupt entry, return and chain; a segment of trace starts at a
+// SYNC, and records may be missing only before the first one, after an OVF (the lost span) and
+// where the filters stop the trace. A mismatch, a format error or missing trace fails the test.
+// Records within unsure_groups retire groups after a store to TRCTRL, TRSTART or TRSTOP may be
+// traced or not (the page gives no latency for a register write). Plusargs (all +trc_*):
+//   +trc_en             the bench programs and enables the trace over the APB after the release
+//   +trc_ctrl=H         TRCTRL value of the bench (default EN, PRIVM, PRIVU and the sink)
+//   +trc_sink=port|ram  sink of the bench's TRCTRL (default port)
+//   +trc_sync=N +trc_start=H +trc_stop=H +trc_filt=N  TRSYNC, TRSTART, TRSTOP, TRCTRL.FILT
+//   +trc_sw             the program programs the trace (the model follows its stores)
+//   +trc_readback=port|apb|sw  where the stream comes from (default: port for the port sink,
+//                       apb for the RAM sink; sw: the program's loads of the RAM window)
+//   +trc_ready=P        trace_ready_i high in P % of the cycles; +trc_block: never (until the
+//                       end); +trc_block_at=C +trc_block_len=N: low for N cycles from cycle C
+//   +trc_ovf=allow|forbid|require  lost packets (default allow); forbid also reads TRLOST = 0
+//   +trc_min_frac=P     at least P % of the retired records must be traced and matched
+class od_trace_checker extends od_retire_listener;
+
+  typedef struct {
+    bit [31:0]       pc;
+    bit              trap;
+    bit [5:0]        cause;
+    bit              intr;
+    bit              intr_ovf;
+    bit [6:0]        intr_id;
+    bit              chain;
+    bit              mret;
+    bit [1:0]        priv;
+    bit              traced;
+    bit              unsure;
+  } rec_t;
+
+  // register offsets (doc/trace.rst, Registers), core-local at 0x3300 + x, APB at 0x3800 + x
+  localparam bit [15:0] R_CTRL = 16'h00;
+  localparam bit [15:0] R_STAT = 16'h04;
+  localparam bit [15:0] R_LOST = 16'h08;
+  localparam bit [15:0] R_SYNC = 16'h0C;
+  localparam bit [15:0] R_START = 16'h18;
+  localparam bit [15:0] R_STOP = 16'h1C;
+  localparam bit [15:0] R_WPTR = 16'h20;
+  localparam bit [15:0] R_RAMSZ = 16'h24;
+  localparam bit [15:0] R_RADDR = 16'h28;
+  localparam bit [15:0] R_RDATA = 16'h2C;
+  localparam bit [15:0] APB_BASE = 16'h3800;
+  localparam bit [31:0] CL_REGS = 32'h3300;
+  localparam bit [31:0] CL_WIN = 32'h8000;
+  localparam bit [31:0] CTRL_EN = 32'h1;
+  localparam bit [31:0] CTRL_SINK = 32'h2;
+  localparam bit [31:0] CTRL_PRIVM = 32'h1000;
+  localparam bit [31:0] CTRL_PRIVU = 32'h2000;
+  // decoder item kinds (od_trc::Kind) and flags
+  localparam int unsigned IT_INSN = 0;
+  localparam int unsigned IT_TRAP = 1;
+  localparam int unsigned IT_INT = 2;
+  localparam int unsigned IT_OFF = 5;
+  localparam int unsigned IT_SYNC = 6;
+  localparam int unsigned IT_GAP = 7;
+  localparam int unsigned IA_RET = 32'h100;
+  localparam int unsigned IA_CHAIN = 32'h200;
+  localparam int unsigned P_OVF = 8;
+
+  od_tb_cfg         cfg;
+  od_test_status    st;
+  virtual od_tb_if  vif;
+  od_apb_agent      apb;
+  od_scoreboard     sb;
+  od_mem_image      img;
+  od_retire_monitor mon;
+  od_trace_sink     sink;
+
+  bit               enabled;
+  bit               bench_en;
+  bit               sw_mode;
+  bit [31:0]        ctrl_val;
+  bit               has_sync;
+  bit [31:0]        sync_val;
+  bit               has_start;
+  bit [31:0]        start_val;
+  bit               has_stop;
+  bit [31:0]        stop_val;
+  string            readback;
+  string            ovf_mode;
+  int unsigned      min_frac;
+  int unsigned      unsure_groups;
+  // filter model
+  bit [31:0]        m_ctrl;
+  bit [31:0]        m_start;
+  bit [31:0]        m_stop;
+  bit               trig_on;
+  longint unsigned  ngroups;
+  longint signed    unsure_until;
+  bit [1:0]         priv_last;
+  rec_t             recs[$];
+  rec_t             grp[$];
+  longint unsigned  done_cycle;
+  bit               done_seen;
+  // the program's reads of the trace RAM and registers
+  bit [7:0]         sw_ram[int unsigned];
+  bit [31:0]        sw_wptr;
+  bit               sw_wptr_seen;
+  bit               sw_wrap;
+  bit [31:0]        periph_base;
+
+  function new(od_tb_cfg c, od_test_status s, virtual od_tb_if v, od_apb_agent a,
+               od_scoreboard b, od_mem_image i, od_retire_monitor m);
+    string sv;
+    int unsigned n;
+    cfg = c;
+    st = s;
+    vif = v;
+    apb = a;
+    sb = b;
+    img = i;
+    mon = m;
+    sink = new(v);
+    periph_base = c.dut_cfg.periph_base;
+    bench_en = $test$plusargs("trc_en");
+    sw_mode = $test$plusargs("trc_sw");
+    enabled = bench_en || sw_mode;
+    ctrl_val = CTRL_EN | CTRL_PRIVM | CTRL_PRIVU | CTRL_SINK;
+    if ($value$plusargs("trc_sink=%s", sv) && sv == "ram") ctrl_val &= ~CTRL_SINK;
+    if ($value$plusargs("trc_filt=%d", n)) ctrl_val |= 32'(n & 3) << 8;
+    void'($value$plusargs("trc_ctrl=%h", ctrl_val));
+    has_sync = $value$plusargs("trc_sync=%d", sync_val);
+    has_start = $value$plusargs("trc_start=%h", start_val);
+    has_stop = $value$plusargs("trc_stop=%h", stop_val);
+    readback = ctrl_val[1] ? "port" : "apb";
+    void'($value$plusargs("trc_readback=%s", readback));
+    ovf_mode = "allow";
+    void'($value$plusargs("trc_ovf=%s", ovf_mode));
+    min_frac = 0;
+    void'($value$plusargs("trc_min_frac=%d", min_frac));
+    unsure_groups = 32;
+    if ($value$plusargs("trc_ready=%d", n)) sink.ready_pct = n;
+    sink.blocked = $test$plusargs("trc_block");
+    void'($value$plusargs("trc_block_at=%d", sink.block_at));
+    void'($value$plusargs("trc_block_len=%d", sink.block_len));
+    // the bench's registers are the model's from the start; the program's start at reset values
+    m_ctrl = bench_en ? ctrl_val : 32'h0000_3000;
+    m_start = has_start ? start_val : 32'd0;
+    m_stop = has_stop ? stop_val : 32'd0;
+    trig_on = 1'b0;
+    ngroups = 0;
+    unsure_until = -1;
+    priv_last = 2'd3;
+    done_seen = 1'b0;
+    sw_wptr = 0;
+    sw_wptr_seen = 1'b0;
+    sw_wrap = 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Retire side
+  // ------------------------------------------------------------------------------------------
+  local function bit [31:0] lane_merge(bit [31:0] old, bit [31:0] addr, bit [1:0] size,
+                                       bit [31:0] data);
+    bit [31:0] m;
+    bit [4:0]  sh;
+    sh = 5'(addr[1:0]) << 3;
+    m = (size == 2'd0) ? 32'hFF : (size == 2'd1) ? 32'hFFFF : 32'hFFFF_FFFF;
+    return (old & ~(m << sh)) | ((data & m) << sh);
+  endfunction
+
+  local function void note_access(od_retire_txn t);
+    od_pkg::od_retire_mem_t a;
+    bit [31:0] off;
+    a = t.rec.mem[0];
+    if (t.rec.trap || t.rec.pred_off || a.kind == od_pkg::MEMK_NONE) return;
+    off = a.addr - periph_base;
+    if (off >= 32'(cfg.dut_cfg.periph_bytes)) return;
+    if (a.kind == od_pkg::MEMK_STORE && off >= CL_REGS && off < CL_REGS + 32'h30) begin
+      case (16'(off - CL_REGS) & 16'hFFFC)
+        R_CTRL: m_ctrl = lane_merge(m_ctrl, a.addr, a.size, a.wdata);
+        R_START: m_start = lane_merge(m_start, a.addr, a.size, a.wdata);
+        R_STOP: m_stop = lane_merge(m_stop, a.addr, a.size, a.wdata);
+        default: return;
+      endcase
+      unsure_until = longint'(ngroups) + longint'(unsure_groups);
+    end
+    if (a.kind == od_pkg::MEMK_LOAD && off >= CL_WIN && off < CL_WIN + 32'h2000) begin
+      for (int i = 0; i < (1 << a.size); i++) begin
+        sw_ram[int'(off - CL_WIN) + i] = a.rdata[8 * i +: 8];
+      end
+    end
+    if (a.kind == od_pkg::MEMK_LOAD && off == CL_REGS + 32'(R_WPTR) && a.size == 2'd2) begin
+      sw_wptr = a.rdata;
+      sw_wptr_seen = 1'b1;
+    end
+    if (a.kind == od_pkg::MEMK_LOAD && off == CL_REGS + 32'(R_STAT) && a.size == 2'd2) begin
+      sw_wrap = a.rdata[3];
+    end
+  endfunction
+
+  virtual function void write(od_retire_txn t);
+    rec_t r;
+    if (!enabled) return;
+    r.pc = t.rec.pc;
+    r.trap = t.rec.trap;
+    r.cause = t.rec.trap_cause;
+    r.intr = t.rec.intr_before;
+    r.intr_ovf = t.rec.intr_ovf;
+    r.intr_id = t.rec.intr_id;
+    r.chain = t.rec.tail_chain;
+    r.mret = !t.rec.rvc && t.rec.raw == 32'h3020_0073;
+    r.priv = t.rec.intr_before ? 2'd3 : priv_last;
+    r.traced = 1'b0;
+    r.unsure = 1'b0;
+    priv_last = (sb.ref_m != null) ? sb.ref_m.model.get_priv() : 2'd3;
+    grp.push_back(r);
+    if (sw_mode) note_access(t);
+    if (st.done && !done_seen) begin
+      done_seen = 1'b1;
+      done_cycle = mon.cycle;
+    end
+  endfunction
+
+  local function bit addr_pass(bit [31:0] pc);
+    bit on;
+    case (m_ctrl[9:8])
+      2'b01: return pc >= {m_start[31:1], 1'b0} && pc < {m_stop[31:1], 1'b0};
+      2'b10: begin
+        on = trig_on || pc == {m_start[31:1], 1'b0};
+        trig_on = on && pc != {m_stop[31:1], 1'b0};
+        return on;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  virtual function void group_done(longint unsigned cycle);
+    bit any;
+    bit unsure;
+    if (!enabled) return;
+    any = 1'b0;
+    unsure = longint'(ngroups) <= unsure_until;
+    foreach (grp[i]) begin
+      bit p;
+      bit a;
+      p = (grp[i].priv == 2'd3) ? m_ctrl[12] : (grp[i].priv == 2'd0) ? m_ctrl[13] : 1'b0;
+      a = m_ctrl[0] ? addr_pass(grp[i].pc) : 1'b0;
+      any |= p && a;
+    end
+    foreach (grp[i]) begin
+      grp[i].traced = m_ctrl[0] && any;
+      grp[i].unsure = unsure;
+      recs.push_back(grp[i]);
+    end
+    grp.delete();
+    ngroups++;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Bench side: enable after the release, stop and collect at the end
+  // ------------------------------------------------------------------------------------------
+  local task apb_wr(bit [15:0] x, bit [31:0] v);
+    bit err;
+    apb.write(APB_BASE + x, v, err);
+    if (err) st.fail("trace", $sformatf("APB write of 0x%04h (trace offset 0x%02h) refused",
+                                        APB_BASE + x, x));
+  endtask
+
+  local task apb_rd(bit [15:0] x, output bit [31:0] v);
+    bit err;
+    apb.read(APB_BASE + x, v, err);
+    if (err) st.fail("trace", $sformatf("APB read of 0x%04h (trace offset 0x%02h) refused",
+                                        APB_BASE + x, x));
+  endtask
+
+  task run();
+    if (!enabled) return;
+    if (vif.trace_ready === 1'bx) vif.trace_ready = 1'b1;
+    sink.run();
+    if (!bench_en) return;
+    fork
+      begin
+        wait (vif.rst_n === 1'b1 && vif.dbg_rst_n === 1'b1);
+        if (has_sync) apb_wr(R_SYNC, sync_val);
+        if (has_start) apb_wr(R_START, start_val);
+        if (has_stop) apb_wr(R_STOP, stop_val);
+        apb_wr(R_CTRL, ctrl_val);
+        $display("[%0t] trace: TRCTRL = 0x%08h written over the APB (core cycle %0d)", $time,
+                 ctrl_val, mon.cycle);
+      end
+    join_none
+  endtask
+
+  local task wait_idle(output bit [31:0] stat);
+    for (int i = 0; i < 200; i++) begin
+      apb_rd(R_STAT, stat);
+      if (!stat[0]) return;
+    end
+    st.fail("trace", "TRSTAT.BUSY still set 200 APB reads after the trace was stopped");
+  endtask
+
+  task finish();
+    chandle    h;
+    bit [31:0] stat;
+    bit [31:0] lost;
+    bit [31:0] wptr;
+    bit [31:0] ramsz;
+    bit        wrap;
+    bit        ok;
+    string     why;
+    int unsigned nbytes;
+    if (!enabled) return;
+    if (!st.passed || st.errors != 0) begin
+      $display("TRACE %s %s: not checked (the test failed before)", cfg.test_name, cfg.cfg_name);
+      return;
+    end
+    // stop the trace: the bench's own enable, or whatever the program left on
+    apb_rd(R_CTRL, stat);
+    if (stat[0]) apb_wr(R_CTRL, stat & ~CTRL_EN);
+    if (readback == "port") sink.release_port();
+    wait_idle(stat);
+    if (readback == "port") sink.drain(64, 100000);
+    apb_rd(R_LOST, lost);
+    apb_rd(R_STAT, stat);
+    h = od_ref_pkg::od_trc_dec_new();
+    load_image(h);
+    wrap = 1'b0;
+    if (readback == "port") begin
+      foreach (sink.words[i]) begin
+        od_ref_pkg::od_trc_dec_push_word(h, sink.words[i][31:0], sink.words[i][63:32]);
+      end
+    end else if (readback == "apb") begin
+      apb_rd(R_WPTR, wptr);
+      apb_rd(R_RAMSZ, ramsz);
+      wrap = stat[3];
+      if (ramsz != cfg.dut_cfg.trace_ram_bytes) begin
+        st.fail("trace", $sformatf("TRRAMSZ reads %0d, Cfg.trace_ram_bytes is %0d", ramsz,
+                                   cfg.dut_cfg.trace_ram_bytes));
+      end
+      read_ram_apb(h, wrap ? wptr : 32'd0, wrap ? cfg.dut_cfg.trace_ram_bytes : wptr);
+    end else begin
+      if (!sw_wptr_seen) begin
+        st.fail("trace", "the program did not read TRWPTR (+trc_readback=sw)");
+        od_ref_pkg::od_trc_dec_free(h);
+        return;
+      end
+      wrap = sw_wrap;
+      nbytes = wrap ? cfg.dut_cfg.trace_ram_bytes : sw_wptr;
+      for (int unsigned i = 0; i < nbytes; i++) begin
+        int unsigned o;
+        o = wrap ? ((sw_wptr + i) % cfg.dut_cfg.trace_ram_bytes) : i;
+        if (!sw_ram.exists(o)) begin
+          st.fail("trace", $sformatf("the program did not read trace RAM byte %0d", o));
+          od_ref_pkg::od_trc_dec_free(h);
+          return;
+        end
+        od_ref_pkg::od_trc_dec_push_byte(h, 32'(sw_ram[o]));
+      end
+    end
+    ok = od_ref_pkg::od_trc_dec_run(h, 0, 32'(wrap)) != 0;
+    why = ok ? "" : od_ref_pkg::od_trc_dec_error(h);
+    compare(h, ok, why, wrap, lost, stat);
+    od_ref_pkg::od_trc_dec_free(h);
+  endtask
+
+  local function void load_image(chandle h);
+    od_pkg::od_region_e regs[3];
+    regs = '{od_pkg::REGION_ITCM, od_pkg::REGION_XDTCM, od_pkg::REGION_YDTCM};
+    foreach (regs[r]) begin
+      od_ref_pkg::od_trc_dec_region(h, img.base(regs[r]), img.words(regs[r]) * 4);
+      for (int unsigned i = 0; i < img.words(regs[r]); i++) begin
+        od_ref_pkg::od_trc_dec_write_word(h, img.base(regs[r]) + (i << 2), img.word(regs[r], i));
+      end
+    end
+  endfunction
+
+  local task read_ram_apb(chandle h, bit [31:0] from, bit [31:0] nbytes);
+    bit [31:0] w;
+    apb_wr(R_RADDR, from);
+    for (int unsigned i = 0; i < nbytes; i += 4) begin
+      apb_rd(R_RDATA, w);
+      for (int j = 0; j < 4; j++) od_ref_pkg::od_trc_dec_push_byte(h, 32'(w[8 * j +: 8]));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Comparison
+  // ------------------------------------------------------------------------------------------
+  local function int unsigned item(chandle h, int unsigned i, int unsigned which);
+    return od_ref_pkg::od_trc_dec_item(h, i, which);
+  endfunction
+
+  // The next record-level items from item i match recs from j on (up to 32 of them)
+  local function bit ahead_ok(chandle h, int unsigned i, int unsigned j);
+    int unsigned n;
+    int unsigned k;
+    n = od_ref_pkg::od_trc_dec_items(h);
+    k = 0;
+    for (int unsigned x = i; x < n && k < 32; x++) begin
+      int unsigned kind;
+      kind = item(h, x, 0);
+      if (kind == IT_OFF || kind == IT_GAP) break;
+      if (kind != IT_INSN && kind != IT_TRAP) continue;
+      if (j + k >= recs.size()) break;
+      if (recs[j + k].pc != item(h, x, 1) || recs[j + k].trap != (kind == IT_TRAP)) return 1'b0;
+      k++;
+    end
+    return 1'b1;
+  endfunction
+
+  local function string rec_str(int unsigned j);
+    return $sformatf("record #%0d pc 0x%08h%s%s", j, recs[j].pc, recs[j].trap ? " (trap)" : "",
+                     recs[j].intr ? " (interrupt entry before it)" : "");
+  endfunction
+
+  local function void compare(chandle h, bit dec_ok, string why, bit wrap, bit [31:0] lost,
+                              bit [31:0] stat);
+    int unsigned n;
+    int unsigned ptr;
+    int unsigned matched;
+    int unsigned first;
+    int unsigned gaps;
+    int unsigned ovf;
+    int unsigned nbytes;
+    bit          seg;
+    bit          any_skip;
+    bit          int_seen;
+    bit          bad;
+    n = od_ref_pkg::od_trc_dec_items(h);
+    ptr = 0;
+    matched = 0;
+    first = 0;
+    gaps = 0;
+    seg = 1'b0;
+    any_skip = bench_en || wrap;   // the start (bench enable, wrapped RAM) may be lost
+    int_seen = 1'b0;
+    bad = 1'b0;
+    for (int unsigned i = 0; i < n && ptr < recs.size() && !bad; i++) begin
+      int unsigned kind;
+      bit [31:0]   pc;
+      int unsigned aux;
+      kind = item(h, i, 0);
+      pc = item(h, i, 1);
+      aux = item(h, i, 2);
+      case (kind)
+        IT_SYNC: begin
+          if (aux != 0 || !seg) begin
+            // a segment starts: its first record-level item decides where
+            int unsigned x;
+            int unsigned j;
+            bit found;
+            for (x = i + 1; x < n; x++) begin
+              if (item(h, x, 0) == IT_INSN || item(h, x, 0) == IT_TRAP) break;
+              if (item(h, x, 0) == IT_OFF || item(h, x, 0) == IT_GAP) break;
+            end
+            found = 1'b0;
+            if (x < n && (item(h, x, 0) == IT_INSN || item(h, x, 0) == IT_TRAP)) begin
+              for (j = ptr; j < recs.size(); j++) begin
+                if (recs[j].pc == item(h, x, 1) && ahead_ok(h, x, j)) begin
+                  found = 1'b1;
+                  break;
+                end
+                if (!any_skip && recs[j].traced && !recs[j].unsure) break;
+              end
+            end else begin
+              continue;   // an empty segment
+            end
+            if (!found) begin
+              if (j < recs.size()) begin
+                st.fail("trace", $sformatf("%s is traced by the filters but not in the trace %s",
+                                           rec_str(j), "(before a SYNC)"));
+              end else begin
+                st.fail("trace", $sformatf("no record matches the segment of the SYNC at %s",
+                                           $sformatf("0x%08h (item %0d)", pc, i)));
+              end
+              bad = 1'b1;
+              continue;
+            end
+            if (matched == 0) first = j;
+            ptr = j;
+            seg = 1'b1;
+            any_skip = 1'b0;
+          end
+        end
+        IT_INT: begin
+          if (!seg) continue;
+          if (!recs[ptr].intr || recs[ptr].intr_id != aux[6:0] ||
+              recs[ptr].intr_ovf != aux[7]) begin
+            st.fail("trace", $sformatf("interrupt entry (source %0d%s) in the trace, %s", aux[6:0],
+                                       aux[7] ? ", overflow trap" : "", rec_str(ptr)));
+            bad = 1'b1;
+          end
+          int_seen = 1'b1;
+        end
+        IT_INSN, IT_TRAP: begin
+          rec_t e;
+          if (!seg) continue;
+          e = recs[ptr];
+          if (e.pc != pc || e.trap != (kind == IT_TRAP) || (e.trap && e.cause != 6'(aux))) begin
+            st.fail("trace", $sformatf("the trace gives %s 0x%08h%s, the retire stream %s",
+                                       (kind == IT_TRAP) ? "a trap at" : "pc", pc,
+                                       (kind == IT_TRAP) ? $sformatf(" (cause %0d)", aux) : "",
+                                       rec_str(ptr)));
+            bad = 1'b1;
+          end else if (e.intr && !int_seen) begin
+            st.fail("trace", $sformatf("no interrupt entry in the trace before %s", rec_str(ptr)));
+            bad = 1'b1;
+          end else if ((aux & IA_CHAIN) != 0 && (!e.chain || e.intr_id != aux[6:0])) begin
+            st.fail("trace", $sformatf("CHAIN (source %0d) in the trace, %s%s", aux[6:0],
+                                       rec_str(ptr), e.chain ? "" : " is no tail chain"));
+            bad = 1'b1;
+          end else if ((aux & IA_RET) != 0 && (!e.mret || e.chain)) begin
+            st.fail("trace", $sformatf("RET in the trace, %s is no returning MRET", rec_str(ptr)));
+            bad = 1'b1;
+          end else if (e.chain && (aux & IA_CHAIN) == 0) begin
+            st.fail("trace", $sformatf("%s is a tail chain, the trace has no CHAIN",
+                                       rec_str(ptr)));
+            bad = 1'b1;
+          end else if (item(h, i, 3) != 32'(e.priv)) begin
+            st.fail("trace", $sformatf("the trace gives privilege %0d for %s (model: %0d)",
+                                       item(h, i, 3), rec_str(ptr), e.priv));
+            bad = 1'b1;
+          end else if (!e.traced && !e.unsure) begin
+            st.fail("trace", $sformatf("%s is in the trace, the filters do not trace it",
+                                       rec_str(ptr)));
+            bad = 1'b1;
+          end
+          int_seen = 1'b0;
+          matched++;
+          ptr++;
+        end
+        IT_OFF: seg = 1'b0;
+        IT_GAP: begin
+          seg = 1'b0;
+          any_skip = 1'b1;
+          gaps++;
+        end
+        default: ;
+      endcase
+    end
+    if (bad) return;
+    if (!dec_ok && ptr < recs.size()) begin
+      st.fail("trace", $sformatf("undecodable trace (%0d records matched): %s", matched, why));
+      return;
+    end
+    if (!dec_ok) begin
+      $display("TRACE note: after the end of the test: %s", why);
+    end
+    for (int unsigned j = ptr; j < recs.size(); j++) begin
+      if (recs[j].traced && !recs[j].unsure && !any_skip) begin
+        st.fail("trace", $sformatf("missing trace at the end: %s and %0d later records", rec_str(j),
+                                   recs.size() - j - 1));
+        return;
+      end
+    end
+    if (matched == 0 && recs.size() != 0) begin
+      st.fail("trace", "no record of the run is in the trace");
+      return;
+    end
+    if (min_frac != 0 && matched * 100 < min_frac * recs.size()) begin
+      st.fail("trace", $sformatf("%0d of %0d records traced, below %0d %%", matched, recs.size(),
+                                 min_frac));
+    end
+    ovf = od_ref_pkg::od_trc_dec_count(h, P_OVF);
+    nbytes = od_ref_pkg::od_trc_dec_bytes(h);
+    if (ovf_mode == "forbid" && (ovf != 0 || lost != 0 || stat[1])) begin
+      st.fail("trace", $sformatf("packets lost: %0d OVF packets, TRLOST %0d, TRSTAT.OVF %0d",
+                                 ovf, lost, stat[1]));
+    end
+    if (ovf_mode == "require" && (ovf == 0 || lost == 0)) begin
+      st.fail("trace", $sformatf("no loss (%0d OVF packets, TRLOST %0d): the test needs one", ovf,
+                                 lost));
+    end
+    $display({"TRACE %s %s: %0d bytes (%s), %0d packets, %0d of %0d records matched (first #%0d),",
+              " %0d overflow gaps, TRLOST %0d, %0.3f bytes per traced instruction, cycle at the",
+              " end of the test %0d"},
+             cfg.test_name, cfg.cfg_name, nbytes, readback, pkts(h), matched, recs.size(), first,
+             gaps, lost, (matched == 0) ? 0.0 : real'(nbytes) / real'(matched), done_cycle);
+  endfunction
+
+  local function int unsigned pkts(chandle h);
+    int unsigned s;
+    s = 0;
+    for (int unsigned t = 1; t < 14; t++) s += od_ref_pkg::od_trc_dec_count(h, t);
+    return s;
+  endfunction
+
+endclass
