@@ -135,7 +135,6 @@ module od_trace
   od_trace_ser u_ser (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .ts_en_i    (ctrl.ts_en),
       .ev_valid_i (ev_valid),
       .ev_ready_o (ev_ready),
       .ev_i       (ev),

@@ -211,6 +211,7 @@ module od_trace_ev
     ev.map_bits         = flush_front ? map_bits_q : new_bits;
     ev.lost             = ovf_cnt_q;
     ev.ts               = ts_q;
+    ev.ts_en            = ctrl_i.ts_en;
     ev.priv_m           = priv_m_i;
     ev.pc               = rec_i[0].pc;
     ev.int_epc          = last_npc_q;
@@ -241,9 +242,12 @@ module od_trace_ev
   logic [NUM_SLOTS-1:0] npkt_mask;
   logic [          3:0] npkt;
 
-  assign drop      = ev_v && (dropping_q || !q_ready);
-  assign push      = ev_v && !drop;
-  assign npkt_mask = ev.slot;
+  assign drop = ev_v && (dropping_q || !q_ready);
+  assign push = ev_v && !drop;
+  // Packets a dropped event costs the trace: not the OVF, SYNC and LCTX that the drop itself causes
+  assign npkt_mask = ovf_pend_q ? (ev.slot & ~NUM_SLOTS'((1 << SLOT_OVF) | (1 << SLOT_SYNC) |
+                                                         (1 << SLOT_LCTX0) | (1 << SLOT_LCTX1)))
+                                : ev.slot;
 
   always_comb begin : p_npkt
     npkt = '0;

@@ -61,7 +61,7 @@ module od_trace_pack
     s = {64'd0, pkt_i.bytes};
     for (int b = 0; b < 3; b++) begin
       if (fill_after[b]) begin
-        s = s << (64 << b);
+        s = s << (8 << b);
       end
     end
     appended = take ? (shifted | s) : shifted;

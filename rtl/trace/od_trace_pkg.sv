@@ -161,6 +161,7 @@ package od_trace_pkg;
     logic [MAP_BITS-1:0]           map_bits;   // BMAP: bit 0 oldest
     logic [OVF_CNT_W-1:0]          lost;       // OVF
     logic [TS_W-1:0]               ts;         // SYNC and TS: timestamp of the cycle
+    logic                          ts_en;      // SYNC carries the timestamp
     logic                          priv_m;     // SYNC, RESUME: privilege of the cycle
     word_t                         pc;         // SYNC, RESUME PC; INT handler: the older record
     word_t                         int_epc;    // INT: interrupted PC

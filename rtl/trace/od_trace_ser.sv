@@ -14,7 +14,6 @@ module od_trace_ser
 (
     input  logic          clk_i,        // core clock
     input  logic          rst_ni,       // asynchronous reset, active low
-    input  logic          ts_en_i,      // TRCTRL.TSEN: SYNC carries the timestamp
     // Event queue
     input  logic          ev_valid_i,   // an event is queued
     output logic          ev_ready_o,   // its last packet is formed this cycle
@@ -142,12 +141,12 @@ module od_trace_ser
     end
     fmt[SLOT_TS].len        = PKT_LEN_W'(2) + PKT_LEN_W'(ts_m);
     // SYNC
-    fmt[SLOT_SYNC].bytes[0] = {ts_en_i, ev_i.priv_m, 2'b00, HDR_SYNC};
+    fmt[SLOT_SYNC].bytes[0] = {ev_i.ts_en, ev_i.priv_m, 2'b00, HDR_SYNC};
     for (int i = 0; i < 4; i++) begin
       fmt[SLOT_SYNC].bytes[1+i] = ev_i.pc[8*i+:8];
-      fmt[SLOT_SYNC].bytes[5+i] = ts_en_i ? ev_i.ts[8*i+:8] : 8'h00;
+      fmt[SLOT_SYNC].bytes[5+i] = ev_i.ts_en ? ev_i.ts[8*i+:8] : 8'h00;
     end
-    fmt[SLOT_SYNC].len  = ts_en_i ? PKT_LEN_W'(9) : PKT_LEN_W'(5);
+    fmt[SLOT_SYNC].len  = ev_i.ts_en ? PKT_LEN_W'(9) : PKT_LEN_W'(5);
     new_ref[SLOT_SYNC]  = ev_i.pc;
     sets_ref[SLOT_SYNC] = 1'b1;
     // LCTX of each loop
