@@ -486,3 +486,36 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
+* Trace page, branch map at a hardware-loop end (doc/trace.rst, BMAP; found by reasoning, no
+  test isolates it yet): the outcome bit is 1 "when ``next_pc`` differs from ``pc`` plus the
+  instruction length", but a not-taken conditional branch that is the last instruction of an
+  active loop body whose back edge is followed has ``next_pc`` = the loop start, so it gets a 1;
+  the decoder algorithm reads a 1 as taken (``p`` = the branch target, the count unchanged) and
+  leaves the program's path. The bit must be the branch's own outcome, or the decoder rule must
+  say how a 1 at a loop end is read. The checker's decoder (``dv/ref/od_trace_dec.cc``) follows
+  the decoder algorithm: a design that follows the encoder sentence fails such a program.
+* Trace page, walks inside hardware-loop bodies (doc/trace.rst, Decoder algorithm: "walking
+  until ``p`` equals a PC with the queue empty is unambiguous"): not so when the carried PC lies
+  in a loop body without conditional branches: the walk passes it once per iteration (EXC, INT,
+  HALT, OFF, a periodic SYNC inside such a loop; INT's LCTX pair shows both loops cleared, so
+  the packet does not tell the iteration). The checker's decoder looks ahead in the stream: it
+  stops where the loop counts equal those of the LCTX pair that describes the same point later
+  (after the matching RET for EXC and INT, after RESUME for HALT, the SYNC's own pair), and
+  falls back to the first pass when that does not match. An OFF inside such a body has no
+  later pair: the decoder takes the first pass, which can be wrong (no test stops the trace
+  there). The page needs the count in these packets or a rule that makes the walk unique.
+* Trace page, SYNC in an interrupt-entry cycle (doc/trace.rst, SYNC and Events and ordering):
+  SYNC carries "the PC of the oldest record of the cycle", which in the cycle of an INT is the
+  handler's first instruction, while INT then asks the decoder to walk to the interrupted PC;
+  the checker's decoder accepts an INT right after a SYNC at the handler's address without a
+  walk (and a RESUME right after a SYNC at its PC). The page should say which PC such a SYNC
+  carries.
+* Trace page, predicated-off loop setup: LCTX follows every retired ``LPSETUP``/``LPSETUPI``,
+  and the decoder resolves the PC as the loop's start when its count is not 0; a predicated-off
+  setup writes nothing and continues at ``pc + 4``, but an already active loop of the same index
+  sends the decoder to that loop's start. The page should exclude predicated-off setups or say
+  how the decoder sees them (no test has one).
+* Trace checker: a store to ``TRCTRL``, ``TRSTART`` or ``TRSTOP`` takes effect at a cycle the
+  page does not give; the checker accepts either for the 32 retire groups after such a store
+  (doc/verification.rst, Instruction trace checker). The bench's own enable over the APB lands
+  some tens of cycles after the release: the instructions before the first SYNC are not compared.

@@ -21,6 +21,9 @@
 //                       end); +trc_block_at=C +trc_block_len=N: low for N cycles from cycle C
 //   +trc_ovf=allow|forbid|require  lost packets (default allow); forbid also reads TRLOST = 0
 //   +trc_min_frac=P     at least P % of the retired records must be traced and matched
+//   +trc_dump           print every decoded item
+// A reset of the core (rst_ni) starts the check again: the records, the stream and the
+// register model of the run before it are dropped, and the bench programs the trace again.
 class od_trace_checker extends od_retire_listener;
 
   typedef struct {
@@ -35,6 +38,7 @@ class od_trace_checker extends od_retire_listener;
     bit [1:0]        priv;
     bit              traced;
     bit              unsure;
+    longint unsigned gidx;
   } rec_t;
 
   // register offsets (doc/trace.rst, Registers), core-local at 0x3300 + x, APB at 0x3800 + x
@@ -182,7 +186,13 @@ class od_trace_checker extends od_retire_listener;
         R_STOP: m_stop = lane_merge(m_stop, a.addr, a.size, a.wdata);
         default: return;
       endcase
+      // either way for the groups around the store: the encoder's records lag the core, so
+      // the write may reach records retired before the store as well as after it
       unsure_until = longint'(ngroups) + longint'(unsure_groups);
+      for (int j = recs.size() - 1; j >= 0; j--) begin
+        if (recs[j].gidx + 64'(unsure_groups) < ngroups) break;
+        recs[j].unsure = 1'b1;
+      end
     end
     if (a.kind == od_pkg::MEMK_LOAD && off >= CL_WIN && off < CL_WIN + 32'h2000) begin
       for (int i = 0; i < (1 << a.size); i++) begin
@@ -250,10 +260,28 @@ class od_trace_checker extends od_retire_listener;
     foreach (grp[i]) begin
       grp[i].traced = m_ctrl[0] && any;
       grp[i].unsure = unsure;
+      grp[i].gidx = ngroups;
       recs.push_back(grp[i]);
     end
     grp.delete();
     ngroups++;
+  endfunction
+
+  // A core reset: the trace registers and the stream start again
+  function void restart();
+    recs.delete();
+    grp.delete();
+    sink.words.delete();
+    sw_ram.delete();
+    sw_wptr_seen = 1'b0;
+    sw_wrap = 1'b0;
+    m_ctrl = bench_en ? ctrl_val : 32'h0000_3000;
+    m_start = has_start ? start_val : 32'd0;
+    m_stop = has_stop ? stop_val : 32'd0;
+    trig_on = 1'b0;
+    ngroups = 0;
+    unsure_until = -1;
+    priv_last = 2'd3;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -277,16 +305,23 @@ class od_trace_checker extends od_retire_listener;
     if (!enabled) return;
     if (vif.trace_ready === 1'bx) vif.trace_ready = 1'b1;
     sink.run();
-    if (!bench_en) return;
     fork
-      begin
+      forever begin
         wait (vif.rst_n === 1'b1 && vif.dbg_rst_n === 1'b1);
-        if (has_sync) apb_wr(R_SYNC, sync_val);
-        if (has_start) apb_wr(R_START, start_val);
-        if (has_stop) apb_wr(R_STOP, stop_val);
-        apb_wr(R_CTRL, ctrl_val);
-        $display("[%0t] trace: TRCTRL = 0x%08h written over the APB (core cycle %0d)", $time,
-                 ctrl_val, mon.cycle);
+        @(negedge vif.clk);
+        if (vif.rst_n !== 1'b1 || vif.dbg_rst_n !== 1'b1) continue;
+        if (bench_en) begin
+          if (has_sync) apb_wr(R_SYNC, sync_val);
+          if (has_start) apb_wr(R_START, start_val);
+          if (has_stop) apb_wr(R_STOP, stop_val);
+          apb_wr(R_CTRL, ctrl_val);
+          $display("[%0t] trace: TRCTRL = 0x%08h written over the APB (core cycle %0d)", $time,
+                   ctrl_val, mon.cycle);
+        end
+        wait (vif.rst_n !== 1'b1);
+        if (st.done) break;
+        $display("[%0t] trace: core reset, the trace check starts again", $time);
+        restart();
       end
     join_none
   endtask
@@ -359,6 +394,7 @@ class od_trace_checker extends od_retire_listener;
     end
     ok = od_ref_pkg::od_trc_dec_run(h, 0, 32'(wrap)) != 0;
     why = ok ? "" : od_ref_pkg::od_trc_dec_error(h);
+    dump(h, lost, stat);
     compare(h, ok, why, wrap, lost, stat);
     od_ref_pkg::od_trc_dec_free(h);
   endtask
@@ -571,11 +607,29 @@ class od_trace_checker extends od_retire_listener;
       st.fail("trace", $sformatf("no loss (%0d OVF packets, TRLOST %0d): the test needs one", ovf,
                                  lost));
     end
-    $display({"TRACE %s %s: %0d bytes (%s), %0d packets, %0d of %0d records matched (first #%0d),",
-              " %0d overflow gaps, TRLOST %0d, %0.3f bytes per traced instruction, cycle at the",
-              " end of the test %0d"},
-             cfg.test_name, cfg.cfg_name, nbytes, readback, pkts(h), matched, recs.size(), first,
-             gaps, lost, (matched == 0) ? 0.0 : real'(nbytes) / real'(matched), done_cycle);
+    $display("%s", $sformatf({"TRACE %s %s: %0d bytes (%s), %0d packets, %0d of %0d records ",
+                              "matched (first #%0d), %0d overflow gaps, TRLOST %0d, %0.3f bytes ",
+                              "per traced instruction, cycle at the end of the test %0d"},
+                             cfg.test_name, cfg.cfg_name, nbytes, readback, pkts(h), matched,
+                             recs.size(), first, gaps, lost,
+                             (matched == 0) ? 0.0 : real'(nbytes) / real'(matched), done_cycle));
+  endfunction
+
+  local function void dump(chandle h, bit [31:0] lost, bit [31:0] stat);
+    string s;
+    s = "";
+    for (int unsigned t = 0; t < 14; t++) begin
+      s = {s, $sformatf(" %0d", od_ref_pkg::od_trc_dec_count(h, t))};
+    end
+    $display("TRACE packets by type (PAD BMAP ITGT EXC INT RET CHAIN SYNC OVF HALT RESUME OFF %s",
+             $sformatf("LCTX TS):%s; %0d bytes, %0d items, %0d records, TRLOST %0d, TRSTAT 0x%0h",
+                       s, od_ref_pkg::od_trc_dec_bytes(h), od_ref_pkg::od_trc_dec_items(h),
+                       recs.size(), lost, stat));
+    if (!$test$plusargs("trc_dump")) return;
+    for (int unsigned i = 0; i < od_ref_pkg::od_trc_dec_items(h); i++) begin
+      $display("TRACE item %0d: kind %0d pc 0x%08h aux 0x%0h priv %0d packet %0d", i,
+               item(h, i, 0), item(h, i, 1), item(h, i, 2), item(h, i, 3), item(h, i, 4));
+    end
   endfunction
 
   local function int unsigned pkts(chandle h);

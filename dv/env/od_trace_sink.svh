@@ -42,7 +42,10 @@ class od_trace_sink;
     fork
       forever begin
         @(posedge vif.smp);
-        if (vif.rst_n !== 1'b1) continue;
+        if (vif.rst_n !== 1'b1) begin
+          words.delete();   // a reset starts the stream again
+          continue;
+        end
         if (vif.trace.valid === 1'b1) begin
           last_valid_cycle = cycle;
           if (vif.trace_ready === 1'b1) words.push_back(vif.trace.data);

@@ -92,7 +92,9 @@ struct Enc {
     put(f1, k1);
     put(f2, k2);
   }
-  void exc(unsigned cause, uint32_t mepc, uint32_t handler) { two(0x04, false, cause, mepc, handler); }
+  void exc(unsigned cause, uint32_t mepc, uint32_t handler) {
+    two(0x04, false, cause, mepc, handler);
+  }
   void intr(unsigned id, uint32_t pc, uint32_t handler, bool o = false) {
     two(0x06, o, id, pc, handler);
   }
@@ -137,7 +139,8 @@ struct Prog {
     }
     d.add_region(0, 4096);
     for (uint32_t a = 0; a < 4096; a += 4) {
-      d.write_word(a, m[a] | (m[a + 1] << 8) | (m[a + 2] << 16) | (static_cast<uint32_t>(m[a + 3]) << 24));
+      d.write_word(a, m[a] | (m[a + 1] << 8) | (m[a + 2] << 16) |
+                          (static_cast<uint32_t>(m[a + 3]) << 24));
     }
   }
 };
