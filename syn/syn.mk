@@ -28,7 +28,7 @@ CFG           ?= npu
 SYN_CONFIGS   := npu sensor
 
 # Units measured by synth-units: every module of these folders' file lists except packages.
-SYN_UNIT_DIRS ?= common fetch align decode exec lsu tcm trap core mac fpu hwloop irq biu debug
+SYN_UNIT_DIRS ?= common fetch align decode exec lsu tcm trap core mac fpu hwloop irq biu debug trace
 SYN_UNIT_LISTS = $(wildcard $(addprefix $(SYN_ROOT)/rtl/,$(join $(SYN_UNIT_DIRS),\
                    $(patsubst %,/%.f,$(SYN_UNIT_DIRS)))))
 SYN_UNITS     ?= $(filter-out %_pkg,$(basename $(notdir $(shell cat $(SYN_UNIT_LISTS) 2>/dev/null \

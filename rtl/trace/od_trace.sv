@@ -90,13 +90,14 @@ module od_trace
   // ---------------------------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------------------------
-  logic                         ev_valid;
-  logic                         ev_ready;
-  od_trace_ev_t                 ev;
-  logic         [EVQ_CNT_W-1:0] level;
-  logic                         ev_busy;
-  logic         [          3:0] lost_n;
-  logic         [     TS_W-1:0] ts;
+  logic                          ev_valid;
+  logic                          ev_ready;
+  od_trace_ev_t                  ev;
+  od_trace_lp_t [NUM_HWLOOP-1:0] ev_lp;
+  logic         [ EVQ_CNT_W-1:0] level;
+  logic                          ev_busy;
+  logic         [           3:0] lost_n;
+  logic         [      TS_W-1:0] ts;
 
   od_trace_ev u_ev (
       .clk_i         (clk_i),
@@ -110,6 +111,7 @@ module od_trace
       .ev_valid_o    (ev_valid),
       .ev_ready_i    (ev_ready),
       .ev_o          (ev),
+      .ev_lp_o       (ev_lp),
       .level_o       (level),
       .busy_o        (ev_busy),
       .hold_o        (hold_o),
@@ -138,6 +140,7 @@ module od_trace
       .ev_valid_i (ev_valid),
       .ev_ready_o (ev_ready),
       .ev_i       (ev),
+      .ev_lp_i    (ev_lp),
       .pkt_valid_o(pkt_valid),
       .pkt_ready_i(pkt_ready),
       .pkt_o      (pkt),

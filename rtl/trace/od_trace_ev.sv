@@ -31,6 +31,7 @@ module od_trace_ev
     output logic                            ev_valid_o,      // an event is queued
     input  logic                            ev_ready_i,      // the serializer takes it
     output od_trace_ev_t                    ev_o,            // oldest event
+    output od_trace_lp_t   [NUM_HWLOOP-1:0] ev_lp_o,         // its loop context
     // Status
     output logic           [ EVQ_CNT_W-1:0] level_o,         // queued events
     output logic                            busy_o,          // the queue is not empty
@@ -217,7 +218,6 @@ module od_trace_ev
     ev.int_epc          = last_npc_q;
     ev.int_id           = rec_i[0].id;
     ev.int_ovf          = rec_i[0].intr_ovf;
-    ev.lp               = lp_i;
     ev.cf               = cf_kind;
     ev.cf_a1            = cf_rec.next_pc;
     ev.cf_a2            = cf_rec.next_pc;
@@ -272,6 +272,33 @@ module od_trace_ev
       .out_data_o (ev_o),
       .count_o    (q_count)
   );
+
+  // The loop context of each event, in a queue of its own pushed and popped with u_evq (two
+  // arrays below the flow's memory limit instead of one above it)
+  // Valid and ready of u_lpq equal u_evq's (asserted below)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic lpq_ready;
+  logic lpq_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  od_fifo #(
+      .Depth      (EVQ_DEPTH),
+      .T          (od_trace_lp_t[NUM_HWLOOP-1:0]),
+      .FallThrough(1'b0)
+  ) u_lpq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (lpq_ready),
+      .in_data_i  (lp_i),
+      .out_valid_o(lpq_valid),
+      .out_ready_i(ev_ready_i),
+      .out_data_o (ev_lp_o),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign level_o  = q_count;
   assign busy_o   = ev_valid_o;
@@ -449,6 +476,10 @@ module od_trace_ev
   a_ev_bmap_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev.slot[SLOT_BMAP] |-> (ev.map_cnt != 0))
   else $error("od_trace_ev: empty branch map formed");
+  a_ev_queues_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lpq_valid == ev_valid_o) && (lpq_ready == q_ready))
+  else $error("od_trace_ev: event and loop-context queues disagree");
   a_ev_push_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> q_ready)
   else $error("od_trace_ev: push into a full event queue");

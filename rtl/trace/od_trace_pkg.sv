@@ -1,7 +1,8 @@
 // od_trace_pkg: packet codes, register offsets and the internal records of the instruction
 // trace encoder (doc/trace.rst).
 // Function: shared definitions only; no logic. od_trace_rec_t is the classified retire record of
-// od_trace_in, od_trace_ev_t the event (a fixed sequence of optional packet slots) that
+// od_trace_in, od_trace_ev_t the event (its loop context travels beside it in a queue of its
+// own, so that each queue stays below the flow's 4096-bit memory limit) (a fixed sequence of optional packet slots) that
 // od_trace_ev queues and od_trace_ser turns into packets.
 package od_trace_pkg;
 
@@ -156,23 +157,22 @@ package od_trace_pkg;
   } od_trace_cf_e;
 
   typedef struct packed {
-    logic [NUM_SLOTS-1:0]          slot;       // present packets
-    logic [MAP_CNT_W-1:0]          map_cnt;    // BMAP: outcome bits, 1 .. 32
-    logic [MAP_BITS-1:0]           map_bits;   // BMAP: bit 0 oldest
-    logic [OVF_CNT_W-1:0]          lost;       // OVF
-    logic [TS_W-1:0]               ts;         // SYNC and TS: timestamp of the cycle
-    logic                          ts_en;      // SYNC carries the timestamp
-    logic                          priv_m;     // SYNC, RESUME: privilege of the cycle
-    word_t                         pc;         // SYNC, RESUME PC; INT handler: the older record
-    word_t                         int_epc;    // INT: interrupted PC
-    logic [6:0]                    int_id;
-    logic                          int_ovf;
-    od_trace_lp_t [NUM_HWLOOP-1:0] lp;         // LCTX
-    od_trace_cf_e                  cf;         // kind of the SLOT_CF packet
-    word_t                         cf_a1;      // ITGT, RET, CHAIN, HALT, OFF address; EXC mepc
-    word_t                         cf_a2;      // EXC handler
-    logic [6:0]                    cf_code;    // EXC cause, CHAIN source
-    logic                          cf_priv_m;  // RET: privilege after the return
+    logic [NUM_SLOTS-1:0] slot;       // present packets
+    logic [MAP_CNT_W-1:0] map_cnt;    // BMAP: outcome bits, 1 .. 32
+    logic [MAP_BITS-1:0]  map_bits;   // BMAP: bit 0 oldest
+    logic [OVF_CNT_W-1:0] lost;       // OVF
+    logic [TS_W-1:0]      ts;         // SYNC and TS: timestamp of the cycle
+    logic                 ts_en;      // SYNC carries the timestamp
+    logic                 priv_m;     // SYNC, RESUME: privilege of the cycle
+    word_t                pc;         // SYNC, RESUME PC; INT handler: the older record
+    word_t                int_epc;    // INT: interrupted PC
+    logic [6:0]           int_id;
+    logic                 int_ovf;
+    od_trace_cf_e         cf;         // kind of the SLOT_CF packet
+    word_t                cf_a1;      // ITGT, RET, CHAIN, HALT, OFF address; EXC mepc
+    word_t                cf_a2;      // EXC handler
+    logic [6:0]           cf_code;    // EXC cause, CHAIN source
+    logic                 cf_priv_m;  // RET: privilege after the return
   } od_trace_ev_t;
 
   // Packet from the serializer to the packer

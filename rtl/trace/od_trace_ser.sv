@@ -12,18 +12,19 @@ module od_trace_ser
   import od_pkg::*;
   import od_trace_pkg::*;
 (
-    input  logic          clk_i,        // core clock
-    input  logic          rst_ni,       // asynchronous reset, active low
+    input  logic                           clk_i,        // core clock
+    input  logic                           rst_ni,       // asynchronous reset, active low
     // Event queue
-    input  logic          ev_valid_i,   // an event is queued
-    output logic          ev_ready_o,   // its last packet is formed this cycle
-    input  od_trace_ev_t  ev_i,         // oldest event
+    input  logic                           ev_valid_i,   // an event is queued
+    output logic                           ev_ready_o,   // its last packet is formed this cycle
+    input  od_trace_ev_t                   ev_i,         // oldest event
+    input  od_trace_lp_t  [NUM_HWLOOP-1:0] ev_lp_i,      // its loop context
     // To od_trace_pack
-    output logic          pkt_valid_o,  // pkt_o holds a packet
-    input  logic          pkt_ready_i,  // the packer takes it
-    output od_trace_pkt_t pkt_o,        // packet bytes and length
+    output logic                           pkt_valid_o,  // pkt_o holds a packet
+    input  logic                           pkt_ready_i,  // the packer takes it
+    output od_trace_pkt_t                  pkt_o,        // packet bytes and length
     // Status
-    output logic          busy_o        // a packet or part of an event is held
+    output logic                           busy_o        // a packet or part of an event is held
 );
 
   typedef logic [PKT_BYTES-1:0][7:0] bytes_t;
@@ -152,13 +153,13 @@ module od_trace_ser
     // LCTX of each loop
     for (int l = 0; l < NUM_HWLOOP; l++) begin
       logic act;
-      act                        = (ev_i.lp[l].count != '0);
+      act                        = (ev_lp_i[l].count != '0);
       fmt[SLOT_LCTX0+l].bytes[0] = {EXT_LCTX, HDR_EXT};
       fmt[SLOT_LCTX0+l].bytes[1] = {act, 6'd0, 1'(l)};
       for (int i = 0; i < 4; i++) begin
-        fmt[SLOT_LCTX0+l].bytes[2+i]  = act ? ev_i.lp[l].start[8*i+:8] : 8'h00;
-        fmt[SLOT_LCTX0+l].bytes[6+i]  = act ? ev_i.lp[l].lend[8*i+:8] : 8'h00;
-        fmt[SLOT_LCTX0+l].bytes[10+i] = act ? ev_i.lp[l].count[8*i+:8] : 8'h00;
+        fmt[SLOT_LCTX0+l].bytes[2+i]  = act ? ev_lp_i[l].start[8*i+:8] : 8'h00;
+        fmt[SLOT_LCTX0+l].bytes[6+i]  = act ? ev_lp_i[l].lend[8*i+:8] : 8'h00;
+        fmt[SLOT_LCTX0+l].bytes[10+i] = act ? ev_lp_i[l].count[8*i+:8] : 8'h00;
       end
       fmt[SLOT_LCTX0+l].len = act ? PKT_LEN_W'(14) : PKT_LEN_W'(2);
     end

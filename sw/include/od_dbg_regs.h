@@ -86,4 +86,7 @@
 #define OD_DBG_ERR_DECODE         5u
 #define OD_DBG_ERR_ALIGN          6u
 
+/* Instruction trace registers: OD_TR* of od_dsp_regs.h at 0x3800 + (offset - 0x3300) */
+#define OD_DBG_TRACE(off)     (0x3800 + ((off) - 0x3300))
+
 #endif /* OD_DBG_REGS_H */

@@ -2,7 +2,8 @@
  * od_dsp_drv.h: small driver for the Omaha-DSP core complex: CSR access, address-register
  * setup for circular and bit-reversed buffers, static branch prediction, event counters, the
  * interrupt controller (sources, morphing, vector table, level and threshold), the machine
- * timer, the software interrupt, the bus-error capture and the TCM starvation limit. The
+ * timer, the software interrupt, the bus-error capture, the TCM starvation limit, the TCM ECC
+ * and the instruction trace encoder (start, stop, drain of the trace RAM). The
  * shadow-stack spill and fill handlers are in sw/od_ss_handlers.S (sw/include/od_ss.h).
  * Functions are static inline so that a program pays only for what it uses.
  */
@@ -167,5 +168,44 @@ static inline void od_ecc_init(unsigned tcm) {
 
 /* Error counters of TCM `tcm`: corrected in the low half, uncorrectable in the high half. */
 static inline uint32_t od_ecc_counts(unsigned tcm) { return OD_PERIPH_REG(OD_ECCCNT(tcm)); }
+
+/* Instruction trace (trace page). Start tracing into the trace RAM from its first word; mode is
+   OD_TRCTRL_* bits other than EN (RAM_STOP, STALL, TSEN, FILT_*, PRIVM, PRIVU; 0 gives
+   circular, both privileges, no filter, no timestamps). */
+static inline void od_trace_start(uint32_t mode, uint32_t sync_period) {
+  OD_PERIPH_REG(OD_TRCTRL) = mode & ~OD_TRCTRL_EN;
+  OD_PERIPH_REG(OD_TRWPTR) = 0u;
+  OD_PERIPH_REG(OD_TRLOST) = 0u;
+  OD_PERIPH_REG(OD_TRSTAT) = OD_TRSTAT_OVF;
+  OD_PERIPH_REG(OD_TRSYNC) = sync_period;
+  if ((mode & (OD_TRCTRL_PRIVM | OD_TRCTRL_PRIVU)) == 0u) {
+    mode |= OD_TRCTRL_PRIVM | OD_TRCTRL_PRIVU;
+  }
+  OD_PERIPH_REG(OD_TRCTRL) = mode | OD_TRCTRL_EN;
+}
+
+/* Stop tracing and wait until every packet has reached the sink (the last word padded). */
+static inline void od_trace_stop(void) {
+  OD_PERIPH_REG(OD_TRCTRL) = OD_PERIPH_REG(OD_TRCTRL) & ~OD_TRCTRL_EN;
+  while ((OD_PERIPH_REG(OD_TRSTAT) & OD_TRSTAT_BUSY) != 0u) {
+  }
+}
+
+/* Copy the stopped trace RAM to dst (at most max_words 32-bit words), oldest byte first: from
+   0 to TRWPTR, or the whole RAM from TRWPTR when it wrapped or filled. Returns the words copied. */
+static inline uint32_t od_trace_drain(uint32_t *dst, uint32_t max_words) {
+  uint32_t stat = OD_PERIPH_REG(OD_TRSTAT);
+  uint32_t size = OD_PERIPH_REG(OD_TRRAMSZ);
+  uint32_t wptr = OD_PERIPH_REG(OD_TRWPTR);
+  uint32_t full = (stat & (OD_TRSTAT_WRAP | OD_TRSTAT_FULL)) != 0u;
+  uint32_t bytes = full ? size : wptr;
+  uint32_t start = full ? wptr : 0u;
+  uint32_t n = 0u;
+  for (uint32_t i = 0u; (i < bytes) && (n < max_words); i += 4u) {
+    uint32_t off = (start + i) & (size - 1u);
+    dst[n++] = OD_PERIPH_REG(OD_TRRAM + off);
+  }
+  return n;
+}
 
 #endif /* OD_DSP_DRV_H */

@@ -192,4 +192,37 @@
 #define OD_EXC_ECALL_U          8
 #define OD_EXC_ECALL_M          11
 
+/* Instruction trace encoder (trace page, Registers): core-local offsets; the same layout is at
+   debug APB offset 0x3800 + x (sw/include/od_dbg_regs.h) */
+#define OD_TRCTRL           0x3300 /* control, reset 0x3000 (PRIVM, PRIVU) */
+#define OD_TRCTRL_EN        (1u << 0)
+#define OD_TRCTRL_SINK_PORT (1u << 1)  /* 1: trace_o port, 0: trace RAM */
+#define OD_TRCTRL_RAM_STOP  (1u << 2)  /* 1: stop when full, 0: circular */
+#define OD_TRCTRL_STALL     (1u << 3)  /* hold issue while the event queue is near full */
+#define OD_TRCTRL_TSEN      (1u << 4)  /* timestamps */
+#define OD_TRCTRL_FLUSH     (1u << 5)  /* write 1: pad and write the partial word */
+#define OD_TRCTRL_FILT_NONE    (0u << 8)
+#define OD_TRCTRL_FILT_RANGE   (1u << 8)  /* TRSTART <= pc < TRSTOP */
+#define OD_TRCTRL_FILT_TRIGGER (2u << 8)  /* start at pc == TRSTART, stop after pc == TRSTOP */
+#define OD_TRCTRL_PRIVM     (1u << 12) /* trace machine mode */
+#define OD_TRCTRL_PRIVU     (1u << 13) /* trace user mode */
+#define OD_TRSTAT           0x3304 /* status; write 1 to OVF clears it */
+#define OD_TRSTAT_BUSY      (1u << 0)
+#define OD_TRSTAT_OVF       (1u << 1)
+#define OD_TRSTAT_FULL      (1u << 2)
+#define OD_TRSTAT_WRAP      (1u << 3)
+#define OD_TRSTAT_HOLD      (1u << 4)
+#define OD_TRSTAT_LEVEL(s)  (((s) >> 8) & 0x1Fu)
+#define OD_TRLOST           0x3308 /* lost packets (saturating); any write clears */
+#define OD_TRSYNC           0x330C /* [15:0] sync period in packets, reset 256; 0: none */
+#define OD_TRTSPRE          0x3310 /* [15:0] timestamp prescale */
+#define OD_TRTS             0x3314 /* timestamp counter */
+#define OD_TRSTART          0x3318 /* [31:1] start address */
+#define OD_TRSTOP           0x331C /* [31:1] stop address */
+#define OD_TRWPTR           0x3320 /* byte offset of the next RAM word; a write clears WRAP, FULL */
+#define OD_TRRAMSZ          0x3324 /* trace RAM bytes */
+#define OD_TRRADDR          0x3328 /* byte offset of the next TRRDATA read */
+#define OD_TRRDATA          0x332C /* RAM word at TRRADDR; advances TRRADDR by 4 */
+#define OD_TRRAM            0x8000 /* trace RAM read window, TRRAMSZ bytes */
+
 #endif /* OD_DSP_REGS_H */
