@@ -245,12 +245,13 @@ slots, each present or absent, always in this order:
 1. BMAP: the outcome bits of earlier cycles, when any other packet is in the event; in an event
    without other packets, the map when the cycle's bit (step 8) fills it to 32 bits;
 2. OVF: the first event after a drop;
-3. SYNC: at enable, when tracing resumes after a filter gap, after a drop, and when the packet
-   counter reaches the sync period;
-4. TS: with timestamps enabled, in an event that holds INT, EXC, RET, CHAIN, HALT or RESUME and
+3. TS: with timestamps enabled, in an event that holds INT, EXC, RET, CHAIN, HALT or RESUME and
    no SYNC;
-5. INT: the cycle's older record carries ``intr_before``;
-6. RESUME: the first traced cycle after a debug resume;
+4. INT: the cycle's older record carries ``intr_before``;
+5. SYNC: at enable, when tracing resumes after a filter gap, after a drop, and when the packet
+   counter reaches the sync period; it follows INT because it describes the state before the
+   cycle's records, after the entry (a synchronized decoder walks to the interrupted PC first);
+6. RESUME: the first traced cycle after a debug resume, when there is no SYNC;
 7. LCTX loop 0, LCTX loop 1: with a SYNC, an INT or a RESUME, and in the first traced cycle after a
    cycle that retired, without a trap, a loop-writing instruction: ``LPSETUP``, ``LPSETUPI``, a CSR
    instruction (``CSRRW`` .. ``CSRRCI``) whose CSR number is ``lp0start`` .. ``lp1count``
@@ -278,8 +279,8 @@ outcome bits, the two loop registers (start, end, count), the privilege and the 
 decoder reads packets in order; between packets it *walks* the program image.
 
 * SYNC: a decoder that is not yet synchronized (or is after an OVF) sets ``p = r = PC``; one that
-  is synchronized first walks, with the queue empty, until ``p`` equals the PC (a check), then
-  sets ``r``. Privilege and timestamp come from the packet; the LCTX pair that follows sets both
+  is synchronized first walks, with the queue empty, until ``p`` equals the PC (a check; an
+  unresolved ``p`` after a loop setup is resolved by it), then sets ``r``. Privilege and timestamp come from the packet; the LCTX pair that follows sets both
   loops.
 * BMAP: append its ``n`` bits to the queue.
 * Walk step, from ``p``: decode the instruction at ``p`` from the image and report it retired at
@@ -352,9 +353,11 @@ Overflow
 Events enter a queue of 16 entries (the *packet FIFO* of the architecture text, with the word
 FIFO behind the packer). An event that finds the queue full is dropped with every packet it
 holds; the outcome-bit map is cleared and the lost count grows by the number of packets dropped
-(the status register ``TRLOST`` accumulates, saturating). Dropping goes on until the queue has at
-most 8 entries; the next traced cycle then forms an event with OVF (the count since the last OVF)
-and SYNC, LCTX and LCTX. Outcome bits that were in the map at the drop are lost and not counted.
+(the status register ``TRLOST`` accumulates, saturating); the OVF, SYNC and LCTX packets that a
+dropped event carries only because of an earlier drop are not counted. Dropping goes on until the
+queue has at most 8 entries; the next traced cycle then forms an event with OVF (the count since
+the last OVF) and SYNC, LCTX and LCTX. Outcome bits that were in the map at the drop, and those of
+the cycles dropped after it, are lost and not counted.
 
 Stall mode
 ----------
@@ -378,8 +381,8 @@ The word FIFO (4 entries of 64 bits) drains to the sink selected by ``TRCTRL.SIN
   written per cycle at the write pointer ``TRWPTR``. A read by software or by the debug port takes
   the RAM port for that cycle and the write waits one cycle. Mode ``TRCTRL.RAMMODE``: 0 circular
   (the pointer wraps to 0 and ``TRSTAT.WRAP`` is set; the oldest data are overwritten), 1 stop
-  when full (when the pointer reaches the end, ``TRSTAT.FULL`` is set and further words are
-  discarded without being counted). Writing ``TRWPTR`` sets the pointer and clears ``WRAP`` and
+  when full (when the last word is written, ``TRSTAT.FULL`` is set, the pointer reads 0 and
+  further words are discarded without being counted). Writing ``TRWPTR`` sets the pointer and clears ``WRAP`` and
   ``FULL``. With ``WRAP`` set the oldest valid byte is at ``TRWPTR``; a decoder searches forward
   from there for a SYNC (a SYNC header byte followed by a decodable stream).
 * Port (``SINK = 1``): ``trace_o.valid`` is the FIFO's not-empty flag and ``trace_o.data`` its
@@ -422,8 +425,9 @@ Pipeline
    privilege and the loop registers (the last two delayed by two cycles so that they describe
    the state before the records of the same cycle: they leave ``od_core`` at the W cycle, the
    records two registers later), and the filter comparisons.
-2. ``od_trace_ev``: classification of the records, the filter state, the outcome-bit map, the
-   sync counter, the drop decision and the event; the event queue (``od_fifo``, 16 entries).
+2. ``od_trace_ev``: the filter state, the outcome-bit map, the sync counter, the drop decision
+   and the event; the event queue (``od_fifo``, 16 entries of 244 bits) and beside it the queue of
+   the events' loop contexts (16 entries of 192 bits), pushed and popped together.
 3. ``od_trace_ser``: takes the oldest event and forms one packet per cycle (first present slot
    not yet sent), with the address compression against the reference register and the timestamp
    delta; output register of 16 bytes and a length.
@@ -450,8 +454,9 @@ x      name       access  fields                                                
                           circular, 1 stop when full), [3] STALL, [4] TSEN,
                           [5] FLUSH (write 1: pad and write the partial word;
                           reads 0), [9:8] FILT, [12] PRIVM, [13] PRIVU
-0x04   TRSTAT     R/W1C   [0] BUSY (an event, packet or word is still on its way   0
-                          to the sink), [1] OVF (sticky: packets were lost;
+0x04   TRSTAT     R/W1C   [0] BUSY (an event, packet, byte or word is still on     0
+                          its way to the sink; a partial word counts until it
+                          is padded: by FLUSH or when EN is 0), [1] OVF (sticky: packets were lost;
                           write 1 clears), [2] FULL, [3] WRAP (read only here;
                           cleared by a write of TRWPTR), [4] HOLD (the stall
                           mode holds issue now), [12:8] event queue entries
@@ -474,8 +479,11 @@ x      name       access  fields                                                
 
 Trace RAM window: core-local offsets ``0x8000`` to ``0x8000 + Cfg.trace_ram_bytes - 1`` (8 KB
 npu-control, 1 KB sensor-hub) read the RAM as 32-bit words (byte offset ``o`` reads bytes
-``o .. o + 3`` of the stream; loads of 8 or 16 bits return their lanes). A store to the window
-and a load above the RAM size (up to ``0x9FFF``) raise an access fault. A RAM read in the same
+``o .. o + 3`` of the stream; loads of 8 or 16 bits return their lanes). A store to the window is
+ignored; a load or store above the RAM size (up to ``0x9FFF``) raises an access fault. Writes of
+read-only registers and fields are ignored. The fields of TRCTRL other than EN and FLUSH, and
+TRSYNC, TRTSPRE, TRSTART and TRSTOP, are meant to be written while EN is 0; TSEN is taken with each
+event. A RAM read in the same
 cycle as a sink write delays the write; reads are meant for a stopped trace.
 
 Integration
