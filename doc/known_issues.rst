@@ -15,8 +15,25 @@ instruction cache (next release)       not built: ``Cfg.icache_bytes`` and ``ica
                                        exist and are checked (16 KB, 4 KB, 2 ways), no unit
                                        reads them; fetches outside the ITCM go to the BIU
                                        uncached as in the first release
-instruction trace encoder (next        specified (doc/trace.rst); the RTL (``rtl/trace``) is
-release)                               not built yet
+instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``, lint and
+release): verification                 elab clean); not verified: no bench agent, no decoder
+                                       and no test compares the packets with the retire
+                                       records yet; no test enables the trace, so the existing
+                                       suite only shows that the encoder, disabled, changes
+                                       nothing; a scratch bench of the designer (not committed)
+                                       checked by hand a few packets of each kind, a 32-bit
+                                       map, periodic SYNC, timestamps, HALT/RESUME, an overflow
+                                       and the stall mode
+trace: reference model                 ``dv/ref`` does not map the trace registers
+                                       (0x3300 .. 0x332C) and the RAM window (0x8000 ..):
+                                       its ``periph_mapped`` predicts an access fault where the
+                                       design answers, so a program that touches them
+                                       mismatches until the model is extended
+trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
+                                       queues and the packer's fill are candidates) and no
+                                       mutant line in ``rtl/trace``
+trace: full-rate figure                not measured: the lossless claim at full rate
+                                       (doc/trace.rst, Throughput and figures) has no test
 trace: hardware-loop back edges        design decision against the architecture text (which
                                        lists loop back edges among the branch map's bits): the
                                        LCTX packet carries the committed loop registers at every
@@ -211,6 +228,24 @@ starvation guarantee, proved (``make formal``,     not decided: with the scrub r
 
 Known weaknesses
 ----------------
+
+* Trace encoder: a late retire record (a committed CSR write, a tail-chaining MRET: they leave
+  W's retire register one cycle later than their commit) that is preceded by a SYNC in its own
+  cycle gets loop registers sampled after its commit: when such a record is the last instruction
+  of an active loop body, the LCTX of that SYNC already shows its decrement and a decoder that
+  starts there counts one iteration less. A decoder already synchronized is not affected (the
+  LCTX after the CSR instruction corrects the state).
+* Trace encoder: the packer's append and the serializer's slot formats were not timed before
+  ``make synth-unit UNIT=od_trace`` (doc/timing.rst, Units); the event queue is flops
+  (16 x 244 bits plus 16 x 192 bits of loop context), a large share of the unit's cells.
+* Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a
+  cycle, and the RAM window data reach the LSU's register response straight from the RAM output
+  (through the half-word select and ``od_irq_regs``' response multiplexer), a path not timed in
+  a full-design run yet.
+* Trace encoder, stall mode: the issue hold is ORed into ``od_core``'s ``dbg_issue_block_i``;
+  while it holds no instruction issues, an interrupt handler's included, so the interrupt bound
+  does not hold in stall mode (doc/trace.rst, Stall mode); how the hold meets a debug halt or
+  single step has not been run.
 
 * Line pairs (doc/fetch.rst): a control transfer whose last parcel is halfword 0 of the second
   line of a pair is not predicted when reached through the pair (there is one BTB read port); a
