@@ -847,6 +847,16 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - W valid (the commit decision) into the enable latch of the MAC accumulator clock gate,
        arriving after the latch opens (0 ps, time borrowed); flop data pins +245 ps: the E1 LSU
        request address-register index through ``od_agu`` into the E2 register of ``od_lsu``
+   * - ``od_trace``
+     - +1416
+     -
+     - 48,757
+     - 2026-12-19
+     - TRSYNC through the sync-due compare and the drop decision into the lost count of
+       ``od_trace_regs``; the event-queue read through the serializer's slot formats into its
+       output register +1421 ps (``make synth-unit UNIT=od_trace CFG=npu``; eight
+       fakeram7_128x64 macros for the 8 KB trace RAM; about 9,000 flops, most of them the
+       two event queues)
 
 PMP in the pipeline
 ~~~~~~~~~~~~~~~~~~~
