@@ -226,8 +226,8 @@ Trace encoder inputs
 ``trc_priv_o`` (2 bits, ``od_csr``'s ``priv_o``: 11 machine, 00 user) and ``trc_lp_start_o``,
 ``trc_lp_end_o``, ``trc_lp_count_o`` (``word_t`` per hardware loop, the committed loop registers
 of ``od_hwloop`` that the shadow stack saves). Both show the state in the cycle the instructions
-are in W, before their commit; ``od_trace`` delays them by two registers to line them up with
-``retire_o``. ``od_pkg::od_trace_port_t`` (``valid``, ``data[63:0]``) is the type of
+are in W, before their commit; ``od_trace`` delays them by three registers (the two of the
+records' path to ``retire_o`` and its own input register) to line them up with the records. ``od_pkg::od_trace_port_t`` (``valid``, ``data[63:0]``) is the type of
 ``od_dsp_top``'s ``trace_o``.
 
 Top-level structure and names

@@ -235,9 +235,10 @@ Known weaknesses
   of an active loop body, the LCTX of that SYNC already shows its decrement and a decoder that
   starts there counts one iteration less. A decoder already synchronized is not affected (the
   LCTX after the CSR instruction corrects the state).
-* Trace encoder: the packer's append and the serializer's slot formats were not timed before
-  ``make synth-unit UNIT=od_trace`` (doc/timing.rst, Units); the event queue is flops
-  (16 x 244 bits plus 16 x 192 bits of loop context), a large share of the unit's cells.
+* Trace encoder: 48,757 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
+  +1416 ps; doc/timing.rst, Units): the two event queues are flops (16 x 244 bits plus 16 x 192
+  bits of loop context) with their read multiplexers, most of the unit; a large unit for the
+  unit-by-unit layout, not laid out, and sensor-hub not synthesized.
 * Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a
   cycle, and the RAM window data reach the LSU's register response straight from the RAM output
   (through the half-word select and ``od_irq_regs``' response multiplexer), a path not timed in

@@ -422,9 +422,11 @@ Pipeline
 ``od_trace`` (unit top) holds, in stage order:
 
 1. ``od_trace_in``: input register of the retire fields the encoder uses, ``halted_o``, the
-   privilege and the loop registers (the last two delayed by two cycles so that they describe
-   the state before the records of the same cycle: they leave ``od_core`` at the W cycle, the
-   records two registers later), and the filter comparisons.
+   privilege and the loop registers, and the classification and filter comparisons before it. The
+   privilege and loop registers leave ``od_core`` in the cycle the records are in W and pass
+   three registers (the records pass two on their way to ``retire_o`` and then this one), so they
+   describe the state before the records of the same cycle; a tap one register earlier gives the
+   privilege after them (RET).
 2. ``od_trace_ev``: the filter state, the outcome-bit map, the sync counter, the drop decision
    and the event; the event queue (``od_fifo``, 16 entries of 244 bits) and beside it the queue of
    the events' loop contexts (16 entries of 192 bits), pushed and popped together.
