@@ -14,6 +14,7 @@ class od_irq_model;
   int unsigned id_timer;
   int unsigned id_soft;
   int unsigned periph_bytes;
+  int unsigned trc_ram_bytes = 0;  // trace RAM window size (doc/trace.rst, Registers)
   int unsigned ngroups;  // groups of eight consecutive IDs
 
   // per-source registers
@@ -186,6 +187,10 @@ class od_irq_model;
     if (off >= 'h900 && off < 'h920) return ((off - 'h900) / 4) < nw;
     // the ECC registers of od_tcm_ecc (0x3100 to 0x3138) read through ecc_rdata_i (in.ecc_rdata;
     // 0 in the unit bench)
+    // the trace encoder's registers (0x3300 to 0x332C) and RAM window (0x8000 up, the trace RAM's
+    // size), read through trc_rdata_i (0 in the unit bench; doc/trace.rst, Registers)
+    if (off >= 'h3300 && off <= 'h332C) return 1;
+    if (off >= 'h8000 && off < 'h8000 + trc_ram_bytes) return 1;
     return off inside {'hC00, 'hC04, 'h1000, 'h1004, 'h2000, 'h2008, 'h200C, 'h2010, 'h2014,
                        'h3000, 'h3100, 'h3104, 'h3108, 'h3110, 'h3114, 'h3118, 'h3120, 'h3124,
                        'h3130, 'h3134, 'h3138};

@@ -50,7 +50,11 @@ module od_irq_tb;
       // ECC registers and status (od_tcm_ecc) are not part of this bench: read data 0, no error
       .ecc_rdata_i   ('0),
       .ecc_ce_i      (1'b0),
-      .ecc_ue_i      (1'b0)
+      .ecc_ue_i      (1'b0),
+      // Trace registers (od_trace) are not part of this bench: read data 0, no RAM data
+      .trc_rdata_i   ('0),
+      .trc_late_i    (1'b0),
+      .trc_late_rdata_i('0)
   );
 
   // Stand-in for the ITCM arbiter's limit register (doc/tcm.rst: reset 10, loaded by the write)
@@ -85,6 +89,7 @@ module od_irq_tb;
     end
     test = new(ifc, cfg, CfgName, Cfg.irq_sources, Cfg.shadow_depth, Cfg.periph_base,
                Cfg.periph_bytes);
+    test.model.trc_ram_bytes = Cfg.trace_ram_bytes;
     test.run();
     $finish;
   end
