@@ -8,8 +8,9 @@ two zero-overhead hardware loops with the loop buffer, the address-generation an
 units), the FPU, the TCMs with their bank arbitration, the AXI4 slave and master ports, the
 interrupt controller with vectored entry, nesting, tail-chaining and the shadow stack, CSRs,
 machine and user modes, PMP, precise exceptions and the APB debug unit in its own clock domain.
-Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate and the
-BF16 dot product and conversions; the instruction cache and the trace encoder are not built yet.
+Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate, the
+BF16 dot product and conversions and the instruction trace encoder (built, not yet verified);
+the instruction cache is not built yet.
 doc/known_issues.rst lists every open point.
 
 ```
@@ -113,6 +114,12 @@ doc/known_issues.rst lists every open point.
   paired with a dual X/Y load (doc/isa.rst, doc/mac.rst).
 - BF16 (next release): BFDOT (two exact products and the FP32 accumulator, one rounding) at one
   per cycle with the FMA's latency, BFCVT.BF16.S and BFCVT.S.BF16 (doc/isa.rst, doc/fpu.rst).
+- Instruction trace (next release): our own byte-aligned packets (sync, branch map, indirect
+  target, exception and interrupt entry, return, tail chain, loop context, halt and resume,
+  overflow, timestamps) from the retire port, two records per cycle, into an on-chip trace RAM
+  (circular or stop when full) or the 64-bit ``trace_o`` port; address-range and privilege
+  filters, an optional lossless stall mode; registers in the core-local region and on the debug
+  APB (doc/trace.rst). No test checks the packets yet (doc/known_issues.rst).
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
   refused to the debugger while ``mstatus.FS`` is Off.
 
@@ -126,7 +133,7 @@ doc/known_issues.rst lists every open point.
 | interrupt sources / shadow stack | 64 / 4 | 16 / 2 |
 | PMP regions | 8 | 4 |
 | SECDED ECC, complex MAC, BF16 | on | on |
-| instruction cache, trace RAM (fields only, the units are not built) | 16 KB, 8 KB | 4 KB, 1 KB |
+| instruction cache (field only, not built), trace RAM | 16 KB, 8 KB | 4 KB, 1 KB |
 
 `od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
 one configuration struct; doc/integration.rst lists ports, clocks, resets and the memory map.
