@@ -36,6 +36,7 @@ doc/known_issues.rst lists every open point.
                    |   od_biu (AXI4 master: fetch, loads, stores outside the TCMs) ------> AXI4 master
                    |   od_dbg (APB slave, debug clock; halt/step, registers, memory through ---- APB
                    |           the arbiters' debug ports and the BIU, loop-buffer read port)  |
+                   |   od_trace (retire_o -> packets -> trace RAM or trace_o) --------------> trace_o
                    +------------------------------------------------------------------------+
 ```
 
