@@ -540,12 +540,6 @@ Known weaknesses
   falls back to the first pass when that does not match. An OFF inside such a body has no
   later pair: the decoder takes the first pass, which can be wrong (no test stops the trace
   there). The page needs the count in these packets or a rule that makes the walk unique.
-* Trace page, SYNC in an interrupt-entry cycle (doc/trace.rst, SYNC and Events and ordering):
-  SYNC carries "the PC of the oldest record of the cycle", which in the cycle of an INT is the
-  handler's first instruction, while INT then asks the decoder to walk to the interrupted PC;
-  the checker's decoder accepts an INT right after a SYNC at the handler's address without a
-  walk (and a RESUME right after a SYNC at its PC). The page should say which PC such a SYNC
-  carries.
 * Trace page, predicated-off loop setup: LCTX follows every retired ``LPSETUP``/``LPSETUPI``,
   and the decoder resolves the PC as the loop's start when its count is not 0; a predicated-off
   setup writes nothing and continues at ``pc + 4``, but an already active loop of the same index

@@ -227,7 +227,7 @@ class od_trace_checker extends od_retire_listener;
     if (sw_mode) note_access(t);
     if (st.done && !done_seen) begin
       done_seen = 1'b1;
-      done_cycle = mon.cycle;
+      done_cycle = t.cycle;
     end
   endfunction
 
@@ -426,16 +426,19 @@ class od_trace_checker extends od_retire_listener;
     return od_ref_pkg::od_trc_dec_item(h, i, which);
   endfunction
 
-  // The next record-level items from item i match recs from j on (up to 32 of them)
-  local function bit ahead_ok(chandle h, int unsigned i, int unsigned j);
+  // The record-level items of the segment from item i match recs from j on (the first `lim`
+  // of them, or the whole segment with lim = 0: a loop passes the same PCs many times, and a
+  // segment after a lost span is placed where all of it matches)
+  local function bit ahead_ok(chandle h, int unsigned i, int unsigned j, int unsigned lim);
     int unsigned n;
     int unsigned k;
     n = od_ref_pkg::od_trc_dec_items(h);
     k = 0;
-    for (int unsigned x = i; x < n && k < 32; x++) begin
+    for (int unsigned x = i; x < n && (lim == 0 || k < lim); x++) begin
       int unsigned kind;
       kind = item(h, x, 0);
       if (kind == IT_OFF || kind == IT_GAP) break;
+      if (kind == IT_SYNC && item(h, x, 2) != 0) break;
       if (kind != IT_INSN && kind != IT_TRAP) continue;
       if (j + k >= recs.size()) break;
       if (recs[j + k].pc != item(h, x, 1) || recs[j + k].trap != (kind == IT_TRAP)) return 1'b0;
@@ -492,7 +495,8 @@ class od_trace_checker extends od_retire_listener;
             found = 1'b0;
             if (x < n && (item(h, x, 0) == IT_INSN || item(h, x, 0) == IT_TRAP)) begin
               for (j = ptr; j < recs.size(); j++) begin
-                if (recs[j].pc == item(h, x, 1) && ahead_ok(h, x, j)) begin
+                if (recs[j].pc == item(h, x, 1) && ahead_ok(h, x, j, 32) &&
+                    (!any_skip || ahead_ok(h, x, j, 0))) begin
                   found = 1'b1;
                   break;
                 end
@@ -516,6 +520,8 @@ class od_trace_checker extends od_retire_listener;
             ptr = j;
             seg = 1'b1;
             any_skip = 1'b0;
+            // an INT of the same event before its SYNC was not decodable (no sync yet)
+            int_seen = recs[j].intr;
           end
         end
         IT_INT: begin

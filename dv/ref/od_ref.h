@@ -312,7 +312,7 @@ class Model {
   uint32_t ss_word(unsigned k, unsigned w) const;
   // Core-local region: 1 when the word at addr (inside the region) is a register of the map.
   bool periph_mapped(uint32_t addr) const;
-  // Trace encoder map: registers (loads and stores), the RAM window (loads only)
+  // Trace encoder map: registers and the RAM window (a store there is ignored)
   bool trace_mapped(uint32_t addr, bool store) const;
   void set_trace_ram(uint32_t bytes) { cfg_.trace_ram_bytes = bytes; }
 

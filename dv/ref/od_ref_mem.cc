@@ -163,14 +163,15 @@ void Model::store_periph(uint32_t addr, uint32_t data) {
 }
 
 // Trace encoder (doc/trace.rst, Registers): the twelve registers at 0x3300 .. 0x332C (any size;
-// a store to a read-only one is ignored by the design, not refused), the RAM window at 0x8000
-// for loads below Cfg.trace_ram_bytes; a store to the window faults
+// a store to a read-only one is ignored, not refused) and the RAM window at 0x8000 below
+// Cfg.trace_ram_bytes (loads; a store there is ignored); loads and stores above the RAM size
+// fault
 bool Model::trace_mapped(uint32_t addr, bool store) const {
+  (void)store;
   if (cfg_.trace_ram_bytes == 0u) return false;
   const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u) & ~3u;
   if (off >= PER_TRACE && off <= PER_TRACE_LAST) return true;
-  return !store && off >= PER_TRWIN && off < PER_TRWIN + cfg_.trace_ram_bytes &&
-         off < PER_TRWIN_END;
+  return off >= PER_TRWIN && off < PER_TRWIN + cfg_.trace_ram_bytes && off < PER_TRWIN_END;
 }
 
 // Offset decode of the register map of doc/irq.rst: CTRL and MINT for every ID below

@@ -39,7 +39,9 @@ void Decoder::add_region(uint32_t base, uint32_t bytes) {
 void Decoder::write_word(uint32_t addr, uint32_t w) {
   for (auto& r : regions_) {
     if (addr >= r.base && addr - r.base + 4u <= r.mem.size()) {
-      for (unsigned i = 0; i < 4; ++i) r.mem[addr - r.base + i] = static_cast<uint8_t>(w >> (8 * i));
+      for (unsigned i = 0; i < 4; ++i) {
+        r.mem[addr - r.base + i] = static_cast<uint8_t>(w >> (8 * i));
+      }
       return;
     }
   }
@@ -607,8 +609,8 @@ bool Decoder::decode() {
         pk.a[0] = addr(pk.k[0], pk.f[0]);
         pk.a[1] = addr(pk.k[1], pk.f[1]);
         resolve_lw(pk.a[0]);
-        // a SYNC of the same event may carry the handler's PC (the oldest record of the
-        // cycle) rather than the interrupted one: then there is nothing to walk
+        // INT comes before SYNC in an event (doc/trace.rst, Events and ordering); a stream with
+        // the SYNC first at the handler's PC is accepted too: then there is nothing to walk
         if (!(just_synced() && p_ == pk.a[1] && p_ != pk.a[0]) &&
             !walk_to_pc(pk.a[0], has_hint ? hint : nullptr, "INT")) {
           return false;
@@ -696,6 +698,11 @@ bool Decoder::run(uint32_t start, bool search) {
     bool found = false;
     for (uint32_t o = start; o < bytes_.size(); ++o) {
       if ((bytes_[o] & 0x3Fu) != 0x0Cu) continue;
+      // a SYNC is followed by LCTX for loop 0 and loop 1 (doc/trace.rst, SYNC)
+      const uint32_t l0 = o + ((bytes_[o] & 0x80u) ? 9u : 5u);
+      if (l0 + 1u >= bytes_.size() || (bytes_[l0] != 0x4Eu) || (bytes_[l0 + 1] & 0x7Fu) != 0u) {
+        continue;
+      }
       // the first SYNC from which the rest parses and decodes
       if (parse(o, false)) {
         items_.clear();
