@@ -522,6 +522,27 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
+* Trace encoder, overflow (``trc_ovf_block``, ``trc_ovf_block_irq``, npu-control, make
+  ``build/dv/run/npu/<test>.result``, 2026-12-19): with the port blocked for 3000 (5000) cycles
+  the encoder drops (``TRLOST`` 537 (502), ``TRSTAT.OVF`` set) but never forms the OVF and SYNC
+  the page requires once the queue is down to 8 entries (doc/trace.rst, Overflow): after the
+  port is released no word leaves it, and clearing ``TRCTRL.EN`` at the end forms no OFF
+  (``TRSTAT.BUSY`` reads 0); the stream ends at the drop (1 SYNC, 0 OVF, 0 OFF packets), so all
+  later instructions are missing from the trace. Design bug against the page.
+* Trace encoder, stall mode (``trc_stall_block``, npu-control, 2026-12-19): ``TRCTRL.STALL``
+  with the port blocked for 1000 cycles from cycle 300: the core stops retiring near cycle 910
+  and does not resume after the port is released (watchdog at cycle 2910: no instruction for
+  2000 cycles); the hold of doc/trace.rst (Stall mode) does not fall. Probably the same stuck
+  queue as the overflow case. Design bug against the page.
+* Trace encoder, RAM sink at a packet every second instruction (``trc_fullrate``, both
+  configurations, 2026-12-19): the stream read back over the APB (``TRRADDR``/``TRRDATA``) lacks
+  40 bytes (5 words) in the middle of the indirect-jump phase of ``trace_fullrate.S``: in
+  npu-control the ITGT run ``... 12 de`` continues at ``2e 12 32`` (byte 1844; the 19 ITGTs for
+  ``0x1c4`` .. ``0x254`` and the k = 2 one between are missing), with ``TRLOST`` 0, no OVF and
+  ``TRSTAT.OVF`` 0; in sensor-hub (1 KB, wrapped) no SYNC of the RAM decodes to its end. The
+  page's target is no lost packet at full rate into the RAM (doc/trace.rst, Throughput and
+  figures), and a loss must at least be counted. Not located (RAM write path or the ``TRRDATA``
+  read path); the port-sink tests with the same packets pass. Design bug against the page.
 * Trace page, branch map at a hardware-loop end (doc/trace.rst, BMAP; found by reasoning, no
   test isolates it yet): the outcome bit is 1 "when ``next_pc`` differs from ``pc`` plus the
   instruction length", but a not-taken conditional branch that is the last instruction of an

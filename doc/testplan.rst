@@ -1921,3 +1921,25 @@ Not covered: the stop-when-full RAM mode, the timestamp values (the decoder foll
 checks them against time) and ``TRTSPRE``, ``TRCTRL.FLUSH`` while tracing, the APB window's error answers
 beyond what the debug predictor checks in passing, reads of the RAM during tracing, reset with
 the trace on. Results: below (Instruction trace results).
+
+Instruction trace results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run 2026-12-19 on the merged tree (``trace`` branch at ``d5838bf``), each test with
+``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result`` (some on a bench rebuilt only for checker
+fixes in between; the final state is below). Decoder self-test: 8 of 8 (``dv/ref/test/run.sh``).
+
+* npu-control, all 33 ``trc_*`` tests run: the results are in the report table of this branch's
+  last run (doc/known_issues.rst lists the failures). Design failures: ``trc_ovf_block``,
+  ``trc_ovf_block_irq`` (no OVF and SYNC after a drop), ``trc_stall_block`` (the hold does not
+  fall); see doc/known_issues.rst.
+* sensor-hub: 18 of the 35 run (``trc_rv32i_alu``, the filters, ``trc_ram_apb``, interrupts,
+  debug, exceptions, loops, ``trc_ctrl_ipc_sensor``, ``trc_umode``, ``trc_rv32i_jump_call``,
+  ``trc_dbg_loop_step``, ``trc_rand_hwloop_1``, ``trc_fullrate``, ``trc_ovf_block``); the
+  others were not run for lack of time.
+* Figures (``TRACE`` lines; stream bytes over traced instructions, the stream includes the
+  few instructions after the end of the test): ``trc_loop_fir`` 0.461 bytes per instruction
+  (14,768 bytes for 32,066 instructions, npu-control, port); ``trc_ctrl_ipc`` 0.158 (9,368
+  bytes, 59,289 instructions; the same in sensor-hub); ``trc_ctrl_ipc_asm`` 0.194. With the
+  trace on, ``loop_fir`` keeps its figures (#0 = 200, #2 = 0, #3 = 60 against the limits 190,
+  0, 65) and ``ctrl_ipc`` its IPC (#0 = 110, limit 110).

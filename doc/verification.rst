@@ -1512,7 +1512,10 @@ decoder written from doc/trace.rst alone (not from the RTL):
   where the filters do not trace; at the end no traced record may be left. ``+trc_ovf=forbid``
   fails on any OVF packet, ``TRLOST`` or ``TRSTAT.OVF``; ``require`` needs a loss. It prints
   ``TRACE <test> <cfg>: bytes, packets, records matched, gaps, TRLOST, bytes per traced
-  instruction`` (the figure of doc/testplan.rst, Instruction trace).
+  instruction`` (the figure of doc/testplan.rst, Instruction trace) and the cycle of the
+  end-of-test store. The stop and read-back run after that store: the ``SUMMARY`` cycle count of
+  a traced run includes them (``make dv-trace-figures`` compares the programs' figures instead).
+  ``+trc_dump`` prints every decoded item; a format error prints the bytes around it.
 * The interrupt controller checker leaves the trace encoder's offsets of the register port to
   these checks (doc/trace.rst, Integration: the encoder answers through ``u_irq``), the
   reference model maps the trace registers and the RAM window (loads only;

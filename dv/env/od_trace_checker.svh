@@ -494,13 +494,26 @@ class od_trace_checker extends od_retire_listener;
             end
             found = 1'b0;
             if (x < n && (item(h, x, 0) == IT_INSN || item(h, x, 0) == IT_TRAP)) begin
+              int unsigned j32;
+              bit          has32;
+              has32 = 1'b0;
+              j32 = 0;
               for (j = ptr; j < recs.size(); j++) begin
-                if (recs[j].pc == item(h, x, 1) && ahead_ok(h, x, j, 32) &&
-                    (!any_skip || ahead_ok(h, x, j, 0))) begin
-                  found = 1'b1;
-                  break;
+                if (recs[j].pc == item(h, x, 1) && ahead_ok(h, x, j, 32)) begin
+                  if (!has32) j32 = j;
+                  has32 = 1'b1;
+                  if (!any_skip || ahead_ok(h, x, j, 0)) begin
+                    found = 1'b1;
+                    break;
+                  end
                 end
                 if (!any_skip && recs[j].traced && !recs[j].unsure) break;
+              end
+              // no place matches the whole segment: the first that matches its start, so that
+              // the comparison below names the first differing instruction
+              if (!found && has32) begin
+                j = j32;
+                found = 1'b1;
               end
             end else begin
               continue;   // an empty segment

@@ -301,7 +301,13 @@ bool Decoder::parse(uint32_t start, bool stop_on_error) {
     std::string why;
     if (!parse_one(off, p, why)) {
       if (stop_on_error) {
-        err_ = "format error at byte " + std::to_string(off) + ": " + why;
+        err_ = "format error at byte " + std::to_string(off) + ": " + why + "; bytes from " +
+               std::to_string(off >= 24u ? off - 24u : 0u) + ":";
+        for (uint32_t i = (off >= 24u ? off - 24u : 0u); i < off + 8u && i < bytes_.size(); ++i) {
+          char b[4];
+          std::snprintf(b, sizeof(b), " %02x", bytes_[i]);
+          err_ += b;
+        }
       }
       return false;
     }
@@ -458,6 +464,15 @@ bool Decoder::walk_to_pc_once(uint32_t target, const uint32_t* hint, std::string
       return true;
     }
     const Stop s = step();
+    // a loop setup leaves p unresolved: the carried PC resolves it (its LCTX pair comes with
+    // a later group); after a loop CSR instruction the walk goes on
+    if (s == S_LW && !pvalid_) {
+      p_ = target;
+      pvalid_ = true;
+      lw_ = -1;
+      if (q_.empty()) return true;
+    }
+    if (s == S_LW) continue;
     if (s != S_OK) {
       why = std::string("the walk to ") + hex(target) + " stops at " + stop_name(s) + " at " +
             hex(p_) + " (" + std::to_string(q_.size()) + " outcome bits queued)";
