@@ -15,25 +15,18 @@ instruction cache (next release)       not built: ``Cfg.icache_bytes`` and ``ica
                                        exist and are checked (16 KB, 4 KB, 2 ways), no unit
                                        reads them; fetches outside the ITCM go to the BIU
                                        uncached as in the first release
-instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``, lint and
-release): verification                 elab clean); not verified: no bench agent, no decoder
-                                       and no test compares the packets with the retire
-                                       records yet; no test enables the trace, so the existing
-                                       suite only shows that the encoder, disabled, changes
-                                       nothing; a scratch bench of the designer (not committed)
-                                       checked by hand a few packets of each kind, a 32-bit
-                                       map, periodic SYNC, timestamps, HALT/RESUME, an overflow
-                                       and the stall mode
-trace: reference model                 ``dv/ref`` does not map the trace registers
-                                       (0x3300 .. 0x332C) and the RAM window (0x8000 ..):
-                                       its ``periph_mapped`` predicts an access fault where the
-                                       design answers, so a program that touches them
-                                       mismatches until the model is extended
+instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
+release): verification                 the trace checker (decoder from doc/trace.rst, port
+                                       agent, comparison with the retire stream;
+                                       doc/verification.rst) in 35 ``trc_*`` tests: npu-control
+                                       28 of 33 pass, sensor-hub 26 of 30 (failures under
+                                       Known weaknesses, Trace encoder); the reference model
+                                       maps the trace registers and the RAM window
 trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
                                        queues and the packer's fill are candidates) and no
                                        mutant line in ``rtl/trace``
-trace: full-rate figure                not measured: the lossless claim at full rate
-                                       (doc/trace.rst, Throughput and figures) has no test
+trace: full-rate figure                measured by ``trc_fullrate``: not met (40 bytes missing
+                                       from the RAM stream, nothing counted; Known weaknesses)
 trace: hardware-loop back edges        design decision against the architecture text (which
                                        lists loop back edges among the branch map's bits): the
                                        LCTX packet carries the committed loop registers at every
@@ -543,6 +536,13 @@ Known weaknesses
   page's target is no lost packet at full rate into the RAM (doc/trace.rst, Throughput and
   figures), and a loss must at least be counted. Not located (RAM write path or the ``TRRDATA``
   read path); the port-sink tests with the same packets pass. Design bug against the page.
+* Trace check, interrupt inside a hardware-loop body (``trc_irq_storm_hwloop``, both
+  configurations, 2026-12-19): an INT whose interrupted PC (``0x50a`` in npu-control) lies in a
+  loop body without branches, taken in the body's second pass; the decoder's lookahead (the
+  loop counts of the LCTX pair after the matching RET) did not match, so it took the first pass
+  and the INT lands 11 records early. Not resolved whether the LCTX pair after that RET differs
+  from the restored context (a design bug) or the lookahead misses the pair (a checker bug);
+  the root is the page's ambiguity below.
 * Trace page, branch map at a hardware-loop end (doc/trace.rst, BMAP; found by reasoning, no
   test isolates it yet): the outcome bit is 1 "when ``next_pc`` differs from ``pc`` plus the
   instruction length", but a not-taken conditional branch that is the last instruction of an

@@ -1926,20 +1926,22 @@ Instruction trace results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Run 2026-12-19 on the merged tree (``trace`` branch at ``d5838bf``), each test with
-``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result`` (some on a bench rebuilt only for checker
-fixes in between; the final state is below). Decoder self-test: 8 of 8 (``dv/ref/test/run.sh``).
+``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``; some tests ran on a bench built before the
+last checker fixes (the decoder's walk and the segment placement), the failures of the table
+below on the final bench. Decoder self-test: 8 of 8 (``dv/ref/test/run.sh``).
 
-* npu-control, all 33 ``trc_*`` tests run: the results are in the report table of this branch's
-  last run (doc/known_issues.rst lists the failures). Design failures: ``trc_ovf_block``,
-  ``trc_ovf_block_irq`` (no OVF and SYNC after a drop), ``trc_stall_block`` (the hold does not
-  fall); see doc/known_issues.rst.
-* sensor-hub: 18 of the 35 run (``trc_rv32i_alu``, the filters, ``trc_ram_apb``, interrupts,
-  debug, exceptions, loops, ``trc_ctrl_ipc_sensor``, ``trc_umode``, ``trc_rv32i_jump_call``,
-  ``trc_dbg_loop_step``, ``trc_rand_hwloop_1``, ``trc_fullrate``, ``trc_ovf_block``); the
-  others were not run for lack of time.
+* npu-control: 28 of 33 pass. Fail: ``trc_ovf_block``, ``trc_ovf_block_irq`` (no OVF and SYNC
+  after a drop), ``trc_stall_block`` (the stall hold does not fall), ``trc_fullrate`` (40 bytes
+  missing from the RAM stream, nothing counted), ``trc_irq_storm_hwloop`` (an interrupt in a
+  loop body placed at the wrong pass); doc/known_issues.rst.
+* sensor-hub: 26 of 30 pass; the same failures (``trc_ovf_block_irq`` is npu-control only).
 * Figures (``TRACE`` lines; stream bytes over traced instructions, the stream includes the
   few instructions after the end of the test): ``trc_loop_fir`` 0.461 bytes per instruction
   (14,768 bytes for 32,066 instructions, npu-control, port); ``trc_ctrl_ipc`` 0.158 (9,368
-  bytes, 59,289 instructions; the same in sensor-hub); ``trc_ctrl_ipc_asm`` 0.194. With the
-  trace on, ``loop_fir`` keeps its figures (#0 = 200, #2 = 0, #3 = 60 against the limits 190,
-  0, 65) and ``ctrl_ipc`` its IPC (#0 = 110, limit 110).
+  bytes, 59,289 instructions; the same in sensor-hub, ``trc_ctrl_ipc_sensor``);
+  ``trc_ctrl_ipc_asm`` 0.194. ``python3 dv/scripts/trace_figures.py build/dv/run/npu
+  loop_fir:trc_loop_fir ctrl_ipc:trc_ctrl_ipc`` (the script of ``make dv-trace-figures``, on the
+  runs above): the figures of ``loop_fir`` (200, 9743, 0, 60, 9708, 26) and ``ctrl_ipc`` (IPC
+  x 100 = 110, ...) are equal with and without the trace, and ``loop_fir`` ends at cycle 17,660
+  in both runs.
+* No loss at full rate into the RAM (the page's target): not met, ``trc_fullrate`` fails.
