@@ -543,6 +543,11 @@ Known weaknesses
   and the INT lands 11 records early. Not resolved whether the LCTX pair after that RET differs
   from the restored context (a design bug) or the lookahead misses the pair (a checker bug);
   the root is the page's ambiguity below.
+* ``irq_regs`` (npu-control, 2026-12-19, on the merged tree with the trace encoder): fails with
+  code 39: the program expects a store access fault at core-local ``0x8000``, which is now the
+  trace RAM window, where a store is ignored (doc/trace.rst, Registers). The program's
+  expectation predates the trace page and needs its owner's update (a store above
+  ``0x8000 + Cfg.trace_ram_bytes`` still faults).
 * Trace page, branch map at a hardware-loop end (doc/trace.rst, BMAP; found by reasoning, no
   test isolates it yet): the outcome bit is 1 "when ``next_pc`` differs from ``pc`` plus the
   instruction length", but a not-taken conditional branch that is the last instruction of an

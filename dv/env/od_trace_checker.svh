@@ -244,6 +244,8 @@ class od_trace_checker extends od_retire_listener;
     endcase
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the cycle of the group is not needed: the groups are counted here
   virtual function void group_done(longint unsigned cycle);
     bit any;
     bit unsure;
@@ -266,6 +268,7 @@ class od_trace_checker extends od_retire_listener;
     grp.delete();
     ngroups++;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A core reset: the trace registers and the stream start again
   function void restart();
