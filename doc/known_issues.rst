@@ -15,10 +15,24 @@ instruction cache (next release)       not built: ``Cfg.icache_bytes`` and ``ica
                                        exist and are checked (16 KB, 4 KB, 2 ways), no unit
                                        reads them; fetches outside the ITCM go to the BIU
                                        uncached as in the first release
-instruction trace encoder (next        not built: ``Cfg.trace_ram_bytes`` exists and is
-release)                               checked (8 KB, 1 KB), no unit reads it; the retire port
-                                       of ``od_dsp_top`` (``od_retire_port``) is what it will
-                                       consume
+instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
+release): verification                 the trace checker (decoder from doc/trace.rst, port
+                                       agent, comparison with the retire stream;
+                                       doc/verification.rst) in 35 ``trc_*`` tests: npu-control
+                                       28 of 33 pass, sensor-hub 26 of 30 (failures under
+                                       Known weaknesses, Trace encoder); the reference model
+                                       maps the trace registers and the RAM window
+trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
+                                       queues and the packer's fill are candidates) and no
+                                       mutant line in ``rtl/trace``
+trace: full-rate figure                measured by ``trc_fullrate``: not met (40 bytes missing
+                                       from the RAM stream, nothing counted; Known weaknesses)
+trace: hardware-loop back edges        design decision against the architecture text (which
+                                       lists loop back edges among the branch map's bits): the
+                                       LCTX packet carries the committed loop registers at every
+                                       change other than a loop's own decrement, so back edges
+                                       and fall-throughs follow from the program and cost no
+                                       map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) has a passing
                                        layout of 3 of its 23 units, met at WC and BC with no
                                        DRC (``od_rst_sync`` and ``od_tcm_bank`` with the 20 ps
@@ -54,6 +68,19 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
+trc_ovf_block         npu,     trace encoder: after the blocked port dropped packets (lost count
+                      sensor   537) no OVF and no SYNC follow and nothing leaves the port after
+                               its release (Known weaknesses, Trace encoder, overflow)
+trc_ovf_block_irq     npu      the same with interrupts
+trc_stall_block       npu,     trace encoder: stall mode holds issue near cycle 910 and never
+                      sensor   releases after the port is released: the cycle watchdog stops the
+                               run (a hang of the core while the off-at-reset stall mode is on)
+trc_fullrate          npu,     trace encoder: target "no lost packet at full rate into the trace
+                      sensor   RAM" missed: 40 bytes (5 words) missing from the RAM stream,
+                               nothing counted as lost; in sensor-hub no SYNC decodes
+trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop body is placed
+                      sensor   one pass early; whether the encoder's LCTX pair or the checker's
+                               lookahead is wrong is not resolved (Known weaknesses)
 ====================  =======  ==================================================================
 
 Targets not met or not measured
@@ -192,6 +219,25 @@ starvation guarantee, proved (``make formal``,     met: both tasks pass by k-ind
 
 Known weaknesses
 ----------------
+
+* Trace encoder: a late retire record (a committed CSR write, a tail-chaining MRET: they leave
+  W's retire register one cycle later than their commit) that is preceded by a SYNC in its own
+  cycle gets loop registers sampled after its commit: when such a record is the last instruction
+  of an active loop body, the LCTX of that SYNC already shows its decrement and a decoder that
+  starts there counts one iteration less. A decoder already synchronized is not affected (the
+  LCTX after the CSR instruction corrects the state).
+* Trace encoder: 48,757 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
+  +1416 ps; doc/timing.rst, Units): the two event queues are flops (16 x 244 bits plus 16 x 192
+  bits of loop context) with their read multiplexers, most of the unit; a large unit for the
+  unit-by-unit layout, not laid out, and sensor-hub not synthesized.
+* Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a
+  cycle, and the RAM window data reach the LSU's register response straight from the RAM output
+  (through the half-word select and ``od_irq_regs``' response multiplexer), a path not timed in
+  a full-design run yet.
+* Trace encoder, stall mode: the issue hold is ORed into ``od_core``'s ``dbg_issue_block_i``;
+  while it holds no instruction issues, an interrupt handler's included, so the interrupt bound
+  does not hold in stall mode (doc/trace.rst, Stall mode); how the hold meets a debug halt or
+  single step has not been run.
 
 * Line pairs (doc/fetch.rst): a control transfer whose last parcel is halfword 0 of the second
   line of a pair is not predicted when reached through the pair (there is one BTB read port); a
@@ -503,3 +549,58 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
+* Trace encoder, overflow (``trc_ovf_block``, ``trc_ovf_block_irq``, npu-control, make
+  ``build/dv/run/npu/<test>.result``, 2026-12-19): with the port blocked for 3000 (5000) cycles
+  the encoder drops (``TRLOST`` 537 (502), ``TRSTAT.OVF`` set) but never forms the OVF and SYNC
+  the page requires once the queue is down to 8 entries (doc/trace.rst, Overflow): after the
+  port is released no word leaves it, and clearing ``TRCTRL.EN`` at the end forms no OFF
+  (``TRSTAT.BUSY`` reads 0); the stream ends at the drop (1 SYNC, 0 OVF, 0 OFF packets), so all
+  later instructions are missing from the trace. Design bug against the page.
+* Trace encoder, stall mode (``trc_stall_block``, npu-control, 2026-12-19): ``TRCTRL.STALL``
+  with the port blocked for 1000 cycles from cycle 300: the core stops retiring near cycle 910
+  and does not resume after the port is released (watchdog at cycle 2910: no instruction for
+  2000 cycles); the hold of doc/trace.rst (Stall mode) does not fall. Probably the same stuck
+  queue as the overflow case. Design bug against the page.
+* Trace encoder, RAM sink at a packet every second instruction (``trc_fullrate``, both
+  configurations, 2026-12-19): the stream read back over the APB (``TRRADDR``/``TRRDATA``) lacks
+  40 bytes (5 words) in the middle of the indirect-jump phase of ``trace_fullrate.S``: in
+  npu-control the ITGT run ``... 12 de`` continues at ``2e 12 32`` (byte 1844; the 19 ITGTs for
+  ``0x1c4`` .. ``0x254`` and the k = 2 one between are missing), with ``TRLOST`` 0, no OVF and
+  ``TRSTAT.OVF`` 0; in sensor-hub (1 KB, wrapped) no SYNC of the RAM decodes to its end. The
+  page's target is no lost packet at full rate into the RAM (doc/trace.rst, Throughput and
+  figures), and a loss must at least be counted. Not located (RAM write path or the ``TRRDATA``
+  read path); the port-sink tests with the same packets pass. Design bug against the page.
+* Trace check, interrupt inside a hardware-loop body (``trc_irq_storm_hwloop``, both
+  configurations, 2026-12-19): an INT whose interrupted PC (``0x50a`` in npu-control) lies in a
+  loop body without branches, taken in the body's second pass; the decoder's lookahead (the
+  loop counts of the LCTX pair after the matching RET) did not match, so it took the first pass
+  and the INT lands 11 records early. Not resolved whether the LCTX pair after that RET differs
+  from the restored context (a design bug) or the lookahead misses the pair (a checker bug);
+  the root is the page's ambiguity below.
+* Trace page, branch map at a hardware-loop end (doc/trace.rst, BMAP; found by reasoning, no
+  test isolates it yet): the outcome bit is 1 "when ``next_pc`` differs from ``pc`` plus the
+  instruction length", but a not-taken conditional branch that is the last instruction of an
+  active loop body whose back edge is followed has ``next_pc`` = the loop start, so it gets a 1;
+  the decoder algorithm reads a 1 as taken (``p`` = the branch target, the count unchanged) and
+  leaves the program's path. The bit must be the branch's own outcome, or the decoder rule must
+  say how a 1 at a loop end is read. The checker's decoder (``dv/ref/od_trace_dec.cc``) follows
+  the decoder algorithm: a design that follows the encoder sentence fails such a program.
+* Trace page, walks inside hardware-loop bodies (doc/trace.rst, Decoder algorithm: "walking
+  until ``p`` equals a PC with the queue empty is unambiguous"): not so when the carried PC lies
+  in a loop body without conditional branches: the walk passes it once per iteration (EXC, INT,
+  HALT, OFF, a periodic SYNC inside such a loop; INT's LCTX pair shows both loops cleared, so
+  the packet does not tell the iteration). The checker's decoder looks ahead in the stream: it
+  stops where the loop counts equal those of the LCTX pair that describes the same point later
+  (after the matching RET for EXC and INT, after RESUME for HALT, the SYNC's own pair), and
+  falls back to the first pass when that does not match. An OFF inside such a body has no
+  later pair: the decoder takes the first pass, which can be wrong (no test stops the trace
+  there). The page needs the count in these packets or a rule that makes the walk unique.
+* Trace page, predicated-off loop setup: LCTX follows every retired ``LPSETUP``/``LPSETUPI``,
+  and the decoder resolves the PC as the loop's start when its count is not 0; a predicated-off
+  setup writes nothing and continues at ``pc + 4``, but an already active loop of the same index
+  sends the decoder to that loop's start. The page should exclude predicated-off setups or say
+  how the decoder sees them (no test has one).
+* Trace checker: a store to ``TRCTRL``, ``TRSTART`` or ``TRSTOP`` takes effect at a cycle the
+  page does not give; the checker accepts either for the 32 retire groups after such a store
+  (doc/verification.rst, Instruction trace checker). The bench's own enable over the APB lands
+  some tens of cycles after the release: the instructions before the first SYNC are not compared.

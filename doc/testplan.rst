@@ -1908,3 +1908,107 @@ slave or debug) that meets an uncorrectable half it does not write, whether a ze
 of a write burst meets its base word, and the PRDATA of a debug read ending with ``ERR_ECC``
 (doc/debug.rst gives 0 for every refused access and "its data as read" for this one; the
 sequence prints it). The coverage model (``od_coverage``) has no ECC cover point.
+
+Instruction trace
+-----------------
+
+The trace encoder (doc/trace.rst) against the retire stream of the same run: the trace checker
+(doc/verification.rst, Instruction trace checker) decodes the stream with the program image (a
+decoder written from doc/trace.rst, self-tested by ``dv/ref/test/run.sh``) and compares every
+traced instruction, trap, interrupt entry, return and tail chain, in order, with the records the
+filters trace. ``+trc_en``: the bench writes ``TRCTRL`` (EN, PRIVM, PRIVU; port sink, or RAM
+with ``+trc_sink=ram``) over the APB right after the release; ``+trc_sw``: the program
+programs the encoder at ``0x3300 ..`` (constants of ``dv/sw/od_trace_test.h``, from the page).
+Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow gaps,
+``TRLOST`` and bytes per traced instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - feature (doc/trace.rst)
+     - tests (``dv/tests/tests.list``)
+     - cfg
+   * - every packet of a program's run through the port at full rate: BMAP (RV branches,
+       RVC branches), ITGT, SYNC (periodic: ``+trc_sync=16``), OFF at the end
+     - ``trc_rv32i_alu`` (at least 80 % of the records traced), ``trc_rv32i_jump_call``,
+       ``trc_rvc_mixed`` (ready 50 %), ``trc_rand_branch_1`` (ready 70 %)
+     - N S
+   * - exceptions (EXC, cause), returns with privilege (RET P), user mode
+     - ``trc_exceptions``, ``trc_rand_exc_1``, ``trc_umode``
+     - N S
+   * - predication: BRF outcome bits, predicated-off records
+     - ``trc_dsp_cmp_pred``
+     - N S
+   * - hardware loops: LCTX after loop setups and CSR writes, back edges from the loop rule
+     - ``trc_loop_basic``, ``trc_rand_hwloop_1``, ``trc_loop_fir``
+     - N S
+   * - interrupts: INT (source, overflow trap flag), nesting with shadow-stack overflow and
+       underflow (EXC 24, 25), tail chains (CHAIN), late arrival, interrupts inside loops
+     - ``trc_irq_nest``, ``trc_irq_preempt``, ``trc_irq_morph``, ``trc_irq_chain_late``,
+       ``trc_irq_corner_loop``, ``trc_irq_storm_hwloop``
+     - N S
+   * - debug halt, resume, single step (HALT, RESUME)
+     - ``trc_dbg_halt``, ``trc_dbg_step``, ``trc_dbg_loop_step``
+     - N S
+   * - overflow: the port blocked for 3000 or 5000 cycles; OVF, SYNC after the drop, TRLOST;
+       the comparison resumes at the SYNC (a loss is required)
+     - ``trc_ovf_block``, ``trc_ovf_block_irq``
+     - N S / N
+   * - trace RAM read back over the APB (``TRRADDR``/``TRRDATA``, ``TRWPTR``, ``TRRAMSZ``);
+       circular RAM (``WRAP``: decoded from the first SYNC after ``TRWPTR``)
+     - ``trc_ram_apb`` (no loss allowed), ``trc_ram_apb_wrap``, ``trc_loop_fir_ram``
+     - N S
+   * - trace RAM read back by machine-mode software through the window ``0x8000 ..``; filters:
+       address range (``FILT = 01``), trigger (``10``), privilege (PRIVU alone); no loss
+     - ``trc_filter_range``, ``trc_filter_trig``, ``trc_filter_priv``
+     - N S
+   * - target: no lost packet at full rate into the trace RAM (a conditional branch in every
+       cycle's pair, an indirect jump every second instruction; sync period 256; no RAM read)
+     - ``trc_fullrate`` (``+trc_ovf=forbid``; the program checks ``TRLOST`` and
+       ``TRSTAT.OVF``)
+     - N S
+   * - the first-release figures with trace on: the encoder never holds the core
+     - ``trc_loop_fir``, ``trc_loop_fir_ram``, ``trc_ctrl_ipc`` with the limits of
+       ``loop_fir`` and ``ctrl_ipc``; ``make dv-trace-figures`` compares the RESULT lines and the
+       cycle at the end of the test of ``loop_fir``/``trc_loop_fir`` and
+       ``ctrl_ipc``/``trc_ctrl_ipc`` (equal required)
+     - N
+   * - timestamps (``TRCTRL.TSEN``: SYNC with T, TS packets)
+     - ``trc_timestamp``
+     - N S
+   * - stall mode (``TRCTRL.STALL``): the port blocked for 1000 cycles, no packet lost
+     - ``trc_stall_block`` (``+trc_ovf=forbid``)
+     - N S
+   * - figure: trace bytes per retired instruction (no limit in the page)
+     - ``TRACE`` line of ``trc_loop_fir`` and ``trc_ctrl_ipc`` (``trc_ctrl_ipc_sensor``)
+     - N S
+
+Not covered: the stop-when-full RAM mode, the timestamp values (the decoder follows them, nothing
+checks them against time) and ``TRTSPRE``, ``TRCTRL.FLUSH`` while tracing, the APB window's error answers
+beyond what the debug predictor checks in passing, reads of the RAM during tracing, reset with
+the trace on. Results: below (Instruction trace results).
+
+Instruction trace results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run 2026-12-19 on the merged tree (``trace`` branch at ``d5838bf``), each test with
+``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``; some tests ran on a bench built before the
+last checker fixes (the decoder's walk and the segment placement), the failures of the table
+below on the final bench. Decoder self-test: 8 of 8 (``dv/ref/test/run.sh``).
+
+* npu-control: 28 of 33 pass. Fail: ``trc_ovf_block``, ``trc_ovf_block_irq`` (no OVF and SYNC
+  after a drop), ``trc_stall_block`` (the stall hold does not fall), ``trc_fullrate`` (40 bytes
+  missing from the RAM stream, nothing counted), ``trc_irq_storm_hwloop`` (an interrupt in a
+  loop body placed at the wrong pass); doc/known_issues.rst.
+* sensor-hub: 26 of 30 pass; the same failures (``trc_ovf_block_irq`` is npu-control only).
+* Figures (``TRACE`` lines; stream bytes over traced instructions, the stream includes the
+  few instructions after the end of the test): ``trc_loop_fir`` 0.461 bytes per instruction
+  (14,768 bytes for 32,066 instructions, npu-control, port); ``trc_ctrl_ipc`` 0.158 (9,368
+  bytes, 59,289 instructions; the same in sensor-hub, ``trc_ctrl_ipc_sensor``);
+  ``trc_ctrl_ipc_asm`` 0.194. ``python3 dv/scripts/trace_figures.py build/dv/run/npu
+  loop_fir:trc_loop_fir ctrl_ipc:trc_ctrl_ipc`` (the script of ``make dv-trace-figures``, on the
+  runs above): the figures of ``loop_fir`` (200, 9743, 0, 60, 9708, 26) and ``ctrl_ipc`` (IPC
+  x 100 = 110, ...) are equal with and without the trace, and ``loop_fir`` ends at cycle 17,660
+  in both runs.
+* No loss at full rate into the RAM (the page's target): not met, ``trc_fullrate`` fails.

@@ -174,8 +174,9 @@ main:
   expect_fault EXC_LOAD_ACCESS, PERIPH + OD_IRQ_PEND(NW)
   li t4, PERIPH + OD_IRQ_PEND(NW)
   lw s3, 0(t4)
-  expect_fault EXC_STORE_ACCESS, PERIPH + 0x8000
-  li t4, PERIPH + 0x8000
+  # an unmapped offset above the trace RAM window (0x8000 to 0x9FFF, doc/trace.rst)
+  expect_fault EXC_STORE_ACCESS, PERIPH + 0xA000
+  li t4, PERIPH + 0xA000
   sb zero, 0(t4)
   lw s3, 8(s1)
   check_eq s3, 5, 39
