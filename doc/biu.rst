@@ -434,3 +434,22 @@ protocol (the overlap decision, the E2 hold, the load access
 fault) is verified with the pipeline at the top level, where the AXI slave agent answers the
 master port; the AXI protocol beyond what a single-beat master uses (bursts, exclusive accesses);
 timing.
+
+Instruction cache fill port (next release)
+------------------------------------------
+
+With the instruction cache (doc/icache.rst) the fetch port becomes the cache's fill port. Built in
+the BIU; in this tree no requester sets ``burst`` (fetch drives 0), so every fetch read is the
+single beat above.
+
+* Request ``od_pkg::od_line_req_t`` gains ``burst``: ``valid``, ``addr[31:3]``, ``burst``.
+  ``burst = 0`` is the fetch line read of this page. ``burst = 1`` is a line fill: ``araddr = {addr, 000}`` (the
+  critical fetch line), ``arlen = 3``, ``arsize = 3``, ``arburst = WRAP``, ``arcache = 1110``
+  (write-through, read-allocate), ``arprot = 100``, ID 0.
+* Response: ``line_rsp_o`` once per R beat (four for a burst), in issue order; ``err`` per beat.
+* Credits: a burst takes one read credit for its four beats; ``rd_cnt`` falls with the R handshake
+  that has ``rlast`` (the other beats of the burst do not free it). The credit rule, the priority of
+  loads and debug reads and the starvation argument are unchanged (a burst holds its credit for
+  ``L + 5`` cycles with back-to-back beats).
+* Assertions: ``rlast`` only on the fourth beat of a burst and on every single read; every fetch
+  beat has ID 0.

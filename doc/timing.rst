@@ -457,6 +457,18 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 906
      - 2026-12-18
      - head pointer into the entry write enables
+   * - ``od_icache``
+     - +767
+     -
+     - 75,882
+     - 2026-12-19
+     - ``make synth-unit UNIT=od_icache CFG=npu`` on the unit as built beside this tree (its
+       RTL is the same except later fixes of the designer's own bench): the queue head
+       pointer through the head's expected answer and the lookup select into the chip enable of
+       a data macro (16 ``fakeram7_256x34`` for the four 512 x 66 data arrays); fetch's request
+       address, an input, reaches the RAM address with +1304 (not instantiated in
+       ``od_dsp_top`` yet: not timed in a whole-design run). Most cells are the flop tag arrays
+       (four of 128 x 20) and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511
      -

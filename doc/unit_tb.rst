@@ -170,6 +170,8 @@ folder                     page                               written by
 ``dv/unit/mac``            doc/unit_tb_mac.rst                an engineer other than the designer
 ``dv/unit/loop_buffer``    doc/unit_tb_loop_buffer.rst        an engineer other than the designer
 ``dv/unit/fpu``            doc/unit_tb_fpu.rst                an engineer other than the designer
+``dv/unit/icache``         doc/unit_tb_icache.rst             an engineer other than the designer
+``dv/unit/icache_smoke``   rtl/icache (its run.sh header)      the designer
 ``dv/unit/axi_slave``      doc/axi_slave.rst (verification)   the designer
 ``dv/unit/biu``            doc/biu.rst (verification)         the designer
 ``dv/unit/irq``            doc/irq.rst (verification)         the designer

@@ -24,6 +24,7 @@ package od_biu_pkg;
   // data or instruction; debug accesses privileged data.
   // ---------------------------------------------------------------------------------------------
   localparam logic [3:0] BIU_CACHE_DATA = 4'b0000;
+  localparam logic [3:0] BIU_CACHE_FILL = 4'b1110;  // instruction cache line fill: WT, RA
   localparam logic [3:0] BIU_CACHE_FETCH = 4'b0010;
   localparam logic [2:0] BIU_PROT_DATA = 3'b000;
   localparam logic [2:0] BIU_PROT_FETCH = 3'b100;

@@ -1,12 +1,14 @@
 // od_biu_rd: read side of the bus interface unit: AR channel for fetch line reads, data loads and
 // debug reads, read credit counter, registered R channel split by ID into the three responses.
-// Function: fetch lines are single-beat 64-bit INCR reads (ID BIU_ID_FETCH), loads and debug
+// Function: fetch lines are single-beat 64-bit INCR reads or, for the instruction cache, 4-beat
+// WRAP line fills from the critical fetch line (ID BIU_ID_FETCH, in order), loads and debug
 // reads single-beat reads of their access size at their byte address (ID BIU_ID_LOAD, one at a
 // time; ID BIU_ID_DEBUG, one at a time, kept by od_biu). Priority: load, then a debug read that
 // od_biu has aged by one cycle (dbg_ask_i), then fetch. The AR stage is a two-entry FIFO, so one
 // read per cycle is accepted while both of its handshake sides come from registers. At most
 // Cfg.axim_rd_outstanding reads of all kinds are accepted and not yet answered (credit
-// counter). r_ready is always set: every consumer has room for the responses it asked for.
+// counter; a line fill holds one credit until its last beat). r_ready is always set: every
+// consumer has room for the responses it asked for.
 // Latency: a request accepted in cycle t is on AR from t+1; an R beat in cycle t is on
 // line_rsp_o / ld_rsp_o / dbg_rsp_o in t+1.
 // Handshakes: line_req valid/ready (ready depends on registered state only; the request is
@@ -82,6 +84,7 @@ module od_biu_rd
     rd_kind_e    kind;
     logic [31:0] addr;
     logic [2:0]  size;
+    logic        burst;  // fetch line fill: 4 beats, WRAP
   } ar_ent_t;
 
   // -----------------------------------------------------------------------------------------------
@@ -108,17 +111,20 @@ module od_biu_rd
 
   always_comb begin
     if (ld_take) begin
-      ar_in.kind = RD_LOAD;
-      ar_in.addr = ld_req_i.addr;
-      ar_in.size = {1'b0, ld_req_i.size};
+      ar_in.kind  = RD_LOAD;
+      ar_in.addr  = ld_req_i.addr;
+      ar_in.size  = {1'b0, ld_req_i.size};
+      ar_in.burst = 1'b0;
     end else if (dbg_take) begin
-      ar_in.kind = RD_DEBUG;
-      ar_in.addr = dbg_req_i.addr;
-      ar_in.size = {1'b0, dbg_req_i.size};
+      ar_in.kind  = RD_DEBUG;
+      ar_in.addr  = dbg_req_i.addr;
+      ar_in.size  = {1'b0, dbg_req_i.size};
+      ar_in.burst = 1'b0;
     end else begin
-      ar_in.kind = RD_FETCH;
-      ar_in.addr = {line_req_i.addr, 3'b000};
-      ar_in.size = BIU_SIZE_LINE;
+      ar_in.kind  = RD_FETCH;
+      ar_in.addr  = {line_req_i.addr, 3'b000};
+      ar_in.size  = BIU_SIZE_LINE;
+      ar_in.burst = line_req_i.burst;
     end
   end
 
@@ -152,9 +158,9 @@ module od_biu_rd
     axi_req_o          = '0;
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.ar.addr  = ar_out.addr;
-    axi_req_o.ar.len   = 8'd0;
+    axi_req_o.ar.len   = ar_out.burst ? 8'd3 : 8'd0;
     axi_req_o.ar.size  = ar_out.size;
-    axi_req_o.ar.burst = od_axi_pkg::BURST_INCR;
+    axi_req_o.ar.burst = ar_out.burst ? od_axi_pkg::BURST_WRAP : od_axi_pkg::BURST_INCR;
     axi_req_o.ar.lock  = 1'b0;
     axi_req_o.ar.qos   = 4'd0;
     axi_req_o.r_ready  = 1'b1;
@@ -171,7 +177,7 @@ module od_biu_rd
       end
       default: begin
         axi_req_o.ar.id    = IdFetch;
-        axi_req_o.ar.cache = BIU_CACHE_FETCH;
+        axi_req_o.ar.cache = ar_out.burst ? BIU_CACHE_FILL : BIU_CACHE_FETCH;
         axi_req_o.ar.prot  = BIU_PROT_FETCH;
       end
     endcase
@@ -233,12 +239,15 @@ module od_biu_rd
   // Credit counter and the one load in flight
   // -----------------------------------------------------------------------------------------------
   logic [CntW-1:0] rd_cnt_d;
+  logic            r_done;  // the last beat of a read is taken: its credit returns
+
+  assign r_done = r_hs && axi_rsp_i.r.last;
 
   always_comb begin
     rd_cnt_d = rd_cnt_q;
-    if (push && !r_hs) begin
+    if (push && !r_done) begin
       rd_cnt_d = rd_cnt_q + 1'b1;
-    end else if (r_hs && !push) begin
+    end else if (r_done && !push) begin
       rd_cnt_d = rd_cnt_q - 1'b1;
     end
   end
@@ -259,7 +268,7 @@ module od_biu_rd
 
   // Fields of the response and request structs that the read side does not use
   logic unused_rd;
-  assign unused_rd = ^{axi_rsp_i.r.resp[0], axi_rsp_i.r.last, axi_rsp_i.aw_ready,
+  assign unused_rd = ^{axi_rsp_i.r.resp[0], axi_rsp_i.aw_ready,
                        axi_rsp_i.w_ready, axi_rsp_i.b_valid, axi_rsp_i.b, dbg_req_i.valid,
                        dbg_req_i.we, dbg_req_i.be, dbg_req_i.wdata};
 
@@ -302,8 +311,15 @@ module od_biu_rd
   else $error("od_biu_rd: R beat with an ID the BIU never issued");
 
   a_r_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> axi_rsp_i.r.last)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (axi_rsp_i.r_valid && (axi_rsp_i.r.id != IdFetch)) |-> axi_rsp_i.r.last)
   else $error("od_biu_rd: R beat of a single-beat read without last");
+
+  // A line fill is the only read that is not a single beat
+  a_fill_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (push && !ld_take && !dbg_take && line_req_i.burst) |-> (ar_in.size == BIU_SIZE_LINE))
+  else $error("od_biu_rd: line fill of another size than 64 bits");
 
   // One load at a time: a load response only for the load in flight, no second grant.
   a_ld_one :

@@ -293,6 +293,12 @@ package od_isa_pkg;
   localparam logic [11:0] CSR_ODVTAB = 12'h7C4;  // vector-table base (ITCM, 512-byte aligned)
   localparam logic [11:0] CSR_ODSSIDX = 12'h7C5;  // shadow-stack window word index
   localparam logic [11:0] CSR_ODSSDATA = 12'h7C6;  // shadow-stack window data
+  localparam logic [11:0] CSR_ODICCTL = 12'h7C8;  // instruction cache control (doc/icache.rst)
+  localparam logic [11:0] CSR_ODICINVA = 12'h7C9;  // write: invalidate all unlocked lines
+  localparam logic [11:0] CSR_ODICINVL = 12'h7CA;  // write: invalidate the line of an address
+  localparam logic [11:0] CSR_ODICPF = 12'h7CB;  // write: prefetch the line of an address
+  localparam logic [11:0] CSR_ODICNCB = 12'h7CC;  // non-cacheable window base, enable
+  localparam logic [11:0] CSR_ODICNCM = 12'h7CD;  // non-cacheable window mask
 
   // odssctl fields (doc/trap.rst, Shadow stack)
   localparam int unsigned SSCTL_COUNT = 0;  // [3:0] hardware entries in use (read only)

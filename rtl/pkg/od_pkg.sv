@@ -198,7 +198,8 @@ package od_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic       valid;
-    line_addr_t addr;
+    line_addr_t addr;   // the fetch line read (the critical one of a burst)
+    logic       burst;  // 1: 4-beat wrapping line fill of the instruction cache; 0: one beat
   } od_line_req_t;
 
   typedef struct packed {
@@ -206,6 +207,25 @@ package od_pkg;
     logic [FETCH_W-1:0] data;
     logic               err;    // bus error: instruction access fault if an instruction commits
   } od_line_rsp_t;
+
+  // Instruction cache ports (doc/icache.rst, Interfaces). Fetch to cache: the line-request
+  // interface with the pair bit (the next fetch line as well); the cache answers in request order
+  // with both lines of a pair, and a kill discards every request accepted before it. Cache to
+  // BIU: od_line_req_t above (a burst or a single read), answered with one od_line_rsp_t per
+  // beat, in issue order.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t addr;
+    logic       pair;   // read addr + 1 as well (the second line of a pair)
+  } od_ic_req_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [FETCH_W-1:0] data;
+    logic               err;    // bus error on this line
+    logic [FETCH_W-1:0] data2;  // second line of a pair
+    logic               err2;
+  } od_ic_rsp_t;
 
   // ITCM fetch port (fetch to TCM arbiter). req in F1 with the line address; gnt is a function of
   // registered arbiter state only; rdata is valid in the cycle after a granted request (F2).

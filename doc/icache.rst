@@ -1,0 +1,489 @@
+Instruction cache
+=================
+
+This page is the specification and microarchitecture of ``rtl/icache``: the instruction cache
+``od_icache`` with its arrays (``od_icache_arrays``), its line-fill buffers and bus side
+(``od_icache_fill``), its request queue and lookup control (``od_icache_ctrl``) and its registers
+(``od_icache_regs``). ``rtl/icache/icache.f`` lists the files. The cache sits between the fetch
+unit's line-request interface (doc/fetch.rst) and the fetch port of the BIU (doc/biu.rst); ITCM
+fetches never reach it. Types are in ``rtl/pkg/od_pkg.sv``.
+
+State of this tree: the unit and its unit bench (``dv/unit/icache``, doc/unit_tb_icache.rst) and
+the BIU's line fills are built; the cache is not yet instantiated in ``od_dsp_top``, so fetches
+outside the ITCM still go to the BIU uncached (doc/fetch.rst), the CSRs of this page read as
+unimplemented, and the sections on fetch, the core, debug and the top level describe wiring
+that is not in this tree (doc/known_issues.rst, Features not built).
+
+Summary
+-------
+
+* Two ways, 32-byte lines (four 64-bit fetch lines, one AXI burst): 16 KB in npu-control, 4 KB in
+  sensor-hub (``Cfg.icache_bytes``, ``Cfg.icache_ways``, checked at elaboration).
+* A hit has the ITCM's timing: the request of F1 reads the tags and both ways' data in F1, the way
+  is selected in F2 and the line is written to the fetch queue at the end of F2, one 64-bit line
+  per cycle. A request at the last halfword of a fetch line reads the line pair (that line and the
+  next) in the same cycle: the data arrays are interleaved by fetch line and the tag arrays by set,
+  so the 3-cycle mispredict penalty and the 0-bubble predicted-taken branch hold on hits.
+* A miss issues one wrapping 4-beat AXI burst, critical beat first. Fetch is served from the
+  line-fill buffer as the beats arrive; the line is written into its way when it is complete. The
+  cost of a miss is ``L + 3`` cycles over a hit (``L``: the slave's AR-to-first-R latency).
+* Two line-fill buffers: a redirect away from a miss does not wait for its burst; the next miss
+  issues at once (within the BIU's read credits) and the old line still fills.
+* Next-line prefetch of one line under a control bit (``odicctl.PFEN``).
+* Replacement: one LRU bit per set among the ways the allocation mask allows and the lock mask
+  does not lock. A locked way is never replaced and survives FENCE.I and invalidate-all.
+* Maintenance through machine CSRs 0x7C8 to 0x7CD: control (enable, prefetch, parity check,
+  allocation and lock masks), invalidate all unlocked lines, invalidate the line of an address,
+  prefetch the line of an address (non-blocking), the non-cacheable window (base, mask).
+* Parity per 32 data bits and per tag; a parity error on a lookup is a miss (the line is
+  invalidated and fetched again), counted, recorded and reported to the ECC status as a corrected
+  event; injectable.
+* A refill beat with an error response makes its fetch line a fault line; the line is not
+  allocated; an instruction from it takes a precise instruction access fault at commit.
+* Debug: tag and data inspection through the APB without changing any cache state; a debug write
+  through the BIU invalidates the matching line.
+* Events: hits, misses, miss cycles and prefetches (``mhpmcounter10`` to ``mhpmcounter13``).
+* Reset state: disabled (``odicctl.EN`` = 0). A disabled cache passes every fetch to the BIU as
+  an uncached single-beat read, as the first release did (one cycle later, section Bypass).
+
+Implementation state: ``od_icache`` is built and sits in ``od_dsp_top`` between fetch and the BIU
+(fetch's kill, the BIU's line fills, the CSRs as the eighth owner of ``od_csr`` with the refetch on
+write, FENCE.I, the debug-write invalidation). Not wired yet, each listed in doc/known_issues.rst:
+the core-local registers (0x3200 to 0x32FF answer ``err``), the parity report to ``ECCSTAT.CEP``,
+the event counters ``mhpmcounter10`` to ``13``, the debug inspection window, fetch's AXI line
+pairs (a cached target at the last halfword of a fetch line is fetched as a single line) and the
+loop buffer's allocation of cached lines.
+
+Organization and address split
+------------------------------
+
+``Sets = icache_bytes / (2 * 32)``; ``IdxW = log2(Sets)``; ``TagW = 27 - IdxW``.
+
+==============  =========  =====  ==============  =============  ===============  =============
+configuration   size       sets   tag             set index      fetch line       halfword
+==============  =========  =====  ==============  =============  ===============  =============
+npu-control     16 KB      256    ``[31:13]`` 19  ``[12:5]`` 8   ``[4:3]``        ``[2:1]``
+sensor-hub      4 KB       64     ``[31:11]`` 21  ``[10:5]`` 6   ``[4:3]``        ``[2:1]``
+==============  =========  =====  ==============  =============  ===============  =============
+
+``Cfg.icache_bytes`` must be a power of two from 2 KB to 64 KB and ``Cfg.icache_ways`` 2
+(``od_cfg_check`` and ``od_icache`` check both). The line size (32 bytes) and the fetch-line
+width (64 bits) are fixed.
+
+Arrays
+------
+
+All arrays are one-port synchronous RAMs behind ``od_ram_1p`` (doc/common.rst): the wrapper keeps
+an array of at most 4,096 bits in flops and maps a larger one onto ASAP7 macros (with
+``OD_ASAP7_MACROS``). Valid and LRU bits are flops (reset), so that invalidate-all takes one cycle.
+
+* Tag arrays: four, one per way and *set bank* (bit 0 of the set index). Word: ``{parity, tag}``,
+  ``Sets/2`` words of ``TagW + 1`` bits: 128 x 20 (2,560 bits, flops) in npu-control, 32 x 22 (704
+  bits, flops) in sensor-hub. A lookup reads both set banks: the bank of the request's set reads
+  that set, the other bank reads the next set (``set + 1``), so the tags of the next line come with
+  every lookup (line pairs that cross a line, next-line prefetch).
+* Data arrays: four, one per way and *data bank* (address bit 3: even and odd fetch lines). Word:
+  ``{p1, p0, data[63:0]}`` (``pk`` the parity of 32-bit word ``k``), ``2 * Sets`` words of 66
+  bits, address ``{set, addr[4]}``: 512 x 66 (33,792 bits, macros) in npu-control, 128 x 66
+  (8,448 bits, macros) in sensor-hub. A fetch line and its successor are always in different
+  data banks; when the fetch line is the last of its line (``addr[4:3] = 3``) the successor is
+  fetch line 0 of the next set, which the even bank reads at ``{set + 1, 0}``.
+* Valid: ``2 * Sets`` flops (way, set), reset 0. LRU: ``Sets`` flops, reset 0: ``lru[s]`` is the
+  way to replace next when both ways are candidates.
+
+The macro each data array maps onto is the wrapper's choice (smallest footprint); the figure
+is in doc/timing.rst (``make synth-unit UNIT=od_icache``).
+
+Parity: ``p = ^bits`` (even parity: the stored bits and ``p`` XOR to 0), over the 32 bits of
+each data word and over the ``TagW`` tag bits (valid bits are flops and are not covered). It is
+written with every fill and checked on every lookup while ``odicctl.PCHK`` is set (reset 1).
+
+Interfaces
+----------
+
+Fetch side (the line-request interface of doc/fetch.rst, with the pair and kill of this
+release), ``od_pkg::od_ic_req_t`` and ``od_ic_rsp_t``:
+
+=====================  ====  ==================  =================================================
+port                   dir   type                meaning
+=====================  ====  ==================  =================================================
+``req_i``              in    ``od_ic_req_t``     F1 request: ``valid``, line ``addr[31:3]``,
+                                                 ``pair`` (the next fetch line as well)
+``req_ready_o``        out   ``logic``           always 1 (the queue has room for every request
+                                                 fetch may have outstanding; a register)
+``kill_i``             in    ``logic``           fetch's ``kill_f2``: every request accepted
+                                                 before this cycle is discarded (no response
+                                                 after this cycle); a request of this cycle
+                                                 is kept
+``rsp_o``              out   ``od_ic_rsp_t``     in request order: ``valid``, ``data``, ``err``,
+                                                 and for a pair ``data2``, ``err2``; one per
+                                                 request, at least one cycle after it
+=====================  ====  ==================  =================================================
+
+BIU side (the fetch port of doc/biu.rst), ``od_pkg::od_line_req_t`` (with its ``burst`` bit) and ``od_line_rsp_t``:
+
+=====================  ====  ==================  =================================================
+``fill_req_o``         out   ``od_line_req_t``   ``valid``, ``addr[31:3]`` (the critical fetch
+                                                 line), ``burst`` (1: 4-beat wrapping line fill;
+                                                 0: one 64-bit beat); a function of registers
+                                                 only, held until taken
+``fill_ready_i``       in    ``logic``           the BIU takes the request (registered state)
+``fill_rsp_i``         in    ``od_line_rsp_t``   one per beat, in issue order: ``valid``,
+                                                 ``data``, ``err`` (SLVERR or DECERR)
+=====================  ====  ==================  =================================================
+
+Other ports: ``fencei_i`` (a FENCE.I commits; pulse), ``csr_rd_i``/``csr_rd_o`` and ``csr_wr_i``
+(the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i``/``reg_rsp_o``
+(core-local registers 0x3200 to 0x32FF, the register port of the interrupt controller's
+decode), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i``/``dbg_inval_addr_i`` (a debug
+write granted by the BIU), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``), ``evt_o``
+(hit, miss, miss cycle, prefetch; one bit each per cycle).
+
+Request queue and lookup
+------------------------
+
+Every accepted request enters the *request queue* (``Cfg.axim_rd_outstanding`` entries: fetch
+never has more requests outstanding) and leaves it with its response, in order. An entry holds
+the line address, the pair bit, its class and its state:
+
+* class *bypass* (the cache is disabled, or the address is in the non-cacheable window) or
+  *cached*;
+* state ``NEW`` (needs a lookup), ``LOOK`` (its lookup was read this cycle's previous cycle: the
+  result is on the RAM outputs), ``WAIT`` (a part is in a fill buffer, beats pending), bypass
+  ``ISSUED`` (its single reads are on the bus).
+
+One lookup per cycle (stage L1, the RAM read, in the cycle of the request for a new request;
+stage L2, the compare, in the next). The L1 read slot goes, in priority order, to:
+
+1. a fill write of a complete fill buffer that has waited eight cycles (below), a maintenance
+   operation (invalidate line, prefetch probe) or a debug inspection read;
+2. the entry that can answer in the next cycle: the queue head when it is ``NEW``, else the entry
+   after the head when the head answers in this cycle (from a fill buffer, a bypass beat, or
+   ``LOOK``, which is assumed to hit); a new request of this cycle when the queue is empty or
+   holds only a head that answers in this cycle;
+3. a fill write of a complete fill buffer.
+
+An entry that lost its slot stays ``NEW``; one whose lookup result finds it not at the head is
+``NEW`` again. The L1 address is a multiplexer with registered selects: the request address of
+fetch's F1 (late, like the ITCM's), or a registered address.
+
+Head evaluation (every cycle, combinational on registered state, the RAM outputs and the arriving
+beat). A *part* is a fetch line of the head (one, or two for a pair). A part is *available* when
+a fill buffer holds its line and its beat (or the beat arrives in this cycle), or when the head is
+``LOOK`` and the part hits (valid way, tag equal, tag parity good, data parity good). The head
+answers when all its parts are available (a cached pair may take one part from a fill buffer and
+the other from the arrays). Otherwise, for a head ``LOOK``:
+
+* the first part (line ``L`` before ``L + 1``) that is in no fill buffer and misses is a *miss*: a
+  fill buffer is allocated when one is free and the fill request is registered (``burst``,
+  critical fetch line = the part); at most one miss per cycle;
+* the head becomes ``WAIT`` when every part that is not available is in a fill buffer (the one just
+  allocated included) and no part is to come from the arrays; otherwise it is ``NEW`` and looks up
+  again in the next cycle (a pair with one part in the arrays and one waiting for a beat looks up
+  every cycle until both are available in the same cycle).
+
+A head ``WAIT`` needs no lookup: it answers when the beats of its parts have arrived.
+
+Hit timing: a request accepted in cycle ``t`` with the queue empty reads in ``t`` and answers in
+``t + 1`` (fetch's F2), and a stream of hits answers one line per cycle. A lookup slot taken by
+priority 1 costs the request one cycle.
+
+Response data: a 3:1 multiplexer per part (way 0 array, way 1 array, fill buffer) and the
+arriving beat; ``err`` is the fill buffer's fault bit of that beat (0 from the arrays).
+
+LRU: every response from the arrays sets ``lru[s]`` of each hitting part's set to the other way.
+
+Miss sequence
+-------------
+
+Cycle by cycle, ``L`` the slave's latency from the AR handshake to the R handshake of the first
+beat, the BIU idle with a credit free, ``ar_ready`` high:
+
+==========  ===============================================================================
+cycle       event
+==========  ===============================================================================
+0           F1: fetch's request accepted, L1 read (the queue is empty)
+1           L2: miss; fill buffer allocated; fill request registered (``burst``, critical line)
+2           ``fill_req_o`` valid, taken by the BIU (``fill_ready_i``)
+3           AR valid and taken (the BIU's AR stage)
+3 + L       R handshake of the critical beat
+4 + L       the BIU's R register: ``fill_rsp_i``; the beat is written into the fill buffer and
+            answers the head in the same cycle: the line is written to the fetch queue
+5 + L ...   the other three beats, one per cycle when the slave sends them back to back; a
+            request waiting for one of them answers in the cycle it arrives
+==========  ===============================================================================
+
+A hit's line is written in cycle 1, a miss's in cycle ``4 + L``: the fixed part of the miss cost is
+3 cycles, **miss cost = L + 3 cycles**. With a busy bus the cost grows by the wait for a read
+credit and for earlier beats of the same ID (every fetch-port read uses ID 0 and is answered in
+order). The figure is measured by the top-level cache tests of doc/testplan.rst (not yet run:
+integration pending).
+
+Line-fill buffers
+-----------------
+
+Two fill buffers (``NumLfb = 2`` in both configurations). Each holds: busy, line address
+``[31:5]``, four beat-valid bits, four fault bits, four 64-bit words, ``noalloc`` and
+``prefetch``. Beats are written in their fetch-line position: beat ``j`` of a burst with
+critical line ``c`` is fetch line ``(c + j) mod 4``.
+
+* Bus order: an *issue FIFO* of ``Cfg.axim_rd_outstanding`` entries records every fill request the
+  BIU took (burst with its buffer, or a single beat with its live bit). Beats go to the FIFO head;
+  a burst's entry pops after its fourth beat, a single's after its beat.
+* A buffer is *complete* after its fourth beat. A complete buffer without ``noalloc`` and without a
+  fault bit is written into the arrays: two write cycles, each taking the L1 slot of the arrays
+  (priority 3, in a cycle no lookup needs; raised to priority 1 after eight cycles of waiting, so
+  a stream of lookups cannot hold a buffer forever): the first writes fetch lines 0
+  and 1 (both data banks) and the tag, and clears the victim's valid bit; the second writes fetch
+  lines 2 and 3, sets the valid bit and ``lru[s]`` to the other way. The victim is chosen at the
+  first write (below). A buffer with ``noalloc`` or a fault bit is not written.
+* A buffer is freed when it is complete, written (or not to be written) and it holds no part of the
+  queue head. While it lives, requests for its line are answered from it.
+* A redirect (``kill_i``) empties the queue; the fill buffers keep filling and are written as
+  above. A new miss takes the other buffer; with both busy it waits for one to be freed.
+* Invalidate-all, FENCE.I, and an invalidate of the line (maintenance or debug write) set
+  ``noalloc`` in the buffers they cover, so a fill that started before them never writes old
+  code after them. A buffer with ``noalloc`` no longer answers lookups either (it is
+  freed when complete); a request for its line misses and takes another buffer, and a head that
+  waited on it looks up again.
+
+Next-line prefetch
+------------------
+
+With ``odicctl.PFEN`` set, a demand miss of line ``X`` (a burst issued for a cached part) also
+issues a burst for line ``X + 1`` (critical fetch line 0, ``prefetch`` set) in the next cycle when
+all of these hold: ``X + 1`` missed in the same lookup (the other set bank's tags), no fill buffer
+holds it, a second buffer is free, ``X + 1`` is in the same 4 KB page as ``X``, is not in the
+non-cacheable window, and a way is a candidate. A prefetch answers no request: its line is
+written into the arrays when complete. It is counted as a prefetch event.
+
+Replacement and locking
+-----------------------
+
+``odicctl.ALLOC`` (allocation mask, reset ``11``) and ``odicctl.LOCK`` (lock mask, reset ``00``).
+The candidates of a fill are ``ALLOC & ~LOCK``:
+
+* none: the line is not allocated (it is used from its fill buffer only);
+* one way: that way;
+* both: an invalid way of the set (way 0 first), else ``lru[s]``.
+
+A locked way is never replaced, and invalidate-all and FENCE.I leave its lines valid. Hits in a
+locked way are normal hits. Locking procedure: set ``ALLOC`` to the way to fill, run or prefetch
+the code, wait until ``odicctl.PFBUSY`` and ``odicctl.FILLBUSY`` read 0 (no prefetch pending, no
+fill buffer busy), then set that way's bit in ``LOCK`` and clear it in ``ALLOC``. The victim is
+chosen at the fill write, so a fill still in flight when a way is locked goes to a candidate of
+the new masks.
+
+Maintenance operations and their order with fetch
+-------------------------------------------------
+
+Maintenance is done through machine CSRs, not custom instructions: CSR writes are already
+serializing, reach every unit through the CSR write broadcast at W, need no decoder change, and
+are reachable from the debugger's CSR window. Every committed write of ``odicctl``, ``odicinva``,
+``odicinvl``, ``odicpf``, ``odicncb`` and ``odicncm`` refetches the next instruction (as a PMP
+write does, doc/trap.rst): the younger instructions were fetched under the old cache state. CSR
+instructions are base-ISA instructions and are not predicated; software that needs a conditional
+maintenance operation branches around it (the brief's preferred route: machine CSRs).
+
+The write is broadcast in cycle ``w`` (leaving W); the command register is set in ``w + 1``; the
+refetch redirect reaches F1 in ``w + 1``.
+
+* **Invalidate all unlocked** (``odicinva`` write; FENCE.I): in ``w + 1`` every valid bit of an
+  unlocked way is cleared and every busy fill buffer gets ``noalloc``; a lookup read in ``w + 1``
+  compares in ``w + 2`` against the cleared bits.
+* **Invalidate the line of an address** (``odicinvl`` write, the value is the byte address): the
+  L1 slot of ``w + 1`` reads both ways' tags of the set (priority 1; the refetched request looks
+  up in ``w + 2``); in ``w + 2`` the valid bit of every way whose tag matches is cleared, locked
+  ways included (the operation names the line explicitly), and a fill buffer holding the line
+  gets ``noalloc``.
+* **Prefetch the line of an address** (``odicpf`` write): the probe reads the tags like an
+  invalidate (``w + 1``); in ``w + 2`` a line that hits, or that a fill buffer holds, is done;
+  otherwise, with a candidate way, a burst (critical fetch line = the address's) is issued as
+  soon as a fill buffer is free, without holding fetch. ``odicctl.PFBUSY`` reads 1 from the write
+  until the burst is taken by the BIU or the probe found nothing to do. A second ``odicpf`` write
+  while ``PFBUSY`` replaces the pending address.
+
+No fetch request is answered from state older than an operation: the operation's array access
+takes the slot before the refetched request's lookup, and the queue is emptied by the refetch.
+
+Non-cacheable window and bypass
+-------------------------------
+
+``odicncb`` ``[31:5]`` base, ``[0]`` window enable (reset 0); ``odicncm`` ``[31:5]`` mask, a 1
+compares that bit (reset 0). An address ``a`` is non-cacheable when
+``odicncb[0] & (((a ^ odicncb) & odicncm & 0xFFFF_FFE0) == 0)``. A request is *bypass* when it is
+non-cacheable or ``odicctl.EN`` is 0; the class is decided from the registered request address in
+L2 (compare with registers).
+
+A bypass request is read from the BIU as one single-beat read per part (``burst = 0``) and answered
+when its beats have arrived; its data never enters the arrays or a fill buffer. Bypass reads are
+issued in request order as long as every older entry of the queue is bypass, so a stream of bypass
+fetches keeps several reads in flight, as in the first release: the single read is taken by the
+BIU in the L2 cycle (``t + 1``), one cycle later than the first release's (request to line write:
+``L + 3`` cycles instead of ``L + 2``). Killed bypass reads are answered by the BIU and dropped.
+
+Parity errors
+-------------
+
+A part whose hitting way has a tag parity error or a data parity error in either 32-bit word is a
+miss: the valid bit of that way's line is cleared in the L2 cycle (locked ways included), the head
+looks up again and the line is fetched from AXI into a candidate way (so a line of a locked way
+with a parity error is refetched into an unlocked way, or used from its buffer when none is a
+candidate). A tag parity error in a way that does not match clears that line too. Each event (one
+per line and cycle):
+
+* pulses ``perr_o``: ``od_tcm_ecc`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source, doc/tcm.rst)
+  as for a corrected TCM word;
+* increments ``ICPERRCNT`` (saturating 16 bits);
+* is recorded in ``ICPREC``/``ICPRECADDR`` when the record is clear.
+
+Injection: ``ICINJ.ARM`` arms a one-shot error: the next line written into the arrays is written
+with the selected parity bit inverted (the tag's, or that of word ``ICINJ.WORD`` of fetch line
+``ICINJ.LINE``); ``ARM`` clears with that write.
+
+Refill errors
+-------------
+
+A beat with SLVERR or DECERR sets the fault bit of its fetch line in the fill buffer; the data is
+kept as received. A request for that fetch line is answered with ``err`` (fetch writes a fault
+line: an instruction from it takes a precise instruction access fault at commit, doc/trap.rst);
+the other fetch lines of the buffer are answered normally. The line is not allocated. A bypass
+beat's error is answered with ``err`` the same way.
+
+PMP
+---
+
+Fetch checks every fetch address against the PMP as in the first release (doc/fetch.rst, doc/pmp.rst),
+whether the line comes from the arrays, a fill buffer or a bypass read; a denied word is a fault
+word of the queue write. A line fill reads the whole 32-byte line and a prefetch reads a line no
+instruction asked for: words of a cacheable line that the PMP denies are read from the bus (never
+executed). Memory with read side effects belongs in the non-cacheable window.
+
+Debug
+-----
+
+Inspection (debug APB window 0x3000 to 0x37FF, doc/debug.rst): the debugger writes ``IC_SEL`` (way,
+set, fetch line) and reads ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``. Each read of one of
+these is one inspection read of the cache (``dbg_rd_i``): the L1 slot of one cycle (priority 1:
+a fetch lookup in that cycle moves one cycle later), both RAM words read at the selected position,
+the answer registered two cycles later. No valid, LRU, fill or counter state changes.
+
+Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
+grant gives ``dbg_inval_i`` with the address, and the cache performs *invalidate the line of an
+address* (locked ways included) and sets ``noalloc`` in a buffer holding the line. Debug writes
+are not ordered with fetch (doc/debug.rst); a debugger that patches cached code halts the core
+first.
+
+Event counters
+--------------
+
+================  ========================  ===========================================================
+counter           event                     definition
+================  ========================  ===========================================================
+``mhpmcounter10``  ``HPM_IC_HIT``            a cached request answered from the arrays (a pair counts
+                                            once)
+``mhpmcounter11``  ``HPM_IC_MISS``           a demand burst issued (one per missing part)
+``mhpmcounter12``  ``HPM_IC_MISS_CYCLE``     a cycle in which the queue head is cached and waits for a
+                                            fill buffer beat
+``mhpmcounter13``  ``HPM_IC_PREFETCH``       a prefetch burst issued (next-line or ``odicpf``)
+================  ========================  ===========================================================
+
+``mcounteren`` and ``mcountinhibit`` gain ``HPM10`` to ``HPM13`` (bits [13:10]).
+
+Register and CSR map
+--------------------
+
+Machine CSRs (MRW; illegal in user mode by their number):
+
+=========  ==========  =====  =======  ====================================================
+number     name        acc    reset    content
+=========  ==========  =====  =======  ====================================================
+0x7C8      odicctl     MRW    0x34     [0] EN; [1] PFEN next-line prefetch; [2] PCHK parity
+                                       check; [5:4] ALLOC allocation mask; [9:8] LOCK lock
+                                       mask; [16] PFBUSY (read only); [17] FILLBUSY (read
+                                       only: a fill buffer is busy)
+0x7C9      odicinva    MW     -        a write invalidates all unlocked lines; reads 0
+0x7CA      odicinvl    MW     -        a write invalidates the line of the byte address
+                                       written; reads 0
+0x7CB      odicpf      MW     -        a write prefetches the line of the byte address
+                                       written; reads 0
+0x7CC      odicncb     MRW    0        [31:5] non-cacheable base, [0] window enable
+0x7CD      odicncm     MRW    0        [31:5] non-cacheable mask (1: compared)
+=========  ==========  =====  =======  ====================================================
+
+0x7CE and 0x7CF are reserved (illegal). Core-local registers (offsets from ``Cfg.periph_base``,
+32 bits; every other offset of 0x3200 to 0x32FF answers with ``err``):
+
+=========  ============  =====  ========================================================
+offset     name          acc    content (reset 0 unless stated)
+=========  ============  =====  ========================================================
+0x3200     ICINFO        RO     [15:0] sets, [19:16] ways, [27:24] log2 line bytes (5)
+0x3204     ICPERRCNT     RW     [15:0] parity events, saturating; any write clears
+0x3208     ICPREC        RW     [0] valid (write 1 clears), [1] tag (1) or data (0),
+                                [2] way
+0x320C     ICPRECADDR    RO     [31:5] line address of the recorded event
+0x3210     ICINJ         RW     [0] ARM (reads 1 until used), [1] TAG (1: tag parity,
+                                0: data), [2] WORD, [4:3] LINE
+=========  ============  =====  ========================================================
+
+Debug APB window (doc/debug.rst):
+
+=========  ==========  ==========  ===================================================
+offset     name        access      content
+=========  ==========  ==========  ===================================================
+0x3000     IC_SEL      RW          [0] way, [2:1] fetch line, [15:4] set (below Sets)
+0x3004     IC_TAG      R, core     [31:5] line address, [4] stored tag parity, [3] tag
+                                   parity error, [2] the way is locked, [1] ``lru`` of
+                                   the set, [0] valid
+0x3008     IC_DLO      R, core     data [31:0] of the selected fetch line
+0x300C     IC_DHI      R, core     data [63:32]
+0x3010     IC_DPAR     R, core     [1:0] stored parity of words 1..0, [3:2] parity error
+0x3014     IC_INFO     R           ICINFO
+=========  ==========  ==========  ===================================================
+
+Interrupt bound
+---------------
+
+The interrupt entry bound of 12 cycles and the return bound of 8 (doc/trap.rst) hold for a handler
+whose first lines are in the ITCM, or in a locked way of the cache and valid without a parity
+error, with no maintenance operation or debug inspection read in progress (each takes a lookup
+slot). The vector table is always in the ITCM. A handler in an unlocked way, uncached or
+non-cacheable may miss: its entry then takes the miss cost (``L + 3`` cycles or more) beyond the
+bound. A redirect (the handler redirect of the vector read) empties the request queue, so
+misses of the interrupted code do not delay the handler's lookups; their fills take a slot only
+when no lookup needs it, except a fill that has waited eight cycles, which can move two of the
+handler's lookups by one cycle each. The bound therefore holds, without further condition, when
+the interrupted code also runs from the ITCM, a locked way or uncached (none of them starts a
+fill: a prefetch is issued only with a demand miss).
+
+Loop buffer
+-----------
+
+The loop buffer stays in front of the cache (doc/loop_buffer.rst): it holds loop bodies fetched
+through the cache as it holds ITCM ones, and a loop running from it issues no cache request.
+(Fetch-side change, doc/fetch.rst; not wired yet.)
+
+Timing
+------
+
+L1: the F1 address through the L1 address multiplexer into the RAM address (as the ITCM's). L2:
+the RAM outputs through the tag compare (``TagW`` bits), the parity trees (33 and ``TagW + 1``
+bits) and the 3:1 way and buffer multiplexer to ``rsp_o``; fetch's consistency check follows in
+the same cycle (as for an ITCM line after its bank's ECC correction). The miss decision, the
+fill request and every state update are registered. Measured by ``make synth-unit UNIT=od_icache
+CFG=npu`` (doc/timing.rst).
+
+Assertions
+----------
+
+At the end of each module: at most one way hits a part; a response only for the queue head; the
+queue count within its depth; no fill request while none may be issued; a fill request held until
+taken; beats only with an issue-FIFO entry; a fill buffer written only when complete and without
+``noalloc`` or fault; a locked way never chosen as a victim; the two write cycles of a buffer in
+order; debug inspection leaves valid and LRU unchanged.
+
+Verification
+------------
+
+The unit bench and the top-level cache tests are written from this page by another engineer
+(doc/testplan.rst). Run state: see doc/known_issues.rst.

@@ -1,0 +1,194 @@
+Instruction-cache unit testbench
+================================
+
+This page describes the unit testbench of the instruction cache ``od_icache``
+(``dv/unit/icache``): what it stimulates, what it checks and what it does not. It is written from
+doc/icache.rst (interfaces, request queue and lookup, miss sequence, line-fill buffers, next-line
+prefetch, replacement and locking, maintenance and its order with fetch, non-cacheable window
+and bypass, parity, refill errors, debug, events, register and CSR map), with doc/fetch.rst and
+doc/biu.rst for the side of each port and ``od_pkg`` for the configuration. The expected values
+come from the testbench's own model and from figures of the page; the RTL's port list and port
+types are the only part of the design the testbench was written against (the types were
+adjusted to the RTL's names when the unit arrived, see Port adaptation).
+
+Running
+-------
+
+``dv/unit/icache/run.sh [TEST]`` builds the testbench with Verilator (``--binary --timing
+--assert``, ``--x-assign unique --x-initial unique``) from ``rtl/pkg/pkg.f``,
+``rtl/common/common.f``, ``rtl/irq/od_irq_pkg.sv`` and ``rtl/icache/icache.f``, once for
+npu-control (256 sets, 19-bit tags, 4 reads in flight) and once with ``+define+OD_IC_SENSOR``
+for sensor-hub (64 sets, 21-bit tags, 2 reads in flight); ``OD_IC_CFGS`` limits the
+configurations, ``TEST`` the seed. Each seed runs with ``+verilator+rand+reset+2`` and a fixed
+``+verilator+seed``, under a 600 s time-out; the script prints one line per seed (with the
+``FIGURE`` lines of the seed) and ends with ``N passed, N failed``. ``+ic_verbose`` prints every
+cycle's ports. ``+ic_relax`` (a diagnosis aid, never used by run.sh) keeps serial requests three
+cycles away from maintenance operations, which hides the invalidate-line ordering failure of
+doc/known_issues.rst so that the rest of a serial seed can be examined; ``+ic_watch=SET``
+inspects that set after every serial fetch (also a diagnosis aid).
+``make test`` runs the script with the other unit benches.
+
+Structure
+---------
+
+Plain SystemVerilog classes, one per file, in ``od_ic_tb_pkg``; configuration, sizes derived as
+the page defines them (``Sets``, ``IdxW``, ``TagW``), CSR numbers, register offsets and the
+shared structs in ``od_ic_tb_types_pkg``; the ports as plain signals in ``od_ic_if``.
+
+==========================  =====================================================================
+file                        content
+==========================  =====================================================================
+``od_ic_rng.svh``           xorshift64* source seeded from the seed's name
+``od_ic_cfg.svh``           the named seeds and their knobs
+``od_ic_mem.svh``           memory image: a hash of the fetch-line address and a per-line version
+                            (a version step is code rewritten through the master port); error
+                            marks per fetch line
+``od_ic_model.svh``         the cache model (below)
+``od_ic_bus.svh``           the BIU fetch port and the AXI slave behind it (below)
+``od_ic_sb.svh``            response scoreboard (order, data, err, latency of timed entries, kill)
+``od_ic_env.svh``           drive and sample, port checks, the operations (fetch, CSR, register,
+                            inspection, FENCE.I, debug-write invalidation, quiesce)
+``od_ic_seq.svh``           footprint, control writes, hand-checked fetch, end-of-test checks
+``od_ic_dir.svh``           directed scenarios
+``od_ic_rand.svh``          serial and stress random sequences
+``od_ic_test.svh``          one seed: reset, run, report
+``od_ic_tb.sv``             top: port adaptation, ``od_icache`` instance, port assertions
+==========================  =====================================================================
+
+Inputs change one time unit after the rising edge and outputs are sampled two units later.
+
+Model (``od_ic_model``): per way and set the tag, its stored parity, valid, a "written" flag
+and four 64-bit fetch lines with their two stored word parities; ``lru`` per set; ``odicctl``
+(EN, PFEN, PCHK, ALLOC, LOCK), ``odicncb``/``odicncm``, ``ICPERRCNT`` (saturating),
+``ICPREC``/``ICPRECADDR``, ``ICINJ``; the fill buffers of the bursts the BIU took (beats,
+fault bits, noalloc). A complete buffer without noalloc and without a fault is written with the
+replacement rule of the page (candidates ``ALLOC & ~LOCK``: none, one way, or an invalid way,
+way 0 first, else ``lru``), the injection applied and ``ARM`` cleared, valid set and ``lru`` set
+to the other way. ``predict()`` gives, for a request looked up with nothing else in flight,
+where each part comes from (arrays with its way, fill buffer, bypass read) and pushes the fill
+requests that must follow in order (demand bursts with the part as critical fetch line, the
+next-line prefetch with its six conditions, single reads); it applies the lookup's effects:
+parity events (valid cleared, locked ways included, counter, record) and the LRU of every part
+answered from the arrays. Maintenance: invalidate all unlocked (and noalloc in every buffer),
+invalidate a line (locked included, noalloc in its buffer), the odicpf probe. Event counts are
+kept as ranges where the page leaves them open (a pair with one part from the arrays counts as
+a hit or not; a pair across a line whose second line would be both prefetched and missed).
+
+Bus agent (``od_ic_bus``): takes a fill request when fewer than ``Cfg.axim_rd_outstanding``
+reads are in flight and its ready draw allows; the first beat of a request taken in cycle
+``c`` is on ``fill_rsp_i`` in ``c + 2 + L`` (AR in ``c + 1``, R in ``c + 1 + L``, the BIU's R
+register), later beats back to back or after random gaps, requests answered in order, bursts
+wrapping from the critical fetch line; SLVERR/DECERR (one ``err`` bit) from the error marks.
+``L`` is at least 1 (AXI: R after the AR handshake) except in ``timing``, which uses 0 for the
+page's figure.
+
+Port adaptation: the register port of the RTL answers combinationally (``reg_mapped_o``,
+``reg_rdata_o``; the interrupt controller's decode registers it); the top registers it into the
+``od_reg_rsp_t`` the page names (valid, rdata, err = not mapped) one cycle later. The inspection
+answer (``od_ic_dbg_rsp_t`` fields) is formatted into the words ``IC_TAG``, ``IC_DLO``,
+``IC_DHI``, ``IC_DPAR`` of the register map; ``evt_o`` fields into hit, miss, miss cycle,
+prefetch; ``dbg_inval_cl_i`` takes the line of the byte address.
+
+Stimulated
+----------
+
+Footprint: ``ntags`` tags over ``nsets`` consecutive sets of AXI space from a random first set
+(32 sets at most, inside one 4 KB page of lines), so lines conflict. Every write of the six
+CSRs and every FENCE.I is followed by fetch's kill in the next cycle (the refetch of the page),
+CSR writes at least four cycles apart (serializing instructions); inspection reads three cycles
+apart except where stated.
+
+Directed seeds (hand expectations on top of the model):
+
+* ``regs``: reset values (``odicctl`` 0x34), the owned CSR numbers (0x7C8 to 0x7CD hit, 0x7CE,
+  0x7CF, 0x7C7 and 0x300 do not; command CSRs read 0), writable fields, ICINFO, every offset of
+  0x3200 to 0x32FF (unmapped ones answer err), ICINJ write and read, writes to read-only ones.
+* ``timing``: miss at ``L`` = 0 (response 4 cycles after the request: miss cost 3), hit (1
+  cycle), the rest of the line, a 16-request stream of hits and an 8-request stream of pairs
+  (one per cycle), miss at ``L`` = 7 (cost 10), a pair miss in one line (the second beat),
+  bypass at ``L`` = 0 (3 cycles) with the cache disabled and in the window at ``L`` = 4 (7
+  cycles), the prefetch request in the cycle after the demand's.
+* ``replace``: the LRU sequence of four tags in one set worked out by hand (which way each fill
+  replaces), ALLOC 01, 10 and 00, then 40 random fetches over two sets; inspections.
+* ``lock``: the locking procedure, thrash of the unlocked way while the locked line hits,
+  ALLOC 11 with LOCK 01, odicinva and FENCE.I keep the locked line, odicinvl clears it (the
+  refetch in ``w + 1``) and it refills into way 1, a fill in flight when the way is locked goes
+  to the new masks' candidate.
+* ``maint``: odicinvl, odicinva and FENCE.I each with the refetched request in ``w + 1``, a
+  debug-write invalidation, odicpf of an absent line (PFBUSY while the BIU does not take it,
+  one burst with the address's critical fetch line) and of a present line (no burst), each of
+  the four invalidations during a refill (noalloc: the line misses afterwards), code rewritten
+  through the master port (the old code hits until odicinvl).
+* ``redirect``: a redirect away from a miss (the next miss's request two cycles after it, the
+  abandoned line still fills), a third miss with both buffers busy (not before a buffer is
+  free), kills 2 to 9 cycles after a miss.
+* ``ncwin``: the window over two lines (single reads, pairs as two, never allocated), a bypass
+  stream (one single read per cycle up to the read credits), a bypass beat error, the disabled
+  cache (lines stay valid for later).
+* ``parity``: tag injection (inspection shows the error; the next lookup misses; one pulse,
+  ICPERRCNT, ICPREC, ICPRECADDR; ARM clears), data injection at every word of every fetch line
+  (only that fetch line misses), PCHK 0, a locked line with a parity error refetched into way 1.
+* ``referr``: an error beat after the critical one, on the critical one, the second line of a
+  pair across lines; the line is not allocated until the error is gone.
+* ``prefetch``: next line absent, present, across a 4 KB page, non-cacheable, no candidate way,
+  PFEN 0, odicpf.
+* ``dbg``: inspection leaves LRU and valid unchanged (the next victim is the one LRU gives), a
+  hit requested in the cycle of an inspection read (answered one cycle later), inspection reads
+  back to back, every set of the footprint and random sets; the answer latency is checked
+  strictly here (two cycles, the page's figure) and within six cycles elsewhere.
+
+Serial seeds (``serial_basic``, ``serial_pf``, ``serial_lock``, ``serial_err``, ``serial_inj``,
+``serial_slow``, ``serial_nbp``; 800 to 1,500 operations): one operation at a time against the
+exact model: fetches and pairs of the footprint, streams of 2 to 12 hits back to back, control
+writes (EN, PFEN, PCHK, ALLOC, lock changes after the locking procedure), odicinva, odicinvl,
+odicpf, FENCE.I, debug-write invalidations, window changes, inspections, code rewrites, parity
+injections, refill errors; after a miss or a prefetch the seed waits for FILLBUSY and PFBUSY.
+
+Stress seeds (``stress_basic``, ``stress_kill``, ``stress_fast``, ``stress_slow``,
+``stress_err``, ``stress_wide``, ``stress_nbp``, ``stress_nbp_slow``; 20,000 cycles): requests
+in most cycles (never more outstanding than ``axim_rd_outstanding``), kills, all the operations
+at random cycles, injections, inspections, static memory image with error marks, bus latency 1
+to 60, ready 25 to 100 %, beat gaps. ``*_nbp`` seeds request no bypass pairs (see
+doc/known_issues.rst: the design stops on its own assertion there), so that the rest runs.
+
+Checked
+-------
+
+* Every response: in request order, one per request, none for a request accepted before a kill
+  after the kill cycle; ``data``/``err`` and for a pair ``data2``/``err2`` against the model's
+  source (serial and directed: the model's way data, or the memory image for fill and bypass
+  parts) or the memory image (stress).
+* Serial and directed: every fill request the BIU takes is the model's next one (address and
+  burst bit), none is missing at the next quiesce; a request whose parts all hit with an empty
+  queue answers in one cycle (two when an inspection or maintenance operation takes its slot);
+  a miss's fill request is valid two cycles after the request (three when an operation was in
+  the cycle before), a bypass read's one cycle after; the response comes in the cycle of the
+  last beat it needs (a pair with one part from the arrays: that cycle or the next, the page's
+  NEW/LOOK rounds); inspection answers against the model (whole words once the way was written,
+  valid, LRU and lock bits always); at the end the hit, miss and prefetch events within the
+  model's ranges, one ``perr_o`` pulse per model parity event, ``ICPERRCNT``, ``ICPREC``,
+  ``ICPRECADDR``, ``ICINJ``, ``ICINFO``, ``odicctl``, ``odicncb``, ``odicncm``.
+* Always: ``req_ready_o`` is 1; a fill request is held until taken; no burst for a line whose
+  burst is still receiving beats; at most two bursts receiving beats; register responses in
+  the next cycle with err exactly for unmapped offsets; CSR hit exactly for 0x7C8 to 0x7CD;
+  every inspection read answered, in order; the design's own assertions (``--assert``).
+
+Results
+-------
+
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: the figures of
+``timing`` (hit 1 cycle, miss cost 3 at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0,
+one line per cycle on hit streams and pair streams) pass in both configurations; the failing
+seeds and the design issue each shows are listed there.
+
+Not covered
+-----------
+
+The cache inside ``od_dsp_top`` (not wired: the top-level cache tests of doc/testplan.rst are
+written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); two parity
+events in one cycle (the page gives one ``perr_o`` bit); tag parity of the next set's bank (the
+page does not say whether it is an event; the model applies the tag parity to the next-line and
+odicpf probes only); the escalation of a fill write after eight waiting cycles is not checked
+cycle by cycle (only its consequence: the fill completes, FILLBUSY falls); the miss-cycle event
+is only checked to occur with misses; kills in the L2 cycle of a miss (the page does not say
+whether the fill starts); the hit/miss decisions in stress seeds (checked in the serial ones).
