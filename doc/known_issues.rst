@@ -237,8 +237,8 @@ Known weaknesses
   LCTX after the CSR instruction corrects the state).
 * Trace encoder: 48,757 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
   +1416 ps; doc/timing.rst, Units): the two event queues are flops (16 x 244 bits plus 16 x 192
-  bits of loop context) with their read multiplexers, most of the unit; a large unit for the
-  unit-by-unit layout, not laid out, and sensor-hub not synthesized.
+  bits of loop context) with their read multiplexers, most of the unit (sensor-hub 47,992
+  cells, +1426 ps); a large unit for the unit-by-unit layout of sensor-hub, not laid out.
 * Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a
   cycle, and the RAM window data reach the LSU's register response straight from the RAM output
   (through the half-word select and ``od_irq_regs``' response multiplexer), a path not timed in
