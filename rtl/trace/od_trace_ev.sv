@@ -115,6 +115,8 @@ module od_trace_ev
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         bit_v;
   logic                         bit_val;
+  logic                         bit_mid;  // the bit goes in BMAP2
+  logic                         bit_map;  // the bit joins the map
 
   for (genvar s = 0; s < NUM_SLOT; s++) begin : g_cf
     assign has_cf[s]  = rec_i[s].valid && (rec_i[s].trap || rec_i[s].ind || rec_i[s].mret);
@@ -123,6 +125,10 @@ module od_trace_ev
 
   assign cf_rec  = has_cf[0] ? rec_i[0] : rec_i[1];
   assign bit_v   = traced && (has_bit != '0);
+  // A branch in the older record and a trapping younger one (an instruction access fault, for
+  // example): the bit goes in a one-bit map just before the younger record's packet
+  assign bit_mid = traced && has_bit[0] && has_cf[1];
+  assign bit_map = bit_v && !bit_mid;
   assign bit_val = has_bit[0] ? rec_i[0].taken : rec_i[1].taken;
 
   // ---------------------------------------------------------------------------------------------
@@ -189,8 +195,8 @@ module od_trace_ev
   assign flush_front = other_v && (map_cnt_q != '0);
   assign base_cnt    = flush_front ? '0 : map_cnt_q;
   assign base_bits   = flush_front ? '0 : map_bits_q;
-  assign new_cnt     = base_cnt + MAP_CNT_W'(bit_v);
-  assign new_bits    = base_bits | (MAP_BITS'(bit_v && bit_val) << base_cnt[MAP_CNT_W-2:0]);
+  assign new_cnt     = base_cnt + MAP_CNT_W'(bit_map);
+  assign new_bits    = base_bits | (MAP_BITS'(bit_map && bit_val) << base_cnt[MAP_CNT_W-2:0]);
   assign map_full    = (new_cnt == MAP_CNT_W'(MAP_BITS));
   assign bmap_v      = flush_front || map_full;
 
@@ -207,7 +213,9 @@ module od_trace_ev
     ev.slot[SLOT_RES]   = res_v;
     ev.slot[SLOT_LCTX0] = lctx_v;
     ev.slot[SLOT_LCTX1] = lctx_v;
+    ev.slot[SLOT_BMAP2] = bit_mid;
     ev.slot[SLOT_CF]    = cf_v;
+    ev.map2_bit         = rec_i[0].taken;
     ev.map_cnt          = flush_front ? map_cnt_q : new_cnt;
     ev.map_bits         = flush_front ? map_bits_q : new_bits;
     ev.lost             = ovf_cnt_q;
@@ -465,7 +473,11 @@ module od_trace_ev
   // disable iff samples the asynchronous reset for the assertions only.
   /* verilator lint_off SYNCASYNCNET */
   a_ev_one_cf :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(has_cf | has_bit))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      has_cf
+  ) && $onehot0(
+      has_bit
+  ) && !(has_cf[0] && has_bit[1]))
   else $error("od_trace_ev: two control-transfer records in one retire cycle");
   a_ev_intr_old :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rec_i[1].valid && rec_i[1].intr))

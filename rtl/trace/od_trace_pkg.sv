@@ -144,8 +144,9 @@ package od_trace_pkg;
   localparam int unsigned SLOT_RES = 5;
   localparam int unsigned SLOT_LCTX0 = 6;
   localparam int unsigned SLOT_LCTX1 = 7;
-  localparam int unsigned SLOT_CF = 8;
-  localparam int unsigned NUM_SLOTS = 9;
+  localparam int unsigned SLOT_BMAP2 = 8;  // the older record's bit before the younger's packet
+  localparam int unsigned SLOT_CF = 9;
+  localparam int unsigned NUM_SLOTS = 10;
 
   typedef enum logic [2:0] {
     TCF_ITGT  = 3'd0,
@@ -160,6 +161,7 @@ package od_trace_pkg;
     logic [NUM_SLOTS-1:0] slot;       // present packets
     logic [MAP_CNT_W-1:0] map_cnt;    // BMAP: outcome bits, 1 .. 32
     logic [MAP_BITS-1:0]  map_bits;   // BMAP: bit 0 oldest
+    logic                 map2_bit;   // BMAP2: the outcome bit
     logic [OVF_CNT_W-1:0] lost;       // OVF
     logic [TS_W-1:0]      ts;         // SYNC and TS: timestamp of the cycle
     logic                 ts_en;      // SYNC carries the timestamp

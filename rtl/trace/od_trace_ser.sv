@@ -128,15 +128,19 @@ module od_trace_ser
     for (int i = 0; i < 4; i++) begin
       fmt[SLOT_BMAP].bytes[1+i] = (3'(i) < nb) ? ev_i.map_bits[8*i+:8] : 8'h00;
     end
-    fmt[SLOT_BMAP].len     = PKT_LEN_W'(1) + PKT_LEN_W'(nb);
+    fmt[SLOT_BMAP].len       = PKT_LEN_W'(1) + PKT_LEN_W'(nb);
+    // BMAP2: one outcome bit
+    fmt[SLOT_BMAP2].bytes[0] = 8'h01;
+    fmt[SLOT_BMAP2].bytes[1] = {7'd0, ev_i.map2_bit};
+    fmt[SLOT_BMAP2].len      = PKT_LEN_W'(2);
     // OVF
-    fmt[SLOT_OVF].bytes[0] = {EXT_OVF, HDR_EXT};
-    fmt[SLOT_OVF].bytes[1] = ev_i.lost[7:0];
-    fmt[SLOT_OVF].bytes[2] = ev_i.lost[15:8];
-    fmt[SLOT_OVF].len      = PKT_LEN_W'(3);
+    fmt[SLOT_OVF].bytes[0]   = {EXT_OVF, HDR_EXT};
+    fmt[SLOT_OVF].bytes[1]   = ev_i.lost[7:0];
+    fmt[SLOT_OVF].bytes[2]   = ev_i.lost[15:8];
+    fmt[SLOT_OVF].len        = PKT_LEN_W'(3);
     // TS
-    fmt[SLOT_TS].bytes[0]  = {EXT_TS, HDR_EXT};
-    fmt[SLOT_TS].bytes[1]  = {5'd0, ts_m};
+    fmt[SLOT_TS].bytes[0]    = {EXT_TS, HDR_EXT};
+    fmt[SLOT_TS].bytes[1]    = {5'd0, ts_m};
     for (int i = 0; i < 4; i++) begin
       fmt[SLOT_TS].bytes[2+i] = (3'(i) < ts_m) ? ts_delta[8*i+:8] : 8'h00;
     end
