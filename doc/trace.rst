@@ -257,7 +257,10 @@ slots, each present or absent, always in this order:
    instruction (``CSRRW`` .. ``CSRRCI``) whose CSR number is ``lp0start`` .. ``lp1count``
    (0x802 .. 0x807; recognised from the instruction bits, whether it writes or not), or an MRET
    (RET or CHAIN); the values are the committed loop registers before the cycle's records;
-8. the cycle's own outcome bit (added to the map, which is emitted later);
+8. the cycle's own outcome bit (added to the map, which is emitted later); except when the older
+   record is a branch and the younger one has the packet of step 9 (a younger instruction that
+   traps, for example on an instruction access fault): then the bit is a BMAP of one bit here,
+   right before that packet;
 9. the cycle's control-transfer packet, at most one: ITGT, EXC, RET or CHAIN; or HALT or OFF.
 
 HALT and OFF are formed in cycles without packets of their own records. The encoder keeps the
@@ -268,8 +271,9 @@ first traced cycle after the core resumes carries RESUME (or SYNC, if tracing ha
 ``EN`` falls in the cycle ``halted_o`` rises, only OFF is formed.
 
 Branches, jumps, system instructions and MRET all issue in slot 0, so a cycle retires at most
-one of them; the encoder asserts that a cycle never has both an outcome bit and a packet of
-step 9.
+one of them, and a taken transfer or a trap in the older record retires no younger one; the
+encoder asserts that a cycle has at most one bit and one packet of step 9, and that the bit is
+never younger than the packet.
 
 Decoder algorithm
 -----------------
