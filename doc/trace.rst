@@ -432,7 +432,7 @@ Pipeline
    describe the state before the records of the same cycle; a tap one register earlier gives the
    privilege after them (RET).
 2. ``od_trace_ev``: the filter state, the outcome-bit map, the sync counter, the drop decision
-   and the event; the event queue (``od_fifo``, 16 entries of 244 bits) and beside it the queue of
+   and the event; the event queue (``od_fifo``, 16 entries of 245 bits) and beside it the queue of
    the events' loop contexts (16 entries of 192 bits), pushed and popped together.
 3. ``od_trace_ser``: takes the oldest event and forms one packet per cycle (first present slot
    not yet sent), with the address compression against the reference register and the timestamp
