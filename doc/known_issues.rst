@@ -33,7 +33,12 @@ trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the t
                                        queues and the packer's fill are candidates) and no
                                        mutant line in ``rtl/trace``
 trace: full-rate figure                not measured: the lossless claim at full rate
-                                       (doc/trace.rst, Throughput and figures) has no test
+                                       (doc/trace.rst, Throughput and figures) and the stall
+                                       mode's margin (at most 10 events after the hold) have
+                                       no test
+trace: line and branch coverage        ``make coverage`` not run with ``rtl/trace``: the suite
+                                       never enables the trace, so its points are not hit and
+                                       the total falls by their share
 trace: hardware-loop back edges        design decision against the architecture text (which
                                        lists loop back edges among the branch map's bits): the
                                        LCTX packet carries the committed loop registers at every
