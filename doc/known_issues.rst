@@ -240,8 +240,8 @@ Known weaknesses
   of an active loop body, the LCTX of that SYNC already shows its decrement and a decoder that
   starts there counts one iteration less. A decoder already synchronized is not affected (the
   LCTX after the CSR instruction corrects the state).
-* Trace encoder: 48,757 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
-  +1416 ps; doc/timing.rst, Units): the two event queues are flops (16 x 245 bits plus 16 x 192
+* Trace encoder: 48,920 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
+  +1447 ps; doc/timing.rst, Units): the two event queues are flops (16 x 245 bits plus 16 x 192
   bits of loop context) with their read multiplexers, most of the unit (sensor-hub 47,992
   cells, +1426 ps); a large unit for the unit-by-unit layout of sensor-hub, not laid out.
 * Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a

@@ -848,15 +848,16 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        arriving after the latch opens (0 ps, time borrowed); flop data pins +245 ps: the E1 LSU
        request address-register index through ``od_agu`` into the E2 register of ``od_lsu``
    * - ``od_trace``
-     - +1416
+     - +1447
      - +1426
-     - 48,757
+     - 48,920
      - 2026-12-19
-     - TRSYNC through the sync-due compare and the drop decision into the lost count of
-       ``od_trace_regs``; the event-queue read through the serializer's slot formats into its
-       output register +1421 ps (``make synth-unit UNIT=od_trace CFG=npu``; eight
-       fakeram7_128x64 macros for the 8 KB trace RAM; about 9,000 flops, most of them the
-       two event queues); sensor-hub (``CFG=sensor``, 1 KB trace RAM) 47,992 cells
+     - the event-queue read pointer through the queue's pop into the loop-context queue's count;
+       the event-queue read through the serializer's slot formats into its output register
+       +1450 ps (``make synth-unit UNIT=od_trace CFG=npu``; eight fakeram7_128x64 macros for
+       the 8 KB trace RAM; about 9,000 flops, most of them the two event queues); sensor-hub
+       (``CFG=sensor``, 1 KB trace RAM) 47,992 cells, measured before the one-bit map slot
+       (BMAP2) was added
 
 PMP in the pipeline
 ~~~~~~~~~~~~~~~~~~~
