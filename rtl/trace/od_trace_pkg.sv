@@ -1,9 +1,9 @@
 // od_trace_pkg: packet codes, register offsets and the internal records of the instruction
 // trace encoder (doc/trace.rst).
 // Function: shared definitions only; no logic. od_trace_rec_t is the classified retire record of
-// od_trace_in, od_trace_ev_t the event (its loop context travels beside it in a queue of its
-// own, so that each queue stays below the flow's 4096-bit memory limit) (a fixed sequence of optional packet slots) that
-// od_trace_ev queues and od_trace_ser turns into packets.
+// od_trace_in, od_trace_ev_t the event (a fixed sequence of optional packet slots) that
+// od_trace_ev queues and od_trace_ser turns into packets; an event's loop context travels beside
+// it in a queue of its own, so that each queue stays below the flow's 4096-bit memory limit.
 package od_trace_pkg;
 
   import od_pkg::*;
