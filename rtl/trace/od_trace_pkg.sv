@@ -1,9 +1,9 @@
 // od_trace_pkg: packet codes, register offsets and the internal records of the instruction
 // trace encoder (doc/trace.rst).
 // Function: shared definitions only; no logic. od_trace_rec_t is the classified retire record of
-// od_trace_in, od_trace_ev_t the event (its loop context travels beside it in a queue of its
-// own, so that each queue stays below the flow's 4096-bit memory limit) (a fixed sequence of optional packet slots) that
-// od_trace_ev queues and od_trace_ser turns into packets.
+// od_trace_in, od_trace_ev_t the event (a fixed sequence of optional packet slots) that
+// od_trace_ev queues and od_trace_ser turns into packets; an event's loop context travels beside
+// it in a queue of its own, so that each queue stays below the flow's 4096-bit memory limit.
 package od_trace_pkg;
 
   import od_pkg::*;
@@ -144,8 +144,9 @@ package od_trace_pkg;
   localparam int unsigned SLOT_RES = 5;
   localparam int unsigned SLOT_LCTX0 = 6;
   localparam int unsigned SLOT_LCTX1 = 7;
-  localparam int unsigned SLOT_CF = 8;
-  localparam int unsigned NUM_SLOTS = 9;
+  localparam int unsigned SLOT_BMAP2 = 8;  // the older record's bit before the younger's packet
+  localparam int unsigned SLOT_CF = 9;
+  localparam int unsigned NUM_SLOTS = 10;
 
   typedef enum logic [2:0] {
     TCF_ITGT  = 3'd0,
@@ -160,6 +161,7 @@ package od_trace_pkg;
     logic [NUM_SLOTS-1:0] slot;       // present packets
     logic [MAP_CNT_W-1:0] map_cnt;    // BMAP: outcome bits, 1 .. 32
     logic [MAP_BITS-1:0]  map_bits;   // BMAP: bit 0 oldest
+    logic                 map2_bit;   // BMAP2: the outcome bit
     logic [OVF_CNT_W-1:0] lost;       // OVF
     logic [TS_W-1:0]      ts;         // SYNC and TS: timestamp of the cycle
     logic                 ts_en;      // SYNC carries the timestamp
