@@ -203,6 +203,7 @@ module od_dsp_top
   word_t                                       dbg_dpc;
   od_dbg_pkg::od_dbg_pc_wr_t                   dbg_dpc_wr;
   logic                                        dbg_lb_inval;
+  logic                                        lb_inval_ext;  // ITCM write: debug or AXI slave
   logic                                        dbg_lb_req;
   logic                       [   LbIdxPW-1:0] dbg_lb_set;
   logic                       [   LbWayPW-1:0] dbg_lb_way;
@@ -357,17 +358,17 @@ module od_dsp_top
   // TCM ECC: registers (od_tcm_ecc) and the side band of the banks, index t: 0 ITCM, 1 X, 2 Y
   localparam int unsigned NT = od_irq_pkg::ECC_NUM_TCM;
 
-  word_t                                        ecc_rdata;
-  logic                                         ecc_ce;
-  logic                                         ecc_ue;
-  logic                        [NT-1:0]         ecc_chk_en;
-  od_tcm_pkg::od_tcm_inj_t     [NT-1:0][NB-1:0] ecc_inj;
-  logic                        [NT-1:0][NB-1:0] ecc_inj_used;
+  word_t                                    ecc_rdata;
+  logic                                     ecc_ce;
+  logic                                     ecc_ue;
+  logic                    [NT-1:0]         ecc_chk_en;
+  od_tcm_pkg::od_tcm_inj_t [NT-1:0][NB-1:0] ecc_inj;
+  logic                    [NT-1:0][NB-1:0] ecc_inj_used;
   // ecc_init_i is a boot strap, stable around the reset release: a register takes it in every
   // cycle, reset or not (it has no reset, so that the cycle after the release sees the value the
   // port had before it), and the engines' boot request starts from that register instead of the
   // port (doc/tcm.rst, ECC)
-  logic ecc_init_q;
+  logic                                     ecc_init_q;
 
   always_ff @(posedge clk_i) begin : p_ecc_init
     ecc_init_q <= ecc_init_i;
@@ -519,7 +520,6 @@ module od_dsp_top
   // debug ITCM write does: the loop buffer may hold the old line (doc/loop_buffer.rst).
   logic [NB-1:0] itcm_slv_wr_gnt;
   logic          itcm_slv_wr_q;
-  logic          lb_inval_ext;  // an ITCM write by the debug port or the AXI slave, last cycle
 
   for (genvar b = 0; b < NB; b++) begin : g_itcm_slv_wr
     assign itcm_slv_wr_gnt[b] = itcm_slv_req[b].valid & itcm_slv_req[b].we & itcm_slv_gnt[b];
