@@ -1122,7 +1122,7 @@ CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (2
        ``rd_hold_q``; hold BC: ``mrg_data_q`` into the macro's write data
    * - ``od_pnr_itcm_bank`` (the ITCM bank controller, with ECC)
      - passed
-     - 5,086, macros
+     - 5,086 and the bank's RAM macros
      - +51.7 / +570.1
      - +92.3 / +18.5
      - 0, 0 unrouted (5,354 nets)
@@ -1130,6 +1130,26 @@ CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (2
      - setup WC: the RAM wrapper's ``rd_fresh_q`` through the read select and the decoder to
        ``inj_used_o`` (register to port); BC: ``chk_en_i`` to ``inj_used_o``; hold: the read-data
        hold register ``rd_hold_q`` into itself (a load-enable register)
+   * - ``od_trap`` (with the interrupt-bound change)
+     - passed
+     - 14,590
+     - +271.0 / +652.1
+     - +92.2 / +17.2
+     - 0, 0 unrouted (15,324 nets)
+     - 9,008 s
+     - setup: ``trap_req_i`` to ``mret_next_pc_o`` (port to port through the unit, in the
+       1,000 ps the two port budgets leave); hold WC: the shadow stack's staging entry
+       ``stg_q`` into ``ent_q``; hold BC: ``vtab_q`` into itself (a load-enable register).
+       Replaces the row above of the run before the margin and the change
+   * - ``od_branch_file``
+     - passed
+     - 1,966
+     - +436.2 / +729.3
+     - +139.2 / +34.0
+     - 0, 0 unrouted (2,213 nets)
+     - 760 s
+     - setup: ``pr_idx_i`` to ``pr_dflags_o`` (port to port, the predicate read); hold: a flag
+       register ``ss_gpr_z_o`` into itself
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
