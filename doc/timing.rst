@@ -282,6 +282,42 @@ to 48), about 1.5 hours:
        +1,014.0 ps; the LSU's registered request through the core-local register port into the
        interrupt controller's read-data register +859.3 ps (39 levels)
 
+The tree with the next-release features in sensor-hub (``make synth CFG=sensor``, commit
+``e50d2db``: SECDED ECC on the TCMs, the complex MAC, BF16; before the trace encoder), run on
+2026-12-19 from 19:58 to 22:12 UTC on a machine shared with two layout flows and simulations
+(load average 10 to 19; ABC alone took about two hours):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 13 13 46
+
+   * - configuration, tree
+     - slack (core clock)
+     - cells
+     - area (um2)
+     - critical paths
+   * - sensor-hub, ``e50d2db``
+     - -246.2 ps, missed; TNS -50,702.8 ps; register to register +132.4 ps; inputs -246.2 ps;
+       outputs +1,249.1 ps
+     - 242,769 cells, 28 macros
+     - 30,536.9 cells, 9,991.9 macros
+     - (1) Every failing path starts at the boot input ``ecc_init_i`` (port, 750 ps input
+       delay): into the ECC register block's injection state (``u_ecc.arm_q``) -246.2 ps, the
+       ITCM banks' read-row and hold registers -182.1 and -180.1 ps, the RAM macros' write data,
+       enables and addresses -173.0 to -103.8 ps, the DTCM banks' hold registers down to
+       -36.9 ps: the port drove the initialization engines' boot request in the first cycle
+       after the release, through the grant and write selects of every bank. (2) Register to
+       register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the Y DTCM macro
+       write data +132.4 ps (+283.7 ps in ``a085876``: the ECC encoder now sits on that path).
+       No combinational loop; crossings within their max delays (worst +8,740.9 ps and
+       +1,834.5 ps). All 28 macros are kept (the ITCM's third column now holds check bits)
+
+After this run ``od_dsp_top`` takes ``ecc_init_i`` into a register before the engines (a boot
+strap, doc/tcm.rst, ECC), so the port reaches one flop and the engines start from a register
+with the whole cycle; that tree was not synthesized again in this session, so its slack is not
+measured. The npu-control configuration of the current tree was not synthesized in this session
+(a run of the sensor-hub size took over two hours on the shared machine).
+
 In the landed tree ``check_setup`` lists no item and no combinational loop; every timed path
 between the clocks is under its crossing max delay (core to debug clock 68 end points, worst
 +8,711.2 ps of 10,000 ps; debug to core clock 241 end points, worst +1,868.6 ps of 2,500 ps;

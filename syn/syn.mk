@@ -160,7 +160,7 @@ SYN_PNR_IO_PCT ?= 30
 SYN_PNR_UNITS ?= od_rst_sync od_retire_port od_trap od_tcm_bank od_pnr_itcm_bank od_tcm_arb \
                  od_pnr_itcm_arb od_branch_file od_pmp od_biu od_core_dbg od_dbg od_csr \
                  od_axi_slave od_mac od_core_wb od_core_fp od_align od_irq_ctrl od_core_id \
-                 od_core_fe od_core_ex od_lsu
+                 od_core_fe od_core_ex od_lsu od_trace
 SYN_PNR_WHOLE ?= 0
 SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
 SYN_PNR_NAME = $(if $(UNIT),$(UNIT)_$(SYN_PNR_CFG),od_dsp_$(SYN_PNR_CFG))
