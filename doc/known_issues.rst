@@ -45,20 +45,22 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        and fall-throughs follow from the program and cost no
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) has a passing
-                                       layout of 3 of its 23 units, met at WC and BC with no
-                                       DRC (``od_rst_sync`` and ``od_tcm_bank`` with the 20 ps
-                                       hold margin; ``od_trap`` before the margin and before
-                                       the interrupt-bound change, to be run again)
-                                       (doc/timing.rst, Layout); the others have no result: a
+                                       layout of the current RTL of 5 of its 24 units, met at
+                                       WC and BC with no DRC and the 20 ps hold margin
+                                       (``od_rst_sync``, ``od_tcm_bank`` and
+                                       ``od_pnr_itcm_bank`` with ECC, ``od_trap`` with the
+                                       interrupt-bound change, ``od_branch_file``;
+                                       doc/timing.rst, Layout); the others have no result: a
                                        flow takes one to several hours per unit on the shared
-                                       machine (``od_core_fp``, ``od_lsu`` stopped unfinished),
-                                       ``od_lsu`` needs its sub-modules laid out,
-                                       ``od_retire_port`` failed twice (IO placement at 40 %
-                                       utilization, the resizer's buffer limit in the clock
-                                       tree at 8 %), and the release check is not passed. The combinational glue of the core's wrapper
-                                       levels (``od_core``, ``od_core_front``,
-                                       ``od_core_exec``, ``od_core_cs``) and the gates of
-                                       ``od_dsp_top`` are in no laid-out unit
+                                       machine (``od_core_fp``, ``od_lsu`` stopped unfinished in
+                                       an earlier session), ``od_lsu`` needs its sub-modules
+                                       laid out, ``od_retire_port`` failed twice (IO placement
+                                       at 40 % utilization, the resizer's buffer limit in the
+                                       clock tree at 8 %), ``od_trace`` (48,000 cells) is new,
+                                       and the release check is not passed. The combinational
+                                       glue of the core's wrapper levels (``od_core``,
+                                       ``od_core_front``, ``od_core_exec``, ``od_core_cs``) and
+                                       the gates of ``od_dsp_top`` are in no laid-out unit
 =====================================  ========================================================
 
 Failing tests
@@ -204,33 +206,22 @@ core slowed <= 10 %                                ``<build>/run/npu/<test>.resu
                                                    per cycle, no slowdown. A design that
                                                    faults halfword-aligned DTCM loads fails
                                                    both tests and ``dsp_ld32``
-400 MHz at the ASAP7 slow corner                   after synthesis only (ideal clocks, no
-                                                   wires; ``make synth``, ``make synth
-                                                   CFG=sensor``, doc/timing.rst): met on the
-                                                   merged tree with the debug unit (its RTL
-                                                   of 05:59 UTC on 2026-12-19, before the
-                                                   last debug fixes), worst +256.7 ps
-                                                   (npu-control), +201.1 ps (sensor-hub,
-                                                   ``boot_addr_i`` into the fetch PC); the
-                                                   debug clock +6144 ps at 10 ns; the landed
-                                                   tree (``2dd0192``) in sensor-hub +379.1 ps
-                                                   (``make synth CFG=sensor``; the W record
-                                                   into the multiplier's E1 register enable),
-                                                   npu-control not synthesized again; after
-                                                   layout (``make pnr``, WC and BC, setup and
-                                                   hold) only the units of doc/timing.rst,
-                                                   Layout: ``od_rst_sync`` and ``od_trap``
-                                                   met at WC and BC (``od_trap`` hold +0.6 ps
-                                                   at BC), ``od_tcm_bank`` met with the 20 ps
-                                                   hold margin (+13.6 ps at BC; -1.4 ps
-                                                   without it); 17 units have no layout. The tree
-                                                   with the line pairs, the loop setup, the
-                                                   indirect target table, the halfword-aligned
-                                                   loads, the shared cells and the splits was
-                                                   synthesized unit by unit only (``make
-                                                   synth-unit`` of the changed units, npu-control,
-                                                   every slack positive, doc/timing.rst); the
-                                                   whole design was not synthesized again
+400 MHz at the ASAP7 slow corner                   missed in the last whole-design synthesis:
+                                                   ``make synth CFG=sensor`` of ``e50d2db``
+                                                   (ECC, complex MAC, BF16) -246.2 ps, every
+                                                   failing path from the boot input
+                                                   ``ecc_init_i`` into the TCM banks; register
+                                                   to register +132.4 ps (doc/timing.rst,
+                                                   Whole design). The input now goes through a
+                                                   register (not synthesized again: not
+                                                   measured). npu-control of the current tree
+                                                   and both configurations with the trace
+                                                   encoder not synthesized (a run took over two
+                                                   hours on the shared machine); the last
+                                                   npu-control run is of the first-release
+                                                   merge. After layout (``make pnr``, WC and BC,
+                                                   setup and hold) only the units of
+                                                   doc/timing.rst, Layout
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
 leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
 known                                              in 1,075 cycles, every control output
