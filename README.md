@@ -9,8 +9,9 @@ units), the FPU, the TCMs with their bank arbitration, the AXI4 slave and master
 interrupt controller with vectored entry, nesting, tail-chaining and the shadow stack, CSRs,
 machine and user modes, PMP, precise exceptions and the APB debug unit in its own clock domain.
 Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate, the
-BF16 dot product and conversions and the instruction trace encoder (built, not yet verified);
-the instruction cache is not built yet.
+BF16 dot product and conversions and the instruction trace encoder (at the top level, checked by
+a decoder in the bench, with listed failures); the instruction cache unit is built with its unit
+bench but not yet part of the top level.
 doc/known_issues.rst lists every open point.
 
 ```
@@ -120,7 +121,12 @@ doc/known_issues.rst lists every open point.
   overflow, timestamps) from the retire port, two records per cycle, into an on-chip trace RAM
   (circular or stop when full) or the 64-bit ``trace_o`` port; address-range and privilege
   filters, an optional lossless stall mode; registers in the core-local region and on the debug
-  APB (doc/trace.rst). No test checks the packets yet (doc/known_issues.rst).
+  APB (doc/trace.rst). A decoder beside the reference model rebuilds every traced PC from the
+  packets and the program image and compares it with the retire stream (35 ``trc_*`` tests);
+  overflow recovery, stall mode and the full-rate figure fail (doc/known_issues.rst).
+- Instruction cache unit (next release, not yet in the top level): 2-way set-associative with
+  way locking, line-fill buffers and parity (doc/icache.rst); the BIU issues its 4-beat line
+  fills. Its unit bench fails on listed design faults (doc/known_issues.rst).
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
   refused to the debugger while ``mstatus.FS`` is Off.
 - Verification: every retired instruction checked against the C++ reference model; the 24
@@ -139,7 +145,7 @@ doc/known_issues.rst lists every open point.
 | interrupt sources / shadow stack | 64 / 4 | 16 / 2 |
 | PMP regions | 8 | 4 |
 | SECDED ECC, complex MAC, BF16 | on | on |
-| instruction cache (field only, not built), trace RAM | 16 KB, 8 KB | 4 KB, 1 KB |
+| instruction cache (unit built, not in the top level), trace RAM | 16 KB, 8 KB | 4 KB, 1 KB |
 
 `od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
 one configuration struct; doc/integration.rst lists ports, clocks, resets and the memory map.
@@ -237,17 +243,20 @@ the tree with them has finished, in either configuration:
 
 Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
 (crossing report of `make synth`: no unconstrained crossing). `make pnr` (sensor-hub, unit by
-unit) has a passing layout of 3 of its 23 units (`od_rst_sync` and `od_tcm_bank` with the
-20 ps hold margin; `od_trap` before the margin and before the interrupt-bound change), each with
-no router DRC violation and setup and hold met at both corners; the others have no result yet
-(doc/timing.rst, Layout). `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
+unit) has a passing layout of the current RTL of 5 of its 24 units (`od_rst_sync`, `od_tcm_bank`
+and the ITCM bank controller with ECC, `od_trap`, `od_branch_file`, all with the 20 ps hold
+margin), each with no router DRC violation and setup and hold met at both corners; the others
+have no result yet (doc/timing.rst, Layout). `make synth CFG=sensor` of the tree with ECC, the
+complex MAC and BF16 missed by 246 ps on paths from the boot input `ecc_init_i`, which now goes
+through a register; that change and the trace encoder are not synthesized yet. `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
 `2dd0192` in Icarus from X: it passes, every control output known after reset; it was not run
 on a later netlist.
 
 Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below, both
 syntheses of the debug-unit tree, `make synth CFG=sensor` of the first-release tree and `make
-gls` of the landed tree. Not passed: `make pnr` of every sensor-hub unit, `make synth` of
-npu-control on the first-release tree, `make gls` on its netlist (doc/known_issues.rst).
+gls` of the landed tree. Not passed: `make pnr` of every sensor-hub unit, `make synth` of both
+configurations of the current tree (sensor-hub missed by 246 ps before the boot-input register),
+`make gls` on a current netlist (doc/known_issues.rst).
 
 Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison added; not yet
 part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
