@@ -624,6 +624,46 @@ Known weaknesses
   page's target is no lost packet at full rate into the RAM (doc/trace.rst, Throughput and
   figures), and a loss must at least be counted. Not located (RAM write path or the ``TRRDATA``
   read path); the port-sink tests with the same packets pass. Design bug against the page.
+* Trace encoder, overflow: analysis by reading (not run): likely a bench error, not the design.
+  ``dv/env/od_trace_checker.svh`` line 146 sets ``sink.blocked = $test$plusargs("trc_block")``,
+  and ``$test$plusargs`` matches a prefix (IEEE 1800, 21.6; Verilator's ``t_sys_plusargs`` test
+  does the same), so ``+trc_block_at=300`` sets it: ``trace_ready_i`` stays low from reset until
+  ``finish()``, which clears ``TRCTRL.EN`` (line 357) before it releases the port (line 358). The
+  logs fit a port that never took a word: the 112 bytes (1 SYNC, 2 LCTX, 14 BMAP, 16 ITGT, the
+  same in both configurations) are one filling of the word FIFO, the packer and the 16-entry
+  queue, and ``TRLOST`` 537 is close to every later ITGT of the run (551 JALR retired, 16 ITGT
+  delivered) plus the stop's OFF. With ``EN`` 0 no cycle is traced, so no OVF and SYNC can form
+  ("the next traced cycle", doc/trace.rst, Overflow), and the OFF finds the queue full and is
+  dropped and counted, as the page says. ``rtl/trace/od_trace_ev.sv`` agrees with the page
+  (dropping ends at 8 entries, line 405; OVF and SYNC at the next traced cycle, lines 161-162).
+  Fix: a plusarg of its own for the permanent block (``+trc_block_all``, or
+  ``$value$plusargs("trc_block=%d", ...)``), then run again. A page weakness remains: a trace
+  stopped while dropping ends with neither OVF nor OFF; the page could keep the OFF (with an
+  OVF) pending until the queue has room.
+* Trace encoder, stall mode: analysis by reading (not run): the same plusarg blocks the port for
+  the whole run. The hold (``od_trace_ev.sv`` line 432: STALL, EN and 6 or more queued events)
+  rises once the pipeline is full (cycle 910, 1164 records, near the record where the overflow
+  run's stream ends, 1276) and cannot fall; the watchdog stops the run before ``finish()``
+  releases the port. doc/trace.rst gives exactly this for a funnel that never raises
+  ``trace_ready_i``. No state was found in ``od_trace_ser``, ``od_trace_pack`` or
+  ``od_trace_sink`` that stays stuck once ``trace_ready_i`` returns (the word FIFO pops on it,
+  ``od_trace_sink.sv`` line 205). Fix: the plusarg above, then run again.
+* Trace encoder, full rate into the RAM: analysis by reading (not run): likely the test flow, not
+  the RAM write path. After the tohost store ``od_finish`` (``dv/sw/crt0.S``) executes ``ecall``;
+  ``mtvec`` resets to 0 (``rtl/trap/od_csr.sv`` line 463) and crt0 writes no CSR, so the core
+  re-enters ``_start`` and ``trace_fullrate.S`` runs again during the bench's APB read-back,
+  setting ``TRCTRL.EN`` and tracing into the circular RAM from ``TRWPTR`` on. Evidence: ``TRWPTR``
+  2624 matches the whole stream counted by hand from the program (about 2,617 bytes plus PAD), so
+  the RAM did receive the 40 bytes; the splice is at byte 1844, the upper half of word 230 whose
+  lower half (bytes 1840 to 1843) is still the old stream: two ``TRRDATA`` reads of one word
+  differ, which no write-path loss can produce (the sink writes whole 64-bit words, the
+  serializer and packer lose whole packets). What follows is the same ITGT pattern at another
+  phase: a later pass, which wraps the RAM and overtakes the slower 4-byte APB reads near that
+  point by a rough count. In sensor-hub (1 KB) the re-runs overwrite the RAM many times during
+  the read-back. The other RAM-sink tests pass because the bench enables and stops the trace
+  there and a re-run does not enable it; ``trc_fullrate`` is the only ``+trc_sw`` test read over
+  the APB. Fix: stop the core before the read-back (a debug halt over the APB in ``finish()``),
+  then run again; ``od_trace_sink.sv`` lines 203-235 show no way to lose a word.
 * Trace check, interrupt inside a hardware-loop body (``trc_irq_storm_hwloop``, both
   configurations, 2026-12-19): an INT whose interrupted PC (``0x50a`` in npu-control) lies in a
   loop body without branches, taken in the body's second pass; the decoder's lookahead (the
