@@ -262,25 +262,21 @@ Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison
 part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
 commit logs), 104 s with the benches built (doc/verification.rst, What was run).
 
-Measured by `make ci` on the merged tree (2026-12-19, 18:21 to 19:10 UTC, on a machine shared
-with layout flows): `make test` 340 top-level runs passed, 0 failed, 3 known failures
-(`ctrl_ipc_asm`, `irq_sweep_chain` in both configurations), 16 of 16 unit benches, 48 of 48
-QEMU comparisons, 17 of 17 macro-build runs. `make coverage` (both configurations, the test
-runs of the suite, Verilator line and branch points of the RTL after the exclusions of
-`dv/coverage/exclusions.tsv`, each with its reason; limit 90 %): 4,657 of 4,663 line points
-(99.9 %), 1,798 of 1,810 branch points (99.3 %); 432 of 432 covergroup bins hit, one more
-excluded with its reason. `make formal`: 48 of 50 proof tasks pass, the other 2 (the TCM
-arbiter's starvation bound) are known failures, not decided within the limit (doc/verification.rst,
-Formal). `make elab` crashed once in that run (a Yosys segmentation fault, npu-control) and was
-clean when run again (doc/known_issues.rst). `make mutants`: 28 of 30 faults killed, 0 survived, 2 waived with their reasons, 0 errors
+Measured by `.ci/run` (with `make -k`, so that every stage reports) on a clean clone of `547d0c7`
+with an empty HOME (2026-12-19, 22:35 to 23:21 UTC, 46 minutes, on a machine shared with two
+layout flows): `make lint` and `make elab` clean (both configurations); `make test` 410
+top-level runs passed, 0 failed, 10 known failures (`ctrl_ipc_asm`; `trc_ovf_block`,
+`trc_ovf_block_irq`, `trc_stall_block`, `trc_fullrate`, `trc_irq_storm_hwloop`), 17 unit benches
+and the reference-model tests passed and one bench known to fail (`icache`), 48 of 48 QEMU and 48
+of 48 Spike comparisons, 17 of 17 macro-build runs; `make dv-macro-count` failed on the trace
+RAM's macros missing from `syn/<cfg>/macros.mk`, which were added after the run (the check
+passes on `8697f4e`: `make dv-macro-count`). `make coverage` (both configurations, the test runs
+of the suite, Verilator line and branch points of the RTL after the exclusions of
+`dv/coverage/exclusions.tsv`, each with its reason; limit 90 %): 5,038 of 5,055 line points
+(99.7 %), 2,007 of 2,028 branch points (99.0 %); 432 of 432 covergroup bins hit, one more
+excluded with its reason. `make formal`: 50 of 50 proof tasks pass (240 s, 4 at a time).
+`make mutants`: 28 of 30 faults killed, 0 survived, 2 waived with their reasons, 0 errors
 (doc/verification.rst, Mutants).
-
-After that run (2026-12-19, 20:15 to 21:00 UTC, stages run one at a time): `make formal` 50 of 50
-tasks pass, the starvation bound by k-induction with its lemmas (doc/verification.rst, Formal);
-`irq_sweep_chain` passes in both configurations with the interrupt monitor measuring late
-arrivals into a tail chain, and so do the other 32 interrupt tests of the list (66 runs);
-`make lint` and `make elab` clean (doc/verification.rst, CI time). `make test`, `make coverage`
-and `make mutants` were not run again.
 
 ## Documentation
 
