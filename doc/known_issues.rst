@@ -240,8 +240,14 @@ limit, partial writes included                     ``dv/unit/tcm``), but a strea
                                                    cycles of a one-port macro without byte
                                                    writes; doc/tcm.rst shows that no
                                                    arbitration meets both figures there
-CI with coverage, formal and mutants in half an    missed: a clean-clone ``.ci/run`` with an
-hour                                               empty HOME passed (lint, test, elab,
+CI with coverage, formal and mutants in half an    missed: the last clean-clone ``.ci/run``
+hour                                               (``make -k``, tree ``547d0c7``, with the
+                                                   trace tests and the Spike comparison) took
+                                                   46 min 16 s beside two layout flows (load
+                                                   average 9 to 13); every stage passed except
+                                                   ``dv-macro-count`` (fixed after the run).
+                                                   Before: a clean-clone ``.ci/run`` with an
+                                                   empty HOME passed (lint, test, elab,
                                                    coverage, formal, mutants: 28 killed, 2
                                                    waived, 0 errors) in 38 min 15 s, on a
                                                    machine also running a layout flow and
