@@ -45,11 +45,11 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        and fall-throughs follow from the program and cost no
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) has a passing
-                                       layout of the current RTL of 5 of its 24 units, met at
+                                       layout of the current RTL of 6 of its 24 units, met at
                                        WC and BC with no DRC and the 20 ps hold margin
                                        (``od_rst_sync``, ``od_tcm_bank`` and
                                        ``od_pnr_itcm_bank`` with ECC, ``od_trap`` with the
-                                       interrupt-bound change, ``od_branch_file``;
+                                       interrupt-bound change, ``od_branch_file``, ``od_pmp``;
                                        doc/timing.rst, Layout); the others have no result: a
                                        flow takes one to several hours per unit on the shared
                                        machine (``od_core_fp``, ``od_lsu`` stopped unfinished in

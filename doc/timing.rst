@@ -1186,6 +1186,16 @@ CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (2
      - 760 s
      - setup: ``pr_idx_i`` to ``pr_dflags_o`` (port to port, the predicate read); hold: a flag
        register ``ss_gpr_z_o`` into itself
+   * - ``od_pmp``
+     - passed
+     - 3,815
+     - +206.3 / +608.1
+     - +96.4 / +16.9
+     - 0, 0 unrouted (3,955 nets)
+     - 3,068 s
+     - setup: ``data_req_i`` to ``data_allow_o`` (port to port, a data-check port through the
+       entries' compare); hold: the address register ``addr_q`` into itself (a load-enable
+       register)
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

@@ -243,9 +243,9 @@ the tree with them has finished, in either configuration:
 
 Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
 (crossing report of `make synth`: no unconstrained crossing). `make pnr` (sensor-hub, unit by
-unit) has a passing layout of the current RTL of 5 of its 24 units (`od_rst_sync`, `od_tcm_bank`
-and the ITCM bank controller with ECC, `od_trap`, `od_branch_file`, all with the 20 ps hold
-margin), each with no router DRC violation and setup and hold met at both corners; the others
+unit) has a passing layout of the current RTL of 6 of its 24 units (`od_rst_sync`, `od_tcm_bank`
+and the ITCM bank controller with ECC, `od_trap`, `od_branch_file`, `od_pmp`, all with the 20 ps
+hold margin), each with no router DRC violation and setup and hold met at both corners; the others
 have no result yet (doc/timing.rst, Layout). `make synth CFG=sensor` of the tree with ECC, the
 complex MAC and BF16 missed by 246 ps on paths from the boot input `ecc_init_i`, which now goes
 through a register; that change and the trace encoder are not synthesized yet. `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
