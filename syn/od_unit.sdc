@@ -55,12 +55,25 @@ if {[info exists ::env(OD_UNIT_IO_PCT)] && $::env(OD_UNIT_IO_PCT) ne ""} {
   set od_io_pct $::env(OD_UNIT_IO_PCT)
 }
 
+# Hold budget at the ports (the minimum delays; the figures above are the maximum ones). The
+# flops outside the unit see the clock edge when the unit's clock port does (a balanced clock
+# tree adds the same latency on both sides). An input then changes no sooner than the launching
+# flop's clock-to-output after the edge; an output must stay stable for the capturing flop's
+# hold time after it. DFFHQNx1_ASAP7_75t_R at the fast corner (BC) with 5 to 20 ps slews:
+# clock-to-output at least 32 ps, hold time at most 14 ps, from the platform Liberty.
+set od_min_in_delay   30
+set od_min_out_delay -15
+
 if {$od_io_pct == 0} {
-  set_input_delay  0 -clock $od_clk $od_inputs
+  set_input_delay  -max 0 -clock $od_clk $od_inputs
+  set_input_delay  -min $od_min_in_delay -clock $od_clk $od_inputs
   set_driving_cell -lib_cell $od_flop_cell -from_pin CLK -pin QN $od_inputs
-  set_output_delay $od_flop_setup -clock $od_clk $od_outputs
+  set_output_delay -max $od_flop_setup -clock $od_clk $od_outputs
+  set_output_delay -min $od_min_out_delay -clock $od_clk $od_outputs
   set_load $od_flop_d_cap $od_outputs
 } else {
-  set_input_delay  [expr {$od_io_pct * $od_period / 100.0}] -clock $od_clk $od_inputs
-  set_output_delay [expr {$od_io_pct * $od_period / 100.0}] -clock $od_clk $od_outputs
+  set_input_delay  -max [expr {$od_io_pct * $od_period / 100.0}] -clock $od_clk $od_inputs
+  set_input_delay  -min $od_min_in_delay -clock $od_clk $od_inputs
+  set_output_delay -max [expr {$od_io_pct * $od_period / 100.0}] -clock $od_clk $od_outputs
+  set_output_delay -min $od_min_out_delay -clock $od_clk $od_outputs
 }
