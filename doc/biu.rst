@@ -302,12 +302,19 @@ Latency and throughput
 AW and W handshakes to the B handshake (at least 1).
 
 * Request taken in cycle ``t`` (ready or grant): AR, or AW and W, valid from ``t + 1``.
-* R in cycle ``t``: ``line_rsp_o`` or ``ld_rsp_o`` in ``t + 1``; the credit is free in ``t + 1``.
+* R in cycle ``t``: ``line_rsp_o`` or ``ld_rsp_o`` in ``t + 1``; the credit is free in ``t + 1``
+  for the BIU's port (a load, a debug read, or a line request presented in that cycle). The core's
+  fetch takes a credit freed by a fetch line no sooner than ``t + 2``.
 * B in cycle ``t``: credit and table entry free in ``t + 1``, ``wr_err_o`` in ``t + 1``, the
   interrupt controller's capture registers (``BERRST``, ``BERRADDR``, ``bus_err_o``) in ``t + 2``.
-* Throughput with a slave that is always ready: ``min(1, credits / (L + 2))`` fetch lines or
-  stores per cycle (a credit comes back ``L + 2`` cycles after it was taken): one per cycle in
-  npu-control for ``L <= 2``; 2/3 per cycle in sensor-hub for ``L = 1``.
+* Throughput with a slave that is always ready: stores, and line requests presented at the
+  port in every cycle, ``min(1, credits / (L + 2))`` per cycle (a credit comes back ``L + 2``
+  cycles after it was taken): one per cycle in npu-control for ``L <= 2``; 2/3 per cycle in
+  sensor-hub for ``L = 1``. Fetch by the core from AXI space is slower: ``4 / (L + 4)`` lines
+  per cycle in npu-control, where the four-line fetch queue counts the lines in flight (0.80,
+  0.50 and 0.25 at ``L`` = 1, 4 and 12), and ``2 / (L + 3)`` in sensor-hub, where a fetch line
+  holds its credit ``L + 3`` cycles (0.50, 0.29 and 0.13). These fetch figures are of top-level
+  runs with an always-ready slave; no test of ``make test`` measures them.
 * A load granted at once: response ``L + 2`` cycles after the request. In the pipeline an AXI
   load stays ``L + 4`` cycles in E2 (one cycle for the overlap decision, then the request, the AR
   register and the R register).

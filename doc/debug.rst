@@ -182,7 +182,9 @@ offset             name        access       content
 ``0x0200 + 16n``   WP_ADDR[n]  RW, core     watched address; n < ``Cfg.num_watchpoints``
 ``0x0204 + 16n``   WP_MASK[n]  RW, core     a 1 excludes that address bit from the compare
 ``0x0208 + 16n``   WP_CTRL[n]  RW, core     [0] LOAD, [1] STORE (match enables)
-``0x1000 + 4n``    GPR x[n]    RW, halted   x0 reads 0 and ignores writes
+``0x1000 + 4n``    GPR x[n]    RW, halted   x0 reads 0 and ignores writes; a write sets
+                                            the register's Z and S flags from the value and
+                                            clears V
 ``0x1080 + 4n``    FPR f[n]    RW, halted   ERR_ILLEGAL while the core has no FPU;
                                             reachable whatever ``mstatus.FS`` (Off
                                             included); a write leaves FS unchanged

@@ -170,7 +170,14 @@ Retire interface
 ``od_retire_bundle_t`` leaves ``od_core`` and ``od_dsp_top`` (port ``retire_o``): one record per
 slot per cycle, ``rec[0]`` always the older, each describing an instruction leaving W (committed,
 predicated off or trapping) with every state write and memory access. It is the input of the
-scoreboard and, in the next release, of the trace encoder; fields are commented in od_pkg.
+scoreboard and of the trace encoder; fields are commented in od_pkg. Beyond those comments:
+
+* ``mem[k].rdata`` is the loaded value after sign or zero extension; ``mem[k].wdata`` is the
+  store data aligned to bit 0 (the access size's bytes);
+* a write of ``x0`` is not reported (``gpr_we`` 0);
+* ``sflag_wdata`` is the whole static-flag vector after the write;
+* ``csr_wdata`` is the register after the instruction: for a write of ``lp{i}count`` by the last
+  instruction of an active body, the value after the loop-end decrement.
 
 Floating-point fields of the record:
 

@@ -90,7 +90,8 @@ Every GPR and every accumulator carries three dynamic flags, latched with every 
 * ``V``: the instruction saturated the written value (in any lane, or in the fractional
   ``-1 x -1`` product). Every instruction that cannot saturate writes V = 0.
 
-Z and S are functions of the register value; V is architectural state of its own, visible in
+Z and S are functions of the register value, except after an interrupt return, which restores
+the flags saved at the entry; V is architectural state of its own, visible in
 ``odgprsat`` and ``odflags`` (see registers). Loads write V = 0.
 
 Static flags
@@ -400,7 +401,8 @@ decrements at commit.
 * ``01`` ARRD: ``rd = reg``, ``[17:15] ar``, ``[19:18] sel``; [24:20] 0. Predicate register is rd.
 * ``10`` ARADDI: ``[9:7] ar``, ``a <- upd(a, sext([24:15]))``; [11:10] 0.
 * ``11`` LBCTL (serializing): ``[21:20]``: 00 lock mode off, 01 lock mode on, 10 unlock all lines,
-  11 invalidate all lines; every other field 0. Lines allocated while lock mode is on are locked.
+  11 invalidate all lines; every other field 0 but the predicate: a static predicate, as for the
+  group; a dynamic predicate is illegal. Lines allocated while lock mode is on are locked.
 
 **MAC** (``f3 = 110``; slot 1). ``acc = [8:7]``, ``op4 = {[25], [11:9]}``, ``frac = [26]``. The
 predicate register is ``acc``. Lanes of ``rs1`` and ``rs2`` are 16-bit halves (``lo``, ``hi``) or
@@ -528,7 +530,7 @@ Further rules
 * Data loads and stores to the ITCM are allowed; instruction fetch from the DTCMs or the
   core-local region raises instruction access fault. A 32-bit instruction whose second half
   faults raises instruction access fault with ``mtval = pc + 2``.
-* GPR, address-register, accumulator and FPR values are not reset; software initialises them.
+* GPR, accumulator and FPR values are not reset; software initialises them.
 * Pairing of F instructions: an FP instruction (slot 1) pairs with a slot-0 instruction in
   either order, FLW and FSW included, unless the younger reads or writes an FPR (or a GPR) that
   the older writes; FDIV and FSQRT issue without a partner. Two FP instructions, or two

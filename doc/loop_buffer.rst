@@ -279,9 +279,10 @@ is locked at its allocation, and at the end of lock mode exactly the allocated l
 committed instruction keep ``L``. When every way of a set is locked, pending or held, lines of that
 set pass through. All of ``P``'s inputs (allocations, commits, lock mode) are functions of the
 program, so locking is as deterministic as the rest of the buffer, and it never changes a cycle
-count. The debug read port shows ``L`` (not ``P``). Software that locks a while-loop therefore
-invalidates (or unlocks) first, sets lock mode, runs the loop once (allocating its lines and
-committing them), and clears lock mode; ``od_hwloop`` refetches after every ``LBCTL`` and
+count. The debug read port shows ``L`` (not ``P``). Software that locks a while-loop writes
+``odlbctl`` with invalidate all and lock mode together (``0b101``), runs the loop once, and clears
+lock mode; lines already in the buffer when lock mode starts, those fetched after a separate
+invalidate or unlock included, stay unlocked. ``od_hwloop`` refetches after every ``LBCTL`` and
 ``odlbctl`` write, so the mode applies from the next instruction on.
 
 Debug read port

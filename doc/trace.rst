@@ -316,9 +316,13 @@ decoder reads packets in order; between packets it *walks* the program image.
 * OVF: a gap; ignore everything up to the SYNC that follows (which comes in the same event).
 * TS: timestamp += delta. PAD: nothing.
 
-Walking "until ``p`` equals a PC with the queue empty" is unambiguous: once the last bit is
-used, the remaining path up to the event has no conditional branch and no indirect jump, and
-passes the PC once. A decoder reports a format error when a walk meets an instruction the rules
+Walking "until ``p`` equals a PC with the queue empty" is unambiguous outside an active
+hardware-loop body: once the last bit is used, the remaining path up to the event has no
+conditional branch and no indirect jump, and passes the PC once. Inside an active loop body
+without a conditional branch the PC recurs in every pass; the event (EXC, INT, HALT, OFF, SYNC)
+is then in the pass whose loop counts equal those of the LCTX pair after the matching RET (EXC,
+INT), after RESUME (HALT), or of the SYNC's own group (SYNC). An OFF inside such a body does not
+tell the pass. A decoder reports a format error when a walk meets an instruction the rules
 cannot pass (an indirect jump while an EXC is expected, a branch with an empty queue while an
 ITGT is expected, and so on).
 
