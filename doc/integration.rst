@@ -186,6 +186,13 @@ field is inside the range the RTL supports.
 Synthesis
 ---------
 
-``syn/od_dsp.sdc`` constrains both clocks with 30 % input and output delays on all data ports.
+``syn/od_dsp.sdc`` constrains both clocks with input and output delays on all data ports: a
+maximum of 30 % of the port's clock period (the setup budget: 750 ps on ``clk_i``, 3,000 ps on
+``dbg_clk_i`` for the APB port and ``dbg_rst_ni``) and a minimum of 30 ps at inputs and -15 ps at
+outputs (the hold budget), both taken from the clock edge at the block's own flops: the
+integrating SoC balances its clock tree with the block's, so that its boundary flops see the
+clock edge when the block's flops do; an input then changes no sooner than 30 ps after that
+edge, and an output needs to hold only 15 ps after it. An integration whose boundary flops are
+clocked earlier than the block's flops must add that skew to the hold budget.
 The TCM RAMs map to the ASAP7 fakeram macros through ``od_ram_1p`` when ``OD_ASAP7_MACROS`` is
 defined; behavioural arrays are used otherwise (simulation).

@@ -1268,15 +1268,31 @@ Clocks and ports:
 
 * ``clk`` on ``clk_i``, 2,500 ps, and ``dbg_clk`` on ``dbg_clk_i``, 10,000 ps, 50 ps
   uncertainty each.
-* Every port has an input or output delay of 30 % of its clock's period: the APB request and
-  response and ``dbg_rst_ni`` on ``dbg_clk`` (3,000 ps), every other port on ``clk`` (750 ps).
+* Every port has a maximum input or output delay of 30 % of its clock's period (the setup
+  budget): the APB request and response and ``dbg_rst_ni`` on ``dbg_clk`` (3,000 ps), every other
+  port on ``clk`` (750 ps).
+* Every port has a minimum delay (the hold budget): inputs 30 ps, outputs -15 ps, on both clocks,
+  taken from the clock arrival at a clock pin of one of the block's flops of that clock
+  (``-reference_pin``). The SoC's clock tree is taken to be balanced with the block's, so its
+  boundary flops see the clock edge when the block's flops do; an input then changes no sooner
+  than the launching flop's clock-to-output (at least 32 ps for ``DFFHQNx1_ASAP7_75t_R`` at BC)
+  after that edge, and an output must stay stable for the capturing flop's hold time (at most
+  14 ps). Before the clock tree exists (synthesis) the reference is the ideal edge.
+  ``syn/od_unit.sdc`` gives every unit's ports the same minimum delays, referenced to one of the
+  unit's own flops, so the flow checks and repairs hold at the ports of every layout.
 
 The two clocks are asynchronous, but they are not declared as asynchronous clock groups: a clock
 group removes every path between the clocks, the crossing words included, so that the max delay
 the common-cells page gives them would not be checked. Each crossing is named instead, and every
 other path between the clocks stays timed at the default relationship of the two periods
 (2,500 ps), where a crossing outside the common cells shows up; ``crossings.rpt`` lists such paths
-and ``make synth`` reports them as an error. The exceptions, each with its reason in the file:
+and ``make synth`` reports them as an error, as it does a design of two clocks with no path under
+a crossing max delay. The crossings are one table in ``syn/od_xing.tcl`` (instance paths from
+``od_dsp_top``), which ``syn/od_dsp.sdc`` applies whole and ``syn/od_unit.sdc`` applies under a
+unit's instance path (``od_dbg``, ``od_dbg_core``, ``od_trace``, ``od_trace_apb``,
+``od_irq_ctrl``; ``od_cdc_handshake`` and ``od_sync`` alone carry their own row), with the ports
+of each unit timed against the clock of their domain (the APB port and ``dbg_rst_ni`` on the
+debug clock). The exceptions, each with its reason in the file:
 
 .. list-table::
    :header-rows: 1
@@ -1286,8 +1302,9 @@ and ``make synth`` reports them as an error. The exceptions, each with its reaso
      - exception
      - reason
    * - into the first flop of every ``od_sync``: the request and acknowledge toggles of
-       ``u_dbg.u_req_cdc`` and ``u_dbg.u_rsp_cdc``, the status bits ``u_dbg.u_status_sync``,
-       the interrupt inputs ``u_irq.u_sync``
+       ``u_dbg.u_req_cdc``, ``u_dbg.u_rsp_cdc``, ``u_trace.u_apb.u_cdc_req`` and
+       ``u_trace.u_apb.u_cdc_rsp``, the status bits ``u_dbg.u_status_sync``, the interrupt
+       inputs ``u_irq.u_sync``
      - false path (to the flops' D pins)
      - the input is asynchronous to the flop's clock; the next stage gives the flop a cycle to
        resolve (that stage-to-stage path stays timed); each bit is a toggle or a level held for
@@ -1297,8 +1314,9 @@ and ``make synth`` reports them as an error. The exceptions, each with its reaso
      - reset-domain crossing: the sources are kept under the core reset and the destination under
        the debug reset; an asynchronous core reset changes the sources at any time while the
        debug side runs
-   * - from the ``src_data_q`` registers (and the request toggle) of ``u_dbg.u_req_cdc`` to the
-       core clock, and of ``u_dbg.u_rsp_cdc`` to the debug clock
+   * - from the ``src_data_q`` registers (and the request toggle) of ``u_dbg.u_req_cdc`` and
+       ``u_trace.u_apb.u_cdc_req`` to the core clock, and of ``u_dbg.u_rsp_cdc`` and
+       ``u_trace.u_apb.u_cdc_rsp`` to the debug clock
      - max delay of one destination period (2,500 ps, 10,000 ps) without clock latency; hold
        false path
      - the word is stable from the source handshake until the acknowledge returns, and the
@@ -1319,9 +1337,10 @@ of the crossing cell and by structure: the first stage of an ``od_sync`` is each
 whose D input is not driven, through buffers and inverters, by another flop of the instance, and
 the source registers of a crossing are the instance's flops clocked by the source clock. Each
 selection stops the constraints with an error when it finds nothing, so a renamed instance cannot
-leave a crossing unconstrained. The file therefore needs the debug unit at the top level.
-``syn/od_unit.sdc`` (``make synth-unit``) still declares the two clocks of a unit as asynchronous
-groups, so the unit figures of ``od_dbg`` above do not include its crossings.
+leave a crossing unconstrained. No SDC of the project declares a clock group. The unit
+figures of ``od_dbg`` and ``od_trace`` above were measured with the earlier unit constraints,
+which declared the two clocks of a unit asynchronous groups, so they do not include the
+crossings.
 
 The check that no path between the two clocks is left unconstrained, run by ``make synth`` on
 both configurations of the tree with the debug unit (``syn/report.tcl``, OpenSTA, after

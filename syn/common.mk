@@ -50,3 +50,6 @@ OD_MACRO_LIB_DIR           = $(PLATFORM_DIR)/lib/NLDM
 export ADDITIONAL_LEFS     = $(foreach m,$(OD_MACROS),$(OD_MACRO_LEF_DIR)/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(OD_MACROS),$(OD_MACRO_LIB_DIR)/$(m).lib)
 export MACRO_PLACE_HALO    = 2 2
+
+# The crossing table and its procedures, sourced by both SDCs (syn/od_xing.tcl)
+export OD_XING_TCL         = $(OD_SYN_DIR)/od_xing.tcl

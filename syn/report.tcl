@@ -231,6 +231,7 @@ sta::redirect_file_end
 set xrpt [open $od_out/crossings.rpt w]
 puts $xrpt "# Clock crossings of $od_title ($od_date)"
 set n_xing_other 0
+set n_xing_named 0
 foreach a [all_clocks] {
   foreach b [all_clocks] {
     if {$a eq $b} {
@@ -256,6 +257,7 @@ foreach a [all_clocks] {
       }
     }
     incr n_xing_other $n_other
+    incr n_xing_named $n_md
     puts $xrpt ""
     puts $xrpt "$an -> $bn: $n_md end points under max delay, $n_other other, worst slack $worst ps"
     set starts [dict create]
@@ -274,6 +276,10 @@ foreach a [all_clocks] {
   }
 }
 od_line $sum "xing_other $n_xing_other"
+# End points under a crossing word's max delay, and the number of clocks: a design with two
+# clocks and none is one whose crossings are hidden (a clock group) or unnamed
+od_line $sum "xing_named $n_xing_named"
+od_line $sum "clocks [llength [all_clocks]]"
 
 # The exceptions of the constraints as the timer wrote them (one command per block).
 set fh [open $od_sdc r]

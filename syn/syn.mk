@@ -71,14 +71,19 @@ syn_diag = cd $(SYN_ROOT) && $(SLANG) --quiet -DSYNTHESIS -DOD_ASAP7_MACROS -DOD
 
 # Verdict from a summary: fails when SYN_STRICT=1 (or for pnr) and a slack is negative, on a
 # combinational loop, which makes the figures meaningless, on a path between two clocks that
-# no crossing constraint of the SDC names (crossings.rpt), or on an unrouted net (pnr).
+# no crossing constraint of the SDC names (crossings.rpt), on a design of two clocks with no
+# path under a crossing word's max delay (its crossings hidden by a clock group, or unnamed), or
+# on an unrouted net (pnr).
 syn_verdict = awk -v strict=$(2) \
   '/^wns_setup_|^wns_hold/ { if ($$2 != "none" && $$2 < 0) bad = 1 } \
   /^comb_loops/ { if ($$2 > 0) loop = 1 } /^xing_other/ { if ($$2 > 0) xing = 1 } \
+  /^xing_named/ { named = $$2 } /^clocks/ { nclk = $$2 } \
   /^unrouted_nets/ { if ($$2 > 0) unr = 1 } \
   { print "  " $$0 } \
   END { if (loop) print "  COMBINATIONAL LOOPS (see check_setup.rpt): timing not valid"; \
   if (xing) print "  CLOCK CROSSINGS OUTSIDE THE NAMED CROSSINGS (see crossings.rpt)"; \
+  if (nclk > 1 && named == 0) { print "  TWO CLOCKS AND NO NAMED CROSSING (see crossings.rpt)"; \
+  xing = 1 } \
   if (unr) print "  UNROUTED NETS (see unrouted.rpt)"; \
   if (bad) print "  TIMING MISSED (negative slack)"; else if (!loop) print "  timing met"; \
   exit ((bad || loop || xing || unr) && strict) ? 1 : 0 }' $(1)
