@@ -114,6 +114,11 @@ Flow settings
 * Hold repair keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``, ``syn/common.mk``): the flow
   repairs hold on estimated parasitics, and the extracted wires of the routed layout moved the
   fast-corner hold slack of ``od_tcm_bank`` from zero to -1.4 ps.
+* Hold repair may insert buffers up to 60 % of the design's instances (``syn/od_repair.tcl``,
+  sourced before the repair of the clock-tree and global-route steps): the ports' hold budget
+  ("Constraint file") needs a delay buffer on most input-to-flop paths of a unit with many ports,
+  and the resizer's default cap of 20 % stopped the repair of ``od_branch_file`` and ``od_trap``
+  (RSZ-0060, 425 buffers on 1,966 cells in ``od_branch_file``).
 * Layout of a unit (``syn/unit/config.mk``): core utilization 40 %, placement density 0.60;
   ``od_rst_sync`` (a few cells) gets 2 %, since at 40 % its die is a few microns wide and
   detailed placement finds no row with room for a flop beside the tap cells.

@@ -42,6 +42,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # zero slack; the extracted wires of the routed layout move the fast-corner hold slack by a few
 # picoseconds (od_tcm_bank: -1.4 ps at BC after a repair to zero). The repair keeps 20 ps.
 export HOLD_SLACK_MARGIN   = 20
+# The repair may insert buffers up to 60 % of the instances (syn/od_repair.tcl: the ports' hold
+# budget needs a buffer on most input-to-flop paths of a unit with many ports)
+export PRE_CTS_TCL          = $(OD_SYN_DIR)/od_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OD_SYN_DIR)/od_repair.tcl
 
 # Macros: OD_MACROS (set by the configuration's macros.mk) names the fakeram7 macros the RAM
 # wrapper instantiates in that configuration.
