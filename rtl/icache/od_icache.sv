@@ -140,6 +140,7 @@ module od_icache
   logic                                       perr_way;
   cl_addr_t                                   perr_cl;
   logic                                       perr;
+  logic         [           2:0]              perr_n;
 
   assign pf_busy = fill_pf_busy || pf_probe_busy;
   // od_icache_state's reads take the slot before a lookup (p1_req), so the two never coincide
@@ -175,6 +176,7 @@ module od_icache
       .pf_busy_i   (pf_busy),
       .fill_busy_i (fill_busy),
       .perr_i      (perr),
+      .perr_n_i    (perr_n),
       .perr_tag_i  (perr_tag),
       .perr_way_i  (perr_way),
       .perr_cl_i   (perr_cl)
@@ -230,6 +232,7 @@ module od_icache
       .pf_line_o       (ct_pf_line),
       .pf_busy_i       (pf_busy),
       .perr_o          (perr),
+      .perr_n_o        (perr_n),
       .perr_tag_o      (perr_tag),
       .perr_way_o      (perr_way),
       .perr_cl_o       (perr_cl),
@@ -277,6 +280,7 @@ module od_icache
       .rst_ni         (rst_ni),
       .alloc_i        (ctl.alloc),
       .lock_i         (ctl.lock),
+      .pchk_i         (ctl.pchk),
       .inj_i          (inj),
       .inj_used_o     (inj_used),
       .inval_all_i    (inval_all),
@@ -326,46 +330,48 @@ module od_icache
   );
 
   // -----------------------------------------------------------------------------------------------
-  // Fill buffers and the BIU side (a maintenance prefetch replaces a next-line one)
+  // Fill buffers and the BIU side (the probe's prefetch replaces a next-line one)
   // -----------------------------------------------------------------------------------------------
   od_icache_fill #(
       .Cfg(Cfg)
   ) u_fill (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .fill_req_o  (fill_req_o),
-      .fill_ready_i(fill_ready_i),
-      .fill_rsp_i  (fill_rsp_i),
-      .kill_i      (kill_i),
-      .alloc_ok_o  (alloc_ok),
-      .alloc_i     (alloc),
-      .alloc_line_i(alloc_line),
-      .byp_valid_i (byp_valid),
-      .byp_line_i  (byp_line),
-      .byp_taken_o (byp_taken),
-      .byp_beat_o  (byp_beat),
-      .pf_load_i   (st_pf_load || ct_pf_load),
-      .pf_line_i   (st_pf_load ? st_pf_line : ct_pf_line),
-      .pf_busy_o   (fill_pf_busy),
-      .lk_line_i   (lkf_line),
-      .lk_match_o  (lkf_match),
-      .lk_idx_o    (lkf_idx),
-      .lk_ready_o  (lkf_ready),
-      .lk_data_o   (lkf_data),
-      .lk_err_o    (lkf_err),
-      .hold_i      (hold),
-      .inval_all_i (inval_all),
-      .inval_line_i(fill_inval),
-      .inval_cl_i  (fill_inval_cl),
-      .wr_cand_o   (wr_cand),
-      .wr_nowrite_o(wr_nowrite),
-      .wr_cl_o     (wr_cl),
-      .wr_idx_i    (wr_idx),
-      .wr_data_o   (wr_fdata),
-      .wr_done_i   (wr_done),
-      .busy_o      (fill_busy),
-      .evt_miss_o  (evt_o.miss),
-      .evt_pf_o    (evt_o.prefetch)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fill_req_o     (fill_req_o),
+      .fill_ready_i   (fill_ready_i),
+      .fill_rsp_i     (fill_rsp_i),
+      .kill_i         (kill_i),
+      .alloc_ok_o     (alloc_ok),
+      .alloc_i        (alloc),
+      .alloc_line_i   (alloc_line),
+      .byp_valid_i    (byp_valid),
+      .byp_line_i     (byp_line),
+      .byp_taken_o    (byp_taken),
+      .byp_beat_o     (byp_beat),
+      .pf_probe_i     (st_pf_load),
+      .pf_probe_line_i(st_pf_line),
+      .pf_load_i      (ct_pf_load),
+      .pf_line_i      (ct_pf_line),
+      .pf_busy_o      (fill_pf_busy),
+      .lk_line_i      (lkf_line),
+      .lk_match_o     (lkf_match),
+      .lk_idx_o       (lkf_idx),
+      .lk_ready_o     (lkf_ready),
+      .lk_data_o      (lkf_data),
+      .lk_err_o       (lkf_err),
+      .hold_i         (hold),
+      .inval_all_i    (inval_all),
+      .inval_line_i   (fill_inval),
+      .inval_cl_i     (fill_inval_cl),
+      .wr_cand_o      (wr_cand),
+      .wr_nowrite_o   (wr_nowrite),
+      .wr_cl_o        (wr_cl),
+      .wr_idx_i       (wr_idx),
+      .wr_data_o      (wr_fdata),
+      .wr_done_i      (wr_done),
+      .busy_o         (fill_busy),
+      .evt_miss_o     (evt_o.miss),
+      .evt_pf_o       (evt_o.prefetch)
   );
 
   // -----------------------------------------------------------------------------------------------

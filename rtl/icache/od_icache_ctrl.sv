@@ -71,7 +71,8 @@ module od_icache_ctrl
     output line_addr_t                              pf_line_o,
     input  logic                                    pf_busy_i,        // a prefetch is pending
     // Parity event (to the registers and the ECC status)
-    output logic                                    perr_o,
+    output logic                                    perr_o,           // one or more events
+    output logic         [        2:0]              perr_n_o,         // events (lines) this cycle
     output logic                                    perr_tag_o,       // the first error: a tag's
     output logic                                    perr_way_o,
     output cl_addr_t                                perr_cl_o,
@@ -329,7 +330,7 @@ module od_icache_ctrl
   always_comb begin
     nl_present = 1'b0;
     for (int unsigned w = 0; w < IC_WAYS; w++) begin
-      nl_present |= valid_i[w][la_set({nl_cl, 2'b00})] && !tag_nxt_perr_i[w] &&
+      nl_present |= valid_i[w][la_set({nl_cl, 2'b00})] && !(ctl_i.pchk && tag_nxt_perr_i[w]) &&
           (tag_nxt_i[w] == la_tag({nl_cl, 2'b00}));
     end
   end
@@ -342,13 +343,26 @@ module od_icache_ctrl
   assign pf_line_o = {nl_cl, 2'b00};
 
   // -----------------------------------------------------------------------------------------------
-  // Parity invalidation and the event (one per lookup with an error)
+  // Parity invalidation and the events: one per line (way and set) with an error; parts A and B
+  // are lines of one set unless the pair crosses into the next set
   // -----------------------------------------------------------------------------------------------
+  logic [IC_WAYS-1:0] perr_lines_ab;  // lines of A's set with an error (no crossing)
+
   assign perr_inv_o[0] = h_look ? perr_a : '0;
   assign perr_inv_o[1] = (h_look && h_pair) ? perr_b : '0;
   assign perr_set_o[0] = set_a;
   assign perr_set_o[1] = set_b;
-  assign perr_o = (perr_inv_o[0] != '0) || (perr_inv_o[1] != '0);
+  assign perr_lines_ab = perr_inv_o[0] | perr_inv_o[1];
+  assign perr_o        = (perr_inv_o[0] != '0) || (perr_inv_o[1] != '0);
+
+  always_comb begin
+    if (h_cross) begin
+      perr_n_o = 3'(perr_inv_o[0][0]) + 3'(perr_inv_o[0][1]) + 3'(perr_inv_o[1][0]) +
+                 3'(perr_inv_o[1][1]);
+    end else begin
+      perr_n_o = 3'(perr_lines_ab[0]) + 3'(perr_lines_ab[1]);
+    end
+  end
 
   always_comb begin
     if (perr_inv_o[0] != '0) begin
@@ -419,7 +433,7 @@ module od_icache_ctrl
 
   assign ie          = wrap_add(head_q, iss_cnt_q);
   assign ie_exists   = iss_cnt_q < cnt_q;
-  assign byp_valid_o = ie_exists && is_byp(q_addr_q[ie]) && !kill_i;
+  assign byp_valid_o = ie_exists && is_byp(q_addr_q[ie]);
   assign byp_line_o  = ipart_q ? (q_addr_q[ie] + 29'd1) : q_addr_q[ie];
   assign ie_done     = byp_taken_i && (!q_pair_q[ie] || ipart_q);
   assign pop_issued  = pop && h_byp;

@@ -1,14 +1,16 @@
 // od_icache_fill: line-fill buffers and the BIU side of the instruction cache (doc/icache.rst,
 // Line-fill buffers, Next-line prefetch, Bypass). Function: two fill buffers (line address,
 // beats, fault bits, noalloc); the fill request register (a demand miss or a prefetch) and, when
-// it is empty, the bypass single read of the request queue on fill_req_o; the issue FIFO that
-// routes every beat, in issue order, to its buffer (wrap order from the critical fetch line) or
-// to the bypass beat output (dropped for reads issued before a kill); two lookup ports that tell
-// whether a buffer holds a fetch line and its beat; the pending prefetch.
-// Latency: a demand allocation in cycle t is on fill_req_o from t + 1; a beat is visible to the
-// lookup ports in the cycle it arrives. Handshakes: fill_req_o valid/ready (held until taken);
-// fill_rsp_i valid only; alloc_i only with alloc_ok_o; a buffer is freed when complete, written
-// (or not to be written) and not held.
+// it is empty, the bypass single read of the request queue on fill_req_o, which holds every
+// request it shows until the BIU takes it (a bypass read shown in or before a kill is taken
+// and its beat dropped); the issue FIFO that routes every beat, in issue order, to its buffer
+// (wrap order from the critical fetch line) or to the bypass beat output; two lookup ports that
+// tell whether a buffer holds a fetch line and its beat; the prefetch: a probe's decision is
+// registered as the fill request at once when a buffer is free, else it is pending.
+// Latency: a demand allocation or a probe's prefetch in cycle t is on fill_req_o from t + 1; a
+// beat is visible to the lookup ports in the cycle it arrives. Handshakes: fill_req_o
+// valid/ready (held until taken); fill_rsp_i valid only; alloc_i only with alloc_ok_o; a buffer
+// is freed when complete, written (or not to be written) and not held.
 module od_icache_fill
   import od_pkg::*;
   import od_icache_pkg::*;
@@ -17,50 +19,53 @@ module od_icache_fill
     localparam int unsigned     NL  = IC_NUM_LFB
 ) (
     // Clock and reset
-    input  logic                                clk_i,         // core clock
-    input  logic                                rst_ni,        // asynchronous reset, low
+    input  logic                                clk_i,            // core clock
+    input  logic                                rst_ni,           // asynchronous reset, low
     // BIU fetch port
-    output od_line_req_t                        fill_req_o,    // line fill or single read
-    input  logic                                fill_ready_i,  // taken (registered state)
-    input  od_line_rsp_t                        fill_rsp_i,    // one per beat, issue order
+    output od_line_req_t                        fill_req_o,       // line fill or single read
+    input  logic                                fill_ready_i,     // taken (registered state)
+    input  od_line_rsp_t                        fill_rsp_i,       // one per beat, issue order
     // Fetch kill: bypass reads issued before it are dropped
     input  logic                                kill_i,
     // Demand miss (from the L2 of the queue head)
-    output logic                                alloc_ok_o,    // a buffer and the request free
-    input  logic                                alloc_i,       // allocate and issue
-    input  line_addr_t                          alloc_line_i,  // critical fetch line
+    output logic                                alloc_ok_o,       // a buffer and the request free
+    input  logic                                alloc_i,          // allocate and issue
+    input  line_addr_t                          alloc_line_i,     // critical fetch line
     // Bypass single read (queue entry, function of registers)
     input  logic                                byp_valid_i,
     input  line_addr_t                          byp_line_i,
-    output logic                                byp_taken_o,   // the BIU took it
-    output od_line_rsp_t                        byp_beat_o,    // a live bypass beat (valid only)
-    // Prefetch (next-line or odicpf): issued when a buffer is free, unless a buffer holds it
-    input  logic                                pf_load_i,     // load (replaces a pending one)
+    output logic                                byp_taken_o,      // the BIU took it
+    output od_line_rsp_t                        byp_beat_o,       // a live bypass beat (valid only)
+    // Prefetch: issued when a buffer is free, unless a buffer holds it; the probe's (odicpf)
+    // at once when it can, and it replaces a pending one; the next-line one is pending first
+    input  logic                                pf_probe_i,       // odicpf probe: prefetch
+    input  line_addr_t                          pf_probe_line_i,
+    input  logic                                pf_load_i,        // next-line prefetch
     input  line_addr_t                          pf_line_i,
-    output logic                                pf_busy_o,     // a prefetch is pending
+    output logic                                pf_busy_o,        // pending or not yet taken
     // Lookup ports (queue head parts)
     input  line_addr_t   [           1:0]       lk_line_i,
-    output logic         [           1:0]       lk_match_o,    // a buffer holds the line
-    output logic         [           1:0]       lk_idx_o,      // ... this one
-    output logic         [           1:0]       lk_ready_o,    // ... with this fetch line's beat
+    output logic         [           1:0]       lk_match_o,       // a buffer holds the line
+    output logic         [           1:0]       lk_idx_o,         // ... this one
+    output logic         [           1:0]       lk_ready_o,       // ... with this fetch line's beat
     output logic         [           1:0][63:0] lk_data_o,
     output logic         [           1:0]       lk_err_o,
-    input  logic         [        NL-1:0]       hold_i,        // buffer i holds a head part
+    input  logic         [        NL-1:0]       hold_i,           // buffer i holds a head part
     // Invalidation: fills in flight are not written
     input  logic                                inval_all_i,
     input  logic                                inval_line_i,
     input  cl_addr_t                            inval_cl_i,
     // Array write of complete buffers (od_icache_state)
-    output logic         [        NL-1:0]       wr_cand_o,     // complete and not yet written
-    output logic         [        NL-1:0]       wr_nowrite_o,  // noalloc or a fault beat
+    output logic         [        NL-1:0]       wr_cand_o,        // complete and not yet written
+    output logic         [        NL-1:0]       wr_nowrite_o,     // noalloc or a fault beat
     output cl_addr_t     [        NL-1:0]       wr_cl_o,
-    input  logic                                wr_idx_i,      // buffer being written
-    output logic         [IC_LINE_FL-1:0][63:0] wr_data_o,     // its four fetch lines
-    input  logic                                wr_done_i,     // its write is finished
+    input  logic                                wr_idx_i,         // buffer being written
+    output logic         [IC_LINE_FL-1:0][63:0] wr_data_o,        // its four fetch lines
+    input  logic                                wr_done_i,        // its write is finished
     // Status and events
-    output logic                                busy_o,        // a buffer is busy (FILLBUSY)
-    output logic                                evt_miss_o,    // demand burst issued
-    output logic                                evt_pf_o       // prefetch burst issued
+    output logic                                busy_o,           // a buffer is busy (FILLBUSY)
+    output logic                                evt_miss_o,       // demand burst issued
+    output logic                                evt_pf_o          // prefetch burst issued
 );
 
   localparam int unsigned FifoDepth = Cfg.axim_rd_outstanding + 1;
@@ -105,45 +110,81 @@ module od_icache_fill
   assign wr_data_o = data_q[wr_idx_i];
 
   // -----------------------------------------------------------------------------------------------
-  // Fill request register (demand miss or prefetch); the bypass read when it is empty
+  // Fill request register (demand miss or prefetch); the bypass read when it is empty. What the
+  // port shows is held until taken: a bypass read shown and not taken is held (hold_q) before
+  // the fill request register; after a kill it is no longer the queue's read (orphan_q).
   // -----------------------------------------------------------------------------------------------
   logic       freq_q;  // a burst request is waiting for the BIU
+  logic       freq_pf_q;  // ... for a prefetch
   line_addr_t freq_line_q;
   logic       freq_idx_q;  // its buffer
   logic       freq_free;  // the register can be loaded this cycle
+  logic       hold_q;  // a bypass read was shown and not taken
+  logic       orphan_q;  // ... before a kill
+  line_addr_t hold_line_q;
+  logic       show_hold;  // fill_req_o is the held bypass read
+  logic       show_burst;  // ... the fill request register
+  logic       show_byp;  // ... the queue's bypass read
   logic       pf_q;
   line_addr_t pf_line_q;
   logic       pf_match;  // a buffer holds the pending prefetch's line
-  logic       pf_issue;
+  logic       pfp_match;  // a buffer holds the probe's line
+  logic       pf_issue;  // the pending prefetch is registered
+  logic       pfp_issue;  // the probe's prefetch is registered at once
   logic       pf_drop;
+  logic       pfp_drop;
   logic       load;
   line_addr_t load_line;
   logic       taken;  // the BIU takes fill_req_o
+  logic       burst_taken;
+  logic       single_taken;  // a bypass read (held or the queue's) is taken
 
-  assign freq_free  = !freq_q || fill_ready_i;
-  assign alloc_ok_o = any_free && freq_free;
+  assign show_hold   = hold_q;
+  assign show_burst  = !hold_q && freq_q;
+  assign show_byp    = !hold_q && !freq_q && byp_valid_i;
+  assign burst_taken = show_burst && fill_ready_i;
+  assign freq_free   = !freq_q || burst_taken;
+  assign alloc_ok_o  = any_free && freq_free;
 
   always_comb begin
-    pf_match = 1'b0;
+    pf_match  = 1'b0;
+    pfp_match = 1'b0;
     for (int unsigned i = 0; i < NL; i++) begin
       pf_match |= busy_q[i] && !noalloc_q[i] && (cl_q[i] == pf_line_q[31:5]);
+      pfp_match |= busy_q[i] && !noalloc_q[i] && (cl_q[i] == pf_probe_line_i[31:5]);
     end
   end
 
   // A prefetch yields to a demand miss, is dropped when a buffer already holds its line and is
-  // cancelled by a demand miss of the same line.
-  assign pf_drop   = pf_q && (pf_match || (alloc_i && (alloc_line_i[31:5] == pf_line_q[31:5])));
-  assign pf_issue  = pf_q && !pf_drop && !alloc_i && alloc_ok_o;
-  assign load      = alloc_i || pf_issue;
-  assign load_line = alloc_i ? alloc_line_i : pf_line_q;
+  // cancelled by a demand miss of the same line. A probe's prefetch replaces the pending one.
+  assign pf_drop = pf_q && (pf_match || (alloc_i && (alloc_line_i[31:5] == pf_line_q[31:5])));
+  assign pfp_drop  = pf_probe_i &&
+                     (pfp_match || (alloc_i && (alloc_line_i[31:5] == pf_probe_line_i[31:5])));
+  assign pfp_issue = pf_probe_i && !pfp_drop && !alloc_i && alloc_ok_o;
+  assign pf_issue = pf_q && !pf_probe_i && !pf_drop && !alloc_i && alloc_ok_o;
+  assign load = alloc_i || pf_issue || pfp_issue;
+
+  always_comb begin
+    if (alloc_i) begin
+      load_line = alloc_line_i;
+    end else if (pf_probe_i) begin
+      load_line = pf_probe_line_i;
+    end else begin
+      load_line = pf_line_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= 1'b0;
       pf_q   <= 1'b0;
     end else begin
-      freq_q <= load || (freq_q && !fill_ready_i);
-      pf_q   <= pf_load_i || (pf_q && !pf_drop && !pf_issue);
+      freq_q <= load || (freq_q && !burst_taken);
+      if (pf_probe_i) begin
+        pf_q <= !pfp_drop && !pfp_issue;
+      end else begin
+        pf_q <= pf_load_i || (pf_q && !pf_drop && !pf_issue);
+      end
     end
   end
 
@@ -151,19 +192,26 @@ module od_icache_fill
     if (load) begin
       freq_line_q <= load_line;
       freq_idx_q  <= free_idx;
+      freq_pf_q   <= !alloc_i;
     end
-    if (pf_load_i) begin
+    if (pf_probe_i) begin
+      pf_line_q <= pf_probe_line_i;
+    end else if (pf_load_i) begin
       pf_line_q <= pf_line_i;
     end
   end
 
-  assign pf_busy_o  = pf_q;
+  assign pf_busy_o  = pf_q || (freq_q && freq_pf_q);
   assign evt_miss_o = alloc_i;
-  assign evt_pf_o   = pf_issue;
+  assign evt_pf_o   = pf_issue || pfp_issue;
 
   always_comb begin
     fill_req_o = '0;
-    if (freq_q) begin
+    if (show_hold) begin
+      fill_req_o.valid = 1'b1;
+      fill_req_o.addr  = hold_line_q;
+      fill_req_o.burst = 1'b0;
+    end else if (freq_q) begin
       fill_req_o.valid = 1'b1;
       fill_req_o.addr  = freq_line_q;
       fill_req_o.burst = 1'b1;
@@ -174,8 +222,25 @@ module od_icache_fill
     end
   end
 
-  assign taken       = fill_req_o.valid && fill_ready_i;
-  assign byp_taken_o = taken && !freq_q;
+  assign taken        = fill_req_o.valid && fill_ready_i;
+  assign single_taken = (show_hold || show_byp) && fill_ready_i;
+  assign byp_taken_o  = (show_byp || (show_hold && !orphan_q)) && fill_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q   <= 1'b0;
+      orphan_q <= 1'b0;
+    end else begin
+      hold_q   <= (show_hold || show_byp) && !fill_ready_i;
+      orphan_q <= (show_hold || show_byp) && !fill_ready_i && (orphan_q || kill_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (show_byp) begin
+      hold_line_q <= byp_line_i;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Issue FIFO: one entry per transaction the BIU took, popped with its last beat
@@ -204,8 +269,9 @@ module od_icache_fill
   logic [CntW-1:0] single_d;
   logic            pop_single;
   logic            pop_dead;
+  logic            orphan_taken;  // a held read of before a kill is taken after it
 
-  assign iss_in.single = !freq_q;
+  assign iss_in.single = !show_burst;
   assign iss_in.idx    = freq_idx_q;
   assign iss_in.crit   = freq_line_q[4:3];
 
@@ -226,13 +292,14 @@ module od_icache_fill
       .count_o    (iss_count)
   );
 
-  assign beat       = fill_rsp_i.valid;
-  assign beat_burst = beat && !iss_head.single;
-  assign beat_pos   = iss_head.crit + beat_cnt_q;
-  assign iss_pop    = beat && (iss_head.single || (beat_cnt_q == 2'd3));
-  assign pop_single = beat && iss_head.single;
-  assign pop_dead   = pop_single && (dead_q != '0);
-  assign single_d   = single_q + CntW'(byp_taken_o) - CntW'(pop_single);
+  assign beat         = fill_rsp_i.valid;
+  assign beat_burst   = beat && !iss_head.single;
+  assign beat_pos     = iss_head.crit + beat_cnt_q;
+  assign iss_pop      = beat && (iss_head.single || (beat_cnt_q == 2'd3));
+  assign pop_single   = beat && iss_head.single;
+  assign pop_dead     = pop_single && (dead_q != '0);
+  assign single_d     = single_q + CntW'(single_taken) - CntW'(pop_single);
+  assign orphan_taken = show_hold && orphan_q && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,7 +311,7 @@ module od_icache_fill
         beat_cnt_q <= beat_cnt_q + 2'd1;
       end
       single_q <= single_d;
-      dead_q   <= kill_i ? single_d : (dead_q - CntW'(pop_dead));
+      dead_q   <= kill_i ? single_d : (dead_q - CntW'(pop_dead) + CntW'(orphan_taken));
     end
   end
 
@@ -335,11 +402,18 @@ module od_icache_fill
 
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fill_req_o.valid && fill_req_o.burst && !fill_ready_i) |=>
-    (fill_req_o.valid && fill_req_o.burst && $stable(
+    (fill_req_o.valid && !fill_ready_i) |=>
+    (fill_req_o.valid && $stable(
+      fill_req_o.burst
+  ) && $stable(
       fill_req_o.addr
   )))
-  else $error("od_icache_fill: burst request changed before it was taken");
+  else $error("od_icache_fill: fill request changed or withdrawn before it was taken");
+
+  a_hold_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hold_q && !orphan_q && !kill_i) |-> (byp_valid_i && (byp_line_i == hold_line_q)))
+  else $error("od_icache_fill: a held bypass read the queue no longer requests without a kill");
 
   a_iss_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken |-> iss_ready)

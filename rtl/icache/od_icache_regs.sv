@@ -15,36 +15,37 @@ module od_icache_regs
     parameter type             reg_req_t = od_irq_pkg::od_reg_req_t
 ) (
     // Clock and reset
-    input  logic           clk_i,         // core clock
-    input  logic           rst_ni,        // asynchronous reset, low
+    input  logic                 clk_i,         // core clock
+    input  logic                 rst_ni,        // asynchronous reset, low
     // CSR bus
-    input  od_csr_rd_req_t csr_rd_i,      // E1 read
-    output od_csr_rd_rsp_t csr_rd_o,      // hit and data (combinational)
-    input  od_csr_wr_t     csr_wr_i,      // W write broadcast
+    input  od_csr_rd_req_t       csr_rd_i,      // E1 read
+    output od_csr_rd_rsp_t       csr_rd_o,      // hit and data (combinational)
+    input  od_csr_wr_t           csr_wr_i,      // W write broadcast
     // Core-local register port
-    input  reg_req_t       reg_req_i,     // request
-    output logic           reg_mapped_o,  // the offset is a cache register
-    output word_t          reg_rdata_o,   // read data of the request
+    input  reg_req_t             reg_req_i,     // request
+    output logic                 reg_mapped_o,  // the offset is a cache register
+    output word_t                reg_rdata_o,   // read data of the request
     // FENCE.I commit
-    input  logic           fencei_i,
+    input  logic                 fencei_i,
     // Control and commands
-    output od_ic_ctl_t     ctl_o,
-    output od_ic_nc_t      nc_o,
-    output logic           inval_all_o,   // odicinva or FENCE.I
-    output logic           inv_o,         // odicinvl
-    output cl_addr_t       inv_cl_o,
-    output logic           pf_o,          // odicpf
-    output line_addr_t     pf_line_o,
-    output od_ic_inj_t     inj_o,
-    input  logic           inj_used_i,
+    output od_ic_ctl_t           ctl_o,
+    output od_ic_nc_t            nc_o,
+    output logic                 inval_all_o,   // odicinva or FENCE.I
+    output logic                 inv_o,         // odicinvl
+    output cl_addr_t             inv_cl_o,
+    output logic                 pf_o,          // odicpf
+    output line_addr_t           pf_line_o,
+    output od_ic_inj_t           inj_o,
+    input  logic                 inj_used_i,
     // Status
-    input  logic           pf_busy_i,     // PFBUSY
-    input  logic           fill_busy_i,   // FILLBUSY
+    input  logic                 pf_busy_i,     // PFBUSY
+    input  logic                 fill_busy_i,   // FILLBUSY
     // Parity events
-    input  logic           perr_i,
-    input  logic           perr_tag_i,
-    input  logic           perr_way_i,
-    input  cl_addr_t       perr_cl_i
+    input  logic                 perr_i,        // one or more events this cycle
+    input  logic           [2:0] perr_n_i,      // their number
+    input  logic                 perr_tag_i,
+    input  logic                 perr_way_i,
+    input  cl_addr_t             perr_cl_i
 );
 
   localparam int unsigned OffW = 16;
@@ -198,6 +199,28 @@ module od_icache_regs
 
   assign inj_w = 5'(wmerge({27'd0, inj_q.line, inj_q.word, inj_q.tag, inj_q.arm}));
 
+  // The counter plus 0 to 4 events, saturating, formed from the register alone (the number of
+  // events only selects)
+  localparam int unsigned MaxEv = 4;
+  logic [     MaxEv:1][IC_CNT_W-1:0] cnt_sum;
+  logic [IC_CNT_W-1:0]               cnt_next;
+
+  for (genvar k = 1; k <= MaxEv; k++) begin : g_cnt_sum
+    logic [IC_CNT_W:0] sum;
+
+    assign sum        = (IC_CNT_W + 1)'(cnt_q) + (IC_CNT_W + 1)'(k);
+    assign cnt_sum[k] = sum[IC_CNT_W] ? '1 : sum[IC_CNT_W-1:0];
+  end
+
+  always_comb begin
+    unique case (perr_n_i)
+      3'd2:    cnt_next = cnt_sum[2];
+      3'd3:    cnt_next = cnt_sum[3];
+      3'd4:    cnt_next = cnt_sum[4];
+      default: cnt_next = cnt_sum[1];
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q <= '0;
@@ -206,8 +229,8 @@ module od_icache_regs
     end else begin
       if (wr && sel_cnt) begin
         cnt_q <= '0;
-      end else if (perr_i && (cnt_q != '1)) begin
-        cnt_q <= cnt_q + IC_CNT_W'(1);
+      end else if (perr_i) begin
+        cnt_q <= cnt_next;
       end
       if (perr_i && !rec_q) begin
         rec_q <= 1'b1;
@@ -259,6 +282,11 @@ module od_icache_regs
       {wr_ctl, wr_inva, wr_invl, wr_pf, wr_ncb, wr_ncm}
   ))
   else $error("od_icache_regs: two CSR writes in one cycle");
+
+  a_events_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (perr_i == (perr_n_i != '0)) && (perr_n_i <= 3'(MaxEv)))
+  else $error("od_icache_regs: parity event number out of range");
 
   a_count_sat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,11 +4,13 @@
 // Function: valid (way x set) and LRU (set) flops; invalidate-all of the unlocked ways; the
 // write sequencer (victim at the first write: tag, fetch lines 0 and 1, victim invalidated;
 // second write: lines 2 and 3, valid and LRU set); the operations that need an array read:
-// invalidate the line of an address (CSR or debug write), the prefetch probe, the debug
-// inspection read. They and a write that has waited IC_WR_ESC cycles take the L1 slot before a
-// lookup (p1_req_o, registers only); a write otherwise takes a slot no lookup needs.
-// Latency: an operation granted in cycle g reads in g and acts in g + 1 (the debug answer is
-// registered in g + 2). Handshakes: the pending registers hold one operation of each kind.
+// the debug inspection read, invalidate the line of an address (CSR or debug write), the
+// prefetch probe. They and a write that has waited IC_WR_ESC cycles take the L1 slot before a
+// lookup (p1_req_o); a write otherwise takes a slot no lookup needs.
+// Latency: an operation reads in the cycle its command arrives (one cycle later per operation
+// granted before it) and acts in the next (the debug answer is registered one cycle after that).
+// Handshakes: the commands and dbg_req_i come from registers at their source; a command that
+// waits for the slot is held in a pending register (one of each kind).
 module od_icache_state
   import od_pkg::*;
   import od_icache_pkg::*;
@@ -25,6 +27,7 @@ module od_icache_state
     // Control
     input logic [IC_WAYS-1:0] alloc_i,  // odicctl.ALLOC
     input logic [IC_WAYS-1:0] lock_i,  // odicctl.LOCK
+    input logic pchk_i,  // odicctl.PCHK
     input od_ic_inj_t inj_i,  // parity injection
     output logic inj_used_o,  // ... applied this cycle
     // Commands (registered at their source: one cycle each)
@@ -155,8 +158,8 @@ module od_icache_state
   assign wr_esc = wr_need && (wr_wait_q == EscW'(IC_WR_ESC));
 
   // -----------------------------------------------------------------------------------------------
-  // Pending operations and the prio-1 select: escalated write > invalidate (CSR, debug) >
-  // prefetch probe > debug read
+  // Operations and the prio-1 select: debug read > escalated write > invalidate (CSR, debug) >
+  // prefetch probe. A command takes the slot in the cycle it arrives; one that waits is pending.
   // -----------------------------------------------------------------------------------------------
   typedef enum logic [2:0] {
     OP_NONE,
@@ -166,43 +169,52 @@ module od_icache_state
     OP_DBG
   } op_e;
 
-  logic                  inv_csr_q;
-  cl_addr_t              inv_csr_cl_q;
-  logic                  inv_dbg_q;
-  cl_addr_t              inv_dbg_cl_q;
-  logic                  pf_q;
-  line_addr_t            pf_line_q;
-  logic                  dbg_q;
-  logic                  dbg_way_q;
-  logic       [IdxW-1:0] dbg_set_q;
-  logic       [     1:0] dbg_pos_q;
-  op_e                   op;
-  op_e                   op_l2_q;  // the operation whose read is on the array outputs
-  line_addr_t            op_line;
-  line_addr_t            dbg_line;
+  logic       inv_csr_q;  // pending commands and their lines
+  cl_addr_t   inv_csr_cl_q;
+  logic       inv_dbg_q;
+  cl_addr_t   inv_dbg_cl_q;
+  logic       pf_q;
+  line_addr_t pf_line_q;
+  logic       inv_csr;  // a command of each kind this cycle (pending or arriving)
+  logic       inv_dbg;
+  logic       pf;
+  cl_addr_t   inv_csr_cl;
+  cl_addr_t   inv_dbg_cl;
+  line_addr_t pf_line;
+  line_addr_t dbg_line;
+  op_e        op;
+  op_e        op_l2_q;  // the operation whose read is on the array outputs
+  line_addr_t op_line;
+
+  // The oldest invalidate of a kind first; a new prefetch command replaces a pending one
+  assign inv_csr    = inv_csr_i || inv_csr_q;
+  assign inv_dbg    = inv_dbg_i || inv_dbg_q;
+  assign pf         = pf_cmd_i || pf_q;
+  assign inv_csr_cl = inv_csr_q ? inv_csr_cl_q : inv_csr_cl_i;
+  assign inv_dbg_cl = inv_dbg_q ? inv_dbg_cl_q : inv_dbg_cl_i;
+  assign pf_line    = pf_cmd_i ? pf_cmd_line_i : pf_line_q;
+  assign dbg_line   = line_addr_t'({dbg_req_i.set[IdxW-1:0], dbg_req_i.line});
 
   always_comb begin
     op = OP_NONE;
-    if (wr_esc) begin
-      op = OP_NONE;
-    end else if (inv_csr_q) begin
-      op = OP_INV_CSR;
-    end else if (inv_dbg_q) begin
-      op = OP_INV_DBG;
-    end else if (pf_q) begin
-      op = OP_PF;
-    end else if (dbg_q) begin
+    if (dbg_req_i.valid) begin
       op = OP_DBG;
+    end else if (wr_esc) begin
+      op = OP_NONE;
+    end else if (inv_csr) begin
+      op = OP_INV_CSR;
+    end else if (inv_dbg) begin
+      op = OP_INV_DBG;
+    end else if (pf) begin
+      op = OP_PF;
     end
   end
 
-  assign dbg_line = line_addr_t'({dbg_set_q, dbg_pos_q});
-
   always_comb begin
     unique case (op)
-      OP_INV_CSR: op_line = {inv_csr_cl_q, 2'b00};
-      OP_INV_DBG: op_line = {inv_dbg_cl_q, 2'b00};
-      OP_PF:      op_line = pf_line_q;
+      OP_INV_CSR: op_line = {inv_csr_cl, 2'b00};
+      OP_INV_DBG: op_line = {inv_dbg_cl, 2'b00};
+      OP_PF:      op_line = pf_line;
       default:    op_line = dbg_line;
     endcase
   end
@@ -210,62 +222,60 @@ module od_icache_state
   assign p1_req_o = wr_esc || (op != OP_NONE);
   assign rd_o     = op != OP_NONE;
   assign rd_sp_o  = op_line[IdxW+4:3];
-  assign wr_go    = wr_esc || (wr_need && !p1_req_o && slot_free_i);
+  assign wr_go    = (wr_esc && (op == OP_NONE)) || (wr_need && !p1_req_o && slot_free_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inv_csr_q <= 1'b0;
       inv_dbg_q <= 1'b0;
       pf_q      <= 1'b0;
-      dbg_q     <= 1'b0;
       op_l2_q   <= OP_NONE;
     end else begin
-      inv_csr_q <= inv_csr_i || (inv_csr_q && (op != OP_INV_CSR));
-      inv_dbg_q <= inv_dbg_i || (inv_dbg_q && (op != OP_INV_DBG));
-      pf_q      <= pf_cmd_i || (pf_q && (op != OP_PF));
-      dbg_q     <= dbg_req_i.valid || (dbg_q && (op != OP_DBG));
+      inv_csr_q <= inv_csr && (op != OP_INV_CSR);
+      inv_dbg_q <= inv_dbg && (op != OP_INV_DBG);
+      pf_q      <= pf && (op != OP_PF);
       op_l2_q   <= op;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (inv_csr_i) begin
+    if (inv_csr_i && !inv_csr_q) begin
       inv_csr_cl_q <= inv_csr_cl_i;
     end
-    if (inv_dbg_i) begin
+    if (inv_dbg_i && !inv_dbg_q) begin
       inv_dbg_cl_q <= inv_dbg_cl_i;
     end
     if (pf_cmd_i) begin
       pf_line_q <= pf_cmd_line_i;
     end
-    if (dbg_req_i.valid) begin
-      dbg_way_q <= dbg_req_i.way;
-      dbg_set_q <= dbg_req_i.set[IdxW-1:0];
-      dbg_pos_q <= dbg_req_i.line;
-    end
   end
 
-  assign pf_probe_busy_o = pf_q || (op_l2_q == OP_PF);
+  assign pf_probe_busy_o = pf || (op_l2_q == OP_PF);
 
   // -----------------------------------------------------------------------------------------------
-  // L2 of an operation: tag compare of the line read (both ways of its set)
+  // L2 of an operation: tag compare of the line read (both ways of its set); a stored tag whose
+  // parity fails is trusted only with the parity check off (as a lookup does)
   // -----------------------------------------------------------------------------------------------
-  cl_addr_t               l2_cl_q;  // the line the operation read
-  logic     [IC_WAYS-1:0] l2_match;
-  logic     [IC_WAYS-1:0] l2_hit;  // valid, tag equal, tag parity good
-  logic     [   IdxW-1:0] l2_set;
+  line_addr_t               l2_line_q;  // the fetch line the operation read
+  logic                     l2_dbg_way_q;  // the way a debug read selects
+  cl_addr_t                 l2_cl;
+  logic       [IC_WAYS-1:0] l2_match;
+  logic       [IC_WAYS-1:0] l2_hit;  // valid, tag equal, tag parity good or not checked
+  logic       [   IdxW-1:0] l2_set;
 
   always_ff @(posedge clk_i) begin
     if (op != OP_NONE) begin
-      l2_cl_q <= op_line[31:5];
+      l2_line_q    <= op_line;
+      l2_dbg_way_q <= dbg_req_i.way;
     end
   end
 
-  assign l2_set = cl_set(l2_cl_q);
+  assign l2_cl  = l2_line_q[31:5];
+  assign l2_set = cl_set(l2_cl);
 
   for (genvar w = 0; w < IC_WAYS; w++) begin : g_l2
-    assign l2_match[w] = valid_q[w][l2_set] && (tag_cur_i[w] == cl_tag(l2_cl_q));
-    assign l2_hit[w]   = l2_match[w] && !tag_cur_perr_i[w];
+    assign l2_match[w] = valid_q[w][l2_set] && (tag_cur_i[w] == cl_tag(l2_cl));
+    assign l2_hit[w]   = l2_match[w] && !(pchk_i && tag_cur_perr_i[w]);
   end
 
   logic l2_inv;  // an invalidate compares this cycle
@@ -274,15 +284,11 @@ module od_icache_state
   assign fill_inval_o    = (op == OP_INV_CSR) || (op == OP_INV_DBG);
   assign fill_inval_cl_o = op_line[31:5];
   assign pf_load_o       = (op_l2_q == OP_PF) && (l2_hit == '0) && (ways_ok != '0);
-  assign pf_line_o       = {l2_cl_q, pf_line_q[4:3]};
+  assign pf_line_o       = l2_line_q;
 
   // -----------------------------------------------------------------------------------------------
-  // Debug answer (registered from the L2 of its read)
+  // Debug answer (registered from the L2 of its read: way and set of that read)
   // -----------------------------------------------------------------------------------------------
-  logic [IdxW-1:0] dbg_set;
-
-  assign dbg_set = dbg_set_q;
-
   logic           dbg_valid_q;
   od_ic_dbg_rsp_t dbg_rsp_q;
 
@@ -297,15 +303,15 @@ module od_icache_state
   always_ff @(posedge clk_i) begin
     if (op_l2_q == OP_DBG) begin
       dbg_rsp_q.valid    <= 1'b1;  // replaced by dbg_valid_q at the output
-      dbg_rsp_q.line     <= cl_addr_t'({tag_cur_i[dbg_way_q], dbg_set});
-      dbg_rsp_q.tag_par  <= tag_cur_par_i[dbg_way_q];
-      dbg_rsp_q.tag_perr <= tag_cur_perr_i[dbg_way_q];
-      dbg_rsp_q.locked   <= lock_i[dbg_way_q];
-      dbg_rsp_q.lru      <= lru_q[dbg_set];
-      dbg_rsp_q.v        <= valid_q[dbg_way_q][dbg_set];
-      dbg_rsp_q.data     <= dat_a_i[dbg_way_q];
-      dbg_rsp_q.dpar     <= dat_a_par_i[dbg_way_q];
-      dbg_rsp_q.dperr    <= dat_a_perr_i[dbg_way_q];
+      dbg_rsp_q.line     <= cl_addr_t'({tag_cur_i[l2_dbg_way_q], l2_set});
+      dbg_rsp_q.tag_par  <= tag_cur_par_i[l2_dbg_way_q];
+      dbg_rsp_q.tag_perr <= tag_cur_perr_i[l2_dbg_way_q];
+      dbg_rsp_q.locked   <= lock_i[l2_dbg_way_q];
+      dbg_rsp_q.lru      <= lru_q[l2_set];
+      dbg_rsp_q.v        <= valid_q[l2_dbg_way_q][l2_set];
+      dbg_rsp_q.data     <= dat_a_i[l2_dbg_way_q];
+      dbg_rsp_q.dpar     <= dat_a_par_i[l2_dbg_way_q];
+      dbg_rsp_q.dperr    <= dat_a_perr_i[l2_dbg_way_q];
     end
   end
 
@@ -440,6 +446,10 @@ module od_icache_state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(inv_csr_i && inv_csr_q) && !(inv_dbg_i && inv_dbg_q))
   else $error("od_icache_state: an invalidate arrived while one of its kind is pending");
+
+  a_dbg_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_req_i.valid |-> rd_o && !wr_o)
+  else $error("od_icache_state: a debug read did not take the slot of its cycle");
 `endif
 
 endmodule
