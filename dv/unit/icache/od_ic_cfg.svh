@@ -142,6 +142,14 @@ class od_ic_cfg;
     c.nsets = 24;
     c.pfen = 1'b1;
     l.push_back(c);
+    // cycle-exact directed scenarios (od_ic_cyc), after the others so that the per-seed
+    // simulator seeds of run.sh (the position in this list) stay as they were
+    d = '{"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_hold", "dbg_b2b",
+          "perr_two", "pchk_probe"};
+    foreach (d[i]) begin
+      c = new(d[i], MODE_DIR, 0);
+      l.push_back(c);
+    end
   endfunction
 
   static function od_ic_cfg by_name(string n);

@@ -376,11 +376,12 @@ class od_ic_env;
     tick();
   endtask
 
-  task reg_read(bit [31:0] off, output bit [31:0] v, output bit e);
+  // check 0: the data is not compared with the model (err still is)
+  task reg_read(bit [31:0] off, output bit [31:0] v, output bit e, input bit check = 1'b1);
     n_reg_v    = 1'b1;
     n_reg_we   = 1'b0;
     n_reg_addr = off;
-    reg_check  = 1'b1;
+    reg_check  = check;
     tick();
     tick();
     v = reg_rdata;

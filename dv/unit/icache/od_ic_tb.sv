@@ -146,6 +146,26 @@ module od_ic_tb;
     $finish;
   end
 
+  // Cycle watchdog: a seed still running after +ic_max_cycles (default 200,000; the longest seed
+  // takes about 25,000) has hung: it fails
+  initial begin
+    int unsigned lim;
+    int unsigned n;
+    if (!$value$plusargs("ic_max_cycles=%d", lim)) lim = 200000;
+    n = 0;
+    if (!$test$plusargs("list")) begin
+      forever begin
+        @(posedge clk);
+        n++;
+        if (n > lim) begin
+          $display("FAIL watchdog: still running after %0d cycles", lim);
+          $display("RESULT: FAIL %s (watchdog)", CfgName);
+          $finish;
+        end
+      end
+    end
+  end
+
   // -----------------------------------------------------------------------------------------------
   // Port rules of doc/icache.rst (Interfaces)
   // -----------------------------------------------------------------------------------------------

@@ -11,6 +11,7 @@ package od_ic_tb_pkg;
   `include "od_ic_env.svh"
   `include "od_ic_seq.svh"
   `include "od_ic_dir.svh"
+  `include "od_ic_cyc.svh"
   `include "od_ic_rand.svh"
   `include "od_ic_test.svh"
 endpackage

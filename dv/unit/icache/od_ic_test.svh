@@ -16,10 +16,14 @@ class od_ic_test;
 
   task run();
     od_ic_dir  d;
+    od_ic_cyc  c;
     od_ic_rand r;
     env.reset(4);
     env.idle(2);
-    if (cfg.mode == od_ic_cfg::MODE_DIR) begin
+    if (cfg.mode == od_ic_cfg::MODE_DIR && od_ic_cyc::has(cfg.name)) begin
+      c = new(env, cfg, rng);
+      c.run();
+    end else if (cfg.mode == od_ic_cfg::MODE_DIR) begin
       d = new(env, cfg, rng);
       d.run();
     end else begin

@@ -1,0 +1,399 @@
+// od_ic_cyc: cycle-exact directed scenarios of the instruction-cache unit bench, from
+// doc/icache.rst: the order of odicinvl with its refetched request (Maintenance operations),
+// the inspection answer and slot (Debug), the odicpf burst and PFBUSY (Maintenance
+// operations), a bypass read held on the fill port through kills (Interfaces), back-to-back
+// inspection reads, two tag parity events in one lookup (Parity errors), and the odicpf and
+// next-line probes of a line that hits with PCHK 0. Every response, fill request and inspection
+// is also checked against the model by the environment; the cycles below are the page's.
+// Cycle names: w is the cycle of a CSR write (the broadcast), t that of a request or read.
+class od_ic_cyc extends od_ic_seq;
+  function new(od_ic_env env, od_ic_cfg cfg, od_ic_rng rng);
+    super.new(env, cfg, rng);
+  endfunction
+
+  static function bit has(string n);
+    return n inside {"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_hold",
+                     "dbg_b2b", "perr_two", "pchk_probe"};
+  endfunction
+
+  task run();
+    case (cfg.name)
+      "invl_order": invl_order();
+      "dbg_timing": dbg_timing();
+      "pf_timing":  pf_timing();
+      "pf_busy":    pf_busy();
+      "byp_hold":   byp_hold();
+      "dbg_b2b":    dbg_b2b();
+      "perr_two":   perr_two();
+      "pchk_probe": pchk_probe();
+      default:      err($sformatf("no cycle scenario %s", cfg.name));
+    endcase
+    check_end();
+  endtask
+
+  // A request in the next cycle whose response must come exactly lat cycles after it (the
+  // model must say that every part hits); with dbg, an inspection read in the same cycle
+  task timed_hit(fl_t a, int lat, string what, bit dbg = 1'b0, int dw = 0, int ds = 0);
+    part_t p[2];
+    env.model.predict(a, 1'b0, p);
+    if (p[0].src != SRC_HIT) err($sformatf("%s: the model says %h misses", what, {a, 3'b0}));
+    env.n_entry.part  = p;
+    env.n_entry.timed = 1'b1;
+    env.n_entry.lat   = lat;
+    env.n_req  = 1'b1;
+    env.n_addr = a;
+    env.n_pair = 1'b0;
+    if (dbg) begin
+      env.n_dbg      = 1'b1;
+      env.n_dbg_way  = dw[0];
+      env.n_dbg_set  = 12'(ds);
+      env.n_dbg_line = 2'(a[4:3]);
+    end
+    env.tick();
+  endtask
+
+  // Ticks until a fill request is taken (at most n cycles); 1 when one was
+  task wait_take(int unsigned n);
+    for (int i = 0; i < n && env.takes.size() == 0; i++) env.tick();
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // odicinvl of a line written in w: the probe takes the L1 slot of w + 1, so the refetched
+  // request of w + 1 looks up in w + 2 against the cleared line (no fetch request is answered
+  // from state older than an operation)
+  task invl_order();
+    fl_t a;
+    fl_t b;
+    int  lat;
+    int unsigned w;
+    a = fl(0, set0 + 1, 1);
+    b = fl(1, set0 + 4, 2);
+    bus(0, 0, 1000, 0);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    expect_fetch(a, 0, "A");
+    expect_fetch(a, 1, "A cached");
+    expect_fetch(b, 0, "B");
+    expect_fetch(b, 1, "B cached");
+    // A's code changed through the master port, odicinvl of A in w, kill and A in w + 1: a
+    // miss (the fill request valid in w + 4: L1 in w + 2, L2 in w + 3) and the new code
+    env.mem.write_line(a[31:5]);
+    env.csr_write(CSR_ICINVL, {a, 3'b0} + 32'd6);
+    w = env.cyc;
+    env.fetch(a, 1'b0, lat, 1'b1);
+    if (lat < 4) err($sformatf("A requested in w + 1 of odicinvl of A answered after %0d %s", lat,
+                               "cycles: from the array, not the new code (a miss)"));
+    if (env.takes.size() == 0 || env.takes[0].addr != a || !env.takes[0].burst)
+      err("A requested in w + 1 of odicinvl of A: no burst for A");
+    else if (env.takes[0].fv != w + 4)
+      err($sformatf("A requested in w + 1 of odicinvl of A: fill request valid in w + %0d, %s",
+                    env.takes[0].fv - w, "the page gives w + 4 (lookup in w + 2)"));
+    expect_fetch(a, 1, "A with the new code cached");
+    // odicinvl of A in w, kill and a hit of B (another set) in w + 1: B looks up in w + 2
+    env.csr_write(CSR_ICINVL, {a, 3'b0});
+    env.n_kill = 1'b1;
+    timed_hit(b, 2, "B in w + 1 of odicinvl of A");
+    env.drain();
+    env.idle(2);
+    expect_fetch(a, 0, "A after the second odicinvl");
+    // odicinvl of A in w, the kill alone in w + 1, a hit of B in w + 2: the slot of w + 2 is
+    // free, B answers in w + 3
+    env.csr_write(CSR_ICINVL, {a, 3'b0});
+    env.tick();
+    timed_hit(b, 1, "B in w + 2 of odicinvl of A");
+    env.drain();
+    env.idle(2);
+    expect_fetch(a, 0, "A after the third odicinvl");
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Inspection: the read takes the L1 slot of its cycle t and is answered in t + 2; a fetch
+  // lookup of t moves to t + 1, one of t + 1 is not moved
+  task dbg_timing();
+    int unsigned s;
+    s = set0 + 3;
+    bus(0, 2, 1000, 0);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    expect_fetch(fl(0, s, 0), 0, "T0 into way 0");
+    expect_fetch(fl(1, s, 1), 0, "T1 into way 1");
+    env.dbg_strict = 1'b1;
+    // a read alone
+    for (int k = 0; k < 4; k++) begin
+      env.dbg_read(k % 2, s, k);
+      env.idle(3);
+    end
+    // a read and a hit in the same cycle t: the hit answers in t + 2
+    timed_hit(fl(0, s, 2), 2, "hit in the cycle of an inspection read", 1'b1, 1, s);
+    env.idle(3);
+    // a read in t, a hit in t + 1: the hit answers in t + 2
+    env.dbg_read(0, s, 3);
+    timed_hit(fl(1, s, 1), 1, "hit in the cycle after an inspection read");
+    env.idle(3);
+    // a stream of hits, a read with the second: the second and every later hit of the stream
+    // answer two cycles after their request (one slot lost, one lookup per cycle)
+    timed_hit(fl(0, s, 1), 1, "stream: first hit");
+    timed_hit(fl(1, s, 2), 2, "stream: hit with an inspection read", 1'b1, 0, s);
+    timed_hit(fl(0, s, 3), 2, "stream: third hit");
+    timed_hit(fl(1, s, 0), 2, "stream: fourth hit");
+    env.drain();
+    env.idle(3);
+    env.dbg_strict = 1'b0;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // odicpf of an absent line written in w: probe in w + 1, decision in w + 2, the burst on
+  // fill_req_o in w + 3 (registered like a demand miss); PFBUSY reads 1 from the write
+  task pf_timing();
+    bit [31:0]   v;
+    int unsigned w;
+    fl_t         p;
+    bus(0, 0, 1000, 0);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    for (int k = 0; k < 3; k++) begin
+      p = fl(2 + k, set0 + 2 + 3 * k, k + 1);
+      env.takes.delete();
+      env.csr_write(CSR_ICPF, {p, 3'b0});
+      w = env.cyc;
+      env.csr_read(CSR_ICCTL, v);
+      if (!v[CTL_PFBUSY]) err($sformatf("odicpf of an absent line: PFBUSY reads 0 in w + 1"));
+      env.csr_read(CSR_ICCTL, v);
+      if (!v[CTL_PFBUSY]) err($sformatf("odicpf of an absent line: PFBUSY reads 0 in w + 2"));
+      wait_take(20);
+      if (env.takes.size() == 0) begin
+        err("odicpf of an absent line: no burst within 20 cycles");
+      end else begin
+        if (env.takes[0].addr != p || !env.takes[0].burst)
+          err($sformatf("odicpf: fill request %h burst %0d, expected %h burst 1",
+                        {env.takes[0].addr, 3'b0}, env.takes[0].burst, {p, 3'b0}));
+        if (env.takes[0].fv != w + 3)
+          err($sformatf("odicpf: burst valid on fill_req_o in w + %0d, the page gives w + 3",
+                        env.takes[0].fv - w));
+      end
+      env.quiesce();
+      expect_fetch({p[31:5], 2'(k)}, 1, "line prefetched by odicpf");
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // PFBUSY reads 1 until the BIU takes the burst: with fill_ready_i low odicctl reads PFBUSY
+  // and FILLBUSY while the burst waits; a second odicpf while PFBUSY (the burst waiting for a
+  // buffer) replaces the pending address: one burst, for the second address
+  task pf_busy();
+    bit [31:0]   v;
+    bit [31:0]   x;
+    bit          seen;
+    fl_t         p1;
+    fl_t         p2;
+    fl_t         a;
+    fl_t         b;
+    bus(0, 0, 0, 0);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    p1 = fl(2, set0 + 2, 3);
+    env.takes.delete();
+    env.csr_write(CSR_ICPF, {p1, 3'b0});
+    seen = 1'b0;
+    for (int k = 1; k <= 12; k++) begin
+      env.csr_read(CSR_ICCTL, v);
+      if (!v[CTL_PFBUSY])
+        err($sformatf("PFBUSY reads 0 in w + %0d, the BIU has not taken the burst (%h)", k, v));
+      if (env.vif.fill_valid === 1'b1) begin
+        seen = 1'b1;
+        x = env.model.ctl_value(1'b1, 1'b1);
+        if (v != x) err($sformatf("odicctl %h while the burst waits on fill_req_o, expected %h",
+                                  v, x));
+      end
+    end
+    if (!seen) err("odicpf of an absent line: no burst on fill_req_o within 12 cycles");
+    bus(0, 0, 1000, 0);
+    env.quiesce();
+    if (env.takes.size() != 1 || env.takes[0].addr != p1 || !env.takes[0].burst)
+      err($sformatf("odicpf: %0d fill requests, expected one burst for %h", env.takes.size(),
+                    {p1, 3'b0}));
+    expect_fetch({p1[31:5], 2'd0}, 1, "line prefetched by odicpf");
+    // both fill buffers busy with two demand misses (the second after a redirect), then two
+    // odicpf writes: the second replaces the pending address
+    bus(30, 30, 1000, 0);
+    a  = fl(0, set0 + 6, 0);
+    b  = fl(1, set0 + 9, 1);
+    p1 = fl(3, set0 + 12, 2);
+    p2 = fl(4, set0 + 15, 1);
+    env.issue(a, 1'b0);
+    wait_take(20);
+    env.takes.delete();
+    env.issue(b, 1'b0, 1'b1);
+    wait_take(20);
+    if (env.takes.size() == 0) err("the second demand burst was not taken");
+    env.takes.delete();
+    env.csr_write(CSR_ICPF, {p1, 3'b0});
+    env.csr_read(CSR_ICCTL, v);
+    if (!v[CTL_PFBUSY]) err("odicpf with both buffers busy: PFBUSY reads 0 in w + 1");
+    env.csr_write(CSR_ICPF, {p2, 3'b0});
+    // the model queued a burst for each write: the first is replaced
+    begin
+      int i;
+      i = -1;
+      foreach (env.model.xfill[k]) if (env.model.xfill[k].addr == p1) i = k;
+      if (i >= 0) begin
+        env.model.xfill.delete(i);
+        env.model.n_pf_lo--;
+        env.model.n_pf_hi--;
+      end
+    end
+    env.csr_read(CSR_ICCTL, v);
+    if (!v[CTL_PFBUSY]) err("second odicpf with both buffers busy: PFBUSY reads 0 in w + 1");
+    if (env.takes.size() != 0)
+      err("odicpf: a burst issued while both fill buffers were busy");
+    env.drain();
+    env.quiesce();
+    if (env.takes.size() != 1 || env.takes[0].addr != p2 || !env.takes[0].burst)
+      err($sformatf("two odicpf writes while PFBUSY: %0d fill requests, expected one burst %s",
+                    env.takes.size(), $sformatf("for the second address %h", {p2, 3'b0})));
+    expect_fetch({p2[31:5], 2'd0}, 1, "line of the second odicpf");
+    expect_fetch({p1[31:5], 2'd0}, 0, "line of the replaced odicpf");
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // A bypass single read on fill_req_o is a function of registers only, held until taken: a
+  // kill 1 to 8 cycles after its request (the read valid from t + 1, the BIU not taking it)
+  // does not withdraw it; the killed read's beat is dropped, a request of the kill cycle is
+  // answered with its own data
+  task byp_hold();
+    fl_t         x;
+    fl_t         y;
+    int unsigned t;
+    bit          nreq;
+    bus(0, 2, 1000, 0);
+    ctl(0, 0, 1, 2'b11, 2'b00);
+    for (int d = 1; d <= 8; d++) begin
+      x    = fl(d % 3, set0 + d, d % 4);
+      y    = fl(3, set0 + d + 10, (d + 1) % 4);
+      nreq = d[0];
+      bus(0, 2, 0, 0);
+      env.takes.delete();
+      env.issue(x, 1'b0);
+      t = env.cyc;
+      env.idle(d - 1);
+      if (nreq) begin
+        env.issue(y, 1'b0, 1'b1);
+      end else begin
+        env.n_kill = 1'b1;
+        env.tick();
+      end
+      env.idle(3);
+      if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
+        err($sformatf("kill in t + %0d: the single read of %h not held on fill_req_o", d,
+                      {x, 3'b0}));
+      bus(0, 2, 1000, 0);
+      env.drain();
+      env.quiesce();
+      if (env.takes.size() == 0 || env.takes[0].addr != x || env.takes[0].burst ||
+          env.takes[0].fv != t + 1)
+        err($sformatf("kill in t + %0d: the first single read is not %h valid from t + 1", d,
+                      {x, 3'b0}));
+      if (env.takes.size() != (nreq ? 2 : 1))
+        err($sformatf("kill in t + %0d: %0d single reads, expected %0d", d, env.takes.size(),
+                      nreq ? 2 : 1));
+    end
+    ctl(1, 0, 1, 2'b11, 2'b00);
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Two inspection reads in consecutive cycles, each answered with its own position (way 0
+  // set 200 line 3, then way 1 set 200 line 0; set 200 modulo the sets in sensor-hub)
+  task dbg_b2b();
+    int unsigned s;
+    s = 200 % Sets;
+    bus(0, 2, 1000, 0);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    expect_fetch(fl(0, s, 3), 0, "T0 into way 0");
+    expect_fetch(fl(1, s, 0), 0, "T1 into way 1");
+    env.dbg_read(0, s, 3);
+    env.dbg_read(1, s, 0);
+    env.idle(4);
+    env.dbg_read(1, s, 0);
+    env.dbg_read(0, s, 3);
+    env.idle(4);
+    env.dbg_set(s, 1'b1);
+    for (int k = 0; k < 8; k++) env.dbg_read(k % 2, s, 3 - k % 4);
+    env.idle(4);
+    if (env.n_dbg_rsp != 20) err($sformatf("%0d inspection answers, expected 20", env.n_dbg_rsp));
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // A (way 0) and B (way 1) of one set written with tag parity errors (PCHK 0 while they are
+  // filled, so no lookup sees them), then PCHK 1 and a request of A: two events in one lookup,
+  // both lines cleared, ICPERRCNT 2
+  task perr_two();
+    bit [31:0] v;
+    bit [31:0] pa;
+    bit        e;
+    fl_t       a;
+    fl_t       b;
+    int unsigned s;
+    s = set0 + 2;
+    a = fl(0, s, 1);
+    b = fl(1, s, 2);
+    bus(0, 3, 1000, 0);
+    ctl(1, 0, 0, 2'b11, 2'b00);
+    env.reg_write(REG_ICINJ, 32'h3);
+    expect_fetch(a, 0, "A into way 0 with an inverted tag parity");
+    env.reg_write(REG_ICINJ, 32'h3);
+    expect_fetch(b, 0, "B into way 1 with an inverted tag parity");
+    env.dbg_set(s);
+    if (env.model.holds(a[31:5]) != 0 || env.model.holds(b[31:5]) != 1)
+      err("model: A is not in way 0 and B in way 1");
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    expect_fetch(a, 0, "A with both tags of the set in error");
+    env.reg_read(REG_ICPERRCNT, v, e);
+    if (v != 2) err($sformatf("ICPERRCNT %0d after two events in one lookup, expected 2", v));
+    // the record holds one of the two events (the page does not say which)
+    env.reg_read(REG_ICPREC, v, e, 1'b0);
+    env.reg_read(REG_ICPRECADDR, pa, e, 1'b0);
+    if (v[1:0] != 2'b11 || pa[31:5] != (v[2] ? b[31:5] : a[31:5]))
+      err($sformatf("ICPREC %h ICPRECADDR %h: a tag event of way 0 (%h) or 1 (%h) expected", v,
+                    pa, {a[31:5], 5'b0}, {b[31:5], 5'b0}));
+    // the model keeps the record the design chose (it is read again at the end)
+    env.model.prec_way = v[2];
+    env.model.precaddr = {pa[31:5], 5'b0};
+    env.dbg_set(s);
+    expect_fetch(b, 0, "B cleared by the event of the lookup of A");
+    expect_fetch(a, 1, "A refetched");
+    expect_fetch(b, 1, "B refetched");
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // PCHK 0: a line with a bad tag parity hits, so the odicpf probe and the next-line prefetch
+  // find it present: no burst, one copy
+  task pchk_probe();
+    fl_t x;
+    fl_t wl;
+    int unsigned s;
+    s  = set0 + 5;
+    x  = fl(0, s, 0);
+    wl = fl(0, s - 1, 2);
+    bus(0, 3, 1000, 0);
+    ctl(1, 0, 0, 2'b11, 2'b00);
+    env.reg_write(REG_ICINJ, 32'h3);
+    expect_fetch(x, 0, "X with an inverted tag parity");
+    expect_fetch(x, 1, "PCHK 0: X hits");
+    // odicpf of X
+    env.takes.delete();
+    env.csr_write(CSR_ICPF, {x, 3'b0} + 32'd8);
+    env.idle(6);
+    env.quiesce();
+    if (env.takes.size() != 0)
+      err($sformatf("odicpf of a line that hits with PCHK 0: %0d fill requests, expected none",
+                    env.takes.size()));
+    expect_fetch({x[31:5], 2'd1}, 1, "X after odicpf: one copy");
+    env.dbg_set(s);
+    // next-line prefetch: a demand miss of the line before X
+    ctl(1, 1, 0, 2'b11, 2'b00);
+    env.takes.delete();
+    expect_fetch(wl, 0, "demand miss of the line before X");
+    if (env.takes.size() != 1)
+      err($sformatf("demand miss before a line that hits with PCHK 0: %0d fill requests, %s",
+                    env.takes.size(), "expected one (no next-line prefetch)"));
+    expect_fetch({x[31:5], 2'd2}, 1, "X after the demand miss before it: one copy");
+    env.dbg_set(s);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+  endtask
+endclass
