@@ -22,8 +22,10 @@ for sensor-hub (64 sets, 21-bit tags, 2 reads in flight); ``OD_IC_CFGS`` limits 
 configurations, ``TEST`` the seed. Each seed runs with ``+verilator+rand+reset+2`` and a fixed
 ``+verilator+seed``, under a 600 s time-out; the script prints one line per seed (with the
 ``FIGURE`` lines of the seed) and ends with ``N passed, N failed``. ``+ic_verbose`` prints every
-cycle's ports. ``+ic_relax`` (a diagnosis aid, never used by run.sh) keeps serial requests three
-cycles away from maintenance operations, which hides the invalidate-line ordering failure of
+cycle's ports. A cycle watchdog in the top fails a seed still running after
+``+ic_max_cycles`` cycles (default 200,000; the longest seed takes about 25,000).
+``+ic_relax`` (a diagnosis aid, never used by run.sh) keeps serial requests three cycles away
+from maintenance operations, which hides the invalidate-line ordering failure of
 doc/known_issues.rst so that the rest of a serial seed can be examined; ``+ic_watch=SET``
 inspects that set after every serial fetch (also a diagnosis aid).
 ``make test`` runs the script with the other unit benches.
@@ -50,6 +52,8 @@ file                        content
                             inspection, FENCE.I, debug-write invalidation, quiesce)
 ``od_ic_seq.svh``           footprint, control writes, hand-checked fetch, end-of-test checks
 ``od_ic_dir.svh``           directed scenarios
+``od_ic_cyc.svh``           cycle-exact directed scenarios (order of operations with fetch,
+                            inspection, odicpf, the fill port under kills, parity events)
 ``od_ic_rand.svh``          serial and stress random sequences
 ``od_ic_test.svh``          one seed: reset, run, report
 ``od_ic_tb.sv``             top: port adaptation, ``od_icache`` instance, port assertions
@@ -137,6 +141,42 @@ Directed seeds (hand expectations on top of the model):
   back to back, every set of the footprint and random sets; the answer latency is checked
   strictly here (two cycles, the page's figure) and within six cycles elsewhere.
 
+Cycle-exact directed seeds (``od_ic_cyc``; ``w`` is the cycle of a CSR write, ``t`` that of a
+request or inspection read; each expectation is a cycle or a count of the page):
+
+* ``invl_order``: a cached line A whose code is rewritten, ``odicinvl`` of A in ``w``, kill
+  and a request of A in ``w + 1``: a miss answered with the new code, its fill request valid
+  in ``w + 4`` (the probe takes the slot of ``w + 1``, the request looks up in ``w + 2``); a
+  hit of another set requested in ``w + 1`` answers in ``w + 3``; after a kill alone in
+  ``w + 1``, a hit requested in ``w + 2`` answers in ``w + 3``.
+* ``dbg_timing``: inspection reads answered in ``t + 2`` (strict); a hit requested in the
+  read's cycle answers in ``t + 2``, one requested in ``t + 1`` in ``t + 2``; in a stream of
+  hits, the one requested with a read and every later one answer two cycles after their
+  request.
+* ``pf_timing``: ``odicpf`` of an absent line, the BIU ready: ``PFBUSY`` reads 1 in ``w + 1``
+  and ``w + 2``, the burst (the address's critical fetch line) is valid on ``fill_req_o`` in
+  ``w + 3``; the line then hits.
+* ``pf_busy``: ``odicpf`` with ``fill_ready_i`` low: ``PFBUSY`` reads 1 in every cycle up to
+  ``w + 12``, and ``odicctl`` reads 0x00030035 (PFBUSY and FILLBUSY) while the burst waits on
+  ``fill_req_o``; one burst once the BIU takes it. Then both fill buffers busy with demand
+  bursts and two ``odicpf`` writes: ``PFBUSY`` 1 after each, no burst while both buffers are
+  busy, then one burst, for the second address (the first line still misses).
+* ``byp_hold``: the cache disabled, the BIU not ready: a bypass single read, valid from
+  ``t + 1``, stays on ``fill_req_o`` (address, ``burst`` 0) through a kill in ``t + 1`` to
+  ``t + 8`` (with a new request in the kill cycle for odd distances) and is the first read
+  the BIU takes; the killed read's beat gives no response, the new request is answered with
+  its own data.
+* ``dbg_b2b``: two lines in the two ways of set 200 (set 8 in sensor-hub), inspection reads
+  in consecutive cycles (way 0 line 3 then way 1 line 0, the reverse, a whole set, eight
+  mixed positions): every answer carries its own read's way and line.
+* ``perr_two``: lines A and B filled into ways 0 and 1 of one set with ``ICINJ`` tag errors
+  (``PCHK`` 0 while they fill), then ``PCHK`` 1 and a request of A: both lines cleared (A and
+  then B miss), ``ICPERRCNT`` 2, ``ICPREC`` a tag record of A's way or B's (the page does not
+  say which; the model takes the design's), ``perr_o`` pulses as the model counts them.
+* ``pchk_probe``: ``PCHK`` 0, a line X with an inverted tag parity hits; ``odicpf`` of X
+  issues no burst, and with ``PFEN`` a demand miss of the line before X issues no next-line
+  prefetch; X keeps one copy (inspection of the set, and the design's ``a_one_way_a``).
+
 Serial seeds (``serial_basic``, ``serial_pf``, ``serial_lock``, ``serial_err``, ``serial_inj``,
 ``serial_slow``, ``serial_nbp``; 800 to 1,500 operations): one operation at a time against the
 exact model: fetches and pairs of the footprint, streams of 2 to 12 hits back to back, control
@@ -185,10 +225,10 @@ Not covered
 -----------
 
 The cache inside ``od_dsp_top`` (not wired: the top-level cache tests of doc/testplan.rst are
-written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); two parity
-events in one cycle (the page gives one ``perr_o`` bit); tag parity of the next set's bank (the
-page does not say whether it is an event; the model applies the tag parity to the next-line and
-odicpf probes only); the escalation of a fill write after eight waiting cycles is not checked
-cycle by cycle (only its consequence: the fill completes, FILLBUSY falls); the miss-cycle event
-is only checked to occur with misses; kills in the L2 cycle of a miss (the page does not say
-whether the fill starts); the hit/miss decisions in stress seeds (checked in the serial ones).
+written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); tag parity of
+the next set's bank (the page does not say whether it is an event; the model applies the tag parity
+to the next-line and odicpf probes only); the escalation of a fill write after eight waiting cycles
+is not checked cycle by cycle (only its consequence: the fill completes, FILLBUSY falls); the
+miss-cycle event is only checked to occur with misses; kills in the L2 cycle of a miss (the page
+does not say whether the fill starts); the hit/miss decisions in stress seeds (checked in the serial
+ones).
