@@ -110,28 +110,34 @@ class od_ic_cyc extends od_ic_seq;
   // lookup of t moves to t + 1, one of t + 1 is not moved
   task dbg_timing();
     int unsigned s;
+    int unsigned r;
     s = set0 + 3;
+    r = set0 + 7;
     bus(0, 2, 1000, 0);
     ctl(1, 0, 1, 2'b11, 2'b00);
     expect_fetch(fl(0, s, 0), 0, "T0 into way 0");
     expect_fetch(fl(1, s, 1), 0, "T1 into way 1");
+    expect_fetch(fl(0, r, 0), 0, "T0 of the inspected set into way 0");
+    expect_fetch(fl(1, r, 1), 0, "T1 of the inspected set into way 1");
+    // the reads inspect set r, the hits are of set s: the hits' LRU updates do not meet the
+    // reads (the page does not say in which cycle a read samples the LRU bit)
     env.dbg_strict = 1'b1;
     // a read alone
     for (int k = 0; k < 4; k++) begin
-      env.dbg_read(k % 2, s, k);
+      env.dbg_read(k % 2, r, k);
       env.idle(3);
     end
     // a read and a hit in the same cycle t: the hit answers in t + 2
-    timed_hit(fl(0, s, 2), 2, "hit in the cycle of an inspection read", 1'b1, 1, s);
+    timed_hit(fl(0, s, 2), 2, "hit in the cycle of an inspection read", 1'b1, 1, r);
     env.idle(3);
     // a read in t, a hit in t + 1: the hit answers in t + 2
-    env.dbg_read(0, s, 3);
+    env.dbg_read(0, r, 3);
     timed_hit(fl(1, s, 1), 1, "hit in the cycle after an inspection read");
     env.idle(3);
     // a stream of hits, a read with the second: the second and every later hit of the stream
     // answer two cycles after their request (one slot lost, one lookup per cycle)
     timed_hit(fl(0, s, 1), 1, "stream: first hit");
-    timed_hit(fl(1, s, 2), 2, "stream: hit with an inspection read", 1'b1, 0, s);
+    timed_hit(fl(1, s, 2), 2, "stream: hit with an inspection read", 1'b1, 0, r);
     timed_hit(fl(0, s, 3), 2, "stream: third hit");
     timed_hit(fl(1, s, 0), 2, "stream: fourth hit");
     env.drain();

@@ -127,17 +127,25 @@ class od_ic_rand extends od_ic_seq;
     end
   endtask
 
-  // back-to-back requests of lines the model holds (each answered one cycle after it)
+  // back-to-back requests of lines the model holds (each answered one cycle after it). A
+  // request gets the lookup slot of its own cycle when the queue is empty or holds only a head
+  // that answers in this cycle (doc/icache.rst, Request queue and lookup): it is timed when the
+  // queue is empty, or when the one entry before it is a timed hit answering now; otherwise
+  // (the entry before it moved by an operation's slot) only its data is checked
   task hits(int unsigned n);
-    fl_t   l[$];
-    part_t p[2];
-    bit    pair;
+    fl_t         l[$];
+    part_t       p[2];
+    bit          pair;
+    bit          prev_t;
+    int unsigned nrd;
     for (int t = 0; t < cfg.ntags; t++) for (int s = 0; s < cfg.nsets; s++) begin
       fl_t a;
       a = fl(t, set0 + s, rng.below(4));
       if (!env.model.bypass(a) && env.model.holds(a[31:5]) >= 0) l.push_back(a);
     end
     if (l.size() == 0) return;
+    prev_t = 1'b0;
+    nrd    = env.bus.n_burst + env.bus.n_single;
     for (int i = 0; i < n; i++) begin
       fl_t a;
       a    = l[rng.below(l.size())];
@@ -146,8 +154,10 @@ class od_ic_rand extends od_ic_seq;
       env.n_entry.part  = p;
       if (env.relax) while (env.op_cycle + 3 > env.cyc + 1) env.tick();
       env.n_entry.timed = (p[0].src == SRC_HIT) && (!pair || p[1].src == SRC_HIT) &&
-                          (env.sb.q.size() <= 1) && env.op_cycle + 1 < env.cyc + 1;
+                          (env.sb.q.size() == 0 || (env.sb.q.size() == 1 && prev_t)) &&
+                          env.op_cycle + 1 < env.cyc + 1;
       env.n_entry.lat   = 1;
+      prev_t            = env.n_entry.timed;
       env.n_req  = 1'b1;
       env.n_addr = a;
       env.n_pair = pair;
@@ -155,7 +165,10 @@ class od_ic_rand extends od_ic_seq;
       if (p[0].src != SRC_HIT || (pair && p[1].src != SRC_HIT)) break;
     end
     env.drain();
-    if (env.model.xfill.size() != 0 || !env.bus.idle()) env.quiesce();
+    // after a miss the fill write may still be waiting for its slot (FILLBUSY): quiesce
+    if (env.model.xfill.size() != 0 || !env.bus.idle() ||
+        env.bus.n_burst + env.bus.n_single != nrd)
+      env.quiesce();
   endtask
 
   task stress();
