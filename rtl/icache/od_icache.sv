@@ -42,7 +42,7 @@ module od_icache
     output od_ic_dbg_rsp_t dbg_rd_o,
     input  logic           dbg_inval_i,
     input  cl_addr_t       dbg_inval_cl_i,  // its line
-    // Parity event (to od_tcm_ecc: ECCSTAT.CEP) and the event counters
+    // Parity events (one cycle each, to od_tcm_ecc: ECCSTAT.CEP) and the event counters
     output logic           perr_o,
     output od_ic_evt_t     evt_o
 );
@@ -141,12 +141,13 @@ module od_icache
   cl_addr_t                                   perr_cl;
   logic                                       perr;
   logic         [           2:0]              perr_n;
+  logic                                       perr_pulse;
 
   assign pf_busy = fill_pf_busy || pf_probe_busy;
   // od_icache_state's reads take the slot before a lookup (p1_req), so the two never coincide
   assign arr_rd  = st_rd || lk_rd;
   assign arr_sp  = st_rd ? st_rd_sp : lk_sp;
-  assign perr_o  = perr;
+  assign perr_o  = perr_pulse;
 
   // -----------------------------------------------------------------------------------------------
   // Registers
@@ -233,6 +234,7 @@ module od_icache
       .pf_busy_i       (pf_busy),
       .perr_o          (perr),
       .perr_n_o        (perr_n),
+      .perr_pulse_o    (perr_pulse),
       .perr_tag_o      (perr_tag),
       .perr_way_o      (perr_way),
       .perr_cl_o       (perr_cl),

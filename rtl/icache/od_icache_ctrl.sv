@@ -73,6 +73,7 @@ module od_icache_ctrl
     // Parity event (to the registers and the ECC status)
     output logic                                    perr_o,           // one or more events
     output logic         [        2:0]              perr_n_o,         // events (lines) this cycle
+    output logic                                    perr_pulse_o,     // one cycle per event
     output logic                                    perr_tag_o,       // the first error: a tag's
     output logic                                    perr_way_o,
     output cl_addr_t                                perr_cl_o,
@@ -364,6 +365,22 @@ module od_icache_ctrl
     end
   end
 
+  // One pulse per event: the first event of a cycle pulses in it, the others in the next cycles
+  localparam int unsigned OwedW = 4;
+  logic [OwedW-1:0] owed_q;  // pulses still owed
+  logic [OwedW-1:0] owed_d;
+
+  assign perr_pulse_o = perr_o || (owed_q != '0);
+  assign owed_d       = owed_q + OwedW'(perr_n_o) - OwedW'(perr_pulse_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
   always_comb begin
     if (perr_inv_o[0] != '0) begin
       perr_way_o = !perr_inv_o[0][0];
@@ -483,6 +500,11 @@ module od_icache_ctrl
   a_iss_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) iss_cnt_q <= cnt_q)
   else $error("od_icache_ctrl: more issued entries than queued");
+
+  a_owed_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (OwedW + 1)'(owed_q) + (OwedW + 1)'(perr_n_o) <= (OwedW + 1)'({OwedW{1'b1}}))
+  else $error("od_icache_ctrl: more parity pulses owed than the counter holds");
 
   a_alloc_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_o |-> !(fm_a && miss_a))
