@@ -136,7 +136,8 @@ Other ports: ``fencei_i`` (a FENCE.I commits; pulse), ``csr_rd_i``/``csr_rd_o`` 
 (the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i``/``reg_rsp_o``
 (core-local registers 0x3200 to 0x32FF, the register port of the interrupt controller's
 decode), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i``/``dbg_inval_addr_i`` (a debug
-write granted by the BIU), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``), ``evt_o``
+write granted by the BIU), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``; section
+Parity errors), ``evt_o``
 (hit, miss, miss cycle, prefetch; one bit each per cycle).
 
 Request queue and lookup
@@ -155,8 +156,10 @@ the line address, the pair bit, its class and its state:
 One lookup per cycle (stage L1, the RAM read, in the cycle of the request for a new request;
 stage L2, the compare, in the next). The L1 read slot goes, in priority order, to:
 
-1. a fill write of a complete fill buffer that has waited eight cycles (below), a maintenance
-   operation (invalidate line, prefetch probe) or a debug inspection read;
+1. a debug inspection read, a fill write of a complete fill buffer that has waited eight cycles
+   (below), a maintenance operation (invalidate line by a CSR write, then by a debug write, then
+   the prefetch probe), in this order: each takes the slot in the cycle its command arrives,
+   one that finds the slot taken waits for the next cycle;
 2. the entry that can answer in the next cycle: the queue head when it is ``NEW``, else the entry
    after the head when the head answers in this cycle (from a fill buffer, a bypass beat, or
    ``LOOK``, which is assumed to hit); a new request of this cycle when the queue is empty or
@@ -252,10 +255,11 @@ Next-line prefetch
 
 With ``odicctl.PFEN`` set, a demand miss of line ``X`` (a burst issued for a cached part) also
 issues a burst for line ``X + 1`` (critical fetch line 0, ``prefetch`` set) in the next cycle when
-all of these hold: ``X + 1`` missed in the same lookup (the other set bank's tags), no fill buffer
-holds it, a second buffer is free, ``X + 1`` is in the same 4 KB page as ``X``, is not in the
-non-cacheable window, and a way is a candidate. A prefetch answers no request: its line is
-written into the arrays when complete. It is counted as a prefetch event.
+all of these hold: ``X + 1`` missed in the same lookup (the other set bank's tags; a tag whose
+parity fails counts as missing only with ``odicctl.PCHK`` set), no fill buffer holds it, a second
+buffer is free, ``X + 1`` is in the same 4 KB page as ``X``, is not in the non-cacheable window, and
+a way is a candidate. A prefetch answers no request: its line is written into the arrays when
+complete. It is counted as a prefetch event.
 
 Replacement and locking
 -----------------------
@@ -293,15 +297,20 @@ refetch redirect reaches F1 in ``w + 1``.
   compares in ``w + 2`` against the cleared bits.
 * **Invalidate the line of an address** (``odicinvl`` write, the value is the byte address): the
   L1 slot of ``w + 1`` reads both ways' tags of the set (priority 1; the refetched request looks
-  up in ``w + 2``); in ``w + 2`` the valid bit of every way whose tag matches is cleared, locked
+  up in ``w + 2``; both one cycle later for a debug read or a waiting fill write that takes
+  ``w + 1`` first); in ``w + 2`` the valid bit of every way whose tag matches is cleared, locked
   ways included (the operation names the line explicitly), and a fill buffer holding the line
   gets ``noalloc``.
 * **Prefetch the line of an address** (``odicpf`` write): the probe reads the tags like an
-  invalidate (``w + 1``); in ``w + 2`` a line that hits, or that a fill buffer holds, is done;
-  otherwise, with a candidate way, a burst (critical fetch line = the address's) is issued as
-  soon as a fill buffer is free, without holding fetch. ``odicctl.PFBUSY`` reads 1 from the write
-  until the burst is taken by the BIU or the probe found nothing to do. A second ``odicpf`` write
-  while ``PFBUSY`` replaces the pending address.
+  invalidate (``w + 1``); in ``w + 2`` a line that hits (valid, tag equal and, with
+  ``odicctl.PCHK`` set, tag parity good: the tag compare of a lookup), or that a fill buffer
+  holds, is done; otherwise, with a candidate way, a burst (critical fetch line = the address's)
+  is registered in ``w + 2`` like a demand miss when a fill buffer is free (``fill_req_o`` valid in
+  ``w + 3``), else as soon as one is free, without holding fetch. ``odicctl.PFBUSY`` reads 1 from
+  the write until the burst is taken by the BIU or the probe found nothing to do. A second
+  ``odicpf`` write while ``PFBUSY`` replaces the pending address: the address of a prefetch that
+  waits for a fill buffer. A prefetch burst already on ``fill_req_o`` is held until taken
+  (Interfaces); a second address then follows it.
 
 No fetch request is answered from state older than an operation: the operation's array access
 takes the slot before the refetched request's lookup, and the queue is emptied by the refetch.
@@ -321,6 +330,8 @@ issued in request order as long as every older entry of the queue is bypass, so 
 fetches keeps several reads in flight, as in the first release: the single read is taken by the
 BIU in the L2 cycle (``t + 1``), one cycle later than the first release's (request to line write:
 ``L + 3`` cycles instead of ``L + 2``). Killed bypass reads are answered by the BIU and dropped.
+A single read on ``fill_req_o`` is held until the BIU takes it, also through a kill (it is then a
+killed read: taken, its beat dropped) and before a burst request registered after it.
 
 Parity errors
 -------------
@@ -330,12 +341,15 @@ miss: the valid bit of that way's line is cleared in the L2 cycle (locked ways i
 looks up again and the line is fetched from AXI into a candidate way (so a line of a locked way
 with a parity error is refetched into an unlocked way, or used from its buffer when none is a
 candidate). A tag parity error in a way that does not match clears that line too. Each event (one
-per line and cycle):
+per line and cycle; a lookup has up to two lines, four for a pair across a line):
 
-* pulses ``perr_o``: ``od_tcm_ecc`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source, doc/tcm.rst)
-  as for a corrected TCM word;
-* increments ``ICPERRCNT`` (saturating 16 bits);
-* is recorded in ``ICPREC``/``ICPRECADDR`` when the record is clear.
+* pulses ``perr_o`` for one cycle: ``od_tcm_ecc`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source,
+  doc/tcm.rst) as for a corrected TCM word. With several events in one cycle, the first pulses
+  in that cycle and each further one in one of the next cycles, so ``perr_o`` is high as many
+  cycles as there are events;
+* increments ``ICPERRCNT`` (saturating 16 bits; all the events of a cycle in that cycle);
+* is recorded in ``ICPREC``/``ICPRECADDR`` when the record is clear (of several events in one
+  cycle: part ``A``'s before part ``B``'s, way 0 before way 1).
 
 Injection: ``ICINJ.ARM`` arms a one-shot error: the next line written into the arrays is written
 with the selected parity bit inverted (the tag's, or that of word ``ICINJ.WORD`` of fetch line
@@ -364,9 +378,12 @@ Debug
 
 Inspection (debug APB window 0x3000 to 0x37FF, doc/debug.rst): the debugger writes ``IC_SEL`` (way,
 set, fetch line) and reads ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``. Each read of one of
-these is one inspection read of the cache (``dbg_rd_i``): the L1 slot of one cycle (priority 1:
-a fetch lookup in that cycle moves one cycle later), both RAM words read at the selected position,
-the answer registered two cycles later. No valid, LRU, fill or counter state changes.
+these is one inspection read of the cache (``dbg_rd_i``, from registers of the debug window): the
+L1 slot of the read's cycle (first of priority 1: a fetch lookup in that cycle moves one cycle
+later), both RAM words read at the selected position, the answer registered two cycles later
+(valid, LRU and the lock mask as they are in the cycle after the read). Reads in consecutive
+cycles are answered in consecutive cycles, each with its own position. No valid, LRU, fill or
+counter state changes.
 
 Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
 grant gives ``dbg_inval_i`` with the address, and the cache performs *invalidate the line of an
@@ -477,10 +494,11 @@ Assertions
 ----------
 
 At the end of each module: at most one way hits a part; a response only for the queue head; the
-queue count within its depth; no fill request while none may be issued; a fill request held until
-taken; beats only with an issue-FIFO entry; a fill buffer written only when complete and without
-``noalloc`` or fault; a locked way never chosen as a victim; the two write cycles of a buffer in
-order; debug inspection leaves valid and LRU unchanged.
+queue count within its depth; no fill request while none may be issued; a fill request (burst or
+single) held until taken; a debug read served in its cycle; beats only with an issue-FIFO entry; a
+fill buffer written only when complete and without ``noalloc`` or fault; a locked way never chosen
+as a victim; the two write cycles of a buffer in order; debug inspection leaves valid and LRU
+unchanged.
 
 Verification
 ------------
