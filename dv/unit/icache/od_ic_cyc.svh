@@ -181,8 +181,9 @@ class od_ic_cyc extends od_ic_seq;
 
   // -----------------------------------------------------------------------------------------------
   // PFBUSY reads 1 until the BIU takes the burst: with fill_ready_i low odicctl reads PFBUSY
-  // and FILLBUSY while the burst waits; a second odicpf while PFBUSY (the burst waiting for a
-  // buffer) replaces the pending address: one burst, for the second address
+  // and FILLBUSY while the burst waits; a second odicpf while the first burst waits on
+  // fill_req_o follows it (the burst is held until taken); a second odicpf while PFBUSY with
+  // the first waiting for a buffer replaces the pending address: one burst, for the second
   task pf_busy();
     bit [31:0]   v;
     bit [31:0]   x;
@@ -215,6 +216,28 @@ class od_ic_cyc extends od_ic_seq;
       err($sformatf("odicpf: %0d fill requests, expected one burst for %h", env.takes.size(),
                     {p1, 3'b0}));
     expect_fetch({p1[31:5], 2'd0}, 1, "line prefetched by odicpf");
+    // a second odicpf while the first burst waits on fill_req_o: held, the second follows it
+    p1 = fl(5, set0 + 20, 1);
+    p2 = fl(6, set0 + 22, 2);
+    bus(0, 0, 0, 0);
+    env.takes.delete();
+    env.csr_write(CSR_ICPF, {p1, 3'b0});
+    env.idle(5);
+    if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != p1)
+      err("odicpf with fill_ready_i low: the burst is not on fill_req_o in w + 5");
+    env.csr_write(CSR_ICPF, {p2, 3'b0});
+    for (int k = 1; k <= 8; k++) begin
+      env.csr_read(CSR_ICCTL, v);
+      if (!v[CTL_PFBUSY]) err($sformatf("second odicpf: PFBUSY reads 0 in w + %0d", k));
+    end
+    bus(0, 0, 1000, 0);
+    env.quiesce();
+    if (env.takes.size() != 2 || env.takes[0].addr != p1 || env.takes[1].addr != p2 ||
+        !env.takes[0].burst || !env.takes[1].burst)
+      err($sformatf("second odicpf after a burst on fill_req_o: %0d fill requests, %s",
+                    env.takes.size(), "expected the held burst, then the second address's"));
+    expect_fetch({p1[31:5], 2'd3}, 1, "line of the held odicpf burst");
+    expect_fetch({p2[31:5], 2'd3}, 1, "line of the second odicpf");
     // both fill buffers busy with two demand misses (the second after a redirect), then two
     // odicpf writes: the second replaces the pending address
     bus(30, 30, 1000, 0);
@@ -351,15 +374,12 @@ class od_ic_cyc extends od_ic_seq;
     expect_fetch(a, 0, "A with both tags of the set in error");
     env.reg_read(REG_ICPERRCNT, v, e);
     if (v != 2) err($sformatf("ICPERRCNT %0d after two events in one lookup, expected 2", v));
-    // the record holds one of the two events (the page does not say which)
-    env.reg_read(REG_ICPREC, v, e, 1'b0);
-    env.reg_read(REG_ICPRECADDR, pa, e, 1'b0);
-    if (v[1:0] != 2'b11 || pa[31:5] != (v[2] ? b[31:5] : a[31:5]))
-      err($sformatf("ICPREC %h ICPRECADDR %h: a tag event of way 0 (%h) or 1 (%h) expected", v,
-                    pa, {a[31:5], 5'b0}, {b[31:5], 5'b0}));
-    // the model keeps the record the design chose (it is read again at the end)
-    env.model.prec_way = v[2];
-    env.model.precaddr = {pa[31:5], 5'b0};
+    // of several events in one cycle the record keeps way 0's before way 1's: A's
+    env.reg_read(REG_ICPREC, v, e);
+    env.reg_read(REG_ICPRECADDR, pa, e);
+    if (v[2:0] != 3'b011 || pa[31:5] != a[31:5])
+      err($sformatf("ICPREC %h ICPRECADDR %h: the tag event of way 0 (%h) expected", v, pa,
+                    {a[31:5], 5'b0}));
     env.dbg_set(s);
     expect_fetch(b, 0, "B cleared by the event of the lookup of A");
     expect_fetch(a, 1, "A refetched");
