@@ -25,8 +25,8 @@ configurations, ``TEST`` the seed. Each seed runs with ``+verilator+rand+reset+2
 cycle's ports. A cycle watchdog in the top fails a seed still running after
 ``+ic_max_cycles`` cycles (default 200,000; the longest seed takes about 25,000).
 ``+ic_relax`` (a diagnosis aid, never used by run.sh) keeps serial requests three cycles away
-from maintenance operations, which hides the invalidate-line ordering failure of
-doc/known_issues.rst so that the rest of a serial seed can be examined; ``+ic_watch=SET``
+from maintenance operations, so that a fault in the order of operations with fetch does not
+hide the rest of a serial seed; ``+ic_watch=SET``
 inspects that set after every serial fetch (also a diagnosis aid).
 ``make test`` runs the script with the other unit benches.
 
@@ -152,15 +152,17 @@ request or inspection read; each expectation is a cycle or a count of the page):
 * ``dbg_timing``: inspection reads answered in ``t + 2`` (strict); a hit requested in the
   read's cycle answers in ``t + 2``, one requested in ``t + 1`` in ``t + 2``; in a stream of
   hits, the one requested with a read and every later one answer two cycles after their
-  request.
+  request. The reads inspect a set the hits do not use.
 * ``pf_timing``: ``odicpf`` of an absent line, the BIU ready: ``PFBUSY`` reads 1 in ``w + 1``
   and ``w + 2``, the burst (the address's critical fetch line) is valid on ``fill_req_o`` in
   ``w + 3``; the line then hits.
 * ``pf_busy``: ``odicpf`` with ``fill_ready_i`` low: ``PFBUSY`` reads 1 in every cycle up to
   ``w + 12``, and ``odicctl`` reads 0x00030035 (PFBUSY and FILLBUSY) while the burst waits on
-  ``fill_req_o``; one burst once the BIU takes it. Then both fill buffers busy with demand
-  bursts and two ``odicpf`` writes: ``PFBUSY`` 1 after each, no burst while both buffers are
-  busy, then one burst, for the second address (the first line still misses).
+  ``fill_req_o``; one burst once the BIU takes it. A second ``odicpf`` while the first burst
+  waits on ``fill_req_o``: ``PFBUSY`` 1 in every cycle, the held burst is taken first, then
+  the second address's. Then both fill buffers busy with demand bursts and two ``odicpf``
+  writes: ``PFBUSY`` 1 after each, no burst while both buffers are busy, then one burst, for
+  the second address (the pending one replaced: the first line still misses).
 * ``byp_hold``: the cache disabled, the BIU not ready: a bypass single read, valid from
   ``t + 1``, stays on ``fill_req_o`` (address, ``burst`` 0) through a kill in ``t + 1`` to
   ``t + 8`` (with a new request in the kill cycle for odd distances) and is the first read
@@ -171,8 +173,9 @@ request or inspection read; each expectation is a cycle or a count of the page):
   mixed positions): every answer carries its own read's way and line.
 * ``perr_two``: lines A and B filled into ways 0 and 1 of one set with ``ICINJ`` tag errors
   (``PCHK`` 0 while they fill), then ``PCHK`` 1 and a request of A: both lines cleared (A and
-  then B miss), ``ICPERRCNT`` 2, ``ICPREC`` a tag record of A's way or B's (the page does not
-  say which; the model takes the design's), ``perr_o`` pulses as the model counts them.
+  then B miss), ``ICPERRCNT`` 2, ``perr_o`` high two cycles (one per event), ``ICPREC`` and
+  ``ICPRECADDR`` the tag event of way 0 (A's: of several events in one cycle the page records
+  way 0's first).
 * ``pchk_probe``: ``PCHK`` 0, a line X with an inverted tag parity hits; ``odicpf`` of X
   issues no burst, and with ``PFEN`` a demand miss of the line before X issues no next-line
   prefetch; X keeps one copy (inspection of the set, and the design's ``a_one_way_a``).
@@ -182,7 +185,9 @@ Serial seeds (``serial_basic``, ``serial_pf``, ``serial_lock``, ``serial_err``, 
 exact model: fetches and pairs of the footprint, streams of 2 to 12 hits back to back, control
 writes (EN, PFEN, PCHK, ALLOC, lock changes after the locking procedure), odicinva, odicinvl,
 odicpf, FENCE.I, debug-write invalidations, window changes, inspections, code rewrites, parity
-injections, refill errors; after a miss or a prefetch the seed waits for FILLBUSY and PFBUSY.
+injections, refill errors; after a miss or a prefetch (also one inside a hit stream) the seed
+waits for FILLBUSY and PFBUSY, so that no lookup meets a fill write still waiting for its slot
+(the model writes a line at its last beat).
 
 Stress seeds (``stress_basic``, ``stress_kill``, ``stress_fast``, ``stress_slow``,
 ``stress_err``, ``stress_wide``, ``stress_nbp``, ``stress_nbp_slow``; 20,000 cycles): requests
@@ -200,7 +205,10 @@ Checked
   parts) or the memory image (stress).
 * Serial and directed: every fill request the BIU takes is the model's next one (address and
   burst bit), none is missing at the next quiesce; a request whose parts all hit with an empty
-  queue answers in one cycle (two when an inspection or maintenance operation takes its slot);
+  queue answers in one cycle (two when an inspection or maintenance operation takes its slot),
+  as does one in a hit stream whose one entry before it is such a hit answering in the
+  request's cycle (the page's slot rule; after an entry moved by an operation only the data
+  is checked);
   a miss's fill request is valid two cycles after the request (three when an operation was in
   the cycle before), a bypass read's one cycle after; the response comes in the cycle of the
   last beat it needs (a pair with one part from the arrays: that cycle or the next, the page's
@@ -216,10 +224,13 @@ Checked
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: the figures of
-``timing`` (hit 1 cycle, miss cost 3 at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0,
-one line per cycle on hit streams and pair streams) pass in both configurations; the failing
-seeds and the design issue each shows are listed there.
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree. On the unit
+with the mends of the operation timing, the held fill port, the parity events per line and the
+probes' parity check, all 68 seeds (34 in each configuration) pass, the figures of ``timing``
+(hit 1 cycle, miss cost 3 at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at
+``L`` = 4, 16 hits in 16 cycles, 8 pairs in 8 cycles) included, and every inspection answer
+comes two cycles after its read. Each of the eight ``od_ic_cyc`` seeds fails in both
+configurations on the unit before those mends.
 
 Not covered
 -----------
