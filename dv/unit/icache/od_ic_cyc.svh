@@ -52,7 +52,7 @@ class od_ic_cyc extends od_ic_seq;
     env.tick();
   endtask
 
-  // Ticks until a fill request is taken (at most n cycles); 1 when one was
+  // Ticks until a fill request is taken (at most n cycles; the caller checks env.takes)
   task wait_take(int unsigned n);
     for (int i = 0; i < n && env.takes.size() == 0; i++) env.tick();
   endtask
