@@ -20,9 +20,8 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        tree and not taken, because it made every uncached
                                        fetch one cycle slower than the first release and no
                                        top-level program had run through line fills. The unit
-                                       bench fails 38 of its 52 seeds on design faults against
-                                       doc/icache.rst (listed in
-                                       ``dv/unit/known_failures.list``; below). Not in lint,
+                                       bench passes all 68 of its seeds (34 per configuration;
+                                       below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
                                        the reference model does not know its CSRs
@@ -99,54 +98,32 @@ trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop b
 Instruction-cache unit bench
 ----------------------------
 
-``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; listed in
-``dv/unit/known_failures.list``, so ``make unit-test`` reports it as KNOWN; its run is 1.5
-minutes). Run of this tree (``od_icache`` as merged from the designer's branch at ``48d1394``, both
-configurations): 14 passed, 38 failed (52 seeds). ``regs``, ``timing``, ``replace``,
-``redirect``, ``ncwin``, ``parity`` and ``referr`` pass in both; the figures of ``timing``: hit 1 cycle, miss cost 3
-cycles at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16
-cycles, 8 pairs in 8 cycles. The failures are design issues against doc/icache.rst, each with
-the seeds that show it (the tests stay in; the bench does not change the RTL):
+``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
+is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
+68 passed, 0 failed (34 seeds each, the eight cycle-exact seeds of ``od_ic_cyc`` included); the
+figures of ``timing``: hit 1 cycle, miss cost 3 cycles at ``L`` = 0 and 10 at ``L`` = 7, bypass
+3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in 8 cycles; inspection answered
+in 2 cycles. Open points of the unit:
 
-* ``odicinvl`` is not ordered with the refetch: a request in ``w + 1`` of an ``odicinvl``
-  write (the refetched request of the page) is answered from the line being invalidated (stale
-  code after the operation; page: "the operation's array access takes the slot before the
-  refetched request's lookup"), and the probe takes the lookup slot of ``w + 2`` instead of
-  ``w + 1``, so a request in ``w + 2`` answers one cycle late (a hit in 2 cycles, a miss's fill
-  request 3 cycles after the request). Seeds ``lock``, ``maint``, ``prefetch`` and every
-  ``serial_*`` seed; their event-count and register differences follow from it. With
-  ``+ic_relax`` (requests kept away from operations) every serial seed passes in both
-  configurations (hit/miss, victim, LRU, parity, prefetch, event and register checks agree
-  with the model) except ``serial_nbp`` in npu-control, where one inspection (way 0 of set 62,
-  cycle 13,112) shows the two ways of the set swapped against the model (tag and LRU mirrored,
-  so every later hit, miss and victim still agree); its cause is not found.
-* A single read (bypass) on ``fill_req_o`` that the BIU has not taken is withdrawn in a kill
-  cycle: the request is not held until taken (doc/icache.rst, Interfaces). 40 of 40 sampled
-  drops in ``stress_nbp`` are in a kill cycle. Every ``stress_*`` seed in both configurations.
-  Besides these the stress seeds' responses (data and ``err`` over 20,000 cycles of kills,
-  operations, injections and refill errors) all agree with the memory image.
-* ``stress_fast`` (npu-control, seed 23): the design's assertion ``od_icache_ctrl.a_one_way_a``
-  ("both ways hit part A") stops the run at cycle 16,532: a line is valid in both ways after
-  refills under kills with latency 1 and full ready. Not analysed further.
-* Debug inspection answers three cycles after ``dbg_rd_i`` (page: "the answer registered two
-  cycles later"), and a fetch lookup moves one cycle later in the cycle after the read, not in
-  the read's cycle. Seed ``dbg`` (strict latency; elsewhere the bench accepts up to six).
-* Two inspection reads in consecutive cycles: the answer of the first carries the tag and data
-  of the second read's way (way 0 line 3 followed by way 1 line 0 answers way 1). Seed ``dbg``
-  (back-to-back scan). Through the APB window reads are several cycles apart, so the top level
-  may not reach it; the unit port does not forbid it.
+* A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
+  without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first
+  and the second address follows (two bursts), as the page now says.
+* With ``PCHK`` set, a probe that finds only a copy with a bad tag prefetches the line into the
+  other way; two copies exist until the next lookup clears the bad one, and clearing ``PCHK``
+  before that lookup could stop a run on the assertion ``a_one_way_a`` (found by reading the
+  RTL; no test shows it).
+* ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
+  the page requires them to come from registers at their source (the top-level wiring must).
 * The register port is ``reg_mapped_o``/``reg_rdata_o`` (combinational) where the page's
   Interfaces section names ``reg_rsp_o`` (``od_reg_rsp_t``); the bench registers the answer
   itself (doc/unit_tb_icache.rst, Port adaptation). The page or the port list needs to change.
-* On the previous unit (``6abd5bf``) a bypass line pair whose second single read the BIU held
-  back while the first read's beat arrived stopped the run on the design's assertion
-  ``od_icache_ctrl.a_byp_beat_head``; the current unit no longer does (same seeds).
 
 Reading of the page that the bench applies (not design failures): a pair with one part from the
 arrays and one from a fill buffer answers in its beat's cycle or the next (the NEW/LOOK rounds
 of the lookup; the page's "looks up every cycle" cannot hold with the rounds); a kill in a
 miss's L2 cycle is not driven (the page does not say whether the fill starts); the next-line
-and odicpf probes treat a line whose tag fails its parity as absent (the design does).
+and odicpf probes treat a line whose tag fails its parity as absent only with ``PCHK`` set
+(doc/icache.rst).
 
 Targets not met or not measured
 -------------------------------

@@ -499,17 +499,16 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - head pointer into the entry write enables
    * - ``od_icache``
-     - +767
-     -
-     - 75,882
-     - 2026-12-19
-     - ``make synth-unit UNIT=od_icache CFG=npu`` on the unit as built beside this tree (its
-       RTL is the same except later fixes of the designer's own bench): the queue head
-       pointer through the head's expected answer and the lookup select into the chip enable of
-       a data macro (16 ``fakeram7_256x34`` for the four 512 x 66 data arrays); fetch's request
-       address, an input, reaches the RAM address with +1304 (not instantiated in
-       ``od_dsp_top`` yet: not timed in a whole-design run). Most cells are the flop tag arrays
-       (four of 128 x 20) and the per-set valid and LRU updates
+     - +815.2
+     - +904.0
+     - 76,472
+     - 2026-12-20
+     - ``make synth-unit UNIT=od_icache CFG=npu`` and ``CFG=sensor`` (33,837 cells) on the unit
+       with the operations read in their command's cycle: the queue head pointer
+       (``u_ctrl.head_q``) into the address of a data macro (16 ``fakeram7_256x34`` for the four
+       512 x 66 data arrays in npu-control); inputs to registers +1363.5 (+1300.8 in sensor-hub).
+       Not instantiated in ``od_dsp_top`` yet: not timed in a whole-design run. Most cells are
+       the flop tag arrays and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511
      -
