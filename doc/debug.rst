@@ -136,7 +136,15 @@ sample signals that a core reset changes asynchronously. The core-live flag (a r
 by ``rst_ni`` alone), ``halted_i``, the halt request and the done flag and tag of
 ``od_dbg_access`` reach it through a two-flop ``od_sync`` reset by ``dbg_core_rst_ni``. The
 result of an operation (error code and read data) is a register without reset that holds its
-value while the done flag is seen; it is only read with the synchronized done flag. In the
+value while the done flag is seen; it is only read with the synchronized done flag. A core
+reset clears the done flag of ``od_dbg_access`` while a done flag set just before it may still
+be in the synchronizer, so the result must not change until ``od_dbg_exec`` has used it:
+``od_dbg_access`` loads the result registers only when it accepts an operation or completes
+one, and after each reset it accepts an operation only once ``op_start`` has been low, that is
+once ``od_dbg_exec`` has finished with the operation it presented before the reset (with the
+result whose done flag crossed before the reset, or with ``ERR_RESET``). An operation is
+therefore never performed again after a reset, and a read across a core reset returns its data
+or ``ERR_RESET``. In the
 other direction ``od_dbg_run`` and ``od_dbg_access`` are reset by both resets, so they may
 sample the configuration and the operation of ``od_dbg_exec`` directly. The core-live flag
 resets to 1 in the synchronizer: right after a debug reset no request can be pending, and the

@@ -1,18 +1,19 @@
 // od_dbg_access: core access port of the debug unit (doc/debug.rst, Core access port). It
-// executes one operation of od_dbg_exec at a time against the core: run commands (halt,
-// resume, step), the halt cause, GPR, FPR, CSR and debug-PC accesses of a halted core, memory
-// accesses through the debug ports of the three TCM arbiters or the BIU, and loop-buffer reads.
-// Function: an operation is accepted when op_start_i is set and its tag differs from the tag of
-// the result held (op_done_o with op_done_tag_o); the result (error code and read data) is held
-// until the next operation. A register access needs halted_i at acceptance (else
-// ERR_NOT_HALTED) and takes one cycle on the core's ports (two for a CSR write: the legality
-// check, then the write broadcast). A memory access decodes the region of its address: ITCM,
-// X DTCM and Y DTCM go to the TCM debug ports (request held until granted, read data in the
-// cycle after the grant; a partial write waits one cycle for the bank's merge, whose
-// uncorrectable base word ends it with ERR_ECC, as does an uncorrectable read word), other
-// addresses but the core-local region go to the BIU port (request
-// held until granted, one response). An ITCM write pulses lb_inval_o one cycle after its grant.
-// Resume and step of a halted core complete when the core has left the halted state.
+// executes one operation of od_dbg_exec at a time against the core: run commands (halt, resume,
+// step), the halt cause, GPR, FPR, CSR and debug-PC accesses of a halted core, memory accesses
+// through the debug ports of the three TCM arbiters or the BIU, and loop-buffer reads.
+// Function: an operation is accepted when op_start_i is set, its tag differs from the tag of the
+// result held (op_done_o with op_done_tag_o) and op_start_i has been low since the last reset (an
+// operation presented across a reset is not taken up again); the result (error code and read
+// data) is held until the next operation, across a reset too. A register access needs halted_i
+// at acceptance (else ERR_NOT_HALTED) and takes one cycle on the core's ports (two for a CSR
+// write: legality check, then write broadcast). A memory access decodes its address region:
+// ITCM, X DTCM and Y DTCM go to the TCM debug ports (request held until granted, read data in the
+// cycle after the grant; a partial write waits one cycle for the bank's merge, whose uncorrectable
+// base word ends it with ERR_ECC, as does an uncorrectable read word), other addresses but the
+// core-local region to the BIU port (request held until granted, one response). An ITCM write
+// pulses lb_inval_o one cycle after its grant. Resume and step of a halted core complete when the
+// core has left the halted state.
 // Latency: register operations 2 to 3 cycles, memory operations 3 cycles plus the grant wait
 // (and the BIU response), loop-buffer reads 3 cycles.
 // Handshakes: every port request comes from registers and is held while it waits; reset by the
@@ -178,9 +179,23 @@ module od_dbg_access
   od_dbg_err_e        res_err_q;
   logic        [31:0] res_rdata_q;
 
+  logic               armed_q;  // op_start_i was low since the last reset
   logic               accept;
 
-  assign accept = op_start_i && (state_q == P_IDLE) && !(done_q && (done_tag_q == op_tag_i));
+  assign accept = armed_q && op_start_i && (state_q == P_IDLE) &&
+                  !(done_q && (done_tag_q == op_tag_i));
+
+  // A reset clears done_q while od_dbg_exec may still present the operation whose done flag
+  // crossed its synchronizer just before the reset; that operation is neither accepted again
+  // nor allowed to overwrite the result registers. od_dbg_exec withdraws it once it has taken
+  // that result or has seen the reset (ERR_RESET).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_armed
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+    end else if (!op_start_i) begin
+      armed_q <= 1'b1;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Acceptance: first state, or the result when the operation needs no port
@@ -615,7 +630,9 @@ module od_dbg_access
   end
 
   // The result registers are data: loaded at acceptance (result decided without a port) or in
-  // the cycle that completes the operation, and read only with op_done_o.
+  // the cycle that completes the operation, and read only with op_done_o. Neither happens in
+  // reset or before the operation presented across a reset is withdrawn (armed_q), so the result
+  // stays as it was when its done flag was set until od_dbg_exec has used it.
   always_ff @(posedge clk_i) begin : p_result
     if (accept) begin
       res_err_q   <= acc_err;
