@@ -38,8 +38,9 @@ Structure and clock domains
                ^  <---- response --|-- cdc <--      |          od_sync  TCM, BIU, loop buffer
                |  <---- status ----|-- od_sync <- status
                                    |                v
-                                   |           od_dbg_run (core or debug reset): halt request,
-                                   |           step, breakpoints, watchpoints, cause <-> od_core
+                                   |           od_dbg_run (core reset, synchronized debug reset):
+                                   |           halt request, step, breakpoints, watchpoints,
+                                   |           cause <-> od_core
 
 The only signals that cross between the clock domains are the two words of the handshake
 crossings (request, response) and the status bits through ``od_sync``. ``od_dbg`` holds only
@@ -71,11 +72,27 @@ reset                  source, clock    resets
 ``dbg_rst_ni``         debug pin,       ``od_dbg_apb``, the debug-side ends of both crossings,
                        ``dbg_clk_i``    the status synchronizer
 ``dbg_core_rst_ni``    debug pin,       the core-side ends of both crossings, ``od_dbg_exec``
-                       ``clk_i``        (configuration: ``CTRL``, breakpoints, watchpoints;
-                                        the reset flag), the reset-domain synchronizer
-``rst_ni``             core pin,        the core; ``od_dbg_run`` and ``od_dbg_access`` see the
+                       ``clk_i``        (the reset flag), the reset-domain synchronizer; the
+                                        configuration and ``od_dbg_run`` through
+                                        ``u_sync_dbg_live`` (below)
+``rst_ni``             core pin,        the core, ``od_dbg_run``; ``od_dbg_access`` sees the
                        ``clk_i``        AND of ``rst_ni`` and ``dbg_core_rst_ni``
 =====================  ===============  =====================================================
+
+The configuration (``CTRL``, breakpoints, watchpoints) and the run control (``od_dbg_run``)
+drive signals that the running core samples: ``ebreak_halt_o``, ``halt_req_o``,
+``irq_mask_o``, ``issue_block_o`` and ``wp_hit_o``. A debug reset alone must not change them
+between clock edges, or flops of the core could take different views of one signal (an EBREAK
+in W under ``EBREAK_HALT``, for example, feeds the trap request, the refetch and the W leave).
+They therefore see the debug reset through the synchronizer ``u_sync_dbg_live`` (``od_sync``,
+two flops in ``clk_i``, of a flag that ``dbg_core_rst_ni`` clears) and return to their reset
+values at a clock edge, two or three core cycles after the debug reset asserts; they leave that
+state three cycles after its release, long before the first request after a debug reset can
+arrive (the debug side is released later, in the slower clock). They are reset asynchronously
+only while both resets are asserted, when the core is in reset too (``u_sync_dbg_live`` is
+reset by the OR of the two resets); ``od_dbg_run`` is also reset by the core reset. The halt
+on reset term (the boot flag of ``od_dbg_run`` and ``CTRL.HALT_ON_RESET``) changes at that same
+edge on both sides, so a debug reset never raises the halt request.
 
 Both ends of each crossing are reset by the same source (the debug reset), as the handshake
 crossing requires, so no reset ever loses or repeats a crossing word. A core reset does not
@@ -97,10 +114,12 @@ What happens when one side is reset alone:
   least two core cycles after its release is requested (``od_rst_sync``), and the flag that
   shows it to ``od_dbg_exec`` is held low until the first cycle after the release, so a core
   reset is never missed.
-* **Debug reset, core running.** The APB slave, both crossings, ``od_dbg_exec``, ``od_dbg_run``
-  and ``od_dbg_access`` are reset: the configuration returns to its reset values (breakpoints and
-  watchpoints off, no halt on reset), the halt request drops, so a halted core resumes at its
-  debug PC and runs on; an operation in progress is abandoned. An APB transfer whose access
+* **Debug reset, core running.** The APB slave, both crossings, ``od_dbg_exec`` and
+  ``od_dbg_access`` are reset, and two or three core cycles later the configuration and
+  ``od_dbg_run`` return to their reset values at a clock edge (breakpoints and watchpoints off,
+  no halt on reset, no EBREAK halt), the halt request drops, so a halted core resumes at its
+  debug PC and runs on; an operation in progress is abandoned (a run command in its one command
+  cycle may or may not take effect before ``od_dbg_run`` is cleared). An APB transfer whose access
   phase continues across the reset is handled as a new access after the reset. A debug write
   that is in its one write cycle when the reset asserts may or may not take place.
 
@@ -145,8 +164,9 @@ once ``od_dbg_exec`` has finished with the operation it presented before the res
 result whose done flag crossed before the reset, or with ``ERR_RESET``). An operation is
 therefore never performed again after a reset, and a read across a core reset returns its data
 or ``ERR_RESET``. In the
-other direction ``od_dbg_run`` and ``od_dbg_access`` are reset by both resets, so they may
-sample the configuration and the operation of ``od_dbg_exec`` directly. The core-live flag
+other direction ``od_dbg_access`` is reset by both resets, so it may sample the operation of
+``od_dbg_exec`` directly; ``od_dbg_run`` samples the configuration, which changes at clock edges
+only (above). The core-live flag
 resets to 1 in the synchronizer: right after a debug reset no request can be pending, and the
 core is not taken for one in reset.
 
@@ -583,13 +603,15 @@ Assertions
 ``od_dbg_apb``: the APB access phase held until PREADY, PREADY only in an access phase and for
 one cycle, the crossing request held until taken, a response only for the request in flight.
 ``od_dbg_exec``: the response crossing free when a response is presented, the request held
-while it is executed, the operation stable while presented. ``od_dbg_run``: at most one command
+while it is executed, the operation stable while presented, no configuration write while the
+synchronized debug reset holds the configuration. ``od_dbg_run``: at most one command
 per cycle, STEP only to a halted core, no issue while a halt is requested or the core is halted,
 a halt only after a request, no commit while halted. ``od_dbg_access``: TCM and BIU requests
 held until granted, at most one core port used per cycle, TCM read data and the loop-buffer
 response in the cycle after the request, register ports used only while halted.
-``od_dbg_core``: the core leaves the halted state in the cycle after the release. The crossing
-and synchronizer cells carry their own.
+``od_dbg_core``: the core leaves the halted state in the cycle after the release; the
+synchronized debug reset clears the halt request, ``EBREAK_HALT`` and the issue block. The
+crossing and synchronizer cells carry their own.
 
 Verification
 ------------

@@ -3,14 +3,15 @@
 // crossing, and drives od_core's run-control, breakpoint, watchpoint and register-access ports,
 // the debug requesters of the three TCM arbiters, the BIU debug port and the loop-buffer debug
 // read port.
-// Function: od_dbg_exec (debug reset) executes the requests and holds the configuration;
-// od_dbg_run (core or debug reset) is the run control with the breakpoint and watchpoint
-// compares; od_dbg_access (core or debug reset) performs the operations on the core's ports.
-// Two resets: rst_ni is the core-domain reset, dbg_rst_ni the debug reset released in this
-// clock. The crossings and the configuration see only the debug reset, so a core reset loses no
-// crossing word and keeps breakpoints, watchpoints and halt on reset; the run control and the
-// access port see both. Signals from the core-reset side into od_dbg_exec pass an od_sync
-// (reset-domain crossing); the result data are registers held while the done flag is seen.
+// Function: od_dbg_exec executes the requests and holds the configuration; od_dbg_run is the run
+// control with the breakpoint and watchpoint compares; od_dbg_access performs the operations on
+// the core's ports. Resets: rst_ni is the core-domain reset, dbg_rst_ni the debug reset released
+// in this clock. The crossings and od_dbg_exec see only the debug reset, so a core reset loses no
+// crossing word and keeps breakpoints, watchpoints and halt on reset; the access port sees both.
+// The configuration and the run control, which the running core samples, see the debug reset
+// through u_sync_dbg_live (cleared at a clock edge) and the run control the core reset too.
+// Signals from the core-reset side into od_dbg_exec pass u_sync_rdc (reset-domain crossing); the
+// result data are registers held while the done flag is seen.
 // Latency: see the submodules; halt_req_o follows a halt event by one cycle, issue_block_o and
 // wp_hit_o are combinational from registered core state.
 // Handshakes: crossings valid/ready; core ports as specified in doc/debug.rst.
@@ -126,12 +127,41 @@ module od_dbg_core
   // -----------------------------------------------------------------------------------------------
   // Resets. The run control and the access port follow both the core and the debug reset: a
   // core reset ends a halt or step and abandons an operation, a debug reset releases a halted
-  // core. The AND of two resets released in this clock is released in this clock as well.
+  // core. The AND of two resets released in this clock is released in this clock as well, and
+  // so is their OR (asserted only while both are).
   // -----------------------------------------------------------------------------------------------
-  logic rst_port_n;  // core or debug reset
+  logic rst_port_n;  // core or debug reset (access port)
+  logic rst_both_n;  // core and debug reset together (configuration)
   logic core_live_q;  // the core is out of reset (core reset only)
+  logic dbg_up_q;  // the debug side is out of reset (debug reset only)
+  logic dbg_live;  // dbg_up_q synchronized: 0 from two cycles after a debug reset
 
   assign rst_port_n = rst_ni && dbg_rst_ni;
+  assign rst_both_n = rst_ni || dbg_rst_ni;
+
+  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin : p_dbg_up
+    if (!dbg_rst_ni) begin
+      dbg_up_q <= 1'b0;
+    end else begin
+      dbg_up_q <= 1'b1;
+    end
+  end
+
+  // Reset-domain crossing toward the core: the running core samples the configuration (EBREAK
+  // halt, halt on reset, breakpoints, watchpoints) and the run control (halt request, step,
+  // interrupt mask, issue block), so a debug reset alone reaches them only through this
+  // synchronizer and clears them at a clock edge. It is reset only while both resets are
+  // asserted, when the core is in reset as well.
+  od_sync #(
+      .Stages    (2),
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_sync_dbg_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_both_n),
+      .d_i   (dbg_up_q),
+      .q_o   (dbg_live)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_core_live
     if (!rst_ni) begin
@@ -197,6 +227,8 @@ module od_dbg_core
   ) u_exec (
       .clk_i          (clk_i),
       .rst_ni         (dbg_rst_ni),
+      .cfg_rst_ni     (rst_both_n),
+      .dbg_live_i     (dbg_live),
       .req_valid_i    (req_valid_i),
       .req_ready_o    (req_ready_o),
       .req_i          (req_i),
@@ -234,7 +266,8 @@ module od_dbg_core
       .Cfg(Cfg)
   ) u_run (
       .clk_i          (clk_i),
-      .rst_ni         (rst_port_n),
+      .rst_ni         (rst_ni),
+      .dbg_live_i     (dbg_live),
       .cmd_halt_i     (cmd_halt),
       .cmd_resume_i   (cmd_resume),
       .cmd_step_i     (cmd_step),
@@ -337,8 +370,15 @@ module od_dbg_core
   // The core's halted state and the halt request: halted only while requested, except the cycle
   // in which the core sees the release.
   a_halted_held :
-  assert property (@(posedge clk_i) disable iff (!rst_port_n) halted_i && !halt_req |=> !halted_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halted_i && !halt_req |=> !halted_i)
   else $error("od_dbg_core: the core stayed halted after the release");
+
+  // A debug reset alone clears the controls that the core samples at the clock edge after the
+  // synchronizer shows it.
+  a_dbg_reset_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dbg_live |=> !halt_req && !ebreak_halt && (issue_block_o == '0 || halted_i))
+  else $error("od_dbg_core: run control or configuration not cleared by the debug reset");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

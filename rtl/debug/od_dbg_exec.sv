@@ -2,14 +2,14 @@
 // reset only (doc/debug.rst, Request executor). It takes each request word from the request
 // crossing, answers it through the response crossing and holds the debug configuration
 // (CTRL: halt on reset and EBREAK halt, breakpoint and watchpoint registers), which survives a
-// core reset.
+// core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i).
 // Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here. Every other
 // access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation of
 // od_dbg_access: a level op_start_o with a tag that alternates per operation; the result counts
 // when the synchronized done flag shows the same tag. While the core is in reset, and when it
 // is reset during an operation, the request is answered with ERR_RESET (a run command or
-// CLR_RESET included), so the APB side never waits for a core that does not run. A request is taken from its crossing in the cycle its
-// response enters the other crossing.
+// CLR_RESET included), so the APB side never waits for a core that does not run. A request is
+// taken from its crossing in the cycle its response enters the other crossing.
 // Latency: a local register answers 2 cycles after the request arrives; an operation adds the
 // operation itself and 2 cycles of the reset-domain synchronizer on its done flag.
 // Handshakes: valid/ready on both crossings; a new request is started only when the response
@@ -26,6 +26,8 @@ module od_dbg_exec
     // Clock and reset
     input  logic                             clk_i,            // core clock
     input  logic                             rst_ni,           // debug reset, in clk_i
+    input  logic                             cfg_rst_ni,       // core and debug reset together
+    input  logic                             dbg_live_i,       // 0: debug reset (synchronized)
     // Request crossing (destination side)
     input  logic                             req_valid_i,      // a request is presented
     output logic                             req_ready_o,      // the request is taken
@@ -288,14 +290,25 @@ module od_dbg_exec
   assign req_ready_o = (state_q == X_RESP);
 
   // -----------------------------------------------------------------------------------------------
-  // Configuration registers (debug reset only: they keep their values across a core reset)
+  // Configuration registers. They keep their values across a core reset, and the running core
+  // uses them (EBREAK halt, halt on reset, breakpoints, watchpoints), so a debug reset alone must
+  // not change them between clock edges: it clears them at a clock edge through the
+  // synchronized dbg_live_i. Only while both resets are asserted (the core is in reset too) are
+  // they reset asynchronously.
   // -----------------------------------------------------------------------------------------------
   logic cfg_wr;  // a configuration register is written in this cycle
 
   assign cfg_wr = start && cfg_we && (dec_err == ERR_NONE);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_cfg
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_cfg
+    if (!cfg_rst_ni) begin
+      hor_q     <= 1'b0;
+      ebh_q     <= 1'b0;
+      bp_q      <= '0;
+      wp_addr_q <= '0;
+      wp_mask_q <= '0;
+      wp_ctrl_q <= '0;
+    end else if (!dbg_live_i) begin
       hor_q     <= 1'b0;
       ebh_q     <= 1'b0;
       bp_q      <= '0;
@@ -399,6 +412,12 @@ module od_dbg_exec
       {op_o, op_tag_o}
   ))
   else $error("od_dbg_exec: operation changed while presented");
+
+  // No configuration write while the configuration is held at its reset values: the debug
+  // reset reaches dbg_live_i two cycles after rst_ni, long before a new request can arrive.
+  a_cfg_wr_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr |-> dbg_live_i)
+  else $error("od_dbg_exec: configuration write during the synchronized debug reset");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

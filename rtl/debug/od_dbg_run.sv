@@ -13,7 +13,9 @@
 // Latency: breakpoint and watchpoint compares are combinational (D and E2 registers in, a few
 // gate levels out); halt events take effect on halt_req_o in the next cycle.
 // Handshakes: cmd_*_i are single-cycle commands; the core reports halted_i, issue_i and
-// wp_commit_i as described in doc/debug.rst.
+// wp_commit_i as described in doc/debug.rst. Resets: the core reset (asynchronous) and the debug
+// reset through dbg_live_i (synchronized: the state returns to its reset values at a clock edge),
+// so the running core never sees a change from a debug reset between clock edges.
 module od_dbg_run
   import od_dbg_pkg::*;
 #(
@@ -23,7 +25,8 @@ module od_dbg_run
 ) (
     // Clock and reset
     input  logic                            clk_i,            // core clock
-    input  logic                            rst_ni,           // core or debug reset
+    input  logic                            rst_ni,           // core reset
+    input  logic                            dbg_live_i,       // 0: debug reset (synchronized)
     // Commands (od_dbg_access), one cycle each
     input  logic                            cmd_halt_i,       // request a halt
     input  logic                            cmd_resume_i,     // release the core
@@ -206,6 +209,9 @@ module od_dbg_run
     if (!rst_ni) begin
       cause_q     <= CAUSE_NONE;
       cause_idx_q <= '0;
+    end else if (!dbg_live_i) begin
+      cause_q     <= CAUSE_NONE;
+      cause_idx_q <= '0;
     end else begin
       cause_q     <= cause_d;
       cause_idx_q <= cause_idx_d;
@@ -258,6 +264,11 @@ module od_dbg_run
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_run
     if (!rst_ni) begin
+      boot_q <= 1'b1;
+      hold_q <= 1'b0;
+      step_q <= 1'b0;
+      skip_q <= 1'b0;
+    end else if (!dbg_live_i) begin
       boot_q <= 1'b1;
       hold_q <= 1'b0;
       step_q <= 1'b0;
