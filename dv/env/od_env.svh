@@ -10,7 +10,8 @@
 // (dbg_cov, an APB listener) are built in every test; without a debug sequence the port stays
 // idle. tb_top sets apb_vif (the APB interface) before the test is created. The trace checker
 // (trc: trace port agent, decoder, comparison with the retire stream) runs with +trc_en or
-// +trc_sw; trace_finish() takes and checks the trace at the end of the test.
+// +trc_sw; trace_finish() takes and checks the trace at the end of the test. The reset-crossing
+// checker of the debug controls (rdc) runs in every test.
 class od_env;
 
   static virtual od_apb_if apb_vif;
@@ -38,6 +39,7 @@ class od_env;
   od_dbg_coverage             dbg_cov;      // debug-port covergroups
   od_dbg_predictor            dbg_pred;     // debug reads and writes against the model
   od_trace_checker            trc;          // instruction trace: port agent, decoder, check
+  od_dbg_rdc_checker          rdc;          // debug controls change only at core clock edges
   longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
   longint unsigned            run_retired;
 
@@ -99,6 +101,7 @@ class od_env;
     apb.mon.add_listener(dbg_pred.apb_side);
     trc = new(cfg, st, vif, apb, sb, img, mon);
     mon.add(trc);
+    rdc = new(vif, st);
     return 1'b1;
   endfunction
 
@@ -165,8 +168,17 @@ class od_env;
   // and rerun the program from the boot address. With core_only the debug reset stays released
   // (a core reset alone: the debug configuration survives it, doc/debug.rst, Resets).
   task reset_and_restart(int cycles, bit core_only = 1'b0);
+    reset_assert(core_only);
+    repeat (cycles) @(posedge vif.clk);
+    reset_release();
+  endtask
+
+  // The first half of reset_and_restart: rst_ni (and dbg_rst_ni unless core_only) asserted
+  // delay_ps after the call (0.7 ns unless given), the memories reloaded and the model restarted;
+  // the reset stays asserted until reset_release()
+  task reset_assert(bit core_only = 1'b0, int unsigned delay_ps = 700);
     mon.enabled = 1'b0;
-    #(0.7ns);
+    #(real'(delay_ps) * 1ps);
     vif.rst_n = 1'b0;
     if (!core_only) vif.dbg_rst_n = 1'b0;
     run_cycles += mon.cycle;
@@ -184,7 +196,11 @@ class od_env;
     irq.clear();
     dbg_mbox.clear();
     mon.clear();
-    repeat (cycles) @(posedge vif.clk);
+  endtask
+
+  // The second half: both resets released on a falling clock edge (the design synchronizes the
+  // release)
+  task reset_release();
     @(negedge vif.clk);
     vif.rst_n = 1'b1;
     vif.dbg_rst_n = 1'b1;
@@ -214,6 +230,7 @@ class od_env;
       dbg_mbox.run();
       dbg_pred.run();
       trc.run();
+      rdc.run();
     join_none
   endtask
 
@@ -246,6 +263,7 @@ class od_env;
       dbg_cov.report();
       dbg_pred.final_check();
       $display("%s", dbg_pred.summary());
+      $display("%s", rdc.summary());
       $display("%s", $sformatf({"SUMMARY %s %s: %0d instructions in %0d cycles (IPC %0.3f), ",
                                 "%0d dual-issue groups, %0d checked, %0d mismatches"},
                                cfg.test_name, cfg.cfg_name, ret, cyc,

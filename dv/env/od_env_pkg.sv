@@ -94,6 +94,7 @@ package od_env_pkg;
   `include "od_dbg_coverage.svh"
   `include "od_dbg_predictor_apb.svh"
   `include "od_dbg_predictor.svh"
+  `include "od_dbg_rdc_checker.svh"
   `include "od_trace_sink.svh"
   `include "od_trace_checker.svh"
   `include "od_env.svh"

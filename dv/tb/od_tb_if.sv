@@ -118,4 +118,9 @@ interface od_tb_if (
   // store buffer (od_dsp_top): full, and a drain request to the ITCM
   logic                      sb_full;
   logic                      sb_itcm_drain;
+  // Debug controls as the core takes them (dv/tb/od_tb_dbg_probe.svh, read only): the halt
+  // request and CTRL.EBREAK_HALT at od_core's ports, and the core's synchronized reset
+  logic                      dbg_core_halt_req;
+  logic                      dbg_core_ebreak_halt;
+  logic                      core_rst_n;
 endinterface

@@ -5,8 +5,9 @@
 // by the AXI slave agent, both through od_tb_if (idle until an agent drives them); the interrupt
 // inputs are driven by the interrupt agent through od_tb_if, and the APB port by the APB agent
 // through od_apb_if (idle unless a debug sequence runs). The ports of the Y DTCM arbiter are
-// observed (read only) for the bank probe of the AXI tests, and the interrupt controller, trap unit
-// and D stage for the interrupt agent (od_tb_irq_probe.svh). The test named by +test= (dv/tests)
+// observed (read only) for the bank probe of the AXI tests, the interrupt controller, trap unit
+// and D stage for the interrupt agent (od_tb_irq_probe.svh), and the debug controls at the core's
+// ports for the reset-crossing checker (od_tb_dbg_probe.svh). The test named by +test= (dv/tests)
 // drives the resets and runs the program; the simulation exits non-zero when the test fails.
 module tb_top;
   timeunit 1ns;
@@ -87,6 +88,8 @@ module tb_top;
 
   // Interrupt probes (one file names the design instances they read)
 `include "od_tb_irq_probe.svh"
+  // Debug-control probes (od_tb_dbg_probe.svh)
+`include "od_tb_dbg_probe.svh"
 
   // APB port from the APB agent (od_apb_if). The interrupt pins come from the interrupt agent.
   od_apb_pkg::apb_req_t       apb_req;

@@ -8,7 +8,10 @@
 //                          random; loop_step, loop_halt, lb_inspect, lb_lock, irq (loops,
 //                          loop buffer and interrupts under debug); reset_cmd, fs, irq_chain,
 //                          mem_force (commands in reset, FP state, handlers, forced slot);
-//                          ecc (TCM words with ECC errors)
+//                          ecc (TCM words with ECC errors); reset_read, reset_trace,
+//                          reset_ebreak, reset_hor (reset sweeps: a core reset across a
+//                          memory read and a trace-window access, a debug reset across an
+//                          EBREAK halt and halt on reset)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -127,6 +130,26 @@ class od_test_dbg extends od_test_base;
       end
       "mem_force": begin
         od_test_dbg_mem_force s;
+        s = new();
+        return s;
+      end
+      "reset_read": begin
+        od_test_dbg_reset_read s;
+        s = new();
+        return s;
+      end
+      "reset_trace": begin
+        od_test_dbg_reset_trace s;
+        s = new();
+        return s;
+      end
+      "reset_ebreak": begin
+        od_test_dbg_reset_ebreak s;
+        s = new();
+        return s;
+      end
+      "reset_hor": begin
+        od_test_dbg_reset_hor s;
         s = new();
         return s;
       end
