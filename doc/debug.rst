@@ -86,13 +86,16 @@ between clock edges, or flops of the core could take different views of one sign
 in W under ``EBREAK_HALT``, for example, feeds the trap request, the refetch and the W leave).
 They therefore see the debug reset through the synchronizer ``u_sync_dbg_live`` (``od_sync``,
 two flops in ``clk_i``, of a flag that ``dbg_core_rst_ni`` clears) and return to their reset
-values at a clock edge, two or three core cycles after the debug reset asserts; they leave that
-state three cycles after its release, long before the first request after a debug reset can
-arrive (the debug side is released later, in the slower clock). They are reset asynchronously
-only while both resets are asserted, when the core is in reset too (``u_sync_dbg_live`` is
-reset by the OR of the two resets); ``od_dbg_run`` is also reset by the core reset. The halt
-on reset term (the boot flag of ``od_dbg_run`` and ``CTRL.HALT_ON_RESET``) changes at that same
-edge on both sides, so a debug reset never raises the halt request.
+values at clock edges: the configuration two to three core cycles after the debug reset
+asserts, the run control one cycle later. In that order an EBREAK that the core takes as a
+halt in the last cycle of ``EBREAK_HALT`` still raises the halt request, which the run control
+then drops, so the core resumes at the EBREAK and traps on it; and the boot flag of
+``od_dbg_run`` is set only after ``CTRL.HALT_ON_RESET`` is clear, so a debug reset never raises
+the halt request. Both leave that state three and four cycles after the release of the debug
+reset, long before the first request after a debug reset can arrive (the debug side is
+released later, in the slower clock). They are reset asynchronously only while both resets
+are asserted, when the core is in reset too (``u_sync_dbg_live`` is reset by the OR of the two
+resets); ``od_dbg_run`` is also reset by the core reset.
 
 Both ends of each crossing are reset by the same source (the debug reset), as the handshake
 crossing requires, so no reset ever loses or repeats a crossing word. A core reset does not
@@ -115,9 +118,9 @@ What happens when one side is reset alone:
   shows it to ``od_dbg_exec`` is held low until the first cycle after the release, so a core
   reset is never missed.
 * **Debug reset, core running.** The APB slave, both crossings, ``od_dbg_exec`` and
-  ``od_dbg_access`` are reset, and two or three core cycles later the configuration and
-  ``od_dbg_run`` return to their reset values at a clock edge (breakpoints and watchpoints off,
-  no halt on reset, no EBREAK halt), the halt request drops, so a halted core resumes at its
+  ``od_dbg_access`` are reset, and a few core cycles later the configuration and ``od_dbg_run``
+  return to their reset values at clock edges (breakpoints and watchpoints off, no halt on
+  reset, no EBREAK halt), the halt request drops, so a halted core resumes at its
   debug PC and runs on; an operation in progress is abandoned (a run command in its one command
   cycle may or may not take effect before ``od_dbg_run`` is cleared). An APB transfer whose access
   phase continues across the reset is handled as a new access after the reset. A debug write

@@ -9,7 +9,8 @@
 // in this clock. The crossings and od_dbg_exec see only the debug reset, so a core reset loses no
 // crossing word and keeps breakpoints, watchpoints and halt on reset; the access port sees both.
 // The configuration and the run control, which the running core samples, see the debug reset
-// through u_sync_dbg_live (cleared at a clock edge) and the run control the core reset too.
+// through u_sync_dbg_live (cleared at a clock edge, the run control one cycle after the
+// configuration), and the run control the core reset too.
 // Signals from the core-reset side into od_dbg_exec pass u_sync_rdc (reset-domain crossing); the
 // result data are registers held while the done flag is seen.
 // Latency: see the submodules; halt_req_o follows a halt event by one cycle, issue_block_o and
@@ -135,6 +136,7 @@ module od_dbg_core
   logic core_live_q;  // the core is out of reset (core reset only)
   logic dbg_up_q;  // the debug side is out of reset (debug reset only)
   logic dbg_live;  // dbg_up_q synchronized: 0 from two cycles after a debug reset
+  logic run_live_q;  // dbg_live one cycle later (run control)
 
   assign rst_port_n = rst_ni && dbg_rst_ni;
   assign rst_both_n = rst_ni || dbg_rst_ni;
@@ -162,6 +164,18 @@ module od_dbg_core
       .d_i   (dbg_up_q),
       .q_o   (dbg_live)
   );
+
+  // The run control follows one cycle after the configuration: an EBREAK that the core takes
+  // as a halt (EBREAK_HALT still set) in the last cycle before the configuration is cleared
+  // still raises the halt request, which the run control then drops, so the core resumes at the
+  // EBREAK and traps on it; no EBREAK is lost between the two clears.
+  always_ff @(posedge clk_i or negedge rst_both_n) begin : p_run_live
+    if (!rst_both_n) begin
+      run_live_q <= 1'b0;
+    end else begin
+      run_live_q <= dbg_live;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_core_live
     if (!rst_ni) begin
@@ -267,7 +281,7 @@ module od_dbg_core
   ) u_run (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .dbg_live_i     (dbg_live),
+      .dbg_live_i     (run_live_q),
       .cmd_halt_i     (cmd_halt),
       .cmd_resume_i   (cmd_resume),
       .cmd_step_i     (cmd_step),
@@ -373,11 +387,11 @@ module od_dbg_core
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_i && !halt_req |=> !halted_i)
   else $error("od_dbg_core: the core stayed halted after the release");
 
-  // A debug reset alone clears the controls that the core samples at the clock edge after the
-  // synchronizer shows it.
+  // A debug reset alone clears the controls that the core samples at the clock edges after the
+  // synchronizer shows it: the configuration first, the run control one cycle later.
   a_dbg_reset_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !dbg_live |=> !halt_req && !ebreak_halt && (issue_block_o == '0 || halted_i))
+    !run_live_q |=> !halt_req && !ebreak_halt && (issue_block_o == '0 || halted_i))
   else $error("od_dbg_core: run control or configuration not cleared by the debug reset");
   /* verilator lint_on SYNCASYNCNET */
 `endif
