@@ -1679,6 +1679,20 @@ decoder written from doc/trace.rst alone (not from the RTL):
   end-of-test store. The stop and read-back run after that store: the ``SUMMARY`` cycle count of
   a traced run includes them (``make dv-trace-figures`` compares the programs' figures instead).
   ``+trc_dump`` prints every decoded item; a format error prints the bytes around it.
+  With ``+trc_readback=sw`` each stretch from a program's ``TRCTRL`` store that sets ``EN``
+  (after it read the window) to the next such store is a stream of its own (the program's
+  reads of ``TRWPTR`` and ``TRSTAT`` before its first window load give its size), decoded and
+  compared with the records of that stretch.
+* The stop (doc/trace.rst, Sinks and Registers, ``TRSTAT.BUSY``): ``+trc_end_off`` requires
+  every OFF of a stream at the record that follows the last decoded one (the ``next_pc`` of
+  the last traced record) and the stream to end with an OFF (after ``BUSY`` reads 0 the OFF of
+  the stop and every outcome bit before it are in the sink). ``+trc_idle_check`` watches the
+  register port through the interrupt probes (``od_irq_ctrl`` request and response, one cycle
+  apart): after a ``TRCTRL`` write with ``EN`` = 0 that stops the trace, a ``TRSTAT`` read that
+  returns ``BUSY`` = 0 arms it, and from the response on (until ``EN`` is set again) a word that
+  leaves ``trace_o`` fails the test; the same after the bench's own APB read of ``BUSY`` = 0,
+  and a run where no such read happened fails (the check did not run). ``+trc_apb_poll``: the
+  bench reads ``TRRDATA`` over the APB back to back while the program runs.
 * The interrupt controller checker leaves the trace encoder's offsets of the register port to
   these checks (doc/trace.rst, Integration: the encoder answers through ``u_irq``), the
   reference model maps the trace registers and the RAM window (loads only;

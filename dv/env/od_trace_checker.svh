@@ -21,7 +21,20 @@
 //                       end); +trc_block_at=C +trc_block_len=N: low for N cycles from cycle C
 //   +trc_ovf=allow|forbid|require  lost packets (default allow); forbid also reads TRLOST = 0
 //   +trc_min_frac=P     at least P % of the retired records must be traced and matched
+//   +trc_end_off        every OFF of the stream is at the first record not traced after the
+//                       last decoded one, and the stream ends with an OFF (a stop with EN = 0
+//                       forms the OFF after the last outcome bits; TRSTAT.BUSY = 0 says they
+//                       are in the sink)
+//   +trc_idle_check     no word may leave trace_o after a core-local TRSTAT read that returned
+//                       BUSY = 0 while the trace was stopped by a core-local TRCTRL write with
+//                       EN = 0 (the register port of the interrupt probes), nor after the
+//                       bench's own APB read of BUSY = 0 at the end
+//   +trc_apb_poll       the bench reads TRRDATA over the APB back to back while the program
+//                       runs (debug reads of the trace RAM during the trace)
 //   +trc_dump           print every decoded item
+// With +trc_readback=sw every stretch from a TRCTRL write that sets EN (after the program read
+// the RAM window) to the next such write is a stream of its own: its window loads are decoded
+// and compared with the records of that stretch.
 // A reset of the core (rst_ni) starts the check again: the records, the stream and the
 // register model of the run before it are dropped, and the bench programs the trace again.
 class od_trace_checker extends od_retire_listener;
@@ -111,6 +124,27 @@ class od_trace_checker extends od_retire_listener;
   bit               sw_wptr_seen;
   bit               sw_wrap;
   bit [31:0]        periph_base;
+  // streams read by the program (+trc_readback=sw), one per stretch: their bytes in order,
+  // and per stream the first byte, the byte count, the record range and the WRAP flag
+  bit [7:0]         cap_bytes[$];
+  int unsigned      cap_off[$];
+  int unsigned      cap_len[$];
+  int unsigned      cap_lo[$];
+  int unsigned      cap_hi[$];
+  bit               cap_wrap[$];
+  string            cap_err[$];
+  int unsigned      cur_lo;
+  // the record range and the name of the stream being compared
+  int unsigned      rec_lo;
+  int unsigned      rec_hi;
+  string            tag;
+  bit               end_off;
+  bit               idle_check;
+  int unsigned      idle_reads;
+  int unsigned      late_words;
+  bit               apb_poll;
+  bit               polling;
+  int unsigned      npoll;
 
   function new(od_tb_cfg c, od_test_status s, virtual od_tb_if v, od_apb_agent a,
                od_scoreboard b, od_mem_image i, od_retire_monitor m);
@@ -142,6 +176,17 @@ class od_trace_checker extends od_retire_listener;
     min_frac = 0;
     void'($value$plusargs("trc_min_frac=%d", min_frac));
     unsure_groups = 32;
+    end_off = $test$plusargs("trc_end_off");
+    idle_check = $test$plusargs("trc_idle_check");
+    idle_reads = 0;
+    late_words = 0;
+    apb_poll = $test$plusargs("trc_apb_poll");
+    polling = 1'b0;
+    npoll = 0;
+    cur_lo = 0;
+    rec_lo = 0;
+    rec_hi = 0;
+    tag = "";
     if ($value$plusargs("trc_ready=%d", n)) sink.ready_pct = n;
     sink.blocked = $test$plusargs("trc_block");
     void'($value$plusargs("trc_block_at=%d", sink.block_at));
@@ -181,7 +226,13 @@ class od_trace_checker extends od_retire_listener;
     if (off >= 32'(cfg.dut_cfg.periph_bytes)) return;
     if (a.kind == od_pkg::MEMK_STORE && off >= CL_REGS && off < CL_REGS + 32'h30) begin
       case (16'(off - CL_REGS) & 16'hFFFC)
-        R_CTRL: m_ctrl = lane_merge(m_ctrl, a.addr, a.size, a.wdata);
+        R_CTRL: begin
+          bit [31:0] nc;
+          nc = lane_merge(m_ctrl, a.addr, a.size, a.wdata);
+          // a new stretch of trace: the stream the program read before it is complete
+          if (!m_ctrl[0] && nc[0] && sw_ram.size() != 0) close_capture();
+          m_ctrl = nc;
+        end
         R_START: m_start = lane_merge(m_start, a.addr, a.size, a.wdata);
         R_STOP: m_stop = lane_merge(m_stop, a.addr, a.size, a.wdata);
         default: return;
@@ -199,13 +250,45 @@ class od_trace_checker extends od_retire_listener;
         sw_ram[int'(off - CL_WIN) + i] = a.rdata[8 * i +: 8];
       end
     end
-    if (a.kind == od_pkg::MEMK_LOAD && off == CL_REGS + 32'(R_WPTR) && a.size == 2'd2) begin
+    // the stream's size: TRWPTR and TRSTAT as the program read them before the window
+    if (a.kind == od_pkg::MEMK_LOAD && off == CL_REGS + 32'(R_WPTR) && a.size == 2'd2 &&
+        sw_ram.size() == 0) begin
       sw_wptr = a.rdata;
       sw_wptr_seen = 1'b1;
     end
-    if (a.kind == od_pkg::MEMK_LOAD && off == CL_REGS + 32'(R_STAT) && a.size == 2'd2) begin
+    if (a.kind == od_pkg::MEMK_LOAD && off == CL_REGS + 32'(R_STAT) && a.size == 2'd2 &&
+        sw_ram.size() == 0) begin
       sw_wrap = a.rdata[3];
     end
+  endfunction
+
+  // Ends the stream of the current stretch: its bytes as the program read them (TRWPTR bytes
+  // from 0, or the whole RAM from TRWPTR after a wrap) and its records
+  local function void close_capture();
+    int unsigned nbytes;
+    string       err;
+    err = "";
+    if (!sw_wptr_seen) err = "the program did not read TRWPTR (+trc_readback=sw)";
+    nbytes = sw_wrap ? cfg.dut_cfg.trace_ram_bytes : sw_wptr;
+    cap_off.push_back(cap_bytes.size());
+    for (int unsigned i = 0; i < nbytes && err == ""; i++) begin
+      int unsigned o;
+      o = sw_wrap ? ((sw_wptr + i) % cfg.dut_cfg.trace_ram_bytes) : i;
+      if (!sw_ram.exists(o)) begin
+        err = $sformatf("the program did not read trace RAM byte %0d", o);
+      end else begin
+        cap_bytes.push_back(sw_ram[o]);
+      end
+    end
+    cap_len.push_back(cap_bytes.size() - cap_off[cap_off.size() - 1]);
+    cap_lo.push_back(cur_lo);
+    cap_hi.push_back(recs.size());
+    cap_wrap.push_back(sw_wrap);
+    cap_err.push_back(err);
+    cur_lo = recs.size();
+    sw_ram.delete();
+    sw_wptr_seen = 1'b0;
+    sw_wrap = 1'b0;
   endfunction
 
   virtual function void write(od_retire_txn t);
@@ -278,6 +361,14 @@ class od_trace_checker extends od_retire_listener;
     sw_ram.delete();
     sw_wptr_seen = 1'b0;
     sw_wrap = 1'b0;
+    cap_bytes.delete();
+    cap_off.delete();
+    cap_len.delete();
+    cap_lo.delete();
+    cap_hi.delete();
+    cap_wrap.delete();
+    cap_err.delete();
+    cur_lo = 0;
     m_ctrl = bench_en ? ctrl_val : 32'h0000_3000;
     m_start = has_start ? start_val : 32'd0;
     m_stop = has_stop ? stop_val : 32'd0;
@@ -304,10 +395,100 @@ class od_trace_checker extends od_retire_listener;
                                         APB_BASE + x, x));
   endtask
 
+  // The register port (probes of od_irq_ctrl's reg_req_i and reg_rsp_o, one-cycle read
+  // latency, doc/irq.rst, Register port): a TRCTRL write with EN = 0 after one with EN = 1 stops
+  // the trace; a TRSTAT read after it that returns BUSY = 0 says that every word formed has
+  // reached the sink, so from the response on no word may leave trace_o (until EN is set again)
+  local task idle_monitor();
+    bit              en_bus;
+    bit              stopping;
+    bit              idle;
+    bit              pend;
+    bit [31:0]       off;
+    bit [31:0]       off_ctrl;
+    longint unsigned cyc;
+    longint unsigned idle_at;
+    en_bus = 1'b0;
+    stopping = 1'b0;
+    idle = 1'b0;
+    pend = 1'b0;
+    off_ctrl = 32'h0;
+    cyc = 0;
+    idle_at = 0;
+    forever begin
+      @(posedge vif.smp);
+      if (vif.rst_n !== 1'b1) begin
+        en_bus = 1'b0;
+        stopping = 1'b0;
+        idle = 1'b0;
+        pend = 1'b0;
+        continue;
+      end
+      cyc++;
+      // the response to the request of the previous cycle
+      if (pend && stopping && !idle && vif.irq_rsp_valid === 1'b1 && vif.irq_rsp_err === 1'b0 &&
+          vif.irq_rsp_rdata[0] === 1'b0) begin
+        idle = 1'b1;
+        idle_at = cyc - 1;
+        idle_reads++;
+      end
+      if (idle && vif.trace.valid === 1'b1 && vif.trace_ready === 1'b1) begin
+        late_words++;
+        if (late_words == 1) begin
+          st.fail("trace", $sformatf({"a word leaves trace_o %0d cycles after the core-local ",
+                                      "TRSTAT read that returned BUSY = 0 (stop %0d: TRCTRL ",
+                                      "0x%08h written; word 0x%016h)"}, cyc - idle_at,
+                                     idle_reads, off_ctrl, vif.trace.data));
+        end
+      end
+      pend = 1'b0;
+      if (vif.irq_reg_valid === 1'b1) begin
+        off = vif.irq_reg_addr - periph_base;
+        if (vif.irq_reg_we === 1'b0 && off == CL_REGS + 32'(R_STAT)) pend = 1'b1;
+        if (vif.irq_reg_we === 1'b1 && off == CL_REGS + 32'(R_CTRL) && vif.irq_reg_be[0]) begin
+          if (vif.irq_reg_wdata[0]) begin
+            stopping = 1'b0;
+            idle = 1'b0;
+          end else if (en_bus) begin
+            stopping = 1'b1;
+            off_ctrl = vif.irq_reg_wdata;
+          end
+          en_bus = vif.irq_reg_wdata[0];
+        end
+      end
+    end
+  endtask
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Debug reads of the trace RAM while the program runs (+trc_apb_poll); ends with the test.
+  // The words read are not checked here: they only take the RAM port from the sink
+  local task poll_ram();
+    bit [31:0] w;
+    wait (vif.rst_n === 1'b1 && vif.dbg_rst_n === 1'b1);
+    polling = 1'b1;
+    while (!st.done) begin
+      apb_rd(R_RDATA, w);
+      npoll++;
+      @(posedge vif.dbg_clk);
+    end
+    polling = 1'b0;
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
   task run();
     if (!enabled) return;
     if (vif.trace_ready === 1'bx) vif.trace_ready = 1'b1;
     sink.run();
+    if (idle_check) begin
+      fork
+        idle_monitor();
+      join_none
+    end
+    if (apb_poll) begin
+      fork
+        poll_ram();
+      join_none
+    end
     fork
       forever begin
         wait (vif.rst_n === 1'b1 && vif.dbg_rst_n === 1'b1);
@@ -346,20 +527,45 @@ class od_trace_checker extends od_retire_listener;
     bit        wrap;
     bit        ok;
     string     why;
-    int unsigned nbytes;
+    int unsigned nwords;
     if (!enabled) return;
     if (!st.passed || st.errors != 0) begin
       $display("TRACE %s %s: not checked (the test failed before)", cfg.test_name, cfg.cfg_name);
       return;
+    end
+    if (idle_check && vif.irq_probes !== 1'b1) begin
+      st.fail("trace", "+trc_idle_check needs the register-port probes (OD_TB_IRQ_PROBES)");
+      return;
+    end
+    if (apb_poll) begin
+      wait (!polling);
+      if (npoll == 0) begin
+        st.fail("trace", "+trc_apb_poll: no APB read of TRRDATA during the run");
+        return;
+      end
+      $display("TRACE %0d APB reads of TRRDATA during the run", npoll);
     end
     // stop the trace: the bench's own enable, or whatever the program left on
     apb_rd(R_CTRL, stat);
     if (stat[0]) apb_wr(R_CTRL, stat & ~CTRL_EN);
     if (readback == "port") sink.release_port();
     wait_idle(stat);
+    nwords = sink.words.size();
     if (readback == "port") sink.drain(64, 100000);
+    if (idle_check && sink.words.size() != nwords) begin
+      st.fail("trace", $sformatf("%0d words leave trace_o after the APB read of TRSTAT.BUSY = 0",
+                                 sink.words.size() - nwords));
+    end
+    if (idle_check && idle_reads == 0) begin
+      st.fail("trace", {"+trc_idle_check: no core-local TRSTAT read returned BUSY = 0 after a ",
+                        "stop (the check did not run)"});
+    end
     apb_rd(R_LOST, lost);
     apb_rd(R_STAT, stat);
+    if (readback == "sw") begin
+      finish_sw(lost, stat);
+      return;
+    end
     h = od_ref_pkg::od_trc_dec_new();
     load_image(h);
     wrap = 1'b0;
@@ -367,7 +573,7 @@ class od_trace_checker extends od_retire_listener;
       foreach (sink.words[i]) begin
         od_ref_pkg::od_trc_dec_push_word(h, sink.words[i][31:0], sink.words[i][63:32]);
       end
-    end else if (readback == "apb") begin
+    end else begin
       apb_rd(R_WPTR, wptr);
       apb_rd(R_RAMSZ, ramsz);
       wrap = stat[3];
@@ -376,30 +582,46 @@ class od_trace_checker extends od_retire_listener;
                                    cfg.dut_cfg.trace_ram_bytes));
       end
       read_ram_apb(h, wrap ? wptr : 32'd0, wrap ? cfg.dut_cfg.trace_ram_bytes : wptr);
-    end else begin
-      if (!sw_wptr_seen) begin
-        st.fail("trace", "the program did not read TRWPTR (+trc_readback=sw)");
-        od_ref_pkg::od_trc_dec_free(h);
-        return;
-      end
-      wrap = sw_wrap;
-      nbytes = wrap ? cfg.dut_cfg.trace_ram_bytes : sw_wptr;
-      for (int unsigned i = 0; i < nbytes; i++) begin
-        int unsigned o;
-        o = wrap ? ((sw_wptr + i) % cfg.dut_cfg.trace_ram_bytes) : i;
-        if (!sw_ram.exists(o)) begin
-          st.fail("trace", $sformatf("the program did not read trace RAM byte %0d", o));
-          od_ref_pkg::od_trc_dec_free(h);
-          return;
-        end
-        od_ref_pkg::od_trc_dec_push_byte(h, 32'(sw_ram[o]));
-      end
     end
     ok = od_ref_pkg::od_trc_dec_run(h, 0, 32'(wrap)) != 0;
     why = ok ? "" : od_ref_pkg::od_trc_dec_error(h);
     dump(h, lost, stat);
+    rec_lo = 0;
+    rec_hi = recs.size();
+    tag = "";
     compare(h, ok, why, wrap, lost, stat);
     od_ref_pkg::od_trc_dec_free(h);
+  endtask
+
+  // The streams the program read from the RAM window (+trc_readback=sw), one per stretch
+  local task finish_sw(bit [31:0] lost, bit [31:0] stat);
+    bit after;
+    after = 1'b0;
+    for (int unsigned j = cur_lo; j < recs.size(); j++) after |= recs[j].traced;
+    if (cap_off.size() == 0 || sw_ram.size() != 0 || sw_wptr_seen || after) close_capture();
+    foreach (cap_off[c]) begin
+      chandle h;
+      bit     ok;
+      string  why;
+      tag = (cap_off.size() > 1) ? $sformatf("stream %0d of %0d: ", c + 1, cap_off.size()) : "";
+      if (cap_err[c] != "") begin
+        st.fail("trace", {tag, cap_err[c]});
+        return;
+      end
+      h = od_ref_pkg::od_trc_dec_new();
+      load_image(h);
+      for (int unsigned i = 0; i < cap_len[c]; i++) begin
+        od_ref_pkg::od_trc_dec_push_byte(h, 32'(cap_bytes[cap_off[c] + i]));
+      end
+      ok = od_ref_pkg::od_trc_dec_run(h, 0, 32'(cap_wrap[c])) != 0;
+      why = ok ? "" : od_ref_pkg::od_trc_dec_error(h);
+      dump(h, lost, stat);
+      rec_lo = cap_lo[c];
+      rec_hi = cap_hi[c];
+      compare(h, ok, why, cap_wrap[c], lost, stat);
+      od_ref_pkg::od_trc_dec_free(h);
+      if (!st.passed || st.errors != 0) return;
+    end
   endtask
 
   local function void load_image(chandle h);
@@ -432,6 +654,10 @@ class od_trace_checker extends od_retire_listener;
   // The record-level items of the segment from item i match recs from j on (the first `lim`
   // of them, or the whole segment with lim = 0: a loop passes the same PCs many times, and a
   // segment after a lost span is placed where all of it matches)
+  local function void tfail(string msg);
+    st.fail("trace", {tag, msg});
+  endfunction
+
   local function bit ahead_ok(chandle h, int unsigned i, int unsigned j, int unsigned lim);
     int unsigned n;
     int unsigned k;
@@ -443,7 +669,7 @@ class od_trace_checker extends od_retire_listener;
       if (kind == IT_OFF || kind == IT_GAP) break;
       if (kind == IT_SYNC && item(h, x, 2) != 0) break;
       if (kind != IT_INSN && kind != IT_TRAP) continue;
-      if (j + k >= recs.size()) break;
+      if (j + k >= rec_hi) break;
       if (recs[j + k].pc != item(h, x, 1) || recs[j + k].trap != (kind == IT_TRAP)) return 1'b0;
       k++;
     end
@@ -469,7 +695,7 @@ class od_trace_checker extends od_retire_listener;
     bit          int_seen;
     bit          bad;
     n = od_ref_pkg::od_trc_dec_items(h);
-    ptr = 0;
+    ptr = rec_lo;
     matched = 0;
     first = 0;
     gaps = 0;
@@ -477,7 +703,7 @@ class od_trace_checker extends od_retire_listener;
     any_skip = bench_en || wrap;   // the start (bench enable, wrapped RAM) may be lost
     int_seen = 1'b0;
     bad = 1'b0;
-    for (int unsigned i = 0; i < n && ptr < recs.size() && !bad; i++) begin
+    for (int unsigned i = 0; i < n && ptr < rec_hi && !bad; i++) begin
       int unsigned kind;
       bit [31:0]   pc;
       int unsigned aux;
@@ -501,7 +727,7 @@ class od_trace_checker extends od_retire_listener;
               bit          has32;
               has32 = 1'b0;
               j32 = 0;
-              for (j = ptr; j < recs.size(); j++) begin
+              for (j = ptr; j < rec_hi; j++) begin
                 if (recs[j].pc == item(h, x, 1) && ahead_ok(h, x, j, 32)) begin
                   if (!has32) j32 = j;
                   has32 = 1'b1;
@@ -522,11 +748,11 @@ class od_trace_checker extends od_retire_listener;
               continue;   // an empty segment
             end
             if (!found) begin
-              if (j < recs.size()) begin
-                st.fail("trace", $sformatf("%s is traced by the filters but not in the trace %s",
+              if (j < rec_hi) begin
+                tfail($sformatf("%s is traced by the filters but not in the trace %s",
                                            rec_str(j), "(before a SYNC)"));
               end else begin
-                st.fail("trace", $sformatf("no record matches the segment of the SYNC at %s",
+                tfail($sformatf("no record matches the segment of the SYNC at %s",
                                            $sformatf("0x%08h (item %0d)", pc, i)));
               end
               bad = 1'b1;
@@ -544,7 +770,7 @@ class od_trace_checker extends od_retire_listener;
           if (!seg) continue;
           if (!recs[ptr].intr || recs[ptr].intr_id != aux[6:0] ||
               recs[ptr].intr_ovf != aux[7]) begin
-            st.fail("trace", $sformatf("interrupt entry (source %0d%s) in the trace, %s", aux[6:0],
+            tfail($sformatf("interrupt entry (source %0d%s) in the trace, %s", aux[6:0],
                                        aux[7] ? ", overflow trap" : "", rec_str(ptr)));
             bad = 1'b1;
           end
@@ -555,31 +781,31 @@ class od_trace_checker extends od_retire_listener;
           if (!seg) continue;
           e = recs[ptr];
           if (e.pc != pc || e.trap != (kind == IT_TRAP) || (e.trap && e.cause != 6'(aux))) begin
-            st.fail("trace", $sformatf("the trace gives %s 0x%08h%s, the retire stream %s",
+            tfail($sformatf("the trace gives %s 0x%08h%s, the retire stream %s",
                                        (kind == IT_TRAP) ? "a trap at" : "pc", pc,
                                        (kind == IT_TRAP) ? $sformatf(" (cause %0d)", aux) : "",
                                        rec_str(ptr)));
             bad = 1'b1;
           end else if (e.intr && !int_seen) begin
-            st.fail("trace", $sformatf("no interrupt entry in the trace before %s", rec_str(ptr)));
+            tfail($sformatf("no interrupt entry in the trace before %s", rec_str(ptr)));
             bad = 1'b1;
           end else if ((aux & IA_CHAIN) != 0 && (!e.chain || e.intr_id != aux[6:0])) begin
-            st.fail("trace", $sformatf("CHAIN (source %0d) in the trace, %s%s", aux[6:0],
+            tfail($sformatf("CHAIN (source %0d) in the trace, %s%s", aux[6:0],
                                        rec_str(ptr), e.chain ? "" : " is no tail chain"));
             bad = 1'b1;
           end else if ((aux & IA_RET) != 0 && (!e.mret || e.chain)) begin
-            st.fail("trace", $sformatf("RET in the trace, %s is no returning MRET", rec_str(ptr)));
+            tfail($sformatf("RET in the trace, %s is no returning MRET", rec_str(ptr)));
             bad = 1'b1;
           end else if (e.chain && (aux & IA_CHAIN) == 0) begin
-            st.fail("trace", $sformatf("%s is a tail chain, the trace has no CHAIN",
+            tfail($sformatf("%s is a tail chain, the trace has no CHAIN",
                                        rec_str(ptr)));
             bad = 1'b1;
           end else if (item(h, i, 3) != 32'(e.priv)) begin
-            st.fail("trace", $sformatf("the trace gives privilege %0d for %s (model: %0d)",
+            tfail($sformatf("the trace gives privilege %0d for %s (model: %0d)",
                                        item(h, i, 3), rec_str(ptr), e.priv));
             bad = 1'b1;
           end else if (!e.traced && !e.unsure) begin
-            st.fail("trace", $sformatf("%s is in the trace, the filters do not trace it",
+            tfail($sformatf("%s is in the trace, the filters do not trace it",
                                        rec_str(ptr)));
             bad = 1'b1;
           end
@@ -587,7 +813,15 @@ class od_trace_checker extends od_retire_listener;
           matched++;
           ptr++;
         end
-        IT_OFF: seg = 1'b0;
+        IT_OFF: begin
+          // the OFF carries the next_pc of the last traced record: the record after it
+          if (end_off && seg && recs[ptr].pc != pc) begin
+            tfail($sformatf("OFF at 0x%08h (item %0d) after the last decoded record, %s%s", pc, i,
+                            "the retire stream goes on at ", rec_str(ptr)));
+            bad = 1'b1;
+          end
+          seg = 1'b0;
+        end
         IT_GAP: begin
           seg = 1'b0;
           any_skip = 1'b1;
@@ -597,43 +831,56 @@ class od_trace_checker extends od_retire_listener;
       endcase
     end
     if (bad) return;
-    if (!dec_ok && ptr < recs.size()) begin
-      st.fail("trace", $sformatf("undecodable trace (%0d records matched): %s", matched, why));
+    if (!dec_ok && ptr < rec_hi) begin
+      tfail($sformatf("undecodable trace (%0d records matched): %s", matched, why));
       return;
     end
     if (!dec_ok) begin
       $display("TRACE note: after the end of the test: %s", why);
     end
-    for (int unsigned j = ptr; j < recs.size(); j++) begin
+    for (int unsigned j = ptr; j < rec_hi; j++) begin
       if (recs[j].traced && !recs[j].unsure && !any_skip) begin
-        st.fail("trace", $sformatf("missing trace at the end: %s and %0d later records", rec_str(j),
-                                   recs.size() - j - 1));
+        tfail($sformatf("missing trace at the end: %s and %0d later records", rec_str(j),
+                        rec_hi - j - 1));
         return;
       end
     end
-    if (matched == 0 && recs.size() != 0) begin
-      st.fail("trace", "no record of the run is in the trace");
+    if (end_off && (n == 0 || item(h, n - 1, 0) != IT_OFF)) begin
+      int unsigned left;
+      left = 0;
+      for (int unsigned j = ptr; j < rec_hi; j++) left += int'(recs[j].traced);
+      tfail($sformatf({"the stream (%0d bytes) ends %s, not with the OFF of the stop: %0d ",
+                       "records of the traced stretch after the last decoded one (%s)"},
+                      od_ref_pkg::od_trc_dec_bytes(h),
+                      (n == 0) ? "without items" :
+                      $sformatf("with item kind %0d at 0x%08h", item(h, n - 1, 0),
+                                item(h, n - 1, 1)), left,
+                      (ptr < rec_hi) ? rec_str(ptr) : "none"));
       return;
     end
-    if (min_frac != 0 && matched * 100 < min_frac * recs.size()) begin
-      st.fail("trace", $sformatf("%0d of %0d records traced, below %0d %%", matched, recs.size(),
-                                 min_frac));
+    if (matched == 0 && rec_hi != rec_lo) begin
+      tfail("no record of the run is in the trace");
+      return;
+    end
+    if (min_frac != 0 && matched * 100 < min_frac * (rec_hi - rec_lo)) begin
+      tfail($sformatf("%0d of %0d records traced, below %0d %%", matched, rec_hi - rec_lo,
+                      min_frac));
     end
     ovf = od_ref_pkg::od_trc_dec_count(h, P_OVF);
     nbytes = od_ref_pkg::od_trc_dec_bytes(h);
     if (ovf_mode == "forbid" && (ovf != 0 || lost != 0 || stat[1])) begin
-      st.fail("trace", $sformatf("packets lost: %0d OVF packets, TRLOST %0d, TRSTAT.OVF %0d",
+      tfail($sformatf("packets lost: %0d OVF packets, TRLOST %0d, TRSTAT.OVF %0d",
                                  ovf, lost, stat[1]));
     end
     if (ovf_mode == "require" && (ovf == 0 || lost == 0)) begin
-      st.fail("trace", $sformatf("no loss (%0d OVF packets, TRLOST %0d): the test needs one", ovf,
+      tfail($sformatf("no loss (%0d OVF packets, TRLOST %0d): the test needs one", ovf,
                                  lost));
     end
-    $display("%s", $sformatf({"TRACE %s %s: %0d bytes (%s), %0d packets, %0d of %0d records ",
+    $display("%s", $sformatf({"TRACE %s%s %s: %0d bytes (%s), %0d packets, %0d of %0d records ",
                               "matched (first #%0d), %0d overflow gaps, TRLOST %0d, %0.3f bytes ",
                               "per traced instruction, cycle at the end of the test %0d"},
-                             cfg.test_name, cfg.cfg_name, nbytes, readback, pkts(h), matched,
-                             recs.size(), first, gaps, lost,
+                             tag, cfg.test_name, cfg.cfg_name, nbytes, readback, pkts(h), matched,
+                             rec_hi - rec_lo, first, gaps, lost,
                              (matched == 0) ? 0.0 : real'(nbytes) / real'(matched), done_cycle));
   endfunction
 
