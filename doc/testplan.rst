@@ -1943,6 +1943,13 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
    * - hardware loops: LCTX after loop setups and CSR writes, back edges from the loop rule
      - ``trc_loop_basic``, ``trc_rand_hwloop_1``, ``trc_loop_fir``
      - N S
+   * - a conditional branch as the last instruction of a hardware-loop body: the outcome bit
+       of the branch itself (doc/trace.rst, BMAP, Decoder algorithm), taken (the count kept)
+       and not taken with the back edge (doc/isa.rst, Loop semantics): BEQ to the loop end
+       taken in one pass of six (LPSETUPI 6), BLT to the loop start, C.BNEZ (loop 1), BRF, a
+       nested inner loop
+     - ``trc_loop_brend``
+     - N S
    * - interrupts: INT (source, overflow trap flag), nesting with shadow-stack overflow and
        underflow (EXC 24, 25), tail chains (CHAIN), late arrival, interrupts inside loops
      - ``trc_irq_nest``, ``trc_irq_preempt``, ``trc_irq_morph``, ``trc_irq_chain_late``,
@@ -1974,6 +1981,17 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
        cycle at the end of the test of ``loop_fir``/``trc_loop_fir`` and
        ``ctrl_ipc``/``trc_ctrl_ipc`` (equal required)
      - N
+   * - the stop (Sinks; Registers, ``TRSTAT.BUSY``): sixteen stops one cycle apart after a pump
+       of ``la``; ``jalr`` pairs and a BNEZ, each followed by a loop on ``TRSTAT`` until
+       ``BUSY`` is 0. RAM sink (``TRCTRL`` 0x3001, stop 0x3000): the program reads ``TRWPTR``
+       and the window at once, and ``TRWPTR`` again after a wait (unchanged required); each of
+       the sixteen streams must end with the OFF of the stop after every outcome bit
+       (``+trc_end_off``). The same with ``TRCTRL.FLUSH`` written in every pass and debug reads
+       of ``TRRDATA`` back to back (``+trc_apb_poll``). Port sink (0x3003, stop 0x3002) with
+       ready in 50 % of the cycles: no word may leave ``trace_o`` after a ``TRSTAT`` read of
+       ``BUSY`` = 0 (``+trc_idle_check``)
+     - ``trc_busy_stop_ram``, ``trc_busy_stop_flush``, ``trc_busy_stop_port``
+     - N S
    * - timestamps (``TRCTRL.TSEN``: SYNC with T, TS packets)
      - ``trc_timestamp``
      - N S
@@ -1985,9 +2003,9 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
      - N S
 
 Not covered: the stop-when-full RAM mode, the timestamp values (the decoder follows them, nothing
-checks them against time) and ``TRTSPRE``, ``TRCTRL.FLUSH`` while tracing, the APB window's error answers
-beyond what the debug predictor checks in passing, reads of the RAM during tracing, reset with
-the trace on. Results: below (Instruction trace results).
+checks them against time) and ``TRTSPRE``, the APB window's error answers beyond what the debug
+predictor checks in passing, reset with the trace on. ``TRCTRL.FLUSH`` while tracing and debug
+reads of the RAM during tracing only in ``trc_busy_stop_flush``. Results: below (Instruction trace results).
 
 Instruction trace results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
