@@ -1648,10 +1648,12 @@ decoder written from doc/trace.rst alone (not from the RTL):
   describes the same point later in the stream (after the matching RET for EXC and INT, after
   RESUME for HALT, the SYNC's own pair); doc/known_issues.rst. A wrapped RAM is decoded from the
   first SYNC after ``TRWPTR`` from which the rest decodes.
-* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (8 cases in ``dv/ref/test/run.sh``, part of
+* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (9 cases in ``dv/ref/test/run.sh``, part of
   ``make unit-test``): streams built with an encoder of the page's tables over small programs:
   the branch-loop, jump, RVC, exception and return walk with privileges; the address fields
   k = 0 .. 4; a loop setup resolved by LCTX with an interrupt inside the body (the lookahead);
+  a conditional branch as the last instruction of a loop body, taken (to the loop end, to the
+  loop start: the count kept) and not taken (the back edge);
   a tail chain, the overflow-trap flag and a count-0 setup; overflow gap and resync with a
   periodic SYNC and timestamps; halt and resume with packets before the first SYNC ignored; the
   wrapped-RAM search; five format errors.

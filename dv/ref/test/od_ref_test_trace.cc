@@ -328,6 +328,67 @@ TEST_CASE(trace_dec_loop_interrupt) {
                   {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_OFF, 0x14}});
 }
 
+// A conditional branch as the last instruction of a loop body (doc/isa.rst, Loop semantics;
+// doc/trace.rst, Decoder algorithm): its own outcome bit; taken goes to the target with the
+// count unchanged, not taken goes on with the loop rule (the back edge, the count decrements)
+TEST_CASE(trace_dec_loop_end_branch) {
+  {
+    // LPSETUPI 6, BEQ x10, x11 to the loop end, taken in pass 5: the loop is left with count 2
+    Prog p;
+    p.at(0x00, odt::dsp::lpsetupi(0, 6, 16));   // start 0x04, end 0x10
+    p.at(0x04, NOP);
+    p.at(0x08, NOP);
+    p.at(0x0C, b(4, 11, 10, 0));                // beq x10, x11, 0x10
+    p.at(0x10, NOP);
+    p.at(0x14, NOP);
+    Decoder d;
+    p.load(d);
+    Enc e;
+    e.sync(0x00);
+    e.lpair();
+    e.lctx(0, true, 0x04, 0x10, 6);
+    e.lctx(1);
+    e.bmap({0, 0, 0, 0, 1});
+    e.off(0x14);
+    feed(d, e);
+    CHECK(d.run());
+    if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+    std::vector<Ex> ex = {{IT_SYNC, 0}, {IT_INSN, 0}};
+    for (int i = 0; i < 5; ++i) {
+      ex.push_back({IT_INSN, 4});
+      ex.push_back({IT_INSN, 8});
+      ex.push_back({IT_INSN, 0xC});
+    }
+    ex.push_back({IT_INSN, 0x10});
+    ex.push_back({IT_OFF, 0x14});
+    check_items(d, ex);
+  }
+  {
+    // LPSETUPI 2, BNE to the loop start taken in pass 1 (the count kept), then two passes
+    // not taken (back edge, then the fall-through)
+    Prog p;
+    p.at(0x00, odt::dsp::lpsetupi(0, 2, 12));   // start 0x04, end 0x0C
+    p.at(0x04, NOP);
+    p.at(0x08, b(-4, 0, 1, 1));                 // bne x1, x0, 0x04
+    p.at(0x0C, NOP);
+    p.at(0x10, NOP);
+    Decoder d;
+    p.load(d);
+    Enc e;
+    e.sync(0x00);
+    e.lpair();
+    e.lctx(0, true, 0x04, 0x0C, 2);
+    e.lctx(1);
+    e.bmap({1, 0, 0});
+    e.off(0x10);
+    feed(d, e);
+    CHECK(d.run());
+    if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+    check_items(d, {{IT_SYNC, 0}, {IT_INSN, 0}, {IT_INSN, 4}, {IT_INSN, 8}, {IT_INSN, 4},
+                    {IT_INSN, 8}, {IT_INSN, 4}, {IT_INSN, 8}, {IT_INSN, 0xC}, {IT_OFF, 0x10}});
+  }
+}
+
 // Tail chain into a second handler, overflow trap flag of INT, count 0 setup skips the body
 TEST_CASE(trace_dec_chain_and_skip) {
   Prog p = prog_loop();
