@@ -1986,7 +1986,7 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
        ``BUSY`` is 0. RAM sink (``TRCTRL`` 0x3001, stop 0x3000): the program reads ``TRWPTR``
        and the window at once, and ``TRWPTR`` again after a wait (unchanged required); each of
        the sixteen streams must end with the OFF of the stop after every outcome bit
-       (``+trc_end_off``). The same with ``TRCTRL.FLUSH`` written in every pass and debug reads
+       (``+trc_last_off``). The same with ``TRCTRL.FLUSH`` written in every pass and debug reads
        of ``TRRDATA`` back to back (``+trc_apb_poll``). Port sink (0x3003, stop 0x3002) with
        ready in 50 % of the cycles: no word may leave ``trace_o`` after a ``TRSTAT`` read of
        ``BUSY`` = 0 (``+trc_idle_check``)

@@ -1685,7 +1685,7 @@ decoder written from doc/trace.rst alone (not from the RTL):
   (after it read the window) to the next such store is a stream of its own (the program's
   reads of ``TRWPTR`` and ``TRSTAT`` before its first window load give its size), decoded and
   compared with the records of that stretch.
-* The stop (doc/trace.rst, Sinks and Registers, ``TRSTAT.BUSY``): ``+trc_end_off`` requires
+* The stop (doc/trace.rst, Sinks and Registers, ``TRSTAT.BUSY``): ``+trc_last_off`` requires
   every OFF of a stream at the record that follows the last decoded one (the ``next_pc`` of
   the last traced record) and the stream to end with an OFF (after ``BUSY`` reads 0 the OFF of
   the stop and every outcome bit before it are in the sink). ``+trc_idle_check`` watches the

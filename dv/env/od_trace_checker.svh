@@ -21,7 +21,7 @@
 //                       end); +trc_block_at=C +trc_block_len=N: low for N cycles from cycle C
 //   +trc_ovf=allow|forbid|require  lost packets (default allow); forbid also reads TRLOST = 0
 //   +trc_min_frac=P     at least P % of the retired records must be traced and matched
-//   +trc_end_off        every OFF of the stream is at the first record not traced after the
+//   +trc_last_off        every OFF of the stream is at the first record not traced after the
 //                       last decoded one, and the stream ends with an OFF (a stop with EN = 0
 //                       forms the OFF after the last outcome bits; TRSTAT.BUSY = 0 says they
 //                       are in the sink)
@@ -31,7 +31,7 @@
 //                       bench's own APB read of BUSY = 0 at the end
 //   +trc_apb_poll       the bench reads TRRDATA over the APB back to back while the program
 //                       runs (debug reads of the trace RAM during the trace)
-//   +trc_dump           print every decoded item
+//   +trc_dump           print every decoded item (and the bytes of each software read-back)
 // With +trc_readback=sw every stretch from a TRCTRL write that sets EN (after the program read
 // the RAM window) to the next such write is a stream of its own: its window loads are decoded
 // and compared with the records of that stretch.
@@ -176,7 +176,8 @@ class od_trace_checker extends od_retire_listener;
     min_frac = 0;
     void'($value$plusargs("trc_min_frac=%d", min_frac));
     unsure_groups = 32;
-    end_off = $test$plusargs("trc_end_off");
+    // (no name here may start with another test plusarg's name: trc_en, trc_sw, trc_block)
+    end_off = $test$plusargs("trc_last_off");
     idle_check = $test$plusargs("trc_idle_check");
     idle_reads = 0;
     late_words = 0;
@@ -188,7 +189,8 @@ class od_trace_checker extends od_retire_listener;
     rec_hi = 0;
     tag = "";
     if ($value$plusargs("trc_ready=%d", n)) sink.ready_pct = n;
-    sink.blocked = $test$plusargs("trc_block");
+    // $test$plusargs matches a prefix: +trc_block_at and +trc_block_len are not +trc_block
+    sink.blocked = $test$plusargs("trc_block") && !$test$plusargs("trc_block_");
     void'($value$plusargs("trc_block_at=%d", sink.block_at));
     void'($value$plusargs("trc_block_len=%d", sink.block_len));
     // the bench's registers are the model's from the start; the program's start at reset values
@@ -612,6 +614,14 @@ class od_trace_checker extends od_retire_listener;
       load_image(h);
       for (int unsigned i = 0; i < cap_len[c]; i++) begin
         od_ref_pkg::od_trc_dec_push_byte(h, 32'(cap_bytes[cap_off[c] + i]));
+      end
+      if ($test$plusargs("trc_dump")) begin
+        string b;
+        b = "";
+        for (int unsigned i = 0; i < cap_len[c]; i++) begin
+          b = {b, $sformatf(" %02h", cap_bytes[cap_off[c] + i])};
+        end
+        $display("TRACE %sbytes (records %0d .. %0d):%s", tag, cap_lo[c], cap_hi[c], b);
       end
       ok = od_ref_pkg::od_trc_dec_run(h, 0, 32'(cap_wrap[c])) != 0;
       why = ok ? "" : od_ref_pkg::od_trc_dec_error(h);

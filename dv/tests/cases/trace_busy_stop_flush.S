@@ -5,7 +5,7 @@
    TRWPTR bytes). Sixteen stops as in trace_busy_stop_ram, with a write of TRCTRL = EN | FLUSH
    in every pass of the pump (trace_busy_stop.inc); the test bench reads TRRDATA over the APB
    back to back while the program runs (+trc_apb_poll). Each stream read after BUSY 0 must
-   end with the OFF of the stop after every outcome bit (+trc_end_off), and TRWPTR must not
+   end with the OFF of the stop after every outcome bit (+trc_last_off), and TRWPTR must not
    move after BUSY read 0.
    Failure codes: 100 + 10 * phase + the check of trace_busy_stop.inc. */
 #include "od_test.h"

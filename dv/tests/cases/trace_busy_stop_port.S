@@ -6,7 +6,7 @@
    in half of the cycles (+trc_ready=50) and fails when a word leaves trace_o after a core-local
    TRSTAT read that returned BUSY 0 while the trace was stopped (+trc_idle_check); it decodes
    the whole port stream (sixteen segments, each from its SYNC to its OFF) and compares it with
-   the retire stream (+trc_end_off: each segment ends with its OFF).
+   the retire stream (+trc_last_off: each segment ends with its OFF).
    Failure codes: 100 + 10 * phase + the check of trace_busy_stop.inc. */
 #include "od_test.h"
 #include "od_trace_test.h"

@@ -5,7 +5,7 @@
    TRCTRL 0x3001 (RAM sink, circular, EN) and 0x3000 to stop. After each stop the program reads
    TRWPTR and the RAM window below it as soon as BUSY reads 0; the test bench decodes each of
    these sixteen streams (+trc_readback=sw) and requires that it ends with the OFF packet of the
-   stop at the first instruction not traced, after every outcome bit (+trc_end_off), and the
+   stop at the first instruction not traced, after every outcome bit (+trc_last_off), and the
    program checks that TRWPTR does not move after BUSY read 0.
    Failure codes: 100 + 10 * phase + the check of trace_busy_stop.inc. */
 #include "od_test.h"

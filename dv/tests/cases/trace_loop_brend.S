@@ -9,10 +9,11 @@
       taken in pass 5 only: 5 passes, the count stays at 2.
    2: LPSETUPI count 4, the body ends with BLT to the loop start, taken in passes 1 and 2: the
       taken passes keep the count, 6 passes in all, the count ends at 0.
-   3: loop 1, count 5, the body ends with C.BNEZ to the loop end, taken in pass 3 only.
+   3: loop 1, count 5, the body ends with C.BNEZ to the loop end, taken in pass 3 only: the
+      count stays at 3.
    4: loop 0, count 4, the body ends with BRF (Z of its register clear) to the loop end, taken
-      in pass 2 only.
-   5: loop 1 count 3 around loop 0 count 3, the inner body ends with a BNE that is never
+      in pass 2 only: the count stays at 3.
+   5: loop 1 count 3 around loop 0 count 3, the inner body ends with a BEQ that is never
       taken: 9 inner passes.
    Failure codes: the number of the failing check. */
 #include "od_test.h"
@@ -64,7 +65,7 @@ main:
 1:
   check_eq s2, 3, 5
   csrr t0, CSR_LP1COUNT
-  check_eq t0, 2, 6
+  check_eq t0, 3, 6
   csrw CSR_LP1COUNT, zero
 
   /* 4 */
@@ -79,7 +80,7 @@ main:
 1:
   check_eq s2, 2, 7
   csrr t0, CSR_LP0COUNT
-  check_eq t0, 2, 8
+  check_eq t0, 3, 8
   csrw CSR_LP0COUNT, zero
 
   /* 5 */
@@ -91,7 +92,7 @@ main:
   lpsetupi 0, 3, 1f
   addi a0, a0, 1
   addi s2, s2, 1
-  bne a0, a1, 1f
+  beq a0, a1, 1f
 1:
   addi s3, s3, 1
 2:
