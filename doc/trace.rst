@@ -397,7 +397,9 @@ The word FIFO (4 entries of 64 bits) drains to the sink selected by ``TRCTRL.SIN
 In both sinks byte ``j`` of a word is bits ``[8j+7:8j]``, the earlier byte in the lower lanes.
 Reading the RAM: stop the trace (``EN = 0``), wait for ``TRSTAT.BUSY = 0`` (everything formed
 has reached the sink, the last word padded with PAD bytes), then read ``TRWPTR`` bytes (or, with
-``WRAP``, the whole RAM starting at ``TRWPTR``). ``TRCTRL.FLUSH`` pads and writes the partial word
+``WRAP``, the whole RAM starting at ``TRWPTR``). ``BUSY`` counts the event formed in the cycle of
+the read as well: the OFF of a stop, with the last outcome bits, is formed in the first cycle with
+``EN`` 0, so a read in that cycle already shows it. ``TRCTRL.FLUSH`` pads and writes the partial word
 while tracing.
 
 Throughput and figures

@@ -34,7 +34,7 @@ module od_trace_ev
     output od_trace_lp_t   [NUM_HWLOOP-1:0] ev_lp_o,         // its loop context
     // Status
     output logic           [ EVQ_CNT_W-1:0] level_o,         // queued events
-    output logic                            busy_o,          // the queue is not empty
+    output logic                            busy_o,          // an event is queued or formed
     output logic                            hold_o,          // stall mode: hold issue
     output logic           [           3:0] lost_n_o,        // packets dropped this cycle
     output logic           [      TS_W-1:0] ts_o             // timestamp counter
@@ -309,7 +309,9 @@ module od_trace_ev
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign level_o  = q_count;
-  assign busy_o   = ev_valid_o;
+  // The event formed in this cycle counts: in the cycle EN falls it is the OFF with the last
+  // outcome bits, which reaches the queue only at the end of the cycle
+  assign busy_o   = ev_valid_o || push;
   assign hold_o   = hold_q;
   assign lost_n_o = drop ? npkt : '0;
   assign ts_o     = ts_q;
