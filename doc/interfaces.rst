@@ -170,7 +170,15 @@ Retire interface
 ``od_retire_bundle_t`` leaves ``od_core`` and ``od_dsp_top`` (port ``retire_o``): one record per
 slot per cycle, ``rec[0]`` always the older, each describing an instruction leaving W (committed,
 predicated off or trapping) with every state write and memory access. It is the input of the
-scoreboard and, in the next release, of the trace encoder; fields are commented in od_pkg.
+scoreboard and of the trace encoder; fields are commented in od_pkg.
+
+Control-transfer field of the record: ``taken`` is set for a conditional branch (RV branch,
+``C.BEQZ``, ``C.BNEZ``, ``BRF``) or a jump that went to its target, the branch unit's resolved
+outcome as E1 decides it (the same bit tells ``od_hwloop`` that the last instruction of a body was
+a taken transfer, which leaves the count); it is 0 for every other record and for a trapping one.
+``next_pc`` cannot replace it: a not-taken branch that is the last instruction of an active loop
+body has ``next_pc`` = the loop start (the back edge), as a taken branch to that start has. The
+trace encoder takes its outcome bits from it (doc/trace.rst, BMAP).
 
 Floating-point fields of the record:
 

@@ -16,7 +16,8 @@ Overview
   ``trc_lp_count_o`` (the committed hardware-loop registers, the values the shadow stack saves).
   The trap events (exception entry, interrupt entry, return, tail chain) are read from the
   records themselves: ``trap``/``trap_cause``, ``intr_before``/``intr_ovf``/``intr_id``,
-  ``tail_chain`` and the MRET instruction bits, with ``next_pc`` as the target of each.
+  ``tail_chain`` and the MRET instruction bits, with ``next_pc`` as the target of each; the
+  outcome of a conditional branch is the record's ``taken``.
 * Throughput: two records every cycle, sustained, without ever holding the core (unless the
   stall mode is on, below). One packet is formed per cycle; the packet stream is packed into
   64-bit words; the sink takes one word per cycle.
@@ -91,9 +92,11 @@ byte   bits    field
 
 One outcome bit is recorded for every traced retired record that is a conditional branch:
 an RV branch (opcode ``BRANCH``), ``C.BEQZ``, ``C.BNEZ``, or a branch on predicate ``BRF``
-(custom-3, ``f3 = 010``, every predicate including "always"). The bit is 1 when ``next_pc`` differs
-from ``pc`` plus the instruction length (for a branch to the next instruction both outcomes give
-the same PC). Direct jumps (``JAL``, ``C.J``, ``C.JAL``) have no bit and no packet. A trapping
+(custom-3, ``f3 = 010``, every predicate including "always"). The bit is the branch's own
+resolved outcome, the record's ``taken``: 1 when the branch went to its target. ``next_pc`` cannot
+give it: a not-taken branch that is the last instruction of an active loop body continues at the
+loop start (the back edge, the count decrements), as a taken branch to that start does (the
+count unchanged). Direct jumps (``JAL``, ``C.J``, ``C.JAL``) have no bit and no packet. A trapping
 branch is an exception, not a bit.
 
 Hardware-loop back edges are not bits of the map: the loop context packet (LCTX, below) gives
@@ -288,11 +291,11 @@ decoder reads packets in order; between packets it *walks* the program image.
   loops.
 * BMAP: append its ``n`` bits to the queue.
 * Walk step, from ``p``: decode the instruction at ``p`` from the image and report it retired at
-  ``p``. A conditional branch takes the oldest queued bit (taken: ``p`` = target; else the next
-  instruction); when the queue is empty the walk stops *before* the branch. A direct jump goes to
-  its target. An indirect jump or an MRET stops the walk before it (its packet follows). A
-  loop-writing instruction (list above, step 7) other than MRET is reported and stops the walk
-  after it with ``p`` unresolved. Any other instruction goes to ``p`` + length, then the loop rule
+  ``p``. A conditional branch takes the oldest queued bit (taken: ``p`` = target; not taken: the
+  next instruction, with the loop rule below as after any other instruction); when the queue is
+  empty the walk stops *before* the branch. A direct jump goes to its target. An indirect jump
+  or an MRET stops the walk before it (its packet follows). A loop-writing instruction (list
+  above, step 7) other than MRET is reported and stops the walk after it with ``p`` unresolved. Any other instruction goes to ``p`` + length, then the loop rule
   of the ISA page applies with the decoder's loop registers (loop 0 before loop 1: an instruction
   whose end address equals ``end`` of a loop with count not 0 decrements the count and goes to
   ``start`` when the count was above 1; a taken branch or jump at the end leaves the count).

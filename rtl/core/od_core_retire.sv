@@ -166,6 +166,7 @@ module od_core_retire
     if (cmt) begin
       r.mem = w.mem;
     end
+    r.taken = w.ins.cf_taken && !w.ins.exc;
     if (w.ins.exc) begin
       r.next_pc = trap_pc;
     end else if (w.ins.mret) begin
@@ -190,6 +191,7 @@ module od_core_retire
       rec[0].trap       = 1'b1;
       rec[0].trap_cause = od_isa_pkg::EXC_SS_UNDERFLOW;
       rec[0].trap_tval  = '0;
+      rec[0].taken      = 1'b0;
       rec[0].next_pc    = trap_pc_i;
     end
     // accumulator writes of the slot-1 instruction (od_mac's W stage; 0 unless it is MAC class

@@ -607,6 +607,10 @@ package od_pkg;
     word_t                csr_wdata;
     // memory accesses ([1] only for the Y half of the dual load)
     od_retire_mem_t [1:0] mem;
+    // taken: a conditional branch or jump that went to its target, the branch unit's resolved
+    // outcome (0 for every other and every trapping record). A not-taken branch that ends an
+    // active loop body has next_pc = the loop start (the back edge) and taken 0.
+    logic                 taken;
     logic [31:0]          next_pc;       // PC of the next instruction in program order
   } od_retire_t;
 

@@ -1,7 +1,8 @@
 // od_trace_in: input stage of the instruction trace encoder (doc/trace.rst, Pipeline).
 // Function: classifies each retire record from its instruction bits (conditional branch,
-// indirect jump, MRET, loop-writing instruction), computes whether it left the sequential path
-// and compares its PC with the two filter addresses, then registers the result with halted_i.
+// indirect jump, MRET, loop-writing instruction), takes a branch's outcome from the record's
+// taken bit (at a loop end next_pc cannot tell a not-taken branch from a taken one) and compares
+// its PC with the two filter addresses, then registers the result with halted_i.
 // The privilege and the committed loop registers come from od_core in the cycle the records are
 // in W; LP_DELAY registers line them up with the records (od_core's retire register,
 // od_retire_port and this stage), so they describe the state before the records of the cycle;
@@ -40,7 +41,6 @@ module od_trace_in
   function automatic od_trace_rec_t classify(od_retire_t r, logic [31:1] start, logic [31:1] stop);
     od_trace_rec_t        c;
     logic          [31:0] ins;
-    logic          [31:0] seq_pc;
     logic                 rv_br;
     logic                 c_br;
     logic                 brf;
@@ -49,7 +49,6 @@ module od_trace_in
     logic                 lpset;
     logic                 csr_lp;
     ins = r.raw;
-    seq_pc = r.pc + (r.rvc ? 32'd2 : 32'd4);
     rv_br = !r.rvc && (ins[6:0] == od_isa_pkg::OPC_BRANCH);
     c_br = r.rvc && (ins[1:0] == 2'b01) && (ins[15:14] == 2'b11);
     brf = !r.rvc && (ins[6:0] == od_isa_pkg::OPC_CUSTOM3) && (ins[14:12] == od_isa_pkg::C3_BRF);
@@ -71,7 +70,7 @@ module od_trace_in
     c.chain = r.tail_chain;
     c.id = r.intr_id;
     c.br = (rv_br || c_br || brf) && !r.trap;
-    c.taken = (r.next_pc != seq_pc);
+    c.taken = r.taken;
     c.ind = (rv_jalr || c_jr) && !r.trap;
     c.mret = !r.rvc && (ins == InsMret) && !r.trap;
     c.lpw = (lpset || csr_lp) && !r.trap;

@@ -117,7 +117,7 @@ package od_trace_pkg;
     logic       chain;     // tail-chaining MRET
     logic [6:0] id;        // intr_id
     logic       br;        // conditional branch (RV, C.BEQZ/C.BNEZ, BRF)
-    logic       taken;     // next_pc is not pc + length
+    logic       taken;     // the branch went to its target (retire record's taken)
     logic       ind;       // JALR, C.JR, C.JALR
     logic       mret;
     logic       lpw;       // loop-writing instruction (loop setup, CSR op on a loop CSR)
