@@ -448,7 +448,8 @@ Pipeline
 5. ``od_trace_sink``: the word FIFO, the RAM (``od_ram_1p``, ``Cfg.trace_ram_bytes / 8`` words
    of 64 bits), the write pointer and flags, and the port.
 6. ``od_trace_regs``: the registers, the core-local port and the core side of the APB bridge;
-   ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake``.
+   ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake`` and,
+   in the core clock, the reset-domain synchronizer of the register block's answer (below).
 
 Registers
 ---------
@@ -457,6 +458,17 @@ The same map at core-local offset ``0x3300 + x`` (``Cfg.periph_base`` + offset; 
 of 32 bits; a byte or halfword store writes its lanes) and at debug APB offset ``0x3800 + x``
 (32-bit accesses, ``PSTRB = 4'hF``). Unlisted offsets in ``0x3300`` to ``0x33FF`` raise an access
 fault (core) or PSLVERR (APB). Reset values in the table; bits not listed read 0.
+
+The encoder and its registers are reset with the core (``rst_ni``); the APB side of the window
+(``od_trace_apb``) is reset by the debug reset only and answers every access across a core reset,
+as the debug unit does for its own (doc/debug.rst, Resets). It presents an access to the register
+block with a tag that alternates per access; the block holds its answer with a done flag and
+that tag, which reach the APB side, together with the block's out-of-reset flag, through a
+two-flop ``od_sync`` reset by the debug reset. An access made while the core is in reset, and one
+in progress when the core reset asserts that the block has not answered, end with PSLVERR and
+PRDATA 0; the window works again once the reset is released. The register block takes no access
+in the first cycle after its release, by which time the APB side has seen the reset and
+withdrawn an access that was in progress.
 
 =====  =========  ======  =======================================================  ==========
 x      name       access  fields                                                   reset

@@ -213,44 +213,53 @@ module od_trace
   // Registers and the APB window
   // ---------------------------------------------------------------------------------------------
   logic              apb_valid;
-  logic              apb_ready;
+  logic              apb_tag;
   od_trace_apb_req_t apb_req;
-  logic              apb_rsp_valid;
+  logic              regs_live;
+  logic              apb_done;
+  logic              apb_done_tag;
   od_trace_apb_rsp_t apb_rsp;
+  logic              apb_rst_n;  // core or debug reset: the register block's APB answer state
   logic              busy;
 
-  assign busy = ev_busy || ser_busy || !pack_empty || sink_busy;
+  // The AND of two resets released in this clock is released in this clock as well
+  assign apb_rst_n = rst_ni && dbg_core_rst_ni;
+
+  assign busy      = ev_busy || ser_busy || !pack_empty || sink_busy;
 
   od_trace_regs #(
       .Cfg      (Cfg),
       .reg_req_t(reg_req_t)
   ) u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .reg_req_i      (reg_req_i),
-      .reg_rdata_o    (reg_rdata_o),
-      .late_o         (late_o),
-      .late_rdata_o   (late_rdata_o),
-      .apb_valid_i    (apb_valid),
-      .apb_ready_o    (apb_ready),
-      .apb_req_i      (apb_req),
-      .apb_rsp_valid_o(apb_rsp_valid),
-      .apb_rsp_o      (apb_rsp),
-      .ctrl_o         (ctrl),
-      .flush_o        (flush),
-      .wptr_we_o      (wptr_we),
-      .wptr_wdata_o   (wptr_wdata),
-      .rd_req_o       (rd_req),
-      .rd_addr_o      (rd_addr),
-      .rd_data_i      (rd_data),
-      .busy_i         (busy),
-      .level_i        (level),
-      .hold_i         (hold_o),
-      .lost_n_i       (lost_n),
-      .ts_i           (ts),
-      .wptr_i         (wptr),
-      .wrap_i         (wrap),
-      .full_i         (full)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .apb_rst_ni    (apb_rst_n),
+      .reg_req_i     (reg_req_i),
+      .reg_rdata_o   (reg_rdata_o),
+      .late_o        (late_o),
+      .late_rdata_o  (late_rdata_o),
+      .apb_valid_i   (apb_valid),
+      .apb_tag_i     (apb_tag),
+      .apb_req_i     (apb_req),
+      .live_o        (regs_live),
+      .apb_done_o    (apb_done),
+      .apb_done_tag_o(apb_done_tag),
+      .apb_rsp_o     (apb_rsp),
+      .ctrl_o        (ctrl),
+      .flush_o       (flush),
+      .wptr_we_o     (wptr_we),
+      .wptr_wdata_o  (wptr_wdata),
+      .rd_req_o      (rd_req),
+      .rd_addr_o     (rd_addr),
+      .rd_data_i     (rd_data),
+      .busy_i        (busy),
+      .level_i       (level),
+      .hold_i        (hold_o),
+      .lost_n_i      (lost_n),
+      .ts_i          (ts),
+      .wptr_i        (wptr),
+      .wrap_i        (wrap),
+      .full_i        (full)
   );
 
   od_trace_apb #(
@@ -264,9 +273,11 @@ module od_trace
       .clk_i          (clk_i),
       .dbg_core_rst_ni(dbg_core_rst_ni),
       .req_valid_o    (apb_valid),
-      .req_ready_i    (apb_ready),
+      .req_tag_o      (apb_tag),
       .req_o          (apb_req),
-      .rsp_valid_i    (apb_rsp_valid),
+      .live_i         (regs_live),
+      .done_i         (apb_done),
+      .done_tag_i     (apb_done_tag),
       .rsp_i          (apb_rsp)
   );
 

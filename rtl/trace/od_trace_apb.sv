@@ -1,14 +1,18 @@
 // od_trace_apb: APB slave of the trace registers (debug window 0x3800 to 0x3FFF) in the debug
 // clock domain, with the crossing to the core side (doc/trace.rst, Registers).
 // Function: an APB access phase with PADDR[1:0] = 0 (and PSTRB = 4'hF for a write) crosses as
-// one request word through od_cdc_handshake; the core side hands it to od_trace_regs, holds the
-// response and sends it back through a second od_cdc_handshake; the APB transfer ends with
-// PREADY (PSLVERR on a refused access). A misaligned access or a partial write ends with
-// PSLVERR on the debug side without a crossing.
-// Latency: two crossings plus the register access (about 60 to 80 ns at 100/400 MHz).
-// Handshakes: APB4 (PREADY low until the answer); the core side is od_trace_regs' valid/ready
-// request and its one-cycle response. Resets: dbg_rst_ni (debug domain) and dbg_core_rst_ni
-// (the same reset released in the core clock), so both ends of each crossing reset together.
+// one request word through od_cdc_handshake; the core side presents it to od_trace_regs with a
+// tag, waits for the register block's done flag with that tag (through a reset-domain
+// synchronizer: the block is reset with the core) and sends the answer back through a second
+// od_cdc_handshake; the APB transfer ends with PREADY (PSLVERR on a refused access). An access
+// while the core is in reset, or one a core reset interrupts, is answered with PSLVERR. A
+// misaligned access or a partial write ends with PSLVERR on the debug side without a crossing.
+// Latency: two crossings, the register access and the synchronizer (about 70 to 90 ns at
+// 100/400 MHz).
+// Handshakes: APB4 (PREADY low until the answer); toward od_trace_regs a level request with a
+// tag and a held answer with a done flag and tag. Resets: dbg_rst_ni (debug domain) and
+// dbg_core_rst_ni (the same reset released in the core clock), so both ends of each crossing
+// reset together; a core reset does not touch this module.
 module od_trace_apb
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -27,10 +31,13 @@ module od_trace_apb
     // Core clock domain
     input  logic              clk_i,            // core clock
     input  logic              dbg_core_rst_ni,  // debug reset released in the core clock
-    output logic              req_valid_o,      // a register access waits
-    input  logic              req_ready_i,      // od_trace_regs takes it
+    // Register block (od_trace_regs, reset with the core)
+    output logic              req_valid_o,      // an access is presented
+    output logic              req_tag_o,        // its tag
     output od_trace_apb_req_t req_o,            // the access
-    input  logic              rsp_valid_i,      // response of last cycle's access
+    input  logic              live_i,           // the register block is out of reset
+    input  logic              done_i,           // an answer is held
+    input  logic              done_tag_i,       // its tag
     input  od_trace_apb_rsp_t rsp_i             // its data and error
 );
 
@@ -120,10 +127,9 @@ module od_trace_apb
   // ---------------------------------------------------------------------------------------------
   logic              c_req_valid;
   logic              c_req_ready;
+  logic              c_rsp_valid;
   logic              c_rsp_ready;
   od_trace_apb_rsp_t c_rsp_q;
-  logic              c_rsp_pend_q;
-  logic              c_busy_q;  // a request was taken and its response is not sent yet
 
   od_cdc_handshake #(
       .T(od_trace_apb_req_t)
@@ -145,7 +151,7 @@ module od_trace_apb
   ) u_cdc_rsp (
       .clk_src_i  (clk_i),
       .rst_src_ni (dbg_core_rst_ni),
-      .src_valid_i(c_rsp_pend_q),
+      .src_valid_i(c_rsp_valid),
       .src_ready_o(c_rsp_ready),
       .src_data_i (c_rsp_q),
       .clk_dst_i  (dbg_clk_i),
@@ -156,34 +162,102 @@ module od_trace_apb
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Core side: one access at a time; the response is held until the crossing takes it
+  // Reset-domain crossing in the core clock: the register block is reset with the core, this side
+  // by the debug reset only, so the block's live flag and its done flag and tag (which a core
+  // reset changes at any time) pass two flops reset by the debug reset. The result word is only
+  // read when the synchronized done flag shows the access's tag. The live flag resets to 1: right
+  // after a debug reset no access is pending, and the core is not taken for one in reset.
   // ---------------------------------------------------------------------------------------------
-  assign req_valid_o = c_req_valid && !c_busy_q;
-  assign c_req_ready = req_ready_i && !c_busy_q;
+  localparam int unsigned RdcW = 3;
+  localparam logic [RdcW-1:0] RdcReset = 3'b100;  // live 1, done 0, tag 0
+
+  logic live_s;
+  logic done_s;
+  logic done_tag_s;
+
+  od_sync #(
+      .Stages    (2),
+      .Width     (RdcW),
+      .ResetValue(RdcReset)
+  ) u_sync_rdc (
+      .clk_i (clk_i),
+      .rst_ni(dbg_core_rst_ni),
+      .d_i   ({live_i, done_i, done_tag_i}),
+      .q_o   ({live_s, done_s, done_tag_s})
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Core side: one access at a time. An access is started when the response crossing is free,
+  // presented to the register block with a tag that alternates per access until the done flag
+  // shows that tag, and answered with PSLVERR when the block is in reset at the start or goes
+  // into reset before its answer. The request word is taken from its crossing in the cycle the
+  // response enters the other crossing.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    C_IDLE = 2'd0,  // waiting for a request
+    C_OP   = 2'd1,  // the access is presented to the register block
+    C_RESP = 2'd2   // the response enters its crossing
+  } core_state_e;
+
+  core_state_e c_state_q;
+  core_state_e c_state_d;
+  logic        c_tag_q;
+  logic        c_start;  // a request is started in this cycle
+  logic        c_result;  // the register block holds the answer of the access presented
+
+  assign c_start  = (c_state_q == C_IDLE) && c_req_valid && c_rsp_ready;
+  assign c_result = done_s && (done_tag_s == c_tag_q);
+
+  always_comb begin : p_core_next
+    c_state_d = c_state_q;
+    unique case (c_state_q)
+      C_IDLE: begin
+        if (c_start) begin
+          c_state_d = live_s ? C_OP : C_RESP;
+        end
+      end
+      C_OP: begin
+        if (c_result || !live_s) begin
+          c_state_d = C_RESP;
+        end
+      end
+      default: begin
+        c_state_d = C_IDLE;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge dbg_core_rst_ni) begin : p_core_q
     if (!dbg_core_rst_ni) begin
-      c_busy_q     <= 1'b0;
-      c_rsp_pend_q <= 1'b0;
+      c_state_q <= C_IDLE;
+      c_tag_q   <= 1'b0;
     end else begin
-      if (c_req_valid && c_req_ready) begin
-        c_busy_q <= 1'b1;
-      end else if (c_rsp_pend_q && c_rsp_ready) begin
-        c_busy_q <= 1'b0;
-      end
-      if (rsp_valid_i) begin
-        c_rsp_pend_q <= 1'b1;
-      end else if (c_rsp_ready) begin
-        c_rsp_pend_q <= 1'b0;
+      c_state_q <= c_state_d;
+      if (c_start && live_s) begin
+        c_tag_q <= !c_tag_q;
       end
     end
   end
 
+  // Response word: PSLVERR for an access refused or abandoned by a core reset, else the block's
+  // answer
   always_ff @(posedge clk_i) begin : p_core_data_q
-    if (rsp_valid_i) begin
+    if (c_start && !live_s) begin
+      c_rsp_q.err   <= 1'b1;
+      c_rsp_q.rdata <= '0;
+    end else if ((c_state_q == C_OP) && c_result) begin
       c_rsp_q <= rsp_i;
+    end else if ((c_state_q == C_OP) && !live_s) begin
+      c_rsp_q.err   <= 1'b1;
+      c_rsp_q.rdata <= '0;
     end
   end
+
+  // The access is withdrawn as soon as the block is seen in reset
+  assign req_valid_o = (c_state_q == C_OP) && live_s;
+  assign req_tag_o   = c_tag_q;
+  assign c_rsp_valid = (c_state_q == C_RESP);
+  assign c_req_ready = (c_state_q == C_RESP);
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -191,12 +265,20 @@ module od_trace_apb
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset for the assertions only.
   /* verilator lint_off SYNCASYNCNET */
-  a_apb_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni) rsp_valid_i |-> c_busy_q)
-  else $error("od_trace_apb: response without a request");
-  a_apb_one_rsp :
-  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni) rsp_valid_i |-> !c_rsp_pend_q)
-  else $error("od_trace_apb: second response while one is held");
+  a_apb_rsp_free :
+  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni) c_rsp_valid |-> c_rsp_ready)
+  else $error("od_trace_apb: response presented to a busy crossing");
+  a_apb_req_present :
+  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni)
+    (c_state_q != C_IDLE) |-> c_req_valid)
+  else $error("od_trace_apb: request withdrawn while it was executed");
+  a_apb_req_stable :
+  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni) req_valid_o && $past(
+      req_valid_o
+  ) |-> $stable(
+      {req_o, req_tag_o}
+  ))
+  else $error("od_trace_apb: access changed while presented");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -4,11 +4,13 @@
 // up) and the APB bridge's request (window offsets 0x000 to 0x02C), applies writes at the end of
 // the request cycle (core-local byte enables; APB whole words), returns register read data in the
 // request cycle (reg_rdata_o, registered by od_irq_regs) and RAM data (window and TRRDATA) in the
-// next one (late_o, late_rdata_o). The core-local port always wins; the APB request waits
-// (apb_ready_o low) in a cycle with a core-local request.
-// Latency: register reads in the request cycle; RAM reads one cycle; APB response one cycle.
-// Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i/apb_ready_o, then
-// apb_rsp_valid_o for one cycle.
+// next one (late_o, late_rdata_o). The core-local port always wins; the APB access waits in a
+// cycle with a core-local request. The APB answer is held with a done flag and the access's tag
+// for od_trace_apb (debug reset), which reads them through a reset-domain synchronizer.
+// Latency: register reads in the request cycle; RAM reads one cycle; APB done two cycles.
+// Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
+// until apb_done_o shows that tag. Resets: rst_ni (core) for the registers; apb_rst_ni (core or
+// debug reset) for the APB answer state, which samples both sides.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -18,37 +20,40 @@ module od_trace_regs
     localparam int unsigned Words     = Cfg.trace_ram_bytes / 8,
     localparam int unsigned AddrW     = $clog2(Words)
 ) (
-    input  logic                              clk_i,            // core clock
-    input  logic                              rst_ni,           // asynchronous reset, active low
+    input  logic                              clk_i,           // core clock
+    input  logic                              rst_ni,          // asynchronous reset, active low
+    input  logic                              apb_rst_ni,      // core or debug reset
     // Core-local port (the LSU's register request)
-    input  reg_req_t                          reg_req_i,        // request
-    output word_t                             reg_rdata_o,      // register read data, request cycle
-    output logic                              late_o,           // this cycle's response is RAM data
-    output word_t                             late_rdata_o,     // ... this word
+    input  reg_req_t                          reg_req_i,       // request
+    output word_t                             reg_rdata_o,     // register read data, request cycle
+    output logic                              late_o,          // this cycle's response is RAM data
+    output word_t                             late_rdata_o,    // ... this word
     // APB bridge port (core side)
-    input  logic                              apb_valid_i,      // a register access waits
-    output logic                              apb_ready_o,      // it is taken this cycle
-    input  od_trace_apb_req_t                 apb_req_i,        // the access
-    output logic                              apb_rsp_valid_o,  // response of last cycle's access
-    output od_trace_apb_rsp_t                 apb_rsp_o,        // its data and error
+    input  logic                              apb_valid_i,     // a register access is presented
+    input  logic                              apb_tag_i,       // its tag
+    input  od_trace_apb_req_t                 apb_req_i,       // the access
+    output logic                              live_o,          // out of reset (rst_ni alone)
+    output logic                              apb_done_o,      // an answer is held
+    output logic                              apb_done_tag_o,  // its tag
+    output od_trace_apb_rsp_t                 apb_rsp_o,       // its data and error
     // Control
-    output od_trace_ctrl_t                    ctrl_o,           // fields of the encoder
-    output logic                              flush_o,          // TRCTRL.FLUSH written 1
-    output logic                              wptr_we_o,        // TRWPTR write
-    output logic              [    AddrW-1:0] wptr_wdata_o,     // its word index
+    output od_trace_ctrl_t                    ctrl_o,          // fields of the encoder
+    output logic                              flush_o,         // TRCTRL.FLUSH written 1
+    output logic                              wptr_we_o,       // TRWPTR write
+    output logic              [    AddrW-1:0] wptr_wdata_o,    // its word index
     // RAM read port (od_trace_sink)
-    output logic                              rd_req_o,         // read a word
-    output logic              [    AddrW-1:0] rd_addr_o,        // its index
-    input  logic              [         63:0] rd_data_i,        // the word, next cycle
+    output logic                              rd_req_o,        // read a word
+    output logic              [    AddrW-1:0] rd_addr_o,       // its index
+    input  logic              [         63:0] rd_data_i,       // the word, next cycle
     // Status
-    input  logic                              busy_i,           // TRSTAT.BUSY
-    input  logic              [EVQ_CNT_W-1:0] level_i,          // event queue level
-    input  logic                              hold_i,           // stall mode holds issue
-    input  logic              [          3:0] lost_n_i,         // packets dropped this cycle
-    input  logic              [     TS_W-1:0] ts_i,             // timestamp counter
-    input  logic              [    AddrW-1:0] wptr_i,           // RAM write pointer
-    input  logic                              wrap_i,           // wrap flag
-    input  logic                              full_i            // full flag
+    input  logic                              busy_i,          // TRSTAT.BUSY
+    input  logic              [EVQ_CNT_W-1:0] level_i,         // event queue level
+    input  logic                              hold_i,          // stall mode holds issue
+    input  logic              [          3:0] lost_n_i,        // packets dropped this cycle
+    input  logic              [     TS_W-1:0] ts_i,            // timestamp counter
+    input  logic              [    AddrW-1:0] wptr_i,          // RAM write pointer
+    input  logic                              wrap_i,          // wrap flag
+    input  logic                              full_i           // full flag
 );
 
   localparam int unsigned RamBytesW = AddrW + 3;
@@ -63,6 +68,7 @@ module od_trace_regs
   logic  [15:0] c_off;
   logic         c_reg;  // core-local request to a register
   logic         c_win;  // core-local read of the RAM window
+  logic         a_take;  // the APB access is taken
   logic         a_reg;  // APB request to a register (taken)
   logic         acc;  // a register access this cycle
   logic         wr;
@@ -75,8 +81,16 @@ module od_trace_regs
   assign c_win = reg_req_i.valid && !reg_req_i.we && od_irq_pkg::irq_trcram_mapped(
       Cfg, reg_req_i.addr
   );
-  assign apb_ready_o = !reg_req_i.valid;
-  assign a_reg = apb_valid_i && apb_ready_o && (apb_req_i.off[10:8] == 3'd0) &&
+  // The APB access state: out of reset since the last cycle, the access presented, not the one
+  // answered already (same tag) or being answered, and no core-local request
+  logic live_q;  // out of reset (core reset only); low in the cycle of the release
+  logic a_pend_q;  // the access taken last cycle is being answered
+  logic a_done_q;
+  logic a_done_tag_q;
+
+  assign a_take = apb_valid_i && live_q && !reg_req_i.valid && !a_pend_q &&
+      !(a_done_q && (a_done_tag_q == apb_tag_i));
+  assign a_reg = a_take && (apb_req_i.off[10:8] == 3'd0) &&
       (apb_req_i.off[7:0] <= TR_LAST) && (apb_req_i.off[1:0] == 2'b00);
   assign acc = c_reg || a_reg;
   assign wr = c_reg ? reg_req_i.we : (a_reg && apb_req_i.we);
@@ -266,41 +280,74 @@ module od_trace_regs
   assign rd_req_o  = c_win || rd_rdata;
   assign rd_addr_o = c_win ? win_off[RamBytesW-1:3] : raddr_q[RamBytesW-1:3];
 
-  logic  late_q;  // the core-local request of last cycle read the RAM
-  logic  half_q;  // its upper half
-  logic  a_rsp_q;  // an APB access was taken last cycle
-  logic  a_late_q;  // ... and read the RAM
-  logic  a_err_q;
-  word_t a_rdata_q;
+  logic late_q;  // the core-local request of last cycle read the RAM
+  logic half_q;  // its upper half
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rsp_q
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_late_q
     if (!rst_ni) begin
-      late_q   <= 1'b0;
-      a_rsp_q  <= 1'b0;
-      a_late_q <= 1'b0;
-      a_err_q  <= 1'b0;
+      late_q <= 1'b0;
     end else begin
-      late_q   <= c_win || (c_reg && rd_rdata);
-      a_rsp_q  <= apb_valid_i && apb_ready_o;
-      a_late_q <= a_reg && rd_rdata;
-      a_err_q  <= apb_valid_i && apb_ready_o && !a_reg;
+      late_q <= c_win || (c_reg && rd_rdata);
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_data_q
+  always_ff @(posedge clk_i) begin : p_half_q
     if (rd_req_o) begin
       half_q <= c_win ? win_off[2] : raddr_q[2];
     end
-    if (apb_valid_i && apb_ready_o) begin
-      a_rdata_q <= (a_reg && !apb_req_i.we) ? rdata : '0;
+  end
+
+  assign late_o       = late_q;
+  assign late_rdata_o = half_q ? rd_data_i[63:32] : rd_data_i[31:0];
+
+  // ---------------------------------------------------------------------------------------------
+  // APB answer: register data in the cycle of the access, RAM data one cycle later; the done flag
+  // rises with its tag when the answer is complete and stays until the next access is taken
+  // ---------------------------------------------------------------------------------------------
+  logic              a_tag_q;  // tag of the access being answered
+  logic              a_late_q;  // ... it reads the RAM
+  od_trace_apb_rsp_t a_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_live_q
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
     end
   end
 
-  assign late_o          = late_q;
-  assign late_rdata_o    = half_q ? rd_data_i[63:32] : rd_data_i[31:0];
-  assign apb_rsp_valid_o = a_rsp_q;
-  assign apb_rsp_o.err   = a_err_q;
-  assign apb_rsp_o.rdata = a_late_q ? late_rdata_o : a_rdata_q;
+  always_ff @(posedge clk_i or negedge apb_rst_ni) begin : p_apb_q
+    if (!apb_rst_ni) begin
+      a_pend_q     <= 1'b0;
+      a_done_q     <= 1'b0;
+      a_done_tag_q <= 1'b0;
+    end else begin
+      a_pend_q <= a_take;
+      if (a_take) begin
+        a_done_q <= 1'b0;
+      end else if (a_pend_q) begin
+        a_done_q     <= 1'b1;
+        a_done_tag_q <= a_tag_q;
+      end
+    end
+  end
+
+  // Data: loaded at the take and, for a RAM read, one cycle later; read only with the done flag
+  always_ff @(posedge clk_i) begin : p_apb_data_q
+    if (a_take) begin
+      a_tag_q       <= apb_tag_i;
+      a_late_q      <= a_reg && rd_rdata;
+      a_rsp_q.err   <= !a_reg;
+      a_rsp_q.rdata <= (a_reg && !apb_req_i.we) ? rdata : '0;
+    end else if (a_pend_q && a_late_q) begin
+      a_rsp_q.rdata <= late_rdata_o;
+    end
+  end
+
+  assign live_o         = live_q;
+  assign apb_done_o     = a_done_q;
+  assign apb_done_tag_o = a_done_tag_q;
+  assign apb_rsp_o      = a_rsp_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -314,12 +361,17 @@ module od_trace_regs
   a_regs_win_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_win && c_reg))
   else $error("od_trace_regs: window and register decode overlap");
-  a_regs_apb_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    apb_valid_i && !apb_ready_o |=> apb_valid_i && $stable(
-      apb_req_i
+  a_regs_apb_stable :
+  assert property (@(posedge clk_i) disable iff (!apb_rst_ni) apb_valid_i && $past(
+      apb_valid_i
+  ) |-> $stable(
+      {apb_tag_i, apb_req_i}
   ))
-  else $error("od_trace_regs: APB request withdrawn while waiting");
+  else $error("od_trace_regs: APB access changed while presented");
+  a_regs_apb_done_tag :
+  assert property (@(posedge clk_i) disable iff (!apb_rst_ni)
+    a_pend_q |-> !a_done_q && (a_tag_q == apb_tag_i))
+  else $error("od_trace_regs: APB access changed while it was answered");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
