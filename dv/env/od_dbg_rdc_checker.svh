@@ -34,9 +34,9 @@ class od_dbg_rdc_checker;
     end else begin
       n_async++;
       st.fail("debug reset crossing", $sformatf({"%s as the core takes it changed %b -> %b at ",
-                                                 "%0t, %0t after the last core clock edge ",
-                                                 "(not at a clock edge; core out of reset, ",
-                                                 "dbg_rst_ni %b)"}, name, old_v, new_v,
+                                                 "%0t ps, %0t ps after the last core clock ",
+                                                 "edge (not at a clock edge; core out of ",
+                                                 "reset, dbg_rst_ni %b)"}, name, old_v, new_v,
                                                 $realtime, $realtime - t_edge, vif.dbg_rst_n));
     end
   endfunction

@@ -4,7 +4,7 @@
      WAIT 1   the sequence halts, sets CTRL.EBREAK_HALT, sets a7 (1: one more pass, 2: end)
               and resumes
      SYNC 2   the sequence's reference point: the debug reset asserts a swept time after it
-     four ALU instructions, then dbg_rse_eb (EBREAK)
+     twelve dependent ALU instructions, then dbg_rse_eb (EBREAK)
    Whether the EBREAK halted before the debug reset (which releases the halted core at DPC, the
    EBREAK itself, with EBREAK_HALT cleared) or the reset cleared EBREAK_HALT before it reached W,
    the EBREAK takes the breakpoint exception exactly once per pass: od_skip_handler counts it
@@ -21,10 +21,12 @@ main:
   li t0, 2
   beq a7, t0, 3f
   dbg_sync 2
-  addi s3, s2, 1
-  xori s4, s3, 0x55
-  add s5, s4, s3
-  sub s5, s5, s4
+  /* a chain of twelve dependent ALU instructions (one per cycle), so that the swept reset
+     times start well before the EBREAK reaches W: s5 = s2 + 12 */
+  addi s5, s2, 1
+  .rept 11
+  addi s5, s5, 1
+  .endr
   .option push
   .option norvc
   .globl dbg_rse_eb
@@ -40,7 +42,8 @@ dbg_rse_eb:
   check_eq t1, 3, 2
   lw t1, 12(t0)
   check_eq_addr t1, dbg_rse_eb, 3
-  /* the ALU instructions before the EBREAK retired once: s5 = s3 = s2 */
+  /* the ALU chain before the EBREAK retired once: s5 = s2 + 11 after the increment */
+  addi s5, s5, -11
   bne s5, s2, 4f
   j 1b
 2:
