@@ -134,6 +134,7 @@ class od_trace_checker extends od_retire_listener;
   bit               cap_wrap[$];
   string            cap_err[$];
   int unsigned      cur_lo;
+  int unsigned      win_end;   // the record after the last window load of the stream
   // the record range and the name of the stream being compared
   int unsigned      rec_lo;
   int unsigned      rec_hi;
@@ -185,6 +186,7 @@ class od_trace_checker extends od_retire_listener;
     polling = 1'b0;
     npoll = 0;
     cur_lo = 0;
+    win_end = 0;
     rec_lo = 0;
     rec_hi = 0;
     tag = "";
@@ -232,7 +234,7 @@ class od_trace_checker extends od_retire_listener;
           bit [31:0] nc;
           nc = lane_merge(m_ctrl, a.addr, a.size, a.wdata);
           // a new stretch of trace: the stream the program read before it is complete
-          if (!m_ctrl[0] && nc[0] && sw_ram.size() != 0) close_capture();
+          if (!m_ctrl[0] && nc[0] && sw_ram.size() != 0) close_capture(win_end);
           m_ctrl = nc;
         end
         R_START: m_start = lane_merge(m_start, a.addr, a.size, a.wdata);
@@ -248,6 +250,7 @@ class od_trace_checker extends od_retire_listener;
       end
     end
     if (a.kind == od_pkg::MEMK_LOAD && off >= CL_WIN && off < CL_WIN + 32'h2000) begin
+      win_end = recs.size() + grp.size();   // this load is the last record of grp
       for (int i = 0; i < (1 << a.size); i++) begin
         sw_ram[int'(off - CL_WIN) + i] = a.rdata[8 * i +: 8];
       end
@@ -265,8 +268,10 @@ class od_trace_checker extends od_retire_listener;
   endfunction
 
   // Ends the stream of the current stretch: its bytes as the program read them (TRWPTR bytes
-  // from 0, or the whole RAM from TRWPTR after a wrap) and its records
-  local function void close_capture();
+  // from 0, or the whole RAM from TRWPTR after a wrap) and its records up to hi. A stream that
+  // ends at the next enable ends at its last window load: no later record can be in it, and
+  // the records just before the enabling store may already be traced into the next one
+  local function void close_capture(int unsigned hi);
     int unsigned nbytes;
     string       err;
     err = "";
@@ -284,10 +289,10 @@ class od_trace_checker extends od_retire_listener;
     end
     cap_len.push_back(cap_bytes.size() - cap_off[cap_off.size() - 1]);
     cap_lo.push_back(cur_lo);
-    cap_hi.push_back(recs.size());
+    cap_hi.push_back(hi);
     cap_wrap.push_back(sw_wrap);
     cap_err.push_back(err);
-    cur_lo = recs.size();
+    cur_lo = hi;
     sw_ram.delete();
     sw_wptr_seen = 1'b0;
     sw_wrap = 1'b0;
@@ -371,6 +376,7 @@ class od_trace_checker extends od_retire_listener;
     cap_wrap.delete();
     cap_err.delete();
     cur_lo = 0;
+    win_end = 0;
     m_ctrl = bench_en ? ctrl_val : 32'h0000_3000;
     m_start = has_start ? start_val : 32'd0;
     m_stop = has_stop ? stop_val : 32'd0;
@@ -600,7 +606,9 @@ class od_trace_checker extends od_retire_listener;
     bit after;
     after = 1'b0;
     for (int unsigned j = cur_lo; j < recs.size(); j++) after |= recs[j].traced;
-    if (cap_off.size() == 0 || sw_ram.size() != 0 || sw_wptr_seen || after) close_capture();
+    if (cap_off.size() == 0 || sw_ram.size() != 0 || sw_wptr_seen || after) begin
+      close_capture(recs.size());
+    end
     foreach (cap_off[c]) begin
       chandle h;
       bit     ok;
