@@ -179,6 +179,14 @@ scoreboard and of the trace encoder; fields are commented in od_pkg. Beyond thos
 * ``csr_wdata`` is the register after the instruction: for a write of ``lp{i}count`` by the last
   instruction of an active body, the value after the loop-end decrement.
 
+Control-transfer field of the record: ``taken`` is set for a conditional branch (RV branch,
+``C.BEQZ``, ``C.BNEZ``, ``BRF``) or a jump that went to its target, the branch unit's resolved
+outcome as E1 decides it (the same bit tells ``od_hwloop`` that the last instruction of a body was
+a taken transfer, which leaves the count); it is 0 for every other record and for a trapping one.
+``next_pc`` cannot replace it: a not-taken branch that is the last instruction of an active loop
+body has ``next_pc`` = the loop start (the back edge), as a taken branch to that start has. The
+trace encoder takes its outcome bits from it (doc/trace.rst, BMAP).
+
 Floating-point fields of the record:
 
 * ``fpr_we``, ``fpr_waddr``, ``fpr_wdata``: the FPR write of FLW (C.FLW, C.FLWSP) and of every FPU

@@ -16,7 +16,8 @@ Overview
   ``trc_lp_count_o`` (the committed hardware-loop registers, the values the shadow stack saves).
   The trap events (exception entry, interrupt entry, return, tail chain) are read from the
   records themselves: ``trap``/``trap_cause``, ``intr_before``/``intr_ovf``/``intr_id``,
-  ``tail_chain`` and the MRET instruction bits, with ``next_pc`` as the target of each.
+  ``tail_chain`` and the MRET instruction bits, with ``next_pc`` as the target of each; the
+  outcome of a conditional branch is the record's ``taken``.
 * Throughput: two records every cycle, sustained, without ever holding the core (unless the
   stall mode is on, below). One packet is formed per cycle; the packet stream is packed into
   64-bit words; the sink takes one word per cycle.
@@ -91,9 +92,11 @@ byte   bits    field
 
 One outcome bit is recorded for every traced retired record that is a conditional branch:
 an RV branch (opcode ``BRANCH``), ``C.BEQZ``, ``C.BNEZ``, or a branch on predicate ``BRF``
-(custom-3, ``f3 = 010``, every predicate including "always"). The bit is 1 when ``next_pc`` differs
-from ``pc`` plus the instruction length (for a branch to the next instruction both outcomes give
-the same PC). Direct jumps (``JAL``, ``C.J``, ``C.JAL``) have no bit and no packet. A trapping
+(custom-3, ``f3 = 010``, every predicate including "always"). The bit is the branch's own
+resolved outcome, the record's ``taken``: 1 when the branch went to its target. ``next_pc`` cannot
+give it: a not-taken branch that is the last instruction of an active loop body continues at the
+loop start (the back edge, the count decrements), as a taken branch to that start does (the
+count unchanged). Direct jumps (``JAL``, ``C.J``, ``C.JAL``) have no bit and no packet. A trapping
 branch is an exception, not a bit.
 
 Hardware-loop back edges are not bits of the map: the loop context packet (LCTX, below) gives
@@ -288,11 +291,11 @@ decoder reads packets in order; between packets it *walks* the program image.
   loops.
 * BMAP: append its ``n`` bits to the queue.
 * Walk step, from ``p``: decode the instruction at ``p`` from the image and report it retired at
-  ``p``. A conditional branch takes the oldest queued bit (taken: ``p`` = target; else the next
-  instruction); when the queue is empty the walk stops *before* the branch. A direct jump goes to
-  its target. An indirect jump or an MRET stops the walk before it (its packet follows). A
-  loop-writing instruction (list above, step 7) other than MRET is reported and stops the walk
-  after it with ``p`` unresolved. Any other instruction goes to ``p`` + length, then the loop rule
+  ``p``. A conditional branch takes the oldest queued bit (taken: ``p`` = target; not taken: the
+  next instruction, with the loop rule below as after any other instruction); when the queue is
+  empty the walk stops *before* the branch. A direct jump goes to its target. An indirect jump
+  or an MRET stops the walk before it (its packet follows). A loop-writing instruction (list
+  above, step 7) other than MRET is reported and stops the walk after it with ``p`` unresolved. Any other instruction goes to ``p`` + length, then the loop rule
   of the ISA page applies with the decoder's loop registers (loop 0 before loop 1: an instruction
   whose end address equals ``end`` of a loop with count not 0 decrements the count and goes to
   ``start`` when the count was above 1; a taken branch or jump at the end leaves the count).
@@ -401,7 +404,9 @@ The word FIFO (4 entries of 64 bits) drains to the sink selected by ``TRCTRL.SIN
 In both sinks byte ``j`` of a word is bits ``[8j+7:8j]``, the earlier byte in the lower lanes.
 Reading the RAM: stop the trace (``EN = 0``), wait for ``TRSTAT.BUSY = 0`` (everything formed
 has reached the sink, the last word padded with PAD bytes), then read ``TRWPTR`` bytes (or, with
-``WRAP``, the whole RAM starting at ``TRWPTR``). ``TRCTRL.FLUSH`` pads and writes the partial word
+``WRAP``, the whole RAM starting at ``TRWPTR``). ``BUSY`` counts the event formed in the cycle of
+the read as well: the OFF of a stop, with the last outcome bits, is formed in the first cycle with
+``EN`` 0, so a read in that cycle already shows it. ``TRCTRL.FLUSH`` pads and writes the partial word
 while tracing.
 
 Throughput and figures
@@ -447,7 +452,8 @@ Pipeline
 5. ``od_trace_sink``: the word FIFO, the RAM (``od_ram_1p``, ``Cfg.trace_ram_bytes / 8`` words
    of 64 bits), the write pointer and flags, and the port.
 6. ``od_trace_regs``: the registers, the core-local port and the core side of the APB bridge;
-   ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake``.
+   ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake`` and,
+   in the core clock, the reset-domain synchronizer of the register block's answer (below).
 
 Registers
 ---------
@@ -456,6 +462,17 @@ The same map at core-local offset ``0x3300 + x`` (``Cfg.periph_base`` + offset; 
 of 32 bits; a byte or halfword store writes its lanes) and at debug APB offset ``0x3800 + x``
 (32-bit accesses, ``PSTRB = 4'hF``). Unlisted offsets in ``0x3300`` to ``0x33FF`` raise an access
 fault (core) or PSLVERR (APB). Reset values in the table; bits not listed read 0.
+
+The encoder and its registers are reset with the core (``rst_ni``); the APB side of the window
+(``od_trace_apb``) is reset by the debug reset only and answers every access across a core reset,
+as the debug unit does for its own (doc/debug.rst, Resets). It presents an access to the register
+block with a tag that alternates per access; the block holds its answer with a done flag and
+that tag, which reach the APB side, together with the block's out-of-reset flag, through a
+two-flop ``od_sync`` reset by the debug reset. An access made while the core is in reset, and one
+in progress when the core reset asserts that the block has not answered, end with PSLVERR and
+PRDATA 0; the window works again once the reset is released. The register block takes no access
+in the first cycle after its release, by which time the APB side has seen the reset and
+withdrawn an access that was in progress.
 
 =====  =========  ======  =======================================================  ==========
 x      name       access  fields                                                   reset

@@ -85,6 +85,10 @@ Environment architecture
          od_trace_checker  (a retire listener; +trc_en or +trc_sw) --> od_trace_sink on
                           trace_o / trace_ready_i; the trace RAM over the APB agent or from
                           the program's loads; od_trc_dec (C++ decoder over DPI)
+         od_dbg_rdc_checker  (every test) the halt request and CTRL.EBREAK_HALT at od_core's
+                          ports change only at rising core clock edges while the core is out
+                          of reset (probes of od_tb_dbg_probe.svh); a change between edges
+                          is an asynchronous change reaching core flops and fails the test
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once
@@ -1648,10 +1652,12 @@ decoder written from doc/trace.rst alone (not from the RTL):
   describes the same point later in the stream (after the matching RET for EXC and INT, after
   RESUME for HALT, the SYNC's own pair); doc/known_issues.rst. A wrapped RAM is decoded from the
   first SYNC after ``TRWPTR`` from which the rest decodes.
-* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (8 cases in ``dv/ref/test/run.sh``, part of
+* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (9 cases in ``dv/ref/test/run.sh``, part of
   ``make unit-test``): streams built with an encoder of the page's tables over small programs:
   the branch-loop, jump, RVC, exception and return walk with privileges; the address fields
   k = 0 .. 4; a loop setup resolved by LCTX with an interrupt inside the body (the lookahead);
+  a conditional branch as the last instruction of a loop body, taken (to the loop end, to the
+  loop start: the count kept) and not taken (the back edge);
   a tail chain, the overflow-trap flag and a count-0 setup; overflow gap and resync with a
   periodic SYNC and timestamps; halt and resume with packets before the first SYNC ignored; the
   wrapped-RAM search; five format errors.
@@ -1679,6 +1685,20 @@ decoder written from doc/trace.rst alone (not from the RTL):
   end-of-test store. The stop and read-back run after that store: the ``SUMMARY`` cycle count of
   a traced run includes them (``make dv-trace-figures`` compares the programs' figures instead).
   ``+trc_dump`` prints every decoded item; a format error prints the bytes around it.
+  With ``+trc_readback=sw`` each stretch from a program's ``TRCTRL`` store that sets ``EN``
+  (after it read the window) to the next such store is a stream of its own (the program's
+  reads of ``TRWPTR`` and ``TRSTAT`` before its first window load give its size), decoded and
+  compared with the records of that stretch.
+* The stop (doc/trace.rst, Sinks and Registers, ``TRSTAT.BUSY``): ``+trc_last_off`` requires
+  every OFF of a stream at the record that follows the last decoded one (the ``next_pc`` of
+  the last traced record) and the stream to end with an OFF (after ``BUSY`` reads 0 the OFF of
+  the stop and every outcome bit before it are in the sink). ``+trc_idle_check`` watches the
+  register port through the interrupt probes (``od_irq_ctrl`` request and response, one cycle
+  apart): after a ``TRCTRL`` write with ``EN`` = 0 that stops the trace, a ``TRSTAT`` read that
+  returns ``BUSY`` = 0 arms it, and from the response on (until ``EN`` is set again) a word that
+  leaves ``trace_o`` fails the test; the same after the bench's own APB read of ``BUSY`` = 0,
+  and a run where no such read happened fails (the check did not run). ``+trc_apb_poll``: the
+  bench reads ``TRRDATA`` over the APB back to back while the program runs.
 * The interrupt controller checker leaves the trace encoder's offsets of the register port to
   these checks (doc/trace.rst, Integration: the encoder answers through ``u_irq``), the
   reference model maps the trace registers and the RAM window (loads only;
