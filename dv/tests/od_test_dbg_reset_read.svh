@@ -11,6 +11,8 @@
 //     agent, and 0 .. 31 core cycles after the read's AR handshake on the master port
 //   * X DTCM: the program's word dbg_rs_xword (0xC0DE5678, never written; its address is a6 at
 //     the first halt): the reset 0 .. 63 core cycles after the read is queued
+// A wrong outcome is printed (WRONG lines of the log) and the sweeps go on; the count of each
+// sweep is checked after the last one, so one run shows every failing phase of every sweep.
 // Each word is read once without a reset first (its value). A read must complete within 2000
 // core cycles of the reset release (else the sequence fails; the APB checker's hang bound and the
 // cycle watchdog stay armed as well). The sweep must put at least one reset inside an access
@@ -32,6 +34,10 @@ class od_test_dbg_reset_read extends od_test_dbg_seq;
   int unsigned n_data;
   int unsigned n_err_reset;
   int unsigned n_inside;        // resets asserted while the read's transfer was in progress
+  int unsigned n_bad;           // wrong outcomes of the current sweep
+  string       first_bad;
+  bit          verdicts[$];     // the checks of each sweep, made after the last sweep
+  string       summaries[$];
 
   function new();
     super.new("reset_read");
@@ -39,6 +45,8 @@ class od_test_dbg_reset_read extends od_test_dbg_seq;
     n_data = 0;
     n_err_reset = 0;
     n_inside = 0;
+    n_bad = 0;
+    first_bad = "";
   endfunction
 
   virtual function void configure();
@@ -48,22 +56,32 @@ class od_test_dbg_reset_read extends od_test_dbg_seq;
     env.axi_slv.drv.r_lat_max = 8;
   endfunction
 
-  // ERR after a read: ERR_RESET (then cleared) after PSLVERR, 0 after a read that completed
+  // ERR after a read: ERR_RESET (then cleared) after PSLVERR, 0 after a read that completed.
+  // A wrong outcome is counted and printed; the sweep goes on, and its end fails the test with
+  // the count and the first one (so that one run shows every failing phase).
   task check_outcome(input od_env_pkg::od_apb_txn t, input bit [31:0] word, input string what);
     bit [2:0] code;
+    bit good;
+    string msg;
     n_reads++;
     dbg.read_err(code);
     if (t.slverr) begin
-      check(code == api::ERR_RESET && t.rdata == 32'h0,
-            $sformatf("%s: PSLVERR with ERR %0d (%s), PRDATA %08h; ERR_RESET and 0 expected",
-                      what, code, api::err_name(code), t.rdata));
+      good = code == api::ERR_RESET && t.rdata == 32'h0;
+      msg = $sformatf("%s: PSLVERR with ERR %0d (%s), PRDATA %08h; ERR_RESET and 0 expected",
+                      what, code, api::err_name(code), t.rdata);
       if (code == api::ERR_RESET) n_err_reset++;
       dbg.clear_err();
     end else begin
-      check(t.rdata == word && code == api::ERR_NONE,
-            $sformatf("%s: no PSLVERR, PRDATA %08h, ERR %0d (%s); the word %08h and ERR 0 %s",
-                      what, t.rdata, code, api::err_name(code), word, "expected"));
+      good = t.rdata == word && code == api::ERR_NONE;
+      msg = $sformatf("%s: no PSLVERR, PRDATA %08h, ERR %0d (%s); the word %08h and ERR 0 %s",
+                      what, t.rdata, code, api::err_name(code), word, "expected");
       if (t.rdata == word) n_data++;
+    end
+    n_checks++;
+    if (!good) begin
+      if (n_bad == 0) first_bad = msg;
+      n_bad++;
+      $display("[%0t] reset_read: WRONG %s", $time, msg);
     end
   endtask
 
@@ -120,6 +138,7 @@ class od_test_dbg_reset_read extends od_test_dbg_seq;
     bit ok;
     int unsigned n_err0;
     n_err0 = n_err_reset;
+    n_bad = 0;
     dbg.mem_setup(addr, 2, 1'b0, e);
     expect_ok(e, {name, ": MEM_ADDR and MEM_CTRL writes"});
     dbg.rd(api::MEM_DATA, v, e);
@@ -134,7 +153,11 @@ class od_test_dbg_reset_read extends od_test_dbg_seq;
         if (!ok || env.st.done) return;
       end
     end
-    check(n_err_reset > n_err0, {name, ": no read of the sweep ended with ERR_RESET"});
+    verdicts.push_back(n_bad == 0);
+    summaries.push_back($sformatf("%s: %0d of %0d reset phases gave a wrong outcome; the first: %s",
+                                  name, n_bad, 2 * (max_delay + 1), first_bad));
+    verdicts.push_back(n_err_reset > n_err0);
+    summaries.push_back({name, ": no read of the sweep ended with ERR_RESET"});
   endtask
 
   task end_program();
@@ -159,12 +182,12 @@ class od_test_dbg_reset_read extends od_test_dbg_seq;
     dbg.read_gpr(16, x_addr, e);
     expect_ok(e, "a6 read (address of dbg_rs_xword)");
     resume_checked();
+    // every sweep runs; their checks follow the last one (a failed check ends the test)
     sweep(AxiAddr, AxiWord, 95, 1'b0, "AXI word");
-    if (env.st.done) return;
     sweep(AxiAddr, AxiWord, 31, 1'b1, "AXI word (AR reference)");
-    if (env.st.done) return;
     sweep(x_addr, XWord, 63, 1'b0, "X DTCM word");
     if (env.st.done) return;
+    foreach (verdicts[i]) check(verdicts[i], summaries[i]);
     check(n_inside != 0, "no reset of the sweep asserted while a read was in progress");
     $display("[%0t] reset_read: %0d reads across a core reset: %0d with the word, %0d %s, %0d %s",
              $time, n_reads, n_data, n_err_reset, "ERR_RESET", n_inside,
