@@ -3,7 +3,8 @@
 // (doc/debug.rst, Resets, "Debug reset, core running": the configuration returns to its reset
 // values, the halt request drops, a halted core resumes at its debug PC and runs on; Run
 // control, EBREAK). Each pass: the sequence sets EBREAK_HALT while the core is halted at WAIT 1,
-// resumes, and asserts dbg_rst_ni d core cycles after the program's SYNC 2 (d = 0 .. 24, each
+// resumes, and asserts dbg_rst_ni d core cycles after the program's SYNC 2 retires (the sequence
+// waits for it before it comes, the program's delay loop after WAIT 1; d = 0 .. 24, each
 // at two points of the core cycle: 0.3 + 0.55 k ns after a rising core clock edge, k = 0 .. 3,
 // never at an edge), held for three debug cycles. What the page requires, whichever side of
 // the EBREAK's arrival in W the reset falls on:
@@ -71,6 +72,9 @@ class od_test_dbg_reset_ebreak extends od_test_dbg_seq;
     dbg.set_ctrl(1'b0, 1'b1);
     expect_ok(dbg.last_err, "CTRL write (EBREAK_HALT)");
     resume_checked();
+    // the sweep's reference is SYNC 2 as it retires: the sequence must wait for it before it
+    // comes (the program's delay loop), so the delays count from the same event in every pass
+    check(mb.cmds.size() == 0, {what, ": SYNC 2 came before the sequence waited for it"});
     wait_at(2);
     h0 = mb.n_enter;
     debug_reset_at(delay, offset_ps);

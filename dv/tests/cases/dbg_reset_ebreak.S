@@ -3,7 +3,8 @@
    (od_test_dbg_reset_ebreak). Each pass:
      WAIT 1   the sequence halts, sets CTRL.EBREAK_HALT, sets a7 (1: one more pass, 2: end)
               and resumes
-     SYNC 2   the sequence's reference point: the debug reset asserts a swept time after it
+     a delay loop, then SYNC 2, the sequence's reference point (it waits for it before it
+              comes): the debug reset asserts a swept time after it
      twelve dependent ALU instructions, then dbg_rse_eb (EBREAK)
    Whether the EBREAK halted before the debug reset (which releases the halted core at DPC, the
    EBREAK itself, with EBREAK_HALT cleared) or the reset cleared EBREAK_HALT before it reached W,
@@ -20,6 +21,13 @@ main:
   dbg_wait 1
   li t0, 2
   beq a7, t0, 3f
+  /* a delay (about 150 cycles) so that the sequence, which returns from the RESUME transfer
+     and its STATUS read some 40 core cycles after the core resumed, waits for SYNC 2 before it
+     comes */
+  li t0, 150
+5:
+  addi t0, t0, -1
+  bnez t0, 5b
   dbg_sync 2
   /* a chain of twelve dependent ALU instructions (one per cycle), so that the swept reset
      times start well before the EBREAK reaches W: s5 = s2 + 12 */
