@@ -1342,6 +1342,34 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_reset_cmd
      - N S
      - ``cg_dbg_cmd.x_cmd_state`` (every command in_reset)
+   * - a core reset alone (three core cycles, 0.7 or 1.9 ns after a clock edge) swept across a
+       ``MEM_DATA`` word read, one reset per read: an AXI-space word (read latency 8; resets 0
+       to 95 core cycles after the read is queued and 0 to 31 after its AR handshake) and an X
+       DTCM word (0 to 63 after queueing); every phase gives the word with ERR 0, or PSLVERR
+       with ERR_RESET and PRDATA 0; at least one reset inside an access and one ERR_RESET per
+       sweep (doc/debug.rst, Resets, "Core reset, debug side running")
+     - dbg_reset_read
+     - N S
+     - ``cg_dbg_err.cp_code.reset``
+   * - trace-window reads (TRRAMSZ, ``0x3824``) across a core reset: a read issued 40 core
+       cycles into a core reset held 400 more cycles completes (PSLVERR or
+       ``Cfg.trace_ram_bytes``) by 2000 core cycles after the release and the window works
+       afterwards (TRRAMSZ, a TRSYNC write read back); the reset swept 0 to 47 core cycles
+       after the read is queued, every read answered (doc/trace.rst, Registers; doc/debug.rst,
+       Resets)
+     - dbg_reset_trace
+     - N S
+     - \-
+   * - a debug reset alone, asserted away from the core clock edges, while the core runs: across
+       an EBREAK under EBREAK_HALT (0 to 24 core cycles after a point twelve instructions before
+       it; the EBREAK traps exactly once whether or not it halted first; the core runs on,
+       CTRL and CAUSE 0), and with HALT_ON_RESET set (running core, core halted on reset,
+       the reset swept over the halt-on-reset window: the core runs from its DPC or the boot
+       address); in every test the halt request and EBREAK_HALT at ``od_core``'s ports change
+       only at core clock edges outside the core reset (``od_dbg_rdc_checker``)
+     - dbg_reset_ebreak, dbg_reset_hor
+     - N S
+     - \-
    * - FP state with ``mstatus.FS`` Off: fflags, frm and fcsr reads and writes refused with
        ERR_ILLEGAL, mstatus unchanged; FPR writes and reads complete and leave FS Off; with FS
        Initial an fcsr write completes and sets FS Dirty (SD); the program reads back f5, frm
