@@ -1464,6 +1464,29 @@ reset release). With the earlier weights the runs made only 3 to 26 memory write
 it in both configurations. The unit bench ``dv/unit/debug`` (20 of 20),
 ``make lint`` and ``make elab`` (both configurations clean) ran on this tree.
 
+Reset sweeps (``dbg_reset_read``, ``dbg_reset_trace``, ``dbg_reset_ebreak``,
+``dbg_reset_hor``), run one by one on the benches built at 11:12 (npu-control) and 11:29 UTC
+(sensor-hub) from this tree: 8 of 8 pass. ``reset_read:`` lines: 384 reads across a core reset
+per run, 288 and 291 with the word, 96 and 93 with ERR_RESET, 233 and 227 resets inside an
+access (npu-control, sensor-hub). ``reset_trace:``: 97 trace reads across a core reset per run,
+24 and 28 with PSLVERR, the others with TRRAMSZ, 71 and 67 resets inside a transfer.
+``reset_ebreak:``: 50 passes, 24 with the EBREAK halted before the debug reset and 26 with the
+reset first, in both configurations. The ``debug reset crossing`` line of every log counts the
+changes of the two controls: none between clock edges. Before the design changes that these
+tests came with, all four failed in both configurations: a ``MEM_DATA`` read of the AXI word
+completed without PSLVERR with PRDATA 0 and ERR 0 (npu-control: reset 30 core cycles after the
+read was queued, + 1.9 ns; sensor-hub: 41 cycles, + 0.7 ns); the TRRAMSZ read made during the
+core reset had no PREADY 2000 core cycles after the release; and the halt request and
+``EBREAK_HALT`` at ``od_core``'s ports fell 0.3 ns after a core clock edge at the first debug
+reset of ``dbg_reset_ebreak`` and at the first debug reset of a core halted on reset in
+``dbg_reset_hor`` (its 16 debug resets of a running core before it showed no change: with
+``HALT_ON_RESET`` set and the core running, the pulse of the halt request that two flops
+reset at once can give in silicon does not appear in zero-delay simulation). ``dbg_reset``
+failed the same way at its debug reset of a halted core (sensor-hub, run once). With the
+changes, ``dbg_reset``, ``dbg_reset_cmd``, ``dbg_ebreak``, ``dbg_halt``, ``dbg_step`` and
+``reset_mid_stbuf`` pass in both configurations and ``trc_ram_apb`` in both (the other rows
+were not run again on these benches).
+
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 asserted in the single write cycle of a debug write (the page leaves its outcome open), an
 interrupt request that arrives during a step (``dbg_irq_chain`` has its source pending before
