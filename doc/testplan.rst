@@ -1485,7 +1485,8 @@ reset at once can give in silicon does not appear in zero-delay simulation). ``d
 failed the same way at its debug reset of a halted core (sensor-hub, run once). With the
 changes, ``dbg_reset``, ``dbg_reset_cmd``, ``dbg_ebreak``, ``dbg_halt``, ``dbg_step`` and
 ``reset_mid_stbuf`` pass in both configurations and ``trc_ram_apb`` in both (the other rows
-were not run again on these benches).
+were not run again on these benches). The four sweeps also pass in npu-control with a 7.31 ns
+debug clock and at the debug-clock phases 0 and 5555 ps (eight runs, not in the suite).
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 asserted in the single write cycle of a debug write (the page leaves its outcome open), an
