@@ -1342,6 +1342,34 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_reset_cmd
      - N S
      - ``cg_dbg_cmd.x_cmd_state`` (every command in_reset)
+   * - a core reset alone (three core cycles, 0.7 or 1.9 ns after a clock edge) swept across a
+       ``MEM_DATA`` word read, one reset per read: an AXI-space word (read latency 8; resets 0
+       to 95 core cycles after the read is queued and 0 to 31 after its AR handshake) and an X
+       DTCM word (0 to 63 after queueing); every phase gives the word with ERR 0, or PSLVERR
+       with ERR_RESET and PRDATA 0; at least one reset inside an access and one ERR_RESET per
+       sweep (doc/debug.rst, Resets, "Core reset, debug side running")
+     - dbg_reset_read
+     - N S
+     - ``cg_dbg_err.cp_code.reset``
+   * - trace-window reads (TRRAMSZ, ``0x3824``) across a core reset: a read issued 40 core
+       cycles into a core reset held 400 more cycles completes (PSLVERR or
+       ``Cfg.trace_ram_bytes``) by 2000 core cycles after the release and the window works
+       afterwards (TRRAMSZ, a TRSYNC write read back); the reset swept 0 to 47 core cycles
+       after the read is queued, every read answered (doc/trace.rst, Registers; doc/debug.rst,
+       Resets)
+     - dbg_reset_trace
+     - N S
+     - \-
+   * - a debug reset alone, asserted away from the core clock edges, while the core runs: across
+       an EBREAK under EBREAK_HALT (0 to 24 core cycles after a point twelve instructions before
+       it; the EBREAK traps exactly once whether or not it halted first; the core runs on,
+       CTRL and CAUSE 0), and with HALT_ON_RESET set (running core, core halted on reset,
+       the reset swept over the halt-on-reset window: the core runs from its DPC or the boot
+       address); in every test the halt request and EBREAK_HALT at ``od_core``'s ports change
+       only at core clock edges outside the core reset (``od_dbg_rdc_checker``)
+     - dbg_reset_ebreak, dbg_reset_hor
+     - N S
+     - \-
    * - FP state with ``mstatus.FS`` Off: fflags, frm and fcsr reads and writes refused with
        ERR_ILLEGAL, mstatus unchanged; FPR writes and reads complete and leave FS Off; with FS
        Initial an fcsr write completes and sets FS Dirty (SD); the program reads back f5, frm
@@ -1435,6 +1463,30 @@ reset release). With the earlier weights the runs made only 3 to 26 memory write
 ``dbg_irq_chain``: DPC after the stepped MRET equal to the mepc read at the breakpoint before
 it in both configurations. The unit bench ``dv/unit/debug`` (20 of 20),
 ``make lint`` and ``make elab`` (both configurations clean) ran on this tree.
+
+Reset sweeps (``dbg_reset_read``, ``dbg_reset_trace``, ``dbg_reset_ebreak``,
+``dbg_reset_hor``), run one by one on the benches built at 11:12 (npu-control) and 11:29 UTC
+(sensor-hub) from this tree: 8 of 8 pass. ``reset_read:`` lines: 384 reads across a core reset
+per run, 288 and 291 with the word, 96 and 93 with ERR_RESET, 233 and 227 resets inside an
+access (npu-control, sensor-hub). ``reset_trace:``: 97 trace reads across a core reset per run,
+24 and 28 with PSLVERR, the others with TRRAMSZ, 71 and 67 resets inside a transfer.
+``reset_ebreak:``: 50 passes, 24 with the EBREAK halted before the debug reset and 26 with the
+reset first, in both configurations. The ``debug reset crossing`` line of every log counts the
+changes of the two controls: none between clock edges. Before the design changes that these
+tests came with, all four failed in both configurations: a ``MEM_DATA`` read of the AXI word
+completed without PSLVERR with PRDATA 0 and ERR 0 (npu-control: reset 30 core cycles after the
+read was queued, + 1.9 ns; sensor-hub: 41 cycles, + 0.7 ns); the TRRAMSZ read made during the
+core reset had no PREADY 2000 core cycles after the release; and the halt request and
+``EBREAK_HALT`` at ``od_core``'s ports fell 0.3 ns after a core clock edge at the first debug
+reset of ``dbg_reset_ebreak`` and at the first debug reset of a core halted on reset in
+``dbg_reset_hor`` (its 16 debug resets of a running core before it showed no change: with
+``HALT_ON_RESET`` set and the core running, the pulse of the halt request that two flops
+reset at once can give in silicon does not appear in zero-delay simulation). ``dbg_reset``
+failed the same way at its debug reset of a halted core (sensor-hub, run once). With the
+changes, ``dbg_reset``, ``dbg_reset_cmd``, ``dbg_ebreak``, ``dbg_halt``, ``dbg_step`` and
+``reset_mid_stbuf`` pass in both configurations and ``trc_ram_apb`` in both (the other rows
+were not run again on these benches). The four sweeps also pass in npu-control with a 7.31 ns
+debug clock and at the debug-clock phases 0 and 5555 ps (eight runs, not in the suite).
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 asserted in the single write cycle of a debug write (the page leaves its outcome open), an
