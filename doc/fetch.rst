@@ -168,8 +168,9 @@ Source of the line, by ``od_pkg::addr_region`` of ``f1_addr``:
 
 * ITCM: ``itcm_req_o.req``; F1 fires when ``gnt`` is 1. ``gnt`` depends only on registered arbiter
   state, so F1 can use it within the cycle. ``itcm_req_o.lb_hit`` is the loop buffer's
-  ``lk_hit_o``: the arbiter decides as for a read and only the bank read is suppressed, so the
-  grant, the other requesters' cycles and the cycle count never depend on what the buffer holds.
+  ``lk_hit_o``: the arbiter and the bank controller decide as for a read and only the bank's RAM
+  read is suppressed, so the grant, the other requesters' cycles, the bank's merge and
+  write-back cycles and the cycle count never depend on what the buffer holds.
 * AXI (any address outside the TCMs and the core-local region): ``line_req_o.valid``; F1 fires
   when ``line_req_ready_i`` is 1.
 * X DTCM, Y DTCM and the core-local region are not executable: F1 fires without a request and the

@@ -93,8 +93,10 @@ ITCM fetch port
 ``od_itcm_fetch_req_t`` in F1 and ``od_itcm_fetch_rsp_t``: ``gnt`` depends only on registered
 arbiter state (a data-side ITCM access reserved one cycle ahead takes the bank); ``rdata`` is valid
 the cycle after a granted request. On a loop-buffer hit fetch keeps ``req`` and sets ``lb_hit``:
-the arbiter grants as before and only the bank read is suppressed, so the freed cycle never goes
-to another requester and a hit or miss never changes timing (doc/loop_buffer.rst).
+the arbiter grants as before and gives the bank controller the read as for a miss, which only
+leaves its RAM unread, so the freed cycle never goes to another requester or to a merged or
+held word of the bank, and a hit or miss never changes timing (doc/loop_buffer.rst,
+doc/tcm.rst).
 
 A fetch that starts at the last halfword of an ITCM line is a *pair* (doc/fetch.rst, Line
 pairs): ``pair = 1`` requests line ``addr`` and line ``addr2 = addr + 1`` (the other bank) under

@@ -33,7 +33,8 @@ Summary
   only on a wrong path is never locked. Unlock all, invalidate all.
 * Line pairs of fetch: the second line ``L + 1`` of a pair is looked up as well and supplies its
   data on a hit; it is never allocated or used by the pair.
-* Hit or miss never changes the cycle count: fetch waits for the ITCM grant either way, and the
+* Hit or miss never changes the cycle count: fetch waits for the ITCM grant either way, the
+  ITCM bank takes the cycle as a read either way (a hit only leaves its RAM unread), and the
   line reaches the fetch queue at the end of F2 either way.
 * Debug read port: tag, state bits and data of any line, one cycle after the request, with no
   side effect.
@@ -357,9 +358,11 @@ Interface notes for od_fetch and od_core
   fetch's address, hit or not (doc/pmp.rst), and fault lines never come from the ITCM.
   ``f2_wdata_i`` is ``itcm_rsp_i.rdata``.
 * Fetch writes ``f2_rdata_o`` to the queue instead of the ITCM data when ``f2_hit_o``.
-* For determinism the ITCM arbitration must not see the hit: the arbiter decides with the fetch
-  request as if it read, and only the bank's chip enable is gated with the hit, so the bank is
-  not given to the store-buffer drain or the AXI slave because of a hit.
+* For determinism neither the ITCM arbitration nor the bank controller may see the hit: the
+  arbiter decides with the fetch request as if it read and presents it to the bank as a read,
+  and only the bank's RAM enable is gated with the hit (doc/tcm.rst, Requesters and priority),
+  so a hit cycle is neither given to the store-buffer drain, the AXI slave or debug, nor used by
+  the bank to write a read-modify-write's merged word or a held word.
 
 Verification
 ------------

@@ -75,7 +75,8 @@ debug byte writes) is a read-modify-write in the bank controller:
 
 * grant cycle ``t``: the RAM reads the word;
 * cycle ``t+1`` (merge): the bank merges the enabled bytes into that word. If no request is
-  presented to the bank in this cycle, the merged word is written now;
+  presented to the bank in this cycle, the merged word is written now (a fetch read that hit
+  the loop buffer is a request: the RAM port stays idle in that cycle);
 * otherwise the merged word goes into the bank's write-back buffer (``HoldN`` = 2 words), from
   which a word is written back in each later cycle that has no request and no merge.
 
@@ -141,9 +142,13 @@ Registered state and grants:
   a single line, and fetch retries in the next cycle (a pair never gets one bank only).
 * With the grant, fetch holds bank ``addr[0]`` for its line (``F`` below), and with ``pair`` also
   the other bank for line ``addr2``: in a pair cycle no other requester gets an ITCM bank (with
-  a single line, the other bank serves the drain, the slave or debug). Each bank's read is
-  suppressed by its own loop-buffer hit bit (``lb_hit`` for ``addr``, ``lb_hit2`` for ``addr2``);
-  the bank stays with fetch either way.
+  a single line, the other bank serves the drain, the slave or debug).
+* A loop-buffer hit (``lb_hit`` for ``addr``, ``lb_hit2`` for ``addr2``) changes no decision of
+  the arbiter or of the bank controller: the bank is given the fetch read in ``bank_req_o`` as
+  for a miss, and ``bank_lb_hit_o[b]`` only turns off the read of its RAM (the macro's chip
+  enable; the bank gives no response). So every grant, wait counter, need and forced cycle, and
+  every merge, write-back and scrub of the bank, falls in the same cycle whether the line came
+  from the loop buffer or from the bank.
 * ``fetch_rsp_o.rdata`` is the data of line ``addr``, ``fetch_rsp_o.rdata2`` that of ``addr2``,
   in the cycle after the grant (the bank of ``addr`` is registered with the grant).
 
@@ -514,7 +519,10 @@ partial-write terms are functions of flops and of the held requests (registered 
 requesters): an 8-bit compare of the two wait counters, a 3-bit need and two 9-bit add-and-compare
 against the limit per candidate, resolved in parallel with the core request; only the final
 ``starve_o`` AND with the grant depends on it. Read data passes the bank bypass mux and one
-bank-select mux before the requester.
+bank-select mux before the requester. The loop-buffer hit of fetch (late in F1) reaches only
+the ITCM RAM enable and the bank's response flop: one AND with the registered fetch grant and
+the F1 bank select in the arbiter, one AND-OR in the bank; no grant, no merge or write-back
+decision and no write data depends on it.
 
 Measured with ``make -f syn/syn.mk synth-unit UNIT=od_tcm_arb`` and ``UNIT=od_tcm_bank`` (X DTCM,
 npu-control, ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthesis): the arbiter
@@ -566,6 +574,8 @@ port                dir  type                     meaning
 ``dbg_gnt_o``       out  ``logic``                debug request accepted
 ``dbg_rsp_o``       out  ``rsp_t``                debug read data
 ``bank_req_o``      out  ``req_t [NB-1:0]``       selected request per bank (to od_tcm_bank)
+``bank_lb_hit_o``   out  ``logic [NB-1:0]``       the bank's request is a fetch read that hit
+                                                  the loop buffer: no RAM read
 ``bank_busy_i``     in   ``logic [NB-1:0]``       bank holds a merged word not yet written
 ``bank_rsp_i``      in   ``rsp_t [NB-1:0]``       bank read data
 ``scrub_hold_o``    out  ``logic [NB-1:0]``       a candidate of the bank is near: no scrub
@@ -608,6 +618,8 @@ port              dir  type        meaning
 ``clk_i``         in   ``logic``   clock
 ``rst_ni``        in   ``logic``   asynchronous reset, active low
 ``req_i``         in   ``req_t``   request selected by the arbiter (bank bit of ``addr`` ignored)
+``lb_hit_i``      in   ``logic``   ``req_i`` is a fetch read that hit the loop buffer (ITCM; 0 on
+                                   a DTCM): the RAM is not read
 ``busy_o``        out  ``logic``   registered: a merged word is not yet written to the RAM
 ``scrub_hold_i``  in   ``logic``   the arbiter holds scrubs (a candidate of the bank is near)
 ``rsp_o``         out  ``rsp_t``   ``rvalid``/``rdata`` the cycle after a read
@@ -619,20 +631,24 @@ index and merged word). In a merge cycle the merged word is built from the buffe
 same index if there is one, else from the RAM output; it is written at once when no request is
 presented, else it updates its buffer entry or takes the lowest free one. A cycle with neither
 a request nor a merge writes back the lowest valid entry. A full write drops the entry of its
-index (and a merge of its index in the same cycle). ``busy_o`` is ``merge + valid entries != 0``
+index (and a merge of its index in the same cycle). ``lb_hit_i`` turns off the RAM enable of
+its read and the read's response (no ``rvalid``, bypass, check or scrub: the RAM output keeps
+the word of the last read); every other decision takes the request as a read, so a hit
+cycle neither writes a merged word nor a buffered one. ``busy_o`` is ``merge + valid entries != 0``
 from registers; the arbiter keeps that sum at most ``HoldN`` (asserted in the bank: no partial
 write when it is ``HoldN``). A read of a buffered index, or of the index merging in the same cycle,
 registers a one-hot entry select and returns that entry's word in the next cycle (one
 multiplexer after the RAM output). Control state (merge valid, entry valid bits, read valid
 and bypass flag) is reset; the merge data, the entries and the bypass select are written with
 enables. Assertions: no partial write while busy, a kept merged word finds an entry, each index
-buffered at most once, a read selects at most one entry.
+buffered at most once, a read selects at most one entry, ``lb_hit_i`` only with a read.
 
 Top-level connection
 --------------------
 
 ``od_dsp_top`` connects, per TCM: ``g_*[b].u_bank.req_i = bank_req_o[b]``, ``bank_busy_i[b] =
-busy_o``, ``bank_rsp_i[b] = rsp_o``, ``scrub_hold_i = scrub_hold_o[b]``; ``force_i`` of every
+busy_o``, ``bank_rsp_i[b] = rsp_o``, ``scrub_hold_i = scrub_hold_o[b]``, ``lb_hit_i =
+bank_lb_hit_o[b]`` (ITCM; tied to 0 on the DTCM banks); ``force_i`` of every
 arbiter is ``u_itcm_arb.starve_o | u_xdtcm_arb.starve_o | u_ydtcm_arb.starve_o``; ``limit_wr_i`` is
 the same for all three (the ``TCMSTARVE`` write of ``u_irq``, which reads back
 ``u_itcm_arb.limit_o``); the load-store unit's ``tcm_force_i`` is ``u_xdtcm_arb.force_o`` (all three

@@ -1,20 +1,17 @@
-// od_tcm_arb: bank arbiter of one TCM (two banks) with the starvation counters of the AXI slave
-// and debug requesters and the forced slots.
+// od_tcm_arb: bank arbiter of one TCM (two banks), starvation counters and forced slots.
 // Function: each bank is arbitrated independently every cycle: core port and fetch (core-class
 // reads) first; in a forced cycle the older candidate (slave port or debug), unless the bank's
 // write-back buffer is full and it is a partial write (then a word is written back); a busy
-// bank (merged word not yet written) grants nothing else; then the drain when the store buffer
-// is full, a starving candidate, the drain, the slave, debug. A candidate's need counts the
-// forced bank cycles it waits for (its grant, write-backs, the older candidate's grant); when
-// wait plus need reaches the limit it raises starve_o, and the OR of all arbiters' starve_o
-// (force_i) forces the next cycle: forced cycles run back to back while one is needed, and
-// every candidate is granted within limit + 1 cycles. A forced cycle refuses core_gnt_o and the
-// fetch grant. A partial write of another requester, and a scrub of the bank (scrub_hold_o), is
-// held back while it could make a candidate late.
+// bank grants nothing else; then the drain when the store buffer is full, a starving candidate,
+// the drain, the slave, debug. A candidate's need counts the forced bank cycles it waits for;
+// when wait plus need reaches the limit it raises starve_o, and the OR of all arbiters'
+// starve_o (force_i) forces the next cycle, which refuses core_gnt_o and the fetch grant: every
+// candidate is granted within limit + 1 cycles. Partial writes of other requesters and scrubs
+// (scrub_hold_o) are held back while they could make a candidate late. A loop-buffer hit is a
+// fetch read for every decision; bank_lb_hit_o only turns off the bank's RAM read.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
-// fetch grant depend on registered state only. The core port of a DTCM carries one read per
-// bank (both banks in one cycle for a halfword-aligned 32-bit load); the ITCM's carries one.
-// Drain, slave and debug hold their request until granted.
+// fetch grant depend on registered state only. A DTCM core port carries one read per bank, the
+// ITCM's one. Drain, slave and debug hold their request until granted.
 // Latency: read data on the requester's response (rvalid) in the cycle after the grant; err of
 // a bank (ECC) goes to the port that read it, or whose partial write it merged, in that cycle.
 // hold_i (the TCM's initialization engine runs) refuses every request.
@@ -59,6 +56,7 @@ module od_tcm_arb
     // Bank controllers
     output req_t               [NB-1:0] bank_req_o,      // selected request per bank
     output od_tcm_src_e        [NB-1:0] bank_src_o,      // its requester (ECC record)
+    output logic               [NB-1:0] bank_lb_hit_o,   // it is a loop-buffer hit: no RAM read
     input  logic               [NB-1:0] bank_busy_i,     // merged word not yet written (registered)
     input  rsp_t               [NB-1:0] bank_rsp_i,      // bank read data and ECC err
     output logic               [NB-1:0] scrub_hold_o,    // a candidate is near: no scrub
@@ -165,14 +163,13 @@ module od_tcm_arb
   // -----------------------------------------------------------------------------------------------
   // Fetch request as a TCM read (ITCM); on a DTCM the fetch port is unused
   // -----------------------------------------------------------------------------------------------
-  // A loop-buffer hit arbitrates exactly like a read (the bank stays with fetch, so the drain and
-  // the slave see the same cycles whatever the buffer holds) and only the bank's read is
-  // suppressed: fetch_bank_req is the request the bank sees. A pair holds the other bank too,
-  // for the second line (addr2 = addr + 1 lies in the other bank), under the same grant.
+  // A loop-buffer hit is a read for the arbiter and for the bank: the bank is given the request
+  // as for a miss, so its merges, write-backs and scrubs and the drain, slave and debug grants
+  // take the same cycles whatever the buffer holds. bank_lb_hit_o only turns off the bank's RAM
+  // read (the macro's chip enable). A pair holds the other bank too, for the second line
+  // (addr2 = addr + 1 lies in the other bank), under the same grant.
   req_t                 fetch_req;
   req_t                 fetch_req2;  // second line of a pair
-  req_t                 fetch_bank_req;
-  req_t                 fetch_bank_req2;
   logic                 fetch_gnt;
   // bank of the first line of the last granted fetch (read by the ITCM response only)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -180,16 +177,12 @@ module od_tcm_arb
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    fetch_req             = '0;
-    fetch_req.valid       = IsItcm & fetch_req_i.req;
-    fetch_req.addr        = tcm_addr_t'({fetch_req_i.addr, 3'b000}) & tcm_addr_t'(Bytes - 1);
-    fetch_req2            = '0;
-    fetch_req2.valid      = IsItcm & fetch_req_i.req & fetch_req_i.pair;
-    fetch_req2.addr       = tcm_addr_t'({fetch_req_i.addr2, 3'b000}) & tcm_addr_t'(Bytes - 1);
-    fetch_bank_req        = fetch_req;
-    fetch_bank_req.valid  = fetch_req.valid & ~fetch_req_i.lb_hit;
-    fetch_bank_req2       = fetch_req2;
-    fetch_bank_req2.valid = fetch_req2.valid & ~fetch_req_i.lb_hit2;
+    fetch_req        = '0;
+    fetch_req.valid  = IsItcm & fetch_req_i.req;
+    fetch_req.addr   = tcm_addr_t'({fetch_req_i.addr, 3'b000}) & tcm_addr_t'(Bytes - 1);
+    fetch_req2       = '0;
+    fetch_req2.valid = IsItcm & fetch_req_i.req & fetch_req_i.pair;
+    fetch_req2.addr  = tcm_addr_t'({fetch_req_i.addr2, 3'b000}) & tcm_addr_t'(Bytes - 1);
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -424,12 +417,20 @@ module od_tcm_arb
       if (c_req[b]) begin
         bank_req_o[b] = core_bank[b];
       end else if (f_req[b]) begin
-        bank_req_o[b] = fetch_bank_req;
+        bank_req_o[b] = fetch_req;
       end else if (f_req2[b]) begin
-        bank_req_o[b] = fetch_bank_req2;
+        bank_req_o[b] = fetch_req2;
       end else begin
         bank_req_o[b] = other_req[b];
       end
+    end
+  end
+
+  // The loop-buffer hit reaches the bank's RAM enable only (the late lookup of F1 passes one AND
+  // with the registered grant and bank select of the fetch)
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      bank_lb_hit_o[b] = (f_req[b] & fetch_req_i.lb_hit) | (f_req2[b] & fetch_req_i.lb_hit2);
     end
   end
 

@@ -13,7 +13,8 @@
 // with err); evt_o reports every error; inj_i flips bits of the next RAM write; the
 // initialization engine writes zero words (boot_init_i after reset, init_start_i) and sets
 // init_busy_o, while which the arbiter presents nothing.
-// Latency: read data (rsp_o.rvalid, rdata, err) in the cycle after the read request.
+// Latency: read data (rsp_o.rvalid, rdata, err) in the cycle after the read request. A read
+// with lb_hit_i (fetch hit the loop buffer) is a request like any other but reads no RAM.
 // Handshakes: none; the arbiter presents at most one request per cycle and obeys busy_o.
 // The bank reads only the RAM-index bits of req_i.addr (the bank-select and byte bits are the
 // arbiter's): the waiver covers the port list.
@@ -32,6 +33,7 @@ module od_tcm_bank
     // Request from the arbiter
     input req_t req_i,  // selected request; the bank-select bit of addr is ignored
     input od_tcm_src_e src_i,  // its requester
+    input logic lb_hit_i,  // the read is a loop-buffer hit: the RAM is not read (ITCM)
     output logic busy_o,  // registered: a held word is not yet written to the RAM
     input logic scrub_hold_i,  // a candidate of the bank is near: make no scrub
     // Read response
@@ -126,8 +128,13 @@ module od_tcm_bank
   logic                    req_full_wr;  // write of the whole word
   logic                    req_part_wr;  // partial write: read now, merge next cycle
 
+  // A loop-buffer hit is a request like any read for every decision of the bank (merge and
+  // write-back cycles, scrub); it only leaves the RAM unread and gives no response.
+  logic                    ram_rd;  // the RAM reads the requested word
+
   assign req_idx     = req_i.addr[IdxLsb+:IdxW];
   assign req_rd      = req_i.valid & ~req_i.we;
+  assign ram_rd      = req_rd & ~lb_hit_i;
   assign req_full_wr = req_i.valid & req_i.we & (&req_i.be);
   assign req_part_wr = req_i.valid & req_i.we & ~(&req_i.be);
 
@@ -320,7 +327,7 @@ module od_tcm_bank
 
   // The initialization engine owns the port; otherwise a request always wins it and the merge
   // and the buffer use cycles without one.
-  assign ram_req    = init_run | req_i.valid | mrg_wr | wb_wr;
+  assign ram_req    = init_run | (req_i.valid & ~lb_hit_i) | mrg_wr | wb_wr;
   assign ram_we     = init_run | mrg_wr | wb_wr | req_full_wr;
   assign ram_addr   = init_run ? init_idx : (mrg_wr ? mrg_idx_q : (wb_wr ? wb_idx : req_idx));
   assign ram_wword  = init_run ? '0 : (mrg_wr ? merge_word : (wb_wr ? wb_data : req_i.wdata));
@@ -381,8 +388,8 @@ module od_tcm_bank
     end else begin
       merge_q  <= req_part_wr & ~init_run;
       hv_q     <= hv_d;
-      rvalid_q <= req_rd;
-      byp_q    <= req_rd & (|rd_hit);
+      rvalid_q <= ram_rd;
+      byp_q    <= ram_rd & (|rd_hit);
     end
   end
 
@@ -414,7 +421,7 @@ module od_tcm_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_rd) begin
+    if (ram_rd) begin
       byp_sel_q <= rd_hit;
       rd_idx_q  <= req_idx;
       rd_src_q  <= src_i;
@@ -556,6 +563,11 @@ module od_tcm_bank
   a_part_merge :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_part_wr |=> merge_q)
   else $error("od_tcm_bank: partial write did not enter the merge");
+
+  // A loop-buffer hit comes only with a read request.
+  a_lb_hit_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_hit_i |-> req_rd)
+  else $error("od_tcm_bank: loop-buffer hit without a read request");
 
   // Control inputs are known.
   a_req_known :

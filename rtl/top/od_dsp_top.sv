@@ -457,6 +457,7 @@ module od_dsp_top
   itcm_req_t [NB-1:0] itcm_bank_req;
   logic      [NB-1:0] itcm_bank_busy;
   logic      [NB-1:0] itcm_scrub_hold;
+  logic      [NB-1:0] itcm_bank_lb_hit;  // fetch hit the loop buffer: the bank reads no RAM
   itcm_rsp_t [NB-1:0] itcm_bank_rsp;
   dtcm_req_t [NB-1:0] xdtcm_bank_req;
   logic      [NB-1:0] xdtcm_bank_busy;
@@ -563,6 +564,7 @@ module od_dsp_top
       .dbg_rsp_o     (itcm_dbg_rsp),
       .bank_req_o    (itcm_bank_req),
       .bank_src_o    (bank_src[0]),
+      .bank_lb_hit_o (itcm_bank_lb_hit),
       .bank_busy_i   (itcm_bank_busy),
       .scrub_hold_o  (itcm_scrub_hold),
       .bank_rsp_i    (itcm_bank_rsp),
@@ -602,6 +604,7 @@ module od_dsp_top
       .dbg_rsp_o     (xdtcm_dbg_rsp),
       .bank_req_o    (xdtcm_bank_req),
       .bank_src_o    (bank_src[1]),
+      .bank_lb_hit_o (),
       .bank_busy_i   (xdtcm_bank_busy),
       .scrub_hold_o  (xdtcm_scrub_hold),
       .bank_rsp_i    (xdtcm_bank_rsp),
@@ -641,6 +644,7 @@ module od_dsp_top
       .dbg_rsp_o     (ydtcm_dbg_rsp),
       .bank_req_o    (ydtcm_bank_req),
       .bank_src_o    (bank_src[2]),
+      .bank_lb_hit_o (),
       .bank_busy_i   (ydtcm_bank_busy),
       .scrub_hold_o  (ydtcm_scrub_hold),
       .bank_rsp_i    (ydtcm_bank_rsp),
@@ -666,6 +670,7 @@ module od_dsp_top
         .rst_ni      (rst_core_n),
         .req_i       (itcm_bank_req[b]),
         .src_i       (bank_src[0][b]),
+        .lb_hit_i    (itcm_bank_lb_hit[b]),
         .busy_o      (itcm_bank_busy[b]),
         .scrub_hold_i(itcm_scrub_hold[b]),
         .rsp_o       (itcm_bank_rsp[b]),
@@ -690,6 +695,7 @@ module od_dsp_top
         .rst_ni      (rst_core_n),
         .req_i       (xdtcm_bank_req[b]),
         .src_i       (bank_src[1][b]),
+        .lb_hit_i    (1'b0),
         .busy_o      (xdtcm_bank_busy[b]),
         .scrub_hold_i(xdtcm_scrub_hold[b]),
         .rsp_o       (xdtcm_bank_rsp[b]),
@@ -714,6 +720,7 @@ module od_dsp_top
         .rst_ni      (rst_core_n),
         .req_i       (ydtcm_bank_req[b]),
         .src_i       (bank_src[2][b]),
+        .lb_hit_i    (1'b0),
         .busy_o      (ydtcm_bank_busy[b]),
         .scrub_hold_i(ydtcm_scrub_hold[b]),
         .rsp_o       (ydtcm_bank_rsp[b]),

@@ -27,6 +27,7 @@ module od_pnr_itcm_arb
     output od_itcm_rsp_t                dbg_rsp_o,       // read data
     output od_itcm_req_t       [NB-1:0] bank_req_o,      // selected request per bank
     output od_tcm_src_e        [NB-1:0] bank_src_o,      // its requester
+    output logic               [NB-1:0] bank_lb_hit_o,   // fetch loop-buffer hit: no RAM read
     input  logic               [NB-1:0] bank_busy_i,     // merged word not yet written
     input  od_itcm_rsp_t       [NB-1:0] bank_rsp_i,      // bank read data
     output logic               [NB-1:0] scrub_hold_o,    // a candidate is near: no scrub
@@ -63,6 +64,7 @@ module od_pnr_itcm_arb
       .dbg_rsp_o     (dbg_rsp_o),
       .bank_req_o    (bank_req_o),
       .bank_src_o    (bank_src_o),
+      .bank_lb_hit_o (bank_lb_hit_o),
       .bank_busy_i   (bank_busy_i),
       .bank_rsp_i    (bank_rsp_i),
       .scrub_hold_o  (scrub_hold_o),

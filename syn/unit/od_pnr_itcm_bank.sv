@@ -11,6 +11,7 @@ module od_pnr_itcm_bank
     input  logic                        rst_ni,        // asynchronous reset, active low
     input  od_tcm_pkg::od_itcm_req_t    req_i,         // arbiter's request of this bank
     input  od_tcm_pkg::od_tcm_src_e     src_i,         // its requester
+    input  logic                        lb_hit_i,      // fetch loop-buffer hit: no RAM read
     output logic                        busy_o,        // merged word not yet written
     input  logic                        scrub_hold_i,  // a candidate is near: no scrub
     output od_tcm_pkg::od_itcm_rsp_t    rsp_o,         // read data
@@ -32,6 +33,7 @@ module od_pnr_itcm_bank
       .rst_ni      (rst_ni),
       .req_i       (req_i),
       .src_i       (src_i),
+      .lb_hit_i    (lb_hit_i),
       .busy_o      (busy_o),
       .scrub_hold_i(scrub_hold_i),
       .rsp_o       (rsp_o),

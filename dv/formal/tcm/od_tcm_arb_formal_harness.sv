@@ -65,6 +65,7 @@ module od_tcm_arb_formal_harness
   req_t              [NB-1:0] bank_req;
   logic              [NB-1:0] bank_busy;
   logic              [NB-1:0] scrub_hold;
+  logic              [NB-1:0] bank_lb_hit;  // fetch loop-buffer hit: the bank reads no RAM
   rsp_t              [NB-1:0] bank_rsp;
   od_tcm_src_e       [NB-1:0] bank_src;
   logic                       starve;
@@ -105,6 +106,7 @@ module od_tcm_arb_formal_harness
       .evt_conflict_o(evt_conflict),
       .evt_stolen_o  (evt_stolen),
       .bank_src_o    (bank_src),
+      .bank_lb_hit_o (bank_lb_hit),
       .hold_i        (1'b0)
   );
 
@@ -119,6 +121,7 @@ module od_tcm_arb_formal_harness
         .rst_ni      (rst_ni),
         .req_i       (bank_req[b]),
         .src_i       (bank_src[b]),
+        .lb_hit_i    (bank_lb_hit[b]),
         .busy_o      (bank_busy[b]),
         .scrub_hold_i(scrub_hold[b]),
         .rsp_o       (bank_rsp[b]),

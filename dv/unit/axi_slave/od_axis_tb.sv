@@ -36,14 +36,17 @@ module od_axis_tb;
   itcm_req_t [NB-1:0] i_bank_req;
   logic      [NB-1:0] i_bank_busy;
   logic      [NB-1:0] i_scrub_hold;
+  logic      [NB-1:0] i_bank_lb_hit;
   itcm_rsp_t [NB-1:0] i_bank_rsp;
   dtcm_req_t [NB-1:0] x_bank_req;
   logic      [NB-1:0] x_bank_busy;
   logic      [NB-1:0] x_scrub_hold;
+  logic      [NB-1:0] x_bank_lb_hit;
   dtcm_rsp_t [NB-1:0] x_bank_rsp;
   dtcm_req_t [NB-1:0] y_bank_req;
   logic      [NB-1:0] y_bank_busy;
   logic      [NB-1:0] y_scrub_hold;
+  logic      [NB-1:0] y_bank_lb_hit;
   dtcm_rsp_t [NB-1:0] y_bank_rsp;
   logic               i_starve;
   logic               x_starve;
@@ -100,6 +103,7 @@ module od_axis_tb;
     .dbg_rsp_o     (),
     .bank_req_o    (i_bank_req),
     .bank_src_o    (bank_src[0]),
+    .bank_lb_hit_o (i_bank_lb_hit),
     .bank_busy_i   (i_bank_busy),
     .scrub_hold_o  (i_scrub_hold),
     .bank_rsp_i    (i_bank_rsp),
@@ -137,6 +141,7 @@ module od_axis_tb;
     .dbg_rsp_o     (),
     .bank_req_o    (x_bank_req),
     .bank_src_o    (bank_src[1]),
+    .bank_lb_hit_o (x_bank_lb_hit),
     .bank_busy_i   (x_bank_busy),
     .scrub_hold_o  (x_scrub_hold),
     .bank_rsp_i    (x_bank_rsp),
@@ -174,6 +179,7 @@ module od_axis_tb;
     .dbg_rsp_o     (),
     .bank_req_o    (y_bank_req),
     .bank_src_o    (bank_src[2]),
+    .bank_lb_hit_o (y_bank_lb_hit),
     .bank_busy_i   (y_bank_busy),
     .scrub_hold_o  (y_scrub_hold),
     .bank_rsp_i    (y_bank_rsp),
@@ -201,6 +207,7 @@ module od_axis_tb;
       .rst_ni      (u_if.rst_ni),
       .req_i       (i_bank_req[b]),
       .src_i       (bank_src[0][b]),
+      .lb_hit_i    (i_bank_lb_hit[b]),
       .busy_o      (i_bank_busy[b]),
       .scrub_hold_i(i_scrub_hold[b]),
       .rsp_o       (i_bank_rsp[b]),
@@ -225,6 +232,7 @@ module od_axis_tb;
       .rst_ni      (u_if.rst_ni),
       .req_i       (x_bank_req[b]),
       .src_i       (bank_src[1][b]),
+      .lb_hit_i    (x_bank_lb_hit[b]),
       .busy_o      (x_bank_busy[b]),
       .scrub_hold_i(x_scrub_hold[b]),
       .rsp_o       (x_bank_rsp[b]),
@@ -249,6 +257,7 @@ module od_axis_tb;
       .rst_ni      (u_if.rst_ni),
       .req_i       (y_bank_req[b]),
       .src_i       (bank_src[2][b]),
+      .lb_hit_i    (y_bank_lb_hit[b]),
       .busy_o      (y_bank_busy[b]),
       .scrub_hold_i(y_scrub_hold[b]),
       .rsp_o       (y_bank_rsp[b]),

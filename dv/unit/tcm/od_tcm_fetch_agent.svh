@@ -1,6 +1,6 @@
 // od_tcm_fetch_agent: the F1 line request of od_fetch on the ITCM. A request that is not granted
 // may stay, change or disappear in the next cycle. Sequential mode walks consecutive lines, so
-// it alternates banks.
+// it alternates banks. About one request in three is a loop-buffer hit (lb_hit).
 class od_tcm_fetch_agent;
   od_tcm_rng                  rng;
   od_tcm_cfg                  cfg;
@@ -33,6 +33,8 @@ class od_tcm_fetch_agent;
     if (rng.chance(cfg.p_fetch)) begin
       req.req  = 1'b1;
       req.addr = (cfg.fetch_seq || rng.chance(500)) ? seq : line_of(ag.any(rng.below(NB)));
+      // a line the loop buffer holds: arbitrated and presented to the bank as a read, no data
+      req.lb_hit = rng.chance(300);
     end
     return req;
   endfunction

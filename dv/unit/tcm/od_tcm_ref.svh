@@ -284,15 +284,12 @@ class od_tcm_ref;
     for (int b = 0; b < NB; b++) begin
       r = sel_req(b);
       i = idx_of(r.addr);
-      // the request the bank sees: a loop-buffer hit of the fetch does not reach it
-      if (o_sel[b] == SelFetch && fetch.lb_hit) begin
-        fill_q[b] = 1'b0;
-        bank_step(b, '0, i);
-      end else begin
-        fill_q[b] = r.valid && (fill_q[b] || (busy(b) && part(r)));
-        bank_step(b, r, i);
-      end
+      // a loop-buffer hit of the fetch is a read for the bank as well (no merge or write-back
+      // in its cycle); only the RAM is not read, so it has no response
+      fill_q[b] = r.valid && (fill_q[b] || (busy(b) && part(r)));
+      bank_step(b, r, i);
       if (o_sel[b] == SelNone) continue;
+      if (o_sel[b] == SelFetch && fetch.lb_hit) continue;
       if (!r.we) begin
         rsp[port_of(b)] = '{valid: 1'b1, bank: b, idx: i, data: mem[b][i]};
       end else if (r.be == '1) begin

@@ -14,6 +14,7 @@ module od_tcm_tb;
   // ECC side band: requester codes; checks on, no injection, no initialization
   od_tcm_pkg::od_tcm_src_e [NB-1:0] bank_src;
   logic [NB-1:0] scrub_hold;  // arbiter to bank: no scrub while a candidate is near
+  logic [NB-1:0] bank_lb_hit;  // arbiter to bank: a fetch loop-buffer hit, no RAM read
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -70,6 +71,7 @@ module od_tcm_tb;
     .dbg_rsp_o     (u_if.dbg_rsp_o),
     .bank_req_o    (u_if.bank_req_o),
     .bank_src_o    (bank_src),
+    .bank_lb_hit_o (bank_lb_hit),
     .bank_busy_i   (u_if.bank_busy),
     .scrub_hold_o  (scrub_hold),
     .bank_rsp_i    (bank_rsp),
@@ -94,6 +96,7 @@ module od_tcm_tb;
       .rst_ni      (u_if.rst_ni),
       .req_i       (u_if.bank_req_o[b]),
       .src_i       (bank_src[b]),
+      .lb_hit_i    (bank_lb_hit[b]),
       .busy_o      (u_if.bank_busy[b]),
       .scrub_hold_i(scrub_hold[b]),
       .rsp_o       (bank_rsp[b]),
