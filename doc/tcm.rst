@@ -415,7 +415,10 @@ keeps it from the cycles in which that write-back would make a candidate late (w
 ``od_tcm_arb_dtcm_bound_sensor`` finds a debug partial write granted in its sixth cycle at
 ``L`` = 4, the only candidate of its bank: a scrub into the empty bank, made when its wait was 2
 and its need 1, set ``busy`` while ``fill_q`` was still set, and its need became 2). The merge of
-a partial write never scrubs separately: its merged word, encoded afresh, is the correction.
+a partial write never scrubs separately: its merged word, encoded afresh, is the correction. A
+fetch read that hit the loop buffer reads no RAM word, so it is neither checked nor scrubbed: a
+corrected ITCM word is scrubbed by the first read that takes it from the RAM (a loop-buffer
+miss, a data-side load, the AXI slave or debug).
 
 Cost, for the interrupt-latency worst case (doc/trap.rst): a corrected access costs **0
 cycles** for every requester; the scrub write-back of a corrected vector or handler line makes
