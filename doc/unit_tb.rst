@@ -107,6 +107,8 @@ Requesters (each a class):
 * core: DTCM E1 loads presented only when ``core_gnt_o`` allows, at random or as a stream of
   consecutive words that alternate banks; the ITCM data-side load is held until granted;
 * fetch: ITCM only; random or sequential lines, and a refused request may stay, change or go;
+  about one request in three is a loop-buffer hit (``lb_hit``), which the reference takes as a
+  read of the bank without a response;
 * store buffer: four entries, drained in order on the drain port, with ``drain_first_i`` its
   registered "full". Byte, halfword and word stores go to the DTCM; ITCM stores sit in half a
   line, so they are always partial;
