@@ -532,10 +532,11 @@ npu-control, ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthes
 +1342 ps worst slack, the slave wait counter through the order compare, the need and the
 priority terms to the debug wait counter; worst input-to-output path +1469 ps; 1,644 cells (the
 previous rules: +1653 ps, 1,258 cells). The bank with ECC (``make -f syn/syn.mk
-synth-unit UNIT=od_tcm_bank CFG=npu SYN_NUM_CORES=2``): +1002 ps, the RAM macro's read data
-through the decoder and corrector, the merge multiplexer and the encoder to the macro's write
-data; the read data through the decoder to ``rsp_o`` +1404 ps (registered-port budget), to the
-macro's write and chip enables (a dropped merge) +1157 ps; 2,546 cells including the macro tiles
+synth-unit UNIT=od_tcm_bank CFG=npu``, with the ``lb_hit_i`` port): +1090 ps, the RAM macro's
+read data through the decoder and corrector, the merge multiplexer and the encoder to the macro's
+write data; the read data through the decoder to ``rsp_o`` +1434 ps (registered-port budget), to
+the macro's chip enable (a dropped merge) +1194 ps; worst input to a register or the macro +1612
+ps; 2,520 cells including the macro tiles
 (before ECC: +1802 ps, the merge index register through the buffer compare to the write data,
 1,509 cells). The in-line correction therefore fits the bank's cycle with a third of it to spare;
 the load-store unit's and fetch's paths after the bank response were not re-timed by a
