@@ -5,9 +5,10 @@
 // debug cycles of the program's end, or when the program expected more halts (its EXPECT command)
 // than the sequence saw.
 //   +dbg_seq=NAME          regs, err, halt, step, bp, wp, ebreak, mem, mem_starve, reset, cdc,
-//                          random; loop_step, loop_halt, lb_inspect, lb_lock, irq (loops,
-//                          loop buffer and interrupts under debug); reset_cmd, fs, irq_chain,
-//                          mem_force (commands in reset, FP state, handlers, forced slot);
+//                          random; loop_step, loop_halt, lb_inspect, lb_lock, lb_irq_lock, irq
+//                          (loops, loop buffer and interrupts under debug); reset_cmd, fs,
+//                          irq_chain, mem_force (commands in reset, FP state, handlers, forced
+//                          slot);
 //                          ecc (TCM words with ECC errors)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
@@ -102,6 +103,11 @@ class od_test_dbg extends od_test_base;
       end
       "lb_lock": begin
         od_test_dbg_lb_lock s;
+        s = new();
+        return s;
+      end
+      "lb_irq_lock": begin
+        od_test_dbg_lb_irq_lock s;
         s = new();
         return s;
       end

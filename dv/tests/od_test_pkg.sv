@@ -34,6 +34,8 @@ package od_test_pkg;
   `include "od_test_dbg_loop_lb_inspect.svh"
   `include "od_test_dbg_lb_lock_mon.svh"
   `include "od_test_dbg_lb_lock.svh"
+  `include "od_test_dbg_lb_irq_lock_mon.svh"
+  `include "od_test_dbg_lb_irq_lock.svh"
   `include "od_test_dbg_irq_mon.svh"
   `include "od_test_dbg_irq.svh"
   `include "od_test_dbg_reset_cmd.svh"
