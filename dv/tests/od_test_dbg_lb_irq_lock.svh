@@ -9,7 +9,8 @@
 // the attempt's entry. Checks per attempt:
 //   * exactly one interrupt entry;
 //   * no line read with L set holds the vector-table word of the entered source (odvtab + 4 x
-//     ID, odvtab read through the debug port) or one of the handler's first four instructions;
+//     ID, odvtab read through the debug port) or one of the handler's first four instructions
+//     (up to its MRET);
 //     the line of the handler's first instruction also holds the program's load, so it is
 //     checked only when that load committed during the entry's drain (it retired last before
 //     the entry and at least DrainMin cycles after the command that asked for the request's

@@ -1,14 +1,15 @@
 // od_test_dbg_lb_irq_lock_mon: a retire listener for od_test_dbg_lb_irq_lock. Between two
 // clear() calls it records the interrupt entries (records with intr_before): their number, the
 // entered source, the line of the handler's first instruction and the lines of the handler's
-// first NHandler instructions, and the instruction that retired last before the first entry
-// (its PC, cycle and whether it was a load from AXI space), and the cycle of the last command
-// to the interrupt agent before that entry (CSRW mscratch, t6: the pulse that raised the
-// request).
+// first NHandler instructions (up to its MRET), and the instruction that retired last before
+// the first entry (its PC, cycle and whether it was a load from AXI space), and the cycle of
+// the last command to the interrupt agent before that entry (CSRW mscratch, t6: the pulse that
+// raised the request).
 class od_test_dbg_lb_irq_lock_mon extends od_env_pkg::od_retire_listener;
 
   localparam int unsigned NHandler = 4;
   localparam bit [31:0] CsrwMscratchT6 = 32'h340f_9073;
+  localparam bit [31:0] MretRaw = 32'h3020_0073;
   localparam bit [31:0] AxiBase = 32'h8000_0000;
 
   int unsigned     n_entries;
@@ -66,7 +67,7 @@ class od_test_dbg_lb_irq_lock_mon extends od_env_pkg::od_retire_listener;
       l = t.rec.pc[31:3];
       hlines[l] = 1'b1;
       if (!t.rec.rvc && t.rec.pc[2:1] == 2'd3) hlines[l+1] = 1'b1;
-      n_handler++;
+      n_handler = (!t.rec.rvc && t.rec.raw == MretRaw) ? NHandler : n_handler + 1;
     end
     if (!t.rec.rvc && t.rec.raw == CsrwMscratchT6) cmd_cycle = t.cycle;
     prev_valid = 1'b1;
