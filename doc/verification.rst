@@ -1567,8 +1567,8 @@ Rows and results (sensor-hub; ``line`` is the line in the RTL of the draw):
      - control
      - | ``assign disarm_d = rb_valid_i ? rb_vector_i : disarm_q;``
        | ``assign disarm_d = rb_valid_i ? 1'b0 : disarm_q;``
-     - ``irq_corner_loop``
-     - waived
+     - ``dbg_lb_irq_lock``
+     - debug sequence ``lb_irq_lock``: the line of the handler's first instruction locked
    * - m30
      - ``lsu/od_agu.sv:353``
      - control
@@ -1603,13 +1603,27 @@ names those. Three rows needed a new test, written from the specification
   hand from a mutated copy (the run of ``make mutants`` before the program was corrected gave
   365 and 359 in sensor-hub, with the earlier layout).
 
-m29 and m30 are waived with the reasons of the table; neither was proved equivalent (the
-masking argued in each reason spans several modules of the core; no eqy or mcy proof was
-attempted), so no row is marked equivalent.
+m29 (the vector redirect no longer disarms the fetch side) is caught by ``dbg_lb_irq_lock``
+(od_test_dbg_lb_irq_lock, ``dv/tests/cases/lb_irq_lock.S``; doc/testplan.rst, Debug port):
+interrupts are taken during a loop's locking pass while a load from AXI space, which shares its
+fetch line with the handler's first instruction, waits in the entry's drain; the load commits
+after the vector redirect, when the loop buffer must see lock mode 0, and the debug port's
+LB[i].TAG reads must show that line unlocked. With the fault the buffer keeps lock mode until
+the push, the line stays lock-pending and the load's commit locks it (sensor-hub, attempt 1:
+LB[1] at 00000508 with L set); the unmutated copy passes. m30 is waived with the reason of the
+table; it was not proved equivalent (the masking argued in the reason spans several modules of
+the core; no eqy or mcy proof was attempted), so no row is marked equivalent.
 
 Run of the merged tree (``make mutants`` inside ``make -j8 ci``, 2026-12-19 18:21 to 19:05 UTC,
 with the ECC, complex-MAC, BF16 and interrupt-bound RTL; m23 on its line as the ECC change
-rewrote it): 28 killed, 0 survived, 2 waived, 0 errors; every baseline passed.
+rewrote it; m29 then waived with ``irq_corner_loop``): 28 killed, 0 survived, 2 waived, 0
+errors; every baseline passed.
+
+Run of m29 alone with its new test (``make build/mutants/m29.verdict
+build/mutants/base/sensor-dbg_lb_irq_lock.verdict``, 2026-12-20, the tree with the ITCM bank
+controller's loop-buffer-hit change): m29 KILLED (``TEST dbg_lb_irq_lock sensor FAILED``, a
+locked line holding the handler's first instruction), baseline ``sensor dbg_lb_irq_lock:
+PASS``. The other 29 rows were not run again with this table, which has one waiver (m30).
 
 What was run before. ``make -j8 mutants`` from an empty ``build/mutants``, with the table and tests
 above, on the RTL of commit e2371d4: 28 killed, 0 survived, 2 waived, 0 error; all 23 baseline
@@ -1622,7 +1636,7 @@ met in that run; an idle machine was not available, so the time there was not me
 CPU time alone is 8.3 minutes on 8 cores, and the unmutated bench, built first with one job,
 adds about 3 minutes before the top-level rows start). Earlier runs, while the table was
 being completed, found the survivors described above; no row's line or fault was changed
-after its run, only its test (m12, m13, m14, m19, m22, m24) or its waiver (m29, m30). Not run:
+after its run, only its test (m12, m13, m14, m19, m22, m24, m29) or its waiver (m30). Not run:
 any row in npu-control; eqy or mcy (no row is marked equivalent); the 30 faults on the RTL as
 changed after commit e2371d4 (a drawn line that changes makes its row stale: the run reports it
 as an error).
