@@ -81,8 +81,8 @@ class od_test_dbg_lb_irq_lock extends od_test_dbg_seq;
         end
       end
       $display("[%0t] lb_irq_lock: attempt %0d: %s", $time, k,
-               $sformatf("entry of source %0d at %08h, vector word line %08h", rmon.entry_id,
-                         {rmon.entry_line, 3'b000}, {vec_line, 3'b000}));
+               $sformatf("DPC %08h, entry of source %0d at %08h, vector word line %08h", dpc,
+                         rmon.entry_id, {rmon.entry_line, 3'b000}, {vec_line, 3'b000}));
       $display("[%0t] lb_irq_lock: attempt %0d: %s", $time, k,
                $sformatf("last old instruction %08h (AXI load %0d), %0d cycles after %s",
                          rmon.old_pc, rmon.old_axi_load, rmon.old_cycle - rmon.pend_cycle,
