@@ -384,7 +384,13 @@ invalidate costs 0 more ITCM reads and gives 256 more hits; a while-loop whose e
 locked and 528 without (the two while-loop lines are evicted by the routine each pass); unlock all
 brings it back to 525 or 524. ``loop_fir`` (npu-control) reads no ITCM line in its output loop after
 the first pass. ``dbg_lb_lock`` (both configurations) checks that every locked line holds a
-committed instruction after mispredicted transfers whose wrong paths are whole lines. od_core drives
+committed instruction after mispredicted transfers whose wrong paths are whole lines. ``dbg_lb_irq_lock``
+(both configurations) takes interrupts during a loop's locking pass with a load from AXI space,
+in the line of the handler's first instruction, waiting in the entry's drain, and checks
+through the debug port that no line of the vector word or of the handler's first instructions
+is locked. ``lb_store_timing`` (both configurations) times subroutines of stores into the ITCM
+and the X/Y DTCM (full-word and sub-word, with and without loads after them) with ``mcycle``
+cold, warm and partly evicted, and requires one count in every buffer state. od_core drives
 ``inval_all_i`` with od_hwloop's ``lb_inval_all_o``, a committing FENCE.I (the buffer would
 otherwise keep instructions that a store replaced in the ITCM), and, one cycle after its grant,
 every ITCM write of the debug port or of the AXI slave (``od_dsp_top``): a loader that writes

@@ -682,6 +682,16 @@ the reference model, and the programs check their loop results.
      - loop_fir #3
      - N
      - <= 65
+   * - the loop-buffer state never changes a cycle count (the requirements: every loop takes a
+       known number of cycles; doc/architecture.rst, Determinism; doc/loop_buffer.rst;
+       doc/interfaces.rst, ITCM fetch port): subroutines of n x (access, ADDI, ADDI), n = 12, 8
+       or 4, with SW, SH/SB into the ITCM, SW or SH/SB into X DTCM, SW into Y DTCM, SW and LW in
+       the ITCM, SW into X and LW from Y DTCM, timed cold (after LBCTL invalidate-all), warm
+       (after a call of the same code) and after straight-line blocks of 4 and 16 lines; each
+       figure is a state's count minus the cold count
+     - lb_store_timing #0..#50
+     - N S
+     - = 0 each
 
 How the figures are isolated:
 
@@ -702,6 +712,14 @@ How the figures are isolated:
   cycles after the command, then runs straight-line ALU pairs in which the request is taken; the
   handler's first instruction reads ``mcycle``. Three runs per handler must agree; the figures
   are the differences to the aligned handler.
+* ``lb_store_timing`` reads ``mcycle`` after a FENCE (the store buffer is empty) around a call,
+  either in a stub at a 64-byte boundary (12 subroutines) or at the call site itself (5 of them
+  again), and times each in its four states right after a call of the same code, so that the
+  predictor holds the same entries; between that call and the timed one the program runs only
+  LBCTL, the straight-line blocks and transfers on even lines, while the two transfers inside a
+  stub's window (its JAL and the subroutine's return) sit on odd lines (the BTB is direct mapped
+  on the low line-address bits, doc/fetch.rst). In sensor-hub only the lines allocated last stay
+  in the 8-line buffer, so the warm state holds part of a body.
 * The loop-setup blocks are dependency chains (one instruction per cycle, fetch as far ahead as
   the queue allows, the case of the distance rule); the reference has a chain increment of zero
   in the setup's place (it issues alone, as a setup does) and the body written out count times.
@@ -720,7 +738,7 @@ its limits, and ``dv/scripts/run_test.py`` without the limits to see every figur
 #19, #27); ``irq_entry_align`` 0, 0, 1 (the monitor: 7, 7, 7 and 8 cycles); ``loop_setup_close`` and ``loop_setup_far`` 800 in every case (900 for a
 setup at halfword 1, whose successor then straddles two lines): LPSETUP serializes and
 refetches; ``loop_fir`` #3 87. All four programs and ``loop_fir`` fail and are listed in
-``dv/tests/known_failures.list``.
+``dv/tests/known_failures.list``. ``lb_store_timing``: 0 in all 51 figures in both configurations.
 
 Control-code IPC
 ----------------
@@ -1361,6 +1379,17 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
        1)) Tc / Td)`` debug cycles and with a forced cycle of the arbiter during it (it needed
        the forced slot); values against the program's sequence and the bytes written
      - dbg_mem_force, dbg_mem_force_r731
+     - N S
+     - \-
+   * - interrupts during a locking pass (doc/hwloop.rst, Interrupts, exceptions, debug: disarm;
+       doc/loop_buffer.rst, Lock mode): six attempts, each one pass of a while-loop in lock mode
+       whose routine writes PEND of an edge source and loads from AXI space (answered after 40
+       cycles) in the line that holds the handler's first instruction; the buffer read while
+       halted after each attempt: no line with L set holds the vector word of the entered source
+       or one of the handler's first four instructions (the entry line only when the load
+       committed during the entry's drain), one entry per attempt, at least one locked line, at
+       least one attempt with the load in the drain
+     - dbg_lb_irq_lock
      - N S
      - \-
    * - lock mode and wrong paths (doc/loop_buffer.rst, Lock mode, unlock, invalidate): with lock
