@@ -257,14 +257,34 @@ starvation guarantee, proved (``make formal``,     met: both tasks pass by k-ind
 Known weaknesses
 ----------------
 
+* TCM ECC and the loop buffer: a corrected word in an ITCM line is read and scrubbed by the
+  first fetch that misses the loop buffer (its write-back can delay a drain, an AXI-slave or a
+  debug request to that bank by one bank cycle, once), while a hit reads nothing; so with a
+  single-bit error in fetched code one cycle can differ between a run from the loop buffer and
+  one after an invalidate, until the word is scrubbed. Error-free code is not affected (found by
+  reading the RTL; no test injects an error into fetched code and times it).
+* Loop-buffer timing test ``lb_store_timing``: the sensor-hub case of the review (34 against 35
+  cycles) is not reproduced by the test's layouts; it passed in sensor-hub before the ITCM bank
+  change too. In npu-control it failed before the change only through sub-word ITCM stores.
+  Merged words left in a bank's write-back buffer after a FENCE by earlier code were not
+  examined.
+* Debug reset alone (doc/debug.rst, Resets): ``od_dbg_access`` is reset by the debug reset
+  directly, so its port requests (TCM, BIU, register, CSR and DPC writes, loop-buffer
+  invalidation) and its run commands drop between clock edges, while the configuration and the
+  run control now change only at a clock edge; a debug write in its write cycle may or may not
+  take place. The bench's checker of asynchronous changes watches the halt request and
+  ``EBREAK_HALT`` only, not the issue block, the interrupt mask or the watchpoint hits.
+* Retire record ``taken``: the reference model does not fill it and the scoreboard does not
+  compare it; the trace checker checks it only through the decoded trace.
 * Trace encoder: a late retire record (a committed CSR write, a tail-chaining MRET: they leave
   W's retire register one cycle later than their commit) that is preceded by a SYNC in its own
   cycle gets loop registers sampled after its commit: when such a record is the last instruction
   of an active loop body, the LCTX of that SYNC already shows its decrement and a decoder that
   starts there counts one iteration less. A decoder already synchronized is not affected (the
   LCTX after the CSR instruction corrects the state).
-* Trace encoder: 48,920 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
-  +1447 ps; doc/timing.rst, Units): the two event queues are flops (16 x 245 bits plus 16 x 192
+* Trace encoder: 48,288 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
+  +1410.9 ps, with the APB window's reset handshake; doc/timing.rst, Units, has the earlier
+  figure): the two event queues are flops (16 x 245 bits plus 16 x 192
   bits of loop context) with their read multiplexers, most of the unit (sensor-hub 47,992
   cells, +1426 ps); a large unit for the unit-by-unit layout of sensor-hub, not laid out.
 * Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a
@@ -519,8 +539,8 @@ Known weaknesses
   interrupt-tree and AXI-slave internals, so renaming one breaks the bench build.
 * Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
   debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row
-  runs in npu-control (sensor-hub has every drawn line); two rows are waived (m29, m30, reasons
-  in the table), neither proved equivalent; the eqy path of ``run.sh`` has never run;
+  runs in npu-control (sensor-hub has every drawn line); one row is waived (m30, reason in the
+  table), not proved equivalent; m29 is killed by ``dbg_lb_irq_lock``; the eqy path of ``run.sh`` has never run;
   ``draw.sh`` needs openssl (it is not part of CI).
 * Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): no program tests BFDOT with
   infinities of opposite signs and a quiet NaN among the other inputs (NV by the instruction-set
@@ -654,14 +674,6 @@ Known weaknesses
   and the INT lands 11 records early. Not resolved whether the LCTX pair after that RET differs
   from the restored context (a design bug) or the lookahead misses the pair (a checker bug);
   the root is the page's ambiguity below.
-* Trace page, branch map at a hardware-loop end (doc/trace.rst, BMAP; found by reasoning, no
-  test isolates it yet): the outcome bit is 1 "when ``next_pc`` differs from ``pc`` plus the
-  instruction length", but a not-taken conditional branch that is the last instruction of an
-  active loop body whose back edge is followed has ``next_pc`` = the loop start, so it gets a 1;
-  the decoder algorithm reads a 1 as taken (``p`` = the branch target, the count unchanged) and
-  leaves the program's path. The bit must be the branch's own outcome, or the decoder rule must
-  say how a 1 at a loop end is read. The checker's decoder (``dv/ref/od_trace_dec.cc``) follows
-  the decoder algorithm: a design that follows the encoder sentence fails such a program.
 * Trace page, walks inside hardware-loop bodies (doc/trace.rst, Decoder algorithm: "walking
   until ``p`` equals a PC with the queue empty is unambiguous"): not so when the carried PC lies
   in a loop body without conditional branches: the walk passes it once per iteration (EXC, INT,
@@ -669,9 +681,9 @@ Known weaknesses
   the packet does not tell the iteration). The checker's decoder looks ahead in the stream: it
   stops where the loop counts equal those of the LCTX pair that describes the same point later
   (after the matching RET for EXC and INT, after RESUME for HALT, the SYNC's own pair), and
-  falls back to the first pass when that does not match. An OFF inside such a body has no
-  later pair: the decoder takes the first pass, which can be wrong (no test stops the trace
-  there). The page needs the count in these packets or a rule that makes the walk unique.
+  falls back to the first pass when that does not match; the page now gives that rule. An OFF
+  inside such a body has no later pair and does not tell the pass (the page says so): the
+  decoder takes the first pass, which can be wrong (no test stops the trace there).
 * Trace page, predicated-off loop setup: LCTX follows every retired ``LPSETUP``/``LPSETUPI``,
   and the decoder resolves the PC as the loop's start when its count is not 0; a predicated-off
   setup writes nothing and continues at ``pc + 4``, but an already active loop of the same index
