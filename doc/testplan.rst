@@ -2030,3 +2030,29 @@ below on the final bench. Decoder self-test: 8 of 8 (``dv/ref/test/run.sh``).
   x 100 = 110, ...) are equal with and without the trace, and ``loop_fir`` ends at cycle 17,660
   in both runs.
 * No loss at full rate into the RAM (the page's target): not met, ``trc_fullrate`` fails.
+
+Run 2026-12-20 of the stop and loop-end tests (``trc_busy_stop_ram``, ``trc_busy_stop_flush``,
+``trc_busy_stop_port``, ``trc_loop_brend``), each with ``make DV_JOBS=2
+build/dv/run/<cfg>/<test>.result``:
+
+* Before the encoder's fix (``TRSTAT.BUSY`` counting the event of the cycle, the outcome bit
+  from the record's ``taken``), both configurations: ``trc_busy_stop_ram`` fails with code 141
+  (phase 4: ``TRWPTR`` read 32 right after ``BUSY`` read 0 and 40 after the wait, npu-control),
+  ``trc_busy_stop_flush`` with code 101 (phase 0), ``trc_busy_stop_port`` with a word leaving
+  ``trace_o`` 6 (npu-control) and 7 (sensor-hub) cycles after the ``TRSTAT`` read of ``BUSY``
+  = 0 at the first stop (the word of the last BMAP and the OFF), ``trc_loop_brend`` with the
+  decoder at the loop end ``0x168`` where the core went to the loop start ``0x15e`` (record
+  1114). These runs were made without ``+trc_last_off`` (the program's and the port checks
+  fail first).
+* After the fix: the four pass in both configurations; each of the sixteen streams of
+  ``trc_busy_stop_ram`` (40 or 48 bytes) and ``trc_busy_stop_flush`` (80 bytes, 124 APB reads of
+  ``TRRDATA`` during the run) ends with the OFF of its stop, ``trc_busy_stop_port`` matches 824
+  records in 656 bytes. A copy of ``trc_busy_stop_ram`` that reads the window without waiting for
+  ``BUSY`` fails the ``+trc_last_off`` check (stream 1: 32 bytes, no OFF).
+* With the ``+trc_block`` plusarg no longer set by ``+trc_block_at``: ``trc_ovf_block`` and
+  ``trc_stall_block`` pass in both configurations and ``trc_ovf_block_irq`` in npu-control
+  (TRLOST 95 and 97, one gap each; ``trc_stall_block`` loses nothing); ``trc_fullrate`` still
+  fails (npu-control: a format error at byte 1652 of the RAM stream; sensor-hub: no SYNC from
+  which the wrapped RAM decodes), and ``trc_irq_storm_hwloop`` in npu-control (an interrupt entry
+  placed at ``0x642`` where record 2886 enters the handler at ``0x4500``). Decoder self-test:
+  9 of 9.
