@@ -2042,8 +2042,9 @@ build/dv/run/<cfg>/<test>.result``:
   ``trace_o`` 6 (npu-control) and 7 (sensor-hub) cycles after the ``TRSTAT`` read of ``BUSY``
   = 0 at the first stop (the word of the last BMAP and the OFF), ``trc_loop_brend`` with the
   decoder at the loop end ``0x168`` where the core went to the loop start ``0x15e`` (record
-  1114). These runs were made without ``+trc_last_off`` (the program's and the port checks
-  fail first).
+  1114). npu-control: on the final bench with the design before the fix (the same four
+  failures); sensor-hub: on a bench before the last checker changes, without ``+trc_last_off``
+  (the program's and the port checks fail first).
 * After the fix: the four pass in both configurations; each of the sixteen streams of
   ``trc_busy_stop_ram`` (40 or 48 bytes) and ``trc_busy_stop_flush`` (80 bytes, 124 APB reads of
   ``TRRDATA`` during the run) ends with the OFF of its stop, ``trc_busy_stop_port`` matches 824
