@@ -35,8 +35,8 @@ release): verification                 the trace checker (decoder from doc/trace
 trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
                                        queues and the packer's fill are candidates) and no
                                        mutant line in ``rtl/trace``
-trace: full-rate figure                measured by ``trc_fullrate``: not met (40 bytes missing
-                                       from the RAM stream, nothing counted; Known weaknesses)
+trace: full-rate figure                measured by ``trc_fullrate``: not shown (the RAM stream
+                                       read back does not decode to its end; Known weaknesses)
 trace: hardware-loop back edges        design decision against the architecture text (which
                                        lists loop back edges among the branch map's bits): the
                                        LCTX packet carries the committed loop registers at every
@@ -80,16 +80,10 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
-trc_ovf_block         npu,     trace encoder: after the blocked port dropped packets (lost count
-                      sensor   537) no OVF and no SYNC follow and nothing leaves the port after
-                               its release (Known weaknesses, Trace encoder, overflow)
-trc_ovf_block_irq     npu      the same with interrupts
-trc_stall_block       npu,     trace encoder: stall mode holds issue near cycle 910 and never
-                      sensor   releases after the port is released: the cycle watchdog stops the
-                               run (a hang of the core while the off-at-reset stall mode is on)
 trc_fullrate          npu,     trace encoder: target "no lost packet at full rate into the trace
-                      sensor   RAM" missed: 40 bytes (5 words) missing from the RAM stream,
-                               nothing counted as lost; in sensor-hub no SYNC decodes
+                      sensor   RAM" not shown: in npu-control the checker meets a format error at
+                               byte 1652 of the RAM stream read back over the APB, in sensor-hub
+                               no SYNC from which the wrapped RAM decodes (Known weaknesses)
 trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop body is placed
                       sensor   one pass early; whether the encoder's LCTX pair or the checker's
                                lookahead is wrong is not resolved (Known weaknesses)
@@ -606,18 +600,6 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
-* Trace encoder, overflow (``trc_ovf_block``, ``trc_ovf_block_irq``, npu-control, make
-  ``build/dv/run/npu/<test>.result``, 2026-12-19): with the port blocked for 3000 (5000) cycles
-  the encoder drops (``TRLOST`` 537 (502), ``TRSTAT.OVF`` set) but never forms the OVF and SYNC
-  the page requires once the queue is down to 8 entries (doc/trace.rst, Overflow): after the
-  port is released no word leaves it, and clearing ``TRCTRL.EN`` at the end forms no OFF
-  (``TRSTAT.BUSY`` reads 0); the stream ends at the drop (1 SYNC, 0 OVF, 0 OFF packets), so all
-  later instructions are missing from the trace. Design bug against the page.
-* Trace encoder, stall mode (``trc_stall_block``, npu-control, 2026-12-19): ``TRCTRL.STALL``
-  with the port blocked for 1000 cycles from cycle 300: the core stops retiring near cycle 910
-  and does not resume after the port is released (watchdog at cycle 2910: no instruction for
-  2000 cycles); the hold of doc/trace.rst (Stall mode) does not fall. Probably the same stuck
-  queue as the overflow case. Design bug against the page.
 * Trace encoder, RAM sink at a packet every second instruction (``trc_fullrate``, both
   configurations, 2026-12-19): the stream read back over the APB (``TRRADDR``/``TRRDATA``) lacks
   40 bytes (5 words) in the middle of the indirect-jump phase of ``trace_fullrate.S``: in
@@ -626,31 +608,14 @@ Known weaknesses
   ``TRSTAT.OVF`` 0; in sensor-hub (1 KB, wrapped) no SYNC of the RAM decodes to its end. The
   page's target is no lost packet at full rate into the RAM (doc/trace.rst, Throughput and
   figures), and a loss must at least be counted. Not located (RAM write path or the ``TRRDATA``
-  read path); the port-sink tests with the same packets pass. Design bug against the page.
-* Trace encoder, overflow: analysis by reading (not run): likely a bench error, not the design.
-  ``dv/env/od_trace_checker.svh`` line 146 sets ``sink.blocked = $test$plusargs("trc_block")``,
-  and ``$test$plusargs`` matches a prefix (IEEE 1800, 21.6; Verilator's ``t_sys_plusargs`` test
-  does the same), so ``+trc_block_at=300`` sets it: ``trace_ready_i`` stays low from reset until
-  ``finish()``, which clears ``TRCTRL.EN`` (line 357) before it releases the port (line 358). The
-  logs fit a port that never took a word: the 112 bytes (1 SYNC, 2 LCTX, 14 BMAP, 16 ITGT, the
-  same in both configurations) are one filling of the word FIFO, the packer and the 16-entry
-  queue, and ``TRLOST`` 537 is close to every later ITGT of the run (551 JALR retired, 16 ITGT
-  delivered) plus the stop's OFF. With ``EN`` 0 no cycle is traced, so no OVF and SYNC can form
-  ("the next traced cycle", doc/trace.rst, Overflow), and the OFF finds the queue full and is
-  dropped and counted, as the page says. ``rtl/trace/od_trace_ev.sv`` agrees with the page
-  (dropping ends at 8 entries, line 405; OVF and SYNC at the next traced cycle, lines 161-162).
-  Fix: a plusarg of its own for the permanent block (``+trc_block_all``, or
-  ``$value$plusargs("trc_block=%d", ...)``), then run again. A page weakness remains: a trace
-  stopped while dropping ends with neither OVF nor OFF; the page could keep the OFF (with an
-  OVF) pending until the queue has room.
-* Trace encoder, stall mode: analysis by reading (not run): the same plusarg blocks the port for
-  the whole run. The hold (``od_trace_ev.sv`` line 432: STALL, EN and 6 or more queued events)
-  rises once the pipeline is full (cycle 910, 1164 records, near the record where the overflow
-  run's stream ends, 1276) and cannot fall; the watchdog stops the run before ``finish()``
-  releases the port. doc/trace.rst gives exactly this for a funnel that never raises
-  ``trace_ready_i``. No state was found in ``od_trace_ser``, ``od_trace_pack`` or
-  ``od_trace_sink`` that stays stuck once ``trace_ready_i`` returns (the word FIFO pops on it,
-  ``od_trace_sink.sv`` line 205). Fix: the plusarg above, then run again.
+  read path); the port-sink tests with the same packets pass. On the tree of 2026-12-20 (the
+  trace APB window with its reset handshake) the npu-control run stops at a format error at
+  byte 1652 instead.
+* Trace page, overflow: a trace stopped while the encoder drops ends with neither OVF nor OFF
+  (no cycle is traced after EN falls, so the OVF and SYNC of doc/trace.rst, Overflow, do not
+  form, and the OFF finds the queue full and is dropped and counted); the page could keep the
+  OFF (with an OVF) pending until the queue has room. ``trc_ovf_block``, ``trc_ovf_block_irq``
+  and ``trc_stall_block`` pass since the bench's port block has a plusarg of its own.
 * Trace encoder, full rate into the RAM: analysis by reading (not run): likely the test flow, not
   the RAM write path. After the tohost store ``od_finish`` (``dv/sw/crt0.S``) executes ``ecall``;
   ``mtvec`` resets to 0 (``rtl/trap/od_csr.sv`` line 463) and crt0 writes no CSR, so the core
