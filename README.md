@@ -101,8 +101,11 @@ doc/known_issues.rst lists every open point.
   limit) and the BIU (its own AXI ID, errors reported); 4 (2) breakpoints, 2 (1) watchpoints;
   loop-buffer inspection without side effect.
 - TCM starvation guarantee: the AXI slave and debug are granted within limit + 1 cycles, partial
-  writes included (a write-back buffer per bank), in every simulated case; the formal proof of
-  the bound finds a counterexample (doc/known_issues.rst).
+  writes included (a write-back buffer per bank), in every simulated case and in the formal
+  proof of the TCM arbiter (`make formal`).
+- Loop-buffer hits never change a cycle count: the ITCM bank controller sees a hit as the same
+  fetch read as a miss and only leaves its RAM unread, so stores into the TCMs drain alike in
+  every buffer state (`lb_store_timing`).
 - Interrupt entry within the bound for a request that arrives during another entry, a return, a
   tail chain or the first cycles of a handler: late arrival into an entry and into a tail chain
   (provisional entries), takes in a handler's first cycles (doc/trap.rst, cycle lists per case).
@@ -122,13 +125,20 @@ doc/known_issues.rst lists every open point.
   (circular or stop when full) or the 64-bit ``trace_o`` port; address-range and privilege
   filters, an optional lossless stall mode; registers in the core-local region and on the debug
   APB (doc/trace.rst). A decoder beside the reference model rebuilds every traced PC from the
-  packets and the program image and compares it with the retire stream (35 ``trc_*`` tests);
-  overflow recovery, stall mode and the full-rate figure fail (doc/known_issues.rst).
+  packets and the program image and compares it with the retire stream (39 ``trc_*`` tests);
+  the full-rate RAM test and one interrupt placement in a loop body fail (doc/known_issues.rst).
+  The branch map takes each branch's own outcome from the retire record (``taken``), so a
+  not-taken branch at a loop end decodes; ``TRSTAT.BUSY`` stays 1 until the stop's OFF has
+  reached the sink; the trace registers' debug APB window answers every access across a core
+  reset.
 - Instruction cache unit (next release, not yet in the top level): 2-way set-associative with
   way locking, line-fill buffers and parity (doc/icache.rst); the BIU issues its 4-beat line
-  fills. Its unit bench fails on listed design faults (doc/known_issues.rst).
+  fills. Its unit bench, written from the page, passes all 68 seeds in both configurations.
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
-  refused to the debugger while ``mstatus.FS`` is Off.
+  refused to the debugger while ``mstatus.FS`` is Off. A core reset that meets a debug access
+  gives its word or ``ERR_RESET`` (``dbg_reset_read``), and a debug reset alone reaches the
+  core-bound controls (``EBREAK_HALT``, halt on reset, the halt request) only at a core clock
+  edge (``dbg_reset_ebreak``, ``dbg_reset_hor``, and a bench checker in every test).
 - Verification: every retired instruction checked against the C++ reference model; the 24
   user-level base-ISA and F programs and constrained-random streams also compared, commit log
   against commit log (PC, instruction, GPR, FPR and fcsr writes), with QEMU user mode
