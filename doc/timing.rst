@@ -319,9 +319,45 @@ The tree with the next-release features in sensor-hub (``make synth CFG=sensor``
 
 After this run ``od_dsp_top`` takes ``ecc_init_i`` into a register before the engines (a boot
 strap, doc/tcm.rst, ECC), so the port reaches one flop and the engines start from a register
-with the whole cycle; that tree was not synthesized again in this session, so its slack is not
-measured. The npu-control configuration of the current tree was not synthesized in this session
-(a run of the sensor-hub size took over two hours on the shared machine).
+with the whole cycle.
+
+The tree with the trace encoder (``make synth CFG=sensor``, commit ``ed87e5e``: the
+``ecc_init_i`` register, the instruction trace encoder at the top level, and the constraints of
+this page with the crossing table and the minimum port delays; before the RTL mends of
+2026-12-20 in the debug unit, the trace encoder, the ITCM bank and the retire record), run on
+2026-12-20 from 10:08 to 11:53 UTC beside up to four layout flows and simulations (load average
+15 to 30 on 8 cores), figures of its ``summary.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 13 13 46
+
+   * - configuration, tree
+     - slack (core clock)
+     - cells
+     - area (um2)
+     - critical paths
+   * - sensor-hub, ``ed87e5e``
+     - +2.0 ps, met; TNS 0; register to register +56.1 ps; inputs +2.0 ps; outputs +1,249.1 ps
+     - 286,956 cells, 29 macros
+     - 36,840.8 cells, 10,353.0 macros
+     - (1) ``boot_addr_i`` (port, 750 ps input delay) into the fetch PC and the align unit's
+       bundle and position registers, +2.0 to +62.7 ps. (2) Register to register: the E1 LSU
+       request (``u_core.u_exec.u_ex.lsu_req_o``) into the X and Y DTCM macro write data
+       (+56.1, +67.7 ps), the ECC injection state (+83.5 ps) and the X DTCM macro addresses
+       (+96.1 ps); W valid into the hardware-loop arm (+130.6 ps). No combinational loop, no
+       ``check_setup`` item; crossings: 101 end points core to debug clock (worst +8,692.3 ps)
+       and 479 debug to core clock (worst +1,715.1 ps), all under the words' max delays, the
+       trace window's included, and no other crossing path. 29 macros: 17 ``fakeram7_128x64``
+       and 12 ``fakeram7_256x32`` (the trace RAM's included)
+
+The ``ecc_init_i`` register removed the -246.2 ps of ``e50d2db``; the trace encoder adds about
+44,000 cells. Margins of +2.0 ps (input) and +56.1 ps (register to register) after synthesis are
+below what wires take after placement: the boot-address input and the E1 LSU request into the
+DTCM macros are the paths to fix first ("Paths to fix or watch"). The release candidate of
+2026-12-20 (the mends above it) was given to ``make synth CFG=sensor`` on the same day; its
+result was not in when this page was written. The npu-control configuration of the current tree
+was not synthesized in this session.
 
 In the landed tree ``check_setup`` lists no item and no combinational loop; every timed path
 between the clocks is under its crossing max delay (core to debug clock 68 end points, worst
@@ -1200,6 +1236,88 @@ CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (2
      - setup: ``data_req_i`` to ``data_allow_o`` (port to port, a data-check port through the
        entries' compare); hold: the address register ``addr_q`` into itself (a load-enable
        register)
+
+The fourth ``make pnr`` session (2026-12-20, from 09:44 UTC) ran with the constraints of this
+page: minimum port delays referenced to the unit's own flops (the hold budget, "Constraint
+file"), the crossing table, and hold repair allowed up to 60 % buffers (``syn/od_repair.tcl``).
+The first attempt with the minimum delays taken from the clock port's ideal edge (no clock
+latency) failed in the clock-tree step for ``od_trap`` (-197.8 ps hold at the port paths before
+repair, 2,596 buffers inserted, RSZ-0060 after 481 s) and ``od_branch_file`` (RSZ-0060 after
+267 s); with the reference pin ``od_branch_file`` still stopped at the resizer's 20 % buffer cap
+(425 buffers, hold +5.5 ps against the 20 ps margin). Each row is ``make pnr UNIT=<module>
+CFG=sensor SYN_NUM_CORES=2`` on the tree of that day, in a separate worktree, up to four flows
+at once beside simulation and synthesis (load average 10 to 30 on 8 cores); the RTL of these
+units is the same as in the release candidate of this page (the mends of the day touched
+``od_dbg``, ``od_trace``, ``od_tcm_arb``, ``od_tcm_bank`` and ``od_core_retire``, none of them
+below). The figures are those of ``syn/pnr_report.tcl`` (20 ps hold margin).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 9 13 13 9 9 22
+
+   * - unit (``make pnr UNIT=``)
+     - result
+     - cells
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - run time
+     - worst paths
+   * - ``od_rst_sync``
+     - passed
+     - 27
+     - +697.3 / +835.7
+     - +80.0 / +23.4
+     - 0, 0 unrouted (30 nets)
+     - 377 s
+     - setup: ``rst_ni`` to ``rst_no`` (the scan bypass); hold WC: ``rst_ni`` into the second
+       flop's reset pin; BC: the second flop to ``rst_no``
+   * - ``od_branch_file``
+     - passed
+     - 2,461
+     - +437.1 / +730.0
+     - +64.6 / +15.4
+     - 0, 0 unrouted (2,708 nets)
+     - 3,518 s
+     - setup: ``pr_idx_i`` to ``pr_dflags_o`` (port to port); hold WC: ``rst_ni`` into a flag
+       register's reset pin; BC: a flag register to its output port. Run with the repair cap
+       given on the command line (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` naming a file of
+       the same content as ``syn/od_repair.tcl``) before that file was committed
+   * - ``od_biu``
+     - passed
+     - 4,044
+     - +555.2 / +773.2
+     - +55.3 / +15.9
+     - 0, 0 unrouted (4,310 nets)
+     - 2,727 s
+     - setup: ``dbg_req_i`` to ``st_gnt_o`` (port to port); hold WC: ``st_req_i`` into the write
+       tracking address; BC: the W FIFO read pointer into itself
+   * - ``od_pmp``
+     - passed
+     - 3,873
+     - +203.0 / +606.2
+     - +59.2 / +16.0
+     - 0, 0 unrouted (4,013 nets)
+     - 3,046 s
+     - setup: ``data_req_i`` to ``data_allow_o`` (port to port through the entries' compare);
+       hold: ``csr_wr_i`` into the address registers (a port path, checked now that inputs have
+       their minimum delay)
+
+Not finished in this session: ``od_trap`` (killed by the machine's out-of-memory handler in the
+first iteration of detailed routing after 8,802 s, at 70 % with 107 violations, while four flows,
+a whole-design synthesis and the CI run shared 23 GB: no result); ``od_irq_ctrl`` (stopped in
+its first detailed-routing iteration to give its memory to the CI run: no result); ``od_mac``,
+``od_csr`` and ``od_dbg`` (still running when the figures of this page were written; no
+result). ``od_dbg`` is the first unit of two clocks laid out with the crossing table: its
+synthesis with ``syn/od_unit.sdc`` (``make synth-unit UNIT=od_dbg CFG=sensor``, 4,233 cells,
++1,856.5 ps) names 310 crossing end points under the words' max delay and no other path between
+its clocks, where the constraints before this session declared the two clocks asynchronous
+groups and timed none of them. The earlier passing layouts of ``od_trap``, ``od_tcm_bank`` and
+``od_pnr_itcm_bank`` (third session, above) were made with the minimum port delays equal to the
+maximum ones, so their hold figures at the ports do not count; ``od_tcm_bank``,
+``od_pnr_itcm_bank``, ``od_tcm_arb``, ``od_pnr_itcm_arb`` (the loop-buffer hit port), ``od_dbg``,
+``od_trace`` and the retire path (the record's ``taken`` bit) have RTL changes of this session
+and no layout of them.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
