@@ -251,22 +251,28 @@ the tree with them has finished, in either configuration:
 | `make synth CFG=sensor`, landed tree `2dd0192` | 2.5 ns / 10 ns | +379.1 ps (the W record into the multiplier's E1 register enable) | 212,452 + 24 macros |
 | `make synth CFG=sensor`, first-release tree `a085876` | 2.5 ns / 10 ns | +133.1 ps (`boot_addr_i` into the align unit); register to register +283.7 ps | 225,325 + 24 macros |
 
-Every path between the two clocks is under the crossing constraints of `syn/od_dsp.sdc`
-(crossing report of `make synth`: no unconstrained crossing). `make pnr` (sensor-hub, unit by
-unit) has a passing layout of the current RTL of 6 of its 24 units (`od_rst_sync`, `od_tcm_bank`
-and the ITCM bank controller with ECC, `od_trap`, `od_branch_file`, `od_pmp`, all with the 20 ps
-hold margin), each with no router DRC violation and setup and hold met at both corners; the others
-have no result yet (doc/timing.rst, Layout). `make synth CFG=sensor` of the tree with ECC, the
-complex MAC and BF16 missed by 246 ps on paths from the boot input `ecc_init_i`, which now goes
-through a register; that change and the trace encoder are not synthesized yet. `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree
-`2dd0192` in Icarus from X: it passes, every control output known after reset; it was not run
-on a later netlist.
+`make synth CFG=sensor` of the tree with the trace encoder and the `ecc_init_i` register
+(`ed87e5e`, 2026-12-20, before this day's RTL mends of the debug unit, the trace encoder, the
+ITCM bank and the retire record): +2.0 ps, met (`boot_addr_i` into the fetch PC), register to
+register +56.1 ps (the E1 LSU request into the DTCM macros), 286,956 cells + 29 macros; every
+path between the two clocks is under the named crossings of `syn/od_xing.tcl` (crossing report:
+580 end points under the words' max delays, no other). The constraints now give every port a
+minimum delay (the hold budget, doc/integration.rst) and the unit constraints the same named
+crossings per clock domain. `make pnr` (sensor-hub, unit by unit) with these constraints:
+`od_rst_sync`, `od_branch_file`, `od_biu` and `od_pmp` passed (no router DRC violation, setup
+and hold met at both corners); `od_trap` was killed by the out-of-memory handler in detailed
+routing and `od_irq_ctrl` stopped, `od_mac`, `od_csr` and `od_dbg` had no result yet; 20 of the
+24 units have no passing layout of their current RTL and constraints (doc/timing.rst, Layout).
+`make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree `2dd0192` in Icarus
+from X: it passes, every control output known after reset; it was not run on a later netlist to
+its end.
 
-Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below, both
-syntheses of the debug-unit tree, `make synth CFG=sensor` of the first-release tree and `make
-gls` of the landed tree. Not passed: `make pnr` of every sensor-hub unit, `make synth` of both
-configurations of the current tree (sensor-hub missed by 246 ps before the boot-input register),
-`make gls` on a current netlist (doc/known_issues.rst).
+Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below,
+`make synth CFG=sensor` of the tree with the trace encoder (`ed87e5e`), the layouts of four
+units with the hold budget, and `make gls` of the landed tree `2dd0192`. Not passed: `make pnr`
+of the other 20 sensor-hub units, `make synth` of the release candidate with this day's mends
+(sensor-hub given to the flow, no result yet) and of npu-control, `make gls` on a current
+netlist (doc/known_issues.rst).
 
 Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison added; not yet
 part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
