@@ -43,16 +43,20 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        change other than a loop's own decrement, so back edges
                                        and fall-throughs follow from the program and cost no
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
-layout                                 ``make pnr`` (sensor-hub, unit by unit) has a passing
-                                       layout of the current RTL of 6 of its 24 units, met at
-                                       WC and BC with no DRC and the 20 ps hold margin
-                                       (``od_rst_sync``, ``od_tcm_bank`` and
-                                       ``od_pnr_itcm_bank`` with ECC, ``od_trap`` with the
-                                       interrupt-bound change, ``od_branch_file``, ``od_pmp``;
-                                       doc/timing.rst, Layout); the others have no result: a
+layout                                 ``make pnr`` (sensor-hub, unit by unit) with the hold
+                                       budget at the ports (minimum delays) has a passing
+                                       layout of 4 of its 24 units, met at WC and BC with no
+                                       DRC (``od_rst_sync``, ``od_branch_file``, ``od_biu``,
+                                       ``od_pmp``; doc/timing.rst, Layout); the layouts of
+                                       ``od_trap``, ``od_tcm_bank`` and ``od_pnr_itcm_bank``
+                                       were made with the earlier port constraints, and the
+                                       ITCM bank and arbiter, ``od_dbg``, ``od_trace`` and the
+                                       retire path changed since; the others have no result: a
                                        flow takes one to several hours per unit on the shared
-                                       machine (``od_core_fp``, ``od_lsu`` stopped unfinished in
-                                       an earlier session), ``od_lsu`` needs its sub-modules
+                                       machine (``od_trap`` was killed by the out-of-memory
+                                       handler in detailed routing, ``od_irq_ctrl`` stopped;
+                                       ``od_core_fp``, ``od_lsu`` stopped unfinished in an
+                                       earlier session), ``od_lsu`` needs its sub-modules
                                        laid out, ``od_retire_port`` failed twice (IO placement
                                        at 40 % utilization, the resizer's buffer limit in the
                                        clock tree at 8 %), ``od_trace`` (48,000 cells) is new,
