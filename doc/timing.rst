@@ -355,8 +355,10 @@ The ``ecc_init_i`` register removed the -246.2 ps of ``e50d2db``; the trace enco
 44,000 cells. Margins of +2.0 ps (input) and +56.1 ps (register to register) after synthesis are
 below what wires take after placement: the boot-address input and the E1 LSU request into the
 DTCM macros are the paths to fix first ("Paths to fix or watch"). The release candidate of
-2026-12-20 (the mends above it) was given to ``make synth CFG=sensor`` on the same day; its
-result was not in when this page was written. The npu-control configuration of the current tree
+2026-12-20 (the mends above it) was given to ``make synth CFG=sensor`` on the same day and
+stopped unfinished in Yosys after 53 minutes, to give the machine's memory to the CI run: it has
+no figure. ``make gls`` on the ``ed87e5e`` netlist was stopped unfinished after 48 minutes of
+simulation for the same reason. The npu-control configuration of the current tree
 was not synthesized in this session.
 
 In the landed tree ``check_setup`` lists no item and no combinational loop; every timed path

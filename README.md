@@ -264,14 +264,15 @@ and hold met at both corners); `od_trap` was killed by the out-of-memory handler
 routing and `od_irq_ctrl` stopped, `od_mac`, `od_csr` and `od_dbg` had no result yet; 20 of the
 24 units have no passing layout of their current RTL and constraints (doc/timing.rst, Layout).
 `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree `2dd0192` in Icarus
-from X: it passes, every control output known after reset; it was not run on a later netlist to
-its end.
+from X: it passes, every control output known after reset; a run on the `ed87e5e` netlist was
+stopped unfinished after 48 minutes of simulation on the loaded machine.
 
 Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below,
 `make synth CFG=sensor` of the tree with the trace encoder (`ed87e5e`), the layouts of four
 units with the hold budget, and `make gls` of the landed tree `2dd0192`. Not passed: `make pnr`
 of the other 20 sensor-hub units, `make synth` of the release candidate with this day's mends
-(sensor-hub given to the flow, no result yet) and of npu-control, `make gls` on a current
+(sensor-hub stopped unfinished in Yosys, to give the machine's memory to the CI run) and of
+npu-control, `make gls` on a current
 netlist (doc/known_issues.rst).
 
 Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison added; not yet
