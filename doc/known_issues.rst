@@ -45,16 +45,18 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) with the hold
                                        budget at the ports (minimum delays) has a passing
-                                       layout of 4 of its 24 units, met at WC and BC with no
+                                       layout of 6 of its 24 units, met at WC and BC with no
                                        DRC (``od_rst_sync``, ``od_branch_file``, ``od_biu``,
-                                       ``od_pmp``; doc/timing.rst, Layout); the layouts of
+                                       ``od_pmp``, ``od_csr``, ``od_mac``; doc/timing.rst,
+                                       Layout); the layouts of
                                        ``od_trap``, ``od_tcm_bank`` and ``od_pnr_itcm_bank``
                                        were made with the earlier port constraints, and the
                                        ITCM bank and arbiter, ``od_dbg``, ``od_trace`` and the
                                        retire path changed since; the others have no result: a
                                        flow takes one to several hours per unit on the shared
                                        machine (``od_trap`` was killed by the out-of-memory
-                                       handler in detailed routing, ``od_irq_ctrl`` stopped;
+                                       handler in detailed routing, ``od_irq_ctrl`` and
+                                       ``od_axi_slave`` stopped;
                                        ``od_core_fp``, ``od_lsu`` stopped unfinished in an
                                        earlier session), ``od_lsu`` needs its sub-modules
                                        laid out, ``od_retire_port`` failed twice (IO placement

@@ -1304,13 +1304,34 @@ below). The figures are those of ``syn/pnr_report.tcl`` (20 ps hold margin).
      - setup: ``data_req_i`` to ``data_allow_o`` (port to port through the entries' compare);
        hold: ``csr_wr_i`` into the address registers (a port path, checked now that inputs have
        their minimum delay)
+   * - ``od_csr``
+     - passed
+     - 8,772
+     - +154.2 / +586.7
+     - +60.0 / +14.6
+     - 0, 0 unrouted (9,088 nets)
+     - 4,002 s
+     - setup: ``rd_req_i`` to ``rdata_o`` (port to port, the CSR read); hold: ``wr_i`` into the
+       counters (``ctr_q``), port paths
+   * - ``od_mac`` (with the complex MAC)
+     - passed
+     - 14,299
+     - +42.7 / +696.4
+     - +72.9 / +10.2
+     - 0, 0 unrouted (14,577 nets)
+     - 9,983 s
+     - setup WC: the E2 register (``e2_q``) through the extract and flags to ``e2_dflags_o``
+       (register to port, in the 1,750 ps the output budget leaves); BC: ``pr_idx_i`` to
+       ``pr_dflags_o``; hold WC: ``e2_q`` into the W write enables; BC: an accumulator write-data
+       register to its output port
 
 Not finished in this session: ``od_trap`` (killed by the machine's out-of-memory handler in the
 first iteration of detailed routing after 8,802 s, at 70 % with 107 violations, while four flows,
-a whole-design synthesis and the CI run shared 23 GB: no result); ``od_irq_ctrl`` (stopped in
-its first detailed-routing iteration to give its memory to the CI run: no result); ``od_mac``,
-``od_csr`` and ``od_dbg`` (still running when the figures of this page were written; no
-result). ``od_dbg`` is the first unit of two clocks laid out with the crossing table: its
+a whole-design synthesis and the CI run shared 23 GB: no result); ``od_irq_ctrl`` and
+``od_axi_slave`` (stopped, in detailed routing and in placement, to give the machine to the CI
+run: no result); ``od_dbg`` (its first run was stopped by mistake in detailed routing with a
+command meant for the synthesis beside it; the second was still running when this page was
+written: no result). ``od_dbg`` is the first unit of two clocks laid out with the crossing table: its
 synthesis with ``syn/od_unit.sdc`` (``make synth-unit UNIT=od_dbg CFG=sensor``, 4,233 cells,
 +1,856.5 ps) names 310 crossing end points under the words' max delay and no other path between
 its clocks, where the constraints before this session declared the two clocks asynchronous

@@ -259,18 +259,19 @@ path between the two clocks is under the named crossings of `syn/od_xing.tcl` (c
 580 end points under the words' max delays, no other). The constraints now give every port a
 minimum delay (the hold budget, doc/integration.rst) and the unit constraints the same named
 crossings per clock domain. `make pnr` (sensor-hub, unit by unit) with these constraints:
-`od_rst_sync`, `od_branch_file`, `od_biu` and `od_pmp` passed (no router DRC violation, setup
-and hold met at both corners); `od_trap` was killed by the out-of-memory handler in detailed
-routing and `od_irq_ctrl` stopped, `od_mac`, `od_csr` and `od_dbg` had no result yet; 20 of the
-24 units have no passing layout of their current RTL and constraints (doc/timing.rst, Layout).
+`od_rst_sync`, `od_branch_file`, `od_biu`, `od_pmp`, `od_csr` and `od_mac` (with the complex
+MAC) passed (no router DRC violation, setup and hold met at both corners); `od_trap` was killed
+by the out-of-memory handler in detailed routing, `od_irq_ctrl` and `od_axi_slave` were stopped,
+`od_dbg` had no result yet; 18 of the 24 units have no passing layout of their current RTL and
+constraints (doc/timing.rst, Layout).
 `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree `2dd0192` in Icarus
 from X: it passes, every control output known after reset; a run on the `ed87e5e` netlist was
 stopped unfinished after 48 minutes of simulation on the loaded machine.
 
 Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below,
-`make synth CFG=sensor` of the tree with the trace encoder (`ed87e5e`), the layouts of four
+`make synth CFG=sensor` of the tree with the trace encoder (`ed87e5e`), the layouts of six
 units with the hold budget, and `make gls` of the landed tree `2dd0192`. Not passed: `make pnr`
-of the other 20 sensor-hub units, `make synth` of the release candidate with this day's mends
+of the other 18 sensor-hub units, `make synth` of the release candidate with this day's mends
 (sensor-hub stopped unfinished in Yosys, to give the machine's memory to the CI run) and of
 npu-control, `make gls` on a current
 netlist (doc/known_issues.rst).
