@@ -280,7 +280,18 @@ Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison
 part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
 commit logs), 104 s with the benches built (doc/verification.rst, What was run).
 
-Measured by `.ci/run` (with `make -k`, so that every stage reports) on a clean clone of `547d0c7`
+Measured by `.ci/run` on a clean clone of `270c546` (the mended tree before the last document
+commits) with an empty HOME, started 2026-12-20 12:00 UTC beside up to four layout flows and a
+synthesis, as far as it had come at 13:30 UTC (it was still running the mutants, the Spike
+comparison and coverage then; those stages have no figure of this run): `make lint` and `make
+elab` clean (both configurations); `make test` 435 top-level runs passed, 5 failed, all five
+listed known failures (`ctrl_ipc_asm`; `trc_fullrate` and `trc_irq_storm_hwloop` in both
+configurations), every new test passing in both configurations; 18 of 18 unit benches and the
+reference-model tests passed (the instruction-cache bench included); 48 of 48 QEMU comparisons;
+`make formal` 50 of 50 proof tasks (271 s, 4 at a time); `make mutants` 13 faults killed when
+the figures were read, none survived.
+
+The run before (with `make -k`, so that every stage reports), on a clean clone of `547d0c7`
 with an empty HOME (2026-12-19, 22:35 to 23:21 UTC, 46 minutes, on a machine shared with two
 layout flows): `make lint` and `make elab` clean (both configurations); `make test` 410
 top-level runs passed, 0 failed, 10 known failures (`ctrl_ipc_asm`; `trc_ovf_block`,
