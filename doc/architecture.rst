@@ -100,7 +100,9 @@ ALU, SIMD ALU, LUI/AUIPC, JAL/JALR link  1          E1 result register to E1
 compare, flag logic (static flag)        1          E1 to predicate evaluation in E1
 load (RV, AR, dual), ARRD                2          W register to E1 (one interlock cycle)
 MUL*                                     2          W register to E1
-DIV/REM                                  1 + 34     result leaves E1 after ``DIV_CYCLES`` = 34
+DIV/REM                                  34         the divide holds E1 for ``DIV_CYCLES`` = 34;
+                                                    the next instruction, dependent or not,
+                                                    issues 34 cycles after it
 address-register pointer update          1          AGU E1/E2/W forwarding
 dynamic flags of a GPR                   as value   flags travel with the result
 CSR read                                 serial     issue alone, younger wait until W
@@ -118,7 +120,10 @@ Allowed sources of timing variation, each visible to software: AXI master latenc
 by the AXI slave (bounded by the starvation counter), and the dynamic branch predictor (the
 ``odcfg`` static-prediction mode removes it). Loop-buffer hit or miss, store-buffer occupancy left
 over from earlier code, and bank conflicts with the store-buffer drain never change the cycle
-count: the core has priority over the drain, and a full buffer stalls a store by a fixed rule.
+count: the core has priority over the drain, and a full buffer stalls a store by a fixed rule;
+except that a corrected ECC word of fetched ITCM code is scrubbed by the first fetch that misses
+the loop buffer, which can delay one drain, slave or debug request of that bank by one cycle
+(doc/tcm.rst, Checked accesses, Scrub).
 
 Timing budget
 -------------

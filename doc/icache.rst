@@ -387,23 +387,25 @@ counter state changes.
 
 Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
 grant gives ``dbg_inval_i`` with the address, and the cache performs *invalidate the line of an
-address* (locked ways included) and sets ``noalloc`` in a buffer holding the line. Debug writes
-are not ordered with fetch (doc/debug.rst); a debugger that patches cached code halts the core
-first.
+address* (locked ways included) and sets ``noalloc`` in a buffer holding the line. Its tag read
+takes the L1 slot in the cycle of ``dbg_inval_i``, one cycle later for each priority-1 operation
+before it (Request queue and lookup); a fetch request accepted in the cycle of that read or later
+sees the invalidation. Debug writes are not ordered with fetch (doc/debug.rst); a debugger that
+patches cached code halts the core first.
 
 Event counters
 --------------
 
-================  ========================  ===========================================================
-counter           event                     definition
-================  ========================  ===========================================================
+=================  ========================  ===========================================================
+counter            event                     definition
+=================  ========================  ===========================================================
 ``mhpmcounter10``  ``HPM_IC_HIT``            a cached request answered from the arrays (a pair counts
-                                            once)
+                                             once)
 ``mhpmcounter11``  ``HPM_IC_MISS``           a demand burst issued (one per missing part)
 ``mhpmcounter12``  ``HPM_IC_MISS_CYCLE``     a cycle in which the queue head is cached and waits for a
-                                            fill buffer beat
+                                             fill buffer beat
 ``mhpmcounter13``  ``HPM_IC_PREFETCH``       a prefetch burst issued (next-line or ``odicpf``)
-================  ========================  ===========================================================
+=================  ========================  ===========================================================
 
 ``mcounteren`` and ``mcountinhibit`` gain ``HPM10`` to ``HPM13`` (bits [13:10]).
 

@@ -44,7 +44,14 @@ port               dir  domain                  meaning
                                                 (ITCM) and 8192 (X, Y DTCM) in npu-control,
                                                 512 in sensor-hub; sampled in the first cycle
                                                 after the core reset release. Tie 0 when the
-                                                TCMs are loaded before the core runs
+                                                TCMs are loaded before the core runs; with 0,
+                                                load every word whole first (64-bit beats with
+                                                all strobes into the ITCM, 32-bit words into
+                                                the DTCMs): on random contents a narrower
+                                                write (every debug ITCM write among them) is
+                                                a read-modify-write, refused (SLVERR,
+                                                ``ERR_ECC``) when it meets an uncorrectable
+                                                word
 ``axim_req_o``     out  core                    AXI4 master request channels (AW, W, AR, ready
                                                 of B and R)
 ``axim_rsp_i``     in   core                    AXI4 master response channels

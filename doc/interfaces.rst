@@ -95,8 +95,7 @@ arbiter state (a data-side ITCM access reserved one cycle ahead takes the bank);
 the cycle after a granted request. On a loop-buffer hit fetch keeps ``req`` and sets ``lb_hit``:
 the arbiter grants as before and gives the bank controller the read as for a miss, which only
 leaves its RAM unread, so the freed cycle never goes to another requester or to a merged or
-held word of the bank, and a hit or miss never changes timing (doc/loop_buffer.rst,
-doc/tcm.rst).
+held word of the bank; what a hit or miss changes in timing is in doc/loop_buffer.rst, Summary.
 
 A fetch that starts at the last halfword of an ITCM line is a *pair* (doc/fetch.rst, Line
 pairs): ``pair = 1`` requests line ``addr`` and line ``addr2 = addr + 1`` (the other bank) under
@@ -159,12 +158,13 @@ Execute units
 CSR bus and trap unit
 ---------------------
 
-``od_csr_rd_req_t``/``od_csr_rd_rsp_t`` in E1 and ``od_csr_wr_t`` at W (see od_pkg). ``od_csr``
-owns the standard CSRs and decodes legality for every number; units that own custom CSRs answer
-with ``hit``; a number is legal only when ``od_csr`` or a connected unit claims it, so the numbers
-of units not built yet are illegal. ``od_csr`` also takes the write intent of the E1 access
-(``rd_we_i``) for the read-only check and returns ``illegal_o``. ``od_trap`` takes ``od_trap_req_t`` from W and produces the trap redirect
-(``mtvec`` base) and the return redirect (``mepc``), both registered.
+``od_csr_rd_req_t``/``od_csr_rd_rsp_t`` in E1 and ``od_csr_wr_t`` at W (see od_pkg). ``od_csr`` owns
+the standard CSRs and decodes legality for every number; units that own custom CSRs answer with
+``hit``; a number is legal only when ``od_csr`` or a connected unit claims it, so the numbers of
+units not built yet are illegal. ``od_csr`` also takes the write intent of the E1 access
+(``rd_we_i``) for the read-only check and returns ``illegal_o``. ``hit`` and ``rdata`` are
+meaningful only in a cycle with ``re``. ``od_trap`` takes ``od_trap_req_t`` from W and produces the
+trap redirect (``mtvec`` base) and the return redirect (``mepc``), both registered.
 
 Retire interface
 ----------------

@@ -36,7 +36,9 @@ sensor-hub. IDs travel as ``irq_id_t`` (7 bits) on every port.
 
 Each source belongs to a class used for the ``mie`` gating and ``mip``: external (IDs ``0`` to
 ``N``, the bus error included, and ``N+3``, ``N+4``, the ECC sources), timer (``N+1``), software
-(``N+2``). ``mip.MEIP`` is the OR of the pending and enabled sources of the external class.
+(``N+2``). ``mip.MEIP`` is the OR of the pending and enabled sources of the external class;
+``mip.MTIP`` and ``mip.MSIP`` are the inputs of the timer and software sources (``mtip`` and the
+``MSIP`` bit: their pending bits in level mode, the reset mode), whatever their ``CTRL.en``.
 
 The *input* of a source in cycle ``t``, ``s(t)``, is the output of its ``od_sync`` bit for an
 external source (two flops from ``irq_i``; reset value 0), the bus-error status bit, the timer's

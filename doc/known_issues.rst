@@ -183,22 +183,21 @@ core slowed <= 10 %                                ``<build>/run/npu/<test>.resu
                                                    per cycle, no slowdown. A design that
                                                    faults halfword-aligned DTCM loads fails
                                                    both tests and ``dsp_ld32``
-400 MHz at the ASAP7 slow corner                   missed in the last whole-design synthesis:
-                                                   ``make synth CFG=sensor`` of ``e50d2db``
-                                                   (ECC, complex MAC, BF16) -246.2 ps, every
-                                                   failing path from the boot input
-                                                   ``ecc_init_i`` into the TCM banks; register
-                                                   to register +132.4 ps (doc/timing.rst,
-                                                   Whole design). The input now goes through a
-                                                   register (not synthesized again: not
-                                                   measured). npu-control of the current tree
-                                                   and both configurations with the trace
-                                                   encoder not synthesized (a run took over two
-                                                   hours on the shared machine); the last
-                                                   npu-control run is of the first-release
-                                                   merge. After layout (``make pnr``, WC and BC,
-                                                   setup and hold) only the units of
-                                                   doc/timing.rst, Layout
+400 MHz at the ASAP7 slow corner                   not shown after layout (``make pnr``, WC
+                                                   and BC, setup and hold: only the units of
+                                                   doc/timing.rst, Layout). The last
+                                                   whole-design synthesis that finished,
+                                                   ``make synth CFG=sensor`` of ``ed87e5e``
+                                                   (the ``ecc_init_i`` register, the trace
+                                                   encoder; before the RTL mends of 2026-12-20
+                                                   in the debug unit, the trace encoder, the
+                                                   ITCM bank and the retire record), meets it:
+                                                   +2.0 ps (``boot_addr_i`` into the fetch
+                                                   PC), register to register +56.1 ps
+                                                   (doc/timing.rst, Whole design). The tree
+                                                   with those mends has no figure (its run
+                                                   stopped unfinished); the last npu-control
+                                                   run is of the first-release merge
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
 leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
 known                                              in 1,075 cycles, every control output
@@ -257,17 +256,6 @@ starvation guarantee, proved (``make formal``,     met: both tasks pass by k-ind
 Known weaknesses
 ----------------
 
-* TCM ECC and the loop buffer: a corrected word in an ITCM line is read and scrubbed by the
-  first fetch that misses the loop buffer (its write-back can delay a drain, an AXI-slave or a
-  debug request to that bank by one bank cycle, once), while a hit reads nothing; so with a
-  single-bit error in fetched code one cycle can differ between a run from the loop buffer and
-  one after an invalidate, until the word is scrubbed. Error-free code is not affected (found by
-  reading the RTL; no test injects an error into fetched code and times it).
-* Loop-buffer timing test ``lb_store_timing``: the sensor-hub case of the review (34 against 35
-  cycles) is not reproduced by the test's layouts; it passed in sensor-hub before the ITCM bank
-  change too. In npu-control it failed before the change only through sub-word ITCM stores.
-  Merged words left in a bank's write-back buffer after a FENCE by earlier code were not
-  examined.
 * Debug reset alone (doc/debug.rst, Resets): ``od_dbg_access`` is reset by the debug reset
   directly, so its port requests (TCM, BIU, register, CSR and DPC writes, loop-buffer
   invalidation) and its run commands drop between clock edges, while the configuration and the
@@ -367,7 +355,8 @@ Known weaknesses
   buffer it can make a later line of the locking pass pass through unlocked, as a locked line
   would. The debug port shows ``L``, not the pending bit. A 32-bit instruction at a line's last
   halfword locks the line of its first parcel only. A line already in the buffer when lock mode
-  starts is not locked (software invalidates first).
+  starts is not locked (software writes invalidate all and lock mode together, doc/loop_buffer.rst,
+  Lock mode).
 * The overflow trap overwrites ``mepc``, ``mcause`` and ``mstatus.MPP/MPIE`` of the interrupted
   handler like any exception (doc/trap.rst); a handler that reads them after a nested return may
   read cause 24.
@@ -617,11 +606,6 @@ Known weaknesses
   read path); the port-sink tests with the same packets pass. On the tree of 2026-12-20 (the
   trace APB window with its reset handshake) the npu-control run stops at a format error at
   byte 1652 instead.
-* Trace page, overflow: a trace stopped while the encoder drops ends with neither OVF nor OFF
-  (no cycle is traced after EN falls, so the OVF and SYNC of doc/trace.rst, Overflow, do not
-  form, and the OFF finds the queue full and is dropped and counted); the page could keep the
-  OFF (with an OVF) pending until the queue has room. ``trc_ovf_block``, ``trc_ovf_block_irq``
-  and ``trc_stall_block`` pass since the bench's port block has a plusarg of its own.
 * Trace encoder, full rate into the RAM: analysis by reading (not run): likely the test flow, not
   the RAM write path. After the tohost store ``od_finish`` (``dv/sw/crt0.S``) executes ``ecall``;
   ``mtvec`` resets to 0 (``rtl/trap/od_csr.sv`` line 463) and crt0 writes no CSR, so the core
@@ -660,7 +644,8 @@ Known weaknesses
   setup writes nothing and continues at ``pc + 4``, but an already active loop of the same index
   sends the decoder to that loop's start. The page should exclude predicated-off setups or say
   how the decoder sees them (no test has one).
-* Trace checker: a store to ``TRCTRL``, ``TRSTART`` or ``TRSTOP`` takes effect at a cycle the
-  page does not give; the checker accepts either for the 32 retire groups after such a store
-  (doc/verification.rst, Instruction trace checker). The bench's own enable over the APB lands
-  some tens of cycles after the release: the instructions before the first SYNC are not compared.
+* Trace checker: for a store to ``TRCTRL``, ``TRSTART`` or ``TRSTOP`` the checker does not model
+  the retire cycles of doc/trace.rst, Registers; it accepts either for the 32 retire groups on
+  each side of such a store (doc/verification.rst, Instruction trace checker). The bench's own
+  enable over the APB lands some tens of cycles after the release: the instructions before the
+  first SYNC are not compared.

@@ -35,7 +35,10 @@ Summary
   data on a hit; it is never allocated or used by the pair.
 * Hit or miss never changes the cycle count: fetch waits for the ITCM grant either way, the
   ITCM bank takes the cycle as a read either way (a hit only leaves its RAM unread), and the
-  line reaches the fetch queue at the end of F2 either way.
+  line reaches the fetch queue at the end of F2 either way; except that a corrected ECC word of
+  fetched ITCM code is scrubbed by the first fetch that misses the buffer, which can delay one
+  drain, slave or debug request of that bank by one cycle (doc/tcm.rst, Checked accesses,
+  Scrub).
 * Debug read port: tag, state bits and data of any line, one cycle after the request, with no
   side effect.
 
@@ -237,7 +240,7 @@ Consequences the rules are written for:
 * A line is never held twice: a line that misses in F1 is in no way of its set and is not the
   line allocated by F2 in that cycle.
 * ``E`` is 0 only for lines whose last use was held, so releasing needs no per-line record.
-* The buffer state never changes the cycle count: ``lk_hit_o`` changes only whether the ITCM
+* The buffer state never changes fetch's cycles: ``lk_hit_o`` changes only whether the ITCM
   array is read; fetch fires, and F2 writes the queue, in the same cycles with or without a hit.
 
 Executed bit and hardware loops
@@ -279,12 +282,12 @@ allocations made while lock mode is on are those of a buffer whose every line al
 is locked at its allocation, and at the end of lock mode exactly the allocated lines holding a
 committed instruction keep ``L``. When every way of a set is locked, pending or held, lines of that
 set pass through. All of ``P``'s inputs (allocations, commits, lock mode) are functions of the
-program, so locking is as deterministic as the rest of the buffer, and it never changes a cycle
-count. The debug read port shows ``L`` (not ``P``). Software that locks a while-loop writes
-``odlbctl`` with invalidate all and lock mode together (``0b101``), runs the loop once, and clears
-lock mode; lines already in the buffer when lock mode starts, those fetched after a separate
-invalidate or unlock included, stay unlocked. ``od_hwloop`` refetches after every ``LBCTL`` and
-``odlbctl`` write, so the mode applies from the next instruction on.
+program, so locking is as deterministic as the rest of the buffer, and it changes a cycle count no
+more than a hit does (Summary). The debug read port shows ``L`` (not ``P``). Software that locks a
+while-loop writes ``odlbctl`` with invalidate all and lock mode together (``0b101``), runs the loop
+once, and clears lock mode; lines already in the buffer when lock mode starts, those fetched after a
+separate invalidate or unlock included, stay unlocked. ``od_hwloop`` refetches after every ``LBCTL``
+and ``odlbctl`` write, so the mode applies from the next instruction on.
 
 Debug read port
 ---------------

@@ -28,7 +28,9 @@ mstatus (0x300)        MRW     MIE [3], MPIE [7], MPP [12:11] (00 U, 11 M; writi
 misa (0x301)           MRW     reads MXL = 1, I, M, C, F, U and X; writes ignored
 mie (0x304)            MRW     MSIE [3], MTIE [7], MEIE [11]
 mip (0x344)            MRW     MSIP [3], MTIP [7], MEIP [11] (from the interrupt controller);
-                               writes are legal and ignored
+                               writes are legal and ignored. MTIP and MSIP are the timer's and
+                               the software source's inputs (their pending bits in level mode),
+                               whatever their ``CTRL.en`` (doc/irq.rst, Sources and IDs)
 mtvec (0x305)          MRW     BASE [31:2]; MODE [1:0] reads 0 (direct). Exceptions enter at BASE.
                                Interrupts enter through the vector table of the interrupt controller.
 mscratch (0x340)       MRW     32 bits

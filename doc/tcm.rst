@@ -147,8 +147,9 @@ Registered state and grants:
   the arbiter or of the bank controller: the bank is given the fetch read in ``bank_req_o`` as
   for a miss, and ``bank_lb_hit_o[b]`` only turns off the read of its RAM (the macro's chip
   enable; the bank gives no response). So every grant, wait counter, need and forced cycle, and
-  every merge, write-back and scrub of the bank, falls in the same cycle whether the line came
-  from the loop buffer or from the bank.
+  every merge and write-back of the bank, falls in the same cycle whether the line came from the
+  loop buffer or from the bank, but for a scrub: a hit reads no RAM word and makes none (Checked
+  accesses, Scrub; the cycle this can cost: doc/loop_buffer.rst, Summary).
 * ``fetch_rsp_o.rdata`` is the data of line ``addr``, ``fetch_rsp_o.rdata2`` that of ``addr2``,
   in the cycle after the grant (the bank of ``addr`` is registered with the grant).
 

@@ -201,16 +201,16 @@ Emitted for an MRET record with ``tail_chain``. An LCTX pair follows at the next
 SYNC: synchronization
 ~~~~~~~~~~~~~~~~~~~~~
 
-=====  ======  ============================================================================
-byte   bits    field
-=====  ======  ============================================================================
-0      [3:0]   ``1100``
-0      [5:4]   0
-0      [6]     P: privilege (1 machine, 0 user)
-0      [7]     T: a timestamp follows
-1 .. 4         PC, 32 bits (bit 0 is 0); the reference address becomes this PC
-5 .. 8         timestamp, 32 bits (only with T)
-=====  ======  ============================================================================
+======  ======  ============================================================================
+byte    bits    field
+======  ======  ============================================================================
+0       [3:0]   ``1100``
+0       [5:4]   0
+0       [6]     P: privilege (1 machine, 0 user)
+0       [7]     T: a timestamp follows
+1 .. 4          PC, 32 bits (bit 0 is 0); the reference address becomes this PC
+5 .. 8          timestamp, 32 bits (only with T)
+======  ======  ============================================================================
 
 A SYNC gives the PC of the oldest record of the cycle it precedes; it is always followed in the
 same event by LCTX for loop 0 and loop 1. A decoder may start at any SYNC.
@@ -312,9 +312,11 @@ decoder reads packets in order; between packets it *walks* the program image.
   the next SYNC.
 * LCTX outside a SYNC, INT or RESUME group: walk, with the queue empty, until the walk stops at a
   loop-writing instruction; set the loop registers from the pair; an unresolved ``p`` after a
-  loop setup of loop ``i`` becomes the loop's ``end`` when its count is 0 and its ``start``
-  otherwise; after a CSR instruction ``p`` is the next instruction. Inside a group: set the loop
-  registers.
+  loop setup of loop ``i`` becomes, when the loop's count is 0, the end given by the setup's own
+  encoding (the LCTX of an inactive loop carries none), and the loop's ``start`` otherwise; after
+  a CSR instruction ``p`` is the next instruction. Inside a group, and for the pair that follows
+  RET or CHAIN: set both loop registers at once, without a walk (``p`` stays the carried
+  address).
 * EXC, INT, HALT or OFF while ``p`` is unresolved after a loop setup: the carried PC resolves it.
 * OVF: a gap; ignore everything up to the SYNC that follows (which comes in the same event).
 * TS: timestamp += delta. PAD: nothing.
@@ -353,10 +355,15 @@ Timestamps
 ----------
 
 A 32-bit counter counts core cycles divided by ``TRTSPRE + 1`` (it increments every
-``TRTSPRE + 1`` cycles; 0 counts every cycle); it runs while ``TRCTRL.TSEN`` is set and is
-cleared when the trace is enabled. With ``TSEN``, SYNC carries the full value and TS packets the
-difference to the last emitted value; each event is stamped with the counter value of its retire
-cycle.
+``TRTSPRE + 1`` cycles; 0 counts every cycle); it runs while ``TRCTRL.TSEN`` is set. With
+``TSEN``, SYNC carries the full value and TS packets the difference to the last emitted value;
+each event is stamped with the counter value of the cycle in which the encoder takes its retire
+cycle (the next cycle). The counter is cleared when the trace is enabled, at the end of cycle
+``s`` of the enabling store (Registers): the events of retire cycles ``r >= s`` carry
+``floor((r - s) / (TRTSPRE + 1))``, 0 for the store's own cycle. The SYNC formed at the enable for
+retire cycle ``s - 1`` (when that cycle holds records) is taken before the clear and carries the
+counter's value before it (0 after reset when ``TSEN`` was not set before); only that stamp
+departs from the rule, and the deltas after it give the later stamps exactly.
 
 Overflow
 --------
@@ -368,7 +375,10 @@ holds; the outcome-bit map is cleared and the lost count grows by the number of 
 dropped event carries only because of an earlier drop are not counted. Dropping goes on until the
 queue has at most 8 entries; the next traced cycle then forms an event with OVF (the count since
 the last OVF) and SYNC, LCTX and LCTX. Outcome bits that were in the map at the drop, and those of
-the cycles dropped after it, are lost and not counted.
+the cycles dropped after it, are lost and not counted. OVF and SYNC come only with a traced
+cycle, so a stop (``EN`` = 0) while the encoder drops forms neither, and its OFF is dropped and
+counted like every event: the stream ends at the drop, and ``TRSTAT.OVF`` and ``TRLOST`` tell the
+loss.
 
 Stall mode
 ----------
@@ -483,10 +493,11 @@ x      name       access  fields                                                
                           reads 0), [9:8] FILT, [12] PRIVM, [13] PRIVU
 0x04   TRSTAT     R/W1C   [0] BUSY (an event, packet, byte or word is still on     0
                           its way to the sink; a partial word counts until it
-                          is padded: by FLUSH or when EN is 0), [1] OVF (sticky: packets were lost;
-                          write 1 clears), [2] FULL, [3] WRAP (read only here;
-                          cleared by a write of TRWPTR), [4] HOLD (the stall
-                          mode holds issue now), [12:8] event queue entries
+                          is padded: by FLUSH or when EN is 0), [1] OVF
+                          (sticky: packets were lost; write 1 clears), [2] FULL,
+                          [3] WRAP (read only here; cleared by a write of
+                          TRWPTR), [4] HOLD (the stall mode holds issue now),
+                          [12:8] event queue entries
 0x08   TRLOST     R/W     lost packets since the last write (any write clears),    0
                           saturating at 0xFFFF_FFFF
 0x0C   TRSYNC     RW      [15:0] sync period in packets (0: no periodic sync)      0x0000_0100
@@ -512,6 +523,17 @@ read-only registers and fields are ignored. The fields of TRCTRL other than EN a
 TRSYNC, TRTSPRE, TRSTART and TRSTOP, are meant to be written while EN is 0; TSEN is taken with each
 event. A RAM read in the same
 cycle as a sink write delays the write; reads are meant for a stopped trace.
+
+A core-local store to TRCTRL, TRSTART or TRSTOP whose record is on ``retire_o`` in cycle ``s``
+writes the register at the end of cycle ``s - 1`` (the LSU presents it in the cycle after the
+store leaves W). The encoder takes a retire cycle one cycle after ``retire_o``, so ``EN`` acts
+from retire cycle ``s - 1`` on: after an enabling store the first SYNC names the oldest record of
+retire cycle ``s - 1`` (up to three records before the store) or, when that cycle is empty, of
+the store's own cycle; after a disabling store the last traced retire cycle is at or before
+``s - 2``, so the trace ends after a record one to four records before the store. TRSTART and
+TRSTOP are compared as the records reach ``retire_o``: the new value applies from retire cycle
+``s`` on, the store's own records included. An APB write acts at the end of the cycle in which
+the register block takes it, with no fixed relation to the program.
 
 Integration
 -----------

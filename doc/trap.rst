@@ -439,10 +439,13 @@ Entry and return latency, cycle by cycle
 
 Every entry is counted from cycle 0, the first cycle in which the synchronized request of the
 entered source reaches the controller while that source is the highest enabled pending one
-above ``odlevel`` and ``odthresh`` (``irq_req_o`` in cycle 2; the controller's cycles 0 to 2 are
-on its page), to the first cycle in which its handler's first instruction is valid in D. The
-bound of 12 cycles holds for every such request, whatever sequence is in progress in cycle 2:
-the lists below give each case. A redirect registered in cycle ``r`` reads F1 in ``r + 1``.
+above ``odlevel`` and ``odthresh``, to the first cycle in which its handler's first instruction
+is valid in D. ``irq_req_o`` comes in cycle 2 (the controller's cycles 0 to 2 are on its page),
+or in cycle 1 for a source that is already the candidate and rises above ``odlevel`` or
+``odthresh`` by morphing: its lists below run one cycle earlier (the handler's first instruction
+in D in cycle 6 after a plain entry). The bound of 12 cycles holds for every such request,
+whatever sequence is in progress in the cycle of ``irq_req_o`` (cycle 2 in the lists below,
+which give each case). A redirect registered in cycle ``r`` reads F1 in ``r + 1``.
 
 Entry (no sequence in progress in cycle 2):
 

@@ -1681,12 +1681,12 @@ decoder written from doc/trace.rst alone (not from the RTL):
 * ``dv/env/od_trace_checker.svh``: keeps every retired record with its privilege (from the
   reference model) and a filter model of doc/trace.rst, Filters (privilege, range, trigger; a
   cycle is traced when one record passes), fed by the bench's register values or by the
-  program's own stores to ``0x3300 ..`` (the 32 retire groups after such a store may go either
-  way: the page gives no latency for a register write). At the end (``od_env::trace_finish``)
-  it clears ``TRCTRL.EN`` over the APB, waits for ``TRSTAT.BUSY = 0``, drains the port, reads
-  ``TRLOST`` and ``TRSTAT``, and takes the stream from the port agent, from the RAM over the APB
-  (``TRRADDR``/``TRRDATA``) or from the program's loads of the window ``0x8000 ..``
-  (``+trc_readback=sw``, with the program's reads of ``TRSTAT`` and ``TRWPTR``). The
+  program's own stores to ``0x3300 ..`` (the 32 retire groups on each side of such a store may
+  go either way: the checker does not model doc/trace.rst, Registers). At the end
+  (``od_env::trace_finish``) it clears ``TRCTRL.EN`` over the APB, waits for ``TRSTAT.BUSY = 0``,
+  drains the port, reads ``TRLOST`` and ``TRSTAT``, and takes the stream from the port agent,
+  from the RAM over the APB (``TRRADDR``/``TRRDATA``) or from the program's loads of the window
+  ``0x8000 ..`` (``+trc_readback=sw``, with the program's reads of ``TRSTAT`` and ``TRWPTR``). The
   comparison: each segment of trace starts at a SYNC; every decoded instruction must be the
   next record (PC, trap and cause, the interrupt entry before it with source and overflow flag,
   RET and CHAIN against the MRET and ``tail_chain``, the privilege) and a record the filters
