@@ -54,8 +54,8 @@ doc/known_issues.rst lists every open point.
   decrement at commit; LPSETUP/LPSETUPI write the fetch-side loop registers when they leave E1
   and cost their issue slot for a body that ends five fetch lines or more after them (three
   cycles more when closer); loop buffer (set-associative, executed and lock bits, a line locked
-  only once an instruction of it commits) that supplies loop bodies without ITCM reads; its hit
-  never changes the cycle count.
+  only once an instruction of it commits) that supplies loop bodies without ITCM reads; a hit
+  or miss changes no cycle count, except the one-cycle scrub delay of doc/tcm.rst, Scrub.
 - Decode of RV32IMC, Zicsr, Zifencei and the DSP extension classes of the built units;
   steering by type with both slot orders pairing; scoreboard, load-use and define-use
   interlocks, forwarding from E1, E2 and W.
@@ -103,9 +103,10 @@ doc/known_issues.rst lists every open point.
 - TCM starvation guarantee: the AXI slave and debug are granted within limit + 1 cycles, partial
   writes included (a write-back buffer per bank), in every simulated case and in the formal
   proof of the TCM arbiter (`make formal`).
-- Loop-buffer hits never change a cycle count: the ITCM bank controller sees a hit as the same
+- Loop-buffer hits change no cycle count: the ITCM bank controller sees a hit as the same
   fetch read as a miss and only leaves its RAM unread, so stores into the TCMs drain alike in
-  every buffer state (`lb_store_timing`).
+  every buffer state (`lb_store_timing`); the one exception is the scrub of a corrected ECC word
+  of fetched ITCM code, which can delay one request of that bank by a cycle (doc/tcm.rst, Scrub).
 - Interrupt entry within the bound for a request that arrives during another entry, a return, a
   tail chain or the first cycles of a handler: late arrival into an entry and into a tail chain
   (provisional entries), takes in a handler's first cycles (doc/trap.rst, cycle lists per case).
