@@ -34,5 +34,8 @@ OD_PNR_UTIL_od_rst_sync   = 2
 # od_retire_port has two retire records in and out (about 5,700 ports) for some 3,000 flops: at
 # 40 % its die edge has too few pin positions (IO placement, PPL-0024)
 OD_PNR_UTIL_od_retire_port = 8
+# od_pnr_itcm_arb (the ITCM arbiter, 64-bit fetch, slave and debug ports; 1,277 ports): at 40 %
+# its die perimeter is 107.6 um where the pins need 122.6 um (PPL-0024); 25 % gives 136 um
+OD_PNR_UTIL_od_pnr_itcm_arb = 25
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
