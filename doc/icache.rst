@@ -126,7 +126,11 @@ BIU side (the fetch port of doc/biu.rst), ``od_pkg::od_line_req_t`` (with its ``
 ``fill_req_o``         out   ``od_line_req_t``   ``valid``, ``addr[31:3]`` (the critical fetch
                                                  line), ``burst`` (1: 4-beat wrapping line fill;
                                                  0: one 64-bit beat); a function of registers
-                                                 only, held until taken
+                                                 and of ``kill_i`` (``valid`` of a single read);
+                                                 a burst is held until taken; a single read not
+                                                 yet taken is withdrawn in a kill cycle and may
+                                                 give the port to a burst, as the line-request
+                                                 interface allows
 ``fill_ready_i``       in    ``logic``           the BIU takes the request (registered state)
 ``fill_rsp_i``         in    ``od_line_rsp_t``   one per beat, in issue order: ``valid``,
                                                  ``data``, ``err`` (SLVERR or DECERR)
@@ -256,10 +260,10 @@ Next-line prefetch
 With ``odicctl.PFEN`` set, a demand miss of line ``X`` (a burst issued for a cached part) also
 issues a burst for line ``X + 1`` (critical fetch line 0, ``prefetch`` set) in the next cycle when
 all of these hold: ``X + 1`` missed in the same lookup (the other set bank's tags; a tag whose
-parity fails counts as missing only with ``odicctl.PCHK`` set), no fill buffer holds it, a second
-buffer is free, ``X + 1`` is in the same 4 KB page as ``X``, is not in the non-cacheable window, and
-a way is a candidate. A prefetch answers no request: its line is written into the arrays when
-complete. It is counted as a prefetch event.
+parity fails counts as missing only with ``odicctl.PCHK`` set, and its line is cleared: section
+Parity errors), no fill buffer holds it, a second buffer is free, ``X + 1`` is in the same 4 KB
+page as ``X``, is not in the non-cacheable window, and a way is a candidate. A prefetch answers no
+request: its line is written into the arrays when complete. It is counted as a prefetch event.
 
 Replacement and locking
 -----------------------
@@ -303,14 +307,15 @@ refetch redirect reaches F1 in ``w + 1``.
   gets ``noalloc``.
 * **Prefetch the line of an address** (``odicpf`` write): the probe reads the tags like an
   invalidate (``w + 1``); in ``w + 2`` a line that hits (valid, tag equal and, with
-  ``odicctl.PCHK`` set, tag parity good: the tag compare of a lookup), or that a fill buffer
-  holds, is done; otherwise, with a candidate way, a burst (critical fetch line = the address's)
-  is registered in ``w + 2`` like a demand miss when a fill buffer is free (``fill_req_o`` valid in
-  ``w + 3``), else as soon as one is free, without holding fetch. ``odicctl.PFBUSY`` reads 1 from
-  the write until the burst is taken by the BIU or the probe found nothing to do. A second
-  ``odicpf`` write while ``PFBUSY`` replaces the pending address: the address of a prefetch that
-  waits for a fill buffer. A prefetch burst already on ``fill_req_o`` is held until taken
-  (Interfaces); a second address then follows it.
+  ``odicctl.PCHK`` set, tag parity good: the tag compare of a lookup; a line whose tag parity fails
+  is cleared, section Parity errors), or that a fill buffer holds, is done; otherwise, with a
+  candidate way, a burst (critical fetch line = the address's) is registered in ``w + 2`` like a
+  demand miss when a fill buffer is free (``fill_req_o`` valid in ``w + 3``), else as soon as one
+  is free, without holding fetch. ``odicctl.PFBUSY`` reads 1 from the write until the burst is
+  taken by the BIU or the probe found nothing to do. A second ``odicpf`` write while ``PFBUSY``
+  replaces the pending address: the address of a prefetch that waits for a fill buffer. A prefetch
+  burst already on ``fill_req_o`` is held until taken (Interfaces); a second address then follows
+  it.
 
 No fetch request is answered from state older than an operation: the operation's array access
 takes the slot before the refetched request's lookup, and the queue is emptied by the refetch.
@@ -329,9 +334,8 @@ when its beats have arrived; its data never enters the arrays or a fill buffer. 
 issued in request order as long as every older entry of the queue is bypass, so a stream of bypass
 fetches keeps several reads in flight, as in the first release: the single read is taken by the
 BIU in the L2 cycle (``t + 1``), one cycle later than the first release's (request to line write:
-``L + 3`` cycles instead of ``L + 2``). Killed bypass reads are answered by the BIU and dropped.
-A single read on ``fill_req_o`` is held until the BIU takes it, also through a kill (it is then a
-killed read: taken, its beat dropped) and before a burst request registered after it.
+``L + 3`` cycles instead of ``L + 2``). Bypass reads the BIU took before a kill are answered by
+the BIU and dropped.
 
 Parity errors
 -------------
@@ -340,8 +344,15 @@ A part whose hitting way has a tag parity error or a data parity error in either
 miss: the valid bit of that way's line is cleared in the L2 cycle (locked ways included), the head
 looks up again and the line is fetched from AXI into a candidate way (so a line of a locked way
 with a parity error is refetched into an unlocked way, or used from its buffer when none is a
-candidate). A tag parity error in a way that does not match clears that line too. Each event (one
-per line and cycle; a lookup has up to two lines, four for a pair across a line):
+candidate). A tag parity error in a way that does not match clears that line too. The prefetch
+tests apply the same rule to the tags they read while ``odicctl.PCHK`` is set: the ``odicpf`` probe
+clears every valid line of the probed set whose tag parity fails in its compare cycle (``w + 2``,
+whatever it decides), and the next-line test clears every such line of the set of ``X + 1`` when it
+decides the prefetch (in the miss's L2 cycle); each is an event. A copy whose tag parity fails is
+thus gone before the prefetched line is written (the victim is chosen at the fill write), and no
+line is valid in two ways whatever ``PCHK`` does later. Each event (one per line and cycle; a
+lookup has up to four lines: two of its set, and two of the next set for a pair across a line or a
+next-line prefetch; a probe has up to two):
 
 * pulses ``perr_o`` for one cycle: ``od_tcm_ecc`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source,
   doc/tcm.rst) as for a corrected TCM word. With several events in one cycle, the first pulses
@@ -349,7 +360,7 @@ per line and cycle; a lookup has up to two lines, four for a pair across a line)
   cycles as there are events;
 * increments ``ICPERRCNT`` (saturating 16 bits; all the events of a cycle in that cycle);
 * is recorded in ``ICPREC``/``ICPRECADDR`` when the record is clear (of several events in one
-  cycle: part ``A``'s before part ``B``'s, way 0 before way 1).
+  cycle: part ``A``'s before part ``B``'s, then the next line's, way 0 before way 1).
 
 Injection: ``ICINJ.ARM`` arms a one-shot error: the next line written into the arrays is written
 with the selected parity bit inverted (the tag's, or that of word ``ICINJ.WORD`` of fetch line
@@ -494,11 +505,11 @@ Assertions
 ----------
 
 At the end of each module: at most one way hits a part; a response only for the queue head; the
-queue count within its depth; no fill request while none may be issued; a fill request (burst or
-single) held until taken; a debug read served in its cycle; beats only with an issue-FIFO entry; a
-fill buffer written only when complete and without ``noalloc`` or fault; a locked way never chosen
-as a victim; the two write cycles of a buffer in order; debug inspection leaves valid and LRU
-unchanged.
+queue count within its depth; no fill request while none may be issued; a burst request held
+until taken; a debug read served in its cycle; beats only with an issue-FIFO entry; a fill buffer
+written only when complete and without ``noalloc`` or fault; a locked way never chosen as a
+victim; the two write cycles of a buffer in order; debug inspection leaves valid and LRU
+unchanged; the probe's parity events never in a cycle of a head lookup.
 
 Verification
 ------------

@@ -100,18 +100,25 @@ Instruction-cache unit bench
 
 ``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-68 passed, 0 failed (34 seeds each, the eight cycle-exact seeds of ``od_ic_cyc`` included); the
+49 passed, 19 failed (34 seeds each, the eight cycle-exact seeds of ``od_ic_cyc`` included); the
 figures of ``timing``: hit 1 cycle, miss cost 3 cycles at ``L`` = 0 and 10 at ``L`` = 7, bypass
-3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in 8 cycles; inspection answered
-in 2 cycles. Open points of the unit:
+3 at ``L`` = 0, 16 hits in 16 cycles, 8 pairs in 8 cycles; inspection answered in 2 cycles. The
+failures are expectations of the bench that doc/icache.rst no longer states:
+
+* ``byp_hold`` (both configurations) and the bus monitor in 15 ``stress`` seeds expect a single
+  read on ``fill_req_o`` to be held until taken, also through a kill; the page (Interfaces) now
+  says that a single read not yet taken is withdrawn in a kill cycle and may give the port to a
+  burst, as the line-request interface allows.
+* ``serial_nbp`` (both configurations): the bench's model keeps a copy whose tag parity fails
+  that the odicpf probe or the next-line test finds; the unit clears it with its parity event
+  (doc/icache.rst, Parity errors), so ``perr_o``, ``ICPERRCNT`` and the way a later fill takes
+  differ from the model.
+
+Open points of the unit:
 
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first
   and the second address follows (two bursts), as the page now says.
-* With ``PCHK`` set, a probe that finds only a copy with a bad tag prefetches the line into the
-  other way; two copies exist until the next lookup clears the bad one, and clearing ``PCHK``
-  before that lookup could stop a run on the assertion ``a_one_way_a`` (found by reading the
-  RTL; no test shows it).
 * ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
   the page requires them to come from registers at their source (the top-level wiring must).
 * The register port is ``reg_mapped_o``/``reg_rdata_o`` (combinational) where the page's
@@ -121,9 +128,7 @@ in 2 cycles. Open points of the unit:
 Reading of the page that the bench applies (not design failures): a pair with one part from the
 arrays and one from a fill buffer answers in its beat's cycle or the next (the NEW/LOOK rounds
 of the lookup; the page's "looks up every cycle" cannot hold with the rounds); a kill in a
-miss's L2 cycle is not driven (the page does not say whether the fill starts); the next-line
-and odicpf probes treat a line whose tag fails its parity as absent only with ``PCHK`` set
-(doc/icache.rst).
+miss's L2 cycle is not driven (the page does not say whether the fill starts).
 
 Targets not met or not measured
 -------------------------------

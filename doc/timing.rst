@@ -538,15 +538,17 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - head pointer into the entry write enables
    * - ``od_icache``
      - +815.2
-     - +904.0
+     - +670.1
      - 76,472
      - 2026-12-20
-     - ``make synth-unit UNIT=od_icache CFG=npu`` and ``CFG=sensor`` (33,837 cells) on the unit
-       with the operations read in their command's cycle: the queue head pointer
-       (``u_ctrl.head_q``) into the address of a data macro (16 ``fakeram7_256x34`` for the four
-       512 x 66 data arrays in npu-control); inputs to registers +1363.5 (+1300.8 in sensor-hub).
-       Not instantiated in ``od_dsp_top`` yet: not timed in a whole-design run. Most cells are
-       the flop tag arrays and the per-set valid and LRU updates
+     - ``make synth-unit UNIT=od_icache CFG=npu`` and ``CFG=sensor`` (34,007 cells): the queue
+       head pointer (``u_ctrl.head_q``) into the address of a data macro (16 ``fakeram7_256x34``
+       for the four 512 x 66 data arrays in npu-control); in sensor-hub into a data macro's chip
+       enable, through an unbuffered inverter of 413 ps before placement (the address +903.7);
+       inputs to registers +1363.5 (+1081.4 in sensor-hub). The sensor-hub run has the prefetch
+       tests' tag-parity clears and the single read withdrawn in a kill cycle; the npu-control
+       figure was not measured with them. Not instantiated in ``od_dsp_top`` yet: not timed in a
+       whole-design run. Most cells are the flop tag arrays and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511
      -

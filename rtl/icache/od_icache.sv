@@ -119,6 +119,8 @@ module od_icache
   logic         [   IC_WAYS-1:0][   Sets-1:0] valid;
   logic         [           1:0][IC_WAYS-1:0] perr_inv;
   logic         [           1:0][   IdxW-1:0] perr_set;
+  logic         [   IC_WAYS-1:0]              pf_perr;
+  logic         [      IdxW-1:0]              pf_perr_set;
   logic         [           1:0]              lru_upd;
   logic         [           1:0][   IdxW-1:0] lru_set;
   logic         [           1:0]              lru_way;
@@ -212,6 +214,8 @@ module od_icache
       .valid_i         (valid),
       .perr_inv_o      (perr_inv),
       .perr_set_o      (perr_set),
+      .pf_perr_i       (pf_perr),
+      .pf_perr_set_i   (pf_perr_set),
       .lru_upd_o       (lru_upd),
       .lru_set_o       (lru_set),
       .lru_way_o       (lru_way),
@@ -323,6 +327,8 @@ module od_icache
       .fill_inval_cl_o(fill_inval_cl),
       .pf_load_o      (st_pf_load),
       .pf_line_o      (st_pf_line),
+      .pf_perr_o      (pf_perr),
+      .pf_perr_set_o  (pf_perr_set),
       .valid_o        (valid),
       .perr_inv_i     (perr_inv),
       .perr_set_i     (perr_set),

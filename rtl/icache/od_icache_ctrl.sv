@@ -45,10 +45,12 @@ module od_icache_ctrl
     input  logic         [IC_WAYS-1:0][        1:0] dat_a_perr_i,
     input  logic         [IC_WAYS-1:0][       63:0] dat_b_i,
     input  logic         [IC_WAYS-1:0][        1:0] dat_b_perr_i,
-    // Valid, LRU and parity invalidation (od_icache_state)
+    // Valid, LRU and parity invalidation (od_icache_state): [0] part A's set, [1] the next set
     input  logic         [IC_WAYS-1:0][   Sets-1:0] valid_i,
     output logic         [        1:0][IC_WAYS-1:0] perr_inv_o,
     output logic         [        1:0][   IdxW-1:0] perr_set_o,
+    input  logic         [IC_WAYS-1:0]              pf_perr_i,        // lines the probe clears
+    input  logic         [   IdxW-1:0]              pf_perr_set_i,    // ... in this set
     output logic         [        1:0]              lru_upd_o,
     output logic         [        1:0][   IdxW-1:0] lru_set_o,
     output logic         [        1:0]              lru_way_o,
@@ -297,14 +299,17 @@ module od_icache_ctrl
   // -----------------------------------------------------------------------------------------------
   // Misses, the wait state and the next-line prefetch
   // -----------------------------------------------------------------------------------------------
-  logic           miss_a;
-  logic           miss_b;
-  logic           lfb_a;  // part A is (now) in a fill buffer
-  logic           lfb_b;
-  logic           wait_d;
-  cl_addr_t       nl_cl;  // the line after part A's
-  logic           nl_present;  // it hits in the other set bank's tags
-  logic     [1:0] ways_ok;
+  logic                   miss_a;
+  logic                   miss_b;
+  logic                   lfb_a;  // part A is (now) in a fill buffer
+  logic                   lfb_b;
+  logic                   wait_d;
+  cl_addr_t               nl_cl;  // the line after part A's
+  logic                   nl_present;  // it hits in the other set bank's tags
+  logic     [        1:0] ways_ok;
+  logic     [   IdxW-1:0] nl_set;
+  logic     [IC_WAYS-1:0] nl_perr;  // a valid line of the next set whose tag parity fails
+  logic     [IC_WAYS-1:0] nl_inv;  // ... cleared: the next-line prefetch is decided
 
   assign miss_a       = h_look && !fm_a && !arr_a;
   assign miss_b       = h_look && h_pair && !fm_b && !arr_b;
@@ -326,13 +331,14 @@ module od_icache_ctrl
   end
 
   assign nl_cl   = h_a[31:5] + 27'd1;
+  assign nl_set  = la_set({nl_cl, 2'b00});
   assign ways_ok = ctl_i.alloc & ~ctl_i.lock;
 
   always_comb begin
     nl_present = 1'b0;
     for (int unsigned w = 0; w < IC_WAYS; w++) begin
-      nl_present |= valid_i[w][la_set({nl_cl, 2'b00})] && !(ctl_i.pchk && tag_nxt_perr_i[w]) &&
-          (tag_nxt_i[w] == la_tag({nl_cl, 2'b00}));
+      nl_perr[w] = ctl_i.pchk && valid_i[w][nl_set] && tag_nxt_perr_i[w];
+      nl_present |= valid_i[w][nl_set] && !nl_perr[w] && (tag_nxt_i[w] == la_tag({nl_cl, 2'b00}));
     end
   end
 
@@ -343,27 +349,32 @@ module od_icache_ctrl
   ) && (ways_ok != '0) && !pf_busy_i;
   assign pf_line_o = {nl_cl, 2'b00};
 
-  // -----------------------------------------------------------------------------------------------
-  // Parity invalidation and the events: one per line (way and set) with an error; parts A and B
-  // are lines of one set unless the pair crosses into the next set
-  // -----------------------------------------------------------------------------------------------
-  logic [IC_WAYS-1:0] perr_lines_ab;  // lines of A's set with an error (no crossing)
+  // A line of the next set whose tag fails its parity counts as missing; when the prefetch is
+  // decided it is cleared with its event, as a lookup clears one, so the prefetched line is never
+  // valid in two ways (the victim is chosen at the fill write, after the clear).
+  assign nl_inv = pf_load_o ? nl_perr : '0;
 
-  assign perr_inv_o[0] = h_look ? perr_a : '0;
-  assign perr_inv_o[1] = (h_look && h_pair) ? perr_b : '0;
+  // -----------------------------------------------------------------------------------------------
+  // Parity invalidation and the events: one per line (way and set) with an error. Port 0 is part
+  // A's set (part B too when the pair stays in the line), port 1 the next set (part B of a pair
+  // that crosses, and the next-line test). The probe's lines (od_icache_state clears them) come
+  // in a cycle without a head lookup: the probe took the lookup's slot.
+  // -----------------------------------------------------------------------------------------------
+  logic [IC_WAYS-1:0] pa;  // part A's lines with an error
+  logic [IC_WAYS-1:0] pb;  // part B's
+  logic [IC_WAYS-1:0] lines0;  // events in port 0's set, or the probe's
+  logic [IC_WAYS-1:0] lines1;  // events in the next set
+
+  assign pa            = h_look ? perr_a : '0;
+  assign pb            = (h_look && h_pair) ? perr_b : '0;
+  assign perr_inv_o[0] = h_cross ? pa : (pa | pb);
+  assign perr_inv_o[1] = h_cross ? (pb | nl_inv) : nl_inv;
   assign perr_set_o[0] = set_a;
-  assign perr_set_o[1] = set_b;
-  assign perr_lines_ab = perr_inv_o[0] | perr_inv_o[1];
-  assign perr_o        = (perr_inv_o[0] != '0) || (perr_inv_o[1] != '0);
-
-  always_comb begin
-    if (h_cross) begin
-      perr_n_o = 3'(perr_inv_o[0][0]) + 3'(perr_inv_o[0][1]) + 3'(perr_inv_o[1][0]) +
-                 3'(perr_inv_o[1][1]);
-    end else begin
-      perr_n_o = 3'(perr_lines_ab[0]) + 3'(perr_lines_ab[1]);
-    end
-  end
+  assign perr_set_o[1] = nl_set;
+  assign lines0        = perr_inv_o[0] | pf_perr_i;
+  assign lines1        = perr_inv_o[1];
+  assign perr_o        = (lines0 != '0) || (lines1 != '0);
+  assign perr_n_o      = 3'(lines0[0]) + 3'(lines0[1]) + 3'(lines1[0]) + 3'(lines1[1]);
 
   // One pulse per event: the first event of a cycle pulses in it, the others in the next cycles
   localparam int unsigned OwedW = 4;
@@ -381,15 +392,25 @@ module od_icache_ctrl
     end
   end
 
+  // The record: part A's event before part B's, then the next line's, way 0 before way 1 (the
+  // probe's events come alone)
   always_comb begin
-    if (perr_inv_o[0] != '0) begin
-      perr_way_o = !perr_inv_o[0][0];
+    if (pf_perr_i != '0) begin
+      perr_way_o = !pf_perr_i[0];
+      perr_tag_o = 1'b1;
+      perr_cl_o  = {tag_cur_i[perr_way_o], pf_perr_set_i};
+    end else if (pa != '0) begin
+      perr_way_o = !pa[0];
       perr_tag_o = tag_cur_perr_i[perr_way_o];
-      perr_cl_o  = perr_way_o ? {tag_cur_i[1], set_a} : {tag_cur_i[0], set_a};
-    end else begin
-      perr_way_o = !perr_inv_o[1][0];
+      perr_cl_o  = {tag_cur_i[perr_way_o], set_a};
+    end else if (pb != '0) begin
+      perr_way_o = !pb[0];
       perr_tag_o = h_cross ? tag_nxt_perr_i[perr_way_o] : tag_cur_perr_i[perr_way_o];
       perr_cl_o  = h_cross ? {tag_nxt_i[perr_way_o], set_b} : {tag_cur_i[perr_way_o], set_b};
+    end else begin
+      perr_way_o = !nl_inv[0];
+      perr_tag_o = 1'b1;
+      perr_cl_o  = {tag_nxt_i[perr_way_o], nl_set};
     end
   end
 
@@ -439,7 +460,9 @@ module od_icache_ctrl
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Bypass reads: in request order while every older entry is bypass
+  // Bypass reads: in request order while every older entry is bypass. A read not yet taken is
+  // withdrawn in a kill cycle (its entry is discarded; the line-request interface allows it), so
+  // only reads taken before the kill are answered by the BIU and dropped.
   // -----------------------------------------------------------------------------------------------
   logic [CntW-1:0] iss_cnt_q;  // leading entries whose reads were all taken
   logic            ipart_q;  // the first read of the next entry (a pair) was taken
@@ -450,7 +473,7 @@ module od_icache_ctrl
 
   assign ie          = wrap_add(head_q, iss_cnt_q);
   assign ie_exists   = iss_cnt_q < cnt_q;
-  assign byp_valid_o = ie_exists && is_byp(q_addr_q[ie]);
+  assign byp_valid_o = ie_exists && is_byp(q_addr_q[ie]) && !kill_i;
   assign byp_line_o  = ipart_q ? (q_addr_q[ie] + 29'd1) : q_addr_q[ie];
   assign ie_done     = byp_taken_i && (!q_pair_q[ie] || ipart_q);
   assign pop_issued  = pop && h_byp;
@@ -505,6 +528,10 @@ module od_icache_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (OwedW + 1)'(owed_q) + (OwedW + 1)'(perr_n_o) <= (OwedW + 1)'({OwedW{1'b1}}))
   else $error("od_icache_ctrl: more parity pulses owed than the counter holds");
+
+  a_probe_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pf_perr_i != '0) |-> !h_look)
+  else $error("od_icache_ctrl: the probe's parity events in a cycle of a head lookup");
 
   a_alloc_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_o |-> !(fm_a && miss_a))

@@ -1,16 +1,16 @@
 // od_icache_fill: line-fill buffers and the BIU side of the instruction cache (doc/icache.rst,
 // Line-fill buffers, Next-line prefetch, Bypass). Function: two fill buffers (line address,
 // beats, fault bits, noalloc); the fill request register (a demand miss or a prefetch) and, when
-// it is empty, the bypass single read of the request queue on fill_req_o, which holds every
-// request it shows until the BIU takes it (a bypass read shown in or before a kill is taken
-// and its beat dropped); the issue FIFO that routes every beat, in issue order, to its buffer
-// (wrap order from the critical fetch line) or to the bypass beat output; two lookup ports that
-// tell whether a buffer holds a fetch line and its beat; the prefetch: a probe's decision is
+// it is empty, the bypass single read of the request queue on fill_req_o; the issue FIFO that
+// routes every beat, in issue order, to its buffer (wrap order from the critical fetch line) or
+// to the bypass beat output (dropped for reads issued before a kill); two lookup ports that tell
+// whether a buffer holds a fetch line and its beat; the prefetch: a probe's decision is
 // registered as the fill request at once when a buffer is free, else it is pending.
 // Latency: a demand allocation or a probe's prefetch in cycle t is on fill_req_o from t + 1; a
 // beat is visible to the lookup ports in the cycle it arrives. Handshakes: fill_req_o
-// valid/ready (held until taken); fill_rsp_i valid only; alloc_i only with alloc_ok_o; a buffer
-// is freed when complete, written (or not to be written) and not held.
+// valid/ready (a burst held until taken, a single read may be withdrawn); fill_rsp_i valid
+// only; alloc_i only with alloc_ok_o; a buffer is freed when complete, written (or not to be
+// written) and not held.
 module od_icache_fill
   import od_pkg::*;
   import od_icache_pkg::*;
@@ -31,7 +31,7 @@ module od_icache_fill
     output logic                                alloc_ok_o,       // a buffer and the request free
     input  logic                                alloc_i,          // allocate and issue
     input  line_addr_t                          alloc_line_i,     // critical fetch line
-    // Bypass single read (queue entry, function of registers)
+    // Bypass single read (queue entry; withdrawn in a kill cycle)
     input  logic                                byp_valid_i,
     input  line_addr_t                          byp_line_i,
     output logic                                byp_taken_o,      // the BIU took it
@@ -110,21 +110,15 @@ module od_icache_fill
   assign wr_data_o = data_q[wr_idx_i];
 
   // -----------------------------------------------------------------------------------------------
-  // Fill request register (demand miss or prefetch); the bypass read when it is empty. What the
-  // port shows is held until taken: a bypass read shown and not taken is held (hold_q) before
-  // the fill request register; after a kill it is no longer the queue's read (orphan_q).
+  // Fill request register (demand miss or prefetch); the bypass read when it is empty. A burst
+  // is held until taken; the bypass read is the queue's: withdrawn in a kill cycle, and a burst
+  // registered before the BIU takes it goes first (the line-request interface allows both).
   // -----------------------------------------------------------------------------------------------
   logic       freq_q;  // a burst request is waiting for the BIU
   logic       freq_pf_q;  // ... for a prefetch
   line_addr_t freq_line_q;
   logic       freq_idx_q;  // its buffer
   logic       freq_free;  // the register can be loaded this cycle
-  logic       hold_q;  // a bypass read was shown and not taken
-  logic       orphan_q;  // ... before a kill
-  line_addr_t hold_line_q;
-  logic       show_hold;  // fill_req_o is the held bypass read
-  logic       show_burst;  // ... the fill request register
-  logic       show_byp;  // ... the queue's bypass read
   logic       pf_q;
   line_addr_t pf_line_q;
   logic       pf_match;  // a buffer holds the pending prefetch's line
@@ -136,15 +130,9 @@ module od_icache_fill
   logic       load;
   line_addr_t load_line;
   logic       taken;  // the BIU takes fill_req_o
-  logic       burst_taken;
-  logic       single_taken;  // a bypass read (held or the queue's) is taken
 
-  assign show_hold   = hold_q;
-  assign show_burst  = !hold_q && freq_q;
-  assign show_byp    = !hold_q && !freq_q && byp_valid_i;
-  assign burst_taken = show_burst && fill_ready_i;
-  assign freq_free   = !freq_q || burst_taken;
-  assign alloc_ok_o  = any_free && freq_free;
+  assign freq_free  = !freq_q || fill_ready_i;
+  assign alloc_ok_o = any_free && freq_free;
 
   always_comb begin
     pf_match  = 1'b0;
@@ -179,7 +167,7 @@ module od_icache_fill
       freq_q <= 1'b0;
       pf_q   <= 1'b0;
     end else begin
-      freq_q <= load || (freq_q && !burst_taken);
+      freq_q <= load || (freq_q && !fill_ready_i);
       if (pf_probe_i) begin
         pf_q <= !pfp_drop && !pfp_issue;
       end else begin
@@ -207,11 +195,7 @@ module od_icache_fill
 
   always_comb begin
     fill_req_o = '0;
-    if (show_hold) begin
-      fill_req_o.valid = 1'b1;
-      fill_req_o.addr  = hold_line_q;
-      fill_req_o.burst = 1'b0;
-    end else if (freq_q) begin
+    if (freq_q) begin
       fill_req_o.valid = 1'b1;
       fill_req_o.addr  = freq_line_q;
       fill_req_o.burst = 1'b1;
@@ -222,25 +206,8 @@ module od_icache_fill
     end
   end
 
-  assign taken        = fill_req_o.valid && fill_ready_i;
-  assign single_taken = (show_hold || show_byp) && fill_ready_i;
-  assign byp_taken_o  = (show_byp || (show_hold && !orphan_q)) && fill_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q   <= 1'b0;
-      orphan_q <= 1'b0;
-    end else begin
-      hold_q   <= (show_hold || show_byp) && !fill_ready_i;
-      orphan_q <= (show_hold || show_byp) && !fill_ready_i && (orphan_q || kill_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (show_byp) begin
-      hold_line_q <= byp_line_i;
-    end
-  end
+  assign taken       = fill_req_o.valid && fill_ready_i;
+  assign byp_taken_o = taken && !freq_q;
 
   // -----------------------------------------------------------------------------------------------
   // Issue FIFO: one entry per transaction the BIU took, popped with its last beat
@@ -269,9 +236,8 @@ module od_icache_fill
   logic [CntW-1:0] single_d;
   logic            pop_single;
   logic            pop_dead;
-  logic            orphan_taken;  // a held read of before a kill is taken after it
 
-  assign iss_in.single = !show_burst;
+  assign iss_in.single = !freq_q;
   assign iss_in.idx    = freq_idx_q;
   assign iss_in.crit   = freq_line_q[4:3];
 
@@ -292,14 +258,13 @@ module od_icache_fill
       .count_o    (iss_count)
   );
 
-  assign beat         = fill_rsp_i.valid;
-  assign beat_burst   = beat && !iss_head.single;
-  assign beat_pos     = iss_head.crit + beat_cnt_q;
-  assign iss_pop      = beat && (iss_head.single || (beat_cnt_q == 2'd3));
-  assign pop_single   = beat && iss_head.single;
-  assign pop_dead     = pop_single && (dead_q != '0);
-  assign single_d     = single_q + CntW'(single_taken) - CntW'(pop_single);
-  assign orphan_taken = show_hold && orphan_q && fill_ready_i;
+  assign beat       = fill_rsp_i.valid;
+  assign beat_burst = beat && !iss_head.single;
+  assign beat_pos   = iss_head.crit + beat_cnt_q;
+  assign iss_pop    = beat && (iss_head.single || (beat_cnt_q == 2'd3));
+  assign pop_single = beat && iss_head.single;
+  assign pop_dead   = pop_single && (dead_q != '0);
+  assign single_d   = single_q + CntW'(byp_taken_o) - CntW'(pop_single);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,7 +276,7 @@ module od_icache_fill
         beat_cnt_q <= beat_cnt_q + 2'd1;
       end
       single_q <= single_d;
-      dead_q   <= kill_i ? single_d : (dead_q - CntW'(pop_dead) + CntW'(orphan_taken));
+      dead_q   <= kill_i ? single_d : (dead_q - CntW'(pop_dead));
     end
   end
 
@@ -402,18 +367,11 @@ module od_icache_fill
 
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fill_req_o.valid && !fill_ready_i) |=>
-    (fill_req_o.valid && $stable(
-      fill_req_o.burst
-  ) && $stable(
+    (fill_req_o.valid && fill_req_o.burst && !fill_ready_i) |=>
+    (fill_req_o.valid && fill_req_o.burst && $stable(
       fill_req_o.addr
   )))
-  else $error("od_icache_fill: fill request changed or withdrawn before it was taken");
-
-  a_hold_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (hold_q && !orphan_q && !kill_i) |-> (byp_valid_i && (byp_line_i == hold_line_q)))
-  else $error("od_icache_fill: a held bypass read the queue no longer requests without a kill");
+  else $error("od_icache_fill: burst request changed before it was taken");
 
   a_iss_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) taken |-> iss_ready)

@@ -5,8 +5,9 @@
 // write sequencer (victim at the first write: tag, fetch lines 0 and 1, victim invalidated;
 // second write: lines 2 and 3, valid and LRU set); the operations that need an array read:
 // the debug inspection read, invalidate the line of an address (CSR or debug write), the
-// prefetch probe. They and a write that has waited IC_WR_ESC cycles take the L1 slot before a
-// lookup (p1_req_o); a write otherwise takes a slot no lookup needs.
+// prefetch probe (it clears a line whose tag fails its parity, as a lookup does). They and a
+// write that has waited IC_WR_ESC cycles take the L1 slot before a lookup (p1_req_o); a write
+// otherwise takes a slot no lookup needs.
 // Latency: an operation reads in the cycle its command arrives (one cycle later per operation
 // granted before it) and acts in the next (the debug answer is registered one cycle after that).
 // Handshakes: the commands and dbg_req_i come from registers at their source; a command that
@@ -74,10 +75,12 @@ module od_icache_state
     output cl_addr_t fill_inval_cl_o,
     output logic pf_load_o,  // the probe found it absent
     output line_addr_t pf_line_o,
+    output logic [IC_WAYS-1:0] pf_perr_o,  // lines the probe clears: tag parity (events)
+    output logic [IdxW-1:0] pf_perr_set_o,  // ... their set
     // Valid and LRU for the lookups, and their updates
     output logic [IC_WAYS-1:0][Sets-1:0] valid_o,
-    input logic [1:0][IC_WAYS-1:0] perr_inv_i,  // [part] ways to invalidate
-    input logic [1:0][IdxW-1:0] perr_set_i,  // [part] their set
+    input logic [1:0][IC_WAYS-1:0] perr_inv_i,  // [k] ways to invalidate (parity) ...
+    input logic [1:0][IdxW-1:0] perr_set_i,  // ... in set [k]
     input logic [1:0] lru_upd_i,  // [part] hit: update
     input logic [1:0][IdxW-1:0] lru_set_i,
     input logic [1:0] lru_way_i  // the way that hit
@@ -254,13 +257,17 @@ module od_icache_state
 
   // -----------------------------------------------------------------------------------------------
   // L2 of an operation: tag compare of the line read (both ways of its set); a stored tag whose
-  // parity fails is trusted only with the parity check off (as a lookup does)
+  // parity fails is trusted only with the parity check off (as a lookup does). With the check on,
+  // the probe clears every valid line of the set whose tag parity fails, with its event (counted
+  // by od_icache_ctrl), as a lookup does: the bad copy is gone before its prefetch is written
+  // (the victim is chosen at the fill write), so the line is never valid in two ways.
   // -----------------------------------------------------------------------------------------------
   line_addr_t               l2_line_q;  // the fetch line the operation read
   logic                     l2_dbg_way_q;  // the way a debug read selects
   cl_addr_t                 l2_cl;
   logic       [IC_WAYS-1:0] l2_match;
   logic       [IC_WAYS-1:0] l2_hit;  // valid, tag equal, tag parity good or not checked
+  logic       [IC_WAYS-1:0] l2_perr;  // the probe clears this line (valid, tag parity fails)
   logic       [   IdxW-1:0] l2_set;
 
   always_ff @(posedge clk_i) begin
@@ -276,6 +283,7 @@ module od_icache_state
   for (genvar w = 0; w < IC_WAYS; w++) begin : g_l2
     assign l2_match[w] = valid_q[w][l2_set] && (tag_cur_i[w] == cl_tag(l2_cl));
     assign l2_hit[w]   = l2_match[w] && !(pchk_i && tag_cur_perr_i[w]);
+    assign l2_perr[w]  = (op_l2_q == OP_PF) && pchk_i && valid_q[w][l2_set] && tag_cur_perr_i[w];
   end
 
   logic l2_inv;  // an invalidate compares this cycle
@@ -285,6 +293,8 @@ module od_icache_state
   assign fill_inval_cl_o = op_line[31:5];
   assign pf_load_o       = (op_l2_q == OP_PF) && (l2_hit == '0) && (ways_ok != '0);
   assign pf_line_o       = l2_line_q;
+  assign pf_perr_o       = l2_perr;
+  assign pf_perr_set_o   = l2_set;
 
   // -----------------------------------------------------------------------------------------------
   // Debug answer (registered from the L2 of its read: way and set of that read)
@@ -382,7 +392,7 @@ module od_icache_state
       logic set;
 
       assign clr = (inval_all_i && !lock_i[w]) ||
-                   (l2_inv && l2_match[w] && (l2_set == IdxW'(s))) ||
+                   (((l2_inv && l2_match[w]) || l2_perr[w]) && (l2_set == IdxW'(s))) ||
                    (perr_inv_i[0][w] && (perr_set_i[0] == IdxW'(s))) ||
                    (perr_inv_i[1][w] && (perr_set_i[1] == IdxW'(s))) ||
                    (wr_go && !wr_act_q && (victim == 1'(w)) && (cur_set == IdxW'(s)));
