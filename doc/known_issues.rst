@@ -20,7 +20,7 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        tree and not taken, because it made every uncached
                                        fetch one cycle slower than the first release and no
                                        top-level program had run through line fills. The unit
-                                       bench passes all 68 of its seeds (34 per configuration;
+                                       bench passes 65 of its 74 seeds (37 per configuration;
                                        below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
@@ -100,18 +100,32 @@ Instruction-cache unit bench
 
 ``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-68 passed, 0 failed (34 seeds each, the eight cycle-exact seeds of ``od_ic_cyc`` included); the
-figures of ``timing``: hit 1 cycle, miss cost 3 cycles at ``L`` = 0 and 10 at ``L`` = 7, bypass
-3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in 8 cycles; inspection answered
-in 2 cycles. Open points of the unit:
+65 passed, 9 failed (37 seeds each, the eleven cycle-exact seeds of ``od_ic_cyc`` included;
+listed in dv/unit/known_failures.list); the figures of ``timing``: hit 1 cycle, miss cost 3
+cycles at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16
+cycles, 8 pairs in 8 cycles; inspection answered in 2 cycles. The failing seeds, each in both
+configurations unless stated:
+
+* ``byp_kill``, ``byp_kill_burst``: a bypass single read not yet taken stays on ``fill_req_o``
+  through a kill and is taken before a burst registered after it; the line-request interface
+  allows, and the unit is to do, its withdrawal in the kill cycle (a burst is held until taken,
+  a single read not yet taken is withdrawn in a kill cycle and may give the port to a burst).
+* ``pchk_pf_dup``, ``pchk_nl_dup``, ``serial_nbp`` (sensor-hub): with ``PCHK`` set the odicpf and
+  next-line probes take a copy whose tag parity fails as absent without clearing it, and the
+  fill goes to the other, invalid way: the line is valid in both ways (inspection), and a request
+  after ``PCHK`` is cleared stops the run on the design's ``a_one_way_a`` (in ``serial_nbp`` the
+  model, which clears the bad copy with its parity event as a lookup does, and the design part;
+  the design then misses a line of a hit stream and stops on ``a_queue_room``).
+
+Open points of the unit:
 
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first
   and the second address follows (two bursts), as the page now says.
 * With ``PCHK`` set, a probe that finds only a copy with a bad tag prefetches the line into the
   other way; two copies exist until the next lookup clears the bad one, and clearing ``PCHK``
-  before that lookup could stop a run on the assertion ``a_one_way_a`` (found by reading the
-  RTL; no test shows it).
+  before that lookup stops a run on the assertion ``a_one_way_a`` (``pchk_pf_dup`` and
+  ``pchk_nl_dup`` above).
 * ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
   the page requires them to come from registers at their source (the top-level wiring must).
 * The register port is ``reg_mapped_o``/``reg_rdata_o`` (combinational) where the page's
@@ -123,7 +137,10 @@ arrays and one from a fill buffer answers in its beat's cycle or the next (the N
 of the lookup; the page's "looks up every cycle" cannot hold with the rounds); a kill in a
 miss's L2 cycle is not driven (the page does not say whether the fill starts); the next-line
 and odicpf probes treat a line whose tag fails its parity as absent only with ``PCHK`` set
-(doc/icache.rst).
+(doc/icache.rst) and clear that copy with its parity event, as a lookup clears it (the page does
+not yet say which of the two mends, clearing it or filling into its way, the unit takes; both
+leave the line in way 0 in ``pchk_pf_dup`` and ``pchk_nl_dup``, only the first counts the event
+that those seeds expect).
 
 Targets not met or not measured
 -------------------------------

@@ -53,7 +53,8 @@ file                        content
 ``od_ic_seq.svh``           footprint, control writes, hand-checked fetch, end-of-test checks
 ``od_ic_dir.svh``           directed scenarios
 ``od_ic_cyc.svh``           cycle-exact directed scenarios (order of operations with fetch,
-                            inspection, odicpf, the fill port under kills, parity events)
+                            inspection, odicpf, the fill port under kills, parity events, the
+                            probes of a copy whose tag parity fails)
 ``od_ic_rand.svh``          serial and stress random sequences
 ``od_ic_test.svh``          one seed: reset, run, report
 ``od_ic_tb.sv``             top: port adaptation, ``od_icache`` instance, port assertions
@@ -74,7 +75,12 @@ requests that must follow in order (demand bursts with the part as critical fetc
 next-line prefetch with its six conditions, single reads); it applies the lookup's effects:
 parity events (valid cleared, locked ways included, counter, record) and the LRU of every part
 answered from the arrays. Maintenance: invalidate all unlocked (and noalloc in every buffer),
-invalidate a line (locked included, noalloc in its buffer), the odicpf probe. Event counts are
+invalidate a line (locked included, noalloc in its buffer), the odicpf probe. The two probes
+(``odicpf`` and the next-line prefetch) use the tag compare of a lookup: with ``PCHK`` set, a
+valid way whose tag equals the line's and whose tag parity fails is absent and is cleared with
+its parity event (valid bit, ``perr_o``, ``ICPERRCNT``, record), as a lookup clears it, so the
+probe's fill leaves one copy of the line (the replacement rule then prefers the cleared way or
+the other invalid one, way 0 first). Event counts are
 kept as ranges where the page leaves them open (a pair with one part from the arrays counts as
 a hit or not; a pair across a line whose second line would be both prefetched and missed).
 
@@ -163,11 +169,13 @@ request or inspection read; each expectation is a cycle or a count of the page):
   the second address's. Then both fill buffers busy with demand bursts and two ``odicpf``
   writes: ``PFBUSY`` 1 after each, no burst while both buffers are busy, then one burst, for
   the second address (the pending one replaced: the first line still misses).
-* ``byp_hold``: the cache disabled, the BIU not ready: a bypass single read, valid from
-  ``t + 1``, stays on ``fill_req_o`` (address, ``burst`` 0) through a kill in ``t + 1`` to
-  ``t + 8`` (with a new request in the kill cycle for odd distances) and is the first read
-  the BIU takes; the killed read's beat gives no response, the new request is answered with
-  its own data.
+* ``byp_kill``: the cache disabled, the BIU not ready: a bypass single read of X, valid and
+  held from ``t + 1``, a kill in ``t + 1`` to ``t + 8`` (with a request Y in the kill cycle for
+  odd distances): ``fill_req_o`` is not valid in the kill cycle (a single read not yet taken is
+  withdrawn in a kill cycle), X is never taken, Y's single read is valid from the cycle after the
+  kill and is the only one taken, Y is answered with its data, X gets no response. The BIU
+  ready: X taken in ``t + 1`` unless the kill is in ``t + 1``; a kill after the take drops X's
+  beat (no response), Y is answered.
 * ``dbg_b2b``: two lines in the two ways of set 200 (set 8 in sensor-hub), inspection reads
   in consecutive cycles (way 0 line 3 then way 1 line 0, the reverse, a whole set, eight
   mixed positions): every answer carries its own read's way and line.
@@ -179,6 +187,20 @@ request or inspection read; each expectation is a cycle or a count of the page):
 * ``pchk_probe``: ``PCHK`` 0, a line X with an inverted tag parity hits; ``odicpf`` of X
   issues no burst, and with ``PFEN`` a demand miss of the line before X issues no next-line
   prefetch; X keeps one copy (inspection of the set, and the design's ``a_one_way_a``).
+* ``byp_kill_burst``: both fill buffers busy with demand bursts, ``odicpf`` of P waits for a
+  buffer; a single read of X (non-cacheable window) waits on ``fill_req_o``, the BIU not ready,
+  while the buffers free; a kill: X is not on ``fill_req_o`` in the kill cycle, the first request
+  the BIU takes is P's burst, X is never taken nor answered, ``PFBUSY`` reads 1 until P is
+  taken, P then hits.
+* ``pchk_pf_dup``: ``odicctl`` 0x35, ``ICINJ`` arms a tag error, A (set 0x3A) misses and fills
+  into way 0 with the inverted tag parity (inspection: way 0 only, tag parity error); ``odicpf``
+  of A: one burst, then A in one way (inspection), ``ICPERRCNT`` 1 and ``ICPREC``/``ICPRECADDR``
+  the tag event of way 0 of A; ``odicctl`` 0x31 (``PCHK`` clear) and a request of A: a hit, one
+  copy; ``PCHK`` set again: a hit, one copy.
+* ``pchk_nl_dup``: the same for the next-line prefetch: A filled into way 0 with the inverted
+  tag parity (``PFEN`` 0), then ``odicctl`` 0x37 and a demand miss of X, the line before A: X's
+  burst and the prefetch burst of A, then A in one way, ``ICPERRCNT`` 1 with A's tag event;
+  ``PCHK`` clear and a request of A: a hit, one copy; ``PCHK`` set again: a hit, one copy.
 
 Serial seeds (``serial_basic``, ``serial_pf``, ``serial_lock``, ``serial_err``, ``serial_inj``,
 ``serial_slow``, ``serial_nbp``; 800 to 1,500 operations): one operation at a time against the
@@ -216,29 +238,33 @@ Checked
   valid, LRU and lock bits always); at the end the hit, miss and prefetch events within the
   model's ranges, one ``perr_o`` pulse per model parity event, ``ICPERRCNT``, ``ICPREC``,
   ``ICPRECADDR``, ``ICINJ``, ``ICINFO``, ``odicctl``, ``odicncb``, ``odicncm``.
-* Always: ``req_ready_o`` is 1; a fill request is held until taken; no burst for a line whose
-  burst is still receiving beats; at most two bursts receiving beats; register responses in
+* Always: ``req_ready_o`` is 1; a burst is held until taken; a single read is held until taken
+  except in a kill cycle, where it may be withdrawn or give the port to a burst (never to another
+  single read: every request behind it is killed too), and the model then no longer requires it
+  (a killed request's single read is taken or never); no burst for a line whose burst is still
+  receiving beats; at most two bursts receiving beats; register responses in
   the next cycle with err exactly for unmapped offsets; CSR hit exactly for 0x7C8 to 0x7CD;
   every inspection read answered, in order; the design's own assertions (``--assert``).
 
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree. On the unit
-with the mends of the operation timing, the held fill port, the parity events per line and the
-probes' parity check, all 68 seeds (34 in each configuration) pass, the figures of ``timing``
-(hit 1 cycle, miss cost 3 at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at
-``L`` = 4, 16 hits in 16 cycles, 8 pairs in 8 cycles) included, and every inspection answer
-comes two cycles after its read. Each of the eight ``od_ic_cyc`` seeds fails in both
-configurations on the unit before those mends.
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: 65 of 74 seeds
+pass (37 in each configuration); ``byp_kill``, ``byp_kill_burst``, ``pchk_pf_dup`` and
+``pchk_nl_dup`` fail in both configurations and ``serial_nbp`` in sensor-hub, on the two design
+faults listed there (the single read held through a kill, the second copy of a line after a
+probe of a copy whose tag parity fails). The figures of ``timing`` (hit 1 cycle, miss cost 3 at
+``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8
+pairs in 8 cycles) are met, and every inspection answer comes two cycles after its read.
 
 Not covered
 -----------
 
 The cache inside ``od_dsp_top`` (not wired: the top-level cache tests of doc/testplan.rst are
 written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); tag parity of
-the next set's bank (the page does not say whether it is an event; the model applies the tag parity
-to the next-line and odicpf probes only); the escalation of a fill write after eight waiting cycles
+the next set's bank other than the next-line prefetch's copy of its line (the page does not say
+whether it is an event; the model applies the tag parity to the next-line and odicpf probes
+only); the escalation of a fill write after eight waiting cycles
 is not checked cycle by cycle (only its consequence: the fill completes, FILLBUSY falls); the
 miss-cycle event is only checked to occur with misses; kills in the L2 cycle of a miss (the page
 does not say whether the fill starts); the hit/miss decisions in stress seeds (checked in the serial

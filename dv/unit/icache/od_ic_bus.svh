@@ -5,8 +5,11 @@
 // fill_rsp_i in cycle c + 2 + L (AR in c + 1, R in c + 1 + L, the BIU's R register), later
 // beats follow one per cycle or after random gaps, every request after the earlier ones (ID 0,
 // in order). A burst's beats wrap from the critical fetch line. Data and SLVERR/DECERR come from
-// od_ic_mem. Checks: a request held until taken (valid, address, burst), at most NumLfb bursts
-// receiving beats; dup_line tells the environment that a burst repeats a line in flight.
+// od_ic_mem. Checks (doc/icache.rst, Interfaces): a burst held until taken (valid, address,
+// burst); a single read held until taken except in a kill cycle, where it may be withdrawn or
+// give the port to a burst (never to another single read: every request behind it is killed
+// too); at most NumLfb bursts receiving beats; dup_line tells the environment that a burst
+// repeats a line in flight; n_withdrawn counts the single reads withdrawn.
 class od_ic_bus;
   typedef struct {
     int unsigned id;
@@ -49,6 +52,7 @@ class od_ic_bus;
   int unsigned    max_inflight;
   int unsigned    last_take_cycle;
   int unsigned    last_take_lat;
+  int unsigned    n_withdrawn;
   bit             dup_line;   // the burst taken now is for a line whose burst is in flight
   string          errs[$];
 
@@ -69,6 +73,7 @@ class od_ic_bus;
     prev_taken = 1'b0;
     next_id    = 1;
     last_due   = 0;
+    n_withdrawn = 0;
     ready      = 1'b0;
     beat_v     = 1'b0;
   endfunction
@@ -91,19 +96,28 @@ class od_ic_bus;
     end
   endfunction
 
-  // Outputs of cycle c (two steps later). Returns 1 when a request is taken; rd is it.
-  function bit sample(int unsigned c, bit v, fl_t a, bit burst, output rd_t rd);
+  // Outputs of cycle c (two steps later), kill: fetch's kill_i in c. Returns 1 when a request
+  // is taken; rd is it.
+  function bit sample(int unsigned c, bit v, fl_t a, bit burst, bit kill, output rd_t rd);
     int unsigned inflight;
     bit          taken;
+    bit          same;
     dup_line = 1'b0;
-    if (prev_v && !prev_taken) begin
-      if (!v || a != prev_addr || burst != prev_burst) begin
+    same     = v && a == prev_addr && burst == prev_burst;
+    if (prev_v && !prev_taken && !same) begin
+      if (prev_burst || !kill) begin
         errs.push_back($sformatf("cycle %0d: fill request not held until taken (was %h/%0d)",
                                  c, {prev_addr, 3'b0}, prev_burst));
+      end else if (v && !burst) begin
+        errs.push_back($sformatf("cycle %0d: single read %h withdrawn in a kill cycle for %s %h",
+                                 c, {prev_addr, 3'b0}, "the single read of a killed request",
+                                 {a, 3'b0}));
+      end else begin
+        n_withdrawn++;
       end
     end
+    if (v && (!prev_v || prev_taken || !same)) fv_cycle = c;
     // the beat of this cycle leaves the queue
-    if (v && (!prev_v || prev_taken)) fv_cycle = c;
     if (beat_v) begin
       beat_cycle[beat_addr] = c;
       q[0].beats++;

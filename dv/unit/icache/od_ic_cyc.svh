@@ -1,10 +1,12 @@
 // od_ic_cyc: cycle-exact directed scenarios of the instruction-cache unit bench, from
 // doc/icache.rst: the order of odicinvl with its refetched request (Maintenance operations),
 // the inspection answer and slot (Debug), the odicpf burst and PFBUSY (Maintenance
-// operations), a bypass read held on the fill port through kills (Interfaces), back-to-back
-// inspection reads, two tag parity events in one lookup (Parity errors), and the odicpf and
-// next-line probes of a line that hits with PCHK 0. Every response, fill request and inspection
-// is also checked against the model by the environment; the cycles below are the page's.
+// operations), a bypass single read withdrawn in a kill cycle, also in favour of a waiting
+// burst (Interfaces), back-to-back inspection reads, two tag parity events in one lookup
+// (Parity errors), the odicpf and next-line probes of a line that hits with PCHK 0, and the
+// same probes of a line whose only copy fails its tag parity with PCHK set (one copy after the
+// fill, whatever PCHK is later). Every response, fill request and inspection is also checked
+// against the model by the environment; the cycles below are the page's.
 // Cycle names: w is the cycle of a CSR write (the broadcast), t that of a request or read.
 class od_ic_cyc extends od_ic_seq;
   function new(od_ic_env env, od_ic_cfg cfg, od_ic_rng rng);
@@ -12,8 +14,9 @@ class od_ic_cyc extends od_ic_seq;
   endfunction
 
   static function bit has(string n);
-    return n inside {"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_hold",
-                     "dbg_b2b", "perr_two", "pchk_probe"};
+    return n inside {"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_kill",
+                     "dbg_b2b", "perr_two", "pchk_probe", "byp_kill_burst", "pchk_pf_dup",
+                     "pchk_nl_dup"};
   endfunction
 
   task run();
@@ -22,7 +25,10 @@ class od_ic_cyc extends od_ic_seq;
       "dbg_timing": dbg_timing();
       "pf_timing":  pf_timing();
       "pf_busy":    pf_busy();
-      "byp_hold":   byp_hold();
+      "byp_kill":   byp_kill();
+      "byp_kill_burst": byp_kill_burst();
+      "pchk_pf_dup": pchk_pf_dup();
+      "pchk_nl_dup": pchk_nl_dup();
       "dbg_b2b":    dbg_b2b();
       "perr_two":   perr_two();
       "pchk_probe": pchk_probe();
@@ -281,22 +287,75 @@ class od_ic_cyc extends od_ic_seq;
   endtask
 
   // -----------------------------------------------------------------------------------------------
-  // A bypass single read on fill_req_o is a function of registers only, held until taken: a
-  // kill 1 to 8 cycles after its request (the read valid from t + 1, the BIU not taking it)
-  // does not withdraw it; the killed read's beat is dropped, a request of the kill cycle is
-  // answered with its own data
-  task byp_hold();
+  // A bypass single read not yet taken is withdrawn in a kill cycle (doc/icache.rst, Interfaces:
+  // a burst is held until taken, a single read not yet taken is withdrawn in a kill cycle, as the
+  // line-request interface allows). The BIU not ready: the read of X, valid from t + 1 and held
+  // until the kill, is not on fill_req_o in the kill cycle t + d and is never taken; a request Y
+  // of the kill cycle (odd d) has its own single read from t + d + 1 and is answered with its
+  // data; no beat and no response for X. The BIU ready: X is taken in t + 1 unless the kill is
+  // in t + 1; after the take the kill drops X's beat (no response) and Y is answered.
+  task byp_kill();
     fl_t         x;
     fl_t         y;
     int unsigned t;
+    int unsigned k;
     bit          nreq;
-    bus(0, 2, 1000, 0);
+    bit          xt;
     ctl(0, 0, 1, 2'b11, 2'b00);
     for (int d = 1; d <= 8; d++) begin
       x    = fl(d % 3, set0 + d, d % 4);
       y    = fl(3, set0 + d + 10, (d + 1) % 4);
       nreq = d[0];
       bus(0, 2, 0, 0);
+      env.takes.delete();
+      env.issue(x, 1'b0);
+      t = env.cyc;
+      for (int i = 1; i < d; i++) begin
+        env.tick();
+        if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
+          err($sformatf("kill in t + %0d: the single read of %h not on fill_req_o in t + %0d", d,
+                        {x, 3'b0}, i));
+      end
+      if (nreq) begin
+        env.issue(y, 1'b0, 1'b1);
+      end else begin
+        env.n_kill = 1'b1;
+        env.tick();
+      end
+      k = env.cyc;
+      if (env.vif.fill_valid === 1'b1)
+        err($sformatf("kill in t + %0d: fill_req_o valid (%h burst %0d) in the kill cycle, %s", d,
+                      {env.vif.fill_addr, 3'b0}, env.vif.fill_burst,
+                      "the single read not taken is withdrawn"));
+      for (int i = 1; i <= 3; i++) begin
+        env.tick();
+        if (nreq && (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != y ||
+                     env.vif.fill_burst !== 1'b0))
+          err($sformatf("kill in t + %0d: the single read of Y %h not on fill_req_o in k + %0d",
+                        d, {y, 3'b0}, i));
+        if (!nreq && env.vif.fill_valid === 1'b1)
+          err($sformatf("kill in t + %0d: fill_req_o valid (%h) in k + %0d, no request is live",
+                        d, {env.vif.fill_addr, 3'b0}, i));
+      end
+      bus(0, 2, 1000, 0);
+      env.drain();
+      env.quiesce();
+      foreach (env.takes[i])
+        if (env.takes[i].addr == x)
+          err($sformatf("kill in t + %0d: the withdrawn single read of %h taken in cycle %0d", d,
+                        {x, 3'b0}, env.takes[i].take));
+      if (nreq && (env.takes.size() != 1 || env.takes[0].addr != y || env.takes[0].burst ||
+                   env.takes[0].fv != k + 1))
+        err($sformatf("kill in t + %0d with Y: %0d fill requests, expected Y's single read %s", d,
+                      env.takes.size(), "valid from the cycle after the kill"));
+      if (!nreq && env.takes.size() != 0)
+        err($sformatf("kill in t + %0d: %0d fill requests, expected none", d, env.takes.size()));
+    end
+    for (int d = 1; d <= 5; d++) begin
+      x    = fl(d % 3, set0 + d + 20, d % 4);
+      y    = fl(4, set0 + d, (d + 2) % 4);
+      nreq = d[0];
+      bus(2, 2, 1000, 0);
       env.takes.delete();
       env.issue(x, 1'b0);
       t = env.cyc;
@@ -307,22 +366,91 @@ class od_ic_cyc extends od_ic_seq;
         env.n_kill = 1'b1;
         env.tick();
       end
-      env.idle(3);
-      if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
-        err($sformatf("kill in t + %0d: the single read of %h not held on fill_req_o", d,
-                      {x, 3'b0}));
-      bus(0, 2, 1000, 0);
+      k = env.cyc;
       env.drain();
       env.quiesce();
-      if (env.takes.size() == 0 || env.takes[0].addr != x || env.takes[0].burst ||
-          env.takes[0].fv != t + 1)
-        err($sformatf("kill in t + %0d: the first single read is not %h valid from t + 1", d,
-                      {x, 3'b0}));
-      if (env.takes.size() != (nreq ? 2 : 1))
-        err($sformatf("kill in t + %0d: %0d single reads, expected %0d", d, env.takes.size(),
-                      nreq ? 2 : 1));
+      xt = 1'b0;
+      foreach (env.takes[i]) if (env.takes[i].addr == x) xt = 1'b1;
+      if (d == 1 && xt)
+        err("BIU ready, kill in t + 1: the single read of X taken in the kill cycle (withdrawn)");
+      if (d > 1 && (env.takes.size() == 0 || env.takes[0].addr != x || env.takes[0].fv != t + 1))
+        err($sformatf("BIU ready, kill in t + %0d: X's single read not taken in t + 1", d));
+      if (nreq && (env.takes.size() == 0 || env.takes[env.takes.size()-1].addr != y ||
+                   env.takes[env.takes.size()-1].fv != k + 1))
+        err($sformatf("BIU ready, kill in t + %0d: Y's single read not valid in k + 1", d));
     end
     ctl(1, 0, 1, 2'b11, 2'b00);
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // The withdrawal in a kill cycle gives the port to a burst (doc/icache.rst, Interfaces): both
+  // fill buffers busy with demand bursts of A and B, odicpf of P waits for a buffer; a single
+  // read of X (in the non-cacheable window) waits on fill_req_o, the BIU not ready, while a
+  // buffer frees and P's burst is registered; a kill: X is not on fill_req_o in the kill cycle,
+  // the first request the BIU takes is P's burst, X is never taken and not answered, PFBUSY
+  // reads 1 until P is taken; P then hits.
+  task byp_kill_burst();
+    bit [31:0]   v;
+    fl_t         a;
+    fl_t         b;
+    fl_t         p;
+    fl_t         x;
+    int unsigned k;
+    int          n;
+    a = fl(0, set0 + 6, 0);
+    b = fl(1, set0 + 9, 1);
+    p = fl(3, set0 + 12, 2);
+    x = fl(2, set0 + 17, 1);
+    bus(0, 2, 1000, 0);
+    env.csr_write(CSR_ICNCB, {x[31:5], 5'b00001});
+    env.csr_write(CSR_ICNCM, 32'hFFFF_FFE0);
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    bus(30, 30, 1000, 0);
+    env.takes.delete();
+    env.issue(a, 1'b0);
+    wait_take(20);
+    env.issue(b, 1'b0, 1'b1);
+    for (int i = 0; i < 20 && env.takes.size() < 2; i++) env.tick();
+    if (env.takes.size() != 2) err("the demand bursts of A and B were not both taken");
+    // odicpf of P in w, the refetch kill in w + 1 empties the queue; no buffer is free
+    env.csr_write(CSR_ICPF, {p, 3'b0});
+    env.tick();
+    bus(30, 30, 0, 0);
+    env.takes.delete();
+    env.issue(x, 1'b0);
+    env.idle(2);
+    if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
+      err($sformatf("the single read of X %h is not on fill_req_o", {x, 3'b0}));
+    // the beats of A and B arrive, their buffers complete, are written and freed
+    for (int i = 0; i < 300 && !env.bus.idle(); i++) env.tick();
+    env.idle(10);
+    env.csr_read(CSR_ICCTL, v);
+    if (!v[CTL_PFBUSY]) err("PFBUSY reads 0 before the burst of P is taken");
+    if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
+      err("the single read of X is not held on fill_req_o before the kill");
+    env.n_kill = 1'b1;
+    env.tick();
+    k = env.cyc;
+    if (env.vif.fill_valid === 1'b1 && env.vif.fill_addr == x && env.vif.fill_burst === 1'b0)
+      err("the single read of X on fill_req_o in the kill cycle: not withdrawn");
+    bus(0, 2, 1000, 0);
+    wait_take(20);
+    if (env.takes.size() == 0 || env.takes[0].addr != p || !env.takes[0].burst)
+      err($sformatf("the first fill request taken after the kill is not the burst of P %h (%s)",
+                    {p, 3'b0}, env.takes.size() == 0 ? "none" :
+                    $sformatf("%h burst %0d", {env.takes[0].addr, 3'b0}, env.takes[0].burst)));
+    env.quiesce();
+    foreach (env.takes[i])
+      if (env.takes[i].addr == x)
+        err($sformatf("the withdrawn single read of X taken in cycle %0d (kill in %0d)",
+                      env.takes[i].take, k));
+    expect_fetch(p, 1, "P prefetched by odicpf");
+    expect_fetch(a, 1, "A filled after its redirect");
+    expect_fetch(b, 1, "B filled after the refetch");
+    // X after the kill: its own single read (the environment checks its timing)
+    env.fetch(x, 1'b0, n);
+    env.csr_write(CSR_ICNCB, 32'd0);
+    env.idle(1);
   endtask
 
   // -----------------------------------------------------------------------------------------------
@@ -421,5 +549,141 @@ class od_ic_cyc extends od_ic_seq;
     expect_fetch({x[31:5], 2'd2}, 1, "X after the demand miss before it: one copy");
     env.dbg_set(s);
     ctl(1, 0, 1, 2'b11, 2'b00);
+  endtask
+  // -----------------------------------------------------------------------------------------------
+  // The ways of set s that hold line l valid, read through the inspection port (IC_TAG [0] and
+  // [31:5]); the IC_TAG words in tw
+  task copies(ln_t l, int unsigned s, output int n, output bit [31:0] tw[2]);
+    env.dbg_log.delete();
+    env.dbg_read(0, s, 0);
+    env.idle(2);
+    env.dbg_read(1, s, 0);
+    env.idle(4);
+    n = 0;
+    tw = '{32'd0, 32'd0};
+    if (env.dbg_log.size() != 2) begin
+      err($sformatf("%0d inspection answers for the two ways of set %0d", env.dbg_log.size(), s));
+      return;
+    end
+    foreach (env.dbg_log[i]) begin
+      tw[i] = env.dbg_log[i];
+      if (env.dbg_log[i][0] && env.dbg_log[i][31:5] == l) n++;
+    end
+  endtask
+
+  // One copy of line l in set s (inspection), with the situation named in what
+  task one_copy(ln_t l, int unsigned s, string what);
+    int        n;
+    bit [31:0] tw[2];
+    string     m;
+    copies(l, s, n, tw);
+    if (n != 1) begin
+      m = $sformatf("%s: line %h valid in %0d ways (IC_TAG way 0 %h, way 1 %h), expected one",
+                    what, {l, 5'b0}, n, tw[0], tw[1]);
+      err(m);
+      // shown at once as well: a design assertion may stop the run before the report
+      $display("NOTE cycle %0d: %s", env.cyc, m);
+    end
+  endtask
+
+  // The parity event of a probe that cleared the copy of line l in way 0 (tag): ICPERRCNT 1,
+  // ICPREC tag way 0, ICPRECADDR l (the record was clear)
+  task probe_event(ln_t l, string what);
+    bit [31:0] v;
+    bit [31:0] pa;
+    bit        e;
+    env.reg_read(REG_ICPERRCNT, v, e);
+    if (v != 1)
+      err($sformatf("%s: ICPERRCNT %0d, expected 1 (%s)", what, v,
+                    "the bad copy cleared with its parity event, as a lookup clears it"));
+    env.reg_read(REG_ICPREC, v, e);
+    env.reg_read(REG_ICPRECADDR, pa, e);
+    if (v[2:0] != 3'b011 || pa[31:5] != l)
+      err($sformatf("%s: ICPREC %h ICPRECADDR %h, expected the tag event of way 0 (%h)", what, v,
+                    pa, {l, 5'b0}));
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // odicpf of a line whose only copy fails its tag parity, PCHK set (doc/icache.rst,
+  // Maintenance operations, Parity errors, Replacement): odicctl 0x35, ICINJ arms a tag error,
+  // A (set 0x3A) misses and fills into way 0 with the bad tag parity; odicpf of A: the copy is
+  // absent for the probe (one burst) and is cleared with its parity event as a lookup clears it,
+  // so A is in one way; then odicctl 0x31 (PCHK clear) and a request of A: a hit of one way (no
+  // a_one_way_a), and again with PCHK set
+  task pchk_pf_dup();
+    int unsigned s;
+    int          n;
+    bit [31:0]   tw[2];
+    fl_t         a;
+    s = 'h3A;
+    a = fl(0, s, 1);
+    bus(0, 3, 1000, 0);
+    env.csr_write(CSR_ICCTL, 32'h35);
+    env.idle(1);
+    env.reg_write(REG_ICINJ, 32'h3);
+    expect_fetch(a, 0, "A misses and fills with an inverted tag parity");
+    if (env.model.holds(a[31:5]) != 0) err("model: A is not in way 0");
+    copies(a[31:5], s, n, tw);
+    if (n != 1 || !tw[0][0] || !tw[0][3])
+      err($sformatf("A filled: IC_TAG way 0 %h, way 1 %h; expected A in way 0 only, %s", tw[0],
+                    tw[1], "tag parity error set"));
+    env.takes.delete();
+    env.csr_write(CSR_ICPF, {a, 3'b0} + 32'd4);
+    env.idle(4);
+    env.quiesce();
+    if (env.takes.size() != 1 || env.takes[0].addr != {a[31:5], 2'd1} || !env.takes[0].burst)
+      err($sformatf("odicpf of A whose copy fails its tag parity: %0d fill requests, %s",
+                    env.takes.size(), "expected one burst (critical fetch line 1)"));
+    one_copy(a[31:5], s, "after odicpf of A");
+    probe_event(a[31:5], "odicpf of A");
+    ctl(1, 0, 0, 2'b11, 2'b00);
+    expect_fetch(a, 1, "A with PCHK clear");
+    one_copy(a[31:5], s, "after the request of A with PCHK clear");
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    expect_fetch({a[31:5], 2'd2}, 1, "A with PCHK set again");
+    one_copy(a[31:5], s, "after the request of A with PCHK set again");
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // The next-line prefetch of a line whose only copy fails its tag parity, PCHK set
+  // (doc/icache.rst, Next-line prefetch, Parity errors): A (set 0x3A) filled into way 0 with an
+  // inverted tag parity (PFEN 0), then PFEN and a demand miss of X, the line before A: A counts
+  // as missing (the prefetch burst of A, critical fetch line 0) and its bad copy is cleared with
+  // its parity event, so A is in one way; then PCHK clear and a request of A: a hit of one way
+  task pchk_nl_dup();
+    int unsigned s;
+    int          n;
+    bit [31:0]   tw[2];
+    fl_t         a;
+    fl_t         x;
+    s = 'h3A;
+    a = fl(0, s, 3);
+    x = fl(0, s - 1, 2);
+    bus(0, 3, 1000, 0);
+    env.csr_write(CSR_ICCTL, 32'h35);
+    env.idle(1);
+    env.reg_write(REG_ICINJ, 32'h3);
+    expect_fetch(a, 0, "A misses and fills with an inverted tag parity");
+    if (env.model.holds(a[31:5]) != 0) err("model: A is not in way 0");
+    copies(a[31:5], s, n, tw);
+    if (n != 1 || !tw[0][0] || !tw[0][3])
+      err($sformatf("A filled: IC_TAG way 0 %h, way 1 %h; expected A in way 0 only, %s", tw[0],
+                    tw[1], "tag parity error set"));
+    env.csr_write(CSR_ICCTL, 32'h37);
+    env.idle(1);
+    env.takes.delete();
+    expect_fetch(x, 0, "demand miss of X, the line before A");
+    if (env.takes.size() != 2 || env.takes[0].addr != x || !env.takes[1].burst ||
+        env.takes[1].addr != {a[31:5], 2'd0})
+      err($sformatf("demand miss of X before A with a bad tag copy: %0d fill requests, %s",
+                    env.takes.size(), "expected X's burst and the prefetch burst of A"));
+    one_copy(a[31:5], s, "after the next-line prefetch of A");
+    probe_event(a[31:5], "next-line prefetch of A");
+    ctl(1, 0, 0, 2'b11, 2'b00);
+    expect_fetch({a[31:5], 2'd1}, 1, "A with PCHK clear");
+    one_copy(a[31:5], s, "after the request of A with PCHK clear");
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    expect_fetch(a, 1, "A with PCHK set again");
+    one_copy(a[31:5], s, "after the request of A with PCHK set again");
   endtask
 endclass

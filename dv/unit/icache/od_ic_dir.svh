@@ -373,7 +373,7 @@ class od_ic_dir extends od_ic_seq;
         env.n_dinv      = 1'b1;
         env.n_dinv_addr = {x, 3'b0};
         env.tick();
-        env.model.xfill.push_back('{x, 1'b1, FK_DEMAND});
+        env.model.xpush(x, 1'b1, FK_DEMAND);
         env.model.n_miss_lo++;
         env.model.n_miss_hi++;
       end

@@ -59,6 +59,7 @@ class od_ic_env;
     bit          dk;
   } dbgx_t;
   dbgx_t           dbgq[$];
+  bit [31:0]       dbg_log[$];  // IC_TAG of every inspection answer, in order (for sequences)
   int unsigned     n_dbg_rsp;
   int unsigned     evt_cnt[4];
   int unsigned     perr_cnt;
@@ -217,8 +218,10 @@ class od_ic_env;
       last_accept = cyc;
     end
     // bus side
-    if (bus.sample(cyc, vif.fill_valid === 1'b1, vif.fill_addr, vif.fill_burst === 1'b1, rd))
-    begin
+    // a kill makes the single reads of the requests before it optional (withdrawn or taken)
+    if (n_kill) model.kill(n_req ? model.n_pred : 0);
+    if (bus.sample(cyc, vif.fill_valid === 1'b1, vif.fill_addr, vif.fill_burst === 1'b1, n_kill,
+                   rd)) begin
       takes.push_back(rd);
       // a second burst for a line in flight only after the first buffer got noalloc
       if (rd.burst && model.find_lfb(rd.addr[31:5]) >= 0 && cyc > last_inval + 64)
@@ -288,6 +291,7 @@ class od_ic_env;
         dbgx_t x;
         x = dbgq.pop_front();
         n_dbg_rsp++;
+        dbg_log.push_back(vif.dbg_tag);
         dbg_lat_max = (cyc - x.due + 2 > dbg_lat_max) ? cyc - x.due + 2 : dbg_lat_max;
         if (dbg_strict && cyc != x.due)
           err($sformatf("debug inspection answered %0d cycles after the read, the page gives 2",
@@ -323,6 +327,10 @@ class od_ic_env;
 
   local function void check_fill(od_ic_bus::rd_t rd);
     xfill_t x;
+    // an optional single read (of a killed request) that is not this one was withdrawn
+    while (model.xfill.size() != 0 && model.xfill[0].opt &&
+           (model.xfill[0].addr != rd.addr || model.xfill[0].burst != rd.burst))
+      void'(model.xfill.pop_front());
     if (model.xfill.size() == 0) begin
       err($sformatf("fill request %h burst %0d that the model does not expect", {rd.addr, 3'b0},
                     rd.burst));
@@ -424,6 +432,8 @@ class od_ic_env;
         break;
       end
     end
+    // the optional single reads not taken were withdrawn
+    for (int i = model.xfill.size() - 1; i >= 0; i--) if (model.xfill[i].opt) model.xfill.delete(i);
     if (serial && model.xfill.size() != 0) begin
       err($sformatf("%0d fill request(s) the model expects were not issued, first %h (%s)",
                     model.xfill.size(), {model.xfill[0].addr, 3'b0},

@@ -2,12 +2,14 @@
 // valid and LRU bits, data with parity per 32-bit word, the control register (enable, prefetch,
 // parity check, allocation and lock masks), the non-cacheable window, the line-fill buffers
 // (created when the BIU takes a burst, written into the arrays when complete unless noalloc or
-// a fault; a buffer with noalloc answers no lookup), maintenance (invalidate all, invalidate line, prefetch probe, FENCE.I, debug-write
-// invalidation), parity events with counter and record, injection, and the replacement rule
-// (candidates ALLOC & ~LOCK; one: that way; both: an invalid way, way 0 first, else lru).
-// predict() gives, for a request looked up with no other request in flight (serial mode),
-// where each part comes from and the fill requests that must follow, and applies the lookup's
-// effects (LRU of hitting parts, parity-event invalidations). Event counts are kept as ranges
+// a fault; a buffer with noalloc answers no lookup), maintenance (invalidate all, invalidate
+// line, prefetch probe, FENCE.I, debug-write invalidation), parity events with counter and
+// record (a probe clears a copy whose tag parity fails as a lookup does), injection, and the
+// replacement rule (candidates ALLOC & ~LOCK; one: that way; both: an invalid way, way 0 first,
+// else lru). predict() gives, for a request looked up with no other request in flight (serial
+// mode), where each part comes from and the fill requests that must follow, and applies the
+// lookup's effects (LRU of hitting parts, parity-event invalidations); a kill makes the single
+// reads of the requests before it optional (withdrawn or taken). Event counts are kept as ranges
 // where the page leaves the count open (a pair with one part from the arrays).
 class od_ic_model;
   // Arrays
@@ -47,6 +49,7 @@ class od_ic_model;
   lfb_t        lfb[$];
   // Expected fill requests (serial mode) and event ranges
   xfill_t      xfill[$];
+  int unsigned n_pred;     // predictions made (the number of the latest request predicted)
   int unsigned n_hit_lo;
   int unsigned n_hit_hi;
   int unsigned n_miss_lo;
@@ -85,6 +88,7 @@ class od_ic_model;
     inj_line = '0;
     lfb.delete();
     xfill.delete();
+    n_pred    = 0;
     n_hit_lo  = 0;
     n_hit_hi  = 0;
     n_miss_lo = 0;
@@ -153,16 +157,41 @@ class od_ic_model;
     return -1;
   endfunction
 
-  // A tag-only hit (the next-line and odicpf probes read tags only): valid, equal, and with
-  // PCHK set a good tag parity
-  function bit tag_hit(ln_t l);
+  // The probes (odicpf, next-line prefetch) of line l: the tag compare of a lookup. With PCHK set
+  // a valid way whose tag equals l's and whose tag parity fails is absent, and it is cleared with
+  // its parity event as a lookup clears it (doc/icache.rst, Parity errors), so that the fill of
+  // the probe leaves one copy of the line whatever PCHK is later. Returns 1 when l is present.
+  function bit probe_hit(ln_t l);
     set_t s;
-    s = set_of(l);
+    bit   hit;
+    s   = set_of(l);
+    hit = 1'b0;
     for (int w = 0; w < Ways; w++) begin
-      if (val[w][s] && tag[w][s] == tag_of(l) && !(pchk && ((^tag[w][s]) != tpar[w][s])))
-        return 1'b1;
+      if (!val[w][s] || tag[w][s] != tag_of(l)) continue;
+      if (pchk && ((^tag[w][s]) != tpar[w][s])) perr_event(l, w, 1'b1);
+      else hit = 1'b1;
     end
-    return 1'b0;
+    return hit;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Expected fill requests
+  // ---------------------------------------------------------------------------------------------
+  function void xpush(fl_t a, bit burst, fkind_e k);
+    xfill_t x;
+    x.addr  = a;
+    x.burst = burst;
+    x.kind  = k;
+    x.req   = n_pred;
+    x.opt   = 1'b0;
+    xfill.push_back(x);
+  endfunction
+
+  // A kill: the single reads expected for requests before it (every prediction but keep, the
+  // request of the kill cycle, 0 when there is none) are no longer required: a single read not
+  // yet taken is withdrawn in the kill cycle or, shown in it, taken (doc/icache.rst, Interfaces)
+  function void kill(int unsigned keep);
+    foreach (xfill[i]) if (xfill[i].kind == FK_SINGLE && xfill[i].req != keep) xfill[i].opt = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -218,6 +247,7 @@ class od_ic_model;
     bit    miss_x;
     ln_t   x;
     ln_t   demand[$];
+    n_pred++;
     fa[0] = a;
     fa[1] = a + 1;
     np    = pair ? 2 : 1;
@@ -226,7 +256,7 @@ class od_ic_model;
     if (bypass(a)) begin
       for (int k = 0; k < np; k++) begin
         p[k] = '{SRC_BYP, -1};
-        xfill.push_back('{fa[k], 1'b0, FK_SINGLE});
+        xpush(fa[k], 1'b0, FK_SINGLE);
       end
       return;
     end
@@ -250,7 +280,7 @@ class od_ic_model;
         continue;
       end
       p[k] = '{SRC_FILL, -1};
-      xfill.push_back('{fa[k], 1'b1, (k == 1 && pfen && miss_x) ? FK_EITHER : FK_DEMAND});
+      xpush(fa[k], 1'b1, (k == 1 && pfen && miss_x) ? FK_EITHER : FK_DEMAND);
       if (k == 1 && pfen && miss_x) begin
         n_miss_hi++;
         n_pf_hi++;
@@ -262,10 +292,10 @@ class od_ic_model;
         miss_x = 1'b1;
         x      = l;
         // next-line prefetch of x + 1 (doc/icache.rst, Next-line prefetch)
-        if (pfen && !tag_hit(x + 1) && (find_lfb(x + 1) < 0) && (cand() != 0) &&
-            ((x + 1) >> 7 == x >> 7) && !nc({x + 27'd1, 5'b0}) &&
-            !(np == 2 && fa[1][31:5] == x + 1)) begin
-          xfill.push_back('{{x + 27'd1, 2'b00}, 1'b1, FK_PF});
+        if (pfen && !(np == 2 && fa[1][31:5] == x + 1) && !probe_hit(x + 1) &&
+            (find_lfb(x + 1) < 0) && (cand() != 0) && ((x + 1) >> 7 == x >> 7) &&
+            !nc({x + 27'd1, 5'b0})) begin
+          xpush({x + 27'd1, 2'b00}, 1'b1, FK_PF);
           n_pf_lo++;
           n_pf_hi++;
         end
@@ -370,8 +400,8 @@ class od_ic_model;
   function bit prefetch(bit [31:0] a);
     ln_t l;
     l = a[31:5];
-    if (tag_hit(l) || find_lfb(l) >= 0 || cand() == 0) return 1'b0;
-    xfill.push_back('{a[31:3], 1'b1, FK_PF});
+    if (probe_hit(l) || find_lfb(l) >= 0 || cand() == 0) return 1'b0;
+    xpush(a[31:3], 1'b1, FK_PF);
     n_pf_lo++;
     n_pf_hi++;
     return 1'b1;

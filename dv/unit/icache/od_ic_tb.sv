@@ -180,5 +180,6 @@ module od_ic_tb;
     (u_if.kill && !u_if.req_valid) |=> !u_if.rsp_valid
   ) else $error("a response in the cycle after a kill with no new request");
 
-  // fill request held until taken: checked by od_ic_bus (an error, not a stop)
+  // fill request held until taken (a single read: except in a kill cycle, where it may be
+  // withdrawn): checked by od_ic_bus (an error, not a stop)
 endmodule

@@ -76,9 +76,11 @@ package od_ic_tb_types_pkg;
   } fkind_e;
 
   typedef struct {
-    fl_t    addr;
-    bit     burst;
-    fkind_e kind;
+    fl_t         addr;
+    bit          burst;
+    fkind_e      kind;
+    int unsigned req;  // the prediction (request) it belongs to
+    bit          opt;  // a single read of a killed request: withdrawn or taken
   } xfill_t;
 
   // One accepted request in the scoreboard
