@@ -137,12 +137,13 @@ BIU side (the fetch port of doc/biu.rst), ``od_pkg::od_line_req_t`` (with its ``
 =====================  ====  ==================  =================================================
 
 Other ports: ``fencei_i`` (a FENCE.I commits; pulse), ``csr_rd_i``/``csr_rd_o`` and ``csr_wr_i``
-(the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i``/``reg_rsp_o``
-(core-local registers 0x3200 to 0x32FF, the register port of the interrupt controller's
-decode), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i``/``dbg_inval_addr_i`` (a debug
-write granted by the BIU), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``; section
-Parity errors), ``evt_o``
-(hit, miss, miss cycle, prefetch; one bit each per cycle).
+(the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i`` with
+``reg_mapped_o``/``reg_rdata_o`` (core-local registers 0x3200 to 0x32FF, the register port of the
+interrupt controller's decode; ``reg_req_i.addr`` is the full address, ``Cfg.periph_base`` +
+0x3200 + offset; both answers are combinational in the request's cycle), ``dbg_rd_i``/``dbg_rd_o``
+(inspection), ``dbg_inval_i``/``dbg_inval_cl_i`` (a debug write granted by the BIU, and its line
+address), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``; section Parity errors),
+``evt_o`` (hit, miss, miss cycle, prefetch; one bit each per cycle).
 
 Request queue and lookup
 ------------------------
