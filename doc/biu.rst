@@ -169,21 +169,19 @@ simple and is never allowed to slow the core beyond one slot per access, nor to 
   does not touch the store table or ``wr_err_o``. ``od_dbg_access`` turns ``err`` into
   ``ERR_ACCESS``.
 
-Resets. ``od_biu`` is reset by the core reset ``rst_ni`` only; ``od_dbg_access`` by the AND of
-the core reset and the debug reset (debug page, "Resets").
+Resets. ``od_biu`` and ``od_dbg_access`` are reset by the core reset ``rst_ni``;
+``od_dbg_access`` sees the debug reset only through a synchronizer, at clock edges (debug page,
+"Resets").
 
 * Core reset during a debug access: the BIU and ``od_dbg_access`` are reset together; the access
   is abandoned with the core's own transactions, ``od_dbg_exec`` answers it with ``ERR_RESET``.
   The AXI master port is in the core reset domain: as for the core's transactions in flight, the
   system resets the AXI interconnect and slaves of this port with the core (one ``ARESETn``), so
   no response of a transaction issued before the reset arrives after it.
-* Debug reset alone during a debug access: ``od_dbg_access`` is reset and withdraws its request;
-  the BIU is not reset. A request not yet granted simply disappears (the BIU samples the request
-  only in the cycle of its grant). A granted access completes on AXI (a write lands in memory)
-  and its response is delivered with ``dbg_rsp_o.valid``, which ``od_dbg_access`` ignores unless
-  it waits for a response. A new debug request presented meanwhile waits for ``dbg_busy`` to
-  clear and ages from the cycle after that response, so it is never answered with the old
-  access's response.
+* Debug reset alone during a debug access: neither the BIU nor ``od_dbg_access`` is reset.
+  ``od_dbg_access`` keeps its request until the grant and waits for the response, as without the
+  reset, and drops the result; the access completes on AXI (a write lands in memory). A new
+  debug request can only follow that response, and ``dbg_busy`` would hold it back otherwise.
 
 Credits
 -------
@@ -358,7 +356,7 @@ a debug B only with a debug write outstanding, B only with the two write IDs, st
 a byte, halfword or word, the debug write's byte enables exactly its address and size, the store
 request held until granted; ``od_biu``: no debug grant while one is in flight, a debug response
 only for it, the two sides' debug grants and responses exclusive. The debug request's hold rule
-is asserted in ``od_dbg_access``, not here: a debug reset alone withdraws it, which is legal.
+is asserted in ``od_dbg_access``, not here.
 ``od_fifo`` adds its own FIFO assertions.
 
 Integration

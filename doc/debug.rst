@@ -33,9 +33,9 @@ Structure and clock domains
    debug clock (dbg_clk_i)         |  core clock (clk_i)
                                    |
    APB --> od_dbg_apb -- request --|-> cdc --> od_dbg_exec --- op ---> od_dbg_access
-           register map            |           (debug reset)           (core or debug reset)
-           local registers         |           CTRL, BP, WP   <- done   GPR, FPR, CSR, DPC,
-               ^  <---- response --|-- cdc <--      |          od_sync  TCM, BIU, loop buffer
+           register map            |           (debug reset)  od_sync  (core reset, synchronized
+           local registers         |           CTRL, BP, WP   <- done   debug reset): GPR, FPR,
+               ^  <---- response --|-- cdc <--      |          od_sync  CSR, DPC, TCM, BIU, LB
                |  <---- status ----|-- od_sync <- status
                                    |                v
                                    |           od_dbg_run (core reset, synchronized debug reset):
@@ -73,21 +73,26 @@ reset                  source, clock    resets
                        ``dbg_clk_i``    the status synchronizer
 ``dbg_core_rst_ni``    debug pin,       the core-side ends of both crossings, ``od_dbg_exec``
                        ``clk_i``        (the reset flag), the reset-domain synchronizer; the
-                                        configuration and ``od_dbg_run`` through
-                                        ``u_sync_dbg_live`` (below)
-``rst_ni``             core pin,        the core, ``od_dbg_run``; ``od_dbg_access`` sees the
-                       ``clk_i``        AND of ``rst_ni`` and ``dbg_core_rst_ni``
+                                        configuration, ``od_dbg_run`` and ``od_dbg_access``
+                                        through ``u_sync_dbg_live`` (below)
+``rst_ni``             core pin,        the core, ``od_dbg_run``, ``od_dbg_access``
+                       ``clk_i``
 =====================  ===============  =====================================================
 
-The configuration (``CTRL``, breakpoints, watchpoints) and the run control (``od_dbg_run``)
-drive signals that the running core samples: ``ebreak_halt_o``, ``halt_req_o``,
-``irq_mask_o``, ``issue_block_o`` and ``wp_hit_o``. A debug reset alone must not change them
-between clock edges, or flops of the core could take different views of one signal (an EBREAK
-in W under ``EBREAK_HALT``, for example, feeds the trap request, the refetch and the W leave).
-They therefore see the debug reset through the synchronizer ``u_sync_dbg_live`` (``od_sync``,
-two flops in ``clk_i``, of a flag that ``dbg_core_rst_ni`` clears) and return to their reset
-values at clock edges: the configuration two to three core cycles after the debug reset
-asserts, the run control one cycle later. In that order an EBREAK that the core takes as a
+The configuration (``CTRL``, breakpoints, watchpoints), the run control (``od_dbg_run``) and
+the access port (``od_dbg_access``) drive signals that the running core samples:
+``ebreak_halt_o``, ``halt_req_o``, ``irq_mask_o``, ``issue_block_o``, ``wp_hit_o``, and every
+request of the access port (the three TCM debug requests, the BIU debug request, the GPR, FPR,
+CSR and DPC ports, the loop-buffer read, ``lb_inval_o`` and the run commands). A debug reset
+alone must not change them between clock edges, or flops of the core could take different views
+of one signal (an EBREAK in W under ``EBREAK_HALT``, for example, feeds the trap request, the
+refetch and the W leave; a TCM request feeds the arbiter's grant and wait counter and the bank's
+merge register). They therefore see the debug reset only through the synchronizer
+``u_sync_dbg_live`` (``od_sync``, two flops in ``clk_i``, of a flag that ``dbg_core_rst_ni``
+clears) and act on it at clock edges: the configuration returns to its reset values two to
+three core cycles after the debug reset asserts and the run control one cycle later, and the
+access port stops accepting operations in the same cycle as the configuration. In that order an
+EBREAK that the core takes as a
 halt in the last cycle of ``EBREAK_HALT`` still raises the halt request, which the run control
 then drops, so the core resumes at the EBREAK and traps on it; and the boot flag of
 ``od_dbg_run`` is set only after ``CTRL.HALT_ON_RESET`` is clear, so a debug reset never raises
@@ -96,6 +101,19 @@ reset, long before the first request after a debug reset can arrive (the debug s
 released later, in the slower clock). They are reset asynchronously only while both resets
 are asserted, when the core is in reset too (``u_sync_dbg_live`` is reset by the OR of the two
 resets); ``od_dbg_run`` is also reset by the core reset.
+
+The access port does not cut an operation at a debug reset: an operation that it accepted
+before the synchronized debug reset reached it runs to its end on the core's ports as it would
+otherwise (a TCM or BIU request stays presented until its grant, and a granted one completes
+with its read data, merge or response; a register access, a loop-buffer read and a run command
+take their usual cycles), so every receiver sees a whole transaction. Its result is dropped: the
+done flag is cleared while the synchronized debug reset shows, and an operation still running
+after that (a BIU response that waits) ends without setting it. The last accepted run command
+reaches ``od_dbg_run`` before the run control is cleared, so it never outlives the clear.
+``od_dbg_exec`` presents its operations through the reset-domain synchronizer ``u_sync_op``
+(below), and a debug reset changes only the start of the operation there (the operation tag is
+reset only with both resets and changes only at a start), so the access port never takes an
+operation half presented.
 
 Both ends of each crossing are reset by the same source (the debug reset), as the handshake
 crossing requires, so no reset ever loses or repeats a crossing word. A core reset does not
@@ -117,14 +135,16 @@ What happens when one side is reset alone:
   least two core cycles after its release is requested (``od_rst_sync``), and the flag that
   shows it to ``od_dbg_exec`` is held low until the first cycle after the release, so a core
   reset is never missed.
-* **Debug reset, core running.** The APB slave, both crossings, ``od_dbg_exec`` and
-  ``od_dbg_access`` are reset, and a few core cycles later the configuration and ``od_dbg_run``
-  return to their reset values at clock edges (breakpoints and watchpoints off, no halt on
-  reset, no EBREAK halt), the halt request drops, so a halted core resumes at its
-  debug PC and runs on; an operation in progress is abandoned (a run command in its one command
-  cycle may or may not take effect before ``od_dbg_run`` is cleared). An APB transfer whose access
-  phase continues across the reset is handled as a new access after the reset. A debug write
-  that is in its one write cycle when the reset asserts may or may not take place.
+* **Debug reset, core running.** The APB slave, both crossings and ``od_dbg_exec`` are reset,
+  and a few core cycles later the configuration and ``od_dbg_run`` return to their reset values
+  at clock edges (breakpoints and watchpoints off, no halt on reset, no EBREAK halt), the halt
+  request drops, so a halted core resumes at its debug PC and runs on. The operation in progress
+  is abandoned by the debug side (no response crosses for it); an operation that
+  ``od_dbg_access`` has accepted completes on the core's ports without a result (above), so a
+  debug write accepted by then is performed and a run command takes effect before
+  ``od_dbg_run`` is cleared. An operation that ``od_dbg_exec`` started in the last two or three
+  core cycles before the reset may or may not be accepted. An APB transfer whose access phase continues across the reset is
+  handled as a new access after the reset.
 
 Commands while the core is held in reset. ``od_dbg_exec`` decides each ``CMD`` write with the
 core-live flag of the reset-domain synchronizer: the core is in reset for the command when that
@@ -166,10 +186,12 @@ one, and after each reset it accepts an operation only once ``op_start`` has bee
 once ``od_dbg_exec`` has finished with the operation it presented before the reset (with the
 result whose done flag crossed before the reset, or with ``ERR_RESET``). An operation is
 therefore never performed again after a reset, and a read across a core reset returns its data
-or ``ERR_RESET``. In the
-other direction ``od_dbg_access`` is reset by both resets, so it may sample the operation of
-``od_dbg_exec`` directly; ``od_dbg_run`` samples the configuration, which changes at clock edges
-only (above). The core-live flag
+or ``ERR_RESET``. In the other direction ``od_dbg_access`` (core reset, and the debug reset at
+clock edges) takes the start and the tag of the operation from ``od_dbg_exec`` through a second
+two-flop ``od_sync``, ``u_sync_op``, reset only while both resets are asserted; the operation
+word is a register of ``od_dbg_exec`` loaded at the start and held while it is presented, so it
+is stable when the synchronized start is seen. ``od_dbg_run`` samples the configuration, which
+changes at clock edges only (above). The core-live flag
 resets to 1 in the synchronizer: right after a debug reset no request can be pending, and the
 core is not taken for one in reset.
 
@@ -290,8 +312,8 @@ A local register completes in the second cycle of its access phase (one wait sta
 PRDATA from registers). A core access: first access cycle, decode; second, the request enters
 the crossing; ``SyncStages`` (2) core cycles later it is visible to ``od_dbg_exec``, which
 decides it in the next cycle; a debug register of ``od_dbg_exec`` answers in the cycle after
-that; an operation adds its own cycles in ``od_dbg_access`` and two for the synchronized done
-flag; the response crosses in ``SyncStages`` debug cycles, the APB side takes it in the next
+that; an operation adds two cycles for the synchronized start (``u_sync_op``), its own cycles
+in ``od_dbg_access`` and two for the synchronized done flag; the response crosses in ``SyncStages`` debug cycles, the APB side takes it in the next
 cycle and completes in the one after. Measured in the unit testbench (debug 10 ns, core
 2.502 ns, phase drifting), access phase including the completing cycle; these are the unit
 testbench's figures (``dv/unit/debug/run.sh``), not top-level measurements:
@@ -302,7 +324,7 @@ access                                   debug cycles        time
 local register (STATUS)                  2                   20 ns
 core-side debug register (CTRL, BP, WP)  6 to 7              60 to 70 ns
 GPR of a halted core                     8                   80 ns
-memory read, X DTCM granted at once      8                   80 ns
+memory read, X DTCM granted at once      8 to 9              80 to 90 ns
 =======================================  ==================  ==========================
 
 Each synchronizer can add one cycle of its clock in silicon (sampling uncertainty); the
@@ -570,8 +592,9 @@ the other pipeline modules gain only the ports named below.
 8. Constraints (``syn/od_dsp.sdc``): the ``src_data_q`` registers of ``u_dbg.u_req_cdc`` and
    ``u_dbg.u_rsp_cdc`` need the crossing max delay of the common-cells page; the ``sync_q[0]``
    inputs of both crossings and of the status synchronizer ``u_dbg.u_status_sync`` are
-   asynchronous, and so are those of the reset-domain synchronizer
-   ``u_dbg.u_core.u_sync_rdc`` (same clock, a reset-domain crossing only);
+   asynchronous, and so are those of the reset-domain synchronizers
+   ``u_dbg.u_core.u_sync_rdc``, ``u_dbg.u_core.u_sync_op`` and ``u_dbg.u_core.u_sync_dbg_live``
+   (same clock, reset-domain crossings only);
    ``u_rst_sync_dbg_core`` is a reset synchronizer like the other two.
 
 Timing of the integration at 2.5 ns: the halted register, the boot flag and the resume redirect
@@ -613,7 +636,9 @@ synchronized debug reset holds the configuration. ``od_dbg_run``: at most one co
 per cycle, STEP only to a halted core, no issue while a halt is requested or the core is halted,
 a halt only after a request, no commit while halted. ``od_dbg_access``: TCM and BIU requests
 held until granted, at most one core port used per cycle, TCM read data and the loop-buffer
-response in the cycle after the request, register ports used only while halted.
+response in the cycle after the request, register ports used only while halted, no operation
+accepted and no done flag set while the synchronized debug reset shows, no done flag from an
+operation that outlived it.
 ``od_dbg_core``: the core leaves the halted state in the cycle after the release; the
 synchronized debug reset clears the halt request, ``EBREAK_HALT`` and the issue block. The
 crossing and synchronizer cells carry their own.
@@ -656,12 +681,11 @@ access), ``mem`` (all sizes and regions with random grants and latencies, runnin
 auto-increment blocks, loop-buffer invalidations), ``reset`` (core reset during a TCM grant wait
 and a BIU response wait, of a halted core, debug reset of a halted core and during a transfer,
 24 random resets of either or both sides under random traffic) and ``random`` (a mixed random
-sequence with every check). Measured figures are in the latency table above. Result: 20 of
-20 runs pass (run again after the EBREAK_HALT change of ``od_dbg_exec`` and ``od_dbg_run``:
-20 of 20; and after the change of the in-reset ``CMD`` answers, with ``err`` extended by the
-RESUME, STEP, CLR_RESET and two-command writes in reset and a refused STEP with CLR_RESET of
-a running core: 20 of 20); the 100 runs of every test on five further seeds in both configurations passed
-before that change and were not repeated.
+sequence with every check). Measured figures are in the latency table above. Result on the
+current RTL: 20 of 20 runs pass. The 100 runs of every test on five further seeds in both
+configurations passed on an earlier RTL (before the in-reset ``CMD`` answers, the EBREAK_HALT
+change and the debug-reset handling of the configuration, run control and access port) and were
+not repeated.
 Six one-line faults planted in the RTL (no breakpoint skip after a step, a breakpoint that
 ignores the empty-pipeline condition, a step that lets the younger instruction issue, no size
 bits in the watchpoint compare, a fixed auto-increment of 4, no abort on a core reset) were each

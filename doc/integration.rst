@@ -146,9 +146,12 @@ instance                   reset pin       clock      resets
                                                       control and access port (with the next)
 ``u_rst_sync_dbg``         ``dbg_rst_ni``  debug      the APB slave and the debug-side ends of
                                                       the debug crossings
-``u_rst_sync_dbg_core``    ``dbg_rst_ni``  ``clk_i``  the core-side ends of the debug crossings
-                                                      and the debug configuration (breakpoints,
-                                                      watchpoints, CTRL)
+``u_rst_sync_dbg_core``    ``dbg_rst_ni``  ``clk_i``  the core-side ends of the debug and trace
+                                                      crossings; through synchronizers, at clock
+                                                      edges: the debug configuration
+                                                      (breakpoints, watchpoints, CTRL), run
+                                                      control and access port and the trace
+                                                      window's answer state
 =========================  ==============  =========  ==========================================
 
 The debug reset is independent of the core reset: a core reset keeps the debug configuration

@@ -268,12 +268,6 @@ Known weaknesses
   change too. In npu-control it failed before the change only through sub-word ITCM stores.
   Merged words left in a bank's write-back buffer after a FENCE by earlier code were not
   examined.
-* Debug reset alone (doc/debug.rst, Resets): ``od_dbg_access`` is reset by the debug reset
-  directly, so its port requests (TCM, BIU, register, CSR and DPC writes, loop-buffer
-  invalidation) and its run commands drop between clock edges, while the configuration and the
-  run control now change only at a clock edge; a debug write in its write cycle may or may not
-  take place. The bench's checker of asynchronous changes watches the halt request and
-  ``EBREAK_HALT`` only, not the issue block, the interrupt mask or the watchpoint hits.
 * Retire record ``taken``: the reference model does not fill it and the scoreboard does not
   compare it; the trace checker checks it only through the decoded trace.
 * Trace encoder: a late retire record (a committed CSR write, a tail-chaining MRET: they leave

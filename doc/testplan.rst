@@ -1518,7 +1518,7 @@ were not run again on these benches). The four sweeps also pass in npu-control w
 debug clock and at the debug-clock phases 0 and 5555 ps (eight runs, not in the suite).
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
-asserted in the single write cycle of a debug write (the page leaves its outcome open), an
+asserted during a debug write (the page: a write that the access port has accepted completes), an
 interrupt request that arrives during a step (``dbg_irq_chain`` has its source pending before
 the step), metastability (the simulation samples exactly), and the single step across a loop
 end and the debug tests of loops, the loop buffer and interrupts (their own rows).

@@ -451,7 +451,8 @@ Pipeline
    cycle into the word FIFO; pads on flush.
 5. ``od_trace_sink``: the word FIFO, the RAM (``od_ram_1p``, ``Cfg.trace_ram_bytes / 8`` words
    of 64 bits), the write pointer and flags, and the port.
-6. ``od_trace_regs``: the registers, the core-local port and the core side of the APB bridge;
+6. ``od_trace_regs``: the registers, the core-local port and the core side of the APB bridge,
+   with the reset-domain synchronizers of the bridge's request and of the debug reset (below);
    ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake`` and,
    in the core clock, the reset-domain synchronizer of the register block's answer (below).
 
@@ -470,9 +471,20 @@ block with a tag that alternates per access; the block holds its answer with a d
 that tag, which reach the APB side, together with the block's out-of-reset flag, through a
 two-flop ``od_sync`` reset by the debug reset. An access made while the core is in reset, and one
 in progress when the core reset asserts that the block has not answered, end with PSLVERR and
-PRDATA 0; the window works again once the reset is released. The register block takes no access
-in the first cycle after its release, by which time the APB side has seen the reset and
-withdrawn an access that was in progress.
+PRDATA 0; the window works again once the reset is released. After a core reset the register
+block takes an access only once the request has been low, so an access presented across the
+reset is not taken again.
+
+The registers and the outputs of the encoder that the core and the sink sample (the fields,
+the flush and write-pointer strobes, the RAM read) are under the core reset, so a debug reset
+alone must not change them between clock edges. The register block therefore takes the
+request and its tag from ``od_trace_apb`` through a two-flop ``od_sync`` (``u_sync_apb``) and
+sees the debug reset only through a second one (``u_sync_dbg_live``), both reset only while both
+resets are asserted: while the synchronized debug reset shows it takes no access and clears its
+done flag, at clock edges. The tag of ``od_trace_apb`` is reset only with both resets and changes
+only when an access starts, so a debug reset changes only the request (it falls) and the block
+never takes an access half presented. An access taken before the synchronized debug reset
+completes with all its register writes; its answer is dropped.
 
 =====  =========  ======  =======================================================  ==========
 x      name       access  fields                                                   reset

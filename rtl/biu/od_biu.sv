@@ -66,10 +66,9 @@ module od_biu
   // -----------------------------------------------------------------------------------------------
   // Debug port: one access in flight, aged one cycle before it competes with the core
   // -----------------------------------------------------------------------------------------------
-  // dbg_busy_q: a debug access is granted and its response not yet delivered. It also covers a
-  // debug reset alone: od_dbg_access then withdraws and may present a new request while the old
-  // transaction is still on the bus; the new one waits, and the old response, which
-  // od_dbg_access does not wait for, is dropped by it.
+  // dbg_busy_q: a debug access is granted and its response not yet delivered; a new debug
+  // request waits for that response (od_dbg_access keeps one access at a time, across a debug
+  // reset too: it holds its request to the grant and waits for the response).
   logic     dbg_busy_q;
   logic     dbg_age_q;  // the debug request was presented, not busy, in the previous cycle
   logic     dbg_present;  // a debug request that may be granted once aged

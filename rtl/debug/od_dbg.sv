@@ -6,11 +6,11 @@
 // request word and returns as one response word while the APB transfer waits with PREADY low.
 // Resets: dbg_rst_ni resets the debug domain; the core-side ends of both crossings use
 // dbg_core_rst_ni, the same debug reset released in the core clock, so both ends of each
-// crossing are reset together (od_dbg_core passes it to its configuration and run control
-// through a synchronizer). rst_ni (core-domain reset) resets only the run control and the
-// access port of od_dbg_core.
+// crossing are reset together (od_dbg_core passes it to its configuration, run control and
+// access port through a synchronizer). rst_ni (core-domain reset) resets only the run control
+// and the access port of od_dbg_core.
 // Latency: a core access takes two crossings (SyncStages destination cycles each plus one
-// cycle of the other side) plus its execution; 60 to 80 ns at 100/400 MHz.
+// cycle of the other side) plus its execution; 60 to 90 ns at 100/400 MHz.
 // Handshakes: APB4 on the debug side; the core-side ports are those of od_dbg_core.
 module od_dbg
   import od_dbg_pkg::*;

@@ -1,23 +1,23 @@
 // od_dbg_access: core access port of the debug unit (doc/debug.rst, Core access port). It
-// executes one operation of od_dbg_exec at a time against the core: run commands (halt, resume,
-// step), the halt cause, GPR, FPR, CSR and debug-PC accesses of a halted core, memory accesses
-// through the debug ports of the three TCM arbiters or the BIU, and loop-buffer reads.
+// executes one operation of od_dbg_exec at a time against the core: run commands, the halt
+// cause, GPR, FPR, CSR and debug-PC accesses of a halted core, memory accesses through the debug
+// ports of the three TCM arbiters or the BIU, and loop-buffer reads.
 // Function: an operation is accepted when op_start_i is set, its tag differs from the tag of the
 // result held (op_done_o with op_done_tag_o) and op_start_i has been low since the last reset (an
 // operation presented across a reset is not taken up again); the result (error code and read
 // data) is held until the next operation, across a reset too. A register access needs halted_i
 // at acceptance (else ERR_NOT_HALTED) and takes one cycle on the core's ports (two for a CSR
 // write: legality check, then write broadcast). A memory access decodes its address region:
-// ITCM, X DTCM and Y DTCM go to the TCM debug ports (request held until granted, read data in the
-// cycle after the grant; a partial write waits one cycle for the bank's merge, whose uncorrectable
-// base word ends it with ERR_ECC, as does an uncorrectable read word), other addresses but the
-// core-local region to the BIU port (request held until granted, one response). An ITCM write
-// pulses lb_inval_o one cycle after its grant. Resume and step of a halted core complete when the
-// core has left the halted state.
+// ITCM, X DTCM and Y DTCM go to the TCM debug ports (held until granted, read data or the partial
+// write's merge in the cycle after the grant; an uncorrectable word ends it with ERR_ECC), other
+// addresses but the core-local region to the BIU port (held until granted, one response). An
+// ITCM write pulses lb_inval_o one cycle after its grant. Resume and step of a halted core
+// complete when the core has left the halted state.
 // Latency: register operations 2 to 3 cycles, memory operations 3 cycles plus the grant wait
-// (and the BIU response), loop-buffer reads 3 cycles.
-// Handshakes: every port request comes from registers and is held while it waits; reset by the
-// core reset or the debug reset (a reset abandons the operation; the executor notices it).
+// (and the BIU response), loop-buffer reads 3 cycles, each from op_start_i as synchronized.
+// Handshakes: port requests come from registers, held while they wait. Resets: the core reset
+// (asynchronous; abandons the operation) and the debug reset through dbg_live_i (synchronized:
+// no new operation; the one in progress runs to its end without a result).
 module od_dbg_access
   import od_dbg_pkg::*;
 #(
@@ -41,8 +41,9 @@ module od_dbg_access
 ) (
     // Clock and reset
     input  logic                             clk_i,          // core clock
-    input  logic                             rst_ni,         // core or debug reset
-    // Operation handshake (od_dbg_exec)
+    input  logic                             rst_ni,         // core reset
+    input  logic                             dbg_live_i,     // 0: debug reset (synchronized)
+    // Operation handshake (od_dbg_exec; start and tag through a reset-domain synchronizer)
     input  logic                             op_start_i,     // an operation is presented
     input  logic                             op_tag_i,       // its tag
     input  od_dbg_op_t                       op_i,           // the operation
@@ -180,10 +181,16 @@ module od_dbg_access
   logic        [31:0] res_rdata_q;
 
   logic               armed_q;  // op_start_i was low since the last reset
+  logic               orphan_q;  // the operation in progress outlived a debug reset
+  logic               keep;  // an operation completed in this cycle gives its result
   logic               accept;
 
-  assign accept = armed_q && op_start_i && (state_q == P_IDLE) &&
+  // No operation is accepted while the synchronized debug reset is shown: od_dbg_exec was reset
+  // and presents none, and the run control is cleared one cycle after dbg_live_i, so a command
+  // accepted before always reaches it before that clear.
+  assign accept = dbg_live_i && armed_q && op_start_i && (state_q == P_IDLE) &&
                   !(done_q && (done_tag_q == op_tag_i));
+  assign keep = dbg_live_i && !orphan_q;
 
   // A reset clears done_q while od_dbg_exec may still present the operation whose done flag
   // crossed its synchronizer just before the reset; that operation is neither accepted again
@@ -617,13 +624,27 @@ module od_dbg_access
     end
   end
 
+  // A debug reset alone does not cut an operation: the requests on the core's ports stay as they
+  // are and the operation runs to its end (a TCM or BIU request to its grant and its data or
+  // response), so every receiver sees a whole transaction and nothing changes between clock
+  // edges. Its result is dropped: the done flag is cleared while dbg_live_i is low, and an
+  // operation still running when dbg_live_i returns (a BIU response that waits) is marked, so
+  // that its end sets no done flag that the executor could take for one of its new operations.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_orphan
+    if (!rst_ni) begin
+      orphan_q <= 1'b0;
+    end else begin
+      orphan_q <= (state_d != P_IDLE) && (orphan_q || !dbg_live_i);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_done
     if (!rst_ni) begin
       done_q     <= 1'b0;
       done_tag_q <= 1'b0;
-    end else if (accept) begin
+    end else if (!dbg_live_i || accept) begin
       done_q <= 1'b0;
-    end else if (fin) begin
+    end else if (fin && keep) begin
       done_q     <= 1'b1;
       done_tag_q <= tag_q;
     end
@@ -632,12 +653,13 @@ module od_dbg_access
   // The result registers are data: loaded at acceptance (result decided without a port) or in
   // the cycle that completes the operation, and read only with op_done_o. Neither happens in
   // reset or before the operation presented across a reset is withdrawn (armed_q), so the result
-  // stays as it was when its done flag was set until od_dbg_exec has used it.
+  // stays as it was when its done flag was set until od_dbg_exec has used it; an operation that
+  // outlived a debug reset leaves it too.
   always_ff @(posedge clk_i) begin : p_result
     if (accept) begin
       res_err_q   <= acc_err;
       res_rdata_q <= acc_rdata;
-    end else if (fin_set) begin
+    end else if (fin_set && keep) begin
       res_err_q   <= fin_err;
       res_rdata_q <= fin_rdata;
     end
@@ -717,6 +739,20 @@ module od_dbg_access
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (gpr_req.valid || fpr_req.valid || csr_rd_req.re || csr_wr.we || dpc_wr.we) |-> halted_i)
   else $error("od_dbg_access: register port used while the core runs");
+
+  // A debug reset alone: no operation accepted and no result given while it is shown, and an
+  // operation that outlived it ends without a done flag.
+  a_dbg_reset_no_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live_i |-> !accept)
+  else $error("od_dbg_access: operation accepted during the synchronized debug reset");
+
+  a_dbg_reset_no_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live_i |=> !done_q)
+  else $error("od_dbg_access: done flag set during the synchronized debug reset");
+
+  a_orphan_no_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) orphan_q && fin |=> !done_q)
+  else $error("od_dbg_access: an operation that outlived a debug reset gave a result");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -7,12 +7,12 @@
 // control with the breakpoint and watchpoint compares; od_dbg_access performs the operations on
 // the core's ports. Resets: rst_ni is the core-domain reset, dbg_rst_ni the debug reset released
 // in this clock. The crossings and od_dbg_exec see only the debug reset, so a core reset loses no
-// crossing word and keeps breakpoints, watchpoints and halt on reset; the access port sees both.
-// The configuration and the run control, which the running core samples, see the debug reset
-// through u_sync_dbg_live (cleared at a clock edge, the run control one cycle after the
-// configuration), and the run control the core reset too.
-// Signals from the core-reset side into od_dbg_exec pass u_sync_rdc (reset-domain crossing); the
-// result data are registers held while the done flag is seen.
+// crossing word and keeps breakpoints, watchpoints and halt on reset. Everything that drives the
+// running core (configuration, run control, access port) sees the debug reset only through
+// u_sync_dbg_live, at clock edges (the run control one cycle after the others), and the run
+// control and access port the core reset too. The reset-domain crossings between the two sides
+// pass od_sync: u_sync_rdc into od_dbg_exec, u_sync_op (operation start and tag) into
+// od_dbg_access; the operation and result words are registers held while they are used.
 // Latency: see the submodules; halt_req_o follows a halt event by one cycle, issue_block_o and
 // wp_hit_o are combinational from registered core state.
 // Handshakes: crossings valid/ready; core ports as specified in doc/debug.rst.
@@ -128,17 +128,15 @@ module od_dbg_core
   // -----------------------------------------------------------------------------------------------
   // Resets. The run control and the access port follow both the core and the debug reset: a
   // core reset ends a halt or step and abandons an operation, a debug reset releases a halted
-  // core. The AND of two resets released in this clock is released in this clock as well, and
-  // so is their OR (asserted only while both are).
+  // core and drops the result of an operation. The OR of two resets released in this clock is
+  // released in this clock as well (asserted only while both are).
   // -----------------------------------------------------------------------------------------------
-  logic rst_port_n;  // core or debug reset (access port)
-  logic rst_both_n;  // core and debug reset together (configuration)
+  logic rst_both_n;  // core and debug reset together (configuration, synchronizers)
   logic core_live_q;  // the core is out of reset (core reset only)
   logic dbg_up_q;  // the debug side is out of reset (debug reset only)
   logic dbg_live;  // dbg_up_q synchronized: 0 from two cycles after a debug reset
   logic run_live_q;  // dbg_live one cycle later (run control)
 
-  assign rst_port_n = rst_ni && dbg_rst_ni;
   assign rst_both_n = rst_ni || dbg_rst_ni;
 
   always_ff @(posedge clk_i or negedge dbg_rst_ni) begin : p_dbg_up
@@ -150,10 +148,10 @@ module od_dbg_core
   end
 
   // Reset-domain crossing toward the core: the running core samples the configuration (EBREAK
-  // halt, halt on reset, breakpoints, watchpoints) and the run control (halt request, step,
-  // interrupt mask, issue block), so a debug reset alone reaches them only through this
-  // synchronizer and clears them at a clock edge. It is reset only while both resets are
-  // asserted, when the core is in reset as well.
+  // halt, halt on reset, breakpoints, watchpoints), the run control (halt request, step,
+  // interrupt mask, issue block) and the access port's requests, so a debug reset alone reaches
+  // them only through this synchronizer and takes effect at a clock edge. It is reset only while
+  // both resets are asserted, when the core is in reset as well.
   od_sync #(
       .Stages    (2),
       .Width     (1),
@@ -310,6 +308,31 @@ module od_dbg_core
   assign ebreak_halt_o = ebreak_halt;
 
   // -----------------------------------------------------------------------------------------------
+  // Reset-domain crossing into od_dbg_access: od_dbg_exec is reset by the debug reset, which
+  // drops op_start at any time, while the access port keeps running its operation (core reset
+  // only). The start and its tag pass two flops reset only while both resets are asserted. The
+  // tag changes only when an operation starts, never at a debug reset, so a debug reset changes
+  // one bit (the start falls) and the access port never sees the old start with another tag. The
+  // operation word is a register of od_dbg_exec loaded at the start, so it is stable for the two
+  // cycles before the synchronized start can accept it.
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned OpSyncW = 2;
+
+  logic op_start_s;
+  logic op_tag_s;
+
+  od_sync #(
+      .Stages    (2),
+      .Width     (OpSyncW),
+      .ResetValue(OpSyncW'(0))
+  ) u_sync_op (
+      .clk_i (clk_i),
+      .rst_ni(rst_both_n),
+      .d_i   ({op_start, op_tag}),
+      .q_o   ({op_start_s, op_tag_s})
+  );
+
+  // -----------------------------------------------------------------------------------------------
   // Core access port
   // -----------------------------------------------------------------------------------------------
   od_dbg_access #(
@@ -327,9 +350,10 @@ module od_dbg_core
       .biu_rsp_t   (biu_rsp_t)
   ) u_access (
       .clk_i        (clk_i),
-      .rst_ni       (rst_port_n),
-      .op_start_i   (op_start),
-      .op_tag_i     (op_tag),
+      .rst_ni       (rst_ni),
+      .dbg_live_i   (dbg_live),
+      .op_start_i   (op_start_s),
+      .op_tag_i     (op_tag_s),
       .op_i         (op),
       .op_done_o    (op_done),
       .op_done_tag_o(op_done_tag),

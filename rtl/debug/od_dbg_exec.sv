@@ -2,7 +2,8 @@
 // reset only (doc/debug.rst, Request executor). It takes each request word from the request
 // crossing, answers it through the response crossing and holds the debug configuration
 // (CTRL: halt on reset and EBREAK halt, breakpoint and watchpoint registers), which survives a
-// core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i).
+// core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i); the
+// operation tag is kept under the same reset (cfg_rst_ni) and changes only at a start.
 // Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here. Every other
 // access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation of
 // od_dbg_access: a level op_start_o with a tag that alternates per operation; the result counts
@@ -248,12 +249,21 @@ module od_dbg_exec
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_state
     if (!rst_ni) begin
       state_q <= X_IDLE;
-      tag_q   <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (start && dec_op && core_live_i) begin
-        tag_q <= !tag_q;
-      end
+    end
+  end
+
+  // The operation tag reaches od_dbg_access (core reset) through a synchronizer together with
+  // op_start_o. A debug reset alone must change only op_start_o (it falls), never the tag, so
+  // that the synchronizer cannot show the old start with a new tag: the tag is kept like the
+  // configuration and changes only when an operation starts. Its value after a debug reset does
+  // not matter, since od_dbg_access clears its done flag then.
+  always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_tag
+    if (!cfg_rst_ni) begin
+      tag_q <= 1'b0;
+    end else if (start && dec_op && core_live_i) begin
+      tag_q <= !tag_q;
     end
   end
 

@@ -219,11 +219,11 @@ module od_trace
   logic              apb_done;
   logic              apb_done_tag;
   od_trace_apb_rsp_t apb_rsp;
-  logic              apb_rst_n;  // core or debug reset: the register block's APB answer state
+  logic              tag_rst_n;  // core and debug reset together: the bridge's access tag
   logic              busy;
 
-  // The AND of two resets released in this clock is released in this clock as well
-  assign apb_rst_n = rst_ni && dbg_core_rst_ni;
+  // The OR of two resets released in this clock is released in this clock as well
+  assign tag_rst_n = rst_ni || dbg_core_rst_ni;
 
   assign busy      = ev_busy || ser_busy || !pack_empty || sink_busy;
 
@@ -233,7 +233,7 @@ module od_trace
   ) u_regs (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .apb_rst_ni    (apb_rst_n),
+      .dbg_rst_ni    (dbg_core_rst_ni),
       .reg_req_i     (reg_req_i),
       .reg_rdata_o   (reg_rdata_o),
       .late_o        (late_o),
@@ -272,6 +272,7 @@ module od_trace
       .apb_rsp_o      (apb_rsp_o),
       .clk_i          (clk_i),
       .dbg_core_rst_ni(dbg_core_rst_ni),
+      .tag_rst_ni     (tag_rst_n),
       .req_valid_o    (apb_valid),
       .req_tag_o      (apb_tag),
       .req_o          (apb_req),

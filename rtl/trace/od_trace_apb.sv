@@ -12,7 +12,8 @@
 // Handshakes: APB4 (PREADY low until the answer); toward od_trace_regs a level request with a
 // tag and a held answer with a done flag and tag. Resets: dbg_rst_ni (debug domain) and
 // dbg_core_rst_ni (the same reset released in the core clock), so both ends of each crossing
-// reset together; a core reset does not touch this module.
+// reset together; a core reset alone does not touch this module, and the tag is reset only while
+// both resets are asserted (tag_rst_ni), so a debug reset changes no tag.
 module od_trace_apb
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -31,6 +32,7 @@ module od_trace_apb
     // Core clock domain
     input  logic              clk_i,            // core clock
     input  logic              dbg_core_rst_ni,  // debug reset released in the core clock
+    input  logic              tag_rst_ni,       // core and debug reset together
     // Register block (od_trace_regs, reset with the core)
     output logic              req_valid_o,      // an access is presented
     output logic              req_tag_o,        // its tag
@@ -230,12 +232,21 @@ module od_trace_apb
   always_ff @(posedge clk_i or negedge dbg_core_rst_ni) begin : p_core_q
     if (!dbg_core_rst_ni) begin
       c_state_q <= C_IDLE;
-      c_tag_q   <= 1'b0;
     end else begin
       c_state_q <= c_state_d;
-      if (c_start && live_s) begin
-        c_tag_q <= !c_tag_q;
-      end
+    end
+  end
+
+  // The register block (core reset) takes the request and its tag through a reset-domain
+  // synchronizer. A debug reset alone may drop the request at any time but must not change the
+  // tag, so that the synchronizer never shows the old request with another tag: the tag changes
+  // only when an access starts. Its value after a debug reset does not matter, since the block
+  // clears its done flag then.
+  always_ff @(posedge clk_i or negedge tag_rst_ni) begin : p_core_tag_q
+    if (!tag_rst_ni) begin
+      c_tag_q <= 1'b0;
+    end else if (c_start && live_s) begin
+      c_tag_q <= !c_tag_q;
     end
   end
 

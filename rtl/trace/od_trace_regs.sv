@@ -9,8 +9,10 @@
 // for od_trace_apb (debug reset), which reads them through a reset-domain synchronizer.
 // Latency: register reads in the request cycle; RAM reads one cycle; APB done two cycles.
 // Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
-// until apb_done_o shows that tag. Resets: rst_ni (core) for the registers; apb_rst_ni (core or
-// debug reset) for the APB answer state, which samples both sides.
+// until apb_done_o shows that tag (both through u_sync_apb, two cycles). Resets: rst_ni (core)
+// for everything; the debug reset (dbg_rst_ni, released in clk_i) reaches the APB answer state
+// only through u_sync_dbg_live, at clock edges: no access is taken and the done flag is cleared
+// while it shows, so a debug reset never changes a register or a core-bound output between edges.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -22,7 +24,7 @@ module od_trace_regs
 ) (
     input  logic                              clk_i,           // core clock
     input  logic                              rst_ni,          // asynchronous reset, active low
-    input  logic                              apb_rst_ni,      // core or debug reset
+    input  logic                              dbg_rst_ni,      // debug reset, in clk_i
     // Core-local port (the LSU's register request)
     input  reg_req_t                          reg_req_i,       // request
     output word_t                             reg_rdata_o,     // register read data, request cycle
@@ -81,15 +83,66 @@ module od_trace_regs
   assign c_win = reg_req_i.valid && !reg_req_i.we && od_irq_pkg::irq_trcram_mapped(
       Cfg, reg_req_i.addr
   );
-  // The APB access state: out of reset since the last cycle, the access presented, not the one
-  // answered already (same tag) or being answered, and no core-local request
+  // ---------------------------------------------------------------------------------------------
+  // Reset-domain crossings from the APB bridge (debug reset) into this block (core reset). The
+  // bridge drops its request at any time at a debug reset, so the request and its tag pass two
+  // flops (u_sync_apb); the tag never changes at a debug reset, so only the request falls and the
+  // old request is never shown with another tag. The debug reset itself passes u_sync_dbg_live.
+  // Both synchronizers are reset only while both resets are asserted. The access word comes from
+  // the crossing's held register and is stable while the synchronized request is seen.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ApbSyncW = 2;
+
+  logic rst_both_n;  // core and debug reset together
+  logic dbg_up_q;  // the bridge is out of reset (debug reset only)
+  logic dbg_live;  // dbg_up_q synchronized: 0 from two cycles after a debug reset
+  logic apb_valid_s;  // apb_valid_i synchronized
+  logic apb_tag_s;  // apb_tag_i synchronized
+
+  assign rst_both_n = rst_ni || dbg_rst_ni;
+
+  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin : p_dbg_up_q
+    if (!dbg_rst_ni) begin
+      dbg_up_q <= 1'b0;
+    end else begin
+      dbg_up_q <= 1'b1;
+    end
+  end
+
+  od_sync #(
+      .Stages    (2),
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_sync_dbg_live (
+      .clk_i (clk_i),
+      .rst_ni(rst_both_n),
+      .d_i   (dbg_up_q),
+      .q_o   (dbg_live)
+  );
+
+  od_sync #(
+      .Stages    (2),
+      .Width     (ApbSyncW),
+      .ResetValue(ApbSyncW'(0))
+  ) u_sync_apb (
+      .clk_i (clk_i),
+      .rst_ni(rst_both_n),
+      .d_i   ({apb_valid_i, apb_tag_i}),
+      .q_o   ({apb_valid_s, apb_tag_s})
+  );
+
+  // The APB access state: out of reset since the last cycle, the request low since the last core
+  // reset (an access presented across a core reset is answered with PSLVERR by the bridge and
+  // not taken again), the access presented, not the one answered already (same tag) or being
+  // answered, no core-local request, and no debug reset shown
   logic live_q;  // out of reset (core reset only); low in the cycle of the release
+  logic a_armed_q;  // apb_valid_s was low since the last core reset
   logic a_pend_q;  // the access taken last cycle is being answered
   logic a_done_q;
   logic a_done_tag_q;
 
-  assign a_take = apb_valid_i && live_q && !reg_req_i.valid && !a_pend_q &&
-      !(a_done_q && (a_done_tag_q == apb_tag_i));
+  assign a_take = apb_valid_s && live_q && a_armed_q && dbg_live && !reg_req_i.valid &&
+      !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
   assign a_reg = a_take && (apb_req_i.off[10:8] == 3'd0) &&
       (apb_req_i.off[7:0] <= TR_LAST) && (apb_req_i.off[1:0] == 2'b00);
   assign acc = c_reg || a_reg;
@@ -316,14 +369,25 @@ module od_trace_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge apb_rst_ni) begin : p_apb_q
-    if (!apb_rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_armed_q
+    if (!rst_ni) begin
+      a_armed_q <= 1'b0;
+    end else if (!apb_valid_s) begin
+      a_armed_q <= 1'b1;
+    end
+  end
+
+  // A debug reset clears the done flag at a clock edge (the bridge's tag is not reset, and its
+  // next access must not find an old answer); an access taken just before ends normally, its
+  // answer then cleared, so the register writes it made are whole.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_apb_q
+    if (!rst_ni) begin
       a_pend_q     <= 1'b0;
       a_done_q     <= 1'b0;
       a_done_tag_q <= 1'b0;
     end else begin
       a_pend_q <= a_take;
-      if (a_take) begin
+      if (a_take || !dbg_live) begin
         a_done_q <= 1'b0;
       end else if (a_pend_q) begin
         a_done_q     <= 1'b1;
@@ -335,7 +399,7 @@ module od_trace_regs
   // Data: loaded at the take and, for a RAM read, one cycle later; read only with the done flag
   always_ff @(posedge clk_i) begin : p_apb_data_q
     if (a_take) begin
-      a_tag_q       <= apb_tag_i;
+      a_tag_q       <= apb_tag_s;
       a_late_q      <= a_reg && rd_rdata;
       a_rsp_q.err   <= !a_reg;
       a_rsp_q.rdata <= (a_reg && !apb_req_i.we) ? rdata : '0;
@@ -362,16 +426,20 @@ module od_trace_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_win && c_reg))
   else $error("od_trace_regs: window and register decode overlap");
   a_regs_apb_stable :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni) apb_valid_i && $past(
-      apb_valid_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_valid_s && $past(
+      apb_valid_s
   ) |-> $stable(
-      {apb_tag_i, apb_req_i}
+      {apb_tag_s, apb_req_i}
   ))
   else $error("od_trace_regs: APB access changed while presented");
   a_regs_apb_done_tag :
-  assert property (@(posedge clk_i) disable iff (!apb_rst_ni)
-    a_pend_q |-> !a_done_q && (a_tag_q == apb_tag_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_pend_q |-> !a_done_q && (a_tag_q == apb_tag_s))
   else $error("od_trace_regs: APB access changed while it was answered");
+  // The synchronized debug reset: no access taken, no answer held.
+  a_regs_dbg_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live |-> !a_take ##1 !a_done_q)
+  else $error("od_trace_regs: APB access taken or answered during the synchronized debug reset");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
