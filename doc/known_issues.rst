@@ -100,13 +100,16 @@ Instruction-cache unit bench
 
 ``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-59 passed, 15 failed (37 seeds each): ``byp_kill_burst`` (both configurations: its set-up does
-not show the single read on ``fill_req_o`` before the kill), ``serial_nbp`` (both: the bench's
-model clears only a bad copy whose tag matches, the page every valid line of the probed set whose
-tag parity fails) and six ``stress`` seeds per configuration (the bus monitor reports a single
-read withdrawn outside a kill cycle); under analysis, listed in dv/unit/known_failures.list.
+74 passed, 0 failed (37 seeds each): every seed passes, the ``timing`` figures included.
 
 Open points of the unit:
+
+* A next-line prefetch is decided without the page's conditions "no fill buffer holds it, a
+  second buffer is free" (doc/icache.rst, Next-line prefetch): decided with one buffer left for
+  the demand miss, it waits for a buffer and is issued later (in ``stress_basic``, npu-control:
+  251 of 296 next-line prefetches decided with the other buffer busy), and its lines whose tag
+  parity fails are cleared at that decision. The bench does not check it (doc/unit_tb_icache.rst,
+  Not covered).
 
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first

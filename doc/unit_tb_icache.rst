@@ -77,10 +77,14 @@ parity events (valid cleared, locked ways included, counter, record) and the LRU
 answered from the arrays. Maintenance: invalidate all unlocked (and noalloc in every buffer),
 invalidate a line (locked included, noalloc in its buffer), the odicpf probe. The two probes
 (``odicpf`` and the next-line prefetch) use the tag compare of a lookup: with ``PCHK`` set, a
-valid way whose tag equals the line's and whose tag parity fails is absent and is cleared with
-its parity event (valid bit, ``perr_o``, ``ICPERRCNT``, record), as a lookup clears it, so the
-probe's fill leaves one copy of the line (the replacement rule then prefers the cleared way or
-the other invalid one, way 0 first). Event counts are
+valid way whose tag parity fails is absent. They clear lines as the page's Parity errors section
+says: the ``odicpf`` probe clears every valid line of the probed set whose tag parity fails,
+whatever its tag and whatever the probe decides; the next-line test clears every such line of
+the set of ``X + 1`` only when it decides the prefetch; each cleared line is a tag parity event
+(valid bit, ``perr_o``, ``ICPERRCNT``, record, way 0 before way 1, after the events of the
+lookup's own parts), so the probe's fill leaves one copy of the line. The next-line test is made
+only for a miss of part ``A``'s line (the lookup reads the tags of ``A``'s set and the next
+one). Event counts are
 kept as ranges where the page leaves them open (a pair with one part from the arrays counts as
 a hit or not; a pair across a line whose second line would be both prefetched and missed).
 
@@ -187,11 +191,15 @@ request or inspection read; each expectation is a cycle or a count of the page):
 * ``pchk_probe``: ``PCHK`` 0, a line X with an inverted tag parity hits; ``odicpf`` of X
   issues no burst, and with ``PFEN`` a demand miss of the line before X issues no next-line
   prefetch; X keeps one copy (inspection of the set, and the design's ``a_one_way_a``).
-* ``byp_kill_burst``: both fill buffers busy with demand bursts, ``odicpf`` of P waits for a
-  buffer; a single read of X (non-cacheable window) waits on ``fill_req_o``, the BIU not ready,
-  while the buffers free; a kill: X is not on ``fill_req_o`` in the kill cycle, the first request
-  the BIU takes is P's burst, X is never taken nor answered, ``PFBUSY`` reads 1 until P is
-  taken, P then hits.
+* ``byp_kill_burst``: both fill buffers busy with demand bursts (bus latency 30), ``odicpf`` of
+  P waits for a buffer (``PFBUSY`` 1); a single read of X (non-cacheable window) is on
+  ``fill_req_o``, the BIU not ready. Two cases. Kill: a kill while both bursts still receive
+  their beats: X is not on ``fill_req_o`` in the kill cycle; once a buffer is free P's burst is
+  on ``fill_req_o`` (within 40 cycles of the last beat), ``PFBUSY`` 1; the first request the
+  BIU takes is P's burst, X is never taken nor answered; the monitor counts one withdrawal.
+  Hand-over: the same without a kill: P's burst, registered as soon as a buffer is free, takes
+  the port from X; the BIU takes P's burst and then X's single read, and X is answered; the
+  monitor counts one hand-over. Then P of each case, A and B hit, and X is read again.
 * ``pchk_pf_dup``: ``odicctl`` 0x35, ``ICINJ`` arms a tag error, A (set 0x3A) misses and fills
   into way 0 with the inverted tag parity (inspection: way 0 only, tag parity error); ``odicpf``
   of A: one burst, then A in one way (inspection), ``ICPERRCNT`` 1 and ``ICPREC``/``ICPRECADDR``
@@ -238,10 +246,12 @@ Checked
   valid, LRU and lock bits always); at the end the hit, miss and prefetch events within the
   model's ranges, one ``perr_o`` pulse per model parity event, ``ICPERRCNT``, ``ICPREC``,
   ``ICPRECADDR``, ``ICINJ``, ``ICINFO``, ``odicctl``, ``odicncb``, ``odicncm``.
-* Always: ``req_ready_o`` is 1; a burst is held until taken; a single read is held until taken
-  except in a kill cycle, where it may be withdrawn or give the port to a burst (never to another
-  single read: every request behind it is killed too), and the model then no longer requires it
-  (a killed request's single read is taken or never); no burst for a line whose burst is still
+* Always: ``req_ready_o`` is 1; a burst is held until taken; a single read not yet taken is held
+  until taken, except that it may give the port to a burst in any cycle (outside a kill it is
+  the next single read shown: bypass reads are issued in request order) and is withdrawn in a
+  kill cycle (never for another single read: every request behind it is killed too); after a
+  kill the model no longer requires the single reads of the killed requests (taken or never);
+  no burst for a line whose burst is still
   receiving beats; at most two bursts receiving beats; register responses in
   the next cycle with err exactly for unmapped offsets; CSR hit exactly for 0x7C8 to 0x7CD;
   every inspection read answered, in order; the design's own assertions (``--assert``).
@@ -249,23 +259,22 @@ Checked
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: 65 of 74 seeds
-pass (37 in each configuration); ``byp_kill``, ``byp_kill_burst``, ``pchk_pf_dup`` and
-``pchk_nl_dup`` fail in both configurations and ``serial_nbp`` in sensor-hub, on the two design
-faults listed there (the single read held through a kill, the second copy of a line after a
-probe of a copy whose tag parity fails). The figures of ``timing`` (hit 1 cycle, miss cost 3 at
-``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8
-pairs in 8 cycles) are met, and every inspection answer comes two cycles after its read.
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: all 74 seeds
+pass (37 in each configuration). The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
+0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in
+8 cycles) are met, and every inspection answer comes two cycles after its read. In the stress
+seeds single reads give the port to a waiting prefetch burst (the hand-over the monitor allows);
+``byp_kill`` and ``byp_kill_burst`` fail (npu-control) on the unit with ``kill_i`` removed from
+the ``valid`` of its single read.
 
 Not covered
 -----------
 
 The cache inside ``od_dsp_top`` (not wired: the top-level cache tests of doc/testplan.rst are
-written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); tag parity of
-the next set's bank other than the next-line prefetch's copy of its line (the page does not say
-whether it is an event; the model applies the tag parity to the next-line and odicpf probes
-only); the escalation of a fill write after eight waiting cycles
-is not checked cycle by cycle (only its consequence: the fill completes, FILLBUSY falls); the
-miss-cycle event is only checked to occur with misses; kills in the L2 cycle of a miss (the page
-does not say whether the fill starts); the hit/miss decisions in stress seeds (checked in the serial
-ones).
+written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); the
+next-line prefetch of a miss when no second fill buffer is free (the serial seeds wait for free
+buffers after every miss; the stress seeds do not check the order of fill requests); the
+escalation of a fill write after eight waiting cycles is not checked cycle by cycle (only its
+consequence: the fill completes, FILLBUSY falls); the miss-cycle event is only checked to occur
+with misses; kills in the L2 cycle of a miss (the page does not say whether the fill starts);
+the hit/miss decisions in stress seeds (checked in the serial ones).

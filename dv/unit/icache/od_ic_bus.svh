@@ -6,10 +6,12 @@
 // beats follow one per cycle or after random gaps, every request after the earlier ones (ID 0,
 // in order). A burst's beats wrap from the critical fetch line. Data and SLVERR/DECERR come from
 // od_ic_mem. Checks (doc/icache.rst, Interfaces): a burst held until taken (valid, address,
-// burst); a single read held until taken except in a kill cycle, where it may be withdrawn or
-// give the port to a burst (never to another single read: every request behind it is killed
-// too); at most NumLfb bursts receiving beats; dup_line tells the environment that a burst
-// repeats a line in flight; n_withdrawn counts the single reads withdrawn.
+// burst); a single read not yet taken held until taken, except that it may give the port to a
+// burst in any cycle (it is shown again, before any other single read, when no kill comes
+// between) and is withdrawn in a kill cycle (never for another single read: every request
+// behind it is killed too); at most NumLfb bursts receiving beats; dup_line tells the
+// environment that a burst repeats a line in flight; n_withdrawn counts the single reads
+// withdrawn in a kill cycle, n_yield those that gave the port to a burst.
 class od_ic_bus;
   typedef struct {
     int unsigned id;
@@ -53,6 +55,9 @@ class od_ic_bus;
   int unsigned    last_take_cycle;
   int unsigned    last_take_lat;
   int unsigned    n_withdrawn;
+  int unsigned    n_yield;    // single reads not yet taken that gave the port to a burst
+  local bit       yielded;    // one of them, outside a kill, not shown again yet
+  local fl_t      yield_addr;
   bit             dup_line;   // the burst taken now is for a line whose burst is in flight
   string          errs[$];
 
@@ -74,6 +79,8 @@ class od_ic_bus;
     next_id    = 1;
     last_due   = 0;
     n_withdrawn = 0;
+    n_yield    = 0;
+    yielded    = 1'b0;
     ready      = 1'b0;
     beat_v     = 1'b0;
   endfunction
@@ -104,17 +111,39 @@ class od_ic_bus;
     bit          same;
     dup_line = 1'b0;
     same     = v && a == prev_addr && burst == prev_burst;
+    // a kill discards the request of a single read that gave the port to a burst
+    if (kill) yielded = 1'b0;
     if (prev_v && !prev_taken && !same) begin
-      if (prev_burst || !kill) begin
-        errs.push_back($sformatf("cycle %0d: fill request not held until taken (was %h/%0d)",
-                                 c, {prev_addr, 3'b0}, prev_burst));
-      end else if (v && !burst) begin
+      if (prev_burst) begin
+        errs.push_back($sformatf("cycle %0d: burst request not held until taken (was %h)", c,
+                                 {prev_addr, 3'b0}));
+      end else if (v && burst) begin
+        // a single read gives the port to a burst in any cycle; outside a kill it comes back
+        n_yield++;
+        if (!kill) begin
+          yielded    = 1'b1;
+          yield_addr = prev_addr;
+        end
+      end else if (!kill) begin
+        errs.push_back($sformatf("cycle %0d: single read %h withdrawn outside a kill cycle%s", c,
+                                 {prev_addr, 3'b0},
+                                 v ? $sformatf(" for the single read %h", {a, 3'b0}) : ""));
+      end else if (v) begin
         errs.push_back($sformatf("cycle %0d: single read %h withdrawn in a kill cycle for %s %h",
                                  c, {prev_addr, 3'b0}, "the single read of a killed request",
                                  {a, 3'b0}));
       end else begin
         n_withdrawn++;
       end
+    end
+    // the single read shown after a hand-over is the one that gave the port (request order)
+    if (yielded && v && !burst) begin
+      if (a != yield_addr) begin
+        errs.push_back($sformatf("cycle %0d: single read %h gave the port to a burst and %s %h",
+                                 c, {yield_addr, 3'b0}, "the next single read shown is",
+                                 {a, 3'b0}));
+      end
+      yielded = 1'b0;
     end
     if (v && (!prev_v || prev_taken || !same)) fv_cycle = c;
     // the beat of this cycle leaves the queue

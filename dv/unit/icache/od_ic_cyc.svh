@@ -383,35 +383,64 @@ class od_ic_cyc extends od_ic_seq;
   endtask
 
   // -----------------------------------------------------------------------------------------------
-  // The withdrawal in a kill cycle gives the port to a burst (doc/icache.rst, Interfaces): both
-  // fill buffers busy with demand bursts of A and B, odicpf of P waits for a buffer; a single
-  // read of X (in the non-cacheable window) waits on fill_req_o, the BIU not ready, while a
-  // buffer frees and P's burst is registered; a kill: X is not on fill_req_o in the kill cycle,
-  // the first request the BIU takes is P's burst, X is never taken and not answered, PFBUSY
-  // reads 1 until P is taken; P then hits.
+  // A single read and a waiting prefetch burst on fill_req_o (doc/icache.rst, Interfaces and
+  // Maintenance operations): both fill buffers busy with demand bursts, odicpf of P waits for a
+  // buffer (PFBUSY), a single read of X (in the non-cacheable window) waits on fill_req_o, the
+  // BIU not ready.
+  // Kill: a kill while both buffers are busy: X is not on fill_req_o in the kill cycle; the
+  // buffers free and P's burst is registered and shown; the first request the BIU takes is P's
+  // burst, X is never taken nor answered; P then hits.
+  // Hand-over: the same set-up without a kill: when a buffer frees, P's burst is registered at
+  // once and takes the port from X (a burst registered in cycle n is valid in n + 1); the BIU
+  // takes P first, then X's single read, and X is answered.
   task byp_kill_burst();
-    bit [31:0]   v;
-    fl_t         a;
-    fl_t         b;
-    fl_t         p;
-    fl_t         x;
-    int unsigned k;
-    int          n;
-    a = fl(0, set0 + 6, 0);
-    b = fl(1, set0 + 9, 1);
-    p = fl(3, set0 + 12, 2);
-    x = fl(2, set0 + 17, 1);
+    fl_t a[2];
+    fl_t b[2];
+    fl_t p[2];
+    fl_t x;
+    int  n;
+    a[0] = fl(0, set0 + 6, 0);
+    b[0] = fl(1, set0 + 9, 1);
+    p[0] = fl(3, set0 + 12, 2);
+    a[1] = fl(0, set0 + 7, 0);
+    b[1] = fl(1, set0 + 10, 1);
+    p[1] = fl(3, set0 + 13, 2);
+    x    = fl(2, set0 + 17, 1);
     bus(0, 2, 1000, 0);
     env.csr_write(CSR_ICNCB, {x[31:5], 5'b00001});
     env.csr_write(CSR_ICNCM, 32'hFFFF_FFE0);
     ctl(1, 0, 1, 2'b11, 2'b00);
+    for (int k = 0; k < 2; k++) byp_burst_case(k == 0, a[k], b[k], p[k], x);
+    expect_fetch(p[0], 1, "P prefetched by odicpf (kill)");
+    expect_fetch(p[1], 1, "P prefetched by odicpf (hand-over)");
+    for (int k = 0; k < 2; k++) begin
+      expect_fetch(a[k], 1, "A filled after its redirect");
+      expect_fetch(b[k], 1, "B filled after the refetch");
+    end
+    // X after the kill: its own single read (the environment checks its timing)
+    env.fetch(x, 1'b0, n);
+    env.csr_write(CSR_ICNCB, 32'd0);
+    env.idle(1);
+  endtask
+
+  // One case of byp_kill_burst: kill (1) or hand-over (0)
+  task byp_burst_case(bit kill, fl_t a, fl_t b, fl_t p, fl_t x);
+    string       c;
+    bit   [31:0] v;
+    int unsigned k;
+    int unsigned f;
+    int unsigned nw;
+    int unsigned ny;
+    c  = kill ? "kill" : "hand-over";
+    nw = env.bus.n_withdrawn;
+    ny = env.bus.n_yield;
     bus(30, 30, 1000, 0);
     env.takes.delete();
     env.issue(a, 1'b0);
     wait_take(20);
     env.issue(b, 1'b0, 1'b1);
     for (int i = 0; i < 20 && env.takes.size() < 2; i++) env.tick();
-    if (env.takes.size() != 2) err("the demand bursts of A and B were not both taken");
+    if (env.takes.size() != 2) err($sformatf("%s: the demand bursts of A and B not both taken", c));
     // odicpf of P in w, the refetch kill in w + 1 empties the queue; no buffer is free
     env.csr_write(CSR_ICPF, {p, 3'b0});
     env.tick();
@@ -420,37 +449,59 @@ class od_ic_cyc extends od_ic_seq;
     env.issue(x, 1'b0);
     env.idle(2);
     if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
-      err($sformatf("the single read of X %h is not on fill_req_o", {x, 3'b0}));
-    // the beats of A and B arrive, their buffers complete, are written and freed
-    for (int i = 0; i < 300 && !env.bus.idle(); i++) env.tick();
-    env.idle(10);
+      err($sformatf("%s: the single read of X %h is not on fill_req_o", c, {x, 3'b0}));
     env.csr_read(CSR_ICCTL, v);
-    if (!v[CTL_PFBUSY]) err("PFBUSY reads 0 before the burst of P is taken");
-    if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
-      err("the single read of X is not held on fill_req_o before the kill");
-    env.n_kill = 1'b1;
-    env.tick();
-    k = env.cyc;
-    if (env.vif.fill_valid === 1'b1 && env.vif.fill_addr == x && env.vif.fill_burst === 1'b0)
-      err("the single read of X on fill_req_o in the kill cycle: not withdrawn");
+    if (!v[CTL_PFBUSY]) err($sformatf("%s: PFBUSY reads 0 while P waits for a buffer", c));
+    if (kill) begin
+      // the set-up: the bursts of A and B are still receiving their beats (the kill comes
+      // before a buffer is free)
+      if (env.bus.q.size() != 2)
+        err($sformatf("kill: %0d bursts in flight at the kill, the set-up needs 2",
+                      env.bus.q.size()));
+      if (env.vif.fill_valid !== 1'b1 || env.vif.fill_addr != x || env.vif.fill_burst !== 1'b0)
+        err("kill: the single read of X is not held on fill_req_o before the kill");
+      env.n_kill = 1'b1;
+      env.tick();
+      k = env.cyc;
+      if (env.vif.fill_valid === 1'b1 && env.vif.fill_addr == x && env.vif.fill_burst === 1'b0)
+        err("kill: the single read of X on fill_req_o in the kill cycle: not withdrawn");
+    end
+    // the beats of A and B arrive, their buffers complete, are written and freed; P's burst is
+    // registered as soon as one is free and shown in the next cycle
+    for (int i = 0; i < 300 && !env.bus.idle(); i++) env.tick();
+    f = 0;
+    for (int i = 0; i < 40 && f == 0; i++) begin
+      if (env.vif.fill_valid === 1'b1 && env.vif.fill_addr == p && env.vif.fill_burst === 1'b1)
+        f = env.cyc;
+      else env.tick();
+    end
+    if (f == 0) err($sformatf("%s: the burst of P %h not on fill_req_o within 40 cycles of %s", c,
+                              {p, 3'b0}, "the last beat of A and B"));
+    env.csr_read(CSR_ICCTL, v);
+    if (!v[CTL_PFBUSY]) err($sformatf("%s: PFBUSY reads 0 before the burst of P is taken", c));
+    if (env.takes.size() != 0) err($sformatf("%s: a fill request taken with the BIU not ready", c));
     bus(0, 2, 1000, 0);
     wait_take(20);
     if (env.takes.size() == 0 || env.takes[0].addr != p || !env.takes[0].burst)
-      err($sformatf("the first fill request taken after the kill is not the burst of P %h (%s)",
+      err($sformatf("%s: the first fill request taken is not the burst of P %h (%s)", c,
                     {p, 3'b0}, env.takes.size() == 0 ? "none" :
                     $sformatf("%h burst %0d", {env.takes[0].addr, 3'b0}, env.takes[0].burst)));
+    env.drain();
     env.quiesce();
-    foreach (env.takes[i])
-      if (env.takes[i].addr == x)
-        err($sformatf("the withdrawn single read of X taken in cycle %0d (kill in %0d)",
-                      env.takes[i].take, k));
-    expect_fetch(p, 1, "P prefetched by odicpf");
-    expect_fetch(a, 1, "A filled after its redirect");
-    expect_fetch(b, 1, "B filled after the refetch");
-    // X after the kill: its own single read (the environment checks its timing)
-    env.fetch(x, 1'b0, n);
-    env.csr_write(CSR_ICNCB, 32'd0);
-    env.idle(1);
+    // the monitor's count: one withdrawal in the kill cycle, or one hand-over to P's burst
+    if (env.bus.n_withdrawn - nw != (kill ? 1 : 0) || env.bus.n_yield - ny != (kill ? 0 : 1))
+      err($sformatf("%s: %0d single reads withdrawn and %0d handed over to a burst", c,
+                    env.bus.n_withdrawn - nw, env.bus.n_yield - ny));
+    if (kill) begin
+      foreach (env.takes[i])
+        if (env.takes[i].addr == x)
+          err($sformatf("kill: the withdrawn single read of X taken in cycle %0d (kill in %0d)",
+                        env.takes[i].take, k));
+    end else begin
+      if (env.takes.size() != 2 || env.takes[1].addr != x || env.takes[1].burst)
+        err($sformatf("hand-over: %0d fill requests taken, expected P's burst then X's single %s",
+                      env.takes.size(), "read"));
+    end
   endtask
 
   // -----------------------------------------------------------------------------------------------

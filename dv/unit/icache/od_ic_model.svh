@@ -4,7 +4,7 @@
 // (created when the BIU takes a burst, written into the arrays when complete unless noalloc or
 // a fault; a buffer with noalloc answers no lookup), maintenance (invalidate all, invalidate
 // line, prefetch probe, FENCE.I, debug-write invalidation), parity events with counter and
-// record (a probe clears a copy whose tag parity fails as a lookup does), injection, and the
+// record (a probe clears every line of its set whose tag parity fails), injection, and the
 // replacement rule (candidates ALLOC & ~LOCK; one: that way; both: an invalid way, way 0 first,
 // else lru). predict() gives, for a request looked up with no other request in flight (serial
 // mode), where each part comes from and the fill requests that must follow, and applies the
@@ -158,9 +158,7 @@ class od_ic_model;
   endfunction
 
   // The probes (odicpf, next-line prefetch) of line l: the tag compare of a lookup. With PCHK set
-  // a valid way whose tag equals l's and whose tag parity fails is absent, and it is cleared with
-  // its parity event as a lookup clears it (doc/icache.rst, Parity errors), so that the fill of
-  // the probe leaves one copy of the line whatever PCHK is later. Returns 1 when l is present.
+  // a valid way whose tag parity fails is absent. Returns 1 when l is present; no side effect.
   function bit probe_hit(ln_t l);
     set_t s;
     bit   hit;
@@ -168,10 +166,21 @@ class od_ic_model;
     hit = 1'b0;
     for (int w = 0; w < Ways; w++) begin
       if (!val[w][s] || tag[w][s] != tag_of(l)) continue;
-      if (pchk && ((^tag[w][s]) != tpar[w][s])) perr_event(l, w, 1'b1);
-      else hit = 1'b1;
+      if (!(pchk && ((^tag[w][s]) != tpar[w][s]))) hit = 1'b1;
     end
     return hit;
+  endfunction
+
+  // The clear of a probe (doc/icache.rst, Parity errors): with PCHK set every valid line of l's
+  // set whose tag parity fails, whatever its tag, is cleared with its parity event (way 0 before
+  // way 1), so that the probe's fill leaves one copy of the line whatever PCHK is later
+  function void probe_clear(ln_t l);
+    set_t s;
+    s = set_of(l);
+    if (!pchk) return;
+    for (int w = 0; w < Ways; w++) begin
+      if (val[w][s] && ((^tag[w][s]) != tpar[w][s])) perr_event(l, w, 1'b1);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -292,9 +301,12 @@ class od_ic_model;
         miss_x = 1'b1;
         x      = l;
         // next-line prefetch of x + 1 (doc/icache.rst, Next-line prefetch)
-        if (pfen && !(np == 2 && fa[1][31:5] == x + 1) && !probe_hit(x + 1) &&
+        // only a miss of part A's line has the tags of x + 1 in its lookup (the other set
+        // bank's); decided, the lines of that set whose tag parity fails are cleared
+        if (pfen && x == fa[0][31:5] && !(np == 2 && fa[1][31:5] == x + 1) && !probe_hit(x + 1) &&
             (find_lfb(x + 1) < 0) && (cand() != 0) && ((x + 1) >> 7 == x >> 7) &&
             !nc({x + 27'd1, 5'b0})) begin
+          probe_clear(x + 1);
           xpush({x + 27'd1, 2'b00}, 1'b1, FK_PF);
           n_pf_lo++;
           n_pf_hi++;
@@ -400,6 +412,8 @@ class od_ic_model;
   function bit prefetch(bit [31:0] a);
     ln_t l;
     l = a[31:5];
+    // the clear of the compare cycle (w + 2), whatever the probe decides
+    probe_clear(l);
     if (probe_hit(l) || find_lfb(l) >= 0 || cand() == 0) return 1'b0;
     xpush(a[31:3], 1'b1, FK_PF);
     n_pf_lo++;

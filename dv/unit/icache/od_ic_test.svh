@@ -40,9 +40,10 @@ class od_ic_test;
     foreach (env.bus.errs[i]) e.push_back(env.bus.errs[i]);
     $display("     cycles %0d, responses %0d (%0d timed), killed %0d", env.cyc, env.sb.n_rsp,
              env.sb.n_timed, env.sb.n_killed);
-    $display("     bursts %0d, single reads %0d (%0d withdrawn), error beats %0d, %s %0d",
-             env.bus.n_burst, env.bus.n_single, env.bus.n_withdrawn, env.bus.n_err_beats,
-             "most reads in flight", env.bus.max_inflight);
+    $display("     bursts %0d, single reads %0d (%0d withdrawn, %0d gave the port to a burst)",
+             env.bus.n_burst, env.bus.n_single, env.bus.n_withdrawn, env.bus.n_yield);
+    $display("     error beats %0d, most reads in flight %0d", env.bus.n_err_beats,
+             env.bus.max_inflight);
     $display("     events: hit %0d miss %0d miss-cycle %0d prefetch %0d; parity pulses %0d",
              env.evt_cnt[EVT_HIT], env.evt_cnt[EVT_MISS], env.evt_cnt[EVT_MCYC],
              env.evt_cnt[EVT_PF], env.perr_cnt);
