@@ -20,8 +20,8 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        tree and not taken, because it made every uncached
                                        fetch one cycle slower than the first release and no
                                        top-level program had run through line fills. The unit
-                                       bench passes 65 of its 74 seeds (37 per configuration;
-                                       below). Not in lint,
+                                       bench passes all 74 of its seeds (37 per
+                                       configuration; below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
                                        the reference model does not know its CSRs
