@@ -116,9 +116,6 @@ Open points of the unit:
   and the second address follows (two bursts), as the page now says.
 * ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
   the page requires them to come from registers at their source (the top-level wiring must).
-* The register port is ``reg_mapped_o``/``reg_rdata_o`` (combinational) where the page's
-  Interfaces section names ``reg_rsp_o`` (``od_reg_rsp_t``); the bench registers the answer
-  itself (doc/unit_tb_icache.rst, Port adaptation). The page or the port list needs to change.
 
 Reading of the page that the bench applies (not design failures): a pair with one part from the
 arrays and one from a fill buffer answers in its beat's cycle or the next (the NEW/LOOK rounds

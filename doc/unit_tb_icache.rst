@@ -97,8 +97,8 @@ wrapping from the critical fetch line; SLVERR/DECERR (one ``err`` bit) from the 
 page's figure.
 
 Port adaptation: the register port of the RTL answers combinationally (``reg_mapped_o``,
-``reg_rdata_o``; the interrupt controller's decode registers it); the top registers it into the
-``od_reg_rsp_t`` the page names (valid, rdata, err = not mapped) one cycle later. The inspection
+``reg_rdata_o``, as doc/icache.rst, Interfaces, names them); the top registers it into an
+``od_reg_rsp_t`` (valid, rdata, err = not mapped) one cycle later. The inspection
 answer (``od_ic_dbg_rsp_t`` fields) is formatted into the words ``IC_TAG``, ``IC_DLO``,
 ``IC_DHI``, ``IC_DPAR`` of the register map; ``evt_o`` fields into hit, miss, miss cycle,
 prefetch; ``dbg_inval_cl_i`` takes the line of the byte address.
