@@ -128,9 +128,10 @@ BIU side (the fetch port of doc/biu.rst), ``od_pkg::od_line_req_t`` (with its ``
                                                  0: one 64-bit beat); a function of registers
                                                  and of ``kill_i`` (``valid`` of a single read);
                                                  a burst is held until taken; a single read not
-                                                 yet taken is withdrawn in a kill cycle and may
-                                                 give the port to a burst, as the line-request
-                                                 interface allows
+                                                 yet taken may give the port to a burst in any
+                                                 cycle and is shown again after it, and is
+                                                 withdrawn only in a kill cycle, as the
+                                                 line-request interface allows
 ``fill_ready_i``       in    ``logic``           the BIU takes the request (registered state)
 ``fill_rsp_i``         in    ``od_line_rsp_t``   one per beat, in issue order: ``valid``,
                                                  ``data``, ``err`` (SLVERR or DECERR)
