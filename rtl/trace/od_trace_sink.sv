@@ -74,16 +74,31 @@ module od_trace_sink
   // ---------------------------------------------------------------------------------------------
   // RAM port: a read wins; a word goes to the RAM (or is discarded when full) otherwise
   // ---------------------------------------------------------------------------------------------
-  logic             wptr_last;
+  // A read request (rd_req_i) arrives late in the cycle: the core-local load behind it follows
+  // from the W commit and the register decode. So the decision to write (ram_wr) reaches only
+  // the one-bit registers of the last write (wr_q, wr_last_q, wr_stop_q); the pointer and the
+  // flags take that write one cycle later, and the effective values (wptr_e, wrap_e, full_e),
+  // functions of registers only, are the pointer and flags of every use and of the outputs.
+  // Seen from outside, the pointer and flags change as if updated at the write's own edge.
   logic             ram_take;
   logic             ram_wr;
-  logic [AddrW-1:0] wptr_q;
-  logic             wrap_q;
+  logic [AddrW-1:0] wptr_q;  // pointer before the last write
+  logic             wrap_q;  // flags before the last write
   logic             full_q;
+  logic             wr_q;  // a word was written last cycle (and the pointer not written)
+  logic             wr_last_q;  // that word was the RAM's last
+  logic             wr_stop_q;  // stop-when-full mode at that write
+  logic [AddrW-1:0] wptr_e;  // next RAM word
+  logic             wrap_e;  // the pointer has wrapped
+  logic             full_e;  // the RAM is full
+  logic             wptr_last;  // the next word is the RAM's last
 
-  assign wptr_last = wptr_q == AddrW'(Words - 1);
+  assign wptr_e    = wr_q ? wptr_q + 1'b1 : wptr_q;
+  assign wrap_e    = wr_last_q ? !wr_stop_q : wrap_q;
+  assign full_e    = wr_last_q ? wr_stop_q : full_q;
+  assign wptr_last = wptr_e == AddrW'(Words - 1);
   assign ram_take  = !sink_port_i && f_valid && !rd_req_i;
-  assign ram_wr    = ram_take && !(ram_stop_i && full_q);
+  assign ram_wr    = ram_take && !(ram_stop_i && full_e);
   assign f_ready   = sink_port_i ? trace_ready_i : ram_take;
 
   od_ram_1p #(
@@ -93,7 +108,7 @@ module od_trace_sink
       .clk_i  (clk_i),
       .req_i  (rd_req_i || ram_wr),
       .we_i   (!rd_req_i),
-      .addr_i (rd_req_i ? rd_addr_i : wptr_q),
+      .addr_i (rd_req_i ? rd_addr_i : wptr_e),
       .wdata_i(f_data),
       .rdata_o(rd_data_o)
   );
@@ -107,20 +122,30 @@ module od_trace_sink
       wptr_q <= wptr_wdata_i;
       wrap_q <= 1'b0;
       full_q <= 1'b0;
-    end else if (ram_wr) begin
-      wptr_q <= wptr_q + 1'b1;
-      if (wptr_last) begin
-        wrap_q <= !ram_stop_i;
-        full_q <= ram_stop_i;
-      end
+    end else begin
+      wptr_q <= wptr_e;
+      wrap_q <= wrap_e;
+      full_q <= full_e;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wr_q
+    if (!rst_ni) begin
+      wr_q      <= 1'b0;
+      wr_last_q <= 1'b0;
+      wr_stop_q <= 1'b0;
+    end else begin
+      wr_q      <= ram_wr && !wptr_we_i;
+      wr_last_q <= ram_wr && !wptr_we_i && wptr_last;
+      wr_stop_q <= ram_stop_i;
     end
   end
 
   assign trace_o.valid = sink_port_i && f_valid;
   assign trace_o.data  = f_data;
-  assign wptr_o        = wptr_q;
-  assign wrap_o        = wrap_q;
-  assign full_o        = full_q;
+  assign wptr_o        = wptr_e;
+  assign wrap_o        = wrap_e;
+  assign full_o        = full_e;
   assign busy_o        = f_count != '0;
 
   // ---------------------------------------------------------------------------------------------
@@ -138,8 +163,11 @@ module od_trace_sink
   ))
   else $error("od_trace_sink: trace word withdrawn or changed before it was taken");
   a_sink_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wrap_q && full_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wrap_e && full_e))
   else $error("od_trace_sink: wrap and full both set");
+  a_sink_last_wr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_last_q |-> wr_q)
+  else $error("od_trace_sink: a last-word write without its write");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
