@@ -42,6 +42,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # zero slack; the extracted wires of the routed layout move the fast-corner hold slack by a few
 # picoseconds (od_tcm_bank: -1.4 ps at BC after a repair to zero). The repair keeps 20 ps.
 export HOLD_SLACK_MARGIN   = 20
+# Setup repair likewise: od_tcm_arb met after the global-route repair and lost 1.1 ps at WC on
+# the extracted wires of the routed layout (a port-to-port path, dbg_req_i to starve_o). The
+# repair keeps 20 ps of setup slack where it can.
+export SETUP_SLACK_MARGIN  = 20
 # The repair may insert buffers up to 60 % of the instances (syn/od_repair.tcl: the ports' hold
 # budget needs a buffer on most input-to-flop paths of a unit with many ports)
 export PRE_CTS_TCL          = $(OD_SYN_DIR)/od_repair.tcl
