@@ -37,5 +37,8 @@ OD_PNR_UTIL_od_retire_port = 8
 # od_pnr_itcm_arb (the ITCM arbiter, 64-bit fetch, slave and debug ports; 1,277 ports): at 40 %
 # its die perimeter is 107.6 um where the pins need 122.6 um (PPL-0024); 25 % gives 136 um
 OD_PNR_UTIL_od_pnr_itcm_arb = 25
+# od_core_wb (the W stage: both slots' records in and the retire records out, 5,221 ports): at
+# 40 % its die perimeter is 343.8 um where the pins need 501.2 um (PPL-0024); 15 % gives 561 um
+OD_PNR_UTIL_od_core_wb = 15
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
