@@ -35,8 +35,13 @@ release): verification                 the trace checker (decoder from doc/trace
 trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
                                        queues and the packer's fill are candidates) and no
                                        mutant line in ``rtl/trace``
-trace: full-rate figure                measured by ``trc_fullrate``: not shown (the RAM stream
-                                       read back does not decode to its end; Known weaknesses)
+trace: full-rate figure                ``trc_fullrate`` (``trace_fullrate.S``) passes in both
+                                       configurations: TRLOST 0, ``TRSTAT.OVF`` 0 and no OVF
+                                       packet; npu-control decodes the whole 2,624-byte RAM
+                                       stream (6,379 records matched), sensor-hub the wrapped
+                                       1 KB from its first SYNC (759 records); the program's
+                                       retire rate against the page's full-rate figure is not
+                                       measured
 trace: hardware-loop back edges        design decision against the architecture text (which
                                        lists loop back edges among the branch map's bits): the
                                        LCTX packet carries the committed loop registers at every
@@ -86,13 +91,6 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
-trc_fullrate          npu,     trace encoder: target "no lost packet at full rate into the trace
-                      sensor   RAM" not shown: in npu-control the checker meets a format error at
-                               byte 1652 of the RAM stream read back over the APB, in sensor-hub
-                               no SYNC from which the wrapped RAM decodes (Known weaknesses)
-trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop body is placed
-                      sensor   one pass early; whether the encoder's LCTX pair or the checker's
-                               lookahead is wrong is not resolved (Known weaknesses)
 ====================  =======  ==================================================================
 
 Instruction-cache unit bench
@@ -606,45 +604,11 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
-* Trace encoder, RAM sink at a packet every second instruction (``trc_fullrate``, both
-  configurations, 2026-12-19): the stream read back over the APB (``TRRADDR``/``TRRDATA``) lacks
-  40 bytes (5 words) in the middle of the indirect-jump phase of ``trace_fullrate.S``: in
-  npu-control the ITGT run ``... 12 de`` continues at ``2e 12 32`` (byte 1844; the 19 ITGTs for
-  ``0x1c4`` .. ``0x254`` and the k = 2 one between are missing), with ``TRLOST`` 0, no OVF and
-  ``TRSTAT.OVF`` 0; in sensor-hub (1 KB, wrapped) no SYNC of the RAM decodes to its end. The
-  page's target is no lost packet at full rate into the RAM (doc/trace.rst, Throughput and
-  figures), and a loss must at least be counted. Not located (RAM write path or the ``TRRDATA``
-  read path); the port-sink tests with the same packets pass. On the tree of 2026-12-20 (the
-  trace APB window with its reset handshake) the npu-control run stops at a format error at
-  byte 1652 instead.
 * Trace page, overflow: a trace stopped while the encoder drops ends with neither OVF nor OFF
   (no cycle is traced after EN falls, so the OVF and SYNC of doc/trace.rst, Overflow, do not
   form, and the OFF finds the queue full and is dropped and counted); the page could keep the
   OFF (with an OVF) pending until the queue has room. ``trc_ovf_block``, ``trc_ovf_block_irq``
   and ``trc_stall_block`` pass since the bench's port block has a plusarg of its own.
-* Trace encoder, full rate into the RAM: analysis by reading (not run): likely the test flow, not
-  the RAM write path. After the tohost store ``od_finish`` (``dv/sw/crt0.S``) executes ``ecall``;
-  ``mtvec`` resets to 0 (``rtl/trap/od_csr.sv`` line 463) and crt0 writes no CSR, so the core
-  re-enters ``_start`` and ``trace_fullrate.S`` runs again during the bench's APB read-back,
-  setting ``TRCTRL.EN`` and tracing into the circular RAM from ``TRWPTR`` on. Evidence: ``TRWPTR``
-  2624 matches the whole stream counted by hand from the program (about 2,617 bytes plus PAD), so
-  the RAM did receive the 40 bytes; the splice is at byte 1844, the upper half of word 230 whose
-  lower half (bytes 1840 to 1843) is still the old stream: two ``TRRDATA`` reads of one word
-  differ, which no write-path loss can produce (the sink writes whole 64-bit words, the
-  serializer and packer lose whole packets). What follows is the same ITGT pattern at another
-  phase: a later pass, which wraps the RAM and overtakes the slower 4-byte APB reads near that
-  point by a rough count. In sensor-hub (1 KB) the re-runs overwrite the RAM many times during
-  the read-back. The other RAM-sink tests pass because the bench enables and stops the trace
-  there and a re-run does not enable it; ``trc_fullrate`` is the only ``+trc_sw`` test read over
-  the APB. Fix: stop the core before the read-back (a debug halt over the APB in ``finish()``),
-  then run again; ``od_trace_sink.sv`` lines 203-235 show no way to lose a word.
-* Trace check, interrupt inside a hardware-loop body (``trc_irq_storm_hwloop``, both
-  configurations, 2026-12-19): an INT whose interrupted PC (``0x50a`` in npu-control) lies in a
-  loop body without branches, taken in the body's second pass; the decoder's lookahead (the
-  loop counts of the LCTX pair after the matching RET) did not match, so it took the first pass
-  and the INT lands 11 records early. Not resolved whether the LCTX pair after that RET differs
-  from the restored context (a design bug) or the lookahead misses the pair (a checker bug);
-  the root is the page's ambiguity below.
 * Trace page, walks inside hardware-loop bodies (doc/trace.rst, Decoder algorithm: "walking
   until ``p`` equals a PC with the queue empty is unambiguous"): not so when the carried PC lies
   in a loop body without conditional branches: the walk passes it once per iteration (EXC, INT,

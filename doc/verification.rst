@@ -1664,45 +1664,57 @@ decoder written from doc/trace.rst alone (not from the RTL):
   ambiguous (a carried PC inside a hardware-loop body without branches is passed once per
   iteration) the decoder stops where the loop counts equal those of the LCTX pair that
   describes the same point later in the stream (after the matching RET for EXC and INT, after
-  RESUME for HALT, the SYNC's own pair); doc/known_issues.rst. A wrapped RAM is decoded from the
-  first SYNC after ``TRWPTR`` from which the rest decodes.
-* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (9 cases in ``dv/ref/test/run.sh``, part of
+  RESUME for HALT, the SYNC's own pair); doc/known_issues.rst. For EXC and INT the search
+  passes periodic SYNCs; an INT in the first traced cycle after the matching RET (an entry at
+  the return target, whose pair shows cleared loops) sends it on to the pair after that INT's
+  own matching RET; a SYNC of the same event before the pair is passed. A hinted walk stops at
+  a loop setup of loop ``i`` only when the other loop's count equals the hint's; after a RET or
+  CHAIN whose pair has not come yet no hint is used (the walk is empty). An INT or RESUME
+  counts as part of a SYNC's event only as the packet right after the SYNC. A wrapped RAM is
+  decoded from the first SYNC after ``TRWPTR`` from which the rest decodes.
+* Self-test: ``dv/ref/test/od_ref_test_trace.cc`` (11 cases in ``dv/ref/test/run.sh``, part of
   ``make unit-test``): streams built with an encoder of the page's tables over small programs:
   the branch-loop, jump, RVC, exception and return walk with privileges; the address fields
   k = 0 .. 4; a loop setup resolved by LCTX with an interrupt inside the body (the lookahead);
   a conditional branch as the last instruction of a loop body, taken (to the loop end, to the
-  loop start: the count kept) and not taken (the back edge);
-  a tail chain, the overflow-trap flag and a count-0 setup; overflow gap and resync with a
-  periodic SYNC and timestamps; halt and resume with packets before the first SYNC ignored; the
+  loop start: the count kept) and not taken (the back edge); an interrupt taken again at the
+  return target inside a loop body (the lookahead past it, a loop setup after the interrupted
+  PC, an entry right after an inner setup, periodic SYNCs in the handler and after the RET); a
+  periodic SYNC in an entry's event followed by a nested entry into the same handler; a tail
+  chain, the overflow-trap flag and a count-0 setup; overflow gap and resync with a periodic
+  SYNC and timestamps; halt and resume with packets before the first SYNC ignored; the
   wrapped-RAM search; five format errors.
 * ``dv/env/od_trace_sink.svh``: the agent of ``trace_o``/``trace_ready_i`` (ready in
   ``+trc_ready`` % of the cycles, blocked by ``+trc_block`` or for ``+trc_block_len`` cycles
   from ``+trc_block_at``); it takes every word with valid and ready.
 * ``dv/env/od_trace_checker.svh``: keeps every retired record with its privilege (from the
   reference model) and a filter model of doc/trace.rst, Filters (privilege, range, trigger; a
-  cycle is traced when one record passes), fed by the bench's register values or by the
-  program's own stores to ``0x3300 ..`` (the 32 retire groups after such a store may go either
-  way: the page gives no latency for a register write). At the end (``od_env::trace_finish``)
-  it clears ``TRCTRL.EN`` over the APB, waits for ``TRSTAT.BUSY = 0``, drains the port, reads
-  ``TRLOST`` and ``TRSTAT``, and takes the stream from the port agent, from the RAM over the APB
-  (``TRRADDR``/``TRRDATA``) or from the program's loads of the window ``0x8000 ..``
-  (``+trc_readback=sw``, with the program's reads of ``TRSTAT`` and ``TRWPTR``). The
-  comparison: each segment of trace starts at a SYNC; every decoded instruction must be the
-  next record (PC, trap and cause, the interrupt entry before it with source and overflow flag,
-  RET and CHAIN against the MRET and ``tail_chain``, the privilege) and a record the filters
-  trace; records may be missing only before the first SYNC when the bench enabled the trace
-  (the APB write lands some cycles after the release) or in a wrapped RAM, after an OVF, and
-  where the filters do not trace; at the end no traced record may be left. ``+trc_ovf=forbid``
-  fails on any OVF packet, ``TRLOST`` or ``TRSTAT.OVF``; ``require`` needs a loss. It prints
-  ``TRACE <test> <cfg>: bytes, packets, records matched, gaps, TRLOST, bytes per traced
-  instruction`` (the figure of doc/testplan.rst, Instruction trace) and the cycle of the
-  end-of-test store. The stop and read-back run after that store: the ``SUMMARY`` cycle count of
-  a traced run includes them (``make dv-trace-figures`` compares the programs' figures instead).
-  ``+trc_dump`` prints every decoded item; a format error prints the bytes around it.
-  With ``+trc_readback=sw`` each stretch from a program's ``TRCTRL`` store that sets ``EN``
-  (after it read the window) to the next such store is a stream of its own (the program's
-  reads of ``TRWPTR`` and ``TRSTAT`` before its first window load give its size), decoded and
-  compared with the records of that stretch.
+  cycle is traced when one record passes), fed by the bench's register values or by the program's
+  own stores to ``0x3300 ..`` (the 32 retire groups after such a store may go either way: the page
+  gives no latency for a register write). At the end (``od_env::trace_finish``) with ``+trc_sw``
+  it first halts the core over the debug port (after its end the program runs again from
+  ``_start``: the ``ECALL`` of ``od_finish`` traps to ``mtvec``, 0 from reset, and would enable
+  the trace again during the read-back) and fails when ``TRCTRL.EN`` is set at the halt; it clears
+  ``TRCTRL.EN`` over the APB, waits for ``TRSTAT.BUSY = 0``, drains the port, reads ``TRLOST`` and
+  ``TRSTAT``, and takes the stream from the port agent, from the RAM over the APB
+  (``TRRADDR``/``TRRDATA``; ``TRWPTR``, read again after it, must not have moved) or from the
+  program's loads of the window ``0x8000 ..`` (``+trc_readback=sw``, with the program's reads of
+  ``TRSTAT`` and ``TRWPTR``). The comparison: each segment of trace starts at a SYNC; every
+  decoded instruction must be the next record (PC, trap and cause, the interrupt entry before it
+  with source and overflow flag, RET and CHAIN against the MRET and ``tail_chain``, the privilege)
+  and a record the filters trace; records may be missing only before the first SYNC when the bench
+  enabled the trace (the APB write lands some cycles after the release) or in a wrapped RAM, after
+  an OVF, and where the filters do not trace; at the end no traced record may be left.
+  ``+trc_ovf=forbid`` fails on any OVF packet, ``TRLOST`` or ``TRSTAT.OVF``; ``require`` needs a
+  loss. It prints ``TRACE <test> <cfg>: bytes, packets, records matched, gaps, TRLOST, bytes per
+  traced instruction`` (the figure of doc/testplan.rst, Instruction trace) and the cycle of the
+  end-of-test store. The stop and read-back run after that store: the ``SUMMARY`` cycle count of a
+  traced run includes them (``make dv-trace-figures`` compares the programs' figures instead).
+  ``+trc_dump`` prints every decoded item; a format error prints the bytes around it. With
+  ``+trc_readback=sw`` each stretch from a program's ``TRCTRL`` store that sets ``EN`` (after it
+  read the window) to the next such store is a stream of its own (the program's reads of
+  ``TRWPTR`` and ``TRSTAT`` before its first window load give its size), decoded and compared with
+  the records of that stretch.
 * The stop (doc/trace.rst, Sinks and Registers, ``TRSTAT.BUSY``): ``+trc_last_off`` requires
   every OFF of a stream at the record that follows the last decoded one (the ``next_pc`` of
   the last traced record) and the stream to end with an OFF (after ``BUSY`` reads 0 the OFF of

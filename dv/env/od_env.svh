@@ -99,7 +99,7 @@ class od_env;
     dbg_pred = new(cfg, st, vif, sb, axi_mbox, apb.mon);
     mon.add(dbg_pred);
     apb.mon.add_listener(dbg_pred.apb_side);
-    trc = new(cfg, st, vif, apb, sb, img, mon);
+    trc = new(cfg, st, vif, apb, dbg, sb, img, mon);
     mon.add(trc);
     rdc = new(vif, st);
     return 1'b1;

@@ -37,6 +37,10 @@
 // and compared with the records of that stretch.
 // A reset of the core (rst_ni) starts the check again: the records, the stream and the
 // register model of the run before it are dropped, and the bench programs the trace again.
+// With +trc_sw the core is halted over the debug port before the stop and the read-back: after
+// its end the program runs again from _start (the ECALL of od_finish traps to mtvec, 0 from
+// reset) and would enable the trace again while the RAM is read. The trace must still be off
+// at the halt, and TRWPTR must not move during the read-back.
 class od_trace_checker extends od_retire_listener;
 
   typedef struct {
@@ -87,6 +91,7 @@ class od_trace_checker extends od_retire_listener;
   od_test_status    st;
   virtual od_tb_if  vif;
   od_apb_agent      apb;
+  od_dbg_api        dbg;
   od_scoreboard     sb;
   od_mem_image      img;
   od_retire_monitor mon;
@@ -148,13 +153,14 @@ class od_trace_checker extends od_retire_listener;
   int unsigned      npoll;
 
   function new(od_tb_cfg c, od_test_status s, virtual od_tb_if v, od_apb_agent a,
-               od_scoreboard b, od_mem_image i, od_retire_monitor m);
+               od_dbg_api d, od_scoreboard b, od_mem_image i, od_retire_monitor m);
     string sv;
     int unsigned n;
     cfg = c;
     st = s;
     vif = v;
     apb = a;
+    dbg = d;
     sb = b;
     img = i;
     mon = m;
@@ -526,12 +532,39 @@ class od_trace_checker extends od_retire_listener;
     st.fail("trace", "TRSTAT.BUSY still set 200 APB reads after the trace was stopped");
   endtask
 
+  // Halts the core over the debug port (the program that programmed the trace would run again
+  // after its end, see the header); returns 0 and fails the test when the core does not halt or
+  // the trace is on at the halt
+  local task halt_core(output bit ok);
+    bit [31:0] ctrl;
+    dbg.halt();
+    if (dbg.last_err) begin
+      st.fail("trace", "debug HALT command refused before the trace read-back");
+      ok = 1'b0;
+      return;
+    end
+    dbg.wait_halted(2000, ok);
+    if (!ok) begin
+      st.fail("trace", "the core did not halt for the trace read-back (2000 debug cycles)");
+      return;
+    end
+    apb_rd(R_CTRL, ctrl);
+    $display("[%0t] trace: core halted over the debug port for the read-back, TRCTRL 0x%08h",
+             $time, ctrl);
+    if (ctrl[0]) begin
+      st.fail("trace", $sformatf({"TRCTRL = 0x%08h at the halt after the end of the test: the ",
+                                  "program left the trace on or enabled it again"}, ctrl));
+      ok = 1'b0;
+    end
+  endtask
+
   task finish();
     chandle    h;
     bit [31:0] stat;
     bit [31:0] lost;
     bit [31:0] wptr;
     bit [31:0] ramsz;
+    bit [31:0] wptr_end;
     bit        wrap;
     bit        ok;
     string     why;
@@ -552,6 +585,10 @@ class od_trace_checker extends od_retire_listener;
         return;
       end
       $display("TRACE %0d APB reads of TRRDATA during the run", npoll);
+    end
+    if (sw_mode) begin
+      halt_core(ok);
+      if (!ok) return;
     end
     // stop the trace: the bench's own enable, or whatever the program left on
     apb_rd(R_CTRL, stat);
@@ -590,6 +627,12 @@ class od_trace_checker extends od_retire_listener;
                                    cfg.dut_cfg.trace_ram_bytes));
       end
       read_ram_apb(h, wrap ? wptr : 32'd0, wrap ? cfg.dut_cfg.trace_ram_bytes : wptr);
+      // nothing may write the RAM while it is read
+      apb_rd(R_WPTR, wptr_end);
+      if (wptr_end != wptr) begin
+        st.fail("trace", $sformatf("TRWPTR moved from %0d to %0d during the RAM read-back", wptr,
+                                   wptr_end));
+      end
     end
     ok = od_ref_pkg::od_trc_dec_run(h, 0, 32'(wrap)) != 0;
     why = ok ? "" : od_ref_pkg::od_trc_dec_error(h);

@@ -464,6 +464,15 @@ bool Decoder::walk_to_pc_once(uint32_t target, const uint32_t* hint, std::string
       return true;
     }
     const Stop s = step();
+    // with a hint, a stop at a loop setup of loop i is the hinted pass when the other loop's
+    // count equals the hint's (loop i's registers come with a later pair); after a loop CSR
+    // instruction the loop registers are not known: the hint is not met, the walk without it
+    // decides
+    if (s == S_LW && hint != nullptr &&
+        (pvalid_ || lw_ < 0 || lw_ > 1 || lp_[1 - lw_].count != hint[1 - lw_])) {
+      why = "a loop-writing instruction before the hinted pass";
+      return false;
+    }
     // a loop setup leaves p unresolved: the carried PC resolves it (its LCTX pair comes with
     // a later group); after a loop CSR instruction the walk goes on
     if (s == S_LW && !pvalid_) {
@@ -495,12 +504,14 @@ bool Decoder::walk_to_pc(uint32_t target, const uint32_t* hint, const char* what
   return fail(std::string(what) + ": " + why);
 }
 
-// Loop counts of the LCTX pair starting at packet j (PAD, BMAP and TS may precede it)
+// Loop counts of the LCTX pair starting at packet j (PAD, BMAP and TS may precede it, and a
+// SYNC of the same event: its pair describes the same point)
 bool Decoder::lctx_pair_from(size_t j, uint32_t out[2]) const {
   unsigned got = 0;
   for (; j < pkts_.size() && got < 2; ++j) {
     const Packet& p = pkts_[j];
     if (p.type == P_PAD || p.type == P_TS || p.type == P_BMAP) continue;
+    if (p.type == P_SYNC && got == 0) continue;
     if (p.type != P_LCTX || p.lidx != got) return false;
     out[got++] = p.flag ? p.lcount : 0u;
   }
@@ -514,22 +525,43 @@ bool Decoder::hint_after(size_t i, uint32_t out[2]) const {
   int depth = 0;
   for (size_t j = i + 1; j < pkts_.size(); ++j) {
     const PType u = pkts_[j].type;
-    if (u == P_SYNC || u == P_OVF || u == P_OFF) return false;
+    // a gap or a stop hides the matching packet; a periodic SYNC inside a handler does not
+    if (u == P_OVF || u == P_OFF) return false;
     if (t == P_HALT) {
+      if (u == P_SYNC) return false;
       if (u == P_RESUME) return lctx_pair_from(j + 1, out);
       continue;
     }
     if (u == P_INT || u == P_EXC) depth++;
     if (u == P_RET) {
-      if (depth == 0) return lctx_pair_from(j + 1, out);
+      if (depth == 0) {
+        // the first traced cycle after a RET has an LCTX pair; an INT before it is an entry
+        // in that cycle, at the return target, and its pair shows the entry's cleared loops:
+        // the returned-to context is given after the RET that matches this INT (nothing of
+        // that context retires in between)
+        size_t x = j + 1;
+        while (x < pkts_.size() && (pkts_[x].type == P_PAD || pkts_[x].type == P_TS ||
+                                    pkts_[x].type == P_BMAP)) {
+          ++x;
+        }
+        if (x < pkts_.size() && pkts_[x].type == P_INT) {
+          j = x;
+          continue;
+        }
+        return lctx_pair_from(j + 1, out);
+      }
       depth--;
     }
   }
   return false;
 }
 
-// The last item is a SYNC (nothing walked since)
-bool Decoder::just_synced() const { return !items_.empty() && items_.back().kind == IT_SYNC; }
+// The packet before the current one is a SYNC, the last item (nothing walked since). Its LCTX
+// pair has not come yet: an INT or RESUME after that pair is of a later event
+bool Decoder::just_synced() const {
+  return cur_ > 0 && pkts_[cur_ - 1].type == P_SYNC && !items_.empty() &&
+         items_.back().kind == IT_SYNC;
+}
 
 // A carried PC resolves a PC left unresolved by a loop setup
 bool Decoder::resolve_lw(uint32_t pc) {
@@ -564,9 +596,11 @@ bool Decoder::decode() {
     }
     if (!synced_ && pk.type != P_SYNC) continue;   // nothing before the first (next) SYNC
     uint32_t hint[2];
+    // after a RET or CHAIN whose LCTX pair has not come yet (lw_ == 3) the loop registers are
+    // not known: the packet is in the first traced cycle after the MRET, the walk is empty
     const bool has_hint =
         (pk.type == P_SYNC || pk.type == P_EXC || pk.type == P_INT || pk.type == P_HALT) &&
-        hint_after(cur_, hint);
+        lw_ != 3 && hint_after(cur_, hint);
     switch (pk.type) {
       case P_SYNC:
         if (!synced_ || halted) {

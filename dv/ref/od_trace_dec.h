@@ -9,6 +9,13 @@
 // inside a hardware-loop body passes that PC once per iteration; the decoder then stops where
 // the loop counts equal those of the LCTX pair that describes the same point later in the
 // stream (after the matching RET for EXC and INT, after RESUME for HALT, the SYNC's own pair).
+// For EXC and INT the search passes periodic SYNCs; when an INT follows the matching RET in
+// the first traced cycle after it (an entry at the return target, whose pair shows cleared
+// loops), the pair after that INT's own matching RET is taken; a SYNC before the pair, in the
+// same event, is passed. A walk with a hint stops at a loop setup of loop i only when the other
+// loop's count equals the hint's. After a RET or CHAIN whose pair has not come yet the loop
+// registers are not known and no hint is used (the walk is empty: the event is in the first
+// traced cycle after the MRET).
 #ifndef OD_TRACE_DEC_H
 #define OD_TRACE_DEC_H
 

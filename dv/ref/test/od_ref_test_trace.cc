@@ -328,6 +328,191 @@ TEST_CASE(trace_dec_loop_interrupt) {
                   {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_OFF, 0x14}});
 }
 
+// An interrupt taken again at the return target of a RET, in a loop body without branches:
+// the first traced cycle after the RET is that entry, whose LCTX pair shows cleared loops, so
+// the returned-to context comes after the RET of the second entry. (a) The first entry is in
+// the second pass: its lookahead goes past the second entry to that pair. (b) A loop setup
+// inside the body after the interrupted PC: the second entry's walk is empty (the loop
+// registers after the first RET are not known until its pair), it does not run on to the setup.
+// (c) An entry right after that inner setup in the second pass: the walk passes the setup of
+// the first pass, and the hinted pass is found at the setup (the outer loop's count).
+// (d) Periodic SYNCs inside the handler and in the first traced cycle after the RET: the
+// lookahead passes the first and takes the second one's pair
+TEST_CASE(trace_dec_loop_reentry) {
+  {
+    Decoder d;
+    prog_loop().load(d);
+    Enc e;
+    e.sync(0x00);
+    e.lpair();
+    e.lctx(0, true, 0x04, 0x0C, 3);
+    e.lctx(1);
+    e.intr(7, 0x04, 0x200);           // after one back edge: count 2
+    e.lpair();
+    e.ret(0x04, true);
+    e.intr(5, 0x04, 0x300);           // taken at the return target
+    e.lpair();
+    e.ret(0x04, true);
+    e.lctx(0, true, 0x04, 0x0C, 2);
+    e.lctx(1);
+    e.off(0x14);
+    feed(d, e);
+    CHECK(d.run());
+    if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+    check_items(d, {{IT_SYNC, 0},      {IT_INSN, 0},     {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INT, 0x200, 7}, {IT_INSN, 0x200}, {IT_INSN, 0x204, od_trc::IA_RET},
+                    {IT_INT, 0x300, 5}, {IT_INSN, 0x300}, {IT_INSN, 0x304, od_trc::IA_RET},
+                    {IT_INSN, 4},      {IT_INSN, 8},     {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_OFF, 0x14}});
+  }
+  {
+    Prog p;
+    p.at(0x00, odt::dsp::lpsetupi(1, 3, 0x14));   // loop 1: start 0x04, end 0x14
+    p.at(0x04, NOP);
+    p.at(0x08, odt::dsp::lpsetupi(0, 1, 8));      // loop 0: start 0x0C, end 0x10, count 1
+    p.at(0x0C, NOP);
+    p.at(0x10, NOP);
+    p.at(0x14, NOP);
+    p.at(0x18, NOP);
+    p.at(0x200, NOP);
+    p.at(0x204, MRET);
+    p.at(0x300, NOP);
+    p.at(0x304, MRET);
+    Decoder d;
+    p.load(d);
+    Enc e;
+    e.sync(0x00);
+    e.lpair();
+    e.lctx(0);
+    e.lctx(1, true, 0x04, 0x14, 3);
+    e.lctx(0, true, 0x0C, 0x10, 1);   // after the inner setup, pass 1
+    e.lctx(1, true, 0x04, 0x14, 3);
+    e.intr(7, 0x04, 0x200);           // pass 2
+    e.lpair();
+    e.ret(0x04, true);
+    e.intr(5, 0x04, 0x300);
+    e.lpair();
+    e.ret(0x04, true);
+    e.lctx(0);
+    e.lctx(1, true, 0x04, 0x14, 2);
+    e.lctx(0, true, 0x0C, 0x10, 1);   // pass 2
+    e.lctx(1, true, 0x04, 0x14, 2);
+    e.lctx(0, true, 0x0C, 0x10, 1);   // pass 3
+    e.lctx(1, true, 0x04, 0x14, 1);
+    e.off(0x18);
+    feed(d, e);
+    CHECK(d.run());
+    if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+    check_items(d, {{IT_SYNC, 0},      {IT_INSN, 0},     {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_INT, 0x200, 7}, {IT_INSN, 0x200},
+                    {IT_INSN, 0x204, od_trc::IA_RET}, {IT_INT, 0x300, 5}, {IT_INSN, 0x300},
+                    {IT_INSN, 0x304, od_trc::IA_RET}, {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_INSN, 0x14},  {IT_OFF, 0x18}});
+  }
+  {
+    Prog p;
+    p.at(0x00, odt::dsp::lpsetupi(1, 3, 0x14));   // loop 1: start 0x04, end 0x14
+    p.at(0x04, NOP);
+    p.at(0x08, odt::dsp::lpsetupi(0, 1, 8));      // loop 0: start 0x0C, end 0x10, count 1
+    p.at(0x0C, NOP);
+    p.at(0x10, NOP);
+    p.at(0x14, NOP);
+    p.at(0x18, NOP);
+    p.at(0x200, NOP);
+    p.at(0x204, MRET);
+    Decoder d;
+    p.load(d);
+    Enc e;
+    e.sync(0x00);
+    e.lpair();
+    e.lctx(0);
+    e.lctx(1, true, 0x04, 0x14, 3);
+    e.lctx(0, true, 0x0C, 0x10, 1);   // after the inner setup, pass 1
+    e.lctx(1, true, 0x04, 0x14, 3);
+    e.intr(7, 0x0C, 0x200);           // right after the inner setup of pass 2
+    e.lpair();
+    e.ret(0x0C, true);
+    e.lctx(0, true, 0x0C, 0x10, 1);
+    e.lctx(1, true, 0x04, 0x14, 2);
+    e.lctx(0, true, 0x0C, 0x10, 1);   // pass 3
+    e.lctx(1, true, 0x04, 0x14, 1);
+    e.off(0x18);
+    feed(d, e);
+    CHECK(d.run());
+    if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+    check_items(d, {{IT_SYNC, 0},      {IT_INSN, 0},     {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INSN, 0xC},    {IT_INSN, 0x10},  {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INT, 0x200, 7}, {IT_INSN, 0x200},
+                    {IT_INSN, 0x204, od_trc::IA_RET}, {IT_INSN, 0xC},   {IT_INSN, 0x10},
+                    {IT_INSN, 4},      {IT_INSN, 8},     {IT_INSN, 0xC},   {IT_INSN, 0x10},
+                    {IT_INSN, 0x14},   {IT_OFF, 0x18}});
+  }
+  {
+    Decoder d;
+    prog_loop().load(d);
+    Enc e;
+    e.sync(0x00);
+    e.lpair();
+    e.lctx(0, true, 0x04, 0x0C, 3);
+    e.lctx(1);
+    e.intr(7, 0x04, 0x200);           // pass 2
+    e.lpair();
+    e.sync(0x204);
+    e.lpair();
+    e.ret(0x04, true);
+    e.sync(0x04);
+    e.lctx(0, true, 0x04, 0x0C, 2);
+    e.lctx(1);
+    e.off(0x14);
+    feed(d, e);
+    CHECK(d.run());
+    if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+    check_items(d, {{IT_SYNC, 0},      {IT_INSN, 0},     {IT_INSN, 4},     {IT_INSN, 8},
+                    {IT_INT, 0x200, 7}, {IT_INSN, 0x200}, {IT_SYNC, 0x204, 0},
+                    {IT_INSN, 0x204, od_trc::IA_RET}, {IT_SYNC, 4, 0}, {IT_INSN, 4},
+                    {IT_INSN, 8},      {IT_INSN, 4},     {IT_INSN, 8},     {IT_INSN, 0xC},
+                    {IT_INSN, 0x10},   {IT_OFF, 0x14}});
+  }
+}
+
+// A periodic SYNC in the event of an interrupt entry (after the INT, at the handler) and a
+// later entry, from inside that handler, into the same handler: the second INT walks from the
+// SYNC's PC to its interrupted PC
+TEST_CASE(trace_dec_sync_then_nested_entry) {
+  Prog p;
+  p.at(0x00, NOP);
+  p.at(0x04, NOP);
+  p.at(0x08, NOP);
+  p.at(0x200, NOP);
+  p.at(0x204, NOP);
+  p.at(0x208, NOP);
+  p.at(0x20C, MRET);
+  Decoder d;
+  p.load(d);
+  Enc e;
+  e.sync(0x00);
+  e.lpair();
+  e.intr(2, 0x04, 0x200);
+  e.sync(0x200);
+  e.lpair();
+  e.intr(4, 0x208, 0x200);
+  e.lpair();
+  e.ret(0x208, true);
+  e.lpair();
+  e.ret(0x04, true);
+  e.lpair();
+  e.off(0x08);
+  feed(d, e);
+  CHECK(d.run());
+  if (!d.error().empty()) std::printf("  %s\n", d.error().c_str());
+  check_items(d, {{IT_SYNC, 0, 1},   {IT_INSN, 0},     {IT_INT, 0x200, 2}, {IT_SYNC, 0x200, 0},
+                  {IT_INSN, 0x200},  {IT_INSN, 0x204}, {IT_INT, 0x200, 4}, {IT_INSN, 0x200},
+                  {IT_INSN, 0x204},  {IT_INSN, 0x208}, {IT_INSN, 0x20C, od_trc::IA_RET},
+                  {IT_INSN, 0x208},  {IT_INSN, 0x20C, od_trc::IA_RET}, {IT_INSN, 4},
+                  {IT_OFF, 8}});
+}
+
 // A conditional branch as the last instruction of a loop body (doc/isa.rst, Loop semantics;
 // doc/trace.rst, Decoder algorithm): its own outcome bit; taken goes to the target with the
 // count unchanged, not taken goes on with the loop rule (the back edge, the count decrements)
