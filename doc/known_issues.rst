@@ -28,10 +28,10 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
-                                       doc/verification.rst) in 35 ``trc_*`` tests: npu-control
-                                       28 of 33 pass, sensor-hub 26 of 30 (failures under
-                                       Known weaknesses, Trace encoder); the reference model
-                                       maps the trace registers and the RAM window
+                                       doc/verification.rst) in 38 ``trc_*`` tests: all pass,
+                                       npu-control 37 of 37, sensor-hub 34 of 34 (``make
+                                       test`` runs of each test); the reference model maps
+                                       the trace registers and the RAM window
 trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
                                        queues and the packer's fill are candidates) and no
                                        mutant line in ``rtl/trace``

@@ -2138,3 +2138,12 @@ build/dv/run/<cfg>/<test>.result``:
   which the wrapped RAM decodes), and ``trc_irq_storm_hwloop`` in npu-control (an interrupt entry
   placed at ``0x642`` where record 2886 enters the handler at ``0x4500``). Decoder self-test:
   9 of 9.
+
+Run 2026-12-20 after the read-back of ``+trc_sw`` tests moved behind a debug halt (the program
+runs again from ``_start`` after its end) and the decoder's lookahead follows doc/trace.rst,
+Decoder algorithm (the pair after a RET, an INT at the return target, the SYNC's own event): all
+``trc_*`` runs of dv/tests/tests.list pass, npu-control 37 of 37 and sensor-hub 34 of 34, each
+with ``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``; ``trc_fullrate`` decodes the whole
+2,624-byte RAM stream in npu-control (6,379 records, TRLOST 0, no OVF) and the wrapped 1 KB from
+its first SYNC in sensor-hub (759 records, TRLOST 0): the target of no loss at full rate into
+the RAM is met. Decoder self-test: 11 of 11 (``dv/ref/test/run.sh``, 178 checks).

@@ -266,6 +266,9 @@ slots, each present or absent, always in this order:
    right before that packet;
 9. the cycle's control-transfer packet, at most one: ITGT, EXC, RET or CHAIN; or HALT or OFF.
 
+An INT or RESUME directly after a SYNC belongs to the SYNC's event; after the SYNC's LCTX pair it
+belongs to a later event.
+
 HALT and OFF are formed in cycles without packets of their own records. The encoder keeps the
 ``next_pc`` of the last traced record. OFF is formed when tracing stops: in the first retire cycle
 that is not traced after a traced one, or when ``EN`` is cleared while tracing; it carries that
@@ -326,8 +329,15 @@ hardware-loop body: once the last bit is used, the remaining path up to the even
 conditional branch and no indirect jump, and passes the PC once. Inside an active loop body
 without a conditional branch the PC recurs in every pass; the event (EXC, INT, HALT, OFF, SYNC)
 is then in the pass whose loop counts equal those of the LCTX pair after the matching RET (EXC,
-INT), after RESUME (HALT), or of the SYNC's own group (SYNC). An OFF inside such a body does not
-tell the pass. A decoder reports a format error when a walk meets an instruction the rules
+INT), after RESUME (HALT), or of the SYNC's own group (SYNC). The first traced cycle after a RET
+always carries an LCTX pair; when that cycle is itself an interrupt entry at the return target
+(an INT before the pair, whose pair shows both loops inactive), the returned-to context is the
+pair after the RET that matches that INT, and so on; a SYNC of the same event before the pair,
+and periodic SYNCs between the event and its matching RET, do not change this. Until the pair
+that follows a RET or CHAIN has been read, the loop registers are those of the handler; a packet
+in that interval belongs to the first traced cycle after the MRET, and its walk is empty. A walk
+that meets a setup of loop ``i`` before the matching pass is in that pass when the count of the
+other loop equals the later pair's. An OFF inside such a body does not tell the pass. A decoder reports a format error when a walk meets an instruction the rules
 cannot pass (an indirect jump while an EXC is expected, a branch with an empty queue while an
 ITGT is expected, and so on).
 

@@ -9,7 +9,7 @@
 // SYNC, and records may be missing only before the first one, after an OVF (the lost span) and
 // where the filters stop the trace. A mismatch, a format error or missing trace fails the test.
 // Records within unsure_groups retire groups after a store to TRCTRL, TRSTART or TRSTOP may be
-// traced or not (the page gives no latency for a register write). Plusargs (all +trc_*):
+// traced or not (the checker does not model doc/trace.rst, Registers). Plusargs (all +trc_*):
 //   +trc_en             the bench programs and enables the trace over the APB after the release
 //   +trc_ctrl=H         TRCTRL value of the bench (default EN, PRIVM, PRIVU and the sink)
 //   +trc_sink=port|ram  sink of the bench's TRCTRL (default port)
