@@ -584,16 +584,9 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
-* Trace page, walks inside hardware-loop bodies (doc/trace.rst, Decoder algorithm: "walking
-  until ``p`` equals a PC with the queue empty is unambiguous"): not so when the carried PC lies
-  in a loop body without conditional branches: the walk passes it once per iteration (EXC, INT,
-  HALT, OFF, a periodic SYNC inside such a loop; INT's LCTX pair shows both loops cleared, so
-  the packet does not tell the iteration). The checker's decoder looks ahead in the stream: it
-  stops where the loop counts equal those of the LCTX pair that describes the same point later
-  (after the matching RET for EXC and INT, after RESUME for HALT, the SYNC's own pair), and
-  falls back to the first pass when that does not match; the page now gives that rule. An OFF
-  inside such a body has no later pair and does not tell the pass (the page says so): the
-  decoder takes the first pass, which can be wrong (no test stops the trace there).
+* Trace, an OFF inside a hardware-loop body without conditional branches (doc/trace.rst,
+  Decoder algorithm): the carried PC recurs in every pass and no later LCTX pair tells the pass;
+  the checker's decoder takes the first pass, which can be wrong (no test stops the trace there).
 * Trace page, predicated-off loop setup: LCTX follows every retired ``LPSETUP``/``LPSETUPI``,
   and the decoder resolves the PC as the loop's start when its count is not 0; a predicated-off
   setup writes nothing and continues at ``pc + 4``, but an already active loop of the same index
