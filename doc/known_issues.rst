@@ -584,6 +584,11 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
+* Trace test ``trc_fullrate``: the bench halts the core over the debug port before it reads the
+  RAM back, and the program, run again from ``_start`` after its end, would enable the trace
+  about 1.8 us after the halt is seen (npu-control): a race the halt wins with margin but not
+  by construction; lost, the test fails on its check of ``TRCTRL.EN`` at the halt, never passes
+  wrongly. Whether ``trace_fullrate.S`` retires at the page's full rate is not measured.
 * Trace, an OFF inside a hardware-loop body without conditional branches (doc/trace.rst,
   Decoder algorithm): the carried PC recurs in every pass and no later LCTX pair tells the pass;
   the checker's decoder takes the first pass, which can be wrong (no test stops the trace there).
