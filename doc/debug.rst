@@ -100,7 +100,9 @@ the halt request. Both leave that state three and four cycles after the release 
 reset, long before the first request after a debug reset can arrive (the debug side is
 released later, in the slower clock). They are reset asynchronously only while both resets
 are asserted, when the core is in reset too (``u_sync_dbg_live`` is reset by the OR of the two
-resets); ``od_dbg_run`` is also reset by the core reset.
+resets); ``od_dbg_run`` is also reset by the core reset. The synchronized flag also leaves the
+unit as ``dbg_live_o`` for the trace window's register block (doc/trace.rst), so one crossing of
+the debug reset into the core clock serves both.
 
 The access port does not cut an operation at a debug reset: an operation that it accepted
 before the synchronized debug reset reached it runs to its end on the core's ports as it would

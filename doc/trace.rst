@@ -499,9 +499,12 @@ The registers and the outputs of the encoder that the core and the sink sample (
 the flush and write-pointer strobes, the RAM read) are under the core reset, so a debug reset
 alone must not change them between clock edges. The register block therefore takes the
 request and its tag from ``od_trace_apb`` through a two-flop ``od_sync`` (``u_sync_apb``) and
-sees the debug reset only through a second one (``u_sync_dbg_live``), both reset only while both
-resets are asserted: while the synchronized debug reset shows it takes no access and clears its
-done flag, at clock edges. The tag of ``od_trace_apb`` is reset only with both resets and changes
+sees the debug reset only as the debug unit's synchronizer gives it
+(``u_dbg.u_core.u_sync_dbg_live``, input ``dbg_live_i`` of ``od_trace``), so both blocks see a
+debug reset in the same cycle; the
+synchronizer of the request is reset only while both resets are asserted. While the
+synchronized debug reset shows the block takes no access and clears its done flag, at clock
+edges. The tag of ``od_trace_apb`` is reset only with both resets and changes
 only when an access starts, so a debug reset changes only the request (it falls) and the block
 never takes an access half presented. An access taken before the synchronized debug reset
 completes with all its register writes; its answer is dropped.

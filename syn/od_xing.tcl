@@ -24,7 +24,6 @@ set od_xing_table {
   handshake u_trace.u_apb.u_cdc_rsp   core dbg
   sync      u_trace.u_apb.u_sync_rdc
   sync      u_trace.u_regs.u_sync_apb
-  sync      u_trace.u_regs.u_sync_dbg_live
   sync      u_irq.u_sync
 }
 # What each row is (doc/common.rst; the debug unit's and trace unit's pages, Timing):
@@ -38,8 +37,9 @@ set od_xing_table {
 #                                       synchronizer are asynchronous although both sides share
 #                                       clk_i
 #   u_dbg.u_core.u_sync_dbg_live        the debug reset into the core clock for the debug
-#                                       configuration, run control and access port: its source
-#                                       flag is cleared by the debug reset at any time
+#                                       configuration, run control and access port, and for
+#                                       the trace window's register block (through od_dsp_top):
+#                                       its source flag is cleared by the debug reset at any time
 #   u_dbg.u_core.u_sync_op              reset-domain crossing in the core clock: the start and
 #                                       tag of the debug executor's operation (debug reset)
 #                                       read by the access port (core reset); a debug reset
@@ -51,8 +51,6 @@ set od_xing_table {
 #                                       the bridge, which only the debug reset resets
 #   u_trace.u_regs.u_sync_apb           the other direction: the bridge's request and tag read
 #                                       by the register block; a debug reset drops the request
-#   u_trace.u_regs.u_sync_dbg_live      the debug reset into the core clock for the register
-#                                       block's answer state, as the debug unit's
 #   u_irq.u_sync                        interrupt inputs, asynchronous sources at the irq_i ports
 
 # The flat netlist names a flop after the net its output drives, which may be the name of the

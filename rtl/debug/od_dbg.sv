@@ -99,7 +99,9 @@ module od_dbg
     input  logic                             lb_v_i,           // valid bit
     input  logic                             lb_e_i,           // executed bit
     input  logic                             lb_l_i,           // lock bit
-    input  logic               [       63:0] lb_data_i         // line data
+    input  logic               [       63:0] lb_data_i,        // line data
+    // The synchronized debug reset in the core clock (u_core.u_sync_dbg_live), for od_trace
+    output logic                             dbg_live_o        // 0: debug reset, at clock edges
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -271,7 +273,8 @@ module od_dbg
       .lb_v_i       (lb_v_i),
       .lb_e_i       (lb_e_i),
       .lb_l_i       (lb_l_i),
-      .lb_data_i    (lb_data_i)
+      .lb_data_i    (lb_data_i),
+      .dbg_live_o   (dbg_live_o)
   );
 
 endmodule

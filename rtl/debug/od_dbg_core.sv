@@ -107,7 +107,9 @@ module od_dbg_core
     input  logic                             lb_v_i,         // valid bit
     input  logic                             lb_e_i,         // executed bit
     input  logic                             lb_l_i,         // lock bit
-    input  logic               [       63:0] lb_data_i       // line data
+    input  logic               [       63:0] lb_data_i,      // line data
+    // The synchronized debug reset, for the trace window's register block
+    output logic                             dbg_live_o      // 0: debug reset, at clock edges
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -162,6 +164,8 @@ module od_dbg_core
       .d_i   (dbg_up_q),
       .q_o   (dbg_live)
   );
+
+  assign dbg_live_o = dbg_live;
 
   // The run control follows one cycle after the configuration: an EBREAK that the core takes
   // as a halt (EBREAK_HALT still set) in the last cycle before the configuration is cleared

@@ -172,6 +172,7 @@ module od_dsp_top
 
   logic                                        dbg_halt_req;
   logic                       [           1:0] core_issue_block;  // debug block or trace hold
+  logic                                        dbg_live;  // the debug reset, synchronized (u_dbg)
   logic                                        trc_hold;
   logic                       [           1:0] trc_priv;
   word_t                      [NUM_HWLOOP-1:0] trc_lp_start;
@@ -793,6 +794,7 @@ module od_dsp_top
       .dbg_clk_i      (dbg_clk_i),
       .dbg_rst_ni     (rst_dbg_n),
       .dbg_core_rst_ni(rst_dbg_core_n),
+      .dbg_live_i     (dbg_live),
       .apb_req_i      (apb_trc_req),
       .apb_rsp_o      (apb_trc_rsp)
   );
@@ -862,7 +864,8 @@ module od_dsp_top
       .lb_v_i         (dbg_lb_v),
       .lb_e_i         (dbg_lb_e),
       .lb_l_i         (dbg_lb_l),
-      .lb_data_i      (dbg_lb_data)
+      .lb_data_i      (dbg_lb_data),
+      .dbg_live_o     (dbg_live)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

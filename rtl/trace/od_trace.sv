@@ -43,6 +43,7 @@ module od_trace
     input  logic                               dbg_clk_i,        // debug clock
     input  logic                               dbg_rst_ni,       // debug reset
     input  logic                               dbg_core_rst_ni,  // debug reset in the core clock
+    input  logic                               dbg_live_i,       // 0: debug reset (synchronized)
     input  apb_req_t                           apb_req_i,        // APB request of the window
     output apb_rsp_t                           apb_rsp_o         // APB response
 );
@@ -234,6 +235,7 @@ module od_trace
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .dbg_rst_ni    (dbg_core_rst_ni),
+      .dbg_live_i    (dbg_live_i),
       .reg_req_i     (reg_req_i),
       .reg_rdata_o   (reg_rdata_o),
       .late_o        (late_o),

@@ -11,8 +11,10 @@
 // Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
 // until apb_done_o shows that tag (both through u_sync_apb, two cycles). Resets: rst_ni (core)
 // for everything; the debug reset (dbg_rst_ni, released in clk_i) reaches the APB answer state
-// only through u_sync_dbg_live, at clock edges: no access is taken and the done flag is cleared
-// while it shows, so a debug reset never changes a register or a core-bound output between edges.
+// only through dbg_live_i (the debug unit's synchronizer), at clock edges: no access is taken
+// and the done flag is cleared
+// while it shows, so a debug reset never changes a register or a core-bound output between
+// edges.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -25,6 +27,7 @@ module od_trace_regs
     input  logic                              clk_i,           // core clock
     input  logic                              rst_ni,          // asynchronous reset, active low
     input  logic                              dbg_rst_ni,      // debug reset, in clk_i
+    input  logic                              dbg_live_i,      // 0: debug reset (synchronized)
     // Core-local port (the LSU's register request)
     input  reg_req_t                          reg_req_i,       // request
     output word_t                             reg_rdata_o,     // register read data, request cycle
@@ -87,38 +90,23 @@ module od_trace_regs
   // Reset-domain crossings from the APB bridge (debug reset) into this block (core reset). The
   // bridge drops its request at any time at a debug reset, so the request and its tag pass two
   // flops (u_sync_apb); the tag never changes at a debug reset, so only the request falls and the
-  // old request is never shown with another tag. The debug reset itself passes u_sync_dbg_live.
-  // Both synchronizers are reset only while both resets are asserted. The access word comes from
+  // old request is never shown with another tag. The debug reset itself comes synchronized
+  // (dbg_live_i). The synchronizer is reset only while both resets are asserted. The word comes from
   // the crossing's held register and is stable while the synchronized request is seen.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned ApbSyncW = 2;
 
   logic rst_both_n;  // core and debug reset together
-  logic dbg_up_q;  // the bridge is out of reset (debug reset only)
-  logic dbg_live;  // dbg_up_q synchronized: 0 from two cycles after a debug reset
+  logic dbg_live;  // the debug reset as the debug unit's synchronizer shows it
   logic apb_valid_s;  // apb_valid_i synchronized
   logic apb_tag_s;  // apb_tag_i synchronized
 
   assign rst_both_n = rst_ni || dbg_rst_ni;
 
-  always_ff @(posedge clk_i or negedge dbg_rst_ni) begin : p_dbg_up_q
-    if (!dbg_rst_ni) begin
-      dbg_up_q <= 1'b0;
-    end else begin
-      dbg_up_q <= 1'b1;
-    end
-  end
-
-  od_sync #(
-      .Stages    (2),
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_sync_dbg_live (
-      .clk_i (clk_i),
-      .rst_ni(rst_both_n),
-      .d_i   (dbg_up_q),
-      .q_o   (dbg_live)
-  );
+  // The debug reset reaches the answer state through the debug unit's synchronizer
+  // (u_dbg.u_core.u_sync_dbg_live, od_dsp_top): one crossing of the debug reset into this clock
+  // serves both blocks, so they see it in the same cycle.
+  assign dbg_live   = dbg_live_i;
 
   od_sync #(
       .Stages    (2),
