@@ -272,8 +272,9 @@ Known weaknesses
   directly, so its port requests (TCM, BIU, register, CSR and DPC writes, loop-buffer
   invalidation) and its run commands drop between clock edges, while the configuration and the
   run control now change only at a clock edge; a debug write in its write cycle may or may not
-  take place. The bench's checker of asynchronous changes watches the halt request and
-  ``EBREAK_HALT`` only, not the issue block, the interrupt mask or the watchpoint hits.
+  take place. The bench's checker of asynchronous changes (``od_dbg_rdc_checker``) watches
+  every debug output into the core; ``dbg_reset_tcm_wr`` and ``dbg_reset_axi_rd`` (a debug
+  reset swept over TCM partial writes and AXI-space reads) fail on it in both configurations.
 * Retire record ``taken``: the reference model does not fill it and the scoreboard does not
   compare it; the trace checker checks it only through the decoded trace.
 * Trace encoder: a late retire record (a committed CSR write, a tail-chaining MRET: they leave

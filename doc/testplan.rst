@@ -1383,9 +1383,27 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
        it; the EBREAK traps exactly once whether or not it halted first; the core runs on,
        CTRL and CAUSE 0), and with HALT_ON_RESET set (running core, core halted on reset,
        the reset swept over the halt-on-reset window: the core runs from its DPC or the boot
-       address); in every test the halt request and EBREAK_HALT at ``od_core``'s ports change
-       only at core clock edges outside the core reset (``od_dbg_rdc_checker``)
+       address); in every test every debug output into the core (run control, configuration,
+       issue block, interrupt mask, watchpoint hits, register ports, loop-buffer read and
+       invalidation, TCM and BIU debug requests, run commands) changes only at core clock edges
+       outside the core reset (``od_dbg_rdc_checker``)
      - dbg_reset_ebreak, dbg_reset_hor
+     - N S
+     - \-
+   * - a debug reset alone (three debug cycles, 0.3 + 0.55 k ns after a core clock edge, the
+       core running) swept over ``MEM_DATA`` byte and halfword writes into ITCM, X and Y DTCM
+       (16 phases from the queueing of the transfer, 24 from the debug request at the arbiter,
+       per TCM) and over word reads of the AXI space (read latency 24; 48 phases from the AR
+       handshake, 16 from the queueing, 16 from the BIU debug request at the BIU): a transfer
+       complete before the reset is not repeated,
+       one not complete is performed again after it at the reset values of ``MEM_ADDR`` (0)
+       and ``MEM_CTRL`` (word), so the word at address 0 takes its data (a write) or a read
+       returns that word; the target word holds its old value or the merge, never part of it;
+       the access repeated after the reset gives the merge or the AXI word, and a read of a
+       second AXI word after the reset returns that word (no response of the abandoned read);
+       every transfer completes, the scoreboard stays in step, the program ends normally
+       (doc/debug.rst, Resets, "Debug reset, core running"; Register map)
+     - dbg_reset_tcm_wr, dbg_reset_axi_rd
      - N S
      - \-
    * - FP state with ``mstatus.FS`` Off: fflags, frm and fcsr reads and writes refused with
@@ -1516,6 +1534,21 @@ changes, ``dbg_reset``, ``dbg_reset_cmd``, ``dbg_ebreak``, ``dbg_halt``, ``dbg_s
 ``reset_mid_stbuf`` pass in both configurations and ``trc_ram_apb`` in both (the other rows
 were not run again on these benches). The four sweeps also pass in npu-control with a 7.31 ns
 debug clock and at the debug-clock phases 0 and 5555 ps (eight runs, not in the suite).
+
+Debug reset over memory accesses (``dbg_reset_tcm_wr``, ``dbg_reset_axi_rd``) and the
+reset-crossing checker extended to every debug output into the core, run on benches built from
+this tree: both new tests fail in both configurations, at a change between core clock edges.
+``dbg_reset_tcm_wr``: ``lb_inval_o`` as ``od_core`` takes it falls 0.3 ns after a clock edge at
+an ITCM write phase (npu-control 23146550 ps, sensor-hub 22849050 ps). ``dbg_reset_axi_rd``:
+the BIU debug request's valid falls between edges (npu-control 58179600 ps, + 0.85 ns, in the
+queue-referenced sweep; sensor-hub 70514050 ps, + 0.3 ns, in the sweep from the BIU request,
+after its 64 AR- and queue-referenced phases passed every check). No sequence check (WRONG
+line) failed before those points. With the checker only printing (a bench not kept), the AXI
+sweep's 80 phases pass every check of the sequence in npu-control; the TCM sweep shows
+``lb_inval_o`` three times and then the ITCM debug request falling before its grant, which
+stops the run at ``od_tcm_arb``'s assertion ``a_dbg_stable`` (request held until granted).
+The existing debug tests (``dbg_*``, ``trc_dbg_*``, ``ecc_dbg``; 37 per configuration) pass
+with the extended checker in both configurations, no change between edges.
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 asserted in the single write cycle of a debug write (the page leaves its outcome open), an

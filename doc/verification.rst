@@ -85,10 +85,18 @@ Environment architecture
          od_trace_checker  (a retire listener; +trc_en or +trc_sw) --> od_trace_sink on
                           trace_o / trace_ready_i; the trace RAM over the APB agent or from
                           the program's loads; od_trc_dec (C++ decoder over DPI)
-         od_dbg_rdc_checker  (every test) the halt request and CTRL.EBREAK_HALT at od_core's
-                          ports change only at rising core clock edges while the core is out
-                          of reset (probes of od_tb_dbg_probe.svh); a change between edges
-                          is an asynchronous change reaching core flops and fails the test
+         od_dbg_rdc_checker  (every test) every debug output into the core clock domain,
+                          where its receiver takes it, changes only at rising core clock
+                          edges while the core is out of reset (probes of
+                          od_tb_dbg_probe.svh): at od_core's ports the halt request,
+                          CTRL.EBREAK_HALT, the interrupt mask, the issue block, the
+                          watchpoint hits, the GPR, FPR, CSR and debug-PC ports, the
+                          loop-buffer read and its invalidation; the three TCM debug
+                          requests at their arbiters and the BIU debug request at the BIU
+                          (every field); the run commands of od_dbg_access at od_dbg_run. A
+                          change of any bit between edges is an asynchronous change
+                          reaching core flops and fails the test; the log's summary line
+                          counts such changes per signal
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once

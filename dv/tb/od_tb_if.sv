@@ -1,6 +1,7 @@
 // od_tb_if: the signals the class-based environment sees: clocks, resets, reset-sampled inputs,
 // the retire bundle and the status outputs of od_dsp_top; the two AXI4 ports with the
-// sampling strobe of the bus agents; and an observation of the Y DTCM bank arbiter.
+// sampling strobe of the bus agents; an observation of the Y DTCM bank arbiter; and probes of
+// the interrupt path and of the debug outputs into the core.
 // The model-only bench (tb_ref_only) compiles this interface without the design's files: it
 // then takes od_axi_pkg (the structs of the AXI ports) from here. The full bench has compiled
 // od_axi_pkg with the design already (its typedef header defines OD_AXI_TYPEDEF_SVH).
@@ -118,9 +119,31 @@ interface od_tb_if (
   // store buffer (od_dsp_top): full, and a drain request to the ITCM
   logic                      sb_full;
   logic                      sb_itcm_drain;
-  // Debug controls as the core takes them (dv/tb/od_tb_dbg_probe.svh, read only): the halt
-  // request and CTRL.EBREAK_HALT at od_core's ports, and the core's synchronized reset
+  // Debug outputs as their core-clock receivers take them (dv/tb/od_tb_dbg_probe.svh, read
+  // only), for od_dbg_rdc_checker: the run control and configuration at od_core's ports (halt
+  // request, CTRL.EBREAK_HALT, interrupt mask, issue block, watchpoint hits), the register
+  // ports, the loop-buffer read and invalidation at od_core's ports, the TCM debug requests at
+  // the three arbiters, the BIU debug request at the BIU, the run commands of the access port
+  // at od_dbg_run; and the core's synchronized reset. A struct is carried as its bits,
+  // zero-extended to DbgProbeW.
+  localparam int unsigned    DbgProbeW = 128;
   logic                      dbg_core_halt_req;
   logic                      dbg_core_ebreak_halt;
+  logic                      dbg_core_irq_mask;
+  logic [1:0]                dbg_core_issue_block;
+  logic [3:0]                dbg_core_wp_hit;
+  logic [DbgProbeW-1:0]      dbg_core_gpr_req;
+  logic [DbgProbeW-1:0]      dbg_core_fpr_req;
+  logic [DbgProbeW-1:0]      dbg_core_csr_rd_req;
+  logic                      dbg_core_csr_rd_we;
+  logic [DbgProbeW-1:0]      dbg_core_csr_wr;
+  logic [DbgProbeW-1:0]      dbg_core_dpc_wr;
+  logic [DbgProbeW-1:0]      dbg_core_lb_rd;       // {read, set, way}
+  logic                      dbg_core_lb_inval;
+  logic [DbgProbeW-1:0]      dbg_itcm_req;
+  logic [DbgProbeW-1:0]      dbg_xdtcm_req;
+  logic [DbgProbeW-1:0]      dbg_ydtcm_req;
+  logic [DbgProbeW-1:0]      dbg_biu_req;
+  logic [2:0]                dbg_run_cmd;          // {halt, resume, step}
   logic                      core_rst_n;
 endinterface

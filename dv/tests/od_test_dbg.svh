@@ -9,9 +9,10 @@
 //                          (loops, loop buffer and interrupts under debug); reset_cmd, fs,
 //                          irq_chain, mem_force (commands in reset, FP state, handlers, forced
 //                          slot); ecc (TCM words with ECC errors); reset_read, reset_trace,
-//                          reset_ebreak, reset_hor (reset sweeps: a core reset across a
-//                          memory read and a trace-window access, a debug reset across an
-//                          EBREAK halt and halt on reset)
+//                          reset_ebreak, reset_hor, reset_tcm_wr, reset_axi_rd (reset
+//                          sweeps: a core reset across a memory read and a trace-window
+//                          access, a debug reset across an EBREAK halt, halt on reset, TCM
+//                          partial writes and AXI-space reads)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -155,6 +156,16 @@ class od_test_dbg extends od_test_base;
       end
       "reset_hor": begin
         od_test_dbg_reset_hor s;
+        s = new();
+        return s;
+      end
+      "reset_tcm_wr": begin
+        od_test_dbg_reset_tcm_wr s;
+        s = new();
+        return s;
+      end
+      "reset_axi_rd": begin
+        od_test_dbg_reset_axi_rd s;
         s = new();
         return s;
       end
