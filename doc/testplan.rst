@@ -1392,16 +1392,23 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - \-
    * - a debug reset alone (three debug cycles, 0.3 + 0.55 k ns after a core clock edge, the
        core running) swept over ``MEM_DATA`` byte and halfword writes into ITCM, X and Y DTCM
-       (16 phases from the queueing of the transfer, 24 from the debug request at the arbiter,
-       per TCM) and over word reads of the AXI space (read latency 24; 48 phases from the AR
-       handshake, 16 from the queueing, 16 from the BIU debug request at the BIU): a transfer
-       complete before the reset is not repeated,
-       one not complete is performed again after it at the reset values of ``MEM_ADDR`` (0)
-       and ``MEM_CTRL`` (word), so the word at address 0 takes its data (a write) or a read
-       returns that word; the target word holds its old value or the merge, never part of it;
+       (per TCM 16 phases from the queueing of the transfer, 32 from the operation start of
+       ``od_dbg_exec``, 16 from the debug request at the arbiter) and over word reads of the AXI
+       space (read latency 24; 48 phases from the AR handshake, 16 from the queueing, 16 from
+       the BIU debug request at the BIU): a transfer complete before the reset is not
+       repeated, one not complete is performed again after it at the reset values of
+       ``MEM_ADDR`` (0) and ``MEM_CTRL`` (word), so the word at address 0 takes its data (a
+       write) or a read returns that word, and both registers read their reset values after
+       the reset; an operation accepted by the access port for certain (its request presented
+       at the reset, an AR handshake taken, or started by ``od_dbg_exec`` three or more core
+       cycles before the reset) runs to its end without a result: the target word holds the
+       merge, the AXI read is made once on the master port; otherwise the target word holds
+       its old value or the merge, never part of it, and the AXI read is made at most once;
        the access repeated after the reset gives the merge or the AXI word, and a read of a
        second AXI word after the reset returns that word (no response of the abandoned read);
-       every transfer completes, the scoreboard stays in step, the program ends normally
+       every transfer completes, the scoreboard stays in step, the program ends normally; the
+       TCM sweep must meet a presented request and a certain acceptance before the transfer's
+       end in every TCM, the AXI sweep a presented BIU request and a reset after the AR
        (doc/debug.rst, Resets, "Debug reset, core running"; Register map)
      - dbg_reset_tcm_wr, dbg_reset_axi_rd
      - N S
@@ -1535,24 +1542,25 @@ changes, ``dbg_reset``, ``dbg_reset_cmd``, ``dbg_ebreak``, ``dbg_halt``, ``dbg_s
 were not run again on these benches). The four sweeps also pass in npu-control with a 7.31 ns
 debug clock and at the debug-clock phases 0 and 5555 ps (eight runs, not in the suite).
 
-Debug reset over memory accesses (``dbg_reset_tcm_wr``, ``dbg_reset_axi_rd``) and the
-reset-crossing checker extended to every debug output into the core, run on benches built from
-this tree: both new tests fail in both configurations, at a change between core clock edges.
-``dbg_reset_tcm_wr``: ``lb_inval_o`` as ``od_core`` takes it falls 0.3 ns after a clock edge at
-an ITCM write phase (npu-control 23146550 ps, sensor-hub 22849050 ps). ``dbg_reset_axi_rd``:
-the BIU debug request's valid falls between edges (npu-control 58179600 ps, + 0.85 ns, in the
-queue-referenced sweep; sensor-hub 70514050 ps, + 0.3 ns, in the sweep from the BIU request,
-after its 64 AR- and queue-referenced phases passed every check). No sequence check (WRONG
-line) failed before those points. With the checker only printing (a bench not kept), the AXI
-sweep's 80 phases pass every check of the sequence in npu-control; the TCM sweep shows
-``lb_inval_o`` three times and then the ITCM debug request falling before its grant, which
-stops the run at ``od_tcm_arb``'s assertion ``a_dbg_stable`` (request held until granted).
-The existing debug tests (``dbg_*``, ``trc_dbg_*``, ``ecc_dbg``; 37 per configuration) pass
-with the extended checker in both configurations, no change between edges.
+Debug reset over memory accesses (``dbg_reset_tcm_wr``, ``dbg_reset_axi_rd``), run on benches
+built from this tree: both pass in both configurations, with no WRONG line and no debug output
+changing between core clock edges. The TCM sweep (192 phases) puts, in ITCM, X DTCM and Y DTCM,
+11, 9 and 8 resets inside a presented request and 45, 43 and 44 after a certain acceptance
+before the transfer's end in npu-control (sensor-hub: 9, 8, 8 and 44, 43, 42); 54, 53 and 54
+writes took place before the repetition and 10, 11 and 10 did not (sensor-hub: 53, 53, 52 and
+11, 11, 12), each of those in a phase where the page allows either. The AXI sweep (80 phases)
+has 43 resets between the AR handshake and the transfer's end and 8 inside a presented BIU
+request in both configurations. On a scratch copy with ``rtl/debug`` and ``rtl/trace`` of the
+design before the access port took the debug reset at clock edges (npu-control, not kept), both
+tests fail on the reset-crossing checker: the ITCM debug request changes 0.85 ns after a core
+clock edge (15354600 ps) and the BIU debug request 1.95 ns after one (65880700 ps). With this
+bench the debug tests ``dbg_*`` and ``trc_dbg_*`` (38 per configuration) pass in both
+configurations; ``ecc_dbg`` was not run again.
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
-asserted during a debug write (the page: a write that the access port has accepted completes), an
-interrupt request that arrives during a step (``dbg_irq_chain`` has its source pending before
+during a register access, a loop-buffer read or a run command (the page: an accepted one takes
+its usual cycles), a debug reset while a BIU write waits for its response, an interrupt request
+that arrives during a step (``dbg_irq_chain`` has its source pending before
 the step), metastability (the simulation samples exactly), and the single step across a loop
 end and the debug tests of loops, the loop buffer and interrupts (their own rows).
 

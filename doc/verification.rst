@@ -96,7 +96,9 @@ Environment architecture
                           (every field); the run commands of od_dbg_access at od_dbg_run. A
                           change of any bit between edges is an asynchronous change
                           reaching core flops and fails the test; the log's summary line
-                          counts such changes per signal
+                          counts such changes per signal. The same probes give the
+                          debug-reset sweeps (dbg_reset_tcm_wr, dbg_reset_axi_rd) the
+                          operation start of od_dbg_exec as a time reference
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once

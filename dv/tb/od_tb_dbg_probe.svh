@@ -5,7 +5,8 @@
 // the debug requests of the three TCM arbiters and of the BIU, and the run commands of the
 // access port at od_dbg_run; and the core's reset after its synchronizer (od_dsp_top
 // rst_core_n, doc/integration.rst, Clocks and resets), for the reset-crossing checker
-// od_dbg_rdc_checker. A struct is carried as its bits, zero-extended to tb_if.DbgProbeW.
+// od_dbg_rdc_checker; and the start of an operation of od_dbg_exec (doc/debug.rst, Resets), for
+// the debug-reset sweeps. A struct is carried as its bits, zero-extended to tb_if.DbgProbeW.
   localparam int unsigned DbgProbeBits[7] = '{
       $bits(od_tcm_pkg::od_itcm_req_t),
       $bits(od_tcm_pkg::od_dtcm_req_t),
@@ -46,3 +47,4 @@
                                        dut.u_dbg.u_core.u_run.cmd_resume_i,
                                        dut.u_dbg.u_core.u_run.cmd_step_i};
   assign tb_if.core_rst_n           = dut.rst_core_n;
+  assign tb_if.dbg_exec_op_start    = dut.u_dbg.u_core.op_start;

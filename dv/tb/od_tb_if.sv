@@ -125,7 +125,8 @@ interface od_tb_if (
   // ports, the loop-buffer read and invalidation at od_core's ports, the TCM debug requests at
   // the three arbiters, the BIU debug request at the BIU, the run commands of the access port
   // at od_dbg_run; and the core's synchronized reset. A struct is carried as its bits,
-  // zero-extended to DbgProbeW.
+  // zero-extended to DbgProbeW. For the debug-reset sweeps: the start of an operation of
+  // od_dbg_exec, before its synchronizer into od_dbg_access.
   localparam int unsigned    DbgProbeW = 128;
   logic                      dbg_core_halt_req;
   logic                      dbg_core_ebreak_halt;
@@ -146,4 +147,5 @@ interface od_tb_if (
   logic [DbgProbeW-1:0]      dbg_biu_req;
   logic [2:0]                dbg_run_cmd;          // {halt, resume, step}
   logic                      core_rst_n;
+  logic                      dbg_exec_op_start;
 endinterface

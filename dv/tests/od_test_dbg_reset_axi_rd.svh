@@ -10,17 +10,22 @@
 //     0.7 or 1.9 ns after a rising core clock edge (alternately)
 //   * queue reference: 4q core cycles after the read is queued, q = 0 .. 15, 0.3 + 0.55 k ns
 //     after a rising edge (k = q mod 4)
-//   * request reference: d = 0 .. 3 core cycles after the rising core clock edge that first
-//     sees the BIU debug request valid at the BIU (the probe of od_tb_if), each at
-//     0.3 + 0.55 k ns after a rising edge, k = 0 .. 3 (the request is held until its grant,
-//     which can come in the cycle it is presented)
+//   * request reference: d = 0 .. 3 core cycles after the rising core clock edge after which the
+//     BIU debug request shows at the BIU (the probe of od_tb_if), each at 0.3 + 0.55 k ns after
+//     a rising edge, k = 0 .. 3 (the request is held until its grant, which can come in the
+//     cycle it is presented)
 // What the page gives, checked after each reset (od_test_dbg_reset_mem): the transfer completes
 // without PSLVERR with the word when it had completed before the reset, else with the word at
-// address 0 (performed again as a word read at MEM_ADDR 0); the word at address 0 is unchanged.
-// Then a read of a second word (AxiBase + 0x400 + 4p, CompWord(p)) must return that word (not a
-// response of the abandoned read), and the read is repeated and must return AxiWord(p). The
-// sweep must put the reset between the AR handshake and the completion of the transfer, and
-// inside a presented BIU debug request, at least once each.
+// address 0 (performed again as a word read at MEM_ADDR 0; the result of the read is dropped);
+// MEM_ADDR and MEM_CTRL read their reset values; the word at address 0 is unchanged. The read
+// runs on the master port at most once (an operation is never performed again), and exactly once
+// when the access port had accepted it for certain: its BIU request was presented or its AR
+// handshake had taken place at the reset, od_dbg_exec had started it three or more core cycles
+// before, or the transfer had completed. Then a read of a second word (AxiBase + 0x400 + 4p,
+// CompWord(p)) must return that word (not a response of the abandoned read), and the read is
+// repeated and must return AxiWord(p). The sweep must put the reset between the AR handshake
+// and the completion of the transfer, and inside a presented BIU debug request, at least once
+// each.
 class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
 
   localparam bit [31:0] AxiBase = 32'h8000_1000;
@@ -31,7 +36,6 @@ class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
   localparam int unsigned NumReqDelay = 4;
   localparam int unsigned NumOffsets = 4;
   localparam int unsigned NumPhases = NumArDelay + NumQueue + NumReqDelay * NumOffsets;
-  localparam int unsigned BiuValid = $bits(od_dbg_pkg::od_dbg_biu_req_t) - 1;
 
   typedef enum int unsigned {
     REF_AR,
@@ -41,12 +45,30 @@ class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
 
   int unsigned n_after_ar;        // resets between the AR handshake and the transfer's end
   int unsigned n_req_inside;      // resets asserted while the BIU debug request was presented
+  bit [31:0]   ar_line;           // 64-bit line of the read of the current phase
+  int unsigned n_ar_line;         // AR handshakes on the master port for that line
 
   function new();
     super.new("reset_axi_rd");
     n_after_ar = 0;
     n_req_inside = 0;
+    ar_line = '0;
+    n_ar_line = 0;
   endfunction
+
+  // AR handshakes of the current phase's line, taken at the edge after the strobe that sees
+  // valid and ready (the program makes no AXI access: every other AR is a debug read too)
+  task count_ar();
+    fork
+      forever begin
+        @(posedge vif.smp);
+        if (vif.axim_req.ar_valid && vif.axim_rsp.ar_ready &&
+            (vif.axim_req.ar.addr & ~32'h7) == ar_line) begin
+          n_ar_line++;
+        end
+      end
+    join_none
+  endtask
 
   static function bit [31:0] axi_word(int unsigned p);
     return {8'hA5, 8'(p), 8'h3C, 8'(8'h80 ^ 8'(p))};
@@ -93,9 +115,10 @@ class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
     bit done_before;
     bit unsure;
     bit in_req;
+    bit sure;
+    bit seen;
     bit e;
     bit ok;
-    int unsigned n;
     string what;
     addr = AxiBase + 4 * p;
     what = $sformatf("AXI read of %08h, reset %0d core cycles after the %s + %0d ps", addr, delay,
@@ -106,14 +129,12 @@ class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
     t.addr = api::MEM_DATA;
     t.write = 1'b0;
     seen_ar = 1'b0;
+    ar_line = addr & ~32'h7;
+    n_ar_line = 0;
     start_xfer(t);
     if (rf == REF_REQ) begin
-      n = 0;
-      while (!vif.dbg_biu_req[BiuValid] && !t.done && n < AnswerLimit) begin
-        @(posedge vif.clk);
-        n++;
-      end
-      check(vif.dbg_biu_req[BiuValid], {what, ": the BIU debug request was not seen"});
+      wait_shown(t, SHOW_BIU, seen);
+      check(seen, {what, ": the BIU debug request was not seen"});
     end
     if (rf == REF_AR) begin
       // the AR handshake is taken at the edge after the strobe that sees valid and ready
@@ -124,14 +145,23 @@ class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
       end
       check(seen_ar, {what, ": the read completed without an AR handshake on the master port"});
     end
-    repeat (delay) @(posedge vif.clk);
-    #(real'(off_ps) * 1ps);
-    in_req = vif.dbg_biu_req[BiuValid];
+    if (rf == REF_REQ) begin
+      at_delay(t_shown, delay, off_ps);
+    end else begin
+      repeat (delay) @(posedge vif.clk);
+      #(real'(off_ps) * 1ps);
+    end
+    in_req = shown(SHOW_BIU);
     reset_now(t, 0, done_before, unsure);
+    sure = in_req || seen_ar || n_ar_line != 0 || started_early || (done_before && !unsure);
     if (in_req) n_req_inside++;
     if (rf == REF_AR && !done_before) n_after_ar++;
     wait_answer(t, what, ok);
     if (!ok) return;
+    outcome(n_ar_line == 1 || (n_ar_line == 0 && !sure),
+            $sformatf("%s: %0d AR handshakes for the read's line, expected %s", what, n_ar_line,
+                      sure ? "1 (the access port had accepted it)" : "0 or 1"));
+    check_mem_regs(what);
     want = done_before ? axi_word(p) : word0;
     outcome(t.rdata == want || (unsure && (t.rdata == axi_word(p) || t.rdata == word0)),
             $sformatf("%s: PRDATA %08h, expected %08h (%s)", what, t.rdata, want,
@@ -145,6 +175,7 @@ class od_test_dbg_reset_axi_rd extends od_test_dbg_reset_mem;
   virtual task body();
     setup();
     if (env.st.done) return;
+    count_ar();
     for (int unsigned d = 0; d < NumArDelay; d++) begin
       phase(d, REF_AR, d, (d % 2 != 0) ? 1900 : 700);
       if (env.st.done) return;
