@@ -264,8 +264,8 @@ offset             name        access       content
 
 Debugger software: ``sw/include/od_dbg_regs.h`` gives the offsets and fields of this map. The trace
 window is not part of ``od_dbg``: ``od_dsp_top`` gives the transfers of ``PADDR[15:11] = 00111``
-to ``od_trace_apb``; its error answers (unlisted offset, read of a write-only field, partial
-strobes) are PSLVERR without a change of ``ERR``.
+to ``od_trace_apb``; its error answers (unlisted offset, misaligned ``PADDR``, partial strobes,
+an access during a core reset) are PSLVERR without a change of ``ERR``.
 
 Floating-point state and ``mstatus.FS``. The FPR window is a port of the FPR file, like the GPR
 window: it reads and writes f0 to f31 of a halted core whatever ``mstatus.FS`` holds, Off
@@ -683,11 +683,8 @@ access), ``mem`` (all sizes and regions with random grants and latencies, runnin
 auto-increment blocks, loop-buffer invalidations), ``reset`` (core reset during a TCM grant wait
 and a BIU response wait, of a halted core, debug reset of a halted core and during a transfer,
 24 random resets of either or both sides under random traffic) and ``random`` (a mixed random
-sequence with every check). Measured figures are in the latency table above. Result on the
-current RTL: 20 of 20 runs pass. The 100 runs of every test on five further seeds in both
-configurations passed on an earlier RTL (before the in-reset ``CMD`` answers, the EBREAK_HALT
-change and the debug-reset handling of the configuration, run control and access port) and were
-not repeated.
+sequence with every check). Measured figures are in the latency table above. Result:
+20 of 20 runs pass (``dv/unit/debug/run.sh``, one seed per test and configuration).
 Six one-line faults planted in the RTL (no breakpoint skip after a step, a breakpoint that
 ignores the empty-pipeline condition, a step that lets the younger instruction issue, no size
 bits in the watchpoint compare, a fixed auto-increment of 4, no abort on a core reset) were each
@@ -695,8 +692,8 @@ caught by the test named for the feature; one more (RESUME answering before the 
 the halted state) is not observable at these clock ratios, because the response crossing takes
 longer than the core needs to leave the halted state.
 
-The testbench and its models were written by the designer of the unit, from this page; a second
-engineer has not reviewed them. The bench's core model drives ``ebreak_i`` low and does not
+This bench is written from this page and checks the unit alone; the unit's verification in
+``od_dsp_top`` is the top-level debug tests of the test plan. The bench's core model drives ``ebreak_i`` low and does not
 model the EBREAK halt; its ``regs`` test checks the two CTRL bits. Not covered by this bench:
 the unit inside ``od_dsp_top`` with the real pipeline, ``od_tcm_arb`` arbitration with debug
 requests and the BIU debug port (the top-level debug tests of the test plan exercise those),

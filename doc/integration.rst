@@ -149,8 +149,9 @@ synchronously by ``od_rst_sync``. Three synchronizers:
 instance                   reset pin       clock      resets
 =========================  ==============  =========  ==========================================
 ``u_rst_sync_core``        ``rst_ni``      ``clk_i``  the core, the TCMs, the AXI slave, the BIU,
-                                                      the interrupt controller; the debug run
-                                                      control and access port (with the next)
+                                                      the interrupt controller, the trace
+                                                      encoder; the debug run control and access
+                                                      port (with the next)
 ``u_rst_sync_dbg``         ``dbg_rst_ni``  debug      the APB slave and the debug-side ends of
                                                       the debug crossings
 ``u_rst_sync_dbg_core``    ``dbg_rst_ni``  ``clk_i``  the core-side ends of the debug and trace
@@ -165,7 +166,8 @@ The debug reset is independent of the core reset: a core reset keeps the debug c
 (breakpoints, watchpoints, halt on reset) and the crossings, a debug reset alone releases a
 halted core and leaves the core running (doc/debug.rst, Resets). The only clock-domain
 crossings are the two handshake crossings of the debug unit (request and response word) and its
-status synchronizer, all common cells (``od_cdc_handshake``, ``od_sync``). Interrupt inputs are
+status synchronizer, and the two handshake crossings of the trace window's APB bridge, all common
+cells (``od_cdc_handshake``, ``od_sync``; the table of syn/od_xing.tcl). Interrupt inputs are
 asynchronous and pass through ``od_sync`` (two flops) before edge detection.
 
 Memory map

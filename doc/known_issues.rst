@@ -584,6 +584,20 @@ Known weaknesses
   chance (about one named stream in six failed before the ECC sources too), and the two new
   sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
   testbench, nesting ladder); 22 of 22 pass.
+* Debug unit and trace window, reset assertion near a clock edge (found by reading the RTL; no
+  test): a core reset clears ``done_q``, ``armed_q`` and ``live_q`` of ``od_dbg_access`` and
+  ``a_done_q`` of ``od_trace_regs`` through separate flops, so while it asserts ``accept`` or
+  ``a_take`` can pulse and load the result registers, which have no reset; the executor or the
+  bridge could then return a word loaded by that pulse with a done flag that crossed before the
+  reset. A debug reset can likewise pulse ``start`` of ``od_dbg_exec`` and ``c_start`` of
+  ``od_trace_apb`` and load a word not yet started into the configuration, which is cleared two
+  to three cycles later. ``rst_both_n`` (``od_dbg_core``, ``od_trace``, ``od_trace_regs``) is an OR
+  of the two resets outside the common cells: a release of one as the other asserts can give a
+  short pulse.
+* Trace window, APB access under core-local traffic: ``od_trace_regs`` takes an APB access only
+  in a cycle without a core-local request, with no starvation limit, so a program that issues a
+  core-local access every cycle holds the APB transfer (PREADY low) as long as it does
+  (doc/trace.rst does not say so; found by reading the RTL).
 * Trace test ``trc_fullrate``: the bench halts the core over the debug port before it reads the
   RAM back, and the program, run again from ``_start`` after its end, would enable the trace
   about 1.8 us after the halt is seen (npu-control): a race the halt wins with margin but not

@@ -471,10 +471,11 @@ Pipeline
    cycle into the word FIFO; pads on flush.
 5. ``od_trace_sink``: the word FIFO, the RAM (``od_ram_1p``, ``Cfg.trace_ram_bytes / 8`` words
    of 64 bits), the write pointer and flags, and the port.
-6. ``od_trace_regs``: the registers, the core-local port and the core side of the APB bridge,
-   with the reset-domain synchronizers of the bridge's request and of the debug reset (below);
-   ``od_trace_apb``: the APB slave in the debug clock domain with two ``od_cdc_handshake`` and,
-   in the core clock, the reset-domain synchronizer of the register block's answer (below).
+6. ``od_trace_regs``: the registers, the core-local port and the APB accesses' answer state,
+   with the reset-domain synchronizer of the bridge's request (the debug reset comes
+   synchronized from the debug unit, below); ``od_trace_apb``: the APB bridge, the slave in the
+   debug clock domain with two ``od_cdc_handshake`` and its core side with the reset-domain
+   synchronizer of the register block's answer (below).
 
 Registers
 ---------

@@ -4,9 +4,10 @@
 # between them, the crossing words included. Each crossing of the design is constrained by name
 # in syn/od_xing.tcl (its table: the request and response words of the debug unit and of the
 # trace unit's APB window (od_cdc_handshake), the status bits and the interrupt inputs (od_sync),
-# the reset-domain synchronizer of od_dbg_core), and any other path between the clocks stays
-# timed at the default relationship of the two periods (2.5 ns), so a crossing that does not go
-# through the common cells shows up in the report as a path of about one core period. The debug
+# the reset-domain synchronizers of the debug unit and the trace window), and any other path
+# between the clocks stays timed at the default relationship of the two periods (2.5 ns), so a
+# crossing that does not go through the common cells shows up in the report as a path of about
+# one core period. The debug
 # reset is released by od_rst_sync in each clock (below).
 # Every data port gets a maximum input or output delay of 30 % of its clock period (the setup
 # budget an integrating SoC leaves at the block boundary) and a minimum delay (the hold budget,
