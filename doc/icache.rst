@@ -29,7 +29,9 @@ Summary
   cost of a miss is ``L + 3`` cycles over a hit (``L``: the slave's AR-to-first-R latency).
 * Two line-fill buffers: a redirect away from a miss does not wait for its burst; the next miss
   issues at once (within the BIU's read credits) and the old line still fills.
-* Next-line prefetch of one line under a control bit (``odicctl.PFEN``).
+* Next-line prefetch of one line under a control bit (``odicctl.PFEN``), decided with its
+  demand miss into the second buffer; a miss that follows before one of the two lines is complete
+  and written waits for a buffer.
 * Replacement: one LRU bit per set among the ways the allocation mask allows and the lock mask
   does not lock. A locked way is never replaced and survives FENCE.I and invalidate-all.
 * Maintenance through machine CSRs 0x7C8 to 0x7CD: control (enable, prefetch, parity check,
@@ -264,8 +266,32 @@ issues a burst for line ``X + 1`` (critical fetch line 0, ``prefetch`` set) in t
 all of these hold: ``X + 1`` missed in the same lookup (the other set bank's tags; a tag whose
 parity fails counts as missing only with ``odicctl.PCHK`` set, and its line is cleared: section
 Parity errors), no fill buffer holds it, a second buffer is free, ``X + 1`` is in the same 4 KB
-page as ``X``, is not in the non-cacheable window, and a way is a candidate. A prefetch answers no
-request: its line is written into the arrays when complete. It is counted as a prefetch event.
+page as ``X``, is not in the non-cacheable window, a way is a candidate, and no ``odicpf``
+prefetch is pending (below). A prefetch answers no request: its line is written into the arrays
+when complete. It is counted as a prefetch event when its burst is registered.
+
+The decision is made in the miss's L2 cycle only, from that lookup's tags and registered state;
+a prefetch whose conditions do not all hold then is not issued later. With two fill buffers,
+"no fill buffer holds ``X + 1``, a second buffer is free" is "no fill buffer is busy" in that
+cycle (a buffer freed in that cycle is still busy, as for the demand miss): the demand miss takes
+buffer 0 and the prefetch buffer 1, both in that cycle, so no later request can take the
+prefetch's buffer, and a request for ``X + 1`` finds it in its buffer and does not miss. The
+burst is registered in the cycle the BIU takes the demand burst (the fill request holds one
+burst, held until taken: Interfaces): in the next cycle when the BIU takes the demand burst
+there, as in the miss sequence (``fill_req_o`` valid with the prefetch two cycles after the
+miss's L2 cycle), else in the cycle it does, so the prefetch burst follows the demand burst
+directly and no other request comes between them.
+
+``odicpf`` and the next-line prefetch: a next-line prefetch is not decided while an ``odicpf`` is
+pending, from ``w + 1`` (its command register, section Maintenance operations) until its burst is
+taken by the BIU or its probe found nothing to do (the span in which ``odicctl.PFBUSY`` reads 1
+for it): the explicit prefetch keeps its claim on the second buffer and is not delayed by a
+speculative one. Conversely an ``odicpf`` whose probe compares after a next-line prefetch was
+decided is done when a fill buffer holds its line (``X`` or ``X + 1``); otherwise it waits for a
+free buffer as any ``odicpf`` does (section Maintenance operations) and its burst follows the
+next-line burst. An ``odicpf`` never replaces a next-line prefetch (its buffer is allocated at
+the decision). ``odicctl.PFBUSY`` also reads 1 from the cycle after the decision of a next-line
+prefetch until the BIU takes its burst.
 
 Replacement and locking
 -----------------------

@@ -20,7 +20,7 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        tree and not taken, because it made every uncached
                                        fetch one cycle slower than the first release and no
                                        top-level program had run through line fills. The unit
-                                       bench passes all 74 of its seeds (37 per
+                                       bench passes 73 of its 74 seeds (37 per
                                        configuration; below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
@@ -98,16 +98,14 @@ Instruction-cache unit bench
 
 ``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-74 passed, 0 failed (37 seeds each): every seed passes, the ``timing`` figures included.
+73 passed, 1 failed (37 seeds each), the ``timing`` figures met. The failure is of the bench:
+``sensor/stress_slow`` (seed 24) ends its quiesce while the second single read of a bypass pair
+waits for the bus agent's ready (drawn with probability 0.25 per cycle there): the quiesce
+waits for an idle bus and ``FILLBUSY`` and ``PFBUSY`` at 0 for four reads, not for the requests
+still queued, and reports the request without a response. With the quiesce also waiting for
+the scoreboard's queue (run on a copy of the bench outside the tree), the seed passes.
 
 Open points of the unit:
-
-* A next-line prefetch is decided without the page's conditions "no fill buffer holds it, a
-  second buffer is free" (doc/icache.rst, Next-line prefetch): decided with one buffer left for
-  the demand miss, it waits for a buffer and is issued later (in ``stress_basic``, npu-control:
-  251 of 296 next-line prefetches decided with the other buffer busy), and its lines whose tag
-  parity fails are cleared at that decision. The bench does not check it (doc/unit_tb_icache.rst,
-  Not covered).
 
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first

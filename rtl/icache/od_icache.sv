@@ -115,7 +115,7 @@ module od_icache
   logic                                       st_pf_load;
   line_addr_t                                 st_pf_line;
   logic                                       ct_pf_load;
-  line_addr_t                                 ct_pf_line;
+  cl_addr_t                                   ct_pf_cl;
   logic         [   IC_WAYS-1:0][   Sets-1:0] valid;
   logic         [           1:0][IC_WAYS-1:0] perr_inv;
   logic         [           1:0][   IdxW-1:0] perr_set;
@@ -234,8 +234,9 @@ module od_icache
       .lkf_err_i       (lkf_err),
       .hold_o          (hold),
       .pf_load_o       (ct_pf_load),
-      .pf_line_o       (ct_pf_line),
+      .pf_cl_o         (ct_pf_cl),
       .pf_busy_i       (pf_busy),
+      .fill_busy_i     (fill_busy),
       .perr_o          (perr),
       .perr_n_o        (perr_n),
       .perr_pulse_o    (perr_pulse),
@@ -338,7 +339,7 @@ module od_icache
   );
 
   // -----------------------------------------------------------------------------------------------
-  // Fill buffers and the BIU side (the probe's prefetch replaces a next-line one)
+  // Fill buffers and the BIU side
   // -----------------------------------------------------------------------------------------------
   od_icache_fill #(
       .Cfg(Cfg)
@@ -359,7 +360,7 @@ module od_icache
       .pf_probe_i     (st_pf_load),
       .pf_probe_line_i(st_pf_line),
       .pf_load_i      (ct_pf_load),
-      .pf_line_i      (ct_pf_line),
+      .pf_cl_i        (ct_pf_cl),
       .pf_busy_o      (fill_pf_busy),
       .lk_line_i      (lkf_line),
       .lk_match_o     (lkf_match),

@@ -5,8 +5,9 @@
 // head when it needs one, else the entry after a head that answers this cycle, else fetch's
 // new request (its late F1 address) when it will be the head next cycle. The head answers when
 // each of its parts (one fetch line, two for a pair) is available from a fill buffer or hits in
-// its L2; a missing part allocates a fill buffer (one per cycle, with the next-line prefetch);
-// bypass entries are read as single beats in request order while every older entry is bypass.
+// its L2; a missing part allocates a fill buffer (one per cycle; a next-line prefetch decided
+// with it allocates the second); bypass entries are read as single beats in request order while
+// every older entry is bypass.
 // Latency: a hit answers in the cycle after its request; a miss L + 3 cycles later (doc).
 // Handshakes: req_ready_o is 1 (fetch keeps at most Cfg.axim_rd_outstanding outstanding);
 // rsp_o valid only; kill_i empties the queue of the requests accepted before it.
@@ -70,8 +71,9 @@ module od_icache_ctrl
     input  logic         [        1:0]              lkf_err_i,
     output logic         [     NL-1:0]              hold_o,
     output logic                                    pf_load_o,        // next-line prefetch
-    output line_addr_t                              pf_line_o,
+    output cl_addr_t                                pf_cl_o,          // ... of this line
     input  logic                                    pf_busy_i,        // a prefetch is pending
+    input  logic                                    fill_busy_i,      // a fill buffer is busy
     // Parity event (to the registers and the ECC status)
     output logic                                    perr_o,           // one or more events
     output logic         [        2:0]              perr_n_o,         // events (lines) this cycle
@@ -342,12 +344,16 @@ module od_icache_ctrl
     end
   end
 
-  // Only a miss in part A's line has the next line's tags in its lookup
+  // The prefetch is decided in the miss's L2 cycle or never. Only a miss in part A's line has the
+  // next line's tags in its lookup. No busy fill buffer: the demand miss takes one and a second
+  // is free, and no buffer holds the next line. No prefetch pending or in flight (PFBUSY): an
+  // odicpf keeps its claim on the second buffer. Every term but the tag compare and alloc_o is a
+  // register or a compare of registers.
   assign pf_load_o = ctl_i.pfen && alloc_o && (alloc_line_o[31:5] == h_a[31:5]) && !nl_present &&
                      (h_a[11:5] != '1) && !is_byp(
       {nl_cl, 2'b00}
-  ) && (ways_ok != '0) && !pf_busy_i;
-  assign pf_line_o = {nl_cl, 2'b00};
+  ) && (ways_ok != '0) && !pf_busy_i && !fill_busy_i;
+  assign pf_cl_o = nl_cl;
 
   // A line of the next set whose tag fails its parity counts as missing; when the prefetch is
   // decided it is cleared with its event, as a lookup clears one, so the prefetched line is never

@@ -4,13 +4,15 @@
 // it is empty, the bypass single read of the request queue on fill_req_o; the issue FIFO that
 // routes every beat, in issue order, to its buffer (wrap order from the critical fetch line) or
 // to the bypass beat output (dropped for reads issued before a kill); two lookup ports that tell
-// whether a buffer holds a fetch line and its beat; the prefetch: a probe's decision is
-// registered as the fill request at once when a buffer is free, else it is pending.
-// Latency: a demand allocation or a probe's prefetch in cycle t is on fill_req_o from t + 1; a
-// beat is visible to the lookup ports in the cycle it arrives. Handshakes: fill_req_o
-// valid/ready (a burst held until taken, a single read may be withdrawn); fill_rsp_i valid
-// only; alloc_i only with alloc_ok_o; a buffer is freed when complete, written (or not to be
-// written) and not held.
+// whether a buffer holds a fetch line and its beat; the prefetches: a probe's decision is
+// registered as the fill request at once when a buffer is free, else it is pending; a next-line
+// prefetch takes the second buffer in its demand miss's cycle, and its burst follows the demand's.
+// Latency: a demand allocation or a probe's prefetch in cycle t is on fill_req_o from t + 1, a
+// next-line prefetch from the cycle after the demand burst is taken; a beat is visible to the
+// lookup ports in the cycle it arrives. Handshakes: fill_req_o valid/ready (a burst held until
+// taken, a single read may be withdrawn); fill_rsp_i valid only; alloc_i only with alloc_ok_o,
+// pf_load_i only with alloc_i and no buffer busy; a buffer is freed when complete, written (or
+// not to be written) and not held.
 module od_icache_fill
   import od_pkg::*;
   import od_icache_pkg::*;
@@ -36,12 +38,13 @@ module od_icache_fill
     input  line_addr_t                          byp_line_i,
     output logic                                byp_taken_o,      // the BIU took it
     output od_line_rsp_t                        byp_beat_o,       // a live bypass beat (valid only)
-    // Prefetch: issued when a buffer is free, unless a buffer holds it; the probe's (odicpf)
-    // at once when it can, and it replaces a pending one; the next-line one is pending first
+    // Prefetch: the probe's (odicpf) at once when a buffer is free, else pending (a new one
+    // replaces it), dropped when a buffer holds its line; the next-line one only with alloc_i
+    // while no buffer is busy: it takes buffer 1 at once and its burst waits for the demand's
     input  logic                                pf_probe_i,       // odicpf probe: prefetch
     input  line_addr_t                          pf_probe_line_i,
     input  logic                                pf_load_i,        // next-line prefetch
-    input  line_addr_t                          pf_line_i,
+    input  cl_addr_t                            pf_cl_i,          // ... of this line
     output logic                                pf_busy_o,        // pending or not yet taken
     // Lookup ports (queue head parts)
     input  line_addr_t   [           1:0]       lk_line_i,
@@ -70,6 +73,7 @@ module od_icache_fill
 
   localparam int unsigned FifoDepth = Cfg.axim_rd_outstanding + 1;
   localparam int unsigned CntW = $clog2(FifoDepth + 1);
+  localparam logic NlIdx = 1'b1;  // the buffer of a next-line prefetch
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
@@ -105,6 +109,8 @@ module od_icache_fill
   end
 
   assign any_free  = !(&busy_q);
+  // With no buffer busy the demand miss takes buffer 0 (the lowest free) and a next-line
+  // prefetch decided with it takes buffer 1
   assign free_idx  = busy_q[0];
   assign busy_o    = |busy_q;
   assign wr_data_o = data_q[wr_idx_i];
@@ -119,15 +125,18 @@ module od_icache_fill
   line_addr_t freq_line_q;
   logic       freq_idx_q;  // its buffer
   logic       freq_free;  // the register can be loaded this cycle
-  logic       pf_q;
+  logic       pf_q;  // a probe's prefetch waits for a buffer
   line_addr_t pf_line_q;
+  logic       nl_q;  // a next-line prefetch's buffer is allocated, its burst waits
+  logic       nl_issue;  // ... and is registered this cycle
   logic       pf_match;  // a buffer holds the pending prefetch's line
   logic       pfp_match;  // a buffer holds the probe's line
   logic       pf_issue;  // the pending prefetch is registered
   logic       pfp_issue;  // the probe's prefetch is registered at once
   logic       pf_drop;
   logic       pfp_drop;
-  logic       load;
+  logic       load;  // the fill request register is loaded
+  logic       buf_alloc;  // ... with a request that allocates the lowest free buffer
   line_addr_t load_line;
   logic       taken;  // the BIU takes fill_req_o
 
@@ -143,18 +152,27 @@ module od_icache_fill
     end
   end
 
-  // A prefetch yields to a demand miss, is dropped when a buffer already holds its line and is
-  // cancelled by a demand miss of the same line. A probe's prefetch replaces the pending one.
+  // A probe's prefetch yields to a demand miss and to a next-line prefetch's waiting burst, is
+  // dropped when a buffer already holds its line and is cancelled by a demand miss of the same
+  // line; a new probe's prefetch replaces the pending one. The next-line prefetch needs no such
+  // test: it is decided with no buffer busy (so none holds its line), and with no probe's
+  // prefetch pending or in its compare (od_icache_ctrl). Its buffer is allocated in the demand
+  // miss's cycle, so no other request can take it, and its burst is registered in the cycle the
+  // demand burst is taken (the register holds one burst).
   assign pf_drop = pf_q && (pf_match || (alloc_i && (alloc_line_i[31:5] == pf_line_q[31:5])));
   assign pfp_drop  = pf_probe_i &&
                      (pfp_match || (alloc_i && (alloc_line_i[31:5] == pf_probe_line_i[31:5])));
-  assign pfp_issue = pf_probe_i && !pfp_drop && !alloc_i && alloc_ok_o;
-  assign pf_issue = pf_q && !pf_probe_i && !pf_drop && !alloc_i && alloc_ok_o;
-  assign load = alloc_i || pf_issue || pfp_issue;
+  assign nl_issue = nl_q && freq_free;
+  assign pfp_issue = pf_probe_i && !pfp_drop && !alloc_i && !nl_q && alloc_ok_o;
+  assign pf_issue = pf_q && !pf_probe_i && !pf_drop && !alloc_i && !nl_q && alloc_ok_o;
+  assign buf_alloc = alloc_i || pf_issue || pfp_issue;
+  assign load = buf_alloc || nl_issue;
 
   always_comb begin
     if (alloc_i) begin
       load_line = alloc_line_i;
+    end else if (nl_q) begin
+      load_line = {cl_q[NlIdx], 2'b00};
     end else if (pf_probe_i) begin
       load_line = pf_probe_line_i;
     end else begin
@@ -166,12 +184,14 @@ module od_icache_fill
     if (!rst_ni) begin
       freq_q <= 1'b0;
       pf_q   <= 1'b0;
+      nl_q   <= 1'b0;
     end else begin
       freq_q <= load || (freq_q && !fill_ready_i);
+      nl_q   <= pf_load_i || (nl_q && !nl_issue);
       if (pf_probe_i) begin
         pf_q <= !pfp_drop && !pfp_issue;
       end else begin
-        pf_q <= pf_load_i || (pf_q && !pf_drop && !pf_issue);
+        pf_q <= pf_q && !pf_drop && !pf_issue;
       end
     end
   end
@@ -179,19 +199,17 @@ module od_icache_fill
   always_ff @(posedge clk_i) begin
     if (load) begin
       freq_line_q <= load_line;
-      freq_idx_q  <= free_idx;
+      freq_idx_q  <= nl_issue ? NlIdx : free_idx;
       freq_pf_q   <= !alloc_i;
     end
     if (pf_probe_i) begin
       pf_line_q <= pf_probe_line_i;
-    end else if (pf_load_i) begin
-      pf_line_q <= pf_line_i;
     end
   end
 
-  assign pf_busy_o  = pf_q || (freq_q && freq_pf_q);
+  assign pf_busy_o  = pf_q || nl_q || (freq_q && freq_pf_q);
   assign evt_miss_o = alloc_i;
-  assign evt_pf_o   = pf_issue || pfp_issue;
+  assign evt_pf_o   = pf_issue || pfp_issue || nl_issue;
 
   always_comb begin
     fill_req_o = '0;
@@ -291,7 +309,7 @@ module od_icache_fill
     logic alloc_here;
     logic beat_here;
 
-    assign alloc_here = load && (free_idx == 1'(i));
+    assign alloc_here = (buf_alloc && (free_idx == 1'(i))) || (pf_load_i && (NlIdx == 1'(i)));
     assign beat_here  = beat_burst && (iss_head.idx == 1'(i));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -325,7 +343,7 @@ module od_icache_fill
 
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        cl_q[i] <= load_line[31:5];
+        cl_q[i] <= (pf_load_i && (NlIdx == 1'(i))) ? pf_cl_i : load_line[31:5];
       end
       if (beat_here) begin
         data_q[i][beat_pos] <= fill_rsp_i.data;
@@ -394,6 +412,19 @@ module od_icache_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dead_q <= single_q) && (single_q <= iss_count))
   else $error("od_icache_fill: bypass read counts out of range");
+
+  a_nl_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_load_i |-> (alloc_i && (busy_q == '0) && !pf_q && !pf_probe_i && !nl_q))
+  else $error("od_icache_fill: a next-line prefetch without its demand miss and a free buffer");
+
+  a_nl_no_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nl_q |-> (!alloc_i && !any_free))
+  else $error("od_icache_fill: a buffer allocated while a next-line burst waits");
+
+  a_nl_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nl_q |-> (freq_q && !freq_pf_q))
+  else $error("od_icache_fill: a next-line burst waiting without its demand burst");
 
   a_free_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_q[0] && !complete[0]) |-> !freed[0])
