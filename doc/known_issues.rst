@@ -20,7 +20,7 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        tree and not taken, because it made every uncached
                                        fetch one cycle slower than the first release and no
                                        top-level program had run through line fills. The unit
-                                       bench passes all 74 of its seeds (37 per
+                                       bench passes 78 of its 80 seeds (40 per
                                        configuration; below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
@@ -96,18 +96,27 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
 Instruction-cache unit bench
 ----------------------------
 
-``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
-is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-74 passed, 0 failed (37 seeds each): every seed passes, the ``timing`` figures included.
+``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run,
+builds included, takes under a minute on an idle machine). Run of this tree (both
+configurations, ``bash dv/unit/icache/run.sh``): 78 passed, 2 failed (40 seeds each; listed in
+dv/unit/known_failures.list); the ``timing`` figures are met. The failing seed, in both
+configurations:
+
+* ``nlpf_busy``: a next-line prefetch is decided without the page's condition "a second buffer is
+  free" (doc/icache.rst, Next-line prefetch): a demand miss of X while the other buffer still
+  fills an earlier miss takes the free buffer, and the burst for ``X + 1`` waits and is issued
+  when a buffer frees (with the redirect away from the earlier miss: X requested in cycle 59,
+  the burst for ``X + 1`` on ``fill_req_o`` in 98; with X after the earlier miss's answer: X in
+  275, the burst in 282), counted as a prefetch event; the line is then cached, so ``X + 1``
+  hits where the page gives a miss. In ``stress_basic`` (npu-control) 251 of 296 next-line
+  prefetches were decided with the other buffer busy; the lines whose tag parity fails are
+  cleared at that decision.
+
+``nlpf_held`` (a demand miss of X while a fill buffer holds ``X + 1``: no second burst for
+``X + 1``) and ``nlpf_free`` (both conditions hold: the burst for ``X + 1`` in the cycle after
+X's) pass in both configurations.
 
 Open points of the unit:
-
-* A next-line prefetch is decided without the page's conditions "no fill buffer holds it, a
-  second buffer is free" (doc/icache.rst, Next-line prefetch): decided with one buffer left for
-  the demand miss, it waits for a buffer and is issued later (in ``stress_basic``, npu-control:
-  251 of 296 next-line prefetches decided with the other buffer busy), and its lines whose tag
-  parity fails are cleared at that decision. The bench does not check it (doc/unit_tb_icache.rst,
-  Not covered).
 
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first

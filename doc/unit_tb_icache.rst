@@ -54,7 +54,8 @@ file                        content
 ``od_ic_dir.svh``           directed scenarios
 ``od_ic_cyc.svh``           cycle-exact directed scenarios (order of operations with fetch,
                             inspection, odicpf, the fill port under kills, parity events, the
-                            probes of a copy whose tag parity fails)
+                            probes of a copy whose tag parity fails, the next-line prefetch's
+                            fill-buffer conditions)
 ``od_ic_rand.svh``          serial and stress random sequences
 ``od_ic_test.svh``          one seed: reset, run, report
 ``od_ic_tb.sv``             top: port adaptation, ``od_icache`` instance, port assertions
@@ -84,7 +85,12 @@ the set of ``X + 1`` only when it decides the prefetch; each cleared line is a t
 (valid bit, ``perr_o``, ``ICPERRCNT``, record, way 0 before way 1, after the events of the
 lookup's own parts), so the probe's fill leaves one copy of the line. The next-line test is made
 only for a miss of part ``A``'s line (the lookup reads the tags of ``A``'s set and the next
-one). Event counts are
+one). Its two fill-buffer conditions: no buffer holds ``X + 1`` (a buffer of a burst the BIU
+took, or a burst expected and not yet taken: the design allocates the buffer at the miss
+decision) and a second buffer is free (the buffers busy before the lookup, counted the same
+way, are at most ``NumLfb - 2``); a prefetch not decided with its miss is never expected later.
+The model frees a buffer at its last beat, the design after the buffer's write, so a seed
+keeps a decision with a busy buffer away from that window. Event counts are
 kept as ranges where the page leaves them open (a pair with one part from the arrays counts as
 a hit or not; a pair across a line whose second line would be both prefetched and missed).
 
@@ -209,6 +215,23 @@ request or inspection read; each expectation is a cycle or a count of the page):
   tag parity (``PFEN`` 0), then ``odicctl`` 0x37 and a demand miss of X, the line before A: X's
   burst and the prefetch burst of A, then A in one way, ``ICPERRCNT`` 1 with A's tag event;
   ``PCHK`` clear and a request of A: a hit, one copy; ``PCHK`` set again: a hit, one copy.
+* ``nlpf_busy``: ``PFEN`` set, bus latency 30, the BIU ready; an earlier demand miss of Y still
+  filling (``Y + 1`` cached, so Y busies one buffer), then a demand miss of X with ``X + 1``
+  absent, in two cases: X with the redirect away from Y (kill in X's cycle ``t``, Y's burst just
+  taken), and X in the cycle after Y's critical beat answered Y (three beats of Y to come). In
+  each, X's burst is valid in ``t + 2`` and is the only fill request taken; no burst for
+  ``X + 1`` is on ``fill_req_o`` in any cycle up to 40 cycles after the cache is idle (so none
+  when a buffer frees), no prefetch event; X and Y then hit and ``X + 1`` misses.
+* ``nlpf_held``: the same bus; ``X + 1`` in a fill buffer, then a demand miss of X, in three
+  cases: a demand miss of ``X + 1`` (``X + 2`` cached) and X with the redirect away from it; X
+  in the cycle after ``X + 1``'s critical beat answered it; ``X + 1`` in a buffer by ``odicpf``
+  (its burst taken). In each, X's burst (valid in ``t + 2``) is the only fill request taken
+  after the set-up: no second burst for ``X + 1`` in any cycle up to 40 cycles after the cache
+  is idle, no prefetch event; X and ``X + 1`` then hit.
+* ``nlpf_free``: both conditions hold (no buffer busy, ``X + 1`` absent), X at each critical
+  fetch line 0 to 3, bus latency 0 and 30, the BIU ready: X's burst valid two cycles after the
+  request and the burst for ``X + 1`` (critical fetch line 0) valid in the next cycle, one
+  prefetch event; ``X + 1`` then hits.
 
 Serial seeds (``serial_basic``, ``serial_pf``, ``serial_lock``, ``serial_err``, ``serial_inj``,
 ``serial_slow``, ``serial_nbp``; 800 to 1,500 operations): one operation at a time against the
@@ -259,10 +282,11 @@ Checked
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: all 74 seeds
-pass (37 in each configuration). The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
-0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in
-8 cycles) are met, and every inspection answer comes two cycles after its read. In the stress
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: 78 of the 80
+seeds pass (40 in each configuration); ``nlpf_busy`` fails in both. The figures of ``timing``
+(hit 1 cycle, miss cost 3 at ``L`` = 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at
+``L`` = 4, 16 hits in 16 cycles, 8 pairs in 8 cycles) are met, and every inspection answer comes
+two cycles after its read. In the stress
 seeds single reads give the port to a waiting prefetch burst (the hand-over the monitor allows);
 ``byp_kill`` and ``byp_kill_burst`` fail (npu-control) on the unit with ``kill_i`` removed from
 the ``valid`` of its single read.
@@ -272,8 +296,11 @@ Not covered
 
 The cache inside ``od_dsp_top`` (not wired: the top-level cache tests of doc/testplan.rst are
 written and not run); reset under traffic; ``ICPERRCNT`` saturation (65,535 events); the
-next-line prefetch of a miss when no second fill buffer is free (the serial seeds wait for free
-buffers after every miss; the stress seeds do not check the order of fill requests); the
+next-line prefetch of a miss when no second fill buffer is free or a buffer holds ``X + 1``
+outside the directed ``nlpf_busy`` and ``nlpf_held`` (the serial seeds wait for free buffers
+after every miss; the stress seeds do not check the order of fill requests); a buffer with
+``noalloc`` that holds ``X + 1`` (the page does not say whether it counts as holding it; with
+two buffers it is busy, so no prefetch follows either way); the
 escalation of a fill write after eight waiting cycles is not checked cycle by cycle (only its
 consequence: the fill completes, FILLBUSY falls); the miss-cycle event is only checked to occur
 with misses; kills in the L2 cycle of a miss (the page does not say whether the fill starts);

@@ -5,7 +5,9 @@
 // burst (Interfaces), back-to-back inspection reads, two tag parity events in one lookup
 // (Parity errors), the odicpf and next-line probes of a line that hits with PCHK 0, and the
 // same probes of a line whose only copy fails its tag parity with PCHK set (one copy after the
-// fill, whatever PCHK is later). Every response, fill request and inspection is also checked
+// fill, whatever PCHK is later), and the next-line prefetch's buffer conditions (no burst for
+// X + 1 while the other buffer is busy or holds X + 1, now or later; the burst in the next cycle
+// when both hold). Every response, fill request and inspection is also checked
 // against the model by the environment; the cycles below are the page's.
 // Cycle names: w is the cycle of a CSR write (the broadcast), t that of a request or read.
 class od_ic_cyc extends od_ic_seq;
@@ -16,7 +18,7 @@ class od_ic_cyc extends od_ic_seq;
   static function bit has(string n);
     return n inside {"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_kill",
                      "dbg_b2b", "perr_two", "pchk_probe", "byp_kill_burst", "pchk_pf_dup",
-                     "pchk_nl_dup"};
+                     "pchk_nl_dup", "nlpf_busy", "nlpf_held", "nlpf_free"};
   endfunction
 
   task run();
@@ -29,6 +31,9 @@ class od_ic_cyc extends od_ic_seq;
       "byp_kill_burst": byp_kill_burst();
       "pchk_pf_dup": pchk_pf_dup();
       "pchk_nl_dup": pchk_nl_dup();
+      "nlpf_busy":  nlpf_busy();
+      "nlpf_held":  nlpf_held();
+      "nlpf_free":  nlpf_free();
       "dbg_b2b":    dbg_b2b();
       "perr_two":   perr_two();
       "pchk_probe": pchk_probe();
@@ -736,5 +741,156 @@ class od_ic_cyc extends od_ic_seq;
     ctl(1, 0, 1, 2'b11, 2'b00);
     expect_fetch(a, 1, "A with PCHK set again");
     one_copy(a[31:5], s, "after the request of A with PCHK set again");
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Next-line prefetch (doc/icache.rst, Next-line prefetch): a demand miss of X issues the burst
+  // for X + 1 in the next cycle only when, besides the other conditions, no fill buffer holds
+  // X + 1 and a second buffer is free; the page gives no later issue, so a prefetch not decided
+  // with the miss is never issued. X + 1 is in X's 4 KB page, cacheable, with both ways
+  // candidates in all the cases below.
+
+  // Watch fill_req_o for a burst of line l from the next cycle; pf0: the prefetch events so far
+  task nl_watch(ln_t l, output int unsigned pf0);
+    env.fw_on     = 1'b1;
+    env.fw_line   = l;
+    env.fw_cycles = 0;
+    pf0           = env.evt_cnt[EVT_PF];
+  endtask
+
+  // X requested in t with no prefetch allowed: the cache idle and 40 cycles more, then no burst
+  // for X + 1 was on fill_req_o, no prefetch event, and the only fill request taken since the
+  // watch began is X's demand burst, valid in t + 2 (Miss sequence)
+  task nl_none(string what, fl_t x, int unsigned t, int unsigned pf0);
+    string m;
+    env.drain();
+    env.quiesce();
+    env.idle(40);
+    env.quiesce();
+    env.fw_on = 1'b0;
+    if (env.fw_cycles != 0)
+      err($sformatf("%s: a burst for X + 1 %h on fill_req_o in %0d cycles from cycle %0d %s %0d",
+                    what, {env.fw_line, 5'b0}, env.fw_cycles, env.fw_first,
+                    "(none expected, now or later), X requested in", t));
+    if (env.evt_cnt[EVT_PF] != pf0)
+      err($sformatf("%s: %0d prefetch events, expected none", what, env.evt_cnt[EVT_PF] - pf0));
+    m = "";
+    foreach (env.takes[i])
+      m = {m, $sformatf(" %h/b%0d/v%0d", {env.takes[i].addr, 3'b0}, env.takes[i].burst,
+                        env.takes[i].fv)};
+    if (env.takes.size() != 1 || env.takes[0].addr != x || !env.takes[0].burst)
+      err($sformatf("%s: fill requests taken (address/burst/valid cycle):%s; %s %h only", what, m,
+                    "expected the demand burst of X", {x, 3'b0}));
+    else if (env.takes[0].fv != t + 2)
+      err($sformatf("%s: X's burst valid in t + %0d, the page gives t + 2", what,
+                    env.takes[0].fv - t));
+  endtask
+
+  // The one fill request taken so far is a burst for fetch line a
+  task nl_setup(fl_t a, string what);
+    if (env.takes.size() != 1 || env.takes[0].addr != a || !env.takes[0].burst)
+      err($sformatf("%s: %0d fill requests taken, expected one burst for %h", what,
+                    env.takes.size(), {a, 3'b0}));
+  endtask
+
+  // Condition "a second buffer is free": an earlier demand miss of Y still filling (latency 30;
+  // Y + 1 cached, so Y's miss busies one buffer only), then a demand miss of X with X + 1
+  // absent: X takes the other buffer, no burst for X + 1 in the next cycle nor when a buffer
+  // frees. Case 0: X with the redirect away from Y (kill in X's cycle), Y's burst just taken.
+  // Case 1: X in the cycle after Y's critical beat answered Y (three beats of Y to come).
+  task nlpf_busy();
+    fl_t         x;
+    fl_t         y;
+    int unsigned t;
+    int unsigned pf0;
+    string       c;
+    bus(30, 30, 1000, 0);
+    ctl(1, 1, 1, 2'b11, 2'b00);
+    for (int k = 0; k < 2; k++) begin
+      c = (k == 0) ? "busy, redirect" : "busy, after Y's answer";
+      y = fl(2 * k, set0 + 1 + 8 * k, 2);
+      x = fl(2 * k + 1, set0 + 5 + 8 * k, 1 + 2 * k);
+      expect_fetch({y[31:5] + 27'd1, 2'd0}, 0, "the line after Y");
+      env.takes.delete();
+      env.issue(y, 1'b0);
+      if (k == 0) wait_take(20);
+      else env.drain();
+      nl_setup(y, $sformatf("%s: Y's miss", c));
+      env.takes.delete();
+      nl_watch(x[31:5] + 27'd1, pf0);
+      env.issue(x, 1'b0, k == 0);
+      t = env.cyc;
+      nl_none(c, x, t, pf0);
+      expect_fetch({x[31:5], 2'd0}, 1, $sformatf("%s: X filled", c));
+      expect_fetch({y[31:5], 2'd3}, 1, $sformatf("%s: Y filled", c));
+      expect_fetch({x[31:5] + 27'd1, 2'd2}, 0, $sformatf("%s: X + 1 not prefetched", c));
+    end
+  endtask
+
+  // Condition "no fill buffer holds it": X + 1 in a fill buffer (latency 30), then a demand miss
+  // of X: no second burst for X + 1, now or later. Case 0: a demand miss of X + 1 (X + 2
+  // cached, so it busies one buffer only), X with the redirect away from it. Case 1: X in the
+  // cycle after X + 1's critical beat answered it. Case 2: X + 1 in a buffer by odicpf.
+  task nlpf_held();
+    fl_t         x;
+    fl_t         n;
+    int unsigned t;
+    int unsigned pf0;
+    string       c;
+    bus(30, 30, 1000, 0);
+    ctl(1, 1, 1, 2'b11, 2'b00);
+    for (int k = 0; k < 3; k++) begin
+      c = (k == 0) ? "held, redirect" : ((k == 1) ? "held, after X + 1's answer" : "held, odicpf");
+      x = fl(k, set0 + 1 + 8 * k, k + 1);
+      n = {x[31:5] + 27'd1, 2'(k)};
+      if (k < 2) begin
+        expect_fetch({x[31:5] + 27'd2, 2'd0}, 0, "the line after X + 1");
+        env.takes.delete();
+        env.issue(n, 1'b0);
+        if (k == 0) wait_take(20);
+        else env.drain();
+      end else begin
+        env.takes.delete();
+        env.csr_write(CSR_ICPF, {n, 3'b0});
+        wait_take(20);
+        env.idle(2);
+      end
+      nl_setup(n, $sformatf("%s: the burst of X + 1", c));
+      env.takes.delete();
+      nl_watch(n[31:5], pf0);
+      env.issue(x, 1'b0, k == 0);
+      t = env.cyc;
+      nl_none(c, x, t, pf0);
+      expect_fetch({x[31:5], 2'd3}, 1, $sformatf("%s: X filled", c));
+      expect_fetch({n[31:5], 2'd3}, 1, $sformatf("%s: X + 1 filled by its own burst", c));
+    end
+  endtask
+
+  // Both conditions hold (no buffer busy, X + 1 absent): X's demand burst valid in t + 2 and the
+  // burst for X + 1 (critical fetch line 0) in the next cycle, the BIU ready; one prefetch
+  // event; X + 1 then hits. Every critical fetch line of X, at latency 0 and 30.
+  task nlpf_free();
+    fl_t         x;
+    int          lat;
+    int unsigned pf0;
+    string       c;
+    ctl(1, 1, 1, 2'b11, 2'b00);
+    for (int k = 0; k < 4; k++) begin
+      c = $sformatf("free, fetch line %0d", k);
+      bus(k[0] ? 30 : 0, k[0] ? 30 : 0, 1000, 0);
+      x   = fl(k, set0 + 1 + 4 * k, k);
+      pf0 = env.evt_cnt[EVT_PF];
+      env.fetch(x, 1'b0, lat);
+      if (env.takes.size() != 2 || env.takes[0].addr != x || !env.takes[0].burst ||
+          env.takes[1].addr != {x[31:5] + 27'd1, 2'd0} || !env.takes[1].burst)
+        err($sformatf("%s: %0d fill requests taken, expected X's burst and the burst of %h", c,
+                      env.takes.size(), {x[31:5] + 27'd1, 5'b0}));
+      else if (env.takes[1].fv != env.takes[0].fv + 1)
+        err($sformatf("%s: the burst of X + 1 valid %0d cycles after X's, the page gives 1", c,
+                      env.takes[1].fv - env.takes[0].fv));
+      if (env.evt_cnt[EVT_PF] != pf0 + 1)
+        err($sformatf("%s: %0d prefetch events, expected 1", c, env.evt_cnt[EVT_PF] - pf0));
+      expect_fetch({x[31:5] + 27'd1, 2'(3 - k)}, 1, $sformatf("%s: X + 1 prefetched", c));
+    end
   endtask
 endclass

@@ -79,6 +79,11 @@ class od_ic_env;
   int              watch;       // +ic_watch=SET: inspect that set after every fetch (diagnosis)
   int unsigned     dbg_lat_max;
   localparam int unsigned DbgLatMax = 6;
+  // burst watch (sequences): cycles with a burst for line fw_line on fill_req_o while fw_on
+  bit              fw_on;
+  ln_t             fw_line;
+  int unsigned     fw_cycles;
+  int unsigned     fw_first;
 
   function new(virtual od_ic_if vif, od_ic_rng rng);
     this.vif   = vif;
@@ -96,6 +101,7 @@ class od_ic_env;
     if (!$value$plusargs("ic_watch=%d", watch)) watch = -1;
     last_csr = 0;
     last_inval = 0;
+    fw_on = 1'b0;
   endfunction
 
   function void err(string s);
@@ -218,6 +224,11 @@ class od_ic_env;
       last_accept = cyc;
     end
     // bus side
+    if (fw_on && vif.fill_valid === 1'b1 && vif.fill_burst === 1'b1 &&
+        vif.fill_addr[31:5] == fw_line) begin
+      if (fw_cycles == 0) fw_first = cyc;
+      fw_cycles++;
+    end
     // a kill makes the single reads of the requests before it optional (withdrawn or taken)
     if (n_kill) model.kill(n_req ? model.n_pred : 0);
     if (bus.sample(cyc, vif.fill_valid === 1'b1, vif.fill_addr, vif.fill_burst === 1'b1, n_kill,

@@ -7,7 +7,8 @@
 // record (a probe clears every line of its set whose tag parity fails), injection, and the
 // replacement rule (candidates ALLOC & ~LOCK; one: that way; both: an invalid way, way 0 first,
 // else lru). predict() gives, for a request looked up with no other request in flight (serial
-// mode), where each part comes from and the fill requests that must follow, and applies the
+// mode; fill buffers may be busy), where each part comes from and the fill requests that must
+// follow (the next-line prefetch only with all six conditions of the page), and applies the
 // lookup's effects (LRU of hitting parts, parity-event invalidations); a kill makes the single
 // reads of the requests before it optional (withdrawn or taken). Event counts are kept as ranges
 // where the page leaves the count open (a pair with one part from the arrays).
@@ -149,6 +150,26 @@ class od_ic_model;
     return -1;
   endfunction
 
+  // Fill buffers busy: the bursts the BIU took whose line is not yet complete, and the bursts
+  // expected and not yet taken (the design allocates a buffer at the miss decision, before the
+  // BIU takes the burst; an odicpf waiting for a buffer is counted too, which changes no
+  // decision: it waits only while every buffer is busy)
+  function int unsigned lfb_busy();
+    int unsigned n;
+    n = lfb.size();
+    foreach (xfill[i]) if (xfill[i].burst && !xfill[i].opt) n++;
+    return n;
+  endfunction
+
+  // A fill buffer holds line l: a live buffer, or a burst for l expected and not yet taken
+  function bit lfb_holds(ln_t l);
+    if (find_lfb(l) >= 0) return 1'b1;
+    foreach (xfill[i]) begin
+      if (xfill[i].burst && !xfill[i].opt && xfill[i].addr[31:5] == l) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The way that holds line l valid, or -1 (no parity check)
   function int holds(ln_t l);
     set_t s;
@@ -256,7 +277,11 @@ class od_ic_model;
     bit    miss_x;
     ln_t   x;
     ln_t   demand[$];
+    bit    free2;
     n_pred++;
+    // a second buffer free for the next-line prefetch: every buffer but the demand miss's is
+    // free before this request's lookup
+    free2 = lfb_busy() + 2 <= NumLfb;
     fa[0] = a;
     fa[1] = a + 1;
     np    = pair ? 2 : 1;
@@ -302,9 +327,12 @@ class od_ic_model;
         x      = l;
         // next-line prefetch of x + 1 (doc/icache.rst, Next-line prefetch)
         // only a miss of part A's line has the tags of x + 1 in its lookup (the other set
-        // bank's); decided, the lines of that set whose tag parity fails are cleared
+        // bank's); all six conditions of the page: x + 1 missed, no fill buffer holds it, a
+        // second buffer is free, the same 4 KB page, not non-cacheable, a candidate way; a
+        // prefetch not decided here is never issued later; decided, the lines of that set whose
+        // tag parity fails are cleared
         if (pfen && x == fa[0][31:5] && !(np == 2 && fa[1][31:5] == x + 1) && !probe_hit(x + 1) &&
-            (find_lfb(x + 1) < 0) && (cand() != 0) && ((x + 1) >> 7 == x >> 7) &&
+            !lfb_holds(x + 1) && free2 && (cand() != 0) && ((x + 1) >> 7 == x >> 7) &&
             !nc({x + 27'd1, 5'b0})) begin
           probe_clear(x + 1);
           xpush({x + 27'd1, 2'b00}, 1'b1, FK_PF);
