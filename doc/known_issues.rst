@@ -20,7 +20,7 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        tree and not taken, because it made every uncached
                                        fetch one cycle slower than the first release and no
                                        top-level program had run through line fills. The unit
-                                       bench passes 73 of its 74 seeds (37 per
+                                       bench passes all 80 of its seeds (40 per
                                        configuration; below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
@@ -98,12 +98,9 @@ Instruction-cache unit bench
 
 ``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-73 passed, 1 failed (37 seeds each), the ``timing`` figures met. The failure is of the bench:
-``sensor/stress_slow`` (seed 24) ends its quiesce while the second single read of a bypass pair
-waits for the bus agent's ready (drawn with probability 0.25 per cycle there): the quiesce
-waits for an idle bus and ``FILLBUSY`` and ``PFBUSY`` at 0 for four reads, not for the requests
-still queued, and reports the request without a response. With the quiesce also waiting for
-the scoreboard's queue (run on a copy of the bench outside the tree), the seed passes.
+80 passed, 0 failed (40 seeds each, the next-line prefetch seeds ``nlpf_busy``, ``nlpf_held`` and
+``nlpf_free`` included), the ``timing`` figures met. The bench's quiesce waits for every request
+to be answered as well as for an idle bus and ``FILLBUSY`` and ``PFBUSY`` at 0.
 
 Open points of the unit:
 

@@ -282,9 +282,8 @@ Checked
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: 73 of the 74
-seeds pass (37 in each configuration; ``sensor/stress_slow`` fails on the quiesce described
-there). The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: all 80 seeds
+pass (40 in each configuration). The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in
 8 cycles) are met, and every inspection answer comes two cycles after its read. In the stress
 seeds single reads give the port to a waiting prefetch burst (the hand-over the monitor allows);

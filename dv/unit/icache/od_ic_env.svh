@@ -436,10 +436,15 @@ class od_ic_env;
     n    = 0;
     while (calm < 4) begin
       csr_read(CSR_ICCTL, v);
-      if (bus.idle() && v[CTL_FILLBUSY] == 1'b0 && v[CTL_PFBUSY] == 1'b0) calm++;
-      else calm = 0;
+      // idle: no bus activity, no fill buffer or prefetch busy, and every request answered (a
+      // single read still waiting for the bus agent's ready is neither on the bus nor busy)
+      if (bus.idle() && v[CTL_FILLBUSY] == 1'b0 && v[CTL_PFBUSY] == 1'b0 && sb.q.size() == 0) begin
+        calm++;
+      end else begin
+        calm = 0;
+      end
       if (++n > 4000) begin
-        err("the cache does not become idle (FILLBUSY/PFBUSY) within 4000 cycles");
+        err("the cache does not become idle (FILLBUSY/PFBUSY, requests answered) in 4000 cycles");
         break;
       end
     end
