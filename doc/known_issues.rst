@@ -28,13 +28,13 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
-                                       doc/verification.rst) in 38 ``trc_*`` tests: all pass,
-                                       npu-control 37 of 37, sensor-hub 34 of 34 (``make
+                                       doc/verification.rst) in 40 ``trc_*`` tests: all pass,
+                                       npu-control 39 of 39, sensor-hub 36 of 36 (``make
                                        test`` runs of each test); the reference model maps
-                                       the trace registers and the RAM window
-trace: coverage, formal, mutants       no covergroup, no SymbiYosys proof (the two event
-                                       queues and the packer's fill are candidates) and no
-                                       mutant line in ``rtl/trace``
+                                       the trace registers and the RAM window; the RAM fills
+                                       in stop-when-full mode only in sensor-hub
+                                       (``trc_ram_stop``: 3,616 bytes of the 8 KB RAM in
+                                       npu-control)
 trace: full-rate figure                ``trc_fullrate`` (``trace_fullrate.S``) passes in both
                                        configurations: TRLOST 0, ``TRSTAT.OVF`` 0 and no OVF
                                        packet; npu-control decodes the whole 2,624-byte RAM

@@ -2088,9 +2088,19 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
        circular RAM (``WRAP``: decoded from the first SYNC after ``TRWPTR``)
      - ``trc_ram_apb`` (no loss allowed), ``trc_ram_apb_wrap``, ``trc_loop_fir_ram``
      - N S
+   * - stop-when-full RAM (``TRCTRL.RAMMODE``, ``TRCTRL`` = 0x3005): the RAM fills, ``FULL`` is
+       set, later words are discarded; the whole RAM decoded from byte 0, its last packet may be
+       cut (sensor-hub: 1 KB full, 4,117 records matched; in npu-control the 3,616-byte stream
+       does not fill the 8 KB RAM, so only the mode without a fill is run there)
+     - ``trc_ram_stop``
+     - N S
    * - trace RAM read back by machine-mode software through the window ``0x8000 ..``; filters:
        address range (``FILT = 01``), trigger (``10``), privilege (PRIVU alone); no loss
      - ``trc_filter_range``, ``trc_filter_trig``, ``trc_filter_priv``
+     - N S
+   * - privilege filter with ``PRIVM`` alone (bench ``TRCTRL`` 0x1003, port) over a program
+       in user and machine mode: the user-mode records are not traced
+     - ``trc_filter_mach``
      - N S
    * - target: no lost packet at full rate into the trace RAM (a conditional branch in every
        cycle's pair, an indirect jump every second instruction; sync period 256; no RAM read)
@@ -2124,7 +2134,17 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
      - ``TRACE`` line of ``trc_loop_fir`` and ``trc_ctrl_ipc`` (``trc_ctrl_ipc_sensor``)
      - N S
 
-Not covered: the stop-when-full RAM mode, the timestamp values (the decoder follows them, nothing
+Cover points (``od_trace_coverage``, sampled by the trace checker at the end of each traced
+test): every packet kind in a decoded stream, ``cg_trc_pkt.cp_kind.*`` (PAD, BMAP, ITGT, EXC,
+INT, RET, CHAIN, SYNC, OVF, HALT, RESUME, OFF, LCTX, TS); for each ``TRCTRL`` value that enabled
+the trace, the sink ``cg_trc_mode.cp_sink.*`` (``port``, ``ram_circular``, ``ram_stop``), the loss
+case ``cg_trc_mode.cp_loss.*`` (``none``; ``lost_no_stall``: TRLOST or ``TRSTAT.OVF`` with
+``STALL`` = 0; ``stall_blocked``: ``STALL`` = 1, the port blocked for a window of 500 cycles or
+more, nothing lost), the address filter ``cg_trc_mode.cp_filt.*`` (``none``, ``range``,
+``trigger``) and the privilege filter ``cg_trc_mode.cp_priv.*`` (``m_and_u``, ``m_only``,
+``u_only``). Each log also has a ``COVERAGE trace:`` line with the same bins counted by name.
+
+Not covered: the timestamp values (the decoder follows them, nothing
 checks them against time) and ``TRTSPRE``, the APB window's error answers beyond what the debug
 predictor checks in passing, reset with the trace on. ``TRCTRL.FLUSH`` while tracing and debug
 reads of the RAM during tracing only in ``trc_busy_stop_flush``. Results: below (Instruction trace results).
@@ -2188,3 +2208,12 @@ with ``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``; ``trc_fullrate`` decod
 2,624-byte RAM stream in npu-control (6,379 records, TRLOST 0, no OVF) and the wrapped 1 KB from
 its first SYNC in sensor-hub (759 records, TRLOST 0): the target of no loss at full rate into
 the RAM is met. Decoder self-test: 11 of 11 (``dv/ref/test/run.sh``, 178 checks).
+
+Run 2026-12-20 with the trace covergroup (``od_trace_coverage``), the packer's bound checker
+(``dv/formal/trace``) and the two new tests ``trc_ram_stop`` and ``trc_filter_mach``, each with
+``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``: npu-control 39 of 39 and sensor-hub 36 of
+36 pass, no assertion message (34 of the sensor-hub runs on a bench before the last checker
+change, which moved where the coverage notes the blocked port; ``trc_stall_block`` and
+``trc_ovf_block`` ran again after it). ``dv/scripts/cov_report.py`` over the ``trc_*`` coverage
+files of both configurations: ``cg_trc_pkt`` 14 of 14 bins, ``cg_trc_mode`` 15 of 15. The
+whole suite and ``make coverage`` were not run.

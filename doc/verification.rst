@@ -47,7 +47,7 @@ folder                 content
 ``dv/coverage``        ``exclusions.tsv``, the code-coverage exclusions with their reasons
 ``dv/formal``          ``run.sh`` (every proof); per unit the SymbiYosys files, property
                        modules, formal harnesses and bind files (``common``, ``biu``,
-                       ``irq``, ``tcm``, ``trap``)
+                       ``irq``, ``tcm``, ``trap``, ``trace``)
 =====================  =========================================================================
 
 Environment architecture
@@ -222,7 +222,11 @@ steering rules), dual-issue pairings by unit group in both orders, register haza
 instructions, address-register modes by direction and the dual load, pointer updates (linear,
 modulo without wrap, wrap forward, wrap backward, bit-reversed), predication (static/dynamic,
 each dynamic condition, true/false), control transfers (kind, taken, direction) and exception
-causes. Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
+causes. ``od_trace_coverage`` (sampled by the trace checker at the end of a traced test) covers
+the packet kinds of each decoded stream and, per enabling ``TRCTRL`` value, the sink (port, RAM
+circular, RAM stop when full), the loss case (none, lost without stall mode, stall mode with the
+port blocked and nothing lost) and the address and privilege filters (doc/testplan.rst,
+Instruction trace). Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
 ``get_coverage()`` returns 0, so the test prints its own bin counts and
 ``dv/scripts/cov_report.py`` adds up the coverage files of a run.
 
@@ -425,6 +429,15 @@ two od_tcm_bank   both banks), drain, slave and debug; grants only to present   
                   arbiters' ``starve_o`` free. bound: with its lemmas (the wait
                   counters equal, wait plus need within the bound), k-induction;
                   gnt: ``abc pdr``
+od_trace_pack     fill equal to a reference fill (+ length of a taken packet, - 8     fill (1)
+                  for a word out, up to 8 on a pad of a partial word) and below the
+                  24-byte buffer; a word offered exactly with 8 bytes held; a packet
+                  taken exactly when at most 7 bytes stay after the cycle's word;
+                  empty exactly with no byte; every byte at or above the fill zero
+                  (PAD bytes are 0x00); a byte the solver picks from a taken packet
+                  stays at its position and leaves in its lane with its value.
+                  Assumed: packets of 1 to 16 bytes, zero above their length (the
+                  serializer's rule, asserted in simulation); ``abc pdr``
 od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the        dec (1)
                   checker from the page's column table (not from the design's
                   encoder or package): for every data word, the clean word
@@ -452,6 +465,20 @@ after the proof was added. The independent C++ code of the reference model (``dv
 is checked by ``dv/ref/test/run.sh`` (part of ``make unit-test``; cases ``ecc_columns`` and
 ``ecc_single_double``: 200 random words, every single-bit error corrected, every double-bit
 error detected).
+
+``od_trace_pack`` (``dv/formal/trace/od_trace_pack.sby``, task ``fill``): the checker is bound
+into the packer (it reads the buffer and the fill) by ``od_trace_pack_bind.sv``, in the proof and
+in every top-level test. The proof chooses the tracked byte and its index freely in every cycle
+(a free word registered once: Yosys's front end gives each read of an undriven net its own
+value); in simulation the bind tracks a byte of every packet taken while none is tracked, at the
+index of the fill's low bits. Run alone with sby, 2026-12-20: PASS in 24 s (``abc pdr``);
+``make formal OD_FORMAL_JOBS=2`` on this tree, 2026-12-20: 51 tasks, 51 passed, 0 failed, 0
+known failures, 119 s of wall time (``od_trace_pack_fill`` 16 s).
+Planted faults in a copy of the RTL: the pad completing a word to 7 bytes instead of 8
+(``f_fill``, ``f_valid``, ``f_ready`` fail at step 3) and the byte shifter one level short
+(``f_trk_held``, ``f_trk_out`` fail at step 3). The event queues of ``od_trace_ev`` are
+``od_fifo`` instances (proved with the common cells) and the sink's pointer and flags have no
+proof yet.
 
 Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
 ``dv/unit/common``; the BIU, interrupt-tree, ``od_rst_sync`` and ``od_cdc_handshake`` checkers are
@@ -1334,7 +1361,12 @@ name words in the script's header, applied to the whole statement. ``draw.sh`` s
 with ``shuf --random-source`` fed by AES-256-CTR over zeros keyed by ``seed.txt`` (so the order is
 fixed by the committed files) and takes the lines in that order, skipping a line whose kind has
 15 lines or whose unit has 4, until it has 15 control and 15 data lines. It was run once, on the
-RTL of commit e2371d4 (5,428 candidate lines); ``draw.out`` is its output. Its output is not
+RTL of commit e2371d4 (5,428 candidate lines); ``draw.out`` is its output. The trace encoder
+(``rtl/trace``) was added after that draw; its two rows come from the same method restricted to ``rtl/trace``:
+``OD_DRAW_UNIT=trace OD_DRAW_PER_KIND=1 OD_DRAW_FIRST=31 dv/mutants/draw.sh`` keeps the
+candidates of unit ``trace`` (574 lines, RTL of commit 09ff392), shuffles them with the same
+stream keyed by ``seed.txt`` and takes the first control and the first data line (m31, m32);
+``draw_trace.out`` is its output. Its output is not
 regenerated to change a row: a later RTL change that removes a drawn line makes the row stale
 (below) and the fault is re-applied to the line's new text by hand. The fault of each drawn line
 (inverted or dropped condition, wrong operand or case label, off-by-one compare or count, stuck
@@ -1590,6 +1622,20 @@ Rows and results (sensor-hub; ``line`` is the line in the RTL of the draw):
        | ``e2_cancel_q <= e1_pred_off_i;``
      - ``dsp_dual_load``
      - waived
+   * - m31
+     - ``trace/od_trace_ev.sv:165``
+     - control
+     - | ``assign lctx_v   = traced && (sync_v || int_v || res_v || lctx_pend_q);``
+       | ``assign lctx_v   = traced && (sync_v || int_v || res_v);``
+     - ``trc_loop_basic``
+     - trace checker (the bench's verdict; the program passes)
+   * - m32
+     - ``trace/od_trace_ser.sv:66``
+     - data
+     - | ``fld[i] = f1[j];``
+       | ``fld[i] = f2[j];``
+     - ``trc_exceptions``
+     - trace checker (the bench's verdict; the program passes)
 
 The first test named for m12 (``irq_basic``, which enables all three ``mie`` bits), m13 and m14
 (``f_round``, which has no overflow case) passed with the fault; the directed checks of
@@ -1616,6 +1662,15 @@ names those. Three rows needed a new test, written from the specification
   configurations: 322 and 322 with the design; 328 and 322 with the fault on benches built by
   hand from a mutated copy (the run of ``make mutants`` before the program was corrected gave
   365 and 359 in sensor-hub, with the earlier layout).
+
+m31 (no LCTX after a loop setup or a loop CSR write: only SYNC, INT and RESUME carry the loop
+context) and m32 (the first address field of EXC and INT, the trapping PC, filled from the
+handler's address) were each run with ``dv/mutants/run.sh row`` (sensor-hub, 2026-12-20): both
+KILLED, ``TEST trc_loop_basic sensor FAILED`` and ``TEST trc_exceptions sensor FAILED`` with
+the program passing (``tohost = 1``), so the trace checker failed them (the row's logs keep only
+the verdict line; the checker's message was not kept). Their baselines were not run by
+``run.sh base``; both tests pass on the unmutated tree (doc/testplan.rst, Instruction trace).
+``make mutants`` was not run with the 32 rows.
 
 m29 (the vector redirect no longer disarms the fetch side) is caught by ``dbg_lb_irq_lock``
 (od_test_dbg_lb_irq_lock, ``dv/tests/cases/lb_irq_lock.S``; doc/testplan.rst, Debug port):
@@ -1714,7 +1769,10 @@ decoder written from doc/trace.rst alone (not from the RTL):
   with source and overflow flag, RET and CHAIN against the MRET and ``tail_chain``, the privilege)
   and a record the filters trace; records may be missing only before the first SYNC when the bench
   enabled the trace (the APB write lands some cycles after the release) or in a wrapped RAM, after
-  an OVF, and where the filters do not trace; at the end no traced record may be left.
+  an OVF, and where the filters do not trace; at the end no traced record may be left. A RAM in
+  stop-when-full mode that filled (``TRSTAT.FULL``; ``TRWPTR`` then reads 0) is read whole from
+  byte 0; its stream ends where the RAM did, so a packet cut at the end is no format error and
+  the records after the last decoded one are not in the RAM.
   ``+trc_ovf=forbid`` fails on any OVF packet, ``TRLOST`` or ``TRSTAT.OVF``; ``require`` needs a
   loss. It prints ``TRACE <test> <cfg>: bytes, packets, records matched, gaps, TRLOST, bytes per
   traced instruction`` (the figure of doc/testplan.rst, Instruction trace) and the cycle of the

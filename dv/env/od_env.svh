@@ -261,6 +261,7 @@ class od_env;
       irq.report();
       $display("%s", apb.summary());
       dbg_cov.report();
+      if (trc != null) trc.report();
       dbg_pred.final_check();
       $display("%s", dbg_pred.summary());
       $display("%s", rdc.summary());

@@ -96,6 +96,7 @@ package od_env_pkg;
   `include "od_dbg_predictor.svh"
   `include "od_dbg_rdc_checker.svh"
   `include "od_trace_sink.svh"
+  `include "od_trace_coverage.svh"
   `include "od_trace_checker.svh"
   `include "od_env.svh"
 

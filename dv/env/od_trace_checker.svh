@@ -35,6 +35,11 @@
 // With +trc_readback=sw every stretch from a TRCTRL write that sets EN (after the program read
 // the RAM window) to the next such write is a stream of its own: its window loads are decoded
 // and compared with the records of that stretch.
+// A RAM in stop-when-full mode that filled (TRSTAT.FULL) is read whole from byte 0; the stream
+// ends where the RAM did, so its last packet may be cut (a truncated packet at the end is no
+// format error there) and the records after the last decoded one may be missing.
+// Coverage (od_trace_coverage): the packet kinds of every decoded stream and, for every TRCTRL
+// value that enabled the trace, the sink, the loss case and the filters.
 // A reset of the core (rst_ni) starts the check again: the records, the stream and the
 // register model of the run before it are dropped, and the bench programs the trace again.
 // With +trc_sw the core is halted over the debug port before the stop and the read-back: after
@@ -96,6 +101,10 @@ class od_trace_checker extends od_retire_listener;
   od_mem_image      img;
   od_retire_monitor mon;
   od_trace_sink     sink;
+  od_trace_coverage cov;
+  bit [31:0]        en_ctrls[$];   // the TRCTRL values that enabled the trace
+  bit               ram_full;      // the RAM filled in stop-when-full mode (the stream is cut)
+  bit               port_block;    // the port agent blocks the port for 500 cycles or more
 
   bit               enabled;
   bit               bench_en;
@@ -165,6 +174,8 @@ class od_trace_checker extends od_retire_listener;
     img = i;
     mon = m;
     sink = new(v);
+    cov = new();
+    ram_full = 1'b0;
     periph_base = c.dut_cfg.periph_base;
     bench_en = $test$plusargs("trc_en");
     sw_mode = $test$plusargs("trc_sw");
@@ -201,6 +212,8 @@ class od_trace_checker extends od_retire_listener;
     sink.blocked = $test$plusargs("trc_block") && !$test$plusargs("trc_block_");
     void'($value$plusargs("trc_block_at=%d", sink.block_at));
     void'($value$plusargs("trc_block_len=%d", sink.block_len));
+    // the port blocked for a window (the stop at the end releases it: noted here)
+    port_block = sink.blocked || (sink.block_len >= 500);
     // the bench's registers are the model's from the start; the program's start at reset values
     m_ctrl = bench_en ? ctrl_val : 32'h0000_3000;
     m_start = has_start ? start_val : 32'd0;
@@ -241,6 +254,7 @@ class od_trace_checker extends od_retire_listener;
           nc = lane_merge(m_ctrl, a.addr, a.size, a.wdata);
           // a new stretch of trace: the stream the program read before it is complete
           if (!m_ctrl[0] && nc[0] && sw_ram.size() != 0) close_capture(win_end);
+          if (!m_ctrl[0] && nc[0]) en_ctrls.push_back(nc);
           m_ctrl = nc;
         end
         R_START: m_start = lane_merge(m_start, a.addr, a.size, a.wdata);
@@ -381,6 +395,8 @@ class od_trace_checker extends od_retire_listener;
     cap_hi.delete();
     cap_wrap.delete();
     cap_err.delete();
+    en_ctrls.delete();
+    ram_full = 1'b0;
     cur_lo = 0;
     win_end = 0;
     m_ctrl = bench_en ? ctrl_val : 32'h0000_3000;
@@ -622,11 +638,13 @@ class od_trace_checker extends od_retire_listener;
       apb_rd(R_WPTR, wptr);
       apb_rd(R_RAMSZ, ramsz);
       wrap = stat[3];
+      ram_full = stat[2];
       if (ramsz != cfg.dut_cfg.trace_ram_bytes) begin
         st.fail("trace", $sformatf("TRRAMSZ reads %0d, Cfg.trace_ram_bytes is %0d", ramsz,
                                    cfg.dut_cfg.trace_ram_bytes));
       end
-      read_ram_apb(h, wrap ? wptr : 32'd0, wrap ? cfg.dut_cfg.trace_ram_bytes : wptr);
+      read_ram_apb(h, wrap ? wptr : 32'd0,
+                   (wrap || ram_full) ? cfg.dut_cfg.trace_ram_bytes : wptr);
       // nothing may write the RAM while it is read
       apb_rd(R_WPTR, wptr_end);
       if (wptr_end != wptr) begin
@@ -641,8 +659,28 @@ class od_trace_checker extends od_retire_listener;
     rec_hi = recs.size();
     tag = "";
     compare(h, ok, why, wrap, lost, stat);
+    cover_stream(h);
     od_ref_pkg::od_trc_dec_free(h);
+    cover_modes(lost, stat);
   endtask
+
+  // Coverage of one decoded stream: the kinds of its packets
+  local function void cover_stream(chandle h);
+    int unsigned counts[14];
+    for (int unsigned t = 0; t < 14; t++) counts[t] = od_ref_pkg::od_trc_dec_count(h, t);
+    cov.sample_packets(counts);
+  endfunction
+
+  // Coverage of the run's modes: every enabling TRCTRL value with the loss at the end
+  local function void cover_modes(bit [31:0] lost, bit [31:0] stat);
+    if (bench_en) cov.sample_mode(ctrl_val, (lost != 0) || stat[1], port_block);
+    foreach (en_ctrls[i]) cov.sample_mode(en_ctrls[i], (lost != 0) || stat[1], port_block);
+  endfunction
+
+  // The coverage summary line (od_env, end of the test)
+  function void report();
+    if (enabled) cov.report();
+  endfunction
 
   // The streams the program read from the RAM window (+trc_readback=sw), one per stretch
   local task finish_sw(bit [31:0] lost, bit [31:0] stat);
@@ -680,9 +718,11 @@ class od_trace_checker extends od_retire_listener;
       rec_lo = cap_lo[c];
       rec_hi = cap_hi[c];
       compare(h, ok, why, cap_wrap[c], lost, stat);
+      cover_stream(h);
       od_ref_pkg::od_trc_dec_free(h);
       if (!st.passed || st.errors != 0) return;
     end
+    cover_modes(lost, stat);
   endtask
 
   local function void load_image(chandle h);
@@ -740,6 +780,14 @@ class od_trace_checker extends od_retire_listener;
   local function string rec_str(int unsigned j);
     return $sformatf("record #%0d pc 0x%08h%s%s", j, recs[j].pc, recs[j].trap ? " (trap)" : "",
                      recs[j].intr ? " (interrupt entry before it)" : "");
+  endfunction
+
+  // A decoder error of a stream that ends inside a packet ("... truncated ...")
+  local static function bit truncated(string why);
+    for (int i = 0; i + 9 <= why.len(); i++) begin
+      if (why.substr(i, i + 8) == "truncated") return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   local function void compare(chandle h, bit dec_ok, string why, bit wrap, bit [31:0] lost,
@@ -892,6 +940,13 @@ class od_trace_checker extends od_retire_listener;
       endcase
     end
     if (bad) return;
+    // a filled stop-when-full RAM ends inside a packet: the rest was discarded by design
+    if (ram_full && (dec_ok || truncated(why))) begin
+      $display("TRACE note: the RAM is full%s; %0d later records are not in it",
+               dec_ok ? "" : $sformatf(" and ends inside a packet (%s)", why), rec_hi - ptr);
+      dec_ok = 1'b1;
+      ptr = rec_hi;
+    end
     if (!dec_ok && ptr < rec_hi) begin
       tfail($sformatf("undecodable trace (%0d records matched): %s", matched, why));
       return;
