@@ -114,8 +114,8 @@ after that (a BIU response that waits) ends without setting it. The last accepte
 reaches ``od_dbg_run`` before the run control is cleared, so it never outlives the clear.
 ``od_dbg_exec`` presents its operations through the reset-domain synchronizer ``u_sync_op``
 (below), and a debug reset changes only the start of the operation there (the operation tag is
-reset only with both resets and changes only at a start), so the access port never takes an
-operation half presented.
+reset only with both resets and changes only while no operation is presented), so the access
+port never takes an operation half presented.
 
 Both ends of each crossing are reset by the same source (the debug reset), as the handshake
 crossing requires, so no reset ever loses or repeats a crossing word. A core reset does not
@@ -182,7 +182,9 @@ by ``rst_ni`` alone), ``halted_i``, the halt request and the done flag and tag o
 result of an operation (error code and read data) is a register without reset that holds its
 value while the done flag is seen; it is only read with the synchronized done flag. A core
 reset clears the done flag of ``od_dbg_access`` while a done flag set just before it may still
-be in the synchronizer, so the result must not change until ``od_dbg_exec`` has used it:
+be in the synchronizer; the tag of the done flag is reset only with both resets, so a core
+reset changes only the flag, and a held flag is never seen with another tag. The result must
+not change until ``od_dbg_exec`` has used it:
 ``od_dbg_access`` loads the result registers only when it accepts an operation or completes
 one, and after each reset it accepts an operation only once ``op_start`` has been low, that is
 once ``od_dbg_exec`` has finished with the operation it presented before the reset (with the
@@ -192,7 +194,21 @@ or ``ERR_RESET``. In the other direction ``od_dbg_access`` (core reset, and the 
 clock edges) takes the start and the tag of the operation from ``od_dbg_exec`` through a second
 two-flop ``od_sync``, ``u_sync_op``, reset only while both resets are asserted; the operation
 word is a register of ``od_dbg_exec`` loaded at the start and held while it is presented, so it
-is stable when the synchronized start is seen. ``od_dbg_run`` samples the configuration, which
+is stable when the synchronized start is seen. The two bits of ``u_sync_op`` are synchronized
+independently, and either may reach the access port one cycle after the other. The start and the
+tag therefore change in Gray order, never at the same clock edge: ``od_dbg_exec`` sets the tag of
+the next operation one cycle after the start of the last one has fallen, at least one cycle
+before it raises the next start, and holds it while the start is up; ``od_dbg_access`` takes an
+operation only when the synchronized start is set and the synchronized tag has been the same
+for at least one cycle. Whichever way each bit resolves, the access port never sees a start with
+the tag of the operation before, so no operation is taken twice (after a reset, when no result
+is held, an old tag would be taken as a new operation) or with another operation's tag. When
+neither bit is taken late, the access port accepts an operation two cycles after its start (the
+figures of "Accesses and latency"); a tag taken a cycle late delays the acceptance by that
+cycle, within the sampling uncertainty given there. The done flag and its tag
+reach ``od_dbg_exec`` the other way, changing together when the flag rises; the executor waits
+for one tag value, which both show only from that edge on, so a skew delays the result by a
+cycle and never makes one. ``od_dbg_run`` samples the configuration, which
 changes at clock edges only (above). The core-live flag
 resets to 1 in the synchronizer: right after a debug reset no request can be pending, and the
 core is not taken for one in reset.
@@ -633,14 +649,15 @@ Assertions
 ``od_dbg_apb``: the APB access phase held until PREADY, PREADY only in an access phase and for
 one cycle, the crossing request held until taken, a response only for the request in flight.
 ``od_dbg_exec``: the response crossing free when a response is presented, the request held
-while it is executed, the operation stable while presented, no configuration write while the
+while it is executed, the operation stable while presented, the operation tag never changed at
+an edge at which the start rises or falls or while it is up, no configuration write while the
 synchronized debug reset holds the configuration. ``od_dbg_run``: at most one command
 per cycle, STEP only to a halted core, no issue while a halt is requested or the core is halted,
 a halt only after a request, no commit while halted. ``od_dbg_access``: TCM and BIU requests
 held until granted, at most one core port used per cycle, TCM read data and the loop-buffer
 response in the cycle after the request, register ports used only while halted, no operation
-accepted and no done flag set while the synchronized debug reset shows, no done flag from an
-operation that outlived it.
+accepted in the cycle its synchronized tag changed, no operation accepted and no done flag set
+while the synchronized debug reset shows, no done flag from an operation that outlived it.
 ``od_dbg_core``: the core leaves the halted state in the cycle after the release; the
 synchronized debug reset clears the halt request, ``EBREAK_HALT`` and the issue block. The
 crossing and synchronizer cells carry their own.

@@ -504,10 +504,21 @@ sees the debug reset only as the debug unit's synchronizer gives it
 debug reset in the same cycle; the
 synchronizer of the request is reset only while both resets are asserted. While the
 synchronized debug reset shows the block takes no access and clears its done flag, at clock
-edges. The tag of ``od_trace_apb`` is reset only with both resets and changes
-only when an access starts, so a debug reset changes only the request (it falls) and the block
-never takes an access half presented. An access taken before the synchronized debug reset
-completes with all its register writes; its answer is dropped.
+edges. The tag of ``od_trace_apb`` is reset only with both resets and never changes at a debug
+reset, so a debug reset changes only the request (it falls) and the block never takes an access
+half presented. An access taken before the synchronized debug reset completes with all its
+register writes; its answer is dropped. The two bits of ``u_sync_apb`` are synchronized
+independently, and either may reach the block one cycle after the other, so the request and
+the tag change in Gray order, never at the same clock edge: ``od_trace_apb`` sets the tag of the
+next access one cycle after the request of the last one has fallen, at least one cycle before
+it raises the next request, and holds it while the request is up; the register block takes an
+access only when the synchronized request is set and the synchronized tag has been the same for
+at least one cycle. Whichever way each bit resolves, an access is therefore never taken twice
+(a ``TRRDATA`` read advances ``TRRADDR`` once) or with the tag of another access; a tag taken a
+cycle late delays the access by that cycle. In the other direction the done flag and its tag
+change together when the flag rises, and the bridge waits for one tag value, so a skew there
+delays the answer by a cycle and never makes one; the tag of the done flag is reset only with
+both resets, so a core reset clears only the flag.
 
 =====  =========  ======  =======================================================  ==========
 x      name       access  fields                                                   reset

@@ -132,7 +132,13 @@ proc od_xing_join {a b} {
 
 # Synchronizer input: the first flop samples a signal asynchronous to its clock and may go
 # metastable; the following stage gives it a cycle to resolve, and that stage-to-stage path stays
-# timed. Each bit is a toggle or a level held for many cycles, so no skew between bits matters.
+# timed. With the first stage untimed, the bits of one instance may be taken one cycle apart.
+# Each bit is a toggle or a level held for many cycles, or one of a pair whose receiver allows
+# for that skew: a start or request and its tag (u_sync_op, u_sync_apb) change at different
+# edges, the tag at least a cycle before the start rises, and the tag is taken only once it has
+# been the same for a cycle; a done flag and its tag (both u_sync_rdc) are read for one tag
+# value, which they show together only after the flag has risen with it. No skew between bits
+# then makes a receiver take an operation twice or take a wrong one.
 proc od_xing_sync {inst} {
   set_false_path -to [od_sync_first $inst]
 }

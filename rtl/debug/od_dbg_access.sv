@@ -1,23 +1,23 @@
-// od_dbg_access: core access port of the debug unit (doc/debug.rst, Core access port). It
-// executes one operation of od_dbg_exec at a time against the core: run commands, the halt
-// cause, GPR, FPR, CSR and debug-PC accesses of a halted core, memory accesses through the debug
-// ports of the three TCM arbiters or the BIU, and loop-buffer reads.
-// Function: an operation is accepted when op_start_i is set, its tag differs from the tag of the
-// result held (op_done_o with op_done_tag_o) and op_start_i has been low since the last reset (an
-// operation presented across a reset is not taken up again); the result (error code and read
-// data) is held until the next operation, across a reset too. A register access needs halted_i
-// at acceptance (else ERR_NOT_HALTED) and takes one cycle on the core's ports (two for a CSR
-// write: legality check, then write broadcast). A memory access decodes its address region:
-// ITCM, X DTCM and Y DTCM go to the TCM debug ports (held until granted, read data or the partial
-// write's merge in the cycle after the grant; an uncorrectable word ends it with ERR_ECC), other
-// addresses but the core-local region to the BIU port (held until granted, one response). An
-// ITCM write pulses lb_inval_o one cycle after its grant. Resume and step of a halted core
-// complete when the core has left the halted state.
+// od_dbg_access: core access port of the debug unit (doc/debug.rst, Resets). It executes one
+// operation of od_dbg_exec at a time against the core: run commands, the halt cause, GPR, FPR,
+// CSR and debug-PC accesses of a halted core, memory accesses through the debug ports of the
+// three TCM arbiters or the BIU, and loop-buffer reads.
+// Function: an operation is accepted when op_start_i is set, op_tag_i has been the same for a
+// cycle and differs from the tag of the result held (op_done_o with op_done_tag_o), and
+// op_start_i has been low since the last reset (an operation presented across a reset is not
+// taken up again); the result (error code and read data) is held until the next operation,
+// across a reset too. A register access needs halted_i at acceptance (else ERR_NOT_HALTED) and
+// takes one cycle on the core's ports (two for a CSR write: legality check, then write
+// broadcast). A memory access decodes its address region: ITCM, X DTCM and Y DTCM go to the TCM
+// debug ports (held until granted, read data or the partial write's merge in the cycle after the
+// grant; an uncorrectable word ends it with ERR_ECC), other addresses but the core-local region
+// to the BIU port (held until granted, one response). An ITCM write pulses lb_inval_o one cycle
+// after its grant. Resume and step of a halted core complete when the core has left halt.
 // Latency: register operations 2 to 3 cycles, memory operations 3 cycles plus the grant wait
-// (and the BIU response), loop-buffer reads 3 cycles, each from op_start_i as synchronized.
-// Handshakes: port requests come from registers, held while they wait. Resets: the core reset
-// (asynchronous; abandons the operation) and the debug reset through dbg_live_i (synchronized:
-// no new operation; the one in progress runs to its end without a result).
+// (and the BIU response), loop-buffer reads 3 cycles, each from the synchronized op_start_i (a
+// cycle more if op_tag_i changed in that cycle). Handshakes: port requests from registers, held
+// while they wait. Resets: the core reset (asynchronous; abandons the operation) and the debug
+// reset via dbg_live_i (synchronized: no new operation; the one in progress ends without result).
 module od_dbg_access
   import od_dbg_pkg::*;
 #(
@@ -42,6 +42,7 @@ module od_dbg_access
     // Clock and reset
     input  logic                             clk_i,          // core clock
     input  logic                             rst_ni,         // core reset
+    input  logic                             tag_rst_ni,     // core and debug reset together
     input  logic                             dbg_live_i,     // 0: debug reset (synchronized)
     // Operation handshake (od_dbg_exec; start and tag through a reset-domain synchronizer)
     input  logic                             op_start_i,     // an operation is presented
@@ -181,6 +182,8 @@ module od_dbg_access
   logic        [31:0] res_rdata_q;
 
   logic               armed_q;  // op_start_i was low since the last reset
+  logic               tag_seen_q;  // op_tag_i of the last cycle
+  logic               tag_settled;  // op_tag_i has been the same for a cycle
   logic               orphan_q;  // the operation in progress outlived a debug reset
   logic               keep;  // an operation completed in this cycle gives its result
   logic               accept;
@@ -188,8 +191,25 @@ module od_dbg_access
   // No operation is accepted while the synchronized debug reset is shown: od_dbg_exec was reset
   // and presents none, and the run control is cleared one cycle after dbg_live_i, so a command
   // accepted before always reaches it before that clear.
-  assign accept = dbg_live_i && armed_q && op_start_i && (state_q == P_IDLE) &&
+  // The start and the tag come through one od_sync (u_sync_op), so each bit may arrive a cycle
+  // after the other. od_dbg_exec sets the tag at least one cycle before it raises the start and
+  // holds it while the start is up, so the synchronized start rises no earlier than the
+  // synchronized tag settles; in addition an operation is taken only with a tag that has been
+  // the same for a cycle, so a start seen in the cycle its tag arrives waits one cycle. An
+  // operation is therefore never taken with the tag of the one before (after a reset, when no
+  // result is held, that would take it twice), whichever way each bit resolves.
+  assign tag_settled = (op_tag_i == tag_seen_q);
+  assign accept = dbg_live_i && armed_q && op_start_i && tag_settled && (state_q == P_IDLE) &&
                   !(done_q && (done_tag_q == op_tag_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_tag_seen
+    if (!rst_ni) begin
+      tag_seen_q <= 1'b0;
+    end else begin
+      tag_seen_q <= op_tag_i;
+    end
+  end
+
   assign keep = dbg_live_i && !orphan_q;
 
   // A reset clears done_q while od_dbg_exec may still present the operation whose done flag
@@ -638,14 +658,27 @@ module od_dbg_access
     end
   end
 
+  // The done flag and its tag reach od_dbg_exec through one od_sync (u_sync_rdc). The executor
+  // waits for one tag value, which they show together only from the edge at which the done flag
+  // rises with it, so a skew between the two bits delays the result and never makes a false
+  // one. A core reset must not change both: the tag is kept across it (tag_rst_ni), so it clears
+  // only the done flag and never shows a held result's flag with another tag. Its enable (fin)
+  // is never set while a result is held, so a core reset that cuts an operation changes at most
+  // the tag of a cleared done flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_done
     if (!rst_ni) begin
-      done_q     <= 1'b0;
-      done_tag_q <= 1'b0;
+      done_q <= 1'b0;
     end else if (!dbg_live_i || accept) begin
       done_q <= 1'b0;
     end else if (fin && keep) begin
-      done_q     <= 1'b1;
+      done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge tag_rst_ni) begin : p_done_tag
+    if (!tag_rst_ni) begin
+      done_tag_q <= 1'b0;
+    end else if (fin && keep) begin
       done_tag_q <= tag_q;
     end
   end
@@ -749,6 +782,11 @@ module od_dbg_access
   a_dbg_reset_no_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live_i |=> !done_q)
   else $error("od_dbg_access: done flag set during the synchronized debug reset");
+
+  // An operation is taken only with a tag that has been the same for a cycle (u_sync_op skew).
+  a_accept_tag_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> $stable(op_tag_i))
+  else $error("od_dbg_access: operation accepted in the cycle its tag changed");
 
   a_orphan_no_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) orphan_q && fin |=> !done_q)

@@ -315,10 +315,14 @@ module od_dbg_core
   // Reset-domain crossing into od_dbg_access: od_dbg_exec is reset by the debug reset, which
   // drops op_start at any time, while the access port keeps running its operation (core reset
   // only). The start and its tag pass two flops reset only while both resets are asserted. The
-  // tag changes only when an operation starts, never at a debug reset, so a debug reset changes
-  // one bit (the start falls) and the access port never sees the old start with another tag. The
-  // operation word is a register of od_dbg_exec loaded at the start, so it is stable for the two
-  // cycles before the synchronized start can accept it.
+  // two bits are synchronized independently (its first stage is asynchronous), so each may be
+  // taken one cycle later than the other. They are safe together because the pair moves in Gray
+  // order, one bit per edge with a cycle between changes: the tag changes only with the start
+  // low, one cycle after it fell and at least one cycle before it rises, and never at a debug
+  // reset, which changes only the start (it falls). The access port takes an operation only with
+  // the start set and a tag that has been the same for a cycle, so it never sees a start with
+  // the tag of another operation. The operation word is a register of od_dbg_exec loaded at the
+  // start, so it is stable for the two cycles before the synchronized start can accept it.
   // -----------------------------------------------------------------------------------------------
   localparam int unsigned OpSyncW = 2;
 
@@ -355,6 +359,7 @@ module od_dbg_core
   ) u_access (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .tag_rst_ni   (rst_both_n),
       .dbg_live_i   (dbg_live),
       .op_start_i   (op_start_s),
       .op_tag_i     (op_tag_s),

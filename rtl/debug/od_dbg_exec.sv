@@ -3,14 +3,15 @@
 // crossing, answers it through the response crossing and holds the debug configuration
 // (CTRL: halt on reset and EBREAK halt, breakpoint and watchpoint registers), which survives a
 // core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i); the
-// operation tag is kept under the same reset (cfg_rst_ni) and changes only at a start.
+// operation tag is kept under the same reset (cfg_rst_ni) and changes only while no operation is
+// presented: one cycle after an operation ends, at least one cycle before the next one starts.
 // Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here. Every other
 // access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation of
-// od_dbg_access: a level op_start_o with a tag that alternates per operation; the result counts
-// when the synchronized done flag shows the same tag. While the core is in reset, and when it
-// is reset during an operation, the request is answered with ERR_RESET (a run command or
-// CLR_RESET included), so the APB side never waits for a core that does not run. A request is
-// taken from its crossing in the cycle its response enters the other crossing.
+// od_dbg_access: a level op_start_o with a tag that alternates per operation and is set before
+// the start rises; the result counts when the synchronized done flag shows the same tag. While
+// the core is in reset, and when it is reset during an operation, the request is answered with
+// ERR_RESET (a run command or CLR_RESET included), so the APB side never waits for a core that
+// does not run. A request is taken from its crossing in the cycle its response enters the other.
 // Latency: a local register answers 2 cycles after the request arrives; an operation adds the
 // operation itself and 2 cycles of the reset-domain synchronizer on its done flag.
 // Handshakes: valid/ready on both crossings; a new request is started only when the response
@@ -254,15 +255,32 @@ module od_dbg_exec
     end
   end
 
-  // The operation tag reaches od_dbg_access (core reset) through a synchronizer together with
-  // op_start_o. A debug reset alone must change only op_start_o (it falls), never the tag, so
-  // that the synchronizer cannot show the old start with a new tag: the tag is kept like the
-  // configuration and changes only when an operation starts. Its value after a debug reset does
-  // not matter, since od_dbg_access clears its done flag then.
+  // The operation tag reaches od_dbg_access (core reset) through one od_sync together with
+  // op_start_o (u_sync_op), whose two bits may be taken one cycle apart. So that the access port
+  // never sees a start with a tag other than its operation's, the pair changes one bit at a time,
+  // a cycle apart (Gray order): the tag of the next operation is set one cycle after the start
+  // of the last one has fallen (op_end_q) and so at least one cycle before the next start rises
+  // (X_RESP, then X_IDLE), and it is held while the start is up. Each bit then reaches the access
+  // port two or three cycles after its change, and the synchronized start rises no earlier than
+  // the synchronized tag settles; the access port also waits until the tag has been the same for
+  // a cycle (od_dbg_access). A debug reset alone changes only op_start_o (it falls) and leaves
+  // the tag, which is kept like the configuration: a debug reset in the cycle of op_end_q may
+  // leave the tag either way, with the start low. Its value after a debug reset does not matter,
+  // since od_dbg_access clears its done flag then.
+  logic op_end_q;  // the operation's start fell at the last edge (X_RESP after X_OP)
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_op_end
+    if (!rst_ni) begin
+      op_end_q <= 1'b0;
+    end else begin
+      op_end_q <= (state_q == X_OP) && (state_d != X_OP);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_tag
     if (!cfg_rst_ni) begin
       tag_q <= 1'b0;
-    end else if (start && dec_op && core_live_i) begin
+    end else if (op_end_q) begin
       tag_q <= !tag_q;
     end
   end
@@ -422,6 +440,16 @@ module od_dbg_exec
       {op_o, op_tag_o}
   ))
   else $error("od_dbg_exec: operation changed while presented");
+
+  // The tag changes only at an edge with the start low before and after it: the start and the
+  // tag never change at one edge (u_sync_op).
+  a_tag_fall_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_start_o |=> $stable(op_tag_o))
+  else $error("od_dbg_exec: operation tag changed while or as the start fell");
+
+  a_tag_rise_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(op_start_o) |-> $stable(op_tag_o))
+  else $error("od_dbg_exec: operation tag changed as the start rose");
 
   // No configuration write while the configuration is held at its reset values: the debug
   // reset reaches dbg_live_i two cycles after rst_ni, long before a new request can arrive.

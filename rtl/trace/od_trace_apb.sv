@@ -237,15 +237,32 @@ module od_trace_apb
     end
   end
 
-  // The register block (core reset) takes the request and its tag through a reset-domain
-  // synchronizer. A debug reset alone may drop the request at any time but must not change the
-  // tag, so that the synchronizer never shows the old request with another tag: the tag changes
-  // only when an access starts. Its value after a debug reset does not matter, since the block
-  // clears its done flag then.
+  // The register block (core reset) takes the request and its tag through one od_sync
+  // (u_regs.u_sync_apb), whose two bits may be taken one cycle apart. So that the block never
+  // sees a request with a tag other than its access's, the pair changes one bit at a time, a
+  // cycle apart (Gray order): the tag of the next access is set one cycle after the request of
+  // the last one has fallen (c_end_q), so at least one cycle before the next request rises
+  // (C_RESP, then C_IDLE), and it is held while the request is up. Each bit then reaches the
+  // block two or three cycles after its change, and the synchronized request rises no earlier
+  // than the synchronized tag settles; the block also waits until the tag has been the same for
+  // a cycle (od_trace_regs). A debug reset alone drops the request at any time and leaves the
+  // tag: a debug reset in the cycle of c_end_q may leave the tag either way, with the request
+  // low. Its value after a debug reset does not matter, since the block clears its done flag
+  // then.
+  logic c_end_q;  // the access's request fell at the last edge (C_RESP after C_OP)
+
+  always_ff @(posedge clk_i or negedge dbg_core_rst_ni) begin : p_core_end_q
+    if (!dbg_core_rst_ni) begin
+      c_end_q <= 1'b0;
+    end else begin
+      c_end_q <= (c_state_q == C_OP) && (c_state_d != C_OP);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge tag_rst_ni) begin : p_core_tag_q
     if (!tag_rst_ni) begin
       c_tag_q <= 1'b0;
-    end else if (c_start && live_s) begin
+    end else if (c_end_q) begin
       c_tag_q <= !c_tag_q;
     end
   end
@@ -290,6 +307,20 @@ module od_trace_apb
       {req_o, req_tag_o}
   ))
   else $error("od_trace_apb: access changed while presented");
+  // The tag changes only at an edge with the request low before and after it: the request and
+  // the tag never change at one edge (u_regs.u_sync_apb).
+  a_apb_tag_fall_apart :
+  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni) req_valid_o |=> $stable(
+      req_tag_o
+  ))
+  else $error("od_trace_apb: access tag changed while or as the request fell");
+  a_apb_tag_rise_apart :
+  assert property (@(posedge clk_i) disable iff (!dbg_core_rst_ni) $rose(
+      req_valid_o
+  ) |-> $stable(
+      req_tag_o
+  ))
+  else $error("od_trace_apb: access tag changed as the request rose");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -9,12 +9,13 @@
 // for od_trace_apb (debug reset), which reads them through a reset-domain synchronizer.
 // Latency: register reads in the request cycle; RAM reads one cycle; APB done two cycles.
 // Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
-// until apb_done_o shows that tag (both through u_sync_apb, two cycles). Resets: rst_ni (core)
-// for everything; the debug reset (dbg_rst_ni, released in clk_i) reaches the APB answer state
+// until apb_done_o shows that tag (both through u_sync_apb, two cycles; the tag is set a cycle
+// before the request and an access is taken with a tag that has been the same for a cycle).
+// Resets: rst_ni (core) for everything but the answer's tag, which a core reset keeps (reset by
+// both resets); the debug reset (dbg_rst_ni, released in clk_i) reaches the APB answer state
 // only through dbg_live_i (the debug unit's synchronizer), at clock edges: no access is taken
-// and the done flag is cleared
-// while it shows, so a debug reset never changes a register or a core-bound output between
-// edges.
+// and the done flag is cleared while it shows, so a debug reset never changes a register or a
+// core-bound output between edges.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -89,10 +90,16 @@ module od_trace_regs
   // ---------------------------------------------------------------------------------------------
   // Reset-domain crossings from the APB bridge (debug reset) into this block (core reset). The
   // bridge drops its request at any time at a debug reset, so the request and its tag pass two
-  // flops (u_sync_apb); the tag never changes at a debug reset, so only the request falls and the
-  // old request is never shown with another tag. The debug reset itself comes synchronized
-  // (dbg_live_i). The synchronizer is reset only while both resets are asserted. The word comes from
-  // the crossing's held register and is stable while the synchronized request is seen.
+  // flops (u_sync_apb). The two bits are synchronized independently (the first stage is
+  // asynchronous), so each may be taken one cycle later than the other. They are safe together
+  // because the pair moves in Gray order, one bit per edge with a cycle between changes: the
+  // bridge changes the tag only with the request low, one cycle after it fell and at least one
+  // cycle before it rises, and never at a debug reset, which changes only the request (it falls).
+  // The block takes an access only with the request set and a tag that has been the same for a
+  // cycle (a_take), so it never sees a request with the tag of another access. The debug reset
+  // itself comes synchronized (dbg_live_i). The synchronizer is reset only while both resets are
+  // asserted. The word comes from the crossing's held register and is stable while the
+  // synchronized request is seen.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned ApbSyncW = 2;
 
@@ -128,9 +135,14 @@ module od_trace_regs
   logic a_pend_q;  // the access taken last cycle is being answered
   logic a_done_q;
   logic a_done_tag_q;
+  logic a_tag_seen_q;  // apb_tag_s of the last cycle
 
-  assign a_take = apb_valid_s && live_q && a_armed_q && dbg_live && !reg_req_i.valid &&
-      !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
+  // The synchronized request rises no earlier than the synchronized tag settles (the bridge sets
+  // the tag a cycle ahead); a request seen in the cycle its tag arrives still waits a cycle, so
+  // an access is never taken with the tag of the one before (after a reset, when no answer is
+  // held, that would take it twice), whichever way each bit resolves.
+  assign a_take = apb_valid_s && (apb_tag_s == a_tag_seen_q) && live_q && a_armed_q && dbg_live &&
+      !reg_req_i.valid && !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
   assign a_reg = a_take && (apb_req_i.off[10:8] == 3'd0) &&
       (apb_req_i.off[7:0] <= TR_LAST) && (apb_req_i.off[1:0] == 2'b00);
   assign acc = c_reg || a_reg;
@@ -365,22 +377,43 @@ module od_trace_regs
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_tag_seen_q
+    if (!rst_ni) begin
+      a_tag_seen_q <= 1'b0;
+    end else begin
+      a_tag_seen_q <= apb_tag_s;
+    end
+  end
+
   // A debug reset clears the done flag at a clock edge (the bridge's tag is not reset, and its
   // next access must not find an old answer); an access taken just before ends normally, its
   // answer then cleared, so the register writes it made are whole.
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_apb_q
     if (!rst_ni) begin
-      a_pend_q     <= 1'b0;
-      a_done_q     <= 1'b0;
-      a_done_tag_q <= 1'b0;
+      a_pend_q <= 1'b0;
+      a_done_q <= 1'b0;
     end else begin
       a_pend_q <= a_take;
       if (a_take || !dbg_live) begin
         a_done_q <= 1'b0;
       end else if (a_pend_q) begin
-        a_done_q     <= 1'b1;
-        a_done_tag_q <= a_tag_q;
+        a_done_q <= 1'b1;
       end
+    end
+  end
+
+  // The done flag and its tag reach the bridge through one od_sync (u_apb.u_sync_rdc). The
+  // bridge waits for one tag value, which they show together only from the edge at which the
+  // done flag rises with it, so a skew between the two bits delays the answer and never makes a
+  // false one. A core reset must not change both: the tag is kept across it (rst_both_n), so it
+  // clears only the done flag and never shows a held answer's flag with another tag. Its enable
+  // (a_pend_q) is never set while an answer is held, so a core reset that cuts an access changes
+  // at most the tag of a cleared done flag.
+  always_ff @(posedge clk_i or negedge rst_both_n) begin : p_apb_done_tag_q
+    if (!rst_both_n) begin
+      a_done_tag_q <= 1'b0;
+    end else if (a_pend_q && dbg_live) begin
+      a_done_tag_q <= a_tag_q;
     end
   end
 
@@ -424,6 +457,10 @@ module od_trace_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     a_pend_q |-> !a_done_q && (a_tag_q == apb_tag_s))
   else $error("od_trace_regs: APB access changed while it was answered");
+  // An access is taken only with a tag that has been the same for a cycle (u_sync_apb skew).
+  a_regs_apb_tag_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_take |-> $stable(apb_tag_s))
+  else $error("od_trace_regs: APB access taken in the cycle its tag changed");
   // The synchronized debug reset: no access taken, no answer held.
   a_regs_dbg_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live |-> !a_take ##1 !a_done_q)
