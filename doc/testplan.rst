@@ -1413,6 +1413,21 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_reset_tcm_wr, dbg_reset_axi_rd
      - N S
      - \-
+   * - Synchronizer skew at the first operation after a reset: one bit of ``u_sync_op``
+       (operation start and tag) reaches ``od_dbg_access`` one core cycle after the other, in
+       both directions (bench hook ``dv/tb/od_tb_skew.svh``, ``+sync_skew``; off in every other
+       test); after power-on, a core reset, a debug reset and both resets the first operation
+       is performed exactly once with its own answer: a MEM_DATA word write without PSLVERR,
+       one debug write granted at the X DTCM arbiter, the word read back; after a core reset
+       with HALT_ON_RESET a STEP without PSLVERR, one step command at ``od_dbg_run``, one
+       instruction retired (the boot instruction), CAUSE STEP and its next PC as DPC. The same
+       for ``u_sync_apb`` of the trace window (request and tag) and the first TRRDATA read:
+       no PSLVERR, TRRADDR advanced by 4 once, the word read again from the same offset is the
+       one returned. Each case fails when the hook did not take effect (doc/common.rst,
+       od_sync; doc/debug.rst, Resets; doc/trace.rst, Registers)
+     - dbg_skew_tag, dbg_skew_start, dbg_skew_trc_tag, dbg_skew_trc_valid
+     - N S
+     - \-
    * - FP state with ``mstatus.FS`` Off: fflags, frm and fcsr reads and writes refused with
        ERR_ILLEGAL, mstatus unchanged; FPR writes and reads complete and leave FS Off; with FS
        Initial an fcsr write completes and sets FS Dirty (SD); the program reads back f5, frm
@@ -1556,6 +1571,15 @@ tests fail on the reset-crossing checker: the ITCM debug request changes 0.85 ns
 clock edge (15354600 ps) and the BIU debug request 1.95 ns after one (65880700 ps). With this
 bench the debug tests ``dbg_*`` and ``trc_dbg_*`` (38 per configuration) pass in both
 configurations; ``ecc_dbg`` was not run again.
+
+Synchronizer skew (``dbg_skew_*``), run on benches built from this tree in both
+configurations: ``dbg_skew_start`` and ``dbg_skew_trc_valid`` pass (every case; the start or
+request late against its tag); ``dbg_skew_tag`` fails at its first case, the MEM_DATA write
+after power-on granted twice at the X DTCM arbiter, and ``dbg_skew_trc_tag`` fails at the first
+TRRDATA read after power-on on the register block's assertion ``a_regs_apb_done_tag`` (the access
+changed while it was answered): the access port and the trace register block accept a start
+whose tag has not yet arrived. Each of the two stops at that first case, so the later cases are
+not reached on this design.
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 during a register access, a loop-buffer read or a run command (the page: an accepted one takes

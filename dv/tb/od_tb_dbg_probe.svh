@@ -41,6 +41,7 @@
   assign tb_if.dbg_core_lb_inval    = dut.u_core.dbg_lb_inval_i;
   assign tb_if.dbg_itcm_req         = 128'(dut.u_itcm_arb.dbg_req_i);
   assign tb_if.dbg_xdtcm_req        = 128'(dut.u_xdtcm_arb.dbg_req_i);
+  assign tb_if.dbg_xdtcm_gnt        = dut.u_xdtcm_arb.dbg_gnt_o;
   assign tb_if.dbg_ydtcm_req        = 128'(dut.u_ydtcm_arb.dbg_req_i);
   assign tb_if.dbg_biu_req          = 128'(dut.u_biu.dbg_req_i);
   assign tb_if.dbg_run_cmd          = {dut.u_dbg.u_core.u_run.cmd_halt_i,

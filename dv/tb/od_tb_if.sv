@@ -143,9 +143,13 @@ interface od_tb_if (
   logic                      dbg_core_lb_inval;
   logic [DbgProbeW-1:0]      dbg_itcm_req;
   logic [DbgProbeW-1:0]      dbg_xdtcm_req;
+  logic                      dbg_xdtcm_gnt;        // debug request granted (X DTCM)
   logic [DbgProbeW-1:0]      dbg_ydtcm_req;
   logic [DbgProbeW-1:0]      dbg_biu_req;
   logic [2:0]                dbg_run_cmd;          // {halt, resume, step}
   logic                      core_rst_n;
   logic                      dbg_exec_op_start;
+  // Synchronizer skew hook (od_tb_skew.svh): armed, and core cycles in which it took effect
+  logic                      skew_armed;
+  logic [31:0]               skew_cycles;
 endinterface

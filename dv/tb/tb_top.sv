@@ -90,6 +90,8 @@ module tb_top;
 `include "od_tb_irq_probe.svh"
   // Debug-control probes (od_tb_dbg_probe.svh)
 `include "od_tb_dbg_probe.svh"
+  // Synchronizer skew hook (od_tb_skew.svh; armed only by +sync_skew=NAME)
+`include "od_tb_skew.svh"
 
   // APB port from the APB agent (od_apb_if). The interrupt pins come from the interrupt agent.
   od_apb_pkg::apb_req_t       apb_req;

@@ -12,7 +12,9 @@
 //                          reset_ebreak, reset_hor, reset_tcm_wr, reset_axi_rd (reset
 //                          sweeps: a core reset across a memory read and a trace-window
 //                          access, a debug reset across an EBREAK halt, halt on reset, TCM
-//                          partial writes and AXI-space reads)
+//                          partial writes and AXI-space reads); skew, skew_trace (the first
+//                          operation or trace access after each reset with one synchronizer
+//                          bit late, +sync_skew=NAME)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -166,6 +168,16 @@ class od_test_dbg extends od_test_base;
       end
       "reset_axi_rd": begin
         od_test_dbg_reset_axi_rd s;
+        s = new();
+        return s;
+      end
+      "skew": begin
+        od_test_dbg_skew s;
+        s = new();
+        return s;
+      end
+      "skew_trace": begin
+        od_test_dbg_skew_trace s;
         s = new();
         return s;
       end

@@ -50,6 +50,8 @@ package od_test_pkg;
   `include "od_test_dbg_reset_mem.svh"
   `include "od_test_dbg_reset_tcm_wr.svh"
   `include "od_test_dbg_reset_axi_rd.svh"
+  `include "od_test_dbg_skew.svh"
+  `include "od_test_dbg_skew_trace.svh"
   `include "od_test_dbg.svh"
   `include "od_test_ecc_axi.svh"
   `include "od_test_ecc_boot.svh"
