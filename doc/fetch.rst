@@ -11,8 +11,9 @@ Summary
 -------
 
 * F1 selects the next fetch address and requests one aligned 64-bit line per cycle from the ITCM
-  (``od_itcm_fetch_req_t``), or from the AXI master through the line-request interface
-  (``od_line_req_t``, several outstanding, in order).
+  (``od_itcm_fetch_req_t``), or from AXI space: an uncached line from the AXI master through the
+  line-request interface (``od_line_req_t``, several outstanding, in order), a cached line from
+  the instruction cache (``od_ic_req_t``, doc/icache.rst).
 * F2 receives the ITCM line and writes it into the fetch queue of the align unit; AXI lines are
   written when their responses arrive, in request order.
 * A predicted-taken branch found by the BTB lookup in F1 steers F1 from F2: the target line is
@@ -71,6 +72,15 @@ port                   dir   type                       meaning
 ``line_req_ready_i``   in    ``logic``                  the BIU takes the request
 ``line_rsp_i``         in    ``line_rsp_t``             response (``valid``, ``data``, ``err``),
                                                         in request order
+*instruction cache (od_icache, doc/icache.rst)*
+``ic_en_i``            in    ``logic``                  ``odicctl.EN`` (register)
+``ic_nc_i``            in    ``od_ic_nc_t``             the non-cacheable window (registers)
+``ic_req_o``           out   ``od_ic_req_t``            F1 request of a cached line (``valid``,
+                                                        ``addr``, ``pair`` = 0)
+``ic_req_ready_i``     in    ``logic``                  the cache takes it (always 1)
+``ic_rsp_i``           in    ``od_ic_rsp_t``            response, in request order
+``ic_kill_o``          out   ``logic``                  ``kill_f2``: the cache discards every
+                                                        request accepted before this cycle
 *line write*
 ``fl_valid_o``         out   ``logic``                  a line is written to the fetch queue
 ``fl_addr_o``          out   ``od_pkg::line_addr_t``    line address
@@ -171,8 +181,13 @@ Source of the line, by ``od_pkg::addr_region`` of ``f1_addr``:
   ``lk_hit_o``: the arbiter and the bank controller decide as for a read and only the bank's RAM
   read is suppressed, so the grant, the other requesters' cycles, the bank's merge and
   write-back cycles and the cycle count never depend on what the buffer holds.
-* AXI (any address outside the TCMs and the core-local region): ``line_req_o.valid``; F1 fires
-  when ``line_req_ready_i`` is 1.
+* AXI (any address outside the TCMs and the core-local region), of one of two classes:
+  *uncached* when ``ic_en_i`` is 0 or the line is in the non-cacheable window
+  (``ic_nc_i.en & (((f1_addr ^ base) & mask)[31:5] == 0)``, doc/icache.rst), else *cached*. An
+  uncached line is requested on ``line_req_o.valid`` and F1 fires when ``line_req_ready_i`` is 1;
+  a cached one on ``ic_req_o.valid`` and F1 fires when ``ic_req_ready_i`` is 1. The class compare
+  is an exclusive or, an and and a 27-input reduction of ``f1_addr`` with registers, beside the
+  region decode.
 * X DTCM, Y DTCM and the core-local region are not executable: F1 fires without a request and the
   line becomes a fault line (zero data, both ``fl_fault_o`` bits) in F2. So does an AXI line
   whose needed words the PMP denies (below).
@@ -200,8 +215,9 @@ address compare.
 
 Conditions, all from registers: room in the fetch queue,
 ``fq_count_i + (line in F2) + (live AXI requests) < Cfg.fq_lines``; for an AXI request, fewer
-than ``Cfg.axim_rd_outstanding`` requests outstanding (live and to be dropped); for an ITCM or
-fault line, no live AXI request, so that queue writes stay in program order. In a redirect or
+than ``Cfg.axim_rd_outstanding`` requests outstanding (live and to be dropped, both classes), and
+no live AXI request of the other class (``live_cached_q`` gives the class of the live ones); for an
+ITCM or fault line, no live AXI request, so that queue writes stay in program order. In a redirect or
 refetch cycle everything that is discarded counts as free. A request whose
 handshake does not complete may change or disappear in the next cycle (the BIU and the arbiter
 sample a request only when it is accepted).
@@ -243,11 +259,18 @@ sequential continuation. The carry restarts at 0 after a redirect and after a co
 Line-request interface
 ----------------------
 
-``outstanding`` counts accepted requests without a response (at most ``Cfg.axim_rd_outstanding``).
-On a redirect or refetch, ``drop`` becomes the number of requests outstanding that are not
-answered in that cycle; the next ``drop`` responses are discarded, and the F2 FIFO is emptied.
-``live = outstanding - drop`` holds queue room. A response never waits (the requester has room for
-it by construction) and arrives at least one cycle after its request.
+``outstanding`` counts accepted requests of both classes without a response (at most
+``Cfg.axim_rd_outstanding``). On a redirect or refetch (``kill_f2``), ``drop`` becomes the number of
+uncached requests outstanding that are not answered in that cycle; the next ``drop`` responses of
+``line_rsp_i`` are discarded, and the F2 FIFO is emptied. Cached requests outstanding are
+discarded by the cache itself (``ic_kill_o``), which answers none of them after that cycle, so they
+leave ``outstanding`` in the redirect cycle and add nothing to ``drop``. A request of the redirect
+cycle itself is kept. ``live = outstanding - drop`` holds queue room. Since the live requests are
+of one class, a response is taken from ``ic_rsp_i`` when it is valid, else from ``line_rsp_i``
+(a dropped ``line_rsp_i`` response may arrive in the cycle of a live ``ic_rsp_i`` one). A response
+never waits (the requester has room for it by construction) and arrives at least one cycle after
+its request: a cache hit in the cycle after it (F2), and the line is written at the end of F2 as
+an ITCM line.
 
 Predictor (od_bpred)
 --------------------
@@ -502,8 +525,9 @@ Consequences, each a static function of the code layout:
   the loop buffer when the line is there. ``itcm_read_o`` (``mhpmcounter3``) counts fetch cycles
   that read at least one ITCM bank, so a pair counts once; the hit event (``mhpmcounter4``)
   counts F1 fires whose line ``L`` hits.
-* Lines fetched from AXI space are never paired: a 32-bit instruction at the last halfword of an
-  AXI line waits for the next line (AXI fetch has no fixed timing).
+* Lines fetched from AXI space, cached ones included, are never paired: a 32-bit instruction at
+  the last halfword of an AXI line waits for the next line (uncached fetch has no fixed timing;
+  the cache's pair path is not used in this tree, doc/known_issues.rst).
 
 Timing
 ------
@@ -528,7 +552,8 @@ Assertions
 Redirect PCs are halfword aligned; a pair only from an ITCM line at halfword 3 with room for two
 lines; the second line written only with the first; no response without an outstanding request; outstanding and
 drop counts within range; at most one queue write per cycle and never into a full queue; ITCM and
-AXI queue writes never coincide; the F1 source select is one-hot; return-stack push and pop never
+AXI queue writes never coincide; live AXI requests are of one class; no cached response while an
+uncached request is live and no uncached live response while a cached request is live; the F1 source select is one-hot; return-stack push and pop never
 coincide; a used prediction has a taken decision; an indirect target table write comes with a
 step of the resolved history.
 

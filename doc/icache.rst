@@ -8,11 +8,10 @@ This page is the specification and microarchitecture of ``rtl/icache``: the inst
 unit's line-request interface (doc/fetch.rst) and the fetch port of the BIU (doc/biu.rst); ITCM
 fetches never reach it. Types are in ``rtl/pkg/od_pkg.sv``.
 
-State of this tree: the unit and its unit bench (``dv/unit/icache``, doc/unit_tb_icache.rst) and
-the BIU's line fills are built; the cache is not yet instantiated in ``od_dsp_top``, so fetches
-outside the ITCM still go to the BIU uncached (doc/fetch.rst), the CSRs of this page read as
-unimplemented, and the sections on fetch, the core, debug and the top level describe wiring
-that is not in this tree (doc/known_issues.rst, Features not built).
+The cache runs in ``od_dsp_top`` in both shipped configurations (section Integration in
+od_dsp_top). Its reset state is disabled (``odicctl.EN`` = 0): every fetch outside the ITCM is then
+an uncached read with the first release's timing. What is not built is listed in section
+Integration in od_dsp_top and in doc/known_issues.rst (Features not built).
 
 Summary
 -------
@@ -43,16 +42,9 @@ Summary
 * Debug: tag and data inspection through the APB without changing any cache state; a debug write
   through the BIU invalidates the matching line.
 * Events: hits, misses, miss cycles and prefetches (``mhpmcounter10`` to ``mhpmcounter13``).
-* Reset state: disabled (``odicctl.EN`` = 0). A disabled cache passes every fetch to the BIU as
-  an uncached single-beat read, as the first release did (one cycle later, section Bypass).
-
-Implementation state: ``od_icache`` is built and sits in ``od_dsp_top`` between fetch and the BIU
-(fetch's kill, the BIU's line fills, the CSRs as the eighth owner of ``od_csr`` with the refetch on
-write, FENCE.I, the debug-write invalidation). Not wired yet, each listed in doc/known_issues.rst:
-the core-local registers (0x3200 to 0x32FF answer ``err``), the parity report to ``ECCSTAT.CEP``,
-the event counters ``mhpmcounter10`` to ``13``, the debug inspection window, fetch's AXI line
-pairs (a cached target at the last halfword of a fetch line is fetched as a single line) and the
-loop buffer's allocation of cached lines.
+* Reset state: disabled (``odicctl.EN`` = 0). In ``od_dsp_top`` a fetch with the cache disabled
+  or in the non-cacheable window does not enter the unit: fetch sends it to the BIU as an
+  uncached single-beat read with the first release's timing (section Integration in od_dsp_top).
 
 Organization and address split
 ------------------------------
@@ -219,8 +211,8 @@ cycle       event
 A hit's line is written in cycle 1, a miss's in cycle ``4 + L``: the fixed part of the miss cost is
 3 cycles, **miss cost = L + 3 cycles**. With a busy bus the cost grows by the wait for a read
 credit and for earlier beats of the same ID (every fetch-port read uses ID 0 and is answered in
-order). The figure is measured by the top-level cache tests of doc/testplan.rst (not yet run:
-integration pending).
+order). The figure is measured by the top-level cache tests of doc/testplan.rst (run state:
+doc/known_issues.rst).
 
 Line-fill buffers
 -----------------
@@ -324,12 +316,18 @@ compares that bit (reset 0). An address ``a`` is non-cacheable when
 non-cacheable or ``odicctl.EN`` is 0; the class is decided from the registered request address in
 L2 (compare with registers).
 
+In ``od_dsp_top`` a bypass line does not reach the unit: fetch makes the same compare in F1 and
+sends the line to the BIU directly (section Integration in od_dsp_top), with the first release's
+timing. The unit's own bypass path below serves a request that reaches it while its class is
+bypass: in the unit bench, and at the top level only a request that fetch made in the cycle of an
+``odicctl``, ``odicncb`` or ``odicncm`` write, which that write's refetch then discards.
+
 A bypass request is read from the BIU as one single-beat read per part (``burst = 0``) and answered
 when its beats have arrived; its data never enters the arrays or a fill buffer. Bypass reads are
 issued in request order as long as every older entry of the queue is bypass, so a stream of bypass
-fetches keeps several reads in flight, as in the first release: the single read is taken by the
-BIU in the L2 cycle (``t + 1``), one cycle later than the first release's (request to line write:
-``L + 3`` cycles instead of ``L + 2``). Killed bypass reads are answered by the BIU and dropped.
+fetches keeps several reads in flight: the single read is taken by the BIU in the L2 cycle
+(``t + 1``), one cycle later than fetch's direct uncached read (request to line write: ``L + 3``
+cycles instead of ``L + 2``). Killed bypass reads are answered by the BIU and dropped.
 A single read on ``fill_req_o`` is held until the BIU takes it, also through a kill (it is then a
 killed read: taken, its beat dropped) and before a burst request registered after it.
 
@@ -458,6 +456,74 @@ offset     name        access      content
 0x3014     IC_INFO     R           ICINFO
 =========  ==========  ==========  ===================================================
 
+Integration in od_dsp_top
+-------------------------
+
+``od_dsp_top`` instantiates ``od_icache`` as ``u_icache`` and ``od_icache_port`` as
+``u_icache_port`` beside ``od_core``; the list below is the whole of the wiring.
+
+* **Class of a fetch.** Fetch (doc/fetch.rst, Source of the line) classes every F1 line of AXI
+  space as *uncached* when ``odicctl.EN`` is 0 or the line is in the non-cacheable window (the
+  compare of section Non-cacheable window and bypass, on ``f1_addr`` in F1, with the registers
+  ``od_icache`` gives on ``route_o``), else as *cached*. An uncached line is requested on fetch's
+  ``line_req_o`` and goes to the BIU's fetch port through ``od_icache_port``: the same single-beat
+  read, taken in the same cycle and answered with the same latency as in the first release; it
+  never enters the unit. A cached line is requested on fetch's ``ic_req_o`` (the unit's
+  ``req_i``, always accepted) and answered on ``rsp_o``. ``ic_req_o.pair`` is 0 in this tree:
+  cached lines are never paired (below).
+* **Order at fetch.** Fetch makes an AXI-space request of one class only while no request of the
+  other class is live (as an ITCM line waits for every live AXI-space line), so the responses of
+  the two paths never overtake each other. A redirect (``kill_f2``, the unit's ``kill_i``)
+  discards the cached requests in the unit, which answers none of them after that cycle; the
+  responses of killed uncached requests still arrive from the BIU and fetch drops them by
+  counting as in the first release. Both classes count in fetch's limit of
+  ``Cfg.axim_rd_outstanding`` outstanding requests.
+* **The BIU's fetch port** (``od_icache_port``). It holds ``own_q`` (whose reads are outstanding:
+  fetch or the unit; reset fetch) and ``beats_q`` (R beats still to come for them: a single read
+  counts 1, a burst 4; a response counts down). When ``beats_q`` is 0 the port is free: the
+  unit's ``fill_req_o`` is passed to the BIU when it is valid, else fetch's uncached request.
+  While ``beats_q`` is not 0 only the owner's requests are passed; the unit's ``fill_req_o``
+  waiting for the port holds fetch's uncached requests (the unit goes first when the port is
+  free). The select is a function of registers only (``own_q``, ``beats_q``, the registered
+  ``fill_req_o.valid``); ``own_q`` takes the requester of every taken request; every response
+  goes to ``own_q``. With the cache disabled and no ``odicpf`` write, the unit never requests and
+  fetch's uncached reads have the first release's timing in every cycle; with the cache enabled,
+  an uncached read waits only while reads of the unit are outstanding or requested.
+* **Cached timing at fetch.** A hit is written to the fetch queue at the end of F2, as an ITCM
+  line; a miss ``L + 3`` cycles later (section Miss sequence). An ITCM line after a live cached
+  line waits for its answer (one cycle after a hit), as after any AXI-space line.
+* **CSRs.** ``od_icache`` is the eighth owner of ``od_csr``'s read merge: ``od_core`` gives its E1
+  CSR read request (instructions and the debugger's CSR window alike) on ``ic_csr_rd_o`` and
+  takes the unit's answer on ``ic_csr_rd_i``; ``ic_csr_wr_o`` is the W write broadcast. A
+  committed CSR instruction that writes 0x7C8 to 0x7CD refetches its successor (``od_core_wb``,
+  as a PMP write; section Maintenance operations). 0x7CE and 0x7CF have no owner and are
+  illegal; every number is illegal in user mode (machine range).
+* **FENCE.I.** ``fencei_i`` is ``od_core``'s ``ic_fencei_o``: the cycle a FENCE.I commits in W
+  (``w``); the unlocked lines are invalid from ``w + 1`` (as an ``odicinva`` write) and the
+  FENCE.I refetch reaches F1 in ``w + 1``.
+* **Core-local registers.** ``od_irq_regs`` decodes offsets 0x3200 to 0x32FF as the cache's block
+  (``irq_ic_mapped``): ``reg_req_i`` is the interrupt controller's register request, the read data
+  is ``reg_rdata_o`` registered with the other registers' responses (one cycle, as every
+  core-local register), and an offset of the block for which ``reg_mapped_o`` is 0 answers
+  ``err``.
+* **Parity report.** ``perr_o`` goes to ``od_tcm_ecc`` (``ic_perr_i``): each cycle with
+  ``perr_o`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source) in the next cycle, as a corrected
+  TCM word does; it changes neither the TCM counters nor the TCM error record (the cache has its
+  own, ``ICPERRCNT`` and ``ICPREC``).
+* **Events.** ``evt_o`` is registered once in ``od_dsp_top`` and counted by ``od_csr`` as
+  ``mhpmcounter10`` (hit), ``11`` (miss), ``12`` (miss cycle) and ``13`` (prefetch); each counts
+  one per cycle in the cycle after its event.
+* **Debug write.** A BIU debug write (``od_dbg``'s BIU port, ``we`` set) in the cycle the BIU
+  grants it is ``dbg_inval_i`` with ``dbg_inval_cl_i = addr[31:5]``.
+* **Debug inspection.** ``od_dbg`` (core-clock side, ``od_dbg_access``) holds ``IC_SEL`` and
+  drives ``dbg_rd_i`` for one cycle per APB read of ``IC_TAG``, ``IC_DLO``, ``IC_DHI`` or
+  ``IC_DPAR`` and takes the answer from ``dbg_rd_o`` (doc/debug.rst, the window 0x3000 to
+  0x3014).
+* **Not built** (each in doc/known_issues.rst): fetch's line pairs for cached lines (a cached
+  32-bit instruction at the last halfword of a fetch line waits for the next line: a redirect to
+  it costs one cycle more than the figures of the summary; the pair path of the unit is unused);
+  the loop buffer's allocation of cached lines (section Loop buffer).
+
 Interrupt bound
 ---------------
 
@@ -476,9 +542,11 @@ fill: a prefetch is issued only with a demand miss).
 Loop buffer
 -----------
 
-The loop buffer stays in front of the cache (doc/loop_buffer.rst): it holds loop bodies fetched
-through the cache as it holds ITCM ones, and a loop running from it issues no cache request.
-(Fetch-side change, doc/fetch.rst; not wired yet.)
+The loop buffer stays in front of the cache (doc/loop_buffer.rst): fetch looks it up before any
+source, and a loop running from it issues no cache request. In this tree it allocates ITCM lines
+only (the first release's rule): a cached line is never allocated, so a loop in cached code is
+fetched from the cache on every pass (hits: one line per cycle, the ITCM's rate) and loop-buffer
+locking does not apply to it (doc/known_issues.rst).
 
 Timing
 ------

@@ -378,6 +378,9 @@ offset           name        acc   content
                                    [2:1] TCM (3: none), [3] bank, [4] half (ITCM)
 0x3134           ECCINJLO    RW    flip mask of the data bits [31:0] of the code word
 0x3138           ECCINJHI    RW    [6:0] flip mask of the check bits
+0x3200 .. 0x3210 IC*         --    the instruction cache's ``ICINFO``, ``ICPERRCNT``, ``ICPREC``,
+                                   ``ICPRECADDR``, ``ICINJ`` (doc/icache.rst, Register and CSR
+                                   map); other offsets of 0x3200 to 0x32FF answer ``err``
 ===============  ==========  ====  ============================================================
 
 Every other offset of the region answers with ``err`` (0x310C, 0x311C, 0x3128, 0x312C and
@@ -386,7 +389,11 @@ Every other offset of the region answers with ``err`` (0x310C, 0x311C, 0x3128, 0
 answers ``ecc_rdata_i`` of ``od_irq_ctrl`` in the request cycle, as ``od_mtimer`` does inside
 the controller; ``od_irq_regs`` decodes the ECC offsets itself (they are in
 ``irq_reg_mapped``), registers the answer and gives ``ecc_stat_wr`` (a write of ``ECCSTAT``,
-which drops both ECC sources for that cycle).
+which drops both ECC sources for that cycle). The instruction cache registers (0x3200 to 0x32FF)
+are those of ``od_icache`` (``u_icache`` in ``od_dsp_top``), answered the same way:
+``od_irq_regs`` selects the block by ``irq_ic_mapped``, takes ``ic_mapped_i`` (the cache's
+``reg_mapped_o``: 0 answers ``err``) and registers ``ic_rdata_i``; the cache takes the writes from
+the request itself.
 
 Machine timer and software interrupt (od_mtimer)
 ------------------------------------------------

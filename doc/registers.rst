@@ -37,12 +37,14 @@ mcause (0x342)         MRW     interrupt [31], code [6:0] (interrupts: 16 + sour
 mtval (0x343)          MRW     32 bits; faulting address, or instruction bits for illegal
                                instruction (16-bit RVC bits zero-extended), the PC for EBREAK,
                                else 0
-mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..9 [9:3]; user reads of cycle/instret/hpm
+mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..13 [13:3]; user reads of cycle/instret/hpm
                                counters are illegal when the bit is 0
-mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..9 [9:3]
+mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..13 [13:3]
 mcycle, minstret       MRW     64-bit counters (low at 0xB00/0xB02, high at 0xB80/0xB82)
-mhpmcounter3..9        MRW     64-bit event counters, events fixed (below); mhpmevent3..9 read as
-                               3..9 and ignore writes; mhpmcounter10..31 and events read 0
+mhpmcounter3..13       MRW     64-bit event counters, events fixed (below; 10 to 13 are the
+                               instruction cache's, doc/icache.rst, Event counters);
+                               mhpmevent3..13 read as 3..13 and ignore writes;
+                               mhpmcounter14..31 and their events read 0
 cycle, instret, hpm    URO     shadows 0xC00.., 0xC80..; time/timeh (0xC01/0xC81) are illegal
 mvendorid, marchid,    MRO     0, 0, 0, the hart ID sampled at reset, 0
 mimpid, mhartid,
@@ -139,6 +141,15 @@ number       name        content
 0x7C4        odvtab      interrupt vector-table base in the ITCM (512-byte aligned, WARL)
 0x7C5        odssidx     shadow-stack window word index
 0x7C6        odssdata    shadow-stack window data (read: oldest entry; write: staging entry)
+0x7C8        odicctl     instruction cache control and status (doc/icache.rst, Register and
+                         CSR map); a write refetches the next instruction
+0x7C9        odicinva    a write invalidates every unlocked cache line; reads 0; refetches
+0x7CA        odicinvl    a write invalidates the cache line of the byte address written;
+                         reads 0; refetches
+0x7CB        odicpf      a write prefetches the cache line of the byte address written;
+                         reads 0; refetches
+0x7CC        odicncb     non-cacheable window base [31:5] and enable [0]; refetches
+0x7CD        odicncm     non-cacheable window mask [31:5]; refetches
 ===========  ==========  ======================================================================
 
 Reserved custom CSR numbers are illegal until their unit is built.
@@ -150,7 +161,9 @@ The core-local region starts at ``periph_base`` (0x0004_0000 in both shipped con
 It holds the interrupt controller, the machine timer, the software interrupt, the bus-error
 capture registers, the TCM starvation limit and the TCM ECC registers (``ECCCTRL``, ``ECCSTAT``,
 ``ECCINIT``, ``ECCCNT[0..2]``, ``ECCREC``, ``ECCRECOFF``, ``ECCINJ``, ``ECCINJLO``, ``ECCINJHI`` at
-0x3100 to 0x3138; doc/tcm.rst, ECC); the register map is on the interrupt-controller page
+0x3100 to 0x3138; doc/tcm.rst, ECC) and the instruction cache registers (``ICINFO``,
+``ICPERRCNT``, ``ICPREC``, ``ICPRECADDR``, ``ICINJ`` at 0x3200 to 0x3210, other offsets of
+0x3200 to 0x32FF answer an access fault; doc/icache.rst, Register and CSR map); the register map is on the interrupt-controller page
 (doc/irq.rst, Register map). ``sw/include/od_dsp_regs.h`` names every offset and field;
 The instruction trace registers are at 0x3300 to 0x332C and the trace RAM window at 0x8000 to
 0x8000 + ``Cfg.trace_ram_bytes`` - 1 (doc/trace.rst, Registers).
@@ -167,6 +180,7 @@ Debug port registers
 The APB debug port (``apb_req_i``/``apb_rsp_o`` of ``od_dsp_top``, debug clock domain) has its
 own register map, 16-bit offsets: identification, status, run commands, control (halt on reset,
 EBREAK halt), halt cause, error code, memory access, breakpoints, watchpoints, the GPR, FPR,
-DPC and CSR windows of a halted core and the loop-buffer window; the trace encoder's registers
+DPC and CSR windows of a halted core, the loop-buffer window and the instruction cache window
+(0x3000 to 0x3014, doc/icache.rst, Debug); the trace encoder's registers
 are at 0x3800 to 0x382C (doc/trace.rst, Registers). The map with every field and
 reset value is on the debug page (doc/debug.rst, Register map).

@@ -444,7 +444,9 @@ initialization commands and the two interrupt source inputs:
 * counters ``ECCCNT[t]`` per TCM ``t`` (0 ITCM, 1 X DTCM, 2 Y DTCM): corrected and uncorrectable
   code words, 16 bits each, saturating at ``0xFFFF``; a cycle adds the number of code words of
   that kind reported by the TCM's banks in that cycle (0 to 4 for the ITCM, 0 to 2 for a DTCM);
-* ``ECCSTAT.CEP`` is set by every corrected word (input of source ``N+3``, ECCCE);
+* ``ECCSTAT.CEP`` is set by every corrected word (input of source ``N+3``, ECCCE), and in the
+  cycle after each instruction-cache parity event (``ic_perr_i``, doc/icache.rst, Parity errors),
+  which changes no counter and no record here;
   ``ECCSTAT.UEP`` by an uncorrectable base word of a drain merge (input of source ``N+4``,
   ECCUE), the only uncorrectable error no requester is told of. Both are cleared by writing 1;
   an event wins over a clear in the same cycle;
