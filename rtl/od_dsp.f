@@ -4,6 +4,7 @@
 -f rtl/irq/irq.f
 -f rtl/fpu/fpu.f
 -f rtl/mac/mac.f
+-f rtl/icache/icache.f
 -f rtl/fetch/fetch.f
 -f rtl/align/align.f
 -f rtl/decode/decode.f

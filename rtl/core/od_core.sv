@@ -59,6 +59,13 @@ module od_core #(
     output line_req_t line_req_o,  // F1 line request
     input logic line_req_ready_i,  // request taken
     input line_rsp_t line_rsp_i,  // in-order response
+    // Instruction cache (od_icache): class registers, cached line requests
+    input logic ic_en_i,  // odicctl.EN
+    input od_icache_pkg::od_ic_nc_t ic_nc_i,  // non-cacheable window
+    output od_ic_req_t ic_req_o,  // F1 request of a cached line
+    input logic ic_req_ready_i,  // request taken
+    input od_ic_rsp_t ic_rsp_i,  // in-order response
+    output logic ic_kill_o,  // earlier cached requests are discarded
     // X DTCM (load-store unit)
     output dtcm_core_req_t xdtcm_core_req_o,  // E1 load reads, one per bank
     input logic xdtcm_core_gnt_i,  // core grant
@@ -82,6 +89,12 @@ module od_core #(
     input logic tcm_force_i,  // forced AXI-slave slot this cycle
     input logic evt_bank_conflict_i,  // a TCM request lost its bank this cycle
     input logic evt_stolen_slot_i,  // a forced slave slot this cycle
+    // Instruction cache (od_icache in od_dsp_top): CSR bus, FENCE.I, events
+    output od_pkg::od_csr_rd_req_t ic_csr_rd_o,  // E1 CSR read request (core or debug)
+    input od_pkg::od_csr_rd_rsp_t ic_csr_rd_i,  // the cache's answer (hit, data)
+    output od_pkg::od_csr_wr_t ic_csr_wr_o,  // W write broadcast
+    output logic ic_fencei_o,  // a FENCE.I commits
+    input od_icache_pkg::od_ic_evt_t ic_evt_i,  // events of this cycle (mhpmcounter10..13)
     // BIU data side (load-store unit, AXI space)
     output biu_ld_req_t biu_ld_req_o,  // AXI load from E2
     input logic biu_ld_gnt_i,  // load taken
@@ -376,6 +389,12 @@ module od_core #(
       .line_req_o       (line_req_o),
       .line_req_ready_i (line_req_ready_i),
       .line_rsp_i       (line_rsp_i),
+      .ic_en_i          (ic_en_i),
+      .ic_nc_i          (ic_nc_i),
+      .ic_req_o         (ic_req_o),
+      .ic_req_ready_i   (ic_req_ready_i),
+      .ic_rsp_i         (ic_rsp_i),
+      .ic_kill_o        (ic_kill_o),
       .vec_done_o       (vec_done),
       .vec_valid_o      (vec_valid),
       .vec_pc_o         (vec_pc),
@@ -425,6 +444,7 @@ module od_core #(
       .dbg_lb_data_o    (dbg_lb_data_o),
       .itcm_read_o      (itcm_read),
       .lb_hit_evt_o     (lb_hit_evt),
+      .fencei_commit_o  (ic_fencei_o),
       .bundle_o         (bundle),
       .e2_valid_i       (e2_valid),
       .e2_rec_i         (e2_rec),
@@ -642,6 +662,7 @@ module od_core #(
       .lp_kill_i          (lp_kill),
       .evt_bank_conflict_i(evt_bank_conflict_i),
       .evt_stolen_slot_i  (evt_stolen_slot_i),
+      .ic_evt_i           (ic_evt_i),
       .ev_stall_i         (ev_stall),
       .w_serial_i         (w_serial),
       .e2_valid_i         (e2_valid),
@@ -706,6 +727,7 @@ module od_core #(
       .csr_mac_rsp_i      (csr_mac_rsp),
       .csr_loop_rsp_i     (csr_loop_rsp),
       .csr_fpu_rsp_i      (csr_fpu_rsp),
+      .csr_ic_rsp_i       (ic_csr_rd_i),
       .pmp_fetch_priv_i   (pmp_fetch_priv),
       .pmp_fetch_allow_o  (pmp_fetch_allow),
       .pmp_yu_req_i       (pmp_yu_req),
@@ -756,6 +778,10 @@ module od_core #(
       .ctx_rst_o          (ctx_rst),
       .ctx_clear_o        (ctx_clear)
   );
+
+  // The instruction cache takes the CSR bus like the units inside the core
+  assign ic_csr_rd_o = csr_rd_req;
+  assign ic_csr_wr_o = csr_wr;
 
 
 

@@ -26,6 +26,7 @@ module od_core_cs
     input logic lp_kill_i,  // E1 loop-setup kill of D (event mask)
     input logic evt_bank_conflict_i,  // a TCM request lost its bank this cycle
     input logic evt_stolen_slot_i,  // a forced slave slot this cycle
+    input od_icache_pkg::od_ic_evt_t ic_evt_i,  // instruction cache events this cycle
     input logic ev_stall_i,  // event: D interlock
     input logic w_serial_i,  // a serializing instruction is in W
     input logic [NUM_SLOT-1:0] e2_valid_i,  // E2 slot valid
@@ -92,6 +93,7 @@ module od_core_cs
     input od_csr_rd_rsp_t csr_mac_rsp_i,  // CSR read response of the MAC unit
     input od_csr_rd_rsp_t csr_loop_rsp_i,  // CSR read response of the hardware loops
     input od_csr_rd_rsp_t csr_fpu_rsp_i,  // CSR read response of the FPU
+    input od_csr_rd_rsp_t csr_ic_rsp_i,  // CSR read response of the instruction cache
     // Physical memory protection (od_pmp)
     input logic [1:0] pmp_fetch_priv_i,  // privilege of the fetch (od_fetch)
     output logic [1:0] pmp_fetch_allow_o,  // [k]: bytes 4k..4k+3 may be executed
@@ -182,8 +184,8 @@ module od_core_cs
   logic                 dbg_resume;
 
   // CSR read responses: [0] branch file, [1] LSU, [2] MAC, [3] loops, [4] trap,
-  // [5] FPU, [6] PMP
-  od_csr_rd_rsp_t [6:0] csr_unit_rsp;
+  // [5] FPU, [6] PMP, [7] instruction cache (od_dsp_top)
+  od_csr_rd_rsp_t [7:0] csr_unit_rsp;
   od_csr_rd_rsp_t       csr_trap_rsp;
   od_csr_rd_rsp_t       csr_pmp_rsp;
 
@@ -194,6 +196,7 @@ module od_core_cs
   assign csr_unit_rsp[4] = csr_trap_rsp;
   assign csr_unit_rsp[5] = csr_fpu_rsp_i;
   assign csr_unit_rsp[6] = csr_pmp_rsp;
+  assign csr_unit_rsp[7] = csr_ic_rsp_i;
 
   // -----------------------------------------------------------------------------------------------
   // Physical memory protection: one entry file for the fetch check (F1 line, registered into F2
@@ -236,6 +239,10 @@ module od_core_cs
     hpm_d[HPM_BANK_CONFL]  = evt_bank_conflict_i;
     hpm_d[HPM_STOLEN_SLOT] = evt_stolen_slot_i;
     hpm_d[HPM_INTERLOCK]   = ev_stall_i;
+    hpm_d[HPM_IC_HIT]        = ic_evt_i.hit;
+    hpm_d[HPM_IC_MISS]       = ic_evt_i.miss;
+    hpm_d[HPM_IC_MISS_CYCLE] = ic_evt_i.miss_cycle;
+    hpm_d[HPM_IC_PREFETCH]   = ic_evt_i.prefetch;
   end
 
   // event pulses are registered: od_csr adds them with incrementers on register inputs
@@ -249,7 +256,7 @@ module od_core_cs
 
   od_csr #(
       .Cfg   (Cfg),
-      .NumRsp(7)
+      .NumRsp(8)
   ) u_csr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -38,6 +38,13 @@ module od_core_fe
     output line_req_t line_req_o,  // F1 line request
     input logic line_req_ready_i,  // request taken
     input line_rsp_t line_rsp_i,  // in-order response
+    // Instruction cache (od_icache): class registers, cached line requests
+    input logic ic_en_i,  // odicctl.EN
+    input od_icache_pkg::od_ic_nc_t ic_nc_i,  // non-cacheable window
+    output od_ic_req_t ic_req_o,  // F1 request of a cached line
+    input logic ic_req_ready_i,  // request taken
+    input od_ic_rsp_t ic_rsp_i,  // in-order response
+    output logic ic_kill_o,  // earlier cached requests are discarded
     // Line write into the fetch queue (od_align)
     output logic fl_valid_o,  // a line is written
     output line_addr_t fl_addr_o,  // line address
@@ -189,6 +196,12 @@ module od_core_fe
       .line_req_o      (line_req_o),
       .line_req_ready_i(line_req_ready_i),
       .line_rsp_i      (line_rsp_i),
+      .ic_en_i         (ic_en_i),
+      .ic_nc_i         (ic_nc_i),
+      .ic_req_o        (ic_req_o),
+      .ic_req_ready_i  (ic_req_ready_i),
+      .ic_rsp_i        (ic_rsp_i),
+      .ic_kill_o       (ic_kill_o),
       .fl_valid_o      (fl_valid_o),
       .fl_addr_o       (fl_addr_o),
       .fl_start_o      (fl_start_o),

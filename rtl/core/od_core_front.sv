@@ -37,6 +37,13 @@ module od_core_front
     output line_req_t line_req_o,  // F1 line request
     input logic line_req_ready_i,  // request taken
     input line_rsp_t line_rsp_i,  // in-order response
+    // Instruction cache (od_icache): class registers, cached line requests
+    input logic ic_en_i,  // odicctl.EN
+    input od_icache_pkg::od_ic_nc_t ic_nc_i,  // non-cacheable window
+    output od_ic_req_t ic_req_o,  // F1 request of a cached line
+    input logic ic_req_ready_i,  // request taken
+    input od_ic_rsp_t ic_rsp_i,  // in-order response
+    output logic ic_kill_o,  // earlier cached requests are discarded
     output logic vec_done_o,  // vector word read
     output logic vec_valid_o,  // handler redirect
     output word_t vec_pc_o,  // handler address
@@ -89,6 +96,7 @@ module od_core_front
     output logic [63:0] dbg_lb_data_o,  // line data
     output logic itcm_read_o,  // ITCM bank read
     output logic lb_hit_evt_o,  // loop-buffer hit
+    output logic fencei_commit_o,  // a FENCE.I commits (instruction cache invalidation)
     // Align unit (od_align)
     output od_bundle_t bundle_o,  // two oldest instructions, [0] older
     // E2 and W records and the W hold (loop-state rebuild marks)
@@ -191,6 +199,12 @@ module od_core_front
       .line_req_o      (line_req_o),
       .line_req_ready_i(line_req_ready_i),
       .line_rsp_i      (line_rsp_i),
+      .ic_en_i         (ic_en_i),
+      .ic_nc_i         (ic_nc_i),
+      .ic_req_o        (ic_req_o),
+      .ic_req_ready_i  (ic_req_ready_i),
+      .ic_rsp_i        (ic_rsp_i),
+      .ic_kill_o       (ic_kill_o),
       .fl_valid_o      (fl_valid),
       .fl_addr_o       (fl_addr),
       .fl_start_o      (fl_start),
@@ -316,6 +330,7 @@ module od_core_front
 
   // a committing FENCE.I (serializing, so the older W instruction) invalidates the loop buffer
   assign fencei_commit     = hw_commit_i[0] && w_rec_i[w_old_s].ins.fencei;
+  assign fencei_commit_o   = fencei_commit;
 
   // -----------------------------------------------------------------------------------------------
   // D stage

@@ -329,11 +329,14 @@ module od_core_wb
   assign y_done = y_live && !wy.ins.exc;
 
   // A committed write of a PMP CSR refetches its successor (doc/pmp.rst, ordering): younger
-  // instructions were fetched and checked with the old configuration. CSR instructions are
-  // serializing, so the writer is the older (only) W instruction.
-  logic pmp_wr;
+  // instructions were fetched and checked with the old configuration. So does a write of an
+  // instruction cache CSR (doc/icache.rst, Maintenance operations): younger instructions were
+  // fetched under the old cache state. CSR instructions are serializing, so the writer is the
+  // older (only) W instruction.
+  logic fetch_cfg_wr;
 
-  assign pmp_wr = wo.ins.csr_we && od_pmp_pkg::pmp_csr_hit(wo.ins.csr_addr);
+  assign fetch_cfg_wr = wo.ins.csr_we && (od_pmp_pkg::pmp_csr_hit(wo.ins.csr_addr) ||
+                                    od_icache_pkg::ic_csr_hit(wo.ins.csr_addr));
 
   always_comb begin : p_trap
     trap_req_o    = '0;
@@ -357,7 +360,7 @@ module od_core_wb
     // refetch and the loop refetch name the same instruction.
     refetch_o       = hw_redirect_i.valid && !o_ebreak;
     refetch_pc_o    = hw_redirect_i.pc;
-    if (o_done && (wo.ins.fencei || wo.ins.badpred || pmp_wr || wo_wp)) begin
+    if (o_done && (wo.ins.fencei || wo.ins.badpred || fetch_cfg_wr || wo_wp)) begin
       refetch_o    = 1'b1;
       refetch_pc_o = hw_next_pc_i[0];
     end else if (y_done && (wy.ins.fencei || wy.ins.badpred || wy_wp)) begin

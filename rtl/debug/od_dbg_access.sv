@@ -1,7 +1,7 @@
 // od_dbg_access: core access port of the debug unit (doc/debug.rst, Core access port). It
 // executes one operation of od_dbg_exec at a time against the core: run commands (halt, resume,
 // step), the halt cause, GPR, FPR, CSR and debug-PC accesses of a halted core, memory accesses
-// through the debug ports of the three TCM arbiters or the BIU, and loop-buffer reads.
+// through the debug ports of the three TCM arbiters or the BIU, loop-buffer and cache reads.
 // Function: an operation is accepted when op_start_i is set, its tag differs from the tag of the
 // result held (op_done_o with op_done_tag_o) and op_start_i has been low since the last reset (an
 // operation presented across a reset is not taken up again); the result (error code and read
@@ -15,7 +15,7 @@
 // pulses lb_inval_o one cycle after its grant. Resume and step of a halted core complete when the
 // core has left the halted state.
 // Latency: register operations 2 to 3 cycles, memory operations 3 cycles plus the grant wait
-// (and the BIU response), loop-buffer reads 3 cycles.
+// (and the BIU response), loop-buffer reads 3 cycles, cache reads 4 cycles (IC_SEL write 2).
 // Handshakes: every port request comes from registers and is held while it waits; reset by the
 // core reset or the debug reset (a reset abandons the operation; the executor notices it).
 module od_dbg_access
@@ -92,7 +92,10 @@ module od_dbg_access
     input  logic                             lb_v_i,         // valid bit
     input  logic                             lb_e_i,         // executed bit
     input  logic                             lb_l_i,         // lock bit
-    input  logic               [       63:0] lb_data_i       // line data
+    input  logic               [       63:0] lb_data_i,      // line data
+    // Instruction cache inspection port (od_icache through od_dsp_top)
+    output od_dbg_ic_req_t                   ic_rd_o,        // one read of the IC_SEL position
+    input  od_dbg_ic_rsp_t                   ic_rd_i         // its answer, two cycles later
 );
 
   import od_tcm_pkg::*;
@@ -139,6 +142,15 @@ module od_dbg_access
     $error("od_dbg_access: TCM types must have the layout of the od_tcm_pkg structs");
   end
 
+  // Instruction cache window (doc/icache.rst, Register and CSR map): ICINFO and the IC_SEL bits
+  // that exist (way, fetch line, the set index of the configuration)
+  localparam int unsigned IcSets = Cfg.icache_bytes / (2 * 32);
+  localparam int unsigned IcIdxW = $clog2(IcSets);
+  localparam logic [31:0] IcInfo = {4'd0, 4'd5, 4'd0, 4'(Cfg.icache_ways), 16'(IcSets)};
+  localparam logic [15:0] IcSelMask = 16'((1 << (IcIdxW + 4)) - 1) & 16'hFFF7;
+
+  logic [15:0] ic_sel_q;  // IC_SEL
+
   localparam logic [31:0] ItcmMask = Cfg.itcm_bytes - 1;
   localparam logic [31:0] XdtcmMask = Cfg.xdtcm_bytes - 1;
   localparam logic [31:0] YdtcmMask = Cfg.ydtcm_bytes - 1;
@@ -158,7 +170,9 @@ module od_dbg_access
     P_BIU      = 4'd8,   // BIU request waits for its grant
     P_BIU_RSP  = 4'd9,   // waiting for the BIU response
     P_LB       = 4'd10,  // loop-buffer read request
-    P_LB_RSP   = 4'd11   // loop-buffer response
+    P_LB_RSP   = 4'd11,  // loop-buffer response
+    P_IC       = 4'd12,  // instruction cache read request
+    P_IC_RSP   = 4'd13   // waiting for the cache's answer
   } acc_state_e;
 
   typedef enum logic [1:0] {
@@ -277,6 +291,14 @@ module od_dbg_access
         end else begin
           acc_state = P_LB;
         end
+      end
+      OP_IC: begin
+        // IC_SEL and IC_INFO are answered here, the other words read the cache
+        unique case (32'(op_i.addr[4:2]))
+          IC_WORD_SEL:  acc_rdata = op_i.we ? '0 : 32'(ic_sel_q);
+          IC_WORD_INFO: acc_rdata = IcInfo;
+          default:      acc_state = P_IC;
+        endcase
       end
       default:  acc_err = ERR_ILLEGAL;
     endcase
@@ -468,6 +490,22 @@ module od_dbg_access
   assign lb_set_o = (LbIdxW > 0) ? LbIdxPW'(lbq_line) : '0;
   assign lb_way_o = (LbWayW > 0) ? LbWayPW'(lbq_line >> LbIdxW) : '0;
 
+  // Instruction cache window: IC_SEL (core clock, reset with the core-side half) and the reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ic_sel
+    if (!rst_ni) begin
+      ic_sel_q <= '0;
+    end else if (accept && (op_i.kind == OP_IC) && op_i.we &&
+                 (32'(op_i.addr[4:2]) == IC_WORD_SEL)) begin
+      ic_sel_q <= op_i.wdata[15:0] & IcSelMask;
+    end
+  end
+
+  always_comb begin : p_ic_rd
+    ic_rd_o       = '0;
+    ic_rd_o.valid = (state_q == P_IC);
+    ic_rd_o.sel   = ic_sel_q;
+  end
+
   // -----------------------------------------------------------------------------------------------
   // Execution: next state and the result of the cycle that completes the operation
   // -----------------------------------------------------------------------------------------------
@@ -476,12 +514,23 @@ module od_dbg_access
   od_dbg_err_e        fin_err;
   logic        [31:0] fin_rdata;
   logic        [31:0] lb_word;
+  logic        [31:0] ic_word;
 
   always_comb begin : p_lb_word
     case (32'(opq.addr[3:2]))
       LB_WORD_TAG: lb_word = {lb_line_i, lb_l_i, lb_e_i, lb_v_i};
       LB_WORD_LO:  lb_word = lb_data_i[31:0];
       default:     lb_word = lb_data_i[63:32];
+    endcase
+  end
+
+  always_comb begin : p_ic_word
+    case (32'(opq.addr[4:2]))
+      IC_WORD_TAG: ic_word = ic_rd_i.tag;
+      IC_WORD_DLO: ic_word = ic_rd_i.data[31:0];
+      IC_WORD_DHI:  ic_word = ic_rd_i.data[63:32];
+      IC_WORD_DPAR: ic_word = 32'(ic_rd_i.dpar);
+      default:      ic_word = '0;
     endcase
   end
 
@@ -597,6 +646,15 @@ module od_dbg_access
         end
       end
       P_LB:    state_d = P_LB_RSP;
+      P_IC:    state_d = P_IC_RSP;
+      P_IC_RSP: begin
+        if (ic_rd_i.valid) begin
+          state_d   = P_IDLE;
+          fin       = 1'b1;
+          fin_set   = 1'b1;
+          fin_rdata = ic_word;
+        end
+      end
       P_LB_RSP: begin
         if (lb_valid_i) begin
           state_d   = P_IDLE;
@@ -692,6 +750,7 @@ module od_dbg_access
         ydtcm_req.valid,
         biu_req.valid,
         lb_req_o,
+        ic_rd_o.valid,
         gpr_req.valid,
         fpr_req.valid,
         csr_rd_req.re,
@@ -711,6 +770,11 @@ module od_dbg_access
   a_lb_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == P_LB_RSP) |-> lb_valid_i)
   else $error("od_dbg_access: loop-buffer response missing");
+
+  // The cache answers an inspection read two cycles after it (doc/icache.rst, Debug)
+  a_ic_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ic_rd_o.valid |-> ##2 ic_rd_i.valid)
+  else $error("od_dbg_access: instruction cache answer missing two cycles after the read");
 
   // Register ports are used only while the core is halted
   a_reg_halted :

@@ -127,6 +127,7 @@ module od_dbg_apb
   logic win_gpr;
   logic win_fpr;
   logic win_lb;
+  logic win_ic;
   logic win_csr;
 
   assign win_bp = (off[15:8] == WIN_BP[15:8]) && (32'(off[7:2]) < NumBp);
@@ -136,6 +137,7 @@ module od_dbg_apb
   assign win_fpr = (off[15:7] == WIN_FPR[15:7]);
   assign win_lb  = (off[15:10] == WIN_LB[15:10]) && (32'(off[9:4]) < LbLines) &&
                    (32'(off[3:2]) <= LB_WORD_HI);
+  assign win_ic  = (off[15:5] == WIN_IC[15:5]) && (32'(off[4:2]) <= IC_WORD_INFO);
   assign win_csr = (off[15:14] == WIN_CSR[15:14]);
 
   // Kind, crossing space and direction legality. A register that is read-only or write-only
@@ -183,6 +185,11 @@ module od_dbg_apb
       dec_kind  = wr ? DEC_ERROR : DEC_CORE;
       dec_space = SPACE_LB;
       dec_addr  = 32'(off[9:0]);
+    end else if (win_ic) begin
+      // IC_SEL is read and written, the other words are read only
+      dec_kind  = (wr && (32'(off[4:2]) != IC_WORD_SEL)) ? DEC_ERROR : DEC_CORE;
+      dec_space = SPACE_IC;
+      dec_addr  = 32'(off[4:0]);
     end else if (win_csr) begin
       dec_kind  = DEC_CORE;
       dec_space = SPACE_CSR;

@@ -107,7 +107,10 @@ module od_dbg_core
     input  logic                             lb_v_i,         // valid bit
     input  logic                             lb_e_i,         // executed bit
     input  logic                             lb_l_i,         // lock bit
-    input  logic               [       63:0] lb_data_i       // line data
+    input  logic               [       63:0] lb_data_i,      // line data
+    // Instruction cache inspection port (od_icache through od_dsp_top)
+    output od_dbg_pkg::od_dbg_ic_req_t       ic_rd_o,         // one read of the IC_SEL position
+    input  od_dbg_pkg::od_dbg_ic_rsp_t       ic_rd_i          // its answer, two cycles later
 );
 
   // -----------------------------------------------------------------------------------------------
@@ -372,7 +375,9 @@ module od_dbg_core
       .lb_v_i       (lb_v_i),
       .lb_e_i       (lb_e_i),
       .lb_l_i       (lb_l_i),
-      .lb_data_i    (lb_data_i)
+      .lb_data_i    (lb_data_i),
+      .ic_rd_o      (ic_rd_o),
+      .ic_rd_i      (ic_rd_i)
   );
 
   // -----------------------------------------------------------------------------------------------

@@ -216,6 +216,10 @@ module od_dbg_exec
         dec_op   = 1'b1;
         dec_kind = OP_LB;
       end
+      SPACE_IC: begin
+        dec_op   = 1'b1;
+        dec_kind = OP_IC;
+      end
       default: dec_err = ERR_DECODE;
     endcase
   end

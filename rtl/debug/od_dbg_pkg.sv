@@ -27,6 +27,7 @@ package od_dbg_pkg;
   localparam dbg_off_t WIN_FPR = 16'h1080;  // RW: f[n] at +4n (halted)
   localparam dbg_off_t REG_DPC = 16'h1100;  // RW: PC of the next instruction (halted)
   localparam dbg_off_t WIN_LB = 16'h2000;  // RO: loop-buffer line i word w at +16i+4w
+  localparam dbg_off_t WIN_IC = 16'h3400;  // instruction cache: IC_SEL (RW), then RO words
   localparam dbg_off_t WIN_CSR = 16'h4000;  // RW: CSR n at +4n (halted)
 
   // Watchpoint entries are 16 bytes apart; word index inside an entry:
@@ -38,6 +39,13 @@ package od_dbg_pkg;
   localparam int unsigned LB_WORD_LO = 1;  // data [31:0]
   localparam int unsigned LB_WORD_HI = 2;  // data [63:32]
   localparam int unsigned LB_MAX_LINES = 64;  // window size: 64 lines of 16 bytes
+  // Instruction cache window, word index from WIN_IC (doc/icache.rst, Debug)
+  localparam int unsigned IC_WORD_SEL = 0;  // IC_SEL: [0] way, [2:1] fetch line, [15:4] set
+  localparam int unsigned IC_WORD_TAG = 1;  // IC_TAG
+  localparam int unsigned IC_WORD_DLO = 2;  // IC_DLO: data [31:0]
+  localparam int unsigned IC_WORD_DHI = 3;  // IC_DHI: data [63:32]
+  localparam int unsigned IC_WORD_DPAR = 4;  // IC_DPAR: [1:0] stored parity, [3:2] errors
+  localparam int unsigned IC_WORD_INFO = 5;  // IC_INFO: ICINFO
 
   // REG_ID fields
   localparam logic [7:0] ID_MAGIC = 8'hD5;  // [31:24]
@@ -111,7 +119,8 @@ package od_dbg_pkg;
     SPACE_CSR = 3'd3,  // addr is the CSR number
     SPACE_PC  = 3'd4,  // the debug PC
     SPACE_MEM = 3'd5,  // addr is the byte address, size the access size
-    SPACE_LB  = 3'd6   // addr is {line, word, 2'b00} relative to WIN_LB
+    SPACE_LB  = 3'd6,  // addr is {line, word, 2'b00} relative to WIN_LB
+    SPACE_IC  = 3'd7   // addr is {word, 2'b00} relative to WIN_IC
   } od_dbg_space_e;
 
   typedef struct packed {
@@ -191,16 +200,30 @@ package od_dbg_pkg;
   // ---------------------------------------------------------------------------------------------
   // Operations from the request executor (od_dbg_exec) to the core access port (od_dbg_access)
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    OP_RUN   = 3'd0,  // halt, resume or step (wdata holds the REG_CMD bits)
-    OP_CAUSE = 3'd1,  // read the halt cause
-    OP_GPR   = 3'd2,
-    OP_FPR   = 3'd3,
-    OP_CSR   = 3'd4,
-    OP_PC    = 3'd5,
-    OP_MEM   = 3'd6,
-    OP_LB    = 3'd7
+  typedef enum logic [3:0] {
+    OP_RUN   = 4'd0,  // halt, resume or step (wdata holds the REG_CMD bits)
+    OP_CAUSE = 4'd1,  // read the halt cause
+    OP_GPR   = 4'd2,
+    OP_FPR   = 4'd3,
+    OP_CSR   = 4'd4,
+    OP_PC    = 4'd5,
+    OP_MEM   = 4'd6,
+    OP_LB    = 4'd7,
+    OP_IC    = 4'd8   // instruction cache window
   } od_dbg_op_e;
+
+  // Instruction cache inspection port (od_dsp_top converts to and from od_icache's types)
+  typedef struct packed {
+    logic        valid;  // one inspection read of the position sel (one cycle)
+    logic [15:0] sel;    // IC_SEL: [0] way, [2:1] fetch line, [15:4] set
+  } od_dbg_ic_req_t;
+
+  typedef struct packed {
+    logic        valid;  // the answer, two cycles after the read
+    logic [31:0] tag;    // IC_TAG word
+    logic [63:0] data;   // the selected fetch line
+    logic [3:0]  dpar;   // IC_DPAR word bits [3:0]
+  } od_dbg_ic_rsp_t;
 
   typedef struct packed {
     od_dbg_op_e  kind;

@@ -5,8 +5,8 @@
 // loop-buffer lookup of every registered candidate; one line request per cycle (ITCM fetch port,
 // read suppressed on a loop-buffer hit, or the line-request interface) when the queue has room.
 // F2: taken decision of od_bpred and the loop-end state (registered) steers F1 in the same
-// cycle; ITCM lines (bank or loop buffer) are written at the end of F2, AXI lines when their
-// in-order responses arrive. A prediction or loop end that splits a 32-bit instruction refetches.
+// cycle; ITCM lines (bank or loop buffer) are written at the end of F2, AXI lines (uncached from
+// the BIU, cached from od_icache) when their in-order responses arrive. A prediction or loop end that splits a 32-bit instruction refetches.
 // Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word, then waits; F2 selects
 // the word (unmasked: the vector read is not PMP-checked), pulses vec_done_o and registers it as
 // the handler redirect, an F1 source of the next cycle; the line is not queued, predicts nothing.
@@ -15,8 +15,9 @@
 // zero data, an AXI line whose needed words are all denied is a fault line without a request.
 // Latency: a redirect valid in cycle t is fetched in F1 in cycle t; the line is written at the
 // end of t+1 (ITCM). Handshakes: ITCM req/gnt (gnt from registered arbiter state, rdata one cycle
-// after), line request valid/ready (may change while not accepted), line response valid only;
-// responses of requests made before a redirect are dropped by counting.
+// after), line and cache requests valid/ready (may change while not accepted), responses valid
+// only, one class of AXI request live at a time; responses of uncached requests made before a
+// redirect are dropped by counting, the cache discards cached ones (ic_kill_o).
 module od_fetch #(
     parameter  od_pkg::od_cfg_t Cfg        = od_pkg::OD_CFG_NPU_CONTROL,
     parameter  type             itcm_req_t = od_pkg::od_itcm_fetch_req_t,
@@ -48,6 +49,16 @@ module od_fetch #(
     output line_req_t line_req_o,  // F1 line request
     input logic line_req_ready_i,  // the request is taken
     input line_rsp_t line_rsp_i,  // in-order response
+    // Instruction cache (od_icache): class of an AXI line, requests of cached lines
+    input logic ic_en_i,  // odicctl.EN (register)
+    input od_icache_pkg::od_ic_nc_t ic_nc_i,  // non-cacheable window (registers)
+    output od_pkg::od_ic_req_t ic_req_o,  // F1 request of a cached line
+    input logic ic_req_ready_i,  // the cache takes it
+    // cached lines are never paired here (doc/fetch.rst, Line pairs): data2/err2 are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input od_pkg::od_ic_rsp_t ic_rsp_i,  // in-order response
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ic_kill_o,  // kill_f2: earlier cached requests are discarded
     // Line write to od_align
     output logic fl_valid_o,  // a line is written to the fetch queue
     output od_pkg::line_addr_t fl_addr_o,  // line address
@@ -303,6 +314,15 @@ module od_fetch #(
 
   assign f1_region = addr_region(Cfg, {f1_addr, 1'b0});
 
+  // Class of an AXI line (doc/icache.rst, Integration): uncached when the cache is disabled or the
+  // line is in the non-cacheable window; a compare of f1_addr with registers beside the region
+  // decode. Uncached lines go to the BIU as in the first release, cached ones to od_icache.
+  logic f1_nc;  // the F1 line is in the non-cacheable window
+  logic f1_cached;
+
+  assign f1_nc     = ic_nc_i.en && (((f1_addr[31:5] ^ ic_nc_i.base) & ic_nc_i.mask) == '0);
+  assign f1_cached = ic_en_i && !f1_nc;
+
   // PMP: an AXI line is read only when a word it is fetched for may be executed (a denied access
   // is not performed on the bus); word 0 is not needed when the fetch starts in word 1. An ITCM
   // line is always read (no side effect), which keeps the check off the ITCM request path.
@@ -355,6 +375,8 @@ module od_fetch #(
   logic fault_fire;
   logic axi_accept;
   logic f1_fire;
+  logic live_cached_q;  // class of the live AXI requests (valid while live_eff is not 0)
+  logic class_ok;  // the F1 line's class may be requested: the responses stay in order
 
   // Line pair (doc/fetch.rst, Line pairs): a fetch that starts at the last halfword of an ITCM
   // line reads the next line from the other bank in the same cycle, so that a 32-bit instruction
@@ -381,9 +403,18 @@ module od_fetch #(
                    (f1_addr[3+:ItcmLineW] != '1) && (pair_lp_end == '0);
 
   assign itcm_req = room && (f1_src == SRC_ITCM) && (live_eff == '0);
-  assign axi_req = room && (f1_src == SRC_AXI) && (out_q != OutMax) && meta_ready;
+  assign class_ok = (live_eff == '0) || (live_cached_q == f1_cached);
+  assign axi_req = room && (f1_src == SRC_AXI) && (out_q != OutMax) && meta_ready && class_ok;
   assign fault_fire = room && (f1_src == SRC_FAULT) && (live_eff == '0);
-  assign axi_accept = axi_req && line_req_ready_i;
+  assign axi_accept = axi_req && (f1_cached ? ic_req_ready_i : line_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_live_class
+    if (!rst_ni) begin
+      live_cached_q <= 1'b0;
+    end else if (axi_accept) begin
+      live_cached_q <= f1_cached;
+    end
+  end
   assign f1_fire = (itcm_req && itcm_rsp_i.gnt) || axi_accept || fault_fire;
 
   // A loop-buffer hit keeps the request (the arbiter decides as for a read) and only suppresses
@@ -397,8 +428,11 @@ module od_fetch #(
     itcm_req_o.addr2   = f1_next_line;
     itcm_req_o.lb_hit2 = lk_hit2_i;
     line_req_o         = '0;
-    line_req_o.valid   = axi_req;
+    line_req_o.valid   = axi_req && !f1_cached;
     line_req_o.addr    = f1_addr[31:3];
+    ic_req_o           = '0;
+    ic_req_o.valid     = axi_req && f1_cached;
+    ic_req_o.addr      = f1_addr[31:3];
   end
 
   assign itcm_read_o  = itcm_req && itcm_rsp_i.gnt && (!lk_hit_i || (f1_pair && !lk_hit2_i));
@@ -495,6 +529,8 @@ module od_fetch #(
   logic                  axi_meta_valid;  // an AXI line's fields are waiting (FIFO or F2)
   logic                  rsp_drop;
   logic                  rsp_write;
+  logic                  rsp_cached;  // the response of this cycle is the cache's
+  logic       [OutW-1:0] out_uc;  // uncached requests outstanding (live or to be dropped)
   logic       [OutW-1:0] out_d;
   logic       [OutW-1:0] drop_d;
 
@@ -506,9 +542,13 @@ module od_fetch #(
   assign f2_meta.loop   = f2_loop ? lp_win : '0;
   assign f2_meta.allow  = f2_allow_q;
 
+  // The live requests are of one class, so a cache response and a live BIU response never come
+  // together; a BIU response to be dropped may come with a live cache response.
   assign meta_push      = f2_live && (f2_src_q == SRC_AXI);
   assign rsp_drop       = line_rsp_i.valid && ((drop_q != '0) || kill_f2);
-  assign rsp_write      = line_rsp_i.valid && !rsp_drop;
+  assign rsp_cached     = ic_rsp_i.valid && !kill_f2;
+  assign rsp_write      = (line_rsp_i.valid && !rsp_drop) || rsp_cached;
+  assign ic_kill_o      = kill_f2;
 
   od_fifo #(
       .Depth      (MaxOut),
@@ -527,10 +567,16 @@ module od_fetch #(
       .count_o    (meta_count)
   );
 
+  // A redirect leaves the uncached requests outstanding (their responses are dropped) and removes
+  // the cached ones (the cache answers none of them after this cycle); a request of the redirect
+  // cycle itself is kept.
+  assign out_uc = live_cached_q ? drop_q : out_q;
+
   always_comb begin
-    out_d = out_q + OutW'(axi_accept) - OutW'(line_rsp_i.valid);
+    out_d = out_q + OutW'(axi_accept) - OutW'(line_rsp_i.valid) - OutW'(ic_rsp_i.valid);
     if (kill_f2) begin
-      drop_d = out_q - OutW'(line_rsp_i.valid);
+      out_d  = out_uc - OutW'(line_rsp_i.valid) + OutW'(axi_accept);
+      drop_d = out_uc - OutW'(line_rsp_i.valid);
     end else begin
       drop_d = drop_q - OutW'(line_rsp_i.valid && (drop_q != '0));
     end
@@ -572,8 +618,8 @@ module od_fetch #(
   always_comb begin
     if (axi_meta_valid) begin
       wr_meta  = axi_meta;
-      wr_raw   = line_rsp_i.data;
-      wr_fault = {2{line_rsp_i.err}};
+      wr_raw   = rsp_cached ? ic_rsp_i.data : line_rsp_i.data;
+      wr_fault = {2{rsp_cached ? ic_rsp_i.err : line_rsp_i.err}};
     end else begin
       wr_meta  = f2_meta;
       wr_raw   = itcm_f2_data;
@@ -732,8 +778,18 @@ module od_fetch #(
   else $error("od_fetch: redirect to an odd address");
 
   a_rsp_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_rsp_i.valid |-> (out_q != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (line_rsp_i.valid || ic_rsp_i.valid) |-> (out_q != '0))
   else $error("od_fetch: line response without an outstanding request");
+
+  a_rsp_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_cached |-> (live_cached_q && !(line_rsp_i.valid && !rsp_drop)))
+  else $error("od_fetch: cache response while uncached requests are live");
+
+  a_req_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(line_req_o.valid && ic_req_o.valid))
+  else $error("od_fetch: cached and uncached request in one cycle");
 
   a_out_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q <= OutMax) && (drop_q <= out_q))

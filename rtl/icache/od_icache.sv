@@ -44,7 +44,10 @@ module od_icache
     input  cl_addr_t       dbg_inval_cl_i,  // its line
     // Parity events (one cycle each, to od_tcm_ecc: ECCSTAT.CEP) and the event counters
     output logic           perr_o,
-    output od_ic_evt_t     evt_o
+    output od_ic_evt_t     evt_o,
+    // Class of a fetch (registers): fetch sends uncached lines around the unit
+    output logic           route_en_o,      // odicctl.EN
+    output od_ic_nc_t      route_nc_o       // the non-cacheable window
 );
 
   localparam int unsigned IdxW = ic_idx_w(Cfg);
@@ -148,6 +151,8 @@ module od_icache
   assign arr_rd  = st_rd || lk_rd;
   assign arr_sp  = st_rd ? st_rd_sp : lk_sp;
   assign perr_o  = perr_pulse;
+  assign route_en_o = ctl.en;
+  assign route_nc_o = nc;
 
   // -----------------------------------------------------------------------------------------------
   // Registers

@@ -11,6 +11,11 @@ package od_icache_pkg;
 
   typedef logic [31:5] cl_addr_t;  // address of a 32-byte cache line
 
+  // The cache's CSRs, 0x7C8 to 0x7CD: a committed write of one refetches its successor
+  function automatic logic ic_csr_hit(logic [11:0] a);
+    return (a >= 12'h7C8) && (a <= 12'h7CD);
+  endfunction
+
   // Sizes of a configuration (the functions read icache_bytes only)
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned ic_sets(od_pkg::od_cfg_t c);

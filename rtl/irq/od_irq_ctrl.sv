@@ -9,9 +9,9 @@
 //   0x0400+4*ID MINT [15:0] interval (0: 65536)   0x0800+4*w PEND (write 1 sets an edge)
 //   0x0880+4*w PCLR (write 1 clears)   0x0900+4*w INSERV   0x0C00 INFO   0x0C04 CAND
 //   0x1000 BERRST [1] ovf [0] pend (write 1 clears)   0x1004 BERRADDR   0x2000 MSIP
-//   0x2008/0x200C MTIMECMP lo/hi   0x2010/0x2014 MTIME lo/hi   0x3000 TCMSTARVE [7:0] limit of
-//   the TCM arbiters (written through tcm_limit_wr_o, read from tcm_limit_i); 0x3100-0x3138 the
-//   ECC registers (od_tcm_ecc, ecc_rdata_i); trace (od_trace, trc_*_i); else err
+//   0x2008/0x200C MTIMECMP lo/hi   0x2010/0x2014 MTIME lo/hi   0x3000 TCMSTARVE (tcm_limit_*);
+//   0x3100-0x3138 ECC (od_tcm_ecc, ecc_rdata_i); 0x3200-0x3210 the instruction cache (od_icache,
+//   ic_*_i); trace (od_trace, trc_*_i); else err
 // irq_req_o: the candidate is above level_i and thresh_i and its class is enabled in mie.
 // Latency: source input (synchronized) to candidate and irq_req_o 2 cycles; register response
 // the cycle after the request (read data of the request cycle); writes act at its end.
@@ -66,6 +66,9 @@ module od_irq_ctrl
     input word_t ecc_rdata_i,  // read data of the addressed ECC register
     input logic ecc_ce_i,  // ECCSTAT.CEP: input of source N+3
     input logic ecc_ue_i,  // ECCSTAT.UEP: input of source N+4
+    // Instruction cache registers (od_icache): decode and read data of the request
+    input logic ic_mapped_i,  // the offset is a cache register
+    input word_t ic_rdata_i,  // read data of the addressed cache register
     // Instruction trace registers (od_trace): read data, RAM data of the response cycle
     input word_t trc_rdata_i,  // read data of the addressed trace register
     input logic trc_late_i,  // this cycle's response carries trace RAM data
@@ -200,6 +203,8 @@ module od_irq_ctrl
       .tcm_limit_i     (tcm_limit_i),
       .ecc_rdata_i     (ecc_rdata_i),
       .ecc_stat_wr_o   (ecc_stat_wr),
+      .ic_mapped_i     (ic_mapped_i),
+      .ic_rdata_i      (ic_rdata_i),
       .trc_rdata_i     (trc_rdata_i),
       .trc_late_i      (trc_late_i),
       .trc_late_rdata_i(trc_late_rdata_i)

@@ -64,6 +64,9 @@ module od_irq_regs
     // TCM ECC registers (od_tcm_ecc)
     input word_t ecc_rdata_i,  // read data of the addressed ECC register
     output logic ecc_stat_wr_o,  // ECCSTAT is written this cycle
+    // Instruction cache registers (od_icache): it decodes the request and takes writes itself
+    input logic ic_mapped_i,  // the offset is a cache register (the cache's own decode)
+    input word_t ic_rdata_i,  // read data of the addressed cache register
     // Instruction trace registers (od_trace): read data in the request cycle; RAM data in the
     // response cycle replace the registered data while trc_late_i is set
     input word_t trc_rdata_i,  // read data of the addressed trace register
@@ -113,6 +116,7 @@ module od_irq_regs
   logic               sel_berraddr;
   logic               sel_starve;
   logic               sel_ecc;
+  logic               sel_ic;
   logic               sel_trc;
   logic               hit;
 
@@ -134,10 +138,11 @@ module od_irq_regs
   assign sel_berraddr = in_map && (off == IRQ_OFF_BERRADDR);
   assign sel_starve = in_map && (off == IRQ_OFF_TCMSTARVE);
   assign sel_ecc = in_map && irq_ecc_mapped(off);
+  assign sel_ic = ic_mapped_i;
   assign sel_trc = irq_trc_mapped(Cfg, reg_req_i.addr) || irq_trcram_mapped(Cfg, reg_req_i.addr);
 
   assign hit = sel_ctrl | sel_mint | sel_pend | sel_pclr | sel_insv | sel_info | sel_cand |
-      sel_berrst | sel_berraddr | sel_starve | sel_ecc | sel_trc | tmr_hit_i;
+      sel_berrst | sel_berraddr | sel_starve | sel_ecc | sel_ic | sel_trc | tmr_hit_i;
 
   // -----------------------------------------------------------------------------------------------
   // Write strobes to the sources
@@ -280,6 +285,7 @@ module od_irq_regs
       sel_berraddr: rdata = berr_addr_q;
       sel_starve:   rdata = 32'(tcm_limit_i);
       sel_ecc:      rdata = ecc_rdata_i;
+      sel_ic:       rdata = ic_rdata_i;
       sel_trc:      rdata = trc_rdata_i;
       tmr_hit_i:    rdata = tmr_data_i;
       default:      rdata = '0;
@@ -336,19 +342,24 @@ module od_irq_regs
         sel_berraddr,
         sel_starve,
         sel_ecc,
+        sel_ic,
         sel_trc,
         tmr_hit_i
       }
   ))
   else $error("od_irq_regs: register selects not one-hot");
 
-  // The decode agrees with the package function the LSU uses for its access fault.
+  // The decode agrees with the package function the LSU uses for its access fault; the
+  // instruction cache decodes its own block (0x3200 to 0x32FF).
   a_regs_map :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reg_req_i.valid |-> (hit == irq_reg_mapped(
-      Cfg, reg_req_i.addr
-  )))
+    reg_req_i.valid |-> (hit == (irq_reg_mapped(Cfg, reg_req_i.addr) || ic_mapped_i)))
   else $error("od_irq_regs: decode differs from irq_reg_mapped");
+
+  a_regs_ic_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (reg_req_i.valid && ic_mapped_i) |-> (in_map && (off[15:8] == 8'h32)))
+  else $error("od_irq_regs: cache register outside 0x3200 to 0x32FF");
 
   a_regs_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_i.valid |=> reg_rsp_o.valid)

@@ -1,8 +1,9 @@
 // od_tcm_ecc: ECC registers of the three TCMs in the core-local region (doc/tcm.rst, ECC;
 // doc/irq.rst, Register map, 0x3100 to 0x3138).
 // Function: check enables (ECCCTRL), status bits CEP and UEP (ECCSTAT; inputs of the interrupt
-// sources N+3 and N+4), initialization commands and status (ECCINIT), saturating error counters
-// per TCM (ECCCNT), the first-error record (ECCREC, ECCRECOFF), the one-shot injection (ECCINJ,
+// sources N+3 and N+4; CEP also from the instruction cache's parity events), initialization
+// commands and status (ECCINIT), saturating error counters per TCM (ECCCNT), the first-error
+// record (ECCREC, ECCRECOFF), the one-shot injection (ECCINJ,
 // ECCINJLO, ECCINJHI) presented to the selected bank until it is used. It takes the register
 // writes of the interrupt controller's request port itself and answers reads with rdata_o in
 // the request cycle (od_irq_regs decodes the offsets and registers the response).
@@ -34,7 +35,9 @@ module od_tcm_ecc
     input  logic            [NT-1:0][NB-1:0] inj_used_i,    // ... applied this cycle
     output logic            [NT-1:0]         init_start_o,  // start the engine of TCM t
     input  logic            [NT-1:0]         init_busy_i,   // the engine of TCM t runs
-    input  od_tcm_ecc_evt_t [NT-1:0][NB-1:0] evt_i          // errors of the banks
+    input  od_tcm_ecc_evt_t [NT-1:0][NB-1:0] evt_i,         // errors of the banks
+    // Instruction cache parity event (doc/icache.rst): sets CEP, counted and recorded there
+    input  logic                             ic_perr_i
 );
 
   localparam int unsigned CntW = 16;  // each counter field
@@ -198,7 +201,7 @@ module od_tcm_ecc
       cep_q <= 1'b0;
       uep_q <= 1'b0;
     end else begin
-      cep_q <= any_ce | (cep_q & ~clr_cep);
+      cep_q <= any_ce | ic_perr_i | (cep_q & ~clr_cep);
       uep_q <= drain_ue | (uep_q & ~clr_uep);
     end
   end

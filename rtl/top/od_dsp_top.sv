@@ -107,9 +107,37 @@ module od_dsp_top
 
   od_itcm_fetch_req_t         fetch_req;
   od_itcm_fetch_rsp_t         fetch_rsp;
-  od_line_req_t               line_req;
+  od_line_req_t               line_req;  // fetch's uncached line reads
   logic                       line_req_ready;
   od_line_rsp_t               line_rsp;
+  od_line_req_t               biu_line_req;  // the BIU's fetch port (od_icache_port)
+  logic                       biu_line_ready;
+  od_line_rsp_t               biu_line_rsp;
+
+  // Instruction cache (doc/icache.rst, Integration in od_dsp_top)
+  logic                       ic_en;
+  od_icache_pkg::od_ic_nc_t   ic_nc;
+  od_ic_req_t                 ic_req;
+  logic                       ic_req_ready;
+  od_ic_rsp_t                 ic_rsp;
+  logic                       ic_kill;
+  od_line_req_t               ic_fill_req;
+  logic                       ic_fill_ready;
+  od_line_rsp_t               ic_fill_rsp;
+  od_csr_rd_req_t             ic_csr_rd_req;
+  od_csr_rd_rsp_t             ic_csr_rd_rsp;
+  od_csr_wr_t                 ic_csr_wr;
+  logic                       ic_fencei;
+  od_icache_pkg::od_ic_evt_t  ic_evt;
+  logic                       ic_perr;
+  logic                       ic_reg_mapped;
+  word_t                      ic_reg_rdata;
+  od_icache_pkg::od_ic_dbg_req_t ic_dbg_rd_req;
+  od_icache_pkg::od_ic_dbg_rsp_t ic_dbg_rd_rsp;
+  od_dbg_pkg::od_dbg_ic_req_t dbg_ic_req;  // the debug window's side (IC_SEL fields)
+  od_dbg_pkg::od_dbg_ic_rsp_t dbg_ic_rsp;
+  logic                       ic_dbg_inval;
+  od_icache_pkg::cl_addr_t    ic_dbg_inval_cl;
 
   dtcm_core_req_t             x_core_req;
   logic                       x_core_gnt;
@@ -227,6 +255,17 @@ module od_dsp_top
       .line_req_o         (line_req),
       .line_req_ready_i   (line_req_ready),
       .line_rsp_i         (line_rsp),
+      .ic_en_i            (ic_en),
+      .ic_nc_i            (ic_nc),
+      .ic_req_o           (ic_req),
+      .ic_req_ready_i     (ic_req_ready),
+      .ic_rsp_i           (ic_rsp),
+      .ic_kill_o          (ic_kill),
+      .ic_csr_rd_o        (ic_csr_rd_req),
+      .ic_csr_rd_i        (ic_csr_rd_rsp),
+      .ic_csr_wr_o        (ic_csr_wr),
+      .ic_fencei_o        (ic_fencei),
+      .ic_evt_i           (ic_evt),
       .xdtcm_core_req_o   (x_core_req),
       .xdtcm_core_gnt_i   (x_core_gnt),
       .xdtcm_core_rsp_i   (x_core_rsp),
@@ -329,9 +368,9 @@ module od_dsp_top
   ) u_biu (
       .clk_i           (clk_i),
       .rst_ni          (rst_core_n),
-      .line_req_i      (line_req),
-      .line_req_ready_o(line_req_ready),
-      .line_rsp_o      (line_rsp),
+      .line_req_i      (biu_line_req),
+      .line_req_ready_o(biu_line_ready),
+      .line_rsp_o      (biu_line_rsp),
       .ld_req_i        (biu_ld_req),
       .ld_gnt_o        (biu_ld_gnt),
       .ld_rsp_o        (biu_ld_rsp),
@@ -346,6 +385,82 @@ module od_dsp_top
       .dbg_rsp_o       (dbg_biu_rsp),
       .axi_req_o       (axim_req_o),
       .axi_rsp_i       (axim_rsp_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Instruction cache between fetch's cached line requests and the BIU's fetch port; fetch's
+  // uncached reads (cache disabled, non-cacheable window) pass od_icache_port to the BIU with the
+  // first release's timing (doc/icache.rst, Integration in od_dsp_top)
+  // ---------------------------------------------------------------------------------------------
+  // A debug write through the BIU invalidates the cache line of its address in its grant cycle
+  assign ic_dbg_inval    = dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt;
+  assign ic_dbg_inval_cl = dbg_biu_req.addr[31:5];
+
+  // Debug inspection window (doc/debug.rst, 0x3400 to 0x3414): IC_SEL fields to the cache's read
+  // request, its answer to the IC_TAG, IC_DLO, IC_DHI and IC_DPAR words
+  always_comb begin : p_ic_dbg
+    ic_dbg_rd_req       = '0;
+    ic_dbg_rd_req.valid = dbg_ic_req.valid;
+    ic_dbg_rd_req.way   = dbg_ic_req.sel[0];
+    ic_dbg_rd_req.line  = dbg_ic_req.sel[2:1];
+    ic_dbg_rd_req.set   = dbg_ic_req.sel[15:4];
+    dbg_ic_rsp          = '0;
+    dbg_ic_rsp.valid    = ic_dbg_rd_rsp.valid;
+    dbg_ic_rsp.tag      = {
+      ic_dbg_rd_rsp.line,
+      ic_dbg_rd_rsp.tag_par,
+      ic_dbg_rd_rsp.tag_perr,
+      ic_dbg_rd_rsp.locked,
+      ic_dbg_rd_rsp.lru,
+      ic_dbg_rd_rsp.v
+    };
+    dbg_ic_rsp.data     = ic_dbg_rd_rsp.data;
+    dbg_ic_rsp.dpar     = {ic_dbg_rd_rsp.dperr, ic_dbg_rd_rsp.dpar};
+  end
+
+  od_icache #(
+      .Cfg(Cfg)
+  ) u_icache (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_core_n),
+      .req_i         (ic_req),
+      .req_ready_o   (ic_req_ready),
+      .kill_i        (ic_kill),
+      .rsp_o         (ic_rsp),
+      .fill_req_o    (ic_fill_req),
+      .fill_ready_i  (ic_fill_ready),
+      .fill_rsp_i    (ic_fill_rsp),
+      .fencei_i      (ic_fencei),
+      .csr_rd_i      (ic_csr_rd_req),
+      .csr_rd_o      (ic_csr_rd_rsp),
+      .csr_wr_i      (ic_csr_wr),
+      .reg_req_i     (periph_req),
+      .reg_mapped_o  (ic_reg_mapped),
+      .reg_rdata_o   (ic_reg_rdata),
+      .dbg_rd_i      (ic_dbg_rd_req),
+      .dbg_rd_o      (ic_dbg_rd_rsp),
+      .dbg_inval_i   (ic_dbg_inval),
+      .dbg_inval_cl_i(ic_dbg_inval_cl),
+      .perr_o        (ic_perr),
+      .evt_o         (ic_evt),
+      .route_en_o    (ic_en),
+      .route_nc_o    (ic_nc)
+  );
+
+  od_icache_port #(
+      .Cfg(Cfg)
+  ) u_icache_port (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .unc_req_i   (line_req),
+      .unc_ready_o (line_req_ready),
+      .unc_rsp_o   (line_rsp),
+      .fill_req_i  (ic_fill_req),
+      .fill_ready_o(ic_fill_ready),
+      .fill_rsp_o  (ic_fill_rsp),
+      .biu_req_o   (biu_line_req),
+      .biu_ready_i (biu_line_ready),
+      .biu_rsp_i   (biu_line_rsp)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -399,7 +514,8 @@ module od_dsp_top
       .inj_used_i  (ecc_inj_used),
       .init_start_o(ecc_init_start),
       .init_busy_i (ecc_init_busy),
-      .evt_i       (ecc_evt)
+      .evt_i       (ecc_evt),
+      .ic_perr_i   (ic_perr)
   );
 
   word_t trc_rdata;
@@ -438,6 +554,8 @@ module od_dsp_top
       .ecc_rdata_i     (ecc_rdata),
       .ecc_ce_i        (ecc_ce),
       .ecc_ue_i        (ecc_ue),
+      .ic_mapped_i     (ic_reg_mapped),
+      .ic_rdata_i      (ic_reg_rdata),
       .trc_rdata_i     (trc_rdata),
       .trc_late_i      (trc_late),
       .trc_late_rdata_i(trc_late_rdata)
@@ -854,6 +972,8 @@ module od_dsp_top
       .biu_req_o      (dbg_biu_req),
       .biu_gnt_i      (dbg_biu_gnt),
       .biu_rsp_i      (dbg_biu_rsp),
+      .ic_rd_o        (dbg_ic_req),
+      .ic_rd_i        (dbg_ic_rsp),
       .lb_req_o       (dbg_lb_req),
       .lb_set_o       (dbg_lb_set),
       .lb_way_o       (dbg_lb_way),

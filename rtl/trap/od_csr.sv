@@ -7,7 +7,7 @@
 // counter-enable check, answers a debug access of a halted core. W write from the wr_i broadcast
 // with the WARL rules of the registers page. Trap entry, MRET and interrupt entry, return and chain
 // updates from od_trap (doc/trap.rst, Interrupt entry and return). Counters: mcycle, minstret
-// (+instret_inc_i) and mhpmcounter3..9 (+hpm_event_i), each stopped by mcountinhibit.
+// (+instret_inc_i) and mhpmcounter3..13 (+hpm_event_i); mcountinhibit stops all but 10..13.
 // Latency: read data and illegal_o combinational in E1; writes, trap updates and counter
 // increments take effect at the clock edge. A counter written by a CSR instruction takes the
 // written half and does not increment in that cycle. The hart ID is sampled in the first cycle
@@ -142,7 +142,7 @@ module od_csr
   localparam int unsigned CtrW = 64;
   localparam int unsigned CtrIdxW = 5;  // counter number in CSR bits [4:0]
   localparam int unsigned FirstHpm = 3;  // CSR counter number of mhpmcounter3
-  localparam int unsigned CtrEnW = FirstHpm + NUM_HPM;  // mcounteren/mcountinhibit bits
+  localparam int unsigned CtrEnW = FirstHpm + NUM_HPM_CTL;  // mcounteren/mcountinhibit bits
   localparam int unsigned CtrCy = 0;  // mcounteren/mcountinhibit bit of cycle
   localparam int unsigned CtrIr = 2;  // ... of instret
   localparam logic [CtrEnW-1:0] CtrEnMask = ~(CtrEnW'(1) << 1);  // bit 1 (time) absent
@@ -177,7 +177,7 @@ module od_csr
   // -----------------------------------------------------------------------------------------------
   // Address decode shared by read, legality and write
   // -----------------------------------------------------------------------------------------------
-  // Counter number to counter index; valid for cycle, instret and hpm3..9
+  // Counter number to counter index; valid for cycle, instret and hpm3..13
   function automatic logic ctr_impl(logic [CtrIdxW-1:0] n);
     return (n == 5'd0) || (n == 5'd2) || ((n >= 5'(FirstHpm)) && (n < 5'(FirstHpm + NUM_HPM)));
   endfunction
@@ -497,6 +497,11 @@ module od_csr
 
   assign wr_ctr = wr_we & is_ctr_grp(wa[11:8], wa[6:5], CtrGrpMachine) & ctr_impl(wa[CtrIdxW-1:0]);
 
+  // mhpmcounter10..13 have no mcountinhibit bit (the field keeps its width [9:3])
+  logic [NUM_HPM-1:0] hpm_inhibit;
+
+  assign hpm_inhibit = NUM_HPM'(mcountinhibit_q[CtrEnW-1:FirstHpm]);
+
   always_comb begin
     ctr_inc[0]     = 2'd1;
     ctr_inhibit[0] = mcountinhibit_q[CtrCy];
@@ -504,7 +509,7 @@ module od_csr
     ctr_inhibit[1] = mcountinhibit_q[CtrIr];
     for (int unsigned j = 0; j < NUM_HPM; j++) begin
       ctr_inc[2+j]     = {1'b0, hpm_event_i[j]};
-      ctr_inhibit[2+j] = mcountinhibit_q[FirstHpm+j];
+      ctr_inhibit[2+j] = hpm_inhibit[j];
     end
   end
 

@@ -112,7 +112,10 @@ module od_dbg_tb;
       .lb_v_i         (cif.lb_v),
       .lb_e_i         (cif.lb_e),
       .lb_l_i         (cif.lb_l),
-      .lb_data_i      (cif.lb_data)
+      .lb_data_i      (cif.lb_data),
+      // The instruction cache window is not part of this bench: no read is answered
+      .ic_rd_o        (),
+      .ic_rd_i        ('0)
   );
 
   od_dbg_core_model u_core_model (.cif(cif));

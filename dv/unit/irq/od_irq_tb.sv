@@ -51,6 +51,9 @@ module od_irq_tb;
       .ecc_rdata_i   ('0),
       .ecc_ce_i      (1'b0),
       .ecc_ue_i      (1'b0),
+      // Instruction cache registers (od_icache) are not part of this bench: no offset mapped
+      .ic_mapped_i   (1'b0),
+      .ic_rdata_i    ('0),
       // Trace registers (od_trace) are not part of this bench: read data 0, no RAM data
       .trc_rdata_i   ('0),
       .trc_late_i    (1'b0),
