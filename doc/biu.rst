@@ -442,12 +442,13 @@ fault) is verified with the pipeline at the top level, where the AXI slave agent
 master port; the AXI protocol beyond what a single-beat master uses (bursts, exclusive accesses);
 timing.
 
-Instruction cache fill port (next release)
-------------------------------------------
+Instruction cache fill port
+---------------------------
 
-With the instruction cache (doc/icache.rst) the fetch port becomes the cache's fill port. Built in
-the BIU; in this tree no requester sets ``burst`` (fetch drives 0), so every fetch read is the
-single beat above.
+The fetch port is shared by fetch's uncached line reads and the instruction cache's fill port
+through ``od_icache_port`` in ``od_dsp_top`` (doc/icache.rst, Integration in od_dsp_top): with
+the cache disabled every fetch read is the single beat above, with the first release's timing;
+the cache issues line fills (``burst = 1``) and single reads of its own bypass path.
 
 * Request ``od_pkg::od_line_req_t`` gains ``burst``: ``valid``, ``addr[31:3]``, ``burst``.
   ``burst = 0`` is the fetch line read of this page. ``burst = 1`` is a line fill: ``araddr = {addr, 000}`` (the
@@ -459,4 +460,6 @@ single beat above.
   loads and debug reads and the starvation argument are unchanged (a burst holds its credit for
   ``L + 5`` cycles with back-to-back beats).
 * Assertions: ``rlast`` only on the fourth beat of a burst and on every single read; every fetch
-  beat has ID 0.
+  beat has ID 0. The read-side properties (``dv/formal/biu/od_biu_rd_props.sv``) count a fetch
+  read as outstanding until its ``rlast`` beat and require ``rlast`` on every load and debug beat;
+  a fetch beat may come without it (a line fill).

@@ -226,15 +226,15 @@ offset             name        access       content
                                             i / sets)
 ``0x2004 + 16i``   LB[i].LO    R, core      line data [31:0]
 ``0x2008 + 16i``   LB[i].HI    R, core      line data [63:32]
-``0x3000``         IC_SEL      RW, core     instruction cache position: [0] way, [2:1] fetch
+``0x3400``         IC_SEL      RW, core     instruction cache position: [0] way, [2:1] fetch
                                             line, [15:4] set (bits at and above log2 of the
                                             set count read 0 and ignore writes); reset 0
-``0x3004``         IC_TAG      R, core      the cache's tag word at ``IC_SEL``
+``0x3404``         IC_TAG      R, core      the cache's tag word at ``IC_SEL``
                                             (doc/icache.rst, Register and CSR map)
-``0x3008``         IC_DLO      R, core      data [31:0] of the selected fetch line
-``0x300C``         IC_DHI      R, core      data [63:32]
-``0x3010``         IC_DPAR     R, core      stored parity and parity errors of the two words
-``0x3014``         IC_INFO     R, core      ``ICINFO`` (sets, ways, log2 line bytes)
+``0x3408``         IC_DLO      R, core      data [31:0] of the selected fetch line
+``0x340C``         IC_DHI      R, core      data [63:32]
+``0x3410``         IC_DPAR     R, core      stored parity and parity errors of the two words
+``0x3414``         IC_INFO     R, core      ``ICINFO`` (sets, ways, log2 line bytes)
 ``0x3800 + x``     trace       RW, core     the trace encoder's registers (doc/trace.rst,
                                             Registers), x = 0x00 .. 0x2C; answered by
                                             ``u_trace`` through its own crossing (PSEL is
@@ -249,8 +249,10 @@ offset             name        access       content
 
 Instruction cache window: each read of ``IC_TAG``, ``IC_DLO``, ``IC_DHI`` or ``IC_DPAR`` is one
 inspection read of the cache (``ic_rd_o`` for one cycle with the position of ``IC_SEL``; the
-answer ``ic_rd_i`` two cycles later); it changes no cache state (doc/icache.rst, Debug). The
-other offsets of 0x3000 to 0x37FF end with PSLVERR and ``ERR_DECODE``.
+answer ``ic_rd_i`` two cycles later); it changes no cache state (doc/icache.rst, Debug). A
+write of a word other than ``IC_SEL`` ends with PSLVERR and ``ERR_DECODE``, as does every other
+offset of 0x3000 to 0x37FF. IC_SEL and IC_INFO are answered by ``od_dbg_access`` without a cache
+read.
 
 Debugger software: ``sw/include/od_dbg_regs.h`` gives the offsets and fields of this map. The trace
 window is not part of ``od_dbg``: ``od_dsp_top`` gives the transfers of ``PADDR[15:11] = 00111``

@@ -374,7 +374,7 @@ executed). Memory with read side effects belongs in the non-cacheable window.
 Debug
 -----
 
-Inspection (debug APB window 0x3000 to 0x37FF, doc/debug.rst): the debugger writes ``IC_SEL`` (way,
+Inspection (debug APB window 0x3400 to 0x3414, doc/debug.rst): the debugger writes ``IC_SEL`` (way,
 set, fetch line) and reads ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``. Each read of one of
 these is one inspection read of the cache (``dbg_rd_i``, from registers of the debug window): the
 L1 slot of the read's cycle (first of priority 1: a fetch lookup in that cycle moves one cycle
@@ -403,7 +403,10 @@ counter           event                     definition
 ``mhpmcounter13``  ``HPM_IC_PREFETCH``       a prefetch burst issued (next-line or ``odicpf``)
 ================  ========================  ===========================================================
 
-``mcounteren`` and ``mcountinhibit`` gain ``HPM10`` to ``HPM13`` (bits [13:10]).
+``mcounteren`` and ``mcountinhibit`` keep the first release's fields (bits [9:3] for
+``mhpmcounter3`` to ``9``): bits [13:10] read 0 and ignore writes, so ``mhpmcounter10`` to ``13``
+always count and their user shadows (``hpmcounter10`` to ``13``) are illegal in user mode.
+``mhpmevent10`` to ``13`` read 10 to 13 and ignore writes, as ``mhpmevent3`` to ``9`` do.
 
 Register and CSR map
 --------------------
@@ -446,14 +449,15 @@ Debug APB window (doc/debug.rst):
 =========  ==========  ==========  ===================================================
 offset     name        access      content
 =========  ==========  ==========  ===================================================
-0x3000     IC_SEL      RW          [0] way, [2:1] fetch line, [15:4] set (below Sets)
-0x3004     IC_TAG      R, core     [31:5] line address, [4] stored tag parity, [3] tag
+0x3400     IC_SEL      RW, core    [0] way, [2:1] fetch line, [15:4] set (bits at and
+                                   above log2(Sets) + 4 read 0); reset 0
+0x3404     IC_TAG      R, core     [31:5] line address, [4] stored tag parity, [3] tag
                                    parity error, [2] the way is locked, [1] ``lru`` of
                                    the set, [0] valid
-0x3008     IC_DLO      R, core     data [31:0] of the selected fetch line
-0x300C     IC_DHI      R, core     data [63:32]
-0x3010     IC_DPAR     R, core     [1:0] stored parity of words 1..0, [3:2] parity error
-0x3014     IC_INFO     R           ICINFO
+0x3408     IC_DLO      R, core     data [31:0] of the selected fetch line
+0x340C     IC_DHI      R, core     data [63:32]
+0x3410     IC_DPAR     R, core     [1:0] stored parity of words 1..0, [3:2] parity error
+0x3414     IC_INFO     R, core     ICINFO
 =========  ==========  ==========  ===================================================
 
 Integration in od_dsp_top
@@ -465,7 +469,7 @@ Integration in od_dsp_top
 * **Class of a fetch.** Fetch (doc/fetch.rst, Source of the line) classes every F1 line of AXI
   space as *uncached* when ``odicctl.EN`` is 0 or the line is in the non-cacheable window (the
   compare of section Non-cacheable window and bypass, on ``f1_addr`` in F1, with the registers
-  ``od_icache`` gives on ``route_o``), else as *cached*. An uncached line is requested on fetch's
+  ``od_icache`` gives on ``route_en_o`` and ``route_nc_o``), else as *cached*. An uncached line is requested on fetch's
   ``line_req_o`` and goes to the BIU's fetch port through ``od_icache_port``: the same single-beat
   read, taken in the same cycle and answered with the same latency as in the first release; it
   never enters the unit. A cached line is requested on fetch's ``ic_req_o`` (the unit's
@@ -501,24 +505,26 @@ Integration in od_dsp_top
 * **FENCE.I.** ``fencei_i`` is ``od_core``'s ``ic_fencei_o``: the cycle a FENCE.I commits in W
   (``w``); the unlocked lines are invalid from ``w + 1`` (as an ``odicinva`` write) and the
   FENCE.I refetch reaches F1 in ``w + 1``.
-* **Core-local registers.** ``od_irq_regs`` decodes offsets 0x3200 to 0x32FF as the cache's block
-  (``irq_ic_mapped``): ``reg_req_i`` is the interrupt controller's register request, the read data
-  is ``reg_rdata_o`` registered with the other registers' responses (one cycle, as every
-  core-local register), and an offset of the block for which ``reg_mapped_o`` is 0 answers
-  ``err``.
+* **Core-local registers.** ``reg_req_i`` is the interrupt controller's register request; the
+  cache decodes its own registers (``reg_mapped_o``, the offsets of the map below) and
+  ``od_irq_regs`` takes that decode as one more register select (``ic_mapped_i``), registers
+  ``reg_rdata_o`` with the other registers' responses (one cycle, as every core-local register)
+  and answers ``err`` for every other offset of 0x3200 to 0x32FF. The cache takes writes from the
+  request itself.
 * **Parity report.** ``perr_o`` goes to ``od_tcm_ecc`` (``ic_perr_i``): each cycle with
   ``perr_o`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source) in the next cycle, as a corrected
   TCM word does; it changes neither the TCM counters nor the TCM error record (the cache has its
   own, ``ICPERRCNT`` and ``ICPREC``).
-* **Events.** ``evt_o`` is registered once in ``od_dsp_top`` and counted by ``od_csr`` as
-  ``mhpmcounter10`` (hit), ``11`` (miss), ``12`` (miss cycle) and ``13`` (prefetch); each counts
-  one per cycle in the cycle after its event.
+* **Events.** ``evt_o`` enters ``od_core`` (``ic_evt_i``) and is registered with the other event
+  pulses (``od_core_cs``); ``od_csr`` counts it as ``mhpmcounter10`` (hit), ``11`` (miss),
+  ``12`` (miss cycle) and ``13`` (prefetch), one per cycle, the counter changing at the end of the
+  cycle after its event.
 * **Debug write.** A BIU debug write (``od_dbg``'s BIU port, ``we`` set) in the cycle the BIU
   grants it is ``dbg_inval_i`` with ``dbg_inval_cl_i = addr[31:5]``.
 * **Debug inspection.** ``od_dbg`` (core-clock side, ``od_dbg_access``) holds ``IC_SEL`` and
   drives ``dbg_rd_i`` for one cycle per APB read of ``IC_TAG``, ``IC_DLO``, ``IC_DHI`` or
-  ``IC_DPAR`` and takes the answer from ``dbg_rd_o`` (doc/debug.rst, the window 0x3000 to
-  0x3014).
+  ``IC_DPAR`` and takes the answer from ``dbg_rd_o`` (doc/debug.rst, the window 0x3400 to
+  0x3414).
 * **Not built** (each in doc/known_issues.rst): fetch's line pairs for cached lines (a cached
   32-bit instruction at the last halfword of a fetch line waits for the next line: a redirect to
   it costs one cycle more than the figures of the summary; the pair path of the unit is unused);

@@ -84,8 +84,10 @@ Line-request interface (fetch to AXI)
 a request only when it has room for the response (the fetch queue reserves a line per outstanding
 request), so responses never wait. A redirect does not cancel requests in flight: the requester
 drops their responses by counting. ``line_req`` may change or drop while it is not accepted;
-the BIU samples it only on valid and ready. The BIU serves it now; the instruction cache of the next
-release will sit behind the same interface.
+the BIU samples it only on valid and ready. Fetch uses it for uncached lines (the cache disabled,
+or the non-cacheable window), which reach the BIU through ``od_icache_port``; cached lines go to
+the instruction cache on ``od_ic_req_t``/``od_ic_rsp_t`` (doc/icache.rst, Interfaces), whose
+requests a redirect discards (``kill``) instead of being dropped by counting.
 
 ITCM fetch port
 ---------------

@@ -390,10 +390,10 @@ answers ``ecc_rdata_i`` of ``od_irq_ctrl`` in the request cycle, as ``od_mtimer`
 the controller; ``od_irq_regs`` decodes the ECC offsets itself (they are in
 ``irq_reg_mapped``), registers the answer and gives ``ecc_stat_wr`` (a write of ``ECCSTAT``,
 which drops both ECC sources for that cycle). The instruction cache registers (0x3200 to 0x32FF)
-are those of ``od_icache`` (``u_icache`` in ``od_dsp_top``), answered the same way:
-``od_irq_regs`` selects the block by ``irq_ic_mapped``, takes ``ic_mapped_i`` (the cache's
-``reg_mapped_o``: 0 answers ``err``) and registers ``ic_rdata_i``; the cache takes the writes from
-the request itself.
+are those of ``od_icache`` (``u_icache`` in ``od_dsp_top``), answered the same way: the cache
+decodes its own offsets (``reg_mapped_o``, ``ic_mapped_i`` here, one more register select; an
+offset of the block it does not map answers ``err``), ``od_irq_regs`` registers ``ic_rdata_i``,
+and the cache takes the writes from the request itself. ``irq_reg_mapped`` does not list them.
 
 Machine timer and software interrupt (od_mtimer)
 ------------------------------------------------

@@ -37,9 +37,9 @@ mcause (0x342)         MRW     interrupt [31], code [6:0] (interrupts: 16 + sour
 mtval (0x343)          MRW     32 bits; faulting address, or instruction bits for illegal
                                instruction (16-bit RVC bits zero-extended), the PC for EBREAK,
                                else 0
-mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..13 [13:3]; user reads of cycle/instret/hpm
-                               counters are illegal when the bit is 0
-mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..13 [13:3]
+mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..9 [9:3]; user reads of cycle/instret/hpm
+                               counters are illegal when the bit is 0 (hpm10..13: always)
+mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..9 [9:3] (mhpmcounter10..13 always count)
 mcycle, minstret       MRW     64-bit counters (low at 0xB00/0xB02, high at 0xB80/0xB82)
 mhpmcounter3..13       MRW     64-bit event counters, events fixed (below; 10 to 13 are the
                                instruction cache's, doc/icache.rst, Event counters);
@@ -181,6 +181,6 @@ The APB debug port (``apb_req_i``/``apb_rsp_o`` of ``od_dsp_top``, debug clock d
 own register map, 16-bit offsets: identification, status, run commands, control (halt on reset,
 EBREAK halt), halt cause, error code, memory access, breakpoints, watchpoints, the GPR, FPR,
 DPC and CSR windows of a halted core, the loop-buffer window and the instruction cache window
-(0x3000 to 0x3014, doc/icache.rst, Debug); the trace encoder's registers
+(0x3400 to 0x3414, doc/icache.rst, Debug); the trace encoder's registers
 are at 0x3800 to 0x382C (doc/trace.rst, Registers). The map with every field and
 reset value is on the debug page (doc/debug.rst, Register map).

@@ -28,7 +28,8 @@ CFG           ?= npu
 SYN_CONFIGS   := npu sensor
 
 # Units measured by synth-units: every module of these folders' file lists except packages.
-SYN_UNIT_DIRS ?= common fetch align decode exec lsu tcm trap core mac fpu hwloop irq biu debug trace
+SYN_UNIT_DIRS ?= common fetch align decode exec lsu tcm trap core mac fpu hwloop irq biu debug trace \
+                 icache
 SYN_UNIT_LISTS = $(wildcard $(addprefix $(SYN_ROOT)/rtl/,$(join $(SYN_UNIT_DIRS),\
                    $(patsubst %,/%.f,$(SYN_UNIT_DIRS)))))
 SYN_UNITS     ?= $(filter-out %_pkg,$(basename $(notdir $(shell cat $(SYN_UNIT_LISTS) 2>/dev/null \
@@ -165,7 +166,7 @@ SYN_PNR_IO_PCT ?= 30
 SYN_PNR_UNITS ?= od_rst_sync od_retire_port od_trap od_tcm_bank od_pnr_itcm_bank od_tcm_arb \
                  od_pnr_itcm_arb od_branch_file od_pmp od_biu od_core_dbg od_dbg od_csr \
                  od_axi_slave od_mac od_core_wb od_core_fp od_align od_irq_ctrl od_core_id \
-                 od_core_fe od_core_ex od_lsu od_trace
+                 od_core_fe od_core_ex od_lsu od_trace od_icache od_icache_port
 SYN_PNR_WHOLE ?= 0
 SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
 SYN_PNR_NAME = $(if $(UNIT),$(UNIT)_$(SYN_PNR_CFG),od_dsp_$(SYN_PNR_CFG))

@@ -780,8 +780,8 @@ module od_core #(
   );
 
   // The instruction cache takes the CSR bus like the units inside the core
-  assign ic_csr_rd_o = csr_rd_req;
-  assign ic_csr_wr_o = csr_wr;
+  assign ic_csr_rd_o      = csr_rd_req;
+  assign ic_csr_wr_o      = csr_wr;
 
 
 

@@ -231,14 +231,14 @@ module od_core_cs
   logic [NUM_HPM-1:0] hpm_q;
 
   always_comb begin : p_hpm
-    hpm_d                  = '0;
-    hpm_d[HPM_ITCM_READ]   = itcm_read_i;
-    hpm_d[HPM_LB_HIT]      = lb_hit_evt_i;
-    hpm_d[HPM_DUAL_ISSUE]  = ev_dual_i && !flush_o && !mispredict_i && !lp_kill_i && !irq_kill_o;
-    hpm_d[HPM_MISPREDICT]  = mispredict_i;
-    hpm_d[HPM_BANK_CONFL]  = evt_bank_conflict_i;
-    hpm_d[HPM_STOLEN_SLOT] = evt_stolen_slot_i;
-    hpm_d[HPM_INTERLOCK]   = ev_stall_i;
+    hpm_d                    = '0;
+    hpm_d[HPM_ITCM_READ]     = itcm_read_i;
+    hpm_d[HPM_LB_HIT]        = lb_hit_evt_i;
+    hpm_d[HPM_DUAL_ISSUE]    = ev_dual_i && !flush_o && !mispredict_i && !lp_kill_i && !irq_kill_o;
+    hpm_d[HPM_MISPREDICT]    = mispredict_i;
+    hpm_d[HPM_BANK_CONFL]    = evt_bank_conflict_i;
+    hpm_d[HPM_STOLEN_SLOT]   = evt_stolen_slot_i;
+    hpm_d[HPM_INTERLOCK]     = ev_stall_i;
     hpm_d[HPM_IC_HIT]        = ic_evt_i.hit;
     hpm_d[HPM_IC_MISS]       = ic_evt_i.miss;
     hpm_d[HPM_IC_MISS_CYCLE] = ic_evt_i.miss_cycle;

@@ -335,8 +335,11 @@ module od_core_wb
   // older (only) W instruction.
   logic fetch_cfg_wr;
 
-  assign fetch_cfg_wr = wo.ins.csr_we && (od_pmp_pkg::pmp_csr_hit(wo.ins.csr_addr) ||
-                                    od_icache_pkg::ic_csr_hit(wo.ins.csr_addr));
+  assign fetch_cfg_wr = wo.ins.csr_we && (od_pmp_pkg::pmp_csr_hit(
+      wo.ins.csr_addr
+  ) || od_icache_pkg::ic_csr_hit(
+      wo.ins.csr_addr
+  ));
 
   always_comb begin : p_trap
     trap_req_o    = '0;

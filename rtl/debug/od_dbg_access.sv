@@ -526,8 +526,8 @@ module od_dbg_access
 
   always_comb begin : p_ic_word
     case (32'(opq.addr[4:2]))
-      IC_WORD_TAG: ic_word = ic_rd_i.tag;
-      IC_WORD_DLO: ic_word = ic_rd_i.data[31:0];
+      IC_WORD_TAG:  ic_word = ic_rd_i.tag;
+      IC_WORD_DLO:  ic_word = ic_rd_i.data[31:0];
       IC_WORD_DHI:  ic_word = ic_rd_i.data[63:32];
       IC_WORD_DPAR: ic_word = 32'(ic_rd_i.dpar);
       default:      ic_word = '0;

@@ -137,7 +137,7 @@ module od_dbg_apb
   assign win_fpr = (off[15:7] == WIN_FPR[15:7]);
   assign win_lb  = (off[15:10] == WIN_LB[15:10]) && (32'(off[9:4]) < LbLines) &&
                    (32'(off[3:2]) <= LB_WORD_HI);
-  assign win_ic  = (off[15:5] == WIN_IC[15:5]) && (32'(off[4:2]) <= IC_WORD_INFO);
+  assign win_ic = (off[15:5] == WIN_IC[15:5]) && (32'(off[4:2]) <= IC_WORD_INFO);
   assign win_csr = (off[15:14] == WIN_CSR[15:14]);
 
   // Kind, crossing space and direction legality. A register that is read-only or write-only

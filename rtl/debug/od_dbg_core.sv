@@ -40,77 +40,77 @@ module od_dbg_core
     localparam int unsigned     LbWayPW      = ($clog2(Cfg.lb_ways) > 0) ? $clog2(Cfg.lb_ways) : 1
 ) (
     // Clock and resets
-    input  logic                             clk_i,          // core clock
-    input  logic                             rst_ni,         // core-domain reset
-    input  logic                             dbg_rst_ni,     // debug reset, released in clk_i
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // core-domain reset
+    input logic dbg_rst_ni,  // debug reset, released in clk_i
     // Request crossing (destination side)
-    input  logic                             req_valid_i,    // a request is presented
-    output logic                             req_ready_o,    // the request is taken
-    input  dbg_req_t                         req_i,          // the request
+    input logic req_valid_i,  // a request is presented
+    output logic req_ready_o,  // the request is taken
+    input dbg_req_t req_i,  // the request
     // Response crossing (source side)
-    output logic                             rsp_valid_o,    // the response is presented
-    input  logic                             rsp_ready_i,    // the crossing is free
-    output dbg_rsp_t                         rsp_o,          // the response
+    output logic rsp_valid_o,  // the response is presented
+    input logic rsp_ready_i,  // the crossing is free
+    output dbg_rsp_t rsp_o,  // the response
     // Status toward the debug clock domain (registered; one od_sync bit each)
-    output od_dbg_status_t                   status_o,       // halted, halt request, reset
+    output od_dbg_status_t status_o,  // halted, halt request, reset
     // Run control (od_core)
-    output logic                             halt_req_o,     // stop issue, drain, halt
-    output logic                             step_o,         // a step is in progress
-    output logic                             irq_mask_o,     // take no interrupt
-    input  logic                             halted_i,       // the core is halted (register)
-    input  logic                             issue_i,        // D issued an instruction
-    input  logic                             pipe_empty_i,   // E1, E2 and W are empty
+    output logic halt_req_o,  // stop issue, drain, halt
+    output logic step_o,  // a step is in progress
+    output logic irq_mask_o,  // take no interrupt
+    input logic halted_i,  // the core is halted (register)
+    input logic issue_i,  // D issued an instruction
+    input logic pipe_empty_i,  // E1, E2 and W are empty
     // Breakpoints: D bundle ([0] older)
-    input  logic               [        1:0] d_valid_i,      // bundle position valid
-    input  od_pkg::word_t      [        1:0] d_pc_i,         // its PC
-    output logic               [        1:0] issue_block_o,  // the position may not issue
+    input logic [1:0] d_valid_i,  // bundle position valid
+    input od_pkg::word_t [1:0] d_pc_i,  // its PC
+    output logic [1:0] issue_block_o,  // the position may not issue
     // Watchpoints: slot-0 access in E2 and its commit at W
-    input  acc_t                             e2_acc_i,       // access performed in E2
-    output logic               [  NumWp-1:0] wp_hit_o,       // watchpoint n matches it
-    input  logic               [  NumWp-1:0] wp_commit_i,    // a hit instruction commits
+    input acc_t e2_acc_i,  // access performed in E2
+    output logic [NumWp-1:0] wp_hit_o,  // watchpoint n matches it
+    input logic [NumWp-1:0] wp_commit_i,  // a hit instruction commits
     // EBREAK halt (CTRL.EBREAK_HALT): configuration to the core, event from W
-    output logic                             ebreak_halt_o,  // an EBREAK halts the core
-    input  logic                             ebreak_i,       // an EBREAK in W halts
+    output logic ebreak_halt_o,  // an EBREAK halts the core
+    input logic ebreak_i,  // an EBREAK in W halts
     // Register access of a halted core
-    output rf_req_t                          gpr_req_o,      // GPR read or write
-    input  rf_rsp_t                          gpr_rsp_i,      // GPR value
-    output rf_req_t                          fpr_req_o,      // FPR read or write
-    input  rf_rsp_t                          fpr_rsp_i,      // FPR value or missing FPU
-    output csr_rd_req_t                      csr_rd_req_o,   // CSR read and legality check
-    output logic                             csr_rd_we_o,    // the access writes
-    input  od_pkg::word_t                    csr_rdata_i,    // CSR value
-    input  logic                             csr_illegal_i,  // the access is illegal
-    output csr_wr_t                          csr_wr_o,       // CSR write broadcast
-    input  od_pkg::word_t                    dpc_i,          // PC of the next instruction
-    output pc_wr_t                           dpc_wr_o,       // new next PC
+    output rf_req_t gpr_req_o,  // GPR read or write
+    input rf_rsp_t gpr_rsp_i,  // GPR value
+    output rf_req_t fpr_req_o,  // FPR read or write
+    input rf_rsp_t fpr_rsp_i,  // FPR value or missing FPU
+    output csr_rd_req_t csr_rd_req_o,  // CSR read and legality check
+    output logic csr_rd_we_o,  // the access writes
+    input od_pkg::word_t csr_rdata_i,  // CSR value
+    input logic csr_illegal_i,  // the access is illegal
+    output csr_wr_t csr_wr_o,  // CSR write broadcast
+    input od_pkg::word_t dpc_i,  // PC of the next instruction
+    output pc_wr_t dpc_wr_o,  // new next PC
     // TCM debug requesters (od_tcm_arb debug ports)
-    output itcm_req_t                        itcm_req_o,     // ITCM request
-    input  logic                             itcm_gnt_i,     // accepted
-    input  itcm_rsp_t                        itcm_rsp_i,     // read data after the grant
-    output dtcm_req_t                        xdtcm_req_o,    // X DTCM request
-    input  logic                             xdtcm_gnt_i,    // accepted
-    input  dtcm_rsp_t                        xdtcm_rsp_i,    // read data after the grant
-    output dtcm_req_t                        ydtcm_req_o,    // Y DTCM request
-    input  logic                             ydtcm_gnt_i,    // accepted
-    input  dtcm_rsp_t                        ydtcm_rsp_i,    // read data after the grant
-    output logic                             lb_inval_o,     // invalidate the loop buffer
+    output itcm_req_t itcm_req_o,  // ITCM request
+    input logic itcm_gnt_i,  // accepted
+    input itcm_rsp_t itcm_rsp_i,  // read data after the grant
+    output dtcm_req_t xdtcm_req_o,  // X DTCM request
+    input logic xdtcm_gnt_i,  // accepted
+    input dtcm_rsp_t xdtcm_rsp_i,  // read data after the grant
+    output dtcm_req_t ydtcm_req_o,  // Y DTCM request
+    input logic ydtcm_gnt_i,  // accepted
+    input dtcm_rsp_t ydtcm_rsp_i,  // read data after the grant
+    output logic lb_inval_o,  // invalidate the loop buffer
     // BIU debug port
-    output biu_req_t                         biu_req_o,      // request, held until gnt
-    input  logic                             biu_gnt_i,      // accepted
-    input  biu_rsp_t                         biu_rsp_i,      // response
+    output biu_req_t biu_req_o,  // request, held until gnt
+    input logic biu_gnt_i,  // accepted
+    input biu_rsp_t biu_rsp_i,  // response
     // Loop-buffer debug read port (od_loop_buffer)
-    output logic                             lb_req_o,       // read one line
-    output logic               [LbIdxPW-1:0] lb_set_o,       // its set
-    output logic               [LbWayPW-1:0] lb_way_o,       // its way
-    input  logic                             lb_valid_i,     // response of last cycle's read
-    input  od_pkg::line_addr_t               lb_line_i,      // line address held
-    input  logic                             lb_v_i,         // valid bit
-    input  logic                             lb_e_i,         // executed bit
-    input  logic                             lb_l_i,         // lock bit
-    input  logic               [       63:0] lb_data_i,      // line data
+    output logic lb_req_o,  // read one line
+    output logic [LbIdxPW-1:0] lb_set_o,  // its set
+    output logic [LbWayPW-1:0] lb_way_o,  // its way
+    input logic lb_valid_i,  // response of last cycle's read
+    input od_pkg::line_addr_t lb_line_i,  // line address held
+    input logic lb_v_i,  // valid bit
+    input logic lb_e_i,  // executed bit
+    input logic lb_l_i,  // lock bit
+    input logic [63:0] lb_data_i,  // line data
     // Instruction cache inspection port (od_icache through od_dsp_top)
-    output od_dbg_pkg::od_dbg_ic_req_t       ic_rd_o,         // one read of the IC_SEL position
-    input  od_dbg_pkg::od_dbg_ic_rsp_t       ic_rd_i          // its answer, two cycles later
+    output od_dbg_pkg::od_dbg_ic_req_t ic_rd_o,  // one read of the IC_SEL position
+    input od_dbg_pkg::od_dbg_ic_rsp_t ic_rd_i  // its answer, two cycles later
 );
 
   // -----------------------------------------------------------------------------------------------

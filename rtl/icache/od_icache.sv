@@ -146,11 +146,11 @@ module od_icache
   logic         [           2:0]              perr_n;
   logic                                       perr_pulse;
 
-  assign pf_busy = fill_pf_busy || pf_probe_busy;
+  assign pf_busy    = fill_pf_busy || pf_probe_busy;
   // od_icache_state's reads take the slot before a lookup (p1_req), so the two never coincide
-  assign arr_rd  = st_rd || lk_rd;
-  assign arr_sp  = st_rd ? st_rd_sp : lk_sp;
-  assign perr_o  = perr_pulse;
+  assign arr_rd     = st_rd || lk_rd;
+  assign arr_sp     = st_rd ? st_rd_sp : lk_sp;
+  assign perr_o     = perr_pulse;
   assign route_en_o = ctl.en;
   assign route_nc_o = nc;
 

@@ -13,20 +13,20 @@ module od_icache_port #(
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // Clock and reset
-    input  logic                 clk_i,          // core clock
-    input  logic                 rst_ni,         // asynchronous reset, active low
+    input  logic                 clk_i,         // core clock
+    input  logic                 rst_ni,        // asynchronous reset, active low
     // Fetch's uncached line reads (single beats)
-    input  od_pkg::od_line_req_t unc_req_i,      // F1 request (burst is 0)
-    output logic                 unc_ready_o,    // taken
-    output od_pkg::od_line_rsp_t unc_rsp_o,      // in request order
+    input  od_pkg::od_line_req_t unc_req_i,     // F1 request (burst is 0)
+    output logic                 unc_ready_o,   // taken
+    output od_pkg::od_line_rsp_t unc_rsp_o,     // in request order
     // The cache's fill port
-    input  od_pkg::od_line_req_t fill_req_i,     // burst or single read, held until taken
-    output logic                 fill_ready_o,   // taken
-    output od_pkg::od_line_rsp_t fill_rsp_o,     // one per beat
+    input  od_pkg::od_line_req_t fill_req_i,    // burst or single read, held until taken
+    output logic                 fill_ready_o,  // taken
+    output od_pkg::od_line_rsp_t fill_rsp_o,    // one per beat
     // BIU fetch port
-    output od_pkg::od_line_req_t biu_req_o,      // request
-    input  logic                 biu_ready_i,    // the BIU takes it (registered state)
-    input  od_pkg::od_line_rsp_t biu_rsp_i       // one per beat, in issue order
+    output od_pkg::od_line_req_t biu_req_o,     // request
+    input  logic                 biu_ready_i,   // the BIU takes it (registered state)
+    input  od_pkg::od_line_rsp_t biu_rsp_i      // one per beat, in issue order
 );
 
   localparam int unsigned BurstBeats = 4;
@@ -130,8 +130,7 @@ module od_icache_port #(
   else $error("od_icache_port: more beats outstanding than the read credits allow");
 
   a_owner_on_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (own_fill_d != own_fill_q) |-> port_free)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (own_fill_d != own_fill_q) |-> port_free)
   else $error("od_icache_port: the owner changed with beats outstanding");
 
   a_unc_single :

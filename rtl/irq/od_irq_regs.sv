@@ -353,7 +353,9 @@ module od_irq_regs
   // instruction cache decodes its own block (0x3200 to 0x32FF).
   a_regs_map :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reg_req_i.valid |-> (hit == (irq_reg_mapped(Cfg, reg_req_i.addr) || ic_mapped_i)))
+    reg_req_i.valid |-> (hit == (irq_reg_mapped(
+      Cfg, reg_req_i.addr
+  ) || ic_mapped_i)))
   else $error("od_irq_regs: decode differs from irq_reg_mapped");
 
   a_regs_ic_block :

@@ -105,92 +105,92 @@ module od_dsp_top
   typedef od_tcm_pkg::od_dtcm_core_req_t dtcm_core_req_t;
   typedef od_tcm_pkg::od_dtcm_core_rsp_t dtcm_core_rsp_t;
 
-  od_itcm_fetch_req_t         fetch_req;
-  od_itcm_fetch_rsp_t         fetch_rsp;
-  od_line_req_t               line_req;  // fetch's uncached line reads
-  logic                       line_req_ready;
-  od_line_rsp_t               line_rsp;
-  od_line_req_t               biu_line_req;  // the BIU's fetch port (od_icache_port)
-  logic                       biu_line_ready;
-  od_line_rsp_t               biu_line_rsp;
+  od_itcm_fetch_req_t            fetch_req;
+  od_itcm_fetch_rsp_t            fetch_rsp;
+  od_line_req_t                  line_req;  // fetch's uncached line reads
+  logic                          line_req_ready;
+  od_line_rsp_t                  line_rsp;
+  od_line_req_t                  biu_line_req;  // the BIU's fetch port (od_icache_port)
+  logic                          biu_line_ready;
+  od_line_rsp_t                  biu_line_rsp;
 
   // Instruction cache (doc/icache.rst, Integration in od_dsp_top)
-  logic                       ic_en;
-  od_icache_pkg::od_ic_nc_t   ic_nc;
-  od_ic_req_t                 ic_req;
-  logic                       ic_req_ready;
-  od_ic_rsp_t                 ic_rsp;
-  logic                       ic_kill;
-  od_line_req_t               ic_fill_req;
-  logic                       ic_fill_ready;
-  od_line_rsp_t               ic_fill_rsp;
-  od_csr_rd_req_t             ic_csr_rd_req;
-  od_csr_rd_rsp_t             ic_csr_rd_rsp;
-  od_csr_wr_t                 ic_csr_wr;
-  logic                       ic_fencei;
-  od_icache_pkg::od_ic_evt_t  ic_evt;
-  logic                       ic_perr;
-  logic                       ic_reg_mapped;
-  word_t                      ic_reg_rdata;
+  logic                          ic_en;
+  od_icache_pkg::od_ic_nc_t      ic_nc;
+  od_ic_req_t                    ic_req;
+  logic                          ic_req_ready;
+  od_ic_rsp_t                    ic_rsp;
+  logic                          ic_kill;
+  od_line_req_t                  ic_fill_req;
+  logic                          ic_fill_ready;
+  od_line_rsp_t                  ic_fill_rsp;
+  od_csr_rd_req_t                ic_csr_rd_req;
+  od_csr_rd_rsp_t                ic_csr_rd_rsp;
+  od_csr_wr_t                    ic_csr_wr;
+  logic                          ic_fencei;
+  od_icache_pkg::od_ic_evt_t     ic_evt;
+  logic                          ic_perr;
+  logic                          ic_reg_mapped;
+  word_t                         ic_reg_rdata;
   od_icache_pkg::od_ic_dbg_req_t ic_dbg_rd_req;
   od_icache_pkg::od_ic_dbg_rsp_t ic_dbg_rd_rsp;
-  od_dbg_pkg::od_dbg_ic_req_t dbg_ic_req;  // the debug window's side (IC_SEL fields)
-  od_dbg_pkg::od_dbg_ic_rsp_t dbg_ic_rsp;
-  logic                       ic_dbg_inval;
-  od_icache_pkg::cl_addr_t    ic_dbg_inval_cl;
+  od_dbg_pkg::od_dbg_ic_req_t    dbg_ic_req;  // the debug window's side (IC_SEL fields)
+  od_dbg_pkg::od_dbg_ic_rsp_t    dbg_ic_rsp;
+  logic                          ic_dbg_inval;
+  od_icache_pkg::cl_addr_t       ic_dbg_inval_cl;
 
-  dtcm_core_req_t             x_core_req;
-  logic                       x_core_gnt;
-  dtcm_core_rsp_t             x_core_rsp;
-  dtcm_req_t                  x_drain_req;
-  logic                       x_drain_gnt;
-  dtcm_core_req_t             y_core_req;
-  logic                       y_core_gnt;
-  dtcm_core_rsp_t             y_core_rsp;
-  dtcm_req_t                  y_drain_req;
-  logic                       y_drain_gnt;
-  itcm_req_t                  i_core_req;
-  logic                       i_core_gnt;
-  itcm_rsp_t                  i_core_rsp;
-  itcm_req_t                  i_drain_req;
-  logic                       i_drain_gnt;
-  logic                       sb_full;
-  logic                       tcm_force;
-  logic                       x_force;  // forced slot (X DTCM arbiter; all three are equal)
-  logic                       core_sleep;
-  od_retire_bundle_t          core_retire;
-  logic                       evt_conflict;
-  logic                       evt_stolen;
-  logic                       itcm_conflict;
-  logic                       xdtcm_conflict;
-  logic                       ydtcm_conflict;
+  dtcm_core_req_t                x_core_req;
+  logic                          x_core_gnt;
+  dtcm_core_rsp_t                x_core_rsp;
+  dtcm_req_t                     x_drain_req;
+  logic                          x_drain_gnt;
+  dtcm_core_req_t                y_core_req;
+  logic                          y_core_gnt;
+  dtcm_core_rsp_t                y_core_rsp;
+  dtcm_req_t                     y_drain_req;
+  logic                          y_drain_gnt;
+  itcm_req_t                     i_core_req;
+  logic                          i_core_gnt;
+  itcm_rsp_t                     i_core_rsp;
+  itcm_req_t                     i_drain_req;
+  logic                          i_drain_gnt;
+  logic                          sb_full;
+  logic                          tcm_force;
+  logic                          x_force;  // forced slot (X DTCM arbiter; all three are equal)
+  logic                          core_sleep;
+  od_retire_bundle_t             core_retire;
+  logic                          evt_conflict;
+  logic                          evt_stolen;
+  logic                          itcm_conflict;
+  logic                          xdtcm_conflict;
+  logic                          ydtcm_conflict;
 
-  od_biu_pkg::od_biu_ld_req_t biu_ld_req;
-  logic                       biu_ld_gnt;
-  od_biu_pkg::od_biu_ld_rsp_t biu_ld_rsp;
-  logic                       biu_ld_overlap;
-  od_biu_pkg::od_biu_st_req_t biu_st_req;
-  logic                       biu_st_gnt;
-  logic                       biu_wr_idle;
+  od_biu_pkg::od_biu_ld_req_t    biu_ld_req;
+  logic                          biu_ld_gnt;
+  od_biu_pkg::od_biu_ld_rsp_t    biu_ld_rsp;
+  logic                          biu_ld_overlap;
+  od_biu_pkg::od_biu_st_req_t    biu_st_req;
+  logic                          biu_st_gnt;
+  logic                          biu_wr_idle;
 
-  od_irq_pkg::od_reg_req_t    periph_req;
-  od_irq_pkg::od_reg_rsp_t    periph_rsp;
-  logic                       irq_req;
-  logic                       irq_cand_valid;
-  od_irq_pkg::irq_id_t        irq_cand_id;
-  od_irq_pkg::irq_prio_t      irq_cand_prio;
-  logic                       irq_claim;
-  od_irq_pkg::irq_id_t        irq_claim_id;
-  logic                       irq_complete;
-  od_irq_pkg::irq_id_t        irq_complete_id;
-  od_irq_pkg::irq_prio_t      irq_level;
-  od_irq_pkg::irq_prio_t      irq_thresh;
-  logic                       irq_msie;
-  logic                       irq_mtie;
-  logic                       irq_meie;
-  logic                       irq_msip;
-  logic                       irq_mtip;
-  logic                       irq_meip;
+  od_irq_pkg::od_reg_req_t       periph_req;
+  od_irq_pkg::od_reg_rsp_t       periph_rsp;
+  logic                          irq_req;
+  logic                          irq_cand_valid;
+  od_irq_pkg::irq_id_t           irq_cand_id;
+  od_irq_pkg::irq_prio_t         irq_cand_prio;
+  logic                          irq_claim;
+  od_irq_pkg::irq_id_t           irq_claim_id;
+  logic                          irq_complete;
+  od_irq_pkg::irq_id_t           irq_complete_id;
+  od_irq_pkg::irq_prio_t         irq_level;
+  od_irq_pkg::irq_prio_t         irq_thresh;
+  logic                          irq_msie;
+  logic                          irq_mtie;
+  logic                          irq_meie;
+  logic                          irq_msip;
+  logic                          irq_mtip;
+  logic                          irq_meip;
 
   // Debug unit <-> core
   localparam int unsigned NumWp = (Cfg.num_watchpoints > 0) ? Cfg.num_watchpoints : 1;
@@ -399,14 +399,14 @@ module od_dsp_top
   // Debug inspection window (doc/debug.rst, 0x3400 to 0x3414): IC_SEL fields to the cache's read
   // request, its answer to the IC_TAG, IC_DLO, IC_DHI and IC_DPAR words
   always_comb begin : p_ic_dbg
-    ic_dbg_rd_req       = '0;
+    ic_dbg_rd_req = '0;
     ic_dbg_rd_req.valid = dbg_ic_req.valid;
-    ic_dbg_rd_req.way   = dbg_ic_req.sel[0];
-    ic_dbg_rd_req.line  = dbg_ic_req.sel[2:1];
-    ic_dbg_rd_req.set   = dbg_ic_req.sel[15:4];
-    dbg_ic_rsp          = '0;
-    dbg_ic_rsp.valid    = ic_dbg_rd_rsp.valid;
-    dbg_ic_rsp.tag      = {
+    ic_dbg_rd_req.way = dbg_ic_req.sel[0];
+    ic_dbg_rd_req.line = dbg_ic_req.sel[2:1];
+    ic_dbg_rd_req.set = dbg_ic_req.sel[15:4];
+    dbg_ic_rsp = '0;
+    dbg_ic_rsp.valid = ic_dbg_rd_rsp.valid;
+    dbg_ic_rsp.tag = {
       ic_dbg_rd_rsp.line,
       ic_dbg_rd_rsp.tag_par,
       ic_dbg_rd_rsp.tag_perr,
@@ -414,8 +414,8 @@ module od_dsp_top
       ic_dbg_rd_rsp.lru,
       ic_dbg_rd_rsp.v
     };
-    dbg_ic_rsp.data     = ic_dbg_rd_rsp.data;
-    dbg_ic_rsp.dpar     = {ic_dbg_rd_rsp.dperr, ic_dbg_rd_rsp.dpar};
+    dbg_ic_rsp.data = ic_dbg_rd_rsp.data;
+    dbg_ic_rsp.dpar = {ic_dbg_rd_rsp.dperr, ic_dbg_rd_rsp.dpar};
   end
 
   od_icache #(

@@ -37,6 +37,15 @@
 #define OD_DBG_LB_LO(i)       (0x2004 + 16 * (i)) /* line data [31:0] */
 #define OD_DBG_LB_HI(i)       (0x2008 + 16 * (i)) /* line data [63:32] */
 
+/* Instruction cache inspection (instruction cache page, Debug): reads change no cache state */
+#define OD_DBG_IC_SEL         0x3400 /* [0] way, [2:1] fetch line, [15:4] set */
+#define OD_DBG_IC_TAG         0x3404 /* [31:5] line, [4] tag parity, [3] parity error,
+                                        [2] locked, [1] lru, [0] valid */
+#define OD_DBG_IC_DLO         0x3408 /* data [31:0] of the selected fetch line */
+#define OD_DBG_IC_DHI         0x340C /* data [63:32] */
+#define OD_DBG_IC_DPAR        0x3410 /* [1:0] stored parity, [3:2] parity errors */
+#define OD_DBG_IC_INFO        0x3414 /* ICINFO */
+
 /* STATUS bits */
 #define OD_DBG_STATUS_HALTED      (1u << 0)
 #define OD_DBG_STATUS_HALT_REQ    (1u << 1)

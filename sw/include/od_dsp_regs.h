@@ -179,6 +179,31 @@
 #define OD_HPM_BANK_CONFL   7
 #define OD_HPM_STOLEN_SLOT  8
 #define OD_HPM_INTERLOCK    9
+#define OD_HPM_IC_HIT       10 /* instruction cache: request answered from the arrays */
+#define OD_HPM_IC_MISS      11 /* demand burst issued */
+#define OD_HPM_IC_MISS_CYCLE 12 /* the request queue head waits for a fill beat */
+#define OD_HPM_IC_PREFETCH  13 /* prefetch burst issued */
+
+/* Instruction cache (instruction cache page): machine CSRs and core-local registers */
+#define OD_CSR_ODICCTL      0x7C8 /* [0] EN, [1] PFEN, [2] PCHK, [5:4] ALLOC, [9:8] LOCK,
+                                     [16] PFBUSY, [17] FILLBUSY (read only); reset 0x34 */
+#define OD_CSR_ODICINVA     0x7C9 /* write: invalidate every unlocked line */
+#define OD_CSR_ODICINVL     0x7CA /* write: invalidate the line of the byte address */
+#define OD_CSR_ODICPF       0x7CB /* write: prefetch the line of the byte address */
+#define OD_CSR_ODICNCB      0x7CC /* [31:5] non-cacheable base, [0] window enable */
+#define OD_CSR_ODICNCM      0x7CD /* [31:5] non-cacheable mask (1: compared) */
+#define OD_ICCTL_EN         (1u << 0)
+#define OD_ICCTL_PFEN       (1u << 1)
+#define OD_ICCTL_PCHK       (1u << 2)
+#define OD_ICCTL_ALLOC(m)   (((m) & 0x3u) << 4)
+#define OD_ICCTL_LOCK(m)    (((m) & 0x3u) << 8)
+#define OD_ICCTL_PFBUSY     (1u << 16)
+#define OD_ICCTL_FILLBUSY   (1u << 17)
+#define OD_ICINFO           0x3200 /* [15:0] sets, [19:16] ways, [27:24] log2 line bytes */
+#define OD_ICPERRCNT        0x3204 /* [15:0] parity events, saturating; a write clears */
+#define OD_ICPREC           0x3208 /* [0] valid (write 1 clears), [1] tag, [2] way */
+#define OD_ICPRECADDR       0x320C /* [31:5] line address of the recorded event */
+#define OD_ICINJ            0x3210 /* [0] ARM, [1] TAG, [2] WORD, [4:3] LINE */
 
 /* Exception codes (mcause with the interrupt bit clear) */
 #define OD_EXC_INSTR_MISALIGNED 0

@@ -10,7 +10,8 @@
 // AR stage; a read is accepted only with a credit; one load at a time, a load response only for
 // it; load, debug and fetch grants exclusive; AR held unchanged until taken, with a read ID;
 // r_ready set.
-// Environment: R only for an outstanding read of its ID, single beat (last), assumed by the
+// Environment: R only for an outstanding read of its ID, last on every load and debug beat (a
+// fetch read may be a 4-beat line fill, which is outstanding until its last beat), assumed by the
 // proof; the load request held unchanged until granted is checked in simulation only (the proof
 // does not need it).
 module od_biu_rd_props #(
@@ -100,7 +101,7 @@ module od_biu_rd_props #(
       ld_q        <= '0;
     end else begin
       stage_q     <= stage_q + mcnt_t'(push) - mcnt_t'(ar_hs);
-      out_fetch_q <= out_fetch_q + mcnt_t'(ar_fetch_hs) - mcnt_t'(r_fetch_hs);
+      out_fetch_q <= out_fetch_q + mcnt_t'(ar_fetch_hs) - mcnt_t'(r_fetch_hs && r_last_i);
       out_load_q  <= out_load_q + mcnt_t'(ar_load_hs) - mcnt_t'(r_load_hs);
       out_dbg_q   <= out_dbg_q + mcnt_t'(ar_dbg_hs) - mcnt_t'(r_dbg_hs);
       ld_q        <= ld_q + mcnt_t'(ld_gnt_o) - mcnt_t'(ld_rsp_valid_o);
@@ -167,7 +168,7 @@ module od_biu_rd_props #(
                              (r_load ? (out_load_q != '0) :
                               r_dbg  ? (out_dbg_q != '0) :
                                        ((r_id_i == IdFetch) && (out_fetch_q != '0)));
-  assign e_r_last = !r_valid_i || r_last_i;
+  assign e_r_last = !r_valid_i || r_last_i || (!r_load && !r_dbg && (r_id_i == IdFetch));
   assign e_ld_hold = !(past_q && ld_wait_q) || (ld_req_valid_i && (ld_req_i == ld_prev_q));
 
 `ifdef FORMAL
@@ -251,7 +252,7 @@ module od_biu_rd_props #(
   else $error("od_biu_rd_props: R beat with ID %0d and no read of that ID outstanding", r_id_i);
   a_env_r_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) e_r_last)
-  else $error("od_biu_rd_props: R beat of a single-beat read without last");
+  else $error("od_biu_rd_props: R beat of a load or debug read without last");
   a_env_ld_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) e_ld_hold)
   else $error("od_biu_rd_props: load request withdrawn or changed before it was granted");
