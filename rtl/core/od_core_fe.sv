@@ -41,9 +41,9 @@ module od_core_fe
     // Instruction cache (od_icache): class registers, cached line requests
     input logic ic_en_i,  // odicctl.EN
     input od_icache_pkg::od_ic_nc_t ic_nc_i,  // non-cacheable window
-    output od_ic_req_t ic_req_o,  // F1 request of a cached line
+    output od_pkg::od_ic_req_t ic_req_o,  // F1 request of a cached line
     input logic ic_req_ready_i,  // request taken
-    input od_ic_rsp_t ic_rsp_i,  // in-order response
+    input od_pkg::od_ic_rsp_t ic_rsp_i,  // in-order response
     output logic ic_kill_o,  // earlier cached requests are discarded
     // Line write into the fetch queue (od_align)
     output logic fl_valid_o,  // a line is written

@@ -115,7 +115,10 @@ module od_ic_tb;
     .dbg_inval_i     (u_if.dbg_inval),
     .dbg_inval_cl_i  (u_if.dbg_inval_addr[31:5]),
     .perr_o          (u_if.perr),
-    .evt_o           (evt)
+    .evt_o           (evt),
+    // the class registers serve fetch at the top level; this bench sends every request
+    .route_en_o      (),
+    .route_nc_o      ()
   );
 
   initial begin
