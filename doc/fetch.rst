@@ -72,7 +72,7 @@ port                   dir   type                       meaning
 ``line_req_ready_i``   in    ``logic``                  the BIU takes the request
 ``line_rsp_i``         in    ``line_rsp_t``             response (``valid``, ``data``, ``err``),
                                                         in request order
-*instruction cache (od_icache, doc/icache.rst)*
+*instruction cache*
 ``ic_en_i``            in    ``logic``                  ``odicctl.EN`` (register)
 ``ic_nc_i``            in    ``od_ic_nc_t``             the non-cacheable window (registers)
 ``ic_req_o``           out   ``od_ic_req_t``            F1 request of a cached line (``valid``,

@@ -125,12 +125,15 @@ BIU side (the fetch port of doc/biu.rst), ``od_pkg::od_line_req_t`` (with its ``
 =====================  ====  ==================  =================================================
 
 Other ports: ``fencei_i`` (a FENCE.I commits; pulse), ``csr_rd_i``/``csr_rd_o`` and ``csr_wr_i``
-(the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i``/``reg_rsp_o``
-(core-local registers 0x3200 to 0x32FF, the register port of the interrupt controller's
-decode), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i``/``dbg_inval_addr_i`` (a debug
-write granted by the BIU), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``; section
-Parity errors), ``evt_o``
-(hit, miss, miss cycle, prefetch; one bit each per cycle).
+(the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i`` with
+``reg_mapped_o`` and ``reg_rdata_o`` (core-local registers 0x3200 to 0x32FF: the interrupt
+controller's register request; the decode and the read data of the request, combinational,
+registered by ``od_irq_regs``), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i`` with
+``dbg_inval_cl_i`` (a debug write granted by the BIU, its line), ``perr_o`` (one cycle per parity
+event, to ``od_tcm_ecc``; section Parity errors), ``evt_o`` (hit, miss, miss cycle, prefetch; one
+bit each per cycle), ``route_en_o`` and ``route_nc_o`` (``odicctl.EN`` and the non-cacheable
+window, registers, for fetch's class of a line). ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot
+select and the RAM address in their own cycle: they come from registers at their source.
 
 Request queue and lookup
 ------------------------
@@ -384,7 +387,7 @@ cycles are answered in consecutive cycles, each with its own position. No valid,
 counter state changes.
 
 Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
-grant gives ``dbg_inval_i`` with the address, and the cache performs *invalidate the line of an
+grant gives ``dbg_inval_i`` with the address in the next cycle, and the cache performs *invalidate the line of an
 address* (locked ways included) and sets ``noalloc`` in a buffer holding the line. Debug writes
 are not ordered with fetch (doc/debug.rst); a debugger that patches cached code halts the core
 first.
@@ -392,16 +395,16 @@ first.
 Event counters
 --------------
 
-================  ========================  ===========================================================
-counter           event                     definition
-================  ========================  ===========================================================
+=================  ========================  ===========================================================
+counter            event                     definition
+=================  ========================  ===========================================================
 ``mhpmcounter10``  ``HPM_IC_HIT``            a cached request answered from the arrays (a pair counts
-                                            once)
+                                             once)
 ``mhpmcounter11``  ``HPM_IC_MISS``           a demand burst issued (one per missing part)
 ``mhpmcounter12``  ``HPM_IC_MISS_CYCLE``     a cycle in which the queue head is cached and waits for a
-                                            fill buffer beat
+                                             fill buffer beat
 ``mhpmcounter13``  ``HPM_IC_PREFETCH``       a prefetch burst issued (next-line or ``odicpf``)
-================  ========================  ===========================================================
+=================  ========================  ===========================================================
 
 ``mcounteren`` and ``mcountinhibit`` keep the first release's fields (bits [9:3] for
 ``mhpmcounter3`` to ``9``): bits [13:10] read 0 and ignore writes, so ``mhpmcounter10`` to ``13``
@@ -519,8 +522,9 @@ Integration in od_dsp_top
   pulses (``od_core_cs``); ``od_csr`` counts it as ``mhpmcounter10`` (hit), ``11`` (miss),
   ``12`` (miss cycle) and ``13`` (prefetch), one per cycle, the counter changing at the end of the
   cycle after its event.
-* **Debug write.** A BIU debug write (``od_dbg``'s BIU port, ``we`` set) in the cycle the BIU
-  grants it is ``dbg_inval_i`` with ``dbg_inval_cl_i = addr[31:5]``.
+* **Debug write.** A BIU debug write (``od_dbg``'s BIU port, ``we`` set) granted by the BIU in
+  cycle ``g`` is ``dbg_inval_i`` in ``g + 1`` with ``dbg_inval_cl_i = addr[31:5]`` (both
+  registered in ``od_dsp_top``); ``dbg_rd_i`` comes from registers of ``od_dbg_access``.
 * **Debug inspection.** ``od_dbg`` (core-clock side, ``od_dbg_access``) holds ``IC_SEL`` and
   drives ``dbg_rd_i`` for one cycle per APB read of ``IC_TAG``, ``IC_DLO``, ``IC_DHI`` or
   ``IC_DPAR`` and takes the answer from ``dbg_rd_o`` (doc/debug.rst, the window 0x3400 to

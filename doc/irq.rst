@@ -378,9 +378,9 @@ offset           name        acc   content
                                    [2:1] TCM (3: none), [3] bank, [4] half (ITCM)
 0x3134           ECCINJLO    RW    flip mask of the data bits [31:0] of the code word
 0x3138           ECCINJHI    RW    [6:0] flip mask of the check bits
-0x3200 .. 0x3210 IC*         --    the instruction cache's ``ICINFO``, ``ICPERRCNT``, ``ICPREC``,
-                                   ``ICPRECADDR``, ``ICINJ`` (doc/icache.rst, Register and CSR
-                                   map); other offsets of 0x3200 to 0x32FF answer ``err``
+0x3200 + 4*k     IC*         --    k = 0 to 4: the instruction cache's ``ICINFO``, ``ICPERRCNT``,
+                                   ``ICPREC``, ``ICPRECADDR``, ``ICINJ`` (doc/icache.rst, Register
+                                   and CSR map); other offsets of 0x3200 to 0x32FF answer ``err``
 ===============  ==========  ====  ============================================================
 
 Every other offset of the region answers with ``err`` (0x310C, 0x311C, 0x3128, 0x312C and

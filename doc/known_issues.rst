@@ -11,20 +11,49 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-instruction cache (next release)       the unit is built (``rtl/icache``, doc/icache.rst) with
-                                       its unit bench (``dv/unit/icache``) and the BIU's 4-beat
-                                       line fills, but it is not instantiated in
-                                       ``od_dsp_top``: fetches outside the ITCM go to the BIU
-                                       uncached as in the first release. Its wiring (fetch,
-                                       core, CSRs, debug, FENCE.I, top) was built beside this
-                                       tree and not taken, because it made every uncached
-                                       fetch one cycle slower than the first release and no
-                                       top-level program had run through line fills. The unit
-                                       bench passes all 68 of its seeds (34 per configuration;
-                                       below). Not in lint,
-                                       elab, coverage, formal or mutants (not instantiated;
-                                       Verilator builds it with assertions in its bench);
-                                       the reference model does not know its CSRs
+instruction cache (next release):      in ``od_dsp_top`` in both configurations
+cached line pairs                      (doc/icache.rst, Integration in od_dsp_top), but fetch
+                                       never pairs a cached line: a cached 32-bit instruction
+                                       at the last halfword of a fetch line waits for the next
+                                       line, so a redirect to it costs one cycle more than the
+                                       page's summary figures (3-cycle mispredict, 0-bubble
+                                       taken branch) and a handler in a locked way starting so
+                                       enters one cycle later. Reason: the second line of an
+                                       ITCM pair is PMP-checked by the F1 check of the next
+                                       cycle, which only holds for a line written in F2; a
+                                       cached pair answered after F2 (a miss) needs its own
+                                       check of the second line, not built. The unit's pair
+                                       path is unused at the top level
+instruction cache: loop buffer         the loop buffer allocates ITCM lines only: a loop in
+                                       cached code is fetched from the cache on every pass
+                                       (hits at one line per cycle) and loop-buffer locking
+                                       does not apply to it. Reason: allocation takes the bank
+                                       data of the F2 line; a cached line's data comes with the
+                                       cache's answer (after F2 on a miss), and a buffer hit
+                                       would have to suppress the cache request, not built
+instruction cache: verification        the top-level cache tests, the reference model's cache
+                                       CSRs (0x7C8 to 0x7CD) and ``mhpmcounter10`` to ``13``,
+                                       and the bench's interrupt-controller checker and debug
+                                       predictor for the cache's core-local registers (0x3200
+                                       to 0x3210) and debug window (0x3400 to 0x3414) are not
+                                       in this tree: a program that enables the cache runs
+                                       correctly by its own checks but mismatches the model.
+                                       Run: the unit bench (68 of 68), lint, elab, and the
+                                       top-level tests that fetch from AXI space (below,
+                                       Instruction cache at the top level). Not in coverage or
+                                       mutants; ``od_icache_port`` and fetch's class compare
+                                       are not synthesized, and ``od_icache`` and
+                                       ``od_icache_port`` have no layout
+instruction cache: counter enables     design decision: ``mcounteren`` and ``mcountinhibit``
+                                       keep their first-release fields [9:3]; bits [13:10]
+                                       read 0, so ``mhpmcounter10`` to ``13`` always count and
+                                       user mode cannot read them. The first release's register
+                                       test reads the fields as they are; the lead may widen
+                                       them (doc/registers.rst)
+instruction cache: debug window        design decision: the window is at 0x3400 to 0x3414 of
+                                       the debug port, not 0x3000: the first release's debug
+                                       tests check 0x3000 as an undefined offset; the lead may
+                                       move it (doc/debug.rst)
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
@@ -45,7 +74,7 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) with the hold
                                        budget at the ports (minimum delays) has a passing
-                                       layout of 6 of its 24 units, met at WC and BC with no
+                                       layout of 6 of its 26 units, met at WC and BC with no
                                        DRC (``od_rst_sync``, ``od_branch_file``, ``od_biu``,
                                        ``od_pmp``, ``od_csr``, ``od_mac``; doc/timing.rst,
                                        Layout); the layouts of
@@ -124,6 +153,22 @@ of the lookup; the page's "looks up every cycle" cannot hold with the rounds); a
 miss's L2 cycle is not driven (the page does not say whether the fill starts); the next-line
 and odicpf probes treat a line whose tag fails its parity as absent only with ``PCHK`` set
 (doc/icache.rst).
+
+Instruction cache at the top level
+----------------------------------
+
+Run of this tree, both configurations built with ``DV_JOBS=2``; each program compared with the
+same program on the tree before the cache was wired in (cycle counts of the ``SUMMARY`` line):
+npu-control 26 tests (``rv32i_alu``, ``loop_fir``, ``irq_latency``, ``csr_basic``, ``umode``,
+``axi_ldst``, ``ind_biu``, ``ind_biu_slow``, ``ind_biu_fast``, ``ind_biu_reset``,
+``ind_biu_ifault``, ``ind_biu_reset_wr``, ``ind_hwloop``, ``ind_hwloop_axi_slow``, ``pmp_fetch``,
+``pmp_irq``, ``cov_ifetch_region``, ``cov_counter_write``, ``dbg_err``, ``dbg_mem``, ``dbg_regs``,
+``dbg_lb_inspect``, ``irq_regs``, ``ecc_axi``, ``exceptions``, ``fir_axi``) and sensor-hub 25 (the
+same without ``loop_fir``, ``fir_axi_sensor`` for ``fir_axi``) pass with the same cycle counts:
+with the cache disabled, uncached fetch has the first release's timing. No top-level test
+enables the cache yet (Features not built, instruction cache: verification). The unit benches
+``irq``, ``debug``, ``icache``, ``icache_smoke``, ``pmp``, ``trap``, ``biu`` and ``tcm`` pass;
+the BIU read-side proofs ``rd_out1`` to ``rd_out8`` pass with the line-fill environment.
 
 Targets not met or not measured
 -------------------------------

@@ -392,9 +392,21 @@ module od_dsp_top
   // uncached reads (cache disabled, non-cacheable window) pass od_icache_port to the BIU with the
   // first release's timing (doc/icache.rst, Integration in od_dsp_top)
   // ---------------------------------------------------------------------------------------------
-  // A debug write through the BIU invalidates the cache line of its address in its grant cycle
-  assign ic_dbg_inval    = dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt;
-  assign ic_dbg_inval_cl = dbg_biu_req.addr[31:5];
+  // A debug write through the BIU invalidates the cache line of its address in the cycle after
+  // its grant: the cache's slot select and RAM address take the command from registers
+  always_ff @(posedge clk_i or negedge rst_core_n) begin : p_ic_dbg_inval
+    if (!rst_core_n) begin
+      ic_dbg_inval <= 1'b0;
+    end else begin
+      ic_dbg_inval <= dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_ic_dbg_inval_cl
+    if (dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt) begin
+      ic_dbg_inval_cl <= dbg_biu_req.addr[31:5];
+    end
+  end
 
   // Debug inspection window (doc/debug.rst, 0x3400 to 0x3414): IC_SEL fields to the cache's read
   // request, its answer to the IC_TAG, IC_DLO, IC_DHI and IC_DPAR words
