@@ -10,8 +10,9 @@ interrupt controller with vectored entry, nesting, tail-chaining and the shadow 
 machine and user modes, PMP, precise exceptions and the APB debug unit in its own clock domain.
 Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate, the
 BF16 dot product and conversions and the instruction trace encoder (at the top level, checked by
-a decoder in the bench, with listed failures); the instruction cache unit is built with its unit
-bench but not yet part of the top level.
+a decoder in the bench, with listed failures) and the instruction cache, in the top level
+between fetch and the BIU, disabled at reset (its cached line pairs, the loop buffer in front of
+it and its top-level tests are not built yet).
 doc/known_issues.rst lists every open point.
 
 ```
@@ -34,6 +35,7 @@ doc/known_issues.rst lists every open point.
                    |   +-----^------+   | 2 banks each      | | bus-error capture     |  |
                    |         |          +---------^---------+ +-----------------------+  |
                    |         +---- od_tcm_arb ----+---- od_axi_slave <------------------- AXI4 slave
+                   |   od_icache (cached fetch lines) -> od_icache_port <- uncached fetch   |
                    |   od_biu (AXI4 master: fetch, loads, stores outside the TCMs) ------> AXI4 master
                    |   od_dbg (APB slave, debug clock; halt/step, registers, memory through ---- APB
                    |           the arbiters' debug ports and the BIU, loop-buffer read port)  |
@@ -131,9 +133,15 @@ doc/known_issues.rst lists every open point.
   not-taken branch at a loop end decodes; ``TRSTAT.BUSY`` stays 1 until the stop's OFF has
   reached the sink; the trace registers' debug APB window answers every access across a core
   reset.
-- Instruction cache unit (next release, not yet in the top level): 2-way set-associative with
-  way locking, line-fill buffers and parity (doc/icache.rst); the BIU issues its 4-beat line
-  fills. Its unit bench, written from the page, passes all 68 seeds in both configurations.
+- Instruction cache (next release): 2-way set-associative with way locking, line-fill buffers
+  and parity (doc/icache.rst), in `od_dsp_top` between fetch and the BIU's fetch port; the BIU
+  issues its 4-beat line fills. Disabled at reset: a disabled cache or the non-cacheable window
+  fetches uncached around the unit with the first release's timing (the AXI-fetch tests run
+  with unchanged cycle counts). CSRs 0x7C8 to 0x7CD, FENCE.I, core-local registers at 0x3200,
+  parity events to `ECCSTAT.CEP`, `mhpmcounter10` to `13`, the debug window at 0x3400 and the
+  debug-write invalidation are wired; cached line pairs and loop-buffer allocation of cached
+  lines are not built, and no top-level test enables the cache yet (doc/known_issues.rst). Its
+  unit bench, written from the page, passes all 68 seeds in both configurations.
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
   refused to the debugger while ``mstatus.FS`` is Off. A core reset that meets a debug access
   gives its word or ``ERR_RESET`` (``dbg_reset_read``), and a debug reset alone reaches the
@@ -155,7 +163,7 @@ doc/known_issues.rst lists every open point.
 | interrupt sources / shadow stack | 64 / 4 | 16 / 2 |
 | PMP regions | 8 | 4 |
 | SECDED ECC, complex MAC, BF16 | on | on |
-| instruction cache (unit built, not in the top level), trace RAM | 16 KB, 8 KB | 4 KB, 1 KB |
+| instruction cache (disabled at reset), trace RAM | 16 KB, 8 KB | 4 KB, 1 KB |
 
 `od_pkg::OD_CFG_NPU_CONTROL` and `od_pkg::OD_CFG_SENSOR_HUB` are the shipped constants of the
 one configuration struct; doc/integration.rst lists ports, clocks, resets and the memory map.
@@ -262,8 +270,9 @@ crossings per clock domain. `make pnr` (sensor-hub, unit by unit) with these con
 `od_rst_sync`, `od_branch_file`, `od_biu`, `od_pmp`, `od_csr` and `od_mac` (with the complex
 MAC) passed (no router DRC violation, setup and hold met at both corners); `od_trap` was killed
 by the out-of-memory handler in detailed routing, `od_irq_ctrl` and `od_axi_slave` were stopped,
-`od_dbg` had no result yet; 18 of the 24 units have no passing layout of their current RTL and
-constraints (doc/timing.rst, Layout).
+`od_dbg` had no result yet; 18 of the 24 units of that run have no passing layout of their
+current RTL and constraints, and the list now has 26 (with `od_icache` and `od_icache_port`,
+never laid out; doc/timing.rst, Layout).
 `make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree `2dd0192` in Icarus
 from X: it passes, every control output known after reset; a run on the `ed87e5e` netlist was
 stopped unfinished after 48 minutes of simulation on the loaded machine.
