@@ -393,7 +393,8 @@ which drops both ECC sources for that cycle). The instruction cache registers (0
 are those of ``od_icache`` (``u_icache`` in ``od_dsp_top``), answered the same way: the cache
 decodes its own offsets (``reg_mapped_o``, ``ic_mapped_i`` here, one more register select; an
 offset of the block it does not map answers ``err``), ``od_irq_regs`` registers ``ic_rdata_i``,
-and the cache takes the writes from the request itself. ``irq_reg_mapped`` does not list them.
+and the cache takes the writes from the request itself. ``irq_reg_mapped`` lists them (0x3200
+to 0x3210), so that the LSU raises no access fault for them.
 
 Machine timer and software interrupt (od_mtimer)
 ------------------------------------------------

@@ -115,6 +115,8 @@ package od_irq_pkg;
   localparam logic [15:0] IRQ_OFF_ECCINJHI = 16'h3138;  // injection mask, check bits
   localparam int unsigned ECC_NUM_TCM = 3;  // ECCCNT words
   // Instruction trace encoder (od_trace; doc/trace.rst, Registers)
+  localparam logic [15:0] IRQ_OFF_IC = 16'h3200;  // ICINFO (doc/icache.rst)
+  localparam logic [15:0] IRQ_OFF_ICLAST = 16'h3210;  // ICINJ
   localparam logic [15:0] IRQ_OFF_TRC = 16'h3300;  // TRCTRL .. TRRDATA
   localparam logic [15:0] IRQ_OFF_TRCLAST = 16'h332C;
   localparam logic [15:0] IRQ_OFF_TRCRAM = 16'h8000;  // trace RAM read window
@@ -159,6 +161,12 @@ package od_irq_pkg;
         ((off >= IRQ_OFF_ECCCNT) && (off < IRQ_OFF_ECCCNT + 16'(4 * ECC_NUM_TCM))) ||
         (off == IRQ_OFF_ECCREC) || (off == IRQ_OFF_ECCRECOFF) || (off == IRQ_OFF_ECCINJ) ||
         (off == IRQ_OFF_ECCINJLO) || (off == IRQ_OFF_ECCINJHI);
+  endfunction
+
+  // 1 when the word offset off is an instruction cache register (od_icache decodes them itself;
+  // the LSU takes the map from irq_reg_mapped for its precise access fault)
+  function automatic bit irq_ic_mapped(logic [15:0] off);
+    return (off >= IRQ_OFF_IC) && (off <= IRQ_OFF_ICLAST);
   endfunction
 
   // 1 when the word at addr (inside the core-local region) is a trace register
@@ -206,8 +214,8 @@ package od_irq_pkg;
       hit &= (off == IRQ_OFF_INFO) || (off == IRQ_OFF_CAND) || (off == IRQ_OFF_BERRST) ||
           (off == IRQ_OFF_BERRADDR) || (off == IRQ_OFF_MSIP) || (off == IRQ_OFF_MTIMECMP_LO) ||
           (off == IRQ_OFF_MTIMECMP_HI) || (off == IRQ_OFF_MTIME_LO) || (off == IRQ_OFF_MTIME_HI) ||
-          (off == IRQ_OFF_TCMSTARVE) || irq_ecc_mapped(off) || irq_trc_mapped(c, addr) ||
-          irq_trcram_mapped(c, addr);
+          (off == IRQ_OFF_TCMSTARVE) || irq_ecc_mapped(off) || irq_ic_mapped(off) ||
+          irq_trc_mapped(c, addr) || irq_trcram_mapped(c, addr);
     end
     return hit;
   endfunction

@@ -349,19 +349,25 @@ module od_irq_regs
   ))
   else $error("od_irq_regs: register selects not one-hot");
 
-  // The decode agrees with the package function the LSU uses for its access fault; the
-  // instruction cache decodes its own block (0x3200 to 0x32FF).
+  // The decode agrees with the package function the LSU uses for its access fault. The
+  // instruction cache decodes its own registers (ic_mapped_i): they are the ones the package
+  // function lists, and without the cache (a unit bench ties ic_mapped_i to 0) their offsets
+  // answer err.
+  logic req_ic_off;  // the request names an instruction cache register
+
+  assign req_ic_off = in_map && irq_ic_mapped(off);
+
   a_regs_map :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reg_req_i.valid |-> (hit == (irq_reg_mapped(
+    (reg_req_i.valid && !req_ic_off) |-> (hit == irq_reg_mapped(
       Cfg, reg_req_i.addr
-  ) || ic_mapped_i)))
+  )))
   else $error("od_irq_regs: decode differs from irq_reg_mapped");
 
-  a_regs_ic_block :
+  a_regs_ic_map :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (reg_req_i.valid && ic_mapped_i) |-> (in_map && (off[15:8] == 8'h32)))
-  else $error("od_irq_regs: cache register outside 0x3200 to 0x32FF");
+    (reg_req_i.valid && ic_mapped_i) |-> req_ic_off)
+  else $error("od_irq_regs: cache register outside the offsets irq_reg_mapped lists");
 
   a_regs_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_i.valid |=> reg_rsp_o.valid)
