@@ -547,7 +547,11 @@ misses of the interrupted code do not delay the handler's lookups; their fills t
 when no lookup needs it, except a fill that has waited eight cycles, which can move two of the
 handler's lookups by one cycle each. The bound therefore holds, without further condition, when
 the interrupted code also runs from the ITCM, a locked way or uncached (none of them starts a
-fill: a prefetch is issued only with a demand miss).
+fill: a prefetch is issued only with a demand miss). In this tree cached lines are not paired
+(section Integration in od_dsp_top): a handler in a locked way whose first instruction is a
+32-bit instruction in the last halfword of a fetch line enters one cycle later than the same
+handler in the ITCM. A handler uncached or non-cacheable also waits for the BIU's fetch port
+while reads of the cache are outstanding there (od_icache_port).
 
 Loop buffer
 -----------

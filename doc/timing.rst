@@ -545,8 +545,9 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        with the operations read in their command's cycle: the queue head pointer
        (``u_ctrl.head_q``) into the address of a data macro (16 ``fakeram7_256x34`` for the four
        512 x 66 data arrays in npu-control); inputs to registers +1363.5 (+1300.8 in sensor-hub).
-       Not instantiated in ``od_dsp_top`` yet: not timed in a whole-design run. Most cells are
-       the flop tag arrays and the per-set valid and LRU updates
+       In ``od_dsp_top`` now, not yet timed in a whole-design run; ``od_icache_port`` and
+       fetch's class compare (the non-cacheable window on ``f1_addr``) are not synthesized.
+       Most cells are the flop tag arrays and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511
      -
