@@ -142,10 +142,11 @@ in 2 cycles. Open points of the unit:
   before that lookup could stop a run on the assertion ``a_one_way_a`` (found by reading the
   RTL; no test shows it).
 * ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
-  the page requires them to come from registers at their source (the top-level wiring must).
-* The register port is ``reg_mapped_o``/``reg_rdata_o`` (combinational) where the page's
-  Interfaces section names ``reg_rsp_o`` (``od_reg_rsp_t``); the bench registers the answer
-  itself (doc/unit_tb_icache.rst, Port adaptation). The page or the port list needs to change.
+  the page requires them to come from registers at their source; in ``od_dsp_top`` both do
+  (``od_dbg_access``'s state and ``IC_SEL``; the debug-write command registered at the top).
+* The register port is ``reg_mapped_o``/``reg_rdata_o`` (combinational); the page's Interfaces
+  section now names them (it named ``reg_rsp_o`` when the bench was written, and the bench
+  registers the answer itself, doc/unit_tb_icache.rst, Port adaptation).
 
 Reading of the page that the bench applies (not design failures): a pair with one part from the
 arrays and one from a fill buffer answers in its beat's cycle or the next (the NEW/LOOK rounds
