@@ -4,7 +4,8 @@ Instruction cache
 This page is the specification and microarchitecture of ``rtl/icache``: the instruction cache
 ``od_icache`` with its arrays (``od_icache_arrays``), its line-fill buffers and bus side
 (``od_icache_fill``), its request queue and lookup control (``od_icache_ctrl``) and its registers
-(``od_icache_regs``). ``rtl/icache/icache.f`` lists the files. The cache sits between the fetch
+(``od_icache_regs``), and ``od_icache_port``, which shares the BIU's fetch port between the cache
+and fetch's uncached reads in ``od_dsp_top``. ``rtl/icache/icache.f`` lists the files. The cache sits between the fetch
 unit's line-request interface (doc/fetch.rst) and the fetch port of the BIU (doc/biu.rst); ITCM
 fetches never reach it. Types are in ``rtl/pkg/od_pkg.sv``.
 
