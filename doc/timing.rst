@@ -547,8 +547,9 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        enable, through an unbuffered inverter of 413 ps before placement (the address +903.7);
        inputs to registers +1363.5 (+1081.4 in sensor-hub). The sensor-hub run has the prefetch
        tests' tag-parity clears and the single read withdrawn in a kill cycle; the npu-control
-       figure was not measured with them. Not instantiated in ``od_dsp_top`` yet: not timed in a
-       whole-design run. Most cells are the flop tag arrays and the per-set valid and LRU updates
+       figure was not measured with them. ``od_icache_port`` and fetch's class compare (the
+       non-cacheable window on ``f1_addr``) are not synthesized as units. Most cells are the flop
+       tag arrays and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511
      -
