@@ -41,6 +41,8 @@ Scope
 * The core-local region: loads and stores of 1, 2 and 4 bytes to the registers of the map of
   ``doc/irq.rst`` (decoded by the model for ``Config::irq_sources``), a precise access fault for
   every other offset. See `Memory`_.
+* The registers, CSRs and event counters of the instruction cache (doc/icache.rst), behind
+  ``Config::icache_bytes``. See `Instruction cache`_.
 * Physical memory protection (doc/pmp.rst): ``Config::pmp_regions`` entries (1 to 16), the
   pmpcfg0..15 and pmpaddr0..63 CSRs with their WARL and lock rules, and the checks of every
   fetch parcel, load and store, core-local accesses included (see `PMP`_). Fetches are checked
@@ -270,13 +272,15 @@ later reads of ``lp{i}count``.
 Counters
 --------
 
-Reads of ``cycle``, ``cycleh``, ``mcycle``, ``mcycleh`` and of the event counters 3 to 9 (either
-half, machine or user number) return ``StepIn::csr_rdata`` (the ``dut_csr_rdata`` argument of
+Reads of ``cycle``, ``cycleh``, ``mcycle``, ``mcycleh`` and of the event counters 3 to 9, and
+10 to 13 with the instruction cache (either half, machine or user number), return
+``StepIn::csr_rdata`` (the ``dut_csr_rdata`` argument of
 ``step()``): they are not predictable and the scoreboard passes the value the design read. So
 do reads of ``mip``, whose pending bits come from the interrupt controller; the model keeps
 MSIP, MTIP and MEIP of that value and reads every other bit as 0, and a write of ``mip``
-(ignored) reads back the same value. Event counters 10 to 31 read
-0 (hard-wired, so not taken from the design). Writes are kept as the model's own value and
+(ignored) reads back the same value. The other event counters (10 to 31, 14 to 31 with the
+cache) read 0 (hard-wired, so not taken from the design); ``mcounteren`` and ``mcountinhibit``
+keep CY, IR and the implemented counters' bits (0x3FD, 0x3FFD with the cache). Writes are kept as the model's own value and
 reported in ``csr_wdata``.
 
 ``minstret`` is exact: it counts every instruction that retires, committed or predicated off;
@@ -381,9 +385,11 @@ methods of ``od_ref_model``):
   ``mstatus.FS`` = Off makes ``fflags``, ``frm`` and ``fcsr`` illegal for the debugger as it does
   for instructions; both outcomes are accepted there (2).
 * ``dbg_csr_predicted(addr)``: false for the CSRs whose values the scoreboard takes from the
-  design (``mip``, ``cycle``, ``mcycle``, the event counters 3 to 9, their high halves and user
-  numbers); true for every other CSR, ``minstret`` (exact in the model) and the hard-wired event
-  counters 10 to 31 included.
+  design (``mip``, ``cycle``, ``mcycle``, the event counters 3 to 9, and 10 to 13 with the
+  instruction cache, their high halves and user numbers); true for every other CSR,
+  ``minstret`` (exact in the model), the hard-wired event counters and ``odicctl`` included
+  (its PFBUSY and FILLBUSY are predicted 0 for a halted core: no fill is in flight by the
+  time the debugger sees the halt).
 * ``dbg_mem_read(addr, size)``, ``dbg_mem_write(addr, size, v)``: 1, 2 or 4 naturally aligned
   bytes of the sparse memory, without access rules (writes to the core-local region are dropped,
   as for ``write_byte``). ``ss_count`` is also readable over DPI (``od_ref_get_ss_count``).
@@ -397,7 +403,8 @@ access               prediction
 ===================  =========================================================================
 GPR, FPR read        the model's register (x0 reads 0)
 CSR read             the model's ``csr()`` value, for every number ``dbg_csr_predicted`` accepts;
-                     skipped: ``mip``, ``cycle``, ``mcycle``, ``mhpmcounter3..9`` (and ``h`` and
+                     skipped: ``mip``, ``cycle``, ``mcycle``, ``mhpmcounter3..9`` and, with the
+                     cache, ``mhpmcounter10..13`` (and ``h`` and
                      user numbers): their values are the design's, and the scoreboard takes them
                      from the design's records too
 DPC read             the model's next PC; a different value is accepted only when the next
@@ -760,6 +767,38 @@ the stored code word differs from the code word of its data.
   RAM word, which may still be in error; the model has already applied the store. Tests read
   after FENCE. The uncorrectable interrupt-vector word (used as read).
 
+Instruction cache
+-----------------
+
+With ``Config::icache_bytes`` nonzero (``Cfg.icache_bytes`` through ``od_ref_set_icache``, set by
+the SystemVerilog class right after construction: both shipped configurations) the model knows
+the architectural part of doc/icache.rst (Register and CSR map, Event counters); with 0 the
+CSRs 0x7C8 to 0x7CD are illegal and the registers below fault, as before the cache.
+
+* ``odicctl`` (0x7C8): resets to 0x34; a write keeps EN, PFEN, PCHK, ALLOC and LOCK (0x337).
+  PFBUSY [16] and FILLBUSY [17] follow the fills and prefetches in flight: a read returns the
+  model's fields with the design's two bits (``StepIn::csr_rdata``), and so does the read-back
+  (``csr_wdata``) of a write.
+* ``odicinva``, ``odicinvl``, ``odicpf`` (0x7C9 .. 0x7CB): write-only, read 0, a write reads back
+  0. The operations change no architectural state: the model holds no cache contents and its
+  fetch always sees the current memory, so FENCE.I and the maintenance operations have no
+  effect on it, and the refetch after a write is not modelled (as for a PMP write).
+* ``odicncb`` (0x7CC) keeps [31:5] and [0]; ``odicncm`` (0x7CD) keeps [31:5]; both reset to 0.
+  0x7CE and 0x7CF stay illegal. All six are machine CSRs (illegal in user mode by the number).
+* Event counters 10 to 13 (hits, misses, miss cycles, prefetches) and their ``mcounteren`` and
+  ``mcountinhibit`` bits [13:10]: as the other event counters (`Counters`_).
+* Core-local registers (0x3200 .. 0x3210; every other word of 0x3200 .. 0x32FF is a precise
+  access fault): ``ICINFO`` predicted (``Sets | 2 << 16 | 5 << 24``: 0x05020100 in npu-control,
+  0x05020040 in sensor-hub); ``ICINJ`` fields TAG, WORD and LINE [4:1] predicted as the program's
+  stores wrote them (reset 0), ``ARM`` [0] the design's (it clears when the next line is written
+  into the arrays, a time of the fetch stream the model does not see); ``ICPERRCNT``,
+  ``ICPREC`` and ``ICPRECADDR`` the design's (lookups of wrong-path fetches count too).
+* A refill beat with an error response is an instruction access fault that only the design
+  sees: it is taken as for every AXI fetch (`Memory`_: the design's trap with cause 1 at the
+  halfword the model fetches).
+* Not modelled: hits, misses, fills, replacement, locking, parity and the timing; the tests
+  check them through the cycle counts and the figures of doc/testplan.rst (Instruction cache).
+
 Interpretations of the specification
 ------------------------------------
 
@@ -807,7 +846,11 @@ Where the specification is silent or could be read two ways, the model does the 
   predicated BRF, ``fs1``/``fs2`` of SET and CLR, ``fs2`` of MOV, and [19:15] of ACCCLR and
   [19:17] of ACCMV.
 * FENCE and FENCE.I ignore their reserved fields as the base ISA requires (not illegal).
-* ``dut_csr_rdata`` is used for cycle and event counters 3 to 9 only; counters 10 to 31 read 0.
+* ``dut_csr_rdata`` is used for cycle and event counters 3 to 9 (3 to 13 with the instruction
+  cache), for ``mip`` and for ``odicctl.PFBUSY`` and ``FILLBUSY``; the other counters read 0.
+* ``mhpmevent10`` to ``mhpmevent13`` read 10 to 13 with the instruction cache, as
+  ``mhpmevent3..9`` read their numbers (doc/registers.rst); doc/icache.rst names the events
+  of counters 10 to 13 but not the selectors' values.
 * An instruction writing ``mcountinhibit``, ``minstret`` or ``minstreth``: see `Counters`_.
 * A 32-bit instruction whose second halfword is outside the fetchable space: instruction access
   fault with ``mtval`` = ``pc + 2``, ``mepc`` = ``pc``, ``raw`` = the first halfword.
@@ -907,6 +950,14 @@ core-local region, both DTCM ends, odd addresses, LH/LHU odd, SW and FSW at half
 addresses); predicated-off forms. The PMP cases check the upper halfword denied, the lower
 halfword denied and the dual load at halfword addresses. Expected words are assembled by hand
 from halfword patterns the tests write.
+
+Instruction cache (``od_ref_test_icache.cc``): the reset values and write masks of ``odicctl``,
+``odicncb`` and ``odicncm``, the design's PFBUSY and FILLBUSY in reads and read-backs, the
+write-only CSRs reading 0, 0x7CE and 0x7CF illegal, every cache CSR illegal in user mode and
+without the cache, debug legality and predictability, the counters 10 to 13 (design's values,
+0x3FFD masks, a user read under ``mcounteren.HPM10``, counter 14 and the selectors), and the
+core-local registers in both configurations (``ICINFO``, the design's counters, ``ICINJ``
+fields, faults for the other words of the window and without the cache).
 
 PMP (``od_ref_test_pmp.cc``: CSR existence and privilege, WARL read-back in both configurations,
 every lock rule, every address mode at its boundaries and NAPOT sizes from 8 bytes to the whole

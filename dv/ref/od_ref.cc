@@ -55,6 +55,10 @@ Model::Model(const Config& cfg) : cfg_(cfg), mem_(cfg), pmp_(cfg.pmp_regions) {
   exc_ = false;
   spilled_ = 0;
   msip_ = 0;
+  icctl_ = ICCTL_RESET;
+  icncb_ = 0;
+  icncm_ = 0;
+  icinj_sel_ = 0;
   ecc_ctrl_ = 7;
   ecc_inj_arm_ = false;
   ecc_written_ = 0;

@@ -44,6 +44,10 @@ struct Config {
   // Cfg.trace_ram_bytes: the trace encoder's registers and RAM window in the core-local region
   // (doc/trace.rst); 0 leaves them unmapped
   uint32_t trace_ram_bytes = 0;
+  // Cfg.icache_bytes: the instruction cache (doc/icache.rst): its machine CSRs 0x7C8..0x7CD,
+  // its core-local registers 0x3200..0x3210 and the event counters 10 to 13; 0: no cache (the
+  // CSRs are illegal, the registers fault, the counters read 0)
+  uint32_t icache_bytes = 0;
   // Next-release features, on in both shipped configurations (od_pkg: cmac_en, bf16_en).
   bool has_cmac = true;  // complex MAC (custom-3 MAC op4 1011..1101), else illegal
   bool has_bf16 = true;  // BF16 operations (custom-0 f3 = 101, f2 != 0); they also need the FPU
@@ -315,6 +319,10 @@ class Model {
   // Trace encoder map: registers and the RAM window (a store there is ignored)
   bool trace_mapped(uint32_t addr, bool store) const;
   void set_trace_ram(uint32_t bytes) { cfg_.trace_ram_bytes = bytes; }
+  // Instruction cache size (Cfg.icache_bytes; 0: none), before the first step
+  void set_icache(uint32_t bytes) { cfg_.icache_bytes = bytes; }
+  // Instruction cache registers of the core-local region (0x3200 .. 0x3210)
+  bool icache_mapped(uint32_t addr) const;
 
   static constexpr uint64_t kAccMask = (1ull << 40) - 1;
 
@@ -418,6 +426,9 @@ class Model {
   bool csr_exists(uint16_t a) const;
   bool csr_counter_blocked(uint16_t a) const;  // user-mode read denied by mcounteren
   bool csr_takes_dut_value(uint16_t a) const;
+  // event counters 3 .. 2 + n_hpm() are implemented; their enable and inhibit bits
+  unsigned n_hpm() const;
+  uint32_t counter_mask() const;
   uint32_t csr_write(uint16_t a, uint32_t v);  // returns the value read back after the write
 
   // od_ref_simd.cc: custom-0
@@ -480,7 +491,13 @@ class Model {
   uint32_t odcfg_;
   uint64_t mcycle_;
   uint64_t minstret_;
-  uint64_t mhpm_[7];  // mhpmcounter3..9
+  uint64_t mhpm_[11];  // mhpmcounter3..9, and 10..13 with the instruction cache
+  // Instruction cache (doc/icache.rst): the software fields of odicctl, odicncb, odicncm and
+  // the ICINJ fields [4:1]
+  uint32_t icctl_;
+  uint32_t icncb_;
+  uint32_t icncm_;
+  uint32_t icinj_sel_;
   // Interrupt level, threshold, vector table and shadow stack (doc/trap.rst, Shadow stack)
   uint32_t odlevel_;
   uint32_t odthresh_;

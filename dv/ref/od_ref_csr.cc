@@ -1,6 +1,7 @@
-// CSR file of doc/registers.rst: existence, access rules (privilege from bits [9:8], read-only
-// from bits [11:10], mcounteren for user counter reads), read values, write semantics, and
-// the Zicsr instructions.
+// CSR file of doc/registers.rst and, with the instruction cache, of doc/icache.rst (Register
+// and CSR map): existence, access rules (privilege from bits [9:8], read-only from bits
+// [11:10], mcounteren for user counter reads), read values, write semantics, and the Zicsr
+// instructions.
 #include "od_ref.h"
 #include "od_ref_defs.h"
 
@@ -19,7 +20,17 @@ bool is_counter(uint16_t a) {
 }
 bool is_counter_high(uint16_t a) { return (a & 0x080u) != 0; }
 
+bool is_icache_csr(uint16_t a) { return in_range(a, CSR_ODICCTL, CSR_ODICNCM); }
+
 }  // namespace
+
+// Event counters 3 to 9 (doc/registers.rst), 10 to 13 with the instruction cache (hit, miss,
+// miss cycle, prefetch; doc/icache.rst, Event counters)
+unsigned Model::n_hpm() const { return cfg_.icache_bytes ? NUM_HPM_IC : NUM_HPM; }
+
+uint32_t Model::counter_mask() const {
+  return cfg_.icache_bytes ? COUNTER_MASK_IC : COUNTER_MASK;
+}
 
 bool Model::csr_exists(uint16_t a) const {
   switch (a) {
@@ -56,6 +67,8 @@ bool Model::csr_exists(uint16_t a) const {
       break;
   }
   if (in_range(a, CSR_MHPMEVENT3, CSR_MHPMEVENT31)) return true;
+  // 0x7C8 .. 0x7CD only with the cache; 0x7CE and 0x7CF stay reserved
+  if (is_icache_csr(a)) return cfg_.icache_bytes != 0;
   if (Pmp::is_csr(a)) return true;
   if (is_counter(a)) return (a & 0x1Fu) != 1u;
   if (in_range(a, CSR_ODFLAGS, CSR_ODLBCTL)) return true;
@@ -72,7 +85,7 @@ bool Model::csr_takes_dut_value(uint16_t a) const {
   if (a == CSR_MIP) return true;  // pending bits come from the interrupt controller
   if (!is_counter(a)) return false;
   const unsigned idx = a & 0x1Fu;
-  return idx == 0 || (idx >= 3 && idx < 3 + NUM_HPM);
+  return idx == 0 || (idx >= 3 && idx < 3 + n_hpm());
 }
 
 uint32_t Model::csr(uint16_t a) const {
@@ -108,6 +121,15 @@ uint32_t Model::csr(uint16_t a) const {
     case CSR_ODSSIDX: return odssidx_;
     case CSR_ODSSDATA:
       return (ss_.empty() || odssidx_ >= kSsWords) ? 0u : ss_.front().w[odssidx_];
+    // The software fields of odicctl; PFBUSY and FILLBUSY are the hardware's (exec_csr takes
+    // them from the design's read). The maintenance CSRs are write-only and read 0.
+    case CSR_ODICCTL: return icctl_;
+    case CSR_ODICINVA:
+    case CSR_ODICINVL:
+    case CSR_ODICPF:
+      return 0;
+    case CSR_ODICNCB: return icncb_;
+    case CSR_ODICNCM: return icncm_;
     case CSR_MHARTID: return cfg_.hart_id;
     case CSR_MVENDORID:
     case CSR_MARCHID:
@@ -120,14 +142,14 @@ uint32_t Model::csr(uint16_t a) const {
   if (Pmp::is_csr(a)) return pmp_.read(a);
   if (in_range(a, CSR_MHPMEVENT3, CSR_MHPMEVENT31)) {
     const unsigned idx = a - 0x320u;
-    return (idx < 3 + NUM_HPM) ? idx : 0u;
+    return (idx < 3 + n_hpm()) ? idx : 0u;
   }
   if (is_counter(a)) {
     const unsigned idx = a & 0x1Fu;
     uint64_t c = 0;
     if (idx == 0) c = mcycle_;
     else if (idx == 2) c = minstret_;
-    else if (idx >= 3 && idx < 3 + NUM_HPM) c = mhpm_[idx - 3];
+    else if (idx >= 3 && idx < 3 + n_hpm()) c = mhpm_[idx - 3];
     return static_cast<uint32_t>(is_counter_high(a) ? (c >> 32) : c);
   }
   if (a == CSR_ODFLAGS) return sflags_ | (accsat_ << 8);
@@ -173,8 +195,8 @@ uint32_t Model::csr_write(uint16_t a, uint32_t v) {
     }
     case CSR_MIE: mie_ = v & MIE_MASK; return mie_;
     case CSR_MTVEC: mtvec_ = v & ~3u; return mtvec_;
-    case CSR_MCOUNTEREN: mcounteren_ = v & COUNTER_MASK; return mcounteren_;
-    case CSR_MCOUNTINHIBIT: mcountinhibit_ = v & COUNTER_MASK; return mcountinhibit_;
+    case CSR_MCOUNTEREN: mcounteren_ = v & counter_mask(); return mcounteren_;
+    case CSR_MCOUNTINHIBIT: mcountinhibit_ = v & counter_mask(); return mcountinhibit_;
     case CSR_MSCRATCH: mscratch_ = v; return v;
     case CSR_MEPC: mepc_ = v & ~1u; return mepc_;
     case CSR_MCAUSE: mcause_ = v & MCAUSE_MASK; return mcause_;
@@ -192,6 +214,19 @@ uint32_t Model::csr_write(uint16_t a, uint32_t v) {
     case CSR_ODSSDATA:
       if (odssidx_ < kSsWords) staging_.w[odssidx_] = v & ss_mask(odssidx_);
       return csr(a);  // reads the oldest hardware entry, not the staging entry
+    // Instruction cache: the read-back of odicctl carries the design's PFBUSY and FILLBUSY (of
+    // the same instruction's read); the maintenance operations (invalidate all, invalidate a
+    // line, prefetch) change no architectural state: the model has no cache contents, and its
+    // fetch always sees the current memory
+    case CSR_ODICCTL:
+      icctl_ = v & ICCTL_WMASK;
+      return icctl_ | (dut_csr_rdata_ & ICCTL_BUSY);
+    case CSR_ODICINVA:
+    case CSR_ODICINVL:
+    case CSR_ODICPF:
+      return 0;
+    case CSR_ODICNCB: icncb_ = v & ICNCB_MASK; return icncb_;
+    case CSR_ODICNCM: icncm_ = v & ICNCM_MASK; return icncm_;
     default:
       break;
   }
@@ -202,8 +237,8 @@ uint32_t Model::csr_write(uint16_t a, uint32_t v) {
     uint64_t* c = nullptr;
     if (idx == 0) c = &mcycle_;
     else if (idx == 2) c = &minstret_;
-    else if (idx >= 3 && idx < 3 + NUM_HPM) c = &mhpm_[idx - 3];
-    if (c == nullptr) return 0;  // mhpmcounter10..31: read-only zero
+    else if (idx >= 3 && idx < 3 + n_hpm()) c = &mhpm_[idx - 3];
+    if (c == nullptr) return 0;  // unimplemented event counters: read-only zero
     if (hi) *c = (*c & 0xFFFFFFFFull) | (static_cast<uint64_t>(v) << 32);
     else *c = (*c & 0xFFFFFFFF00000000ull) | v;
     if (idx == 2) {
@@ -284,6 +319,8 @@ void Model::exec_csr(uint32_t in) {
   }
   uint32_t old = csr_takes_dut_value(a) ? dut_csr_rdata_ : csr(a);
   if (a == CSR_MIP) old &= MIE_MASK;  // MSIP, MTIP, MEIP; every other bit reads 0
+  // odicctl.PFBUSY and FILLBUSY follow the fills and prefetches in flight: the design's bits
+  if (a == CSR_ODICCTL) old |= dut_csr_rdata_ & ICCTL_BUSY;
   // The destination write comes first so that an explicit write of odgprsat takes precedence
   // over the V = 0 the destination write implies.
   wr_gpr(f_rd(in), old, false);

@@ -81,6 +81,12 @@ enum : uint16_t {
   CSR_ODVTAB = 0x7C4,
   CSR_ODSSIDX = 0x7C5,
   CSR_ODSSDATA = 0x7C6,
+  CSR_ODICCTL = 0x7C8,   // instruction cache (doc/icache.rst, Register and CSR map)
+  CSR_ODICINVA = 0x7C9,
+  CSR_ODICINVL = 0x7CA,
+  CSR_ODICPF = 0x7CB,
+  CSR_ODICNCB = 0x7CC,
+  CSR_ODICNCM = 0x7CD,
   CSR_MSTATUS = 0x300,
   CSR_MISA = 0x301,
   CSR_MIE = 0x304,
@@ -204,6 +210,12 @@ enum : uint32_t {
   PER_ECCINJ = 0x3130,
   PER_ECCINJLO = 0x3134,
   PER_ECCINJHI = 0x3138,
+  // Instruction cache (doc/icache.rst, Register and CSR map)
+  PER_ICINFO = 0x3200,
+  PER_ICPERRCNT = 0x3204,
+  PER_ICPREC = 0x3208,
+  PER_ICPRECADDR = 0x320C,
+  PER_ICINJ = 0x3210,
   // Trace encoder (doc/trace.rst, Registers): TRCTRL .. TRRDATA, and the trace RAM window
   PER_TRACE = 0x3300,
   PER_TRACE_LAST = 0x332C,
@@ -212,7 +224,19 @@ enum : uint32_t {
   PER_TRWIN_END = 0xA000
 };
 constexpr uint32_t COUNTER_MASK = 0x3FDu;      // CY, IR, HPM3..9 (mcounteren, mcountinhibit)
+constexpr uint32_t COUNTER_MASK_IC = 0x3FFDu;  // ... and HPM10..13 with the instruction cache
 constexpr unsigned NUM_HPM = 7;                // mhpmcounter3..9 implemented
+constexpr unsigned NUM_HPM_IC = 11;            // mhpmcounter3..13 with the instruction cache
+
+// odicctl fields (doc/icache.rst): EN [0], PFEN [1], PCHK [2], ALLOC [5:4], LOCK [9:8] written
+// by software; PFBUSY [16] and FILLBUSY [17] read-only and set by the hardware
+constexpr uint32_t ICCTL_RESET = 0x34u;
+constexpr uint32_t ICCTL_WMASK = 0x337u;
+constexpr uint32_t ICCTL_BUSY = 0x30000u;
+constexpr uint32_t ICNCB_MASK = 0xFFFFFFE1u;  // [31:5] base, [0] window enable
+constexpr uint32_t ICNCM_MASK = 0xFFFFFFE0u;  // [31:5] mask
+constexpr uint32_t IC_WAYS = 2;
+constexpr uint32_t IC_LINE_LOG2 = 5;          // 32-byte lines
 
 constexpr int64_t ACC_MAX = (1ll << 39) - 1;
 constexpr int64_t ACC_MIN = -(1ll << 39);

@@ -96,6 +96,9 @@ unsigned od_ref_set_pmp_regions(void* h, unsigned n) { return m(h)->set_pmp_regi
 
 void od_ref_set_trace_ram(void* h, unsigned bytes) { m(h)->set_trace_ram(bytes); }
 
+// Cfg.icache_bytes of a new model, before its first step (0: no instruction cache).
+void od_ref_set_icache(void* h, unsigned bytes) { m(h)->set_icache(bytes); }
+
 void od_ref_free(void* h) { delete m(h); }  // null is allowed
 
 void od_ref_write_byte(void* h, unsigned addr, unsigned data) {

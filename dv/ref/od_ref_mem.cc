@@ -88,7 +88,8 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
     return EXC_LOAD_ACCESS;
   }
   bool ok = rg <= REGION_YDTCM || (rg == REGION_AXI && cfg_.axi_data) ||
-            (rg == REGION_PERIPH && (periph_mapped(addr) || trace_mapped(addr, store)));
+            (rg == REGION_PERIPH &&
+             (periph_mapped(addr) || trace_mapped(addr, store) || icache_mapped(addr)));
   // Region rule and PMP denial give the same cause and mtval (doc/pmp.rst, fault order)
   ok = ok && pmp_allows(addr, bytes, store ? Pmp::ACC_STORE : Pmp::ACC_LOAD);
   // An uncorrectable TCM word read by a core load: precise load access fault (doc/tcm.rst, ECC)
@@ -99,8 +100,8 @@ int Model::data_fault(uint32_t addr, unsigned bytes, bool store) const {
 
 // Data of a load that passed data_fault(), before sign extension. A core-local register changes
 // with time: its value is the one the design read (the low bytes of the access size), except for
-// the two registers whose value the model knows: INFO (constant) and MSIP (written by stores
-// only).
+// the registers whose value the model knows: INFO and ICINFO (constant), MSIP (written by
+// stores only) and the written fields of ICINJ.
 uint32_t Model::load(uint32_t addr, unsigned bytes) const {
   if (mem_.region(addr) != REGION_PERIPH) return ecc_read(addr, bytes);
   const uint32_t mask = (bytes == 4) ? 0xFFFFFFFFu : ((1u << (8 * bytes)) - 1u);
@@ -113,6 +114,18 @@ uint32_t Model::load(uint32_t addr, unsigned bytes) const {
     case PER_TRRAMSZ:
       if (cfg_.trace_ram_bytes == 0u) return in_.load_rdata & mask;
       word = cfg_.trace_ram_bytes;
+      break;
+    case PER_ICINFO:
+      // [15:0] sets, [19:16] ways, [27:24] log2 of the line bytes
+      if (cfg_.icache_bytes == 0u) return in_.load_rdata & mask;
+      word = (cfg_.icache_bytes >> (IC_LINE_LOG2 + 1)) | (IC_WAYS << 16) | (IC_LINE_LOG2 << 24);
+      break;
+    case PER_ICINJ:
+      // TAG [1], WORD [2], LINE [4:3] as the program wrote them (reset 0); ARM [0] is the
+      // design's: it clears when the next line is written into the arrays, at a time of the
+      // fetch stream the model does not see
+      if (cfg_.icache_bytes == 0u) return in_.load_rdata & mask;
+      word = (icinj_sel_ << 1) | (((off & 3u) == 0u) ? (in_.load_rdata & 1u) : 0u);
       break;
     default:
       if (!ecc_periph_load(off & ~3u, word)) return in_.load_rdata & mask;
@@ -159,7 +172,20 @@ void Model::store_periph(uint32_t addr, uint32_t data) {
   if (mem_.region(addr) != REGION_PERIPH) return;
   const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u);
   if (off == PER_MSIP) msip_ = data & 1u;
+  // ICINJ [4:1] are in its byte 0: a store that writes byte 0 sets them
+  if (cfg_.icache_bytes != 0u && off == PER_ICINJ) icinj_sel_ = (data >> 1) & 0xFu;
   ecc_store_periph(off, data);
+}
+
+// Instruction cache registers (doc/icache.rst, Register and CSR map): ICINFO, ICPERRCNT,
+// ICPREC, ICPRECADDR and ICINJ; every other offset of 0x3200 .. 0x32FF answers with an error
+// (a precise access fault), as does the whole window without the cache. ICPERRCNT, ICPREC and
+// ICPRECADDR count and record parity events of lookups (wrong-path fetches included) and are
+// the design's values.
+bool Model::icache_mapped(uint32_t addr) const {
+  if (cfg_.icache_bytes == 0u) return false;
+  const uint32_t off = (addr - cfg_.periph_base) & (cfg_.periph_bytes - 1u) & ~3u;
+  return off >= PER_ICINFO && off <= PER_ICINJ;
 }
 
 // Trace encoder (doc/trace.rst, Registers): the twelve registers at 0x3300 .. 0x332C (any size;

@@ -44,6 +44,7 @@ class od_ref_model;
       $fatal(1, "od_ref_model: pmp_regions %0d is not 1 to 16", cfg.pmp_regions);
     end
     od_ref_set_trace_ram(h, cfg.trace_ram_bytes);
+    od_ref_set_icache(h, cfg.icache_bytes);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

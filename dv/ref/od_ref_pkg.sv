@@ -67,6 +67,11 @@ package od_ref_pkg;
     input chandle h,
     input int unsigned bytes
   );
+  // Cfg.icache_bytes: the instruction cache's CSRs, registers and event counters (doc/icache.rst)
+  import "DPI-C" function void od_ref_set_icache(
+    input chandle h,
+    input int unsigned bytes
+  );
   import "DPI-C" function void od_ref_write_byte(
     input chandle h,
     input int unsigned addr,
