@@ -93,6 +93,19 @@ trc_fullrate          npu,     trace encoder: target "no lost packet at full rat
 trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop body is placed
                       sensor   one pass early; whether the encoder's LCTX pair or the checker's
                                lookahead is wrong is not resolved (Known weaknesses)
+ic_csr, ic_hit,       npu,     the top-level instruction-cache tests (doc/testplan.rst,
+ic_hit_pair, ic_miss, sensor   Instruction cache): the cache is not in ``od_dsp_top`` in this
+ic_miss_lat12, ic_nc,          tree (Features not built), so its CSRs are illegal, its core-local
+ic_lock, ic_alloc,             registers and debug window answer errors and fetches outside the
+ic_prefetch,                   ITCM are uncached; the reference model knows the cache's CSRs and
+ic_parity,                     registers (doc/refmodel.rst, Instruction cache), and the first
+ic_refill_err,                 cache CSR access of each program is a scoreboard mismatch
+ic_events, ic_dbg,
+ic_irq
+csr_basic             npu,     expects ``mcounteren`` and ``mcountinhibit`` to read 0x3FFD
+                      sensor   after a write of all ones (HPM10..13 of the instruction cache,
+                               doc/icache.rst, Event counters), as the reference model does;
+                               the design without the cache reads 0x3FD
 ====================  =======  ==================================================================
 
 Instruction-cache unit bench

@@ -2138,3 +2138,96 @@ build/dv/run/<cfg>/<test>.result``:
   which the wrapped RAM decodes), and ``trc_irq_storm_hwloop`` in npu-control (an interrupt entry
   placed at ``0x642`` where record 2886 enters the handler at ``0x4500``). Decoder self-test:
   9 of 9.
+
+Instruction cache
+-----------------
+
+Top-level tests of the instruction cache (doc/icache.rst), written from that page and the pages
+it names, not from the RTL. Code runs from AXI space: each program copies position-independent
+routines from the ITCM into ``0x8010_0000 ..`` (stores, FENCE, FENCE.I) and calls them; the
+macros are in ``dv/tests/cases/ic_common.inc``. The class ``od_test_ic`` (``+test=ic``) sets
+the AXI slave agent to a known read latency ``L`` (``+ic_lat``: the first R beat exactly
+``L`` cycles after its AR handshake, the other beats back to back, responses in order, which is
+the page's ``L``) and fails the test when a fetch read is answered otherwise or is neither one
+64-bit INCR beat nor a 4-beat WRAP burst of 64-bit beats; ``+ic_beat_err=BASE:SIZE`` answers the
+read beats of that range with SLVERR and the other beats of their burst OKAY (beat error regions
+of ``od_axi_slv_mem``).
+
+Timing figures are differences of two timed calls (``IC_RUN``: the third of three calls after
+the same preparation, so that the predictors have learnt the sequence; every timed window starts
+right after the refetch of an ``odicctl`` write). Expected values from the page: a hit against
+the ITCM or another hit 0 (Summary), a miss against a hit ``L + 3`` (Miss sequence), an uncached
+fetch against a hit ``L + 2`` (Non-cacheable window and bypass: request to line write ``L + 3``
+cycles, a hit one). Values that only the hardware knows (``ICPERRCNT``, ``ICPREC``,
+``ICPRECADDR``, ``ICINJ.ARM``, ``ECCSTAT.CEP``, ``PFBUSY``, ``FILLBUSY``, the event counters) are
+stored as figures and checked against the page's values by the test list; the reference model
+takes them from the design (doc/refmodel.rst, Instruction cache).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - feature (doc/icache.rst)
+     - tests (``dv/tests/tests.list``) and figures
+     - cfg
+   * - CSRs 0x7C8 .. 0x7CD: reset 0x34, writable fields, write-only maintenance CSRs reading 0,
+       window registers, 0x7CE and 0x7CF illegal, HPM10..13 in ``mcounteren`` and
+       ``mcountinhibit``; ``ICINFO``, ``ICINJ`` fields, access faults in 0x3200 .. 0x32FF
+     - ``ic_csr`` (figures: the three records and the busy bits after reset, 0)
+     - N S
+   * - hits after the first pass of a loop over three lines: the ITCM's timing
+     - ``ic_hit`` (cached - ITCM 0, later pass 0, cold pass at least 4); ``ic_hit_pair``
+       (a loop body starting with a 32-bit instruction at the last halfword of a fetch line:
+       cached - ITCM 0)
+     - N S
+   * - miss cost ``L + 3``; odicinva, FENCE.I and odicinvl make the line miss again
+     - ``ic_miss`` (``L`` = 4: 7, 7, 7, later hit 0), ``ic_miss_lat12`` (``L`` = 12: 15)
+     - N S
+   * - non-cacheable window: uncached as with the cache disabled, never a hit; a line outside
+       it stays cached
+     - ``ic_nc`` (window - hit ``L + 2`` = 6; later pass 0; disabled - window 0; outside 0)
+     - N S
+   * - way locking: a locked line survives odicinva and FENCE.I, odicinvl removes it, it is
+       not replaced while two other lines of its set take turns in the other way
+     - ``ic_lock`` (0, 0, ``L + 3``, unlocked - locked ``L + 3``)
+     - N S
+   * - allocation mask: one way (01, 10): two lines of a set replace each other; 00: nothing
+       allocated
+     - ``ic_alloc`` (three figures ``L + 3``)
+     - N S
+   * - odicpf (non-blocking, PFBUSY/FILLBUSY), next-line prefetch with PFEN
+     - ``ic_prefetch`` (``L`` = 8: prefetched line 0, next line with PFEN 0, without
+       ``L + 3``, busy right after the write 1)
+     - N S
+   * - parity injection through ``ICINJ`` (data word 0 of fetch line 0; tag): a miss, counted,
+       recorded, ``ECCSTAT.CEP``, ``ARM`` used, the program's values right, the line clean
+       after the refetch
+     - ``ic_parity`` (``L + 3``, count 3, record 17, CEP 1, ICINJ 0, ``L + 3``, record 19,
+       later hit 0)
+     - N S
+   * - a refill beat with SLVERR: its fetch line faults only when an instruction from it
+       commits (mcause 1, mtval the halfword, mepc the instruction, also a 32-bit instruction
+       straddling into it), the other fetch lines are answered, the line is not allocated
+     - ``ic_refill_err`` (``+ic_beat_err=80100010:8``: next call - hit ``L + 3``, traps 2)
+     - N S
+   * - event counters 10 .. 13 and their inhibit bits
+     - ``ic_events`` (hits at least 3, misses 3, miss cycles at least 3 (``L`` + 2), prefetches
+       2, inhibited 0)
+     - N S
+   * - debug inspection (``IC_SEL``, ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``,
+       ``IC_INFO``) of a halted core without a state change: valid, line address, lock, LRU,
+       tag and data parities, data equal to memory, every reading repeated equal; a hit after
+       the inspection
+     - ``ic_dbg`` (``+dbg_seq=ic_inspect``, ``od_test_dbg_ic_inspect``; inspected - plain halt
+       0); the debug predictor checks ``IC_SEL`` as written and ``IC_INFO``
+     - N S
+   * - interrupt bound (entry 12, return 8) for a handler in a locked way, over the worst case
+       of ``irq_latency`` in the ITCM
+     - ``ic_irq`` (``+test=irq``: the monitor measures all 48 entries and returns)
+     - N S
+
+Run state: every program assembles in both configurations and runs on the reference model
+alone (``tb_ref_only``) to its end, except ``ic_refill_err`` (the bus error is the design's),
+``ic_dbg`` (it waits for the debugger) and ``ic_irq`` (it waits for interrupts), which stop as
+``ind_biu_ifault``, the debug and the interrupt programs do there. Against the design they are
+listed failures until the cache is in ``od_dsp_top`` (doc/known_issues.rst).

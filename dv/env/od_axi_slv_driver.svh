@@ -198,7 +198,7 @@ class od_axi_slv_driver;
       base = (t.beat_addr(r_beat) / od_axi_txn::DATA_BYTES) * od_axi_txn::DATA_BYTES;
       rsp.r.id = t.id[od_axi_pkg::MST_ID_W-1:0];
       for (int l = 0; l < 8; l++) rsp.r.data[8 * l +: 8] = mem.rd(base + l);
-      rsp.r.resp = t.bresp;
+      rsp.r.resp = mem.beat_resp(t.beat_addr(r_beat), t.bresp);
       rsp.r.last = (r_beat == t.beats() - 1);
     end
     rsp.r_valid = r_on;

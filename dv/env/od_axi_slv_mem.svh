@@ -1,7 +1,9 @@
 // od_axi_slv_mem: the memory model behind the AXI slave agent on the design's master port: a
 // sparse byte memory over the whole 32-bit space (bytes never written read as a pattern of
 // their address, so that every address has a known, distinct value), error regions (every
-// burst touching one gets its response code), random error injection (pct_err percent of the
+// burst touching one gets its response code), beat error regions (only the read beats whose
+// 64-bit word lies in one get its code, the other beats of the burst are OKAY), random error
+// injection (pct_err percent of the
 // bursts get SLVERR), and an AXI4 exclusive monitor per ID (an exclusive read arms it; an
 // exclusive write with the same ID, address and size while armed and not overwritten is
 // performed and answered EXOKAY, otherwise it is not performed and answered OKAY).
@@ -22,6 +24,7 @@ class od_axi_slv_mem;
 
   bit [7:0]        mem[bit [31:0]];
   err_region_t     err_regions[$];
+  err_region_t     beat_regions[$];
   int unsigned     pct_err;
   excl_t           excl[bit [7:0]];
   longint unsigned n_err_injected;
@@ -57,6 +60,26 @@ class od_axi_slv_mem;
     e.size = size;
     e.resp = resp;
     err_regions.push_back(e);
+  endfunction
+
+  function void add_beat_err_region(bit [31:0] base, bit [31:0] size, bit [1:0] resp);
+    err_region_t e;
+    e.base = base;
+    e.size = size;
+    e.resp = resp;
+    beat_regions.push_back(e);
+  endfunction
+
+  // Response of one read beat at the 64-bit word of addr: the code of a beat error region
+  // holding it, else burst_resp (the response of the whole burst)
+  function bit [1:0] beat_resp(bit [31:0] addr, bit [1:0] burst_resp);
+    bit [31:0] w;
+    w = {addr[31:3], 3'd0};
+    foreach (beat_regions[i]) begin
+      if (w + 32'd7 >= beat_regions[i].base && w < beat_regions[i].base + beat_regions[i].size)
+        return beat_regions[i].resp;
+    end
+    return burst_resp;
   endfunction
 
   // Response of a whole burst (decided at its address phase)

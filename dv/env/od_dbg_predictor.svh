@@ -91,7 +91,10 @@ class od_dbg_predictor extends od_retire_listener;
     K_DPC,
     K_LB,
     K_CSR,
-    K_TRACE
+    K_TRACE,
+    K_IC_SEL,
+    K_IC_DATA,
+    K_IC_INFO
   } kind_e;
 
   typedef struct {
@@ -110,6 +113,8 @@ class od_dbg_predictor extends od_retire_listener;
 
   // debug-side registers as written
   bit [1:0]          ctrl;
+  bit [31:0]         ic_sel;        // instruction-cache window: IC_SEL as last written
+  bit                ic_sel_known;
   bit [31:0]         bp[4];
   bit [31:0]         wp_addr[2];
   bit [31:0]         wp_mask[2];
@@ -196,6 +201,7 @@ class od_dbg_predictor extends od_retire_listener;
   // ---------------------------------------------------------------------------------------------
   function void debug_reset();
     ctrl = '0;
+    ic_sel_known = 1'b0;
     foreach (bp[i]) bp[i] = '0;
     foreach (wp_addr[i]) wp_addr[i] = '0;
     foreach (wp_mask[i]) wp_mask[i] = '0;
@@ -364,6 +370,13 @@ class od_dbg_predictor extends od_retire_listener;
     if (a >= 16'h4000 && a < 16'h8000) begin
       idx = 32'(a - 16'h4000) >> 2;
       return K_CSR;
+    end
+    // instruction-cache inspection (doc/icache.rst, Debug): IC_SEL, the read-only IC_TAG,
+    // IC_DLO, IC_DHI, IC_DPAR and IC_INFO; every other offset of 0x3000 .. 0x37FF is undefined
+    if (dcfg().icache_bytes != 0) begin
+      if (a == 16'h3000) return K_IC_SEL;
+      if (a >= 16'h3004 && a <= 16'h3010) return write ? K_UNDEF : K_IC_DATA;
+      if (a == 16'h3014) return write ? K_UNDEF : K_IC_INFO;
     end
     return K_UNDEF;
   endfunction
@@ -728,6 +741,13 @@ class od_dbg_predictor extends od_retire_listener;
       end
       K_MEM_ADDR: e = mem_addr;
       K_MEM_CTRL: e = {27'd0, mem_autoinc, 2'd0, mem_size};
+      // IC_SEL: way [0], fetch line [2:1], set [15:4] as written (a set below Sets); the cache
+      // contents (IC_TAG .. IC_DPAR) are not architectural and not predicted
+      K_IC_SEL: begin
+        chk = ic_sel_known && (32'(ic_sel[15:4]) < dcfg().icache_bytes / 64);
+        e = ic_sel & 32'h0000_FFF7;
+      end
+      K_IC_INFO: e = (dcfg().icache_bytes / 64) | (32'd2 << 16) | (32'd5 << 24);
       K_BP: e = bp[idx];
       K_WP_ADDR: e = wp_addr[idx];
       K_WP_MASK: e = wp_mask[idx];
@@ -802,6 +822,10 @@ class od_dbg_predictor extends od_retire_listener;
     case (k)
       K_CMD: run_command(t);
       K_CTRL: ctrl = t.wdata[1:0];
+      K_IC_SEL: begin
+        ic_sel = t.wdata;
+        ic_sel_known = 1'b1;
+      end
       K_ERR: begin
         err_known = 1'b1;
         err_set = M_OK;

@@ -11,7 +11,8 @@
 //                          slot); ecc (TCM words with ECC errors); reset_read, reset_trace,
 //                          reset_ebreak, reset_hor (reset sweeps: a core reset across a
 //                          memory read and a trace-window access, a debug reset across an
-//                          EBREAK halt and halt on reset)
+//                          EBREAK halt and halt on reset); ic_inspect (instruction-cache tag
+//                          and data inspection without a state change)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -60,6 +61,11 @@ class od_test_dbg extends od_test_base;
       end
       "ecc": begin
         od_test_dbg_ecc s;
+        s = new();
+        return s;
+      end
+      "ic_inspect": begin
+        od_test_dbg_ic_inspect s;
         s = new();
         return s;
       end

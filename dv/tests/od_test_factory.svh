@@ -54,6 +54,11 @@ class od_test_factory;
         t = new(c, v, b);
         return t;
       end
+      "ic": begin
+        od_test_ic t;
+        t = new(c, v, b);
+        return t;
+      end
       "ind_axi_slave": begin
         od_test_ind_axi_slave t;
         t = new(c, v, b);

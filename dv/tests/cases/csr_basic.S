@@ -80,12 +80,13 @@ main:
   csrw mie, zero
   csrr a0, mip
   check_eq a0, 0, 22
+  /* CY, IR, HPM3..9 (doc/registers.rst) and HPM10..13 (doc/icache.rst, Event counters) */
   csrw mcounteren, t0
   csrr a0, mcounteren
-  check_eq a0, 0x3fd, 23
+  check_eq a0, 0x3ffd, 23
   csrw mcountinhibit, t0
   csrr a0, mcountinhibit
-  check_eq a0, 0x3fd, 24
+  check_eq a0, 0x3ffd, 24
   csrw mcountinhibit, zero
   /* instret counts retired instructions: the read, two nops, then the second read */
   csrr a0, minstret
@@ -117,7 +118,7 @@ main:
   csrw mhpmevent4, zero
   csrr a0, mhpmevent4
   check_eq a0, 4, 28
-  csrr a0, mhpmcounter10
+  csrr a0, mhpmcounter14
   check_eq a0, 0, 29
   csrr a0, mhpmevent31
   check_eq a0, 0, 30

@@ -1,0 +1,58 @@
+/* ic_lock: way locking (doc/icache.rst, Replacement and locking; Maintenance operations). Run
+   with +test=ic +ic_lat=L. Routines of one return, each alone in its cache line, A, B and C in
+   one set (IC_WAY_BYTES apart). Way 0 is filled with A (allocation mask 01, the locking
+   procedure of the page: wait for PFBUSY and FILLBUSY to read 0, then lock way 0 and allow way
+   1 only). Figures (IC_RUN, third call):
+     #0  odicinva before the call of A - A as a hit: 0 (a locked line survives invalidate-all)
+     #1  FENCE.I before the call - hit: 0 (and FENCE.I)
+     #2  odicinvl of A before the call - hit: L + 3 (the operation names the line: locked ways
+         included)
+     #3  B, C then A, unlocked with both ways allowed - the same with A locked: L + 3 (with the
+         lock A stays while B and C take turns in way 1; without it the three lines share two
+         ways and A misses) */
+#include "ic_common.inc"
+
+#define CODE_A IC_CODE
+#define CODE_B (IC_CODE + IC_WAY_BYTES)
+#define CODE_C (IC_CODE + 2 * IC_WAY_BYTES)
+#define CTL_ON  (IC_CTL_EN | IC_CTL_PCHK)
+
+  .text
+  .globl main
+main:
+  ic_copy CODE_A, ic_r_ret, ic_r_ret_end
+  ic_copy CODE_B, ic_r_ret, ic_r_ret_end
+  ic_copy CODE_C, ic_r_ret, ic_r_ret_end
+  li s0, CODE_A
+  li a4, CODE_B
+  li a3, CODE_C
+  la s7, ic_p_call2
+  /* fill way 0 with A, then lock it */
+  ic_ctl CTL_ON | IC_CTL_ALLOC(1)
+  csrw IC_CSR_INVA, zero
+  IC_RUN 0, s0, s2, s1
+  ic_idle
+  ic_ctl CTL_ON | IC_CTL_ALLOC(2) | IC_CTL_LOCK(1)
+  csrr t0, IC_CSR_CTL
+  li t1, 0x337
+  and t0, t0, t1
+  check_eq t0, CTL_ON | IC_CTL_ALLOC(2) | IC_CTL_LOCK(1), 2
+  IC_RUN 0, s0, s2, s1
+  IC_RUN 1, s0, s2, s3
+  IC_RUN 2, s0, s2, s4
+  IC_RUN 0, s0, s2, s6, s7
+  IC_RUN 3, s0, s2, s5
+  /* unlocked, both ways allowed */
+  ic_ctl CTL_ON | IC_CTL_ALLOC(3)
+  IC_RUN 0, s0, s2, s8, s7
+  IC_DIFF a2, s3, s1
+  OD_RESULT a2
+  IC_DIFF a2, s4, s1
+  OD_RESULT a2
+  IC_DIFF a2, s5, s1
+  OD_RESULT a2
+  IC_DIFF a2, s8, s6
+  OD_RESULT a2
+  OD_PASS
+
+  IC_ROUTINES
