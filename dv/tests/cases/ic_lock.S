@@ -2,14 +2,16 @@
    with +test=ic +ic_lat=L. Routines of one return, each alone in its cache line, A, B and C in
    one set (IC_WAY_BYTES apart). Way 0 is filled with A (allocation mask 01, the locking
    procedure of the page: wait for PFBUSY and FILLBUSY to read 0, then lock way 0 and allow way
-   1 only). Figures (IC_RUN, third call):
+   1 only). The references for misses are the same calls with the cache disabled (uncached,
+   ic_common.inc, Figures). Figures (IC_RUN, third call):
      #0  odicinva before the call of A - A as a hit: 0 (a locked line survives invalidate-all)
      #1  FENCE.I before the call - hit: 0 (and FENCE.I)
-     #2  odicinvl of A before the call - hit: L + 3 (the operation names the line: locked ways
+     #2  B and C (untimed) then A, locked - A as a hit: 0 (A stays while B and C take turns in
+         way 1)
+     #3  odicinvl of A before the call - uncached: 2 (the operation names the line: locked ways
          included)
-     #3  B, C then A, unlocked with both ways allowed - the same with A locked: L + 3 (with the
-         lock A stays while B and C take turns in way 1; without it the three lines share two
-         ways and A misses) */
+     #4  B and C then A, unlocked with both ways allowed - the same with the cache disabled: 2
+         (the three lines share two ways and A misses) */
 #include "ic_common.inc"
 
 #define CODE_A IC_CODE
@@ -27,6 +29,10 @@ main:
   li a4, CODE_B
   li a3, CODE_C
   la s7, ic_p_call2
+  /* uncached references */
+  ic_ctl IC_CTL_PCHK
+  IC_RUN 3, s0, s2, s9
+  IC_RUN 0, s0, s2, s10, s7
   /* fill way 0 with A, then lock it */
   ic_ctl CTL_ON | IC_CTL_ALLOC(1)
   csrw IC_CSR_INVA, zero
@@ -49,9 +55,11 @@ main:
   OD_RESULT a2
   IC_DIFF a2, s4, s1
   OD_RESULT a2
-  IC_DIFF a2, s5, s1
+  IC_DIFF a2, s6, s1
   OD_RESULT a2
-  IC_DIFF a2, s8, s6
+  IC_DIFF a2, s5, s9
+  OD_RESULT a2
+  IC_DIFF a2, s8, s10
   OD_RESULT a2
   OD_PASS
 

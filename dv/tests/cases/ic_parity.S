@@ -5,14 +5,16 @@
    +test=ic +ic_lat=L. The routine (a0 += 7 over one cache line, A) is timed after each
    preparation (IC_RUN, third call); with kind 6 every call is prepared by odicinva, an ICINJ
    arm and an untimed call of A, whose fill is the next line written into the arrays, so the
-   timed call finds the injected error. Figures:
-     #0  data parity (word 0 of fetch line 0) - hit: L + 3
+   timed call finds the injected error. The reference for the misses is the same sequence
+   (odicinva, an untimed call of A) with the cache disabled: an uncached read (ic_common.inc,
+   Figures). Figures:
+     #0  data parity (word 0 of fetch line 0) - uncached: 2
      #1  ICPERRCNT after the three timed calls: 3
      #2  ICPREC + 16 x (ICPRECADDR is the line of A): 17 (valid, data, way 0: both ways were
          invalid at the fill)
      #3  ECCSTAT.CEP: 1
      #4  ICINJ after the fills (ARM used, fields 0 as written): 0
-     #5  tag parity - hit: L + 3
+     #5  tag parity - uncached: 2
      #6  ICPREC + 16 x (ICPRECADDR is the line of A) after it: 19 (valid, tag, way 0)
      #7  a later call (the line fetched again, clean) - hit: 0
    The program checks that every call added 7 to a0 (12 calls). */
@@ -27,8 +29,10 @@
   .globl main
 main:
   ic_copy CODE, ic_r_add, ic_r_add_end
-  ic_ctl CTL_ON
   li s0, CODE
+  ic_ctl IC_CTL_PCHK | IC_CTL_ALLOC(3)
+  IC_RUN 1, s0, s2, s7, s0
+  ic_ctl CTL_ON
   li a0, 0
   IC_RUN 0, s0, s2, s1
   check_eq a0, 21, 2
@@ -44,7 +48,7 @@ main:
   IC_RUN 6, s0, s2, s3, s0
   check_eq a0, 42, 3
   fence
-  IC_DIFF a2, s3, s1
+  IC_DIFF a2, s3, s7
   OD_RESULT a2
   lw a2, (IC_REG_PERRCNT - 0x3000)(s8)
   OD_RESULT a2
@@ -63,7 +67,7 @@ main:
   IC_RUN 6, s0, s2, s4, s0
   check_eq a0, 42, 4
   fence
-  IC_DIFF a2, s4, s1
+  IC_DIFF a2, s4, s7
   OD_RESULT a2
   jal prec
   OD_RESULT a2

@@ -6,7 +6,8 @@
      #0  odicinva, odicpf of A, PFBUSY and FILLBUSY polled to 0, call of A - A as a hit: 0
      #1  PFEN set: odicinva, call of P, polled to 0, call of Q - Q as a hit: 0 (the miss of P
          prefetched Q)
-     #2  the same with PFEN clear - Q as a hit: L + 3
+     #2  the same with PFEN clear - the same with the cache disabled: 2 (a miss against an
+         uncached read, ic_common.inc, Figures)
      #3  PFBUSY or FILLBUSY read right after an odicpf write of a line not in the cache: 1 */
 #include "ic_common.inc"
 
@@ -25,6 +26,8 @@ main:
   li s7, CODE_Q
   li a4, CODE_P
   la s8, ic_p_call
+  ic_ctl IC_CTL_PCHK
+  IC_RUN 1, s7, s2, s10, s8, 1
   ic_ctl CTL_ON
   IC_RUN 0, s0, s2, s1
   IC_RUN 0, s7, s2, s3
@@ -45,7 +48,7 @@ main:
   OD_RESULT a2
   IC_DIFF a2, s5, s3
   OD_RESULT a2
-  IC_DIFF a2, s6, s3
+  IC_DIFF a2, s6, s10
   OD_RESULT a2
   OD_RESULT s9
   OD_PASS

@@ -7,10 +7,12 @@
      A + 0   addi a0, a0, 5; ret                     (fetch line 0)
      A + 8   addi a0, a0, 1; c.nop; addi a0, a0, 9   (the last one straddles into line 2)
      A + 16  addi a0, a0, 7; ret                     (fetch line 2, the error beat)
-   and a clean copy of the same line at B (another set). Checks and figures:
+   and a clean copy of the same line at B (another set), called as a hit first. Checks and
+   figures:
      * calls of A + 0 (the error beat is fetched with the burst, nothing from it commits): no
        trap, a0 += 5 each (program);
-     #0  A + 0 after a call of A + 0 - B as a hit: L + 3 (the line was not allocated)
+     #0  A + 0 after a call of A + 0 - A + 0 with the cache disabled: 2 (the line was not
+         allocated: a miss against an uncached read, ic_common.inc, Figures)
      * a call of A + 16: instruction access fault, mtval and mepc A + 16 (program);
      * a call of A + 8: addi commits, the straddling instruction faults with mepc A + 14 and
        mtval A + 16 (program);
@@ -29,12 +31,16 @@ main:
   la s9, trec
   ic_copy CODE_A, r_line, r_line_end
   ic_copy CODE_B, r_line, r_line_end
-  ic_ctl CTL_ON
   li s0, CODE_A
   li s7, CODE_B
+  ic_ctl IC_CTL_PCHK | IC_CTL_ALLOC(3)
   li a0, 0
-  IC_RUN 0, s7, s2, s1
+  IC_RUN 0, s0, s2, s1
   check_eq a0, 15, 2
+  ic_ctl CTL_ON
+  li a0, 0
+  IC_RUN 0, s7, s2, s8
+  check_eq a0, 15, 15
   li a0, 0
   IC_RUN 0, s0, s2, s3
   check_eq a0, 15, 3
