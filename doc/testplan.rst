@@ -2156,12 +2156,18 @@ of ``od_axi_slv_mem``).
 Timing figures are differences of two timed calls (``IC_RUN``: the third of three calls after
 the same preparation, so that the predictors have learnt the sequence; every timed window starts
 right after the refetch of an ``odicctl`` write). Expected values from the page: a hit against
-the ITCM or another hit 0 (Summary), a miss against a hit ``L + 3`` (Miss sequence), an uncached
-fetch against a hit ``L + 2`` (Non-cacheable window and bypass: request to line write ``L + 3``
-cycles, a hit one). Values that only the hardware knows (``ICPERRCNT``, ``ICPREC``,
-``ICPRECADDR``, ``ICINJ.ARM``, ``ECCSTAT.CEP``, ``PFBUSY``, ``FILLBUSY``, the event counters) are
-stored as figures and checked against the page's values by the test list; the reference model
-takes them from the design (doc/refmodel.rst, Instruction cache).
+the ITCM or another hit 0 (Summary); a miss against an uncached read of the same line with the
+cache disabled 2 (Miss sequence: a miss costs ``L + 3`` over a hit; Integration in
+od_dsp_top: an uncached read keeps the first release's timing, request to line write ``L + 2``
+cycles, ``L + 1`` over a hit). The absolute cost of an AXI wait is not a figure: the
+serializing ``mcycle`` read after the call overlaps part of any wait with the drain of the
+older instructions (on the design without the cache an uncached call exceeded the same call
+from the ITCM by ``L - 2`` at ``L`` = 4 and 9, where the fetch wait is ``L + 1`` longer), and
+two calls that both wait longer than that drain see the same overlap. Values that only the
+hardware knows (``ICPERRCNT``, ``ICPREC``, ``ICPRECADDR``, ``ICINJ.ARM``, ``ECCSTAT.CEP``,
+``PFBUSY``, ``FILLBUSY``, the event counters) are stored as figures and checked against the
+page's values by the test list; the reference model takes them from the design
+(doc/refmodel.rst, Instruction cache).
 
 .. list-table::
    :header-rows: 1
@@ -2181,34 +2187,37 @@ takes them from the design (doc/refmodel.rst, Instruction cache).
        cached - ITCM 0)
      - N S
    * - miss cost ``L + 3``; odicinva, FENCE.I and odicinvl make the line miss again
-     - ``ic_miss`` (``L`` = 4: 7, 7, 7, later hit 0), ``ic_miss_lat12`` (``L`` = 12: 15)
+     - ``ic_miss`` (``L`` = 4: against uncached 2, 2, 2, later hit 0), ``ic_miss_lat12``
+       (``L`` = 12: the same)
      - N S
    * - non-cacheable window: uncached as with the cache disabled, never a hit; a line outside
        it stays cached
-     - ``ic_nc`` (window - hit ``L + 2`` = 6; later pass 0; disabled - window 0; outside 0)
+     - ``ic_nc`` (window - disabled 0; later pass 0; outside - hit 0; window - hit at least
+       1)
      - N S
-   * - way locking: a locked line survives odicinva and FENCE.I, odicinvl removes it, it is
-       not replaced while two other lines of its set take turns in the other way
-     - ``ic_lock`` (0, 0, ``L + 3``, unlocked - locked ``L + 3``)
+   * - way locking: a locked line survives odicinva and FENCE.I, it is not replaced while two
+       other lines of its set take turns in the other way, odicinvl removes it; unlocked, the
+       three lines share two ways
+     - ``ic_lock`` (0, 0, 0, odicinvl - uncached 2, unlocked - uncached 2)
      - N S
    * - allocation mask: one way (01, 10): two lines of a set replace each other; 00: nothing
        allocated
-     - ``ic_alloc`` (three figures ``L + 3``)
+     - ``ic_alloc`` (01, 10 and 00 against uncached: 2, 2, 2; 11: 0)
      - N S
    * - odicpf (non-blocking, PFBUSY/FILLBUSY), next-line prefetch with PFEN
-     - ``ic_prefetch`` (``L`` = 8: prefetched line 0, next line with PFEN 0, without
-       ``L + 3``, busy right after the write 1)
+     - ``ic_prefetch`` (``L`` = 8: prefetched line 0, next line with PFEN 0, without PFEN
+       against uncached 2, busy right after the write 1)
      - N S
    * - parity injection through ``ICINJ`` (data word 0 of fetch line 0; tag): a miss, counted,
        recorded, ``ECCSTAT.CEP``, ``ARM`` used, the program's values right, the line clean
        after the refetch
-     - ``ic_parity`` (``L + 3``, count 3, record 17, CEP 1, ICINJ 0, ``L + 3``, record 19,
-       later hit 0)
+     - ``ic_parity`` (against uncached 2, count 3, record 17, CEP 1, ICINJ 0, against
+       uncached 2, record 19, later hit 0)
      - N S
    * - a refill beat with SLVERR: its fetch line faults only when an instruction from it
        commits (mcause 1, mtval the halfword, mepc the instruction, also a 32-bit instruction
        straddling into it), the other fetch lines are answered, the line is not allocated
-     - ``ic_refill_err`` (``+ic_beat_err=80100010:8``: next call - hit ``L + 3``, traps 2)
+     - ``ic_refill_err`` (``+ic_beat_err=80100010:8``: next call - uncached 2, traps 2)
      - N S
    * - event counters 10 .. 13 and their inhibit bits
      - ``ic_events`` (hits at least 3, misses 3, miss cycles at least 3 (``L`` + 2), prefetches
