@@ -94,12 +94,14 @@ trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop b
                       sensor   one pass early; whether the encoder's LCTX pair or the checker's
                                lookahead is wrong is not resolved (Known weaknesses)
 ic_csr, ic_hit,       npu,     the top-level instruction-cache tests (doc/testplan.rst,
-ic_hit_pair, ic_miss, sensor   Instruction cache): the cache is not in ``od_dsp_top`` in this
-ic_miss_lat12, ic_nc,          tree (Features not built), so its CSRs are illegal, its core-local
-ic_lock, ic_alloc,             registers and debug window answer errors and fetches outside the
-ic_prefetch,                   ITCM are uncached; the reference model knows the cache's CSRs and
-ic_parity,                     registers (doc/refmodel.rst, Instruction cache), and the first
-ic_refill_err,                 cache CSR access of each program is a scoreboard mismatch
+ic_hit_pair,          sensor   Instruction cache): the cache is not in ``od_dsp_top`` in this
+ic_miss,                       tree (Features not built), so its CSRs are illegal, its core-local
+ic_miss_lat12,                 registers and debug window answer errors and fetches outside the
+ic_nc, ic_lock,                ITCM are uncached; the reference model knows the cache's CSRs and
+ic_alloc,                      registers (doc/refmodel.rst, Instruction cache), and the first
+ic_prefetch,                   cache CSR access of each program is a scoreboard mismatch
+ic_parity,
+ic_refill_err,
 ic_events, ic_dbg,
 ic_irq
 csr_basic             npu,     expects ``mcounteren`` and ``mcountinhibit`` to read 0x3FFD

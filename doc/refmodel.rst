@@ -420,6 +420,11 @@ MEM_DATA read        TCM bytes against the model's memory: while the core is kno
                      check those against the agent's memory)
 LB window read       not modelled (the loop buffer is not architectural); the loop-buffer tests
                      compare readings with each other and the line data with the model's ITCM
+IC window read       ``IC_SEL`` as last written (way, fetch line and the set bits below log2
+                     of the set count; not predicted before a write since the last core or
+                     debug reset), ``IC_INFO`` = ``ICINFO`` of the configuration; ``IC_TAG``
+                     to ``IC_DPAR`` not modelled (cache contents); ``ic_dbg`` checks them
+                     against the program's code in memory
 ID                   from the configuration (``lb_ways``, ``lb_lines``, watchpoints,
                      breakpoints)
 CTRL, BP, WP,        the value last written (reset values after a debug reset); ``MEM_ADDR``
@@ -786,7 +791,8 @@ CSRs 0x7C8 to 0x7CD are illegal and the registers below fault, as before the cac
 * ``odicncb`` (0x7CC) keeps [31:5] and [0]; ``odicncm`` (0x7CD) keeps [31:5]; both reset to 0.
   0x7CE and 0x7CF stay illegal. All six are machine CSRs (illegal in user mode by the number).
 * Event counters 10 to 13 (hits, misses, miss cycles, prefetches) and their ``mcounteren`` and
-  ``mcountinhibit`` bits [13:10]: as the other event counters (`Counters`_).
+  ``mcountinhibit`` bits [13:10]: as the other event counters (`Counters`_); ``mhpmevent10`` to
+  ``mhpmevent13`` read 10 to 13 (doc/registers.rst: ``mhpmevent3..13`` read as their numbers).
 * Core-local registers (0x3200 .. 0x3210; every other word of 0x3200 .. 0x32FF is a precise
   access fault): ``ICINFO`` predicted (``Sets | 2 << 16 | 5 << 24``: 0x05020100 in npu-control,
   0x05020040 in sensor-hub); ``ICINJ`` fields TAG, WORD and LINE [4:1] predicted as the program's
@@ -848,9 +854,6 @@ Where the specification is silent or could be read two ways, the model does the 
 * FENCE and FENCE.I ignore their reserved fields as the base ISA requires (not illegal).
 * ``dut_csr_rdata`` is used for cycle and event counters 3 to 9 (3 to 13 with the instruction
   cache), for ``mip`` and for ``odicctl.PFBUSY`` and ``FILLBUSY``; the other counters read 0.
-* ``mhpmevent10`` to ``mhpmevent13`` read 10 to 13 with the instruction cache, as
-  ``mhpmevent3..9`` read their numbers (doc/registers.rst); doc/icache.rst names the events
-  of counters 10 to 13 but not the selectors' values.
 * An instruction writing ``mcountinhibit``, ``minstret`` or ``minstreth``: see `Counters`_.
 * A 32-bit instruction whose second halfword is outside the fetchable space: instruction access
   fault with ``mtval`` = ``pc + 2``, ``mepc`` = ``pc``, ``raw`` = the first halfword.

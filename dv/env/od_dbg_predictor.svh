@@ -222,6 +222,8 @@ class od_dbg_predictor extends od_retire_listener;
   endfunction
 
   function void core_reset();
+    // IC_SEL sits on the core-clock side of the debug unit: not predicted across a core reset
+    ic_sel_known = 1'b0;
     known_halted = 1'b0;
     known_running = 1'b0;
     step_open = 1'b0;
@@ -741,11 +743,12 @@ class od_dbg_predictor extends od_retire_listener;
       end
       K_MEM_ADDR: e = mem_addr;
       K_MEM_CTRL: e = {27'd0, mem_autoinc, 2'd0, mem_size};
-      // IC_SEL: way [0], fetch line [2:1], set [15:4] as written (a set below Sets); the cache
-      // contents (IC_TAG .. IC_DPAR) are not architectural and not predicted
+      // IC_SEL: way [0], fetch line [2:1] and the set bits [15:4] below log2 of the set count
+      // as written (doc/debug.rst, Register map); predicted once written since the last reset.
+      // The cache contents (IC_TAG .. IC_DPAR) are not architectural and not predicted.
       K_IC_SEL: begin
-        chk = ic_sel_known && (32'(ic_sel[15:4]) < dcfg().icache_bytes / 64);
-        e = ic_sel & 32'h0000_FFF7;
+        chk = ic_sel_known;
+        e = ic_sel & (32'h7 | ((dcfg().icache_bytes / 64 - 1) << 4));
       end
       K_IC_INFO: e = (dcfg().icache_bytes / 64) | (32'd2 << 16) | (32'd5 << 24);
       K_BP: e = bp[idx];
