@@ -2,10 +2,11 @@
 // latency. Runs the program like od_test_program with the AXI slave agent set to a fixed
 // latency, and watches the fetch reads on the master port:
 //   * +ic_lat=L: every read's first R handshake comes exactly L cycles after its AR handshake
-//     (the page's L: AR handshake to the R handshake of the first beat), the other beats
-//     follow one per cycle: AR and AW always ready, no gap between R beats, responses in
-//     order; B also after L cycles. A fetch read whose first beat does not come exactly L
-//     cycles after its AR fails the test: the program's figures (L + 3, L + 2) assume it.
+//     (the page's L: AR handshake to the R handshake of the first beat) when no other read's
+//     beats are still to come, else in the cycle after the last beat of the read before it;
+//     the other beats follow one per cycle: AR and AW always ready, no gap between R beats,
+//     responses in order; B also after L cycles. A fetch read whose first beat comes at any
+//     other cycle fails the test: the program's figures assume this slave.
 //   * every fetch read (ID 0) is one 64-bit aligned INCR beat (bypass) or a 4-beat WRAP burst
 //     of 64-bit beats at the critical fetch line (a line fill), and with +ic_fills=MIN at least
 //     MIN line fills were seen;
@@ -19,7 +20,8 @@ class od_test_ic extends od_test_base;
   int unsigned     lat;
   longint unsigned cyc;
   longint unsigned ar_cyc[$];     // AR handshake cycles of the reads not yet answered (ID 0)
-  bit              in_burst;      // a fetch read's beats are arriving
+  bit              in_burst;      // a read's beats are arriving
+  longint unsigned prev_last;     // cycle of the last beat of the read before
   longint unsigned n_single;
   longint unsigned n_fill;
   longint unsigned n_lat_bad;
@@ -31,6 +33,7 @@ class od_test_ic extends od_test_base;
     lat = 4;
     cyc = 0;
     in_burst = 1'b0;
+    prev_last = 0;
     n_single = 0;
     n_fill = 0;
     n_lat_bad = 0;
@@ -65,25 +68,32 @@ class od_test_ic extends od_test_base;
       cyc++;
       q = vif.axim_req;
       r = vif.axim_rsp;
-      if (r.r_valid && q.r_ready && r.r.id == '0) begin
-        if (!in_burst) begin
-          longint unsigned l;
+      // the slave answers one read at a time, in order (no reordering), so a read's first
+      // beat comes L cycles after its AR or right after the last beat of the read before it
+      if (r.r_valid && q.r_ready) begin
+        if (!in_burst && r.r.id == '0) begin
+          longint unsigned ar;
+          longint unsigned exp_cyc;
           if (ar_cyc.size() == 0) begin
             env.st.fail("ic port", "fetch R beat without a fetch read in flight");
           end else begin
-            l = cyc - ar_cyc.pop_front();
-            if (int'(l) < lat_min_seen) lat_min_seen = int'(l);
-            if (int'(l) > lat_max_seen) lat_max_seen = int'(l);
-            if (l != longint'(lat)) begin
+            ar = ar_cyc.pop_front();
+            exp_cyc = ar + longint'(lat);
+            if (prev_last + 1 > exp_cyc) exp_cyc = prev_last + 1;
+            if (int'(cyc - ar) < lat_min_seen) lat_min_seen = int'(cyc - ar);
+            if (int'(cyc - ar) > lat_max_seen) lat_max_seen = int'(cyc - ar);
+            if (cyc != exp_cyc) begin
               n_lat_bad++;
               if (n_lat_bad <= 5) begin
                 env.st.fail("ic port", $sformatf({"fetch read answered %0d cycles after its ",
-                                                  "AR, the test needs exactly %0d"}, l, lat));
+                                                  "AR, the slave of this test answers it after ",
+                                                  "%0d"}, cyc - ar, exp_cyc - ar));
               end
             end
           end
         end
         in_burst = !r.r.last;
+        if (r.r.last) prev_last = cyc;
       end
       if (q.ar_valid && r.ar_ready && q.ar.id == '0) begin
         check_fetch_ar(q.ar);
