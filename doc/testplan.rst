@@ -2147,8 +2147,9 @@ it names, not from the RTL. Code runs from AXI space: each program copies positi
 routines from the ITCM into ``0x8010_0000 ..`` (stores, FENCE, FENCE.I) and calls them; the
 macros are in ``dv/tests/cases/ic_common.inc``. The class ``od_test_ic`` (``+test=ic``) sets
 the AXI slave agent to a known read latency ``L`` (``+ic_lat``: the first R beat exactly
-``L`` cycles after its AR handshake, the other beats back to back, responses in order, which is
-the page's ``L``) and fails the test when a fetch read is answered otherwise or is neither one
+``L`` cycles after its AR handshake, or right after the last beat of the read before it while
+that one is still answering, the other beats back to back, responses in order: the page's ``L``
+on an idle bus) and fails the test when a fetch read is answered otherwise or is neither one
 64-bit INCR beat nor a 4-beat WRAP burst of 64-bit beats; ``+ic_beat_err=BASE:SIZE`` answers the
 read beats of that range with SLVERR and the other beats of their burst OKAY (beat error regions
 of ``od_axi_slv_mem``).
