@@ -96,7 +96,7 @@ trc_irq_storm_hwloop  npu,     trace check: an interrupt in a branch-free loop b
 ic_csr, ic_hit,       npu,     the top-level instruction-cache tests (doc/testplan.rst,
 ic_hit_pair,          sensor   Instruction cache): the cache is not in ``od_dsp_top`` in this
 ic_miss,                       tree (Features not built), so its CSRs are illegal, its core-local
-ic_miss_lat12,                 registers and debug window answer errors and fetches outside the
+ic_miss_lat20,                 registers and debug window answer errors and fetches outside the
 ic_nc, ic_lock,                ITCM are uncached; the reference model knows the cache's CSRs and
 ic_alloc,                      registers (doc/refmodel.rst, Instruction cache), and the first
 ic_prefetch,                   cache CSR access of each program is a scoreboard mismatch

@@ -2188,8 +2188,8 @@ page's values by the test list; the reference model takes them from the design
        cached - ITCM 0)
      - N S
    * - miss cost ``L + 3``; odicinva, FENCE.I and odicinvl make the line miss again
-     - ``ic_miss`` (``L`` = 4: against uncached 2, 2, 2, later hit 0), ``ic_miss_lat12``
-       (``L`` = 12: the same)
+     - ``ic_miss`` (``L`` = 10: against uncached 2, 2, 2, later hit 0), ``ic_miss_lat20``
+       (``L`` = 20: the same)
      - N S
    * - non-cacheable window: uncached as with the cache disabled, never a hit; a line outside
        it stays cached
@@ -2206,7 +2206,7 @@ page's values by the test list; the reference model takes them from the design
      - ``ic_alloc`` (01, 10 and 00 against uncached: 2, 2, 2; 11: 0)
      - N S
    * - odicpf (non-blocking, PFBUSY/FILLBUSY), next-line prefetch with PFEN
-     - ``ic_prefetch`` (``L`` = 8: prefetched line 0, next line with PFEN 0, without PFEN
+     - ``ic_prefetch`` (``L`` = 10: prefetched line 0, next line with PFEN 0, without PFEN
        against uncached 2, busy right after the write 1)
      - N S
    * - parity injection through ``ICINJ`` (data word 0 of fetch line 0; tag): a miss, counted,
