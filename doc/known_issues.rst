@@ -24,7 +24,10 @@ instruction cache (next release)       the unit is built (``rtl/icache``, doc/ic
                                        below). Not in lint,
                                        elab, coverage, formal or mutants (not instantiated;
                                        Verilator builds it with assertions in its bench);
-                                       the reference model does not know its CSRs
+                                       the reference model knows its CSRs, registers and
+                                       counters (doc/refmodel.rst, Instruction cache) and the
+                                       top-level tests are written (doc/testplan.rst,
+                                       Instruction cache; listed failures below)
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
