@@ -2156,7 +2156,12 @@ of ``od_axi_slv_mem``).
 
 Timing figures are differences of two timed calls (``IC_RUN``: the third of three calls after
 the same preparation, so that the predictors have learnt the sequence; every timed window starts
-right after the refetch of an ``odicctl`` write). Expected values from the page: a hit against
+after the refetch of an ``odicctl`` write and 32 NOPs, which keep fetch from requesting the
+routine before that refetch). The timed loop is one subroutine per preparation, 512-byte aligned
+with one layout for all, and routines compared with each other sit at equal addresses modulo
+4 KB (the ITCM template and its AXI copy; ``ic_lock``'s reference lines 512 bytes above the lines
+of the set under test): with the 8-entry BTB of sensor-hub, two compared runs otherwise met
+different table conflicts (a return mispredicted in one of them, 3 cycles). Expected values from the page: a hit against
 the ITCM or another hit 0 (Summary); a miss against an uncached read of the same line with the
 cache disabled 2 (Miss sequence: a miss costs ``L + 3`` over a hit; Integration in
 od_dsp_top: an uncached read keeps the first release's timing, request to line write ``L + 2``

@@ -13,9 +13,14 @@
   .text
   .globl main
 main:
-  ic_copy CODE, r_loop, r_loop_end
-  ic_ctl IC_CTL_RESET | IC_CTL_EN
+  /* the copy at the template's offset modulo 4 KB: the same predictor-table entries */
+  la t0, r_loop
+  li t1, 0xFFF
+  and t0, t0, t1
   li s0, CODE
+  add s0, s0, t0
+  ic_copy_to s0, r_loop, r_loop_end
+  ic_ctl IC_CTL_RESET | IC_CTL_EN
   li a0, 0
   li a2, 0
   li a3, 0

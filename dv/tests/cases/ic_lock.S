@@ -6,8 +6,9 @@
    ic_common.inc, Figures). Figures (IC_RUN, third call):
      #0  odicinva before the call of A - A as a hit: 0 (a locked line survives invalidate-all)
      #1  FENCE.I before the call - hit: 0 (and FENCE.I)
-     #2  B and C (untimed) then A, locked - A as a hit: 0 (A stays while B and C take turns in
-         way 1)
+     #2  B and C (untimed) then A, locked - the same with B' and C' instead (512 bytes above B
+         and C: another set, the same low address bits for the predictor tables): 0 (A stays
+         while B and C take turns in way 1)
      #3  odicinvl of A before the call - uncached: 2 (the operation names the line: locked ways
          included)
      #4  B and C then A, unlocked with both ways allowed - the same with the cache disabled: 2
@@ -17,6 +18,8 @@
 #define CODE_A IC_CODE
 #define CODE_B (IC_CODE + IC_WAY_BYTES)
 #define CODE_C (IC_CODE + 2 * IC_WAY_BYTES)
+#define CODE_B2 (CODE_B + 512)
+#define CODE_C2 (CODE_C + 512)
 #define CTL_ON  (IC_CTL_EN | IC_CTL_PCHK)
 
   .text
@@ -25,6 +28,8 @@ main:
   ic_copy CODE_A, ic_r_ret, ic_r_ret_end
   ic_copy CODE_B, ic_r_ret, ic_r_ret_end
   ic_copy CODE_C, ic_r_ret, ic_r_ret_end
+  ic_copy CODE_B2, ic_r_ret, ic_r_ret_end
+  ic_copy CODE_C2, ic_r_ret, ic_r_ret_end
   li s0, CODE_A
   li a4, CODE_B
   li a3, CODE_C
@@ -47,6 +52,11 @@ main:
   IC_RUN 1, s0, s2, s3
   IC_RUN 2, s0, s2, s4
   IC_RUN 0, s0, s2, s6, s7
+  li a4, CODE_B2
+  li a3, CODE_C2
+  IC_RUN 0, s0, s2, a1, s7
+  li a4, CODE_B
+  li a3, CODE_C
   IC_RUN 3, s0, s2, s5
   /* unlocked, both ways allowed */
   ic_ctl CTL_ON | IC_CTL_ALLOC(3)
@@ -55,7 +65,7 @@ main:
   OD_RESULT a2
   IC_DIFF a2, s4, s1
   OD_RESULT a2
-  IC_DIFF a2, s6, s1
+  IC_DIFF a2, s6, a1
   OD_RESULT a2
   IC_DIFF a2, s5, s9
   OD_RESULT a2
