@@ -8,10 +8,11 @@
 // It also checks the synchronizer: the synchronized input of cycle t is the pin of cycle t-2.
 // In reset every output must be inactive. The first mismatch fails the test with the cycle,
 // the field, both values and the inputs of the cycle. A request to the trace encoder's offsets
-// (0x3300 .. 0x33FF and the RAM window 0x8000 .. 0x9FFF, doc/trace.rst, Integration) is not the
+// (0x3300 .. 0x33FF and the RAM window 0x8000 .. 0x9FFF, doc/trace.rst, Integration) or to the
+// instruction cache's block (0x3200 .. 0x32FF, doc/icache.rst, Register and CSR map) is not the
 // controller's: the model does not see it, and the response of the next cycle (registers) or of
-// the cycle after (RAM window) is not checked here (the trace checker and the reference model's
-// access rules check those accesses).
+// the cycle after (RAM window) is not checked here (the trace checker, the reference model's
+// access rules and the cache tests check those accesses).
 class od_irq_ctrl_checker;
 
   virtual od_tb_if   vif;
@@ -109,13 +110,14 @@ class od_irq_ctrl_checker;
     in.req_addr     = vif.irq_reg_addr;
     in.req_be       = vif.irq_reg_be;
     in.req_wdata    = vif.irq_reg_wdata;
-    // trace encoder's offsets: not a controller access
+    // trace encoder's and instruction cache's offsets: not a controller access
     begin
       bit [15:0] off;
       bit        trc;
       bit        win;
       off = 16'(vif.irq_reg_addr);
-      trc = off >= 16'h3300 && off < 16'h3400;
+      trc = (off >= 16'h3300 && off < 16'h3400) ||
+            (cfg.dut_cfg.icache_bytes != 0 && off >= 16'h3200 && off < 16'h3300);
       win = off >= 16'h8000 && off < 16'hA000;
       trace_skip = trace_skip >> 1;
       if (in.req_valid && (trc || win)) begin
