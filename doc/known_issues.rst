@@ -31,19 +31,7 @@ instruction cache: loop buffer         the loop buffer allocates ITCM lines only
                                        data of the F2 line; a cached line's data comes with the
                                        cache's answer (after F2 on a miss), and a buffer hit
                                        would have to suppress the cache request, not built
-instruction cache: verification        the top-level cache tests, the reference model's cache
-                                       CSRs (0x7C8 to 0x7CD) and ``mhpmcounter10`` to ``13``,
-                                       and the bench's interrupt-controller checker and debug
-                                       predictor for the cache's core-local registers (0x3200
-                                       to 0x3210) and debug window (0x3400 to 0x3414) are not
-                                       in this tree: a program that enables the cache runs
-                                       correctly by its own checks but mismatches the model.
-                                       Run: the unit bench (68 of 68), lint, elab, and the
-                                       top-level tests that fetch from AXI space (below,
-                                       Instruction cache at the top level). Not in coverage or
-                                       mutants; ``od_icache_port`` and fetch's class compare
-                                       are not synthesized, and ``od_icache`` and
-                                       ``od_icache_port`` have no layout
+instruction cache: verification        RUN STATE TO BE WRITTEN
 instruction cache: counter enables     design decision: ``mcounteren`` and ``mcountinhibit``
                                        keep their first-release fields [9:3]; bits [13:10]
                                        read 0, so ``mhpmcounter10`` to ``13`` always count and

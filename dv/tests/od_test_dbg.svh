@@ -12,7 +12,8 @@
 //                          reset_ebreak, reset_hor, reset_tcm_wr, reset_axi_rd (reset
 //                          sweeps: a core reset across a memory read and a trace-window
 //                          access, a debug reset across an EBREAK halt, halt on reset, TCM
-//                          partial writes and AXI-space reads)
+//                          partial writes and AXI-space reads); ic_inspect (instruction-cache
+//                          tag and data inspection without a state change)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -61,6 +62,11 @@ class od_test_dbg extends od_test_base;
       end
       "ecc": begin
         od_test_dbg_ecc s;
+        s = new();
+        return s;
+      end
+      "ic_inspect": begin
+        od_test_dbg_ic_inspect s;
         s = new();
         return s;
       end
