@@ -422,9 +422,9 @@ counter            event                     definition
 ``mhpmcounter13``  ``HPM_IC_PREFETCH``       a prefetch burst issued (next-line or ``odicpf``)
 =================  ========================  ===========================================================
 
-``mcounteren`` and ``mcountinhibit`` keep the first release's fields (bits [9:3] for
-``mhpmcounter3`` to ``9``): bits [13:10] read 0 and ignore writes, so ``mhpmcounter10`` to ``13``
-always count and their user shadows (``hpmcounter10`` to ``13``) are illegal in user mode.
+``mcounteren`` and ``mcountinhibit`` have a bit for each of these counters (bits [13:10], as
+for ``mhpmcounter3`` to ``9``): an inhibited counter holds, and a user read of ``hpmcounter10``
+to ``13`` is illegal while its ``mcounteren`` bit is 0.
 ``mhpmevent10`` to ``13`` read 10 to 13 and ignore writes, as ``mhpmevent3`` to ``9`` do.
 
 Register and CSR map

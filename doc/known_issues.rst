@@ -32,16 +32,6 @@ instruction cache: loop buffer         the loop buffer allocates ITCM lines only
                                        cache's answer (after F2 on a miss), and a buffer hit
                                        would have to suppress the cache request, not built
 instruction cache: verification        RUN STATE TO BE WRITTEN
-instruction cache: counter enables     design decision: ``mcounteren`` and ``mcountinhibit``
-                                       keep their first-release fields [9:3]; bits [13:10]
-                                       read 0, so ``mhpmcounter10`` to ``13`` always count and
-                                       user mode cannot read them. The first release's register
-                                       test reads the fields as they are; the lead may widen
-                                       them (doc/registers.rst)
-instruction cache: debug window        design decision: the window is at 0x3400 to 0x3414 of
-                                       the debug port, not 0x3000: the first release's debug
-                                       tests check 0x3000 as an undefined offset; the lead may
-                                       move it (doc/debug.rst)
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;

@@ -39,9 +39,9 @@ mcause (0x342)         MRW     interrupt [31], code [6:0] (interrupts: 16 + sour
 mtval (0x343)          MRW     32 bits; faulting address, or instruction bits for illegal
                                instruction (16-bit RVC bits zero-extended), the PC for EBREAK,
                                else 0
-mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..9 [9:3]; user reads of cycle/instret/hpm
-                               counters are illegal when the bit is 0 (hpm10..13: always)
-mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..9 [9:3] (mhpmcounter10..13 always count)
+mcounteren (0x306)     MRW     CY [0], IR [2], HPM3..13 [13:3]; user reads of cycle/instret/hpm
+                               counters are illegal when the bit is 0
+mcountinhibit (0x320)  MRW     CY [0], IR [2], HPM3..13 [13:3]
 mcycle, minstret       MRW     64-bit counters (low at 0xB00/0xB02, high at 0xB80/0xB82)
 mhpmcounter3..13       MRW     64-bit event counters, events fixed (below; 10 to 13 are the
                                instruction cache's, doc/icache.rst, Event counters);

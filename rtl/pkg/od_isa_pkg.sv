@@ -268,8 +268,6 @@ package od_isa_pkg;
   localparam int unsigned HPM_IC_MISS_CYCLE = 9;  // mhpmcounter12: head waits for a fill beat
   localparam int unsigned HPM_IC_PREFETCH = 10;  // mhpmcounter13: prefetch burst issued
   localparam int unsigned NUM_HPM = 11;
-  // counters with an mcounteren/mcountinhibit bit (mhpmcounter3..9; the fields keep [9:3])
-  localparam int unsigned NUM_HPM_CTL = 7;
 
   // custom user read/write CSRs (DSP programmer's state)
   localparam logic [11:0] CSR_ODFLAGS = 12'h800;  // [7:0] static flags, [11:8] acc V flags

@@ -7,7 +7,7 @@
 // counter-enable check, answers a debug access of a halted core. W write from the wr_i broadcast
 // with the WARL rules of the registers page. Trap entry, MRET and interrupt entry, return and chain
 // updates from od_trap (doc/trap.rst, Interrupt entry and return). Counters: mcycle, minstret
-// (+instret_inc_i) and mhpmcounter3..13 (+hpm_event_i); mcountinhibit stops all but 10..13.
+// (+instret_inc_i) and mhpmcounter3..13 (+hpm_event_i), each with its mcountinhibit bit.
 // Latency: read data and illegal_o combinational in E1; writes, trap updates and counter
 // increments take effect at the clock edge. A counter written by a CSR instruction takes the
 // written half and does not increment in that cycle. The hart ID is sampled in the first cycle
@@ -142,7 +142,7 @@ module od_csr
   localparam int unsigned CtrW = 64;
   localparam int unsigned CtrIdxW = 5;  // counter number in CSR bits [4:0]
   localparam int unsigned FirstHpm = 3;  // CSR counter number of mhpmcounter3
-  localparam int unsigned CtrEnW = FirstHpm + NUM_HPM_CTL;  // mcounteren/mcountinhibit bits
+  localparam int unsigned CtrEnW = FirstHpm + NUM_HPM;  // mcounteren/mcountinhibit bits
   localparam int unsigned CtrCy = 0;  // mcounteren/mcountinhibit bit of cycle
   localparam int unsigned CtrIr = 2;  // ... of instret
   localparam logic [CtrEnW-1:0] CtrEnMask = ~(CtrEnW'(1) << 1);  // bit 1 (time) absent
@@ -497,10 +497,9 @@ module od_csr
 
   assign wr_ctr = wr_we & is_ctr_grp(wa[11:8], wa[6:5], CtrGrpMachine) & ctr_impl(wa[CtrIdxW-1:0]);
 
-  // mhpmcounter10..13 have no mcountinhibit bit (the field keeps its width [9:3])
   logic [NUM_HPM-1:0] hpm_inhibit;
 
-  assign hpm_inhibit = NUM_HPM'(mcountinhibit_q[CtrEnW-1:FirstHpm]);
+  assign hpm_inhibit = mcountinhibit_q[CtrEnW-1:FirstHpm];
 
   always_comb begin
     ctr_inc[0]     = 2'd1;
