@@ -374,11 +374,12 @@ class od_dbg_predictor extends od_retire_listener;
       return K_CSR;
     end
     // instruction-cache inspection (doc/icache.rst, Debug): IC_SEL, the read-only IC_TAG,
-    // IC_DLO, IC_DHI, IC_DPAR and IC_INFO; every other offset of 0x3000 .. 0x37FF is undefined
+    // IC_DLO, IC_DHI, IC_DPAR and IC_INFO at 0x3400 .. 0x3414 (doc/debug.rst, Register map);
+    // every other offset of 0x3000 .. 0x37FF is undefined
     if (dcfg().icache_bytes != 0) begin
-      if (a == 16'h3000) return K_IC_SEL;
-      if (a >= 16'h3004 && a <= 16'h3010) return write ? K_UNDEF : K_IC_DATA;
-      if (a == 16'h3014) return write ? K_UNDEF : K_IC_INFO;
+      if (a == 16'h3400) return K_IC_SEL;
+      if (a >= 16'h3404 && a <= 16'h3410) return write ? K_UNDEF : K_IC_DATA;
+      if (a == 16'h3414) return write ? K_UNDEF : K_IC_INFO;
     end
     return K_UNDEF;
   endfunction

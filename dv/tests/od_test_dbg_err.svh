@@ -186,7 +186,7 @@ class od_test_dbg_err extends od_test_dbg_seq;
   endtask
 
   bit [15:0] undef[10] = '{16'h0018, 16'h001C, 16'h002C, 16'h0030, 16'h00FC, 16'h0300,
-                           16'h0FFC, 16'h1104, 16'h3018, 16'h8000};
+                           16'h0FFC, 16'h1104, 16'h3000, 16'h8000};
   bit [3:0] strbs[5] = '{4'h0, 4'h1, 4'h7, 4'hE, 4'h8};
 
   task halted_cases();

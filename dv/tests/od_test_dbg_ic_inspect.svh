@@ -1,6 +1,6 @@
 // od_test_dbg_ic_inspect: debug inspection of the instruction cache through the APB without a
 // state change (+dbg_seq=ic_inspect, program cases/ic_dbg.S; doc/icache.rst, Debug; doc/debug.rst,
-// debug APB window 0x3000 to 0x37FF). The program fills way 0 of one set with a routine of one
+// debug APB window 0x3400 to 0x3414). The program fills way 0 of one set with a routine of one
 // cache line (allocation mask 01) and times it in a subroutine that stops at the WAIT point 1
 // before its third call. The first time, this sequence halts and resumes only (reference run);
 // the second time it halts, then selects every fetch line of both ways of that set (IC_SEL) and
@@ -16,12 +16,12 @@
 // cleared the line or its LRU state would make the call after it miss.
 class od_test_dbg_ic_inspect extends od_test_dbg_seq;
 
-  localparam bit [15:0] IcSel = 16'h3000;
-  localparam bit [15:0] IcTag = 16'h3004;
-  localparam bit [15:0] IcDlo = 16'h3008;
-  localparam bit [15:0] IcDhi = 16'h300C;
-  localparam bit [15:0] IcDpar = 16'h3010;
-  localparam bit [15:0] IcInfo = 16'h3014;
+  localparam bit [15:0] IcSel = 16'h3400;
+  localparam bit [15:0] IcTag = 16'h3404;
+  localparam bit [15:0] IcDlo = 16'h3408;
+  localparam bit [15:0] IcDhi = 16'h340C;
+  localparam bit [15:0] IcDpar = 16'h3410;
+  localparam bit [15:0] IcInfo = 16'h3414;
   localparam bit [31:0] Code = 32'h8010_0000;  // ic_dbg.S: IC_CODE, the routine's line
 
   function new();

@@ -5,19 +5,22 @@
    +test=ic +ic_lat=L. The routine (a0 += 7 over one cache line, A) is timed after each
    preparation (IC_RUN, third call); with kind 6 every call is prepared by odicinva, an ICINJ
    arm and an untimed call of A, whose fill is the next line written into the arrays, so the
-   timed call finds the injected error. The reference for the misses is the same sequence
-   (odicinva, an untimed call of A) with the cache disabled: an uncached read (ic_common.inc,
-   Figures). Figures:
-     #0  data parity (word 0 of fetch line 0) - uncached: 2
+   timed call finds the injected error. The reference for the misses is a plain miss of A
+   (odicinva before each call, cache enabled): a part that fails its parity check is not
+   available and is the head's miss in its L2 cycle, as a part that misses its tag (Request queue
+   and lookup, Head evaluation), so both cost L + 3 over a hit. An uncached reference does not
+   fit a routine of four fetch lines: uncached fetch has no fixed timing over several lines
+   (doc/fetch.rst). Figures:
+     #0  data parity (word 0 of fetch line 0) - plain miss: 0
      #1  ICPERRCNT after the three timed calls: 3
      #2  ICPREC + 16 x (ICPRECADDR is the line of A): 17 (valid, data, way 0: both ways were
          invalid at the fill)
      #3  ECCSTAT.CEP: 1
      #4  ICINJ after the fills (ARM used, fields 0 as written): 0
-     #5  tag parity - uncached: 2
+     #5  tag parity - plain miss: 0
      #6  ICPREC + 16 x (ICPRECADDR is the line of A) after it: 19 (valid, tag, way 0)
      #7  a later call (the line fetched again, clean) - hit: 0
-   The program checks that every call added 7 to a0 (12 calls). */
+   The program checks the sum in a0 after every run (7 per call). */
 #include "ic_common.inc"
 
 #define CODE IC_CODE
@@ -30,9 +33,10 @@
 main:
   ic_copy CODE, ic_r_add, ic_r_add_end
   li s0, CODE
-  ic_ctl IC_CTL_PCHK | IC_CTL_ALLOC(3)
-  IC_RUN 1, s0, s2, s7, s0
   ic_ctl CTL_ON
+  li a0, 0
+  IC_RUN 1, s0, s2, s7
+  check_eq a0, 21, 6
   li a0, 0
   IC_RUN 0, s0, s2, s1
   check_eq a0, 21, 2
