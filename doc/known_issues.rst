@@ -31,7 +31,26 @@ instruction cache: loop buffer         the loop buffer allocates ITCM lines only
                                        data of the F2 line; a cached line's data comes with the
                                        cache's answer (after F2 on a miss), and a buffer hit
                                        would have to suppress the cache request, not built
-instruction cache: verification        RUN STATE TO BE WRITTEN
+instruction cache: verification        run 2026-12-20, each test alone (``make`` of its
+                                       ``.result`` file; both configurations built with
+                                       ``DV_JOBS=3``): the 14 ``ic_*`` tests of
+                                       doc/testplan.rst, Instruction cache, pass in both
+                                       configurations except ``ic_hit_pair`` (failing tests
+                                       below): npu-control 13 of 14, sensor-hub 13 of 14;
+                                       they cover the CSRs and core-local registers, hits at
+                                       the ITCM's timing, the miss cost ``L + 3`` at ``L`` = 10
+                                       and 20, the non-cacheable window, way locking, the
+                                       allocation mask, ``odicpf`` and next-line prefetch,
+                                       parity injection, refill errors, the event counters,
+                                       the debug window (0x3400 to 0x3414) and the interrupt
+                                       bound for a handler in a locked way (48 entries, worst
+                                       7). Not run at the top level: a debug write's
+                                       invalidation, a parity error in a locked way, the
+                                       prefetch's parity clearing, the cache under AXI-slave
+                                       or debug traffic and random code from AXI space; no
+                                       covergroup samples the cache; the reference model takes
+                                       the cache's status values from the design
+                                       (doc/refmodel.rst)
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
@@ -98,6 +117,11 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
+ic_hit_pair           npu,     cached line pairs are not built (Features not built): a loop
+                      sensor   body whose first instruction is a 32-bit instruction at the last
+                               halfword of a cached fetch line is slower than from the ITCM:
+                               cached - ITCM 1 (npu-control) and 2 (sensor-hub), the page's
+                               figure 0 (doc/icache.rst, Summary); the later cached pass 0
 ====================  =======  ==================================================================
 
 Instruction-cache unit bench
@@ -139,8 +163,8 @@ npu-control 26 tests (``rv32i_alu``, ``loop_fir``, ``irq_latency``, ``csr_basic`
 ``pmp_irq``, ``cov_ifetch_region``, ``cov_counter_write``, ``dbg_err``, ``dbg_mem``, ``dbg_regs``,
 ``dbg_lb_inspect``, ``irq_regs``, ``ecc_axi``, ``exceptions``, ``fir_axi``) and sensor-hub 25 (the
 same without ``loop_fir``, ``fir_axi_sensor`` for ``fir_axi``) pass with the same cycle counts:
-with the cache disabled, uncached fetch has the first release's timing. No top-level test
-enables the cache yet (Features not built, instruction cache: verification). The unit benches
+with the cache disabled, uncached fetch has the first release's timing. The ``ic_*`` tests
+enable the cache (Features not built, instruction cache: verification). The unit benches
 ``irq``, ``debug``, ``icache``, ``icache_smoke``, ``pmp``, ``trap``, ``biu`` and ``tcm`` pass;
 the BIU read-side proofs ``rd_out1`` to ``rd_out8`` pass with the line-fill environment.
 

@@ -2204,26 +2204,28 @@ on an idle bus) and fails the test when a fetch read is answered otherwise or is
 read beats of that range with SLVERR and the other beats of their burst OKAY (beat error regions
 of ``od_axi_slv_mem``).
 
-Timing figures are differences of two timed calls (``IC_RUN``: the third of three calls after
-the same preparation, so that the predictors have learnt the sequence; every timed window starts
-after the refetch of an ``odicctl`` write and 32 NOPs, which keep fetch from requesting the
-routine before that refetch). The timed loop is one subroutine per preparation, 512-byte aligned
-with one layout for all, and routines compared with each other sit at equal addresses modulo
-4 KB (the ITCM template and its AXI copy; ``ic_lock``'s reference lines 512 bytes above the lines
-of the set under test): with the 8-entry BTB of sensor-hub, two compared runs otherwise met
-different table conflicts (a return mispredicted in one of them, 3 cycles). Expected values from the page: a hit against
-the ITCM or another hit 0 (Summary); a miss against an uncached read of the same line with the
-cache disabled 2 (Miss sequence: a miss costs ``L + 3`` over a hit; Integration in
-od_dsp_top: an uncached read keeps the first release's timing, request to line write ``L + 2``
-cycles, ``L + 1`` over a hit). The absolute cost of an AXI wait is not a figure: the
-serializing ``mcycle`` read after the call overlaps part of any wait with the drain of the
-older instructions (on the design without the cache an uncached call exceeded the same call
-from the ITCM by ``L - 2`` at ``L`` = 4 and 9, where the fetch wait is ``L + 1`` longer), and
-two calls that both wait longer than that drain see the same overlap. Values that only the
-hardware knows (``ICPERRCNT``, ``ICPREC``, ``ICPRECADDR``, ``ICINJ.ARM``, ``ECCSTAT.CEP``,
-``PFBUSY``, ``FILLBUSY``, the event counters) are stored as figures and checked against the
-page's values by the test list; the reference model takes them from the design
-(doc/refmodel.rst, Instruction cache).
+Timing figures are differences of two timed calls (``IC_RUN``: the third of three calls after the
+same preparation, so that the predictors have learnt the sequence; every timed window starts after
+the refetch of an ``odicctl`` write and 32 NOPs, which keep fetch from requesting the routine before
+that refetch). The timed loop is one subroutine per preparation, 512-byte aligned with one layout
+for all, and routines compared with each other sit at equal addresses modulo 4 KB (the ITCM template
+and its AXI copy; ``ic_lock``'s reference lines 512 bytes above the lines of the set under test):
+with the 8-entry BTB of sensor-hub, two compared runs otherwise met different table conflicts (a
+return mispredicted in one of them, 3 cycles). Expected values from the page: a hit against the ITCM
+or another hit 0 (Summary); a miss of a routine of one fetch line against an uncached read of the
+same line with the cache disabled 2 (Miss sequence: a miss costs ``L + 3`` over a hit; Integration
+in od_dsp_top: an uncached read keeps the first release's timing, request to line write ``L + 2``
+cycles, ``L + 1`` over a hit); a miss of a longer routine is compared with another miss of it, since
+uncached fetch has no fixed timing over several lines (doc/fetch.rst): a parity miss against a plain
+miss 0 (Request queue and lookup, Head evaluation: a part that fails its parity check is the head's
+miss in its L2 cycle, as a part that misses its tag). The absolute cost of an AXI wait is not a
+figure: the serializing ``mcycle`` read after the call overlaps part of any wait with the drain of
+the older instructions (on the design without the cache an uncached call exceeded the same call from
+the ITCM by ``L - 2`` at ``L`` = 4 and 9, where the fetch wait is ``L + 1`` longer), and two calls
+that both wait longer than that drain see the same overlap. Values that only the hardware knows
+(``ICPERRCNT``, ``ICPREC``, ``ICPRECADDR``, ``ICINJ.ARM``, ``ECCSTAT.CEP``, ``PFBUSY``,
+``FILLBUSY``, the event counters) are stored as figures and checked against the page's values by the
+test list; the reference model takes them from the design (doc/refmodel.rst, Instruction cache).
 
 .. list-table::
    :header-rows: 1
@@ -2267,8 +2269,8 @@ page's values by the test list; the reference model takes them from the design
    * - parity injection through ``ICINJ`` (data word 0 of fetch line 0; tag): a miss, counted,
        recorded, ``ECCSTAT.CEP``, ``ARM`` used, the program's values right, the line clean
        after the refetch
-     - ``ic_parity`` (against uncached 2, count 3, record 17, CEP 1, ICINJ 0, against
-       uncached 2, record 19, later hit 0)
+     - ``ic_parity`` (against a plain miss of the routine 0, count 3, record 17, CEP 1,
+       ICINJ 0, against a plain miss 0, record 19, later hit 0)
      - N S
    * - a refill beat with SLVERR: its fetch line faults only when an instruction from it
        commits (mcause 1, mtval the halfword, mepc the instruction, also a 32-bit instruction
@@ -2276,8 +2278,8 @@ page's values by the test list; the reference model takes them from the design
      - ``ic_refill_err`` (``+ic_beat_err=80100010:8``: next call - uncached 2, traps 2)
      - N S
    * - event counters 10 .. 13 and their inhibit bits
-     - ``ic_events`` (hits at least 3, misses 3, miss cycles at least 3 (``L`` + 2), prefetches
-       2, inhibited 0)
+     - ``ic_events`` (hits at least 3, misses 3, miss cycles at least 3 x (``L`` + 2) = 36,
+       prefetches 2, inhibited 0)
      - N S
    * - debug inspection (``IC_SEL``, ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``,
        ``IC_INFO``) of a halted core without a state change: valid, line address, lock, LRU,
@@ -2291,8 +2293,25 @@ page's values by the test list; the reference model takes them from the design
      - ``ic_irq`` (``+test=irq``: the monitor measures all 48 entries and returns)
      - N S
 
-Run state: every program assembles in both configurations and runs on the reference model
-alone (``tb_ref_only``) to its end, except ``ic_refill_err`` (the bus error is the design's),
-``ic_dbg`` (it waits for the debugger) and ``ic_irq`` (it waits for interrupts), which stop as
-``ind_biu_ifault``, the debug and the interrupt programs do there. Against the design they are
-listed failures until the cache is in ``od_dsp_top`` (doc/known_issues.rst).
+Run 2026-12-20 on the tree with the cache in ``od_dsp_top`` (both configurations built with
+``DV_JOBS=3``, each test run as ``make build/dv/run/<cfg>/<test>.result``): the 14 ``ic_*``
+entries of dv/tests/tests.list pass in both configurations except ``ic_hit_pair``, a listed
+failure (cached line pairs are not built, doc/known_issues.rst): npu-control 13 of 14,
+sensor-hub 13 of 14. Figures (npu-control / sensor-hub where they differ):
+
+* ``ic_csr`` 0, 0, 0, 0; ``ic_hit`` 0, 0, cold pass 25 / 22 (limit at least 4);
+  ``ic_hit_pair`` 1 / 2 (limit 0; the later pass 0);
+* ``ic_miss`` and ``ic_miss_lat20`` 2, 2, 2, 0; ``ic_nc`` 0, 0, 0, 4 (limit at least 1);
+  ``ic_lock`` 0, 0, 0, 2, 2; ``ic_alloc`` 2, 2, 2, 0; ``ic_prefetch`` 0, 0, 2, 1;
+* ``ic_parity`` 0, 3, 17, 1, 0, 0, 19, 0; ``ic_refill_err`` 2, 2; ``ic_events`` hits 3 / 8
+  (limit at least 3), 3, 36, 2, 0;
+* ``ic_dbg`` 0 (97 APB transfers, the debug predictor's checks included); ``ic_irq`` 48 entries
+  and 48 returns, every entry held to 12 (worst 7), returns worst 6.
+
+The first release's tests that the cache's registers, window and port touch pass in both
+configurations on the same builds: ``csr_basic``, ``dbg_err``, ``dbg_regs``, ``dbg_random``,
+``umode``, ``irq_regs``, ``ind_biu``, ``ind_biu_ifault``, ``axi_ldst``, ``cov_counter_write``
+and ``fir_axi`` (npu-control) / ``fir_axi_sensor`` (sensor-hub). The whole top-level suite on
+that tree (``make -j4 DV_JOBS=3 dv-test``, both configurations, 472 runs: npu-control 243,
+sensor-hub 229): 469 passed, 0 failed, 3 listed failures (``ctrl_ipc_asm`` npu-control,
+``ic_hit_pair`` in both).
