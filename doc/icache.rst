@@ -4,15 +4,15 @@ Instruction cache
 This page is the specification and microarchitecture of ``rtl/icache``: the instruction cache
 ``od_icache`` with its arrays (``od_icache_arrays``), its line-fill buffers and bus side
 (``od_icache_fill``), its request queue and lookup control (``od_icache_ctrl``) and its registers
-(``od_icache_regs``). ``rtl/icache/icache.f`` lists the files. The cache sits between the fetch
+(``od_icache_regs``), and ``od_icache_port``, which shares the BIU's fetch port between the cache
+and fetch's uncached reads in ``od_dsp_top``. ``rtl/icache/icache.f`` lists the files. The cache sits between the fetch
 unit's line-request interface (doc/fetch.rst) and the fetch port of the BIU (doc/biu.rst); ITCM
 fetches never reach it. Types are in ``rtl/pkg/od_pkg.sv``.
 
-State of this tree: the unit and its unit bench (``dv/unit/icache``, doc/unit_tb_icache.rst) and
-the BIU's line fills are built; the cache is not yet instantiated in ``od_dsp_top``, so fetches
-outside the ITCM still go to the BIU uncached (doc/fetch.rst), the CSRs of this page read as
-unimplemented, and the sections on fetch, the core, debug and the top level describe wiring
-that is not in this tree (doc/known_issues.rst, Features not built).
+The cache runs in ``od_dsp_top`` in both shipped configurations (section Integration in
+od_dsp_top). Its reset state is disabled (``odicctl.EN`` = 0): every fetch outside the ITCM is then
+an uncached read with the first release's timing. What is not built is listed in section
+Integration in od_dsp_top and in doc/known_issues.rst (Features not built).
 
 Summary
 -------
@@ -45,16 +45,9 @@ Summary
 * Debug: tag and data inspection through the APB without changing any cache state; a debug write
   through the BIU invalidates the matching line.
 * Events: hits, misses, miss cycles and prefetches (``mhpmcounter10`` to ``mhpmcounter13``).
-* Reset state: disabled (``odicctl.EN`` = 0). A disabled cache passes every fetch to the BIU as
-  an uncached single-beat read, as the first release did (one cycle later, section Bypass).
-
-Implementation state: ``od_icache`` is built and sits in ``od_dsp_top`` between fetch and the BIU
-(fetch's kill, the BIU's line fills, the CSRs as the eighth owner of ``od_csr`` with the refetch on
-write, FENCE.I, the debug-write invalidation). Not wired yet, each listed in doc/known_issues.rst:
-the core-local registers (0x3200 to 0x32FF answer ``err``), the parity report to ``ECCSTAT.CEP``,
-the event counters ``mhpmcounter10`` to ``13``, the debug inspection window, fetch's AXI line
-pairs (a cached target at the last halfword of a fetch line is fetched as a single line) and the
-loop buffer's allocation of cached lines.
+* Reset state: disabled (``odicctl.EN`` = 0). In ``od_dsp_top`` a fetch with the cache disabled
+  or in the non-cacheable window does not enter the unit: fetch sends it to the BIU as an
+  uncached single-beat read with the first release's timing (section Integration in od_dsp_top).
 
 Organization and address split
 ------------------------------
@@ -141,12 +134,15 @@ BIU side (the fetch port of doc/biu.rst), ``od_pkg::od_line_req_t`` (with its ``
 
 Other ports: ``fencei_i`` (a FENCE.I commits; pulse), ``csr_rd_i``/``csr_rd_o`` and ``csr_wr_i``
 (the CSR bus of ``od_pkg``, machine CSRs 0x7C8 to 0x7CD), ``reg_req_i`` with
-``reg_mapped_o``/``reg_rdata_o`` (core-local registers 0x3200 to 0x32FF, the register port of the
-interrupt controller's decode; ``reg_req_i.addr`` is the full address, ``Cfg.periph_base`` +
-0x3200 + offset; both answers are combinational in the request's cycle), ``dbg_rd_i``/``dbg_rd_o``
-(inspection), ``dbg_inval_i``/``dbg_inval_cl_i`` (a debug write granted by the BIU, and its line
-address), ``perr_o`` (one cycle per parity event, to ``od_tcm_ecc``; section Parity errors),
-``evt_o`` (hit, miss, miss cycle, prefetch; one bit each per cycle).
+``reg_mapped_o`` and ``reg_rdata_o`` (core-local registers 0x3200 to 0x32FF: the interrupt
+controller's register request; ``reg_req_i.addr`` is the full address, ``Cfg.periph_base`` +
+0x3200 + offset; the decode and the read data are combinational in the request's cycle and
+registered by ``od_irq_regs``), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i`` with
+``dbg_inval_cl_i`` (a debug write granted by the BIU, its line), ``perr_o`` (one cycle per parity
+event, to ``od_tcm_ecc``; section Parity errors), ``evt_o`` (hit, miss, miss cycle, prefetch; one
+bit each per cycle), ``route_en_o`` and ``route_nc_o`` (``odicctl.EN`` and the non-cacheable
+window, registers, for fetch's class of a line). ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot
+select and the RAM address in their own cycle: they come from registers at their source.
 
 Request queue and lookup
 ------------------------
@@ -227,8 +223,8 @@ cycle       event
 A hit's line is written in cycle 1, a miss's in cycle ``4 + L``: the fixed part of the miss cost is
 3 cycles, **miss cost = L + 3 cycles**. With a busy bus the cost grows by the wait for a read
 credit and for earlier beats of the same ID (every fetch-port read uses ID 0 and is answered in
-order). The figure is measured by the top-level cache tests of doc/testplan.rst (not yet run:
-integration pending).
+order). The figure is measured by the top-level cache tests of doc/testplan.rst (run state:
+doc/known_issues.rst).
 
 Line-fill buffers
 -----------------
@@ -357,13 +353,19 @@ compares that bit (reset 0). An address ``a`` is non-cacheable when
 non-cacheable or ``odicctl.EN`` is 0; the class is decided from the registered request address in
 L2 (compare with registers).
 
+In ``od_dsp_top`` a bypass line does not reach the unit: fetch makes the same compare in F1 and
+sends the line to the BIU directly (section Integration in od_dsp_top), with the first release's
+timing. The unit's own bypass path below serves a request that reaches it while its class is
+bypass: in the unit bench, and at the top level only a request that fetch made in the cycle of an
+``odicctl``, ``odicncb`` or ``odicncm`` write, which that write's refetch then discards.
+
 A bypass request is read from the BIU as one single-beat read per part (``burst = 0``) and answered
 when its beats have arrived; its data never enters the arrays or a fill buffer. Bypass reads are
 issued in request order as long as every older entry of the queue is bypass, so a stream of bypass
-fetches keeps several reads in flight, as in the first release: the single read is taken by the
-BIU in the L2 cycle (``t + 1``), one cycle later than the first release's (request to line write:
-``L + 3`` cycles instead of ``L + 2``). Bypass reads the BIU took before a kill are answered by
-the BIU and dropped.
+fetches keeps several reads in flight: the single read is taken by the BIU in the L2 cycle
+(``t + 1``), one cycle later than fetch's direct uncached read (request to line write: ``L + 3``
+cycles instead of ``L + 2``). Bypass reads the BIU took before a kill are answered by the BIU and
+dropped.
 
 Parity errors
 -------------
@@ -415,7 +417,7 @@ executed). Memory with read side effects belongs in the non-cacheable window.
 Debug
 -----
 
-Inspection (debug APB window 0x3000 to 0x37FF, doc/debug.rst): the debugger writes ``IC_SEL`` (way,
+Inspection (debug APB window 0x3400 to 0x3414, doc/debug.rst): the debugger writes ``IC_SEL`` (way,
 set, fetch line) and reads ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``. Each read of one of
 these is one inspection read of the cache (``dbg_rd_i``, from registers of the debug window): the
 L1 slot of the read's cycle (first of priority 1: a fetch lookup in that cycle moves one cycle
@@ -425,12 +427,12 @@ cycles are answered in consecutive cycles, each with its own position. No valid,
 counter state changes.
 
 Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
-grant gives ``dbg_inval_i`` with the address, and the cache performs *invalidate the line of an
-address* (locked ways included) and sets ``noalloc`` in a buffer holding the line. Its tag read
-takes the L1 slot in the cycle of ``dbg_inval_i``, one cycle later for each priority-1 operation
-before it (Request queue and lookup); a fetch request accepted in the cycle of that read or later
-sees the invalidation. Debug writes are not ordered with fetch (doc/debug.rst); a debugger that
-patches cached code halts the core first.
+grant gives ``dbg_inval_i`` with the address in the next cycle, and the cache performs
+*invalidate the line of an address* (locked ways included) and sets ``noalloc`` in a buffer
+holding the line. Its tag read takes the L1 slot in the cycle of ``dbg_inval_i``, one cycle later
+for each priority-1 operation before it (Request queue and lookup); a fetch request accepted in
+the cycle of that read or later sees the invalidation. Debug writes are not ordered with fetch
+(doc/debug.rst); a debugger that patches cached code halts the core first.
 
 Event counters
 --------------
@@ -446,7 +448,10 @@ counter            event                     definition
 ``mhpmcounter13``  ``HPM_IC_PREFETCH``       a prefetch burst issued (next-line or ``odicpf``)
 =================  ========================  ===========================================================
 
-``mcounteren`` and ``mcountinhibit`` gain ``HPM10`` to ``HPM13`` (bits [13:10]).
+``mcounteren`` and ``mcountinhibit`` have a bit for each of these counters (bits [13:10], as
+for ``mhpmcounter3`` to ``9``): an inhibited counter holds, and a user read of ``hpmcounter10``
+to ``13`` is illegal while its ``mcounteren`` bit is 0.
+``mhpmevent10`` to ``13`` read 10 to 13 and ignore writes, as ``mhpmevent3`` to ``9`` do.
 
 Register and CSR map
 --------------------
@@ -489,15 +494,87 @@ Debug APB window (doc/debug.rst):
 =========  ==========  ==========  ===================================================
 offset     name        access      content
 =========  ==========  ==========  ===================================================
-0x3000     IC_SEL      RW          [0] way, [2:1] fetch line, [15:4] set (below Sets)
-0x3004     IC_TAG      R, core     [31:5] line address, [4] stored tag parity, [3] tag
+0x3400     IC_SEL      RW, core    [0] way, [2:1] fetch line, [15:4] set (bits at and
+                                   above log2(Sets) + 4 read 0); reset 0
+0x3404     IC_TAG      R, core     [31:5] line address, [4] stored tag parity, [3] tag
                                    parity error, [2] the way is locked, [1] ``lru`` of
                                    the set, [0] valid
-0x3008     IC_DLO      R, core     data [31:0] of the selected fetch line
-0x300C     IC_DHI      R, core     data [63:32]
-0x3010     IC_DPAR     R, core     [1:0] stored parity of words 1..0, [3:2] parity error
-0x3014     IC_INFO     R           ICINFO
+0x3408     IC_DLO      R, core     data [31:0] of the selected fetch line
+0x340C     IC_DHI      R, core     data [63:32]
+0x3410     IC_DPAR     R, core     [1:0] stored parity of words 1..0, [3:2] parity error
+0x3414     IC_INFO     R, core     ICINFO
 =========  ==========  ==========  ===================================================
+
+Integration in od_dsp_top
+-------------------------
+
+``od_dsp_top`` instantiates ``od_icache`` as ``u_icache`` and ``od_icache_port`` as
+``u_icache_port`` beside ``od_core``; the list below is the whole of the wiring.
+
+* **Class of a fetch.** Fetch (doc/fetch.rst, Source of the line) classes every F1 line of AXI
+  space as *uncached* when ``odicctl.EN`` is 0 or the line is in the non-cacheable window (the
+  compare of section Non-cacheable window and bypass, on ``f1_addr`` in F1, with the registers
+  ``od_icache`` gives on ``route_en_o`` and ``route_nc_o``), else as *cached*. An uncached line is requested on fetch's
+  ``line_req_o`` and goes to the BIU's fetch port through ``od_icache_port``: the same single-beat
+  read, taken in the same cycle and answered with the same latency as in the first release; it
+  never enters the unit. A cached line is requested on fetch's ``ic_req_o`` (the unit's
+  ``req_i``, always accepted) and answered on ``rsp_o``. ``ic_req_o.pair`` is 0 in this tree:
+  cached lines are never paired (below).
+* **Order at fetch.** Fetch makes an AXI-space request of one class only while no request of the
+  other class is live (as an ITCM line waits for every live AXI-space line), so the responses of
+  the two paths never overtake each other. A redirect (``kill_f2``, the unit's ``kill_i``)
+  discards the cached requests in the unit, which answers none of them after that cycle; the
+  responses of killed uncached requests still arrive from the BIU and fetch drops them by
+  counting as in the first release. Both classes count in fetch's limit of
+  ``Cfg.axim_rd_outstanding`` outstanding requests.
+* **The BIU's fetch port** (``od_icache_port``). It holds ``own_q`` (whose reads are outstanding:
+  fetch or the unit; reset fetch) and ``beats_q`` (R beats still to come for them: a single read
+  counts 1, a burst 4; a response counts down). When ``beats_q`` is 0 the port is free: the
+  unit's ``fill_req_o`` is passed to the BIU when it is valid, else fetch's uncached request.
+  While ``beats_q`` is not 0 only the owner's requests are passed; the unit's ``fill_req_o``
+  waiting for the port holds fetch's uncached requests (the unit goes first when the port is
+  free). The select is a function of registers only (``own_q``, ``beats_q``, the registered
+  ``fill_req_o.valid``); ``own_q`` takes the requester of every taken request; every response
+  goes to ``own_q``. With the cache disabled and no ``odicpf`` write, the unit never requests and
+  fetch's uncached reads have the first release's timing in every cycle; with the cache enabled,
+  an uncached read waits only while reads of the unit are outstanding or requested.
+* **Cached timing at fetch.** A hit is written to the fetch queue at the end of F2, as an ITCM
+  line; a miss ``L + 3`` cycles later (section Miss sequence). An ITCM line after a live cached
+  line waits for its answer (one cycle after a hit), as after any AXI-space line.
+* **CSRs.** ``od_icache`` is the eighth owner of ``od_csr``'s read merge: ``od_core`` gives its E1
+  CSR read request (instructions and the debugger's CSR window alike) on ``ic_csr_rd_o`` and
+  takes the unit's answer on ``ic_csr_rd_i``; ``ic_csr_wr_o`` is the W write broadcast. A
+  committed CSR instruction that writes 0x7C8 to 0x7CD refetches its successor (``od_core_wb``,
+  as a PMP write; section Maintenance operations). 0x7CE and 0x7CF have no owner and are
+  illegal; every number is illegal in user mode (machine range).
+* **FENCE.I.** ``fencei_i`` is ``od_core``'s ``ic_fencei_o``: the cycle a FENCE.I commits in W
+  (``w``); the unlocked lines are invalid from ``w + 1`` (as an ``odicinva`` write) and the
+  FENCE.I refetch reaches F1 in ``w + 1``.
+* **Core-local registers.** ``reg_req_i`` is the interrupt controller's register request; the
+  cache decodes its own registers (``reg_mapped_o``, the offsets of the map below) and
+  ``od_irq_regs`` takes that decode as one more register select (``ic_mapped_i``), registers
+  ``reg_rdata_o`` with the other registers' responses (one cycle, as every core-local register)
+  and answers ``err`` for every other offset of 0x3200 to 0x32FF. The cache takes writes from the
+  request itself.
+* **Parity report.** ``perr_o`` goes to ``od_tcm_ecc`` (``ic_perr_i``): each cycle with
+  ``perr_o`` sets ``ECCSTAT.CEP`` (the ECCCE interrupt source) in the next cycle, as a corrected
+  TCM word does; it changes neither the TCM counters nor the TCM error record (the cache has its
+  own, ``ICPERRCNT`` and ``ICPREC``).
+* **Events.** ``evt_o`` enters ``od_core`` (``ic_evt_i``) and is registered with the other event
+  pulses (``od_core_cs``); ``od_csr`` counts it as ``mhpmcounter10`` (hit), ``11`` (miss),
+  ``12`` (miss cycle) and ``13`` (prefetch), one per cycle, the counter changing at the end of the
+  cycle after its event.
+* **Debug write.** A BIU debug write (``od_dbg``'s BIU port, ``we`` set) granted by the BIU in
+  cycle ``g`` is ``dbg_inval_i`` in ``g + 1`` with ``dbg_inval_cl_i = addr[31:5]`` (both
+  registered in ``od_dsp_top``); ``dbg_rd_i`` comes from registers of ``od_dbg_access``.
+* **Debug inspection.** ``od_dbg`` (core-clock side, ``od_dbg_access``) holds ``IC_SEL`` and
+  drives ``dbg_rd_i`` for one cycle per APB read of ``IC_TAG``, ``IC_DLO``, ``IC_DHI`` or
+  ``IC_DPAR`` and takes the answer from ``dbg_rd_o`` (doc/debug.rst, the window 0x3400 to
+  0x3414).
+* **Not built** (each in doc/known_issues.rst): fetch's line pairs for cached lines (a cached
+  32-bit instruction at the last halfword of a fetch line waits for the next line: a redirect to
+  it costs one cycle more than the figures of the summary; the pair path of the unit is unused);
+  the loop buffer's allocation of cached lines (section Loop buffer).
 
 Interrupt bound
 ---------------
@@ -512,14 +589,20 @@ misses of the interrupted code do not delay the handler's lookups; their fills t
 when no lookup needs it, except a fill that has waited eight cycles, which can move two of the
 handler's lookups by one cycle each. The bound therefore holds, without further condition, when
 the interrupted code also runs from the ITCM, a locked way or uncached (none of them starts a
-fill: a prefetch is issued only with a demand miss).
+fill: a prefetch is issued only with a demand miss). In this tree cached lines are not paired
+(section Integration in od_dsp_top): a handler in a locked way whose first instruction is a
+32-bit instruction in the last halfword of a fetch line enters one cycle later than the same
+handler in the ITCM. A handler uncached or non-cacheable also waits for the BIU's fetch port
+while reads of the cache are outstanding there (od_icache_port).
 
 Loop buffer
 -----------
 
-The loop buffer stays in front of the cache (doc/loop_buffer.rst): it holds loop bodies fetched
-through the cache as it holds ITCM ones, and a loop running from it issues no cache request.
-(Fetch-side change, doc/fetch.rst; not wired yet.)
+The loop buffer stays in front of the cache (doc/loop_buffer.rst): fetch looks it up before any
+source, and a loop running from it issues no cache request. In this tree it allocates ITCM lines
+only (the first release's rule): a cached line is never allocated, so a loop in cached code is
+fetched from the cache on every pass (hits: one line per cycle, the ITCM's rate) and loop-buffer
+locking does not apply to it (doc/known_issues.rst).
 
 Timing
 ------

@@ -11,20 +11,46 @@ Features not built
 =====================================  ========================================================
 feature                                state and reason
 =====================================  ========================================================
-instruction cache (next release)       the unit is built (``rtl/icache``, doc/icache.rst) with
-                                       its unit bench (``dv/unit/icache``) and the BIU's 4-beat
-                                       line fills, but it is not instantiated in
-                                       ``od_dsp_top``: fetches outside the ITCM go to the BIU
-                                       uncached as in the first release. Its wiring (fetch,
-                                       core, CSRs, debug, FENCE.I, top) was built beside this
-                                       tree and not taken, because it made every uncached
-                                       fetch one cycle slower than the first release and no
-                                       top-level program had run through line fills. The unit
-                                       bench passes all 80 of its seeds (40 per
-                                       configuration; below). Not in lint,
-                                       elab, coverage, formal or mutants (not instantiated;
-                                       Verilator builds it with assertions in its bench);
-                                       the reference model does not know its CSRs
+instruction cache (next release):      in ``od_dsp_top`` in both configurations
+cached line pairs                      (doc/icache.rst, Integration in od_dsp_top), but fetch
+                                       never pairs a cached line: a cached 32-bit instruction
+                                       at the last halfword of a fetch line waits for the next
+                                       line, so a redirect to it costs one cycle more than the
+                                       page's summary figures (3-cycle mispredict, 0-bubble
+                                       taken branch) and a handler in a locked way starting so
+                                       enters one cycle later. Reason: the second line of an
+                                       ITCM pair is PMP-checked by the F1 check of the next
+                                       cycle, which only holds for a line written in F2; a
+                                       cached pair answered after F2 (a miss) needs its own
+                                       check of the second line, not built. The unit's pair
+                                       path is unused at the top level
+instruction cache: loop buffer         the loop buffer allocates ITCM lines only: a loop in
+                                       cached code is fetched from the cache on every pass
+                                       (hits at one line per cycle) and loop-buffer locking
+                                       does not apply to it. Reason: allocation takes the bank
+                                       data of the F2 line; a cached line's data comes with the
+                                       cache's answer (after F2 on a miss), and a buffer hit
+                                       would have to suppress the cache request, not built
+instruction cache: verification        run 2026-12-20, each test alone (``make`` of its
+                                       ``.result`` file; both configurations built with
+                                       ``DV_JOBS=3``): the 14 ``ic_*`` tests of
+                                       doc/testplan.rst, Instruction cache, pass in both
+                                       configurations except ``ic_hit_pair`` (failing tests
+                                       below): npu-control 13 of 14, sensor-hub 13 of 14;
+                                       they cover the CSRs and core-local registers, hits at
+                                       the ITCM's timing, the miss cost ``L + 3`` at ``L`` = 10
+                                       and 20, the non-cacheable window, way locking, the
+                                       allocation mask, ``odicpf`` and next-line prefetch,
+                                       parity injection, refill errors, the event counters,
+                                       the debug window (0x3400 to 0x3414) and the interrupt
+                                       bound for a handler in a locked way (48 entries, worst
+                                       7). Not run at the top level: a debug write's
+                                       invalidation, a parity error in a locked way, the
+                                       prefetch's parity clearing, the cache under AXI-slave
+                                       or debug traffic and random code from AXI space; no
+                                       covergroup samples the cache; the reference model takes
+                                       the cache's status values from the design
+                                       (doc/refmodel.rst)
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
@@ -50,7 +76,7 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) with the hold
                                        budget at the ports (minimum delays) has a passing
-                                       layout of 6 of its 24 units, met at WC and BC with no
+                                       layout of 6 of its 26 units, met at WC and BC with no
                                        DRC (``od_rst_sync``, ``od_branch_file``, ``od_biu``,
                                        ``od_pmp``, ``od_csr``, ``od_mac``; doc/timing.rst,
                                        Layout); the layouts of
@@ -91,6 +117,11 @@ ctrl_ipc_asm          npu      table-driven control code in assembly with thread
                                follows from a class-table load and no branch, so the path
                                history tells only the state, not the input class; 1.1 needs
                                fewer interlock cycles as well
+ic_hit_pair           npu,     cached line pairs are not built (Features not built): a loop
+                      sensor   body whose first instruction is a 32-bit instruction at the last
+                               halfword of a cached fetch line is slower than from the ITCM:
+                               cached - ITCM 1 (npu-control) and 2 (sensor-hub), the page's
+                               figure 0 (doc/icache.rst, Summary); the later cached pass 0
 ====================  =======  ==================================================================
 
 Instruction-cache unit bench
@@ -108,12 +139,29 @@ Open points of the unit:
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first
   and the second address follows (two bursts), as the page now says.
 * ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
-  the page requires them to come from registers at their source (the top-level wiring must).
+  the page requires them to come from registers at their source; in ``od_dsp_top`` both do
+  (``od_dbg_access``'s state and ``IC_SEL``; the debug-write command registered at the top).
 
 Reading of the page that the bench applies (not design failures): a pair with one part from the
 arrays and one from a fill buffer answers in its beat's cycle or the next (the NEW/LOOK rounds
 of the lookup; the page's "looks up every cycle" cannot hold with the rounds); a kill in a
 miss's L2 cycle is not driven (the page does not say whether the fill starts).
+
+Instruction cache at the top level
+----------------------------------
+
+Run of this tree, both configurations built with ``DV_JOBS=2``; each program compared with the
+same program on the tree before the cache was wired in (cycle counts of the ``SUMMARY`` line):
+npu-control 26 tests (``rv32i_alu``, ``loop_fir``, ``irq_latency``, ``csr_basic``, ``umode``,
+``axi_ldst``, ``ind_biu``, ``ind_biu_slow``, ``ind_biu_fast``, ``ind_biu_reset``,
+``ind_biu_ifault``, ``ind_biu_reset_wr``, ``ind_hwloop``, ``ind_hwloop_axi_slow``, ``pmp_fetch``,
+``pmp_irq``, ``cov_ifetch_region``, ``cov_counter_write``, ``dbg_err``, ``dbg_mem``, ``dbg_regs``,
+``dbg_lb_inspect``, ``irq_regs``, ``ecc_axi``, ``exceptions``, ``fir_axi``) and sensor-hub 25 (the
+same without ``loop_fir``, ``fir_axi_sensor`` for ``fir_axi``) pass with the same cycle counts:
+with the cache disabled, uncached fetch has the first release's timing. The ``ic_*`` tests
+enable the cache (Features not built, instruction cache: verification). The unit benches
+``irq``, ``debug``, ``icache``, ``icache_smoke``, ``pmp``, ``trap``, ``biu`` and ``tcm`` pass;
+the BIU read-side proofs ``rd_out1`` to ``rd_out8`` pass with the line-fill environment.
 
 Targets not met or not measured
 -------------------------------

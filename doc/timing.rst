@@ -548,8 +548,8 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        RAM outputs into the fill buffers' state (the miss and next-line decisions) from +1100.1.
        The sensor-hub run has the prefetch tests' tag-parity clears, the single read withdrawn
        in a kill cycle and the next-line decision in the miss's cycle; the npu-control figure
-       was not measured with them. Not instantiated in ``od_dsp_top`` yet: not timed in a
-       whole-design run. Most cells are the flop tag arrays and the per-set valid and LRU updates
+       was not measured with them. ``od_icache_port`` and fetch's class compare (the
+       non-cacheable window on ``f1_addr``) are not synthesized as units. Most cells are the flop tag arrays and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511
      -

@@ -14,7 +14,8 @@
 //                          access, a debug reset across an EBREAK halt, halt on reset, TCM
 //                          partial writes and AXI-space reads); skew, skew_trace (the first
 //                          operation or trace access after each reset with one synchronizer
-//                          bit late, +sync_skew=NAME)
+//                          bit late, +sync_skew=NAME); ic_inspect (instruction-cache tag and
+//                          data inspection without a state change)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -63,6 +64,11 @@ class od_test_dbg extends od_test_base;
       end
       "ecc": begin
         od_test_dbg_ecc s;
+        s = new();
+        return s;
+      end
+      "ic_inspect": begin
+        od_test_dbg_ic_inspect s;
         s = new();
         return s;
       end
