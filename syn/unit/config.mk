@@ -40,5 +40,9 @@ OD_PNR_UTIL_od_pnr_itcm_arb = 25
 # od_core_wb (the W stage: both slots' records in and the retire records out, 5,221 ports): at
 # 40 % its die perimeter is 343.8 um where the pins need 501.2 um (PPL-0024); 15 % gives 561 um
 OD_PNR_UTIL_od_core_wb = 15
+# od_core_dbg (1,017 ports for a few hundred cells) and od_core_ex (3,977 ports): at 40 % the die
+# perimeters are 68.4 um and 348.7 um where the pins need 97.6 um and 381.8 um (PPL-0024)
+OD_PNR_UTIL_od_core_dbg = 15
+OD_PNR_UTIL_od_core_ex = 30
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
