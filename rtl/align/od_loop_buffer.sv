@@ -322,11 +322,17 @@ module od_loop_buffer #(
   end
 
   // The commit lines are registered: the lock at commit is applied in the next cycle, away from
-  // the W commit decision.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned k = 0; k < 2; k++) begin
-      if (cm_valid_i[k]) begin
-        cm_line_q[k] <= cm_line_i[k];
+  // the W commit decision. They index the lock-bit update (qualified by cm_valid_q), so they are
+  // reset like control state: the lock bits' next state then never depends on an unknown line,
+  // also where a netlist does not simplify the qualification away.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cm_line_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (cm_valid_i[k]) begin
+          cm_line_q[k] <= cm_line_i[k];
+        end
       end
     end
   end

@@ -3,8 +3,10 @@
 
 Reads the netlist's top ports and its TCM macro instances, and the program's per-region images
 (elf2img.py: one 32-bit word per line, '@' word indices relative to the region base). Writes into
-OUTDIR one $readmemh file per macro with its full contents (program words, zero elsewhere and in
-the bits above the data, as the RTL bench's backdoor loads them) and od_gls_load.vh: the port
+OUTDIR one $readmemh file per macro with its full contents (program words, zero elsewhere, each
+32-bit word as its 39-bit SECDED code word {c[6:0], d} of doc/tcm.rst, ECC, and an ITCM line as
+{code word of [63:32], code word of [31:0]}, as the RTL bench's backdoor loads them; zero in the
+bits above) and od_gls_load.vh: the port
 widths as OD_GLS_W_<port> and the task load_tcms that reads those files into the macro models.
 
 The mapping follows the RTL: od_dsp_top.g_<tcm>[b].u_bank.u_ram is bank b of a TCM; ITCM banks
@@ -29,6 +31,19 @@ PORT_RE = re.compile(r'^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(
 MACRO_RE = re.compile(r'^\s*(fakeram7_(\d+)x(\d+))\s+(\\\S+|\w+)\s*\(')
 INST_RE = re.compile(r'^\\?(g_itcm|g_xdtcm|g_ydtcm)\[(\d+)\]\.u_bank\.u_ram\.g_macro\.'
                      r'g_row\[(\d+)\]\.g_col\[(\d+)\]\.g_cell\.u_macro$')
+
+
+# (39,32) SECDED of doc/tcm.rst, ECC: data bit j has the j-th weight-3 7-bit column
+ECC_COLS = [v for v in range(128) if bin(v).count('1') == 3][:32]
+
+
+def ecc_word(d):
+    """Code word {c[6:0], d[31:0]} of a 32-bit data word."""
+    c = 0
+    for j in range(32):
+        if (d >> j) & 1:
+            c ^= ECC_COLS[j]
+    return (c << 32) | d
 
 
 def read_netlist(path):
@@ -100,8 +115,8 @@ def main():
 
         def unit_value(u, img=img, data_w=data_w):
             if data_w == 32:
-                return img.get(u, 0)
-            return img.get(2 * u, 0) | (img.get(2 * u + 1, 0) << 32)
+                return ecc_word(img.get(u, 0))
+            return ecc_word(img.get(2 * u, 0)) | (ecc_word(img.get(2 * u + 1, 0)) << 39)
 
         covered = {}
         for mtype, depth, width, inst in macros:
@@ -116,14 +131,14 @@ def main():
                 value = unit_value(unit) if unit < units else 0
                 tile = (value >> (col * width)) & ((1 << width) - 1)
                 lines.append(f'{tile:0{(width + 3) // 4}x}')
-                if unit < units and col * width < data_w:
+                if unit < units and col * width < (39 if data_w == 32 else 78):
                     covered[(unit, col)] = True
             fname = f'{name}_b{bank}_r{row}_c{col}.hex'
             with open(os.path.join(args.outdir, fname), 'w') as f:
                 f.write('\n'.join(lines) + '\n')
             loads.append((os.path.abspath(os.path.join(args.outdir, fname)), inst))
         widths = {w for _, _, w, i in macros if gen in i}
-        need = -(-data_w // min(widths)) if len(widths) == 1 else 0
+        need = -(-(39 if data_w == 32 else 78) // min(widths)) if len(widths) == 1 else 0
         if need == 0 or len(covered) != units * need:
             sys.exit(f'{args.netlist}: the {name} macros do not cover its {units} '
                      f'{"lines" if data_w == 64 else "words"} ({len(covered)} unit-columns)')

@@ -9,13 +9,14 @@
 //   [10]    APB: pready
 //   [13:11] status: sleep_o, halted_o, bus_err_o
 //   [15:14] retire trace: valid of slot 0 and slot 1
+//   [16]    trace port: trace_o.valid
 // store_o[s]: slot s retires a committed store (valid, not trapped, not predicated off) to
 // store_addr_o[s] with store_wdata_o[s].
 // Latency: combinational. Handshakes: none. Verification only, never synthesized into the block.
 module od_gls_ports
   import od_pkg::*;
 #(
-    localparam int unsigned CtrlW = 16
+    localparam int unsigned CtrlW = 17
 ) (
     // Outputs of the netlist
     input  od_axi_pkg::mst_req_t                axim_req_i,
@@ -25,6 +26,7 @@ module od_gls_ports
     input  logic                                halted_i,
     input  logic                                bus_err_i,
     input  od_retire_bundle_t                   retire_i,
+    input  od_trace_port_t                      trace_i,
     // Control outputs
     output logic                 [   CtrlW-1:0] ctrl_o,
     // Committed stores of the two slots
@@ -53,6 +55,7 @@ module od_gls_ports
   assign ctrl_o[13] = bus_err_i;
   assign ctrl_o[14] = retire_i[0].valid;
   assign ctrl_o[15] = retire_i[1].valid;
+  assign ctrl_o[16] = trace_i.valid;
 
   for (genvar s = 0; s < NUM_SLOT; s++) begin : g_slot
     assign store_o[s] = retire_i[s].valid && !retire_i[s].trap && !retire_i[s].pred_off &&

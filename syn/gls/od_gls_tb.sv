@@ -15,7 +15,7 @@ module od_gls_tb;
   // Port widths of the netlist and the task load_tcms (written by gls_prep.py)
   `include "od_gls_load.vh"
 
-  localparam integer CtrlW = 16;
+  localparam integer CtrlW = 17;
   localparam integer NumSlot = 2;
   localparam real ClkHalf = 1.25;  // core clock 400 MHz
   localparam real DbgHalf = 5.0;  // debug clock 100 MHz
@@ -42,6 +42,7 @@ module od_gls_tb;
   wire                            sleep;
   wire                            halted;
   wire                            bus_err;
+  wire [    `OD_GLS_W_trace_o-1:0] trace;
 
   wire [               CtrlW-1:0] ctrl;
   wire [             NumSlot-1:0] store;
@@ -78,7 +79,9 @@ module od_gls_tb;
       .sleep_o    (sleep),
       .halted_o   (halted),
       .bus_err_o  (bus_err),
-      .retire_o   (retire)
+      .retire_o   (retire),
+      .trace_o    (trace),
+      .trace_ready_i(1'b1)
   );
 
   od_gls_ports u_ports (
@@ -89,6 +92,7 @@ module od_gls_tb;
       .halted_i     (halted),
       .bus_err_i    (bus_err),
       .retire_i     (retire),
+      .trace_i      (trace),
       .ctrl_o       (ctrl),
       .store_o      (store),
       .store_addr_o (store_addr),
@@ -114,6 +118,7 @@ module od_gls_tb;
       13:      ctrl_name = "bus_err_o";
       14:      ctrl_name = "retire[0] valid";
       15:      ctrl_name = "retire[1] valid";
+      16:      ctrl_name = "trace_o valid";
       default: ctrl_name = "?";
     endcase
   endfunction
