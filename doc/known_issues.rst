@@ -74,29 +74,17 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        change other than a loop's own decrement, so back edges
                                        and fall-throughs follow from the program and cost no
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
-layout                                 ``make pnr`` (sensor-hub, unit by unit) with the hold
-                                       budget at the ports (minimum delays) has a passing
-                                       layout of 6 of its 26 units, met at WC and BC with no
-                                       DRC (``od_rst_sync``, ``od_branch_file``, ``od_biu``,
-                                       ``od_pmp``, ``od_csr``, ``od_mac``; doc/timing.rst,
-                                       Layout); the layouts of
-                                       ``od_trap``, ``od_tcm_bank`` and ``od_pnr_itcm_bank``
-                                       were made with the earlier port constraints, and the
-                                       ITCM bank and arbiter, ``od_dbg``, ``od_trace`` and the
-                                       retire path changed since; the others have no result: a
-                                       flow takes one to several hours per unit on the shared
-                                       machine (``od_trap`` was killed by the out-of-memory
-                                       handler in detailed routing, ``od_irq_ctrl`` and
-                                       ``od_axi_slave`` stopped;
-                                       ``od_core_fp``, ``od_lsu`` stopped unfinished in an
-                                       earlier session), ``od_lsu`` needs its sub-modules
-                                       laid out, ``od_retire_port`` failed twice (IO placement
-                                       at 40 % utilization, the resizer's buffer limit in the
-                                       clock tree at 8 %), ``od_trace`` (48,000 cells) is new,
-                                       and the release check is not passed. The combinational
-                                       glue of the core's wrapper levels (``od_core``,
-                                       ``od_core_front``, ``od_core_exec``, ``od_core_cs``) and
-                                       the gates of ``od_dsp_top`` are in no laid-out unit
+layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
+                                       of the 26 units, 11 are routed with no DRC and setup and
+                                       hold met at WC and BC on their current RTL;
+                                       ``od_tcm_arb`` (-1.1 ps) and ``od_pnr_itcm_arb``
+                                       (-52.7 ps), port to port from the debug request, and
+                                       ``od_core_fp`` (-171.9 ps, the BF16 E1 input path) fail
+                                       setup at WC; 12 have no result of their current RTL
+                                       (running, queued, or never laid out: ``od_retire_port``
+                                       failed twice, ``od_lsu`` and ``od_trace`` are to be laid
+                                       out as sub-modules); the glue between the units is in no
+                                       layout (doc/timing.rst, Layout)
 =====================================  ========================================================
 
 Failing tests
@@ -221,21 +209,18 @@ core slowed <= 10 %                                ``<build>/run/npu/<test>.resu
                                                    per cycle, no slowdown. A design that
                                                    faults halfword-aligned DTCM loads fails
                                                    both tests and ``dsp_ld32``
-400 MHz at the ASAP7 slow corner                   not shown after layout (``make pnr``, WC
-                                                   and BC, setup and hold: only the units of
-                                                   doc/timing.rst, Layout). The last
-                                                   whole-design synthesis that finished,
-                                                   ``make synth CFG=sensor`` of ``ed87e5e``
-                                                   (the ``ecc_init_i`` register, the trace
-                                                   encoder; before the RTL mends of 2026-12-20
-                                                   in the debug unit, the trace encoder, the
-                                                   ITCM bank and the retire record), meets it:
-                                                   +2.0 ps (``boot_addr_i`` into the fetch
-                                                   PC), register to register +56.1 ps
-                                                   (doc/timing.rst, Whole design). The tree
-                                                   with those mends has no figure (its run
-                                                   stopped unfinished); the last npu-control
-                                                   run is of the first-release merge
+400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks,
+                                                   no wires) ``make synth`` of ``09ff392``
+                                                   meets it in both configurations (sensor-hub
+                                                   +54.4 ps, npu-control +46.3 ps);
+                                                   ``63be556``, with the instruction cache,
+                                                   has no figure yet (running). After layout
+                                                   (``make pnr``) three units miss it at WC
+                                                   (``od_tcm_arb`` -1.1 ps,
+                                                   ``od_pnr_itcm_arb`` -52.7 ps,
+                                                   ``od_core_fp`` -171.9 ps) and 12 have no
+                                                   result of their current RTL
+                                                   (doc/timing.rst, Whole design and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
 leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
 known                                              in 1,075 cycles, every control output

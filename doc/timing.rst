@@ -61,7 +61,7 @@ a shared machine; each uses ``SYN_NUM_CORES`` (2) threads.
 ``make pnr [CFG=sensor] [UNIT=<module>] [SYN_PNR_WHOLE=1]``
     The release check: ORFS to a routed layout (``finish``), then setup and hold at WC and BC
     with propagated clocks and extracted parasitics; fails on a router DRC violation or a negative
-    setup or hold slack at either corner. The sensor-hub top synthesizes to about 212,000 cells,
+    setup or hold slack at either corner. The sensor-hub top synthesizes to about 287,000 cells,
     past the 40,000 for which the requirement allows a whole-block layout, so by default
     ``make pnr`` takes the units of ``SYN_PNR_UNITS`` one by one with ``syn/unit/config.mk`` and
     ``syn/od_unit.sdc`` (a repeated unit once), the ports with the 30 % budget of
@@ -82,9 +82,10 @@ a shared machine; each uses ``SYN_NUM_CORES`` (2) threads.
     macro models of ``syn/gls`` (the bench's macro models of ``dv/macros`` need class support
     Icarus lacks). Every flop starts unknown (X); both resets are asserted from time 0, the TCM
     macros are loaded after eight clock edges with the program images of the top-level test
-    (default ``rv32i_alu``; zero elsewhere, as the RTL bench loads them), and the resets are
-    released. From the release on, every control output (the valid and ready bits of both AXI
-    ports, ``pready``, ``sleep_o``, ``halted_o``, ``bus_err_o`` and the two retire valid bits;
+    (default ``rv32i_alu``) as SECDED code words (doc/tcm.rst; zero elsewhere, as the RTL bench
+    loads them), and the resets are released. From the release on, every control output (the
+    valid and ready bits of both AXI ports, ``pready``, ``sleep_o``, ``halted_o``,
+    ``bus_err_o``, the two retire valid bits and the trace port's valid;
     ``syn/gls/od_gls_ports.sv``) is checked at every falling clock edge; one unknown bit fails.
     The test passes as on the RTL bench, by the program's store of 1 to ``tohost`` (read from
     the retire trace port) within the test's cycle limit of ``dv/tests/tests.list``; the AXI,
@@ -96,9 +97,8 @@ Flow settings
 
 * ORFS on the ``asap7`` platform, RVT cells, ``SYN_HDL_FRONTEND = slang`` with ``OD_ASAP7_MACROS``
   defined, so ``od_ram_1p`` tiles arrays above 4,096 bits onto the fakeram7 macros. The macro
-  lists are ``syn/npu/macros.mk`` (24 x ``fakeram7_2048x39``) and ``syn/sensor/macros.mk``
-  (16 x ``fakeram7_128x64``, 8 x ``fakeram7_256x32``); a macro missing from the list stops
-  synthesis.
+  lists are ``syn/npu/macros.mk`` and ``syn/sensor/macros.mk`` (each macro type of the
+  configuration and its count); a macro missing from the list stops synthesis.
 * Flat synthesis, ``SYNTH_ARGS = -noabc`` with the flow's Kogge-Stone carry map and no ASAP7
   adder-cell map, ABC mapping at the slow corner with a 2,500 ps target. The configuration struct
   is passed as a top-level parameter (``VERILOG_TOP_PARAMS = Cfg od_pkg::OD_CFG_...``).
@@ -113,15 +113,15 @@ Flow settings
   worst slack and the path tables, not under "to flops" or "to latches".
 * Hold repair keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``, ``syn/common.mk``): the flow
   repairs hold on estimated parasitics, and the extracted wires of the routed layout moved the
-  fast-corner hold slack of ``od_tcm_bank`` from zero to -1.4 ps.
+  fast-corner hold slack of ``od_tcm_bank`` from zero to -1.4 ps. Setup repair keeps the same
+  margin (``SETUP_SLACK_MARGIN``).
 * Hold repair may insert buffers up to 60 % of the design's instances (``syn/od_repair.tcl``,
   sourced before the repair of the clock-tree and global-route steps): the ports' hold budget
   ("Constraint file") needs a delay buffer on most input-to-flop paths of a unit with many ports,
   and the resizer's default cap of 20 % stopped the repair of ``od_branch_file`` and ``od_trap``
   (RSZ-0060, 425 buffers on 1,966 cells in ``od_branch_file``).
 * Layout of a unit (``syn/unit/config.mk``): core utilization 40 %, placement density 0.60;
-  ``od_rst_sync`` (a few cells) gets 2 %, since at 40 % its die is a few microns wide and
-  detailed placement finds no row with room for a flop beside the tap cells.
+  the units whose cells or pins do not fit that die get a utilization of their own ("Layout").
 * ``syn/od_dsp_flow.sdc`` is the flow's entry constraint file: it supplies
   ``remove_from_collection``, which OpenSTA lacks, and reads ``syn/od_dsp.sdc``.
 
@@ -140,245 +140,70 @@ What a synthesis figure includes and leaves out:
 Results
 -------
 
-The whole-design figures below were measured on 2026-12-19 with ``make synth`` (npu-control)
-and ``make synth CFG=sensor``; the unit figures were measured on 2026-12-18 and 2026-12-19 with
-``make synth-unit UNIT=<module> CFG=<cfg>`` on the RTL of those days, while units were still
-landing, and each table gives the date of its figures. Slacks are worst setup slacks at WC, after
-synthesis. The layout figures ("Layout") are those of ``make pnr``, unit by unit; no layout of
-the whole design has run.
+Slacks are worst setup slacks at WC. The whole-design figures ("Whole design") are those of
+``make synth`` after synthesis; the unit figures ("Units") are those of ``make synth-unit
+UNIT=<module> CFG=<cfg>`` on the RTL of the dates their tables give; the layout figures
+("Layout") are those of ``make pnr``, unit by unit. No layout of the whole design has run.
 
 Whole design
 ~~~~~~~~~~~~
 
-Three trees were synthesized on 2026-12-19, the first two in both configurations, the landed
-tree in sensor-hub:
+The latest ``make synth`` of each configuration, figures of its ``summary.txt``
+(``syn/report.tcl``), measured on 2026-12-20 on a machine shared with layout flows, simulations
+and a CI run. ``09ff392`` holds the debug unit and trace window as they are now, before the
+instruction cache joined ``od_dsp_top``; the current tree ``63be556`` adds the cache.
 
-* the merged pipeline, commit ``e2371d4`` (2026-12-19 05:08 UTC): FPU, interrupt controller, PMP,
-  BIU and AXI slave at the top level, without the debug unit (the APB port answered PSLVERR),
-  timed with the constraint file of that commit (the two clocks as asynchronous groups);
-* the merged tree with the debug unit: the same RTL with ``od_dbg`` in ``od_dsp_top`` and the
-  third reset synchronizer (the integration steps of the debug unit's page), the RTL of
-  2026-12-19 05:59 UTC, before it was committed, timed with the crossing constraints of
-  "Constraint file" below;
-* the landed tree, commit ``2dd0192`` (the debug unit and its later fixes, the final RTL of
-  every unit), ``make synth CFG=sensor`` on a shared machine at the lowest priority, 35 minutes.
+.. list-table::
+   :header-rows: 1
+   :widths: 13 17 10 16 14 30
+
+   * - configuration
+     - make target
+     - tree
+     - slack (core clock)
+     - cells
+     - worst path, crossings
+   * - sensor-hub
+     - ``make synth CFG=sensor``
+     - ``63be556``
+     - no result of the current RTL: running
+     -
+     -
+   * - sensor-hub
+     - ``make synth CFG=sensor``
+     - ``09ff392``
+     - +54.4 ps, met
+     - 287,361, 29 macros
+     - register to register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the
+       X DTCM macro write data. 582 crossing end points under the named crossings, no other
+       path between the clocks (``xing_other`` 0); no ``check_setup`` item
+   * - npu-control
+     - ``make synth``
+     - ``63be556``
+     - no result of the current RTL: running
+     -
+     -
+   * - npu-control
+     - ``make synth``
+     - ``09ff392``
+     - +46.3 ps, met
+     - 384,064, 32 macros
+     - ``boot_addr_i[4]`` (port, 750 ps input delay) into the fetch PC. 784 crossing end points
+       under the named crossings, no other path between the clocks
+
+The npu-control run of ``334f1ce`` missed the target by -52.8 ps: W valid
+(``u_core.u_exec.u_wb.w_valid_o``) into the trace sink's RAM pointer and flags
+(``u_trace.u_sink.wrap_o``, ``wptr_o``, ``full_o``). Since ``0ddaabc`` the sink's pointer and
+flags take a write one cycle later, behind one-bit registers, and the ``09ff392`` run above
+includes that change.
+
+The two paths of the smallest margin, the boot-address input into the fetch PC and the E1 LSU
+request into the DTCM macros (the SECDED encoder sits on that path), are below what wires take
+after placement; they are the paths to fix first ("Paths to fix or watch").
 
 ``od_clk_gate`` is the platform cell ``ICGx1_ASAP7_75t_R`` in every run: there is no latch end
 point, and a clock-gate enable is a clock-gating setup check to the rising edge, counted with
-the flop and macro data pins. The clock-gate figures come from the same databases (OpenSTA,
-worst setup path to the ``ENA`` pins).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 13 13 46
-
-   * - configuration, tree
-     - slack (core clock)
-     - cells
-     - area (um2)
-     - critical paths
-   * - npu-control, merged (``e2371d4``)
-     - +233.6 ps, met; TNS 0; inputs +422.0 ps; outputs +1,228.4 ps; clock-gate enables from
-       +685.9 ps
-     - 269,733 cells, 24 macros
-     - 34,337 cells, 81,288 macros
-     - (1) The address-register index of the E1 LSU request (``u_core.u_ex.lsu_req_o[133]``,
-       field ``ar``) through ``od_agu`` (address-register view, pre-modify and modulo update) and
-       the bank and row select into the Y DTCM macro address and write data, 42 cell levels, of
-       which 13 are the buffer chain fanning the index bit out (745 ps); +247.4 ps into the
-       macro write enables, +277.4 ps into ``od_agu``'s E2 address-register write data,
-       +314.4 ps into the X DTCM macros. (2) The 64-bit counters of ``od_csr``
-       (``u_core.u_csr.ctr_q``), +293.9 ps. (3) The W record (``u_core.u_wb.w_rec_o``) into the
-       speculative return stack of ``od_ras``, +309.6 ps. (4) The 64-bit ``mtime`` of
-       ``od_mtimer``, +357.5 ps. The worst clock-gate enable is W valid into the MAC accumulator
-       gate (``u_core.u_mac.u_cg_acc``), +685.9 ps.
-   * - sensor-hub, merged (``e2371d4``)
-     - +217.4 ps, met; TNS 0; inputs +224.7 ps; outputs +1,252.1 ps; clock-gate enables not
-       read from this database
-     - 195,491 cells, 24 macros
-     - 24,671 cells, 8,587 macros
-     - (1) The same address-register index path into the Y DTCM macro write data, +217.4 ps,
-       and into the X DTCM macro addresses, +251.4 ps. (2) ``boot_addr_i`` (port, 750 ps input
-       delay) through the F1 address select into ``f1_pc_q``, +224.7 ps. (3) The MAC W
-       accumulator index (``u_core.u_mac.w_idx_q``) into the register-file write data of
-       ``od_core_wb``, +293.7 ps. (4) ``mtime``, +309.6 ps; the ``od_csr`` counters, +317.5 ps.
-   * - npu-control, with the debug unit
-     - +256.7 ps, met; TNS 0; register to register +335.6 ps; outputs +1,105.6 ps; clock-gate
-       enables from +886.3 ps
-     - 282,664 cells, 24 macros
-     - 35,851 cells, 81,288 macros
-     - (1) ``boot_addr_i`` (port, 750 ps input delay) through the F1 address select, the region
-       decode, the ITCM request and grant (``f1_fire``) and the line increment into ``f1_pc_q``,
-       34 cell levels, +256.7 ps; the same port into the F2 registers, the BIU read counter and
-       AR FIFO from +347.9 ps. (2) The address-register index path into the Y and X DTCM
-       macros, +335.6 ps. Into the core-side debug registers: the LSU request through the TCM
-       grant into ``u_dbg.u_core.u_access.op_rdata_o``, +482.1 ps.
-   * - sensor-hub, with the debug unit
-     - +201.1 ps, met; TNS 0; register to register +250.2 ps; outputs +1,162.2 ps; clock-gate
-       enables from +1,067.3 ps
-     - 206,472 cells, 24 macros
-     - 25,914 cells, 8,587 macros
-     - (1) ``boot_addr_i`` into ``f1_pc_q`` as in npu-control, 35 levels, +201.1 ps. (2) The
-       address-register index path into the Y DTCM macro write data, +250.2 ps, and addresses,
-       +261.4 ps. Into the core-side debug registers: the LSU request through the TCM grant into
-       ``u_dbg.u_core.u_access.op_rdata_o``, +337.3 ps.
-
-The landed tree in sensor-hub (``make synth CFG=sensor``, commit ``2dd0192``):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 13 13 46
-
-   * - configuration, tree
-     - slack (core clock)
-     - cells
-     - area (um2)
-     - critical paths
-   * - sensor-hub, landed (``2dd0192``)
-     - +379.1 ps, met; TNS 0; register to register +379.1 ps; inputs +467.7 ps; outputs
-       +1,260.2 ps
-     - 212,452 cells, 24 macros
-     - 26,847 cells, 8,587 macros
-     - (1) The W record register (``u_core.u_wb.w_rec_o``, bit 1393) into the load enable of
-       the multiplier's E1 carry-save registers (``u_core.u_ex.u_mul.sum_q``; the last cells
-       are the enable's fan-out to every bit), 42 cell levels, +379.1 ps; the same start into
-       ``u_mul.valid_o`` +401.5 ps, the FP divide operand registers
-       (``u_core.u_fp.u_fpu.u_ds.a_q``) +417.0 ps, the divider registers from +431.2 ps and the
-       scoreboards' E1 state +443.5 ps. (2) The address-register index of the E1 LSU request
-       (``u_core.u_ex.lsu_req_o[133]``) into the X DTCM bank's registers (``hdata_q``,
-       ``hidx_q``) +390.3 ps, the macro write data +392.1 ps and write enables +417.3 ps.
-       (3) ``boot_addr_i`` into ``f1_pc_q``, +467.7 ps.
-
-The first-release tree of 2026-12-19 evening in sensor-hub (``make synth CFG=sensor``, commit
-``a085876``: the landed tree plus the line pairs, the loop setup, the indirect target table, the
-halfword-aligned loads, the shared cells and the splits; the first whole-design synthesis of
-those changes), run on a machine shared with two layout flows and simulations (load average 15
-to 48), about 1.5 hours:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 13 13 46
-
-   * - configuration, tree
-     - slack (core clock)
-     - cells
-     - area (um2)
-     - critical paths
-   * - sensor-hub, ``a085876``
-     - +133.1 ps, met; TNS 0; register to register +283.7 ps; inputs +133.1 ps; outputs
-       +1,260.2 ps
-     - 225,325 cells, 24 macros
-     - 28,337 cells, 8,587 macros
-     - (1) ``boot_addr_i`` (port, 750 ps input delay) through the F1 address select into the
-       align unit's bundle register (``u_core.u_front.u_align.bundle_o``) +133.1 ps, into
-       ``f1_pc_q`` +134.5 ps, the align position registers +157.3 ps. (2) Register to
-       register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the X DTCM macro
-       write data +283.7 ps and addresses +313.4 ps, the Y DTCM macros +326.1 ps, the LSU's E2
-       register +327.4 ps, the debug access result +336.4 ps. Clock-gate enables: the W record
-       (``u_core.u_exec.u_wb.w_rec_o``) into the MAC accumulator gate
-       (``u_core.u_exec.u_mac.u_cg_acc``, the platform's clock-gate cell) +1,020.2 ps, the worst
-       of the 12 gate enables. No combinational loop, no ``check_setup`` item; crossings: 68
-       and 241 end points under their max delays (worst +8,804.4 ps and +1,884.5 ps), none
-       other. Paths that no earlier whole-design run had timed (OpenSTA on the same database,
-       worst setup path between the named registers): the PMP entries
-       (``u_core.u_cs.u_pmp``) through the fetch check of both lines of a pair into the align
-       unit's registers +823.9 ps (33 levels), the F1 PC through that check +708.6 ps (35
-       levels); the PMP entries through the four data-check ports into the LSU's E2 registers
-       +1,014.0 ps; the LSU's registered request through the core-local register port into the
-       interrupt controller's read-data register +859.3 ps (39 levels)
-
-The tree with the next-release features in sensor-hub (``make synth CFG=sensor``, commit
-``e50d2db``: SECDED ECC on the TCMs, the complex MAC, BF16; before the trace encoder), run on
-2026-12-19 from 19:58 to 22:12 UTC on a machine shared with two layout flows and simulations
-(load average 10 to 19; ABC alone took about two hours):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 13 13 46
-
-   * - configuration, tree
-     - slack (core clock)
-     - cells
-     - area (um2)
-     - critical paths
-   * - sensor-hub, ``e50d2db``
-     - -246.2 ps, missed; TNS -50,702.8 ps; register to register +132.4 ps; inputs -246.2 ps;
-       outputs +1,249.1 ps
-     - 242,769 cells, 28 macros
-     - 30,536.9 cells, 9,991.9 macros
-     - (1) Every failing path starts at the boot input ``ecc_init_i`` (port, 750 ps input
-       delay): into the ECC register block's injection state (``u_ecc.arm_q``) -246.2 ps, the
-       ITCM banks' read-row and hold registers -182.1 and -180.1 ps, the RAM macros' write data,
-       enables and addresses -173.0 to -103.8 ps, the DTCM banks' hold registers down to
-       -36.9 ps: the port drove the initialization engines' boot request in the first cycle
-       after the release, through the grant and write selects of every bank. (2) Register to
-       register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the Y DTCM macro
-       write data +132.4 ps (+283.7 ps in ``a085876``: the ECC encoder now sits on that path).
-       No combinational loop; crossings within their max delays (worst +8,740.9 ps and
-       +1,834.5 ps). All 28 macros are kept (the ITCM's third column now holds check bits)
-
-After this run ``od_dsp_top`` takes ``ecc_init_i`` into a register before the engines (a boot
-strap, doc/tcm.rst, ECC), so the port reaches one flop and the engines start from a register
-with the whole cycle.
-
-The tree with the trace encoder (``make synth CFG=sensor``, commit ``ed87e5e``: the
-``ecc_init_i`` register, the instruction trace encoder at the top level, and the constraints of
-this page with the crossing table and the minimum port delays; before the RTL mends of
-2026-12-20 in the debug unit, the trace encoder, the ITCM bank and the retire record), run on
-2026-12-20 from 10:08 to 11:53 UTC beside up to four layout flows and simulations (load average
-15 to 30 on 8 cores), figures of its ``summary.txt``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 13 13 46
-
-   * - configuration, tree
-     - slack (core clock)
-     - cells
-     - area (um2)
-     - critical paths
-   * - sensor-hub, ``ed87e5e``
-     - +2.0 ps, met; TNS 0; register to register +56.1 ps; inputs +2.0 ps; outputs +1,249.1 ps
-     - 286,956 cells, 29 macros
-     - 36,840.8 cells, 10,353.0 macros
-     - (1) ``boot_addr_i`` (port, 750 ps input delay) into the fetch PC and the align unit's
-       bundle and position registers, +2.0 to +62.7 ps. (2) Register to register: the E1 LSU
-       request (``u_core.u_exec.u_ex.lsu_req_o``) into the X and Y DTCM macro write data
-       (+56.1, +67.7 ps), the ECC injection state (+83.5 ps) and the X DTCM macro addresses
-       (+96.1 ps); W valid into the hardware-loop arm (+130.6 ps). No combinational loop, no
-       ``check_setup`` item; crossings: 101 end points core to debug clock (worst +8,692.3 ps)
-       and 479 debug to core clock (worst +1,715.1 ps), all under the words' max delays, the
-       trace window's included, and no other crossing path. 29 macros: 17 ``fakeram7_128x64``
-       and 12 ``fakeram7_256x32`` (the trace RAM's included)
-
-The ``ecc_init_i`` register removed the -246.2 ps of ``e50d2db``; the trace encoder adds about
-44,000 cells. Margins of +2.0 ps (input) and +56.1 ps (register to register) after synthesis are
-below what wires take after placement: the boot-address input and the E1 LSU request into the
-DTCM macros are the paths to fix first ("Paths to fix or watch"). The release candidate of
-2026-12-20 (the mends above it) was given to ``make synth CFG=sensor`` on the same day and
-stopped unfinished in Yosys after 53 minutes, to give the machine's memory to the CI run: it has
-no figure. ``make gls`` on the ``ed87e5e`` netlist was stopped unfinished after 48 minutes of
-simulation for the same reason. The npu-control configuration of the current tree
-was not synthesized in this session.
-
-In the landed tree ``check_setup`` lists no item and no combinational loop; every timed path
-between the clocks is under its crossing max delay (core to debug clock 68 end points, worst
-+8,711.2 ps of 10,000 ps; debug to core clock 241 end points, worst +1,868.6 ps of 2,500 ps;
-no other crossing path). The synthesis keeps 24 of the 28 macros that ``syn/sensor/macros.mk``
-lists: the third column of each ITCM bank RAM (``fakeram7_256x32``, the bits above the 64 data
-bits, room for check bits) is read by nothing and is removed, four macros in all.
-
-The debug clock, in both configurations with the debug unit (OpenSTA on the same databases,
-worst setup path of the ``dbg_clk`` path group): +6,144.4 ps (npu-control) and +6,139.7 ps
-(sensor-hub) of 10,000 ps, from the APB request port (3,000 ps input delay) into the read-data
-register ``u_dbg.u_apb.prdata_q``; the APB response outputs +6,824.6 ps and +6,826.0 ps. The
-crossing words meet their max delays with a wide margin: request word into the core clock
-+1,824.0 ps and +1,879.1 ps of 2,500 ps (into ``u_dbg.u_core.u_exec``), response word into the
-debug clock +8,725.8 ps and +8,712.9 ps of 10,000 ps. The debug unit adds 12,931 cells in
-npu-control and 10,981 in sensor-hub; its logic is not among the 20 worst distinct paths
-except the debug access result register above, whose input is the TCM grant, late by design
-(the debug unit's page, Timing). Hold with ideal clocks (not a sign-off figure): +16.9 ps
-(npu-control) and +17.2 ps (sensor-hub), from synchronizer flops to the next flop.
+the flop and macro data pins.
 
 Reading these figures: ABC maps towards its delay target (the period) and gives up speed for area
 on every path that its own estimate puts inside the target, so in a design of this size the
@@ -387,15 +212,6 @@ chains, on the other hand, are real fan-out: a select that drives a thousand inp
 after placement too, where it becomes a tree of a few levels plus the wire it spans.
 ``SYN_HIER=1`` keeps the unit boundaries and shows where a path runs; ``SYN_ABC_PS`` tightens
 the mapping target to show the margin paths really have. Neither was run on these trees.
-
-Compared with the last whole-design runs of 2026-12-19 before the merge (182,417 cells in
-npu-control and 139,303 in sensor-hub without the FPU, the interrupt controller and PMP, and
-168,680 cells in sensor-hub with the FPU), the cell count grew by the FPU, the interrupt
-controller and PMP; the critical paths of the merged tree are those of the earlier runs (the
-address-register index, the 64-bit counters), with the boot-address input close behind, and no
-path of the FPU, the interrupt controller or PMP is among the
-20 worst distinct paths of either configuration, apart from the ``mtime`` increment of the
-machine timer.
 
 Units
 ~~~~~
@@ -1066,309 +882,428 @@ The enable logic is unchanged; ABC remaps the unit on every run, so its delay in
 differs by tens of picoseconds between the two runs. The clock-gate enables are no longer the
 worst paths of the unit. ``make synth-unit UNIT=od_mac CFG=sensor`` with the cell gives the same
 figures (+1,018 ps, 10,400 cells), and ``make synth-unit UNIT=od_clk_gate`` maps the wrapper to
-the one cell (see "Units"). The whole-design runs of "Whole design" use the cell; there the
-accumulator gate enable is the worst clock-gate enable (npu-control, +685.9 ps).
+the one cell (see "Units"). The whole-design runs of "Whole design" use the cell.
 
 Layout
 ~~~~~~
 
-The first ``make pnr`` (sensor-hub, unit by unit) ran on 2026-12-19 on the landed tree
-(``2dd0192``, with the flow settings of this page), one unit at a time, at the lowest priority
-on a loaded machine (load average about 29 on 8 cores), two threads per
-flow. Each row was measured with ``make pnr UNIT=<module>`` (the list run executes the same
-target per unit); slacks are the worst after routing, with propagated clocks and extracted
-parasitics, at WC and BC; cells are logic cells (without fillers, decaps and tap cells), area
-their area; DRC is the router's violation count, unrouted the signal nets of two or more pins
-without a wire.
+``make pnr UNIT=<module> CFG=sensor`` lays out one unit of ``SYN_PNR_UNITS`` (``syn/syn.mk``)
+to a routed layout with ``syn/unit/config.mk`` and ``syn/od_unit.sdc``; ``make pnr`` runs every
+unit of the list with the same target. The unit constraints are those of the block
+("Constraint file") applied to the unit's ports:
+
+* Port budgets: every input and output gets 30 % of its clock's period as maximum delay
+  (``SYN_PNR_IO_PCT``, 750 ps on the core clock), so a path from an input port to an output
+  port of a unit has the 1,000 ps the two budgets leave, less the 50 ps uncertainty, and a path
+  from an input port to a register about 1,700 ps.
+* Hold budget: every input has a minimum delay of 30 ps and every output of -15 ps, referenced
+  to the clock pin of one of the unit's own flops, so hold at the ports is checked and repaired
+  after the clock tree.
+* Crossings: the rows of ``syn/od_xing.tcl`` under the unit's instance path; the unit's ports
+  are timed against the clock of their domain.
+* Margins: setup and hold repair each keep 20 ps (``SETUP_SLACK_MARGIN`` and
+  ``HOLD_SLACK_MARGIN``, ``syn/common.mk``); hold repair may insert buffers up to 60 % of the
+  instances (``syn/od_repair.tcl``). The setup margin is in force for the runs started from
+  2026-12-20 15:39 UTC; the rows of ``ed87e5e`` below and the first attempts of ``od_tcm_arb``
+  and ``od_pnr_itcm_arb`` were repaired without it. A margin only aims the repair: the pass limit is
+  a slack of zero.
+* Utilization (``syn/unit/config.mk``): 40 % core utilization and a placement density of 0.60,
+  except where a unit's die does not fit its cells or pins: ``od_rst_sync`` 2 % (a few cells: at
+  40 % its die is a few microns wide and no row has room for a flop beside the tap cells,
+  DPL-0036), ``od_retire_port`` 8 % (about 5,700 ports), ``od_pnr_itcm_arb`` 25 % (1,277 ports:
+  a die perimeter of 107.6 um at 40 % where the pins need 122.6 um), ``od_core_wb`` 15 %
+  (5,221 ports: 343.8 um where they need 501.2 um), ``od_core_dbg`` 15 % (1,017 ports: 68.4 um
+  where they need 97.6 um) and ``od_core_ex`` 30 % (3,977 ports: 348.7 um where they need
+  381.8 um); each of these failed IO placement (PPL-0024) at 40 %.
+* ``od_tcm_bank`` and ``od_tcm_arb`` run with their default parameters (the X DTCM bank and
+  arbiter; the Y DTCM instances are the same module and parameters); the ITCM instances run
+  through the wrappers ``syn/unit/od_pnr_itcm_bank.sv`` and ``syn/unit/od_pnr_itcm_arb.sv``.
+  The combinational glue of ``od_core``, its wrapper levels and ``od_dsp_top`` is in no unit,
+  and a path from one unit into another is timed only by ``make synth``.
+
+The figures are those of ``syn/pnr_report.tcl`` on the final database: worst setup and hold slack at
+WC and BC with propagated clocks and extracted parasitics, the router's DRC violation count, the
+signal nets (none unrouted in any row below), the logic cells (without fillers, decaps and tap
+cells) and the run time. Each row is ``make pnr UNIT=<module> CFG=sensor SYN_NUM_CORES=2`` (the two
+``a085876`` attempts with two to four threads) at low priority on the shared machine (8 cores,
+23 GB), two to four flows at once beside simulation and synthesis, so the run times are those of a
+loaded machine. A passed or failed row of a tree before ``63be556`` stands for the current RTL
+only where the unit's RTL is the same in ``63be556`` (``git log <tree>..63be556`` on the unit's
+files); a row of older RTL says so.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 9 9 11 11 7 9 20
+   :widths: 13 12 9 9 11 10 9 7 20
 
    * - unit (``make pnr UNIT=``)
+     - tree, date
      - result
      - cells
-     - area (um2)
      - setup WC / BC (ps)
      - hold WC / BC (ps)
-     - DRC
+     - DRC, nets
      - run time
-     - worst paths
+     - worst setup path, notes
    * - ``od_rst_sync``
-     - passed
-     - 18
-     - 1.9
-     - +845.3 / +901.2
-     - +109.6 / +25.7
-     - 0, 0 unrouted (21 nets)
-     - 482 s
-     - rerun on 2026-12-19 with the 20 ps hold margin (RTL unchanged since ``2dd0192``),
-       figures of ``syn/pnr_report.tcl``. Setup: ``test_mode_i`` to ``rst_no`` (port to port,
-       the scan bypass); hold: the synchronizer's first flop into the second. The run before
-       the margin: 16 cells, hold +65.0 / +3.3 ps, 212 s. The first run, at 40 % utilization,
-       failed in detailed placement (DPL-0036, no room for the two flops in a die of 3.6 um)
-       after 283 s; passed at 2 % ("Flow settings")
-   * - ``od_trap``
-     - passed
-     - 12,130
-     - 1,609.8
-     - +266.1 / +651.6
-     - +52.6 / +0.6
-     - 0, 0 unrouted
-     - 7,219 s
-     - setup: ``trap_req_i`` to ``irq_mcause_o`` and ``mret_next_pc_o``, port to port through
-       the unit (13 levels in the 1,000 ps the two 750 ps port budgets leave); register to
-       register +1,149.1 ps (the shadow stack's ``u_ss.top_q`` into ``u_ss.ent_q``). Hold:
-       ``u_ss.ent_q[228]`` into itself (the hold path of a load-enable register) at BC, +0.6 ps:
-       the flow repairs hold to zero margin. 1,597 ports; detailed routing took 83 minutes
-       (3,155 violations after the first pass, 0 after the fifth)
-   * - ``od_tcm_bank``
-     - passed
-     - 1,953, 4 macros
-     - 239.5, macros 1,444.6
-     - +948.4 / +1,290.2
-     - +89.2 / +13.6
-     - 0, 0 unrouted
-     - 1,234 s
-     - with the 20 ps hold margin. Hold at BC: the read-data hold register of the RAM wrapper
-       (``u_ram.g_macro.rd_fresh_q`` into ``rd_hold_q``). Setup: ``rd_row_q`` through the
-       read-row select to ``rsp_o``. The four ``fakeram7_128x64`` macros placed with the 2 um
-       halo at 40 % utilization. The first run, without the margin (1,213 s; 1,658 cells):
-       setup +946.7 / +1,288.5 ps, hold +54.1 / -1.4 ps, failed on hold at BC,
-       ``mrg_idx_q[7]`` into ``hidx_q[7]`` (flop to flop in the bank's merge buffer) after the
-       flow's repair to zero margin: a flow setting, not the RTL ("Flow settings")
-
-``od_tcm_bank`` and ``od_rst_sync`` were run with the 20 ps hold margin; ``od_trap`` was
-routed before it was set (its hold slack above is without it).
-
-The second ``make pnr`` session (2026-12-19, 15:18 to 19:10 UTC) ran on the first-release tree
-``a085876`` with the layout wrappers and the report of ``c25ca25`` and ``2715538`` and the
-interrupt-bound change (``345e719``, ``93a1847``) applied, on a machine shared with synthesis and
-simulation jobs (load average 14 to 48 on 8 cores), at low priority, two to four threads per
-flow. Its results:
-
-* ``od_rst_sync`` with the 20 ps margin: passed (table above).
-* ``od_retire_port``: the first run failed in IO placement (PPL-0024 after 1,761 s: its 5,700
-  ports do not fit the die edge of 40 % utilization); ``syn/unit/config.mk`` gives it 8 %; the
-  second run failed in clock-tree synthesis after 1,785 s (RSZ-0060, the resizer's buffer limit
-  reached: the repair buffers the long wires between the spread-out ports and the flops of the
-  large die). Two attempts, no layout; next: a utilization between the two, or a pin
-  placement that groups each record's bits.
-* ``od_pnr_itcm_bank`` (the ITCM bank controller of the first-release tree, no ECC): in global
-  routing when the session ended (no result).
-* ``od_core_fp`` (11,727 cells after synthesis): stopped in the first iteration of detailed
-  routing (80 % of it, 1,672 violations) after 3 hours 20 minutes, to give the machine to the
-  tests; no result.
-* ``od_lsu`` (34,415 cells): stopped in placement after 2 hours 50 minutes, to give the machine
-  to the tests; no result.
-
-Not run: ``od_trap`` again (with the margin and the interrupt-bound change), ``od_tcm_arb``,
-``od_pnr_itcm_arb``, ``od_branch_file``, ``od_pmp``, ``od_biu``, ``od_core_dbg``, ``od_dbg``,
-``od_csr``, ``od_axi_slave``, ``od_mac``, ``od_core_wb``, ``od_align``, ``od_irq_ctrl``,
-``od_core_id``, ``od_core_fe`` and ``od_core_ex``. The units of the next-release features
-(``od_tcm_bank`` and ``od_tcm_arb`` with ECC, ``od_mac`` with the complex MAC, ``od_core_fp`` with
-BF16) have no layout of their current RTL. The requirement's layout check is therefore not
-passed. ``od_lsu`` at 34,415 cells is past what routes in about two hours here and is to be laid
-out as its sub-modules; the combinational glue of ``od_core``, ``od_core_front``,
-``od_core_exec``, ``od_core_cs`` and ``od_dsp_top`` (gates between the units) belongs to no
-laid-out unit yet.
-
-The third ``make pnr`` session (2026-12-19, from 19:57 UTC) runs on the tree ``e50d2db`` (main
-with ECC, the complex MAC and BF16; the current RTL of every unit below), copied to a separate
-worktree, two flows at once at low priority with three threads each, beside synthesis and
-simulation jobs (load average 10 to 19 on 8 cores). Each row is ``make pnr UNIT=<module>
-CFG=sensor SYN_NUM_CORES=3``; the figures are those of ``syn/pnr_report.tcl`` (20 ps hold margin).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 9 9 13 13 9 9 22
-
-   * - unit (``make pnr UNIT=``)
-     - result
-     - cells
-     - setup WC / BC (ps)
-     - hold WC / BC (ps)
-     - DRC
-     - run time
-     - worst paths
-   * - ``od_tcm_bank`` (with ECC)
-     - passed
-     - 3,041, 4 macros
-     - +208.9 / +618.6
-     - +91.4 / +16.0
-     - 0, 0 unrouted (3,281 nets)
-     - 3,199 s
-     - setup: ``chk_en_i`` to ``inj_used_o`` (port to port through the unit, in the 1,000 ps
-       the two port budgets leave); hold WC: the RAM wrapper's ``rd_fresh_q`` into
-       ``rd_hold_q``; hold BC: ``mrg_data_q`` into the macro's write data
-   * - ``od_pnr_itcm_bank`` (the ITCM bank controller, with ECC)
-     - passed
-     - 5,086 and the bank's RAM macros
-     - +51.7 / +570.1
-     - +92.3 / +18.5
-     - 0, 0 unrouted (5,354 nets)
-     - 5,187 s
-     - setup WC: the RAM wrapper's ``rd_fresh_q`` through the read select and the decoder to
-       ``inj_used_o`` (register to port); BC: ``chk_en_i`` to ``inj_used_o``; hold: the read-data
-       hold register ``rd_hold_q`` into itself (a load-enable register)
-   * - ``od_trap`` (with the interrupt-bound change)
-     - passed
-     - 14,590
-     - +271.0 / +652.1
-     - +92.2 / +17.2
-     - 0, 0 unrouted (15,324 nets)
-     - 9,008 s
-     - setup: ``trap_req_i`` to ``mret_next_pc_o`` (port to port through the unit, in the
-       1,000 ps the two port budgets leave); hold WC: the shadow stack's staging entry
-       ``stg_q`` into ``ent_q``; hold BC: ``vtab_q`` into itself (a load-enable register).
-       Replaces the row above of the run before the margin and the change
-   * - ``od_branch_file``
-     - passed
-     - 1,966
-     - +436.2 / +729.3
-     - +139.2 / +34.0
-     - 0, 0 unrouted (2,213 nets)
-     - 760 s
-     - setup: ``pr_idx_i`` to ``pr_dflags_o`` (port to port, the predicate read); hold: a flag
-       register ``ss_gpr_z_o`` into itself
-   * - ``od_pmp``
-     - passed
-     - 3,815
-     - +206.3 / +608.1
-     - +96.4 / +16.9
-     - 0, 0 unrouted (3,955 nets)
-     - 3,068 s
-     - setup: ``data_req_i`` to ``data_allow_o`` (port to port, a data-check port through the
-       entries' compare); hold: the address register ``addr_q`` into itself (a load-enable
-       register)
-
-The fourth ``make pnr`` session (2026-12-20, from 09:44 UTC) ran with the constraints of this
-page: minimum port delays referenced to the unit's own flops (the hold budget, "Constraint
-file"), the crossing table, and hold repair allowed up to 60 % buffers (``syn/od_repair.tcl``).
-The first attempt with the minimum delays taken from the clock port's ideal edge (no clock
-latency) failed in the clock-tree step for ``od_trap`` (-197.8 ps hold at the port paths before
-repair, 2,596 buffers inserted, RSZ-0060 after 481 s) and ``od_branch_file`` (RSZ-0060 after
-267 s); with the reference pin ``od_branch_file`` still stopped at the resizer's 20 % buffer cap
-(425 buffers, hold +5.5 ps against the 20 ps margin). Each row is ``make pnr UNIT=<module>
-CFG=sensor SYN_NUM_CORES=2`` on the tree of that day, in a separate worktree, up to four flows
-at once beside simulation and synthesis (load average 10 to 30 on 8 cores); the RTL of these
-units is the same as in the release candidate of this page (the mends of the day touched
-``od_dbg``, ``od_trace``, ``od_tcm_arb``, ``od_tcm_bank`` and ``od_core_retire``, none of them
-below). The figures are those of ``syn/pnr_report.tcl`` (20 ps hold margin).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 9 9 13 13 9 9 22
-
-   * - unit (``make pnr UNIT=``)
-     - result
-     - cells
-     - setup WC / BC (ps)
-     - hold WC / BC (ps)
-     - DRC
-     - run time
-     - worst paths
-   * - ``od_rst_sync``
+     - ``ed87e5e``, 2026-12-20
      - passed
      - 27
      - +697.3 / +835.7
      - +80.0 / +23.4
-     - 0, 0 unrouted (30 nets)
+     - 0, 30
      - 377 s
-     - setup: ``rst_ni`` to ``rst_no`` (the scan bypass); hold WC: ``rst_ni`` into the second
-       flop's reset pin; BC: the second flop to ``rst_no``
+     - ``rst_ni`` to ``rst_no`` (port to port, the scan bypass)
+   * - ``od_retire_port``
+     - ``a085876``, 2026-12-19
+     - no layout
+     -
+     -
+     -
+     -
+     -
+     - two attempts failed: IO placement at 40 % (PPL-0024 after 1,761 s, about 5,700 ports),
+       clock-tree synthesis at 8 % (RSZ-0060 after 1,785 s: the resizer's buffer limit, repairing
+       the long wires between the spread-out ports and the flops). Its RTL has changed since
+       (the retire record's ``taken`` bit)
+   * - ``od_trap``
+     - ``334f1ce``, 2026-12-20
+     - passed
+     - 16,089
+     - +235.8 / +635.7
+     - +53.7 / +14.9
+     - 0, 16,823
+     - 1,942 s
+     -
+   * - ``od_tcm_bank``
+     - ``334f1ce``, 2026-12-20
+     - passed
+     - 3,094, 4 macros
+     - +228.3 / +618.9
+     - +59.1 / +14.3
+     - 0, 3,336
+     - 490 s
+     -
+   * - ``od_pnr_itcm_bank``
+     - ``334f1ce``, 2026-12-20
+     - passed
+     - 4,953 and the bank's macros
+     - +71.7 / +555.9
+     - +43.7 / +13.2
+     - 0, 5,221
+     - 726 s
+     -
+   * - ``od_tcm_arb``
+     - ``334f1ce``, 2026-12-20
+     - FAILED (setup WC)
+     - 2,833
+     - -1.1 / +503.3
+     - +65.1 / +17.5
+     - 0, 3,187
+     - 537 s
+     - ``dbg_req_i[35]`` to ``starve_o``, port to port through the debug grant and the
+       starvation flag, in the 1,000 ps the two port budgets leave. Two attempts: -1.1 ps
+       without the setup margin (this row, the best), -22.5 ps with it (2,855 cells, 578 s)
+   * - ``od_pnr_itcm_arb``
+     - ``334f1ce`` (25 %), 2026-12-20
+     - FAILED (setup WC)
+     - 4,272
+     - -52.7 / +482.7
+     - +66.7 / +15.7
+     - 0, 4,896
+     - 1,027 s
+     - ``dbg_req_i[71]`` to ``bank_req_o[60]``, port to port through the bank arbitration. Two
+       attempts at 25 %: -52.7 ps without the setup margin (this row, the best), -63.5 ps with
+       it; the run at 40 % stopped in IO placement (PPL-0024, 1,277 pins)
    * - ``od_branch_file``
+     - ``ed87e5e``, 2026-12-20
      - passed
      - 2,461
      - +437.1 / +730.0
      - +64.6 / +15.4
-     - 0, 0 unrouted (2,708 nets)
+     - 0, 2,708
      - 3,518 s
-     - setup: ``pr_idx_i`` to ``pr_dflags_o`` (port to port); hold WC: ``rst_ni`` into a flag
-       register's reset pin; BC: a flag register to its output port. Run with the repair cap
-       given on the command line (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` naming a file of
-       the same content as ``syn/od_repair.tcl``) before that file was committed
-   * - ``od_biu``
-     - passed
-     - 4,044
-     - +555.2 / +773.2
-     - +55.3 / +15.9
-     - 0, 0 unrouted (4,310 nets)
-     - 2,727 s
-     - setup: ``dbg_req_i`` to ``st_gnt_o`` (port to port); hold WC: ``st_req_i`` into the write
-       tracking address; BC: the W FIFO read pointer into itself
+     - ``pr_idx_i`` to ``pr_dflags_o`` (port to port, the predicate read); the 60 % hold-repair
+       cap given on the command line, with the content of ``syn/od_repair.tcl``
    * - ``od_pmp``
+     - ``ed87e5e``, 2026-12-20
      - passed
      - 3,873
      - +203.0 / +606.2
      - +59.2 / +16.0
-     - 0, 0 unrouted (4,013 nets)
+     - 0, 4,013
      - 3,046 s
-     - setup: ``data_req_i`` to ``data_allow_o`` (port to port through the entries' compare);
-       hold: ``csr_wr_i`` into the address registers (a port path, checked now that inputs have
-       their minimum delay)
-   * - ``od_csr``
+     - ``data_req_i`` to ``data_allow_o`` (port to port through the entries' compare)
+   * - ``od_biu``
+     - ``ed87e5e``, 2026-12-20
      - passed
+     - 4,044
+     - +555.2 / +773.2
+     - +55.3 / +15.9
+     - 0, 4,310
+     - 2,727 s
+     - ``dbg_req_i`` to ``st_gnt_o`` (port to port); ``63be556`` differs from this tree in a
+       comment of ``od_biu.sv`` only
+   * - ``od_core_dbg``
+     - ``334f1ce`` (15 %), 2026-12-20
+     - passed
+     - 2,780
+     - +563.5 / +774.6
+     - +64.4 / +14.5
+     - 0, 3,422
+     - 257 s
+     - the run at 40 % stopped in IO placement (PPL-0024, 1,017 pins)
+   * - ``od_dbg``
+     - ``205aad7``, 2026-12-20
+     - passed
+     - 6,710
+     - +444.7 / +722.0
+     - +58.5 / +16.1
+     - 0, 7,376
+     - 546 s
+     -
+   * - ``od_csr``
+     - ``ed87e5e``, 2026-12-20
+     - passed on older RTL; no result of the current RTL
      - 8,772
      - +154.2 / +586.7
      - +60.0 / +14.6
-     - 0, 0 unrouted (9,088 nets)
+     - 0, 9,088
      - 4,002 s
-     - setup: ``rd_req_i`` to ``rdata_o`` (port to port, the CSR read); hold: ``wr_i`` into the
-       counters (``ctr_q``), port paths
-   * - ``od_mac`` (with the complex MAC)
+     - ``rd_req_i`` to ``rdata_o`` (port to port, the CSR read). Older RTL: the counter-enable
+       bits of ``mhpmcounter10`` to ``mhpmcounter13`` and the instruction cache's CSRs came
+       after this tree; not laid out since
+   * - ``od_axi_slave``
+     - ``334f1ce``, 2026-12-20
+     - passed
+     - 12,288
+     - +880.9 / +1,303.8
+     - +66.7 / +16.3
+     - 0, 12,665
+     - 1,099 s
+     -
+   * - ``od_mac``
+     - ``ed87e5e``, 2026-12-20
      - passed
      - 14,299
      - +42.7 / +696.4
      - +72.9 / +10.2
-     - 0, 0 unrouted (14,577 nets)
+     - 0, 14,577
      - 9,983 s
-     - setup WC: the E2 register (``e2_q``) through the extract and flags to ``e2_dflags_o``
-       (register to port, in the 1,750 ps the output budget leaves); BC: ``pr_idx_i`` to
-       ``pr_dflags_o``; hold WC: ``e2_q`` into the W write enables; BC: an accumulator write-data
-       register to its output port
+     - the E2 register (``e2_q``) through the extract and flags to ``e2_dflags_o`` (register to
+       port, in the 1,750 ps the output budget leaves)
+   * - ``od_core_wb``
+     - \-
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - the run at 15 % was killed by the out-of-memory handler in detailed routing (10.9 GB,
+       beside three flows); rerun on ``63be556`` queued
+   * - ``od_core_fp``
+     - ``334f1ce``, 2026-12-20
+     - FAILED (setup WC)
+     - 24,418
+     - -171.9 / +749.9
+     - +63.9 / +15.3
+     - 0, 24,615
+     - 3,420 s
+     - ``e1_op_i[2]`` to ``u_fpu.u_bfdot.e2_q`` (port to register: the BF16 dot product's E1
+       stage after the 750 ps input budget). One attempt
+   * - ``od_align``
+     - ``334f1ce``
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - killed by the out-of-memory handler in detailed routing; ``63be556`` changed
+       ``od_loop_buffer`` (reset of the commit lines); rerun on ``63be556`` running
+   * - ``od_irq_ctrl``
+     - ``334f1ce``, 2026-12-20
+     - passed on older RTL; no result of the current RTL
+     - 13,397
+     - +439.2 / +721.7
+     - +50.8 / +11.7
+     - 0, 13,565
+     - 1,050 s
+     - older RTL: the instruction cache's core-local registers in the decode came after this
+       tree; rerun on ``63be556`` queued
+   * - ``od_core_id``
+     - ``334f1ce``
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - killed by the out-of-memory handler in detailed routing after 2,299 s (8.9 GB); rerun
+       queued
+   * - ``od_core_fe``
+     - \-
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - never laid out; queued
+   * - ``od_core_ex``
+     - ``334f1ce``
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - the run at 40 % stopped in IO placement (PPL-0024, 3,977 pins); rerun at 30 % queued
+   * - ``od_lsu``
+     - ``a085876``, 2026-12-19
+     - no layout
+     -
+     -
+     -
+     -
+     -
+     - its size: 34,415 cells after synthesis, stopped in placement after 2 hours 50 minutes;
+       to be laid out as its sub-modules
+   * - ``od_trace``
+     - \-
+     - no layout
+     -
+     -
+     -
+     -
+     -
+     - its size (about 48,000 cells after synthesis, "Units"): to be laid out as its
+       sub-modules, the rows ``od_trace_in`` to ``od_trace_apb`` below
+   * - ``od_trace_in``
+     - \-
+     - no result
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``od_trace_ev``
+     - \-
+     - no result
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``od_trace_ser``
+     - \-
+     - no result
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``od_trace_pack``
+     - \-
+     - no result
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``od_trace_sink``
+     - \-
+     - no result
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``od_trace_regs``
+     - ``205aad7``, 2026-12-20
+     - passed
+     - 2,713
+     - +226.2 / +624.1
+     - +62.1 / +15.0
+     - 0, 2,917
+     - 212 s
+     -
+   * - ``od_trace_apb``
+     - \-
+     - no result
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``od_icache``
+     - \-
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - never laid out; queued
+   * - ``od_icache_port``
+     - \-
+     - no result of the current RTL
+     -
+     -
+     -
+     -
+     -
+     - never laid out; queued
 
-Not finished in this session: ``od_trap`` (killed by the machine's out-of-memory handler in the
-first iteration of detailed routing after 8,802 s, at 70 % with 107 violations, while four flows,
-a whole-design synthesis and the CI run shared 23 GB: no result); ``od_irq_ctrl`` and
-``od_axi_slave`` (stopped, in detailed routing and in placement, to give the machine to the CI
-run: no result); ``od_dbg`` (its first run was stopped by mistake in detailed routing with a
-command meant for the synthesis beside it; the second was still running when this page was
-written: no result). ``od_dbg`` is the first unit of two clocks laid out with the crossing table: its
-synthesis with ``syn/od_unit.sdc`` (``make synth-unit UNIT=od_dbg CFG=sensor``, 4,233 cells,
-+1,856.5 ps) names 310 crossing end points under the words' max delay and no other path between
-its clocks, where the constraints before this session declared the two clocks asynchronous
-groups and timed none of them. The earlier passing layouts of ``od_trap``, ``od_tcm_bank`` and
-``od_pnr_itcm_bank`` (third session, above) were made with the minimum port delays equal to the
-maximum ones, so their hold figures at the ports do not count; ``od_tcm_bank``,
-``od_pnr_itcm_bank``, ``od_tcm_arb``, ``od_pnr_itcm_arb`` (the loop-buffer hit port), ``od_dbg``,
-``od_trace`` and the retire path (the record's ``taken`` bit) have RTL changes of this session
-and no layout of them.
+The release check of the requirement (every unit routed, no router DRC violation, no negative setup
+or hold slack at WC and BC) is not passed. Of the 26 units, 11 pass on their current RTL; three fail
+setup at WC: the port-to-port paths of the two arbiters (``od_tcm_arb`` -1.1 ps, ``od_pnr_itcm_arb``
+-52.7 ps: from the debug request port through the arbitration to an output port, in the 1,000 ps the
+two port budgets leave) and the BF16 dot product's E1 input path of ``od_core_fp`` (-171.9 ps after
+the 750 ps input budget); the other 12 have no result of their current RTL (``od_retire_port``,
+``od_csr``, ``od_core_wb``, ``od_align``, ``od_irq_ctrl``, ``od_core_id``, ``od_core_fe``,
+``od_core_ex``, ``od_lsu``, ``od_trace`` and ``od_icache``, ``od_icache_port``), and the glue
+between the units is in no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gls`` (default ``GLS_TEST=rv32i_alu``) on the netlist of ``make synth CFG=sensor`` of the
-landed tree (``2dd0192``), 2026-12-19, Icarus Verilog 13.0: passed. From X, with both resets
-asserted from time 0 and released after eight core clock edges, every control output was known at
-every falling edge from the release to the end of the test, and the program stored 1 to
-``tohost`` after 1,075 core cycles (1,230 retire records; limit 20,000). The run took 12.5
-minutes at the lowest priority, most of it compiling the 212,452-cell netlist; the integrated
-clock-gate cells ``ICGx1_ASAP7_75t_R`` of the netlist are simulated with the platform's cell
-model. The simulation has zero delays (no SDF): it checks function and X propagation from reset,
-not timing. One test was run; no other test program was run on the netlist.
+``make gls`` simulates the sensor-hub netlist of ``make synth CFG=sensor`` in Icarus with the
+platform's cell models and the macro models of ``syn/gls``, zero delays (no SDF): from X, with
+both resets asserted from time 0 and the TCM macros loaded with the test's program images and
+their SECDED check bits, it checks every control output at every falling clock edge from the
+reset release on (one unknown bit fails) and passes on the program's store of 1 to ``tohost``
+within the test's cycle limit ("Make targets"). It checks function and X propagation from
+reset, not timing; one test (``rv32i_alu``) is run, with the AXI, APB and interrupt inputs idle.
 
-Synthesis figures: both configurations of the two earlier trees, sensor-hub of the landed tree
-and every unit meet 2.5 ns after synthesis, and the debug clock meets 10 ns. No figure on this
-page other than those of "Layout" includes wires, the clock tree or hold.
+=============  ==========  ===================================================================
+netlist        result      notes
+=============  ==========  ===================================================================
+``63be556``    running     no result yet
+``09ff392``    failed      the test never ended: the bench wrote the TCM images without check
+                           bits, so the first ITCM line failed its check and the core trapped
+                           at PC 0 again and again; with the check bits the run stopped on
+                           unknown TCM enables, because the loop buffer's commit-line register
+                           had no reset. Both mended in ``2e5ce7b`` (the bench's images with
+                           their check bits; the commit lines reset with the control state they
+                           index)
+=============  ==========  ===================================================================
 
 Paths to fix or watch
 ---------------------
 
-None misses 2.5 ns; these have the smallest margins after synthesis (figures of "Whole design")
-and each has an RTL remedy that keeps the cycle behaviour. None was applied: a synthesis margin
-of 200 ps is what placement and wires are expected to use, and the first layout decides which of
-them need it.
+These paths had the smallest margins in the whole-design syntheses of 2026-12-19 (the figures
+with each item, all met after synthesis), and each has an RTL remedy that keeps the cycle
+behaviour; none was applied. In the latest runs ("Whole design") the boot-address input and the
+E1 LSU request into the DTCM macros are the worst paths of the two configurations. The failing
+layouts of "Layout" (the port-to-port paths of the two arbiters, the BF16 E1 input path of
+``od_core_fp``) are not among these paths.
 
 * Address-register index into the DTCM address (merged tree: npu-control +233.6 ps, sensor-hub
   +217.4 ps, the worst path of both; with the debug unit +335.6 ps and +250.2 ps). The index
@@ -1521,6 +1456,6 @@ crossing max delay. ``crossings.rpt`` of npu-control (sensor-hub in brackets)::
 A path under a false path is not timed and does not appear in these lists; that each false-path
 pin is a synchronizer's first stage follows from its selection (above), and the lists show one
 pin per synchronized bit. The merged tree without the debug unit was timed with the constraint
-file of its commit, whose clock groups leave no path between the clocks to list. Not run: the
-constraints after placement (``make pnr``), where the asynchronous reset checks (recovery and
-removal) and hold at both corners are added, and a simulation of the synthesized netlists.
+file of its commit, whose clock groups leave no path between the clocks to list. After
+placement (``make pnr``, "Layout") the asynchronous reset checks (recovery and removal) and hold
+at both corners are added.

@@ -243,48 +243,20 @@ Measured by `make test` (`axi_starve`, both configurations): AXI-slave partial w
 bank the core reads in every cycle are granted within 11 cycles (limit + 1); the core loses
 820 / 10,000 of its cycles there (limit 909).
 
-Measured by `make synth` and `make synth CFG=sensor` (OpenROAD-flow-scripts synthesis, ASAP7 slow
-corner, ideal clocks and no wire parasitics, so not a sign-off figure; doc/timing.rst). The
-first two rows are of the tree with the debug unit, its RTL as of 05:59 UTC on 2026-12-19; the
-third is of the landed tree before the line pairs, the loop setup, the indirect target table,
-the halfword-aligned loads and the shared cells; the fourth is of the first-release tree with
-them (commit `a085876`). The next-release features (ECC, complex MAC, BF16) and the
-interrupt-bound change were synthesized unit by unit only (`make synth-unit`: `od_tcm_bank`
-+1002 ps, `od_mac` +997 ps, `od_fpu` +676 ps, `od_trap` +1783 ps); no whole-design synthesis of
-the tree with them has finished, in either configuration:
+Measured by `make synth`, `make pnr` and `make gls` (ASAP7, OpenROAD-flow-scripts, 2026-12-20;
+the figures, trees and paths are in doc/timing.rst, Whole design, Layout and Gate-level check).
+Synthesis slacks are after synthesis with ideal clocks and no wires, not sign-off figures; the
+layout figures are of routed units with extracted parasitics at WC and BC:
 
-| run | target | worst setup slack | cells |
-|---|---|---|---|
-| `make synth` (npu-control) | 2.5 ns / 10 ns | +256.7 ps (register to register +335.6 ps); debug clock +6144 ps | 282,664 + 24 macros |
-| `make synth CFG=sensor` (sensor-hub) | 2.5 ns / 10 ns | +201.1 ps (`boot_addr_i` into the fetch PC); debug clock +6140 ps | 206,472 + 24 macros |
-| `make synth CFG=sensor`, landed tree `2dd0192` | 2.5 ns / 10 ns | +379.1 ps (the W record into the multiplier's E1 register enable) | 212,452 + 24 macros |
-| `make synth CFG=sensor`, first-release tree `a085876` | 2.5 ns / 10 ns | +133.1 ps (`boot_addr_i` into the align unit); register to register +283.7 ps | 225,325 + 24 macros |
-
-`make synth CFG=sensor` of the tree with the trace encoder and the `ecc_init_i` register
-(`ed87e5e`, 2026-12-20, before this day's RTL mends of the debug unit, the trace encoder, the
-ITCM bank and the retire record): +2.0 ps, met (`boot_addr_i` into the fetch PC), register to
-register +56.1 ps (the E1 LSU request into the DTCM macros), 286,956 cells + 29 macros; every
-path between the two clocks is under the named crossings of `syn/od_xing.tcl` (crossing report:
-580 end points under the words' max delays, no other). The constraints now give every port a
-minimum delay (the hold budget, doc/integration.rst) and the unit constraints the same named
-crossings per clock domain. `make pnr` (sensor-hub, unit by unit) with these constraints:
-`od_rst_sync`, `od_branch_file`, `od_biu`, `od_pmp`, `od_csr` and `od_mac` (with the complex
-MAC) passed (no router DRC violation, setup and hold met at both corners); `od_trap` was killed
-by the out-of-memory handler in detailed routing, `od_irq_ctrl` and `od_axi_slave` were stopped,
-`od_dbg` had no result yet; 18 of the 24 units of that run have no passing layout of their
-current RTL and constraints, and the list now has 26 (with `od_icache` and `od_icache_port`,
-never laid out; doc/timing.rst, Layout).
-`make gls` ran `rv32i_alu` on the sensor-hub netlist of the landed tree `2dd0192` in Icarus
-from X: it passes, every control output known after reset; a run on the `ed87e5e` netlist was
-stopped unfinished after 48 minutes of simulation on the loaded machine.
-
-Release 1.0: the release check is not complete. Passed: `make ci` stages as listed below,
-`make synth CFG=sensor` of the tree with the trace encoder (`ed87e5e`), the layouts of six
-units with the hold budget, and `make gls` of the landed tree `2dd0192`. Not passed: `make pnr`
-of the other 18 sensor-hub units, `make synth` of the release candidate with this day's mends
-(sensor-hub stopped unfinished in Yosys, to give the machine's memory to the CI run) and of
-npu-control, `make gls` on a current
-netlist (doc/known_issues.rst).
+| run | tree | result |
+|---|---|---|
+| `make synth CFG=sensor` (sensor-hub) | `63be556` | no result of the current RTL: running |
+| `make synth CFG=sensor` (sensor-hub) | `09ff392` (before the instruction cache in the top) | +54.4 ps, met (the E1 LSU request into the X DTCM macro write data); 287,361 cells + 29 macros; every path between the clocks under a named crossing |
+| `make synth` (npu-control) | `63be556` | no result of the current RTL: running |
+| `make synth` (npu-control) | `09ff392` (before the instruction cache in the top) | +46.3 ps, met (`boot_addr_i` into the fetch PC); 384,064 cells + 32 macros |
+| `make pnr` (sensor-hub, 26 units) | per unit (doc/timing.rst, Layout) | 11 passed (no DRC, setup and hold met at WC and BC); 3 failed setup at WC (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_fp` -171.9 ps); 12 without a result of their current RTL: the release check is not passed |
+| `make gls` (`rv32i_alu`, sensor-hub netlist) | `09ff392` | failed (TCM images without check bits in the bench; loop-buffer commit-line register without reset), both mended in `2e5ce7b` |
+| `make gls` (`rv32i_alu`, sensor-hub netlist) | `63be556` | no result of the current RTL: running |
 
 Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison added; not yet
 part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
