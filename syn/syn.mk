@@ -158,7 +158,8 @@ synth-unit-%:
 # and od_core's sub-units (od_core_front, od_core_exec, od_core_cs) instantiate (keep it in step
 # with them); od_tcm_bank and od_tcm_arb run with their default parameters (the X DTCM), their
 # ITCM instances through the wrappers syn/unit/od_pnr_itcm_bank.sv and od_pnr_itcm_arb.sv
-# (no logic of their own), and od_retire_port holds the top level's registers.
+# (no logic of their own), and od_retire_port holds the top level's registers. od_trace (about
+# 48,000 cells) runs as its sub-modules; its own few registers (the flush flag) are in no unit.
 # A unit's ports get SYN_PNR_IO_PCT (30) % of the period as input and output delay, the
 # block-boundary budget of syn/od_dsp.sdc: the registered-port model of synth-unit has no clock
 # insertion delay at its inputs and would show false hold violations once the clock tree exists.
@@ -166,7 +167,8 @@ SYN_PNR_IO_PCT ?= 30
 SYN_PNR_UNITS ?= od_rst_sync od_retire_port od_trap od_tcm_bank od_pnr_itcm_bank od_tcm_arb \
                  od_pnr_itcm_arb od_branch_file od_pmp od_biu od_core_dbg od_dbg od_csr \
                  od_axi_slave od_mac od_core_wb od_core_fp od_align od_irq_ctrl od_core_id \
-                 od_core_fe od_core_ex od_lsu od_trace od_icache od_icache_port
+                 od_core_fe od_core_ex od_lsu od_trace_in od_trace_ev od_trace_ser \
+                 od_trace_pack od_trace_sink od_trace_regs od_trace_apb od_icache od_icache_port
 SYN_PNR_WHOLE ?= 0
 SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
 SYN_PNR_NAME = $(if $(UNIT),$(UNIT)_$(SYN_PNR_CFG),od_dsp_$(SYN_PNR_CFG))
