@@ -31,26 +31,32 @@ instruction cache: loop buffer         the loop buffer allocates ITCM lines only
                                        data of the F2 line; a cached line's data comes with the
                                        cache's answer (after F2 on a miss), and a buffer hit
                                        would have to suppress the cache request, not built
-instruction cache: verification        run 2026-12-20, each test alone (``make`` of its
-                                       ``.result`` file; both configurations built with
-                                       ``DV_JOBS=3``): the 14 ``ic_*`` tests of
+instruction cache: verification        run 2026-12-20, each test alone (``make DV_JOBS=2`` of
+                                       its ``.result`` file): the 14 ``ic_*`` tests of
                                        doc/testplan.rst, Instruction cache, pass in both
                                        configurations except ``ic_hit_pair`` (failing tests
-                                       below): npu-control 13 of 14, sensor-hub 13 of 14;
-                                       they cover the CSRs and core-local registers, hits at
-                                       the ITCM's timing, the miss cost ``L + 3`` at ``L`` = 10
-                                       and 20, the non-cacheable window, way locking, the
-                                       allocation mask, ``odicpf`` and next-line prefetch,
-                                       parity injection, refill errors, the event counters,
-                                       the debug window (0x3400 to 0x3414) and the interrupt
-                                       bound for a handler in a locked way (48 entries, worst
-                                       7). Not run at the top level: a debug write's
-                                       invalidation, a parity error in a locked way, the
-                                       prefetch's parity clearing, the cache under AXI-slave
-                                       or debug traffic and random code from AXI space; no
-                                       covergroup samples the cache; the reference model takes
-                                       the cache's status values from the design
-                                       (doc/refmodel.rst)
+                                       below): npu-control 13 of 14, sensor-hub 13 of 14; they
+                                       cover the CSRs and core-local registers, hits at the
+                                       ITCM's timing, the miss cost ``L + 3`` at ``L`` = 10 and
+                                       20, the non-cacheable window, way locking and the lock
+                                       masks 10 and 11, the allocation mask, ``odicpf`` and
+                                       next-line prefetch, parity injection, refill errors, the
+                                       event counters, the debug window (0x3400 to 0x3414), a
+                                       debug write's invalidation and the interrupt bound for a
+                                       handler in a locked way. The cache is in formal, mutants
+                                       and coverage: proofs of ``od_icache_port`` (owner, beat
+                                       count, routing) and of ``od_icache_ctrl``'s request
+                                       queue (``dv/formal/icache``, 8 tasks, pass), their
+                                       checkers bound into every top-level test; mutant rows
+                                       m33 and m34 (``rtl/icache``, killed by the unit bench);
+                                       the covergroups of ``od_ic_coverage`` (26 bins, every
+                                       one hit by the ``ic_*`` runs of each configuration). Not
+                                       run at the top level: a parity error in a locked way,
+                                       the prefetch's parity clearing, the cache under
+                                       AXI-slave or debug traffic and random code from AXI
+                                       space; no proof of the fill buffers, replacement or
+                                       arrays; the reference model takes the cache's status
+                                       values from the design (doc/refmodel.rst)
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;

@@ -2308,8 +2308,10 @@ test list; the reference model takes them from the design (doc/refmodel.rst, Ins
      - N S
    * - way locking: a locked line survives odicinva and FENCE.I, it is not replaced while two
        other lines of its set take turns in the other way, odicinvl removes it; unlocked, the
-       three lines share two ways
-     - ``ic_lock`` (0, 0, 0, odicinvl - uncached 2, unlocked - uncached 2)
+       three lines share two ways; the candidates are ``ALLOC & ~LOCK``: LOCK = 10 leaves way
+       0 (three lines take turns in it), LOCK = 11 none (nothing allocated)
+     - ``ic_lock`` (0, 0, 0, odicinvl - uncached 2, unlocked - uncached 2, LOCK = 10 -
+       uncached 2, LOCK = 11 - uncached 2)
      - N S
    * - allocation mask: one way (01, 10): two lines of a set replace each other; 00: nothing
        allocated
@@ -2337,14 +2339,29 @@ test list; the reference model takes them from the design (doc/refmodel.rst, Ins
    * - debug inspection (``IC_SEL``, ``IC_TAG``, ``IC_DLO``, ``IC_DHI``, ``IC_DPAR``,
        ``IC_INFO``) of a halted core without a state change: valid, line address, lock, LRU,
        tag and data parities, data equal to memory, every reading repeated equal; a hit after
-       the inspection
+       the inspection; a debug write to the line's memory invalidates it (Debug write)
      - ``ic_dbg`` (``+dbg_seq=ic_inspect``, ``od_test_dbg_ic_inspect``; inspected - plain halt
-       0); the debug predictor checks ``IC_SEL`` as written and ``IC_INFO``
+       0; after a debug write of the line's first word, halted, ``IC_TAG`` of way 0 not
+       valid); the debug predictor checks ``IC_SEL`` as written and ``IC_INFO``
      - N S
    * - interrupt bound (entry 12, return 8) for a handler in a locked way, over the worst case
        of ``irq_latency`` in the ITCM
      - ``ic_irq`` (``+test=irq``: the monitor measures all 48 entries and returns)
      - N S
+
+Cover points (``od_ic_coverage``, sampled in every core cycle of every test from the cache
+probes of ``od_tb_if``, the ports of ``od_icache``, its sub-modules and ``od_icache_port``):
+per request ``cg_ic_req.cp_kind.*`` (``hit``: a cached request answered from the arrays;
+``miss``: a demand burst; ``bypass_off``: an uncached read with the cache disabled;
+``bypass_nc``: one in the non-cacheable window); prefetches ``cg_ic_pf.cp_kind.*``
+(``next_line``, ``odicpf``: the probe found the line to load); errors ``cg_ic_err.cp_kind.*``
+(``parity_data``, ``parity_tag``: parity events; ``refill_err``: a fill beat with a bus
+error); for every burst the fill port issues, the allocation mask ``cg_ic_mask.cp_alloc.*`` and
+the lock mask ``cg_ic_mask.cp_lock.*`` (``none``, ``way0``, ``way1``, ``both``); maintenance
+``cg_ic_maint.cp_op.*`` (writes of ``ctl``, ``inva``, ``invl``, ``pf``, ``ncb``, ``ncm``, and
+``fencei``); debug ``cg_ic_dbg.cp_kind.*`` (``inspect``: an inspection read; ``inval``: a debug
+write's invalidation). Each log also has a ``COVERAGE icache:`` line with the same bins counted
+by name. Not a bin: a cached line pair (not built at the top level, doc/known_issues.rst).
 
 Run 2026-12-20 on the tree with the cache in ``od_dsp_top`` (both configurations built with
 ``DV_JOBS=3``, each test run as ``make build/dv/run/<cfg>/<test>.result``): the 14 ``ic_*``
@@ -2368,3 +2385,14 @@ and ``fir_axi`` (npu-control) / ``fir_axi_sensor`` (sensor-hub). The whole top-l
 that tree (``make -j4 DV_JOBS=3 dv-test``, both configurations, 472 runs: npu-control 243,
 sensor-hub 229): 469 passed, 0 failed, 3 listed failures (``ctrl_ipc_asm`` npu-control,
 ``ic_hit_pair`` in both).
+
+Run 2026-12-20 with the cache's covergroups (``od_ic_coverage``), the checkers of
+``dv/formal/icache`` bound into the bench, and the new cases of ``ic_lock`` (#5, #6) and ``ic_dbg``
+(the debug write), each test with ``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result`` on benches
+built from this tree: npu-control 13 of 14 and sensor-hub 13 of 14 pass, ``ic_hit_pair`` the listed
+failure (figure 1 / 2, limit 0), no assertion message. ``ic_lock`` #5 and #6 2 and 2 in both;
+``ic_dbg``: ``IC_TAG`` 0x80100002 after the debug write (not valid; 0x80100003 before it), 193
+checks, 3 halts, in both. ``dv/scripts/cov_report.py`` over the ``ic_*`` coverage files: every bin
+of ``cg_ic_req`` (4), ``cg_ic_pf`` (2), ``cg_ic_err`` (3), ``cg_ic_mask`` (8), ``cg_ic_maint`` (7)
+and ``cg_ic_dbg`` (2) hit in each configuration alone, 26 of 26. The whole suite and ``make
+coverage`` were not run.

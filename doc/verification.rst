@@ -222,11 +222,17 @@ steering rules), dual-issue pairings by unit group in both orders, register haza
 instructions, address-register modes by direction and the dual load, pointer updates (linear,
 modulo without wrap, wrap forward, wrap backward, bit-reversed), predication (static/dynamic,
 each dynamic condition, true/false), control transfers (kind, taken, direction) and exception
-causes. ``od_trace_coverage`` (sampled by the trace checker at the end of a traced test) covers
-the packet kinds of each decoded stream and, per enabling ``TRCTRL`` value, the sink (port, RAM
+causes. ``od_trace_coverage`` (sampled by the trace checker at the end of a traced test) covers the
+packet kinds of each decoded stream and, per enabling ``TRCTRL`` value, the sink (port, RAM
 circular, RAM stop when full), the loss case (none, lost without stall mode, stall mode with the
-port blocked and nothing lost) and the address and privilege filters (doc/testplan.rst,
-Instruction trace). Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
+port blocked and nothing lost) and the address and privilege filters (doc/testplan.rst, Instruction
+trace). ``od_ic_coverage`` (every test; sampled in every core cycle from the cache probes of
+``od_tb_if``, ``dv/tb/od_tb_ic_probe.svh``, which read ports of ``od_icache``, its sub-modules and
+``od_icache_port``) covers hit, miss and bypass (cache disabled, non-cacheable window) per request,
+next-line and ``odicpf`` prefetches, parity events of a data word and of a tag, refill beats with a
+bus error, the allocation and lock masks of every burst issued, each maintenance CSR write and
+FENCE.I, and debug inspection reads and debug-write invalidations (doc/testplan.rst, Instruction
+cache). Only legal combinations are bins (Verilator ignores ``ignore_bins``). Verilator's
 ``get_coverage()`` returns 0, so the test prints its own bin counts and
 ``dv/scripts/cov_report.py`` adds up the coverage files of a run.
 
@@ -438,6 +444,26 @@ od_trace_pack     fill equal to a reference fill (+ length of a taken packet, - 
                   stays at its position and leaves in its lane with its value.
                   Assumed: packets of 1 to 16 bytes, zero above their length (the
                   serializer's rule, asserted in simulation); ``abc pdr``
+od_icache_port    one requester taken at a time; the BIU takes a request exactly     outstanding
+                  when a requester's is taken, with its address and burst; no        1, 2, 4, 8
+                  request taken while the other requester's beats are outstanding;   (4)
+                  owner and beat count equal to a reference (+4 per burst, +1 per
+                  single read, -1 per beat, 8 bits wide) and within 4 x
+                  ``axim_rd_outstanding`` (no wrap); every beat to exactly one
+                  requester with the BIU's data; the beats of a read the solver
+                  picks go to its requester. Assumed: fetch's reads single beats, a
+                  beat only while one is outstanding, the BIU ready only with room
+                  for a burst after the cycle's beat (its credit rule, asserted in
+                  simulation); ``abc pdr``
+od_icache_ctrl    request-queue count equal to a reference (+1 per request, -1 per   outstanding
+(queue)           answer, a kill keeps only its own cycle's request) and within      1, 2, 4, 8
+                  ``axim_rd_outstanding``; no answer with the queue empty or in a    (4)
+                  kill cycle; a request the solver picks held in the queue entry at
+                  the head plus the requests ahead of it until it is answered (the
+                  head is the oldest request, answers in request order). The rest
+                  of the unit's inputs free (registers, arrays, valid bits, fill
+                  buffers). Assumed: fetch keeps at most ``axim_rd_outstanding``
+                  requests outstanding (the module's room assertion); ``abc pdr``
 od_ecc_dec        against the code of doc/tcm.rst (ECC, Code), written in the        dec (1)
                   checker from the page's column table (not from the design's
                   encoder or package): for every data word, the clean word
@@ -479,6 +505,31 @@ Planted faults in a copy of the RTL: the pad completing a word to 7 bytes instea
 (``f_trk_held``, ``f_trk_out`` fail at step 3). The event queues of ``od_trace_ev`` are
 ``od_fifo`` instances (proved with the common cells) and the sink's pointer and flags have no
 proof yet.
+
+``od_icache_port`` and ``od_icache_ctrl`` (``dv/formal/icache``, tasks ``out1`` to ``out8``): both
+checkers are bound (``od_icache_port_bind.sv``, ``od_icache_ctrl_bind.sv``; they read the owner and
+beat count, and the queue's entries, head and count), in the proofs and in every top-level test.
+Each proof tracks one item the solver picks in every cycle (a free bit registered once, as for the
+trace packer): a read the BIU takes, whose beats must reach its requester once the beats ahead of
+it have returned; a request fetch makes, which must stay in the queue entry at the head plus the
+requests ahead of it until it is answered. In simulation the binds track an item whenever none is
+tracked. The sharer's environment is a superset of the BIU's behaviour (a read taken whenever a
+burst still fits after the cycle's beat, where the BIU takes one read per credit); the queue proof
+leaves every input of ``od_icache_ctrl`` free but for the fetch-side rule, so it holds whatever the
+fill buffers, arrays and registers do. Planted faults in a copy of the RTL, each against the sby
+task ``out2`` (2026-12-20): the sharer passing fetch's request while the cache's beats are
+outstanding (``f_excl``), a burst counted as 3 beats (``f_count``), a beat routed by the fill
+request instead of the owner (``f_rsp_one``, two variants), the beat count's top bit made sticky
+(``f_count``); the queue's tail not reset by a kill (``f_trk``), the count cleared by a kill that
+carries a request (``f_count``), a killed request not written (``f_trk``), an answer in a kill
+cycle (``f_kill``) and the head advanced on a request (``f_trk``): each FAIL with a counterexample.
+Two further edits were equivalent and PASS (``pop`` without ``!kill_i``, which the kill branch
+ignores; the head's increment without the wrap, run against ``out4``: the depths proved are powers
+of two). ``make formal OD_FORMAL_JOBS=2`` on this tree, 2026-12-20, 8 cores shared with three
+layout flows and a bench build of this checkout: 59 tasks, 59 passed, 0 failed, 0 known failures,
+372 s of wall time; ``od_icache_port_out1`` to ``out8`` 7, 15, 25 and 24 s, ``od_icache_ctrl_out1``
+to ``out8`` 3, 5, 29 and 197 s. The queue harness was reformatted after that run (white space only)
+and its four tasks run again alone with sby: PASS.
 
 Where the concurrent forms run: ``od_fifo_props`` and ``od_arb_props`` in the unit benches of
 ``dv/unit/common``; the BIU, interrupt-tree, ``od_rst_sync`` and ``od_cdc_handshake`` checkers are
@@ -1366,7 +1417,10 @@ RTL of commit e2371d4 (5,428 candidate lines); ``draw.out`` is its output. The t
 ``OD_DRAW_UNIT=trace OD_DRAW_PER_KIND=1 OD_DRAW_FIRST=31 dv/mutants/draw.sh`` keeps the
 candidates of unit ``trace`` (574 lines, RTL of commit 09ff392), shuffles them with the same
 stream keyed by ``seed.txt`` and takes the first control and the first data line (m31, m32);
-``draw_trace.out`` is its output. Its output is not
+``draw_trace.out`` is its output. The instruction cache (``rtl/icache``) joined the same way:
+``OD_DRAW_UNIT=icache OD_DRAW_PER_KIND=1 OD_DRAW_FIRST=33 dv/mutants/draw.sh`` (586 candidate
+lines, RTL of commit 63be556) gave m33 (data) and m34 (control); ``draw_icache.out`` is its
+output. A draw's output is not
 regenerated to change a row: a later RTL change that removes a drawn line makes the row stale
 (below) and the fault is re-applied to the line's new text by hand. The fault of each drawn line
 (inverted or dropped condition, wrong operand or case label, off-by-one compare or count, stuck
@@ -1636,6 +1690,21 @@ Rows and results (sensor-hub; ``line`` is the line in the RTL of the draw):
        | ``fld[i] = f2[j];``
      - ``trc_exceptions``
      - trace checker (the bench's verdict; the program passes)
+   * - m33
+     - ``icache/od_icache_state.sv:281``
+     - data
+     - | ``assign l2_set = cl_set(l2_cl);``
+       | ``assign l2_set = cl_set(l2_cl) ^ IdxW'(1);``
+     - ``unit:icache``
+     - cache bench, ``timing`` test: ``IC_TAG`` of a debug inspection read differs from the model
+   * - m34
+     - ``icache/od_icache_state.sv:294``
+     - control
+     - | ``assign pf_load_o = (op_l2_q == OP_PF) && (l2_hit == '0) && (ways_ok != '0);``
+       | ``assign pf_load_o = (op_l2_q == OP_PF) && (l2_hit == '0);``
+     - ``unit:icache``
+     - cache bench, ``serial_inj`` test: a fill request the model does not expect, one
+       prefetch event more than the model gives
 
 The first test named for m12 (``irq_basic``, which enables all three ``mie`` bits), m13 and m14
 (``f_round``, which has no overflow case) passed with the fault; the directed checks of
@@ -1671,6 +1740,18 @@ the program passing (``tohost = 1``), so the trace checker failed them (the row'
 the verdict line; the checker's message was not kept). Their baselines were not run by
 ``run.sh base``; both tests pass on the unmutated tree (doc/testplan.rst, Instruction trace).
 ``make mutants`` was not run with the 32 rows.
+
+m33 (the operation's set index off by one in bit 0: the debug read, the invalidate by address
+and the probe compare the valid bits of the neighbouring set) and m34 (an ``odicpf`` whose line
+misses loads it even when no way is a candidate, ``ALLOC & ~LOCK`` = 0) were each run with
+``dv/mutants/run.sh row`` (2026-12-20, unit bench ``dv/unit/icache``, both configurations built
+from the mutated copy): both KILLED. m33: 66 of the bench's 80 runs fail (the row's sensor-hub
+``timing`` run on ``IC_TAG`` of a debug inspection read, the tag of the neighbouring set's line
+against the model's); m34: 5 of 80 fail (sensor-hub ``serial_inj`` and four npu-control
+``serial_*`` runs: a burst request the model does not expect, and the prefetch event count one
+or two above the model's). The unmutated bench, ``dv/unit/icache/run.sh`` on this tree
+(2026-12-20): 80 passed, 0 failed. The cache's top-level tests were not run against either
+fault, and ``run.sh base`` was not run for the two rows.
 
 m29 (the vector redirect no longer disarms the fetch side) is caught by ``dbg_lb_irq_lock``
 (od_test_dbg_lb_irq_lock, ``dv/tests/cases/lb_irq_lock.S``; doc/testplan.rst, Debug port):

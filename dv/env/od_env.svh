@@ -11,7 +11,8 @@
 // idle. tb_top sets apb_vif (the APB interface) before the test is created. The trace checker
 // (trc: trace port agent, decoder, comparison with the retire stream) runs with +trc_en or
 // +trc_sw; trace_finish() takes and checks the trace at the end of the test. The reset-crossing
-// checker of the debug controls (rdc) runs in every test.
+// checker of the debug controls (rdc) and the instruction cache's coverage (ic_cov, from the
+// cache probes of od_tb_if) run in every test.
 class od_env;
 
   static virtual od_apb_if apb_vif;
@@ -40,6 +41,7 @@ class od_env;
   od_dbg_predictor            dbg_pred;     // debug reads and writes against the model
   od_trace_checker            trc;          // instruction trace: port agent, decoder, check
   od_dbg_rdc_checker          rdc;          // debug controls change only at core clock edges
+  od_ic_coverage              ic_cov;       // instruction-cache covergroups
   longint unsigned            run_cycles;   // cycles of earlier runs (before a reset)
   longint unsigned            run_retired;
 
@@ -102,6 +104,7 @@ class od_env;
     trc = new(cfg, st, vif, apb, dbg, sb, img, mon);
     mon.add(trc);
     rdc = new(vif, st);
+    ic_cov = new(vif);
     return 1'b1;
   endfunction
 
@@ -231,6 +234,7 @@ class od_env;
       dbg_pred.run();
       trc.run();
       rdc.run();
+      ic_cov.run();
     join_none
   endtask
 
@@ -262,6 +266,7 @@ class od_env;
       $display("%s", apb.summary());
       dbg_cov.report();
       if (trc != null) trc.report();
+      ic_cov.report();
       dbg_pred.final_check();
       $display("%s", dbg_pred.summary());
       $display("%s", rdc.summary());

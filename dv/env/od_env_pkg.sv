@@ -97,6 +97,7 @@ package od_env_pkg;
   `include "od_dbg_rdc_checker.svh"
   `include "od_trace_sink.svh"
   `include "od_trace_coverage.svh"
+  `include "od_ic_coverage.svh"
   `include "od_trace_checker.svh"
   `include "od_env.svh"
 

@@ -1,7 +1,7 @@
 // od_tb_if: the signals the class-based environment sees: clocks, resets, reset-sampled inputs,
 // the retire bundle and the status outputs of od_dsp_top; the two AXI4 ports with the
 // sampling strobe of the bus agents; an observation of the Y DTCM bank arbiter; and probes of
-// the interrupt path and of the debug outputs into the core.
+// the interrupt path, of the debug outputs into the core and of the instruction cache.
 // The model-only bench (tb_ref_only) compiles this interface without the design's files: it
 // then takes od_axi_pkg (the structs of the AXI ports) from here. The full bench has compiled
 // od_axi_pkg with the design already (its typedef header defines OD_AXI_TYPEDEF_SVH).
@@ -152,4 +152,25 @@ interface od_tb_if (
   // Synchronizer skew hook (od_tb_skew.svh): armed, and core cycles in which it took effect
   logic                      skew_armed;
   logic [31:0]               skew_cycles;
+  // Instruction-cache probes (dv/tb/od_tb_ic_probe.svh, read only), for od_ic_coverage
+  logic                      ic_hit;               // od_icache evt_o
+  logic                      ic_miss;
+  logic                      ic_prefetch;
+  logic                      ic_nl_pf;             // next-line prefetch decided (od_icache_ctrl)
+  logic                      ic_cmd_pf;            // odicpf probe loads (od_icache_state)
+  logic                      ic_bypass;            // an uncached read taken (od_icache_port)
+  logic                      ic_en;                // odicctl.EN (od_icache route_en_o)
+  logic [1:0]                ic_alloc;             // odicctl.ALLOC (od_icache_regs ctl_o)
+  logic [1:0]                ic_lock;              // odicctl.LOCK
+  logic                      ic_fill_take;         // a fill request taken (od_icache fill port)
+  logic                      ic_fill_burst;
+  logic                      ic_fill_beat;         // a fill beat, and its bus error
+  logic                      ic_fill_err;
+  logic                      ic_perr;              // parity event (od_icache_regs perr_i)
+  logic                      ic_perr_tag;          // ... of a tag
+  logic                      ic_csr_we;            // committed CSR write (od_icache csr_wr_i)
+  logic [11:0]               ic_csr_addr;
+  logic                      ic_fencei;            // FENCE.I commit
+  logic                      ic_dbg_rd;            // debug inspection read (dbg_rd_i)
+  logic                      ic_dbg_inval;         // debug-write invalidation
 endinterface

@@ -6,8 +6,9 @@
 // inputs are driven by the interrupt agent through od_tb_if, and the APB port by the APB agent
 // through od_apb_if (idle unless a debug sequence runs). The ports of the Y DTCM arbiter are
 // observed (read only) for the bank probe of the AXI tests, the interrupt controller, trap unit
-// and D stage for the interrupt agent (od_tb_irq_probe.svh), and the debug controls at the core's
-// ports for the reset-crossing checker (od_tb_dbg_probe.svh). The test named by +test= (dv/tests)
+// and D stage for the interrupt agent (od_tb_irq_probe.svh), the debug controls at the core's
+// ports for the reset-crossing checker (od_tb_dbg_probe.svh), and the instruction cache's ports
+// for its coverage (od_tb_ic_probe.svh). The test named by +test= (dv/tests)
 // drives the resets and runs the program; the simulation exits non-zero when the test fails.
 module tb_top;
   timeunit 1ns;
@@ -90,6 +91,8 @@ module tb_top;
 `include "od_tb_irq_probe.svh"
   // Debug-control probes (od_tb_dbg_probe.svh)
 `include "od_tb_dbg_probe.svh"
+  // Instruction-cache probes (od_tb_ic_probe.svh)
+`include "od_tb_ic_probe.svh"
   // Synchronizer skew hook (od_tb_skew.svh; armed only by +sync_skew=NAME)
 `include "od_tb_skew.svh"
 

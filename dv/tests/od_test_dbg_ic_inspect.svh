@@ -13,7 +13,11 @@
 //   * every second reading equal to the first (nothing changed between them);
 //   * IC_INFO = ICINFO (sets, 2 ways, 5).
 // The program then compares the third call of both runs (result #0, limit 0): an inspection that
-// cleared the line or its LRU state would make the call after it miss.
+// cleared the line or its LRU state would make the call after it miss. At the WAIT point 2 after
+// that, the sequence writes the routine's first word through the debug memory window (the value
+// memory holds, so the program runs on unchanged) and checks that way 0's line then reads not
+// valid (doc/icache.rst, Debug write: a debug write through the BIU invalidates the line of its
+// address).
 class od_test_dbg_ic_inspect extends od_test_dbg_seq;
 
   localparam bit [15:0] IcSel = 16'h3400;
@@ -112,6 +116,20 @@ class od_test_dbg_ic_inspect extends od_test_dbg_seq;
     end
   endtask
 
+  task write_inval();
+    bit e;
+    bit [31:0] v;
+    bit [31:0] sel;
+    sel = ((Code >> 5) & (sets() - 1)) << 4;
+    dbg.mem_write(Code, 2, mem_word(Code), e);
+    check(!e, $sformatf("debug write of %08h: error", Code));
+    dbg.wr(IcSel, sel, e);
+    check(!e, "IC_SEL write after the debug write: PSLVERR");
+    rd_checked(IcTag, v, "IC_TAG after the debug write");
+    $display("[%0t] ic_inspect after the debug write of %08h: TAG %08h", $time, Code, v);
+    check(v[0] == 1'b0, $sformatf("IC_TAG %08h: way 0 valid after a debug write to its line", v));
+  endtask
+
   virtual task body();
     /* verilator lint_off UNUSEDSIGNAL */
     // the DPC is checked by halt_at_point
@@ -123,6 +141,10 @@ class od_test_dbg_ic_inspect extends od_test_dbg_seq;
     // inspected run
     halt_at_point(1, dpc);
     inspect();
+    resume_checked();
+    // debug write to the line
+    halt_at_point(2, dpc);
+    write_inval();
     resume_checked();
   endtask
 

@@ -6,6 +6,8 @@
    resumes at the first run's point, and inspects both ways of the set, halted, at the second
    run's. Figure:
      #0  third call after the inspection - third call after a plain halt: 0 (still a hit)
+   Then the WAIT point 2: the sequence writes the routine's first word (its own value) through
+   the debug memory window and checks that the line is no longer valid.
    The program checks that every call added 7 to a0. */
 #include "ic_common.inc"
 #include "od_dbg_test.h"
@@ -16,7 +18,7 @@
   .text
   .globl main
 main:
-  dbg_expect 2
+  dbg_expect 3
   ic_copy CODE, ic_r_add, ic_r_add_end
   ic_ctl CTL_ON
   csrw IC_CSR_INVA, zero
@@ -35,6 +37,10 @@ main:
   check_eq a0, 21, 4
   IC_DIFF a2, s4, s3
   OD_RESULT a2
+  dbg_wait 2
+  li a0, 0
+  jalr ra, 0(s0)
+  check_eq a0, 7, 5
   dbg_tail
   OD_PASS
 

@@ -12,7 +12,11 @@
      #3  odicinvl of A before the call - uncached: 2 (the operation names the line: locked ways
          included)
      #4  B and C then A, unlocked with both ways allowed - the same with the cache disabled: 2
-         (the three lines share two ways and A misses) */
+         (the three lines share two ways and A misses)
+     #5  after odicinva, LOCK = 10 with ALLOC = 11 (way 0 the only candidate, way 1 empty): B
+         and C then A - the same uncached: 2 (the three lines take turns in way 0)
+     #6  LOCK = 11 with ALLOC = 11 after odicinvl of A (no candidate: nothing allocated): A
+         alone - A alone uncached: 2 (A misses every time) */
 #include "ic_common.inc"
 
 #define CODE_A IC_CODE
@@ -70,6 +74,20 @@ main:
   IC_DIFF a2, s5, s9
   OD_RESULT a2
   IC_DIFF a2, s8, s10
+  OD_RESULT a2
+  /* lock masks that leave one candidate and none (the candidates are ALLOC & ~LOCK) */
+  ic_ctl IC_CTL_PCHK
+  IC_RUN 0, s0, s2, s1
+  ic_ctl CTL_ON | IC_CTL_ALLOC(3)
+  csrw IC_CSR_INVA, zero
+  ic_ctl CTL_ON | IC_CTL_ALLOC(3) | IC_CTL_LOCK(2)
+  IC_RUN 0, s0, s2, s3, s7
+  ic_ctl CTL_ON | IC_CTL_ALLOC(3) | IC_CTL_LOCK(3)
+  csrw IC_CSR_INVL, s0
+  IC_RUN 0, s0, s2, s4
+  IC_DIFF a2, s3, s10
+  OD_RESULT a2
+  IC_DIFF a2, s4, s1
   OD_RESULT a2
   OD_PASS
 
