@@ -215,8 +215,10 @@ address compare.
 
 Conditions, all from registers: room in the fetch queue,
 ``fq_count_i + (line in F2) + (live AXI requests) < Cfg.fq_lines``; for an AXI request, fewer
-than ``Cfg.axim_rd_outstanding`` requests outstanding (live and to be dropped, both classes), and
-no live AXI request of the other class (``live_cached_q`` gives the class of the live ones); for an
+than ``Cfg.axim_rd_outstanding`` requests of its class counted: for an uncached line the
+uncached requests outstanding (live and to be dropped: each holds a BIU read credit until its
+response), for a cached line the cached requests in the cache's queue (live only: a redirect
+empties it); and no live AXI request of the other class (``live_cached_q`` gives the class of the live ones); for an
 ITCM or fault line, no live AXI request, so that queue writes stay in program order. In a redirect or
 refetch cycle everything that is discarded counts as free. A request whose
 handshake does not complete may change or disappear in the next cycle (the BIU and the arbiter
@@ -259,15 +261,17 @@ sequential continuation. The carry restarts at 0 after a redirect and after a co
 Line-request interface
 ----------------------
 
-``outstanding`` counts accepted requests of both classes without a response (at most
-``Cfg.axim_rd_outstanding``). On a redirect or refetch (``kill_f2``), ``drop`` becomes the number of
-uncached requests outstanding that are not answered in that cycle; the next ``drop`` responses of
-``line_rsp_i`` are discarded, and the F2 FIFO is emptied. Cached requests outstanding are
-discarded by the cache itself (``ic_kill_o``), which answers none of them after that cycle, so they
-leave ``outstanding`` in the redirect cycle and add nothing to ``drop``. A request of the redirect
-cycle itself is kept. ``live = outstanding - drop`` holds queue room. Since the live requests are
-of one class, a response is taken from ``ic_rsp_i`` when it is valid, else from ``line_rsp_i``
-(a dropped ``line_rsp_i`` response may arrive in the cycle of a live ``ic_rsp_i`` one). A response
+Two registered counts limit the requests, one per class, each at most
+``Cfg.axim_rd_outstanding``: ``unc_q`` counts accepted uncached requests without a response
+(live or to be dropped), ``cq_q`` the cached requests in the cache's queue. On a redirect or
+refetch (``kill_f2``), ``drop`` becomes the number of uncached requests outstanding that are not
+answered in that cycle; the next ``drop`` responses of ``line_rsp_i`` are discarded, and the F2
+FIFO is emptied. Cached requests are discarded by the cache itself (``ic_kill_o``), which removes
+them from its queue and answers none of them after that cycle, so ``cq_q`` drops to 0 in the
+redirect cycle and they add nothing to ``drop``. A request of the redirect cycle itself is kept.
+``live = unc_q - drop + cq_q`` holds queue room. The live requests are of one class (so one of
+the two terms is 0): a response is taken from ``ic_rsp_i`` when it is valid, else from
+``line_rsp_i`` (a dropped ``line_rsp_i`` response may arrive in the cycle of a live ``ic_rsp_i`` one). A response
 never waits (the requester has room for it by construction) and arrives at least one cycle after
 its request: a cache hit in the cycle after it (F2), and the line is written at the end of F2 as
 an ITCM line.
@@ -550,8 +554,9 @@ Assertions
 ----------
 
 Redirect PCs are halfword aligned; a pair only from an ITCM line at halfword 3 with room for two
-lines; the second line written only with the first; no response without an outstanding request; outstanding and
-drop counts within range; at most one queue write per cycle and never into a full queue; ITCM and
+lines; the second line written only with the first; no response without an outstanding request of its class; the two
+counts and the drop count within range, and the count of the class that is not live holds no live
+request; at most one queue write per cycle and never into a full queue; ITCM and
 AXI queue writes never coincide; live AXI requests are of one class; no cached response while an
 uncached request is live and no uncached live response while a cached request is live; the F1 source select is one-hot; return-stack push and pop never
 coincide; a used prediction has a taken decision; an indirect target table write comes with a

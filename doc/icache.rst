@@ -148,11 +148,13 @@ Request queue and lookup
 ------------------------
 
 Every accepted request enters the *request queue* (``Cfg.axim_rd_outstanding`` entries: fetch
-never has more requests outstanding) and leaves it with its response, in order. An entry holds
-the line address, the pair bit, its class and its state:
+never has more cached requests in it) and leaves it with its response, in order; a kill removes
+every request accepted before it in the kill cycle. An entry holds the line address, the pair
+bit, its class and its state:
 
 * class *bypass* (the cache is disabled, or the address is in the non-cacheable window) or
-  *cached*;
+  *cached*, decided at acceptance (section Non-cacheable window and bypass) and stored with the
+  entry;
 * state ``NEW`` (needs a lookup), ``LOOK`` (its lookup was read this cycle's previous cycle: the
   result is on the RAM outputs), ``WAIT`` (a part is in a fill buffer, beats pending), bypass
   ``ISSUED`` (its single reads are on the bus).
@@ -252,7 +254,10 @@ critical line ``c`` is fetch line ``(c + j) mod 4``.
   ``noalloc`` in the buffers they cover, so a fill that started before them never writes old
   code after them. A buffer with ``noalloc`` no longer answers lookups either (it is
   freed when complete); a request for its line misses and takes another buffer, and a head that
-  waited on it looks up again.
+  waited on it looks up again. An invalidate of the line acts on a buffer from the cycle its
+  command arrives until its compare cycle, whatever takes the L1 slot first: a buffer holding
+  the line answers nothing in those cycles and gets ``noalloc`` at the end of the first of them,
+  and a buffer allocated for the line in those cycles gets it in the next.
 
 Next-line prefetch
 ------------------
@@ -327,8 +332,9 @@ refetch redirect reaches F1 in ``w + 1``.
   L1 slot of ``w + 1`` reads both ways' tags of the set (priority 1; the refetched request looks
   up in ``w + 2``; both one cycle later for a debug read or a waiting fill write that takes
   ``w + 1`` first); in ``w + 2`` the valid bit of every way whose tag matches is cleared, locked
-  ways included (the operation names the line explicitly), and a fill buffer holding the line
-  gets ``noalloc``.
+  ways included (the operation names the line explicitly). A fill buffer holding the line
+  answers no request from ``w + 1`` and gets ``noalloc`` at the end of ``w + 1``, when the read
+  is delayed as well (section Line-fill buffers).
 * **Prefetch the line of an address** (``odicpf`` write): the probe reads the tags like an
   invalidate (``w + 1``); in ``w + 2`` a line that hits (valid, tag equal and, with
   ``odicctl.PCHK`` set, tag parity good: the tag compare of a lookup; a line whose tag parity fails
@@ -342,7 +348,9 @@ refetch redirect reaches F1 in ``w + 1``.
   it.
 
 No fetch request is answered from state older than an operation: the operation's array access
-takes the slot before the refetched request's lookup, and the queue is emptied by the refetch.
+takes the slot before the refetched request's lookup, the queue is emptied by the refetch, and a
+fill buffer, which answers without a lookup slot, stops answering for the line of an invalidate
+from the cycle its command arrives (``w + 1``), whatever takes the slot first.
 
 Non-cacheable window and bypass
 -------------------------------
@@ -350,14 +358,19 @@ Non-cacheable window and bypass
 ``odicncb`` ``[31:5]`` base, ``[0]`` window enable (reset 0); ``odicncm`` ``[31:5]`` mask, a 1
 compares that bit (reset 0). An address ``a`` is non-cacheable when
 ``odicncb[0] & (((a ^ odicncb) & odicncm & 0xFFFF_FFE0) == 0)``. A request is *bypass* when it is
-non-cacheable or ``odicctl.EN`` is 0; the class is decided from the registered request address in
-L2 (compare with registers).
+non-cacheable or ``odicctl.EN`` is 0; the class is decided when the request is accepted, from its
+address and the registers of that cycle (fetch's F1 compare on the same registers), and stored
+with the entry. A later write of ``odicctl``, ``odicncb`` or ``odicncm`` does not change the class
+of a queued entry: a CSR instruction's write refetches and so empties the queue, and a debugger's
+write while the core is halted leaves the queued entries as they were accepted (the resume
+redirect then empties the queue).
 
 In ``od_dsp_top`` a bypass line does not reach the unit: fetch makes the same compare in F1 and
 sends the line to the BIU directly (section Integration in od_dsp_top), with the first release's
-timing. The unit's own bypass path below serves a request that reaches it while its class is
-bypass: in the unit bench, and at the top level only a request that fetch made in the cycle of an
-``odicctl``, ``odicncb`` or ``odicncm`` write, which that write's refetch then discards.
+timing. The unit's own bypass path below serves a request accepted while its class is bypass: in
+the unit bench only. At the top level fetch sends the unit only lines that its F1 compare classes
+as cached, and the unit classes them in the same cycle on the same registers, so no bypass entry
+reaches its queue.
 
 A bypass request is read from the BIU as one single-beat read per part (``burst = 0``) and answered
 when its beats have arrived; its data never enters the arrays or a fill buffer. Bypass reads are
@@ -428,8 +441,9 @@ counter state changes.
 
 Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
 grant gives ``dbg_inval_i`` with the address in the next cycle, and the cache performs
-*invalidate the line of an address* (locked ways included) and sets ``noalloc`` in a buffer
-holding the line. Its tag read takes the L1 slot in the cycle of ``dbg_inval_i``, one cycle later
+*invalidate the line of an address* (locked ways included); a fill buffer holding the line
+answers nothing from the cycle of ``dbg_inval_i`` and gets ``noalloc`` (section Line-fill
+buffers). Its tag read takes the L1 slot in the cycle of ``dbg_inval_i``, one cycle later
 for each priority-1 operation before it (Request queue and lookup); a fetch request accepted in
 the cycle of that read or later sees the invalidation. Debug writes are not ordered with fetch
 (doc/debug.rst); a debugger that patches cached code halts the core first.
@@ -525,19 +539,27 @@ Integration in od_dsp_top
   the two paths never overtake each other. A redirect (``kill_f2``, the unit's ``kill_i``)
   discards the cached requests in the unit, which answers none of them after that cycle; the
   responses of killed uncached requests still arrive from the BIU and fetch drops them by
-  counting as in the first release. Both classes count in fetch's limit of
-  ``Cfg.axim_rd_outstanding`` outstanding requests.
+  counting as in the first release. Each class has its own limit of
+  ``Cfg.axim_rd_outstanding``, on a count of what holds that class back, kept in registers:
+  uncached reads outstanding, live or to be dropped (each holds a BIU read credit until its
+  response comes), and cached requests in the unit's queue (a killed one leaves the queue in the
+  kill cycle). A cached request thus never waits for the responses of dropped uncached reads.
 * **The BIU's fetch port** (``od_icache_port``). It holds ``own_q`` (whose reads are outstanding:
   fetch or the unit; reset fetch) and ``beats_q`` (R beats still to come for them: a single read
   counts 1, a burst 4; a response counts down). When ``beats_q`` is 0 the port is free: the
   unit's ``fill_req_o`` is passed to the BIU when it is valid, else fetch's uncached request.
   While ``beats_q`` is not 0 only the owner's requests are passed; the unit's ``fill_req_o``
   waiting for the port holds fetch's uncached requests (the unit goes first when the port is
-  free). The select is a function of registers only (``own_q``, ``beats_q``, the registered
-  ``fill_req_o.valid``); ``own_q`` takes the requester of every taken request; every response
-  goes to ``own_q``. With the cache disabled and no ``odicpf`` write, the unit never requests and
-  fetch's uncached reads have the first release's timing in every cycle; with the cache enabled,
-  an uncached read waits only while reads of the unit are outstanding or requested.
+  free). The select is a function of ``own_q``, ``beats_q`` and ``fill_req_o.valid``, which
+  is a register for a burst and, for a single read of the unit's bypass path (the unit bench
+  only: no bypass entry reaches the queue at the top level), a function of the queue's
+  registers and ``kill_i``; ``own_q`` takes the requester of every taken request; every
+  response goes to ``own_q``. The unit requests nothing while ``odicctl.EN`` is 0, no fill
+  buffer is busy and no prefetch is pending (``odicctl.FILLBUSY`` and ``PFBUSY`` read 0: from
+  reset until the cache is enabled, and after ``EN`` goes from 1 to 0 once the fills in flight
+  and a waiting prefetch are done) and no ``odicpf`` is written; fetch's uncached reads then have
+  the first release's timing in every cycle. Otherwise an uncached read waits only while reads of
+  the unit are outstanding or requested.
 * **Cached timing at fetch.** A hit is written to the fetch queue at the end of F2, as an ITCM
   line; a miss ``L + 3`` cycles later (section Miss sequence). An ITCM line after a live cached
   line waits for its answer (one cycle after a hit), as after any AXI-space line.
@@ -587,9 +609,19 @@ non-cacheable may miss: its entry then takes the miss cost (``L + 3`` cycles or 
 bound. A redirect (the handler redirect of the vector read) empties the request queue, so
 misses of the interrupted code do not delay the handler's lookups; their fills take a slot only
 when no lookup needs it, except a fill that has waited eight cycles, which can move two of the
-handler's lookups by one cycle each. The bound therefore holds, without further condition, when
-the interrupted code also runs from the ITCM, a locked way or uncached (none of them starts a
-fill: a prefetch is issued only with a demand miss). In this tree cached lines are not paired
+handler's lookups by one cycle each. Uncached reads of the interrupted code that the redirect
+dropped still hold the BIU's fetch port until their responses come, but the handler's cached
+requests count only the unit's queue (section Integration in od_dsp_top, Order at fetch) and a
+hit needs no bus access, so they do not wait for them. The entry bound therefore holds, without
+further condition, when the interrupted code also runs from the ITCM, a locked way or uncached
+(none of them starts a fill: a prefetch is issued only with a demand miss). The return bound
+holds for a return to code in the ITCM or in a locked way (valid, no parity error). A return to
+uncached or non-cacheable code does not meet it: its first line is a single read on AXI with
+the first release's uncached timing (written ``L + 2`` cycles after its F1 request, where an
+ITCM line is written one cycle after it), behind any reads still outstanding on the BIU's fetch
+port (answered in order); such a return takes ``L + 1`` cycles or more beyond the return
+figure of doc/trap.rst, and no bound independent of the slave holds there.
+In this tree cached lines are not paired
 (section Integration in od_dsp_top): a handler in a locked way whose first instruction is a
 32-bit instruction in the last halfword of a fetch line enters one cycle later than the same
 handler in the ITCM. A handler uncached or non-cacheable also waits for the BIU's fetch port

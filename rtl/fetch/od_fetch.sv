@@ -289,8 +289,10 @@ module od_fetch #(
   // -----------------------------------------------------------------------------------------------
   // F1 source and room (registered counts; a redirect frees everything it discards)
   // -----------------------------------------------------------------------------------------------
-  logic       [ OutW-1:0] out_q;  // accepted AXI requests without a response
-  logic       [ OutW-1:0] drop_q;  // responses still to be discarded
+  logic       [ OutW-1:0] unc_q;  // uncached requests without a response (live or dropped)
+  logic       [ OutW-1:0] cq_q;  // cached requests in the cache's queue (live)
+  logic       [ OutW-1:0] drop_q;  // uncached responses still to be discarded
+  logic                   out_room;  // the F1 line's class may have one more outstanding
   logic       [ OutW-1:0] live;  // AXI requests that will write the queue
   logic       [ OutW-1:0] meta_count;  // AXI lines accepted, kept and past F2
   logic       [ OutW-1:0] live_eff;
@@ -302,7 +304,7 @@ module od_fetch #(
   od_region_e             f1_region;
   fetch_src_e             f1_src;
 
-  // Live AXI lines: in F2 or waiting in the FIFO for their response (equals out_q - drop_q).
+  // Live AXI lines: in F2 or waiting in the FIFO for their response (unc_q - drop_q + cq_q).
   assign live = meta_count + OutW'(f2_valid_q && (f2_src_q == SRC_AXI));
   assign live_eff = kill_f2 ? '0 : live;
   assign f2_line_eff = (f2_valid_q && (f2_src_q != SRC_AXI) && !kill_f2) ?
@@ -404,7 +406,11 @@ module od_fetch #(
 
   assign itcm_req = room && (f1_src == SRC_ITCM) && (live_eff == '0);
   assign class_ok = (live_eff == '0) || (live_cached_q == f1_cached);
-  assign axi_req = room && (f1_src == SRC_AXI) && (out_q != OutMax) && meta_ready && class_ok;
+  // Each class is limited by what it occupies: uncached reads by the BIU's read credits (dropped
+  // reads hold theirs until their responses come), cached requests by the cache's queue, which
+  // a redirect empties. Both counts are registers; f1_cached only selects.
+  assign out_room = f1_cached ? (cq_q != OutMax) : (unc_q != OutMax);
+  assign axi_req = room && (f1_src == SRC_AXI) && out_room && meta_ready && class_ok;
   assign fault_fire = room && (f1_src == SRC_FAULT) && (live_eff == '0);
   assign axi_accept = axi_req && (f1_cached ? ic_req_ready_i : line_req_ready_i);
 
@@ -530,8 +536,10 @@ module od_fetch #(
   logic                  rsp_drop;
   logic                  rsp_write;
   logic                  rsp_cached;  // the response of this cycle is the cache's
-  logic       [OutW-1:0] out_uc;  // uncached requests outstanding (live or to be dropped)
-  logic       [OutW-1:0] out_d;
+  logic                  accept_uc;  // an uncached request is accepted
+  logic                  accept_c;  // a cached request is accepted
+  logic       [OutW-1:0] unc_d;
+  logic       [OutW-1:0] cq_d;
   logic       [OutW-1:0] drop_d;
 
   assign f2_meta.addr   = f2_pc_q[31:3];
@@ -568,26 +576,30 @@ module od_fetch #(
   );
 
   // A redirect leaves the uncached requests outstanding (their responses are dropped) and removes
-  // the cached ones (the cache answers none of them after this cycle); a request of the redirect
-  // cycle itself is kept.
-  assign out_uc = live_cached_q ? drop_q : out_q;
+  // the cached ones from the cache's queue (the cache answers none of them after this cycle, and
+  // none in it); a request of the redirect cycle itself is kept.
+  assign accept_uc = axi_accept && !f1_cached;
+  assign accept_c  = axi_accept && f1_cached;
+  assign unc_d     = unc_q + OutW'(accept_uc) - OutW'(line_rsp_i.valid);
 
   always_comb begin
-    out_d = out_q + OutW'(axi_accept) - OutW'(line_rsp_i.valid) - OutW'(ic_rsp_i.valid);
     if (kill_f2) begin
-      out_d  = out_uc - OutW'(line_rsp_i.valid) + OutW'(axi_accept);
-      drop_d = out_uc - OutW'(line_rsp_i.valid);
+      cq_d   = OutW'(accept_c);
+      drop_d = unc_q - OutW'(line_rsp_i.valid);
     end else begin
+      cq_d   = cq_q + OutW'(accept_c) - OutW'(ic_rsp_i.valid);
       drop_d = drop_q - OutW'(line_rsp_i.valid && (drop_q != '0));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q  <= '0;
+      unc_q  <= '0;
+      cq_q   <= '0;
       drop_q <= '0;
     end else begin
-      out_q  <= out_d;
+      unc_q  <= unc_d;
+      cq_q   <= cq_d;
       drop_q <= drop_d;
     end
   end
@@ -779,7 +791,7 @@ module od_fetch #(
 
   a_rsp_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (line_rsp_i.valid || ic_rsp_i.valid) |-> (out_q != '0))
+    (!line_rsp_i.valid || (unc_q != '0)) && (!ic_rsp_i.valid || (cq_q != '0)))
   else $error("od_fetch: line response without an outstanding request");
 
   a_rsp_one_class :
@@ -792,8 +804,14 @@ module od_fetch #(
   else $error("od_fetch: cached and uncached request in one cycle");
 
   a_out_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_q <= OutMax) && (drop_q <= out_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (unc_q <= OutMax) && (cq_q <= OutMax) && (drop_q <= unc_q))
   else $error("od_fetch: outstanding or drop count out of range");
+
+  a_count_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_cached_q ? (unc_q == drop_q) : (cq_q == '0))
+  else $error("od_fetch: outstanding requests of the class that is not live");
 
   a_meta_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) meta_push |-> meta_ready)
@@ -808,7 +826,7 @@ module od_fetch #(
   else $error("od_fetch: ITCM line written while an AXI line waits");
 
   a_live_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live == (out_q - drop_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live == (unc_q - drop_q + cq_q))
   else $error("od_fetch: live AXI lines differ from outstanding minus dropped");
 
   a_queue_room :

@@ -127,6 +127,7 @@ module od_icache_ctrl
   // -----------------------------------------------------------------------------------------------
   line_addr_t [Depth-1:0] q_addr_q;
   logic       [Depth-1:0] q_pair_q;
+  logic       [Depth-1:0] q_byp_q;  // the entry's class, decided at acceptance
   logic       [ PtrW-1:0] head_q;
   logic       [ CntW-1:0] cnt_q;
   logic       [ PtrW-1:0] tail;  // where this cycle's request is written
@@ -157,6 +158,7 @@ module od_icache_ctrl
     if (push) begin
       q_addr_q[tail] <= req_i.addr;
       q_pair_q[tail] <= req_i.pair;
+      q_byp_q[tail]  <= is_byp(req_i.addr);
     end
   end
 
@@ -178,7 +180,7 @@ module od_icache_ctrl
   assign h_a           = q_addr_q[head_q];
   assign h_b           = h_a + 29'd1;
   assign h_pair        = q_pair_q[head_q];
-  assign h_byp         = is_byp(h_a);
+  assign h_byp         = q_byp_q[head_q];
   assign h_cross       = h_a[4:3] == 2'd3;
   assign h_look        = look_q && (look_idx_q == head_q) && h_valid && !h_byp;
 
@@ -438,9 +440,7 @@ module od_icache_ctrl
   assign exp_ans   = h_byp ? (byp_beat_i.valid && (!h_pair || bb_q)) :
                      (h_look || (fm_a && lkf_ready_i[0] && (!h_pair || (fm_b && lkf_ready_i[1]))));
   assign cand_head = h_live && !h_byp && !exp_ans && !wait_q;
-  assign cand_next = h_live && exp_ans && ((CntW + 1)'(cnt_q) >= (CntW + 1)'(2)) && !is_byp(
-      q_addr_q[h1]
-  );
+  assign cand_next = h_live && exp_ans && ((CntW + 1)'(cnt_q) >= (CntW + 1)'(2)) && !q_byp_q[h1];
   assign cand_new = req_i.valid && (!h_live || (exp_ans && (cnt_q == CntW'(1))));
   assign lookup = !p1_req_i && (cand_head || cand_next || cand_new);
 
@@ -479,7 +479,7 @@ module od_icache_ctrl
 
   assign ie          = wrap_add(head_q, iss_cnt_q);
   assign ie_exists   = iss_cnt_q < cnt_q;
-  assign byp_valid_o = ie_exists && is_byp(q_addr_q[ie]) && !kill_i;
+  assign byp_valid_o = ie_exists && q_byp_q[ie] && !kill_i;
   assign byp_line_o  = ipart_q ? (q_addr_q[ie] + 29'd1) : q_addr_q[ie];
   assign ie_done     = byp_taken_i && (!q_pair_q[ie] || ipart_q);
   assign pop_issued  = pop && h_byp;

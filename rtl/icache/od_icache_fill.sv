@@ -21,54 +21,54 @@ module od_icache_fill
     localparam int unsigned     NL  = IC_NUM_LFB
 ) (
     // Clock and reset
-    input  logic                                clk_i,            // core clock
-    input  logic                                rst_ni,           // asynchronous reset, low
+    input logic clk_i,  // core clock
+    input logic rst_ni,  // asynchronous reset, low
     // BIU fetch port
-    output od_line_req_t                        fill_req_o,       // line fill or single read
-    input  logic                                fill_ready_i,     // taken (registered state)
-    input  od_line_rsp_t                        fill_rsp_i,       // one per beat, issue order
+    output od_line_req_t fill_req_o,  // line fill or single read
+    input logic fill_ready_i,  // taken (registered state)
+    input od_line_rsp_t fill_rsp_i,  // one per beat, issue order
     // Fetch kill: bypass reads issued before it are dropped
-    input  logic                                kill_i,
+    input logic kill_i,
     // Demand miss (from the L2 of the queue head)
-    output logic                                alloc_ok_o,       // a buffer and the request free
-    input  logic                                alloc_i,          // allocate and issue
-    input  line_addr_t                          alloc_line_i,     // critical fetch line
+    output logic alloc_ok_o,  // a buffer and the request free
+    input logic alloc_i,  // allocate and issue
+    input line_addr_t alloc_line_i,  // critical fetch line
     // Bypass single read (queue entry; withdrawn in a kill cycle)
-    input  logic                                byp_valid_i,
-    input  line_addr_t                          byp_line_i,
-    output logic                                byp_taken_o,      // the BIU took it
-    output od_line_rsp_t                        byp_beat_o,       // a live bypass beat (valid only)
+    input logic byp_valid_i,
+    input line_addr_t byp_line_i,
+    output logic byp_taken_o,  // the BIU took it
+    output od_line_rsp_t byp_beat_o,  // a live bypass beat (valid only)
     // Prefetch: the probe's (odicpf) at once when a buffer is free, else pending (a new one
     // replaces it), dropped when a buffer holds its line; the next-line one only with alloc_i
     // while no buffer is busy: it takes buffer 1 at once and its burst waits for the demand's
-    input  logic                                pf_probe_i,       // odicpf probe: prefetch
-    input  line_addr_t                          pf_probe_line_i,
-    input  logic                                pf_load_i,        // next-line prefetch
-    input  cl_addr_t                            pf_cl_i,          // ... of this line
-    output logic                                pf_busy_o,        // pending or not yet taken
+    input logic pf_probe_i,  // odicpf probe: prefetch
+    input line_addr_t pf_probe_line_i,
+    input logic pf_load_i,  // next-line prefetch
+    input cl_addr_t pf_cl_i,  // ... of this line
+    output logic pf_busy_o,  // pending or not yet taken
     // Lookup ports (queue head parts)
-    input  line_addr_t   [           1:0]       lk_line_i,
-    output logic         [           1:0]       lk_match_o,       // a buffer holds the line
-    output logic         [           1:0]       lk_idx_o,         // ... this one
-    output logic         [           1:0]       lk_ready_o,       // ... with this fetch line's beat
-    output logic         [           1:0][63:0] lk_data_o,
-    output logic         [           1:0]       lk_err_o,
-    input  logic         [        NL-1:0]       hold_i,           // buffer i holds a head part
+    input line_addr_t [1:0] lk_line_i,
+    output logic [1:0] lk_match_o,  // a buffer holds the line
+    output logic [1:0] lk_idx_o,  // ... this one
+    output logic [1:0] lk_ready_o,  // ... with this fetch line's beat
+    output logic [1:0][63:0] lk_data_o,
+    output logic [1:0] lk_err_o,
+    input logic [NL-1:0] hold_i,  // buffer i holds a head part
     // Invalidation: fills in flight are not written
-    input  logic                                inval_all_i,
-    input  logic                                inval_line_i,
-    input  cl_addr_t                            inval_cl_i,
+    input logic inval_all_i,
+    input logic [IC_INV_PORTS-1:0] inval_line_i,  // an invalidate of ...
+    input cl_addr_t [IC_INV_PORTS-1:0] inval_cl_i,  // ... this line is in progress
     // Array write of complete buffers (od_icache_state)
-    output logic         [        NL-1:0]       wr_cand_o,        // complete and not yet written
-    output logic         [        NL-1:0]       wr_nowrite_o,     // noalloc or a fault beat
-    output cl_addr_t     [        NL-1:0]       wr_cl_o,
-    input  logic                                wr_idx_i,         // buffer being written
-    output logic         [IC_LINE_FL-1:0][63:0] wr_data_o,        // its four fetch lines
-    input  logic                                wr_done_i,        // its write is finished
+    output logic [NL-1:0] wr_cand_o,  // complete and not yet written
+    output logic [NL-1:0] wr_nowrite_o,  // noalloc or a fault beat
+    output cl_addr_t [NL-1:0] wr_cl_o,
+    input logic wr_idx_i,  // buffer being written
+    output logic [IC_LINE_FL-1:0][63:0] wr_data_o,  // its four fetch lines
+    input logic wr_done_i,  // its write is finished
     // Status and events
-    output logic                                busy_o,           // a buffer is busy (FILLBUSY)
-    output logic                                evt_miss_o,       // demand burst issued
-    output logic                                evt_pf_o          // prefetch burst issued
+    output logic busy_o,  // a buffer is busy (FILLBUSY)
+    output logic evt_miss_o,  // demand burst issued
+    output logic evt_pf_o  // prefetch burst issued
 );
 
   localparam int unsigned FifoDepth = Cfg.axim_rd_outstanding + 1;
@@ -99,6 +99,22 @@ module od_icache_fill
   logic     [NL-1:0]                       freed;
   logic                                    any_free;
   logic                                    free_idx;  // lowest free buffer
+
+  logic     [NL-1:0]                       inv_hit;  // a line invalidation names it this cycle
+  logic     [NL-1:0]                       holds;  // it answers for its line
+
+  // A line invalidation stops the buffer's answers in the cycle it names the line (compares of
+  // registers), and sets noalloc at its end
+  for (genvar i = 0; i < NL; i++) begin : g_inv
+    logic [IC_INV_PORTS-1:0] hit;
+
+    for (genvar k = 0; k < IC_INV_PORTS; k++) begin : g_port
+      assign hit[k] = inval_line_i[k] && (inval_cl_i[k] == cl_q[i]);
+    end
+
+    assign inv_hit[i] = |hit;
+    assign holds[i]   = busy_q[i] && !noalloc_q[i] && !inv_hit[i];
+  end
 
   for (genvar i = 0; i < NL; i++) begin : g_state
     assign complete[i] = &bv_q[i];
@@ -147,8 +163,8 @@ module od_icache_fill
     pf_match  = 1'b0;
     pfp_match = 1'b0;
     for (int unsigned i = 0; i < NL; i++) begin
-      pf_match |= busy_q[i] && !noalloc_q[i] && (cl_q[i] == pf_line_q[31:5]);
-      pfp_match |= busy_q[i] && !noalloc_q[i] && (cl_q[i] == pf_probe_line_i[31:5]);
+      pf_match |= holds[i] && (cl_q[i] == pf_line_q[31:5]);
+      pfp_match |= holds[i] && (cl_q[i] == pf_probe_line_i[31:5]);
     end
   end
 
@@ -334,7 +350,7 @@ module od_icache_fill
           if (wr_done_i && (wr_idx_i == 1'(i))) begin
             written_q[i] <= 1'b1;
           end
-          if (inval_all_i || (inval_line_i && (inval_cl_i == cl_q[i]))) begin
+          if (inval_all_i || inv_hit[i]) begin
             noalloc_q[i] <= 1'b1;
           end
         end
@@ -362,7 +378,7 @@ module od_icache_fill
     logic          arriving;
 
     for (genvar i = 0; i < NL; i++) begin : g_m
-      assign m[i] = busy_q[i] && !noalloc_q[i] && (cl_q[i] == lk_line_i[k][31:5]);
+      assign m[i] = holds[i] && (cl_q[i] == lk_line_i[k][31:5]);
     end
 
     assign sel           = m[1];

@@ -7,6 +7,7 @@ package od_icache_pkg;
   localparam int unsigned IC_LINE_FL = 4;  // fetch lines per 32-byte cache line
   localparam int unsigned IC_NUM_LFB = 2;  // line-fill buffers
   localparam int unsigned IC_WR_ESC = 8;  // cycles a complete fill waits before it preempts
+  localparam int unsigned IC_INV_PORTS = 3;  // line invalidations a fill buffer compares
   localparam int unsigned IC_CNT_W = 16;  // saturating parity-event counter
 
   typedef logic [31:5] cl_addr_t;  // address of a 32-byte cache line

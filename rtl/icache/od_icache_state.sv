@@ -71,8 +71,8 @@ module od_icache_state
     output logic wr_idx_o,
     input logic [IC_LINE_FL-1:0][63:0] wr_fdata_i,
     output logic wr_done_o,
-    output logic fill_inval_o,  // noalloc for a line
-    output cl_addr_t fill_inval_cl_o,
+    output logic [IC_INV_PORTS-1:0] fill_inval_o,  // noalloc for a line, from the command on
+    output cl_addr_t [IC_INV_PORTS-1:0] fill_inval_cl_o,
     output logic pf_load_o,  // the probe found it absent
     output line_addr_t pf_line_o,
     output logic [IC_WAYS-1:0] pf_perr_o,  // lines the probe clears: tag parity (events)
@@ -288,13 +288,20 @@ module od_icache_state
 
   logic l2_inv;  // an invalidate compares this cycle
 
-  assign l2_inv          = (op_l2_q == OP_INV_CSR) || (op_l2_q == OP_INV_DBG);
-  assign fill_inval_o    = (op == OP_INV_CSR) || (op == OP_INV_DBG);
-  assign fill_inval_cl_o = op_line[31:5];
-  assign pf_load_o       = (op_l2_q == OP_PF) && (l2_hit == '0) && (ways_ok != '0);
-  assign pf_line_o       = l2_line_q;
-  assign pf_perr_o       = l2_perr;
-  assign pf_perr_set_o   = l2_set;
+  assign l2_inv             = (op_l2_q == OP_INV_CSR) || (op_l2_q == OP_INV_DBG);
+  // A fill buffer holding the line stops answering and gets noalloc from the cycle the command
+  // arrives until its compare, whatever takes the slot first: [0] the CSR invalidate (arriving or
+  // pending), [1] the debug one, [2] the compare cycle (a buffer allocated in the read's cycle).
+  assign fill_inval_o[0]    = inv_csr;
+  assign fill_inval_cl_o[0] = inv_csr_cl;
+  assign fill_inval_o[1]    = inv_dbg;
+  assign fill_inval_cl_o[1] = inv_dbg_cl;
+  assign fill_inval_o[2]    = l2_inv;
+  assign fill_inval_cl_o[2] = l2_cl;
+  assign pf_load_o          = (op_l2_q == OP_PF) && (l2_hit == '0) && (ways_ok != '0);
+  assign pf_line_o          = l2_line_q;
+  assign pf_perr_o          = l2_perr;
+  assign pf_perr_set_o      = l2_set;
 
   // -----------------------------------------------------------------------------------------------
   // Debug answer (registered from the L2 of its read: way and set of that read)
