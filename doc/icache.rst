@@ -616,11 +616,11 @@ hit needs no bus access, so they do not wait for them. The entry bound therefore
 further condition, when the interrupted code also runs from the ITCM, a locked way or uncached
 (none of them starts a fill: a prefetch is issued only with a demand miss). The return bound
 holds for a return to code in the ITCM or in a locked way (valid, no parity error). A return to
-uncached or non-cacheable code does not meet it: its first line is a single read on AXI with
-the first release's uncached timing (written ``L + 2`` cycles after its F1 request, where an
-ITCM line is written one cycle after it), behind any reads still outstanding on the BIU's fetch
-port (answered in order); such a return takes ``L + 1`` cycles or more beyond the return
-figure of doc/trap.rst, and no bound independent of the slave holds there.
+uncached or non-cacheable code is outside it: its first line is a single read on AXI with the
+first release's uncached timing (written ``L + 2`` cycles after its F1 request, where an ITCM
+line is written one cycle after it), behind any reads still outstanding on the BIU's fetch port
+(answered in order); such a return takes at least ``L + 1`` cycles more than the same return to
+the ITCM, and no bound independent of the slave holds there.
 In this tree cached lines are not paired
 (section Integration in od_dsp_top): a handler in a locked way whose first instruction is a
 32-bit instruction in the last halfword of a fetch line enters one cycle later than the same

@@ -354,17 +354,18 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - head pointer into the entry write enables
    * - ``od_icache``
      - +815.2
-     - +744.0
+     - +855.8
      - 76,472
      - 2026-12-20
-     - ``make synth-unit UNIT=od_icache CFG=npu`` and ``CFG=sensor`` (34,357 cells): the queue
+     - ``make synth-unit UNIT=od_icache CFG=npu`` and ``CFG=sensor`` (34,264 cells): the queue
        head pointer (``u_ctrl.head_q``) into the address of a data macro (16 ``fakeram7_256x34``
-       for the four 512 x 66 data arrays in npu-control; in sensor-hub too, chip enable
-       +840.4); inputs to registers +1363.5 (+1222.1 in sensor-hub); in sensor-hub the lookup's
-       RAM outputs into the fill buffers' state (the miss and next-line decisions) from +1100.1.
-       The sensor-hub run has the prefetch tests' tag-parity clears, the single read withdrawn
-       in a kill cycle and the next-line decision in the miss's cycle; the npu-control figure
-       was not measured with them. ``od_icache_port`` and fetch's class compare (the
+       for the four 512 x 66 data arrays in npu-control; in sensor-hub too, +855.8, write
+       enable +874.9); inputs to registers +1363.5 (+1079.2 in sensor-hub); in sensor-hub the
+       lookup's RAM outputs into the fill buffers' state (the miss and next-line decisions) from
+       +1082.5. The sensor-hub run has the prefetch tests' tag-parity clears, the single read
+       withdrawn in a kill cycle, the next-line decision in the miss's cycle, the class stored
+       at acceptance and the line invalidations from the command's arrival; the npu-control
+       figure was not measured with them. ``od_icache_port`` and fetch's class compare (the
        non-cacheable window on ``f1_addr``) are not synthesized as units. Most cells are the flop tag arrays and the per-set valid and LRU updates
    * - ``od_loop_buffer``
      - +1511

@@ -549,7 +549,9 @@ taken, its handler runs with ``mstatus.MIE`` = 0) and a request masked by a debu
 Return, from the cycle the MRET issues (leaves D) to the first cycle in which the instruction at
 the return PC is valid in D: MRET in E1 (1), E2 (2), W with the pop (3), ``REDIR_XRET`` in F1
 (4), F2 (5), D (6). Six cycles nominal; the bound is 8. A tail chain reaches the chained
-handler's first instruction in D in cycle 8 (vector read in 4 and 5).
+handler's first instruction in D in cycle 8 (vector read in 4 and 5). The figures are for a return target
+in the ITCM or in a locked way of the instruction cache; a return to uncached or non-cacheable
+code reads its first line on AXI and is outside the bound (doc/icache.rst, Interrupt bound).
 
 A take is allowed from the cycle after the MRET left W (a source that becomes the candidate too
 late to be chained): it cuts the return, the entry's return PC is the MRET's target, which
