@@ -2345,6 +2345,17 @@ test list; the reference model takes them from the design (doc/refmodel.rst, Ins
        of ``irq_latency`` in the ITCM
      - ``ic_irq`` (``+test=irq``: the monitor measures all 48 entries and returns)
      - N S
+   * - interrupt bound (entry 12) for a handler in a locked way while the interrupted code runs
+       uncached (Interrupt bound: "without further condition" for uncached interrupted code):
+       a stream of NOPs in a 4 KB page of the non-cacheable window, the cache enabled, an edge
+       source pulsed 96 times at 16 to 111 cycles after a command, the AXI slave agent at read
+       latencies 4 to 16 with its random ready, so that requests meet uncached reads in flight
+       that the handler redirect drops; returns into that page are uncached reads, for which
+       the page gives no bound: measured and printed, not bounded
+     - ``ic_irq_uncached`` (``+test=irq +irq_keep_going +irq_axi_rlat=4:16
+       +irq_ret_unbounded=80200000:1000``: every entry held to 12, the worst return into the
+       page a figure)
+     - N S
 
 Run 2026-12-20 on the tree with the cache in ``od_dsp_top`` (both configurations built with
 ``DV_JOBS=3``, each test run as ``make build/dv/run/<cfg>/<test>.result``): the 14 ``ic_*``
@@ -2360,6 +2371,12 @@ sensor-hub 13 of 14. Figures (npu-control / sensor-hub where they differ):
   (limit at least 3), 3, 36, 2, 0;
 * ``ic_dbg`` 0 (97 APB transfers, the debug predictor's checks included); ``ic_irq`` 48 entries
   and 48 returns, every entry held to 12 (worst 7), returns worst 6.
+
+``ic_irq_uncached`` (each configuration built with ``DV_JOBS=2``, run as
+``make build/dv/run/<cfg>/ic_irq_uncached.result``) fails in both configurations on this tree's
+RTL: the program passes and the monitor measures 96 entries and 96 returns, of which entries
+above 12 are npu-control 11 (worst 19) and sensor-hub 32 (worst 22); nominal 7. Returns into
+the non-cacheable page, not bounded: worst 33 / 34 cycles.
 
 The first release's tests that the cache's registers, window and port touch pass in both
 configurations on the same builds: ``csr_basic``, ``dbg_err``, ``dbg_regs``, ``dbg_random``,

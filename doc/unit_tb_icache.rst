@@ -100,7 +100,9 @@ reads are in flight and its ready draw allows; the first beat of a request taken
 register), later beats back to back or after random gaps, requests answered in order, bursts
 wrapping from the critical fetch line; SLVERR/DECERR (one ``err`` bit) from the error marks.
 ``L`` is at least 1 (AXI: R after the AR handshake) except in ``timing``, which uses 0 for the
-page's figure.
+page's figure. A sequence can hold back the beats after the first of every burst of a line
+(``hold_line``) until it releases the line; later reads wait behind that burst (one ID, in
+order).
 
 Port adaptation: the register port of the RTL answers combinationally (``reg_mapped_o``,
 ``reg_rdata_o``, as doc/icache.rst, Interfaces, names them); the top registers it into an
@@ -228,6 +230,18 @@ request or inspection read; each expectation is a cycle or a count of the page):
   (its burst taken). In each, X's burst (valid in ``t + 2``) is the only fill request taken
   after the set-up: no second burst for ``X + 1`` in any cycle up to 40 cycles after the cache
   is idle, no prefetch event; X and ``X + 1`` then hit.
+* ``invl_lfb``: ``odicinvl`` of a line that a fill buffer holds in part. A miss of A whose
+  critical beat has arrived (A answered) and whose other three beats the slave holds back; A's
+  code rewritten through the master port; ``odicinvl`` of A in ``w``; kill and a request of A in
+  ``w + 1``, with the slot of ``w + 1`` taken first by a debug inspection read (one case), or by
+  the fill write of a complete buffer B that inspection reads of another set have kept from the
+  slot since B's last beat, ``w + 1`` at 5 to 12 cycles after that beat (eight cases: from eight
+  cycles of waiting the write has priority 1, ahead of the invalidate). Expected from the page
+  (Maintenance operations: no request is answered from state older than the operation;
+  Line-fill buffers: the buffer holding the line gets ``noalloc`` and answers no lookup): A is
+  not answered while the old beats are held (12 cycles; its new burst can only be answered
+  after them), then it is answered with the new code (the scoreboard compares with the
+  rewritten memory), a burst for A was taken after ``w``, and A (and B) hit afterwards.
 * ``nlpf_free``: both conditions hold (no buffer busy, ``X + 1`` absent), X at each critical
   fetch line 0 to 3, bus latency 0 and 30, the BIU ready: X's burst valid two cycles after the
   request and the burst for ``X + 1`` (critical fetch line 0) valid in the next cycle, one
@@ -282,8 +296,12 @@ Checked
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: all 80 seeds
-pass (40 in each configuration). The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: the 80 seeds
+before ``invl_lfb`` pass (40 in each configuration). ``invl_lfb`` fails in both configurations
+on this tree's RTL: in the debug-read case and in the fill-write cases with ``w + 1`` at 9 to 12
+cycles after B's last beat, the request of A in ``w + 1`` is answered in ``w + 2`` with the old
+code from the buffer that the invalidate has not yet marked ``noalloc``, and no burst for A
+follows; the fill-write cases at 5 to 8 cycles pass. The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in
 8 cycles) are met, and every inspection answer comes two cycles after its read. In the stress
 seeds single reads give the port to a waiting prefetch burst (the hand-over the monitor allows);

@@ -25,7 +25,10 @@
 // * Return: from the cycle in which the MRET leaves D (the last cycle its PC is valid in D before
 //   it leaves W) to the first cycle in which the instruction at the record's next_pc is valid in
 //   D. Interrupt returns (complete_o in the cycle after W) and tail chains (record tail_chain)
-//   must take at most 8 cycles; exception returns are measured and printed. A return cut by a
+//   must take at most 8 cycles; exception returns are measured and printed. An interrupt return
+//   whose target lies in the region of +irq_ret_unbounded (od_test_irq: code fetched uncached
+//   from AXI space, for which no page gives a return bound) is measured, counted and printed with
+//   its worst case, and not held to the bound. A return cut by a
 //   take or an exception before its target reached D, or by a kill between the MRET's issue and
 //   its record (a late arrival into a chain, a take before the chained handler's first
 //   instruction), is printed and not bounded.
@@ -120,6 +123,12 @@ class od_irq_monitor;
   int unsigned         n_chain_entry;
   int unsigned         n_starved;
   bit                  keep_going;    // +irq_keep_going: bound violations fail at the end
+  // +irq_ret_unbounded=BASE:SIZE (set by od_test_irq): interrupt returns into [BASE, BASE + SIZE)
+  bit                  ret_free_on;
+  bit [31:0]           ret_free_base;
+  bit [31:0]           ret_free_size;
+  int unsigned         n_pop_free;
+  int unsigned         worst_pop_free;
   int unsigned         n_viol;
   string               first_viol;
   int unsigned         n_late;
@@ -169,6 +178,11 @@ class od_irq_monitor;
     n_cut = 0;
     sweep = new();
     keep_going = $test$plusargs("irq_keep_going");
+    ret_free_on = 1'b0;
+    ret_free_base = '0;
+    ret_free_size = '0;
+    n_pop_free = 0;
+    worst_pop_free = 0;
     n_viol = 0;
     first_viol = "";
     clear();
@@ -208,6 +222,11 @@ class od_irq_monitor;
       hdrain[i] = 1'b0;
     end
     if (sweep != null) sweep.clear();
+  endfunction
+
+  // an interrupt return into the region of +irq_ret_unbounded
+  local function bit ret_free(bit [31:0] target);
+    return ret_free_on && target >= ret_free_base && target - ret_free_base < ret_free_size;
   endfunction
 
   local function bit in_d(longint c, bit [31:0] pc);
@@ -487,7 +506,9 @@ class od_irq_monitor;
         lat = int'(t - rt.issue);
         kind = (rt.kind == KindPop) ? "interrupt return" :
                (rt.kind == KindChain) ? "tail chain" : "exception return";
-        note = rt.cut ? " (a new entry came first, not bounded)" : "";
+        note = rt.cut ? " (a new entry came first, not bounded)" :
+               (rt.kind == KindPop && ret_free(rt.target)) ?
+               " (into the +irq_ret_unbounded region: measured, not bounded)" : "";
         $display("IRQ RETURN %s %s: %s %08h to %08h, issue %0d, W %0d, in D %0d: %0d cycles%s",
                  cfg.test_name, cfg.cfg_name, kind, rt.pc, rt.target, rt.issue, rt.w, t, lat,
                  note);
@@ -498,7 +519,12 @@ class od_irq_monitor;
         end else case (rt.kind)
           KindPop: begin
             n_pop++;
-            if (lat > worst_pop) worst_pop = lat;
+            if (ret_free(rt.target)) begin
+              n_pop_free++;
+              if (lat > worst_pop_free) worst_pop_free = lat;
+            end else if (lat > worst_pop) begin
+              worst_pop = lat;
+            end
             after_pop = 1'b1;
           end
           KindChain: begin
@@ -512,7 +538,8 @@ class od_irq_monitor;
             if (lat > worst_exc_ret) worst_exc_ret = lat;
           end
         endcase
-        if (!rt.cut && rt.kind != KindExc && lat > ReturnBound) begin
+        if (!rt.cut && rt.kind != KindExc && lat > ReturnBound &&
+            !(rt.kind == KindPop && ret_free(rt.target))) begin
           bound_fail($sformatf({"%s to %08h took %0d cycles (MRET issue %0d), above ",
                                 "the bound of %0d"}, kind, rt.target, lat, rt.issue,
                                ReturnBound));
@@ -715,6 +742,11 @@ class od_irq_monitor;
               "%0d returns cut by a new entry; %0d divides replayed after a return"},
              cfg.test_name, cfg.cfg_name, n_pop, worst_pop, n_chain, worst_chain, ReturnBound,
              n_exc_ret, worst_exc_ret, n_cut, n_div_replay));
+    if (ret_free_on) begin
+      $display("IRQ LATENCY %s %s: %0d interrupt returns into [%08h, +%08h) (worst %0d cycles), %s",
+               cfg.test_name, cfg.cfg_name, n_pop_free, ret_free_base, ret_free_size,
+               worst_pop_free, "measured, not bounded");
+    end
     $display("IRQWORST %s %s entry=%0d return=%0d chain=%0d", cfg.test_name, cfg.cfg_name,
              worst_entry, worst_pop, worst_chain);
   endfunction

@@ -8,6 +8,9 @@
 //   +irq_sweep=...      request-phase coverage of the sweep tests (od_irq_sweep)
 //   +irq_keep_going     latencies above their bounds are printed and fail the test at its end
 //                       (a sweep reports every violation), not at the first one
+//   +irq_ret_unbounded=BASE:SIZE  interrupt returns into [BASE, BASE + SIZE) (hex) are measured
+//                       and printed, not held to the return bound (uncached AXI-space code)
+//   +irq_axi_rlat=MIN:MAX  the AXI slave agent's read latency range in cycles (default 1:8)
 // Every latency the monitor measures is checked against the bounds of doc/trap.rst.
 class od_test_irq extends od_test_base;
 
@@ -33,6 +36,27 @@ class od_test_irq extends od_test_base;
         env.axi_slv.mem.add_err_region(base, size, 2'b10);
       end else begin
         env.st.fail("test", {"bad +irq_axi_err=", s});
+        return;
+      end
+    end
+    if ($value$plusargs("irq_axi_rlat=%s", s)) begin
+      int unsigned lo;
+      int unsigned hi;
+      if ($sscanf(s, "%d:%d", lo, hi) == 2 && lo <= hi) begin
+        env.axi_slv.drv.r_lat_min = lo;
+        env.axi_slv.drv.r_lat_max = hi;
+      end else begin
+        env.st.fail("test", {"bad +irq_axi_rlat=", s});
+        return;
+      end
+    end
+    if ($value$plusargs("irq_ret_unbounded=%s", s)) begin
+      if ($sscanf(s, "%h:%h", base, size) == 2) begin
+        env.irq.mon.ret_free_on = 1'b1;
+        env.irq.mon.ret_free_base = base;
+        env.irq.mon.ret_free_size = size;
+      end else begin
+        env.st.fail("test", {"bad +irq_ret_unbounded=", s});
         return;
       end
     end

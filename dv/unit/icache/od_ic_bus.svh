@@ -11,7 +11,9 @@
 // between) and is withdrawn in a kill cycle (never for another single read: every request
 // behind it is killed too); at most NumLfb bursts receiving beats; dup_line tells the
 // environment that a burst repeats a line in flight; n_withdrawn counts the single reads
-// withdrawn in a kill cycle, n_yield those that gave the port to a burst.
+// withdrawn in a kill cycle, n_yield those that gave the port to a burst. hold_line (set by a
+// sequence) holds back the beats after the first of every burst of the lines it lists, until
+// the line is removed from it (the slave stalls that burst; later reads stay behind it).
 class od_ic_bus;
   typedef struct {
     int unsigned id;
@@ -60,6 +62,7 @@ class od_ic_bus;
   local fl_t      yield_addr;
   bit             dup_line;   // the burst taken now is for a line whose burst is in flight
   string          errs[$];
+  bit             hold_line[ln_t];  // lines whose bursts stop after their first beat
 
   function new(od_ic_rng rng, od_ic_mem mem);
     this.rng = rng;
@@ -81,6 +84,7 @@ class od_ic_bus;
     n_withdrawn = 0;
     n_yield    = 0;
     yielded    = 1'b0;
+    hold_line.delete();
     ready      = 1'b0;
     beat_v     = 1'b0;
   endfunction
@@ -93,7 +97,8 @@ class od_ic_bus;
   function void drive(int unsigned c);
     ready  = (q.size() < Outst) && rng.chance(p_ready);
     beat_v = 1'b0;
-    if (q.size() != 0 && q[0].due <= c) begin
+    if (q.size() != 0 && q[0].due <= c &&
+        !(q[0].burst && q[0].beats != 0 && hold_line.exists(q[0].addr[31:5]))) begin
       beat_v    = 1'b1;
       beat_rd   = q[0];
       beat_addr = q[0].burst ? {q[0].addr[31:5], 2'(q[0].addr[4:3] + q[0].beats)} : q[0].addr;

@@ -146,7 +146,7 @@ class od_ic_cfg;
     // simulator seeds of run.sh (the position in this list) stay as they were
     d = '{"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_kill", "dbg_b2b",
           "perr_two", "pchk_probe", "byp_kill_burst", "pchk_pf_dup", "pchk_nl_dup", "nlpf_busy",
-          "nlpf_held", "nlpf_free"};
+          "nlpf_held", "nlpf_free", "invl_lfb"};
     foreach (d[i]) begin
       c = new(d[i], MODE_DIR, 0);
       l.push_back(c);

@@ -7,7 +7,10 @@
 // same probes of a line whose only copy fails its tag parity with PCHK set (one copy after the
 // fill, whatever PCHK is later), and the next-line prefetch's buffer conditions (no burst for
 // X + 1 while the other buffer is busy or holds X + 1, now or later; the burst in the next cycle
-// when both hold). Every response, fill request and inspection is also checked
+// when both hold), and odicinvl of a line that a fill buffer holds in part while a debug read or
+// a fill write that has waited eight cycles takes the slot of w + 1 (the refetched request is
+// answered with the new code, never from that buffer). Every response, fill request and
+// inspection is also checked
 // against the model by the environment; the cycles below are the page's.
 // Cycle names: w is the cycle of a CSR write (the broadcast), t that of a request or read.
 class od_ic_cyc extends od_ic_seq;
@@ -18,7 +21,7 @@ class od_ic_cyc extends od_ic_seq;
   static function bit has(string n);
     return n inside {"invl_order", "dbg_timing", "pf_timing", "pf_busy", "byp_kill",
                      "dbg_b2b", "perr_two", "pchk_probe", "byp_kill_burst", "pchk_pf_dup",
-                     "pchk_nl_dup", "nlpf_busy", "nlpf_held", "nlpf_free"};
+                     "pchk_nl_dup", "nlpf_busy", "nlpf_held", "nlpf_free", "invl_lfb"};
   endfunction
 
   task run();
@@ -37,6 +40,7 @@ class od_ic_cyc extends od_ic_seq;
       "dbg_b2b":    dbg_b2b();
       "perr_two":   perr_two();
       "pchk_probe": pchk_probe();
+      "invl_lfb":   invl_lfb();
       default:      err($sformatf("no cycle scenario %s", cfg.name));
     endcase
     check_end();
@@ -892,5 +896,120 @@ class od_ic_cyc extends od_ic_seq;
         err($sformatf("%s: %0d prefetch events, expected 1", c, env.evt_cnt[EVT_PF] - pf0));
       expect_fetch({x[31:5] + 27'd1, 2'(3 - k)}, 1, $sformatf("%s: X + 1 prefetched", c));
     end
+  endtask
+  // -----------------------------------------------------------------------------------------------
+  // odicinvl of a line that a fill buffer holds in part (doc/icache.rst, Maintenance operations
+  // and their order with fetch: no fetch request is answered from state older than the
+  // operation; Line-fill buffers: an invalidate of the line sets noalloc in a buffer holding it,
+  // which then answers no lookup; a request for its line misses and takes another buffer).
+  // A miss of A whose critical beat has arrived (A answered) and whose other three beats the
+  // slave holds back; A's code rewritten; odicinvl of A in w; kill and a request of A in w + 1,
+  // with the slot of w + 1 taken first by
+  //   * a debug inspection read in w + 1 (of a set the seed does not use), or
+  //   * the fill write of a complete buffer B that debug reads have kept from the slot since
+  //     its last beat, w + 1 at 5 to 12 cycles after that beat (at eight cycles of waiting the
+  //     write is raised to priority 1, ahead of the invalidate).
+  // The only source of A's new code is a new burst, which the slave answers after the held
+  // beats (one ID, in order): A must not be answered while they are held (12 cycles), and once
+  // they are released it is answered with the new code (a miss and a refill; the scoreboard
+  // compares the data with the rewritten memory) and a burst for A was issued after w.
+  task invl_lfb();
+    ctl(1, 0, 1, 2'b11, 2'b00);
+    bus(2, 2, 1000, 0);
+    invl_lfb_case(0, 0);
+    for (int m = 5; m <= 12; m++) invl_lfb_case(1, m);
+  endtask
+
+  // fw = 0: a debug read in w + 1; fw = 1: B's fill write, w + 1 at m cycles after B's last beat
+  task invl_lfb_case(bit fw, int m);
+    fl_t         a;
+    fl_t         b;
+    data_t       old_d;
+    int unsigned r;
+    int unsigned w;
+    int unsigned n0;
+    int unsigned dset;
+    bit          newb;
+    string       c;
+    c    = fw ? $sformatf("fill write, w + 1 at %0d cycles after its last beat", m) :
+           "debug read in w + 1";
+    a    = fl(2 * m + 1, set0 + 2, 1);
+    b    = fl(2 * m, set0 + 1, 0);
+    dset = set0 + 3;
+    env.takes.delete();
+    env.bus.hold_line[a[31:5]] = 1'b1;
+    if (fw) begin
+      // B missed and answered, its other beats held; then A's miss takes the second buffer
+      env.bus.hold_line[b[31:5]] = 1'b1;
+      env.issue(b, 1'b0);
+      env.drain();
+      env.issue(a, 1'b0);
+      env.idle(4);
+      // B's three beats in r .. r + 2, A's critical beat in r + 3; debug reads of another set in
+      // every cycle from r to w keep B's fill write from the slot
+      env.bus.hold_line.delete(b[31:5]);
+      r = env.cyc + 1;
+      n0 = env.sb.n_rsp;
+      while (env.cyc + 1 < r + 2 + m - 1) begin
+        env.n_dbg      = 1'b1;
+        env.n_dbg_way  = 1'b0;
+        env.n_dbg_set  = 12'(dset);
+        env.n_dbg_line = 2'(env.cyc % 4);
+        env.tick();
+        if (env.sb.n_rsp == n0 + 1 && env.mem.version(a[31:5]) == 0) begin
+          old_d = env.mem.read(a);
+          env.mem.write_line(a[31:5]);
+        end
+      end
+      if (env.mem.version(a[31:5]) == 0) begin
+        err($sformatf("%s: A %h not answered from its critical beat before w", c, {a, 3'b0}));
+        old_d = env.mem.read(a);
+        env.mem.write_line(a[31:5]);
+      end
+      // w: odicinvl of A with a debug read in the same cycle
+      env.n_dbg      = 1'b1;
+      env.n_dbg_way  = 1'b1;
+      env.n_dbg_set  = 12'(dset);
+      env.n_dbg_line = 2'd0;
+      env.csr_write(CSR_ICINVL, {a, 3'b0} + 32'd2);
+      w = env.cyc;
+      if (w != r + 2 + m - 1)
+        err($sformatf("%s: odicinvl in cycle %0d, the seed meant %0d", c, w, r + 2 + m - 1));
+    end else begin
+      env.issue(a, 1'b0);
+      env.drain();
+      old_d = env.mem.read(a);
+      env.mem.write_line(a[31:5]);
+      env.csr_write(CSR_ICINVL, {a, 3'b0} + 32'd2);
+      w = env.cyc;
+      env.n_dbg      = 1'b1;
+      env.n_dbg_way  = 1'b0;
+      env.n_dbg_set  = 12'(dset);
+      env.n_dbg_line = 2'd2;
+    end
+    // w + 1: the refetch kill and a new request of A
+    n0 = env.sb.n_rsp;
+    env.issue(a, 1'b0, 1'b1);
+    if (env.cyc != w + 1) err($sformatf("%s: A requested in w + %0d", c, env.cyc - w));
+    for (int i = 0; i < 12; i++) begin
+      env.tick();
+      if (env.sb.n_rsp != n0) begin
+        err($sformatf({"%s: A %h requested in w + 1 of odicinvl of A answered in w + %0d while ",
+                       "A's new burst is held behind the old beats: from the old copy (data ",
+                       "%h, old code %h, new code %h)"}, c, {a, 3'b0},
+                      env.sb.last_rsp_cycle - w, env.vif.rsp_data, old_d, env.mem.read(a)));
+        break;
+      end
+    end
+    env.bus.hold_line.delete(a[31:5]);
+    env.drain();
+    env.quiesce();
+    newb = 1'b0;
+    foreach (env.takes[i])
+      if (env.takes[i].burst && env.takes[i].addr[31:5] == a[31:5] && env.takes[i].take > w)
+        newb = 1'b1;
+    if (!newb) err($sformatf("%s: no burst for A %h after odicinvl of A (a miss)", c, {a, 3'b0}));
+    expect_fetch(a, 1, {c, ": A with the new code cached"});
+    if (fw) expect_fetch(b, 1, {c, ": B written by its fill"});
   endtask
 endclass
