@@ -123,8 +123,9 @@ Instruction-cache unit bench
 
 ``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
-80 passed, 0 failed (40 seeds each, the next-line prefetch seeds ``nlpf_busy``, ``nlpf_held`` and
-``nlpf_free`` included), the ``timing`` figures met. The bench's quiesce waits for every request
+82 passed, 0 failed (41 seeds each, the next-line prefetch seeds ``nlpf_busy``, ``nlpf_held`` and
+``nlpf_free`` and the invalidation of a line held in a fill buffer, ``invl_lfb``, included), the
+``timing`` figures met. The bench's quiesce waits for every request
 to be answered as well as for an idle bus and ``FILLBUSY`` and ``PFBUSY`` at 0.
 
 Open points of the unit:

@@ -2390,10 +2390,11 @@ sensor-hub 13 of 14. Figures (npu-control / sensor-hub where they differ):
   and 48 returns, every entry held to 12 (worst 7), returns worst 6.
 
 ``ic_irq_uncached`` (each configuration built with ``DV_JOBS=2``, run as
-``make build/dv/run/<cfg>/ic_irq_uncached.result``) fails in both configurations on this tree's
-RTL: the program passes and the monitor measures 96 entries and 96 returns, of which entries
-above 12 are npu-control 11 (worst 19) and sensor-hub 32 (worst 22); nominal 7. Returns into
-the non-cacheable page, not bounded: worst 33 / 34 cycles.
+``make build/dv/run/<cfg>/ic_irq_uncached.result``) passes in both configurations: 96 entries
+held to 12 in each, worst 7 cycles; returns into the non-cacheable page, not bounded
+(doc/icache.rst, Interrupt bound): worst 33 cycles in each. On the RTL before fetch counted its
+cached and uncached requests apart, it failed: entries above 12 in npu-control 11 (worst 19) and
+sensor-hub 32 (worst 22).
 
 The first release's tests that the cache's registers, window and port touch pass in both
 configurations on the same builds: ``csr_basic``, ``dbg_err``, ``dbg_regs``, ``dbg_random``,

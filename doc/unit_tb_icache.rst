@@ -296,12 +296,8 @@ Checked
 Results
 -------
 
-See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: the 80 seeds
-before ``invl_lfb`` pass (40 in each configuration). ``invl_lfb`` fails in both configurations
-on this tree's RTL: in the debug-read case and in the fill-write cases with ``w + 1`` at 9 to 12
-cycles after B's last beat, the request of A in ``w + 1`` is answered in ``w + 2`` with the old
-code from the buffer that the invalidate has not yet marked ``noalloc``, and no burst for A
-follows; the fill-write cases at 5 to 8 cycles pass. The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
+See doc/known_issues.rst (Instruction-cache unit bench) for the run of this tree: all 82 seeds
+pass (41 in each configuration, ``invl_lfb`` included). The figures of ``timing`` (hit 1 cycle, miss cost 3 at ``L`` =
 0 and 10 at ``L`` = 7, bypass 3 at ``L`` = 0 and 7 at ``L`` = 4, 16 hits in 16 cycles, 8 pairs in
 8 cycles) are met, and every inspection answer comes two cycles after its read. In the stress
 seeds single reads give the port to a waiting prefetch burst (the hand-over the monitor allows);

@@ -141,8 +141,13 @@ doc/known_issues.rst lists every open point.
   with unchanged cycle counts). CSRs 0x7C8 to 0x7CD, FENCE.I, core-local registers at 0x3200,
   parity events to `ECCSTAT.CEP`, `mhpmcounter10` to `13`, the debug window at 0x3400 and the
   debug-write invalidation are wired; cached line pairs and loop-buffer allocation of cached
-  lines are not built, and no top-level test enables the cache yet (doc/known_issues.rst). Its
-  unit bench, written from the page, passes all 68 seeds in both configurations.
+  lines are not built (doc/known_issues.rst). 15 top-level `ic_*` tests (hits at the ITCM's
+  timing, the miss cost `L + 3`, locking, allocation, prefetch, parity, refill errors, events,
+  the debug window, the interrupt bound for a handler in a locked way, also over uncached
+  interrupted code) pass in both configurations except `ic_hit_pair` (the pairs not built); the
+  reference model knows the cache's CSRs and registers; its unit bench, written from the page,
+  passes all 82 seeds; it is in formal (`od_icache_port`, the request queue), mutants and
+  coverage.
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
   refused to the debugger while ``mstatus.FS`` is Off. A core reset that meets a debug access
   gives its word or ``ERR_RESET`` (``dbg_reset_read``), and a debug reset alone reaches the
