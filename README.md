@@ -9,10 +9,10 @@ units), the FPU, the TCMs with their bank arbitration, the AXI4 slave and master
 interrupt controller with vectored entry, nesting, tail-chaining and the shadow stack, CSRs,
 machine and user modes, PMP, precise exceptions and the APB debug unit in its own clock domain.
 Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate, the
-BF16 dot product and conversions and the instruction trace encoder (at the top level, checked by
-a decoder in the bench, with listed failures) and the instruction cache, in the top level
-between fetch and the BIU, disabled at reset (its cached line pairs, the loop buffer in front of
-it and its top-level tests are not built yet).
+BF16 dot product and conversions, the instruction trace encoder (at the top level, checked by
+a decoder in the bench) and the instruction cache, in the top level between fetch and the BIU,
+disabled at reset (its cached line pairs and the loop buffer in front of it are not built
+yet).
 doc/known_issues.rst lists every open point.
 
 ```
@@ -128,8 +128,9 @@ doc/known_issues.rst lists every open point.
   (circular or stop when full) or the 64-bit ``trace_o`` port; address-range and privilege
   filters, an optional lossless stall mode; registers in the core-local region and on the debug
   APB (doc/trace.rst). A decoder beside the reference model rebuilds every traced PC from the
-  packets and the program image and compares it with the retire stream (39 ``trc_*`` tests);
-  the full-rate RAM test and one interrupt placement in a loop body fail (doc/known_issues.rst).
+  packets and the program image and compares it with the retire stream (40 ``trc_*`` tests, all
+  passing, the full-rate RAM test without a lost packet included); it is in formal (the packer),
+  mutants and coverage.
   The branch map takes each branch's own outcome from the retire record (``taken``), so a
   not-taken branch at a loop end decodes; ``TRSTAT.BUSY`` stays 1 until the stop's OFF has
   reached the sink; the trace registers' debug APB window answers every access across a core
