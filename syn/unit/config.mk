@@ -44,5 +44,8 @@ OD_PNR_UTIL_od_core_wb = 15
 # perimeters are 68.4 um and 348.7 um where the pins need 97.6 um and 381.8 um (PPL-0024)
 OD_PNR_UTIL_od_core_dbg = 15
 OD_PNR_UTIL_od_core_ex = 30
+# od_icache_port (250 cells, 22 um2): at 40 % a die of 9.5 um, where the hold buffers of the
+# clock-tree step found no room (detailed placement, DPL-0036)
+OD_PNR_UTIL_od_icache_port = 10
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
