@@ -150,8 +150,9 @@ Whole design
 
 The latest ``make synth`` of each configuration, figures of its ``summary.txt``
 (``syn/report.tcl``), measured on 2026-12-20 on a machine shared with layout flows, simulations
-and a CI run. ``09ff392`` holds the debug unit and trace window as they are now, before the
-instruction cache joined ``od_dsp_top``; the current tree ``63be556`` adds the cache.
+and a CI run. ``07b5a5d`` has the RTL of the current tree (the instruction cache in
+``od_dsp_top``); ``09ff392`` holds the debug unit and trace window as they are now, before the
+cache joined the top.
 
 .. list-table::
    :header-rows: 1
@@ -165,10 +166,12 @@ instruction cache joined ``od_dsp_top``; the current tree ``63be556`` adds the c
      - worst path, crossings
    * - sensor-hub
      - ``make synth CFG=sensor``
-     - ``63be556``
-     - no result of the current RTL: running
-     -
-     -
+     - ``07b5a5d``
+     - +178.1 ps, met; TNS 0; register to register +244.3 ps
+     - 324,521, 53 macros
+     - ``boot_addr_i`` (port, 750 ps input delay) into the fetch PC and the align unit's
+       bundle register. 583 crossing end points under the named crossings, no other path
+       between the clocks (``xing_other`` 0); no ``check_setup`` item, no combinational loop
    * - sensor-hub
      - ``make synth CFG=sensor``
      - ``09ff392``
@@ -1286,7 +1289,10 @@ reset, not timing; one test (``rv32i_alu``) is run, with the AXI, APB and interr
 =============  ==========  ===================================================================
 netlist        result      notes
 =============  ==========  ===================================================================
-``63be556``    running     no result yet
+``07b5a5d``    passed      ``GLS PASS``: 1,074 cycles after the reset release, 1,230 retire
+                           records, every control output known from the release on (the RTL
+                           of the current tree; the ``63be556`` netlist, before the cache's
+                           last mends, passed with the same figures)
 ``09ff392``    failed      the test never ended: the bench wrote the TCM images without check
                            bits, so the first ITCM line failed its check and the core trapped
                            at PC 0 again and again; with the check bits the run stopped on
