@@ -228,11 +228,11 @@ core slowed <= 10 %                                ``<build>/run/npu/<test>.resu
                                                    ``od_core_fp`` -171.9 ps) and 12 have no
                                                    result of their current RTL
                                                    (doc/timing.rst, Whole design and Layout)
-sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, landed
-leaves reset from X with every control output      tree): ``rv32i_alu`` passes on the netlist
-known                                              in 1,075 cycles, every control output
-                                                   known from the reset release on; zero-delay
-                                                   simulation, one test
+sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
+leaves reset from X with every control output      of ``07b5a5d``, the current RTL):
+known                                              ``rv32i_alu`` passes in 1,074 cycles, every
+                                                   control output known from the reset
+                                                   release on; zero-delay simulation, one test
 starvation guarantee: at most one lost core        the slave and debug are granted within
 cycle in limit + 1, the slave granted within the   limit + 1 in every case (``axi_starve``,
 limit, partial writes included                     ``dv/unit/tcm``), but a stream of
@@ -426,16 +426,8 @@ Known weaknesses
   (the platform's cell model) only in the gate-level check (``make gls``, one test, zero delays);
   the ENA hold margin of the accumulator gate is +39 ps with ideal clocks (``make synth-unit
   UNIT=od_mac``).
-* Synthesis removes the third macro column of each ITCM bank RAM (four ``fakeram7_256x32``,
-  the bits above the 64 data bits kept for check bits), which nothing reads: the sensor-hub
-  netlist has 24 macros, ``syn/sensor/macros.mk`` and ``make dv-macro-count`` count the 28 of
-  the RTL (doc/timing.rst, Whole design). SECDED of the next release reads them.
 * The gate-level check (``make gls``) runs one program with idle AXI, APB and interrupt inputs;
   it does not cover the AXI ports, debug or interrupts at gate level.
-* Hold after layout: ``od_rst_sync`` and ``od_trap`` were routed with the flow's hold repair to
-  zero margin (``od_trap`` +0.6 ps at BC, ``make pnr UNIT=od_trap``); the 20 ps margin of
-  ``syn/common.mk`` was set after ``od_tcm_bank`` missed hold by 1.4 ps and has run on that
-  unit only.
 * ``make pnr`` unit by unit times each unit's ports against the 30 % block budget, not against
   the neighbouring units: a path that crosses units is timed only by ``make synth`` (ideal
   clocks, no wires).
@@ -473,9 +465,13 @@ Known weaknesses
   port connections; a further cut needs the sub-unit interfaces bundled into structs) and
   ``od_dsp_top`` (611, 350 of them port connections). ``od_fetch`` is at 568 with the predictor
   in ``od_bpred``. Counted on the merged tree with ``grep -v`` of comment and blank lines.
-* Written twice and not folded, named by the ``duplicates`` tool on this tree: the two Icarus
-  macro models of the gate-level check (``syn/gls/fakeram7_128x64.v`` and
-  ``fakeram7_256x32.v``, the same body at another width), the window sequence of
+* Written twice and not folded, named by the ``duplicates`` tool (``duplicates --change --base
+  334f1ce`` on this tree, and on an earlier one): the start/tag handshake of ``od_dbg_exec`` and
+  of ``od_trace_apb`` (the same shape, lines 259-288 and 237-266), the interrupt sweep blocks
+  that ``ic_irq.S`` and ``ic_irq_uncached.S`` repeat from ``irq_latency.S``, the concurrent
+  assertion scaffolding that the newer proof files (``dv/formal/icache``, ``dv/formal/trace``)
+  repeat from the older ones, the port lists that ``od_dbg`` and ``od_dbg_core`` pass through to
+  ``od_dbg_access``, the window sequence of
   ``fir_circ_axi.S`` and ``fir_axi.S`` (their test-bench commands come from one include,
   ``fir_axi_mbox.inc``), the measuring blocks of ``loop_setup_close.S``
   and ``loop_setup_far.S`` beside their shared ``loop_setup.inc``, and the port lists that

@@ -266,7 +266,8 @@ gls: $(GLS_PROG).args
 	@python3 $(SYN_ROOT)/syn/gls/gls_prep.py $(GLS_NETLIST) $(GLS_PROG) $(GLS_DIR) \
 	  $(DV_REGIONS_sensor)
 	@echo "gls $(GLS_TEST): compiling the netlist (log: $(GLS_DIR)/compile.log)"
-	@$(IVERILOG) -g2012 -o $(GLS_DIR)/sim.vvp -I $(GLS_DIR) -s od_gls_tb $(GLS_CELLS) \
+	@$(IVERILOG) -g2012 -o $(GLS_DIR)/sim.vvp -I $(GLS_DIR) -I $(SYN_ROOT)/syn/gls -s od_gls_tb \
+	  $(GLS_CELLS) \
 	  $(GLS_MACROS) $(GLS_DIR)/od_gls_ports.v $(GLS_NETLIST) $(SYN_ROOT)/syn/gls/od_gls_tb.sv \
 	  > $(GLS_DIR)/compile.log 2>&1 || { grep -v '^.*sorry: ifnone' $(GLS_DIR)/compile.log \
 	  | head -20; echo "gls $(GLS_TEST): FAILED (compile)"; exit 1; }
