@@ -47,5 +47,8 @@ OD_PNR_UTIL_od_core_ex = 30
 # od_icache_port (250 cells, 22 um2): at 40 % a die of 9.5 um, where the hold buffers of the
 # clock-tree step found no room (detailed placement, DPL-0036)
 OD_PNR_UTIL_od_icache_port = 10
+# od_trace_in (the two retire records in, 2,270 ports): at 40 % its die perimeter is 131.8 um
+# where the pins need 217.9 um (PPL-0024); 12 % gives 240 um
+OD_PNR_UTIL_od_trace_in = 12
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
