@@ -1066,16 +1066,15 @@ files); a row of older RTL says so.
      - 546 s
      -
    * - ``od_csr``
-     - ``ed87e5e``, 2026-12-20
-     - passed on older RTL; no result of the current RTL
-     - 8,772
-     - +154.2 / +586.7
-     - +60.0 / +14.6
-     - 0, 9,088
-     - 4,002 s
-     - ``rd_req_i`` to ``rdata_o`` (port to port, the CSR read). Older RTL: the counter-enable
-       bits of ``mhpmcounter10`` to ``mhpmcounter13`` and the instruction cache's CSRs came
-       after this tree; not laid out since
+     - ``63be556``, 2026-12-20
+     - passed
+     - 11,633
+     - +119.0 / +548.8
+     - +68.2 / +12.6
+     - 0, 11,942
+     - 1,432 s
+     - the RTL of the current tree (the cache's CSRs, the counter-enable bits of
+       ``mhpmcounter10`` to ``13``)
    * - ``od_axi_slave``
      - ``334f1ce``, 2026-12-20
      - passed
@@ -1116,25 +1115,24 @@ files); a row of older RTL says so.
      - ``e1_op_i[2]`` to ``u_fpu.u_bfdot.e2_q`` (port to register: the BF16 dot product's E1
        stage after the 750 ps input budget). One attempt
    * - ``od_align``
-     - ``334f1ce``
-     - no result of the current RTL
-     -
-     -
-     -
-     -
-     -
-     - killed by the out-of-memory handler in detailed routing; ``63be556`` changed
-       ``od_loop_buffer`` (reset of the commit lines); rerun on ``63be556`` running
+     - ``2e5ce7b``, 2026-12-20
+     - passed
+     - 18,997
+     - +72.3 / +826.3
+     - +49.8 / +14.7
+     - 0, 19,152
+     - 2,146 s
+     - the RTL of the current tree (the loop buffer's commit lines reset); the run of ``334f1ce``
+       before was killed by the out-of-memory handler in detailed routing
    * - ``od_irq_ctrl``
-     - ``334f1ce``, 2026-12-20
-     - passed on older RTL; no result of the current RTL
-     - 13,397
-     - +439.2 / +721.7
-     - +50.8 / +11.7
-     - 0, 13,565
-     - 1,050 s
-     - older RTL: the instruction cache's core-local registers in the decode came after this
-       tree; rerun on ``63be556`` queued
+     - ``63be556``, 2026-12-20
+     - passed
+     - 13,518
+     - +422.9 / +714.0
+     - +62.6 / +15.5
+     - 0, 13,722
+     - 1,235 s
+     - the RTL of the current tree (the cache's core-local registers in the decode)
    * - ``od_core_id``
      - ``334f1ce``
      - no result of the current RTL
@@ -1155,14 +1153,16 @@ files); a row of older RTL says so.
      -
      - never laid out; queued
    * - ``od_core_ex``
-     - ``334f1ce``
-     - no result of the current RTL
-     -
-     -
-     -
-     -
-     -
-     - the run at 40 % stopped in IO placement (PPL-0024, 3,977 pins); rerun at 30 % queued
+     - ``334f1ce`` (30 %), 2026-12-20
+     - FAILED (setup WC)
+     - 30,238
+     - -54.5 / +468.8
+     - +54.8 / +12.7
+     - 0, 31,137
+     - 3,514 s
+     - ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port: the W record into the E1 kill, in
+       the 1,000 ps the two port budgets leave); the run at 40 % stopped in IO placement
+       (PPL-0024, 3,977 pins). One attempt at 30 %; the RTL is that of the current tree
    * - ``od_lsu``
      - ``a085876``, 2026-12-19
      - no layout
@@ -1202,14 +1202,14 @@ files); a row of older RTL says so.
      -
      - not run
    * - ``od_trace_ser``
-     - \-
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - ``09ff392``, 2026-12-20
+     - passed
+     - 3,285
+     - +484.0 / +739.6
+     - +58.3 / +16.2
+     - 0, 3,709
+     - 471 s
+     - the RTL of the current tree
    * - ``od_trace_pack``
      - \-
      - no result
@@ -1238,14 +1238,14 @@ files); a row of older RTL says so.
      - 212 s
      -
    * - ``od_trace_apb``
-     - \-
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - ``205aad7``, 2026-12-20
+     - passed
+     - 1,318
+     - +1,490.3 / +1,607.4
+     - +55.5 / +17.1
+     - 0, 1,395
+     - 135 s
+     - the RTL of the current tree
    * - ``od_icache``
      - \-
      - no result of the current RTL
