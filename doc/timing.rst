@@ -182,10 +182,16 @@ cache joined the top.
        path between the clocks (``xing_other`` 0); no ``check_setup`` item
    * - npu-control
      - ``make synth``
-     - ``63be556``
-     - no result of the current RTL: running
-     -
-     -
+     - ``07b5a5d``
+     - -4.8 ps, missed; TNS -18.4 ps; register to register +90.3 ps
+     - 458,042, 48 macros
+     - ``boot_addr_i`` (port, 750 ps input delay) through fetch's F1 boot select and the
+       cache's L1 address into the tag arrays' read register (``u_tag.rdata_o`` of
+       ``u_icache.u_arrays``, -4.8 ps) and the data macros' address (-3.4 ps). ``boot_addr_i`` is a static input
+       (doc/integration.rst: sampled at reset), which the RTL reads in F1 in the first cycle
+       after the reset release; a register of it, or the constraint of a static input, removes
+       the path (not done: doc/known_issues.rst). 785 crossing end points under the named
+       crossings, no other path between the clocks
    * - npu-control
      - ``make synth``
      - ``09ff392``
