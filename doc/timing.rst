@@ -1217,23 +1217,23 @@ files); a row of older RTL says so.
      - 471 s
      - the RTL of the current tree
    * - ``od_trace_pack``
-     - \-
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - ``09ff392``, 2026-12-20
+     - passed
+     - 2,448
+     - +784.4 / +874.1
+     - +52.4 / +16.2
+     - 0, 2,571
+     - 337 s
+     - the RTL of the current tree
    * - ``od_trace_sink``
-     - \-
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - ``09ff392``, 2026-12-20
+     - passed
+     - 2,839, 1 macro
+     - +803.5 / +883.1
+     - +66.3 / +11.4
+     - 0, 2,973
+     - 332 s
+     - the RTL of the current tree (the pointer and flags behind one-bit registers)
    * - ``od_trace_regs``
      - ``205aad7``, 2026-12-20
      - passed
