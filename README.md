@@ -264,36 +264,20 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 | `make gls` (`rv32i_alu`, sensor-hub netlist) | `09ff392` | failed (TCM images without check bits in the bench; loop-buffer commit-line register without reset), both mended in `2e5ce7b` |
 | `make gls` (`rv32i_alu`, sensor-hub netlist) | `63be556` | no result of the current RTL: running |
 
-Measured by `make -j2 DV_JOBS=2 dv-spike` (2026-12-19, with the Spike comparison added; not yet
-part of a `make ci` run): 48 of 48 Spike comparisons (24 programs, the design's and the model's
-commit logs), 104 s with the benches built (doc/verification.rst, What was run).
-
-Measured by `.ci/run` on a clean clone of `270c546` (the mended tree before the last document
-commits) with an empty HOME, started 2026-12-20 12:00 UTC beside up to four layout flows and a
-synthesis, as far as it had come at 13:30 UTC (it was still running the mutants, the Spike
-comparison and coverage then; those stages have no figure of this run): `make lint` and `make
-elab` clean (both configurations); `make test` 435 top-level runs passed, 5 failed, all five
-listed known failures (`ctrl_ipc_asm`; `trc_fullrate` and `trc_irq_storm_hwloop` in both
-configurations), every new test passing in both configurations; 18 of 18 unit benches and the
-reference-model tests passed (the instruction-cache bench included); 48 of 48 QEMU comparisons;
-`make formal` 50 of 50 proof tasks (271 s, 4 at a time); `make mutants` 13 faults killed when
-the figures were read, none survived.
-
-The run before (with `make -k`, so that every stage reports), on a clean clone of `547d0c7`
-with an empty HOME (2026-12-19, 22:35 to 23:21 UTC, 46 minutes, on a machine shared with two
-layout flows): `make lint` and `make elab` clean (both configurations); `make test` 410
-top-level runs passed, 0 failed, 10 known failures (`ctrl_ipc_asm`; `trc_ovf_block`,
-`trc_ovf_block_irq`, `trc_stall_block`, `trc_fullrate`, `trc_irq_storm_hwloop`), 17 unit benches
-and the reference-model tests passed and one bench known to fail (`icache`), 48 of 48 QEMU and 48
-of 48 Spike comparisons, 17 of 17 macro-build runs; `make dv-macro-count` failed on the trace
-RAM's macros missing from `syn/<cfg>/macros.mk`, which were added after the run (the check
-passes on `8697f4e`: `make dv-macro-count`). `make coverage` (both configurations, the test runs
-of the suite, Verilator line and branch points of the RTL after the exclusions of
-`dv/coverage/exclusions.tsv`, each with its reason; limit 90 %): 5,038 of 5,055 line points
-(99.7 %), 2,007 of 2,028 branch points (99.0 %); 432 of 432 covergroup bins hit, one more
-excluded with its reason. `make formal`: 50 of 50 proof tasks pass (240 s, 4 at a time).
-`make mutants`: 28 of 30 faults killed, 0 survived, 2 waived with their reasons, 0 errors
-(doc/verification.rst, Mutants).
+Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `a1ce784`
+(the RTL and the tests of this tree; later commits change documents and layout settings only)
+with an empty HOME, 2026-12-20 18:50 to 19:25 UTC, 35 minutes, beside two layout flows and a
+synthesis on 8 cores: it passed. `make lint` clean (Verilator -Wall and slang on both
+configurations, 137 RTL files format-clean, the test bench); `make test`: 18 of 18 unit benches
+and the reference-model tests, 483 top-level runs passed, 0 failed, 3 listed known failures
+(`ctrl_ipc_asm` npu-control; `ic_hit_pair` in both configurations), 48 of 48 QEMU and 48 of 48
+Spike comparisons (24 programs, the design's and the model's commit logs), 17 of 17 macro-build
+runs and the macro count of both configurations; `make elab` clean (both configurations);
+`make coverage` (the suite's runs of both configurations, Verilator line and branch points of the
+RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its reason; limit 90 %):
+lines 99.8 %, branches 98.8 %, 484 of 484 covergroup bins hit (one more excluded with its
+reason); `make formal`: 59 of 59 proof tasks (207 s, 4 at a time); `make mutants`: 33 of 34
+faults killed, 0 survived, 1 waived with its reason, 0 errors (doc/verification.rst, Mutants).
 
 ## Documentation
 
