@@ -191,7 +191,7 @@ make coverage  # line and branch coverage of the RTL over the suite (limit 90 %)
 make formal    # SymbiYosys proofs of dv/formal (FIFOs, arbiters, BIU counters, interrupt tree,
                # reset synchronizer, CDC handshake, shadow stack, AXI-slave queues and write
                # path, TCM arbiter, ECC decoder); dv/formal/known_failures.list reported apart
-make mutants   # 30 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
+make mutants   # 34 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
 make pnr       # layout of sensor-hub unit by unit, both corners, syn/pnr_report.tcl (not part
                # of CI; hours)
