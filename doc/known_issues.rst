@@ -31,19 +31,19 @@ instruction cache: loop buffer         the loop buffer allocates ITCM lines only
                                        data of the F2 line; a cached line's data comes with the
                                        cache's answer (after F2 on a miss), and a buffer hit
                                        would have to suppress the cache request, not built
-instruction cache: verification        run 2026-12-20, each test alone (``make DV_JOBS=2`` of
-                                       its ``.result`` file): the 14 ``ic_*`` tests of
-                                       doc/testplan.rst, Instruction cache, pass in both
-                                       configurations except ``ic_hit_pair`` (failing tests
-                                       below): npu-control 13 of 14, sensor-hub 13 of 14; they
-                                       cover the CSRs and core-local registers, hits at the
+instruction cache: verification        the 15 ``ic_*`` tests of doc/testplan.rst, Instruction
+                                       cache, pass in both configurations except
+                                       ``ic_hit_pair`` (failing tests below): npu-control 14 of
+                                       15, sensor-hub 14 of 15 (``make test`` of ``a1ce784``);
+                                       they cover the CSRs and core-local registers, hits at the
                                        ITCM's timing, the miss cost ``L + 3`` at ``L`` = 10 and
                                        20, the non-cacheable window, way locking and the lock
                                        masks 10 and 11, the allocation mask, ``odicpf`` and
                                        next-line prefetch, parity injection, refill errors, the
                                        event counters, the debug window (0x3400 to 0x3414), a
                                        debug write's invalidation and the interrupt bound for a
-                                       handler in a locked way. The cache is in formal, mutants
+                                       handler in a locked way, also over uncached interrupted
+                                       code (``ic_irq_uncached``). The cache is in formal, mutants
                                        and coverage: proofs of ``od_icache_port`` (owner, beat
                                        count, routing) and of ``od_icache_ctrl``'s request
                                        queue (``dv/formal/icache``, 8 tasks, pass), their
@@ -62,8 +62,11 @@ release): verification                 the trace checker (decoder from doc/trace
                                        agent, comparison with the retire stream;
                                        doc/verification.rst) in 40 ``trc_*`` tests: all pass,
                                        npu-control 39 of 39, sensor-hub 36 of 36 (``make
-                                       test`` runs of each test); the reference model maps
-                                       the trace registers and the RAM window; the RAM fills
+                                       test``); the reference model maps the trace registers
+                                       and the RAM window; the packer is proved
+                                       (``dv/formal/trace``), mutant rows m31 and m32 are
+                                       killed by ``trc_*`` tests, and the unit is in the
+                                       coverage figures; the RAM fills
                                        in stop-when-full mode only in sensor-hub
                                        (``trc_ram_stop``: 3,616 bytes of the 8 KB RAM in
                                        npu-control)
@@ -81,16 +84,17 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        and fall-throughs follow from the program and cost no
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
-                                       of the 26 units, 11 are routed with no DRC and setup and
-                                       hold met at WC and BC on their current RTL;
-                                       ``od_tcm_arb`` (-1.1 ps) and ``od_pnr_itcm_arb``
-                                       (-52.7 ps), port to port from the debug request, and
-                                       ``od_core_fp`` (-171.9 ps, the BF16 E1 input path) fail
-                                       setup at WC; 12 have no result of their current RTL
-                                       (running, queued, or never laid out: ``od_retire_port``
-                                       failed twice, ``od_lsu`` and ``od_trace`` are to be laid
-                                       out as sub-modules); the glue between the units is in no
-                                       layout (doc/timing.rst, Layout)
+                                       of the 32 units of ``SYN_PNR_UNITS``, 19 are routed with
+                                       no DRC and setup and hold met at WC and BC on their
+                                       current RTL; ``od_tcm_arb`` (-1.1 ps) and
+                                       ``od_pnr_itcm_arb`` (-52.7 ps), port to port from the
+                                       debug request, ``od_core_ex`` (-54.5 ps, port to port
+                                       from the W record into the E1 kill) and ``od_core_fp``
+                                       (-171.9 ps, the BF16 E1 input path) fail setup at WC; 9
+                                       have no result of their current RTL (queued, not run, or
+                                       not laid out: ``od_retire_port`` failed twice, ``od_lsu``
+                                       is to be laid out as its sub-modules); the glue between
+                                       the units is in no layout (doc/timing.rst, Layout)
 =====================================  ========================================================
 
 Failing tests
@@ -102,15 +106,13 @@ failures and do not fail CI.
 ====================  =======  ==================================================================
 test                  config   reason
 ====================  =======  ==================================================================
-ctrl_ipc_asm          npu      table-driven control code in assembly with threaded dispatch:
-                               IPC 1.07, target 1.1 (``make test``, with the line pairs; 1.06
-                               before them: 410 mispredicts in 14,168 cycles; before the
-                               indirect target table: 545 in 14,653, IPC 1.02) and 2,342
-                               interlock cycles (load, index, table load, jump
-                               chains). The decoder's dispatch mispredicts most: its target
-                               follows from a class-table load and no branch, so the path
-                               history tells only the state, not the input class; 1.1 needs
-                               fewer interlock cycles as well
+ctrl_ipc_asm          npu      table-driven control code in assembly with threaded dispatch: IPC
+                               1.07, target 1.1 (``make test``): 410 mispredicts in 14,168 cycles
+                               and 2,342 interlock cycles (load, index, table load, jump chains).
+                               The decoder's dispatch mispredicts most: its target follows from a
+                               class-table load and no branch, so the path history tells only the
+                               state, not the input class; 1.1 needs fewer interlock cycles as
+                               well
 ic_hit_pair           npu,     cached line pairs are not built (Features not built): a loop
                       sensor   body whose first instruction is a 32-bit instruction at the last
                                halfword of a cached fetch line is slower than from the ITCM:
@@ -132,7 +134,7 @@ Open points of the unit:
 
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first
-  and the second address follows (two bursts), as the page now says.
+  and the second address follows (two bursts), as the page says.
 * ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
   the page requires them to come from registers at their source; in ``od_dsp_top`` both do
   (``od_dbg_access``'s state and ``IC_SEL``; the debug-write command registered at the top).
@@ -145,8 +147,10 @@ miss's L2 cycle is not driven (the page does not say whether the fill starts).
 Instruction cache at the top level
 ----------------------------------
 
-Run of this tree, both configurations built with ``DV_JOBS=2``; each program compared with the
-same program on the tree before the cache was wired in (cycle counts of the ``SUMMARY`` line):
+Run of ``847de9a`` (the cache wired into ``od_dsp_top``), both configurations built with
+``DV_JOBS=2``; each program compared with the same program on the tree before the cache was
+wired in (cycle counts of the ``SUMMARY`` line); not repeated on this tree, whose ``make test``
+of ``a1ce784`` passes them against their own limits:
 npu-control 26 tests (``rv32i_alu``, ``loop_fir``, ``irq_latency``, ``csr_basic``, ``umode``,
 ``axi_ldst``, ``ind_biu``, ``ind_biu_slow``, ``ind_biu_fast``, ``ind_biu_reset``,
 ``ind_biu_ifault``, ``ind_biu_reset_wr``, ``ind_hwloop``, ``ind_hwloop_axi_slow``, ``pmp_fetch``,
@@ -207,27 +211,32 @@ core slowed <= 10 %                                npu-control): 0.530 to 0.553 
                                                    cycles in every window); streaming
                                                    full-strobe bursts only
 the same FIR with its delay line as a modulo       met in ``loop_fir_circ`` and
-buffer (halfword-aligned packed loads): two MACs,  ``fir_circ_axi`` (npu-control, on the
->= 1.9 IPC, no ITCM reads after the first          design with the load-store unit's
-iteration; AXI slave >= 0.5 beats per cycle,       halfword-aligned 32-bit loads; make
-core slowed <= 10 %                                ``<build>/run/npu/<test>.result``): 2.0
-                                                   IPC and 2.0 MACs per cycle in the inner
-                                                   loop, 0 ITCM reads, 0.679 to 0.707 beats
-                                                   per cycle, no slowdown. A design that
-                                                   faults halfword-aligned DTCM loads fails
-                                                   both tests and ``dsp_ld32``
+buffer (halfword-aligned packed loads): two MACs,  ``fir_circ_axi`` (npu-control,
+>= 1.9 IPC, no ITCM reads after the first          ``make test``): 2.0 IPC and 2.0 MACs per
+iteration; AXI slave >= 0.5 beats per cycle,       cycle in the inner loop, 0 ITCM reads,
+core slowed <= 10 %                                at least 0.5 beats per cycle in every
+                                                   window, no slowdown (figures: README,
+                                                   Measured results). A design that faults
+                                                   halfword-aligned DTCM loads fails both
+                                                   tests and ``dsp_ld32``
 400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks,
-                                                   no wires) ``make synth`` of ``09ff392``
-                                                   meets it in both configurations (sensor-hub
-                                                   +54.4 ps, npu-control +46.3 ps);
-                                                   ``63be556``, with the instruction cache,
-                                                   has no figure yet (running). After layout
-                                                   (``make pnr``) three units miss it at WC
-                                                   (``od_tcm_arb`` -1.1 ps,
-                                                   ``od_pnr_itcm_arb`` -52.7 ps,
-                                                   ``od_core_fp`` -171.9 ps) and 12 have no
-                                                   result of their current RTL
-                                                   (doc/timing.rst, Whole design and Layout)
+                                                   no wires) ``make synth`` of ``07b5a5d``
+                                                   (the RTL of this tree) meets it in
+                                                   sensor-hub (+178.1 ps) and misses it in
+                                                   npu-control (-4.8 ps): the static input
+                                                   ``boot_addr_i`` (750 ps input delay),
+                                                   read in F1 after the reset release,
+                                                   through the boot select into the cache's
+                                                   tag-array read register; a register of it
+                                                   or a static-input constraint removes the
+                                                   path (not done); register to register
+                                                   +90.3 ps. After layout (``make pnr``)
+                                                   four units miss it at WC (``od_tcm_arb``
+                                                   -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps,
+                                                   ``od_core_ex`` -54.5 ps, ``od_core_fp``
+                                                   -171.9 ps) and 9 have no result of their
+                                                   current RTL (doc/timing.rst, Whole design
+                                                   and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
 leaves reset from X with every control output      of ``07b5a5d``, the current RTL):
 known                                              ``rv32i_alu`` passes in 1,074 cycles, every
@@ -246,26 +255,12 @@ limit, partial writes included                     ``dv/unit/tcm``), but a strea
                                                    cycles of a one-port macro without byte
                                                    writes; doc/tcm.rst shows that no
                                                    arbitration meets both figures there
-CI with coverage, formal and mutants in half an    missed: the last clean-clone ``.ci/run``
-hour                                               (``make -k``, tree ``547d0c7``, with the
-                                                   trace tests and the Spike comparison) took
-                                                   46 min 16 s beside two layout flows (load
-                                                   average 9 to 13); every stage passed except
-                                                   ``dv-macro-count`` (fixed after the run).
-                                                   Before: a clean-clone ``.ci/run`` with an
-                                                   empty HOME passed (lint, test, elab,
-                                                   coverage, formal, mutants: 28 killed, 2
-                                                   waived, 0 errors) in 38 min 15 s, on a
-                                                   machine also running a layout flow and
-                                                   other simulations (load average 10 to
-                                                   20 on 8 cores); the run before, on a
-                                                   quieter machine, took 26 minutes. Stages
-                                                   timed one at a time later
-                                                   (doc/verification.rst, CI time): ``make lint``
-                                                   2 min 1 s, ``make elab`` 1 min 10 s,
-                                                   ``make formal`` 6 min 34 s at two tasks at
-                                                   a time; test, coverage and mutants not
-                                                   measured then
+CI with coverage, formal and mutants in half an    missed: the clean-clone ``.ci/run`` of
+hour                                               ``a1ce784`` with an empty HOME took 35
+                                                   minutes beside two layout flows and a
+                                                   synthesis on 8 cores, and passed (README,
+                                                   Measured results); no run on a machine
+                                                   without other load
 complex FIR inner loop: one complex MAC per        met in ``cfir`` (``make test``,
 cycle at >= 1.9 IPC, no ITCM reads after the       npu-control): inner loop IPC 2.00, 1.00
 first pass (next release)                          complex MAC per cycle, 0 ITCM reads for
@@ -295,14 +290,15 @@ Known weaknesses
   starts there counts one iteration less. A decoder already synchronized is not affected (the
   LCTX after the CSR instruction corrects the state).
 * Trace encoder: 48,288 cells in npu-control (``make synth-unit UNIT=od_trace CFG=npu``,
-  +1410.9 ps, with the APB window's reset handshake; doc/timing.rst, Units, has the earlier
-  figure): the two event queues are flops (16 x 245 bits plus 16 x 192
-  bits of loop context) with their read multiplexers, most of the unit (sensor-hub 47,992
-  cells, +1426 ps); a large unit for the unit-by-unit layout of sensor-hub, not laid out.
+  +1410.9 ps): the two event queues are flops (16 x 245 bits plus 16 x 192 bits of loop
+  context) with their read multiplexers, most of the unit (sensor-hub 47,992 cells, +1426 ps);
+  ``make pnr`` lays it out as its sub-modules, of which ``od_trace_in`` and ``od_trace_ev``
+  have not run (doc/timing.rst, Layout).
 * Trace encoder: the cycle a trace RAM read by software takes the RAM port delays the sink by a
   cycle, and the RAM window data reach the LSU's register response straight from the RAM output
-  (through the half-word select and ``od_irq_regs``' response multiplexer), a path not timed in
-  a full-design run yet.
+  (through the half-word select and ``od_irq_regs``' response multiplexer), a path timed after
+  synthesis only (``make synth`` of ``07b5a5d``, within the register-to-register slack of each
+  configuration), not after layout.
 * Trace encoder, stall mode: the issue hold is ORed into ``od_core``'s ``dbg_issue_block_i``;
   while it holds no instruction issues, an interrupt handler's included, so the interrupt bound
   does not hold in stall mode (doc/trace.rst, Stall mode); how the hold meets a debug halt or
@@ -333,9 +329,8 @@ Known weaknesses
   bank per cycle: its reference model has one core request, so a core cycle holding both banks
   is checked only at the top level.
 * The PMP page's timing figures (``make synth-unit UNIT=od_core CFG=npu``) were measured with
-  two data check ports; with the four of today the whole design was timed in sensor-hub only
-  (``make synth CFG=sensor``, tree ``a085876``: the PMP entries into the LSU's E2 registers
-  +1,014.0 ps; doc/timing.rst), npu-control not.
+  two data check ports; with the four data check ports the unit was not timed alone again; the
+  whole design is (``make synth`` of ``07b5a5d``, both configurations, doc/timing.rst).
 * No cover point of ``od_coverage`` records a 32-bit load's halfword alignment, a wrap inside
   the access or a second read; ``dsp_ld32`` reaches each case by construction.
 * Front-end timing tests (doc/testplan.rst, Front-end timing): ``od_coverage`` has no bins for
@@ -405,7 +400,8 @@ Known weaknesses
 * The core-local register-port load request is not registered in the LSU: the PMP data check
   and the E2 kill sit on that path into the interrupt controller (doc/lsu.rst); timed in
   sensor-hub (``make synth CFG=sensor``, tree ``a085876``): +859.3 ps into the controller's read
-  data register, 39 cell levels; npu-control not timed again.
+  data register, 39 cell levels; in ``make synth`` of ``07b5a5d`` it is within the
+  register-to-register slack of each configuration (+244.3 ps sensor-hub, +90.3 ps npu-control).
 * The hardware-loop unit testbench ties off the shadow-stack context and vector-rebuild ports;
   they are exercised by the top-level interrupt tests only.
 * Starvation: the TCM reference model and bound checker of ``dv/unit/tcm`` were updated by the
@@ -417,10 +413,9 @@ Known weaknesses
   ``dbg_mem_starve`` keeps the core on the bank in 85 % of the cycles only, so its debug reads
   never needed a forced cycle; ``dbg_mem_force`` (no AXI traffic, a hardware-loop hammer)
   requires one during every debug access.
-* Paths with the least margin after synthesis (doc/timing.rst): the W commit decision into the
-  MAC clock-gate enable (+1,020.2 ps at the platform cell's enable in ``make synth CFG=sensor``,
-  tree ``a085876``; +2051 ps in ``make synth-unit UNIT=od_mac``),
-  the address-register index fan-out into the DTCM address, the 64-bit counter carry chain.
+* Paths with the least margin after synthesis (doc/timing.rst, Whole design and Paths to fix or
+  watch): ``boot_addr_i`` into the fetch PC (and in npu-control into the cache's tag-array read
+  register, -4.8 ps), the E1 LSU request into the DTCM macros (the SECDED encoder on that path).
 * ``od_clk_gate`` maps to the platform's integrated clock-gate cell in synthesis only
   (``OD_ASAP7_CELLS``); the RTL benches simulate the latch-and-AND model, and the cell itself
   (the platform's cell model) only in the gate-level check (``make gls``, one test, zero delays);
@@ -457,17 +452,17 @@ Known weaknesses
   lines each), the bank-hammer code of ``dbg_mem_starve.S`` and ``axi_starve.S``, and the
   measured branch block of ``mut_btb_taken.S`` and ``perf_taken_branch.S`` (alike, not
   identical).
-* Modules past about 600 lines without comments and blank lines: ``od_lsu`` (719, of which 214
-  are the port connections of its sub-units ``od_lsu_dtcm``, ``od_lsu_ext``, ``od_lsu_fault``,
-  ``od_lsu_data``, ``od_agu`` and ``od_store_buffer``, and 50 port declarations), ``od_core`` (702
-  after its split into ``od_core_front``, ``od_core_exec`` and ``od_core_cs``: about 90 port
-  declarations, 150 declarations of the signals between the sub-units and 370 lines of their
-  port connections; a further cut needs the sub-unit interfaces bundled into structs) and
-  ``od_dsp_top`` (611, 350 of them port connections). ``od_fetch`` is at 568 with the predictor
-  in ``od_bpred``. Counted on the merged tree with ``grep -v`` of comment and blank lines.
+* Modules past about 600 lines without comments and blank lines: ``od_dsp_top`` (883, about 480
+  lines of port connections), ``od_lsu`` (751, about 210 lines of port connections of its
+  sub-units ``od_lsu_dtcm``, ``od_lsu_ext``, ``od_lsu_fault``, ``od_lsu_data``, ``od_agu`` and
+  ``od_store_buffer``), ``od_core`` (732, about 390 lines of port connections of
+  ``od_core_front``, ``od_core_exec`` and ``od_core_cs``, with the declarations of the signals
+  between them; a further cut needs the sub-unit interfaces bundled into structs),
+  ``od_dbg_access`` (698) and ``od_fetch`` (629, the predictor in ``od_bpred``). Counted with
+  ``grep -v`` of comment and blank lines.
 * Written twice and not folded, named by the ``duplicates`` tool (``duplicates --change --base
   334f1ce`` on this tree, and on an earlier one): the start/tag handshake of ``od_dbg_exec`` and
-  of ``od_trace_apb`` (the same shape, lines 259-288 and 237-266), the interrupt sweep blocks
+  of ``od_trace_apb`` (the same shape), the interrupt sweep blocks
   that ``ic_irq.S`` and ``ic_irq_uncached.S`` repeat from ``irq_latency.S``, the concurrent
   assertion scaffolding that the newer proof files (``dv/formal/icache``, ``dv/formal/trace``)
   repeat from the older ones, the port lists that ``od_dbg`` and ``od_dbg_core`` pass through to
@@ -544,7 +539,7 @@ Known weaknesses
   runs past the time limit there) are not proved; nor are the AXI slave's read path (no group
   decided within 15 minutes) and the order properties of its write path (W beats per burst,
   last beat, B ID; past 15 minutes): these run as bound assertions in every top-level test
-  only. The TCM arbiter's starvation bound fails (Targets above). The bind files name BIU,
+  only. The bind files name BIU,
   interrupt-tree and AXI-slave internals, so renaming one breaks the bench build.
 * Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
   debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row
@@ -572,10 +567,9 @@ Known weaknesses
   ``irq_sweep_chain`` makes 4 late arrivals into a chain in each configuration, measured by the
   monitor, worst 8 cycles), no test directs each row of the cycle lists, and the worst cases of
   those lists (9 cycles behind a popping MRET in E2, 12 with the variations) were not produced by a
-  run. The interrupt monitor's rule that a kill between an MRET's issue and its record cuts the
-  return (a late arrival into a chain) was added with the design change. A request while the shadow
-  stack is full (the overflow trap) or masked by a debug halt stays outside the bound. ``od_trap``
-  was synthesized again for sensor-hub only.
+  run. The interrupt monitor takes a kill between an MRET's issue and its record as the end of
+  the return (a late arrival into a chain). A request while the shadow
+  stack is full (the overflow trap) or masked by a debug halt stays outside the bound.
 * TCM ECC (doc/tcm.rst, ECC): an uncorrectable interrupt-vector word is used as read (counted and
   recorded, no fault). A scrub is made only when the bank holds no other word and no write is
   presented in the response cycle; otherwise the word is corrected again at its next read.
@@ -607,24 +601,16 @@ Known weaknesses
   as read); doc/tcm.rst does not say which half's base word counts for an AXI-slave or debug
   ITCM write (a partial line) that meets an uncorrectable half it does not write, nor whether a
   zero-strobe word of an AXI write burst is a request that meets its base word. Not tested.
-* Interrupt-controller unit bench (``bash dv/unit/irq/run.sh``, 2026-12-19): 21 passed, 1 failed,
-  ``nesting`` in npu-control ("the test produced no take refused on a full stack"); it fails the
-  same way with the interrupt model as it was before the ECC checker fixes (run with
-  ``dv/unit/irq/run.sh nesting``), so it comes with the ECC branch's interrupt changes, not with
-  the checker fixes. Resolved: no design or model error; the full stack was reached only by
-  chance (about one named stream in six failed before the ECC sources too), and the two new
-  sources changed the stream. The stimulus now builds it by construction (doc/irq.rst, Unit
-  testbench, nesting ladder); 22 of 22 pass.
 * Debug unit and trace window, reset assertion near a clock edge (found by reading the RTL; no
-  test): a core reset clears ``done_q``, ``armed_q`` and ``live_q`` of ``od_dbg_access`` and
-  ``a_done_q`` of ``od_trace_regs`` through separate flops, so while it asserts ``accept`` or
-  ``a_take`` can pulse and load the result registers, which have no reset; the executor or the
-  bridge could then return a word loaded by that pulse with a done flag that crossed before the
-  reset. A debug reset can likewise pulse ``start`` of ``od_dbg_exec`` and ``c_start`` of
-  ``od_trace_apb`` and load a word not yet started into the configuration, which is cleared two
-  to three cycles later. ``rst_both_n`` (``od_dbg_core``, ``od_trace``, ``od_trace_regs``) is an OR
-  of the two resets outside the common cells: a release of one as the other asserts can give a
-  short pulse.
+  test): a core reset clears ``done_q`` and ``armed_q`` of ``od_dbg_access`` and ``live_q``,
+  ``a_armed_q`` and ``a_done_q`` of ``od_trace_regs`` through separate flops, so while it asserts
+  ``accept`` or ``a_take`` can pulse and load the result registers, which have no reset; the
+  executor or the bridge could then return a word loaded by that pulse with a done flag that
+  crossed before the reset. A debug reset can likewise pulse ``start`` of ``od_dbg_exec`` and
+  ``c_start`` of ``od_trace_apb`` and load a word not yet started into the configuration, which is
+  cleared two to three cycles later. ``rst_both_n`` (``od_dbg_core``, ``od_trace_regs``) and
+  ``tag_rst_n`` (``od_trace``) are ORs of the two resets outside the common cells: a release of
+  one as the other asserts can give a short pulse.
 * Trace window, APB access under core-local traffic: ``od_trace_regs`` takes an APB access only
   in a cycle without a core-local request, with no starvation limit, so a program that issues a
   core-local access every cycle holds the APB transfer (PREADY low) as long as it does

@@ -295,10 +295,13 @@ text, ``ifndef:MACRO`` or ``function:NAME``), by class:
 * one covergroup bin, ``cg_class.cp_class_slot.div_slot1``: DIV and REM are ``no_pair``
   (doc/core.rst, Issue), so a divide never issues in slot 1 of a pair.
 
-Figures (``dv/scripts/cov_code.py`` with the arguments of ``make coverage``, on the results of
-one suite run of both configurations on this tree, 2026-12-19, with every bound checker of
-``dv/formal`` in the bench: 224 passed, the four known failures of
-``dv/tests/known_failures.list`` failed as listed and are not counted):
+Figures of the CI run of ``a1ce784`` (``make coverage``, both configurations, after the
+exclusions): lines 99.8 %, branches 98.8 %, 484 of 484 covergroup bins hit (one excluded); the
+per-configuration split of that run is not recorded here. The table below and the paragraphs
+after it are of an earlier tree (2026-12-19, before the trace encoder and the instruction
+cache were in the figures; ``dv/scripts/cov_code.py`` with the arguments of ``make coverage``
+on one suite run of both configurations with every bound checker of ``dv/formal`` in the
+bench: 224 passed, the four known failures of that tree not counted):
 
 =====================  ======================  ======================  ==========================
 runs                   lines                   branches                excluded (lines, branches)
@@ -437,8 +440,9 @@ two od_tcm_bank   both banks), drain, slave and debug; grants only to present   
                   gnt: ``abc pdr``
 od_trace_pack     fill equal to a reference fill (+ length of a taken packet, - 8     fill (1)
                   for a word out, up to 8 on a pad of a partial word) and below the
-                  24-byte buffer; a word offered exactly with 8 bytes held; a packet
-                  taken exactly when at most 7 bytes stay after the cycle's word;
+                  24-byte buffer; a word offered exactly with 8 bytes held; a
+                  packet taken exactly when at most 7 bytes stay after the cycle's
+                  word;
                   empty exactly with no byte; every byte at or above the fill zero
                   (PAD bytes are 0x00); a byte the solver picks from a taken packet
                   stays at its position and leaves in its lane with its value.

@@ -11,8 +11,8 @@ machine and user modes, PMP, precise exceptions and the APB debug unit in its ow
 Of the next release it holds SECDED ECC on the TCMs, the complex multiply-accumulate, the
 BF16 dot product and conversions, the instruction trace encoder (at the top level, checked by
 a decoder in the bench) and the instruction cache, in the top level between fetch and the BIU,
-disabled at reset (its cached line pairs and the loop buffer in front of it are not built
-yet).
+disabled at reset (cached line pairs and loop-buffer allocation of cached lines are not
+built).
 doc/known_issues.rst lists every open point.
 
 ```
@@ -153,7 +153,11 @@ doc/known_issues.rst lists every open point.
   refused to the debugger while ``mstatus.FS`` is Off. A core reset that meets a debug access
   gives its word or ``ERR_RESET`` (``dbg_reset_read``), and a debug reset alone reaches the
   core-bound controls (``EBREAK_HALT``, halt on reset, the halt request) only at a core clock
-  edge (``dbg_reset_ebreak``, ``dbg_reset_hor``, and a bench checker in every test).
+  edge (``dbg_reset_ebreak``, ``dbg_reset_hor``, and a bench checker in every test). The start
+  and tag of a debug operation or trace-window access cross in Gray order and are taken only
+  once the tag has settled, so a bit one cycle late never takes an operation twice
+  (``dbg_skew_*``); the debug unit and the trace window share one synchronizer of the debug
+  reset.
 - Verification: every retired instruction checked against the C++ reference model; the 24
   user-level base-ISA and F programs and constrained-random streams also compared, commit log
   against commit log (PC, instruction, GPR, FPR and fcsr writes), with QEMU user mode
@@ -190,7 +194,8 @@ make elab      # Yosys elaboration of both configurations: no latch, loop, undri
 make coverage  # line and branch coverage of the RTL over the suite (limit 90 %), covergroup bins
 make formal    # SymbiYosys proofs of dv/formal (FIFOs, arbiters, BIU counters, interrupt tree,
                # reset synchronizer, CDC handshake, shadow stack, AXI-slave queues and write
-               # path, TCM arbiter, ECC decoder); dv/formal/known_failures.list reported apart
+               # path, TCM arbiter, ECC decoder, instruction-cache port and request queue,
+               # trace packer); dv/formal/known_failures.list reported apart
 make mutants   # 34 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
 make pnr       # layout of sensor-hub unit by unit, both corners, syn/pnr_report.tcl (not part
@@ -256,13 +261,10 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 
 | run | tree | result |
 |---|---|---|
-| `make synth CFG=sensor` (sensor-hub) | `63be556` | no result of the current RTL: running |
-| `make synth CFG=sensor` (sensor-hub) | `09ff392` (before the instruction cache in the top) | +54.4 ps, met (the E1 LSU request into the X DTCM macro write data); 287,361 cells + 29 macros; every path between the clocks under a named crossing |
-| `make synth` (npu-control) | `63be556` | no result of the current RTL: running |
-| `make synth` (npu-control) | `09ff392` (before the instruction cache in the top) | +46.3 ps, met (`boot_addr_i` into the fetch PC); 384,064 cells + 32 macros |
-| `make pnr` (sensor-hub, 26 units) | per unit (doc/timing.rst, Layout) | 11 passed (no DRC, setup and hold met at WC and BC); 3 failed setup at WC (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_fp` -171.9 ps); 12 without a result of their current RTL: the release check is not passed |
-| `make gls` (`rv32i_alu`, sensor-hub netlist) | `09ff392` | failed (TCM images without check bits in the bench; loop-buffer commit-line register without reset), both mended in `2e5ce7b` |
-| `make gls` (`rv32i_alu`, sensor-hub netlist) | `63be556` | no result of the current RTL: running |
+| `make synth CFG=sensor` (sensor-hub) | `07b5a5d` (the RTL of this tree) | +178.1 ps, met (`boot_addr_i` into the fetch PC; register to register +244.3 ps); 324,521 cells + 53 macros; every path between the clocks under a named crossing |
+| `make synth` (npu-control) | `07b5a5d` (the RTL of this tree) | -4.8 ps, missed (`boot_addr_i`, a static input, through the F1 boot select into the cache's tag-array read register; register to register +90.3 ps); 458,042 cells + 48 macros |
+| `make pnr` (sensor-hub, the 32 units of `SYN_PNR_UNITS`) | per unit (doc/timing.rst, Layout) | 19 passed (no DRC, setup and hold met at WC and BC); 4 failed setup at WC (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_ex` -54.5 ps, `od_core_fp` -171.9 ps); 9 without a result of their current RTL: the release check is not passed |
+| `make gls` (`rv32i_alu`, sensor-hub netlist) | `07b5a5d` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
 Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `a1ce784`
 (the RTL and the tests of this tree; later commits change documents and layout settings only)
@@ -283,8 +285,9 @@ faults killed, 0 survived, 1 waived with its reason, 0 errors (doc/verification.
 
 doc/architecture.rst, doc/isa.rst, doc/registers.rst, doc/interfaces.rst, doc/integration.rst,
 one page per unit (fetch, align, loop_buffer, hwloop, core, exec, mac, fpu, trap, pmp, irq, lsu,
-biu, tcm, axi_slave, debug, common), doc/timing.rst, doc/refmodel.rst, doc/verification.rst,
-doc/testplan.rst, doc/unit_tb.rst.
+biu, tcm, axi_slave, debug, trace, icache, common), doc/timing.rst, doc/refmodel.rst,
+doc/verification.rst, doc/testplan.rst, doc/unit_tb.rst and its unit pages (unit_tb_fpu,
+unit_tb_icache, unit_tb_loop_buffer, unit_tb_mac).
 
 Software headers (`sw/include`): `od_dsp_regs.h` (memory map, CSRs, core-local registers),
 `od_dsp_drv.h` (a small driver), `od_ss.h` (shadow-stack spill and fill, with
