@@ -1190,23 +1190,26 @@ files); a row of older RTL says so.
      - its size (about 48,000 cells after synthesis, "Units"): to be laid out as its
        sub-modules, the rows ``od_trace_in`` to ``od_trace_apb`` below
    * - ``od_trace_in``
-     - \-
-     - no result
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - ``09ff392`` (12 %), 2026-12-20
+     - passed
+     - 5,966
+     - +1,184.2 / +1,443.4
+     - +49.4 / +14.4
+     - 0, 6,417
+     - 437 s
+     - the RTL of the current tree; the run at 40 % stopped in IO placement (PPL-0024, 2,270
+       pins)
    * - ``od_trace_ev``
-     - \-
-     - no result
+     - ``09ff392``, 2026-12-20
+     - no layout
+     - 39,896 after synthesis
      -
      -
      -
-     -
-     -
-     - not run
+     - 3,660 s to the kill
+     - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
+       (13.5 GB, at 40 % of the first iteration with 609 violations) beside another flow: the two
+       event queues (flops) are most of the trace encoder; to be laid out alone or as its queues
    * - ``od_trace_ser``
      - ``09ff392``, 2026-12-20
      - passed
@@ -1262,14 +1265,15 @@ files); a row of older RTL says so.
      -
      - never laid out; queued
    * - ``od_icache_port``
-     - \-
-     - no result of the current RTL
-     -
-     -
-     -
-     -
-     -
-     - never laid out; queued
+     - ``07b5a5d`` (10 %), 2026-12-20
+     - passed
+     - 714
+     - +595.2 / +787.4
+     - +64.5 / +18.8
+     - 0, 844
+     - 89 s
+     - the RTL of the current tree; the run at 40 % stopped in the clock-tree step (DPL-0036: a
+       9.5 um die without room for the hold buffers)
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
 or hold slack at WC and BC) is not passed. Of the 26 units, 11 pass on their current RTL; three fail
