@@ -84,17 +84,19 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        and fall-throughs follow from the program and cost no
                                        map bit; the lead may reverse it (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
-                                       of the 32 units of ``SYN_PNR_UNITS``, 19 are routed with
+                                       of the 32 units of ``SYN_PNR_UNITS``, 21 are routed with
                                        no DRC and setup and hold met at WC and BC on their
                                        current RTL; ``od_tcm_arb`` (-1.1 ps) and
                                        ``od_pnr_itcm_arb`` (-52.7 ps), port to port from the
                                        debug request, ``od_core_ex`` (-54.5 ps, port to port
                                        from the W record into the E1 kill) and ``od_core_fp``
-                                       (-171.9 ps, the BF16 E1 input path) fail setup at WC; 9
-                                       have no result of their current RTL (queued, not run, or
-                                       not laid out: ``od_retire_port`` failed twice, ``od_lsu``
-                                       is to be laid out as its sub-modules); the glue between
-                                       the units is in no layout (doc/timing.rst, Layout)
+                                       (-171.9 ps, the BF16 E1 input path) fail setup at WC; 7
+                                       have no layout of their current RTL (``od_retire_port``
+                                       failed twice; ``od_lsu`` and ``od_trace_ev`` are too
+                                       large for the machine beside other flows; ``od_core_wb``,
+                                       ``od_core_id``, ``od_core_fe`` and ``od_icache``: machine
+                                       time and memory); the glue between the units is in no
+                                       layout (doc/timing.rst, Layout)
 =====================================  ========================================================
 
 Failing tests

@@ -1101,15 +1101,17 @@ files); a row of older RTL says so.
      - the E2 register (``e2_q``) through the extract and flags to ``e2_dflags_o`` (register to
        port, in the 1,750 ps the output budget leaves)
    * - ``od_core_wb``
-     - \-
-     - no result of the current RTL
+     - ``07b5a5d`` (15 %), 2026-12-20
+     - no layout
      -
      -
      -
      -
      -
-     - the run at 15 % was killed by the out-of-memory handler in detailed routing (10.9 GB,
-       beside three flows); rerun on ``63be556`` queued
+     - the RTL of the current tree: stopped in detailed routing (second iteration) after
+       53 minutes to leave the machine's memory to ``od_icache`` (each about 11 GB of 23 GB); an
+       earlier run of ``334f1ce`` was killed by the out-of-memory handler in detailed routing
+       (10.9 GB) beside three flows
    * - ``od_core_fp``
      - ``334f1ce``, 2026-12-20
      - FAILED (setup WC)
@@ -1140,24 +1142,25 @@ files); a row of older RTL says so.
      - 1,235 s
      - the RTL of the current tree (the cache's core-local registers in the decode)
    * - ``od_core_id``
-     - ``334f1ce``
-     - no result of the current RTL
+     - ``334f1ce``, 2026-12-20
+     - no layout
      -
      -
      -
      -
      -
-     - killed by the out-of-memory handler in detailed routing after 2,299 s (8.9 GB); rerun
-       queued
+     - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
+       after 2,299 s (8.9 GB) beside two flows and a CI run; not run again (machine time)
    * - ``od_core_fe``
      - \-
-     - no result of the current RTL
+     - no layout
      -
      -
      -
      -
      -
-     - never laid out; queued
+     - never laid out (machine time: the run after the last fetch change did not fit the
+       session)
    * - ``od_core_ex``
      - ``334f1ce`` (30 %), 2026-12-20
      - FAILED (setup WC)
@@ -1276,14 +1279,17 @@ files); a row of older RTL says so.
        9.5 um die without room for the hold buffers)
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
-or hold slack at WC and BC) is not passed. Of the 26 units, 11 pass on their current RTL; three fail
-setup at WC: the port-to-port paths of the two arbiters (``od_tcm_arb`` -1.1 ps, ``od_pnr_itcm_arb``
--52.7 ps: from the debug request port through the arbitration to an output port, in the 1,000 ps the
-two port budgets leave) and the BF16 dot product's E1 input path of ``od_core_fp`` (-171.9 ps after
-the 750 ps input budget); the other 12 have no result of their current RTL (``od_retire_port``,
-``od_csr``, ``od_core_wb``, ``od_align``, ``od_irq_ctrl``, ``od_core_id``, ``od_core_fe``,
-``od_core_ex``, ``od_lsu``, ``od_trace`` and ``od_icache``, ``od_icache_port``), and the glue
-between the units is in no layout.
+or hold slack at WC and BC) is not passed. Of the 32 units of ``SYN_PNR_UNITS``, 21 pass on their
+current RTL. Four fail setup at WC on paths through a port under the unit port budgets: the two
+arbiters from the debug request port through the arbitration to an output port (``od_tcm_arb``
+-1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps, two attempts each), ``od_core_ex`` from the W record into
+the E1 kill (-54.5 ps) and ``od_core_fp`` the BF16 dot product's E1 input path (-171.9 ps, one
+attempt each); in ``make synth`` of the whole design, where these paths start and end at flops,
+they meet. Seven have no layout of their current RTL: ``od_retire_port`` (two failed attempts of
+an earlier session), ``od_lsu`` and ``od_trace_ev`` (their size: ``od_trace_ev`` was killed in
+detailed routing at 13.5 GB), ``od_core_wb``, ``od_core_id`` and ``od_core_fe`` (machine time and
+memory: killed or stopped in detailed routing beside other flows, or not run) and ``od_icache``
+(routing when these figures were written). The glue between the units is in no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
