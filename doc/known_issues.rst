@@ -236,7 +236,7 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    four units miss it at WC (``od_tcm_arb``
                                                    -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps,
                                                    ``od_core_ex`` -54.5 ps, ``od_core_fp``
-                                                   -171.9 ps) and 9 have no result of their
+                                                   -171.9 ps) and 7 have no layout of their
                                                    current RTL (doc/timing.rst, Whole design
                                                    and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
