@@ -1152,15 +1152,15 @@ files); a row of older RTL says so.
      - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
        after 2,299 s (8.9 GB) beside two flows and a CI run; not run again (machine time)
    * - ``od_core_fe``
-     - \-
+     - ``07b5a5d``, 2026-12-20
      - no layout
+     - 23,719 after synthesis
      -
      -
      -
      -
-     -
-     - never laid out (machine time: the run after the last fetch change did not fit the
-       session)
+     - the RTL of the current tree: stopped in the first iteration of detailed routing (7,139
+       violations at 10 %) after 20 minutes to leave the memory to ``od_icache``
    * - ``od_core_ex``
      - ``334f1ce`` (30 %), 2026-12-20
      - FAILED (setup WC)
