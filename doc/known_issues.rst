@@ -90,13 +90,15 @@ layout                                 ``make pnr`` (sensor-hub, unit by unit) d
                                        ``od_pnr_itcm_arb`` (-52.7 ps), port to port from the
                                        debug request, ``od_core_ex`` (-54.5 ps, port to port
                                        from the W record into the E1 kill) and ``od_core_fp``
-                                       (-171.9 ps, the BF16 E1 input path) fail setup at WC; 7
+                                       (-171.9 ps, the BF16 E1 input path) and ``od_icache``
+                                       (-63.0 ps, port to port from the debug-write
+                                       invalidation into the hit event) fail setup at WC; 6
                                        have no layout of their current RTL (``od_retire_port``
                                        failed twice; ``od_lsu`` and ``od_trace_ev`` are too
                                        large for the machine beside other flows; ``od_core_wb``,
-                                       ``od_core_id``, ``od_core_fe`` and ``od_icache``: machine
-                                       time and memory); the glue between the units is in no
-                                       layout (doc/timing.rst, Layout)
+                                       ``od_core_id``, ``od_core_fe``: machine time and
+                                       memory); the glue between the units is in no layout
+                                       (doc/timing.rst, Layout)
 =====================================  ========================================================
 
 Failing tests
@@ -233,10 +235,11 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    or a static-input constraint removes the
                                                    path (not done); register to register
                                                    +90.3 ps. After layout (``make pnr``)
-                                                   four units miss it at WC (``od_tcm_arb``
+                                                   five units miss it at WC (``od_tcm_arb``
                                                    -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps,
-                                                   ``od_core_ex`` -54.5 ps, ``od_core_fp``
-                                                   -171.9 ps) and 7 have no layout of their
+                                                   ``od_core_ex`` -54.5 ps, ``od_icache``
+                                                   -63.0 ps, ``od_core_fp`` -171.9 ps) and 6
+                                                   have no layout of their
                                                    current RTL (doc/timing.rst, Whole design
                                                    and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist

@@ -1259,14 +1259,16 @@ files); a row of older RTL says so.
      - 135 s
      - the RTL of the current tree
    * - ``od_icache``
-     - \-
-     - no result of the current RTL
-     -
-     -
-     -
-     -
-     -
-     - never laid out; queued
+     - ``07b5a5d``, 2026-12-20
+     - FAILED (setup WC)
+     - 43,971, 24 macros
+     - -63.0 / +431.0
+     - +41.3 / +16.7
+     - 0, 44,485
+     - 4,369 s
+     - ``dbg_inval_cl_i[18]`` to ``evt_o[0]`` (port to port: the debug-write invalidation's line
+       through the fill buffers' line compare, which stops their answers in the command's cycle,
+       into the hit event; in ``od_dsp_top`` the command comes from a register). One attempt
    * - ``od_icache_port``
      - ``07b5a5d`` (10 %), 2026-12-20
      - passed
@@ -1280,16 +1282,17 @@ files); a row of older RTL says so.
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
 or hold slack at WC and BC) is not passed. Of the 32 units of ``SYN_PNR_UNITS``, 21 pass on their
-current RTL. Four fail setup at WC on paths through a port under the unit port budgets: the two
+current RTL. Five fail setup at WC on paths through a port under the unit port budgets: the two
 arbiters from the debug request port through the arbitration to an output port (``od_tcm_arb``
 -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps, two attempts each), ``od_core_ex`` from the W record into
-the E1 kill (-54.5 ps) and ``od_core_fp`` the BF16 dot product's E1 input path (-171.9 ps, one
-attempt each); in ``make synth`` of the whole design, where these paths start and end at flops,
-they meet. Seven have no layout of their current RTL: ``od_retire_port`` (two failed attempts of
-an earlier session), ``od_lsu`` and ``od_trace_ev`` (their size: ``od_trace_ev`` was killed in
-detailed routing at 13.5 GB), ``od_core_wb``, ``od_core_id`` and ``od_core_fe`` (machine time and
-memory: killed or stopped in detailed routing beside other flows, or not run) and ``od_icache``
-(routing when these figures were written). The glue between the units is in no layout.
+the E1 kill (-54.5 ps), ``od_icache`` from the debug-write invalidation's line into the hit event
+(-63.0 ps) and ``od_core_fp`` the BF16 dot product's E1 input path (-171.9 ps; one attempt each
+for the last three); in ``make synth`` of the whole design, where these paths start and end at
+flops, they meet. Six have no layout of their current RTL: ``od_retire_port`` (two failed
+attempts of an earlier session), ``od_lsu`` and ``od_trace_ev`` (their size: ``od_trace_ev`` was
+killed in detailed routing at 13.5 GB), ``od_core_wb``, ``od_core_id`` and ``od_core_fe`` (machine
+time and memory: killed or stopped in detailed routing beside other flows). The glue between
+the units is in no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

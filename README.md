@@ -263,7 +263,7 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 |---|---|---|
 | `make synth CFG=sensor` (sensor-hub) | `07b5a5d` (the RTL of this tree) | +178.1 ps, met (`boot_addr_i` into the fetch PC; register to register +244.3 ps); 324,521 cells + 53 macros; every path between the clocks under a named crossing |
 | `make synth` (npu-control) | `07b5a5d` (the RTL of this tree) | -4.8 ps, missed (`boot_addr_i`, a static input, through the F1 boot select into the cache's tag-array read register; register to register +90.3 ps); 458,042 cells + 48 macros |
-| `make pnr` (sensor-hub, the 32 units of `SYN_PNR_UNITS`) | per unit (doc/timing.rst, Layout) | 21 passed (no DRC, setup and hold met at WC and BC); 4 failed setup at WC on port paths under the unit port budgets (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_ex` -54.5 ps, `od_core_fp` -171.9 ps); 7 without a layout of their current RTL: the release check is not passed |
+| `make pnr` (sensor-hub, the 32 units of `SYN_PNR_UNITS`) | per unit (doc/timing.rst, Layout) | 21 passed (no DRC, setup and hold met at WC and BC); 5 failed setup at WC on port paths under the unit port budgets (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_ex` -54.5 ps, `od_icache` -63.0 ps, `od_core_fp` -171.9 ps); 6 without a layout of their current RTL: the release check is not passed |
 | `make gls` (`rv32i_alu`, sensor-hub netlist) | `07b5a5d` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
 Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `a1ce784`
