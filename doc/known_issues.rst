@@ -82,7 +82,7 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        LCTX packet carries the committed loop registers at every
                                        change other than a loop's own decrement, so back edges
                                        and fall-throughs follow from the program and cost no
-                                       map bit; the lead may reverse it (doc/trace.rst, BMAP)
+                                       map bit; open to reversal (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
                                        of the 32 units of ``SYN_PNR_UNITS``, 21 are routed with
                                        no DRC and setup and hold met at WC and BC on their
@@ -127,7 +127,7 @@ ic_hit_pair           npu,     cached line pairs are not built (Features not bui
 Instruction-cache unit bench
 ----------------------------
 
-``dv/unit/icache`` (written from doc/icache.rst by an engineer other than the designer; its run
+``dv/unit/icache`` (written from doc/icache.rst, independently of the RTL; its run
 is about 3.5 minutes). Run of this tree (both configurations, ``bash dv/unit/icache/run.sh``):
 82 passed, 0 failed (41 seeds each, the next-line prefetch seeds ``nlpf_busy``, ``nlpf_held`` and
 ``nlpf_free`` and the invalidation of a line held in a fill buffer, ``invl_lfb``, included), the
