@@ -6,7 +6,8 @@
 // read suppressed on a loop-buffer hit, or the line-request interface) when the queue has room.
 // F2: taken decision of od_bpred and the loop-end state (registered) steers F1 in the same
 // cycle; ITCM lines (bank or loop buffer) are written at the end of F2, AXI lines (uncached from
-// the BIU, cached from od_icache) when their in-order responses arrive. A prediction or loop end that splits a 32-bit instruction refetches.
+// the BIU, cached from od_icache) when their in-order responses arrive. A prediction or loop end
+// that splits a 32-bit instruction refetches.
 // Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word, then waits; F2 selects
 // the word (unmasked: the vector read is not PMP-checked), pulses vec_done_o and registers it as
 // the handler redirect, an F1 source of the next cycle; the line is not queued, predicts nothing.
@@ -864,7 +865,8 @@ module od_fetch #(
   else $error("od_fetch: back edges of two loops in one line");
 
   a_vec_itcm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (vec_f1 && f1_fire) |-> (f1_src == SRC_ITCM))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (vec_f1 && f1_fire) |-> (f1_src == SRC_ITCM))
   else $error("od_fetch: vector line outside the ITCM");
 
   a_vec_no_write :

@@ -64,7 +64,7 @@ module od_icache_port #(
     biu_req_o.burst = fill_sel ? fill_req_i.burst : unc_req_i.burst;
   end
 
-  assign fill_ready_o = fill_sel && biu_ready_i;
+  assign fill_ready_o = fill_take;
   assign unc_ready_o  = unc_sel && biu_ready_i;
 
   // Responses: every beat outstanding is the owner's (the owner changes only on a free port)

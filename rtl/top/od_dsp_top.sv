@@ -3,10 +3,12 @@
 // one od_tcm_arb per TCM), the AXI4 slave (od_axi_slave), the AXI4 master (od_biu, fetches and
 // data accesses outside the TCMs), the core-local interrupt controller (od_irq_ctrl: the LSU's
 // register port, the trap unit's interrupt signals, the BIU's write errors, the TCM arbiters'
-// starvation limit; the ECC registers of od_tcm_ecc through it), the debug unit (od_dbg: APB slave in the debug clock domain, run control,
-// register access through od_core's debug ports, memory access through the debug requesters of
-// the three TCM arbiters and the BIU) and the reset synchronizers: the core reset in clk_i, the
-// debug reset in dbg_clk_i and, for the core-side half of the debug unit, in clk_i.
+// starvation limit; the ECC registers of od_tcm_ecc through it), the instruction cache
+// (od_icache, sharing the BIU's fetch port with uncached fetches through od_icache_port), the
+// trace encoder (od_trace), the debug unit (od_dbg: APB slave in the debug clock domain, run
+// control, register access through od_core's debug ports, memory access through the debug
+// requesters of the three TCM arbiters and the BIU) and the reset synchronizers: the core reset
+// in clk_i, the debug reset in dbg_clk_i and, for the core-side half of the debug unit, in clk_i.
 // doc/integration.rst lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // retire_o leaves two cycles after the instructions leave W (od_core registers the records for the

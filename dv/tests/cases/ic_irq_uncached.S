@@ -90,20 +90,8 @@ nc_stream:
 nc_stream_end:
   .option pop
 
-  /* the handler, copied to HANDLER: position independent, one cache line */
-  .option push
-  .option norvc
-  .balign 32
-h_ic:
-  lui t2, %hi(state)
-  addi t2, t2, %lo(state)
-  lw t0, 0(t2)
-  addi t0, t0, 1
-  sw t0, 0(t2)
-  mret
-  .balign 32
-h_ic_end:
-  .option pop
+  /* the handler, copied to HANDLER */
+  IC_IRQ_HANDLER
 
   .balign 8
 h_unexpected:

@@ -26,50 +26,7 @@ main:
   la s1, state
   OD_TRAP_INIT od_ss_trap_vector
   vtab_set vtab, SRC, h_lat
-  vtab_use vtab
-  irq_expect RUNS
-  irq_src SRC, 5, OD_IRQ_CTRL_EDGE
-  irq_on OD_MIE_MEIE
-  li s5, 100000
-  li s6, 7
-  li s7, 0x00030005
-  li s8, 0x00020003
-  la s11, ibuf
-  li s2, 0
-sweep:
-  li s9, 0
-  /* pulse command with delay 16 + d: arg = pin | (16 + d) << 7 */
-  li t6, (0xA << 28) | ((SRC | (16 << 7)) << 8) | IRQC_PULSE
-  slli t0, s2, 15
-  add t6, t6, t0
-  csrw mscratch, t6
-  lpsetupi 0, 6, 2f
-  div s4, s5, s6
-  macs 0, s7, s8
-  sw s4, 0(s11)
-  sw s5, 4(s11)
-  macs 1, s7, s8
-  sw s6, 8(s11)
-  lw s10, 0(s11)
-  sw s7, 12(s11)
-  addi s9, s9, 1
-2:
-  check_eq s9, 6, 10
-  /* the request was taken during the run (or right after it) */
-  li s3, 400
-3:
-  lw s4, 0(s1)
-  addi t0, s2, 1
-  beq s4, t0, 4f
-  addi s3, s3, -1
-  bnez s3, 3b
-  OD_FAIL(11)
-4:
-  addi s2, s2, 1
-  li t0, RUNS
-  blt s2, t0, sweep
-  irq_off
-  OD_PASS
+#include "irq_worst_sweep.inc"
 
   .balign 8
 h_lat:
