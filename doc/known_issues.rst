@@ -467,8 +467,9 @@ Known weaknesses
   ``grep -v`` of comment and blank lines.
 * Written twice and not folded, named by the ``duplicates`` tool (``duplicates --change --base
   334f1ce`` on this tree, and on an earlier one): the start/tag handshake of ``od_dbg_exec`` and
-  of ``od_trace_apb`` (the same shape), the interrupt sweep blocks
-  that ``ic_irq.S`` and ``ic_irq_uncached.S`` repeat from ``irq_latency.S``, the concurrent
+  of ``od_trace_apb`` (the same shape: one common cell for a request and tag that cross a reset
+  domain would serve both), the copy loops ``ic_copy`` and ``ic_copy_to`` of ``ic_common.inc``,
+  the concurrent
   assertion scaffolding that the newer proof files (``dv/formal/icache``, ``dv/formal/trace``)
   repeat from the older ones, the port lists that ``od_dbg`` and ``od_dbg_core`` pass through to
   ``od_dbg_access``, the window sequence of
