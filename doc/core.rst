@@ -690,8 +690,10 @@ port                       dir   type                       meaning
 ``clk_i``                  in    ``logic``                  core clock
 ``rst_ni``                 in    ``logic``                  asynchronous reset, active low
 ``test_mode_i``            in    ``logic``                  scan test: clock gates on
-``boot_addr_i``            in    ``logic [31:0]``           first fetch address
-``hart_id_i``              in    ``logic [31:0]``           mhartid, sampled after reset
+``boot_addr_i``            in    ``logic [31:0]``           first fetch address (a register of
+                                                            ``od_dsp_top``, stable)
+``hart_id_i``              in    ``logic [31:0]``           mhartid (a register of
+                                                            ``od_dsp_top``, stable)
 ``itcm_fetch_req_o``       out   ``itcm_fetch_req_t``       F1 line request to the ITCM arbiter
 ``itcm_fetch_rsp_i``       in    ``itcm_fetch_rsp_t``       grant and line data
 ``line_req_o``             out   ``line_req_t``             fetch line request to the BIU

@@ -36,7 +36,8 @@ port               dir  domain                  meaning
 ``dbg_rst_ni``     in   async                   debug-domain reset, active low
 ``test_mode_i``    in   static                  scan test: reset synchronizers bypassed; tie 0
 ``boot_addr_i``    in   static                  first instruction address, sampled at reset
-``hart_id_i``      in   static                  ``mhartid``, sampled at reset
+                                                (below)
+``hart_id_i``      in   static                  ``mhartid``, sampled at reset (below)
 ``ecc_init_i``     in   static                  1: after reset release every TCM's ECC
                                                 initialization engine writes 0 with valid check
                                                 bits to every word (doc/tcm.rst, ECC); the TCMs
@@ -73,6 +74,15 @@ port               dir  domain                  meaning
 ``trace_ready_i``  in   core                    the funnel takes ``trace_o.data``; tie 1 when
                                                 the port sink is not used
 =================  ===  ======================  ================================================
+
+Boot straps: ``boot_addr_i`` and ``hart_id_i`` are taken into registers of ``od_dsp_top`` at
+every ``clk_i`` edge while the core reset is asserted and at the first edge after its release,
+and are held from then on; the core reads the registers (the first fetch address, ``mhartid`` and
+the debug PC before the first fetch), so a change of the pins after the release has no effect
+until the next core reset. The core reset is released only after two ``clk_i`` edges with
+``rst_ni`` high, so the pins need to be stable over those two edges; no path in ``clk_i`` starts
+at them other than into these registers. ``ecc_init_i`` goes through a register of its own
+(above).
 
 State of the ports in this release: the AXI slave serves ``axis_req_i``/``axis_rsp_o``
 (doc/axi_slave.rst); the BIU drives ``axim_req_o``/``axim_rsp_i`` for fetches and data accesses

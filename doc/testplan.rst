@@ -73,7 +73,10 @@ CSRs, modes and exceptions
      - cover points
    * - CSR instructions, WARL fields, identification CSRs, hart ID sampled at reset, instret, cycle
        counters, event-counter rules, custom user and machine CSRs
-     - csr_basic (hart ID 0x2a checked through result)
+     - csr_basic (hart ID 0x2a checked through result); csr_boot_pins (the same with
+       ``boot_addr_i`` and ``hart_id_i`` inverted from two clock edges after the reset release
+       on: the boot fetch and ``mhartid`` use the values sampled in reset); reset_boot_pins (the
+       same over a reset under traffic and the rerun)
      - N S
      - ``cg_class.cp_class_slot.csr_alone``
    * - illegal instruction: reserved encodings, unimplemented and read-only CSRs, reserved extension

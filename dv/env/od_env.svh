@@ -165,6 +165,23 @@ class od_env;
     @(negedge vif.clk);
     vif.rst_n = 1'b1;
     vif.dbg_rst_n = 1'b1;
+    boot_pins_after_release();
+  endtask
+
+  // With +boot_pins_flip the boot straps change two clock edges after a reset release (the
+  // core reset's synchronizer is still releasing) and keep the inverted values: the design must
+  // run with the values it sampled in reset (doc/integration.rst, boot straps). The pins return to
+  // the configured values when reset is asserted again.
+  task boot_pins_after_release();
+    if (!cfg.boot_pins_flip) return;
+    fork
+      begin
+        repeat (2) @(posedge vif.clk);
+        @(negedge vif.clk);
+        vif.boot_addr = ~cfg.boot_addr;
+        vif.hart_id = ~cfg.hart_id;
+      end
+    join_none
   endtask
 
   // Reset under traffic: assert rst_ni between clock edges, reload memories, start a new model
@@ -184,6 +201,8 @@ class od_env;
     #(real'(delay_ps) * 1ps);
     vif.rst_n = 1'b0;
     if (!core_only) vif.dbg_rst_n = 1'b0;
+    vif.boot_addr = cfg.boot_addr;
+    vif.hart_id = cfg.hart_id;
     run_cycles += mon.cycle;
     run_retired += mon.retired;
     $display("[%0t] reset asserted after %0d cycles, %0d instructions retired", $time,
@@ -208,6 +227,7 @@ class od_env;
     vif.rst_n = 1'b1;
     vif.dbg_rst_n = 1'b1;
     mon.enabled = 1'b1;
+    boot_pins_after_release();
   endtask
 
   // The debug reset alone (dbg_rst_ni) for dbg_cycles debug clock cycles, asserted and released

@@ -24,6 +24,7 @@ class od_tb_cfg;
   string           prog;
   bit [31:0]       boot_addr;
   bit [31:0]       hart_id;
+  bit              boot_pins_flip;  // invert boot_addr_i and hart_id_i after each reset release
   bit [31:0]       tohost_addr;
   bit              has_result;
   bit [31:0]       result_addr;
@@ -90,6 +91,7 @@ class od_tb_cfg;
     if ($value$plusargs("commit_log=%s", s)) commit_log = s;
     void'($value$plusargs("boot_addr=%h", boot_addr));
     void'($value$plusargs("hart_id=%h", hart_id));
+    boot_pins_flip = $test$plusargs("boot_pins_flip");
     trace = $test$plusargs("trace");
     ecc_init = $test$plusargs("ecc_init");
   endfunction

@@ -8,7 +8,8 @@
 // trace encoder (od_trace), the debug unit (od_dbg: APB slave in the debug clock domain, run
 // control, register access through od_core's debug ports, memory access through the debug
 // requesters of the three TCM arbiters and the BIU) and the reset synchronizers: the core reset
-// in clk_i, the debug reset in dbg_clk_i and, for the core-side half of the debug unit, in clk_i.
+// in clk_i, the debug reset in dbg_clk_i and, for the core-side half of the debug unit, in clk_i;
+// the boot straps boot_addr_i and hart_id_i are sampled into registers during the core reset.
 // doc/integration.rst lists ports, clocks, resets and the memory map.
 // Latency: instruction fetch from the ITCM one cycle; data loads from a DTCM one cycle (E1 to E2).
 // retire_o leaves two cycles after the instructions leave W (od_core registers the records for the
@@ -93,6 +94,33 @@ module od_dsp_top
       .test_mode_i(test_mode_i),
       .rst_no     (rst_dbg_core_n)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Boot straps: boot_addr_i and hart_id_i are sampled at core clock edges while the core reset
+  // is asserted (boot_live_q low, up to the first edge after the release) and held from then on,
+  // so the core reads them from registers: F1's boot select and mhartid start no path at the
+  // ports. od_rst_sync releases rst_core_n only after two clk_i edges with rst_ni high, so every
+  // reset gives at least two sampling edges. boot_live_q is control state (reset); the two
+  // strap registers are datapath with an enable (no reset).
+  // ---------------------------------------------------------------------------------------------
+  logic  boot_live_q;  // core out of reset for at least one clock edge
+  word_t boot_addr_q;  // sampled boot address
+  word_t hart_id_q;  // sampled hart ID
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin : p_boot_live_q
+    if (!rst_core_n) begin
+      boot_live_q <= 1'b0;
+    end else begin
+      boot_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_boot_straps_q
+    if (!boot_live_q) begin
+      boot_addr_q <= boot_addr_i;
+      hart_id_q   <= hart_id_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Core
@@ -251,8 +279,8 @@ module od_dsp_top
       .clk_i              (clk_i),
       .rst_ni             (rst_core_n),
       .test_mode_i        (test_mode_i),
-      .boot_addr_i        (boot_addr_i),
-      .hart_id_i          (hart_id_i),
+      .boot_addr_i        (boot_addr_q),
+      .hart_id_i          (hart_id_q),
       .itcm_fetch_req_o   (fetch_req),
       .itcm_fetch_rsp_i   (fetch_rsp),
       .line_req_o         (line_req),
