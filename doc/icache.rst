@@ -137,12 +137,17 @@ Other ports: ``fencei_i`` (a FENCE.I commits; pulse), ``csr_rd_i``/``csr_rd_o`` 
 ``reg_mapped_o`` and ``reg_rdata_o`` (core-local registers 0x3200 to 0x32FF: the interrupt
 controller's register request; ``reg_req_i.addr`` is the full address, ``Cfg.periph_base`` +
 0x3200 + offset; the decode and the read data are combinational in the request's cycle and
-registered by ``od_irq_regs``), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_inval_i`` with
-``dbg_inval_cl_i`` (a debug write granted by the BIU, its line), ``perr_o`` (one cycle per parity
-event, to ``od_tcm_ecc``; section Parity errors), ``evt_o`` (hit, miss, miss cycle, prefetch; one
-bit each per cycle), ``route_en_o`` and ``route_nc_o`` (``odicctl.EN`` and the non-cacheable
-window, registers, for fetch's class of a line). ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot
-select and the RAM address in their own cycle: they come from registers at their source.
+registered by ``od_irq_regs``), ``dbg_rd_i``/``dbg_rd_o`` (inspection), ``dbg_wr_i`` with
+``dbg_wr_cl_i`` (the BIU grants a debug write in this cycle, its line), ``perr_o`` (one cycle per
+parity event, to ``od_tcm_ecc``; section Parity errors), ``evt_o`` (hit, miss, miss cycle,
+prefetch; one bit each per cycle), ``route_en_o`` and ``route_nc_o`` (``odicctl.EN`` and the
+non-cacheable window, registers, for fetch's class of a line). ``dbg_rd_i`` drives the slot
+select and the RAM address in its own cycle: it comes from registers at its source. ``dbg_wr_i``
+and ``dbg_wr_cl_i`` only enter a register of the unit, the debug-write *command*
+(``dbg_inval_q``, ``dbg_inval_cl_q``): a write granted in cycle ``g`` is the command of ``g + 1``,
+which drives the slot select, the RAM address and the fill buffers' line compares in its cycle
+(section Debug). No path runs from a port of the unit to ``rsp_o``, ``evt_o`` or ``perr_o``
+through the debug write.
 
 Request queue and lookup
 ------------------------
@@ -440,11 +445,11 @@ cycles are answered in consecutive cycles, each with its own position. No valid,
 counter state changes.
 
 Debug write: a debug memory write through the BIU invalidates the line of its address: the BIU
-grant gives ``dbg_inval_i`` with the address in the next cycle, and the cache performs
-*invalidate the line of an address* (locked ways included); a fill buffer holding the line
-answers nothing from the cycle of ``dbg_inval_i`` and gets ``noalloc`` (section Line-fill
-buffers). Its tag read takes the L1 slot in the cycle of ``dbg_inval_i``, one cycle later
-for each priority-1 operation before it (Request queue and lookup); a fetch request accepted in
+grant (``dbg_wr_i`` with the line, cycle ``g``) is registered as the command, which arrives in
+``g + 1``, and the cache performs *invalidate the line of an address* (locked ways included); a
+fill buffer holding the line answers nothing from the cycle the command arrives and gets
+``noalloc`` (section Line-fill buffers). Its tag read takes the L1 slot in the cycle the command
+arrives, one cycle later for each priority-1 operation before it (Request queue and lookup); a fetch request accepted in
 the cycle of that read or later sees the invalidation. Debug writes are not ordered with fetch
 (doc/debug.rst); a debugger that patches cached code halts the core first.
 
@@ -587,8 +592,9 @@ Integration in od_dsp_top
   ``12`` (miss cycle) and ``13`` (prefetch), one per cycle, the counter changing at the end of the
   cycle after its event.
 * **Debug write.** A BIU debug write (``od_dbg``'s BIU port, ``we`` set) granted by the BIU in
-  cycle ``g`` is ``dbg_inval_i`` in ``g + 1`` with ``dbg_inval_cl_i = addr[31:5]`` (both
-  registered in ``od_dsp_top``); ``dbg_rd_i`` comes from registers of ``od_dbg_access``.
+  cycle ``g`` is ``dbg_wr_i`` in ``g`` with ``dbg_wr_cl_i = addr[31:5]`` (the grant and the
+  request's address, combinational in ``od_dsp_top``); the unit registers it as its command of
+  ``g + 1``. ``dbg_rd_i`` comes from registers of ``od_dbg_access``.
 * **Debug inspection.** ``od_dbg`` (core-clock side, ``od_dbg_access``) holds ``IC_SEL`` and
   drives ``dbg_rd_i`` for one cycle per APB read of ``IC_TAG``, ``IC_DLO``, ``IC_DHI`` or
   ``IC_DPAR`` and takes the answer from ``dbg_rd_o`` (doc/debug.rst, the window 0x3400 to

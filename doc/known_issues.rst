@@ -139,9 +139,9 @@ Open points of the unit:
 * A second ``odicpf`` while a prefetch burst is already on ``fill_req_o`` cannot replace it
   without breaking "held until taken" (doc/icache.rst, Interfaces): the held burst goes first
   and the second address follows (two bursts), as the page says.
-* ``dbg_rd_i`` and ``dbg_inval_i`` drive the slot select and the RAM address in their own cycle:
-  the page requires them to come from registers at their source; in ``od_dsp_top`` both do
-  (``od_dbg_access``'s state and ``IC_SEL``; the debug-write command registered at the top).
+* ``dbg_rd_i`` drives the slot select and the RAM address in its own cycle: the page requires it
+  to come from registers at its source; in ``od_dsp_top`` it does (``od_dbg_access``'s state and
+  ``IC_SEL``). The debug write's grant (``dbg_wr_i``) is registered inside the unit.
 
 Reading of the page that the bench applies (not design failures): a pair with one part from the
 arrays and one from a fill buffer answers in its beat's cycle or the next (the NEW/LOOK rounds

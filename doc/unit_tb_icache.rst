@@ -109,7 +109,9 @@ Port adaptation: the register port of the RTL answers combinationally (``reg_map
 ``od_reg_rsp_t`` (valid, rdata, err = not mapped) one cycle later. The inspection
 answer (``od_ic_dbg_rsp_t`` fields) is formatted into the words ``IC_TAG``, ``IC_DLO``,
 ``IC_DHI``, ``IC_DPAR`` of the register map; ``evt_o`` fields into hit, miss, miss cycle,
-prefetch; ``dbg_inval_cl_i`` takes the line of the byte address.
+prefetch; ``dbg_wr_cl_i`` takes the line of the byte address. The bench drives a debug write
+as its grant (``dbg_wr_i``) and applies the invalidation to its model in the next cycle, the
+cycle the unit's command arrives (doc/icache.rst, Debug).
 
 Stimulated
 ----------

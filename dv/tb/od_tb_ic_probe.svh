@@ -26,4 +26,4 @@
   assign tb_if.ic_csr_addr   = dut.u_icache.csr_wr_i.addr;
   assign tb_if.ic_fencei     = dut.u_icache.fencei_i;
   assign tb_if.ic_dbg_rd     = dut.u_icache.dbg_rd_i.valid;
-  assign tb_if.ic_dbg_inval  = dut.u_icache.dbg_inval_i;
+  assign tb_if.ic_dbg_inval  = dut.u_icache.dbg_inval_q;

@@ -5,7 +5,8 @@
 // Function: od_icache_ctrl (queue, lookup, answers), od_icache_arrays (tag and data RAMs),
 // od_icache_fill (fill buffers, bus side), od_icache_state (valid, LRU, replacement, array
 // writes, maintenance, debug reads), od_icache_regs (CSRs 0x7C8 to 0x7CD, core-local 0x3200).
-// Latency: a hit answers in the cycle after the request (F2); a miss L + 3 cycles later.
+// Latency: a hit answers in the cycle after the request (F2); a miss L + 3 cycles later; a
+// debug write granted in cycle g invalidates its line from g + 1.
 // Handshakes: req valid/ready (ready is 1), rsp valid only and in order, kill_i; fill_req_o
 // valid/ready, fill_rsp_i valid only (one per beat, in issue order).
 module od_icache
@@ -16,17 +17,17 @@ module od_icache
     parameter type             reg_req_t = od_irq_pkg::od_reg_req_t
 ) (
     // Clock and reset
-    input  logic           clk_i,           // core clock
-    input  logic           rst_ni,          // asynchronous reset, active low
+    input  logic           clk_i,         // core clock
+    input  logic           rst_ni,        // asynchronous reset, active low
     // Fetch side
-    input  od_ic_req_t     req_i,           // F1 request (late address)
-    output logic           req_ready_o,     // always 1
-    input  logic           kill_i,          // fetch's kill: earlier requests are discarded
-    output od_ic_rsp_t     rsp_o,           // in request order
+    input  od_ic_req_t     req_i,         // F1 request (late address)
+    output logic           req_ready_o,   // always 1
+    input  logic           kill_i,        // fetch's kill: earlier requests are discarded
+    output od_ic_rsp_t     rsp_o,         // in request order
     // BIU fetch port
-    output od_line_req_t   fill_req_o,      // line fill or single read
-    input  logic           fill_ready_i,    // taken
-    input  od_line_rsp_t   fill_rsp_i,      // one per beat
+    output od_line_req_t   fill_req_o,    // line fill or single read
+    input  logic           fill_ready_i,  // taken
+    input  od_line_rsp_t   fill_rsp_i,    // one per beat
     // FENCE.I commit (invalidate all unlocked lines)
     input  logic           fencei_i,
     // CSR bus
@@ -40,14 +41,14 @@ module od_icache
     // Debug: inspection read and the invalidation of a debug write
     input  od_ic_dbg_req_t dbg_rd_i,
     output od_ic_dbg_rsp_t dbg_rd_o,
-    input  logic           dbg_inval_i,
-    input  cl_addr_t       dbg_inval_cl_i,  // its line
+    input  logic           dbg_wr_i,      // the BIU grants a debug write in this cycle
+    input  cl_addr_t       dbg_wr_cl_i,   // its line
     // Parity events (one cycle each, to od_tcm_ecc: ECCSTAT.CEP) and the event counters
     output logic           perr_o,
     output od_ic_evt_t     evt_o,
     // Class of a fetch (registers): fetch sends uncached lines around the unit
-    output logic           route_en_o,      // odicctl.EN
-    output od_ic_nc_t      route_nc_o       // the non-cacheable window
+    output logic           route_en_o,    // odicctl.EN
+    output od_ic_nc_t      route_nc_o     // the non-cacheable window
 );
 
   localparam int unsigned IdxW = ic_idx_w(Cfg);
@@ -147,6 +148,8 @@ module od_icache
   logic                                         perr;
   logic         [             2:0]              perr_n;
   logic                                         perr_pulse;
+  logic                                         dbg_inval_q;
+  cl_addr_t                                     dbg_inval_cl_q;
 
   assign pf_busy    = fill_pf_busy || pf_probe_busy;
   // od_icache_state's reads take the slot before a lookup (p1_req), so the two never coincide
@@ -155,6 +158,25 @@ module od_icache
   assign perr_o     = perr_pulse;
   assign route_en_o = ctl.en;
   assign route_nc_o = nc;
+
+  // -----------------------------------------------------------------------------------------------
+  // Debug-write command: the grant of cycle g is the invalidation command of g + 1. The register
+  // keeps the ports off the slot select, the RAM address and the fill buffers' line compares,
+  // which take the command in its own cycle.
+  // -----------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_inval_q <= 1'b0;
+    end else begin
+      dbg_inval_q <= dbg_wr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_wr_i) begin
+      dbg_inval_cl_q <= dbg_wr_cl_i;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Registers
@@ -298,8 +320,8 @@ module od_icache
       .inval_all_i    (inval_all),
       .inv_csr_i      (inv_csr),
       .inv_csr_cl_i   (inv_csr_cl),
-      .inv_dbg_i      (dbg_inval_i),
-      .inv_dbg_cl_i   (dbg_inval_cl_i),
+      .inv_dbg_i      (dbg_inval_q),
+      .inv_dbg_cl_i   (dbg_inval_cl_q),
       .pf_cmd_i       (pf_cmd),
       .pf_cmd_line_i  (pf_cmd_line),
       .pf_probe_busy_o(pf_probe_busy),

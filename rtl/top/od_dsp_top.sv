@@ -138,8 +138,8 @@ module od_dsp_top
   od_icache_pkg::od_ic_dbg_rsp_t ic_dbg_rd_rsp;
   od_dbg_pkg::od_dbg_ic_req_t    dbg_ic_req;  // the debug window's side (IC_SEL fields)
   od_dbg_pkg::od_dbg_ic_rsp_t    dbg_ic_rsp;
-  logic                          ic_dbg_inval;
-  od_icache_pkg::cl_addr_t       ic_dbg_inval_cl;
+  logic                          ic_dbg_wr;
+  od_icache_pkg::cl_addr_t       ic_dbg_wr_cl;
 
   dtcm_core_req_t                x_core_req;
   logic                          x_core_gnt;
@@ -395,21 +395,10 @@ module od_dsp_top
   // uncached reads (cache disabled, non-cacheable window) pass od_icache_port to the BIU with the
   // first release's timing (doc/icache.rst, Integration in od_dsp_top)
   // ---------------------------------------------------------------------------------------------
-  // A debug write through the BIU invalidates the cache line of its address in the cycle after
-  // its grant: the cache's slot select and RAM address take the command from registers
-  always_ff @(posedge clk_i or negedge rst_core_n) begin : p_ic_dbg_inval
-    if (!rst_core_n) begin
-      ic_dbg_inval <= 1'b0;
-    end else begin
-      ic_dbg_inval <= dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_ic_dbg_inval_cl
-    if (dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt) begin
-      ic_dbg_inval_cl <= dbg_biu_req.addr[31:5];
-    end
-  end
+  // A debug write through the BIU invalidates the cache line of its address: the grant goes to
+  // the cache, which registers it as the invalidation command of the next cycle
+  assign ic_dbg_wr    = dbg_biu_req.valid & dbg_biu_req.we & dbg_biu_gnt;
+  assign ic_dbg_wr_cl = dbg_biu_req.addr[31:5];
 
   // Debug inspection window (doc/debug.rst, 0x3400 to 0x3414): IC_SEL fields to the cache's read
   // request, its answer to the IC_TAG, IC_DLO, IC_DHI and IC_DPAR words
@@ -436,30 +425,30 @@ module od_dsp_top
   od_icache #(
       .Cfg(Cfg)
   ) u_icache (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_core_n),
-      .req_i         (ic_req),
-      .req_ready_o   (ic_req_ready),
-      .kill_i        (ic_kill),
-      .rsp_o         (ic_rsp),
-      .fill_req_o    (ic_fill_req),
-      .fill_ready_i  (ic_fill_ready),
-      .fill_rsp_i    (ic_fill_rsp),
-      .fencei_i      (ic_fencei),
-      .csr_rd_i      (ic_csr_rd_req),
-      .csr_rd_o      (ic_csr_rd_rsp),
-      .csr_wr_i      (ic_csr_wr),
-      .reg_req_i     (periph_req),
-      .reg_mapped_o  (ic_reg_mapped),
-      .reg_rdata_o   (ic_reg_rdata),
-      .dbg_rd_i      (ic_dbg_rd_req),
-      .dbg_rd_o      (ic_dbg_rd_rsp),
-      .dbg_inval_i   (ic_dbg_inval),
-      .dbg_inval_cl_i(ic_dbg_inval_cl),
-      .perr_o        (ic_perr),
-      .evt_o         (ic_evt),
-      .route_en_o    (ic_en),
-      .route_nc_o    (ic_nc)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .req_i       (ic_req),
+      .req_ready_o (ic_req_ready),
+      .kill_i      (ic_kill),
+      .rsp_o       (ic_rsp),
+      .fill_req_o  (ic_fill_req),
+      .fill_ready_i(ic_fill_ready),
+      .fill_rsp_i  (ic_fill_rsp),
+      .fencei_i    (ic_fencei),
+      .csr_rd_i    (ic_csr_rd_req),
+      .csr_rd_o    (ic_csr_rd_rsp),
+      .csr_wr_i    (ic_csr_wr),
+      .reg_req_i   (periph_req),
+      .reg_mapped_o(ic_reg_mapped),
+      .reg_rdata_o (ic_reg_rdata),
+      .dbg_rd_i    (ic_dbg_rd_req),
+      .dbg_rd_o    (ic_dbg_rd_rsp),
+      .dbg_wr_i    (ic_dbg_wr),
+      .dbg_wr_cl_i (ic_dbg_wr_cl),
+      .perr_o      (ic_perr),
+      .evt_o       (ic_evt),
+      .route_en_o  (ic_en),
+      .route_nc_o  (ic_nc)
   );
 
   od_icache_port #(

@@ -35,8 +35,10 @@ class od_ic_env;
   bit              n_dbg_way;
   bit [11:0]       n_dbg_set;
   bit [1:0]        n_dbg_line;
-  bit              n_dinv;
+  bit              n_dinv;       // a debug write granted (the unit's dbg_wr_i) ...
   bit [31:0]       n_dinv_addr;
+  bit              dinv_cmd;     // ... is the invalidation command of the next cycle
+  bit [31:0]       dinv_cmd_addr;
   entry_t          n_entry;
   // results
   bit              csr_hit;
@@ -145,8 +147,8 @@ class od_ic_env;
     vif.dbg_way    = 1'b0;
     vif.dbg_set    = '0;
     vif.dbg_line   = '0;
-    vif.dbg_inval  = 1'b0;
-    vif.dbg_inval_addr = '0;
+    vif.dbg_wr     = 1'b0;
+    vif.dbg_wr_addr = '0;
   endfunction
 
   task reset(int unsigned n);
@@ -162,6 +164,7 @@ class od_ic_env;
     sb.q.delete();
     dbgq.delete();
     reg_pending = 1'b0;
+    dinv_cmd    = 1'b0;
     clear_inputs();
   endtask
 
@@ -199,8 +202,8 @@ class od_ic_env;
     vif.dbg_way    = n_dbg_way;
     vif.dbg_set    = n_dbg_set;
     vif.dbg_line   = n_dbg_line;
-    vif.dbg_inval  = n_dinv;
-    vif.dbg_inval_addr = n_dinv_addr;
+    vif.dbg_wr     = n_dinv;
+    vif.dbg_wr_addr = n_dinv_addr;
     #2;
     if (verbose) begin
       $write("%0d: req %0d %h p%0d k%0d | rsp %0d %h e%0d | ", cyc, n_req, {n_addr, 3'b0},
@@ -264,11 +267,14 @@ class od_ic_env;
       model.inval_all();
       op_cycle = cyc;
     end
-    if (n_dinv) begin
+    // a debug write granted in cycle g invalidates its line from g + 1 (doc/icache.rst, Debug)
+    if (dinv_cmd) begin
       last_inval = cyc;
-      model.inval_line(n_dinv_addr);
+      model.inval_line(dinv_cmd_addr);
       op_cycle = cyc;
     end
+    dinv_cmd      = n_dinv;
+    dinv_cmd_addr = n_dinv_addr;
     // register port: response to the previous cycle's request
     if (reg_pending) begin
       reg_rdata = vif.reg_rdata;
@@ -480,7 +486,7 @@ class od_ic_env;
     nt0 = 0;
     model.predict(a, pair, p);
     allhit = (p[0].src == SRC_HIT) && (!pair || p[1].src == SRC_HIT);
-    stolen = n_csr_we || n_dbg || n_dinv || n_fencei || (op_cycle + 1 >= cyc + 1);
+    stolen = n_csr_we || n_dbg || dinv_cmd || n_fencei || (op_cycle + 1 >= cyc + 1);
     n_entry.part  = p;
     n_entry.timed = allhit && !stolen && sb.q.size() == 0;
     n_entry.lat   = 1;

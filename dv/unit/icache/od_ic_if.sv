@@ -52,8 +52,8 @@ interface od_ic_if (
   logic [31:0] dbg_dlo;
   logic [31:0] dbg_dhi;
   logic [3:0]  dbg_dpar;
-  logic        dbg_inval;
-  logic [31:0] dbg_inval_addr;
+  logic        dbg_wr;
+  logic [31:0] dbg_wr_addr;
   // Parity event, events
   logic        perr;
   logic [3:0]  evt;

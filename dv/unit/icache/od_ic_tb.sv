@@ -112,8 +112,8 @@ module od_ic_tb;
     .reg_rdata_o     (reg_rdata),
     .dbg_rd_i        (dbg_req),
     .dbg_rd_o        (dbg_rsp),
-    .dbg_inval_i     (u_if.dbg_inval),
-    .dbg_inval_cl_i  (u_if.dbg_inval_addr[31:5]),
+    .dbg_wr_i        (u_if.dbg_wr),
+    .dbg_wr_cl_i     (u_if.dbg_wr_addr[31:5]),
     .perr_o          (u_if.perr),
     .evt_o           (evt),
     // the class registers serve fetch at the top level; this bench sends every request

@@ -66,8 +66,8 @@ module od_icache_smoke_tb;
       .reg_rdata_o   (rrdata),
       .dbg_rd_i      (dreq),
       .dbg_rd_o      (drsp),
-      .dbg_inval_i   (dinv),
-      .dbg_inval_cl_i(dinv_cl),
+      .dbg_wr_i      (dinv),
+      .dbg_wr_cl_i   (dinv_cl),
       .perr_o        (perr),
       .evt_o         (evt)
   );
