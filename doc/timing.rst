@@ -375,7 +375,11 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
        withdrawn in a kill cycle, the next-line decision in the miss's cycle, the class stored
        at acceptance and the line invalidations from the command's arrival; the npu-control
        figure was not measured with them. ``od_icache_port`` and fetch's class compare (the
-       non-cacheable window on ``f1_addr``) are not synthesized as units. Most cells are the flop tag arrays and the per-set valid and LRU updates
+       non-cacheable window on ``f1_addr``) are not synthesized as units. Most cells are the flop tag arrays and the per-set valid and LRU updates.
+       With the layout's port budget (``make synth-unit UNIT=od_icache CFG=sensor
+       OD_UNIT_IO_PCT=30``, 33,934 cells, the debug write's grant registered inside the unit):
+       port to port +384.1 or more (``kill_i`` into the hit event; ``fill_rsp_i`` into
+       ``rsp_o`` +547.5), inputs to registers +488.3, registers to outputs +457.3
    * - ``od_loop_buffer``
      - +1511
      -
