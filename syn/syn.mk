@@ -160,6 +160,9 @@ synth-unit-%:
 # ITCM instances through the wrappers syn/unit/od_pnr_itcm_bank.sv and od_pnr_itcm_arb.sv
 # (no logic of their own), and od_retire_port holds the top level's registers. od_trace (about
 # 48,000 cells) runs as its sub-modules; its own few registers (the flush flag) are in no unit.
+# od_lsu (about 34,000 cells; its placement did not end within 2 h 50 min) runs as its
+# sub-modules (od_agu, od_store_buffer, od_lsu_fault, od_lsu_dtcm, od_lsu_ext, od_lsu_periph,
+# od_lsu_data); its own E2 record register and steering logic are in no unit.
 # A unit's ports get SYN_PNR_IO_PCT (30) % of the period as input and output delay, the
 # block-boundary budget of syn/od_dsp.sdc: the registered-port model of synth-unit has no clock
 # insertion delay at its inputs and would show false hold violations once the clock tree exists.
@@ -167,7 +170,8 @@ SYN_PNR_IO_PCT ?= 30
 SYN_PNR_UNITS ?= od_rst_sync od_retire_port od_trap od_tcm_bank od_pnr_itcm_bank od_tcm_arb \
                  od_pnr_itcm_arb od_branch_file od_pmp od_biu od_core_dbg od_dbg od_csr \
                  od_axi_slave od_mac od_core_wb od_core_fp od_align od_irq_ctrl od_core_id \
-                 od_core_fe od_core_ex od_lsu od_trace_in od_trace_ev od_trace_ser \
+                 od_core_fe od_core_ex od_agu od_store_buffer od_lsu_fault od_lsu_dtcm \
+                 od_lsu_ext od_lsu_periph od_lsu_data od_trace_in od_trace_ev od_trace_ser \
                  od_trace_pack od_trace_sink od_trace_regs od_trace_apb od_icache od_icache_port
 SYN_PNR_WHOLE ?= 0
 SYN_PNR_CFG  = $(if $(filter command line,$(origin CFG)),$(CFG),sensor)
