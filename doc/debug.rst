@@ -365,6 +365,21 @@ Each synchronizer can add one cycle of its clock in silicon (sampling uncertaint
 testbench bounds (5 to 9 for a debug register, 6 to 11 for a GPR, 6 to 12 for memory) allow
 for it.
 
+Trace window (``0x3800`` to ``0x3FFF``, ``od_trace_apb``; doc/trace.rst, Core-local and APB
+accesses): first access cycle, decode; second, the request enters the crossing; in the core
+cycle it becomes visible (``SyncStages`` core cycles later) the bridge's core side starts it and
+presents it from the next cycle; it reaches the register block through ``u_sync_apb`` (two
+cycles) and is taken in the cycle it arrives (a ``TRRDATA`` read that meets a core-local read of
+the trace RAM one cycle later); the done flag rises two cycles after the take and returns
+through ``u_sync_rdc`` (two cycles); the response enters its crossing in the next cycle, crosses
+in ``SyncStages`` debug cycles, and the APB side takes it and completes in the next cycle. That
+is 9 core cycles from the visible request to the response entering its crossing (10 for such
+a ``TRRDATA`` read), and 8 debug cycles for the access phase including the completing cycle at
+100/400 MHz, at every phase of the two clocks; the sampling uncertainty of the synchronizers
+and the ``TRRDATA`` wait add at most 2: at most 10 debug cycles (100 ns). Core-local traffic,
+a core-local access in every core cycle included, does not lengthen it. These are the page's
+figures from the cycle counts above, not measurements.
+
 Memory accesses: ``MEM_DATA`` performs one access of ``2^SIZE`` bytes at ``MEM_ADDR``; a read
 returns the data zero-extended from bit 0, a write takes it from the low bits of PWDATA. After a
 successful access with ``AUTOINC``, ``MEM_ADDR`` advances by ``2^SIZE``; a refused access leaves

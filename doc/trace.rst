@@ -572,6 +572,53 @@ TRSTOP are compared as the records reach ``retire_o``: the new value applies fro
 ``s`` on, the store's own records included. An APB write acts at the end of the cycle in which
 the register block takes it, with no fixed relation to the program.
 
+Core-local and APB accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register block serves the core-local port and the APB bridge side by side. A core-local
+access never waits and is never held; an APB access waits at most one core cycle for it.
+
+* Core-local accesses: the port has no ready (doc/irq.rst, Register port). Every core-local
+  access to the registers or the RAM window is performed in its request cycle, with the timing
+  of doc/lsu.rst (Core-local accesses), whatever the APB side does: the wait is 0 cycles and the
+  APB costs the core no cycle.
+* APB accesses: an access is *presented* in a cycle in which the synchronized request is set,
+  its synchronized tag has been the same for a cycle, the block is out of reset and has seen
+  the request low since the last core reset, the synchronized debug reset does not show, and
+  no answer with that tag is held or being formed (the rules above). A register access (a read
+  or a write of any offset of the window; one outside the map ends with PSLVERR) is taken in
+  the first cycle in which it is presented, with or without a core-local access in that cycle:
+  wait 0 cycles. A ``TRRDATA`` read needs the trace RAM's one port: it is taken in the first
+  cycle in which it is presented unless a core-local access reads the RAM in that cycle (a
+  window load or a ``TRRDATA`` load), and then in the next cycle: wait at most 1 core cycle.
+  The bound rests on the core-local port: a core-local load makes its request in its issue
+  cycle and takes the response in the next cycle, in which no core-local request is made
+  (doc/lsu.rst, Core-local accesses), so two core-local RAM reads are never in consecutive
+  cycles.
+* From its take, the APB answer is fixed: register data with the take, RAM data one cycle
+  later, the done flag two cycles after the take. The whole APB transfer is on the debug page
+  (doc/debug.rst, Accesses and latency).
+* A cycle that takes both accesses: each read returns the register as it was at the start of
+  the cycle (neither sees the other's write), and both writes act at the end of the cycle. Where
+  both write one register (``TRWPTR`` included), the bytes that the core-local store enables
+  take its data and the other bytes take the APB word, so a 32-bit store sets the whole
+  register. The write-1 actions (``TRCTRL.FLUSH``, the clear of ``TRSTAT.OVF``) and the clear
+  of ``TRLOST`` act when either access carries them. A write of ``TRRADDR`` by one port takes
+  precedence over the advance of a ``TRRDATA`` read by the other. Two ``TRRDATA`` reads are
+  never taken in one cycle (above).
+
+Timing variation for core code. The debug port is asynchronous to the program, like the AXI
+slave; the trace window adds no variation to the cycle count of core code. Core-local accesses
+keep their timing whatever the APB does, and outside the stall mode the encoder never holds
+the core. What an APB access can change is data and the trace itself: a write acts at an edge
+with no fixed relation to the program, so a core-local load may read the value before or after
+it (an APB ``TRRDATA`` read advances ``TRRADDR`` the same way); a write of ``TRCTRL`` starts,
+stops, filters or flushes the trace; an APB ``TRRDATA`` read takes the RAM port for one cycle
+and delays a sink write by that cycle, as a core-local read does, which outside the stall mode
+can at most make the event queue reach a drop sooner (lost trace, counted in ``TRLOST``). In
+the stall mode that delay, like every back-pressure, can lengthen the issue hold, and the stall
+mode changes the program's cycle figures anyway (Stall mode).
+
 Integration
 -----------
 
