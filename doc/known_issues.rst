@@ -617,10 +617,6 @@ Known weaknesses
   cleared two to three cycles later. ``rst_both_n`` (``od_dbg_core``, ``od_trace_regs``) and
   ``tag_rst_n`` (``od_trace``) are ORs of the two resets outside the common cells: a release of
   one as the other asserts can give a short pulse.
-* Trace window, APB access under core-local traffic: ``od_trace_regs`` takes an APB access only
-  in a cycle without a core-local request, with no starvation limit, so a program that issues a
-  core-local access every cycle holds the APB transfer (PREADY low) as long as it does
-  (doc/trace.rst does not say so; found by reading the RTL).
 * Trace test ``trc_fullrate``: the bench halts the core over the debug port before it reads the
   RAM back, and the program, run again from ``_start`` after its end, would enable the trace
   about 1.8 us after the halt is seen (npu-control): a race the halt wins with margin but not

@@ -1,21 +1,22 @@
 // od_trace_regs: registers of the instruction trace encoder (doc/trace.rst, Registers) with the
 // core-local port and the core side of the APB port.
 // Function: decodes the core-local request (offsets 0x3300 to 0x332C and the RAM window 0x8000
-// up) and the APB bridge's request (window offsets 0x000 to 0x02C), applies writes at the end of
-// the request cycle (core-local byte enables; APB whole words), returns register read data in the
-// request cycle (reg_rdata_o, registered by od_irq_regs) and RAM data (window and TRRDATA) in the
-// next one (late_o, late_rdata_o). The core-local port always wins; the APB access waits in a
-// cycle with a core-local request. The APB answer is held with a done flag and the access's tag
-// for od_trace_apb (debug reset), which reads them through a reset-domain synchronizer.
-// Latency: register reads in the request cycle; RAM reads one cycle; APB done two cycles.
+// up) and the APB bridge's request (window offsets 0x000 to 0x02C); both are served in one cycle
+// (doc/trace.rst, Core-local and APB accesses): reads return the registers of the cycle's start,
+// writes act at its end, the core-local store's enabled bytes over the APB word. The core-local
+// access never waits; an APB TRRDATA read waits one cycle for a core-local RAM read (one port).
+// Register data in the request cycle (reg_rdata_o, registered by od_irq_regs), RAM data (window,
+// TRRDATA) in the next one (late_o, late_rdata_o). The APB answer is held with a done flag and
+// the access's tag for od_trace_apb (debug reset), which reads them through a synchronizer.
+// Latency: register reads in the request cycle; RAM reads one cycle; APB taken 0 cycles after it
+// is presented (TRRDATA at most 1), done two cycles after the take.
 // Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
-// until apb_done_o shows that tag (both through u_sync_apb, two cycles; the tag is set a cycle
-// before the request and an access is taken with a tag that has been the same for a cycle).
+// until apb_done_o shows that tag (both through u_sync_apb; the tag is set a cycle before the
+// request and an access is taken with a tag that has been the same for a cycle).
 // Resets: rst_ni (core) for everything but the answer's tag, which a core reset keeps (reset by
-// both resets); the debug reset (dbg_rst_ni, released in clk_i) reaches the APB answer state
-// only through dbg_live_i (the debug unit's synchronizer), at clock edges: no access is taken
-// and the done flag is cleared while it shows, so a debug reset never changes a register or a
-// core-bound output between edges.
+// both resets); the debug reset reaches the APB answer state only through dbg_live_i (the debug
+// unit's synchronizer), at clock edges: no access is taken and the done flag is cleared while it
+// shows, so a debug reset never changes a register or a core-bound output between edges.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -64,29 +65,75 @@ module od_trace_regs
 
   localparam int unsigned RamBytesW = AddrW + 3;
 
+  // Register index: offset bits [5:2]; the map (0x00 to TR_LAST) fits 2^RegW words
+  localparam int unsigned RegW = 4;
+  localparam int unsigned NumRegs = 2 ** RegW;
+
   if (!od_irq_pkg::irq_trc_fits(Cfg)) begin : g_check_window
     $error("od_trace_regs: the trace RAM does not fit its core-local window");
   end
+  if ((int'(TR_LAST) >> 2) >= NumRegs) begin : g_check_map
+    $error("od_trace_regs: the register map does not fit the register index");
+  end
+
+  // The index of a register offset (the offset's other bits are 0 for a register: unused)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned rix(logic [7:0] o);
+    return int'(o[RegW+1:2]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Register indexes
+  localparam int unsigned RegCtrl = rix(TR_CTRL);
+  localparam int unsigned RegStat = rix(TR_STAT);
+  localparam int unsigned RegLost = rix(TR_LOST);
+  localparam int unsigned RegSync = rix(TR_SYNC);
+  localparam int unsigned RegTspre = rix(TR_TSPRE);
+  localparam int unsigned RegTs = rix(TR_TS);
+  localparam int unsigned RegStart = rix(TR_START);
+  localparam int unsigned RegStop = rix(TR_STOP);
+  localparam int unsigned RegWptr = rix(TR_WPTR);
+  localparam int unsigned RegRamsz = rix(TR_RAMSZ);
+  localparam int unsigned RegRaddr = rix(TR_RADDR);
+
+  function automatic word_t merge(word_t old, word_t nw, logic [3:0] m);
+    word_t r;
+    for (int i = 0; i < 4; i++) begin
+      r[8*i+:8] = m[i] ? nw[8*i+:8] : old[8*i+:8];
+    end
+    return r;
+  endfunction
+
+  // The value a register takes when both ports may write it in one cycle: the APB word over the
+  // old value, then the core-local store's enabled bytes over that
+  function automatic word_t wr_word(word_t old, logic a_on, word_t a_word, logic c_on,
+                                    word_t c_word, logic [3:0] c_mask);
+    return merge(a_on ? a_word : old, c_word, c_on ? c_mask : 4'h0);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Decode of both ports into one access
+  // Decode of the core-local request (never waits)
   // ---------------------------------------------------------------------------------------------
   logic  [15:0] c_off;
   logic         c_reg;  // core-local request to a register
   logic         c_win;  // core-local read of the RAM window
-  logic         a_take;  // the APB access is taken
-  logic         a_reg;  // APB request to a register (taken)
-  logic         acc;  // a register access this cycle
-  logic         wr;
-  logic  [ 7:0] off;
-  logic  [ 3:0] be;
-  word_t        wdata;
+  logic  [ 7:0] c_roff;  // its register offset
+  logic         c_wr;  // core-local register write
+  logic         c_rdata;  // core-local TRRDATA read
+  logic         c_ram;  // core-local read of the RAM (window or TRRDATA)
+  word_t        c_wbytes;  // the store's enabled bytes, the others 0 (write-1 actions)
 
   assign c_off = 16'(reg_req_i.addr & (Cfg.periph_bytes - 1));
   assign c_reg = reg_req_i.valid && od_irq_pkg::irq_trc_mapped(Cfg, reg_req_i.addr);
   assign c_win = reg_req_i.valid && !reg_req_i.we && od_irq_pkg::irq_trcram_mapped(
       Cfg, reg_req_i.addr
   );
+  assign c_roff = {c_off[7:2], 2'b00};
+  assign c_wr = c_reg && reg_req_i.we;
+  assign c_rdata = c_reg && !reg_req_i.we && (c_roff == TR_RDATA);
+  assign c_ram = c_win || c_rdata;
+  assign c_wbytes = merge('0, reg_req_i.wdata, reg_req_i.be);
+
   // ---------------------------------------------------------------------------------------------
   // Reset-domain crossings from the APB bridge (debug reset) into this block (core reset). The
   // bridge drops its request at any time at a debug reset, so the request and its tag pass two
@@ -96,10 +143,10 @@ module od_trace_regs
   // bridge changes the tag only with the request low, one cycle after it fell and at least one
   // cycle before it rises, and never at a debug reset, which changes only the request (it falls).
   // The block takes an access only with the request set and a tag that has been the same for a
-  // cycle (a_take), so it never sees a request with the tag of another access. The debug reset
-  // itself comes synchronized (dbg_live_i). The synchronizer is reset only while both resets are
-  // asserted. The word comes from the crossing's held register and is stable while the
-  // synchronized request is seen.
+  // cycle (a_present), so it never sees a request with the tag of another access. The debug
+  // reset itself comes synchronized (dbg_live_i). The synchronizer is reset only while both
+  // resets are asserted. The word comes from the crossing's held register and is stable while
+  // the synchronized request is seen.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned ApbSyncW = 2;
 
@@ -129,35 +176,51 @@ module od_trace_regs
   // The APB access state: out of reset since the last cycle, the request low since the last core
   // reset (an access presented across a core reset is answered with PSLVERR by the bridge and
   // not taken again), the access presented, not the one answered already (same tag) or being
-  // answered, no core-local request, and no debug reset shown
-  logic live_q;  // out of reset (core reset only); low in the cycle of the release
-  logic a_armed_q;  // apb_valid_s was low since the last core reset
-  logic a_pend_q;  // the access taken last cycle is being answered
-  logic a_done_q;
-  logic a_done_tag_q;
-  logic a_tag_seen_q;  // apb_tag_s of the last cycle
+  // answered, and no debug reset shown
+  logic       live_q;  // out of reset (core reset only); low in the cycle of the release
+  logic       a_armed_q;  // apb_valid_s was low since the last core reset
+  logic       a_pend_q;  // the access taken last cycle is being answered
+  logic       a_done_q;
+  logic       a_done_tag_q;
+  logic       a_tag_seen_q;  // apb_tag_s of the last cycle
 
-  // The synchronized request rises no earlier than the synchronized tag settles (the bridge sets
-  // the tag a cycle ahead); a request seen in the cycle its tag arrives still waits a cycle, so
-  // an access is never taken with the tag of the one before (after a reset, when no answer is
-  // held, that would take it twice), whichever way each bit resolves.
-  assign a_take = apb_valid_s && (apb_tag_s == a_tag_seen_q) && live_q && a_armed_q && dbg_live &&
-      !reg_req_i.valid && !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
-  assign a_reg = a_take && (apb_req_i.off[10:8] == 3'd0) &&
-      (apb_req_i.off[7:0] <= TR_LAST) && (apb_req_i.off[1:0] == 2'b00);
-  assign acc = c_reg || a_reg;
-  assign wr = c_reg ? reg_req_i.we : (a_reg && apb_req_i.we);
-  assign off = c_reg ? {c_off[7:2], 2'b00} : apb_req_i.off[7:0];
-  assign be = c_reg ? reg_req_i.be : 4'hF;
-  assign wdata = c_reg ? reg_req_i.wdata : apb_req_i.wdata;
+  // ---------------------------------------------------------------------------------------------
+  // APB access: presented, decoded and taken. The synchronized request rises no earlier than the
+  // synchronized tag settles (the bridge sets the tag a cycle ahead); a request seen in the cycle
+  // its tag arrives still waits a cycle, so an access is never taken with the tag of the one
+  // before (after a reset, when no answer is held, that would take it twice), whichever way each
+  // bit resolves. A presented access is taken in that cycle beside any core-local access; only a
+  // TRRDATA read waits, for a cycle in which the core-local request does not read the trace RAM
+  // (one port). A core-local RAM read is a load, whose response cycle carries no core-local
+  // request (od_lsu_periph), so two never come in consecutive cycles and the wait is one cycle.
+  // ---------------------------------------------------------------------------------------------
+  logic       a_present;  // an APB access may be taken this cycle
+  logic [7:0] a_roff;  // its register offset
+  logic       a_map;  // ... is in the register map
+  logic       a_ram;  // ... is a TRRDATA read
+  logic       a_take;  // the APB access is taken
+  logic       a_reg;  // ... and is a register access
+  logic       a_wr;  // ... a register write
+  logic       a_rdata;  // ... a TRRDATA read
 
-  function automatic word_t merge(word_t old, word_t nw, logic [3:0] m);
-    word_t r;
-    for (int i = 0; i < 4; i++) begin
-      r[8*i+:8] = m[i] ? nw[8*i+:8] : old[8*i+:8];
-    end
-    return r;
-  endfunction
+  assign a_present = apb_valid_s && (apb_tag_s == a_tag_seen_q) && live_q && a_armed_q &&
+      dbg_live && !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
+  assign a_roff = apb_req_i.off[7:0];
+  assign a_map = (apb_req_i.off[10:8] == 3'd0) && (a_roff <= TR_LAST) && (a_roff[1:0] == 2'b00);
+  assign a_ram = a_map && !apb_req_i.we && (a_roff == TR_RDATA);
+  assign a_take = a_present && !(a_ram && c_ram);
+  assign a_reg = a_take && a_map;
+  assign a_wr = a_reg && apb_req_i.we;
+  assign a_rdata = a_take && a_ram;
+
+  // Write strobes of each port, one bit per register index
+  logic [NumRegs-1:0] c_we;  // core-local write
+  logic [NumRegs-1:0] a_we;  // APB write
+  logic [NumRegs-1:0] we;  // either
+
+  assign c_we = c_wr ? (NumRegs'(1) << c_roff[RegW+1:2]) : '0;
+  assign a_we = a_wr ? (NumRegs'(1) << a_roff[RegW+1:2]) : '0;
+  assign we   = c_we | a_we;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -175,44 +238,36 @@ module od_trace_regs
                                        (1 << CTRL_STALL) | (1 << CTRL_TSEN) |
                                        (3 << CTRL_FILT) | (1 << CTRL_PRIVM) | (1 << CTRL_PRIVU));
 
-  logic we_ctrl;
-  logic we_stat;
-  logic we_lost;
-  logic we_sync;
-  logic we_tspre;
-  logic we_start;
-  logic we_stop;
-  logic we_raddr;
-  logic rd_rdata;  // TRRDATA read
-
-  assign we_ctrl  = acc && wr && (off == TR_CTRL);
-  assign we_stat  = acc && wr && (off == TR_STAT);
-  assign we_lost  = acc && wr && (off == TR_LOST);
-  assign we_sync  = acc && wr && (off == TR_SYNC);
-  assign we_tspre = acc && wr && (off == TR_TSPRE);
-  assign we_start = acc && wr && (off == TR_START);
-  assign we_stop  = acc && wr && (off == TR_STOP);
-  assign we_raddr = acc && wr && (off == TR_RADDR);
-  assign rd_rdata = acc && !wr && (off == TR_RDATA);
   // Merged write words: each register takes its own bits
   /* verilator lint_off UNUSEDSIGNAL */
-
-  word_t ctrl_wr;
-  word_t sync_wr;
-  word_t tspre_wr;
-  word_t start_wr;
-  word_t stop_wr;
-  word_t raddr_wr;
-  word_t stat_wr;
+  word_t       ctrl_wr;
+  word_t       sync_wr;
+  word_t       tspre_wr;
+  word_t       start_wr;
+  word_t       stop_wr;
+  word_t       wptr_wr;
+  word_t       raddr_wr;
   /* verilator lint_on UNUSEDSIGNAL */
+  word_t       a_wdata;  // the APB write word
+  word_t       c_wdata;  // the core-local store's lanes
+  logic  [3:0] c_be;  // ... its byte enables
 
-  assign ctrl_wr  = merge(ctrl_q, wdata, be);
-  assign sync_wr  = merge({16'd0, sync_q}, wdata, be);
-  assign tspre_wr = merge({16'd0, tspre_q}, wdata, be);
-  assign start_wr = merge({start_q, 1'b0}, wdata, be);
-  assign stop_wr  = merge({stop_q, 1'b0}, wdata, be);
-  assign raddr_wr = merge(32'(raddr_q) << 2, wdata, be);
-  assign stat_wr  = merge('0, wdata, be);
+  assign a_wdata = apb_req_i.wdata;
+  assign c_wdata = reg_req_i.wdata;
+  assign c_be = reg_req_i.be;
+  assign ctrl_wr = wr_word(ctrl_q, a_we[RegCtrl], a_wdata, c_we[RegCtrl], c_wdata, c_be);
+  assign sync_wr = wr_word({16'd0, sync_q}, a_we[RegSync], a_wdata, c_we[RegSync], c_wdata, c_be);
+  assign tspre_wr = wr_word(
+      {16'd0, tspre_q}, a_we[RegTspre], a_wdata, c_we[RegTspre], c_wdata, c_be
+  );
+  assign start_wr = wr_word(
+      {start_q, 1'b0}, a_we[RegStart], a_wdata, c_we[RegStart], c_wdata, c_be
+  );
+  assign stop_wr = wr_word({stop_q, 1'b0}, a_we[RegStop], a_wdata, c_we[RegStop], c_wdata, c_be);
+  assign wptr_wr = wr_word(32'(wptr_i) << 3, a_we[RegWptr], a_wdata, c_we[RegWptr], c_wdata, c_be);
+  assign raddr_wr = wr_word(
+      32'(raddr_q) << 2, a_we[RegRaddr], a_wdata, c_we[RegRaddr], c_wdata, c_be
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_cfg_q
     if (!rst_ni) begin
@@ -222,28 +277,41 @@ module od_trace_regs
       start_q <= '0;
       stop_q  <= '0;
     end else begin
-      if (we_ctrl) begin
+      if (we[RegCtrl]) begin
         ctrl_q <= ctrl_wr & CtrlMask;
       end
-      if (we_sync) begin
+      if (we[RegSync]) begin
         sync_q <= sync_wr[15:0];
       end
-      if (we_tspre) begin
+      if (we[RegTspre]) begin
         tspre_q <= tspre_wr[15:0];
       end
-      if (we_start) begin
+      if (we[RegStart]) begin
         start_q <= start_wr[31:1];
       end
-      if (we_stop) begin
+      if (we[RegStop]) begin
         stop_q <= stop_wr[31:1];
       end
     end
   end
 
-  // Status: overflow flag and lost count; the RAM read address
+  // Write-1 actions: either port's 1 acts
+  logic ovf_clr;  // TRSTAT.OVF written 1
+  logic a_flush;  // TRCTRL.FLUSH written 1 by the APB
+  logic c_flush;  // ... by the core-local store
+
+  assign ovf_clr = (a_we[RegStat] && a_wdata[STAT_OVF]) || (c_we[RegStat] && c_wbytes[STAT_OVF]);
+  assign a_flush = a_we[RegCtrl] && a_wdata[CTRL_FLUSH];
+  assign c_flush = c_we[RegCtrl] && c_wbytes[CTRL_FLUSH];
+  assign flush_o = a_flush || c_flush;
+
+  // Status: overflow flag and lost count; the RAM read address (a write of TRRADDR takes
+  // precedence over the advance of a TRRDATA read, and at most one port reads TRRDATA per cycle)
   logic [LOST_W:0] lost_sum;
+  logic            rd_rdata;  // a TRRDATA read by either port
 
   assign lost_sum = {1'b0, lost_q} + (LOST_W + 1)'(lost_n_i);
+  assign rd_rdata = c_rdata || a_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_stat_q
     if (!rst_ni) begin
@@ -253,15 +321,15 @@ module od_trace_regs
     end else begin
       if (lost_n_i != '0) begin
         ovf_q <= 1'b1;
-      end else if (we_stat && stat_wr[STAT_OVF]) begin
+      end else if (ovf_clr) begin
         ovf_q <= 1'b0;
       end
-      if (we_lost) begin
+      if (we[RegLost]) begin
         lost_q <= '0;
       end else if (lost_n_i != '0) begin
         lost_q <= lost_sum[LOST_W] ? '1 : lost_sum[LOST_W-1:0];
       end
-      if (we_raddr) begin
+      if (we[RegRaddr]) begin
         raddr_q <= raddr_wr[RamBytesW-1:2];
       end else if (rd_rdata) begin
         raddr_q <= raddr_q + 1'b1;
@@ -269,9 +337,8 @@ module od_trace_regs
     end
   end
 
-  assign flush_o      = we_ctrl && ctrl_wr[CTRL_FLUSH];
-  assign wptr_we_o    = acc && wr && (off == TR_WPTR);
-  assign wptr_wdata_o = wdata[RamBytesW-1:3];
+  assign wptr_we_o    = we[RegWptr];
+  assign wptr_wdata_o = wptr_wr[RamBytesW-1:3];
 
   always_comb begin : p_ctrl
     ctrl_o             = '0;
@@ -290,39 +357,44 @@ module od_trace_regs
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Read data
+  // Read data: the register values of the cycle's start, one read multiplexer per port
   // ---------------------------------------------------------------------------------------------
-  word_t rdata;
+  word_t [NumRegs-1:0] rd_regs;  // register words by index (unlisted indexes 0)
+  word_t               stat_rd;
+  word_t               c_rd;  // the core-local port's register
+  word_t               a_rd;  // the APB port's register
 
-  always_comb begin : p_rdata
-    rdata = '0;
-    unique case (off)
-      TR_CTRL:  rdata = ctrl_q;
-      TR_STAT: begin
-        rdata[STAT_BUSY]             = busy_i;
-        rdata[STAT_OVF]              = ovf_q;
-        rdata[STAT_FULL]             = full_i;
-        rdata[STAT_WRAP]             = wrap_i;
-        rdata[STAT_HOLD]             = hold_i;
-        rdata[STAT_LEVEL+:EVQ_CNT_W] = level_i;
-      end
-      TR_LOST:  rdata = lost_q;
-      TR_SYNC:  rdata = {16'd0, sync_q};
-      TR_TSPRE: rdata = {16'd0, tspre_q};
-      TR_TS:    rdata = ts_i;
-      TR_START: rdata = {start_q, 1'b0};
-      TR_STOP:  rdata = {stop_q, 1'b0};
-      TR_WPTR:  rdata = 32'(wptr_i) << 3;
-      TR_RAMSZ: rdata = Cfg.trace_ram_bytes;
-      TR_RADDR: rdata = 32'(raddr_q) << 2;
-      default:  rdata = '0;
-    endcase
+  always_comb begin : p_stat_rd
+    stat_rd                        = '0;
+    stat_rd[STAT_BUSY]             = busy_i;
+    stat_rd[STAT_OVF]              = ovf_q;
+    stat_rd[STAT_FULL]             = full_i;
+    stat_rd[STAT_WRAP]             = wrap_i;
+    stat_rd[STAT_HOLD]             = hold_i;
+    stat_rd[STAT_LEVEL+:EVQ_CNT_W] = level_i;
   end
 
-  assign reg_rdata_o = c_reg ? rdata : '0;
+  always_comb begin : p_rd_regs
+    rd_regs           = '0;
+    rd_regs[RegCtrl]  = ctrl_q;
+    rd_regs[RegStat]  = stat_rd;
+    rd_regs[RegLost]  = lost_q;
+    rd_regs[RegSync]  = {16'd0, sync_q};
+    rd_regs[RegTspre] = {16'd0, tspre_q};
+    rd_regs[RegTs]    = ts_i;
+    rd_regs[RegStart] = {start_q, 1'b0};
+    rd_regs[RegStop]  = {stop_q, 1'b0};
+    rd_regs[RegWptr]  = 32'(wptr_i) << 3;
+    rd_regs[RegRamsz] = Cfg.trace_ram_bytes;
+    rd_regs[RegRaddr] = 32'(raddr_q) << 2;
+  end
+
+  assign c_rd        = rd_regs[c_roff[RegW+1:2]];
+  assign a_rd        = rd_regs[a_roff[RegW+1:2]];
+  assign reg_rdata_o = c_reg ? c_rd : '0;
 
   // ---------------------------------------------------------------------------------------------
-  // RAM reads: the window (core-local) and TRRDATA (either port)
+  // RAM reads: the window (core-local) and TRRDATA (either port, never both in one cycle)
   // ---------------------------------------------------------------------------------------------
   // Window offset: bits [1:0] select a byte lane inside the word (the LSU's)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -334,13 +406,13 @@ module od_trace_regs
   assign rd_addr_o = c_win ? win_off[RamBytesW-1:3] : raddr_q[RamBytesW-1:3];
 
   logic late_q;  // the core-local request of last cycle read the RAM
-  logic half_q;  // its upper half
+  logic half_q;  // the upper half of the word read last
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_late_q
     if (!rst_ni) begin
       late_q <= 1'b0;
     end else begin
-      late_q <= c_win || (c_reg && rd_rdata);
+      late_q <= c_ram;
     end
   end
 
@@ -417,13 +489,15 @@ module od_trace_regs
     end
   end
 
-  // Data: loaded at the take and, for a RAM read, one cycle later; read only with the done flag
+  // Data: loaded at the take and, for a RAM read, one cycle later (the RAM port was this
+  // access's in the take cycle, so half_q and rd_data_i are its own); read only with the done
+  // flag
   always_ff @(posedge clk_i) begin : p_apb_data_q
     if (a_take) begin
       a_tag_q       <= apb_tag_s;
-      a_late_q      <= a_reg && rd_rdata;
+      a_late_q      <= a_rdata;
       a_rsp_q.err   <= !a_reg;
-      a_rsp_q.rdata <= (a_reg && !apb_req_i.we) ? rdata : '0;
+      a_rsp_q.rdata <= (a_reg && !apb_req_i.we) ? a_rd : '0;
     end else if (a_pend_q && a_late_q) begin
       a_rsp_q.rdata <= late_rdata_o;
     end
@@ -440,9 +514,9 @@ module od_trace_regs
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset for the assertions only.
   /* verilator lint_off SYNCASYNCNET */
-  a_regs_one_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_reg && a_reg))
-  else $error("od_trace_regs: both ports access a register in one cycle");
+  a_regs_one_ram_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_ram && a_rdata))
+  else $error("od_trace_regs: both ports read the trace RAM in one cycle");
   a_regs_win_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_win && c_reg))
   else $error("od_trace_regs: window and register decode overlap");
@@ -465,6 +539,21 @@ module od_trace_regs
   a_regs_dbg_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live |-> !a_take ##1 !a_done_q)
   else $error("od_trace_regs: APB access taken or answered during the synchronized debug reset");
+  // The port rule the APB bound rests on: a core-local RAM read (a load) is never followed by
+  // another in the next cycle.
+  a_regs_core_ram_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c_ram |=> !c_ram)
+  else $error("od_trace_regs: core-local trace RAM reads in consecutive cycles");
+  // Bound of the APB wait: a register access is taken in the cycle it is presented, whatever
+  // the core-local port does; a TRRDATA read at most one cycle later (unless the synchronized
+  // debug reset withdraws it).
+  a_regs_apb_wait_reg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_present && !a_ram |-> a_take)
+  else $error("od_trace_regs: APB register access not taken when presented");
+  a_regs_apb_wait_ram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_present && !a_take |=> a_take ||
+      !dbg_live)
+  else $error("od_trace_regs: APB TRRDATA read waited more than one cycle");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
