@@ -50,5 +50,12 @@ OD_PNR_UTIL_od_icache_port = 10
 # od_trace_in (the two retire records in, 2,270 ports): at 40 % its die perimeter is 131.8 um
 # where the pins need 217.9 um (PPL-0024); 12 % gives 240 um
 OD_PNR_UTIL_od_trace_in = 12
+# od_lsu_fault (179 cells), od_lsu_ext (293 cells, 374 ports), od_lsu_periph (352 cells) and
+# od_lsu_dtcm (762 cells): at 40 % od_lsu_fault's die had no room for the hold buffers of the
+# clock-tree step (DPL-0036) and od_lsu_ext's perimeter no room for its pins (PPL-0024)
+OD_PNR_UTIL_od_lsu_fault  = 10
+OD_PNR_UTIL_od_lsu_ext    = 10
+OD_PNR_UTIL_od_lsu_periph = 10
+OD_PNR_UTIL_od_lsu_dtcm   = 15
 export CORE_UTILIZATION   ?= $(or $(OD_PNR_UTIL_$(OD_UNIT)),40)
 export PLACE_DENSITY      ?= 0.60
