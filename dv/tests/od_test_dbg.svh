@@ -15,7 +15,8 @@
 //                          partial writes and AXI-space reads); skew, skew_trace (the first
 //                          operation or trace access after each reset with one synchronizer
 //                          bit late, +sync_skew=NAME); ic_inspect (instruction-cache tag and
-//                          data inspection without a state change)
+//                          data inspection without a state change); trace_local (the trace
+//                          window under core-local accesses in every cycle)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -184,6 +185,11 @@ class od_test_dbg extends od_test_base;
       end
       "skew_trace": begin
         od_test_dbg_skew_trace s;
+        s = new();
+        return s;
+      end
+      "trace_local": begin
+        od_test_dbg_trace_local s;
         s = new();
         return s;
       end

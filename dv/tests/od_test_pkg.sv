@@ -54,6 +54,7 @@ package od_test_pkg;
   `include "od_test_dbg_reset_axi_rd.svh"
   `include "od_test_dbg_skew.svh"
   `include "od_test_dbg_skew_trace.svh"
+  `include "od_test_dbg_trace_local.svh"
   `include "od_test_dbg.svh"
   `include "od_test_ecc_axi.svh"
   `include "od_test_ecc_boot.svh"
