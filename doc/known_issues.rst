@@ -70,13 +70,6 @@ release): verification                 the trace checker (decoder from doc/trace
                                        in stop-when-full mode only in sensor-hub
                                        (``trc_ram_stop``: 3,616 bytes of the 8 KB RAM in
                                        npu-control)
-trace: full-rate figure                ``trc_fullrate`` (``trace_fullrate.S``) passes in both
-                                       configurations: TRLOST 0, ``TRSTAT.OVF`` 0 and no OVF
-                                       packet; npu-control decodes the whole 2,624-byte RAM
-                                       stream (6,379 records matched), sensor-hub the wrapped
-                                       1 KB from its first SYNC (759 records); the program's
-                                       retire rate against the page's full-rate figure is not
-                                       measured
 trace: hardware-loop back edges        design decision against the architecture text (which
                                        lists loop back edges among the branch map's bits): the
                                        LCTX packet carries the committed loop registers at every
@@ -621,11 +614,6 @@ Known weaknesses
   in a cycle without a core-local request, with no starvation limit, so a program that issues a
   core-local access every cycle holds the APB transfer (PREADY low) as long as it does
   (doc/trace.rst does not say so; found by reading the RTL).
-* Trace test ``trc_fullrate``: the bench halts the core over the debug port before it reads the
-  RAM back, and the program, run again from ``_start`` after its end, would enable the trace
-  about 1.8 us after the halt is seen (npu-control): a race the halt wins with margin but not
-  by construction; lost, the test fails on its check of ``TRCTRL.EN`` at the halt, never passes
-  wrongly. Whether ``trace_fullrate.S`` retires at the page's full rate is not measured.
 * Trace, an OFF inside a hardware-loop body without conditional branches (doc/trace.rst,
   Decoder algorithm): the carried PC recurs in every pass and no later LCTX pair tells the pass;
   the checker's decoder takes the first pass, which can be wrong (no test stops the trace there).

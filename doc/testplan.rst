@@ -2126,10 +2126,29 @@ Each log has a ``TRACE`` line: stream bytes, packets, records matched, overflow 
        in user and machine mode: the user-mode records are not traced
      - ``trc_filter_mach``
      - N S
-   * - target: no lost packet at full rate into the trace RAM (a conditional branch in every
-       cycle's pair, an indirect jump every second instruction; sync period 256; no RAM read)
+   * - target: no lost packet at full rate into the trace RAM (Throughput and figures): two
+       hardware-loop stretches of paired instructions, a conditional branch in every cycle's
+       pair and an indirect jump every second cycle (static prediction, four BTB entries);
+       sync period 256; no RAM read. The retire rate of each stretch is measured (figures #0
+       and #1: 100 x instructions / cycles over the extra passes of a call with 32 passes
+       against one with 8, both after a first call) and must be the page's two records per
+       cycle (200). After its end the program waits in its trap handler (a loop it never
+       leaves) for the bench's halt and read-back
      - ``trc_fullrate`` (``+trc_ovf=forbid``; the program checks ``TRLOST`` and
        ``TRSTAT.OVF``)
+     - N S
+   * - the APB window under core-local traffic (Core-local and APB accesses; doc/debug.rst,
+       Accesses and latency): three stretches of about 8,000 cycles with a core-local access
+       in flight in every cycle (a store in every cycle to ``TRSTART`` and byte 0 of
+       ``TRSTOP``; loads of the RAM window, a RAM read in every second cycle; stores and loads
+       in turn) while the bench reads and writes every register of the window back to back:
+       every transfer's access phase at most 10 debug cycles; the values of the page (written
+       values read back, ``TRRAMSZ``, ``TRSTAT``, ``TRLOST``, ``TRTS``, a ``TRRDATA`` read
+       advancing ``TRRADDR`` by 4 with the wrap, two reads of one RAM word equal, PSLVERR at
+       an unlisted offset; in ``TRSTART`` and ``TRSTOP`` the bytes of the core-local stores
+       win over the APB word); the core's cost 0 cycles (figures #0 .. #2: a stretch with APB
+       traffic against the same stretch without)
+     - ``trc_apb_local`` (``od_test_dbg_trace_local``, program ``trace_apb_local``)
      - N S
    * - the first-release figures with trace on: the encoder never holds the core
      - ``trc_loop_fir``, ``trc_loop_fir_ram``, ``trc_ctrl_ipc`` with the limits of
@@ -2241,6 +2260,21 @@ change, which moved where the coverage notes the blocked port; ``trc_stall_block
 ``trc_ovf_block`` ran again after it). ``dv/scripts/cov_report.py`` over the ``trc_*`` coverage
 files of both configurations: ``cg_trc_pkt`` 14 of 14 bins, ``cg_trc_mode`` 15 of 15. The
 whole suite and ``make coverage`` were not run.
+
+Run 2026-12-20 of ``trc_fullrate`` (retire rate measured, the program parked after its end) and
+the new ``trc_apb_local``, each with ``make DV_JOBS=2 build/dv/run/<cfg>/<test>.result``:
+
+* ``trc_fullrate`` passes in both configurations: figures #0 and #1 are 200 (two records per
+  cycle in both stretches), the whole 808-byte RAM stream decodes in both (4,068 records
+  matched, TRLOST 0, no OVF), ``TRCTRL`` 0x3000 at the bench's halt.
+* ``trc_apb_local`` on the register block that takes an APB access only in a cycle without a
+  core-local request (main at ``2e30f68``) fails in both configurations: the first window
+  transfer of the store stretch (a ``TRRAMSZ`` read) waits 2,055 debug cycles, until the
+  program's stores end; the APB checker's hang bound (2,000 debug cycles) and the test's bound
+  of 10 both report it. With the register block that serves both accesses in one cycle
+  (``4b6724e``, merged on a scratch tree) it passes in both configurations: 648 window
+  transfers, every access phase 8 debug cycles, 23 reads of registers the program writes
+  checked, figures #0 .. #2 (the core's cost of each stretch) 0.
 
 Instruction cache
 -----------------

@@ -1017,7 +1017,10 @@ requester that waits at a bank with the slave: ``L + 1`` core cycles with ``L`` 
 ``dbg_mem_force`` holds debug alone to the same bound at a bank the core reads in every cycle,
 and requires a forced cycle (the arbiter's ``force_o``) during every access, so that each one
 is shown to have needed the forced slot. ``dbg_reset_cmd`` holds every ``CMD`` write answered
-while the core is in reset to the bound of a core-side debug register.
+while the core is in reset to the bound of a core-side debug register. ``trc_apb_local``
+(``+dbg_seq=trace_local``) holds every transfer to the trace window to the page's bound for it,
+10 debug cycles at 10 ns (another debug period fails the test: the page gives the figure at
+100/400 MHz only), while the program keeps a core-local trace access in flight in every cycle.
 
 Strict reads. A sequence that reads only state the model predicts sets the predictor's
 ``strict_reads``: a GPR, FPR, CSR or ``MEM_DATA`` read that the predictor cannot predict then

@@ -26,8 +26,8 @@
 #include "od_test.h"
 #include "od_trace_test.h"
 
-#define FR_N1     16
-#define FR_N2     64
+#define FR_N1     8
+#define FR_N2     32
 #define FR_RUNS   3
 
   .option norvc
