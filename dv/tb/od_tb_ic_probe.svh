@@ -2,7 +2,7 @@
 // tb_top, for the cache's covergroups (od_ic_coverage). Read only; each probe connects a port of
 // a unit (the port names of doc/icache.rst, Interfaces and Integration in od_dsp_top):
 //   dut.u_icache          od_icache: events, fill port, CSR writes, FENCE.I,
-//                         debug inspection and invalidation, route_en_o
+//                         debug inspection, debug write (its grant), route_en_o
 //   dut.u_icache.u_regs   od_icache_regs: ctl_o (ALLOC, LOCK), the parity events it counts
 //   dut.u_icache.u_ctrl   od_icache_ctrl pf_load_o: a next-line prefetch is decided
 //   dut.u_icache.u_state  od_icache_state pf_load_o: an odicpf probe found a line to load
@@ -26,4 +26,4 @@
   assign tb_if.ic_csr_addr   = dut.u_icache.csr_wr_i.addr;
   assign tb_if.ic_fencei     = dut.u_icache.fencei_i;
   assign tb_if.ic_dbg_rd     = dut.u_icache.dbg_rd_i.valid;
-  assign tb_if.ic_dbg_inval  = dut.u_icache.dbg_inval_q;
+  assign tb_if.ic_dbg_inval  = dut.u_icache.dbg_wr_i;
