@@ -208,11 +208,29 @@ interlock it ignores the E1 predicate, so the stall is decided from registered s
 Forwarding and the E1 hold
 --------------------------
 
-Forwarding sources of E1 are registers only: the E2 result registers of both slots (ALU, link,
-CSR read data, divide result), the W result registers of both slots and the W ``rd_y`` register
-of the dual load. The E1 operand is an AND-OR of these with the registered one-hot select (two
-gate levels, ``od_core_pkg::fwd_mux``), so the E1 path is: forwarding mux, ALU adder, result
-multiplexer, E2 register.
+Forwarding sources of E1 are registers of ``od_core_ex`` only: the E2 result registers of both
+slots (ALU, link, CSR read data, divide result) and the W forwarding registers, which hold the
+W result of both slots and the W ``rd_y`` of the dual load. The E1 operand is an AND-OR of these
+with the registered one-hot select (two gate levels, ``od_core_pkg::fwd_mux``), so the E1 path
+is: forwarding mux, ALU adder, result multiplexer, E2 register.
+
+The W forwarding registers (``wf_q``, ``wf_valid_q``) are ``od_core_ex``'s copy of the fields
+of the W record that E1 reads; ``od_core_ex`` takes no W input. They load with the E2/W register
+of ``od_core_wb``: the data when W advances and E2 is not held, the valid bits when W advances
+(cleared when E2 is held or on a flush, else E2's valid bits). The values are those that enter
+W: per slot the final E2 result and its V flag (``od_core_wb``'s E2 result selection, which puts
+the load data, the multiplier, MAC or FPU GPR result in place of the E1 result: its outputs
+``e2_result_o`` and ``e2_res_v_o``), the dual load's ``rd_y`` data (``e2_rd2_data_o``), and from
+``od_core_ex``'s own E1/E2 register the destinations (``rd_we``, ``rd``, ``rd2_we``, ``rd2``)
+and the static-flag write (``sf_we``, ``sf_idx``, ``sf_val``). The copy equals the W record in
+every cycle in which W is valid (asserted in ``od_core_exec``), so forwarding and the flag
+overlays behave as from the W record itself. The E1 operands and flag overlays thus start at
+flops inside ``od_core_ex``, and so do the ALU, divider and multiplier inputs, the branch
+compare and the JALR target; the inputs of the unit that still reach its E1 outputs
+combinationally are the stage controls (``stall_e1_i``, ``flush_i``, ``irq_kill_i``), the
+predicate outcome ``pe_true_i`` and the flag, CSR and FSW-data inputs, each a few gates from
+the port it drives (the E1 kill, the mispredict, the predicated-off bits, the flags and the LSU
+request).
 
 While E1 is held (LSU E1 hold, unfinished divide, held E2) its producers move on: a result in
 the E2 register goes to W, one in W to the register file. Each held cycle therefore writes the
@@ -221,15 +239,15 @@ scoreboard admits an instruction to E1 only when all its sources are available, 
 value is always the final one.
 
 Flags as seen by E1. The static flags of E1 are the committed flags of ``od_branch_file`` overlaid
-by the static-flag writes of W and then of E2; the dynamic flags of each slot's predicate register
-are the committed flags (branch-file read port indexed with the E1 record's predicate register),
-overlaid by a W write of that register and then an E2 write. When the predicate register is an
-accumulator (``pred_acc``, slot 1 only) the flags are ``od_mac``'s ``pr_dflags_o`` for
-``pred_reg[1:0]`` instead (W value, else committed; Z and S from the 40-bit value, V stored). Z and
-S of a forwarded register come from its value (zero detect on the result registers, in parallel with
-the index compares), V from the record. The overlays use registered state only; an E1 writer is
-never needed because a reader does not pair with the writer of its bundle. ``od_branch_file``
-evaluates the predicates and the flag logic on these vectors.
+by the static-flag writes of W (the W forwarding registers) and then of E2; the dynamic flags of
+each slot's predicate register are the committed flags (branch-file read port indexed with the E1
+record's predicate register), overlaid by a W write of that register and then an E2 write. When the
+predicate register is an accumulator (``pred_acc``, slot 1 only) the flags are ``od_mac``'s
+``pr_dflags_o`` for ``pred_reg[1:0]`` instead (W value, else committed; Z and S from the 40-bit
+value, V stored). Z and S of a forwarded register come from its value (zero detect on the result
+registers, in parallel with the index compares), V from the record. The overlays use registered
+state only; an E1 writer is never needed because a reader does not pair with the writer of its
+bundle. ``od_branch_file`` evaluates the predicates and the flag logic on these vectors.
 
 E1
 --
@@ -334,7 +352,9 @@ E2 and W
 E2 completes slot 0 with the LSU response (load or ARRD data, ``rd_y`` data, precise fault with
 cause and ``mtval``, access addresses and pointer updates for the retire record; a fault is ignored
 for a predicated-off or already trapping instruction) and slot 1 with the multiplier or the MAC GPR
-result, and registers the records into W. The LSU's E2 hold keeps E2 and sends W a bubble.
+result, and registers the records into W. The LSU's E2 hold keeps E2 and sends W a bubble. The
+completed results (``e2_result_o``, ``e2_res_v_o``, ``e2_rd2_data_o``) also go to the W
+forwarding registers of ``od_core_ex`` ("Forwarding and the E1 hold").
 
 W commits in program order (``older`` flag):
 
@@ -597,8 +617,9 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
 * E1 ALU path: forwarding AND-OR on registered one-hot selects (about 0.2 ns), 32-bit add in
   ``od_alu`` (about 1.1 ns), result multiplexer by the registered unit field (0.1 ns), E2 result
   register: about 1.5 ns.
-* E1 branch path: forwarding, JALR add (1.1 ns), 32-bit compare with the predicted PC
-  (0.3 ns), mispredict, then the kill fan-out: the redirect valid bit, the two E1 and two E2
+* E1 branch path: forwarding (from the D/E1, E2 and W forwarding registers of ``od_core_ex``),
+  JALR add (1.1 ns), 32-bit compare with the predicted PC (0.3 ns), mispredict, then the kill
+  fan-out: the redirect valid bit, the two E1 and two E2
   valid bits (through the issue kill) and the scoreboard's E2 port valids. Conditional branches
   are shorter: their taken and fall-through PCs are compared with the prediction from registers
   in parallel with the condition. Keeping the kill away from the record and mask registers is

@@ -1,25 +1,21 @@
-// od_core_ex: E1 stage of od_core with the D/E1 and E1/E2 pipeline registers.
+// od_core_ex: E1 stage of od_core with the D/E1 and E1/E2 registers and the W forwarding
+// registers (od_core_wb's final E2 results, destinations and flag writes, loaded with its E2/W
+// register enables: a copy of the W record's fields that E1 reads, so no E1 path starts at W).
 // Function: per slot the forwarding muxes (registered one-hot selects over the D operand, the E2
-// and the W result registers), od_alu, predicate evaluation (through od_branch_file) on the
-// static flags and the predicate register's dynamic flags as seen by E1, and the E1 result;
-// slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1 od_mul, od_div and the
-// od_mac request (the MAC unit itself sits in od_core, beside the LSU). The FPU request and the
-// FPR operands are od_core_fp's: this stage gives it the slot-1 instruction and its forwarded
-// GPR operand, and takes the FSW store data into the LSU request.
+// and the W forwarding registers), od_alu, predicate evaluation (od_branch_file) on the flags as
+// seen by E1, the E1 result; slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1
+// od_mul, od_div, the od_mac request and the forwarded GPR operand of od_core_fp.
 // Flags as seen by E1: the committed flags overlaid by the writes of W and then of E2 (both from
-// registers, so the overlay is early); an E1 writer is never needed because a reader does not
-// pair with the writer of its bundle. Z and S of a forwarded GPR come from its value. An
-// accumulator predicate register (slot 1) takes od_mac's predicate port instead.
+// registers); a reader never pairs with the writer of its bundle. Z and S of a forwarded GPR
+// come from its value; an accumulator predicate register (slot 1) takes od_mac's predicate port.
 // Hold: while E1 is held, the D/E1 register captures the forwarded operands and switches its
-// selects to the captured value, because the producers move on (E2 to W, W to the register
-// file). A held E1 sends a bubble to E2.
+// selects to the captured value (the producers move on). A held E1 sends a bubble to E2.
 // Kill: flush_i discards E1; the interrupt take (irq_kill_i) discards E1 even while it is held,
 // cancels the divide and suppresses the branch resolution (redirect and predictor update); a
 // mispredict of the slot-0 branch (resolved when E1 advances) discards the younger slot-1
 // instruction (also cancelling its divide) and the bundle issuing from D (mispredict_o).
-// Loop setup (issued alone): when it leaves E1 it gives od_hwloop the fetch-side copy (lp_*_o)
-// and, for a close body or a count of zero, redirects fetch like a mispredict (REDIR_LOOP,
-// lp_kill_o discards the bundle issuing from D; no predictor update).
+// Loop setup (issued alone): leaving E1 it gives od_hwloop the fetch-side copy (lp_*_o) and, for
+// a close body or a count of zero, redirects fetch like a mispredict (REDIR_LOOP, lp_kill_o).
 // Latency: one cycle per register. Handshakes: none (stage controls from od_core).
 module od_core_ex
   import od_pkg::*;
@@ -38,11 +34,13 @@ module od_core_ex
     // Stage control
     input  logic                                stall_e1_i,       // E1 is held
     input  logic                                stall_e2_i,       // E2 is held
+    input  logic                                stall_w_i,        // W is held
     input  logic                                flush_i,          // trap flush from W
     input  logic                                irq_kill_i,       // interrupt take: kill E1
-    // W register (forwarding and flag overlay)
-    input  logic           [ NUM_SLOT-1:0]      w_valid_i,        // W slot valid
-    input  od_w_rec_t      [ NUM_SLOT-1:0]      w_rec_i,          // W records
+    // Final E2 results entering W (od_core_wb), for the W forwarding registers
+    input  word_t          [ NUM_SLOT-1:0]      e2_result_i,      // result per slot
+    input  logic           [ NUM_SLOT-1:0]      e2_res_v_i,       // its V flag
+    input  word_t                               e2_rd2_data_i,    // rd_y of the dual load
     // Branch file
     input  logic           [NUM_SFLAG-1:0]      sflags_i,         // committed flags
     output reg_idx_t       [ NUM_SLOT-1:0]      pr_idx_o,         // predicate register
@@ -153,6 +151,57 @@ module od_core_ex
   od_e2_rec_t [NUM_SLOT-1:0] e2_q;
 
   // -----------------------------------------------------------------------------------------------
+  // W forwarding registers: the fields of the W record that E1 reads, loaded as od_core_wb loads
+  // its E2/W register (valid bits when W advances, cleared when E2 is held or on a flush; data
+  // when W advances and E2 is not held) from the values entering W, so that the forwarding and
+  // the flag overlays start at flops of this unit. od_core_exec asserts that they equal W.
+  // -----------------------------------------------------------------------------------------------
+  typedef struct packed {
+    word_t      result;  // final result: load, product, MAC or FPU GPR result, else E1's
+    logic       res_v;   // its V flag
+    logic       rd_we;   // GPR write
+    reg_idx_t   rd;
+    logic       sf_we;   // static-flag write
+    sflag_idx_t sf_idx;
+    logic       sf_val;
+  } w_fwd_t;
+
+  typedef struct packed {
+    logic     we;    // the dual load writes rd_y
+    reg_idx_t rd;
+    word_t    data;
+  } w_fwd_y_t;
+
+  logic     [NUM_SLOT-1:0] wf_valid_q;
+  w_fwd_t   [NUM_SLOT-1:0] wf_q;
+  w_fwd_y_t                wfy_q;  // rd_y of the slot-0 dual load
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wf_valid
+    if (!rst_ni) begin
+      wf_valid_q <= '0;
+    end else if (!stall_w_i) begin
+      wf_valid_q <= (stall_e2_i || flush_i) ? '0 : e2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_wf_data
+    if (!stall_w_i && !stall_e2_i) begin
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        wf_q[s].result <= e2_result_i[s];
+        wf_q[s].res_v  <= e2_res_v_i[s];
+        wf_q[s].rd_we  <= e2_q[s].rd_we;
+        wf_q[s].rd     <= e2_q[s].rd;
+        wf_q[s].sf_we  <= e2_q[s].sf_we;
+        wf_q[s].sf_idx <= e2_q[s].sf_idx;
+        wf_q[s].sf_val <= e2_q[s].sf_val;
+      end
+      wfy_q.we   <= e2_q[0].rd2_we;
+      wfy_q.rd   <= e2_q[0].rd2;
+      wfy_q.data <= e2_rd2_data_i;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Forwarding
   // -----------------------------------------------------------------------------------------------
   always_comb begin : p_fwd
@@ -162,18 +211,18 @@ module od_core_ex
         e1_q[s].opa,
         e2_q[0].result,
         e2_q[1].result,
-        w_rec_i[0].ins.result,
-        w_rec_i[1].ins.result,
-        w_rec_i[0].rd2_data
+        wf_q[0].result,
+        wf_q[1].result,
+        wfy_q.data
       );
       fwd_b[s] = fwd_mux(
         e1_q[s].sel_b,
         e1_q[s].opb,
         e2_q[0].result,
         e2_q[1].result,
-        w_rec_i[0].ins.result,
-        w_rec_i[1].ins.result,
-        w_rec_i[0].rd2_data
+        wf_q[0].result,
+        wf_q[1].result,
+        wfy_q.data
       );
     end
   end
@@ -188,20 +237,16 @@ module od_core_ex
   always_comb begin : p_result_flags
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
       e2_df[p] = '{z: (e2_q[p].result == '0), s: e2_q[p].result[XLEN-1], v: e2_q[p].res_v};
-      w_df[p] = '{
-          z: (w_rec_i[p].ins.result == '0),
-          s: w_rec_i[p].ins.result[XLEN-1],
-          v: w_rec_i[p].ins.res_v
-      };
+      w_df[p]  = '{z: (wf_q[p].result == '0), s: wf_q[p].result[XLEN-1], v: wf_q[p].res_v};
     end
-    wy_df = '{z: (w_rec_i[0].rd2_data == '0), s: w_rec_i[0].rd2_data[XLEN-1], v: 1'b0};
+    wy_df = '{z: (wfy_q.data == '0), s: wfy_q.data[XLEN-1], v: 1'b0};
   end
 
   always_comb begin : p_sflags
     e1_sflags_o = sflags_i;
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-      if (w_valid_i[p] && w_rec_i[p].ins.sf_we) begin
-        e1_sflags_o[w_rec_i[p].ins.sf_idx] = w_rec_i[p].ins.sf_val;
+      if (wf_valid_q[p] && wf_q[p].sf_we) begin
+        e1_sflags_o[wf_q[p].sf_idx] = wf_q[p].sf_val;
       end
     end
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
@@ -216,13 +261,11 @@ module od_core_ex
       pr_idx_o[s]    = e1_q[s].dec.pred_reg;
       pe_dflags_o[s] = pr_dflags_i[s];
       for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-        if (w_valid_i[p] && w_rec_i[p].ins.rd_we && (w_rec_i[p].ins.rd == e1_q[s].dec.pred_reg))
-        begin
+        if (wf_valid_q[p] && wf_q[p].rd_we && (wf_q[p].rd == e1_q[s].dec.pred_reg)) begin
           pe_dflags_o[s] = w_df[p];
         end
       end
-      if (w_valid_i[0] && w_rec_i[0].ins.rd2_we && (w_rec_i[0].ins.rd2 == e1_q[s].dec.pred_reg))
-      begin
+      if (wf_valid_q[0] && wfy_q.we && (wfy_q.rd == e1_q[s].dec.pred_reg)) begin
         pe_dflags_o[s] = wy_df;
       end
       for (int unsigned p = 0; p < NUM_SLOT; p++) begin

@@ -228,6 +228,9 @@ module od_core_exec
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                        fpu_e2_gpr;
   word_t                                       fpu_e2_result;
+  word_t                  [ NUM_SLOT-1:0]      e2_result;
+  logic                   [ NUM_SLOT-1:0]      e2_res_v;
+  word_t                                       e2_rd2_data;
   logic                   [  NUM_ACC-1:0]      mac_acc_we;
   acc_t                   [          1:0]      mac_acc_wdata;
   logic                   [ NUM_SLOT-1:0]      sf_we;
@@ -251,10 +254,12 @@ module od_core_exec
       .d_rec_i        (d_rec_i),
       .stall_e1_i     (stall_e1_i),
       .stall_e2_i     (stall_e2_i),
+      .stall_w_i      (stall_w_i),
       .flush_i        (flush_i),
       .irq_kill_i     (irq_kill_i),
-      .w_valid_i      (w_valid_o),
-      .w_rec_i        (w_rec_o),
+      .e2_result_i    (e2_result),
+      .e2_res_v_i     (e2_res_v),
+      .e2_rd2_data_i  (e2_rd2_data),
       .sflags_i       (sflags),
       .pr_idx_o       (pr_idx),
       .pr_dflags_i    (pr_dflags),
@@ -320,6 +325,9 @@ module od_core_exec
       .mac_v_i          (mac_dflags.v),
       .fpu_gpr_i        (fpu_e2_gpr),
       .fpu_result_i     (fpu_e2_result),
+      .e2_result_o      (e2_result),
+      .e2_res_v_o       (e2_res_v),
+      .e2_rd2_data_o    (e2_rd2_data),
       .mac_acc_we_i     (mac_acc_we),
       .mac_acc_wdata_i  (mac_acc_wdata),
       .stall_e2_i       (stall_e2_i),
@@ -610,6 +618,29 @@ module od_core_exec
   a_exec_mac_e2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mac_e2_valid |-> e2_valid_o[1])
   else $error("od_core_exec: MAC E2 result without a slot-1 E2 instruction");
+
+  // od_core_ex's W forwarding registers are a copy of the W record's fields that E1 reads
+  a_exec_wf_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_ex.wf_valid_q == w_valid_o)
+  else $error("od_core_exec: W forwarding valid bits differ from W");
+
+  for (genvar s = 0; s < NUM_SLOT; s++) begin : g_assert_wf
+    a_exec_wf_rec :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o[s] |->
+      ((u_ex.wf_q[s].result == w_rec_o[s].ins.result) &&
+       (u_ex.wf_q[s].res_v == w_rec_o[s].ins.res_v) &&
+       (u_ex.wf_q[s].rd_we == w_rec_o[s].ins.rd_we) && (u_ex.wf_q[s].rd == w_rec_o[s].ins.rd) &&
+       (u_ex.wf_q[s].sf_we == w_rec_o[s].ins.sf_we) &&
+       (u_ex.wf_q[s].sf_idx == w_rec_o[s].ins.sf_idx) &&
+       (u_ex.wf_q[s].sf_val == w_rec_o[s].ins.sf_val)))
+    else $error("od_core_exec: W forwarding record differs from W");
+  end
+
+  a_exec_wf_rd2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o[0] |->
+    ((u_ex.wfy_q.we == w_rec_o[0].ins.rd2_we) && (u_ex.wfy_q.rd == w_rec_o[0].ins.rd2) &&
+     (u_ex.wfy_q.data == w_rec_o[0].rd2_data)))
+  else $error("od_core_exec: W forwarding rd_y differs from W");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

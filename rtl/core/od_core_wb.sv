@@ -11,7 +11,8 @@
 // interrupt marks. The retired-instruction count is registered for od_csr. For od_hwloop it
 // gives the E2 end PCs and the W commits, taken transfers, loop marks, loop setup and LBCTL in
 // age order, and takes its architectural next PCs (the retire record and every refetch PC of an
-// instruction that is not a taken transfer) and its refetch request.
+// instruction that is not a taken transfer) and its refetch request. The final E2 results also
+// go out to od_core_ex's W forwarding registers (e2_result_o, e2_res_v_o, e2_rd2_data_o).
 // FP: FPU GPR results join slot 1 in E2, an FLW writes the FPR file at W. Debug: the slot-0 E2
 // access goes to the watchpoints, whose hits ride with the W record; a committing hit kills the
 // younger and refetches like FENCE.I; under EBREAK_HALT an EBREAK in W neither traps nor commits.
@@ -38,6 +39,10 @@ module od_core_wb
     input logic mac_v_i,  // its V flag
     input logic fpu_gpr_i,  // slot-1 FPU GPR result in E2
     input word_t fpu_result_i,  // its value
+    // Final E2 results entering W (the W forwarding registers of od_core_ex)
+    output word_t [NUM_SLOT-1:0] e2_result_o,  // result per slot
+    output logic [NUM_SLOT-1:0] e2_res_v_o,  // its V flag
+    output word_t e2_rd2_data_o,  // rd_y of the dual load
     // MAC W stage (accumulator writes in flight, for the retire record)
     input logic [NUM_ACC-1:0] mac_acc_we_i,  // accumulators written
     input acc_t [1:0] mac_acc_wdata_i,  // [0] lower, [1] upper index
@@ -222,6 +227,15 @@ module od_core_wb
       w_d[1].ins.result = fpu_result_i;
     end
   end
+
+  always_comb begin : p_e2_result
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      e2_result_o[s] = w_d[s].ins.result;
+      e2_res_v_o[s]  = w_d[s].ins.res_v;
+    end
+  end
+
+  assign e2_rd2_data_o = w_d[0].rd2_data;
 
   // -----------------------------------------------------------------------------------------------
   // E2/W register
