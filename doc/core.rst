@@ -619,13 +619,13 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
   register: about 1.5 ns.
 * E1 branch path: forwarding (from the D/E1, E2 and W forwarding registers of ``od_core_ex``),
   JALR add (1.1 ns), 32-bit compare with the predicted PC (0.3 ns), mispredict, then the kill
-  fan-out: the redirect valid bit, the two E1 and two E2
-  valid bits (through the issue kill) and the scoreboard's E2 port valids. Conditional branches
-  are shorter: their taken and fall-through PCs are compared with the prediction from registers
-  in parallel with the condition. Keeping the kill away from the record and mask registers is
-  what holds this path: records and masks load unconditionally, the redirect PC loads with every
-  resolution, only valid bits take the kill, and the forwarding selects of the issuing bundle use
-  the predicate outcome alone (a killed E1 also kills that bundle).
+  fan-out: the redirect valid bit, the two E1 and two E2 valid bits (through the issue kill) and
+  the scoreboard's E2 port valids. Conditional branches are shorter: their taken and
+  fall-through PCs are compared with the prediction from registers in parallel with the
+  condition. Keeping the kill away from the record and mask registers is what holds this path:
+  records and masks load unconditionally, the redirect PC loads with every resolution, only
+  valid bits take the kill, and the forwarding selects of the issuing bundle use the predicate
+  outcome alone (a killed E1 also kills that bundle).
 * Predicate path: flag overlays from registers (index compares and zero detect in parallel),
   the branch file's evaluator, then the predicated-off signal into a few write-enable flops, the
   scoreboard port valids and the registered ``e1_pred_off_i`` of the LSU and the MAC unit; BRF
@@ -671,6 +671,15 @@ mispredict redirect PC register                                800 ps          \
 (``\-``: not in the reported worst paths of that run, so above the last one listed.) Placement
 and wires will take part of these margins; the E1 ALU path is the one to watch.
 
+``od_core_ex`` alone with the ports' budget of the block boundary (``make synth-unit
+UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``, after synthesis, 2026-12-20; 750 ps outside the
+unit on each port, so 950 ps for a path from an input to an output): worst setup slack +495.6 ps,
+the slot-0 predicate outcome ``pe_true_i`` (the BRF condition) through the mispredict into
+``e1_kill_o[1]``; input to register +949.0 ps (``stall_e2_i`` into the E1/E2 record), register to
+output +643.1 ps (the D/E1 register through the branch resolution into ``e1_kill_o[1]``),
+register to register +1,270.7 ps; 24,350 cells, 2,680 port bits. No path from a port passes the
+forwarding multiplexers. No layout (``make pnr``) of this RTL has run.
+
 Assertions
 ----------
 
@@ -696,7 +705,7 @@ armed loop, an undo only in the cycle after its edge, a one-hot loop-buffer cand
 second-line hits only for a fired pair lookup, the loop-buffer debug read answered in the next
 cycle, a pair's second line the next line) and ``od_core_exec`` the unit requests (the LSU
 request from slot 0 of E1, MAC and FPU requests from slot 1 and never together, the MAC's E2
-result with slot 1 of E2).
+result with slot 1 of E2, ``od_core_ex``'s W forwarding registers equal to the W record).
 
 od_core ports
 -------------
