@@ -2,8 +2,8 @@ Common cells
 ============
 
 ``rtl/common`` holds the technology wrappers and the small shared cells of the core complex:
-synchronizers, the reset synchronizer, the handshake clock-domain crossing, the FIFO, the two
-arbiters, the leading-zero count, the carry-save reduction tree, the iteration sequencer, the
+synchronizers, the reset synchronizer, the combined reset, the handshake clock-domain crossing,
+the reset-domain handshake, the FIFO, the two arbiters, the leading-zero count, the carry-save reduction tree, the iteration sequencer, the
 clock gate and the two RAM wrappers. Every clock or reset
 crossing, every RAM and every clock gate of the design goes through these cells, so the technology
 mapping and the crossing rules live in one place. ``rtl/common/common.f`` lists the files in
@@ -118,6 +118,175 @@ side alone can lose or repeat a word, so the top level resets both sides from on
 Assertions: source word held until taken; ``src_data_q`` stable while the crossing is busy;
 destination word held until taken; after a destination handshake ``dst_valid_o`` drops (each word
 is delivered once).
+
+Combined reset: od_rst_both
+---------------------------
+
+=====================  =====================================================================
+port                   meaning
+=====================  =====================================================================
+``clk_i``              clock of the flops that the combined reset serves
+``rst_a_ni``           first reset, released in ``clk_i`` (an ``od_rst_sync`` output)
+``rst_b_ni``           second reset, released in ``clk_i`` (an ``od_rst_sync`` output)
+``test_mode_i``        scan test: ``rst_no`` is ``rst_a_ni | rst_b_ni`` directly
+``rst_no``             reset asserted only while both inputs are asserted
+=====================  =====================================================================
+
+Parameter: ``Stages`` (at least 2, default 2). The reset of state that survives either reset
+alone and is cleared only when both are asserted (power-on, or both sides reset together): the
+debug configuration and the tags and synchronizers of the reset-domain handshakes. The OR of
+two active-low resets is not glitch-free: when one input is released (at a clock edge) just as
+the other asserts (at any time), the OR falls for the overlap only, a pulse as short as the
+overlap, shorter than a flop's minimum reset pulse, which ends with a release at no controlled
+time. The cell therefore samples the request ``rst_a_ni | rst_b_ni`` with a chain of ``Stages``
+flops of ``clk_i`` (``sync_q``, no reset: they are the reset) and drives ``rst_no`` from the
+last flop:
+
+* ``rst_no`` falls on the ``Stages``-th rising edge after both inputs are low, plus up to one
+  edge of sampling uncertainty in silicon (an input asserts asynchronously, so the first stage
+  may go metastable and the second resolves it); it rises on exactly the ``Stages``-th rising
+  edge after either input rises (the inputs are released at clock edges).
+* ``rst_no`` changes only at rising clock edges, as a flop output, so its assertion and release
+  meet recovery and removal timing like the output of ``od_rst_sync``, and every assertion lasts
+  at least one cycle. An overlap of the two input resets shorter than a cycle asserts it for
+  whole cycles or not at all.
+* It needs the clock: the output is defined ``Stages`` edges after the clock starts, so the two
+  inputs must be asserted together for at least ``Stages + 1`` cycles of a running clock at
+  power-on (the releases of ``od_rst_sync`` need the clock too). No other cell relies on an
+  initial value of the chain.
+
+In test mode a 2:1 mux passes ``rst_a_ni | rst_b_ni`` so the tester controls the reset. The SDC
+marks the first stage (``sync_q[0]``) as asynchronous, like an ``od_sync`` input.
+
+Assertions: ``rst_no`` equals the request of ``Stages`` edges earlier once ``Stages`` edges
+have passed (a counter from the start of simulation enables the check); in test mode ``rst_no``
+equals the request.
+
+Reset-domain handshake: od_rdc_handshake
+----------------------------------------
+
+=================================  =========================================================
+port                               meaning
+=================================  =========================================================
+``clk_i``                          the clock of both sides
+``rst_src_ni``                     requester reset
+``rst_dst_ni``                     responder reset
+``rst_both_ni``                    reset asserted only while both are (``od_rst_both``)
+``src_idle_o``                     register: a request may be started
+``src_start_i``                    start a request with ``src_req_i`` (only with
+                                   ``src_idle_o``)
+``src_req_i[ReqW]``                the request word
+``src_busy_o``                     register: the request is presented
+``src_end_o``                      the request ends in this cycle
+``src_ok_o``                       with ``src_end_o``: answered (``src_rsp_o``), else the
+                                   responder is or was reset
+``src_rsp_o[RspW]``                the answer
+``src_dst_live_o``                 the responder is out of reset (synchronized)
+``dst_src_live_i``                 0: the requester is in reset, as a synchronizer of the
+                                   user's shows it in ``clk_i`` (changes at clock edges)
+``dst_ready_i``                    the responder can take a request in this cycle
+``dst_take_o``                     the responder takes the request in this cycle
+``dst_req_o[ReqW]``                the request word (held while presented)
+``dst_busy_o``                     register: a taken request is being answered
+``dst_done_i``                     the responder answers with ``dst_rsp_i`` (only with
+                                   ``dst_busy_o``)
+``dst_rsp_i[RspW]``                the answer
+=================================  =========================================================
+
+Parameters: ``ReqW`` and ``RspW`` (payload widths, at least 1), ``Stages`` (synchronizer
+flops, at least 2, default 2). One request at a time between two sides of one clock whose
+resets are independent: a requester reset by ``rst_src_ni`` (the debug reset released in the
+core clock) and a responder reset by ``rst_dst_ni`` (the core reset). Each side may be reset at
+any time while the other runs, and neither reset may change a flop of the other side between
+clock edges. Users: the debug unit's operations (``od_dbg_exec`` to ``od_dbg_access``,
+doc/debug.rst, Resets) and the trace window's APB accesses (``od_trace_apb`` to
+``od_trace_regs``, doc/trace.rst, Registers).
+
+Protocol. The requester presents a level start (``src_busy_o``) and a tag that alternates per
+request; both reach the responder through a two-bit ``od_sync`` (``u_sync_req``, reset by
+``rst_both_ni``). The responder holds its answer in a register with a done flag and the tag of
+the request it answers; the done flag, that tag and the responder's out-of-reset flag reach the
+requester through a three-bit ``od_sync`` (``u_sync_rsp``, reset by ``rst_src_ni``, the live
+flag resetting to 1, so that right after a requester reset the responder is not taken for one in
+reset). Only these five bits are synchronized; the request word and the answer are registers
+that hold their values while the other side reads them.
+
+* Requester. ``src_start_i`` loads the request register and sets the busy flop; from the next
+  cycle the request is presented. It ends (``src_end_o``) in the first cycle in which the
+  synchronized done flag shows the request's tag (``src_ok_o`` = 1, ``src_rsp_o`` is the
+  answer) or the synchronized live flag is low (``src_ok_o`` = 0); the busy flop falls at the
+  end of that cycle. One cycle later (the end flop) the tag toggles; ``src_idle_o`` is set from
+  the cycle after that, so the tag of the next request is set at least one cycle before its
+  start rises and held while it is up.
+* Responder. ``dst_take_o`` is set when the responder has been out of reset for a cycle (its
+  live flop), the synchronized start was low at some cycle since its reset (its armed flop),
+  the synchronized start is set, the synchronized tag equals that of the cycle before,
+  ``dst_src_live_i`` and ``dst_ready_i`` are set, no request is being answered
+  (``dst_busy_o``) and no answer is held with the synchronized tag. The take clears the done
+  flag and records the tag; ``dst_busy_o`` is set from the next cycle. ``dst_done_i`` loads the
+  answer register, clears ``dst_busy_o`` and sets the done flag with the recorded tag, unless
+  ``dst_src_live_i`` is low or was low since the take (the request outlived a requester reset:
+  its answer is dropped and no done flag is set). ``dst_src_live_i`` low clears the done flag at
+  clock edges.
+
+Latency: the responder can take a request two cycles after its start is presented; the
+requester ends two cycles after the done flag is set; the tag cycle follows the end. Each
+synchronized bit may arrive one cycle later in silicon (sampling uncertainty). In the debug unit
+an operation therefore costs its own cycles plus four (doc/debug.rst, Accesses and latency).
+
+Ordering (why no reset loses or corrupts a word, and why the bits may skew):
+
+* Gray order of start and tag. The two bits of ``u_sync_req`` are synchronized independently,
+  so either may arrive one cycle after the other. The tag changes only with the start low, one
+  cycle after it fell and at least one cycle before it rises; a requester reset changes only the
+  start (it falls). The responder takes only with a tag that has been the same for a cycle, so
+  whichever way each bit resolves, it never sees a start with the tag of another request: a
+  request is never taken twice (after a responder reset, when no answer is held, an old tag
+  would be taken as new) and never with a wrong tag. The done flag and its tag change together
+  only when the flag rises; the requester waits for one tag value, so a skew there delays the
+  end by a cycle and never makes one.
+* Requester reset. It clears the busy, end and idle flops at any time, so the start falls. The
+  request register has no reset and loads only with ``src_start_i`` and the idle flop, which is
+  low while a request is presented and is held low by the reset: no requester reset can change
+  the word while the responder may still see the start (two or three cycles after the reset)
+  and take it. A request taken in that window is performed whole with the word that was
+  started; its answer is dropped. The tag register is reset only by ``rst_both_ni`` and toggles
+  only from the end flop, which the reset can only clear, so a requester reset never changes the
+  tag between edges. The responder sees the requester reset only through ``dst_src_live_i`` (a
+  synchronizer output): no take, the done flag cleared, at clock edges.
+* Responder reset. It clears the live, armed, busy and done flops at any time; while it asserts,
+  those flops fall at slightly different times, so ``dst_take_o`` (and any decode of the
+  responder's state) can pulse for a moment. The answer register has no reset and loads only
+  with the busy flop and ``dst_done_i``; the busy flop is low whenever an answer is held (it
+  falls as the answer is loaded) and a reset can only clear it, so no responder reset can load
+  the answer register while a done flag that shows it may be in the synchronizer. A load at the
+  very edge at which the reset asserts may be corrupt; its done flag, set at that edge, is
+  cleared by the same reset before the next edge samples it, so the requester never sees it. A
+  done flag set at least a cycle before the reset may be caught by the synchronizer before the
+  reset clears it: the requester then ends with the answer, which is whole. The tag of the done
+  flag is reset only by ``rst_both_ni`` and loads only with the busy flop, so a responder reset
+  changes only the flag, never the tag of a flag that is set. After the reset the armed flop
+  waits until the synchronized start has been low, so a request presented across the reset is
+  not taken again; the requester sees the synchronized live flag low within two or three cycles
+  and ends with ``src_ok_o`` = 0 (its user answers ERR_RESET or PSLVERR), and the live flop stays
+  low in the first cycle after the release, so a reset shorter than the synchronizer is never
+  missed.
+* Users. ``dst_take_o`` may pulse while the responder reset asserts; the user loads from it only
+  flops that the same reset holds and registers that nothing reads before the next take loads
+  them again. ``src_start_i`` may pulse while the requester reset asserts; the cell ignores it
+  (idle flop low). No enable of a cell register combines flops of the two resets: the requester's
+  registers are enabled from requester flops, the responder's from responder flops and
+  synchronizer outputs, and the tag registers from one flop each.
+* Both resets. The tag registers and both synchronizers are reset by ``rst_both_ni``, which
+  asserts and releases at clock edges (``od_rst_both``) while both sides are held.
+
+Assertions (concurrent, in the cell; the same expressions are proved by SymbiYosys,
+``dv/formal/common/od_rdc_handshake.sby``): the tag never changes while the start is up or at
+the edge at which it rises; the request word is stable while the start is presented; a take
+only with a settled tag and not while busy or with the held answer's tag; the answer register
+and the done flag's tag stable while no request is being answered; at most one answer per take;
+an end with an answer only for a request whose answer the responder gave after taking it, with
+that answer.
 
 FIFO: od_fifo
 -------------
@@ -577,7 +746,8 @@ Depth 1 to 5 in both modes (no overflow or underflow, count equal to a reference
 word leaves in order with its value, fall-through word equals the input, output held until taken)
 and both arbiters for N from 1 to 8 (one-hot grant, grant implies request, work conservation,
 index, fixed priority, and for round robin at most N-1 accepted grants to others while a request
-waits). ``od_rst_sync`` and ``od_cdc_handshake`` are proved too (doc/verification.rst, Formal).
+waits). ``od_rst_sync``, ``od_cdc_handshake``, ``od_rst_both`` and ``od_rdc_handshake`` are proved
+too (doc/verification.rst, Formal).
 The property modules hold each property once as an expression and assert it as an
 immediate assertion under ``FORMAL`` and as concurrent SVA otherwise.
 

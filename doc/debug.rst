@@ -33,9 +33,9 @@ Structure and clock domains
    debug clock (dbg_clk_i)         |  core clock (clk_i)
                                    |
    APB --> od_dbg_apb -- request --|-> cdc --> od_dbg_exec --- op ---> od_dbg_access
-           register map            |           (debug reset)  od_sync  (core reset, synchronized
+           register map            |           (debug reset)  u_op_hs  (core reset, synchronized
            local registers         |           CTRL, BP, WP   <- done   debug reset): GPR, FPR,
-               ^  <---- response --|-- cdc <--      |          od_sync  CSR, DPC, TCM, BIU, LB
+               ^  <---- response --|-- cdc <--      |          u_op_hs  CSR, DPC, TCM, BIU, LB
                |  <---- status ----|-- od_sync <- status
                                    |                v
                                    |           od_dbg_run (core reset, synchronized debug reset):
@@ -72,7 +72,8 @@ reset                  source, clock    resets
 ``dbg_rst_ni``         debug pin,       ``od_dbg_apb``, the debug-side ends of both crossings,
                        ``dbg_clk_i``    the status synchronizer
 ``dbg_core_rst_ni``    debug pin,       the core-side ends of both crossings, ``od_dbg_exec``
-                       ``clk_i``        (the reset flag), the reset-domain synchronizer; the
+                       ``clk_i``        (the reset flag), the requester side of the operation
+                                        handshake, the reset-domain synchronizer; the
                                         configuration, ``od_dbg_run`` and ``od_dbg_access``
                                         through ``u_sync_dbg_live`` (below)
 ``rst_ni``             core pin,        the core, ``od_dbg_run``, ``od_dbg_access``
@@ -98,9 +99,13 @@ then drops, so the core resumes at the EBREAK and traps on it; and the boot flag
 ``od_dbg_run`` is set only after ``CTRL.HALT_ON_RESET`` is clear, so a debug reset never raises
 the halt request. Both leave that state three and four cycles after the release of the debug
 reset, long before the first request after a debug reset can arrive (the debug side is
-released later, in the slower clock). They are reset asynchronously only while both resets
-are asserted, when the core is in reset too (``u_sync_dbg_live`` is reset by the OR of the two
-resets); ``od_dbg_run`` is also reset by the core reset. The synchronized flag also leaves the
+released later, in the slower clock). They are reset only while both resets are asserted, when
+the core is in reset too: ``u_sync_dbg_live``, the run control's copy of it and the
+configuration are reset by the combined reset ``u_rst_both`` (``od_rst_both``, doc/common.rst:
+asserted on the second core clock edge after both ``rst_ni`` and ``dbg_rst_ni`` are low,
+released on the second edge after either is released, changing only at clock edges, so a release
+of one reset as the other asserts gives no short pulse); ``od_dbg_run`` is also reset by the core
+reset. The synchronized flag also leaves the
 unit as ``dbg_live_o`` for the trace window's register block (doc/trace.rst), so one crossing of
 the debug reset into the core clock serves both.
 
@@ -112,10 +117,22 @@ take their usual cycles), so every receiver sees a whole transaction. Its result
 done flag is cleared while the synchronized debug reset shows, and an operation still running
 after that (a BIU response that waits) ends without setting it. The last accepted run command
 reaches ``od_dbg_run`` before the run control is cleared, so it never outlives the clear.
-``od_dbg_exec`` presents its operations through the reset-domain synchronizer ``u_sync_op``
-(below), and a debug reset changes only the start of the operation there (the operation tag is
-reset only with both resets and changes only while no operation is presented), so the access
-port never takes an operation half presented.
+``od_dbg_exec`` presents its operations through the operation handshake ``u_op_hs``
+(``od_rdc_handshake``, doc/common.rst, below), and a debug reset changes only the start of the
+operation there (the operation word is held in a register that a debug reset cannot load while
+it is presented, and the operation tag is reset only with both resets and changes only while no
+operation is presented), so the access port never takes an operation half presented or with a
+word that was not started.
+
+A configuration write (``CTRL``, a breakpoint or watchpoint register) is decided in the cycle in
+which ``od_dbg_exec`` decides the request and performed at the end of the next cycle, from
+registers: a write-enable flop that the debug reset clears and a copy of the write's offset and
+data loaded when the request is decided. A debug reset therefore cancels a decided write or lets
+it complete, and never writes a word into the configuration that no request wrote; the
+configuration is cleared two to three cycles later in either case (above). The request's
+response enters the response crossing in the same cycle as the write, so the write is
+performed before the APB transfer completes; the latencies of "Accesses and latency" are
+unchanged.
 
 Both ends of each crossing are reset by the same source (the debug reset), as the handshake
 crossing requires, so no reset ever loses or repeats a crossing word. A core reset does not
@@ -176,42 +193,50 @@ takes effect only when that command succeeds (``ERR_NONE``), so that a refused w
 nothing in any state; alone, it takes effect when it is decided.
 
 Reset-domain crossing inside the core clock domain: ``od_dbg_exec`` (debug reset) must not
-sample signals that a core reset changes asynchronously. The core-live flag (a register reset
-by ``rst_ni`` alone), ``halted_i``, the halt request and the done flag and tag of
-``od_dbg_access`` reach it through a two-flop ``od_sync`` reset by ``dbg_core_rst_ni``. The
-result of an operation (error code and read data) is a register without reset that holds its
-value while the done flag is seen; it is only read with the synchronized done flag. A core
-reset clears the done flag of ``od_dbg_access`` while a done flag set just before it may still
-be in the synchronizer; the tag of the done flag is reset only with both resets, so a core
-reset changes only the flag, and a held flag is never seen with another tag. The result must
-not change until ``od_dbg_exec`` has used it:
-``od_dbg_access`` loads the result registers only when it accepts an operation or completes
-one, and after each reset it accepts an operation only once ``op_start`` has been low, that is
-once ``od_dbg_exec`` has finished with the operation it presented before the reset (with the
-result whose done flag crossed before the reset, or with ``ERR_RESET``). An operation is
-therefore never performed again after a reset, and a read across a core reset returns its data
-or ``ERR_RESET``. In the other direction ``od_dbg_access`` (core reset, and the debug reset at
-clock edges) takes the start and the tag of the operation from ``od_dbg_exec`` through a second
-two-flop ``od_sync``, ``u_sync_op``, reset only while both resets are asserted; the operation
-word is a register of ``od_dbg_exec`` loaded at the start and held while it is presented, so it
-is stable when the synchronized start is seen. The two bits of ``u_sync_op`` are synchronized
-independently, and either may reach the access port one cycle after the other. The start and the
-tag therefore change in Gray order, never at the same clock edge: ``od_dbg_exec`` sets the tag of
-the next operation one cycle after the start of the last one has fallen, at least one cycle
-before it raises the next start, and holds it while the start is up; ``od_dbg_access`` takes an
-operation only when the synchronized start is set and the synchronized tag has been the same
-for at least one cycle. Whichever way each bit resolves, the access port never sees a start with
-the tag of the operation before, so no operation is taken twice (after a reset, when no result
-is held, an old tag would be taken as a new operation) or with another operation's tag. When
-neither bit is taken late, the access port accepts an operation two cycles after its start (the
-figures of "Accesses and latency"); a tag taken a cycle late delays the acceptance by that
-cycle, within the sampling uncertainty given there. The done flag and its tag
-reach ``od_dbg_exec`` the other way, changing together when the flag rises; the executor waits
-for one tag value, which both show only from that edge on, so a skew delays the result by a
-cycle and never makes one. ``od_dbg_run`` samples the configuration, which
-changes at clock edges only (above). The core-live flag
-resets to 1 in the synchronizer: right after a debug reset no request can be pending, and the
-core is not taken for one in reset.
+sample signals that a core reset changes asynchronously, and ``od_dbg_access`` (core reset)
+must not sample signals that a debug reset changes asynchronously. ``halted_i`` and the halt
+request reach ``od_dbg_exec`` through a two-flop ``od_sync`` reset by ``dbg_core_rst_ni``
+(``u_sync_rdc``). The operations pass the common reset-domain handshake ``u_op_hs``
+(``od_rdc_handshake``, doc/common.rst, Reset-domain handshake): ``od_dbg_exec`` is its
+requester (``dbg_core_rst_ni``), ``od_dbg_access`` its responder (``rst_ni``), its tag registers
+and synchronizers are reset by ``u_rst_both``, and ``dbg_live`` is its view of the requester
+reset. The cell's ordering argument is the one this unit relies on:
+
+* The operation word is the cell's request register, loaded when ``od_dbg_exec`` starts the
+  operation and never while it is presented, so it is stable when the synchronized start is
+  seen, also across a debug reset. The start and the tag cross in Gray order: the tag of the next
+  operation is set one cycle after the start of the last one has fallen, at least one cycle
+  before the next start rises, and held while the start is up; ``od_dbg_access`` accepts an
+  operation (the cell's take) only with the synchronized start set and a synchronized tag that
+  has been the same for at least one cycle. Whichever way each bit of the synchronizer resolves,
+  the access port never sees a start with the tag of the operation before, so no operation is
+  taken twice (after a reset, when no result is held, an old tag would be taken as a new
+  operation) or with another operation's tag. When neither bit is taken late, the access port
+  accepts an operation two cycles after its start (the figures of "Accesses and latency"); a tag
+  taken a cycle late delays the acceptance by that cycle, within the sampling uncertainty given
+  there.
+* The result of an operation (error code and read data) is the cell's answer register: no
+  reset, loaded only in the cycle in which ``od_dbg_access`` completes an operation that it
+  accepted (the cell's busy flop, which a core reset can only clear), and read by
+  ``od_dbg_exec`` only with the synchronized done flag of its operation's tag. A core reset
+  clears the done flag, while a done flag set at least a cycle before may still be in the
+  synchronizer; the tag of the done flag is reset only with both resets, so a core reset changes
+  only the flag, a held flag is never seen with another tag, and the answer it shows is whole. A
+  result that ``od_dbg_access`` decides when it accepts the operation (a refused access, CAUSE,
+  a DPC read, IC_SEL, IC_INFO) is kept in its own register and handed to the cell in the next
+  cycle, the cycle in which the operation completes, so the done flag rises at the same edge as
+  before.
+* After each core reset the access port accepts an operation only once the synchronized start
+  has been low, that is once ``od_dbg_exec`` has finished with the operation it presented before
+  the reset (with the result whose done flag crossed before the reset, or with ``ERR_RESET``). An
+  operation is therefore never performed again after a reset, and a read across a core reset
+  returns its data or ``ERR_RESET``. The done flag and its tag reach ``od_dbg_exec`` changing
+  together when the flag rises; the executor waits for one tag value, which both show only from
+  that edge on, so a skew delays the result by a cycle and never makes one.
+* The core-live flag of the cell (a flop reset by ``rst_ni`` alone, low in the first cycle after
+  the release) reaches ``od_dbg_exec`` through the cell's synchronizer, which resets it to 1:
+  right after a debug reset no request can be pending, and the core is not taken for one in
+  reset. ``od_dbg_run`` samples the configuration, which changes at clock edges only (above).
 
 Register map
 ------------
@@ -346,7 +371,7 @@ A local register completes in the second cycle of its access phase (one wait sta
 PRDATA from registers). A core access: first access cycle, decode; second, the request enters
 the crossing; ``SyncStages`` (2) core cycles later it is visible to ``od_dbg_exec``, which
 decides it in the next cycle; a debug register of ``od_dbg_exec`` answers in the cycle after
-that; an operation adds two cycles for the synchronized start (``u_sync_op``), its own cycles
+that; an operation adds two cycles for the synchronized start (``u_op_hs``), its own cycles
 in ``od_dbg_access`` and two for the synchronized done flag; the response crosses in ``SyncStages`` debug cycles, the APB side takes it in the next
 cycle and completes in the one after. Measured in the unit testbench (debug 10 ns, core
 2.502 ns, phase drifting), access phase including the completing cycle; these are the unit
@@ -627,8 +652,11 @@ the other pipeline modules gain only the ports named below.
    ``u_dbg.u_rsp_cdc`` need the crossing max delay of the common-cells page; the ``sync_q[0]``
    inputs of both crossings and of the status synchronizer ``u_dbg.u_status_sync`` are
    asynchronous, and so are those of the reset-domain synchronizers
-   ``u_dbg.u_core.u_sync_rdc``, ``u_dbg.u_core.u_sync_op`` and ``u_dbg.u_core.u_sync_dbg_live``
-   (same clock, reset-domain crossings only);
+   ``u_dbg.u_core.u_sync_rdc``, ``u_dbg.u_core.u_op_hs.u_sync_req``,
+   ``u_dbg.u_core.u_op_hs.u_sync_rsp`` and ``u_dbg.u_core.u_sync_dbg_live`` (same clock,
+   reset-domain crossings only), and the first stage of the combined reset
+   ``u_dbg.u_core.u_rst_both`` (its input is formed from two resets that assert
+   asynchronously);
    ``u_rst_sync_dbg_core`` is a reset synchronizer like the other two.
 
 Timing of the integration at 2.5 ns: the halted register, the boot flag and the resume redirect
@@ -665,18 +693,19 @@ Assertions
 ``od_dbg_apb``: the APB access phase held until PREADY, PREADY only in an access phase and for
 one cycle, the crossing request held until taken, a response only for the request in flight.
 ``od_dbg_exec``: the response crossing free when a response is presented, the request held
-while it is executed, the operation stable while presented, the operation tag never changed at
-an edge at which the start rises or falls or while it is up, no configuration write while the
-synchronized debug reset holds the configuration. ``od_dbg_run``: at most one command
-per cycle, STEP only to a halted core, no issue while a halt is requested or the core is halted,
-a halt only after a request, no commit while halted. ``od_dbg_access``: TCM and BIU requests
-held until granted, at most one core port used per cycle, TCM read data and the loop-buffer
-response in the cycle after the request, register ports used only while halted, no operation
-accepted in the cycle its synchronized tag changed, no operation accepted and no done flag set
-while the synchronized debug reset shows, no done flag from an operation that outlived it.
-``od_dbg_core``: the core leaves the halted state in the cycle after the release; the
-synchronized debug reset clears the halt request, ``EBREAK_HALT`` and the issue block. The
-crossing and synchronizer cells carry their own.
+while it is executed, an operation started only when the handshake is idle, no configuration
+write while the synchronized debug reset holds the configuration. ``od_dbg_run``: at most one
+command per cycle, STEP only to a halted core, no issue while a halt is requested or the core is
+halted, a halt only after a request, no commit while halted. ``od_dbg_access``: TCM and BIU
+requests held until granted, at most one core port used per cycle, TCM read data and the
+loop-buffer response in the cycle after the request, register ports used only while halted, an
+operation completed only while one is accepted, no operation accepted while the synchronized
+debug reset shows. ``od_dbg_core``: the core leaves the halted state in the cycle after the
+release; the synchronized debug reset clears the halt request, ``EBREAK_HALT`` and the issue
+block. The crossing, handshake, reset and synchronizer cells carry their own (the operation tag
+never changed while the start is up or as it rises, the operation word stable while presented,
+no acceptance with an unsettled tag, no done flag while the synchronized debug reset shows or
+from an operation that outlived it: doc/common.rst, Reset-domain handshake).
 
 Verification
 ------------

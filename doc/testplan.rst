@@ -1413,15 +1413,15 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_reset_tcm_wr, dbg_reset_axi_rd
      - N S
      - \-
-   * - Synchronizer skew at the first operation after a reset: one bit of ``u_sync_op``
-       (operation start and tag) reaches ``od_dbg_access`` one core cycle after the other, in
+   * - Synchronizer skew at the first operation after a reset: one bit of
+       ``u_op_hs.u_sync_req`` (operation start and tag) reaches ``od_dbg_access`` one core cycle after the other, in
        both directions (bench hook ``dv/tb/od_tb_skew.svh``, ``+sync_skew``; off in every other
        test); after power-on, a core reset, a debug reset and both resets the first operation
        is performed exactly once with its own answer: a MEM_DATA word write without PSLVERR,
        one debug write granted at the X DTCM arbiter, the word read back; after a core reset
        with HALT_ON_RESET a STEP without PSLVERR, one step command at ``od_dbg_run``, one
        instruction retired (the boot instruction), CAUSE STEP and its next PC as DPC. The same
-       for ``u_sync_apb`` of the trace window (request and tag) and the first TRRDATA read:
+       for ``u_apb_hs.u_sync_req`` of the trace window (request and tag) and the first TRRDATA read:
        no PSLVERR, TRRADDR advanced by 4 once, the word read again from the same offset is the
        one returned. Each case fails when the hook did not take effect (doc/common.rst,
        od_sync; doc/debug.rst, Resets; doc/trace.rst, Registers)

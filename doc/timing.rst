@@ -1419,14 +1419,17 @@ debug clock). The exceptions, each with its reason in the file:
        resolve (that stage-to-stage path stays timed); each bit is a toggle or a level held for
        many cycles, so no skew between bits matters
    * - into the first flop of ``u_dbg.u_core.u_sync_rdc``, ``u_dbg.u_core.u_sync_dbg_live``,
-       ``u_dbg.u_core.u_sync_op``, ``u_trace.u_apb.u_sync_rdc`` and ``u_trace.u_regs.u_sync_apb``
-       (core clock on both sides)
+       ``u_sync_req`` and ``u_sync_rsp`` of the reset-domain handshakes ``u_dbg.u_core.u_op_hs``
+       and ``u_trace.u_apb_hs``, and of the combined resets ``u_dbg.u_core.u_rst_both`` and
+       ``u_trace.u_rst_both`` (core clock on both sides)
      - false path
-     - reset-domain crossings: the sources of the two ``u_sync_rdc`` are kept under the core reset
-       and read under the debug reset, so an asynchronous core reset changes them at any time
-       while the debug side runs; the source of ``u_sync_dbg_live`` (whose output serves the debug
-       unit and the trace window's register block) is cleared by the debug reset, and the request of ``u_sync_op`` and ``u_sync_apb`` is dropped by it, at any
-       time while the core runs
+     - reset-domain crossings: the sources of ``u_sync_rdc`` and of each ``u_sync_rsp`` are kept
+       under the core reset and read under the debug reset, so an asynchronous core reset changes
+       them at any time while the debug side runs; the source of ``u_sync_dbg_live`` (whose
+       output serves the debug unit and the trace window's register block) is cleared by the
+       debug reset, and the request of each ``u_sync_req`` is dropped by it, at any time while
+       the core runs; the input of a combined reset falls when the second of its two resets
+       asserts, at any time
    * - from the ``src_data_q`` registers (and the request toggle) of ``u_dbg.u_req_cdc`` and
        ``u_trace.u_apb.u_cdc_req`` to the core clock, and of ``u_dbg.u_rsp_cdc`` and
        ``u_trace.u_apb.u_cdc_rsp`` to the debug clock

@@ -471,11 +471,11 @@ Pipeline
    cycle into the word FIFO; pads on flush.
 5. ``od_trace_sink``: the word FIFO, the RAM (``od_ram_1p``, ``Cfg.trace_ram_bytes / 8`` words
    of 64 bits), the write pointer and flags, and the port.
-6. ``od_trace_regs``: the registers, the core-local port and the APB accesses' answer state,
-   with the reset-domain synchronizer of the bridge's request (the debug reset comes
-   synchronized from the debug unit, below); ``od_trace_apb``: the APB bridge, the slave in the
-   debug clock domain with two ``od_cdc_handshake`` and its core side with the reset-domain
-   synchronizer of the register block's answer (below).
+6. ``od_trace_regs``: the registers, the core-local port and the APB accesses' decode and
+   answer data; ``od_trace_apb``: the APB bridge, the slave in the debug clock domain with two
+   ``od_cdc_handshake`` and its core side; between them the reset-domain handshake ``u_apb_hs``
+   (``od_rdc_handshake``) with its combined reset ``u_rst_both`` (``od_rst_both``; the debug
+   reset comes synchronized from the debug unit, below).
 
 Registers
 ---------
@@ -487,39 +487,41 @@ fault (core) or PSLVERR (APB). Reset values in the table; bits not listed read 0
 
 The encoder and its registers are reset with the core (``rst_ni``); the APB side of the window
 (``od_trace_apb``) is reset by the debug reset only and answers every access across a core reset,
-as the debug unit does for its own (doc/debug.rst, Resets). It presents an access to the register
-block with a tag that alternates per access; the block holds its answer with a done flag and
-that tag, which reach the APB side, together with the block's out-of-reset flag, through a
-two-flop ``od_sync`` reset by the debug reset. An access made while the core is in reset, and one
-in progress when the core reset asserts that the block has not answered, end with PSLVERR and
-PRDATA 0; the window works again once the reset is released. After a core reset the register
-block takes an access only once the request has been low, so an access presented across the
-reset is not taken again.
+as the debug unit does for its own (doc/debug.rst, Resets). Its core side presents each access to
+the register block through the common reset-domain handshake ``u_apb_hs`` (``od_rdc_handshake``,
+doc/common.rst, Reset-domain handshake): ``od_trace_apb`` is the requester (debug reset
+released in the core clock), ``od_trace_regs`` the responder (core reset); the handshake's tag
+registers and synchronizers are reset by ``u_rst_both`` (``od_rst_both``: asserted at clock edges
+only while both resets are asserted). The access word is the handshake's request register,
+loaded when the bridge starts the access; the answer (data and error) is its answer register,
+with a done flag and the access's tag that reach the bridge, together with the block's
+out-of-reset flag, through the handshake's two-flop synchronizer reset by the debug reset. An
+access made while the core is in reset, and one in progress when the core reset asserts that the
+block has not answered, end with PSLVERR and PRDATA 0; the window works again once the reset is
+released. After a core reset the register block takes an access only once the request has been
+low, so an access presented across the reset is not taken again.
 
 The registers and the outputs of the encoder that the core and the sink sample (the fields,
 the flush and write-pointer strobes, the RAM read) are under the core reset, so a debug reset
-alone must not change them between clock edges. The register block therefore takes the
-request and its tag from ``od_trace_apb`` through a two-flop ``od_sync`` (``u_sync_apb``) and
-sees the debug reset only as the debug unit's synchronizer gives it
-(``u_dbg.u_core.u_sync_dbg_live``, input ``dbg_live_i`` of ``od_trace``), so both blocks see a
-debug reset in the same cycle; the
-synchronizer of the request is reset only while both resets are asserted. While the
-synchronized debug reset shows the block takes no access and clears its done flag, at clock
-edges. The tag of ``od_trace_apb`` is reset only with both resets and never changes at a debug
-reset, so a debug reset changes only the request (it falls) and the block never takes an access
-half presented. An access taken before the synchronized debug reset completes with all its
-register writes; its answer is dropped. The two bits of ``u_sync_apb`` are synchronized
-independently, and either may reach the block one cycle after the other, so the request and
-the tag change in Gray order, never at the same clock edge: ``od_trace_apb`` sets the tag of the
-next access one cycle after the request of the last one has fallen, at least one cycle before
-it raises the next request, and holds it while the request is up; the register block takes an
-access only when the synchronized request is set and the synchronized tag has been the same for
-at least one cycle. Whichever way each bit resolves, an access is therefore never taken twice
-(a ``TRRDATA`` read advances ``TRRADDR`` once) or with the tag of another access; a tag taken a
-cycle late delays the access by that cycle. In the other direction the done flag and its tag
-change together when the flag rises, and the bridge waits for one tag value, so a skew there
-delays the answer by a cycle and never makes one; the tag of the done flag is reset only with
-both resets, so a core reset clears only the flag.
+alone must not change them between clock edges. The register block therefore takes the request
+and its tag through the handshake's synchronizer and sees the debug reset only as the debug
+unit's synchronizer gives it (``u_dbg.u_core.u_sync_dbg_live``, input ``dbg_live_i`` of
+``od_trace``), so both blocks see a debug reset in the same cycle. While the synchronized debug
+reset shows the block takes no access and the done flag is cleared, at clock edges. The access
+word cannot be loaded while it is presented, and the tag is reset only with both resets and
+never changes at a debug reset, so a debug reset changes only the request (it falls) and the
+block never takes an access half presented or with a word that was not started. An access taken
+before the synchronized debug reset completes with all its register writes; its answer is
+dropped. The request and the tag change in Gray order, never at the same clock edge, and the
+block takes an access only when the synchronized request is set and the synchronized tag has
+been the same for at least one cycle; whichever way each bit resolves, an access is therefore
+never taken twice (a ``TRRDATA`` read advances ``TRRADDR`` once) or with the tag of another
+access, and a tag taken a cycle late delays the access by that cycle. In the other direction the
+done flag and its tag change together when the flag rises, and the bridge waits for one tag
+value, so a skew there delays the answer by a cycle and never makes one. The answer register
+loads only in the cycle that completes an access the block took, which a core reset cannot
+cause, and the tag of the done flag is reset only with both resets, so a core reset clears only
+the flag and an answer whose flag crossed before the reset is whole.
 
 =====  =========  ======  =======================================================  ==========
 x      name       access  fields                                                   reset
