@@ -158,9 +158,12 @@ last flop:
 In test mode a 2:1 mux passes ``rst_a_ni | rst_b_ni`` so the tester controls the reset. The SDC
 marks the first stage (``sync_q[0]``) as asynchronous, like an ``od_sync`` input.
 
-Assertions: ``rst_no`` equals the request of ``Stages`` edges earlier once ``Stages`` edges
-have passed (a counter from the start of simulation enables the check); in test mode ``rst_no``
-equals the request.
+Assertions: once the request has been low (high) at ``Stages + 1`` rising edges in a row,
+``rst_no`` is low (high), written over sampled repetitions so that no initial value of the chain
+is assumed; in test mode ``rst_no`` equals the request. The proof (``od_rst_both.sby``, Stages 2
+and 3, inputs changing between clock edges) shows the same two bounds from ``Stages`` edges in
+a row and the bypass; that ``rst_no`` changes only at clock edges is its structure (a flop
+output).
 
 Reset-domain handshake: od_rdc_handshake
 ----------------------------------------
@@ -212,14 +215,24 @@ reset). Only these five bits are synchronized; the request word and the answer a
 that hold their values while the other side reads them.
 
 * Requester. ``src_start_i`` loads the request register and sets the busy flop; from the next
-  cycle the request is presented. It ends (``src_end_o``) in the first cycle in which the
+  cycle the request is presented. The user starts a request only while ``src_dst_live_o`` is set
+  (asserted). ``src_idle_o`` is low for ``WaitN`` = 2 x ``Stages`` + 3 cycles after a requester
+  reset is released (7 for ``Stages`` = 2), so a done flag that the responder set for a request of
+  the same tag before it saw the requester reset has been cleared and has left the synchronizer
+  when the next request starts; in addition the requester takes a done flag only after it has
+  seen the synchronized done flag low during its request (the take clears it for at least a
+  cycle). It ends (``src_end_o``) in the first cycle in which the
   synchronized done flag shows the request's tag (``src_ok_o`` = 1, ``src_rsp_o`` is the
   answer) or the synchronized live flag is low (``src_ok_o`` = 0); the busy flop falls at the
   end of that cycle. One cycle later (the end flop) the tag toggles; ``src_idle_o`` is set from
   the cycle after that, so the tag of the next request is set at least one cycle before its
   start rises and held while it is up.
 * Responder. ``dst_take_o`` is set when the responder has been out of reset for a cycle (its
-  live flop), the synchronized start was low at some cycle since its reset (its armed flop),
+  live flop), the synchronized start was low at some cycle at least ``DstWaitN`` = 2 x
+  ``Stages`` + 1 cycles (5) after its reset was released (its armed flop: a start that the
+  requester raised before it saw the responder reset, and that it therefore ends without the
+  answer, has reached the responder by then and is never taken, while a start raised after the
+  requester saw the responder out of reset arrives later and is taken),
   the synchronized start is set, the synchronized tag equals that of the cycle before,
   ``dst_src_live_i`` and ``dst_ready_i`` are set, no request is being answered
   (``dst_busy_o``) and no answer is held with the synchronized tag. The take clears the done
@@ -230,7 +243,8 @@ that hold their values while the other side reads them.
   clock edges.
 
 Latency: the responder can take a request two cycles after its start is presented; the
-requester ends two cycles after the done flag is set; the tag cycle follows the end. Each
+requester ends two cycles after the done flag is set; the tag cycle follows the end; after a
+reset of the requester the first request waits ``WaitN`` cycles from the release. Each
 synchronized bit may arrive one cycle later in silicon (sampling uncertainty). In the debug unit
 an operation therefore costs its own cycles plus four (doc/debug.rst, Accesses and latency).
 
@@ -270,7 +284,9 @@ Ordering (why no reset loses or corrupts a word, and why the bits may skew):
   not taken again; the requester sees the synchronized live flag low within two or three cycles
   and ends with ``src_ok_o`` = 0 (its user answers ERR_RESET or PSLVERR), and the live flop stays
   low in the first cycle after the release, so a reset shorter than the synchronizer is never
-  missed.
+  missed. A request that the requester started in the cycles in which the responder reset
+  asserted (before its synchronized live flag fell) ends without the answer and is never taken
+  after the reset (the armed flop waits ``DstWaitN`` cycles).
 * Users. ``dst_take_o`` may pulse while the responder reset asserts; the user loads from it only
   flops that the same reset holds and registers that nothing reads before the next take loads
   them again. ``src_start_i`` may pulse while the requester reset asserts; the cell ignores it
@@ -280,13 +296,29 @@ Ordering (why no reset loses or corrupts a word, and why the bits may skew):
 * Both resets. The tag registers and both synchronizers are reset by ``rst_both_ni``, which
   asserts and releases at clock edges (``od_rst_both``) while both sides are held.
 
-Assertions (concurrent, in the cell; the same expressions are proved by SymbiYosys,
-``dv/formal/common/od_rdc_handshake.sby``): the tag never changes while the start is up or at
-the edge at which it rises; the request word is stable while the start is presented; a take
-only with a settled tag and not while busy or with the held answer's tag; the answer register
-and the done flag's tag stable while no request is being answered; at most one answer per take;
-an end with an answer only for a request whose answer the responder gave after taking it, with
-that answer.
+Assertions (concurrent, in the cell): a start only while idle and with the responder seen live;
+the tag never changes while the start is up, as it falls or as it rises; the request word stable
+while the start is presented and in the cycle after; an answer only while busy; a take only with
+a settled tag, not while busy and not with the held answer's tag; the answer register and the
+done flag's tag stable while no request is being answered; no done flag while the requester
+reset shows or from a request that outlived it; an end with the answer only after the
+synchronized done flag was low during the request, with the request's tag.
+
+Proof (``dv/formal/common/od_rdc_handshake.sby``, ``abc pdr``, unbounded; both resets free,
+asserted within a cycle and released at an edge, the starts, words, responder readiness and
+answers free; the combined reset and the responder's view of the requester reset built as the
+debug unit builds them): the same structural properties, and with a model of the requests per
+tag: a take only of a started request, with its word, at most once per start, never of a
+request that ended without its answer; an end with the answer only after the responder answered
+the current request, with that answer; and, with a responder that is always ready and answers
+at once (tasks ``live_sync``, ``live_skew``), every request ends within 16 cycles whatever the
+resets do. Task ``sync`` uses the RTL ``od_sync``; task ``skew`` a
+formal model of it in which each synchronized bit may reach its output one cycle late in any
+cycle (``dv/formal/common/od_sync_skew.sv``), so the Gray-order argument is proved whichever way
+each bit resolves. Removing the responder's wait, or the requester's low-done rule together with
+its wait, makes the proof fail (a dropped request taken); a responder wait of 2 x ``Stages`` + 3
+cycles fails the bounded response (a request raised right after the responder's release is never
+taken).
 
 FIFO: od_fifo
 -------------

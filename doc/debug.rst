@@ -227,8 +227,10 @@ reset. The cell's ordering argument is the one this unit relies on:
   cycle, the cycle in which the operation completes, so the done flag rises at the same edge as
   before.
 * After each core reset the access port accepts an operation only once the synchronized start
-  has been low, that is once ``od_dbg_exec`` has finished with the operation it presented before
-  the reset (with the result whose done flag crossed before the reset, or with ``ERR_RESET``). An
+  has been low at least seven cycles after the release, that is once ``od_dbg_exec`` has finished
+  with the operation it presented before or as the reset asserted (with the result whose done
+  flag crossed before the reset, or with ``ERR_RESET``); an operation answered with
+  ``ERR_RESET`` is never performed after the reset. An
   operation is therefore never performed again after a reset, and a read across a core reset
   returns its data or ``ERR_RESET``. The done flag and its tag reach ``od_dbg_exec`` changing
   together when the flag rises; the executor waits for one tag value, which both show only from

@@ -463,12 +463,10 @@ Known weaknesses
   ``od_store_buffer``), ``od_core`` (732, about 390 lines of port connections of
   ``od_core_front``, ``od_core_exec`` and ``od_core_cs``, with the declarations of the signals
   between them; a further cut needs the sub-unit interfaces bundled into structs),
-  ``od_dbg_access`` (698) and ``od_fetch`` (629, the predictor in ``od_bpred``). Counted with
+  ``od_dbg_access`` (636) and ``od_fetch`` (629, the predictor in ``od_bpred``). Counted with
   ``grep -v`` of comment and blank lines.
 * Written twice and not folded, named by the ``duplicates`` tool (``duplicates --change --base
-  334f1ce`` on this tree, and on an earlier one): the start/tag handshake of ``od_dbg_exec`` and
-  of ``od_trace_apb`` (the same shape: one common cell for a request and tag that cross a reset
-  domain would serve both), the copy loops ``ic_copy`` and ``ic_copy_to`` of ``ic_common.inc``,
+  334f1ce`` on this tree, and on an earlier one): the copy loops ``ic_copy`` and ``ic_copy_to`` of ``ic_common.inc``,
   the concurrent
   assertion scaffolding that the newer proof files (``dv/formal/icache``, ``dv/formal/trace``)
   repeat from the older ones, the port lists that ``od_dbg`` and ``od_dbg_core`` pass through to
@@ -607,16 +605,14 @@ Known weaknesses
   as read); doc/tcm.rst does not say which half's base word counts for an AXI-slave or debug
   ITCM write (a partial line) that meets an uncorrectable half it does not write, nor whether a
   zero-strobe word of an AXI write burst is a request that meets its base word. Not tested.
-* Debug unit and trace window, reset assertion near a clock edge (found by reading the RTL; no
-  test): a core reset clears ``done_q`` and ``armed_q`` of ``od_dbg_access`` and ``live_q``,
-  ``a_armed_q`` and ``a_done_q`` of ``od_trace_regs`` through separate flops, so while it asserts
-  ``accept`` or ``a_take`` can pulse and load the result registers, which have no reset; the
-  executor or the bridge could then return a word loaded by that pulse with a done flag that
-  crossed before the reset. A debug reset can likewise pulse ``start`` of ``od_dbg_exec`` and
-  ``c_start`` of ``od_trace_apb`` and load a word not yet started into the configuration, which is
-  cleared two to three cycles later. ``rst_both_n`` (``od_dbg_core``, ``od_trace_regs``) and
-  ``tag_rst_n`` (``od_trace``) are ORs of the two resets outside the common cells: a release of
-  one as the other asserts can give a short pulse.
+* Debug unit, configuration write at a debug reset: a configuration write (``CTRL``,
+  breakpoints, watchpoints) is performed from registers one cycle after it is decided, so a debug
+  reset never writes a word that no request wrote; a decided write whose write-enable flop the
+  debug reset clears within the capture window of that clock edge can still leave a
+  configuration flop metastable for that cycle, which the running core samples (the write
+  enable is a flop of the debug reset driving flops that only the combined reset resets; no
+  synchronizer can sit in that path without delaying the write). The configuration is cleared two
+  to three cycles later. Found by reading the RTL; no test.
 * Trace window, APB access under core-local traffic: ``od_trace_regs`` takes an APB access only
   in a cycle without a core-local request, with no starvation limit, so a program that issues a
   core-local access every cycle holds the APB transfer (PREADY low) as long as it does

@@ -404,6 +404,22 @@ od_cdc_handshake  two free clocks (``multiclock on``, every phase and ratio): a 
                   relies on); ``dst_valid_o`` within SyncStages destination edges
                   and ``src_ready_o`` within SyncStages source edges. Assumed: one
                   reset for both domains, as the module requires
+od_rst_both       ``rst_no`` low once both inputs were low at Stages rising edges    Stages
+                  in a row, high once either was high at Stages edges in a row,      2, 3 (2)
+                  bypass in test mode (``multiclock on``: inputs change between
+                  edges)
+od_rdc_handshake  both resets free (asserted within a cycle, released at an edge):   sync, skew,
+                  tag stable while the start is up or rises; request word held       live_sync,
+                  while presented; a take only from the settled state, of a          live_skew
+                  started request with its word, at most once per start, never of    (4)
+                  a request that ended without its answer; answer and its tag held
+                  while none is answered; no done flag during the requester reset;
+                  an end with the answer only after the responder answered the
+                  current request, with that answer. ``skew``: every synchronized
+                  bit may arrive one cycle late (``od_sync_skew.sv``). ``live_*``:
+                  a responder always ready that answers at once ends every request
+                  within 16 cycles. Assumed: a start only while idle and with the
+                  responder seen live, an answer only while busy
 od_shadow_stack   count, ``empty_o`` and ``full_o`` equal to a reference count       depth
                   (push +1, pop -1, SPILL -1 with an entry, FILL +1 with a free      1, 2, 4,
                   one), count within the depth, spilled count equal to its           15 (4)

@@ -19,11 +19,14 @@ set od_xing_table {
   sync      u_dbg.u_status_sync
   sync      u_dbg.u_core.u_sync_rdc
   sync      u_dbg.u_core.u_sync_dbg_live
-  sync      u_dbg.u_core.u_sync_op
+  sync      u_dbg.u_core.u_op_hs.u_sync_req
+  sync      u_dbg.u_core.u_op_hs.u_sync_rsp
+  sync      u_dbg.u_core.u_rst_both
   handshake u_trace.u_apb.u_cdc_req   dbg  core
   handshake u_trace.u_apb.u_cdc_rsp   core dbg
-  sync      u_trace.u_apb.u_sync_rdc
-  sync      u_trace.u_regs.u_sync_apb
+  sync      u_trace.u_apb_hs.u_sync_req
+  sync      u_trace.u_apb_hs.u_sync_rsp
+  sync      u_trace.u_rst_both
   sync      u_irq.u_sync
 }
 # What each row is (doc/common.rst; the debug unit's and trace unit's pages, Timing):
@@ -31,26 +34,30 @@ set od_xing_table {
 #                                       word (core to debug clock), toggles and acknowledges
 #   u_dbg.u_status_sync                 core status levels (halted, running) into the debug clock
 #   u_dbg.u_core.u_sync_rdc             reset-domain crossing in the core clock: state kept under
-#                                       the core reset (rst_ni) read by the debug executor, which
-#                                       only the debug reset resets; an asynchronous core reset
-#                                       changes those flops at any time, so the inputs of this
-#                                       synchronizer are asynchronous although both sides share
-#                                       clk_i
+#                                       the core reset (rst_ni: halted, halt request) read by the
+#                                       debug executor, which only the debug reset resets; an
+#                                       asynchronous core reset changes those flops at any time,
+#                                       so the inputs of this synchronizer are asynchronous
+#                                       although both sides share clk_i
 #   u_dbg.u_core.u_sync_dbg_live        the debug reset into the core clock for the debug
 #                                       configuration, run control and access port, and for
 #                                       the trace window's register block (through od_dsp_top):
 #                                       its source flag is cleared by the debug reset at any time
-#   u_dbg.u_core.u_sync_op              reset-domain crossing in the core clock: the start and
-#                                       tag of the debug executor's operation (debug reset)
-#                                       read by the access port (core reset); a debug reset
-#                                       drops the start at any time
+#   u_dbg.u_core.u_op_hs.u_sync_req,    reset-domain handshake (od_rdc_handshake) of the debug
+#   u_dbg.u_core.u_op_hs.u_sync_rsp     operations in the core clock: start and tag of the
+#                                       executor (debug reset, dropped by it at any time) into
+#                                       the access port, and the access port's live flag, done
+#                                       flag and tag (core reset) into the executor
+#   u_dbg.u_core.u_rst_both             combined reset (od_rst_both): its chain samples the OR of
+#                                       the core and debug resets, which falls when the second
+#                                       of them asserts, at any time
 #   u_trace.u_apb.u_cdc_req, u_cdc_rsp  the trace registers' APB window: request and response
 #                                       words, as the debug unit's
-#   u_trace.u_apb.u_sync_rdc            reset-domain crossing of the window in the core clock:
-#                                       the register block's state under the core reset read by
-#                                       the bridge, which only the debug reset resets
-#   u_trace.u_regs.u_sync_apb           the other direction: the bridge's request and tag read
-#                                       by the register block; a debug reset drops the request
+#   u_trace.u_apb_hs.u_sync_req,        the trace window's reset-domain handshake: the bridge's
+#   u_trace.u_apb_hs.u_sync_rsp         request and tag (debug reset) into the register block,
+#                                       the block's live flag, done flag and tag (core reset)
+#                                       into the bridge
+#   u_trace.u_rst_both                  the trace unit's combined reset, as the debug unit's
 #   u_irq.u_sync                        interrupt inputs, asynchronous sources at the irq_i ports
 
 # The flat netlist names a flop after the net its output drives, which may be the name of the

@@ -48,4 +48,4 @@
                                        dut.u_dbg.u_core.u_run.cmd_resume_i,
                                        dut.u_dbg.u_core.u_run.cmd_step_i};
   assign tb_if.core_rst_n           = dut.rst_core_n;
-  assign tb_if.dbg_exec_op_start    = dut.u_dbg.u_core.op_start;
+  assign tb_if.dbg_exec_op_start    = dut.u_dbg.u_core.u_op_hs.src_busy_o;

@@ -4,10 +4,10 @@
 // od_sync: sampling uncertainty of one cycle per bit). With +sync_skew=NAME one output bit of a
 // synchronizer reaches its receiver one core cycle after the other (a force on the receiver's
 // net; the synchronizer and its assertions are untouched); without the plusarg nothing is forced.
-//   op_tag     u_dbg.u_core.u_sync_op: the operation tag late against the start
-//   op_start   u_dbg.u_core.u_sync_op: the start late against the tag
-//   apb_tag    u_trace.u_regs.u_sync_apb: the access tag late against the request
-//   apb_valid  u_trace.u_regs.u_sync_apb: the request late against the tag
+//   op_tag     u_dbg.u_core.u_op_hs.u_sync_req: the operation tag late against the start
+//   op_start   u_dbg.u_core.u_op_hs.u_sync_req: the start late against the tag
+//   apb_tag    u_trace.u_apb_hs.u_sync_req: the access tag late against the request
+//   apb_valid  u_trace.u_apb_hs.u_sync_req: the request late against the tag
 // The late bit is the synchronizer's output of the cycle before, reset with the synchronizer.
 // tb_if.skew_armed shows that a hook is armed; tb_if.skew_cycles counts the core cycles in which
 // the receiver saw the late bit differ from the synchronizer's output (the skew took effect),
@@ -24,19 +24,19 @@
   localparam int unsigned SkewReqBit = 1;
 
   skew_sel_e   skew_sel;
-  logic        skew_op_rst_n;   // reset of u_sync_op
-  logic        skew_apb_rst_n;  // reset of u_sync_apb
-  logic [1:0]  skew_op_s;       // u_sync_op output
-  logic [1:0]  skew_apb_s;      // u_sync_apb output
+  logic        skew_op_rst_n;   // reset of u_op_hs.u_sync_req
+  logic        skew_apb_rst_n;  // reset of u_apb_hs.u_sync_req
+  logic [1:0]  skew_op_s;       // u_op_hs.u_sync_req output
+  logic [1:0]  skew_apb_s;      // u_apb_hs.u_sync_req output
   logic [1:0]  skew_op_q;       // ... one core cycle later
   logic [1:0]  skew_apb_q;
   logic        skew_seen;       // the forced bit differs from the synchronizer's output
   logic [31:0] skew_cycles_q;  // reset only with both resets
 
-  assign skew_op_rst_n  = dut.u_dbg.u_core.u_sync_op.rst_ni;
-  assign skew_apb_rst_n = dut.u_trace.u_regs.u_sync_apb.rst_ni;
-  assign skew_op_s      = dut.u_dbg.u_core.u_sync_op.q_o;
-  assign skew_apb_s     = dut.u_trace.u_regs.u_sync_apb.q_o;
+  assign skew_op_rst_n  = dut.u_dbg.u_core.u_op_hs.u_sync_req.rst_ni;
+  assign skew_apb_rst_n = dut.u_trace.u_apb_hs.u_sync_req.rst_ni;
+  assign skew_op_s      = dut.u_dbg.u_core.u_op_hs.u_sync_req.q_o;
+  assign skew_apb_s     = dut.u_trace.u_apb_hs.u_sync_req.q_o;
 
   always_ff @(posedge clk or negedge skew_op_rst_n) begin
     if (!skew_op_rst_n) begin
@@ -56,10 +56,10 @@
 
   always_comb begin
     case (skew_sel)
-      SKEW_OP_TAG:    skew_seen = dut.u_dbg.u_core.op_tag_s != skew_op_s[SkewTagBit];
-      SKEW_OP_START:  skew_seen = dut.u_dbg.u_core.op_start_s != skew_op_s[SkewReqBit];
-      SKEW_APB_TAG:   skew_seen = dut.u_trace.u_regs.apb_tag_s != skew_apb_s[SkewTagBit];
-      SKEW_APB_VALID: skew_seen = dut.u_trace.u_regs.apb_valid_s != skew_apb_s[SkewReqBit];
+      SKEW_OP_TAG:    skew_seen = dut.u_dbg.u_core.u_op_hs.tag_s != skew_op_s[SkewTagBit];
+      SKEW_OP_START:  skew_seen = dut.u_dbg.u_core.u_op_hs.start_s != skew_op_s[SkewReqBit];
+      SKEW_APB_TAG:   skew_seen = dut.u_trace.u_apb_hs.tag_s != skew_apb_s[SkewTagBit];
+      SKEW_APB_VALID: skew_seen = dut.u_trace.u_apb_hs.start_s != skew_apb_s[SkewReqBit];
       default:        skew_seen = 1'b0;
     endcase
   end
@@ -82,19 +82,19 @@
       case (name)
         "op_tag": begin
           skew_sel = SKEW_OP_TAG;
-          force dut.u_dbg.u_core.op_tag_s = skew_op_q[SkewTagBit];
+          force dut.u_dbg.u_core.u_op_hs.tag_s = skew_op_q[SkewTagBit];
         end
         "op_start": begin
           skew_sel = SKEW_OP_START;
-          force dut.u_dbg.u_core.op_start_s = skew_op_q[SkewReqBit];
+          force dut.u_dbg.u_core.u_op_hs.start_s = skew_op_q[SkewReqBit];
         end
         "apb_tag": begin
           skew_sel = SKEW_APB_TAG;
-          force dut.u_trace.u_regs.apb_tag_s = skew_apb_q[SkewTagBit];
+          force dut.u_trace.u_apb_hs.tag_s = skew_apb_q[SkewTagBit];
         end
         "apb_valid": begin
           skew_sel = SKEW_APB_VALID;
-          force dut.u_trace.u_regs.apb_valid_s = skew_apb_q[SkewReqBit];
+          force dut.u_trace.u_apb_hs.start_s = skew_apb_q[SkewReqBit];
         end
         default: $fatal(1, "od_tb_skew: unknown +sync_skew=%s", name);
       endcase

@@ -1,7 +1,8 @@
 // od_test_dbg_skew (+dbg_seq=skew, program dbg_reset_sweep, with +sync_skew=op_tag or op_start):
 // the first debug operation after each reset while one bit of the operation synchronizer
-// u_dbg.u_core.u_sync_op reaches od_dbg_access one core cycle after the other (od_tb_skew.svh;
-// doc/common.rst, od_sync: the bits are synchronized independently; doc/debug.rst, Resets: the
+// u_dbg.u_core.u_op_hs.u_sync_req reaches od_dbg_access one core cycle after the other
+// (od_tb_skew.svh; doc/common.rst, od_sync: the bits are synchronized independently;
+// doc/debug.rst, Resets: the
 // access port never takes an operation half presented, and an operation is never performed
 // again). Each operation must be performed exactly once and give its own answer:
 //   * power-on: a MEM_DATA word write into X DTCM: no PSLVERR, exactly one debug write granted

@@ -1,6 +1,6 @@
 // od_test_dbg_skew_trace (+dbg_seq=skew_trace, program dbg_reset_sweep, with +sync_skew=apb_tag
 // or apb_valid): the first trace-window access after each reset while one bit of the request
-// synchronizer u_trace.u_regs.u_sync_apb reaches the register block one core cycle after the
+// synchronizer u_trace.u_apb_hs.u_sync_req reaches the register block one core cycle after the
 // other (od_tb_skew.svh; doc/common.rst, od_sync; doc/trace.rst, Registers: the block never
 // takes an access half presented). The access is a TRRDATA read (x = 0x2C: the RAM word at
 // TRRADDR; a read advances TRRADDR by 4), which must be taken exactly once and give its own

@@ -1,6 +1,8 @@
 rtl/common/od_sync.sv
 rtl/common/od_rst_sync.sv
+rtl/common/od_rst_both.sv
 rtl/common/od_cdc_handshake.sv
+rtl/common/od_rdc_handshake.sv
 rtl/common/od_lzc.sv
 rtl/common/od_csa_tree.sv
 rtl/common/od_iter_ctrl.sv

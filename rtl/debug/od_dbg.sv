@@ -45,6 +45,7 @@ module od_dbg
     input logic clk_i,  // core clock (400 MHz)
     input logic rst_ni,  // core-domain reset
     input logic dbg_core_rst_ni,  // debug reset, in clk_i
+    input logic test_mode_i,  // scan test: reset cells follow their inputs
     // Run control (od_core)
     output logic halt_req_o,  // stop issue, drain, halt
     output logic step_o,  // a step is in progress
@@ -223,6 +224,7 @@ module od_dbg
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .dbg_rst_ni   (dbg_core_rst_ni),
+      .test_mode_i  (test_mode_i),
       .req_valid_i  (req_dst_valid),
       .req_ready_o  (req_dst_ready),
       .req_i        (req_dst),

@@ -2,11 +2,11 @@
 // operation of od_dbg_exec at a time against the core: run commands, the halt cause, GPR, FPR,
 // CSR and debug-PC accesses of a halted core, memory accesses through the debug ports of the
 // three TCM arbiters or the BIU, loop-buffer and cache reads.
-// Function: an operation is accepted when op_start_i is set, op_tag_i has been the same for a
-// cycle and differs from the tag of the result held (op_done_o with op_done_tag_o), and
-// op_start_i has been low since the last reset (an operation presented across a reset is not
-// taken up again); the result (error code and read data) is held until the next operation,
-// across a reset too. A register access needs halted_i at acceptance (else ERR_NOT_HALTED) and
+// Function: an operation is accepted with op_take_i, the take of the responder side of the
+// reset-domain handshake (od_rdc_handshake in od_dbg_core), which also holds the operation word
+// (op_i) and the result (error code and read data, op_done_o with op_err_o and op_rdata_o in the
+// completing cycle) across a reset. A register access needs halted_i at acceptance (else
+// ERR_NOT_HALTED) and
 // takes one cycle on the core's ports (two for a CSR write: legality check, then write
 // broadcast). A memory access decodes its address region: ITCM, X DTCM and Y DTCM go to the TCM
 // debug ports (held until granted, read data or the partial write's merge in the cycle after the
@@ -14,10 +14,10 @@
 // to the BIU port (held until granted, one response). An ITCM write pulses lb_inval_o one cycle
 // after its grant. Resume and step of a halted core complete when the core has left halt.
 // Latency: register operations 2 to 3 cycles, memory 3 plus the grant wait (and the BIU
-// response), loop-buffer reads 3, cache reads 4 (IC_SEL write 2), each from the synchronized
-// op_start_i (a cycle more if op_tag_i changed in that cycle). Handshakes: port requests from
-// registers, held while they wait. Resets: the core reset (asynchronous; abandons the operation)
-// and the debug reset via dbg_live_i (synchronized: no new operation; the current one ends).
+// response), loop-buffer reads 3, cache reads 4 (IC_SEL write 2), each from op_take_i.
+// Handshakes: port requests from registers, held while they wait. Resets: the core reset
+// (asynchronous; abandons the operation) and the debug reset via dbg_live_i (synchronized: no
+// new operation; the current one ends, its result dropped by the handshake).
 module od_dbg_access
   import od_dbg_pkg::*;
 #(
@@ -42,14 +42,11 @@ module od_dbg_access
     // Clock and reset
     input  logic                             clk_i,          // core clock
     input  logic                             rst_ni,         // core reset
-    input  logic                             tag_rst_ni,     // core and debug reset together
     input  logic                             dbg_live_i,     // 0: debug reset (synchronized)
-    // Operation handshake (od_dbg_exec; start and tag through a reset-domain synchronizer)
-    input  logic                             op_start_i,     // an operation is presented
-    input  logic                             op_tag_i,       // its tag
+    // Operation handshake (responder side of od_rdc_handshake)
+    input  logic                             op_take_i,      // the operation is accepted
     input  od_dbg_op_t                       op_i,           // the operation
-    output logic                             op_done_o,      // a result is held
-    output logic                             op_done_tag_o,  // tag of that result
+    output logic                             op_done_o,      // it completes in this cycle
     output od_dbg_err_e                      op_err_o,       // its error code
     output logic               [       31:0] op_rdata_o,     // its read data
     // Run control (od_dbg_run)
@@ -187,56 +184,17 @@ module od_dbg_access
   acc_state_e         state_q;
   acc_state_e         state_d;
   od_dbg_op_t         opq;  // the operation being executed
-  logic               tag_q;  // its tag
   logic               run_wait_q;  // a resume or step of a halted core waits for it to run
   mem_tgt_e           tgt_q;  // memory target
-  logic               done_q;
-  logic               done_tag_q;
-  od_dbg_err_e        res_err_q;
-  logic        [31:0] res_rdata_q;
-
-  logic               armed_q;  // op_start_i was low since the last reset
-  logic               tag_seen_q;  // op_tag_i of the last cycle
-  logic               tag_settled;  // op_tag_i has been the same for a cycle
-  logic               orphan_q;  // the operation in progress outlived a debug reset
-  logic               keep;  // an operation completed in this cycle gives its result
+  od_dbg_err_e        acc_err_q;  // result decided at acceptance (P_FIN)
+  logic        [31:0] acc_rdata_q;
   logic               accept;
 
-  // No operation is accepted while the synchronized debug reset is shown: od_dbg_exec was reset
-  // and presents none, and the run control is cleared one cycle after dbg_live_i, so a command
-  // accepted before always reaches it before that clear.
-  // The start and the tag come through one od_sync (u_sync_op), so each bit may arrive a cycle
-  // after the other. od_dbg_exec sets the tag at least one cycle before it raises the start and
-  // holds it while the start is up, so the synchronized start rises no earlier than the
-  // synchronized tag settles; in addition an operation is taken only with a tag that has been
-  // the same for a cycle, so a start seen in the cycle its tag arrives waits one cycle. An
-  // operation is therefore never taken with the tag of the one before (after a reset, when no
-  // result is held, that would take it twice), whichever way each bit resolves.
-  assign tag_settled = (op_tag_i == tag_seen_q);
-  assign accept = dbg_live_i && armed_q && op_start_i && tag_settled && (state_q == P_IDLE) &&
-                  !(done_q && (done_tag_q == op_tag_i));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_tag_seen
-    if (!rst_ni) begin
-      tag_seen_q <= 1'b0;
-    end else begin
-      tag_seen_q <= op_tag_i;
-    end
-  end
-
-  assign keep = dbg_live_i && !orphan_q;
-
-  // A reset clears done_q while od_dbg_exec may still present the operation whose done flag
-  // crossed its synchronizer just before the reset; that operation is neither accepted again
-  // nor allowed to overwrite the result registers. od_dbg_exec withdraws it once it has taken
-  // that result or has seen the reset (ERR_RESET).
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_armed
-    if (!rst_ni) begin
-      armed_q <= 1'b0;
-    end else if (!op_start_i) begin
-      armed_q <= 1'b1;
-    end
-  end
+  // The handshake takes an operation only from its settled synchronized state, with no
+  // operation running and none presented across a reset, and never while the synchronized debug
+  // reset shows (od_rdc_handshake). A take may pulse while the core reset asserts: it loads only
+  // flops that the core reset holds and registers read only after the next take loads them.
+  assign accept = op_take_i;
 
   // -----------------------------------------------------------------------------------------------
   // Acceptance: first state, or the result when the operation needs no port
@@ -334,9 +292,16 @@ module od_dbg_access
   always_ff @(posedge clk_i) begin : p_op
     if (accept) begin
       opq        <= op_i;
-      tag_q      <= op_tag_i;
       run_wait_q <= acc_run_wait;
       tgt_q      <= acc_tgt;
+    end
+  end
+
+  // The result decided at acceptance, handed to the handshake when the operation completes
+  always_ff @(posedge clk_i) begin : p_acc_res
+    if (accept) begin
+      acc_err_q   <= acc_err;
+      acc_rdata_q <= acc_rdata;
     end
   end
 
@@ -708,61 +673,11 @@ module od_dbg_access
   // A debug reset alone does not cut an operation: the requests on the core's ports stay as they
   // are and the operation runs to its end (a TCM or BIU request to its grant and its data or
   // response), so every receiver sees a whole transaction and nothing changes between clock
-  // edges. Its result is dropped: the done flag is cleared while dbg_live_i is low, and an
-  // operation still running when dbg_live_i returns (a BIU response that waits) is marked, so
-  // that its end sets no done flag that the executor could take for one of its new operations.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_orphan
-    if (!rst_ni) begin
-      orphan_q <= 1'b0;
-    end else begin
-      orphan_q <= (state_d != P_IDLE) && (orphan_q || !dbg_live_i);
-    end
-  end
-
-  // The done flag and its tag reach od_dbg_exec through one od_sync (u_sync_rdc). The executor
-  // waits for one tag value, which they show together only from the edge at which the done flag
-  // rises with it, so a skew between the two bits delays the result and never makes a false
-  // one. A core reset must not change both: the tag is kept across it (tag_rst_ni), so it clears
-  // only the done flag and never shows a held result's flag with another tag. Its enable (fin)
-  // is never set while a result is held, so a core reset that cuts an operation changes at most
-  // the tag of a cleared done flag.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_done
-    if (!rst_ni) begin
-      done_q <= 1'b0;
-    end else if (!dbg_live_i || accept) begin
-      done_q <= 1'b0;
-    end else if (fin && keep) begin
-      done_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge tag_rst_ni) begin : p_done_tag
-    if (!tag_rst_ni) begin
-      done_tag_q <= 1'b0;
-    end else if (fin && keep) begin
-      done_tag_q <= tag_q;
-    end
-  end
-
-  // The result registers are data: loaded at acceptance (result decided without a port) or in
-  // the cycle that completes the operation, and read only with op_done_o. Neither happens in
-  // reset or before the operation presented across a reset is withdrawn (armed_q), so the result
-  // stays as it was when its done flag was set until od_dbg_exec has used it; an operation that
-  // outlived a debug reset leaves it too.
-  always_ff @(posedge clk_i) begin : p_result
-    if (accept) begin
-      res_err_q   <= acc_err;
-      res_rdata_q <= acc_rdata;
-    end else if (fin_set && keep) begin
-      res_err_q   <= fin_err;
-      res_rdata_q <= fin_rdata;
-    end
-  end
-
-  assign op_done_o     = done_q;
-  assign op_done_tag_o = done_tag_q;
-  assign op_err_o      = res_err_q;
-  assign op_rdata_o    = res_rdata_q;
+  // edges; the handshake drops its result. The result of the completing cycle goes to the
+  // handshake's answer register: the port's result (fin_set) or the one decided at acceptance.
+  assign op_done_o  = fin;
+  assign op_err_o   = fin_set ? fin_err : acc_err_q;
+  assign op_rdata_o = fin_set ? fin_rdata : acc_rdata_q;
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -840,24 +755,16 @@ module od_dbg_access
     (gpr_req.valid || fpr_req.valid || csr_rd_req.re || csr_wr.we || dpc_wr.we) |-> halted_i)
   else $error("od_dbg_access: register port used while the core runs");
 
-  // A debug reset alone: no operation accepted and no result given while it is shown, and an
-  // operation that outlived it ends without a done flag.
+  // A debug reset alone: no operation accepted while it is shown.
   a_dbg_reset_no_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live_i |-> !accept)
   else $error("od_dbg_access: operation accepted during the synchronized debug reset");
 
-  a_dbg_reset_no_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live_i |=> !done_q)
-  else $error("od_dbg_access: done flag set during the synchronized debug reset");
-
-  // An operation is taken only with a tag that has been the same for a cycle (u_sync_op skew).
-  a_accept_tag_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> $stable(op_tag_i))
-  else $error("od_dbg_access: operation accepted in the cycle its tag changed");
-
-  a_orphan_no_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) orphan_q && fin |=> !done_q)
-  else $error("od_dbg_access: an operation that outlived a debug reset gave a result");
+  // The state machine and the handshake agree: an operation is accepted only when idle (the
+  // handshake asserts that it completes only while accepted).
+  a_accept_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (state_q == P_IDLE))
+  else $error("od_dbg_access: operation accepted while another runs");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

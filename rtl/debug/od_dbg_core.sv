@@ -11,8 +11,10 @@
 // running core (configuration, run control, access port) sees the debug reset only through
 // u_sync_dbg_live, at clock edges (the run control one cycle after the others), and the run
 // control and access port the core reset too. The reset-domain crossings between the two sides
-// pass od_sync: u_sync_rdc into od_dbg_exec, u_sync_op (operation start and tag) into
-// od_dbg_access; the operation and result words are registers held while they are used.
+// pass the common cells: u_sync_rdc (halted, halt request) into od_dbg_exec, and the operation
+// handshake u_op_hs (od_rdc_handshake) from od_dbg_exec to od_dbg_access, whose request and
+// answer registers are held while the other side reads them. State reset only when both resets
+// are asserted uses the combined reset u_rst_both (od_rst_both).
 // Latency: see the submodules; halt_req_o follows a halt event by one cycle, issue_block_o and
 // wp_hit_o are combinational from registered core state.
 // Handshakes: crossings valid/ready; core ports as specified in doc/debug.rst.
@@ -43,6 +45,7 @@ module od_dbg_core
     input logic clk_i,  // core clock
     input logic rst_ni,  // core-domain reset
     input logic dbg_rst_ni,  // debug reset, released in clk_i
+    input logic test_mode_i,  // scan test: the combined reset follows its inputs
     // Request crossing (destination side)
     input logic req_valid_i,  // a request is presented
     output logic req_ready_o,  // the request is taken
@@ -133,16 +136,25 @@ module od_dbg_core
   // -----------------------------------------------------------------------------------------------
   // Resets. The run control and the access port follow both the core and the debug reset: a
   // core reset ends a halt or step and abandons an operation, a debug reset releases a halted
-  // core and drops the result of an operation. The OR of two resets released in this clock is
-  // released in this clock as well (asserted only while both are).
+  // core and drops the result of an operation. State that only both resets together reset (the
+  // configuration, the synchronized debug reset, the handshake's tags and synchronizers) uses
+  // the combined reset, which asserts and releases at clock edges: the OR of the two resets
+  // could pulse for a moment when one is released as the other asserts.
   // -----------------------------------------------------------------------------------------------
-  logic rst_both_n;  // core and debug reset together (configuration, synchronizers)
-  logic core_live_q;  // the core is out of reset (core reset only)
+  logic rst_both_n;  // core and debug reset together (od_rst_both)
   logic dbg_up_q;  // the debug side is out of reset (debug reset only)
   logic dbg_live;  // dbg_up_q synchronized: 0 from two cycles after a debug reset
   logic run_live_q;  // dbg_live one cycle later (run control)
 
-  assign rst_both_n = rst_ni || dbg_rst_ni;
+  od_rst_both #(
+      .Stages(2)
+  ) u_rst_both (
+      .clk_i      (clk_i),
+      .rst_a_ni   (rst_ni),
+      .rst_b_ni   (dbg_rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rst_both_n)
+  );
 
   always_ff @(posedge clk_i or negedge dbg_rst_ni) begin : p_dbg_up
     if (!dbg_rst_ni) begin
@@ -155,8 +167,8 @@ module od_dbg_core
   // Reset-domain crossing toward the core: the running core samples the configuration (EBREAK
   // halt, halt on reset, breakpoints, watchpoints), the run control (halt request, step,
   // interrupt mask, issue block) and the access port's requests, so a debug reset alone reaches
-  // them only through this synchronizer and takes effect at a clock edge. It is reset only while
-  // both resets are asserted, when the core is in reset as well.
+  // them only through this synchronizer and takes effect at a clock edge. It is reset only by the
+  // combined reset, while both resets are asserted and the core is in reset as well.
   od_sync #(
       .Stages    (2),
       .Width     (1),
@@ -182,56 +194,45 @@ module od_dbg_core
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_core_live
-    if (!rst_ni) begin
-      core_live_q <= 1'b0;
-    end else begin
-      core_live_q <= 1'b1;
-    end
-  end
-
   // -----------------------------------------------------------------------------------------------
-  // Reset-domain crossing into od_dbg_exec: every control signal that a core reset can change
-  // asynchronously passes two flops reset by the debug reset.
+  // Reset-domain crossing into od_dbg_exec: the halted state and the halt request, which a core
+  // reset changes asynchronously, pass two flops reset by the debug reset. The core's
+  // out-of-reset flag comes through the operation handshake (u_op_hs).
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned RdcW = 5;
-  localparam logic [RdcW-1:0] RdcReset = {1'b1, 4'b0000};  // core_live 1, the others 0
+  localparam int unsigned RdcW = 2;
 
   logic            halt_req;
-  logic            op_done;
-  logic            op_done_tag;
-  logic [RdcW-1:0] rdc_d;
   logic [RdcW-1:0] rdc_q;
-  logic            core_live_s;
   logic            halted_s;
   logic            halt_req_s;
-  logic            op_done_s;
-  logic            op_done_tag_s;
 
-  assign rdc_d = {core_live_q, halted_i, halt_req, op_done, op_done_tag};
-  assign {core_live_s, halted_s, halt_req_s, op_done_s, op_done_tag_s} = rdc_q;
+  assign {halted_s, halt_req_s} = rdc_q;
 
-  // core_live resets to 1: right after a debug reset the executor must not take a running core
-  // for one in reset (no request can be pending then, the crossings were reset as well).
   od_sync #(
       .Stages    (2),
       .Width     (RdcW),
-      .ResetValue(RdcReset)
+      .ResetValue(RdcW'(0))
   ) u_sync_rdc (
       .clk_i (clk_i),
       .rst_ni(dbg_rst_ni),
-      .d_i   (rdc_d),
+      .d_i   ({halted_i, halt_req}),
       .q_o   (rdc_q)
   );
 
   // -----------------------------------------------------------------------------------------------
   // Request executor and configuration
   // -----------------------------------------------------------------------------------------------
-  logic                          op_start;
-  logic                          op_tag;
-  od_dbg_op_t                    op;
-  od_dbg_err_e                   op_err;
-  logic        [     31:0]       op_rdata;
+  logic                          core_live_s;  // the core is out of reset (synchronized)
+  logic                          op_idle;  // an operation may be started
+  logic                          op_go;  // od_dbg_exec starts an operation
+  od_dbg_op_t                    op;  // the operation word, od_dbg_exec side
+  logic                          op_end;  // the operation ends (od_dbg_exec side)
+  logic                          op_ok;  // ... with its result
+  od_dbg_rsp_t                   op_res;  // the result, od_dbg_exec side
+  logic                          op_take;  // od_dbg_access accepts the operation
+  od_dbg_op_t                    op_acc;  // the operation word, od_dbg_access side
+  logic                          op_done;  // od_dbg_access completes it
+  od_dbg_rsp_t                   op_rsp;  // its result
   logic                          halt_on_reset;
   logic                          ebreak_halt;
   logic        [NumBp-1:0][31:0] bp;
@@ -257,13 +258,13 @@ module od_dbg_core
       .core_live_i    (core_live_s),
       .halted_i       (halted_s),
       .halt_req_i     (halt_req_s),
-      .op_start_o     (op_start),
-      .op_tag_o       (op_tag),
+      .op_idle_i      (op_idle),
+      .op_go_o        (op_go),
       .op_o           (op),
-      .op_done_i      (op_done_s),
-      .op_done_tag_i  (op_done_tag_s),
-      .op_err_i       (op_err),
-      .op_rdata_i     (op_rdata),
+      .op_end_i       (op_end),
+      .op_ok_i        (op_ok),
+      .op_err_i       (op_res.err),
+      .op_rdata_i     (op_res.rdata),
       .halt_on_reset_o(halt_on_reset),
       .ebreak_halt_o  (ebreak_halt),
       .bp_o           (bp),
@@ -315,33 +316,42 @@ module od_dbg_core
   assign ebreak_halt_o = ebreak_halt;
 
   // -----------------------------------------------------------------------------------------------
-  // Reset-domain crossing into od_dbg_access: od_dbg_exec is reset by the debug reset, which
-  // drops op_start at any time, while the access port keeps running its operation (core reset
-  // only). The start and its tag pass two flops reset only while both resets are asserted. The
-  // two bits are synchronized independently (its first stage is asynchronous), so each may be
-  // taken one cycle later than the other. They are safe together because the pair moves in Gray
-  // order, one bit per edge with a cycle between changes: the tag changes only with the start
-  // low, one cycle after it fell and at least one cycle before it rises, and never at a debug
-  // reset, which changes only the start (it falls). The access port takes an operation only with
-  // the start set and a tag that has been the same for a cycle, so it never sees a start with
-  // the tag of another operation. The operation word is a register of od_dbg_exec loaded at the
-  // start, so it is stable for the two cycles before the synchronized start can accept it.
+  // Operation handshake (doc/common.rst, Reset-domain handshake): od_dbg_exec (debug reset) is
+  // the requester, od_dbg_access (core reset) the responder. The operation word is held in the
+  // cell's request register from the start, the result in its answer register while its done
+  // flag may be seen; start and tag cross in Gray order and are taken from the settled
+  // synchronized state; the access port sees the debug reset as dbg_live (clock edges).
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned OpSyncW = 2;
+  localparam int unsigned OpW = $bits(od_dbg_op_t);
+  localparam int unsigned ResW = $bits(od_dbg_rsp_t);
 
-  logic op_start_s;
-  logic op_tag_s;
-
-  od_sync #(
-      .Stages    (2),
-      .Width     (OpSyncW),
-      .ResetValue(OpSyncW'(0))
-  ) u_sync_op (
-      .clk_i (clk_i),
-      .rst_ni(rst_both_n),
-      .d_i   ({op_start, op_tag}),
-      .q_o   ({op_start_s, op_tag_s})
+  /* verilator lint_off PINCONNECTEMPTY */
+  od_rdc_handshake #(
+      .ReqW  (OpW),
+      .RspW  (ResW),
+      .Stages(2)
+  ) u_op_hs (
+      .clk_i         (clk_i),
+      .rst_src_ni    (dbg_rst_ni),
+      .rst_dst_ni    (rst_ni),
+      .rst_both_ni   (rst_both_n),
+      .src_idle_o    (op_idle),
+      .src_start_i   (op_go),
+      .src_req_i     (op),
+      .src_busy_o    (),
+      .src_end_o     (op_end),
+      .src_ok_o      (op_ok),
+      .src_rsp_o     (op_res),
+      .src_dst_live_o(core_live_s),
+      .dst_src_live_i(dbg_live),
+      .dst_ready_i   (1'b1),
+      .dst_take_o    (op_take),
+      .dst_req_o     (op_acc),
+      .dst_busy_o    (),
+      .dst_done_i    (op_done),
+      .dst_rsp_i     (op_rsp)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // -----------------------------------------------------------------------------------------------
   // Core access port
@@ -362,15 +372,12 @@ module od_dbg_core
   ) u_access (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .tag_rst_ni   (rst_both_n),
       .dbg_live_i   (dbg_live),
-      .op_start_i   (op_start_s),
-      .op_tag_i     (op_tag_s),
-      .op_i         (op),
+      .op_take_i    (op_take),
+      .op_i         (op_acc),
       .op_done_o    (op_done),
-      .op_done_tag_o(op_done_tag),
-      .op_err_o     (op_err),
-      .op_rdata_o   (op_rdata),
+      .op_err_o     (op_rsp.err),
+      .op_rdata_o   (op_rsp.rdata),
       .cmd_halt_o   (cmd_halt),
       .cmd_resume_o (cmd_resume),
       .cmd_step_o   (cmd_step),

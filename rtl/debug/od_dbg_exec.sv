@@ -2,20 +2,21 @@
 // reset only (doc/debug.rst, Request executor). It takes each request word from the request
 // crossing, answers it through the response crossing and holds the debug configuration
 // (CTRL: halt on reset and EBREAK halt, breakpoint and watchpoint registers), which survives a
-// core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i); the
-// operation tag is kept under the same reset (cfg_rst_ni) and changes only while no operation is
-// presented: one cycle after an operation ends, at least one cycle before the next one starts.
-// Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here. Every other
-// access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation of
-// od_dbg_access: a level op_start_o with a tag that alternates per operation and is set before
-// the start rises; the result counts when the synchronized done flag shows the same tag. While
-// the core is in reset, and when it is reset during an operation, the request is answered with
-// ERR_RESET (a run command or CLR_RESET included), so the APB side never waits for a core that
-// does not run. A request is taken from its crossing in the cycle its response enters the other.
+// core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i).
+// Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here; a
+// configuration write is performed in the cycle after the decision from registers (a write flop
+// that the debug reset clears, the held offset and data), so a debug reset never writes a word.
+// Every other access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation
+// of od_dbg_access, started through the requester side of the reset-domain handshake
+// (od_rdc_handshake in od_dbg_core: op_go_o, op_idle_i, op_end_i). While the core is in reset,
+// and when it is reset during an operation, the request is answered with ERR_RESET (a run command
+// or CLR_RESET included), so the APB side never waits for a core that does not run. A request is
+// taken from its crossing in the cycle its response enters the other.
 // Latency: a local register answers 2 cycles after the request arrives; an operation adds the
-// operation itself and 2 cycles of the reset-domain synchronizer on its done flag.
+// handshake (2 cycles each way) and the operation itself.
 // Handshakes: valid/ready on both crossings; a new request is started only when the response
-// crossing is free, so the response is taken in the cycle it is presented.
+// crossing is free and the handshake is idle, so the response is taken in the cycle it is
+// presented.
 module od_dbg_exec
   import od_dbg_pkg::*;
 #(
@@ -28,7 +29,7 @@ module od_dbg_exec
     // Clock and reset
     input  logic                             clk_i,            // core clock
     input  logic                             rst_ni,           // debug reset, in clk_i
-    input  logic                             cfg_rst_ni,       // core and debug reset together
+    input  logic                             cfg_rst_ni,       // combined reset (od_rst_both)
     input  logic                             dbg_live_i,       // 0: debug reset (synchronized)
     // Request crossing (destination side)
     input  logic                             req_valid_i,      // a request is presented
@@ -38,16 +39,16 @@ module od_dbg_exec
     output logic                             rsp_valid_o,      // the response is presented
     input  logic                             rsp_ready_i,      // the crossing is free
     output dbg_rsp_t                         rsp_o,            // the response
-    // Core state, through the reset-domain synchronizer
+    // Core state, through the reset-domain synchronizers
     input  logic                             core_live_i,      // the core is out of reset
     input  logic                             halted_i,         // the core is halted
     input  logic                             halt_req_i,       // a halt is requested
-    // Operations (od_dbg_access); done and its tag through the synchronizer
-    output logic                             op_start_o,       // an operation is presented
-    output logic                             op_tag_o,         // its tag
+    // Operations (od_dbg_access, through the requester side of the reset-domain handshake)
+    input  logic                             op_idle_i,        // an operation may be started
+    output logic                             op_go_o,          // start the operation op_o
     output od_dbg_op_t                       op_o,             // the operation
-    input  logic                             op_done_i,        // a result is held
-    input  logic                             op_done_tag_i,    // its tag
+    input  logic                             op_end_i,         // the operation ends
+    input  logic                             op_ok_i,          // ... with its result
     input  od_dbg_err_e                      op_err_i,         // its error code
     input  logic           [     31:0]       op_rdata_i,       // its read data
     // Configuration
@@ -87,8 +88,7 @@ module od_dbg_exec
 
   exec_state_e                      state_q;
   exec_state_e                      state_d;
-  logic                             tag_q;
-  od_dbg_op_t                       op_q;
+  od_dbg_op_t                       op;
   od_dbg_rsp_t                      rsp_q;
   logic                             reset_seen_q;
   od_dbg_status_t                   status_q;
@@ -104,7 +104,7 @@ module od_dbg_exec
   logic                             start;  // a request is decided in this cycle
 
   assign req   = od_dbg_req_t'(req_i);
-  assign start = (state_q == X_IDLE) && req_valid_i && rsp_ready_i;
+  assign start = (state_q == X_IDLE) && req_valid_i && rsp_ready_i && op_idle_i;
 
   // -----------------------------------------------------------------------------------------------
   // Decode of the request
@@ -229,10 +229,6 @@ module od_dbg_exec
   // -----------------------------------------------------------------------------------------------
   // Request state machine
   // -----------------------------------------------------------------------------------------------
-  logic op_result;  // the operation's result is available (done with the current tag)
-
-  assign op_result = op_done_i && (op_done_tag_i == tag_q);
-
   always_comb begin : p_state_d
     state_d = state_q;
     unique case (state_q)
@@ -242,7 +238,7 @@ module od_dbg_exec
         end
       end
       X_OP: begin
-        if (op_result || !core_live_i) begin
+        if (op_end_i) begin
           state_d = X_RESP;
         end
       end
@@ -259,44 +255,16 @@ module od_dbg_exec
     end
   end
 
-  // The operation tag reaches od_dbg_access (core reset) through one od_sync together with
-  // op_start_o (u_sync_op), whose two bits may be taken one cycle apart. So that the access port
-  // never sees a start with a tag other than its operation's, the pair changes one bit at a time,
-  // a cycle apart (Gray order): the tag of the next operation is set one cycle after the start
-  // of the last one has fallen (op_end_q) and so at least one cycle before the next start rises
-  // (X_RESP, then X_IDLE), and it is held while the start is up. Each bit then reaches the access
-  // port two or three cycles after its change, and the synchronized start rises no earlier than
-  // the synchronized tag settles; the access port also waits until the tag has been the same for
-  // a cycle (od_dbg_access). A debug reset alone changes only op_start_o (it falls) and leaves
-  // the tag, which is kept like the configuration: a debug reset in the cycle of op_end_q may
-  // leave the tag either way, with the start low. Its value after a debug reset does not matter,
-  // since od_dbg_access clears its done flag then.
-  logic op_end_q;  // the operation's start fell at the last edge (X_RESP after X_OP)
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_op_end
-    if (!rst_ni) begin
-      op_end_q <= 1'b0;
-    end else begin
-      op_end_q <= (state_q == X_OP) && (state_d != X_OP);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_tag
-    if (!cfg_rst_ni) begin
-      tag_q <= 1'b0;
-    end else if (op_end_q) begin
-      tag_q <= !tag_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_op
-    if (start) begin
-      op_q.kind  <= dec_kind;
-      op_q.we    <= req.we;
-      op_q.size  <= req.size;
-      op_q.addr  <= req.addr;
-      op_q.wdata <= req.wdata;
-    end
+  // The operation word enters the handshake's request register at the start; the handshake
+  // presents it with its start and tag (Gray order) and ends it with the result or, when the core
+  // is or went into reset, without it.
+  always_comb begin : p_op
+    op       = '0;
+    op.kind  = dec_kind;
+    op.we    = req.we;
+    op.size  = req.size;
+    op.addr  = req.addr;
+    op.wdata = req.wdata;
   end
 
   // Response word: decided at the start for a request answered here, else when the operation
@@ -305,18 +273,17 @@ module od_dbg_exec
     if (start) begin
       rsp_q.err   <= dec_op ? ERR_RESET : dec_err;
       rsp_q.rdata <= dec_rdata;
-    end else if ((state_q == X_OP) && op_result) begin
+    end else if ((state_q == X_OP) && op_end_i && op_ok_i) begin
       rsp_q.err   <= op_err_i;
       rsp_q.rdata <= op_rdata_i;
-    end else if ((state_q == X_OP) && !core_live_i) begin
+    end else if ((state_q == X_OP) && op_end_i) begin
       rsp_q.err   <= ERR_RESET;
       rsp_q.rdata <= '0;
     end
   end
 
-  assign op_start_o  = (state_q == X_OP);
-  assign op_tag_o    = tag_q;
-  assign op_o        = op_q;
+  assign op_go_o     = start && dec_op && core_live_i;
+  assign op_o        = op;
   assign rsp_valid_o = (state_q == X_RESP);
   assign rsp_o       = dbg_rsp_t'(rsp_q);
   assign req_ready_o = (state_q == X_RESP);
@@ -325,12 +292,42 @@ module od_dbg_exec
   // Configuration registers. They keep their values across a core reset, and the running core
   // uses them (EBREAK halt, halt on reset, breakpoints, watchpoints), so a debug reset alone must
   // not change them between clock edges: it clears them at a clock edge through the
-  // synchronized dbg_live_i. Only while both resets are asserted (the core is in reset too) are
-  // they reset asynchronously.
+  // synchronized dbg_live_i. Only the combined reset (od_rst_both: at clock edges, while both
+  // resets are asserted and the core is in reset too) resets them.
   // -----------------------------------------------------------------------------------------------
-  logic cfg_wr;  // a configuration register is written in this cycle
+  // The write is decided at the start and performed at the end of the next cycle (the response
+  // cycle) from registers: cfg_wr_q, which the debug reset clears, and the offset and data held
+  // since the start. A start that pulses while the debug reset asserts loads only the held copy,
+  // never the configuration; a decided write either completes or is cancelled by the reset.
+  logic            cfg_wr_q;  // a configuration register is written at the end of this cycle
+  dbg_off_t        cfg_off_q;  // its offset
+  logic     [31:0] cfg_wdata_q;  // its data
+  logic     [ 5:0] cfg_bp_n;
+  logic     [ 3:0] cfg_wp_n;
+  logic     [ 1:0] cfg_wp_k;
+  logic            cfg_is_bp;
+  logic            cfg_is_wp;
 
-  assign cfg_wr = start && cfg_we && (dec_err == ERR_NONE);
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_cfg_wr
+    if (!rst_ni) begin
+      cfg_wr_q <= 1'b0;
+    end else begin
+      cfg_wr_q <= start && cfg_we && (dec_err == ERR_NONE);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_cfg_hold
+    if (start) begin
+      cfg_off_q   <= off;
+      cfg_wdata_q <= req.wdata;
+    end
+  end
+
+  assign cfg_bp_n  = cfg_off_q[7:2];
+  assign cfg_wp_n  = cfg_off_q[7:4];
+  assign cfg_wp_k  = cfg_off_q[3:2];
+  assign cfg_is_bp = (cfg_off_q[15:8] == WIN_BP[15:8]);
+  assign cfg_is_wp = (cfg_off_q[15:8] == WIN_WP[15:8]);
 
   always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_cfg
     if (!cfg_rst_ni) begin
@@ -347,26 +344,26 @@ module od_dbg_exec
       wp_addr_q <= '0;
       wp_mask_q <= '0;
       wp_ctrl_q <= '0;
-    end else if (cfg_wr) begin
-      if (off == REG_CTRL) begin
-        hor_q <= req.wdata[CTRL_HALT_ON_RESET];
-        ebh_q <= req.wdata[CTRL_EBREAK_HALT];
+    end else if (cfg_wr_q) begin
+      if (cfg_off_q == REG_CTRL) begin
+        hor_q <= cfg_wdata_q[CTRL_HALT_ON_RESET];
+        ebh_q <= cfg_wdata_q[CTRL_EBREAK_HALT];
       end
       for (int unsigned n = 0; n < NumBp; n++) begin
-        if (is_bp && (32'(bp_n) == n)) begin
-          bp_q[n] <= req.wdata;
+        if (cfg_is_bp && (32'(cfg_bp_n) == n)) begin
+          bp_q[n] <= cfg_wdata_q;
         end
       end
       for (int unsigned n = 0; n < NumWp; n++) begin
-        if (is_wp && (32'(wp_n) == n)) begin
-          if (32'(wp_k) == WP_REG_ADDR) begin
-            wp_addr_q[n] <= req.wdata;
+        if (cfg_is_wp && (32'(cfg_wp_n) == n)) begin
+          if (32'(cfg_wp_k) == WP_REG_ADDR) begin
+            wp_addr_q[n] <= cfg_wdata_q;
           end
-          if (32'(wp_k) == WP_REG_MASK) begin
-            wp_mask_q[n] <= req.wdata;
+          if (32'(cfg_wp_k) == WP_REG_MASK) begin
+            wp_mask_q[n] <= cfg_wdata_q;
           end
-          if (32'(wp_k) == WP_REG_CTRL) begin
-            wp_ctrl_q[n] <= req.wdata[1:0];
+          if (32'(cfg_wp_k) == WP_REG_CTRL) begin
+            wp_ctrl_q[n] <= cfg_wdata_q[1:0];
           end
         end
       end
@@ -389,7 +386,8 @@ module od_dbg_exec
   logic clr_now;  // the reset flag is cleared in this cycle
 
   assign clr_now = (start && clr_reset && !dec_op) ||
-                   ((state_q == X_OP) && op_result && clr_pending_q && (op_err_i == ERR_NONE));
+                   ((state_q == X_OP) && op_end_i && op_ok_i && clr_pending_q &&
+                    (op_err_i == ERR_NONE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_clr_pending
     if (!rst_ni) begin
@@ -438,27 +436,15 @@ module od_dbg_exec
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != X_IDLE) |-> req_valid_i)
   else $error("od_dbg_exec: request withdrawn while it was executed");
 
-  // The operation stays unchanged while it is presented.
-  a_op_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_start_o |=> !op_start_o || $stable(
-      {op_o, op_tag_o}
-  ))
-  else $error("od_dbg_exec: operation changed while presented");
-
-  // The tag changes only at an edge with the start low before and after it: the start and the
-  // tag never change at one edge (u_sync_op).
-  a_tag_fall_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_start_o |=> $stable(op_tag_o))
-  else $error("od_dbg_exec: operation tag changed while or as the start fell");
-
-  a_tag_rise_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(op_start_o) |-> $stable(op_tag_o))
-  else $error("od_dbg_exec: operation tag changed as the start rose");
+  // An operation is started only when the handshake is idle.
+  a_op_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_go_o |-> op_idle_i)
+  else $error("od_dbg_exec: operation started while the handshake was busy");
 
   // No configuration write while the configuration is held at its reset values: the debug
   // reset reaches dbg_live_i two cycles after rst_ni, long before a new request can arrive.
   a_cfg_wr_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr |-> dbg_live_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr_q |-> dbg_live_i)
   else $error("od_dbg_exec: configuration write during the synchronized debug reset");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -926,6 +926,7 @@ module od_dsp_top
       .dbg_clk_i      (dbg_clk_i),
       .dbg_rst_ni     (rst_dbg_n),
       .dbg_core_rst_ni(rst_dbg_core_n),
+      .test_mode_i    (test_mode_i),
       .dbg_live_i     (dbg_live),
       .apb_req_i      (apb_trc_req),
       .apb_rsp_o      (apb_trc_rsp)
@@ -950,6 +951,7 @@ module od_dsp_top
       .clk_i          (clk_i),
       .rst_ni         (rst_core_n),
       .dbg_core_rst_ni(rst_dbg_core_n),
+      .test_mode_i    (test_mode_i),
       .halt_req_o     (dbg_halt_req),
       .step_o         (),
       .irq_mask_o     (dbg_irq_mask),

@@ -3,7 +3,8 @@
 // compares), od_trace_ev (event former, event queue, drops, stall hold, timestamps),
 // od_trace_ser (one packet per cycle), od_trace_pack (64-bit words), od_trace_sink (word FIFO,
 // trace RAM, trace port), od_trace_regs (registers, core-local port) and od_trace_apb (debug APB
-// window with its crossings). The pad request completes the last partial word when the trace is
+// window with its crossings), connected by the reset-domain handshake u_apb_hs with its
+// combined reset u_rst_both. The pad request completes the last partial word when the trace is
 // disabled or TRCTRL.FLUSH was written, once nothing else is on its way.
 // Latency: a record on retire_i reaches the event queue after two cycles, the serializer's output
 // after three, the packer after four (doc/trace.rst, Throughput and figures).
@@ -43,6 +44,7 @@ module od_trace
     input  logic                               dbg_clk_i,        // debug clock
     input  logic                               dbg_rst_ni,       // debug reset
     input  logic                               dbg_core_rst_ni,  // debug reset in the core clock
+    input  logic                               test_mode_i,      // scan test: reset cells bypass
     input  logic                               dbg_live_i,       // 0: debug reset (synchronized)
     input  apb_req_t                           apb_req_i,        // APB request of the window
     output apb_rsp_t                           apb_rsp_o         // APB response
@@ -213,55 +215,67 @@ module od_trace
   // ---------------------------------------------------------------------------------------------
   // Registers and the APB window
   // ---------------------------------------------------------------------------------------------
-  logic              apb_valid;
-  logic              apb_tag;
-  od_trace_apb_req_t apb_req;
-  logic              regs_live;
-  logic              apb_done;
-  logic              apb_done_tag;
-  od_trace_apb_rsp_t apb_rsp;
-  logic              tag_rst_n;  // core and debug reset together: the bridge's access tag
+  logic              hs_idle;  // the handshake can start an access
+  logic              hs_start;  // od_trace_apb starts an access
+  od_trace_apb_req_t hs_req;  // the access word, bridge side
+  logic              hs_end;  // the access ends
+  logic              hs_ok;  // ... with the block's answer
+  od_trace_apb_rsp_t hs_rsp;  // the answer, bridge side
+  logic              hs_live;  // the register block is out of reset (synchronized)
+  logic              apb_ready;  // the register block can take an access
+  logic              apb_take;  // it takes the access
+  od_trace_apb_req_t apb_req;  // the access word, block side
+  logic              apb_busy;  // the taken access is answered
+  logic              apb_done;  // the answer is given
+  od_trace_apb_rsp_t apb_rsp;  // the answer, block side
+  logic              rst_both_n;  // core and debug reset together (od_rst_both)
   logic              busy;
 
-  // The OR of two resets released in this clock is released in this clock as well
-  assign tag_rst_n = rst_ni || dbg_core_rst_ni;
+  // The tag registers and synchronizers of the handshake are reset only while both resets are
+  // asserted, through the combined reset, which asserts and releases at clock edges.
+  od_rst_both #(
+      .Stages(2)
+  ) u_rst_both (
+      .clk_i      (clk_i),
+      .rst_a_ni   (rst_ni),
+      .rst_b_ni   (dbg_core_rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (rst_both_n)
+  );
 
-  assign busy      = ev_busy || ser_busy || !pack_empty || sink_busy;
+  assign busy = ev_busy || ser_busy || !pack_empty || sink_busy;
 
   od_trace_regs #(
       .Cfg      (Cfg),
       .reg_req_t(reg_req_t)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .dbg_rst_ni    (dbg_core_rst_ni),
-      .dbg_live_i    (dbg_live_i),
-      .reg_req_i     (reg_req_i),
-      .reg_rdata_o   (reg_rdata_o),
-      .late_o        (late_o),
-      .late_rdata_o  (late_rdata_o),
-      .apb_valid_i   (apb_valid),
-      .apb_tag_i     (apb_tag),
-      .apb_req_i     (apb_req),
-      .live_o        (regs_live),
-      .apb_done_o    (apb_done),
-      .apb_done_tag_o(apb_done_tag),
-      .apb_rsp_o     (apb_rsp),
-      .ctrl_o        (ctrl),
-      .flush_o       (flush),
-      .wptr_we_o     (wptr_we),
-      .wptr_wdata_o  (wptr_wdata),
-      .rd_req_o      (rd_req),
-      .rd_addr_o     (rd_addr),
-      .rd_data_i     (rd_data),
-      .busy_i        (busy),
-      .level_i       (level),
-      .hold_i        (hold_o),
-      .lost_n_i      (lost_n),
-      .ts_i          (ts),
-      .wptr_i        (wptr),
-      .wrap_i        (wrap),
-      .full_i        (full)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .reg_req_i   (reg_req_i),
+      .reg_rdata_o (reg_rdata_o),
+      .late_o      (late_o),
+      .late_rdata_o(late_rdata_o),
+      .apb_ready_o (apb_ready),
+      .apb_take_i  (apb_take),
+      .apb_req_i   (apb_req),
+      .apb_busy_i  (apb_busy),
+      .apb_done_o  (apb_done),
+      .apb_rsp_o   (apb_rsp),
+      .ctrl_o      (ctrl),
+      .flush_o     (flush),
+      .wptr_we_o   (wptr_we),
+      .wptr_wdata_o(wptr_wdata),
+      .rd_req_o    (rd_req),
+      .rd_addr_o   (rd_addr),
+      .rd_data_i   (rd_data),
+      .busy_i      (busy),
+      .level_i     (level),
+      .hold_i      (hold_o),
+      .lost_n_i    (lost_n),
+      .ts_i        (ts),
+      .wptr_i      (wptr),
+      .wrap_i      (wrap),
+      .full_i      (full)
   );
 
   od_trace_apb #(
@@ -274,15 +288,45 @@ module od_trace
       .apb_rsp_o      (apb_rsp_o),
       .clk_i          (clk_i),
       .dbg_core_rst_ni(dbg_core_rst_ni),
-      .tag_rst_ni     (tag_rst_n),
-      .req_valid_o    (apb_valid),
-      .req_tag_o      (apb_tag),
-      .req_o          (apb_req),
-      .live_i         (regs_live),
-      .done_i         (apb_done),
-      .done_tag_i     (apb_done_tag),
-      .rsp_i          (apb_rsp)
+      .hs_idle_i      (hs_idle),
+      .hs_start_o     (hs_start),
+      .hs_req_o       (hs_req),
+      .hs_end_i       (hs_end),
+      .hs_ok_i        (hs_ok),
+      .hs_rsp_i       (hs_rsp),
+      .hs_live_i      (hs_live)
   );
+
+  // Reset-domain handshake (doc/common.rst): the bridge's core side (debug reset) is the
+  // requester, the register block (core reset) the responder, which sees the debug reset as the
+  // debug unit's synchronizer gives it (dbg_live_i).
+  /* verilator lint_off PINCONNECTEMPTY */
+  od_rdc_handshake #(
+      .ReqW  ($bits(od_trace_apb_req_t)),
+      .RspW  ($bits(od_trace_apb_rsp_t)),
+      .Stages(2)
+  ) u_apb_hs (
+      .clk_i         (clk_i),
+      .rst_src_ni    (dbg_core_rst_ni),
+      .rst_dst_ni    (rst_ni),
+      .rst_both_ni   (rst_both_n),
+      .src_idle_o    (hs_idle),
+      .src_start_i   (hs_start),
+      .src_req_i     (hs_req),
+      .src_busy_o    (),
+      .src_end_o     (hs_end),
+      .src_ok_o      (hs_ok),
+      .src_rsp_o     (hs_rsp),
+      .src_dst_live_o(hs_live),
+      .dst_src_live_i(dbg_live_i),
+      .dst_ready_i   (apb_ready),
+      .dst_take_o    (apb_take),
+      .dst_req_o     (apb_req),
+      .dst_busy_o    (apb_busy),
+      .dst_done_i    (apb_done),
+      .dst_rsp_i     (apb_rsp)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------------------------
   // Assertions

@@ -5,17 +5,16 @@
 // the request cycle (core-local byte enables; APB whole words), returns register read data in the
 // request cycle (reg_rdata_o, registered by od_irq_regs) and RAM data (window and TRRDATA) in the
 // next one (late_o, late_rdata_o). The core-local port always wins; the APB access waits in a
-// cycle with a core-local request. The APB answer is held with a done flag and the access's tag
-// for od_trace_apb (debug reset), which reads them through a reset-domain synchronizer.
-// Latency: register reads in the request cycle; RAM reads one cycle; APB done two cycles.
-// Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
-// until apb_done_o shows that tag (both through u_sync_apb, two cycles; the tag is set a cycle
-// before the request and an access is taken with a tag that has been the same for a cycle).
-// Resets: rst_ni (core) for everything but the answer's tag, which a core reset keeps (reset by
-// both resets); the debug reset (dbg_rst_ni, released in clk_i) reaches the APB answer state
-// only through dbg_live_i (the debug unit's synchronizer), at clock edges: no access is taken
-// and the done flag is cleared while it shows, so a debug reset never changes a register or a
-// core-bound output between edges.
+// cycle with a core-local request. The APB access comes from the responder side of the
+// reset-domain handshake (od_rdc_handshake in od_trace), which holds the access word and the
+// answer for od_trace_apb (debug reset).
+// Latency: register reads in the request cycle; RAM reads one cycle; the APB answer in the cycle
+// after the take.
+// Handshakes: reg_req_i valid for one cycle, always accepted; apb_take_i in a cycle with
+// apb_ready_o (no core-local request), the answer (apb_done_o, apb_rsp_o) in the next cycle.
+// Resets: rst_ni (core); the debug reset reaches the APB accesses only through the handshake
+// (dbg_live_i of od_trace, the debug unit's synchronizer), at clock edges, so a debug reset never
+// changes a register or a core-bound output between edges.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -25,41 +24,38 @@ module od_trace_regs
     localparam int unsigned Words     = Cfg.trace_ram_bytes / 8,
     localparam int unsigned AddrW     = $clog2(Words)
 ) (
-    input  logic                              clk_i,           // core clock
-    input  logic                              rst_ni,          // asynchronous reset, active low
-    input  logic                              dbg_rst_ni,      // debug reset, in clk_i
-    input  logic                              dbg_live_i,      // 0: debug reset (synchronized)
+    input  logic                              clk_i,         // core clock
+    input  logic                              rst_ni,        // asynchronous reset, active low
     // Core-local port (the LSU's register request)
-    input  reg_req_t                          reg_req_i,       // request
-    output word_t                             reg_rdata_o,     // register read data, request cycle
-    output logic                              late_o,          // this cycle's response is RAM data
-    output word_t                             late_rdata_o,    // ... this word
-    // APB bridge port (core side)
-    input  logic                              apb_valid_i,     // a register access is presented
-    input  logic                              apb_tag_i,       // its tag
-    input  od_trace_apb_req_t                 apb_req_i,       // the access
-    output logic                              live_o,          // out of reset (rst_ni alone)
-    output logic                              apb_done_o,      // an answer is held
-    output logic                              apb_done_tag_o,  // its tag
-    output od_trace_apb_rsp_t                 apb_rsp_o,       // its data and error
+    input  reg_req_t                          reg_req_i,     // request
+    output word_t                             reg_rdata_o,   // register read data, request cycle
+    output logic                              late_o,        // this cycle's response is RAM data
+    output word_t                             late_rdata_o,  // ... this word
+    // APB accesses (responder side of the reset-domain handshake)
+    output logic                              apb_ready_o,   // an access can be taken
+    input  logic                              apb_take_i,    // the access is taken
+    input  od_trace_apb_req_t                 apb_req_i,     // the access
+    input  logic                              apb_busy_i,    // the taken access is answered
+    output logic                              apb_done_o,    // the answer, this cycle
+    output od_trace_apb_rsp_t                 apb_rsp_o,     // its data and error
     // Control
-    output od_trace_ctrl_t                    ctrl_o,          // fields of the encoder
-    output logic                              flush_o,         // TRCTRL.FLUSH written 1
-    output logic                              wptr_we_o,       // TRWPTR write
-    output logic              [    AddrW-1:0] wptr_wdata_o,    // its word index
+    output od_trace_ctrl_t                    ctrl_o,        // fields of the encoder
+    output logic                              flush_o,       // TRCTRL.FLUSH written 1
+    output logic                              wptr_we_o,     // TRWPTR write
+    output logic              [    AddrW-1:0] wptr_wdata_o,  // its word index
     // RAM read port (od_trace_sink)
-    output logic                              rd_req_o,        // read a word
-    output logic              [    AddrW-1:0] rd_addr_o,       // its index
-    input  logic              [         63:0] rd_data_i,       // the word, next cycle
+    output logic                              rd_req_o,      // read a word
+    output logic              [    AddrW-1:0] rd_addr_o,     // its index
+    input  logic              [         63:0] rd_data_i,     // the word, next cycle
     // Status
-    input  logic                              busy_i,          // TRSTAT.BUSY
-    input  logic              [EVQ_CNT_W-1:0] level_i,         // event queue level
-    input  logic                              hold_i,          // stall mode holds issue
-    input  logic              [          3:0] lost_n_i,        // packets dropped this cycle
-    input  logic              [     TS_W-1:0] ts_i,            // timestamp counter
-    input  logic              [    AddrW-1:0] wptr_i,          // RAM write pointer
-    input  logic                              wrap_i,          // wrap flag
-    input  logic                              full_i           // full flag
+    input  logic                              busy_i,        // TRSTAT.BUSY
+    input  logic              [EVQ_CNT_W-1:0] level_i,       // event queue level
+    input  logic                              hold_i,        // stall mode holds issue
+    input  logic              [          3:0] lost_n_i,      // packets dropped this cycle
+    input  logic              [     TS_W-1:0] ts_i,          // timestamp counter
+    input  logic              [    AddrW-1:0] wptr_i,        // RAM write pointer
+    input  logic                              wrap_i,        // wrap flag
+    input  logic                              full_i         // full flag
 );
 
   localparam int unsigned RamBytesW = AddrW + 3;
@@ -88,61 +84,13 @@ module od_trace_regs
       Cfg, reg_req_i.addr
   );
   // ---------------------------------------------------------------------------------------------
-  // Reset-domain crossings from the APB bridge (debug reset) into this block (core reset). The
-  // bridge drops its request at any time at a debug reset, so the request and its tag pass two
-  // flops (u_sync_apb). The two bits are synchronized independently (the first stage is
-  // asynchronous), so each may be taken one cycle later than the other. They are safe together
-  // because the pair moves in Gray order, one bit per edge with a cycle between changes: the
-  // bridge changes the tag only with the request low, one cycle after it fell and at least one
-  // cycle before it rises, and never at a debug reset, which changes only the request (it falls).
-  // The block takes an access only with the request set and a tag that has been the same for a
-  // cycle (a_take), so it never sees a request with the tag of another access. The debug reset
-  // itself comes synchronized (dbg_live_i). The synchronizer is reset only while both resets are
-  // asserted. The word comes from the crossing's held register and is stable while the
-  // synchronized request is seen.
+  // APB accesses: the handshake takes an access from its settled synchronized state when no
+  // core-local request is in the cycle (apb_ready_o) and no access is being answered; the take
+  // may pulse while the core reset asserts, and drives only flops that reset holds and the
+  // answer staging below, which is read only in the cycle after a take.
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned ApbSyncW = 2;
-
-  logic rst_both_n;  // core and debug reset together
-  logic dbg_live;  // the debug reset as the debug unit's synchronizer shows it
-  logic apb_valid_s;  // apb_valid_i synchronized
-  logic apb_tag_s;  // apb_tag_i synchronized
-
-  assign rst_both_n = rst_ni || dbg_rst_ni;
-
-  // The debug reset reaches the answer state through the debug unit's synchronizer
-  // (u_dbg.u_core.u_sync_dbg_live, od_dsp_top): one crossing of the debug reset into this clock
-  // serves both blocks, so they see it in the same cycle.
-  assign dbg_live   = dbg_live_i;
-
-  od_sync #(
-      .Stages    (2),
-      .Width     (ApbSyncW),
-      .ResetValue(ApbSyncW'(0))
-  ) u_sync_apb (
-      .clk_i (clk_i),
-      .rst_ni(rst_both_n),
-      .d_i   ({apb_valid_i, apb_tag_i}),
-      .q_o   ({apb_valid_s, apb_tag_s})
-  );
-
-  // The APB access state: out of reset since the last cycle, the request low since the last core
-  // reset (an access presented across a core reset is answered with PSLVERR by the bridge and
-  // not taken again), the access presented, not the one answered already (same tag) or being
-  // answered, no core-local request, and no debug reset shown
-  logic live_q;  // out of reset (core reset only); low in the cycle of the release
-  logic a_armed_q;  // apb_valid_s was low since the last core reset
-  logic a_pend_q;  // the access taken last cycle is being answered
-  logic a_done_q;
-  logic a_done_tag_q;
-  logic a_tag_seen_q;  // apb_tag_s of the last cycle
-
-  // The synchronized request rises no earlier than the synchronized tag settles (the bridge sets
-  // the tag a cycle ahead); a request seen in the cycle its tag arrives still waits a cycle, so
-  // an access is never taken with the tag of the one before (after a reset, when no answer is
-  // held, that would take it twice), whichever way each bit resolves.
-  assign a_take = apb_valid_s && (apb_tag_s == a_tag_seen_q) && live_q && a_armed_q && dbg_live &&
-      !reg_req_i.valid && !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
+  assign apb_ready_o = !reg_req_i.valid;
+  assign a_take = apb_take_i;
   assign a_reg = a_take && (apb_req_i.off[10:8] == 3'd0) &&
       (apb_req_i.off[7:0] <= TR_LAST) && (apb_req_i.off[1:0] == 2'b00);
   assign acc = c_reg || a_reg;
@@ -354,85 +302,28 @@ module od_trace_regs
   assign late_rdata_o = half_q ? rd_data_i[63:32] : rd_data_i[31:0];
 
   // ---------------------------------------------------------------------------------------------
-  // APB answer: register data in the cycle of the access, RAM data one cycle later; the done flag
-  // rises with its tag when the answer is complete and stays until the next access is taken
+  // APB answer: register data in the cycle of the access, RAM data one cycle later; the answer
+  // goes to the handshake's answer register in the cycle after the take
   // ---------------------------------------------------------------------------------------------
-  logic              a_tag_q;  // tag of the access being answered
-  logic              a_late_q;  // ... it reads the RAM
+  logic              a_late_q;  // the access being answered reads the RAM
   od_trace_apb_rsp_t a_rsp_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_live_q
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_armed_q
-    if (!rst_ni) begin
-      a_armed_q <= 1'b0;
-    end else if (!apb_valid_s) begin
-      a_armed_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_tag_seen_q
-    if (!rst_ni) begin
-      a_tag_seen_q <= 1'b0;
-    end else begin
-      a_tag_seen_q <= apb_tag_s;
-    end
-  end
-
-  // A debug reset clears the done flag at a clock edge (the bridge's tag is not reset, and its
-  // next access must not find an old answer); an access taken just before ends normally, its
-  // answer then cleared, so the register writes it made are whole.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_apb_q
-    if (!rst_ni) begin
-      a_pend_q <= 1'b0;
-      a_done_q <= 1'b0;
-    end else begin
-      a_pend_q <= a_take;
-      if (a_take || !dbg_live) begin
-        a_done_q <= 1'b0;
-      end else if (a_pend_q) begin
-        a_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // The done flag and its tag reach the bridge through one od_sync (u_apb.u_sync_rdc). The
-  // bridge waits for one tag value, which they show together only from the edge at which the
-  // done flag rises with it, so a skew between the two bits delays the answer and never makes a
-  // false one. A core reset must not change both: the tag is kept across it (rst_both_n), so it
-  // clears only the done flag and never shows a held answer's flag with another tag. Its enable
-  // (a_pend_q) is never set while an answer is held, so a core reset that cuts an access changes
-  // at most the tag of a cleared done flag.
-  always_ff @(posedge clk_i or negedge rst_both_n) begin : p_apb_done_tag_q
-    if (!rst_both_n) begin
-      a_done_tag_q <= 1'b0;
-    end else if (a_pend_q && dbg_live) begin
-      a_done_tag_q <= a_tag_q;
-    end
-  end
-
-  // Data: loaded at the take and, for a RAM read, one cycle later; read only with the done flag
   always_ff @(posedge clk_i) begin : p_apb_data_q
     if (a_take) begin
-      a_tag_q       <= apb_tag_s;
       a_late_q      <= a_reg && rd_rdata;
       a_rsp_q.err   <= !a_reg;
       a_rsp_q.rdata <= (a_reg && !apb_req_i.we) ? rdata : '0;
-    end else if (a_pend_q && a_late_q) begin
-      a_rsp_q.rdata <= late_rdata_o;
     end
   end
 
-  assign live_o         = live_q;
-  assign apb_done_o     = a_done_q;
-  assign apb_done_tag_o = a_done_tag_q;
-  assign apb_rsp_o      = a_rsp_q;
+  always_comb begin : p_apb_rsp
+    apb_rsp_o = a_rsp_q;
+    if (a_late_q) begin
+      apb_rsp_o.rdata = late_rdata_o;
+    end
+  end
+
+  assign apb_done_o = apb_busy_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -446,25 +337,12 @@ module od_trace_regs
   a_regs_win_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_win && c_reg))
   else $error("od_trace_regs: window and register decode overlap");
-  a_regs_apb_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_valid_s && $past(
-      apb_valid_s
-  ) |-> $stable(
-      {apb_tag_s, apb_req_i}
-  ))
-  else $error("od_trace_regs: APB access changed while presented");
-  a_regs_apb_done_tag :
+  // An access is taken only in a cycle without a core-local request, and never while one is
+  // being answered.
+  a_regs_apb_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    a_pend_q |-> !a_done_q && (a_tag_q == apb_tag_s))
-  else $error("od_trace_regs: APB access changed while it was answered");
-  // An access is taken only with a tag that has been the same for a cycle (u_sync_apb skew).
-  a_regs_apb_tag_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_take |-> $stable(apb_tag_s))
-  else $error("od_trace_regs: APB access taken in the cycle its tag changed");
-  // The synchronized debug reset: no access taken, no answer held.
-  a_regs_dbg_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live |-> !a_take ##1 !a_done_q)
-  else $error("od_trace_regs: APB access taken or answered during the synchronized debug reset");
+    a_take |-> !reg_req_i.valid && !apb_busy_i)
+  else $error("od_trace_regs: APB access taken beside a core-local request or an answer");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -66,6 +66,7 @@ module od_dbg_tb;
       .clk_i          (clk),
       .rst_ni         (cif.rst_core_n),
       .dbg_core_rst_ni(cif.rst_dbg_core_n),
+      .test_mode_i    (1'b0),
       .halt_req_o     (cif.halt_req),
       .step_o         (cif.step),
       .irq_mask_o     (cif.irq_mask),
