@@ -46,3 +46,7 @@ lint_off -rule VARHIDDEN -file "dv/env/*coverage.svh" -match "Declaration of sig
 // lint, which defines SYNTHESIS) sample the asynchronously reset chain at the clock; no logic
 // is built from that.
 lint_off -rule SYNCASYNCNET -file "rtl/common/od_rst_sync.sv"
+// The combined reset: its chain is a flop vector whose last bit is the reset of other flops, so
+// the vector is both flopped and used as an asynchronous reset (in the bench, where the full
+// hierarchy is linted); the chain samples its request at the clock by design.
+lint_off -rule SYNCASYNCNET -file "rtl/common/od_rst_both.sv"
