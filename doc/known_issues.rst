@@ -613,6 +613,10 @@ Known weaknesses
   enable is a flop of the debug reset driving flops that only the combined reset resets; no
   synchronizer can sit in that path without delaying the write). The configuration is cleared two
   to three cycles later. Found by reading the RTL; no test.
+* Trace unit layout partition: the trace window's reset-domain handshake ``u_apb_hs`` and its
+  combined reset ``u_rst_both`` (about 70 flops) sit in ``od_trace`` itself, between
+  ``od_trace_apb`` and ``od_trace_regs``, so the unit-by-unit layout of the trace sub-modules
+  (doc/timing.rst) has no unit that holds them yet; the debug unit's pair sits in ``od_dbg_core``.
 * Trace window, APB access under core-local traffic: ``od_trace_regs`` takes an APB access only
   in a cycle without a core-local request, with no starvation limit, so a program that issues a
   core-local access every cycle holds the APB transfer (PREADY low) as long as it does
