@@ -368,7 +368,7 @@ module od_rdc_handshake #(
   // The request word is stable while presented and in the cycle after (the responder may see
   // the start for two more cycles; a new start loads it only after the tag cycle).
   a_rdc_req_stable :
-  assert property (@(posedge clk_i) src_busy_q |=> $stable(req_q))
+  assert property (@(posedge clk_i) disable iff (!rst_src_ni) src_busy_q |=> $stable(req_q))
   else $error("od_rdc_handshake: request word changed while presented");
 
   // Responder rules of the user
@@ -385,10 +385,9 @@ module od_rdc_handshake #(
 
   // The answer and the done flag's tag do not change while no request is being answered.
   a_rdc_rsp_held :
-  assert property (@(posedge clk_i) disable iff (!rst_both_ni) !dst_busy_q |=> $stable(
-      rsp_q
-  ) && $stable(
-      dst_done_tag_q
+  assert property (@(posedge clk_i) disable iff (!rst_dst_ni || !rst_both_ni)
+    !dst_busy_q |=> $stable(
+      {rsp_q, dst_done_tag_q}
   ))
   else $error("od_rdc_handshake: answer changed while no request was being answered");
 
