@@ -1,22 +1,21 @@
 // od_trace_regs: registers of the instruction trace encoder (doc/trace.rst, Registers) with the
 // core-local port and the core side of the APB port.
 // Function: decodes the core-local request (offsets 0x3300 to 0x332C and the RAM window 0x8000
-// up) and the APB bridge's request (window offsets 0x000 to 0x02C); both are served in one cycle
+// up) and the APB access (window offsets 0x000 to 0x02C); both are served in one cycle
 // (doc/trace.rst, Core-local and APB accesses): reads return the registers of the cycle's start,
 // writes act at its end, the core-local store's enabled bytes over the APB word. The core-local
 // access never waits; an APB TRRDATA read waits one cycle for a core-local RAM read (one port).
 // Register data in the request cycle (reg_rdata_o, registered by od_irq_regs), RAM data (window,
-// TRRDATA) in the next one (late_o, late_rdata_o). The APB answer is held with a done flag and
-// the access's tag for od_trace_apb (debug reset), which reads them through a synchronizer.
-// Latency: register reads in the request cycle; RAM reads one cycle; APB taken 0 cycles after it
-// is presented (TRRDATA at most 1), done two cycles after the take.
-// Handshakes: reg_req_i valid for one cycle, always accepted; apb_valid_i held with its tag
-// until apb_done_o shows that tag (both through u_sync_apb; the tag is set a cycle before the
-// request and an access is taken with a tag that has been the same for a cycle).
-// Resets: rst_ni (core) for everything but the answer's tag, which a core reset keeps (reset by
-// both resets); the debug reset reaches the APB answer state only through dbg_live_i (the debug
-// unit's synchronizer), at clock edges: no access is taken and the done flag is cleared while it
-// shows, so a debug reset never changes a register or a core-bound output between edges.
+// TRRDATA) in the next one (late_o, late_rdata_o). The APB access comes from the responder side
+// of the reset-domain handshake (od_rdc_handshake in od_trace), which holds the access word and
+// the answer for od_trace_apb (debug reset).
+// Latency: register reads in the request cycle; RAM reads one cycle; an APB access is taken in
+// the cycle the handshake presents it (TRRDATA at most one cycle later), answered the next.
+// Handshakes: reg_req_i valid for one cycle, always accepted; apb_take_i only with apb_ready_o,
+// the answer (apb_done_o, apb_rsp_o) in the next cycle.
+// Resets: rst_ni (core); the debug reset reaches the APB accesses only through the handshake
+// (the debug unit's synchronizer), at clock edges, so a debug reset never changes a register or
+// a core-bound output between edges.
 module od_trace_regs
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -26,41 +25,38 @@ module od_trace_regs
     localparam int unsigned Words     = Cfg.trace_ram_bytes / 8,
     localparam int unsigned AddrW     = $clog2(Words)
 ) (
-    input  logic                              clk_i,           // core clock
-    input  logic                              rst_ni,          // asynchronous reset, active low
-    input  logic                              dbg_rst_ni,      // debug reset, in clk_i
-    input  logic                              dbg_live_i,      // 0: debug reset (synchronized)
+    input  logic                              clk_i,         // core clock
+    input  logic                              rst_ni,        // asynchronous reset, active low
     // Core-local port (the LSU's register request)
-    input  reg_req_t                          reg_req_i,       // request
-    output word_t                             reg_rdata_o,     // register read data, request cycle
-    output logic                              late_o,          // this cycle's response is RAM data
-    output word_t                             late_rdata_o,    // ... this word
-    // APB bridge port (core side)
-    input  logic                              apb_valid_i,     // a register access is presented
-    input  logic                              apb_tag_i,       // its tag
-    input  od_trace_apb_req_t                 apb_req_i,       // the access
-    output logic                              live_o,          // out of reset (rst_ni alone)
-    output logic                              apb_done_o,      // an answer is held
-    output logic                              apb_done_tag_o,  // its tag
-    output od_trace_apb_rsp_t                 apb_rsp_o,       // its data and error
+    input  reg_req_t                          reg_req_i,     // request
+    output word_t                             reg_rdata_o,   // register read data, request cycle
+    output logic                              late_o,        // this cycle's response is RAM data
+    output word_t                             late_rdata_o,  // ... this word
+    // APB accesses (responder side of the reset-domain handshake)
+    output logic                              apb_ready_o,   // an access can be taken
+    input  logic                              apb_take_i,    // the access is taken
+    input  od_trace_apb_req_t                 apb_req_i,     // the access
+    input  logic                              apb_busy_i,    // the taken access is answered
+    output logic                              apb_done_o,    // the answer, this cycle
+    output od_trace_apb_rsp_t                 apb_rsp_o,     // its data and error
     // Control
-    output od_trace_ctrl_t                    ctrl_o,          // fields of the encoder
-    output logic                              flush_o,         // TRCTRL.FLUSH written 1
-    output logic                              wptr_we_o,       // TRWPTR write
-    output logic              [    AddrW-1:0] wptr_wdata_o,    // its word index
+    output od_trace_ctrl_t                    ctrl_o,        // fields of the encoder
+    output logic                              flush_o,       // TRCTRL.FLUSH written 1
+    output logic                              wptr_we_o,     // TRWPTR write
+    output logic              [    AddrW-1:0] wptr_wdata_o,  // its word index
     // RAM read port (od_trace_sink)
-    output logic                              rd_req_o,        // read a word
-    output logic              [    AddrW-1:0] rd_addr_o,       // its index
-    input  logic              [         63:0] rd_data_i,       // the word, next cycle
+    output logic                              rd_req_o,      // read a word
+    output logic              [    AddrW-1:0] rd_addr_o,     // its index
+    input  logic              [         63:0] rd_data_i,     // the word, next cycle
     // Status
-    input  logic                              busy_i,          // TRSTAT.BUSY
-    input  logic              [EVQ_CNT_W-1:0] level_i,         // event queue level
-    input  logic                              hold_i,          // stall mode holds issue
-    input  logic              [          3:0] lost_n_i,        // packets dropped this cycle
-    input  logic              [     TS_W-1:0] ts_i,            // timestamp counter
-    input  logic              [    AddrW-1:0] wptr_i,          // RAM write pointer
-    input  logic                              wrap_i,          // wrap flag
-    input  logic                              full_i           // full flag
+    input  logic                              busy_i,        // TRSTAT.BUSY
+    input  logic              [EVQ_CNT_W-1:0] level_i,       // event queue level
+    input  logic                              hold_i,        // stall mode holds issue
+    input  logic              [          3:0] lost_n_i,      // packets dropped this cycle
+    input  logic              [     TS_W-1:0] ts_i,          // timestamp counter
+    input  logic              [    AddrW-1:0] wptr_i,        // RAM write pointer
+    input  logic                              wrap_i,        // wrap flag
+    input  logic                              full_i         // full flag
 );
 
   localparam int unsigned RamBytesW = AddrW + 3;
@@ -134,67 +130,6 @@ module od_trace_regs
   assign c_ram = c_win || c_rdata;
   assign c_wbytes = merge('0, reg_req_i.wdata, reg_req_i.be);
 
-  // ---------------------------------------------------------------------------------------------
-  // Reset-domain crossings from the APB bridge (debug reset) into this block (core reset). The
-  // bridge drops its request at any time at a debug reset, so the request and its tag pass two
-  // flops (u_sync_apb). The two bits are synchronized independently (the first stage is
-  // asynchronous), so each may be taken one cycle later than the other. They are safe together
-  // because the pair moves in Gray order, one bit per edge with a cycle between changes: the
-  // bridge changes the tag only with the request low, one cycle after it fell and at least one
-  // cycle before it rises, and never at a debug reset, which changes only the request (it falls).
-  // The block takes an access only with the request set and a tag that has been the same for a
-  // cycle (a_present), so it never sees a request with the tag of another access. The debug
-  // reset itself comes synchronized (dbg_live_i). The synchronizer is reset only while both
-  // resets are asserted. The word comes from the crossing's held register and is stable while
-  // the synchronized request is seen.
-  // ---------------------------------------------------------------------------------------------
-  localparam int unsigned ApbSyncW = 2;
-
-  logic rst_both_n;  // core and debug reset together
-  logic dbg_live;  // the debug reset as the debug unit's synchronizer shows it
-  logic apb_valid_s;  // apb_valid_i synchronized
-  logic apb_tag_s;  // apb_tag_i synchronized
-
-  assign rst_both_n = rst_ni || dbg_rst_ni;
-
-  // The debug reset reaches the answer state through the debug unit's synchronizer
-  // (u_dbg.u_core.u_sync_dbg_live, od_dsp_top): one crossing of the debug reset into this clock
-  // serves both blocks, so they see it in the same cycle.
-  assign dbg_live   = dbg_live_i;
-
-  od_sync #(
-      .Stages    (2),
-      .Width     (ApbSyncW),
-      .ResetValue(ApbSyncW'(0))
-  ) u_sync_apb (
-      .clk_i (clk_i),
-      .rst_ni(rst_both_n),
-      .d_i   ({apb_valid_i, apb_tag_i}),
-      .q_o   ({apb_valid_s, apb_tag_s})
-  );
-
-  // The APB access state: out of reset since the last cycle, the request low since the last core
-  // reset (an access presented across a core reset is answered with PSLVERR by the bridge and
-  // not taken again), the access presented, not the one answered already (same tag) or being
-  // answered, and no debug reset shown
-  logic       live_q;  // out of reset (core reset only); low in the cycle of the release
-  logic       a_armed_q;  // apb_valid_s was low since the last core reset
-  logic       a_pend_q;  // the access taken last cycle is being answered
-  logic       a_done_q;
-  logic       a_done_tag_q;
-  logic       a_tag_seen_q;  // apb_tag_s of the last cycle
-
-  // ---------------------------------------------------------------------------------------------
-  // APB access: presented, decoded and taken. The synchronized request rises no earlier than the
-  // synchronized tag settles (the bridge sets the tag a cycle ahead); a request seen in the cycle
-  // its tag arrives still waits a cycle, so an access is never taken with the tag of the one
-  // before (after a reset, when no answer is held, that would take it twice), whichever way each
-  // bit resolves. A presented access is taken in that cycle beside any core-local access; only a
-  // TRRDATA read waits, for a cycle in which the core-local request does not read the trace RAM
-  // (one port). A core-local RAM read is a load, whose response cycle carries no core-local
-  // request (od_lsu_periph), so two never come in consecutive cycles and the wait is one cycle.
-  // ---------------------------------------------------------------------------------------------
-  logic       a_present;  // an APB access may be taken this cycle
   logic [7:0] a_roff;  // its register offset
   logic       a_map;  // ... is in the register map
   logic       a_ram;  // ... is a TRRDATA read
@@ -203,12 +138,13 @@ module od_trace_regs
   logic       a_wr;  // ... a register write
   logic       a_rdata;  // ... a TRRDATA read
 
-  assign a_present = apb_valid_s && (apb_tag_s == a_tag_seen_q) && live_q && a_armed_q &&
-      dbg_live && !a_pend_q && !(a_done_q && (a_done_tag_q == apb_tag_s));
   assign a_roff = apb_req_i.off[7:0];
   assign a_map = (apb_req_i.off[10:8] == 3'd0) && (a_roff <= TR_LAST) && (a_roff[1:0] == 2'b00);
   assign a_ram = a_map && !apb_req_i.we && (a_roff == TR_RDATA);
-  assign a_take = a_present && !(a_ram && c_ram);
+  // The handshake takes the access it presents when apb_ready_o; only a TRRDATA read waits, for
+  // a cycle without a core-local trace-RAM read
+  assign apb_ready_o = !(a_ram && c_ram);
+  assign a_take = apb_take_i;
   assign a_reg = a_take && a_map;
   assign a_wr = a_reg && apb_req_i.we;
   assign a_rdata = a_take && a_ram;
@@ -426,87 +362,30 @@ module od_trace_regs
   assign late_rdata_o = half_q ? rd_data_i[63:32] : rd_data_i[31:0];
 
   // ---------------------------------------------------------------------------------------------
-  // APB answer: register data in the cycle of the access, RAM data one cycle later; the done flag
-  // rises with its tag when the answer is complete and stays until the next access is taken
+  // APB answer: register data in the cycle of the access, RAM data one cycle later; the answer
+  // goes to the handshake's answer register in the cycle after the take (apb_busy_i). The take
+  // cycle had no core-local RAM read (apb_ready_o), so half_q and rd_data_i of that next cycle
+  // are this access's.
   // ---------------------------------------------------------------------------------------------
-  logic              a_tag_q;  // tag of the access being answered
-  logic              a_late_q;  // ... it reads the RAM
+  logic              a_late_q;  // the access being answered reads the RAM
   od_trace_apb_rsp_t a_rsp_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_live_q
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_armed_q
-    if (!rst_ni) begin
-      a_armed_q <= 1'b0;
-    end else if (!apb_valid_s) begin
-      a_armed_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_tag_seen_q
-    if (!rst_ni) begin
-      a_tag_seen_q <= 1'b0;
-    end else begin
-      a_tag_seen_q <= apb_tag_s;
-    end
-  end
-
-  // A debug reset clears the done flag at a clock edge (the bridge's tag is not reset, and its
-  // next access must not find an old answer); an access taken just before ends normally, its
-  // answer then cleared, so the register writes it made are whole.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_apb_q
-    if (!rst_ni) begin
-      a_pend_q <= 1'b0;
-      a_done_q <= 1'b0;
-    end else begin
-      a_pend_q <= a_take;
-      if (a_take || !dbg_live) begin
-        a_done_q <= 1'b0;
-      end else if (a_pend_q) begin
-        a_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // The done flag and its tag reach the bridge through one od_sync (u_apb.u_sync_rdc). The
-  // bridge waits for one tag value, which they show together only from the edge at which the
-  // done flag rises with it, so a skew between the two bits delays the answer and never makes a
-  // false one. A core reset must not change both: the tag is kept across it (rst_both_n), so it
-  // clears only the done flag and never shows a held answer's flag with another tag. Its enable
-  // (a_pend_q) is never set while an answer is held, so a core reset that cuts an access changes
-  // at most the tag of a cleared done flag.
-  always_ff @(posedge clk_i or negedge rst_both_n) begin : p_apb_done_tag_q
-    if (!rst_both_n) begin
-      a_done_tag_q <= 1'b0;
-    end else if (a_pend_q && dbg_live) begin
-      a_done_tag_q <= a_tag_q;
-    end
-  end
-
-  // Data: loaded at the take and, for a RAM read, one cycle later (the RAM port was this
-  // access's in the take cycle, so half_q and rd_data_i are its own); read only with the done
-  // flag
   always_ff @(posedge clk_i) begin : p_apb_data_q
     if (a_take) begin
-      a_tag_q       <= apb_tag_s;
       a_late_q      <= a_rdata;
       a_rsp_q.err   <= !a_reg;
       a_rsp_q.rdata <= (a_reg && !apb_req_i.we) ? a_rd : '0;
-    end else if (a_pend_q && a_late_q) begin
-      a_rsp_q.rdata <= late_rdata_o;
     end
   end
 
-  assign live_o         = live_q;
-  assign apb_done_o     = a_done_q;
-  assign apb_done_tag_o = a_done_tag_q;
-  assign apb_rsp_o      = a_rsp_q;
+  always_comb begin : p_apb_rsp
+    apb_rsp_o = a_rsp_q;
+    if (a_late_q) begin
+      apb_rsp_o.rdata = late_rdata_o;
+    end
+  end
+
+  assign apb_done_o = apb_busy_i;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -520,40 +399,20 @@ module od_trace_regs
   a_regs_win_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(c_win && c_reg))
   else $error("od_trace_regs: window and register decode overlap");
-  a_regs_apb_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_valid_s && $past(
-      apb_valid_s
-  ) |-> $stable(
-      {apb_tag_s, apb_req_i}
-  ))
-  else $error("od_trace_regs: APB access changed while presented");
-  a_regs_apb_done_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    a_pend_q |-> !a_done_q && (a_tag_q == apb_tag_s))
-  else $error("od_trace_regs: APB access changed while it was answered");
-  // An access is taken only with a tag that has been the same for a cycle (u_sync_apb skew).
-  a_regs_apb_tag_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_take |-> $stable(apb_tag_s))
-  else $error("od_trace_regs: APB access taken in the cycle its tag changed");
-  // The synchronized debug reset: no access taken, no answer held.
-  a_regs_dbg_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !dbg_live |-> !a_take ##1 !a_done_q)
-  else $error("od_trace_regs: APB access taken or answered during the synchronized debug reset");
+  // An access is taken only when apb_ready_o allows it, and never while one is answered.
+  a_regs_apb_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_take |-> apb_ready_o && !apb_busy_i)
+  else $error("od_trace_regs: APB access taken beside a core-local RAM read or an answer");
   // The port rule the APB bound rests on: a core-local RAM read (a load) is never followed by
   // another in the next cycle.
   a_regs_core_ram_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c_ram |=> !c_ram)
   else $error("od_trace_regs: core-local trace RAM reads in consecutive cycles");
-  // Bound of the APB wait: a register access is taken in the cycle it is presented, whatever
-  // the core-local port does; a TRRDATA read at most one cycle later (unless the synchronized
-  // debug reset withdraws it).
-  a_regs_apb_wait_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_present && !a_ram |-> a_take)
-  else $error("od_trace_regs: APB register access not taken when presented");
+  // Bound of the APB wait at this block: only a TRRDATA read is refused, and never in two
+  // cycles running (the handshake presents the access until it is taken).
   a_regs_apb_wait_ram :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_present && !a_take |=> a_take ||
-      !dbg_live)
-  else $error("od_trace_regs: APB TRRDATA read waited more than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !apb_ready_o |=> apb_ready_o)
+  else $error("od_trace_regs: APB TRRDATA read refused in two cycles running");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
