@@ -705,7 +705,9 @@ store buffer at a time the ports do not show: a read that starts within 2,000 cy
 program store to one of its bytes may return the value before or after it. The agent writes only
 regions the program reserved for it; the reference model does not see the agent's writes, so a
 program access inside such a region is an error. A reset drops the bursts in flight; the bytes
-of the writes among them are no longer checked until written again.
+of the writes among them are no longer checked until written again. Both AXI agents take a
+cycle in which ``rst_ni`` fell as a reset cycle, also when a pulse shorter than a cycle has
+risen again before their samples (the design's synchronized reset still holds then).
 
 Program commands. A program talks to its test by writing ``mscratch``: the committed write is in
 the retire record, so no memory address is needed and the model sees an ordinary CSR write.

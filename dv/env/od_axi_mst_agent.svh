@@ -26,6 +26,7 @@ class od_axi_mst_agent;
   longint unsigned   traffic_issued;
   longint unsigned   uid;
   longint unsigned   cycle;
+  bit                rst_fell;
   longint unsigned   issued_w;
   longint unsigned   issued_r;
   bit                trace;         // +axi_trace: one line per cycle with channel activity
@@ -43,6 +44,7 @@ class od_axi_mst_agent;
     traffic_issued = 0;
     uid = 0;
     cycle = 0;
+    rst_fell = 1'b0;
     issued_w = 0;
     issued_r = 0;
     trace = $test$plusargs("axi_trace");
@@ -184,11 +186,20 @@ class od_axi_mst_agent;
 
   task run();
     od_axi_pkg::slv_rsp_t rsp_before;
+    // rst_ni fell since the last falling clock edge, also in a pulse shorter than a cycle that
+    // no sample sees low: that cycle is a reset cycle too
+    fork
+      forever begin
+        @(negedge vif.rst_n);
+        rst_fell = 1'b1;
+      end
+    join_none
     forever begin
       @(negedge vif.clk);
       cycle++;
       sb.now = cycle;
-      if (vif.rst_n !== 1'b1) begin
+      if (vif.rst_n !== 1'b1 || rst_fell) begin
+        rst_fell = 1'b0;
         drv.clear();
         drv.drive_idle();
         mon.clear();
@@ -206,7 +217,7 @@ class od_axi_mst_agent;
       // doc/axi_slave.rst: every ready and valid of the slave is a function of registers, so
       // nothing it drives may change between the clock edges when the agent changes its inputs;
       // a reset asserted in that window (asynchronous) may change them
-      if (vif.rst_n === 1'b1 && vif.axis_rsp !== rsp_before) begin
+      if (vif.rst_n === 1'b1 && !rst_fell && vif.axis_rsp !== rsp_before) begin
         st.fail("axi master agent", $sformatf({"cycle %0d: the slave's response channels ",
                                                "changed between clock edges with its inputs ",
                                                "(%0h -> %0h)"}, cycle, rsp_before,
@@ -218,7 +229,7 @@ class od_axi_mst_agent;
       // a cycle in which the reset is asserted (asynchronously, after the falling edge) is
       // not checked: the design's valids already fell, the agent's not yet; the next cycle
       // is checked as a reset cycle
-      if (vif.rst_n === 1'b1) check_channels(1'b0);
+      if (vif.rst_n === 1'b1 && !rst_fell) check_channels(1'b0);
     end
   endtask
 

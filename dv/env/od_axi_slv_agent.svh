@@ -13,11 +13,13 @@ class od_axi_slv_agent;
   od_axi_slv_driver  drv;
   od_axi_checker     chk;
   longint unsigned   cycle;
+  bit                rst_fell;
 
   function new(virtual od_tb_if v, od_tb_cfg c, od_test_status s);
     vif = v;
     cfg = c;
     st = s;
+    rst_fell = 1'b0;
     mem = new();
     drv = new(v, s, mem);
     chk = new("master port", 1'b0, s);
@@ -37,10 +39,19 @@ class od_axi_slv_agent;
   endfunction
 
   task run();
+    // rst_ni fell since the last falling clock edge, also in a pulse shorter than a cycle that
+    // no sample sees low: that cycle is a reset cycle too
+    fork
+      forever begin
+        @(negedge vif.rst_n);
+        rst_fell = 1'b1;
+      end
+    join_none
     forever begin
       @(negedge vif.clk);
       cycle++;
-      if (vif.rst_n !== 1'b1) begin
+      if (vif.rst_n !== 1'b1 || rst_fell) begin
+        rst_fell = 1'b0;
         drv.clear();
         drv.drive_idle();
         @(posedge vif.smp);
@@ -53,7 +64,7 @@ class od_axi_slv_agent;
       // a cycle in which the reset is asserted (asynchronously, after the falling edge) is
       // not checked: the design's valids already fell, the agent's not yet; the next cycle
       // is checked as a reset cycle
-      if (vif.rst_n === 1'b1) check_channels(1'b0);
+      if (vif.rst_n === 1'b1 && !rst_fell) check_channels(1'b0);
     end
   endtask
 

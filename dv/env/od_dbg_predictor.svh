@@ -35,7 +35,8 @@
 //   clean. An ITCM write into a line with such a half, other than a sub-word write into that
 //   half, may end either way (the page does not say which half's base word counts).
 // Transfers during or shortly after a core or debug reset are not predicted (doc/debug.rst,
-// Resets: the outcome depends on where the reset falls).
+// Resets: the outcome depends on where the reset falls); a successful register access during
+// which the core reset asserted is no halt observation (it read a core halted before the reset).
 class od_dbg_predictor extends od_retire_listener;
 
   // Register map of doc/debug.rst
@@ -145,6 +146,7 @@ class od_dbg_predictor extends od_retire_listener;
   realtime           release_time;     // last release of either reset
   real               dbg_ps;           // debug clock period in ps
   bit                reset_seen;       // a reset was active since the previous transfer
+  bit                core_reset_seen;  // the core reset asserted since the previous transfer
   bit [31:0]         dpc_pending;      // DPC read that differs from the model (checked below)
   bit                dpc_pending_valid;
   bit [31:0]         dpc_model;        // the model's next PC at that read
@@ -239,6 +241,7 @@ class od_dbg_predictor extends od_retire_listener;
     csr_def.delete();
     err_known = 1'b0;  // an access during the reset ends with ERR_RESET
     reset_seen = 1'b1;
+    core_reset_seen = 1'b1;
     any_rec = 1'b0;
   endfunction
 
@@ -655,6 +658,7 @@ class od_dbg_predictor extends od_retire_listener;
     int unsigned idx;
     bit [7:0] ok_set;
     bit unsure;
+    bit core_rst;
     realtime t_setup;
     n_txn++;
     k = decode(t.addr, t.write, t.strb, idx);
@@ -672,6 +676,8 @@ class od_dbg_predictor extends od_retire_listener;
     t_setup = $realtime - real'(t.t_end - t.t_start + 1) * dbg_ps * 1ps;
     unsure = t.in_reset || reset_seen || vif.rst_n !== 1'b1 || vif.dbg_rst_n !== 1'b1 ||
              sb.ref_m == null || t_setup < release_time + 100ns;
+    core_rst = core_reset_seen;
+    core_reset_seen = 1'b0;
     // trace window: a listed offset (0x00 .. 0x2C, word aligned, full strobes on a write)
     // completes, any other ends with PSLVERR; ERR does not change; values are not predicted
     if (k == K_TRACE) begin
@@ -704,9 +710,13 @@ class od_dbg_predictor extends od_retire_listener;
       if (t.rdata != 0) fail($sformatf("%s: a refused access reads 0", t.sprint()));
       return;
     end
-    // a successful access that needs a halted core shows that it is halted; a successful write
-    // took place and goes to the model even where the outcome was not predicted
-    if (k inside {K_GPR, K_FPR, K_DPC, K_CSR}) observe_halted(t);
+    // a successful access that needs a halted core shows that it is halted, unless a core
+    // reset asserted during it (a read across a core reset returns its data, doc/debug.rst,
+    // Resets: the core was halted before the reset and runs after it); a successful write took
+    // place and goes to the model even where the outcome was not predicted
+    if (k inside {K_GPR, K_FPR, K_DPC, K_CSR} && !core_rst && vif.rst_n === 1'b1) begin
+      observe_halted(t);
+    end
     if (t.write) apply_write(t, k, idx);
     else if (!unsure) check_read(t, k, idx);
     else begin
