@@ -1428,6 +1428,41 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - dbg_skew_tag, dbg_skew_start, dbg_skew_trc_tag, dbg_skew_trc_valid
      - N S
      - \-
+   * - resets of every kind under continuous debug traffic: the core reset alone, the debug
+       reset alone, both at the same instant, one asserted while the other is low (both orders)
+       and one released as the other asserts (both orders, -300 to 300 ps apart), the first
+       assertion at phases in 250 ps steps over a core period and over a debug period, random
+       durations (a third shorter than two cycles of the reset's clock); the traffic: word reads
+       and byte, halfword and word writes of the program's X DTCM, Y DTCM and AXI-space blocks
+       through ``MEM_DATA``, halts with GPR reads (x0 and the values the program set), GPR reads
+       of a running core, STATUS, CTRL, BP_ADDR, CLR_RESET. Every transfer within its bound
+       (doc/verification.rst: local 2, core-side debug register ``7 + ceil(8 Tc / Td)``, GPR
+       ``7 + ceil(16 Tc / Td)``, TCM ``7 + ceil((20 + L + 1) Tc / Td)``; after a core reset
+       assertion the core-side debug register bound from it; after a debug reset release the
+       bound plus 3 debug cycles and ``ceil(12 Tc / Td)``; AXI space and CMD have no figure:
+       the hang bound); every read its value, or PSLVERR with PRDATA 0 and ERR_RESET near a core
+       reset, or the word at address 0 when a debug reset reset ``MEM_ADDR`` (the transfer is a
+       new access after it); every write done whole or not at all (read back in quiet time;
+       TCM words at their image after a core reset); STATUS IN_RESET and CORE_RESET as the
+       resets give them; after every episode the debug port works (halt with CAUSE and DPC, x0,
+       s3, resume at DPC, ERR 0) (doc/debug.rst, Resets, Register map)
+     - reset_mix_dbg
+     - N S
+     - ``cg_dbg_err.cp_code.reset``
+   * - the same resets under continuous APB traffic to the trace window (doc/trace.rst,
+       Registers): TRRDATA reads (the RAM, which the stopped trace never writes, learned at the
+       start), TRRADDR, TRSYNC and TRTSPRE written and read back, TRCTRL, TRSTAT, TRLOST, TRTS,
+       TRWPTR and TRRAMSZ read, an unlisted offset (PSLVERR in every state), STATUS and CTRL,
+       while the program writes and reads back TRSTART and TRSTOP and reads TRRAMSZ, TRSTAT and
+       the RAM window in the core-local region. Every transfer answered; PSLVERR only near a
+       core reset, with PRDATA 0 and ERR unchanged; the registers at their reset values after a
+       core reset, unchanged by a debug reset; a TRRDATA read across a debug reset advances
+       TRRADDR once or twice and returns the word of its last take; after every episode the
+       window and the debug port work (TRRAMSZ, a TRSYNC write read back, an ITCM word through
+       ``MEM_DATA``, halt, resume)
+     - reset_mix_trc
+     - N S
+     - \-
    * - FP state with ``mstatus.FS`` Off: fflags, frm and fcsr reads and writes refused with
        ERR_ILLEGAL, mstatus unchanged; FPR writes and reads complete and leave FS Off; with FS
        Initial an fcsr write completes and sets FS Dirty (SD); the program reads back f5, frm

@@ -15,7 +15,9 @@
 //                          partial writes and AXI-space reads); skew, skew_trace (the first
 //                          operation or trace access after each reset with one synchronizer
 //                          bit late, +sync_skew=NAME); ic_inspect (instruction-cache tag and
-//                          data inspection without a state change)
+//                          data inspection without a state change); reset_mix, reset_mix_trc
+//                          (core and debug resets of every kind at swept phases under
+//                          continuous debug or trace-window traffic)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -184,6 +186,16 @@ class od_test_dbg extends od_test_base;
       end
       "skew_trace": begin
         od_test_dbg_skew_trace s;
+        s = new();
+        return s;
+      end
+      "reset_mix": begin
+        od_test_dbg_reset_mix s;
+        s = new();
+        return s;
+      end
+      "reset_mix_trc": begin
+        od_test_dbg_reset_mix_trc s;
         s = new();
         return s;
       end
