@@ -607,6 +607,10 @@ Known weaknesses
   as read); doc/tcm.rst does not say which half's base word counts for an AXI-slave or debug
   ITCM write (a partial line) that meets an uncorrectable half it does not write, nor whether a
   zero-strobe word of an AXI write burst is a request that meets its base word. Not tested.
+* Specification gaps found by the reset-mix tests (``reset_mix_dbg``, ``reset_mix_trc``):
+  doc/debug.rst gives no latency for a ``CMD`` write outside a core reset, doc/trace.rst none for
+  an APB access of the trace window, and doc/biu.rst calls debug accesses of AXI space "not
+  timed"; those transfers are held only to the APB checker's hang bound (2000 debug cycles).
 * Debug unit and trace window, reset assertion near a clock edge (found by reading the RTL; no
   test): a core reset clears ``done_q`` and ``armed_q`` of ``od_dbg_access`` and ``live_q``,
   ``a_armed_q`` and ``a_done_q`` of ``od_trace_regs`` through separate flops, so while it asserts

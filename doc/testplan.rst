@@ -1616,6 +1616,24 @@ changed while it was answered): the access port and the trace register block acc
 whose tag has not yet arrived. Each of the two stops at that first case, so the later cases are
 not reached on this design.
 
+Reset mix (``reset_mix_dbg``, ``reset_mix_trc``), run with ``make
+build/dv/run/CFG/NAME.result`` on the benches built from this tree: 4 of 4 pass (both tests,
+both configurations), no WRONG line, the scoreboard in step over every rerun of the program,
+and no debug output into the core changing between core clock edges. Each run makes 100
+episodes (every phase twice; the seven kinds 14 or 15 times each). ``reset_mix_dbg``: about
+3,000 transfers per run, 162 (sensor-hub) and 175 (npu-control) of them met by a reset, 68 and
+63 ending with PSLVERR and ERR_RESET, 95 and 84 memory writes, 44 and 33 memory accesses sent
+to address 0 by a debug reset, 21 and 27 halts in the traffic; ``reset_mix_trc``: about 2,000
+transfers, 145 and 168 met by a reset, 56 and 64 trace-window PSLVERRs (ERR unchanged after
+each), 165 and 156 TRRDATA reads. Longest transfers (debug cycles from the setup phase, the
+time of a reset they met included; each within its bound): local register 56 and 50, GPR 63
+and 19, TCM 69 and 46, AXI space 53 and 52, CMD 51 and 57, trace window 71 and 76 (the pages
+give no figure for the last three). About 110 (sensor-hub) and 170 (npu-control) CPU seconds
+per run. Two bench faults that these tests met, fixed with them:
+the AXI agents did not see a core reset pulse shorter than a core cycle (the slave port's
+outputs changed between their samples), and the debug predictor took a GPR read answered with
+its data across a core reset for a halt without a request.
+
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 during a register access, a loop-buffer read or a run command (the page: an accepted one takes
 its usual cycles), a debug reset while a BIU write waits for its response, an interrupt request
