@@ -1619,20 +1619,22 @@ not reached on this design.
 Reset mix (``reset_mix_dbg``, ``reset_mix_trc``), run with ``make
 build/dv/run/CFG/NAME.result`` on the benches built from this tree: 4 of 4 pass (both tests,
 both configurations), no WRONG line, the scoreboard in step over every rerun of the program,
-and no debug output into the core changing between core clock edges. Each run makes 100
-episodes (every phase twice; the seven kinds 14 or 15 times each). ``reset_mix_dbg``: about
-3,000 transfers per run, 162 (sensor-hub) and 175 (npu-control) of them met by a reset, 68 and
-63 ending with PSLVERR and ERR_RESET, 95 and 84 memory writes, 44 and 33 memory accesses sent
-to address 0 by a debug reset, 21 and 27 halts in the traffic; ``reset_mix_trc``: about 2,000
-transfers, 145 and 168 met by a reset, 56 and 64 trace-window PSLVERRs (ERR unchanged after
-each), 165 and 156 TRRDATA reads. Longest transfers (debug cycles from the setup phase, the
-time of a reset they met included; each within its bound): local register 56 and 50, GPR 63
-and 19, TCM 69 and 46, AXI space 53 and 52, CMD 51 and 57, trace window 71 and 76 (the pages
-give no figure for the last three). About 110 (sensor-hub) and 170 (npu-control) CPU seconds
-per run. Two bench faults that these tests met, fixed with them:
-the AXI agents did not see a core reset pulse shorter than a core cycle (the slave port's
-outputs changed between their samples), and the debug predictor took a GPR read answered with
-its data across a core reset for a halt without a request.
+and no debug output into the core changing between core clock edges. Each run makes 75
+episodes (``+rst_mix_episodes=75``: each of the 50 phases once, 25 of them twice; each kind 10
+or 11 times). Figures as sensor-hub / npu-control. ``reset_mix_dbg``: 2,340 / 2,268
+transfers, 117 / 134 of them met by a reset, 59 / 48 ending with PSLVERR and ERR_RESET, 74 / 62
+memory writes, 35 / 24 memory accesses sent to address 0 by a debug reset, 15 / 22 halts in the
+traffic; ``reset_mix_trc``: 1,545 / 1,521 transfers, 115 / 109 met by a reset, 46 / 41
+trace-window PSLVERRs (ERR unchanged after each), 126 / 109 TRRDATA reads. Longest transfers
+(debug cycles from the setup phase, the time of a reset they met included; each within its
+bound): local register 41 / 49, core-side debug register 14 / 48, GPR 63 / 18, TCM 54 / 25, AXI
+space 53 / 52, CMD 51 / 57, trace window 71 / 71 (the pages give no figure for the last three).
+CPU time per run 84 / 119 s (``reset_mix_dbg``) and 77 / 107 s (``reset_mix_trc``); with 100
+episodes the npu-control run took 490 s of wall-clock time on the loaded machine, near the
+runner's 600 s limit, hence 75. Two bench faults that these tests met, fixed with them: the AXI
+agents did not see a core reset pulse shorter than a core cycle (the slave port's outputs
+changed between their samples), and the debug predictor took a GPR read answered with its data
+across a core reset for a halt without a request.
 
 Not tested here: FPR accesses without an FPU (both configurations have one), a debug reset
 during a register access, a loop-buffer read or a run command (the page: an accepted one takes
