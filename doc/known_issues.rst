@@ -610,6 +610,10 @@ Known weaknesses
   combined reset ``u_rst_both`` (about 70 flops) sit in ``od_trace`` itself, between
   ``od_trace_apb`` and ``od_trace_regs``, so the unit-by-unit layout of the trace sub-modules
   (doc/timing.rst) has no unit that holds them yet; the debug unit's pair sits in ``od_dbg_core``.
+* Specification gaps found by the reset-mix tests (``reset_mix_dbg``, ``reset_mix_trc``):
+  doc/debug.rst gives no latency for a ``CMD`` write outside a core reset, and doc/biu.rst calls
+  debug accesses of AXI space "not timed"; those transfers are held only to the APB checker's
+  hang bound (2000 debug cycles).
 * Trace, an OFF inside a hardware-loop body without conditional branches (doc/trace.rst,
   Decoder algorithm): the carried PC recurs in every pass and no later LCTX pair tells the pass;
   the checker's decoder takes the first pass, which can be wrong (no test stops the trace there).

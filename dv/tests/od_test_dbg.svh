@@ -16,7 +16,9 @@
 //                          operation or trace access after each reset with one synchronizer
 //                          bit late, +sync_skew=NAME); ic_inspect (instruction-cache tag and
 //                          data inspection without a state change); trace_local (the trace
-//                          window under core-local accesses in every cycle)
+//                          window under core-local accesses in every cycle); reset_mix,
+//                          reset_mix_trc (core and debug resets of every kind at swept phases
+//                          under continuous debug or trace-window traffic)
 //   +apb_idle=MIN:RAND     idle cycles between transfers (default 0:3)
 class od_test_dbg extends od_test_base;
 
@@ -190,6 +192,16 @@ class od_test_dbg extends od_test_base;
       end
       "trace_local": begin
         od_test_dbg_trace_local s;
+        s = new();
+        return s;
+      end
+      "reset_mix": begin
+        od_test_dbg_reset_mix s;
+        s = new();
+        return s;
+      end
+      "reset_mix_trc": begin
+        od_test_dbg_reset_mix_trc s;
         s = new();
         return s;
       end
