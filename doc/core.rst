@@ -528,10 +528,13 @@ exceptions are illegal instruction and, for FLW/FSW, the LSU faults).
   order is age order, so the youngest writer is the one in the earliest stage. The stall uses
   registered state and the decoded indices only; it joins the GPR stall into ``od_issue``.
 * E1 (``od_core_fp``): the D/E1 register of the FPR operands (slot 1: a, b, c; slot 0: b, the FSW
-  data), the AND-OR forwarding multiplexers over the value read in D, the W result register of
-  slot 0 and the FPU's forwarding register, and the FPU request (operand a is slot 1's forwarded
-  GPR for FCVT.S.W(U) and FMV.W.X). While E1 is held the forwarded values are captured and the
-  selects switch to ``opnd``, as for the GPRs. The FSW data enters the LSU request's ``wdata``.
+  data) and of slot 1's FPU operation (``od_dec_t.fpu_op`` of the D record, loaded like
+  ``od_core_ex``'s D/E1 register, so that the FPU's operation decode starts at a flop of the unit),
+  the AND-OR forwarding multiplexers over the value read in D, the W result register of slot 0
+  and the FPU's forwarding register, and the FPU request (operand a is slot 1's forwarded GPR for
+  FCVT.S.W(U), FMV.W.X, BFDOT and BFCVT.S.BF16, operand b for BFDOT). While E1 is held the
+  forwarded values are captured and the selects switch to ``opnd``, as for the GPRs; the
+  operation is kept. The FSW data enters the LSU request's ``wdata``.
 * Kill and cancel: the FPU's E1 kill is slot 1's E1 kill (the flush, the interrupt take, the
   mispredict of an older slot-0 branch), the signal that also cancels the integer divider; a cancelled FDIV/FSQRT is
   fetched again and restarts (replay). ``kill_e2`` is the flush; the FPU's commit is slot 1's W

@@ -35,8 +35,8 @@ file                       content
 ``od_fpu_cmp.sv``          FEQ, FLT, FLE, FMIN, FMAX
 ``od_fpu_cvt.sv``          FCVT.W.S / FCVT.WU.S (E1 shift, E2 rounding and saturation) and the
                            integer operand of FCVT.S.W / FCVT.S.WU
-``od_fpu_bfdot.sv``        BFDOT: E1 products, term order and alignment, E2 three-term sum,
-                           W window selection (section BF16 operations)
+``od_fpu_bfdot.sv``        BFDOT: E1 products, term order and shifts, E2 alignment and
+                           three-term sum, W window selection (section BF16 operations)
 ``od_fpu_bfcvt.sv``        BFCVT.BF16.S and BFCVT.S.BF16 and the special results of BFDOT (E1)
 =========================  =========================================================================
 
@@ -56,16 +56,18 @@ E1          operand unpack (class, hidden bit, effective exponent) behind the co
             multiplexer (0.2 ns + 0.3 ns). FMA: 24 x 24 AND array of 24 partial products
             reduced by the carry-save tree ``od_csa_tree`` of the common cells (seven levels of
             3:2 compressors) to two 48-bit rows (1.1 ns); in
-            parallel the alignment distance ``ea + eb - ec - 100`` (0.4 ns), its clamp, and the
-            right shift of the addend significand into the 76-bit window with the sticky bit of
-            the bits shifted out (0.7 ns); operand specials (NaN, infinity, invalid). FCVT.S.W(U):
+            parallel the alignment distance ``ea + eb - ec - 100`` (0.4 ns) and the right shift
+            of the addend significand into the 76-bit window by the distance's low seven bits
+            (0.5 ns), beside it the sticky bit of the bits shifted out, decoded from the distance
+            (0.3 ns); operand specials (NaN, infinity, invalid). FCVT.S.W(U):
             absolute value of the integer (0.9 ns). FCVT.W(U).S: right shift of the significand to
             the integer position with guard and sticky (0.7 ns). Compares, min/max, sign injection,
             classify, moves: complete (0.8 ns for the magnitude compare). FDIV/FSQRT: the
             iterative unit holds E1 (below).
 E2          FMA: one 3:2 compressor of the two product rows and the (inverted for an effective
             subtraction) aligned addend, then one 77-bit compound adder that gives ``sum`` and
-            ``sum + 1`` (1.4 ns) and the selection of the magnitude and the sign (0.2 ns).
+            ``sum + 1`` side by side (two carry chains, 0.8 ns) and the selection of the
+            magnitude and the sign (0.2 ns).
             FCVT.W(U).S: rounding increment with the conditional negation folded in, saturation
             (1.2 ns). GPR results leave here.
 W           normalization: 76-bit leading-zero count (0.6 ns), the shift amount limited so that the
@@ -245,15 +247,20 @@ Fused multiply-add window. The significands are the 24-bit integers ``m`` (hidde
 carry-save form (two rows whose sum is the product exactly: every partial product is
 non-negative, so the rows never wrap). The sum is formed in a 76-bit window ``[75:0]``: the
 product occupies ``[49:2]``; the addend's significand sits at ``[75:52]`` for an alignment
-distance ``sh = ea + eb - ec - 100`` of 0 and moves right by ``sh`` (clamped to 76; the bits that
-leave the window form the addend sticky bit). When ``sh < 0``, or the product is zero, the addend
+distance ``sh = ea + eb - ec - 100`` of 0 and moves right by ``sh``; the bits that leave the window
+form the addend sticky bit. The shifter takes the low seven bits of ``sh`` (a distance of 76 to 127
+leaves no addend bit in the window, one of 128 or more clears it), and the sticky bit is decoded
+from ``sh`` beside it: addend bit ``i`` leaves the window when ``sh > 52 + i``, every bit when
+``sh >= 128``. When ``sh < 0``, or the product is zero, the addend
 stays at ``[75:52]`` and the product is replaced by its sticky value (bit 0 set when the product is
 nonzero): it is then smaller than a quarter of the addend's last bit. The two bits below the
 product and the two-bit gap above it keep the guard bit inside the window in every case, including
 one subnormal multiplicand (both subnormal always gives ``sh < 0``). An effective subtraction adds
 the inverted addend with a carry-in of 1 unless the addend sticky bit is set; the compound adder's
-``sum`` and ``sum + 1`` give the magnitude (``~sum`` when the result is negative) without a second
-carry chain. The biased exponent of window bit 0 is ``ea + eb - 175`` (or ``ec - 75`` in the
+``sum`` and ``sum + 1`` give the magnitude (``~sum`` when the result is negative) without a
+negation behind the sum. ``sum + 1`` has a carry chain of its own beside that of ``sum`` (a carry-in
+of one, written as the difference with the complement of the second row), never an increment of
+``sum``. The biased exponent of window bit 0 is ``ea + eb - 175`` (or ``ec - 75`` in the
 ``sh < 0`` case).
 
 Normalization and rounding (shared by the FMA class, FCVT.S.W(U), FDIV and FSQRT, which all hand a
@@ -343,14 +350,17 @@ an upper bound of the term (``|t| < 2^(Q - 126)``); a normal ``c`` is at least `
 product with at most one subnormal factor at least ``2^(Q - 135)``. Zero terms take no part in
 the order below and add nothing.
 
-Order and alignment (E1). The three pairwise differences of ``Q`` are formed directly from the
-exponent fields (three- and four-input adds, 0.5 ns); with the zero flags they give the order
-``A >= B >= C`` of the terms (ties: ``c``, then ``p1``, then ``p2``) and ``g = Q_A - Q_B``. The
-sum is formed in the 76-bit window of the multiply-add (bit 75 on top): the reference term's
-field top sits at bit 73, each other term is shifted right by its ``Q`` distance to the reference
-(clamped at 74, which already shifts any field out), and the bits that leave bit 0 form that
-term's out bit. One of four modes is chosen, each placing at most one term partly or wholly
-below bit 0:
+Order and shifts (E1), alignment (E2). The differences of ``Q`` of every ordered pair of terms
+are formed directly from the exponent fields (three- and four-input adds, all six in parallel,
+0.5 ns); with the zero flags their signs give the order ``A >= B >= C`` of the terms (ties:
+``c``, then ``p1``, then ``p2``) and ``g = Q_A - Q_B``. The sum is formed in the 76-bit window of
+the multiply-add (bit 75 on top): the reference term's field top sits at bit 73, each other term
+is shifted right by its ``Q`` distance to the reference (clamped at 74, which already shifts any
+field out), and the bits that leave bit 0 form that term's out bit. Every candidate distance
+(the six differences and each term's distance to the floor reference below) is clamped in
+parallel with the order, so E1 ends with the selection of each term's shift by the order and the
+mode; the shifts themselves are done in E2. One of four modes is chosen, each placing at most
+one term partly or wholly below bit 0:
 
 ======  ======================================  ==============================================
 mode    condition                               window
@@ -373,12 +383,20 @@ fraction, exactly as the multiply-add keeps its addend: the E2 carry-in rules (b
 77-bit sum the floor ``X`` of the signed sum and give ``X - 1`` where the magnitude needs it. The
 signs are taken relative to the reference term (``A``, or ``B`` in far mode).
 
-E2: one 3:2 compressor of the three rows (the carry row's free bit 0 takes one +1: the inverted
-term without an out bit when an out bit exists, else 1 when two terms are inverted), the
-compound adder of the multiply-add's kind (``sum``, ``sum + 1``; ``sum + 1`` is the floor when
-no out bit exists and a term is inverted), magnitude ``~sum`` for a negative result, else the
-floor (1.5 ns). Then two zero detects of the magnitude: all 76 bits, and bits ``[75:30]``
-(0.3 ns).
+The E2 record holds the terms unshifted: the significand of ``c`` and the two exact products, each
+term's clamped shift, the excluded terms (zero, or ``A`` in far mode) and the inverted ones, the
+one-hot selects of ``A`` and of the alternative window's term with that window's shift, ``Q_A``,
+the alternative window's reference and the mode bits.
+
+E2: each field is shifted into the window (an excluded term is zero) and its out bit is decoded
+from the same shift beside the shifter (field bit ``i`` leaves bit 0 when the shift exceeds
+``50 + i``), 0.5 ns; in parallel the alternative window (below), the decremented field of ``A``
+and the exponents of the two references. Then one 3:2 compressor of the three rows (the carry
+row's free bit 0 takes one +1: the inverted term without an out bit when an out bit exists, else
+1 when two terms are inverted), the compound adder of the multiply-add's kind (``sum``,
+``sum + 1``; ``sum + 1`` is the floor when no out bit exists and a term is inverted), magnitude
+``~sum`` for a negative result, else the floor (0.9 ns). Then two zero detects of the magnitude:
+all 76 bits, and bits ``[75:30]`` (0.3 ns).
 
 W: the window for ``od_fpu_round`` is selected from registered values (0.2 ns before the
 normalizer's leading-zero count):
@@ -386,7 +404,7 @@ normalizer's leading-zero count):
 * normal: the sum, its sticky bit (the out bit), the exponent of the reference. If ``Q_A >= 50``,
   an out bit exists and bits ``[75:30]`` are zero, ``A + B`` cancelled exactly: ``V = C``, and
   the window is ``C`` alone, placed at bit 73 with the reference ``max(Q_C, F)`` (its own out
-  bit as sticky), which E1 forms with a fourth shifter. (Otherwise ``A + B`` is either 0 or at
+  bit as sticky), which E2 forms with a fourth shifter. (Otherwise ``A + B`` is either 0 or at
   least ``2^41`` window units while ``C < 2^23`` units, so the detect cannot mistake one for the
   other; below ``Q_A = 50`` the window already reaches the binary32 subnormal rounding position
   and the sum is correct as it stands.)
@@ -405,11 +423,12 @@ signs even when another input is a quiet NaN; otherwise an infinite term gives t
 three zero terms give the zero of their common sign, else ``+0`` (``-0`` under RDN).
 
 Stage depth estimates at the slow corner (2.5 ns): E1 0.2 ns forwarding, 0.2 ns unpack, 0.5 ns
-differences, 0.3 ns order and mode, 0.2 ns shift select, 0.6 ns shifters (2.0 ns; the products
-are ready after 1.2 ns); E2 1.8 ns; W 0.2 ns in front of the shared 1.6 ns normalization; FW the
-shared rounder. The BF16 records (E2: three rows, the ``C``-alone or ``A`` window, the
-decremented ``A`` field, exponents and mode bits; W: the magnitude, the alternative window and
-the detects) load only for BFDOT and use the clock gates of the FMA's records.
+differences, 0.3 ns order and mode, 0.1 ns shift select (1.3 ns; the products are ready after
+1.2 ns); E2 0.5 ns shifters, 0.9 ns compressor, compound adder and magnitude, 0.3 ns zero
+detects (1.7 ns); W 0.2 ns in front of the shared 1.6 ns normalization; FW the shared rounder. The BF16
+records (E2: the three fields, shifts, selects, exponents and mode bits; W: the magnitude, the
+alternative window, the decremented ``A`` field, the exponents and the detects) load only for
+BFDOT and use the clock gates of the FMA's records.
 
 Ports
 -----
@@ -590,16 +609,29 @@ cycle  E1     E2     W      FW     note
 Timing
 ------
 
-With the BF16 operations (``make synth-unit UNIT=od_fpu CFG=npu SYN_NUM_CORES=2``: ORFS, ASAP7
-slow corner, ideal clocks and wires, registered ports, ``syn/od_unit.sdc``; npu-control only):
-18,539 cells, worst setup slack +676 ps against 2.5 ns, on the BFDOT E2 path (E2 record, 3:2
-compressor, compound adder, magnitude, zero detect, W record). Worst slack per group of that
-run: BFDOT E2 +676 ps; BFDOT E1 (request, products, order and mode, shifters, E2 record)
-+749 ps; FMA E2 +897 ps; FMA E1 +986 ps; divide/square-root recurrence +1,005 ps; BFDOT W
-window into the rounder's FW record (selection, leading-zero count, limited shift) +1,027 ps;
-FW rounding into the forwarding register +1,165 ps. The E1 figures do not include the core's
-forwarding multiplexer in front of ``req_i`` (about 0.2 ns). The table below is the run before
-the BF16 operations.
+With the BF16 operations (``make synth-unit UNIT=od_fpu CFG=sensor``: ORFS, ASAP7 slow corner,
+ideal clocks and wires, registered ports, ``syn/od_unit.sdc``; the unit does not depend on the
+configuration): 20,585 cells, worst setup slack +1,127.0 ps against 2.5 ns, on the BFDOT E2 path
+(E2 record, shifters, 3:2 compressor, compound adder, magnitude, zero detect, W record). Worst
+slack per group of that run: BFDOT E2 +1,127.0 ps; BFDOT W window into the rounder's FW record
+(selection, leading-zero count, limited shift) +1,148.1 ps; BFDOT E1 (request, products,
+distances, order and mode, shift selection, E2 record) +1,252.2 ps; FMA E1 +1,297.4 ps; FMA E2
++1,307.5 ps; divide/square-root recurrence +1,387.3 ps; FW rounding into the forwarding register
++1,403.6 ps. The E1 figures do not include the core's forwarding multiplexer in front of
+``req_i`` (about 0.2 ns); the unit with it and with the layout's port budget follows. The table
+below is the run before the BF16 operations.
+
+``od_core_fp`` alone with every port under the layout's budget (``make synth-unit
+UNIT=od_core_fp CFG=sensor OD_UNIT_IO_PCT=30``: a 750 ps input or output delay on every port,
+otherwise as above): 20,271 cells; worst setup slack +376.7 ps, input to register, from
+``w_ld_data_i`` (an FLW result forwarded into operand ``c`` of a BFDOT) through the unpack, the
+distances, the order and mode and the shift selection into the BFDOT E2 record. Worst slack per
+input port: ``w_ld_data_i`` +376.7 ps, ``e1_gpr_b_i`` +400.2 ps, ``e1_gpr_a_i`` +461.4 ps (all
+three into the BFDOT E2 record; into the FMA's E2 record +390.8, +414.4 and +475.5 ps),
+``csr_rd_req_i`` +712.5 ps (to ``csr_rd_rsp_o``), ``e1_instr_i`` +846.2 ps, ``e1_fpu_i``
++876.1 ps (to ``e1_hold_o``), the stalls, kills, commit, flush, ``e1_pred_off_i``, ``csr_wr_i``,
+``d_fp_i`` and ``d_fpu_op_i`` +1,368.1 ps or more. Register to register +969.8 ps, register to
+output +505.3 ps (the FCVT.W(U).S rounding into ``e2_result_o``).
 
 Before the BF16 operations (``make -f syn/syn.mk synth-unit UNIT=od_fpu``: ORFS, ASAP7 slow
 corner, ideal clocks and wires, ``od_fpu`` as the top with registered ports,
@@ -675,13 +707,16 @@ Integration
 The FPU is connected to the pipeline (the Pipeline core page, sections on the FP side). The
 pieces and the rules they follow:
 
-* ``od_core_fp`` (``rtl/core``) holds the D/E1 register of the FPR operands, their E1
-  forwarding multiplexers, the request and the ``od_fpu`` instance. ``req_i`` is the request
-  ``fpu_req_from_instr(e1_valid[1] && unit == UNIT_FPU, raw, frm_o, a, b, c)`` would build, with
-  the operation taken from the D/E1 register (``od_dec_t.fpu_op``, decoded in D, asserted equal
-  to ``fpu_op_from_instr(raw)``) instead of being decoded from the bits in E1; ``a`` is the
-  forwarded FPR ``rs1`` or, for ``fpu_src_gpr`` (FCVT.S.W(U), FMV.W.X), the forwarded GPR ``rs1``
-  of slot 1, and ``b``/``c`` the forwarded FPR ``rs2``/``rs3``;
+* ``od_core_fp`` (``rtl/core``) holds the D/E1 register of the FPR operands and of the FPU
+  operation, their E1 forwarding multiplexers, the request and the ``od_fpu`` instance.
+  ``req_i`` is the request ``fpu_req_from_instr(e1_valid[1] && unit == UNIT_FPU, raw, frm_o, a,
+  b, c)`` would build, with the operation taken from ``od_core_fp``'s own D/E1 register
+  (``od_dec_t.fpu_op`` of slot 1's D record, decoded in D and loaded with the operands whenever
+  E1 is not held, asserted equal to ``fpu_op_from_instr(raw)`` in E1) instead of being decoded
+  from the bits in E1, so that every operation decode of ``od_fpu`` starts at a flop of the unit;
+  ``a`` is the forwarded FPR ``rs1`` or, for ``fpu_src_gpr`` (FCVT.S.W(U), FMV.W.X, BFDOT,
+  BFCVT.S.BF16), the forwarded GPR ``rs1`` of slot 1, ``b`` the forwarded FPR ``rs2`` or, for
+  BFDOT, the forwarded GPR ``rs2``, and ``c`` the forwarded FPR ``rs3`` (``rd`` for BFDOT);
 * ``e1_adv_i`` = ``!stall_e1``, ``e2_adv_i`` = ``!stall_e2``, ``w_adv_i`` = ``!stall_w``;
   ``kill_e1_i`` = the slot-1 E1 kill of ``od_core_ex`` (``e1_kill[1]``: the flush, or the
   mispredict of an older slot-0 branch), the same signal that cancels the integer divider, so

@@ -25,7 +25,6 @@ module od_core_ex
   import od_pkg::*;
   import od_core_pkg::*;
   import od_mac_pkg::od_mac_req_t;
-  import od_fpu_pkg::od_fpu_op_e;
 #(
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
@@ -68,7 +67,6 @@ module od_core_ex
     // FPU request parts (slot 1, od_core_fp)
     output logic                                fpu_valid_o,      // E1 holds an FPU operation
     output logic           [         31:0]      fpu_instr_o,      // its instruction
-    output od_fpu_op_e                          fpu_op_o,         // its operation (from D)
     output word_t                               fpu_gpr_a_o,      // forwarded GPR rs1
     output word_t                               fpu_gpr_b_o,      // forwarded GPR rs2 (BFDOT)
     // Multiplier result in E2 (slot 1)
@@ -495,7 +493,6 @@ module od_core_ex
   // FPU request (not masked with the kills, like the MAC request; od_fpu takes the slot-1 kill)
   assign fpu_valid_o = e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_FPU);
   assign fpu_instr_o = e1_q[1].raw;
-  assign fpu_op_o = e1_q[1].dec.fpu_op;
   assign fpu_gpr_a_o = fwd_a[1];
   assign fpu_gpr_b_o = fwd_b[1];
 

@@ -193,51 +193,50 @@ module od_core_exec
   // -----------------------------------------------------------------------------------------------
   // Signals between the units
   // -----------------------------------------------------------------------------------------------
-  logic                   [NUM_SFLAG-1:0]      sflags;
-  reg_idx_t               [ NUM_SLOT-1:0]      pr_idx;
-  od_dflags_t             [ NUM_SLOT-1:0]      pr_dflags;
-  logic                   [ NUM_SLOT-1:0][4:0] pe_pred;
-  logic                   [NUM_SFLAG-1:0]      e1_sflags;
-  od_dflags_t             [ NUM_SLOT-1:0]      pe_dflags;
-  logic                   [ NUM_SLOT-1:0]      pe_true;
-  od_flog_op_e            [ NUM_SLOT-1:0]      fl_op;
-  sflag_idx_t             [ NUM_SLOT-1:0]      fl_fs1;
-  sflag_idx_t             [ NUM_SLOT-1:0]      fl_fs2;
-  logic                   [ NUM_SLOT-1:0]      fl_result;
-  od_csr_rd_req_t                              csr_rb;
-  od_lsu_req_t                                 lsu_req;
-  logic                                        lsu_pred_off;
-  word_t                                       fp_st_data;
-  logic                                        fpu_valid;
-  logic                   [         31:0]      fpu_instr;
-  od_fpu_pkg::od_fpu_op_e                      fpu_op;
-  word_t                                       fpu_gpr_a;
-  word_t                                       fpu_gpr_b;
-  logic                                        mul_valid;
-  word_t                                       mul_result;
-  od_mac_req_t                                 mac_req;
-  logic                                        mac_pred_off;
-  od_dflags_t                                  mac_pr_dflags;
-  od_lsu_rsp_t                                 lsu_rsp;
-  logic                                        mac_e2_valid;
-  word_t                                       mac_result;
+  logic           [NUM_SFLAG-1:0]      sflags;
+  reg_idx_t       [ NUM_SLOT-1:0]      pr_idx;
+  od_dflags_t     [ NUM_SLOT-1:0]      pr_dflags;
+  logic           [ NUM_SLOT-1:0][4:0] pe_pred;
+  logic           [NUM_SFLAG-1:0]      e1_sflags;
+  od_dflags_t     [ NUM_SLOT-1:0]      pe_dflags;
+  logic           [ NUM_SLOT-1:0]      pe_true;
+  od_flog_op_e    [ NUM_SLOT-1:0]      fl_op;
+  sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs1;
+  sflag_idx_t     [ NUM_SLOT-1:0]      fl_fs2;
+  logic           [ NUM_SLOT-1:0]      fl_result;
+  od_csr_rd_req_t                      csr_rb;
+  od_lsu_req_t                         lsu_req;
+  logic                                lsu_pred_off;
+  word_t                               fp_st_data;
+  logic                                fpu_valid;
+  logic           [         31:0]      fpu_instr;
+  word_t                               fpu_gpr_a;
+  word_t                               fpu_gpr_b;
+  logic                                mul_valid;
+  word_t                               mul_result;
+  od_mac_req_t                         mac_req;
+  logic                                mac_pred_off;
+  od_dflags_t                          mac_pr_dflags;
+  od_lsu_rsp_t                         lsu_rsp;
+  logic                                mac_e2_valid;
+  word_t                               mac_result;
   // z and s of the MAC GPR result are derived from the W value like every GPR
   // result's flags; only v comes from the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  od_dflags_t                                  mac_dflags;
+  od_dflags_t                          mac_dflags;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        fpu_e2_gpr;
-  word_t                                       fpu_e2_result;
-  logic                   [  NUM_ACC-1:0]      mac_acc_we;
-  acc_t                   [          1:0]      mac_acc_wdata;
-  logic                   [ NUM_SLOT-1:0]      sf_we;
-  sflag_idx_t             [ NUM_SLOT-1:0]      sf_idx;
-  logic                   [ NUM_SLOT-1:0]      sf_val;
-  logic                   [          4:0]      fpr_fflags;
-  logic                   [          4:0]      fflags;
-  logic                                        lsu_commit;
-  logic                                        mac_commit;
-  logic                   [  NUM_ACC-1:0]      acc_v;
+  logic                                fpu_e2_gpr;
+  word_t                               fpu_e2_result;
+  logic           [  NUM_ACC-1:0]      mac_acc_we;
+  acc_t           [          1:0]      mac_acc_wdata;
+  logic           [ NUM_SLOT-1:0]      sf_we;
+  sflag_idx_t     [ NUM_SLOT-1:0]      sf_idx;
+  logic           [ NUM_SLOT-1:0]      sf_val;
+  logic           [          4:0]      fpr_fflags;
+  logic           [          4:0]      fflags;
+  logic                                lsu_commit;
+  logic                                mac_commit;
+  logic           [  NUM_ACC-1:0]      acc_v;
 
   // -----------------------------------------------------------------------------------------------
   // E1 stage
@@ -276,7 +275,6 @@ module od_core_exec
       .fp_st_data_i   (fp_st_data),
       .fpu_valid_o    (fpu_valid),
       .fpu_instr_o    (fpu_instr),
-      .fpu_op_o       (fpu_op),
       .fpu_gpr_a_o    (fpu_gpr_a),
       .fpu_gpr_b_o    (fpu_gpr_b),
       .mul_valid_o    (mul_valid),
@@ -553,6 +551,7 @@ module od_core_exec
       .rst_ni       (rst_ni),
       .test_en_i    (test_mode_i),
       .d_fp_i       (d_fp_i),
+      .d_fpu_op_i   (d_rec_i[1].dec.fpu_op),
       .stall_e1_i   (stall_e1_i),
       .stall_e2_i   (stall_e2_i),
       .stall_w_i    (stall_w_i),
@@ -561,7 +560,6 @@ module od_core_exec
       .commit_i     (mac_commit),
       .e1_fpu_i     (fpu_valid),
       .e1_instr_i   (fpu_instr),
-      .e1_op_i      (fpu_op),
       .e1_gpr_a_i   (fpu_gpr_a),
       .e1_gpr_b_i   (fpu_gpr_b),
       .e1_pred_off_i(mac_pred_off),

@@ -1,13 +1,15 @@
-// od_core_fp: the FP side of od_core from E1 to FW: the D/E1 register of the FPR operands, their
-// E1 forwarding multiplexers, the request of od_fpu (slot 1) and the FPU itself, and the FSW
-// store data of slot 0.
+// od_core_fp: the FP side of od_core from E1 to FW: the D/E1 register of the FPR operands and of
+// the FPU operation, their E1 forwarding multiplexers, the request of od_fpu (slot 1) and the
+// FPU itself, and the FSW store data of slot 0.
 // Function: the FPR operands captured in D (od_core_id: FPR file read, od_fp_scoreboard selects)
-// are registered with the instruction; in E1 each goes through a one-hot AND-OR of the value
-// captured in D, the W result register of slot 0 (an FLW result) and the FPU's registered
-// forwarding copy of its last FW result. Slot 1 presents the FPU request (operand a is the
-// forwarded GPR for FCVT.S.W(U) and FMV.W.X); slot 0's operand b is the FSW store data for the
-// LSU. While E1 is held the forwarded values are captured and the selects switch to the captured
-// value, as od_core_ex does for the GPR operands (the producers move on).
+// and slot 1's FPU operation decoded in D are registered with the instruction, so every decode
+// of the operation in od_fpu starts at a flop of this unit; in E1 each operand goes through a
+// one-hot AND-OR of the value captured in D, the W result register of slot 0 (an FLW result) and
+// the FPU's registered forwarding copy of its last FW result. Slot 1 presents the FPU request
+// (operand a is the forwarded GPR for FCVT.S.W(U), FMV.W.X and the BF16 operations, b for BFDOT);
+// slot 0's operand b is the FSW store data for the LSU. While E1 is held the forwarded values are
+// captured and the selects switch to the captured value, as od_core_ex does for the GPR operands
+// (the producers move on); the operation is kept.
 // Kill and cancel: the FPU's E1 kill is the slot-1 E1 kill of od_core_ex (the signal that also
 // cancels the integer divider: flush, interrupt take, the mispredict of an older slot-0 branch);
 // an FDIV/FSQRT cancelled by it is fetched again and restarts from its first cycle (replay).
@@ -23,8 +25,9 @@ module od_core_fp
     input  logic                             clk_i,          // clock
     input  logic                             rst_ni,         // reset, active low
     input  logic                             test_en_i,      // scan: clock gates on
-    // D/E1: FPR operands per slot (od_core_id)
+    // D/E1: FPR operands per slot (od_core_id) and slot 1's FPU operation (decoded in D)
     input  od_fp_e1_t      [   NUM_SLOT-1:0] d_fp_i,         // values and selects
+    input  od_fpu_op_e                       d_fpu_op_i,     // slot-1 D record's fpu_op
     // Stage control
     input  logic                             stall_e1_i,     // E1 is held
     input  logic                             stall_e2_i,     // E2 is held
@@ -38,7 +41,6 @@ module od_core_fp
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [           31:0] e1_instr_i,     // its instruction bits
     /* verilator lint_on UNUSEDSIGNAL */
-    input  od_fpu_op_e                       e1_op_i,        // its operation (from D)
     input  word_t                            e1_gpr_a_i,     // forwarded GPR rs1
     input  word_t                            e1_gpr_b_i,     // forwarded GPR rs2 (BFDOT)
     input  logic                             e1_pred_off_i,  // slot-1 E1 predicated off (late)
@@ -78,13 +80,18 @@ module od_core_fp
   // D/E1 register of the FPR operands: datapath, loaded with E1; while E1 is held it keeps the
   // forwarded values (slot 0 only uses operand b)
   // -----------------------------------------------------------------------------------------------
-  od_fp_e1_t [NUM_SLOT-1:0] e1_q;
-  word_t     [NUM_SLOT-1:0] fwd_a;
-  word_t     [NUM_SLOT-1:0] fwd_b;
-  word_t     [NUM_SLOT-1:0] fwd_c;
-  word_t                    ff_data;  // FPU forwarding register
+  od_fp_e1_t  [NUM_SLOT-1:0] e1_q;
+  word_t      [NUM_SLOT-1:0] fwd_a;
+  word_t      [NUM_SLOT-1:0] fwd_b;
+  word_t      [NUM_SLOT-1:0] fwd_c;
+  word_t                     ff_data;  // FPU forwarding register
+
+  od_fpu_op_e                e1_op_q;  // slot 1's FPU operation
 
   always_ff @(posedge clk_i) begin : p_e1_data
+    if (!stall_e1_i) begin
+      e1_op_q <= d_fpu_op_i;
+    end
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       if (!stall_e1_i) begin
         e1_q[s] <= d_fp_i[s];
@@ -112,24 +119,25 @@ module od_core_fp
   // -----------------------------------------------------------------------------------------------
   // FPU (slot 1)
   // -----------------------------------------------------------------------------------------------
-  // The request of fpu_req_from_instr, with the operation decoded in D (registered with the
-  // instruction) rather than from the instruction bits in E1: the operation selects the operand
-  // substitution and drives the divider's start and clock-gate enable early in the cycle.
+  // The request of fpu_req_from_instr, with the operation decoded in D and registered here with
+  // the instruction rather than decoded from the instruction bits in E1: the operation selects
+  // the operand sources and substitution and drives the divider's start and clock-gate enable
+  // from a flop, early in the cycle.
   od_fpu_req_t       fpu_req;
   logic        [2:0] rm_field;
 
   // the BF16 operations round by frm (their funct3 is an opcode field)
   assign rm_field = ((e1_instr_i[14:12] == RM_DYN) || fpu_is_bf16(
-      e1_op_i
+      e1_op_q
   )) ? frm_o : e1_instr_i[14:12];
 
   always_comb begin : p_req
     fpu_req.valid = e1_fpu_i;
-    fpu_req.op    = e1_op_i;
-    fpu_req.rm    = fpu_uses_rm(e1_op_i) ? od_fpu_rm_e'(rm_field) : RM_RNE;
+    fpu_req.op    = e1_op_q;
+    fpu_req.rm    = fpu_uses_rm(e1_op_q) ? od_fpu_rm_e'(rm_field) : RM_RNE;
     fpu_req.rd    = e1_instr_i[11:7];
-    fpu_req.a     = fpu_src_gpr(e1_op_i) ? e1_gpr_a_i : fwd_a[1];
-    fpu_req.b     = fpu_src_gpr_b(e1_op_i) ? e1_gpr_b_i : fwd_b[1];
+    fpu_req.a     = fpu_src_gpr(e1_op_q) ? e1_gpr_a_i : fwd_a[1];
+    fpu_req.b     = fpu_src_gpr_b(e1_op_q) ? e1_gpr_b_i : fwd_b[1];
     fpu_req.c     = fwd_c[1];
   end
 
@@ -191,7 +199,7 @@ module od_core_fp
   // the operation decoded in D is the one of the instruction bits
   a_op_decode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    e1_fpu_i |-> (e1_op_i == fpu_op_from_instr(
+    e1_fpu_i |-> (e1_op_q == fpu_op_from_instr(
       e1_instr_i
   )))
   else $error("od_core_fp: FPU operation differs from its instruction");

@@ -1,8 +1,9 @@
 // od_fma: fused multiply-add datapath of the FPU, E1 and E2 (doc/fpu.rst, Datapath).
 // Function: x * y + z with the signs sp_i (product) and sz_i (addend) already adjusted by the
 // operation, exact until the single rounding in od_fpu_round. E1: 24 x 24 AND array reduced by
-// od_csa_tree to two product rows; in parallel the alignment distance and the right shift
-// of the addend into the 76-bit window with its sticky bit; the operand special cases. E2: one
+// od_csa_tree to two product rows; in parallel the alignment distance, the right shift of the
+// addend into the 76-bit window by the distance's low bits and its sticky bit decoded from the
+// distance beside the shifter; the operand special cases. E2: one
 // 3:2 compressor and a compound adder (sum and sum + 1) give the magnitude and sign of the
 // window. A direct request (dir_i: FCVT.S.W(U), FDIV, FSQRT) passes a preformed window through
 // the same E2 adder with a zero product.
@@ -52,7 +53,6 @@ module od_fma
   localparam int unsigned AddLsb = 52;  // window bit of the addend's bit 0 at distance 0
   localparam int unsigned ShMax = FPU_WIN_W;  // distance that shifts the addend out entirely
   localparam int unsigned ShW = $clog2(ShMax + 1);
-  localparam int unsigned ShiftW = FPU_WIN_W + FP_MANT_W;  // window and the bits shifted out
   localparam int unsigned SumW = FPU_WIN_W + 1;  // signed sum: bit 76 is the sign
   // Distance and exponent offsets: sh = ea + eb - ec - DistOff; eb(bit 0) = ea + eb - ProdExpOff
   // or ec - AddExpOff; the left-shift limit is ea + eb - ProdLimOff or ec - AddLimOff.
@@ -67,6 +67,9 @@ module od_fma
   end
   if (AddLsb + FP_MANT_W != FPU_WIN_W) begin : g_check_win
     $error("od_fma: the addend must end at the top of the window");
+  end
+  if (FPU_EXP_W - 2 < ShW) begin : g_check_dist
+    $error("od_fma: the distance must have bits above the shift amount");
   end
 
   typedef logic [SumW-1:0] sum_t;
@@ -109,36 +112,48 @@ module od_fma
   // -----------------------------------------------------------------------------------------------
   // E1: alignment distance, exponent of window bit 0, left-shift limit
   // -----------------------------------------------------------------------------------------------
-  fpu_exp_t           exp_xy;  // ea + eb
-  fpu_exp_t           align_d;  // sh = ea + eb - ec - DistOff
-  logic               prod_zero;
-  logic               add_top;  // the addend stays at the top, the product is sticky
-  logic     [ShW-1:0] sh;  // clamped shift amount
-  fpu_exp_t           lim_full;
+  fpu_exp_t exp_xy;  // ea + eb
+  fpu_exp_t align_d;  // sh = ea + eb - ec - DistOff
+  logic     prod_zero;
+  logic     add_top;  // the addend stays at the top, the product is sticky
+  logic     add_out;  // sh >= 128: no addend bit stays in the window
+  fpu_exp_t lim_full;
 
   assign exp_xy = fpu_exp_t'(x_i.exp) + fpu_exp_t'(y_i.exp);
   assign align_d = exp_xy - fpu_exp_t'(z_i.exp) - fpu_exp_t'(DistOff);
   assign prod_zero = x_i.zero | y_i.zero;
   assign add_top = align_d[FPU_EXP_W-1] | prod_zero;
+  assign add_out = |align_d[FPU_EXP_W-2:ShW];
   assign lim_full  = add_top ? (fpu_exp_t'(z_i.exp) - fpu_exp_t'(AddLimOff))
                              : (exp_xy - fpu_exp_t'(ProdLimOff));
 
-  always_comb begin
-    if (add_top) begin
-      sh = '0;
-    end else if (align_d > fpu_exp_t'(ShMax)) begin
-      sh = ShW'(ShMax);
-    end else begin
-      sh = align_d[ShW-1:0];
-    end
+  // -----------------------------------------------------------------------------------------------
+  // E1: addend alignment. The shifter takes the low bits of the distance as they leave the adder:
+  // a distance of 76 to 127 already moves every addend bit below the window, 128 or more clears
+  // it, so the clamp to 76 only matters for the sticky bit. That bit is decoded from the distance
+  // beside the shifter rather than ORed behind it: addend bit i leaves the window when
+  // sh > 52 + i (every nonzero bit when add_out).
+  // -----------------------------------------------------------------------------------------------
+  fpu_win_t                 add_shifted;  // the window part of the shift
+  logic     [FP_MANT_W-1:0] out_mask;  // addend bits below the window
+  fpu_win_t                 addend;
+  logic                     sticky;
+
+  assign add_shifted = {z_i.mant, {AddLsb{1'b0}}} >> align_d[ShW-1:0];
+
+  for (genvar i = 0; i < FP_MANT_W; i++) begin : g_out_mask
+    assign out_mask[i] = add_out | (align_d[ShW-1:0] > ShW'(AddLsb + i));
   end
 
-  // -----------------------------------------------------------------------------------------------
-  // E1: addend alignment; the bits shifted below the window form the sticky bit
-  // -----------------------------------------------------------------------------------------------
-  logic [ShiftW-1:0] add_shifted;
-
-  assign add_shifted = {z_i.mant, {FPU_WIN_W{1'b0}}} >> sh;
+  always_comb begin
+    if (add_top) begin
+      addend = {z_i.mant, {AddLsb{1'b0}}};
+      sticky = 1'b0;
+    end else begin
+      addend = add_out ? '0 : add_shifted;
+      sticky = |(z_i.mant & out_mask);
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // E1: E2 record of the multiply-add or of the direct window
@@ -165,8 +180,8 @@ module od_fma
       e2_d.ps = prod_s;
       e2_d.pc = prod_c;
       e2_d.psticky = add_top & ~prod_zero;
-      e2_d.addend = add_shifted[ShiftW-1-:FPU_WIN_W];
-      e2_d.sticky = |add_shifted[FP_MANT_W-1:0];
+      e2_d.addend = addend;
+      e2_d.sticky = sticky;
       e2_d.eff_sub = eff_sub;
       e2_d.eb        = add_top ? (fpu_exp_t'(z_i.exp) - fpu_exp_t'(AddExpOff))
                                : (exp_xy - fpu_exp_t'(ProdExpOff));
@@ -254,7 +269,9 @@ module od_fma
   assign row_s   = csa_sum(row_ps, row_pc, row_add);
   assign row_c   = csa_carry(row_ps, row_pc, row_add);
   assign sum0    = row_s + row_c;
-  assign sum1    = row_s + row_c + sum_t'(1);
+  // sum + 1 as the difference with the complement: its own carry chain with a carry-in of one
+  // (an added constant would build it on top of sum0's adder, an increment behind the sum)
+  assign sum1    = row_s - ~row_c;
   // With a nonzero addend sticky the subtraction keeps the one's complement (the missing +1 is
   // the positive fraction below the window), so the carry-in is the exact-subtraction case only.
   assign cin     = e2_q.eff_sub & ~e2_q.sticky;

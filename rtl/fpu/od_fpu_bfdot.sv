@@ -1,10 +1,11 @@
 // od_fpu_bfdot: BFDOT datapath, fd + a.hi * b.hi + a.lo * b.lo exact to one rounding (doc/fpu.rst,
 // BF16 operations). E1: two exact 8 x 8 products, the top exponents of the three terms, their
-// order, the mode (normal, far_m, floor, tiny) and the right shift of each term into the 76-bit
-// window of the multiply-add (field top at bit 73 of the reference, one out bit per term), the
-// alternative window (C alone, or A alone in far mode) and the decremented field of A. E2: 3:2
-// compressor with the inversions' carry-ins, compound adder, magnitude, zero detects. W: the
-// window for od_fpu_round selected from registered values.
+// order, the mode (normal, far_m, floor, tiny) and the clamped right shift of each term into
+// the 76-bit window of the multiply-add, selected from distances formed in parallel. E2: the
+// shifts (field top at bit 73 of the reference, one out bit per term), the alternative window
+// (C alone, or A alone in far mode) and the decremented field of A, then the 3:2 compressor
+// with the inversions' carry-ins, compound adder, magnitude, zero detects. W: the window for
+// od_fpu_round selected from registered values.
 // Latency: E1 computation registered into E2 at ld_e2_i, E2 results into W at ld_w_i; w_rec_o
 // is combinational from the W register (one multiplexer in front of the normalizer).
 // Handshakes: none; the load enables come from od_fpu (BFDOT only). Clock gating: od_clk_gate
@@ -47,10 +48,11 @@ module od_fpu_bfdot
   localparam int unsigned FieldW = FP_MANT_W;  // 24-bit field; products sit in its top 16 bits
   localparam int unsigned BfMantW = 8;
   localparam int unsigned ProdW = 2 * BfMantW;
+  localparam int unsigned ProdLsb = FieldW - ProdW;  // field bit of a product's bit 0
   localparam int unsigned TopBit = 73;  // window bit of the reference's field top
   localparam int unsigned ShClamp = 74;  // a shift of 74 already moves any field below bit 0
   localparam int unsigned ShW = 7;
-  localparam int unsigned ExtW = FPU_WIN_W + FieldW;  // window and the bits below it
+  localparam int unsigned OutOff = FPU_WIN_W - 2 - FieldW;  // window bits below a field at shift 0
   localparam int unsigned SumW = FPU_WIN_W + 1;  // signed sum: bit 76 is the sign
   localparam int unsigned QW = 11;  // signed top exponents and their differences
   localparam int unsigned FarDist = 49;  // far mode from this distance of A and B
@@ -59,35 +61,42 @@ module od_fpu_bfdot
   localparam int unsigned SmallLsb = 30;  // the sum is small when bits [75:30] are zero
   localparam int signed FloorQ = -1;  // floor reference: the normalizer's limit is then 0
 
-  if ((ExtW - 2 - FieldW) != ShClamp) begin : g_check_geom
+  if ((OutOff + FieldW) != ShClamp || (TopBit + 1) != ShClamp) begin : g_check_geom
     $error("od_fpu_bfdot: the field top must sit at window bit 73");
+  end
+  if ((1 << ShW) <= ShClamp) begin : g_check_sh
+    $error("od_fpu_bfdot: the shift amount must hold the clamp value");
   end
 
   typedef logic signed [QW-1:0] q_t;
   typedef logic [FieldW-1:0] field_t;
   typedef logic [SumW-1:0] sum_t;
 
-  // E1/E2 record
+  // a distance to the reference: its sign and its shift clamped into [0, 74]
   typedef struct packed {
-    logic [NumT-1:0][FPU_WIN_W-1:0] row;  // aligned terms, before the inversion
-    logic [NumT-1:0] inv;  // term inverted (sign differs from the reference)
-    logic out;  // a term has bits below the window
-    logic c0;  // carry-in of the carry row's bit 0
-    logic cin;  // sum + 1 is the floor of the sum
-    logic sref;  // sign of the reference term
-    logic sa;  // sign of A
-    logic salt;  // sign of the alternative window's term
-    logic far_m;
-    logic tiny;
-    logic subst_ok;  // normal mode with Q_A >= 50
-    fpu_win_t alt;  // C alone (normal) or A alone (far_m)
-    logic alt_out;  // out bit of the alternative window
-    field_t adec;  // field of A minus its lsb (far_m, Y of the other sign)
-    fpu_exp_t eb_main;
-    fpu_lim_t lim_main;
-    fpu_exp_t eb_alt;
-    fpu_lim_t lim_alt;
-    od_fpu_rm_e rm;
+    logic           neg;
+    logic [ShW-1:0] sh;
+  } dist_t;
+
+  // E1/E2 record: the term fields unshifted, with the shifts and the order and mode bits
+  typedef struct packed {
+    field_t                   fld_c;    // field of c
+    logic [1:0][ProdW-1:0]    prod;     // products (index 0 = lo * lo, 1 = hi * hi)
+    logic [NumT-1:0][ShW-1:0] sh;       // shift of each term to the reference
+    logic [NumT-1:0]          excl;     // term left out (zero, or above the reference)
+    logic [NumT-1:0]          inv;      // term inverted (sign differs from the reference)
+    logic [NumT-1:0]          is_a;     // one-hot: term A
+    logic [NumT-1:0]          is_alt;   // one-hot: term of the alternative window
+    logic [ShW-1:0]           alt_sh;   // its shift to the floor reference
+    q_t                       q_a;      // top exponent of A
+    q_t                       alt_ref;  // reference of the alternative window: max(Q, F)
+    logic                     sref;     // sign of the reference term
+    logic                     sa;       // sign of A
+    logic                     salt;     // sign of the alternative window's term
+    logic                     far_m;
+    logic                     floor_m;
+    logic                     tiny;
+    od_fpu_rm_e               rm;
   } e2_rec_t;
 
   // E2/W record
@@ -116,22 +125,34 @@ module od_fpu_bfdot
   // -----------------------------------------------------------------------------------------------
   // Helpers
   // -----------------------------------------------------------------------------------------------
-  // right shift of a field (top at bit 73 for shift 0) with the OR of the bits below bit 0
-  function automatic logic [FPU_WIN_W:0] place(field_t f, logic [ShW-1:0] sh);
-    logic [ExtW-1:0] x;
-    x = {2'b00, f, {ShClamp{1'b0}}} >> sh;
-    return {|x[FieldW-1:0], x[ExtW-1-:FPU_WIN_W]};
+  // window bits of a field shifted right by sh (top at bit 73 for shift 0; the bits that leave
+  // bit 0 are below_win's)
+  function automatic fpu_win_t place_win(field_t f, logic [ShW-1:0] sh);
+    fpu_win_t x;
+    x = {2'b00, f, {OutOff{1'b0}}};
+    return x >> sh;
   endfunction
 
-  // a signed shift clamped into [0, 74]
-  function automatic logic [ShW-1:0] clamp_sh(q_t d);
-    logic [ShW-1:0] r;
+  // the OR of the field bits that the same shift moves below bit 0: bit i leaves the window
+  // when sh > 50 + i, a decode of the shift beside the shifter rather than behind it
+  function automatic logic below_win(field_t f, logic [ShW-1:0] sh);
+    field_t m;
+    for (int unsigned i = 0; i < FieldW; i++) begin
+      m[i] = (sh > ShW'(OutOff + i));
+    end
+    return |(f & m);
+  endfunction
+
+  // a signed distance: its sign and its shift clamped into [0, 74]
+  function automatic dist_t dist_of(q_t d);
+    dist_t r;
+    r.neg = d[QW-1];
     if (d[QW-1]) begin
-      r = '0;
+      r.sh = '0;
     end else if (d > q_t'(ShClamp)) begin
-      r = ShW'(ShClamp);
+      r.sh = ShW'(ShClamp);
     end else begin
-      r = d[ShW-1:0];
+      r.sh = d[ShW-1:0];
     end
     return r;
   endfunction
@@ -192,22 +213,22 @@ module od_fpu_bfdot
   end
 
   // -----------------------------------------------------------------------------------------------
-  // E1: terms (fields, signs, nonzero), top exponents and their differences, from the fields
+  // E1: terms (signs, nonzero), top exponents, and the distance of every ordered pair of terms
+  // straight from the exponent fields (three- and four-input adds, all in parallel)
   // -----------------------------------------------------------------------------------------------
-  field_t [NumT-1:0] fld;
-  logic   [NumT-1:0] nz;
-  logic   [NumT-1:0] sgn;
-  q_t     [NumT-1:0] q;  // top exponents
-  q_t     [NumT-1:0] fq;  // FloorQ - q
-  q_t                d_cp;  // q_c - q_p1
-  q_t                d_cq;  // q_c - q_p2
-  q_t                d_pq;  // q_p1 - q_p2
-  q_t                ec;
+  logic [NumT-1:0] nz;
+  logic [NumT-1:0] sgn;
+  q_t   [NumT-1:0] q;  // top exponents
+  q_t   [NumT-1:0] fq;  // FloorQ - q
+  q_t              ec;
+  q_t              d_cp;  // q_c - q_p1: shift of p1 to the reference c
+  q_t              d_pc;  // q_p1 - q_c: shift of c to the reference p1
+  q_t              d_cq;  // q_c - q_p2
+  q_t              d_qc;  // q_p2 - q_c
+  q_t              d_pq;  // q_p1 - q_p2
+  q_t              d_qp;  // q_p2 - q_p1
 
   assign ec      = q_t'({3'b000, c_i.exp});
-  assign fld[TC] = c_i.mant;
-  assign fld[TP] = {prod[1], 8'h00};
-  assign fld[TQ] = {prod[0], 8'h00};
   assign nz[TC]  = ~c_i.zero;
   assign nz[TP]  = (ma[1] != '0) && (mb[1] != '0);
   assign nz[TQ]  = (ma[0] != '0) && (mb[0] != '0);
@@ -217,10 +238,12 @@ module od_fpu_bfdot
   assign q[TC]   = ec;
   assign q[TP]   = ea[1] + eb[1] - q_t'(126);
   assign q[TQ]   = ea[0] + eb[0] - q_t'(126);
-  // the differences straight from the exponent fields (three- and four-input adds)
   assign d_cp    = ec - ea[1] - eb[1] + q_t'(126);
+  assign d_pc    = ea[1] + eb[1] - ec - q_t'(126);
   assign d_cq    = ec - ea[0] - eb[0] + q_t'(126);
+  assign d_qc    = ea[0] + eb[0] - ec - q_t'(126);
   assign d_pq    = ea[1] + eb[1] - ea[0] - eb[0];
+  assign d_qp    = ea[0] + eb[0] - ea[1] - eb[1];
   assign fq[TC]  = q_t'(FloorQ) - ec;
   assign fq[TP]  = q_t'(FloorQ + 126) - ea[1] - eb[1];
   assign fq[TQ]  = q_t'(FloorQ + 126) - ea[0] - eb[0];
@@ -250,12 +273,13 @@ module od_fpu_bfdot
   assign is_b  = ~is_a & ~is_c3;
   assign nz_b  = |(is_b & nz);
 
+  // the distance of A over B is the pair's own difference, compared with 49 per pair
   always_comb begin
     g_far = 1'b0;
     unique case (1'b1)
       is_a[TC]: g_far = is_b[TP] ? (d_cp >= q_t'(FarDist)) : (d_cq >= q_t'(FarDist));
-      is_a[TP]: g_far = is_b[TC] ? (d_cp <= -q_t'(FarDist)) : (d_pq >= q_t'(FarDist));
-      default:  g_far = is_b[TC] ? (d_cq <= -q_t'(FarDist)) : (d_pq <= -q_t'(FarDist));
+      is_a[TP]: g_far = is_b[TC] ? (d_pc >= q_t'(FarDist)) : (d_pq >= q_t'(FarDist));
+      default:  g_far = is_b[TC] ? (d_qc >= q_t'(FarDist)) : (d_qp >= q_t'(FarDist));
     endcase
   end
 
@@ -268,93 +292,86 @@ module od_fpu_bfdot
 
   // -----------------------------------------------------------------------------------------------
   // E1: shift of each term: to the reference (A, or B in far mode) or to the floor; a negative
-  // shift (A in far mode) leaves the term out
+  // distance (A in far mode) leaves the term out. Every candidate distance is clamped in
+  // parallel with the order, which then only selects.
   // -----------------------------------------------------------------------------------------------
-  logic [NumT-1:0]                is_ref;
-  q_t   [NumT-1:0]                term_sh;  // q_ref - q_i
-  logic [NumT-1:0]                excl;
-  logic [NumT-1:0][FPU_WIN_W-1:0] row;
-  logic [NumT-1:0]                outb;
-  logic [NumT-1:0]                inv;
-  logic                           sref;
+  dist_t            s_cp;
+  dist_t            s_pc;
+  dist_t            s_cq;
+  dist_t            s_qc;
+  dist_t            s_pq;
+  dist_t            s_qp;
+  dist_t [NumT-1:0] s_fq;
+  dist_t [NumT-1:0] tsh;  // selected distance of each term
+  logic  [NumT-1:0] is_ref;
+  logic  [NumT-1:0] excl;
+  logic  [NumT-1:0] inv;
+  logic             sref;
+  logic  [NumT-1:0] is_alt;
+  logic  [ ShW-1:0] alt_sh;
+  q_t    [NumT-1:0] r_fq;  // max(q, FloorQ) of each term
+  q_t               alt_ref;
 
+  assign s_cp   = dist_of(d_cp);
+  assign s_pc   = dist_of(d_pc);
+  assign s_cq   = dist_of(d_cq);
+  assign s_qc   = dist_of(d_qc);
+  assign s_pq   = dist_of(d_pq);
+  assign s_qp   = dist_of(d_qp);
   assign is_ref = far_m ? is_b : is_a;
+
+  for (genvar t = 0; t < NumT; t++) begin : g_fq
+    assign s_fq[t] = dist_of(fq[t]);
+    assign r_fq[t] = fq[t][QW-1] ? q[t] : q_t'(FloorQ);
+  end
 
   always_comb begin
     if (floor_m && !tiny) begin
-      term_sh = fq;
+      tsh = s_fq;
     end else begin
-      term_sh[TC] = is_ref[TC] ? '0 : is_ref[TP] ? -d_cp : -d_cq;
-      term_sh[TP] = is_ref[TP] ? '0 : is_ref[TC] ? d_cp : -d_pq;
-      term_sh[TQ] = is_ref[TQ] ? '0 : is_ref[TC] ? d_cq : d_pq;
+      tsh[TC] = is_ref[TC] ? '0 : is_ref[TP] ? s_pc : s_qc;
+      tsh[TP] = is_ref[TP] ? '0 : is_ref[TC] ? s_cp : s_qp;
+      tsh[TQ] = is_ref[TQ] ? '0 : is_ref[TC] ? s_cq : s_pq;
     end
   end
 
   assign sref = |(is_ref & sgn);
 
   for (genvar t = 0; t < NumT; t++) begin : g_term
-    logic [FPU_WIN_W:0] placed;
-
-    assign excl[t] = term_sh[t][QW-1] | ~nz[t];
-    assign placed  = place(fld[t], clamp_sh(term_sh[t]));
-    assign row[t]  = excl[t] ? '0 : placed[FPU_WIN_W-1:0];
-    assign outb[t] = ~excl[t] & placed[FPU_WIN_W];
+    assign excl[t] = tsh[t].neg | ~nz[t];
     assign inv[t]  = ~excl[t] & (sgn[t] ^ sref);
   end
 
-  // -----------------------------------------------------------------------------------------------
-  // E1: alternative window (A alone in far mode, C alone otherwise) and the decremented A field
-  // -----------------------------------------------------------------------------------------------
-  logic   [   NumT-1:0] is_alt;
-  field_t               alt_fld;
-  q_t                   alt_fq;
-  q_t                   alt_q;
-  q_t                   alt_ref;  // max(q_alt, FloorQ)
-  logic   [FPU_WIN_W:0] alt_placed;
-  field_t               a_fld;
-
-  assign is_alt     = far_m ? is_a : is_c3;
-  assign alt_fld    = is_alt[TC] ? fld[TC] : is_alt[TP] ? fld[TP] : fld[TQ];
-  assign alt_fq     = is_alt[TC] ? fq[TC] : is_alt[TP] ? fq[TP] : fq[TQ];
-  assign alt_q      = is_alt[TC] ? q[TC] : is_alt[TP] ? q[TP] : q[TQ];
-  assign alt_ref    = alt_fq[QW-1] ? alt_q : q_t'(FloorQ);
-  assign alt_placed = place(alt_fld, clamp_sh(alt_fq));
-  assign a_fld      = is_a[TC] ? fld[TC] : is_a[TP] ? fld[TP] : fld[TQ];
+  // the alternative window: A alone in far mode, C alone otherwise, at the floor or its own top
+  assign is_alt  = far_m ? is_a : is_c3;
+  assign alt_sh  = is_alt[TC] ? s_fq[TC].sh : is_alt[TP] ? s_fq[TP].sh : s_fq[TQ].sh;
+  assign alt_ref = is_alt[TC] ? r_fq[TC] : is_alt[TP] ? r_fq[TP] : r_fq[TQ];
 
   // -----------------------------------------------------------------------------------------------
-  // E1: E2 record. Carry-ins: with an out bit the floor of the sum needs +1 for the inverted term
-  // without an out bit; without one, +1 per inverted term (one in the carry row, one by the
-  // compound adder's sum + 1)
+  // E1: E2 record
   // -----------------------------------------------------------------------------------------------
   e2_rec_t e2_d;
-  logic    out_any;
-  logic    inv2;  // two terms inverted
-
-  assign out_any = |outb;
-  assign inv2    = (inv[TC] & inv[TP]) | (inv[TC] & inv[TQ]) | (inv[TP] & inv[TQ]);
 
   always_comb begin
-    e2_d.row      = row;
-    e2_d.inv      = inv;
-    e2_d.out      = out_any;
-    e2_d.c0       = out_any ? |(inv & ~outb) : inv2;
-    e2_d.cin      = ~out_any & (|inv);
-    e2_d.sref     = sref;
-    e2_d.sa       = |(is_a & sgn);
-    e2_d.salt     = |(is_alt & sgn);
-    e2_d.far_m    = far_m;
-    e2_d.tiny     = tiny;
-    e2_d.subst_ok = ~far_m & ~floor_m & (q_a >= q_t'(SubstQ));
-    e2_d.alt      = alt_placed[FPU_WIN_W-1:0];
-    e2_d.alt_out  = alt_placed[FPU_WIN_W];
-    // one window unit below A: the field minus one with ones below it ({p - 1, 8'hFF} for a
-    // product), completed with ones in W
-    e2_d.adec     = a_fld - field_t'(1);
-    e2_d.eb_main  = ref_eb(floor_m ? q_t'(FloorQ) : q_a);
-    e2_d.lim_main = ref_lim(floor_m ? q_t'(FloorQ) : q_a);
-    e2_d.eb_alt   = ref_eb(alt_ref);
-    e2_d.lim_alt  = ref_lim(alt_ref);
-    e2_d.rm       = rm_i;
+    e2_d.fld_c = c_i.mant;
+    e2_d.prod  = prod;
+    for (int unsigned t = 0; t < NumT; t++) begin
+      e2_d.sh[t] = tsh[t].sh;
+    end
+    e2_d.excl    = excl;
+    e2_d.inv     = inv;
+    e2_d.is_a    = is_a;
+    e2_d.is_alt  = is_alt;
+    e2_d.alt_sh  = alt_sh;
+    e2_d.q_a     = q_a;
+    e2_d.alt_ref = alt_ref;
+    e2_d.sref    = sref;
+    e2_d.sa      = |(is_a & sgn);
+    e2_d.salt    = |(is_alt & sgn);
+    e2_d.far_m   = far_m;
+    e2_d.floor_m = floor_m;
+    e2_d.tiny    = tiny;
+    e2_d.rm      = rm_i;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -377,6 +394,53 @@ module od_fpu_bfdot
   end
 
   // -----------------------------------------------------------------------------------------------
+  // E2: alignment. Each term's field is shifted into the window (an excluded term is zero) and
+  // its out bit is decoded from the same shift; only one term can have an out bit.
+  // -----------------------------------------------------------------------------------------------
+  field_t   [NumT-1:0] fld;
+  fpu_win_t [NumT-1:0] row;
+  logic     [NumT-1:0] outb;
+
+  assign fld[TC] = e2_q.fld_c;
+  assign fld[TP] = {e2_q.prod[1], {ProdLsb{1'b0}}};
+  assign fld[TQ] = {e2_q.prod[0], {ProdLsb{1'b0}}};
+
+  for (genvar t = 0; t < NumT; t++) begin : g_align
+    field_t fin;
+
+    assign fin     = e2_q.excl[t] ? '0 : fld[t];
+    assign row[t]  = place_win(fin, e2_q.sh[t]);
+    assign outb[t] = below_win(fin, e2_q.sh[t]);
+  end
+
+  // Carry-ins: with an out bit the floor of the sum needs +1 for the inverted term without an out
+  // bit; without one, +1 per inverted term (one in the carry row, one by the compound adder's
+  // sum + 1)
+  logic out_any;
+  logic inv2;  // two terms inverted
+  logic c0;  // carry-in of the carry row's bit 0
+  logic cin;  // sum + 1 is the floor of the sum
+
+  assign out_any = |outb;
+  assign inv2    = (e2_q.inv[TC] & e2_q.inv[TP]) | (e2_q.inv[TC] & e2_q.inv[TQ]) |
+                   (e2_q.inv[TP] & e2_q.inv[TQ]);
+  assign c0 = out_any ? |(e2_q.inv & ~outb) : inv2;
+  assign cin = ~out_any & (|e2_q.inv);
+
+  // -----------------------------------------------------------------------------------------------
+  // E2: alternative window, decremented A field, exponents of the references
+  // -----------------------------------------------------------------------------------------------
+  field_t alt_fld;
+  field_t a_fld;
+  q_t     main_ref;
+  logic   subst_ok;  // normal mode with Q_A >= 50
+
+  assign alt_fld  = e2_q.is_alt[TC] ? fld[TC] : e2_q.is_alt[TP] ? fld[TP] : fld[TQ];
+  assign a_fld    = e2_q.is_a[TC] ? fld[TC] : e2_q.is_a[TP] ? fld[TP] : fld[TQ];
+  assign main_ref = e2_q.floor_m ? q_t'(FloorQ) : e2_q.q_a;
+  assign subst_ok = ~e2_q.far_m & ~e2_q.floor_m & (e2_q.q_a >= q_t'(SubstQ));
+
+  // -----------------------------------------------------------------------------------------------
   // E2: 3:2 compressor, compound adder, magnitude (the floor X of the signed sum; a negative X
   // has the magnitude ~(X - 1) when exact and ~X with the sticky fraction)
   // -----------------------------------------------------------------------------------------------
@@ -394,15 +458,17 @@ module od_fpu_bfdot
   fpu_win_t            mag;
 
   for (genvar t = 0; t < NumT; t++) begin : g_srow
-    assign srow[t] = e2_q.inv[t] ? ~sum_t'(e2_q.row[t]) : sum_t'(e2_q.row[t]);
+    assign srow[t] = e2_q.inv[t] ? ~sum_t'(row[t]) : sum_t'(row[t]);
   end
 
   assign row_s   = srow[0] ^ srow[1] ^ srow[2];
   assign row_maj = (srow[0] & srow[1]) | (srow[0] & srow[2]) | (srow[1] & srow[2]);
-  assign row_c   = {row_maj[SumW-2:0], e2_q.c0};
+  assign row_c   = {row_maj[SumW-2:0], c0};
   assign sum0    = row_s + row_c;
-  assign sum1    = row_s + row_c + sum_t'(1);
-  assign sum_sel = e2_q.cin ? sum1 : sum0;
+  // sum + 1 as the difference with the complement: its own carry chain with a carry-in of one
+  // (an added constant would build it on top of sum0's adder, an increment behind the sum)
+  assign sum1    = row_s - ~row_c;
+  assign sum_sel = cin ? sum1 : sum0;
   assign neg     = sum_sel[SumW-1];
   assign mag     = neg ? ~sum0[FPU_WIN_W-1:0] : sum_sel[FPU_WIN_W-1:0];
 
@@ -411,7 +477,7 @@ module od_fpu_bfdot
   always_comb begin
     w_d.mag       = mag;
     w_d.neg       = neg;
-    w_d.out       = e2_q.out;
+    w_d.out       = out_any;
     w_d.mag_zero  = (mag == '0);
     w_d.mag_small = (mag[FPU_WIN_W-1:SmallLsb] == '0);
     w_d.sref      = e2_q.sref;
@@ -419,14 +485,16 @@ module od_fpu_bfdot
     w_d.salt      = e2_q.salt;
     w_d.far_m     = e2_q.far_m;
     w_d.tiny      = e2_q.tiny;
-    w_d.subst_ok  = e2_q.subst_ok;
-    w_d.alt       = e2_q.alt;
-    w_d.alt_out   = e2_q.alt_out;
-    w_d.adec      = e2_q.adec;
-    w_d.eb_main   = e2_q.eb_main;
-    w_d.lim_main  = e2_q.lim_main;
-    w_d.eb_alt    = e2_q.eb_alt;
-    w_d.lim_alt   = e2_q.lim_alt;
+    w_d.subst_ok  = subst_ok;
+    w_d.alt       = place_win(alt_fld, e2_q.alt_sh);
+    w_d.alt_out   = below_win(alt_fld, e2_q.alt_sh);
+    // one window unit below A: the field minus one with ones below it ({p - 1, 8'hFF} for a
+    // product), completed with ones in W
+    w_d.adec      = a_fld - field_t'(1);
+    w_d.eb_main   = ref_eb(main_ref);
+    w_d.lim_main  = ref_lim(main_ref);
+    w_d.eb_alt    = ref_eb(e2_q.alt_ref);
+    w_d.lim_alt   = ref_lim(e2_q.alt_ref);
     w_d.rm        = e2_q.rm;
   end
 
@@ -499,6 +567,16 @@ module od_fpu_bfdot
 `ifndef SYNTHESIS
   // disable iff samples the asynchronous reset for the assertions only; no logic is built from it.
   /* verilator lint_off SYNCASYNCNET */
+  // the out bits of the E1 request, from its fields and selected shifts (the E2 record of a
+  // BFDOT holds the same values)
+  logic [NumT-1:0] chk_out;
+
+  always_comb begin
+    chk_out[TC] = ~excl[TC] & below_win(c_i.mant, tsh[TC].sh);
+    chk_out[TP] = ~excl[TP] & below_win({prod[1], {ProdLsb{1'b0}}}, tsh[TP].sh);
+    chk_out[TQ] = ~excl[TQ] & below_win({prod[0], {ProdLsb{1'b0}}}, tsh[TQ].sh);
+  end
+
   // the term order is a permutation: one A, one B, one C
   always_comb begin
     a_bfdot_order :
@@ -514,13 +592,13 @@ module od_fpu_bfdot
     else $error("od_fpu_bfdot: term order is not a permutation");
     // at most one term has bits below the window (the modes guarantee it)
     a_bfdot_one_out :
-    assert final ($isunknown(outb) || $onehot0(outb))
+    assert final ($isunknown(chk_out) || $onehot0(chk_out))
     else $error("od_fpu_bfdot: more than one term below the window");
   end
 
   // the reference term fits the window: its shift leaves no out bit
   a_bfdot_ref_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_e2_i |-> !(|(is_ref & outb)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_e2_i |-> !(|(is_ref & chk_out)))
   else $error("od_fpu_bfdot: the reference term does not fit the window");
   /* verilator lint_on SYNCASYNCNET */
 `endif
