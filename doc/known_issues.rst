@@ -602,15 +602,15 @@ Known weaknesses
   word (SLVERR, data as read): it now takes the lanes' ECC flag (``data_err``), and an SLVERR
   beat takes no word or one with an uncorrectable code word; the read path has no SymbiYosys
   task (the file was parsed and elaborated with Yosys, not proved).
+* Specification gaps found by the reset-mix tests (``reset_mix_dbg``, ``reset_mix_trc``):
+  doc/debug.rst gives no latency for a ``CMD`` write outside a core reset, doc/trace.rst none for
+  an APB access of the trace window, and doc/biu.rst calls debug accesses of AXI space "not
+  timed"; those transfers are held only to the APB checker's hang bound (2000 debug cycles).
 * Specification gaps found by the ECC tests: doc/debug.rst gives PRDATA 0 for every refused
   access and "its data as read" for a read ending with ``ERR_ECC`` (the design returns the data
   as read); doc/tcm.rst does not say which half's base word counts for an AXI-slave or debug
   ITCM write (a partial line) that meets an uncorrectable half it does not write, nor whether a
   zero-strobe word of an AXI write burst is a request that meets its base word. Not tested.
-* Specification gaps found by the reset-mix tests (``reset_mix_dbg``, ``reset_mix_trc``):
-  doc/debug.rst gives no latency for a ``CMD`` write outside a core reset, doc/trace.rst none for
-  an APB access of the trace window, and doc/biu.rst calls debug accesses of AXI space "not
-  timed"; those transfers are held only to the APB checker's hang bound (2000 debug cycles).
 * Debug unit and trace window, reset assertion near a clock edge (found by reading the RTL; no
   test): a core reset clears ``done_q`` and ``armed_q`` of ``od_dbg_access`` and ``live_q``,
   ``a_armed_q`` and ``a_done_q`` of ``od_trace_regs`` through separate flops, so while it asserts
