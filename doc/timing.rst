@@ -149,10 +149,11 @@ Whole design
 ~~~~~~~~~~~~
 
 The latest ``make synth`` of each configuration, figures of its ``summary.txt``
-(``syn/report.tcl``), measured on 2026-12-20 on a machine shared with layout flows, simulations
-and a CI run. ``07b5a5d`` has the RTL of the current tree (the instruction cache in
-``od_dsp_top``); ``09ff392`` holds the debug unit and trace window as they are now, before the
-cache joined the top.
+(``syn/report.tcl``), measured on a machine shared with layout flows, simulations and a CI run.
+``e198323`` (2026-12-21) has the RTL of the current tree; ``07b5a5d`` (2026-12-20) the cache in
+``od_dsp_top`` before the boot-strap registers, the layout port-path mends of ``od_core_ex``,
+``od_core_fp`` and ``od_icache``, the two-port trace window and the reset-domain cells;
+``09ff392`` is older still, before the cache joined the top.
 
 .. list-table::
    :header-rows: 1
@@ -166,12 +167,22 @@ cache joined the top.
      - worst path, crossings
    * - sensor-hub
      - ``make synth CFG=sensor``
+     - ``e198323``
+     - +114.2 ps, met; TNS 0; register to register +114.2 ps; input to register +1,339.1 ps
+     - 326,193, 53 macros
+     - register to register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the
+       X DTCM macro write data (through the SECDED encoder). 307 crossing end points under the
+       named crossings (101 core to debug clock, 206 debug to core clock), no other path
+       between the clocks (``xing_other`` 0); no ``check_setup`` item, no combinational loop.
+       The RTL of the current tree; the boot straps no longer start a path at the ports
+   * - sensor-hub
+     - ``make synth CFG=sensor``
      - ``07b5a5d``
      - +178.1 ps, met; TNS 0; register to register +244.3 ps
      - 324,521, 53 macros
      - ``boot_addr_i`` (port, 750 ps input delay) into the fetch PC and the align unit's
        bundle register. 583 crossing end points under the named crossings, no other path
-       between the clocks (``xing_other`` 0); no ``check_setup`` item, no combinational loop
+       between the clocks (``xing_other`` 0)
    * - sensor-hub
      - ``make synth CFG=sensor``
      - ``09ff392``
@@ -182,16 +193,23 @@ cache joined the top.
        path between the clocks (``xing_other`` 0); no ``check_setup`` item
    * - npu-control
      - ``make synth``
+     - ``e198323``
+     - +167.7 ps, met; TNS 0; register to register +167.7 ps; input to register +1,361.2 ps
+     - 464,998, 48 macros
+     - register to register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the
+       Y DTCM macro write data. 307 crossing end points under the named crossings (101 core to
+       debug clock, 206 debug to core clock), no other path between the clocks (``xing_other``
+       0); no ``check_setup`` item, no combinational loop. The RTL of the current tree
+   * - npu-control
+     - ``make synth``
      - ``07b5a5d``
      - -4.8 ps, missed; TNS -18.4 ps; register to register +90.3 ps
      - 458,042, 48 macros
      - ``boot_addr_i`` (port, 750 ps input delay) through fetch's F1 boot select and the
        cache's L1 address into the tag arrays' read register (``u_tag.rdata_o`` of
-       ``u_icache.u_arrays``, -4.8 ps) and the data macros' address (-3.4 ps). ``boot_addr_i`` is a static input
-       (doc/integration.rst: sampled at reset), which the RTL reads in F1 in the first cycle
-       after the reset release; a register of it, or the constraint of a static input, removes
-       the path (not done: doc/known_issues.rst). 785 crossing end points under the named
-       crossings, no other path between the clocks
+       ``u_icache.u_arrays``); the boot straps are sampled into registers in reset since
+       ``bc81a61``. 785 crossing end points under the named crossings, no other path between
+       the clocks
    * - npu-control
      - ``make synth``
      - ``09ff392``
@@ -200,15 +218,21 @@ cache joined the top.
      - ``boot_addr_i[4]`` (port, 750 ps input delay) into the fetch PC. 784 crossing end points
        under the named crossings, no other path between the clocks
 
+The named crossing end points of the ``e198323`` runs (307 in each configuration) are fewer
+than the 583 and 785 of ``07b5a5d``: the rows of ``syn/od_xing.tcl`` changed with the
+reset-domain handshake and combined-reset cells; the difference was not traced end point by end
+point. No path between the clocks is outside a named crossing in any run (``xing_other`` 0).
+
 The npu-control run of ``334f1ce`` missed the target by -52.8 ps: W valid
 (``u_core.u_exec.u_wb.w_valid_o``) into the trace sink's RAM pointer and flags
 (``u_trace.u_sink.wrap_o``, ``wptr_o``, ``full_o``). Since ``0ddaabc`` the sink's pointer and
 flags take a write one cycle later, behind one-bit registers, and the ``09ff392`` run above
 includes that change.
 
-The two paths of the smallest margin, the boot-address input into the fetch PC and the E1 LSU
-request into the DTCM macros (the SECDED encoder sits on that path), are below what wires take
-after placement; they are the paths to fix first ("Paths to fix or watch").
+The path of the smallest margin, the E1 LSU request into the DTCM macros (the SECDED encoder
+sits on that path), is below what wires take after placement; it is the path to fix first
+("Paths to fix or watch"). The boot-address input, the other one of the earlier runs, is
+sampled into registers in reset since ``bc81a61``.
 
 ``od_clk_gate`` is the platform cell ``ICGx1_ASAP7_75t_R`` in every run: there is no latch end
 point, and a clock-gate enable is a clock-gating setup check to the rising edge, counted with
@@ -928,7 +952,15 @@ unit of the list with the same target. The unit constraints are those of the blo
   a die perimeter of 107.6 um at 40 % where the pins need 122.6 um), ``od_core_wb`` 15 %
   (5,221 ports: 343.8 um where they need 501.2 um), ``od_core_dbg`` 15 % (1,017 ports: 68.4 um
   where they need 97.6 um) and ``od_core_ex`` 30 % (3,977 ports: 348.7 um where they need
-  381.8 um); each of these failed IO placement (PPL-0024) at 40 %.
+  381.8 um); each of these failed IO placement (PPL-0024) at 40 %. The small LSU modules:
+  ``od_lsu_fault`` 10 % (179 cells: at 40 % no room for the clock-tree step's hold buffers,
+  DPL-0036), ``od_lsu_ext`` 10 % (374 pins: PPL-0024 at 40 %), ``od_lsu_periph`` 10 % and
+  ``od_lsu_dtcm`` 15 % (a few hundred cells each, set with the other two).
+* ``od_lsu`` (34,415 cells; its placement did not end within 2 hours 50 minutes) runs as the
+  seven modules it instantiates (``od_agu``, ``od_store_buffer``, ``od_lsu_fault``,
+  ``od_lsu_dtcm``, ``od_lsu_ext``, ``od_lsu_periph``, ``od_lsu_data``), as ``od_trace`` runs as
+  its sub-modules; its own E2 record register and steering, like ``od_trace``'s flush flag and
+  the trace window's reset-domain handshake, are in no unit.
 * ``od_tcm_bank`` and ``od_tcm_arb`` run with their default parameters (the X DTCM bank and
   arbiter; the Y DTCM instances are the same module and parameters); the ITCM instances run
   through the wrappers ``syn/unit/od_pnr_itcm_bank.sv`` and ``syn/unit/od_pnr_itcm_arb.sv``.
@@ -968,17 +1000,17 @@ files); a row of older RTL says so.
      - 377 s
      - ``rst_ni`` to ``rst_no`` (port to port, the scan bypass)
    * - ``od_retire_port``
-     - ``a085876``, 2026-12-19
-     - no layout
-     -
-     -
-     -
-     -
-     -
-     - two attempts failed: IO placement at 40 % (PPL-0024 after 1,761 s, about 5,700 ports),
-       clock-tree synthesis at 8 % (RSZ-0060 after 1,785 s: the resizer's buffer limit, repairing
-       the long wires between the spread-out ports and the flops). Its RTL has changed since
-       (the retire record's ``taken`` bit)
+     - ``2e30f68`` (8 %), 2026-12-21
+     - passed
+     - 16,501
+     - +898.5 / +1,305.9
+     - +33.5 / +7.9
+     - 0, 18,043
+     - 12,235 s
+     - ``core_retire_i[1635]`` to ``retire_o[1454]`` (port to register); the hold repair's
+       buffers make most of the cells (about 5,700 ports into some 3,000 flops). The RTL of this
+       tree; two attempts of an earlier session on older RTL had failed (IO placement at 40 %, the
+       resizer's buffer cap of that time at 8 %)
    * - ``od_trap``
      - ``334f1ce``, 2026-12-20
      - passed
@@ -1067,14 +1099,16 @@ files); a row of older RTL says so.
      - 257 s
      - the run at 40 % stopped in IO placement (PPL-0024, 1,017 pins)
    * - ``od_dbg``
-     - ``205aad7``, 2026-12-20
+     - ``e198323``, 2026-12-21
      - passed
-     - 6,710
-     - +444.7 / +722.0
-     - +58.5 / +16.1
-     - 0, 7,376
-     - 546 s
-     -
+     - 7,257
+     - +510.5 / +750.9
+     - +61.6 / +14.3
+     - 0, 7,918
+     - 2,832 s
+     - ``d_pc_i[8]`` to ``issue_block_o[1]`` (port to port: the breakpoint compare). The RTL
+       of this tree (the reset-domain handshake ``od_rdc_handshake`` and the combined reset
+       ``od_rst_both`` in ``od_dbg_core``)
    * - ``od_csr``
      - ``63be556``, 2026-12-20
      - passed
@@ -1105,17 +1139,18 @@ files); a row of older RTL says so.
      - the E2 register (``e2_q``) through the extract and flags to ``e2_dflags_o`` (register to
        port, in the 1,750 ps the output budget leaves)
    * - ``od_core_wb``
-     - ``07b5a5d`` (15 %), 2026-12-20
+     - ``61be20c`` (15 %), 2026-12-21
      - no layout
      -
      -
      -
      -
      -
-     - the RTL of the current tree: stopped in detailed routing (second iteration) after
-       53 minutes to leave the machine's memory to ``od_icache`` (each about 11 GB of 23 GB); an
-       earlier run of ``334f1ce`` was killed by the out-of-memory handler in detailed routing
-       (10.9 GB) beside three flows
+     - the RTL of this tree (the E2 results go out to ``od_core_ex``'s W forwarding registers):
+       ``make synth-unit UNIT=od_core_wb CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Its layout was
+       stopped at the start of detailed routing at the end of the session (machine time); a run of
+       ``2e30f68``'s RTL was stopped in global routing's hold repair when the RTL changed, and runs
+       of earlier sessions were killed by the out-of-memory handler or stopped in detailed routing
    * - ``od_core_fp``
      - ``334f1ce``, 2026-12-20
      - FAILED (setup WC)
@@ -1125,7 +1160,12 @@ files); a row of older RTL says so.
      - 0, 24,615
      - 3,420 s
      - ``e1_op_i[2]`` to ``u_fpu.u_bfdot.e2_q`` (port to register: the BF16 dot product's E1
-       stage after the 750 ps input budget). One attempt
+       stage after the 750 ps input budget), RTL before ``42db5f9``. The RTL of this tree registers
+       the FP operation inside the unit and moves the BF16 alignment into E2: ``make synth-unit
+       UNIT=od_core_fp CFG=sensor OD_UNIT_IO_PCT=30`` gives +376.7 ps on every input path (was
+       -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (20 % of the first
+       iteration) at the end of the session to leave the machine to the syntheses: no layout of the
+       current RTL
    * - ``od_align``
      - ``2e5ce7b``, 2026-12-20
      - passed
@@ -1148,13 +1188,17 @@ files); a row of older RTL says so.
    * - ``od_core_id``
      - ``334f1ce``, 2026-12-20
      - no layout
-     -
+     - 36,949 after synthesis
      -
      -
      -
      -
      - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
-       after 2,299 s (8.9 GB) beside two flows and a CI run; not run again (machine time)
+       after 2,299 s (8.9 GB) beside two flows and a CI run. ``make synth-unit UNIT=od_core_id
+       CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -175.9 ps port to port (``bundle_i`` to
+       ``d_rec_o``: the bundle through decode into the D record, in the 950 ps the two budgets
+       leave), so a layout would fail setup at WC; not run again (an RTL change at the D/E1
+       boundary comes first)
    * - ``od_core_fe``
      - ``07b5a5d``, 2026-12-20
      - no layout
@@ -1164,7 +1208,10 @@ files); a row of older RTL says so.
      -
      -
      - the RTL of the current tree: stopped in the first iteration of detailed routing (7,139
-       violations at 10 %) after 20 minutes to leave the memory to ``od_icache``
+       violations at 10 %) after 20 minutes to leave the memory to ``od_icache``. ``make
+       synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -67.1 ps port
+       to port (``redirect_trap_i`` to ``itcm_fetch_req_o``: the trap redirect into the F1 line
+       request), so a layout would fail setup at WC; not run again
    * - ``od_core_ex``
      - ``334f1ce`` (30 %), 2026-12-20
      - FAILED (setup WC)
@@ -1174,18 +1221,80 @@ files); a row of older RTL says so.
      - 0, 31,137
      - 3,514 s
      - ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port: the W record into the E1 kill, in
-       the 1,000 ps the two port budgets leave); the run at 40 % stopped in IO placement
-       (PPL-0024, 3,977 pins). One attempt at 30 %; the RTL is that of the current tree
+       the 1,000 ps the two port budgets leave), RTL before ``61be20c``; the run at 40 % stopped in
+       IO placement (PPL-0024, 3,977 pins). The RTL of this tree keeps its own W forwarding
+       registers (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``
+       gives +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was
+       stopped in detailed routing (10 % of the first iteration) at the end of the session: no layout
+       of the current RTL
    * - ``od_lsu``
-     - ``a085876``, 2026-12-19
+     - \-
      - no layout
      -
      -
      -
      -
      -
-     - its size: 34,415 cells after synthesis, stopped in placement after 2 hours 50 minutes;
-       to be laid out as its sub-modules
+     - its size (34,415 cells after synthesis; its placement stopped after 2 hours 50 minutes
+       in ``a085876``): laid out as its sub-modules, the rows ``od_lsu_fault`` to ``od_agu``
+       below; its own E2 record register and steering are in no unit
+   * - ``od_lsu_fault``
+     - ``673d84f`` (10 %), 2026-12-21
+     - passed
+     - 701
+     - +401.9 / +706.3
+     - +74.5 / +20.3
+     - 0, 899
+     - 474 s
+     - ``region_x_i[0]`` to ``e1_tval_o[5]`` (port to port); the run at 40 % stopped in the
+       clock-tree step (DPL-0036: no room for the hold buffers). The RTL of this tree
+   * - ``od_lsu_ext``
+     - ``673d84f`` (10 %), 2026-12-21
+     - passed
+     - 887
+     - +563.0 / +773.9
+     - +73.1 / +17.4
+     - 0, 1,062
+     - 567 s
+     - ``e2_addr_i[2]`` to ``itcm_word_o[27]`` (port to port); the run at 40 % stopped in IO
+       placement (PPL-0024, 374 pins). The RTL of this tree
+   * - ``od_lsu_periph``
+     - ``673d84f`` (10 %), 2026-12-21
+     - passed
+     - 903
+     - +725.4 / +848.4
+     - +62.3 / +17.3
+     - 0, 1,005
+     - 769 s
+     - ``e2_pl_i`` to ``req_o[69]`` (port to port). The RTL of this tree
+   * - ``od_lsu_dtcm``
+     - ``673d84f`` (15 %), 2026-12-21
+     - passed
+     - 1,551
+     - +473.2 / +735.3
+     - +70.6 / +17.1
+     - 0, 1,794
+     - 671 s
+     - ``e2_sec_y_i`` to ``ydtcm_core_req_o[91]`` (port to port). The RTL of this tree
+   * - ``od_lsu_data``
+     - ``673d84f``, 2026-12-21
+     - passed
+     - 3,189
+     - +134.3 / +581.9
+     - +71.4 / +17.3
+     - 0, 3,701
+     - 2,055 s
+     - ``region_i[1]`` to ``rdata_x_o[22]`` (port to port). The RTL of this tree
+   * - ``od_store_buffer``
+     - ``673d84f``, 2026-12-21
+     - passed
+     - 5,613
+     - +215.9 / +618.5
+     - +55.4 / +16.1
+     - 0, 5,809
+     - 7,415 s
+     - ``lkup_addr_i[37]`` to ``lkup_data_o[84]`` (port to port: the load's store-buffer
+       lookup). The RTL of this tree
    * - ``od_trace``
      - \-
      - no layout
@@ -1207,16 +1316,17 @@ files); a row of older RTL says so.
      - the RTL of the current tree; the run at 40 % stopped in IO placement (PPL-0024, 2,270
        pins)
    * - ``od_trace_ev``
-     - ``09ff392``, 2026-12-20
+     - ``2e30f68``, 2026-12-21
      - no layout
      - 39,896 after synthesis
      -
      -
      -
-     - 3,660 s to the kill
-     - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
-       (13.5 GB, at 40 % of the first iteration with 609 violations) beside another flow: the two
-       event queues (flops) are most of the trace encoder; to be laid out alone or as its queues
+     - 18,449 s to the kill
+     - the RTL of this tree; killed by the out-of-memory handler in detailed routing (at 40 % of
+       the first iteration, 1,660 violations, 9.2 GB peak) beside six other flows, two syntheses
+       and a CI run, after 2 h 16 min of detailed routing; the second such kill of this unit
+       (the first at 13.5 GB of ``09ff392``, beside another flow)
    * - ``od_trace_ser``
      - ``09ff392``, 2026-12-20
      - passed
@@ -1245,23 +1355,25 @@ files); a row of older RTL says so.
      - 332 s
      - the RTL of the current tree (the pointer and flags behind one-bit registers)
    * - ``od_trace_regs``
-     - ``205aad7``, 2026-12-20
+     - ``e198323``, 2026-12-21
      - passed
-     - 2,713
-     - +226.2 / +624.1
-     - +62.1 / +15.0
-     - 0, 2,917
-     - 212 s
-     -
+     - 3,127
+     - +410.5 / +708.0
+     - +63.4 / +17.0
+     - 0, 3,328
+     - 3,892 s
+     - ``reg_req_i[38]`` to ``rd_req_o`` (port to port: the core-local request into the trace
+       RAM read). The RTL of this tree (both ports in one cycle, the APB access from the
+       reset-domain handshake)
    * - ``od_trace_apb``
-     - ``205aad7``, 2026-12-20
+     - ``e198323``, 2026-12-21
      - passed
-     - 1,318
-     - +1,490.3 / +1,607.4
-     - +55.5 / +17.1
-     - 0, 1,395
-     - 135 s
-     - the RTL of the current tree
+     - 1,247
+     - +793.5 / +877.7
+     - +55.4 / +16.7
+     - 0, 1,324
+     - 2,815 s
+     - ``hs_idle_i`` to ``hs_start_o`` (port to port). The RTL of this tree
    * - ``od_icache``
      - ``07b5a5d``, 2026-12-20
      - FAILED (setup WC)
@@ -1312,10 +1424,12 @@ reset, not timing; one test (``rv32i_alu``) is run, with the AXI, APB and interr
 =============  ==========  ===================================================================
 netlist        result      notes
 =============  ==========  ===================================================================
-``07b5a5d``    passed      ``GLS PASS``: 1,074 cycles after the reset release, 1,230 retire
+``e198323``    passed      ``GLS PASS``: 1,074 cycles after the reset release, 1,230 retire
                            records, every control output known from the release on (the RTL
-                           of the current tree; the ``63be556`` netlist, before the cache's
-                           last mends, passed with the same figures)
+                           of the current tree: the boot straps sampled in reset, the
+                           reset-domain handshake and combined-reset cells; run 2026-12-21)
+``07b5a5d``    passed      ``GLS PASS`` with the same figures (the ``63be556`` netlist, before
+                           the cache's last mends, too)
 ``09ff392``    failed      the test never ended: the bench wrote the TCM images without check
                            bits, so the first ITCM line failed its check and the core trapped
                            at PC 0 again and again; with the check bits the run stopped on
@@ -1330,8 +1444,9 @@ Paths to fix or watch
 
 These paths had the smallest margins in the whole-design syntheses of 2026-12-19 (the figures
 with each item, all met after synthesis), and each has an RTL remedy that keeps the cycle
-behaviour; none was applied. In the latest runs ("Whole design") the boot-address input and the
-E1 LSU request into the DTCM macros are the worst paths of the two configurations. The failing
+behaviour; of them only the boot-address remedy was applied (in ``od_dsp_top``, ``bc81a61``).
+In the latest sensor-hub run ("Whole design") the E1 LSU request into the DTCM macros is the
+worst path. The failing
 layouts of "Layout" (the port-to-port paths of the two arbiters, the BF16 E1 input path of
 ``od_core_fp``) are not among these paths.
 
@@ -1355,9 +1470,9 @@ layouts of "Layout" (the port-to-port paths of the two arbiters, the BF16 E1 inp
 * ``boot_addr_i`` into the F1 address (with the debug unit npu-control +256.7 ps and sensor-hub
   +201.1 ps, the worst path of both; merged tree sensor-hub +224.7 ps; 750 ps input delay): the
   port feeds the F1 address select in the boot cycle, and from there the region decode, the PMP
-  fetch check and the line request. The port is specified as sampled when reset is released;
-  registering it in ``od_fetch`` during reset (the boot address register loaded while ``boot_q``
-  is set) takes the port off the F1 path.
+  fetch check and the line request. Applied: ``od_dsp_top`` samples ``boot_addr_i`` and
+  ``hart_id_i`` into registers while the core reset is asserted (doc/integration.rst, boot
+  straps), so no path in ``clk_i`` starts at these ports other than into those registers.
 * Commit into the MAC accumulator clock-gate enable (npu-control +685.9 ps at the cell's ``ENA``,
   +886.3 ps with the debug unit; sensor-hub with the debug unit +1,067.3 ps).
   ``acc_load`` in ``rtl/mac/od_mac.sv`` is ``|acc_we``, which includes ``w_commit = w_adv_i &&

@@ -96,7 +96,10 @@ doc/known_issues.rst lists every open point.
 - Machine and user modes, the standard machine CSRs, counters and event counters, PMP with 8 (4)
   regions (OFF, TOR, NA4, NAPOT, lock) checked on fetch, loads and stores, precise exceptions.
 - Debug unit: APB4 slave at 100 MHz, asynchronous to the core, crossing through the common
-  handshake and synchronizer cells, its own reset; halt (command, breakpoint, watchpoint,
+  handshake and synchronizer cells, its own reset; its operations and the trace window's
+  accesses cross between the core and debug resets through one common reset-domain handshake
+  (``od_rdc_handshake``) and a glitch-free combined reset (``od_rst_both``), both proved
+  (``make formal``) and swept over reset phases (``reset_mix_dbg``, ``reset_mix_trc``); halt (command, breakpoint, watchpoint,
   EBREAK with `CTRL.EBREAK_HALT`, halt on reset), resume and single step (interrupts masked),
   `halted_o`; GPR, FPR, CSR (the DSP state included) and debug-PC access of a halted core; memory
   access of every size through the TCM arbiters' debug ports (granted within the starvation
@@ -128,13 +131,16 @@ doc/known_issues.rst lists every open point.
   (circular or stop when full) or the 64-bit ``trace_o`` port; address-range and privilege
   filters, an optional lossless stall mode; registers in the core-local region and on the debug
   APB (doc/trace.rst). A decoder beside the reference model rebuilds every traced PC from the
-  packets and the program image and compares it with the retire stream (40 ``trc_*`` tests, all
+  packets and the program image and compares it with the retire stream (41 ``trc_*`` tests, all
   passing, the full-rate RAM test without a lost packet included); it is in formal (the packer),
   mutants and coverage.
   The branch map takes each branch's own outcome from the retire record (``taken``), so a
   not-taken branch at a loop end decodes; ``TRSTAT.BUSY`` stays 1 until the stop's OFF has
   reached the sink; the trace registers' debug APB window answers every access across a core
-  reset.
+  reset. The core-local port and the APB window are served in one cycle: a core-local access
+  never waits and an APB access waits at most one core cycle, whatever the program does
+  (``trc_apb_local``: every window transfer 8 debug cycles under a core-local access in every
+  cycle, no core cycle lost; doc/trace.rst, Core-local and APB accesses).
 - Instruction cache (next release): 2-way set-associative with way locking, line-fill buffers
   and parity (doc/icache.rst), in `od_dsp_top` between fetch and the BIU's fetch port; the BIU
   issues its 4-beat line fills. Disabled at reset: a disabled cache or the non-cacheable window
@@ -254,17 +260,17 @@ Measured by `make test` (`axi_starve`, both configurations): AXI-slave partial w
 bank the core reads in every cycle are granted within 11 cycles (limit + 1); the core loses
 820 / 10,000 of its cycles there (limit 909).
 
-Measured by `make synth`, `make pnr` and `make gls` (ASAP7, OpenROAD-flow-scripts, 2026-12-20;
+Measured by `make synth`, `make pnr` and `make gls` (ASAP7, OpenROAD-flow-scripts, 2026-12-20 and 21;
 the figures, trees and paths are in doc/timing.rst, Whole design, Layout and Gate-level check).
 Synthesis slacks are after synthesis with ideal clocks and no wires, not sign-off figures; the
 layout figures are of routed units with extracted parasitics at WC and BC:
 
 | run | tree | result |
 |---|---|---|
-| `make synth CFG=sensor` (sensor-hub) | `07b5a5d` (the RTL of this tree) | +178.1 ps, met (`boot_addr_i` into the fetch PC; register to register +244.3 ps); 324,521 cells + 53 macros; every path between the clocks under a named crossing |
-| `make synth` (npu-control) | `07b5a5d` (the RTL of this tree) | -4.8 ps, missed (`boot_addr_i`, a static input, through the F1 boot select into the cache's tag-array read register; register to register +90.3 ps); 458,042 cells + 48 macros |
+| `make synth CFG=sensor` (sensor-hub) | `e198323` (the RTL of this tree) | +114.2 ps, met (register to register: the E1 LSU request into the X DTCM macro write data); 326,193 cells + 53 macros; every path between the clocks under a named crossing |
+| `make synth` (npu-control) | `e198323` (the RTL of this tree) | +167.7 ps, met (register to register: the E1 LSU request into the Y DTCM macro write data); 464,998 cells + 48 macros; every path between the clocks under a named crossing. The run of `07b5a5d` missed by -4.8 ps on the boot strap `boot_addr_i`, now sampled into a register in reset |
 | `make pnr` (sensor-hub, the 32 units of `SYN_PNR_UNITS`) | per unit (doc/timing.rst, Layout) | 21 passed (no DRC, setup and hold met at WC and BC); 5 failed setup at WC on port paths under the unit port budgets (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_ex` -54.5 ps, `od_icache` -63.0 ps, `od_core_fp` -171.9 ps); 6 without a layout of their current RTL: the release check is not passed |
-| `make gls` (`rv32i_alu`, sensor-hub netlist) | `07b5a5d` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
+| `make gls` (`rv32i_alu`, sensor-hub netlist) | `e198323` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
 Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `a1ce784`
 (the RTL and the tests of this tree; later commits change documents and layout settings only)
