@@ -60,10 +60,10 @@ instruction cache: verification        the 15 ``ic_*`` tests of doc/testplan.rst
 instruction trace encoder (next        RTL built (``rtl/trace``, in ``od_dsp_top``); checked by
 release): verification                 the trace checker (decoder from doc/trace.rst, port
                                        agent, comparison with the retire stream;
-                                       doc/verification.rst) in 40 ``trc_*`` tests: all pass,
-                                       npu-control 39 of 39, sensor-hub 36 of 36 (``make
-                                       test``); the reference model maps the trace registers
-                                       and the RAM window; the packer is proved
+                                       doc/verification.rst) in 41 ``trc_*`` tests: all pass,
+                                       npu-control 40 of 40, sensor-hub 37 of 37 (``make
+                                       test`` of ``e198323``); the reference model maps the
+                                       trace registers and the RAM window; the packer is proved
                                        (``dv/formal/trace``), mutant rows m31 and m32 are
                                        killed by ``trc_*`` tests, and the unit is in the
                                        coverage figures; the RAM fills
@@ -77,21 +77,26 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        and fall-throughs follow from the program and cost no
                                        map bit; open to reversal (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
-                                       of the 32 units of ``SYN_PNR_UNITS``, 21 are routed with
+                                       of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
+                                       ``od_trace`` as their sub-modules), 28 are routed with
                                        no DRC and setup and hold met at WC and BC on their
                                        current RTL; ``od_tcm_arb`` (-1.1 ps) and
                                        ``od_pnr_itcm_arb`` (-52.7 ps), port to port from the
-                                       debug request, ``od_core_ex`` (-54.5 ps, port to port
-                                       from the W record into the E1 kill) and ``od_core_fp``
-                                       (-171.9 ps, the BF16 E1 input path) and ``od_icache``
-                                       (-63.0 ps, port to port from the debug-write
-                                       invalidation into the hit event) fail setup at WC; 6
-                                       have no layout of their current RTL (``od_retire_port``
-                                       failed twice; ``od_lsu`` and ``od_trace_ev`` are too
-                                       large for the machine beside other flows; ``od_core_wb``,
-                                       ``od_core_id``, ``od_core_fe``: machine time and
-                                       memory); the glue between the units is in no layout
-                                       (doc/timing.rst, Layout)
+                                       debug request, fail setup at WC after two attempts each;
+                                       ``od_core_ex``, ``od_core_fp`` and ``od_icache`` failed
+                                       on earlier RTL (-54.5, -171.9, -63.0 ps) and their
+                                       mended RTL (synthesized port paths at least +376 ps) was
+                                       not laid out to the end (stopped in detailed routing for
+                                       machine time); ``od_trace_ev`` (killed twice by the
+                                       out-of-memory handler in detailed routing),
+                                       ``od_core_wb`` and ``od_agu`` (stopped) and
+                                       ``od_core_id`` and ``od_core_fe`` (not run) have no
+                                       layout of their current RTL; ``od_core_id``,
+                                       ``od_core_fe`` and ``od_agu`` miss the port budgets
+                                       already after synthesis (-175.9, -67.1, -367.8 ps), so
+                                       they need RTL changes at their boundaries first; the
+                                       glue between the units is in no layout (doc/timing.rst,
+                                       Layout)
 =====================================  ========================================================
 
 Failing tests
@@ -216,27 +221,20 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    Measured results). A design that faults
                                                    halfword-aligned DTCM loads fails both
                                                    tests and ``dsp_ld32``
-400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks,
-                                                   no wires) ``make synth`` of ``07b5a5d``
-                                                   (the RTL of this tree) meets it in
-                                                   sensor-hub (+178.1 ps) and misses it in
-                                                   npu-control (-4.8 ps): the static input
-                                                   ``boot_addr_i`` (750 ps input delay),
-                                                   read in F1 after the reset release,
-                                                   through the boot select into the cache's
-                                                   tag-array read register; a register of it
-                                                   or a static-input constraint removes the
-                                                   path (not done); register to register
-                                                   +90.3 ps. After layout (``make pnr``)
-                                                   five units miss it at WC (``od_tcm_arb``
-                                                   -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps,
-                                                   ``od_core_ex`` -54.5 ps, ``od_icache``
-                                                   -63.0 ps, ``od_core_fp`` -171.9 ps) and 6
-                                                   have no layout of their
-                                                   current RTL (doc/timing.rst, Whole design
-                                                   and Layout)
+400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks, no
+                                                   wires) ``make synth`` of ``e198323`` (the RTL
+                                                   of this tree) meets it in both configurations:
+                                                   sensor-hub +114.2 ps, npu-control +167.7 ps
+                                                   (the E1 LSU request into the DTCM macros; the
+                                                   boot-strap path that missed by -4.8 ps in
+                                                   ``07b5a5d`` is gone with the strap registers).
+                                                   After layout (``make pnr``) two units miss it
+                                                   at WC (``od_tcm_arb`` -1.1 ps,
+                                                   ``od_pnr_itcm_arb`` -52.7 ps) and eight have no
+                                                   layout of their current RTL (doc/timing.rst,
+                                                   Whole design and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
-leaves reset from X with every control output      of ``07b5a5d``, the current RTL):
+leaves reset from X with every control output      of ``e198323``, the current RTL):
 known                                              ``rv32i_alu`` passes in 1,074 cycles, every
                                                    control output known from the reset
                                                    release on; zero-delay simulation, one test

@@ -1295,6 +1295,18 @@ files); a row of older RTL says so.
      - 7,415 s
      - ``lkup_addr_i[37]`` to ``lkup_data_o[84]`` (port to port: the load's store-buffer
        lookup). The RTL of this tree
+   * - ``od_agu``
+     - ``e198323``, 2026-12-21
+     - no layout
+     - 25,432 after synthesis
+     -
+     -
+     -
+     -
+     - the RTL of this tree; stopped in the clock-tree step at the end of the session (machine
+       time). ``make synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives
+       -367.8 ps port to port (``req_i`` to ``addr_x2_o``: the E1 request through the address
+       generation into the DTCM address), so its layout would fail setup at WC
    * - ``od_trace``
      - \-
      - no layout
@@ -1383,8 +1395,11 @@ files); a row of older RTL says so.
      - 0, 44,485
      - 4,369 s
      - ``dbg_inval_cl_i[18]`` to ``evt_o[0]`` (port to port: the debug-write invalidation's line
-       through the fill buffers' line compare, which stops their answers in the command's cycle,
-       into the hit event; in ``od_dsp_top`` the command comes from a register). One attempt
+       through the fill buffers' line compare into the hit event), RTL before ``4b3ac7b``. The RTL
+       of this tree registers the debug write's grant and line inside the unit: ``make synth-unit
+       UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` gives +384.1 ps on every port path (was
+       +4.1 ps). Its layout (``4b3ac7b``) was stopped in the second iteration of detailed routing
+       at the end of the session (machine time): no layout of the current RTL
    * - ``od_icache_port``
      - ``07b5a5d`` (10 %), 2026-12-20
      - passed
@@ -1397,18 +1412,22 @@ files); a row of older RTL says so.
        9.5 um die without room for the hold buffers)
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
-or hold slack at WC and BC) is not passed. Of the 32 units of ``SYN_PNR_UNITS``, 21 pass on their
-current RTL. Five fail setup at WC on paths through a port under the unit port budgets: the two
-arbiters from the debug request port through the arbitration to an output port (``od_tcm_arb``
--1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps, two attempts each), ``od_core_ex`` from the W record into
-the E1 kill (-54.5 ps), ``od_icache`` from the debug-write invalidation's line into the hit event
-(-63.0 ps) and ``od_core_fp`` the BF16 dot product's E1 input path (-171.9 ps; one attempt each
-for the last three); in ``make synth`` of the whole design, where these paths start and end at
-flops, they meet. Six have no layout of their current RTL: ``od_retire_port`` (two failed
-attempts of an earlier session), ``od_lsu`` and ``od_trace_ev`` (their size: ``od_trace_ev`` was
-killed in detailed routing at 13.5 GB), ``od_core_wb``, ``od_core_id`` and ``od_core_fe`` (machine
-time and memory: killed or stopped in detailed routing beside other flows). The glue between
-the units is in no layout.
+or hold slack at WC and BC) is not passed. Of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
+``od_trace`` as their sub-modules), 28 pass on their current RTL. Two fail setup at WC on paths
+through a port under the unit port budgets after two attempts each: the arbiters from the debug
+request port through the arbitration to an output port (``od_tcm_arb`` -1.1 ps,
+``od_pnr_itcm_arb`` -52.7 ps). Three failed on earlier RTL (``od_core_ex`` -54.5 ps,
+``od_core_fp`` -171.9 ps, ``od_icache`` -63.0 ps, port paths under the budgets) and have an RTL
+mend that gives every port path of the unit at least +376 ps in ``make synth-unit ...
+OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing at the end
+of the session (machine time), so the mends are not yet shown after layout. Five have no layout
+of their current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
+twice), ``od_core_wb`` and ``od_agu`` (stopped at the end of the session), ``od_core_id`` and
+``od_core_fe`` (not run: their synthesized port paths already miss the budgets, -175.9 ps and
+-67.1 ps; ``od_agu`` likewise -367.8 ps from the E1 request into the DTCM address, the known
+hard path of architecture section 4 split at the unit boundary). In ``make synth`` of the whole
+design, where these paths start and end at flops, they meet. The glue between the units is in
+no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

@@ -269,23 +269,27 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 |---|---|---|
 | `make synth CFG=sensor` (sensor-hub) | `e198323` (the RTL of this tree) | +114.2 ps, met (register to register: the E1 LSU request into the X DTCM macro write data); 326,193 cells + 53 macros; every path between the clocks under a named crossing |
 | `make synth` (npu-control) | `e198323` (the RTL of this tree) | +167.7 ps, met (register to register: the E1 LSU request into the Y DTCM macro write data); 464,998 cells + 48 macros; every path between the clocks under a named crossing. The run of `07b5a5d` missed by -4.8 ps on the boot strap `boot_addr_i`, now sampled into a register in reset |
-| `make pnr` (sensor-hub, the 32 units of `SYN_PNR_UNITS`) | per unit (doc/timing.rst, Layout) | 21 passed (no DRC, setup and hold met at WC and BC); 5 failed setup at WC on port paths under the unit port budgets (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps, `od_core_ex` -54.5 ps, `od_icache` -63.0 ps, `od_core_fp` -171.9 ps); 6 without a layout of their current RTL: the release check is not passed |
+| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 28 passed on their current RTL (no DRC, setup and hold met at WC and BC); 2 fail setup at WC on port paths under the unit port budgets after two attempts (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps); 8 without a layout of their current RTL (`od_core_ex`, `od_core_fp`, `od_icache`: mended at their ports, layouts stopped in detailed routing; `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_id`, `od_core_fe`): the release check is not passed |
 | `make gls` (`rv32i_alu`, sensor-hub netlist) | `e198323` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
-Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `a1ce784`
-(the RTL and the tests of this tree; later commits change documents and layout settings only)
-with an empty HOME, 2026-12-20 18:50 to 19:25 UTC, 35 minutes, beside two layout flows and a
-synthesis on 8 cores: it passed. `make lint` clean (Verilator -Wall and slang on both
-configurations, 137 RTL files format-clean, the test bench); `make test`: 18 of 18 unit benches
-and the reference-model tests, 483 top-level runs passed, 0 failed, 3 listed known failures
-(`ctrl_ipc_asm` npu-control; `ic_hit_pair` in both configurations), 48 of 48 QEMU and 48 of 48
-Spike comparisons (24 programs, the design's and the model's commit logs), 17 of 17 macro-build
-runs and the macro count of both configurations; `make elab` clean (both configurations);
-`make coverage` (the suite's runs of both configurations, Verilator line and branch points of the
-RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its reason; limit 90 %):
-lines 99.8 %, branches 98.8 %, 484 of 484 covergroup bins hit (one more excluded with its
-reason); `make formal`: 59 of 59 proof tasks (207 s, 4 at a time); `make mutants`: 33 of 34
-faults killed, 0 survived, 1 waived with its reason, 0 errors (doc/verification.rst, Mutants).
+Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `e198323`
+(the RTL and the tests of this tree; later commits change documents only) with an empty HOME,
+2026-12-21 00:55 to 02:46 UTC, 111 minutes, beside five layout flows and two syntheses on 8
+cores. `make lint` clean (Verilator -Wall and slang on both configurations, 139 RTL files
+format-clean, the test bench); `make test`: 18 of 18 unit benches and the reference-model
+tests, 493 top-level runs passed, 0 failed, 3 listed known failures (`ctrl_ipc_asm`
+npu-control; `ic_hit_pair` in both configurations), 48 of 48 QEMU and 48 of 48 Spike
+comparisons (24 programs, the design's and the model's commit logs), 17 of 17 macro-build runs
+and the macro count of both configurations; `make elab` clean (both configurations); `make
+coverage` (the suite's runs of both configurations, Verilator line and branch points of the RTL
+after the exclusions of `dv/coverage/exclusions.tsv`, each with its reason; limit 90 %): lines
+99.8 %, branches 98.8 %, 484 of 484 covergroup bins hit (one more excluded with its reason);
+`make formal`: 65 of 65 proof tasks (505 s, 4 at a time). `make mutants` failed in that run: the
+baseline run of `ind_agu` on the unmutated copy reached the runner's 600 s wall-clock limit on
+the loaded machine, so its row could not decide; that baseline run alone passed afterwards (437
+s) and the summary then read 33 of 34 faults killed, 0 survived, 1 waived with its reason, 0
+errors (doc/verification.rst, Mutants). The run of `a1ce784` on a less loaded machine passed in
+35 minutes.
 
 ## Documentation
 
