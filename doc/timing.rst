@@ -1148,7 +1148,7 @@ files); a row of older RTL says so.
      -
      - the RTL of this tree (the E2 results go out to ``od_core_ex``'s W forwarding registers):
        ``make synth-unit UNIT=od_core_wb CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Its layout was
-       stopped at the start of detailed routing at the end of the session (machine time); a run of
+       stopped at the start of detailed routing for machine time; a run of
        ``2e30f68``'s RTL was stopped in global routing's hold repair when the RTL changed, and runs
        of earlier sessions were killed by the out-of-memory handler or stopped in detailed routing
    * - ``od_core_fp``
@@ -1164,7 +1164,7 @@ files); a row of older RTL says so.
        the FP operation inside the unit and moves the BF16 alignment into E2: ``make synth-unit
        UNIT=od_core_fp CFG=sensor OD_UNIT_IO_PCT=30`` gives +376.7 ps on every input path (was
        -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (20 % of the first
-       iteration) at the end of the session to leave the machine to the syntheses: no layout of the
+       iteration) to leave the machine to the syntheses: no layout of the
        current RTL
    * - ``od_align``
      - ``2e5ce7b``, 2026-12-20
@@ -1225,7 +1225,7 @@ files); a row of older RTL says so.
        IO placement (PPL-0024, 3,977 pins). The RTL of this tree keeps its own W forwarding
        registers (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``
        gives +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was
-       stopped in detailed routing (10 % of the first iteration) at the end of the session: no layout
+       stopped in detailed routing (10 % of the first iteration) for machine time: no layout
        of the current RTL
    * - ``od_lsu``
      - \-
@@ -1303,8 +1303,8 @@ files); a row of older RTL says so.
      -
      -
      -
-     - the RTL of this tree; stopped in the clock-tree step at the end of the session (machine
-       time). ``make synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives
+     - the RTL of this tree; stopped in the clock-tree step for machine time. ``make
+       synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives
        -367.8 ps port to port (``req_i`` to ``addr_x2_o``: the E1 request through the address
        generation into the DTCM address), so its layout would fail setup at WC
    * - ``od_trace``
@@ -1399,7 +1399,7 @@ files); a row of older RTL says so.
        of this tree registers the debug write's grant and line inside the unit: ``make synth-unit
        UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` gives +384.1 ps on every port path (was
        +4.1 ps). Its layout (``4b3ac7b``) was stopped in the second iteration of detailed routing
-       at the end of the session (machine time): no layout of the current RTL
+       for machine time: no layout of the current RTL
    * - ``od_icache_port``
      - ``07b5a5d`` (10 %), 2026-12-20
      - passed
@@ -1419,10 +1419,10 @@ request port through the arbitration to an output port (``od_tcm_arb`` -1.1 ps,
 ``od_pnr_itcm_arb`` -52.7 ps). Three failed on earlier RTL (``od_core_ex`` -54.5 ps,
 ``od_core_fp`` -171.9 ps, ``od_icache`` -63.0 ps, port paths under the budgets) and have an RTL
 mend that gives every port path of the unit at least +376 ps in ``make synth-unit ...
-OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing at the end
-of the session (machine time), so the mends are not yet shown after layout. Five have no layout
+OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing for
+machine time, so the mends are not yet shown after layout. Five have no layout
 of their current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
-twice), ``od_core_wb`` and ``od_agu`` (stopped at the end of the session), ``od_core_id`` and
+twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` and
 ``od_core_fe`` (not run: their synthesized port paths already miss the budgets, -175.9 ps and
 -67.1 ps; ``od_agu`` likewise -367.8 ps from the E1 request into the DTCM address, the known
 hard path of architecture section 4 split at the unit boundary). In ``make synth`` of the whole
