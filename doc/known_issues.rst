@@ -536,7 +536,9 @@ Known weaknesses
   last beat, B ID; past 15 minutes): these run as bound assertions in every top-level test
   only. The bind files name BIU,
   interrupt-tree and AXI-slave internals, so renaming one breaks the bench build.
-* Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
+* Mutants (``make mutants``): the common cells ``od_rdc_handshake`` and ``od_rst_both`` (the
+  reset-domain handshake and the combined reset) have no row of the table yet; they are in lint,
+  elab, coverage and formal. The control/data label of a line follows a naming rule (a few are
   debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row
   runs in npu-control (sensor-hub has every drawn line); one row is waived (m30, reason in the
   table), not proved equivalent; m29 is killed by ``dbg_lb_irq_lock``; the eqy path of ``run.sh`` has never run;
