@@ -1163,7 +1163,7 @@ files); a row of older RTL says so.
        stage after the 750 ps input budget), RTL before ``42db5f9``. The RTL of this tree registers
        the FP operation inside the unit and moves the BF16 alignment into E2: ``make synth-unit
        UNIT=od_core_fp CFG=sensor OD_UNIT_IO_PCT=30`` gives +376.7 ps on every input path (was
-       -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (20 % of the first
+       -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (the second
        iteration) to leave the machine to the syntheses: no layout of the
        current RTL
    * - ``od_align``
@@ -1225,7 +1225,7 @@ files); a row of older RTL says so.
        IO placement (PPL-0024, 3,977 pins). The RTL of this tree keeps its own W forwarding
        registers (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``
        gives +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was
-       stopped in detailed routing (10 % of the first iteration) for machine time: no layout
+       stopped in detailed routing (60 % of the first iteration) for machine time: no layout
        of the current RTL
    * - ``od_lsu``
      - \-
@@ -1303,7 +1303,7 @@ files); a row of older RTL says so.
      -
      -
      -
-     - the RTL of this tree; stopped in the clock-tree step for machine time. ``make
+     - the RTL of this tree; stopped in global routing for machine time. ``make
        synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives
        -367.8 ps port to port (``req_i`` to ``addr_x2_o``: the E1 request through the address
        generation into the DTCM address), so its layout would fail setup at WC
@@ -1398,7 +1398,7 @@ files); a row of older RTL says so.
        through the fill buffers' line compare into the hit event), RTL before ``4b3ac7b``. The RTL
        of this tree registers the debug write's grant and line inside the unit: ``make synth-unit
        UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` gives +384.1 ps on every port path (was
-       +4.1 ps). Its layout (``4b3ac7b``) was stopped in the second iteration of detailed routing
+       +4.1 ps). Its layout (``4b3ac7b``) was stopped in the third iteration of detailed routing
        for machine time: no layout of the current RTL
    * - ``od_icache_port``
      - ``07b5a5d`` (10 %), 2026-12-20
