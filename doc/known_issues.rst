@@ -221,18 +221,19 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    Measured results). A design that faults
                                                    halfword-aligned DTCM loads fails both
                                                    tests and ``dsp_ld32``
-400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks, no
-                                                   wires) ``make synth`` of ``e198323`` (the RTL
-                                                   of this tree) meets it in both configurations:
-                                                   sensor-hub +114.2 ps, npu-control +167.7 ps
-                                                   (the E1 LSU request into the DTCM macros; the
-                                                   boot-strap path that missed by -4.8 ps in
-                                                   ``07b5a5d`` is gone with the strap registers).
-                                                   After layout (``make pnr``) two units miss it
-                                                   at WC (``od_tcm_arb`` -1.1 ps,
-                                                   ``od_pnr_itcm_arb`` -52.7 ps) and eight have no
-                                                   layout of their current RTL (doc/timing.rst,
-                                                   Whole design and Layout)
+400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks,
+                                                   no wires) ``make synth`` of ``e198323``
+                                                   (the RTL of this tree) meets it in both
+                                                   configurations: sensor-hub +114.2 ps,
+                                                   npu-control +167.7 ps (the E1 LSU request
+                                                   into the DTCM macros; the boot-strap path
+                                                   that missed by -4.8 ps in ``07b5a5d`` is
+                                                   gone with the strap registers). After
+                                                   layout (``make pnr``) two units miss it at
+                                                   WC (``od_tcm_arb`` -1.1 ps,
+                                                   ``od_pnr_itcm_arb`` -52.7 ps) and eight
+                                                   have no layout of their current RTL
+                                                   (doc/timing.rst, Whole design and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
 leaves reset from X with every control output      of ``e198323``, the current RTL):
 known                                              ``rv32i_alu`` passes in 1,074 cycles, every

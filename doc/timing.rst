@@ -1008,8 +1008,8 @@ files); a row of older RTL says so.
      - 0, 18,043
      - 12,235 s
      - ``core_retire_i[1635]`` to ``retire_o[1454]`` (port to register); the hold repair's
-       buffers make most of the cells (about 5,700 ports into some 3,000 flops). The RTL of this
-       tree; two attempts of an earlier session on older RTL had failed (IO placement at 40 %, the
+       buffers make most of the cells (about 5,700 ports into some 3,000 flops). The RTL of
+       this tree; two earlier attempts on older RTL had failed (IO placement at 40 %, the
        resizer's buffer cap of that time at 8 %)
    * - ``od_trap``
      - ``334f1ce``, 2026-12-20
@@ -1147,10 +1147,10 @@ files); a row of older RTL says so.
      -
      -
      - the RTL of this tree (the E2 results go out to ``od_core_ex``'s W forwarding registers):
-       ``make synth-unit UNIT=od_core_wb CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Its layout was
-       stopped at the start of detailed routing for machine time; a run of
-       ``2e30f68``'s RTL was stopped in global routing's hold repair when the RTL changed, and runs
-       of earlier sessions were killed by the out-of-memory handler or stopped in detailed routing
+       ``make synth-unit UNIT=od_core_wb CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Its layout
+       was stopped at the start of detailed routing for machine time; a run of ``2e30f68``'s
+       RTL was stopped in global routing's hold repair when the RTL changed, and earlier runs
+       were killed by the out-of-memory handler or stopped in detailed routing
    * - ``od_core_fp``
      - ``334f1ce``, 2026-12-20
      - FAILED (setup WC)
@@ -1159,13 +1159,12 @@ files); a row of older RTL says so.
      - +63.9 / +15.3
      - 0, 24,615
      - 3,420 s
-     - ``e1_op_i[2]`` to ``u_fpu.u_bfdot.e2_q`` (port to register: the BF16 dot product's E1
-       stage after the 750 ps input budget), RTL before ``42db5f9``. The RTL of this tree registers
-       the FP operation inside the unit and moves the BF16 alignment into E2: ``make synth-unit
+     - ``e1_op_i[2]`` to ``u_fpu.u_bfdot.e2_q`` (port to register: the BF16 dot product's E1 stage
+       after the 750 ps input budget), RTL before ``42db5f9``. The RTL of this tree registers the
+       FP operation inside the unit and moves the BF16 alignment into E2: ``make synth-unit
        UNIT=od_core_fp CFG=sensor OD_UNIT_IO_PCT=30`` gives +376.7 ps on every input path (was
-       -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (the second
-       iteration) to leave the machine to the syntheses: no layout of the
-       current RTL
+       -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (the second iteration)
+       for machine time: no layout of the current RTL
    * - ``od_align``
      - ``2e5ce7b``, 2026-12-20
      - passed
@@ -1195,8 +1194,8 @@ files); a row of older RTL says so.
      -
      - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
        after 2,299 s (8.9 GB) beside two flows and a CI run. ``make synth-unit UNIT=od_core_id
-       CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -175.9 ps port to port (``bundle_i`` to
-       ``d_rec_o``: the bundle through decode into the D record, in the 950 ps the two budgets
+       CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -175.9 ps port to port (``bundle_i``
+       to ``d_rec_o``: the bundle through decode into the D record, in the 950 ps the two budgets
        leave), so a layout would fail setup at WC; not run again (an RTL change at the D/E1
        boundary comes first)
    * - ``od_core_fe``
@@ -1209,8 +1208,8 @@ files); a row of older RTL says so.
      -
      - the RTL of the current tree: stopped in the first iteration of detailed routing (7,139
        violations at 10 %) after 20 minutes to leave the memory to ``od_icache``. ``make
-       synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -67.1 ps port
-       to port (``redirect_trap_i`` to ``itcm_fetch_req_o``: the trap redirect into the F1 line
+       synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -67.1 ps
+       port to port (``redirect_trap_i`` to ``itcm_fetch_req_o``: the trap redirect into the F1 line
        request), so a layout would fail setup at WC; not run again
    * - ``od_core_ex``
      - ``334f1ce`` (30 %), 2026-12-20
@@ -1220,13 +1219,12 @@ files); a row of older RTL says so.
      - +54.8 / +12.7
      - 0, 31,137
      - 3,514 s
-     - ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port: the W record into the E1 kill, in
-       the 1,000 ps the two port budgets leave), RTL before ``61be20c``; the run at 40 % stopped in
-       IO placement (PPL-0024, 3,977 pins). The RTL of this tree keeps its own W forwarding
-       registers (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``
-       gives +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was
-       stopped in detailed routing (60 % of the first iteration) for machine time: no layout
-       of the current RTL
+     - ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port: the W record into the E1 kill, in the
+       1,000 ps the two port budgets leave), RTL before ``61be20c``; the run at 40 % stopped in IO
+       placement (PPL-0024, 3,977 pins). The RTL of this tree keeps its own W forwarding registers
+       (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gives
+       +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was stopped in
+       detailed routing (60 % of the first iteration) for machine time: no layout of the current RTL
    * - ``od_lsu``
      - \-
      - no layout
@@ -1420,8 +1418,8 @@ request port through the arbitration to an output port (``od_tcm_arb`` -1.1 ps,
 ``od_core_fp`` -171.9 ps, ``od_icache`` -63.0 ps, port paths under the budgets) and have an RTL
 mend that gives every port path of the unit at least +376 ps in ``make synth-unit ...
 OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing for
-machine time, so the mends are not yet shown after layout. Five have no layout
-of their current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
+machine time, so the mends are not yet shown after layout. Five have no layout of their
+current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
 twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` and
 ``od_core_fe`` (not run: their synthesized port paths already miss the budgets, -175.9 ps and
 -67.1 ps; ``od_agu`` likewise -367.8 ps from the E1 request into the DTCM address, the known
@@ -1461,13 +1459,12 @@ netlist        result      notes
 Paths to fix or watch
 ---------------------
 
-These paths had the smallest margins in the whole-design syntheses of 2026-12-19 (the figures
-with each item, all met after synthesis), and each has an RTL remedy that keeps the cycle
-behaviour; of them only the boot-address remedy was applied (in ``od_dsp_top``, ``bc81a61``).
-In the latest sensor-hub run ("Whole design") the E1 LSU request into the DTCM macros is the
-worst path. The failing
-layouts of "Layout" (the port-to-port paths of the two arbiters, the BF16 E1 input path of
-``od_core_fp``) are not among these paths.
+These paths had the smallest margins in the whole-design syntheses of 2026-12-19 (the figures with
+each item, all met after synthesis), and each has an RTL remedy that keeps the cycle behaviour; of
+them only the boot-address remedy was applied (in ``od_dsp_top``, ``bc81a61``). In the latest runs
+("Whole design") the E1 LSU request into the DTCM macros is the worst path of both configurations.
+The failing layouts of "Layout" (the port-to-port paths of the two arbiters, the BF16 E1 input path
+of ``od_core_fp``) are not among these paths.
 
 * Address-register index into the DTCM address (merged tree: npu-control +233.6 ps, sensor-hub
   +217.4 ps, the worst path of both; with the debug unit +335.6 ps and +250.2 ps). The index

@@ -99,7 +99,8 @@ doc/known_issues.rst lists every open point.
   handshake and synchronizer cells, its own reset; its operations and the trace window's
   accesses cross between the core and debug resets through one common reset-domain handshake
   (``od_rdc_handshake``) and a glitch-free combined reset (``od_rst_both``), both proved
-  (``make formal``) and swept over reset phases (``reset_mix_dbg``, ``reset_mix_trc``); halt (command, breakpoint, watchpoint,
+  (``make formal``) and swept over reset phases (``reset_mix_dbg``, ``reset_mix_trc``); halt
+  (command, breakpoint, watchpoint,
   EBREAK with `CTRL.EBREAK_HALT`, halt on reset), resume and single step (interrupts masked),
   `halted_o`; GPR, FPR, CSR (the DSP state included) and debug-PC access of a halted core; memory
   access of every size through the TCM arbiters' debug ports (granted within the starvation
@@ -260,8 +261,8 @@ Measured by `make test` (`axi_starve`, both configurations): AXI-slave partial w
 bank the core reads in every cycle are granted within 11 cycles (limit + 1); the core loses
 820 / 10,000 of its cycles there (limit 909).
 
-Measured by `make synth`, `make pnr` and `make gls` (ASAP7, OpenROAD-flow-scripts, 2026-12-20 and 21;
-the figures, trees and paths are in doc/timing.rst, Whole design, Layout and Gate-level check).
+Measured by `make synth`, `make pnr` and `make gls` (ASAP7, OpenROAD-flow-scripts, 2026-12-20 and
+21; the figures, trees and paths are in doc/timing.rst, Whole design, Layout and Gate-level check).
 Synthesis slacks are after synthesis with ideal clocks and no wires, not sign-off figures; the
 layout figures are of routed units with extracted parasitics at WC and BC:
 
