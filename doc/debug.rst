@@ -125,11 +125,17 @@ operation is presented), so the access port never takes an operation half presen
 word that was not started.
 
 A configuration write (``CTRL``, a breakpoint or watchpoint register) is decided in the cycle in
-which ``od_dbg_exec`` decides the request and performed at the end of the next cycle, from
-registers: a write-enable flop that the debug reset clears and a copy of the write's offset and
-data loaded when the request is decided. A debug reset therefore cancels a decided write or lets
-it complete, and never writes a word into the configuration that no request wrote; the
-configuration is cleared two to three cycles later in either case (above). The request's
+which ``od_dbg_exec`` decides the request and performed at the end of the next cycle by a
+write-enable flop from the request word itself. The word is the source register of the request
+crossing, which holds it until the response has crossed back and which a debug reset does not
+change; the write-enable flop is reset like the configuration (the combined reset) and cleared
+by the synchronized debug reset at a clock edge, so no input of a configuration flop changes
+between clock edges on a debug reset alone. A debug reset that asserts in the decision cycle
+can change only the write-enable flop's D input; the flop takes the write or not at the next
+edge and has a cycle to settle before the configuration samples it. A debug reset therefore
+cancels a decided write or lets it complete with the whole word, and never writes a word into
+the configuration that no request wrote; the configuration is cleared two to three cycles later
+in either case (above). The request's
 response enters the response crossing in the same cycle as the write, so the write is
 performed before the APB transfer completes; the latencies of "Accesses and latency" are
 unchanged.

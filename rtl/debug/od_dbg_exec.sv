@@ -4,8 +4,8 @@
 // (CTRL: halt on reset and EBREAK halt, breakpoint and watchpoint registers), which survives a
 // core reset and is cleared at a clock edge by the synchronized debug reset (dbg_live_i).
 // Function: CTRL, BP and WP registers and the CLR_RESET bit of CMD are served here; a
-// configuration write is performed in the cycle after the decision from registers (a write flop
-// that the debug reset clears, the held offset and data), so a debug reset never writes a word.
+// configuration write is performed in the cycle after the decision by a write flop that only the
+// configuration's resets clear, from the held request word, so a debug reset never writes a word.
 // Every other access (run commands, CAUSE, registers, memory, loop buffer) becomes an operation
 // of od_dbg_access, started through the requester side of the reset-domain handshake
 // (od_rdc_handshake in od_dbg_core: op_go_o, op_idle_i, op_end_i). While the core is in reset,
@@ -296,38 +296,32 @@ module od_dbg_exec
   // resets are asserted and the core is in reset too) resets them.
   // -----------------------------------------------------------------------------------------------
   // The write is decided at the start and performed at the end of the next cycle (the response
-  // cycle) from registers: cfg_wr_q, which the debug reset clears, and the offset and data held
-  // since the start. A start that pulses while the debug reset asserts loads only the held copy,
-  // never the configuration; a decided write either completes or is cancelled by the reset.
-  logic            cfg_wr_q;  // a configuration register is written at the end of this cycle
-  dbg_off_t        cfg_off_q;  // its offset
-  logic     [31:0] cfg_wdata_q;  // its data
-  logic     [ 5:0] cfg_bp_n;
-  logic     [ 3:0] cfg_wp_n;
-  logic     [ 1:0] cfg_wp_k;
-  logic            cfg_is_bp;
-  logic            cfg_is_wp;
+  // cycle) by cfg_wr_q from the request word itself: the word is the source register of the
+  // request crossing, held until the response has crossed back, which a debug reset does not
+  // change (the source side cannot take a new request while it is in reset). cfg_wr_q is a flop
+  // of the configuration's own reset: the combined reset resets it and the synchronized debug
+  // reset clears it at a clock edge, so no input of a configuration flop changes between clock
+  // edges on a debug reset alone. A debug reset that asserts in the decision cycle can change
+  // the D input of cfg_wr_q (the start falls with the request state); the flop then takes 0 or
+  // 1 at the edge and has a cycle to settle before the configuration samples it, and with 1 it
+  // writes the whole word of the request presented, which is the request whose write that start
+  // decided (or, with the response already presented, the same word once more).
+  logic cfg_wr_q;  // a configuration register is written at the end of this cycle
+  logic cfg_is_bp;  // the request word addresses the breakpoint window
+  logic cfg_is_wp;  // ... the watchpoint window
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_cfg_wr
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_cfg_wr
+    if (!cfg_rst_ni) begin
+      cfg_wr_q <= 1'b0;
+    end else if (!dbg_live_i) begin
       cfg_wr_q <= 1'b0;
     end else begin
       cfg_wr_q <= start && cfg_we && (dec_err == ERR_NONE);
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_cfg_hold
-    if (start) begin
-      cfg_off_q   <= off;
-      cfg_wdata_q <= req.wdata;
-    end
-  end
-
-  assign cfg_bp_n  = cfg_off_q[7:2];
-  assign cfg_wp_n  = cfg_off_q[7:4];
-  assign cfg_wp_k  = cfg_off_q[3:2];
-  assign cfg_is_bp = (cfg_off_q[15:8] == WIN_BP[15:8]);
-  assign cfg_is_wp = (cfg_off_q[15:8] == WIN_WP[15:8]);
+  assign cfg_is_bp = (off[15:8] == WIN_BP[15:8]);
+  assign cfg_is_wp = (off[15:8] == WIN_WP[15:8]);
 
   always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_cfg
     if (!cfg_rst_ni) begin
@@ -345,25 +339,25 @@ module od_dbg_exec
       wp_mask_q <= '0;
       wp_ctrl_q <= '0;
     end else if (cfg_wr_q) begin
-      if (cfg_off_q == REG_CTRL) begin
-        hor_q <= cfg_wdata_q[CTRL_HALT_ON_RESET];
-        ebh_q <= cfg_wdata_q[CTRL_EBREAK_HALT];
+      if (off == REG_CTRL) begin
+        hor_q <= req.wdata[CTRL_HALT_ON_RESET];
+        ebh_q <= req.wdata[CTRL_EBREAK_HALT];
       end
       for (int unsigned n = 0; n < NumBp; n++) begin
-        if (cfg_is_bp && (32'(cfg_bp_n) == n)) begin
-          bp_q[n] <= cfg_wdata_q;
+        if (cfg_is_bp && (32'(bp_n) == n)) begin
+          bp_q[n] <= req.wdata;
         end
       end
       for (int unsigned n = 0; n < NumWp; n++) begin
-        if (cfg_is_wp && (32'(cfg_wp_n) == n)) begin
-          if (32'(cfg_wp_k) == WP_REG_ADDR) begin
-            wp_addr_q[n] <= cfg_wdata_q;
+        if (cfg_is_wp && (32'(wp_n) == n)) begin
+          if (32'(wp_k) == WP_REG_ADDR) begin
+            wp_addr_q[n] <= req.wdata;
           end
-          if (32'(cfg_wp_k) == WP_REG_MASK) begin
-            wp_mask_q[n] <= cfg_wdata_q;
+          if (32'(wp_k) == WP_REG_MASK) begin
+            wp_mask_q[n] <= req.wdata;
           end
-          if (32'(cfg_wp_k) == WP_REG_CTRL) begin
-            wp_ctrl_q[n] <= cfg_wdata_q[1:0];
+          if (32'(wp_k) == WP_REG_CTRL) begin
+            wp_ctrl_q[n] <= req.wdata[1:0];
           end
         end
       end
@@ -446,6 +440,13 @@ module od_dbg_exec
   a_cfg_wr_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_wr_q |-> dbg_live_i)
   else $error("od_dbg_exec: configuration write during the synchronized debug reset");
+
+  // A configuration write takes the word of the request in its response cycle: the request is
+  // still presented then.
+  a_cfg_wr_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cfg_wr_q |-> (state_q == X_RESP) && req_valid_i)
+  else $error("od_dbg_exec: configuration write without its request presented");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
