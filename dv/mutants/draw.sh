@@ -10,6 +10,9 @@
 # A unit that joins after the draw gets its lines from the same draw restricted to its folder:
 # OD_DRAW_UNIT=NAME keeps only the candidates of rtl/NAME before the shuffle, OD_DRAW_PER_KIND
 # sets the lines per kind and OD_DRAW_FIRST the first ID (for rtl/trace: trace, 1 and 31).
+# A file that joins a folder of the draw after it gets its lines the same way restricted to
+# itself: OD_DRAW_FILES="PATH ..." (paths as candidates.py prints them, rtl/UNIT/FILE.sv) keeps
+# only the candidates of those files before the shuffle (same seed, same stream).
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -17,6 +20,7 @@ rtl=${1:-rtl}
 per_kind=${OD_DRAW_PER_KIND:-15}
 per_unit=4
 unit_only=${OD_DRAW_UNIT:-}
+files_only=${OD_DRAW_FILES:-}
 first=${OD_DRAW_FIRST:-1}
 stream() {
   openssl enc -aes-256-ctr -pass file:"$here/seed.txt" -nosalt -pbkdf2 -iter 1 \
@@ -25,8 +29,11 @@ stream() {
 cd "$root"
 cands=$(mktemp)
 trap 'rm -f "$cands"' EXIT
-python3 "$here/candidates.py" "$rtl" | awk -F'\t' -v u="$unit_only" 'u == "" || $2 == u' \
-  > "$cands"
+python3 "$here/candidates.py" "$rtl" |
+  awk -F'\t' -v u="$unit_only" -v fl="$files_only" '
+    BEGIN { nf = split(fl, fa, " "); for (i = 1; i <= nf; i++) keep[fa[i]] = 1 }
+    { path = $1; sub(/:[0-9]+$/, "", path) }
+    (u == "" || $2 == u) && (nf == 0 || path in keep)' > "$cands"
 echo "# $(wc -l < "$cands") candidate lines, rtl at $(git rev-parse --short HEAD 2> /dev/null ||
   echo unknown)" >&2
 shuf --random-source=<(stream) "$cands" |
