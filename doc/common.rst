@@ -160,10 +160,13 @@ marks the first stage (``sync_q[0]``) as asynchronous, like an ``od_sync`` input
 
 Assertions: once the request has been low (high) at ``Stages + 1`` rising edges in a row,
 ``rst_no`` is low (high), written over sampled repetitions so that no initial value of the chain
-is assumed; in test mode ``rst_no`` equals the request. The proof (``od_rst_both.sby``, Stages 2
+is assumed; the release edge: once the request has been low at ``Stages`` edges in a row and is
+then seen high, ``rst_no`` stays low at that edge and the next ``Stages - 1`` edges and is high
+at the edge after (the release on exactly the ``Stages``-th edge, in zero-delay simulation); in
+test mode ``rst_no`` equals the request. The proof (``od_rst_both.sby``, Stages 2
 and 3, inputs changing between clock edges) shows the same two bounds from ``Stages`` edges in
-a row and the bypass; that ``rst_no`` changes only at clock edges is its structure (a flop
-output).
+a row and the bypass, not the release edge (simulation only); that ``rst_no`` changes only at
+clock edges is its structure (a flop output).
 
 Reset-domain handshake: od_rdc_handshake
 ----------------------------------------

@@ -65,6 +65,14 @@ module od_rst_both #(
   assert property (@(posedge clk_i) disable iff (test_mode_i) req_n [* Stages + 1] |-> rst_no)
   else $error("od_rst_both: rst_no not released Stages edges after a reset release");
 
+  // Release on exactly the Stages-th edge: once the request has been low at Stages edges in a
+  // row (the chain holds only the request), the output stays low at the edge at which the
+  // request is first seen high and at the next Stages - 1 edges, and is high at the edge after.
+  a_rst_both_release_edge :
+  assert property (@(posedge clk_i) disable iff (test_mode_i)
+    (!req_n) [* Stages] ##1 req_n |-> (!rst_no) [* Stages] ##1 rst_no)
+  else $error("od_rst_both: rst_no not released on the Stages-th edge after a reset release");
+
   // In test mode the output is the request.
   a_rst_both_bypass :
   assert property (@(posedge clk_i) test_mode_i |-> (rst_no == req_n))
