@@ -165,8 +165,9 @@ then seen high, ``rst_no`` stays low at that edge and the next ``Stages - 1`` ed
 at the edge after (the release on exactly the ``Stages``-th edge, in zero-delay simulation); in
 test mode ``rst_no`` equals the request. The proof (``od_rst_both.sby``, Stages 2
 and 3, inputs changing between clock edges) shows the same two bounds from ``Stages`` edges in
-a row and the bypass, not the release edge (simulation only); that ``rst_no`` changes only at
-clock edges is its structure (a flop output).
+a row, that ``rst_no`` is the request as sampled at the ``Stages``-th last rising edge (which
+gives the release edge) and the bypass; that ``rst_no`` changes only at clock edges is its
+structure (a flop output).
 
 Reset-domain handshake: od_rdc_handshake
 ----------------------------------------
