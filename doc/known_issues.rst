@@ -537,12 +537,12 @@ Known weaknesses
   last beat, B ID; past 15 minutes): these run as bound assertions in every top-level test
   only. The bind files name BIU,
   interrupt-tree and AXI-slave internals, so renaming one breaks the bench build.
-* Mutants (``make mutants``): the common cells ``od_rdc_handshake`` and ``od_rst_both`` (the
-  reset-domain handshake and the combined reset) have no row of the table yet; they are in lint,
-  elab, coverage and formal. The control/data label of a line follows a naming rule (a few are
+* Mutants (``make mutants``): the control/data label of a line follows a naming rule (a few are
   debatable); all four debug rows are killed by the debug unit bench's ``regs`` test; no row
   runs in npu-control (sensor-hub has every drawn line); one row is waived (m30, reason in the
-  table), not proved equivalent; m29 is killed by ``dbg_lb_irq_lock``; the eqy path of ``run.sh`` has never run;
+  table), not proved equivalent; m29 is killed by ``dbg_lb_irq_lock``; m36 is proved equivalent
+  by a SymbiYosys miter (``dv/mutants/equiv_rdc_handshake.sh``) through the ``eqy:`` path of
+  ``run.sh``, not by the eqy tool; ``make mutants`` has not run with the 38 rows;
   ``draw.sh`` needs openssl (it is not part of CI).
 * Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): no program tests BFDOT with
   infinities of opposite signs and a quiet NaN among the other inputs (NV by the instruction-set

@@ -406,8 +406,9 @@ od_cdc_handshake  two free clocks (``multiclock on``, every phase and ratio): a 
                   reset for both domains, as the module requires
 od_rst_both       ``rst_no`` low once both inputs were low at Stages rising edges    Stages
                   in a row, high once either was high at Stages edges in a row,      2, 3 (2)
-                  bypass in test mode (``multiclock on``: inputs change between
-                  edges)
+                  the request as sampled at the Stages-th last edge (the release
+                  on exactly the Stages-th edge), bypass in test mode
+                  (``multiclock on``: inputs change between edges)
 od_rdc_handshake  both resets free (asserted within a cycle, released at an edge):   sync, skew,
                   tag stable while the start is up or rises; request word held       live_sync,
                   while presented; a take only from the settled state, of a          live_skew
@@ -1445,7 +1446,14 @@ stream keyed by ``seed.txt`` and takes the first control and the first data line
 ``draw_trace.out`` is its output. The instruction cache (``rtl/icache``) joined the same way:
 ``OD_DRAW_UNIT=icache OD_DRAW_PER_KIND=1 OD_DRAW_FIRST=33 dv/mutants/draw.sh`` (586 candidate
 lines, RTL of commit 63be556) gave m33 (data) and m34 (control); ``draw_icache.out`` is its
-output. A draw's output is not
+output. The reset-domain cells ``od_rdc_handshake`` and ``od_rst_both`` joined ``rtl/common``, a
+folder of the draw, after it; their rows come from the same draw restricted to each file
+(``OD_DRAW_FILES`` keeps the candidates of the named files before the shuffle), one control and
+one data line per file, on the RTL of commit 197894e:
+``OD_DRAW_FILES=rtl/common/od_rdc_handshake.sv OD_DRAW_PER_KIND=1 OD_DRAW_FIRST=35
+dv/mutants/draw.sh`` (55 candidate lines) gave m35 (control) and m36 (data), and the same with
+``rtl/common/od_rst_both.sv`` and ``OD_DRAW_FIRST=37`` (4 candidate lines) gave m37 (data) and
+m38 (control); ``draw_common.out`` is the output of the two runs. A draw's output is not
 regenerated to change a row: a later RTL change that removes a drawn line makes the row stale
 (below) and the fault is re-applied to the line's new text by hand. The fault of each drawn line
 (inverted or dropped condition, wrong operand or case label, off-by-one compare or count, stuck
@@ -1777,6 +1785,53 @@ against the model's); m34: 5 of 80 fail (sensor-hub ``serial_inj`` and four npu-
 or two above the model's). The unmutated bench, ``dv/unit/icache/run.sh`` on this tree
 (2026-12-20): 80 passed, 0 failed. The cache's top-level tests were not run against either
 fault, and ``run.sh base`` was not run for the two rows.
+
+m35 to m38 (the reset-domain cells) were each run with ``dv/mutants/run.sh row`` in sensor-hub
+on 2026-12-21, after ``run.sh basebuild src``, ``run.sh basebuild sensor`` and ``run.sh base
+sensor TEST`` for their tests, on the tree with the assertion and the proof property below:
+
+* m35 (``od_rdc_handshake``: the orphan flag, set when the requester reset shows while a request
+  is being answered, is cleared by ``dst_take && dst_load`` instead of ``||``, so never; every
+  later answer sets no done flag and the requester waits): KILLED by ``dbg_reset_tcm_wr``, ``no
+  answer (PREADY) 2000 core cycles after the reset release`` for an ITCM halfword write whose
+  debug reset came 27 core cycles after the queueing + 850 ps. Dropping either term alone would
+  change nothing (the flag is set only while a request is being answered, which ends with a
+  load or a responder reset, and the next take clears it before its own load; by reading, not
+  run), so the row's fault is the operator.
+* m36 (the requester's tag register resets to 1 instead of 0): EQUIVALENT, proved by
+  ``dv/mutants/equiv_rdc_handshake.sh`` (run by the ``eqy:`` path of ``run.sh``): a
+  SymbiYosys miter, not the eqy tool, of the faulty cell against the original (the row's fault
+  undone) in the environment the design gives the cell, as the cell's formal harness builds it
+  (the combined reset from ``od_rst_both``, the responder's view of the requester reset through
+  ``od_sync``, both resets free after power-on, starts only while idle and live, answers only
+  while busy), ``abc pdr``, unbounded, 3 s: every control output is the same in both versions in
+  every cycle, the request word with a take or while it is answered, the answer with an end
+  that carries it. Why: the tags are only compared with one another, the combined reset
+  asserts only while both sides are in reset, every tag register is reset by it or read only
+  after a take loads it, and the first request starts ``WaitN`` cycles after the requester's
+  release, when the synchronized tag has settled. No test can see the fault. On a scratch copy
+  the same miter fails with m35's fault (a counterexample at step 52), so its assumptions do
+  not make it vacuous.
+* m37 (``od_rst_both``: ``rst_no`` from ``sync_q[Stages-2]``, one stage early, so the combined
+  reset releases one edge early): SURVIVED ``dbg_reset`` on the tree before the assertion below,
+  and the cell's proof passed with it: both checked only bounds (released once the request was
+  high at ``Stages + 1`` edges). The page gives the release on exactly the ``Stages``-th edge
+  (doc/common.rst, od_rst_both); the cell now asserts it (``a_rst_both_release_edge``) and the
+  proof has the property ``f_edge`` (the output is the request as sampled at the ``Stages``-th
+  last edge), which fails with the fault in both tasks on a scratch copy and passes on the
+  design. With the assertion: KILLED by ``dbg_reset`` at the power-on release (44 ns, the
+  trace unit's ``u_rst_both``).
+* m38 (the combined reset's request ``rst_a_ni & rst_b_ni``: either reset alone asserts it and
+  resets the debug configuration, the synchronized debug-live flag and the handshakes' tags and
+  synchronizers): KILLED by ``dbg_reset``, the assertion ``a_cfg_wr_live`` of ``od_dbg_exec``
+  (a configuration write while the synchronized debug-live flag is low) at the core reset alone
+  under APB traffic.
+
+Baselines on the unmutated copy: ``dbg_reset`` and ``dbg_reset_tcm_wr`` PASS. A first run of
+the ``dbg_reset_tcm_wr`` baseline beside two row builds on the loaded machine (load average 20
+to 30) reached the runner's 600 s wall-clock limit; run alone it took 139 s of CPU time and
+318 s of wall-clock time, and the ``run.sh base`` run above passed. ``make mutants`` was not run
+with the 38 rows; the other 34 rows were not run again on this tree.
 
 m29 (the vector redirect no longer disarms the fetch side) is caught by ``dbg_lb_irq_lock``
 (od_test_dbg_lb_irq_lock, ``dv/tests/cases/lb_irq_lock.S``; doc/testplan.rst, Debug port):

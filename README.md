@@ -203,7 +203,7 @@ make formal    # SymbiYosys proofs of dv/formal (FIFOs, arbiters, BIU counters, 
                # reset synchronizer, CDC handshake, shadow stack, AXI-slave queues and write
                # path, TCM arbiter, ECC decoder, instruction-cache port and request queue,
                # trace packer); dv/formal/known_failures.list reported apart
-make mutants   # 34 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
+make mutants   # 38 one-line faults of dv/mutants/mutants.tsv, each on a copy against its test
 make synth     # synthesis and slow-corner timing (CFG=npu|sensor; not part of CI)
 make pnr       # layout of sensor-hub unit by unit, both corners, syn/pnr_report.tcl (not part
                # of CI; hours)
