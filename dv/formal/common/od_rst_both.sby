@@ -1,6 +1,7 @@
 # Proof of od_rst_both: asserted once both inputs were low
 # at Stages edges in a row, released once either was high at Stages edges in a row, the output
-# the request as sampled at the Stages-th last edge, bypass in test mode, for Stages 2 and 3. multiclock on lets the inputs change between clock edges.
+# the request as sampled at the Stages-th last edge, bypass in test mode, for Stages 2 and 3.
+# multiclock on lets the inputs change between clock edges.
 # Run: sby -f od_rst_both.sby (or dv/formal/run.sh for all proofs).
 [tasks]
 s2

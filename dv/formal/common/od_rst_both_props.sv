@@ -1,7 +1,7 @@
 // od_rst_both_props: properties of od_rst_both observed at its ports, written from the
 // od_rst_both section of doc/common.rst, proved with free inputs that change at any time
-// between clock edges (multiclock on). Immediate assertions (FORMAL); the cell holds the same
-// ones again as concurrent SVA for Verilator.
+// between clock edges (multiclock on). Immediate assertions (FORMAL); the cell holds them again
+// as concurrent SVA for Verilator (the exact delay as the release edge that it gives).
 // Model: the rising clock edges at which both inputs were low (or either high) in a row, cleared
 // when the request changes; the request as sampled at the last Stages rising edges.
 // Properties: outside test mode rst_no is low once both inputs have been low at Stages rising
