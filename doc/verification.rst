@@ -1829,9 +1829,16 @@ sensor TEST`` for their tests, on the tree with the assertion and the proof prop
 
 Baselines on the unmutated copy: ``dbg_reset`` and ``dbg_reset_tcm_wr`` PASS. A first run of
 the ``dbg_reset_tcm_wr`` baseline beside two row builds on the loaded machine (load average 20
-to 30) reached the runner's 600 s wall-clock limit; run alone it took 139 s of CPU time and
-318 s of wall-clock time, and the ``run.sh base`` run above passed. ``make mutants`` was not run
-with the 38 rows; the other 34 rows were not run again on this tree.
+to 30) reached the runner's 600 s wall-clock limit; its bench's ``simv`` run directly, without
+that limit, took 139 s of CPU time and 318 s of wall-clock time and passed, and the ``run.sh
+base`` run above passed. The new assertion on the unmutated design: besides those two tests,
+``reset_mix_dbg`` and ``reset_mix_trc`` (sensor-hub, the row bench, its ``simv`` run directly
+with the suite's plusargs and seeds: through ``run.sh base`` both reached the 600 s limit at
+about episode 50 of 75) pass with no assertion message (222 s and 202 s of CPU time), and the
+debug unit bench (``dv/unit/debug/run.sh``) passes 20 of 20; ``make lint-format``,
+``lint-slang`` and ``lint-tb-sensor`` are clean. Not run with it: the rest of the suite and
+npu-control. ``make mutants`` was not run with the 38 rows; the other 34 rows were not run
+again on this tree.
 
 m29 (the vector redirect no longer disarms the fetch side) is caught by ``dbg_lb_irq_lock``
 (od_test_dbg_lb_irq_lock, ``dv/tests/cases/lb_irq_lock.S``; doc/testplan.rst, Debug port):
