@@ -542,7 +542,9 @@ Known weaknesses
   runs in npu-control (sensor-hub has every drawn line); one row is waived (m30, reason in the
   table), not proved equivalent; m29 is killed by ``dbg_lb_irq_lock``; m36 is proved equivalent
   by a SymbiYosys miter (``dv/mutants/equiv_rdc_handshake.sh``) through the ``eqy:`` path of
-  ``run.sh``, not by the eqy tool; ``make mutants`` has not run with the 38 rows;
+  ``run.sh``, not by eqy or mcy as the requirements name (eqy matches state by name and
+  cannot compare two versions whose reset state differs); ``make mutants`` has not run with the
+  38 rows;
   ``draw.sh`` needs openssl (it is not part of CI).
 * Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): no program tests BFDOT with
   infinities of opposite signs and a quiet NaN among the other inputs (NV by the instruction-set
