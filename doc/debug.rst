@@ -390,7 +390,9 @@ memory read, X DTCM granted at once      8 to 9              80 to 90 ns
 
 Each synchronizer can add one cycle of its clock in silicon (sampling uncertainty); the
 testbench bounds (5 to 9 for a debug register, 6 to 11 for a GPR, 6 to 12 for memory) allow
-for it.
+for it. The unit testbench's TCM model can grant a request in the cycle it is presented; the
+TCM arbiter grants a debug request at the earliest in the next core cycle (its debug register),
+which adds one core cycle to a memory access at the top level.
 
 Trace window (``0x3800`` to ``0x3FFF``, ``od_trace_apb``; doc/trace.rst, Core-local and APB
 accesses): first access cycle, decode; second, the request enters the crossing; in the core
@@ -417,10 +419,13 @@ it. The region of the address (``od_pkg::addr_region``) picks the path:
 * ITCM, X DTCM, Y DTCM: the debug requester port of that TCM's arbiter (doc/tcm.rst): the
   request (byte offset, byte enables, data in its lanes; for the ITCM the word placed in its
   half of the 64-bit line) is held until granted, read data arrive in the cycle after the grant.
-  Debug has the lowest priority, and like the AXI slave it has a wait counter and the forced
-  slot of the arbiter (doc/tcm.rst, Starvation counters and forced slot): even while the core
-  takes the bank in every cycle, a debug request is granted within ``L + 1`` core cycles of
-  being presented (``L`` = 10 at reset: 11), reads and writes, partial writes included. A partial
+  The arbiter takes the request into its debug register first, so the grant comes at the
+  earliest in the core cycle after the request is presented (doc/tcm.rst, Requesters and
+  priority). Debug has the lowest priority, and like the AXI slave it has a wait counter and the
+  forced slot of the arbiter (doc/tcm.rst, Starvation counters and forced slot): even while the
+  core takes the bank in every cycle, a debug request is granted within ``L + 1`` core cycles of
+  being presented for ``L >= 5`` (``L`` = 10 at reset: 11), within 6 for ``1 <= L <= 4``, reads
+  and writes, partial writes included. A partial
   write is a read-modify-write in the bank controller: the access ends one cycle after its
   grant, with the merge's result (an uncorrectable base word: ``ERR_ECC``, nothing written;
   doc/tcm.rst, ECC); a read whose word is uncorrectable ends with ``ERR_ECC`` and its data as

@@ -239,9 +239,13 @@ leaves reset from X with every control output      of ``e198323``, the current R
 known                                              ``rv32i_alu`` passes in 1,074 cycles, every
                                                    control output known from the reset
                                                    release on; zero-delay simulation, one test
-starvation guarantee: at most one lost core        the slave and debug are granted within
-cycle in limit + 1, the slave granted within the   limit + 1 in every case (``axi_starve``,
-limit, partial writes included                     ``dv/unit/tcm``), but a stream of
+starvation guarantee: at most one lost core        the slave is granted within limit + 1 in
+cycle in limit + 1, the slave granted within the   every case, debug with a limit of at least
+limit, partial writes included                     5 (within 6 cycles below: its request
+                                                   enters the arbitration from a register a
+                                                   cycle after its presentation; proved,
+                                                   ``axi_starve``, ``dv/unit/tcm``), but a
+                                                   stream of
                                                    partial-strobe writes into a bank the core
                                                    reads in every cycle costs the core two
                                                    cycles in eleven, four with a debug partial

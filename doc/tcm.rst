@@ -59,7 +59,9 @@ field       meaning
 ==========  ===============================================================================
 
 Handshake: a requester presents ``valid`` with the fields; ``gnt`` (same cycle, combinational)
-says the bank accepted it this cycle. A read returns ``rvalid`` with ``rdata`` on the requester's
+says the bank accepted it this cycle. The debug port alone is arbitrated from a register of the
+arbiter (Requesters and priority), so its ``gnt`` comes at the earliest in the cycle after the
+request is first presented. A read returns ``rvalid`` with ``rdata`` on the requester's
 response in the cycle after the grant (read latency one). A write has no response: it is
 complete, for ordering purposes, at its grant. Drain, AXI-slave and debug requesters, once
 ``valid``, keep ``valid`` and every field unchanged until granted (asserted). Grants are late in
@@ -127,7 +129,14 @@ drain       ``drain_req_i``: the store-buffer head, writes only, one request at 
 AXI slave   ``slv_req_i[b]``: one port per bank (the slave splits beats into per-bank word
             requests and queues them per bank, so it uses whichever bank the core leaves free).
             ``slv_req_i[b].addr`` must select bank ``b``.
-debug       ``dbg_req_i``: one port for the TCM, reads and writes.
+debug       ``dbg_req_i``: one port for the TCM, reads and writes. The arbiter takes the
+            request into its debug register (``dbg_valid_q`` and the fields) at the end of the
+            cycle in which it is presented with the register empty, and arbitrates the
+            register: a request presented in cycle ``P`` is a candidate from ``P + 1`` until
+            its grant, at whose end the register is emptied (the next request, presented from
+            the cycle after the grant, is taken in the same way). The port holds the request
+            until the grant as every requester does (asserted: it equals the register).
+            ``hold_i`` keeps the register empty. No path runs from ``dbg_req_i`` to an output.
 ==========  ======================================================================================
 
 Registered state and grants:
@@ -171,14 +180,15 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
 8. ``S*``: AXI slave.
 9. ``G*``: debug.
 
-* Order: the *first* candidate of the bank is the one that has waited longer (``wait_q[b]``
-  against ``dwait_q``); when both have waited equally, the slave unless ``gprio_q[b]``. The other
-  one, if it requests, is the *second*.
+* Order: the *first* candidate of the bank is the one that has waited longer in the
+  arbitration (``wait_q[b]`` against ``dwait_q``, which counts the debug request's cycles in the
+  arbitration, not its presentation cycle); when both have waited equally, the slave unless
+  ``gprio_q[b]``. The other one, if it requests, is the *second*.
 * Forced winner: the first candidate, unless the bank is full and the first candidate is a
   partial write: then no candidate is granted and the bank writes a buffered word back in the
   forced cycle (rule 4; the core, fetch and drain are refused too). A busy bank that is not full
   serves any first candidate, a full one its read or full write.
-* Starving winner: a candidate whose wait counter has reached the limit; of two, the first.
+* Starving winner: a candidate whose wait (above) has reached the limit; of two, the first.
 * ``gprio_q[b]`` (reset 0): set at the end of a cycle in which both candidates of ``b`` request
   and the slave is granted, cleared when both request and debug is granted; so ties alternate.
 * Need: the number of bank cycles that forced slots must give bank ``b`` up to and including a
@@ -192,6 +202,8 @@ with the fetch grant; ``D``, ``S``, ``G``: drain, slave and debug requests to ``
 
   The need is 1 to 4 (``NeedMax`` = 4: a write-back, the first candidate's partial write, a
   write-back, the second candidate's partial write).
+* Wait: ``wait_q[b]`` for the slave request; ``dwait_q + 1`` for the debug request (its
+  presentation cycle, spent entering the debug register, counts as a waited cycle).
 * Urgent: a candidate with ``wait + need >= L`` (``L != 0``); *near*: ``wait + need + 1 >= L``.
 * Partial-write rule: a partial write that another requester starts at the bank may make the
   bank busy and add one to a partial-write candidate's need, so it is held back while a
@@ -226,8 +238,8 @@ Starvation counters and forced slot
 limit ``L``. ``L = 0`` disables forcing, the starving priority and the partial-write rule.
 
 * Per bank, ``wait_q[b]`` (reset 0): the cycles the slave request of bank ``b`` has waited; and
-  ``dwait_q`` (reset 0) for the debug request. Next value: 0 when there is no request or it is
-  granted; otherwise ``min(wait + 1, L)``.
+  ``dwait_q`` (reset 0) for the debug request in the debug register. Next value: 0 when there
+  is no request or it is granted; otherwise ``min(wait + 1, L)``.
 * ``starve_o`` (combinational): some urgent candidate is not granted this cycle.
 * ``force_i``: the OR of ``starve_o`` of all three arbiters, formed in ``od_dsp_top`` (a unit
   testbench of one arbiter connects ``force_i`` = ``starve_o`` OR a stand-in for the other two).
@@ -247,18 +259,26 @@ constant, outside a burst it grows by at most one per cycle (by exactly one when
 bank), and the partial-write and scrub rules keep another requester's partial write and a scrub from
 adding to it once the candidate is near. A request presented in cycle ``P`` therefore becomes
 urgent, at the latest, in the cycle ``c`` with ``wait + need = L``; the cycles ``c + 1`` to ``c +
-need`` are forced and the last one grants it: ``c + need = P + L``. Hence, for every requester other
-than the core, reads, full writes and partial writes alike, in every case of the bank (a full
-write-back buffer from the drain's or an earlier candidate's partial writes, the other candidate at
-the same bank, both):
+need`` are forced and the last one grants it: ``c + need = P + L``. This holds from the first
+cycle in which ``wait + need <= L``: for a slave request, its presentation cycle (wait 0, need at
+most ``NeedMax``); for a debug request, its first cycle in the arbitration ``P + 1`` (wait 1,
+need at most ``NeedMax``), since its presentation cycle is spent entering the debug register.
+Hence, for every requester other than the core, reads, full writes and partial writes alike, in
+every case of the bank (a full write-back buffer from the drain's or an earlier candidate's
+partial writes, the other candidate at the same bank, both):
 
-* with ``L >= NeedMax`` (4; the reset value is 10), a request is granted within ``L + 1``
-  cycles of being presented, at the latest in its eleventh cycle with ``L`` = 10;
-* with ``1 <= L < NeedMax``, within ``NeedMax + 1`` = 5 cycles.
+* AXI slave: with ``L >= NeedMax`` (4; the reset value is 10), a request is granted within
+  ``L + 1`` cycles of being presented, at the latest in its eleventh cycle with ``L`` = 10; with
+  ``1 <= L < NeedMax``, within ``NeedMax + 1`` = 5 cycles;
+* debug: with ``L >= NeedMax + 1`` (5), within ``L + 1`` cycles of being presented (the eleventh
+  with ``L`` = 10), at the earliest in the cycle after its presentation; with ``1 <= L <=
+  NeedMax``, within ``NeedMax + 2`` = 6 cycles (an urgent request in its first cycle in the
+  arbitration, ``P + 1``, takes up to ``NeedMax`` forced cycles after it).
 
-A new candidate never adds to an older one's need: it comes second (it has waited less), and a
-tie is broken before either has waited. The design's assertions check the first bound
-(``a_slv_bound``, ``a_dbg_bound``), and the unit testbench checks it per request.
+A new candidate never adds to an older one's need: it comes second (it has waited less in the
+arbitration), and a tie is broken in the first cycle in the arbitration of both. The design's
+assertions check the first bound of each (``a_slv_bound``, ``a_dbg_bound``), and the unit
+testbench checks both per request.
 
 Core side: what the guarantee costs. A forced cycle is taken only for a cycle that an urgent
 candidate needs, so the core loses, in any ``L + 1`` cycles:
@@ -522,9 +542,25 @@ grant, ``force_o`` and ``bank_busy_i`` come from flops. ``starve_o`` and the gra
 core request and end in flops (the wait counters, the contest bits, ``force_q`` of every
 arbiter, the requesters' queues). The order, need, urgent, near, starving, forced-winner and
 partial-write terms are functions of flops and of the held requests (registered in their
-requesters): an 8-bit compare of the two wait counters, a 3-bit need and two 9-bit add-and-compare
-against the limit per candidate, resolved in parallel with the core request; only the final
-``starve_o`` AND with the grant depends on it. Read data passes the bank bypass mux and one
+requesters), resolved in parallel with the core request; only the final ``starve_o`` AND with
+the grant depends on it.
+
+The layout times every port of the arbiter with 30 % of the cycle as input and output delay
+(doc/timing.rst, Layout), which leaves a path from an input port to an output port about 1,000
+ps, so the arbiter keeps the inputs that reach its outputs at the end of its logic:
+
+* the debug request reaches only the debug register (Requesters and priority);
+* the compares of wait plus need against the limit are made for every need (0 to 7) from the
+  wait counters and the limit alone, and the need of the cycle selects one;
+* the decision of each bank (the choice among drain, slave and debug, and the urgent and near
+  terms) is made for each of the eight values of three input-port bits, the slave request's
+  ``valid``, whether it is a partial write, and ``bank_busy_i[b]``, from flops, the debug
+  register and the drain request; those three bits select one decision through an 8:1
+  multiplexer, and ``hold_i`` clears it;
+* the core and fetch requests enter last through one priority level, the data of the selected
+  request through one AND-OR and one 2:1 multiplexer.
+
+Read data passes the bank bypass mux and one
 bank-select mux before the requester. The loop-buffer hit of fetch (late in F1) reaches only
 the ITCM RAM enable and the bank's response flop: one AND with the registered fetch grant and
 the F1 bank select in the arbiter, one AND-OR in the bank; no grant, no merge or write-back

@@ -106,9 +106,10 @@ doc/known_issues.rst lists every open point.
   access of every size through the TCM arbiters' debug ports (granted within the starvation
   limit) and the BIU (its own AXI ID, errors reported); 4 (2) breakpoints, 2 (1) watchpoints;
   loop-buffer inspection without side effect.
-- TCM starvation guarantee: the AXI slave and debug are granted within limit + 1 cycles, partial
-  writes included (a write-back buffer per bank), in every simulated case and in the formal
-  proof of the TCM arbiter (`make formal`).
+- TCM starvation guarantee: the AXI slave and debug are granted within limit + 1 cycles (debug
+  with a limit of at least 5, within 6 cycles below), partial writes included (a write-back
+  buffer per bank), in every simulated case and in the formal proof of the TCM arbiter
+  (`make formal`).
 - Loop-buffer hits change no cycle count: the ITCM bank controller sees a hit as the same
   fetch read as a miss and only leaves its RAM unread, so stores into the TCMs drain alike in
   every buffer state (`lb_store_timing`); the one exception is the scrub of a corrected ECC word
