@@ -3,7 +3,8 @@
 #   make synth [CFG=npu|sensor]             od_dsp_top: ORFS synthesis with the fakeram macros,
 #                                           then the slow-corner (WC) report against syn/od_dsp.sdc
 #                                           in build/syn/<cfg>/ (timing.rpt, summary.txt)
-#   make synth-unit UNIT=<module> [CFG=]    one module as the top, ports timed as registered
+#   make synth-unit UNIT=<module> [CFG=]    one module (or a layout wrapper of syn/unit) as the
+#                                           top, ports timed as registered
 #                                           (syn/od_unit.sdc); build/syn/unit/<unit>_<cfg>/
 #   make synth-units [CFG=]                 synth-unit for every module of SYN_UNITS, one line each;
 #                                           at most two at once with -j2
@@ -127,8 +128,9 @@ SYN_UNIT_TTL  = $(UNIT) $(CFG) unit after synthesis (registered ports)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }
-	@grep -qs '/$(UNIT)\.sv$$' $(SYN_ROOT)/rtl/*/*.f || \
-	  { echo "synth-unit $(UNIT): FAILED (in no rtl/*/*.f file list)"; exit 1; }
+	@grep -qs '/$(UNIT)\.sv$$' $(SYN_ROOT)/rtl/*/*.f || test -f $(SYN_ROOT)/syn/unit/$(UNIT).sv || \
+	  { echo "synth-unit $(UNIT): FAILED (in no rtl/*/*.f file list and no syn/unit wrapper)"; \
+	    exit 1; }
 	@rm -rf $(SYN_UNIT_DIR) && mkdir -p $(SYN_UNIT_DIR)
 	@$(call syn_orfs,$(SYN_UNIT_MK),$(SYN_UNIT_WORK),synth,$(SYN_UNIT_VARS)) \
 	  > $(SYN_UNIT_DIR)/synth.log 2>&1 || \

@@ -6,15 +6,15 @@
 // the drain, the slave, debug. A candidate's need counts the forced bank cycles it waits for;
 // when wait plus need reaches the limit it raises starve_o, and the OR of all arbiters'
 // starve_o (force_i) forces the next cycle, which refuses core_gnt_o and the fetch grant: every
-// candidate is granted within limit + 1 cycles. Partial writes of other requesters and scrubs
-// (scrub_hold_o) are held back while they could make a candidate late. A loop-buffer hit is a
-// fetch read for every decision; bank_lb_hit_o only turns off the bank's RAM read.
+// candidate is granted within limit + 1 cycles (debug: limit >= 5). Partial writes of others
+// and scrubs (scrub_hold_o) are held back while they could make a candidate late. A loop-buffer
+// hit is a fetch read for every decision; bank_lb_hit_o only turns off the bank's RAM read.
 // Handshakes: requests with valid, grants combinational in the same cycle; core_gnt_o and the
-// fetch grant depend on registered state only. A DTCM core port carries one read per bank, the
-// ITCM's one. Drain, slave and debug hold their request until granted.
-// Latency: read data on the requester's response (rvalid) in the cycle after the grant; err of
-// a bank (ECC) goes to the port that read it, or whose partial write it merged, in that cycle.
-// hold_i (the TCM's initialization engine runs) refuses every request.
+// fetch grant depend on registered state only; the debug request is arbitrated from a register,
+// so its grant comes at the earliest in the cycle after its presentation. A DTCM core port
+// carries one read per bank, the ITCM's one. Drain, slave and debug hold requests until granted.
+// Latency: read data (rvalid) in the cycle after the grant; err of a bank (ECC) goes to the port
+// that read it, or whose partial write it merged, in that cycle. hold_i refuses every request.
 // A DTCM arbiter does not read its fetch port, and only the ITCM reads the upper line-address
 // bits of the fetch request: the waiver covers the port list.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -146,7 +146,7 @@ module od_tcm_arb
   starve_cnt_t          limit_d;
   starve_cnt_t [NB-1:0] wait_q;  // cycles the slave request of each bank has waited
   starve_cnt_t [NB-1:0] wait_d;
-  starve_cnt_t          dwait_q;  // cycles the debug request has waited
+  starve_cnt_t          dwait_q;  // cycles the debug request has waited in the arbitration
   starve_cnt_t          dwait_d;
   logic        [NB-1:0] gprio_q;  // debug goes first at the bank when both waited equally
   // The bank may hold two merged words (its write-back buffer is full): a partial write was
@@ -161,6 +161,33 @@ module od_tcm_arb
   port_sel_t   [NB-1:0] pw_sel_d;
 
   // -----------------------------------------------------------------------------------------------
+  // Debug request register: the arbitration takes the debug request from here
+  // -----------------------------------------------------------------------------------------------
+  // The debug requester holds its request until granted, so from the cycle after its
+  // presentation to its grant the register holds a copy of the port; dbg_req_i reaches only
+  // this register, so no path runs from it to an output. A granted request is not taken again: the next one is loaded in the cycle after the grant.
+  // hold_i keeps the register empty, so a request that waits through an initialization enters
+  // the arbitration in the cycle after it, as one presented then.
+  // The presentation cycle counts as a waited cycle of the request (g_wait below); for the order
+  // against the slave request the debug request counts from its first cycle in the arbitration.
+  // The valid bit of dbg_data_q is not read (dbg_valid_q is the reset one): waiver
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_t                 dbg_data_q;  // the request's fields
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 dbg_valid_q;  // a debug request is in the arbitration
+  logic                 dbg_valid_d;
+  logic                 dbg_load;  // a new debug request is presented
+  req_t                 dbg_arb;  // the debug request in the arbitration
+
+  assign dbg_load    = dbg_req_i.valid & ~dbg_valid_q;
+  assign dbg_valid_d = ~hold_i & (dbg_valid_q ? ~dbg_gnt_o : dbg_req_i.valid);
+
+  always_comb begin
+    dbg_arb       = dbg_data_q;
+    dbg_arb.valid = dbg_valid_q;
+  end
+
+  // -----------------------------------------------------------------------------------------------
   // Fetch request as a TCM read (ITCM); on a DTCM the fetch port is unused
   // -----------------------------------------------------------------------------------------------
   // A loop-buffer hit is a read for the arbiter and for the bank: the bank is given the request
@@ -168,12 +195,12 @@ module od_tcm_arb
   // take the same cycles whatever the buffer holds. bank_lb_hit_o only turns off the bank's RAM
   // read (the macro's chip enable). A pair holds the other bank too, for the second line
   // (addr2 = addr + 1 lies in the other bank), under the same grant.
-  req_t                 fetch_req;
-  req_t                 fetch_req2;  // second line of a pair
-  logic                 fetch_gnt;
+  req_t fetch_req;
+  req_t fetch_req2;  // second line of a pair
+  logic fetch_gnt;
   // bank of the first line of the last granted fetch (read by the ITCM response only)
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 fetch_bank_q;
+  logic fetch_bank_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -232,161 +259,215 @@ module od_tcm_arb
     return a[BankBit] == b;
   endfunction
 
-  logic  [NB-1:0] c_req;  // core read to the bank, accepted
-  logic  [NB-1:0] f_req;  // fetch read to the bank, accepted
-  logic  [NB-1:0] f_req2;  // fetch read of a pair's second line to the bank, accepted
-  logic  [NB-1:0] d_req;  // drain to the bank
-  logic  [NB-1:0] s_req;  // slave request of the bank
-  logic  [NB-1:0] g_req;  // debug to the bank
-  logic  [NB-1:0] s_first;  // the slave request is the older candidate of the bank
-  logic  [NB-1:0] g_first;  // the debug request is the older candidate of its bank
-  need_t [NB-1:0] s_need;  // forced bank cycles the slave request needs, its grant included
-  need_t [NB-1:0] g_need;  // the same for the debug request at its bank
-  sum_t  [NB-1:0] s_sum;  // wait plus need of the slave request
-  sum_t  [NB-1:0] g_sum;  // wait plus need of the debug request
-  logic  [NB-1:0] s_near;  // one more needed cycle would make the slave request urgent or late
-  logic  [NB-1:0] g_near;  // the same for debug at its bank
-  logic  [NB-1:0] s_urg;  // the slave request needs the next cycle forced, unless granted now
-  logic  [NB-1:0] g_urg;  // the same for debug at its bank
-  logic  [NB-1:0] s_starv;  // slave of the bank has waited its limit
-  logic  [NB-1:0] g_starv;  // debug, at its bank, has waited its limit
-  logic           lim_on;  // forcing enabled (limit not 0)
-  logic           d_part;  // the drain's write is partial (read-modify-write)
-  logic           g_part;  // the debug request is a partial write
-  logic  [NB-1:0] s_part;  // the slave request of the bank is a partial write
+  logic [NB-1:0] c_req;  // core read to the bank, accepted
+  logic [NB-1:0] f_req;  // fetch read to the bank, accepted
+  logic [NB-1:0] f_req2;  // fetch read of a pair's second line to the bank, accepted
+  logic [NB-1:0] d_at;  // drain request to the bank (hold_i not applied)
+  logic [NB-1:0] s_req;  // slave request of the bank
+  logic [NB-1:0] g_at;  // debug request to the bank (hold_i not applied)
+  logic [NB-1:0] g_req;  // debug to the bank
+  logic [NB-1:0] s_urg;  // the slave request needs the next cycle forced, unless granted now
+  logic [NB-1:0] g_urg;  // the same for debug at its bank
+  logic [NB-1:0] s_waited;  // the slave wait counter of the bank has reached the limit
+  logic [NB-1:0] g_starv;  // debug, at its bank, has waited its limit (hold_i not applied)
+  logic [NB-1:0] s_older;  // a slave request of the bank would go before the debug request
+  logic          lim_on;  // forcing enabled (limit not 0)
+  sum_t          g_wait;  // wait of the debug request: dwait_q and its presentation cycle
+  logic          d_part;  // the drain's write is partial (read-modify-write)
+  logic          g_part;  // the debug request is a partial write
+  logic [NB-1:0] s_part;  // the slave request of the bank is a partial write
 
   function automatic logic is_part(logic we, logic [BeW-1:0] be);
     return we & (be != '1);
   endfunction
 
   assign lim_on = (limit_q != '0);
+  assign g_wait = sum_t'(dwait_q) + sum_t'(1);
   assign d_part = is_part(drain_req_i.we, drain_req_i.be);
-  assign g_part = is_part(dbg_req_i.we, dbg_req_i.be);
+  assign g_part = is_part(dbg_arb.we, dbg_arb.be);
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      c_req[b]   = core_valid[b] & core_gnt_o;
-      f_req[b]   = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
-      f_req2[b]  = fetch_req2.valid & fetch_gnt & ~on_bank(fetch_req.addr, 1'(b));
-      d_req[b]   = drain_req_i.valid & ~hold_i & on_bank(drain_req_i.addr, 1'(b));
-      s_req[b]   = slv_req_i[b].valid & ~hold_i;
-      g_req[b]   = dbg_req_i.valid & ~hold_i & on_bank(dbg_req_i.addr, 1'(b));
-      s_part[b]  = is_part(slv_req_i[b].we, slv_req_i[b].be);
-      s_starv[b] = s_req[b] & lim_on & (wait_q[b] >= limit_q);
-      g_starv[b] = g_req[b] & lim_on & (dwait_q >= limit_q);
+      c_req[b]    = core_valid[b] & core_gnt_o;
+      f_req[b]    = fetch_req.valid & fetch_gnt & on_bank(fetch_req.addr, 1'(b));
+      f_req2[b]   = fetch_req2.valid & fetch_gnt & ~on_bank(fetch_req.addr, 1'(b));
+      d_at[b]     = drain_req_i.valid & on_bank(drain_req_i.addr, 1'(b));
+      s_req[b]    = slv_req_i[b].valid & ~hold_i;
+      g_at[b]     = dbg_arb.valid & on_bank(dbg_arb.addr, 1'(b));
+      g_req[b]    = g_at[b] & ~hold_i;
+      s_part[b]   = is_part(slv_req_i[b].we, slv_req_i[b].be);
+      s_waited[b] = lim_on & (wait_q[b] >= limit_q);
+      g_starv[b]  = g_at[b] & lim_on & (g_wait >= sum_t'(limit_q));
+      // The order of the candidates (for a slave request): the one that has waited longer in
+      // the arbitration goes first, on a tie the contest bit
+      s_older[b]  = ~g_at[b] | (wait_q[b] > dwait_q) | ((wait_q[b] == dwait_q) & ~gprio_q[b]);
     end
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Order and need of the candidates of each bank (registered inputs only: wait counters, bank
-  // busy, the held requests of the slave and debug)
+  // Compares of wait plus need against the limit (registered inputs only)
   // -----------------------------------------------------------------------------------------------
-  // The older candidate goes first (the one that has waited longer; on a tie the contest bit).
-  // A forced cycle gives the bank to the first candidate, or, when the bank's write-back buffer
-  // is full and the first candidate is a partial write, to the write-back of a buffered word.
-  // The first candidate therefore needs 1 + (full and partial) forced cycles; the second needs
-  // the first's cycles, its own grant, and one more when it is a partial write and the buffer
-  // is full at its turn (full already, or made full by the first one's partial write: the bank
-  // busy or a word already buffered).
-  logic  [NB-1:0] first_part;  // the first candidate is a partial write
-  logic  [NB-1:0] second_part;  // the second candidate (if any) is a partial write
-  logic  [NB-1:0] wb_first;  // a buffered word is written back before the first candidate
-  logic  [NB-1:0] wb_second;  // a buffered word is written back before the second
-  logic  [NB-1:0] full;  // no room in the bank for another merged word
-  need_t [NB-1:0] need_first;
-  need_t [NB-1:0] need_second;
+  // For every value n of the need (near is need + 1), so that the need of the cycle selects one.
+  localparam int unsigned NeedN = 1 << NeedW;
+
+  typedef logic [NeedN-1:0] need_ge_t;
+
+  need_ge_t [NB-1:0] s_ge;  // s_ge[b][n]: wait_q[b] + n >= limit
+  need_ge_t          g_ge;  // g_ge[n]: g_wait + n >= limit
 
   always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      s_first[b]     = s_req[b] & (~g_req[b] | (wait_q[b] > dwait_q) |
-                                   ((wait_q[b] == dwait_q) & ~gprio_q[b]));
-      g_first[b] = g_req[b] & ~s_first[b];
-      first_part[b] = s_first[b] ? s_part[b] : g_part;
-      second_part[b] = s_first[b] ? g_part : s_part[b];
-      full[b] = bank_busy_i[b] & fill_q[b];
-      wb_first[b] = full[b] & first_part[b];
-      wb_second[b] = second_part[b] & (full[b] | ((bank_busy_i[b] | fill_q[b]) & first_part[b]));
-      need_first[b] = need_t'(1) + need_t'(wb_first[b]);
-      need_second[b] = need_first[b] + need_t'(1) + need_t'(wb_second[b]);
-      s_need[b] = s_first[b] ? need_first[b] : need_second[b];
-      g_need[b] = g_first[b] ? need_first[b] : need_second[b];
-      s_sum[b] = sum_t'(wait_q[b]) + sum_t'(s_need[b]);
-      g_sum[b] = sum_t'(dwait_q) + sum_t'(g_need[b]);
-      s_urg[b] = s_req[b] & lim_on & (s_sum[b] >= sum_t'(limit_q));
-      g_urg[b] = g_req[b] & lim_on & (g_sum[b] >= sum_t'(limit_q));
-      s_near[b] = s_req[b] & lim_on & (s_sum[b] + sum_t'(1) >= sum_t'(limit_q));
-      g_near[b] = g_req[b] & lim_on & (g_sum[b] + sum_t'(1) >= sum_t'(limit_q));
+    for (int unsigned n = 0; n < NeedN; n++) begin
+      for (int unsigned b = 0; b < NB; b++) begin
+        s_ge[b][n] = (sum_t'(wait_q[b]) + sum_t'(n)) >= sum_t'(limit_q);
+      end
+      g_ge[n] = (g_wait + sum_t'(n)) >= sum_t'(limit_q);
     end
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Selection per bank. The non-core choice depends on early or registered inputs only; the core
-  // request (late, from the AGU) enters last, through one priority level.
+  // Decision of each bank, for every value of its three late inputs
   // -----------------------------------------------------------------------------------------------
-  // A partial write takes two bank cycles (read, then the merged write in a cycle without a
-  // read), so a bank the core reads in every cycle finishes a held merged word only in a forced
-  // cycle; the need above counts those cycles. A partial write that another requester starts
+  // The slave port's valid bit and partial-write bit (slv_req_i) and the bank's busy bit
+  // (bank_busy_i) are input ports of the unit: the decision below is made for each of their
+  // eight values (variant v: bit 0 slave request, bit 1 partial, bit 2 busy) from the early and
+  // registered inputs, and the three bits select one variant through an 8:1 multiplexer. hold_i
+  // refuses every request: it clears the selected choice and urgency.
+  //
+  // Order and need. The older candidate goes first (s_older). A forced cycle gives the bank to
+  // the first candidate, or, when the bank's write-back buffer is full and the first candidate
+  // is a partial write, to the write-back of a buffered word. The first candidate therefore
+  // needs 1 + (full and partial) forced cycles; the second needs the first's cycles, its own
+  // grant, and one more when it is a partial write and the buffer is full at its turn (full
+  // already, or made full by the first one's partial write: the bank busy or a word already
+  // buffered).
+  //
+  // Selection. A partial write takes two bank cycles (read, then the merged write in a cycle
+  // without a read), so a bank the core reads in every cycle finishes a held merged word only in
+  // a forced cycle; the need counts those cycles. A partial write that another requester starts
   // at the bank adds one to a candidate's need, so it is not granted while a candidate is near
   // (the drain's, or the second candidate's while the first is near); the first candidate's own
-  // partial write only replaces the second one's need for it.
-  logic      [NB-1:0] d_ok;  // drain may be granted at the bank
-  logic      [NB-1:0] s_ok;  // slave may be granted (outside a forced or starving choice)
-  logic      [NB-1:0] g_ok;  // debug may be granted
-  logic      [NB-1:0] fw_s;  // forced winner: slave
-  logic      [NB-1:0] fw_g;  // forced winner: debug
-  logic      [NB-1:0] sw_s;  // starving winner: slave
-  logic      [NB-1:0] sw_g;  // starving winner: debug
-  port_sel_t [NB-1:0] other_sel;  // choice among drain, slave and debug
-  port_sel_t [NB-1:0] sel;  // final choice
+  // partial write only replaces the second one's need for it. A candidate of the bank that is
+  // near its limit also holds the bank's scrubs back (scrub_hold_o).
+  localparam int unsigned NVar = 8;
+  localparam int unsigned VReq = 0;  // variant bit: the slave request is present
+  localparam int unsigned VPart = 1;  // ... it is a partial write
+  localparam int unsigned VBusy = 2;  // ... the bank is busy
 
-  // A candidate of the bank is near its limit: a partial write of the drain and a scrub (each
-  // makes the bank hold a word the need did not count) wait meanwhile.
-  logic      [NB-1:0] cand_near;
+  typedef logic [NVar-1:0] per_var_t;
+  typedef need_t [NVar-1:0] need_var_t;
+  typedef port_sel_t [NVar-1:0] sel_var_t;
+
+  per_var_t  [NB-1:0] s_first_v;  // the slave request is the first candidate
+  per_var_t  [NB-1:0] g_first_v;  // the debug request is the first candidate
+  per_var_t  [NB-1:0] first_part_v;  // the first candidate is a partial write
+  per_var_t  [NB-1:0] second_part_v;  // the second candidate (if any) is a partial write
+  per_var_t  [NB-1:0] full_v;  // no room in the bank for another merged word
+  per_var_t  [NB-1:0] wb_first_v;  // a buffered word is written back before the first candidate
+  per_var_t  [NB-1:0] wb_second_v;  // a buffered word is written back before the second
+  need_var_t [NB-1:0] need_first_v;
+  need_var_t [NB-1:0] need_second_v;
+  need_var_t [NB-1:0] s_need_v;  // forced bank cycles the slave request needs, its grant included
+  need_var_t [NB-1:0] g_need_v;  // the same for the debug request at its bank
+  per_var_t  [NB-1:0] s_urg_v;  // the slave request is urgent
+  per_var_t  [NB-1:0] g_urg_v;  // the debug request is urgent
+  per_var_t  [NB-1:0] s_near_v;  // one more needed cycle would make the slave request urgent
+  per_var_t  [NB-1:0] g_near_v;  // the same for debug
+  per_var_t  [NB-1:0] cand_near_v;  // a candidate is near: no drain partial write, no scrub
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      cand_near[b] = s_near[b] | g_near[b];
+      for (int unsigned v = 0; v < NVar; v++) begin
+        s_first_v[b][v] = v[VReq] & s_older[b];
+        g_first_v[b][v] = g_at[b] & ~s_first_v[b][v];
+        first_part_v[b][v] = s_first_v[b][v] ? v[VPart] : g_part;
+        second_part_v[b][v] = s_first_v[b][v] ? g_part : v[VPart];
+        full_v[b][v] = v[VBusy] & fill_q[b];
+        wb_first_v[b][v] = full_v[b][v] & first_part_v[b][v];
+        wb_second_v[b][v] = second_part_v[b][v] &
+            (full_v[b][v] | ((v[VBusy] | fill_q[b]) & first_part_v[b][v]));
+        need_first_v[b][v] = need_t'(1) + need_t'(wb_first_v[b][v]);
+        need_second_v[b][v] = need_first_v[b][v] + need_t'(1) + need_t'(wb_second_v[b][v]);
+        s_need_v[b][v] = s_first_v[b][v] ? need_first_v[b][v] : need_second_v[b][v];
+        g_need_v[b][v] = g_first_v[b][v] ? need_first_v[b][v] : need_second_v[b][v];
+        s_urg_v[b][v] = v[VReq] & lim_on & s_ge[b][s_need_v[b][v]];
+        g_urg_v[b][v] = g_at[b] & lim_on & g_ge[g_need_v[b][v]];
+        s_near_v[b][v] = v[VReq] & lim_on & s_ge[b][s_need_v[b][v]+need_t'(1)];
+        g_near_v[b][v] = g_at[b] & lim_on & g_ge[g_need_v[b][v]+need_t'(1)];
+        cand_near_v[b][v] = s_near_v[b][v] | g_near_v[b][v];
+      end
+    end
+  end
+
+  per_var_t [NB-1:0] d_ok_v;  // drain may be granted at the bank
+  per_var_t [NB-1:0] s_ok_v;  // slave may be granted (not as forced or starving winner)
+  per_var_t [NB-1:0] g_ok_v;  // debug may be granted
+  per_var_t [NB-1:0] fw_s_v;  // forced winner: slave
+  per_var_t [NB-1:0] fw_g_v;  // forced winner: debug
+  per_var_t [NB-1:0] sw_s_v;  // starving winner: slave
+  per_var_t [NB-1:0] sw_g_v;  // starving winner: debug
+  sel_var_t [NB-1:0] other_sel_v;  // choice among drain, slave and debug
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      for (int unsigned v = 0; v < NVar; v++) begin
+        d_ok_v[b][v] = d_at[b] & ~(d_part & cand_near_v[b][v]);
+        s_ok_v[b][v] = v[VReq] & ~(v[VPart] & g_first_v[b][v] & g_near_v[b][v]);
+        g_ok_v[b][v] = g_at[b] & ~(g_part & s_first_v[b][v] & s_near_v[b][v]);
+        fw_s_v[b][v] = s_first_v[b][v] & (~full_v[b][v] | ~v[VPart]);
+        fw_g_v[b][v] = g_first_v[b][v] & (~full_v[b][v] | ~g_part);
+        sw_s_v[b][v] = v[VReq] & s_waited[b] & (s_first_v[b][v] | ~g_starv[b]);
+        sw_g_v[b][v] = g_starv[b] & ~sw_s_v[b][v];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      for (int unsigned v = 0; v < NVar; v++) begin
+        other_sel_v[b][v] = '0;
+        if (force_q && fw_s_v[b][v]) begin
+          other_sel_v[b][v][P_SLV] = 1'b1;
+        end else if (force_q && fw_g_v[b][v]) begin
+          other_sel_v[b][v][P_DBG] = 1'b1;
+        end else if (v[VBusy]) begin
+          other_sel_v[b][v] = '0;
+        end else if (drain_first_i && d_ok_v[b][v]) begin
+          other_sel_v[b][v][P_DRAIN] = 1'b1;
+        end else if (sw_s_v[b][v]) begin
+          other_sel_v[b][v][P_SLV] = 1'b1;
+        end else if (sw_g_v[b][v]) begin
+          other_sel_v[b][v][P_DBG] = 1'b1;
+        end else if (d_ok_v[b][v]) begin
+          other_sel_v[b][v][P_DRAIN] = 1'b1;
+        end else if (s_ok_v[b][v]) begin
+          other_sel_v[b][v][P_SLV] = 1'b1;
+        end else if (g_ok_v[b][v]) begin
+          other_sel_v[b][v][P_DBG] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Selection per bank: the variant of the late inputs, then the core and fetch requests
+  // -----------------------------------------------------------------------------------------------
+  // The core request (late, from the AGU) enters last, through one priority level.
+  logic      [NB-1:0][$clog2(NVar)-1:0] var_sel;  // the variant of the cycle
+  port_sel_t [NB-1:0]                   other_sel;  // choice among drain, slave and debug
+  port_sel_t [NB-1:0]                   sel;  // final choice
+  logic      [NB-1:0]                   cand_near;  // a candidate of the bank is near
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      var_sel[b]   = {bank_busy_i[b], s_part[b], slv_req_i[b].valid};
+      other_sel[b] = hold_i ? '0 : other_sel_v[b][var_sel[b]];
+      s_urg[b]     = ~hold_i & s_urg_v[b][var_sel[b]];
+      g_urg[b]     = ~hold_i & g_urg_v[b][var_sel[b]];
+      cand_near[b] = ~hold_i & cand_near_v[b][var_sel[b]];
     end
   end
 
   assign scrub_hold_o = cand_near;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      d_ok[b] = d_req[b] & ~(d_part & cand_near[b]);
-      s_ok[b] = s_req[b] & ~(s_part[b] & g_first[b] & g_near[b]);
-      g_ok[b] = g_req[b] & ~(g_part & s_first[b] & s_near[b]);
-      fw_s[b] = s_first[b] & (~full[b] | ~s_part[b]);
-      fw_g[b] = g_first[b] & (~full[b] | ~g_part);
-      sw_s[b] = s_starv[b] & (s_first[b] | ~g_starv[b]);
-      sw_g[b] = g_starv[b] & ~sw_s[b];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < NB; b++) begin
-      other_sel[b] = '0;
-      if (force_q && fw_s[b]) begin
-        other_sel[b][P_SLV] = 1'b1;
-      end else if (force_q && fw_g[b]) begin
-        other_sel[b][P_DBG] = 1'b1;
-      end else if (bank_busy_i[b]) begin
-        other_sel[b] = '0;
-      end else if (drain_first_i && d_ok[b]) begin
-        other_sel[b][P_DRAIN] = 1'b1;
-      end else if (sw_s[b]) begin
-        other_sel[b][P_SLV] = 1'b1;
-      end else if (sw_g[b]) begin
-        other_sel[b][P_DBG] = 1'b1;
-      end else if (d_ok[b]) begin
-        other_sel[b][P_DRAIN] = 1'b1;
-      end else if (s_ok[b]) begin
-        other_sel[b][P_SLV] = 1'b1;
-      end else if (g_ok[b]) begin
-        other_sel[b][P_DBG] = 1'b1;
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
@@ -413,7 +494,7 @@ module od_tcm_arb
     for (int unsigned b = 0; b < NB; b++) begin
       other_req[b] = req_t'(({ReqW{other_sel[b][P_DRAIN]}} & ReqW'(drain_req_i)) |
                             ({ReqW{other_sel[b][P_SLV]}} & ReqW'(slv_req_i[b])) |
-                            ({ReqW{other_sel[b][P_DBG]}} & ReqW'(dbg_req_i)));
+                            ({ReqW{other_sel[b][P_DBG]}} & ReqW'(dbg_arb)));
       if (c_req[b]) begin
         bank_req_o[b] = core_bank[b];
       end else if (f_req[b]) begin
@@ -527,7 +608,7 @@ module od_tcm_arb
   logic          dbg_req;  // debug request present
   logic          dbg_sel;  // debug granted at its bank
 
-  assign dbg_req = dbg_req_i.valid & ~hold_i;
+  assign dbg_req = dbg_arb.valid & ~hold_i;
   assign dbg_sel = dbg_gnt_o;
 
   always_comb begin
@@ -596,7 +677,7 @@ module od_tcm_arb
 
   assign evt_conflict_o = (core_any & ~core_gnt_o) | (fetch_req.valid & ~fetch_gnt) |
                           (drain_req_i.valid & ~drain_gnt_o) | slv_refused |
-                          (dbg_req_i.valid & ~dbg_gnt_o);
+                          (dbg_arb.valid & ~dbg_gnt_o);
 
   // -----------------------------------------------------------------------------------------------
   // Registers
@@ -612,6 +693,7 @@ module od_tcm_arb
       dwait_q      <= '0;
       gprio_q      <= '0;
       fill_q       <= '0;
+      dbg_valid_q  <= 1'b0;
     end else begin
       force_q  <= force_d;
       limit_q  <= limit_d;
@@ -621,9 +703,17 @@ module od_tcm_arb
       if (fetch_req.valid && fetch_gnt) begin
         fetch_bank_q <= fetch_req.addr[BankBit];
       end
-      dwait_q <= dwait_d;
-      gprio_q <= gprio_d;
-      fill_q  <= fill_d;
+      dwait_q     <= dwait_d;
+      gprio_q     <= gprio_d;
+      fill_q      <= fill_d;
+      dbg_valid_q <= dbg_valid_d;
+    end
+  end
+
+  // The debug request's fields, loaded with a new request (datapath: no reset)
+  always_ff @(posedge clk_i) begin
+    if (dbg_load) begin
+      dbg_data_q <= dbg_req_i;
     end
   end
 
@@ -631,6 +721,27 @@ module od_tcm_arb
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The terms of the cycle's variant that only the assertions and the bound checker read
+  need_t [NB-1:0] s_need;  // forced bank cycles the slave request needs, its grant included
+  need_t [NB-1:0] g_need;  // the same for the debug request at its bank
+  logic  [NB-1:0] s_near;  // one more needed cycle would make the slave request urgent or late
+  logic  [NB-1:0] g_near;  // the same for debug at its bank
+  logic  [NB-1:0] s_first;  // the slave request is the older candidate of the bank
+  logic  [NB-1:0] g_first;  // the debug request is the older candidate of its bank
+  logic  [NB-1:0] full;  // no room in the bank for another merged word
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      s_need[b]  = s_need_v[b][var_sel[b]];
+      g_need[b]  = g_need_v[b][var_sel[b]];
+      s_near[b]  = ~hold_i & s_near_v[b][var_sel[b]];
+      g_near[b]  = ~hold_i & g_near_v[b][var_sel[b]];
+      s_first[b] = ~hold_i & s_first_v[b][var_sel[b]];
+      g_first[b] = ~hold_i & g_first_v[b][var_sel[b]];
+      full[b]    = full_v[b][var_sel[b]];
+    end
+  end
+
   for (genvar b = 0; b < NB; b++) begin : g_sva_bank
     // At most one requester per bank.
     a_sel_onehot :
@@ -750,6 +861,11 @@ module od_tcm_arb
   ))
   else $error("od_tcm_arb: debug request changed before its grant");
 
+  // The debug register holds the port's request until its grant.
+  a_dbg_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_valid_q |-> dbg_req_i == dbg_arb)
+  else $error("od_tcm_arb: debug request in the arbitration differs from the port");
+
   // The guarantee: with a limit of at least NeedMax, a slave or debug request is granted at the
   // latest in the cycle its wait reaches the limit (its limit + 1-th cycle). A limit written
   // during the wait excuses that request (lim_chg_q, kept for this check only).
@@ -764,7 +880,7 @@ module od_tcm_arb
       for (int unsigned b = 0; b < NB; b++) begin
         s_lim_chg_q[b] <= s_req[b] & ~sel[b][P_SLV] & (s_lim_chg_q[b] | limit_wr_i.we);
       end
-      g_lim_chg_q <= dbg_req & ~dbg_sel & (g_lim_chg_q | limit_wr_i.we);
+      g_lim_chg_q <= dbg_req_i.valid & ~hold_i & ~dbg_sel & (g_lim_chg_q | limit_wr_i.we);
     end
   end
 
@@ -778,11 +894,13 @@ module od_tcm_arb
     else $error("od_tcm_arb: slave request of bank %0d not granted within limit + 1", b);
   end
 
+  // A debug request, whose wait counts its presentation cycle, is granted at the latest in the
+  // cycle that wait reaches the limit, with a limit of at least NeedMax + 1.
   a_dbg_bound :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    dbg_req && (limit_q >= starve_cnt_t'(NeedMax)) && (dwait_q >= limit_q) && !g_lim_chg_q &&
-        !limit_wr_i.we |-> dbg_sel
+    dbg_req && (limit_q > starve_cnt_t'(NeedMax)) && (g_wait >= sum_t'(limit_q)) &&
+        !g_lim_chg_q && !limit_wr_i.we |-> dbg_sel
   )
   else $error("od_tcm_arb: debug request not granted within limit + 1");
 
