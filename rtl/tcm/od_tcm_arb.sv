@@ -469,6 +469,20 @@ module od_tcm_arb
 
   assign scrub_hold_o = cand_near;
 
+  // The needs of the cycle's variant, read only by the bound checker of the proof and the
+  // benches (bound to this module): the waiver covers them in synthesis
+  /* verilator lint_off UNUSEDSIGNAL */
+  need_t [NB-1:0] s_need;  // forced bank cycles the slave request needs, its grant included
+  need_t [NB-1:0] g_need;  // the same for the debug request at its bank
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned b = 0; b < NB; b++) begin
+      s_need[b] = s_need_v[b][var_sel[b]];
+      g_need[b] = g_need_v[b][var_sel[b]];
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
       sel[b] = other_sel[b];
@@ -721,19 +735,15 @@ module od_tcm_arb
   // Assertions
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The terms of the cycle's variant that only the assertions and the bound checker read
-  need_t [NB-1:0] s_need;  // forced bank cycles the slave request needs, its grant included
-  need_t [NB-1:0] g_need;  // the same for the debug request at its bank
-  logic  [NB-1:0] s_near;  // one more needed cycle would make the slave request urgent or late
-  logic  [NB-1:0] g_near;  // the same for debug at its bank
-  logic  [NB-1:0] s_first;  // the slave request is the older candidate of the bank
-  logic  [NB-1:0] g_first;  // the debug request is the older candidate of its bank
-  logic  [NB-1:0] full;  // no room in the bank for another merged word
+  // The terms of the cycle's variant that only the assertions read
+  logic [NB-1:0] s_near;  // one more needed cycle would make the slave request urgent or late
+  logic [NB-1:0] g_near;  // the same for debug at its bank
+  logic [NB-1:0] s_first;  // the slave request is the older candidate of the bank
+  logic [NB-1:0] g_first;  // the debug request is the older candidate of its bank
+  logic [NB-1:0] full;  // no room in the bank for another merged word
 
   always_comb begin
     for (int unsigned b = 0; b < NB; b++) begin
-      s_need[b]  = s_need_v[b][var_sel[b]];
-      g_need[b]  = g_need_v[b][var_sel[b]];
       s_near[b]  = ~hold_i & s_near_v[b][var_sel[b]];
       g_near[b]  = ~hold_i & g_near_v[b][var_sel[b]];
       s_first[b] = ~hold_i & s_first_v[b][var_sel[b]];
