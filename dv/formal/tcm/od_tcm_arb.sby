@@ -7,8 +7,9 @@
 # about 400 state bits instead of some 40,600.
 # gnt tasks (OD_FORMAL_GROUP=1): grants exclusive per bank and only to present requests, core
 # and fetch grants by their formulas of doc/tcm.rst, so neither in a forced cycle. abc pdr.
-# bound tasks (OD_FORMAL_GROUP=2): every slave-port and debug request, reads, full and partial
-# writes, granted within max(L, 4) + 1 cycles of its presentation for any limit L != 0 (a
+# bound tasks (OD_FORMAL_GROUP=2): every slave-port request, reads, full and partial writes,
+# granted within max(L, 4) + 1 cycles of its presentation for any limit L != 0, every debug
+# request within max(L, 5) + 1 (it enters the arbitration from a register a cycle later) (a
 # request at a bank where a candidate waited across a limit write is excused until the bank has
 # no candidate waiting). k-induction (smtbmc yices, depth 4) with the checker's lemmas, asserted
 # and proved with the bound: the arbiter's wait counters equal the checker's waits saturated at

@@ -38,5 +38,6 @@ bind od_tcm_arb od_tcm_arb_props #(
     .arb_wait_q   (wait_q),
     .arb_dwait_q  (dwait_q),
     .arb_s_need   (s_need),
-    .arb_g_need   (g_need)
+    .arb_g_need   (g_need),
+    .arb_dbg_q    (dbg_arb)
 );

@@ -16,13 +16,17 @@
 // is granted in its sixth cycle).
 // Properties: per bank at most one of core, fetch, drain, slave and debug is granted, and only a
 // present request; core_gnt_o and the fetch grant follow their formulas of registered state, so
-// a forced cycle refuses both; with a limit L != 0 a slave or debug request, partial writes
-// included, is granted at the latest in cycle max(L, NeedMax) after it was presented (within
-// L + 1 cycles for L >= NeedMax = 4, within 5 cycles below).
+// a forced cycle refuses both; with a limit L != 0 a slave request, partial writes included,
+// is granted at the latest in cycle max(L, NeedMax) after it was presented (within L + 1 cycles
+// for L >= NeedMax = 4, within 5 cycles below), a debug request, which the arbiter takes into
+// the arbitration from a register in the cycle after its presentation, at the latest in cycle
+// max(L, NeedMax + 1) (within L + 1 cycles for L >= 5, within 6 cycles below).
 // Lemmas (asserted with the bound, the invariants its k-induction needs): the arbiter's wait
-// counters equal the waits counted here, saturated at the limit, at a bank that is not stale; a
+// counters equal the waits counted here, saturated at the limit, at a bank that is not stale
+// (the debug counter one less: it counts from the request's first cycle in the arbitration); a
 // wait above 0 follows a waiting cycle; wait plus the arbiter's need of the request stays within
-// max(L, NeedMax), one more in a forced cycle.
+// its bound, one more in a forced cycle; the arbiter's debug register holds the request exactly
+// from the cycle after its presentation.
 // Environment: slave, drain and debug requests held unchanged until granted, inside the TCM,
 // a slave request on its own bank, the drain writes only; core requests read only, inside the
 // TCM, on a DTCM per bank on that bank and only with core_gnt_o, on the ITCM held until granted;
@@ -67,7 +71,8 @@ module od_tcm_arb_props #(
     input logic [   NB-1:0][LimW-1:0] arb_wait_q,   // slave wait counters
     input logic [ LimW-1:0]           arb_dwait_q,  // debug wait counter
     input logic [   NB-1:0][     2:0] arb_s_need,   // forced cycles the slave request needs
-    input logic [   NB-1:0][     2:0] arb_g_need    // the same for debug at bank b
+    input logic [   NB-1:0][     2:0] arb_g_need,   // the same for debug at bank b
+    input logic [ ReqW-1:0]           arb_dbg_q     // the debug request in the arbitration
 );
 
   localparam int unsigned AddrW = 17;  // od_tcm_pkg::TCM_AW
@@ -169,10 +174,13 @@ module od_tcm_arb_props #(
     end
   end
 
-  // The last cycle (counted from 0 at presentation) in which a request may still be granted
+  // The last cycle (counted from 0 at presentation) in which a request may still be granted:
+  // bound for a slave request, g_bound for a debug request
   wait_t bound;
+  wait_t g_bound;
 
-  assign bound = (32'(limit_o) >= NeedMax) ? wait_t'(limit_o) : wait_t'(NeedMax);
+  assign bound   = (32'(limit_o) >= NeedMax) ? wait_t'(limit_o) : wait_t'(NeedMax);
+  assign g_bound = (32'(limit_o) >= NeedMax + 1) ? wait_t'(limit_o) : wait_t'(NeedMax + 1);
 
   // -----------------------------------------------------------------------------------------------
   // Previous-cycle requests for the hold rules
@@ -277,7 +285,7 @@ module od_tcm_arb_props #(
   assign p_force = !force_o || (!core_gnt_o && !fetch_gnt);
   assign p_dbg_bound = !g_req || (limit_o == '0) || stale_q[f_bank(
       dbg_req_i
-  )] || limit_we || (g_wait_q <= bound);
+  )] || limit_we || (g_wait_q <= g_bound);
   assign e_drain = (!f_valid(
       drain_req_i
   ) || (f_we(
@@ -309,6 +317,8 @@ module od_tcm_arb_props #(
   logic          l_gwait;
   logic          l_gprev;
   logic          l_gbound;
+  logic          l_greg;
+  wait_t         g_wait_arb;  // the debug wait counted from the first cycle in the arbitration
 
   assign lim_w = wait_t'(limit_o);
   assign dbank = f_bank(dbg_req_i);
@@ -322,12 +332,15 @@ module od_tcm_arb_props #(
         (sum_t'(s_wait_q[b]) + sum_t'(arb_s_need[b]) <= sum_t'(bound) + sum_t'(force_o));
   end
 
+  assign g_wait_arb = (g_wait_q == '0) ? '0 : g_wait_q - 1'b1;
   assign l_gwait = !g_req || stale_q[dbank] ||
-      (wait_t'(arb_dwait_q) == ((g_wait_q > lim_w) ? lim_w : g_wait_q));
+      (wait_t'(arb_dwait_q) == ((g_wait_arb > lim_w) ? lim_w : g_wait_arb));
   assign l_gprev = ((g_wait_q != '0) == g_wait_prev_q) && (!g_wait_prev_q || past_q) &&
       ((arb_dwait_q == '0) || g_wait_prev_q);
   assign l_gbound = !g_req || (limit_o == '0) || stale_q[dbank] ||
-      (sum_t'(g_wait_q) + sum_t'(arb_g_need[dbank]) <= sum_t'(bound) + sum_t'(force_o));
+      (sum_t'(g_wait_q) + sum_t'(arb_g_need[dbank]) <= sum_t'(g_bound) + sum_t'(force_o));
+  assign l_greg = (f_valid(arb_dbg_q) == (g_req && (g_wait_q != '0))) &&
+      (!f_valid(arb_dbg_q) || (arb_dbg_q == dbg_req_i));
 
 `ifdef FORMAL
   // -----------------------------------------------------------------------------------------------
@@ -372,6 +385,7 @@ module od_tcm_arb_props #(
       if (Group == 0 || Group == 2) f_l_gwait : assert (l_gwait);
       if (Group == 0 || Group == 2) f_l_gprev : assert (l_gprev);
       if (Group == 0 || Group == 2) f_l_gbound : assert (l_gbound);
+      if (Group == 0 || Group == 2) f_l_greg : assert (l_greg);
     end
   end
 `else
@@ -431,6 +445,9 @@ module od_tcm_arb_props #(
   a_l_gbound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) l_gbound)
   else $error("od_tcm_arb_props: debug wait plus need above the bound");
+  a_l_greg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) l_greg)
+  else $error("od_tcm_arb_props: debug register differs from the request waiting at the port");
   a_env_slv :
   assert property (@(posedge clk_i) disable iff (!rst_ni || hold_i) &e_slv)
   else $error("od_tcm_arb_props: slave request off its bank, outside the TCM or not held");

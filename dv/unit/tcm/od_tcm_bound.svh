@@ -1,8 +1,10 @@
 // od_tcm_bound: the guarantees of the TCM page's starvation and forced-slot section, checked at
 // the ports independently of the cycle reference, for the slave port of each bank and for debug:
 // * every request, reads, full and partial writes alike, is granted within limit + 1 cycles of
-//   being presented (within NeedMax + 1 when the limit is below NeedMax); a change of the limit
-//   during the wait excuses the request; limit 0 has no bound;
+//   being presented: a slave request with a limit of at least NeedMax (within NeedMax + 1 below),
+//   a debug request with a limit of at least NeedMax + 1 (within NeedMax + 2 below: its first
+//   cycle is in the arbiter's debug register); a change of the limit during the wait excuses the
+//   request; limit 0 has no bound;
 // * a forced cycle is announced one cycle ahead: force_o follows a cycle with starve_o (or the
 //   other arbiters' starve_o);
 // * in a forced cycle core_gnt_o and the fetch grant are 0; outside forced cycles core_gnt_o is
@@ -92,7 +94,8 @@ class od_tcm_bound;
       end
       age[r]++;
       if (lim != lim_start[r]) excused[r] = 1'b1;
-      allowed = (lim >= NeedMax) ? lim + 1 : NeedMax + 1;
+      if (r < NB) allowed = (lim >= NeedMax) ? lim + 1 : NeedMax + 1;
+      else allowed = (lim >= NeedMax + 1) ? lim + 1 : NeedMax + 2;
       if (!excused[r] && lim != 0 && age[r] > allowed) begin
         msg.push_back($sformatf("%s not granted in %0d cycles, limit %0d (bound %0d)", who,
                                 age[r], lim, allowed));

@@ -1,6 +1,8 @@
 // od_tcm_ref: reference of one TCM (od_tcm_arb with its two od_tcm_bank) written from the TCM
 // page: per-bank priority, grants, the starvation counters of the slave and debug requesters
-// with their order, need, near and contest rules, the forced slots, bank busy state of
+// with their order, need, near and contest rules, the debug request register (the debug request
+// is a candidate from the cycle after its presentation, and its wait counts that cycle), the
+// forced slots, bank busy state of
 // partial writes, read responses one cycle after the grant, and the reference memory. A write
 // is visible to every read granted after it (the memory is updated at the grant; a partial
 // write merges into the word as it is at its grant). eval() computes the outputs of the current
@@ -51,7 +53,8 @@ class od_tcm_ref;
   // Registered state
   int unsigned                   limit_q;
   int unsigned                   wait_q[NB];
-  int unsigned                   dwait_q;
+  int unsigned                   dwait_q;  // cycles the debug request waited in the arbitration
+  req_t                          dbg_q;  // the debug request in the arbitration (the register)
   bit                            gprio_q[NB];
   bit                            fill_q[NB];
   bit                            force_q;
@@ -91,6 +94,7 @@ class od_tcm_ref;
     limit_q = 32'(od_tcm_pkg::STARVE_LIMIT_RST);
     force_q = 1'b0;
     dwait_q = 0;
+    dbg_q   = '0;
     for (int b = 0; b < NB; b++) begin
       wait_q[b]  = 0;
       gprio_q[b] = 1'b0;
@@ -193,31 +197,33 @@ class od_tcm_ref;
       f       = o_fetch_granted && fb == b;
       d       = drain.valid && bank_of(drain.addr) == b;
       s       = slv[b].valid;
-      g       = dbg.valid && bank_of(dbg.addr) == b;
-      // order: the candidate that has waited longer first; a tie by the contest bit
+      g       = dbg_q.valid && bank_of(dbg_q.addr) == b;
+      // order: the candidate that has waited longer in the arbitration first; a tie by the
+      // contest bit
       s_first = s && (!g || wait_q[b] > dwait_q || (wait_q[b] == dwait_q && !gprio_q[b]));
       g_first = g && !s_first;
       // need: forced bank cycles before the candidate is granted, its grant included
-      f_part   = s_first ? part(slv[b]) : part(dbg);
-      sec_part = s_first ? part(dbg) : part(slv[b]);
+      f_part   = s_first ? part(slv[b]) : part(dbg_q);
+      sec_part = s_first ? part(dbg_q) : part(slv[b]);
       n_first  = 1 + ((full(b) && f_part) ? 1 : 0);
       n_second = n_first + 1 + ((sec_part && (full(b) || (busy(b) && f_part))) ? 1 : 0);
       s_need   = s_first ? n_first : n_second;
       g_need   = g_first ? n_first : n_second;
       s_urg[b] = s && lim_on && wait_q[b] + s_need >= limit_q;
-      g_urg[b] = g && lim_on && dwait_q + g_need >= limit_q;
+      // the debug request's wait: its cycles in the arbitration and its presentation cycle
+      g_urg[b] = g && lim_on && dwait_q + 1 + g_need >= limit_q;
       s_near   = s && lim_on && wait_q[b] + s_need + 1 >= limit_q;
-      g_near   = g && lim_on && dwait_q + g_need + 1 >= limit_q;
+      g_near   = g && lim_on && dwait_q + 1 + g_need + 1 >= limit_q;
       s_starv  = s && lim_on && wait_q[b] >= limit_q;
-      g_starv  = g && lim_on && dwait_q >= limit_q;
+      g_starv  = g && lim_on && dwait_q + 1 >= limit_q;
       // no partial write that adds to the need of a near candidate: the drain's, or the second
       // candidate's while the first is near
       d_ok     = d && !(part(drain) && (s_near || g_near));
       s_ok     = s && !(part(slv[b]) && g_first && g_near);
-      g_ok     = g && !(part(dbg) && s_first && s_near);
+      g_ok     = g && !(part(dbg_q) && s_first && s_near);
       // forced cycle: the first candidate, unless the buffer is full and it is a partial write
       fw_s     = s_first && (!full(b) || !part(slv[b]));
-      fw_g     = g_first && (!full(b) || !part(dbg));
+      fw_g     = g_first && (!full(b) || !part(dbg_q));
       sw_s     = s_starv && (s_first || !g_starv);
       sw_g     = g_starv && !sw_s;
       if (c) o_sel[b] = SelCore;
@@ -234,10 +240,10 @@ class od_tcm_ref;
       else o_sel[b] = SelNone;
     end
     o_drain_gnt = drain.valid && o_sel[bank_of(drain.addr)] == SelDrain;
-    o_dbg_gnt   = dbg.valid && o_sel[bank_of(dbg.addr)] == SelDbg;
+    o_dbg_gnt   = dbg_q.valid && o_sel[bank_of(dbg_q.addr)] == SelDbg;
     o_starve    = (g_urg[0] || g_urg[1]) && !o_dbg_gnt;
     o_conflict  = (core.valid && !o_core_granted) || (fetch.req && !o_fetch_granted) ||
-                  (drain.valid && !o_drain_gnt) || (dbg.valid && !o_dbg_gnt);
+                  (drain.valid && !o_drain_gnt) || (dbg_q.valid && !o_dbg_gnt);
     for (int b = 0; b < NB; b++) begin
       o_slv_gnt[b] = o_sel[b] == SelSlv;
       if (s_urg[b] && !o_slv_gnt[b]) o_starve = 1'b1;
@@ -259,7 +265,7 @@ class od_tcm_ref;
       end
       SelDrain: r = drain;
       SelSlv:   r = slv[b];
-      SelDbg:   r = dbg;
+      SelDbg:   r = dbg_q;
       default:  r = '0;
     endcase
     return r;
@@ -309,7 +315,7 @@ class od_tcm_ref;
     force_q = force_d;
     for (int b = 0; b < NB; b++) begin
       bit g;
-      g = dbg.valid && bank_of(dbg.addr) == b;
+      g = dbg_q.valid && bank_of(dbg_q.addr) == b;
       if (slv[b].valid && g && o_slv_gnt[b]) gprio_q[b] = 1'b1;
       else if (slv[b].valid && g && o_dbg_gnt) gprio_q[b] = 1'b0;
       if (!slv[b].valid || o_slv_gnt[b]) begin
@@ -318,10 +324,16 @@ class od_tcm_ref;
         wait_q[b] = (wait_q[b] + 1 > limit_q) ? limit_q : wait_q[b] + 1;
       end
     end
-    if (!dbg.valid || o_dbg_gnt) begin
+    if (!dbg_q.valid || o_dbg_gnt) begin
       dwait_q = 0;
     end else begin
       dwait_q = (dwait_q + 1 > limit_q) ? limit_q : dwait_q + 1;
+    end
+    // the register takes a new request from the port; a granted one leaves it
+    if (dbg_q.valid) begin
+      if (o_dbg_gnt) dbg_q = '0;
+    end else begin
+      dbg_q = dbg;
     end
     if (limit_wr.we) limit_q = 32'(limit_wr.limit);
   endfunction
