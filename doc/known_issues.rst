@@ -82,13 +82,15 @@ layout                                 ``make pnr`` (sensor-hub, unit by unit) d
                                        no DRC and setup and hold met at WC and BC on their
                                        current RTL; ``od_tcm_arb`` (-1.1 ps) and
                                        ``od_pnr_itcm_arb`` (-52.7 ps), port to port from the
-                                       debug request, fail setup at WC after two attempts each;
-                                       ``od_core_ex``, ``od_core_fp`` and ``od_icache`` failed
-                                       on earlier RTL (-54.5, -171.9, -63.0 ps) and their
-                                       mended RTL (synthesized port paths at least +376 ps) was
-                                       not laid out to the end (stopped in detailed routing for
-                                       machine time); ``od_trace_ev`` (killed twice by the
-                                       out-of-memory handler in detailed routing),
+                                       debug request, failed setup at WC on earlier RTL after
+                                       two attempts each, and their mended RTL (synthesized
+                                       port paths at least +372.8 and +348.5 ps) is not laid
+                                       out; ``od_core_ex``, ``od_core_fp`` and ``od_icache``
+                                       failed on earlier RTL (-54.5, -171.9, -63.0 ps) and
+                                       their mended RTL (synthesized port paths at least +376
+                                       ps) was not laid out to the end (stopped in detailed
+                                       routing for machine time); ``od_trace_ev`` (killed twice
+                                       by the out-of-memory handler in detailed routing),
                                        ``od_core_wb`` and ``od_agu`` (stopped) and
                                        ``od_core_id`` and ``od_core_fe`` (not run) have no
                                        layout of their current RTL; ``od_core_id``,
@@ -223,16 +225,19 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    tests and ``dsp_ld32``
 400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks,
                                                    no wires) ``make synth`` of ``e198323``
-                                                   (the RTL of this tree) meets it in both
+                                                   (the RTL of this tree but the TCM arbiter,
+                                                   whose own figures are in doc/timing.rst,
+                                                   Units) meets it in both
                                                    configurations: sensor-hub +114.2 ps,
                                                    npu-control +167.7 ps (the E1 LSU request
                                                    into the DTCM macros; the boot-strap path
                                                    that missed by -4.8 ps in ``07b5a5d`` is
                                                    gone with the strap registers). After
-                                                   layout (``make pnr``) two units miss it at
-                                                   WC (``od_tcm_arb`` -1.1 ps,
-                                                   ``od_pnr_itcm_arb`` -52.7 ps) and eight
-                                                   have no layout of their current RTL
+                                                   layout (``make pnr``) two units missed it
+                                                   at WC on earlier RTL (``od_tcm_arb`` -1.1
+                                                   ps, ``od_pnr_itcm_arb`` -52.7 ps); they and
+                                                   eight more have no layout of their current
+                                                   RTL
                                                    (doc/timing.rst, Whole design and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
 leaves reset from X with every control output      of ``e198323``, the current RTL):

@@ -566,11 +566,13 @@ the ITCM RAM enable and the bank's response flop: one AND with the registered fe
 the F1 bank select in the arbiter, one AND-OR in the bank; no grant, no merge or write-back
 decision and no write data depends on it.
 
-Measured with ``make -f syn/syn.mk synth-unit UNIT=od_tcm_arb`` and ``UNIT=od_tcm_bank`` (X DTCM,
-npu-control, ASAP7 slow corner, 2.5 ns, ports timed as registered, after synthesis): the arbiter
-+1342 ps worst slack, the slave wait counter through the order compare, the need and the
-priority terms to the debug wait counter; worst input-to-output path +1469 ps; 1,644 cells (the
-previous rules: +1653 ps, 1,258 cells). The bank with ECC (``make -f syn/syn.mk
+Measured after synthesis (ASAP7 slow corner, 2.5 ns): the arbiter (X DTCM) with ports timed as
+registered (``make synth-unit UNIT=od_tcm_arb CFG=npu``, and ``CFG=sensor`` alike) +1545.8 ps
+worst slack, the slave wait counter through the order compare and the need into ``fill_q``,
+2,289 cells; with the layout's port budgets (``make synth-unit UNIT=od_tcm_arb CFG=sensor
+OD_UNIT_IO_PCT=30 SYN_NUM_CORES=2``) every port-to-port path +372.8 ps or more (the drain
+request to ``bank_req_o``); the ITCM arbiter through its layout wrapper (``UNIT=od_pnr_itcm_arb``,
+the same options) +348.5 ps or more, 3,014 cells (doc/timing.rst, Units). The bank with ECC (``make -f syn/syn.mk
 synth-unit UNIT=od_tcm_bank CFG=npu``, with the ``lb_hit_i`` port): +1090 ps, the RAM macro's
 read data through the decoder and corrector, the merge multiplexer and the encoder to the macro's
 write data; the read data through the decoder to ``rsp_o`` +1434 ps (registered-port budget), to
@@ -579,8 +581,8 @@ ps; 2,520 cells including the macro tiles
 (before ECC: +1802 ps, the merge index register through the buffer compare to the write data,
 1,509 cells). The in-line correction therefore fits the bank's cycle with a third of it to spare;
 the load-store unit's and fetch's paths after the bank response were not re-timed by a
-whole-design run here. The other two arbiters and banks and sensor-hub were not synthesized
-separately.
+whole-design run here. The Y DTCM instances (the X DTCM's module and parameters) and the ITCM
+bank were not synthesized separately here, nor the bank in sensor-hub.
 
 od_tcm_arb
 ----------
@@ -646,8 +648,10 @@ their bank; a busy bank is given no partial write, and outside core-class reads 
 candidate; a forced
 cycle serves a candidate at every idle bank that has one, and at every bank either its first
 candidate or a write-back; one first candidate per bank; no drain partial write
-while a candidate of its bank is near; with ``L >= 4`` and no limit write during the wait, every
-slave and debug request is granted when its wait reaches ``L``; offsets are inside the region.
+while a candidate of its bank is near; with no limit write during the wait, every slave request
+is granted when its wait reaches ``L`` with ``L >= 4``, every debug request when its wait (its
+cycles in the arbitration and its presentation cycle) reaches ``L`` with ``L >= 5``; the debug
+register equals the port while it holds a request; offsets are inside the region.
 
 od_tcm_bank
 -----------

@@ -150,7 +150,9 @@ Whole design
 
 The latest ``make synth`` of each configuration, figures of its ``summary.txt``
 (``syn/report.tcl``), measured on a machine shared with layout flows, simulations and a CI run.
-``e198323`` (2026-12-21) has the RTL of the current tree; ``07b5a5d`` (2026-12-20) the cache in
+``e198323`` (2026-12-21) has the RTL of the current tree but the TCM arbiter (the debug
+request from a register and the late inputs through precomputed decisions, ``ba32649``; its
+own figures are in "Units"); ``07b5a5d`` (2026-12-20) the cache in
 ``od_dsp_top`` before the boot-strap registers, the layout port-path mends of ``od_core_ex``,
 ``od_core_fp`` and ``od_icache``, the two-port trace window and the reset-domain cells;
 ``09ff392`` is older still, before the cache joined the top.
@@ -602,11 +604,18 @@ top shares the cycle with the logic around it. Targets: 2.5 ns for every unit.
      - 2026-12-18
      - macro read data through the read-modify-write merge to the macro write data
    * - ``od_tcm_arb``
-     - +1869
-     - +1869
-     - 1,106
-     - 2026-12-19
-     - starvation limit register to the bank request
+     - +1545.8
+     - +1545.8
+     - 2,289
+     - 2026-12-21
+     - the slave wait counter (``wait_q``) through the order compare and the need into the
+       full-buffer flag (``fill_q``); sensor-hub 2,289 cells. With the layout's port budget
+       (``make synth-unit UNIT=od_tcm_arb CFG=sensor OD_UNIT_IO_PCT=30 SYN_NUM_CORES=2``): port
+       to port +372.8 or more (``drain_req_i`` to ``bank_req_o``; ``dbg_req_i`` reaches only
+       the debug register), inputs to registers +1101.6, registers to outputs +840.6; the ITCM
+       instance through its wrapper (``UNIT=od_pnr_itcm_arb``, the same options, 3,014 cells):
+       port to port +348.5 or more (``drain_req_i`` to ``bank_req_o``), inputs to registers
+       +1019.0, registers to outputs +797.4
    * - ``od_axi_slave_burst``
      - +1971
      -
@@ -1048,7 +1057,9 @@ files); a row of older RTL says so.
      - 537 s
      - ``dbg_req_i[35]`` to ``starve_o``, port to port through the debug grant and the
        starvation flag, in the 1,000 ps the two port budgets leave. Two attempts: -1.1 ps
-       without the setup margin (this row, the best), -22.5 ps with it (2,855 cells, 578 s)
+       without the setup margin (this row, the best), -22.5 ps with it (2,855 cells, 578 s).
+       RTL before ``ba32649``; the RTL of this tree takes the debug request from a register
+       and gives every port path at least +372.8 ps after synthesis ("Units"), not laid out
    * - ``od_pnr_itcm_arb``
      - ``334f1ce`` (25 %), 2026-12-20
      - FAILED (setup WC)
@@ -1059,7 +1070,9 @@ files); a row of older RTL says so.
      - 1,027 s
      - ``dbg_req_i[71]`` to ``bank_req_o[60]``, port to port through the bank arbitration. Two
        attempts at 25 %: -52.7 ps without the setup margin (this row, the best), -63.5 ps with
-       it; the run at 40 % stopped in IO placement (PPL-0024, 1,277 pins)
+       it; the run at 40 % stopped in IO placement (PPL-0024, 1,277 pins). RTL before
+       ``ba32649``; the RTL of this tree gives every port path at least +348.5 ps after
+       synthesis ("Units"), not laid out
    * - ``od_branch_file``
      - ``ed87e5e``, 2026-12-20
      - passed
@@ -1411,14 +1424,15 @@ files); a row of older RTL says so.
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
 or hold slack at WC and BC) is not passed. Of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
-``od_trace`` as their sub-modules), 28 pass on their current RTL. Two fail setup at WC on paths
-through a port under the unit port budgets after two attempts each: the arbiters from the debug
-request port through the arbitration to an output port (``od_tcm_arb`` -1.1 ps,
-``od_pnr_itcm_arb`` -52.7 ps). Three failed on earlier RTL (``od_core_ex`` -54.5 ps,
-``od_core_fp`` -171.9 ps, ``od_icache`` -63.0 ps, port paths under the budgets) and have an RTL
-mend that gives every port path of the unit at least +376 ps in ``make synth-unit ...
-OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing for
-machine time, so the mends are not yet shown after layout. Five have no layout of their
+``od_trace`` as their sub-modules), 28 pass on their current RTL. Five failed setup at WC on
+earlier RTL, on paths through a port under the unit port budgets, and have an RTL mend that
+gives every port path of the unit at least +348 ps in ``make synth-unit ...
+OD_UNIT_IO_PCT=30``: the two arbiters (``od_tcm_arb`` -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps,
+from the debug request port through the arbitration to an output port, two attempts each; the
+mend, +372.8 ps and +348.5 ps, is not laid out), ``od_core_ex`` -54.5 ps, ``od_core_fp``
+-171.9 ps and ``od_icache`` -63.0 ps (from +376 ps; their layouts of the mended RTL were stopped
+in detailed routing for machine time), so the mends are not yet shown after layout. Five have no
+layout of their
 current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
 twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` and
 ``od_core_fe`` (not run: their synthesized port paths already miss the budgets, -175.9 ps and
@@ -1443,8 +1457,9 @@ netlist        result      notes
 =============  ==========  ===================================================================
 ``e198323``    passed      ``GLS PASS``: 1,074 cycles after the reset release, 1,230 retire
                            records, every control output known from the release on (the RTL
-                           of the current tree: the boot straps sampled in reset, the
-                           reset-domain handshake and combined-reset cells; run 2026-12-21)
+                           of the current tree but the TCM arbiter: the boot straps sampled
+                           in reset, the reset-domain handshake and combined-reset cells; run
+                           2026-12-21)
 ``07b5a5d``    passed      ``GLS PASS`` with the same figures (the ``63be556`` netlist, before
                            the cache's last mends, too)
 ``09ff392``    failed      the test never ended: the bench wrote the TCM images without check

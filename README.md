@@ -269,10 +269,10 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 
 | run | tree | result |
 |---|---|---|
-| `make synth CFG=sensor` (sensor-hub) | `e198323` (the RTL of this tree) | +114.2 ps, met (register to register: the E1 LSU request into the X DTCM macro write data); 326,193 cells + 53 macros; every path between the clocks under a named crossing |
-| `make synth` (npu-control) | `e198323` (the RTL of this tree) | +167.7 ps, met (register to register: the E1 LSU request into the Y DTCM macro write data); 464,998 cells + 48 macros; every path between the clocks under a named crossing. The run of `07b5a5d` missed by -4.8 ps on the boot strap `boot_addr_i`, now sampled into a register in reset |
-| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 28 passed on their current RTL (no DRC, setup and hold met at WC and BC); 2 fail setup at WC on port paths under the unit port budgets after two attempts (`od_tcm_arb` -1.1 ps, `od_pnr_itcm_arb` -52.7 ps); 8 without a layout of their current RTL (`od_core_ex`, `od_core_fp`, `od_icache`: mended at their ports, layouts stopped in detailed routing; `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_id`, `od_core_fe`): the release check is not passed |
-| `make gls` (`rv32i_alu`, sensor-hub netlist) | `e198323` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
+| `make synth CFG=sensor` (sensor-hub) | `e198323` (the RTL of this tree but the TCM arbiter) | +114.2 ps, met (register to register: the E1 LSU request into the X DTCM macro write data); 326,193 cells + 53 macros; every path between the clocks under a named crossing |
+| `make synth` (npu-control) | `e198323` (the RTL of this tree but the TCM arbiter) | +167.7 ps, met (register to register: the E1 LSU request into the Y DTCM macro write data); 464,998 cells + 48 macros; every path between the clocks under a named crossing. The run of `07b5a5d` missed by -4.8 ps on the boot strap `boot_addr_i`, now sampled into a register in reset |
+| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 28 passed on their current RTL (no DRC, setup and hold met at WC and BC); 10 without a layout of their current RTL (`od_tcm_arb`, `od_pnr_itcm_arb`: failed setup at WC on earlier RTL, -1.1 ps and -52.7 ps from the debug request, mended at their ports (+372.8 and +348.5 ps after `make synth-unit ... OD_UNIT_IO_PCT=30`), not laid out; `od_core_ex`, `od_core_fp`, `od_icache`: mended at their ports, layouts stopped in detailed routing; `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_id`, `od_core_fe`): the release check is not passed |
+| `make gls` (`rv32i_alu`, sensor-hub netlist) | `e198323` (the RTL of this tree but the TCM arbiter) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
 Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `e198323`
 (the RTL and the tests of this tree; later commits change documents only) with an empty HOME,
