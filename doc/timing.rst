@@ -151,8 +151,8 @@ Whole design
 The latest ``make synth`` of each configuration, figures of its ``summary.txt``
 (``syn/report.tcl``), measured on a machine shared with layout flows, simulations and a CI run.
 ``e198323`` (2026-12-21) has the RTL of the current tree but the TCM arbiter (the debug
-request from a register and the late inputs through precomputed decisions, ``ba32649``; its
-own figures are in "Units"); ``07b5a5d`` (2026-12-20) the cache in
+request from a register and the late inputs through precomputed decisions; its own figures
+are in "Units"); ``07b5a5d`` (2026-12-20) the cache in
 ``od_dsp_top`` before the boot-strap registers, the layout port-path mends of ``od_core_ex``,
 ``od_core_fp`` and ``od_icache``, the two-port trace window and the reset-domain cells;
 ``09ff392`` is older still, before the cache joined the top.
@@ -1058,8 +1058,9 @@ files); a row of older RTL says so.
      - ``dbg_req_i[35]`` to ``starve_o``, port to port through the debug grant and the
        starvation flag, in the 1,000 ps the two port budgets leave. Two attempts: -1.1 ps
        without the setup margin (this row, the best), -22.5 ps with it (2,855 cells, 578 s).
-       RTL before ``ba32649``; the RTL of this tree takes the debug request from a register
-       and gives every port path at least +372.8 ps after synthesis ("Units"), not laid out
+       RTL before the arbiter's debug register; the RTL of this tree takes the debug request
+       from a register and gives every port path at least +372.8 ps after synthesis ("Units"),
+       not laid out
    * - ``od_pnr_itcm_arb``
      - ``334f1ce`` (25 %), 2026-12-20
      - FAILED (setup WC)
@@ -1070,9 +1071,9 @@ files); a row of older RTL says so.
      - 1,027 s
      - ``dbg_req_i[71]`` to ``bank_req_o[60]``, port to port through the bank arbitration. Two
        attempts at 25 %: -52.7 ps without the setup margin (this row, the best), -63.5 ps with
-       it; the run at 40 % stopped in IO placement (PPL-0024, 1,277 pins). RTL before
-       ``ba32649``; the RTL of this tree gives every port path at least +348.5 ps after
-       synthesis ("Units"), not laid out
+       it; the run at 40 % stopped in IO placement (PPL-0024, 1,277 pins). RTL before the
+       arbiter's debug register; the RTL of this tree gives every port path at least +348.5 ps
+       after synthesis ("Units"), not laid out
    * - ``od_branch_file``
      - ``ed87e5e``, 2026-12-20
      - passed
