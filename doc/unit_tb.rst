@@ -86,8 +86,9 @@ fetch port (npu-control), and Y DTCM of sensor-hub (smaller banks, so the whole 
 used).
 
 Reference: ``od_tcm_ref`` implements the TCM page. It holds the per-bank priority list,
-``core_gnt_o`` and the fetch grant, ``wait_q``, ``dwait_q``, the contest bits, the order,
-need, urgent, near and partial-write rules, ``force_q``, ``starve_o`` and the limit register, and
+``core_gnt_o`` and the fetch grant, the debug register, ``wait_q``, ``dwait_q``, the contest
+bits, the order, need, urgent, near and partial-write rules, ``force_q``, ``starve_o`` and the
+limit register, and
 the bank state (the merge and the two-word write-back buffer) with ``busy_o``. It also holds the
 read responses one cycle after the grant and the reference memory. A write, full or partial,
 is visible to every read granted after it; a partial write merges into the word as it is at its
@@ -96,8 +97,9 @@ so that word is accepted as old or new until a read or a full write settles it.
 ``od_tcm_bound`` separately checks the guarantees stated under "Starvation counters and forced
 slot", for each slave port and for debug:
 
-* every request, reads, full and partial writes, is granted within limit + 1 cycles (within 5
-  when the limit is below 4); a limit change during the wait excuses the request;
+* every request, reads, full and partial writes, is granted within limit + 1 cycles: a slave
+  request for a limit of at least 4 (within 5 below), a debug request for a limit of at least 5
+  (within 6 below); a limit change during the wait excuses the request;
 * a forced cycle follows a cycle with ``starve_o`` (or the stand-in's);
 * core and fetch are refused in forced cycles, and ``core_gnt_o`` is low only in forced cycles
   and while a full store buffer drains.
