@@ -1518,10 +1518,11 @@ debug cycles at 10 ns (bound 23) and 12 at 7.31 ns (bound 29), with the core on 
 of the cycles; the reads never waited long enough to reach a forced slot of the starvation
 counter, so these runs show the bound held, not that the counter was exercised.
 ``dbg_mem_force`` exercises it (``MEMFORCE`` lines): 64 accesses per run, each with a forced
-cycle during it, at most 10 debug cycles at 10 ns (bound 15) and 12 at 7.31 ns (bound 18) in
-both configurations; over the measurement (about 5,400 core cycles at 10 ns, 4,400 at 7.31 ns)
-the core requested bank 0 in every cycle that was not forced (73 to 81 forced cycles, no free
-cycle). ``dbg_reset_cmd``: every ``CMD`` write in reset answered within 6 debug cycles (bound
+cycle during it, at most 11 debug cycles at 10 ns (bound 15) and 13 at 7.31 ns (bound 18) in
+both configurations (the arbiter takes the debug request into its register one core cycle
+before arbitrating it); over the measurement (about 5,700 core cycles at 10 ns, 4,600 at
+7.31 ns) the core requested bank 0 in every cycle that was not forced (75 to 81 forced cycles,
+no free cycle). ``dbg_reset_cmd``: every ``CMD`` write in reset answered within 6 debug cycles (bound
 9). The random
 sequence ran over 1100 operations with about 110 halts (60 at breakpoints) and 280 steps per
 run.
