@@ -172,7 +172,8 @@ module od_bpred #(
   assign taken_o = f2_valid_i && f2_hit_q && ((f2_kind_q != CF_BRANCH) || cond_taken);
   assign pos_o = f2_pos_q;
   assign f2_kind = f2_kind_q;
-  assign use_itt = !static_pred_i && f2_itt_valid_q && ((f2_kind == CF_JALR) || (f2_kind == CF_RET));
+  assign use_itt = !static_pred_i && f2_itt_valid_q &&
+                   ((f2_kind == CF_JALR) || (f2_kind == CF_RET));
 
   always_comb begin
     if ((f2_kind == CF_RET) && ras_valid) begin

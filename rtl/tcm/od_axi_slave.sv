@@ -7,8 +7,9 @@
 // ports of the three od_tcm_arb. Out-of-range addresses (outside the three TCMs, including the
 // core-local region) and illegal bursts get SLVERR on every beat and touch no bank. Exclusive
 // accesses are normal accesses answered OKAY. ECC (doc/tcm.rst): a beat with an uncorrectable
-// word answers SLVERR; a burst whose partial word met one answers SLVERR on B. Responses are in request order per direction
-// (hence in order per ID). The slave never waits for the core pipeline or the AXI master port.
+// word answers SLVERR; a burst whose partial word met one answers SLVERR on B. Responses are in
+// request order per direction (hence in order per ID). The slave never waits for the core
+// pipeline or the AXI master port.
 // Handshakes: AXI4 valid/ready; aw_ready, w_ready, ar_ready, b_valid and r_valid come from
 // registers. Bank ports per doc/tcm.rst: held until granted, read data one cycle after the grant.
 // Latency (banks free): AW (with its W data) to the first bank write 3 cycles, grant of the last

@@ -165,7 +165,8 @@ module od_tcm_arb
   // -----------------------------------------------------------------------------------------------
   // The debug requester holds its request until granted, so from the cycle after its
   // presentation to its grant the register holds a copy of the port; dbg_req_i reaches only
-  // this register, so no path runs from it to an output. A granted request is not taken again: the next one is loaded in the cycle after the grant.
+  // this register, so no path runs from it to an output. A granted request is not taken again:
+  // the next one is loaded in the cycle after the grant.
   // hold_i keeps the register empty, so a request that waits through an initialization enters
   // the arbitration in the cycle after it, as one presented then.
   // The presentation cycle counts as a waited cycle of the request (g_wait below); for the order

@@ -8,7 +8,8 @@
 // Properties: Gray order (the tag stable while the start is up and as it rises); the request word
 // stable while presented; a take only from the settled state (tag as in the cycle before, not
 // busy, not the held answer's tag), of a started request, with that request's word, at most once
-// per start, never of a request that ended without its answer; the answer and its tag stable while no request is being answered; no done flag
+// per start, never of a request that ended without its answer; the answer and its tag stable
+// while no request is being answered; no done flag
 // while the requester reset shows; an end with the answer only for the current request, after
 // the responder answered it, with that answer.
 module od_rdc_handshake_props #(

@@ -10,7 +10,8 @@
 // the next one of the architectural model, with its back edge, next PC and refetch request; CSR
 // reads and loop-buffer controls must show the architectural state; outside redirect cycles
 // hwl_arm_o must equal count - (marked instructions in flight) > 1, with the count of the
-// youngest loop setup past E1 while it has not committed, and 0 in the cycle after it left E1. The bench's fetch reads one instruction per cycle with a four-entry queue, so its distance
+// youngest loop setup past E1 while it has not committed, and 0 in the cycle after it left E1.
+// The bench's fetch reads one instruction per cycle with a four-entry queue, so its distance
 // rule is instruction-granular: close when end - pc < 30 (at most six instructions, 24 bytes,
 // after the setup are fetched with the old state, counting the cycle after the write).
 // Plusargs: +seed=<name> +cycles=<n> +miss=<pct> (fetch misses an armed end) +bogus=<pct> (fetch

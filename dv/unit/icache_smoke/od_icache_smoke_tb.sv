@@ -120,8 +120,8 @@ module od_icache_smoke_tb;
   logic        no_check = 1'b0;  // the answers of this cycle may be older than a code change
   logic        pending_kill = 1'b0;  // a CSR write or FENCE.I of this cycle refetches next cycle
   logic        kill_next = 1'b0;  // ... the refetch, driven in the cycle after the write
-  int unsigned dbg_busy = 0;
-  int unsigned changed = 0;  // cycle of the last code change  // cycles until the next debug read or invalidation may start
+  int unsigned dbg_busy = 0;  // cycles until the next debug read or invalidation may start
+  int unsigned changed = 0;  // cycle of the last code change
   logic        locked = 1'b0;
   int unsigned max_lat = 6;
   int unsigned min_lat = 1;
@@ -209,7 +209,8 @@ module od_icache_smoke_tb;
       pfs += evt.prefetch;
       perrs += perr;
       if (drsp.valid) dbg_reads++;
-      if (drsp.valid && drsp.v && !drsp.tag_perr && (cyc > changed + 8) && (drsp.dperr == '0) && !locked &&
+      if (drsp.valid && drsp.v && !drsp.tag_perr && (cyc > changed + 8) &&
+          (drsp.dperr == '0) && !locked &&
           (drsp.data != mem({drsp.line, 2'(dbg_line_q)})) &&
           !is_err({drsp.line, 2'(dbg_line_q)})) begin
         $display("FAIL cycle %0d: debug read of %h line %0d gives %h, memory %h", cyc,
@@ -368,20 +369,5 @@ module od_icache_smoke_tb;
     $finish;
   end
 
-`ifdef OD_TB_TRACE
-  // Debugging aid: a line of the cache's state per cycle in a window
-  always @(posedge clk) begin
-    if (cyc > 100 && cyc < 160)
-      $display("c%0d req %0d %h | cnt %0d look %0d wait %0d alloc %0d ok %0d | busy %b cmp %b wr %b nowr %b | need %0d go %0d act %0d esc %0d skip %0d nov %0d | rsp %0d lkf %b %b",
-        cyc, req.valid, {req.addr,3'b0},
-        dut.u_ctrl.cnt_q, dut.u_ctrl.h_look, dut.u_ctrl.wait_q,
-        dut.u_ctrl.alloc_o, dut.u_ctrl.alloc_ok_i,
-        dut.u_fill.busy_q, dut.u_fill.complete, dut.u_fill.written_q,
-        dut.u_fill.wr_nowrite_o,
-        dut.u_state.wr_need, dut.u_state.wr_go, dut.u_state.wr_act_q,
-        dut.u_state.wr_esc, dut.u_state.skip, dut.u_state.no_victim,
-        rsp.valid, dut.u_ctrl.lkf_match_i, dut.u_ctrl.lkf_ready_i);
-  end
-`endif
 
 endmodule
