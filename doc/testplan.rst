@@ -1394,6 +1394,24 @@ model, and the debug predictor every debug read. Cover points are those of ``od_
      - N S
      - \-
    * - a debug reset alone (three debug cycles, 0.3 + 0.55 k ns after a core clock edge, the
+       core running and never reset) swept over configuration writes: CTRL with EBREAK_HALT,
+       without and with HALT_ON_RESET, BP_ADDR, WP_ADDR, WP_MASK and WP_CTRL (every index in
+       turn), every other configuration register written before; per register 24 phases from
+       three core cycles before the write-enable edge of ``od_dbg_exec`` to three after it (the
+       edge measured on a reference write of the same register just before) and 4 after the
+       transfer's end. The write enable and the configuration as ``od_dbg_run`` and ``od_core``
+       take it change only at core clock edges (``od_dbg_rdc_checker``); the register changes
+       at the edge after the write enable rises; at the reset the configuration holds its old
+       values (the swept register old or new: the write cancelled or completed, whole) until
+       one edge, the second or third after the assertion, at which all of it is 0; it reads its
+       reset values after the reset, the swept register its data when its transfer had not
+       completed at the reset (a new access after it); no PSLVERR, the core runs on, a new write
+       reads back; the sweep must put the reset in the decision cycle and in the cycle of the
+       write for every register (doc/debug.rst, Resets)
+     - dbg_reset_cfg
+     - N S
+     - \-
+   * - a debug reset alone (three debug cycles, 0.3 + 0.55 k ns after a core clock edge, the
        core running) swept over ``MEM_DATA`` byte and halfword writes into ITCM, X and Y DTCM
        (per TCM 16 phases from the queueing of the transfer, 32 from the operation start of
        ``od_dbg_exec``, 16 from the debug request at the arbiter) and over word reads of the AXI

@@ -93,12 +93,16 @@ Environment architecture
                           watchpoint hits, the GPR, FPR, CSR and debug-PC ports, the
                           loop-buffer read and its invalidation; the three TCM debug
                           requests at their arbiters and the BIU debug request at the BIU
-                          (every field); the run commands of od_dbg_access at od_dbg_run. A
+                          (every field); the run commands of od_dbg_access at od_dbg_run;
+                          the configuration write enable of od_dbg_exec and the
+                          configuration as od_dbg_run takes it (halt on reset, every
+                          breakpoint, every watchpoint's address, mask and control). A
                           change of any bit between edges is an asynchronous change
                           reaching core flops and fails the test; the log's summary line
                           counts such changes per signal. The same probes give the
-                          debug-reset sweeps (dbg_reset_tcm_wr, dbg_reset_axi_rd) the
-                          operation start of od_dbg_exec as a time reference
+                          debug-reset sweeps (dbg_reset_tcm_wr, dbg_reset_axi_rd,
+                          dbg_reset_cfg) the operation start and the configuration write
+                          enable of od_dbg_exec as time references
 
 Plain classes with constructors and explicit handles connect the components; the monitor calls
 its listeners (``od_retire_listener``) for every record, ``rec[0]`` before ``rec[1]``, and once

@@ -5,18 +5,21 @@
 // CTRL.EBREAK_HALT, the interrupt mask, the issue block and the watchpoint hits at od_core; the
 // GPR, FPR, CSR and debug-PC ports, the loop-buffer read and its invalidation at od_core; the
 // three TCM debug requests at their arbiters and the BIU debug request at the BIU (every field:
-// valid, address, byte enables, data); the run commands of the access port at od_dbg_run. Its
-// receivers are core flops, so outside the core's own reset each may change only at a rising
-// core clock edge. A change of any bit at any other time is an asynchronous change reaching the
-// core: in zero-delay simulation every flop still sees one value at the next edge, in silicon a
-// change close to that edge leaves flops with different views of one signal (a merge without
-// its grant, a read credit without its address). Every such change fails the test with its
-// time, signal and values, and is counted per signal for the summary. Changes while the core's
-// synchronized reset is low are not checked (the core flops are held then). The check runs in
-// every test; a debug reset alone (dbg_rst_ni) while the core runs is the case that exercises it.
+// valid, address, byte enables, data); the run commands of the access port at od_dbg_run; the
+// configuration write enable of od_dbg_exec (an input of every configuration flop) and the
+// configuration as od_dbg_run takes it: halt on reset, every breakpoint, every watchpoint's
+// address, mask and control. Its receivers are core flops, so outside the core's own reset each
+// may change only at a rising core clock edge. A change of any bit at any other time is an
+// asynchronous change reaching the core: in zero-delay simulation every flop still sees one
+// value at the next edge, in silicon a change close to that edge leaves flops with different
+// views of one signal (a merge without its grant, a read credit without its address). Every
+// such change fails the test with its time, signal and values, and is counted per signal for the
+// summary. Changes while the core's synchronized reset is low are not checked (the core flops
+// are held then). The check runs in every test; a debug reset alone (dbg_rst_ni) while the core
+// runs is the case that exercises it.
 class od_dbg_rdc_checker;
 
-  localparam int unsigned NumSig = 18;
+  localparam int unsigned NumSig = 24;
   typedef logic [127:0] probe_t;
 
   virtual od_tb_if vif;
@@ -40,7 +43,10 @@ class od_dbg_rdc_checker;
               "watchpoint hits", "GPR request", "FPR request", "CSR read request",
               "CSR read write flag", "CSR write", "debug-PC write", "loop-buffer read",
               "loop-buffer invalidation", "ITCM debug request", "X DTCM debug request",
-              "Y DTCM debug request", "BIU debug request", "run commands (halt, resume, step)"};
+              "Y DTCM debug request", "BIU debug request", "run commands (halt, resume, step)",
+              "configuration write enable (od_dbg_exec)", "CTRL.HALT_ON_RESET",
+              "breakpoint addresses", "watchpoint addresses", "watchpoint masks",
+              "watchpoint controls"};
   endfunction
 
   // the probes in the order of names
@@ -63,6 +69,12 @@ class od_dbg_rdc_checker;
     v[15] = vif.dbg_ydtcm_req;
     v[16] = vif.dbg_biu_req;
     v[17] = 128'(vif.dbg_run_cmd);
+    v[18] = 128'(vif.dbg_cfg_wr);
+    v[19] = 128'(vif.dbg_run_hor);
+    v[20] = vif.dbg_run_bp;
+    v[21] = vif.dbg_run_wp_addr;
+    v[22] = vif.dbg_run_wp_mask;
+    v[23] = 128'(vif.dbg_run_wp_ctrl);
   endfunction
 
   local function void changed(int unsigned i, probe_t old_v, probe_t new_v);
@@ -97,7 +109,9 @@ class od_dbg_rdc_checker;
           vif.dbg_core_fpr_req or vif.dbg_core_csr_rd_req or vif.dbg_core_csr_rd_we or
           vif.dbg_core_csr_wr or vif.dbg_core_dpc_wr or vif.dbg_core_lb_rd or
           vif.dbg_core_lb_inval or vif.dbg_itcm_req or vif.dbg_xdtcm_req or
-          vif.dbg_ydtcm_req or vif.dbg_biu_req or vif.dbg_run_cmd);
+          vif.dbg_ydtcm_req or vif.dbg_biu_req or vif.dbg_run_cmd or vif.dbg_cfg_wr or
+          vif.dbg_run_hor or vif.dbg_run_bp or vif.dbg_run_wp_addr or vif.dbg_run_wp_mask or
+          vif.dbg_run_wp_ctrl);
         sample(cur_v);
         for (int unsigned i = 0; i < NumSig; i++) begin
           if (cur_v[i] !== prev_v[i]) changed(i, prev_v[i], cur_v[i]);

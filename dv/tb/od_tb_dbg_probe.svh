@@ -3,10 +3,13 @@
 // receiver takes it (doc/debug.rst, od_dbg_core ports; doc/interfaces.rst): the run-control,
 // EBREAK, interrupt-mask, issue-block, watchpoint, register and loop-buffer ports of od_core,
 // the debug requests of the three TCM arbiters and of the BIU, and the run commands of the
-// access port at od_dbg_run; and the core's reset after its synchronizer (od_dsp_top
-// rst_core_n, doc/integration.rst, Clocks and resets), for the reset-crossing checker
-// od_dbg_rdc_checker; and the start of an operation of od_dbg_exec (doc/debug.rst, Resets), for
-// the debug-reset sweeps. A struct is carried as its bits, zero-extended to tb_if.DbgProbeW.
+// access port at od_dbg_run; the configuration write enable of od_dbg_exec (the flop that
+// performs a decided write at the end of the next cycle) and the configuration as od_dbg_run
+// takes it (halt on reset, breakpoints, watchpoint addresses, masks and controls; doc/debug.rst,
+// Resets); and the core's reset after its synchronizer (od_dsp_top rst_core_n,
+// doc/integration.rst, Clocks and resets), for the reset-crossing checker od_dbg_rdc_checker;
+// and the start of an operation of od_dbg_exec (doc/debug.rst, Resets), for the debug-reset
+// sweeps. A struct or array is carried as its bits, zero-extended to its probe's width.
   localparam int unsigned DbgProbeBits[7] = '{
       $bits(od_tcm_pkg::od_itcm_req_t),
       $bits(od_tcm_pkg::od_dtcm_req_t),
@@ -23,6 +26,10 @@
   end
   if (Cfg.num_watchpoints > 4) begin : g_wp_probe_w
     $error("od_tb_dbg_probe: more watchpoints than od_tb_if.dbg_core_wp_hit has bits");
+  end
+  if ((32 * Cfg.num_breakpoints > tb_if.DbgProbeW) ||
+      (32 * Cfg.num_watchpoints > tb_if.DbgProbeW)) begin : g_cfg_probe_w
+    $error("od_tb_dbg_probe: more breakpoints or watchpoints than the configuration probes hold");
   end
 
   assign tb_if.dbg_core_halt_req    = dut.u_core.dbg_halt_req_i;
@@ -47,5 +54,11 @@
   assign tb_if.dbg_run_cmd          = {dut.u_dbg.u_core.u_run.cmd_halt_i,
                                        dut.u_dbg.u_core.u_run.cmd_resume_i,
                                        dut.u_dbg.u_core.u_run.cmd_step_i};
+  assign tb_if.dbg_cfg_wr           = dut.u_dbg.u_core.u_exec.cfg_wr_q;
+  assign tb_if.dbg_run_hor          = dut.u_dbg.u_core.u_run.halt_on_reset_i;
+  assign tb_if.dbg_run_bp           = 128'(dut.u_dbg.u_core.u_run.bp_i);
+  assign tb_if.dbg_run_wp_addr      = 128'(dut.u_dbg.u_core.u_run.wp_addr_i);
+  assign tb_if.dbg_run_wp_mask      = 128'(dut.u_dbg.u_core.u_run.wp_mask_i);
+  assign tb_if.dbg_run_wp_ctrl      = 8'(dut.u_dbg.u_core.u_run.wp_ctrl_i);
   assign tb_if.core_rst_n           = dut.rst_core_n;
   assign tb_if.dbg_exec_op_start    = dut.u_dbg.u_core.u_op_hs.src_busy_o;

@@ -124,9 +124,12 @@ interface od_tb_if (
   // request, CTRL.EBREAK_HALT, interrupt mask, issue block, watchpoint hits), the register
   // ports, the loop-buffer read and invalidation at od_core's ports, the TCM debug requests at
   // the three arbiters, the BIU debug request at the BIU, the run commands of the access port
-  // at od_dbg_run; and the core's synchronized reset. A struct is carried as its bits,
-  // zero-extended to DbgProbeW. For the debug-reset sweeps: the start of an operation of
-  // od_dbg_exec, before its synchronizer into od_dbg_access.
+  // at od_dbg_run; the configuration write enable of od_dbg_exec and the configuration as
+  // od_dbg_run takes it (halt on reset, every breakpoint, every watchpoint's address, mask and
+  // control; entry n in bits [32n+31:32n], [2n+1:2n] for the controls); and the core's
+  // synchronized reset. A struct is carried as its bits, zero-extended to DbgProbeW. For the
+  // debug-reset sweeps: the start of an operation of od_dbg_exec, before its synchronizer into
+  // od_dbg_access.
   localparam int unsigned    DbgProbeW = 128;
   logic                      dbg_core_halt_req;
   logic                      dbg_core_ebreak_halt;
@@ -147,6 +150,12 @@ interface od_tb_if (
   logic [DbgProbeW-1:0]      dbg_ydtcm_req;
   logic [DbgProbeW-1:0]      dbg_biu_req;
   logic [2:0]                dbg_run_cmd;          // {halt, resume, step}
+  logic                      dbg_cfg_wr;           // a configuration write ends this cycle
+  logic                      dbg_run_hor;          // CTRL.HALT_ON_RESET
+  logic [DbgProbeW-1:0]      dbg_run_bp;           // BP_ADDR[n]
+  logic [DbgProbeW-1:0]      dbg_run_wp_addr;      // WP_ADDR[n]
+  logic [DbgProbeW-1:0]      dbg_run_wp_mask;      // WP_MASK[n]
+  logic [7:0]                dbg_run_wp_ctrl;      // WP_CTRL[n]
   logic                      core_rst_n;
   logic                      dbg_exec_op_start;
   // Synchronizer skew hook (od_tb_skew.svh): armed, and core cycles in which it took effect

@@ -9,12 +9,13 @@
 //                          (loops, loop buffer and interrupts under debug); reset_cmd, fs,
 //                          irq_chain, mem_force (commands in reset, FP state, handlers, forced
 //                          slot); ecc (TCM words with ECC errors); reset_read, reset_trace,
-//                          reset_ebreak, reset_hor, reset_tcm_wr, reset_axi_rd (reset
-//                          sweeps: a core reset across a memory read and a trace-window
-//                          access, a debug reset across an EBREAK halt, halt on reset, TCM
-//                          partial writes and AXI-space reads); skew, skew_trace (the first
-//                          operation or trace access after each reset with one synchronizer
-//                          bit late, +sync_skew=NAME); ic_inspect (instruction-cache tag and
+//                          reset_ebreak, reset_hor, reset_cfg, reset_tcm_wr, reset_axi_rd
+//                          (reset sweeps: a core reset across a memory read and a trace-window
+//                          access, a debug reset across an EBREAK halt, halt on reset,
+//                          configuration writes, TCM partial writes and AXI-space reads);
+//                          skew, skew_trace (the first operation or trace access after each
+//                          reset with one synchronizer bit late, +sync_skew=NAME);
+//                          ic_inspect (instruction-cache tag and
 //                          data inspection without a state change); trace_local (the trace
 //                          window under core-local accesses in every cycle); reset_mix,
 //                          reset_mix_trc (core and debug resets of every kind at swept phases
@@ -167,6 +168,11 @@ class od_test_dbg extends od_test_base;
       end
       "reset_hor": begin
         od_test_dbg_reset_hor s;
+        s = new();
+        return s;
+      end
+      "reset_cfg": begin
+        od_test_dbg_reset_cfg s;
         s = new();
         return s;
       end

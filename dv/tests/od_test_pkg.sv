@@ -49,6 +49,7 @@ package od_test_pkg;
   `include "od_test_dbg_reset_trace.svh"
   `include "od_test_dbg_reset_ebreak.svh"
   `include "od_test_dbg_reset_hor.svh"
+  `include "od_test_dbg_reset_cfg.svh"
   `include "od_test_dbg_reset_mem.svh"
   `include "od_test_dbg_reset_tcm_wr.svh"
   `include "od_test_dbg_reset_axi_rd.svh"
