@@ -496,6 +496,8 @@ class od_test_dbg_reset_cfg extends od_test_dbg_seq;
       end
       watch_config(k, n, a_img, b, t, what, took);
     join
+    // a failure ends the test (the retire monitor stops): no follow-on checks
+    if (env.st.done) return;
     if (in_perf) begin
       if (took) n_compl[k]++;
       else n_cancel[k]++;
