@@ -120,6 +120,13 @@ ic_hit_pair           npu,     cached line pairs are not built (Features not bui
                                halfword of a cached fetch line is slower than from the ITCM:
                                cached - ITCM 1 (npu-control) and 2 (sensor-hub), the page's
                                figure 0 (doc/icache.rst, Summary); the later cached pass 0
+dbg_reset_cfg         npu,     a debug reset alone that asserts in the cycle in which a
+                      sensor   configuration write is performed clears the write enable of
+                               ``od_dbg_exec`` (a flop of the debug reset) 0.3 ns after a core
+                               clock edge, between edges, where doc/debug.rst, Resets, allows no
+                               change of an input of a configuration flop
+                               (``od_dbg_rdc_checker``); the first such phase, the 13th of the
+                               sweep, ends the test (``make build/dv/run/CFG/dbg_reset_cfg.result``)
 ====================  =======  ==================================================================
 
 Instruction-cache unit bench
@@ -606,7 +613,7 @@ Known weaknesses
   configuration flop metastable for that cycle, which the running core samples (the write
   enable is a flop of the debug reset driving flops that only the combined reset resets; no
   synchronizer can sit in that path without delaying the write). The configuration is cleared two
-  to three cycles later. Found by reading the RTL; no test.
+  to three cycles later. ``dbg_reset_cfg`` fails on it in both configurations (Failing tests).
 * Trace unit layout partition: the trace window's reset-domain handshake ``u_apb_hs`` and its
   combined reset ``u_rst_both`` (about 70 flops) sit in ``od_trace`` itself, between
   ``od_trace_apb`` and ``od_trace_regs``, so the unit-by-unit layout of the trace sub-modules

@@ -603,8 +603,9 @@ class od_test_dbg_reset_cfg extends od_test_dbg_seq;
       check(n_dec[kk] != 0, {kind_name(k), ": no reset fell in the decision cycle"});
       check(n_perf[kk] != 0, {kind_name(k), ": no reset fell in the cycle of the write"});
     end
-    $display("[%0t] %s: %0d phases, %0d transfers performed again after the reset; %s %0t to %0t",
-             $time, name, n_phases, n_redone, "setup-to-write-enable latency", lat_min, lat_max);
+    $display("[%0t] %s: %0d phases, %0d transfers performed again after the reset; %s %0t %s",
+             $time, name, n_phases, n_redone, "setup-to-write-enable latency", lat_min,
+             $sformatf("to %0t ps", lat_max));
     check(n_calib_bad == 0, $sformatf({"%0d phases in which the write enable did not rise at the ",
                                        "edge of the reference write's latency"}, n_calib_bad));
     check(n_bad == 0, $sformatf("%0d wrong outcomes in %0d phases; the first: %s", n_bad, n_phases,
