@@ -122,13 +122,6 @@ ic_hit_pair           npu,     cached line pairs are not built (Features not bui
                                halfword of a cached fetch line is slower than from the ITCM:
                                cached - ITCM 1 (npu-control) and 2 (sensor-hub), the page's
                                figure 0 (doc/icache.rst, Summary); the later cached pass 0
-dbg_reset_cfg         npu,     a debug reset alone that asserts in the cycle in which a
-                      sensor   configuration write is performed clears the write enable of
-                               ``od_dbg_exec`` (a flop of the debug reset) 0.3 ns after a core
-                               clock edge, between edges, where doc/debug.rst, Resets, allows no
-                               change of an input of a configuration flop
-                               (``od_dbg_rdc_checker``); the first such phase, the 13th of the
-                               sweep, ends the test (``make build/dv/run/CFG/dbg_reset_cfg.result``)
 ====================  =======  ==================================================================
 
 Instruction-cache unit bench
@@ -617,14 +610,14 @@ Known weaknesses
   as read); doc/tcm.rst does not say which half's base word counts for an AXI-slave or debug
   ITCM write (a partial line) that meets an uncorrectable half it does not write, nor whether a
   zero-strobe word of an AXI write burst is a request that meets its base word. Not tested.
-* Debug unit, configuration write at a debug reset: a configuration write (``CTRL``,
-  breakpoints, watchpoints) is performed from registers one cycle after it is decided, so a debug
-  reset never writes a word that no request wrote; a decided write whose write-enable flop the
-  debug reset clears within the capture window of that clock edge can still leave a
-  configuration flop metastable for that cycle, which the running core samples (the write
-  enable is a flop of the debug reset driving flops that only the combined reset resets; no
-  synchronizer can sit in that path without delaying the write). The configuration is cleared two
-  to three cycles later. ``dbg_reset_cfg`` fails on it in both configurations (Failing tests).
+* Debug unit, configuration write at a debug reset: the write-enable flop of a configuration
+  write is a flop of the configuration's resets, so it changes only at core clock edges
+  (``dbg_reset_cfg`` checks it and the configuration in both configurations), but its D input
+  comes from the request state, which the debug reset clears asynchronously: a debug reset that
+  asserts close to the edge that ends the decision cycle can leave the flop metastable, with one
+  cycle to settle before the configuration samples it (as a synchronizer's first flop).
+  Simulation models no metastability, and the sweep of ``dbg_reset_cfg`` never saw a write
+  cancelled (every reset in the write cycle let it complete).
 * Trace unit layout partition: the trace window's reset-domain handshake ``u_apb_hs`` and its
   combined reset ``u_rst_both`` (about 70 flops) sit in ``od_trace`` itself, between
   ``od_trace_apb`` and ``od_trace_regs``, so the unit-by-unit layout of the trace sub-modules
