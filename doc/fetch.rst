@@ -111,12 +111,12 @@ port                   dir   type                       meaning
                                                         back edge of loop ``i`` taken last cycle
 *loop buffer (od_loop_buffer)*
 --------------------------------------------------------------------------------------------------
-``lk_cand_o``          out   ``line_addr_t [6]``        F1 candidates: trap redirect, mispredict
-                                                        redirect, refetch, loop start, predicted
-                                                        target, held/sequential (registers or
-                                                        muxes of registers with registered
-                                                        selects)
-``lk_sel_o``           out   ``logic [6]``              which candidate is ``f1_addr`` (one-hot,
+``lk_cand_o``          out   ``line_addr_t [7]``        F1 candidates: trap redirect, handler
+                                                        redirect, mispredict redirect, refetch,
+                                                        loop start, predicted target,
+                                                        held/sequential (registers or muxes of
+                                                        registers with registered selects)
+``lk_sel_o``           out   ``logic [7]``              which candidate is ``f1_addr`` (one-hot,
                                                         0 for the boot address)
 ``lk_line_o``          out   ``line_addr_t``            ``f1_addr[31:3]``
 ``lk_fire_o``          out   ``logic``                  F1 fires
@@ -160,14 +160,23 @@ F1: next fetch address
 The F1 address ``f1_addr`` is chosen in this priority order; every source is a register:
 
 1. the boot address, in the first cycle after reset;
-2. ``redirect_trap_i`` (trap, return, FENCE.I refetch, debug, loop skip, interrupt vector), else
-   the handler redirect of a vector read (``vec_valid_o``; a multiplexer of two registers with
-   the registered ``redirect_trap_i.valid`` as select, one loop-buffer candidate);
-3. ``redirect_br_i`` (E1 mispredict);
-4. the refetch after an inconsistent prediction or loop end (F2 below; internal, registered);
-5. the hardware-loop back edge decided in F2 (the loop start, below);
-6. the predicted target of the line in F2;
-7. the held or sequential address ``f1_pc_q``.
+2. ``redirect_trap_i`` (trap, return, FENCE.I refetch, debug, loop skip, interrupt vector);
+3. the handler redirect of a vector read (``vec_valid_o``, section Interrupt vector read);
+4. ``redirect_br_i`` (E1 mispredict);
+5. the refetch after an inconsistent prediction or loop end (F2 below; internal, registered);
+6. the hardware-loop back edge decided in F2 (the loop start, below);
+7. the predicted target of the line in F2;
+8. the held or sequential address ``f1_pc_q``.
+
+The two redirect ports come from registers in ``od_trap`` and ``od_core_ex`` and enter the select
+last. The sources fall into three groups: ``redirect_trap_i``, ``redirect_br_i`` and the internal
+sources (1 and 3 to 8, a multiplexer of registers with selects from registered state,
+``int_addr``). Each group's address is decoded on its own, in parallel: the ITCM and AXI region
+compares, the non-cacheable window compare, the address part of the pair condition (Line pairs)
+and the ITCM line index of the next line. ``f1_addr`` and its decode are then an AND-OR of the
+three groups with the one-hot group select (the trap redirect unless the boot cycle; else the
+mispredict unless the handler redirect; else the internal group), so a redirect port reaches the
+ITCM request, the line requests and the loop-buffer select through that AND-OR and a few gates.
 
 ``f1_pc_q`` is loaded every cycle: with the next line address (``f1_addr[31:3] + 1``, offset 0)
 when F1 *fires*, else with ``f1_addr`` itself, so a redirect or a prediction that F1 cannot take at
@@ -480,8 +489,9 @@ last two are functions of ``f1_addr``, which is a multiplexer of registers):
   to a last halfword reads a pair; a predicted target or a back edge whose queue has room for one
   line only fetches ``L`` alone, as without pairs.
 
-The pair is one request on the ITCM fetch port (``pair = 1``, ``addr2 = L + 1``, from the line
-incrementer that also loads ``f1_pc_q``) and one grant: the arbiter grants both banks or neither
+The pair is one request on the ITCM fetch port (``pair = 1``, ``addr2 = L + 1``: the upper bits
+of ``L`` with the incremented ITCM line index of the selected group, which does not wrap in a
+pair; ``addr2`` is defined only with ``pair``) and one grant: the arbiter grants both banks or neither
 (doc/tcm.rst). A refused pair is retried like a single line (``f1_pc_q`` holds the address).
 
 The loop buffer looks up both lines in F1 (doc/loop_buffer.rst): ``lk_hit_i`` suppresses the bank
@@ -537,18 +547,25 @@ Timing
 ------
 
 The F1 address multiplexer has registered selects (boot, the two redirects, refetch, F2 taken
-decision from registered BTB, counter, static-mode, table and stack state). ``f1_addr`` then
-feeds the ITCM address, the region decode (compare with constants), the BTB read
+decision from registered BTB, counter, static-mode, table and stack state). The region,
+non-cacheable window, pair and next-index decodes are made per group before the group AND-OR (F1
+section), so from a redirect port the ITCM request, the line requests and the loop-buffer select
+are the group select, the AND-OR and the request gates. The static-mode bit is ``od_core_fe``'s
+copy of ``odcfg[0]`` (a register of the unit, written from the CSR write bus like ``od_csr``'s).
+The queue-write fields are selected by ``axi_head`` (FIFO count and F2 source, registers), not by
+the killed FIFO valid, so a redirect port reaches the line write only through ``fl_valid_o``.
+``f1_addr`` then feeds the ITCM address, the BTB read
 (``btb_entries``:1 multiplexer and tag compare), the bimodal row read,
 the indirect target table read (its index: the speculative history's next value, an exclusive or
 of registers selected by the registered F2 decision, folded with ``f1_addr``'s line bits in three
 levels of exclusive or, then a ``btb_entries``:1 multiplexer) and the line incrementer, all ending
-in registers. The F2 target is a 3:1 multiplexer of registers (stack top, table, BTB). The ITCM
+in registers, and ``f1_pc_q``'s line incrementer. The F2 target is a 3:1 multiplexer of registers
+(stack top, table, BTB). The ITCM
 ``gnt`` and the BIU ``ready`` only enable registers. The consistency check (two bits per
 halfword, four halfwords) follows the ITCM data in F2 and ends in the queue registers and the
 refetch register. No path has more than one 29-bit incrementer or one tag compare. Measured by
-``make synth-unit UNIT=od_fetch CFG=npu`` (and ``UNIT=od_bpred``, ``UNIT=od_itt``;
-doc/timing.rst gives the figures).
+``make synth-unit UNIT=od_fetch CFG=npu`` (and ``UNIT=od_bpred``, ``UNIT=od_itt``), and with the
+layout's port budgets on ``od_core_fe`` (doc/timing.rst gives the figures).
 
 Assertions
 ----------
@@ -593,9 +610,11 @@ so an F1 match against an old ``last`` never meets a new ``arm``.
 Loop buffer
 -----------
 
-Fetch drives the lookup of od_loop_buffer (doc/loop_buffer.rst) with the six registered F1
-sources after the boot address as candidates (the buffer is empty after reset) and the one-hot
-part of the F1 select; ``lk_line`` = ``f1_addr[31:3]``, ``lk_fire`` = F1 fires. In F2 it gives the
+Fetch drives the lookup of od_loop_buffer (doc/loop_buffer.rst) with the seven registered F1
+sources after the boot address as candidates (the buffer is empty after reset; the trap redirect
+and the handler redirect are candidates of their own) and the one-hot part of the F1 select; the
+two redirect ports are looked up without the allocation bypass (``KillCand``), since either of
+them discards F2 and so allocates nothing in its cycle; ``lk_line`` = ``f1_addr[31:3]``, ``lk_fire`` = F1 fires. In F2 it gives the
 kill of the F2 line and the bank data for the allocation, and takes the buffer's data on a hit.
 ``f2_fault`` is 0: PMP does not enter the buffer (every fetch, hit or not, is checked on its F1
 address, doc/pmp.rst), and fault lines never come from the ITCM. The hit event (F1 fires with a hit) goes to

@@ -196,7 +196,9 @@ instruction-set page:
   ``count1 > 1``. Every ``reach`` decrements its count by one (to 0 on the last pass). For the
   younger instruction the counts are those after the older one's decrement; the flags
   ``count != 0``, ``> 1``, ``> 2`` are decoded from the count register, so no adder precedes the
-  decision.
+  decision. They are decoded for each source of the count on its own (the committing loop
+  setup's count, the CSR write data, the count register) and selected like the count, so the CSR
+  address decode of the W write meets them after their 32-bit reductions.
 * ``cm_edge_o[j]`` = a back edge of either loop. ``cm_next_pc_o[j]``: the start of that loop
   after a back edge; ``end`` after an ``LPSETUP`` with count zero (the skip); else
   ``pc + length``.

@@ -46,8 +46,12 @@ Parameters and derived sizes
 ----------------------------
 
 ``parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL`` (uses ``lb_lines``, ``lb_ways``,
-``itcm_bytes``, ``itcm_base``) and ``parameter int unsigned NumLookup = 6`` (number of F1
-address candidates; at least 1).
+``itcm_bytes``, ``itcm_base``), ``parameter int unsigned NumLookup = 6`` (number of F1
+address candidates; at least 1) and ``parameter logic [NumLookup-1:0] KillCand = '0``: bit ``c``
+declares that candidate ``c`` is selected only in cycles with ``f2_kill_i`` (a redirect that
+discards F2), so that nothing is allocated when it is the F1 address; its lookup is then built
+without the bypass hit and the victim exclusion (asserted). ``od_core_fe`` sets 7 candidates
+and marks the two redirect ports.
 
 =============  ======================================  ==============  ==============
 name           value                                   npu-control     sensor-hub
@@ -187,6 +191,8 @@ inputs of ``t``; all updates happen at the end of ``t`` in the order given.
 * bypass hit: ``alloc`` and ``a == f2_line``; its way is the victim: the line allocated at the
   end of this cycle hits already (a one-line loop body is fetched from the buffer from its
   second fetch on);
+* for a candidate of ``KillCand`` neither the victim exclusion nor the bypass hit is built:
+  whenever it is selected ``f2_kill_i`` is 1, so ``alloc`` is 0;
 * ``hit[c] = in_itcm(a)`` and (a tag hit on some way, or a bypass hit); ``way[c]`` is the way
   that hit (at most one way can hit).
 
@@ -194,7 +200,9 @@ inputs of ``t``; all updates happen at the end of ``t`` in the order given.
 
 **F1 lookup of the second line of a pair**, for each candidate ``c`` with ``b = lk_cand_i[c] + 1``
 (the set index incremented, the tag incremented when the set index wraps to 0): tag hit on way
-``w`` as above (``V``, tag equality, not the victim way of this cycle's allocation); no bypass hit;
+``w`` as above (``V``, tag equality, not the victim way of this cycle's allocation, except for a
+``KillCand`` candidate); no bypass hit; on a wrap the equality ``tag[0][w] == tag(a) + 1`` is
+computed as ``tag[0][w] - 1 == tag(a)`` (modulo ``2^TagW``), the decrement from registers;
 ``hit2[c] = in_itcm(b)`` and a tag hit. ``lk_hit2_o = lk_pair_i`` and the OR over ``c`` of
 ``lk_sel_i[c] & hit2[c]``.
 ``evt_hit_o = lk_fire_i & lk_hit_o``.
@@ -327,9 +335,12 @@ levels) and are ready before the candidate compares finish. Everything else (vic
 hold compares, debug) starts from registers and ends in registers.
 
 The second-line lookup of a pair runs beside it per candidate: the incremented set index (a
-``IdxW``-bit increment) selects the set, the tag is compared with ``tag(a)`` or ``tag(a) + 1``
-(computed in parallel, chosen by the set index wrap), so ``lk_hit2_o`` is ready about as early
-as ``lk_hit_o`` and gates only the read of the other bank. The commit lookup (item 4) starts
+``IdxW``-bit increment) selects the set, ``tag(a)`` is compared with the set's tags, or, when the
+set index wraps, with the tags of set 0 minus one (``lb_ways`` decrements of registers), so no
+adder follows the candidate address and ``lk_hit2_o`` is ready about as early as ``lk_hit_o``;
+it gates only the read of the other bank. A candidate that comes from a port of the unit that
+holds the buffer (``od_core_fe``'s redirect ports) has neither the bypass compare nor the victim
+mask in its cone (``KillCand``). The commit lookup (item 4) starts
 from the commit register and ends in the ``L``/``P`` flops.
 
 Area (npu-control): 2,048 data flops, 32 x (10 + 3) tag and state flops, 8 x 2 pointer flops,
@@ -345,16 +356,17 @@ for fetch's request gate, the TCM arbiter and the macro's enable setup. sensor-h
 worst slack 744 ps.
 
 Assertions (``ifndef SYNTHESIS``): ``lk_sel_i`` one-hot or zero; the selected candidate equals
-``lk_line_i``; at most one way hits per candidate; a hit implies an ITCM line; allocation never
+``lk_line_i``; a ``KillCand`` candidate is selected only with ``f2_kill_i``; at most one way hits per candidate; a hit implies an ITCM line; allocation never
 in a cycle whose F2 line hit; the victim is replaceable; no X on the control inputs.
 
 Interface notes for od_fetch and od_core
 ----------------------------------------
 
 * ``lk_cand_i``/``lk_sel_i``: fetch gives every registered F1 source that can hit (trap
-  redirect, or the handler redirect of an interrupt vector read, mispredict redirect, refetch,
-  loop start, predicted target, held/sequential) with the one-hot select it already computes; the
-  boot address needs none (the buffer is empty after reset). ``lk_line_i`` is ``f1_addr[31:3]``;
+  redirect, handler redirect of an interrupt vector read, mispredict redirect, refetch, loop
+  start, predicted target, held/sequential) with the one-hot select it already computes; the
+  boot address needs none (the buffer is empty after reset). The trap and mispredict redirects
+  are ``KillCand``: each empties F2 (``f2_kill_i``) in the cycle it is the F1 address. ``lk_line_i`` is ``f1_addr[31:3]``;
   ``lk_fire_i`` is fetch's ``f1_fire``.
 * ``f2_kill_i`` is fetch's ``kill_f2``, and 1 while F2 holds an interrupt vector line: that line
   is neither allocated nor used (its executed bit is not touched); a hit on it still delivers the

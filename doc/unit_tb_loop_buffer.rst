@@ -31,7 +31,8 @@ Structure
 
 Plain SystemVerilog classes, one per file, in ``od_lb_tb_pkg``; the configuration and the
 types are in ``od_lb_tb_types_pkg``. The top ``od_lb_tb`` instantiates ``od_loop_buffer`` twice
-(``NumLookup`` = 6, as fetch connects it) on the interface ``od_lb_if``: ``u_dut`` takes every
+(``NumLookup`` = 7, as fetch connects it, ``KillCand`` = 0: every candidate with the bypass and
+the victim exclusion) on the interface ``od_lb_if``: ``u_dut`` takes every
 input, ``u_twin`` the same inputs with ``dbg_req_i`` tied low.
 
 ==========================  =====================================================================
@@ -71,7 +72,7 @@ Random mode (every input drawn each cycle):
   (the bypass when it allocates), the line in the way the F2 allocation is about to overwrite,
   a non-ITCM line with the set and tag bits of a resident line (``itcm_bytes`` above it, or a
   high address bit set), and any address; ``lk_fire_i`` random (stalls).
-* ``lk_cand_i``: the F1 line at a random index, the other five candidates random lines (the
+* ``lk_cand_i``: the F1 line at a random index, the other six candidates random lines (the
   F2 line, the next line, pool, history, resident lines, any address), ``lk_sel_i`` one-hot on
   the F1 line. ``lk_sel_i`` = 0 (the F1 address is none of the candidates) with the candidates
   changed so that none equals the F1 line, only when the model says the line cannot hit (see
@@ -258,7 +259,9 @@ Where the page leaves room, the testbench reads it as follows.
 Not covered
 -----------
 
-* Configurations other than the two shipped ones: ``NumLookup`` other than 6, a fully associative
+* Configurations other than the two shipped ones: ``NumLookup`` other than 7, a ``KillCand`` other than 0 (the lookup
+  without the bypass of ``od_core_fe``'s two redirect candidates runs only at the top level), a
+  fully associative
   or direct-mapped buffer (``IdxW`` or ``WayW`` of 0, the one-bit ports whose bit is ignored),
   ``itcm_base`` other than 0 (both configurations place the ITCM at 0, so the upper bits of
   ``dbg_line_o`` and the ``in_itcm`` window are only checked with a base of 0), and the

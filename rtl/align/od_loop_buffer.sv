@@ -15,13 +15,16 @@
 // at the end of F2 hits in the same cycle's F1 (bypass) and in every later one. Debug reads
 // answer in the next cycle and change nothing. Hit or miss never changes the cycle count.
 module od_loop_buffer #(
-    parameter  od_pkg::od_cfg_t Cfg       = od_pkg::OD_CFG_NPU_CONTROL,
-    parameter  int unsigned     NumLookup = 6,                           // F1 address candidates
-    localparam int unsigned     Sets      = Cfg.lb_lines / Cfg.lb_ways,
-    localparam int unsigned     IdxW      = $clog2(Sets),
-    localparam int unsigned     IdxPW     = (IdxW > 0) ? IdxW : 1,
-    localparam int unsigned     WayW      = $clog2(Cfg.lb_ways),
-    localparam int unsigned     WayPW     = (WayW > 0) ? WayW : 1
+    parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL,
+    parameter int unsigned NumLookup = 6,  // F1 address candidates
+    // [c]: candidate c is selected only with f2_kill_i (a redirect that discards F2), so nothing
+    // is allocated in its cycle and its lookup has neither the bypass nor the victim exclusion
+    parameter logic [NumLookup-1:0] KillCand = '0,
+    localparam int unsigned Sets = Cfg.lb_lines / Cfg.lb_ways,
+    localparam int unsigned IdxW = $clog2(Sets),
+    localparam int unsigned IdxPW = (IdxW > 0) ? IdxW : 1,
+    localparam int unsigned WayW = $clog2(Cfg.lb_ways),
+    localparam int unsigned WayPW = (WayW > 0) ? WayW : 1
 ) (
     // Clock, reset, scan
     input logic clk_i,  // core clock
@@ -231,9 +234,9 @@ module od_loop_buffer #(
       sc = set_of(lk_cand_i[c]);
       for (int unsigned w = 0; w < Ways; w++) begin
         cand_tag_hit[c][w] = v_q[sc][w] && (tag_q[sc][w] == tag_of(lk_cand_i[c])) &&
-            !(victim_mask[w] && (sc == s2));
+            !(!KillCand[c] && victim_mask[w] && (sc == s2));
       end
-      byp         = alloc && (lk_cand_i[c] == f2_line_q);
+      byp         = !KillCand[c] && alloc && (lk_cand_i[c] == f2_line_q);
       cand_hit[c] = in_itcm(lk_cand_i[c]) && ((cand_tag_hit[c] != '0) || byp);
       cand_way[c] = byp ? victim : first_way(cand_tag_hit[c]);
     end
@@ -254,15 +257,22 @@ module od_loop_buffer #(
 
   // -----------------------------------------------------------------------------------------------
   // F1 lookup of the second line of a pair (the line after each candidate). The set index is
-  // incremented; the tag is compared with tag(a) and tag(a) + 1 in parallel and the wrap of the
-  // set index picks one, so no line-address adder precedes the compare. No bypass: the second
-  // line is never allocated by the pair, and a miss only means that its bank is read. The way
-  // that this cycle's allocation overwrites does not hit. Fetch pairs only lines whose successor
-  // is in the ITCM.
+  // incremented; when it wraps the next line is in set 0 with tag(a) + 1, which is compared as
+  // tag(a) against the tags of set 0 minus one (from registers), so no adder follows the
+  // candidate address. No bypass: the second line is never allocated by the pair, and a miss only
+  // means that its bank is read. The way that this cycle's allocation overwrites does not hit.
+  // Fetch pairs only lines whose successor is in the ITCM.
   // -----------------------------------------------------------------------------------------------
   logic      [NumLookup-1:0] cand_hit2;
   way_t      [NumLookup-1:0] cand_way2;
   way_mask_t [NumLookup-1:0] cand_tag_hit2;
+  tag_t      [     Ways-1:0] tag0_dec;  // the tags of set 0, minus one
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      tag0_dec[w] = tag_q[0][w] - tag_t'(1);
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < NumLookup; c++) begin
@@ -275,8 +285,8 @@ module od_loop_buffer #(
       sc   = (IdxW > 0) ? sc + idx_t'(1) : '0;
       for (int unsigned w = 0; w < Ways; w++) begin
         cand_tag_hit2[c][w] = v_q[sc][w] &&
-            (wrap ? (tag_q[sc][w] == tc + tag_t'(1)) : (tag_q[sc][w] == tc)) &&
-            !(victim_mask[w] && (sc == s2));
+            (wrap ? (tag0_dec[w] == tc) : (tag_q[sc][w] == tc)) &&
+            !(!KillCand[c] && victim_mask[w] && (sc == s2));
       end
       cand_hit2[c] = in_itcm(lk_cand_i[c]) && (cand_tag_hit2[c] != '0);
       cand_way2[c] = first_way(cand_tag_hit2[c]);
@@ -557,6 +567,11 @@ module od_loop_buffer #(
     @(posedge clk_i) disable iff (!rst_ni) (lk_sel_i != '0) |-> (lk_line_i == sel_line)
   )
   else $error("od_loop_buffer: selected candidate differs from the F1 line");
+
+  // a candidate looked up without the bypass is selected only in a cycle that allocates nothing
+  a_kill_cand :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((lk_sel_i & KillCand) != '0) |-> f2_kill_i)
+  else $error("od_loop_buffer: a redirect candidate selected without the F2 kill");
 
   for (genvar c = 0; c < NumLookup; c++) begin : g_a_cand
     a_one_way :

@@ -31,7 +31,10 @@ module od_core_fe
     input od_redirect_t redirect_trap_i,  // od_trap (registered)
     input od_redirect_t redirect_br_i,  // E1 (registered)
     input od_bp_update_t bp_update_i,  // resolution
+    // odcfg[0] of od_csr: read by the assertion only (the prediction reads this unit's copy)
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic static_pred_i,  // odcfg[0]
+    /* verilator lint_on UNUSEDSIGNAL */
     // ITCM fetch port and line requests
     output itcm_fetch_req_t itcm_fetch_req_o,  // F1 line request
     input itcm_fetch_rsp_t itcm_fetch_rsp_i,  // grant and line data
@@ -150,8 +153,8 @@ module od_core_fe
   logic                              lb_inval_all;
   logic                              lb_inval;
   // loop buffer
-  line_addr_t [           5:0]       lk_cand;
-  logic       [           5:0]       lk_sel;
+  line_addr_t [           6:0]       lk_cand;
+  logic       [           6:0]       lk_sel;
   line_addr_t                        lk_line;
   logic                              lk_fire;
   logic                              lk_hit;
@@ -174,6 +177,19 @@ module od_core_fe
   // the end of the commit cycle, before the refetch reaches F1.
   assign lb_inval  = lb_inval_all || fencei_commit_i || dbg_lb_inval_i;
 
+  // Static prediction mode: a copy of odcfg[0], written from the CSR write bus as od_csr writes
+  // its own, so it equals static_pred_i in every cycle. The F2 taken decision reads it from this
+  // register rather than through the port.
+  logic static_pred_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      static_pred_q <= 1'b0;
+    end else if (csr_wr_i.we && (csr_wr_i.addr == od_isa_pkg::CSR_ODCFG)) begin
+      static_pred_q <= csr_wr_i.wdata[0];
+    end
+  end
+
   // -----------------------------------------------------------------------------------------------
   // F1 and F2
   // -----------------------------------------------------------------------------------------------
@@ -190,7 +206,7 @@ module od_core_fe
       .redirect_trap_i (redirect_trap_i),
       .redirect_br_i   (redirect_br_i),
       .bp_update_i     (bp_update_i),
-      .static_pred_i   (static_pred_i),
+      .static_pred_i   (static_pred_q),
       .itcm_req_o      (itcm_fetch_req_o),
       .itcm_rsp_i      (itcm_fetch_rsp_i),
       .line_req_o      (line_req_o),
@@ -253,7 +269,9 @@ module od_core_fe
   // -----------------------------------------------------------------------------------------------
   od_loop_buffer #(
       .Cfg      (Cfg),
-      .NumLookup(6)
+      .NumLookup(7),
+      // od_trap's redirect and the E1 mispredict: each discards F2 (lb_f2_kill) when selected
+      .KillCand (7'b000_0101)
   ) u_loop_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -404,6 +422,11 @@ module od_core_fe
     itcm_fetch_req_o.req && itcm_fetch_req_o.pair |->
         (itcm_fetch_req_o.addr2 == itcm_fetch_req_o.addr + 1'b1))
   else $error("od_core_fe: ITCM pair whose second line is not the next line");
+
+  // The copy of odcfg[0] follows od_csr's register
+  a_fe_static_pred :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) static_pred_q == static_pred_i)
+  else $error("od_core_fe: copy of odcfg[0] differs from od_csr's");
 
   a_fe_fl2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fl2_valid_o |-> fl_valid_o)

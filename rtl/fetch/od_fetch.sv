@@ -25,8 +25,9 @@ module od_fetch #(
     parameter  type             itcm_rsp_t = od_pkg::od_itcm_fetch_rsp_t,
     parameter  type             line_req_t = od_pkg::od_line_req_t,
     parameter  type             line_rsp_t = od_pkg::od_line_rsp_t,
-    // F1 sources looked up in the loop buffer: trap, mispredict, refetch, loop, prediction, held
-    localparam int unsigned     NumLbCand  = 6
+    // F1 sources looked up in the loop buffer: trap, handler, mispredict, refetch, loop,
+    // prediction, held
+    localparam int unsigned     NumLbCand  = 7
 ) (
     // Clock and reset
     input logic clk_i,  // core clock
@@ -231,12 +232,17 @@ module od_fetch #(
   assign hwl_edge_o = (f2_live && f2_loop) ? lp_win : '0;
 
   // -----------------------------------------------------------------------------------------------
-  // F1 address select (one-hot priority over registered sources)
+  // F1 address select (one-hot priority over registered sources). The two redirect ports arrive
+  // from registers of other units, late in the cycle as seen from here: they select only in the
+  // last level of the address multiplexer, and the decodes that follow the F1 address are made
+  // for each of them and for the internal sources in parallel and selected with the same select
+  // (F1 groups below).
   // -----------------------------------------------------------------------------------------------
   // The sources after F1_BOOT are, in this order, the loop-buffer lookup candidates.
   typedef enum logic [2:0] {
     F1_BOOT,
     F1_TRAP,
+    F1_VEC,
     F1_BR,
     F1_REFETCH,
     F1_LOOP,
@@ -244,47 +250,137 @@ module od_fetch #(
     F1_SEQ
   } f1_sel_e;
 
-  localparam int unsigned NumF1Src = 7;
+  localparam int unsigned NumF1Src = 8;
 
   logic [        31:1] f1_pc_q;  // held or sequential address
   logic [        31:1] refetch_pc_q;  // halfword after the inconsistent position
+  logic [NumF1Src-1:0] int_sel;  // internal sources only (registered state): one-hot
+  logic [        31:1] int_addr;  // address of the internal source
+  logic                sel_trap;  // F1 takes redirect_trap_i
+  logic                sel_br;  // F1 takes redirect_br_i
+  // f1_sel[F1_BOOT] is read by the assertions only (the boot address is selected by int_sel)
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumF1Src-1:0] f1_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [        31:1] f1_addr;
-  logic [        31:1] trap_pc;  // trap-class redirect: od_trap's, else the handler redirect
 
-  // A mux of registers with a registered select: the handler redirect yields to od_trap's.
-  assign trap_pc = redirect_trap_i.valid ? redirect_trap_i.pc[31:1] : vec_pc_q;
-
+  // Internal sources in priority order: boot, handler redirect of a vector read, refetch,
+  // hardware-loop back edge, predicted target, held/sequential.
   always_comb begin
-    f1_sel = '0;
+    int_sel = '0;
     if (boot_q) begin
-      f1_sel[F1_BOOT] = 1'b1;
-    end else if (redirect_trap_i.valid || vec_q) begin
-      f1_sel[F1_TRAP] = 1'b1;
-    end else if (redirect_br_i.valid) begin
-      f1_sel[F1_BR] = 1'b1;
+      int_sel[F1_BOOT] = 1'b1;
+    end else if (vec_q) begin
+      int_sel[F1_VEC] = 1'b1;
     end else if (refetch_q) begin
-      f1_sel[F1_REFETCH] = 1'b1;
+      int_sel[F1_REFETCH] = 1'b1;
     end else if (f2_loop) begin
-      f1_sel[F1_LOOP] = 1'b1;
+      int_sel[F1_LOOP] = 1'b1;
     end else if (f2_pred) begin
-      f1_sel[F1_PRED] = 1'b1;
+      int_sel[F1_PRED] = 1'b1;
     end else begin
-      f1_sel[F1_SEQ] = 1'b1;
+      int_sel[F1_SEQ] = 1'b1;
     end
   end
 
   always_comb begin
-    f1_addr = f1_pc_q;
+    int_addr = f1_pc_q;
     unique case (1'b1)
-      f1_sel[F1_BOOT]:    f1_addr = boot_addr_i[31:1];
-      f1_sel[F1_TRAP]:    f1_addr = trap_pc;
-      f1_sel[F1_BR]:      f1_addr = redirect_br_i.pc[31:1];
-      f1_sel[F1_REFETCH]: f1_addr = refetch_pc_q;
-      f1_sel[F1_LOOP]:    f1_addr = lp_target;
-      f1_sel[F1_PRED]:    f1_addr = f2_target;
-      f1_sel[F1_SEQ]:     f1_addr = f1_pc_q;
+      int_sel[F1_BOOT]:    int_addr = boot_addr_i[31:1];
+      int_sel[F1_VEC]:     int_addr = vec_pc_q;
+      int_sel[F1_REFETCH]: int_addr = refetch_pc_q;
+      int_sel[F1_LOOP]:    int_addr = lp_target;
+      int_sel[F1_PRED]:    int_addr = f2_target;
+      int_sel[F1_SEQ]:     int_addr = f1_pc_q;
+      default:             int_addr = f1_pc_q;
     endcase
+  end
+
+  // Priority boot > od_trap's redirect > handler redirect > E1 mispredict > the rest: the trap
+  // redirect yields to boot only, the mispredict to boot, the trap redirect and the handler
+  // redirect, and every internal source after the handler redirect to both ports.
+  assign sel_trap = redirect_trap_i.valid && !boot_q;
+  assign sel_br   = redirect_br_i.valid && !redirect_trap_i.valid && !boot_q && !vec_q;
+
+  always_comb begin
+    f1_sel          = int_sel & ~{NumF1Src{flush_ext}};
+    f1_sel[F1_BOOT] = int_sel[F1_BOOT];
+    f1_sel[F1_TRAP] = sel_trap;
+    f1_sel[F1_VEC]  = int_sel[F1_VEC] && !redirect_trap_i.valid;
+    f1_sel[F1_BR]   = sel_br;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // F1 groups: od_trap's redirect, the E1 mispredict and the internal sources. Each group's
+  // address is decoded on its own (ITCM and AXI region, the non-cacheable window, the address
+  // part of the pair condition, the ITCM index of the next line), and the group select is an
+  // AND-OR at the end, so a redirect port reaches the F1 requests through the select and a few
+  // gates only.
+  // -----------------------------------------------------------------------------------------------
+  localparam int unsigned GrpTrap = 0;
+  localparam int unsigned GrpBr = 1;
+  localparam int unsigned GrpInt = 2;
+  localparam int unsigned NumGrp = 3;
+  // ITCM line index width: a pair keeps the next line inside the ITCM, so its address differs
+  // from the F1 line in these bits only
+  localparam int unsigned ItcmLineW = $clog2(Cfg.itcm_bytes) - 3;
+
+  typedef struct packed {
+    logic                 itcm;     // ITCM region
+    logic                 axi;      // AXI region (outside the TCMs and the core-local region)
+    logic                 nc;       // in the non-cacheable window of the instruction cache
+    logic                 pair_ok;  // at halfword 3 of an ITCM line whose successor may be paired
+    logic [ItcmLineW-1:0] idx2;     // ITCM line index of the next line
+  } f1_dec_t;
+
+  logic       [    NumGrp-1:0][31:1] grp_addr;
+  logic       [    NumGrp-1:0]       grp_sel;  // one-hot
+  f1_dec_t    [    NumGrp-1:0]       grp_dec;
+  f1_dec_t                           f1_dec;  // the decode of f1_addr
+  logic       [NUM_HWLOOP-1:0]       lp_end0;  // armed loop i ends at halfword 0 of its line
+  line_addr_t [NUM_HWLOOP-1:0]       lp_prev_line;  // the line before loop i's last line
+
+  assign grp_addr[GrpTrap] = redirect_trap_i.pc[31:1];
+  assign grp_addr[GrpBr]   = redirect_br_i.pc[31:1];
+  assign grp_addr[GrpInt]  = int_addr;
+  assign grp_sel[GrpTrap]  = sel_trap;
+  assign grp_sel[GrpBr]    = sel_br;
+  assign grp_sel[GrpInt]   = !sel_trap && !sel_br;
+
+  // From registers: a pair is not fetched when an armed loop ends at halfword 0 of the next line
+  // (its back edge is taken by the next fetch of that line, which the pair would skip).
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
+      lp_end0[i]      = hwl_arm_i[i] && (hwl_last_i[i][2:1] == 2'd0);
+      lp_prev_line[i] = hwl_last_i[i][31:3] - 29'd1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < NumGrp; g++) begin
+      od_region_e region;
+      logic       lp_block;  // an armed loop ends at halfword 0 of the next line
+      lp_block = 1'b0;
+      for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
+        lp_block |= lp_end0[i] && (grp_addr[g][31:3] == lp_prev_line[i]);
+      end
+      region = addr_region(Cfg, {grp_addr[g], 1'b0});
+      grp_dec[g].itcm = (region == REGION_ITCM);
+      grp_dec[g].axi = (region == REGION_AXI);
+      grp_dec[g].nc = ic_nc_i.en && (((grp_addr[g][31:5] ^ ic_nc_i.base) & ic_nc_i.mask) == '0);
+      grp_dec[g].pair_ok = (grp_addr[g][2:1] == 2'd3) && grp_dec[g].itcm &&
+                           (grp_addr[g][3+:ItcmLineW] != '1) && !lp_block;
+      grp_dec[g].idx2 = grp_addr[g][3+:ItcmLineW] + ItcmLineW'(1);
+    end
+  end
+
+  always_comb begin
+    f1_addr = '0;
+    f1_dec  = '0;
+    for (int unsigned g = 0; g < NumGrp; g++) begin
+      f1_addr |= grp_addr[g] & {31{grp_sel[g]}};
+      f1_dec |= grp_dec[g] & {$bits(f1_dec_t) {grp_sel[g]}};
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -297,34 +393,34 @@ module od_fetch #(
   logic       [ OutW-1:0] live;  // AXI requests that will write the queue
   logic       [ OutW-1:0] meta_count;  // AXI lines accepted, kept and past F2
   logic       [ OutW-1:0] live_eff;
+  logic       [ OutW-1:0] live_int;  // live AXI lines unless a redirect port discards them
   logic       [      1:0] f2_line_eff;  // lines F2 will write (two for a pair)
-  logic       [      2:0] fq_eff;
+  logic                   vec_wait_int;  // vec_wait unless a redirect port discards F2
   logic       [RoomW-1:0] reserved;
   logic                   room;
   logic                   room2;  // room for the two lines of a pair
-  od_region_e             f1_region;
   fetch_src_e             f1_src;
 
   // Live AXI lines: in F2 or waiting in the FIFO for their response (unc_q - drop_q + cq_q).
   assign live = meta_count + OutW'(f2_valid_q && (f2_src_q == SRC_AXI));
   assign live_eff = kill_f2 ? '0 : live;
-  assign f2_line_eff = (f2_valid_q && (f2_src_q != SRC_AXI) && !kill_f2) ?
+  // The room is counted as without a redirect port (the refetch discards F2 and the live AXI
+  // lines); a redirect port discards the queue as well, so F1 has room for a pair then.
+  assign f2_line_eff = (f2_valid_q && (f2_src_q != SRC_AXI) && !refetch_q) ?
                        (f2_pair_q ? 2'd2 : 2'd1) : 2'd0;
-  assign fq_eff = flush_ext ? 3'd0 : fq_count_i;
-  assign reserved = RoomW'(fq_eff) + RoomW'(f2_line_eff) + RoomW'(live_eff);
-  assign room = (reserved < RoomFull) && !vec_wait;
-  assign room2 = (reserved + RoomW'(1) < RoomFull) && !vec_wait;
-
-  assign f1_region = addr_region(Cfg, {f1_addr, 1'b0});
+  assign live_int = refetch_q ? '0 : live;
+  assign reserved = RoomW'(fq_count_i) + RoomW'(f2_line_eff) + RoomW'(live_int);
+  assign vec_wait_int = f2_valid_q && f2_vec_q && !refetch_q;
+  assign room = flush_ext || ((reserved < RoomFull) && !vec_wait_int);
+  assign room2 = flush_ext || ((reserved + RoomW'(1) < RoomFull) && !vec_wait_int);
 
   // Class of an AXI line (doc/icache.rst, Integration): uncached when the cache is disabled or the
-  // line is in the non-cacheable window; a compare of f1_addr with registers beside the region
-  // decode. Uncached lines go to the BIU as in the first release, cached ones to od_icache.
-  logic f1_nc;  // the F1 line is in the non-cacheable window
+  // line is in the non-cacheable window (the compare of each group's address with registers,
+  // beside its region decode). Uncached lines go to the BIU as in the first release, cached ones
+  // to od_icache.
   logic f1_cached;
 
-  assign f1_nc     = ic_nc_i.en && (((f1_addr[31:5] ^ ic_nc_i.base) & ic_nc_i.mask) == '0);
-  assign f1_cached = ic_en_i && !f1_nc;
+  assign f1_cached = ic_en_i && !f1_dec.nc;
 
   // PMP: an AXI line is read only when a word it is fetched for may be executed (a denied access
   // is not performed on the bus); word 0 is not needed when the fetch starts in word 1. An ITCM
@@ -360,60 +456,50 @@ module od_fetch #(
   end
 
   always_comb begin
-    case (f1_region)
-      REGION_ITCM:                               f1_src = SRC_ITCM;
-      REGION_AXI:                                f1_src = f1_pmp_deny ? SRC_FAULT : SRC_AXI;
-      REGION_XDTCM, REGION_YDTCM, REGION_PERIPH: f1_src = SRC_FAULT;
-      default:                                   f1_src = SRC_FAULT;
-    endcase
+    if (f1_dec.itcm) begin
+      f1_src = SRC_ITCM;
+    end else if (f1_dec.axi && !f1_pmp_deny) begin
+      f1_src = SRC_AXI;
+    end else begin
+      // X DTCM, Y DTCM, the core-local region and a denied AXI line
+      f1_src = SRC_FAULT;
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
   // F1 requests and fire. ITCM and fault lines wait until no live AXI request remains, so queue
   // writes stay in program order; an AXI response never arrives in the cycle of its request.
   // -----------------------------------------------------------------------------------------------
-  logic itcm_req;
-  logic axi_req;
-  logic meta_ready;  // the AXI line FIFO has room (always, by the outstanding limit)
-  logic fault_fire;
-  logic axi_accept;
-  logic f1_fire;
-  logic live_cached_q;  // class of the live AXI requests (valid while live_eff is not 0)
-  logic class_ok;  // the F1 line's class may be requested: the responses stay in order
+  logic       itcm_req;
+  logic       axi_req;
+  logic       meta_ready;  // the AXI line FIFO has room (always, by the outstanding limit)
+  logic       fault_fire;
+  logic       axi_accept;
+  logic       f1_fire;
+  logic       live_cached_q;  // class of the live AXI requests (valid while live_eff is not 0)
+  logic       class_ok;  // the F1 line's class may be requested: the responses stay in order
 
   // Line pair (doc/fetch.rst, Line pairs): a fetch that starts at the last halfword of an ITCM
   // line reads the next line from the other bank in the same cycle, so that a 32-bit instruction
   // there is complete one cycle earlier. Not for a vector line, not when the next line leaves the
-  // ITCM, and not when an armed loop ends at halfword 0 of the next line (its back edge is taken
-  // by the next fetch of that line, which the pair would skip). All inputs are registers or the
-  // F1 address; the loop compare uses last - 1 line, computed from registers beside the F1 mux.
-  localparam int unsigned ItcmLineW = $clog2(Cfg.itcm_bytes) - 3;
-
-  line_addr_t                  f1_next_line;  // the line after the F1 line
-  logic                        f1_pair;
-  logic       [NUM_HWLOOP-1:0] pair_lp_end;  // loop i ends at halfword 0 of the next line
+  // ITCM, and not when an armed loop ends at halfword 0 of the next line (F1 groups above).
+  line_addr_t f1_next_line;  // the line after the F1 line (for f1_pc_q)
+  line_addr_t f1_pair_line;  // the line after the F1 line when F1 fetches a pair
+  logic       f1_pair;
 
   assign f1_next_line = f1_addr[31:3] + 29'd1;
+  assign f1_pair_line = {f1_addr[31:3+ItcmLineW], f1_dec.idx2};
+  assign f1_pair      = f1_dec.pair_ok && !vec_f1 && room2;
 
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_HWLOOP; i++) begin
-      pair_lp_end[i] = hwl_arm_i[i] && (hwl_last_i[i][2:1] == 2'd0) &&
-                       (f1_addr[31:3] == (hwl_last_i[i][31:3] - 29'd1));
-    end
-  end
-
-  assign f1_pair = (f1_addr[2:1] == 2'd3) && (f1_src == SRC_ITCM) && !vec_f1 && room2 &&
-                   (f1_addr[3+:ItcmLineW] != '1) && (pair_lp_end == '0);
-
-  assign itcm_req = room && (f1_src == SRC_ITCM) && (live_eff == '0);
-  assign class_ok = (live_eff == '0) || (live_cached_q == f1_cached);
+  assign itcm_req     = room && (f1_src == SRC_ITCM) && (live_eff == '0);
+  assign class_ok     = (live_eff == '0) || (live_cached_q == f1_cached);
   // Each class is limited by what it occupies: uncached reads by the BIU's read credits (dropped
   // reads hold theirs until their responses come), cached requests by the cache's queue, which
   // a redirect empties. Both counts are registers; f1_cached only selects.
-  assign out_room = f1_cached ? (cq_q != OutMax) : (unc_q != OutMax);
-  assign axi_req = room && (f1_src == SRC_AXI) && out_room && meta_ready && class_ok;
-  assign fault_fire = room && (f1_src == SRC_FAULT) && (live_eff == '0);
-  assign axi_accept = axi_req && (f1_cached ? ic_req_ready_i : line_req_ready_i);
+  assign out_room     = f1_cached ? (cq_q != OutMax) : (unc_q != OutMax);
+  assign axi_req      = room && (f1_src == SRC_AXI) && out_room && meta_ready && class_ok;
+  assign fault_fire   = room && (f1_src == SRC_FAULT) && (live_eff == '0);
+  assign axi_accept   = axi_req && (f1_cached ? ic_req_ready_i : line_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_live_class
     if (!rst_ni) begin
@@ -432,7 +518,7 @@ module od_fetch #(
     itcm_req_o.addr    = f1_addr[31:3];
     itcm_req_o.lb_hit  = lk_hit_i;
     itcm_req_o.pair    = f1_pair;
-    itcm_req_o.addr2   = f1_next_line;
+    itcm_req_o.addr2   = f1_pair_line;
     itcm_req_o.lb_hit2 = lk_hit2_i;
     line_req_o         = '0;
     line_req_o.valid   = axi_req && !f1_cached;
@@ -448,12 +534,13 @@ module od_fetch #(
   // Loop-buffer lookup: every registered F1 source but the boot address (the buffer is empty after
   // reset), with the one-hot source select.
   // -----------------------------------------------------------------------------------------------
-  assign lk_cand_o[0] = trap_pc[31:3];
-  assign lk_cand_o[1] = redirect_br_i.pc[31:3];
-  assign lk_cand_o[2] = refetch_pc_q[31:3];
-  assign lk_cand_o[3] = lp_target[31:3];
-  assign lk_cand_o[4] = f2_target[31:3];
-  assign lk_cand_o[5] = f1_pc_q[31:3];
+  assign lk_cand_o[0] = redirect_trap_i.pc[31:3];
+  assign lk_cand_o[1] = vec_pc_q[31:3];
+  assign lk_cand_o[2] = redirect_br_i.pc[31:3];
+  assign lk_cand_o[3] = refetch_pc_q[31:3];
+  assign lk_cand_o[4] = lp_target[31:3];
+  assign lk_cand_o[5] = f2_target[31:3];
+  assign lk_cand_o[6] = f1_pc_q[31:3];
   assign lk_sel_o     = f1_sel[F1_SEQ:F1_TRAP];
   assign lk_line_o    = f1_addr[31:3];
   assign lk_fire_o    = f1_fire;
@@ -533,7 +620,10 @@ module od_fetch #(
   line_meta_t            f2_meta;
   line_meta_t            axi_meta;
   logic                  meta_push;
+  // the FIFO's valid flag is read by the assertions only (the queue write selects with axi_head)
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                  axi_meta_valid;  // an AXI line's fields are waiting (FIFO or F2)
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  rsp_drop;
   logic                  rsp_write;
   logic                  rsp_cached;  // the response of this cycle is the cache's
@@ -623,16 +713,22 @@ module od_fetch #(
   assign itcm_f2_err  = lb_f2_hit_i ? 2'b00 : itcm_rsp_i.err;
   assign itcm_f2_err2 = lb_f2_hit2_i ? 2'b00 : itcm_rsp_i.err2;
 
-  // The data select is the FIFO's valid flag (registered state or F2): ITCM and fault lines are
-  // fetched only while no AXI line is live, so the two never wait at the same time. A word is a
-  // fault word when the line faults (bus error, non-executable region), the PMP denies it or its
-  // ITCM code word is uncorrectable (doc/tcm.rst, ECC); its data is cleared so that nothing of it
-  // is decoded (an AND with registered bits, and with the bank's err, which arrives with the data).
+  // The data select is the FIFO's valid flag as it is without a kill (registered state only):
+  // ITCM and fault lines are fetched only while no AXI line is live, so the two never wait at the
+  // same time. A kill writes nothing, so the fields of a killed cycle do not matter and the
+  // redirect ports stay out of the selects. A word is a fault word when the line faults (bus
+  // error, non-executable region), the PMP denies it or its ITCM code word is uncorrectable
+  // (doc/tcm.rst, ECC); its data is cleared so that nothing of it is decoded (an AND with
+  // registered bits, and with the bank's err, which arrives with the data).
+  logic axi_head;  // an AXI line's fields are at the FIFO head unless this cycle kills them
+
+  assign axi_head = (meta_count != '0) || (f2_valid_q && (f2_src_q == SRC_AXI));
+
   always_comb begin
-    if (axi_meta_valid) begin
+    if (axi_head) begin
       wr_meta  = axi_meta;
-      wr_raw   = rsp_cached ? ic_rsp_i.data : line_rsp_i.data;
-      wr_fault = {2{rsp_cached ? ic_rsp_i.err : line_rsp_i.err}};
+      wr_raw   = ic_rsp_i.valid ? ic_rsp_i.data : line_rsp_i.data;
+      wr_fault = {2{ic_rsp_i.valid ? ic_rsp_i.err : line_rsp_i.err}};
     end else begin
       wr_meta  = f2_meta;
       wr_raw   = itcm_f2_data;
@@ -821,6 +917,11 @@ module od_fetch #(
   a_meta_present :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_write |-> axi_meta_valid)
   else $error("od_fetch: AXI response without its F2 fields");
+
+  // the queue-write select without the kill is the FIFO's valid flag whenever nothing is killed
+  a_axi_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !kill_f2 |-> (axi_head == axi_meta_valid))
+  else $error("od_fetch: AXI head flag differs from the FIFO's valid flag");
 
   a_one_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_f2 |-> !axi_meta_valid)

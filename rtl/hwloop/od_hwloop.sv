@@ -201,11 +201,43 @@ module od_hwloop #(
   logic [NS-1:0][NL-1:0] reach;  // reaches the end of an active loop: decrement
   logic [NS-1:0][NL-1:0] edge_taken;  // back edge
 
+  // The flags of each source of base_cnt are decoded on their own and selected like base_cnt, so
+  // the CSR address decode of the W write meets them after their reductions.
+  typedef struct packed {
+    logic gt2;
+    logic gt1;
+    logic nz;
+  } cnt_flags_t;
+
+  function automatic cnt_flags_t flags_of(word_t c);
+    cnt_flags_t f;
+    f.nz  = (c != '0);
+    f.gt1 = (c > 32'd1);
+    f.gt2 = (c > 32'd2);
+    return f;
+  endfunction
+
+  cnt_flags_t          flags_lp;  // of the committing loop setup's count
+  cnt_flags_t          flags_wr;  // of the CSR write data
+  cnt_flags_t [NL-1:0] flags_q;  // of the architectural counts
+  cnt_flags_t [NL-1:0] flags;  // of base_cnt
+
+  assign flags_lp = flags_of(w_lp_count_i);
+  assign flags_wr = flags_of(csr_wr_i.wdata);
+
   always_comb begin
     for (int unsigned i = 0; i < NL; i++) begin
-      cnt_nz[i]  = (base_cnt[i] != '0);
-      cnt_gt1[i] = (base_cnt[i] > 32'd1);
-      cnt_gt2[i] = (base_cnt[i] > 32'd2);
+      flags_q[i] = flags_of(cnt_q[i]);
+      if (lp_sel[i]) begin
+        flags[i] = flags_lp;
+      end else if (wr_cnt[i]) begin
+        flags[i] = flags_wr;
+      end else begin
+        flags[i] = flags_q[i];
+      end
+      cnt_nz[i]  = flags[i].nz;
+      cnt_gt1[i] = flags[i].gt1;
+      cnt_gt2[i] = flags[i].gt2;
     end
   end
 

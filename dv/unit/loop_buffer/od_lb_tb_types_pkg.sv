@@ -12,7 +12,7 @@ package od_lb_tb_types_pkg;
   localparam string CfgName = "npu";
 `endif
 
-  localparam int unsigned NumLookup = 6;  // F1 candidates, as od_fetch connects them
+  localparam int unsigned NumLookup = 7;  // F1 candidates, as od_fetch connects them
   localparam int unsigned Lines = Cfg.lb_lines;
   localparam int unsigned Ways = Cfg.lb_ways;
   localparam int unsigned Sets = Lines / Ways;
