@@ -102,8 +102,9 @@ held word of the bank; what a hit or miss changes in timing is in doc/loop_buffe
 A fetch that starts at the last halfword of an ITCM line is a *pair* (doc/fetch.rst, Line
 pairs): ``pair = 1`` requests line ``addr`` and line ``addr2 = addr + 1`` (the other bank) under
 the one ``gnt``; ``lb_hit2`` suppresses the read of ``addr2`` as ``lb_hit`` does for ``addr``;
-``rdata2`` returns ``addr2`` with ``rdata``. Fields: ``req``, ``addr`` (line address),
-``lb_hit``, ``pair``, ``addr2``, ``lb_hit2``; response ``gnt``, ``rdata``, ``rdata2``.
+``rdata2`` returns ``addr2`` with ``rdata``. ``addr2`` is defined only with ``pair = 1``
+(the arbiter reads it only then). Fields: ``req``, ``addr`` (line
+address), ``lb_hit``, ``pair``, ``addr2``, ``lb_hit2``; response ``gnt``, ``rdata``, ``rdata2``.
 
 Load-store unit
 ---------------

@@ -91,10 +91,11 @@ layout                                 ``make pnr`` (sensor-hub, unit by unit) d
                                        out-of-memory handler in detailed routing),
                                        ``od_core_wb`` and ``od_agu`` (stopped) and
                                        ``od_core_id`` and ``od_core_fe`` (not run) have no
-                                       layout of their current RTL; ``od_core_id``,
-                                       ``od_core_fe`` and ``od_agu`` miss the port budgets
-                                       already after synthesis (-175.9, -67.1, -367.8 ps), so
-                                       they need RTL changes at their boundaries first; the
+                                       layout of their current RTL; ``od_core_id`` and
+                                       ``od_agu`` miss the port budgets already after
+                                       synthesis (-175.9, -367.8 ps), so they need RTL changes
+                                       at their boundaries first (``od_core_fe`` meets them
+                                       with +178.9 ps, no layout yet); the
                                        glue between the units is in no layout (doc/timing.rst,
                                        Layout)
 =====================================  ========================================================

@@ -1206,11 +1206,17 @@ files); a row of older RTL says so.
      -
      -
      -
-     - the RTL of the current tree: stopped in the first iteration of detailed routing (7,139
-       violations at 10 %) after 20 minutes to leave the memory to ``od_icache``. ``make
-       synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -67.1 ps
-       port to port (``redirect_trap_i`` to ``itcm_fetch_req_o``: the trap redirect into the F1 line
-       request), so a layout would fail setup at WC; not run again
+     - RTL before ``e6e8949``: stopped in the first iteration of detailed routing (7,139
+       violations at 10 %) after 20 minutes to leave the memory to ``od_icache``; ``make
+       synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` gave -67.1 ps port to port on
+       that RTL (``redirect_trap_i`` to ``itcm_fetch_req_o``: the trap redirect through the F1
+       priority chain, the address multiplexer and the next-line incrementer into ``addr2``). The
+       RTL of this tree (``e6e8949``) selects the two redirect ports last, after decodes made per
+       source group (doc/fetch.rst, F1), and reads the static-prediction bit from a copy
+       register of the unit: the same command gives +178.9 ps (24,047 cells; worst path
+       ``csr_wr_i`` to ``hw_redirect_o``, the W CSR write through the loop-end check into the
+       loop refetch; the trap redirect into the F1 line request +274.1 ps; inputs to registers
+       +668.2 ps, registers to outputs +620.3 ps). No layout of this RTL has run
    * - ``od_core_ex``
      - ``334f1ce`` (30 %), 2026-12-20
      - FAILED (setup WC)
@@ -1420,12 +1426,13 @@ mend that gives every port path of the unit at least +376 ps in ``make synth-uni
 OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing for
 machine time, so the mends are not yet shown after layout. Five have no layout of their
 current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
-twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` and
-``od_core_fe`` (not run: their synthesized port paths already miss the budgets, -175.9 ps and
--67.1 ps; ``od_agu`` likewise -367.8 ps from the E1 request into the DTCM address, the known
-hard path of architecture section 4 split at the unit boundary). In ``make synth`` of the whole
-design, where these paths start and end at flops, they meet. The glue between the units is in
-no layout.
+twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` (not run: its
+synthesized port path already misses the budgets, -175.9 ps; ``od_agu`` likewise -367.8 ps
+from the E1 request into the DTCM address, the known hard path of architecture section 4 split
+at the unit boundary) and ``od_core_fe`` (not run on the RTL of ``e6e8949``, whose synthesized
+port paths meet the budgets with +178.9 ps; the RTL before it missed them by -67.1 ps). In
+``make synth`` of the whole design, where these paths start and end at flops, they meet. The
+glue between the units is in no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~

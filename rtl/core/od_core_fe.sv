@@ -7,7 +7,8 @@
 // invalidated by LBCTL and odlbctl, by a committing FENCE.I, before the refetch reaches F1, and
 // after a debug ITCM write; its debug read port is the debug unit's.
 // The vector read of an interrupt entry (vec_done_o, vec_valid_o/vec_pc_o) is od_fetch's, and
-// so is the fetch privilege of the PMP check of the F1 line (od_pmp sits in od_core).
+// so is the fetch privilege of the PMP check of the F1 line (od_pmp sits in od_core). The static
+// prediction bit is a copy of odcfg[0] here, written from the CSR write bus as od_csr's is.
 // Latency: a redirect valid in cycle t is fetched in F1 in t and its line written into the
 // fetch queue at the end of t + 1 (ITCM). Handshakes: ITCM req/gnt, line request valid/ready.
 module od_core_fe

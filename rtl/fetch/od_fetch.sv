@@ -1,16 +1,15 @@
 // od_fetch: F1 and F2 of the front end: next fetch address, branch prediction, ITCM and AXI line
 // requests, and the line write into the align unit's fetch queue. Specification: doc/fetch.rst.
-// F1: next-PC priority boot > trap/return/debug redirect > E1 mispredict > refetch > hardware-loop
-// back edge > F2 predicted target > held/sequential; prediction (od_bpred) and loop-end lookup;
+// F1: next-PC priority boot > trap/return/debug redirect > handler > E1 mispredict > refetch >
+// loop back edge > F2 predicted target > held/sequential; prediction (od_bpred), loop-end lookup;
 // loop-buffer lookup of every registered candidate; one line request per cycle (ITCM fetch port,
 // read suppressed on a loop-buffer hit, or the line-request interface) when the queue has room.
 // F2: taken decision of od_bpred and the loop-end state (registered) steers F1 in the same
 // cycle; ITCM lines (bank or loop buffer) are written at the end of F2, AXI lines (uncached from
 // the BIU, cached from od_icache) when their in-order responses arrive. A prediction or loop end
 // that splits a 32-bit instruction refetches.
-// Vector read (REDIR_VECTOR): F1 reads the ITCM line of the vector word, then waits; F2 selects
-// the word (unmasked: the vector read is not PMP-checked), pulses vec_done_o and registers it as
-// the handler redirect, an F1 source of the next cycle; the line is not queued, predicts nothing.
+// Vector read (REDIR_VECTOR): F1 reads the vector word's ITCM line, then waits; F2 selects the
+// word (not PMP-checked), pulses vec_done_o and registers it as the next cycle's handler redirect.
 // PMP: od_pmp checks the F1 line (two 4-byte words, registered into F2) with the fetch privilege
 // (pmp_priv_o: machine mode after a trap or vector redirect); denied words are fault words with
 // zero data, an AXI line whose needed words are all denied is a fault line without a request.
