@@ -706,7 +706,8 @@ or a debug block, a pair only of independent instructions that may pair, and the
 above). ``od_core_fe`` asserts the front-end handshakes (at most one back edge and only of an
 armed loop, an undo only in the cycle after its edge, a one-hot loop-buffer candidate select,
 second-line hits only for a fired pair lookup, the loop-buffer debug read answered in the next
-cycle, a pair's second line the next line) and ``od_core_exec`` the unit requests (the LSU
+cycle, a pair's second line the next line, its copy of ``odcfg[0]`` equal to ``od_csr``'s) and
+``od_core_exec`` the unit requests (the LSU
 request from slot 0 of E1, MAC and FPU requests from slot 1 and never together, the MAC's E2
 result with slot 1 of E2, ``od_core_ex``'s W forwarding registers equal to the W record).
 

@@ -558,9 +558,9 @@ the killed FIFO valid, so a redirect port reaches the line write only through ``
 (``btb_entries``:1 multiplexer and tag compare), the bimodal row read,
 the indirect target table read (its index: the speculative history's next value, an exclusive or
 of registers selected by the registered F2 decision, folded with ``f1_addr``'s line bits in three
-levels of exclusive or, then a ``btb_entries``:1 multiplexer) and the line incrementer, all ending
-in registers, and ``f1_pc_q``'s line incrementer. The F2 target is a 3:1 multiplexer of registers
-(stack top, table, BTB). The ITCM
+levels of exclusive or, then a ``btb_entries``:1 multiplexer) and the line incrementer of
+``f1_pc_q``, all ending in registers. The F2 target is a 3:1 multiplexer of registers (stack top,
+table, BTB). The ITCM
 ``gnt`` and the BIU ``ready`` only enable registers. The consistency check (two bits per
 halfword, four halfwords) follows the ITCM data in F2 and ends in the queue registers and the
 refetch register. No path has more than one 29-bit incrementer or one tag compare. Measured by
@@ -571,7 +571,8 @@ Assertions
 ----------
 
 Redirect PCs are halfword aligned; a pair only from an ITCM line at halfword 3 with room for two
-lines; the second line written only with the first; no response without an outstanding request of its class; the two
+lines; the queue-write select ``axi_head`` equals the FIFO's valid flag in every cycle without a
+kill; the second line written only with the first; no response without an outstanding request of its class; the two
 counts and the drop count within range, and the count of the class that is not live holds no live
 request; at most one queue write per cycle and never into a full queue; ITCM and
 AXI queue writes never coincide; live AXI requests are of one class; no cached response while an
