@@ -91,6 +91,8 @@ module od_core_ex
     // Fetch
     output od_redirect_t                        redirect_br_o,    // registered redirect
     output od_bp_update_t                       bp_update_o,      // resolution
+    // E1 results entering the E2 result registers (od_agu keeps a copy of those registers)
+    output word_t          [ NUM_SLOT-1:0]      e1_result_o,      // result per slot
     // E1/E2 register
     output logic           [ NUM_SLOT-1:0]      e2_valid_o,       // E2 slot valid
     output od_e2_rec_t     [ NUM_SLOT-1:0]      e2_rec_o          // E2 records
@@ -657,6 +659,12 @@ module od_core_ex
 
   assign e2_valid_o = e2_valid_q;
   assign e2_rec_o   = e2_q;
+
+  always_comb begin : p_e1_result
+    for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+      e1_result_o[s] = e2_d[s].result;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Assertions

@@ -182,6 +182,8 @@ module od_core_exec
 
   import od_isa_pkg::*;
   import od_mac_pkg::od_mac_req_t;
+  import od_dec_pkg::od_agu_d_t;
+  import od_dec_pkg::od_agu_fwd_t;
 
   // -----------------------------------------------------------------------------------------------
   // Parameter checks
@@ -230,6 +232,9 @@ module od_core_exec
   word_t          [ NUM_SLOT-1:0]      e2_result;
   logic           [ NUM_SLOT-1:0]      e2_res_v;
   word_t                               e2_rd2_data;
+  word_t          [ NUM_SLOT-1:0]      e1_result;
+  od_agu_d_t                           agu_d;
+  od_agu_fwd_t                         agu_fwd;
   logic           [  NUM_ACC-1:0]      mac_acc_we;
   acc_t           [          1:0]      mac_acc_wdata;
   logic           [ NUM_SLOT-1:0]      sf_we;
@@ -301,6 +306,7 @@ module od_core_exec
       .lp_kill_o      (lp_kill_o),
       .redirect_br_o  (redirect_br_o),
       .bp_update_o    (bp_update_br_o),
+      .e1_result_o    (e1_result),
       .e2_valid_o     (e2_valid_o),
       .e2_rec_o       (e2_rec_o)
   );
@@ -437,8 +443,23 @@ module od_core_exec
   );
 
   // -----------------------------------------------------------------------------------------------
-  // Load-store unit
+  // Load-store unit. od_agu registers the slot-0 D record's addressing fields and operand A itself
+  // (its own D/E1 register), so its E1 logic starts at its own flops.
   // -----------------------------------------------------------------------------------------------
+  always_comb begin : p_agu_d
+    agu_d.op      = d_rec_i[0].dec.lsu_op;
+    agu_d.ar_form = d_rec_i[0].dec.lsu_ar_form;
+    agu_d.amode   = d_rec_i[0].dec.lsu_amode;
+    agu_d.ar      = d_rec_i[0].dec.lsu_ar;
+    agu_d.ar_y    = d_rec_i[0].dec.lsu_ar_y;
+    agu_d.ar_sel  = d_rec_i[0].dec.lsu_ar_sel;
+    agu_d.offset  = d_rec_i[0].dec.imm;
+    agu_d.opa     = d_rec_i[0].opa;
+    agu_d.sel_a   = d_rec_i[0].sel_a;
+  end
+
+  assign agu_fwd = '{e1_result: e1_result, e2_result: e2_result, e2_rd2: e2_rd2_data};
+
   od_lsu #(
       .Cfg            (Cfg),
       .dtcm_req_t     (dtcm_req_t),
@@ -458,6 +479,8 @@ module od_core_exec
       .kill_e1_i        (flush_i || irq_kill_i),
       .kill_e2_i        (flush_i),
       .commit_i         (lsu_commit),
+      .agu_d_i          (agu_d),
+      .agu_fwd_i        (agu_fwd),
       .e1_pred_off_i    (lsu_pred_off),
       .e1_hold_o        (lsu_e1_hold_o),
       .e2_hold_o        (lsu_e2_hold_o),

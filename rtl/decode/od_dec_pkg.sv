@@ -92,6 +92,31 @@ package od_dec_pkg;
   localparam od_fp_sel_t FPSEL_OPND = '{opnd: 1'b1, default: 1'b0};
 
   // ---------------------------------------------------------------------------------------------
+  // D-stage fields of the slot-0 record that od_agu registers into its own D/E1 register: the
+  // addressing fields, the byte offset and GPR operand A (base or index) with its forwarding
+  // select, so that the AGU's E1 logic starts at its own flops.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    od_lsu_op_e  op;
+    logic        ar_form;
+    logic [2:0]  amode;
+    ar_idx_t     ar;       // ar_x of the dual load
+    ar_idx_t     ar_y;
+    logic [1:0]  ar_sel;
+    word_t       offset;   // the decoded immediate
+    word_t       opa;      // operand A captured in D
+    od_fwd_sel_t sel_a;    // its forwarding select
+  } od_agu_d_t;
+
+  // The values that od_agu copies into its own forwarding registers, as od_core_ex loads its E2
+  // result registers (when E1 advances) and its W forwarding registers (when E2 advances)
+  typedef struct packed {
+    word_t [NUM_SLOT-1:0] e1_result;  // E1 results entering E2
+    word_t [NUM_SLOT-1:0] e2_result;  // final E2 results entering W
+    word_t                e2_rd2;     // rd_y of the dual load entering W
+  } od_agu_fwd_t;
+
+  // ---------------------------------------------------------------------------------------------
   // Decoded instruction. Fields not used by the instruction's class are zero.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {

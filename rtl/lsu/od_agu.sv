@@ -1,28 +1,31 @@
 // od_agu: address generation unit: the eight address registers (a, m, b, l, the precomputed end
-// b + l, the odarmode bit-reverse enables), pointer forwarding and the address
-// arithmetic of every addressing mode.
-// Function: E1 computes the access address (X half or single access, and the Y half of the dual
-// load) and up to two register writes from forwarded operands; the writes travel through E2
-// and W records and become architectural at W with commit_i. The E1 operands are the youngest
-// valid write of E2, then W, then the committed file, so back-to-back updates of one pointer
-// issue every cycle. A write of a predicated-off, faulting or killed instruction is dropped and
-// never forwarded. CSR reads (E1) return committed values; CSR writes take effect at W (CSR
-// instructions are serializing, so they need no forwarding).
-// Latency: address combinational in E1; pointer results forwarded from the next cycle on.
-// The upper-halfword address of a 32-bit load (upd(a, t + 2), or + 2 for linear forms) comes
-// from two more update units in parallel with the access address.
-// Timing: pre-modify with modulo is one CSA level and one adder after the forwarding mux (the
-// upper-halfword address one half-adder row more); regions are decoded on each candidate in
-// parallel and selected with the address.
-// The AGU reads only the addressing fields of the request (not valid-independent store data,
-// size or the FP flag): the waiver covers the port list.
+// b + l, the odarmode bit-reverse enables), pointer forwarding and the address arithmetic of every
+// addressing mode.
+// Function: D reads the committed view of the decoded registers (with the write-through of the W
+// record) and compares their indices with the records that will be in E2 and W, into the AGU's
+// own D/E1 register (d_i, with GPR operand A, its forwarding select and copies of the core's E2
+// and W result registers). E1 applies only the E2 and W records flagged by the registered match
+// bits, then computes the access address (X half or single access, the Y half of the dual load),
+// the upper-halfword addresses and up to two register writes; the writes travel through E2 and W
+// records and become architectural at W with commit_i. A write of a predicated-off, faulting or
+// killed instruction is dropped and never forwarded. While E1 is held the register keeps the
+// forwarded view and operand and clears the match bits. CSR reads (E1) return committed values;
+// CSR writes take effect at W (CSR instructions are serializing, so they need no forwarding).
+// Latency: D/E1 register, address combinational in E1 from it; pointer results forwarded from
+// the next cycle on. req_i is the E1 request of od_core_ex: its valid bit enters the E2 record,
+// the other fields only the assertions that the AGU's copy matches it.
+// Timing: every E1 path starts at a flop of this unit: forwarding AND-OR, one CSA level and one
+// adder, the region decoded on each candidate in parallel and selected with the address.
 /* verilator lint_off UNUSEDSIGNAL */
 module od_agu
   import od_pkg::*;
   import od_isa_pkg::*;
+  import od_dec_pkg::FWD_OPND;
 #(
     parameter od_pkg::od_cfg_t Cfg          = od_pkg::OD_CFG_NPU_CONTROL,
     parameter type             lsu_req_t    = od_pkg::od_lsu_req_t,
+    parameter type             agu_d_t      = od_dec_pkg::od_agu_d_t,
+    parameter type             agu_fwd_t    = od_dec_pkg::od_agu_fwd_t,
     parameter type             csr_rd_req_t = od_pkg::od_csr_rd_req_t,
     parameter type             csr_rd_rsp_t = od_pkg::od_csr_rd_rsp_t,
     parameter type             csr_wr_t     = od_pkg::od_csr_wr_t
@@ -37,6 +40,10 @@ module od_agu
     input  logic              kill_e1_i,      // discard E1
     input  logic              kill_e2_i,      // discard E2
     input  logic              commit_i,       // the W instruction commits
+    // D stage: slot-0 record entering E1 (loaded with e1_adv_i)
+    input  agu_d_t            d_i,            // addressing fields, offset, operand A
+    // GPR forwarding sources, copied into this unit as od_core_ex registers them
+    input  agu_fwd_t          fwd_i,          // results entering E2 and W
     // E1 request
     input  lsu_req_t          req_i,          // slot-0 LSU instruction in E1
     input  logic              e1_pred_off_i,  // predicated off (registered only)
@@ -119,7 +126,7 @@ module od_agu
   ar_wr_t [       1:0] w_wr_q;
 
   // -----------------------------------------------------------------------------------------------
-  // Forwarding: youngest of E2, W, committed
+  // Records that take effect
   // -----------------------------------------------------------------------------------------------
   ar_wr_t [       1:0] e2_wr_eff;  // E2 records that will take effect
 
@@ -130,10 +137,13 @@ module od_agu
     end
   end
 
-  function automatic ar_view_t apply_wr(ar_view_t v, ar_wr_t w, ar_idx_t idx);
+  // The caller matches the index (hit); the function reads the other fields of the record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ar_view_t apply_wr(ar_view_t v, ar_wr_t w, logic hit);
+    /* verilator lint_on UNUSEDSIGNAL */
     ar_view_t r;
     r = v;
-    if (w.valid && (w.idx == idx)) begin
+    if (w.valid && hit) begin
       unique case (w.field)
         F_A: r.a = w.value;
         F_M: r.m = w.value;
@@ -147,10 +157,14 @@ module od_agu
     return r;
   endfunction
 
-  function automatic ar_view_t view_of(ar_idx_t idx, word_t [NUM_AR-1:0] a, word_t [NUM_AR-1:0] m,
-                                       word_t [NUM_AR-1:0] b, word_t [NUM_AR-1:0] l,
-                                       word_t [NUM_AR-1:0] e, logic [NUM_AR-1:0] brev,
-                                       ar_wr_t [1:0] w_wr, ar_wr_t [1:0] e2_wr);
+  // -----------------------------------------------------------------------------------------------
+  // D read: the committed registers with the write-through of the W record, which commits at the
+  // end of this cycle whenever D issues (a W instruction that leaves without committing flushes
+  // D). A dual load writes two different registers, so the two records of a stage never collide.
+  // -----------------------------------------------------------------------------------------------
+  function automatic ar_view_t read_d(
+      ar_idx_t idx, word_t [NUM_AR-1:0] a, word_t [NUM_AR-1:0] m, word_t [NUM_AR-1:0] b,
+      word_t [NUM_AR-1:0] l, word_t [NUM_AR-1:0] e, logic [NUM_AR-1:0] brev, ar_wr_t [1:0] w_wr);
     ar_view_t v;
     v.a    = a[idx];
     v.m    = m[idx];
@@ -158,22 +172,118 @@ module od_agu
     v.l    = l[idx];
     v.e    = e[idx];
     v.brev = brev[idx];
-    // A dual load writes two different registers, so the two records of a stage never collide.
-    v      = apply_wr(v, w_wr[0], idx);
-    v      = apply_wr(v, w_wr[1], idx);
-    v      = apply_wr(v, e2_wr[0], idx);
-    v      = apply_wr(v, e2_wr[1], idx);
+    v      = apply_wr(v, w_wr[0], w_wr[0].idx == idx);
+    v      = apply_wr(v, w_wr[1], w_wr[1].idx == idx);
     return v;
   endfunction
 
-  ar_view_t vx;  // register req_i.ar
-  ar_view_t vy;  // register req_i.ar_y
+  // Match bits of one register against the records that are in W and E2 in the next cycle: the
+  // E2 records now (W next) and the writes of the E1 instruction now (E2 next)
+  localparam int unsigned NumMatch = 4;
+  localparam int unsigned M_W0 = 0;
+  localparam int unsigned M_W1 = 1;
+  localparam int unsigned M_E20 = 2;
+  localparam int unsigned M_E21 = 3;
 
-  assign vx = view_of(req_i.ar, a_q, m_q, b_q, l_q, e_q, brev_q, w_wr_q, e2_wr_eff);
-  assign vy = view_of(req_i.ar_y, a_q, m_q, b_q, l_q, e_q, brev_q, w_wr_q, e2_wr_eff);
+  typedef logic [NumMatch-1:0] match_t;
+
+  agu_d_t   e1_q;  // D/E1 register: addressing fields, offset, operand A and its select
+  ar_view_t e1_vx_q;  // view of ar read in D
+  ar_view_t e1_vy_q;  // view of ar_y read in D
+  match_t   e1_mx_q;  // match bits of ar
+  match_t   e1_my_q;  // match bits of ar_y
+
+  function automatic match_t match_d(ar_idx_t idx, ar_wr_t [1:0] e2_wr, ar_idx_t e1_x,
+                                     ar_idx_t e1_y);
+    match_t r;
+    r[M_W0]  = (e2_wr[0].idx == idx);
+    r[M_W1]  = (e2_wr[1].idx == idx);
+    r[M_E20] = (e1_x == idx);
+    r[M_E21] = (e1_y == idx);
+    return r;
+  endfunction
+
+  ar_view_t d_vx;
+  ar_view_t d_vy;
+  match_t   d_mx;
+  match_t   d_my;
+
+  assign d_vx = read_d(d_i.ar, a_q, m_q, b_q, l_q, e_q, brev_q, w_wr_q);
+  assign d_vy = read_d(d_i.ar_y, a_q, m_q, b_q, l_q, e_q, brev_q, w_wr_q);
+  assign d_mx = match_d(d_i.ar, e2_wr_q, e1_q.ar, e1_q.ar_y);
+  assign d_my = match_d(d_i.ar_y, e2_wr_q, e1_q.ar, e1_q.ar_y);
 
   // -----------------------------------------------------------------------------------------------
-  // E1 decode (from the E1 pipeline register: early)
+  // E1 view: the registered view with the W and then the E2 records that the match bits flag
+  // (younger wins)
+  // -----------------------------------------------------------------------------------------------
+  function automatic ar_view_t fwd_view(ar_view_t v0, match_t m, ar_wr_t [1:0] w_wr,
+                                        ar_wr_t [1:0] e2_wr);
+    ar_view_t r;
+    r = v0;
+    r = apply_wr(r, w_wr[0], m[M_W0]);
+    r = apply_wr(r, w_wr[1], m[M_W1]);
+    r = apply_wr(r, e2_wr[0], m[M_E20]);
+    r = apply_wr(r, e2_wr[1], m[M_E21]);
+    return r;
+  endfunction
+
+  ar_view_t vx;  // register ar
+  ar_view_t vy;  // register ar_y
+
+  assign vx = fwd_view(e1_vx_q, e1_mx_q, w_wr_q, e2_wr_eff);
+  assign vy = fwd_view(e1_vy_q, e1_my_q, w_wr_q, e2_wr_eff);
+
+  // -----------------------------------------------------------------------------------------------
+  // GPR operand A (base of the RV forms and ARWR, index of IDXR): the AND-OR forwarding of
+  // od_core_ex over copies of its E2 result and W forwarding registers, loaded with the same
+  // enables (E2 results when E1 advances, W results when E2 advances)
+  // -----------------------------------------------------------------------------------------------
+  word_t [1:0] fe2_q;  // E2 result registers of both slots
+  word_t [1:0] fw_q;  // W result registers of both slots
+  word_t       fwy_q;  // W rd_y of the dual load
+  word_t       gpr_a;
+
+  always_ff @(posedge clk_i) begin
+    if (e1_adv_i) begin
+      fe2_q <= fwd_i.e1_result;
+    end
+    if (e2_adv_i) begin
+      fw_q  <= fwd_i.e2_result;
+      fwy_q <= fwd_i.e2_rd2;
+    end
+  end
+
+  assign gpr_a = ({XLEN{e1_q.sel_a.opnd}} & e1_q.opa) |
+                 ({XLEN{e1_q.sel_a.e2s0}} & fe2_q[0]) |
+                 ({XLEN{e1_q.sel_a.e2s1}} & fe2_q[1]) |
+                 ({XLEN{e1_q.sel_a.ws0}} & fw_q[0]) |
+                 ({XLEN{e1_q.sel_a.ws1}} & fw_q[1]) |
+                 ({XLEN{e1_q.sel_a.wy}} & fwy_q);
+
+  // -----------------------------------------------------------------------------------------------
+  // D/E1 register (datapath: loaded when E1 advances; a held E1 keeps the forwarded values, as the
+  // producers move on, and needs no match any more)
+  // -----------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (e1_adv_i) begin
+      e1_q    <= d_i;
+      e1_vx_q <= d_vx;
+      e1_vy_q <= d_vy;
+      e1_mx_q <= d_mx;
+      e1_my_q <= d_my;
+    end else begin
+      e1_q.opa   <= gpr_a;
+      e1_q.sel_a <= FWD_OPND;
+      e1_vx_q    <= vx;
+      e1_vy_q    <= vy;
+      e1_mx_q    <= '0;
+      e1_my_q    <= '0;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // E1 decode (from the D/E1 register)
   // -----------------------------------------------------------------------------------------------
   logic op_mem;  // LOAD or STORE
   logic op_dual;
@@ -187,18 +297,18 @@ module od_agu
   logic m_idxr;
   logic lin_form;  // RV and indexed forms: the upper halfword is linear
 
-  assign op_mem = (req_i.op == LSU_LOAD) || (req_i.op == LSU_STORE);
-  assign op_dual = (req_i.op == LSU_DUAL);
-  assign op_arwr = (req_i.op == LSU_ARWR);
-  assign op_araddi = (req_i.op == LSU_ARADDI);
-  assign rv_form = op_mem & ~req_i.ar_form;
-  assign m_postm = op_mem & req_i.ar_form & (req_i.amode == AM_POSTM);
-  assign m_posti = op_mem & req_i.ar_form & (req_i.amode == AM_POSTI);
-  assign m_prem = op_mem & req_i.ar_form & (req_i.amode == AM_PREM);
-  assign m_prei = op_mem & req_i.ar_form & (req_i.amode == AM_PREI);
-  assign m_idxr = op_mem & req_i.ar_form & (req_i.amode == AM_IDXR);
-  assign lin_form  = rv_form | (op_mem & req_i.ar_form & ((req_i.amode == AM_IDXR) ||
-                                                          (req_i.amode == AM_IDXI)));
+  assign op_mem = (e1_q.op == LSU_LOAD) || (e1_q.op == LSU_STORE);
+  assign op_dual = (e1_q.op == LSU_DUAL);
+  assign op_arwr = (e1_q.op == LSU_ARWR);
+  assign op_araddi = (e1_q.op == LSU_ARADDI);
+  assign rv_form = op_mem & ~e1_q.ar_form;
+  assign m_postm = op_mem & e1_q.ar_form & (e1_q.amode == AM_POSTM);
+  assign m_posti = op_mem & e1_q.ar_form & (e1_q.amode == AM_POSTI);
+  assign m_prem = op_mem & e1_q.ar_form & (e1_q.amode == AM_PREM);
+  assign m_prei = op_mem & e1_q.ar_form & (e1_q.amode == AM_PREI);
+  assign m_idxr = op_mem & e1_q.ar_form & (e1_q.amode == AM_IDXR);
+  assign lin_form  = rv_form | (op_mem & e1_q.ar_form & ((e1_q.amode == AM_IDXR) ||
+                                                         (e1_q.amode == AM_IDXI)));
 
   // -----------------------------------------------------------------------------------------------
   // Update units: X (also single accesses, ARADDI and the linear sums) and Y
@@ -210,14 +320,14 @@ module od_agu
   word_t [3:0] cand_y;
   logic  [3:0] sel_y;
 
-  assign ua_x = rv_form ? req_i.base : vx.a;
+  assign ua_x = rv_form ? gpr_a : vx.a;
 
   always_comb begin
-    us_x = req_i.offset;  // RV forms, POSTI, PREI, IDXI, ARADDI
+    us_x = e1_q.offset;  // RV forms, POSTI, PREI, IDXI, ARADDI
     if (m_postm || m_prem || op_dual) begin
       us_x = vx.m;
     end else if (m_idxr) begin
-      us_x = req_i.index;
+      us_x = gpr_a;
     end
   end
 
@@ -385,7 +495,7 @@ module od_agu
   // ARRD value
   // -----------------------------------------------------------------------------------------------
   always_comb begin
-    unique case (req_i.ar_sel)
+    unique case (e1_q.ar_sel)
       F_A: rd_value_o = vx.a;
       F_M: rd_value_o = vx.m;
       F_B: rd_value_o = vx.b;
@@ -402,18 +512,18 @@ module od_agu
   logic         x_updates;  // the X register is written
 
   assign x_updates = m_postm | m_posti | m_prem | m_prei | op_dual | op_araddi | op_arwr;
-  assign arwr_b    = (req_i.ar_sel == F_B) ? req_i.base : vx.b;
-  assign arwr_l    = (req_i.ar_sel == F_L) ? req_i.base : vx.l;
+  assign arwr_b    = (e1_q.ar_sel == F_B) ? gpr_a : vx.b;
+  assign arwr_l    = (e1_q.ar_sel == F_L) ? gpr_a : vx.l;
 
   always_comb begin
     e1_wr[0].valid = req_i.valid & x_updates;
-    e1_wr[0].idx   = req_i.ar;
-    e1_wr[0].field = op_arwr ? req_i.ar_sel : F_A;
-    e1_wr[0].value = op_arwr ? req_i.base : upd_x;
+    e1_wr[0].idx   = e1_q.ar;
+    e1_wr[0].field = op_arwr ? e1_q.ar_sel : F_A;
+    e1_wr[0].value = op_arwr ? gpr_a : upd_x;
     // End value precomputed here so the modulo compare never waits for b + l.
     e1_wr[0].e     = arwr_b + arwr_l;
     e1_wr[1].valid = req_i.valid & op_dual;
-    e1_wr[1].idx   = req_i.ar_y;
+    e1_wr[1].idx   = e1_q.ar_y;
     e1_wr[1].field = F_A;
     e1_wr[1].value = upd_y;
     e1_wr[1].e     = vy.e;
@@ -594,6 +704,39 @@ module od_agu
     req_i.valid && op_mem && (lin_form || vx.brev) |-> (addr_x2_o == addr_x_o + word_t'(2))
   )
   else $error("od_agu: linear upper-halfword address is not the access address plus 2");
+
+  // The AGU's D/E1 register and operand forwarding hold what od_core_ex's E1 request carries.
+  a_e1_copy :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    req_i.valid |-> (req_i.op == e1_q.op) && (req_i.ar_form == e1_q.ar_form) &&
+                    (req_i.amode == e1_q.amode) && (req_i.ar == e1_q.ar) &&
+                    (req_i.ar_y == e1_q.ar_y) && (req_i.ar_sel == e1_q.ar_sel) &&
+                    (req_i.offset == e1_q.offset) && (req_i.base == gpr_a) &&
+                    (req_i.index == gpr_a)
+  )
+  else $error("od_agu: D/E1 register or operand copy differs from the E1 request");
+
+  // The E1 view (read in D, then the flagged E2 and W records) equals the committed registers
+  // overlaid with every W and then every E2 record of this cycle.
+  function automatic ar_view_t view_now(ar_idx_t idx);
+    ar_view_t v;
+    v = read_d(idx, a_q, m_q, b_q, l_q, e_q, brev_q, w_wr_q);
+    v = apply_wr(v, e2_wr_eff[0], e2_wr_eff[0].idx == idx);
+    v = apply_wr(v, e2_wr_eff[1], e2_wr_eff[1].idx == idx);
+    return v;
+  endfunction
+
+  a_view_x :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> (vx == view_now(e1_q.ar)))
+  else $error("od_agu: E1 view of ar differs from the committed and in-flight writes");
+
+  a_view_y :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid && op_dual |-> (vy ==
+      view_now(
+      e1_q.ar_y
+  )))
+  else $error("od_agu: E1 view of ar_y differs from the committed and in-flight writes");
 
   // The two halves of a dual load use different registers.
   a_dual_distinct :

@@ -25,6 +25,8 @@ module od_lsu
 #(
     parameter od_pkg::od_cfg_t Cfg             = od_pkg::OD_CFG_NPU_CONTROL,
     parameter type             lsu_req_t       = od_pkg::od_lsu_req_t,
+    parameter type             agu_d_t         = od_dec_pkg::od_agu_d_t,
+    parameter type             agu_fwd_t       = od_dec_pkg::od_agu_fwd_t,
     parameter type             lsu_rsp_t       = od_pkg::od_lsu_rsp_t,
     parameter type             csr_rd_req_t    = od_pkg::od_csr_rd_req_t,
     parameter type             csr_rd_rsp_t    = od_pkg::od_csr_rd_rsp_t,
@@ -54,6 +56,9 @@ module od_lsu
     input  logic           e1_pred_off_i,      // E1 instruction predicated off (late, registered)
     output logic           e1_hold_o,          // the LSU cannot take the E1 instruction
     output logic           e2_hold_o,          // the E2 access waits
+    // D stage of the slot-0 record and the GPR forwarding sources (od_agu's D/E1 register)
+    input  agu_d_t         agu_d_i,            // addressing fields, offset, operand A
+    input  agu_fwd_t       agu_fwd_i,          // results entering E2 and W
     // Request (E1) and response (E2)
     input  lsu_req_t       req_i,              // slot-0 LSU instruction, forwarded operands
     output lsu_rsp_t       rsp_o,              // load data, fault, addresses, pointer updates
@@ -311,6 +316,8 @@ module od_lsu
   od_agu #(
       .Cfg         (Cfg),
       .lsu_req_t   (lsu_req_t),
+      .agu_d_t     (agu_d_t),
+      .agu_fwd_t   (agu_fwd_t),
       .csr_rd_req_t(csr_rd_req_t),
       .csr_rd_rsp_t(csr_rd_rsp_t),
       .csr_wr_t    (csr_wr_t)
@@ -323,6 +330,8 @@ module od_lsu
       .kill_e1_i    (kill_e1_i),
       .kill_e2_i    (kill_e2_i),
       .commit_i     (commit_i),
+      .d_i          (agu_d_i),
+      .fwd_i        (agu_fwd_i),
       .req_i        (req_i),
       .e1_pred_off_i(e1_pred_off_i),
       .e1_fault_i   (e1_fault),

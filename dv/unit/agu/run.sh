@@ -18,7 +18,8 @@ for cfg in npu sensor; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
       -j 0 $defs --top-module tb_od_agu --Mdir "$obj" -o sim \
-      rtl/pkg/od_pkg.sv rtl/pkg/od_isa_pkg.sv rtl/lsu/od_agu_upd.sv rtl/lsu/od_agu.sv \
+      rtl/pkg/od_pkg.sv rtl/pkg/od_isa_pkg.sv rtl/fpu/od_fpu_pkg.sv rtl/decode/od_dec_pkg.sv \
+      rtl/lsu/od_agu_upd.sv rtl/lsu/od_agu.sv \
       dv/unit/agu/tb_od_agu.sv > "$out/build_$cfg.log" 2>&1; then
     tail -30 "$out/build_$cfg.log"
     echo "agu $cfg: build failed"

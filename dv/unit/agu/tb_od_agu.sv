@@ -34,6 +34,8 @@ module tb_od_agu;
   logic                 kill_e2;
   logic                 commit;
   od_lsu_req_t          req;
+  od_dec_pkg::od_agu_d_t d_rec;  // D stage: the instruction entering E1 at the next edge
+  od_dec_pkg::od_agu_fwd_t fwd;  // results entering E2 and W in the D cycle
   logic                 e1_pred_off;
   logic                 e1_fault;
   word_t                addr_x;
@@ -63,6 +65,8 @@ module tb_od_agu;
       .kill_e1_i    (kill_e1),
       .kill_e2_i    (kill_e2),
       .commit_i     (commit),
+      .d_i          (d_rec),
+      .fwd_i        (fwd),
       .req_i        (req),
       .e1_pred_off_i(e1_pred_off),
       .e1_fault_i   (e1_fault),
@@ -486,9 +490,25 @@ module tb_od_agu;
   int csr_i;  // CSR operation done this cycle (-1: none)
   bit stall;  // E2 (and so E1) holds this cycle; W receives a bubble
 
+  bit          iss_ok;  // the next instruction may enter E1 at the next edge
+  int unsigned fwd_src;  // forwarding source of its GPR operand A (od_fwd_sel_t bit)
+  word_t       junk[6];  // values of the sources it does not select
+
   always @(negedge clk) begin
-    stall = (rnd(10) == 0);
+    stall   = (rnd(10) == 0);
+    iss_ok  = (rnd(6) != 0);
+    fwd_src = rnd(6);
+    for (int k = 0; k < 6; k++) begin
+      junk[k] = rnd32();
+    end
   end
+
+  // GPR operand A of an instruction: the index register of IDXR, else the base (RV forms, ARWR);
+  // the core sends the one forwarded operand as both
+  function automatic word_t opnd_a(od_lsu_req_t r);
+    if ((r.op inside {LSU_LOAD, LSU_STORE}) && r.ar_form && (r.amode == AM_IDXR)) return r.index;
+    return r.base;
+  endfunction
 
   function automatic bit traps(int i);
     return prog[i].fault || prog[i].ext_trap;
@@ -498,12 +518,48 @@ module tb_od_agu;
     return prog[i].kind != K_LSU;
   endfunction
 
+  // D stage: the AGU registers the instruction at pc with the next edge; its operand A arrives
+  // through the source the bench picks: the D value (opnd), an E1 result of either slot (E2 result
+  // register next), a final E2 result of either slot or rd_y (W result register next). The other
+  // sources carry unrelated values.
+  od_lsu_req_t d_r;
+
+  always_comb begin
+    d_r         = '0;
+    d_rec       = '0;
+    fwd.e1_result = {junk[0], junk[1]};
+    fwd.e2_result = {junk[2], junk[3]};
+    fwd.e2_rd2    = junk[4];
+    if ((pc < prog.size()) && !is_csr(pc)) begin
+      d_r = prog[pc].r;
+    end
+    d_rec.op      = d_r.op;
+    d_rec.ar_form = d_r.ar_form;
+    d_rec.amode   = d_r.amode;
+    d_rec.ar      = d_r.ar;
+    d_rec.ar_y    = d_r.ar_y;
+    d_rec.ar_sel  = d_r.ar_sel;
+    d_rec.offset  = d_r.offset;
+    d_rec.opa     = junk[5];
+    d_rec.sel_a   = od_dec_pkg::od_fwd_sel_t'(6'b1 << fwd_src);
+    unique case (fwd_src)
+      0: d_rec.opa = opnd_a(d_r);
+      1: fwd.e1_result[0] = opnd_a(d_r);
+      2: fwd.e1_result[1] = opnd_a(d_r);
+      3: fwd.e2_result[0] = opnd_a(d_r);
+      4: fwd.e2_result[1] = opnd_a(d_r);
+      default: fwd.e2_rd2 = opnd_a(d_r);
+    endcase
+  end
+
   always_comb begin
     req         = '0;
     e1_pred_off = 1'b0;
     e1_fault    = 1'b0;
     if (e1_v) begin
       req         = prog[e1_i].r;
+      req.base    = opnd_a(prog[e1_i].r);
+      req.index   = opnd_a(prog[e1_i].r);
       e1_pred_off = prog[e1_i].pred_off;
       e1_fault    = prog[e1_i].fault;
     end
@@ -617,7 +673,7 @@ module tb_od_agu;
         if (csr_i >= 0) begin
           e1_v <= 1'b0;
           pc   <= pc + 1;
-        end else if ((pc < prog.size()) && !is_csr(pc) && (rnd(6) != 0)) begin
+        end else if ((pc < prog.size()) && !is_csr(pc) && iss_ok) begin
           e1_v <= 1'b1;
           e1_i <= pc;
           pc   <= pc + 1;
