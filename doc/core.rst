@@ -102,6 +102,16 @@ ECALL (code 8 or 11 by the privilege; ``od_trap`` applies the same rule), EBREAK
 pc). Because it is serializing, a faulting instruction issues only when every older instruction
 has left W, so a fetch fault on a discarded path never traps.
 
+Where the exception is applied. The legality check is the deepest part of decode, so only the
+scoreboards' E1 tracking takes the record with the exception override (``dec_o``). The issue
+logic, the scoreboards' interlocks and forwarding selects, the register-file read addresses and
+the D/E1 record take the record before it (``dec_pre_o``) and the exception bit as a late
+input: ``od_issue`` treats an excepting instruction as serializing, slot-0 only and without
+sources (its interlocks are ignored), exactly as the override would make it, and ``od_core_ex``
+replaces an E1 record whose ``exc`` is set by the exception record
+(``od_core_pkg::e1_exc_rec``: the decoded fields cleared but the exception's, no operands), so
+E1 sees the record it saw when D applied the override.
+
 Predicted-taken non-branches. When fetch predicts an instruction taken that is neither a
 control transfer nor a hardware-loop end (a stale BTB entry), decode marks it ``badpred``: it
 executes normally in whatever slot it uses, and at W it commits and then refetches its
@@ -126,6 +136,11 @@ Issue and steering
   writes the static flag the older writes; it touches an address register the older writes, or
   writes one the older reads; accumulators likewise, including an accumulator predicate;
 * ``consume`` is 0, 1 or 2; an instruction that does not issue is the older of the next bundle.
+
+The D/E1 register holds the two records by bundle position and the steering bit (``d_swap``:
+slot 0 takes position 1); ``od_core_ex`` steers them into the slots from the registered bit
+(slot ``s`` holds position ``s ^ swap``, so the older flag of position 0 marks the older slot),
+which keeps the steering's fan-out to every record bit out of the D path.
 
 Writes of one register by both instructions of a bundle are treated as a dependency: no stage
 ever holds two writers of one register, which keeps every forwarding select one-hot and every
@@ -234,7 +249,9 @@ request).
 
 While E1 is held (LSU E1 hold, unfinished divide, held E2) its producers move on: a result in
 the E2 register goes to W, one in W to the register file. Each held cycle therefore writes the
-forwarded operands back into the D/E1 register and sets both selects to ``opnd``; because the
+forwarded operands back into the D/E1 register (the position record of each slot) and sets both
+selects to ``opnd``; ``od_agu`` does the same with its own copy of operand A and its
+address-register view (LSU page, Address generation); because the
 scoreboard admits an instruction to E1 only when all its sources are available, the forwarded
 value is always the final one.
 
@@ -276,7 +293,7 @@ MAC unit
 port                   source
 =====================  ===========================================================================
 ``req_i``              ``od_mac_pkg::mac_req_from_instr(e1_valid_q[1] && unit == UNIT_MAC,
-                       e1_q[1].raw, fwd_a[1], fwd_b[1])``: the slot-1 E1 record with its
+                       e1_r[1].raw, fwd_a[1], fwd_b[1])``: the slot-1 E1 record with its
                        forwarded operands, not masked with the kills
 ``e1_adv_i``           ``!stall_e1``; ``e2_adv_i``: ``!stall_e2``; ``w_adv_i``: ``!stall_w``
 ``kill_e1_i``          ``kill[1]`` of ``od_core_ex`` (flush, or mispredict of an older branch)
@@ -643,13 +660,17 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
   decoded predicate register and an AND with the decoded ``pred_dyn``/``pred_acc``, beside the
   GPR late-writer match.
 * D issue path into the align read pointer (the front end's critical path): the bundle comes
-  from align registers; decode of the class bits and of the illegal checks (an exception makes
-  the instruction serializing), the one-hot decode of the source fields ANDed with the
-  registered late masks, the 5-bit intra-bundle compares, and the issue equations, about 14 gate
-  levels, into ``consume`` which only selects among three precomputed align states.
+  from align registers; decode of the class bits, the one-hot decode of the source fields ANDed
+  with the registered late masks, the 5-bit intra-bundle compares, and the issue equations,
+  about 14 gate levels, into ``consume`` which only selects among three precomputed align
+  states. The illegal checks (an exception makes the instruction serializing) run beside it and
+  enter the issue equations last.
 * D operand path: register-file read (32:1 multiplexer with the W write-through compare on
-  registered W addresses), operand multiplexer, D/E1 register; the D adders (pc + offset, pc +
-  length) run beside it.
+  registered W addresses) from the decoded source fields before the exception override,
+  operand multiplexer, D/E1 register; the D adders (pc + offset, pc + length) run beside it.
+  Neither the steering nor the exception override is on it (both are applied in E1).
+* E1 record: the steering multiplexer (registered select) and the exception record (registered
+  ``exc``) in front of every E1 path of ``od_core_ex``.
 * W path: commit decision from W registers, write enables into the register file and the
   write-through multiplexer of the D read.
 

@@ -51,6 +51,7 @@ od_lsu ports
 ------------
 
 Parameters: ``Cfg`` (``od_pkg::od_cfg_t``), type parameters ``lsu_req_t`` (``od_lsu_req_t``),
+``agu_d_t`` and ``agu_fwd_t`` (``od_dec_pkg::od_agu_d_t``, ``od_agu_fwd_t``: the AGU's D inputs),
 ``lsu_rsp_t`` (``od_lsu_rsp_t``), ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t`` (``od_pkg``),
 ``dtcm_req_t``/``dtcm_rsp_t`` (``od_tcm_pkg::od_dtcm_req_t``/``od_dtcm_rsp_t``, the drain port),
 ``dtcm_core_req_t``/``dtcm_core_rsp_t`` (``od_tcm_pkg::od_dtcm_core_req_t``/``od_dtcm_core_rsp_t``:
@@ -79,6 +80,9 @@ port                      dir  type              meaning
                                                  instruction this cycle
 ``e2_hold_o``             out  ``logic``         registered state: the E2 access waits
 *request and response*
+``agu_d_i``               in   ``agu_d_t``       D stage: slot-0 record's addressing fields,
+                                                 offset, operand A and its forwarding select
+``agu_fwd_i``             in   ``agu_fwd_t``     results entering E2 and W (AGU operand copies)
 ``req_i``                 in   ``lsu_req_t``     slot-0 LSU instruction in E1, forwarded operands
 ``rsp_o``                 out  ``lsu_rsp_t``     E2 result: load data, fault, addresses, pointer
                                                  updates for the retire record
@@ -402,11 +406,35 @@ State: ``a``, ``m``, ``b``, ``l`` for eight address registers, the per-register 
 Pointer forwarding: E2 and W each hold up to two address-register writes (the dual load updates
 ``ar_x`` and ``ar_y``; ARWR writes one of a, m, b, l; pointer-updating accesses and ARADDI write
 ``a``), each with its index, field, value, and the new end value when ``b`` or ``l`` is
-written. The E1 operand of each field is the youngest of E2, W and the committed value,
-selected by index compares on flops. A write is forwarded only when its instruction is valid,
-not predicated off (registered from ``e1_pred_off_i``) and not faulting, so predicated-off,
-faulting and killed updates never reach a younger instruction. Back-to-back accesses through one
-pointer issue every cycle. CSR writes need no forwarding (CSR instructions are serializing).
+written. The E1 operand of each field is the youngest of E2, W and the committed value. It is
+formed in two steps, as a register file is read in D and forwarded in E1:
+
+* D reads the committed fields of the decoded registers (``ar`` and ``ar_y`` of the slot-0
+  record, ``d_i``) with the write-through of the W records: an instruction that D issues sees
+  the W write of the same cycle, because W advances whenever D issues and a W instruction that
+  leaves without committing flushes D. D also compares the two indices with the records that
+  are in W and E2 in the next cycle (the E2 records now, the writes of the E1 instruction now)
+  and registers the four match bits per register with the view.
+* E1 applies to the registered view only the W and then the E2 records whose match bits are
+  set, so the index decode and compares of the eight registers are off the E1 path.
+
+While E1 is held the register keeps the forwarded view and clears the match bits: every write
+older than the held instruction is then in the view, the records only move towards W, and a
+younger write cannot appear before it leaves E1. A write is forwarded only when its instruction
+is valid, not predicated off (registered from ``e1_pred_off_i``) and not faulting, so
+predicated-off, faulting and killed updates never reach a younger instruction. Back-to-back
+accesses through one pointer issue every cycle. CSR writes need no forwarding (CSR instructions
+are serializing: nothing issues while one is in E1, E2 or W).
+
+The AGU's own D/E1 register (loaded when E1 advances) also holds the addressing fields of the
+slot-0 record (operation, form, mode, indices, field, byte offset) and GPR operand A (the base
+of the RV forms and ARWR, the index of IDXR) with its one-hot forwarding select; operand A is
+forwarded in E1 by the AND-OR of ``od_core_ex`` over copies of its E2 result and W forwarding
+registers, which ``od_agu`` loads from ``fwd_i`` with the same enables (the E1 results when E1
+advances, the final E2 results and ``rd_y`` when E2 advances). Every E1 path of the unit
+therefore starts at one of its own flops. ``req_i`` (the E1 request of ``od_core_ex``) gives
+the valid bit of the E2 record; its other fields are compared with the copy by assertions, and
+the E1 view with the committed registers overlaid by every W and E2 record of the cycle.
 
 Pointer update ``upd(a, s)`` (``od_agu_upd``, two instances: X/single and Y):
 
@@ -443,7 +471,7 @@ for ``A``.
 Critical path (pre-modify with modulo into the DTCM address; ``A2`` adds the half-adder row of
 its bias, about 0.05 ns, and the per-bank 2:1 address multiplexer), at about 1.1 ns per 32-bit
 add:
-forwarding mux 5:1 on registered selects (0.2 ns), carry-save stage (0.1 ns), 34-bit add
+forwarding of the registered view by its match bits (0.2 ns), carry-save stage (0.1 ns), 34-bit add
 (1.15 ns), correction select and address mux (0.2 ns), region decode done in parallel on each
 candidate and selected with the same mux (0.05 ns after the select), bank-select mux in the
 arbiter (0.15 ns), RAM address setup: about 1.9 ns of 2.5 ns. ``e = b + l`` is never on this
@@ -462,10 +490,13 @@ misaligned check into the AGU's E2 cancel register (a fault term, not the DTCM a
 Sub-unit ports
 --------------
 
-``od_agu`` (parameters ``Cfg``, ``lsu_req_t``, ``csr_rd_req_t``, ``csr_rd_rsp_t``, ``csr_wr_t``):
-``clk_i``, ``rst_ni``; the stage controls ``e1_adv_i``, ``e2_adv_i``, ``w_adv_i``, ``kill_e1_i``,
-``kill_e2_i``, ``commit_i``; ``req_i``, ``e1_pred_off_i``, ``e1_fault_i`` (the E1 access faults:
-its writes are dropped); outputs ``addr_x_o``/``region_x_o`` (X half or single access),
+``od_agu`` (parameters ``Cfg``, ``lsu_req_t``, ``agu_d_t``, ``agu_fwd_t``, ``csr_rd_req_t``,
+``csr_rd_rsp_t``, ``csr_wr_t``): ``clk_i``, ``rst_ni``; the stage controls ``e1_adv_i``,
+``e2_adv_i``, ``w_adv_i``, ``kill_e1_i``, ``kill_e2_i``, ``commit_i``; ``d_i``
+(``od_dec_pkg::od_agu_d_t``: the slot-0 D record's addressing fields, offset and operand A with
+its select), ``fwd_i`` (``od_dec_pkg::od_agu_fwd_t``: the E1 results of both slots entering E2,
+the final E2 results of both slots and ``rd_y`` entering W); ``req_i``, ``e1_pred_off_i``,
+``e1_fault_i`` (the E1 access faults: its writes are dropped); outputs ``addr_x_o``/``region_x_o`` (X half or single access),
 ``addr_y_o``/``region_y_o`` (Y half), ``rd_value_o`` (ARRD), ``e2_ar_we_o``, ``e2_ar_idx_o``,
 ``e2_ar_wdata_o`` (pointer updates of the E2 instruction for the retire record),
 ``e2_arwr_we_o``, ``e2_arwr_sel_o`` (an ARWR of ``m``, ``b`` or ``l`` in E2 and its field; its
@@ -555,7 +586,10 @@ instructions each). The model computes the reverse-carry add bit-serially and th
 64-bit compares, independently of the carry-save formulation above. The stream covers every mode,
 the dual load, ARWR/ARRD/ARADDI, modulo buffers at any alignment and length (including buffers
 that wrap at 2^32 and steps larger than the buffer), a directed FFT-order walk, predicated-off and
-faulting accesses, traps at W with replay, E2 stalls, and serialized CSR reads and writes.
+faulting accesses, traps at W with replay, E2 stalls, and serialized CSR reads and writes. The
+bench presents each instruction to ``d_i`` in the cycle before E1 and delivers its GPR operand
+through a randomly chosen forwarding source (the D value, an E1 result of either slot, a final
+E2 result of either slot or ``rd_y``), the other sources carrying unrelated values.
 The load-store unit as a whole is verified at the top level (AXI loads and stores once the test
 bench's AXI slave agent answers the master port and the reference model's AXI data option is on);
 the TCM arbitration and the BIU have their own testbenches, written from the TCM and BIU pages.

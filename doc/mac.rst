@@ -586,9 +586,9 @@ port                 source
 ``kill_e2_i``        ``flush``
 ``commit_i``         ``commit[1]`` of ``od_core_wb`` (slot 1 commits)
 ``e1_pred_off_i``    ``pred_off[1]`` of ``od_core_ex``
-``req_i``            ``mac_req_from_instr(e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_MAC),
-                     e1_q[1].raw, fwd_a[1], fwd_b[1])``
-``pr_idx_i``         ``e1_q[1].dec.pred_reg[1:0]``
+``req_i``            ``mac_req_from_instr(e1_valid_q[1] && (e1_r[1].dec.unit == UNIT_MAC),
+                     e1_r[1].raw, fwd_a[1], fwd_b[1])``
+``pr_idx_i``         ``e1_r[1].dec.pred_reg[1:0]``
 ``csr_*``            the CSR bus; ``csr_rd_rsp_o`` is one more element of ``od_csr``'s
                      ``unit_rsp_i``
 ``acc_v_o``          the branch file's ``odflags`` [11:8] read data
@@ -609,7 +609,7 @@ ACCWH, ``rd`` and ``late`` for the GPR results, ``acc_rd``/``acc_wr`` and ``pred
 Other changes in ``od_core``: the slot-1 E2 result takes ``e2_result_o`` and ``res_v =
 e2_dflags_o.v`` when the E2 unit is ``UNIT_MAC`` (like the multiplier); the slot-1 retire record
 takes ``acc_we = commit ? w_acc_we_o : 0`` and ``acc_wdata = w_acc_wdata_o``; the E1 predicate
-flags of slot 1 come from ``pr_dflags_o`` when ``e1_q[1].dec.pred_acc``; the D interlock of the
+flags of slot 1 come from ``pr_dflags_o`` when ``e1_r[1].dec.pred_acc``; the D interlock of the
 predicate rule above; ``UNIT_MAC`` joins the late units of the E2 forwarding assertion. The
 accumulator data dependences need no interlock and no intra-bundle rule beyond the one slot-1
 instruction per bundle.

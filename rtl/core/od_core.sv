@@ -220,7 +220,8 @@ module od_core #(
   logic                                        itcm_read;
   // D/E1
   logic                         [NUM_SLOT-1:0] d_valid;
-  od_e1_rec_t                   [NUM_SLOT-1:0] d_rec;
+  logic                                        d_swap;
+  od_e1_rec_t                   [NUM_SLOT-1:0] d_pos;
   logic                                        ev_dual;
   logic                                        ev_stall;
   // E1
@@ -479,7 +480,8 @@ module od_core #(
       .dbg_fpr_req_i    (dbg_fpr_req_i),
       .dbg_fpr_rdata_o  (dbg_fpr_rdata),
       .d_valid_o        (d_valid),
-      .d_rec_o          (d_rec),
+      .d_swap_o         (d_swap),
+      .d_pos_o          (d_pos),
       .d_fp_o           (d_fp),
       .ev_dual_o        (ev_dual),
       .ev_stall_o       (ev_stall)
@@ -503,7 +505,8 @@ module od_core #(
       .rst_ni           (rst_ni),
       .test_mode_i      (test_mode_i),
       .d_valid_i        (d_valid),
-      .d_rec_i          (d_rec),
+      .d_swap_i         (d_swap),
+      .d_pos_i          (d_pos),
       .stall_e1_i       (stall_e1),
       .stall_e2_i       (stall_e2),
       .flush_i          (flush),
@@ -826,7 +829,8 @@ module od_core #(
   else $error("od_core: bundle presented beside the handler redirect of a vector read");
   a_serial_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((d_valid[0] && d_rec[0].dec.serial) || (d_valid[1] && d_rec[1].dec.serial)) |->
+    (((d_valid[0] || d_valid[1]) && (d_pos[0].dec.serial || d_pos[0].dec.exc)) ||
+     (d_valid[1] && d_valid[0] && (d_pos[1].dec.serial || d_pos[1].dec.exc))) |->
     pipe_empty)
   else $error("od_core: serializing instruction issued into a busy pipeline");
   /* verilator lint_on SYNCASYNCNET */

@@ -29,7 +29,8 @@ module od_core_ex
     input  logic                                rst_ni,           // reset, active low
     // D/E1 records from od_core_id
     input  logic           [ NUM_SLOT-1:0]      d_valid_i,        // slot issues
-    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_rec_i,          // record per slot
+    input  logic                                d_swap_i,         // slot 0 takes position 1
+    input  od_e1_rec_t     [ NUM_SLOT-1:0]      d_pos_i,          // record per bundle position
     // Stage control
     input  logic                                stall_e1_i,       // E1 is held
     input  logic                                stall_e2_i,       // E2 is held
@@ -112,7 +113,9 @@ module od_core_ex
   // D/E1 register
   // -----------------------------------------------------------------------------------------------
   logic       [NUM_SLOT-1:0] e1_valid_q;
-  od_e1_rec_t [NUM_SLOT-1:0] e1_q;
+  od_e1_rec_t [NUM_SLOT-1:0] e1_pos_q;  // records by bundle position
+  logic                      e1_swap_q;  // slot 0 holds position 1
+  od_e1_rec_t [NUM_SLOT-1:0] e1_r;  // records by slot: steered, the D-stage exception applied
   word_t      [NUM_SLOT-1:0] fwd_a;
   word_t      [NUM_SLOT-1:0] fwd_b;
 
@@ -127,22 +130,34 @@ module od_core_ex
   end
 
   always_ff @(posedge clk_i) begin : p_e1_data
+    if (!stall_e1_i) begin
+      e1_pos_q  <= d_pos_i;
+      e1_swap_q <= d_swap_i;
+    end else begin
+      // producers move on while E1 waits: keep the forwarded values (slot s holds position
+      // s ^ e1_swap_q)
+      for (int unsigned s = 0; s < NUM_SLOT; s++) begin
+        e1_pos_q[1'(s)^e1_swap_q].opa   <= fwd_a[s];
+        e1_pos_q[1'(s)^e1_swap_q].opb   <= fwd_b[s];
+        e1_pos_q[1'(s)^e1_swap_q].sel_a <= FWD_OPND;
+        e1_pos_q[1'(s)^e1_swap_q].sel_b <= FWD_OPND;
+      end
+    end
+  end
+
+  // Steering, then the D-stage exception: such an instruction does nothing but trap at W
+  always_comb begin : p_e1_rec
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      if (!stall_e1_i) begin
-        e1_q[s] <= d_rec_i[s];
-      end else begin
-        // producers move on while E1 waits: keep the forwarded values
-        e1_q[s].opa   <= fwd_a[s];
-        e1_q[s].opb   <= fwd_b[s];
-        e1_q[s].sel_a <= FWD_OPND;
-        e1_q[s].sel_b <= FWD_OPND;
+      e1_r[s] = e1_pos_q[1'(s)^e1_swap_q];
+      if (e1_r[s].dec.exc) begin
+        e1_r[s] = e1_exc_rec(e1_r[s]);
       end
     end
   end
 
   assign e1_valid_o = e1_valid_q;
-  assign e1_serial_o = (e1_valid_q[0] && e1_q[0].dec.serial) ||
-                       (e1_valid_q[1] && e1_q[1].dec.serial);
+  assign e1_serial_o = (e1_valid_q[0] && e1_r[0].dec.serial) ||
+                       (e1_valid_q[1] && e1_r[1].dec.serial);
 
   // -----------------------------------------------------------------------------------------------
   // E1/E2 register (declared here: its results are forwarding sources)
@@ -207,8 +222,8 @@ module od_core_ex
   always_comb begin : p_fwd
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
       fwd_a[s] = fwd_mux(
-        e1_q[s].sel_a,
-        e1_q[s].opa,
+        e1_r[s].sel_a,
+        e1_r[s].opa,
         e2_q[0].result,
         e2_q[1].result,
         wf_q[0].result,
@@ -216,8 +231,8 @@ module od_core_ex
         wfy_q.data
       );
       fwd_b[s] = fwd_mux(
-        e1_q[s].sel_b,
-        e1_q[s].opb,
+        e1_r[s].sel_b,
+        e1_r[s].opb,
         e2_q[0].result,
         e2_q[1].result,
         wf_q[0].result,
@@ -258,25 +273,25 @@ module od_core_ex
 
   always_comb begin : p_dflags
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      pr_idx_o[s]    = e1_q[s].dec.pred_reg;
+      pr_idx_o[s]    = e1_r[s].dec.pred_reg;
       pe_dflags_o[s] = pr_dflags_i[s];
       for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-        if (wf_valid_q[p] && wf_q[p].rd_we && (wf_q[p].rd == e1_q[s].dec.pred_reg)) begin
+        if (wf_valid_q[p] && wf_q[p].rd_we && (wf_q[p].rd == e1_r[s].dec.pred_reg)) begin
           pe_dflags_o[s] = w_df[p];
         end
       end
-      if (wf_valid_q[0] && wfy_q.we && (wfy_q.rd == e1_q[s].dec.pred_reg)) begin
+      if (wf_valid_q[0] && wfy_q.we && (wfy_q.rd == e1_r[s].dec.pred_reg)) begin
         pe_dflags_o[s] = wy_df;
       end
       for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-        if (e2_valid_q[p] && e2_q[p].rd_we && (e2_q[p].rd == e1_q[s].dec.pred_reg)) begin
+        if (e2_valid_q[p] && e2_q[p].rd_we && (e2_q[p].rd == e1_r[s].dec.pred_reg)) begin
           pe_dflags_o[s] = e2_df[p];
         end
       end
     end
     // An accumulator predicate (MAC class, slot 1 only): od_mac's port shows the W result or the
     // committed value; the scoreboard keeps a writer of that accumulator out of E2 meanwhile.
-    if (e1_q[1].dec.pred_acc) begin
+    if (e1_r[1].dec.pred_acc) begin
       pe_dflags_o[1] = mac_pr_dflags_i;
     end
   end
@@ -289,13 +304,13 @@ module od_core_ex
 
   always_comb begin : p_pred
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      pe_pred_o[s] = e1_q[s].dec.pred;
-      fl_op_o[s] = e1_q[s].dec.flog_op;
-      fl_fs1_o[s] = e1_q[s].dec.fs1;
-      fl_fs2_o[s] = e1_q[s].dec.fs2;
-      is_brf[s] = e1_q[s].dec.cf && (e1_q[s].dec.br_op == BR_BRF);
+      pe_pred_o[s] = e1_r[s].dec.pred;
+      fl_op_o[s] = e1_r[s].dec.flog_op;
+      fl_fs1_o[s] = e1_r[s].dec.fs1;
+      fl_fs2_o[s] = e1_r[s].dec.fs2;
+      is_brf[s] = e1_r[s].dec.cf && (e1_r[s].dec.br_op == BR_BRF);
       // BRF uses its predicate as the branch condition and is never predicated off
-      pred_off[s]  = e1_valid_q[s] && (e1_q[s].dec.pred != PRED_ALWAYS) && !pe_true_i[s] &&
+      pred_off[s]  = e1_valid_q[s] && (e1_r[s].dec.pred != PRED_ALWAYS) && !pe_true_i[s] &&
                      !is_brf[s];
     end
   end
@@ -311,7 +326,7 @@ module od_core_ex
     od_alu #(
         .Cfg(Cfg)
     ) u_alu (
-        .op_i    (e1_q[s].dec.alu_op),
+        .op_i    (e1_r[s].dec.alu_op),
         .a_i     (fwd_a[s]),
         .b_i     (fwd_b[s]),
         .result_o(alu_result[s]),
@@ -331,7 +346,11 @@ module od_core_ex
   logic [NUM_SLOT-1:0] kill;
   od_redirect_t br_redirect;  // the branch unit's; merged with the loop-setup redirect
 
-  assign br_valid   = e1_valid_q[0] && e1_q[0].dec.cf;
+  // pc + offset of BEQ..BGEU, BRF and JAL from the D/E1 register, in parallel with the condition
+  word_t br_target;
+
+  assign br_target  = e1_r[0].pc + e1_r[0].dec.imm;
+  assign br_valid   = e1_valid_q[0] && e1_r[0].dec.cf;
   assign br_resolve = !stall_e1_i && !flush_i && !irq_kill_i;
 
   od_branch_unit #(
@@ -341,16 +360,16 @@ module od_core_ex
       .rst_ni       (rst_ni),
       .valid_i      (br_valid),
       .resolve_i    (br_resolve),
-      .op_i         (e1_q[0].dec.br_op),
-      .kind_i       (e1_q[0].dec.cf_kind),
-      .pc_i         (e1_q[0].pc),
-      .rvc_i        (e1_q[0].rvc),
-      .imm_i        (e1_q[0].dec.imm),
-      .target_i     (e1_q[0].target),
-      .seq_pc_i     (e1_q[0].seq_pc),
-      .pred_taken_i (e1_q[0].pred_taken),
-      .pred_target_i(e1_q[0].pred_target),
-      .loop_edge_i  (e1_q[0].loop_end != 2'b00),
+      .op_i         (e1_r[0].dec.br_op),
+      .kind_i       (e1_r[0].dec.cf_kind),
+      .pc_i         (e1_r[0].pc),
+      .rvc_i        (e1_r[0].rvc),
+      .imm_i        (e1_r[0].dec.imm),
+      .target_i     (br_target),
+      .seq_pc_i     (e1_r[0].seq_pc),
+      .pred_taken_i (e1_r[0].pred_taken),
+      .pred_target_i(e1_r[0].pred_target),
+      .loop_edge_i  (e1_r[0].loop_end != 2'b00),
       .a_i          (fwd_a[0]),
       .b_i          (fwd_b[0]),
       .cond_i       (pe_true_i[0]),
@@ -364,7 +383,7 @@ module od_core_ex
   assign mispredict_kill = br_resolve && br_mispredict;
   assign mispredict_o    = mispredict_kill;
   assign kill[0]         = flush_i || irq_kill_i;
-  assign kill[1]         = flush_i || irq_kill_i || (mispredict_kill && e1_q[0].older);
+  assign kill[1]         = flush_i || irq_kill_i || (mispredict_kill && e1_r[0].older);
   assign e1_kill_o       = kill;
 
   // -----------------------------------------------------------------------------------------------
@@ -389,13 +408,13 @@ module od_core_ex
   logic     lp_redir_q;
   word_t    lp_redir_pc_q;
 
-  assign lp_end   = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off};
-  assign lp_last  = e1_q[0].pc + {20'b0, e1_q[0].dec.lp_end_off - 12'd2};
-  assign lp_count = e1_q[0].dec.lp_cnt_imm ? e1_q[0].dec.imm : fwd_a[0];
-  assign lp_go    = e1_valid_q[0] && e1_q[0].dec.lp_setup && !pred_off[0] && br_resolve;
+  assign lp_end   = e1_r[0].pc + {20'b0, e1_r[0].dec.lp_end_off};
+  assign lp_last  = e1_r[0].pc + {20'b0, e1_r[0].dec.lp_end_off - 12'd2};
+  assign lp_count = e1_r[0].dec.lp_cnt_imm ? e1_r[0].dec.imm : fwd_a[0];
+  assign lp_go    = e1_valid_q[0] && e1_r[0].dec.lp_setup && !pred_off[0] && br_resolve;
   assign lp_zero  = (lp_count == '0);
-  assign lp_dist  = lp_dist_t'({e1_q[0].pc[2:1], 1'b0}) + lp_dist_t'(e1_q[0].dec.lp_end_off);
-  assign lp_close = (lp_dist < lp_dist_t'(LpFarBytes)) && (e1_q[0].loop_end == 2'b00);
+  assign lp_dist  = lp_dist_t'({e1_r[0].pc[2:1], 1'b0}) + lp_dist_t'(e1_r[0].dec.lp_end_off);
+  assign lp_close = (lp_dist < lp_dist_t'(LpFarBytes)) && (e1_r[0].loop_end == 2'b00);
   assign lp_redir = lp_go && (lp_zero || lp_close);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_lp_redir_valid
@@ -408,13 +427,13 @@ module od_core_ex
 
   always_ff @(posedge clk_i) begin : p_lp_redir_pc
     if (lp_go) begin
-      lp_redir_pc_q <= lp_zero ? lp_end : e1_q[0].seq_pc;
+      lp_redir_pc_q <= lp_zero ? lp_end : e1_r[0].seq_pc;
     end
   end
 
   assign lp_wr_o    = lp_go;
-  assign lp_lid_o   = e1_q[0].dec.lp_id;
-  assign lp_start_o = e1_q[0].seq_pc;
+  assign lp_lid_o   = e1_r[0].dec.lp_id;
+  assign lp_start_o = e1_r[0].seq_pc;
   assign lp_last_o  = lp_last;
   assign lp_count_o = lp_count;
   assign lp_kill_o  = lp_redir;
@@ -435,12 +454,12 @@ module od_core_ex
   logic  csr_access;
   word_t csr_new;
 
-  assign csr_access = e1_valid_q[0] && (e1_q[0].dec.unit == UNIT_CSR);
+  assign csr_access = e1_valid_q[0] && (e1_r[0].dec.unit == UNIT_CSR);
 
   always_comb begin : p_csr_req
     csr_rd_req_o.re   = csr_access;
-    csr_rd_req_o.addr = e1_q[0].dec.csr_addr;
-    csr_rd_we_o       = e1_q[0].dec.csr_we;
+    csr_rd_req_o.addr = e1_r[0].dec.csr_addr;
+    csr_rd_we_o       = e1_r[0].dec.csr_we;
     // the read-back comes in the cycle after a CSR instruction left W, when E1 is empty
     if (csr_rb_i.re) begin
       csr_rd_req_o = csr_rb_i;
@@ -451,7 +470,7 @@ module od_core_ex
   // The new value reads the CSR read data: apart from the request, so that the request does not
   // appear to depend on its own response
   always_comb begin : p_csr_new
-    case (e1_q[0].dec.csr_op)
+    case (e1_r[0].dec.csr_op)
       CSROP_RS: csr_new = csr_rdata_i | fwd_a[0];
       CSROP_RC: csr_new = csr_rdata_i & ~fwd_a[0];
       CSROP_RW: csr_new = fwd_a[0];
@@ -461,20 +480,20 @@ module od_core_ex
 
   always_comb begin : p_lsu_req
     // valid and op come straight from the D/E1 register (the LSU's hold uses them)
-    lsu_req_o.valid   = e1_valid_q[0] && (e1_q[0].dec.lsu_op != LSU_NONE);
-    lsu_req_o.op      = e1_q[0].dec.lsu_op;
-    lsu_req_o.size    = e1_q[0].dec.lsu_size;
-    lsu_req_o.uns     = e1_q[0].dec.lsu_uns;
-    lsu_req_o.fp      = e1_q[0].dec.lsu_fp;
-    lsu_req_o.ar_form = e1_q[0].dec.lsu_ar_form;
-    lsu_req_o.amode   = e1_q[0].dec.lsu_amode;
-    lsu_req_o.ar      = e1_q[0].dec.lsu_ar;
-    lsu_req_o.ar_y    = e1_q[0].dec.lsu_ar_y;
-    lsu_req_o.ar_sel  = e1_q[0].dec.lsu_ar_sel;
+    lsu_req_o.valid   = e1_valid_q[0] && (e1_r[0].dec.lsu_op != LSU_NONE);
+    lsu_req_o.op      = e1_r[0].dec.lsu_op;
+    lsu_req_o.size    = e1_r[0].dec.lsu_size;
+    lsu_req_o.uns     = e1_r[0].dec.lsu_uns;
+    lsu_req_o.fp      = e1_r[0].dec.lsu_fp;
+    lsu_req_o.ar_form = e1_r[0].dec.lsu_ar_form;
+    lsu_req_o.amode   = e1_r[0].dec.lsu_amode;
+    lsu_req_o.ar      = e1_r[0].dec.lsu_ar;
+    lsu_req_o.ar_y    = e1_r[0].dec.lsu_ar_y;
+    lsu_req_o.ar_sel  = e1_r[0].dec.lsu_ar_sel;
     lsu_req_o.base    = fwd_a[0];
-    lsu_req_o.offset  = e1_q[0].dec.imm;
+    lsu_req_o.offset  = e1_r[0].dec.imm;
     lsu_req_o.index   = fwd_a[0];
-    lsu_req_o.wdata   = e1_q[0].dec.lsu_fp ? fp_st_data_i : fwd_b[0];
+    lsu_req_o.wdata   = e1_r[0].dec.lsu_fp ? fp_st_data_i : fwd_b[0];
   end
 
   assign lsu_pred_off_o = pred_off[0];
@@ -491,8 +510,8 @@ module od_core_ex
   ) u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_MUL) && !kill[1]),
-      .op_i     (e1_q[1].dec.mul_op),
+      .valid_i  (e1_valid_q[1] && (e1_r[1].dec.unit == UNIT_MUL) && !kill[1]),
+      .op_i     (e1_r[1].dec.mul_op),
       .a_i      (fwd_a[1]),
       .b_i      (fwd_b[1]),
       .e1_adv_i (!stall_e1_i),
@@ -502,7 +521,7 @@ module od_core_ex
       .result_o (mul_result_o)
   );
 
-  assign div_start = e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_DIV);
+  assign div_start = e1_valid_q[1] && (e1_r[1].dec.unit == UNIT_DIV);
 
   od_div #(
       .Cfg(Cfg)
@@ -510,7 +529,7 @@ module od_core_ex
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .start_i (div_start),
-      .op_i    (e1_q[1].dec.div_op),
+      .op_i    (e1_r[1].dec.div_op),
       .a_i     (fwd_a[1]),
       .b_i     (fwd_b[1]),
       .e1_adv_i(!stall_e1_i),
@@ -531,13 +550,13 @@ module od_core_ex
   // The MAC request is not masked with the kills (od_mac takes kill_e1 separately); the
   // predicate outcome only reaches its E2 register.
   assign mac_req_o = od_mac_pkg::mac_req_from_instr(
-      e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_MAC), e1_q[1].raw, fwd_a[1], fwd_b[1]
+      e1_valid_q[1] && (e1_r[1].dec.unit == UNIT_MAC), e1_r[1].raw, fwd_a[1], fwd_b[1]
   );
   assign mac_pred_off_o = pred_off[1];
 
   // FPU request (not masked with the kills, like the MAC request; od_fpu takes the slot-1 kill)
-  assign fpu_valid_o = e1_valid_q[1] && (e1_q[1].dec.unit == UNIT_FPU);
-  assign fpu_instr_o = e1_q[1].raw;
+  assign fpu_valid_o = e1_valid_q[1] && (e1_r[1].dec.unit == UNIT_FPU);
+  assign fpu_instr_o = e1_r[1].raw;
   assign fpu_gpr_a_o = fwd_a[1];
   assign fpu_gpr_b_o = fwd_b[1];
 
@@ -556,79 +575,79 @@ module od_core_ex
 
   always_comb begin : p_e2_rec
     for (int unsigned s = 0; s < NUM_SLOT; s++) begin
-      e2_d[s].older = e1_q[s].older;
-      e2_d[s].pc = e1_q[s].pc;
-      e2_d[s].raw = e1_q[s].raw;
-      e2_d[s].rvc = e1_q[s].rvc;
+      e2_d[s].older = e1_r[s].older;
+      e2_d[s].pc = e1_r[s].pc;
+      e2_d[s].raw = e1_r[s].raw;
+      e2_d[s].rvc = e1_r[s].rvc;
       e2_d[s].pred_off = pred_off[s];
-      e2_d[s].serial = e1_q[s].dec.serial;
-      e2_d[s].unit = e1_q[s].dec.unit;
-      e2_d[s].exc = e1_q[s].dec.exc;
-      e2_d[s].cause = e1_q[s].dec.exc_cause;
-      e2_d[s].tval = e1_q[s].dec.exc_tval;
+      e2_d[s].serial = e1_r[s].dec.serial;
+      e2_d[s].unit = e1_r[s].dec.unit;
+      e2_d[s].exc = e1_r[s].dec.exc;
+      e2_d[s].cause = e1_r[s].dec.exc_cause;
+      e2_d[s].tval = e1_r[s].dec.exc_tval;
       // a fetch-side loop back edge after a non-branch continues at the loop start
-      e2_d[s].next_pc   = ((e1_q[s].loop_end != 2'b00) && e1_q[s].pred_taken) ?
-                          e1_q[s].pred_target : e1_q[s].seq_pc;
+      e2_d[s].next_pc   = ((e1_r[s].loop_end != 2'b00) && e1_r[s].pred_taken) ?
+                          e1_r[s].pred_target : e1_r[s].seq_pc;
       // the link address of JAL/JALR; every other E1 result but CSR and DIV is the ALU's
-      e2_d[s].result = (e1_q[s].dec.unit == UNIT_BR) ? e1_q[s].seq_pc : alu_result[s];
-      e2_d[s].res_v = (e1_q[s].dec.unit == UNIT_ALU) && alu_sat[s];
-      e2_d[s].rd_we = e1_q[s].dec.rd_we && !pred_off[s];
-      e2_d[s].rd = e1_q[s].dec.rd;
-      e2_d[s].rd2_we = e1_q[s].dec.rd2_we && !pred_off[s];
-      e2_d[s].rd2 = e1_q[s].dec.rd2;
-      e2_d[s].frd_we = e1_q[s].dec.frd_we && !pred_off[s];
-      e2_d[s].frd = e1_q[s].dec.frd;
-      e2_d[s].sf_we = e1_q[s].dec.sf_we && !pred_off[s];
-      e2_d[s].sf_idx = e1_q[s].dec.sf_idx;
-      e2_d[s].sf_val = (e1_q[s].dec.unit == UNIT_FLOG) ? fl_result_i[s] : alu_cmp[s];
+      e2_d[s].result = (e1_r[s].dec.unit == UNIT_BR) ? e1_r[s].seq_pc : alu_result[s];
+      e2_d[s].res_v = (e1_r[s].dec.unit == UNIT_ALU) && alu_sat[s];
+      e2_d[s].rd_we = e1_r[s].dec.rd_we && !pred_off[s];
+      e2_d[s].rd = e1_r[s].dec.rd;
+      e2_d[s].rd2_we = e1_r[s].dec.rd2_we && !pred_off[s];
+      e2_d[s].rd2 = e1_r[s].dec.rd2;
+      e2_d[s].frd_we = e1_r[s].dec.frd_we && !pred_off[s];
+      e2_d[s].frd = e1_r[s].dec.frd;
+      e2_d[s].sf_we = e1_r[s].dec.sf_we && !pred_off[s];
+      e2_d[s].sf_idx = e1_r[s].dec.sf_idx;
+      e2_d[s].sf_val = (e1_r[s].dec.unit == UNIT_FLOG) ? fl_result_i[s] : alu_cmp[s];
       e2_d[s].csr_we = 1'b0;
-      e2_d[s].csr_addr = e1_q[s].dec.csr_addr;
+      e2_d[s].csr_addr = e1_r[s].dec.csr_addr;
       e2_d[s].csr_wdata = '0;
-      e2_d[s].mret = e1_q[s].dec.mret;
-      e2_d[s].wfi = e1_q[s].dec.wfi;
-      e2_d[s].fencei = e1_q[s].dec.fencei;
-      e2_d[s].badpred = e1_q[s].dec.badpred;
-      e2_d[s].lsu_op = e1_q[s].dec.lsu_op;
-      e2_d[s].lsu_size = e1_q[s].dec.lsu_size;
-      e2_d[s].st_data = store_data(fwd_b[s], e1_q[s].dec.lsu_size);
-      e2_d[s].seq_pc = e1_q[s].seq_pc;
-      e2_d[s].loop_end = e1_q[s].loop_end;
+      e2_d[s].mret = e1_r[s].dec.mret;
+      e2_d[s].wfi = e1_r[s].dec.wfi;
+      e2_d[s].fencei = e1_r[s].dec.fencei;
+      e2_d[s].badpred = e1_r[s].dec.badpred;
+      e2_d[s].lsu_op = e1_r[s].dec.lsu_op;
+      e2_d[s].lsu_size = e1_r[s].dec.lsu_size;
+      e2_d[s].st_data = store_data(fwd_b[s], e1_r[s].dec.lsu_size);
+      e2_d[s].seq_pc = e1_r[s].seq_pc;
+      e2_d[s].loop_end = e1_r[s].loop_end;
       e2_d[s].cf_taken = 1'b0;
       e2_d[s].lp_valid = 1'b0;
-      e2_d[s].lp_lid = e1_q[s].dec.lp_id;
+      e2_d[s].lp_lid = e1_r[s].dec.lp_id;
       e2_d[s].lp_end = '0;
       e2_d[s].lp_count = '0;
       e2_d[s].lbctl_valid = 1'b0;
-      e2_d[s].lbctl_op = e1_q[s].dec.imm[1:0];
+      e2_d[s].lbctl_op = e1_r[s].dec.imm[1:0];
     end
     // slot 0: loop setup (issued alone, slot 0 only): end = pc + offset, count = x[rs1] or the
     // immediate; LBCTL
-    e2_d[0].lp_valid    = e1_q[0].dec.lp_setup && !pred_off[0];
+    e2_d[0].lp_valid    = e1_r[0].dec.lp_setup && !pred_off[0];
     e2_d[0].lp_end      = lp_end;
     e2_d[0].lp_count    = lp_count;
-    e2_d[0].lbctl_valid = e1_q[0].dec.lbctl && !pred_off[0];
-    e2_d[0].cf_taken    = e1_q[0].dec.cf && bp_update_o.taken;
+    e2_d[0].lbctl_valid = e1_r[0].dec.lbctl && !pred_off[0];
+    e2_d[0].cf_taken    = e1_r[0].dec.cf && bp_update_o.taken;
     // slot 0: control transfer, CSR access
-    if (e1_q[0].dec.cf) begin
+    if (e1_r[0].dec.cf) begin
       e2_d[0].next_pc = br_next_pc;
     end
-    if (e1_q[0].dec.unit == UNIT_CSR) begin
+    if (e1_r[0].dec.unit == UNIT_CSR) begin
       e2_d[0].result    = csr_rdata_i;
-      e2_d[0].csr_we    = e1_q[0].dec.csr_we && !csr_illegal_i;
+      e2_d[0].csr_we    = e1_r[0].dec.csr_we && !csr_illegal_i;
       e2_d[0].csr_wdata = csr_new;
       if (csr_illegal_i) begin
         e2_d[0].exc   = 1'b1;
         e2_d[0].cause = EXC_ILLEGAL;
-        e2_d[0].tval  = e1_q[0].rvc ? {16'b0, e1_q[0].raw[15:0]} : e1_q[0].raw;
+        e2_d[0].tval  = e1_r[0].rvc ? {16'b0, e1_r[0].raw[15:0]} : e1_r[0].raw;
         e2_d[0].rd_we = 1'b0;
       end
     end
     // slot 0: FSW store data from the FPR side
-    if (e1_q[0].dec.lsu_fp) begin
+    if (e1_r[0].dec.lsu_fp) begin
       e2_d[0].st_data = fp_st_data_i;
     end
     // slot 1: divide result when it leaves E1
-    if (e1_q[1].dec.unit == UNIT_DIV) begin
+    if (e1_r[1].dec.unit == UNIT_DIV) begin
       e2_d[1].result = div_result;
     end
   end
@@ -675,36 +694,36 @@ module od_core_ex
   for (genvar s = 0; s < NUM_SLOT; s++) begin : g_assert
     a_sel_a_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> $onehot(
-        e1_q[s].sel_a
+        e1_r[s].sel_a
     ))
     else $error("od_core_ex: operand A forwarding select not one-hot");
     a_sel_b_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) e1_valid_q[s] |-> $onehot(
-        e1_q[s].sel_b
+        e1_r[s].sel_b
     ))
     else $error("od_core_ex: operand B forwarding select not one-hot");
     // a forwarding source in E2 holds an E1 result (late results interlock in D): loads and
     // ARRD in slot 0, multiplies and MAC extracts in slot 1
     a_fwd_e2s0_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (e1_valid_q[s] && ((e1_q[s].sel_a.e2s0 || e1_q[s].sel_b.e2s0) && e2_valid_q[0])) |->
+      (e1_valid_q[s] && ((e1_r[s].sel_a.e2s0 || e1_r[s].sel_b.e2s0) && e2_valid_q[0])) |->
       (e2_q[0].unit != UNIT_LSU))
     else $error("od_core_ex: forwarding from a late slot-0 result in E2");
     a_fwd_e2s1_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (e1_valid_q[s] && ((e1_q[s].sel_a.e2s1 || e1_q[s].sel_b.e2s1) && e2_valid_q[1])) |->
+      (e1_valid_q[s] && ((e1_r[s].sel_a.e2s1 || e1_r[s].sel_b.e2s1) && e2_valid_q[1])) |->
       ((e2_q[1].unit != UNIT_MUL) && (e2_q[1].unit != UNIT_MAC) && (e2_q[1].unit != UNIT_FPU)))
     else $error("od_core_ex: forwarding from a late slot-1 result in E2");
   end
   a_slot_classes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!(e1_valid_q[0] && (e1_q[0].dec.unit inside {UNIT_MUL, UNIT_DIV, UNIT_MAC, UNIT_FPU}))) &&
-    (!(e1_valid_q[1] && ((e1_q[1].dec.unit inside {UNIT_LSU, UNIT_BR, UNIT_CSR}) ||
-                          e1_q[1].dec.cf || (e1_q[1].dec.lsu_op != LSU_NONE)))))
+    (!(e1_valid_q[0] && (e1_r[0].dec.unit inside {UNIT_MUL, UNIT_DIV, UNIT_MAC, UNIT_FPU}))) &&
+    (!(e1_valid_q[1] && ((e1_r[1].dec.unit inside {UNIT_LSU, UNIT_BR, UNIT_CSR}) ||
+                          e1_r[1].dec.cf || (e1_r[1].dec.lsu_op != LSU_NONE)))))
   else $error("od_core_ex: instruction in a slot that cannot execute it");
   a_one_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (e1_valid_q != '0) |-> $onehot(
-      e1_valid_q & {e1_q[1].older, e1_q[0].older}
+      e1_valid_q & {e1_r[1].older, e1_r[0].older}
   ))
   else $error("od_core_ex: E1 bundle without exactly one older instruction");
   a_rb_e1_empty :
@@ -715,14 +734,14 @@ module od_core_ex
   else $error("od_core_ex: serializing instruction paired");
   a_lp_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (e1_valid_q[0] && e1_q[0].dec.lp_setup) |-> !e1_valid_q[1])
+    (e1_valid_q[0] && e1_r[0].dec.lp_setup) |-> !e1_valid_q[1])
   else $error("od_core_ex: loop setup paired");
   a_lp_redir_not_br :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(lp_redir_q && br_redirect.valid))
   else $error("od_core_ex: loop-setup and branch redirect together");
   // accumulator predicates exist only on MAC-class instructions, which run in slot 1
   a_pred_acc_slot1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(e1_valid_q[0] && e1_q[0].dec.pred_acc))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(e1_valid_q[0] && e1_r[0].dec.pred_acc))
   else $error("od_core_ex: accumulator predicate in slot 0");
   /* verilator lint_on SYNCASYNCNET */
 `endif

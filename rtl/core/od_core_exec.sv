@@ -29,7 +29,8 @@ module od_core_exec
     input logic test_mode_i,  // scan test: clock gates on
     // E1 stage (od_core_ex)
     input logic [NUM_SLOT-1:0] d_valid_i,  // slot issues
-    input od_e1_rec_t [NUM_SLOT-1:0] d_rec_i,  // record per slot
+    input logic d_swap_i,  // slot 0 takes position 1
+    input od_e1_rec_t [NUM_SLOT-1:0] d_pos_i,  // record per bundle position
     input logic stall_e1_i,  // E1 is held
     input logic stall_e2_i,  // E2 is held
     input logic flush_i,  // trap flush from W
@@ -255,7 +256,8 @@ module od_core_exec
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .d_valid_i      (d_valid_i),
-      .d_rec_i        (d_rec_i),
+      .d_swap_i       (d_swap_i),
+      .d_pos_i        (d_pos_i),
       .stall_e1_i     (stall_e1_i),
       .stall_e2_i     (stall_e2_i),
       .stall_w_i      (stall_w_i),
@@ -446,16 +448,18 @@ module od_core_exec
   // Load-store unit. od_agu registers the slot-0 D record's addressing fields and operand A itself
   // (its own D/E1 register), so its E1 logic starts at its own flops.
   // -----------------------------------------------------------------------------------------------
+  // The slot-0 record is position d_swap_i; an excepting instruction never reaches the AGU (its
+  // E1 request is not valid), so its fields need no override here.
   always_comb begin : p_agu_d
-    agu_d.op      = d_rec_i[0].dec.lsu_op;
-    agu_d.ar_form = d_rec_i[0].dec.lsu_ar_form;
-    agu_d.amode   = d_rec_i[0].dec.lsu_amode;
-    agu_d.ar      = d_rec_i[0].dec.lsu_ar;
-    agu_d.ar_y    = d_rec_i[0].dec.lsu_ar_y;
-    agu_d.ar_sel  = d_rec_i[0].dec.lsu_ar_sel;
-    agu_d.offset  = d_rec_i[0].dec.imm;
-    agu_d.opa     = d_rec_i[0].opa;
-    agu_d.sel_a   = d_rec_i[0].sel_a;
+    agu_d.op      = d_pos_i[d_swap_i].dec.lsu_op;
+    agu_d.ar_form = d_pos_i[d_swap_i].dec.lsu_ar_form;
+    agu_d.amode   = d_pos_i[d_swap_i].dec.lsu_amode;
+    agu_d.ar      = d_pos_i[d_swap_i].dec.lsu_ar;
+    agu_d.ar_y    = d_pos_i[d_swap_i].dec.lsu_ar_y;
+    agu_d.ar_sel  = d_pos_i[d_swap_i].dec.lsu_ar_sel;
+    agu_d.offset  = d_pos_i[d_swap_i].dec.imm;
+    agu_d.opa     = d_pos_i[d_swap_i].opa;
+    agu_d.sel_a   = d_pos_i[d_swap_i].sel_a;
   end
 
   assign agu_fwd = '{e1_result: e1_result, e2_result: e2_result, e2_rd2: e2_rd2_data};
@@ -582,7 +586,7 @@ module od_core_exec
       .rst_ni       (rst_ni),
       .test_en_i    (test_mode_i),
       .d_fp_i       (d_fp_i),
-      .d_fpu_op_i   (d_rec_i[1].dec.fpu_op),
+      .d_fpu_op_i   (d_pos_i[!d_swap_i].dec.fpu_op),
       .stall_e1_i   (stall_e1_i),
       .stall_e2_i   (stall_e2_i),
       .stall_w_i    (stall_w_i),

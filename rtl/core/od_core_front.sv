@@ -140,7 +140,8 @@ module od_core_front
     /* verilator lint_on UNUSEDSIGNAL */
     output word_t dbg_fpr_rdata_o,  // its value
     output logic [NUM_SLOT-1:0] d_valid_o,  // slot issues (not killed)
-    output od_e1_rec_t [NUM_SLOT-1:0] d_rec_o,  // record per slot
+    output logic d_swap_o,  // slot 0 takes position 1
+    output od_e1_rec_t [NUM_SLOT-1:0] d_pos_o,  // record per bundle position
     output od_fp_e1_t [NUM_SLOT-1:0] d_fp_o,  // FPR operands per slot
     output logic ev_dual_o,  // two instructions issue
     output logic ev_stall_o  // D interlock cycle
@@ -371,7 +372,8 @@ module od_core_front
       .dbg_fpr_idx_i  (dbg_fpr_req_i.idx),
       .dbg_fpr_rdata_o(dbg_fpr_rdata_o),
       .d_valid_o      (d_valid_o),
-      .d_rec_o        (d_rec_o),
+      .d_swap_o       (d_swap_o),
+      .d_pos_o        (d_pos_o),
       .d_fp_o         (d_fp_o),
       .ev_dual_o      (ev_dual_o),
       .ev_stall_o     (ev_stall_o)

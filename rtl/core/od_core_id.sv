@@ -2,18 +2,18 @@
 // Function: decodes both instructions of the align bundle (two od_decode), reads the register
 // file (od_regfile: ports 0/1 for position 0, 2/3 for position 1, write-through from W), decides
 // the issue (od_issue) with the interlocks and forwarding selects of od_scoreboard, and forms
-// the D/E1 record of each slot: the instruction of the position steered to it, operands
-// captured in D (register, PC, zero or immediate), pc + length, pc + immediate and the
-// registered forwarding selects. The D/E1 register itself is in od_core_ex.
-// FP side: od_fpr_file (read ports 0..2: rs1, rs2, rs3 of the FPU operation of the bundle, which
-// goes to slot 1; port 3: the store data of the FSW, which goes to slot 0; write ports: FLW at W,
-// FPU at FW) and od_fp_scoreboard (FPR interlocks and selects); their D/E1 part is d_fp_o, whose
-// register is in od_core_fp.
+// the D/E1 record of each bundle position (the instruction, the operands captured in D, pc +
+// length, the registered forwarding selects) with the steering (d_swap_o: slot 0 takes
+// position 1) and the per-slot valid bits. od_core_ex holds the D/E1 register, steers the
+// positions into the slots, applies the D-stage exception and adds the branch target. The issue
+// logic, the interlocks, the selects and the read ports use the records before the exception
+// override and take the exceptions last. FP side: od_fpr_file (read ports 0..2: rs1, rs2, rs3
+// of the FPU operation, slot 1; port 3: the FSW data, slot 0; writes: FLW at W, FPU at FW) and
+// od_fp_scoreboard; their D/E1 part is d_fp_o (register in od_core_fp).
 // consume_o goes to the align unit in the same cycle; it does not depend on the late kill of
-// the bundle (mispredict, trap, interrupt take): every such kill is followed by a registered
-// redirect that empties the align unit in the next cycle. issue_hold_i (a register of the trap
-// unit) keeps the bundle in the align unit while an interrupt entry is in progress, d_block_i
-// (debug: halt, step, breakpoints) per position. While halted, read port 0 of the GPR and FPR
+// the bundle (mispredict, trap, interrupt take): each is followed by a registered redirect that
+// empties the align unit. issue_hold_i (a trap unit register) keeps the bundle during an
+// interrupt entry, d_block_i (debug) per position. While halted, read port 0 of the GPR and FPR
 // files serves the debug unit.
 // Latency: combinational to the D/E1 register; the scoreboard and the register file are
 // updated at the clock edge. Handshakes: consume_o (align unit).
@@ -65,7 +65,8 @@ module od_core_id
     output word_t                     dbg_fpr_rdata_o,  // its value
     // D/E1 records
     output logic       [NUM_SLOT-1:0] d_valid_o,        // slot issues (not killed)
-    output od_e1_rec_t [NUM_SLOT-1:0] d_rec_o,          // record per slot
+    output logic                      d_swap_o,         // slot 0 takes position 1
+    output od_e1_rec_t [NUM_SLOT-1:0] d_pos_o,          // record per bundle position
     output od_fp_e1_t  [NUM_SLOT-1:0] d_fp_o,           // FPR operands per slot
     // Events
     output logic                      ev_dual_o,        // two instructions issue
@@ -77,18 +78,22 @@ module od_core_id
   // -----------------------------------------------------------------------------------------------
   // Decode
   // -----------------------------------------------------------------------------------------------
-  od_dec_t [NUM_SLOT-1:0] dec;
+  od_dec_t [NUM_SLOT-1:0] dec;  // with the exception override (E1 tracking of the scoreboards)
+  od_dec_t [NUM_SLOT-1:0] dec_pre;  // before it (issue, interlocks, selects, read ports, record)
+  logic    [NUM_SLOT-1:0] dec_exc;  // exception found in D (late: the legality check)
 
   for (genvar p = 0; p < NUM_SLOT; p++) begin : g_dec
     od_decode #(
         .Cfg(Cfg)
     ) u_decode (
-        .inst_i  (bundle_i[p]),
-        .umode_i (umode_i),
-        .fs_off_i(fs_off_i),
-        .frm_i   (frm_i),
-        .dec_o   (dec[p])
+        .inst_i   (bundle_i[p]),
+        .umode_i  (umode_i),
+        .fs_off_i (fs_off_i),
+        .frm_i    (frm_i),
+        .dec_o    (dec[p]),
+        .dec_pre_o(dec_pre[p])
     );
+    assign dec_exc[p] = dec[p].exc;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -97,11 +102,12 @@ module od_core_id
   reg_idx_t [2*NUM_SLOT-1:0] rf_raddr;
   word_t    [2*NUM_SLOT-1:0] rf_rdata;
 
-  // While halted nothing issues, so port 0 serves the debug unit (select from a register)
+  // While halted nothing issues, so port 0 serves the debug unit (select from a register). The
+  // addresses come before the exception override: an excepting instruction's operands are unused.
   always_comb begin : p_raddr
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-      rf_raddr[2*p]   = dec[p].ra;
-      rf_raddr[2*p+1] = dec[p].rb;
+      rf_raddr[2*p]   = dec_pre[p].ra;
+      rf_raddr[2*p+1] = dec_pre[p].rb;
     end
     if (dbg_rd_i) begin
       rf_raddr[0] = dbg_gpr_idx_i;
@@ -133,7 +139,6 @@ module od_core_id
   od_fwd_sel_t [NUM_SLOT-1:0] d_sel_a;
   od_fwd_sel_t [NUM_SLOT-1:0] d_sel_b;
   logic        [NUM_SLOT-1:0] slot_valid;
-  logic        [NUM_SLOT-1:0] slot_older;
   logic                       swap;
   od_dec_t     [NUM_SLOT-1:0] slot_dec;
   logic        [NUM_SLOT-1:0] iss_valid;
@@ -141,7 +146,8 @@ module od_core_id
   od_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .d_dec_i      (dec),
+      .d_dec_i      (dec_pre),
+      .d_exc_i      (dec_exc),
       .d_stall_i    (d_stall),
       .d_block_i    (d_block_i),
       .e1_free_i    (!e1_hold_i && !issue_hold_i),
@@ -150,11 +156,11 @@ module od_core_id
       .consume_o    (consume_o),
       .slot_valid_o (slot_valid),
       .swap_o       (swap),
-      .slot_older_o (slot_older),
       .ev_dual_o    (ev_dual_o),
       .ev_stall_o   (ev_stall_o)
   );
 
+  // od_issue ignores the interlock of an excepting instruction (it has no sources)
   assign d_stall = gpr_stall | fp_stall;
 
   always_comb begin : p_slot_dec
@@ -168,7 +174,7 @@ module od_core_id
   ) u_scoreboard (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .d_dec_i    (dec),
+      .d_dec_i    (dec_pre),
       .d_stall_o  (gpr_stall),
       .d_sel_a_o  (d_sel_a),
       .d_sel_b_o  (d_sel_b),
@@ -244,7 +250,7 @@ module od_core_id
   ) u_fp_scoreboard (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .d_dec_i    (dec),
+      .d_dec_i    (dec_pre),
       .d_stall_o  (fp_stall),
       .d_sel_o    (fp_sel),
       .iss_valid_i(iss_valid),
@@ -277,44 +283,48 @@ module od_core_id
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Position records: operands captured in D, sequential and target PCs
+  // Position records: the record before the exception override with the exception fields, the
+  // operands captured in D and the sequential PC (od_core_ex applies the exception and adds the
+  // branch target pc + immediate from the registered fields)
   // -----------------------------------------------------------------------------------------------
   od_e1_rec_t [NUM_SLOT-1:0] pos_rec;
 
   always_comb begin : p_pos_rec
     for (int unsigned p = 0; p < NUM_SLOT; p++) begin
-      pos_rec[p].older       = 1'b0;
-      pos_rec[p].pc          = bundle_i[p].pc;
-      pos_rec[p].raw         = bundle_i[p].raw;
-      pos_rec[p].rvc         = bundle_i[p].rvc;
-      pos_rec[p].pred_taken  = bundle_i[p].pred_taken;
-      pos_rec[p].pred_target = bundle_i[p].pred_target;
-      pos_rec[p].loop_end    = bundle_i[p].loop_end;
-      pos_rec[p].seq_pc      = bundle_i[p].pc + (bundle_i[p].rvc ? 32'd2 : 32'd4);
-      pos_rec[p].target      = bundle_i[p].pc + dec[p].imm;
-      pos_rec[p].dec         = dec[p];
-      case (dec[p].opa_sel)
+      pos_rec[p].older         = 1'b0;
+      pos_rec[p].pc            = bundle_i[p].pc;
+      pos_rec[p].raw           = bundle_i[p].raw;
+      pos_rec[p].rvc           = bundle_i[p].rvc;
+      pos_rec[p].pred_taken    = bundle_i[p].pred_taken;
+      pos_rec[p].pred_target   = bundle_i[p].pred_target;
+      pos_rec[p].loop_end      = bundle_i[p].loop_end;
+      pos_rec[p].seq_pc        = bundle_i[p].pc + (bundle_i[p].rvc ? 32'd2 : 32'd4);
+      pos_rec[p].dec           = dec_pre[p];
+      pos_rec[p].dec.exc       = dec[p].exc;
+      pos_rec[p].dec.exc_cause = dec[p].exc_cause;
+      pos_rec[p].dec.exc_tval  = dec[p].exc_tval;
+      case (dec_pre[p].opa_sel)
         OPA_RS:   pos_rec[p].opa = rf_rdata[2*p];
         OPA_PC:   pos_rec[p].opa = bundle_i[p].pc;
         OPA_ZERO: pos_rec[p].opa = '0;
-        OPA_IMM:  pos_rec[p].opa = dec[p].imm;
-        default:  pos_rec[p].opa = dec[p].imm;
+        OPA_IMM:  pos_rec[p].opa = dec_pre[p].imm;
+        default:  pos_rec[p].opa = dec_pre[p].imm;
       endcase
-      pos_rec[p].opb   = (dec[p].opb_sel == OPB_IMM) ? dec[p].imm : rf_rdata[2*p+1];
+      pos_rec[p].opb   = (dec_pre[p].opb_sel == OPB_IMM) ? dec_pre[p].imm : rf_rdata[2*p+1];
       // forwarding applies to register operands only
-      pos_rec[p].sel_a = (dec[p].opa_sel == OPA_RS) ? d_sel_a[p] : FWD_OPND;
-      pos_rec[p].sel_b = (dec[p].opb_sel == OPB_RS) ? d_sel_b[p] : FWD_OPND;
+      pos_rec[p].sel_a = (dec_pre[p].opa_sel == OPA_RS) ? d_sel_a[p] : FWD_OPND;
+      pos_rec[p].sel_b = (dec_pre[p].opb_sel == OPB_RS) ? d_sel_b[p] : FWD_OPND;
     end
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Slot records
+  // Records by position; the older flag is the steering's (position 0 is the older one)
   // -----------------------------------------------------------------------------------------------
-  always_comb begin : p_slot_rec
-    d_rec_o[0]       = swap ? pos_rec[1] : pos_rec[0];
-    d_rec_o[1]       = swap ? pos_rec[0] : pos_rec[1];
-    d_rec_o[0].older = slot_older[0];
-    d_rec_o[1].older = slot_older[1];
+  always_comb begin : p_d_out
+    d_pos_o          = pos_rec;
+    d_pos_o[0].older = 1'b1;
+    d_pos_o[1].older = 1'b0;
+    d_swap_o         = swap;
     d_valid_o        = iss_valid;
   end
 
@@ -335,11 +345,6 @@ module od_core_id
   a_issue_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_valid != '0) |-> !e1_hold_i)
   else $error("od_core_id: issue into an occupied E1");
-  a_one_older :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_valid != '0) |-> $onehot(
-      slot_older & slot_valid
-  ))
-  else $error("od_core_id: issued bundle without exactly one older instruction");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -20,13 +20,31 @@ package od_core_pkg;
     word_t       pred_target;
     logic [1:0]  loop_end;     // hardware-loop back edge taken after this instruction
     word_t       seq_pc;       // pc + length
-    word_t       target;       // pc + immediate (branches, JAL, BRF)
     od_dec_t     dec;          // decoded record
     word_t       opa;          // operand A captured in D (register file, PC, zero or uimm)
     word_t       opb;          // operand B captured in D (register file or immediate)
     od_fwd_sel_t sel_a;        // forwarding select of operand A in E1
     od_fwd_sel_t sel_b;        // forwarding select of operand B in E1
   } od_e1_rec_t;
+
+  // The record of an instruction with a D-stage exception as E1 sees it: nothing but the trap
+  // (the decoded fields cleared, as od_decode's exception override leaves them; no operands)
+  function automatic od_e1_rec_t e1_exc_rec(od_e1_rec_t r);
+    od_e1_rec_t o;
+    o               = r;
+    o.dec           = '0;
+    o.dec.valid     = r.dec.valid;
+    o.dec.slot0_ok  = 1'b1;
+    o.dec.serial    = 1'b1;
+    o.dec.exc       = 1'b1;
+    o.dec.exc_cause = r.dec.exc_cause;
+    o.dec.exc_tval  = r.dec.exc_tval;
+    o.opa           = '0;
+    o.opb           = '0;
+    o.sel_a         = FWD_OPND;
+    o.sel_b         = FWD_OPND;
+    return o;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // D/E1 register of the FPR operands (od_core_fp): slot 1 uses a, b, c (the FPU operation),

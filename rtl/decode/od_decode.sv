@@ -12,7 +12,8 @@
 // CSR writes.
 // Exceptions found here (instruction access fault, illegal instruction, ECALL, EBREAK) mark the
 // instruction serializing: it issues alone into an empty pipeline and traps at W, so a fetch
-// fault on a path that a mispredict or trap discards never traps.
+// fault on a path that a mispredict or trap discards never traps. dec_pre_o is the record
+// before that override, for logic that applies the exception itself later in the path.
 // Latency: none (D stage). Handshakes: none.
 module od_decode
   import od_pkg::*;
@@ -29,7 +30,8 @@ module od_decode
     input  logic           fs_off_i,  // mstatus.FS is Off: F instructions are illegal
     input  logic     [2:0] frm_i,     // committed frm (dynamic rounding mode)
     // Decoded instruction
-    output od_dec_t        dec_o      // decoded record
+    output od_dec_t        dec_o,     // decoded record
+    output od_dec_t        dec_pre_o  // the same before the exception override (exc fields 0)
 );
 
   import od_isa_pkg::*;
@@ -454,6 +456,7 @@ module od_decode
     // a non-control-flow instruction predicted taken (stale BTB entry) that fetch did not mark
     // as a hardware-loop back edge commits and then refetches its sequential successor
     dec_o.badpred = inst_i.pred_taken & ~dec_sel.cf & (inst_i.loop_end == 2'b00);
+    dec_pre_o     = dec_o;
     if (fetch_fault | illegal | sys_ecall | sys_ebreak) begin
       // the instruction does nothing but trap at W
       dec_o          = '0;

@@ -10,9 +10,12 @@
 // (rs1, rs2, rs3, FSW data) or write of an FPR the older writes. An
 // instruction that does not issue stays in the align unit and is the older of the next bundle.
 // consume_o (0, 1 or 2) goes to the align unit; it depends on the bundle's decoded class bits,
-// registered scoreboard masks, registered pipeline state and the debug block d_block_i (a
-// breakpoint compare of the align registers with registered state), a late input ANDed last.
-// Outputs per slot: valid and the bundle position it takes (swap_o: slot 0 takes position 1).
+// registered scoreboard masks, registered pipeline state and two late inputs ANDed last: the
+// debug block d_block_i and the D exceptions d_exc_i (the legality check). The records come
+// before od_decode's exception override; an excepting instruction is taken here as serializing
+// and slot-0 only, without sources or interlock, exactly as the override would make it.
+// Outputs per slot: valid and the bundle position it takes (swap_o: slot 0 takes position 1, the
+// older instruction is in slot swap_o).
 // Latency: none (D stage). Handshakes: consume_o is the align unit's consume.
 module od_issue
   import od_pkg::*;
@@ -21,8 +24,9 @@ module od_issue
     parameter od_pkg::od_cfg_t Cfg = od_pkg::OD_CFG_NPU_CONTROL
 ) (
     // D bundle, by position ([0] older)
-    input  od_dec_t [NUM_SLOT-1:0] d_dec_i,        // decoded instructions
-    input  logic    [NUM_SLOT-1:0] d_stall_i,      // source not ready
+    input  od_dec_t [NUM_SLOT-1:0] d_dec_i,        // decoded, before the exception override
+    input  logic    [NUM_SLOT-1:0] d_exc_i,        // exception found in D (late)
+    input  logic    [NUM_SLOT-1:0] d_stall_i,      // source not ready (ignored with d_exc_i)
     input  logic    [NUM_SLOT-1:0] d_block_i,      // debug: position may not issue (late)
     // Pipeline state (registered)
     input  logic                   e1_free_i,      // E1 takes a bundle
@@ -32,7 +36,6 @@ module od_issue
     output logic    [         1:0] consume_o,      // instructions taken (0..2)
     output logic    [NUM_SLOT-1:0] slot_valid_o,   // slot receives an instruction
     output logic                   swap_o,         // slot 0 takes position 1
-    output logic    [NUM_SLOT-1:0] slot_older_o,   // slot holds the older one
     // Events
     output logic                   ev_dual_o,      // two instructions issue
     output logic                   ev_stall_o      // D waits on an interlock
@@ -56,6 +59,12 @@ module od_issue
 
   assign o = d_dec_i[0];
   assign y = d_dec_i[1];
+
+  logic o_exc;  // the older has a D-stage exception
+  logic y_exc;  // the younger has one
+
+  assign o_exc = d_exc_i[0];
+  assign y_exc = d_exc_i[1];
 
   // -----------------------------------------------------------------------------------------------
   // Intra-bundle dependencies of the younger on the older
@@ -116,12 +125,20 @@ module od_issue
   logic o_slot;  // slot of the older instruction
   logic y_fits;  // the younger can use the other slot
 
+  // The exceptions enter last: an excepting older takes slot 0, an excepting younger only uses
+  // slot 0 (and never issues with the older, so y_fits does not need it)
+  logic o_both;  // the older may use both slots (before its exception)
+  logic y_only0;  // the younger can only use slot 0
+
+  assign o_both  = o.slot0_ok && o.slot1_ok;
+  assign y_only0 = y.valid && ((y.slot0_ok && !y.slot1_ok) || y_exc);
+
   always_comb begin : p_steer
-    if (o.slot0_ok && o.slot1_ok) begin
+    if (o_both) begin
       // leave slot 0 to a younger instruction that can only use slot 0
-      o_slot = y.valid && y.slot0_ok && !y.slot1_ok;
+      o_slot = !o_exc && y_only0;
     end else begin
-      o_slot = !o.slot0_ok;
+      o_slot = !o_exc && !o.slot0_ok;
     end
     y_fits = o_slot ? y.slot0_ok : y.slot1_ok;
   end
@@ -135,20 +152,27 @@ module od_issue
   // d_block_i (breakpoints, halt, step) arrives late: it enters at the end of both terms
   logic o_ready;  // the older may issue but for the debug block
 
-  assign o_ready = o.valid && !d_stall_i[0] && e1_free_i && !serial_busy_i &&
-                   !(o.serial && !pipe_empty_i);
+  // An excepting older has no source (no interlock) and waits for the empty pipeline; an
+  // excepting instruction never pairs
+  logic o_ready_ok;  // the older may issue if it has no exception
+  logic o_ready_exc;  // ... if it has one
+  logic y_pair;  // the younger pairs unless either has an exception
+
+  assign o_ready_ok = o.valid && !d_stall_i[0] && e1_free_i && !serial_busy_i &&
+                      !(o.serial && !pipe_empty_i);
+  assign o_ready_exc = o.valid && e1_free_i && !serial_busy_i && pipe_empty_i;
+  assign o_ready = o_exc ? o_ready_exc : o_ready_ok;
   assign o_issue = o_ready && !d_block_i[0];
-  assign y_issue = o_issue && !d_block_i[1] && y.valid && y_fits && !d_stall_i[1] &&
-                   !o.serial && !y.serial && !o.no_pair && !y.no_pair &&
-                   !dep_gpr && !dep_fpr && !dep_sf && !dep_ar && !dep_acc;
+  assign y_pair = o_ready_ok && !d_block_i[0] && !d_block_i[1] && y.valid && y_fits &&
+                  !d_stall_i[1] && !o.serial && !y.serial && !o.no_pair && !y.no_pair &&
+                  !dep_gpr && !dep_fpr && !dep_sf && !dep_ar && !dep_acc;
+  assign y_issue = y_pair && !o_exc && !y_exc;
 
   always_comb begin : p_outputs
     consume_o             = {y_issue, o_issue && !y_issue};
     swap_o                = o_slot;
     slot_valid_o          = '0;
-    slot_older_o          = '0;
     slot_valid_o[o_slot]  = o_issue;
-    slot_older_o[o_slot]  = 1'b1;
     slot_valid_o[!o_slot] = y_issue;
   end
 
@@ -161,13 +185,29 @@ module od_issue
   // reset in od_core_id)
   // -----------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Slot and serialization bits as the exception override sets them: an excepting instruction is
+  // serializing, slot 0 only, pairs with nothing and has no source
+  logic o_s0;  // older may use slot 0
+  logic o_s1;
+  logic y_s0;
+  logic y_s1;
+  logic o_ser;  // older is serializing
+  logic y_ser;
+
+  assign o_s0  = o.slot0_ok | o_exc;
+  assign o_s1  = o.slot1_ok & ~o_exc;
+  assign y_s0  = y.slot0_ok | y_exc;
+  assign y_s1  = y.slot1_ok & ~y_exc;
+  assign o_ser = o.serial | o_exc;
+  assign y_ser = y.serial | y_exc;
+
   always_comb begin : p_assert
     if (o_issue) begin
-      assert final (o_slot ? o.slot1_ok : o.slot0_ok)
+      assert final (o_slot ? o_s1 : o_s0)
       else $error("od_issue: older instruction steered to a slot it cannot use");
     end
     if (y_issue) begin
-      assert final (o_slot ? y.slot0_ok : y.slot1_ok)
+      assert final (o_slot ? y_s0 : y_s1)
       else $error("od_issue: younger instruction steered to a slot it cannot use");
     end
   end
@@ -196,28 +236,28 @@ module od_issue
     a_issue_consume :
     assert final ((consume_o != 2'd3) && (2'(consume_o) == n_slot) && (ev_dual_o == (n_slot == 2)))
     else $error("od_issue: consume %0d against %0d slots", consume_o, n_slot);
+    // The older instruction (position 0) is in the slot the steering names
     a_issue_older_slot :
-    assert final (slot_older_o == (swap_o ? 2'b10 : 2'b01))
-    else $error("od_issue: older-slot mark does not follow the steering");
+    assert final (consume_o == 2'd0 || slot_valid_o[swap_o])
+    else $error("od_issue: older instruction not in the slot of the steering");
     // No issue under an interlock, a full E1, a serialization wait or a debug block
     a_issue_interlock :
-    assert final (consume_o == 2'd0 || (o.valid && !d_stall_i[0] && !d_block_i[0] && e1_free_i &&
-                                       !serial_busy_i && (!o.serial || pipe_empty_i)))
+    assert final (consume_o == 2'd0 || (o.valid && (!d_stall_i[0] || o_exc) && !d_block_i[0] &&
+                                       e1_free_i && !serial_busy_i && (!o_ser || pipe_empty_i)))
     else $error("od_issue: older instruction issued under an interlock");
     // Pairing: both valid, the younger ready and unblocked, neither serializing nor no_pair, no
     // dependency of the younger on the older
     a_issue_pair :
-    assert final (consume_o != 2'd2 || (y.valid && !d_stall_i[1] && !d_block_i[1] && !o.serial &&
-                                       !y.serial && !o.no_pair && !y.no_pair && !y_dep))
+    assert final (consume_o != 2'd2 || (y.valid && !d_stall_i[1] && !d_block_i[1] && !o_ser &&
+                                       !y_ser && !o.no_pair && !y.no_pair && !y_dep))
     else $error("od_issue: pair issued against the pairing rules");
     // Steering: an instruction allowed in both slots takes slot 0 unless the younger can only
     // use slot 0; a serializing instruction issues alone into slot 0
     a_issue_steer :
-    assert final (consume_o == 2'd0 || !(o.slot0_ok && o.slot1_ok) ||
-                  (swap_o == (y.valid && y.slot0_ok && !y.slot1_ok)))
+    assert final (consume_o == 2'd0 || !(o_s0 && o_s1) || (swap_o == (y.valid && y_s0 && !y_s1)))
     else $error("od_issue: instruction for both slots steered against the rule");
     a_issue_serial :
-    assert final (consume_o == 2'd0 || !o.serial || ((consume_o == 2'd1) && !swap_o))
+    assert final (consume_o == 2'd0 || !o_ser || ((consume_o == 2'd1) && !swap_o))
     else $error("od_issue: serializing instruction paired or not in slot 0");
   end
 `endif

@@ -9,8 +9,8 @@
 // redirects once. bp_update_o is combinational in that cycle (fetch registers it); the redirect
 // is registered here and reaches F1 in the next cycle: three bubbles between the branch and its
 // correct successor in E1, always.
-// Timing: target compares of the registered PCs run in parallel with the condition; only JALR
-// has an add after the forwarding mux before its compare.
+// Timing: the target (pc + offset, added from the D/E1 register) and the compares of the PCs run
+// in parallel with the condition; only JALR has an add after the forwarding mux.
 // Latency: redirect_o one cycle after resolution. Handshakes: none.
 module od_branch_unit
   import od_pkg::*;
@@ -28,7 +28,7 @@ module od_branch_unit
     input  word_t         pc_i,           // instruction address
     input  logic          rvc_i,          // 16-bit instruction
     input  word_t         imm_i,          // JALR offset
-    input  word_t         target_i,       // pc + offset (computed in D)
+    input  word_t         target_i,       // pc + offset (added in E1)
     input  word_t         seq_pc_i,       // pc + length (computed in D)
     input  logic          pred_taken_i,   // fetch predicted taken
     input  word_t         pred_target_i,  // predicted next PC when taken
