@@ -338,7 +338,7 @@ port                   dir   type                meaning
 ``kind_i``             in    ``od_cf_kind_e``    kind for the predictor
 ``pc_i``, ``rvc_i``    in    ``word_t``, logic   address and length
 ``imm_i``              in    ``word_t``          JALR offset
-``target_i``           in    ``word_t``          pc + offset (added in D)
+``target_i``           in    ``word_t``          pc + offset (added in E1)
 ``seq_pc_i``           in    ``word_t``          pc + length (added in D)
 ``pred_taken_i``       in    ``logic``           fetch predicted taken
 ``pred_target_i``      in    ``word_t``          predicted next PC
@@ -640,9 +640,9 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
 * E1 branch path: forwarding (from the D/E1, E2 and W forwarding registers of ``od_core_ex``),
   JALR add (1.1 ns), 32-bit compare with the predicted PC (0.3 ns), mispredict, then the kill
   fan-out: the redirect valid bit, the two E1 and two E2 valid bits (through the issue kill) and
-  the scoreboard's E2 port valids. Conditional branches are shorter: their taken and
-  fall-through PCs are compared with the prediction from registers in parallel with the
-  condition. Keeping the kill away from the record and mask registers is what holds this path:
+  the scoreboard's E2 port valids. Conditional branches are shorter: their taken PC (one adder
+  from the D/E1 register) and fall-through PC are compared with the prediction in parallel
+  with the condition. Keeping the kill away from the record and mask registers is what holds this path:
   records and masks load unconditionally, the redirect PC loads with every resolution, only
   valid bits take the kill, and the forwarding selects of the issuing bundle use the predicate
   outcome alone (a killed E1 also kills that bundle).
@@ -667,10 +667,11 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
   enter the issue equations last.
 * D operand path: register-file read (32:1 multiplexer with the W write-through compare on
   registered W addresses) from the decoded source fields before the exception override,
-  operand multiplexer, D/E1 register; the D adders (pc + offset, pc + length) run beside it.
+  operand multiplexer, D/E1 register; the D adder pc + length runs beside it.
   Neither the steering nor the exception override is on it (both are applied in E1).
 * E1 record: the steering multiplexer (registered select) and the exception record (registered
-  ``exc``) in front of every E1 path of ``od_core_ex``.
+  ``exc``) in front of every E1 path of ``od_core_ex``; the branch target pc + offset is added
+  there from the registered pc and immediate, in parallel with the branch condition.
 * W path: commit decision from W registers, write enables into the register file and the
   write-through multiplexer of the D read.
 
@@ -696,13 +697,16 @@ mispredict redirect PC register                                800 ps          \
 and wires will take part of these margins; the E1 ALU path is the one to watch.
 
 ``od_core_ex`` alone with the ports' budget of the block boundary (``make synth-unit
-UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``, after synthesis, 2026-12-20; 750 ps outside the
-unit on each port, so 950 ps for a path from an input to an output): worst setup slack +495.6 ps,
-the slot-0 predicate outcome ``pe_true_i`` (the BRF condition) through the mispredict into
-``e1_kill_o[1]``; input to register +949.0 ps (``stall_e2_i`` into the E1/E2 record), register to
-output +643.1 ps (the D/E1 register through the branch resolution into ``e1_kill_o[1]``),
-register to register +1,270.7 ps; 24,350 cells, 2,680 port bits. No path from a port passes the
-forwarding multiplexers. No layout (``make pnr``) of this RTL has run.
+UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``, after synthesis, 2026-12-21; 750 ps outside the
+unit on each port, so 950 ps for a path from an input to an output): worst setup slack +296.4 ps,
+register to output (the steering select of the D/E1 register through the forwarding and the ALU
+into ``e1_result_o``, the E1 results that ``od_agu`` copies); input to output +598.4 ps (the
+slot-0 predicate outcome ``pe_true_i`` through the mispredict into ``e1_kill_o``), input to
+register +1,200.6 ps, register to register +1,075.5 ps; 27,997 cells. Before the D/E1 record by
+position (2026-12-20): +495.6 ps, register to output +643.1 ps, 24,350 cells. No path from a port
+passes the forwarding multiplexers. No layout (``make pnr``) of this RTL has run. ``od_core_id``
+with the same target: +116.5 ps on every path (``consume_o`` +149.9 ps, the D record +156.6
+ps), was -175.9 ps before the steering, the D exception and the branch target moved to E1.
 
 Assertions
 ----------

@@ -85,16 +85,17 @@ layout                                 ``make pnr`` (sensor-hub, unit by unit) d
                                        debug request, fail setup at WC after two attempts each;
                                        ``od_core_ex``, ``od_core_fp`` and ``od_icache`` failed
                                        on earlier RTL (-54.5, -171.9, -63.0 ps) and their
-                                       mended RTL (synthesized port paths at least +376 ps) was
+                                       mended RTL (synthesized paths at least +296 ps) was
                                        not laid out to the end (stopped in detailed routing for
                                        machine time); ``od_trace_ev`` (killed twice by the
                                        out-of-memory handler in detailed routing),
                                        ``od_core_wb`` and ``od_agu`` (stopped) and
                                        ``od_core_id`` and ``od_core_fe`` (not run) have no
-                                       layout of their current RTL; ``od_core_id``,
-                                       ``od_core_fe`` and ``od_agu`` miss the port budgets
-                                       already after synthesis (-175.9, -67.1, -367.8 ps), so
-                                       they need RTL changes at their boundaries first; the
+                                       layout of their current RTL; ``od_core_fe`` misses
+                                       the port budgets already after synthesis (-67.1 ps),
+                                       so it needs an RTL change at its boundary first
+                                       (``od_core_id`` and ``od_agu`` now give +116.5 and
+                                       +252.2 ps after synthesis, not laid out); the
                                        glue between the units is in no layout (doc/timing.rst,
                                        Layout)
 =====================================  ========================================================

@@ -1187,17 +1187,20 @@ files); a row of older RTL says so.
    * - ``od_core_id``
      - ``334f1ce``, 2026-12-20
      - no layout
-     - 36,949 after synthesis
+     - 35,353 after synthesis
      -
      -
      -
      -
-     - the RTL of the current tree; killed by the out-of-memory handler in detailed routing
-       after 2,299 s (8.9 GB) beside two flows and a CI run. ``make synth-unit UNIT=od_core_id
-       CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives -175.9 ps port to port (``bundle_i``
-       to ``d_rec_o``: the bundle through decode into the D record, in the 950 ps the two budgets
-       leave), so a layout would fail setup at WC; not run again (an RTL change at the D/E1
-       boundary comes first)
+     - the run of ``334f1ce`` was killed by the out-of-memory handler in detailed routing after
+       2,299 s (8.9 GB) beside two flows and a CI run; that RTL gave -175.9 ps port to port in
+       ``make synth-unit UNIT=od_core_id CFG=sensor OD_UNIT_IO_PCT=30`` (``bundle_i`` to the D
+       record through the legality check, the exception override and the steering, each
+       fanning out to every record bit, and the pc + immediate adders). The RTL of this tree
+       (D/E1 record by bundle position, steering, D exception and branch target in E1,
+       exceptions entering the issue logic last) gives +116.5 ps with the same target, every
+       port path at least that (``bundle_i`` to ``dbg_fpr_rdata_o``; ``d_valid_o`` +145.2 ps,
+       ``consume_o`` +149.9 ps, the D record +156.6 ps; 2026-12-21). No layout of it
    * - ``od_core_fe``
      - ``07b5a5d``, 2026-12-20
      - no layout
@@ -1221,10 +1224,15 @@ files); a row of older RTL says so.
      - 3,514 s
      - ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port: the W record into the E1 kill, in the
        1,000 ps the two port budgets leave), RTL before ``61be20c``; the run at 40 % stopped in IO
-       placement (PPL-0024, 3,977 pins). The RTL of this tree keeps its own W forwarding registers
-       (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gives
+       placement (PPL-0024, 3,977 pins). ``61be20c`` keeps its own W forwarding registers
+       (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gave
        +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was stopped in
-       detailed routing (60 % of the first iteration) for machine time: no layout of the current RTL
+       detailed routing (60 % of the first iteration) for machine time. The RTL of this tree
+       (the D/E1 register by bundle position, steered and with the D exception applied in E1,
+       the branch target added in E1, the E1 results out to ``od_agu``) gives +296.4 ps with
+       the same target (register to output: the steering select through the ALU to
+       ``e1_result_o``; port to port +598.4 ps, ``pe_true_i`` into ``e1_kill_o``), 27,997 cells
+       (2026-12-21): no layout of the current RTL
    * - ``od_lsu``
      - \-
      - no layout
@@ -1296,15 +1304,19 @@ files); a row of older RTL says so.
    * - ``od_agu``
      - ``e198323``, 2026-12-21
      - no layout
-     - 25,432 after synthesis
+     - 28,276 after synthesis
      -
      -
      -
      -
-     - the RTL of this tree; stopped in global routing for machine time. ``make
-       synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30`` (``2e30f68``) gives
-       -367.8 ps port to port (``req_i`` to ``addr_x2_o``: the E1 request through the address
-       generation into the DTCM address), so its layout would fail setup at WC
+     - the run of ``e198323`` was stopped in global routing for machine time; that RTL gave
+       -367.8 ps port to port in ``make synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30``
+       (``req_i`` to ``addr_x2_o``: the E1 request through the address generation into the
+       DTCM address). The RTL of this tree (the address-register view read in D, the unit's own
+       D/E1 register and operand forwarding copies, "Paths to fix or watch") gives +252.2 ps
+       with the same target (register to output: the D/E1 register through the update and the
+       region decode to ``region_x_o``; the only port-to-port path, the CSR read, +518.1 ps;
+       2026-12-21). No layout of it
    * - ``od_trace``
      - \-
      - no layout
@@ -1417,15 +1429,17 @@ request port through the arbitration to an output port (``od_tcm_arb`` -1.1 ps,
 ``od_pnr_itcm_arb`` -52.7 ps). Three failed on earlier RTL (``od_core_ex`` -54.5 ps,
 ``od_core_fp`` -171.9 ps, ``od_icache`` -63.0 ps, port paths under the budgets) and have an RTL
 mend that gives every port path of the unit at least +376 ps in ``make synth-unit ...
-OD_UNIT_IO_PCT=30``; their layouts of the mended RTL were stopped in detailed routing for
-machine time, so the mends are not yet shown after layout. Five have no layout of their
+OD_UNIT_IO_PCT=30`` (``od_core_ex`` of this tree, with the D/E1 changes, +296.4 ps on every
+path and +598.4 ps port to port); their layouts of the mended RTL were stopped in detailed
+routing for machine time, so the mends are not yet shown after layout. Five have no layout of their
 current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
 twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` and
-``od_core_fe`` (not run: their synthesized port paths already miss the budgets, -175.9 ps and
--67.1 ps; ``od_agu`` likewise -367.8 ps from the E1 request into the DTCM address, the known
-hard path of architecture section 4 split at the unit boundary). In ``make synth`` of the whole
-design, where these paths start and end at flops, they meet. The glue between the units is in
-no layout.
+``od_core_fe`` (not run: their synthesized port paths missed the budgets, -175.9 ps and
+-67.1 ps, and ``od_agu``'s -367.8 ps from the E1 request into the DTCM address, the known hard
+path of architecture section 4 split at the unit boundary). The RTL of this tree gives
+``od_agu`` +252.2 ps and ``od_core_id`` +116.5 ps on every path in ``make synth-unit ...
+OD_UNIT_IO_PCT=30``; ``od_core_fe`` is unchanged. In ``make synth`` of the whole design, where
+these paths start and end at flops, they meet. The glue between the units is in no layout.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
@@ -1461,7 +1475,8 @@ Paths to fix or watch
 
 These paths had the smallest margins in the whole-design syntheses of 2026-12-19 (the figures with
 each item, all met after synthesis), and each has an RTL remedy that keeps the cycle behaviour; of
-them only the boot-address remedy was applied (in ``od_dsp_top``, ``bc81a61``). In the latest runs
+them the boot-address remedy (in ``od_dsp_top``, ``bc81a61``) and the address-register remedy
+(``od_agu``) were applied; the whole design was not synthesized with the second. In the latest runs
 ("Whole design") the E1 LSU request into the DTCM macros is the worst path of both configurations.
 The failing layouts of "Layout" (the port-to-port paths of the two arbiters, the BF16 E1 input path
 of ``od_core_fp``) are not among these paths.
@@ -1472,11 +1487,13 @@ of ``od_core_fp``) are not among these paths.
   eight address registers for five 32-bit fields and compares against the four forwarding
   records (``view_of`` in ``rtl/lsu/od_agu.sv``); only then do the pre-modify update and the
   bank select start. One index bit drives a chain of 13 buffers (745 ps) before the first logic
-  gate. Remedy: read the committed address-register view
-  in D from the decoded index into the D/E1 register (as a register file is read in D) and apply
-  in E1 only the forwarding from the E2 and W records, with the index compares also made in D and
-  registered as match bits; at least, register a one-hot copy of ``ar`` and ``ar_y`` in the D/E1
-  register of ``rtl/core/od_core_ex.sv`` so the select fans out from eight flops instead of one.
+  gate. Applied: D reads the committed address-register view of the decoded indices (with the W
+  write-through) and registers it with match bits against the records that are in E2 and W in
+  the next cycle; E1 applies only the flagged records. ``od_agu`` holds this D/E1 register
+  itself, with the addressing fields and GPR operand A and copies of ``od_core_ex``'s E2 and W
+  forwarding registers, so every E1 path of the unit starts at its own flops (LSU page, Address
+  generation). ``make synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30``: -367.8 ps before,
+  +252.2 ps after.
 * 64-bit counters of ``od_csr`` (npu-control +293.9 ps, sensor-hub +317.5 ps) and ``mtime`` of
   ``od_mtimer`` (+357.5 ps, +309.6 ps): the increment is mapped as one 64-bit carry chain (35 and
   36 cell levels) ahead of the write select. Remedy: a registered carry out of the low 32 bits,
