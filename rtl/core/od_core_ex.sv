@@ -1,21 +1,22 @@
-// od_core_ex: E1 stage of od_core with the D/E1 and E1/E2 registers and the W forwarding
-// registers (od_core_wb's final E2 results, destinations and flag writes, loaded with its E2/W
-// register enables: a copy of the W record's fields that E1 reads, so no E1 path starts at W).
+// od_core_ex: E1 stage of od_core with the D/E1 and E1/E2 registers and the W forwarding registers
+// (copies of the W record's fields that E1 reads, loaded as od_core_wb loads W: no path from W).
 // Function: per slot the forwarding muxes (registered one-hot selects over the D operand, the E2
 // and the W forwarding registers), od_alu, predicate evaluation (od_branch_file) on the flags as
 // seen by E1, the E1 result; slot 0 adds od_branch_unit, the LSU request and the CSR read, slot 1
-// od_mul, od_div, the od_mac request and the forwarded GPR operand of od_core_fp.
+// od_mul, od_div, the od_mac request and the forwarded GPR operand of od_core_fp. The D/E1
+// register holds the records by bundle position: slot s takes position s ^ swap, and a record
+// with a D-stage exception becomes the exception record; the branch target is added here.
 // Flags as seen by E1: the committed flags overlaid by the writes of W and then of E2 (both from
 // registers); a reader never pairs with the writer of its bundle. Z and S of a forwarded GPR
 // come from its value; an accumulator predicate register (slot 1) takes od_mac's predicate port.
-// Hold: while E1 is held, the D/E1 register captures the forwarded operands and switches its
-// selects to the captured value (the producers move on). A held E1 sends a bubble to E2.
+// Hold: a held E1 captures the forwarded operands (selects to the captured value, as the
+// producers move on) and sends a bubble to E2.
 // Kill: flush_i discards E1; the interrupt take (irq_kill_i) discards E1 even while it is held,
 // cancels the divide and suppresses the branch resolution (redirect and predictor update); a
 // mispredict of the slot-0 branch (resolved when E1 advances) discards the younger slot-1
 // instruction (also cancelling its divide) and the bundle issuing from D (mispredict_o).
-// Loop setup (issued alone): leaving E1 it gives od_hwloop the fetch-side copy (lp_*_o) and, for
-// a close body or a count of zero, redirects fetch like a mispredict (REDIR_LOOP, lp_kill_o).
+// Loop setup (alone): leaving E1 it gives od_hwloop the fetch-side copy (lp_*_o) and, for a close
+// body or a count of zero, redirects fetch like a mispredict (REDIR_LOOP, lp_kill_o).
 // Latency: one cycle per register. Handshakes: none (stage controls from od_core).
 module od_core_ex
   import od_pkg::*;
