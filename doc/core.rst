@@ -102,6 +102,16 @@ ECALL (code 8 or 11 by the privilege; ``od_trap`` applies the same rule), EBREAK
 pc). Because it is serializing, a faulting instruction issues only when every older instruction
 has left W, so a fetch fault on a discarded path never traps.
 
+Where the exception is applied. The legality check is the deepest part of decode, so only the
+scoreboards' E1 tracking takes the record with the exception override (``dec_o``). The issue
+logic, the scoreboards' interlocks and forwarding selects, the register-file read addresses and
+the D/E1 record take the record before it (``dec_pre_o``) and the exception bit as a late
+input: ``od_issue`` treats an excepting instruction as serializing, slot-0 only and without
+sources (its interlocks are ignored), exactly as the override would make it, and ``od_core_ex``
+replaces an E1 record whose ``exc`` is set by the exception record
+(``od_core_pkg::e1_exc_rec``: the decoded fields cleared but the exception's, no operands), so
+E1 sees the record it saw when D applied the override.
+
 Predicted-taken non-branches. When fetch predicts an instruction taken that is neither a
 control transfer nor a hardware-loop end (a stale BTB entry), decode marks it ``badpred``: it
 executes normally in whatever slot it uses, and at W it commits and then refetches its
@@ -126,6 +136,11 @@ Issue and steering
   writes the static flag the older writes; it touches an address register the older writes, or
   writes one the older reads; accumulators likewise, including an accumulator predicate;
 * ``consume`` is 0, 1 or 2; an instruction that does not issue is the older of the next bundle.
+
+The D/E1 register holds the two records by bundle position and the steering bit (``d_swap``:
+slot 0 takes position 1); ``od_core_ex`` steers them into the slots from the registered bit
+(slot ``s`` holds position ``s ^ swap``, so the older flag of position 0 marks the older slot),
+which keeps the steering's fan-out to every record bit out of the D path.
 
 Writes of one register by both instructions of a bundle are treated as a dependency: no stage
 ever holds two writers of one register, which keeps every forwarding select one-hot and every
@@ -234,7 +249,9 @@ request).
 
 While E1 is held (LSU E1 hold, unfinished divide, held E2) its producers move on: a result in
 the E2 register goes to W, one in W to the register file. Each held cycle therefore writes the
-forwarded operands back into the D/E1 register and sets both selects to ``opnd``; because the
+forwarded operands back into the D/E1 register (the position record of each slot) and sets both
+selects to ``opnd``; ``od_agu`` does the same with its own copy of operand A and its
+address-register view (LSU page, Address generation); because the
 scoreboard admits an instruction to E1 only when all its sources are available, the forwarded
 value is always the final one.
 
@@ -276,7 +293,7 @@ MAC unit
 port                   source
 =====================  ===========================================================================
 ``req_i``              ``od_mac_pkg::mac_req_from_instr(e1_valid_q[1] && unit == UNIT_MAC,
-                       e1_q[1].raw, fwd_a[1], fwd_b[1])``: the slot-1 E1 record with its
+                       e1_r[1].raw, fwd_a[1], fwd_b[1])``: the slot-1 E1 record with its
                        forwarded operands, not masked with the kills
 ``e1_adv_i``           ``!stall_e1``; ``e2_adv_i``: ``!stall_e2``; ``w_adv_i``: ``!stall_w``
 ``kill_e1_i``          ``kill[1]`` of ``od_core_ex`` (flush, or mispredict of an older branch)
@@ -321,7 +338,7 @@ port                   dir   type                meaning
 ``kind_i``             in    ``od_cf_kind_e``    kind for the predictor
 ``pc_i``, ``rvc_i``    in    ``word_t``, logic   address and length
 ``imm_i``              in    ``word_t``          JALR offset
-``target_i``           in    ``word_t``          pc + offset (added in D)
+``target_i``           in    ``word_t``          pc + offset (added in E1)
 ``seq_pc_i``           in    ``word_t``          pc + length (added in D)
 ``pred_taken_i``       in    ``logic``           fetch predicted taken
 ``pred_target_i``      in    ``word_t``          predicted next PC
@@ -623,9 +640,9 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
 * E1 branch path: forwarding (from the D/E1, E2 and W forwarding registers of ``od_core_ex``),
   JALR add (1.1 ns), 32-bit compare with the predicted PC (0.3 ns), mispredict, then the kill
   fan-out: the redirect valid bit, the two E1 and two E2 valid bits (through the issue kill) and
-  the scoreboard's E2 port valids. Conditional branches are shorter: their taken and
-  fall-through PCs are compared with the prediction from registers in parallel with the
-  condition. Keeping the kill away from the record and mask registers is what holds this path:
+  the scoreboard's E2 port valids. Conditional branches are shorter: their taken PC (one adder
+  from the D/E1 register) and fall-through PC are compared with the prediction in parallel
+  with the condition. Keeping the kill away from the record and mask registers is what holds this path:
   records and masks load unconditionally, the redirect PC loads with every resolution, only
   valid bits take the kill, and the forwarding selects of the issuing bundle use the predicate
   outcome alone (a killed E1 also kills that bundle).
@@ -643,13 +660,18 @@ Target: 2.5 ns at the ASAP7 slow corner (about two 32-bit adds). The paths of th
   decoded predicate register and an AND with the decoded ``pred_dyn``/``pred_acc``, beside the
   GPR late-writer match.
 * D issue path into the align read pointer (the front end's critical path): the bundle comes
-  from align registers; decode of the class bits and of the illegal checks (an exception makes
-  the instruction serializing), the one-hot decode of the source fields ANDed with the
-  registered late masks, the 5-bit intra-bundle compares, and the issue equations, about 14 gate
-  levels, into ``consume`` which only selects among three precomputed align states.
+  from align registers; decode of the class bits, the one-hot decode of the source fields ANDed
+  with the registered late masks, the 5-bit intra-bundle compares, and the issue equations,
+  about 14 gate levels, into ``consume`` which only selects among three precomputed align
+  states. The illegal checks (an exception makes the instruction serializing) run beside it and
+  enter the issue equations last.
 * D operand path: register-file read (32:1 multiplexer with the W write-through compare on
-  registered W addresses), operand multiplexer, D/E1 register; the D adders (pc + offset, pc +
-  length) run beside it.
+  registered W addresses) from the decoded source fields before the exception override,
+  operand multiplexer, D/E1 register; the D adder pc + length runs beside it.
+  Neither the steering nor the exception override is on it (both are applied in E1).
+* E1 record: the steering multiplexer (registered select) and the exception record (registered
+  ``exc``) in front of every E1 path of ``od_core_ex``; the branch target pc + offset is added
+  there from the registered pc and immediate, in parallel with the branch condition.
 * W path: commit decision from W registers, write enables into the register file and the
   write-through multiplexer of the D read.
 
@@ -675,13 +697,16 @@ mispredict redirect PC register                                800 ps          \
 and wires will take part of these margins; the E1 ALU path is the one to watch.
 
 ``od_core_ex`` alone with the ports' budget of the block boundary (``make synth-unit
-UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``, after synthesis, 2026-12-20; 750 ps outside the
-unit on each port, so 950 ps for a path from an input to an output): worst setup slack +495.6 ps,
-the slot-0 predicate outcome ``pe_true_i`` (the BRF condition) through the mispredict into
-``e1_kill_o[1]``; input to register +949.0 ps (``stall_e2_i`` into the E1/E2 record), register to
-output +643.1 ps (the D/E1 register through the branch resolution into ``e1_kill_o[1]``),
-register to register +1,270.7 ps; 24,350 cells, 2,680 port bits. No path from a port passes the
-forwarding multiplexers. No layout (``make pnr``) of this RTL has run.
+UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30``, after synthesis, 2026-12-21; 750 ps outside the
+unit on each port, so 950 ps for a path from an input to an output): worst setup slack +296.4 ps,
+register to output (the steering select of the D/E1 register through the forwarding and the ALU
+into ``e1_result_o``, the E1 results that ``od_agu`` copies); input to output +598.4 ps (the
+slot-0 predicate outcome ``pe_true_i`` through the mispredict into ``e1_kill_o``), input to
+register +1,200.6 ps, register to register +1,075.5 ps; 27,997 cells. Before the D/E1 record by
+position (2026-12-20): +495.6 ps, register to output +643.1 ps, 24,350 cells. No path from a port
+passes the forwarding multiplexers. No layout (``make pnr``) of this RTL has run. ``od_core_id``
+with the same target: +116.5 ps on every path (``consume_o`` +149.9 ps, the D record +156.6
+ps), was -175.9 ps before the steering, the D exception and the branch target moved to E1.
 
 Assertions
 ----------
