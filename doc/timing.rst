@@ -1048,32 +1048,31 @@ files); a row of older RTL says so.
      - 726 s
      -
    * - ``od_tcm_arb``
-     - ``334f1ce``, 2026-12-20
-     - FAILED (setup WC)
-     - 2,833
-     - -1.1 / +503.3
-     - +65.1 / +17.5
-     - 0, 3,187
-     - 537 s
-     - ``dbg_req_i[35]`` to ``starve_o``, port to port through the debug grant and the
-       starvation flag, in the 1,000 ps the two port budgets leave. Two attempts: -1.1 ps
-       without the setup margin (this row, the best), -22.5 ps with it (2,855 cells, 578 s).
-       RTL before the arbiter's debug register; the RTL of this tree takes the debug request
-       from a register and gives every port path at least +372.8 ps after synthesis ("Units"),
-       not laid out
+     - ``b6a0f3c``, 2026-12-21
+     - passed
+     - 3,409
+     - +130.3 / +561.6
+     - +62.7 / +16.4
+     - 0, 3,759
+     - 2,106 s
+     - ``drain_req_i[32]`` to ``bank_req_o[69]`` (port to port: the store-buffer drain into the bank
+       request). The RTL of this tree takes the debug request from a register and selects the bank
+       decision by the slave's and the bank's late bits last. Two earlier attempts on the RTL before
+       it failed setup at WC port to port from the debug request to ``starve_o``: -1.1 ps without
+       the setup margin, -22.5 ps with it (``334f1ce``)
    * - ``od_pnr_itcm_arb``
-     - ``334f1ce`` (25 %), 2026-12-20
-     - FAILED (setup WC)
-     - 4,272
-     - -52.7 / +482.7
-     - +66.7 / +15.7
-     - 0, 4,896
-     - 1,027 s
-     - ``dbg_req_i[71]`` to ``bank_req_o[60]``, port to port through the bank arbitration. Two
-       attempts at 25 %: -52.7 ps without the setup margin (this row, the best), -63.5 ps with
-       it; the run at 40 % stopped in IO placement (PPL-0024, 1,277 pins). RTL before the
-       arbiter's debug register; the RTL of this tree gives every port path at least +348.5 ps
-       after synthesis ("Units"), not laid out
+     - ``b6a0f3c`` (25 %), 2026-12-21
+     - passed
+     - 5,159
+     - +86.9 / +520.3
+     - +57.0 / +13.6
+     - 0, 5,771
+     - 3,053 s
+     - ``drain_req_i[90]`` to ``bank_req_o[12]`` (port to port). The RTL of this tree (the arbiter's
+       debug register, as ``od_tcm_arb``). Two earlier attempts on the RTL before it failed setup at
+       WC port to port from the debug request to ``bank_req_o``: -52.7 ps without the setup margin,
+       -63.5 ps with it (``334f1ce``, 25 %); a run at 40 % stopped in IO placement (PPL-0024, 1,277
+       pins)
    * - ``od_branch_file``
      - ``ed87e5e``, 2026-12-20
      - passed
@@ -1113,16 +1112,16 @@ files); a row of older RTL says so.
      - 257 s
      - the run at 40 % stopped in IO placement (PPL-0024, 1,017 pins)
    * - ``od_dbg``
-     - ``e198323``, 2026-12-21
+     - ``670908f``, 2026-12-21
      - passed
-     - 7,257
-     - +510.5 / +750.9
-     - +61.6 / +14.3
-     - 0, 7,918
-     - 2,832 s
-     - ``d_pc_i[8]`` to ``issue_block_o[1]`` (port to port: the breakpoint compare). The RTL
-       of this tree (the reset-domain handshake ``od_rdc_handshake`` and the combined reset
-       ``od_rst_both`` in ``od_dbg_core``)
+     - 6,776
+     - +518.0 / +753.9
+     - +59.9 / +14.0
+     - 0, 7,442
+     - 4,247 s
+     - ``d_pc_i[15]`` to ``issue_block_o[1]`` (port to port: the breakpoint compare). The RTL of
+       this tree: the configuration write enable reset by the combined reset and cleared by the
+       synchronized debug reset, the write taken from the request crossing's word
    * - ``od_csr``
      - ``63be556``, 2026-12-20
      - passed
