@@ -1152,18 +1152,18 @@ files); a row of older RTL says so.
      - the E2 register (``e2_q``) through the extract and flags to ``e2_dflags_o`` (register to
        port, in the 1,750 ps the output budget leaves)
    * - ``od_core_wb``
-     - ``61be20c`` (15 %), 2026-12-21
+     - ``197894e`` (15 %), 2026-12-21
      - no layout
      -
      -
      -
      -
      -
-     - the RTL of this tree (the E2 results go out to ``od_core_ex``'s W forwarding registers):
-       ``make synth-unit UNIT=od_core_wb CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Its layout
-       was stopped at the start of detailed routing for machine time; a run of ``2e30f68``'s
-       RTL was stopped in global routing's hold repair when the RTL changed, and earlier runs
-       were killed by the out-of-memory handler or stopped in detailed routing
+     - the RTL of this tree: stopped at 50 % of the first iteration of detailed routing (2,370
+       violations, 10.4 GB resident) after 2 h 31 min, beside five other flows, a whole-design
+       synthesis and a CI run, to free memory for the CI run. ``make synth-unit UNIT=od_core_wb
+       CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Earlier runs were stopped at the start of detailed
+       routing or in global routing, or killed by the out-of-memory handler
    * - ``od_core_fp``
      - ``334f1ce``, 2026-12-20
      - FAILED (setup WC)
@@ -1357,17 +1357,19 @@ files); a row of older RTL says so.
      - the RTL of the current tree; the run at 40 % stopped in IO placement (PPL-0024, 2,270
        pins)
    * - ``od_trace_ev``
-     - ``2e30f68``, 2026-12-21
+     - ``197894e``, 2026-12-21
      - no layout
      - 39,896 after synthesis
      -
      -
      -
-     - 18,449 s to the kill
-     - the RTL of this tree; killed by the out-of-memory handler in detailed routing (at 40 % of
-       the first iteration, 1,660 violations, 9.2 GB peak) beside six other flows, two syntheses
-       and a CI run, after 2 h 16 min of detailed routing; the second such kill of this unit
-       (the first at 13.5 GB of ``09ff392``, beside another flow)
+     -
+     - the RTL of this tree: stopped at 30 % of the first iteration of detailed routing (1,660
+       violations, 9.7 GB with swap) after 3 h 4 min, beside five other flows, a synthesis and a CI
+       run, before the out-of-memory handler would take it; the third run without an end (the two
+       before, of ``2e30f68`` and ``09ff392``, were killed by that handler at 9.2 and 13.5 GB). Its
+       two 16-entry event queues (``od_fifo``) are flop arrays; the unit needs a machine of its own
+       for the flow, or its queues behind the RAM wrapper
    * - ``od_trace_ser``
      - ``09ff392``, 2026-12-20
      - passed
