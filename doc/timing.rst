@@ -169,6 +169,18 @@ are in "Units"); ``07b5a5d`` (2026-12-20) the cache in
      - worst path, crossings
    * - sensor-hub
      - ``make synth CFG=sensor``
+     - ``0ceae9d``
+     - +186.6 ps, met; TNS 0; register to register +186.6 ps; input to register +1,339.1 ps
+     - 334,911, 53 macros
+     - register to register: the hardware-loop state of fetch (``u_hwloop.hwl_arm_o``) through
+       the F1 address into the cache's data-array macro address; the E1 LSU request, now from
+       ``od_agu``'s own D/E1 register, into the Y DTCM macro write data follows at +269.9 ps.
+       391 crossing end points under the named crossings (101 core to debug clock, 290 debug to
+       core clock: the debug configuration now takes the request crossing's word), no other
+       path between the clocks (``xing_other`` 0); no ``check_setup`` item, no combinational
+       loop. The RTL of the current tree
+   * - sensor-hub
+     - ``make synth CFG=sensor``
      - ``e198323``
      - +114.2 ps, met; TNS 0; register to register +114.2 ps; input to register +1,339.1 ps
      - 326,193, 53 macros
@@ -176,7 +188,7 @@ are in "Units"); ``07b5a5d`` (2026-12-20) the cache in
        X DTCM macro write data (through the SECDED encoder). 307 crossing end points under the
        named crossings (101 core to debug clock, 206 debug to core clock), no other path
        between the clocks (``xing_other`` 0); no ``check_setup`` item, no combinational loop.
-       The RTL of the current tree; the boot straps no longer start a path at the ports
+       The RTL before the debug configuration, TCM arbiter, fetch and D/E1 changes
    * - sensor-hub
      - ``make synth CFG=sensor``
      - ``07b5a5d``
@@ -1476,11 +1488,11 @@ reset, not timing; one test (``rv32i_alu``) is run, with the AXI, APB and interr
 =============  ==========  ===================================================================
 netlist        result      notes
 =============  ==========  ===================================================================
-``e198323``    passed      ``GLS PASS``: 1,074 cycles after the reset release, 1,230 retire
+``0ceae9d``    passed      ``GLS PASS``: 1,074 cycles after the reset release, 1,230 retire
                            records, every control output known from the release on (the RTL
-                           of the current tree but the TCM arbiter: the boot straps sampled
-                           in reset, the reset-domain handshake and combined-reset cells; run
-                           2026-12-21)
+                           of the current tree; run 2026-12-21)
+``e198323``    passed      ``GLS PASS`` with the same figures (before the debug configuration,
+                           TCM arbiter, fetch and D/E1 changes)
 ``07b5a5d``    passed      ``GLS PASS`` with the same figures (the ``63be556`` netlist, before
                            the cache's last mends, too)
 ``09ff392``    failed      the test never ended: the bench wrote the TCM images without check
