@@ -1177,19 +1177,18 @@ files); a row of older RTL says so.
        CFG=sensor OD_UNIT_IO_PCT=30`` +600.1 ps. Earlier runs were stopped at the start of detailed
        routing or in global routing, or killed by the out-of-memory handler
    * - ``od_core_fp``
-     - ``334f1ce``, 2026-12-20
-     - FAILED (setup WC)
-     - 24,418
-     - -171.9 / +749.9
-     - +63.9 / +15.3
-     - 0, 24,615
-     - 3,420 s
-     - ``e1_op_i[2]`` to ``u_fpu.u_bfdot.e2_q`` (port to register: the BF16 dot product's E1 stage
-       after the 750 ps input budget), RTL before ``42db5f9``. The RTL of this tree registers the
-       FP operation inside the unit and moves the BF16 alignment into E2: ``make synth-unit
-       UNIT=od_core_fp CFG=sensor OD_UNIT_IO_PCT=30`` gives +376.7 ps on every input path (was
-       -227.2 ps). Its layout (``42db5f9``) was stopped in detailed routing (the second iteration)
-       for machine time: no layout of the current RTL
+     - ``197894e``, 2026-12-21
+     - passed
+     - 22,133
+     - +74.7 / +799.1
+     - +58.6 / +13.4
+     - 0, 22,333
+     - 16,896 s
+     - ``w_ld_data_i[24]`` to ``u_fpu.u_fma.e2_q[9]`` (port to register: the W load data forwarded
+       into the FMA's E2 register). The RTL of this tree (the FP operation registered inside the
+       unit, the BF16 alignment in E2). The run of ``334f1ce`` (RTL before ``42db5f9``) failed setup
+       at WC, -171.9 ps, ``e1_op_i[2]`` into the BF16 dot product's E1 stage; the run of ``42db5f9``
+       was stopped in detailed routing for machine time
    * - ``od_align``
      - ``2e5ce7b``, 2026-12-20
      - passed
