@@ -78,28 +78,22 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        map bit; open to reversal (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
                                        of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
-                                       ``od_trace`` as their sub-modules), 28 are routed with
+                                       ``od_trace`` as their sub-modules), 31 are routed with
                                        no DRC and setup and hold met at WC and BC on their
-                                       current RTL; ``od_tcm_arb`` (-1.1 ps) and
-                                       ``od_pnr_itcm_arb`` (-52.7 ps), port to port from the
-                                       debug request, failed setup at WC on earlier RTL after
-                                       two attempts each, and their mended RTL (synthesized
-                                       port paths at least +372.8 and +348.5 ps) is not laid
-                                       out; ``od_core_ex``, ``od_core_fp`` and ``od_icache``
-                                       failed on earlier RTL (-54.5, -171.9, -63.0 ps) and
-                                       their mended RTL (synthesized port paths at least +376
-                                       ps) was not laid out to the end (stopped in detailed
-                                       routing for machine time); ``od_trace_ev`` (killed twice
-                                       by the out-of-memory handler in detailed routing),
-                                       ``od_core_wb`` and ``od_agu`` (stopped) and
-                                       ``od_core_id`` and ``od_core_fe`` (not run) have no
-                                       layout of their current RTL; ``od_core_id`` and
-                                       ``od_agu`` miss the port budgets already after
-                                       synthesis (-175.9, -367.8 ps), so they need RTL changes
-                                       at their boundaries first (``od_core_fe`` meets them
-                                       with +178.9 ps, no layout yet); the
-                                       glue between the units is in no layout (doc/timing.rst,
-                                       Layout)
+                                       current RTL; seven have no finished layout of their
+                                       current RTL (every run shared the machine with other
+                                       flows, syntheses and a CI run): ``od_icache`` (its
+                                       earlier RTL failed by -63.0 ps; the mended RTL, +384.1
+                                       ps after synthesis, was stopped in detailed routing in
+                                       two runs), ``od_trace_ev`` (three runs: two killed by
+                                       the out-of-memory handler, one stopped in detailed
+                                       routing), ``od_core_wb`` (stopped in detailed routing),
+                                       and ``od_agu``, ``od_core_fe``, ``od_core_ex`` and
+                                       ``od_core_id``, whose port paths were mended in this
+                                       tree (at least +116.5 ps after synthesis; one run each
+                                       of the first three did not end, ``od_core_id`` was not
+                                       run); the glue between the units is in no layout
+                                       (doc/timing.rst, Layout)
 =====================================  ========================================================
 
 Failing tests
@@ -225,26 +219,20 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    halfword-aligned DTCM loads fails both
                                                    tests and ``dsp_ld32``
 400 MHz at the ASAP7 slow corner                   not shown. After synthesis (ideal clocks,
-                                                   no wires) ``make synth`` of ``e198323``
-                                                   (the RTL of this tree but the TCM arbiter,
-                                                   whose own figures are in doc/timing.rst,
-                                                   Units) meets it in both
-                                                   configurations: sensor-hub +114.2 ps,
-                                                   npu-control +167.7 ps (the E1 LSU request
-                                                   into the DTCM macros; the boot-strap path
-                                                   that missed by -4.8 ps in ``07b5a5d`` is
-                                                   gone with the strap registers). After
-                                                   layout (``make pnr``) two units missed it
-                                                   at WC on earlier RTL (``od_tcm_arb`` -1.1
-                                                   ps, ``od_pnr_itcm_arb`` -52.7 ps); they and
-                                                   eight more have no layout of their current
-                                                   RTL
+                                                   no wires) ``make synth`` of ``0ceae9d``
+                                                   (the RTL of this tree) meets it in both
+                                                   configurations: sensor-hub +186.6 ps (the
+                                                   hardware-loop state of fetch into the
+                                                   cache's data-array macro address), NPUFIG.
+                                                   After layout (``make pnr``) 31 of the 38
+                                                   units meet it at WC and BC; seven have no
+                                                   finished layout of their current RTL
                                                    (doc/timing.rst, Whole design and Layout)
-sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist
-leaves reset from X with every control output      of ``e198323``, the current RTL):
+sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist of
+leaves reset from X with every control output      ``0ceae9d``, the current RTL):
 known                                              ``rv32i_alu`` passes in 1,074 cycles, every
-                                                   control output known from the reset
-                                                   release on; zero-delay simulation, one test
+                                                   control output known from the reset release
+                                                   on; zero-delay simulation, one test
 starvation guarantee: at most one lost core        the slave is granted within limit + 1 in
 cycle in limit + 1, the slave granted within the   every case, debug with a limit of at least
 limit, partial writes included                     5 (within 6 cycles below: its request
@@ -553,8 +541,11 @@ Known weaknesses
   table), not proved equivalent; m29 is killed by ``dbg_lb_irq_lock``; m36 is proved equivalent
   by a SymbiYosys miter (``dv/mutants/equiv_rdc_handshake.sh``) through the ``eqy:`` path of
   ``run.sh``, not by eqy or mcy as the requirements name (eqy matches state by name and
-  cannot compare two versions whose reset state differs); ``make mutants`` has not run with the
-  38 rows;
+  cannot compare two versions whose reset state differs); in the local ``.ci/run`` of
+  ``0ceae9d`` (a loaded machine) the baseline run of ``ind_agu`` reached the runner's 600 s
+  wall-clock limit, which fails ``make mutants``; run alone it passed in 309 s (308 s of CPU time
+  at ``-O0``), half the limit, so a machine with more than about twice as many runnable jobs as
+  cores fails the target;
   ``draw.sh`` needs openssl (it is not part of CI).
 * Complex MAC and BF16 (doc/testplan.rst, Complex MAC and BF16): no program tests BFDOT with
   infinities of opposite signs and a quiet NaN among the other inputs (NV by the instruction-set

@@ -1455,22 +1455,29 @@ files); a row of older RTL says so.
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
 or hold slack at WC and BC) is not passed. Of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
-``od_trace`` as their sub-modules), 28 pass on their current RTL. Five failed setup at WC on
-earlier RTL, on paths through a port under the unit port budgets, and have an RTL mend that
-gives every port path of the unit at least +348 ps in ``make synth-unit ...
-OD_UNIT_IO_PCT=30``: the two arbiters (``od_tcm_arb`` -1.1 ps, ``od_pnr_itcm_arb`` -52.7 ps,
-from the debug request port through the arbitration to an output port, two attempts each; the
-mend, +372.8 ps and +348.5 ps, is not laid out), ``od_core_ex`` -54.5 ps, ``od_core_fp``
--171.9 ps and ``od_icache`` -63.0 ps (from +376 ps; their layouts of the mended RTL were stopped
-in detailed routing for machine time), so the mends are not yet shown after layout. Five have no
-layout of their
-current RTL: ``od_trace_ev`` (killed by the out-of-memory handler in detailed routing,
-twice), ``od_core_wb`` and ``od_agu`` (stopped for machine time), ``od_core_id`` (not run: its
-synthesized port path already misses the budgets, -175.9 ps; ``od_agu`` likewise -367.8 ps
-from the E1 request into the DTCM address, the known hard path of architecture section 4 split
-at the unit boundary) and ``od_core_fe`` (not run on the RTL of ``e6e8949``, whose synthesized
-port paths meet the budgets with +178.9 ps; the RTL before it missed them by -67.1 ps). In
-``make synth`` of the whole design, where these paths start and end at flops, they meet. The
+``od_trace`` as their sub-modules), 31 pass on their current RTL, among them the two arbiters
+(``od_tcm_arb``, ``od_pnr_itcm_arb``), whose earlier RTL failed setup at WC twice each from the
+debug request port, and ``od_core_fp``, whose earlier RTL failed at its BF16 input path. Seven
+have no finished layout of their current RTL; every run of 2026-12-21 shared the machine (8
+cores, 23 GB and 16 GB of swap) with up to six other flows, two whole-design syntheses and a CI
+run, and was stopped or left unfinished at the end of the session:
+
+* ``od_icache`` (the unit of the bad-tag-copy mend): the earlier RTL failed setup at WC by -63.0 ps
+  (port to port); the mended RTL (+384.1 ps after ``make synth-unit ... OD_UNIT_IO_PCT=30``) was
+  stopped in the third iteration of detailed routing (``4b3ac7b``) and was, at the end of this
+  session, in the second iteration with 8,308 violations (``197894e``, 5 h of flow).
+* ``od_trace_ev``: three runs without an end (two killed by the out-of-memory handler in
+  detailed routing at 13.5 and 9.2 GB, the third stopped at 30 % of the first iteration at
+  9.7 GB); its two event queues are flop arrays.
+* ``od_core_wb``: stopped at 50 % of the first iteration of detailed routing (10.4 GB); earlier
+  runs stopped or killed likewise.
+* ``od_agu``, ``od_core_fe``, ``od_core_ex`` and ``od_core_id``, whose RTL changed in this tree at
+  their ports (synthesized port paths +252.2, +178.9, +296.4 and +116.5 ps, "Layout" rows):
+  ``od_agu`` stopped at 60 % of the first iteration of detailed routing, ``od_core_fe`` in the
+  second iteration and ``od_core_ex`` in the clock-tree step at the end of the session;
+  ``od_core_id`` was not run.
+
+In ``make synth`` of the whole design, where these paths start and end at flops, they meet. The
 glue between the units is in no layout.
 
 Gate-level check
