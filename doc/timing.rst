@@ -150,12 +150,12 @@ Whole design
 
 The latest ``make synth`` of each configuration, figures of its ``summary.txt``
 (``syn/report.tcl``), measured on a machine shared with layout flows, simulations and a CI run.
-``e198323`` (2026-12-21) has the RTL of the current tree but the TCM arbiter (the debug
-request from a register and the late inputs through precomputed decisions; its own figures
-are in "Units"); ``07b5a5d`` (2026-12-20) the cache in
-``od_dsp_top`` before the boot-strap registers, the layout port-path mends of ``od_core_ex``,
-``od_core_fp`` and ``od_icache``, the two-port trace window and the reset-domain cells;
-``09ff392`` is older still, before the cache joined the top.
+``0ceae9d`` (2026-12-21) has the RTL of the current tree; ``e198323`` (2026-12-21) the RTL before
+the debug configuration's write enable, the TCM arbiter's debug register, fetch's redirect
+select and the D/E1 changes; ``07b5a5d`` (2026-12-20) the cache in ``od_dsp_top`` before the
+boot-strap registers, the layout port-path mends of ``od_core_ex``, ``od_core_fp`` and
+``od_icache``, the two-port trace window and the reset-domain cells; ``09ff392`` is older still,
+before the cache joined the top.
 
 .. list-table::
    :header-rows: 1

@@ -269,29 +269,31 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 
 | run | tree | result |
 |---|---|---|
-| `make synth CFG=sensor` (sensor-hub) | `e198323` (the RTL of this tree but the TCM arbiter) | +114.2 ps, met (register to register: the E1 LSU request into the X DTCM macro write data); 326,193 cells + 53 macros; every path between the clocks under a named crossing |
-| `make synth` (npu-control) | `e198323` (the RTL of this tree but the TCM arbiter) | +167.7 ps, met (register to register: the E1 LSU request into the Y DTCM macro write data); 464,998 cells + 48 macros; every path between the clocks under a named crossing. The run of `07b5a5d` missed by -4.8 ps on the boot strap `boot_addr_i`, now sampled into a register in reset |
-| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 28 passed on their current RTL (no DRC, setup and hold met at WC and BC); 10 without a layout of their current RTL (`od_tcm_arb`, `od_pnr_itcm_arb`: failed setup at WC on earlier RTL, -1.1 ps and -52.7 ps from the debug request, mended at their ports (+372.8 and +348.5 ps after `make synth-unit ... OD_UNIT_IO_PCT=30`), not laid out; `od_core_ex`, `od_core_fp`, `od_icache`: mended at their ports, layouts stopped in detailed routing; `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_id`, `od_core_fe`): the release check is not passed |
-| `make gls` (`rv32i_alu`, sensor-hub netlist) | `e198323` (the RTL of this tree but the TCM arbiter) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
+| `make synth CFG=sensor` (sensor-hub) | `0ceae9d` (the RTL of this tree) | +186.6 ps, met (register to register: the hardware-loop state of fetch into the cache's data-array macro address; the E1 LSU request into the DTCM macros +269.9 ps); 334,911 cells + 53 macros; every path between the clocks under a named crossing |
+| `make synth` (npu-control) | NPUTREE | NPUROW |
+| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 31 passed on their current RTL (no DRC, setup and hold met at WC and BC), among them `od_tcm_arb`, `od_pnr_itcm_arb`, `od_core_fp` and `od_dbg` on the RTL of this tree; 7 without a finished layout of their current RTL (`od_icache`, `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_fe`, `od_core_ex`, `od_core_id`): the release check is not passed |
+| `make gls` (`rv32i_alu`, sensor-hub netlist) | `0ceae9d` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
-Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `e198323`
-(the RTL and the tests of this tree; later commits change documents only) with an empty HOME,
-2026-12-21 00:55 to 02:46 UTC, 111 minutes, beside five layout flows and two syntheses on 8
-cores. `make lint` clean (Verilator -Wall and slang on both configurations, 139 RTL files
-format-clean, the test bench); `make test`: 18 of 18 unit benches and the reference-model
-tests, 493 top-level runs passed, 0 failed, 3 listed known failures (`ctrl_ipc_asm`
-npu-control; `ic_hit_pair` in both configurations), 48 of 48 QEMU and 48 of 48 Spike
-comparisons (24 programs, the design's and the model's commit logs), 17 of 17 macro-build runs
-and the macro count of both configurations; `make elab` clean (both configurations); `make
-coverage` (the suite's runs of both configurations, Verilator line and branch points of the RTL
-after the exclusions of `dv/coverage/exclusions.tsv`, each with its reason; limit 90 %): lines
-99.8 %, branches 98.8 %, 484 of 484 covergroup bins hit (one more excluded with its reason);
-`make formal`: 65 of 65 proof tasks (505 s, 4 at a time). `make mutants` failed in that run: the
-baseline run of `ind_agu` on the unmutated copy reached the runner's 600 s wall-clock limit on
-the loaded machine, so its row could not decide; that baseline run alone passed afterwards (437
-s) and the summary then read 33 of 34 faults killed, 0 survived, 1 waived with its reason, 0
-errors (doc/verification.rst, Mutants). The run of `a1ce784` on a less loaded machine passed in
-35 minutes.
+Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `0ceae9d`
+(the RTL and the tests of this tree; later commits change documents and two rows of
+`dv/coverage/exclusions.tsv`) with an empty HOME, 2026-12-21 13:42 to 16:07 UTC, 145 minutes,
+beside up to six layout flows and two syntheses on 8 cores. `make lint` clean (Verilator -Wall
+and slang on both configurations, 139 RTL files format-clean, the test bench); `make test`: 18
+of 18 unit benches and the reference-model tests, 495 top-level runs passed, 0 failed, 3 listed
+known failures (`ctrl_ipc_asm` npu-control; `ic_hit_pair` in both configurations), 48 of 48
+QEMU and 48 of 48 Spike comparisons (24 programs, the design's and the model's commit logs), 17
+of 17 macro-build runs and the macro count of both configurations; `make elab` clean (both
+configurations); `make coverage` (the suite's runs of both configurations, Verilator line and
+branch points of the RTL after the exclusions of `dv/coverage/exclusions.tsv`, each with its
+reason; limit 90 %): lines 99.8 %, branches 98.8 %, 484 of 484 covergroup bins hit (one more
+excluded with its reason); two exclusion rows matched no line of the changed RTL (a warning):
+they were rewritten and the coverage script, run again on that run's data with them, gives the
+same figures without the warning; `make formal`: 65 of 65 proof tasks (782 s, 4 at a time).
+`make mutants` failed in that run: the baseline run of `ind_agu` on the unmutated copy reached
+the runner's 600 s wall-clock limit on the loaded machine, so its row could not decide; that
+baseline run alone passed afterwards (309 s), and the rows read 36 of 38 faults killed (m20,
+the `ind_agu` row, among them), 0 survived, 1 waived with its reason, 1 proved equivalent, 0
+errors (doc/verification.rst, Mutants).
 
 ## Documentation
 
