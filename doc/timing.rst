@@ -1209,60 +1209,54 @@ files); a row of older RTL says so.
      - 1,235 s
      - the RTL of the current tree (the cache's core-local registers in the decode)
    * - ``od_core_id``
-     - ``334f1ce``, 2026-12-20
+     - ``0ceae9d``, 2026-12-21
      - no layout
      - 35,353 after synthesis
      -
      -
      -
      -
-     - the run of ``334f1ce`` was killed by the out-of-memory handler in detailed routing after
-       2,299 s (8.9 GB) beside two flows and a CI run; that RTL gave -175.9 ps port to port in
-       ``make synth-unit UNIT=od_core_id CFG=sensor OD_UNIT_IO_PCT=30`` (``bundle_i`` to the D
-       record through the legality check, the exception override and the steering, each
-       fanning out to every record bit, and the pc + immediate adders). The RTL of this tree
-       (D/E1 record by bundle position, steering, D exception and branch target in E1,
-       exceptions entering the issue logic last) gives +116.5 ps with the same target, every
-       port path at least that (``bundle_i`` to ``dbg_fpr_rdata_o``; ``d_valid_o`` +145.2 ps,
-       ``consume_o`` +149.9 ps, the D record +156.6 ps; 2026-12-21). No layout of it
+     - the RTL of this tree (D/E1 record by bundle position, steering, D exception and branch target
+       in E1, exceptions entering the issue logic last) gives +116.5 ps in ``make synth-unit
+       UNIT=od_core_id CFG=sensor OD_UNIT_IO_PCT=30``, every port path at least that (``bundle_i``
+       to ``dbg_fpr_rdata_o``; ``d_valid_o`` +145.2 ps, ``consume_o`` +149.9 ps, the D record +156.6
+       ps). Not laid out (machine time). The RTL before it gave -175.9 ps port to port (``bundle_i``
+       to ``d_rec_o``); its run of ``334f1ce`` was killed by the out-of-memory handler in detailed
+       routing
    * - ``od_core_fe``
-     - ``07b5a5d``, 2026-12-20
+     - ``0ceae9d``, 2026-12-21
      - no layout
-     - 23,719 after synthesis
+     - 24,047 after synthesis
      -
      -
      -
      -
-     - RTL before ``e6e8949``: stopped in the first iteration of detailed routing (7,139
-       violations at 10 %) after 20 minutes to leave the memory to ``od_icache``; ``make
-       synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` gave -67.1 ps port to port on
-       that RTL (``redirect_trap_i`` to ``itcm_fetch_req_o``: the trap redirect through the F1
-       priority chain, the address multiplexer and the next-line incrementer into ``addr2``). The
-       RTL of this tree (``e6e8949``) selects the two redirect ports last, after decodes made per
-       source group (doc/fetch.rst, F1), and reads the static-prediction bit from a copy
-       register of the unit: the same command gives +178.9 ps (24,047 cells; worst path
-       ``csr_wr_i`` to ``hw_redirect_o``, the W CSR write through the loop-end check into the
-       loop refetch; the trap redirect into the F1 line request +274.1 ps; inputs to registers
-       +668.2 ps, registers to outputs +620.3 ps). No layout of this RTL has run
+     - the RTL of this tree selects the two redirect ports last, after decodes made per source group
+       (doc/fetch.rst, F1), and reads the static-prediction bit from a copy register of the unit:
+       ``make synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` gives +178.9 ps (worst path
+       ``csr_wr_i`` to ``hw_redirect_o``, the W CSR write through the loop-end check into the loop
+       refetch; the trap redirect into the F1 line request +274.1 ps; inputs to registers +668.2 ps,
+       registers to outputs +620.3 ps). Its layout: left in the second iteration of detailed routing
+       (7,230 violations) at the end of the session. The RTL before it gave -67.1 ps
+       (``redirect_trap_i`` to ``itcm_fetch_req_o``); its run of ``07b5a5d`` was stopped in the
+       first iteration of detailed routing
    * - ``od_core_ex``
-     - ``334f1ce`` (30 %), 2026-12-20
-     - FAILED (setup WC)
-     - 30,238
-     - -54.5 / +468.8
-     - +54.8 / +12.7
-     - 0, 31,137
-     - 3,514 s
-     - ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port: the W record into the E1 kill, in the
-       1,000 ps the two port budgets leave), RTL before ``61be20c``; the run at 40 % stopped in IO
-       placement (PPL-0024, 3,977 pins). ``61be20c`` keeps its own W forwarding registers
-       (2,680 port bits): ``make synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gave
-       +495.6 ps on every port path (was +37.8 ps). Its layout (``42db5f9``, 30 %) was stopped in
-       detailed routing (60 % of the first iteration) for machine time. The RTL of this tree
-       (the D/E1 register by bundle position, steered and with the D exception applied in E1,
-       the branch target added in E1, the E1 results out to ``od_agu``) gives +296.4 ps with
-       the same target (register to output: the steering select through the ALU to
-       ``e1_result_o``; port to port +598.4 ps, ``pe_true_i`` into ``e1_kill_o``), 27,997 cells
-       (2026-12-21): no layout of the current RTL
+     - ``0ceae9d`` (30 %), 2026-12-21
+     - no layout
+     - 27,997 after synthesis
+     -
+     -
+     -
+     -
+     - the RTL of this tree (the D/E1 register by bundle position, steered and with the D exception
+       applied in E1, the branch target added in E1, the E1 results out to ``od_agu``): ``make
+       synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gives +296.4 ps (register to
+       output: the steering select through the ALU to ``e1_result_o``; port to port +598.4 ps). Its
+       layout: left in the clock-tree step at the end of the session. The run of ``334f1ce`` (RTL
+       before ``61be20c``, 30 %, 30,238 cells) failed setup at WC, -54.5 / +468.8 ps, hold +54.8 /
+       +12.7 ps, ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port); ``61be20c``'s own W forwarding
+       registers gave +495.6 ps after synthesis, its layout (``42db5f9``) was stopped in detailed
+       routing
    * - ``od_lsu``
      - \-
      - no layout
@@ -1332,21 +1326,21 @@ files); a row of older RTL says so.
      - ``lkup_addr_i[37]`` to ``lkup_data_o[84]`` (port to port: the load's store-buffer
        lookup). The RTL of this tree
    * - ``od_agu``
-     - ``e198323``, 2026-12-21
+     - ``0ceae9d``, 2026-12-21
      - no layout
      - 28,276 after synthesis
      -
      -
      -
      -
-     - the run of ``e198323`` was stopped in global routing for machine time; that RTL gave
-       -367.8 ps port to port in ``make synth-unit UNIT=od_agu CFG=sensor OD_UNIT_IO_PCT=30``
-       (``req_i`` to ``addr_x2_o``: the E1 request through the address generation into the
-       DTCM address). The RTL of this tree (the address-register view read in D, the unit's own
-       D/E1 register and operand forwarding copies, "Paths to fix or watch") gives +252.2 ps
-       with the same target (register to output: the D/E1 register through the update and the
-       region decode to ``region_x_o``; the only port-to-port path, the CSR read, +518.1 ps;
-       2026-12-21). No layout of it
+     - the RTL of this tree (the address-register view read in D, the unit's own D/E1 register and
+       operand forwarding copies, "Paths to fix or watch"): ``make synth-unit UNIT=od_agu CFG=sensor
+       OD_UNIT_IO_PCT=30`` gives +252.2 ps (register to output: the D/E1 register through the update
+       and the region decode to ``region_x_o``; the only port-to-port path, the CSR read, +518.1
+       ps). Its layout was stopped at 60 % of the first iteration of detailed routing (3,995
+       violations) after 1 h 55 min, to free memory for the CI run. The RTL before it gave -367.8 ps
+       port to port (``req_i`` to ``addr_x2_o``); its run of ``e198323`` was stopped in global
+       routing
    * - ``od_trace``
      - \-
      - no layout
@@ -1429,19 +1423,21 @@ files); a row of older RTL says so.
      - 2,815 s
      - ``hs_idle_i`` to ``hs_start_o`` (port to port). The RTL of this tree
    * - ``od_icache``
-     - ``07b5a5d``, 2026-12-20
-     - FAILED (setup WC)
-     - 43,971, 24 macros
-     - -63.0 / +431.0
-     - +41.3 / +16.7
-     - 0, 44,485
-     - 4,369 s
-     - ``dbg_inval_cl_i[18]`` to ``evt_o[0]`` (port to port: the debug-write invalidation's line
-       through the fill buffers' line compare into the hit event), RTL before ``4b3ac7b``. The RTL
-       of this tree registers the debug write's grant and line inside the unit: ``make synth-unit
-       UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` gives +384.1 ps on every port path (was
-       +4.1 ps). Its layout (``4b3ac7b``) was stopped in the third iteration of detailed routing
-       for machine time: no layout of the current RTL
+     - ``197894e``, 2026-12-21
+     - no layout
+     -
+     -
+     -
+     -
+     -
+     - the RTL of this tree (the debug write's grant and line registered inside the unit: ``make
+       synth-unit UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` +384.1 ps on every port path, was
+       +4.1 ps): left in the second iteration of detailed routing (8,308 violations) at the end of
+       the session, after 5 h of flow. The run of ``4b3ac7b``'s RTL was stopped in the third
+       iteration of detailed routing for machine time; the run of ``07b5a5d`` (RTL before
+       ``4b3ac7b``, 43,971 cells, 24 macros) failed setup at WC, -63.0 ps / +431.0 ps, hold +41.3 /
+       +16.7 ps, ``dbg_inval_cl_i[18]`` to ``evt_o[0]`` (port to port: the debug-write
+       invalidation's line through the fill buffers' line compare into the hit event)
    * - ``od_icache_port``
      - ``07b5a5d`` (10 %), 2026-12-20
      - passed
