@@ -160,8 +160,10 @@ doc/known_issues.rst lists every open point.
 - Debug commands while the core is held in reset are answered (doc/debug.rst); the FP CSRs are
   refused to the debugger while ``mstatus.FS`` is Off. A core reset that meets a debug access
   gives its word or ``ERR_RESET`` (``dbg_reset_read``), and a debug reset alone reaches the
-  core-bound controls (``EBREAK_HALT``, halt on reset, the halt request) only at a core clock
-  edge (``dbg_reset_ebreak``, ``dbg_reset_hor``, and a bench checker in every test). The start
+  core-bound controls (``EBREAK_HALT``, halt on reset, the halt request, breakpoints,
+  watchpoints and the configuration's write enable) only at a core clock edge
+  (``dbg_reset_ebreak``, ``dbg_reset_hor``, ``dbg_reset_cfg``, and a bench checker in every
+  test). The start
   and tag of a debug operation or trace-window access cross in Gray order and are taken only
   once the tag has settled, so a bit one cycle late never takes an operation twice
   (``dbg_skew_*``); the debug unit and the trace window share one synchronizer of the debug
