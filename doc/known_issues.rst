@@ -223,9 +223,12 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    (the RTL of this tree) meets it in both
                                                    configurations: sensor-hub +186.6 ps (the
                                                    hardware-loop state of fetch into the
-                                                   cache's data-array macro address), NPUFIG.
-                                                   After layout (``make pnr``) 31 of the 38
-                                                   units meet it at WC and BC; seven have no
+                                                   cache's data-array macro address),
+                                                   npu-control +318.3 ps (the E2
+                                                   address-register write select of ``od_agu``
+                                                   into the Y DTCM macro write data). After
+                                                   layout (``make pnr``) 31 of the 38 units
+                                                   meet it at WC and BC; seven have no
                                                    finished layout of their current RTL
                                                    (doc/timing.rst, Whole design and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist of

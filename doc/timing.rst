@@ -207,13 +207,26 @@ before the cache joined the top.
        path between the clocks (``xing_other`` 0); no ``check_setup`` item
    * - npu-control
      - ``make synth``
+     - ``0ceae9d``
+     - +318.3 ps, met; TNS 0; register to register +318.3 ps; input to register +1,361.1 ps
+     - 471,545, 48 macros
+     - register to register: the E2 address-register write select of ``od_agu``
+       (``e2_arwr_sel_o``) into the Y DTCM macro write data; the hardware-loop state of fetch
+       into the ITCM bank's held data follows at +378.3 ps. 521 crossing end points under the
+       named crossings (101 core to debug clock, 420 debug to core clock: the debug
+       configuration now takes the request crossing's word), no other path between the clocks
+       (``xing_other`` 0); no ``check_setup`` item, no combinational loop. The RTL of the
+       current tree
+   * - npu-control
+     - ``make synth``
      - ``e198323``
      - +167.7 ps, met; TNS 0; register to register +167.7 ps; input to register +1,361.2 ps
      - 464,998, 48 macros
      - register to register: the E1 LSU request (``u_core.u_exec.u_ex.lsu_req_o``) into the
        Y DTCM macro write data. 307 crossing end points under the named crossings (101 core to
        debug clock, 206 debug to core clock), no other path between the clocks (``xing_other``
-       0); no ``check_setup`` item, no combinational loop. The RTL of the current tree
+       0); no ``check_setup`` item, no combinational loop. The RTL before the debug
+       configuration, TCM arbiter, fetch and D/E1 changes
    * - npu-control
      - ``make synth``
      - ``07b5a5d``
@@ -235,7 +248,11 @@ before the cache joined the top.
 The named crossing end points of the ``e198323`` runs (307 in each configuration) are fewer
 than the 583 and 785 of ``07b5a5d``: the rows of ``syn/od_xing.tcl`` changed with the
 reset-domain handshake and combined-reset cells; the difference was not traced end point by end
-point. No path between the clocks is outside a named crossing in any run (``xing_other`` 0).
+point. The ``0ceae9d`` runs have 84 (sensor-hub) and 214 (npu-control) more debug-to-core end
+points than ``e198323``: the configuration flops (132 and 262 bits: CTRL's two bits, 32 per
+breakpoint, 66 per watchpoint) now load the request crossing's word themselves, where before the
+48 bits of the held offset and data did (206 - 48 + 132 = 290, 206 - 48 + 262 = 420). No path
+between the clocks is outside a named crossing in any run (``xing_other`` 0).
 
 The npu-control run of ``334f1ce`` missed the target by -52.8 ps: W valid
 (``u_core.u_exec.u_wb.w_valid_o``) into the trace sink's RAM pointer and flags
