@@ -78,9 +78,9 @@ trace: hardware-loop back edges        design decision against the architecture 
                                        map bit; open to reversal (doc/trace.rst, BMAP)
 layout                                 ``make pnr`` (sensor-hub, unit by unit) does not pass:
                                        of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
-                                       ``od_trace`` as their sub-modules), 31 are routed with
+                                       ``od_trace`` as their sub-modules), 32 are routed with
                                        no DRC and setup and hold met at WC and BC on their
-                                       current RTL; seven have no finished layout of their
+                                       current RTL; six have no finished layout of their
                                        current RTL (every run shared the machine with other
                                        flows, syntheses and a CI run): ``od_icache`` (its
                                        earlier RTL failed by -63.0 ps; the mended RTL, +384.1
@@ -88,12 +88,11 @@ layout                                 ``make pnr`` (sensor-hub, unit by unit) d
                                        two runs), ``od_trace_ev`` (three runs: two killed by
                                        the out-of-memory handler, one stopped in detailed
                                        routing), ``od_core_wb`` (stopped in detailed routing),
-                                       and ``od_agu``, ``od_core_fe``, ``od_core_ex`` and
-                                       ``od_core_id``, whose port paths were mended in this
-                                       tree (at least +116.5 ps after synthesis; one run each
-                                       of the first three did not end, ``od_core_id`` was not
-                                       run); the glue between the units is in no layout
-                                       (doc/timing.rst, Layout)
+                                       and ``od_agu``, ``od_core_ex`` and ``od_core_id``, whose
+                                       port paths were mended in this tree (at least +116.5 ps
+                                       after synthesis; one run each of the first two did not
+                                       end, ``od_core_id`` was not run); the glue between the
+                                       units is in no layout (doc/timing.rst, Layout)
 =====================================  ========================================================
 
 Failing tests
@@ -227,9 +226,9 @@ core slowed <= 10 %                                at least 0.5 beats per cycle 
                                                    npu-control +318.3 ps (the E2
                                                    address-register write select of ``od_agu``
                                                    into the Y DTCM macro write data). After
-                                                   layout (``make pnr``) 31 of the 38 units
-                                                   meet it at WC and BC; seven have no
-                                                   finished layout of their current RTL
+                                                   layout (``make pnr``) 32 of the 38 units
+                                                   meet it at WC and BC; six have no finished
+                                                   layout of their current RTL
                                                    (doc/timing.rst, Whole design and Layout)
 sensor-hub netlist passes one top-level test and   met (``make gls``, Icarus 13.0, netlist of
 leaves reset from X with every control output      ``0ceae9d``, the current RTL):

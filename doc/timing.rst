@@ -1242,19 +1242,17 @@ files); a row of older RTL says so.
        routing
    * - ``od_core_fe``
      - ``0ceae9d``, 2026-12-21
-     - no layout
-     - 24,047 after synthesis
-     -
-     -
-     -
-     -
-     - the RTL of this tree selects the two redirect ports last, after decodes made per source group
-       (doc/fetch.rst, F1), and reads the static-prediction bit from a copy register of the unit:
-       ``make synth-unit UNIT=od_core_fe CFG=sensor OD_UNIT_IO_PCT=30`` gives +178.9 ps (worst path
-       ``csr_wr_i`` to ``hw_redirect_o``, the W CSR write through the loop-end check into the loop
-       refetch; the trap redirect into the F1 line request +274.1 ps; inputs to registers +668.2 ps,
-       registers to outputs +620.3 ps). Its layout: left in the second iteration of detailed routing
-       (7,230 violations) at the end of the session. The RTL before it gave -67.1 ps
+     - passed
+     - 30,531
+     - +36.4 / +526.6
+     - +52.7 / +13.6
+     - 0, 31,448
+     - 13,384 s
+     - ``hw_lp_lid_i`` to ``hw_redirect_o[22]`` (port to port: the loop-setup input through the
+       loop-end check into the loop refetch). The RTL of this tree selects the two redirect ports
+       last, after decodes made per source group (doc/fetch.rst, F1), and reads the
+       static-prediction bit from a copy register of the unit (``make synth-unit UNIT=od_core_fe
+       CFG=sensor OD_UNIT_IO_PCT=30`` +178.9 ps). The RTL before it gave -67.1 ps after synthesis
        (``redirect_trap_i`` to ``itcm_fetch_req_o``); its run of ``07b5a5d`` was stopped in the
        first iteration of detailed routing
    * - ``od_core_ex``
@@ -1269,11 +1267,11 @@ files); a row of older RTL says so.
        applied in E1, the branch target added in E1, the E1 results out to ``od_agu``): ``make
        synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gives +296.4 ps (register to
        output: the steering select through the ALU to ``e1_result_o``; port to port +598.4 ps). Its
-       layout: left in the clock-tree step at the end of the session. The run of ``334f1ce`` (RTL
-       before ``61be20c``, 30 %, 30,238 cells) failed setup at WC, -54.5 / +468.8 ps, hold +54.8 /
-       +12.7 ps, ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to port); ``61be20c``'s own W forwarding
-       registers gave +495.6 ps after synthesis, its layout (``42db5f9``) was stopped in detailed
-       routing
+       layout: left in the first iteration of detailed routing (7,311 violations) at the end of the
+       session. The run of ``334f1ce`` (RTL before ``61be20c``, 30 %, 30,238 cells) failed setup at
+       WC, -54.5 / +468.8 ps, hold +54.8 / +12.7 ps, ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to
+       port); ``61be20c``'s own W forwarding registers gave +495.6 ps after synthesis, its layout
+       (``42db5f9``) was stopped in detailed routing
    * - ``od_lsu``
      - \-
      - no layout
@@ -1449,8 +1447,8 @@ files); a row of older RTL says so.
      -
      - the RTL of this tree (the debug write's grant and line registered inside the unit: ``make
        synth-unit UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` +384.1 ps on every port path, was
-       +4.1 ps): left in the second iteration of detailed routing (8,308 violations) at the end of
-       the session, after 5 h of flow. The run of ``4b3ac7b``'s RTL was stopped in the third
+       +4.1 ps): left in the third iteration of detailed routing (1,431 violations) at the end of
+       the session, after 6 h 20 min of flow. The run of ``4b3ac7b``'s RTL was stopped in the third
        iteration of detailed routing for machine time; the run of ``07b5a5d`` (RTL before
        ``4b3ac7b``, 43,971 cells, 24 macros) failed setup at WC, -63.0 ps / +431.0 ps, hold +41.3 /
        +16.7 ps, ``dbg_inval_cl_i[18]`` to ``evt_o[0]`` (port to port: the debug-write
@@ -1468,27 +1466,27 @@ files); a row of older RTL says so.
 
 The release check of the requirement (every unit routed, no router DRC violation, no negative setup
 or hold slack at WC and BC) is not passed. Of the 38 units of ``SYN_PNR_UNITS`` (``od_lsu`` and
-``od_trace`` as their sub-modules), 31 pass on their current RTL, among them the two arbiters
+``od_trace`` as their sub-modules), 32 pass on their current RTL, among them the two arbiters
 (``od_tcm_arb``, ``od_pnr_itcm_arb``), whose earlier RTL failed setup at WC twice each from the
-debug request port, and ``od_core_fp``, whose earlier RTL failed at its BF16 input path. Seven
-have no finished layout of their current RTL; every run of 2026-12-21 shared the machine (8
-cores, 23 GB and 16 GB of swap) with up to six other flows, two whole-design syntheses and a CI
-run, and was stopped or left unfinished at the end of the session:
+debug request port, ``od_core_fp``, whose earlier RTL failed at its BF16 input path, and
+``od_core_fe``, whose earlier RTL missed the port budgets after synthesis. Six have no finished
+layout of their current RTL; every run of 2026-12-21 shared the machine (8 cores, 23 GB and
+16 GB of swap) with up to six other flows, two whole-design syntheses and a CI run, and was
+stopped or left unfinished at the end of the session:
 
 * ``od_icache`` (the unit of the bad-tag-copy mend): the earlier RTL failed setup at WC by -63.0 ps
   (port to port); the mended RTL (+384.1 ps after ``make synth-unit ... OD_UNIT_IO_PCT=30``) was
   stopped in the third iteration of detailed routing (``4b3ac7b``) and was, at the end of this
-  session, in the second iteration with 8,308 violations (``197894e``, 5 h of flow).
+  session, in the third iteration with 1,431 violations (``197894e``, 6 h 20 min of flow).
 * ``od_trace_ev``: three runs without an end (two killed by the out-of-memory handler in
   detailed routing at 13.5 and 9.2 GB, the third stopped at 30 % of the first iteration at
   9.7 GB); its two event queues are flop arrays.
 * ``od_core_wb``: stopped at 50 % of the first iteration of detailed routing (10.4 GB); earlier
   runs stopped or killed likewise.
-* ``od_agu``, ``od_core_fe``, ``od_core_ex`` and ``od_core_id``, whose RTL changed in this tree at
-  their ports (synthesized port paths +252.2, +178.9, +296.4 and +116.5 ps, "Layout" rows):
-  ``od_agu`` stopped at 60 % of the first iteration of detailed routing, ``od_core_fe`` in the
-  second iteration and ``od_core_ex`` in the clock-tree step at the end of the session;
-  ``od_core_id`` was not run.
+* ``od_agu``, ``od_core_ex`` and ``od_core_id``, whose RTL changed in this tree at their ports
+  (synthesized port paths +252.2, +296.4 and +116.5 ps, "Layout" rows): ``od_agu`` stopped at
+  60 % of the first iteration of detailed routing, ``od_core_ex`` in the first iteration (7,311
+  violations) at the end of the session; ``od_core_id`` was not run.
 
 In ``make synth`` of the whole design, where these paths start and end at flops, they meet. The
 glue between the units is in no layout.

@@ -273,7 +273,7 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 |---|---|---|
 | `make synth CFG=sensor` (sensor-hub) | `0ceae9d` (the RTL of this tree) | +186.6 ps, met (register to register: the hardware-loop state of fetch into the cache's data-array macro address; the E1 LSU request into the DTCM macros +269.9 ps); 334,911 cells + 53 macros; every path between the clocks under a named crossing |
 | `make synth` (npu-control) | `0ceae9d` (the RTL of this tree) | +318.3 ps, met (register to register: the E2 address-register write select of `od_agu` into the Y DTCM macro write data); 471,545 cells + 48 macros; every path between the clocks under a named crossing |
-| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 31 passed on their current RTL (no DRC, setup and hold met at WC and BC), among them `od_tcm_arb`, `od_pnr_itcm_arb`, `od_core_fp` and `od_dbg` on the RTL of this tree; 7 without a finished layout of their current RTL (`od_icache`, `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_fe`, `od_core_ex`, `od_core_id`): the release check is not passed |
+| `make pnr` (sensor-hub, the 38 units of `SYN_PNR_UNITS`, `od_lsu` and `od_trace` as their sub-modules) | per unit (doc/timing.rst, Layout) | 32 passed on their current RTL (no DRC, setup and hold met at WC and BC), among them `od_tcm_arb`, `od_pnr_itcm_arb`, `od_core_fp`, `od_core_fe` and `od_dbg` on the RTL of this tree; 6 without a finished layout of their current RTL (`od_icache`, `od_trace_ev`, `od_core_wb`, `od_agu`, `od_core_ex`, `od_core_id`): the release check is not passed |
 | `make gls` (`rv32i_alu`, sensor-hub netlist) | `0ceae9d` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
 Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `0ceae9d`
