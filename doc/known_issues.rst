@@ -62,7 +62,7 @@ release): verification                 the trace checker (decoder from doc/trace
                                        agent, comparison with the retire stream;
                                        doc/verification.rst) in 41 ``trc_*`` tests: all pass,
                                        npu-control 40 of 40, sensor-hub 37 of 37 (``make
-                                       test`` of ``e198323``); the reference model maps the
+                                       test`` of ``0ceae9d``); the reference model maps the
                                        trace registers and the RAM window; the packer is proved
                                        (``dv/formal/trace``), mutant rows m31 and m32 are
                                        killed by ``trc_*`` tests, and the unit is in the
