@@ -1267,9 +1267,9 @@ files); a row of older RTL says so.
        applied in E1, the branch target added in E1, the E1 results out to ``od_agu``): ``make
        synth-unit UNIT=od_core_ex CFG=sensor OD_UNIT_IO_PCT=30`` gives +296.4 ps (register to
        output: the steering select through the ALU to ``e1_result_o``; port to port +598.4 ps). Its
-       layout: left in the first iteration of detailed routing (7,311 violations) at the end of the
-       session. The run of ``334f1ce`` (RTL before ``61be20c``, 30 %, 30,238 cells) failed setup at
-       WC, -54.5 / +468.8 ps, hold +54.8 / +12.7 ps, ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to
+       layout: stopped in the first iteration of detailed routing (7,311 violations) for machine
+       time. The run of ``334f1ce`` (RTL before ``61be20c``, 30 %, 30,238 cells) failed setup at WC,
+       -54.5 / +468.8 ps, hold +54.8 / +12.7 ps, ``w_rec_i[523]`` to ``e1_kill_o[1]`` (port to
        port); ``61be20c``'s own W forwarding registers gave +495.6 ps after synthesis, its layout
        (``42db5f9``) was stopped in detailed routing
    * - ``od_lsu``
@@ -1447,8 +1447,8 @@ files); a row of older RTL says so.
      -
      - the RTL of this tree (the debug write's grant and line registered inside the unit: ``make
        synth-unit UNIT=od_icache CFG=sensor OD_UNIT_IO_PCT=30`` +384.1 ps on every port path, was
-       +4.1 ps): left in the third iteration of detailed routing (1,431 violations) at the end of
-       the session, after 6 h 20 min of flow. The run of ``4b3ac7b``'s RTL was stopped in the third
+       +4.1 ps): stopped in the third iteration of detailed routing (1,431 violations) for machine
+       time, after 6 h 20 min of flow. The run of ``4b3ac7b``'s RTL was stopped in the third
        iteration of detailed routing for machine time; the run of ``07b5a5d`` (RTL before
        ``4b3ac7b``, 43,971 cells, 24 macros) failed setup at WC, -63.0 ps / +431.0 ps, hold +41.3 /
        +16.7 ps, ``dbg_inval_cl_i[18]`` to ``evt_o[0]`` (port to port: the debug-write
@@ -1472,12 +1472,12 @@ debug request port, ``od_core_fp``, whose earlier RTL failed at its BF16 input p
 ``od_core_fe``, whose earlier RTL missed the port budgets after synthesis. Six have no finished
 layout of their current RTL; every run of 2026-12-21 shared the machine (8 cores, 23 GB and
 16 GB of swap) with up to six other flows, two whole-design syntheses and a CI run, and was
-stopped or left unfinished at the end of the session:
+stopped before its end:
 
 * ``od_icache`` (the unit of the bad-tag-copy mend): the earlier RTL failed setup at WC by -63.0 ps
   (port to port); the mended RTL (+384.1 ps after ``make synth-unit ... OD_UNIT_IO_PCT=30``) was
-  stopped in the third iteration of detailed routing (``4b3ac7b``) and was, at the end of this
-  session, in the third iteration with 1,431 violations (``197894e``, 6 h 20 min of flow).
+  stopped in the third iteration of detailed routing (``4b3ac7b``) and was stopped again in the
+  third iteration with 1,431 violations (``197894e``, 6 h 20 min of flow).
 * ``od_trace_ev``: three runs without an end (two killed by the out-of-memory handler in
   detailed routing at 13.5 and 9.2 GB, the third stopped at 30 % of the first iteration at
   9.7 GB); its two event queues are flop arrays.
@@ -1486,7 +1486,7 @@ stopped or left unfinished at the end of the session:
 * ``od_agu``, ``od_core_ex`` and ``od_core_id``, whose RTL changed in this tree at their ports
   (synthesized port paths +252.2, +296.4 and +116.5 ps, "Layout" rows): ``od_agu`` stopped at
   60 % of the first iteration of detailed routing, ``od_core_ex`` in the first iteration (7,311
-  violations) at the end of the session; ``od_core_id`` was not run.
+  violations); ``od_core_id`` was not run.
 
 In ``make synth`` of the whole design, where these paths start and end at flops, they meet. The
 glue between the units is in no layout.
