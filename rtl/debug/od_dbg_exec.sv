@@ -305,10 +305,9 @@ module od_dbg_exec
   // the D input of cfg_wr_q (the start falls with the request state); the flop then takes 0 or
   // 1 at the edge and has a cycle to settle before the configuration samples it, and with 1 it
   // writes the whole word of the request presented, which is the request whose write that start
-  // decided (or, with the response already presented, the same word once more).
+  // decided (or, with the response already presented, the same word once more). The write
+  // reads the decode of that word (off, is_bp, is_wp), as the decision did.
   logic cfg_wr_q;  // a configuration register is written at the end of this cycle
-  logic cfg_is_bp;  // the request word addresses the breakpoint window
-  logic cfg_is_wp;  // ... the watchpoint window
 
   always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_cfg_wr
     if (!cfg_rst_ni) begin
@@ -319,9 +318,6 @@ module od_dbg_exec
       cfg_wr_q <= start && cfg_we && (dec_err == ERR_NONE);
     end
   end
-
-  assign cfg_is_bp = (off[15:8] == WIN_BP[15:8]);
-  assign cfg_is_wp = (off[15:8] == WIN_WP[15:8]);
 
   always_ff @(posedge clk_i or negedge cfg_rst_ni) begin : p_cfg
     if (!cfg_rst_ni) begin
@@ -344,12 +340,12 @@ module od_dbg_exec
         ebh_q <= req.wdata[CTRL_EBREAK_HALT];
       end
       for (int unsigned n = 0; n < NumBp; n++) begin
-        if (cfg_is_bp && (32'(bp_n) == n)) begin
+        if (is_bp && (32'(bp_n) == n)) begin
           bp_q[n] <= req.wdata;
         end
       end
       for (int unsigned n = 0; n < NumWp; n++) begin
-        if (cfg_is_wp && (32'(wp_n) == n)) begin
+        if (is_wp && (32'(wp_n) == n)) begin
           if (32'(wp_k) == WP_REG_ADDR) begin
             wp_addr_q[n] <= req.wdata;
           end
