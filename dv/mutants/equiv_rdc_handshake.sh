@@ -38,7 +38,7 @@ sed -e 's/^module od_rdc_handshake #/module od_rdc_handshake_gold #/' "$work/gol
 sed -e 's/^module od_rdc_handshake #/module od_rdc_handshake_gate #/' "$work/gate_src.sv" \
   > "$work/gate.sv"
 cp "$root/rtl/common/od_sync.sv" "$root/rtl/common/od_rst_both.sv" \
-  "$here/equiv_rdc_handshake_top.sv" "$work/"
+  "$root/dv/formal/common/od_rdc_handshake_env.sv" "$here/equiv_rdc_handshake_top.sv" "$work/"
 cat > "$work/equiv.sby" << 'EOF'
 [options]
 mode prove
@@ -47,12 +47,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS od_sync.sv od_rst_both.sv gold.sv gate.sv equiv_rdc_handshake_top.sv --top equiv_rdc_handshake_top
+read_slang -D FORMAL -D SYNTHESIS od_sync.sv od_rst_both.sv od_rdc_handshake_env.sv gold.sv gate.sv equiv_rdc_handshake_top.sv --top equiv_rdc_handshake_top
 prep -top equiv_rdc_handshake_top
 
 [files]
 od_sync.sv
 od_rst_both.sv
+od_rdc_handshake_env.sv
 gold.sv
 gate.sv
 equiv_rdc_handshake_top.sv

@@ -35,4 +35,5 @@ od_sync_skew.sv
 ../../../rtl/common/od_rst_both.sv
 ../../../rtl/common/od_rdc_handshake.sv
 od_rdc_handshake_props.sv
+od_rdc_handshake_env.sv
 od_rdc_handshake_formal_top.sv

@@ -31,36 +31,14 @@ module od_rdc_handshake_formal_top #(
 );
 
   logic rst_both_n;
-  logic src_up_q;
   logic src_live;
 
-  od_rst_both #(
-      .Stages(2)
-  ) u_rst_both (
+  od_rdc_handshake_env u_env (
       .clk_i      (clk_i),
-      .rst_a_ni   (rst_src_ni),
-      .rst_b_ni   (rst_dst_ni),
-      .test_mode_i(1'b0),
-      .rst_no     (rst_both_n)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_src_ni) begin
-    if (!rst_src_ni) begin
-      src_up_q <= 1'b0;
-    end else begin
-      src_up_q <= 1'b1;
-    end
-  end
-
-  od_sync #(
-      .Stages    (2),
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_sync_live (
-      .clk_i (clk_i),
-      .rst_ni(rst_both_n),
-      .d_i   (src_up_q),
-      .q_o   (src_live)
+      .rst_src_ni (rst_src_ni),
+      .rst_dst_ni (rst_dst_ni),
+      .rst_both_no(rst_both_n),
+      .src_live_o (src_live)
   );
 
   od_rdc_handshake #(

@@ -2,6 +2,7 @@
 // uncertainty per bit (od_sync_skew.sv in place of the RTL od_sync)
 od_sync_skew.sv
 od_rst_both.sv
+od_rdc_handshake_env.sv
 od_rdc_handshake.sv
 od_rdc_handshake_props.sv
 od_rdc_handshake_formal_top.sv
