@@ -1149,8 +1149,12 @@ files); a row of older RTL says so.
      - 0, 7,442
      - 4,247 s
      - ``d_pc_i[15]`` to ``issue_block_o[1]`` (port to port: the breakpoint compare). The RTL of
-       this tree: the configuration write enable reset by the combined reset and cleared by the
-       synchronized debug reset, the write taken from the request crossing's word
+       ``670908f``: the configuration write enable reset by the combined reset and cleared by the
+       synchronized debug reset, the write taken from the request crossing's word. The current
+       ``od_dbg_exec`` differs from it only in reading the request's own window decode instead of a
+       second copy of it; the two were proved equivalent with Yosys (``equiv_make``,
+       ``equiv_simple``, ``equiv_induct``, default npu-control parameters) and the unit was not laid
+       out again
    * - ``od_csr``
      - ``63be556``, 2026-12-20
      - passed
