@@ -277,8 +277,9 @@ layout figures are of routed units with extracted parasitics at WC and BC:
 | `make gls` (`rv32i_alu`, sensor-hub netlist) | `0ceae9d` (the RTL of this tree) | passed: 1,074 cycles, every control output known from the reset release on (zero delays) |
 
 Measured by `.ci/run` (the README's test command, `make ci`) on a clean clone of `0ceae9d`
-(the RTL and the tests of this tree; later commits change documents and two rows of
-`dv/coverage/exclusions.tsv`) with an empty HOME, 2026-12-21 13:42 to 16:07 UTC, 145 minutes,
+(later commits change documents, two rows of `dv/coverage/exclusions.tsv`, the write decode of
+`od_dbg_exec`, proved equivalent, and the proof harness of `od_rdc_handshake`, whose four proof
+tasks and the m36 miter were run again and pass) with an empty HOME, 2026-12-21 13:42 to 16:07 UTC, 145 minutes,
 beside up to six layout flows and two syntheses on 8 cores. `make lint` clean (Verilator -Wall
 and slang on both configurations, 139 RTL files format-clean, the test bench); `make test`: 18
 of 18 unit benches and the reference-model tests, 495 top-level runs passed, 0 failed, 3 listed
